@@ -248,6 +248,28 @@ package nks_pkg;
     logic [7:0] mean_llr;
   } pb_status_t;
 
+
+  // Deinterleaved LLR row (demapper to decoder input buffer)
+  typedef enum logic [0:0] {
+    ROW_INFO   = 1'b0,
+    ROW_PARITY = 1'b1
+  } row_kind_e;
+
+  localparam int ROW_W = 11;  // up to 1,040 table rows
+
+  typedef struct packed {
+    pb_tok_t pb;
+    row_kind_e kind;
+    logic [ROW_W-1:0] row;  // table row, LLRs follow in column order 0 to 3
+    logic accumulate;  // add into the stored values (ROBO and FC copies)
+  } llr_row_tok_t;
+
+  // Hard-decision stream of one half-iteration (decoder to back end)
+  typedef struct packed {
+    pb_tok_t pb;
+    logic [ITER_W-1:0] half_iter;
+  } hd_tok_t;
+
   // ---------------------------------------------------------------------------
   // BUS STRUCTS
   // ---------------------------------------------------------------------------
