@@ -1,0 +1,198 @@
+Design review
+=============
+
+The architecture was reviewed before design work started, by reviewers who
+had only the requirements and the plan. Each row is a case that failed on the
+plan as it stood, the fix now in the specification, and the test or run that
+covers it. A test marked "not written" does not exist yet and is also listed
+in the known issues.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 32 30 24
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-01
+     - high
+     - A 40 ppm clock offset at GI 556 makes the receiver slip its FFT window
+       by one sample at payload symbol 3. The equalizer keeps the old phase
+       ramp, which is 180 degrees wrong at carrier 2047, and every later PB
+       fails.
+     - The symbol token carries the window's integer sample offset, and the
+       channel estimator subtracts it from the ramp.
+     - Loopback with a clock offset long enough for two slips, every PB
+       passing and matching the model. Not written.
+   * - DR-02
+     - high
+     - A frame is sized on map 3 at 12 bits a carrier. During its back-off
+       the host commits map 3 at 8 bits, because no frame counted as in
+       flight. The frame then overruns its announced length. The notch mask
+       had no commit at all.
+     - A TX frame is in flight from sizing, and sizing captures the physical
+       slot and totals. Mask and band are staged and committed like maps.
+       Staging writes during a pending commit get ``SLVERR``. Totals are
+       recomputed at commit.
+     - Host test committing the map of a queued frame during its back-off
+       and rewriting the mask mid-frame, both frames exact at their announced
+       lengths. Not written.
+   * - DR-03
+     - high
+     - A frame ends 20 us before a CSMA region that is followed by stay-out.
+       The responder's SACK would fall into stay-out, so either stay-out is
+       broken or the SACK is lost and the PBs are sent twice.
+     - A frame that expects a response is checked with ``RIFS`` and the SACK
+       included. The responder checks its SACK against the region as well.
+     - Directed channel-access test at region ends, and the formal stay-out
+       property including SACKs. Not written.
+   * - DR-04
+     - high
+     - Top mode with iteration limit 16 and PBs that never pass: 9,920
+       cycles per PB against 3,677 cycles of arrivals per PB. The backlog
+       reaches the sample buffer, which never stalls, and overwrites it.
+     - The iteration limit is a maximum. A PB may end at a half-iteration
+       boundary once the next PB is complete and the demapper waits, after
+       at least four iterations. The decoder never waits on its output.
+     - Top mode, limit 16, impulse erasures making PBs fail: no sample
+       overrun (assertion), one status per PB, at least four iterations
+       reported. Decoder unit test of the backlog cap in
+       ``make test-turbo_dec``.
+   * - DR-05
+     - high
+     - The host holds the RX PB stream for 100 us at the end of a burst.
+       Dropped PBs get no record, and records carried no frame ID or PB
+       index.
+     - Records carry frame ID and PB index. The status FIFO holds a whole
+       frame's PBs and a frame is admitted only with room. Bodies that do not
+       fit are dropped with a "dropped" record.
+     - Back-end unit test with the host stalling mid-frame and at frame end,
+       in ``make test-rx_back``.
+   * - DR-06
+     - high
+     - The backward pass re-reads LLRs and extrinsics from the single-port
+       banks that the forward pass and the interleaved reads use. That is
+       two to four reads per bank per cycle and a 42,000-cycle last-PB
+       status.
+     - Alphas and branch inputs go through a LIFO, and only the forward pass
+       reads memory. Systematic, parity and extrinsic values sit in separate
+       memories with at most one read and one write a cycle.
+     - Decoder throughput at four iterations measured in
+       ``make test-turbo_dec``, with an assertion on accesses per memory per
+       cycle.
+   * - DR-07
+     - medium
+     - The encoder needs a natural and an interleaved read every cycle from
+       one single-port PB buffer, which gives one bit a cycle. With two
+       buffers, loading plus pre-pass exceeds the encoding pass.
+     - Three PB buffers, each written as two read copies.
+     - Encoder rate measured in ``make test-tx_bits``.
+   * - DR-08
+     - high
+     - A TX soft reset flushes the FC re-encode job that RX waits for, and RX
+       hangs. An RX soft reset lets a stale reference reach the next frame
+       and withdraws ``tvalid`` mid-packet.
+     - No soft resets. One reset domain, and a TX abort only for frames not
+       yet sized.
+     - ``rst_n`` alone in mid-frame for TX and for RX, with an access on
+       every port in the first cycle after reset and the next frame exact.
+       Unit-level reset tests exist per unit. Top-level test not written.
+   * - DR-09
+     - high
+     - The host pauses inside PB 2 of a 4-PB frame. PBs 2 and 3 become PBs 0
+       and 1 of the next frame. A frame on a map with one loaded carrier needs
+       33 ms, waits forever and blocks beacons.
+     - The descriptor's PB count pairs the streams and that many PBs are
+       always consumed. A frame longer than the longest region it could use
+       is rejected with a status.
+     - Underrun test with late PBs and then an exact frame, and an oversize
+       frame rejected with the next frame sent. Not written.
+   * - DR-10
+     - medium
+     - One half-duplex ``nks_top`` cannot receive its own transmission.
+     - The loopback testbench has two stations, A and B, with a channel each
+       way.
+     - The loopback testbench. Not written.
+   * - DR-11
+     - medium
+     - A notch mask leaves 100 used carriers. FC bits 100 to 127 and their
+       copies are never sent, so no FC decodes.
+     - A mask or band that leaves fewer than 128 used carriers is refused at
+       commit.
+     - Host register test. Not written.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 32 30 24
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-12
+     - high
+     - The host stalls the RX PB stream until the body buffer is full. The
+       next PB passes its checksum but its body is discarded. The SACK
+       reported it as received, so the sender released it and the data was
+       lost.
+     - A PB counts as received in the SACK only if its checksum passed and
+       its whole body was stored. A dropped PB is reported as not received.
+     - Back-end unit test checking the SACK results under host stalls, in
+       ``make test-rx_back``.
+   * - DR-13
+     - high
+     - Top mode: PB 0 is complete at 1,170 cycles and PB 1 at 2,340, when
+       the demapper already waits. The backlog cap would end PB 0 after about
+       two iterations, and most PBs of every symbol the same way.
+     - The backlog cap may end a PB only after min(4, limit) full
+       iterations. The average load fits the symbol period and the
+       two-symbol frequency-domain buffer absorbs the demapper's wait.
+     - Decoder unit test of the cap in ``make test-turbo_dec``.
+   * - DR-14
+     - medium
+     - A steady tone at 9.765625 MHz repeats every 512 samples. Its lag-512
+       autocorrelation matches a SYNCP, detection fires again and again, and
+       carrier sense keeps the station off the air in CSMA regions.
+     - Detection also requires correlation with the SYNCP reference phases
+       across at least a quarter of the preamble carriers.
+     - Loopback with a strong tone and no frames: no detection, frames still
+       sent. Not written, and the receiver synchronization is not built yet.
+   * - DR-15
+     - high
+     - The line period measured 20.00 ms. A frame sized to end 5 us before
+       the period end starts, then the crossing comes 20 us early. The new
+       period and its stay-out region start at once, and the frame is on air
+       for 15 us in stay-out.
+     - A beacon period's length and region boundaries are fixed at its
+       start. Crossings adjust only later periods.
+     - Channel-access test with an early crossing, and the formal stay-out
+       property with a free crossing input. Not written, and the
+       channel-access engine is not built yet.
+   * - DR-16
+     - high
+     - Two stations hold different versions of map n. The receiver's map
+       yields fewer LLRs than the frame's PBs need. The last PB never
+       completes, and the decoder, the back end and the SACK all wait.
+     - At the frame's last symbol the demapper ends every outstanding PB
+       with a failed token. Its status says short, its buffer is freed, and
+       surplus LLRs are discarded.
+     - Demapper and back-end unit tests with a short frame, in
+       ``make test-demapper`` and ``make test-rx_back``.
+   * - DR-17
+     - high
+     - Limit 16, and the last two PBs of a full top-mode symbol fail. Nothing
+       waits behind them, so the cap never acts, and the last status comes
+       29,142 cycles or more after the last sample, after the SACK is due.
+     - A decoding deadline counted from the frame's last sample ends the
+       remaining PBs in time for the SACK, leaving each at least four
+       iterations. Unfinished PBs are reported as failed.
+     - Decoder unit test of the deadline in ``make test-turbo_dec``.
