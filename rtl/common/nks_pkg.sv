@@ -203,6 +203,7 @@ package nks_pkg;
     logic [USED_CARRIERS_W-1:0] used_carriers;
     logic [ITER_W-1:0] iter_limit;
     logic resp_req;
+    logic discard;  // rejected or aborted: consume its PBs, send nothing
   } frame_tok_t;
 
   // One PB or FC block
@@ -238,6 +239,29 @@ package nks_pkg;
     logic [ITER_W-1:0] iterations;
     logic [7:0] mean_llr;
   } dec_tok_t;
+
+  // Coded bit stream beat (transmit bit path to mapper, FC reference to chest)
+  localparam int FC_BLOCK_BITS = 128;
+  localparam int BEAT_BITS = 4;
+
+  typedef struct packed {
+    logic [FRAME_ID_W-1:0] frame_id;
+    logic is_fc;
+  } bits_tok_t;
+
+  typedef struct packed {
+    logic [BEAT_BITS-1:0] data;  // bit 0 on air first
+    logic [2:0] count;  // valid bits, 1 to 4
+    logic last;
+    bits_tok_t tok;
+  } bits_beat_t;
+
+  // FC re-encode request (RX back end to transmit bit path)
+  typedef struct packed {
+    logic [FRAME_ID_W-1:0] frame_id;
+    logic [USED_CARRIERS_W-1:0] used_carriers;
+    logic [FC_BLOCK_BITS-1:0] block;  // bit k is block bit k in on-air order
+  } fc_reencode_req_t;
 
   // Status record of one received PB
   typedef struct packed {
