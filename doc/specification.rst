@@ -20,6 +20,7 @@ model and the RTL disagree, the chapter decides which one is fixed.
    spec/symbol
    spec/demapper
    spec/decoder
+   spec/receive
    spec/rx_back
    spec/access
    design_review
