@@ -15,6 +15,8 @@ package nks_pkg;
   localparam int MIN_USED_CARRIERS = 128;  // every FC bit on air once
   localparam int ROLLOFF = 496;
   localparam int MAX_GI = 4712;
+  localparam int MIN_GI = 556;
+  localparam int PREAMBLE_SAMPLES = 5120;
   localparam int SHORT_SYMBOL = 512;
   localparam int CYCLES_PER_SAMPLE = 4;
   localparam int SLOT_CYCLES = 14336;  // 35.84 us contention slot
@@ -50,15 +52,15 @@ package nks_pkg;
   typedef struct packed {
     int unsigned adc_width;
     int unsigned dac_width;
-    int unsigned fft_width;       // FFT data, per rail
-    int unsigned fft_exp_width;   // block exponent
-    int unsigned eq_width;        // equalized point, per rail
-    int unsigned snr_width;       // per-carrier SNR weight
-    int unsigned llr_width;       // channel LLR
-    int unsigned llr_acc_width;   // LLR after copy combining
-    int unsigned ext_width;       // extrinsic
-    int unsigned metric_width;    // state metric, modulo arithmetic
-    int unsigned gain_width;      // afe_gain
+    int unsigned fft_width;            // FFT data, per rail
+    int unsigned fft_exp_width;        // block exponent
+    int unsigned eq_width;             // equalized point, per rail
+    int unsigned snr_width;            // per-carrier SNR weight
+    int unsigned llr_width;            // channel LLR
+    int unsigned llr_acc_width;        // LLR after copy combining
+    int unsigned ext_width;            // extrinsic
+    int unsigned metric_width;         // state metric, modulo arithmetic
+    int unsigned gain_width;           // afe_gain
     int unsigned sample_buffer_depth;
     int unsigned status_fifo_depth;
     int unsigned body_buffer_pbs;
@@ -204,6 +206,7 @@ package nks_pkg;
     logic [ITER_W-1:0] iter_limit;
     logic resp_req;
     logic discard;  // rejected or aborted: consume its PBs, send nothing
+    logic [GI_W-1:0] fc_gi;  // FC symbol guard interval (ROBO_GI at sizing)
   } frame_tok_t;
 
   // One PB or FC block
@@ -347,5 +350,27 @@ package nks_pkg;
     logic valid;
     logic [8*TM_CODE_W-1:0] codes;
   } tm_read_rsp_t;
+
+  // Notch-mask read port
+  typedef struct packed {
+    logic valid;
+    logic [CARRIER_W-3:0] group;  // eight carriers a word
+  } nm_read_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [7:0] mask;  // bit j is carrier 8*group+j, 1 means notched
+  } nm_read_rsp_t;
+
+  // Shaper command (channel-access engine to shaper)
+  typedef enum logic [0:0] {
+    SHAPER_PPDU = 1'b0,  // preamble, then the frame's symbols from the FFT
+    SHAPER_PRS  = 1'b1
+  } shaper_cmd_kind_e;
+
+  typedef struct packed {
+    shaper_cmd_kind_e kind;
+    logic [FRAME_ID_W-1:0] frame_id;
+  } shaper_cmd_t;
 
 endpackage
