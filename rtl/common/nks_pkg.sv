@@ -373,4 +373,13 @@ package nks_pkg;
     logic [FRAME_ID_W-1:0] frame_id;
   } shaper_cmd_t;
 
+  // FFT block token (producer to FFT, FFT to consumer)
+  localparam int FFT_EXP_W = 5;
+
+  typedef struct packed {
+    sym_tok_t sym;
+    logic inverse;  // IFFT
+    logic signed [FFT_EXP_W-1:0] exponent;  // block exponent, output adds the shifts
+  } fft_tok_t;
+
 endpackage
