@@ -207,6 +207,8 @@ package nks_pkg;
     logic resp_req;
     logic discard;  // rejected or aborted: consume its PBs, send nothing
     logic [GI_W-1:0] fc_gi;  // FC symbol guard interval (ROBO_GI at sizing)
+    logic fc_fail;  // received FC failed its checksum, no payload follows
+    logic refused;  // received frame not admitted, its payload is ignored
   } frame_tok_t;
 
   // One PB or FC block
@@ -381,5 +383,26 @@ package nks_pkg;
     logic inverse;  // IFFT
     logic signed [FFT_EXP_W-1:0] exponent;  // block exponent, output adds the shifts
   } fft_tok_t;
+
+  // Equalized carrier (channel estimator to demapper)
+  typedef struct packed {
+    logic signed [NKS_CFG.eq_width-1:0] point_i;  // 1.0 is 2^(eq_width-3)
+    logic signed [NKS_CFG.eq_width-1:0] point_q;
+    logic [NKS_CFG.snr_width-1:0] weight;  // exponent above a 4-bit mantissa
+    logic [TM_CODE_W-1:0] code;
+  } eq_carrier_t;
+
+  // Tone-map query at FC parse (RX back end to host)
+  typedef struct packed {
+    logic valid;
+    logic [MAP_W-1:0] map;  // logical map number from the FC
+  } map_query_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [MAP_SLOT_W-1:0] slot;
+    logic [BITS_PER_SYM_W-1:0] bits_per_sym;
+    logic [USED_CARRIERS_W-1:0] used_carriers;  // committed mask and band
+  } map_query_rsp_t;
 
 endpackage
