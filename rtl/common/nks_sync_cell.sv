@@ -1,0 +1,34 @@
+// Two-flop synchronizer for a level from another clock or a pin.
+module nks_sync_cell #(
+    parameter int unsigned WIDTH = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [WIDTH-1:0] async_in,
+    output logic [WIDTH-1:0] sync_out
+);
+
+  // The platform has no synchronizer cell, so these are plain flops. Keep the
+  // pair together in placement and put no logic between them.
+  logic [WIDTH-1:0] meta;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta     <= RESET_VALUE;
+      sync_out <= RESET_VALUE;
+    end else begin
+      meta     <= async_in;
+      sync_out <= meta;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  a_follows_input :
+  assert property (@(posedge clk) disable iff (!rst_n) $stable(
+      async_in
+  ) [* 3] |-> sync_out == async_in);
+
+endmodule
