@@ -74,9 +74,10 @@ module nks_ram_1rw #(
     localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned WIDE_W = COLUMNS * TILE_WIDTH;
+    localparam int unsigned ROW_SLOTS = 2 ** ROW_W;  // unused rows read as zero
 
     logic [     WIDE_W-1:0] wdata_wide;
-    logic [     WIDE_W-1:0] row_rdata  [ROWS];
+    logic [     WIDE_W-1:0] row_rdata  [ROW_SLOTS];
     logic [TILE_ADDR_W-1:0] tile_addr;
     logic [      ROW_W-1:0] row;
     logic [       ROWS-1:0] row_en;
@@ -102,6 +103,10 @@ module nks_ram_1rw #(
       assign tile_addr = TILE_ADDR_W'(addr);
       assign row = '0;
       assign rdata = row_rdata[0][WIDTH-1:0];
+    end
+
+    for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_spare_row
+      assign row_rdata[r] = '0;
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
