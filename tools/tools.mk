@@ -1,0 +1,12 @@
+# Simulator: Verilator's options and C++ harnesses
+SIM_VERILATE ?= poppy verilate
+
+# Synthesis front end, used by make elab. It defines SYNTHESIS, reads the
+# macro models as trusted black boxes and refuses latches, combinational
+# loops, undriven and multiply driven nets.
+SYN_ELAB ?= gatesyn lint --rules chip --no-latches
+SYN_ELAB_MACROS = $(foreach model,$(MACRO_MODELS),--ours $(model))
+SYN_ELAB_CMD = $(SYN_ELAB) $(SYN_ELAB_MACROS) --top $(1) $(addprefix -F ,$(2))
+
+# Tools that CI requires on the machine
+EDA_TOOLS := poppy gatesyn
