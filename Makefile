@@ -1,0 +1,110 @@
+SHELL := bash
+.SUFFIXES:
+.DEFAULT_GOAL := all
+
+JOBS ?= 4
+CXX ?= g++
+CXXFLAGS_COMMON := -O2 -std=c++17
+
+include tools/tools.mk
+include rtl/builds.mk
+include $(sort $(wildcard dv/unit/*/test.mk))
+
+VLT_WAIVERS := rtl/lint/verilator.vlt
+MACRO_MODELS := $(sort $(wildcard rtl/common/sim/*.sv))
+RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') $(VLT_WAIVERS)
+TB_HEADERS := $(wildcard dv/unit/common/*.h)
+
+.PHONY: all lint elab test model mutants help
+all: lint test elab
+
+help:
+	@echo "make lint | test | elab | model | test-NAME | mutants"
+	@echo "tests: $(UNIT_TESTS)"
+
+# -----------------------------------------------------------------------------
+# REFERENCE MODEL
+# -----------------------------------------------------------------------------
+# Files that define main are the model's own test programs and stay out of the library.
+MODEL_SOURCES := $(if $(wildcard dv/model/*.cpp),$(shell grep -L '^int main' dv/model/*.cpp))
+MODEL_OBJECTS := $(MODEL_SOURCES:dv/model/%.cpp=build/model/%.o)
+MODEL_LIB := build/model/libnks_model.a
+
+model: $(MODEL_LIB)
+
+$(MODEL_LIB): $(MODEL_OBJECTS)
+	@mkdir -p $(@D)
+	@if [ -z "$(MODEL_OBJECTS)" ]; then echo "no model sources in dv/model"; exit 1; fi
+	rm -f $@
+	ar rcs $@ $^
+
+build/model/%.o: dv/model/%.cpp $(wildcard dv/model/*.h)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -c -o $@ $<
+
+# -----------------------------------------------------------------------------
+# LINT
+# -----------------------------------------------------------------------------
+# Every shipped build is linted twice: as simulated, and as synthesis reads it
+# with the macro models in place of the platform's memories.
+LINT_SYN_VIEW = -DSYNTHESIS -F rtl/common/sim/macros.f
+
+lint: $(addprefix lint-,$(LINT_TOPS))
+	@echo "lint passed: $(LINT_TOPS)"
+
+lint-%:
+	@test -n "$($*_FILES)" || { echo "$*_FILES is not set in rtl/builds.mk"; exit 1; }
+	verilator --lint-only -Wall $(VLT_WAIVERS) $(addprefix -F ,$($*_FILES)) --top-module $*
+	verilator --lint-only -Wall $(VLT_WAIVERS) $(addprefix -F ,$($*_FILES)) $(LINT_SYN_VIEW) --top-module $*
+	slang -q -Werror $(addprefix -F ,$($*_FILES)) --top $*
+	slang -q -Werror $(addprefix -F ,$($*_FILES)) $(LINT_SYN_VIEW) --top $*
+
+# -----------------------------------------------------------------------------
+# ELABORATION
+# -----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(ELAB_TOPS))
+	@echo "elab passed: $(ELAB_TOPS)"
+
+elab-%:
+	@test -n "$($*_FILES)" || { echo "$*_FILES is not set in rtl/builds.mk"; exit 1; }
+	@mkdir -p build/elab
+	@echo "elab $*"
+	@$(call SYN_ELAB_CMD,$*,$($*_FILES)) > build/elab/$*.log 2>&1; status=$$?; \
+	  grep -E '^(Warning|ERROR)' build/elab/$*.log; \
+	  if [ $$status -ne 0 ]; then echo "elab of $* failed, see build/elab/$*.log"; exit 1; fi
+
+# -----------------------------------------------------------------------------
+# UNIT TESTS
+# -----------------------------------------------------------------------------
+TB_INCLUDES := -I$(CURDIR)/dv/unit/common -I$(CURDIR)/dv/model
+SIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-initial unique --x-assign unique -Wno-fatal \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+
+define TEST_RULES
+build/test/$(1)/obj/$(1): $$($(1)_CPP) $$(RTL_SOURCES) $$(TB_HEADERS) $$(wildcard dv/unit/*/test.mk) \
+    $(if $(filter yes,$($(1)_MODEL)),$(MODEL_LIB))
+	@rm -f $$@
+	@mkdir -p build/test/$(1)
+	@echo "build $(1)"
+	@$$(SIM_VERILATE) $$(SIM_FLAGS) $$(VLT_WAIVERS) --top-module $$($(1)_TOP) \
+	  $$(addprefix -F ,$$($(1)_F)) $$($(1)_FLAGS) $$(abspath $$($(1)_CPP)) \
+	  -CFLAGS '-O2 -DNKS_TEST_NAME=\"$(1)\" $$(TB_INCLUDES)' \
+	  $(if $(filter yes,$($(1)_MODEL)),-LDFLAGS $(CURDIR)/$(MODEL_LIB)) \
+	  -Mdir build/test/$(1)/obj -o $(1) > build/test/$(1)/build.log 2>&1 \
+	  || { tail -n 20 build/test/$(1)/build.log; rm -f $$@; exit 1; }
+
+.PHONY: test-$(1)
+test-$(1):
+	@$$(MAKE) --no-print-directory build/test/$(1)/obj/$(1) || true
+	@scripts/run_test.sh $(1) build/test/$(1)/obj/$(1) $$($(1)_RUNS)
+endef
+
+$(foreach t,$(UNIT_TESTS),$(eval $(call TEST_RULES,$(t))))
+
+test:
+	@mkdir -p build/test
+	@rm -f build/test/results.log
+	@for t in $(UNIT_TESTS); do \
+	  $(MAKE) --no-print-directory test-$$t 2>&1 | tee -a build/test/results.log; \
+	done
+	@scripts/run_test.sh --summary build/test/results.log

@@ -1,0 +1,6 @@
+# Shipped builds: every entry in LINT_TOPS and ELAB_TOPS names a top module,
+# and <top>_FILES lists its .f files in order, rtl/common/common.f first.
+
+LINT_TOPS += nks_common_sample
+ELAB_TOPS += nks_common_sample
+nks_common_sample_FILES := rtl/common/common.f rtl/lint/sample.f

@@ -1,0 +1,1 @@
+nks_common_sample.sv
