@@ -1,150 +1,221 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <vector>
 
+#include "nks_model.h"
+
 namespace nks::rx {
 
-// MODES
+// CONFIGURATION
 
-enum class CodeRate : uint8_t { half = 0, r16_21 = 1, r8_9 = 2 };
-enum class Robo : uint8_t { off = 0, mini = 1, standard = 2, high_speed = 3 };
-enum class CrcKind : uint8_t { crc24 = 0, crc32 = 1 };
-
-// FIXED-POINT WIDTHS
-
-// Signed two's complement widths of the receive datapath. The defaults are
-// the shipped configuration; the accuracy study sweeps them.
-struct Widths {
-  int point = 14;       // equalized I and Q
-  int snr_weight = 8;   // unsigned carrier weight
-  int llr = 6;          // channel LLR after weighting
-  int llr_sum = 8;      // accumulated copies in the decoder buffer
-  int extrinsic = 7;
-  int metric = 10;      // state metrics, modulo arithmetic
+// Receive datapath widths and sizes, named as in the configuration struct.
+struct RxConfig {
+  int eq_width = 14;           // equalized I and Q, signed
+  int snr_width = 8;           // SNR weight, 4-bit mantissa below the exponent
+  int llr_width = 6;           // channel LLR
+  int llr_acc_width = 8;       // combined LLR in the decoder buffer (C)
+  int ext_width = 7;           // extrinsic value (E)
+  int metric_width = 12;       // state metric, modulo arithmetic (M)
+  int status_fifo_depth = 32;  // PB status records
+  int body_buffer_pbs = 4;
 };
 
 // DEMAPPER
 
-struct Point {
-  int32_t i;
-  int32_t q;
+struct Carrier {
+  int32_t i = 0;
+  int32_t q = 0;
+  uint32_t weight = 0;  // 0 means no information
+  uint8_t code = 0;     // tone-map code, ignored for QPSK symbols
 };
 
-struct DemapSymbol {
-  std::vector<Point> points;        // one per used carrier, ascending
-  std::vector<uint16_t> weight;     // SNR weight per used carrier
-  std::vector<uint8_t> bits;        // bits per used carrier (0..12)
-  bool erased = false;
+// LLRs of one carrier loaded with `code`, c[0] first, llr_width values.
+std::vector<int32_t> demap_carrier(const Carrier &carrier, uint8_t code,
+                                   const RxConfig &config = RxConfig{});
+
+// LLRs of one symbol in stream order. `qpsk` loads every carrier with QPSK
+// (FC symbol and ROBO payload). An erased symbol gives zeros in place.
+std::vector<int32_t> demap_symbol(const std::vector<Carrier> &carriers, bool qpsk, bool erased,
+                                  const RxConfig &config = RxConfig{});
+
+// LLR ROWS
+
+// One beat of the LLR row interface. llr[c] is table column c, sign-extended
+// to llr_acc_width.
+struct RowBeat {
+  int pb_idx = 0;
+  bool is_fc = false;
+  bool pb_last = false;  // the frame's last PB (token field)
+  bool fail = false;     // the PB could not be completed
+  bool parity = false;   // ROW_PARITY, else ROW_INFO
+  int row = 0;
+  bool accumulate = false;
+  bool last = false;     // last beat of the PB
+  std::array<int32_t, 4> llr{};
 };
 
-// LLRs of one symbol in carrier order, bits of a carrier LSB first as the
-// mapper consumes them. Zero-bit carriers give no entries.
-std::vector<int32_t> demap_symbol(const DemapSymbol &symbol,
-                                  const Widths &widths = Widths{});
+// The 64 rows of an FC block from the 2U LLRs of the FC symbol.
+std::vector<RowBeat> fc_rows(const std::vector<int32_t> &llrs, const RxConfig &config = RxConfig{});
 
-// DEINTERLEAVER
-
-struct PbFormat {
-  int octets = 136;                 // 16 (FC), 136 or 520
-  CodeRate rate = CodeRate::half;
+struct FrameFormat {
+  PbSize pb_size = PbSize::small;  // ignored in ROBO frames
+  CodeRate rate = CodeRate::half;  // ignored in ROBO frames
   Robo robo = Robo::off;
+  int pb_count = 1;
+  int used_carriers = 0;
 };
 
-// One write into the decoder input buffer. The row index counts info rows
-// first and parity rows after them. llr[c] belongs to table column c.
-struct LlrRow {
-  uint32_t row;
-  int32_t llr[4];
-  bool accumulate;
+// Row beats of a frame's payload from its LLR stream (every payload symbol's
+// LLRs in order, PN fill included). PBs that the stream does not complete end
+// with a fail beat.
+std::vector<RowBeat> payload_rows(const std::vector<int32_t> &stream, const FrameFormat &format,
+                                  const RxConfig &config = RxConfig{});
+
+// DECODER INPUT
+
+// Combined and depunctured channel LLRs of one block.
+struct BlockLlrs {
+  int symbols = 0;                 // N
+  std::vector<int32_t> la, lb;     // systematic A and B, by symbol
+  std::vector<int32_t> l1, l2;     // parity of decoder 1 and 2, by step
 };
 
-// Rows for the LLR stream of one PB (every copy, in air order).
-std::vector<LlrRow> deinterleave_pb(const std::vector<int32_t> &llrs,
-                                    const PbFormat &format,
-                                    const Widths &widths = Widths{});
+// The decoder's input buffer for one block. Never cleared, as in the RTL.
+class InputBuffer {
+ public:
+  InputBuffer(PbSize size, CodeRate rate, const RxConfig &config = RxConfig{});
+  void write(const RowBeat &beat);
+  BlockLlrs llrs() const;
 
-// Channel LLRs of one block in decoder order, punctured parity as zero.
-struct DecoderInput {
-  int octets = 136;
-  CodeRate rate = CodeRate::half;
-  std::vector<int32_t> systematic;  // 8 * octets, information bit order
-  std::vector<int32_t> parity1;     // one per symbol, natural order
-  std::vector<int32_t> parity2;     // one per symbol, interleaved order
+ private:
+  BlockGeometry geometry_;
+  CodeRate rate_;
+  int limit_;
+  std::vector<int32_t> info_;    // Ri rows x 4
+  std::vector<int32_t> parity_;  // Rp rows x 4
 };
 
-// Applies a row stream to an empty buffer (saturating adds) and reads it out.
-DecoderInput rows_to_block(const std::vector<LlrRow> &rows,
-                           const PbFormat &format,
-                           const Widths &widths = Widths{});
+// Geometry of a decoded block. ROBO blocks use the mode's size at rate 1/2.
+PbSize block_size(const FrameFormat &format);
+CodeRate block_rate(const FrameFormat &format);
 
 // TURBO DECODER
 
-// Called with the hard decisions of every natural-order half-iteration;
-// returning true ends the decode.
-using Verdict = std::function<bool(const std::vector<uint8_t> &bits)>;
+// Verdict on the hard decisions of one natural-order half-iteration.
+using Verdict = std::function<bool(const Bits &decisions)>;
 
 struct DecodeResult {
-  std::vector<std::vector<uint8_t>> decisions;  // per natural-order half
-  std::vector<uint8_t> bits;                    // the decisions returned
+  std::vector<Bits> streams;  // decisions after each natural half, K bits each
+  Bits bits;                  // the last stream (the block's output)
   int iterations = 0;
   bool passed = false;
-  uint32_t mean_llr_magnitude = 0;
+  int mean_llr = 0;
 };
 
-DecodeResult turbo_decode(const DecoderInput &input, int max_iterations,
-                          const Verdict &verdict,
-                          const Widths &widths = Widths{});
+// Iteration limits 0 and above 16 are taken as 1 and 16.
+DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, const Verdict &verdict,
+                          const RxConfig &config = RxConfig{});
 
-// Early stop on the PB checksum of the decisions (descrambled first for
-// payload blocks).
-DecodeResult turbo_decode(const DecoderInput &input, int max_iterations,
-                          CrcKind crc, const Widths &widths = Widths{});
+// The back end's checksum verdict (descrambled first unless is_fc).
+DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, bool is_fc,
+                          const RxConfig &config = RxConfig{});
+
+int mean_llr(const BlockLlrs &llrs);
 
 // BACK END
 
-// Bits are one per byte, first transmitted bit first.
-std::vector<uint8_t> descramble(const std::vector<uint8_t> &bits);
-bool crc_check(const std::vector<uint8_t> &bits, CrcKind kind);
-CrcKind crc_for_octets(int octets);
+Bits descramble(const Bits &bits);
 
-struct FcFields {
-  bool valid = false;
-  uint32_t raw[4] = {0, 0, 0, 0};
-  uint32_t frame_type = 0;
-  uint32_t pb_count = 0;
-  uint32_t octets = 0;
+// Checksum of a decision stream: CRC-24 over bits 0 to 103 for the FC,
+// CRC-32 after descrambling for a PB.
+bool stream_passes(const Bits &decisions, bool is_fc);
+
+// The RX PB body: descrambled decisions without the CRC-32, octet 0 in bits 7:0.
+std::vector<uint32_t> body_words(const Bits &decisions);
+
+// The map query answer of the host.
+struct MapInfo {
+  int slot = 0;
+  int bits_per_sym = 0;
+  int used_carriers = 0;
+};
+
+// The frame-info token broadcast at FC parse.
+struct FrameInfo {
+  int frame_id = 0;
+  int frame_type = 0;
+  PbSize pb_size = PbSize::none;
   CodeRate rate = CodeRate::half;
   Robo robo = Robo::off;
-  uint32_t tone_map = 0;
-  uint32_t symbols = 0;
+  int band = 0;
+  int map_slot = 0;
+  int gi = 0;
+  int pb_count = 0;
+  int sym_count = 0;
+  int bits_per_sym = 0;
+  int used_carriers = 0;
+  int iter_limit = 0;
+  bool resp_req = false;
+  bool fc_fail = false;
+  bool refused = false;
+  int tone_map = 0;         // FC bits 11:8, the logical map of the query
+  bool fields_bad = false;  // refused for undecodable fields, not counted
 };
 
-// Parses the 128 decoded FC bits (checksum included).
-FcFields parse_fc(const std::vector<uint8_t> &bits);
+enum class PbResult : uint8_t { pass = 0, fail = 1, dropped = 2, short_pb = 3 };
 
-enum class PbState : uint8_t { pass = 0, fail = 1, dropped = 2 };
+uint32_t status_word(int frame_id, int pb_idx, PbResult result, int iterations, int mean_llr);
 
-struct PbOutcome {
-  bool passed = false;
-  int iterations = 0;
-  uint32_t mean_llr_magnitude = 0;
+// Transaction-level back end: admission, body buffer and status records. The
+// caller reports the host's progress with host_took(), so drops follow the
+// host's stalls.
+class BackEnd {
+ public:
+  explicit BackEnd(const RxConfig &config = RxConfig{});
+
+  struct FcOutcome {
+    FrameInfo info;
+    std::vector<uint32_t> record;  // RX FC stream words
+    bool missed = false;
+  };
+
+  // An FC block ended with its last stream `decisions`.
+  FcOutcome fc_done(int frame_id, const Bits &decisions, const MapInfo &map, int rx_iter_limit);
+
+  // A PB stream starts; returns its verdict. Takes a body slot if it can.
+  bool pb_stream(int frame_id, int pb_idx, const Bits &decisions);
+
+  // The decoder's done token for a PB.
+  struct Record {
+    uint32_t status = 0;
+    std::vector<uint32_t> body;  // empty without a body
+  };
+  Record pb_done(int frame_id, int pb_idx, bool short_pb, int iterations, int mean_llr);
+
+  // The host has read the oldest record (body and status beat).
+  void host_took();
+
+  int occupancy() const { return int(fifo_.size()); }
+  int reserved() const { return reserved_; }
+  int free_slots() const;
+
+ private:
+  struct Slot {
+    int frame_id;
+    int pb_idx;
+    bool filled;  // this PB's latest stream was stored
+    std::vector<uint32_t> body;
+    bool passed;
+  };
+  RxConfig config_;
+  int reserved_ = 0;
+  std::deque<Record> fifo_;
+  std::vector<Slot> slots_;  // bodies held, written or waiting for the host
+  std::deque<int> fifo_slots_;  // slot owner per FIFO entry, -1 without body
 };
-
-struct StatusRecord {
-  uint32_t frame_id = 0;
-  uint32_t pb_index = 0;
-  PbState state = PbState::pass;
-  uint32_t iterations = 0;
-  uint32_t mean_llr_magnitude = 0;
-  uint32_t word = 0;  // the status beat as seen on the RX PB stream
-};
-
-// Records for one admitted frame. held_bodies[k] is the number of PB bodies
-// waiting in the body buffer when PB k finishes decoding (host stalls).
-std::vector<StatusRecord> status_records(uint32_t frame_id,
-                                         const std::vector<PbOutcome> &pbs,
-                                         const std::vector<int> &held_bodies);
 
 }  // namespace nks::rx
