@@ -15,8 +15,14 @@ MACRO_MODELS := $(sort $(wildcard rtl/common/sim/*.sv))
 RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') $(VLT_WAIVERS)
 TB_HEADERS := $(wildcard dv/unit/common/*.h)
 
-.PHONY: all lint elab test model mutants help
+.PHONY: all lint elab test model mutants help check-tools
 all: lint test elab
+
+check-tools:
+	@for tool in $(EDA_TOOLS) verilator slang; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	@echo "tools found: $(EDA_TOOLS) verilator slang"
 
 help:
 	@echo "make lint | test | elab | model | test-NAME | mutants"
