@@ -221,7 +221,8 @@ struct CarrierMask {
 bool carrier_used(const CarrierMask &mask, int carrier);
 std::vector<int> used_carriers(const CarrierMask &mask);
 
-// Per used carrier, ascending: its index and its bits (0 means PN fill).
+// Per used carrier, ascending: its index and its bits (0 means PN fill,
+// which reserved codes also give).
 struct Loading {
   std::vector<int> carrier;
   std::vector<uint8_t> bits;
@@ -234,73 +235,132 @@ Loading sound_loading(const CarrierMask &mask);
 
 // MAPPER
 
-// The PN fill generator, x^10 + x^3 + 1, all ones at the first payload symbol.
+// The PN fill generator, x^10 + x^3 + 1 on r[1..10], all ones after reset().
+// next() returns r[1] and then advances the register once.
 class PnGenerator {
  public:
   void reset();
   int next();
-  uint16_t state() const { return state_; }
+  uint16_t state() const { return state_; }  // bit k-1 holds r[k]
 
  private:
   uint16_t state_ = 0x3ff;
 };
 
-// Constellation point of `bits` (LSB first on air) for a carrier of `width`
-// bits, in the mapper's fixed-point scale, before the reference phase.
-Cint constellation_point(uint32_t bits, int width);
+// Rail levels of a carrier of `width` bits (1 for BPSK and PN fill), bit
+// c[0] (first on air) in bit 0 of `bits`. Odd integers, Q is 0 for BPSK.
+struct Levels {
+  int i = 0;
+  int q = 0;
+};
 
-// Applies the reference phase of a carrier to a point.
-Cint rotate_reference(Cint point, int carrier);
+Levels rail_levels(uint32_t bits, int width);
+int level_power(int width);     // P, mean power of the levels
+uint32_t scale_a(int width);    // round(2^21 / sqrt(P))
+uint32_t scale_b(int width);    // round(2^21 / sqrt(2P))
+int reference_phase(int carrier);  // phi in 0..7, phase phi * pi / 4
 
-// Frequency-domain points of one symbol (2048 entries, carrier index, zero
-// on unused carriers). Reads loading.total bits from `stream` at `position`
-// and advances it. Past the end of the stream, carriers get PN fill.
-std::vector<Cint> map_symbol(const Bits &stream, size_t &position, const Loading &loading,
-                             PnGenerator &pn);
+// Scaled and rotated point of a carrier, 8,192 per rail for unity power.
+Cint carrier_point(Levels levels, int width, int carrier);
+
+// The 4,096 IFFT input bins of one symbol, natural order. Reads the bits
+// of the data carriers from `item` at `position` and advances it. Past the
+// end of the item the rest of the symbol is pad (PN fill), and a carrier cut
+// by the end takes zeros for its missing bits. Used carriers from index
+// `pn_from` on are PN carriers (an underrun), and none of their bits is read.
+std::vector<Cint> map_symbol(const Bits &item, size_t &position, const Loading &loading,
+                             PnGenerator &pn, int pn_from = -1);
+
+// Where a frame went into underrun: the symbol (0 the FC symbol, 1 + i
+// payload symbol i) and the first used carrier index that was PN-filled.
+struct Underrun {
+  int symbol = -1;
+  int carrier = 0;
+};
+
+// Bins of every symbol of a frame, FC symbol first. An empty payload loading
+// total (sound frames) makes every payload carrier a PN carrier.
+std::vector<std::vector<Cint>> map_frame(const Bits &fc_item, const Bits &payload_item,
+                                         const Loading &fc_loading,
+                                         const Loading &payload_loading, int payload_symbols,
+                                         Underrun underrun = Underrun{});
 
 // FFT
 
-// A block of 4096 complex values worth value * 2^exponent.
+// 4,096 complex mantissas worth x * 2^exponent, with a saturation flag per
+// element. Inputs and outputs are in natural order (time index or bin).
 struct FftBlock {
   std::vector<Cint> x;
+  std::vector<uint8_t> sat;
   int exponent = 0;
 };
 
-// Natural order in and out.
+constexpr int kFftShiftSum = 11;
+constexpr int kIfftShiftSum = 6;
+
+int32_t convergent_round(int64_t value, int shift);   // R(v, k)
+int32_t saturate16(int64_t value);                    // S(v)
+Cint twiddle(int t);                                  // T[t] = (c, d)
+uint32_t bit_reverse(uint32_t value, int bits);
+
 FftBlock fft(const FftBlock &in);
 FftBlock ifft(const FftBlock &in);
 
-uint32_t bit_reverse(uint32_t value, int bits);
+// The order the unit emits: sample j holds natural index bit_reverse(j, 12).
+std::vector<Cint> output_order(const std::vector<Cint> &natural);
 
 // SYMBOL SHAPER
 
+// Block exponent that the model gives the mapper's points at the IFFT input.
+constexpr int kMapperExponent = 0;
+
+constexpr int kPreambleLength = 5120;
+constexpr int kRampTail = 248;
+constexpr int kPrsLength = 2808;
+
+std::vector<int32_t> window_table();  // W[0..495]
+std::vector<int32_t> syncp_table();   // R[0..511], pre-window domain
+
+// Pre-window levels u[n] of a symbol body from the IFFT output.
+std::vector<int32_t> body_levels(const FftBlock &ifft_out);
+
 struct ShapedSymbol {
-  FftBlock body;  // IFFT output, natural order
+  std::vector<int32_t> body;  // u[0..4095]
   int gi = 556;
 };
 
-std::vector<int32_t> preamble_samples();
+// DAC codes of a PPDU: the preamble, then symbols[0] (the FC symbol) and
+// the payload symbols.
+std::vector<int32_t> shape_ppdu(const std::vector<ShapedSymbol> &symbols);
 
-// DAC samples of one PPDU: preamble, FC symbol and payload symbols.
-std::vector<int32_t> shape(const std::vector<ShapedSymbol> &symbols);
+// DAC codes of a priority-resolution signal.
+std::vector<int32_t> shape_prs();
 
 // WHOLE TRANSMITTER
 
+// The transmitter sizes the frame itself: the FC's PB size, rate, ROBO mode,
+// PB count, symbol count, GI and band are filled in from the frame, the tone
+// map and the mask. A sound frame takes its symbol count from fc.symbols.
 struct TxFrame {
-  FcFields fc;
-  std::vector<Bits> pbs;  // host bits of each PB
-  ToneMap map;
+  FcFields fc;            // type, tone map number, IDs, response and host field
+  std::vector<Bits> pbs;  // host bits of each PB (132 or 516 octets)
+  PbSize pb_size = PbSize::small;
+  Robo robo = Robo::off;
+  ToneMap map;            // the map named by fc.tone_map
   CarrierMask mask;
-  int robo_gi = 756;
+  int robo_gi = 756;      // FC symbol and ROBO payload symbols
+  Underrun underrun;
 };
 
 struct TxResult {
+  FcFields fc;
   Bits fc_block;
   Bits fc_item;
   Bits payload_item;
-  std::vector<std::vector<Cint>> points;  // FC symbol then payload symbols
-  std::vector<FftBlock> bodies;
-  std::vector<int32_t> dac;
+  std::vector<std::vector<Cint>> bins;  // IFFT inputs, FC symbol first
+  std::vector<FftBlock> bodies;         // IFFT outputs
+  std::vector<ShapedSymbol> symbols;
+  std::vector<int32_t> dac;             // the whole PPDU
 };
 
 TxResult transmit(const TxFrame &frame);

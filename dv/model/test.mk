@@ -1,7 +1,42 @@
-# Model self-tests. Each is a pure C++ program that prints PASS or FAIL.
+# Model self-tests. Each is a plain C++ program linked with the model library
+# that prints one PASS or FAIL line per run. They build into build/model-tests/
+# and run through scripts/run_test.sh like the unit tests.
 
-UNIT_TESTS += selftest_tx_bits
-selftest_tx_bits_TOP :=
+MODEL_TESTS += selftest_tx_bits
 selftest_tx_bits_CPP := dv/model/selftest_tx_bits.cpp
-selftest_tx_bits_MODEL := yes
 selftest_tx_bits_RUNS := +seed=1 +seed=2
+
+MODEL_TESTS += selftest_tx_map
+selftest_tx_map_CPP := dv/model/selftest_tx_map.cpp
+selftest_tx_map_RUNS := +seed=1 +seed=2
+
+MODEL_TESTS += selftest_tx_fft
+selftest_tx_fft_CPP := dv/model/selftest_tx_fft.cpp
+selftest_tx_fft_RUNS := +seed=1 +seed=2
+
+MODEL_TESTS += selftest_tx_shape
+selftest_tx_shape_CPP := dv/model/selftest_tx_shape.cpp
+selftest_tx_shape_RUNS := +seed=1 +seed=2
+
+MODEL_TEST_DIR ?= build/model-tests
+MODEL_TEST_LIB ?= build/model/libnks_model.a
+
+define MODEL_TEST_RULES
+$(MODEL_TEST_DIR)/$(1)/obj/$(1): $$($(1)_CPP) $$(MODEL_TEST_LIB) $$(wildcard dv/model/*.h dv/top/*.h)
+	@rm -f $$@
+	@mkdir -p $$(@D)
+	@echo "build $(1)"
+	@$$(CXX) -O2 -std=c++17 -Wall -Idv/model -Idv/top -o $$@ $$($(1)_CPP) $$(MODEL_TEST_LIB) \
+	  > $(MODEL_TEST_DIR)/$(1)/build.log 2>&1 || { tail -n 20 $(MODEL_TEST_DIR)/$(1)/build.log; rm -f $$@; exit 1; }
+
+.PHONY: test-$(1)
+test-$(1):
+	@$$(MAKE) --no-print-directory -f $$(firstword $$(MAKEFILE_LIST)) $(MODEL_TEST_DIR)/$(1)/obj/$(1) || true
+	@scripts/run_test.sh $(1) $(MODEL_TEST_DIR)/$(1)/obj/$(1) $$($(1)_RUNS)
+endef
+
+$(foreach t,$(MODEL_TESTS),$(eval $(call MODEL_TEST_RULES,$(t))))
+
+.PHONY: model-tests
+model-tests:
+	@status=0; for t in $(MODEL_TESTS); do $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) test-$$t || status=1; done; exit $$status

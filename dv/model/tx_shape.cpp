@@ -1,14 +1,179 @@
+#include <cmath>
+
 #include "nks_model.h"
 #include "tx_internal.h"
 
 namespace nks {
 
-std::vector<int32_t> preamble_samples() { model_fail("preamble_samples", "not implemented"); }
+// TABLES
 
-std::vector<int32_t> shape(const std::vector<ShapedSymbol> &) {
-  model_fail("shape", "not implemented");
+std::vector<int32_t> window_table() {
+  std::vector<int32_t> table(kRolloff);
+  for (int t = 0; t < kRolloff; ++t) {
+    table[t] = int32_t(std::lround(32768.0 * (0.5 - 0.5 * std::cos(M_PI * (t + 0.5) / kRolloff))));
+  }
+  return table;
 }
 
-TxResult transmit(const TxFrame &) { model_fail("transmit", "not implemented"); }
+std::vector<int32_t> syncp_table() {
+  std::vector<int32_t> table(kShortSymbol);
+  for (int n = 0; n < kShortSymbol; ++n) {
+    double sum = 0.0;
+    for (int m = 10; m <= 153; ++m) {
+      sum += std::cos(2.0 * M_PI * m * n / kShortSymbol + reference_phase(8 * m) * M_PI / 4.0);
+    }
+    table[n] = int32_t(std::lround(256.0 * std::sqrt(8.0) * sum));
+  }
+  return table;
+}
+
+// IFFT OUTPUT
+
+std::vector<int32_t> body_levels(const FftBlock &ifft_out) {
+  std::vector<int32_t> u(kFftSize);
+  const int e = ifft_out.exponent;
+  for (int n = 0; n < kFftSize; ++n) {
+    const int64_t y = ifft_out.x.at(n).re;
+    const int64_t value = e >= 5 ? y * (int64_t(1) << (e - 5)) : (y + (int64_t(1) << (4 - e))) >> (5 - e);
+    u[n] = saturate16(value);
+  }
+  return u;
+}
+
+// SEGMENTS
+
+namespace {
+
+struct Segment {
+  int start;
+  std::vector<int32_t> level;  // u of every extended sample
+};
+
+int32_t window_at(const std::vector<int32_t> &window, int j, int length) {
+  if (j < kRolloff) return window[j];
+  if (j >= length - kRolloff) return window[length - 1 - j];
+  return 32768;
+}
+
+std::vector<int32_t> sum_segments(const std::vector<Segment> &segments, int length) {
+  const std::vector<int32_t> window = window_table();
+  std::vector<int64_t> sum(length, 0);
+  std::vector<uint8_t> active(length, 0);
+  for (const Segment &segment : segments) {
+    const int extended = int(segment.level.size());
+    for (int j = 0; j < extended; ++j) {
+      const int n = segment.start + j;
+      if (n < 0 || n >= length) model_fail("shape", "segment outside the PPDU");
+      sum[n] += int64_t(segment.level[j]) * window_at(window, j, extended);
+      if (++active[n] > 2) model_fail("shape", "more than two segments at one sample");
+    }
+  }
+  std::vector<int32_t> dac(length);
+  for (int n = 0; n < length; ++n) {
+    const int64_t value = (sum[n] + (int64_t(1) << 18)) >> 19;
+    dac[n] = int32_t(value > 2047 ? 2047 : value < -2048 ? -2048 : value);
+  }
+  return dac;
+}
+
+Segment syncp_segment(int start, int length) {
+  const std::vector<int32_t> r = syncp_table();
+  Segment segment{start, std::vector<int32_t>(length)};
+  for (int j = 0; j < length; ++j) segment.level[j] = r[(j + 256) % kShortSymbol];
+  return segment;
+}
+
+}  // namespace
+
+std::vector<int32_t> shape_ppdu(const std::vector<ShapedSymbol> &symbols) {
+  if (symbols.empty()) model_fail("shape_ppdu", "a PPDU has an FC symbol");
+  std::vector<Segment> segments;
+
+  // Preamble
+  segments.push_back(syncp_segment(0, 4088));
+  const std::vector<int32_t> r = syncp_table();
+  Segment syncm{3840, std::vector<int32_t>(1528)};
+  for (int j = 0; j < 1528; ++j) syncm.level[j] = -r[j % kShortSymbol];
+  segments.push_back(syncm);
+
+  // FC and payload symbols
+  int start = kPreambleLength;
+  for (const ShapedSymbol &symbol : symbols) {
+    if (symbol.gi < 556 || symbol.gi > kMaxGi) model_fail("shape_ppdu", "GI out of range");
+    if (symbol.body.size() != size_t(kFftSize)) model_fail("shape_ppdu", "a body is 4,096 samples");
+    const int extended = kFftSize + symbol.gi + kRampTail;
+    Segment segment{start, std::vector<int32_t>(extended)};
+    for (int j = 0; j < extended; ++j) {
+      const int n = ((j - symbol.gi - kRampTail) % kFftSize + kFftSize) % kFftSize;
+      segment.level[j] = symbol.body[n];
+    }
+    segments.push_back(segment);
+    start += kFftSize + symbol.gi;
+  }
+  return sum_segments(segments, start + kRampTail);
+}
+
+std::vector<int32_t> shape_prs() { return sum_segments({syncp_segment(0, kPrsLength)}, kPrsLength); }
+
+// WHOLE TRANSMITTER
+
+TxResult transmit(const TxFrame &frame) {
+  TxResult result;
+  FcFields fc = frame.fc;
+  fc.band = frame.mask.band;
+  const int used = int(used_carriers(frame.mask).size());
+  const Loading fc_loading = qpsk_loading(frame.mask);
+  Loading loading;
+
+  if (fc.type == FrameType::sound) {
+    fc.pb_size = PbSize::none;
+    fc.rate = CodeRate::half;
+    fc.robo = Robo::off;
+    fc.pb_count = 0;
+    fc.gi = frame.map.gi;
+    loading = sound_loading(frame.mask);
+  } else if (fc.type == FrameType::sack || frame.pbs.empty()) {
+    fc.pb_size = PbSize::none;
+    fc.rate = CodeRate::half;
+    fc.robo = Robo::off;
+    fc.pb_count = 0;
+    fc.symbols = 0;
+    fc.gi = 0;
+  } else if (frame.robo != Robo::off) {
+    fc.pb_size = robo_pb_size(frame.robo);
+    fc.rate = CodeRate::half;
+    fc.robo = frame.robo;
+    fc.pb_count = int(frame.pbs.size());
+    fc.gi = frame.robo_gi;
+    loading = qpsk_loading(frame.mask);
+    fc.symbols = symbol_count(fc.pb_count, pb_coded_bits(fc.pb_size, fc.rate, fc.robo), loading.total);
+    result.payload_item = payload_item(frame.pbs, fc.pb_size, fc.rate, fc.robo, used);
+  } else {
+    fc.pb_size = frame.pb_size;
+    fc.rate = frame.map.rate;
+    fc.robo = Robo::off;
+    fc.pb_count = int(frame.pbs.size());
+    fc.gi = frame.map.gi;
+    loading = payload_loading(frame.map, frame.mask);
+    fc.symbols = symbol_count(fc.pb_count, pb_coded_bits(fc.pb_size, fc.rate, fc.robo), loading.total);
+    result.payload_item = payload_item(frame.pbs, fc.pb_size, fc.rate, fc.robo, used);
+  }
+
+  result.fc = fc;
+  result.fc_block = fc_block(fc);
+  result.fc_item = fc_item(result.fc_block, used);
+  result.bins = map_frame(result.fc_item, result.payload_item, fc_loading, loading, fc.symbols,
+                          frame.underrun);
+
+  for (size_t s = 0; s < result.bins.size(); ++s) {
+    FftBlock in;
+    in.x = result.bins[s];
+    in.exponent = kMapperExponent;
+    result.bodies.push_back(ifft(in));
+    result.symbols.push_back({body_levels(result.bodies.back()), s == 0 ? frame.robo_gi : fc.gi});
+  }
+  result.dac = shape_ppdu(result.symbols);
+  return result;
+}
 
 }  // namespace nks
