@@ -4,3 +4,7 @@
 LINT_TOPS += nks_common_sample
 ELAB_TOPS += nks_common_sample
 nks_common_sample_FILES := rtl/common/common.f rtl/lint/sample.f
+
+LINT_TOPS += nks_mapper
+ELAB_TOPS += nks_mapper
+nks_mapper_FILES := rtl/common/common.f rtl/mapper/mapper.f

@@ -1,0 +1,1 @@
+nks_mapper_tb_top.sv

@@ -1,0 +1,30 @@
+MAPPER_F := rtl/common/common.f rtl/mapper/mapper.f dv/unit/mapper/tb.f
+
+UNIT_TESTS += mapper_random
+mapper_random_TOP   := nks_mapper_tb_top
+mapper_random_F     := $(MAPPER_F)
+mapper_random_CPP   := dv/unit/mapper/mapper_tb.cpp
+mapper_random_MODEL := yes
+mapper_random_RUNS  := "+mode=random +seed=1" "+mode=random +seed=2" \
+                       "+mode=random +seed=3 +verilator+rand+reset+2 +verilator+seed+3"
+
+UNIT_TESTS += mapper_corner
+mapper_corner_TOP   := nks_mapper_tb_top
+mapper_corner_F     := $(MAPPER_F)
+mapper_corner_CPP   := dv/unit/mapper/mapper_tb.cpp
+mapper_corner_MODEL := yes
+mapper_corner_RUNS  := "+mode=corner +seed=1" "+mode=corner +seed=2"
+
+UNIT_TESTS += mapper_underrun
+mapper_underrun_TOP   := nks_mapper_tb_top
+mapper_underrun_F     := $(MAPPER_F)
+mapper_underrun_CPP   := dv/unit/mapper/mapper_tb.cpp
+mapper_underrun_MODEL := yes
+mapper_underrun_RUNS  := "+mode=underrun +seed=1" "+mode=underrun +seed=2"
+
+UNIT_TESTS += mapper_reset
+mapper_reset_TOP   := nks_mapper_tb_top
+mapper_reset_F     := $(MAPPER_F)
+mapper_reset_CPP   := dv/unit/mapper/mapper_tb.cpp
+mapper_reset_MODEL := yes
+mapper_reset_RUNS  := "+mode=reset +seed=1" "+mode=reset +seed=2 +verilator+rand+reset+2 +verilator+seed+2"
