@@ -92,9 +92,11 @@ class InputBuffer {
   BlockLlrs llrs() const;
 
  private:
-  BlockGeometry geometry_;
   CodeRate rate_;
   int limit_;
+  int symbols_;
+  int info_rows_;
+  int parity_rows_;
   std::vector<int32_t> info_;    // Ri rows x 4
   std::vector<int32_t> parity_;  // Rp rows x 4
 };
@@ -121,7 +123,7 @@ DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, const Verd
                           const RxConfig &config = RxConfig{});
 
 // The back end's checksum verdict (descrambled first unless is_fc).
-DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, bool is_fc,
+DecodeResult turbo_decode_crc(const BlockLlrs &llrs, int iteration_limit, bool is_fc,
                           const RxConfig &config = RxConfig{});
 
 int mean_llr(const BlockLlrs &llrs);
@@ -205,17 +207,19 @@ class BackEnd {
 
  private:
   struct Slot {
+    int id;
     int frame_id;
     int pb_idx;
-    bool filled;  // this PB's latest stream was stored
+    bool done;    // its record is written, the body waits for the host
+    bool passed;  // verdict of the latest stored stream
     std::vector<uint32_t> body;
-    bool passed;
   };
   RxConfig config_;
   int reserved_ = 0;
+  int next_id_ = 0;
   std::deque<Record> fifo_;
-  std::vector<Slot> slots_;  // bodies held, written or waiting for the host
-  std::deque<int> fifo_slots_;  // slot owner per FIFO entry, -1 without body
+  std::deque<int> fifo_slots_;  // slot per record, -1 without a body
+  std::vector<Slot> slots_;
 };
 
 }  // namespace nks::rx

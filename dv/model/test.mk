@@ -40,3 +40,9 @@ $(foreach t,$(MODEL_TESTS),$(eval $(call MODEL_TEST_RULES,$(t))))
 .PHONY: model-tests
 model-tests:
 	@status=0; for t in $(MODEL_TESTS); do $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) test-$$t || status=1; done; exit $$status
+
+UNIT_TESTS += selftest_rx
+selftest_rx_TOP :=
+selftest_rx_CPP := dv/model/selftest_rx.cpp
+selftest_rx_MODEL := yes
+selftest_rx_RUNS := +seed=1 +seed=2
