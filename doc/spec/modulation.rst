@@ -229,13 +229,14 @@ data. The shaper gives the mapper one deadline strobe for each symbol of the fra
 (FC symbol first), at the latest time at which the mapper can still complete the
 symbol (the symbol chapter gives the timing).
 
-A symbol is late when its deadline strobe comes before the mapper has taken all
-the bits it needs. From that cycle on, the frame is in underrun:
+A symbol is late when its deadline strobe comes before the mapper has placed
+all of its bins. The mapper places bins in order, and it only ever waits at a
+carrier whose bits have not all arrived. From the cycle after the strobe, the
+frame is in underrun:
 
-- In the late symbol, carriers whose bits were all taken before the strobe keep
-  their data. The first carrier still missing bits, and every later used carrier
-  of the symbol, are PN carriers. Bits already taken for that first carrier are
-  dropped.
+- In the late symbol, carriers already placed keep their data. The carrier the
+  mapper was waiting for, and every later used carrier of the symbol, are PN
+  carriers. Bits already taken for that carrier are dropped.
 - Every later symbol of the frame is a PN symbol: all its used carriers are PN
   carriers, as in a sound symbol, and it is emitted without waiting for bits.
 - The rest of the frame's items is read and dropped up to the ``last`` of its
@@ -245,9 +246,10 @@ the bits it needs. From that cycle on, the frame is in underrun:
 The PN generator is not reset at the underrun. It continues from its state, and if
 the FC symbol is late it is reset as usual at the first payload symbol.
 
-A symbol that is already complete when its strobe comes is not late, even if it
-is still being emitted. A strobe for a symbol that the mapper has not started yet
-makes that symbol late from its first carrier.
+A symbol whose bins have all been placed is not late, even if its last points are
+still in the pipeline. A strobe for a symbol that the mapper has not started yet
+makes that symbol late from its first carrier. Strobes that arrive while the
+mapper has no frame are ignored.
 
 Reserved codes
 --------------
@@ -265,7 +267,10 @@ bins 2,048 to 4,095 are always zero, because the shaper takes twice the real par
 of the IFFT output instead of building a Hermitian spectrum. The last bin of a
 symbol has ``last`` set.
 
-The symbol token (``nks_pkg::sym_tok_t``), held over the 4,096 points, carries:
+Each point goes with the FFT's block token (``nks_pkg::fft_tok_t``), held over
+the 4,096 points of the symbol. Its ``inverse`` is 1 and its ``exponent`` is -13,
+so the FFT reads 8,192 as 1.0. Its ``sym`` field is the symbol token
+(``nks_pkg::sym_tok_t``):
 
 =================== =============================================================
 Field               Value
@@ -285,11 +290,16 @@ Field               Value
 
 A PN symbol after an underrun keeps the kind of the symbol it replaces.
 
+Before the first bin of every symbol the mapper claims a shaper bank: it waits
+for ``bank_ready`` and pulses ``bank_take`` (symbol chapter). After the last bin
+of every symbol has been taken it pulses ``fft_drain`` for one cycle, so the FFT
+flushes the symbol out.
+
 Mapper ports
 ------------
 
 ``nks_mapper`` has the parameter ``CFG`` (``nks_pkg::nks_cfg_t``) and the type
-parameters ``frame_tok_t``, ``bits_beat_t``, ``sym_tok_t``, ``tm_read_req_t``,
+parameters ``frame_tok_t``, ``bits_beat_t``, ``sym_tok_t``, ``fft_tok_t``, ``tm_read_req_t``,
 ``tm_read_rsp_t``, ``nm_read_req_t`` and ``nm_read_rsp_t``, with the defaults of
 ``nks_pkg``.
 
@@ -309,11 +319,14 @@ Port                    Dir    Type              Use
 ``nm_req``              out    ``nm_read_req_t`` notch-mask read: group of 8 carriers
 ``nm_rsp``              in     ``nm_read_rsp_t`` mask bits, one cycle after the request
 ``sym_deadline``        in     logic             one-cycle strobe, next symbol's deadline
+``bank_ready``          in     logic             the shaper has a bank for a symbol
+``bank_take``           out    logic             a bank is claimed for the next symbol
 ``out_valid``           out    logic             point offered
 ``out_ready``           in     logic             point taken
 ``out_re``, ``out_im``  out    signed            point, ``CFG.fft_width`` bits a rail
 ``out_last``            out    logic             bin 4,095 of a symbol
-``out_tok``             out    ``sym_tok_t``     symbol token
+``out_tok``             out    ``fft_tok_t``     block token with the symbol token
+``fft_drain``           out    logic             one-cycle strobe after a symbol's last bin
 ``status_valid``        out    logic             one-cycle strobe after the last symbol
 ``status_frame_id``     out    logic [7:0]       frame of the status
 ``status_underrun``     out    logic             the frame had an underrun
@@ -330,11 +343,11 @@ Streams follow the usual rule: a transfer happens in a cycle with valid and read
 both high, and an offered item and its data stay unchanged until taken.
 ``status_valid`` is a strobe that cannot be refused.
 
-While ``rst_n`` is low ``frame_ready``, ``bits_ready``, ``out_valid`` and
-``status_valid`` are low and no read is requested. From the first cycle after
-reset the mapper is idle, ``frame_ready`` is high, and the PN generator is reset
-again at the next frame. A reset in the middle of a symbol abandons the frame
-without a status.
+While ``rst_n`` is low ``frame_ready``, ``bits_ready``, ``out_valid``,
+``bank_take`` and ``status_valid`` are low and no read is requested. In the first
+cycle after reset the mapper is still held, and from the second it is idle with
+``frame_ready`` high. A reset in the middle of a symbol abandons the frame without
+a status.
 
 Microarchitecture
 -----------------
