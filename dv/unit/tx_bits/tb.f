@@ -1,0 +1,1 @@
+nks_tx_bits_tb_top.sv

@@ -1,0 +1,38 @@
+# Transmit bit path. Every run compares both output streams with the model.
+TX_BITS_F   := rtl/common/common.f rtl/tx_bits/tx_bits.f
+TX_BITS_CPP := dv/unit/tx_bits/tx_bits_tb.cpp
+
+# Every size, rate and ROBO mode, then random frames with input gaps, output
+# backpressure, discarded, sound and SACK frames, and FC re-encode requests
+UNIT_TESTS += tx_bits_frames
+tx_bits_frames_TOP   := nks_tx_bits_tb_top
+tx_bits_frames_F     := $(TX_BITS_F) dv/unit/tx_bits/tb.f
+tx_bits_frames_CPP   := $(TX_BITS_CPP)
+tx_bits_frames_MODEL := yes
+tx_bits_frames_RUNS  := "+mode=0 +seed=1" "+mode=0 +seed=2" "+mode=0 +seed=3" \
+                        "+mode=0 +seed=4 +verilator+rand+reset+2 +verilator+seed+4"
+
+# PB bodies that end early or run long
+UNIT_TESTS += tx_bits_length
+tx_bits_length_TOP   := nks_tx_bits_tb_top
+tx_bits_length_F     := $(TX_BITS_F) dv/unit/tx_bits/tb.f
+tx_bits_length_CPP   := $(TX_BITS_CPP)
+tx_bits_length_MODEL := yes
+tx_bits_length_RUNS  := "+mode=1 +seed=1" "+mode=1 +seed=2"
+
+# Reset in mid-frame, ports during and after reset, then exact frames
+UNIT_TESTS += tx_bits_reset
+tx_bits_reset_TOP   := nks_tx_bits_tb_top
+tx_bits_reset_F     := $(TX_BITS_F) dv/unit/tx_bits/tb.f
+tx_bits_reset_CPP   := $(TX_BITS_CPP)
+tx_bits_reset_MODEL := yes
+tx_bits_reset_RUNS  := "+mode=2 +seed=1" "+mode=2 +seed=2" \
+                       "+mode=2 +seed=3 +verilator+rand+reset+2 +verilator+seed+3"
+
+# Sustained encoder rate over eight 520-octet PBs at each code rate
+UNIT_TESTS += tx_bits_rate
+tx_bits_rate_TOP   := nks_tx_bits_tb_top
+tx_bits_rate_F     := $(TX_BITS_F) dv/unit/tx_bits/tb.f
+tx_bits_rate_CPP   := $(TX_BITS_CPP)
+tx_bits_rate_MODEL := yes
+tx_bits_rate_RUNS  := "+mode=3 +seed=1 +rate=0" "+mode=3 +seed=1 +rate=1" "+mode=3 +seed=1 +rate=2"

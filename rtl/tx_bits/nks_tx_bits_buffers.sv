@@ -1,0 +1,91 @@
+// Three PB buffers, each a natural-read and an interleaved-read copy of the same words.
+module nks_tx_bits_buffers (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                    write_en,
+    input logic [     nks_tx_bits_pkg::SLOT_W-1:0] write_slot,
+    input logic [nks_tx_bits_pkg::WORD_ADDR_W-1:0] write_addr,
+    input logic [     nks_tx_bits_pkg::WORD_W-1:0] write_data,
+
+    input  logic [     nks_tx_bits_pkg::SLOT_W-1:0] prepass_slot,
+    input  logic                                    prepass_natural_en,
+    input  logic [nks_tx_bits_pkg::WORD_ADDR_W-1:0] prepass_natural_addr,
+    output logic [     nks_tx_bits_pkg::WORD_W-1:0] prepass_natural_word,
+    input  logic                                    prepass_interleaved_en,
+    input  logic [nks_tx_bits_pkg::WORD_ADDR_W-1:0] prepass_interleaved_addr,
+    output logic [     nks_tx_bits_pkg::WORD_W-1:0] prepass_interleaved_word,
+
+    input  logic [     nks_tx_bits_pkg::SLOT_W-1:0] encode_slot,
+    input  logic                                    encode_natural_en,
+    input  logic [nks_tx_bits_pkg::WORD_ADDR_W-1:0] encode_natural_addr,
+    output logic [     nks_tx_bits_pkg::WORD_W-1:0] encode_natural_word,
+    input  logic                                    encode_interleaved_en,
+    input  logic [nks_tx_bits_pkg::WORD_ADDR_W-1:0] encode_interleaved_addr,
+    output logic [     nks_tx_bits_pkg::WORD_W-1:0] encode_interleaved_word
+);
+
+  import nks_tx_bits_pkg::*;
+
+  logic [NUM_SLOTS-1:0][WORD_W-1:0] natural_rdata;
+  logic [NUM_SLOTS-1:0][WORD_W-1:0] interleaved_rdata;
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    logic                   write_hit;
+    logic                   prepass_natural_hit;
+    logic                   prepass_interleaved_hit;
+    logic                   encode_natural_hit;
+    logic                   encode_interleaved_hit;
+    logic [WORD_ADDR_W-1:0] natural_addr;
+    logic [WORD_ADDR_W-1:0] interleaved_addr;
+
+    assign write_hit               = write_en && write_slot == SLOT_W'(s);
+    assign prepass_natural_hit     = prepass_natural_en && prepass_slot == SLOT_W'(s);
+    assign prepass_interleaved_hit = prepass_interleaved_en && prepass_slot == SLOT_W'(s);
+    assign encode_natural_hit      = encode_natural_en && encode_slot == SLOT_W'(s);
+    assign encode_interleaved_hit  = encode_interleaved_en && encode_slot == SLOT_W'(s);
+
+    assign natural_addr = write_hit ? write_addr :
+        prepass_natural_hit ? prepass_natural_addr : encode_natural_addr;
+    assign interleaved_addr = write_hit ? write_addr :
+        prepass_interleaved_hit ? prepass_interleaved_addr : encode_interleaved_addr;
+
+    nks_ram_1rw #(
+        .DEPTH(PB_WORDS_MAX),
+        .WIDTH(WORD_W)
+    ) u_natural (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (write_hit || prepass_natural_hit || encode_natural_hit),
+        .we   (write_hit),
+        .addr (natural_addr),
+        .wdata(write_data),
+        .rdata(natural_rdata[s])
+    );
+
+    nks_ram_1rw #(
+        .DEPTH(PB_WORDS_MAX),
+        .WIDTH(WORD_W)
+    ) u_interleaved (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (write_hit || prepass_interleaved_hit || encode_interleaved_hit),
+        .we   (write_hit),
+        .addr (interleaved_addr),
+        .wdata(write_data),
+        .rdata(interleaved_rdata[s])
+    );
+
+    // One owner a slot: the loader, the pre-pass or the encoder.
+    a_one_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $onehot0({write_hit, prepass_natural_hit || prepass_interleaved_hit,
+                  encode_natural_hit || encode_interleaved_hit}));
+  end
+
+  assign prepass_natural_word     = natural_rdata[prepass_slot];
+  assign prepass_interleaved_word = interleaved_rdata[prepass_slot];
+  assign encode_natural_word      = natural_rdata[encode_slot];
+  assign encode_interleaved_word  = interleaved_rdata[encode_slot];
+
+endmodule
