@@ -8,3 +8,7 @@ nks_common_sample_FILES := rtl/common/common.f rtl/lint/sample.f
 LINT_TOPS += nks_mapper
 ELAB_TOPS += nks_mapper
 nks_mapper_FILES := rtl/common/common.f rtl/mapper/mapper.f
+
+LINT_TOPS += nks_demapper
+ELAB_TOPS += nks_demapper
+nks_demapper_FILES := rtl/common/common.f rtl/demapper/demapper.f

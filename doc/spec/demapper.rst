@@ -251,8 +251,12 @@ The frame ends at the last carrier of the payload symbol whose token has
   are 0. This covers a PB that had received some rows and every PB that had
   received none, so the decoder sees exactly ``pb_count`` PBs a frame.
 
-After the last beat of the frame the demapper pulses ``frame_done`` with the
-frame ID, which ends the frame's time in flight for the host's commits.
+When the frame's last beat has left the unit, the demapper pulses
+``frame_done`` with the frame ID, which ends the frame's time in flight for the
+host's commits. A frame that produces no rows (its FC failed, it was refused,
+or it is a sound frame) pulses ``frame_done`` when its last payload symbol is
+taken. The next FC symbol is held at the input until ``frame_done`` of the
+previous frame, so the rows of two frames never mix.
 
 Output to the decoder
 ---------------------

@@ -54,7 +54,7 @@ module nks_demapper #(
   frame_tok_t info;
   logic       info_valid;
   logic       copies_ready;
-  logic [4:0][nks_demapper_pkg::OUT_ROWS_W-1:0] start_row;
+  logic [3:0][nks_demapper_pkg::OUT_ROWS_W-1:0] start_row;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,6 +97,7 @@ module nks_demapper #(
   logic       seq_busy;
   logic       rows_done;
   logic [nks_pkg::FRAME_ID_W-1:0] rows_done_id;
+  logic       rows_release;
 
   assign is_fc_symbol  = in_tok.kind == nks_pkg::SYM_FC;
   assign is_payload    = in_tok.kind == nks_pkg::SYM_PAYLOAD;
@@ -151,7 +152,7 @@ module nks_demapper #(
 
       if (route_fire && is_payload) begin
         payload_busy <= 1'b1;
-      end else if (rows_done) begin
+      end else if (rows_release) begin
         payload_busy <= 1'b0;
       end
     end
@@ -230,7 +231,7 @@ module nks_demapper #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fc_busy <= 1'b0;
-    end else if (route_fire && is_fc_symbol) begin
+    end else if (route_fire && is_fc_symbol && in_last) begin
       fc_busy <= 1'b1;
     end else if (fc_finished) begin
       fc_busy <= 1'b0;
@@ -325,19 +326,33 @@ module nks_demapper #(
   // ---------------------------------------------------------------------------
   // FRAME DONE
   // ---------------------------------------------------------------------------
-  // Frames without rows end when their last payload or sound symbol is taken.
-  logic dropped_end;
+  // A frame with rows is done once its last beat has left the output slice.
+  // The next FC waits for that too, so nothing else can be in the slice. A
+  // frame without rows ends when its last payload or sound symbol is taken.
+  logic                           done_pending;
+  logic [nks_pkg::FRAME_ID_W-1:0] done_pending_id;
+  logic                           dropped_end;
 
-  assign dropped_end = drop_fire && in_last && in_tok.last && (is_payload || is_sound);
+  assign rows_release = done_pending && !seq_row_valid && !row_valid;
+  assign dropped_end  = drop_fire && in_last && in_tok.last && (is_payload || is_sound);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_done    <= 1'b0;
-      frame_done_id <= '0;
+      done_pending    <= 1'b0;
+      done_pending_id <= '0;
+      frame_done      <= 1'b0;
+      frame_done_id   <= '0;
     end else begin
-      frame_done <= rows_done || dropped_end;
       if (rows_done) begin
-        frame_done_id <= rows_done_id;
+        done_pending    <= 1'b1;
+        done_pending_id <= rows_done_id;
+      end else if (rows_release) begin
+        done_pending <= 1'b0;
+      end
+
+      frame_done <= rows_release || dropped_end;
+      if (rows_release) begin
+        frame_done_id <= done_pending_id;
       end else if (dropped_end) begin
         frame_done_id <= in_tok.frame_id;
       end
@@ -358,7 +373,10 @@ module nks_demapper #(
   assert property (@(posedge clk) disable iff (!rst_n) fc_reading |-> !seq_busy);
 
   a_one_frame_end :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rows_done && dropped_end));
+  assert property (@(posedge clk) disable iff (!rst_n) !(rows_release && dropped_end));
+
+  a_done_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) rows_done |-> !done_pending);
 
   a_row_tok_held :
   assert property (@(posedge clk) disable iff (!rst_n)

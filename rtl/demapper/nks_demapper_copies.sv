@@ -8,7 +8,7 @@ module nks_demapper_copies (
     input logic [nks_pkg::USED_CARRIERS_W-1:0]        used_carriers,
 
     output logic                                      ready,        // start rows valid
-    output logic [4:0][nks_demapper_pkg::OUT_ROWS_W-1:0] start_row  // entry k for copy k, entry 0 is 0
+    output logic [3:0][nks_demapper_pkg::OUT_ROWS_W-1:0] start_row  // entry k-1 for copy k
 );
 
   import nks_demapper_pkg::*;
@@ -110,9 +110,9 @@ module nks_demapper_copies (
 
         STORE: begin
           if (rounded >= block_bits) begin
-            start_row[copy] <= OUT_ROWS_W'((rounded - block_bits) >> 2);
+            start_row[copy-1'b1] <= OUT_ROWS_W'((rounded - block_bits) >> 2);
           end else begin
-            start_row[copy] <= OUT_ROWS_W'(rounded >> 2);
+            start_row[copy-1'b1] <= OUT_ROWS_W'(rounded >> 2);
           end
           if (copy + 1'b1 == copies) begin
             state <= IDLE;

@@ -13,7 +13,7 @@ module nks_demapper_rows #(
     /* verilator lint_off UNUSEDSIGNAL */
     input frame_tok_t                                      frame,      // held while the frame runs
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [4:0][nks_demapper_pkg::OUT_ROWS_W-1:0]    start_row,
+    input logic [3:0][nks_demapper_pkg::OUT_ROWS_W-1:0]    start_row,  // copies 1 to 4
 
     input  logic                  in_valid,
     output logic                  in_ready,
@@ -108,9 +108,17 @@ module nks_demapper_rows #(
   logic block_wrap;
   logic capture;
   logic last_pb;
-  logic [2:0] next_copy;
+  logic [OUT_ROWS_W-1:0] next_start;
 
-  assign next_copy  = (copy == 3'd4) ? 3'd0 : copy + 1'b1;
+  always_comb begin
+    unique case (copy)
+      3'd0:    next_start = start_row[0];
+      3'd1:    next_start = start_row[1];
+      3'd2:    next_start = start_row[2];
+      3'd3:    next_start = start_row[3];
+      default: next_start = '0;
+    endcase
+  end
 
   assign out_load   = !out_valid || out_ready;
   assign in_ready   = (state == RUN && (in_end || out_load)) || state == SURPLUS;
@@ -121,7 +129,7 @@ module nks_demapper_rows #(
   assign copy_end   = rows_done == format.total_rows - 1'b1;
   assign last_copy  = copy + 1'b1 == copies;
   assign block_wrap = generator.t == format.total_rows - 1'b1;
-  assign capture    = !last_copy && generator.t == start_row[next_copy];
+  assign capture    = !last_copy && generator.t == next_start;
   assign last_pb    = {1'b0, pb.pb_idx} + 6'd1 == pb_count;
 
   // Copy k+1 resumes from the row where copy k passed its start row, which can

@@ -1,0 +1,1 @@
+nks_demapper_tb_top.sv
