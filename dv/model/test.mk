@@ -18,6 +18,14 @@ MODEL_TESTS += selftest_tx_shape
 selftest_tx_shape_CPP := dv/model/selftest_tx_shape.cpp
 selftest_tx_shape_RUNS := +seed=1 +seed=2
 
+MODEL_TESTS += test_channel
+test_channel_CPP := dv/top/test_channel.cpp dv/top/channel_model.cpp
+test_channel_RUNS := +seed=1 +seed=2
+
+MODEL_TESTS += test_channel_afe
+test_channel_afe_CPP := dv/top/test_channel_afe.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+test_channel_afe_RUNS := +seed=1
+
 MODEL_TEST_DIR ?= build/model-tests
 MODEL_TEST_LIB ?= build/model/libnks_model.a
 

@@ -1,0 +1,97 @@
+#pragma once
+
+#include <cstddef>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+namespace nks::top {
+
+// Analog levels are in converter full-scale units: 1.0 is the DAC's largest
+// code and the ADC's clipping level at 0 dB gain.
+
+struct Tap {
+  int delay = 0;      // samples
+  double gain = 1.0;
+};
+
+struct Interferer {
+  double frequency_hz = 0;
+  double amplitude = 0;  // peak
+  double phase = 0;      // radians at receiver sample 0
+};
+
+// Bursts locked to the mains phase. The phase runs from 0 to 1 over one
+// mains period, and 0 is the positive-going zero crossing.
+struct ImpulseNoise {
+  bool enabled = false;
+  double mains_period = 1666666.667;  // samples, 60 Hz at 100 MSa/s
+  double window_start = 0.25;         // phase window of the bursts
+  double window_end = 0.30;           // below window_start means it wraps
+  int bursts_per_cycle = 1;
+  int burst_length = 400;             // samples
+  double amplitude = 0.5;             // peak at the burst start
+  double decay = 100.0;               // samples per e-fold
+  double ring_hz = 5.0e6;             // ringing frequency
+};
+
+struct ChannelConfig {
+  std::vector<Tap> taps = {Tap{}};
+  double noise_rms = 0;                    // after colouring
+  std::vector<double> noise_filter = {1.0};  // FIR on white noise
+  std::vector<Interferer> interferers;
+  ImpulseNoise impulses;
+  double mains_phase = 0;                  // mains phase at receiver sample 0
+  double clock_offset_ppm = 0;             // receiver sample period longer by this much
+  int latency = 256;                       // samples, lookahead of the resampler
+  uint64_t seed = 1;
+};
+
+// One direction of the medium at 100 MSa/s. Each call to step() takes the
+// transmitter's next sample and returns the receiver's next sample. The
+// receiver's sample n is taken at transmitter time n (1 + ppm 1e-6) - latency,
+// so the two clocks drift apart while the tick counts stay equal.
+class Channel {
+ public:
+  explicit Channel(const ChannelConfig &config);
+
+  double step(double transmitted);
+
+  // Mains phase of the receiver sample that the next step() returns, and the
+  // zero-cross detector output derived from it (high for phase below 0.5).
+  double mains_phase() const;
+  bool mains_high() const { return mains_phase() < 0.5; }
+
+  // True while the last returned sample held impulse noise.
+  bool in_burst() const { return burst_active_; }
+
+  long samples() const { return received_; }
+
+ private:
+  double gaussian();
+  double uniform();
+  double interpolate(double time) const;
+  double impulse_sample();
+  void schedule_bursts(long cycle);
+
+  ChannelConfig config_;
+  uint64_t state_;
+  double noise_scale_;
+  std::vector<double> noise_history_;
+  size_t noise_index_ = 0;
+  std::vector<double> kernel_;             // windowed sinc, per phase
+  std::deque<double> faded_;               // channel output before resampling
+  long faded_first_ = 0;                   // transmitter index of faded_.front()
+  std::vector<double> tx_history_;         // ring for the taps
+  size_t tx_index_ = 0;
+  long transmitted_ = 0;
+  long received_ = 0;
+  long scheduled_cycle_ = -1;
+  std::deque<long> burst_starts_;
+  long burst_start_ = -1;
+  double burst_phase_ = 0;
+  double burst_sign_ = 1;
+  bool burst_active_ = false;
+};
+
+}  // namespace nks::top
