@@ -4,6 +4,7 @@ module nks_mapper #(
     parameter type frame_tok_t = nks_pkg::frame_tok_t,
     parameter type bits_beat_t = nks_pkg::bits_beat_t,
     parameter type sym_tok_t = nks_pkg::sym_tok_t,
+    parameter type fft_tok_t = nks_pkg::fft_tok_t,
     parameter type tm_read_req_t = nks_pkg::tm_read_req_t,
     parameter type tm_read_rsp_t = nks_pkg::tm_read_rsp_t,
     parameter type nm_read_req_t = nks_pkg::nm_read_req_t,
@@ -29,8 +30,10 @@ module nks_mapper #(
     output nm_read_req_t nm_req,
     input  nm_read_rsp_t nm_rsp,
 
-    // Symbol deadlines from the shaper
-    input logic sym_deadline,
+    // Symbol deadlines and bank credits from the shaper
+    input  logic sym_deadline,
+    input  logic bank_ready,
+    output logic bank_take,
 
     // Points to the IFFT
     output logic                      out_valid,
@@ -38,7 +41,8 @@ module nks_mapper #(
     output logic signed [POINT_W-1:0] out_re,
     output logic signed [POINT_W-1:0] out_im,
     output logic                      out_last,
-    output sym_tok_t                  out_tok,
+    output fft_tok_t                  out_tok,
+    output logic                      fft_drain,
 
     // Frame status
     output logic                           status_valid,
@@ -65,6 +69,7 @@ module nks_mapper #(
   localparam logic [1:0] KIND_DATA = 2'd1;
   localparam logic [1:0] KIND_PN = 2'd2;
   localparam logic [2:0] MOD_QPSK = 3'd1;
+  localparam int MAPPER_EXPONENT = -13;  // 8,192 is 1.0
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -84,7 +89,7 @@ module nks_mapper #(
     logic signed [POINT_W-1:0] re;
     logic signed [POINT_W-1:0] im;
     logic                      last;
-    sym_tok_t                  tok;
+    fft_tok_t                  tok;
   } point_t;
 
   // ---------------------------------------------------------------------------
@@ -154,7 +159,9 @@ module nks_mapper #(
           end
         end
         ST_FETCH: begin
-          state <= ST_LOAD;
+          if (bank_ready) begin
+            state <= ST_LOAD;
+          end
         end
         ST_LOAD: begin
           state <= ST_WALK;
@@ -235,7 +242,7 @@ module nks_mapper #(
     group_request = 1'b0;
     request_group = '0;
     if (state == ST_FETCH) begin
-      group_request = 1'b1;
+      group_request = bank_ready;
     end else if (walk_fire && bin[2:0] == 3'd0 && !bin[BIN_W-1] && bin[BIN_W-2:3] != LAST_GROUP) begin
       group_request = 1'b1;
       request_group = bin[BIN_W-2:3] + 1'b1;
@@ -415,6 +422,7 @@ module nks_mapper #(
   end
 
   assign walk_fire = state == ST_WALK && advance && can_issue;
+  assign bank_take = state == ST_FETCH && bank_ready;
 
   // ---------------------------------------------------------------------------
   // PN GENERATOR
@@ -433,6 +441,7 @@ module nks_mapper #(
   // SYMBOL TOKEN
   // ---------------------------------------------------------------------------
   sym_tok_t symbol_tok;
+  fft_tok_t block_tok;
 
   always_comb begin
     symbol_tok          = '0;
@@ -449,6 +458,11 @@ module nks_mapper #(
     symbol_tok.robo     = frame_robo;
     symbol_tok.band     = frame_band;
     symbol_tok.last     = sym_pos == POS_W'(frame_sym_count);
+
+    block_tok           = '0;
+    block_tok.sym       = symbol_tok;
+    block_tok.inverse   = 1'b1;
+    block_tok.exponent  = FFT_EXP_W'(MAPPER_EXPONENT);
   end
 
   // ---------------------------------------------------------------------------
@@ -459,7 +473,7 @@ module nks_mapper #(
 
   nks_mapper_point #(
       .CFG      (CFG),
-      .sym_tok_t(sym_tok_t)
+      .sym_tok_t(fft_tok_t)
   ) u_point (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -470,7 +484,7 @@ module nks_mapper #(
       .in_bits  (issue_bits),
       .in_bin   (bin),
       .in_last  (bin == LAST_BIN),
-      .in_tok   (symbol_tok),
+      .in_tok   (block_tok),
       .out_valid(point_valid),
       .out_re   (point.re),
       .out_im   (point.im),
@@ -497,6 +511,14 @@ module nks_mapper #(
   assign out_im   = out_point.im;
   assign out_last = out_point.last;
   assign out_tok  = out_point.tok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_drain <= 1'b0;
+    end else begin
+      fft_drain <= out_valid && out_ready && out_last;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // STATUS
@@ -558,6 +580,9 @@ module nks_mapper #(
 
   a_take_available :
   assert property (@(posedge clk) disable iff (!rst_n) walk_fire |-> take <= acc_count);
+
+  a_take_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_take |-> bank_ready);
 
   a_no_ready_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE |-> !bits_ready);

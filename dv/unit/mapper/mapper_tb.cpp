@@ -87,34 +87,38 @@ std::vector<Cint> full_symbol(const std::vector<Cint> &carriers) {
   return bins;
 }
 
+// The first used carrier that a stall at `starve_at` payload bits leaves unfed.
+nks::Underrun underrun_point(const Frame &frame, const Loading &loading) {
+  nks::Underrun point;
+  if (frame.starve_at == SIZE_MAX) return point;
+  size_t position = 0;
+  for (int s = 0; s < frame.sym_count; ++s) {
+    for (size_t c = 0; c < loading.carrier.size(); ++c) {
+      if (loading.bits[c] == 0) continue;
+      if (position + loading.bits[c] > frame.starve_at) return nks::Underrun{1 + s, int(c)};
+      position += loading.bits[c];
+    }
+  }
+  return point;
+}
+
 std::vector<ExpectedSymbol> expected_symbols(const Frame &frame) {
   std::vector<ExpectedSymbol> out;
   if (frame.discard) return out;
-  nks::PnGenerator pn;
-  pn.reset();
-  size_t position = 0;
-  const Loading fc_loading = nks::qpsk_loading(frame.mask);
-  ExpectedSymbol fc{full_symbol(nks::map_symbol(frame.fc_item, position, fc_loading, pn)),
-                    frame.id, kSymFc, 0, frame.slot, int(frame.robo), int(frame.mask.band), frame.fc_gi,
-                    frame.sym_count == 0};
-  out.push_back(fc);
-
-  // An underrun leaves the stream as it was at the stall, and the rest is PN fill.
-  Bits payload = frame.type == FrameType::sound ? Bits{} : frame.payload_item;
-  if (frame.starve_at < payload.size()) payload.resize(frame.starve_at);
   const Loading loading = payload_loading_of(frame);
-  pn.reset();
-  position = 0;
-  for (int s = 0; s < frame.sym_count; ++s) {
-    ExpectedSymbol sym{full_symbol(nks::map_symbol(payload, position, loading, pn)),
+  const Bits payload = frame.type == FrameType::sound ? Bits{} : frame.payload_item;
+  const auto bins = nks::map_frame(frame.fc_item, payload, nks::qpsk_loading(frame.mask), loading,
+                                   frame.sym_count, underrun_point(frame, loading));
+  for (int s = 0; s <= frame.sym_count; ++s) {
+    ExpectedSymbol sym{full_symbol(bins.at(s)),
                        frame.id,
-                       frame.type == FrameType::sound ? kSymSound : kSymPayload,
-                       s,
+                       s == 0 ? kSymFc : frame.type == FrameType::sound ? kSymSound : kSymPayload,
+                       s == 0 ? 0 : s - 1,
                        frame.slot,
                        int(frame.robo),
                        int(frame.mask.band),
-                       frame.gi,
-                       s == frame.sym_count - 1};
+                       s == 0 ? frame.fc_gi : frame.gi,
+                       s == frame.sym_count};
     out.push_back(sym);
   }
   return out;
@@ -171,6 +175,7 @@ class MapperBench {
     }
     simulate();
     bench_.check(symbols_checked_ > 0, "no symbol was checked");
+    if (mode_ != "reset") bench_.check(takes_ == symbols_checked_, "one bank claim a symbol");
     bench_.pass("mode=" + mode_ + " frames=" + std::to_string(frames_done_) +
                 " symbols=" + std::to_string(symbols_checked_));
   }
@@ -367,6 +372,7 @@ class MapperBench {
     dut_.tm_rsp_valid = 0;
     dut_.nm_rsp_valid = 0;
     dut_.sym_deadline = 0;
+    dut_.bank_ready = 0;
     dut_.out_ready = 0;
   }
 
@@ -433,6 +439,9 @@ class MapperBench {
         expected_.clear();
         statuses_.clear();
         beats_.clear();
+        releases_.clear();
+        credits_ = 2;
+        drain_due_ = false;
         frame_offered = beat_offered = tm_pending = nm_pending = false;
         reset_at_ = 0;
         bin = 0;
@@ -472,6 +481,13 @@ class MapperBench {
       }
       dut_.out_ready = bench_.chance(out_rate);
       dut_.sym_deadline = 0;
+
+      // Shaper banks: two credits, each returned a while after its symbol left
+      while (!releases_.empty() && releases_.front() <= n) {
+        releases_.pop_front();
+        ++credits_;
+      }
+      dut_.bank_ready = credits_ > 0 && bench_.chance(0.9);
 
       // Underrun: once the mapper has emptied its pipeline, send the deadline strobes
       if (stalled && out_quiet > 64 && strobes_left_ == 0 && !owner_resumed_[beats_.front().frame_index]) {
@@ -514,7 +530,18 @@ class MapperBench {
       } else {
         ++out_quiet;
       }
-      if (dut_.out_valid && dut_.out_ready) check_point(bin);
+      if (dut_.bank_take) {
+        bench_.check(dut_.bank_ready && credits_ > 0, "bank claimed without a credit");
+        --credits_;
+        ++takes_;
+      }
+      bench_.check(bool(dut_.fft_drain) == drain_due_, "FFT drain not exactly one cycle after a symbol");
+      drain_due_ = false;
+      if (dut_.out_valid && dut_.out_ready) {
+        drain_due_ = dut_.out_last;
+        if (dut_.out_last) releases_.push_back(n + bench_.uniform(1, 3000));
+        check_point(bin);
+      }
 
       if (dut_.status_valid) check_status();
 
@@ -562,6 +589,7 @@ class MapperBench {
     bench_.check(dut_.out_band == unsigned(sym.band), where + ": band");
     bench_.check(dut_.out_gi == unsigned(sym.gi), where + ": guard interval");
     bench_.check(dut_.out_sym_last == sym.last, where + ": last symbol flag");
+    bench_.check(dut_.out_inverse == 1 && dut_.out_exponent == (-13 & 0x1f), where + ": FFT token");
     bench_.check(bool(dut_.out_last) == (bin == kBins - 1), where + ": last bin flag");
     if (++bin == kBins) {
       bin = 0;
@@ -591,6 +619,10 @@ class MapperBench {
   std::array<ToneMap, kSlots> maps_{};
   CarrierMask mask_{};
   std::array<bool, 64> owner_resumed_{};
+  std::deque<uint64_t> releases_;
+  int credits_ = 2;
+  int takes_ = 0;
+  bool drain_due_ = false;
   int strobes_left_ = 0;
   int strobe_owner_ = 0;
   uint64_t reset_at_ = 0;

@@ -37,20 +37,25 @@ module nks_mapper_tb_top
     input  logic [           7:0] nm_rsp_mask,
 
     input logic sym_deadline,
+    input logic bank_ready,
+    output logic bank_take,
+    output logic fft_drain,
+    output logic out_inverse,
+    output logic signed [4:0] out_exponent,
 
-    output logic                   out_valid,
-    input  logic                   out_ready,
-    output logic signed [    15:0] out_re,
-    output logic signed [    15:0] out_im,
-    output logic                   out_last,
-    output logic [ FRAME_ID_W-1:0] out_frame_id,
-    output logic [            2:0] out_kind,
-    output logic [SYM_COUNT_W-1:0] out_sym_idx,
-    output logic [ MAP_SLOT_W-1:0] out_map_slot,
-    output logic [            1:0] out_robo,
-    output logic                   out_band,
-    output logic [       GI_W-1:0] out_gi,
-    output logic                   out_sym_last,
+    output logic                          out_valid,
+    input  logic                          out_ready,
+    output logic signed [           15:0] out_re,
+    output logic signed [           15:0] out_im,
+    output logic                          out_last,
+    output logic        [ FRAME_ID_W-1:0] out_frame_id,
+    output logic        [            2:0] out_kind,
+    output logic        [SYM_COUNT_W-1:0] out_sym_idx,
+    output logic        [ MAP_SLOT_W-1:0] out_map_slot,
+    output logic        [            1:0] out_robo,
+    output logic                          out_band,
+    output logic        [       GI_W-1:0] out_gi,
+    output logic                          out_sym_last,
 
     output logic                  status_valid,
     output logic [FRAME_ID_W-1:0] status_frame_id,
@@ -64,20 +69,20 @@ module nks_mapper_tb_top
   tm_read_rsp_t tm_rsp;
   nm_read_req_t nm_req;
   nm_read_rsp_t nm_rsp;
-  sym_tok_t     out_tok;
+  fft_tok_t     out_tok;
 
   always_comb begin
-    frame_tok            = '0;
-    frame_tok.frame_id   = frame_id;
-    frame_tok.frame_type = frame_type_e'(frame_type);
-    frame_tok.robo       = robo_mode_e'(frame_robo);
-    frame_tok.band       = band_e'(frame_band);
-    frame_tok.map_slot   = frame_map_slot;
-    frame_tok.gi         = frame_gi;
-    frame_tok.fc_gi      = frame_fc_gi;
-    frame_tok.pb_count   = frame_pb_count;
-    frame_tok.sym_count  = frame_sym_count;
-    frame_tok.discard    = frame_discard;
+    frame_tok              = '0;
+    frame_tok.frame_id     = frame_id;
+    frame_tok.frame_type   = frame_type_e'(frame_type);
+    frame_tok.robo         = robo_mode_e'(frame_robo);
+    frame_tok.band         = band_e'(frame_band);
+    frame_tok.map_slot     = frame_map_slot;
+    frame_tok.gi           = frame_gi;
+    frame_tok.fc_gi        = frame_fc_gi;
+    frame_tok.pb_count     = frame_pb_count;
+    frame_tok.sym_count    = frame_sym_count;
+    frame_tok.discard      = frame_discard;
 
     bits_beat              = '0;
     bits_beat.data         = bits_data;
@@ -86,12 +91,12 @@ module nks_mapper_tb_top
     bits_beat.tok.is_fc    = bits_is_fc;
     bits_beat.tok.frame_id = bits_frame_id;
 
-    tm_rsp       = '0;
-    tm_rsp.valid = tm_rsp_valid;
-    tm_rsp.codes = tm_rsp_codes;
-    nm_rsp       = '0;
-    nm_rsp.valid = nm_rsp_valid;
-    nm_rsp.mask  = nm_rsp_mask;
+    tm_rsp                 = '0;
+    tm_rsp.valid           = tm_rsp_valid;
+    tm_rsp.codes           = tm_rsp_codes;
+    nm_rsp                 = '0;
+    nm_rsp.valid           = nm_rsp_valid;
+    nm_rsp.mask            = nm_rsp_mask;
   end
 
   assign tm_req_valid = tm_req.valid;
@@ -100,14 +105,16 @@ module nks_mapper_tb_top
   assign nm_req_valid = nm_req.valid;
   assign nm_req_group = 9'(nm_req.group);
 
-  assign out_frame_id = out_tok.frame_id;
-  assign out_kind     = out_tok.kind;
-  assign out_sym_idx  = out_tok.sym_idx;
-  assign out_map_slot = out_tok.map_slot;
-  assign out_robo     = out_tok.robo;
-  assign out_band     = out_tok.band;
-  assign out_gi       = out_tok.gi;
-  assign out_sym_last = out_tok.last;
+  assign out_frame_id = out_tok.sym.frame_id;
+  assign out_kind     = out_tok.sym.kind;
+  assign out_sym_idx  = out_tok.sym.sym_idx;
+  assign out_map_slot = out_tok.sym.map_slot;
+  assign out_robo     = out_tok.sym.robo;
+  assign out_band     = out_tok.sym.band;
+  assign out_gi       = out_tok.sym.gi;
+  assign out_sym_last = out_tok.sym.last;
+  assign out_inverse  = out_tok.inverse;
+  assign out_exponent = out_tok.exponent;
 
   nks_mapper u_mapper (
       .clk            (clk),
@@ -123,6 +130,9 @@ module nks_mapper_tb_top
       .nm_req         (nm_req),
       .nm_rsp         (nm_rsp),
       .sym_deadline   (sym_deadline),
+      .bank_ready     (bank_ready),
+      .bank_take      (bank_take),
+      .fft_drain      (fft_drain),
       .out_valid      (out_valid),
       .out_ready      (out_ready),
       .out_re         (out_re),
