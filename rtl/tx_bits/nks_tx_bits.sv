@@ -77,7 +77,7 @@ module nks_tx_bits #(
       frame_tok.frame_type != FRAME_SACK && frame_tok.frame_type != FRAME_SOUND;
 
   assign frame_ready = running && fc_job_in_ready && pb_job_in_ready && order_in_ready;
-  assign frame_fire  = frame_valid && frame_ready;
+  assign frame_fire = frame_valid && frame_ready;
 
   always_comb begin
     fc_job_in.frame_id      = frame_tok.frame_id;
@@ -91,8 +91,8 @@ module nks_tx_bits #(
     pb_job_in.pb_count      = frame_tok.pb_count;
     pb_job_in.discard       = frame_tok.discard;
 
-    order_in.frame_id    = frame_tok.frame_id;
-    order_in.has_payload = has_pbs;
+    order_in.frame_id       = frame_tok.frame_id;
+    order_in.has_payload    = has_pbs;
   end
 
   logic    fc_job_valid;
@@ -105,6 +105,12 @@ module nks_tx_bits #(
   logic    order_ready;
   order_t  order;
   logic    fc_job_empty;
+  logic [$clog2(JOB_DEPTH+1)-1:0] unused_fc_jobs_count;
+  logic [$clog2(JOB_DEPTH+1)-1:0] unused_pb_jobs_count;
+  logic [$clog2(JOB_DEPTH+1)-1:0] unused_order_count;
+  logic    unused_fc_jobs_full;
+  logic    unused_pb_jobs_full;
+  logic    unused_order_full;
   logic    pb_job_empty;
   logic    order_empty;
 
@@ -120,8 +126,8 @@ module nks_tx_bits #(
       .out_valid(fc_job_valid),
       .out_ready(fc_job_ready),
       .out_data (fc_job),
-      .count    (),
-      .full     (),
+      .count    (unused_fc_jobs_count),
+      .full     (unused_fc_jobs_full),
       .empty    (fc_job_empty)
   );
 
@@ -137,8 +143,8 @@ module nks_tx_bits #(
       .out_valid(pb_job_valid),
       .out_ready(pb_job_ready),
       .out_data (pb_job),
-      .count    (),
-      .full     (),
+      .count    (unused_pb_jobs_count),
+      .full     (unused_pb_jobs_full),
       .empty    (pb_job_empty)
   );
 
@@ -154,25 +160,25 @@ module nks_tx_bits #(
       .out_valid(order_valid),
       .out_ready(order_ready),
       .out_data (order),
-      .count    (),
-      .full     (),
+      .count    (unused_order_count),
+      .full     (unused_order_full),
       .empty    (order_empty)
   );
 
   // ---------------------------------------------------------------------------
   // FC PATHS
   // ---------------------------------------------------------------------------
-  logic                       fc_block_valid;
-  logic                       fc_block_ready;
-  logic [FC_BLOCK_BITS-1:0]   fc_block;
-  logic [USED_CARRIERS_W-1:0] fc_used_carriers;
-  logic [FRAME_ID_W-1:0]      fc_frame_id;
-  logic                       fc_valid;
-  logic                       fc_ready;
-  bits_beat_t                 fc_beat;
-  logic                       fc_idle;
-  logic                       reenc_idle;
-  logic                       reenc_in_ready;
+  logic                             fc_block_valid;
+  logic                             fc_block_ready;
+  logic       [  FC_BLOCK_BITS-1:0] fc_block;
+  logic       [USED_CARRIERS_W-1:0] fc_used_carriers;
+  logic       [     FRAME_ID_W-1:0] fc_frame_id;
+  logic                             fc_valid;
+  logic                             fc_ready;
+  bits_beat_t                       fc_beat;
+  logic                             fc_idle;
+  logic                             reenc_idle;
+  logic                             reenc_in_ready;
 
   nks_tx_bits_fc_in #(
       .axis_req_t(axis_req_t),
@@ -238,20 +244,20 @@ module nks_tx_bits #(
     SLOT_PREPASSED
   } slot_state_e;
 
-  slot_state_e [NUM_SLOTS-1:0] slot_state;
-  pb_meta_t    [NUM_SLOTS-1:0] slot_meta;
-  rsc_state_t  [NUM_SLOTS-1:0] slot_start_natural;
-  rsc_state_t  [NUM_SLOTS-1:0] slot_start_interleaved;
-  logic        [NUM_SLOTS-1:0] slot_free;
+  slot_state_e [  NUM_SLOTS-1:0] slot_state;
+  pb_meta_t    [  NUM_SLOTS-1:0] slot_meta;
+  rsc_state_t  [  NUM_SLOTS-1:0] slot_start_natural;
+  rsc_state_t  [  NUM_SLOTS-1:0] slot_start_interleaved;
+  logic        [  NUM_SLOTS-1:0] slot_free;
 
-  logic                   write_en;
-  logic [SLOT_W-1:0]      write_slot;
-  logic [WORD_ADDR_W-1:0] write_addr;
-  logic [WORD_W-1:0]      write_data;
-  logic                   loaded;
-  logic [SLOT_W-1:0]      loaded_slot;
-  pb_meta_t               loaded_meta;
-  logic                   load_idle;
+  logic                          write_en;
+  logic        [     SLOT_W-1:0] write_slot;
+  logic        [WORD_ADDR_W-1:0] write_addr;
+  logic        [     WORD_W-1:0] write_data;
+  logic                          loaded;
+  logic        [     SLOT_W-1:0] loaded_slot;
+  pb_meta_t                      loaded_meta;
+  logic                          load_idle;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_free
     assign slot_free[s] = slot_state[s] == SLOT_FREE;
@@ -281,20 +287,20 @@ module nks_tx_bits #(
       .idle         (load_idle)
   );
 
-  logic [SLOT_W-1:0]      prepass_ptr;
+  logic [     SLOT_W-1:0] prepass_ptr;
   logic                   prepass_natural_en;
   logic [WORD_ADDR_W-1:0] prepass_natural_addr;
-  logic [WORD_W-1:0]      prepass_natural_word;
+  logic [     WORD_W-1:0] prepass_natural_word;
   logic                   prepass_interleaved_en;
   logic [WORD_ADDR_W-1:0] prepass_interleaved_addr;
-  logic [WORD_W-1:0]      prepass_interleaved_word;
-  logic [SLOT_W-1:0]      encode_ptr;
+  logic [     WORD_W-1:0] prepass_interleaved_word;
+  logic [     SLOT_W-1:0] encode_ptr;
   logic                   encode_natural_en;
   logic [WORD_ADDR_W-1:0] encode_natural_addr;
-  logic [WORD_W-1:0]      encode_natural_word;
+  logic [     WORD_W-1:0] encode_natural_word;
   logic                   encode_interleaved_en;
   logic [WORD_ADDR_W-1:0] encode_interleaved_addr;
-  logic [WORD_W-1:0]      encode_interleaved_word;
+  logic [     WORD_W-1:0] encode_interleaved_word;
 
   nks_tx_bits_buffers u_buffers (
       .clk                     (clk),
@@ -322,24 +328,28 @@ module nks_tx_bits #(
   // ---------------------------------------------------------------------------
   // PRE-PASS AND ENCODING PASS
   // ---------------------------------------------------------------------------
-  logic         prepass_active;
-  logic         prepass_start;
-  logic         prepass_done;
-  code_params_t prepass_params;
-  rsc_state_t   prepass_end_natural;
-  rsc_state_t   prepass_end_interleaved;
+  logic               prepass_busy;
+  logic         [4:0] unused_prepass_sym;  // the pre-pass only needs its end states
+  logic               encode_busy;
+  rsc_state_t   [1:0] unused_encode_end;  // checked inside the encoder
+  logic               prepass_active;
+  logic               prepass_start;
+  logic               prepass_done;
+  code_params_t       prepass_params;
+  rsc_state_t         prepass_end_natural;
+  rsc_state_t         prepass_end_interleaved;
 
-  logic         encode_active;
-  logic         encode_start;
-  logic         encode_done;
-  code_params_t encode_params;
-  logic         encode_half;
-  logic [1:0]   encode_settle;  // last coded-store writes still in flight
-  logic         sym_valid;
-  logic         sym_a;
-  logic         sym_b;
-  logic         sym_y1;
-  logic         sym_y2;
+  logic               encode_active;
+  logic               encode_start;
+  logic               encode_done;
+  code_params_t       encode_params;
+  logic               encode_half;
+  logic         [1:0] encode_settle;  // last coded-store writes still in flight
+  logic               sym_valid;
+  logic               sym_a;
+  logic               sym_b;
+  logic               sym_y1;
+  logic               sym_y2;
 
   logic         [1:0] half_full;
   pb_meta_t     [1:0] half_meta;
@@ -347,8 +357,8 @@ module nks_tx_bits #(
   logic               released_half;
 
   assign prepass_params = code_params(slot_meta[prepass_ptr].pb_size, slot_meta[prepass_ptr].rate);
-  assign encode_params  = code_params(slot_meta[encode_ptr].pb_size, slot_meta[encode_ptr].rate);
-  assign prepass_start  = !prepass_active && slot_state[prepass_ptr] == SLOT_LOADED;
+  assign encode_params = code_params(slot_meta[encode_ptr].pb_size, slot_meta[encode_ptr].rate);
+  assign prepass_start = !prepass_active && slot_state[prepass_ptr] == SLOT_LOADED;
   assign encode_start   = !encode_active && slot_state[encode_ptr] == SLOT_PREPASSED &&
       !half_full[encode_half] && encode_settle == '0;
 
@@ -358,7 +368,7 @@ module nks_tx_bits #(
       .clk              (clk),
       .rst_n            (rst_n),
       .start            (prepass_start),
-      .busy             (),
+      .busy             (prepass_busy),
       .params           (prepass_params),
       .start_natural    ('0),
       .start_interleaved('0),
@@ -368,11 +378,11 @@ module nks_tx_bits #(
       .interleaved_en   (prepass_interleaved_en),
       .interleaved_addr (prepass_interleaved_addr),
       .interleaved_word (prepass_interleaved_word),
-      .sym_valid        (),
-      .sym_a            (),
-      .sym_b            (),
-      .sym_y1           (),
-      .sym_y2           (),
+      .sym_valid        (unused_prepass_sym[0]),
+      .sym_a            (unused_prepass_sym[1]),
+      .sym_b            (unused_prepass_sym[2]),
+      .sym_y1           (unused_prepass_sym[3]),
+      .sym_y2           (unused_prepass_sym[4]),
       .done             (prepass_done),
       .end_natural      (prepass_end_natural),
       .end_interleaved  (prepass_end_interleaved)
@@ -384,7 +394,7 @@ module nks_tx_bits #(
       .clk              (clk),
       .rst_n            (rst_n),
       .start            (encode_start),
-      .busy             (),
+      .busy             (encode_busy),
       .params           (encode_params),
       .start_natural    (slot_start_natural[encode_ptr]),
       .start_interleaved(slot_start_interleaved[encode_ptr]),
@@ -400,8 +410,8 @@ module nks_tx_bits #(
       .sym_y1           (sym_y1),
       .sym_y2           (sym_y2),
       .done             (encode_done),
-      .end_natural      (),
-      .end_interleaved  ()
+      .end_natural      (unused_encode_end[0]),
+      .end_interleaved  (unused_encode_end[1])
   );
 
   // Slot and half bookkeeping
@@ -429,12 +439,14 @@ module nks_tx_bits #(
         prepass_active <= 1'b1;
       end
       if (prepass_done) begin
-        prepass_active                      <= 1'b0;
-        slot_state[prepass_ptr]             <= SLOT_PREPASSED;
-        slot_start_natural[prepass_ptr]     <= circulation_state(
-            prepass_params.residue, prepass_end_natural);
+        prepass_active <= 1'b0;
+        slot_state[prepass_ptr] <= SLOT_PREPASSED;
+        slot_start_natural[prepass_ptr] <= circulation_state(
+            prepass_params.residue, prepass_end_natural
+        );
         slot_start_interleaved[prepass_ptr] <= circulation_state(
-            prepass_params.residue, prepass_end_interleaved);
+            prepass_params.residue, prepass_end_interleaved
+        );
         prepass_ptr <= (prepass_ptr == SLOT_W'(NUM_SLOTS - 1)) ? '0 : prepass_ptr + 1'b1;
       end
 
@@ -446,7 +458,7 @@ module nks_tx_bits #(
       if (encode_done) begin
         encode_active          <= 1'b0;
         slot_state[encode_ptr] <= SLOT_FREE;
-        encode_ptr <= (encode_ptr == SLOT_W'(NUM_SLOTS - 1)) ? '0 : encode_ptr + 1'b1;
+        encode_ptr             <= (encode_ptr == SLOT_W'(NUM_SLOTS - 1)) ? '0 : encode_ptr + 1'b1;
       end
       // The half becomes readable once the puncturer's last write has landed.
       if (encode_settle[1]) begin
@@ -462,18 +474,18 @@ module nks_tx_bits #(
   // ---------------------------------------------------------------------------
   // PUNCTURING AND OUTPUT
   // ---------------------------------------------------------------------------
-  logic                   info_en;
-  logic [1:0]             info_bank;
-  logic [BANK_ADDR_W-1:0] info_addr;
-  logic [1:0]             info_data;
-  logic                   parity_en;
-  logic [1:0]             parity_bank;
-  logic [BANK_ADDR_W-1:0] parity_addr;
-  logic [1:0]             parity_data;
-  logic                   payload_valid;
-  logic                   payload_ready;
-  bits_beat_t             payload_beat;
-  logic                   out_idle;
+  logic                         info_en;
+  logic       [            1:0] info_bank;
+  logic       [BANK_ADDR_W-1:0] info_addr;
+  logic       [            1:0] info_data;
+  logic                         parity_en;
+  logic       [            1:0] parity_bank;
+  logic       [BANK_ADDR_W-1:0] parity_addr;
+  logic       [            1:0] parity_data;
+  logic                         payload_valid;
+  logic                         payload_ready;
+  bits_beat_t                   payload_beat;
+  logic                         out_idle;
 
   nks_tx_bits_punct u_punct (
       .clk        (clk),
@@ -500,24 +512,24 @@ module nks_tx_bits #(
   nks_tx_bits_out #(
       .bits_beat_t(bits_beat_t)
   ) u_out (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .info_en     (info_en),
-      .info_bank   (info_bank),
-      .info_addr   (info_addr),
-      .info_data   (info_data),
-      .parity_en   (parity_en),
-      .parity_bank (parity_bank),
-      .parity_addr (parity_addr),
-      .parity_data (parity_data),
-      .half_full   (half_full),
-      .half_meta   (half_meta),
-      .half_release(half_release),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .info_en      (info_en),
+      .info_bank    (info_bank),
+      .info_addr    (info_addr),
+      .info_data    (info_data),
+      .parity_en    (parity_en),
+      .parity_bank  (parity_bank),
+      .parity_addr  (parity_addr),
+      .parity_data  (parity_data),
+      .half_full    (half_full),
+      .half_meta    (half_meta),
+      .half_release (half_release),
       .released_half(released_half),
-      .out_valid   (payload_valid),
-      .out_ready   (payload_ready),
-      .out_beat    (payload_beat),
-      .idle        (out_idle)
+      .out_valid    (payload_valid),
+      .out_ready    (payload_ready),
+      .out_beat     (payload_beat),
+      .idle         (out_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -576,6 +588,12 @@ module nks_tx_bits #(
 
   a_loaded_into_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n) loaded |-> slot_state[loaded_slot] == SLOT_FREE);
+
+  a_prepass_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) prepass_start |-> !prepass_busy);
+
+  a_encode_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) encode_start |-> !encode_busy);
 
   a_encode_half_free :
   assert property (@(posedge clk) disable iff (!rst_n) encode_settle[1] |-> !half_full[encode_half]);

@@ -39,11 +39,11 @@ module nks_tx_bits_buffers (
     logic [WORD_ADDR_W-1:0] natural_addr;
     logic [WORD_ADDR_W-1:0] interleaved_addr;
 
-    assign write_hit               = write_en && write_slot == SLOT_W'(s);
-    assign prepass_natural_hit     = prepass_natural_en && prepass_slot == SLOT_W'(s);
+    assign write_hit = write_en && write_slot == SLOT_W'(s);
+    assign prepass_natural_hit = prepass_natural_en && prepass_slot == SLOT_W'(s);
     assign prepass_interleaved_hit = prepass_interleaved_en && prepass_slot == SLOT_W'(s);
-    assign encode_natural_hit      = encode_natural_en && encode_slot == SLOT_W'(s);
-    assign encode_interleaved_hit  = encode_interleaved_en && encode_slot == SLOT_W'(s);
+    assign encode_natural_hit = encode_natural_en && encode_slot == SLOT_W'(s);
+    assign encode_interleaved_hit = encode_interleaved_en && encode_slot == SLOT_W'(s);
 
     assign natural_addr = write_hit ? write_addr :
         prepass_natural_hit ? prepass_natural_addr : encode_natural_addr;
@@ -78,9 +78,13 @@ module nks_tx_bits_buffers (
 
     // One owner a slot: the loader, the pre-pass or the encoder.
     a_one_owner :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $onehot0({write_hit, prepass_natural_hit || prepass_interleaved_hit,
-                  encode_natural_hit || encode_interleaved_hit}));
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {
+          write_hit,
+          prepass_natural_hit || prepass_interleaved_hit,
+          encode_natural_hit || encode_interleaved_hit
+        }
+    ));
   end
 
   assign prepass_natural_word     = natural_rdata[prepass_slot];

@@ -5,11 +5,11 @@ module nks_tx_bits_fc #(
     input logic clk,
     input logic rst_n,
 
-    input  logic                                     in_valid,
-    output logic                                     in_ready,
-    input  logic [         nks_pkg::FC_BLOCK_BITS-1:0] in_block,
-    input  logic [       nks_pkg::USED_CARRIERS_W-1:0] in_used_carriers,
-    input  logic [            nks_pkg::FRAME_ID_W-1:0] in_frame_id,
+    input  logic                                in_valid,
+    output logic                                in_ready,
+    input  logic [  nks_pkg::FC_BLOCK_BITS-1:0] in_block,
+    input  logic [nks_pkg::USED_CARRIERS_W-1:0] in_used_carriers,
+    input  logic [     nks_pkg::FRAME_ID_W-1:0] in_frame_id,
 
     output logic       out_valid,
     input  logic       out_ready,
@@ -63,7 +63,7 @@ module nks_tx_bits_fc #(
         parity_ptr = parity_ptr + FC_STEP;
         if (parity_ptr >= FC_ROWS) begin
           parity_start = parity_start + 1;
-          parity_ptr = parity_start;
+          parity_ptr   = parity_start;
         end
       end else begin
         row = info_ptr;
@@ -71,7 +71,7 @@ module nks_tx_bits_fc #(
         info_ptr = info_ptr + FC_STEP;
         if (info_ptr >= FC_ROWS) begin
           info_start = info_start + 1;
-          info_ptr = info_start;
+          info_ptr   = info_start;
         end
       end
       for (int m = 0; m < 4; m++) begin
@@ -93,28 +93,28 @@ module nks_tx_bits_fc #(
     ENC_HOLD
   } enc_state_e;
 
-  enc_state_e                            enc_state;
-  logic       [     FC_BLOCK_BITS-1:0]   block;
-  logic       [     FC_BLOCK_BITS-1:0]   parity;
-  logic       [          FC_SYM_W-1:0]   step_index;
-  logic       [          FC_SYM_W-1:0]   base;  // P0 * j mod N
-  logic       [          FC_SYM_W-1:0]   interleaved_index;
-  rsc_state_t                            state_natural;
-  rsc_state_t                            state_interleaved;
-  rsc_state_t                            start_natural;
-  rsc_state_t                            start_interleaved;
-  logic       [USED_CARRIERS_W-1:0]      used_carriers;
-  logic       [     FRAME_ID_W-1:0]      frame_id;
-  logic                                  natural_a;
-  logic                                  natural_b;
-  logic                                  interleaved_a;
-  logic                                  interleaved_b;
-  rsc_out_t                              step_natural;
-  rsc_out_t                              step_interleaved;
-  logic                                  last_step;
-  logic                                  hand_over;
-  logic       [     FC_CODED_BITS-1:0]   coded;
-  logic       [     FC_CODED_BITS-1:0]   interleaved;
+  enc_state_e                       enc_state;
+  logic       [  FC_BLOCK_BITS-1:0] block;
+  logic       [  FC_BLOCK_BITS-1:0] parity;
+  logic       [       FC_SYM_W-1:0] step_index;
+  logic       [       FC_SYM_W-1:0] base;  // P0 * j mod N
+  logic       [       FC_SYM_W-1:0] interleaved_index;
+  rsc_state_t                       state_natural;
+  rsc_state_t                       state_interleaved;
+  rsc_state_t                       start_natural;
+  rsc_state_t                       start_interleaved;
+  logic       [USED_CARRIERS_W-1:0] used_carriers;
+  logic       [     FRAME_ID_W-1:0] frame_id;
+  logic                             natural_a;
+  logic                             natural_b;
+  logic                             interleaved_a;
+  logic                             interleaved_b;
+  rsc_out_t                         step_natural;
+  rsc_out_t                         step_interleaved;
+  logic                             last_step;
+  logic                             hand_over;
+  logic       [  FC_CODED_BITS-1:0] coded;
+  logic       [  FC_CODED_BITS-1:0] interleaved;
 
   assign in_ready = enc_state == ENC_IDLE;
   assign last_step = step_index == FC_SYM_W'(FC_SYMBOLS - 1);
@@ -203,11 +203,11 @@ module nks_tx_bits_fc #(
   // ---------------------------------------------------------------------------
   // The block rotates by two bits a beat, so carrier i finds c[i mod 256] at
   // position 0 and c[(i + 128) mod 256] at position 128.
-  logic                         copy_valid;
-  logic [    FC_CODED_BITS-1:0] rotating;
-  logic [   CARRIER_BITS_W-1:0] remaining;  // bits still to send
-  logic [       FRAME_ID_W-1:0] copy_frame_id;
-  logic                         copy_done;
+  logic                      copy_valid;
+  logic [ FC_CODED_BITS-1:0] rotating;
+  logic [CARRIER_BITS_W-1:0] remaining;  // bits still to send
+  logic [    FRAME_ID_W-1:0] copy_frame_id;
+  logic                      copy_done;
 
   assign hand_over = enc_state == ENC_HOLD && (!copy_valid || copy_done);
   assign copy_done = out_valid && out_ready && out_beat.last;

@@ -5,7 +5,7 @@ module nks_tx_bits_fc_in #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic enable,  // low while the unit leaves reset
+    input logic enable, // low while the unit leaves reset
 
     input  logic                     job_valid,
     output logic                     job_ready,
@@ -14,11 +14,11 @@ module nks_tx_bits_fc_in #(
     input  axis_req_t s_axis_fc_req,
     output axis_rsp_t s_axis_fc_rsp,
 
-    output logic                                       block_valid,
-    input  logic                                       block_ready,
-    output logic [         nks_pkg::FC_BLOCK_BITS-1:0] block,
-    output logic [       nks_pkg::USED_CARRIERS_W-1:0] used_carriers,
-    output logic [            nks_pkg::FRAME_ID_W-1:0] frame_id
+    output logic                                block_valid,
+    input  logic                                block_ready,
+    output logic [  nks_pkg::FC_BLOCK_BITS-1:0] block,
+    output logic [nks_pkg::USED_CARRIERS_W-1:0] used_carriers,
+    output logic [     nks_pkg::FRAME_ID_W-1:0] frame_id
 );
 
   import nks_pkg::*;
@@ -35,13 +35,15 @@ module nks_tx_bits_fc_in #(
   logic                     complete;
   logic                     word_fire;
   logic [             23:0] crc;
+  logic                     unused_tuser;
 
   always_comb begin
     s_axis_fc_rsp        = '0;
     s_axis_fc_rsp.tready = enable && job_valid && !complete;
   end
 
-  assign word_fire = s_axis_fc_req.tvalid && s_axis_fc_rsp.tready;
+  assign word_fire    = s_axis_fc_req.tvalid && s_axis_fc_rsp.tready;
+  assign unused_tuser = s_axis_fc_req.tuser;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,10 +80,10 @@ module nks_tx_bits_fc_in #(
   end
   assign block[FC_FIELD_BITS-1:0] = fields;
 
-  assign block_valid   = complete;
-  assign job_ready     = block_valid && block_ready;
-  assign used_carriers = job.used_carriers;
-  assign frame_id      = job.frame_id;
+  assign block_valid              = complete;
+  assign job_ready                = block_valid && block_ready;
+  assign used_carriers            = job.used_carriers;
+  assign frame_id                 = job.frame_id;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

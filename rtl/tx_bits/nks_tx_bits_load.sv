@@ -5,26 +5,26 @@ module nks_tx_bits_load #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic enable,  // low while the unit leaves reset
+    input logic enable, // low while the unit leaves reset
 
-    input  logic                      job_valid,
-    output logic                      job_ready,
-    input  nks_tx_bits_pkg::pb_job_t  job,
+    input  logic                     job_valid,
+    output logic                     job_ready,
+    input  nks_tx_bits_pkg::pb_job_t job,
 
     input  axis_req_t s_axis_pb_req,
     output axis_rsp_t s_axis_pb_rsp,
 
     // PB buffer writes, both copies of one slot
-    input  logic [nks_tx_bits_pkg::NUM_SLOTS-1:0]   slot_free,
+    input  logic [  nks_tx_bits_pkg::NUM_SLOTS-1:0] slot_free,
     output logic                                    write_en,
-    output logic [   nks_tx_bits_pkg::SLOT_W-1:0]   write_slot,
+    output logic [     nks_tx_bits_pkg::SLOT_W-1:0] write_slot,
     output logic [nks_tx_bits_pkg::WORD_ADDR_W-1:0] write_addr,
     output logic [     nks_tx_bits_pkg::WORD_W-1:0] write_data,
 
     // One pulse per PB written, after its last write
-    output logic                      loaded,
-    output logic [nks_tx_bits_pkg::SLOT_W-1:0] loaded_slot,
-    output nks_tx_bits_pkg::pb_meta_t loaded_meta,
+    output logic                                                    loaded,
+    output logic                      [nks_tx_bits_pkg::SLOT_W-1:0] loaded_slot,
+    output nks_tx_bits_pkg::pb_meta_t                               loaded_meta,
 
     output logic pb_len_error,
     output logic idle
@@ -45,42 +45,49 @@ module nks_tx_bits_load #(
     LOAD_DISCARD
   } load_state_e;
 
-  load_state_e                   load_state;
-  pb_job_t                       current;
-  code_params_t                  params;
-  logic        [ PB_IDX_W-1:0]   pb_idx;
-  logic        [   SLOT_W-1:0]   slot;
-  logic        [WORD_ADDR_W-1:0] word_index;
-  logic                          padding;  // body ended early, zero octets follow
-  logic                          tlast_seen;
-  logic        [         31:0]   crc;
-  logic        [         10:1]   scrambler;
-  logic                          word_fire;
-  logic                          body_write;
-  logic                          last_body_word;
-  logic                          last_pb;
-  logic        [   WORD_W-1:0]   body_word;
-  scramble_t                     scrambled;
+  load_state_e                    load_state;
+  pb_job_t                        current;
+  code_params_t                   params;
+  logic         [   PB_IDX_W-1:0] pb_idx;
+  logic         [     SLOT_W-1:0] slot;
+  logic         [WORD_ADDR_W-1:0] word_index;
+  logic                           padding;  // body ended early, zero octets follow
+  logic                           tlast_seen;
+  logic         [           31:0] crc;
+  logic         [           10:1] scrambler;
+  logic                           word_fire;
+  logic                           body_write;
+  logic                           last_body_word;
+  logic                           last_pb;
+  logic         [     WORD_W-1:0] body_word;
+  scramble_t                      scrambled;
+  logic                           unused_inputs;
 
   assign params         = code_params(current.pb_size, current.rate);
   assign last_body_word = word_index == params.words - WORD_ADDR_W'(2);
   assign last_pb        = pb_idx == PB_IDX_W'(current.pb_count - 1'b1);
 
-  assign job_ready = enable && load_state == LOAD_IDLE;
+  assign job_ready      = enable && load_state == LOAD_IDLE;
+
+  // The word count is all the loader needs of the code parameters, and tuser
+  // carries nothing on this stream.
+  assign unused_inputs  = ^{params, current.discard, s_axis_pb_req.tuser};
 
   always_comb begin
-    s_axis_pb_rsp        = '0;
+    s_axis_pb_rsp = '0;
     s_axis_pb_rsp.tready = enable && (
         (load_state == LOAD_BODY && !padding) ||
         load_state == LOAD_DRAIN ||
         load_state == LOAD_DISCARD);
   end
 
-  assign word_fire  = s_axis_pb_req.tvalid && s_axis_pb_rsp.tready;
+  assign word_fire = s_axis_pb_req.tvalid && s_axis_pb_rsp.tready;
   assign body_write = load_state == LOAD_BODY && (padding || word_fire);
-  assign body_word  = padding ? '0 : s_axis_pb_req.tdata;
+  assign body_word = padding ? '0 : s_axis_pb_req.tdata;
 
-  assign scrambled = scramble_word(scrambler, (load_state == LOAD_CRC) ? crc32_append(crc) : body_word);
+  assign scrambled = scramble_word(
+      scrambler, (load_state == LOAD_CRC) ? crc32_append(crc) : body_word
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,6 +107,7 @@ module nks_tx_bits_load #(
           if (job_valid && job_ready) begin
             current    <= job;
             pb_idx     <= '0;
+            word_index <= '0;
             load_state <= job.discard ? LOAD_DISCARD : LOAD_WAIT_SLOT;
           end
         end
@@ -154,8 +162,13 @@ module nks_tx_bits_load #(
         end
 
         default: begin
+          if (word_fire) begin
+            word_index <= word_index + 1'b1;
+          end
           if (word_fire && s_axis_pb_req.tlast) begin
-            pb_idx <= pb_idx + 1'b1;
+            word_index   <= '0;
+            pb_idx       <= pb_idx + 1'b1;
+            pb_len_error <= !last_body_word;
             if (last_pb) begin
               load_state <= LOAD_IDLE;
             end
@@ -198,14 +211,14 @@ module nks_tx_bits_load #(
       write_data <= scrambled.data;
     end
     if (load_state == LOAD_CRC) begin
-      loaded_slot                 <= slot;
-      loaded_meta.frame_id        <= current.frame_id;
-      loaded_meta.pb_idx          <= pb_idx;
-      loaded_meta.pb_size         <= current.pb_size;
-      loaded_meta.rate            <= current.rate;
-      loaded_meta.robo            <= current.robo;
-      loaded_meta.used_carriers   <= current.used_carriers;
-      loaded_meta.last            <= last_pb;
+      loaded_slot               <= slot;
+      loaded_meta.frame_id      <= current.frame_id;
+      loaded_meta.pb_idx        <= pb_idx;
+      loaded_meta.pb_size       <= current.pb_size;
+      loaded_meta.rate          <= current.rate;
+      loaded_meta.robo          <= current.robo;
+      loaded_meta.used_carriers <= current.used_carriers;
+      loaded_meta.last          <= last_pb;
     end
   end
 
@@ -231,7 +244,6 @@ module nks_tx_bits_load #(
   assert property (@(posedge clk) disable iff (!rst_n) write_en |-> write_addr < params.words);
 
   a_slot_free_when_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      load_state == LOAD_BODY |-> slot_free[slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) load_state == LOAD_BODY |-> slot_free[slot]);
 
 endmodule

@@ -16,7 +16,7 @@ module nks_tx_bits_out #(
     input logic [                             1:0] parity_data,
 
     // Coded store halves, filled and read in turn
-    input  logic [1:0]                      half_full,
+    input  logic                      [1:0] half_full,
     input  nks_tx_bits_pkg::pb_meta_t [1:0] half_meta,
     output logic                            half_release,
     output logic                            released_half,
@@ -37,11 +37,11 @@ module nks_tx_bits_out #(
   // ---------------------------------------------------------------------------
   // CODED STORE
   // ---------------------------------------------------------------------------
-  logic [3:0][1:0] info_rdata;
-  logic [3:0][1:0] parity_rdata;
-  logic            read_info;
-  logic            read_parity;
-  logic [BANK_ADDR_W-1:0] read_addr;
+  logic [            3:0][1:0] info_rdata;
+  logic [            3:0][1:0] parity_rdata;
+  logic                        read_info;
+  logic                        read_parity;
+  logic [BANK_ADDR_W-1:0]      read_addr;
 
   for (genvar c = 0; c < 4; c++) begin : g_bank
     nks_ram_1r1w #(
@@ -77,33 +77,33 @@ module nks_tx_bits_out #(
   // ROW GENERATOR
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [OUT_ROW_W-1:0]   row;  // output row t of the block
-    logic [OUT_ROW_W-1:0]   acc;
+    logic [OUT_ROW_W-1:0] row;  // output row t of the block
+    logic [OUT_ROW_W-1:0] acc;
     logic [TABLE_ROW_W-1:0] info_ptr;
     logic [TABLE_ROW_W-1:0] info_start;
     logic [TABLE_ROW_W-1:0] parity_ptr;
     logic [TABLE_ROW_W-1:0] parity_start;
   } rowgen_t;
 
-  logic         half;
-  pb_meta_t     meta;
-  code_params_t params;
-  logic [COPY_W-1:0] copies;
-  rowgen_t      gen;
-  rowgen_t      gen_next;
-  rowgen_t      snapshot;  // state at the next copy's start row
-  logic [OUT_ROW_W:0] acc_sum;
-  logic         emit_parity;
-  logic [TABLE_ROW_W-1:0] table_row;
-  logic [TABLE_ROW_W:0]   parity_sum;
+  logic                           half;
+  pb_meta_t                       meta;
+  code_params_t                   params;
+  logic         [     COPY_W-1:0] copies;
+  rowgen_t                        gen;
+  rowgen_t                        gen_next;
+  rowgen_t                        snapshot;  // state at the next copy's start row
+  logic         [    OUT_ROW_W:0] acc_sum;
+  logic                           emit_parity;
+  logic         [TABLE_ROW_W-1:0] table_row;
+  logic         [  TABLE_ROW_W:0] parity_sum;
 
-  assign meta   = half_meta[half];
+  assign meta = half_meta[half];
   assign params = code_params(meta.pb_size, meta.rate);
   assign copies = COPY_W'(robo_copies(meta.robo));
 
-  assign acc_sum     = {1'b0, gen.acc} + (OUT_ROW_W + 1)'(params.parity_rows);
+  assign acc_sum = {1'b0, gen.acc} + (OUT_ROW_W + 1)'(params.parity_rows);
   assign emit_parity = acc_sum >= {1'b0, params.total_rows};
-  assign parity_sum  = {1'b0, params.offset} + {1'b0, gen.parity_ptr};
+  assign parity_sum = {1'b0, params.offset} + {1'b0, gen.parity_ptr};
   assign table_row   = !emit_parity ? gen.info_ptr :
       (parity_sum >= {1'b0, params.parity_rows}) ?
       TABLE_ROW_W'(parity_sum - {1'b0, params.parity_rows}) : parity_sum[TABLE_ROW_W-1:0];
@@ -146,21 +146,21 @@ module nks_tx_bits_out #(
     OUT_RUN
   } out_state_e;
 
-  out_state_e                 out_state;
-  logic [COPY_W-1:0]          copy;
-  logic [OUT_ROW_W-1:0]       copy_rows;  // rows issued in this copy
-  logic                       issue;
-  logic                       last_of_copy;
-  logic                       last_copy;
-  logic                       snapshot_hit;
-  logic                       robo_start;
-  logic                       robo_busy;
-  logic [MAX_COPIES-1:0][OUT_ROW_W-1:0] start_row;
-  logic [FIFO_COUNT_W-1:0]    fifo_count;
-  logic                       read_pending;
+  out_state_e                                   out_state;
+  logic       [      COPY_W-1:0]                copy;
+  logic       [   OUT_ROW_W-1:0]                copy_rows;  // rows issued in this copy
+  logic                                         issue;
+  logic                                         last_of_copy;
+  logic                                         last_copy;
+  logic                                         snapshot_hit;
+  logic                                         robo_start;
+  logic                                         robo_busy;
+  logic       [  MAX_COPIES-1:0][OUT_ROW_W-1:0] start_row;
+  logic       [FIFO_COUNT_W-1:0]                fifo_count;
+  logic                                         read_pending;
 
   assign last_of_copy = copy_rows == params.total_rows - 1'b1;
-  assign last_copy    = copy == copies - 1'b1;
+  assign last_copy = copy == copies - 1'b1;
   assign snapshot_hit = !last_copy && gen.row == start_row[copy+1'b1];
   assign issue = out_state == OUT_RUN &&
       (FIFO_COUNT_W + 1)'(fifo_count) + (FIFO_COUNT_W + 1)'(read_pending) <
@@ -170,11 +170,11 @@ module nks_tx_bits_out #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_state    <= OUT_IDLE;
-      half         <= 1'b0;
-      copy         <= '0;
-      copy_rows    <= '0;
-      gen          <= '0;
+      out_state     <= OUT_IDLE;
+      half          <= 1'b0;
+      copy          <= '0;
+      copy_rows     <= '0;
+      gen           <= '0;
       snapshot      <= '0;
       half_release  <= 1'b0;
       released_half <= 1'b0;
@@ -233,15 +233,18 @@ module nks_tx_bits_out #(
   // ---------------------------------------------------------------------------
   // READ AND BEAT
   // ---------------------------------------------------------------------------
-  logic                  pending_parity;
-  logic                  pending_odd;
-  logic [1:0]            pending_rotate;
-  logic                  pending_last;
-  logic [FRAME_ID_W-1:0] pending_frame_id;
-  logic [3:0]            column_bits;
-  logic [7:0]            doubled;
-  logic [3:0]            rotated;
-  bits_beat_t            beat;
+  logic                        pending_parity;
+  logic                        pending_odd;
+  logic       [           1:0] pending_rotate;
+  logic                        pending_last;
+  logic       [FRAME_ID_W-1:0] pending_frame_id;
+  logic       [           3:0] column_bits;
+  logic       [           3:0] rotated;
+  logic                        fifo_in_ready;
+  logic                        unused_fifo_full;
+  logic                        unused_fifo_empty;
+  logic                        unused_params;
+  bits_beat_t                  beat;
 
   assign read_addr   = (half ? BANK_ADDR_W'(BANK_HALF_WORDS) : '0) + BANK_ADDR_W'(table_row >> 1);
   assign read_info   = issue && !emit_parity;
@@ -270,8 +273,17 @@ module nks_tx_bits_out #(
   end
 
   // Sub-bank switching: beat bit m is column (t + m) mod 4.
-  assign doubled = {column_bits, column_bits} >> pending_rotate;
-  assign rotated = doubled[3:0];
+  always_comb begin
+    unique case (pending_rotate)
+      2'd1: rotated = {column_bits[0], column_bits[3:1]};
+      2'd2: rotated = {column_bits[1:0], column_bits[3:2]};
+      2'd3: rotated = {column_bits[2:0], column_bits[3]};
+      default: rotated = column_bits;
+    endcase
+  end
+
+  // The step and offset of the code parameters are used, the turbo fields are not.
+  assign unused_params = ^params;
 
   always_comb begin
     beat              = '0;
@@ -289,14 +301,14 @@ module nks_tx_bits_out #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (read_pending),
-      .in_ready (),
+      .in_ready (fifo_in_ready),
       .in_data  (beat),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data (out_beat),
       .count    (fifo_count),
-      .full     (),
-      .empty    ()
+      .full     (unused_fifo_full),
+      .empty    (unused_fifo_empty)
   );
 
   assign idle = out_state == OUT_IDLE && !read_pending && fifo_count == '0;
@@ -309,7 +321,7 @@ module nks_tx_bits_out #(
       issue |-> table_row < (emit_parity ? params.parity_rows : params.info_rows));
 
   a_fifo_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) read_pending |-> fifo_count < FIFO_COUNT_W'(FIFO_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) read_pending |-> fifo_in_ready);
 
   a_shift_ready :
   assert property (@(posedge clk) disable iff (!rst_n) out_state == OUT_RUN |-> !robo_busy);

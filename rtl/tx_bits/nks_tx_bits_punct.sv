@@ -3,10 +3,10 @@ module nks_tx_bits_punct (
     input logic clk,
     input logic rst_n,
 
-    input logic                                 start,
-    input nks_tx_bits_pkg::code_params_t        params,
-    input nks_pkg::code_rate_e                  rate,
-    input logic                                 half,
+    input logic                          start,
+    input nks_tx_bits_pkg::code_params_t params,
+    input nks_pkg::code_rate_e           rate,
+    input logic                          half,
 
     input logic sym_valid,
     input logic sym_a,
@@ -30,23 +30,27 @@ module nks_tx_bits_punct (
   // ---------------------------------------------------------------------------
   // COUNTERS
   // ---------------------------------------------------------------------------
-  logic [        SYM_W-1:0] info_word;  // symbol within its table column
-  logic [              1:0] info_column;
-  logic [              2:0] phase;  // symbol index mod 8
-  logic [TABLE_ROW_W-1:0]   parity_row;
-  logic [              1:0] parity_column;
-  logic                     pending;  // kept bit of an even row, waiting for its pair
-  logic [BANK_ADDR_W-1:0]   half_base;
-  logic [              1:0] keep;
-  logic                     kept_bit;
-  logic                     full_rate;
-  logic                     last_row;
+  logic [      SYM_W-1:0] info_word;  // symbol within its table column
+  logic [            1:0] info_column;
+  logic [            2:0] phase;  // symbol index mod 8
+  logic [TABLE_ROW_W-1:0] parity_row;
+  logic [            1:0] parity_column;
+  logic                   pending;  // kept bit of an even row, waiting for its pair
+  logic [BANK_ADDR_W-1:0] half_base;
+  logic [            1:0] keep;
+  logic                   kept_bit;
+  logic                   full_rate;
+  logic                   last_row;
+  logic                   unused_params;
 
-  assign half_base = half ? BANK_ADDR_W'(BANK_HALF_WORDS) : '0;
-  assign full_rate = rate == RATE_1_2;
-  assign keep      = parity_keep(rate, phase);
-  assign kept_bit  = keep[0] ? sym_y1 : sym_y2;
-  assign last_row  = parity_row == params.parity_rows - 1'b1;
+  assign half_base     = half ? BANK_ADDR_W'(BANK_HALF_WORDS) : '0;
+  assign full_rate     = rate == RATE_1_2;
+  assign keep          = parity_keep(rate, phase);
+  assign kept_bit      = keep[0] ? sym_y1 : sym_y2;
+  assign last_row      = parity_row == params.parity_rows - 1'b1;
+
+  // Only the column lengths of the code parameters are needed here.
+  assign unused_params = ^params;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,8 +99,7 @@ module nks_tx_bits_punct (
       parity_en <= 1'b0;
     end else begin
       info_en   <= sym_valid;
-      parity_en <= sym_valid && (full_rate ||
-          (keep != 2'b00 && (parity_row[0] || last_row)));
+      parity_en <= sym_valid && (full_rate || (keep != 2'b00 && (parity_row[0] || last_row)));
     end
   end
 

@@ -3,10 +3,10 @@ module nks_tx_bits_robo (
     input logic clk,
     input logic rst_n,
 
-    input  logic                                      start,
-    input  nks_pkg::robo_mode_e                       robo,
-    input  logic [      nks_pkg::USED_CARRIERS_W-1:0] used_carriers,
-    output logic                                      busy,
+    input logic start,
+    input nks_pkg::robo_mode_e robo,
+    input logic [nks_pkg::USED_CARRIERS_W-1:0] used_carriers,
+    output logic busy,
     output logic [nks_tx_bits_pkg::MAX_COPIES-1:0][nks_tx_bits_pkg::OUT_ROW_W-1:0] start_row
 );
 
@@ -20,7 +20,7 @@ module nks_tx_bits_robo (
   // COPY PARAMETERS
   // ---------------------------------------------------------------------------
   logic [STREAM_BITS_W-1:0] copy_bits;  // L
-  logic [        COPY_W-1:0] copies;  // C
+  logic [       COPY_W-1:0] copies;  // C
   logic [STREAM_BITS_W-1:0] symbol_bits;  // 2U
 
   assign copy_bits   = (robo == ROBO_MINI) ? STREAM_BITS_W'(2176) : STREAM_BITS_W'(8320);
@@ -35,21 +35,20 @@ module nks_tx_bits_robo (
     ROBO_REDUCE,  // L mod 2U by repeated subtraction
     ROBO_OFFSET,  // k*L mod 2U and k*U
     ROBO_DIVIDE,  // floor(k*U/C)
-    ROBO_SHIFT  // start bit of copy k
+    ROBO_SHIFT    // start bit of copy k
   } robo_state_e;
 
-  robo_state_e                      robo_state;
-  logic        [       COPY_W-1:0]  copy;
-  logic        [STREAM_BITS_W-1:0]  residue;  // L mod 2U
-  logic        [STREAM_BITS_W-1:0]  rotation;  // k*L mod 2U
-  logic        [STREAM_BITS_W-1:0]  carriers_sum;  // k*U
-  logic        [STREAM_BITS_W-1:0]  quotient;
-  logic        [STREAM_BITS_W-1:0]  carrier_offset;  // floor(k*U/C), registered
-  logic        [    PRODUCT_W-1:0]  product;
-  logic        [  STREAM_BITS_W:0]  rotation_sum;
-  logic signed [  STREAM_BITS_W+1:0] shift_signed;
-  logic        [STREAM_BITS_W-1:0]  shift_bits;
-  logic        [STREAM_BITS_W-1:0]  shift_rounded;
+  robo_state_e                     robo_state;
+  logic        [       COPY_W-1:0] copy;
+  logic        [STREAM_BITS_W-1:0] residue;  // L mod 2U
+  logic        [STREAM_BITS_W-1:0] rotation;  // k*L mod 2U
+  logic        [STREAM_BITS_W-1:0] carriers_sum;  // k*U
+  logic        [STREAM_BITS_W-1:0] quotient;
+  logic        [STREAM_BITS_W-1:0] carrier_offset;  // floor(k*U/C), registered
+  logic        [    PRODUCT_W-1:0] product;
+  logic        [  STREAM_BITS_W:0] rotation_sum;
+  logic signed [STREAM_BITS_W+1:0] shift_signed;
+  logic        [STREAM_BITS_W-1:0] shift_rounded;
 
   assign product      = PRODUCT_W'(carriers_sum) * PRODUCT_W'(FIFTH);
   assign rotation_sum = {1'b0, rotation} + {1'b0, residue};
@@ -67,8 +66,7 @@ module nks_tx_bits_robo (
     if (shift_signed < 0) begin
       shift_signed = shift_signed + $signed({2'b00, symbol_bits});
     end
-    shift_bits    = STREAM_BITS_W'(shift_signed);
-    shift_rounded = {shift_bits[STREAM_BITS_W-1:2], 2'b00};
+    shift_rounded = STREAM_BITS_W'(shift_signed) & ~STREAM_BITS_W'(3);
     if (shift_rounded >= copy_bits) begin
       shift_rounded = shift_rounded - copy_bits;
     end
@@ -76,13 +74,13 @@ module nks_tx_bits_robo (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      robo_state   <= ROBO_IDLE;
-      copy         <= '0;
-      residue      <= '0;
-      rotation     <= '0;
-      carriers_sum <= '0;
+      robo_state     <= ROBO_IDLE;
+      copy           <= '0;
+      residue        <= '0;
+      rotation       <= '0;
+      carriers_sum   <= '0;
       carrier_offset <= '0;
-      start_row    <= '0;
+      start_row      <= '0;
     end else begin
       unique case (robo_state)
         ROBO_IDLE: begin
@@ -106,7 +104,7 @@ module nks_tx_bits_robo (
           rotation     <= (rotation_sum >= {1'b0, symbol_bits}) ?
               STREAM_BITS_W'(rotation_sum - {1'b0, symbol_bits}) : rotation_sum[STREAM_BITS_W-1:0];
           carriers_sum <= carriers_sum + STREAM_BITS_W'(used_carriers);
-          robo_state   <= ROBO_DIVIDE;
+          robo_state <= ROBO_DIVIDE;
         end
         ROBO_DIVIDE: begin
           carrier_offset <= quotient;
@@ -135,9 +133,9 @@ module nks_tx_bits_robo (
   a_inputs_stable :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> $stable({robo, used_carriers}));
 
-  // The reciprocal of 5 is exact below 16384.
-  a_fifth_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) robo_state == ROBO_DIVIDE |-> carriers_sum < 16384);
+  // The reciprocal of 5 is exact below 16384, which 4 * 2047 stays under.
+  a_carriers_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> used_carriers <= USED_CARRIERS_W'(MAX_USED_CARRIERS));
 
   a_start_row_in_copy :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -5,11 +5,11 @@ module nks_tx_bits_turbo #(
     input logic clk,
     input logic rst_n,
 
-    input  logic                                 start,
-    output logic                                 busy,
-    input  nks_tx_bits_pkg::code_params_t        params,
-    input  nks_tx_bits_pkg::rsc_state_t          start_natural,
-    input  nks_tx_bits_pkg::rsc_state_t          start_interleaved,
+    input  logic                          start,
+    output logic                          busy,
+    input  nks_tx_bits_pkg::code_params_t params,
+    input  nks_tx_bits_pkg::rsc_state_t   start_natural,
+    input  nks_tx_bits_pkg::rsc_state_t   start_interleaved,
 
     // Reads of the two buffer copies, data one cycle later
     output logic                                    natural_en,
@@ -20,16 +20,16 @@ module nks_tx_bits_turbo #(
     input  logic [     nks_tx_bits_pkg::WORD_W-1:0] interleaved_word,
 
     // Encoded symbols, one a cycle while the pass runs
-    output logic                                sym_valid,
-    output logic                                sym_a,
-    output logic                                sym_b,
-    output logic                                sym_y1,
-    output logic                                sym_y2,
+    output logic sym_valid,
+    output logic sym_a,
+    output logic sym_b,
+    output logic sym_y1,
+    output logic sym_y2,
 
     // End of the pass
-    output logic                                done,
-    output nks_tx_bits_pkg::rsc_state_t         end_natural,
-    output nks_tx_bits_pkg::rsc_state_t         end_interleaved
+    output logic                        done,
+    output nks_tx_bits_pkg::rsc_state_t end_natural,
+    output nks_tx_bits_pkg::rsc_state_t end_interleaved
 );
 
   import nks_pkg::*;
@@ -49,7 +49,7 @@ module nks_tx_bits_turbo #(
 
   assign last_issue = step_index == params.num_symbols - 1'b1;
 
-  assign base_sum  = {1'b0, base} + {1'b0, params.p0};
+  assign base_sum = {1'b0, base} + {1'b0, params.p0};
   assign base_next = (base_sum >= {1'b0, params.num_symbols}) ?
       SYM_W'(base_sum - {1'b0, params.num_symbols}) : base_sum[SYM_W-1:0];
 
@@ -84,17 +84,17 @@ module nks_tx_bits_turbo #(
   // ---------------------------------------------------------------------------
   // ENCODER STAGE
   // ---------------------------------------------------------------------------
-  logic       using_data;
-  logic [3:0] natural_lane;
-  logic [3:0] interleaved_lane;
-  logic       odd_step;
-  logic       using_last;
-  logic [1:0] natural_symbol;
-  logic [1:0] interleaved_symbol;
-  rsc_state_t state_natural;
-  rsc_state_t state_interleaved;
-  rsc_out_t   step_natural;
-  rsc_out_t   step_interleaved;
+  logic             using_data;
+  logic       [3:0] natural_lane;
+  logic       [3:0] interleaved_lane;
+  logic             odd_step;
+  logic             using_last;
+  logic       [1:0] natural_symbol;
+  logic       [1:0] interleaved_symbol;
+  rsc_state_t       state_natural;
+  rsc_state_t       state_interleaved;
+  rsc_out_t         step_natural;
+  rsc_out_t         step_interleaved;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,14 +112,16 @@ module nks_tx_bits_turbo #(
     end
   end
 
-  assign natural_symbol     = natural_word[2*natural_lane+:2];
+  assign natural_symbol = natural_word[2*natural_lane+:2];
   assign interleaved_symbol = interleaved_word[2*interleaved_lane+:2];
 
   // Encoder 2 takes A and B swapped on odd steps.
   assign step_natural = rsc_step(state_natural, natural_symbol[0], natural_symbol[1]);
-  assign step_interleaved = odd_step ?
-      rsc_step(state_interleaved, interleaved_symbol[1], interleaved_symbol[0]) :
-      rsc_step(state_interleaved, interleaved_symbol[0], interleaved_symbol[1]);
+  assign step_interleaved = odd_step ? rsc_step(
+      state_interleaved, interleaved_symbol[1], interleaved_symbol[0]
+  ) : rsc_step(
+      state_interleaved, interleaved_symbol[0], interleaved_symbol[1]
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -72,15 +72,15 @@ module nks_tx_bits_tb_top (
     frame_tok.pb_count      = pb_count;
     frame_tok.discard       = discard;
 
-    fc_req        = '0;
-    fc_req.tvalid = fc_tvalid;
-    fc_req.tdata  = fc_tdata;
-    fc_req.tlast  = fc_tlast;
+    fc_req                  = '0;
+    fc_req.tvalid           = fc_tvalid;
+    fc_req.tdata            = fc_tdata;
+    fc_req.tlast            = fc_tlast;
 
-    pb_req        = '0;
-    pb_req.tvalid = pb_tvalid;
-    pb_req.tdata  = pb_tdata;
-    pb_req.tlast  = pb_tlast;
+    pb_req                  = '0;
+    pb_req.tvalid           = pb_tvalid;
+    pb_req.tdata            = pb_tdata;
+    pb_req.tlast            = pb_tlast;
 
     reenc_req               = '0;
     reenc_req.block         = reenc_block;
