@@ -12,3 +12,7 @@ nks_mapper_FILES := rtl/common/common.f rtl/mapper/mapper.f
 LINT_TOPS += nks_demapper
 ELAB_TOPS += nks_demapper
 nks_demapper_FILES := rtl/common/common.f rtl/demapper/demapper.f
+
+LINT_TOPS += nks_fft
+ELAB_TOPS += nks_fft
+nks_fft_FILES := rtl/common/common.f rtl/fft/fft.f

@@ -256,8 +256,9 @@ Stream rules
 A block is 4,096 accepted samples, the last one with ``in_last``. ``in_tok`` is
 held over the block. A transfer happens in a cycle with ``in_valid`` and
 ``in_ready`` high. Inside a block ``in_ready`` is always high, so the producer may
-pause at any sample but is never stalled. ``in_ready`` is low only between blocks
-while a flush has not yet reached a block boundary.
+pause at any sample but is never stalled. Between blocks ``in_ready`` is low only
+while a flush has not yet reached a block boundary, and in the first cycle after
+reset.
 
 The pipeline advances once for each accepted sample and once for each cycle of a
 flush, and at no other time. The n-th output sample of a block leaves on the
@@ -295,10 +296,11 @@ not defend against it.
 Reset
 ~~~~~
 
-``rst_n`` clears the position counter, the block tracking and the token queue. The
-delay lines are not cleared. Blocks inside the pipeline are lost without output,
-``idle`` is high and ``in_ready`` is high in the first cycle after reset, and the
-next block is transformed exactly. Whatever the delay lines held before reset only
+``rst_n`` clears the position counter, the block tracking, the token queue and the
+twiddle address registers. The delay lines are not cleared. Blocks inside the
+pipeline are lost without output. ``in_ready`` is low during reset and in the first
+cycle after it, and high from the second cycle on. ``idle`` is high and
+``out_valid`` low from reset on. The next block is transformed exactly. Whatever the delay lines held before reset only
 reaches output samples that belong to no block, and those are never valid.
 
 Implementation
