@@ -1,0 +1,1 @@
+nks_fft_tb_top.sv
