@@ -328,6 +328,13 @@ module nks_tx_bits #(
   // ---------------------------------------------------------------------------
   // PRE-PASS AND ENCODING PASS
   // ---------------------------------------------------------------------------
+  pb_meta_t           prepass_meta;
+  logic               unused_prepass_meta;
+  pb_meta_t           encode_meta;
+  slot_state_e        prepass_slot_state;
+  slot_state_e        encode_slot_state;
+  rsc_state_t         encode_start_natural;
+  rsc_state_t         encode_start_interleaved;
   logic               prepass_busy;
   logic         [4:0] unused_prepass_sym;  // the pre-pass only needs its end states
   logic               encode_busy;
@@ -356,10 +363,33 @@ module nks_tx_bits #(
   logic               half_release;
   logic               released_half;
 
-  assign prepass_params = code_params(slot_meta[prepass_ptr].pb_size, slot_meta[prepass_ptr].rate);
-  assign encode_params = code_params(slot_meta[encode_ptr].pb_size, slot_meta[encode_ptr].rate);
-  assign prepass_start = !prepass_active && slot_state[prepass_ptr] == SLOT_LOADED;
-  assign encode_start   = !encode_active && slot_state[encode_ptr] == SLOT_PREPASSED &&
+  // Slot selection, written as AND-OR muxes so no read passes the third slot
+  always_comb begin
+    prepass_meta             = '0;
+    prepass_slot_state       = SLOT_FREE;
+    encode_meta              = '0;
+    encode_slot_state        = SLOT_FREE;
+    encode_start_natural     = '0;
+    encode_start_interleaved = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (prepass_ptr == SLOT_W'(s)) begin
+        prepass_meta       = slot_meta[s];
+        prepass_slot_state = slot_state[s];
+      end
+      if (encode_ptr == SLOT_W'(s)) begin
+        encode_meta              = slot_meta[s];
+        encode_slot_state        = slot_state[s];
+        encode_start_natural     = slot_start_natural[s];
+        encode_start_interleaved = slot_start_interleaved[s];
+      end
+    end
+  end
+
+  assign prepass_params = code_params(prepass_meta.pb_size, prepass_meta.rate);
+  assign unused_prepass_meta = ^prepass_meta;  // the pre-pass needs only the code
+  assign encode_params = code_params(encode_meta.pb_size, encode_meta.rate);
+  assign prepass_start = !prepass_active && prepass_slot_state == SLOT_LOADED;
+  assign encode_start   = !encode_active && encode_slot_state == SLOT_PREPASSED &&
       !half_full[encode_half] && encode_settle == '0;
 
   nks_tx_bits_turbo #(
@@ -396,8 +426,8 @@ module nks_tx_bits #(
       .start            (encode_start),
       .busy             (encode_busy),
       .params           (encode_params),
-      .start_natural    (slot_start_natural[encode_ptr]),
-      .start_interleaved(slot_start_interleaved[encode_ptr]),
+      .start_natural    (encode_start_natural),
+      .start_interleaved(encode_start_interleaved),
       .natural_en       (encode_natural_en),
       .natural_addr     (encode_natural_addr),
       .natural_word     (encode_natural_word),
@@ -453,7 +483,7 @@ module nks_tx_bits #(
       encode_settle <= {encode_settle[0], encode_done};
       if (encode_start) begin
         encode_active          <= 1'b1;
-        half_meta[encode_half] <= slot_meta[encode_ptr];
+        half_meta[encode_half] <= encode_meta;
       end
       if (encode_done) begin
         encode_active          <= 1'b0;
@@ -492,7 +522,7 @@ module nks_tx_bits #(
       .rst_n      (rst_n),
       .start      (encode_start),
       .params     (encode_params),
-      .rate       (slot_meta[encode_ptr].rate),
+      .rate       (encode_meta.rate),
       .half       (encode_half),
       .sym_valid  (sym_valid),
       .sym_a      (sym_a),

@@ -87,9 +87,21 @@ module nks_tx_bits_buffers (
     ));
   end
 
-  assign prepass_natural_word     = natural_rdata[prepass_slot];
-  assign prepass_interleaved_word = interleaved_rdata[prepass_slot];
-  assign encode_natural_word      = natural_rdata[encode_slot];
-  assign encode_interleaved_word  = interleaved_rdata[encode_slot];
+  always_comb begin
+    prepass_natural_word     = '0;
+    prepass_interleaved_word = '0;
+    encode_natural_word      = '0;
+    encode_interleaved_word  = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (prepass_slot == SLOT_W'(s)) begin
+        prepass_natural_word     = natural_rdata[s];
+        prepass_interleaved_word = interleaved_rdata[s];
+      end
+      if (encode_slot == SLOT_W'(s)) begin
+        encode_natural_word     = natural_rdata[s];
+        encode_interleaved_word = interleaved_rdata[s];
+      end
+    end
+  end
 
 endmodule

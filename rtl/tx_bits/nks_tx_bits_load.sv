@@ -53,6 +53,7 @@ module nks_tx_bits_load #(
   logic         [WORD_ADDR_W-1:0] word_index;
   logic                           padding;  // body ended early, zero octets follow
   logic                           tlast_seen;
+  logic                           current_slot_free;
   logic         [           31:0] crc;
   logic         [           10:1] scrambler;
   logic                           word_fire;
@@ -63,15 +64,16 @@ module nks_tx_bits_load #(
   scramble_t                      scrambled;
   logic                           unused_inputs;
 
-  assign params         = code_params(current.pb_size, current.rate);
-  assign last_body_word = word_index == params.words - WORD_ADDR_W'(2);
-  assign last_pb        = pb_idx == PB_IDX_W'(current.pb_count - 1'b1);
+  assign params            = code_params(current.pb_size, current.rate);
+  assign last_body_word    = word_index == params.words - WORD_ADDR_W'(2);
+  assign last_pb           = pb_idx == PB_IDX_W'(current.pb_count - 1'b1);
 
-  assign job_ready      = enable && load_state == LOAD_IDLE;
+  assign job_ready         = enable && load_state == LOAD_IDLE;
+  assign current_slot_free = |(slot_free & (NUM_SLOTS'(1) << slot));
 
   // The word count is all the loader needs of the code parameters, and tuser
   // carries nothing on this stream.
-  assign unused_inputs  = ^{params, current.discard, s_axis_pb_req.tuser};
+  assign unused_inputs     = ^{params, current.discard, s_axis_pb_req.tuser};
 
   always_comb begin
     s_axis_pb_rsp = '0;
@@ -113,7 +115,7 @@ module nks_tx_bits_load #(
         end
 
         LOAD_WAIT_SLOT: begin
-          if (slot_free[slot]) begin
+          if (current_slot_free) begin
             load_state <= LOAD_BODY;
             word_index <= '0;
             padding    <= 1'b0;
@@ -244,6 +246,6 @@ module nks_tx_bits_load #(
   assert property (@(posedge clk) disable iff (!rst_n) write_en |-> write_addr < params.words);
 
   a_slot_free_when_written :
-  assert property (@(posedge clk) disable iff (!rst_n) load_state == LOAD_BODY |-> slot_free[slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) load_state == LOAD_BODY |-> current_slot_free);
 
 endmodule

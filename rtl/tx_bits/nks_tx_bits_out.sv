@@ -153,6 +153,7 @@ module nks_tx_bits_out #(
   logic                                         last_of_copy;
   logic                                         last_copy;
   logic                                         snapshot_hit;
+  logic       [   OUT_ROW_W-1:0]                next_start_row;
   logic                                         robo_start;
   logic                                         robo_busy;
   logic       [  MAX_COPIES-1:0][OUT_ROW_W-1:0] start_row;
@@ -161,7 +162,16 @@ module nks_tx_bits_out #(
 
   assign last_of_copy = copy_rows == params.total_rows - 1'b1;
   assign last_copy = copy == copies - 1'b1;
-  assign snapshot_hit = !last_copy && gen.row == start_row[copy+1'b1];
+  assign snapshot_hit = !last_copy && gen.row == next_start_row;
+
+  always_comb begin
+    next_start_row = '0;
+    for (int k = 1; k < MAX_COPIES; k++) begin
+      if (copy == COPY_W'(k - 1)) begin
+        next_start_row = start_row[k];
+      end
+    end
+  end
   assign issue = out_state == OUT_RUN &&
       (FIFO_COUNT_W + 1)'(fifo_count) + (FIFO_COUNT_W + 1)'(read_pending) <
       (FIFO_COUNT_W + 1)'(FIFO_DEPTH);
