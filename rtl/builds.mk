@@ -16,3 +16,7 @@ nks_demapper_FILES := rtl/common/common.f rtl/demapper/demapper.f
 LINT_TOPS += nks_fft
 ELAB_TOPS += nks_fft
 nks_fft_FILES := rtl/common/common.f rtl/fft/fft.f
+
+LINT_TOPS += nks_tx_bits
+ELAB_TOPS += nks_tx_bits
+nks_tx_bits_FILES := rtl/common/common.f rtl/tx_bits/tx_bits.f
