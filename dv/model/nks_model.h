@@ -311,8 +311,8 @@ std::vector<Cint> output_order(const std::vector<Cint> &natural);
 
 // SYMBOL SHAPER
 
-// Block exponent that the model gives the mapper's points at the IFFT input.
-constexpr int kMapperExponent = 0;
+// Block exponent of the mapper's points at the IFFT input (8,192 is 1.0).
+constexpr int kMapperExponent = -13;
 
 constexpr int kPreambleLength = 5120;
 constexpr int kRampTail = 248;

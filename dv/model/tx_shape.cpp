@@ -34,7 +34,7 @@ std::vector<int32_t> body_levels(const FftBlock &ifft_out) {
   const int e = ifft_out.exponent;
   for (int n = 0; n < kFftSize; ++n) {
     const int64_t y = ifft_out.x.at(n).re;
-    const int64_t value = e >= 5 ? y * (int64_t(1) << (e - 5)) : (y + (int64_t(1) << (4 - e))) >> (5 - e);
+    const int64_t value = e >= -8 ? y * (int64_t(1) << (e + 8)) : (y + (int64_t(1) << (-e - 9))) >> (-e - 8);
     u[n] = saturate16(value);
   }
   return u;
