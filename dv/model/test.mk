@@ -26,6 +26,14 @@ MODEL_TESTS += test_channel_afe
 test_channel_afe_CPP := dv/top/test_channel_afe.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
 test_channel_afe_RUNS := +seed=1
 
+MODEL_TESTS += selftest_rx
+selftest_rx_CPP := dv/model/selftest_rx.cpp
+selftest_rx_RUNS := +seed=1 +seed=2
+
+MODEL_TESTS += study_quick
+study_quick_CPP := dv/study/study.cpp
+study_quick_RUNS := "--quick --threads=2"
+
 MODEL_TEST_DIR ?= build/model-tests
 MODEL_TEST_LIB ?= build/model/libnks_model.a
 
@@ -48,9 +56,3 @@ $(foreach t,$(MODEL_TESTS),$(eval $(call MODEL_TEST_RULES,$(t))))
 .PHONY: model-tests
 model-tests:
 	@status=0; for t in $(MODEL_TESTS); do $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) test-$$t || status=1; done; exit $$status
-
-UNIT_TESTS += selftest_rx
-selftest_rx_TOP :=
-selftest_rx_CPP := dv/model/selftest_rx.cpp
-selftest_rx_MODEL := yes
-selftest_rx_RUNS := +seed=1 +seed=2
