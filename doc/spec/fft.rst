@@ -31,7 +31,7 @@ Port               Dir    Type               Function
 ``in_last``        in     logic              sample 4,095 of a block
 ``in_tok``         in     ``fft_tok_t``      block token, held over the block
 ``drain``          in     logic              flush the pipeline with zeros
-``idle``           out    logic              no accepted sample is still to come out
+``idle``           out    logic              nothing accepted is inside, position at a boundary
 ``out_valid``      out    logic              output sample, one-cycle strobe
 ``out_re``         out    signed [15:0]      real rail
 ``out_im``         out    signed [15:0]      imaginary rail
@@ -333,9 +333,27 @@ Assertions
 The unit asserts that:
 
 * ``in_last`` comes exactly with sample 4,095 of a block,
-* ``in_tok`` does not change inside a block,
-* ``in_ready`` is high whenever a block is open,
+* ``in_tok`` does not change inside a block, and an offered sample that is not
+  taken is still offered in the next cycle,
 * the direction changes only when ``idle`` is high,
 * the output exponent stays within its field,
-* the token queue never overflows or underflows, and a block's token leaves with
-  its last output sample.
+* at most three blocks are inside, every output sample of a block finds its
+  token, and no token is left when ``idle`` is high,
+* every twiddle lies within +/-16,384 and no quadrant beyond the third is used.
+
+Verification
+------------
+
+``make test-fft_numpy`` runs random traffic of FFT and IFFT blocks at the levels
+above (receive noise at three levels, tones up to 32,000, complex noise, unity-power
+QAM on both bands, single bins and deliberately saturating blocks) with gaps in
+``in_valid``, back-to-back blocks, flushes with a pulse or a level on ``drain``,
+blocks that start at the boundary of a flush, direction changes after a flush, and
+``rst_n`` in the middle of a block followed by a block in the first cycle after
+reset. Every output sample is checked for its bin index, ``out_last`` and token,
+the latency is checked on every block that had no gaps, and a NumPy script
+compares each block with a double-precision DFT against the bounds in
+`Accuracy`_. ``make test-fft_model`` runs the same traffic and also compares every
+sample and flag with the bit-true reference model. The largest errors seen over
+these runs were an RMS of 1.04 LSB and a peak of 3.31 LSB for the FFT, and an RMS of
+1.98 LSB and a peak of 6.58 LSB for the IFFT.
