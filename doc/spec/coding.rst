@@ -343,6 +343,7 @@ Port                    Dir    Type                      Use
 ``reenc_valid``         out    logic                     reference beat offered
 ``reenc_ready``         in     logic                     reference beat taken
 ``reenc_beat``          out    ``bits_beat_t``           data, count, last and token
+``pb_len_error``        out    logic                     one-cycle pulse for a PB body of the wrong length
 ``idle``                out    logic                     nothing accepted and not yet emitted
 ======================= ====== ========================= ====================================
 
@@ -353,12 +354,16 @@ The FC stream carries 13 octets a frame in four words (octets 0 to 3 in word 0,
 and octet 12 in bits 7:0 of word 3). The top three octets of word 3 are ignored,
 and ``tlast`` marks word 3. The PB stream carries 33 words for a 136-octet PB and
 129 for a 520-octet PB, with ``tlast`` on the last one. ``tuser`` is ignored on both.
+A PB body always ends at its ``tlast``. A body that ends early is completed with
+zero octets before the checksum, and words past the expected length are dropped.
+Either case raises ``pb_len_error`` for one cycle, in discarded frames too.
 
 Frame sequencing
 ~~~~~~~~~~~~~~~~
 
 Each accepted frame token takes, in token order, one FC block from the FC stream
-and exactly ``pb_count`` PBs from the PB stream. A token with ``discard`` set (a
+and exactly ``pb_count`` PBs from the PB stream. SACK and sound frames take no PBs,
+whatever ``pb_count`` holds. A token with ``discard`` set (a
 frame rejected or aborted by the channel-access engine) takes no FC block, still
 takes its ``pb_count`` PBs, and drops them. PB words are accepted only when a
 frame that owns them has been accepted, so a PB never moves to another frame.
@@ -368,38 +373,58 @@ frame's items, which still arrive whole.
 Reset
 ~~~~~
 
-``rst_n`` clears every frame, PB and request in flight. While it is asserted no
-ready output is high and no valid output is high. From the first cycle after it
-the unit is empty: ``frame_ready``, ``s_axis_fc_rsp.tready`` (once a frame has been
-taken) and ``reenc_req_ready`` can be high, and ``s_axis_pb_rsp.tready`` rises once
-a frame with PBs has been accepted.
+``rst_n`` clears every frame, PB and request in flight. While it is asserted, and
+in the first cycle after it rises, no ready output is high. No valid output is
+high until new work has been accepted. From the second cycle the unit is empty
+and idle: ``frame_ready`` and ``reenc_req_ready`` are high,
+``s_axis_fc_rsp.tready`` rises once a frame has been taken, and
+``s_axis_pb_rsp.tready`` once a frame with PBs has been taken. The re-encode
+request must name at least one used carrier.
 
 Microarchitecture
 -----------------
 
 The payload path is a four-stage pipeline with one PB in each stage:
 
-- Load. Words are cut into symbols, one symbol a cycle, run through the CRC-32 (two
-  bits a cycle) and the scrambler, and written into one of three PB buffers. Each
-  buffer has two single-port copies of ``N`` two-bit words, written together. One is
-  read in natural order and one at ``pi(j)``, because both encoders need a symbol
-  every cycle.
+- Load. One 32-bit word a cycle is run through the CRC-32 and the scrambler and
+  written into one of three PB buffers. The checksum word follows the last body
+  word. Each buffer has two single-port copies of 130 words of 16 symbols, written
+  together. One is read in natural order (one word every 16 symbols) and the other
+  at ``pi(j)`` every cycle, because both encoders need a symbol every cycle.
 - Pre-pass. Both encoders run from state 0 over the buffer, and the table gives
   the two circulation states.
 - Encode. Both encoders run again from their circulation states. The information
-  bits and the kept parity bits are written column by column into a ping-pong coded
-  store of four information and four parity column banks, two bits a word. At rate
-  1/2 two parity bits arrive a cycle, in one word. At the other rates at most one
-  arrives a cycle, and bits are paired into words before writing.
+  bits and the kept parity bits are written column by column into a coded store of
+  four information and four parity column banks (1R1W, 1,040 two-bit words each,
+  one half a PB). At rate 1/2 two parity bits arrive a cycle, in one word. At the
+  other rates at most one arrives a cycle, and bits are paired into words before
+  writing. An encoder assertion checks that each pass ends in its start state.
 - Output. A row generator walks the interlaced row order, reads one word from each
   of the four column banks of the row's table, picks the row's bit and rotates the
   four bits for sub-bank switching. In ROBO modes it saves its state when it passes
-  the next copy's start row, and the next copy resumes from that state.
+  the next copy's start row, and the next copy resumes from that state. The start
+  rows are computed by a small sequential unit at the first PB of each ROBO frame.
 
-Load, pre-pass and encode take about ``N`` cycles each, and the output ``T`` rows
-(``C*T`` in ROBO modes), so the sustained rate is close to two information bits a
-cycle. The FC and the re-encode request each have a small encoder of their own that
-holds its 128-bit block in registers, and the FC channel interleaver is fixed
-wiring. The diversity copier rotates the 256-bit interleaved block by two bits a
-beat and takes the I bits from positions 0 and 1 and the Q bits from positions 128
-and 129.
+Pre-pass and encode take ``N`` cycles each and the output ``T`` rows (``C*T`` in
+ROBO modes), so a long frame approaches two information bits a cycle. The FC and
+the re-encode request each have a small encoder of their own that holds its
+128-bit block in registers, so a receive-side request never waits for a transmit
+frame. The FC channel interleaver is fixed wiring. The diversity copier rotates
+the 256-bit interleaved block by two bits a beat and takes the I bits from
+positions 0 and 1 and the Q bits from positions 128 and 129.
+
+Measured rate
+~~~~~~~~~~~~~
+
+``make test-tx_bits_rate`` sends one frame of eight 520-octet PBs with the inputs
+never starved and the mapper always ready, and divides the information bits by
+the cycles from the frame token to the last payload beat. The figure includes
+the pipeline fill of the first PB. The target is 1.3.
+
+=========== ===========================
+Rate        Information bits a cycle
+=========== ===========================
+1/2         1.586
+16/21       1.642
+8/9         1.658
+=========== ===========================
