@@ -20,3 +20,7 @@ nks_fft_FILES := rtl/common/common.f rtl/fft/fft.f
 LINT_TOPS += nks_tx_bits
 ELAB_TOPS += nks_tx_bits
 nks_tx_bits_FILES := rtl/common/common.f rtl/tx_bits/tx_bits.f
+
+LINT_TOPS += nks_shaper
+ELAB_TOPS += nks_shaper
+nks_shaper_FILES := rtl/common/common.f rtl/shaper/shaper.f

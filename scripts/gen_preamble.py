@@ -21,6 +21,7 @@ LAST_M = 153  # carrier 1224, the last multiple of 8 at or below 30 MHz
 CARRIER_AMPLITUDE = 256 * math.sqrt(8)
 ROLLOFF = 496
 WINDOW_ONE = 32768
+WINDOW_DEPTH = 512  # the ramp, padded with 1.0 to a power-of-two ROM
 
 
 def syncp():
@@ -40,7 +41,7 @@ def window():
         for t in range(ROLLOFF)
     ]
     assert values[-1] <= WINDOW_ONE and values[0] >= 0
-    return values
+    return values + [WINDOW_ONE] * (WINDOW_DEPTH - ROLLOFF)
 
 
 def sv_array(values, fmt):
@@ -51,7 +52,7 @@ def sv_array(values, fmt):
 
 
 def signed16(v):
-    return f"-16'sd{-v}" if v < 0 else f"16'sd{v}"
+    return f"-16'd{-v}" if v < 0 else f"16'd{v}"
 
 
 def render():
@@ -61,15 +62,15 @@ def render():
         "\n"
         f"  localparam int SYNCP_DEPTH = {SHORT_SYMBOL};\n"
         "  localparam int SYNCP_W = 16;\n"
-        f"  localparam int WINDOW_DEPTH = {ROLLOFF};\n"
+        f"  localparam int WINDOW_DEPTH = {WINDOW_DEPTH};\n"
         "  localparam int WINDOW_W = 16;\n"
         "\n"
-        "  // SYNCP samples in the pre-window domain (16 units a DAC step)\n"
-        "  localparam logic signed [SYNCP_W-1:0] SYNCP[SYNCP_DEPTH] = '{\n"
+        "  // SYNCP samples in the pre-window domain (16 units a DAC step), two's complement\n"
+        "  localparam logic [SYNCP_W-1:0] SYNCP[SYNCP_DEPTH] = '{\n"
         + sv_array(syncp(), signed16)
         + "\n  };\n"
         "\n"
-        "  // Rising ramp, 32768 is 1.0\n"
+        f"  // Rising ramp over entries 0 to {ROLLOFF - 1}, 32768 is 1.0, then padding\n"
         "  localparam logic [WINDOW_W-1:0] WINDOW[WINDOW_DEPTH] = '{\n"
         + sv_array(window(), lambda v: f"16'd{v}")
         + "\n  };\n"

@@ -1,0 +1,3 @@
+nks_preamble_pkg.sv
+nks_shaper_buffer.sv
+nks_shaper.sv
