@@ -365,6 +365,12 @@ struct TxResult {
 
 TxResult transmit(const TxFrame &frame);
 
+// A frame from the three descriptor words and the PB bodies of the TX
+// streams (33 or 129 words each).
+TxFrame frame_from_descriptor(const std::array<uint32_t, 3> &descriptor,
+                              const std::vector<std::vector<uint32_t>> &bodies, int station,
+                              const ToneMap &map, const CarrierMask &mask, int robo_gi);
+
 }  // namespace nks
 
 #include "nks_model_rx.h"

@@ -227,6 +227,30 @@ void check_levels_path(Checker &checker, Random &random) {
   checker.check(periodic, "PRS has period 512 between its ramps");
 }
 
+// Descriptor words to FC fields, as the interface's tables place them.
+void check_descriptor(Checker &checker, Random &random) {
+  const uint32_t word0 = 0x3c | (0u << 8) | (1u << 10) | (1u << 12) | (5u << 14) | (2u << 18) | (1u << 26);
+  const std::array<uint32_t, 3> descriptor = {word0, 0x0000a917u, 0xdeadbeefu};
+  std::vector<std::vector<uint32_t>> bodies(2, std::vector<uint32_t>(33));
+  for (auto &body : bodies) {
+    for (auto &word : body) word = uint32_t(random.next());
+  }
+  CarrierMask mask;
+  ToneMap map;
+  const TxFrame frame = frame_from_descriptor(descriptor, bodies, 0x42, map, mask, 900);
+  const TxResult tx = transmit(frame);
+  const FcFields fc = parse_fc_fields(tx.fc_block);
+  checker.check(fc.frame_id == 0x3c && fc.type == FrameType::data && fc.robo == Robo::mini &&
+                    fc.pb_size == PbSize::small && fc.rate == CodeRate::half && fc.tone_map == 5 &&
+                    fc.pb_count == 2 && fc.response && fc.destination == 0x17 && fc.source == 0x42 &&
+                    fc.host == 0xdeadbeefu && fc.gi == 900 && fc.band == Band::mhz30,
+                "descriptor fields reach the FC");
+  checker.check(fc.symbols == symbol_count(2, 5 * 2176, 2 * 1155), "MINI-ROBO symbol count on 1,155 carriers");
+  checker.check(frame.pbs[1].size() == 1056 && frame.pbs[1][8 * 131 + 7] == ((bodies[1][32] >> 31) & 1) &&
+                    frame.pbs[0][0] == (bodies[0][0] & 1),
+                "body words to PB bits, octet 0 in bits 7:0");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -237,5 +261,6 @@ int main(int argc, char **argv) {
   check_symbols(checker, random);
   check_levels_path(checker, random);
   check_loopback(checker, random);
+  check_descriptor(checker, random);
   return checker.finish();
 }

@@ -176,4 +176,34 @@ TxResult transmit(const TxFrame &frame) {
   return result;
 }
 
+TxFrame frame_from_descriptor(const std::array<uint32_t, 3> &descriptor,
+                              const std::vector<std::vector<uint32_t>> &bodies, int station,
+                              const ToneMap &map, const CarrierMask &mask, int robo_gi) {
+  const uint32_t word = descriptor[0];
+  TxFrame frame;
+  frame.fc.frame_id = int(word & 0xff);
+  frame.fc.type = FrameType((word >> 8) & 3);
+  frame.pb_size = PbSize((word >> 10) & 3);
+  frame.robo = Robo((word >> 12) & 3);
+  frame.fc.tone_map = int((word >> 14) & 0xf);
+  const int count = int((word >> 18) & 0x3f);
+  frame.fc.response = (word >> 26) & 1;
+  frame.fc.destination = int(descriptor[1] & 0xff);
+  frame.fc.host = descriptor[2];
+  frame.fc.source = station & 0xff;
+  frame.map = map;
+  frame.mask = mask;
+  frame.robo_gi = robo_gi;
+
+  if (frame.fc.type == FrameType::sound) {
+    frame.fc.symbols = count;
+    return frame;
+  }
+  const PbSize size = frame.robo != Robo::off ? robo_pb_size(frame.robo) : frame.pb_size;
+  const int octets = geometry(size, CodeRate::half).host_octets;
+  if (int(bodies.size()) != count) model_fail("frame_from_descriptor", "PB count and bodies differ");
+  for (const auto &body : bodies) frame.pbs.push_back(bits_from_words(body, octets));
+  return frame;
+}
+
 }  // namespace nks
