@@ -24,3 +24,7 @@ nks_tx_bits_FILES := rtl/common/common.f rtl/tx_bits/tx_bits.f
 LINT_TOPS += nks_shaper
 ELAB_TOPS += nks_shaper
 nks_shaper_FILES := rtl/common/common.f rtl/shaper/shaper.f
+
+LINT_TOPS += nks_turbo_dec
+ELAB_TOPS += nks_turbo_dec
+nks_turbo_dec_FILES := rtl/common/common.f rtl/turbo_dec/turbo_dec.f

@@ -301,7 +301,8 @@ FC priority and order
 
 Blocks are decoded whole, in arrival order, with one exception. When the decoder
 is free and one buffer holds a complete payload block while the other holds an FC
-block (complete or still filling), the FC block is decoded first. The FC of the
+block (complete or still filling), or is free while the demapper offers the first
+row of an FC block, the FC block is decoded first. The FC of the
 next frame can therefore overtake at most one queued payload block, and its done
 token then comes before that block's.
 
@@ -352,7 +353,7 @@ configuration parameter.
      - in
      - ``llr_row_tok_t``
      - Block token, row kind, row index and ``accumulate``
-   * - ``row_llr``
+   * - ``row_data``
      - in
      - 4 x ``C``
      - LLRs of columns 0 to 3, column 0 in the low bits

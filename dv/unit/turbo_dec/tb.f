@@ -1,0 +1,1 @@
+nks_turbo_dec_tb_top.sv
