@@ -61,7 +61,7 @@ std::string arg_string(int argc, char** argv, const char* key, const std::string
 
 class FftTest {
  public:
-  FftTest(int argc, char** argv) : bench_(argc, argv, 4000000) {
+  FftTest(int argc, char** argv) : bench_(argc, argv, 4000000), argc_(argc), argv_(argv) {
     dump_path_ = arg_string(argc, argv, "dump",
                             "build/test/" NKS_TEST_NAME "/dump_seed" + std::to_string(bench_.seed()) + ".bin");
     script_ = arg_string(argc, argv, "script", "dv/unit/fft/fft_check.py");
@@ -394,11 +394,16 @@ class FftTest {
     int status = pclose(pipe);
     while (!output.empty() && output.back() == '\n') output.pop_back();
     bench_.check(status == 0 && output.rfind("OK ", 0) == 0, "NumPy check: " + (output.empty() ? command + " failed" : output));
+#if VM_COVERAGE
+    bench_.dut().contextp()->coveragep()->write(arg_string(argc_, argv_, "coverage", "coverage.dat").c_str());
+#endif
     bench_.pass("blocks=" + std::to_string(checked_) + " timed=" + std::to_string(timed_) +
                 " resets=" + std::to_string(resets_) + " " + output.substr(3));
   }
 
   nks::Bench<Vnks_fft_tb_top> bench_;
+  int argc_;
+  char** argv_;
   std::deque<Block> expected_;
   Block* pending_timed_ = nullptr;
   uint64_t last_accept_cycle_ = 0;
