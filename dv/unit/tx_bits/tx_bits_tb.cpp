@@ -410,11 +410,14 @@ void test_frames(Bench &bench, Harness &harness, bool length_errors) {
   for (int robo = 1; robo <= 3; ++robo) {
     harness.queue_frame(data_frame(bench, id++, kPb136, 0, robo, robo == 1 ? 2 : 1));
   }
-  // MINI-ROBO on 1,974 carriers takes step 4 of the start-bit rule (copy 2
-  // starts past the block), and on exactly 128 carriers the span is smallest.
-  for (int carriers : {1974, 128}) {
-    Frame frame = data_frame(bench, id++, kPb136, 0, 1, 1);
-    frame.used_carriers = carriers;
+  // Start rows that stress the copier: MINI-ROBO on 1,974 carriers takes
+  // step 4 of the start-bit rule, on 133 carriers copy 2 starts on the last
+  // row of copy 1, and on 151 copies 0 and 1 start together. ROBO on 129 and
+  // HS-ROBO on 128 carriers start every copy on row 0.
+  const int corner_robo[][2] = {{1, 1974}, {1, 133}, {1, 151}, {1, 128}, {2, 129}, {2, 179}, {3, 128}};
+  for (const auto &corner : corner_robo) {
+    Frame frame = data_frame(bench, id++, kPb136, 0, corner[0], 1);
+    frame.used_carriers = corner[1];
     harness.queue_frame(frame);
   }
   const int random_frames = int(bench.plusarg("frames", 12));
