@@ -118,9 +118,14 @@ struct DecodeResult {
   int mean_llr = 0;
 };
 
+// The extrinsic memory X after every half-iteration, values for 01, 10, 11.
+struct DecodeTrace {
+  std::vector<std::vector<std::array<int32_t, 3>>> extrinsic;
+};
+
 // Iteration limits 0 and above 16 are taken as 1 and 16.
 DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, const Verdict &verdict,
-                          const RxConfig &config = RxConfig{});
+                          const RxConfig &config = RxConfig{}, DecodeTrace *trace = nullptr);
 
 // The back end's checksum verdict (descrambled first unless is_fc).
 DecodeResult turbo_decode_crc(const BlockLlrs &llrs, int iteration_limit, bool is_fc,

@@ -155,7 +155,7 @@ int mean_llr(const BlockLlrs &llrs) {
 }
 
 DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, const Verdict &verdict,
-                          const RxConfig &config) {
+                          const RxConfig &config, DecodeTrace *trace) {
   int symbols = llrs.symbols;
   if (symbols != 64 && symbols != 544 && symbols != 2080) {
     std::fprintf(stderr, "nks model: turbo_decode: block of %d symbols\n", symbols);
@@ -173,6 +173,13 @@ DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, const Verd
   std::vector<std::array<int32_t, 4>> extrinsic(symbols, std::array<int32_t, 4>{});
   std::vector<StepInput> inputs(symbols);
   std::vector<StepOutput> outputs;
+
+  auto record = [&]() {
+    if (!trace) return;
+    std::vector<std::array<int32_t, 3>> snapshot(symbols);
+    for (int i = 0; i < symbols; ++i) snapshot[i] = {extrinsic[i][1], extrinsic[i][2], extrinsic[i][3]};
+    trace->extrinsic.push_back(snapshot);
+  };
 
   DecodeResult result;
   result.mean_llr = mean_llr(llrs);
@@ -192,6 +199,7 @@ DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, const Verd
       decisions[2 * j] = outputs[j].decision >> 1;
       decisions[2 * j + 1] = outputs[j].decision & 1;
     }
+    record();
     result.streams.push_back(decisions);
     bool pass = verdict(decisions);
     if (pass || n == limit) {
@@ -217,6 +225,7 @@ DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, const Verd
       bool swap = j & 1;
       for (int ab = 0; ab < 4; ++ab) extrinsic[s][swap ? swap_ab(ab) : ab] = outputs[j].extrinsic[ab];
     }
+    record();
   }
 }
 

@@ -234,6 +234,21 @@ void check_demapper(Checker &check, Random &random) {
     }
     check.check(wrong == 0, "LLR signs match noiseless " + std::to_string(n) + "-bit points");
 
+    // The same with the transmit model's mapper on a carrier of reference
+    // phase 0, scaled from its 8,192 to the demapper's 2^(eq_width-3).
+    int mapper_wrong = 0;
+    for (uint32_t value = 0; value < (1u << n); ++value) {
+      Cint point = carrier_point(rail_levels(value, n), n, 80);
+      rx::Carrier c;
+      c.i = int32_t(std::lround(std::ldexp(double(point.re), config.eq_width - 16)));
+      c.q = int32_t(std::lround(std::ldexp(double(point.im), config.eq_width - 16)));
+      c.weight = 0x60 + 16 * (n / 2);
+      std::vector<int32_t> llrs = rx::demap_carrier(c, uint8_t(code), config);
+      for (int k = 0; k < n; ++k) mapper_wrong += llrs[k] == 0 || ((llrs[k] < 0) != bool((value >> k) & 1));
+    }
+    check.check(reference_phase(80) == 0 && mapper_wrong == 0,
+                "LLR signs match the mapper's " + std::to_string(n) + "-bit points");
+
     // Against the real-valued piecewise-linear LLR, and in sign against the
     // exact max-log LLR of the double model, on random points.
     static const int kRailI[9] = {0, 1, 1, 2, 2, 3, 4, 5, 6};
@@ -320,6 +335,83 @@ void check_noiseless_decode(Checker &check, Random &random) {
   }
 }
 
+// The double chain decodes noiseless blocks too, and at a high SNR both
+// decoders return the transmitted block.
+void check_double_chain(Checker &check, Random &random) {
+  for (const Format &f : kFormats) {
+    if (f.size == PbSize::fc) continue;
+    Bits host = random_bits(random, f.size == PbSize::small ? 1056 : 4128);
+    Bits coded = encode_block(host, f.size, f.rate);
+    std::vector<double> soft(coded.size());
+    for (size_t k = 0; k < coded.size(); ++k) soft[k] = coded[k] ? -2.0 : 2.0;
+    std::vector<flt::BlockLlrs> blocks = flt::deinterleave(soft, f.size, f.rate, Robo::off, 1, 917);
+    flt::DecodeResult result =
+        flt::turbo_decode(blocks.at(0), 4, [](const Bits &d) { return rx::stream_passes(d, false); });
+    Bits body = rx::descramble(result.bits);
+    body.resize(host.size());
+    check.check(blocks.size() == 1 && result.passed && result.iterations == 1 && body == host,
+                std::string(f.name) + " noiseless block decodes in the double chain");
+  }
+  Bits fc_host = random_bits(random, 104);
+  Bits fc_coded = encode_block(fc_host, PbSize::fc, CodeRate::half);
+  Bits fc_air = fc_copy(fc_coded, 300);
+  std::vector<double> fc_soft(fc_air.size());
+  for (size_t k = 0; k < fc_air.size(); ++k) fc_soft[k] = fc_air[k] ? -1.0 : 1.0;
+  flt::DecodeResult fc = flt::turbo_decode(flt::fc_block_llrs(fc_soft), 4,
+                                           [](const Bits &d) { return rx::stream_passes(d, true); });
+  check.check(fc.passed && Bits(fc.bits.begin(), fc.bits.begin() + 104) == fc_host,
+              "noiseless FC decodes in the double chain");
+}
+
+// Whole payload items of the transmit model, several PBs a frame, in every
+// format and ROBO mode, come back exact.
+void check_noiseless_frames(Checker &check, Random &random) {
+  struct Case {
+    PbSize size;
+    CodeRate rate;
+    Robo robo;
+  };
+  const Case cases[] = {
+      {PbSize::small, CodeRate::half, Robo::off},   {PbSize::small, CodeRate::r16_21, Robo::off},
+      {PbSize::small, CodeRate::r8_9, Robo::off},   {PbSize::large, CodeRate::half, Robo::off},
+      {PbSize::large, CodeRate::r16_21, Robo::off}, {PbSize::large, CodeRate::r8_9, Robo::off},
+      {PbSize::small, CodeRate::half, Robo::mini},  {PbSize::large, CodeRate::half, Robo::standard},
+      {PbSize::large, CodeRate::half, Robo::high_speed},
+  };
+  for (const Case &c : cases) {
+    int used = 128 + int(random.below(1847));
+    int count = 1 + int(random.below(3));
+    int host_bits = c.size == PbSize::small ? 1056 : 4128;
+    std::vector<Bits> pbs;
+    for (int k = 0; k < count; ++k) pbs.push_back(random_bits(random, host_bits));
+    Bits item = payload_item(pbs, c.size, c.rate, c.robo, used);
+    std::vector<int32_t> stream = hard_llrs(item, 9);
+    stream.insert(stream.end(), 2 * used, 31);  // a symbol of PN fill
+    rx::FrameFormat format{c.size, c.rate, c.robo, count, used};
+    std::vector<rx::RowBeat> rows = rx::payload_rows(stream, format);
+    bool exact = true;
+    size_t next = 0;
+    for (int k = 0; k < count; ++k) {
+      rx::InputBuffer buffer(rx::block_size(format), rx::block_rate(format));
+      while (next < rows.size()) {
+        const rx::RowBeat &row = rows[next++];
+        exact = exact && row.pb_idx == k && !row.fail && row.pb_last == (k + 1 == count);
+        buffer.write(row);
+        if (row.last) break;
+      }
+      rx::DecodeResult result = rx::turbo_decode_crc(buffer.llrs(), 4, false);
+      Bits body = rx::descramble(result.bits);
+      body.resize(host_bits);
+      exact = exact && result.passed && result.iterations == 1 && body == pbs[k];
+    }
+    exact = exact && next == rows.size();
+    check.check(exact, "noiseless frame of " + std::to_string(count) + " PBs, size " +
+                           std::to_string(int(c.size)) + " rate " + std::to_string(int(c.rate)) +
+                           " ROBO " + std::to_string(int(c.robo)) + " on " + std::to_string(used) +
+                           " carriers");
+  }
+}
+
 void check_iteration_control(Checker &check, Random &random) {
   Bits host = random_bits(random, 1056);
   Bits coded = encode_block(host, PbSize::small, CodeRate::r8_9);
@@ -356,6 +448,16 @@ void check_iteration_control(Checker &check, Random &random) {
   check.check(flipped > 40 && corrected.passed && corrected_body == host_half,
               "a rate 1/2 block with " + std::to_string(flipped) + " flipped LLRs decodes in " +
                   std::to_string(corrected.iterations) + " iterations");
+
+  rx::DecodeTrace trace;
+  rx::DecodeResult traced = rx::turbo_decode(llrs, 3, never, rx::RxConfig{}, &trace);
+  bool bounded = trace.extrinsic.size() == 5;
+  for (const auto &half : trace.extrinsic) {
+    for (const auto &x : half) {
+      for (int32_t v : x) bounded = bounded && v >= -63 && v <= 63;
+    }
+  }
+  check.check(traced.iterations == 3 && bounded, "five half-iterations of extrinsics within +/-63");
 
   int calls = 0;
   rx::DecodeResult third = rx::turbo_decode(llrs, 16, [&calls](const Bits &) { return ++calls == 3; });
@@ -468,6 +570,8 @@ int main(int argc, char **argv) {
   check_short_frame(check);
   check_demapper(check, random);
   check_noiseless_decode(check, random);
+  check_noiseless_frames(check, random);
+  check_double_chain(check, random);
   check_iteration_control(check, random);
   check_back_end(check, random);
   return check.finish();

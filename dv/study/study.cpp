@@ -190,12 +190,11 @@ double crossing(const std::vector<Point> &points, bool fixed) {
 
 int full_study(const Options &options) {
   bool ok = true;
-  std::printf("%-28s %10s %10s %9s\n", "mode", "fixed dB", "double dB", "gap dB");
   std::vector<std::string> lines;
   for (int m = 0; m < 3; ++m) {
     const Mode &mode = kModes[m];
     std::vector<Point> points;
-    std::printf("\n%s, PB error rate against Es/N0\n", mode.name);
+    std::printf("%s, PB error rate against Es/N0\n", mode.name);
     std::printf("%8s %6s %12s %12s\n", "SNR dB", "PBs", "fixed PER", "double PER");
     for (double snr = mode.low; snr <= mode.high + 1e-9; snr += 0.25) {
       Point point;
@@ -206,6 +205,7 @@ int full_study(const Options &options) {
       points.push_back(point);
       if (point.fixed_errors == 0 && point.double_errors == 0) break;
     }
+    std::printf("\n");
     double fixed = crossing(points, true);
     double exact = crossing(points, false);
     double gap = fixed - exact;
@@ -217,6 +217,7 @@ int full_study(const Options &options) {
     lines.push_back(line);
   }
   std::printf("\nSNR at PB error rate 1e-2, %d iterations, early stop on the checksum\n", kIterations);
+  std::printf("%-28s %10s %10s %9s\n", "mode", "fixed dB", "double dB", "gap dB");
   for (const std::string &line : lines) std::printf("%s\n", line.c_str());
   return ok ? 0 : 1;
 }
