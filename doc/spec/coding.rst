@@ -271,7 +271,10 @@ the block, if ``x >= s_k``, lands ``k*L - s_k`` stream bits after its place in c
 0, which is ``d_k`` (or ``d_k + 2``, from the rounding) modulo ``2U``. Its copies
 therefore sit about ``U/C`` used carriers apart, and ``L/2U`` symbols apart in
 time. The bits below ``s_k`` wrap to the end of the copy and move by a further
-``L mod 2U`` bits. When step 4 applies (MINI-ROBO on more than 1088 used carriers)
+``L mod 2U`` bits, so their spacing is not controlled. For some counts two
+copies of a wrapped bit can share a carrier (ROBO on 128 used carriers, where
+``L mod 2U`` is ``U`` bits and a wrapped copy lands on the carrier of the copy
+two further on). When step 4 applies (MINI-ROBO on more than 1088 used carriers)
 the offset of the unwrapped bits is ``d_k + L`` instead. Because the copier counts
 used carriers only, a copy that wraps across a notch simply continues on the next
 used carrier.
