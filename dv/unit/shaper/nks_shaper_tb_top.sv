@@ -1,0 +1,68 @@
+// Shaper with its struct ports flattened for the C++ harness.
+module nks_shaper_tb_top
+  import nks_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                  cmd_valid,
+    output logic                  cmd_ready,
+    input  logic                  cmd_prs,
+    input  logic [FRAME_ID_W-1:0] cmd_frame_id,
+
+    input logic                         in_valid,
+    input logic signed [          15:0] in_re,
+    input logic        [  FFT_LOG2-1:0] in_bin,
+    input logic                         in_last,
+    input logic                         in_inverse,
+    input logic signed [ FFT_EXP_W-1:0] in_exponent,
+    input logic        [FRAME_ID_W-1:0] in_frame_id,
+    input logic        [      GI_W-1:0] in_gi,
+    input logic                         in_sym_last,
+
+    output logic bank_ready,
+    input  logic bank_take,
+    output logic sym_deadline,
+
+    input  logic               afe_tick,
+    output logic signed [11:0] dac_data,
+    output logic               tx_active,
+    output logic               done
+);
+
+  shaper_cmd_t cmd;
+  fft_tok_t    in_tok;
+
+  always_comb begin
+    cmd                 = '0;
+    cmd.kind            = cmd_prs ? SHAPER_PRS : SHAPER_PPDU;
+    cmd.frame_id        = cmd_frame_id;
+    in_tok              = '0;
+    in_tok.inverse      = in_inverse;
+    in_tok.exponent     = in_exponent;
+    in_tok.sym.frame_id = in_frame_id;
+    in_tok.sym.gi       = in_gi;
+    in_tok.sym.last     = in_sym_last;
+  end
+
+  nks_shaper u_shaper (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd_valid   (cmd_valid),
+      .cmd_ready   (cmd_ready),
+      .cmd         (cmd),
+      .in_valid    (in_valid),
+      .in_re       (in_re),
+      .in_bin      (in_bin),
+      .in_last     (in_last),
+      .in_tok      (in_tok),
+      .bank_ready  (bank_ready),
+      .bank_take   (bank_take),
+      .sym_deadline(sym_deadline),
+      .afe_tick    (afe_tick),
+      .dac_data    (dac_data),
+      .tx_active   (tx_active),
+      .done        (done)
+  );
+
+endmodule

@@ -1,0 +1,1 @@
+nks_shaper_tb_top.sv

@@ -1,0 +1,16 @@
+SHAPER_F := rtl/common/common.f rtl/shaper/shaper.f dv/unit/shaper/tb.f
+
+UNIT_TESTS += shaper_ppdu
+shaper_ppdu_TOP   := nks_shaper_tb_top
+shaper_ppdu_F     := $(SHAPER_F)
+shaper_ppdu_CPP   := dv/unit/shaper/shaper_tb.cpp
+shaper_ppdu_MODEL := yes
+shaper_ppdu_RUNS  := "+mode=ppdu +seed=1" "+mode=ppdu +seed=2" \
+                     "+mode=ppdu +seed=3 +verilator+rand+reset+2 +verilator+seed+3"
+
+UNIT_TESTS += shaper_reset
+shaper_reset_TOP   := nks_shaper_tb_top
+shaper_reset_F     := $(SHAPER_F)
+shaper_reset_CPP   := dv/unit/shaper/shaper_tb.cpp
+shaper_reset_MODEL := yes
+shaper_reset_RUNS  := "+mode=reset +seed=1" "+mode=reset +seed=2 +verilator+rand+reset+2 +verilator+seed+2"
