@@ -230,12 +230,22 @@ module nks_fifo #(
   a_empty_flag :
   assert property (@(posedge clk) disable iff (!rst_n) empty == (count == '0));
 
+  logic in_stall;
+  logic out_stall;
+
+  assign in_stall  = in_valid && !in_ready;
+  assign out_stall = out_valid && !out_ready;
+
   a_out_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) out_stall |=> out_valid);
 
   a_out_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> $stable(
-      out_data
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) out_stall |=> $stable(out_data));
+
+  a_in_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) in_stall |=> in_valid);
+
+  a_in_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n) in_stall |=> $stable(in_data));
 
 endmodule

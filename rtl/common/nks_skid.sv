@@ -31,7 +31,7 @@ module nks_skid #(
       out_valid   <= 1'b0;
       spare_valid <= 1'b0;
     end else if (out_load) begin
-      out_valid   <= spare_valid || in_valid;
+      out_valid   <= spare_valid || in_fire;
       spare_valid <= 1'b0;
     end else if (in_fire) begin
       spare_valid <= 1'b1;
@@ -42,7 +42,7 @@ module nks_skid #(
   // DATA
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (out_load && (spare_valid || in_valid)) begin
+    if (out_load && (spare_valid || in_fire)) begin
       out_data <= spare_valid ? spare_data : in_data;
     end
     if (!out_load && in_fire) begin
@@ -56,18 +56,22 @@ module nks_skid #(
   a_spare_implies_out :
   assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> out_valid);
 
+  logic in_stall;
+  logic out_stall;
+
+  assign in_stall  = in_valid && !in_ready;
+  assign out_stall = out_valid && !out_ready;
+
   a_out_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) out_stall |=> out_valid);
 
   a_out_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> $stable(
-      out_data
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) out_stall |=> $stable(out_data));
 
   a_in_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) in_stall |=> in_valid);
 
   a_in_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> $stable(in_data));
+  assert property (@(posedge clk) disable iff (!rst_n) in_stall |=> $stable(in_data));
 
 endmodule

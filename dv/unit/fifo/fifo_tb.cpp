@@ -42,7 +42,8 @@ int main(int argc, char** argv) {
     if (n == reset_at) {
       dut.rst_n = 0;
       dut.eval();
-      bench.check(!dut.out_valid && dut.count == 0 && dut.empty && !dut.full, "state not cleared by reset");
+      bench.check(!dut.out_valid && dut.in_ready && dut.count == 0 && dut.empty && !dut.full,
+                  "state not cleared by reset");
       bench.tick();
       bench.tick();
       dut.rst_n = 1;
