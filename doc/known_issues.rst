@@ -7,3 +7,6 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Transmit bit path, ROBO copier: bits that wrap at the end of a copy do not keep the U/C carrier spacing of the start-bit rule, and for some used-carrier counts (ROBO on 128 carriers) two copies of such a bit share a carrier. Found by working the rule of the coding chapter over the mode table, not by a test.
 - Transmit bit path, area: the coded store is eight 1R1W banks of 2,080 bits, each under the macro threshold, so it is built from about 16,600 flip-flops.
 - Transmit bit path, integration: rejected and aborted frames rely on the channel-access engine sending a frame token with ``discard`` set so that their PBs are consumed. No test above the unit covers this yet.
+- Model tests: the transmit model self-tests and the channel and AFE tests are defined in ``dv/model/test.mk``, which the Makefile does not include, so ``make test`` does not run them.
+- Top-level loopback: none of the ``top_*`` tests of the verification plan is written, and no cover point is collected yet.
+- Coding chapter, scrambler: the text says the first ten feedback bits of a PB are all ones, but the register rule it gives (all ones, ``f = r[10] ^ r[3]``) yields 0001110001. The model and its self-test follow the register rule.

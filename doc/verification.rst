@@ -1,0 +1,377 @@
+Verification
+============
+
+Nooksack-BPL is checked against one bit-true transaction-level reference model,
+written in C++ from the specification chapters and the interface document
+alone. The RTL must match the model on every coded bit, frequency-domain
+point, FFT output, DAC sample, LLR, decoded bit and status record. Where the
+two disagree, the specification decides which one is fixed. Expected values
+come from the model or from an independent implementation (NumPy's FFT, a
+double-precision DFT, a byte-wise CRC, a brute-force search), never from the
+RTL.
+
+Testbenches are C++ harnesses around Verilator (or the simulator, see
+``tools/README.rst``) with assertions on. Every test prints one ``PASS NAME``
+or ``FAIL NAME: reason`` line per run, and ``scripts/run_test.sh`` turns a
+missing line, a crash or a time-out into a failure. Random tests run on fixed
+seeds given as ``+seed=N``.
+
+The reference model
+-------------------
+
+The model is ``dv/model/``. The transmit side is declared in
+``nks_model.h`` and the receive side in ``nks_model_rx.h``. ``make model``
+builds both into ``build/model/libnks_model.a``, which the unit testbenches
+link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Functions
+     - Chapter
+     - What they produce
+   * - ``crc24_append``, ``crc32_append``, ``scramble``
+     - Coding: checksums, scrambler
+     - Block bits with the checksum appended, scrambled PBs
+   * - ``turbo_encode``, ``turbo_interleaver``, ``circulation_state``
+     - Coding: turbo encoder
+     - Both parity streams, zero-state end states and circulation states
+   * - ``puncture``, ``channel_interleaver_map``, ``channel_interleave``
+     - Coding: puncturing, channel interleaver
+     - Kept parity bits, the interleaved block and its permutation
+   * - ``robo_start``, ``robo_copy``, ``fc_copy``
+     - Coding: ROBO and FC copiers
+     - Copy start bits, the copies, the FC item
+   * - ``fc_block``, ``fc_item``, ``payload_item``, ``symbol_count``
+     - Frame, coding: streams to the mapper
+     - The two items of a frame, as ``to_beats`` cuts them for the mapper port
+   * - ``map_symbol``, ``map_frame``, ``carrier_point``
+     - Modulation
+     - The 4,096 IFFT input bins of every symbol, with PN fill, padding and
+       underrun
+   * - ``fft``, ``ifft``
+     - FFT
+     - Output mantissas in natural order, saturation flags, exponent
+   * - ``body_levels``, ``shape_ppdu``, ``shape_prs``
+     - Symbol
+     - Pre-window levels and the DAC codes of a PPDU or a PRS
+   * - ``transmit``, ``frame_from_descriptor``
+     - Frame, interface
+     - Everything above for one frame from its descriptor and PB words
+
+The model stops with a message on any input the specification does not allow,
+instead of guessing.
+
+Model self-tests
+~~~~~~~~~~~~~~~~
+
+The self-tests check properties the chapters promise, with oracles written
+differently from the model. ``dv/model/test.mk`` defines them, with a
+``test-NAME`` rule each and ``model-tests`` for all. The receive model's own
+tests (``selftest_rx``, ``study_quick``) are listed in the same file. The
+Makefile does not include that file yet, so ``make test`` does not run them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``selftest_tx_bits``
+     - CRC-32 against a byte-wise reflected CRC and the check value of
+       "123456789". CRC-24 against a byte-wise reflected CRC, and single-bit
+       error detection. The scrambler sequence follows x^10 + x^3 + 1 from
+       all ones, has period 1,023, and scrambling twice restores the block.
+       The turbo interleaver is a permutation and contention-free for eight
+       windows at every size. The zero-input state cycle has period 7, and
+       the code is recursive. For every size, every encoder pass ends in its
+       start state, and that start state is the only one of the eight found
+       by brute force to close the circle. The code is linear. Block
+       geometry equals the coding table, and every parity quarter holds
+       ``P/4`` kept bits. The channel interleaver is a permutation for every
+       size and rate, rate 1/2 alternates from an information row, each
+       output row spans four window pairs, and sub-bank switching takes
+       columns in the stated order. Every FC bit is on air exactly when
+       ``U >= 128``. ROBO start bits are whole rows inside the block, copies
+       sit ``d_k`` or ``d_k + 2`` bits apart (plus ``L`` when step 4
+       applies), and the multiply-by-13,108 division by 5 holds below 16,384.
+       FC fields round-trip and sit at the stated octets.
+   * - ``selftest_tx_map``
+     - Scale constants and level powers equal the modulation table, and the
+       level powers are the mean over every pattern. Gray labelling on every
+       rail, distinct points, 8-QAM is 4 x 2. Unity average power within
+       2 x 10^-4 of 2^26 at every phase. Every point is within 1 LSB of the
+       exact rotated point. The largest rail value is 13,969. Preamble
+       carriers carry the rounded chirp. PN fill equals the scrambler
+       sequence after an initial one. A symbol walk written separately
+       matches ``map_symbol`` across notches, reserved codes and both bands.
+       Padding, a cut carrier, sound frames and an underrun follow the
+       chapter.
+   * - ``selftest_tx_fft``
+     - Convergent rounding, saturation and the twiddle values listed in the
+       chapter. Error against a double-precision DFT within 1.5 LSB RMS and
+       6 LSB (FFT) and 3 LSB RMS and 12 LSB (IFFT) for ADC-like, full-scale
+       complex and unity-power transmit blocks. A full-scale DC block sets
+       the flag of bin 0 only.
+   * - ``selftest_tx_shape``
+     - The window ramps add to one. The SYNCP peak is 12,870 and its RMS
+       6,144, and its spectrum holds carriers 8m (m = 10 to 153) at the
+       reference phases. Untapered preamble samples, period 512, lag-512
+       correlation of +1 inside SYNCP and -1 against SYNCM. PPDU length and
+       prefix placement for GIs of 556, 756, 1,000 and 4,712. A frame read
+       back by an ideal receiver (FFT window at ``S + G - 248``, the 496-sample
+       turn removed, nearest-point slicing) returns every payload bit for
+       QPSK and 4096-QAM, and the DAC level is within 3% of the stated 503
+       steps for 1,974 carriers. Descriptor fields reach the FC.
+
+Channel and AFE models
+----------------------
+
+The loopback harness puts ``nks_top`` instances together through
+``dv/top/channel_model`` and ``dv/top/afe_model``. Both are plain C++ classes
+with fixed seeds.
+
+The channel works at 100 MSa/s, one output sample per input sample. It
+applies multipath taps at whole-sample delays, then a sample-clock offset
+(the receiver's sample ``n`` is taken at transmitter time
+``n (1 + ppm 10^-6)`` minus a fixed latency, by a Kaiser-windowed sinc
+interpolator of 64 taps), then adds Gaussian noise through a short FIR,
+narrowband tones, and impulse bursts placed at random inside a window of the
+mains phase. It also gives ``mains_zc`` for the same mains phase. The
+interpolator is accurate to 2 x 10^-3 of full scale up to 40 MHz, so clock
+offsets are meant for the 30 MHz band and the lower half of the 50 MHz band.
+
+The AFE model raises ``afe_tick`` one cycle in four, converts DAC codes to
+full-scale units and back, applies ``afe_gain`` at 1 dB a step after a
+latency of two conversions, and saturates the ADC at -2,048 and 2,047. Code
+32 is 0 dB. Both converters read 0 while their enable is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``test_channel``
+     - Noise RMS within 2% (white) and 3% (coloured) of the set value, and
+       the colour follows the filter's response to within 30% between two
+       bands. The strongest tone is found within one bin at its set
+       frequency, at its set amplitude. The impulse response is the taps.
+       Clock offsets of 40, -25 and 0 ppm are measured from a tone's phase
+       slope to within 0.2 ppm, and the resampled tone is within 10^-3 of
+       exact. Impulse samples occur only inside the mains window, including
+       a window that wraps across the crossing. The zero-cross output is high
+       for half the period. One seed gives one output.
+   * - ``test_channel_afe``
+     - ``afe_tick`` spacing at each phase, DAC full-scale codes, ADC
+       saturation exactly at the converter limits, six 1 dB steps doubling
+       the level, the gain latency, and a flat channel at 0 dB returning
+       every DAC code.
+
+Unit tests
+----------
+
+Each unit's testbench drives its ports with random and directed traffic,
+random ``ready`` backpressure, and reset in mid-traffic, and compares every
+output item with the model. The table gives what each unit's tests must
+check and the tests registered for it. ``make test-NAME`` runs one test and
+``make test`` runs all. The testbench sources are kept apart from the model
+and this plan does not vouch for their contents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Unit
+     - Must check
+     - Registered tests
+   * - ``nks_tx_bits``
+     - Every beat of FC and payload items equal to ``fc_item`` and
+       ``payload_item`` for every PB size, rate and ROBO mode, ``U`` from 128
+       to 1,974 (odd and even), PB counts 1 to 32. Discarded frames consume
+       their PBs. Short and long bodies raise ``pb_len_error`` and are
+       completed with zeros. FC re-encode answers while a payload frame is
+       in progress. Sustained rate at least 1.3 information bits a cycle.
+     - ``tx_bits_frames``, ``tx_bits_length``, ``tx_bits_rate``,
+       ``tx_bits_reset``
+   * - ``nks_mapper``
+     - Every point and token equal to ``map_frame`` for every code, both
+       bands, random notch masks, sound frames and ROBO. PN fill across
+       symbols, padding of the last symbol, reserved codes with
+       ``status_reserved``. An underrun at a deadline strobe, with the
+       carrier it hit taken from the port and all else from the model.
+     - ``mapper_random``, ``mapper_corner``, ``mapper_underrun``,
+       ``mapper_reset``
+   * - ``nks_fft``
+     - Bit-exact against ``fft`` and ``ifft``, flags and exponent included,
+       with gaps and flushes. Error bounds of the chapter against NumPy.
+       Latency of 4,124 cycles.
+     - ``fft_model``, ``fft_numpy``
+   * - ``nks_shaper``
+     - DAC codes equal to ``shape_ppdu`` and ``shape_prs`` at every GI from
+       556 to 4,712, with ``tx_active``, ``sym_deadline`` and bank credits
+       at their stated cycles.
+     - ``shaper_ppdu``, ``shaper_reset``
+   * - ``nks_demapper``
+     - LLR rows equal to the receive model for every code, SNR weight,
+       erasure, ROBO copy and FC combining.
+     - ``demapper_random``, ``demapper_codes``, ``demapper_robo``,
+       ``demapper_rate``, ``demapper_reset``
+   * - ``nks_turbo_dec``
+     - Hard decisions, iterations and mean LLR equal to the receive model,
+       with the backlog cap and deadline judged as the decoder chapter
+       states. Throughput of at least 1.3 decoded bits a cycle at four
+       iterations.
+     - ``turbo_dec_random``, ``turbo_dec_noiseless``, ``turbo_dec_limits``,
+       ``turbo_dec_throughput``, ``turbo_dec_backlog``,
+       ``turbo_dec_deadline``, ``turbo_dec_fc_first``, ``turbo_dec_reset``,
+       ``turbo_dec_short``, ``turbo_dec_m12``
+   * - ``nks_rx_back``
+     - FC records, admission, status records and dropped bodies under host
+       stalls, against the receive model.
+     - ``rx_back`` (named in the design review, not in the Makefile yet)
+   * - ``nks_rx_sync``, ``nks_chest``, ``nks_tm_est``, ``nks_cae``,
+       ``nks_host``
+     - Not built. Their rows are added with the units.
+     - None
+   * - Common library
+     - FIFOs, skid slice, RAM wrappers and synchronizers.
+     - ``fifo_flops``, ``fifo_pair``, ``fifo_ram``, ``fifo_ram_macros``,
+       ``skid``, ``ram_1rw``, ``ram_1rw_tiles``, ``ram_1rw_columns``,
+       ``ram_1r1w``, ``ram_1r1w_tiles``, ``sync``
+
+Top-level loopback
+------------------
+
+Two ``nks_top`` instances, A and B, are joined by two channel models, one
+each way, and each has its own AXI drivers and AFE model. The model runs
+beside them, and every frame is compared at the DAC, at the FFT outputs, at
+the LLRs, at the decoded bits and at the status records. None of these tests
+exists yet. They will be run by ``make test-NAME`` under the names below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Checks
+   * - ``top_first_frame``
+     - QPSK at rate 1/2 with 136-octet PBs over a flat noiseless channel.
+       DAC samples equal ``transmit``, every PB passes.
+   * - ``top_noiseless_modes``
+     - Every PB comes back exact for every combination of PB size, rate,
+       ROBO mode, a GI of 556, 756 and 4,712, both bands and random tone maps
+       including a single loaded carrier, over a noiseless channel.
+   * - ``top_impairments``
+     - Multipath, coloured noise, two interferers and a 40 ppm clock offset
+       long enough for two window slips (DR-01). Every PB matches the model.
+   * - ``top_impulses``
+     - Impulse bursts locked to mains phase, one placed over the SYNCP/SYNCM
+       boundary. Erased symbols and PB results match the model.
+   * - ``top_throughput``
+     - The top mode (1,974 carriers, 4096-QAM, rate 8/9, GI 556, 520-octet
+       PBs) back to back with at least four iterations, the sample input
+       never stalled, and the last status within 28,000 cycles of the last
+       payload sample. With an iteration limit of 16 and failing PBs, no
+       sample overrun and at least four iterations reported (DR-04).
+   * - ``top_backpressure``
+     - The host stalls the RX PB stream in mid-frame and at frame end. Each
+       PB gets exactly one record, and none is lost or duplicated (DR-05).
+   * - ``top_tone_maps``
+     - A map committed while a frame is queued on it, and a mask rewritten
+       mid-frame (DR-02). Both frames keep their announced lengths.
+   * - ``top_underrun``
+     - The host pauses inside a frame. The frame keeps its length with PN
+       fill, its status says underrun, and the next frame is exact (DR-09).
+   * - ``top_reset``
+     - ``rst_n`` in mid-frame for TX and for RX, and an access on every port
+       in the first cycle after reset ends. The next frame is exact (DR-08).
+   * - ``top_access``
+     - Region ends, stay-out with automatic SACKs, priority resolution and
+       back-off (DR-03).
+
+Invariants
+----------
+
+These hold in every test that can observe them. A unit testbench asserts the
+ones at its ports, and the loopback asserts all of them.
+
+- Over a noiseless channel every PB comes back exact.
+- Every encoder pass ends in its start state (model self-test, and the
+  encoder assertion that the coding chapter requires).
+- Every interleaver is a permutation: the turbo interleaver at each size and
+  the channel interleaver at each size and rate (model self-test), and the
+  address generators at reduced sizes (formal, not set up yet).
+- No PB is lost or duplicated between the TX PB stream and the RX status.
+- ``afe_tx_en`` and ``afe_rx_en`` are never both high.
+- Nothing is transmitted in a stay-out region (formal, not set up yet).
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Where
+   * - ROBO copies that wrap across notched carriers, and MINI-ROBO with
+       more than 1,088 used carriers (step 4 of the start rule)
+     - ``selftest_tx_bits``, ``tx_bits_frames``, ``top_noiseless_modes``
+   * - A final symbol padded with PN fill, and a cut carrier
+     - ``selftest_tx_map``, ``mapper_corner``
+   * - A tone map rewritten by the host while a frame uses it
+     - ``top_tone_maps``
+   * - An impulse over the SYNCP/SYNCM boundary
+     - ``top_impulses``
+   * - A tone map with a single loaded carrier
+     - ``mapper_corner``, ``top_noiseless_modes``
+   * - Reset in the middle of a received frame
+     - ``top_reset`` and each unit's reset test
+   * - An odd used-carrier count (two-bit last FC beat)
+     - ``selftest_tx_bits``, ``tx_bits_frames``
+   * - A GI between 556 and 743 (tapered FFT window)
+     - ``shaper_ppdu``, ``top_noiseless_modes``
+
+Cover points
+------------
+
+The loopback and unit tests count these, and the coverage run reports any
+that stay at zero. None is collected yet.
+
+- PB size x rate x ROBO mode, all nine legal combinations.
+- Tone-map code 0 to 15 seen on a used carrier, reserved codes included.
+- Band 30 and 50 MHz, each with a notch mask that wraps a ROBO copy.
+- GI of 556, 743, 744, 756 and 4,712 samples, and a GI above 4,096 (prefix
+  wraps twice).
+- Used-carrier count of 128, odd, and above 1,088 with MINI-ROBO.
+- A final symbol with pad carriers, and one with none.
+- Underrun in the FC symbol and in a payload symbol.
+- FFT output with a saturation flag.
+- Window slip of the receiver, at least two in one frame.
+- Decoder: early stop, iteration limit reached, backlog cap, deadline, FC
+  taken ahead of queued PBs.
+- RX PB stream stalled until bodies are dropped, status FIFO full at FC parse.
+- Commit pending during TX sizing and during RX.
+- Each priority winning and losing a PRS slot, each BPC level.
+- Line timer free-running.
+- Reset while TX is on air and while RX is decoding.
+
+Accuracy study
+--------------
+
+The fixed-point receiver must be within 0.5 dB of the double-precision model
+at a PB error rate of 10^-2 in AWGN, at four iterations, for ROBO, 64-QAM at
+rate 16/21 and 4096-QAM at rate 8/9. The receive side of the model carries
+both chains. ``study_quick`` in ``dv/model/test.mk`` is the short form, and
+``make study`` in ``dv/study/study.mk`` the full sweep. The Makefile includes
+neither file yet.
+
+Formal and mutants
+------------------
+
+SymbiYosys proofs (stay-out, priority resolution, interleaver address
+generators at reduced sizes) are not set up, and there is no ``formal``
+target yet. ``mutants`` is declared in the Makefile but has no rule yet, and
+the mutant table does not exist.
