@@ -103,9 +103,10 @@ The interleaver is almost regular:
 2080   53   0, 1044, 480, 1564
 ====== ==== =====================
 
-Every ``Q`` is a multiple of 4 and ``P0`` is coprime with ``N``. The sequence
-``P0 * j mod N`` is then a permutation, and adding ``Q[j mod 4]`` only moves each
-value within its residue class mod 4, so ``pi`` is a permutation too.
+Every ``Q`` is a multiple of 4 and ``P0`` is odd and coprime with ``N``. The
+values ``P0 * j mod N`` for all ``j`` with ``j mod 4 = r`` then fill exactly one
+residue class mod 4, and adding ``Q[r]``, a multiple of 4, shifts that class onto
+itself. So ``pi`` is a permutation.
 
 The decoder runs eight windows of ``W = N/8`` symbols (8, 68 and 260), and ``W``
 is a multiple of 4 for every size. At decoder step ``j`` window ``w`` reads
