@@ -355,5 +355,5 @@ the latency is checked on every block that had no gaps, and a NumPy script
 compares each block with a double-precision DFT against the bounds in
 `Accuracy`_. ``make test-fft_model`` runs the same traffic and also compares every
 sample and flag with the bit-true reference model. The largest errors seen over
-these runs were an RMS of 1.04 LSB and a peak of 3.31 LSB for the FFT, and an RMS of
-1.98 LSB and a peak of 6.58 LSB for the IFFT.
+these runs were an RMS of 1.05 LSB and a peak of 3.23 LSB for the FFT, and an RMS of
+1.96 LSB and a peak of 6.58 LSB for the IFFT.

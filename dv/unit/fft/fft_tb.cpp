@@ -80,6 +80,7 @@ class FftTest {
     dut.rst_n = 0;
     dut.eval();
     bench_.reset();
+    reset_cycle_ = bench_.cycle();
     bench_.check(dut.idle && !dut.in_ready && !dut.out_valid, "first cycle after reset: idle, not ready");
 
     int reset_group = reset_test_ ? static_cast<int>(bench_.uniform(1, groups_ - 2)) : -1;
@@ -217,6 +218,7 @@ class FftTest {
     auto& dut = bench_.dut();
     idle_inputs();
     dut.drain = 1;
+    may_wait_ = true;
     follow_pending();
     step();
     dut.drain = bench_.chance(0.5) ? 1 : 0;  // level or pulse, both must work
@@ -248,6 +250,7 @@ class FftTest {
       if (gap > 0.0 && !start_offered && bench_.chance(gap)) {
         idle_inputs();
         dut.in_re = static_cast<uint16_t>(bench_.uniform(0, 65535));  // junk while not valid
+        dut.drain = n > 0 && bench_.chance(0.3);                       // ignored inside a block
         if (n > 0) unbroken = false;
         step();
         continue;
@@ -266,12 +269,14 @@ class FftTest {
       if (!dut.in_ready) {
         // only a block start may wait, in the first cycle after reset or during a flush
         bench_.check(n == 0, "in_ready low inside a block");
+        bench_.check(may_wait_, "in_ready low at a block start with no flush or reset before it");
         start_offered = true;  // an offered sample stays until taken
         ++start_waits_;
         step();
         continue;
       }
       if (n == 0) {
+        may_wait_ = false;
         queued.first_in_cycle = bench_.cycle();
         follow_pending();
       }
@@ -298,6 +303,8 @@ class FftTest {
     position_ = 0;
     idle_inputs();
     bench_.reset(static_cast<unsigned>(bench_.uniform(1, 5)));
+    reset_cycle_ = bench_.cycle();
+    may_wait_ = true;
     bench_.check(dut.idle && !dut.in_ready && !dut.out_valid, "first cycle after reset: idle, not ready");
     ++resets_;
   }
@@ -308,6 +315,7 @@ class FftTest {
   void collect() {
     auto& dut = bench_.dut();
     dut.eval();
+    if (dut.idle && bench_.cycle() > reset_cycle_) bench_.check(dut.in_ready, "idle high with in_ready low");
     if (!dut.out_valid) return;
     bench_.check(!expected_.empty(), "output sample with no block inside");
     Block& block = expected_.front();
@@ -419,6 +427,8 @@ class FftTest {
   int groups_ = 6;
   bool reset_test_ = false;
   bool verbose_ = false;
+  uint64_t reset_cycle_ = 0;  // first cycle after the last reset
+  bool may_wait_ = true;  // a flush or a reset came after the last block start
 };
 
 }  // namespace
