@@ -231,8 +231,8 @@ symbol (the symbol chapter gives the timing).
 
 A symbol is late when its deadline strobe comes before the mapper has placed
 all of its bins. The mapper places bins in order, and it only ever waits at a
-carrier whose bits have not all arrived. From the cycle after the strobe, the
-frame is in underrun:
+carrier whose bits have not all arrived. From the second cycle after the strobe,
+the frame is in underrun:
 
 - In the late symbol, carriers already placed keep their data. The carrier the
   mapper was waiting for, and every later used carrier of the symbol, are PN
@@ -353,10 +353,10 @@ Microarchitecture
 -----------------
 
 The mapper is a pipeline that walks one bin a cycle while bits are available.
-A bin counter drives the tone-map and mask reads eight bins ahead, so the codes of
-a group are in a register when its first bin comes up. A bit accumulator of 15
-bits takes one 4-bit beat a cycle and releases a carrier's bits when it holds
-them all. A 4096-QAM carrier needs three beats, so the point stream has gaps while
+The tone-map and mask words of the next group of eight carriers are read while
+the first bin of the current group is placed, so they are in a register before
+they are needed. A 16-bit accumulator takes one 4-bit beat a cycle and releases a
+carrier's bits when it holds them all. A 4096-QAM carrier needs three beats, so the point stream has gaps while
 bits arrive. Level computation, the constant multiply (an 8-bit level or level
 sum by a 22-bit constant), rounding and the quarter turn are in separate pipeline stages, and a
 small skid buffer at the end takes ``out_ready``.
