@@ -403,6 +403,8 @@ The payload path is a four-stage pipeline with one PB in each stage:
   one half a PB). At rate 1/2 two parity bits arrive a cycle, in one word. At the
   other rates at most one arrives a cycle, and bits are paired into words before
   writing. An encoder assertion checks that each pass ends in its start state.
+  Each bank is 2,080 bits, so it is built from flip-flops. The platform's
+  register-file macros are 46 to 64 bits wide and would hold two bits a word.
 - Output. A row generator walks the interlaced row order, reads one word from each
   of the four column banks of the row's table, picks the row's bit and rotates the
   four bits for sub-bank switching. In ROBO modes it saves its state when it passes
