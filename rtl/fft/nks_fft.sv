@@ -31,6 +31,7 @@ module nks_fft #(
   localparam int unsigned ROTATE_DELAY = 3;
   localparam int unsigned EXP_W = nks_pkg::FFT_EXP_W;
   localparam logic [POS_W-1:0] LAST_POS = '1;
+  localparam int unsigned TOKENS = 4;  // three blocks inside at most, queue of four
 
   // Shift schedules, bit s-1 for stage s
   localparam logic [STAGES-1:0] FORWARD_SHIFTS = 12'b0111_1111_1111;
@@ -162,7 +163,7 @@ module nks_fft #(
 
   nks_fifo #(
       .T    (tok_t),
-      .DEPTH(4)
+      .DEPTH(TOKENS)
   ) u_tokens (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -324,7 +325,7 @@ module nks_fft #(
   assert property (@(posedge clk) disable iff (!rst_n)
       token_push |-> exponent_sum <= (EXP_W + 1)'((1 << (EXP_W - 1)) - 1));
 
-  // three blocks at most are inside, the one entering and the two before it
+  // the block entering and the two before it
   a_token_count :
   assert property (@(posedge clk) disable iff (!rst_n) token_count <= 3'd3 && !tokens_full);
 

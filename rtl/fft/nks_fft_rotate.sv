@@ -24,8 +24,9 @@ module nks_fft_rotate #(
   localparam int unsigned GROUP_LOG2 = POS_W - 2 * PAIR;  // M = 4096 / 4^PAIR
   localparam int unsigned QUARTER_LOG2 = GROUP_LOG2 - 2;
   localparam int unsigned STRIDE_LOG2 = 2 * PAIR;
-  localparam int unsigned ROM_DEPTH = ((OCTANT_DEPTH - 1) >> STRIDE_LOG2) + 1;
-  localparam int unsigned ROM_ADDR_W = (ROM_DEPTH > 1) ? $clog2(ROM_DEPTH) : 1;
+  localparam int unsigned TWIDDLES = ((OCTANT_DEPTH - 1) >> STRIDE_LOG2) + 1;
+  localparam int unsigned ROM_ADDR_W = $clog2(TWIDDLES);
+  localparam int unsigned ROM_DEPTH = 1 << ROM_ADDR_W;  // padded with zeros
   localparam int unsigned LEAD = 4;  // twiddle pipeline depth in advances
   localparam int unsigned INDEX_W = POS_W;
   localparam int unsigned OFFSET_W = POS_W - 2;  // index within a quadrant
@@ -39,7 +40,7 @@ module nks_fft_rotate #(
   function automatic rom_table_t reduce_octant();
     rom_table_t reduced;
     for (int i = 0; i < ROM_DEPTH; i++) begin
-      reduced[i] = OCTANT[i<<STRIDE_LOG2];
+      reduced[i] = (i < TWIDDLES) ? OCTANT[i<<STRIDE_LOG2] : '0;
     end
     return reduced;
   endfunction
@@ -272,6 +273,10 @@ module nks_fft_rotate #(
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  a_rom_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance |-> rom_addr <= ROM_ADDR_W'(TWIDDLES - 1));
+
   a_quadrant_range :
   assert property (@(posedge clk) disable iff (!rst_n) advance |-> quadrant_read != 2'd3);
 
