@@ -3,14 +3,16 @@ TX_BITS_F   := rtl/common/common.f rtl/tx_bits/tx_bits.f
 TX_BITS_CPP := dv/unit/tx_bits/tx_bits_tb.cpp
 
 # Every size, rate and ROBO mode, then random frames with input gaps, output
-# backpressure, discarded, sound and SACK frames, and FC re-encode requests
+# backpressure, discarded, sound and SACK frames, and FC re-encode requests.
+# The +stall runs add stalls of up to 3,000 cycles on every port.
 UNIT_TESTS += tx_bits_frames
 tx_bits_frames_TOP   := nks_tx_bits_tb_top
 tx_bits_frames_F     := $(TX_BITS_F) dv/unit/tx_bits/tb.f
 tx_bits_frames_CPP   := $(TX_BITS_CPP)
 tx_bits_frames_MODEL := yes
 tx_bits_frames_RUNS  := "+mode=0 +seed=1" "+mode=0 +seed=2" "+mode=0 +seed=3" \
-                        "+mode=0 +seed=4 +verilator+rand+reset+2 +verilator+seed+4"
+                        "+mode=0 +seed=4 +verilator+rand+reset+2 +verilator+seed+4" \
+                        "+mode=0 +seed=5 +stall=3000" "+mode=0 +seed=6 +stall=3000"
 
 # PB bodies that end early or run long
 UNIT_TESTS += tx_bits_length

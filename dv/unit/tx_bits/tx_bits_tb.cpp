@@ -218,6 +218,9 @@ class Harness {
     output_rate_ = output_rate;
   }
 
+  // Long stalls: now and then an input or output stops for up to `cycles`.
+  void set_long_stalls(uint64_t cycles) { long_stall_ = cycles; }
+
   bool done() const {
     return frames_.empty() && fc_words_.empty() && pb_words_.empty() && expected_.empty() &&
            reencodes_.empty() && expected_reencode_.empty();
@@ -312,14 +315,30 @@ class Harness {
   };
 
   // A source decides once to offer an item and then holds it until taken.
-  bool offer(bool &presented, bool available) {
+  bool offer(bool &presented, bool available, uint64_t &stall) {
     if (!available) return false;
-    if (!presented) presented = bench_.chance(input_rate_);
+    if (!presented && stall > 0) {
+      --stall;
+      return false;
+    }
+    if (!presented) {
+      presented = bench_.chance(input_rate_);
+      if (long_stall_ > 0 && !presented && bench_.chance(0.002)) stall = bench_.uniform(1, long_stall_);
+    }
     return presented;
   }
 
+  bool accept(uint64_t &stall) {
+    if (stall > 0) {
+      --stall;
+      return false;
+    }
+    if (long_stall_ > 0 && bench_.chance(0.0005)) stall = bench_.uniform(1, long_stall_);
+    return bench_.chance(output_rate_);
+  }
+
   void drive() {
-    dut_.frame_valid = offer(frame_presented_, !frames_.empty());
+    dut_.frame_valid = offer(frame_presented_, !frames_.empty(), stall_[0]);
     if (dut_.frame_valid) {
       const Frame &frame = frames_.front();
       dut_.frame_id = frame.id;
@@ -331,25 +350,25 @@ class Harness {
       dut_.pb_count = frame.pb_count;
       dut_.discard = frame.discard;
     }
-    dut_.fc_tvalid = offer(fc_presented_, !fc_words_.empty());
+    dut_.fc_tvalid = offer(fc_presented_, !fc_words_.empty(), stall_[1]);
     if (dut_.fc_tvalid) {
       dut_.fc_tdata = fc_words_.front().data;
       dut_.fc_tlast = fc_words_.front().last;
     }
-    dut_.pb_tvalid = offer(pb_presented_, !pb_words_.empty());
+    dut_.pb_tvalid = offer(pb_presented_, !pb_words_.empty(), stall_[2]);
     if (dut_.pb_tvalid) {
       dut_.pb_tdata = pb_words_.front().data;
       dut_.pb_tlast = pb_words_.front().last;
     }
-    dut_.reenc_req_valid = offer(reenc_presented_, !reencodes_.empty());
+    dut_.reenc_req_valid = offer(reenc_presented_, !reencodes_.empty(), stall_[3]);
     if (dut_.reenc_req_valid) {
       const Reencode &request = reencodes_.front();
       for (int w = 0; w < 4; ++w) dut_.reenc_block[w] = word_of(request.block, w);
       dut_.reenc_used_carriers = request.used_carriers;
       dut_.reenc_frame_id = request.frame_id;
     }
-    dut_.bits_ready = bench_.chance(output_rate_);
-    dut_.reenc_ready = bench_.chance(output_rate_);
+    dut_.bits_ready = accept(stall_[4]);
+    dut_.reenc_ready = accept(stall_[5]);
   }
 
   void check_beat(std::deque<Beat> &queue, uint8_t data, uint8_t count, bool last, int frame_id,
@@ -389,6 +408,8 @@ class Harness {
   int length_errors_seen_ = 0;
   int length_errors_expected_ = 0;
   uint64_t checked_[2] = {0, 0};
+  uint64_t long_stall_ = 0;
+  uint64_t stall_[6] = {0, 0, 0, 0, 0, 0};
 };
 
 Reencode random_reencode(Bench &bench, int frame_id) {
@@ -401,6 +422,7 @@ Reencode random_reencode(Bench &bench, int frame_id) {
 // the inputs, backpressure on the outputs and re-encode requests between.
 void test_frames(Bench &bench, Harness &harness, bool length_errors) {
   harness.set_rates(0.7, 0.6);
+  harness.set_long_stalls(bench.plusarg("stall", 0));
   int id = int(bench.uniform(0, 255));
   for (int size : {kPb136, kPb520}) {
     for (int rate = 0; rate < 3; ++rate) {
