@@ -189,8 +189,9 @@ shift would need a full block of buffering. We therefore keep the exponent fixed
 the input: the producer scales the block into the 16-bit range and states that
 scale as ``E_in``, and the FFT applies a fixed shift schedule per direction, with
 saturation, and adds the schedule's sum to the exponent. The consumer reads the
-true scale from ``E_out``. The schedules are chosen so that saturation cannot
-happen at the levels below, which the producers use.
+true scale from ``E_out``. The schedules leave a wide margin to saturation at the
+levels below, which the producers use, and ``out_sat`` reports any sample that
+saturated anyway.
 
 Transmit
 ~~~~~~~~
@@ -203,12 +204,12 @@ shift before they can grow twice in a row. For unity-power points on ``n``
 carriers and zeros elsewhere, the output has an RMS magnitude of
 ``8192 * sqrt(n) / 64``:
 
-=================== =============== ================ ==================
-Loaded carriers     Complex RMS     RMS per rail     Peak to rail RMS
-=================== =============== ================ ==================
-1,974               5,687           4,021            8.1 at 32,767
-1,155               4,350           3,076            10.7 at 32,767
-=================== =============== ================ ==================
+=================== =============== ================ ==========================
+Loaded carriers     Complex RMS     RMS per rail     32,767 over rail RMS
+=================== =============== ================ ==========================
+1,974               5,687           4,021            8.1
+1,155               4,350           3,076            10.7
+=================== =============== ================ ==========================
 
 The shaper takes twice the real part, which has an RMS of 8,043 for 1,974
 carriers, and scales it to the 12-bit DAC. The output exponent is -7.
@@ -271,14 +272,15 @@ offered, and the last output 4,124 cycles after ``in_last``. Because blocks are
 Flush
 ~~~~~
 
-Without a following block, the last 4,123 outputs of a block would wait for
-input. ``drain`` starts a flush: at a block boundary, in a cycle where ``drain`` is
+The outputs of a block leave 4,123 advances behind its inputs, so without a
+following block they would wait for input. ``drain`` starts a flush: at a block boundary, in a cycle where ``drain`` is
 high and some accepted sample is still to come out, the pipeline starts advancing
 with zero input every cycle. It keeps going until nothing accepted is left inside
 even if ``drain`` falls, and then returns its position to the block boundary, at
-which point ``idle`` rises. The zero samples produce no output. A
-one-cycle pulse on ``drain`` after ``in_last`` is enough, and ``drain`` is ignored
-inside a block and while ``idle`` is high.
+which point ``idle`` rises. A flush started right after ``in_last`` therefore
+takes 4,123 cycles. The zero samples produce no output. A one-cycle pulse on
+``drain`` after ``in_last`` is enough, and ``drain`` is ignored inside a block and
+while ``idle`` is high.
 
 A new block may start during a flush only at a block boundary, which is why
 ``in_ready`` is low between the flush's first advance and the next boundary. A
@@ -300,8 +302,9 @@ Reset
 twiddle address registers. The delay lines are not cleared. Blocks inside the
 pipeline are lost without output. ``in_ready`` is low during reset and in the first
 cycle after it, and high from the second cycle on. ``idle`` is high and
-``out_valid`` low from reset on. The next block is transformed exactly. Whatever the delay lines held before reset only
-reaches output samples that belong to no block, and those are never valid.
+``out_valid`` low from reset on. The next block is transformed exactly. Whatever
+the delay lines held before reset only reaches output samples that belong to no
+block, and those are never valid.
 
 Implementation
 --------------
