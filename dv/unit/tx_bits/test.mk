@@ -1,7 +1,7 @@
-# Transmit bit path. Every run compares both output streams with the model.
 TX_BITS_F   := rtl/common/common.f rtl/tx_bits/tx_bits.f
 TX_BITS_CPP := dv/unit/tx_bits/tx_bits_tb.cpp
 
+# Every run compares both output streams with the model.
 # Every size, rate and ROBO mode, then random frames with input gaps, output
 # backpressure, discarded, sound and SACK frames, and FC re-encode requests.
 # The +stall runs add stalls of up to 3,000 cycles on every port.
