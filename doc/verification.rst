@@ -124,6 +124,13 @@ Makefile does not include that file yet, so ``make test`` does not run them.
        turn removed, nearest-point slicing) returns every payload bit for
        QPSK and 4096-QAM, and the DAC level is within 3% of the stated 503
        steps for 1,974 carriers. Descriptor fields reach the FC.
+   * - ``selftest_tx_frames``
+     - Whole frames from ``transmit`` for every PB size and rate, every
+       ROBO mode, both bands, GIs from 556 to 4,712 and random tone maps with
+       reserved codes. A separate slicer (reference phase undone, nearest odd
+       level, Gray bits rebuilt) reads the DAC samples back, and every FC and
+       PB passes its checksum and equals what was sent after the interleaver
+       and scrambler are undone.
 
 Channel and AFE models
 ----------------------

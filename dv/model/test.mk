@@ -18,6 +18,10 @@ MODEL_TESTS += selftest_tx_shape
 selftest_tx_shape_CPP := dv/model/selftest_tx_shape.cpp
 selftest_tx_shape_RUNS := +seed=1 +seed=2
 
+MODEL_TESTS += selftest_tx_frames
+selftest_tx_frames_CPP := dv/model/selftest_tx_frames.cpp
+selftest_tx_frames_RUNS := +seed=1 +seed=2
+
 MODEL_TESTS += test_channel
 test_channel_CPP := dv/top/test_channel.cpp dv/top/channel_model.cpp
 test_channel_RUNS := +seed=1 +seed=2
