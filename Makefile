@@ -15,7 +15,7 @@ MACRO_MODELS := $(sort $(wildcard rtl/common/sim/*.sv))
 RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') $(VLT_WAIVERS)
 TB_HEADERS := $(wildcard dv/unit/common/*.h)
 
-.PHONY: all lint elab test model mutants help check-tools
+.PHONY: all lint elab test model mutants help check-tools list-tests
 all: lint test elab
 
 check-tools:
@@ -106,6 +106,14 @@ test-$(1):
 endef
 
 $(foreach t,$(UNIT_TESTS),$(eval $(call TEST_RULES,$(t))))
+
+# Deliberate test bugs from dv/mutants.tsv, each run on a copy of the tree
+mutants:
+	python3 scripts/mutants.py run --jobs 2
+
+# One line a test: name, top and .f files, read by scripts/mutants.py
+list-tests:
+	@$(foreach t,$(UNIT_TESTS),echo "$(t)|$($(t)_TOP)|$(strip $($(t)_F))";)
 
 test:
 	@mkdir -p build/test
