@@ -1,4 +1,3 @@
-// Unit testbench of nks_tx_bits. Expected streams come from the reference model.
 #include <algorithm>
 #include <cstdint>
 #include <deque>
@@ -129,6 +128,8 @@ Frame data_frame(Bench &bench, int id, int pb_size, int rate, int robo, int pbs)
 }
 
 // EXPECTED STREAMS
+
+// Every expected beat comes from the reference model library.
 
 void append_item(std::deque<Beat> &queue, const nks::Bits &item, int frame_id, bool is_fc) {
   for (const nks::BitsBeat &beat : nks::to_beats(item)) {
