@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Generate the circulation-state table of the duobinary tail-biting turbo code.
-
-Writes rtl/tx_bits/nks_circulation_pkg.sv. The table is indexed by N mod 7 and
-by the end state of a pre-pass started in state 0, and gives the state in
-which the encoding pass must start so that it also ends there.
-"""
+"""Writes the circulation-state table of the tail-biting turbo code as an SV package."""
 
 import argparse
 import random
