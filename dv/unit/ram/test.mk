@@ -40,3 +40,10 @@ ram_1r1w_tiles_CPP   := dv/unit/ram/ram_tb.cpp
 ram_1r1w_tiles_FLAGS := -GDEPTH=300 -GWIDTH=80 -DSYNTHESIS -CFLAGS -DRAM_1R1W
 ram_1r1w_tiles_RUNS  := "+seed=1 +depth=300 +width=80" \
                         "+seed=2 +depth=300 +width=80 +verilator+rand+reset+2 +verilator+seed+2"
+
+UNIT_TESTS += rom
+rom_TOP   := nks_rom_tb_top
+rom_F     := rtl/common/common.f
+rom_CPP   := dv/unit/ram/rom_tb.cpp
+rom_FLAGS := dv/unit/ram/nks_rom_tb_top.sv
+rom_RUNS  := "+seed=1" "+seed=2 +verilator+rand+reset+2 +verilator+seed+2"
