@@ -50,7 +50,10 @@ struct ChannelConfig {
 // One direction of the medium at 100 MSa/s. Each call to step() takes the
 // transmitter's next sample and returns the receiver's next sample. The
 // receiver's sample n is taken at transmitter time n (1 + ppm 1e-6) - latency,
-// so the two clocks drift apart while the tick counts stay equal.
+// so the two clocks drift apart while the tick counts stay equal. A positive
+// offset eats into the latency by ppm 1e-6 samples a sample, and the model
+// stops when less than the interpolator's reach is left, so long runs need a
+// larger latency or a negative offset.
 class Channel {
  public:
   explicit Channel(const ChannelConfig &config);
