@@ -28,3 +28,7 @@ nks_shaper_FILES := rtl/common/common.f rtl/shaper/shaper.f
 LINT_TOPS += nks_turbo_dec
 ELAB_TOPS += nks_turbo_dec
 nks_turbo_dec_FILES := rtl/common/common.f rtl/turbo_dec/turbo_dec.f
+
+LINT_TOPS += nks_rx_back
+ELAB_TOPS += nks_rx_back
+nks_rx_back_FILES := rtl/common/common.f rtl/rx_back/rx_back.f

@@ -11,8 +11,9 @@ receive units, and asks the transmit bit path to re-encode the FC for the
 channel estimator.
 
 The decoder never waits for the back end, so every input is valid-only. The
-back end holds at most one block in progress, because the decoder finishes one
-block (its done token) before it streams the next.
+back end holds at most one block in progress. The decoder sends a block's done
+token before the first hard-decision word of the next block, and the back end
+relies on that order.
 
 Checking a hard-decision stream
 -------------------------------
@@ -55,8 +56,9 @@ announces:
 
     ``occupancy + reserved + pb_count <= status_fifo_depth``
 
-``occupancy`` is the number of records in the FIFO and ``reserved`` is the
-number of records still owed to frames already admitted. An admitted frame
+``occupancy`` is the number of records whose status beat the host has not yet
+taken, and ``reserved`` is the number of records still owed to frames already
+admitted. An admitted frame
 adds its ``pb_count`` to ``reserved``, and every record written takes one off.
 A frame that is not admitted is counted in ``MISSED_COUNT`` and broadcast with
 ``refused`` = 1, so the demapper ignores its payload and no PB of it is ever
@@ -89,7 +91,7 @@ Token field        Value
 ``pb_count``       FC bits 17:12 (0 when ``fc_fail``)
 ``sym_count``      FC bits 29:18
 ``bits_per_sym``   the map's coded bits per payload symbol, twice the used
-                   carriers for ROBO, 0 for sound frames and SACKs
+                   carriers for ROBO, 0 unless a data or beacon frame
 ``used_carriers``  used carriers of the committed mask and band, from the host
 ``iter_limit``     ``RX_CFG[4:0]``, captured here
 ``resp_req``       FC bit 43
@@ -146,7 +148,7 @@ configuration) of up to 129 words each, in one RAM with one read and one write
 port. A slot is taken at the first word of a PB stream when the PB has no slot
 yet, and the stream's first 33 or 129 descrambled words are written into it.
 Later streams of the same PB overwrite the same slot. The slot is freed when
-its last body word has been sent to the host.
+the host takes the record's status beat.
 
 If no slot is free when a stream starts, that stream is not stored, and the
 next stream of the PB tries again. A PB whose last stream was not stored is
@@ -221,11 +223,14 @@ Port                 Dir    Type                   Use
 Timing
 ------
 
-A PB's record is written two cycles after its done token. Its body can leave
-as soon as the records ahead of it are out, at one word a cycle, with one idle
-cycle between packets. The back end adds at most 300 cycles to the last PB's
-status at the top mode, the figure in the latency budget, when the host takes
-the stream at full rate.
+A verdict comes three cycles after the stream's last word. A PB's record enters
+the status FIFO in the cycle of its done token, and ``sack_valid`` follows one
+cycle later. The record's body then leaves at one word a cycle once the records
+ahead of it are out, with one idle cycle between packets.
+
+The latency budget allows the back end 300 cycles from the last PB's done token
+to its status beat. With 520-octet PBs no closer than 600 cycles and a host that
+takes every beat, ``make test-rx_back_latency`` measured at most 133 cycles.
 
 Reset
 -----

@@ -114,28 +114,24 @@ module nks_rx_back_fc #(
   state_e                         state;
   logic [nks_pkg::FRAME_ID_W-1:0] frame_id;
   logic                           fc_done;
-  logic                           has_pbs;
+  logic                           carries_pbs;  // data or beacon frame
+  logic                           needs_room;
   logic                           fields_bad;
   logic                           room;
   logic                           admit;
   logic                           refuse_missed;
 
-  assign fields  = fc_fields_t'({block[3][7:0], block[2], block[1], block[0]});
-  assign fc_done = done_valid && done_tok.pb.is_fc;
-  assign has_pbs = (fields.frame_type == nks_pkg::FRAME_DATA || fields.frame_type == nks_pkg::FRAME_BEACON)
-                   && fields.pb_count != '0;
-
-  always_comb begin
-    fields_bad = fields.pb_count > 6'(nks_pkg::MAX_PB_PER_FRAME);
-    if (fields.robo == nks_pkg::ROBO_OFF) begin
-      fields_bad = fields_bad || fields.pb_size == 2'd0 || fields.pb_size == 2'd3 || fields.rate == 2'd3;
-    end
-    fields_bad = has_pbs && fields_bad;
-  end
+  assign fields      = fc_fields_t'({block[3][7:0], block[2], block[1], block[0]});
+  assign fc_done     = done_valid && done_tok.pb.is_fc;
+  assign carries_pbs = fields.frame_type == nks_pkg::FRAME_DATA || fields.frame_type == nks_pkg::FRAME_BEACON;
+  assign fields_bad  = carries_pbs && (((fields.pb_size == 2'd0 || fields.pb_size == 2'd3) && fields.pb_count != '0)
+                                       || fields.rate == 2'd3
+                                       || fields.pb_count > 6'(nks_pkg::MAX_PB_PER_FRAME));
+  assign needs_room  = carries_pbs && fields.pb_count != '0 && !fields_bad;
 
   assign room          = 32'(free_records) >= 32'(fields.pb_count);
-  assign admit         = !has_pbs || (!fields_bad && room);
-  assign refuse_missed = has_pbs && !fields_bad && !room;
+  assign admit         = !fields_bad && (!needs_room || room);
+  assign refuse_missed = needs_room && !room;
 
   // ---------------------------------------------------------------------------
   // SEQUENCE
@@ -220,7 +216,7 @@ module nks_rx_back_fc #(
     token.iter_limit    = rx_iter_limit;
     token.resp_req      = fields.response;
     token.refused       = !admit;
-    if (!has_pbs) begin
+    if (!carries_pbs) begin
       token.bits_per_sym = '0;
     end else if (fields.robo != nks_pkg::ROBO_OFF) begin
       token.bits_per_sym = nks_pkg::BITS_PER_SYM_W'({map_info.used_carriers, 1'b0});
@@ -240,7 +236,7 @@ module nks_rx_back_fc #(
       fc_failed     <= 1'b0;
     end else begin
       frame_valid   <= emit_fail || emit_pass;
-      reserve_valid <= emit_pass && admit && has_pbs;
+      reserve_valid <= emit_pass && needs_room && room;
       reserve_count <= fields.pb_count;
       missed        <= emit_pass && refuse_missed;
       fc_failed     <= emit_fail;
@@ -323,7 +319,16 @@ module nks_rx_back_fc #(
     end
   end
 
-  assign queue_in.data = record[record_position];
+  always_comb begin
+    unique case (record_position)
+      3'd0:    queue_in.data = record[0];
+      3'd1:    queue_in.data = record[1];
+      3'd2:    queue_in.data = record[2];
+      3'd3:    queue_in.data = record[3];
+      default: queue_in.data = record[4];
+    endcase
+  end
+
   assign queue_in.last = record_position + 1'b1 == record_length;
 
   nks_fifo #(

@@ -45,6 +45,7 @@ module nks_rx_back_pb #(
   localparam int unsigned BODY_ADDR_W = $clog2(BODY_DEPTH);
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned STAGED_W = 3;  // status beats between the FIFO and the host
 
   typedef struct packed {
     pb_status_t status;
@@ -57,6 +58,8 @@ module nks_rx_back_pb #(
     logic [31:0] data;
     logic user;
     logic last;
+    logic release_slot;  // status beat of a record with a body
+    logic [SLOT_W-1:0] slot;
   } beat_t;
 
   function automatic logic [31:0] status_word(pb_status_t status);
@@ -184,6 +187,8 @@ module nks_rx_back_pb #(
   logic [$clog2(RECORDS+1)-1:0] occupancy;
   logic [nks_pkg::PB_COUNT_W-1:0] reserved;
   logic                      unused_records_full;
+  logic                      status_taken;
+  logic [STAGED_W-1:0]       status_in_flight;
   logic                      unused_records_empty;
 
   always_comb begin
@@ -240,7 +245,7 @@ module nks_rx_back_pb #(
     end
   end
 
-  assign free_records = FREE_W'(RECORDS) - FREE_W'(occupancy) - FREE_W'(reserved);
+  assign free_records = FREE_W'(RECORDS) - FREE_W'(occupancy) - FREE_W'(reserved) - FREE_W'(status_in_flight);
 
   // ---------------------------------------------------------------------------
   // RX PB STREAM
@@ -274,10 +279,23 @@ module nks_rx_back_pb #(
   assign body_raddr = body_address(head.slot, send_word);
   assign head_pop   = issue && send == STATUS;
 
+  // A record holds its slot and its place in the FIFO until the host takes
+  // its status beat, so admission and drops follow the host and not the
+  // output queue.
+  assign status_taken = m_axis_req.tvalid && m_axis_rsp.tready && queue_out.user;
+
   always_comb begin
     slot_release = '0;
-    if (head_pop && head.has_body) begin
-      slot_release[head.slot] = 1'b1;
+    if (status_taken && queue_out.release_slot) begin
+      slot_release[queue_out.slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_in_flight <= '0;
+    end else begin
+      status_in_flight <= status_in_flight + (head_pop ? 3'd1 : 3'd0) - (status_taken ? 3'd1 : 3'd0);
     end
   end
 
@@ -314,17 +332,21 @@ module nks_rx_back_pb #(
 
       staged_valid <= issue;
       if (issue) begin
-        staged_status <= send == STATUS;
-        staged.data   <= status_word(head.status);
-        staged.user   <= send == STATUS;
-        staged.last   <= send == STATUS;
+        staged_status       <= send == STATUS;
+        staged.data         <= status_word(head.status);
+        staged.user         <= send == STATUS;
+        staged.last         <= send == STATUS;
+        staged.release_slot <= send == STATUS && head.has_body;
+        staged.slot         <= head.slot;
       end
     end
   end
 
-  assign queue_in.data = staged_status ? staged.data : body_rdata;
-  assign queue_in.user = staged.user;
-  assign queue_in.last = staged.last;
+  assign queue_in.data         = staged_status ? staged.data : body_rdata;
+  assign queue_in.user         = staged.user;
+  assign queue_in.last         = staged.last;
+  assign queue_in.release_slot = staged.release_slot;
+  assign queue_in.slot         = staged.slot;
 
   nks_fifo #(
       .T    (beat_t),
@@ -368,7 +390,10 @@ module nks_rx_back_pb #(
 
   a_reservation_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(occupancy) + 32'(reserved) <= RECORDS);
+      32'(occupancy) + 32'(reserved) + 32'(status_in_flight) <= RECORDS);
+
+  a_status_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(status_in_flight) <= QUEUE_DEPTH + 1);
 
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) staged_valid |-> queue_ready);

@@ -1,0 +1,1 @@
+nks_rx_back_tb_top.sv

@@ -1,0 +1,37 @@
+RX_BACK_F := rtl/common/common.f rtl/rx_back/rx_back.f dv/unit/rx_back/tb.f
+
+UNIT_TESTS += rx_back_random
+rx_back_random_TOP   := nks_rx_back_tb_top
+rx_back_random_F     := $(RX_BACK_F)
+rx_back_random_CPP   := dv/unit/rx_back/rx_back_tb.cpp
+rx_back_random_MODEL := yes
+rx_back_random_RUNS  := "+mode=random +seed=1" "+mode=random +seed=2" \
+                        "+mode=random +seed=3 +verilator+rand+reset+2 +verilator+seed+3"
+
+UNIT_TESTS += rx_back_stall
+rx_back_stall_TOP   := nks_rx_back_tb_top
+rx_back_stall_F     := $(RX_BACK_F)
+rx_back_stall_CPP   := dv/unit/rx_back/rx_back_tb.cpp
+rx_back_stall_MODEL := yes
+rx_back_stall_RUNS  := "+mode=stall +seed=1" "+mode=stall +seed=2"
+
+UNIT_TESTS += rx_back_missed
+rx_back_missed_TOP   := nks_rx_back_tb_top
+rx_back_missed_F     := $(RX_BACK_F)
+rx_back_missed_CPP   := dv/unit/rx_back/rx_back_tb.cpp
+rx_back_missed_MODEL := yes
+rx_back_missed_RUNS  := "+mode=missed +seed=1" "+mode=missed +seed=2"
+
+UNIT_TESTS += rx_back_reset
+rx_back_reset_TOP   := nks_rx_back_tb_top
+rx_back_reset_F     := $(RX_BACK_F)
+rx_back_reset_CPP   := dv/unit/rx_back/rx_back_tb.cpp
+rx_back_reset_MODEL := yes
+rx_back_reset_RUNS  := "+mode=reset +seed=1" "+mode=reset +seed=2 +verilator+rand+reset+2 +verilator+seed+2"
+
+UNIT_TESTS += rx_back_latency
+rx_back_latency_TOP   := nks_rx_back_tb_top
+rx_back_latency_F     := $(RX_BACK_F)
+rx_back_latency_CPP   := dv/unit/rx_back/rx_back_tb.cpp
+rx_back_latency_MODEL := yes
+rx_back_latency_RUNS  := "+mode=latency +seed=1"
