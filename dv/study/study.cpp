@@ -275,6 +275,6 @@ int main(int argc, char **argv) {
   std::printf("Widths: equalized %d, LLR %d, combined LLR %d, extrinsic %d, state metric %d.\n\n",
               c.eq_width, c.llr_width, c.llr_acc_width, c.ext_width, c.metric_width);
   int status = options.quick ? quick_study(options) : full_study(options);
-  std::printf("%s %s\n", status == 0 ? "PASS" : "FAIL", options.quick ? "study_quick" : "study");
+  std::printf("%s %s (3 modes)\n", status == 0 ? "PASS" : "FAIL", options.quick ? "study_quick" : "study");
   return status;
 }

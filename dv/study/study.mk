@@ -9,4 +9,4 @@ $(STUDY_BIN): dv/study/study.cpp $(MODEL_LIB) $(wildcard dv/model/*.h)
 
 .PHONY: study
 study: $(STUDY_BIN)
-	set -o pipefail; $(STUDY_BIN) --threads=4 | tee build/study/study.log
+	set -o pipefail; $(STUDY_BIN) --threads=4 | tee $(dir $(STUDY_BIN))study.log
