@@ -8,9 +8,9 @@
 
 namespace nks::flt {
 
-// Double-precision receive chain: exact max-log LLRs in natural-log units
-// (positive favours 0), max-log-MAP decoding on the fixed-point model's
-// window schedule with no quantization, saturation or modulo arithmetic.
+// LLRs here are exact max-log values in natural-log units, positive for 0.
+// The decoder keeps the fixed-point window schedule and the 3/4 extrinsic
+// scale but drops every quantization, saturation and modulo step.
 
 // LLRs of one carrier point (unity average power) for a tone-map code, c[0]
 // first, with complex noise variance `noise`.
