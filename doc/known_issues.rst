@@ -16,3 +16,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Mapper and shaper, timing: 400 MHz was checked only with the synthesis estimate at the slow corner (about 20 ps to spare as built for area), not after layout.
 - FFT, accuracy: the FFT's own rounding noise is about 48 dB below the loaded bins at the receive level of the FFT chapter (ADC at -12 dBFS). The fixed-point accuracy study feeds points straight into the demapper, so this noise is not yet part of the 0.5 dB comparison for 4096-QAM at rate 8/9. Found by calculation and the unit test's error figures.
 - FFT, timing: 400 MHz was checked only with the synthesis estimate of ``nks_fft`` alone at the slow corner (about 9 ps to spare as built for area, the latest path in a twiddle multiplier), not after layout and not by a make target.
+- Turbo decoder, metric width: the package sets ``metric_width`` to 10, but modulo comparison is exact only from 12 bits with 8-bit combined LLRs and 7-bit extrinsics (decoder chapter, "Fixed-point range"). At 10 bits noiseless blocks with saturated combined LLRs (five ROBO copies of full-scale demapper LLRs) decode wrongly, so ``turbo_dec_saturated`` fails. The same RTL built with 12 bits passes it (``turbo_dec_m12``), and the receive model already defaults to 12.
+- Turbo decoder, area: each input buffer is 32 banks of 2,080 bits, each under the macro threshold, so the two buffers take about 133,000 flip-flops.
+- Turbo decoder, timing: 400 MHz was checked only with the synthesis estimate of ``nks_turbo_dec`` alone at the slow corner (about 12 ps to spare as built for area), not after layout and not by a make target.
+- Turbo decoder, deadline: the ``frame_end`` input must come from the receive synchronizer, which is not built yet. The deadline and the backlog cap are tested in the unit testbench only, not at the top mode with the demapper's real timing.

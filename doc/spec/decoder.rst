@@ -477,7 +477,10 @@ within one step (507 for ``C`` = 8 and ``E`` = 7). The relative metrics ``a(S)``
 and ``b(S)`` likewise need ``2G < 2^(M-1)``. The ordering is therefore exact for
 every input when ``3G < 2^(M-1)``, which needs ``M`` of at least 12 for ``C`` = 8
 and ``E`` = 7. With a smaller ``M`` the arithmetic above still defines the result,
-and the model reproduces it, but strongly conflicting LLRs can wrap.
+and the model reproduces it, but large LLRs wrap the comparisons. At ``M`` = 10,
+noiseless blocks whose combined LLRs sit at the saturation limit (five ROBO copies
+of full-scale demapper LLRs) are decoded wrongly, while ``M`` = 11 and 12 decode
+them exactly (``make test-turbo_dec_saturated`` and ``make test-turbo_dec_m12``).
 
 Reproducing the results
 -----------------------

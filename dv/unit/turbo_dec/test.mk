@@ -15,6 +15,7 @@ $(eval $(call TURBO_DEC_TEST,turbo_dec_random,\
   "+mode=random +seed=1 +blocks=24" "+mode=random +seed=2 +blocks=24" \
   "+mode=random +seed=3 +blocks=24 +gaps=0 +verilator+rand+reset+2 +verilator+seed+3"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_noiseless,"+mode=noiseless +seed=1" "+mode=noiseless +seed=2"))
+$(eval $(call TURBO_DEC_TEST,turbo_dec_saturated,"+mode=saturated +seed=1"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_limits,"+mode=limits +seed=1" "+mode=limits +seed=2"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_throughput,"+mode=throughput +seed=1 +blocks=8"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_backlog,"+mode=backlog +seed=1" "+mode=backlog +seed=2"))
@@ -25,5 +26,6 @@ $(eval $(call TURBO_DEC_TEST,turbo_dec_reset,\
 $(eval $(call TURBO_DEC_TEST,turbo_dec_short,"+mode=short +seed=1" "+mode=short +seed=2"))
 
 # The model's default metric width, against the same RTL built with it
-$(eval $(call TURBO_DEC_TEST,turbo_dec_m12,"+mode=random +seed=4 +blocks=24" "+mode=noiseless +seed=4"))
+$(eval $(call TURBO_DEC_TEST,turbo_dec_m12,\
+  "+mode=random +seed=4 +blocks=24" "+mode=noiseless +seed=4" "+mode=saturated +seed=4"))
 turbo_dec_m12_FLAGS := -GMETRIC_WIDTH=12

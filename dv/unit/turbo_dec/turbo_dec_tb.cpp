@@ -92,6 +92,7 @@ struct Channel {
   double scale = 4.0;   // LLR quantization step per unit of 2y/sigma^2
   int copies = 1;
   bool noiseless = false;
+  double amplitude = 12.0;   // noiseless LLR magnitude of one copy
   bool random_llrs = false;  // pure noise, the block never decodes
 };
 
@@ -139,7 +140,7 @@ class TurboDecTest {
       if (channel.random_llrs) {
         value = double(bench_.uniform(0, 2 * kLlrMax)) - kLlrMax;
       } else if (channel.noiseless) {
-        value = y * 12.0;
+        value = y * channel.amplitude;
       } else {
         double received = y + sigma * noise(bench_.rng());
         value = std::round(channel.scale * 2.0 * received / (sigma * sigma) / 4.0);
@@ -430,6 +431,7 @@ class TurboDecTest {
   // MODES
   void run_random();
   void run_noiseless();
+  void run_saturated();
   void run_limits();
   void run_throughput();
   void run_backlog();
@@ -511,6 +513,22 @@ void TurboDecTest::run_noiseless() {
     bench_.check(block.iterations == 1, name(block) + ": noiseless block took " +
                                             std::to_string(block.iterations) + " iterations");
   }
+}
+
+// Five noiseless copies of full-scale demapper LLRs saturate the combined
+// values, which gives the widest branch metrics the decoder can see.
+void TurboDecTest::run_saturated() {
+  Channel channel;
+  channel.noiseless = true;
+  channel.amplitude = kLlrMax;
+  channel.copies = 5;
+  int frame = 30;
+  for (PbSize size : {PbSize::fc, PbSize::small, PbSize::large}) {
+    for (int n = 0; n < 2; ++n) {
+      pending_.push_back(make_block(frame++, 0, size, CodeRate::half, 4, channel, size == PbSize::fc));
+    }
+  }
+  run_until_done(4'000'000);
 }
 
 // Blocks that never pass run exactly to limits 1, 4 and 16.
@@ -687,6 +705,8 @@ void TurboDecTest::run() {
     run_random();
   } else if (mode_ == "noiseless") {
     run_noiseless();
+  } else if (mode_ == "saturated") {
+    run_saturated();
   } else if (mode_ == "limits") {
     run_limits();
   } else if (mode_ == "throughput") {
