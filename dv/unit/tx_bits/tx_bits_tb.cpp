@@ -443,6 +443,12 @@ void test_frames(Bench &bench, Harness &harness, bool length_errors) {
     frame.used_carriers = corner[1];
     harness.queue_frame(frame);
   }
+  // The largest PB count, sent and then discarded
+  harness.queue_frame(data_frame(bench, id++, kPb136, 2, 0, 32));
+  Frame discarded = data_frame(bench, id++, kPb136, 1, 0, 32);
+  discarded.discard = true;
+  harness.queue_frame(discarded);
+
   const int random_frames = int(bench.plusarg("frames", 12));
   for (int f = 0; f < random_frames; ++f) {
     const int size = bench.chance(0.5) ? kPb520 : kPb136;
