@@ -557,6 +557,45 @@ void check_back_end(Checker &check, Random &random) {
                   (0xabu | 0x1fu << 8 | 3u << 13 | 16u << 15 | 255u << 20),
               "status beat layout");
   (void)r1;
+
+  // Records leave as the host takes them, which makes room for new frames.
+  rx::BackEnd fifo(config);
+  FcFields small = fields;
+  small.pb_count = 6;
+  Bits six = fc_block(small);
+  check.check(!fifo.fc_done(1, six, {0, 4000, 917}, 4).info.refused, "first frame of 6 admitted");
+  check.check(fifo.fc_done(2, six, {0, 4000, 917}, 4).info.refused, "second frame of 6 missed");
+  for (int pb = 0; pb < 6; ++pb) fifo.pb_done(1, pb, true, 0, 0);
+  check.check(fifo.occupancy() == 6 && fifo.reserved() == 0, "six records wait for the host");
+  check.check(fifo.fc_done(3, six, {0, 4000, 917}, 4).info.refused, "no room while records wait");
+  for (int pb = 0; pb < 2; ++pb) fifo.host_took();
+  check.check(!fifo.fc_done(4, six, {0, 4000, 917}, 4).info.refused, "room again once the host reads");
+
+  // Undecodable fields are refused without counting as missed.
+  FcFields odd = fields;
+  odd.pb_size = PbSize::none;
+  rx::BackEnd::FcOutcome bad = fifo.fc_done(5, fc_block(odd), {0, 4000, 917}, 4);
+  check.check(bad.info.refused && bad.info.fields_bad && !bad.missed && bad.record[0] == (1u | 1u << 4),
+              "a data frame without a PB size is refused, not missed");
+
+  // A sound frame is admitted and carries no bits per symbol.
+  FcFields sound;
+  sound.type = FrameType::sound;
+  sound.symbols = 4;
+  rx::BackEnd::FcOutcome heard = fifo.fc_done(6, fc_block(sound), {2, 4000, 917}, 4);
+  check.check(!heard.info.refused && heard.info.bits_per_sym == 0 && heard.record[0] == (1u | 1u << 4 | 1u << 5),
+              "a sound frame is admitted");
+
+  // A ROBO frame takes its mode's size and rate 1/2, and twice the used carriers.
+  FcFields robo = fields;
+  robo.robo = Robo::mini;
+  robo.pb_size = PbSize::small;
+  robo.rate = CodeRate::half;
+  robo.pb_count = 1;
+  rx::BackEnd::FcOutcome mini = fifo.fc_done(7, fc_block(robo), {2, 4000, 917}, 4);
+  check.check(mini.info.robo == Robo::mini && mini.info.pb_size == PbSize::small &&
+                  mini.info.rate == CodeRate::half && mini.info.bits_per_sym == 1834,
+              "a MINI-ROBO frame token");
 }
 
 }  // namespace
