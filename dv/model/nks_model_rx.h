@@ -129,7 +129,7 @@ DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, const Verd
 
 // The back end's checksum verdict (descrambled first unless is_fc).
 DecodeResult turbo_decode_crc(const BlockLlrs &llrs, int iteration_limit, bool is_fc,
-                          const RxConfig &config = RxConfig{});
+                              const RxConfig &config = RxConfig{});
 
 int mean_llr(const BlockLlrs &llrs);
 

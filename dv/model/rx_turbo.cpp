@@ -230,7 +230,7 @@ DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, const Verd
 }
 
 DecodeResult turbo_decode_crc(const BlockLlrs &llrs, int iteration_limit, bool is_fc,
-                          const RxConfig &config) {
+                              const RxConfig &config) {
   return turbo_decode(
       llrs, iteration_limit, [is_fc](const Bits &decisions) { return stream_passes(decisions, is_fc); },
       config);
