@@ -131,6 +131,11 @@ Makefile does not include that file yet, so ``make test`` does not run them.
        level, Gray bits rebuilt) reads the DAC samples back, and every FC and
        PB passes its checksum and equals what was sent after the interleaver
        and scrambler are undone.
+   * - ``selftest_tx_window``
+     - Error power of the points seen through the receiver's FFT window as
+       the symbol chapter places it (``S + G - 248``), noiseless. Below
+       -55 dB for GIs of 744, 756 and 1,000, and about -41.6 dB at 556 as the
+       chapter states. The GI 556 check fails (see the known issues).
 
 Channel and AFE models
 ----------------------

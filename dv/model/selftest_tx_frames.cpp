@@ -13,28 +13,11 @@ namespace {
 
 using Complex = std::complex<double>;
 
-// Radix-2 decimation-in-time FFT in double precision, forward.
+// Spectrum of the 4,096 DAC samples from `first`.
 std::vector<Complex> spectrum(const std::vector<int32_t> &samples, int first) {
-  const size_t n = kFftSize;
-  std::vector<Complex> x(n);
-  for (size_t k = 0; k < n; ++k) x[k] = double(samples[first + k]);
-  for (size_t i = 1, j = 0; i < n; ++i) {
-    size_t bit = n >> 1;
-    for (; j & bit; bit >>= 1) j ^= bit;
-    j ^= bit;
-    if (i < j) std::swap(x[i], x[j]);
-  }
-  for (size_t length = 2; length <= n; length <<= 1) {
-    for (size_t first_index = 0; first_index < n; first_index += length) {
-      for (size_t k = 0; k < length / 2; ++k) {
-        const Complex w = std::polar(1.0, -2.0 * M_PI * double(k) / double(length));
-        const Complex u = x[first_index + k];
-        const Complex v = x[first_index + k + length / 2] * w;
-        x[first_index + k] = u + v;
-        x[first_index + k + length / 2] = u - v;
-      }
-    }
-  }
+  std::vector<Complex> x(kFftSize);
+  for (int k = 0; k < kFftSize; ++k) x[k] = double(samples[first + k]);
+  nks::selftest::fft_double(x);
   return x;
 }
 

@@ -22,6 +22,10 @@ MODEL_TESTS += selftest_tx_frames
 selftest_tx_frames_CPP := dv/model/selftest_tx_frames.cpp
 selftest_tx_frames_RUNS := +seed=1 +seed=2
 
+MODEL_TESTS += selftest_tx_window
+selftest_tx_window_CPP := dv/model/selftest_tx_window.cpp
+selftest_tx_window_RUNS := +seed=1
+
 MODEL_TESTS += test_channel
 test_channel_CPP := dv/top/test_channel.cpp dv/top/channel_model.cpp
 test_channel_RUNS := +seed=1 +seed=2

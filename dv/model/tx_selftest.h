@@ -1,10 +1,14 @@
 #pragma once
 
+#include <cmath>
+#include <complex>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <string>
+#include <utility>
+#include <vector>
 
 namespace nks::selftest {
 
@@ -75,5 +79,28 @@ class Random {
  private:
   uint64_t state_;
 };
+
+// Radix-2 decimation-in-time FFT in double precision, forward, in place.
+// The size must be a power of two.
+inline void fft_double(std::vector<std::complex<double>> &x) {
+  const size_t n = x.size();
+  for (size_t i = 1, j = 0; i < n; ++i) {
+    size_t bit = n >> 1;
+    for (; j & bit; bit >>= 1) j ^= bit;
+    j ^= bit;
+    if (i < j) std::swap(x[i], x[j]);
+  }
+  for (size_t length = 2; length <= n; length <<= 1) {
+    for (size_t first = 0; first < n; first += length) {
+      for (size_t k = 0; k < length / 2; ++k) {
+        const std::complex<double> w = std::polar(1.0, -2.0 * M_PI * double(k) / double(length));
+        const std::complex<double> u = x[first + k];
+        const std::complex<double> v = x[first + k + length / 2] * w;
+        x[first + k] = u + v;
+        x[first + k + length / 2] = u - v;
+      }
+    }
+  }
+}
 
 }  // namespace nks::selftest
