@@ -632,4 +632,16 @@ module nks_tx_bits #(
   logic unused_cfg;
   assign unused_cfg = ^CFG;
 
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  c_all_slots_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) slot_free == '0);
+
+  c_both_halves_full :
+  cover property (@(posedge clk) disable iff (!rst_n) half_full == 2'b11);
+
+  c_fc_and_reencode_together :
+  cover property (@(posedge clk) disable iff (!rst_n) fc_valid && reenc_valid);
+
 endmodule

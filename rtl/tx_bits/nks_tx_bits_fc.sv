@@ -275,4 +275,10 @@ module nks_tx_bits_fc #(
   a_count_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_beat.count != '0);
 
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  c_odd_carriers :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && out_beat.last && out_beat.count == 3'd2);
+
 endmodule

@@ -248,4 +248,20 @@ module nks_tx_bits_load #(
   a_slot_free_when_written :
   assert property (@(posedge clk) disable iff (!rst_n) load_state == LOAD_BODY |-> current_slot_free);
 
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  c_short_body :
+  cover property (@(posedge clk) disable iff (!rst_n) load_state == LOAD_BODY && padding);
+
+  c_long_body :
+  cover property (@(posedge clk) disable iff (!rst_n) load_state == LOAD_DRAIN && word_fire);
+
+  c_discard :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      load_state == LOAD_DISCARD && word_fire && s_axis_pb_req.tlast);
+
+  c_wait_for_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) load_state == LOAD_WAIT_SLOT && !current_slot_free);
+
 endmodule

@@ -345,4 +345,20 @@ module nks_tx_bits_out #(
       out_beat
   ));
 
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  c_next_copy :
+  cover property (@(posedge clk) disable iff (!rst_n) issue && last_of_copy && !last_copy);
+
+  c_snapshot_on_copy_end :
+  cover property (@(posedge clk) disable iff (!rst_n) issue && last_of_copy && snapshot_hit);
+
+  c_block_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue && gen.row == params.total_rows - 1'b1 && !last_of_copy);
+
+  c_output_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) out_state == OUT_RUN && !issue);
+
 endmodule

@@ -49,6 +49,7 @@ module nks_tx_bits_robo (
   logic        [  STREAM_BITS_W:0] rotation_sum;
   logic signed [STREAM_BITS_W+1:0] shift_signed;
   logic        [STREAM_BITS_W-1:0] shift_rounded;
+  logic                            past_block;  // step 4 of the start-bit rule
 
   assign product      = PRODUCT_W'(carriers_sum) * PRODUCT_W'(FIFTH);
   assign rotation_sum = {1'b0, rotation} + {1'b0, residue};
@@ -67,7 +68,8 @@ module nks_tx_bits_robo (
       shift_signed = shift_signed + $signed({2'b00, symbol_bits});
     end
     shift_rounded = STREAM_BITS_W'(shift_signed) & ~STREAM_BITS_W'(3);
-    if (shift_rounded >= copy_bits) begin
+    past_block = shift_rounded >= copy_bits;
+    if (past_block) begin
       shift_rounded = shift_rounded - copy_bits;
     end
   end
@@ -140,5 +142,11 @@ module nks_tx_bits_robo (
   a_start_row_in_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       robo_state == ROBO_SHIFT |-> shift_rounded < copy_bits);
+
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  c_start_past_block :
+  cover property (@(posedge clk) disable iff (!rst_n) robo_state == ROBO_SHIFT && past_block);
 
 endmodule
