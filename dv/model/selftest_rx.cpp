@@ -385,7 +385,7 @@ void check_noiseless_frames(Checker &check, Random &random) {
     std::vector<Bits> pbs;
     for (int k = 0; k < count; ++k) pbs.push_back(random_bits(random, host_bits));
     Bits item = payload_item(pbs, c.size, c.rate, c.robo, used);
-    std::vector<int32_t> stream = hard_llrs(item, 9);
+    std::vector<int32_t> stream = hard_llrs(item, 31);  // ROBO copies saturate the buffer
     stream.insert(stream.end(), 2 * used, 31);  // a symbol of PN fill
     rx::FrameFormat format{c.size, c.rate, c.robo, count, used};
     std::vector<rx::RowBeat> rows = rx::payload_rows(stream, format);
