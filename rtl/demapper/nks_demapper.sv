@@ -1,11 +1,11 @@
 // Soft demapper: equalized carriers in, deinterleaved LLR rows out to the turbo decoder.
 module nks_demapper #(
-    parameter  nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
-    parameter type                eq_carrier_t = nks_pkg::eq_carrier_t,
-    parameter type                sym_tok_t = nks_pkg::sym_tok_t,
-    parameter type                frame_tok_t = nks_pkg::frame_tok_t,
-    parameter type                row_tok_t = nks_pkg::llr_row_tok_t,
-    localparam int unsigned       SUM_W = CFG.llr_acc_width
+    parameter  nks_pkg::nks_cfg_t CFG          = nks_pkg::NKS_CFG,
+    parameter  type               eq_carrier_t = nks_pkg::eq_carrier_t,
+    parameter  type               sym_tok_t    = nks_pkg::sym_tok_t,
+    parameter  type               frame_tok_t  = nks_pkg::frame_tok_t,
+    parameter  type               row_tok_t    = nks_pkg::llr_row_tok_t,
+    localparam int unsigned       SUM_W        = CFG.llr_acc_width
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,11 +21,11 @@ module nks_demapper #(
 
     input logic [nks_pkg::ITER_W-1:0] fc_iter_limit,
 
-    output logic                  row_valid,
-    input  logic                  row_ready,
-    output logic [3:0][SUM_W-1:0] row_data,
-    output logic                  row_last,
-    output row_tok_t              row_tok,
+    output logic                      row_valid,
+    input  logic                      row_ready,
+    output logic     [3:0][SUM_W-1:0] row_data,
+    output logic                      row_last,
+    output row_tok_t                  row_tok,
 
     output logic                           frame_done,
     output logic [nks_pkg::FRAME_ID_W-1:0] frame_done_id
@@ -51,10 +51,10 @@ module nks_demapper #(
   // ---------------------------------------------------------------------------
   // FRAME INFORMATION
   // ---------------------------------------------------------------------------
-  frame_tok_t info;
-  logic       info_valid;
-  logic       copies_ready;
-  logic [3:0][nks_demapper_pkg::OUT_ROWS_W-1:0] start_row;
+  frame_tok_t                                         info;
+  logic                                               info_valid;
+  logic                                               copies_ready;
+  logic       [3:0][nks_demapper_pkg::OUT_ROWS_W-1:0] start_row;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,25 +79,26 @@ module nks_demapper #(
   // ---------------------------------------------------------------------------
   // INPUT GATE
   // ---------------------------------------------------------------------------
-  logic       is_fc_symbol;
-  logic       is_payload;
-  logic       is_sound;
-  logic       info_match;
-  logic       frame_decoded;  // the frame has PBs to demap
-  logic       payload_busy;
-  logic       fc_busy;
-  logic       route;  // the beat goes through the LLR pipeline
-  logic       drop;  // the beat is taken and produces nothing
-  logic       pipe_ready;
-  logic       route_fire;
-  logic       drop_fire;
+  logic                                is_fc_symbol;
+  logic                                is_payload;
+  logic                                is_sound;
+  logic                                info_match;
+  logic                                frame_decoded;  // the frame has PBs to demap
+  logic                                payload_busy;
+  logic                                fc_busy;
+  logic                                route;  // the beat goes through the LLR pipeline
+  logic                                drop;  // the beat is taken and produces nothing
+  logic                                pipe_ready;
+  logic                                alive;  // out of reset
+  logic                                route_fire;
+  logic                                drop_fire;
   logic [nks_pkg::USED_CARRIERS_W-1:0] fc_index;
-  logic [nks_pkg::TM_CODE_W-1:0] code;
-  tag_t       in_tag;
-  logic       seq_busy;
-  logic       rows_done;
-  logic [nks_pkg::FRAME_ID_W-1:0] rows_done_id;
-  logic       rows_release;
+  logic [      nks_pkg::TM_CODE_W-1:0] code;
+  tag_t                                in_tag;
+  logic                                seq_busy;
+  logic                                rows_done;
+  logic [     nks_pkg::FRAME_ID_W-1:0] rows_done_id;
+  logic                                rows_release;
 
   assign is_fc_symbol  = in_tok.kind == nks_pkg::SYM_FC;
   assign is_payload    = in_tok.kind == nks_pkg::SYM_PAYLOAD;
@@ -123,9 +124,18 @@ module nks_demapper #(
     end
   end
 
-  assign in_ready   = (route && pipe_ready) || drop;
-  assign route_fire = in_valid && route && pipe_ready;
-  assign drop_fire  = in_valid && drop;
+  // No carrier is taken while the unit is in reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive <= 1'b0;
+    end else begin
+      alive <= 1'b1;
+    end
+  end
+
+  assign in_ready   = alive && ((route && pipe_ready) || drop);
+  assign route_fire = in_valid && alive && route && pipe_ready;
+  assign drop_fire  = in_valid && alive && drop;
 
   always_comb begin
     if (is_fc_symbol || info.robo != nks_pkg::ROBO_OFF) begin
@@ -164,7 +174,7 @@ module nks_demapper #(
   logic                           llr_valid;
   logic                           llr_ready;
   logic [MAX_BITS-1:0][LLR_W-1:0] llr_values;
-  logic [3:0]                     llr_count;
+  logic [         3:0]            llr_count;
   tag_t                           llr_tag;
 
   nks_demapper_llr #(
@@ -173,7 +183,7 @@ module nks_demapper #(
   ) u_llr (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (in_valid && route),
+      .in_valid  (in_valid && alive && route),
       .in_ready  (pipe_ready),
       .in_point_i(in_data.point_i),
       .in_point_q(in_data.point_q),
@@ -196,13 +206,13 @@ module nks_demapper #(
   // ---------------------------------------------------------------------------
   // FC COMBINER
   // ---------------------------------------------------------------------------
-  logic                  fc_row_valid;
-  logic                  fc_row_ready;
-  logic [3:0][SUM_W-1:0] fc_row_data;
-  logic                  fc_row_last;
-  row_tok_t              fc_row_tok;
-  logic                  fc_reading;
-  logic                  fc_finished;
+  logic                      fc_row_valid;
+  logic                      fc_row_ready;
+  logic     [3:0][SUM_W-1:0] fc_row_data;
+  logic                      fc_row_last;
+  row_tok_t                  fc_row_tok;
+  logic                      fc_reading;
+  logic                      fc_finished;
 
   nks_demapper_fc #(
       .CFG      (CFG),
@@ -262,11 +272,11 @@ module nks_demapper #(
       .out_end  (group_end)
   );
 
-  logic                           seq_row_valid;
-  logic                           seq_row_ready;
-  logic [3:0][SUM_W-1:0]          seq_row_data;
-  logic                           seq_row_last;
-  row_tok_t                       seq_row_tok;
+  logic                      seq_row_valid;
+  logic                      seq_row_ready;
+  logic     [3:0][SUM_W-1:0] seq_row_data;
+  logic                      seq_row_last;
+  row_tok_t                  seq_row_tok;
 
   nks_demapper_rows #(
       .CFG        (CFG),
@@ -364,7 +374,13 @@ module nks_demapper #(
   // ---------------------------------------------------------------------------
   a_in_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_ready |=> in_valid && $stable(in_data) && $stable(in_tok) && $stable(in_last));
+      in_valid && !in_ready |=> in_valid && $stable(
+      in_data
+  ) && $stable(
+      in_tok
+  ) && $stable(
+      in_last
+  ));
 
   a_one_row_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(fc_row_valid && seq_row_valid));
@@ -380,7 +396,13 @@ module nks_demapper #(
 
   a_row_tok_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_valid && !row_ready |=> row_valid && $stable(row_tok) && $stable(row_data) && $stable(row_last));
+      row_valid && !row_ready |=> row_valid && $stable(
+      row_tok
+  ) && $stable(
+      row_data
+  ) && $stable(
+      row_last
+  ));
 
   a_fail_ends_block :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_tok.pb.fail |-> row_last);

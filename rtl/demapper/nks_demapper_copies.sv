@@ -3,11 +3,11 @@ module nks_demapper_copies (
     input logic clk,
     input logic rst_n,
 
-    input logic                                       start,
-    input nks_pkg::robo_mode_e                        robo,
-    input logic [nks_pkg::USED_CARRIERS_W-1:0]        used_carriers,
+    input logic                                               start,
+    input nks_pkg::robo_mode_e                                robo,
+    input logic                [nks_pkg::USED_CARRIERS_W-1:0] used_carriers,
 
-    output logic                                      ready,        // start rows valid
+    output logic                                         ready,     // start rows valid
     output logic [3:0][nks_demapper_pkg::OUT_ROWS_W-1:0] start_row  // entry k-1 for copy k
 );
 
@@ -29,23 +29,23 @@ module nks_demapper_copies (
   // ---------------------------------------------------------------------------
   // FRAME CONSTANTS
   // ---------------------------------------------------------------------------
-  state_e                state;
-  logic [2:0]            copies;
-  logic [2:0]            copy;
-  logic [VALUE_W-1:0]    block_bits;  // L
-  logic [VALUE_W-1:0]    ring_bits;  // 2U
-  logic [VALUE_W-1:0]    copy_bits;  // k L
-  logic [CARR_W-1:0]     copy_carriers;  // k U
-  logic [VALUE_W-1:0]    residue;
-  logic [2:0]            reduce_step;
+  state_e                            state;
+  logic   [                     2:0] copies;
+  logic   [                     2:0] copy;
+  logic   [             VALUE_W-1:0] block_bits;  // L
+  logic   [             VALUE_W-1:0] ring_bits;  // 2U
+  logic   [             VALUE_W-1:0] copy_bits;  // k L
+  logic   [              CARR_W-1:0] copy_carriers;  // k U
+  logic   [             VALUE_W-1:0] residue;
+  logic   [                     2:0] reduce_step;
 
   // ---------------------------------------------------------------------------
   // OFFSET OF COPY k
   // ---------------------------------------------------------------------------
-  logic [CARR_W+FIFTH_W-1:0] fifth_product;
-  logic [CARR_W-1:0]         carrier_offset;  // floor(k U / C)
-  logic [VALUE_W+REDUCE_STEPS-1:0] ring_shifted;
-  logic [VALUE_W-1:0]        rounded;
+  logic   [      CARR_W+FIFTH_W-1:0] fifth_product;
+  logic   [              CARR_W-1:0] carrier_offset;  // floor(k U / C)
+  logic   [VALUE_W+REDUCE_STEPS-1:0] ring_shifted;
+  logic   [             VALUE_W-1:0] rounded;
 
   assign fifth_product = copy_carriers * FIFTH;
   assign ring_shifted  = (VALUE_W + REDUCE_STEPS)'(ring_bits) << reduce_step;

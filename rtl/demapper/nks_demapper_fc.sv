@@ -1,27 +1,27 @@
 // FC combiner: adds every diversity copy of the 256 coded FC bits, then sends the block as table rows.
 module nks_demapper_fc #(
-    parameter  nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
-    parameter type                row_tok_t = nks_pkg::llr_row_tok_t,
-    localparam int unsigned       LLR_W = CFG.llr_width,
-    localparam int unsigned       SUM_W = CFG.llr_acc_width
+    parameter  nks_pkg::nks_cfg_t CFG       = nks_pkg::NKS_CFG,
+    parameter  type               row_tok_t = nks_pkg::llr_row_tok_t,
+    localparam int unsigned       LLR_W     = CFG.llr_width,
+    localparam int unsigned       SUM_W     = CFG.llr_acc_width
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic                                 in_valid,
-    output logic                                 in_ready,
-    input  logic [LLR_W-1:0]                     in_llr_i,
-    input  logic [LLR_W-1:0]                     in_llr_q,
-    input  logic [nks_pkg::USED_CARRIERS_W-1:0]  in_index,    // used carrier i
-    input  logic                                 in_last,
-    input  logic [nks_pkg::FRAME_ID_W-1:0]       in_frame_id,
-    input  logic [nks_pkg::ITER_W-1:0]           iter_limit,
+    input  logic                                in_valid,
+    output logic                                in_ready,
+    input  logic [                   LLR_W-1:0] in_llr_i,
+    input  logic [                   LLR_W-1:0] in_llr_q,
+    input  logic [nks_pkg::USED_CARRIERS_W-1:0] in_index,     // used carrier i
+    input  logic                                in_last,
+    input  logic [     nks_pkg::FRAME_ID_W-1:0] in_frame_id,
+    input  logic [         nks_pkg::ITER_W-1:0] iter_limit,
 
-    output logic                  out_valid,
-    input  logic                  out_ready,
-    output logic [3:0][SUM_W-1:0] out_data,
-    output logic                  out_last,
-    output row_tok_t              out_tok,
+    output logic                      out_valid,
+    input  logic                      out_ready,
+    output logic     [3:0][SUM_W-1:0] out_data,
+    output logic                      out_last,
+    output row_tok_t                  out_tok,
 
     output logic busy
 );
@@ -72,18 +72,18 @@ module nks_demapper_fc #(
   // ---------------------------------------------------------------------------
   // READOUT
   // ---------------------------------------------------------------------------
-  logic                          reading;
-  logic [nks_pkg::FRAME_ID_W-1:0] frame_id;
-  logic [nks_pkg::ITER_W-1:0]     frame_iter_limit;
+  logic                                         reading;
+  logic               [nks_pkg::FRAME_ID_W-1:0] frame_id;
+  logic               [    nks_pkg::ITER_W-1:0] frame_iter_limit;
   // Only the output row count of the generator state is needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  row_state_t                    generator;
+  row_state_t                                   generator;
   /* verilator lint_on UNUSEDSIGNAL */
-  nks_pkg::row_kind_e            row_kind;
-  logic [nks_pkg::ROW_W-1:0]     row_index;
-  logic                          out_load;
-  logic                          row_emit;
-  logic                          final_row;
+  nks_pkg::row_kind_e                           row_kind;
+  logic               [     nks_pkg::ROW_W-1:0] row_index;
+  logic                                         out_load;
+  logic                                         row_emit;
+  logic                                         final_row;
 
   assign in_ready  = !reading;
   assign out_load  = !out_valid || out_ready;
@@ -128,7 +128,7 @@ module nks_demapper_fc #(
   always_ff @(posedge clk) begin
     if (row_emit) begin
       for (int unsigned c = 0; c < 4; c++) begin
-        out_data[c] <= sums[{generator.t[5:0], 2'(c - 32'(generator.t[1:0]))}];
+        out_data[c] <= sums[{generator.t[5:0], 2'(c-32'(generator.t[1:0]))}];
       end
       out_last              <= final_row;
       out_tok.pb.frame_id   <= frame_id;
@@ -151,7 +151,13 @@ module nks_demapper_fc #(
   // ---------------------------------------------------------------------------
   a_out_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_data) && $stable(out_tok) && $stable(out_last));
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ) && $stable(
+      out_tok
+  ) && $stable(
+      out_last
+  ));
 
   // Fewer than 128 used carriers would leave accumulators unwritten.
   a_enough_carriers :
@@ -159,6 +165,8 @@ module nks_demapper_fc #(
 
   a_carriers_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_fire && !in_last |=> !in_valid || in_index == $past(in_index) + 1'b1);
+      in_fire && !in_last |=> !in_valid || in_index == $past(
+      in_index
+  ) + 1'b1);
 
 endmodule

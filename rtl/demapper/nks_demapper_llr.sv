@@ -10,19 +10,19 @@ module nks_demapper_llr #(
     input logic clk,
     input logic rst_n,
 
-    input  logic                                  in_valid,
-    output logic                                  in_ready,
-    input  logic signed [EQ_W-1:0]                in_point_i,
-    input  logic signed [EQ_W-1:0]                in_point_q,
-    input  logic        [SNR_W-1:0]               in_weight,
-    input  logic        [nks_pkg::TM_CODE_W-1:0]  in_code,      // 1 to 8, anything else loads no bits
-    input  logic                                  in_erased,
-    input  tag_t                                  in_tag,
+    input  logic                                 in_valid,
+    output logic                                 in_ready,
+    input  logic signed [              EQ_W-1:0] in_point_i,
+    input  logic signed [              EQ_W-1:0] in_point_q,
+    input  logic        [             SNR_W-1:0] in_weight,
+    input  logic        [nks_pkg::TM_CODE_W-1:0] in_code,     // 1 to 8, anything else loads no bits
+    input  logic                                 in_erased,
+    input  tag_t                                 in_tag,
 
     output logic                                  out_valid,
     input  logic                                  out_ready,
-    output logic signed [MAX_BITS-1:0][LLR_W-1:0] out_llr,      // stream order, c[0] in entry 0
-    output logic        [3:0]                     out_count,
+    output logic signed [MAX_BITS-1:0][LLR_W-1:0] out_llr,    // stream order, c[0] in entry 0
+    output logic        [         3:0]            out_count,
     output tag_t                                  out_tag
 );
 
@@ -63,13 +63,13 @@ module nks_demapper_llr #(
 
   function automatic logic [7:0] scale_mantissa(logic [nks_pkg::TM_CODE_W-1:0] code);
     unique case (code)
-      nks_pkg::TM_BPSK:    return 8'd128;
-      nks_pkg::TM_QPSK:    return 8'd128;
-      nks_pkg::TM_8QAM:    return 8'd171;
-      nks_pkg::TM_16QAM:   return 8'd205;
-      nks_pkg::TM_64QAM:   return 8'd195;
-      nks_pkg::TM_256QAM:  return 8'd193;
-      default:             return 8'd192;
+      nks_pkg::TM_BPSK:   return 8'd128;
+      nks_pkg::TM_QPSK:   return 8'd128;
+      nks_pkg::TM_8QAM:   return 8'd171;
+      nks_pkg::TM_16QAM:  return 8'd205;
+      nks_pkg::TM_64QAM:  return 8'd195;
+      nks_pkg::TM_256QAM: return 8'd193;
+      default:            return 8'd192;
     endcase
   endfunction
 
@@ -152,17 +152,17 @@ module nks_demapper_llr #(
   // ---------------------------------------------------------------------------
   // STAGE 1: GRID GAIN AND WEIGHT FACTOR
   // ---------------------------------------------------------------------------
-  logic signed [PROD_W-1:0]  s1_prod_i;
-  logic signed [PROD_W-1:0]  s1_prod_q;
+  logic signed [  PROD_W-1:0] s1_prod_i;
+  logic signed [  PROD_W-1:0] s1_prod_q;
   logic        [FACTOR_W-1:0] s1_factor;
-  logic        [SHIFT_W-1:0]  s1_shift_less1;  // s - 1
+  logic        [ SHIFT_W-1:0] s1_shift_less1;  // s - 1
   logic                       s1_zero;
-  logic        [2:0]          s1_bits_i;
-  logic        [2:0]          s1_bits_q;
+  logic        [         2:0] s1_bits_i;
+  logic        [         2:0] s1_bits_q;
   tag_t                       s1_tag;
 
-  logic        [MANT_W-1:0]   in_mantissa;
-  logic        [EXP_W-1:0]    in_exponent;
+  logic        [  MANT_W-1:0] in_mantissa;
+  logic        [   EXP_W-1:0] in_exponent;
 
   assign in_mantissa = in_weight[MANT_W-1:0];
   assign in_exponent = in_weight[SNR_W-1:MANT_W];
@@ -183,23 +183,23 @@ module nks_demapper_llr #(
   // ---------------------------------------------------------------------------
   // STAGE 2: ROUND ONTO THE GRID
   // ---------------------------------------------------------------------------
-  metric_t                s2_metric_i;
-  metric_t                s2_metric_q;
-  logic    [FACTOR_W-1:0] s2_factor;
-  logic    [ SHIFT_W-1:0] s2_shift_less1;
-  logic                   s2_zero;
-  logic    [         2:0] s2_bits_i;
-  logic    [         2:0] s2_bits_q;
-  tag_t                   s2_tag;
+  metric_t                    s2_metric_i;
+  metric_t                    s2_metric_q;
+  logic        [FACTOR_W-1:0] s2_factor;
+  logic        [ SHIFT_W-1:0] s2_shift_less1;
+  logic                       s2_zero;
+  logic        [         2:0] s2_bits_i;
+  logic        [         2:0] s2_bits_q;
+  tag_t                       s2_tag;
 
   // The rounded grid value is the top METRIC_W bits of the sum, and the
   // fraction bits below them are dropped by design.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [PROD_W-1:0] grid_sum_i;
-  logic signed [PROD_W-1:0] grid_sum_q;
+  logic signed [  PROD_W-1:0] grid_sum_i;
+  logic signed [  PROD_W-1:0] grid_sum_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  metric_t                  grid_i;
-  metric_t                  grid_q;
+  metric_t                    grid_i;
+  metric_t                    grid_q;
 
   assign grid_sum_i = s1_prod_i + GRID_HALF;
   assign grid_sum_q = s1_prod_q + GRID_HALF;
@@ -309,11 +309,11 @@ module nks_demapper_llr #(
   // ---------------------------------------------------------------------------
   // STAGE 5: WEIGHT
   // ---------------------------------------------------------------------------
-  weighted_t   [MAX_BITS-1:0]                 s5_weighted;
-  logic        [ SHIFT_W-1:0]                 s5_shift_less1;
-  logic                                       s5_zero;
-  logic        [         3:0]                 s5_count;
-  tag_t                                       s5_tag;
+  weighted_t [MAX_BITS-1:0] s5_weighted;
+  logic      [ SHIFT_W-1:0] s5_shift_less1;
+  logic                     s5_zero;
+  logic      [         3:0] s5_count;
+  tag_t                     s5_tag;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -363,7 +363,11 @@ module nks_demapper_llr #(
   // ---------------------------------------------------------------------------
   a_out_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_llr) && $stable(out_count));
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_llr
+  ) && $stable(
+      out_count
+  ));
 
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_count <= 4'(MAX_BITS));

@@ -1,7 +1,7 @@
 // Repacks a carrier's LLRs into groups of four, one interleaver row a cycle.
 module nks_demapper_pack #(
-    parameter  nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
-    localparam int unsigned       LLR_W = CFG.llr_width,
+    parameter  nks_pkg::nks_cfg_t CFG      = nks_pkg::NKS_CFG,
+    localparam int unsigned       LLR_W    = CFG.llr_width,
     localparam int unsigned       MAX_BITS = 12
 ) (
     input logic clk,
@@ -10,13 +10,13 @@ module nks_demapper_pack #(
     input  logic                           in_valid,
     output logic                           in_ready,
     input  logic [MAX_BITS-1:0][LLR_W-1:0] in_llr,
-    input  logic [           3:0]          in_count,
+    input  logic [         3:0]            in_count,
     input  logic                           in_end,    // last carrier of the frame
 
-    output logic                    out_valid,
-    input  logic                    out_ready,
-    output logic [3:0][LLR_W-1:0]   out_llr,    // stream order
-    output logic                    out_end     // end marker, no LLRs
+    output logic                  out_valid,
+    input  logic                  out_ready,
+    output logic [3:0][LLR_W-1:0] out_llr,    // stream order
+    output logic                  out_end     // end marker, no LLRs
 );
 
   // ---------------------------------------------------------------------------
@@ -29,13 +29,13 @@ module nks_demapper_pack #(
   localparam int unsigned FILL_W = 5;
   localparam logic [FILL_W-1:0] TAKE_LIMIT = 5'd7;
 
-  logic [SLOTS-1:0][LLR_W-1:0] slots;
-  logic [ FILL_W-1:0]          fill;
-  logic                        end_pending;
-  logic                        in_fire;
-  logic                        group_fire;
-  logic                        end_fire;
-  logic [ FILL_W-1:0]          kept;
+  logic [ SLOTS-1:0][LLR_W-1:0] slots;
+  logic [FILL_W-1:0]            fill;
+  logic                         end_pending;
+  logic                         in_fire;
+  logic                         group_fire;
+  logic                         end_fire;
+  logic [FILL_W-1:0]            kept;
 
   assign in_ready   = !end_pending && fill <= TAKE_LIMIT;
   assign in_fire    = in_valid && in_ready;
@@ -100,10 +100,20 @@ module nks_demapper_pack #(
 
   a_in_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_ready |=> in_valid && $stable(in_llr) && $stable(in_count) && $stable(in_end));
+      in_valid && !in_ready |=> in_valid && $stable(
+      in_llr
+  ) && $stable(
+      in_count
+  ) && $stable(
+      in_end
+  ));
 
   a_out_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_llr) && $stable(out_end));
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_llr
+  ) && $stable(
+      out_end
+  ));
 
 endmodule

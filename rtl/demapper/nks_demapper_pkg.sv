@@ -23,7 +23,8 @@ package nks_demapper_pkg;
   } row_state_t;
 
   // Channel interleaver parameters of the coding chapter's coded-block table
-  function automatic block_format_t block_format(nks_pkg::pb_size_e size, nks_pkg::code_rate_e rate);
+  function automatic block_format_t block_format(nks_pkg::pb_size_e size,
+                                                 nks_pkg::code_rate_e rate);
     block_format_t format;
     unique case (size)
       nks_pkg::PB_16: format = '{11'd32, 11'd32, 12'd64, 5'd4, 11'd16};

@@ -5,14 +5,14 @@ module nks_demapper_rowgen (
 
     input nks_demapper_pkg::block_format_t format,
 
-    input logic                             restart,     // back to output row 0
-    input logic                             load,        // resume from a saved state
-    input nks_demapper_pkg::row_state_t     load_state,
-    input logic                             advance,     // current row emitted
+    input logic                         restart,     // back to output row 0
+    input logic                         load,        // resume from a saved state
+    input nks_demapper_pkg::row_state_t load_state,
+    input logic                         advance,     // current row emitted
 
-    output nks_demapper_pkg::row_state_t    state,
-    output nks_pkg::row_kind_e              kind,
-    output logic [nks_pkg::ROW_W-1:0]       row
+    output nks_demapper_pkg::row_state_t                      state,
+    output nks_pkg::row_kind_e                                kind,
+    output logic                         [nks_pkg::ROW_W-1:0] row
 );
 
   import nks_demapper_pkg::*;
@@ -20,9 +20,9 @@ module nks_demapper_rowgen (
   // ---------------------------------------------------------------------------
   // CURRENT ROW
   // ---------------------------------------------------------------------------
-  logic [ACC_W-1:0]  acc_added;
-  logic              parity_now;
-  logic [ROWS_W:0]   parity_shifted;
+  logic [ACC_W-1:0] acc_added;
+  logic             parity_now;
+  logic [ ROWS_W:0] parity_shifted;
 
   assign acc_added      = state.acc + ACC_W'(format.parity_rows);
   assign parity_now     = acc_added >= ACC_W'(format.total_rows);
@@ -42,9 +42,9 @@ module nks_demapper_rowgen (
   // ---------------------------------------------------------------------------
   // NEXT ROW
   // ---------------------------------------------------------------------------
-  logic [ROWS_W:0] info_stepped;
-  logic [ROWS_W:0] parity_stepped;
-  row_state_t      next_state;
+  logic       [ROWS_W:0] info_stepped;
+  logic       [ROWS_W:0] parity_stepped;
+  row_state_t            next_state;
 
   assign info_stepped   = {1'b0, state.info_row} + (ROWS_W + 1)'(format.step);
   assign parity_stepped = {1'b0, state.parity_seq} + (ROWS_W + 1)'(format.step);
@@ -94,7 +94,6 @@ module nks_demapper_rowgen (
       advance |-> row < (parity_now ? format.parity_rows : format.info_rows));
 
   a_t_in_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      advance |-> state.t < format.total_rows);
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> state.t < format.total_rows);
 
 endmodule

@@ -1,34 +1,34 @@
 // Payload row sequencer: turns LLR groups into addressed table rows, PB by PB and copy by copy.
 module nks_demapper_rows #(
-    parameter  nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
-    parameter type                frame_tok_t = nks_pkg::frame_tok_t,
-    parameter type                row_tok_t = nks_pkg::llr_row_tok_t,
-    localparam int unsigned       LLR_W = CFG.llr_width,
-    localparam int unsigned       SUM_W = CFG.llr_acc_width
+    parameter  nks_pkg::nks_cfg_t CFG         = nks_pkg::NKS_CFG,
+    parameter  type               frame_tok_t = nks_pkg::frame_tok_t,
+    parameter  type               row_tok_t   = nks_pkg::llr_row_tok_t,
+    localparam int unsigned       LLR_W       = CFG.llr_width,
+    localparam int unsigned       SUM_W       = CFG.llr_acc_width
 ) (
     input logic clk,
     input logic rst_n,
 
     // Only the PB fields of the frame information are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input frame_tok_t                                      frame,      // held while the frame runs
+    input frame_tok_t frame,  // held while the frame runs
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [3:0][nks_demapper_pkg::OUT_ROWS_W-1:0]    start_row,  // copies 1 to 4
+    input logic [3:0][nks_demapper_pkg::OUT_ROWS_W-1:0] start_row,  // copies 1 to 4
 
     input  logic                  in_valid,
     output logic                  in_ready,
     input  logic [3:0][LLR_W-1:0] in_llr,
     input  logic                  in_end,
 
-    output logic                  out_valid,
-    input  logic                  out_ready,
-    output logic [3:0][SUM_W-1:0] out_data,
-    output logic                  out_last,
-    output row_tok_t              out_tok,
+    output logic                      out_valid,
+    input  logic                      out_ready,
+    output logic     [3:0][SUM_W-1:0] out_data,
+    output logic                      out_last,
+    output row_tok_t                  out_tok,
 
-    output logic                                busy,
-    output logic                                frame_done,
-    output logic [nks_pkg::FRAME_ID_W-1:0]      frame_done_id
+    output logic                           busy,
+    output logic                           frame_done,
+    output logic [nks_pkg::FRAME_ID_W-1:0] frame_done_id
 );
 
   import nks_demapper_pkg::*;
@@ -43,17 +43,17 @@ module nks_demapper_rows #(
   // ---------------------------------------------------------------------------
   // FRAME PARAMETERS
   // ---------------------------------------------------------------------------
-  state_e                              state;
-  nks_pkg::pb_tok_t                    pb;  // token of the current PB
-  logic          [nks_pkg::PB_COUNT_W-1:0] pb_count;
-  logic          [2:0]                 copies;
-  logic          [2:0]                 copy;
-  logic          [OUT_ROWS_W-1:0]      rows_done;  // rows of the current copy
-  block_format_t                       format;
-  row_state_t                          snapshot;
+  state_e                                        state;
+  nks_pkg::pb_tok_t                              pb;  // token of the current PB
+  logic                [nks_pkg::PB_COUNT_W-1:0] pb_count;
+  logic                [                    2:0] copies;
+  logic                [                    2:0] copy;
+  logic                [         OUT_ROWS_W-1:0] rows_done;  // rows of the current copy
+  block_format_t                                 format;
+  row_state_t                                    snapshot;
 
-  nks_pkg::pb_size_e                   frame_size;
-  nks_pkg::code_rate_e                 frame_rate;
+  nks_pkg::pb_size_e                             frame_size;
+  nks_pkg::code_rate_e                           frame_rate;
 
   always_comb begin
     unique case (frame.robo)
@@ -75,13 +75,13 @@ module nks_demapper_rows #(
   // ---------------------------------------------------------------------------
   // ROW GENERATOR
   // ---------------------------------------------------------------------------
-  row_state_t         generator;
-  nks_pkg::row_kind_e row_kind;
-  logic [nks_pkg::ROW_W-1:0] row_index;
-  logic               gen_restart;
-  logic               gen_load;
-  logic               gen_advance;
-  row_state_t         gen_load_state;
+  row_state_t                              generator;
+  nks_pkg::row_kind_e                      row_kind;
+  logic               [nks_pkg::ROW_W-1:0] row_index;
+  logic                                    gen_restart;
+  logic                                    gen_load;
+  logic                                    gen_advance;
+  row_state_t                              gen_load_state;
 
   nks_demapper_rowgen u_rowgen (
       .clk       (clk),
@@ -120,25 +120,25 @@ module nks_demapper_rows #(
     endcase
   end
 
-  assign out_load   = !out_valid || out_ready;
-  assign in_ready   = (state == RUN && (in_end || out_load)) || state == SURPLUS;
+  assign out_load = !out_valid || out_ready;
+  assign in_ready = (state == RUN && (in_end || out_load)) || state == SURPLUS;
   assign group_take = state == RUN && in_valid && !in_end && out_load;
-  assign end_take   = (state == RUN || state == SURPLUS) && in_valid && in_end;
-  assign fail_emit  = state == FAIL && out_load;
+  assign end_take = (state == RUN || state == SURPLUS) && in_valid && in_end;
+  assign fail_emit = state == FAIL && out_load;
 
-  assign copy_end   = rows_done == format.total_rows - 1'b1;
-  assign last_copy  = copy + 1'b1 == copies;
+  assign copy_end = rows_done == format.total_rows - 1'b1;
+  assign last_copy = copy + 1'b1 == copies;
   assign block_wrap = generator.t == format.total_rows - 1'b1;
-  assign capture    = !last_copy && generator.t == next_start;
-  assign last_pb    = {1'b0, pb.pb_idx} + 6'd1 == pb_count;
+  assign capture = !last_copy && generator.t == next_start;
+  assign last_pb = {1'b0, pb.pb_idx} + 6'd1 == pb_count;
 
   // Copy k+1 resumes from the row where copy k passed its start row, which can
   // be the row being emitted in the very cycle that copy k ends.
   assign gen_load_state = capture ? generator : snapshot;
   assign gen_restart    = (state == IDLE && in_valid) ||
                           (group_take && ((copy_end && last_copy) || (!copy_end && block_wrap)));
-  assign gen_load       = group_take && copy_end && !last_copy;
-  assign gen_advance    = group_take && !copy_end && !block_wrap;
+  assign gen_load = group_take && copy_end && !last_copy;
+  assign gen_advance = group_take && !copy_end && !block_wrap;
 
   // ---------------------------------------------------------------------------
   // SEQUENCE
@@ -246,21 +246,21 @@ module nks_demapper_rows #(
   always_ff @(posedge clk) begin
     if (group_take) begin
       for (int unsigned c = 0; c < 4; c++) begin
-        out_data[c] <= SUM_W'($signed(in_llr[2'(c - 32'(generator.t[1:0]))]));
+        out_data[c] <= SUM_W'($signed(in_llr[2'(c-32'(generator.t[1:0]))]));
       end
-      out_last            <= copy_end && last_copy;
-      out_tok.pb          <= pb;
-      out_tok.kind        <= row_kind;
-      out_tok.row         <= row_index;
-      out_tok.accumulate  <= copy != '0;
+      out_last           <= copy_end && last_copy;
+      out_tok.pb         <= pb;
+      out_tok.kind       <= row_kind;
+      out_tok.row        <= row_index;
+      out_tok.accumulate <= copy != '0;
     end else if (fail_emit) begin
-      out_data            <= '0;
-      out_last            <= 1'b1;
-      out_tok.pb          <= pb;
-      out_tok.pb.fail     <= 1'b1;
-      out_tok.kind        <= nks_pkg::ROW_INFO;
-      out_tok.row         <= '0;
-      out_tok.accumulate  <= 1'b0;
+      out_data           <= '0;
+      out_last           <= 1'b1;
+      out_tok.pb         <= pb;
+      out_tok.pb.fail    <= 1'b1;
+      out_tok.kind       <= nks_pkg::ROW_INFO;
+      out_tok.row        <= '0;
+      out_tok.accumulate <= 1'b0;
     end
   end
 
@@ -269,7 +269,13 @@ module nks_demapper_rows #(
   // ---------------------------------------------------------------------------
   a_out_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_data) && $stable(out_tok) && $stable(out_last));
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ) && $stable(
+      out_tok
+  ) && $stable(
+      out_last
+  ));
 
   a_pb_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)

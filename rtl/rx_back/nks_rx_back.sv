@@ -1,23 +1,23 @@
 // Receive back end: checksum verdicts, FC parsing and admission, PB status and the RX streams.
 module nks_rx_back #(
-    parameter  nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
-    parameter type                hd_tok_t = nks_pkg::hd_tok_t,
-    parameter type                dec_tok_t = nks_pkg::dec_tok_t,
-    parameter type                frame_tok_t = nks_pkg::frame_tok_t,
-    parameter type                pb_status_t = nks_pkg::pb_status_t,
-    parameter type                fc_reencode_req_t = nks_pkg::fc_reencode_req_t,
-    parameter type                map_query_req_t = nks_pkg::map_query_req_t,
-    parameter type                map_query_rsp_t = nks_pkg::map_query_rsp_t,
-    parameter type                axis_req_t = nks_pkg::axis_req_t,
-    parameter type                axis_rsp_t = nks_pkg::axis_rsp_t
+    parameter nks_pkg::nks_cfg_t CFG               = nks_pkg::NKS_CFG,
+    parameter type               hd_tok_t          = nks_pkg::hd_tok_t,
+    parameter type               dec_tok_t         = nks_pkg::dec_tok_t,
+    parameter type               frame_tok_t       = nks_pkg::frame_tok_t,
+    parameter type               pb_status_t       = nks_pkg::pb_status_t,
+    parameter type               fc_reencode_req_t = nks_pkg::fc_reencode_req_t,
+    parameter type               map_query_req_t   = nks_pkg::map_query_req_t,
+    parameter type               map_query_rsp_t   = nks_pkg::map_query_rsp_t,
+    parameter type               axis_req_t        = nks_pkg::axis_req_t,
+    parameter type               axis_rsp_t        = nks_pkg::axis_rsp_t
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic        hd_valid,
-    input logic [31:0] hd_data,
-    input logic        hd_last,
-    input hd_tok_t     hd_tok,
+    input logic           hd_valid,
+    input logic    [31:0] hd_data,
+    input logic           hd_last,
+    input hd_tok_t        hd_tok,
 
     output logic verdict_valid,
     output logic verdict_pass,
@@ -30,9 +30,9 @@ module nks_rx_back #(
     output map_query_req_t map_query_req,
     input  map_query_rsp_t map_query_rsp,
 
-    output logic         frame_valid,
-    output frame_tok_t   frame_tok,
-    output logic [103:0] frame_fc,
+    output logic               frame_valid,
+    output frame_tok_t         frame_tok,
+    output logic       [103:0] frame_fc,
 
     output logic             reenc_valid,
     input  logic             reenc_ready,
@@ -57,13 +57,13 @@ module nks_rx_back #(
   // ---------------------------------------------------------------------------
   // CHECKSUM
   // ---------------------------------------------------------------------------
-  logic        word_valid;
-  logic [31:0] word_data;
-  logic [ 7:0] word_index;
-  logic        word_first;
-  logic        word_last;
-  hd_tok_t     word_tok;
-  logic        verdict_fc;
+  logic           word_valid;
+  logic    [31:0] word_data;
+  logic    [ 7:0] word_index;
+  logic           word_first;
+  logic           word_last;
+  hd_tok_t        word_tok;
+  logic           verdict_fc;
 
   nks_rx_back_check #(
       .hd_tok_t(hd_tok_t)
@@ -88,7 +88,7 @@ module nks_rx_back #(
   // ---------------------------------------------------------------------------
   // FC
   // ---------------------------------------------------------------------------
-  logic [FREE_W-1:0]              free_records;
+  logic [             FREE_W-1:0] free_records;
   logic                           reserve_valid;
   logic [nks_pkg::PB_COUNT_W-1:0] reserve_count;
 

@@ -5,21 +5,21 @@ module nks_rx_back_check #(
     input logic clk,
     input logic rst_n,
 
-    input logic        hd_valid,
-    input logic [31:0] hd_data,
-    input logic        hd_last,
-    input hd_tok_t     hd_tok,
+    input logic           hd_valid,
+    input logic    [31:0] hd_data,
+    input logic           hd_last,
+    input hd_tok_t        hd_tok,
 
     output logic verdict_valid,
     output logic verdict_pass,
     output logic verdict_fc,
 
-    output logic        word_valid,
-    output logic [31:0] word_data,   // descrambled for PBs, as received for the FC
-    output logic [ 7:0] word_index,  // word of the stream
-    output logic        word_first,
-    output logic        word_last,
-    output hd_tok_t     word_tok
+    output logic           word_valid,
+    output logic    [31:0] word_data,   // descrambled for PBs, as received for the FC
+    output logic    [ 7:0] word_index,  // word of the stream
+    output logic           word_first,
+    output logic           word_last,
+    output hd_tok_t        word_tok
 );
 
   localparam logic [31:0] CRC32_POLY = 32'h04C1_1DB7;
@@ -89,13 +89,13 @@ module nks_rx_back_check #(
   // ---------------------------------------------------------------------------
   // INPUT REGISTER
   // ---------------------------------------------------------------------------
-  logic        in_valid;
-  logic [31:0] in_data;
-  logic        in_last;
-  logic        in_first;
-  hd_tok_t     in_tok;
-  logic        between;  // the next word starts a stream
-  logic [ 7:0] index;
+  logic           in_valid;
+  logic    [31:0] in_data;
+  logic           in_last;
+  logic           in_first;
+  hd_tok_t        in_tok;
+  logic           between;  // the next word starts a stream
+  logic    [ 7:0] index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,9 +173,12 @@ module nks_rx_back_check #(
       check_valid   <= in_valid && in_last;
       verdict_valid <= check_valid;
       if (check_valid) begin
-        verdict_fc   <= check_fc;
-        verdict_pass <= check_fc ? (~crc24 == reverse24(check_word[31:8]))
-                                 : (~crc32 == reverse32(check_word));
+        verdict_fc <= check_fc;
+        verdict_pass <= check_fc ? (~crc24 == reverse24(
+            check_word[31:8]
+        )) : (~crc32 == reverse32(
+            check_word
+        ));
       end
     end
   end

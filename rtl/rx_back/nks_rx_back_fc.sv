@@ -1,23 +1,23 @@
 // FC handling: parse, admission, frame-info broadcast, re-encode request and the RX FC record.
 module nks_rx_back_fc #(
-    parameter nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
-    parameter type               hd_tok_t = nks_pkg::hd_tok_t,
-    parameter type               dec_tok_t = nks_pkg::dec_tok_t,
-    parameter type               frame_tok_t = nks_pkg::frame_tok_t,
-    parameter type               fc_reencode_req_t = nks_pkg::fc_reencode_req_t,
-    parameter type               map_query_req_t = nks_pkg::map_query_req_t,
-    parameter type               map_query_rsp_t = nks_pkg::map_query_rsp_t,
-    parameter type               axis_req_t = nks_pkg::axis_req_t,
-    parameter type               axis_rsp_t = nks_pkg::axis_rsp_t,
-    localparam int unsigned      FREE_W = $clog2(CFG.status_fifo_depth + 1)
+    parameter  nks_pkg::nks_cfg_t CFG               = nks_pkg::NKS_CFG,
+    parameter  type               hd_tok_t          = nks_pkg::hd_tok_t,
+    parameter  type               dec_tok_t         = nks_pkg::dec_tok_t,
+    parameter  type               frame_tok_t       = nks_pkg::frame_tok_t,
+    parameter  type               fc_reencode_req_t = nks_pkg::fc_reencode_req_t,
+    parameter  type               map_query_req_t   = nks_pkg::map_query_req_t,
+    parameter  type               map_query_rsp_t   = nks_pkg::map_query_rsp_t,
+    parameter  type               axis_req_t        = nks_pkg::axis_req_t,
+    parameter  type               axis_rsp_t        = nks_pkg::axis_rsp_t,
+    localparam int unsigned       FREE_W            = $clog2(CFG.status_fifo_depth + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic        word_valid,
-    input logic [31:0] word_data,
-    input logic [ 7:0] word_index,
-    input hd_tok_t     word_tok,
+    input logic           word_valid,
+    input logic    [31:0] word_data,
+    input logic    [ 7:0] word_index,
+    input hd_tok_t        word_tok,
 
     input logic verdict_valid,
     input logic verdict_pass,
@@ -28,16 +28,16 @@ module nks_rx_back_fc #(
 
     input logic [nks_pkg::ITER_W-1:0] rx_iter_limit,
 
-    input  logic [FREE_W-1:0]              free_records,
+    input  logic [             FREE_W-1:0] free_records,
     output logic                           reserve_valid,
     output logic [nks_pkg::PB_COUNT_W-1:0] reserve_count,
 
     output map_query_req_t map_query_req,
     input  map_query_rsp_t map_query_rsp,
 
-    output logic         frame_valid,
-    output frame_tok_t   frame_tok,
-    output logic [103:0] frame_fc,
+    output logic               frame_valid,
+    output frame_tok_t         frame_tok,
+    output logic       [103:0] frame_fc,
 
     output logic             reenc_valid,
     input  logic             reenc_ready,
@@ -110,35 +110,35 @@ module nks_rx_back_fc #(
   // ---------------------------------------------------------------------------
   // PARSE
   // ---------------------------------------------------------------------------
-  fc_fields_t                     fields;
-  state_e                         state;
-  logic [nks_pkg::FRAME_ID_W-1:0] frame_id;
-  logic                           fc_done;
-  logic                           carries_pbs;  // data or beacon frame
-  logic                           needs_room;
-  logic                           fields_bad;
-  logic                           room;
-  logic                           admit;
-  logic                           refuse_missed;
+  fc_fields_t                           fields;
+  state_e                               state;
+  logic       [nks_pkg::FRAME_ID_W-1:0] frame_id;
+  logic                                 fc_done;
+  logic                                 carries_pbs;  // data or beacon frame
+  logic                                 needs_room;
+  logic                                 fields_bad;
+  logic                                 room;
+  logic                                 admit;
+  logic                                 refuse_missed;
 
-  assign fields      = fc_fields_t'({block[3][7:0], block[2], block[1], block[0]});
-  assign fc_done     = done_valid && done_tok.pb.is_fc;
+  assign fields = fc_fields_t'({block[3][7:0], block[2], block[1], block[0]});
+  assign fc_done = done_valid && done_tok.pb.is_fc;
   assign carries_pbs = fields.frame_type == nks_pkg::FRAME_DATA || fields.frame_type == nks_pkg::FRAME_BEACON;
   assign fields_bad  = carries_pbs && (((fields.pb_size == 2'd0 || fields.pb_size == 2'd3) && fields.pb_count != '0)
                                        || fields.rate == 2'd3
                                        || fields.pb_count > 6'(nks_pkg::MAX_PB_PER_FRAME));
-  assign needs_room  = carries_pbs && fields.pb_count != '0 && !fields_bad;
+  assign needs_room = carries_pbs && fields.pb_count != '0 && !fields_bad;
 
-  assign room          = 32'(free_records) >= 32'(fields.pb_count);
-  assign admit         = !fields_bad && (!needs_room || room);
+  assign room = 32'(free_records) >= 32'(fields.pb_count);
+  assign admit = !fields_bad && (!needs_room || room);
   assign refuse_missed = needs_room && !room;
 
   // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
-  logic        emit_fail;
-  logic        emit_pass;
-  frame_tok_t  token;
+  logic       emit_fail;
+  logic       emit_pass;
+  frame_tok_t token;
 
   assign emit_fail = state == IDLE && fc_done && !block_pass;
   assign emit_pass = state == DECIDE;
@@ -162,7 +162,7 @@ module nks_rx_back_fc #(
             state <= DECIDE;
           end
         end
-        DECIDE: state <= IDLE;
+        DECIDE:  state <= IDLE;
         default: state <= IDLE;
       endcase
     end
@@ -274,20 +274,20 @@ module nks_rx_back_fc #(
   // ---------------------------------------------------------------------------
   // RX FC RECORD
   // ---------------------------------------------------------------------------
-  logic [4:0][31:0]         record;
-  logic [2:0]               record_length;
-  logic [2:0]               record_position;
-  logic                     writing;
-  logic                     record_start;
-  logic                     record_fits;
-  logic                     queue_ready;
-  logic                     queue_valid;
-  logic [QUEUE_COUNT_W-1:0] queue_count;
-  beat_t                    queue_in;
-  beat_t                    queue_out;
+  logic  [              4:0][31:0] record;
+  logic  [              2:0]       record_length;
+  logic  [              2:0]       record_position;
+  logic                            writing;
+  logic                            record_start;
+  logic                            record_fits;
+  logic                            queue_ready;
+  logic                            queue_valid;
+  logic  [QUEUE_COUNT_W-1:0]       queue_count;
+  beat_t                           queue_in;
+  beat_t                           queue_out;
 
-  logic                     unused_queue_full;
-  logic                     unused_queue_empty;
+  logic                            unused_queue_full;
+  logic                            unused_queue_empty;
 
   assign record_start = emit_fail || emit_pass;
   assign record_fits  = 32'(queue_count) + (emit_pass ? 5 : 1) <= QUEUE_DEPTH;
@@ -302,14 +302,14 @@ module nks_rx_back_fc #(
     end else begin
       fc_lost <= record_start && !record_fits;
       if (record_start && record_fits) begin
-        writing         <= 1'b1;
+        writing <= 1'b1;
         record_position <= '0;
-        record_length   <= emit_pass ? 3'd5 : 3'd1;
-        record[0]       <= {25'b0, refuse_missed && emit_pass, admit && emit_pass, emit_pass, RECORD_FC};
-        record[1]       <= block[0];
-        record[2]       <= block[1];
-        record[3]       <= block[2];
-        record[4]       <= {24'b0, block[3][7:0]};
+        record_length <= emit_pass ? 3'd5 : 3'd1;
+        record[0] <= {25'b0, refuse_missed && emit_pass, admit && emit_pass, emit_pass, RECORD_FC};
+        record[1] <= block[0];
+        record[2] <= block[1];
+        record[3] <= block[2];
+        record[4] <= {24'b0, block[3][7:0]};
       end else if (writing) begin
         record_position <= record_position + 1'b1;
         if (record_position + 1'b1 == record_length) begin
@@ -371,13 +371,17 @@ module nks_rx_back_fc #(
 
   a_reenc_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reenc_valid && !reenc_ready |=> reenc_valid && $stable(reenc_req));
+      reenc_valid && !reenc_ready |=> reenc_valid && $stable(
+      reenc_req
+  ));
 
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) writing |-> queue_ready);
 
   a_rxfc_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_req.tvalid && !m_axis_rsp.tready |=> m_axis_req.tvalid && $stable(m_axis_req));
+      m_axis_req.tvalid && !m_axis_rsp.tready |=> m_axis_req.tvalid && $stable(
+      m_axis_req
+  ));
 
 endmodule

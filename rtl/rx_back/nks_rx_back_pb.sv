@@ -1,23 +1,23 @@
 // PB results: body buffer, status FIFO with frame reservations, and the RX PB stream.
 module nks_rx_back_pb #(
-    parameter  nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
-    parameter type                hd_tok_t = nks_pkg::hd_tok_t,
-    parameter type                dec_tok_t = nks_pkg::dec_tok_t,
-    parameter type                pb_status_t = nks_pkg::pb_status_t,
-    parameter type                axis_req_t = nks_pkg::axis_req_t,
-    parameter type                axis_rsp_t = nks_pkg::axis_rsp_t,
-    localparam int unsigned       RECORDS = CFG.status_fifo_depth,
-    localparam int unsigned       FREE_W = $clog2(RECORDS + 1)
+    parameter  nks_pkg::nks_cfg_t CFG         = nks_pkg::NKS_CFG,
+    parameter  type               hd_tok_t    = nks_pkg::hd_tok_t,
+    parameter  type               dec_tok_t   = nks_pkg::dec_tok_t,
+    parameter  type               pb_status_t = nks_pkg::pb_status_t,
+    parameter  type               axis_req_t  = nks_pkg::axis_req_t,
+    parameter  type               axis_rsp_t  = nks_pkg::axis_rsp_t,
+    localparam int unsigned       RECORDS     = CFG.status_fifo_depth,
+    localparam int unsigned       FREE_W      = $clog2(RECORDS + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic        word_valid,
-    input logic [31:0] word_data,
-    input logic [ 7:0] word_index,
-    input logic        word_first,
-    input logic        word_last,
-    input hd_tok_t     word_tok,
+    input logic           word_valid,
+    input logic    [31:0] word_data,
+    input logic    [ 7:0] word_index,
+    input logic           word_first,
+    input logic           word_last,
+    input hd_tok_t        word_tok,
 
     input logic verdict_valid,
     input logic verdict_pass,
@@ -28,7 +28,7 @@ module nks_rx_back_pb #(
 
     input  logic                           reserve_valid,  // a frame was admitted
     input  logic [nks_pkg::PB_COUNT_W-1:0] reserve_count,
-    output logic [FREE_W-1:0]              free_records,
+    output logic [             FREE_W-1:0] free_records,
 
     output logic       sack_valid,
     output pb_status_t sack_status,
@@ -63,15 +63,17 @@ module nks_rx_back_pb #(
   } beat_t;
 
   function automatic logic [31:0] status_word(pb_status_t status);
-    return {4'b0, status.mean_llr, status.iterations, status.result, status.pb_idx, status.frame_id};
+    return {
+      4'b0, status.mean_llr, status.iterations, status.result, status.pb_idx, status.frame_id
+    };
   endfunction
 
   // ---------------------------------------------------------------------------
   // BODY SLOTS
   // ---------------------------------------------------------------------------
-  logic [SLOTS-1:0]  slot_busy;
-  logic [SLOTS-1:0]  slot_take;
-  logic [SLOTS-1:0]  slot_release;
+  logic [ SLOTS-1:0] slot_busy;
+  logic [ SLOTS-1:0] slot_take;
+  logic [ SLOTS-1:0] slot_release;
   logic              any_free;
   logic [SLOT_W-1:0] free_slot;
 
@@ -153,7 +155,8 @@ module nks_rx_back_pb #(
   logic [BODY_ADDR_W-1:0] body_raddr;
   logic [           31:0] body_rdata;
 
-  function automatic logic [BODY_ADDR_W-1:0] body_address(logic [SLOT_W-1:0] slot, logic [7:0] word);
+  function automatic logic [BODY_ADDR_W-1:0] body_address(logic [SLOT_W-1:0] slot,
+                                                          logic [7:0] word);
     return BODY_ADDR_W'(slot) * BODY_ADDR_W'(SLOT_WORDS) + BODY_ADDR_W'(word);
   endfunction
 
@@ -178,25 +181,25 @@ module nks_rx_back_pb #(
   // ---------------------------------------------------------------------------
   // STATUS RECORDS
   // ---------------------------------------------------------------------------
-  record_t                   record_in;
-  logic                      record_push;
-  logic                      record_ready;
-  logic                      head_valid;
-  logic                      head_pop;
-  record_t                   head;
-  logic [$clog2(RECORDS+1)-1:0] occupancy;
-  logic [nks_pkg::PB_COUNT_W-1:0] reserved;
-  logic                      unused_records_full;
-  logic                      status_taken;
-  logic [STAGED_W-1:0]       status_in_flight;
-  logic                      unused_records_empty;
+  record_t                           record_in;
+  logic                              record_push;
+  logic                              record_ready;
+  logic                              head_valid;
+  logic                              head_pop;
+  record_t                           head;
+  logic    [  $clog2(RECORDS+1)-1:0] occupancy;
+  logic    [nks_pkg::PB_COUNT_W-1:0] reserved;
+  logic                              unused_records_full;
+  logic                              status_taken;
+  logic    [           STAGED_W-1:0] status_in_flight;
+  logic                              unused_records_empty;
 
   always_comb begin
-    record_in                    = '0;
-    record_in.status.frame_id    = done_tok.pb.frame_id;
-    record_in.status.pb_idx      = done_tok.pb.pb_idx;
-    record_in.long_body              = done_tok.pb.pb_size == nks_pkg::PB_520;
-    record_in.slot               = cur_slot;
+    record_in                 = '0;
+    record_in.status.frame_id = done_tok.pb.frame_id;
+    record_in.status.pb_idx   = done_tok.pb.pb_idx;
+    record_in.long_body       = done_tok.pb.pb_size == nks_pkg::PB_520;
+    record_in.slot            = cur_slot;
     if (done_tok.pb.fail) begin
       record_in.status.result = nks_pkg::PB_SHORT;
     end else if (cur_has_slot) begin
@@ -256,28 +259,28 @@ module nks_rx_back_pb #(
     STATUS
   } send_e;
 
-  send_e                      send;
-  logic [                7:0] send_word;
-  logic                       issue_room;
-  logic                       issue;
-  logic                       staged_valid;
-  logic                       staged_status;
-  beat_t                      staged;
-  beat_t                      queue_in;
-  logic                       queue_ready;
-  logic [QUEUE_COUNT_W-1:0]   queue_count;
-  beat_t                      queue_out;
-  logic                       queue_valid;
-  logic                       body_end;
-  logic                       unused_queue_full;
-  logic                       unused_queue_empty;
+  send_e                     send;
+  logic  [              7:0] send_word;
+  logic                      issue_room;
+  logic                      issue;
+  logic                      staged_valid;
+  logic                      staged_status;
+  beat_t                     staged;
+  beat_t                     queue_in;
+  logic                      queue_ready;
+  logic  [QUEUE_COUNT_W-1:0] queue_count;
+  beat_t                     queue_out;
+  logic                      queue_valid;
+  logic                      body_end;
+  logic                      unused_queue_full;
+  logic                      unused_queue_empty;
 
-  assign issue_room = 32'(queue_count) + 32'(staged_valid) <= QUEUE_DEPTH - 2;
-  assign issue      = issue_room && (send == BODY || send == STATUS);
-  assign body_end   = send_word == (head.long_body ? 8'd128 : 8'd32);
-  assign body_ren   = issue && send == BODY;
-  assign body_raddr = body_address(head.slot, send_word);
-  assign head_pop   = issue && send == STATUS;
+  assign issue_room   = 32'(queue_count) + 32'(staged_valid) <= QUEUE_DEPTH - 2;
+  assign issue        = issue_room && (send == BODY || send == STATUS);
+  assign body_end     = send_word == (head.long_body ? 8'd128 : 8'd32);
+  assign body_ren     = issue && send == BODY;
+  assign body_raddr   = body_address(head.slot, send_word);
+  assign head_pop     = issue && send == STATUS;
 
   // A record holds its slot and its place in the FIFO until the host takes
   // its status beat, so admission and drops follow the host and not the
@@ -412,6 +415,8 @@ module nks_rx_back_pb #(
 
   a_rxpb_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_req.tvalid && !m_axis_rsp.tready |=> m_axis_req.tvalid && $stable(m_axis_req));
+      m_axis_req.tvalid && !m_axis_rsp.tready |=> m_axis_req.tvalid && $stable(
+      m_axis_req
+  ));
 
 endmodule

@@ -229,6 +229,7 @@ class DemapperTest {
 
   std::deque<InBeat> input_;
   bool holding_ = false;
+  bool force_valid_ = false;  // offer a beat in the next cycle
 
   void queue_symbol(const Frame &frame, const std::vector<Carrier> &carriers, int kind, bool sym_last,
                     bool erased) {
@@ -262,7 +263,8 @@ class DemapperTest {
   void step(double ready_probability, double valid_probability) {
     auto &d = bench_.dut();
     d.fc_iter_limit = fc_iter_limit_;
-    if (!holding_ && !input_.empty() && bench_.chance(valid_probability)) holding_ = true;
+    if (!holding_ && !input_.empty() && (force_valid_ || bench_.chance(valid_probability))) holding_ = true;
+    force_valid_ = false;
     d.in_valid = holding_;
     if (holding_) {
       const InBeat &b = input_.front();
@@ -408,13 +410,27 @@ class DemapperTest {
           holding_ = false;
         }
       }
+      // Reset with a carrier offered: nothing may be taken or offered
       auto &d = bench_.dut();
-      d.in_valid = 0;
       input_.clear();
       holding_ = false;
-      bench_.reset(int(bench_.uniform(1, 5)));
+      d.rst_n = 0;
+      int hold = int(bench_.uniform(1, 5));
+      for (int c = 0; c < hold; ++c) {
+        d.in_valid = 1;
+        d.in_kind = kSymSound;
+        d.row_ready = 1;
+        d.eval();
+        bench_.check(!d.in_ready, "in_ready during reset");
+        bench_.check(!d.row_valid, "row_valid during reset");
+        bench_.check(!d.frame_done, "frame_done during reset");
+        bench_.tick();
+      }
+      d.rst_n = 1;
+      d.in_valid = 0;
       d.eval();
       bench_.check(!d.row_valid, "row_valid after reset");
+      force_valid_ = true;
 
       // A clean frame straight after the reset
       Frame clean = make_frame(next_id(), int(bench_.uniform(128, 400)), Robo(bench_.uniform(0, 3)), 2, -1);

@@ -5,28 +5,28 @@ module nks_demapper_tb_top
     input logic clk,
     input logic rst_n,
 
-    input  logic                   in_valid,
-    output logic                   in_ready,
-    input  logic signed [    13:0] in_point_i,
-    input  logic signed [    13:0] in_point_q,
-    input  logic        [     7:0] in_weight,
-    input  logic        [     3:0] in_code,
-    input  logic                   in_last,
-    input  logic [ FRAME_ID_W-1:0] in_frame_id,
-    input  logic [            2:0] in_kind,
-    input  logic                   in_sym_last,
-    input  logic                   in_erased,
+    input  logic                         in_valid,
+    output logic                         in_ready,
+    input  logic signed [          13:0] in_point_i,
+    input  logic signed [          13:0] in_point_q,
+    input  logic        [           7:0] in_weight,
+    input  logic        [           3:0] in_code,
+    input  logic                         in_last,
+    input  logic        [FRAME_ID_W-1:0] in_frame_id,
+    input  logic        [           2:0] in_kind,
+    input  logic                         in_sym_last,
+    input  logic                         in_erased,
 
-    input logic                        frame_valid,
-    input logic [      FRAME_ID_W-1:0] frame_id,
-    input logic [                 1:0] frame_pb_size,
-    input logic [                 1:0] frame_rate,
-    input logic [                 1:0] frame_robo,
-    input logic [      PB_COUNT_W-1:0] frame_pb_count,
+    input logic                       frame_valid,
+    input logic [     FRAME_ID_W-1:0] frame_id,
+    input logic [                1:0] frame_pb_size,
+    input logic [                1:0] frame_rate,
+    input logic [                1:0] frame_robo,
+    input logic [     PB_COUNT_W-1:0] frame_pb_count,
     input logic [USED_CARRIERS_W-1:0] frame_used_carriers,
-    input logic [          ITER_W-1:0] frame_iter_limit,
-    input logic                        frame_fc_fail,
-    input logic                        frame_refused,
+    input logic [         ITER_W-1:0] frame_iter_limit,
+    input logic                       frame_fc_fail,
+    input logic                       frame_refused,
 
     input logic [ITER_W-1:0] fc_iter_limit,
 
@@ -57,17 +57,17 @@ module nks_demapper_tb_top
   llr_row_tok_t tok;
 
   always_comb begin
-    carrier         = '0;
-    carrier.point_i = in_point_i;
-    carrier.point_q = in_point_q;
-    carrier.weight  = in_weight;
-    carrier.code    = in_code;
+    carrier             = '0;
+    carrier.point_i     = in_point_i;
+    carrier.point_q     = in_point_q;
+    carrier.weight      = in_weight;
+    carrier.code        = in_code;
 
-    sym          = '0;
-    sym.frame_id = in_frame_id;
-    sym.kind     = sym_kind_e'(in_kind);
-    sym.last     = in_sym_last;
-    sym.erased   = in_erased;
+    sym                 = '0;
+    sym.frame_id        = in_frame_id;
+    sym.kind            = sym_kind_e'(in_kind);
+    sym.last            = in_sym_last;
+    sym.erased          = in_erased;
 
     frame               = '0;
     frame.frame_id      = frame_id;

@@ -28,37 +28,37 @@ module nks_rx_back_tb_top
 
     input logic [ITER_W-1:0] rx_iter_limit,
 
-    output logic                        mq_valid,
-    output logic [               3:0]   mq_map,
-    input  logic                        mr_valid,
-    input  logic [    MAP_SLOT_W-1:0]   mr_slot,
-    input  logic [BITS_PER_SYM_W-1:0]   mr_bits_per_sym,
-    input  logic [USED_CARRIERS_W-1:0]  mr_used_carriers,
+    output logic                       mq_valid,
+    output logic [                3:0] mq_map,
+    input  logic                       mr_valid,
+    input  logic [     MAP_SLOT_W-1:0] mr_slot,
+    input  logic [ BITS_PER_SYM_W-1:0] mr_bits_per_sym,
+    input  logic [USED_CARRIERS_W-1:0] mr_used_carriers,
 
-    output logic                        frame_valid,
-    output logic [      FRAME_ID_W-1:0] frame_id,
-    output logic [                 1:0] frame_type,
-    output logic [                 1:0] frame_pb_size,
-    output logic [                 1:0] frame_rate,
-    output logic [                 1:0] frame_robo,
-    output logic                        frame_band,
-    output logic [      MAP_SLOT_W-1:0] frame_map_slot,
-    output logic [            GI_W-1:0] frame_gi,
-    output logic [      PB_COUNT_W-1:0] frame_pb_count,
-    output logic [     SYM_COUNT_W-1:0] frame_sym_count,
-    output logic [  BITS_PER_SYM_W-1:0] frame_bits_per_sym,
+    output logic                       frame_valid,
+    output logic [     FRAME_ID_W-1:0] frame_id,
+    output logic [                1:0] frame_type,
+    output logic [                1:0] frame_pb_size,
+    output logic [                1:0] frame_rate,
+    output logic [                1:0] frame_robo,
+    output logic                       frame_band,
+    output logic [     MAP_SLOT_W-1:0] frame_map_slot,
+    output logic [           GI_W-1:0] frame_gi,
+    output logic [     PB_COUNT_W-1:0] frame_pb_count,
+    output logic [    SYM_COUNT_W-1:0] frame_sym_count,
+    output logic [ BITS_PER_SYM_W-1:0] frame_bits_per_sym,
     output logic [USED_CARRIERS_W-1:0] frame_used_carriers,
-    output logic [          ITER_W-1:0] frame_iter_limit,
-    output logic                        frame_resp_req,
-    output logic                        frame_fc_fail,
-    output logic                        frame_refused,
-    output logic [               103:0] frame_fc,
+    output logic [         ITER_W-1:0] frame_iter_limit,
+    output logic                       frame_resp_req,
+    output logic                       frame_fc_fail,
+    output logic                       frame_refused,
+    output logic [              103:0] frame_fc,
 
-    output logic                        reenc_valid,
-    input  logic                        reenc_ready,
-    output logic [      FRAME_ID_W-1:0] reenc_frame_id,
+    output logic                       reenc_valid,
+    input  logic                       reenc_ready,
+    output logic [     FRAME_ID_W-1:0] reenc_frame_id,
     output logic [USED_CARRIERS_W-1:0] reenc_used_carriers,
-    output logic [               127:0] reenc_block,
+    output logic [              127:0] reenc_block,
 
     output logic                  sack_valid,
     output logic [FRAME_ID_W-1:0] sack_frame_id,
@@ -97,21 +97,21 @@ module nks_rx_back_tb_top
   axis_rsp_t        rxfc_rsp;
 
   always_comb begin
-    hd_tok             = '0;
-    hd_tok.pb.frame_id = hd_frame_id;
-    hd_tok.pb.pb_idx   = hd_pb_idx;
-    hd_tok.pb.is_fc    = hd_is_fc;
-    hd_tok.pb.pb_size  = pb_size_e'(hd_pb_size);
-    hd_tok.half_iter   = hd_half_iter;
+    hd_tok                  = '0;
+    hd_tok.pb.frame_id      = hd_frame_id;
+    hd_tok.pb.pb_idx        = hd_pb_idx;
+    hd_tok.pb.is_fc         = hd_is_fc;
+    hd_tok.pb.pb_size       = pb_size_e'(hd_pb_size);
+    hd_tok.half_iter        = hd_half_iter;
 
-    done_tok             = '0;
-    done_tok.pb.frame_id = done_frame_id;
-    done_tok.pb.pb_idx   = done_pb_idx;
-    done_tok.pb.is_fc    = done_is_fc;
-    done_tok.pb.pb_size  = pb_size_e'(done_pb_size);
-    done_tok.pb.fail     = done_fail;
-    done_tok.iterations  = done_iterations;
-    done_tok.mean_llr    = done_mean_llr;
+    done_tok                = '0;
+    done_tok.pb.frame_id    = done_frame_id;
+    done_tok.pb.pb_idx      = done_pb_idx;
+    done_tok.pb.is_fc       = done_is_fc;
+    done_tok.pb.pb_size     = pb_size_e'(done_pb_size);
+    done_tok.pb.fail        = done_fail;
+    done_tok.iterations     = done_iterations;
+    done_tok.mean_llr       = done_mean_llr;
 
     query_rsp               = '0;
     query_rsp.valid         = mr_valid;
@@ -119,8 +119,8 @@ module nks_rx_back_tb_top
     query_rsp.bits_per_sym  = mr_bits_per_sym;
     query_rsp.used_carriers = mr_used_carriers;
 
-    rxpb_rsp.tready = rxpb_tready;
-    rxfc_rsp.tready = rxfc_tready;
+    rxpb_rsp.tready         = rxpb_tready;
+    rxfc_rsp.tready         = rxfc_tready;
   end
 
   nks_rx_back u_dut (
@@ -155,8 +155,8 @@ module nks_rx_back_tb_top
       .fc_lost        (fc_lost)
   );
 
-  assign mq_valid = query_req.valid;
-  assign mq_map   = query_req.map;
+  assign mq_valid            = query_req.valid;
+  assign mq_map              = query_req.map;
 
   assign frame_id            = frame.frame_id;
   assign frame_type          = frame.frame_type;
@@ -179,19 +179,19 @@ module nks_rx_back_tb_top
   assign reenc_used_carriers = reenc.used_carriers;
   assign reenc_block         = reenc.block;
 
-  assign sack_frame_id   = sack.frame_id;
-  assign sack_pb_idx     = sack.pb_idx;
-  assign sack_result     = sack.result;
-  assign sack_iterations = sack.iterations;
-  assign sack_mean_llr   = sack.mean_llr;
+  assign sack_frame_id       = sack.frame_id;
+  assign sack_pb_idx         = sack.pb_idx;
+  assign sack_result         = sack.result;
+  assign sack_iterations     = sack.iterations;
+  assign sack_mean_llr       = sack.mean_llr;
 
-  assign rxpb_tvalid = rxpb_req.tvalid;
-  assign rxpb_tdata  = rxpb_req.tdata;
-  assign rxpb_tuser  = rxpb_req.tuser;
-  assign rxpb_tlast  = rxpb_req.tlast;
-  assign rxfc_tvalid = rxfc_req.tvalid;
-  assign rxfc_tdata  = rxfc_req.tdata;
-  assign rxfc_tuser  = rxfc_req.tuser;
-  assign rxfc_tlast  = rxfc_req.tlast;
+  assign rxpb_tvalid         = rxpb_req.tvalid;
+  assign rxpb_tdata          = rxpb_req.tdata;
+  assign rxpb_tuser          = rxpb_req.tuser;
+  assign rxpb_tlast          = rxpb_req.tlast;
+  assign rxfc_tvalid         = rxfc_req.tvalid;
+  assign rxfc_tdata          = rxfc_req.tdata;
+  assign rxfc_tuser          = rxfc_req.tuser;
+  assign rxfc_tlast          = rxfc_req.tlast;
 
 endmodule

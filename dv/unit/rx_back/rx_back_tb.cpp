@@ -542,8 +542,24 @@ class RxBackTest {
   }
 
   void reset_mid_frame() {
-    bench_.reset(int(bench_.uniform(1, 5)));
+    // Reset with the streams open and a stream word offered
     auto &d = bench_.dut();
+    d.rst_n = 0;
+    int hold = int(bench_.uniform(1, 5));
+    for (int c = 0; c < hold; ++c) {
+      d.hd_valid = 1;
+      d.done_valid = 0;
+      d.rxpb_tready = 1;
+      d.rxfc_tready = 1;
+      d.reenc_ready = 1;
+      d.eval();
+      bench_.check(!d.rxpb_tvalid && !d.rxfc_tvalid && !d.frame_valid && !d.reenc_valid && !d.verdict_valid &&
+                       !d.mq_valid && !d.sack_valid,
+                   "an output is valid during reset");
+      bench_.tick();
+    }
+    d.rst_n = 1;
+    d.hd_valid = 0;
     d.eval();
     bench_.check(!d.rxpb_tvalid && !d.rxfc_tvalid && !d.frame_valid && !d.reenc_valid && !d.verdict_valid,
                  "outputs valid right after reset");
