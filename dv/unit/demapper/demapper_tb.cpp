@@ -17,6 +17,7 @@ namespace {
 constexpr int kSymFc = 1;
 constexpr int kSymPayload = 2;
 constexpr int kSymSound = 3;
+constexpr int kSingleCarrier = -2;  // tone map with one loaded carrier
 
 // RTL encodings of the token fields
 int rtl_size(PbSize size) { return size == PbSize::fc ? 0 : size == PbSize::small ? 1 : 2; }
@@ -82,13 +83,22 @@ class DemapperTest {
         Frame frame = make_frame(next_id(), 300, Robo::off, int(bench_.uniform(1, 2)), code);
         run_frame(frame);
       }
+      // A tone map with a single loaded carrier
+      Frame single = make_frame(next_id(), 128, Robo::off, 1, kSingleCarrier);
+      run_frame(single);
     } else {
       int frames = int(bench_.plusarg("frames", 12));
       for (int n = 0; n < frames; ++n) {
         Robo robo = Robo::off;
-        if (mode == "robo" || bench_.chance(0.25)) robo = Robo(bench_.uniform(1, 3));
-        int used = mode == "robo" && bench_.chance(0.5) ? int(bench_.uniform(1089, 1974))
-                                                         : int(bench_.uniform(128, 420));
+        if (mode == "robo") {
+          robo = Robo(1 + n % 3);
+        } else if (bench_.chance(0.25)) {
+          robo = Robo(bench_.uniform(1, 3));
+        }
+        // ROBO runs alternate few and many carriers; MINI-ROBO above 1,088
+        // used carriers wraps its copy starts past the block.
+        int used = mode == "robo" && (n / 3) % 2 == 1 ? int(bench_.uniform(1089, 1974))
+                                                       : int(bench_.uniform(128, 420));
         Frame frame = make_frame(next_id(), used, robo, int(bench_.uniform(1, 3)), -1);
         run_frame(frame);
       }
@@ -141,13 +151,17 @@ class DemapperTest {
     frame.format.pb_size = bench_.chance(0.7) ? PbSize::small : PbSize::large;
     frame.format.rate = CodeRate(bench_.uniform(0, 2));
     frame.format.pb_count = pb_count;
+    if (code == kSingleCarrier) {
+      frame.format.pb_size = PbSize::small;
+      frame.format.rate = CodeRate::r8_9;
+    }
     frame.format.used_carriers = used;
     frame.iter_limit = int(bench_.uniform(1, 16));
     frame.fc_erased = bench_.chance(0.05);
     frame.fc_fail = bench_.chance(0.05);
     frame.refused = !frame.fc_fail && bench_.chance(0.05);
     for (int i = 0; i < used; ++i) frame.fc.push_back(random_carrier(0));
-    frame.sound = code < 0 && robo == Robo::off && !frame.fc_fail && bench_.chance(0.05);
+    frame.sound = code == -1 && robo == Robo::off && !frame.fc_fail && bench_.chance(0.05);
     if (frame.sound) {
       frame.refused = false;
       frame.format.pb_count = 0;
@@ -155,9 +169,12 @@ class DemapperTest {
 
     std::vector<int> map(used);
     int bits_per_symbol = 0;
+    int loaded = int(bench_.uniform(0, used - 1));
     for (int i = 0; i < used; ++i) {
       int c = code;
-      if (c < 0) {
+      if (code == kSingleCarrier) {
+        c = i == loaded ? int(bench_.uniform(5, 8)) : 0;
+      } else if (c < 0) {
         int draw = int(bench_.uniform(0, 19));
         c = draw < 9 ? draw : draw < 17 ? int(bench_.uniform(4, 8)) : int(bench_.uniform(9, 15));
       }
@@ -175,7 +192,7 @@ class DemapperTest {
     int symbols = (needed + bits_per_symbol - 1) / bits_per_symbol;
     if (bench_.chance(0.2)) symbols += 1;
     if (bench_.chance(0.15)) symbols = std::max(1, symbols - int(bench_.uniform(1, 2)));
-    symbols = std::min(symbols, 400);
+    symbols = std::min(symbols, 800);
     for (int s = 0; s < symbols; ++s) {
       std::vector<Carrier> carriers;
       for (int i = 0; i < used; ++i) carriers.push_back(random_carrier(map[i]));

@@ -5,7 +5,7 @@ demapper_random_TOP   := nks_demapper_tb_top
 demapper_random_F     := $(DEMAPPER_F)
 demapper_random_CPP   := dv/unit/demapper/demapper_tb.cpp
 demapper_random_MODEL := yes
-demapper_random_RUNS  := "+mode=random +seed=1" "+mode=random +seed=2" \
+demapper_random_RUNS  := "+mode=random +seed=1 +frames=30" "+mode=random +seed=2 +frames=30" \
                          "+mode=random +seed=3 +verilator+rand+reset+2 +verilator+seed+3"
 
 UNIT_TESTS += demapper_codes
@@ -20,7 +20,7 @@ demapper_robo_TOP   := nks_demapper_tb_top
 demapper_robo_F     := $(DEMAPPER_F)
 demapper_robo_CPP   := dv/unit/demapper/demapper_tb.cpp
 demapper_robo_MODEL := yes
-demapper_robo_RUNS  := "+mode=robo +seed=1 +frames=6" "+mode=robo +seed=2 +frames=6"
+demapper_robo_RUNS  := "+mode=robo +seed=1 +frames=12" "+mode=robo +seed=2 +frames=12"
 
 UNIT_TESTS += demapper_reset
 demapper_reset_TOP   := nks_demapper_tb_top
