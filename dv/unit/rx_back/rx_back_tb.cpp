@@ -65,6 +65,12 @@ class RxBackTest {
       for (int n = 0; n < 4; ++n) run_frame(frame_plan(12));
       host_pattern_ = HostPattern::random;
       for (int n = 0; n < 3; ++n) run_frame(frame_plan(int(bench_.uniform(1, 6))));
+    } else if (mode_ == "fclost") {
+      // The host leaves the RX FC stream alone until records no longer fit
+      fc_host_closed_ = true;
+      for (int n = 0; n < 6; ++n) run_frame(frame_plan(-1));
+      fc_host_closed_ = false;
+      for (int n = 0; n < 4; ++n) run_frame(frame_plan(-1));
     } else if (mode_ == "latency") {
       // 520-octet PBs no closer than one decoder iteration apart (about 600
       // cycles), with the host taking every beat
@@ -86,7 +92,8 @@ class RxBackTest {
     }
     finish();
     bench_.pass("pbs=" + std::to_string(records_) + " dropped=" + std::to_string(dropped_) +
-                " missed=" + std::to_string(missed_) + " fc_failed=" + std::to_string(fc_failed_));
+                " missed=" + std::to_string(missed_) + " fc_failed=" + std::to_string(fc_failed_) +
+                " fc_lost=" + std::to_string(fc_lost_));
   }
 
  private:
@@ -121,6 +128,9 @@ class RxBackTest {
   int expected_dropped_ = 0;
   int expected_missed_ = 0;
   int expected_fc_failed_ = 0;
+  int fc_lost_ = 0;
+  int expected_lost_ = 0;
+  bool fc_host_closed_ = false;
 
   // STIMULUS
 
@@ -295,14 +305,17 @@ class RxBackTest {
       d.mr_used_carriers = drive.plan->map.used_carriers;
     }
     d.rxpb_tready = host_ready();
-    d.rxfc_tready = bench_.chance(0.6);
+    d.rxfc_tready = !fc_host_closed_ && bench_.chance(0.6);
     d.reenc_ready = bench_.chance(0.5);
     d.eval();
 
-    // Admission decided in this cycle
+    // Admission decided in this cycle, or a failed FC reported
     if (decide_pending_) {
       decide_pending_ = false;
       fc_decision(*decide_plan_);
+    }
+    if (drive.done && drive.block->is_fc && !stream_passes(drive.block->streams.back(), true)) {
+      expect_fc(model_->fc_done(drive.block->frame_id, drive.block->streams.back(), drive.plan->map, iter_limit_));
     }
 
     check_outputs();
@@ -383,7 +396,7 @@ class RxBackTest {
     missed_ += d.missed;
     dropped_ += d.dropped;
     fc_failed_ += d.fc_failed;
-    bench_.check(!d.fc_lost, "FC record lost");
+    fc_lost_ += d.fc_lost;
   }
 
   static std::string hex(uint32_t value) {
@@ -431,8 +444,13 @@ class RxBackTest {
   }
 
   void expect_fc(const BackEnd::FcOutcome &outcome) {
-    for (size_t k = 0; k < outcome.record.size(); ++k) {
-      rxfc_expected_.push_back({outcome.record[k], false, k + 1 == outcome.record.size()});
+    // A record that does not fit in the 16-word queue is not written.
+    if (rxfc_expected_.size() + outcome.record.size() > 16) {
+      ++expected_lost_;
+    } else {
+      for (size_t k = 0; k < outcome.record.size(); ++k) {
+        rxfc_expected_.push_back({outcome.record[k], false, k + 1 == outcome.record.size()});
+      }
     }
     if (outcome.missed) ++expected_missed_;
     if (outcome.info.fc_fail) ++expected_fc_failed_;
@@ -489,13 +507,11 @@ class RxBackTest {
     Drive done;
     done.block = &block;
     done.done = true;
+    done.plan = plan;
     step(done);
 
     if (block.is_fc) {
-      if (!stream_passes(block.streams.back(), true)) {
-        expect_fc(model_->fc_done(block.frame_id, block.streams.back(), plan->map, iter_limit_));
-        return;
-      }
+      if (!stream_passes(block.streams.back(), true)) return;
       // Map query, answered after a few cycles
       int n = 0;
       while (!bench_.dut().mq_valid) {
@@ -575,6 +591,7 @@ class RxBackTest {
     decide_pending_ = false;
     done_cycles_.clear();
     missed_ = expected_missed_;
+    fc_lost_ = expected_lost_;
     dropped_ = expected_dropped_;
     fc_failed_ = expected_fc_failed_;
   }
@@ -595,6 +612,9 @@ class RxBackTest {
     bench_.check(missed_ == expected_missed_, "missed pulses " + std::to_string(missed_) + ", model " +
                                                   std::to_string(expected_missed_));
     bench_.check(fc_failed_ == expected_fc_failed_, "FC failure pulses");
+    bench_.check(fc_lost_ == expected_lost_, "FC records lost " + std::to_string(fc_lost_) + ", expected " +
+                                                 std::to_string(expected_lost_));
+    if (mode_ == "fclost") bench_.check(expected_lost_ > 0, "the FC queue test lost no record");
     if (mode_ == "latency") {
       std::printf("rx_back_latency: worst done-to-status %llu cycles\n", static_cast<unsigned long long>(worst_latency_));
       bench_.check(worst_latency_ <= 300, "done-to-status latency " + std::to_string(worst_latency_) + " cycles, budget 300");

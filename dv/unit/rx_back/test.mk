@@ -35,3 +35,10 @@ rx_back_latency_F     := $(RX_BACK_F)
 rx_back_latency_CPP   := dv/unit/rx_back/rx_back_tb.cpp
 rx_back_latency_MODEL := yes
 rx_back_latency_RUNS  := "+mode=latency +seed=1"
+
+UNIT_TESTS += rx_back_fc_queue
+rx_back_fc_queue_TOP   := nks_rx_back_tb_top
+rx_back_fc_queue_F     := $(RX_BACK_F)
+rx_back_fc_queue_CPP   := dv/unit/rx_back/rx_back_tb.cpp
+rx_back_fc_queue_MODEL := yes
+rx_back_fc_queue_RUNS  := "+mode=fclost +seed=1" "+mode=fclost +seed=2"
