@@ -96,6 +96,7 @@ Token field        Value
 ``iter_limit``     ``RX_CFG[4:0]``, captured here
 ``resp_req``       FC bit 43
 ``discard``        0
+``fc_gi``          0, the field is used on the transmit side only
 ``fc_fail``        the FC failed its checksum, and every other field is 0
 ``refused``        the frame was not admitted
 ================== ===========================================================
@@ -171,7 +172,8 @@ RX FC stream
 Each FC gives one record, written into a record queue of 16 words that the host
 unit merges with its TX status records:
 
-- word 0: kind 1, checksum passed in bit 4, admitted in bit 5, missed in bit 6;
+- word 0: kind 1, checksum passed in bit 4, admitted in bit 5 (set for every
+  frame that passed and was not refused), missed in bit 6;
 - words 1 to 4, only when the checksum passed: the 13 field octets, octet 0 in
   word 1 bits 7:0, the top three octets of word 4 zero.
 

@@ -404,6 +404,11 @@ module nks_demapper #(
       row_last
   ));
 
+  // A new frame's information comes only after its FC, which waits for the
+  // previous frame to finish.
+  a_info_not_under_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_valid |-> !payload_busy);
+
   a_fail_ends_block :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_tok.pb.fail |-> row_last);
 

@@ -391,7 +391,7 @@ class DemapperTest {
       frame.fc_fail = false;
       frame.refused = false;
       expect_frame(frame);
-      queue_symbol(frame, frame.fc, kSymFc, false, false);
+      queue_symbol(frame, frame.fc, kSymFc, false, frame.fc_erased);
       while (!expected_.empty()) step(ready_probability_, valid_probability_);
       for (size_t s = 0; s < frame.payload.size(); ++s) {
         queue_symbol(frame, frame.payload[s], kSymPayload, s + 1 == frame.payload.size(), frame.erased[s]);
