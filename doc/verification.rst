@@ -180,6 +180,14 @@ latency of two conversions, and saturates the ADC at -2,048 and 2,047. Code
        saturation exactly at the converter limits, six 1 dB steps doubling
        the level, the gain latency, and a flat channel at 0 dB returning
        every DAC code.
+   * - ``test_channel_frames``
+     - A model QPSK frame through DAC, channel and ADC. With three taps and
+       noise, the error per carrier is within 0.5 dB of ``16 sigma^2 / |H|^2``
+       (sigma in full-scale units) and no point leaves its quadrant. At
+       +40 ppm with the window on nominal timing, the phase slope across
+       carriers is within 2% of ``2 pi delta / 4096`` for the window's mean
+       drift ``delta`` and grows from symbol to symbol, which fixes the sign
+       convention the receive synchronizer sees.
 
 Unit tests
 ----------

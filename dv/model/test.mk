@@ -42,6 +42,10 @@ MODEL_TESTS += study_quick
 study_quick_CPP := dv/study/study.cpp
 study_quick_RUNS := "--quick --threads=2"
 
+MODEL_TESTS += test_channel_frames
+test_channel_frames_CPP := dv/top/test_channel_frames.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+test_channel_frames_RUNS := +seed=1 +seed=2
+
 MODEL_TEST_DIR ?= build/model-tests
 MODEL_TEST_LIB ?= build/model/libnks_model.a
 
