@@ -290,10 +290,11 @@ Field               Value
 
 A PN symbol after an underrun keeps the kind of the symbol it replaces.
 
-Before the first bin of every symbol the mapper claims a shaper bank: it waits
-for ``bank_ready`` and pulses ``bank_take`` (symbol chapter). After the last bin
-of every symbol has been taken it pulses ``fft_drain`` for one cycle, so the FFT
-flushes the symbol out.
+When the last bin of a symbol has been taken, the mapper waits for
+``bank_ready``, claims a shaper bank with a one-cycle ``bank_take`` and pulses
+``fft_drain`` in the next cycle, so the FFT flushes the symbol into that bank
+(symbol chapter). It offers no bin of the next symbol before the cycle after the
+drain, but it goes on walking and collecting bits meanwhile.
 
 Mapper ports
 ------------
@@ -320,13 +321,13 @@ Port                    Dir    Type              Use
 ``nm_rsp``              in     ``nm_read_rsp_t`` mask bits, one cycle after the request
 ``sym_deadline``        in     logic             one-cycle strobe, next symbol's deadline
 ``bank_ready``          in     logic             the shaper has a bank for a symbol
-``bank_take``           out    logic             a bank is claimed for the next symbol
+``bank_take``           out    logic             a bank is claimed for the symbol just sent
 ``out_valid``           out    logic             point offered
 ``out_ready``           in     logic             point taken
 ``out_re``, ``out_im``  out    signed            point, ``CFG.fft_width`` bits a rail
 ``out_last``            out    logic             bin 4,095 of a symbol
 ``out_tok``             out    ``fft_tok_t``     block token with the symbol token
-``fft_drain``           out    logic             one-cycle strobe after a symbol's last bin
+``fft_drain``           out    logic             one-cycle strobe, the cycle after ``bank_take``
 ``status_valid``        out    logic             one-cycle strobe after the last symbol
 ``status_frame_id``     out    logic [7:0]       frame of the status
 ``status_underrun``     out    logic             the frame had an underrun

@@ -159,9 +159,7 @@ module nks_mapper #(
           end
         end
         ST_FETCH: begin
-          if (bank_ready) begin
-            state <= ST_LOAD;
-          end
+          state <= ST_LOAD;
         end
         ST_LOAD: begin
           state <= ST_WALK;
@@ -242,7 +240,7 @@ module nks_mapper #(
     group_request = 1'b0;
     request_group = '0;
     if (state == ST_FETCH) begin
-      group_request = bank_ready;
+      group_request = 1'b1;
     end else if (walk_fire && bin[2:0] == 3'd0 && !bin[BIN_W-1] && bin[BIN_W-2:3] != LAST_GROUP) begin
       group_request = 1'b1;
       request_group = bin[BIN_W-2:3] + 1'b1;
@@ -422,7 +420,6 @@ module nks_mapper #(
   end
 
   assign walk_fire = state == ST_WALK && advance && can_issue;
-  assign bank_take = state == ST_FETCH && bank_ready;
 
   // ---------------------------------------------------------------------------
   // PN GENERATOR
@@ -470,6 +467,8 @@ module nks_mapper #(
   // ---------------------------------------------------------------------------
   logic   point_valid;
   point_t point;
+  logic   skid_valid;
+  logic   skid_ready;
 
   nks_mapper_point #(
       .CFG      (CFG),
@@ -502,8 +501,8 @@ module nks_mapper #(
       .in_valid (point_valid),
       .in_ready (advance),
       .in_data  (point),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
+      .out_valid(skid_valid),
+      .out_ready(skid_ready),
       .out_data (out_point)
   );
 
@@ -512,11 +511,30 @@ module nks_mapper #(
   assign out_last = out_point.last;
   assign out_tok  = out_point.tok;
 
+  // ---------------------------------------------------------------------------
+  // BANK CLAIM AND DRAIN
+  // ---------------------------------------------------------------------------
+  // A symbol's IFFT output leaves only during the flush that follows it, so the
+  // shaper bank is claimed then and not when the symbol starts. The next symbol
+  // is held back until the flush has begun, because a block that followed
+  // directly would push the last one out without a bank.
+  logic drain_wait;  // last bin taken, flush not yet started
+
+  assign bank_take  = drain_wait && bank_ready;
+  assign out_valid  = skid_valid && !drain_wait && !fft_drain;
+  assign skid_ready = out_ready && !drain_wait && !fft_drain;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fft_drain <= 1'b0;
+      drain_wait <= 1'b0;
+      fft_drain  <= 1'b0;
     end else begin
-      fft_drain <= out_valid && out_ready && out_last;
+      fft_drain <= bank_take;
+      if (out_valid && out_ready && out_last) begin
+        drain_wait <= 1'b1;
+      end else if (bank_take) begin
+        drain_wait <= 1'b0;
+      end
     end
   end
 

@@ -442,6 +442,7 @@ class MapperBench {
         releases_.clear();
         credits_ = 2;
         drain_due_ = false;
+        awaiting_take_ = false;
         frame_offered = beat_offered = tm_pending = nm_pending = false;
         reset_at_ = 0;
         bin = 0;
@@ -530,16 +531,21 @@ class MapperBench {
       } else {
         ++out_quiet;
       }
+      // A bank is claimed after a symbol's last bin, and the drain follows in the next cycle
+      bench_.check(bool(dut_.fft_drain) == drain_due_, "FFT drain not exactly one cycle after the bank claim");
+      bench_.check(!(dut_.out_valid && (awaiting_take_ || drain_due_)), "next symbol offered before the drain");
+      drain_due_ = false;
       if (dut_.bank_take) {
+        bench_.check(awaiting_take_, "bank claimed with no symbol finished");
         bench_.check(dut_.bank_ready && credits_ > 0, "bank claimed without a credit");
         --credits_;
         ++takes_;
+        awaiting_take_ = false;
+        drain_due_ = true;
+        releases_.push_back(n + bench_.uniform(1, 3000));
       }
-      bench_.check(bool(dut_.fft_drain) == drain_due_, "FFT drain not exactly one cycle after a symbol");
-      drain_due_ = false;
       if (dut_.out_valid && dut_.out_ready) {
-        drain_due_ = dut_.out_last;
-        if (dut_.out_last) releases_.push_back(n + bench_.uniform(1, 3000));
+        if (dut_.out_last) awaiting_take_ = true;
         check_point(bin);
       }
 
@@ -551,7 +557,7 @@ class MapperBench {
       frame_taken = beat_taken = false;
 
       if (next_frame == frames_.size() && expected_.empty() && statuses_.empty() && beats_.empty() &&
-          !beat_offered)
+          !beat_offered && !awaiting_take_)
         break;
     }
     if (mode_ == "reset") bench_.check(resets_ == 1, "reset was not applied");
@@ -623,6 +629,7 @@ class MapperBench {
   int credits_ = 2;
   int takes_ = 0;
   bool drain_due_ = false;
+  bool awaiting_take_ = false;
   int strobes_left_ = 0;
   int strobe_owner_ = 0;
   uint64_t reset_at_ = 0;

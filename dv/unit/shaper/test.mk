@@ -14,3 +14,14 @@ shaper_reset_F     := $(SHAPER_F)
 shaper_reset_CPP   := dv/unit/shaper/shaper_tb.cpp
 shaper_reset_MODEL := yes
 shaper_reset_RUNS  := "+mode=reset +seed=1" "+mode=reset +seed=2 +verilator+rand+reset+2 +verilator+seed+2"
+
+# Mapper, FFT and shaper together against the whole transmit model, with real deadlines
+TX_CHAIN_F := rtl/common/common.f rtl/mapper/mapper.f rtl/fft/fft.f rtl/shaper/shaper.f dv/unit/shaper/chain.f
+
+UNIT_TESTS += shaper_tx_chain
+shaper_tx_chain_TOP   := nks_tx_chain_tb_top
+shaper_tx_chain_F     := $(TX_CHAIN_F)
+shaper_tx_chain_CPP   := dv/unit/shaper/tx_chain_tb.cpp
+shaper_tx_chain_MODEL := yes
+shaper_tx_chain_RUNS  := "+mode=random +seed=1" "+mode=random +seed=2" "+mode=underrun +seed=1" \
+                         "+mode=top +seed=1 +bitrate=55"

@@ -1,0 +1,1 @@
+nks_tx_chain_tb_top.sv
