@@ -257,7 +257,9 @@ in this order:
 In every case the last stream sent for the block is its output, and the done
 token follows it. The interleaved half-iteration of iteration ``n`` runs while the
 verdict is awaited and is abandoned when the block ends. The natural half of
-iteration ``n+1`` starts only after the verdict of ``n``.
+iteration ``n+1`` starts only after the verdict of ``n``. At the limit no
+interleaved half-iteration runs, and the next block may start before the verdict
+comes.
 
 The iteration limit comes from the block's token (``iter_limit``). Values 1 to 16
 are used as given, 0 counts as 1, and values above 16 count as 16.
@@ -391,14 +393,15 @@ configuration parameter.
      - Block token, iterations used and ``mean_llr``
 
 The decoder owns the two input buffers. A block takes a free buffer with its first
-beat, and ``row_ready`` stays low while no buffer is free or while the row
-pipeline is busy. The token is held constant over all beats of a block. A
+beat, and ``row_ready`` stays low while no buffer is free. The row pipeline never
+stalls. The token is held constant over all beats of a block. A
 hard-decision stream is ``N/16`` words (4, 34 or 130) with the token held over all
 of them, and every word is full because ``K`` is a multiple of 32.
 
 ``rst_n`` ends every block in the decoder without a result. No row is accepted
-while it is asserted, and the first block after it decodes as from a fresh start,
-because no result depends on memory contents left from before.
+while it is asserted or in the first cycle after it, and the first block after it
+decodes as from a fresh start, because no result depends on memory contents left
+from before.
 
 Microarchitecture
 -----------------
@@ -458,13 +461,19 @@ eight windows' bits into 32-bit words, because ``2W`` bits are not a multiple of
 Cycle budget
 ~~~~~~~~~~~~
 
-A half-iteration takes ``W`` cycles of forward pass, then the backward pass of the
-last sub-windows (32 cycles or less), plus the pipeline latency. The next
-half-iteration starts after the last extrinsic write. The budget for four
-iterations of a 2,080-symbol block is at most 3,200 cycles (1.3 decoded bits a
-cycle), with a target of about 8 x (260 + 50) = 2,480. The final interleaved
-half-iteration of a block is skipped, and the next block starts while the final
-stream and verdict are still in flight.
+A half-iteration runs its forward reads in ``W`` consecutive cycles. Backward reads
+start ``min(32, W) + 3`` cycles after the first forward read, the first cycle in
+which the top of sub-window 0 is in the LIFO, and also run ``W`` cycles. Each
+extrinsic value is written 9 cycles after its backward read. The next
+half-iteration starts after the last write, so a half-iteration takes
+``W + min(32, W) + 15`` cycles: 307, 115 and 31 for the three sizes.
+
+The final interleaved half-iteration of a block is skipped, and the next block
+starts while the final stream and verdict are still in flight. Four iterations
+of a 2,080-symbol block therefore take seven half-iterations. Back to back they
+were measured at 2,155 cycles a PB, or 1.93 decoded bits a cycle
+(``make test-turbo_dec_throughput``), against a budget of at most 3,200 cycles
+(1.3 bits a cycle) and a target of about 2,480.
 
 Fixed-point range
 ~~~~~~~~~~~~~~~~~

@@ -12,21 +12,21 @@ module nks_turbo_dec #(
     input logic rst_n,
 
     // LLR rows from the demapper
-    input  logic              row_valid,
-    output logic              row_ready,
-    input  row_tok_t          row_tok,
-    input  logic [3:0][C-1:0] row_data,
-    input  logic              row_last,
+    input  logic                  row_valid,
+    output logic                  row_ready,
+    input  row_tok_t              row_tok,
+    input  logic     [3:0][C-1:0] row_data,
+    input  logic                  row_last,
 
     // Last payload sample of a frame
     input logic                           frame_end,
     input logic [nks_pkg::FRAME_ID_W-1:0] frame_end_id,
 
     // Hard decisions to the back end
-    output logic        hd_valid,
-    output logic [31:0] hd_data,
-    output logic        hd_last,
-    output hd_tok_t     hd_tok,
+    output logic           hd_valid,
+    output logic    [31:0] hd_data,
+    output logic           hd_last,
+    output hd_tok_t        hd_tok,
 
     // Checksum verdicts and block results
     input  logic     verdict_valid,
@@ -44,27 +44,27 @@ module nks_turbo_dec #(
   // ---------------------------------------------------------------------------
   // CONTROL
   // ---------------------------------------------------------------------------
-  logic                   beat;
-  logic                   beat_buffer;
-  logic                   complete;
-  logic                   complete_buffer;
-  logic                   half_start;
-  logic                   half_abort;
-  pb_size_e               half_size;
-  logic                   half_decoder;
-  logic                   half_first_pass;
-  logic                   half_busy;
-  logic                   half_done;
-  logic [NUM_BUFFERS-1:0] buffer_decoding;
-  logic                   decode_buffer;
-  code_rate_e             decode_rate;
-  logic                   decision_half;
-  logic [MEAN_SUM_W-1:0]  mean_sum;
-  logic                   stream_start;
-  logic                   stream_half;
-  pb_size_e               stream_size;
-  hd_tok_t                stream_tok;
-  logic                   stream_busy;
+  logic                         beat;
+  logic                         beat_buffer;
+  logic                         complete;
+  logic                         complete_buffer;
+  logic                         half_start;
+  logic                         half_abort;
+  pb_size_e                     half_size;
+  logic                         half_decoder;
+  logic                         half_first_pass;
+  logic                         half_busy;
+  logic                         half_done;
+  logic       [NUM_BUFFERS-1:0] buffer_decoding;
+  logic                         decode_buffer;
+  code_rate_e                   decode_rate;
+  logic                         decision_half;
+  logic       [ MEAN_SUM_W-1:0] mean_sum;
+  logic                         stream_start;
+  logic                         stream_half;
+  pb_size_e                     stream_size;
+  hd_tok_t                      stream_tok;
+  logic                         stream_busy;
 
   nks_turbo_dec_ctrl #(
       .hd_tok_t (hd_tok_t),
@@ -108,18 +108,18 @@ module nks_turbo_dec #(
   // ---------------------------------------------------------------------------
   // ROW PIPELINE AND INPUT BUFFERS
   // ---------------------------------------------------------------------------
-  logic                 row_read;
-  logic                 row_read_buffer;
-  logic [    MEM_W-1:0] row_read_mem;
-  logic                 row_read_half;
-  logic [    POS_W-1:0] row_read_addr;
-  logic [3:0][C-1:0]    row_rdata;
-  logic                 row_write;
-  logic                 row_write_buffer;
-  logic [    MEM_W-1:0] row_write_mem;
-  logic                 row_write_half;
-  logic [    POS_W-1:0] row_write_addr;
-  logic [3:0][C-1:0]    row_wdata;
+  logic                    row_read;
+  logic                    row_read_buffer;
+  logic [MEM_W-1:0]        row_read_mem;
+  logic                    row_read_half;
+  logic [POS_W-1:0]        row_read_addr;
+  logic [      3:0][C-1:0] row_rdata;
+  logic                    row_write;
+  logic                    row_write_buffer;
+  logic [MEM_W-1:0]        row_write_mem;
+  logic                    row_write_half;
+  logic [POS_W-1:0]        row_write_addr;
+  logic [      3:0][C-1:0] row_wdata;
 
   nks_turbo_dec_rows #(
       .CFG      (CFG),
@@ -149,18 +149,18 @@ module nks_turbo_dec #(
   );
 
   // Sequencer outputs used here
-  logic              rd_valid;
-  logic [ POS_W-1:0] rd_addr;
-  logic [ POS_W-1:0] rd_pos;
-  logic              decoder;
-  logic              first_pass;
-  pb_size_e          active_size;
+  logic                        rd_valid;
+  logic     [POS_W-1:0]        rd_addr;
+  logic     [POS_W-1:0]        rd_pos;
+  logic                        decoder;
+  logic                        first_pass;
+  pb_size_e                    active_size;
 
-  logic [7:0][C-1:0] sys_a[NUM_BUFFERS];
-  logic [7:0][C-1:0] sys_b[NUM_BUFFERS];
-  logic [7:0][C-1:0] buffer_parity[NUM_BUFFERS];
-  logic [3:0][C-1:0] buffer_row_rdata[NUM_BUFFERS];
-  logic              row_buffer_q;
+  logic     [      7:0][C-1:0] sys_a           [NUM_BUFFERS];
+  logic     [      7:0][C-1:0] sys_b           [NUM_BUFFERS];
+  logic     [      7:0][C-1:0] buffer_parity   [NUM_BUFFERS];
+  logic     [      3:0][C-1:0] buffer_row_rdata[NUM_BUFFERS];
+  logic                        row_buffer_q;
 
   for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_buffer
     nks_turbo_dec_buffer #(
@@ -297,16 +297,16 @@ module nks_turbo_dec #(
   // Window w reads bank (bank0 + step * w) mod 8. Step is P0 mod 8 in the
   // interleaved pass and 1 in the natural pass, and odd steps make it a
   // permutation.
-  logic [BANK_W-1:0]        bank_step_now;
-  logic [7:0][C-1:0]        dec_sys_a;
-  logic [7:0][C-1:0]        dec_sys_b;
-  logic [7:0][C-1:0]        dec_parity;
-  logic                     swap_s1;
-  logic                     zero_apriori;
-  logic signed [C-1:0]      in_llr_a[NUM_WINDOWS];
-  logic signed [C-1:0]      in_llr_b[NUM_WINDOWS];
-  logic signed [C-1:0]      in_llr_y[NUM_WINDOWS];
-  logic signed [2:0][E-1:0] in_apriori[NUM_WINDOWS];
+  logic        [BANK_W-1:0]        bank_step_now;
+  logic        [       7:0][C-1:0] dec_sys_a;
+  logic        [       7:0][C-1:0] dec_sys_b;
+  logic        [       7:0][C-1:0] dec_parity;
+  logic                            swap_s1;
+  logic                            zero_apriori;
+  logic signed [     C-1:0]        in_llr_a      [NUM_WINDOWS];
+  logic signed [     C-1:0]        in_llr_b      [NUM_WINDOWS];
+  logic signed [     C-1:0]        in_llr_y      [NUM_WINDOWS];
+  logic signed [       2:0][E-1:0] in_apriori    [NUM_WINDOWS];
 
   assign bank_step_now = decoder ? bank_step(active_size) : BANK_W'(1);
   assign dec_sys_a     = sys_a[decode_buffer];
@@ -360,7 +360,8 @@ module nks_turbo_dec #(
   always_comb begin
     magnitude_sum = '0;
     for (int w = 0; w < NUM_WINDOWS; w++) begin
-      magnitude_sum = magnitude_sum + MAG_SUM_W'(magnitude(in_llr_a[w])) + MAG_SUM_W'(magnitude(in_llr_b[w]));
+      magnitude_sum = magnitude_sum + MAG_SUM_W'(magnitude(in_llr_a[w])) +
+          MAG_SUM_W'(magnitude(in_llr_b[w]));
     end
   end
 
@@ -470,13 +471,21 @@ module nks_turbo_dec #(
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   // Demapper side: a beat offered stays offered, unchanged, until it is taken.
+  logic [$bits(row_tok)+4*C:0] row_offer;
+  logic [$bits(row_tok)+4*C:0] row_offer_q;
+
+  assign row_offer = {row_tok, row_data, row_last};
+
+  always_ff @(posedge clk) begin
+    row_offer_q <= row_offer;
+  end
+
   a_row_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      row_valid && !row_ready |=> row_valid && $stable(row_tok) && $stable(row_data)
-                                  && $stable(row_last));
+      row_valid && !row_ready |=> row_valid && row_offer == row_offer_q);
 
   a_row_known :
-  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> !$isunknown({row_tok, row_last}));
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> !$isunknown(row_offer));
 
   // Back end side: one verdict per stream, within 16 cycles of its last word.
   a_verdict_in_time :
@@ -486,12 +495,24 @@ module nks_turbo_dec #(
   a_done_between_streams :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> !hd_valid);
 
+  logic [2:0] control_out;
+
+  assign control_out = {hd_valid, done_valid, row_ready};
+
   a_outputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({hd_valid, done_valid, row_ready}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(control_out));
+
+  // Extrinsic saturation is symmetric, so the most negative code is never written.
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_check_extrinsic
+    for (genvar k = 0; k < 3; k++) begin : g_value
+      a_extrinsic_symmetric :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wb_valid |-> ext_wdata[bank][k*E+:E] != E'(1 << (E - 1)));
+    end
+  end
 
   a_decode_buffer_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid |-> buffer_decoding[decode_buffer]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> buffer_decoding[decode_buffer]);
 
   if (M < C + 2) begin : g_width_check
     $error("metric_width must exceed llr_acc_width by two or more");

@@ -4,8 +4,8 @@ module nks_turbo_dec_acs #(
     parameter bit BACKWARD = 1'b0,
     localparam int unsigned M = CFG.metric_width
 ) (
-    input  logic [7:0][M-1:0] metric_in,
-    input  logic [3:0][1:0][M-1:0] branch,  // [ab][parity]
+    input logic [7:0][M-1:0] metric_in,
+    input logic [3:0][1:0][M-1:0] branch,  // [ab][parity]
     output logic [7:0][M-1:0] metric_out
 );
 
@@ -23,15 +23,24 @@ module nks_turbo_dec_acs #(
 
     for (genvar ab = 0; ab < 4; ab++) begin : g_input
       if (BACKWARD) begin : g_backward
-        assign candidate[ab] = metric_in[next_state(state, ab)]
-            + branch[ab][parity_bit(state, ab)];
+        localparam int TO = next_state(state, ab);
+        assign candidate[ab] = metric_in[TO] + branch[ab][parity_bit(state, ab)];
       end else begin : g_forward
-        assign candidate[ab] = metric_in[predecessor(state, ab)]
-            + branch[ab][parity_bit(predecessor(state, ab), ab)];
+        localparam int FROM = predecessor(state, ab);
+        assign candidate[ab] = metric_in[FROM] + branch[ab][parity_bit(FROM, ab)];
       end
     end
 
-    assign metric_out[state] = max2(max2(candidate[0], candidate[1]), max2(candidate[2], candidate[3]));
+    assign metric_out[state] = max2(
+        max2(candidate[0], candidate[1]), max2(candidate[2], candidate[3])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  if (M < 4) begin : g_width_check
+    $error("nks_turbo_dec_acs needs a metric width of at least 4");
   end
 
 endmodule

@@ -9,27 +9,27 @@ module nks_turbo_dec_buffer #(
     input logic decoding,  // read by the decoder, otherwise owned by the row pipeline
 
     // Decoder reads, data one cycle later
-    input  logic                                 dec_read,
-    input  logic                                 dec_parity2,
-    input  logic [ nks_turbo_dec_pkg::POS_W-1:0] dec_addr,
-    input  logic [ nks_turbo_dec_pkg::POS_W-1:0] dec_pos,
-    output logic [7:0][C-1:0]                    sys_a,
-    output logic [7:0][C-1:0]                    sys_b,
-    output logic [7:0][C-1:0]                    parity,
+    input  logic                                       dec_read,
+    input  logic                                       dec_parity2,
+    input  logic [nks_turbo_dec_pkg::POS_W-1:0]        dec_addr,
+    input  logic [nks_turbo_dec_pkg::POS_W-1:0]        dec_pos,
+    output logic [                         7:0][C-1:0] sys_a,
+    output logic [                         7:0][C-1:0] sys_b,
+    output logic [                         7:0][C-1:0] parity,
 
     // Row pipeline read, data one cycle later
-    input  logic                                 row_read,
-    input  logic [ nks_turbo_dec_pkg::MEM_W-1:0] row_read_mem,
-    input  logic                                 row_read_half,
-    input  logic [ nks_turbo_dec_pkg::POS_W-1:0] row_read_addr,
-    output logic [3:0][C-1:0]                    row_rdata,
+    input  logic                                       row_read,
+    input  logic [nks_turbo_dec_pkg::MEM_W-1:0]        row_read_mem,
+    input  logic                                       row_read_half,
+    input  logic [nks_turbo_dec_pkg::POS_W-1:0]        row_read_addr,
+    output logic [                         3:0][C-1:0] row_rdata,
 
     // Row pipeline write
-    input logic                                 row_write,
-    input logic [ nks_turbo_dec_pkg::MEM_W-1:0] row_write_mem,
-    input logic                                 row_write_half,
-    input logic [ nks_turbo_dec_pkg::POS_W-1:0] row_write_addr,
-    input logic [3:0][C-1:0]                    row_wdata
+    input logic                                       row_write,
+    input logic [nks_turbo_dec_pkg::MEM_W-1:0]        row_write_mem,
+    input logic                                       row_write_half,
+    input logic [nks_turbo_dec_pkg::POS_W-1:0]        row_write_addr,
+    input logic [                         3:0][C-1:0] row_wdata
 );
 
   import nks_turbo_dec_pkg::*;
@@ -82,9 +82,9 @@ module nks_turbo_dec_buffer #(
   // ---------------------------------------------------------------------------
   // READ DATA
   // ---------------------------------------------------------------------------
-  logic                 parity2_q;
-  logic [    MEM_W-1:0] row_mem_q;
-  logic                 row_half_q;
+  logic             parity2_q;
+  logic [MEM_W-1:0] row_mem_q;
+  logic             row_half_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,8 +119,7 @@ module nks_turbo_dec_buffer #(
   // DR-06: every bank sees at most one read and one write a cycle, and the row
   // pipeline never touches the buffer under decode.
   a_no_row_access_while_decoding :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decoding |-> !row_read && !row_write);
+  assert property (@(posedge clk) disable iff (!rst_n) decoding |-> !row_read && !row_write);
 
   a_no_decoder_read_while_filling :
   assert property (@(posedge clk) disable iff (!rst_n) !decoding |-> !dec_read);

@@ -7,18 +7,18 @@ module nks_turbo_dec_ctrl #(
     input logic rst_n,
 
     // Row interface
-    input  logic     row_valid,
-    output logic     row_ready,
+    input  logic             row_valid,
+    output logic             row_ready,
     input  nks_pkg::pb_tok_t row_pb,
-    input  logic     row_last,
-    output logic     beat,
-    output logic     beat_buffer,
-    input  logic     complete,
-    input  logic     complete_buffer,
+    input  logic             row_last,
+    output logic             beat,
+    output logic             beat_buffer,
+    input  logic             complete,
+    input  logic             complete_buffer,
 
     // Deadline reference
-    input logic                             frame_end,
-    input logic [nks_pkg::FRAME_ID_W-1:0]   frame_end_id,
+    input logic                           frame_end,
+    input logic [nks_pkg::FRAME_ID_W-1:0] frame_end_id,
 
     // Half-iteration sequencer
     output logic              half_start,
@@ -30,11 +30,11 @@ module nks_turbo_dec_ctrl #(
     input  logic              half_done,
 
     // Datapath setup
-    output logic [nks_turbo_dec_pkg::NUM_BUFFERS-1:0] buffer_decoding,
-    output logic                                      decode_buffer,
-    output nks_pkg::code_rate_e                       decode_rate,
-    output logic                                      decision_half,
-    input  logic [nks_turbo_dec_pkg::MEAN_SUM_W-1:0]  mean_sum,
+    output logic                [nks_turbo_dec_pkg::NUM_BUFFERS-1:0] buffer_decoding,
+    output logic                                                     decode_buffer,
+    output nks_pkg::code_rate_e                                      decode_rate,
+    output logic                                                     decision_half,
+    input  logic                [ nks_turbo_dec_pkg::MEAN_SUM_W-1:0] mean_sum,
 
     // Hard-decision stream
     output logic              stream_start,
@@ -63,11 +63,11 @@ module nks_turbo_dec_ctrl #(
   } buffer_state_e;
 
   typedef enum logic [2:0] {
-    DEC_IDLE      = 3'd0,
-    DEC_START     = 3'd1,  // natural half-iteration waits for its decision buffer
-    DEC_NATURAL   = 3'd2,
+    DEC_IDLE        = 3'd0,
+    DEC_START       = 3'd1,  // natural half-iteration waits for its decision buffer
+    DEC_NATURAL     = 3'd2,
     DEC_INTERLEAVED = 3'd3,
-    DEC_VERDICT   = 3'd4   // interleaved half done, verdict still to come
+    DEC_VERDICT     = 3'd4   // interleaved half done, verdict still to come
   } decode_state_e;
 
   // A hard-decision stream from request to verdict
@@ -83,19 +83,19 @@ module nks_turbo_dec_ctrl #(
   // ---------------------------------------------------------------------------
   // INPUT BUFFERS
   // ---------------------------------------------------------------------------
-  buffer_state_e          state[NUM_BUFFERS];
-  pb_tok_t                buffer_tok[NUM_BUFFERS];
-  logic                   oldest;
-  logic                   fill_open;
-  logic                   fill_buffer;
-  logic                   enabled;  // no transfer while in reset
-  logic                   any_free;
-  logic                   free_pick;
-  logic                   allocate;
-  logic                   release_block;
-  logic                   release_buffer;
-  logic                   select;
-  logic                   select_buffer;
+  buffer_state_e state                                  [NUM_BUFFERS];
+  pb_tok_t       buffer_tok                             [NUM_BUFFERS];
+  logic          oldest;
+  logic          fill_open;
+  logic          fill_buffer;
+  logic          enabled;  // no transfer while in reset
+  logic          any_free;
+  logic          free_pick;
+  logic          allocate;
+  logic          release_block;
+  logic          release_buffer;
+  logic          select;
+  logic          select_buffer;
 
   assign any_free    = state[0] == BUF_FREE || state[1] == BUF_FREE;
   assign free_pick   = state[0] != BUF_FREE;
@@ -208,30 +208,30 @@ module nks_turbo_dec_ctrl #(
   // ---------------------------------------------------------------------------
   // BLOCK IN DECODE
   // ---------------------------------------------------------------------------
-  decode_state_e        dec_state;
-  logic                 block_buffer;
-  pb_tok_t              block_tok;
-  logic [ITER_W-1:0]    limit;
-  logic [ITER_W-1:0]    iteration;
-  logic [7:0]           block_mean;
-  logic                 natural_half;  // decision buffer half of the next natural pass
-  logic                 continue_ok;   // verdict came during the interleaved pass
-  logic [ITER_W-1:0]    candidate_limit;
-  logic [ITER_W-1:0]    cut_floor;
-  logic                 late;
-  logic                 backlog;
-  logic                 may_cut;
-  stream_t              pending;
-  stream_t              active;
-  logic                 short_block;
-  logic                 emit_short;
-  logic                 verdict_final;
-  logic                 verdict_block;
-  logic                 block_ends;
-  logic [PRODUCT_W-1:0] mean_product;
-  logic [PRODUCT_W-1:0] mean_rounded;
-  logic [7:0]           mean_now;
-  logic                 natural_ok;
+  decode_state_e                 dec_state;
+  logic                          block_buffer;
+  pb_tok_t                       block_tok;
+  logic          [   ITER_W-1:0] limit;
+  logic          [   ITER_W-1:0] iteration;
+  logic          [          7:0] block_mean;
+  logic                          natural_half;  // decision buffer half of the next natural pass
+  logic                          continue_ok;  // verdict came during the interleaved pass
+  logic          [   ITER_W-1:0] candidate_limit;
+  logic          [   ITER_W-1:0] cut_floor;
+  logic                          late;
+  logic                          backlog;
+  logic                          may_cut;
+  stream_t                       pending;
+  stream_t                       active;
+  logic                          short_block;
+  logic                          emit_short;
+  logic                          verdict_final;
+  logic                          verdict_block;
+  logic                          block_ends;
+  logic          [PRODUCT_W-1:0] mean_product;
+  logic          [PRODUCT_W-1:0] mean_rounded;
+  logic          [          7:0] mean_now;
+  logic                          natural_ok;
 
   always_comb begin
     if (buffer_tok[candidate].iter_limit == '0) begin

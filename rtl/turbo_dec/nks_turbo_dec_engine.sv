@@ -20,27 +20,27 @@ module nks_turbo_dec_engine #(
     output logic [7:0][M-1:0] window_start_out, // beta at the start of this window
 
     // Forward inputs (stage S2)
-    input logic signed [C-1:0]      llr_a,
-    input logic signed [C-1:0]      llr_b,
-    input logic signed [C-1:0]      llr_y,
-    input logic signed [2:0][E-1:0] apriori,
+    input logic signed [C-1:0]        llr_a,
+    input logic signed [C-1:0]        llr_b,
+    input logic signed [C-1:0]        llr_y,
+    input logic signed [  2:0][E-1:0] apriori,
 
     // Forward control (stage S3)
-    input logic                                     fwd_valid,
-    input logic                                     fwd_first,
-    input logic                                     fwd_last,
+    input logic                                      fwd_valid,
+    input logic                                      fwd_first,
+    input logic                                      fwd_last,
     input logic [nks_turbo_dec_pkg::LIFO_ADDR_W-1:0] fwd_slot,
 
     // Backward control (stages T0, T1, T2)
-    input logic                                     bwd_read,
+    input logic bwd_read,
     input logic [nks_turbo_dec_pkg::LIFO_ADDR_W-1:0] bwd_slot,
-    input logic                                     boundary_read,
-    input logic [3:0]                               boundary_read_addr,
-    input logic                                     sub_first,
-    input logic                                     sub_final,    // last sub-window of the window
-    input logic                                     sub_store,
-    input logic [3:0]                               boundary_write_addr,
-    input logic                                     store_window_start,
+    input logic boundary_read,
+    input logic [3:0] boundary_read_addr,
+    input logic sub_first,
+    input logic sub_final,  // last sub-window of the window
+    input logic sub_store,
+    input logic [3:0] boundary_write_addr,
+    input logic store_window_start,
 
     // Output (stage T9)
     output logic signed [2:0][E-1:0] extrinsic,
@@ -90,7 +90,7 @@ module nks_turbo_dec_engine #(
   // ---------------------------------------------------------------------------
   // BOUNDARY REGISTERS
   // ---------------------------------------------------------------------------
-  metrics_t window_end_saved[2];  // FA per decoder
+  metrics_t window_end_saved  [2];  // FA per decoder
   metrics_t window_start_saved[2];  // FB[w][0] per decoder
   metrics_t alpha_init;
   metrics_t beta_end_init;
@@ -109,18 +109,18 @@ module nks_turbo_dec_engine #(
   // ---------------------------------------------------------------------------
   // FORWARD PASS
   // ---------------------------------------------------------------------------
-  branches_t   fwd_branch;
-  step_t       fwd_step;
-  metrics_t    alpha;
-  metrics_t    alpha_in;
-  metrics_t    alpha_next;
+  branches_t fwd_branch;
+  step_t     fwd_step;
+  metrics_t  alpha;
+  metrics_t  alpha_in;
+  metrics_t  alpha_next;
 
   always_ff @(posedge clk) begin
-    fwd_branch        <= branch_metrics(llr_a, llr_b, llr_y, apriori);
-    fwd_step.llr_a    <= llr_a;
-    fwd_step.llr_b    <= llr_b;
-    fwd_step.llr_y    <= llr_y;
-    fwd_step.apriori  <= apriori;
+    fwd_branch       <= branch_metrics(llr_a, llr_b, llr_y, apriori);
+    fwd_step.llr_a   <= llr_a;
+    fwd_step.llr_b   <= llr_b;
+    fwd_step.llr_y   <= llr_y;
+    fwd_step.apriori <= apriori;
   end
 
   assign alpha_in = fwd_first ? alpha_init : alpha;
@@ -176,9 +176,10 @@ module nks_turbo_dec_engine #(
   metrics_t    boundary_rdata;
 
   always_ff @(posedge clk) begin
-    bwd_branch <= branch_metrics(lifo_read.step.llr_a, lifo_read.step.llr_b,
-                                 lifo_read.step.llr_y, lifo_read.step.apriori);
-    bwd_entry  <= lifo_read;
+    bwd_branch <= branch_metrics(
+        lifo_read.step.llr_a, lifo_read.step.llr_b, lifo_read.step.llr_y, lifo_read.step.apriori
+    );
+    bwd_entry <= lifo_read;
   end
 
   nks_ram_1r1w #(
@@ -226,12 +227,12 @@ module nks_turbo_dec_engine #(
   // ---------------------------------------------------------------------------
   // EXTRINSIC OUTPUT
   // ---------------------------------------------------------------------------
-  metrics_t                 extr_alpha;
-  metrics_t                 extr_beta;
-  logic signed [C-1:0]      extr_llr_a;
-  logic signed [C-1:0]      extr_llr_b;
-  logic signed [C-1:0]      extr_llr_y;
-  logic signed [2:0][E-1:0] extr_apriori;
+  metrics_t                   extr_alpha;
+  metrics_t                   extr_beta;
+  logic signed [C-1:0]        extr_llr_a;
+  logic signed [C-1:0]        extr_llr_b;
+  logic signed [C-1:0]        extr_llr_y;
+  logic signed [  2:0][E-1:0] extr_apriori;
 
   always_ff @(posedge clk) begin
     extr_alpha   <= bwd_entry.alpha;
@@ -269,8 +270,11 @@ module nks_turbo_dec_engine #(
       boundary_read && sub_store && !store_window_start |->
       boundary_read_addr != boundary_write_addr);
 
+  logic [1:0] init_select;
+
+  assign init_select = {first_pass, sub_final};
+
   a_init_selects_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sub_first |-> !$isunknown({first_pass, sub_final}));
+  assert property (@(posedge clk) disable iff (!rst_n) sub_first |-> !$isunknown(init_select));
 
 endmodule

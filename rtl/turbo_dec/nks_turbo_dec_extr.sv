@@ -8,12 +8,12 @@ module nks_turbo_dec_extr #(
     input logic clk,
 
     // Stage 1 inputs
-    input logic        [7:0][M-1:0] alpha,
-    input logic        [7:0][M-1:0] beta,
-    input logic signed [C-1:0]      llr_a,
-    input logic signed [C-1:0]      llr_b,
-    input logic signed [C-1:0]      llr_y,
-    input logic signed [2:0][E-1:0] apriori,  // ab = 01, 10, 11
+    input logic        [  7:0][M-1:0] alpha,
+    input logic        [  7:0][M-1:0] beta,
+    input logic signed [C-1:0]        llr_a,
+    input logic signed [C-1:0]        llr_b,
+    input logic signed [C-1:0]        llr_y,
+    input logic signed [  2:0][E-1:0] apriori, // ab = 01, 10, 11
 
     // Stage 6 outputs
     output logic signed [2:0][E-1:0] extrinsic,
@@ -31,21 +31,21 @@ module nks_turbo_dec_extr #(
   // ---------------------------------------------------------------------------
   // STAGE 1: METRICS RELATIVE TO STATE 0
   // ---------------------------------------------------------------------------
-  logic signed [M-1:0] alpha_rel [NUM_STATES];
-  logic signed [M-1:0] beta_rel  [NUM_STATES];
+  logic signed [M-1:0] alpha_rel[NUM_STATES];
+  logic signed [M-1:0] beta_rel[NUM_STATES];
   logic signed [C-1:0] llr_a_1;
   logic signed [C-1:0] llr_b_1;
   logic signed [C-1:0] llr_y_1;
-  logic signed [E-1:0] apriori_1 [3];
+  logic signed [E-1:0] apriori_1[3];
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_STATES; s++) begin
       alpha_rel[s] <= alpha[s] - alpha[0];
       beta_rel[s]  <= beta[s] - beta[0];
     end
-    llr_a_1   <= llr_a;
-    llr_b_1   <= llr_b;
-    llr_y_1   <= llr_y;
+    llr_a_1 <= llr_a;
+    llr_b_1 <= llr_b;
+    llr_y_1 <= llr_y;
     for (int k = 0; k < 3; k++) begin
       apriori_1[k] <= $signed(apriori[k]);
     end
@@ -83,19 +83,22 @@ module nks_turbo_dec_extr #(
     return (x >= y) ? x : y;
   endfunction
 
+  logic signed [SUM_W-1:0] pair_max[4][4];
   logic signed [SUM_W-1:0] partial_max[4][2];
   logic signed [POST_W-1:0] offset_3[4];
 
+  always_comb begin
+    for (int ab = 0; ab < 4; ab++) begin
+      for (int k = 0; k < 4; k++) begin
+        pair_max[ab][k] = larger(transition_sum[ab][2*k], transition_sum[ab][2*k+1]);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int ab = 0; ab < 4; ab++) begin
-      partial_max[ab][0] <= larger(
-          larger(transition_sum[ab][0], transition_sum[ab][1]),
-          larger(transition_sum[ab][2], transition_sum[ab][3])
-      );
-      partial_max[ab][1] <= larger(
-          larger(transition_sum[ab][4], transition_sum[ab][5]),
-          larger(transition_sum[ab][6], transition_sum[ab][7])
-      );
+      partial_max[ab][0] <= larger(pair_max[ab][0], pair_max[ab][1]);
+      partial_max[ab][1] <= larger(pair_max[ab][2], pair_max[ab][3]);
     end
     offset_3 <= offset_2;
   end
@@ -164,7 +167,14 @@ module nks_turbo_dec_extr #(
     for (int k = 0; k < 3; k++) begin
       extrinsic[k] <= extrinsic_5[k];
     end
-    decision  <= (high_best > low_best) ? high_index : low_index;
+    decision <= (high_best > low_best) ? high_index : low_index;
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  if (E < 3 || M < C + 2) begin : g_width_check
+    $error("nks_turbo_dec_extr needs ext_width of 3 or more and metric_width of llr_acc_width + 2");
   end
 
 endmodule

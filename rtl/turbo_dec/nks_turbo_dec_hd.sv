@@ -6,10 +6,10 @@ module nks_turbo_dec_hd #(
     input logic rst_n,
 
     // Decisions of a natural half-iteration (stage T9)
-    input logic                                write,
-    input logic                                write_half,
-    input logic [nks_turbo_dec_pkg::POS_W-1:0] write_pos,
-    input logic [7:0][1:0]                     decision,    // {a, b} per window
+    input logic                                     write,
+    input logic                                     write_half,
+    input logic [nks_turbo_dec_pkg::POS_W-1:0]      write_pos,
+    input logic [                         7:0][1:0] decision,    // {a, b} per window
 
     // Stream request, taken while idle
     input  logic              start,
@@ -19,10 +19,10 @@ module nks_turbo_dec_hd #(
     output logic              busy,
 
     // Output stream
-    output logic        hd_valid,
-    output logic [31:0] hd_data,
-    output logic        hd_last,
-    output hd_tok_t     hd_tok
+    output logic           hd_valid,
+    output logic    [31:0] hd_data,
+    output logic           hd_last,
+    output hd_tok_t        hd_tok
 );
 
   import nks_pkg::*;
@@ -58,15 +58,15 @@ module nks_turbo_dec_hd #(
   // ---------------------------------------------------------------------------
   // STREAM READS
   // ---------------------------------------------------------------------------
-  logic                      reading;
-  logic [BANK_W-1:0]         read_window;
-  logic [HD_ADDR_W-1:0]      read_word;
-  logic                      read_half;
-  pb_size_e                  size;
-  logic [HD_ADDR_W-1:0]      words_per_window;
-  logic                      read_last_word;
-  logic [7:0][31:0]          rdata;
-  logic [HD_ADDR_W-1:0]      read_addr;
+  logic                           reading;
+  logic     [   BANK_W-1:0]       read_window;
+  logic     [HD_ADDR_W-1:0]       read_word;
+  logic                           read_half;
+  pb_size_e                       size;
+  logic     [HD_ADDR_W-1:0]       words_per_window;
+  logic                           read_last_word;
+  logic     [          7:0][31:0] rdata;
+  logic     [HD_ADDR_W-1:0]       read_addr;
 
   assign words_per_window = window_words(size);
   assign read_last_word   = read_word == words_per_window - 1'b1;
@@ -121,21 +121,21 @@ module nks_turbo_dec_hd #(
   // ---------------------------------------------------------------------------
   // Chunks of 32, 16 or 8 bits join into words. The fill level never passes
   // 63 bits because a word leaves whenever 32 bits are held.
-  logic              chunk_valid;
-  logic [BANK_W-1:0] chunk_window;
-  logic [5:0]        chunk_bits;
-  logic [31:0]       chunk;
-  logic [63:0]       held;
-  logic [6:0]        fill;  // bits held
-  logic [63:0]       held_after;
-  logic [6:0]        fill_after;
+  logic                      chunk_valid;
+  logic [        BANK_W-1:0] chunk_window;
+  logic [               5:0] chunk_bits;
+  logic [              31:0] chunk;
+  logic [              63:0] held;
+  logic [               6:0] fill;  // bits held
+  logic [              63:0] held_after;
+  logic [               6:0] fill_after;
   logic [STREAM_WORDS_W-1:0] words_left;
-  logic              emit;
+  logic                      emit;
 
   // A short last word is masked to its valid bits before it joins.
   assign chunk = (chunk_bits == 6'd32) ? rdata[chunk_window] :
       rdata[chunk_window] & ((32'd1 << chunk_bits[4:0]) - 32'd1);
-  assign emit  = fill >= 7'd32;
+  assign emit = fill >= 7'd32;
 
   always_comb begin
     held_after = emit ? {32'd0, held[63:32]} : held;

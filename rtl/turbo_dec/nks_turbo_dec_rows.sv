@@ -8,25 +8,25 @@ module nks_turbo_dec_rows #(
     input logic rst_n,
 
     // Accepted beats
-    input logic            beat,
-    input logic            beat_buffer,
-    input row_tok_t        beat_tok,
-    input logic [3:0][C-1:0] beat_data,
-    input logic            beat_last,
+    input logic                  beat,
+    input logic                  beat_buffer,
+    input row_tok_t              beat_tok,
+    input logic     [3:0][C-1:0] beat_data,
+    input logic                  beat_last,
 
     // Buffer access
-    output logic                                 read,
-    output logic                                 read_buffer,
-    output logic [ nks_turbo_dec_pkg::MEM_W-1:0] read_mem,
-    output logic                                 read_half,
-    output logic [ nks_turbo_dec_pkg::POS_W-1:0] read_addr,
-    input  logic [3:0][C-1:0]                    rdata,
-    output logic                                 write,
-    output logic                                 write_buffer,
-    output logic [ nks_turbo_dec_pkg::MEM_W-1:0] write_mem,
-    output logic                                 write_half,
-    output logic [ nks_turbo_dec_pkg::POS_W-1:0] write_addr,
-    output logic [3:0][C-1:0]                    wdata,
+    output logic                                       read,
+    output logic                                       read_buffer,
+    output logic [nks_turbo_dec_pkg::MEM_W-1:0]        read_mem,
+    output logic                                       read_half,
+    output logic [nks_turbo_dec_pkg::POS_W-1:0]        read_addr,
+    input  logic [                         3:0][C-1:0] rdata,
+    output logic                                       write,
+    output logic                                       write_buffer,
+    output logic [nks_turbo_dec_pkg::MEM_W-1:0]        write_mem,
+    output logic                                       write_half,
+    output logic [nks_turbo_dec_pkg::POS_W-1:0]        write_addr,
+    output logic [                         3:0][C-1:0] wdata,
 
     // Block complete once its last beat is written
     output logic complete,
@@ -62,9 +62,9 @@ module nks_turbo_dec_rows #(
   // ---------------------------------------------------------------------------
   // R0: ACCEPTED BEAT
   // ---------------------------------------------------------------------------
-  logic                r0_valid;
-  beat_info_t          r0_info;
-  logic [3:0][C-1:0]   r0_data;
+  logic                    r0_valid;
+  beat_info_t              r0_info;
+  logic       [3:0][C-1:0] r0_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,11 +92,11 @@ module nks_turbo_dec_rows #(
   // R1: DIVIDE BY FIVE
   // ---------------------------------------------------------------------------
   // floor(r / 5) = (r * 205) >> 10 for every r below 1,024
-  logic              r1_valid;
-  beat_info_t        r1_info;
-  logic [3:0][C-1:0] r1_data;
-  logic [ROW_W-1:0]  r1_fifth;
-  logic [ROW_W+7:0]  times_205;
+  logic                          r1_valid;
+  beat_info_t                    r1_info;
+  logic       [      3:0][C-1:0] r1_data;
+  logic       [ROW_W-1:0]        r1_fifth;
+  logic       [ROW_W+7:0]        times_205;
 
   assign times_205 = ({8'd0, r0_info.row} << 7) + ({8'd0, r0_info.row} << 6)
       + ({8'd0, r0_info.row} << 3) + ({8'd0, r0_info.row} << 2) + {8'd0, r0_info.row};
@@ -118,15 +118,15 @@ module nks_turbo_dec_rows #(
   // ---------------------------------------------------------------------------
   // R2: BANK AND ADDRESS
   // ---------------------------------------------------------------------------
-  logic              r2_valid;
-  target_t           r2_target;
-  logic [3:0][C-1:0] r2_data;
-  logic [ROW_W-1:0]  position;  // info bit or parity position within a quarter
-  logic [2:0]        remainder;
-  logic [ROW_W-2:0]  step;
-  logic [MEM_W-1:0]  mem;
-  logic [POS_W-1:0]  window;
-  logic              upper;
+  logic                       r2_valid;
+  target_t                    r2_target;
+  logic    [      3:0][C-1:0] r2_data;
+  logic    [ROW_W-1:0]        position;  // info bit or parity position within a quarter
+  logic    [      2:0]        remainder;
+  logic    [ROW_W-2:0]        step;
+  logic    [MEM_W-1:0]        mem;
+  logic    [POS_W-1:0]        window;
+  logic                       upper;
 
   assign remainder = 3'(r1_info.row - ((r1_fifth << 2) + r1_fifth));
   assign window    = window_len(r1_info.size);
@@ -171,23 +171,23 @@ module nks_turbo_dec_rows #(
   // ---------------------------------------------------------------------------
   // A row written again right behind itself takes the value being written
   // instead of reading the bank in the cycle of the write.
-  logic              r3_valid;
-  target_t           r3_target;
-  logic [3:0][C-1:0] r3_data;
-  logic              r3_forward;
-  logic              r4_valid;
-  target_t           r4_target;
-  logic              same_as_r4;
+  logic                 r3_valid;
+  target_t              r3_target;
+  logic    [3:0][C-1:0] r3_data;
+  logic                 r3_forward;
+  logic                 r4_valid;
+  target_t              r4_target;
+  logic                 same_as_r4;
 
   assign same_as_r4 = write && r2_target.buffer == r4_target.buffer
       && r2_target.mem == r4_target.mem && r2_target.half == r4_target.half
       && r2_target.addr == r4_target.addr;
 
-  assign read        = r2_valid && r2_target.accumulate && !r2_target.fail && !same_as_r4;
+  assign read = r2_valid && r2_target.accumulate && !r2_target.fail && !same_as_r4;
   assign read_buffer = r2_target.buffer;
-  assign read_mem    = r2_target.mem;
-  assign read_half   = r2_target.half;
-  assign read_addr   = r2_target.addr;
+  assign read_mem = r2_target.mem;
+  assign read_half = r2_target.half;
+  assign read_addr = r2_target.addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -16,41 +16,41 @@ module nks_turbo_dec_seq (
     output nks_pkg::pb_size_e active_size,
     output logic              decoder,
     output logic              first_pass,
-    output logic              setup,          // engines latch boundary metrics
+    output logic              setup,        // engines latch boundary metrics
 
     // Memory reads (stage S0)
     output logic                                rd_valid,
-    output logic [nks_turbo_dec_pkg::POS_W-1:0]  rd_addr,   // systematic and extrinsic
-    output logic [nks_turbo_dec_pkg::POS_W-1:0]  rd_pos,    // parity
+    output logic [nks_turbo_dec_pkg::POS_W-1:0] rd_addr,   // systematic and extrinsic
+    output logic [nks_turbo_dec_pkg::POS_W-1:0] rd_pos,    // parity
 
     // Read data steering (stage S1)
-    output logic                                s1_valid,
+    output logic                                 s1_valid,
     output logic [nks_turbo_dec_pkg::BANK_W-1:0] s1_bank,
-    output logic [2:0]                          s1_phase,  // position mod 8
+    output logic [                          2:0] s1_phase,  // position mod 8
 
     // Forward recursion (stages S2, S3)
-    output logic                                   s2_valid,
-    output logic                                   fwd_valid,
-    output logic                                   fwd_first,
-    output logic                                   fwd_last,
+    output logic                                      s2_valid,
+    output logic                                      fwd_valid,
+    output logic                                      fwd_first,
+    output logic                                      fwd_last,
     output logic [nks_turbo_dec_pkg::LIFO_ADDR_W-1:0] fwd_slot,
 
     // Backward recursion (stages T0, T1, T2)
-    output logic                                   bwd_read,
+    output logic                                      bwd_read,
     output logic [nks_turbo_dec_pkg::LIFO_ADDR_W-1:0] bwd_slot,
-    output logic                                   boundary_read,
-    output logic [3:0]                             boundary_read_addr,
-    output logic                                   sub_first,
-    output logic                                   sub_final,
-    output logic                                   sub_store,
-    output logic [3:0]                             boundary_write_addr,
-    output logic                                   store_window_start,
+    output logic                                      boundary_read,
+    output logic [                               3:0] boundary_read_addr,
+    output logic                                      sub_first,
+    output logic                                      sub_final,
+    output logic                                      sub_store,
+    output logic [                               3:0] boundary_write_addr,
+    output logic                                      store_window_start,
 
     // Write-back (stage T9)
-    output logic                                wb_valid,
-    output logic [nks_turbo_dec_pkg::POS_W-1:0]  wb_addr,
+    output logic                                 wb_valid,
+    output logic [ nks_turbo_dec_pkg::POS_W-1:0] wb_addr,
     output logic [nks_turbo_dec_pkg::BANK_W-1:0] wb_bank,
-    output logic [nks_turbo_dec_pkg::POS_W-1:0]  wb_pos
+    output logic [ nks_turbo_dec_pkg::POS_W-1:0] wb_pos
 );
 
   import nks_pkg::*;
@@ -100,14 +100,14 @@ module nks_turbo_dec_seq (
   // ---------------------------------------------------------------------------
   // FORWARD ADDRESSES
   // ---------------------------------------------------------------------------
-  logic [BANK_W-1:0] rd_bank;  // bank of window 0
-  logic             fwd_active;
-  logic [POS_W-1:0] fwd_pos;
-  split_t           base;  // P0 * t mod N
-  split_t           base_next;
-  split_t           pi;
-  split_t           p0;
-  split_t           q;
+  logic   [BANK_W-1:0] rd_bank;  // bank of window 0
+  logic                fwd_active;
+  logic   [ POS_W-1:0] fwd_pos;
+  split_t              base;  // P0 * t mod N
+  split_t              base_next;
+  split_t              pi;
+  split_t              p0;
+  split_t              q;
 
   assign p0 = p0_split(active_size);
   assign q  = q_split(active_size, fwd_pos[1:0]);
@@ -172,12 +172,12 @@ module nks_turbo_dec_seq (
   // ---------------------------------------------------------------------------
   // FORWARD PIPELINE
   // ---------------------------------------------------------------------------
-  logic [BANK_W-1:0] s1_bank_next;
-  logic              s2_first;
-  logic              s2_last;
-  logic [POS_W-1:0]  s1_pos;
+  logic [     BANK_W-1:0] s1_bank_next;
+  logic                   s2_first;
+  logic                   s2_last;
+  logic [      POS_W-1:0] s1_pos;
   logic [LIFO_ADDR_W-1:0] s2_slot;
-  logic              s1_first;
+  logic                   s1_first;
 
   assign s1_bank_next = rd_bank;
 
@@ -265,8 +265,7 @@ module nks_turbo_dec_seq (
 
   assign lead = first_sub_len(active_size) + POS_W'(3);
   assign bwd_at_sub_start = bwd_pos[4:0] == '0;
-  assign sub_top_next = (bwd_sub + 1'b1 == final_sub) ? window - 1'b1 :
-      {bwd_sub + 1'b1, 5'b11111};
+  assign sub_top_next = (bwd_sub + 1'b1 == final_sub) ? window - 1'b1 : {bwd_sub + 1'b1, 5'b11111};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,8 +418,7 @@ module nks_turbo_dec_seq (
   end
 
   a_backward_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bwd_read |-> {1'b0, back[0].pos} < written);
+  assert property (@(posedge clk) disable iff (!rst_n) bwd_read |-> {1'b0, back[0].pos} < written);
 
   a_backward_before_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n)
