@@ -263,18 +263,17 @@ Output to the decoder
 
 The output is a valid/ready stream with the token ``nks_pkg::llr_row_tok_t``.
 
-=============== ================================ ===========================
-Field           Width                            Meaning
-=============== ================================ ===========================
-``data``        4 x ``llr_acc_width``            columns 0 to 3, column 0 in
-                                                 the low bits, signed
-``tok.pb``      ``pb_tok_t``                     the block's token
-``tok.kind``    1                                ``ROW_INFO`` or
-                                                 ``ROW_PARITY``
-``tok.row``     11                               table row
-``tok.accumulate`` 1                             add into the stored row
-``last``        1                                the PB's last beat
-=============== ================================ ===========================
+==================== ======================= ================================
+Field                Width                   Meaning
+==================== ======================= ================================
+``data``             4 x ``llr_acc_width``   columns 0 to 3, column 0 in the
+                                             low bits, signed
+``tok.pb``           ``pb_tok_t``            the block's token
+``tok.kind``         1                       ``ROW_INFO`` or ``ROW_PARITY``
+``tok.row``          11                      table row
+``tok.accumulate``   1                       add into the stored row
+``last``             1                       the PB's last beat
+==================== ======================= ================================
 
 Channel LLRs are sign-extended from ``llr_width`` to ``llr_acc_width``.
 

@@ -58,11 +58,11 @@ announces:
 
 ``occupancy`` is the number of records whose status beat the host has not yet
 taken, and ``reserved`` is the number of records still owed to frames already
-admitted. An admitted frame
-adds its ``pb_count`` to ``reserved``, and every record written takes one off.
-A frame that is not admitted is counted in ``MISSED_COUNT`` and broadcast with
-``refused`` = 1, so the demapper ignores its payload and no PB of it is ever
-decoded. A frame with no PBs (a SACK or sound frame) is always admitted.
+admitted. An admitted frame adds its ``pb_count`` to ``reserved``, and every
+record written takes one off. A frame that is not admitted is counted in
+``MISSED_COUNT`` and broadcast with ``refused`` = 1, so the demapper ignores its
+payload and no PB of it is ever decoded. A frame with no PBs (a SACK or sound
+frame) needs no room and is admitted unless its fields cannot be decoded.
 
 A data or beacon frame whose fields cannot be decoded (PB size 0 or 3 with
 ``pb_count`` above 0, rate 3, or ``pb_count`` above 32) is refused as well, but
@@ -137,7 +137,7 @@ dropped and short PBs. The mean LLR magnitude is the done token's, and 0 for
 short PBs.
 
 The same record goes to the channel-access engine on ``sack_valid`` and
-``sack_status`` in the cycle it is written. A PB counts as received in the SACK
+``sack_status`` one cycle after it is written. A PB counts as received in the SACK
 only if its result is pass, so a dropped PB is reported as not received and the
 sender repeats it.
 
@@ -178,8 +178,8 @@ unit merges with its TX status records:
   word 1 bits 7:0, the top three octets of word 4 zero.
 
 ``tlast`` marks the record's last word. A record that does not fit in the
-queue is not written, and ``fc_lost`` pulses. FCs are at least one PPDU
-apart, so a host that drains the stream at all never sees this.
+queue is not written, and ``fc_lost`` pulses. Three full records fit, so only a
+host that leaves the stream alone for three frames or more loses records.
 
 Ports
 -----
