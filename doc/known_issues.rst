@@ -11,7 +11,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Top-level loopback: none of the ``top_*`` tests of the verification plan is written, and no cover point is collected yet.
 - Coding chapter, scrambler: the text says the first ten feedback bits of a PB are all ones, but the register rule it gives (all ones, ``f = r[10] ^ r[3]``) yields 0001110001. The model and its self-test follow the register rule.
 - Shaper, preamble and PRS: both are played from ROM on every eighth carrier of the 1.8 to 30 MHz band and ignore the notch mask, so notched bands still carry preamble and PRS energy.
-- Shaper, short guard intervals: at guard intervals from 556 to 743 samples the receiver's FFT window includes up to 188 samples of the rising ramp, an inter-carrier interference floor of about -41.6 dB at 556 (symbol chapter). Found by calculation, not measured in a loopback.
+- Shaper, short guard intervals: at guard intervals from 556 to 743 samples the receiver's FFT window includes up to 94 samples of each ramp, an inter-carrier interference floor of about -41.6 dB at 556 (symbol chapter). Found by calculation, not measured in a loopback.
 - Shaper, late symbol: a symbol that is not complete in its bank when its extended start comes is only caught by an assertion, and the hardware has no recovery. The deadline margin is exercised by the transmit chain test (mapper, FFT and shaper), but only for the frames it draws.
 - Mapper and shaper, timing: 400 MHz was checked only with the synthesis estimate at the slow corner (about 20 ps to spare as built for area), not after layout.
 - FFT, accuracy: the FFT's own rounding noise is about 48 dB below the loaded bins at the receive level of the FFT chapter (ADC at -12 dBFS). The fixed-point accuracy study feeds points straight into the demapper, so this noise is not yet part of the 0.5 dB comparison for 4096-QAM at rate 8/9. Found by calculation and the unit test's error figures.
