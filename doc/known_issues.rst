@@ -24,3 +24,4 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Demapper and receive back end, timing: 400 MHz was checked only with the synthesis estimate of ``nks_demapper`` and ``nks_rx_back`` alone at the slow corner (11 ps and 69 ps to spare as built for area), not after layout and not by a make target.
 - Demapper, frame information: a payload symbol waits at the input until a frame-info token with its frame ID arrives. If an upstream fault sends payload symbols of a frame whose FC never reached the back end, the receive path stalls until reset. There is no timeout.
 - Receive back end, integration: the map query port and the ``fc_fail`` and ``refused`` frame-info fields have no counterpart in the host, sync, estimator or channel-access units yet. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked only by an assertion in the unit testbench.
+- Coding chapter, ROBO copier: ``make test-selftest_tx_robo`` fails. For 17 used-carrier counts with MINI-ROBO (all 2,176 bits at 1,360 carriers), 15 with ROBO (2,496 of 8,320 bits at 1,664) and 2 with HS-ROBO (872 bits at 438), some coded bits have two copies on one used carrier, so those copies add time diversity only.

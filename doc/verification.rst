@@ -136,6 +136,10 @@ Makefile does not include that file yet, so ``make test`` does not run them.
        the symbol chapter places it (``S + G - 248``), noiseless. Below
        -55 dB for GIs of 744, 756 and 1,000, and about -41.6 dB at 556 as the
        chapter states. The GI 556 check fails (see the known issues).
+   * - ``selftest_tx_robo``
+     - For every used-carrier count from 128 to 1,974 and every ROBO mode,
+       the copies of each coded bit sit on different used carriers. Fails
+       for 34 counts (see the known issues).
 
 Channel and AFE models
 ----------------------

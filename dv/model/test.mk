@@ -26,6 +26,10 @@ MODEL_TESTS += selftest_tx_window
 selftest_tx_window_CPP := dv/model/selftest_tx_window.cpp
 selftest_tx_window_RUNS := +seed=1
 
+MODEL_TESTS += selftest_tx_robo
+selftest_tx_robo_CPP := dv/model/selftest_tx_robo.cpp
+selftest_tx_robo_RUNS := +seed=1
+
 MODEL_TESTS += test_channel
 test_channel_CPP := dv/top/test_channel.cpp dv/top/channel_model.cpp
 test_channel_RUNS := +seed=1 +seed=2
@@ -34,6 +38,10 @@ MODEL_TESTS += test_channel_afe
 test_channel_afe_CPP := dv/top/test_channel_afe.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
 test_channel_afe_RUNS := +seed=1
 
+MODEL_TESTS += test_channel_frames
+test_channel_frames_CPP := dv/top/test_channel_frames.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+test_channel_frames_RUNS := +seed=1 +seed=2
+
 MODEL_TESTS += selftest_rx
 selftest_rx_CPP := dv/model/selftest_rx.cpp
 selftest_rx_RUNS := +seed=1 +seed=2
@@ -41,10 +49,6 @@ selftest_rx_RUNS := +seed=1 +seed=2
 MODEL_TESTS += study_quick
 study_quick_CPP := dv/study/study.cpp
 study_quick_RUNS := "--quick --threads=2"
-
-MODEL_TESTS += test_channel_frames
-test_channel_frames_CPP := dv/top/test_channel_frames.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
-test_channel_frames_RUNS := +seed=1 +seed=2
 
 MODEL_TEST_DIR ?= build/model-tests
 MODEL_TEST_LIB ?= build/model/libnks_model.a
