@@ -329,6 +329,10 @@ struct ShapedSymbol {
   int gi = 556;
 };
 
+// Length of a PPDU in samples: preamble, FC symbol, payload symbols and the
+// falling tail of the last symbol.
+long ppdu_samples(int fc_gi, int payload_symbols, int gi);
+
 // DAC codes of a PPDU: the preamble, then symbols[0] (the FC symbol) and
 // the payload symbols.
 std::vector<int32_t> shape_ppdu(const std::vector<ShapedSymbol> &symbols);

@@ -111,7 +111,8 @@ void check_symbols(Checker &checker, Random &random) {
     symbols.push_back({random_body(random, 4000), fc_gi});
     for (int s = 0; s < count; ++s) symbols.push_back({random_body(random, 4000), gi});
     const std::vector<int32_t> d = shape_ppdu(symbols);
-    checker.check(d.size() == size_t(5120 + (4096 + fc_gi) + count * (4096 + gi) + 248),
+    checker.check(d.size() == size_t(5120 + (4096 + fc_gi) + count * (4096 + gi) + 248) &&
+                      long(d.size()) == ppdu_samples(fc_gi, count, gi),
                   "PPDU length, GI " + std::to_string(gi));
 
     // Inside each extended symbol, away from ramps, sample j is body sample

@@ -85,6 +85,10 @@ Segment syncp_segment(int start, int length) {
 
 }  // namespace
 
+long ppdu_samples(int fc_gi, int payload_symbols, int gi) {
+  return long(kPreambleLength) + kFftSize + fc_gi + long(payload_symbols) * (kFftSize + gi) + kRampTail;
+}
+
 std::vector<int32_t> shape_ppdu(const std::vector<ShapedSymbol> &symbols) {
   if (symbols.empty()) model_fail("shape_ppdu", "a PPDU has an FC symbol");
   std::vector<Segment> segments;
