@@ -10,3 +10,10 @@ SYN_ELAB_CMD = $(SYN_ELAB) $(SYN_ELAB_MACROS) --top $(1) $(addprefix -F ,$(2))
 
 # Tools that CI requires on the machine
 EDA_TOOLS := poppy gatesyn
+
+# Synthesis of one top at the slow corner: netlist, cell counts and the
+# stages that guide equivalence checking
+SYN_SYNTH = tools/synth.sh $(1) $(2) $(3)
+
+# Place and route: the stock OpenROAD flow on the router, fed with the netlist
+PNR_FLOW_VARS = OPENROAD_EXE=/usr/local/bin/laypnr
