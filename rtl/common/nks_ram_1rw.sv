@@ -30,6 +30,8 @@ module nks_ram_1rw #(
   localparam bit USE_MACROS = 1'b0;
 `endif
 
+  // Evaluated during elaboration only, never in simulation, so kept out of coverage
+  // verilator coverage_off
   function automatic int unsigned pick_macro();
     int unsigned best_cost = 0;
     int unsigned best = 0;
@@ -44,6 +46,7 @@ module nks_ram_1rw #(
     end
     return best;
   endfunction
+  // verilator coverage_on
 
   if (!USE_MACROS) begin : g_array
 
