@@ -15,7 +15,7 @@ MACRO_MODELS := $(sort $(wildcard rtl/common/sim/*.sv))
 RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') $(VLT_WAIVERS)
 TB_HEADERS := $(wildcard dv/unit/common/*.h)
 
-.PHONY: all lint elab test model mutants help check-tools list-tests
+.PHONY: all lint elab test model mutants help check-tools list-tests synth pnr coverage
 all: lint test elab
 
 check-tools:
@@ -25,7 +25,7 @@ check-tools:
 	@echo "tools found: $(EDA_TOOLS) verilator slang"
 
 help:
-	@echo "make lint | test | elab | model | test-NAME | mutants"
+	@echo "make lint | test | elab | model | test-NAME | coverage | mutants | synth | pnr"
 	@echo "tests: $(UNIT_TESTS)"
 
 # -----------------------------------------------------------------------------
@@ -80,6 +80,24 @@ elab-%:
 	  if [ $$status -ne 0 ]; then echo "elab of $* failed, see build/elab/$*.log"; exit 1; fi
 
 # -----------------------------------------------------------------------------
+# SYNTHESIS AND LAYOUT
+# -----------------------------------------------------------------------------
+TOP ?= $(firstword $(ELAB_TOPS))
+NUM_CORES ?= 4
+
+synth:
+	@test -n "$($(TOP)_FILES)" || { echo "$(TOP)_FILES is not set in rtl/builds.mk"; exit 1; }
+	$(call SYN_SYNTH,$(TOP),build/synth/$(TOP),$($(TOP)_FILES))
+
+# The flow's own synthesis step only copies the netlist in
+pnr: synth
+	mkdir -p build/pnr/$(TOP)
+	cd build/pnr/$(TOP) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  NKS_ROOT=$(CURDIR) DESIGN_NAME=$(TOP) NUM_CORES=$(NUM_CORES) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/build/synth/$(TOP)/$(TOP).v $(PNR_FLOW_VARS) \
+	  WORK_HOME=$(CURDIR)/build/pnr/$(TOP)
+
+# -----------------------------------------------------------------------------
 # UNIT TESTS
 # -----------------------------------------------------------------------------
 TB_INCLUDES := -I$(CURDIR)/dv/unit/common -I$(CURDIR)/dv/model
@@ -114,6 +132,45 @@ mutants:
 # One line a test: name, top and .f files, read by scripts/mutants.py
 list-tests:
 	@$(foreach t,$(UNIT_TESTS),echo "$(t)|$($(t)_TOP)|$(strip $($(t)_F))";)
+
+# -----------------------------------------------------------------------------
+# COVERAGE
+# -----------------------------------------------------------------------------
+# The simulator counts no coverage, so these builds use Verilator itself.
+# Harnesses write their counts through the Bench helper.
+COVERAGE_FLAGS := --cc --exe --build -j $(JOBS) --assert --coverage-line --coverage-user \
+  --x-initial unique --x-assign unique -Wno-fatal -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+
+define COVERAGE_RULES
+build/coverage/$(1)/obj/$(1): $$($(1)_CPP) $$(RTL_SOURCES) $$(TB_HEADERS) $$(wildcard dv/unit/*/test.mk) \
+    $(if $(filter yes,$($(1)_MODEL)),$(MODEL_LIB))
+	@rm -f $$@
+	@mkdir -p build/coverage/$(1)
+	@echo "coverage build $(1)"
+	@verilator $$(COVERAGE_FLAGS) $$(VLT_WAIVERS) --top-module $$($(1)_TOP) \
+	  $$(addprefix -F ,$$($(1)_F)) $$($(1)_FLAGS) $$(abspath $$($(1)_CPP)) \
+	  -CFLAGS '-O2 -DNKS_TEST_NAME=\"$(1)\" $$(TB_INCLUDES)' \
+	  $(if $(filter yes,$($(1)_MODEL)),-LDFLAGS $(CURDIR)/$(MODEL_LIB)) \
+	  -Mdir build/coverage/$(1)/obj -o $(1) > build/coverage/$(1)/build.log 2>&1 \
+	  || { tail -n 20 build/coverage/$(1)/build.log; rm -f $$@; exit 1; }
+
+.PHONY: coverage-$(1)
+coverage-$(1):
+	@$$(MAKE) --no-print-directory build/coverage/$(1)/obj/$(1) || true
+	@rm -f build/coverage/$(1)/*.dat
+	@COVERAGE_DIR=build/coverage/$(1) scripts/run_test.sh $(1) build/coverage/$(1)/obj/$(1) $$($(1)_RUNS)
+endef
+
+$(foreach t,$(UNIT_TESTS),$(eval $(call COVERAGE_RULES,$(t))))
+
+coverage:
+	@mkdir -p build/coverage
+	@rm -f build/coverage/results.log
+	@for t in $(UNIT_TESTS); do \
+	  $(MAKE) --no-print-directory coverage-$$t 2>&1 | tee -a build/coverage/results.log; \
+	done
+	@scripts/run_test.sh --summary build/coverage/results.log || true
+	python3 scripts/coverage.py build/coverage/*/*.dat
 
 test:
 	@mkdir -p build/test

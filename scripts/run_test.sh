@@ -40,8 +40,12 @@ for run in "$@"; do
   if [[ ! -x $binary ]]; then
     result="FAIL $name: build failed, see $(dirname "$binary")/../build.log"
   else
+    extra=""
+    if [[ -n ${COVERAGE_DIR:-} ]]; then
+      extra="+verilator+coverage+file+$COVERAGE_DIR/run$index.dat"
+    fi
     # shellcheck disable=SC2086
-    timeout "$run_timeout" "$binary" $run >"$log" 2>&1
+    timeout "$run_timeout" "$binary" $run $extra >"$log" 2>&1
     code=$?
     result=$(grep -E "^(PASS|FAIL) $name[ :]" "$log" | tail -n 1)
     if ((code == 124)); then

@@ -67,6 +67,7 @@ class Bench {
   }
 
   [[noreturn]] void fail(const std::string& reason) {
+    write_coverage();
     std::printf("FAIL %s: %s (seed %llu)\n", name_.c_str(), reason.c_str(),
                 static_cast<unsigned long long>(seed_));
     std::fflush(stdout);
@@ -80,6 +81,7 @@ class Bench {
   [[noreturn]] void pass(const std::string& detail = "") {
     dut_->final();
     if (context_->gotError()) fail("assertion failed at the end");
+    write_coverage();
     std::printf("PASS %s seed=%llu cycles=%llu%s%s\n", name_.c_str(), static_cast<unsigned long long>(seed_),
                 static_cast<unsigned long long>(cycle_), detail.empty() ? "" : " ", detail.c_str());
     std::fflush(stdout);
@@ -87,6 +89,12 @@ class Bench {
   }
 
  private:
+  void write_coverage() {
+#if VM_COVERAGE
+    context_->coveragep()->write();
+#endif
+  }
+
   std::string name_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Dut> dut_;
