@@ -34,10 +34,14 @@ struct Mode {
 };
 
 const Mode kModes[] = {
+    {"MINI-ROBO (QPSK 1/2, 5 copies)", 2, CodeRate::half, Robo::mini, -6.0, -2.0, -5.5},
     {"ROBO (QPSK 1/2, 4 copies)", 2, CodeRate::half, Robo::standard, -5.25, -2.5, -4.5},
+    {"HS-ROBO (QPSK 1/2, 2 copies)", 2, CodeRate::half, Robo::high_speed, -2.0, 0.5, -1.5},
     {"64-QAM 16/21", 5, CodeRate::r16_21, Robo::off, 15.75, 18.5, 16.25},
     {"4096-QAM 8/9", 8, CodeRate::r8_9, Robo::off, 34.75, 38.0, 35.5},
 };
+
+constexpr int kModeCount = int(sizeof kModes / sizeof kModes[0]);
 
 struct Options {
   bool quick = false;
@@ -191,7 +195,7 @@ double crossing(const std::vector<Point> &points, bool fixed) {
 int full_study(const Options &options) {
   bool ok = true;
   std::vector<std::string> lines;
-  for (int m = 0; m < 3; ++m) {
+  for (int m = 0; m < kModeCount; ++m) {
     const Mode &mode = kModes[m];
     std::vector<Point> points;
     std::printf("%s, PB error rate against Es/N0\n", mode.name);
@@ -212,19 +216,19 @@ int full_study(const Options &options) {
     bool pass = !std::isnan(gap) && gap <= kTargetGap;
     ok = ok && pass;
     char line[160];
-    std::snprintf(line, sizeof line, "%-28s %10.2f %10.2f %9.2f  %s", mode.name, fixed, exact, gap,
+    std::snprintf(line, sizeof line, "%-31s %10.2f %10.2f %9.2f  %s", mode.name, fixed, exact, gap,
                   pass ? "within 0.5 dB" : "MISSED");
     lines.push_back(line);
   }
   std::printf("\nSNR at PB error rate 1e-2, %d iterations, early stop on the checksum\n", kIterations);
-  std::printf("%-28s %10s %10s %9s\n", "mode", "fixed dB", "double dB", "gap dB");
+  std::printf("%-31s %10s %10s %9s\n", "mode", "fixed dB", "double dB", "gap dB");
   for (const std::string &line : lines) std::printf("%s\n", line.c_str());
   return ok ? 0 : 1;
 }
 
 int quick_study(const Options &options) {
   bool ok = true;
-  for (int m = 0; m < 3; ++m) {
+  for (int m = 0; m < kModeCount; ++m) {
     const Mode &mode = kModes[m];
     Point reference;
     reference.snr = mode.quick;
@@ -235,7 +239,7 @@ int quick_study(const Options &options) {
     // The double chain must see errors, or the comparison says nothing.
     bool pass = reference.double_errors > 0 && shifted.fixed_errors <= reference.double_errors;
     ok = ok && pass;
-    std::printf("%-28s double PER %.4f at %.2f dB, fixed PER %.4f at %.2f dB (%d PBs each)  %s\n",
+    std::printf("%-31s double PER %.4f at %.2f dB, fixed PER %.4f at %.2f dB (%d PBs each)  %s\n",
                 mode.name, reference.per(false), reference.snr, shifted.per(true), shifted.snr,
                 reference.pbs, pass ? "PASS" : "FAIL");
   }
@@ -269,12 +273,13 @@ int main(int argc, char **argv) {
   std::printf("Fixed-point receive model against the double-precision model\n");
   std::printf("Constellation-level AWGN with an ideal known channel: points plus noise go straight\n");
   std::printf("into the demapper, so no FFT, synchronization or channel estimation is modelled.\n");
-  std::printf("520-octet PBs (ROBO uses %d used carriers for its copy shifts), %d iterations.\n",
+  std::printf("520-octet PBs (136 in MINI-ROBO), %d used carriers for the ROBO copy shifts, %d iterations.\n",
               kUsedCarriers, kIterations);
   const rx::RxConfig &c = options.config;
   std::printf("Widths: equalized %d, LLR %d, combined LLR %d, extrinsic %d, state metric %d.\n\n",
               c.eq_width, c.llr_width, c.llr_acc_width, c.ext_width, c.metric_width);
   int status = options.quick ? quick_study(options) : full_study(options);
-  std::printf("%s %s (3 modes)\n", status == 0 ? "PASS" : "FAIL", options.quick ? "study_quick" : "study");
+  std::printf("%s %s (%d modes)\n", status == 0 ? "PASS" : "FAIL", options.quick ? "study_quick" : "study",
+              kModeCount);
   return status;
 }
