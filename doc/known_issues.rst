@@ -20,7 +20,6 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Turbo decoder, area: each input buffer is 32 banks of 2,080 bits, each under the macro threshold, so the two buffers take about 133,000 flip-flops.
 - Turbo decoder, timing: 400 MHz was checked only with the synthesis estimate of ``nks_turbo_dec`` alone at the slow corner (about 12 ps to spare as built for area), not after layout and not by a make target.
 - Turbo decoder, deadline: the ``frame_end`` input must come from the receive synchronizer, which is not built yet. The deadline and the backlog cap are tested in the unit testbench only, not at the top mode with the demapper's real timing.
-- Symbol chapter, receiver's FFT window at GI 556: the window at ``S + G - 248`` starts on ramp values down to 0.687, not above 0.84, and a noiseless QPSK frame read through it has a self-interference of -30.3 dB, not about -41.6 dB (``make test-selftest_tx_window`` fails). The 41.6 dB figure holds for a window at ``S + (G + 248) / 2``, which splits the taper between both ramps. At -30 dB, 4096-QAM at GI 556 (the top mode) is unlikely to decode even without noise.
 - Demapper and receive back end, timing: 400 MHz was checked only with the synthesis estimate of ``nks_demapper`` and ``nks_rx_back`` alone at the slow corner (11 ps and 69 ps to spare as built for area), not after layout and not by a make target.
 - Demapper, frame information: a payload symbol waits at the input until a frame-info token with its frame ID arrives. If an upstream fault sends payload symbols of a frame whose FC never reached the back end, the receive path stalls until reset. There is no timeout.
 - Receive back end, integration: the map query port and the ``fc_fail`` and ``refused`` frame-info fields have no counterpart in the host, sync, estimator or channel-access units yet. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked only by an assertion in the unit testbench.

@@ -120,8 +120,8 @@ Makefile does not include that file yet, so ``make test`` does not run them.
        reference phases. Untapered preamble samples, period 512, lag-512
        correlation of +1 inside SYNCP and -1 against SYNCM. PPDU length and
        prefix placement for GIs of 556, 756, 1,000 and 4,712. A frame read
-       back by an ideal receiver (FFT window at ``S + G - 248``, the 496-sample
-       turn removed, nearest-point slicing) returns every payload bit for
+       back by an ideal receiver (the chapter's FFT window, its turn
+       removed, nearest-point slicing) returns every payload bit for
        QPSK and 4096-QAM, and the DAC level is within 3% of the stated 503
        steps for 1,974 carriers. Descriptor fields reach the FC.
    * - ``selftest_tx_frames``
@@ -132,10 +132,10 @@ Makefile does not include that file yet, so ``make test`` does not run them.
        PB passes its checksum and equals what was sent after the interleaver
        and scrambler are undone.
    * - ``selftest_tx_window``
-     - Error power of the points seen through the receiver's FFT window as
-       the symbol chapter places it (``S + G - 248``), noiseless. Below
-       -55 dB for GIs of 744, 756 and 1,000, and about -41.6 dB at 556 as the
-       chapter states. The GI 556 check fails (see the known issues).
+     - The receiver's FFT window placement of the symbol chapter, and the
+       error power of the points seen through it over a noiseless channel:
+       below -55 dB for GIs of 744, 756 and 1,000, and within 1 dB of
+       -41.6 dB at 556.
    * - ``selftest_tx_robo``
      - For every used-carrier count from 128 to 1,974 and every ROBO mode,
        the copies of each coded bit sit on different used carriers. Fails

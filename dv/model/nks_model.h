@@ -329,6 +329,12 @@ struct ShapedSymbol {
   int gi = 556;
 };
 
+// The receiver's FFT window starts this many samples after the symbol's
+// extended start, and carrier k comes out of it turned by
+// exp(-j 2 pi k turn / 4096).
+int fft_window_offset(int gi);
+int fft_window_turn(int gi);
+
 // Length of a PPDU in samples: preamble, FC symbol, payload symbols and the
 // falling tail of the last symbol.
 long ppdu_samples(int fc_gi, int payload_symbols, int gi);

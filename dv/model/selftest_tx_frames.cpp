@@ -52,12 +52,13 @@ Bits read_symbols(const TxResult &tx, const Loading &loading, int first_symbol, 
   int start = kPreambleLength + (first_symbol > 0 ? 4096 + fc_gi : 0);
   for (int s = 0; s < count; ++s) {
     const int this_gi = first_symbol + s == 0 ? fc_gi : gi;
-    const std::vector<Complex> bins = spectrum(tx.dac, start + this_gi - kRampTail);
+    const std::vector<Complex> bins = spectrum(tx.dac, start + fft_window_offset(this_gi));
+    const int turn = fft_window_turn(this_gi);
     for (size_t i = 0; i < loading.carrier.size(); ++i) {
       const int k = loading.carrier[i];
       const int width = loading.bits[i];
       if (width == 0) continue;
-      const Complex point = bins[k] * std::polar(1.0, 2.0 * M_PI * k * 496 / 4096.0) / 4.0;
+      const Complex point = bins[k] * std::polar(1.0, 2.0 * M_PI * k * turn / 4096.0) / 4.0;
       const uint32_t value = slice(point, width, k);
       for (int b = 0; b < width; ++b) bits.push_back((value >> b) & 1);
     }

@@ -172,12 +172,12 @@ void check_loopback(Checker &checker, Random &random) {
     int errors = 0;
     int start = 5120 + 4096 + 756;
     for (int s = 0; s < symbols; ++s) {
-      const int window = start + 1000 - 248;
+      const int window = start + fft_window_offset(1000);
       for (size_t i = 0; i < loading.carrier.size(); ++i) {
         const int k = loading.carrier[i];
         const int width = loading.bits[i];
         // A point X comes out of the window DFT as 4 X turned by 496 samples.
-        const Complex bin = dft_bin(tx.dac, window, k) * std::polar(1.0, 2.0 * M_PI * k * 496 / 4096.0) / 4.0;
+        const Complex bin = dft_bin(tx.dac, window, k) * std::polar(1.0, 2.0 * M_PI * k * fft_window_turn(1000) / 4096.0) / 4.0;
         if (position + width > tx.payload_item.size()) break;
         uint32_t best_bits = 0;
         double best = 1e30;

@@ -13,8 +13,8 @@ namespace {
 
 using Complex = std::complex<double>;
 
-// Error power of the payload points seen through the receiver's FFT window
-// at S + G - 248, relative to the points sent, over a noiseless channel.
+// Error power of the payload points seen through the receiver's FFT window,
+// relative to the points sent, over a noiseless channel.
 double self_interference_db(Random &random, int gi) {
   TxFrame frame;
   frame.pb_size = PbSize::large;
@@ -29,13 +29,13 @@ double self_interference_db(Random &random, int gi) {
 
   double error = 0;
   double signal = 0;
-  int start = kPreambleLength + 4096 + frame.robo_gi;
+  long start = kPreambleLength + 4096 + frame.robo_gi;
   for (size_t s = 1; s < tx.bins.size(); ++s) {
     std::vector<Complex> x(kFftSize);
-    for (int n = 0; n < kFftSize; ++n) x[n] = double(tx.dac[start + gi - kRampTail + n]);
+    for (int n = 0; n < kFftSize; ++n) x[n] = double(tx.dac[start + fft_window_offset(gi) + n]);
     nks::selftest::fft_double(x);
     for (int k = kFirstCarrier; k <= kLastCarrier30; ++k) {
-      const Complex received = x[k] * std::polar(1.0, 2.0 * M_PI * k * 496 / 4096.0) / 4.0;
+      const Complex received = x[k] * std::polar(1.0, 2.0 * M_PI * k * fft_window_turn(gi) / 4096.0) / 4.0;
       const Complex sent(tx.bins[s][k].re, tx.bins[s][k].im);
       error += std::norm(received - sent);
       signal += std::norm(sent);
@@ -47,17 +47,22 @@ double self_interference_db(Random &random, int gi) {
 
 }  // namespace
 
-// The symbol chapter states that at G = 556 the receiver's window, placed at
-// S + G - 248, sees about 41.6 dB of inter-carrier interference, and that it
-// is untapered from G = 744.
 int main(int argc, char **argv) {
   Checker checker("selftest_tx_window");
   Random random(nks::selftest::seed_from_args(argc, argv));
+
+  // Placement as the symbol chapter lists it
+  checker.check(fft_window_offset(556) == 402 && fft_window_turn(556) == 402, "window at 402 for GI 556");
+  checker.check(fft_window_offset(744) == 496 && fft_window_turn(744) == 496, "window at 496 for GI 744");
+  checker.check(fft_window_offset(4712) == 4464 && fft_window_turn(4712) == 496, "window at G - 248 for GI 4,712");
+  checker.check(fft_window_offset(743) == 495, "window at floor((G + 248) / 2) below 744");
+
+  // Clean from GI 744, about 41.6 dB at 556
   for (int gi : {744, 756, 1000}) {
     const double db = self_interference_db(random, gi);
     checker.check(db < -55.0, "untapered window at GI " + std::to_string(gi) + ", error " + std::to_string(db) + " dB");
   }
   const double db = self_interference_db(random, 556);
-  checker.check(db < -40.0, "window at GI 556 about 41.6 dB clean, measured " + std::to_string(db) + " dB");
+  checker.check(std::fabs(db + 41.6) < 1.0, "window at GI 556 about 41.6 dB clean, measured " + std::to_string(db) + " dB");
   return checker.finish();
 }

@@ -85,6 +85,10 @@ Segment syncp_segment(int start, int length) {
 
 }  // namespace
 
+int fft_window_offset(int gi) { return gi >= 744 ? gi - kRampTail : (gi + kRampTail) / 2; }
+
+int fft_window_turn(int gi) { return gi + kRampTail - fft_window_offset(gi); }
+
 long ppdu_samples(int fc_gi, int payload_symbols, int gi) {
   return long(kPreambleLength) + kFftSize + fc_gi + long(payload_symbols) * (kFftSize + gi) + kRampTail;
 }

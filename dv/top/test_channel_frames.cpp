@@ -81,12 +81,13 @@ void check_noise_and_taps(Checker &checker, Random &random) {
   int bit_errors = 0;
   const Loading loading = qpsk_loading(CarrierMask{});
   for (int s = 0; s < tx.fc.symbols; ++s) {
-    const long first = symbol_start(tx, s) + tx.fc.gi - kRampTail + config.latency;
+    const long first = symbol_start(tx, s) + fft_window_offset(tx.fc.gi) + config.latency;
     const std::vector<Complex> y = window_spectrum(rx, first);
     for (int k : loading.carrier) {
       Complex response = 0;
       for (const Tap &tap : config.taps) response += tap.gain * std::polar(1.0, -2.0 * M_PI * k * tap.delay / 4096.0);
-      const Complex point = y[k] * std::polar(1.0, 2.0 * M_PI * k * 496 / 4096.0) / (4.0 * gain * response);
+      const Complex point =
+          y[k] * std::polar(1.0, 2.0 * M_PI * k * fft_window_turn(tx.fc.gi) / 4096.0) / (4.0 * gain * response);
       const Complex sent(tx.bins[s + 1][k].re, tx.bins[s + 1][k].im);
       error += std::norm(point - sent) / 67108864.0;
       expected_noise += 16.0 * config.noise_rms * config.noise_rms / std::norm(response);
@@ -118,7 +119,7 @@ void check_clock_offset(Checker &checker, Random &random) {
   bool slopes = true;
   double last_slope = 0;
   for (int s = 0; s < tx.fc.symbols; ++s) {
-    const long nominal = symbol_start(tx, s) + tx.fc.gi - kRampTail;
+    const long nominal = symbol_start(tx, s) + fft_window_offset(tx.fc.gi);
     const long first = nominal + config.latency;  // no drift correction
     const std::vector<Complex> y = window_spectrum(rx, first);
     // Mean drift over the window, in transmitter samples.
@@ -129,7 +130,7 @@ void check_clock_offset(Checker &checker, Random &random) {
     double unwrapped = 0;
     for (int k = kFirstCarrier; k <= kLastCarrier30; ++k) {
       const Complex sent(tx.bins[s + 1][k].re, tx.bins[s + 1][k].im);
-      const Complex turn = y[k] * std::polar(1.0, 2.0 * M_PI * k * 496 / 4096.0) * std::conj(sent);
+      const Complex turn = y[k] * std::polar(1.0, 2.0 * M_PI * k * fft_window_turn(tx.fc.gi) / 4096.0) * std::conj(sent);
       if (k > kFirstCarrier) unwrapped += std::arg(turn * std::conj(previous));
       else unwrapped = std::arg(turn);
       previous = turn;
