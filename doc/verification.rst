@@ -236,7 +236,8 @@ and this plan does not vouch for their contents.
      - DAC codes equal to ``shape_ppdu`` and ``shape_prs`` at every GI from
        556 to 4,712, with ``tx_active``, ``sym_deadline`` and bank credits
        at their stated cycles.
-     - ``shaper_ppdu``, ``shaper_reset``
+     - ``shaper_ppdu``, ``shaper_reset``, ``shaper_tx_chain`` (mapper, FFT
+       and shaper together at the top mode)
    * - ``nks_demapper``
      - LLR rows equal to the receive model for every code, SNR weight,
        erasure, ROBO copy and FC combining.
@@ -250,11 +251,13 @@ and this plan does not vouch for their contents.
      - ``turbo_dec_random``, ``turbo_dec_noiseless``, ``turbo_dec_limits``,
        ``turbo_dec_throughput``, ``turbo_dec_backlog``,
        ``turbo_dec_deadline``, ``turbo_dec_fc_first``, ``turbo_dec_reset``,
-       ``turbo_dec_short``, ``turbo_dec_m12``
+       ``turbo_dec_short``, ``turbo_dec_overlap``, ``turbo_dec_saturated``,
+       ``turbo_dec_m12``
    * - ``nks_rx_back``
      - FC records, admission, status records and dropped bodies under host
        stalls, against the receive model.
-     - ``rx_back`` (named in the design review, not in the Makefile yet)
+     - ``rx_back_random``, ``rx_back_stall``, ``rx_back_missed``,
+       ``rx_back_fc_queue``, ``rx_back_latency``, ``rx_back_reset``
    * - ``nks_rx_sync``, ``nks_chest``, ``nks_tm_est``, ``nks_cae``,
        ``nks_host``
      - Not built. Their rows are added with the units.
@@ -263,7 +266,7 @@ and this plan does not vouch for their contents.
      - FIFOs, skid slice, RAM wrappers and synchronizers.
      - ``fifo_flops``, ``fifo_pair``, ``fifo_ram``, ``fifo_ram_macros``,
        ``skid``, ``ram_1rw``, ``ram_1rw_tiles``, ``ram_1rw_columns``,
-       ``ram_1r1w``, ``ram_1r1w_tiles``, ``sync``
+       ``ram_1r1w``, ``ram_1r1w_tiles``, ``rom``, ``sync``
 
 Top-level loopback
 ------------------
