@@ -10,8 +10,9 @@ come from the model or from an independent implementation (NumPy's FFT, a
 double-precision DFT, a byte-wise CRC, a brute-force search), never from the
 RTL.
 
-Testbenches are C++ harnesses around Verilator (or the simulator, see
-``tools/README.rst``) with assertions on. Every test prints one ``PASS NAME``
+Testbenches are C++ harnesses around the design as the simulator builds it
+from Verilator's options (``tools/README.rst`` names the tool), with
+assertions on. Every test prints one ``PASS NAME``
 or ``FAIL NAME: reason`` line per run, and ``scripts/run_test.sh`` turns a
 missing line, a crash or a time-out into a failure. Random tests run on fixed
 seeds given as ``+seed=N``.
