@@ -368,13 +368,9 @@ void check_fc_copier(Checker &checker, Random &random) {
 }
 
 void check_robo(Checker &checker, Random &random) {
-  for (int x = 0; x < 16384; ++x) {
-    if ((x * 13108) / 65536 != x / 5) {
-      checker.check(false, "divide by 5 by multiply fails at " + std::to_string(x));
-      break;
-    }
-  }
-  checker.check(true, "divide by 5 by multiply");
+  int divide_fails = 0;
+  for (int x = 0; x < 16384; ++x) divide_fails += (x * 13108) / 65536 != x / 5 ? 1 : 0;
+  checker.check(divide_fails == 0, "floor(x * 13108 / 65536) is floor(x / 5) below 16,384");
 
   const Robo modes[] = {Robo::mini, Robo::standard, Robo::high_speed};
   for (Robo mode : modes) {
