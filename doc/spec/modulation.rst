@@ -248,8 +248,9 @@ the FC symbol is late it is reset as usual at the first payload symbol.
 
 A symbol whose bins have all been placed is not late, even if its last points are
 still in the pipeline. A strobe for a symbol that the mapper has not started yet
-makes that symbol late from its first carrier. Strobes that arrive while the
-mapper has no frame are ignored.
+makes that symbol late from its first carrier. A strobe counts only if its
+``deadline_frame_id`` is the frame the mapper is working on, because the previous
+frame's PPDU can still be on air when the next frame token arrives.
 
 Reserved codes
 --------------
@@ -320,6 +321,7 @@ Port                    Dir    Type              Use
 ``nm_req``              out    ``nm_read_req_t`` notch-mask read: group of 8 carriers
 ``nm_rsp``              in     ``nm_read_rsp_t`` mask bits, one cycle after the request
 ``sym_deadline``        in     logic             one-cycle strobe, next symbol's deadline
+``deadline_frame_id``   in     logic [7:0]       frame whose PPDU the strobe belongs to
 ``bank_ready``          in     logic             the shaper has a bank for a symbol
 ``bank_take``           out    logic             a bank is claimed for the symbol just sent
 ``out_valid``           out    logic             point offered

@@ -31,8 +31,9 @@ module nks_mapper #(
     input  nm_read_rsp_t nm_rsp,
 
     // Symbol deadlines and bank credits from the shaper
-    input  logic sym_deadline,
-    input  logic bank_ready,
+    input logic sym_deadline,
+    input logic [nks_pkg::FRAME_ID_W-1:0] deadline_frame_id,
+    input logic bank_ready,
     output logic bank_take,
 
     // Points to the IFFT
@@ -111,7 +112,7 @@ module nks_mapper #(
   logic         [      POS_W-1:0] deadline_count;
   logic                           underrun;
   logic                           reserved_seen;
-  logic                           alive;  // low until the first cycle after reset
+  logic                           alive;  // low in reset and in the first cycle after it
   logic         [            9:0] pn;  // bit 0 is r[1]
 
   logic                           frame_fire;
@@ -214,13 +215,13 @@ module nks_mapper #(
     end
   end
 
-  // Strobes of the previous frame can still arrive while idle, and are not counted.
+  // Strobes for another frame's PPDU, which can still be on air, are not counted.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deadline_count <= '0;
     end else if (frame_fire) begin
       deadline_count <= '0;
-    end else if (sym_deadline && state != ST_IDLE) begin
+    end else if (sym_deadline && deadline_frame_id == frame_id && state != ST_IDLE) begin
       deadline_count <= deadline_count + 1'b1;
     end
   end

@@ -23,8 +23,9 @@ module nks_shaper #(
 
     // Bank credits and deadlines to the mapper
     output logic bank_ready,
-    input  logic bank_take,
+    input logic bank_take,
     output logic sym_deadline,
+    output logic [nks_pkg::FRAME_ID_W-1:0] deadline_frame_id,
 
     // DAC
     input  logic                    afe_tick,
@@ -242,6 +243,8 @@ module nks_shaper #(
   // ---------------------------------------------------------------------------
   // DEADLINES
   // ---------------------------------------------------------------------------
+  assign deadline_frame_id = ppdu_frame_id;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sym_deadline <= 1'b0;

@@ -497,7 +497,12 @@ class MapperBench {
       }
       if (strobes_left_ > 0 && n % 2 == 0) {
         dut_.sym_deadline = 1;
+        dut_.deadline_frame_id = frames_[strobe_owner_].id;
         if (--strobes_left_ == 0) owner_resumed_[strobe_owner_] = true;
+      } else if (bench_.chance(0.001)) {
+        // Strobes of another frame's PPDU are ignored
+        dut_.sym_deadline = 1;
+        dut_.deadline_frame_id = 0xee;
       }
 
       dut_.eval();

@@ -21,8 +21,9 @@ module nks_shaper_tb_top
     input logic                         in_sym_last,
 
     output logic bank_ready,
-    input  logic bank_take,
+    input logic bank_take,
     output logic sym_deadline,
+    output logic [FRAME_ID_W-1:0] deadline_frame_id,
 
     input  logic               afe_tick,
     output logic signed [11:0] dac_data,
@@ -46,23 +47,24 @@ module nks_shaper_tb_top
   end
 
   nks_shaper u_shaper (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cmd_valid   (cmd_valid),
-      .cmd_ready   (cmd_ready),
-      .cmd         (cmd),
-      .in_valid    (in_valid),
-      .in_re       (in_re),
-      .in_bin      (in_bin),
-      .in_last     (in_last),
-      .in_tok      (in_tok),
-      .bank_ready  (bank_ready),
-      .bank_take   (bank_take),
-      .sym_deadline(sym_deadline),
-      .afe_tick    (afe_tick),
-      .dac_data    (dac_data),
-      .tx_active   (tx_active),
-      .done        (done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmd_valid        (cmd_valid),
+      .cmd_ready        (cmd_ready),
+      .cmd              (cmd),
+      .in_valid         (in_valid),
+      .in_re            (in_re),
+      .in_bin           (in_bin),
+      .in_last          (in_last),
+      .in_tok           (in_tok),
+      .bank_ready       (bank_ready),
+      .bank_take        (bank_take),
+      .sym_deadline     (sym_deadline),
+      .deadline_frame_id(deadline_frame_id),
+      .afe_tick         (afe_tick),
+      .dac_data         (dac_data),
+      .tx_active        (tx_active),
+      .done             (done)
   );
 
 endmodule

@@ -109,43 +109,45 @@ module nks_tx_chain_tb_top
   // ---------------------------------------------------------------------------
   // MAPPER TO FFT
   // ---------------------------------------------------------------------------
-  logic               map_valid;
-  logic               map_ready;
-  logic signed [15:0] map_re;
-  logic signed [15:0] map_im;
-  logic               map_last;
-  fft_tok_t           map_tok;
-  logic               fft_drain;
-  logic               bank_ready;
-  logic               bank_take;
+  logic                         map_valid;
+  logic                         map_ready;
+  logic signed [          15:0] map_re;
+  logic signed [          15:0] map_im;
+  logic                         map_last;
+  fft_tok_t                     map_tok;
+  logic                         fft_drain;
+  logic                         bank_ready;
+  logic                         bank_take;
+  logic        [FRAME_ID_W-1:0] deadline_frame_id;
 
   nks_mapper u_mapper (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .frame_valid    (frame_valid),
-      .frame_ready    (frame_ready),
-      .frame_tok      (frame_tok),
-      .bits_valid     (bits_valid),
-      .bits_ready     (bits_ready),
-      .bits_beat      (bits_beat),
-      .tm_req         (tm_req),
-      .tm_rsp         (tm_rsp),
-      .nm_req         (nm_req),
-      .nm_rsp         (nm_rsp),
-      .sym_deadline   (sym_deadline),
-      .bank_ready     (bank_ready),
-      .bank_take      (bank_take),
-      .out_valid      (map_valid),
-      .out_ready      (map_ready),
-      .out_re         (map_re),
-      .out_im         (map_im),
-      .out_last       (map_last),
-      .out_tok        (map_tok),
-      .fft_drain      (fft_drain),
-      .status_valid   (status_valid),
-      .status_frame_id(status_frame_id),
-      .status_underrun(status_underrun),
-      .status_reserved(status_reserved)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .frame_valid      (frame_valid),
+      .frame_ready      (frame_ready),
+      .frame_tok        (frame_tok),
+      .bits_valid       (bits_valid),
+      .bits_ready       (bits_ready),
+      .bits_beat        (bits_beat),
+      .tm_req           (tm_req),
+      .tm_rsp           (tm_rsp),
+      .nm_req           (nm_req),
+      .nm_rsp           (nm_rsp),
+      .sym_deadline     (sym_deadline),
+      .deadline_frame_id(deadline_frame_id),
+      .bank_ready       (bank_ready),
+      .bank_take        (bank_take),
+      .out_valid        (map_valid),
+      .out_ready        (map_ready),
+      .out_re           (map_re),
+      .out_im           (map_im),
+      .out_last         (map_last),
+      .out_tok          (map_tok),
+      .fft_drain        (fft_drain),
+      .status_valid     (status_valid),
+      .status_frame_id  (status_frame_id),
+      .status_underrun  (status_underrun),
+      .status_reserved  (status_reserved)
   );
 
   // ---------------------------------------------------------------------------
@@ -192,23 +194,24 @@ module nks_tx_chain_tb_top
   assign map_out_im      = map_im;
 
   nks_shaper u_shaper (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cmd_valid   (cmd_valid),
-      .cmd_ready   (cmd_ready),
-      .cmd         (cmd),
-      .in_valid    (fft_valid),
-      .in_re       (fft_re),
-      .in_bin      (fft_bin),
-      .in_last     (fft_last),
-      .in_tok      (fft_tok),
-      .bank_ready  (bank_ready),
-      .bank_take   (bank_take),
-      .sym_deadline(sym_deadline),
-      .afe_tick    (afe_tick),
-      .dac_data    (dac_data),
-      .tx_active   (tx_active),
-      .done        (done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmd_valid        (cmd_valid),
+      .cmd_ready        (cmd_ready),
+      .cmd              (cmd),
+      .in_valid         (fft_valid),
+      .in_re            (fft_re),
+      .in_bin           (fft_bin),
+      .in_last          (fft_last),
+      .in_tok           (fft_tok),
+      .bank_ready       (bank_ready),
+      .bank_take        (bank_take),
+      .sym_deadline     (sym_deadline),
+      .deadline_frame_id(deadline_frame_id),
+      .afe_tick         (afe_tick),
+      .dac_data         (dac_data),
+      .tx_active        (tx_active),
+      .done             (done)
   );
 
 endmodule

@@ -181,6 +181,7 @@ class ShaperBench {
 
   void start_job(size_t index) {
     expected_ = expected_dac(jobs_[index]);
+    frame_id_ = jobs_[index].frame_id;
     deadlines_ = expected_deadlines(jobs_[index]);
     next_sample_ = 0;
     deadline_index_ = 0;
@@ -270,6 +271,7 @@ class ShaperBench {
 
   void check_deadline() {
     bench_.check(deadline_index_ < deadlines_.size(), "unexpected deadline strobe");
+    bench_.check(dut_.deadline_frame_id == unsigned(frame_id_), "deadline strobe with the wrong frame id");
     // The strobe comes with the tick that starts sample k, the (k+1)-th tick after the command
     const int64_t sample = int64_t(ticks_since_command_) - 1;
     bench_.check(sample == deadlines_[deadline_index_],
@@ -321,6 +323,7 @@ class ShaperBench {
   size_t deadline_index_ = 0;
   uint64_t ticks_since_command_ = 0;
   int reset_job_ = -1;
+  int frame_id_ = 0;
   bool reset_done_ = false;
   int jobs_done_ = 0;
   uint64_t samples_checked_ = 0;
