@@ -261,7 +261,8 @@ and this plan does not vouch for their contents.
        ``rx_back_fc_queue``, ``rx_back_latency``, ``rx_back_reset``
    * - ``nks_rx_sync``, ``nks_chest``, ``nks_tm_est``, ``nks_cae``,
        ``nks_host``
-     - Not built. Their rows are added with the units.
+     - Not built. Their rows are added with the units. The host's test must
+       include a mask commit refused below 128 used carriers (DR-11).
      - None
    * - Common library
      - FIFOs, skid slice, RAM wrappers and synchronizers.
