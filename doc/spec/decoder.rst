@@ -427,6 +427,22 @@ A row beat touches the same memory and address in four banks, ``2c + h`` for
 column ``c``, where ``h`` says whether the offset falls in the first or second
 window of the quarter.
 
+All memories go through the 1R1W RAM wrapper. With ``M`` the metric width:
+
+================== ========= =================== =====================================
+Memory             Instances Entries x bits      Use
+================== ========= =================== =====================================
+Input buffer banks 64        260 x ``C``         2 buffers x 4 kinds x 8 windows
+Extrinsic banks    8         260 x ``3E``        a-priori in, extrinsic out
+Metric LIFO        8         64 x (8M + 3C + 3E) two sub-windows per engine
+Address LIFO       1         64 x 12             interleaved write-back addresses
+Boundary metrics   8         16 x 8M             sub-window starts 1 to 8, per decoder
+Decision buffers   8         34 x 32             two halves of one window's decisions
+================== ========= =================== =====================================
+
+The window-start and window-end metrics (``FB[w][0]`` and ``FA[w]``, per decoder)
+are registers in each engine, because neighbouring engines read them.
+
 Interleaver and rotator
 ~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -17,6 +17,7 @@ $(eval $(call TURBO_DEC_TEST,turbo_dec_random,\
 $(eval $(call TURBO_DEC_TEST,turbo_dec_noiseless,"+mode=noiseless +seed=1" "+mode=noiseless +seed=2"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_saturated,"+mode=saturated +seed=1"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_limits,"+mode=limits +seed=1" "+mode=limits +seed=2"))
+$(eval $(call TURBO_DEC_TEST,turbo_dec_overlap,"+mode=overlap +seed=1" "+mode=overlap +seed=2"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_throughput,"+mode=throughput +seed=1 +blocks=8"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_backlog,"+mode=backlog +seed=1" "+mode=backlog +seed=2"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_deadline,"+mode=deadline +seed=1"))

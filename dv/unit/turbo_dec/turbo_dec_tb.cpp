@@ -433,6 +433,7 @@ class TurboDecTest {
   void run_noiseless();
   void run_saturated();
   void run_limits();
+  void run_overlap();
   void run_throughput();
   void run_backlog();
   void run_deadline();
@@ -542,9 +543,36 @@ void TurboDecTest::run_limits() {
       pending_.push_back(make_block(frame++, 0, size, rate, limit, channel, size == PbSize::fc));
     }
   }
+  // Token limits outside 1 to 16 count as 1 and 16.
+  pending_.push_back(make_block(frame++, 0, PbSize::small, CodeRate::r8_9, 0, channel));
+  pending_.push_back(make_block(frame++, 0, PbSize::fc, CodeRate::half, 23, channel, true));
   run_until_done(4'000'000);
   for (const Block &block : blocks_) {
-    bench_.check(block.iterations == block.limit, name(block) + ": stopped before its limit");
+    int limit = std::clamp(block.limit, 1, 16);
+    bench_.check(block.iterations == limit, name(block) + ": " + std::to_string(block.iterations) +
+                                                " iterations for limit " + std::to_string(block.limit));
+  }
+}
+
+// A short block decoded right behind a long block at its limit finishes its
+// interleaved half-iteration before its own stream can go out, so the decoder
+// waits for the verdict between half-iterations.
+void TurboDecTest::run_overlap() {
+  Channel channel;
+  channel.random_llrs = true;
+  for (int n = 0; n < 3; ++n) {
+    queue(make_block(130 + n, 0, n == 1 ? PbSize::small : PbSize::large, random_rate(), 1, channel));
+    while (!beats_.empty()) step();
+    // The FC rows come only once the long block is under decode, so it does
+    // not go ahead of it.
+    idle(20);
+    Channel fc_channel = channel;
+    if (n == 2) {
+      fc_channel.random_llrs = false;
+      fc_channel.snr_db = 6.0;
+    }
+    queue(make_block(140 + n, 0, PbSize::fc, CodeRate::half, 3, fc_channel, true));
+    run_until_done(100'000);
   }
 }
 
@@ -709,6 +737,8 @@ void TurboDecTest::run() {
     run_saturated();
   } else if (mode_ == "limits") {
     run_limits();
+  } else if (mode_ == "overlap") {
+    run_overlap();
   } else if (mode_ == "throughput") {
     run_throughput();
   } else if (mode_ == "backlog") {
