@@ -1,0 +1,481 @@
+Channel estimation and equalization
+===================================
+
+The channel estimator (``nks_chest``) sits between the FFT and the demapper on
+the receive side. It keeps the FFT output of the last two symbols in a
+frequency-domain buffer, estimates the channel of each frame from the preamble
+and refines it once the FC has been decoded, and equalizes every FC, payload
+and sound symbol with one complex multiply per carrier. It tracks the
+sample-clock phase ramp from symbol to symbol and attaches an SNR weight to
+every carrier. For sound frames it also measures the error of every carrier
+against the known PN fill, for the tone-map estimator.
+
+This chapter fixes every bit of the outputs. The bit-true model follows it.
+
+Channel and notation
+--------------------
+
+The channel ``H[k]`` of carrier ``k`` is the ratio of the receive FFT's bin
+``k`` to the mapper's point on that carrier, both as real numbers (the bin as
+mantissa times ``2^E``, the point with 1.0 at 8,192). It includes the
+``exp(-j * 2 * pi * k * 496 / 4096)`` of the receiver's window position from
+the symbol chapter, so nothing removes that phase separately.
+
+Integer operations used below:
+
+- ``Rh(v, s)`` rounds ``v / 2^s`` to the nearest integer with halves upwards,
+  ``(v + 2^(s-1)) >>> s`` for ``s >= 1``, and is ``v`` for ``s = 0``.
+- ``sat(v, w)`` clamps ``v`` to ``-2^(w-1) .. 2^(w-1) - 1``.
+- ``F(v)`` is the 5-bit float of an integer ``v > 0``. With
+  ``p = floor(log2 v)``, its mantissa is ``f = floor(v / 2^(p-4))`` for
+  ``p >= 4`` and ``v * 2^(4-p)`` otherwise, and its exponent is ``x = p - 4``,
+  so ``16 <= f <= 31`` and ``v`` is about ``f * 2^x``. ``F(0)`` is a separate
+  zero value.
+- A quarter turn by ``q`` (0 to 3) of ``(a, b)`` gives ``(a, b)``,
+  ``(b, -a)``, ``(-a, -b)`` and ``(-b, a)``, which is a multiplication by
+  ``(-j)^q``. It is exact, with one more bit than its input.
+
+``phi[k]`` is the reference phase of carrier ``k`` from the modulation
+chapter, in multiples of ``pi/4``.
+
+Widths follow from the configuration struct:
+
+================= ========================= ======= ===============================
+Quantity          Width                     Shipped Meaning
+================= ========================= ======= ===============================
+``Y``             ``fft_width``             16      FFT bin per rail, block exponent
+``Y'``            ``fft_width + 1``         17      bin after the phase ramp
+``H``             ``fft_width + 2``         18      channel, two fraction bits
+``c``             ``fft_width``             16      coefficient mantissa per rail
+``z``             ``eq_width``              14      equalized point per rail
+weight            ``snr_width``             8       SNR weight (demapper chapter)
+================= ========================= ======= ===============================
+
+``H`` values are in units of ``2^(E_H - 2)``, where ``E_H`` is the block
+exponent of the frame's preamble block.
+
+Frequency-domain buffer
+-----------------------
+
+The FFT delivers bins in bit-reversed order, one a cycle, with the bin number
+on ``out_bin`` and no ready. Of every receive block (token ``inverse`` = 0) the
+estimator keeps bins 0 to 2,047 and drops the rest, which only mirror them.
+For FC, payload and sound symbols it writes bin ``b`` at address ``b`` of one
+of two banks, each 2,048 words of two ``fft_width`` rails, together with the
+block's token and exponent. Reading a bank at ascending addresses gives the
+carriers in natural order, so no other reordering is needed.
+
+The banks are used in turn. A bank is free, filling (the FFT writes it),
+full, or in use (it is read). Each bank is a single-port RAM, which the FFT
+writes while the other bank is read. Because the FFT cannot be stalled, the
+sync unit must hold a bank before it starts a block into the FFT: the
+estimator raises ``bank_ready`` while a bank is free and not yet claimed, and
+the sync unit claims one with a one-cycle ``bank_take`` before the first
+sample of an FC, payload or sound block. The claim is released when the
+bank's symbol has been processed. Preamble blocks never take a bank.
+
+Banks are processed strictly in arrival order, so a payload symbol can wait
+in one bank while the FC symbol of its frame waits in the other for the
+decoded FC. The sync unit's sample buffer absorbs that wait, as the receive
+chapter requires.
+
+Preamble estimate
+-----------------
+
+The sync unit feeds the FFT one preamble block per frame (token kind
+``SYM_PREAMBLE``): the average of its SYNCP periods, 512 samples, repeated
+eight times. Sample ``n`` of the block must hold the average at the place of
+``R[(n - 496) mod 512]`` of the SYNCP table, so that the block sees the same
+window offset as a data symbol. With that alignment, bin ``8m`` carries the
+channel of carrier ``8m`` times the preamble carrier's phase and its
+amplitude of ``sqrt(8)``.
+
+For the 144 SYNCP carriers, ``m`` = 10 to 153, the bin ``Y = (yr, yi)`` with
+``q = floor(phi[8m] / 2)`` gives, with ``(ar, ai)`` the quarter turn of ``Y``
+by ``q``:
+
+- ``phi[8m]`` even: ``Hp[m] = (Rh(ar * 11585, 13), Rh(ai * 11585, 13))``
+- ``phi[8m]`` odd: ``Hp[m] = (ar + ai, ai - ar)``
+
+Both are saturated to 18 bits. 11,585 is ``2^15 / sqrt(8)``, and the odd case
+is the rotation by ``-pi/4`` whose ``1/sqrt(2)`` cancels against the
+``sqrt(8)`` exactly. ``E_H`` is the preamble block's exponent.
+
+The estimator also keeps the preamble power ``Sp = F(sum over m of
+(Hp_r[m]^2 + Hp_i[m]^2))``, the sync unit's sample-clock slope (below) and
+``E_H`` with the estimate. It has room for two preamble estimates, used in
+turn, so the next frame's preamble may arrive while the previous frame's FC
+still waits for its reference.
+
+Interpolation
+~~~~~~~~~~~~~
+
+The preamble estimate of carrier ``k``, ``Hi(k)``, is:
+
+- ``Hp[10]`` for ``k`` < 80,
+- ``Hp[m]`` for ``k = 8m``, and
+  ``Rh((8 - r) * Hp[m] + r * Hp[m + 1], 3)`` per rail for ``k = 8m + r``,
+  ``r`` = 1 to 7, up to carrier 1,224,
+- ``Hp[153]`` for 1,225 to 1,228 in the 30 MHz band.
+
+In the 50 MHz band, carriers 1,225 to 2,047 have no preamble estimate. We call
+them FC-only carriers.
+
+Phase ramp
+----------
+
+The estimator keeps a timing drift ``D`` (signed 32 bits, in units of
+``2^-20`` samples) and a slope ``eps`` (signed 24 bits, in ``2^-32`` samples a
+sample). ``D`` is the delay of the true symbol timing against the nominal
+timing, and it grows when the transmitter's sample clock is slower than ours.
+The sync unit gives the starting slope on ``sco_slope`` in the same units and
+sign, and the estimator samples it at the last sample of the preamble block.
+
+At the start of each symbol's processing, ``D`` advances by the time from the
+previous window:
+
+- FC symbol: ``eps`` is loaded from the preamble's slope and
+  ``D = Rh(eps * (4104 + G), 12)``, where ``G`` is the token's ``gi``. 4,104
+  samples separate the centre of the averaged SYNCP periods (PPDU sample 2,816,
+  the middle of SYNCP periods 3 to 6) from the centre of the FC window at a
+  zero guard interval.
+- Payload and sound symbols: ``D = D + Rh(eps * (4096 + G), 12)``.
+
+The ramp of the symbol is ``tau = D - o * 2^20`` (32 bits, wrapping), where
+``o`` is the token's ``sample_offset``. Subtracting the integer offset means a
+window slip changes ``tau`` by exactly one sample and the phase of every
+carrier stays continuous. For carrier ``k`` the phase word is
+``ph = k * tau mod 2^32`` (turns times ``2^32``), the angle index is
+``a = ((ph + 2^19) >> 20) mod 4096``, and the rotated bin is
+
+    ``Y'r = Rh(yr * cs - yi * sn, 14)``, ``Y'i = Rh(yr * sn + yi * cs, 14)``
+
+with ``cs = round(16384 * cos(2 pi a / 4096))`` and
+``sn = round(16384 * sin(2 pi a / 4096))``, rounding halves away from zero.
+The table is built by symmetry from a quarter-wave sine table of 1,025 entries,
+generated by ``scripts/gen_chest_tables.py`` into
+``rtl/chest/nks_chest_tables_pkg.sv``. The generator checks the symmetric
+construction against the formula for every ``a``.
+
+Estimate and coefficients
+-------------------------
+
+FC symbol
+~~~~~~~~~
+
+The FC symbol is equalized as soon as it arrives, from the preamble estimate
+alone: ``H = Hi(k)``. An FC-only carrier gets the point (0, 0) and weight 0,
+which the demapper treats as no information. The FC diversity copier puts
+every FC bit on the first 128 used carriers, all of which lie below 30 MHz
+unless the mask leaves fewer than 128 there.
+
+FC refinement
+~~~~~~~~~~~~~
+
+When the FC has been decoded, the transmit bit path re-encodes it and sends
+the ``2U`` bits of its FC item, ``U`` being the frame's used carriers. The
+estimator then walks the FC symbol a second time, in the band of the
+frame-info token with the FC's frame ID, and for used carrier ``i`` (counted
+from 0) takes bits ``bI = 2i`` and ``bQ = 2i + 1`` of the item. The QPSK point
+sits at angle ``a_X`` times ``pi/4``, with ``a_X`` = 1, 3, 5 and 7 for
+``(bI, bQ)`` = (1, 1), (0, 1), (0, 0) and (1, 0), and the transmitted point is
+at ``n = (phi[k] + a_X) mod 8``.
+
+With ``(gr, gi)`` the quarter turn of ``Y'`` by ``floor(n / 2)``:
+
+- ``n`` even: ``Hf = (4 * gr, 4 * gi)``
+- ``n`` odd: ``Hf = (Rh((gr + gi) * 23170, 13), Rh((gi - gr) * 23170, 13))``
+
+saturated to 18 bits (23,170 is ``2^15 / sqrt(2)``). If the FC block's
+exponent ``E_F`` differs from ``E_H``, ``Hf`` is first multiplied by
+``2^(E_F - E_H)``, rounded by ``Rh`` for a negative power and saturated to 18
+bits for a positive one.
+
+The refined channel and the carrier's residual ``e`` are:
+
+============================ =============================== ================================
+Carrier                      ``H``                           ``e``
+============================ =============================== ================================
+with a preamble estimate     ``Hi + Rh(Hf - Hi, 1)``          ``Hf - Hi``
+FC-only                      ``Hf``                          ``Hf - Hf`` of the previous used
+                                                             carrier
+============================ =============================== ================================
+
+The preamble estimate has the lower noise, because it is averaged over
+several periods, but linear interpolation across eight carriers misses the
+channel's curvature. The equal weighting halves that bias at a small cost in
+noise. An FC-only carrier's ``H`` carries the full noise of one symbol,
+which the residual of neighbouring carriers measures (its variance is twice
+the bin noise, the same as the equalized point's noise from a noisy ``H``).
+
+Reciprocal
+~~~~~~~~~~
+
+The coefficient ``1/H = conj(H) / |H|^2`` is computed as:
+
+#. ``P = Hr^2 + Hi^2`` (36 bits unsigned). If ``P`` = 0 the coefficient is
+   zero with ``h`` = 0, and the carrier's weight is 0.
+#. ``p = floor(log2 P)`` (0 to 35), and ``xm = P * 2^(16 - p)``, truncated, in
+   65,536 to 131,071 (1.0 to 2.0 with 16 fraction bits).
+#. Seed ``r0 = SEED[(xm >> 10) mod 64]``, with
+   ``SEED[i] = round(2^23 / (129 + 2i))``, the reciprocal of the middle of
+   its interval (65,028 for ``i`` = 0, 32,897 for ``i`` = 63).
+#. One Newton-Raphson step: ``t = Rh(xm * r0, 16)``, ``u = 131072 - t``,
+   ``r1 = Rh(r0 * u, 16)``.
+#. With ``g = floor(p / 2)`` and ``h = p - g``:
+   ``cr = sat(Rh(Hr * r1, g + 2), 16)`` and
+   ``ci = sat(Rh(-Hi * r1, g + 2), 16)``.
+
+The coefficient stands for ``(cr, ci) * 2^-(h + 14)`` per unit of ``H``. Its
+magnitude lies between 11,585 and 23,170, so the saturation never acts, and
+the seed's relative error of at most 2^-7 leaves at most 2^-13 after the step.
+The carrier's power is kept as ``S = F(P)``.
+
+The refinement writes ``(cr, ci, p, S)`` for every used carrier into the
+coefficient store. The FC symbol's own pass computes the same quantities from
+``Hi`` on the fly and stores nothing.
+
+Equalizer
+---------
+
+Every used carrier of every FC, payload and sound symbol gets one complex
+multiply:
+
+    ``wr = Y'r * cr - Y'i * ci``, ``wi = Y'r * ci + Y'i * cr``
+
+    ``s = h + 1 - (E_Y - E_H)``
+
+    ``z = sat(Rh(w, s), eq_width)`` for ``s >= 1``, ``sat(w * 2^-s, eq_width)``
+    otherwise, per rail
+
+``E_Y`` is the symbol's block exponent. With ``eq_width`` = 14 the result has
+1.0 at 2,048, the demapper's scale. Payload and sound symbols use the
+coefficients of the last refinement, and the FC symbol uses those of its own
+pass. Carriers with a zero coefficient give (0, 0).
+
+SNR weights
+-----------
+
+Group noise
+~~~~~~~~~~~
+
+The refinement also measures the noise of every group of eight carriers
+(``k div 8``). Over the used carriers of a group it sums ``|e|^2`` (41 bits)
+and counts them (``c`` = 1 to 8). A group without used carriers keeps no
+value. With ``(f, x) = F(sum)`` and ``NC[c] = round(4096 / c)`` (4,096, 2,048,
+1,365, 1,024, 819, 683, 585, 512), the group noise is
+``N = (fn, x + xn - 12)`` where ``(fn, xn) = F(f * NC[c])``. A zero sum gives a
+zero noise.
+
+Weight
+~~~~~~
+
+A weight is formed from a numerator ``(f1, x1)``, a denominator ``(f2, x2)``
+and a constant ``t0``:
+
+#. ``v = f1 * INV[f2 - 16]``, with ``INV[j] = round(2^13 / (16 + j))``:
+   512, 482, 455, 431, 410, 390, 372, 356, 341, 328, 315, 303, 293, 282, 273,
+   264.
+#. ``pv = floor(log2 v)`` (12 or 13), ``m = floor(v / 2^(pv - 4)) - 16``.
+#. ``e = x1 - x2 + pv - 10 + t0``.
+#. The weight is ``16 * e + m`` for ``e`` = 0 to 15, 0x01 for ``e`` < 0 and
+   0xFF for ``e`` > 15.
+
+A zero numerator gives 0x00, and a zero denominator gives 0xFF. The weight
+stands for the SNR ``(16 + m) * 2^e / 2^7`` as in the demapper chapter.
+
+======================== ==================== ===================== ======
+Symbol                   Numerator            Denominator           ``t0``
+======================== ==================== ===================== ======
+FC symbol                ``F(P)`` of ``Hi``   ``Sp``                9
+payload, sound           stored ``S``         ``N`` of the group    0
+======================== ==================== ===================== ======
+
+The preamble block averages its SYNCP periods before the FFT, so the noise of
+the FC symbol cannot be measured before it is decoded. Its weights therefore
+only rank the carriers: a carrier at the mean preamble power gets 512/144,
+about 5.5 dB, and the turbo decoder's max-log arithmetic does not depend on
+the absolute level. The payload weight is ``|H|^2`` over the group's FC
+residual, which is the real SNR of the equalized point. The preamble's
+averaging is what keeps the residual close to the FC symbol's own noise.
+
+Sample-clock tracking
+---------------------
+
+After each payload or sound symbol that is not erased, the estimator updates
+``D`` and ``eps`` from hard decisions on its equalized points.
+
+For each used carrier, the slicer works on the demapper's grid: per rail
+``u = (z * G + 2^11) >>> 12`` with ``G`` of the demapper chapter, and the
+decision is the nearest odd level ``n = 2 * floor(u / 512) + 1``, clamped to
+plus or minus ``2^r - 1`` for a rail of ``r`` bits. BPSK has ``n`` = 0 on Q.
+The constellation is QPSK in ROBO frames, BPSK in sound symbols and on
+carriers with codes 0 or 9 to 15, and the carrier's code otherwise. The
+carrier's phase error is
+
+    ``psi = sat(Rh((uq * nI - uI * nQ) * KN, 16), 16)``
+
+with ``KN = round(2^16 / E)`` = 65,536, 32,768, 10,923, 6,554, 1,560, 386, 96
+and 24 for codes 1 to 8, ``E`` being the demapper's grid energy. ``psi`` is
+about 256 times the phase error in radians. Over the symbol
+``A = sum of k * psi`` (40 bits), and with ``B`` = 29 for the 30 MHz band and
+31 for the 50 MHz band:
+
+    ``D = D + Rh(A * 163, B - 12)``, ``eps = sat(eps + Rh(A * 163, B - 8), 24)``
+
+163/1024 stands for ``1/(2 pi)`` and ``2^B`` for the sum of ``k^2`` over the
+band. This is a second-order loop with a gain of 1/4 on the phase and 2^-18
+on the slope per sample (natural frequency of about 1/8 of the symbol rate,
+damping near 1). Notches and loading change the gain by at most a factor of
+two. The update takes effect at the next symbol's start, before ``D``
+advances.
+
+Sound symbols
+-------------
+
+In a sound symbol every used carrier carries PN fill, so the estimator knows
+each point. The PN generator of the modulation chapter is set to all ones at
+the sound symbol with ``sym_idx`` 0 and advanced once a used carrier. The
+expected point is ``xr = +2048`` for ``r[1]`` = 1 and -2048 for 0, with
+``xi = 0``. For every used carrier the estimator sends the tone-map estimator
+the error energy ``Ne = (zr - xr)^2 + (zi - xi)^2`` as an 8-bit float: 0x00
+when ``Ne < 16``, ``16 * x + f - 16`` with ``(f, x) = F(Ne)`` when ``x`` is 0
+to 15, and 0xFF above. One LSB of ``z`` is 1/2,048, so 0x00 means an SNR above
+54 dB and 0xFF one below about 6 dB. Erased sound symbols are sent with their
+token's ``erased`` bit, and the estimator is expected to skip them.
+
+Output to the demapper
+----------------------
+
+One beat per used carrier, in ascending carrier order, as the demapper's input
+section defines it: ``point_i`` and ``point_q`` are ``z``, ``weight`` as
+above, and ``code`` the carrier's tone-map code for payload symbols of frames
+without ROBO, 2 (QPSK) for the FC symbol and ROBO payloads, and 0 for sound
+symbols. The symbol token goes with every beat, and ``last`` marks the last
+used carrier. Erased symbols are equalized and sent like any other, with
+``erased`` set in the token, so the demapper can zero their LLRs and the
+stream keeps its place.
+
+The estimator reads the notch mask and the tone map (``map_slot`` of the
+symbol's token) through the host's read ports, eight carriers a word. The band
+is the symbol token's, except for the FC refinement, which uses the frame-info
+token's band.
+
+Frame sequence
+--------------
+
+For every frame:
+
+#. The preamble block arrives and is captured as it streams out of the FFT.
+#. The FC symbol fills a bank, is equalized with ``Hi`` and sent to the
+   demapper, and its bank waits.
+#. If the frame-info token with the FC's frame ID has ``fc_fail`` set, the
+   bank is released without a refinement. Otherwise the re-encode item
+   arrives, the refinement writes the coefficients and the group noise, and
+   the bank is released.
+#. Payload or sound symbols are equalized in arrival order. Each one waits
+   until every earlier bank has been released.
+
+The FC path (FFT, demap, decode, parse and re-encode) runs while the first
+payload symbol waits in the other bank, so the sync unit must not start the
+second payload symbol before a bank is free again.
+
+Ports
+-----
+
+``nks_chest`` has the parameter ``CFG`` and type parameters for the FFT,
+symbol and frame tokens, the carrier beat, the bit beat and the tone-map and
+notch read ports, with the ``nks_pkg`` defaults.
+
+=================== ====== ==================== ========================================
+Port                Dir    Type                 Use
+=================== ====== ==================== ========================================
+``clk``             in     logic                400 MHz clock
+``rst_n``           in     logic                asynchronous reset, active low
+``fft_valid``       in     logic                FFT output sample, no ready
+``fft_re``          in     signed 16            real rail
+``fft_im``          in     signed 16            imaginary rail
+``fft_bin``         in     logic [11:0]         bin of the sample
+``fft_last``        in     logic                last sample of the block
+``fft_tok``         in     ``fft_tok_t``        block token and exponent
+``bank_ready``      out    logic                a bank can be claimed
+``bank_take``       in     logic                the sync unit claims a bank
+``sco_slope``       in     signed 24            sample-clock slope, ``2^-32`` a sample
+``frame_valid``     in     logic                frame-info token, one cycle
+``frame_tok``       in     ``frame_tok_t``      frame information
+``reenc_valid``     in     logic                re-encode beat offered
+``reenc_ready``     out    logic                re-encode beat taken
+``reenc_beat``      in     ``bits_beat_t``      FC item bits, count, last and token
+``tm_req``          out    ``tm_read_req_t``    tone-map read
+``tm_rsp``          in     ``tm_read_rsp_t``    codes, one cycle after the request
+``nm_req``          out    ``nm_read_req_t``    notch-mask read
+``nm_rsp``          in     ``nm_read_rsp_t``    mask bits, one cycle after the request
+``out_valid``       out    logic                carrier beat offered
+``out_ready``       in     logic                carrier beat taken
+``out_data``        out    ``eq_carrier_t``     point, weight and code
+``out_last``        out    logic                last used carrier of the symbol
+``out_tok``         out    ``sym_tok_t``        symbol token
+``sound_valid``     out    logic                sound error of one carrier, no ready
+``sound_carrier``   out    logic [10:0]         its carrier
+``sound_error``     out    logic [7:0]          error energy, 8-bit float
+``sound_last``      out    logic                last used carrier of the symbol
+``sound_tok``       out    ``sym_tok_t``        symbol token
+``idle``            out    logic                no bank in use and nothing in flight
+=================== ====== ==================== ========================================
+
+Every valid/ready pair follows the usual rule: a transfer happens in a cycle
+with both high, and an offered beat stays unchanged until taken.
+
+Microarchitecture
+-----------------
+
+A walker steps through the carriers of the band, one a cycle, and sends each
+into a fixed pipeline of about 30 stages with one multiply per stage: the
+ramp rotation, the FC rotation and combination, ``|H|^2``, the reciprocal,
+the equalizer multiply, the weight, and the slicer with the tracking sums.
+Notched carriers are walked too but leave the pipeline without a beat.
+Every symbol uses the same pipeline and its stages pass values they do not
+use, so the latency is the same for every pass. The walker issues a carrier
+only when the output FIFO has room for every beat in flight, so the pipeline
+never stalls and the demapper's backpressure only pauses the walker. A
+refinement pass is paced by the re-encode stream instead and produces no
+beats.
+
+The mask and codes of the next group of eight carriers are read while the
+current group is walked, and the preamble estimates ``Hp[m]`` and
+``Hp[m + 1]`` are held in registers for the interpolation.
+
+Storage:
+
+================== ============ ====================== ========================
+Store              Words        Bits                   Wrapper
+================== ============ ====================== ========================
+FFT banks          2 x 2,048    32                     ``nks_ram_1rw`` x 2
+Coefficients       2,048        43 (c, p, S)           ``nks_ram_1rw``
+Group noise        256          12                     ``nks_ram_1r1w``
+Preamble estimate  2 x 256      36                     ``nks_ram_1r1w``
+================== ============ ====================== ========================
+
+The banks hold 131 kbit and the coefficient and noise stores 91 kbit.
+
+Throughput
+~~~~~~~~~~
+
+A pass takes one cycle a walked carrier plus a few cycles of setup and the
+pipeline latency: about 2,050 cycles in the 50 MHz band and 1,230 in the 30
+MHz band, against the 16,384-cycle budget of a symbol. The output runs at one
+carrier a cycle while the demapper is ready. The refinement takes about the
+same time once the re-encode item streams at two carriers a beat, and the
+tracking update adds a few cycles after each payload symbol.
+
+Reset
+-----
+
+``rst_n`` clears the bank states and claims, the preamble estimate's
+bookkeeping, the walker, the pipeline's valid bits, the output FIFO, and
+``D`` and ``eps``. The RAM contents are not cleared. A symbol in the banks
+is lost. While ``rst_n`` is low, ``out_valid``, ``sound_valid``,
+``reenc_ready`` and ``bank_ready`` are low, and they stay low in the first
+cycle after it. From the second cycle both banks are free and ``bank_ready``
+is high. A frame whose preamble was lost by the reset has no estimate, so the
+sync unit starts again with a new preamble.
