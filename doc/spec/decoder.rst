@@ -504,8 +504,8 @@ every input when ``3G < 2^(M-1)``, which needs ``M`` of at least 12 for ``C`` = 
 and ``E`` = 7. With a smaller ``M`` the arithmetic above still defines the result,
 and the model reproduces it, but large LLRs wrap the comparisons. At ``M`` = 10,
 noiseless blocks whose combined LLRs sit at the saturation limit (five ROBO copies
-of full-scale demapper LLRs) are decoded wrongly, while ``M`` = 11 and 12 decode
-them exactly (``make test-turbo_dec_saturated`` and ``make test-turbo_dec_m12``).
+of full-scale demapper LLRs) are decoded wrongly (``make test-turbo_dec_saturated``),
+and at ``M`` = 12 the same blocks decode exactly (``make test-turbo_dec_m12``).
 
 Reproducing the results
 -----------------------
