@@ -24,3 +24,4 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Demapper, frame information: a payload symbol waits at the input until a frame-info token with its frame ID arrives. If an upstream fault sends payload symbols of a frame whose FC never reached the back end, the receive path stalls until reset. There is no timeout.
 - Receive back end, integration: the map query port and the ``fc_fail`` and ``refused`` frame-info fields have no counterpart in the host, sync, estimator or channel-access units yet. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked only by an assertion in the unit testbench.
 - Coding chapter, ROBO copier: ``make test-selftest_tx_robo`` fails. For 17 used-carrier counts with MINI-ROBO (all 2,176 bits at 1,360 carriers), 15 with ROBO (2,496 of 8,320 bits at 1,664) and 2 with HS-ROBO (872 bits at 438), some coded bits have two copies on one used carrier, so those copies add time diversity only.
+- Receive chain, strong ROBO frames: ``rx_chain_strong`` (demapper, decoder and back end on noiseless points) fails because a ROBO frame at a high SNR weight gives full-scale combined LLRs, which the decoder's 10-bit state metrics cannot order (the metric width issue above). The same chain passes with 12-bit metrics (``rx_chain_m12``) and at moderate weights (``rx_chain``). A strong ROBO frame, such as a beacon on a clean line, would therefore fail with the shipped configuration.

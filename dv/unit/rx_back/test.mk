@@ -42,3 +42,29 @@ rx_back_fc_queue_F     := $(RX_BACK_F)
 rx_back_fc_queue_CPP   := dv/unit/rx_back/rx_back_tb.cpp
 rx_back_fc_queue_MODEL := yes
 rx_back_fc_queue_RUNS  := "+mode=fclost +seed=1" "+mode=fclost +seed=2"
+
+# Demapper, decoder and back end together on noiseless points
+RX_CHAIN_F := rtl/common/common.f rtl/demapper/demapper.f rtl/turbo_dec/turbo_dec.f rtl/rx_back/rx_back.f \
+              dv/unit/rx_back/chain.f
+
+UNIT_TESTS += rx_chain
+rx_chain_TOP   := nks_rx_chain_tb_top
+rx_chain_F     := $(RX_CHAIN_F)
+rx_chain_CPP   := dv/unit/rx_back/rx_chain_tb.cpp
+rx_chain_MODEL := yes
+rx_chain_RUNS  := "+seed=1 +frames=8" "+seed=2 +frames=8" "+seed=3 +frames=8"
+
+UNIT_TESTS += rx_chain_strong
+rx_chain_strong_TOP   := nks_rx_chain_tb_top
+rx_chain_strong_F     := $(RX_CHAIN_F)
+rx_chain_strong_CPP   := dv/unit/rx_back/rx_chain_tb.cpp
+rx_chain_strong_MODEL := yes
+rx_chain_strong_RUNS  := "+seed=1 +frames=8 +strong=1" "+seed=3 +frames=8 +strong=1"
+
+UNIT_TESTS += rx_chain_m12
+rx_chain_m12_TOP   := nks_rx_chain_tb_top
+rx_chain_m12_F     := $(RX_CHAIN_F)
+rx_chain_m12_CPP   := dv/unit/rx_back/rx_chain_tb.cpp
+rx_chain_m12_MODEL := yes
+rx_chain_m12_FLAGS := -GMETRIC_WIDTH=12
+rx_chain_m12_RUNS  := "+seed=1 +frames=8 +strong=1" "+seed=3 +frames=8 +strong=1"

@@ -1,0 +1,1 @@
+nks_rx_chain_tb_top.sv
