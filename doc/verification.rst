@@ -124,7 +124,10 @@ Makefile does not include that file yet, so ``make test`` does not run them.
        back by an ideal receiver (the chapter's FFT window, its turn
        removed, nearest-point slicing) returns every payload bit for
        QPSK and 4096-QAM, and the DAC level is within 3% of the stated 503
-       steps for 1,974 carriers. Descriptor fields reach the FC.
+       steps for 1,974 carriers. Descriptor fields reach the FC. A
+       floating-point PPDU built separately from the mapper's bins (exact
+       IFFT, window and SYNCP) stays within 2 DAC steps and 0.5 RMS of the
+       bit-true codes at GIs of 600 and 4,712 in the 50 MHz band.
    * - ``selftest_tx_frames``
      - Whole frames from ``transmit`` for every PB size and rate, every
        ROBO mode, both bands, GIs from 556 to 4,712 and random tone maps with

@@ -252,6 +252,75 @@ void check_descriptor(Checker &checker, Random &random) {
                 "body words to PB bits, octet 0 in bits 7:0");
 }
 
+// A floating-point PPDU built separately from the mapper's bins: exact IFFT,
+// exact window and SYNCP, no rounding. The bit-true DAC codes must stay within
+// the IFFT's error bound (12 LSB of the output word, 1.5 DAC steps after the
+// doubling and the division by 16) plus rounding. Samples at the DAC limits,
+// or whose pre-window level passes 16 bits, are left out.
+void check_float_reference(Checker &checker, Random &random) {
+  for (int gi : {600, 4712}) {
+    TxFrame frame;
+    frame.pb_size = PbSize::large;
+    frame.mask.band = Band::mhz50;
+    frame.map.rate = CodeRate::r16_21;
+    frame.map.gi = gi;
+    for (int k = 0; k < kCarriers; ++k) frame.map.code[k] = uint8_t(random.below(9));
+    for (int p = 0; p < 3; ++p) {
+      Bits pb(516 * 8);
+      for (auto &bit : pb) bit = uint8_t(random.bit());
+      frame.pbs.push_back(pb);
+    }
+    const TxResult tx = transmit(frame);
+
+    std::vector<double> sum(tx.dac.size(), 0.0);
+    std::vector<uint8_t> limited(tx.dac.size(), 0);  // u saturates at 16 bits before the window
+    auto window = [](int j, int length) {
+      auto ramp = [](int t) { return 0.5 - 0.5 * std::cos(M_PI * (t + 0.5) / 496.0); };
+      return j < 496 ? ramp(j) : j >= length - 496 ? ramp(length - 1 - j) : 1.0;
+    };
+    std::vector<double> syncp(512, 0.0);
+    for (int n = 0; n < 512; ++n) {
+      for (int m = 10; m <= 153; ++m) syncp[n] += std::cos(2 * M_PI * m * n / 512.0 + reference_phase(8 * m) * M_PI / 4);
+      syncp[n] *= 256.0 * std::sqrt(8.0);
+    }
+    for (int j = 0; j < 4088; ++j) sum[j] += syncp[(j + 256) % 512] * window(j, 4088);
+    for (int j = 0; j < 1528; ++j) sum[3840 + j] -= syncp[j % 512] * window(j, 1528);
+
+    long start = 5120;
+    for (size_t s = 0; s < tx.bins.size(); ++s) {
+      const int g = s == 0 ? frame.robo_gi : gi;
+      // Exact IFFT through the forward FFT of the conjugate
+      std::vector<Complex> x(kFftSize);
+      for (int k = 0; k < kFftSize; ++k) x[k] = std::conj(Complex(tx.bins[s][k].re, tx.bins[s][k].im));
+      nks::selftest::fft_double(x);
+      const int extended = 4096 + g + 248;
+      for (int j = 0; j < extended; ++j) {
+        const int n = ((j - g - 248) % 4096 + 4096) % 4096;
+        const double u = 2.0 * x[n].real() / 64.0;
+        sum[start + j] += u * window(j, extended);
+        if (std::fabs(u) > 32767.0) limited[start + j] = 1;
+      }
+      start += 4096 + g;
+    }
+
+    double worst = 0;
+    double power = 0;
+    long counted = 0;
+    for (size_t n = 0; n < tx.dac.size(); ++n) {
+      const double reference = sum[n] / 16.0;
+      if (std::fabs(reference) > 2046.0 || limited[n]) continue;
+      const double error = tx.dac[n] - reference;
+      worst = std::max(worst, std::fabs(error));
+      power += error * error;
+      ++counted;
+    }
+    const double rms = std::sqrt(power / counted);
+    checker.check(counted + 100 > long(tx.dac.size()), "few samples left out, GI " + std::to_string(gi));
+    checker.check(worst <= 2.0 && rms <= 0.5, "DAC codes against the floating-point PPDU, GI " + std::to_string(gi) +
+                                                  ": worst " + std::to_string(worst) + " RMS " + std::to_string(rms));
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -263,5 +332,6 @@ int main(int argc, char **argv) {
   check_levels_path(checker, random);
   check_loopback(checker, random);
   check_descriptor(checker, random);
+  check_float_reference(checker, random);
   return checker.finish();
 }
