@@ -15,5 +15,8 @@ EDA_TOOLS := poppy gatesyn
 # stages that guide equivalence checking
 SYN_SYNTH = tools/synth.sh $(1) $(2) $(3)
 
+# Equivalence of the synthesized netlist with the RTL
+SYN_EQUIV = tools/eqcheck.sh $(1) $(2)
+
 # Place and route: the stock OpenROAD flow on the router, fed with the netlist
 PNR_FLOW_VARS = OPENROAD_EXE=/usr/local/bin/laypnr
