@@ -15,7 +15,7 @@ MACRO_MODELS := $(sort $(wildcard rtl/common/sim/*.sv))
 RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') $(VLT_WAIVERS)
 TB_HEADERS := $(wildcard dv/unit/common/*.h)
 
-.PHONY: all lint elab test model mutants help check-tools list-tests synth pnr coverage
+.PHONY: all lint elab test model mutants help check-tools list-tests synth pnr coverage equiv
 all: lint test elab
 
 check-tools:
@@ -25,7 +25,7 @@ check-tools:
 	@echo "tools found: $(EDA_TOOLS) verilator slang"
 
 help:
-	@echo "make lint | test | elab | model | test-NAME | coverage | mutants | synth | pnr"
+	@echo "make lint | test | elab | model | test-NAME | coverage | mutants | synth | equiv | pnr"
 	@echo "tests: $(UNIT_TESTS)"
 
 # -----------------------------------------------------------------------------
@@ -88,6 +88,9 @@ NUM_CORES ?= 4
 synth:
 	@test -n "$($(TOP)_FILES)" || { echo "$(TOP)_FILES is not set in rtl/builds.mk"; exit 1; }
 	$(call SYN_SYNTH,$(TOP),build/synth/$(TOP),$($(TOP)_FILES))
+
+equiv: synth
+	$(call SYN_EQUIV,$(TOP),$($(TOP)_FILES))
 
 # The flow's own synthesis step only copies the netlist in
 pnr: synth
