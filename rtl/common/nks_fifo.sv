@@ -103,12 +103,25 @@ module nks_fifo #(
       end
     end
 
+    // Read through a mux over the slots that exist, so that a depth short of
+    // a power of two leaves no out-of-range read for synthesis to fill.
+    T oldest;
+
+    always_comb begin
+      oldest = slots[0];
+      for (int unsigned i = 1; i < ARRAY_DEPTH; i++) begin
+        if (read_ptr == PTR_W'(i)) begin
+          oldest = slots[i];
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (array_write) begin
         slots[write_ptr] <= in_data;
       end
       if (array_read) begin
-        out_data <= slots[read_ptr];
+        out_data <= oldest;
       end else if (head_load && push) begin
         out_data <= in_data;
       end
