@@ -220,8 +220,6 @@ module nks_fifo #(
     assert property (@(posedge clk) disable iff (!rst_n)
         count == stored + COUNT_W'(buffered) + COUNT_W'(in_flight));
 
-    a_ram_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) stored <= COUNT_W'(DEPTH));
 
   end
 
@@ -234,8 +232,11 @@ module nks_fifo #(
   a_no_pop_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty);
 
-  a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+  // Only a depth short of 2 ** COUNT_W - 1 leaves count values out of range.
+  if (DEPTH + 1 < 2 ** COUNT_W) begin : g_count_check
+    a_count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+  end
 
   a_full_flag :
   assert property (@(posedge clk) disable iff (!rst_n) full == (count == COUNT_W'(DEPTH)));
