@@ -230,6 +230,15 @@ struct Loading {
 };
 
 Loading payload_loading(const ToneMap &map, const CarrierMask &mask);
+
+// The totals a commit computes for MAP_INFO_A, over the used carriers.
+struct MapTotals {
+  int bits_per_symbol = 0;
+  int loaded_carriers = 0;  // codes 1 to 8
+  bool reserved = false;    // a code of 9 to 15
+};
+
+MapTotals map_totals(const ToneMap &map, const CarrierMask &mask);
 Loading qpsk_loading(const CarrierMask &mask);
 Loading sound_loading(const CarrierMask &mask);
 
@@ -338,6 +347,11 @@ int fft_window_turn(int gi);
 // Length of a PPDU in samples: preamble, FC symbol, payload symbols and the
 // falling tail of the last symbol.
 long ppdu_samples(int fc_gi, int payload_symbols, int gi);
+
+// Air time in cycles that a frame is checked against at sizing. With a
+// response it includes RIFS and a SACK of a preamble and an FC symbol at
+// the same FC guard interval.
+long air_time_cycles(int fc_gi, int payload_symbols, int gi, bool response, long rifs_cycles);
 
 // DAC codes of a PPDU: the preamble, then symbols[0] (the FC symbol) and
 // the payload symbols.

@@ -238,6 +238,35 @@ void check_symbol(Checker &checker, Random &random) {
   }
 }
 
+void check_totals(Checker &checker) {
+  CarrierMask mask;
+  mask.band = Band::mhz50;
+  for (int k = 1000; k < 1100; ++k) mask.notched[k] = 1;
+  ToneMap map;
+  for (int k = 0; k < kCarriers; ++k) map.code[k] = uint8_t(k % 16);
+  long bits = 0;
+  int loaded = 0;
+  for (int k = 74; k <= 2047; ++k) {
+    if (k >= 1000 && k < 1100) continue;
+    const int code = k % 16;
+    static const int kBits[16] = {0, 1, 2, 3, 4, 6, 8, 10, 12, 0, 0, 0, 0, 0, 0, 0};
+    bits += kBits[code];
+    loaded += code >= 1 && code <= 8;
+  }
+  const MapTotals totals = map_totals(map, mask);
+  checker.check(totals.bits_per_symbol == bits && totals.loaded_carriers == loaded && totals.reserved,
+                "map totals over the used carriers");
+  checker.check(totals.bits_per_symbol == payload_loading(map, mask).total, "totals agree with the loading");
+
+  // All 1,974 carriers at 4096-QAM fit the 15-bit field.
+  ToneMap top;
+  top.code.fill(8);
+  CarrierMask wide;
+  wide.band = Band::mhz50;
+  const MapTotals full = map_totals(top, wide);
+  checker.check(full.bits_per_symbol == 23688 && full.loaded_carriers == 1974 && !full.reserved, "top mode totals");
+}
+
 void check_frame(Checker &checker, Random &random) {
   const CarrierMask mask = test_mask(Band::mhz30);
   const Loading fc_loading = qpsk_loading(mask);
@@ -292,6 +321,7 @@ int main(int argc, char **argv) {
   check_reference_phase(checker);
   check_pn(checker);
   check_symbol(checker, random);
+  check_totals(checker);
   check_frame(checker, random);
   return checker.finish();
 }

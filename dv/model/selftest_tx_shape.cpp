@@ -111,6 +111,10 @@ void check_symbols(Checker &checker, Random &random) {
     symbols.push_back({random_body(random, 4000), fc_gi});
     for (int s = 0; s < count; ++s) symbols.push_back({random_body(random, 4000), gi});
     const std::vector<int32_t> d = shape_ppdu(symbols);
+    const long samples = 5120 + (4096 + fc_gi) + count * (4096 + gi) + 248;
+    checker.check(air_time_cycles(fc_gi, count, gi, false, 36000) == 4 * samples &&
+                      air_time_cycles(fc_gi, count, gi, true, 36000) == 4 * samples + 36000 + 4 * (5120 + 4096 + fc_gi + 248),
+                  "air time in cycles, GI " + std::to_string(gi));
     checker.check(d.size() == size_t(5120 + (4096 + fc_gi) + count * (4096 + gi) + 248) &&
                       long(d.size()) == ppdu_samples(fc_gi, count, gi),
                   "PPDU length, GI " + std::to_string(gi));

@@ -159,6 +159,17 @@ Loading qpsk_loading(const CarrierMask &mask) { return uniform_loading(mask, 2);
 
 Loading sound_loading(const CarrierMask &mask) { return uniform_loading(mask, 0); }
 
+MapTotals map_totals(const ToneMap &map, const CarrierMask &mask) {
+  MapTotals totals;
+  for (int carrier : used_carriers(mask)) {
+    const uint8_t code = map.code[carrier] & 0xf;
+    totals.bits_per_symbol += code_bits(code);
+    totals.loaded_carriers += code >= 1 && code <= 8 ? 1 : 0;
+    totals.reserved |= is_reserved(code);
+  }
+  return totals;
+}
+
 Loading payload_loading(const ToneMap &map, const CarrierMask &mask) {
   Loading loading;
   loading.carrier = used_carriers(mask);

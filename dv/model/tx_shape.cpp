@@ -93,6 +93,12 @@ long ppdu_samples(int fc_gi, int payload_symbols, int gi) {
   return long(kPreambleLength) + kFftSize + fc_gi + long(payload_symbols) * (kFftSize + gi) + kRampTail;
 }
 
+long air_time_cycles(int fc_gi, int payload_symbols, int gi, bool response, long rifs_cycles) {
+  long cycles = kCyclesPerSample * ppdu_samples(fc_gi, payload_symbols, gi);
+  if (response) cycles += rifs_cycles + kCyclesPerSample * ppdu_samples(fc_gi, 0, 0);
+  return cycles;
+}
+
 std::vector<int32_t> shape_ppdu(const std::vector<ShapedSymbol> &symbols) {
   if (symbols.empty()) model_fail("shape_ppdu", "a PPDU has an FC symbol");
   std::vector<Segment> segments;
