@@ -103,6 +103,12 @@ pnr: synth
 # -----------------------------------------------------------------------------
 # UNIT TESTS
 # -----------------------------------------------------------------------------
+# Each dv/unit/*/test.mk adds its tests to UNIT_TESTS and sets, for a test NAME:
+# NAME_TOP (top module), NAME_F (.f files, rtl/common/common.f first), NAME_CPP
+# (C++ harness), NAME_MODEL (yes to link the reference model), NAME_FLAGS (more
+# simulator options) and NAME_RUNS (quoted plusarg sets, one run each). Tests
+# listed in dv/known_failing.txt, one name and a reason a line, still run, and
+# their failures do not fail make test.
 TB_INCLUDES := -I$(CURDIR)/dv/unit/common -I$(CURDIR)/dv/model
 SIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-initial unique --x-assign unique -Wno-fatal \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
