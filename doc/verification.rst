@@ -57,6 +57,14 @@ link.
    * - ``body_levels``, ``shape_ppdu``, ``shape_prs``
      - Symbol
      - Pre-window levels and the DAC codes of a PPDU or a PRS
+   * - ``fft_window_offset``, ``fft_window_turn``, ``ppdu_samples``,
+       ``air_time_cycles``
+     - Symbol, frame
+     - The receiver's FFT window, PPDU length and the air time checked at
+       sizing
+   * - ``map_totals``
+     - Interface: tone maps, mask and commits
+     - Coded bits per symbol, loaded carriers and the reserved-code flag
    * - ``transmit``, ``frame_from_descriptor``
      - Frame, interface
      - Everything above for one frame from its descriptor and PB words
