@@ -451,12 +451,12 @@ module nks_shaper #(
         output_due <= tick_sample;
         tx_active  <= output_due;
         done       <= tx_active && !output_due;
+        // Saturate at the top only. The active weights add up to at most 1.0, so the
+        // sum stays within +/-2^30 and only +2,048 can come out of the rounding.
         if (!output_due) begin
           dac_data <= '0;
         end else if (rounded > DAC_MAX) begin
           dac_data <= DAC_W'(DAC_MAX);
-        end else if (rounded < DAC_MIN) begin
-          dac_data <= DAC_W'(DAC_MIN);
         end else begin
           dac_data <= DAC_W'(rounded);
         end
@@ -469,6 +469,9 @@ module nks_shaper #(
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  a_dac_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) afe_tick && output_due |-> rounded >= DAC_MIN);
+
   a_cmd_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cmd_valid && !cmd_ready |=> cmd_valid && $stable(

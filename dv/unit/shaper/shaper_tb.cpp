@@ -94,6 +94,12 @@ class ShaperBench {
       value = {int32_t(re), int32_t(im)};
     }
     if (bench_.chance(0.3)) block.x[bench_.uniform(0, kBins - 1)].re = bench_.chance(0.5) ? 32767 : -32768;
+    // Full-scale constant bodies drive the overlap sums past the DAC range both ways
+    if (pick < 8) {
+      const int32_t level = pick < 4 ? -32768 : 32767;
+      block.exponent = kTransmitExponent;
+      for (Cint &value : block.x) value.re = level;
+    }
     return block;
   }
 
