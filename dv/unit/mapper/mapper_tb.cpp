@@ -230,7 +230,7 @@ class MapperBench {
     frame.id = int((index * 37 + 5) & 0xff);
     frame.slot = index % kSlots;
     frame.mask = random_mask();
-    frame.map = random_map(false);
+    frame.map = random_map(bench_.chance(0.3));
     frame.gi = int(bench_.uniform(556, 4712));
     frame.fc_gi = bench_.chance(0.5) ? 756 : int(bench_.uniform(556, 4712));
     const int pick = int(bench_.uniform(0, 19));
