@@ -13,7 +13,8 @@ endef
 
 $(eval $(call TURBO_DEC_TEST,turbo_dec_random,\
   "+mode=random +seed=1 +blocks=24" "+mode=random +seed=2 +blocks=24" \
-  "+mode=random +seed=3 +blocks=24 +gaps=0 +verilator+rand+reset+2 +verilator+seed+3"))
+  "+mode=random +seed=3 +blocks=24 +gaps=0 +verilator+rand+reset+2 +verilator+seed+3" \
+  "+mode=random +seed=5 +blocks=30 +flood=1"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_noiseless,"+mode=noiseless +seed=1" "+mode=noiseless +seed=2"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_saturated,"+mode=saturated +seed=1"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_limits,"+mode=limits +seed=1" "+mode=limits +seed=2"))

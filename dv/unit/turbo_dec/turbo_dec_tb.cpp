@@ -472,6 +472,10 @@ class TurboDecTest {
 // them, compared block by block with the model.
 void TurboDecTest::run_random() {
   int count = int(bench_.plusarg("blocks", 16));
+  // With flooding the demapper always offers the next block, so the backlog
+  // cap may end blocks early and only the cut rules are checked for them.
+  bool flood = bench_.plusarg("flood", 0) != 0;
+  if (flood) max_outstanding_ = 1000;
   int frame = int(bench_.uniform(0, 200));
   int pb = 0;
   for (int n = 0; n < count; ++n) {
@@ -489,6 +493,7 @@ void TurboDecTest::run_random() {
       CodeRate rate = random_rate();
       pending_.push_back(make_block(frame, pb++, size, rate, limit, channel_for(rate)));
     }
+    pending_.back().cut_allowed = flood;
   }
   run_until_done(40'000'000);
 }
@@ -726,6 +731,10 @@ void TurboDecTest::run() {
   dut.row_valid = 0;
   dut.frame_end = 0;
   dut.verdict_valid = 0;
+  // Start with reset released so that the first reset is an edge, as in
+  // hardware, and the asynchronous reset acts before the first clock.
+  dut.rst_n = 1;
+  dut.eval();
   bench_.reset();
   idle(3);
 
