@@ -33,7 +33,7 @@ which matches the coding chapter: a frame with no PBs has an FC item only.
 Carrier walk
 ------------
 
-Bin ``k`` of a symbol (0 to 4,095) is carrier ``k``, at ``k`` x 24.414 kHz. The
+Bin ``k`` of a symbol (0 to 2,047) is carrier ``k``, at ``k`` x 24.414 kHz. The
 carriers in the band are 74 to 1,228 for ``band`` = 0 (1.8 to 30 MHz) and 74 to
 2,047 for ``band`` = 1 (1.8 to 50 MHz). A carrier in the band is used unless the
 notch mask marks it. Used carriers are taken in ascending order, and the ``i``-th
@@ -53,7 +53,7 @@ symbol:
 Symbol                           Bits of used carrier ``i``
 ================================ ====================================
 FC symbol                        2 (QPSK)
-Payload symbol, ROBO mode        2 (QPSK), tone map not read
+Payload symbol, ROBO mode        2 (QPSK), tone map ignored
 Payload symbol, ROBO off         by the carrier's tone-map code
 Sound symbol                     0 (PN fill on every used carrier)
 ================================ ====================================
