@@ -1,0 +1,344 @@
+// Preamble averaging and sample-clock-offset estimate of the receive synchronizer.
+module nks_rx_sync_average #(
+    parameter nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
+    localparam int unsigned ADC_W = CFG.adc_width,
+    localparam int unsigned ADDR_W = $clog2(CFG.sample_buffer_depth),
+    localparam int unsigned AVG_W = ADC_W + 2,
+    localparam int unsigned Q_W = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic              start,
+    input logic [ADDR_W-1:0] start_addr,    // sample S
+    input logic [       1:0] periods_log2,  // M = 1, 2 or 4
+    output logic             busy,
+    output logic             done,          // pulse, the average is written and q is final
+
+    // Block reads of the sample buffer
+    output logic              read_en,
+    input  logic              read_grant,
+    output logic [ADDR_W-1:0] read_addr,
+    input  logic [ADC_W:0]    read_data,
+    input  logic              read_valid,
+
+    // Average memory read port for the feeder, idle while busy
+    input  logic                    avg_read_en,
+    input  logic [             8:0] avg_read_addr,
+    output logic signed [AVG_W-1:0] avg_read_data,
+
+    output logic signed [Q_W-1:0] q
+);
+
+  localparam int unsigned DIFF_W = ADC_W + 1;
+  localparam int unsigned TERM_W = 2 * DIFF_W;
+  localparam int unsigned ACC_W = 40;
+  localparam int unsigned DIVIDEND_W = ACC_W + 16;
+  localparam int unsigned MAX_PERIODS = 4;
+
+  typedef enum logic [2:0] {
+    AVG_IDLE,
+    AVG_READ,
+    AVG_DRAIN,
+    AVG_DIVIDE,
+    AVG_DONE
+  } avg_state_e;
+
+  avg_state_e state;
+
+  // ---------------------------------------------------------------------------
+  // READ ISSUE
+  // ---------------------------------------------------------------------------
+  logic [ADDR_W-1:0] base;
+  logic [       1:0] periods_m1;  // M - 1
+  logic [       1:0] log2_m;
+  logic [       8:0] issue_column;
+  logic [       1:0] issue_period;
+  logic              issue_done;
+
+  assign read_en = (state == AVG_READ) && !issue_done;
+  assign read_addr = base + ADDR_W'(issue_column) + ADDR_W'({issue_period, 9'd0});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base <= '0;
+      periods_m1 <= '0;
+      log2_m <= '0;
+      issue_column <= '0;
+      issue_period <= '0;
+      issue_done <= 1'b0;
+    end else if (start && state == AVG_IDLE) begin
+      base <= start_addr;
+      log2_m <= periods_log2;
+      periods_m1 <= 2'((1 << periods_log2) - 1);
+      issue_column <= '0;
+      issue_period <= '0;
+      issue_done <= 1'b0;
+    end else if (read_en && read_grant) begin
+      if (issue_period == periods_m1) begin
+        issue_period <= '0;
+        issue_column <= issue_column + 1'b1;
+        if (issue_column == 9'd511) issue_done <= 1'b1;
+      end else begin
+        issue_period <= issue_period + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // COLUMN SUMS
+  // ---------------------------------------------------------------------------
+  logic [8:0] return_column;
+  logic [1:0] return_period;
+  logic signed [ADC_W-1:0] column_now[MAX_PERIODS];
+  logic signed [ADC_W-1:0] column_prev[MAX_PERIODS];
+  logic signed [ADC_W-1:0] column_prev2[MAX_PERIODS];
+  logic signed [AVG_W-1:0] column_sum;
+  logic signed [AVG_W-1:0] column_total;
+  logic signed [ADC_W-1:0] sample;
+  logic column_complete;
+  logic avg_write;
+  logic [8:0] avg_write_addr;
+  logic signed [AVG_W-1:0] avg_write_data;
+  logic term_start;
+  logic pass_done;
+  logic signed [ADC_W-1:0] left[MAX_PERIODS];  // columns i-2, i-1 and i at completion of i
+  logic signed [ADC_W-1:0] centre[MAX_PERIODS];
+  logic signed [ADC_W-1:0] right[MAX_PERIODS];
+
+  // The blank bit has no meaning for the average.
+  assign sample = $signed(read_data[ADC_W-1:0]);
+  logic unused_blank;
+  assign unused_blank = read_data[ADC_W];
+  assign column_total = ((return_period == 0) ? '0 : column_sum) + AVG_W'(sample);
+  assign column_complete = read_valid && (return_period == periods_m1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_column <= '0;
+      return_period <= '0;
+      column_sum <= '0;
+      for (int p = 0; p < MAX_PERIODS; p++) begin
+        column_now[p] <= '0;
+        column_prev[p] <= '0;
+        column_prev2[p] <= '0;
+        left[p] <= '0;
+        centre[p] <= '0;
+        right[p] <= '0;
+      end
+      avg_write <= 1'b0;
+      avg_write_addr <= '0;
+      avg_write_data <= '0;
+      term_start <= 1'b0;
+      pass_done <= 1'b0;
+    end else begin
+      avg_write <= 1'b0;
+      term_start <= 1'b0;
+      pass_done <= 1'b0;
+      if (start && state == AVG_IDLE) begin
+        return_column <= '0;
+        return_period <= '0;
+      end else if (read_valid && state == AVG_READ) begin
+        column_sum <= column_total;
+        if (column_complete) begin
+          return_period <= '0;
+          return_column <= return_column + 1'b1;
+          avg_write <= 1'b1;
+          avg_write_addr <= return_column;
+          avg_write_data <= column_total;
+          for (int p = 0; p < MAX_PERIODS; p++) begin
+            column_prev2[p] <= column_prev[p];
+            column_prev[p] <= (2'(p) == return_period) ? sample : column_now[p];
+            left[p] <= column_prev2[p];
+            centre[p] <= column_prev[p];
+            right[p] <= (2'(p) == return_period) ? sample : column_now[p];
+          end
+          term_start <= return_column >= 9'd2;
+          pass_done <= return_column == 9'd511;
+        end else begin
+          return_period <= return_period + 1'b1;
+        end
+        column_now[return_period] <= sample;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CLOCK-OFFSET TERMS
+  // ---------------------------------------------------------------------------
+  // The snapshot of three columns holds while the next column is read.
+  logic [1:0] term_period;  // p of the next term, 0 when idle
+  logic signed [DIFF_W-1:0] step_diff;
+  logic signed [DIFF_W-1:0] slope;
+  logic term_valid;
+  logic signed [TERM_W-1:0] num_term;
+  logic [TERM_W-1:0] den_term;
+  logic product_valid;
+  logic signed [ACC_W-1:0] numerator;
+  logic [ACC_W-1:0] denominator;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_period <= '0;
+      step_diff <= '0;
+      slope <= '0;
+      term_valid <= 1'b0;
+    end else begin
+      term_valid <= 1'b0;
+      if (term_start && periods_m1 != 0) begin
+        term_period <= 2'd1;
+      end else if (term_period != 0) begin
+        step_diff <= DIFF_W'(centre[term_period]) - DIFF_W'(centre[term_period-1]);
+        slope <= DIFF_W'(right[term_period-1]) - DIFF_W'(left[term_period-1]);
+        term_valid <= 1'b1;
+        term_period <= (term_period == periods_m1) ? 2'd0 : term_period + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_valid <= 1'b0;
+      num_term <= '0;
+      den_term <= '0;
+      numerator <= '0;
+      denominator <= '0;
+    end else begin
+      product_valid <= term_valid;
+      if (term_valid) begin
+        num_term <= step_diff * slope;
+        den_term <= TERM_W'(slope * slope);
+      end
+      if (start && state == AVG_IDLE) begin
+        numerator <= '0;
+        denominator <= '0;
+      end else if (product_valid) begin
+        numerator <= numerator + ACC_W'(num_term);
+        denominator <= denominator + ACC_W'(den_term);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DIVIDER
+  // ---------------------------------------------------------------------------
+  logic [DIVIDEND_W-1:0] remainder;
+  logic [DIVIDEND_W-1:0] divisor;
+  logic [Q_W-3:0] quotient;
+  logic [3:0] divide_step;
+  logic negative;
+  logic [ACC_W-1:0] magnitude;
+  logic [3:0] drain_count;
+
+  assign magnitude = numerator[ACC_W-1] ? ACC_W'(-numerator) : ACC_W'(numerator);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= AVG_IDLE;
+      remainder <= '0;
+      divisor <= '0;
+      quotient <= '0;
+      divide_step <= '0;
+      negative <= 1'b0;
+      drain_count <= '0;
+      q <= '0;
+      done <= 1'b0;
+    end else begin
+      done <= 1'b0;
+      unique case (state)
+        AVG_IDLE: begin
+          if (start) state <= AVG_READ;
+        end
+        AVG_READ: begin
+          if (pass_done) begin
+            state <= AVG_DRAIN;
+            drain_count <= 4'd8;
+          end
+        end
+        AVG_DRAIN: begin
+          // The last column's terms are still in the pipeline.
+          drain_count <= drain_count - 1'b1;
+          if (drain_count == 0) begin
+            negative <= numerator[ACC_W-1];
+            remainder <= DIVIDEND_W'(magnitude) << 16;
+            divisor <= DIVIDEND_W'(denominator) << 15;
+            quotient <= '0;
+            divide_step <= 4'd0;
+            state <= AVG_DIVIDE;
+          end
+        end
+        AVG_DIVIDE: begin
+          if (log2_m == 0 || denominator == 0) begin
+            q <= '0;
+            state <= AVG_DONE;
+          end else if (divide_step == 0) begin
+            if (remainder >= divisor) begin
+              q <= negative ? -Q_W'(32767) : Q_W'(32767);
+              state <= AVG_DONE;
+            end else begin
+              divisor <= divisor >> 1;
+              divide_step <= 4'd1;
+            end
+          end else begin
+            if (remainder >= divisor) begin
+              remainder <= remainder - divisor;
+              quotient <= {quotient[Q_W-4:0], 1'b1};
+            end else begin
+              quotient <= {quotient[Q_W-4:0], 1'b0};
+            end
+            divisor <= divisor >> 1;
+            divide_step <= divide_step + 1'b1;
+            if (divide_step == 4'd15) begin
+              state <= AVG_DONE;
+              q <= negative ? -$signed({1'b0, quotient[Q_W-3:0], remainder >= divisor})
+                            : $signed({1'b0, quotient[Q_W-3:0], remainder >= divisor});
+            end
+          end
+        end
+        default: begin
+          done <= 1'b1;
+          state <= AVG_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign busy = state != AVG_IDLE;
+
+  // ---------------------------------------------------------------------------
+  // AVERAGE MEMORY
+  // ---------------------------------------------------------------------------
+  logic       ram_en;
+  logic [8:0] ram_addr;
+  logic [AVG_W-1:0] ram_rdata;
+
+  assign ram_en = avg_write || avg_read_en;
+  assign ram_addr = avg_write ? avg_write_addr : avg_read_addr;
+  assign avg_read_data = $signed(ram_rdata);
+
+  nks_ram_1rw #(
+      .DEPTH(512),
+      .WIDTH(AVG_W)
+  ) u_average (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (ram_en),
+      .we   (avg_write),
+      .addr (ram_addr),
+      .wdata(avg_write_data),
+      .rdata(ram_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  a_feed_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) avg_read_en |-> !busy);
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> state == AVG_IDLE);
+
+  a_periods :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> periods_log2 <= 2'd2);
+
+endmodule

@@ -1,0 +1,118 @@
+// Sample buffer of the receive synchronizer, two single-port banks by sample parity.
+module nks_rx_sync_buffer #(
+    parameter  int unsigned DEPTH  = 8192,
+    parameter  int unsigned WIDTH  = 13,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Sample write
+    input logic              write_en,
+    input logic [ADDR_W-1:0] write_addr,
+    input logic [ WIDTH-1:0] write_data,
+
+    // Correlator reads, never refused
+    input logic              corr_en,
+    input logic [ADDR_W-1:0] corr_addr,
+
+    // Block reads, taken when the bank is free
+    input  logic              block_en,
+    output logic              block_grant,
+    input  logic [ADDR_W-1:0] block_addr,
+
+    output logic [WIDTH-1:0] corr_data,  // one cycle after the read
+    output logic             corr_rvalid,
+    output logic [WIDTH-1:0] block_data,
+    output logic             block_rvalid
+);
+
+  localparam int unsigned BANK_DEPTH = DEPTH / 2;
+  localparam int unsigned BANK_ADDR_W = ADDR_W - 1;
+
+  // ---------------------------------------------------------------------------
+  // BANK ARBITRATION
+  // ---------------------------------------------------------------------------
+  logic [1:0] busy;
+  logic [1:0] bank_en;
+  logic [1:0] bank_we;
+  logic [BANK_ADDR_W-1:0] bank_addr[2];
+  logic [WIDTH-1:0] bank_rdata[2];
+  logic corr_bank;
+  logic block_bank;
+
+  always_comb begin
+    busy = '0;
+    if (write_en) busy[write_addr[0]] = 1'b1;
+    if (corr_en) busy[corr_addr[0]] = 1'b1;
+  end
+
+  assign block_grant = block_en && !busy[block_addr[0]];
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    always_comb begin
+      bank_en[b] = 1'b0;
+      bank_we[b] = 1'b0;
+      bank_addr[b] = block_addr[ADDR_W-1:1];
+      if (write_en && write_addr[0] == 1'(b)) begin
+        bank_en[b] = 1'b1;
+        bank_we[b] = 1'b1;
+        bank_addr[b] = write_addr[ADDR_W-1:1];
+      end else if (corr_en && corr_addr[0] == 1'(b)) begin
+        bank_en[b] = 1'b1;
+        bank_addr[b] = corr_addr[ADDR_W-1:1];
+      end else if (block_grant && block_addr[0] == 1'(b)) begin
+        bank_en[b] = 1'b1;
+      end
+    end
+
+    nks_ram_1rw #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(WIDTH)
+    ) u_bank (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (bank_en[b]),
+        .we   (bank_we[b]),
+        .addr (bank_addr[b]),
+        .wdata(write_data),
+        .rdata(bank_rdata[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // READ RETURN
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_bank    <= 1'b0;
+      block_bank   <= 1'b0;
+      corr_rvalid  <= 1'b0;
+      block_rvalid <= 1'b0;
+    end else begin
+      corr_rvalid  <= corr_en;
+      block_rvalid <= block_grant;
+      if (corr_en) begin
+        corr_bank <= corr_addr[0];
+      end
+      if (block_grant) begin
+        block_bank <= block_addr[0];
+      end
+    end
+  end
+
+  assign corr_data  = bank_rdata[corr_bank];
+  assign block_data = bank_rdata[block_bank];
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  // The correlator's reads are scheduled between sample writes.
+  a_corr_not_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(corr_en && write_en));
+
+  a_block_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_grant |-> !(corr_en && corr_addr[0] == block_addr[0]));
+
+endmodule
