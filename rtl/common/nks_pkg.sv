@@ -76,7 +76,7 @@ package nks_pkg;
       llr_width: 6,
       llr_acc_width: 8,
       ext_width: 7,
-      metric_width: 10,
+      metric_width: 12,
       gain_width: 6,
       sample_buffer_depth: 8192,
       status_fifo_depth: MAX_PB_PER_FRAME,
