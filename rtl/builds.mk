@@ -32,3 +32,7 @@ nks_turbo_dec_FILES := rtl/common/common.f rtl/turbo_dec/turbo_dec.f
 LINT_TOPS += nks_rx_back
 ELAB_TOPS += nks_rx_back
 nks_rx_back_FILES := rtl/common/common.f rtl/rx_back/rx_back.f
+
+LINT_TOPS += nks_chest
+ELAB_TOPS += nks_chest
+nks_chest_FILES := rtl/common/common.f rtl/chest/chest.f
