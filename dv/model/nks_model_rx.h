@@ -227,4 +227,26 @@ class BackEnd {
   std::vector<Slot> slots_;
 };
 
+// WHOLE RECEIVE CHAIN
+
+struct RxSymbol {
+  std::vector<Carrier> carriers;  // every used carrier, ascending
+  bool erased = false;
+};
+
+struct RxFrame {
+  BackEnd::FcOutcome fc;
+  DecodeResult fc_decode;
+  std::vector<RowBeat> rows;            // payload row beats
+  std::vector<DecodeResult> decodes;    // per PB, empty for a short PB
+  std::vector<BackEnd::Record> records; // per PB, in PB order
+};
+
+// One frame from equalized carriers to the back end's records, with the
+// decoder running to its verdicts (no backlog cap or deadline). The caller
+// owns `back`, and reports the host's reads on it.
+RxFrame receive_frame(BackEnd &back, int frame_id, const RxSymbol &fc_symbol,
+                      const std::vector<RxSymbol> &payload, const MapInfo &map, int rx_iter_limit,
+                      int fc_iter_limit, const RxConfig &config = RxConfig{});
+
 }  // namespace nks::rx

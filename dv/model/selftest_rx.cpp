@@ -598,6 +598,89 @@ void check_back_end(Checker &check, Random &random) {
               "a MINI-ROBO frame token");
 }
 
+// WHOLE CHAIN
+
+rx::Carrier carrier_of(const Bits &item, size_t &position, int code, int eq_width) {
+  static const int kBits[9] = {0, 1, 2, 3, 4, 6, 8, 10, 12};
+  int n = code <= 8 ? kBits[code] : 0;
+  uint32_t bits = 0;
+  for (int b = 0; b < n; ++b, ++position) {
+    if (position < item.size()) bits |= uint32_t(item[position]) << b;
+  }
+  rx::Carrier c;
+  if (n > 0) c = ideal_point(code, bits, eq_width);
+  c.code = uint8_t(code);
+  c.weight = 0xf0;  // every noiseless 4096-QAM bit well away from 0
+  return c;
+}
+
+// Frames built from the transmit model's FC and payload items on a random
+// map and mask come back through the whole receive model exact, and a frame
+// cut short reports its missing PBs as short.
+void check_chain(Checker &check, Random &random) {
+  for (int trial = 0; trial < 6; ++trial) {
+    CarrierMask mask;
+    mask.band = trial % 2 ? Band::mhz50 : Band::mhz30;
+    for (int k = 0; k < kCarriers; ++k) mask.notched[k] = random.below(5) == 0;
+    ToneMap map;
+    for (int k = 0; k < kCarriers; ++k) map.code[k] = uint8_t(random.below(11) == 0 ? 9 + random.below(7) : random.below(9));
+    std::vector<int> used = used_carriers(mask);
+    int count = int(used.size());
+
+    FcFields fields;
+    fields.robo = trial < 3 ? Robo::off : Robo(1 + trial % 3);
+    fields.pb_size = fields.robo == Robo::off ? PbSize(1 + random.below(2)) : robo_pb_size(fields.robo);
+    fields.rate = fields.robo == Robo::off ? CodeRate(random.below(3)) : CodeRate::half;
+    fields.pb_count = 1 + int(random.below(3));
+    fields.tone_map = 4;
+    fields.frame_id = 0x21;
+    Loading loading = fields.robo == Robo::off ? payload_loading(map, mask) : qpsk_loading(mask);
+    int coded = pb_coded_bits(fields.pb_size, fields.rate, fields.robo);
+    fields.symbols = symbol_count(fields.pb_count, coded, loading.total);
+    std::vector<Bits> pbs;
+    for (int k = 0; k < fields.pb_count; ++k) {
+      pbs.push_back(random_bits(random, fields.pb_size == PbSize::small ? 1056 : 4128));
+    }
+    Bits fc_bits = fc_item(fc_block(fields), count);
+    Bits item = payload_item(pbs, fields.pb_size, fields.rate, fields.robo, count);
+
+    rx::RxSymbol fc_symbol;
+    size_t position = 0;
+    for (int k = 0; k < count; ++k) fc_symbol.carriers.push_back(carrier_of(fc_bits, position, 2, 14));
+    std::vector<rx::RxSymbol> symbols(fields.symbols);
+    position = 0;
+    for (auto &symbol : symbols) {
+      for (int k = 0; k < count; ++k) {
+        int code = fields.robo == Robo::off ? map.code[used[k]] : 2;
+        symbol.carriers.push_back(carrier_of(item, position, code, 14));
+      }
+    }
+
+    rx::RxConfig config;
+    rx::BackEnd back(config);
+    rx::MapInfo info{3, loading.total, count};
+    rx::RxFrame frame = rx::receive_frame(back, 7, fc_symbol, symbols, info, 8, 4, config);
+    bool exact = !frame.fc.info.refused && frame.fc_decode.passed &&
+                 int(frame.records.size()) == fields.pb_count;
+    for (int k = 0; exact && k < fields.pb_count; ++k) {
+      exact = frame.records[k].status == rx::status_word(7, k, rx::PbResult::pass, 1, frame.decodes[k].mean_llr) &&
+              frame.records[k].body == rx::body_words(scramble(crc32_append(pbs[k])));
+    }
+    check.check(exact, "frame of " + std::to_string(fields.pb_count) + " PBs, ROBO " +
+                           std::to_string(int(fields.robo)) + ", on " + std::to_string(count) +
+                           " carriers through the whole receive model");
+
+    // The same frame without its last symbol loses its last PB or more.
+    symbols.pop_back();
+    rx::BackEnd cut_back(config);
+    rx::RxFrame cut = rx::receive_frame(cut_back, 8, fc_symbol, symbols, info, 8, 4, config);
+    int last = fields.pb_count - 1;
+    check.check(int(cut.records.size()) == fields.pb_count &&
+                    cut.records[last].status == rx::status_word(8, last, rx::PbResult::short_pb, 0, 0),
+                "a frame missing its last symbol reports a short PB");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -613,5 +696,6 @@ int main(int argc, char **argv) {
   check_double_chain(check, random);
   check_iteration_control(check, random);
   check_back_end(check, random);
+  check_chain(check, random);
   return check.finish();
 }

@@ -149,7 +149,8 @@ struct Point {
 };
 
 // Runs PBs in batches on several threads until both chains have enough
-// errors or the PB limit is reached. Seeds depend only on the PB index.
+// errors or the PB limit is reached. A PB seed depends on the mode, the SNR
+// and the PB index, never on the thread.
 void run_point(const Mode &mode, int mode_index, Point &point, int min_pbs, int max_pbs,
                int target_errors, const Options &options) {
   const int batch = 100;
