@@ -405,4 +405,91 @@ package nks_pkg;
     logic [USED_CARRIERS_W-1:0] used_carriers;  // committed mask and band
   } map_query_rsp_t;
 
+  // ---------------------------------------------------------------------------
+  // HOST INTERFACE
+  // ---------------------------------------------------------------------------
+  localparam int NUM_PRIORITIES = 4;
+  localparam int NUM_BPC_LEVELS = 4;
+  localparam int TM_WORDS = NUM_BINS / 8;  // tone-map words of a slot
+  localparam int MASK_WORDS = NUM_BINS / 32;  // 32-bit words of the notch mask
+
+  typedef struct packed {
+    logic [3:0] deferral;  // deferral counter limit
+    logic [7:0] window;    // contention window in slots
+  } backoff_entry_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic [7:0]  link;   // TDMA link
+    logic [1:0]  kind;   // 0 beacon, 1 CSMA, 2 TDMA, 3 stay-out
+    logic [11:0] start;  // allocation units from the beacon period start
+  } access_region_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [MAP_W-1:0] map;
+    logic [11:0]      start;  // allocation units from the line-cycle start
+  } tm_region_t;
+
+  // Register settings for the other units
+  typedef struct packed {
+    logic tx_enable;
+    logic rx_enable;
+    logic sack_enable;
+    logic [7:0] station;
+    logic [ITER_W-1:0] iter_limit;
+    logic [GI_W-1:0] robo_gi;
+    logic [19:0] rifs;
+    logic [19:0] cifs;
+    logic [23:0] eifs;
+    logic [19:0] bifs;
+    logic [19:0] resp_wait;
+    logic [15:0] lfsr_seed;
+    logic [23:0] line_cfg;
+    backoff_entry_t [NUM_PRIORITIES-1:0][NUM_BPC_LEVELS-1:0] backoff;  // [priority][BPC]
+    access_region_t [NUM_ACCESS_REGIONS-1:0] access_region;
+    tm_region_t [NUM_TM_REGIONS-1:0] tm_region;
+  } host_cfg_t;
+
+  // Committed tone maps, mask and band as the channel-access engine sizes with them
+  typedef struct packed {
+    logic [MAP_SLOT_W-1:0] slot;
+    logic [BITS_PER_SYM_W-1:0] bits_per_sym;
+    code_rate_e rate;
+    logic [GI_W-1:0] gi;
+  } map_entry_t;
+
+  typedef struct packed {
+    map_entry_t [NUM_MAPS-1:0] maps;
+    logic [USED_CARRIERS_W-1:0] used_carriers;
+    band_e band;
+  } tm_table_t;
+
+  // Channel-access engine state shown in STATUS, TX_QUEUE and LINE_PERIOD
+  typedef struct packed {
+    logic line_locked;
+    logic line_free_running;
+    logic [5:0] tx_queued;
+    logic [FRAME_ID_W-1:0] head_tag;
+    logic [23:0] line_period;
+  } cae_status_t;
+
+  // One-cycle event pulses counted or raised as interrupt causes
+  typedef struct packed {
+    logic pb_status;     // RX PB status record written
+    logic missed;        // frame missed for lack of status room
+    logic dropped;       // PB body dropped for lack of body buffer space
+    logic fc_failed;     // FC block failed its checksum
+    logic pb_len_error;  // TX PB body of the wrong length
+    logic line_lost;     // line timer lost the crossings
+    logic tx_underrun;   // TX frame ended in underrun
+  } host_events_t;
+
+  // TX descriptor, three stream words
+  typedef struct packed {
+    logic [AXIS_DATA_W-1:0] word2;
+    logic [AXIS_DATA_W-1:0] word1;
+    logic [AXIS_DATA_W-1:0] word0;
+  } tx_desc_t;
+
 endpackage
