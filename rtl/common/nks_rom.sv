@@ -11,9 +11,27 @@ module nks_rom #(
     output logic [ WIDTH-1:0] rdata  // holds until the next read
 );
 
+  // The table is padded with zeros to a power of two, so that no address reads
+  // past its end in synthesis.
+  localparam int unsigned SLOTS = 2 ** ADDR_W;
+
+  typedef logic [WIDTH-1:0] padded_t[SLOTS];
+
+  // verilator coverage_off
+  function automatic padded_t pad_table();
+    padded_t padded;
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      padded[i] = (i < DEPTH) ? TABLE[i] : '0;
+    end
+    return padded;
+  endfunction
+  // verilator coverage_on
+
+  localparam padded_t PADDED = pad_table();
+
   always_ff @(posedge clk) begin
     if (en) begin
-      rdata <= TABLE[addr];
+      rdata <= PADDED[addr];
     end
   end
 
