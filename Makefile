@@ -181,10 +181,17 @@ coverage:
 	@scripts/run_test.sh --summary build/coverage/results.log || true
 	python3 scripts/coverage.py build/coverage/*/*.dat
 
+# Tests run TEST_JOBS at a time, and each prints its lines when it ends.
+TEST_JOBS ?= 1
+
+MODEL_TESTS := $(strip $(foreach t,$(UNIT_TESTS),$(if $(filter yes,$($(t)_MODEL)),$(t))))
+
+# The model library is built once up front, so parallel tests do not race on it.
 test:
 	@mkdir -p build/test
 	@rm -f build/test/results.log
-	@for t in $(UNIT_TESTS); do \
-	  $(MAKE) --no-print-directory test-$$t 2>&1 | tee -a build/test/results.log; \
-	done
+	@$(if $(MODEL_TESTS),$(MAKE) --no-print-directory $(MODEL_LIB) || true)
+	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(TEST_JOBS) -I {} sh -c \
+	  '$(MAKE) --no-print-directory test-{} > build/test/{}.out 2>&1; cat build/test/{}.out' \
+	  | tee build/test/results.log
 	@scripts/run_test.sh --summary build/test/results.log

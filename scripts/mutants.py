@@ -291,6 +291,9 @@ def copy_tree(target):
         if source.is_file():
             (target / name).parent.mkdir(parents=True, exist_ok=True)
             shutil.copy2(source, target / name)
+    # The model library does not depend on the RTL, so a built one is reused
+    if (ROOT / "build" / "model").is_dir():
+        shutil.copytree(ROOT / "build" / "model", target / "build" / "model")
 
 
 def apply(row, tree):
