@@ -25,3 +25,5 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Receive back end, integration: the map query port and the ``fc_fail`` and ``refused`` frame-info fields have no counterpart in the host, sync, estimator or channel-access units yet. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked only by an assertion in the unit testbench.
 - Coding chapter, ROBO copier: ``make test-selftest_tx_robo`` fails. For 17 used-carrier counts with MINI-ROBO (all 2,176 bits at 1,360 carriers), 15 with ROBO (2,496 of 8,320 bits at 1,664) and 2 with HS-ROBO (872 bits at 438), some coded bits have two copies on one used carrier, so those copies add time diversity only.
 - Receive chain, strong ROBO frames: ``rx_chain_strong`` (demapper, decoder and back end on noiseless points) fails because a ROBO frame at a high SNR weight gives full-scale combined LLRs, which the decoder's 10-bit state metrics cannot order (the metric width issue above). The same chain passes with 12-bit metrics (``rx_chain_m12``) and at moderate weights (``rx_chain``). A strong ROBO frame, such as a beacon on a clean line, would therefore fail with the shipped configuration.
+- Layout: ``make pnr TOP=nks_common_sample`` (the common library at sample sizes) does not close. The better of two runs (macro halo 2 um, then 6 um) left 1,185 detailed-route violations, mostly M4 spacing and shorts at the pin edges of the ``fakeregfile_128x64`` macros, and extraction stops on them, so no timing after layout was obtained. No unit has been taken through layout.
+- Equivalence: ``make equiv`` proves synthesized netlists only, not routed ones. On ``nks_common_sample`` it is inconclusive under the control rule because that top resets its flops from its own reset synchronizer.
