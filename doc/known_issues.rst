@@ -9,14 +9,12 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Transmit bit path, integration: rejected and aborted frames rely on the channel-access engine sending a frame token with ``discard`` set so that their PBs are consumed. No test above the unit covers this yet.
 - Model tests: the transmit model self-tests and the channel and AFE tests are defined in ``dv/model/test.mk``, which the Makefile does not include, so ``make test`` does not run them.
 - Top-level loopback: none of the ``top_*`` tests of the verification plan is written, and no cover point is collected yet.
-- Coding chapter, scrambler: the text says the first ten feedback bits of a PB are all ones, but the register rule it gives (all ones, ``f = r[10] ^ r[3]``) yields 0001110001. The model and its self-test follow the register rule.
 - Shaper, preamble and PRS: both are played from ROM on every eighth carrier of the 1.8 to 30 MHz band and ignore the notch mask, so notched bands still carry preamble and PRS energy.
 - Shaper, short guard intervals: at guard intervals from 556 to 743 samples the receiver's FFT window includes up to 94 samples of each ramp, an inter-carrier interference floor of about -41.6 dB at 556 (symbol chapter). Found by calculation, not measured in a loopback.
 - Shaper, late symbol: a symbol that is not complete in its bank when its extended start comes is only caught by an assertion, and the hardware has no recovery. The deadline margin is exercised by the transmit chain test (mapper, FFT and shaper), but only for the frames it draws.
 - Mapper and shaper, timing: 400 MHz was checked only with the synthesis estimate at the slow corner (about 20 ps to spare as built for area), not after layout.
 - FFT, accuracy: the FFT's own rounding noise is about 48 dB below the loaded bins at the receive level of the FFT chapter (ADC at -12 dBFS). The fixed-point accuracy study feeds points straight into the demapper, so this noise is not yet part of the 0.5 dB comparison for 4096-QAM at rate 8/9. Found by calculation and the unit test's error figures.
 - FFT, timing: 400 MHz was checked only with the synthesis estimate of ``nks_fft`` alone at the slow corner (about 9 ps to spare as built for area, the latest path in a twiddle multiplier), not after layout and not by a make target.
-- Turbo decoder, metric width: the package sets ``metric_width`` to 10, but modulo comparison is exact only from 12 bits with 8-bit combined LLRs and 7-bit extrinsics (decoder chapter, "Fixed-point range"). At 10 bits noiseless blocks with saturated combined LLRs (five ROBO copies of full-scale demapper LLRs) decode wrongly, so ``turbo_dec_saturated`` fails. The same RTL built with 12 bits passes it (``turbo_dec_m12``), and the receive model already defaults to 12.
 - Turbo decoder, area: each input buffer is 32 banks of 2,080 bits, each under the macro threshold, so the two buffers take about 133,000 flip-flops.
 - Turbo decoder, timing: 400 MHz was checked only with the synthesis estimate of ``nks_turbo_dec`` alone at the slow corner (about 12 ps to spare as built for area), not after layout and not by a make target.
 - Turbo decoder, deadline: the ``frame_end`` input must come from the receive synchronizer, which is not built yet. The deadline and the backlog cap are tested in the unit testbench only, not at the top mode with the demapper's real timing.
@@ -24,6 +22,5 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Demapper, frame information: a payload symbol waits at the input until a frame-info token with its frame ID arrives. If an upstream fault sends payload symbols of a frame whose FC never reached the back end, the receive path stalls until reset. There is no timeout.
 - Receive back end, integration: the map query port and the ``fc_fail`` and ``refused`` frame-info fields have no counterpart in the host, sync, estimator or channel-access units yet. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked only by an assertion in the unit testbench.
 - Coding chapter, ROBO copier: ``make test-selftest_tx_robo`` fails. For 17 used-carrier counts with MINI-ROBO (all 2,176 bits at 1,360 carriers), 15 with ROBO (2,496 of 8,320 bits at 1,664) and 2 with HS-ROBO (872 bits at 438), some coded bits have two copies on one used carrier, so those copies add time diversity only.
-- Receive chain, strong ROBO frames: ``rx_chain_strong`` (demapper, decoder and back end on noiseless points) fails because a ROBO frame at a high SNR weight gives full-scale combined LLRs, which the decoder's 10-bit state metrics cannot order (the metric width issue above). The same chain passes with 12-bit metrics (``rx_chain_m12``) and at moderate weights (``rx_chain``). A strong ROBO frame, such as a beacon on a clean line, would therefore fail with the shipped configuration.
 - Layout: ``make pnr TOP=nks_common_sample`` (the common library at sample sizes) does not close. The better of two runs (macro halo 2 um, then 6 um) left 1,185 detailed-route violations, mostly M4 spacing and shorts at the pin edges of the ``fakeregfile_128x64`` macros, and extraction stops on them, so no timing after layout was obtained. No unit has been taken through layout.
 - Equivalence: ``make equiv`` proves synthesized netlists only, not routed ones. On ``nks_common_sample`` it is inconclusive under the control rule because that top resets its flops from its own reset synchronizer.

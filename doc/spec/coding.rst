@@ -62,7 +62,6 @@ For each bit in on-air order:
 - the output bit is the input bit XOR ``f``
 - ``r[10..2] <= r[9..1]`` and ``r[1] <= f``
 
-The first ten feedback bits of a PB are therefore all ones.
 
 Turbo encoder
 -------------
