@@ -36,3 +36,7 @@ nks_rx_back_FILES := rtl/common/common.f rtl/rx_back/rx_back.f
 LINT_TOPS += nks_chest
 ELAB_TOPS += nks_chest
 nks_chest_FILES := rtl/common/common.f rtl/chest/chest.f
+
+LINT_TOPS += nks_rx_sync
+ELAB_TOPS += nks_rx_sync
+nks_rx_sync_FILES := rtl/common/common.f rtl/rx_sync/rx_sync.f

@@ -61,12 +61,12 @@ module nks_rx_sync #(
   localparam int unsigned DRIFT_W = 44;
   localparam int unsigned STEP_W = 15;
   localparam int unsigned OFFSET_W = nks_pkg::SAMPLE_OFFSET_W;
-  localparam logic [INDEX_W-1:0] TIMING_OFFSET = INDEX_W'(4238);
+  localparam logic [INDEX_W-1:0] TIMING_OFFSET = INDEX_W'(4252);
   localparam logic [INDEX_W-1:0] BOUNDARY_LIMIT = INDEX_W'(4096);
   localparam logic [INDEX_W-1:0] INFO_LIMIT = INDEX_W'(10240);
   localparam logic [INDEX_W-1:0] FRAME_TAIL = INDEX_W'(4591);  // window start to last frame sample
   localparam int unsigned AGC_SETTLE = 16;
-  localparam int unsigned AGC_HOLD = 512;
+  localparam int unsigned AGC_HOLD = 528;
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -80,9 +80,10 @@ module nks_rx_sync #(
   // ---------------------------------------------------------------------------
   // FRONT END
   // ---------------------------------------------------------------------------
-  logic                    search;
+  logic                    agc_run;
   logic                    restart;
   logic                    gain_changed;
+  logic                    gain_kept;
   index_t                  change_index;
   logic                    write_en;
   index_t                  write_index;
@@ -98,10 +99,11 @@ module nks_rx_sync #(
       .rst_n        (rst_n),
       .afe_tick     (afe_tick),
       .adc_data     (adc_data),
-      .search       (search),
+      .agc_run      (agc_run),
       .restart      (restart),
       .afe_gain     (afe_gain),
       .gain_changed (gain_changed),
+      .gain_kept    (gain_kept),
       .change_index (change_index),
       .write_en     (write_en),
       .write_index  (write_index),
@@ -322,6 +324,23 @@ module nks_rx_sync #(
 
   assign gain_recent = gain_age < 13'd4096;
 
+  // First sample of the current search, so that correlator results still in
+  // flight from before a return to search are never taken for a detection.
+  index_t search_first;
+  logic   search_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_first <= '0;
+      search_armed <= 1'b0;
+    end else if (write_en && write_first) begin
+      search_first <= write_index;
+      search_armed <= 1'b1;
+    end else if (restart) begin
+      search_armed <= 1'b0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // CONTROL
   // ---------------------------------------------------------------------------
@@ -366,6 +385,7 @@ module nks_rx_sync #(
   logic   c_prev_nonneg;
   logic   prs_mode;
   logic   probe_pass;
+  logic   agc_frozen;
   logic [nks_pkg::GI_W-1:0] frame_fc_gi;
   logic [nks_pkg::FRAME_ID_W-1:0] frame_id;
   logic [nks_pkg::FRAME_ID_W-1:0] next_frame_id;
@@ -442,7 +462,8 @@ module nks_rx_sync #(
 
   assign since_gain = corr_index - gain_index;
   assign hold_ok = !gain_recent || $signed(since_gain) >= $signed(index_t'(AGC_HOLD));
-  assign detect_now = state == ST_SEARCH && corr_valid && corr_detect && hold_ok;
+  assign detect_now = state == ST_SEARCH && corr_valid && corr_detect && hold_ok && search_armed &&
+      reached(corr_index, search_first);
   assign since_detect = corr_index - detect_index;
 
   // Averaging choice
@@ -479,6 +500,7 @@ module nks_rx_sync #(
       c_prev_nonneg <= 1'b0;
       prs_mode <= 1'b0;
       probe_pass <= 1'b0;
+      agc_frozen <= 1'b0;
       frame_fc_gi <= '0;
       frame_id <= '0;
       next_frame_id <= '0;
@@ -536,6 +558,7 @@ module nks_rx_sync #(
             detect_index <= corr_index;
             prs_mode <= prs_history[2];
             frame_fc_gi <= fc_gi;
+            agc_frozen <= 1'b0;
             probe_state <= PROBE_COPY;
             edge_state <= EDGE_SEARCH;
           end
@@ -543,6 +566,9 @@ module nks_rx_sync #(
 
         // ---------------------------------------------------------------------
         ST_DETECTED: begin
+          // The AGC runs on until a block keeps the gain
+          if (gain_kept) agc_frozen <= 1'b1;
+
           // Probe block: copy one period, then eight repetitions into the FFT
           unique case (probe_state)
             PROBE_COPY: begin
@@ -577,7 +603,7 @@ module nks_rx_sync #(
             default: ;
           endcase
 
-          // Boundary: sign change of C, confirmed 128 and 256 samples on
+          // Boundary: sign change of the sign correlation, confirmed 128 and 256 samples on
           if (corr_valid && reached(corr_index, detect_index + 1'b1)) begin
             unique case (edge_state)
               EDGE_SEARCH: begin
@@ -613,7 +639,7 @@ module nks_rx_sync #(
               restart <= 1'b1;
               cs_busy <= 1'b0;
             end else if (edge_state == EDGE_FOUND) begin
-              if (!choose_ok) begin
+              if (!choose_ok || !agc_frozen) begin
                 state <= ST_SEARCH;
                 restart <= 1'b1;
                 cs_busy <= 1'b0;
@@ -763,7 +789,7 @@ module nks_rx_sync #(
     end
   end
 
-  assign search = state == ST_SEARCH;
+  assign agc_run = state == ST_SEARCH || (state == ST_DETECTED && !agc_frozen);
   assign corr_enable = state != ST_FRAME;
 
   // ---------------------------------------------------------------------------
@@ -793,8 +819,9 @@ module nks_rx_sync #(
   assert property (@(posedge clk) disable iff (!rst_n)
       probe_result_valid |-> state == ST_DETECTED && probe_state == PROBE_WAIT);
 
-  a_no_detect_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) cs_busy |-> !search);
+  a_gain_frozen_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_FRAME && $past(state == ST_FRAME) |-> $stable(afe_gain));
 
   a_valid_needs_grant :
   assert property (@(posedge clk) disable iff (!rst_n) fft_valid |-> fft_gnt && fft_req);

@@ -168,6 +168,7 @@ module nks_rx_sync_average #(
   // ---------------------------------------------------------------------------
   // The snapshot of three columns holds while the next column is read.
   logic [1:0] term_period;  // p of the next term, 0 when idle
+  logic [1:0] term_before;  // p - 1
   logic signed [DIFF_W-1:0] step_diff;
   logic signed [DIFF_W-1:0] slope;
   logic term_valid;
@@ -176,6 +177,8 @@ module nks_rx_sync_average #(
   logic product_valid;
   logic signed [ACC_W-1:0] numerator;
   logic [ACC_W-1:0] denominator;
+
+  assign term_before = term_period - 2'd1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,8 +191,8 @@ module nks_rx_sync_average #(
       if (term_start && periods_m1 != 0) begin
         term_period <= 2'd1;
       end else if (term_period != 0) begin
-        step_diff <= DIFF_W'(centre[term_period]) - DIFF_W'(centre[term_period-1]);
-        slope <= DIFF_W'(right[term_period-1]) - DIFF_W'(left[term_period-1]);
+        step_diff <= DIFF_W'(centre[term_period]) - DIFF_W'(centre[term_before]);
+        slope <= DIFF_W'(right[term_before]) - DIFF_W'(left[term_before]);
         term_valid <= 1'b1;
         term_period <= (term_period == periods_m1) ? 2'd0 : term_period + 1'b1;
       end
@@ -273,7 +276,7 @@ module nks_rx_sync_average #(
             state <= AVG_DONE;
           end else if (divide_step == 0) begin
             if (remainder >= divisor) begin
-              q <= negative ? -Q_W'(32767) : Q_W'(32767);
+              q <= negative ? Q_W'(32767) : -Q_W'(32767);
               state <= AVG_DONE;
             end else begin
               divisor <= divisor >> 1;
@@ -290,8 +293,8 @@ module nks_rx_sync_average #(
             divide_step <= divide_step + 1'b1;
             if (divide_step == 4'd15) begin
               state <= AVG_DONE;
-              q <= negative ? -$signed({1'b0, quotient[Q_W-3:0], remainder >= divisor})
-                            : $signed({1'b0, quotient[Q_W-3:0], remainder >= divisor});
+              q <= negative ? $signed({1'b0, quotient[Q_W-3:0], remainder >= divisor})
+                            : -$signed({1'b0, quotient[Q_W-3:0], remainder >= divisor});
             end
           end
         end

@@ -27,13 +27,14 @@ module nks_rx_sync_corr #(
     // Sums after sample `out_index`
     output logic                    out_valid,
     output logic [INDEX_W-1:0]      out_index,
-    output logic                    out_negative,  // C < 0
+    output logic                    out_negative,  // the sign correlation is below zero
     output logic                    out_detect  // 2 C2 >= E2 and E2 above the floor, full history
 );
 
   localparam int unsigned PRODUCT_W = 2 * ADC_W;
   localparam int unsigned DIFF_W = PRODUCT_W + 1;
   localparam int unsigned FILL_W = 11;
+  localparam int unsigned SIGN_W = 11;  // sign correlation over 512 samples
   localparam logic signed [SUM_W-1:0] DETECT_FLOOR = SUM_W'(65536);
 
   // ---------------------------------------------------------------------------
@@ -114,9 +115,16 @@ module nks_rx_sync_corr #(
   // ---------------------------------------------------------------------------
   // PRODUCTS
   // ---------------------------------------------------------------------------
+  function automatic logic signed [1:0] sign_product(logic signed [ADC_W-1:0] first,
+                                                     logic signed [ADC_W-1:0] second);
+    if (first == 0 || second == 0) return 2'sd0;
+    return (first[ADC_W-1] == second[ADC_W-1]) ? 2'sd1 : -2'sd1;
+  endfunction
+
   logic signed [ADC_W-1:0] y_d;
   logic                    stage_p;
-  logic signed [PRODUCT_W-1:0] p_ab, p_bc, p_cd, p_aa, p_cc;
+  logic signed [PRODUCT_W-1:0] p_ab, p_cd, p_aa, p_cc;
+  logic signed [1:0]           s_ab, s_bc;  // products of the signs
   logic [INDEX_W-1:0]      index_p;
   logic                    first_p;
   logic                    full_p;
@@ -127,7 +135,8 @@ module nks_rx_sync_corr #(
     if (!rst_n) begin
       stage_p <= 1'b0;
       p_ab <= '0;
-      p_bc <= '0;
+      s_ab <= '0;
+      s_bc <= '0;
       p_cd <= '0;
       p_aa <= '0;
       p_cc <= '0;
@@ -138,7 +147,8 @@ module nks_rx_sync_corr #(
       stage_p <= return_step[2] && active;
       if (return_step[2]) begin
         p_ab <= y_a * y_b;
-        p_bc <= y_b * y_c;
+        s_ab <= sign_product(y_a, y_b);
+        s_bc <= sign_product(y_b, y_c);
         p_cd <= y_c * y_d;
         p_aa <= y_a * y_a;
         p_cc <= y_c * y_c;
@@ -153,11 +163,13 @@ module nks_rx_sync_corr #(
   // RUNNING SUMS
   // ---------------------------------------------------------------------------
   logic                     stage_d;
-  logic signed [DIFF_W-1:0] d_c, d_c2, d_e2;
+  logic signed [DIFF_W-1:0] d_c2, d_e2;
+  logic signed [2:0]        d_s;
   logic [INDEX_W-1:0]       index_d;
   logic                     first_d;
   logic                     full_d;
-  logic signed [SUM_W-1:0]  sum_c, sum_c2, sum_e2;
+  logic signed [SUM_W-1:0]  sum_c2, sum_e2;
+  logic signed [SIGN_W-1:0] sum_s;
   logic                     stage_s;
   logic [INDEX_W-1:0]       index_s;
   logic                     full_s;
@@ -165,14 +177,14 @@ module nks_rx_sync_corr #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_d <= 1'b0;
-      d_c <= '0;
+      d_s <= '0;
       d_c2 <= '0;
       d_e2 <= '0;
       index_d <= '0;
       first_d <= 1'b0;
       full_d <= 1'b0;
       stage_s <= 1'b0;
-      sum_c <= '0;
+      sum_s <= '0;
       sum_c2 <= '0;
       sum_e2 <= '0;
       index_s <= '0;
@@ -180,7 +192,7 @@ module nks_rx_sync_corr #(
     end else begin
       stage_d <= stage_p;
       if (stage_p) begin
-        d_c <= DIFF_W'(p_ab) - DIFF_W'(p_bc);
+        d_s <= 3'(s_ab) - 3'(s_bc);
         d_c2 <= DIFF_W'(p_ab) - DIFF_W'(p_cd);
         d_e2 <= DIFF_W'(p_aa) - DIFF_W'(p_cc);
         index_d <= index_p;
@@ -189,7 +201,7 @@ module nks_rx_sync_corr #(
       end
       stage_s <= stage_d;
       if (stage_d) begin
-        sum_c <= (first_d ? '0 : sum_c) + SUM_W'(d_c);
+        sum_s <= (first_d ? '0 : sum_s) + SIGN_W'(d_s);
         sum_c2 <= (first_d ? '0 : sum_c2) + SUM_W'(d_c2);
         sum_e2 <= (first_d ? '0 : sum_e2) + SUM_W'(d_e2);
         index_s <= index_d;
@@ -200,7 +212,7 @@ module nks_rx_sync_corr #(
 
   assign out_valid = stage_s;
   assign out_index = index_s;
-  assign out_negative = sum_c[SUM_W-1];
+  assign out_negative = sum_s[SIGN_W-1];
   assign out_detect = full_s && (2 * sum_c2 >= sum_e2) && (sum_e2 >= DETECT_FLOOR);
 
   // ---------------------------------------------------------------------------

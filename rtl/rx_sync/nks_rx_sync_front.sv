@@ -12,11 +12,12 @@ module nks_rx_sync_front #(
     input logic                    afe_tick,
     input logic signed [ADC_W-1:0] adc_data,
 
-    input logic search,   // AGC runs, blank bits stay clear
+    input logic agc_run,  // AGC runs and blank bits stay clear, else the gain is frozen
     input logic restart,  // the next sample starts a new search
 
     output logic [GAIN_W-1:0] afe_gain,
     output logic              gain_changed,  // pulse, the block ending at change_index moved the gain
+    output logic              gain_kept,     // pulse, a block ended without a change
     output logic [INDEX_W-1:0] change_index,
 
     // Sample write, two cycles after its tick
@@ -32,10 +33,11 @@ module nks_rx_sync_front #(
   localparam int unsigned SQUARE_W = 2 * ADC_W - 1;  // (-2048)^2 needs 23 bits
   localparam int unsigned WINDOW = 16;
   localparam int unsigned SHORT_W = SQUARE_W + 4;
-  localparam int unsigned POWER_W = SQUARE_W + 7;
+  localparam int unsigned AGC_BLOCK_W = 9;  // 512 samples, one SYNCP period
+  localparam int unsigned POWER_W = SQUARE_W + AGC_BLOCK_W;
   localparam int unsigned LEVEL_W = 7;
   localparam logic [SHORT_W-1:0] IMPULSE_THRESHOLD = SHORT_W'(1 << 25);
-  localparam int signed AGC_TARGET = 50;
+  localparam int signed AGC_TARGET = 54;
   localparam int unsigned AGC_SETTLE = 16;
   localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(32);
   localparam int unsigned FLAG_W = $clog2(NUM_FLAGS);
@@ -129,7 +131,7 @@ module nks_rx_sync_front #(
   assign write_en     = stage2;
   assign write_index  = next_index;
   assign write_sample = sample2;
-  assign write_blank  = mark2 && !search;
+  assign write_blank  = mark2 && !agc_run;
   assign write_first  = first2;
 
   // ---------------------------------------------------------------------------
@@ -166,7 +168,7 @@ module nks_rx_sync_front #(
 
   logic               gain_step_valid;
   logic [POWER_W-1:0] block_power;
-  logic [        6:0] block_count;
+  logic [AGC_BLOCK_W-1:0] block_count;
   logic [        4:0] settle;
   logic               block_done;
   logic [INDEX_W-1:0] block_end_index;
@@ -180,10 +182,10 @@ module nks_rx_sync_front #(
       block_end_index <= '0;
     end else begin
       block_done <= 1'b0;
-      if (stage2 && search) begin
+      if (stage2 && agc_run) begin
         if (first2) begin
           block_power <= POWER_W'(square_at_write);
-          block_count <= 7'd1;
+          block_count <= AGC_BLOCK_W'(1);
           settle <= '0;
         end else if (settle != 0) begin
           settle <= settle - 1'b1;
@@ -191,7 +193,7 @@ module nks_rx_sync_front #(
           block_power <= (block_count == 0) ? POWER_W'(square_at_write)
                                             : block_power + POWER_W'(square_at_write);
           block_count <= block_count + 1'b1;
-          if (block_count == 7'd127) begin
+          if (block_count == '1) begin
             block_done <= 1'b1;
             block_end_index <= next_index;
           end
@@ -220,14 +222,24 @@ module nks_rx_sync_front #(
   end
 
   assign level_error = (LEVEL_W + 2)'(AGC_TARGET) - (LEVEL_W + 2)'(level);
-  assign step = ((LEVEL_W + 3)'(level_error) * 3) >>> 1;
+
+  // Far above the target the input is likely clipped and reads low, so the step doubles.
+  always_comb begin
+    if (level_error < -4) begin
+      step = (LEVEL_W + 3)'(level_error) * 3;
+    end else begin
+      step = ((LEVEL_W + 3)'(level_error) * 3) >>> 1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_step_valid <= 1'b0;
+      gain_kept <= 1'b0;
       step_reg <= '0;
     end else begin
-      gain_step_valid <= block_done && search && (level_error > 1 || level_error < -1);
+      gain_step_valid <= block_done && (level_error > 1 || level_error < -1);
+      gain_kept <= block_done && level_error <= 1 && level_error >= -1;
       step_reg <= step;
     end
   end

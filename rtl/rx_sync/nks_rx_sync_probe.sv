@@ -23,23 +23,28 @@ module nks_rx_sync_probe #(
   localparam int unsigned NUM_M = LAST_M - FIRST_M + 1;
   localparam int unsigned PROBE_PASS = 107;
 
-  // Reference phases of carriers 8m, from the modulation chapter's quadratic law
-  function automatic logic [3*NUM_M-1:0] phase_table();
-    logic [3*NUM_M-1:0] table_bits;
+  // Reference phases of carriers 8m, from the modulation chapter's quadratic law. The table
+  // is padded to 256 entries so that no index can run off its end.
+  localparam int unsigned TABLE_SIZE = 256;
+
+  function automatic logic [3*TABLE_SIZE-1:0] phase_table();
+    logic [3*TABLE_SIZE-1:0] table_bits;
+    table_bits = '0;
     for (int unsigned m = FIRST_M; m <= LAST_M; m++) begin
       table_bits[3*(m-FIRST_M)+:3] = 3'((((8 * m - 80) * (8 * m - 80)) + 1152) / 2304);
     end
     return table_bits;
   endfunction
 
-  localparam logic [3*NUM_M-1:0] SYNCP_PHASE = phase_table();
+  localparam logic [3*TABLE_SIZE-1:0] SYNCP_PHASE = phase_table();
 
   // ---------------------------------------------------------------------------
   // OCTANTS
   // ---------------------------------------------------------------------------
   logic probe_block;
   logic carrier_hit;
-  logic [7:0] carrier_m;
+  logic [8:0] carrier_m;
+  logic [7:0] carrier_index;
   logic signed [FFT_W:0] rot_a0, rot_b0, rot_a1, rot_b1;
   logic [2:0] octant;
   logic [2:0] octant_store[NUM_M];
@@ -48,9 +53,11 @@ module nks_rx_sync_probe #(
   assign unused_exponent = ^fft_out_tok.exponent;
 
   assign probe_block = fft_out_tok.sym.kind == nks_pkg::SYM_PRS && !fft_out_tok.inverse;
-  assign carrier_m = 8'(fft_out_bin >> 3);
+  assign carrier_m = fft_out_bin[nks_pkg::FFT_LOG2-1:3];
+  assign carrier_index = (carrier_m >= 9'(FIRST_M) && carrier_m <= 9'(LAST_M)) ?
+      8'(carrier_m - 9'(FIRST_M)) : 8'd0;
   assign carrier_hit = fft_out_valid && probe_block && fft_out_bin[2:0] == 3'd0 &&
-      carrier_m >= 8'(FIRST_M) && carrier_m <= 8'(LAST_M);
+      carrier_m >= 9'(FIRST_M) && carrier_m <= 9'(LAST_M);
 
   always_comb begin
     logic [2:0] base;
@@ -74,7 +81,7 @@ module nks_rx_sync_probe #(
 
   always_ff @(posedge clk) begin
     if (carrier_hit) begin
-      octant_store[carrier_m-8'(FIRST_M)] <= octant - SYNCP_PHASE[3*(carrier_m-8'(FIRST_M))+:3];
+      octant_store[carrier_index] <= octant - SYNCP_PHASE[3*carrier_index+:3];
     end
   end
 
@@ -90,7 +97,7 @@ module nks_rx_sync_probe #(
   logic [2:0] d2_now;
   logic [7:0] agree;
 
-  assign z_now  = octant_store[index];
+  assign z_now  = octant_store[(index < 8'(NUM_M)) ? index : 8'(NUM_M - 1)];
   assign d1_now = z_now - z_prev;
   assign d2_now = d1_now - d1_prev;
 

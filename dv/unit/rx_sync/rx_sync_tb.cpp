@@ -1,0 +1,859 @@
+// Receive synchronizer and FFT: PPDUs from the transmit model through the channel and AFE
+// models, checked against the receive chapter's decisions and against the true timing.
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "Vnks_rx_sync_tb_top.h"
+#include "afe_model.h"
+#include "channel_model.h"
+#include "nks_model.h"
+#include "nks_tb.h"
+
+namespace {
+
+using Dut = Vnks_rx_sync_tb_top;
+
+// SYM_* codes of the symbol token
+constexpr int kKindPreamble = 0;
+constexpr int kKindFc = 1;
+constexpr int kKindPayload = 2;
+constexpr int kKindSound = 3;
+constexpr int kKindProbe = 4;
+
+// Constants of the receive chapter
+constexpr int kAgcBlock = 512;
+constexpr int kAgcSettle = 16;
+constexpr int kAgcTarget = 54;
+constexpr int kAgcHold = 528;
+constexpr long long kDetectFloor = 65536;
+constexpr int kProbePass = 107;
+constexpr int kBoundaryLimit = 4096;
+constexpr int kTimingOffset = 4252;
+constexpr long long kImpulseThreshold = 1LL << 25;
+constexpr int kInfoLimit = 10240;
+constexpr int kFrameTail = 4591;
+
+// One block as it entered the FFT
+struct Block {
+  int kind = 0;
+  int frame_id = 0;
+  int sym_idx = 0;
+  int gi = 0;
+  bool last = false;
+  bool erased = false;
+  int offset = 0;
+  int exponent = 0;
+  std::vector<int> re;
+  long start_sample = 0;  // samples written when its first sample was taken
+};
+
+// Frame information the harness returns for each FC block, in order
+struct InfoPlan {
+  bool fc_fail = false;
+  int sym_count = 0;
+  int gi = 556;
+  bool sound = true;
+};
+
+// ---------------------------------------------------------------------------
+// RECEIVE CHAPTER MODEL
+// ---------------------------------------------------------------------------
+int level_of(long long power) {
+  if (power < 2) return 0;
+  int b = 63 - __builtin_clzll(static_cast<unsigned long long>(power));
+  return 2 * b + int((power >> (b - 1)) & 1);
+}
+
+int octant_of(long long a, long long b) {
+  int base = 0;
+  if (b < 0) {
+    a = -a;
+    b = -b;
+    base = 4;
+  }
+  if (a <= 0) {
+    long long t = a;
+    a = b;
+    b = -t;
+    base += 2;
+  }
+  return b >= a ? base + 1 : base;
+}
+
+int syncp_phase(int m) {
+  const int k = 8 * m;
+  return (((k - 80) * (k - 80) + 1152) / 2304) % 8;
+}
+
+// Agreeing carriers of the reference-phase probe for a probe block
+int probe_agree(const std::vector<int> &re) {
+  nks::FftBlock in;
+  in.x.resize(4096);
+  in.sat.assign(4096, 0);
+  for (int t = 0; t < 4096; ++t) in.x[t] = nks::Cint{re[t], 0};
+  in.exponent = -4;
+  const nks::FftBlock out = nks::fft(in);
+  std::vector<int> z(154, 0);
+  for (int m = 10; m <= 153; ++m) {
+    const int o = octant_of(out.x[8 * m].re, out.x[8 * m].im);
+    z[m] = ((o - syncp_phase(m)) % 8 + 8) % 8;
+  }
+  int agree = 0;
+  for (int m = 12; m <= 153; ++m) {
+    const int d1 = ((z[m] - z[m - 1]) % 8 + 8) % 8;
+    const int d1p = ((z[m - 1] - z[m - 2]) % 8 + 8) % 8;
+    const int d2 = ((d1 - d1p) % 8 + 8) % 8;
+    if (d2 == 7 || d2 == 0 || d2 == 1) ++agree;
+  }
+  return agree;
+}
+
+struct ModelFrame {
+  long nd = -1;
+  long nc = -1;
+  long frame_start = 0;
+  int periods = 0;
+  int q = 0;
+  long frame_last = -1;
+  bool probe_pass = false;
+};
+
+struct ModelRun {
+  std::vector<Block> blocks;
+  std::vector<int> gain;  // in force at each tick
+  std::vector<ModelFrame> frames;
+  long exact_until = 0;   // samples the model covers exactly
+  std::string stop_reason;
+};
+
+// Runs the receive chapter over the samples of one reset epoch. The model stops
+// where the chapter leaves the next sample of search to cycle timing (a failed
+// probe or boundary, or a failed FC).
+ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoPlan> &plans,
+                   const std::vector<uint8_t> &prs_slot) {
+  ModelRun run;
+  const long total = long(x.size());
+  run.gain.assign(total, 32);
+  std::vector<uint8_t> mark(total, 0);
+  long long short_power = 0;
+  for (long n = 0; n < total; ++n) {
+    short_power += 1LL * x[n] * x[n];
+    if (n >= 16) short_power -= 1LL * x[n - 16] * x[n - 16];
+    mark[n] = short_power >= kImpulseThreshold;
+  }
+  std::vector<uint8_t> blank(total, 0);
+
+  int gain = 32;
+  long gain_from = 0;  // gain applies from this tick on
+  auto set_gain_from = [&](long from, int value) {
+    for (long k = std::max(0L, from); k < total; ++k) run.gain[k] = value;
+    gain_from = from;
+  };
+  (void)gain_from;
+
+  long n0 = 0;
+  int frame_id = 0;
+  size_t plan_index = 0;
+  while (n0 < total) {
+    // SEARCH
+    long ng = n0 - kAgcSettle;
+    bool changed = false;
+    long block_start = n0;
+    long long block_power = 0;
+    int block_count = 0;
+    long skip_until = n0;
+    long long c = 0, c2 = 0, e2 = 0;  // c is the sign correlation
+    auto y = [&](long k) -> long long {
+      if (k < n0 || k < 0) return 0;
+      return blank[k] ? 0 : x[k];
+    };
+    long frozen_from = -1;
+    // Returns true when the block ending at n kept the gain
+    auto agc_sample = [&](long n) -> bool {
+      if (n < skip_until) return false;
+      block_power += 1LL * x[n] * x[n];
+      ++block_count;
+      bool kept = false;
+      if (block_count == kAgcBlock) {
+        const int d = kAgcTarget - level_of(block_power);
+        kept = d >= -1 && d <= 1;
+        if (std::getenv("NKS_AGC_TRACE")) std::printf("agc block end %ld power %lld L %d gain %d\n", n, block_power, level_of(block_power), gain);
+        if (d > 1 || d < -1) {
+          const int step = d < -4 ? 3 * d : (3 * d) >> 1;
+          gain = std::min(63, std::max(0, gain + step));
+          set_gain_from(n + 2, gain);
+          ng = n;
+          changed = true;
+          skip_until = n + 1 + kAgcSettle;
+        }
+        block_power = 0;
+        block_count = 0;
+        block_start = n + 1;
+      }
+      return kept;
+    };
+    (void)block_start;
+    auto corr_sample = [&](long n) {
+      const long long a = y(n), b = y(n - 512), cc = y(n - 1024), d = y(n - 1536);
+      auto sgn = [](long long v) { return v > 0 ? 1 : (v < 0 ? -1 : 0); };
+      c += sgn(a) * sgn(b) - sgn(b) * sgn(cc);
+      c2 += a * b - cc * d;
+      e2 += a * a - cc * cc;
+    };
+    long nd = -1;
+    for (long n = n0; n < total; ++n) {
+      agc_sample(n);
+      corr_sample(n);
+      const bool hold = !changed || ng <= n - kAgcHold;
+      if (n >= n0 + 1535 && 2 * c2 >= e2 && e2 >= kDetectFloor && hold) {
+        nd = n;
+        break;
+      }
+    }
+    if (nd < 0) {
+      run.exact_until = total;
+      run.stop_reason = "end of samples in search";
+      return run;
+    }
+    if (nd + 1 < total) agc_sample(nd + 1);
+
+    ModelFrame frame;
+    frame.nd = nd;
+    const bool prs = prs_slot.size() > size_t(nd) && prs_slot[nd];
+
+    // Probe block
+    Block probe;
+    probe.kind = kKindProbe;
+    probe.frame_id = frame_id;
+    probe.exponent = -4;
+    probe.re.resize(4096);
+    for (int t = 0; t < 4096; ++t) probe.re[t] = x[nd - 511 + (t % 512)] * 16;
+    frame.probe_pass = probe_agree(probe.re) >= kProbePass;
+    run.blocks.push_back(probe);
+
+    // Boundary, from nd + 1
+    long nc = -1;
+    {
+      bool prev_nonneg = c >= 0;
+      std::vector<long long> cs;  // C from nd + 1 on
+      long candidate = -1;
+      bool rejected = false;
+      for (long n = nd + 1; n < total; ++n) {
+        // The AGC runs on until a block that ends at nd + 2 or later keeps the gain.
+        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n)) {
+          frozen_from = n + 1;
+          for (long k = frozen_from; k < total; ++k) blank[k] = mark[k];
+        }
+        corr_sample(n);
+        const bool negative = c < 0;
+        if (candidate < 0) {
+          if (n - nd > kBoundaryLimit) break;
+          if (prev_nonneg && negative) {
+            candidate = n;
+            rejected = false;
+          }
+        } else {
+          if (n == candidate + 128 && !negative) rejected = true;
+          if (n == candidate + 256) {
+            if (rejected || !negative) {
+              if (n - nd > kBoundaryLimit) break;
+              candidate = -1;
+            } else {
+              nc = candidate;
+              break;
+            }
+          }
+        }
+        prev_nonneg = !negative;
+      }
+    }
+    frame.nc = nc;
+    if (!prs && frame.probe_pass && nc >= 0 && (frozen_from < 0 || frozen_from > nc + 256)) {
+      run.frames.push_back(frame);
+      run.exact_until = nd;
+      run.stop_reason = "AGC not settled by the boundary";
+      return run;
+    }
+    if (prs || !frame.probe_pass || nc < 0) {
+      run.frames.push_back(frame);
+      run.exact_until = nd;
+      run.stop_reason = prs ? "PRS" : (!frame.probe_pass ? "probe failed" : "no boundary");
+      return run;
+    }
+
+    // Frame timing and averaging
+    const long F = nc - kTimingOffset;
+    int log2m;
+    if (ng + kAgcSettle <= F + 1536) log2m = 2;
+    else if (ng + kAgcSettle <= F + 2560) log2m = 1;
+    else if (ng + kAgcSettle <= F + 3072) log2m = 0;
+    else {
+      run.frames.push_back(frame);
+      run.exact_until = nd;
+      run.stop_reason = "no averaging choice";
+      return run;
+    }
+    const int M = 1 << log2m;
+    const long S = F + 3584 - 512L * M;
+    frame.frame_start = F;
+    frame.periods = M;
+    auto xs = [&](int i, int p) -> long long { return x[S + 512L * p + i]; };
+    std::vector<long long> avg(512);
+    for (int i = 0; i < 512; ++i) {
+      long long sum = 0;
+      for (int p = 0; p < M; ++p) sum += xs(i, p);
+      avg[i] = sum;
+    }
+    long long num = 0, den = 0;
+    for (int i = 1; i <= 510; ++i) {
+      for (int p = 1; p < M; ++p) {
+        const long long g = xs(i + 1, p - 1) - xs(i - 1, p - 1);
+        num += (xs(i, p) - xs(i, p - 1)) * g;
+        den += g * g;
+      }
+    }
+    int q = 0;
+    if (M > 1 && den != 0) {
+      const unsigned __int128 mag = static_cast<unsigned __int128>(num < 0 ? -num : num) << 16;
+      unsigned __int128 quotient = mag / static_cast<unsigned __int128>(den);
+      if (quotient > 32767) quotient = 32767;
+      q = num < 0 ? int(quotient) : -int(quotient);
+    }
+    frame.q = q;
+    const int id = frame_id;
+    frame_id = (frame_id + 1) & 0xff;
+
+    Block pre;
+    pre.kind = kKindPreamble;
+    pre.frame_id = id;
+    pre.gi = fc_gi;
+    pre.exponent = -4;
+    pre.re.resize(4096);
+    for (int t = 0; t < 4096; ++t) pre.re[t] = int(avg[(t + fc_gi + 264) % 512] << (4 - log2m));
+    run.blocks.push_back(pre);
+
+    // Windows
+    auto offset_of = [](long long drift) {
+      long long whole = (drift + (1LL << 23)) >> 24;
+      return int(std::min(127LL, std::max(-128LL, whole)));
+    };
+    auto window_block = [&](long start, int kind, int sym_idx, int gi, bool last, int offset) {
+      Block b;
+      b.kind = kind;
+      b.frame_id = id;
+      b.sym_idx = sym_idx;
+      b.gi = gi;
+      b.last = last;
+      b.offset = offset;
+      b.exponent = -4;
+      b.re.resize(4096);
+      bool erased = false;
+      for (long k = (start / 64) * 64; k <= ((start + 4095) / 64) * 64 + 63 && k < total; ++k) {
+        if (mark[k]) erased = true;
+      }
+      b.erased = erased;
+      for (int t = 0; t < 4096; ++t) b.re[t] = (start + t < total) ? x[start + t] * 16 : 0;
+      return b;
+    };
+    const long w_fc = F + 4872 + fc_gi;
+    long long drift = 1LL * q * (4872 + fc_gi);
+    int offset = offset_of(drift);
+    long start = w_fc + offset;
+    run.blocks.push_back(window_block(start, kKindFc, 0, fc_gi, false, offset));
+    long frame_last = start + kFrameTail;
+    if (plan_index >= plans.size()) {
+      run.frames.push_back(frame);
+      run.exact_until = start + 4096;
+      run.stop_reason = "no frame information planned";
+      return run;
+    }
+    const InfoPlan plan = plans[plan_index++];
+    if (plan.fc_fail) {
+      run.frames.push_back(frame);
+      run.exact_until = start + 4096;
+      run.stop_reason = "FC failed";
+      return run;
+    }
+    long w = w_fc;
+    for (int i = 0; i < plan.sym_count; ++i) {
+      w += 4096 + plan.gi;
+      drift += 1LL * q * (4096 + plan.gi);
+      offset = offset_of(drift);
+      start = w + offset;
+      run.blocks.push_back(window_block(start, plan.sound ? kKindSound : kKindPayload, i, plan.gi,
+                                        i == plan.sym_count - 1, offset));
+      frame_last = start + kFrameTail;
+    }
+    frame.frame_last = frame_last;
+    run.frames.push_back(frame);
+    n0 = frame_last + 1;
+    for (long k = n0; k < total; ++k) blank[k] = 0;
+  }
+  run.exact_until = total;
+  run.stop_reason = "end of samples";
+  return run;
+}
+
+// ---------------------------------------------------------------------------
+// STIMULUS
+// ---------------------------------------------------------------------------
+struct Burst {
+  long start;  // receiver sample
+  int length;
+  double amplitude;
+};
+
+struct Scenario {
+  std::vector<double> tx;             // transmitted analog samples
+  std::vector<long> ppdu_starts;      // transmitter sample of each PPDU's first sample
+  std::vector<InfoPlan> plans;
+  std::vector<Burst> bursts;
+  std::vector<std::pair<long, long>> prs_slots;  // receiver samples [start, end)
+  nks::top::ChannelConfig channel;
+  int fc_gi = 756;
+  long reset_at = -1;  // receiver sample at which rst_n is pulsed
+  size_t plans_after_reset = 0;
+  long samples = 0;
+};
+
+std::vector<double> ppdu_samples(int symbols, int gi, int fc_gi, double level) {
+  nks::TxFrame frame;
+  frame.fc.type = nks::FrameType::sound;
+  frame.fc.symbols = symbols;
+  frame.map.gi = gi;
+  frame.robo_gi = fc_gi;
+  frame.mask.band = nks::Band::mhz30;
+  const nks::TxResult result = nks::transmit(frame);
+  std::vector<double> out(result.dac.size());
+  for (size_t i = 0; i < out.size(); ++i) out[i] = level * result.dac[i] / 2048.0;
+  return out;
+}
+
+void append(std::vector<double> &to, const std::vector<double> &what) { to.insert(to.end(), what.begin(), what.end()); }
+
+// ---------------------------------------------------------------------------
+// HARNESS
+// ---------------------------------------------------------------------------
+struct Epoch {
+  std::vector<int> x;
+  std::vector<int> gain;
+  std::vector<uint8_t> prs;
+  std::vector<Block> blocks;
+  std::vector<long> frame_end_samples;
+  std::vector<long> prs_detect_samples;
+  std::vector<std::pair<long, long>> busy;  // cs_busy intervals in samples
+  std::vector<int> sco;
+  long first_rx = 0;  // receiver sample of the epoch's sample 0
+};
+
+class Harness {
+ public:
+  Harness(int argc, char **argv) : bench_(argc, argv, 40000000) {}
+
+  nks::Bench<Dut> &bench() { return bench_; }
+
+  void run(Scenario &scenario) {
+    Dut &dut = bench_.dut();
+    nks::top::Channel channel(scenario.channel);
+    nks::top::AfeConfig afe_config;
+    afe_config.seed = bench_.seed();
+    nks::top::Afe afe(afe_config);
+    dut.fc_gi = scenario.fc_gi;
+    dut.afe_tick = 0;
+    dut.adc_data = 0;
+    dut.info_valid = 0;
+    dut.fft_gnt = 0;
+    dut.prs_slot = 0;
+    bench_.reset();
+    epochs_.emplace_back();
+
+    long rx = 0;  // receiver sample
+    long tx_index = 0;
+    bool block_open = false;
+    Block current;
+    long info_due = -1;
+    long grant_due = -1;
+    bool busy_prev = false;
+    long busy_from = 0;
+    bool in_reset = false;
+    long reset_release = -1;
+
+    while (rx < scenario.samples) {
+      const bool tick = afe.clock();
+      Epoch &epoch = epochs_.back();
+      dut.afe_tick = 0;
+      dut.info_valid = 0;
+      if (tick) {
+        const double transmitted = tx_index < long(scenario.tx.size()) ? scenario.tx[tx_index] : 0.0;
+        ++tx_index;
+        double analog = channel.step(transmitted);
+        for (const Burst &burst : scenario.bursts) {
+          if (rx >= burst.start && rx < burst.start + burst.length) {
+            const double phase = double(rx - burst.start);
+            analog += burst.amplitude * std::cos(0.7 * phase) * (((rx * 2654435761u) >> 7) & 1 ? 1 : -1);
+          }
+        }
+        bool slot = false;
+        for (auto &range : scenario.prs_slots) slot = slot || (rx >= range.first && rx < range.second);
+        dut.prs_slot = slot;
+        const int code = afe.adc(analog, dut.afe_gain, true);
+        dut.adc_data = code;
+        if (rx == scenario.reset_at) {
+          dut.rst_n = 0;
+          in_reset = true;
+          reset_release = bench_.cycle() + 37;
+        }
+        if (!in_reset) {
+          dut.afe_tick = 1;
+          epoch.x.push_back(code);
+          epoch.gain.push_back(dut.afe_gain);
+          epoch.prs.push_back(slot);
+        }
+        ++rx;
+      }
+      if (in_reset && long(bench_.cycle()) >= reset_release) {
+        dut.rst_n = 1;
+        in_reset = false;
+        epochs_.emplace_back();
+        epochs_.back().first_rx = rx;
+        plan_index_ = scenario.plans_after_reset;
+        block_open = false;
+        info_due = -1;
+        grant_due = -1;
+        busy_prev = false;
+      }
+      Epoch &now = epochs_.back();
+
+      // Frame information after each FC block
+      if (info_due >= 0 && long(bench_.cycle()) >= info_due) {
+        info_due = -1;
+        if (plan_index_ < scenario.plans.size()) {
+          const InfoPlan &plan = scenario.plans[plan_index_++];
+          dut.info_valid = 1;
+          dut.info_frame_id = info_frame_id_;
+          dut.info_fc_fail = plan.fc_fail;
+          dut.info_sym_count = plan.sym_count;
+          dut.info_gi = plan.gi;
+          dut.info_sound = plan.sound;
+        }
+      }
+
+      // The FFT is granted a little while after each request
+      if (dut.fft_req && !dut.fft_gnt) {
+        if (grant_due < 0) grant_due = long(bench_.cycle()) + long(bench_.uniform(0, 300));
+        if (long(bench_.cycle()) >= grant_due) dut.fft_gnt = 1;
+      }
+      if (!dut.fft_req) {
+        dut.fft_gnt = 0;
+        grant_due = -1;
+      }
+
+      dut.eval();
+      if (!in_reset) {
+        if (dut.fft_take) {
+          if (!block_open) {
+            current = Block{};
+            current.kind = dut.tok_kind;
+            current.frame_id = dut.tok_frame_id;
+            current.sym_idx = dut.tok_sym_idx;
+            current.gi = dut.tok_gi;
+            current.last = dut.tok_last;
+            current.erased = dut.tok_erased;
+            current.offset = static_cast<int8_t>(dut.tok_sample_offset);
+            current.exponent = static_cast<int8_t>(dut.tok_exponent << 3) >> 3;
+            current.start_sample = long(now.x.size());
+            block_open = true;
+          }
+          current.re.push_back(static_cast<int16_t>(dut.fft_re));
+          bench_.check(dut.fft_im == 0, "imaginary rail not zero");
+          if (dut.fft_last) {
+            bench_.check(current.re.size() == 4096, "block of " + std::to_string(current.re.size()) + " samples");
+            if (current.kind == kKindFc) {
+              info_due = long(bench_.cycle()) + long(bench_.uniform(4000, 12000));
+              info_frame_id_ = current.frame_id;
+            }
+            now.blocks.push_back(current);
+            block_open = false;
+          }
+        }
+        // frame_end comes with the afe_tick that follows the frame's last sample
+        if (dut.frame_end) {
+          bench_.check(dut.afe_tick, "frame_end away from an afe_tick");
+          now.frame_end_samples.push_back(long(now.x.size()) - 2);
+        }
+        if (dut.prs_detect) now.prs_detect_samples.push_back(long(now.x.size()) - 1);
+        if (dut.sco_valid) now.sco.push_back(static_cast<int16_t>(dut.sco_q));
+        if (dut.cs_busy && !busy_prev) busy_from = long(now.x.size());
+        if (!dut.cs_busy && busy_prev) now.busy.push_back({busy_from, long(now.x.size())});
+        busy_prev = dut.cs_busy;
+      } else {
+        bench_.check(!dut.fft_req && !dut.cs_busy && !dut.frame_end && !dut.prs_detect && !dut.sco_valid,
+                     "output active during reset");
+      }
+      bench_.tick();
+    }
+    if (busy_prev) epochs_.back().busy.push_back({busy_from, long(epochs_.back().x.size())});
+  }
+
+  std::vector<Epoch> &epochs() { return epochs_; }
+
+ private:
+  nks::Bench<Dut> bench_;
+  std::vector<Epoch> epochs_;
+  size_t plan_index_ = 0;
+  int info_frame_id_ = 0;
+};
+
+// ---------------------------------------------------------------------------
+// CHECKS
+// ---------------------------------------------------------------------------
+std::string describe(const Block &b) {
+  char text[160];
+  std::snprintf(text, sizeof text, "kind %d frame %d sym %d gi %d last %d erased %d offset %d", b.kind, b.frame_id,
+                b.sym_idx, b.gi, b.last, b.erased, b.offset);
+  return text;
+}
+
+// Blocks, gains and frame ends of an epoch against the model, up to where the model is exact
+void compare_with_model(nks::Bench<Dut> &bench, const Epoch &epoch, const ModelRun &model, size_t &blocks_checked) {
+  const long limit = std::min<long>(model.exact_until, long(epoch.gain.size()));
+  for (long n = 0; n < limit; ++n) {
+    if (epoch.gain[n] != model.gain[n]) {
+      bench.fail("afe_gain " + std::to_string(epoch.gain[n]) + " at sample " + std::to_string(n) + ", model " +
+                 std::to_string(model.gain[n]));
+    }
+  }
+  for (size_t i = 0; i < model.blocks.size(); ++i) {
+    const Block &want = model.blocks[i];
+    bench.check(i < epoch.blocks.size(), "missing block " + std::to_string(i) + ": " + describe(want));
+    const Block &got = epoch.blocks[i];
+    bench.check(got.kind == want.kind && got.frame_id == want.frame_id && got.sym_idx == want.sym_idx &&
+                    got.gi == want.gi && got.last == want.last && got.erased == want.erased &&
+                    got.offset == want.offset && got.exponent == want.exponent,
+                "block " + std::to_string(i) + " token " + describe(got) + ", model " + describe(want));
+    for (int t = 0; t < 4096; ++t) {
+      if (got.re[t] != want.re[t]) {
+        bench.fail("block " + std::to_string(i) + " (" + describe(want) + ") sample " + std::to_string(t) + " is " +
+                   std::to_string(got.re[t]) + ", model " + std::to_string(want.re[t]));
+      }
+    }
+    ++blocks_checked;
+  }
+  size_t ends = 0;
+  for (const ModelFrame &frame : model.frames) {
+    if (frame.frame_last < 0) continue;
+    bench.check(ends < epoch.frame_end_samples.size(), "missing frame_end");
+    bench.check(epoch.frame_end_samples[ends] == frame.frame_last,
+                "frame_end at sample " + std::to_string(epoch.frame_end_samples[ends]) + ", model " +
+                    std::to_string(frame.frame_last));
+    ++ends;
+  }
+}
+
+// AGC never moves while carrier sense is up
+void check_frozen(nks::Bench<Dut> &bench, const Epoch &epoch) {
+  for (const auto &range : epoch.busy) {
+    for (long n = range.first + 1; n < range.second && n < long(epoch.gain.size()); ++n) {
+      bench.check(epoch.gain[n] == epoch.gain[range.first], "afe_gain moved at sample " + std::to_string(n) +
+                                                                   " while carrier sense was up");
+    }
+  }
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Harness harness(argc, argv);
+  nks::Bench<Dut> &bench = harness.bench();
+  const std::string scenario_name = [&]() {
+    const uint64_t code = bench.plusarg("scenario", 0);
+    const char *names[] = {"frames", "tone", "impulse", "sco", "prs", "reset"};
+    return std::string(code < 6 ? names[code] : "frames");
+  }();
+
+  Scenario s;
+  s.channel.seed = bench.seed();
+  s.fc_gi = 756;
+  const double level_db = double(bench.uniform(0, 30)) - 20.0;  // preamble level against 0 dB gain
+  const double level = std::pow(10.0, level_db / 20.0);
+  const double noise = level * 0.19 * std::pow(10.0, -30.0 / 20.0);  // 30 dB below the SYNCP RMS
+  s.channel.noise_rms = noise;
+  const long lead = long(bench.uniform(3000, 9000));
+  std::vector<double> idle_lead(lead, 0.0);
+
+  if (scenario_name == "frames" || scenario_name == "impulse" || scenario_name == "sco" ||
+      scenario_name == "reset") {
+    const int gi1 = scenario_name == "sco" ? 556 : int(bench.uniform(556, 1200));
+    const int n1 = scenario_name == "sco" ? 5 : int(bench.uniform(1, 3));
+    append(s.tx, idle_lead);
+    s.ppdu_starts.push_back(long(s.tx.size()));
+    append(s.tx, ppdu_samples(n1, gi1, s.fc_gi, level));
+    s.plans.push_back(InfoPlan{false, n1, gi1, true});
+    append(s.tx, std::vector<double>(4000, 0.0));
+    if (scenario_name == "frames" || scenario_name == "reset") {
+      const int gi2 = int(bench.uniform(556, 4712));
+      s.ppdu_starts.push_back(long(s.tx.size()));
+      append(s.tx, ppdu_samples(1, gi2, s.fc_gi, level));
+      s.plans.push_back(InfoPlan{false, 1, gi2, true});
+      append(s.tx, std::vector<double>(3000, 0.0));
+    }
+    if (scenario_name == "sco") {
+      const double ppm = bench.chance(0.5) ? 150.0 : -150.0;
+      s.channel.clock_offset_ppm = ppm;
+      s.channel.latency = 2000;
+    }
+    if (scenario_name == "frames" && bench.chance(0.5)) {
+      s.channel.taps = {nks::top::Tap{0, 1.0}, nks::top::Tap{3, 0.4}, nks::top::Tap{9, -0.2}};
+    }
+    if (scenario_name == "reset") {
+      s.reset_at = s.channel.latency + s.ppdu_starts[0] + 5120 + 4096 + s.fc_gi + 2000;
+      s.plans_after_reset = 1;
+    }
+  } else if (scenario_name == "tone") {
+    nks::top::Interferer tone;
+    tone.frequency_hz = 9.765625e6;
+    tone.amplitude = level * 0.19 * 1.41;
+    s.channel.interferers.push_back(tone);
+    append(s.tx, std::vector<double>(60000, 0.0));
+  } else {
+    // Two priority slots, a PRS in the first only
+    append(s.tx, idle_lead);
+    const std::vector<int32_t> prs = nks::shape_prs();
+    for (int32_t v : prs) s.tx.push_back(level * v / 2048.0);
+    append(s.tx, std::vector<double>(3584 - prs.size() + 3584 + 2000, 0.0));
+    const long slot0 = s.channel.latency + lead;
+    s.prs_slots.push_back({slot0, slot0 + 3584});
+    s.prs_slots.push_back({slot0 + 3584, slot0 + 7168});
+  }
+  if (scenario_name == "impulse") {
+    // One burst on the SYNCP/SYNCM boundary and one inside payload symbol 0's window
+    const long ppdu = s.channel.latency + s.ppdu_starts[0];
+    s.bursts.push_back(Burst{ppdu + 3900, 60, 2.0 * level});
+    const int gi = s.plans[0].gi;
+    s.bursts.push_back(Burst{ppdu + 5120 + 4096 + s.fc_gi + gi + 1500, 40, 2.0 * level});
+  }
+  s.samples = long(s.tx.size()) + s.channel.latency + 500;
+
+  harness.run(s);
+
+  // Model comparison and true-timing checks
+  std::vector<Epoch> &epochs = harness.epochs();
+  size_t blocks_checked = 0;
+  std::string detail;
+  const Epoch &epoch = epochs.back();
+  check_frozen(bench, epoch);
+
+  if (scenario_name == "tone") {
+    bench.check(epoch.busy.empty(), "carrier sense on a steady tone");
+    bench.check(epoch.prs_detect_samples.empty(), "PRS reported on a steady tone");
+    int probes = 0;
+    for (const Block &b : epoch.blocks) {
+      bench.check(b.kind == kKindProbe, "a frame block on a steady tone: " + describe(b));
+      bench.check(probe_agree(b.re) < kProbePass, "a probe block of the tone passes the model's probe");
+      ++probes;
+    }
+    bench.check(probes > 0, "the tone never reached the probe, so the test shows nothing");
+    bench.pass("probes=" + std::to_string(probes));
+  }
+
+  if (scenario_name == "prs") {
+    const ModelRun model = run_model(epoch.x, s.fc_gi, {}, epoch.prs);
+    bench.check(!model.frames.empty() && model.frames[0].probe_pass, "the model finds no PRS");
+    compare_with_model(bench, epoch, model, blocks_checked);
+    bench.check(epoch.prs_detect_samples.size() == 1, "PRS reported " +
+                                                          std::to_string(epoch.prs_detect_samples.size()) + " times");
+    const long slot_end = s.prs_slots[0].second;
+    bench.check(epoch.prs_detect_samples[0] < slot_end, "PRS reported at sample " +
+                                                            std::to_string(epoch.prs_detect_samples[0]) +
+                                                            ", after its slot ended at " + std::to_string(slot_end));
+    bench.check(epoch.busy.empty(), "carrier sense raised for a PRS");
+    bench.pass("prs_at=" + std::to_string(epoch.prs_detect_samples[0] - s.prs_slots[0].first));
+  }
+
+  // Frames: the model decides every block, and the true PPDU start bounds the timing
+  std::vector<InfoPlan> plans = s.plans;
+  if (scenario_name == "reset") plans.erase(plans.begin(), plans.begin() + long(plans.size()) - 1);
+  if (std::getenv("NKS_X_DUMP")) {
+    FILE *f = std::fopen(std::getenv("NKS_X_DUMP"), "w");
+    for (size_t n = 0; n < epoch.x.size(); ++n) std::fprintf(f, "%d %d\n", epoch.x[n], epoch.gain[n]);
+    std::fclose(f);
+  }
+  const ModelRun model = run_model(epoch.x, s.fc_gi, plans, epoch.prs);
+  if (bench.plusarg("verbose", 0)) {
+    std::printf("model stop: %s, exact until %ld, frames %zu, blocks %zu; rtl blocks %zu, busy %zu\n",
+                model.stop_reason.c_str(), model.exact_until, model.frames.size(), model.blocks.size(),
+                epoch.blocks.size(), epoch.busy.size());
+    for (const ModelFrame &f : model.frames)
+      std::printf("  model frame nd %ld nc %ld F %ld M %d q %d last %ld probe %d\n", f.nd, f.nc, f.frame_start,
+                  f.periods, f.q, f.frame_last, f.probe_pass);
+    for (const Block &b : epoch.blocks)
+      std::printf("  rtl block %s at %ld agree %d\n", describe(b).c_str(), b.start_sample,
+                  b.kind == kKindProbe ? probe_agree(b.re) : -1);
+    for (const Block &b : model.blocks)
+      std::printf("  model block %s agree %d first %d\n", describe(b).c_str(), b.kind == kKindProbe ? probe_agree(b.re) : -1, b.re[0]);
+    for (long n = 1; n < long(epoch.gain.size()); ++n)
+      if (epoch.gain[n] != epoch.gain[n - 1] || model.gain[n] != model.gain[n - 1])
+        std::printf("  gain at %ld: rtl %d model %d\n", n, epoch.gain[n], model.gain[n]);
+    for (const auto &r : epoch.busy) std::printf("  busy %ld..%ld\n", r.first, r.second);
+    std::printf("  ppdu rx start %ld\n", s.ppdu_starts[0] + s.channel.latency);
+  }
+  compare_with_model(bench, epoch, model, blocks_checked);
+  bench.check(!model.frames.empty(), "no frame detected");
+  const size_t first_ppdu = scenario_name == "reset" ? 1 : 0;
+  const long epoch_base = epoch.first_rx;
+  for (size_t f = 0; f < model.frames.size(); ++f) {
+    const ModelFrame &frame = model.frames[f];
+    const double ppm = s.channel.clock_offset_ppm * 1e-6;
+    const double true_start = (double(s.ppdu_starts[first_ppdu + f] + s.channel.latency)) / (1.0 + ppm);
+    // In the reset scenario the sample count restarts, so convert by the samples before the epoch.
+    const double expected = true_start - 32.0 - double(epoch_base);
+    const double error = double(frame.frame_start) - expected;
+    const double tolerance = (scenario_name == "impulse" || s.channel.taps.size() > 1) ? 40.0 : 24.0;
+    if (std::fabs(error) > tolerance) {
+      bench.fail("frame " + std::to_string(f) + " starts at " + std::to_string(frame.frame_start) + ", " +
+                 std::to_string(error) + " samples from the true start less 32 (tolerance " +
+                 std::to_string(tolerance) + ")");
+    }
+    detail += " F_err" + std::to_string(f) + "=" + std::to_string(int(std::lround(error))) + " M" +
+              std::to_string(f) + "=" + std::to_string(frame.periods);
+  }
+  bench.check(model.frames.size() == plans.size(), "frames detected: " + std::to_string(model.frames.size()) +
+                                                       " of " + std::to_string(plans.size()));
+  bench.check(epoch.sco.size() == model.frames.size(), "one clock-offset estimate per frame");
+  for (size_t f = 0; f < model.frames.size(); ++f) {
+    bench.check(epoch.sco[f] == model.frames[f].q, "sco_q " + std::to_string(epoch.sco[f]) + ", model " +
+                                                       std::to_string(model.frames[f].q));
+  }
+  if (scenario_name == "impulse") {
+    int erased = 0;
+    for (const Block &b : epoch.blocks) {
+      if (b.kind == kKindSound || b.kind == kKindPayload) {
+        bench.check(b.erased == (b.sym_idx == 0), "erasure on payload symbol " + std::to_string(b.sym_idx) +
+                                                      " is " + std::to_string(b.erased));
+        erased += b.erased;
+      }
+      if (b.kind == kKindFc) bench.check(!b.erased, "the FC window is marked erased");
+    }
+    detail += " erased=" + std::to_string(erased);
+  }
+  if (scenario_name == "sco") {
+    const double q_true = -s.channel.clock_offset_ppm * 1e-6 * 16777216.0;
+    const double q_error = double(model.frames[0].q) - q_true;
+    bench.check(std::fabs(q_error) <= 0.2 * std::fabs(q_true), "clock-offset estimate " +
+                                                                  std::to_string(model.frames[0].q) + ", true " +
+                                                                  std::to_string(q_true));
+    int last_offset = 0;
+    for (const Block &b : epoch.blocks) last_offset = b.offset;
+    bench.check(std::abs(last_offset) >= 2, "the frame ends with a slip of " + std::to_string(last_offset) +
+                                                ", fewer than two");
+    detail += " q=" + std::to_string(model.frames[0].q) + " q_true=" + std::to_string(int(q_true)) +
+              " last_offset=" + std::to_string(last_offset);
+  }
+  bench.pass("blocks=" + std::to_string(blocks_checked) + detail + " model_stop=\"" + model.stop_reason + "\"");
+}

@@ -1,0 +1,1 @@
+nks_rx_sync_tb_top.sv

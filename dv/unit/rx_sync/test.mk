@@ -1,0 +1,52 @@
+# Receive synchronizer with the FFT, driven by model PPDUs through the channel and AFE models
+RX_SYNC_F   := rtl/common/common.f rtl/fft/fft.f rtl/rx_sync/rx_sync.f dv/unit/rx_sync/tb.f
+RX_SYNC_CPP := dv/unit/rx_sync/rx_sync_tb.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+
+UNIT_TESTS += rx_sync_frames
+rx_sync_frames_TOP   := nks_rx_sync_tb_top
+rx_sync_frames_F     := $(RX_SYNC_F)
+rx_sync_frames_CPP   := $(RX_SYNC_CPP)
+rx_sync_frames_MODEL := yes
+rx_sync_frames_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_frames_RUNS  := "+seed=1 +scenario=0" "+seed=2 +scenario=0" "+seed=3 +scenario=0" \
+                        "+seed=4 +scenario=0 +verilator+rand+reset+2 +verilator+seed+4"
+
+UNIT_TESTS += rx_sync_tone
+rx_sync_tone_TOP   := nks_rx_sync_tb_top
+rx_sync_tone_F     := $(RX_SYNC_F)
+rx_sync_tone_CPP   := $(RX_SYNC_CPP)
+rx_sync_tone_MODEL := yes
+rx_sync_tone_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_tone_RUNS  := "+seed=11 +scenario=1" "+seed=12 +scenario=1"
+
+UNIT_TESTS += rx_sync_impulse
+rx_sync_impulse_TOP   := nks_rx_sync_tb_top
+rx_sync_impulse_F     := $(RX_SYNC_F)
+rx_sync_impulse_CPP   := $(RX_SYNC_CPP)
+rx_sync_impulse_MODEL := yes
+rx_sync_impulse_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_impulse_RUNS  := "+seed=21 +scenario=2" "+seed=22 +scenario=2"
+
+UNIT_TESTS += rx_sync_sco
+rx_sync_sco_TOP   := nks_rx_sync_tb_top
+rx_sync_sco_F     := $(RX_SYNC_F)
+rx_sync_sco_CPP   := $(RX_SYNC_CPP)
+rx_sync_sco_MODEL := yes
+rx_sync_sco_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_sco_RUNS  := "+seed=31 +scenario=3" "+seed=32 +scenario=3"
+
+UNIT_TESTS += rx_sync_prs
+rx_sync_prs_TOP   := nks_rx_sync_tb_top
+rx_sync_prs_F     := $(RX_SYNC_F)
+rx_sync_prs_CPP   := $(RX_SYNC_CPP)
+rx_sync_prs_MODEL := yes
+rx_sync_prs_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_prs_RUNS  := "+seed=41 +scenario=4" "+seed=42 +scenario=4"
+
+UNIT_TESTS += rx_sync_reset
+rx_sync_reset_TOP   := nks_rx_sync_tb_top
+rx_sync_reset_F     := $(RX_SYNC_F)
+rx_sync_reset_CPP   := $(RX_SYNC_CPP)
+rx_sync_reset_MODEL := yes
+rx_sync_reset_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_reset_RUNS  := "+seed=51 +scenario=5" "+seed=52 +scenario=5 +verilator+rand+reset+2 +verilator+seed+52"
