@@ -1,52 +1,53 @@
 # Model self-tests. Each is a plain C++ program linked with the model library
 # that prints one PASS or FAIL line per run. They build into build/model-tests/
-# and run through scripts/run_test.sh like the unit tests.
+# and run through scripts/run_test.sh like the unit tests. The list is
+# MODEL_SELFTESTS, so it does not clash with the Makefile's MODEL_TESTS.
 
-MODEL_TESTS += selftest_tx_bits
+MODEL_SELFTESTS += selftest_tx_bits
 selftest_tx_bits_CPP := dv/model/selftest_tx_bits.cpp
 selftest_tx_bits_RUNS := +seed=1 +seed=2
 
-MODEL_TESTS += selftest_tx_map
+MODEL_SELFTESTS += selftest_tx_map
 selftest_tx_map_CPP := dv/model/selftest_tx_map.cpp
 selftest_tx_map_RUNS := +seed=1 +seed=2
 
-MODEL_TESTS += selftest_tx_fft
+MODEL_SELFTESTS += selftest_tx_fft
 selftest_tx_fft_CPP := dv/model/selftest_tx_fft.cpp
 selftest_tx_fft_RUNS := +seed=1 +seed=2
 
-MODEL_TESTS += selftest_tx_shape
+MODEL_SELFTESTS += selftest_tx_shape
 selftest_tx_shape_CPP := dv/model/selftest_tx_shape.cpp
 selftest_tx_shape_RUNS := +seed=1 +seed=2
 
-MODEL_TESTS += selftest_tx_frames
+MODEL_SELFTESTS += selftest_tx_frames
 selftest_tx_frames_CPP := dv/model/selftest_tx_frames.cpp
 selftest_tx_frames_RUNS := +seed=1 +seed=2
 
-MODEL_TESTS += selftest_tx_window
+MODEL_SELFTESTS += selftest_tx_window
 selftest_tx_window_CPP := dv/model/selftest_tx_window.cpp
 selftest_tx_window_RUNS := +seed=1
 
-MODEL_TESTS += selftest_tx_robo
+MODEL_SELFTESTS += selftest_tx_robo
 selftest_tx_robo_CPP := dv/model/selftest_tx_robo.cpp
 selftest_tx_robo_RUNS := +seed=1
 
-MODEL_TESTS += test_channel
+MODEL_SELFTESTS += test_channel
 test_channel_CPP := dv/top/test_channel.cpp dv/top/channel_model.cpp
 test_channel_RUNS := +seed=1 +seed=2
 
-MODEL_TESTS += test_channel_afe
+MODEL_SELFTESTS += test_channel_afe
 test_channel_afe_CPP := dv/top/test_channel_afe.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
 test_channel_afe_RUNS := +seed=1
 
-MODEL_TESTS += test_channel_frames
+MODEL_SELFTESTS += test_channel_frames
 test_channel_frames_CPP := dv/top/test_channel_frames.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
 test_channel_frames_RUNS := +seed=1 +seed=2
 
-MODEL_TESTS += selftest_rx
+MODEL_SELFTESTS += selftest_rx
 selftest_rx_CPP := dv/model/selftest_rx.cpp
 selftest_rx_RUNS := +seed=1 +seed=2
 
-MODEL_TESTS += study_quick
+MODEL_SELFTESTS += study_quick
 study_quick_CPP := dv/study/study.cpp
 study_quick_RUNS := "--quick --threads=2"
 
@@ -67,8 +68,8 @@ test-$(1):
 	@scripts/run_test.sh $(1) $(MODEL_TEST_DIR)/$(1)/obj/$(1) $$($(1)_RUNS)
 endef
 
-$(foreach t,$(MODEL_TESTS),$(eval $(call MODEL_TEST_RULES,$(t))))
+$(foreach t,$(MODEL_SELFTESTS),$(eval $(call MODEL_TEST_RULES,$(t))))
 
 .PHONY: model-tests
 model-tests:
-	@status=0; for t in $(MODEL_TESTS); do $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) test-$$t || status=1; done; exit $$status
+	@status=0; for t in $(MODEL_SELFTESTS); do $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) test-$$t || status=1; done; exit $$status
