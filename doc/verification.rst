@@ -166,7 +166,10 @@ applies multipath taps at whole-sample delays, then a sample-clock offset
 ``n (1 + ppm 10^-6)`` minus a fixed latency, by a Kaiser-windowed sinc
 interpolator of 64 taps), then adds Gaussian noise through a short FIR,
 narrowband tones, and impulse bursts placed at random inside a window of the
-mains phase. It also gives ``mains_zc`` for the same mains phase. The
+mains phase. It also gives ``mains_zc`` for the same mains phase. A positive
+offset makes the receiver's sample period longer, so later symbols lie earlier
+in the receive stream and the synchronizer's estimate ``q`` comes out
+negative. The
 interpolator is accurate to 2 x 10^-3 of full scale up to 40 MHz, so clock
 offsets are meant for the 30 MHz band and the lower half of the 50 MHz band.
 
