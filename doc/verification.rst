@@ -273,8 +273,25 @@ and this plan does not vouch for their contents.
        stalls, against the receive model.
      - ``rx_back_random``, ``rx_back_stall``, ``rx_back_missed``,
        ``rx_back_fc_queue``, ``rx_back_latency``, ``rx_back_reset``
-   * - ``nks_rx_sync``, ``nks_chest``, ``nks_tm_est``, ``nks_cae``,
-       ``nks_host``
+   * - ``nks_rx_sync``
+     - Frame detection, boundary, AGC, preamble block, clock-offset estimate,
+       window slips, erasures and PRS detection against the receive model,
+       with tones, impulses (one on the SYNCP/SYNCM boundary) and clock
+       offsets from the channel model.
+     - ``rx_sync_frames``, ``rx_sync_tone``, ``rx_sync_impulse``,
+       ``rx_sync_sco``, ``rx_sync_prs``, ``rx_sync_reset``
+   * - ``nks_chest``
+     - Equalized points, SNR weights and tracking against the receive model
+       in both bands, with notches, a single carrier, erased symbols, window
+       slips, sound frames and a failed FC.
+     - ``chest_30m``, ``chest_50m``, ``chest_single``, ``chest_notch``,
+       ``chest_erased``, ``chest_slips``, ``chest_sound``, ``chest_fcfail``,
+       ``chest_rate``, ``chest_reset``
+   * - Receive chain (demapper, decoder, back end)
+     - Whole frames from equalized points to status records against the
+       receive model.
+     - ``rx_chain``, ``rx_chain_strong``, ``rx_chain_m12``
+   * - ``nks_tm_est``, ``nks_cae``, ``nks_host``
      - Not built. Their rows are added with the units. The host's test must
        include a mask commit refused below 128 used carriers (DR-11).
      - None
