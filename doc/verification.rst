@@ -277,7 +277,7 @@ and this plan does not vouch for their contents.
      - Frame detection, boundary, AGC, preamble block, clock-offset estimate,
        window slips, erasures and PRS detection against the receive model,
        with tones, impulses (one on the SYNCP/SYNCM boundary) and clock
-       offsets from the channel model.
+       offsets.
      - ``rx_sync_frames``, ``rx_sync_tone``, ``rx_sync_impulse``,
        ``rx_sync_sco``, ``rx_sync_prs``, ``rx_sync_reset``
    * - ``nks_chest``
