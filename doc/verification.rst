@@ -175,7 +175,8 @@ offsets are meant for the 30 MHz band and the lower half of the 50 MHz band.
 
 The AFE model raises ``afe_tick`` one cycle in four, converts DAC codes to
 full-scale units and back, applies ``afe_gain`` at 1 dB a step after a
-latency of two conversions, and saturates the ADC at -2,048 and 2,047. Code
+latency of two conversions (inside the synchronizer's 16-sample
+``AGC_SETTLE``), and saturates the ADC at -2,048 and 2,047. Code
 32 is 0 dB. Both converters read 0 while their enable is low.
 
 .. list-table::
