@@ -17,9 +17,11 @@ Channel and notation
 
 The channel ``H[k]`` of carrier ``k`` is the ratio of the receive FFT's bin
 ``k`` to the mapper's point on that carrier, both as real numbers (the bin as
-mantissa times ``2^E``, the point with 1.0 at 8,192). It includes the
+mantissa times ``2^E``, the point with 1.0 at 8,192), after the phase ramp
+below has been removed from the bin. The ramp includes the
 ``exp(-j * 2 * pi * k * 496 / 4096)`` of the receiver's window position from
-the symbol chapter, so nothing removes that phase separately.
+the symbol chapter. That phase turns by almost a full turn between preamble
+carriers, so it must be gone before the estimate is interpolated.
 
 Integer operations used below:
 
@@ -44,7 +46,7 @@ Widths follow from the configuration struct:
 Quantity          Width                     Shipped Meaning
 ================= ========================= ======= ===============================
 ``Y``             ``fft_width``             16      FFT bin per rail, block exponent
-``Y'``            ``fft_width + 1``         17      bin after the phase ramp
+``Y'``            ``fft_width + 3``         19      bin after the ramp, 2 fraction bits
 ``H``             ``fft_width + 2``         18      channel, two fraction bits
 ``c``             ``fft_width``             16      coefficient mantissa per rail
 ``z``             ``eq_width``              14      equalized point per rail
@@ -85,10 +87,10 @@ Preamble estimate
 The sync unit feeds the FFT one preamble block per frame (token kind
 ``SYM_PREAMBLE``): the average of its SYNCP periods, 512 samples, repeated
 eight times. Sample ``n`` of the block must hold the average at the place of
-``R[(n - 496) mod 512]`` of the SYNCP table, so that the block sees the same
-window offset as a data symbol. With that alignment, bin ``8m`` carries the
-channel of carrier ``8m`` times the preamble carrier's phase and its
-amplitude of ``sqrt(8)``.
+``R[n mod 512]`` of the SYNCP table, so the block starts at a SYNCP period
+boundary. With that alignment, bin ``8m`` carries the channel of carrier
+``8m`` times the preamble carrier's phase and its amplitude of ``sqrt(8)``,
+with no window phase.
 
 For the 144 SYNCP carriers, ``m`` = 10 to 153, the bin ``Y = (yr, yi)`` with
 ``q = floor(phi[8m] / 2)`` gives, with ``(ar, ai)`` the quarter turn of ``Y``
@@ -141,14 +143,15 @@ previous window:
   zero guard interval.
 - Payload and sound symbols: ``D = D + Rh(eps * (4096 + G), 12)``.
 
-The ramp of the symbol is ``tau = D - o * 2^20`` (32 bits, wrapping), where
-``o`` is the token's ``sample_offset``. Subtracting the integer offset means a
-window slip changes ``tau`` by exactly one sample and the phase of every
-carrier stays continuous. For carrier ``k`` the phase word is
+The ramp of the symbol is ``tau = D - o * 2^20 + 496 * 2^20`` (32 bits,
+wrapping), where ``o`` is the token's ``sample_offset``. Subtracting the
+integer offset means a window slip changes ``tau`` by exactly one sample and
+the phase of every carrier stays continuous. The constant 496 removes the
+window position. For carrier ``k`` the phase word is
 ``ph = k * tau mod 2^32`` (turns times ``2^32``), the angle index is
 ``a = ((ph + 2^19) >> 20) mod 4096``, and the rotated bin is
 
-    ``Y'r = Rh(yr * cs - yi * sn, 14)``, ``Y'i = Rh(yr * sn + yi * cs, 14)``
+    ``Y'r = Rh(yr * cs - yi * sn, 12)``, ``Y'i = Rh(yr * sn + yi * cs, 12)``
 
 with ``cs = round(16384 * cos(2 pi a / 4096))`` and
 ``sn = round(16384 * sin(2 pi a / 4096))``, rounding halves away from zero.
@@ -183,8 +186,8 @@ at ``n = (phi[k] + a_X) mod 8``.
 
 With ``(gr, gi)`` the quarter turn of ``Y'`` by ``floor(n / 2)``:
 
-- ``n`` even: ``Hf = (4 * gr, 4 * gi)``
-- ``n`` odd: ``Hf = (Rh((gr + gi) * 23170, 13), Rh((gi - gr) * 23170, 13))``
+- ``n`` even: ``Hf = (gr, gi)``
+- ``n`` odd: ``Hf = (Rh((gr + gi) * 23170, 15), Rh((gi - gr) * 23170, 15))``
 
 saturated to 18 bits (23,170 is ``2^15 / sqrt(2)``). If the FC block's
 exponent ``E_F`` differs from ``E_H``, ``Hf`` is first multiplied by
@@ -211,9 +214,18 @@ the bin noise, the same as the equalized point's noise from a noisy ``H``).
 Reciprocal
 ~~~~~~~~~~
 
-The coefficient ``1/H = conj(H) / |H|^2`` is computed as:
+The coefficient also removes the mapper's reference phase, so it is the
+reciprocal of ``G = H * exp(j * phi[k] * pi / 4)``. With ``(tr, ti)`` the
+quarter turn of ``H`` by ``(4 - floor(phi[k] / 2)) mod 4``, which multiplies
+it by ``j^floor(phi[k] / 2)``:
 
-#. ``P = Hr^2 + Hi^2`` (36 bits unsigned). If ``P`` = 0 the coefficient is
+- ``phi[k]`` even: ``G = (tr, ti)``
+- ``phi[k]`` odd: ``G = (Rh((tr - ti) * 23170, 15), Rh((tr + ti) * 23170, 15))``
+
+both saturated to 18 bits. The coefficient ``1/G = conj(G) / |G|^2`` is then computed, with
+``Gr`` and ``Gi`` for ``Hr`` and ``Hi`` below:
+
+#. ``P = Gr^2 + Gi^2`` (36 bits unsigned). If ``P`` = 0 the coefficient is
    zero with ``h`` = 0, and the carrier's weight is 0.
 #. ``p = floor(log2 P)`` (0 to 35), and ``xm = P * 2^(16 - p)``, truncated, in
    65,536 to 131,071 (1.0 to 2.0 with 16 fraction bits).
@@ -223,8 +235,8 @@ The coefficient ``1/H = conj(H) / |H|^2`` is computed as:
 #. One Newton-Raphson step: ``t = Rh(xm * r0, 16)``, ``u = 131072 - t``,
    ``r1 = Rh(r0 * u, 16)``.
 #. With ``g = floor(p / 2)`` and ``h = p - g``:
-   ``cr = sat(Rh(Hr * r1, g + 2), 16)`` and
-   ``ci = sat(Rh(-Hi * r1, g + 2), 16)``.
+   ``cr = sat(Rh(Gr * r1, g + 2), 16)`` and
+   ``ci = sat(Rh(-Gi * r1, g + 2), 16)``.
 
 The coefficient stands for ``(cr, ci) * 2^-(h + 14)`` per unit of ``H``. Its
 magnitude lies between 11,585 and 23,170, so the saturation never acts, and
@@ -233,7 +245,8 @@ The carrier's power is kept as ``S = F(P)``.
 
 The refinement writes ``(cr, ci, p, S)`` for every used carrier into the
 coefficient store. The FC symbol's own pass computes the same quantities from
-``Hi`` on the fly and stores nothing.
+``Hi`` on the fly and stores nothing. Because ``|G| = |H|``, the weights
+below do not depend on the turn.
 
 Equalizer
 ---------
@@ -243,7 +256,7 @@ multiply:
 
     ``wr = Y'r * cr - Y'i * ci``, ``wi = Y'r * ci + Y'i * cr``
 
-    ``s = h + 1 - (E_Y - E_H)``
+    ``s = h + 3 - (E_Y - E_H)``
 
     ``z = sat(Rh(w, s), eq_width)`` for ``s >= 1``, ``sat(w * 2^-s, eq_width)``
     otherwise, per rail
@@ -252,6 +265,21 @@ multiply:
 1.0 at 2,048, the demapper's scale. Payload and sound symbols use the
 coefficients of the last refinement, and the FC symbol uses those of its own
 pass. Carriers with a zero coefficient give (0, 0).
+
+Accuracy
+~~~~~~~~
+
+Against the same chapter computed in double precision (no rounding, an exact
+reciprocal, exact ramp phases and the real loop update), each rail of ``z``
+is within ``2 + |z| / 400`` LSBs on every carrier whose channel magnitude is
+at least 256 FFT LSBs. The budget is about one LSB from rounding ``Y'`` and
+``z``, and 0.25% of the point from the 12-bit ramp angle, the interpolation
+and combination rounding and the reciprocal. Weights are within 1 dB of the
+double-precision SNR, because every float truncates to a 4-bit mantissa.
+The bound holds only while both slicers take the same decisions. A point that
+falls on a decision boundary can be decided differently, which changes the
+loop update and then the ramp of later symbols by a few thousandths of a
+sample.
 
 SNR weights
 -----------
@@ -321,13 +349,14 @@ about 256 times the phase error in radians. Over the symbol
 ``A = sum of k * psi`` (40 bits), and with ``B`` = 29 for the 30 MHz band and
 31 for the 50 MHz band:
 
-    ``D = D + Rh(A * 163, B - 12)``, ``eps = sat(eps + Rh(A * 163, B - 8), 24)``
+    ``D = D - Rh(A * 163, B - 13)``, ``eps = sat(eps - Rh(A * 163, B - 10), 24)``
 
 163/1024 stands for ``1/(2 pi)`` and ``2^B`` for the sum of ``k^2`` over the
-band. This is a second-order loop with a gain of 1/4 on the phase and 2^-18
-on the slope per sample (natural frequency of about 1/8 of the symbol rate,
-damping near 1). Notches and loading change the gain by at most a factor of
-two. The update takes effect at the next symbol's start, before ``D``
+band. A positive ``A`` means the points are turned ahead, so ``D`` is too
+large. This is a second-order loop with a gain of 1/2 on the timing and
+2^-16 on the slope per sample, which is 0.07 to 0.13 per symbol. Its poles
+lie at about 0.8 and 0.6, so it is stable with margin. Notches and loading
+lower the gain, by up to a factor of two. The update takes effect at the next symbol's start, before ``D``
 advances.
 
 Sound symbols
@@ -430,9 +459,10 @@ Microarchitecture
 -----------------
 
 A walker steps through the carriers of the band, one a cycle, and sends each
-into a fixed pipeline of about 30 stages with one multiply per stage: the
-ramp rotation, the FC rotation and combination, ``|H|^2``, the reciprocal,
-the equalizer multiply, the weight, and the slicer with the tracking sums.
+into a fixed pipeline of 21 stages with one multiply per stage: the ramp
+rotation, the FC rotation and combination, the reference-phase turn,
+``|G|^2``, the reciprocal, the equalizer multiply and the weight. The slicer
+and the tracking sums follow in seven more stages.
 Notched carriers are walked too but leave the pipeline without a beat.
 Every symbol uses the same pipeline and its stages pass values they do not
 use, so the latency is the same for every pass. The walker issues a carrier

@@ -59,16 +59,16 @@ module nks_chest #(
   import nks_pkg::*;
   import nks_chest_pkg::*;
 
-  localparam int unsigned YR_W = Y_W + 1;  // after the ramp
+  localparam int unsigned YR_W = Y_W + 3;  // after the ramp, two fraction bits
   localparam int unsigned H_W = Y_W + 2;  // channel, two fraction bits
   localparam int unsigned C_W = Y_W;  // coefficient mantissa
   localparam int unsigned Z_W = CFG.eq_width;
   localparam int unsigned DRIFT_W = 32;
   localparam int unsigned COEF_W = 2 * C_W + 11;
   localparam int unsigned FIFO_DEPTH = 32;
-  localparam int unsigned STAGES = 18;  // issue to output register
-  localparam int unsigned RECIP_IN = 7;  // stage of the combined estimate
-  localparam int unsigned COEF_STAGE = 15;  // stage of the coefficient
+  localparam int unsigned STAGES = 21;  // issue to output register
+  localparam int unsigned RECIP_IN = 10;  // stage of the turned estimate
+  localparam int unsigned COEF_STAGE = 18;  // stage of the coefficient
 
   // ---------------------------------------------------------------------------
   // BUFFERS
@@ -397,8 +397,8 @@ module nks_chest #(
   logic [2:0]             s3_phase;
 
   always_ff @(posedge clk) begin
-    s3_y_re <= YR_W'(round_shift(WIDE'(s2_re_cos) - WIDE'(s2_im_sin), 14));
-    s3_y_im <= YR_W'(round_shift(WIDE'(s2_re_sin) + WIDE'(s2_im_cos), 14));
+    s3_y_re <= YR_W'(round_shift(WIDE'(s2_re_cos) - WIDE'(s2_im_sin), 12));
+    s3_y_im <= YR_W'(round_shift(WIDE'(s2_re_sin) + WIDE'(s2_im_cos), 12));
     s3_interp_re <= s2_interp_re;
     s3_interp_im <= s2_interp_im;
     s3_phase <= s2_phase;
@@ -416,6 +416,7 @@ module nks_chest #(
   logic                   s4_odd;
   logic signed [H_W-1:0]  s4_interp_re;
   logic signed [H_W-1:0]  s4_interp_im;
+  logic [2:0]             phase_pipe[4:7];
 
   assign point_angle = s3_phase + ctl[3].x_angle;
 
@@ -451,9 +452,13 @@ module nks_chest #(
     end
     s4_interp_re <= s3_interp_re;
     s4_interp_im <= s3_interp_im;
+    phase_pipe[4] <= s3_phase;
+    for (int s = 5; s <= 7; s++) begin
+      phase_pipe[s] <= phase_pipe[s-1];
+    end
   end
 
-  // Stage 5: scale by 1/sqrt(2) or 1, both with two fraction bits
+  // Stage 5: scale by 1/sqrt(2) or 1
   logic signed [YR_W+18:0] s5_f_re;
   logic signed [YR_W+18:0] s5_f_im;
   logic signed [H_W-1:0]   s5_interp_re;
@@ -473,8 +478,8 @@ module nks_chest #(
   logic signed [H_W-1:0] s6_interp_im;
 
   always_ff @(posedge clk) begin
-    s6_f_re <= H_W'(scale(saturate(round_shift(WIDE'(s5_f_re), 13), H_W + 4), int'(pass_exp_diff), H_W));
-    s6_f_im <= H_W'(scale(saturate(round_shift(WIDE'(s5_f_im), 13), H_W + 4), int'(pass_exp_diff), H_W));
+    s6_f_re <= H_W'(scale(saturate(round_shift(WIDE'(s5_f_re), 15), H_W + 4), int'(pass_exp_diff), H_W));
+    s6_f_im <= H_W'(scale(saturate(round_shift(WIDE'(s5_f_im), 15), H_W + 4), int'(pass_exp_diff), H_W));
     s6_interp_re <= s5_interp_re;
     s6_interp_im <= s5_interp_im;
   end
@@ -509,6 +514,54 @@ module nks_chest #(
       previous_re <= s6_f_re;
       previous_im <= s6_f_im;
     end
+  end
+
+  // Stages 8 to 10: the channel turned by the carrier's reference phase, so
+  // that the coefficient also removes the mapper's rotation
+  logic signed [H_W+1:0]  s8_t_re;
+  logic signed [H_W+1:0]  s8_t_im;
+  logic                   s8_odd;
+  logic signed [H_W+18:0] s9_t_re;
+  logic signed [H_W+18:0] s9_t_im;
+  logic signed [H_W-1:0]  s10_h_re;
+  logic signed [H_W-1:0]  s10_h_im;
+  logic signed [H_W:0]    phase_re;
+  logic signed [H_W:0]    phase_im;
+
+  always_comb begin
+    unique case (phase_pipe[7][2:1])
+      2'd0: begin
+        phase_re = (H_W + 1)'(s7_h_re);
+        phase_im = (H_W + 1)'(s7_h_im);
+      end
+      2'd1: begin
+        phase_re = -(H_W + 1)'(s7_h_im);
+        phase_im = (H_W + 1)'(s7_h_re);
+      end
+      2'd2: begin
+        phase_re = -(H_W + 1)'(s7_h_re);
+        phase_im = -(H_W + 1)'(s7_h_im);
+      end
+      default: begin
+        phase_re = (H_W + 1)'(s7_h_im);
+        phase_im = -(H_W + 1)'(s7_h_re);
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    s8_odd <= phase_pipe[7][0];
+    if (phase_pipe[7][0]) begin
+      s8_t_re <= (H_W + 2)'(phase_re) - (H_W + 2)'(phase_im);
+      s8_t_im <= (H_W + 2)'(phase_re) + (H_W + 2)'(phase_im);
+    end else begin
+      s8_t_re <= (H_W + 2)'(phase_re);
+      s8_t_im <= (H_W + 2)'(phase_im);
+    end
+    s9_t_re <= s8_t_re * $signed({1'b0, s8_odd ? 16'(HALF_ROOT) : 16'd32768});
+    s9_t_im <= s8_t_im * $signed({1'b0, s8_odd ? 16'(HALF_ROOT) : 16'd32768});
+    s10_h_re <= H_W'(saturate(round_shift(WIDE'(s9_t_re), 15), H_W));
+    s10_h_im <= H_W'(saturate(round_shift(WIDE'(s9_t_im), 15), H_W));
   end
 
   // ---------------------------------------------------------------------------
@@ -627,8 +680,8 @@ module nks_chest #(
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (valid[RECIP_IN]),
-      .in_re    (s7_h_re),
-      .in_im    (s7_h_im),
+      .in_re    (s10_h_re),
+      .in_im    (s10_h_im),
       .out_valid(recip_valid),
       .out_re   (recip_re),
       .out_im   (recip_im),
@@ -697,46 +750,46 @@ module nks_chest #(
   // ---------------------------------------------------------------------------
   // EQUALIZER AND WEIGHT
   // ---------------------------------------------------------------------------
-  logic signed [YR_W+C_W-1:0] s16_rr;
-  logic signed [YR_W+C_W-1:0] s16_ii;
-  logic signed [YR_W+C_W-1:0] s16_ri;
-  logic signed [YR_W+C_W-1:0] s16_ir;
-  ratio_t                     s16_ratio;
-  logic [5:0]                 s16_log;
-  logic signed [YR_W+C_W:0]   s17_re;
-  logic signed [YR_W+C_W:0]   s17_im;
-  logic [7:0]                 s17_weight;
-  int                         s17_shift;
-  logic signed [Z_W-1:0]      s18_re;
-  logic signed [Z_W-1:0]      s18_im;
-  logic [7:0]                 s18_weight;
-  logic [5:0]                 s17_log;
+  logic signed [YR_W+C_W-1:0] eq1_rr;
+  logic signed [YR_W+C_W-1:0] eq1_ii;
+  logic signed [YR_W+C_W-1:0] eq1_ri;
+  logic signed [YR_W+C_W-1:0] eq1_ir;
+  ratio_t                     eq1_ratio;
+  logic [5:0]                 eq1_log;
+  logic signed [YR_W+C_W:0]   eq2_re;
+  logic signed [YR_W+C_W:0]   eq2_im;
+  logic [7:0]                 eq2_weight;
+  int                         eq2_shift;
+  logic signed [Z_W-1:0]      eq3_re;
+  logic signed [Z_W-1:0]      eq3_im;
+  logic [7:0]                 eq3_weight;
+  logic [5:0]                 eq2_log;
 
   always_ff @(posedge clk) begin
-    s16_rr <= y_pipe_re[COEF_STAGE] * c_re;
-    s16_ii <= y_pipe_im[COEF_STAGE] * c_im;
-    s16_ri <= y_pipe_re[COEF_STAGE] * c_im;
-    s16_ir <= y_pipe_im[COEF_STAGE] * c_re;
-    s16_ratio <= ratio(c_power, c_noise, pass_kind == PASS_FC ? FC_WEIGHT_SHIFT : 0);
-    s16_log <= c_log;
-    s17_re <= (YR_W + C_W + 1)'(s16_rr) - (YR_W + C_W + 1)'(s16_ii);
-    s17_im <= (YR_W + C_W + 1)'(s16_ri) + (YR_W + C_W + 1)'(s16_ir);
-    s17_weight <= weight(s16_ratio);
-    s17_log <= s16_log;
+    eq1_rr <= y_pipe_re[COEF_STAGE] * c_re;
+    eq1_ii <= y_pipe_im[COEF_STAGE] * c_im;
+    eq1_ri <= y_pipe_re[COEF_STAGE] * c_im;
+    eq1_ir <= y_pipe_im[COEF_STAGE] * c_re;
+    eq1_ratio <= ratio(c_power, c_noise, pass_kind == PASS_FC ? FC_WEIGHT_SHIFT : 0);
+    eq1_log <= c_log;
+    eq2_re <= (YR_W + C_W + 1)'(eq1_rr) - (YR_W + C_W + 1)'(eq1_ii);
+    eq2_im <= (YR_W + C_W + 1)'(eq1_ri) + (YR_W + C_W + 1)'(eq1_ir);
+    eq2_weight <= weight(eq1_ratio);
+    eq2_log <= eq1_log;
   end
 
-  // s = h + 1 - (E_Y - E_H), with h = ceil(p / 2)
-  assign s17_shift = int'(s17_log) - int'(s17_log[5:1]) + 1 - int'(pass_exp_diff);
+  // s = h + 3 - (E_Y - E_H), with h = ceil(p / 2)
+  assign eq2_shift = int'(eq2_log) - int'(eq2_log[5:1]) + 3 - int'(pass_exp_diff);
 
   always_ff @(posedge clk) begin
-    if (pass_kind == PASS_FC && ctl[17].fc_only) begin
-      s18_re <= '0;
-      s18_im <= '0;
-      s18_weight <= '0;
+    if (pass_kind == PASS_FC && ctl[STAGES-1].fc_only) begin
+      eq3_re <= '0;
+      eq3_im <= '0;
+      eq3_weight <= '0;
     end else begin
-      s18_re <= Z_W'(scale(WIDE'(s17_re), -s17_shift, Z_W));
-      s18_im <= Z_W'(scale(WIDE'(s17_im), -s17_shift, Z_W));
-      s18_weight <= s17_weight;
+      eq3_re <= Z_W'(scale(WIDE'(eq2_re), -eq2_shift, Z_W));
+      eq3_im <= Z_W'(scale(WIDE'(eq2_im), -eq2_shift, Z_W));
+      eq3_weight <= eq2_weight;
     end
   end
 
@@ -768,9 +821,9 @@ module nks_chest #(
 
   always_comb begin
     carrier_in = '0;
-    carrier_in.point_i = s18_re;
-    carrier_in.point_q = s18_im;
-    carrier_in.weight = s18_weight;
+    carrier_in.point_i = eq3_re;
+    carrier_in.point_q = eq3_im;
+    carrier_in.weight = eq3_weight;
     carrier_in.code = ctl[STAGES].out_code;
   end
 
@@ -889,7 +942,7 @@ module nks_chest #(
 
   assign sound_pass = pass_kind == PASS_DATA && pass_tok.kind == SYM_SOUND;
   assign expected = pn[1] ? (Z_W + 2)'(1 << (Z_W - 3)) : -(Z_W + 2)'(1 << (Z_W - 3));
-  assign error_re = (Z_W + 2)'(s18_re) - expected;
+  assign error_re = (Z_W + 2)'(eq3_re) - expected;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -916,7 +969,7 @@ module nks_chest #(
     float_t           unused_energy_float;
     s19_k <= ctl[STAGES].k;
     s19_square_re <= (2 * Z_W + 2)'(error_re * error_re);
-    s19_square_im <= (2 * Z_W + 2)'(s18_im * s18_im);
+    s19_square_im <= (2 * Z_W + 2)'(eq3_im * eq3_im);
     energy = (2 * Z_W + 3)'(s19_square_re) + (2 * Z_W + 3)'(s19_square_im);
     unused_energy_float = to_float(FLOAT_IN_W'(energy));
     s20_k <= s19_k;
@@ -968,8 +1021,8 @@ module nks_chest #(
       .in_valid    (valid[STAGES]),
       .in_used     (ctl[STAGES].used),
       .in_end      (ctl[STAGES].last),
-      .in_re       (s18_re),
-      .in_im       (s18_im),
+      .in_re       (eq3_re),
+      .in_im       (eq3_im),
       .in_code     (ctl[STAGES].slice_code),
       .in_k        (ctl[STAGES].k),
       .enable      (pass_kind == PASS_DATA && !pass_tok.erased),

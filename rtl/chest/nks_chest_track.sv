@@ -142,8 +142,8 @@ module nks_chest_track #(
   assign sum_shift = band ? SUM_SQUARES_50M : SUM_SQUARES_30M;
 
   always_ff @(posedge clk) begin
-    update_drift <= DRIFT_W'(round_shift(WIDE'(gain_product), sum_shift - 12));
-    update_slope <= SLOPE_W'(round_shift(WIDE'(gain_product), sum_shift - 8));
+    update_drift <= -DRIFT_W'(round_shift(WIDE'(gain_product), sum_shift - 13));
+    update_slope <= -SLOPE_W'(round_shift(WIDE'(gain_product), sum_shift - 10));
   end
 
   assign busy = |valid || gain_valid || update_valid;

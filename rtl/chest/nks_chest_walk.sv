@@ -370,7 +370,7 @@ module nks_chest_walk #(
         end
 
         ST_RAMP: begin
-          ramp  <= drift - (DRIFT_W'(pass_tok.sample_offset) <<< 20);
+          ramp  <= drift - (DRIFT_W'(pass_tok.sample_offset) <<< 20) + (DRIFT_W'(WINDOW_TURN) <<< 20);
           state <= ST_FETCH;
         end
 

@@ -1,0 +1,1 @@
+nks_chest_tb_top.sv
