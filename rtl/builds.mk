@@ -40,3 +40,7 @@ nks_chest_FILES := rtl/common/common.f rtl/chest/chest.f
 LINT_TOPS += nks_rx_sync
 ELAB_TOPS += nks_rx_sync
 nks_rx_sync_FILES := rtl/common/common.f rtl/rx_sync/rx_sync.f
+
+LINT_TOPS += nks_host
+ELAB_TOPS += nks_host
+nks_host_FILES := rtl/common/common.f rtl/host/host.f

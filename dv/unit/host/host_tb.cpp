@@ -1,0 +1,1274 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "Vnks_host_tb_top.h"
+#include "nks_tb.h"
+
+namespace {
+
+using Dut = Vnks_host_tb_top;
+using Bench = nks::Bench<Dut>;
+
+constexpr int kOkay = 0;
+constexpr int kSlverr = 2;
+constexpr int kMaps = 16;
+constexpr int kSlots = 17;
+constexpr int kWords = 256;  // tone-map words of a slot
+constexpr int kMaskWords = 64;
+constexpr int kCarriers = 2048;
+constexpr int kFirstCarrier = 74;
+constexpr int kLast30 = 1228;
+constexpr int kLast50 = 2047;
+constexpr int kMinGi = 556;
+constexpr int kMaxGi = 4712;
+constexpr uint32_t kCommitTimeout = 20000;
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+uint32_t byte_mask(uint8_t strb) {
+  uint32_t mask = 0;
+  for (int k = 0; k < 4; ++k) {
+    if (strb >> k & 1) mask |= 0xffu << (8 * k);
+  }
+  return mask;
+}
+
+// REGISTER MODEL
+
+enum class Access { ro, rw, w1c, wo };
+
+struct Reg {
+  uint16_t addr;
+  std::string name;
+  Access access;
+  uint32_t reset;
+  uint32_t fields;  // writable or readable bits
+};
+
+std::vector<Reg> register_map() {
+  std::vector<Reg> regs = {
+      {0x0000, "ID", Access::ro, 0x4E4B5301u, 0xffffffffu},
+      {0x0004, "CTRL", Access::rw, 0, 0x7},
+      {0x0008, "STATUS", Access::ro, 0, 0x3f3f},
+      {0x000C, "IRQ_STATUS", Access::w1c, 0, 0x1ff},
+      {0x0010, "IRQ_ENABLE", Access::rw, 0, 0x1ff},
+      {0x0014, "STATION", Access::rw, 0, 0xff},
+      {0x0018, "RX_CFG", Access::rw, 8, 0x1f},
+      {0x001C, "ROBO_GI", Access::rw, 756, 0x1fff},
+      {0x0020, "TX_ABORT", Access::wo, 0, 0xff},
+      {0x0024, "TX_QUEUE", Access::ro, 0, 0x3f3f},
+      {0x0030, "MISSED_COUNT", Access::ro, 0, 0xffffffffu},
+      {0x0034, "DROPPED_COUNT", Access::ro, 0, 0xffffffffu},
+      {0x0038, "FC_FAIL_COUNT", Access::ro, 0, 0xffffffffu},
+      {0x003C, "PB_LEN_ERR_COUNT", Access::ro, 0, 0xffffffffu},
+      {0x0100, "RIFS", Access::rw, 36000, 0xfffff},
+      {0x0104, "CIFS", Access::rw, 40000, 0xfffff},
+      {0x0108, "EIFS", Access::rw, 1168256, 0xffffff},
+      {0x010C, "BIFS", Access::rw, 8000, 0xfffff},
+      {0x0110, "RESP_WAIT", Access::rw, 100000, 0xfffff},
+      {0x0114, "LFSR_SEED", Access::rw, 0xACE1, 0xffff},
+      {0x0118, "LINE_CFG", Access::rw, 8000000, 0xffffff},
+      {0x011C, "LINE_PERIOD", Access::ro, 0, 0xffffff},
+      {0x0300, "TM_COMMIT", Access::rw, 0, 0x10f},
+      {0x0304, "TM_STAGE_CFG", Access::rw, 0, 0x1fff0003},
+      {0x0308, "BAND_STAGE", Access::rw, 0, 0x1},
+      // Committed mask and band after reset: no notches, 1.8 to 30 MHz
+      {0x030C, "MASK_INFO", Access::ro, kLast30 - kFirstCarrier + 1, 0x107ff},
+  };
+  const int windows[2][4] = {{7, 15, 31, 63}, {7, 15, 15, 31}};
+  const int deferrals[4] = {0, 1, 3, 15};
+  for (int p = 0; p < 4; ++p) {
+    for (int b = 0; b < 4; ++b) {
+      uint32_t reset = uint32_t(windows[p >= 2][b] | deferrals[b] << 8);
+      regs.push_back({uint16_t(0x140 + 16 * p + 4 * b), "BACKOFF", Access::rw, reset, 0xfff});
+    }
+  }
+  for (int n = 0; n < 16; ++n) {
+    regs.push_back({uint16_t(0x200 + 4 * n), "ACCESS_REGION", Access::rw, 0, 0x80ff3fffu});
+  }
+  for (int n = 0; n < 8; ++n) {
+    regs.push_back({uint16_t(0x280 + 4 * n), "TM_REGION", Access::rw, 0, 0x800f0fffu});
+  }
+  for (int n = 0; n < 16; ++n) {
+    regs.push_back({uint16_t(0x400 + 8 * n), "MAP_INFO_A", Access::ro, 0, 0x07ffffff});
+    regs.push_back({uint16_t(0x404 + 8 * n), "MAP_INFO_B", Access::ro, 0, 0x9fff0003u});
+  }
+  for (int w = 0; w < kWords; ++w) {
+    regs.push_back({uint16_t(0x1000 + 4 * w), "TM_STAGE", Access::rw, 0, 0xffffffffu});
+  }
+  for (int w = 0; w < kMaskWords; ++w) {
+    regs.push_back({uint16_t(0x1400 + 4 * w), "MASK_STAGE", Access::rw, 0, 0xffffffffu});
+  }
+  return regs;
+}
+
+// TONE-MAP MODEL
+
+using MapWords = std::array<uint32_t, kWords>;
+using MaskWords = std::array<uint32_t, kMaskWords>;
+
+int code_bits(int code) {
+  static const int bits[16] = {0, 1, 2, 3, 4, 6, 8, 10, 12, 0, 0, 0, 0, 0, 0, 0};
+  return bits[code & 15];
+}
+
+bool carrier_used(const MaskWords &mask, int band, int carrier) {
+  const int last = band ? kLast50 : kLast30;
+  return carrier >= kFirstCarrier && carrier <= last && !(mask[carrier / 32] >> (carrier % 32) & 1);
+}
+
+int used_count(const MaskWords &mask, int band) {
+  int used = 0;
+  for (int c = 0; c < kCarriers; ++c) used += carrier_used(mask, band, c);
+  return used;
+}
+
+// MAP_INFO_A of a map under a mask and band, from the modulation chapter
+uint32_t map_info_a(const MapWords &map, const MaskWords &mask, int band) {
+  uint32_t bits = 0;
+  uint32_t loaded = 0;
+  bool reserved = false;
+  for (int c = 0; c < kCarriers; ++c) {
+    if (!carrier_used(mask, band, c)) continue;
+    const int code = map[c / 8] >> (4 * (c % 8)) & 15;
+    bits += code_bits(code);
+    loaded += code >= 1 && code <= 8;
+    reserved |= code >= 9;
+  }
+  return bits | uint32_t(reserved) << 15 | loaded << 16;
+}
+
+struct MapState {
+  std::array<MapWords, kSlots> slot{};  // physical contents
+  std::array<int, kMaps> slot_of_map{};
+  int staging = kMaps;
+  std::array<uint32_t, kMaps> info_a{};
+  std::array<uint32_t, kMaps> info_b{};
+  MaskWords mask_staged{};
+  MaskWords mask{};
+  int band_staged = 0;
+  int band = 0;
+  uint32_t stage_cfg = 0;
+
+  MapState() {
+    for (int n = 0; n < kMaps; ++n) slot_of_map[n] = n;
+  }
+
+  uint32_t mask_info() const { return uint32_t(used_count(mask, band)) | uint32_t(band) << 16; }
+};
+
+// HARNESS
+
+class Harness {
+ public:
+  Harness(int argc, char **argv) : bench_(argc, argv, 4000000), dut_(bench_.dut()) {
+    idle();
+    bench_.reset();
+    clear_count_ = 0;
+  }
+
+  Bench &bench() { return bench_; }
+  Dut &dut() { return dut_; }
+
+  void idle() {
+    Dut &d = dut_;
+    d.s_axil_awvalid = 0;
+    d.s_axil_wvalid = 0;
+    d.s_axil_bready = 0;
+    d.s_axil_arvalid = 0;
+    d.s_axil_rready = 0;
+    d.s_axil_wstrb = 0xf;
+    d.txfc_tvalid = 0;
+    d.txpb_tvalid = 0;
+    d.rxfc_tready = 0;
+    d.rxpb_tready = 0;
+    d.desc_ready = 0;
+    d.unit_txpb_tready = 0;
+    d.unit_rxpb_tvalid = 0;
+    d.unit_rxfc_tvalid = 0;
+    d.unit_status_tvalid = 0;
+    d.tx_tm_valid = 0;
+    d.rx_tm_valid = 0;
+    d.tx_nm_valid = 0;
+    d.rx_nm_valid = 0;
+    d.query_valid = 0;
+    d.tx_in_flight = 0;
+    d.rx_in_flight = 0;
+    d.line_locked = 0;
+    d.line_free_running = 0;
+    d.tx_queued = 0;
+    d.head_tag = 0;
+    d.line_period = 0;
+    d.table_map = 0;
+    d.select_priority = 0;
+    d.select_level = 0;
+    clear_events();
+  }
+
+  void clear_events() {
+    Dut &d = dut_;
+    d.ev_pb_status = 0;
+    d.ev_missed = 0;
+    d.ev_dropped = 0;
+    d.ev_fc_failed = 0;
+    d.ev_pb_len_error = 0;
+    d.ev_line_lost = 0;
+    d.ev_tx_underrun = 0;
+  }
+
+  // One clock, with the per-cycle hook run on the settled inputs first
+  void tick() {
+    if (hook_) hook_();
+    dut_.eval();
+    bench_.tick();
+    clear_events();
+    ++clear_count_;
+  }
+
+  void ticks(int count) {
+    for (int i = 0; i < count; ++i) tick();
+  }
+
+  void set_hook(std::function<void()> hook) { hook_ = std::move(hook); }
+
+  // AXI4-LITE DRIVER
+  // The address and data channels start after their own random delays.
+  int write(uint16_t addr, uint32_t data, uint8_t strb = 0xf, bool random_delays = true) {
+    Dut &d = dut_;
+    int aw_delay = random_delays ? int(bench_.uniform(0, 3)) : 0;
+    int w_delay = random_delays ? int(bench_.uniform(0, 3)) : 0;
+    bool aw_done = false;
+    bool w_done = false;
+    int guard = 0;
+    while (!aw_done || !w_done) {
+      d.s_axil_awvalid = !aw_done && aw_delay == 0;
+      d.s_axil_awaddr = addr;
+      d.s_axil_wvalid = !w_done && w_delay == 0;
+      d.s_axil_wdata = data;
+      d.s_axil_wstrb = strb;
+      d.eval();
+      const bool aw_fire = d.s_axil_awvalid && d.s_axil_awready;
+      const bool w_fire = d.s_axil_wvalid && d.s_axil_wready;
+      tick();
+      aw_done |= aw_fire;
+      w_done |= w_fire;
+      if (aw_delay > 0) --aw_delay;
+      if (w_delay > 0) --w_delay;
+      bench_.check(++guard < 1000, "write address or data never taken at " + hex(addr));
+    }
+    d.s_axil_awvalid = 0;
+    d.s_axil_wvalid = 0;
+    return wait_b();
+  }
+
+  // Records the cycle in which bvalid first rose
+  int wait_b() {
+    Dut &d = dut_;
+    int guard = 0;
+    bool seen = false;
+    d.s_axil_bready = bench_.chance(0.7);
+    while (true) {
+      d.eval();
+      if (d.s_axil_bvalid && !seen) {
+        seen = true;
+        last_b_cycle_ = bench_.cycle();
+      }
+      if (d.s_axil_bvalid && d.s_axil_bready) {
+        const int resp = d.s_axil_bresp;
+        tick();
+        d.s_axil_bready = 0;
+        return resp;
+      }
+      tick();
+      d.s_axil_bready = bench_.chance(0.7);
+      bench_.check(++guard < 2000, "no write response");
+    }
+  }
+
+  uint32_t read(uint16_t addr, int *resp = nullptr) {
+    Dut &d = dut_;
+    int guard = 0;
+    d.s_axil_arvalid = 1;
+    d.s_axil_araddr = addr;
+    while (true) {
+      d.eval();
+      const bool fire = d.s_axil_arready;
+      tick();
+      if (fire) break;
+      bench_.check(++guard < 1000, "read address never taken at " + hex(addr));
+    }
+    d.s_axil_arvalid = 0;
+    d.s_axil_rready = bench_.chance(0.7);
+    guard = 0;
+    while (true) {
+      d.eval();
+      if (d.s_axil_rvalid && d.s_axil_rready) {
+        const uint32_t data = d.s_axil_rdata;
+        if (resp) *resp = d.s_axil_rresp;
+        tick();
+        d.s_axil_rready = 0;
+        return data;
+      }
+      tick();
+      d.s_axil_rready = bench_.chance(0.7);
+      bench_.check(++guard < 2000, "no read data at " + hex(addr));
+    }
+  }
+
+  uint32_t read_ok(uint16_t addr) {
+    int resp = -1;
+    const uint32_t data = read(addr, &resp);
+    bench_.check(resp == kOkay, "read of " + hex(addr) + " got response " + std::to_string(resp));
+    return data;
+  }
+
+  void write_ok(uint16_t addr, uint32_t data, uint8_t strb = 0xf) {
+    const int resp = write(addr, data, strb);
+    bench_.check(resp == kOkay, "write of " + hex(addr) + " got response " + std::to_string(resp));
+  }
+
+  uint64_t last_b_cycle() const { return last_b_cycle_; }
+
+  // Waits for a pending commit to end and returns TM_COMMIT
+  uint32_t wait_commit() {
+    uint64_t start = bench_.cycle();
+    while (true) {
+      const uint32_t commit = read_ok(0x0300);
+      if (!(commit >> 31)) return commit;
+      bench_.check(bench_.cycle() - start < kCommitTimeout, "commit still pending");
+      ticks(20);
+    }
+  }
+
+ private:
+  Bench bench_;
+  Dut &dut_;
+  std::function<void()> hook_;
+  uint64_t last_b_cycle_ = 0;
+  uint64_t clear_count_ = 0;
+};
+
+// TONE-MAP PORT CHECK
+// Reads every group of every physical slot, transmit and receive ports in the
+// same cycles on different slots, and the mask through both mask ports.
+void check_read_ports(Harness &h, const MapState &model) {
+  Dut &d = h.dut();
+  Bench &b = h.bench();
+  for (int s = 0; s < kSlots; ++s) {
+    const int other = (s + 1 + int(b.uniform(0, kSlots - 2))) % kSlots;
+    for (int g = 0; g <= kWords; ++g) {
+      const bool issue = g < kWords;
+      const int rx_group = (g * 37 + 5) % kWords;
+      d.tx_tm_valid = issue;
+      d.tx_tm_slot = s;
+      d.tx_tm_group = g % kWords;
+      d.rx_tm_valid = issue && b.chance(0.8);
+      d.rx_tm_slot = other;
+      d.rx_tm_group = rx_group;
+      d.tx_nm_valid = issue;
+      d.tx_nm_group = g % kWords;
+      d.rx_nm_valid = issue;
+      d.rx_nm_group = rx_group;
+      const bool rx_issued = d.rx_tm_valid;
+      h.tick();
+      d.eval();
+      if (!issue) break;
+      b.check(d.tx_tm_rsp_valid && d.tx_nm_rsp_valid && d.rx_nm_rsp_valid, "read response missing");
+      b.check(d.tx_tm_codes == model.slot[s][g],
+              "TX tone-map read slot " + std::to_string(s) + " group " + std::to_string(g) + ": " +
+                  hex(d.tx_tm_codes) + " expected " + hex(model.slot[s][g]));
+      b.check(!rx_issued || (d.rx_tm_rsp_valid && d.rx_tm_codes == model.slot[other][rx_group]),
+              "RX tone-map read slot " + std::to_string(other) + " group " + std::to_string(rx_group));
+      b.check(!(rx_issued == false && d.rx_tm_rsp_valid), "RX response without request");
+      const uint32_t tx_mask = model.mask[g / 4] >> (8 * (g % 4)) & 0xff;
+      const uint32_t rx_mask = model.mask[rx_group / 4] >> (8 * (rx_group % 4)) & 0xff;
+      b.check(d.tx_nm_mask == tx_mask, "TX mask read group " + std::to_string(g));
+      b.check(d.rx_nm_mask == rx_mask, "RX mask read group " + std::to_string(rx_group));
+    }
+    d.tx_tm_valid = d.rx_tm_valid = d.tx_nm_valid = d.rx_nm_valid = 0;
+    h.tick();
+  }
+}
+
+// Committed state as seen by the channel-access engine, the query and MAP_INFO
+void check_committed(Harness &h, const MapState &model) {
+  Dut &d = h.dut();
+  Bench &b = h.bench();
+  for (int n = 0; n < kMaps; ++n) {
+    d.table_map = n;
+    d.eval();
+    b.check(d.table_slot == model.slot_of_map[n],
+            "map " + std::to_string(n) + " in slot " + std::to_string(d.table_slot) + ", expected " +
+                std::to_string(model.slot_of_map[n]));
+    b.check(d.table_bits == (model.info_a[n] & 0x7fff), "table bits of map " + std::to_string(n));
+    b.check(d.table_rate == (model.info_b[n] & 3), "table rate of map " + std::to_string(n));
+    b.check(d.table_gi == (model.info_b[n] >> 16 & 0x1fff), "table GI of map " + std::to_string(n));
+    const uint32_t a = h.read_ok(uint16_t(0x400 + 8 * n));
+    const uint32_t bword = h.read_ok(uint16_t(0x404 + 8 * n));
+    b.check(a == model.info_a[n], "MAP_INFO_A[" + std::to_string(n) + "] " + hex(a) + " expected " +
+                                      hex(model.info_a[n]));
+    b.check(bword == model.info_b[n], "MAP_INFO_B[" + std::to_string(n) + "] " + hex(bword) +
+                                          " expected " + hex(model.info_b[n]));
+
+    // Map query as the receive back end makes it, held until answered
+    d.query_valid = 1;
+    d.query_map = n;
+    int guard = 0;
+    while (true) {
+      h.tick();
+      d.eval();
+      if (d.query_rsp_valid) break;
+      b.check(++guard < 10, "map query unanswered");
+    }
+    d.query_valid = 0;
+    b.check(d.query_slot == model.slot_of_map[n], "query slot of map " + std::to_string(n));
+    b.check(d.query_bits == (model.info_a[n] & 0x7fff), "query bits of map " + std::to_string(n));
+    b.check(d.query_used == (model.mask_info() & 0x7ff), "query used carriers");
+    // The query counts as a frame until the receive side reports one
+    d.rx_in_flight = 1;
+    h.tick();
+    d.rx_in_flight = 0;
+    h.tick();
+  }
+  b.check(d.table_used == (model.mask_info() & 0x7ff), "table used carriers");
+  b.check(d.table_band == model.band, "table band");
+  const uint32_t mask_info = h.read_ok(0x030C);
+  b.check(mask_info == model.mask_info(), "MASK_INFO " + hex(mask_info) + " expected " + hex(model.mask_info()));
+  bool reserved = false;
+  for (int n = 0; n < kMaps; ++n) reserved |= model.info_a[n] >> 15 & 1;
+  b.check((h.read_ok(0x0008) >> 5 & 1) == reserved, "STATUS[5]");
+}
+
+MapWords random_map(Bench &b) {
+  MapWords map{};
+  const int style = int(b.uniform(0, 3));
+  for (int w = 0; w < kWords; ++w) {
+    uint32_t word = 0;
+    for (int k = 0; k < 8; ++k) {
+      int code;
+      if (style == 0) {
+        code = int(b.uniform(0, 15));
+      } else if (style == 1) {
+        code = b.chance(0.02) ? int(b.uniform(9, 15)) : int(b.uniform(0, 8));
+      } else if (style == 2) {
+        code = 8;
+      } else {
+        code = b.chance(0.01) ? int(b.uniform(1, 8)) : 0;
+      }
+      word |= uint32_t(code) << (4 * k);
+    }
+    map[w] = word;
+  }
+  return map;
+}
+
+// Writes the whole staging area, some words in pieces through byte enables
+void write_stage(Harness &h, MapState &model, const MapWords &map) {
+  Bench &b = h.bench();
+  for (int w = 0; w < kWords; ++w) {
+    const uint16_t addr = uint16_t(0x1000 + 4 * w);
+    if (b.chance(0.15)) {
+      const uint8_t first = uint8_t(b.uniform(1, 14));
+      h.write_ok(addr, b.chance(0.5) ? map[w] : ~map[w], first);
+      h.write_ok(addr, map[w], uint8_t(~first & 0xf));
+      h.write_ok(addr, map[w], first);
+    } else {
+      h.write_ok(addr, map[w]);
+    }
+  }
+  model.slot[model.staging] = map;
+  if (b.chance(0.2)) {
+    for (int i = 0; i < 4; ++i) {
+      const int w = int(b.uniform(0, kWords - 1));
+      b.check(h.read_ok(uint16_t(0x1000 + 4 * w)) == map[w], "TM_STAGE read back");
+    }
+  }
+}
+
+void commit_map(Harness &h, MapState &model, int n, int rate, int gi, bool expect_refused) {
+  Bench &b = h.bench();
+  const uint32_t cfg = uint32_t(rate) | uint32_t(gi) << 16;
+  h.write_ok(0x0304, cfg);
+  model.stage_cfg = cfg;
+  h.write_ok(0x000C, 0x18);
+  h.write_ok(0x0300, uint32_t(n));
+  const uint32_t commit = h.wait_commit();
+  const uint32_t irq = h.read_ok(0x000C);
+  b.check((commit & 0x10f) == uint32_t(n), "TM_COMMIT request fields");
+  if (expect_refused) {
+    b.check(commit >> 30 & 1, "map commit with rate " + std::to_string(rate) + " GI " + std::to_string(gi) +
+                                  " not refused");
+    b.check((irq & 0x18) == 0x10, "refused map commit interrupt causes " + hex(irq));
+    return;
+  }
+  b.check(!(commit >> 30 & 1), "map commit refused");
+  b.check((irq & 0x18) == 0x08, "map commit interrupt causes " + hex(irq));
+  const int old_slot = model.slot_of_map[n];
+  model.slot_of_map[n] = model.staging;
+  model.staging = old_slot;
+  model.info_a[n] = map_info_a(model.slot[model.slot_of_map[n]], model.mask, model.band);
+  model.info_b[n] = (cfg & 0x1fff0003) | 0x80000000u;
+}
+
+bool commit_mask(Harness &h, MapState &model) {
+  Bench &b = h.bench();
+  h.write_ok(0x000C, 0x18);
+  h.write_ok(0x0300, 0x100);
+  const uint32_t commit = h.wait_commit();
+  const uint32_t irq = h.read_ok(0x000C);
+  const bool refused = commit >> 30 & 1;
+  const bool expect_refused = used_count(model.mask_staged, model.band_staged) < 128;
+  b.check(refused == expect_refused, "mask commit with " +
+                                          std::to_string(used_count(model.mask_staged, model.band_staged)) +
+                                          " used carriers, refused " + std::to_string(refused));
+  b.check((irq & 0x18) == (refused ? 0x10u : 0x08u), "mask commit interrupt causes " + hex(irq));
+  if (!refused) {
+    model.mask = model.mask_staged;
+    model.band = model.band_staged;
+    for (int n = 0; n < kMaps; ++n) {
+      model.info_a[n] = map_info_a(model.slot[model.slot_of_map[n]], model.mask, model.band);
+    }
+  }
+  return !refused;
+}
+
+void write_mask(Harness &h, MapState &model, const MaskWords &mask, int band) {
+  for (int w = 0; w < kMaskWords; ++w) h.write_ok(uint16_t(0x1400 + 4 * w), mask[w]);
+  h.write_ok(0x0308, uint32_t(band));
+  model.mask_staged = mask;
+  model.band_staged = band;
+}
+
+MaskWords random_mask(Bench &b) {
+  MaskWords mask{};
+  const double density = b.chance(0.5) ? 0.05 : 0.4;
+  for (int c = 0; c < kCarriers; ++c) {
+    if (b.chance(density)) mask[c / 32] |= 1u << (c % 32);
+  }
+  return mask;
+}
+
+// Mask that leaves exactly `keep` used carriers in the band
+MaskWords mask_keeping(Bench &b, int band, int keep) {
+  std::vector<int> in_band;
+  const int last = band ? kLast50 : kLast30;
+  for (int c = kFirstCarrier; c <= last; ++c) in_band.push_back(c);
+  std::shuffle(in_band.begin(), in_band.end(), b.rng());
+  MaskWords mask{};
+  for (int w = 0; w < kMaskWords; ++w) mask[w] = b.uniform(0, 0xffffffffu);
+  for (size_t i = 0; i < in_band.size(); ++i) {
+    const int c = in_band[i];
+    if (int(i) < keep) {
+      mask[c / 32] &= ~(1u << (c % 32));
+    } else {
+      mask[c / 32] |= 1u << (c % 32);
+    }
+  }
+  return mask;
+}
+
+// TESTS
+
+void test_registers(Harness &h) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  const std::vector<Reg> regs = register_map();
+
+  // Reset values over the whole decoded range, unmapped words read 0 with SLVERR
+  std::vector<const Reg *> by_word(0x1800 / 4, nullptr);
+  for (const Reg &reg : regs) by_word[reg.addr / 4] = &reg;
+  for (uint32_t addr = 0; addr < 0x1800; addr += 4) {
+    int resp = -1;
+    const uint32_t data = h.read(uint16_t(addr | (b.chance(0.1) ? b.uniform(1, 3) : 0)), &resp);
+    const Reg *reg = by_word[addr / 4];
+    if (!reg) {
+      b.check(resp == kSlverr && data == 0, "unmapped read at " + hex(addr));
+    } else {
+      b.check(resp == kOkay, reg->name + " read response at " + hex(addr));
+      b.check(data == reg->reset, reg->name + " at " + hex(addr) + " reset " + hex(data) + " expected " +
+                                      hex(reg->reset));
+    }
+  }
+  for (int i = 0; i < 200; ++i) {
+    const uint16_t addr = uint16_t(b.uniform(0x1800, 0xffff) & ~3u);
+    int resp = -1;
+    b.check(h.read(addr, &resp) == 0 && resp == kSlverr, "unmapped read at " + hex(addr));
+  }
+
+  // Random writes over every register, unmapped and read-only words included
+  std::vector<uint32_t> value(0x1800 / 4, 0);
+  for (const Reg &reg : regs) value[reg.addr / 4] = reg.reset;
+  for (int round = 0; round < 4000; ++round) {
+    uint16_t addr;
+    if (b.chance(0.1)) {
+      addr = uint16_t(b.uniform(0, 0x17ff) & ~3u);
+    } else {
+      addr = regs[b.uniform(0, regs.size() - 1)].addr;
+    }
+    const Reg *reg = by_word[addr / 4];
+    if (reg && reg->name == "TM_COMMIT") continue;
+    uint32_t data = uint32_t(b.uniform(0, 0xffffffffu));
+    const uint8_t strb = b.chance(0.6) ? 0xf : uint8_t(b.uniform(0, 15));
+    if (reg && reg->name == "RX_CFG" && b.chance(0.5)) data = uint32_t(b.uniform(0, 20));
+    if (reg && reg->name == "ROBO_GI" && b.chance(0.7)) data = uint32_t(b.uniform(400, 5000));
+    if (reg && reg->name == "LFSR_SEED" && b.chance(0.2)) data &= 0xffff0000u;
+    if (reg && reg->name == "IRQ_STATUS") continue;
+    const uint32_t bytes = byte_mask(strb);
+    int expect_resp = kOkay;
+    bool expect_abort = false;
+    bool expect_load = false;
+    if (!reg || reg->access == Access::ro) {
+      expect_resp = kSlverr;
+    } else if (reg->access == Access::wo) {
+      expect_abort = strb & 1;
+    } else {
+      uint32_t next = ((value[addr / 4] & ~bytes) | (data & bytes)) & reg->fields;
+      if (reg->name == "RX_CFG" && (next < 1 || next > 16)) {
+        expect_resp = kSlverr;
+      } else if (reg->name == "ROBO_GI" && (next < uint32_t(kMinGi) || next > uint32_t(kMaxGi))) {
+        expect_resp = kSlverr;
+      } else {
+        if (reg->name == "LFSR_SEED") {
+          expect_load = true;
+          if (next == 0) next = 0xACE1;
+        }
+        value[addr / 4] = next;
+      }
+    }
+    bool saw_abort = false;
+    bool saw_load = false;
+    int abort_tag = -1;
+    h.set_hook([&] {
+      d.eval();
+      if (d.abort_valid) {
+        saw_abort = true;
+        abort_tag = d.abort_tag;
+      }
+      saw_load |= d.lfsr_load;
+    });
+    const int resp = h.write(addr, data, strb);
+    h.set_hook(nullptr);
+    b.check(resp == expect_resp, (reg ? reg->name : std::string("unmapped")) + " write at " + hex(addr) +
+                                     " data " + hex(data) + " strobes " + std::to_string(strb) +
+                                     " response " + std::to_string(resp));
+    b.check(saw_abort == expect_abort, "TX_ABORT pulse");
+    b.check(!saw_abort || abort_tag == int(data & 0xff), "TX_ABORT tag");
+    b.check(saw_load == expect_load, "LFSR_SEED load pulse");
+    if (b.chance(0.3) || !reg || reg->access != Access::rw) {
+      const uint16_t check_addr = reg && reg->access == Access::rw ? addr : regs[b.uniform(0, 30)].addr;
+      const Reg *check_reg = by_word[check_addr / 4];
+      if (check_reg->name == "STATUS" || check_reg->name == "IRQ_STATUS" || check_reg->name == "TM_COMMIT") continue;
+      const uint32_t got = h.read_ok(check_addr);
+      b.check(got == value[check_addr / 4], check_reg->name + " at " + hex(check_addr) + " reads " + hex(got) +
+                                                " expected " + hex(value[check_addr / 4]));
+    }
+  }
+  for (const Reg &reg : regs) {
+    if (reg.name == "STATUS" || reg.name == "IRQ_STATUS" || reg.name == "TM_COMMIT") continue;
+    const uint32_t got = h.read_ok(reg.addr);
+    b.check(got == value[reg.addr / 4], reg.name + " at " + hex(reg.addr) + " reads " + hex(got) + " expected " +
+                                            hex(value[reg.addr / 4]));
+  }
+
+  // Configuration outputs carry the registers
+  d.eval();
+  b.check(d.cfg_ctrl == value[0x4 / 4], "CTRL output");
+  b.check(d.cfg_station == value[0x14 / 4], "STATION output");
+  b.check(d.cfg_iter_limit == value[0x18 / 4], "RX_CFG output");
+  b.check(d.cfg_robo_gi == value[0x1C / 4], "ROBO_GI output");
+  b.check(d.cfg_rifs == value[0x100 / 4] && d.cfg_cifs == value[0x104 / 4] && d.cfg_eifs == value[0x108 / 4] &&
+              d.cfg_bifs == value[0x10C / 4] && d.cfg_resp_wait == value[0x110 / 4],
+          "interframe space outputs");
+  b.check(d.cfg_lfsr_seed == value[0x114 / 4] && d.cfg_line_cfg == value[0x118 / 4], "seed and line outputs");
+  for (int p = 0; p < 4; ++p) {
+    for (int l = 0; l < 4; ++l) {
+      d.select_priority = p;
+      d.select_level = l;
+      d.eval();
+      b.check(d.cfg_backoff == value[(0x140 + 16 * p + 4 * l) / 4], "BACKOFF output");
+    }
+  }
+  for (int n = 0; n < 16; ++n) {
+    d.table_map = n;
+    d.eval();
+    b.check(d.cfg_access_region == value[(0x200 + 4 * n) / 4], "ACCESS_REGION output");
+    if (n < 8) b.check(d.cfg_tm_region == value[(0x280 + 4 * n) / 4], "TM_REGION output");
+  }
+
+  // Status inputs
+  d.line_locked = 1;
+  d.line_free_running = 0;
+  d.tx_queued = 37;
+  d.head_tag = 0x2a;
+  d.line_period = 0x7a1200;
+  d.tx_in_flight = 1;
+  b.check(h.read_ok(0x0008) == (1u | 4u | 37u << 8), "STATUS from its inputs");
+  d.tx_in_flight = 0;
+  d.rx_in_flight = 1;
+  d.line_locked = 0;
+  d.line_free_running = 1;
+  b.check(h.read_ok(0x0008) == (2u | 8u | 37u << 8), "STATUS from its inputs");
+  d.rx_in_flight = 0;
+  b.check(h.read_ok(0x0024) == (37u | 0x2au << 8), "TX_QUEUE");
+  b.check(h.read_ok(0x011C) == 0x7a1200u, "LINE_PERIOD");
+
+  // Interrupt causes, W1C with set-wins, and the level output
+  h.write_ok(0x0010, 0x1ff);
+  const int cause_events = 6;
+  for (int round = 0; round < 60; ++round) {
+    const int which = int(b.uniform(0, cause_events - 1));
+    const int bit[cause_events] = {2, 5, 6, 7, 8, 5};
+    auto pulse = [&](int index) {
+      switch (index) {
+        case 0: d.ev_pb_status = 1; break;
+        case 1: d.ev_missed = 1; break;
+        case 2: d.ev_line_lost = 1; break;
+        case 3: d.ev_pb_len_error = 1; break;
+        case 4: d.ev_tx_underrun = 1; break;
+        default: d.ev_missed = 1; break;
+      }
+    };
+    // Set the cause, then clear it with an event placed k cycles after the handshake
+    pulse(which);
+    h.tick();
+    b.check(h.read_ok(0x000C) >> bit[which] & 1, "cause " + std::to_string(bit[which]) + " not set");
+    d.eval();
+    b.check(d.irq, "irq low with an enabled cause");
+    const int offset = int(b.uniform(0, 4));
+    uint64_t handshake = 0;
+    uint64_t event_cycle = 0;
+    int cycle_index = 0;
+    h.set_hook([&] {
+      d.eval();
+      if (handshake == 0 && d.s_axil_awvalid && d.s_axil_awready) handshake = b.cycle();
+      if (handshake != 0 && event_cycle == 0 && b.cycle() == handshake + uint64_t(offset)) {
+        pulse(which);
+        event_cycle = b.cycle();
+      }
+      ++cycle_index;
+    });
+    h.write(0x000C, 1u << bit[which], 0xf, false);
+    h.set_hook(nullptr);
+    // The write happens in the cycle before bvalid first rises
+    const uint64_t write_cycle = h.last_b_cycle() - 1;
+    const bool expect_set = event_cycle != 0 && event_cycle >= write_cycle;
+    const uint32_t status = h.read_ok(0x000C);
+    b.check((status >> bit[which] & 1) == expect_set,
+            "W1C of cause " + std::to_string(bit[which]) + " with the event " + std::to_string(offset) +
+                " cycles after the handshake, write in cycle " + std::to_string(write_cycle - handshake));
+    h.write_ok(0x000C, 0x1ff);
+  }
+  b.check(h.read_ok(0x000C) == 0, "IRQ_STATUS after clearing");
+  d.ev_pb_status = 1;
+  h.tick();
+  h.write_ok(0x0010, 0x1fb);
+  d.eval();
+  b.check(!d.irq, "irq high with only a disabled cause");
+  h.write_ok(0x0010, 0x004, 0x1);
+  d.eval();
+  b.check(d.irq, "irq low with an enabled cause");
+  h.write_ok(0x000C, 0x4);
+  d.eval();
+  b.check(!d.irq, "irq high after the cause was cleared");
+
+  // Counters
+  uint32_t expected[4] = {h.read_ok(0x30), h.read_ok(0x34), h.read_ok(0x38), h.read_ok(0x3C)};
+  for (int i = 0; i < 500; ++i) {
+    d.ev_missed = b.chance(0.3);
+    d.ev_dropped = b.chance(0.3);
+    d.ev_fc_failed = b.chance(0.3);
+    d.ev_pb_len_error = b.chance(0.3);
+    expected[0] += d.ev_missed;
+    expected[1] += d.ev_dropped;
+    expected[2] += d.ev_fc_failed;
+    expected[3] += d.ev_pb_len_error;
+    h.tick();
+  }
+  b.check(h.read_ok(0x30) == expected[0], "MISSED_COUNT");
+  b.check(h.read_ok(0x34) == expected[1], "DROPPED_COUNT");
+  b.check(h.read_ok(0x38) == expected[2], "FC_FAIL_COUNT");
+  b.check(h.read_ok(0x3C) == expected[3], "PB_LEN_ERR_COUNT");
+
+  // A read and a write of one register handshaken in the same cycle
+  for (int i = 0; i < 20; ++i) {
+    const uint16_t addr = i % 2 ? 0x0014 : uint16_t(0x1000 + 4 * b.uniform(0, 255));
+    const uint32_t before = h.read_ok(addr);
+    const uint32_t after = addr == 0x0014 ? uint32_t(b.uniform(0, 255)) : uint32_t(b.uniform(0, 0xffffffffu));
+    d.s_axil_awvalid = 1;
+    d.s_axil_awaddr = addr;
+    d.s_axil_wvalid = 1;
+    d.s_axil_wdata = after;
+    d.s_axil_wstrb = 0xf;
+    d.s_axil_arvalid = 1;
+    d.s_axil_araddr = addr;
+    d.eval();
+    b.check(d.s_axil_awready && d.s_axil_wready && d.s_axil_arready, "idle port not ready");
+    h.tick();
+    d.s_axil_awvalid = d.s_axil_wvalid = d.s_axil_arvalid = 0;
+    d.s_axil_bready = d.s_axil_rready = 1;
+    bool got_b = false;
+    bool got_r = false;
+    uint32_t data = 0;
+    for (int c = 0; c < 50 && !(got_b && got_r); ++c) {
+      d.eval();
+      if (d.s_axil_rvalid) {
+        got_r = true;
+        data = d.s_axil_rdata;
+      }
+      got_b |= d.s_axil_bvalid && d.s_axil_bresp == kOkay;
+      h.tick();
+    }
+    d.s_axil_bready = d.s_axil_rready = 0;
+    b.check(got_b && got_r, "same-cycle read and write not both answered");
+    b.check(data == before, "same-cycle read at " + hex(addr) + " returned " + hex(data) + " not the value " +
+                                hex(before) + " before the write");
+    b.check(h.read_ok(addr) == after, "same-cycle write lost");
+  }
+}
+
+void test_commits(Harness &h, bool masks) {
+  Bench &b = h.bench();
+  MapState model;
+  check_committed(h, model);
+  check_read_ports(h, model);
+  const int rounds = int(b.plusarg("rounds", masks ? 6 : 10));
+  for (int round = 0; round < rounds; ++round) {
+    if (masks && round % 2 == 1) {
+      const int band = int(b.uniform(0, 1));
+      MaskWords mask = random_mask(b);
+      if (round == 1) mask = mask_keeping(b, band, 127);
+      if (round == 3) mask = mask_keeping(b, band, 128);
+      write_mask(h, model, mask, band);
+      const bool accepted = commit_mask(h, model);
+      if (round == 1) b.check(!accepted, "mask with 127 used carriers accepted");
+      if (round == 3) b.check(accepted, "mask with 128 used carriers refused");
+    } else {
+      const int n = int(b.uniform(0, kMaps - 1));
+      // The staging area reads back the previous map n after the last commit
+      if (b.chance(0.5)) {
+        for (int i = 0; i < 8; ++i) {
+          const int w = int(b.uniform(0, kWords - 1));
+          b.check(h.read_ok(uint16_t(0x1000 + 4 * w)) == model.slot[model.staging][w],
+                  "staging area does not hold the replaced map");
+        }
+      }
+      write_stage(h, model, random_map(b));
+      if (b.chance(0.2)) {
+        const int bad = int(b.uniform(0, 2));
+        commit_map(h, model, n, bad == 0 ? 3 : 0, bad == 1 ? kMinGi - 1 : bad == 2 ? kMaxGi + 1 : kMinGi, true);
+      }
+      const int rate = int(b.uniform(0, 2));
+      const int gi = b.chance(0.3) ? (b.chance(0.5) ? kMinGi : kMaxGi) : int(b.uniform(kMinGi, kMaxGi));
+      commit_map(h, model, n, rate, gi, false);
+    }
+    check_committed(h, model);
+    if (round % 3 == 2 || round == rounds - 1) check_read_ports(h, model);
+  }
+  for (int w = 0; w < kWords; w += 17) {
+    b.check(h.read_ok(uint16_t(0x1000 + 4 * w)) == model.slot[model.staging][w], "staging area after commits");
+  }
+}
+
+// Commits held off by frames in flight and queries, and the staging writes refused meanwhile
+void test_hold(Harness &h) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  MapState model;
+  for (int round = 0; round < 8; ++round) {
+    const int n = int(b.uniform(0, kMaps - 1));
+    const MapWords map = random_map(b);
+    write_stage(h, model, map);
+    const uint32_t cfg = uint32_t(b.uniform(0, 2)) | uint32_t(b.uniform(kMinGi, kMaxGi)) << 16;
+    h.write_ok(0x0304, cfg);
+    const int blocker = round % 4;  // 0 TX, 1 RX, 2 sizing in the freeing cycle, 3 query
+    d.tx_in_flight = blocker == 0;
+    d.rx_in_flight = blocker == 1 || blocker == 2;
+    if (blocker == 3) {
+      d.query_valid = 1;
+      d.query_map = n;
+    }
+    h.write_ok(0x0300, uint32_t(n));
+    d.query_valid = 0;
+
+    // Staging writes and a second commit are refused while pending, reads are allowed
+    const int w = int(b.uniform(0, kWords - 1));
+    b.check(h.write(uint16_t(0x1000 + 4 * w), ~map[w]) == kSlverr, "TM_STAGE write while pending");
+    b.check(h.write(uint16_t(0x1000 + 4 * w), ~map[w], 0x3) == kSlverr, "partial TM_STAGE write while pending");
+    b.check(h.write(uint16_t(0x1400 + 4 * (w % 64)), 0xffffffffu) == kSlverr, "MASK_STAGE write while pending");
+    b.check(h.write(0x0304, 0) == kSlverr, "TM_STAGE_CFG write while pending");
+    b.check(h.write(0x0308, 1) == kSlverr, "BAND_STAGE write while pending");
+    b.check(h.write(0x0300, uint32_t((n + 1) % 16) | 0x100) == kSlverr, "TM_COMMIT write while pending");
+    b.check(h.read_ok(uint16_t(0x1000 + 4 * w)) == map[w], "staging word changed by a refused write");
+    b.check(h.read_ok(uint16_t(0x1400 + 4 * (w % 64))) == 0, "mask word changed by a refused write");
+    b.check(h.read_ok(0x0304) == cfg && h.read_ok(0x0308) == 0, "stage settings changed by refused writes");
+    b.check((h.read_ok(0x0300) & 0x8000010f) == (0x80000000u | uint32_t(n)), "pending commit changed");
+
+    // Well past the totals walk, nothing has changed
+    h.ticks(3000);
+    d.table_map = n;
+    d.eval();
+    b.check(d.table_slot == model.slot_of_map[n], "commit took effect with a frame in flight");
+    b.check(h.read_ok(0x0008) >> 4 & 1, "STATUS[4] low while pending");
+    b.check(!(h.read_ok(0x000C) >> 3 & 1), "commit interrupt while held");
+
+    if (blocker == 2) {
+      // The receive frame ends in the cycle a transmit frame is sized
+      d.rx_in_flight = 0;
+      d.tx_in_flight = 1;
+      d.eval();
+      b.check(d.table_slot == model.slot_of_map[n], "table changed in the sizing cycle");
+      h.tick();
+      d.eval();
+      b.check(d.table_slot == model.slot_of_map[n], "commit took effect in the sizing cycle");
+      h.ticks(int(b.uniform(1, 200)));
+      d.eval();
+      b.check(d.table_slot == model.slot_of_map[n], "commit took effect during the sized frame");
+    }
+    if (blocker == 3) {
+      // The frame of the query is reported in flight later
+      h.ticks(int(b.uniform(0, 20)));
+      d.eval();
+      b.check(d.table_slot == model.slot_of_map[n], "commit took effect between query and frame");
+      d.rx_in_flight = 1;
+      h.ticks(int(b.uniform(1, 200)));
+    }
+    d.tx_in_flight = 0;
+    d.rx_in_flight = 0;
+    h.tick();
+    d.eval();
+    const int old_slot = model.slot_of_map[n];
+    b.check(d.table_slot == model.staging, "commit not in effect in the first free cycle");
+    model.slot_of_map[n] = model.staging;
+    model.staging = old_slot;
+    model.info_a[n] = map_info_a(map, model.mask, model.band);
+    model.info_b[n] = (cfg & 0x1fff0003) | 0x80000000u;
+    const uint32_t commit = h.wait_commit();
+    b.check(!(commit >> 30 & 1), "held commit refused");
+    b.check(h.read_ok(0x000C) >> 3 & 1, "commit interrupt missing");
+    h.write_ok(0x000C, 0x1ff);
+    check_committed(h, model);
+  }
+  check_read_ports(h, model);
+}
+
+// STREAMS
+
+struct Record {
+  int source;
+  std::vector<uint32_t> words;
+};
+
+void test_streams(Harness &h) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  const int cycles = int(b.plusarg("cycles", 60000));
+
+  // Descriptors: mostly three words, some short or long
+  std::deque<std::pair<uint32_t, bool>> txfc_words;
+  std::deque<std::array<uint32_t, 3>> desc_expected;
+  int desc_errors = 0;
+  for (int i = 0; i < 600; ++i) {
+    int length = 3;
+    if (b.chance(0.15)) length = b.chance(0.5) ? int(b.uniform(1, 2)) : int(b.uniform(4, 6));
+    std::array<uint32_t, 3> desc{};
+    for (int k = 0; k < length; ++k) {
+      const uint32_t word = uint32_t(b.uniform(0, 0xffffffffu));
+      if (k < 3) desc[k] = word;
+      txfc_words.push_back({word, k == length - 1});
+    }
+    if (length == 3) {
+      desc_expected.push_back(desc);
+    } else {
+      ++desc_errors;
+    }
+  }
+
+  std::deque<std::pair<uint32_t, bool>> txpb_words;
+  for (int i = 0; i < 20000; ++i) txpb_words.push_back({uint32_t(b.uniform(0, 0xffffffffu)), b.chance(0.05)});
+  std::deque<std::pair<uint32_t, bool>> txpb_expected = txpb_words;
+
+  std::deque<std::array<uint32_t, 3>> rxpb_words;
+  for (int i = 0; i < 20000; ++i) {
+    rxpb_words.push_back({uint32_t(b.uniform(0, 0xffffffffu)), uint32_t(b.chance(0.05)), uint32_t(b.chance(0.05))});
+  }
+  std::deque<std::array<uint32_t, 3>> rxpb_expected = rxpb_words;
+
+  // Record sources: word = source << 31 | record << 8 | word index
+  std::deque<Record> sources[2];
+  for (int s = 0; s < 2; ++s) {
+    for (int r = 0; r < 1500; ++r) {
+      Record record{s, {}};
+      const int length = int(b.uniform(1, 5));
+      for (int k = 0; k < length; ++k) record.words.push_back(uint32_t(s) << 31 | uint32_t(r) << 8 | uint32_t(k));
+      sources[s].push_back(record);
+    }
+  }
+  std::deque<Record> pending[2] = {sources[0], sources[1]};
+  size_t word_index[2] = {0, 0};
+  int next_record[2] = {0, 0};
+  std::vector<uint32_t> current;
+  int current_source = -1;
+  int fc_records_seen = 0;
+  int status_records_seen = 0;
+
+  const double stall = b.chance(0.5) ? 0.5 : 0.1;
+  h.write_ok(0x000C, 0x1ff);
+  uint32_t pb_len_events = 0;
+  for (int cycle = 0; cycle < cycles; ++cycle) {
+    // Sources keep tvalid and data until taken
+    if (!d.txfc_tvalid && !txfc_words.empty() && b.chance(0.6)) {
+      d.txfc_tvalid = 1;
+      d.txfc_tdata = txfc_words.front().first;
+      d.txfc_tlast = txfc_words.front().second;
+    }
+    if (!d.txpb_tvalid && !txpb_words.empty() && b.chance(0.8)) {
+      d.txpb_tvalid = 1;
+      d.txpb_tdata = txpb_words.front().first;
+      d.txpb_tlast = txpb_words.front().second;
+    }
+    if (!d.unit_rxpb_tvalid && !rxpb_words.empty() && b.chance(0.8)) {
+      d.unit_rxpb_tvalid = 1;
+      d.unit_rxpb_tdata = rxpb_words.front()[0];
+      d.unit_rxpb_tuser = rxpb_words.front()[1];
+      d.unit_rxpb_tlast = rxpb_words.front()[2];
+    }
+    if (!d.unit_rxfc_tvalid && !pending[0].empty() && b.chance(0.5)) {
+      d.unit_rxfc_tvalid = 1;
+      d.unit_rxfc_tdata = pending[0].front().words[word_index[0]];
+      d.unit_rxfc_tlast = word_index[0] + 1 == pending[0].front().words.size();
+    }
+    if (!d.unit_status_tvalid && !pending[1].empty() && b.chance(0.5)) {
+      d.unit_status_tvalid = 1;
+      d.unit_status_tdata = pending[1].front().words[word_index[1]];
+      d.unit_status_tlast = word_index[1] + 1 == pending[1].front().words.size();
+    }
+    d.desc_ready = b.chance(1.0 - stall);
+    d.unit_txpb_tready = b.chance(1.0 - stall);
+    d.rxpb_tready = b.chance(1.0 - stall);
+    d.rxfc_tready = b.chance(1.0 - stall);
+    if (b.chance(0.01)) {
+      d.ev_pb_len_error = 1;
+      ++pb_len_events;
+    }
+    d.eval();
+
+    // Sinks
+    if (d.desc_valid && d.desc_ready) {
+      b.check(!desc_expected.empty(), "descriptor out of nowhere");
+      const auto &want = desc_expected.front();
+      b.check(d.desc_word0 == want[0] && d.desc_word1 == want[1] && d.desc_word2 == want[2], "descriptor words");
+      desc_expected.pop_front();
+    }
+    if (d.unit_txpb_tvalid && d.unit_txpb_tready) {
+      b.check(!txpb_expected.empty(), "TX PB word out of nowhere");
+      b.check(d.unit_txpb_tdata == txpb_expected.front().first &&
+                  d.unit_txpb_tlast == txpb_expected.front().second,
+              "TX PB word");
+      txpb_expected.pop_front();
+    }
+    if (d.rxpb_tvalid && d.rxpb_tready) {
+      b.check(!rxpb_expected.empty(), "RX PB word out of nowhere");
+      const auto &want = rxpb_expected.front();
+      b.check(d.rxpb_tdata == want[0] && d.rxpb_tuser == want[1] && d.rxpb_tlast == want[2], "RX PB word");
+      rxpb_expected.pop_front();
+    }
+    if (d.rxfc_tvalid && d.rxfc_tready) {
+      b.check(!d.rxfc_tuser, "RX FC tuser set");
+      const int source = int(d.rxfc_tdata >> 31);
+      if (current.empty()) current_source = source;
+      b.check(source == current_source, "records interleaved on m_axis_rxfc");
+      current.push_back(d.rxfc_tdata);
+      if (d.rxfc_tlast) {
+        const Record want = sources[source].front();
+        sources[source].pop_front();
+        b.check(current == want.words, "record " + std::to_string(next_record[source]) + " of source " +
+                                           std::to_string(source) + " changed");
+        ++next_record[source];
+        (source ? status_records_seen : fc_records_seen)++;
+        current.clear();
+      }
+    }
+
+    // Source handshakes
+    if (d.txfc_tvalid && d.txfc_tready) {
+      txfc_words.pop_front();
+    }
+    if (d.txpb_tvalid && d.txpb_tready) txpb_words.pop_front();
+    if (d.unit_rxpb_tvalid && d.unit_rxpb_tready) rxpb_words.pop_front();
+    const bool fc_taken = d.unit_rxfc_tvalid && d.unit_rxfc_tready;
+    const bool status_taken = d.unit_status_tvalid && d.unit_status_tready;
+    h.tick();
+    if (fc_taken) {
+      d.unit_rxfc_tvalid = 0;
+      if (++word_index[0] == pending[0].front().words.size()) {
+        pending[0].pop_front();
+        word_index[0] = 0;
+      }
+    }
+    if (status_taken) {
+      d.unit_status_tvalid = 0;
+      if (++word_index[1] == pending[1].front().words.size()) {
+        pending[1].pop_front();
+        word_index[1] = 0;
+      }
+    }
+    if (d.txfc_tvalid && txfc_words.size() > 0 && !(d.txfc_tdata == txfc_words.front().first)) d.txfc_tvalid = 0;
+    if (d.txpb_tvalid && (txpb_words.empty() || d.txpb_tdata != txpb_words.front().first)) d.txpb_tvalid = 0;
+    if (d.unit_rxpb_tvalid && (rxpb_words.empty() || d.unit_rxpb_tdata != rxpb_words.front()[0])) {
+      d.unit_rxpb_tvalid = 0;
+    }
+    if (txfc_words.empty()) d.txfc_tvalid = 0;
+  }
+  d.txfc_tvalid = d.txpb_tvalid = d.unit_rxpb_tvalid = 0;
+  d.unit_rxfc_tvalid = d.unit_status_tvalid = 0;
+  d.desc_ready = d.unit_txpb_tready = d.rxpb_tready = d.rxfc_tready = 1;
+  h.ticks(10);
+  d.desc_ready = d.unit_txpb_tready = d.rxpb_tready = d.rxfc_tready = 0;
+  b.check(desc_expected.empty() && txfc_words.empty(), "descriptors left: " + std::to_string(desc_expected.size()));
+  b.check(txpb_expected.empty(), "TX PB words left: " + std::to_string(txpb_expected.size()));
+  b.check(rxpb_expected.empty(), "RX PB words left: " + std::to_string(rxpb_expected.size()));
+  b.check(pending[0].empty() && pending[1].empty() && current.empty(), "records left");
+  b.check(fc_records_seen == 1500 && status_records_seen == 1500, "record counts");
+  const uint32_t errors = h.read_ok(0x3C);
+  b.check(errors == uint32_t(desc_errors) + pb_len_events,
+          "PB_LEN_ERR_COUNT " + std::to_string(errors) + " expected " + std::to_string(desc_errors) + " + " +
+              std::to_string(pb_len_events));
+  const uint32_t irq = h.read_ok(0x000C);
+  b.check((irq & 0x83) == 0x83, "stream interrupt causes " + hex(irq));
+}
+
+// RESET IN MID-TRAFFIC
+
+void test_reset(Harness &h) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  for (int round = 0; round < 6; ++round) {
+    // Traffic: a commit in progress, non-default registers, streams busy
+    h.write_ok(0x0018, 3);
+    h.write_ok(0x0010, 0x1ff);
+    for (int w = 0; w < kWords; w += 8) h.write_ok(uint16_t(0x1000 + 4 * w), 0x88888888u);
+    h.write_ok(0x0304, 0x02000000u | 1);
+    d.tx_in_flight = 1;
+    h.write_ok(0x0300, uint32_t(round));
+    d.ev_missed = 1;
+    h.tick();
+    d.txfc_tvalid = 1;
+    d.txfc_tdata = 0x1234;
+    d.txfc_tlast = 0;
+    d.txpb_tvalid = 1;
+    d.unit_rxpb_tvalid = 1;
+    d.unit_rxfc_tvalid = 1;
+    d.unit_status_tvalid = 1;
+    d.tx_tm_valid = 1;
+    d.tx_tm_slot = 3;
+    d.tx_nm_valid = 1;
+    h.ticks(int(b.uniform(1, 300)));
+    if (round % 2) {
+      d.s_axil_awvalid = 1;
+      d.s_axil_wvalid = 1;
+      d.s_axil_awaddr = 0x0014;
+      d.s_axil_wdata = 0x55;
+      d.s_axil_arvalid = 1;
+      d.s_axil_araddr = 0x0018;
+      d.eval();
+    }
+
+    // Reset in the middle, with every input still active
+    d.rst_n = 0;
+    const int hold = int(b.uniform(1, 5));
+    for (int c = 0; c < hold; ++c) {
+      d.eval();
+      b.check(!d.s_axil_awready && !d.s_axil_wready && !d.s_axil_arready && !d.s_axil_bvalid &&
+                  !d.s_axil_rvalid,
+              "register port active in reset");
+      b.check(!d.txfc_tready && !d.txpb_tready && !d.rxfc_tvalid && !d.rxpb_tvalid, "stream port active in reset");
+      b.check(!d.desc_valid && !d.unit_txpb_tvalid && !d.unit_rxpb_tready && !d.unit_rxfc_tready &&
+                  !d.unit_status_tready,
+              "unit stream active in reset");
+      b.check(!d.irq && !d.tx_tm_rsp_valid && !d.tx_nm_rsp_valid && !d.query_rsp_valid, "output active in reset");
+      h.tick();
+    }
+    h.idle();
+    d.rst_n = 1;
+
+    // First cycle after reset: the register port takes a write and a read
+    const uint32_t station = uint32_t(b.uniform(1, 255));
+    d.s_axil_awvalid = 1;
+    d.s_axil_awaddr = 0x0014;
+    d.s_axil_wvalid = 1;
+    d.s_axil_wdata = station;
+    d.s_axil_wstrb = 0xf;
+    d.s_axil_arvalid = 1;
+    d.s_axil_araddr = 0x0018;
+    d.eval();
+    b.check(d.s_axil_awready && d.s_axil_wready && d.s_axil_arready, "register port not ready after reset");
+    b.check(d.txfc_tready && d.txpb_tready, "TX streams not ready after reset");
+    b.check(!d.rxfc_tvalid && !d.rxpb_tvalid, "RX streams not empty after reset");
+    h.tick();
+    d.s_axil_awvalid = d.s_axil_wvalid = d.s_axil_arvalid = 0;
+    d.s_axil_bready = d.s_axil_rready = 1;
+    bool got_b = false;
+    bool got_r = false;
+    for (int c = 0; c < 10 && !(got_b && got_r); ++c) {
+      d.eval();
+      if (d.s_axil_rvalid) {
+        got_r = true;
+        b.check(d.s_axil_rdata == 8 && d.s_axil_rresp == kOkay, "RX_CFG after reset");
+      }
+      if (d.s_axil_bvalid) {
+        got_b = true;
+        b.check(d.s_axil_bresp == kOkay, "first write after reset refused");
+      }
+      h.tick();
+    }
+    d.s_axil_bready = d.s_axil_rready = 0;
+    b.check(got_b && got_r, "first accesses after reset not answered");
+    b.check(h.read_ok(0x0014) == station, "first write after reset lost");
+    b.check(h.read_ok(0x000C) == 0 && h.read_ok(0x0010) == 0, "interrupt registers after reset");
+    b.check(h.read_ok(0x0030) == 0, "counter after reset");
+    b.check(h.read_ok(0x0300) == 0, "commit state after reset");
+    MapState model;
+    check_committed(h, model);
+    check_read_ports(h, model);
+    for (int w = 0; w < kWords; w += 8) b.check(h.read_ok(uint16_t(0x1000 + 4 * w)) == 0, "staging after reset");
+  }
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Harness h(argc, argv);
+  Bench &b = h.bench();
+  const std::string mode = [&] {
+    for (int i = 1; i < argc; ++i) {
+      std::string arg = argv[i];
+      if (arg.rfind("+mode=", 0) == 0) return arg.substr(6);
+    }
+    return std::string("regs");
+  }();
+  if (mode == "regs") {
+    test_registers(h);
+  } else if (mode == "maps") {
+    test_commits(h, false);
+  } else if (mode == "masks") {
+    test_commits(h, true);
+  } else if (mode == "hold") {
+    test_hold(h);
+  } else if (mode == "streams") {
+    test_streams(h);
+  } else if (mode == "reset") {
+    test_reset(h);
+  } else {
+    b.fail("unknown mode " + mode);
+  }
+  b.pass("mode=" + mode);
+}

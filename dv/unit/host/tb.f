@@ -1,0 +1,1 @@
+nks_host_tb_top.sv

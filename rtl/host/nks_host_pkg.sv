@@ -1,0 +1,100 @@
+// Register addresses, reset values and commit totals of the host interface.
+package nks_host_pkg;
+
+  import nks_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // REGISTER ADDRESSES
+  // ---------------------------------------------------------------------------
+  localparam logic [15:0] ADDR_ID = 16'h0000;
+  localparam logic [15:0] ADDR_CTRL = 16'h0004;
+  localparam logic [15:0] ADDR_STATUS = 16'h0008;
+  localparam logic [15:0] ADDR_IRQ_STATUS = 16'h000C;
+  localparam logic [15:0] ADDR_IRQ_ENABLE = 16'h0010;
+  localparam logic [15:0] ADDR_STATION = 16'h0014;
+  localparam logic [15:0] ADDR_RX_CFG = 16'h0018;
+  localparam logic [15:0] ADDR_ROBO_GI = 16'h001C;
+  localparam logic [15:0] ADDR_TX_ABORT = 16'h0020;
+  localparam logic [15:0] ADDR_TX_QUEUE = 16'h0024;
+  localparam logic [15:0] ADDR_MISSED_COUNT = 16'h0030;
+  localparam logic [15:0] ADDR_DROPPED_COUNT = 16'h0034;
+  localparam logic [15:0] ADDR_FC_FAIL_COUNT = 16'h0038;
+  localparam logic [15:0] ADDR_PB_LEN_ERR_COUNT = 16'h003C;
+  localparam logic [15:0] ADDR_RIFS = 16'h0100;
+  localparam logic [15:0] ADDR_CIFS = 16'h0104;
+  localparam logic [15:0] ADDR_EIFS = 16'h0108;
+  localparam logic [15:0] ADDR_BIFS = 16'h010C;
+  localparam logic [15:0] ADDR_RESP_WAIT = 16'h0110;
+  localparam logic [15:0] ADDR_LFSR_SEED = 16'h0114;
+  localparam logic [15:0] ADDR_LINE_CFG = 16'h0118;
+  localparam logic [15:0] ADDR_LINE_PERIOD = 16'h011C;
+  localparam logic [15:0] ADDR_BACKOFF = 16'h0140;  // 16 words
+  localparam logic [15:0] ADDR_ACCESS_REGION = 16'h0200;  // 16 words
+  localparam logic [15:0] ADDR_TM_REGION = 16'h0280;  // 8 words
+  localparam logic [15:0] ADDR_TM_COMMIT = 16'h0300;
+  localparam logic [15:0] ADDR_TM_STAGE_CFG = 16'h0304;
+  localparam logic [15:0] ADDR_BAND_STAGE = 16'h0308;
+  localparam logic [15:0] ADDR_MASK_INFO = 16'h030C;
+  localparam logic [15:0] ADDR_MAP_INFO = 16'h0400;  // 32 words, A and B per map
+  localparam logic [15:0] ADDR_TM_STAGE = 16'h1000;  // 256 words
+  localparam logic [15:0] ADDR_MASK_STAGE = 16'h1400;  // 64 words
+
+  // ---------------------------------------------------------------------------
+  // RESET VALUES
+  // ---------------------------------------------------------------------------
+  localparam logic [31:0] BLOCK_ID = 32'h4E4B_5301;
+  localparam logic [ITER_W-1:0] RESET_ITER_LIMIT = 5'd8;
+  localparam logic [GI_W-1:0] RESET_ROBO_GI = 13'd756;
+  localparam logic [19:0] RESET_RIFS = 20'd36000;
+  localparam logic [19:0] RESET_CIFS = 20'd40000;
+  localparam logic [23:0] RESET_EIFS = 24'd1168256;
+  localparam logic [19:0] RESET_BIFS = 20'd8000;
+  localparam logic [19:0] RESET_RESP_WAIT = 20'd100000;
+  localparam logic [15:0] RESET_LFSR_SEED = 16'hACE1;
+  localparam logic [23:0] RESET_LINE_CFG = 24'd8000000;
+
+  // Contention window and deferral limit by priority and BPC level
+  function automatic backoff_entry_t backoff_default(int access_priority, int level);
+    backoff_entry_t entry;
+    entry.deferral = level == 0 ? 4'd0 : level == 1 ? 4'd1 : level == 2 ? 4'd3 : 4'd15;
+    if (access_priority < 2) begin
+      entry.window = level == 0 ? 8'd7 : level == 1 ? 8'd15 : level == 2 ? 8'd31 : 8'd63;
+    end else begin
+      entry.window = level == 0 ? 8'd7 : level == 1 ? 8'd15 : level == 2 ? 8'd15 : 8'd31;
+    end
+    return entry;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // INTERRUPT CAUSES
+  // ---------------------------------------------------------------------------
+  localparam int NUM_IRQ = 9;
+  localparam int IRQ_TX_STATUS = 0;
+  localparam int IRQ_FC_RECORD = 1;
+  localparam int IRQ_PB_STATUS = 2;
+  localparam int IRQ_COMMIT_DONE = 3;
+  localparam int IRQ_COMMIT_REFUSED = 4;
+  localparam int IRQ_MISSED = 5;
+  localparam int IRQ_LINE_LOST = 6;
+  localparam int IRQ_LEN_ERROR = 7;
+  localparam int IRQ_UNDERRUN = 8;
+
+  // ---------------------------------------------------------------------------
+  // COMMITS
+  // ---------------------------------------------------------------------------
+  typedef enum logic [0:0] {
+    COMMIT_MAP  = 1'b0,
+    COMMIT_MASK = 1'b1
+  } commit_kind_e;
+
+  typedef struct packed {
+    logic [BITS_PER_SYM_W-1:0] bits_per_sym;
+    logic [USED_CARRIERS_W-1:0] loaded;  // carriers with codes 1 to 8
+    logic reserved;  // a used carrier holds a code of 9 to 15
+  } totals_t;
+
+  localparam int TM_WORD_W = 8 * TM_CODE_W;
+  localparam int TM_ADDR_W = $clog2(TM_WORDS);
+  localparam int MASK_ADDR_W = $clog2(MASK_WORDS);
+
+endpackage
