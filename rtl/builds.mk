@@ -44,3 +44,7 @@ nks_rx_sync_FILES := rtl/common/common.f rtl/rx_sync/rx_sync.f
 LINT_TOPS += nks_host
 ELAB_TOPS += nks_host
 nks_host_FILES := rtl/common/common.f rtl/host/host.f
+
+LINT_TOPS += nks_top
+ELAB_TOPS += nks_top
+nks_top_FILES := rtl/common/common.f rtl/top/top.f

@@ -1,0 +1,784 @@
+// Nooksack-BPL baseband and low MAC: every unit, the shared FFT and the block's ports.
+module nks_top #(
+    parameter nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
+    parameter type axil_req_t = nks_pkg::axil_req_t,
+    parameter type axil_rsp_t = nks_pkg::axil_rsp_t,
+    parameter type axis_req_t = nks_pkg::axis_req_t,
+    parameter type axis_rsp_t = nks_pkg::axis_rsp_t,
+    localparam int unsigned ADDR_W = nks_pkg::AXIL_ADDR_W,
+    localparam int unsigned DATA_W = nks_pkg::AXIL_DATA_W,
+    localparam int unsigned STREAM_W = nks_pkg::AXIS_DATA_W,
+    localparam int unsigned ADC_W = CFG.adc_width,
+    localparam int unsigned DAC_W = CFG.dac_width,
+    localparam int unsigned GAIN_W = CFG.gain_width
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Registers
+    input  logic                s_axil_awvalid,
+    output logic                s_axil_awready,
+    input  logic [  ADDR_W-1:0] s_axil_awaddr,
+    input  logic                s_axil_wvalid,
+    output logic                s_axil_wready,
+    input  logic [  DATA_W-1:0] s_axil_wdata,
+    input  logic [DATA_W/8-1:0] s_axil_wstrb,
+    output logic                s_axil_bvalid,
+    input  logic                s_axil_bready,
+    output logic [         1:0] s_axil_bresp,
+    input  logic                s_axil_arvalid,
+    output logic                s_axil_arready,
+    input  logic [  ADDR_W-1:0] s_axil_araddr,
+    output logic                s_axil_rvalid,
+    input  logic                s_axil_rready,
+    output logic [  DATA_W-1:0] s_axil_rdata,
+    output logic [         1:0] s_axil_rresp,
+
+    // TX descriptors
+    input  logic                s_axis_txfc_tvalid,
+    output logic                s_axis_txfc_tready,
+    input  logic [STREAM_W-1:0] s_axis_txfc_tdata,
+    input  logic                s_axis_txfc_tlast,
+
+    // TX PB bodies
+    input  logic                s_axis_txpb_tvalid,
+    output logic                s_axis_txpb_tready,
+    input  logic [STREAM_W-1:0] s_axis_txpb_tdata,
+    input  logic                s_axis_txpb_tlast,
+
+    // RX FC and TX status records
+    output logic                m_axis_rxfc_tvalid,
+    input  logic                m_axis_rxfc_tready,
+    output logic [STREAM_W-1:0] m_axis_rxfc_tdata,
+    output logic                m_axis_rxfc_tuser,
+    output logic                m_axis_rxfc_tlast,
+
+    // RX PB bodies and status beats
+    output logic                m_axis_rxpb_tvalid,
+    input  logic                m_axis_rxpb_tready,
+    output logic [STREAM_W-1:0] m_axis_rxpb_tdata,
+    output logic                m_axis_rxpb_tuser,
+    output logic                m_axis_rxpb_tlast,
+
+    // Analog front end
+    input  logic                     afe_tick,
+    input  logic signed [ ADC_W-1:0] adc_data,
+    output logic signed [ DAC_W-1:0] dac_data,
+    output logic        [GAIN_W-1:0] afe_gain,
+    output logic                     afe_tx_en,
+    output logic                     afe_rx_en,
+
+    // Mains zero-cross, asynchronous
+    input logic mains_zc,
+
+    output logic irq
+);
+
+  import nks_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // RESET
+  // ---------------------------------------------------------------------------
+  // The synchronizer's output is flopped there and is every unit's
+  // asynchronous reset. Keeping the net by name lets the lint waiver for that
+  // mixed use sit here rather than on the shared synchronizer.
+  /* verilator lint_off SYNCASYNCNET */
+  logic rst_n_core  /* verilator public_flat_rd */;
+  /* verilator lint_on SYNCASYNCNET */
+
+  nks_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_n_core)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PORT PACKING
+  // ---------------------------------------------------------------------------
+  axil_req_t host_axil_req;
+  axil_rsp_t host_axil_rsp;
+  axis_req_t host_txfc_req;
+  axis_rsp_t host_txfc_rsp;
+  axis_req_t host_txpb_req;
+  axis_rsp_t host_txpb_rsp;
+  axis_req_t host_rxfc_req;
+  axis_rsp_t host_rxfc_rsp;
+  axis_req_t host_rxpb_req;
+  axis_rsp_t host_rxpb_rsp;
+
+  always_comb begin
+    host_axil_req         = '0;
+    host_axil_req.awvalid = s_axil_awvalid;
+    host_axil_req.awaddr  = s_axil_awaddr;
+    host_axil_req.wvalid  = s_axil_wvalid;
+    host_axil_req.wdata   = s_axil_wdata;
+    host_axil_req.wstrb   = s_axil_wstrb;
+    host_axil_req.bready  = s_axil_bready;
+    host_axil_req.arvalid = s_axil_arvalid;
+    host_axil_req.araddr  = s_axil_araddr;
+    host_axil_req.rready  = s_axil_rready;
+
+    host_txfc_req         = '0;
+    host_txfc_req.tvalid  = s_axis_txfc_tvalid;
+    host_txfc_req.tdata   = s_axis_txfc_tdata;
+    host_txfc_req.tlast   = s_axis_txfc_tlast;
+
+    host_txpb_req         = '0;
+    host_txpb_req.tvalid  = s_axis_txpb_tvalid;
+    host_txpb_req.tdata   = s_axis_txpb_tdata;
+    host_txpb_req.tlast   = s_axis_txpb_tlast;
+
+    host_rxfc_rsp         = '0;
+    host_rxfc_rsp.tready  = m_axis_rxfc_tready;
+
+    host_rxpb_rsp         = '0;
+    host_rxpb_rsp.tready  = m_axis_rxpb_tready;
+  end
+
+  assign s_axil_awready     = host_axil_rsp.awready;
+  assign s_axil_wready      = host_axil_rsp.wready;
+  assign s_axil_bvalid      = host_axil_rsp.bvalid;
+  assign s_axil_bresp       = host_axil_rsp.bresp;
+  assign s_axil_arready     = host_axil_rsp.arready;
+  assign s_axil_rvalid      = host_axil_rsp.rvalid;
+  assign s_axil_rdata       = host_axil_rsp.rdata;
+  assign s_axil_rresp       = host_axil_rsp.rresp;
+
+  assign s_axis_txfc_tready = host_txfc_rsp.tready;
+  assign s_axis_txpb_tready = host_txpb_rsp.tready;
+
+  assign m_axis_rxfc_tvalid = host_rxfc_req.tvalid;
+  assign m_axis_rxfc_tdata  = host_rxfc_req.tdata;
+  assign m_axis_rxfc_tuser  = host_rxfc_req.tuser;
+  assign m_axis_rxfc_tlast  = host_rxfc_req.tlast;
+
+  assign m_axis_rxpb_tvalid = host_rxpb_req.tvalid;
+  assign m_axis_rxpb_tdata  = host_rxpb_req.tdata;
+  assign m_axis_rxpb_tuser  = host_rxpb_req.tuser;
+  assign m_axis_rxpb_tlast  = host_rxpb_req.tlast;
+
+  // ---------------------------------------------------------------------------
+  // INTERCONNECT
+  // ---------------------------------------------------------------------------
+  // Register settings and committed tables
+  host_cfg_t                         host_cfg;
+  tm_read_req_t                      tx_tm_req;
+  tm_read_rsp_t                      tx_tm_rsp;
+  nm_read_req_t                      tx_nm_req;
+  nm_read_rsp_t                      tx_nm_rsp;
+  tm_read_req_t                      rx_tm_req;
+  tm_read_rsp_t                      rx_tm_rsp;
+  nm_read_req_t                      rx_nm_req;
+  nm_read_rsp_t                      rx_nm_rsp;
+  map_query_req_t                    map_query_req;
+  map_query_rsp_t                    map_query_rsp;
+
+  // Frame start, channel-access engine to the transmit units
+  logic                              bits_frame_valid;
+  logic                              bits_frame_ready;
+  logic                              map_frame_valid;
+  logic                              map_frame_ready;
+  frame_tok_t                        tx_frame_tok;
+  logic                              shaper_cmd_valid;
+  logic                              shaper_cmd_ready;
+  shaper_cmd_t                       shaper_cmd;
+  logic                              tx_in_flight;
+  logic                              cae_tx_en;
+  logic                              cae_rx_en;
+  logic                              prs_slot;
+
+  // Transmit streams, host to bit path
+  axis_req_t                         bits_fc_req;
+  axis_rsp_t                         bits_fc_rsp;
+  axis_req_t                         bits_pb_req;
+  axis_rsp_t                         bits_pb_rsp;
+  logic                              pb_len_error;
+  logic                              bits_idle;
+
+  // Coded bits, bit path to mapper
+  logic                              bits_valid;
+  logic                              bits_ready;
+  bits_beat_t                        bits_beat;
+
+  // Mapper
+  logic                              map_valid;
+  logic                              map_ready;
+  logic signed       [CFG.fft_width-1:0] map_re;
+  logic signed       [CFG.fft_width-1:0] map_im;
+  logic                              map_last;
+  fft_tok_t                          map_tok;
+  logic                              map_drain;
+  logic                              map_status_valid;
+  logic              [ FRAME_ID_W-1:0] map_status_frame_id;
+  logic                              map_status_underrun;
+  logic                              map_status_reserved;
+
+  // Shaper
+  logic                              shaper_bank_ready;
+  logic                              shaper_bank_take;
+  logic                              sym_deadline;
+  logic              [ FRAME_ID_W-1:0] deadline_frame_id;
+  logic                              shaper_tx_active;
+  logic                              shaper_done;
+
+  // Sync unit
+  logic                              sync_fft_req;
+  logic                              sync_fft_gnt;
+  logic                              sync_valid;
+  logic                              sync_ready;
+  logic signed       [CFG.fft_width-1:0] sync_re;
+  logic signed       [CFG.fft_width-1:0] sync_im;
+  logic                              sync_last;
+  fft_tok_t                          sync_tok;
+  logic                              sync_drain;
+  logic                              sco_valid;
+  logic signed       [           15:0] sco_q;
+  logic              [ FRAME_ID_W-1:0] sco_frame_id;
+  logic                              prs_detect;
+  logic                              cs_busy;
+  logic                              sync_frame_end;
+  logic              [ FRAME_ID_W-1:0] sync_frame_end_id;
+
+  // Shared FFT
+  logic                              fft_in_valid;
+  logic                              fft_in_ready;
+  logic signed       [CFG.fft_width-1:0] fft_in_re;
+  logic signed       [CFG.fft_width-1:0] fft_in_im;
+  logic                              fft_in_last;
+  fft_tok_t                          fft_in_tok;
+  logic                              fft_drain;
+  logic                              fft_idle;
+  logic                              fft_tx_owner;
+  logic                              fft_tx_want;
+  logic                              fft_out_valid;
+  logic signed       [CFG.fft_width-1:0] fft_out_re;
+  logic signed       [CFG.fft_width-1:0] fft_out_im;
+  logic              [   FFT_LOG2-1:0] fft_out_bin;
+  logic                              fft_out_last;
+  logic                              fft_out_sat;
+  fft_tok_t                          fft_out_tok;
+  logic                              shaper_in_valid;
+  logic                              chest_in_valid;
+  logic                              sync_out_valid;
+  logic                              chest_bank_ready;
+  logic                              chest_bank_take;
+
+  // Channel estimator
+  logic signed       [           23:0] sco_slope;
+  logic                              eq_valid;
+  logic                              eq_ready;
+  eq_carrier_t                       eq_data;
+  logic                              eq_last;
+  sym_tok_t                          eq_tok;
+  logic                              sound_valid;
+  logic              [  CARRIER_W-1:0] sound_carrier;
+  logic              [            7:0] sound_error;
+  logic                              sound_last;
+  sym_tok_t                          sound_tok;
+  logic                              chest_idle;
+
+  // FC re-encode, back end to bit path to estimator
+  logic                              reenc_req_valid;
+  logic                              reenc_req_ready;
+  fc_reencode_req_t                  reenc_req;
+  logic                              reenc_valid;
+  logic                              reenc_ready;
+  bits_beat_t                        reenc_beat;
+
+  // Demapper
+  logic                              row_valid;
+  logic                              row_ready;
+  logic              [3:0][CFG.llr_acc_width-1:0] row_data;
+  logic                              row_last;
+  llr_row_tok_t                      row_tok;
+  logic                              demap_frame_done;
+  logic              [ FRAME_ID_W-1:0] demap_frame_done_id;
+
+  // Decoder and back end
+  logic                              hd_valid;
+  logic              [           31:0] hd_data;
+  logic                              hd_last;
+  hd_tok_t                           hd_tok;
+  logic                              verdict_valid;
+  logic                              verdict_pass;
+  logic                              done_valid;
+  dec_tok_t                          done_tok;
+  logic                              rx_frame_valid;
+  frame_tok_t                        rx_frame_tok;
+  logic              [          103:0] rx_frame_fc;
+  logic                              sack_valid;
+  pb_status_t                        sack_status;
+  axis_req_t                         back_rxfc_req;
+  axis_rsp_t                         back_rxfc_rsp;
+  axis_req_t                         back_rxpb_req;
+  axis_rsp_t                         back_rxpb_rsp;
+  logic                              rx_missed;
+  logic                              rx_dropped;
+  logic                              rx_fc_failed;
+  logic                              rx_fc_lost;
+
+  // ---------------------------------------------------------------------------
+  // TRANSMIT BIT PATH
+  // ---------------------------------------------------------------------------
+  nks_tx_bits #(
+      .CFG(CFG),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) u_tx_bits (
+      .clk            (clk),
+      .rst_n          (rst_n_core),
+      .frame_valid    (bits_frame_valid),
+      .frame_ready    (bits_frame_ready),
+      .frame_tok      (tx_frame_tok),
+      .s_axis_fc_req  (bits_fc_req),
+      .s_axis_fc_rsp  (bits_fc_rsp),
+      .s_axis_pb_req  (bits_pb_req),
+      .s_axis_pb_rsp  (bits_pb_rsp),
+      .bits_valid     (bits_valid),
+      .bits_ready     (bits_ready),
+      .bits_beat      (bits_beat),
+      .reenc_req_valid(reenc_req_valid),
+      .reenc_req_ready(reenc_req_ready),
+      .reenc_req      (reenc_req),
+      .reenc_valid    (reenc_valid),
+      .reenc_ready    (reenc_ready),
+      .reenc_beat     (reenc_beat),
+      .pb_len_error   (pb_len_error),
+      .idle           (bits_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // MAPPER
+  // ---------------------------------------------------------------------------
+  nks_mapper #(
+      .CFG(CFG)
+  ) u_mapper (
+      .clk              (clk),
+      .rst_n            (rst_n_core),
+      .frame_valid      (map_frame_valid),
+      .frame_ready      (map_frame_ready),
+      .frame_tok        (tx_frame_tok),
+      .bits_valid       (bits_valid),
+      .bits_ready       (bits_ready),
+      .bits_beat        (bits_beat),
+      .tm_req           (tx_tm_req),
+      .tm_rsp           (tx_tm_rsp),
+      .nm_req           (tx_nm_req),
+      .nm_rsp           (tx_nm_rsp),
+      .sym_deadline     (sym_deadline),
+      .deadline_frame_id(deadline_frame_id),
+      .bank_ready       (shaper_bank_ready),
+      .bank_take        (shaper_bank_take),
+      .out_valid        (map_valid),
+      .out_ready        (map_ready),
+      .out_re           (map_re),
+      .out_im           (map_im),
+      .out_last         (map_last),
+      .out_tok          (map_tok),
+      .fft_drain        (map_drain),
+      .status_valid     (map_status_valid),
+      .status_frame_id  (map_status_frame_id),
+      .status_underrun  (map_status_underrun),
+      .status_reserved  (map_status_reserved)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SHARED FFT
+  // ---------------------------------------------------------------------------
+  // Transmit while the engine drives the AFE or has a frame in flight
+  assign fft_tx_want = cae_tx_en || tx_in_flight;
+
+  nks_top_fft_arb #(
+      .CFG(CFG)
+  ) u_fft_arb (
+      .clk       (clk),
+      .rst_n     (rst_n_core),
+      .tx_want   (fft_tx_want),
+      .tx_valid  (map_valid),
+      .tx_ready  (map_ready),
+      .tx_re     (map_re),
+      .tx_im     (map_im),
+      .tx_last   (map_last),
+      .tx_tok    (map_tok),
+      .tx_drain  (map_drain),
+      .rx_req    (sync_fft_req),
+      .rx_gnt    (sync_fft_gnt),
+      .rx_valid  (sync_valid),
+      .rx_ready  (sync_ready),
+      .rx_re     (sync_re),
+      .rx_im     (sync_im),
+      .rx_last   (sync_last),
+      .rx_tok    (sync_tok),
+      .rx_drain  (sync_drain),
+      .bank_ready(chest_bank_ready),
+      .bank_take (chest_bank_take),
+      .fft_valid (fft_in_valid),
+      .fft_ready (fft_in_ready),
+      .fft_re    (fft_in_re),
+      .fft_im    (fft_in_im),
+      .fft_last  (fft_in_last),
+      .fft_tok   (fft_in_tok),
+      .fft_drain (fft_drain),
+      .fft_idle  (fft_idle),
+      .tx_owner  (fft_tx_owner)
+  );
+
+  nks_fft #(
+      .CFG(CFG)
+  ) u_fft (
+      .clk      (clk),
+      .rst_n    (rst_n_core),
+      .in_valid (fft_in_valid),
+      .in_ready (fft_in_ready),
+      .in_re    (fft_in_re),
+      .in_im    (fft_in_im),
+      .in_last  (fft_in_last),
+      .in_tok   (fft_in_tok),
+      .drain    (fft_drain),
+      .idle     (fft_idle),
+      .out_valid(fft_out_valid),
+      .out_re   (fft_out_re),
+      .out_im   (fft_out_im),
+      .out_bin  (fft_out_bin),
+      .out_last (fft_out_last),
+      .out_sat  (fft_out_sat),
+      .out_tok  (fft_out_tok)
+  );
+
+  nks_top_fft_route u_fft_route (
+      .clk         (clk),
+      .rst_n       (rst_n_core),
+      .fft_valid   (fft_out_valid),
+      .fft_last    (fft_out_last),
+      .fft_inverse (fft_out_tok.inverse),
+      .fft_kind    (fft_out_tok.sym.kind),
+      .shaper_valid(shaper_in_valid),
+      .chest_valid (chest_in_valid),
+      .sync_valid  (sync_out_valid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SHAPER
+  // ---------------------------------------------------------------------------
+  nks_shaper #(
+      .CFG(CFG)
+  ) u_shaper (
+      .clk              (clk),
+      .rst_n            (rst_n_core),
+      .cmd_valid        (shaper_cmd_valid),
+      .cmd_ready        (shaper_cmd_ready),
+      .cmd              (shaper_cmd),
+      .in_valid         (shaper_in_valid),
+      .in_re            (fft_out_re),
+      .in_bin           (fft_out_bin),
+      .in_last          (fft_out_last),
+      .in_tok           (fft_out_tok),
+      .bank_ready       (shaper_bank_ready),
+      .bank_take        (shaper_bank_take),
+      .sym_deadline     (sym_deadline),
+      .deadline_frame_id(deadline_frame_id),
+      .afe_tick         (afe_tick),
+      .dac_data         (dac_data),
+      .tx_active        (shaper_tx_active),
+      .done             (shaper_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RECEIVE SYNCHRONIZER
+  // ---------------------------------------------------------------------------
+  nks_rx_sync #(
+      .CFG(CFG)
+  ) u_rx_sync (
+      .clk          (clk),
+      .rst_n        (rst_n_core),
+      .afe_tick     (afe_tick),
+      .adc_data     (adc_data),
+      .afe_gain     (afe_gain),
+      .fc_gi        (host_cfg.robo_gi),
+      .frame_valid  (rx_frame_valid),
+      .frame_tok    (rx_frame_tok),
+      .fft_req      (sync_fft_req),
+      .fft_gnt      (sync_fft_gnt),
+      .fft_valid    (sync_valid),
+      .fft_ready    (sync_ready),
+      .fft_re       (sync_re),
+      .fft_im       (sync_im),
+      .fft_last     (sync_last),
+      .fft_tok      (sync_tok),
+      .fft_drain    (sync_drain),
+      .fft_out_valid(sync_out_valid),
+      .fft_out_re   (fft_out_re),
+      .fft_out_im   (fft_out_im),
+      .fft_out_bin  (fft_out_bin),
+      .fft_out_last (fft_out_last),
+      .fft_out_tok  (fft_out_tok),
+      .sco_valid    (sco_valid),
+      .sco_q        (sco_q),
+      .sco_frame_id (sco_frame_id),
+      .prs_slot     (prs_slot),
+      .prs_detect   (prs_detect),
+      .cs_busy      (cs_busy),
+      .frame_end    (sync_frame_end),
+      .frame_end_id (sync_frame_end_id)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CHANNEL ESTIMATOR
+  // ---------------------------------------------------------------------------
+  // The sync unit's estimate is in 2^-24 samples a sample and the estimator's
+  // slope in 2^-32, so the conversion is an exact shift. sco_q is a register
+  // that holds until the next preamble, which the estimator samples at the
+  // preamble block's last FFT output.
+  assign sco_slope = {sco_q, 8'b0};
+
+  nks_chest #(
+      .CFG(CFG)
+  ) u_chest (
+      .clk          (clk),
+      .rst_n        (rst_n_core),
+      .fft_valid    (chest_in_valid),
+      .fft_re       (fft_out_re),
+      .fft_im       (fft_out_im),
+      .fft_bin      (fft_out_bin),
+      .fft_last     (fft_out_last),
+      .fft_tok      (fft_out_tok),
+      .bank_ready   (chest_bank_ready),
+      .bank_take    (chest_bank_take),
+      .sco_slope    (sco_slope),
+      .frame_valid  (rx_frame_valid),
+      .frame_tok    (rx_frame_tok),
+      .reenc_valid  (reenc_valid),
+      .reenc_ready  (reenc_ready),
+      .reenc_beat   (reenc_beat),
+      .tm_req       (rx_tm_req),
+      .tm_rsp       (rx_tm_rsp),
+      .nm_req       (rx_nm_req),
+      .nm_rsp       (rx_nm_rsp),
+      .out_valid    (eq_valid),
+      .out_ready    (eq_ready),
+      .out_data     (eq_data),
+      .out_last     (eq_last),
+      .out_tok      (eq_tok),
+      .sound_valid  (sound_valid),
+      .sound_carrier(sound_carrier),
+      .sound_error  (sound_error),
+      .sound_last   (sound_last),
+      .sound_tok    (sound_tok),
+      .idle         (chest_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DEMAPPER
+  // ---------------------------------------------------------------------------
+  nks_demapper #(
+      .CFG(CFG)
+  ) u_demapper (
+      .clk          (clk),
+      .rst_n        (rst_n_core),
+      .in_valid     (eq_valid),
+      .in_ready     (eq_ready),
+      .in_data      (eq_data),
+      .in_last      (eq_last),
+      .in_tok       (eq_tok),
+      .frame_valid  (rx_frame_valid),
+      .frame_tok    (rx_frame_tok),
+      .fc_iter_limit(host_cfg.iter_limit),
+      .row_valid    (row_valid),
+      .row_ready    (row_ready),
+      .row_data     (row_data),
+      .row_last     (row_last),
+      .row_tok      (row_tok),
+      .frame_done   (demap_frame_done),
+      .frame_done_id(demap_frame_done_id)
+  );
+
+  // ---------------------------------------------------------------------------
+  // TURBO DECODER
+  // ---------------------------------------------------------------------------
+  nks_turbo_dec #(
+      .CFG(CFG)
+  ) u_turbo_dec (
+      .clk          (clk),
+      .rst_n        (rst_n_core),
+      .row_valid    (row_valid),
+      .row_ready    (row_ready),
+      .row_tok      (row_tok),
+      .row_data     (row_data),
+      .row_last     (row_last),
+      .frame_end    (sync_frame_end),
+      .frame_end_id (sync_frame_end_id),
+      .hd_valid     (hd_valid),
+      .hd_data      (hd_data),
+      .hd_last      (hd_last),
+      .hd_tok       (hd_tok),
+      .verdict_valid(verdict_valid),
+      .verdict_pass (verdict_pass),
+      .done_valid   (done_valid),
+      .done_tok     (done_tok)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RECEIVE BACK END
+  // ---------------------------------------------------------------------------
+  nks_rx_back #(
+      .CFG(CFG),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) u_rx_back (
+      .clk            (clk),
+      .rst_n          (rst_n_core),
+      .hd_valid       (hd_valid),
+      .hd_data        (hd_data),
+      .hd_last        (hd_last),
+      .hd_tok         (hd_tok),
+      .verdict_valid  (verdict_valid),
+      .verdict_pass   (verdict_pass),
+      .done_valid     (done_valid),
+      .done_tok       (done_tok),
+      .rx_iter_limit  (host_cfg.iter_limit),
+      .map_query_req  (map_query_req),
+      .map_query_rsp  (map_query_rsp),
+      .frame_valid    (rx_frame_valid),
+      .frame_tok      (rx_frame_tok),
+      .frame_fc       (rx_frame_fc),
+      .reenc_valid    (reenc_req_valid),
+      .reenc_ready    (reenc_req_ready),
+      .reenc_req      (reenc_req),
+      .sack_valid     (sack_valid),
+      .sack_status    (sack_status),
+      .m_axis_rxpb_req(back_rxpb_req),
+      .m_axis_rxpb_rsp(back_rxpb_rsp),
+      .m_axis_rxfc_req(back_rxfc_req),
+      .m_axis_rxfc_rsp(back_rxfc_rsp),
+      .missed         (rx_missed),
+      .dropped        (rx_dropped),
+      .fc_failed      (rx_fc_failed),
+      .fc_lost        (rx_fc_lost)
+  );
+
+  // ---------------------------------------------------------------------------
+  // UNITS NOT YET INTEGRATED
+  // ---------------------------------------------------------------------------
+  // The host unit and the channel-access engine are not instantiated. Their
+  // outputs are held at the values they take in reset, so their neighbours
+  // stay idle. The ports they serve are listed as not functional in the top
+  // chapter of the specification.
+
+  // Host unit
+  assign host_axil_rsp       = '0;  // no register port yet, every ready low
+  assign host_txfc_rsp       = '0;  // descriptors not taken
+  assign host_txpb_rsp       = '0;  // PB bodies not taken
+  assign host_rxfc_req       = '0;  // no FC or TX status records
+  assign host_rxpb_req       = '0;  // no PB records
+  assign back_rxfc_rsp       = '0;  // back end holds its FC records
+  assign back_rxpb_rsp       = '0;  // back end holds its PB records
+  assign bits_fc_req         = '0;  // no FC fields for the bit path
+  assign bits_pb_req         = '0;  // no PB bodies for the bit path
+  assign tx_tm_rsp           = '0;  // tone-map reads answer unloaded
+  assign tx_nm_rsp           = '0;  // mask reads answer unnotched
+  assign rx_tm_rsp           = '0;  // tone-map reads answer unloaded
+  assign rx_nm_rsp           = '0;  // mask reads answer unnotched
+  assign map_query_rsp       = '0;  // FC parse waits for the map query
+  assign irq                 = 1'b0;  // no cause register
+
+  always_comb begin
+    host_cfg            = '0;
+    host_cfg.iter_limit = ITER_W'(8);  // RX_CFG reset value
+    host_cfg.robo_gi    = GI_W'(756);  // ROBO_GI reset value
+  end
+
+  logic unused_host_cfg;
+
+  assign unused_host_cfg = ^host_cfg;
+
+  // Channel-access engine
+  assign bits_frame_valid    = 1'b0;  // no frame is sized
+  assign map_frame_valid     = 1'b0;  // no frame is sized
+  assign tx_frame_tok        = '0;  // no frame token
+  assign shaper_cmd_valid    = 1'b0;  // no PPDU or PRS command
+  assign shaper_cmd          = '0;  // no command
+  assign tx_in_flight        = 1'b0;  // no transmit frame
+  assign cae_tx_en           = 1'b0;  // transmitter off
+  assign cae_rx_en           = 1'b0;  // receiver off
+  assign prs_slot            = 1'b0;  // no priority slot
+  assign afe_tx_en           = cae_tx_en;
+  assign afe_rx_en           = cae_rx_en;
+
+  // Outputs that only these two units consume
+  logic unused_host_inputs;
+  logic unused_cae_inputs;
+
+  assign unused_host_inputs = ^{
+      host_axil_req,
+      host_txfc_req,
+      host_txpb_req,
+      host_rxfc_rsp,
+      host_rxpb_rsp,
+      back_rxfc_req,
+      back_rxpb_req,
+      bits_fc_rsp,
+      bits_pb_rsp,
+      tx_tm_req,
+      tx_nm_req,
+      rx_tm_req,
+      rx_nm_req,
+      map_query_req,
+      pb_len_error,
+      rx_missed,
+      rx_dropped,
+      rx_fc_failed,
+      rx_fc_lost,
+      demap_frame_done,
+      demap_frame_done_id
+  };
+
+  assign unused_cae_inputs = ^{
+      bits_frame_ready,
+      map_frame_ready,
+      shaper_cmd_ready,
+      map_status_valid,
+      map_status_frame_id,
+      map_status_underrun,
+      map_status_reserved,
+      shaper_tx_active,
+      shaper_done,
+      bits_idle,
+      prs_detect,
+      cs_busy,
+      rx_frame_fc,
+      sack_valid,
+      sack_status,
+      mains_zc
+  };
+
+  // Results with no consumer: the tone-map estimator is not part of this
+  // block, and the saturation flag, the estimate's frame ID and the idle flags
+  // are for observation only.
+  logic unused_observed;
+
+  assign unused_observed = ^{
+      sound_valid,
+      sound_carrier,
+      sound_error,
+      sound_last,
+      sound_tok,
+      fft_out_sat,
+      sco_valid,
+      sco_frame_id,
+      chest_idle,
+      fft_tx_owner
+  };
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  a_afe_half_duplex :
+  assert property (@(posedge clk) disable iff (!rst_n_core) !(afe_tx_en && afe_rx_en));
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
+      !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !s_axis_txfc_tready &&
+      !s_axis_txpb_tready && !m_axis_rxfc_tvalid && !m_axis_rxpb_tvalid && !irq &&
+      !afe_tx_en && !afe_rx_en && dac_data == '0);
+
+endmodule

@@ -1,0 +1,12 @@
+-F ../tx_bits/tx_bits.f
+-F ../mapper/mapper.f
+-F ../fft/fft.f
+-F ../shaper/shaper.f
+-F ../rx_sync/rx_sync.f
+-F ../chest/chest.f
+-F ../demapper/demapper.f
+-F ../turbo_dec/turbo_dec.f
+-F ../rx_back/rx_back.f
+nks_top_fft_arb.sv
+nks_top_fft_route.sv
+nks_top.sv
