@@ -492,4 +492,15 @@ package nks_pkg;
     logic [AXIS_DATA_W-1:0] word0;
   } tx_desc_t;
 
+  // TX status record (channel-access engine to host)
+  localparam int FC_FIELD_W = 104;  // FC field bits without the CRC
+
+  typedef struct packed {
+    logic [FRAME_ID_W-1:0] tag;
+    tx_result_e result;
+    logic resp_ok;  // the SACK arrived in the response window
+    logic collision;  // a response was expected and none came
+    logic [MAX_PB_PER_FRAME-1:0] pb_results;  // bit i for PB i, from the SACK
+  } tx_status_t;
+
 endpackage
