@@ -1,0 +1,6 @@
+nks_cae_line.sv
+nks_cae_region.sv
+nks_cae_longest.sv
+nks_cae_size.sv
+nks_cae_queue.sv
+nks_cae.sv

@@ -1,0 +1,1322 @@
+// Channel-access engine: line timer, regions, CSMA and TDMA access, sizing, SACK and the AFE switch.
+module nks_cae #(
+    parameter nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
+    parameter type host_cfg_t   = nks_pkg::host_cfg_t,
+    parameter type tm_table_t   = nks_pkg::tm_table_t,
+    parameter type tx_desc_t    = nks_pkg::tx_desc_t,
+    parameter type frame_tok_t  = nks_pkg::frame_tok_t,
+    parameter type axis_req_t   = nks_pkg::axis_req_t,
+    parameter type axis_rsp_t   = nks_pkg::axis_rsp_t,
+    parameter type shaper_cmd_t = nks_pkg::shaper_cmd_t,
+    parameter type pb_status_t  = nks_pkg::pb_status_t,
+    parameter type tx_status_t  = nks_pkg::tx_status_t,
+    parameter type cae_status_t = nks_pkg::cae_status_t,
+    parameter int unsigned ACCESS_REGIONS = nks_pkg::NUM_ACCESS_REGIONS,
+    parameter int unsigned TM_REGIONS     = nks_pkg::NUM_TM_REGIONS,
+    parameter int unsigned LINE_W         = 24,
+    parameter int unsigned AU_SHIFT       = 12,
+    parameter int unsigned FILTER_CYCLES  = 4096,
+    parameter int unsigned SLOT_CYCLES    = nks_pkg::SLOT_CYCLES,
+    parameter int unsigned PRS_CYCLES     = 4 * 2808,
+    parameter int unsigned QUEUE_DEPTH    = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Host settings and committed tone maps
+    input host_cfg_t cfg,
+    input tm_table_t tm_table,
+
+    // TX descriptors and aborts
+    input  logic       desc_valid,
+    output logic       desc_ready,
+    input  tx_desc_t   desc,
+    input  logic       abort_valid,
+    input  logic [7:0] abort_tag,
+
+    // Frame start to the bit path and the mapper
+    output logic       bits_frame_valid,
+    input  logic       bits_frame_ready,
+    output logic       map_frame_valid,
+    input  logic       map_frame_ready,
+    output frame_tok_t frame_tok,
+
+    // FC fields to the bit path
+    output axis_req_t fc_req,
+    input  axis_rsp_t fc_rsp,
+
+    // Shaper
+    output logic        shaper_cmd_valid,
+    input  logic        shaper_cmd_ready,
+    output shaper_cmd_t shaper_cmd,
+    input  logic        shaper_tx_active,
+
+    // Mapper frame status
+    input logic       map_status_valid,
+    input logic [7:0] map_status_frame_id,
+    input logic       map_status_underrun,
+
+    // Receive synchronizer
+    input  logic       cs_busy,
+    input  logic       prs_detect,
+    output logic       prs_slot,
+    input  logic       rx_frame_end,
+    input  logic [7:0] rx_frame_end_id,
+
+    // Receive back end
+    input logic                                 rx_frame_valid,
+    input frame_tok_t                           rx_frame_tok,
+    input logic       [nks_pkg::FC_FIELD_W-1:0] rx_frame_fc,
+    input logic                                 sack_valid,
+    input pb_status_t                           sack_status,
+
+    // TX status records
+    output logic       tx_status_valid,
+    input  logic       tx_status_ready,
+    output tx_status_t tx_status,
+
+    // Line timing for the tone-map estimator
+    input  logic                                            mains_zc,
+    output logic                                            line_start,
+    output logic                                            tm_region_valid,
+    output logic [((TM_REGIONS > 1) ? $clog2(TM_REGIONS) : 1)-1:0] tm_region,
+
+    // Host status and events
+    output logic        tx_in_flight,
+    output cae_status_t status,
+    output logic        line_lost,
+    output logic        tx_underrun,
+
+    // AFE switch
+    output logic afe_tx_en,
+    output logic afe_rx_en
+);
+
+  import nks_pkg::*;
+
+  localparam int unsigned BP_W = LINE_W + 2;
+  localparam int unsigned AIR_W = 30;
+  localparam int unsigned GAP_CYCLES = 16;
+  localparam int unsigned START_ALLOWANCE = 16;  // shaper command to sample 0, with margin
+  localparam int unsigned SACK_LATE = 4096;
+  localparam int unsigned IDLE_W = 24;
+  localparam int unsigned SACK_SAMPLES = PREAMBLE_SAMPLES + FFT_SIZE + ROLLOFF / 2;
+  localparam int unsigned ACC_DATA_W = 10;
+  localparam int unsigned ACC_IDX_W = (ACCESS_REGIONS > 1) ? $clog2(ACCESS_REGIONS) : 1;
+  localparam int unsigned TM_IDX_W = (TM_REGIONS > 1) ? $clog2(TM_REGIONS) : 1;
+  localparam int unsigned SLOT_W = $clog2(SLOT_CYCLES + 1);
+  localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  localparam logic [1:0] KIND_BEACON = 2'd0;
+  localparam logic [1:0] KIND_CSMA = 2'd1;
+  localparam logic [1:0] KIND_TDMA = 2'd2;
+  localparam logic [1:0] KIND_STAY_OUT = 2'd3;
+
+  // Priority table: bit s is set when priority p sends a PRS in slot s
+  localparam logic [3:0][1:0] PRS_SEND = '{2'b11, 2'b01, 2'b10, 2'b00};
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_PROBE,
+    ST_DISCARD,
+    ST_PRS,
+    ST_BACKOFF,
+    ST_LOST,
+    ST_SIZE,
+    ST_PREP,
+    ST_AIR,
+    ST_RESP,
+    ST_STATUS
+  } state_e;
+
+  typedef enum logic [1:0] {
+    TX_HOST,
+    TX_SACK,
+    TX_PRS
+  } tx_kind_e;
+
+  state_e state;
+
+  // ---------------------------------------------------------------------------
+  // LINE TIMER
+  // ---------------------------------------------------------------------------
+  logic              line_running;
+  logic [  BP_W-1:0] bp_pos;
+  logic [  BP_W-1:0] bp_len;
+  logic              bp_start;
+  logic [  BP_W-1:0] line_pos;
+  logic [  BP_W-1:0] line_len;
+  logic              line_crossing;
+  logic              line_locked;
+  logic              line_free;
+  logic [LINE_W-1:0] line_period;
+
+  nks_cae_line #(
+      .LINE_W       (LINE_W),
+      .FILTER_CYCLES(FILTER_CYCLES)
+  ) u_line (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .mains_zc    (mains_zc),
+      .line_cfg    (LINE_W'(cfg.line_cfg)),
+      .running     (line_running),
+      .bp_pos      (bp_pos),
+      .bp_len      (bp_len),
+      .bp_start    (bp_start),
+      .line_pos    (line_pos),
+      .line_len    (line_len),
+      .line_start  (line_start),
+      .crossing    (line_crossing),
+      .locked      (line_locked),
+      .free_running(line_free),
+      .line_lost   (line_lost),
+      .line_period (line_period)
+  );
+
+  // ---------------------------------------------------------------------------
+  // REGIONS
+  // ---------------------------------------------------------------------------
+  logic [ACCESS_REGIONS-1:0]                 acc_valid_in;
+  logic [ACCESS_REGIONS-1:0][          11:0] acc_start_in;
+  logic [ACCESS_REGIONS-1:0][ACC_DATA_W-1:0] acc_data_in;
+  logic [    TM_REGIONS-1:0]                 tm_valid_in;
+  logic [    TM_REGIONS-1:0][          11:0] tm_start_in;
+  logic [    TM_REGIONS-1:0][     MAP_W-1:0] tm_data_in;
+
+  always_comb begin
+    for (int i = 0; i < ACCESS_REGIONS; i++) begin
+      acc_valid_in[i] = cfg.access_region[i].valid;
+      acc_start_in[i] = cfg.access_region[i].start;
+      acc_data_in[i]  = {cfg.access_region[i].link, cfg.access_region[i].kind};
+    end
+    for (int i = 0; i < TM_REGIONS; i++) begin
+      tm_valid_in[i] = cfg.tm_region[i].valid;
+      tm_start_in[i] = cfg.tm_region[i].start;
+      tm_data_in[i]  = cfg.tm_region[i].map;
+    end
+  end
+
+  logic                                      acc_in_region;
+  logic [     ACC_IDX_W-1:0]                 acc_index;
+  logic [    ACC_DATA_W-1:0]                 acc_data;
+  logic [          BP_W-1:0]                 acc_left;
+  logic [          BP_W-1:0]                 acc_seg_len;
+  logic [ACCESS_REGIONS-1:0]                 acc_eff;
+  logic [ACCESS_REGIONS-1:0][      BP_W-1:0] acc_table_start;
+  logic [ACCESS_REGIONS-1:0][ACC_DATA_W-1:0] acc_table_data;
+  logic [          1:0]                      acc_kind;
+  logic [          7:0]                      acc_link;
+
+  nks_cae_region #(
+      .ENTRIES (ACCESS_REGIONS),
+      .DATA_W  (ACC_DATA_W),
+      .BP_W    (BP_W),
+      .AU_SHIFT(AU_SHIFT)
+  ) u_access (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .running    (line_running),
+      .pos        (bp_pos),
+      .len        (bp_len),
+      .entry_valid(acc_valid_in),
+      .entry_start(acc_start_in),
+      .entry_data (acc_data_in),
+      .in_region  (acc_in_region),
+      .index      (acc_index),
+      .data       (acc_data),
+      .left       (acc_left),
+      .seg_len    (acc_seg_len),
+      .table_eff  (acc_eff),
+      .table_start(acc_table_start),
+      .table_data (acc_table_data)
+  );
+
+  assign acc_kind = acc_in_region ? acc_data[1:0] : KIND_STAY_OUT;
+  assign acc_link = acc_data[9:2];
+
+  logic [    TM_REGIONS-1:0]                 tm_table_eff;
+  logic [    TM_REGIONS-1:0][      BP_W-1:0] tm_table_start;
+  logic [    TM_REGIONS-1:0][     MAP_W-1:0] tm_table_data;
+  logic                  tm_in_region;
+  logic [  TM_IDX_W-1:0] tm_index;
+  logic [     MAP_W-1:0] tm_map;
+  logic [      BP_W-1:0] tm_left;
+  logic [      BP_W-1:0] tm_seg_len;
+
+  nks_cae_region #(
+      .ENTRIES (TM_REGIONS),
+      .DATA_W  (MAP_W),
+      .BP_W    (BP_W),
+      .AU_SHIFT(AU_SHIFT)
+  ) u_tone (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .running    (line_running),
+      .pos        (line_pos),
+      .len        (line_len),
+      .entry_valid(tm_valid_in),
+      .entry_start(tm_start_in),
+      .entry_data (tm_data_in),
+      .in_region  (tm_in_region),
+      .index      (tm_index),
+      .data       (tm_map),
+      .left       (tm_left),
+      .seg_len    (tm_seg_len),
+      .table_eff  (tm_table_eff),
+      .table_start(tm_table_start),
+      .table_data (tm_table_data)
+  );
+
+  assign tm_region_valid = tm_in_region;
+  assign tm_region = $bits(tm_region)'(tm_index);
+
+  // ---------------------------------------------------------------------------
+  // DESCRIPTOR QUEUE
+  // ---------------------------------------------------------------------------
+  logic                head_valid;
+  tx_desc_t            head_desc;
+  logic                head_aborted;
+  logic                head_pop;
+  logic                head_locked;
+  logic [QCOUNT_W-1:0] queue_count;
+
+  nks_cae_queue #(
+      .tx_desc_t(tx_desc_t),
+      .DEPTH    (QUEUE_DEPTH)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (desc_valid),
+      .in_ready    (desc_ready),
+      .in_desc     (desc),
+      .abort_valid (abort_valid),
+      .abort_tag   (abort_tag),
+      .head_locked (head_locked),
+      .head_valid  (head_valid),
+      .head_desc   (head_desc),
+      .head_aborted(head_aborted),
+      .pop         (head_pop),
+      .count       (queue_count)
+  );
+
+  // Descriptor fields
+  logic        [ FRAME_ID_W-1:0] head_tag;
+  frame_type_e                   head_type;
+  pb_size_e                      head_size;
+  robo_mode_e                    head_robo;
+  logic        [      MAP_W-1:0] head_map;
+  logic        [ PB_COUNT_W-1:0] head_count;
+  logic        [            1:0] head_prio;
+  logic                          head_resp;
+  logic                          head_tdma;
+  logic                          head_region_map;
+  logic        [            7:0] head_dest;
+  logic        [            7:0] head_link;
+  logic                          head_sound;
+  logic                          head_bad;
+  logic        [            1:0] head_kind;  // access region kind the frame needs
+
+  assign head_tag = head_desc.word0[7:0];
+  assign head_type = frame_type_e'(head_desc.word0[9:8]);
+  assign head_size = pb_size_e'(head_desc.word0[11:10]);
+  assign head_robo = robo_mode_e'(head_desc.word0[13:12]);
+  assign head_map = head_desc.word0[17:14];
+  assign head_count = head_desc.word0[23:18];
+  assign head_prio = head_desc.word0[25:24];
+  assign head_resp = head_desc.word0[26];
+  assign head_tdma = head_desc.word0[27];
+  assign head_region_map = head_desc.word0[28];
+  assign head_dest = head_desc.word1[7:0];
+  assign head_link = head_desc.word1[15:8];
+  assign head_sound = head_type == FRAME_SOUND;
+  assign head_kind = head_type == FRAME_BEACON ? KIND_BEACON : head_tdma ? KIND_TDMA : KIND_CSMA;
+
+  always_comb begin
+    head_bad = 1'b0;
+    if (head_type == FRAME_SACK) begin
+      head_bad = 1'b1;
+    end
+    if (head_count == '0 || head_count > PB_COUNT_W'(MAX_PB_PER_FRAME)) begin
+      head_bad = 1'b1;
+    end
+    if (!head_sound) begin
+      unique case (head_robo)
+        ROBO_MINI: head_bad = head_bad || head_size != PB_136;
+        ROBO_STD, ROBO_HS: head_bad = head_bad || head_size != PB_520;
+        default: head_bad = head_bad || (head_size != PB_136 && head_size != PB_520);
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SIZING
+  // ---------------------------------------------------------------------------
+  // Sizing reads the committed map table in its first cycle, and the frame
+  // counts as in flight from that cycle, so a commit can never meet it.
+  logic                      size_start;
+  logic                      size_busy;
+  logic                      size_done;
+  logic                      size_too_long;
+  logic [   SYM_COUNT_W-1:0] size_syms;
+  logic [         AIR_W-1:0] size_ppdu;
+  logic [         AIR_W-1:0] size_air;
+  logic [         MAP_W-1:0] pick_map;
+  map_entry_t                pick_entry;
+  code_rate_e                pick_rate;
+  logic [BITS_PER_SYM_W-1:0] pick_bits;
+  logic [          GI_W-1:0] pick_gi;
+  logic                      pick_ok;
+
+  assign pick_map = head_region_map ? tm_map : head_map;
+  assign pick_entry = tm_table.maps[pick_map];
+  assign pick_ok = !head_region_map || tm_in_region;
+
+  always_comb begin
+    if (head_robo != ROBO_OFF) begin
+      pick_rate = RATE_1_2;
+      pick_bits = BITS_PER_SYM_W'({tm_table.used_carriers, 1'b0});
+      pick_gi   = cfg.robo_gi;
+    end else begin
+      pick_rate = pick_entry.rate;
+      pick_bits = pick_entry.bits_per_sym;
+      pick_gi   = pick_entry.gi;
+    end
+  end
+
+`ifndef FORMAL
+  nks_cae_size #(
+      .AIR_W(AIR_W)
+  ) u_size (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (size_start),
+      .sound       (head_sound),
+      .pb_size     (head_size),
+      .rate        (pick_rate),
+      .robo        (head_robo),
+      .pb_count    (head_count),
+      .bits_per_sym(pick_bits),
+      .gi          (pick_gi),
+      .fc_gi       (cfg.robo_gi),
+      .resp        (head_resp),
+      .rifs        (cfg.rifs),
+      .busy        (size_busy),
+      .done        (size_done),
+      .too_long    (size_too_long),
+      .sym_count   (size_syms),
+      .ppdu_cycles (size_ppdu),
+      .air_cycles  (size_air)
+  );
+`else
+  // The proofs take any sizing result and any sizing time, with the PPDU
+  // never longer than the checked air time.
+  (* anyseq *) logic                   free_done;
+  (* anyseq *) logic                   free_too_long;
+  (* anyseq *) logic [SYM_COUNT_W-1:0] free_syms;
+  (* anyseq *) logic [      AIR_W-1:0] free_ppdu;
+  (* anyseq *) logic [      AIR_W-1:0] free_air;
+  logic free_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_busy <= 1'b0;
+    end else if (size_start) begin
+      free_busy <= 1'b1;
+    end else if (free_done) begin
+      free_busy <= 1'b0;
+    end
+  end
+
+  assign size_busy = free_busy;
+  assign size_done = free_busy && free_done;
+  assign size_too_long = free_too_long;
+  assign size_syms = free_syms;
+  assign size_ppdu = free_ppdu;
+  assign size_air = free_air;
+
+  always_comb begin
+    if (rst_n) begin
+      assume (free_ppdu <= free_air);
+    end
+  end
+`endif
+
+  // Longest usable region of the head frame's kind
+  logic            walk_busy;
+  logic [BP_W-1:0] walk_longest;
+
+  nks_cae_longest #(
+      .ENTRIES(ACCESS_REGIONS),
+      .BP_W   (BP_W)
+  ) u_longest (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (size_start),
+      .kind       (head_kind),
+      .link       (head_link),
+      .table_eff  (acc_eff),
+      .table_start(acc_table_start),
+      .table_data (acc_table_data),
+      .len        (bp_len),
+      .busy       (walk_busy),
+      .longest    (walk_longest)
+  );
+
+  // Sizing results of the head frame
+  logic                      sized;  // both results are in
+  logic                      sized_fail;
+  logic [          GI_W-1:0] sized_gi;
+  logic [BITS_PER_SYM_W-1:0] sized_bits;
+  code_rate_e                sized_rate;
+  logic [     MAP_W-1:0]     sized_map;
+  logic [ MAP_SLOT_W-1:0]    sized_slot;
+  logic [  TM_IDX_W-1:0]     sized_tm_index;
+  logic [         AIR_W-1:0] sized_check;  // window that must fit the regions
+  logic [         AIR_W-1:0] sized_window;  // AFE window of the PPDU
+  logic                      sizing;
+
+  assign sizing = state == ST_PROBE || state == ST_SIZE;
+  assign sized = sizing && !size_busy && !walk_busy && !size_start;
+  assign sized_fail = size_too_long || AIR_W'(size_air) > AIR_W'(walk_longest) ||
+      (head_region_map && AIR_W'(size_air) > AIR_W'(tm_seg_len));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sized_gi       <= '0;
+      sized_bits     <= '0;
+      sized_rate     <= RATE_1_2;
+      sized_map      <= '0;
+      sized_slot     <= '0;
+      sized_tm_index <= '0;
+    end else if (size_start) begin
+      sized_gi       <= pick_gi;
+      sized_bits     <= pick_bits;
+      sized_rate     <= pick_rate;
+      sized_map      <= pick_map;
+      sized_slot     <= pick_entry.slot;
+      sized_tm_index <= tm_index;
+    end
+  end
+
+  assign sized_check = size_air + AIR_W'(START_ALLOWANCE);
+  assign sized_window = size_ppdu + AIR_W'(START_ALLOWANCE);
+
+  // ---------------------------------------------------------------------------
+  // MEDIUM STATE
+  // ---------------------------------------------------------------------------
+  // Virtual carrier sense holds the medium for the rest of a received frame,
+  // plus RIFS and a SACK when its FC asks for a response.
+  localparam int unsigned VCS_PROD_W = SYM_COUNT_W + GI_W + 1;
+
+  logic [    AIR_W-1:0] sack_ppdu;  // preamble, FC symbol and tail
+  logic [    AIR_W-1:0] vcs_count;
+  logic [VCS_PROD_W-1:0] vcs_product;
+  logic                 vcs_pending;
+  logic                 vcs_resp;
+  logic [    AIR_W-1:0] vcs_load;
+  logic                 claim;  // the engine holds the AFE for a transmission
+  logic                 window;
+  logic [    AIR_W-1:0] window_left;
+  logic                 medium_busy;
+  logic [          4:0] tail_gap;
+  logic [   IDLE_W-1:0] idle_count;
+  logic                 eifs_due;
+  logic                 fc_ok;
+
+  assign fc_ok = rx_frame_valid && !rx_frame_tok.fc_fail;
+  assign vcs_load = AIR_W'({AIR_W'(vcs_product) + AIR_W'(ROLLOFF / 2), 2'b00}) +
+      (vcs_resp ? AIR_W'(cfg.rifs) + sack_ppdu : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sack_ppdu   <= '0;
+      vcs_product <= '0;
+      vcs_pending <= 1'b0;
+      vcs_resp    <= 1'b0;
+      vcs_count   <= '0;
+      idle_count  <= '0;
+      eifs_due    <= 1'b0;
+    end else begin
+      sack_ppdu <= AIR_W'({AIR_W'(SACK_SAMPLES) + AIR_W'(cfg.robo_gi), 2'b00});
+
+      vcs_pending <= fc_ok;
+      if (fc_ok) begin
+        vcs_product <= VCS_PROD_W'(rx_frame_tok.sym_count) * VCS_PROD_W'(FFT_SIZE + 32'(rx_frame_tok.gi));
+        vcs_resp    <= rx_frame_tok.resp_req;
+      end
+      if (vcs_pending && vcs_load > vcs_count) begin
+        vcs_count <= vcs_load;
+      end else if (vcs_count != '0) begin
+        vcs_count <= vcs_count - 1'b1;
+      end
+
+      if (medium_busy) begin
+        idle_count <= '0;
+      end else if (idle_count != '1) begin
+        idle_count <= idle_count + 1'b1;
+      end
+
+      if (rx_frame_valid && rx_frame_tok.fc_fail) begin
+        eifs_due <= 1'b1;
+      end else if (fc_ok || state == ST_PRS) begin
+        eifs_due <= 1'b0;
+      end
+    end
+  end
+
+  assign medium_busy = cs_busy || vcs_count != '0 || vcs_pending || claim || window || tail_gap != '0;
+
+  // ---------------------------------------------------------------------------
+  // AUTOMATIC SACK
+  // ---------------------------------------------------------------------------
+  logic                        sack_collect;
+  logic                        sack_due;
+  logic [      FRAME_ID_W-1:0] sack_rx_id;
+  logic [      FRAME_ID_W-1:0] sack_fc_id;
+  logic [                 7:0] sack_to;
+  logic [MAX_PB_PER_FRAME-1:0] sack_bits;
+  logic [              AIR_W-1:0] sack_timer;
+  logic                        sack_ask;
+  logic                        sack_ready;
+  logic                        sack_late;
+  logic                        sack_issue;
+  logic                        sack_fits;
+
+  assign sack_ask = fc_ok && cfg.sack_enable && rx_frame_tok.frame_type == FRAME_DATA &&
+      rx_frame_fc[43] && rx_frame_fc[71:64] == cfg.station;
+  assign sack_ready = sack_due && sack_timer >= AIR_W'(cfg.rifs);
+  assign sack_late = sack_due && sack_timer > AIR_W'(cfg.rifs) + AIR_W'(SACK_LATE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sack_collect <= 1'b0;
+      sack_due     <= 1'b0;
+      sack_rx_id   <= '0;
+      sack_fc_id   <= '0;
+      sack_to      <= '0;
+      sack_bits    <= '0;
+      sack_timer   <= '0;
+    end else begin
+      if (sack_ask) begin
+        sack_collect <= 1'b1;
+        sack_due     <= 1'b0;
+        sack_rx_id   <= rx_frame_tok.frame_id;
+        sack_fc_id   <= rx_frame_fc[55:48];
+        sack_to      <= rx_frame_fc[63:56];
+        sack_bits    <= '0;
+      end else begin
+        if (sack_collect && sack_valid && sack_status.frame_id == sack_rx_id &&
+            sack_status.result == PB_PASS) begin
+          sack_bits[sack_status.pb_idx] <= 1'b1;
+        end
+        if (sack_collect && !sack_due && rx_frame_end && rx_frame_end_id == sack_rx_id) begin
+          sack_due   <= 1'b1;
+          sack_timer <= '0;
+        end else if (sack_due && sack_timer != '1) begin
+          sack_timer <= sack_timer + 1'b1;
+        end
+        if (sack_issue || sack_late || (state == ST_IDLE && sack_ready && !sack_fits)) begin
+          sack_collect <= 1'b0;
+          sack_due     <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // BACK-OFF
+  // ---------------------------------------------------------------------------
+  logic [NUM_PRIORITIES-1:0][1:0] bpc;
+  logic [NUM_PRIORITIES-1:0][3:0] deferral;
+  logic [NUM_PRIORITIES-1:0][7:0] backoff_count;
+  logic [NUM_PRIORITIES-1:0]      have_count;
+  logic [              1:0]       prio;  // priority of the round in progress
+  backoff_entry_t                 level;
+  logic [             15:0]       lfsr;
+  logic [             15:0]       lfsr_next;
+  logic [             15:0]       seed_seen;
+  logic [             15:0]       seed;
+  logic [              7:0]       draw_mask;
+  logic [              7:0]       draw;
+  logic                           draw_step;
+  logic                           draw_ok;
+  logic [       SLOT_W-1:0]       slot_timer;
+  logic                           slot_end;
+  logic                           slot_index;
+  logic                           defer;
+  logic                           outcome_valid;
+  logic                           outcome_success;
+
+  assign level = cfg.backoff[prio][bpc[prio]];
+  assign lfsr_next = {1'b0, lfsr[15:1]} ^ (lfsr[0] ? 16'hB400 : 16'h0000);
+  assign seed = cfg.lfsr_seed == '0 ? 16'hACE1 : cfg.lfsr_seed;
+  assign draw_mask = level.window | (level.window >> 1) | (level.window >> 2) | (level.window >> 3) |
+      (level.window >> 4) | (level.window >> 5) | (level.window >> 6) | (level.window >> 7);
+  assign draw = lfsr_next[7:0] & draw_mask;
+  assign draw_step = state == ST_BACKOFF && !have_count[prio];
+  assign draw_ok = draw <= level.window;
+  assign slot_end = slot_timer == SLOT_W'(SLOT_CYCLES - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfsr      <= 16'hACE1;
+      seed_seen <= 16'hACE1;
+    end else if (cfg.lfsr_seed != seed_seen) begin
+      lfsr      <= seed;
+      seed_seen <= cfg.lfsr_seed;
+    end else if (draw_step) begin
+      lfsr <= lfsr_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bpc           <= '0;
+      deferral      <= '0;
+      backoff_count <= '0;
+      have_count    <= '0;
+    end else begin
+      if (draw_step && draw_ok) begin
+        backoff_count[prio] <= draw;
+        have_count[prio]    <= 1'b1;
+      end else if (state == ST_BACKOFF && have_count[prio] && backoff_count[prio] != '0 && slot_end &&
+                   !medium_busy) begin
+        backoff_count[prio] <= backoff_count[prio] - 1'b1;
+      end
+
+      if (defer) begin
+        if (deferral[prio] >= level.deferral) begin
+          bpc[prio]        <= bpc[prio] == 2'd3 ? 2'd3 : bpc[prio] + 1'b1;
+          deferral[prio]   <= '0;
+          have_count[prio] <= 1'b0;
+        end else begin
+          deferral[prio] <= deferral[prio] + 1'b1;
+        end
+      end
+
+      if (outcome_valid) begin
+        have_count[prio] <= 1'b0;
+        deferral[prio]   <= '0;
+        if (outcome_success) begin
+          bpc[prio] <= '0;
+        end else begin
+          bpc[prio] <= bpc[prio] == 2'd3 ? 2'd3 : bpc[prio] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign defer = state == ST_BACKOFF && have_count[prio] && backoff_count[prio] != '0 && medium_busy;
+
+  // ---------------------------------------------------------------------------
+  // ACCESS DECISIONS
+  // ---------------------------------------------------------------------------
+  logic           [AIR_W-1:0] ifs;
+  logic                       kind_ok;
+  logic                       contend_ok;
+  logic                       direct_ok;
+  logic                       fits_now;  // registered: the prepared window fits the regions
+  logic           [AIR_W-1:0] prep_window;
+  logic           [AIR_W-1:0] prep_check;
+  logic                       prep_region_map;
+  logic           [TM_IDX_W-1:0] prep_tm_index;
+  tx_kind_e                   prep_kind;
+  logic                       prep_host_kind_ok;
+  logic           [      4:0] gap_count;
+  logic                       gap_done;
+  logic                       resources_ready;
+  logic                       issue;
+  logic                       prs_send;
+
+  assign ifs = eifs_due ? AIR_W'(cfg.eifs) : AIR_W'(cfg.cifs);
+  assign kind_ok = acc_kind == head_kind && (head_kind != KIND_TDMA || acc_link == head_link);
+  assign contend_ok = cfg.tx_enable && kind_ok && head_kind == KIND_CSMA &&
+      AIR_W'(idle_count) >= ifs && 32'(acc_left) > 2 * SLOT_CYCLES + 2;
+  assign direct_ok = cfg.tx_enable && kind_ok && head_kind != KIND_CSMA && AIR_W'(idle_count) >= AIR_W'(cfg.bifs);
+  assign sack_fits = acc_kind != KIND_STAY_OUT &&
+      32'(sack_ppdu) + START_ALLOWANCE + 2 <= 32'(acc_left);
+  assign prep_host_kind_ok = prep_kind != TX_HOST || kind_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fits_now <= 1'b0;
+    end else begin
+      fits_now <= acc_kind != KIND_STAY_OUT && prep_host_kind_ok &&
+          33'(prep_check) + 33'd2 <= 33'(acc_left) &&
+          (!prep_region_map || (tm_in_region && tm_index == prep_tm_index &&
+                                33'(prep_check) + 33'd2 <= 33'(tm_left)));
+    end
+  end
+
+  // Receive stays off for 16 cycles before a transmission and after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_count <= '0;
+      afe_rx_en <= 1'b0;
+    end else begin
+      if (claim || window) begin
+        gap_count <= gap_count == 5'(GAP_CYCLES) ? gap_count : gap_count + 1'b1;
+      end else begin
+        gap_count <= '0;
+      end
+      afe_rx_en <= cfg.rx_enable && !claim && !window && !afe_tx_en && tail_gap == '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_gap <= '0;
+    end else if (window) begin
+      tail_gap <= 5'(GAP_CYCLES);
+    end else if (tail_gap != '0) begin
+      tail_gap <= tail_gap - 1'b1;
+    end
+  end
+
+  assign gap_done = gap_count == 5'(GAP_CYCLES) && !afe_rx_en && tail_gap == '0;
+  assign resources_ready = shaper_cmd_ready &&
+      (prep_kind == TX_PRS || (bits_frame_ready && map_frame_ready));
+  assign issue = claim && !window && gap_done && fits_now && resources_ready;
+  assign afe_tx_en = window && shaper_tx_active;
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCER
+  // ---------------------------------------------------------------------------
+  logic [   FRAME_ID_W-1:0] cur_tag;
+  logic                     cur_resp;
+  logic                     cur_csma;
+  logic                     cur_underrun;
+  logic [AIR_W-1:0]         resp_timer;
+  logic                     resp_match;
+  logic                     head_probed;
+  logic                     discard_bits_pending;
+  logic                     discard_map_pending;
+  tx_result_e               pending_result;
+  logic                     pending_resp_ok;
+  logic                     pending_collision;
+  logic [MAX_PB_PER_FRAME-1:0] pending_bits;
+  logic                     prs_heard;  // a PRS was heard in a listening slot of this round
+  logic                     lost_busy;
+
+  assign resp_match = fc_ok && rx_frame_tok.frame_type == FRAME_SACK && rx_frame_fc[71:64] == cfg.station &&
+      rx_frame_fc[55:48] == cur_tag;
+  assign prs_send = PRS_SEND[prio][slot_index];
+  assign claim = state == ST_PREP || (state == ST_PRS && prs_send && slot_timer < SLOT_W'(64) && !prs_heard);
+  assign head_locked = sizing || state == ST_PREP;
+  assign sack_issue = issue && prep_kind == TX_SACK;
+  assign prs_slot = state == ST_PRS && !prs_send;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state                <= ST_IDLE;
+      prio                 <= '0;
+      slot_timer           <= '0;
+      slot_index           <= 1'b0;
+      prep_kind            <= TX_HOST;
+      prep_window          <= '0;
+      prep_check           <= '0;
+      prep_region_map      <= 1'b0;
+      prep_tm_index        <= '0;
+      window               <= 1'b0;
+      window_left          <= '0;
+      cur_tag              <= '0;
+      cur_resp             <= 1'b0;
+      cur_csma             <= 1'b0;
+      cur_underrun         <= 1'b0;
+      resp_timer           <= '0;
+      head_probed          <= 1'b0;
+      discard_bits_pending <= 1'b0;
+      discard_map_pending  <= 1'b0;
+      pending_result       <= TX_SENT;
+      pending_resp_ok      <= 1'b0;
+      pending_collision    <= 1'b0;
+      pending_bits         <= '0;
+      prs_heard            <= 1'b0;
+      lost_busy            <= 1'b0;
+    end else begin
+      // AFE window
+      if (issue) begin
+        window      <= 1'b1;
+        window_left <= prep_window;
+      end else if (window) begin
+        window_left <= window_left - 1'b1;
+        if (window_left == AIR_W'(1)) begin
+          window <= 1'b0;
+        end
+      end
+
+      if (bp_start || head_pop) begin
+        head_probed <= 1'b0;
+      end
+
+      if (map_status_valid && map_status_frame_id == cur_tag && map_status_underrun) begin
+        cur_underrun <= 1'b1;
+      end
+
+      if (state == ST_PRS && prs_slot && prs_detect) begin
+        prs_heard <= 1'b1;
+      end
+
+      unique case (state)
+        ST_IDLE: begin
+          if (sack_ready && !sack_late && sack_fits) begin
+            prep_kind       <= TX_SACK;
+            prep_window     <= sack_ppdu + AIR_W'(START_ALLOWANCE);
+            prep_check      <= sack_ppdu + AIR_W'(START_ALLOWANCE);
+            prep_region_map <= 1'b0;
+            state           <= ST_PREP;
+          end else if (sack_collect) begin
+            state <= ST_IDLE;
+          end else if (head_valid && (head_aborted || head_bad)) begin
+            pending_result       <= head_aborted ? TX_ABORTED : TX_REJECTED;
+            discard_bits_pending <= 1'b1;
+            discard_map_pending  <= 1'b1;
+            state                <= ST_DISCARD;
+          end else if (head_valid && !head_probed && pick_ok) begin
+            state <= ST_PROBE;
+          end else if (head_valid && head_probed && pick_ok && direct_ok) begin
+            state <= ST_SIZE;
+          end else if (head_valid && head_probed && pick_ok && contend_ok) begin
+            prio            <= head_prio;
+            prs_heard       <= 1'b0;
+            slot_index      <= 1'b0;
+            slot_timer      <= '0;
+            prep_kind       <= TX_PRS;
+            prep_window     <= AIR_W'(PRS_CYCLES + START_ALLOWANCE);
+            prep_check      <= AIR_W'(PRS_CYCLES + START_ALLOWANCE);
+            prep_region_map <= 1'b0;
+            state           <= ST_PRS;
+          end
+        end
+
+        ST_PROBE: begin
+          if (sized) begin
+            if (sized_fail) begin
+              pending_result       <= TX_REJECTED;
+              discard_bits_pending <= 1'b1;
+              discard_map_pending  <= 1'b1;
+              state                <= ST_DISCARD;
+            end else begin
+              head_probed <= 1'b1;
+              state       <= ST_IDLE;
+            end
+          end
+        end
+
+        ST_DISCARD: begin
+          if (bits_frame_ready) begin
+            discard_bits_pending <= 1'b0;
+          end
+          if (map_frame_ready) begin
+            discard_map_pending <= 1'b0;
+          end
+          if ((!discard_bits_pending || bits_frame_ready) && (!discard_map_pending || map_frame_ready)) begin
+            cur_tag           <= head_tag;
+            pending_resp_ok   <= 1'b0;
+            pending_collision <= 1'b0;
+            pending_bits      <= '0;
+            state             <= ST_STATUS;
+          end
+        end
+
+        ST_PRS: begin
+          if (slot_end) begin
+            slot_timer <= '0;
+          end else begin
+            slot_timer <= slot_timer + 1'b1;
+          end
+          if (prs_slot && prs_detect) begin
+            state <= ST_LOST;
+          end else if ((cs_busy || vcs_count != '0 || vcs_pending) && !window) begin
+            state <= ST_IDLE;
+          end else if (slot_end && slot_index) begin
+            slot_timer <= '0;
+            state      <= ST_BACKOFF;
+          end else if (slot_end) begin
+            slot_index <= 1'b1;
+          end
+        end
+
+        ST_BACKOFF: begin
+          if (have_count[prio]) begin
+            if (slot_end) begin
+              slot_timer <= '0;
+            end else begin
+              slot_timer <= slot_timer + 1'b1;
+            end
+          end
+          if (defer) begin
+            state <= ST_IDLE;
+          end else if (have_count[prio] && backoff_count[prio] == '0) begin
+            state <= ST_SIZE;
+          end else if (!kind_ok || !cfg.tx_enable) begin
+            state <= ST_IDLE;
+          end
+        end
+
+        ST_LOST: begin
+          if (medium_busy) begin
+            lost_busy <= 1'b1;
+          end
+          if ((lost_busy && !medium_busy) || AIR_W'(idle_count) >= AIR_W'(cfg.eifs)) begin
+            lost_busy <= 1'b0;
+            state     <= ST_IDLE;
+          end
+        end
+
+        ST_SIZE: begin
+          if (sized) begin
+            if (sized_fail) begin
+              pending_result       <= TX_REJECTED;
+              discard_bits_pending <= 1'b1;
+              discard_map_pending  <= 1'b1;
+              state                <= ST_DISCARD;
+            end else begin
+              prep_kind       <= TX_HOST;
+              prep_window     <= sized_window;
+              prep_check      <= sized_check;
+              prep_region_map <= head_region_map;
+              prep_tm_index   <= sized_tm_index;
+              state           <= ST_PREP;
+            end
+          end
+        end
+
+        ST_PREP: begin
+          if (issue) begin
+            if (prep_kind == TX_HOST) begin
+              cur_tag      <= head_tag;
+              cur_resp     <= head_resp;
+              cur_csma     <= head_kind == KIND_CSMA;
+              cur_underrun <= 1'b0;
+            end
+            state <= ST_AIR;
+          end else if (gap_done && !fits_now) begin
+            state <= ST_IDLE;
+          end
+        end
+
+        ST_AIR: begin
+          if (!window && !issue) begin
+            if (prep_kind == TX_SACK) begin
+              state <= ST_IDLE;
+            end else if (cur_resp) begin
+              resp_timer <= '0;
+              state      <= ST_RESP;
+            end else begin
+              pending_result    <= cur_underrun ? TX_UNDERRUN : TX_SENT;
+              pending_resp_ok   <= 1'b0;
+              pending_collision <= 1'b0;
+              pending_bits      <= '0;
+              state             <= ST_STATUS;
+            end
+          end
+        end
+
+        ST_RESP: begin
+          resp_timer <= resp_timer + 1'b1;
+          if (resp_match) begin
+            pending_result    <= cur_underrun ? TX_UNDERRUN : TX_SENT;
+            pending_resp_ok   <= 1'b1;
+            pending_collision <= 1'b0;
+            pending_bits      <= rx_frame_fc[72+:MAX_PB_PER_FRAME];
+            state             <= ST_STATUS;
+          end else if (resp_timer >= AIR_W'(cfg.resp_wait)) begin
+            pending_result    <= cur_underrun ? TX_UNDERRUN : TX_SENT;
+            pending_resp_ok   <= 1'b0;
+            pending_collision <= 1'b1;
+            pending_bits      <= '0;
+            state             <= ST_STATUS;
+          end
+        end
+
+        ST_STATUS: begin
+          if (!tx_status_valid) begin
+            state <= ST_IDLE;
+          end
+        end
+
+        default: begin
+          state <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Success and collision update the back-off state of CSMA frames only
+  assign outcome_valid = state == ST_STATUS && !tx_status_valid && cur_csma &&
+      pending_result != TX_REJECTED && pending_result != TX_ABORTED;
+  assign outcome_success = !pending_collision;
+  assign head_pop = (state == ST_PREP && issue && prep_kind == TX_HOST) ||
+      (state == ST_DISCARD && (!discard_bits_pending || bits_frame_ready) &&
+       (!discard_map_pending || map_frame_ready));
+  assign size_start = (state == ST_IDLE && !sack_collect && head_valid && !head_aborted &&
+                       !head_bad && pick_ok && (!head_probed || direct_ok)) ||
+      (state == ST_BACKOFF && !defer && have_count[prio] && backoff_count[prio] == '0);
+
+  // ---------------------------------------------------------------------------
+  // FRAME TOKEN AND FC FIELDS
+  // ---------------------------------------------------------------------------
+  frame_tok_t                   host_tok;
+  frame_tok_t                   sack_tok;
+  logic       [FC_FIELD_W-1:0]  host_fc;
+  logic       [FC_FIELD_W-1:0]  sack_fc;
+  logic       [FC_FIELD_W-1:0]  fc_fields;
+  logic       [           1:0]  fc_word;
+  logic                         fc_active;
+  logic                         issue_frame;
+
+  always_comb begin
+    host_tok               = '0;
+    host_tok.frame_id      = head_tag;
+    host_tok.frame_type    = head_type == FRAME_SACK ? FRAME_DATA : head_type;
+    host_tok.pb_size       = head_size;
+    host_tok.rate          = sized_rate;
+    host_tok.robo          = head_robo;
+    host_tok.band          = tm_table.band;
+    host_tok.map_slot      = sized_slot;
+    host_tok.gi            = sized_gi;
+    host_tok.pb_count      = head_sound ? '0 : head_count;
+    host_tok.sym_count     = size_syms;
+    host_tok.bits_per_sym  = sized_bits;
+    host_tok.used_carriers = tm_table.used_carriers;
+    host_tok.iter_limit    = cfg.iter_limit;
+    host_tok.resp_req      = head_resp;
+    host_tok.discard       = state == ST_DISCARD;
+    host_tok.fc_gi         = cfg.robo_gi;
+
+    sack_tok               = '0;
+    sack_tok.frame_id      = sack_fc_id;
+    sack_tok.frame_type    = FRAME_SACK;
+    sack_tok.pb_size       = PB_16;
+    sack_tok.rate          = RATE_1_2;
+    sack_tok.robo          = ROBO_OFF;
+    sack_tok.band          = tm_table.band;
+    sack_tok.gi            = cfg.robo_gi;
+    sack_tok.bits_per_sym  = BITS_PER_SYM_W'({tm_table.used_carriers, 1'b0});
+    sack_tok.used_carriers = tm_table.used_carriers;
+    sack_tok.iter_limit    = cfg.iter_limit;
+    sack_tok.fc_gi         = cfg.robo_gi;
+
+    frame_tok = prep_kind == TX_SACK && state == ST_PREP ? sack_tok : host_tok;
+  end
+
+  always_comb begin
+    host_fc         = '0;
+    host_fc[1:0]    = head_type;
+    host_fc[3:2]    = head_sound ? 2'd0 : head_size;
+    host_fc[5:4]    = head_sound ? 2'd0 : sized_rate;
+    host_fc[7:6]    = head_sound ? 2'd0 : head_robo;
+    host_fc[11:8]   = sized_map;
+    host_fc[17:12]  = head_sound ? '0 : head_count;
+    host_fc[29:18]  = size_syms;
+    host_fc[42:30]  = sized_gi;
+    host_fc[43]     = head_resp;
+    host_fc[44]     = tm_table.band;
+    host_fc[55:48]  = head_tag;
+    host_fc[63:56]  = cfg.station;
+    host_fc[71:64]  = head_dest;
+    host_fc[103:72] = head_desc.word2;
+
+    sack_fc         = '0;
+    sack_fc[1:0]    = FRAME_SACK;
+    sack_fc[44]     = tm_table.band;
+    sack_fc[55:48]  = sack_fc_id;
+    sack_fc[63:56]  = cfg.station;
+    sack_fc[71:64]  = sack_to;
+    sack_fc[103:72] = sack_bits;
+  end
+
+  assign issue_frame = issue && prep_kind != TX_PRS;
+  assign bits_frame_valid = issue_frame || (state == ST_DISCARD && discard_bits_pending);
+  assign map_frame_valid = issue_frame || (state == ST_DISCARD && discard_map_pending);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_fields <= '0;
+      fc_word   <= '0;
+      fc_active <= 1'b0;
+    end else if (issue_frame) begin
+      fc_fields <= prep_kind == TX_SACK ? sack_fc : host_fc;
+      fc_word   <= '0;
+      fc_active <= 1'b1;
+    end else if (fc_active && fc_rsp.tready) begin
+      fc_word <= fc_word + 1'b1;
+      if (fc_word == 2'd3) begin
+        fc_active <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    fc_req        = '0;
+    fc_req.tvalid = fc_active;
+    fc_req.tdata  = fc_word == 2'd3 ? 32'(fc_fields[103:96]) : fc_fields[32*fc_word+:32];
+    fc_req.tlast  = fc_word == 2'd3;
+  end
+
+  assign shaper_cmd_valid = issue;
+  assign shaper_cmd.kind = prep_kind == TX_PRS ? SHAPER_PRS : SHAPER_PPDU;
+  assign shaper_cmd.frame_id = prep_kind == TX_SACK ? sack_fc_id : head_tag;
+
+  // ---------------------------------------------------------------------------
+  // TX STATUS AND HOST STATUS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_status_valid <= 1'b0;
+      tx_status       <= '0;
+    end else if (state == ST_STATUS && !tx_status_valid) begin
+      tx_status_valid      <= 1'b1;
+      tx_status.tag        <= cur_tag;
+      tx_status.result     <= pending_result;
+      tx_status.resp_ok    <= pending_resp_ok;
+      tx_status.collision  <= pending_collision;
+      tx_status.pb_results <= pending_bits;
+    end else if (tx_status_ready) begin
+      tx_status_valid <= 1'b0;
+    end
+  end
+
+  assign tx_underrun = state == ST_STATUS && !tx_status_valid && pending_result == TX_UNDERRUN;
+  assign tx_in_flight = size_start || size_busy || (state == ST_SIZE) ||
+      (state == ST_PREP) || (window && prep_kind != TX_PRS) || state == ST_AIR;
+
+  always_comb begin
+    status                   = '0;
+    status.line_locked       = line_locked;
+    status.line_free_running = line_free;
+    status.tx_queued         = 6'(queue_count);
+    status.head_tag          = head_valid ? head_tag : '0;
+    status.line_period       = 24'(line_period);
+  end
+
+  // Fields and outputs that this unit does not use
+  logic unused;
+
+  assign unused = ^{
+      rx_frame_tok,
+      rx_frame_fc,
+      sack_status,
+      line_crossing,
+      acc_index,
+      size_done,
+      acc_seg_len,
+      tm_table_eff,
+      tm_table_start,
+      tm_table_data,
+      cfg,
+      tm_table,
+      head_desc,
+      CFG
+  };
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Stay-out reference, written from the region rule without the tracker:
+  // the last entry of the captured table that starts at or before this cycle.
+  logic       ref_allowed;
+  logic [1:0] ref_kind;
+  logic       ref_covered;
+
+  always_comb begin
+    ref_covered = 1'b0;
+    ref_kind    = KIND_STAY_OUT;
+    for (int i = 0; i < ACCESS_REGIONS; i++) begin
+      if (acc_eff[i] && acc_table_start[i] <= bp_pos && acc_table_start[i] < bp_len) begin
+        ref_covered = 1'b1;
+        ref_kind    = acc_table_data[i][1:0];
+      end
+    end
+    ref_allowed = line_running && bp_pos != '0 && ref_covered && ref_kind != KIND_STAY_OUT;
+  end
+
+  logic window_fits;
+  logic host_csma_start;
+  logic prs_start;
+
+  // Cycles since each enable was last high, saturating
+  logic [4:0] rx_low_cycles;
+  logic [4:0] tx_low_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_low_cycles <= 5'(GAP_CYCLES);
+      tx_low_cycles <= 5'(GAP_CYCLES);
+    end else begin
+      rx_low_cycles <= afe_rx_en ? '0 : (rx_low_cycles == '1 ? rx_low_cycles : rx_low_cycles + 1'b1);
+      tx_low_cycles <= afe_tx_en ? '0 : (tx_low_cycles == '1 ? tx_low_cycles : tx_low_cycles + 1'b1);
+    end
+  end
+
+  assign window_fits = !window || (32'(window_left) <= 32'(acc_left) && acc_kind != KIND_STAY_OUT);
+  assign host_csma_start = issue && prep_kind == TX_HOST && head_kind == KIND_CSMA;
+  assign prs_start = issue && prep_kind == TX_PRS;
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      assert (!afe_tx_en || ref_allowed);
+      assert (!(issue && !ref_allowed));
+      assert (!issue || 32'(prep_window) < 32'(acc_left));
+      assert (window_fits);
+      assert (!(afe_tx_en && afe_rx_en));
+      assert (!(host_csma_start && prs_heard));
+      assert (!(prs_start && prs_heard));
+      assert (!(prs_start && !PRS_SEND[prio][slot_index]));
+      assert (!(prs_slot && PRS_SEND[prio][slot_index]));
+    end
+  end
+`else
+  a_tx_not_in_stay_out :
+  assert property (@(posedge clk) disable iff (!rst_n) afe_tx_en |-> ref_allowed);
+
+  a_start_not_in_stay_out :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> ref_allowed && 32'(prep_window) < 32'(acc_left));
+
+  a_window_fits_region :
+  assert property (@(posedge clk) disable iff (!rst_n) window_fits);
+
+  a_half_duplex :
+  assert property (@(posedge clk) disable iff (!rst_n) !(afe_tx_en && afe_rx_en));
+
+  a_rx_gap_before_tx :
+  assert property (@(posedge clk) disable iff (!rst_n) afe_tx_en |-> rx_low_cycles >= 5'(GAP_CYCLES));
+
+  a_rx_gap_after_tx :
+  assert property (@(posedge clk) disable iff (!rst_n) afe_rx_en |-> tx_low_cycles >= 5'(GAP_CYCLES));
+
+  a_loser_never_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) !(host_csma_start && prs_heard));
+
+  a_loser_sends_no_prs :
+  assert property (@(posedge clk) disable iff (!rst_n) !(prs_start && prs_heard));
+
+  a_prs_by_table :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_start |-> PRS_SEND[prio][slot_index]);
+
+  a_listen_by_table :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_slot |-> !PRS_SEND[prio][slot_index]);
+
+  a_frame_taken_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && prep_kind != TX_PRS |-> bits_frame_ready && map_frame_ready && shaper_cmd_ready);
+
+  a_shaper_inside_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !(shaper_tx_active && !window && $past(window)));
+
+  a_fc_stream_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_req.tvalid && !fc_rsp.tready |=> $stable(fc_req));
+
+  a_status_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_status_valid && !tx_status_ready |=> $stable(tx_status));
+
+  a_discard_token_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bits_frame_valid && !bits_frame_ready && state == ST_DISCARD |=> $stable(frame_tok) && bits_frame_valid);
+`endif
+`endif
+
+endmodule
