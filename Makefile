@@ -8,14 +8,14 @@ CXXFLAGS_COMMON := -O2 -std=c++17
 
 include tools/tools.mk
 include rtl/builds.mk
-include $(sort $(wildcard dv/unit/*/test.mk))
+include $(sort $(wildcard dv/unit/*/test.mk dv/formal/*/test.mk))
 
 VLT_WAIVERS := rtl/lint/verilator.vlt
 MACRO_MODELS := $(sort $(wildcard rtl/common/sim/*.sv))
 RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') $(VLT_WAIVERS)
 TB_HEADERS := $(wildcard dv/unit/common/*.h)
 
-.PHONY: all lint elab test model mutants help check-tools list-tests synth pnr coverage equiv
+.PHONY: all lint elab test model mutants help check-tools list-tests synth pnr coverage equiv formal
 all: lint test elab
 
 check-tools:
@@ -25,7 +25,7 @@ check-tools:
 	@echo "tools found: $(EDA_TOOLS) verilator slang"
 
 help:
-	@echo "make lint | test | elab | model | test-NAME | coverage | mutants | synth | equiv | pnr"
+	@echo "make lint | test | elab | model | test-NAME | coverage | formal | mutants | synth | equiv | pnr"
 	@echo "tests: $(UNIT_TESTS)"
 
 # -----------------------------------------------------------------------------
@@ -141,6 +141,22 @@ mutants:
 # One line a test: name, top and .f files, read by scripts/mutants.py
 list-tests:
 	@$(foreach t,$(UNIT_TESTS),echo "$(t)|$($(t)_TOP)|$(strip $($(t)_F))";)
+
+# -----------------------------------------------------------------------------
+# FORMAL
+# -----------------------------------------------------------------------------
+# Every dv/formal/<name>/<name>.sby is proved with all its tasks. An unproven or
+# failed task fails the target.
+FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
+
+formal:
+	@mkdir -p build/formal
+	@status=0; for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  ( cd $$(dirname $$job) && TMPDIR=/tmp sby -f --prefix $(CURDIR)/build/formal/$$name $$name.sby ) \
+	    > build/formal/$$name.log 2>&1 || status=1; \
+	  grep -E 'DONE \(' build/formal/$$name.log; \
+	done; exit $$status
 
 # -----------------------------------------------------------------------------
 # COVERAGE

@@ -111,7 +111,7 @@ module nks_fifo #(
       oldest = slots[0];
       for (int unsigned i = 1; i < ARRAY_DEPTH; i++) begin
         if (read_ptr == PTR_W'(i)) begin
-          oldest = slots[i];
+          oldest = slots[PTR_W'(i)];
         end
       end
     end
