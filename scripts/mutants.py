@@ -178,12 +178,18 @@ def write_table(rows):
 
 
 def list_tests():
+    # A known failing test would count every mutant as killed, so none is offered
+    known = set()
+    known_file = ROOT / "dv" / "known_failing.txt"
+    if known_file.exists():
+        known = {line.split()[0] for line in known_file.read_text().splitlines() if line.strip()}
     output = subprocess.run(["make", "-s", "--no-print-directory", "list-tests"], cwd=ROOT,
                             check=True, capture_output=True, text=True).stdout
     tests = []
     for line in output.splitlines():
         name, top, files = line.split("|")
-        tests.append((name, top, files.split()))
+        if name not in known:
+            tests.append((name, top, files.split()))
     return tests
 
 
