@@ -28,6 +28,13 @@ constexpr int kMinGi = 556;
 constexpr int kMaxGi = 4712;
 constexpr uint32_t kCommitTimeout = 20000;
 
+// Cycles from a TM_COMMIT write to IRQ_STATUS showing its cause, with no
+// frame in flight and the slots otherwise idle (host chapter, "Commits")
+constexpr uint64_t kMapCommitCycles = 263;
+constexpr uint64_t kMaskCommitCycles = 4103;
+constexpr uint64_t kRefuseCycles = 2;
+constexpr uint64_t kMaskRefuseCycles = 4102;
+
 std::string hex(uint32_t value) {
   char text[16];
   std::snprintf(text, sizeof text, "0x%08x", value);
@@ -242,7 +249,7 @@ class Harness {
 
   // AXI4-LITE DRIVER
   // The address and data channels start after their own random delays.
-  int write(uint16_t addr, uint32_t data, uint8_t strb = 0xf, bool random_delays = true) {
+  int write(uint16_t addr, uint32_t data, uint8_t strb = 0xf, bool random_delays = true, bool eager_b = false) {
     Dut &d = dut_;
     int aw_delay = random_delays ? int(bench_.uniform(0, 3)) : 0;
     int w_delay = random_delays ? int(bench_.uniform(0, 3)) : 0;
@@ -267,15 +274,15 @@ class Harness {
     }
     d.s_axil_awvalid = 0;
     d.s_axil_wvalid = 0;
-    return wait_b();
+    return wait_b(eager_b);
   }
 
   // Records the cycle in which bvalid first rose
-  int wait_b() {
+  int wait_b(bool eager) {
     Dut &d = dut_;
     int guard = 0;
     bool seen = false;
-    d.s_axil_bready = bench_.chance(0.7);
+    d.s_axil_bready = eager || bench_.chance(0.7);
     while (true) {
       d.eval();
       if (d.s_axil_bvalid && !seen) {
@@ -289,7 +296,7 @@ class Harness {
         return resp;
       }
       tick();
-      d.s_axil_bready = bench_.chance(0.7);
+      d.s_axil_bready = eager || bench_.chance(0.7);
       bench_.check(++guard < 2000, "no write response");
     }
   }
@@ -448,6 +455,22 @@ void check_committed(Harness &h, const MapState &model) {
   b.check((h.read_ok(0x0008) >> 5 & 1) == reserved, "STATUS[5]");
 }
 
+
+// Cycles from the TM_COMMIT write (the cycle before bvalid rose) to the first
+// cycle with irq high, with only causes 3 and 4 enabled and nothing else using
+// the tone-map slots
+uint64_t commit_latency(Harness &h) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  const uint64_t write_cycle = h.last_b_cycle() - 1;
+  while (true) {
+    d.eval();
+    if (d.irq) return b.cycle() - write_cycle;
+    b.check(b.cycle() - write_cycle < kCommitTimeout, "no commit interrupt");
+    h.tick();
+  }
+}
+
 MapWords random_map(Bench &b) {
   MapWords map{};
   const int style = int(b.uniform(0, 3));
@@ -477,10 +500,14 @@ void write_stage(Harness &h, MapState &model, const MapWords &map) {
   for (int w = 0; w < kWords; ++w) {
     const uint16_t addr = uint16_t(0x1000 + 4 * w);
     if (b.chance(0.15)) {
+      // Earlier contents under the disabled bytes must survive each piece
       const uint8_t first = uint8_t(b.uniform(1, 14));
-      h.write_ok(addr, b.chance(0.5) ? map[w] : ~map[w], first);
-      h.write_ok(addr, map[w], uint8_t(~first & 0xf));
+      const uint32_t junk = uint32_t(b.uniform(0, 0xffffffffu));
+      h.write_ok(addr, junk);
       h.write_ok(addr, map[w], first);
+      const uint32_t merged = (junk & ~byte_mask(first)) | (map[w] & byte_mask(first));
+      b.check(h.read_ok(addr) == merged, "TM_STAGE write with byte enables " + std::to_string(first));
+      h.write_ok(addr, map[w], uint8_t(~first & 0xf));
     } else {
       h.write_ok(addr, map[w]);
     }
@@ -499,8 +526,12 @@ void commit_map(Harness &h, MapState &model, int n, int rate, int gi, bool expec
   const uint32_t cfg = uint32_t(rate) | uint32_t(gi) << 16;
   h.write_ok(0x0304, cfg);
   model.stage_cfg = cfg;
-  h.write_ok(0x000C, 0x18);
-  h.write_ok(0x0300, uint32_t(n));
+  h.write_ok(0x0010, 0x18);
+  h.write_ok(0x000C, 0x1ff);
+  b.check(h.write(0x0300, uint32_t(n), 0xf, true, true) == kOkay, "TM_COMMIT write refused");
+  const uint64_t latency = commit_latency(h);
+  b.check(latency == (expect_refused ? kRefuseCycles : kMapCommitCycles),
+          "map commit interrupt " + std::to_string(latency) + " cycles after the write, refused " + std::to_string(expect_refused) + " rate " + std::to_string(rate) + " gi " + std::to_string(gi));
   const uint32_t commit = h.wait_commit();
   const uint32_t irq = h.read_ok(0x000C);
   b.check((commit & 0x10f) == uint32_t(n), "TM_COMMIT request fields");
@@ -521,12 +552,16 @@ void commit_map(Harness &h, MapState &model, int n, int rate, int gi, bool expec
 
 bool commit_mask(Harness &h, MapState &model) {
   Bench &b = h.bench();
-  h.write_ok(0x000C, 0x18);
-  h.write_ok(0x0300, 0x100);
+  h.write_ok(0x0010, 0x18);
+  h.write_ok(0x000C, 0x1ff);
+  b.check(h.write(0x0300, 0x100, 0xf, true, true) == kOkay, "TM_COMMIT write refused");
+  const uint64_t latency = commit_latency(h);
+  const bool expect_refused = used_count(model.mask_staged, model.band_staged) < 128;
+  b.check(latency == (expect_refused ? kMaskRefuseCycles : kMaskCommitCycles),
+          "mask commit interrupt " + std::to_string(latency) + " cycles after the write");
   const uint32_t commit = h.wait_commit();
   const uint32_t irq = h.read_ok(0x000C);
   const bool refused = commit >> 30 & 1;
-  const bool expect_refused = used_count(model.mask_staged, model.band_staged) < 128;
   b.check(refused == expect_refused, "mask commit with " +
                                           std::to_string(used_count(model.mask_staged, model.band_staged)) +
                                           " used carriers, refused " + std::to_string(refused));
@@ -577,6 +612,38 @@ MaskWords mask_keeping(Bench &b, int band, int keep) {
 }
 
 // TESTS
+
+
+// Cycles from the handshake of a write (AW and W together) or a read to the
+// rise of bvalid or rvalid, with the response channel always ready
+int access_cycles(Harness &h, bool write, uint16_t addr, uint32_t data, uint8_t strb) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  d.s_axil_awvalid = write;
+  d.s_axil_wvalid = write;
+  d.s_axil_awaddr = addr;
+  d.s_axil_wdata = data;
+  d.s_axil_wstrb = strb;
+  d.s_axil_arvalid = !write;
+  d.s_axil_araddr = addr;
+  d.s_axil_bready = 1;
+  d.s_axil_rready = 1;
+  d.eval();
+  b.check(write ? d.s_axil_awready && d.s_axil_wready : d.s_axil_arready, "idle port not ready");
+  const uint64_t handshake = b.cycle();
+  h.tick();
+  d.s_axil_awvalid = d.s_axil_wvalid = d.s_axil_arvalid = 0;
+  while (true) {
+    d.eval();
+    if (write ? d.s_axil_bvalid : d.s_axil_rvalid) break;
+    b.check(b.cycle() - handshake < 100, "no response");
+    h.tick();
+  }
+  const int cycles = int(b.cycle() - handshake);
+  h.tick();
+  d.s_axil_bready = d.s_axil_rready = 0;
+  return cycles;
+}
 
 void test_registers(Harness &h) {
   Bench &b = h.bench();
@@ -797,6 +864,16 @@ void test_registers(Harness &h) {
   b.check(h.read_ok(0x34) == expected[1], "DROPPED_COUNT");
   b.check(h.read_ok(0x38) == expected[2], "FC_FAIL_COUNT");
   b.check(h.read_ok(0x3C) == expected[3], "PB_LEN_ERR_COUNT");
+
+  // Response timing (host chapter, "Register port")
+  h.ticks(300);
+  b.check(access_cycles(h, true, 0x0014, 0x12, 0xf) == 2, "register write timing");
+  b.check(access_cycles(h, false, 0x0014, 0, 0xf) == 2, "register read timing");
+  b.check(access_cycles(h, true, 0x1000, 0x12345678, 0xf) == 4, "TM_STAGE full write timing");
+  b.check(access_cycles(h, true, 0x1000, 0xabcdef01u, 0x5) == 6, "TM_STAGE partial write timing");
+  b.check(access_cycles(h, false, 0x1000, 0, 0xf) == 5, "TM_STAGE read timing");
+  b.check(h.read_ok(0x1000) == 0x12cd5601u, "TM_STAGE after the timed writes");
+  b.check(h.read_ok(0x0014) == 0x12, "STATION after the timed write");
 
   // A read and a write of one register handshaken in the same cycle
   for (int i = 0; i < 20; ++i) {
@@ -1232,6 +1309,17 @@ void test_reset(Harness &h) {
     }
     d.s_axil_bready = d.s_axil_rready = 0;
     b.check(got_b && got_r, "first accesses after reset not answered");
+
+    // The staging slot held codes before the reset and reads as unloaded at once
+    for (int c = 0; c < 300; ++c) {
+      d.rx_tm_valid = 1;
+      d.rx_tm_slot = 16;
+      d.rx_tm_group = (8 * c) % kWords;
+      h.tick();
+      d.eval();
+      b.check(d.rx_tm_rsp_valid && d.rx_tm_codes == 0, "tone map not unloaded after reset");
+    }
+    d.rx_tm_valid = 0;
     b.check(h.read_ok(0x0014) == station, "first write after reset lost");
     b.check(h.read_ok(0x000C) == 0 && h.read_ok(0x0010) == 0, "interrupt registers after reset");
     b.check(h.read_ok(0x0030) == 0, "counter after reset");

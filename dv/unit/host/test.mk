@@ -10,7 +10,8 @@ UNIT_TESTS += host_maps
 host_maps_TOP := nks_host_tb_top
 host_maps_F   := $(HOST_F)
 host_maps_CPP := dv/unit/host/host_tb.cpp
-host_maps_RUNS := "+mode=maps +seed=1" "+mode=maps +seed=2 +verilator+rand+reset+2 +verilator+seed+2"
+host_maps_RUNS := "+mode=maps +seed=1" "+mode=maps +seed=2 +verilator+rand+reset+2 +verilator+seed+2" \
+                  "+mode=maps +seed=3"
 
 UNIT_TESTS += host_masks
 host_masks_TOP := nks_host_tb_top

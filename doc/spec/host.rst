@@ -1,0 +1,272 @@
+Host interface unit
+===================
+
+The host interface (``nks_host``) holds every register of the interface
+chapter, the tone-map memory with its staging slot and remap table, the notch
+mask and band, and the four stream ports. It answers the datapath's tone-map,
+mask and map queries, and it raises ``irq``. The register map itself is in the
+interface chapter. This chapter covers what the other units see and the
+timing inside the unit.
+
+The unit is split into the register file (``nks_host_regs``), the tone-map
+memory and commits (``nks_host_maps``), the totals walk (``nks_host_walk``),
+the descriptor check (``nks_host_txfc``) and the record merge
+(``nks_host_rxfc``).
+
+Ports
+-----
+
+``nks_host`` has type parameters for the AXI4-Lite and AXI4-Stream structs,
+the read ports and the map query, the configuration, tone-map table, status,
+event and descriptor structs, all with the ``nks_pkg`` defaults.
+
+===================== ====== ===================== ==========================================
+Port                  Dir    Type                  Use
+===================== ====== ===================== ==========================================
+``clk``               in     logic                 400 MHz clock
+``rst_n``             in     logic                 synchronized reset, active low
+``s_axil_req/rsp``    in/out ``axil_req_t/rsp_t``  register port
+``s_axis_txfc_*``     in/out ``axis_req_t/rsp_t``  TX descriptors from the host
+``s_axis_txpb_*``     in/out ``axis_req_t/rsp_t``  TX PB bodies from the host
+``m_axis_rxfc_*``     out/in ``axis_req_t/rsp_t``  FC and TX status records to the host
+``m_axis_rxpb_*``     out/in ``axis_req_t/rsp_t``  RX PB bodies and status beats to the host
+``irq``               out    logic                 level interrupt
+``desc_valid/ready``  out/in logic                 checked descriptor to the channel-access
+                                                   engine
+``desc``              out    ``tx_desc_t``         its three words
+``txpb_req/rsp``      out/in ``axis_req_t/rsp_t``  PB bodies to the transmit bit path
+``rxpb_req/rsp``      in/out ``axis_req_t/rsp_t``  RX PB stream of the receive back end
+``rxfc_req/rsp``      in/out ``axis_req_t/rsp_t``  FC records of the receive back end
+``tx_status_req/rsp`` in/out ``axis_req_t/rsp_t``  TX status records of the channel-access
+                                                   engine, ``tlast`` on each record's last word
+``tx_tm_req/rsp``     in/out ``tm_read_req/rsp_t`` tone-map reads of the mapper
+``rx_tm_req/rsp``     in/out ``tm_read_req/rsp_t`` tone-map reads of the channel estimator
+``tx_nm_req/rsp``     in/out ``nm_read_req/rsp_t`` mask reads of the mapper
+``rx_nm_req/rsp``     in/out ``nm_read_req/rsp_t`` mask reads of the channel estimator
+``map_query_req/rsp`` in/out ``map_query_*_t``     FC-parse query of the receive back end
+``cfg``               out    ``host_cfg_t``        register settings for the other units
+``tm_table``          out    ``tm_table_t``        committed slot, totals, rate and GI of
+                                                   every map, used carriers and band
+``lfsr_load``         out    logic                 pulse, ``LFSR_SEED`` written
+``abort_valid``       out    logic                 pulse, ``TX_ABORT`` written with byte 0
+``abort_tag``         out    8 bits                its frame tag
+``cae_status``        in     ``cae_status_t``      line timer and queue state for ``STATUS``,
+                                                   ``TX_QUEUE`` and ``LINE_PERIOD``
+``tx_in_flight``      in     logic                 a transmit frame is sized and not ended
+``rx_in_flight``      in     logic                 a receive frame is parsed and not demapped
+``events``            in     ``host_events_t``     one-cycle pulses for counters and causes
+===================== ====== ===================== ==========================================
+
+``tx_in_flight`` must be high in the cycle in which the channel-access engine
+sizes a frame, and it is read in that same cycle. The engine sizes with
+``tm_table``, which changes only in the cycle after a commit takes effect, so
+a frame sized in a cycle where a commit was due sees the old maps and then
+holds the commit off. ``rx_in_flight`` must rise for every frame that was
+queried, which the receive side does for refused and sound frames too,
+because the demapper reports their end as well.
+
+Register port
+-------------
+
+The port holds one write and one read. AW and W are each taken in any cycle in
+which their holding register is empty. A register write is performed in the
+first cycle in which both are held and the B channel is free, and ``bvalid``
+rises in the next cycle. A read is performed in the cycle after its AR
+handshake, and ``rvalid`` rises in the next cycle. A read and a write taken in
+one cycle are performed in one cycle, so the read returns the value before the
+write.
+
+Accesses to ``TM_STAGE`` go to the staging slot's RAM and take longer:
+
+=========================== ==================================================
+Access                      ``bvalid`` or ``rvalid``, cycles after the handshake
+=========================== ==================================================
+Other registers             2
+``TM_STAGE`` read           5
+``TM_STAGE`` write, all     4
+bytes enabled
+``TM_STAGE`` write, some    6 (the macros have no write mask, so the word is
+bytes enabled               read, merged and written back)
+=========================== ==================================================
+
+These figures hold while no datapath reader and no reset clear uses the
+staging slot, and ``make test-host_regs`` checks each of them. A read waiting
+together with a write reaches the slot first.
+
+Tone-map memory
+---------------
+
+Each of the 17 physical slots is its own ``nks_ram_1rw`` of 256 words of 32
+bits, word ``g`` holding the codes of carriers ``8g`` to ``8g+7``. The remap
+table gives the slot of every logical map and the staging slot. After reset
+map ``n`` is in slot ``n`` and slot 16 is the staging slot.
+
+RAM contents are not reset. For the first 256 cycles after reset the unit
+writes zeros into every slot, one word a cycle into all 17 at once. Datapath
+reads in those cycles answer zero, and a ``TM_STAGE`` access waits for the
+clear to finish.
+
+The committed notch mask and the staged mask are flip-flops (2,048 bits each),
+so both mask read ports and the walk read them in any cycle. Byte ``k`` of
+``MASK_STAGE`` word ``w`` is mask group ``4w+k``.
+
+Read ports and arbitration
+--------------------------
+
+Every tone-map and mask read answers in the cycle after the request and is
+never refused. A tone-map response carries the RAM output of the requested
+slot. A mask response comes from a register loaded from the committed mask.
+The map query answers in the cycle after ``map_query_req.valid`` and answers
+once for a request held over several cycles.
+
+Each slot RAM serves one access a cycle, chosen in this order:
+
+1. the reset clear,
+2. the mapper's read,
+3. the channel estimator's read,
+4. a ``TM_STAGE`` access of the register port (staging slot only),
+5. the totals walk.
+
+The mapper and the estimator never read one slot in the same cycle, because a
+transmit frame and a receive frame never overlap, and an assertion checks it.
+The last two only wait, and each reader takes at most one word in eight
+cycles, so the walk and the register port always progress. A commit never
+changes a slot that a frame is reading, because it waits for no frame in
+flight.
+
+Commits
+-------
+
+A ``TM_COMMIT`` write that is not refused at once makes the commit pending.
+The totals walk then counts the new totals while the datapath still runs on
+the old maps, and the commit waits in its last state until a cycle with
+``tx_in_flight``, ``rx_in_flight`` and the query hold all low. It takes effect
+in that cycle. The query hold is set by ``map_query_req.valid`` and cleared by
+``rx_in_flight``, so no commit comes between a query and its frame.
+
+For a commit written in cycle ``W``, with no frame in flight and the slots
+otherwise idle:
+
+============================= ================== ==================
+Step                          Map commit         Mask commit
+============================= ================== ==================
+``TM_COMMIT`` write           ``W``              ``W``
+Pending visible, walk starts  ``W+1``            ``W+1``
+Walk reads                    ``W+2`` to         ``W+2`` to
+                              ``W+257``          ``W+4097``
+Totals ready                  ``W+260``          ``W+4100``
+First cycle it can take       ``W+261``          ``W+4101``
+effect (``A``)
+New remap, totals, mask and   ``A+1``            ``A+1``
+table visible, pending clear
+``IRQ_STATUS[3]`` and ``irq`` ``A+2``            ``A+2``
+============================= ================== ==================
+
+A map commit with rate 3 or a GI outside 556 to 4,712 samples is refused at
+once. ``TM_COMMIT[30]`` is set in ``W+1``, ``IRQ_STATUS[4]`` in ``W+2``, and
+the commit is never pending. A mask commit that leaves fewer than 128 used
+carriers is refused when its walk ends, with ``TM_COMMIT[30]`` and the end of
+pending in ``W+4101`` and ``IRQ_STATUS[4]`` in ``W+4102``. A new request
+clears ``TM_COMMIT[30]``, so after pending ends the bit gives the result of
+the last request. The walk starts only after the reset clear, so a commit
+written in the first 256 cycles after reset starts late.
+
+When a map commit for map ``n`` takes effect, the staging slot becomes map
+``n``'s slot, map ``n``'s old slot becomes the staging slot, and map ``n``
+takes the walk's totals and the rate and GI of ``TM_STAGE_CFG``. A mask
+commit copies the staged mask and band and takes all 16 totals and the used
+carrier count from its walk. ``make test-host_maps`` and ``make
+test-host_masks`` check the cycles from the write to ``irq`` in every commit
+they make.
+
+Totals walk
+-----------
+
+The walk reads one word of eight codes a cycle. A map commit walks the 256
+words of the staging slot with the committed mask and band. A mask commit
+walks the 256 words of each of the 16 maps in turn (logical map 0 first,
+through the remap table) with the staged mask and band, and counts the used
+carriers during the first pass.
+
+The pipeline has three stages:
+
+1. Issue: the read of word ``g`` and the eight mask bits of group ``g`` with
+   the band limits (carriers 74 to 1,228, or 74 to 2,047).
+2. Sum: the word arrives, and the eight carriers give their bits (0, 1, 2, 3,
+   4, 6, 8, 10 or 12 by code), the count of codes 1 to 8, the count of used
+   carriers and a reserved flag, each counted over used carriers only.
+3. Accumulate: coded bits (15 bits), loaded carriers (11 bits), used carriers
+   (11 bits) and the reserved flag.
+
+A read that loses its slot to a higher access is issued again in the next
+cycle, so a stall adds one cycle each time.
+
+Streams
+-------
+
+The TX descriptor stream is collected into three words. A descriptor whose
+``tlast`` comes on its third word is offered on ``desc_valid`` and held until
+``desc_ready``. A descriptor that ends earlier is dropped, and one without
+``tlast`` on its third word is dropped up to its ``tlast``. Either gives one
+pulse of the length error, which counts in ``PB_LEN_ERR_COUNT`` and sets
+``IRQ_STATUS[7]``. The third word is taken only when the output register is
+free.
+
+The TX PB and RX PB streams each pass through a two-entry register slice and
+are otherwise unchanged. The transmit bit path checks body lengths and sends
+its ``pb_len_error`` pulse through ``events``.
+
+The record merge takes whole records from the receive back end's FC queue and
+from the channel-access engine's TX status stream. A source keeps the output
+from the first word of a record to its ``tlast``, and between records the
+sources alternate when both wait. A word offered to the output slice and not
+yet taken keeps its source. ``tuser`` is always 0.
+
+Interrupt causes
+----------------
+
+=== ===================================== =====================================
+Bit Cause                                 Source
+=== ===================================== =====================================
+0   TX status record written              first word of a TX status record taken
+                                          by the merge
+1   FC record written                     first word of an FC record taken by
+                                          the merge
+2   PB status beat written                ``events.pb_status``, the back end's
+                                          ``sack_valid``
+3   Commit took effect                    commit control
+4   Commit refused                        commit control
+5   Frame missed                          ``events.missed``
+6   Line timer free-runs                  ``events.line_lost``
+7   TX PB or descriptor length error      ``events.pb_len_error`` or the
+                                          descriptor check
+8   TX underrun                           ``events.tx_underrun``
+=== ===================================== =====================================
+
+Cause 2 comes from the status FIFO, not from the RX PB stream, because a host
+that waits for it before reading the stream would otherwise never see it
+behind a body. The counters are 32 bits and saturate. ``PB_LEN_ERR_COUNT``
+adds two when both length errors come in one cycle.
+
+Reset
+-----
+
+``rst_n`` is the top level's synchronized reset. While it is low every ready
+and valid output of the unit is low, ``irq`` is low and no read answers. The
+readies of the register port and of the host's TX streams are gated with
+``rst_n`` itself, so they are high in the first cycle in which ``rst_n`` is
+high. With the top level's two-stage synchronizer that is the third cycle
+after the pin rises, as the interface chapter states.
+
+Readings of the interface chapter
+---------------------------------
+
+The interface chapter leaves these points open, and the unit does this:
+
+- ``MASK_INFO`` reads 1,155 (no notches, 1.8 to 30 MHz) after reset, the
+  count of the mask and band in force, so the used-carrier count is never
+  below 128. The register table gives 0.
+- ``TX_QUEUE[13:8]`` shows bits 5:0 of the head frame's 8-bit tag.
+- A read of ``TX_ABORT`` returns 0 with ``OKAY``.
+- A write of 0 to ``LFSR_SEED`` stores and reads back 0xACE1.
+- A ``TM_COMMIT`` write with no byte enabled requests nothing.
