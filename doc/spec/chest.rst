@@ -85,16 +85,23 @@ Preamble estimate
 -----------------
 
 The sync unit feeds the FFT one preamble block per frame (token kind
-``SYM_PREAMBLE``): the average of its SYNCP periods, 512 samples, repeated
-eight times. Sample ``n`` of the block must hold the average at the place of
-``R[n mod 512]`` of the SYNCP table, so the block starts at a SYNCP period
-boundary. With that alignment, bin ``8m`` carries the channel of carrier
-``8m`` times the preamble carrier's phase and its amplitude of ``sqrt(8)``,
-with no window phase.
+``SYM_PREAMBLE``, ``gi = fc_gi``): the average of its SYNCP periods, 512
+samples, repeated eight times and aligned with the FC window, as the receive
+chapter defines it. Relative to a block that starts at a SYNCP period
+boundary, bin ``8m`` is then turned by ``exp(j * 2 * pi * m * (G - 504) / 512)``,
+where ``G`` is the token's ``gi``. The estimator turns it back first, with the
+angle index ``a = 8 * ((m * (504 - G)) mod 512)`` of the ramp's table (see
+`Phase ramp`_):
 
-For the 144 SYNCP carriers, ``m`` = 10 to 153, the bin ``Y = (yr, yi)`` with
-``q = floor(phi[8m] / 2)`` gives, with ``(ar, ai)`` the quarter turn of ``Y``
-by ``q``:
+    ``Yr = Rh(yr * cs - yi * sn, 14)``, ``Yi = Rh(yr * sn + yi * cs, 14)``
+
+The angle is exact, because ``a`` is an integer. Bin ``8m`` then carries the
+channel of carrier ``8m`` times the preamble carrier's phase and its
+amplitude of ``sqrt(8)``, with no window phase.
+
+For the 144 SYNCP carriers, ``m`` = 10 to 153, the turned bin ``(Yr, Yi)``
+with ``q = floor(phi[8m] / 2)`` gives, with ``(ar, ai)`` its quarter turn by
+``q``:
 
 - ``phi[8m]`` even: ``Hp[m] = (Rh(ar * 11585, 13), Rh(ai * 11585, 13))``
 - ``phi[8m]`` odd: ``Hp[m] = (ar + ai, ai - ar)``
@@ -130,17 +137,20 @@ The estimator keeps a timing drift ``D`` (signed 32 bits, in units of
 ``2^-20`` samples) and a slope ``eps`` (signed 24 bits, in ``2^-32`` samples a
 sample). ``D`` is the delay of the true symbol timing against the nominal
 timing, and it grows when the transmitter's sample clock is slower than ours.
-The sync unit gives the starting slope on ``sco_slope`` in the same units and
-sign, and the estimator samples it at the last sample of the preamble block.
+The sync unit gives the starting slope as ``q`` on ``sco_q``, in ``2^-24``
+samples a sample with the same sign, and pulses ``sco_valid`` before the
+preamble block leaves the FFT. The estimator keeps ``q * 2^8`` from the last
+pulse and stores it with the preamble estimate at the block's last sample.
 
 At the start of each symbol's processing, ``D`` advances by the time from the
 previous window:
 
 - FC symbol: ``eps`` is loaded from the preamble's slope and
-  ``D = Rh(eps * (4104 + G), 12)``, where ``G`` is the token's ``gi``. 4,104
-  samples separate the centre of the averaged SYNCP periods (PPDU sample 2,816,
-  the middle of SYNCP periods 3 to 6) from the centre of the FC window at a
-  zero guard interval.
+  ``D = Rh(eps * (4360 + G), 12)``, where ``G`` is the token's ``gi``. 4,360
+  samples separate the centre of four averaged SYNCP periods (frame sample
+  2,560) from the centre of the FC window at a zero guard interval. With two
+  or one averaged periods the centre is 512 or 768 samples later, which the
+  tracking loop and the refinement absorb.
 - Payload and sound symbols: ``D = D + Rh(eps * (4096 + G), 12)``.
 
 The ramp of the symbol is ``tau = D - o * 2^20 + 496 * 2^20`` (32 bits,
@@ -407,7 +417,9 @@ For every frame:
 
 The FC path (FFT, demap, decode, parse and re-encode) runs while the first
 payload symbol waits in the other bank, so the sync unit must not start the
-second payload symbol before a bank is free again.
+second payload symbol before a bank is free again. It must also hold back a
+block while the demapper's backpressure keeps both banks in use, which the
+``bank_ready`` credit tells it.
 
 Ports
 -----
@@ -429,7 +441,8 @@ Port                Dir    Type                 Use
 ``fft_tok``         in     ``fft_tok_t``        block token and exponent
 ``bank_ready``      out    logic                a bank can be claimed
 ``bank_take``       in     logic                the sync unit claims a bank
-``sco_slope``       in     signed 24            sample-clock slope, ``2^-32`` a sample
+``sco_valid``       in     logic                new clock-offset estimate, one cycle
+``sco_q``           in     signed 16            clock offset, ``2^-24`` a sample
 ``frame_valid``     in     logic                frame-info token, one cycle
 ``frame_tok``       in     ``frame_tok_t``      frame information
 ``reenc_valid``     in     logic                re-encode beat offered
@@ -492,11 +505,19 @@ Throughput
 ~~~~~~~~~~
 
 A pass takes one cycle a walked carrier plus a few cycles of setup and the
-pipeline latency: about 2,050 cycles in the 50 MHz band and 1,230 in the 30
+pipeline latency: about 2,010 cycles in the 50 MHz band and 1,190 in the 30
 MHz band, against the 16,384-cycle budget of a symbol. The output runs at one
 carrier a cycle while the demapper is ready. The refinement takes about the
 same time once the re-encode item streams at two carriers a beat, and the
-tracking update adds a few cycles after each payload symbol.
+tracking update adds about 40 cycles after each payload symbol.
+
+=============================================== ======================================= ==========================
+Figure                                          Result                                  Measured by
+=============================================== ======================================= ==========================
+Output rate, 1,974 carriers, demapper ready     1,974 cycles from first to last beat    ``make test-chest_rate``
+Synthesis at 2,500 ps, slow corner              met with 66 ps to spare (estimate)      ``make synth TOP=nks_chest``
+Cells                                           50,720, of them 9,412 registers         ``make synth TOP=nks_chest``
+=============================================== ======================================= ==========================
 
 Reset
 -----

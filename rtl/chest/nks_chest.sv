@@ -12,7 +12,8 @@ module nks_chest #(
     parameter type nm_read_rsp_t = nks_pkg::nm_read_rsp_t,
     localparam int unsigned Y_W = CFG.fft_width,
     localparam int unsigned K_W = nks_pkg::CARRIER_W,
-    localparam int unsigned SLOPE_W = 24
+    localparam int unsigned SLOPE_W = 24,
+    localparam int unsigned SCO_W = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,7 +28,8 @@ module nks_chest #(
     output logic bank_ready,
     input  logic bank_take,
 
-    input logic signed [SLOPE_W-1:0] sco_slope,
+    input logic        sco_valid,
+    input logic signed [SCO_W-1:0] sco_q,
 
     input logic       frame_valid,
     input frame_tok_t frame_tok,
@@ -69,6 +71,20 @@ module nks_chest #(
   localparam int unsigned STAGES = 21;  // issue to output register
   localparam int unsigned RECIP_IN = 10;  // stage of the turned estimate
   localparam int unsigned COEF_STAGE = 18;  // stage of the coefficient
+
+  // ---------------------------------------------------------------------------
+  // CLOCK-OFFSET ESTIMATE
+  // ---------------------------------------------------------------------------
+  // The sync unit's estimate is in 2^-24 samples a sample, the slope in 2^-32.
+  logic signed [SLOPE_W-1:0] sco_slope;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sco_slope <= '0;
+    end else if (sco_valid) begin
+      sco_slope <= SLOPE_W'(sco_q) <<< (SLOPE_W - SCO_W);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // BUFFERS
@@ -129,7 +145,7 @@ module nks_chest #(
       .fft_bin     (fft_bin),
       .fft_last    (fft_last),
       .fft_tok     (fft_tok),
-      .sco_slope   (sco_slope),
+      .slope_in    (sco_slope),
       .current_half(preamble_half),
       .read_en     (pre_read_en),
       .read_half   (pre_read_half),

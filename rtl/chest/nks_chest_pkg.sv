@@ -7,7 +7,7 @@ package nks_chest_pkg;
   localparam int FIRST_SYNCP = 10;  // preamble carrier 8m, m = 10 to 153
   localparam int LAST_SYNCP = 153;
   localparam int LAST_SYNCP_CARRIER = 8 * LAST_SYNCP;
-  localparam int FC_TO_PREAMBLE = 4104;  // samples, averaged SYNCP centre to FC window centre
+  localparam int FC_TO_PREAMBLE = 4360;  // samples, averaged SYNCP centre to FC window centre
   localparam int SYMBOL_BODY = 4096;
   localparam int WINDOW_TURN = 496;  // samples the FFT window leads the symbol body
 

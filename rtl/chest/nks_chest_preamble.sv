@@ -16,7 +16,7 @@ module nks_chest_preamble #(
     input logic                                   fft_last,
     input fft_tok_t                               fft_tok,
 
-    input logic signed [SLOPE_W-1:0] sco_slope,
+    input logic signed [SLOPE_W-1:0] slope_in,
 
     // Estimate of the current half, read by the walker
     output logic current_half,
@@ -52,13 +52,43 @@ module nks_chest_preamble #(
   // ---------------------------------------------------------------------------
   // PIPELINE
   // ---------------------------------------------------------------------------
-  // Stage 1: bin and its phase
+  // Stage 1: bin, its phase and its window turn
   logic                 s1_valid;
   logic                 s1_last;
   logic signed [Y_W-1:0] s1_re;
   logic signed [Y_W-1:0] s1_im;
   logic [7:0]           s1_m;
   logic [2:0]           s1_phase;
+  logic [8:0]           s1_turn;
+  logic [8:0]           turn_step;
+
+  // Turn stages: the block is aligned with the FC window, which leaves carrier
+  // 8m turned by m * (G - 504) / 512 against the window-free estimate.
+  logic                 t2_valid;
+  logic                 t2_last;
+  logic                 t3_valid;
+  logic                 t3_last;
+  logic                 t4_valid;
+  logic                 t4_last;
+  logic signed [Y_W-1:0] t2_re;
+  logic signed [Y_W-1:0] t2_im;
+  logic [7:0]           t2_m;
+  logic [2:0]           t2_phase;
+  logic [1:0]           t2_quadrant;
+  logic [15:0]          sine_low;
+  logic [15:0]          sine_high;
+  logic signed [16:0]   t2_cos;
+  logic signed [16:0]   t2_sin;
+  logic signed [Y_W+16:0] t3_re_cos;
+  logic signed [Y_W+16:0] t3_im_sin;
+  logic signed [Y_W+16:0] t3_re_sin;
+  logic signed [Y_W+16:0] t3_im_cos;
+  logic [7:0]           t3_m;
+  logic [2:0]           t3_phase;
+  logic signed [Y_W:0]  t4_re;
+  logic signed [Y_W:0]  t4_im;
+  logic [7:0]           t4_m;
+  logic [2:0]           t4_phase;
 
   // Stage 2: quarter turn, then sum or product
   logic                 s2_valid;
@@ -101,6 +131,12 @@ module nks_chest_preamble #(
     if (!rst_n) begin
       s1_valid <= 1'b0;
       s1_last <= 1'b0;
+      t2_valid <= 1'b0;
+      t2_last <= 1'b0;
+      t3_valid <= 1'b0;
+      t3_last <= 1'b0;
+      t4_valid <= 1'b0;
+      t4_last <= 1'b0;
       s2_valid <= 1'b0;
       s2_last <= 1'b0;
       s3_valid <= 1'b0;
@@ -111,8 +147,14 @@ module nks_chest_preamble #(
     end else begin
       s1_valid <= preamble_sample && syncp_bin;
       s1_last <= preamble_sample && fft_last;
-      s2_valid <= s1_valid;
-      s2_last <= s1_last;
+      t2_valid <= s1_valid;
+      t2_last <= s1_last;
+      t3_valid <= t2_valid;
+      t3_last <= t2_last;
+      t4_valid <= t3_valid;
+      t4_last <= t3_last;
+      s2_valid <= t4_valid;
+      s2_last <= t4_last;
       s3_valid <= s2_valid;
       s3_last <= s2_last;
       s4_valid <= s3_valid;
@@ -121,45 +163,112 @@ module nks_chest_preamble #(
     end
   end
 
+  assign turn_step = 9'(WINDOW_TURN + 8) - 9'(fft_tok.sym.gi);
+
   always_ff @(posedge clk) begin
     if (preamble_sample) begin
       s1_re <= fft_re;
       s1_im <= fft_im;
       s1_m <= 8'(fft_bin >> 3);
+      s1_turn <= 9'(fft_bin[10:3] * turn_step);
       block_exponent <= fft_tok.exponent;
-      block_slope <= sco_slope;
+      block_slope <= slope_in;
     end
   end
 
-  // Quarter turn by (-j)^q, then the -pi/4 rotation for odd phases
-  logic signed [Y_W:0] turn_re;
-  logic signed [Y_W:0] turn_im;
+  nks_rom #(
+      .DEPTH(nks_chest_tables_pkg::SINE_DEPTH),
+      .WIDTH(16),
+      .TABLE(nks_chest_tables_pkg::SINE)
+  ) u_sine_low (
+      .clk  (clk),
+      .en   (s1_valid),
+      .addr (11'({s1_turn[6:0], 3'd0})),
+      .rdata(sine_low)
+  );
+
+  nks_rom #(
+      .DEPTH(nks_chest_tables_pkg::SINE_DEPTH),
+      .WIDTH(16),
+      .TABLE(nks_chest_tables_pkg::SINE)
+  ) u_sine_high (
+      .clk  (clk),
+      .en   (s1_valid),
+      .addr (11'(1024) - 11'({s1_turn[6:0], 3'd0})),
+      .rdata(sine_high)
+  );
+
+  always_ff @(posedge clk) begin
+    t2_re <= s1_re;
+    t2_im <= s1_im;
+    t2_m <= s1_m;
+    t2_phase <= s1_phase;
+    t2_quadrant <= s1_turn[8:7];
+  end
 
   always_comb begin
-    unique case (s1_phase[2:1])
+    unique case (t2_quadrant)
       2'd0: begin
-        turn_re = (Y_W + 1)'(s1_re);
-        turn_im = (Y_W + 1)'(s1_im);
+        t2_cos = 17'(sine_high);
+        t2_sin = 17'(sine_low);
       end
       2'd1: begin
-        turn_re = (Y_W + 1)'(s1_im);
-        turn_im = -(Y_W + 1)'(s1_re);
+        t2_cos = -17'(sine_low);
+        t2_sin = 17'(sine_high);
       end
       2'd2: begin
-        turn_re = -(Y_W + 1)'(s1_re);
-        turn_im = -(Y_W + 1)'(s1_im);
+        t2_cos = -17'(sine_high);
+        t2_sin = -17'(sine_low);
       end
       default: begin
-        turn_re = -(Y_W + 1)'(s1_im);
-        turn_im = (Y_W + 1)'(s1_re);
+        t2_cos = 17'(sine_low);
+        t2_sin = -17'(sine_high);
       end
     endcase
   end
 
   always_ff @(posedge clk) begin
-    s2_m   <= s1_m;
-    s2_odd <= s1_phase[0];
-    if (s1_phase[0]) begin
+    t3_re_cos <= t2_re * t2_cos;
+    t3_im_sin <= t2_im * t2_sin;
+    t3_re_sin <= t2_re * t2_sin;
+    t3_im_cos <= t2_im * t2_cos;
+    t3_m <= t2_m;
+    t3_phase <= t2_phase;
+    t4_re <= (Y_W + 1)'(round_shift(WIDE'(t3_re_cos) - WIDE'(t3_im_sin), 14));
+    t4_im <= (Y_W + 1)'(round_shift(WIDE'(t3_re_sin) + WIDE'(t3_im_cos), 14));
+    t4_m <= t3_m;
+    t4_phase <= t3_phase;
+  end
+
+  // Quarter turn by (-j)^q, then the -pi/4 rotation for odd phases
+  logic signed [Y_W+1:0] turn_re;
+  logic signed [Y_W+1:0] turn_im;
+
+  always_comb begin
+    unique case (t4_phase[2:1])
+      2'd0: begin
+        turn_re = (Y_W + 2)'(t4_re);
+        turn_im = (Y_W + 2)'(t4_im);
+      end
+      2'd1: begin
+        turn_re = (Y_W + 2)'(t4_im);
+        turn_im = -(Y_W + 2)'(t4_re);
+      end
+      2'd2: begin
+        turn_re = -(Y_W + 2)'(t4_re);
+        turn_im = -(Y_W + 2)'(t4_im);
+      end
+      default: begin
+        turn_re = -(Y_W + 2)'(t4_im);
+        turn_im = (Y_W + 2)'(t4_re);
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    s2_m   <= t4_m;
+    s2_odd <= t4_phase[0];
+    if (t4_phase[0]) begin
       s2_re <= (H_W + 15)'(turn_re) + (H_W + 15)'(turn_im);
       s2_im <= (H_W + 15)'(turn_im) - (H_W + 15)'(turn_re);
     end else begin
@@ -230,8 +339,8 @@ module nks_chest_preamble #(
     end
   end
 
-  assign busy = s1_valid || s1_last || s2_valid || s2_last || s3_valid || s3_last ||
-      s4_valid || s4_last || s5_last;
+  assign busy = s1_valid || s1_last || t2_valid || t2_last || t3_valid || t3_last || t4_valid ||
+      t4_last || s2_valid || s2_last || s3_valid || s3_last || s4_valid || s4_last || s5_last;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

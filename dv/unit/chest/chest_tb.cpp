@@ -62,7 +62,7 @@ struct Frame {
   std::array<Complex, 2048> channel{};
   int fc_gi = 756;
   int gi = 556;
-  int32_t slope = 0;
+  int16_t sco_q = 0;  // sync unit's estimate, 2^-24 samples a sample
   std::vector<int> offsets;  // window offset of each symbol, FC first
   std::vector<double> drift;  // true drift of each symbol, FC first
   std::vector<std::vector<nks::Cint>> blocks;  // FFT bins, preamble first
@@ -134,22 +134,28 @@ Frame build_frame(Bench &tb, int id, const Scenario &sc) {
 
   // Sample clock: the true drift and the sync unit's slips
   double eps = sc.ppm * 1e-6;
-  f.slope = static_cast<int32_t>(std::lround((sc.ppm + sc.ppm_error) * 1e-6 * 4294967296.0));
-  double drift = eps * (4104 + f.fc_gi);
+  static const int guards[] = {556, 756, 1000};
+  f.fc_gi = guards[tb.uniform(0, 2)];
+  f.gi = guards[tb.uniform(0, 1)];
+  f.sco_q = static_cast<int16_t>(std::lround((sc.ppm + sc.ppm_error) * 1e-6 * 16777216.0));
+  // Drift from the centre of four averaged SYNCP periods to the FC window's centre
+  double drift = eps * (4360 + f.fc_gi);
   for (size_t s = 0; s < f.points.size(); ++s) {
     if (s > 0) drift += eps * (4096 + f.gi);
     f.drift.push_back(drift);
     f.offsets.push_back(static_cast<int>(std::lround(drift)));
   }
 
-  // Preamble block: SYNCP carriers at sqrt(8) with their reference phase
+  // Preamble block: SYNCP carriers at sqrt(8) with their reference phase,
+  // aligned with the FC window as the sync unit feeds it
   std::normal_distribution<double> noise(0.0, sc.snr_db > 0 ? kGain * std::pow(10.0, -sc.snr_db / 20) / std::sqrt(2.0) : 0.0);
   auto window = [&](int k) { return std::polar(1.0, -2 * kPi * k * 496.0 / 4096); };
   std::vector<nks::Cint> pre(4096);
   for (int m = 10; m <= 153; ++m) {
     int k = 8 * m;
     // The averaged periods leave a quarter of a symbol's noise.
-    Complex y = kGain * std::sqrt(8.0) * f.channel[k] * std::polar(1.0, nks::reference_phase(k) * kPi / 4) +
+    Complex y = kGain * std::sqrt(8.0) * f.channel[k] * std::polar(1.0, nks::reference_phase(k) * kPi / 4) *
+                    std::polar(1.0, 2 * kPi * k * (f.fc_gi - 504) / 4096) +
                 0.5 * Complex(noise(tb.rng()), noise(tb.rng()));
     pre[k] = {quantize(y.real()), quantize(y.imag())};
   }
@@ -185,10 +191,11 @@ class Reference {
     band50_ = frame.sc.band50;
     for (int m = 10; m <= 153; ++m) {
       const nks::Cint &y = frame.blocks[0][8 * m];
-      hp_[m] = Complex(y.re, y.im) * std::polar(1.0, -nks::reference_phase(8 * m) * kPi / 4) / std::sqrt(8.0);
+      hp_[m] = Complex(y.re, y.im) * std::polar(1.0, -nks::reference_phase(8 * m) * kPi / 4) *
+               std::polar(1.0, -2 * kPi * 8 * m * (frame.fc_gi - 504) / 4096) / std::sqrt(8.0);
       preamble_power_ += std::norm(hp_[m]);
     }
-    eps_ = frame.slope / 4294967296.0;
+    eps_ = frame.sco_q / 16777216.0;
   }
 
   static Complex turn(int k) { return std::polar(1.0, nks::reference_phase(k) * kPi / 4); }
@@ -210,7 +217,7 @@ class Reference {
   }
 
   Expected fc_symbol() {
-    drift_ = eps_ * (4104 + f_.fc_gi);
+    drift_ = eps_ * (4360 + f_.fc_gi);
     Expected e;
     for (int k : f_.used) {
       if (!has_preamble(k)) {
@@ -323,7 +330,8 @@ class Harness {
     d.reenc_valid = 0;
     d.tm_rsp_valid = 0;
     d.nm_rsp_valid = 0;
-    d.sco_slope = 0;
+    d.sco_valid = 0;
+    d.sco_q = 0;
   }
 
   static std::string mode_name(int argc, char **argv) {
@@ -501,11 +509,14 @@ class Harness {
     sound_count_ = 0;
     sound_symbol_ = 0;
     auto &d = tb_.dut();
-    d.sco_slope = frame.slope;
+    d.sco_q = frame.sco_q;
+    d.sco_valid = 1;
+    step();
+    d.sco_valid = 0;
     int n = frame.sc.payload_symbols;
     int next_payload = 0;
 
-    feed(frame.blocks[0], kKindPreamble, 0, false, false, 0, 0);
+    feed(frame.blocks[0], kKindPreamble, 0, false, false, 0, frame.fc_gi);
     expect(kKindFc, 0, false);
     feed(frame.blocks[1], kKindFc, 0, n == 0, false, frame.offsets[0], frame.fc_gi);
 

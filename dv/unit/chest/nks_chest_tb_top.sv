@@ -26,7 +26,8 @@ module nks_chest_tb_top
     output logic bank_ready,
     input  logic bank_take,
 
-    input logic signed [23:0] sco_slope,
+    input logic               sco_valid,
+    input logic signed [15:0] sco_q,
 
     input logic                  frame_valid,
     input logic [FRAME_ID_W-1:0] frame_id,
@@ -128,7 +129,8 @@ module nks_chest_tb_top
       .fft_tok      (fft_tok),
       .bank_ready   (bank_ready),
       .bank_take    (bank_take),
-      .sco_slope    (sco_slope),
+      .sco_valid    (sco_valid),
+      .sco_q        (sco_q),
       .frame_valid  (frame_valid),
       .frame_tok    (frame),
       .reenc_valid  (reenc_valid),
