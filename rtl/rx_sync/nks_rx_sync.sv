@@ -100,6 +100,7 @@ module nks_rx_sync #(
       .afe_tick     (afe_tick),
       .adc_data     (adc_data),
       .agc_run      (agc_run),
+      .agc_pause    (prs_slot),
       .restart      (restart),
       .afe_gain     (afe_gain),
       .gain_changed (gain_changed),
@@ -170,6 +171,7 @@ module nks_rx_sync #(
   logic                corr_valid;
   index_t              corr_index;
   logic                corr_negative;
+  logic signed [ADC_W-1:0] corr_sample;
   logic                corr_detect;
 
   nks_rx_sync_corr #(
@@ -190,12 +192,14 @@ module nks_rx_sync #(
       .out_valid   (corr_valid),
       .out_index   (corr_index),
       .out_negative(corr_negative),
+      .out_sample  (corr_sample),
       .out_detect  (corr_detect)
   );
 
   // ---------------------------------------------------------------------------
   // AVERAGING AND FEED
   // ---------------------------------------------------------------------------
+  logic                     capture_en;  // search keeps the last period for the probe
   logic                     avg_start;
   index_t                   avg_start_index;
   logic [1:0]               avg_log2;
@@ -221,6 +225,9 @@ module nks_rx_sync #(
       .read_addr    (avg_read_addr_buffer),
       .read_data    (block_data),
       .read_valid   (block_valid && avg_owns_return),
+      .capture_en   (capture_en),
+      .capture_addr (corr_index[8:0]),
+      .capture_sample(corr_sample),
       .avg_read_en  (feed_avg_en),
       .avg_read_addr(feed_avg_addr),
       .avg_read_data(feed_avg_data),
@@ -352,7 +359,6 @@ module nks_rx_sync #(
 
   typedef enum logic [1:0] {
     PROBE_COPY,
-    PROBE_FEED,
     PROBE_WAIT,
     PROBE_KNOWN
   } probe_state_e;
@@ -462,8 +468,9 @@ module nks_rx_sync #(
 
   assign since_gain = corr_index - gain_index;
   assign hold_ok = !gain_recent || $signed(since_gain) >= $signed(index_t'(AGC_HOLD));
+  // In the cycle of a restart the armed flag still belongs to the old search.
   assign detect_now = state == ST_SEARCH && corr_valid && corr_detect && hold_ok && search_armed &&
-      reached(corr_index, search_first);
+      !restart && reached(corr_index, search_first);
   assign since_detect = corr_index - detect_index;
 
   // Averaging choice
@@ -572,18 +579,11 @@ module nks_rx_sync #(
           // Probe block: copy one period, then eight repetitions into the FFT
           unique case (probe_state)
             PROBE_COPY: begin
-              if (!avg_busy && !avg_start && !feed_busy) begin
-                avg_start <= 1'b1;
-                avg_start_index <= detect_index - index_t'(511);
-                avg_log2 <= 2'd0;
-                probe_state <= PROBE_FEED;
-              end
-            end
-            PROBE_FEED: begin
-              if (avg_done) begin
+              // The last period before detection is already in the average memory.
+              if (!feed_busy) begin
                 feed_start <= 1'b1;
                 feed_from_buffer <= 1'b0;
-                feed_start_index <= '0;
+                feed_start_index <= detect_index + 1'b1;
                 feed_shift <= 3'd4;
                 feed_tok <= '0;
                 feed_tok.sym.kind <= nks_pkg::SYM_PRS;
@@ -790,6 +790,7 @@ module nks_rx_sync #(
   end
 
   assign agc_run = state == ST_SEARCH || (state == ST_DETECTED && !agc_frozen);
+  assign capture_en = state == ST_SEARCH && corr_valid;
   assign corr_enable = state != ST_FRAME;
 
   // ---------------------------------------------------------------------------
@@ -809,11 +810,6 @@ module nks_rx_sync #(
   assert property (@(posedge clk) disable iff (!rst_n)
       avg_start && state == ST_FRAME |-> reached(written, frame_start + index_t'(3583)) &&
       !reached(written, avg_start_index + index_t'(CFG.sample_buffer_depth - 2048)));
-
-  a_probe_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      avg_start && state == ST_DETECTED |-> reached(written, detect_index) &&
-      !reached(written, avg_start_index + index_t'(CFG.sample_buffer_depth - 512)));
 
   a_probe_result_once :
   assert property (@(posedge clk) disable iff (!rst_n)

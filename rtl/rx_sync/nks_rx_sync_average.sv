@@ -22,6 +22,11 @@ module nks_rx_sync_average #(
     input  logic [ADC_W:0]    read_data,
     input  logic              read_valid,
 
+    // Samples of the last SYNCP period in search, for the probe block
+    input logic                    capture_en,
+    input logic [             8:0] capture_addr,
+    input logic signed [ADC_W-1:0] capture_sample,
+
     // Average memory read port for the feeder, idle while busy
     input  logic                    avg_read_en,
     input  logic [             8:0] avg_read_addr,
@@ -232,6 +237,17 @@ module nks_rx_sync_average #(
   logic negative;
   logic [ACC_W-1:0] magnitude;
   logic [3:0] drain_count;
+  logic [ACC_W-1:0] den_scaled;
+
+  // The central difference reads low at the upper SYNCP carriers, so Den is
+  // scaled by 1.40625, which matches the bias over carriers 8m (m = 10 to 153).
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      den_scaled <= '0;
+    end else begin
+      den_scaled <= denominator + (denominator >> 2) + (denominator >> 3) + (denominator >> 5);
+    end
+  end
 
   assign magnitude = numerator[ACC_W-1] ? ACC_W'(-numerator) : ACC_W'(numerator);
 
@@ -264,7 +280,7 @@ module nks_rx_sync_average #(
           if (drain_count == 0) begin
             negative <= numerator[ACC_W-1];
             remainder <= DIVIDEND_W'(magnitude) << 16;
-            divisor <= DIVIDEND_W'(denominator) << 15;
+            divisor <= DIVIDEND_W'(den_scaled) << 15;
             quotient <= '0;
             divide_step <= 4'd0;
             state <= AVG_DIVIDE;
@@ -315,8 +331,13 @@ module nks_rx_sync_average #(
   logic [8:0] ram_addr;
   logic [AVG_W-1:0] ram_rdata;
 
-  assign ram_en = avg_write || avg_read_en;
-  assign ram_addr = avg_write ? avg_write_addr : avg_read_addr;
+  logic             ram_we;
+  logic [AVG_W-1:0] ram_wdata;
+
+  assign ram_we = avg_write || capture_en;
+  assign ram_en = ram_we || avg_read_en;
+  assign ram_addr = avg_write ? avg_write_addr : (capture_en ? capture_addr : avg_read_addr);
+  assign ram_wdata = avg_write ? avg_write_data : AVG_W'(capture_sample);
   assign avg_read_data = $signed(ram_rdata);
 
   nks_ram_1rw #(
@@ -326,9 +347,9 @@ module nks_rx_sync_average #(
       .clk  (clk),
       .rst_n(rst_n),
       .en   (ram_en),
-      .we   (avg_write),
+      .we   (ram_we),
       .addr (ram_addr),
-      .wdata(avg_write_data),
+      .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
 
@@ -336,7 +357,10 @@ module nks_rx_sync_average #(
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   a_feed_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) avg_read_en |-> !busy);
+  assert property (@(posedge clk) disable iff (!rst_n) avg_read_en |-> !busy && !capture_en);
+
+  a_capture_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_en |-> !busy);
 
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state == AVG_IDLE);

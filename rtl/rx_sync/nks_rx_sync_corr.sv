@@ -27,6 +27,7 @@ module nks_rx_sync_corr #(
     // Sums after sample `out_index`
     output logic                    out_valid,
     output logic [INDEX_W-1:0]      out_index,
+    output logic signed [ADC_W-1:0] out_sample,  // y[out_index]
     output logic                    out_negative,  // the sign correlation is below zero
     output logic                    out_detect  // 2 C2 >= E2 and E2 above the floor, full history
 );
@@ -126,6 +127,7 @@ module nks_rx_sync_corr #(
   logic signed [PRODUCT_W-1:0] p_ab, p_cd, p_aa, p_cc;
   logic signed [1:0]           s_ab, s_bc;  // products of the signs
   logic [INDEX_W-1:0]      index_p;
+  logic signed [ADC_W-1:0] sample_p;
   logic                    first_p;
   logic                    full_p;
 
@@ -141,6 +143,7 @@ module nks_rx_sync_corr #(
       p_aa <= '0;
       p_cc <= '0;
       index_p <= '0;
+      sample_p <= '0;
       first_p <= 1'b0;
       full_p <= 1'b0;
     end else begin
@@ -153,6 +156,7 @@ module nks_rx_sync_corr #(
         p_aa <= y_a * y_a;
         p_cc <= y_c * y_c;
         index_p <= index_a;
+        sample_p <= y_a;
         first_p <= first_a;
         full_p <= fill_a >= FILL_W'(1535);
       end
@@ -166,6 +170,8 @@ module nks_rx_sync_corr #(
   logic signed [DIFF_W-1:0] d_c2, d_e2;
   logic signed [2:0]        d_s;
   logic [INDEX_W-1:0]       index_d;
+  logic signed [ADC_W-1:0]  sample_d;
+  logic signed [ADC_W-1:0]  sample_s;
   logic                     first_d;
   logic                     full_d;
   logic signed [SUM_W-1:0]  sum_c2, sum_e2;
@@ -181,6 +187,8 @@ module nks_rx_sync_corr #(
       d_c2 <= '0;
       d_e2 <= '0;
       index_d <= '0;
+      sample_d <= '0;
+      sample_s <= '0;
       first_d <= 1'b0;
       full_d <= 1'b0;
       stage_s <= 1'b0;
@@ -196,6 +204,7 @@ module nks_rx_sync_corr #(
         d_c2 <= DIFF_W'(p_ab) - DIFF_W'(p_cd);
         d_e2 <= DIFF_W'(p_aa) - DIFF_W'(p_cc);
         index_d <= index_p;
+        sample_d <= sample_p;
         first_d <= first_p;
         full_d <= full_p;
       end
@@ -205,6 +214,7 @@ module nks_rx_sync_corr #(
         sum_c2 <= (first_d ? '0 : sum_c2) + SUM_W'(d_c2);
         sum_e2 <= (first_d ? '0 : sum_e2) + SUM_W'(d_e2);
         index_s <= index_d;
+        sample_s <= sample_d;
         full_s <= full_d;
       end
     end
@@ -212,6 +222,7 @@ module nks_rx_sync_corr #(
 
   assign out_valid = stage_s;
   assign out_index = index_s;
+  assign out_sample = sample_s;
   assign out_negative = sum_s[SIGN_W-1];
   assign out_detect = full_s && (2 * sum_c2 >= sum_e2) && (sum_e2 >= DETECT_FLOOR);
 

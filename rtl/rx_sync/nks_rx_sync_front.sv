@@ -13,6 +13,7 @@ module nks_rx_sync_front #(
     input logic signed [ADC_W-1:0] adc_data,
 
     input logic agc_run,  // AGC runs and blank bits stay clear, else the gain is frozen
+    input logic agc_pause,  // with afe_tick: the AGC skips this sample (priority slots)
     input logic restart,  // the next sample starts a new search
 
     output logic [GAIN_W-1:0] afe_gain,
@@ -46,6 +47,8 @@ module nks_rx_sync_front #(
   // CAPTURE
   // ---------------------------------------------------------------------------
   logic                     stage1;
+  logic                     pause1;
+  logic                     pause2;
   logic signed [ADC_W-1:0]  sample1;
   logic [SQUARE_W-1:0]      square1;
   logic signed [2*ADC_W-1:0] product;
@@ -59,11 +62,13 @@ module nks_rx_sync_front #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage1  <= 1'b0;
+      pause1  <= 1'b0;
       sample1 <= '0;
       square1 <= '0;
     end else begin
       stage1 <= afe_tick;
       if (afe_tick) begin
+        pause1  <= agc_pause;
         sample1 <= adc_data;
         square1 <= SQUARE_W'(product);
       end
@@ -105,12 +110,14 @@ module nks_rx_sync_front #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage2 <= 1'b0;
+      pause2 <= 1'b0;
       sample2 <= '0;
       first2 <= 1'b0;
       restart_pending <= 1'b1;
     end else begin
       stage2 <= stage1;
       if (stage1) begin
+        pause2  <= pause1;
         sample2 <= sample1;
         first2  <= restart_pending || restart;
         restart_pending <= 1'b0;
@@ -184,12 +191,12 @@ module nks_rx_sync_front #(
       block_done <= 1'b0;
       if (stage2 && agc_run) begin
         if (first2) begin
-          block_power <= POWER_W'(square_at_write);
-          block_count <= AGC_BLOCK_W'(1);
+          block_power <= pause2 ? '0 : POWER_W'(square_at_write);
+          block_count <= AGC_BLOCK_W'(!pause2);
           settle <= '0;
         end else if (settle != 0) begin
           settle <= settle - 1'b1;
-        end else begin
+        end else if (!pause2) begin
           block_power <= (block_count == 0) ? POWER_W'(square_at_write)
                                             : block_power + POWER_W'(square_at_write);
           block_count <= block_count + 1'b1;

@@ -177,6 +177,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     // Returns true when the block ending at n kept the gain
     auto agc_sample = [&](long n) -> bool {
       if (n < skip_until) return false;
+      if (prs_slot.size() > size_t(n) && prs_slot[n]) return false;  // paused in priority slots
       block_power += 1LL * x[n] * x[n];
       ++block_count;
       bool kept = false;
@@ -320,8 +321,9 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     }
     int q = 0;
     if (M > 1 && den != 0) {
+      const long long den_scaled = den + (den >> 2) + (den >> 3) + (den >> 5);
       const unsigned __int128 mag = static_cast<unsigned __int128>(num < 0 ? -num : num) << 16;
-      unsigned __int128 quotient = mag / static_cast<unsigned __int128>(den);
+      unsigned __int128 quotient = mag / static_cast<unsigned __int128>(den_scaled);
       if (quotient > 32767) quotient = 32767;
       q = num < 0 ? int(quotient) : -int(quotient);
     }
@@ -747,6 +749,11 @@ int main(int argc, char **argv) {
   size_t blocks_checked = 0;
   std::string detail;
   const Epoch &epoch = epochs.back();
+  if (std::getenv("NKS_X_DUMP")) {
+    FILE *f = std::fopen(std::getenv("NKS_X_DUMP"), "w");
+    for (size_t n = 0; n < epoch.x.size(); ++n) std::fprintf(f, "%d %d\n", epoch.x[n], epoch.gain[n]);
+    std::fclose(f);
+  }
   check_frozen(bench, epoch);
 
   if (scenario_name == "tone") {
@@ -766,9 +773,18 @@ int main(int argc, char **argv) {
     const ModelRun model = run_model(epoch.x, s.fc_gi, {}, epoch.prs);
     bench.check(!model.frames.empty() && model.frames[0].probe_pass, "the model finds no PRS");
     compare_with_model(bench, epoch, model, blocks_checked);
-    bench.check(epoch.prs_detect_samples.size() == 1, "PRS reported " +
-                                                          std::to_string(epoch.prs_detect_samples.size()) + " times");
+    if (bench.plusarg("verbose", 0))
+      for (const Block &b : epoch.blocks)
+        std::printf("  rtl block %s at %ld agree %d\n", describe(b).c_str(), b.start_sample - s.prs_slots[0].first,
+                    probe_agree(b.re));
+    std::string reports;
+    for (long n : epoch.prs_detect_samples) reports += " " + std::to_string(n - s.prs_slots[0].first);
+    bench.check(epoch.prs_detect_samples.size() == 1, "PRS reported at samples" + reports +
+                                                          " from the first slot's start");
     const long slot_end = s.prs_slots[0].second;
+    if (bench.plusarg("verbose", 0))
+      std::printf("slot start %ld, nd %ld, reported %ld\n", s.prs_slots[0].first, model.frames[0].nd,
+                  epoch.prs_detect_samples.empty() ? -1L : epoch.prs_detect_samples[0]);
     bench.check(epoch.prs_detect_samples[0] < slot_end, "PRS reported at sample " +
                                                             std::to_string(epoch.prs_detect_samples[0]) +
                                                             ", after its slot ended at " + std::to_string(slot_end));
@@ -779,11 +795,6 @@ int main(int argc, char **argv) {
   // Frames: the model decides every block, and the true PPDU start bounds the timing
   std::vector<InfoPlan> plans = s.plans;
   if (scenario_name == "reset") plans.erase(plans.begin(), plans.begin() + long(plans.size()) - 1);
-  if (std::getenv("NKS_X_DUMP")) {
-    FILE *f = std::fopen(std::getenv("NKS_X_DUMP"), "w");
-    for (size_t n = 0; n < epoch.x.size(); ++n) std::fprintf(f, "%d %d\n", epoch.x[n], epoch.gain[n]);
-    std::fclose(f);
-  }
   const ModelRun model = run_model(epoch.x, s.fc_gi, plans, epoch.prs);
   if (bench.plusarg("verbose", 0)) {
     std::printf("model stop: %s, exact until %ld, frames %zu, blocks %zu; rtl blocks %zu, busy %zu\n",
