@@ -1,10 +1,3 @@
-// Channel estimator testbench: FFT blocks built from known points and a known channel.
-//
-// Expected values are the estimator chapter computed in double precision
-// (no rounding, exact reciprocal and ramp phases), compared within the
-// chapter's accuracy bound. Modes: 30m, 50m, single, notch, erased, slips,
-// sound, reset, fcfail, rate.
-
 #include <algorithm>
 #include <cmath>
 #include <complex>
@@ -178,6 +171,8 @@ Frame build_frame(Bench &tb, int id, const Scenario &sc) {
 // -----------------------------------------------------------------------------
 // DOUBLE-PRECISION ESTIMATOR
 // -----------------------------------------------------------------------------
+// The estimator chapter without rounding: exact reciprocal, ramp phases and
+// loop update. The RTL must stay within the chapter's accuracy bound of it.
 struct Expected {
   std::vector<Complex> z;
   std::vector<double> snr;  // -1 for weight 0
@@ -489,6 +484,11 @@ class Harness {
     d.fft_sample_offset = offset;
     for (int j = 0; j < 4096; ++j) {
       int bin = bitrev12(j);
+      // The FFT pauses with its input, so its output has gaps.
+      if (tb_.chance(0.02)) {
+        d.fft_valid = 0;
+        step();
+      }
       d.fft_valid = 1;
       d.fft_bin = bin;
       d.fft_last = j == 4095;

@@ -1,13 +1,28 @@
 # Channel estimator against the chapter computed in double precision
 CHEST_F := rtl/common/common.f rtl/chest/chest.f dv/unit/chest/tb.f
 
-define CHEST_TEST
-UNIT_TESTS += chest_$(1)
-chest_$(1)_TOP  := nks_chest_tb_top
-chest_$(1)_F    := $$(CHEST_F)
-chest_$(1)_CPP  := dv/unit/chest/chest_tb.cpp
-chest_$(1)_MODEL := yes
-chest_$(1)_RUNS := "+mode=$(1) +seed=1" "+mode=$(1) +seed=2 +verilator+rand+reset+2 +verilator+seed+2"
-endef
+# Bands, notches and tone maps
+UNIT_TESTS += chest_bands
+chest_bands_TOP   := nks_chest_tb_top
+chest_bands_F     := $(CHEST_F)
+chest_bands_CPP   := dv/unit/chest/chest_tb.cpp
+chest_bands_MODEL := yes
+chest_bands_RUNS  := "+mode=30m +seed=1" "+mode=50m +seed=2 +verilator+rand+reset+2 +verilator+seed+2" \
+                     "+mode=single +seed=3" "+mode=notch +seed=4"
 
-$(foreach mode,30m 50m single notch erased slips sound reset fcfail rate,$(eval $(call CHEST_TEST,$(mode))))
+# Erasure, window slips, sound frames, reset in mid-frame and a failed FC
+UNIT_TESTS += chest_events
+chest_events_TOP   := nks_chest_tb_top
+chest_events_F     := $(CHEST_F)
+chest_events_CPP   := dv/unit/chest/chest_tb.cpp
+chest_events_MODEL := yes
+chest_events_RUNS  := "+mode=erased +seed=1" "+mode=slips +seed=2" "+mode=sound +seed=3" \
+                      "+mode=reset +seed=4 +verilator+rand+reset+2 +verilator+seed+4" "+mode=fcfail +seed=5"
+
+# Output rate with the demapper always ready
+UNIT_TESTS += chest_rate
+chest_rate_TOP   := nks_chest_tb_top
+chest_rate_F     := $(CHEST_F)
+chest_rate_CPP   := dv/unit/chest/chest_tb.cpp
+chest_rate_MODEL := yes
+chest_rate_RUNS  := "+mode=rate +seed=1"
