@@ -10,7 +10,9 @@ module nks_top #(
     localparam int unsigned STREAM_W = nks_pkg::AXIS_DATA_W,
     localparam int unsigned ADC_W = CFG.adc_width,
     localparam int unsigned DAC_W = CFG.dac_width,
-    localparam int unsigned GAIN_W = CFG.gain_width
+    localparam int unsigned GAIN_W = CFG.gain_width,
+    localparam int unsigned FFT_W = CFG.fft_width,
+    localparam int unsigned LLR_W = CFG.llr_acc_width
 ) (
     input logic clk,
     input logic rst_n,
@@ -160,8 +162,24 @@ module nks_top #(
   // ---------------------------------------------------------------------------
   // INTERCONNECT
   // ---------------------------------------------------------------------------
-  // Register settings and committed tables
+  typedef logic [3:0][LLR_W-1:0] llr_row_t;  // four LLRs, column 0 low
+
+  // Register settings, committed tables and host events
   host_cfg_t                         host_cfg;
+  tm_table_t                         tm_table;
+  logic                              lfsr_load;
+  logic                              abort_valid;
+  logic             [FRAME_ID_W-1:0] abort_tag;
+  cae_status_t                       cae_status;
+  host_events_t                      host_events;
+  logic                              rx_in_flight;
+  logic                              desc_valid;
+  logic                              desc_ready;
+  tx_desc_t                          tx_desc;
+  axis_req_t                         tx_status_req;
+  axis_rsp_t                         tx_status_rsp;
+  logic                              line_lost;
+  logic                              tx_underrun;
   tm_read_req_t                      tx_tm_req;
   tm_read_rsp_t                      tx_tm_rsp;
   nm_read_req_t                      tx_nm_req;
@@ -203,13 +221,13 @@ module nks_top #(
   // Mapper
   logic                              map_valid;
   logic                              map_ready;
-  logic signed       [CFG.fft_width-1:0] map_re;
-  logic signed       [CFG.fft_width-1:0] map_im;
+  logic signed      [     FFT_W-1:0] map_re;
+  logic signed      [     FFT_W-1:0] map_im;
   logic                              map_last;
   fft_tok_t                          map_tok;
   logic                              map_drain;
   logic                              map_status_valid;
-  logic              [ FRAME_ID_W-1:0] map_status_frame_id;
+  logic             [FRAME_ID_W-1:0] map_status_frame_id;
   logic                              map_status_underrun;
   logic                              map_status_reserved;
 
@@ -217,7 +235,7 @@ module nks_top #(
   logic                              shaper_bank_ready;
   logic                              shaper_bank_take;
   logic                              sym_deadline;
-  logic              [ FRAME_ID_W-1:0] deadline_frame_id;
+  logic             [FRAME_ID_W-1:0] deadline_frame_id;
   logic                              shaper_tx_active;
   logic                              shaper_done;
 
@@ -226,24 +244,24 @@ module nks_top #(
   logic                              sync_fft_gnt;
   logic                              sync_valid;
   logic                              sync_ready;
-  logic signed       [CFG.fft_width-1:0] sync_re;
-  logic signed       [CFG.fft_width-1:0] sync_im;
+  logic signed      [     FFT_W-1:0] sync_re;
+  logic signed      [     FFT_W-1:0] sync_im;
   logic                              sync_last;
   fft_tok_t                          sync_tok;
   logic                              sync_drain;
   logic                              sco_valid;
-  logic signed       [           15:0] sco_q;
-  logic              [ FRAME_ID_W-1:0] sco_frame_id;
+  logic signed      [          15:0] sco_q;
+  logic             [FRAME_ID_W-1:0] sco_frame_id;
   logic                              prs_detect;
   logic                              cs_busy;
   logic                              sync_frame_end;
-  logic              [ FRAME_ID_W-1:0] sync_frame_end_id;
+  logic             [FRAME_ID_W-1:0] sync_frame_end_id;
 
   // Shared FFT
   logic                              fft_in_valid;
   logic                              fft_in_ready;
-  logic signed       [CFG.fft_width-1:0] fft_in_re;
-  logic signed       [CFG.fft_width-1:0] fft_in_im;
+  logic signed      [     FFT_W-1:0] fft_in_re;
+  logic signed      [     FFT_W-1:0] fft_in_im;
   logic                              fft_in_last;
   fft_tok_t                          fft_in_tok;
   logic                              fft_drain;
@@ -251,9 +269,9 @@ module nks_top #(
   logic                              fft_tx_owner;
   logic                              fft_tx_want;
   logic                              fft_out_valid;
-  logic signed       [CFG.fft_width-1:0] fft_out_re;
-  logic signed       [CFG.fft_width-1:0] fft_out_im;
-  logic              [   FFT_LOG2-1:0] fft_out_bin;
+  logic signed      [     FFT_W-1:0] fft_out_re;
+  logic signed      [     FFT_W-1:0] fft_out_im;
+  logic             [  FFT_LOG2-1:0] fft_out_bin;
   logic                              fft_out_last;
   logic                              fft_out_sat;
   fft_tok_t                          fft_out_tok;
@@ -264,15 +282,14 @@ module nks_top #(
   logic                              chest_bank_take;
 
   // Channel estimator
-  logic signed       [           23:0] sco_slope;
   logic                              eq_valid;
   logic                              eq_ready;
   eq_carrier_t                       eq_data;
   logic                              eq_last;
   sym_tok_t                          eq_tok;
   logic                              sound_valid;
-  logic              [  CARRIER_W-1:0] sound_carrier;
-  logic              [            7:0] sound_error;
+  logic             [ CARRIER_W-1:0] sound_carrier;
+  logic             [           7:0] sound_error;
   logic                              sound_last;
   sym_tok_t                          sound_tok;
   logic                              chest_idle;
@@ -288,15 +305,15 @@ module nks_top #(
   // Demapper
   logic                              row_valid;
   logic                              row_ready;
-  logic              [3:0][CFG.llr_acc_width-1:0] row_data;
+  llr_row_t                          row_data;
   logic                              row_last;
   llr_row_tok_t                      row_tok;
   logic                              demap_frame_done;
-  logic              [ FRAME_ID_W-1:0] demap_frame_done_id;
+  logic             [FRAME_ID_W-1:0] demap_frame_done_id;
 
   // Decoder and back end
   logic                              hd_valid;
-  logic              [           31:0] hd_data;
+  logic             [          31:0] hd_data;
   logic                              hd_last;
   hd_tok_t                           hd_tok;
   logic                              verdict_valid;
@@ -305,7 +322,7 @@ module nks_top #(
   dec_tok_t                          done_tok;
   logic                              rx_frame_valid;
   frame_tok_t                        rx_frame_tok;
-  logic              [          103:0] rx_frame_fc;
+  logic             [         103:0] rx_frame_fc;
   logic                              sack_valid;
   pb_status_t                        sack_status;
   axis_req_t                         back_rxfc_req;
@@ -316,6 +333,83 @@ module nks_top #(
   logic                              rx_dropped;
   logic                              rx_fc_failed;
   logic                              rx_fc_lost;
+
+  // ---------------------------------------------------------------------------
+  // HOST INTERFACE
+  // ---------------------------------------------------------------------------
+  nks_host #(
+      .axil_req_t(axil_req_t),
+      .axil_rsp_t(axil_rsp_t),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) u_host (
+      .clk            (clk),
+      .rst_n          (rst_n_core),
+      .s_axil_req     (host_axil_req),
+      .s_axil_rsp     (host_axil_rsp),
+      .s_axis_txfc_req(host_txfc_req),
+      .s_axis_txfc_rsp(host_txfc_rsp),
+      .s_axis_txpb_req(host_txpb_req),
+      .s_axis_txpb_rsp(host_txpb_rsp),
+      .m_axis_rxfc_req(host_rxfc_req),
+      .m_axis_rxfc_rsp(host_rxfc_rsp),
+      .m_axis_rxpb_req(host_rxpb_req),
+      .m_axis_rxpb_rsp(host_rxpb_rsp),
+      .irq            (irq),
+      .desc_valid     (desc_valid),
+      .desc_ready     (desc_ready),
+      .desc           (tx_desc),
+      .txpb_req       (bits_pb_req),
+      .txpb_rsp       (bits_pb_rsp),
+      .rxpb_req       (back_rxpb_req),
+      .rxpb_rsp       (back_rxpb_rsp),
+      .rxfc_req       (back_rxfc_req),
+      .rxfc_rsp       (back_rxfc_rsp),
+      .tx_status_req  (tx_status_req),
+      .tx_status_rsp  (tx_status_rsp),
+      .tx_tm_req      (tx_tm_req),
+      .tx_tm_rsp      (tx_tm_rsp),
+      .rx_tm_req      (rx_tm_req),
+      .rx_tm_rsp      (rx_tm_rsp),
+      .tx_nm_req      (tx_nm_req),
+      .tx_nm_rsp      (tx_nm_rsp),
+      .rx_nm_req      (rx_nm_req),
+      .rx_nm_rsp      (rx_nm_rsp),
+      .map_query_req  (map_query_req),
+      .map_query_rsp  (map_query_rsp),
+      .cfg            (host_cfg),
+      .tm_table       (tm_table),
+      .lfsr_load      (lfsr_load),
+      .abort_valid    (abort_valid),
+      .abort_tag      (abort_tag),
+      .cae_status     (cae_status),
+      .tx_in_flight   (tx_in_flight),
+      .rx_in_flight   (rx_in_flight),
+      .events         (host_events)
+  );
+
+  always_comb begin
+    host_events              = '0;
+    host_events.pb_status    = sack_valid;
+    host_events.missed       = rx_missed;
+    host_events.dropped      = rx_dropped;
+    host_events.fc_failed    = rx_fc_failed;
+    host_events.pb_len_error = pb_len_error;
+    host_events.line_lost    = line_lost;
+    host_events.tx_underrun  = tx_underrun;
+  end
+
+  nks_top_rx_flight u_rx_flight (
+      .clk            (clk),
+      .rst_n          (rst_n_core),
+      .frame_valid    (rx_frame_valid),
+      .frame_id       (rx_frame_tok.frame_id),
+      .frame_sym_count(rx_frame_tok.sym_count),
+      .frame_fc_fail  (rx_frame_tok.fc_fail),
+      .frame_done     (demap_frame_done),
+      .frame_done_id  (demap_frame_done_id),
+      .rx_in_flight   (rx_in_flight)
+  );
 
   // ---------------------------------------------------------------------------
   // TRANSMIT BIT PATH
@@ -525,12 +619,6 @@ module nks_top #(
   // ---------------------------------------------------------------------------
   // CHANNEL ESTIMATOR
   // ---------------------------------------------------------------------------
-  // The sync unit's estimate is in 2^-24 samples a sample and the estimator's
-  // slope in 2^-32, so the conversion is an exact shift. sco_q is a register
-  // that holds until the next preamble, which the estimator samples at the
-  // preamble block's last FFT output.
-  assign sco_slope = {sco_q, 8'b0};
-
   nks_chest #(
       .CFG(CFG)
   ) u_chest (
@@ -544,7 +632,8 @@ module nks_top #(
       .fft_tok      (fft_out_tok),
       .bank_ready   (chest_bank_ready),
       .bank_take    (chest_bank_take),
-      .sco_slope    (sco_slope),
+      .sco_valid    (sco_valid),
+      .sco_q        (sco_q),
       .frame_valid  (rx_frame_valid),
       .frame_tok    (rx_frame_tok),
       .reenc_valid  (reenc_valid),
@@ -659,82 +748,43 @@ module nks_top #(
   // ---------------------------------------------------------------------------
   // UNITS NOT YET INTEGRATED
   // ---------------------------------------------------------------------------
-  // The host unit and the channel-access engine are not instantiated. Their
-  // outputs are held at the values they take in reset, so their neighbours
-  // stay idle. The ports they serve are listed as not functional in the top
-  // chapter of the specification.
+  // The channel-access engine is not instantiated. Its outputs are held at the
+  // values they take in reset, so its neighbours stay idle. The ports it
+  // serves are listed as not functional in the top chapter of the
+  // specification.
+  assign desc_ready       = 1'b0;  // descriptors stay queued in the host unit
+  assign bits_frame_valid = 1'b0;  // no frame is sized
+  assign map_frame_valid  = 1'b0;  // no frame is sized
+  assign tx_frame_tok     = '0;  // no frame token
+  assign bits_fc_req      = '0;  // no FC fields for the bit path
+  assign shaper_cmd_valid = 1'b0;  // no PPDU or PRS command
+  assign shaper_cmd       = '0;  // no command
+  assign tx_status_req    = '0;  // no TX status records
+  assign tx_in_flight     = 1'b0;  // no transmit frame
+  assign cae_status       = '0;  // line timer and queue at their reset state
+  assign line_lost        = 1'b0;  // line timer never free-runs
+  assign tx_underrun      = 1'b0;  // no frame ends in underrun
+  assign cae_tx_en        = 1'b0;  // transmitter off
+  assign cae_rx_en        = 1'b0;  // receiver off
+  assign prs_slot         = 1'b0;  // no priority slot
+  assign afe_tx_en        = cae_tx_en;
+  assign afe_rx_en        = cae_rx_en;
 
-  // Host unit
-  assign host_axil_rsp       = '0;  // no register port yet, every ready low
-  assign host_txfc_rsp       = '0;  // descriptors not taken
-  assign host_txpb_rsp       = '0;  // PB bodies not taken
-  assign host_rxfc_req       = '0;  // no FC or TX status records
-  assign host_rxpb_req       = '0;  // no PB records
-  assign back_rxfc_rsp       = '0;  // back end holds its FC records
-  assign back_rxpb_rsp       = '0;  // back end holds its PB records
-  assign bits_fc_req         = '0;  // no FC fields for the bit path
-  assign bits_pb_req         = '0;  // no PB bodies for the bit path
-  assign tx_tm_rsp           = '0;  // tone-map reads answer unloaded
-  assign tx_nm_rsp           = '0;  // mask reads answer unnotched
-  assign rx_tm_rsp           = '0;  // tone-map reads answer unloaded
-  assign rx_nm_rsp           = '0;  // mask reads answer unnotched
-  assign map_query_rsp       = '0;  // FC parse waits for the map query
-  assign irq                 = 1'b0;  // no cause register
-
-  always_comb begin
-    host_cfg            = '0;
-    host_cfg.iter_limit = ITER_W'(8);  // RX_CFG reset value
-    host_cfg.robo_gi    = GI_W'(756);  // ROBO_GI reset value
-  end
-
-  logic unused_host_cfg;
-
-  assign unused_host_cfg = ^host_cfg;
-
-  // Channel-access engine
-  assign bits_frame_valid    = 1'b0;  // no frame is sized
-  assign map_frame_valid     = 1'b0;  // no frame is sized
-  assign tx_frame_tok        = '0;  // no frame token
-  assign shaper_cmd_valid    = 1'b0;  // no PPDU or PRS command
-  assign shaper_cmd          = '0;  // no command
-  assign tx_in_flight        = 1'b0;  // no transmit frame
-  assign cae_tx_en           = 1'b0;  // transmitter off
-  assign cae_rx_en           = 1'b0;  // receiver off
-  assign prs_slot            = 1'b0;  // no priority slot
-  assign afe_tx_en           = cae_tx_en;
-  assign afe_rx_en           = cae_rx_en;
-
-  // Outputs that only these two units consume
-  logic unused_host_inputs;
+  // Outputs that only the engine consumes
   logic unused_cae_inputs;
 
-  assign unused_host_inputs = ^{
-      host_axil_req,
-      host_txfc_req,
-      host_txpb_req,
-      host_rxfc_rsp,
-      host_rxpb_rsp,
-      back_rxfc_req,
-      back_rxpb_req,
-      bits_fc_rsp,
-      bits_pb_rsp,
-      tx_tm_req,
-      tx_nm_req,
-      rx_tm_req,
-      rx_nm_req,
-      map_query_req,
-      pb_len_error,
-      rx_missed,
-      rx_dropped,
-      rx_fc_failed,
-      rx_fc_lost,
-      demap_frame_done,
-      demap_frame_done_id
-  };
-
   assign unused_cae_inputs = ^{
+      host_cfg,
+      tm_table,
+      lfsr_load,
+      abort_valid,
+      abort_tag,
+      desc_valid,
+      tx_desc,
+      tx_status_rsp,
       bits_frame_ready,
       map_frame_ready,
+      bits_fc_rsp,
       shaper_cmd_ready,
       map_status_valid,
       map_status_frame_id,
@@ -746,14 +796,14 @@ module nks_top #(
       prs_detect,
       cs_busy,
       rx_frame_fc,
-      sack_valid,
       sack_status,
       mains_zc
   };
 
-  // Results with no consumer: the tone-map estimator is not part of this
-  // block, and the saturation flag, the estimate's frame ID and the idle flags
-  // are for observation only.
+  // Results with no consumer. The tone-map estimator is not part of this
+  // block, the host unit has no event for a lost FC record, and the
+  // saturation flag, the estimate's frame ID and the idle flags are for
+  // observation only.
   logic unused_observed;
 
   assign unused_observed = ^{
@@ -762,8 +812,8 @@ module nks_top #(
       sound_error,
       sound_last,
       sound_tok,
+      rx_fc_lost,
       fft_out_sat,
-      sco_valid,
       sco_frame_id,
       chest_idle,
       fft_tx_owner

@@ -187,6 +187,10 @@ module nks_top_fft_arb #(
 
   a_tx_offer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_valid && !tx_ready |=> tx_valid && $stable(tx_re) && $stable(tx_last));
+      tx_valid && !tx_ready |=> tx_valid && $stable(
+      tx_re
+  ) && $stable(
+      tx_last
+  ));
 
 endmodule

@@ -32,8 +32,9 @@ module nks_top_fft_route (
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   a_one_destination :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({shaper_valid, chest_valid, sync_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {shaper_valid, chest_valid, sync_valid}
+  ));
 
   a_every_sample_delivered :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -41,6 +42,10 @@ module nks_top_fft_route (
 
   a_block_keeps_destination :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_valid && !fft_last ##1 fft_valid |-> $stable(fft_inverse) && $stable(probe));
+      fft_valid && !fft_last ##1 fft_valid |-> $stable(
+      fft_inverse
+  ) && $stable(
+      probe
+  ));
 
 endmodule

@@ -1,3 +1,4 @@
+-F ../host/host.f
 -F ../tx_bits/tx_bits.f
 -F ../mapper/mapper.f
 -F ../fft/fft.f
@@ -9,4 +10,5 @@
 -F ../rx_back/rx_back.f
 nks_top_fft_arb.sv
 nks_top_fft_route.sv
+nks_top_rx_flight.sv
 nks_top.sv
