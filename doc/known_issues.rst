@@ -34,3 +34,4 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel estimator, FC weights: the FC symbol's weights rank the carriers by preamble power (5.5 dB at the mean) and are not a measured SNR, because the averaged preamble block carries no noise estimate.
 - Channel estimator, commits: the notch mask and tone map are read when the FC symbol is equalized, before FC parse, while the host counts a receive frame in flight only from FC parse. A commit in between would change the mask under the FC pass.
 - Channel estimator, sound output: the per-carrier error stream has no ready, and the tone-map estimator that takes it is not built. Timing at 400 MHz rests on the synthesis estimate of ``nks_chest`` alone, and no mutant of the unit is drawn yet.
+- Receive model tests and accuracy study: ``selftest_rx`` and ``study_quick`` are registered in ``dv/model/test.mk`` and the ``study`` target in ``dv/study/study.mk``, and the Makefile includes neither, so ``make test`` does not run them and ``make study`` is not defined. Both tests pass when built with the model library and run through ``scripts/run_test.sh``, and the study figures come from ``make -f Makefile -f dv/study/study.mk study``.
