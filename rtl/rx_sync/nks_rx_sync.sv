@@ -33,6 +33,10 @@ module nks_rx_sync #(
     output fft_tok_t                fft_tok,
     output logic                    fft_drain,
 
+    // Frequency-domain bank credit of the channel estimator
+    input  logic bank_ready,
+    output logic bank_take,
+
     // FFT output, watched for probe blocks
     input logic                                fft_out_valid,
     input logic signed [FFT_W-1:0]             fft_out_re,
@@ -535,6 +539,7 @@ module nks_rx_sync #(
       avg_start_index <= '0;
       avg_log2 <= '0;
       feed_start <= 1'b0;
+      bank_take <= 1'b0;
       feed_from_buffer <= 1'b0;
       feed_start_index <= '0;
       feed_shift <= '0;
@@ -550,6 +555,7 @@ module nks_rx_sync #(
     end else begin
       avg_start <= 1'b0;
       feed_start <= 1'b0;
+      bank_take <= 1'b0;
       restart <= 1'b0;
       prs_detect <= 1'b0;
       sco_valid <= 1'b0;
@@ -707,7 +713,8 @@ module nks_rx_sync #(
               end
             end
             FR_WINDOW_WAIT: begin
-              if (window_ready && !feed_busy && !feed_start) begin
+              if (window_ready && !feed_busy && !feed_start && bank_ready) begin
+                bank_take <= 1'b1;
                 feed_start <= 1'b1;
                 feed_from_buffer <= 1'b1;
                 feed_start_index <= window_start;

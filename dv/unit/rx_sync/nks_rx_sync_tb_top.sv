@@ -19,6 +19,8 @@ module nks_rx_sync_tb_top
 
     input  logic fft_gnt,
     output logic fft_req,
+    input  logic bank_ready,
+    output logic bank_take,
 
     // Accepted FFT input samples and their token
     output logic                          fft_take,
@@ -88,6 +90,8 @@ module nks_rx_sync_tb_top
       .fft_last     (fft_last),
       .fft_tok      (in_tok),
       .fft_drain    (fft_drain),
+      .bank_ready   (bank_ready),
+      .bank_take    (bank_take),
       .fft_out_valid(out_valid),
       .fft_out_re   (out_re),
       .fft_out_im   (out_im),

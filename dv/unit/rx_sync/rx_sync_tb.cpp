@@ -472,7 +472,9 @@ class Harness {
     dut.info_valid = 0;
     dut.fft_gnt = 0;
     dut.prs_slot = 0;
+    dut.bank_ready = 1;
     bench_.reset();
+    std::deque<long> bank_release;  // cycles at which claimed banks come free
     epochs_.emplace_back();
 
     long rx = 0;  // receiver sample
@@ -526,6 +528,8 @@ class Harness {
         epochs_.back().first_rx = rx;
         plan_index_ = scenario.plans_after_reset;
         block_open = false;
+        pending_takes_ = 0;
+        bank_release.clear();
         info_due = -1;
         grant_due = -1;
         busy_prev = false;
@@ -546,6 +550,10 @@ class Harness {
         }
       }
 
+      // Two estimator banks, each held for a while after it is claimed
+      while (!bank_release.empty() && long(bench_.cycle()) >= bank_release.front()) bank_release.pop_front();
+      dut.bank_ready = bank_release.size() < 2;
+
       // The FFT is granted a little while after each request
       if (dut.fft_req && !dut.fft_gnt) {
         if (grant_due < 0) grant_due = long(bench_.cycle()) + long(bench_.uniform(0, 300));
@@ -558,6 +566,17 @@ class Harness {
 
       dut.eval();
       if (!in_reset) {
+        if (dut.bank_take) {
+          bench_.check(bank_release.size() < 2, "bank claimed while none was ready");
+          bank_release.push_back(long(bench_.cycle()) + long(bench_.uniform(6000, 30000)));
+          std::sort(bank_release.begin(), bank_release.end());
+          pending_takes_++;
+        }
+        if (dut.fft_take && !block_open && (dut.tok_kind == kKindFc || dut.tok_kind == kKindPayload ||
+                                            dut.tok_kind == kKindSound)) {
+          bench_.check(pending_takes_ > 0, "a symbol block started without a bank claim");
+          pending_takes_--;
+        }
         if (dut.fft_take) {
           if (!block_open) {
             current = Block{};
@@ -610,6 +629,7 @@ class Harness {
   std::vector<Epoch> epochs_;
   size_t plan_index_ = 0;
   int info_frame_id_ = 0;
+  int pending_takes_ = 0;
 };
 
 // ---------------------------------------------------------------------------
