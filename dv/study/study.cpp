@@ -272,6 +272,9 @@ int main(int argc, char **argv) {
   }
   options.threads = std::clamp(options.threads, 1, 4);
   std::printf("Fixed-point receive model against the double-precision model\n");
+  std::printf("Run as:");
+  for (int k = 0; k < argc; ++k) std::printf(" %s", argv[k]);
+  std::printf("\n");
   std::printf("Constellation-level AWGN with an ideal known channel: points plus noise go straight\n");
   std::printf("into the demapper, so no FFT, synchronization or channel estimation is modelled.\n");
   std::printf("520-octet PBs (136 in MINI-ROBO), %d used carriers for the ROBO copy shifts, %d iterations.\n",
