@@ -162,7 +162,7 @@ formal:
 # COVERAGE
 # -----------------------------------------------------------------------------
 # The simulator counts no coverage, so these builds use Verilator itself.
-# Harnesses write their counts through the Bench helper.
+# Harnesses write their counts through nks::Bench in dv/unit/common.
 COVERAGE_FLAGS := --cc --exe --build -j $(JOBS) --assert --coverage-line --coverage-user \
   --x-initial unique --x-assign unique -Wno-fatal -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
 
