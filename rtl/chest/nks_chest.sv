@@ -18,17 +18,17 @@ module nks_chest #(
     input logic clk,
     input logic rst_n,
 
-    input logic                                   fft_valid,
-    input logic signed [                 Y_W-1:0] fft_re,
-    input logic signed [                 Y_W-1:0] fft_im,
+    input logic                                fft_valid,
+    input logic signed [              Y_W-1:0] fft_re,
+    input logic signed [              Y_W-1:0] fft_im,
     input logic        [nks_pkg::FFT_LOG2-1:0] fft_bin,
-    input logic                                   fft_last,
-    input fft_tok_t                               fft_tok,
+    input logic                                fft_last,
+    input fft_tok_t                            fft_tok,
 
     output logic bank_ready,
     input  logic bank_take,
 
-    input logic        sco_valid,
+    input logic                    sco_valid,
     input logic signed [SCO_W-1:0] sco_q,
 
     input logic       frame_valid,
@@ -49,11 +49,11 @@ module nks_chest #(
     output logic        out_last,
     output sym_tok_t    out_tok,
 
-    output logic           sound_valid,
-    output logic [K_W-1:0] sound_carrier,
-    output logic [    7:0] sound_error,
-    output logic           sound_last,
-    output sym_tok_t       sound_tok,
+    output logic               sound_valid,
+    output logic     [K_W-1:0] sound_carrier,
+    output logic     [    7:0] sound_error,
+    output logic               sound_last,
+    output sym_tok_t           sound_tok,
 
     output logic idle
 );
@@ -67,7 +67,6 @@ module nks_chest #(
   localparam int unsigned Z_W = CFG.eq_width;
   localparam int unsigned DRIFT_W = 32;
   localparam int unsigned COEF_W = 2 * C_W + 11;
-  localparam int unsigned FIFO_DEPTH = 32;
   localparam int unsigned STAGES = 21;  // issue to output register
   localparam int unsigned RECIP_IN = 10;  // stage of the turned estimate
   localparam int unsigned COEF_STAGE = 18;  // stage of the coefficient
@@ -89,24 +88,24 @@ module nks_chest #(
   // ---------------------------------------------------------------------------
   // BUFFERS
   // ---------------------------------------------------------------------------
-  fft_tok_t                      head_tok;
-  logic                          head_valid;
-  logic                          head_half;
-  logic                          head_release;
-  logic                          read_en;
-  logic        [        K_W-1:0] read_addr;
-  logic        [      2*Y_W-1:0] bank_word;
-  logic                          banks_empty;
-  logic                          preamble_half;
-  logic                          pre_read_en;
-  logic                          pre_read_half;
-  logic        [            7:0] pre_read_m;
-  logic signed [        H_W-1:0] pre_re;
-  logic signed [        H_W-1:0] pre_im;
-  float_t                        pre_power    [2];
-  logic signed [  FFT_EXP_W-1:0] pre_exponent [2];
-  logic signed [    SLOPE_W-1:0] pre_slope    [2];
-  logic                          unused_preamble_busy;
+  fft_tok_t                    head_tok;
+  logic                        head_valid;
+  logic                        head_half;
+  logic                        head_release;
+  logic                        read_en;
+  logic        [      K_W-1:0] read_addr;
+  logic        [    2*Y_W-1:0] bank_word;
+  logic                        banks_empty;
+  logic                        preamble_half;
+  logic                        pre_read_en;
+  logic                        pre_read_half;
+  logic        [          7:0] pre_read_m;
+  logic signed [      H_W-1:0] pre_re;
+  logic signed [      H_W-1:0] pre_im;
+  float_t                      pre_power            [2];
+  logic signed [FFT_EXP_W-1:0] pre_exponent         [2];
+  logic signed [  SLOPE_W-1:0] pre_slope            [2];
+  logic                        unused_preamble_busy;
 
   nks_chest_banks #(
       .CFG      (CFG),
@@ -161,35 +160,35 @@ module nks_chest #(
   // ---------------------------------------------------------------------------
   // WALKER
   // ---------------------------------------------------------------------------
-  pass_e                         pass_kind;
-  sym_tok_t                      pass_tok;
-  logic                          pass_start;
-  logic                          pass_band;
-  logic signed [            5:0] pass_exp_diff;
-  logic                          pass_half;
-  logic                          credit_ok;
-  logic                          pipe_busy;
-  logic                          track_valid;
-  logic signed [    DRIFT_W-1:0] track_drift;
-  logic signed [    SLOPE_W-1:0] track_slope;
-  logic                          track_busy;
-  logic                          walk_idle;
+  pass_e                     pass_kind;
+  sym_tok_t                  pass_tok;
+  logic                      pass_start;
+  logic                      pass_band;
+  logic signed [        5:0] pass_exp_diff;
+  logic                      pass_half;
+  logic                      credit_ok;
+  logic                      pipe_busy;
+  logic                      track_valid;
+  logic signed [DRIFT_W-1:0] track_drift;
+  logic signed [SLOPE_W-1:0] track_slope;
+  logic                      track_busy;
+  logic                      walk_idle;
 
-  logic                          issue_valid;
-  logic        [        K_W-1:0] issue_k;
-  logic                          issue_used;
-  logic                          issue_fc_only;
-  logic        [            3:0] issue_out_code;
-  logic        [            3:0] issue_slice_code;
-  logic        [           11:0] issue_angle;
-  logic        [            2:0] issue_frac;
-  logic signed [        H_W-1:0] issue_low_re;
-  logic signed [        H_W-1:0] issue_low_im;
-  logic signed [        H_W-1:0] issue_high_re;
-  logic signed [        H_W-1:0] issue_high_im;
-  logic        [            2:0] issue_x_angle;
-  logic                          issue_group_end;
-  logic                          issue_end;
+  logic                      issue_valid;
+  logic        [    K_W-1:0] issue_k;
+  logic                      issue_used;
+  logic                      issue_fc_only;
+  logic        [        3:0] issue_out_code;
+  logic        [        3:0] issue_slice_code;
+  logic        [       11:0] issue_angle;
+  logic        [        2:0] issue_frac;
+  logic signed [    H_W-1:0] issue_low_re;
+  logic signed [    H_W-1:0] issue_low_im;
+  logic signed [    H_W-1:0] issue_high_re;
+  logic signed [    H_W-1:0] issue_high_im;
+  logic        [        2:0] issue_x_angle;
+  logic                      issue_group_end;
+  logic                      issue_end;
 
   nks_chest_walk #(
       .CFG          (CFG),
@@ -270,7 +269,7 @@ module nks_chest #(
   } carrier_t;
 
   logic     [STAGES:1] valid;
-  carrier_t            ctl   [1:STAGES];
+  carrier_t            ctl         [1:STAGES];
   logic                output_pass;
 
   assign output_pass = pass_kind != PASS_REFINE;
@@ -300,310 +299,66 @@ module nks_chest #(
   end
 
   // ---------------------------------------------------------------------------
-  // RAMP ROTATION
+  // ESTIMATE
   // ---------------------------------------------------------------------------
-  logic [15:0] sine_low;
-  logic [15:0] sine_high;
-  logic [ 1:0] quadrant;
-  logic [ 2:0] carrier_phase;
-
-  nks_rom #(
-      .DEPTH(nks_chest_tables_pkg::SINE_DEPTH),
-      .WIDTH(16),
-      .TABLE(nks_chest_tables_pkg::SINE)
-  ) u_sine_low (
-      .clk  (clk),
-      .en   (issue_valid),
-      .addr (11'(issue_angle[9:0])),
-      .rdata(sine_low)
-  );
-
-  nks_rom #(
-      .DEPTH(nks_chest_tables_pkg::SINE_DEPTH),
-      .WIDTH(16),
-      .TABLE(nks_chest_tables_pkg::SINE)
-  ) u_sine_high (
-      .clk  (clk),
-      .en   (issue_valid),
-      .addr (11'(1024) - 11'(issue_angle[9:0])),
-      .rdata(sine_high)
-  );
-
-  nks_rom #(
-      .DEPTH(nks_chest_tables_pkg::PHASE_DEPTH),
-      .WIDTH(3),
-      .TABLE(nks_chest_tables_pkg::PHASE)
-  ) u_phase (
-      .clk  (clk),
-      .en   (issue_valid),
-      .addr (issue_k),
-      .rdata(carrier_phase)
-  );
-
-  // Stage 1: bin, rotation, interpolation inputs
-  logic signed [H_W-1:0] s1_low_re;
-  logic signed [H_W-1:0] s1_low_im;
-  logic signed [H_W-1:0] s1_high_re;
-  logic signed [H_W-1:0] s1_high_im;
-  logic [2:0]            s1_frac;
-  logic signed [Y_W-1:0] s1_y_re;
-  logic signed [Y_W-1:0] s1_y_im;
-  logic signed [16:0]    s1_cos;
-  logic signed [16:0]    s1_sin;
-
-  always_ff @(posedge clk) begin
-    quadrant   <= issue_angle[11:10];
-    s1_low_re  <= issue_low_re;
-    s1_low_im  <= issue_low_im;
-    s1_high_re <= issue_high_re;
-    s1_high_im <= issue_high_im;
-    s1_frac    <= issue_frac;
-  end
-
-  assign s1_y_re = bank_word[Y_W-1:0];
-  assign s1_y_im = bank_word[2*Y_W-1:Y_W];
-
-  always_comb begin
-    unique case (quadrant)
-      2'd0: begin
-        s1_cos = 17'(sine_high);
-        s1_sin = 17'(sine_low);
-      end
-      2'd1: begin
-        s1_cos = -17'(sine_low);
-        s1_sin = 17'(sine_high);
-      end
-      2'd2: begin
-        s1_cos = -17'(sine_high);
-        s1_sin = -17'(sine_low);
-      end
-      default: begin
-        s1_cos = 17'(sine_low);
-        s1_sin = -17'(sine_high);
-      end
-    endcase
-  end
-
-  // Stage 2: rotation products and the interpolated preamble estimate
-  logic signed [Y_W+16:0] s2_re_cos;
-  logic signed [Y_W+16:0] s2_im_sin;
-  logic signed [Y_W+16:0] s2_re_sin;
-  logic signed [Y_W+16:0] s2_im_cos;
-  logic signed [H_W-1:0]  s2_interp_re;
-  logic signed [H_W-1:0]  s2_interp_im;
-  logic [2:0]             s2_phase;
-
-  always_ff @(posedge clk) begin
-    s2_re_cos <= s1_y_re * s1_cos;
-    s2_im_sin <= s1_y_im * s1_sin;
-    s2_re_sin <= s1_y_re * s1_sin;
-    s2_im_cos <= s1_y_im * s1_cos;
-    s2_interp_re <= H_W'(round_shift(WIDE'(s1_low_re) * WIDE'(8 - int'(s1_frac)) +
-                                     WIDE'(s1_high_re) * WIDE'(s1_frac), 3));
-    s2_interp_im <= H_W'(round_shift(WIDE'(s1_low_im) * WIDE'(8 - int'(s1_frac)) +
-                                     WIDE'(s1_high_im) * WIDE'(s1_frac), 3));
-    s2_phase <= carrier_phase;
-  end
-
-  // Stage 3: ramped bin
   logic signed [YR_W-1:0] s3_y_re;
   logic signed [YR_W-1:0] s3_y_im;
-  logic signed [ H_W-1:0] s3_interp_re;
-  logic signed [ H_W-1:0] s3_interp_im;
-  logic [2:0]             s3_phase;
+  logic signed [   H_W:0] s7_e_re;
+  logic signed [   H_W:0] s7_e_im;
+  logic signed [ H_W-1:0] s10_h_re;
+  logic signed [ H_W-1:0] s10_h_im;
 
-  always_ff @(posedge clk) begin
-    s3_y_re <= YR_W'(round_shift(WIDE'(s2_re_cos) - WIDE'(s2_im_sin), 12));
-    s3_y_im <= YR_W'(round_shift(WIDE'(s2_re_sin) + WIDE'(s2_im_cos), 12));
-    s3_interp_re <= s2_interp_re;
-    s3_interp_im <= s2_interp_im;
-    s3_phase <= s2_phase;
-  end
-
-  // ---------------------------------------------------------------------------
-  // FC ESTIMATE AND COMBINATION
-  // ---------------------------------------------------------------------------
-  // Stage 4: quarter turn by the transmitted point's angle, then the -pi/4 part
-  logic [2:0]             point_angle;
-  logic signed [YR_W:0]   turn_re;
-  logic signed [YR_W:0]   turn_im;
-  logic signed [YR_W+1:0] s4_g_re;
-  logic signed [YR_W+1:0] s4_g_im;
-  logic                   s4_odd;
-  logic signed [H_W-1:0]  s4_interp_re;
-  logic signed [H_W-1:0]  s4_interp_im;
-  logic [2:0]             phase_pipe[4:7];
-
-  assign point_angle = s3_phase + ctl[3].x_angle;
-
-  always_comb begin
-    unique case (point_angle[2:1])
-      2'd0: begin
-        turn_re = (YR_W + 1)'(s3_y_re);
-        turn_im = (YR_W + 1)'(s3_y_im);
-      end
-      2'd1: begin
-        turn_re = (YR_W + 1)'(s3_y_im);
-        turn_im = -(YR_W + 1)'(s3_y_re);
-      end
-      2'd2: begin
-        turn_re = -(YR_W + 1)'(s3_y_re);
-        turn_im = -(YR_W + 1)'(s3_y_im);
-      end
-      default: begin
-        turn_re = -(YR_W + 1)'(s3_y_im);
-        turn_im = (YR_W + 1)'(s3_y_re);
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    s4_odd <= point_angle[0];
-    if (point_angle[0]) begin
-      s4_g_re <= (YR_W + 2)'(turn_re) + (YR_W + 2)'(turn_im);
-      s4_g_im <= (YR_W + 2)'(turn_im) - (YR_W + 2)'(turn_re);
-    end else begin
-      s4_g_re <= (YR_W + 2)'(turn_re);
-      s4_g_im <= (YR_W + 2)'(turn_im);
-    end
-    s4_interp_re <= s3_interp_re;
-    s4_interp_im <= s3_interp_im;
-    phase_pipe[4] <= s3_phase;
-    for (int s = 5; s <= 7; s++) begin
-      phase_pipe[s] <= phase_pipe[s-1];
-    end
-  end
-
-  // Stage 5: scale by 1/sqrt(2) or 1
-  logic signed [YR_W+18:0] s5_f_re;
-  logic signed [YR_W+18:0] s5_f_im;
-  logic signed [H_W-1:0]   s5_interp_re;
-  logic signed [H_W-1:0]   s5_interp_im;
-
-  always_ff @(posedge clk) begin
-    s5_f_re <= s4_g_re * $signed({1'b0, s4_odd ? 16'(HALF_ROOT) : 16'd32768});
-    s5_f_im <= s4_g_im * $signed({1'b0, s4_odd ? 16'(HALF_ROOT) : 16'd32768});
-    s5_interp_re <= s4_interp_re;
-    s5_interp_im <= s4_interp_im;
-  end
-
-  // Stage 6: FC estimate on the preamble's exponent
-  logic signed [H_W-1:0] s6_f_re;
-  logic signed [H_W-1:0] s6_f_im;
-  logic signed [H_W-1:0] s6_interp_re;
-  logic signed [H_W-1:0] s6_interp_im;
-
-  always_ff @(posedge clk) begin
-    s6_f_re <= H_W'(scale(saturate(round_shift(WIDE'(s5_f_re), 15), H_W + 4), int'(pass_exp_diff), H_W));
-    s6_f_im <= H_W'(scale(saturate(round_shift(WIDE'(s5_f_im), 15), H_W + 4), int'(pass_exp_diff), H_W));
-    s6_interp_re <= s5_interp_re;
-    s6_interp_im <= s5_interp_im;
-  end
-
-  // Stage 7: estimate used for the coefficient, and the residual
-  logic signed [H_W-1:0] s7_h_re;
-  logic signed [H_W-1:0] s7_h_im;
-  logic signed [  H_W:0] s7_e_re;
-  logic signed [  H_W:0] s7_e_im;
-  logic signed [H_W-1:0] previous_re;
-  logic signed [H_W-1:0] previous_im;
-
-  always_ff @(posedge clk) begin
-    if (pass_kind != PASS_REFINE) begin
-      s7_h_re <= s6_interp_re;
-      s7_h_im <= s6_interp_im;
-    end else if (ctl[6].fc_only) begin
-      s7_h_re <= s6_f_re;
-      s7_h_im <= s6_f_im;
-    end else begin
-      s7_h_re <= H_W'(WIDE'(s6_interp_re) + round_shift(WIDE'(s6_f_re) - WIDE'(s6_interp_re), 1));
-      s7_h_im <= H_W'(WIDE'(s6_interp_im) + round_shift(WIDE'(s6_f_im) - WIDE'(s6_interp_im), 1));
-    end
-    if (ctl[6].fc_only) begin
-      s7_e_re <= (H_W + 1)'(s6_f_re) - (H_W + 1)'(previous_re);
-      s7_e_im <= (H_W + 1)'(s6_f_im) - (H_W + 1)'(previous_im);
-    end else begin
-      s7_e_re <= (H_W + 1)'(s6_f_re) - (H_W + 1)'(s6_interp_re);
-      s7_e_im <= (H_W + 1)'(s6_f_im) - (H_W + 1)'(s6_interp_im);
-    end
-    if (valid[6] && ctl[6].used) begin
-      previous_re <= s6_f_re;
-      previous_im <= s6_f_im;
-    end
-  end
-
-  // Stages 8 to 10: the channel turned by the carrier's reference phase, so
-  // that the coefficient also removes the mapper's rotation
-  logic signed [H_W+1:0]  s8_t_re;
-  logic signed [H_W+1:0]  s8_t_im;
-  logic                   s8_odd;
-  logic signed [H_W+18:0] s9_t_re;
-  logic signed [H_W+18:0] s9_t_im;
-  logic signed [H_W-1:0]  s10_h_re;
-  logic signed [H_W-1:0]  s10_h_im;
-  logic signed [H_W:0]    phase_re;
-  logic signed [H_W:0]    phase_im;
-
-  always_comb begin
-    unique case (phase_pipe[7][2:1])
-      2'd0: begin
-        phase_re = (H_W + 1)'(s7_h_re);
-        phase_im = (H_W + 1)'(s7_h_im);
-      end
-      2'd1: begin
-        phase_re = -(H_W + 1)'(s7_h_im);
-        phase_im = (H_W + 1)'(s7_h_re);
-      end
-      2'd2: begin
-        phase_re = -(H_W + 1)'(s7_h_re);
-        phase_im = -(H_W + 1)'(s7_h_im);
-      end
-      default: begin
-        phase_re = (H_W + 1)'(s7_h_im);
-        phase_im = -(H_W + 1)'(s7_h_re);
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    s8_odd <= phase_pipe[7][0];
-    if (phase_pipe[7][0]) begin
-      s8_t_re <= (H_W + 2)'(phase_re) - (H_W + 2)'(phase_im);
-      s8_t_im <= (H_W + 2)'(phase_re) + (H_W + 2)'(phase_im);
-    end else begin
-      s8_t_re <= (H_W + 2)'(phase_re);
-      s8_t_im <= (H_W + 2)'(phase_im);
-    end
-    s9_t_re <= s8_t_re * $signed({1'b0, s8_odd ? 16'(HALF_ROOT) : 16'd32768});
-    s9_t_im <= s8_t_im * $signed({1'b0, s8_odd ? 16'(HALF_ROOT) : 16'd32768});
-    s10_h_re <= H_W'(saturate(round_shift(WIDE'(s9_t_re), 15), H_W));
-    s10_h_im <= H_W'(saturate(round_shift(WIDE'(s9_t_im), 15), H_W));
-  end
+  nks_chest_estimate #(
+      .CFG(CFG)
+  ) u_estimate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue_valid  (issue_valid),
+      .issue_k      (issue_k),
+      .issue_angle  (issue_angle),
+      .issue_frac   (issue_frac),
+      .issue_low_re (issue_low_re),
+      .issue_low_im (issue_low_im),
+      .issue_high_re(issue_high_re),
+      .issue_high_im(issue_high_im),
+      .bin          (bank_word),
+      .x_angle_s3   (ctl[3].x_angle),
+      .fc_only_s6   (ctl[6].fc_only),
+      .used_s6      (valid[6] && ctl[6].used),
+      .pass_kind    (pass_kind),
+      .pass_exp_diff(pass_exp_diff),
+      .s3_y_re      (s3_y_re),
+      .s3_y_im      (s3_y_im),
+      .s7_e_re      (s7_e_re),
+      .s7_e_im      (s7_e_im),
+      .s10_h_re     (s10_h_re),
+      .s10_h_im     (s10_h_im)
+  );
 
   // ---------------------------------------------------------------------------
   // GROUP NOISE
   // ---------------------------------------------------------------------------
-  logic [2*H_W+1:0] s8_square_re;
-  logic [2*H_W+1:0] s8_square_im;
-  logic [2*H_W+2:0] s9_square;
-  logic [2*H_W+5:0] group_sum;
-  logic [      3:0] group_count;
-  logic             n10_valid;
-  logic [2*H_W+5:0] n10_sum;
-  logic [      3:0] n10_count;
-  logic [  K_W-4:0] n10_group;
-  logic             n11_valid;
-  float_t           n11_sum;
-  logic [      3:0] n11_count;
-  logic [  K_W-4:0] n11_group;
-  logic             n12_valid;
-  logic [     17:0] n12_scaled;
-  float_t           unused_n12_sum;
-  logic [  K_W-4:0] n12_group;
-  logic             n13_valid;
-  float_t           n13_noise;
-  logic [  K_W-4:0] n13_group;
-  logic             refine;
+  logic   [2*H_W+1:0] s8_square_re;
+  logic   [2*H_W+1:0] s8_square_im;
+  logic   [2*H_W+2:0] s9_square;
+  logic   [2*H_W+5:0] group_sum;
+  logic   [      3:0] group_count;
+  logic               n10_valid;
+  logic   [2*H_W+5:0] n10_sum;
+  logic   [      3:0] n10_count;
+  logic   [  K_W-4:0] n10_group;
+  logic               n11_valid;
+  float_t             n11_sum;
+  logic   [      3:0] n11_count;
+  logic   [  K_W-4:0] n11_group;
+  logic               n12_valid;
+  logic   [     17:0] n12_scaled;
+  float_t             unused_n12_sum;
+  logic   [  K_W-4:0] n12_group;
+  logic               n13_valid;
+  float_t             n13_noise;
+  logic   [  K_W-4:0] n13_group;
+  logic               refine;
 
   assign refine = pass_kind == PASS_REFINE;
 
@@ -615,30 +370,30 @@ module nks_chest #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      group_sum <= '0;
+      group_sum   <= '0;
       group_count <= '0;
-      n10_valid <= 1'b0;
-      n11_valid <= 1'b0;
-      n12_valid <= 1'b0;
-      n13_valid <= 1'b0;
+      n10_valid   <= 1'b0;
+      n11_valid   <= 1'b0;
+      n12_valid   <= 1'b0;
+      n13_valid   <= 1'b0;
     end else begin
       logic [2*H_W+5:0] sum_next;
       logic [3:0] count_next;
-      sum_next = group_sum;
+      sum_next   = group_sum;
       count_next = group_count;
       if (valid[9] && ctl[9].used) begin
-        sum_next = sum_next + (2 * H_W + 6)'(s9_square);
+        sum_next   = sum_next + (2 * H_W + 6)'(s9_square);
         count_next = count_next + 1'b1;
       end
       n10_valid <= valid[9] && refine && ctl[9].group_end && count_next != 4'd0;
       if (valid[9] && ctl[9].group_end) begin
-        group_sum <= '0;
+        group_sum   <= '0;
         group_count <= '0;
       end else if (valid[9]) begin
-        group_sum <= sum_next;
+        group_sum   <= sum_next;
         group_count <= count_next;
       end
-      n10_sum <= sum_next;
+      n10_sum   <= sum_next;
       n10_count <= count_next;
       n11_valid <= n10_valid;
       n12_valid <= n11_valid;
@@ -686,7 +441,7 @@ module nks_chest #(
   // ---------------------------------------------------------------------------
   logic signed [C_W-1:0] recip_re;
   logic signed [C_W-1:0] recip_im;
-  logic [5:0]            recip_log;
+  logic        [    5:0] recip_log;
   float_t                recip_power;
   logic                  recip_valid;
 
@@ -709,7 +464,7 @@ module nks_chest #(
   logic              coef_write;
   logic              coef_read_en;
 
-  assign coef_write = valid[COEF_STAGE] && refine && ctl[COEF_STAGE].used;
+  assign coef_write   = valid[COEF_STAGE] && refine && ctl[COEF_STAGE].used;
   assign coef_read_en = valid[COEF_STAGE-1] && pass_kind == PASS_DATA;
 
   nks_ram_1rw #(
@@ -728,7 +483,7 @@ module nks_chest #(
   // Stage 15: coefficient of the pass
   logic signed [C_W-1:0] c_re;
   logic signed [C_W-1:0] c_im;
-  logic [5:0]            c_log;
+  logic        [    5:0] c_log;
   float_t                c_power;
   float_t                c_noise;
 
@@ -771,15 +526,15 @@ module nks_chest #(
   logic signed [YR_W+C_W-1:0] eq1_ri;
   logic signed [YR_W+C_W-1:0] eq1_ir;
   ratio_t                     eq1_ratio;
-  logic [5:0]                 eq1_log;
-  logic signed [YR_W+C_W:0]   eq2_re;
-  logic signed [YR_W+C_W:0]   eq2_im;
-  logic [7:0]                 eq2_weight;
+  logic        [         5:0] eq1_log;
+  logic signed [  YR_W+C_W:0] eq2_re;
+  logic signed [  YR_W+C_W:0] eq2_im;
+  logic        [         7:0] eq2_weight;
   int                         eq2_shift;
-  logic signed [Z_W-1:0]      eq3_re;
-  logic signed [Z_W-1:0]      eq3_im;
-  logic [7:0]                 eq3_weight;
-  logic [5:0]                 eq2_log;
+  logic signed [     Z_W-1:0] eq3_re;
+  logic signed [     Z_W-1:0] eq3_im;
+  logic        [         7:0] eq3_weight;
+  logic        [         5:0] eq2_log;
 
   always_ff @(posedge clk) begin
     eq1_rr <= y_pipe_re[COEF_STAGE] * c_re;
@@ -812,219 +567,41 @@ module nks_chest #(
   // ---------------------------------------------------------------------------
   // OUTPUT
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    eq_carrier_t carrier;
-    logic        last;
-  } beat_t;
+  logic output_busy;
 
-  beat_t                      hold;
-  logic                       hold_valid;
-  logic                       flush_pending;
-  logic                       push;
-  beat_t                      push_beat;
-  logic                       fifo_ready;
-  beat_t                      fifo_beat;
-  logic [$clog2(FIFO_DEPTH+1)-1:0] unused_fifo_count;
-  logic                       unused_fifo_full;
-  logic                       unused_fifo_empty;
-  logic                       beat_in;
-  logic                       end_in;
-  eq_carrier_t                carrier_in;
-  logic [$clog2(FIFO_DEPTH+1):0] outstanding;
-
-  assign beat_in = valid[STAGES] && ctl[STAGES].used && output_pass;
-  assign end_in = valid[STAGES] && ctl[STAGES].last && output_pass;
-
-  always_comb begin
-    carrier_in = '0;
-    carrier_in.point_i = eq3_re;
-    carrier_in.point_q = eq3_im;
-    carrier_in.weight = eq3_weight;
-    carrier_in.code = ctl[STAGES].out_code;
-  end
-
-  always_comb begin
-    push = 1'b0;
-    push_beat = hold;
-    push_beat.last = 1'b0;
-    if (flush_pending) begin
-      push = 1'b1;
-      push_beat.last = 1'b1;
-    end else if (beat_in) begin
-      push = hold_valid;
-    end else if (end_in) begin
-      push = 1'b1;
-      push_beat.last = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid <= 1'b0;
-      flush_pending <= 1'b0;
-    end else begin
-      if (beat_in) begin
-        hold_valid <= 1'b1;
-        flush_pending <= end_in;
-      end else if (flush_pending || end_in) begin
-        hold_valid <= 1'b0;
-        flush_pending <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_in) begin
-      hold.carrier <= carrier_in;
-      hold.last <= 1'b0;
-    end
-  end
-
-  nks_fifo #(
-      .T    (beat_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (push),
-      .in_ready (fifo_ready),
-      .in_data  (push_beat),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data (fifo_beat),
-      .count    (unused_fifo_count),
-      .full     (unused_fifo_full),
-      .empty    (unused_fifo_empty)
+  nks_chest_output #(
+      .CFG         (CFG),
+      .sym_tok_t   (sym_tok_t),
+      .eq_carrier_t(eq_carrier_t)
+  ) u_output (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .output_pass  (output_pass),
+      .sound_pass   (pass_kind == PASS_DATA && pass_tok.kind == SYM_SOUND),
+      .pass_start   (pass_start),
+      .pass_tok     (pass_tok),
+      .issue_output (issue_valid && issue_used && output_pass),
+      .credit_ok    (credit_ok),
+      .beat_valid   (valid[STAGES]),
+      .beat_used    (ctl[STAGES].used),
+      .beat_last    (ctl[STAGES].last),
+      .beat_k       (ctl[STAGES].k),
+      .beat_code    (ctl[STAGES].out_code),
+      .beat_re      (eq3_re),
+      .beat_im      (eq3_im),
+      .beat_weight  (eq3_weight),
+      .out_valid    (out_valid),
+      .out_ready    (out_ready),
+      .out_data     (out_data),
+      .out_last     (out_last),
+      .out_tok      (out_tok),
+      .sound_valid  (sound_valid),
+      .sound_carrier(sound_carrier),
+      .sound_error  (sound_error),
+      .sound_last   (sound_last),
+      .sound_tok    (sound_tok),
+      .busy         (output_busy)
   );
-
-  assign out_data = fifo_beat.carrier;
-  assign out_last = fifo_beat.last;
-
-  logic       tok_valid;
-  logic       tok_ready;
-  logic [1:0] unused_tok_count;
-  logic       unused_tok_full;
-  logic       unused_tok_empty;
-
-  nks_fifo #(
-      .T    (sym_tok_t),
-      .DEPTH(2)
-  ) u_tok_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pass_start && output_pass),
-      .in_ready (tok_ready),
-      .in_data  (pass_tok),
-      .out_valid(tok_valid),
-      .out_ready(out_valid && out_ready && out_last),
-      .out_data (out_tok),
-      .count    (unused_tok_count),
-      .full     (unused_tok_full),
-      .empty    (unused_tok_empty)
-  );
-
-  // Every issued output carrier holds a FIFO place until the demapper takes it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding <= '0;
-    end else begin
-      outstanding <= outstanding + ($clog2(FIFO_DEPTH + 1) + 1)'(issue_valid && issue_used && output_pass)
-          - ($clog2(FIFO_DEPTH + 1) + 1)'(out_valid && out_ready);
-    end
-  end
-
-  assign credit_ok = outstanding < ($clog2(FIFO_DEPTH + 1) + 1)'(FIFO_DEPTH);
-
-  // ---------------------------------------------------------------------------
-  // SOUND ERROR
-  // ---------------------------------------------------------------------------
-  logic [10:1]            pn;
-  logic                   sound_pass;
-  logic                   s19_valid;
-  logic                   s19_end;
-  logic [K_W-1:0]         s19_k;
-  logic [2*Z_W+1:0]       s19_square_re;
-  logic [2*Z_W+1:0]       s19_square_im;
-  logic                   s20_valid;
-  logic                   s20_end;
-  logic [K_W-1:0]         s20_k;
-  logic [7:0]             s20_error;
-  logic                   sound_hold_valid;
-  logic                   sound_flush;
-  logic [K_W-1:0]         sound_hold_k;
-  logic [7:0]             sound_hold_error;
-  logic signed [Z_W+1:0]  expected;
-  logic signed [Z_W+1:0]  error_re;
-
-  assign sound_pass = pass_kind == PASS_DATA && pass_tok.kind == SYM_SOUND;
-  assign expected = pn[1] ? (Z_W + 2)'(1 << (Z_W - 3)) : -(Z_W + 2)'(1 << (Z_W - 3));
-  assign error_re = (Z_W + 2)'(eq3_re) - expected;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pn <= '1;
-      s19_valid <= 1'b0;
-      s19_end <= 1'b0;
-      s20_valid <= 1'b0;
-      s20_end <= 1'b0;
-    end else begin
-      if (pass_start && pass_tok.kind == SYM_SOUND && pass_tok.sym_idx == '0) begin
-        pn <= '1;
-      end else if (valid[STAGES] && ctl[STAGES].used && sound_pass) begin
-        pn <= {pn[9:1], pn[10] ^ pn[3]};
-      end
-      s19_valid <= valid[STAGES] && ctl[STAGES].used && sound_pass;
-      s19_end <= valid[STAGES] && ctl[STAGES].last && sound_pass;
-      s20_valid <= s19_valid;
-      s20_end <= s19_end;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic [2*Z_W+2:0] energy;
-    float_t           unused_energy_float;
-    s19_k <= ctl[STAGES].k;
-    s19_square_re <= (2 * Z_W + 2)'(error_re * error_re);
-    s19_square_im <= (2 * Z_W + 2)'(eq3_im * eq3_im);
-    energy = (2 * Z_W + 3)'(s19_square_re) + (2 * Z_W + 3)'(s19_square_im);
-    unused_energy_float = to_float(FLOAT_IN_W'(energy));
-    s20_k <= s19_k;
-    if (energy < (2 * Z_W + 3)'(16)) begin
-      s20_error <= 8'h00;
-    end else if (unused_energy_float.exponent > FLOAT_X_W'(15)) begin
-      s20_error <= 8'hFF;
-    end else begin
-      s20_error <= {4'(unused_energy_float.exponent), unused_energy_float.mantissa};
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sound_hold_valid <= 1'b0;
-      sound_flush <= 1'b0;
-    end else begin
-      if (s20_valid) begin
-        sound_hold_valid <= 1'b1;
-        sound_flush <= s20_end;
-      end else if (sound_flush || s20_end) begin
-        sound_hold_valid <= 1'b0;
-        sound_flush <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s20_valid) begin
-      sound_hold_k <= s20_k;
-      sound_hold_error <= s20_error;
-    end
-  end
-
-  assign sound_valid = sound_flush || (sound_hold_valid && (s20_valid || s20_end));
-  assign sound_last = sound_flush || (!s20_valid && s20_end);
-  assign sound_carrier = sound_hold_k;
-  assign sound_error = sound_hold_error;
-  assign sound_tok = pass_tok;
 
   // ---------------------------------------------------------------------------
   // TRACKING
@@ -1050,36 +627,16 @@ module nks_chest #(
   );
 
   assign pipe_busy = |valid || n10_valid || n11_valid || n12_valid || n13_valid || track_busy ||
-      hold_valid || s19_valid || s19_end || s20_valid || s20_end || sound_hold_valid;
+      output_busy;
   assign idle = walk_idle && banks_empty && !out_valid;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  a_fifo_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> fifo_ready);
-
-  a_token_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_start && output_pass |-> tok_ready);
-
-  a_token_with_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> tok_valid);
-
-  a_output_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_data) && $stable(out_last) && $stable(out_tok));
-
   a_coefficient_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) valid[COEF_STAGE] && pass_kind != PASS_DATA |-> recip_valid);
 
   a_no_coef_conflict :
   assert property (@(posedge clk) disable iff (!rst_n) !(coef_write && coef_read_en));
-
-  a_outstanding_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      outstanding <= ($clog2(FIFO_DEPTH + 1) + 1)'(FIFO_DEPTH));
-
-  a_end_flushes_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) end_in && !beat_in |-> hold_valid);
 
 endmodule

@@ -10,12 +10,12 @@ module nks_chest_banks #(
     input logic rst_n,
 
     // FFT output
-    input logic                                   fft_valid,
-    input logic signed [                 Y_W-1:0] fft_re,
-    input logic signed [                 Y_W-1:0] fft_im,
+    input logic                                fft_valid,
+    input logic signed [              Y_W-1:0] fft_re,
+    input logic signed [              Y_W-1:0] fft_im,
     input logic        [nks_pkg::FFT_LOG2-1:0] fft_bin,
-    input logic                                   fft_last,
-    input fft_tok_t                               fft_tok,
+    input logic                                fft_last,
+    input fft_tok_t                            fft_tok,
 
     // Claims by the sync unit
     output logic bank_ready,
@@ -25,13 +25,13 @@ module nks_chest_banks #(
     input logic preamble_half,
 
     // Oldest full bank
-    output logic        head_valid,
-    output fft_tok_t    head_tok,
-    output logic        head_half,
-    input  logic        head_release,
-    input  logic              read_en,
-    input  logic [ADDR_W-1:0] read_addr,
-    output logic [WORD_W-1:0] read_data,
+    output logic                  head_valid,
+    output fft_tok_t              head_tok,
+    output logic                  head_half,
+    input  logic                  head_release,
+    input  logic                  read_en,
+    input  logic     [ADDR_W-1:0] read_addr,
+    output logic     [WORD_W-1:0] read_data,
 
     output logic empty
 );
@@ -46,7 +46,7 @@ module nks_chest_banks #(
   logic     [1:0] full;
   logic           fill_bank;
   logic           head_bank;
-  fft_tok_t       bank_tok  [2];
+  fft_tok_t       bank_tok     [2];
   logic     [1:0] bank_half;
   logic           receive;
   logic           write_sample;

@@ -96,7 +96,7 @@ package nks_chest_pkg;
   typedef struct packed {
     logic zero;
     logic saturate;
-    logic [13:0] product;
+    logic [13:0] mantissa_product;
     logic signed [FLOAT_X_W+1:0] exponent;
   } ratio_t;
 
@@ -104,7 +104,7 @@ package nks_chest_pkg;
     ratio_t result;
     result.zero = numerator.zero;
     result.saturate = denominator.zero;
-    result.product = 14'({1'b1, numerator.mantissa} * INV_MANTISSA[denominator.mantissa]);
+    result.mantissa_product = 14'({1'b1, numerator.mantissa} * INV_MANTISSA[denominator.mantissa]);
     result.exponent = (FLOAT_X_W + 2)'(int'(numerator.exponent) - int'(denominator.exponent) + offset);
     return result;
   endfunction
@@ -113,8 +113,8 @@ package nks_chest_pkg;
   function automatic logic [7:0] weight(ratio_t value);
     int         exponent;
     logic [3:0] mantissa;
-    exponent = int'(value.exponent) + (value.product[13] ? 3 : 2);
-    mantissa = value.product[13] ? value.product[12:9] : value.product[11:8];
+    exponent = int'(value.exponent) + (value.mantissa_product[13] ? 3 : 2);
+    mantissa = value.mantissa_product[13] ? value.mantissa_product[12:9] : value.mantissa_product[11:8];
     if (value.zero) begin
       return 8'h00;
     end else if (value.saturate || exponent > 15) begin
@@ -153,7 +153,7 @@ package nks_chest_pkg;
 
   // Multiply by 2^shift: rounding for a negative shift, saturation to width for a positive one
   function automatic logic signed [WIDE-1:0] scale(logic signed [WIDE-1:0] value, int shift,
-                                                  int width);
+                                                   int width);
     if (shift < 0) begin
       return saturate(round_shift(value, -shift), width);
     end

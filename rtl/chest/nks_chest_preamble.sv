@@ -9,20 +9,20 @@ module nks_chest_preamble #(
     input logic clk,
     input logic rst_n,
 
-    input logic                                   fft_valid,
-    input logic signed [                 Y_W-1:0] fft_re,
-    input logic signed [                 Y_W-1:0] fft_im,
+    input logic                                fft_valid,
+    input logic signed [              Y_W-1:0] fft_re,
+    input logic signed [              Y_W-1:0] fft_im,
     input logic        [nks_pkg::FFT_LOG2-1:0] fft_bin,
-    input logic                                   fft_last,
-    input fft_tok_t                               fft_tok,
+    input logic                                fft_last,
+    input fft_tok_t                            fft_tok,
 
     input logic signed [SLOPE_W-1:0] slope_in,
 
     // Estimate of the current half, read by the walker
     output logic current_half,
-    input  logic read_en,
-    input  logic read_half,
-    input  logic [7:0] read_m,
+    input logic read_en,
+    input logic read_half,
+    input logic [7:0] read_m,
     output logic signed [H_W-1:0] read_re,
     output logic signed [H_W-1:0] read_im,
 
@@ -53,68 +53,68 @@ module nks_chest_preamble #(
   // PIPELINE
   // ---------------------------------------------------------------------------
   // Stage 1: bin, its phase and its window turn
-  logic                 s1_valid;
-  logic                 s1_last;
-  logic signed [Y_W-1:0] s1_re;
-  logic signed [Y_W-1:0] s1_im;
-  logic [7:0]           s1_m;
-  logic [2:0]           s1_phase;
-  logic [8:0]           s1_turn;
-  logic [8:0]           turn_step;
+  logic                        s1_valid;
+  logic                        s1_last;
+  logic signed [      Y_W-1:0] s1_re;
+  logic signed [      Y_W-1:0] s1_im;
+  logic        [          7:0] s1_m;
+  logic        [          2:0] s1_phase;
+  logic        [          8:0] s1_turn;
+  logic        [          8:0] turn_step;
 
   // Turn stages: the block is aligned with the FC window, which leaves carrier
   // 8m turned by m * (G - 504) / 512 against the window-free estimate.
-  logic                 t2_valid;
-  logic                 t2_last;
-  logic                 t3_valid;
-  logic                 t3_last;
-  logic                 t4_valid;
-  logic                 t4_last;
-  logic signed [Y_W-1:0] t2_re;
-  logic signed [Y_W-1:0] t2_im;
-  logic [7:0]           t2_m;
-  logic [2:0]           t2_phase;
-  logic [1:0]           t2_quadrant;
-  logic [15:0]          sine_low;
-  logic [15:0]          sine_high;
-  logic signed [16:0]   t2_cos;
-  logic signed [16:0]   t2_sin;
-  logic signed [Y_W+16:0] t3_re_cos;
-  logic signed [Y_W+16:0] t3_im_sin;
-  logic signed [Y_W+16:0] t3_re_sin;
-  logic signed [Y_W+16:0] t3_im_cos;
-  logic [7:0]           t3_m;
-  logic [2:0]           t3_phase;
-  logic signed [Y_W:0]  t4_re;
-  logic signed [Y_W:0]  t4_im;
-  logic [7:0]           t4_m;
-  logic [2:0]           t4_phase;
+  logic                        t2_valid;
+  logic                        t2_last;
+  logic                        t3_valid;
+  logic                        t3_last;
+  logic                        t4_valid;
+  logic                        t4_last;
+  logic signed [      Y_W-1:0] t2_re;
+  logic signed [      Y_W-1:0] t2_im;
+  logic        [          7:0] t2_m;
+  logic        [          2:0] t2_phase;
+  logic        [          1:0] t2_quadrant;
+  logic        [         15:0] sine_low;
+  logic        [         15:0] sine_high;
+  logic signed [         16:0] t2_cos;
+  logic signed [         16:0] t2_sin;
+  logic signed [     Y_W+16:0] t3_re_cos;
+  logic signed [     Y_W+16:0] t3_im_sin;
+  logic signed [     Y_W+16:0] t3_re_sin;
+  logic signed [     Y_W+16:0] t3_im_cos;
+  logic        [          7:0] t3_m;
+  logic        [          2:0] t3_phase;
+  logic signed [        Y_W:0] t4_re;
+  logic signed [        Y_W:0] t4_im;
+  logic        [          7:0] t4_m;
+  logic        [          2:0] t4_phase;
 
   // Stage 2: quarter turn, then sum or product
-  logic                 s2_valid;
-  logic                 s2_last;
-  logic                 s2_odd;
-  logic [7:0]           s2_m;
-  logic signed [H_W+14:0] s2_re;
-  logic signed [H_W+14:0] s2_im;
+  logic                        s2_valid;
+  logic                        s2_last;
+  logic                        s2_odd;
+  logic        [          7:0] s2_m;
+  logic signed [     H_W+14:0] s2_re;
+  logic signed [     H_W+14:0] s2_im;
 
   // Stage 3: estimate written
-  logic                 s3_valid;
-  logic                 s3_last;
-  logic signed [H_W-1:0] s3_re;
-  logic signed [H_W-1:0] s3_im;
+  logic                        s3_valid;
+  logic                        s3_last;
+  logic signed [      H_W-1:0] s3_re;
+  logic signed [      H_W-1:0] s3_im;
 
   // Stage 4: power
-  logic                 s4_valid;
-  logic                 s4_last;
-  logic [2*H_W-1:0]     s4_square_re;
-  logic [2*H_W-1:0]     s4_square_im;
+  logic                        s4_valid;
+  logic                        s4_last;
+  logic        [    2*H_W-1:0] s4_square_re;
+  logic        [    2*H_W-1:0] s4_square_im;
 
-  logic                 s5_last;
-  logic [ACC_W-1:0]     power_sum;
-  logic                 write_half;
+  logic                        s5_last;
+  logic        [    ACC_W-1:0] power_sum;
+  logic                        write_half;
   logic signed [FFT_EXP_W-1:0] block_exponent;
-  logic signed [SLOPE_W-1:0] block_slope;
+  logic signed [  SLOPE_W-1:0] block_slope;
 
   nks_rom #(
       .DEPTH(nks_chest_tables_pkg::PHASE_DEPTH),
@@ -130,36 +130,36 @@ module nks_chest_preamble #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
-      s1_last <= 1'b0;
+      s1_last  <= 1'b0;
       t2_valid <= 1'b0;
-      t2_last <= 1'b0;
+      t2_last  <= 1'b0;
       t3_valid <= 1'b0;
-      t3_last <= 1'b0;
+      t3_last  <= 1'b0;
       t4_valid <= 1'b0;
-      t4_last <= 1'b0;
+      t4_last  <= 1'b0;
       s2_valid <= 1'b0;
-      s2_last <= 1'b0;
+      s2_last  <= 1'b0;
       s3_valid <= 1'b0;
-      s3_last <= 1'b0;
+      s3_last  <= 1'b0;
       s4_valid <= 1'b0;
-      s4_last <= 1'b0;
-      s5_last <= 1'b0;
+      s4_last  <= 1'b0;
+      s5_last  <= 1'b0;
     end else begin
       s1_valid <= preamble_sample && syncp_bin;
-      s1_last <= preamble_sample && fft_last;
+      s1_last  <= preamble_sample && fft_last;
       t2_valid <= s1_valid;
-      t2_last <= s1_last;
+      t2_last  <= s1_last;
       t3_valid <= t2_valid;
-      t3_last <= t2_last;
+      t3_last  <= t2_last;
       t4_valid <= t3_valid;
-      t4_last <= t3_last;
+      t4_last  <= t3_last;
       s2_valid <= t4_valid;
-      s2_last <= t4_last;
+      s2_last  <= t4_last;
       s3_valid <= s2_valid;
-      s3_last <= s2_last;
+      s3_last  <= s2_last;
       s4_valid <= s3_valid;
-      s4_last <= s3_last;
-      s5_last <= s4_last;
+      s4_last  <= s3_last;
+      s5_last  <= s4_last;
     end
   end
 

@@ -13,11 +13,11 @@ module nks_chest_recip #(
     input logic signed [H_W-1:0] in_re,
     input logic signed [H_W-1:0] in_im,
 
-    output logic                  out_valid,
-    output logic signed [C_W-1:0] out_re,
-    output logic signed [C_W-1:0] out_im,
-    output logic [5:0]            out_log,    // p = floor(log2 |H|^2)
-    output nks_chest_pkg::float_t out_power
+    output logic                            out_valid,
+    output logic signed           [C_W-1:0] out_re,
+    output logic signed           [C_W-1:0] out_im,
+    output logic                  [    5:0] out_log,    // p = floor(log2 |H|^2)
+    output nks_chest_pkg::float_t           out_power
 );
 
   import nks_chest_pkg::*;
@@ -61,9 +61,9 @@ module nks_chest_recip #(
   // NORMALIZE
   // ---------------------------------------------------------------------------
   int                    top;
-  logic [X_W-1:0]        norm;
-  logic [X_W-1:0]        n3_x;
-  logic [5:0]            n3_log;
+  logic        [X_W-1:0] norm;
+  logic        [X_W-1:0] n3_x;
+  logic        [    5:0] n3_log;
   float_t                n3_power;
   logic signed [H_W-1:0] n3_re;
   logic signed [H_W-1:0] n3_im;
@@ -93,18 +93,18 @@ module nks_chest_recip #(
   // ---------------------------------------------------------------------------
   // NEWTON-RAPHSON STEP
   // ---------------------------------------------------------------------------
-  logic [X_W-1:0]        seed;
-  logic [X_W-1:0]        n4_seed;
-  logic [2*X_W-1:0]      n4_product;
-  logic [X_W-1:0]        n5_seed;
-  logic [X_W:0]          n5_error;
-  logic [2*X_W+1:0]      n6_product;
-  logic [X_W-1:0]        recip;
+  logic        [  X_W-1:0] seed;
+  logic        [  X_W-1:0] n4_seed;
+  logic        [2*X_W-1:0] n4_product;
+  logic        [  X_W-1:0] n5_seed;
+  logic        [    X_W:0] n5_error;
+  logic        [2*X_W+1:0] n6_product;
+  logic        [  X_W-1:0] recip;
 
-  logic [5:0]            log_pipe  [4:7];
-  float_t                power_pipe[4:7];
-  logic signed [H_W-1:0] re_pipe   [4:6];
-  logic signed [H_W-1:0] im_pipe   [4:6];
+  logic        [      5:0] log_pipe   [4:7];
+  float_t                  power_pipe [4:7];
+  logic signed [  H_W-1:0] re_pipe    [4:6];
+  logic signed [  H_W-1:0] im_pipe    [4:6];
 
   assign seed = nks_chest_tables_pkg::SEED[n3_x[15:10]];
 

@@ -14,9 +14,9 @@ module nks_chest_track #(
     input logic                  in_end,
     input logic signed [Z_W-1:0] in_re,
     input logic signed [Z_W-1:0] in_im,
-    input logic [           3:0] in_code,
-    input logic [       K_W-1:0] in_k,
-    input logic                  enable,   // payload or sound symbol, not erased
+    input logic        [    3:0] in_code,
+    input logic        [K_W-1:0] in_k,
+    input logic                  enable,    // payload or sound symbol, not erased
     input logic                  band,
 
     output logic                      update_valid,
@@ -51,8 +51,8 @@ module nks_chest_track #(
   // ---------------------------------------------------------------------------
   logic signed [Z_W+15:0] t1_grid_re;
   logic signed [Z_W+15:0] t1_grid_im;
-  logic [3:0]             t1_code;
-  logic [K_W-1:0]         k_pipe[1:6];
+  logic        [     3:0] t1_code;
+  logic        [ K_W-1:0] k_pipe     [1:6];
 
   always_ff @(posedge clk) begin
     t1_grid_re <= in_re * $signed({1'b0, grid_gain(in_code)});
@@ -70,7 +70,7 @@ module nks_chest_track #(
   logic signed [17:0] t2_grid_im;
   logic signed [ 7:0] t2_level_re;
   logic signed [ 7:0] t2_level_im;
-  logic [3:0]         t2_code;
+  logic        [ 3:0] t2_code;
 
   assign grid_re = 18'((t1_grid_re + (Z_W + 16)'(2048)) >>> 12);
   assign grid_im = 18'((t1_grid_im + (Z_W + 16)'(2048)) >>> 12);
@@ -86,14 +86,14 @@ module nks_chest_track #(
   // ---------------------------------------------------------------------------
   // PHASE ERROR
   // ---------------------------------------------------------------------------
-  logic signed [25:0] t3_cross_a;
-  logic signed [25:0] t3_cross_b;
-  logic [3:0]         t3_code;
-  logic signed [26:0] t4_cross;
-  logic [16:0]        t4_scale;
-  logic signed [44:0] t5_product;
-  logic signed [15:0] t6_error;
-  logic signed [27:0] t7_moment;
+  logic signed [     25:0] t3_cross_a;
+  logic signed [     25:0] t3_cross_b;
+  logic        [      3:0] t3_code;
+  logic signed [     26:0] t4_cross;
+  logic        [     16:0] t4_scale;
+  logic signed [     44:0] t5_product;
+  logic signed [     15:0] t6_error;
+  logic signed [     27:0] t7_moment;
   logic signed [ACC_W-1:0] moment_sum;
 
   always_ff @(posedge clk) begin
@@ -116,11 +116,11 @@ module nks_chest_track #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      moment_sum <= '0;
-      gain_valid <= 1'b0;
+      moment_sum   <= '0;
+      gain_valid   <= 1'b0;
       update_valid <= 1'b0;
     end else begin
-      gain_valid <= finish[STAGES-1];
+      gain_valid   <= finish[STAGES-1];
       update_valid <= gain_valid;
       if (finish[STAGES-1]) begin
         moment_sum <= '0;

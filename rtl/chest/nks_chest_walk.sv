@@ -18,21 +18,21 @@ module nks_chest_walk #(
     input logic rst_n,
 
     // Frequency-domain buffer
-    input  logic           head_valid,
-    input  fft_tok_t       head_tok,
-    input  logic           head_half,
-    output logic           head_release,
-    output logic           read_en,
-    output logic [K_W-1:0] read_addr,
+    input  logic               head_valid,
+    input  fft_tok_t           head_tok,
+    input  logic               head_half,
+    output logic               head_release,
+    output logic               read_en,
+    output logic     [K_W-1:0] read_addr,
 
     // Preamble estimate
-    output logic                                  pre_read_en,
-    output logic                                  pre_read_half,
-    output logic                 [           7:0] pre_read_m,
-    input  logic signed          [       H_W-1:0] pre_re,
-    input  logic signed          [       H_W-1:0] pre_im,
-    input  logic signed          [   SLOPE_W-1:0] pre_slope      [2],
-    input  logic signed [nks_pkg::FFT_EXP_W-1:0] pre_exponent   [2],
+    output logic                                 pre_read_en,
+    output logic                                 pre_read_half,
+    output logic        [                   7:0] pre_read_m,
+    input  logic signed [               H_W-1:0] pre_re,
+    input  logic signed [               H_W-1:0] pre_im,
+    input  logic signed [           SLOPE_W-1:0] pre_slope    [2],
+    input  logic signed [nks_pkg::FFT_EXP_W-1:0] pre_exponent [2],
 
     // Frame information and FC reference
     input  logic       frame_valid,
@@ -48,34 +48,34 @@ module nks_chest_walk #(
     input  nm_read_rsp_t nm_rsp,
 
     // Pipeline status
-    input logic credit_ok,
-    input logic pipe_busy,
+    input logic                      credit_ok,
+    input logic                      pipe_busy,
     input logic                      track_valid,
     input logic signed [DRIFT_W-1:0] track_drift,
     input logic signed [SLOPE_W-1:0] track_slope,
 
     // Pass
-    output nks_chest_pkg::pass_e pass_kind,
-    output sym_tok_t             pass_tok,
-    output logic                 pass_start,
-    output logic                 pass_band,
-    output logic signed [5:0]    pass_exp_diff,
-    output logic                 pass_half,
+    output nks_chest_pkg::pass_e       pass_kind,
+    output sym_tok_t                   pass_tok,
+    output logic                       pass_start,
+    output logic                       pass_band,
+    output logic signed          [5:0] pass_exp_diff,
+    output logic                       pass_half,
 
     // Issued carrier
     output logic                  issue_valid,
-    output logic [       K_W-1:0] issue_k,
+    output logic        [K_W-1:0] issue_k,
     output logic                  issue_used,
     output logic                  issue_fc_only,
-    output logic [           3:0] issue_out_code,
-    output logic [           3:0] issue_slice_code,
-    output logic [          11:0] issue_angle,
-    output logic [           2:0] issue_frac,
+    output logic        [    3:0] issue_out_code,
+    output logic        [    3:0] issue_slice_code,
+    output logic        [   11:0] issue_angle,
+    output logic        [    2:0] issue_frac,
     output logic signed [H_W-1:0] issue_low_re,
     output logic signed [H_W-1:0] issue_low_im,
     output logic signed [H_W-1:0] issue_high_re,
     output logic signed [H_W-1:0] issue_high_im,
-    output logic [           2:0] issue_x_angle,
+    output logic        [    2:0] issue_x_angle,
     output logic                  issue_group_end,
     output logic                  issue_end,
 
@@ -99,26 +99,26 @@ module nks_chest_walk #(
 
   localparam logic [K_W-1:0] FIRST = K_W'(FIRST_CARRIER);
 
-  state_e                      state;
-  logic signed [  DRIFT_W-1:0] drift;
-  logic signed [  SLOPE_W-1:0] slope;
-  logic signed [SLOPE_W+14:0]  advance;
-  logic signed [  DRIFT_W-1:0] ramp;
-  logic        [  DRIFT_W-1:0] phase;
-  logic        [      K_W-1:0] carrier;
-  logic        [      K_W-1:0] last_carrier;
-  frame_tok_t                  frame_info;
-  logic                        unused_fields;
-  logic                        frame_info_valid;
+  state_e                     state;
+  logic signed [ DRIFT_W-1:0] drift;
+  logic signed [ SLOPE_W-1:0] slope;
+  logic signed [SLOPE_W+14:0] advance;
+  logic signed [ DRIFT_W-1:0] ramp;
+  logic        [ DRIFT_W-1:0] phase;
+  logic        [     K_W-1:0] carrier;
+  logic        [     K_W-1:0] last_carrier;
+  frame_tok_t                 frame_info;
+  logic                       unused_fields;
+  logic                       frame_info_valid;
 
   // ---------------------------------------------------------------------------
   // FRAME INFORMATION
   // ---------------------------------------------------------------------------
-  logic frame_match;
-  logic fc_failed;
+  logic                       frame_match;
+  logic                       fc_failed;
 
   assign frame_match = frame_info_valid && frame_info.frame_id == pass_tok.frame_id;
-  assign fc_failed = frame_match && frame_info.fc_fail;
+  assign fc_failed   = frame_match && frame_info.fc_fail;
 
   // A new FC forgets the last frame's information, so a reused frame ID never matches.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,10 +140,10 @@ module nks_chest_walk #(
   // ---------------------------------------------------------------------------
   // CARRIER GROUPS
   // ---------------------------------------------------------------------------
-  logic [        7:0] mask_now;
-  logic [       31:0] codes_now;
-  logic [        7:0] mask_next;
-  logic [       31:0] codes_next;
+  logic        [    7:0] mask_now;
+  logic        [   31:0] codes_now;
+  logic        [    7:0] mask_next;
+  logic        [   31:0] codes_next;
   logic signed [H_W-1:0] low_re;
   logic signed [H_W-1:0] low_im;
   logic signed [H_W-1:0] high_re;
@@ -155,10 +155,10 @@ module nks_chest_walk #(
   logic                  issue;
   logic                  group_first;
   logic                  group_last;
-  logic [K_W-4:0]        group;
-  logic [K_W-3:0]        estimate_m;
+  logic        [K_W-4:0] group;
+  logic        [K_W-3:0] estimate_m;
   logic                  used;
-  logic [3:0]            map_code;
+  logic        [    3:0] map_code;
 
   assign group = carrier[K_W-1:3];
   assign group_first = carrier[2:0] == 3'd0 || carrier == FIRST;
@@ -187,14 +187,14 @@ module nks_chest_walk #(
       tm_req.group = (K_W - 2)'(FIRST_CARRIER / 8);
       nm_req.valid = 1'b1;
       nm_req.group = (K_W - 2)'(FIRST_CARRIER / 8);
-      pre_read_en = 1'b1;
+      pre_read_en  = 1'b1;
     end else if (issue && group_first) begin
       tm_req.valid = 1'b1;
       tm_req.group = (K_W - 2)'(group) + 1'b1;
       nm_req.valid = 1'b1;
       nm_req.group = (K_W - 2)'(group) + 1'b1;
-      pre_read_en = 1'b1;
-      pre_read_m = 8'(estimate_m);
+      pre_read_en  = 1'b1;
+      pre_read_m   = 8'(estimate_m);
     end
     tm_req.slot = pass_tok.map_slot;
   end
@@ -354,7 +354,7 @@ module nks_chest_walk #(
         ST_ADVANCE: begin
           if (pass_kind == PASS_FC) begin
             advance <= pre_slope[pass_half] * (SLOPE_W + 15)'(FC_TO_PREAMBLE + int'(pass_tok.gi));
-            slope <= pre_slope[pass_half];
+            slope   <= pre_slope[pass_half];
           end else if (pass_kind == PASS_DATA) begin
             advance <= slope * (SLOPE_W + 15)'(SYMBOL_BODY + int'(pass_tok.gi));
           end else begin
@@ -470,7 +470,9 @@ module nks_chest_walk #(
 
   a_reference_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reenc_valid && !reenc_ready |=> reenc_valid && $stable(reenc_beat));
+      reenc_valid && !reenc_ready |=> reenc_valid && $stable(
+      reenc_beat
+  ));
 
   a_walk_in_band :
   assert property (@(posedge clk) disable iff (!rst_n)
