@@ -42,6 +42,8 @@ struct Scenario {
   bool fc_fail = false;
   int reset_at = -1;  // payload symbol during whose output reset is asserted
   double ready = 0.7;
+  int preamble_exponent = 7;  // block exponents, 7 as the sync unit feeds them
+  int symbol_exponent = 7;
 };
 
 struct Frame {
@@ -150,6 +152,7 @@ Frame build_frame(Bench &tb, int id, const Scenario &sc) {
     Complex y = kGain * std::sqrt(8.0) * f.channel[k] * std::polar(1.0, nks::reference_phase(k) * kPi / 4) *
                     std::polar(1.0, 2 * kPi * k * (f.fc_gi - 504) / 4096) +
                 0.5 * Complex(noise(tb.rng()), noise(tb.rng()));
+    y = std::ldexp(1.0, 7 - sc.preamble_exponent) * y;
     pre[k] = {quantize(y.real()), quantize(y.imag())};
   }
   f.blocks.push_back(pre);
@@ -161,6 +164,7 @@ Frame build_frame(Bench &tb, int id, const Scenario &sc) {
       Complex x(f.points[s][k].re / 8192.0, f.points[s][k].im / 8192.0);
       Complex y = kGain * f.channel[k] * x * window(k) * std::polar(1.0, 2 * kPi * k * late / 4096);
       if (std::abs(x) > 0) y += Complex(noise(tb.rng()), noise(tb.rng()));
+      y = std::ldexp(1.0, 7 - sc.symbol_exponent) * y;
       bins[k] = {quantize(y.real()), quantize(y.imag())};
     }
     f.blocks.push_back(bins);
@@ -186,7 +190,7 @@ class Reference {
     band50_ = frame.sc.band50;
     for (int m = 10; m <= 153; ++m) {
       const nks::Cint &y = frame.blocks[0][8 * m];
-      hp_[m] = Complex(y.re, y.im) * std::polar(1.0, -nks::reference_phase(8 * m) * kPi / 4) *
+      hp_[m] = std::ldexp(1.0, frame.sc.preamble_exponent - 7) * Complex(y.re, y.im) * std::polar(1.0, -nks::reference_phase(8 * m) * kPi / 4) *
                std::polar(1.0, -2 * kPi * 8 * m * (frame.fc_gi - 504) / 4096) / std::sqrt(8.0);
       preamble_power_ += std::norm(hp_[m]);
     }
@@ -208,7 +212,7 @@ class Reference {
   Complex ramped(int symbol, int k) const {
     const nks::Cint &y = f_.blocks[symbol + 1][k];
     double tau = drift_ - f_.offsets[symbol] + 496;
-    return Complex(y.re, y.im) * std::polar(1.0, 2 * kPi * k * tau / 4096);
+    return std::ldexp(1.0, f_.sc.symbol_exponent - 7) * Complex(y.re, y.im) * std::polar(1.0, 2 * kPi * k * tau / 4096);
   }
 
   Expected fc_symbol() {
@@ -377,6 +381,15 @@ class Harness {
       Scenario failed = sc;
       failed.fc_fail = true;
       frames = {failed, sc};
+    } else if (mode_ == "exponent") {
+      // Bins that carry their scale in the block exponent, finer in the
+      // preamble and coarser in the symbols
+      sc.preamble_exponent = 6;
+      sc.symbol_exponent = 8;
+      frames = {sc};
+      frames.push_back(sc);
+      frames[1].preamble_exponent = 8;
+      frames[1].symbol_exponent = 6;
     } else if (mode_ == "rate") {
       sc.band50 = true;
       sc.notches = 0;
@@ -471,7 +484,7 @@ class Harness {
       for (int i = 0; i < 20; ++i) step();
     }
     d.fft_inverse = 0;
-    d.fft_exponent = 7;
+    d.fft_exponent = kind == kKindPreamble ? frame_->sc.preamble_exponent : frame_->sc.symbol_exponent;
     d.fft_frame_id = frame_->id;
     d.fft_kind = kind;
     d.fft_sym_idx = sym_idx;

@@ -8,7 +8,7 @@ chest_bands_F     := $(CHEST_F)
 chest_bands_CPP   := dv/unit/chest/chest_tb.cpp
 chest_bands_MODEL := yes
 chest_bands_RUNS  := "+mode=30m +seed=1" "+mode=50m +seed=2 +verilator+rand+reset+2 +verilator+seed+2" \
-                     "+mode=single +seed=3" "+mode=notch +seed=4"
+                     "+mode=single +seed=3" "+mode=notch +seed=4" "+mode=exponent +seed=5"
 
 # Erasure, window slips, sound frames, reset in mid-frame and a failed FC
 UNIT_TESTS += chest_events
