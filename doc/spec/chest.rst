@@ -495,7 +495,7 @@ Store              Words        Bits                   Wrapper
 ================== ============ ====================== ========================
 FFT banks          2 x 2,048    32                     ``nks_ram_1rw`` x 2
 Coefficients       2,048        43 (c, p, S)           ``nks_ram_1rw``
-Group noise        256          12                     ``nks_ram_1r1w``
+Group noise        256          13 (float)             ``nks_ram_1r1w``
 Preamble estimate  2 x 256      36                     ``nks_ram_1r1w``
 ================== ============ ====================== ========================
 
