@@ -399,8 +399,10 @@ class Harness {
     } else {
       tb_.fail("unknown mode " + mode_);
     }
+    double snr_db = static_cast<double>(tb_.plusarg("snr", 45));
     for (size_t i = 0; i < frames.size(); ++i) {
       frames[i].ready = mode_ == "rate" ? 1.0 : frames[i].ready;
+      frames[i].snr_db = snr_db;
       run_frame(build_frame(tb_, static_cast<int>(10 + i), frames[i]));
     }
     for (int i = 0; i < 50; ++i) tick();
