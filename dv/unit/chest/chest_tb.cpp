@@ -42,6 +42,7 @@ struct Scenario {
   bool fc_fail = false;
   int reset_at = -1;  // payload symbol during whose output reset is asserted
   double ready = 0.7;
+  bool fc_band50 = false;  // FC token in the 50 MHz band, which the sync unit never sends
   int preamble_exponent = 7;  // block exponents, 7 as the sync unit feeds them
   int symbol_exponent = 7;
 };
@@ -218,8 +219,10 @@ class Reference {
   Expected fc_symbol() {
     drift_ = eps_ * (4360 + f_.fc_gi);
     Expected e;
+    bool fc_band50 = f_.sc.fc_band50;
     for (int k : f_.used) {
-      if (!has_preamble(k)) {
+      if (!fc_band50 && k > nks::kLastCarrier30) break;
+      if (fc_band50 && k > 1224) {
         e.z.push_back(0);
         e.snr.push_back(-1);
       } else {
@@ -360,6 +363,7 @@ class Harness {
       frames = {sc};
       frames.push_back(sc);
       frames[1].band50 = true;
+      frames[1].fc_band50 = true;
     } else if (mode_ == "erased") {
       sc.erased = 1;
       sc.payload_symbols = 4;
@@ -492,7 +496,8 @@ class Harness {
     d.fft_sym_idx = sym_idx;
     d.fft_map_slot = 3;
     d.fft_robo = frame_->sc.robo ? 2 : 0;
-    d.fft_band = frame_->sc.band50;
+    // The sync unit knows the band only from the FC, so the FC symbol is in the 30 MHz band.
+    d.fft_band = kind == kKindFc ? frame_->sc.fc_band50 : frame_->sc.band50;
     d.fft_gi = gi;
     d.fft_sym_last = last_symbol;
     d.fft_erased = erased;
