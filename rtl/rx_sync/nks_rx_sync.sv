@@ -69,6 +69,7 @@ module nks_rx_sync #(
   localparam logic [INDEX_W-1:0] BOUNDARY_LIMIT = INDEX_W'(4096);
   localparam logic [INDEX_W-1:0] INFO_LIMIT = INDEX_W'(10240);
   localparam logic [INDEX_W-1:0] FRAME_TAIL = INDEX_W'(4591);  // window start to last frame sample
+  localparam logic [INDEX_W-1:0] TAIL_HOLD = INDEX_W'(2048);  // search waits for the last window read
   localparam int unsigned AGC_SETTLE = 16;
   localparam int unsigned AGC_HOLD = 528;
 
@@ -381,7 +382,8 @@ module nks_rx_sync #(
     FR_WINDOW_WAIT,
     FR_INFO,
     FR_PAY_DRIFT,
-    FR_END
+    FR_END,
+    FR_TAIL
   } frame_state_e;
 
   state_e       state;
@@ -780,14 +782,20 @@ module nks_rx_sync #(
                 cs_busy <= 1'b0;
               end
             end
-            default: begin
+            FR_END: begin
               // The last window can start after the frame's last sample when frame info was late.
               if (reached(written, frame_last)) begin
                 frame_end <= 1'b1;
                 frame_end_id <= frame_id;
+                cs_busy <= 1'b0;
+                frame_state <= FR_TAIL;
+              end
+            end
+            default: begin
+              // The correlator's reads would slow the last window's read, so search waits.
+              if (reached(written, frame_last + TAIL_HOLD)) begin
                 state <= ST_SEARCH;
                 restart <= 1'b1;
-                cs_busy <= 1'b0;
               end
             end
           endcase

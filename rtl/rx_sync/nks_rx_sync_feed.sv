@@ -40,7 +40,7 @@ module nks_rx_sync_feed #(
     output logic                    fft_drain
 );
 
-  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_DEPTH = 8;
 
   typedef struct packed {
     logic signed [FFT_W-1:0] re;
@@ -56,7 +56,7 @@ module nks_rx_sync_feed #(
   logic [       2:0] left_shift;
   logic [      11:0] issue_count;
   logic              issue_done;
-  logic [       2:0] in_flight;
+  logic [       3:0] in_flight;
   logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
   logic              room;
   logic              issue;
@@ -134,7 +134,7 @@ module nks_rx_sync_feed #(
     if (!rst_n) begin
       in_flight <= '0;
     end else begin
-      in_flight <= in_flight + 3'(issue) - 3'(push);
+      in_flight <= in_flight + 4'(issue) - 4'(push);
     end
   end
 

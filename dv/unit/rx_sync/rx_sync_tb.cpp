@@ -38,6 +38,7 @@ constexpr int kTimingOffset = 4252;
 constexpr long long kImpulseThreshold = 1LL << 25;
 constexpr int kInfoLimit = 10240;
 constexpr int kFrameTail = 4591;
+constexpr int kTailHold = 2048;
 
 // One block as it entered the FFT
 struct Block {
@@ -51,6 +52,8 @@ struct Block {
   int exponent = 0;
   std::vector<int> re;
   long start_sample = 0;  // samples written when its first sample was taken
+  long end_cycle = 0;     // cycle of its last sample
+  long start_cycle = 0;
 };
 
 // Frame information the harness returns for each FC block, in order
@@ -394,7 +397,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     }
     frame.frame_last = frame_last;
     run.frames.push_back(frame);
-    n0 = frame_last + 1;
+    n0 = frame_last + 1 + kTailHold;
     for (long k = n0; k < total; ++k) blank[k] = 0;
   }
   run.exact_until = total;
@@ -448,6 +451,7 @@ struct Epoch {
   std::vector<uint8_t> prs;
   std::vector<Block> blocks;
   std::vector<long> frame_end_samples;
+  std::vector<long> frame_end_cycles;
   std::vector<long> prs_detect_samples;
   std::vector<std::pair<long, long>> busy;  // cs_busy intervals in samples
   std::vector<int> sco;
@@ -568,7 +572,7 @@ class Harness {
       if (!in_reset) {
         if (dut.bank_take) {
           bench_.check(bank_release.size() < 2, "bank claimed while none was ready");
-          bank_release.push_back(long(bench_.cycle()) + long(bench_.uniform(6000, 30000)));
+          bank_release.push_back(long(bench_.cycle()) + long(bench_.uniform(2000, bench_.plusarg("bank_hold", 30000))));
           std::sort(bank_release.begin(), bank_release.end());
           pending_takes_++;
         }
@@ -589,6 +593,7 @@ class Harness {
             current.offset = static_cast<int8_t>(dut.tok_sample_offset);
             current.exponent = static_cast<int8_t>(dut.tok_exponent << 3) >> 3;
             current.start_sample = long(now.x.size());
+            current.start_cycle = long(bench_.cycle());
             block_open = true;
           }
           current.re.push_back(static_cast<int16_t>(dut.fft_re));
@@ -599,6 +604,7 @@ class Harness {
               info_due = long(bench_.cycle()) + long(bench_.uniform(4000, 12000));
               info_frame_id_ = current.frame_id;
             }
+            current.end_cycle = long(bench_.cycle());
             now.blocks.push_back(current);
             block_open = false;
           }
@@ -607,6 +613,7 @@ class Harness {
         if (dut.frame_end) {
           bench_.check(dut.afe_tick, "frame_end away from an afe_tick");
           now.frame_end_samples.push_back(long(now.x.size()) - 2);
+          now.frame_end_cycles.push_back(long(bench_.cycle()));
         }
         if (dut.prs_detect) now.prs_detect_samples.push_back(long(now.x.size()) - 1);
         if (dut.sco_valid) now.sco.push_back(static_cast<int16_t>(dut.sco_q));
@@ -695,8 +702,8 @@ int main(int argc, char **argv) {
   nks::Bench<Dut> &bench = harness.bench();
   const std::string scenario_name = [&]() {
     const uint64_t code = bench.plusarg("scenario", 0);
-    const char *names[] = {"frames", "tone", "impulse", "sco", "prs", "reset"};
-    return std::string(code < 6 ? names[code] : "frames");
+    const char *names[] = {"frames", "tone", "impulse", "sco", "prs", "reset", "fcfail"};
+    return std::string(code < 7 ? names[code] : "frames");
   }();
 
   Scenario s;
@@ -710,7 +717,7 @@ int main(int argc, char **argv) {
   std::vector<double> idle_lead(lead, 0.0);
 
   if (scenario_name == "frames" || scenario_name == "impulse" || scenario_name == "sco" ||
-      scenario_name == "reset") {
+      scenario_name == "reset" || scenario_name == "fcfail") {
     const int gi1 = scenario_name == "sco" ? 556 : int(bench.uniform(556, 1200));
     const int n1 = scenario_name == "sco" ? 5 : int(bench.uniform(1, 3));
     append(s.tx, idle_lead);
@@ -718,7 +725,7 @@ int main(int argc, char **argv) {
     append(s.tx, ppdu_samples(n1, gi1, s.fc_gi, level));
     s.plans.push_back(InfoPlan{false, n1, gi1, true});
     append(s.tx, std::vector<double>(4000, 0.0));
-    if (scenario_name == "frames" || scenario_name == "reset") {
+    if (scenario_name == "frames" || scenario_name == "reset" || scenario_name == "fcfail") {
       const int gi2 = int(bench.uniform(556, 4712));
       s.ppdu_starts.push_back(long(s.tx.size()));
       append(s.tx, ppdu_samples(1, gi2, s.fc_gi, level));
@@ -733,6 +740,7 @@ int main(int argc, char **argv) {
     if (scenario_name == "frames" && bench.chance(0.5)) {
       s.channel.taps = {nks::top::Tap{0, 1.0}, nks::top::Tap{3, 0.4}, nks::top::Tap{9, -0.2}};
     }
+    if (scenario_name == "fcfail") s.plans[0].fc_fail = true;
     if (scenario_name == "reset") {
       s.reset_at = s.channel.latency + s.ppdu_starts[0] + 5120 + 4096 + s.fc_gi + 2000;
       s.plans_after_reset = 1;
@@ -812,6 +820,27 @@ int main(int argc, char **argv) {
     bench.pass("prs_at=" + std::to_string(epoch.prs_detect_samples[0] - s.prs_slots[0].first));
   }
 
+  if (scenario_name == "fcfail") {
+    // The chapter leaves the sample at which search restarts after a failed FC to cycle
+    // timing, so the model covers the first frame up to its FC and the second is checked
+    // against the true timing and the block sequence.
+    const ModelRun model = run_model(epoch.x, s.fc_gi, s.plans, epoch.prs);
+    compare_with_model(bench, epoch, model, blocks_checked);
+    bench.check(model.stop_reason == "FC failed", "model stopped for " + model.stop_reason);
+    std::vector<int> kinds;
+    for (const Block &b : epoch.blocks) {
+      if (b.frame_id == 0) bench.check(b.kind != kKindSound && b.kind != kKindPayload, "payload read after a failed FC");
+      if (b.frame_id == 1 && b.kind != kKindProbe) kinds.push_back(b.kind);
+    }
+    bench.check(kinds.size() == size_t(2 + s.plans[1].sym_count), "second frame gave " +
+                                                                     std::to_string(kinds.size()) + " blocks");
+    bench.check(epoch.busy.size() == 2, "carrier sense rose " + std::to_string(epoch.busy.size()) + " times");
+    const long ppdu0_end = s.channel.latency + s.ppdu_starts[1] - 4000;
+    bench.check(epoch.busy[0].second < ppdu0_end - 2000, "carrier sense held after the failed FC");
+    bench.check(epoch.frame_end_samples.size() == 1, "frame_end after a failed FC");
+    bench.pass("blocks=" + std::to_string(blocks_checked) + " busy_end=" + std::to_string(epoch.busy[0].second));
+  }
+
   // Frames: the model decides every block, and the true PPDU start bounds the timing
   std::vector<InfoPlan> plans = s.plans;
   if (scenario_name == "reset") plans.erase(plans.begin(), plans.begin() + long(plans.size()) - 1);
@@ -824,7 +853,7 @@ int main(int argc, char **argv) {
       std::printf("  model frame nd %ld nc %ld F %ld M %d q %d last %ld probe %d\n", f.nd, f.nc, f.frame_start,
                   f.periods, f.q, f.frame_last, f.probe_pass);
     for (const Block &b : epoch.blocks)
-      std::printf("  rtl block %s at %ld agree %d\n", describe(b).c_str(), b.start_sample,
+      std::printf("  rtl block %s at %ld cycles %ld agree %d\n", describe(b).c_str(), b.start_sample, b.end_cycle - b.start_cycle,
                   b.kind == kKindProbe ? probe_agree(b.re) : -1);
     for (const Block &b : model.blocks)
       std::printf("  model block %s agree %d first %d\n", describe(b).c_str(), b.kind == kKindProbe ? probe_agree(b.re) : -1, b.re[0]);
@@ -886,5 +915,15 @@ int main(int argc, char **argv) {
     detail += " q=" + std::to_string(model.frames[0].q) + " q_true=" + std::to_string(int(q_true)) +
               " last_offset=" + std::to_string(last_offset);
   }
+  // Cycles from frame_end to the last payload sample entering the FFT, frame by frame
+  long tail = -1000000;
+  {
+    std::vector<long> last_ends;
+    for (const Block &b : epoch.blocks)
+      if (b.last && (b.kind == kKindSound || b.kind == kKindPayload)) last_ends.push_back(b.end_cycle);
+    for (size_t f = 0; f < epoch.frame_end_cycles.size() && f < last_ends.size(); ++f)
+      tail = std::max(tail, last_ends[f] - epoch.frame_end_cycles[f]);
+  }
+  detail += " tail=" + std::to_string(tail);
   bench.pass("blocks=" + std::to_string(blocks_checked) + detail + " model_stop=\"" + model.stop_reason + "\"");
 }

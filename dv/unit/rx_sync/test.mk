@@ -50,3 +50,11 @@ rx_sync_reset_CPP   := $(RX_SYNC_CPP)
 rx_sync_reset_MODEL := yes
 rx_sync_reset_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_reset_RUNS  := "+seed=51 +scenario=5" "+seed=52 +scenario=5 +verilator+rand+reset+2 +verilator+seed+52"
+
+UNIT_TESTS += rx_sync_fcfail
+rx_sync_fcfail_TOP   := nks_rx_sync_tb_top
+rx_sync_fcfail_F     := $(RX_SYNC_F)
+rx_sync_fcfail_CPP   := $(RX_SYNC_CPP)
+rx_sync_fcfail_MODEL := yes
+rx_sync_fcfail_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_fcfail_RUNS  := "+seed=61 +scenario=6" "+seed=62 +scenario=6"
