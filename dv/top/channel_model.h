@@ -25,7 +25,7 @@ struct Interferer {
 // mains period, and 0 is the positive-going zero crossing.
 struct ImpulseNoise {
   bool enabled = false;
-  double mains_period = 1666666.667;  // samples, 60 Hz at 100 MSa/s
+  double mains_period = 2000000.0;    // samples, 50 Hz as LINE_CFG resets
   double window_start = 0.25;         // phase window of the bursts
   double window_end = 0.30;           // below window_start means it wraps
   int bursts_per_cycle = 1;
