@@ -365,9 +365,9 @@ about 256 times the phase error in radians. Over the symbol
 band. A positive ``A`` means the points are turned ahead, so ``D`` is too
 large. This is a second-order loop with a gain of 1/2 on the timing and
 2^-16 on the slope per sample, which is 0.07 to 0.13 per symbol. Its poles
-lie at about 0.8 and 0.6, so it is stable with margin. Notches and loading
-lower the gain, by up to a factor of two. The update takes effect at the next symbol's start, before ``D``
-advances.
+lie no further than 0.82 from the origin, so it is stable with margin.
+Notches and loading lower the gain, by up to a factor of two. The update
+takes effect at the next symbol's start, before ``D`` advances.
 
 Sound symbols
 -------------
