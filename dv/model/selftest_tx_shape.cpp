@@ -254,6 +254,14 @@ void check_descriptor(Checker &checker, Random &random) {
   checker.check(frame.pbs[1].size() == 1056 && frame.pbs[1][8 * 131 + 7] == ((bodies[1][32] >> 31) & 1) &&
                     frame.pbs[0][0] == (bodies[0][0] & 1),
                 "body words to PB bits, octet 0 in bits 7:0");
+
+  // A short body is completed with zero octets and a long one is cut.
+  std::vector<std::vector<uint32_t>> uneven = {std::vector<uint32_t>(20, 0xffffffffu),
+                                               std::vector<uint32_t>(40, 0xffffffffu)};
+  const TxFrame cut = frame_from_descriptor(descriptor, uneven, 0x42, map, mask, 900);
+  bool zero_fill = cut.pbs[0].size() == 1056 && cut.pbs[1].size() == 1056;
+  for (size_t k = 0; zero_fill && k < 1056; ++k) zero_fill &= cut.pbs[0][k] == (k < 640 ? 1 : 0) && cut.pbs[1][k] == 1;
+  checker.check(zero_fill, "short bodies zero-filled, long bodies cut at 132 octets");
 }
 
 // A floating-point PPDU built separately from the mapper's bins: exact IFFT,
