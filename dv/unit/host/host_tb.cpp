@@ -471,9 +471,9 @@ uint64_t commit_latency(Harness &h) {
   }
 }
 
-MapWords random_map(Bench &b) {
+MapWords random_map(Bench &b, bool varied = false) {
   MapWords map{};
-  const int style = int(b.uniform(0, 3));
+  const int style = int(b.uniform(0, varied ? 1 : 3));
   for (int w = 0; w < kWords; ++w) {
     uint32_t word = 0;
     for (int k = 0; k < 8; ++k) {
@@ -1037,6 +1037,131 @@ void test_hold(Harness &h) {
   check_read_ports(h, model);
 }
 
+
+// Frames read their maps and the mask while commits are staged, walked and
+// held, so the walk loses cycles to the readers
+void test_busy(Harness &h) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  MapState model;
+  bool outstanding = false;
+  bool paused = false;
+  bool active = false;
+  bool transmit = false;
+  int slot = 0;
+  int remaining = 0;
+  int gap = 0;
+  int phase = 0;
+  bool tm_expected = false;
+  uint32_t tm_expect = 0;
+  uint32_t nm_expect = 0;
+  uint64_t reads = 0;
+  uint64_t pending_reads = 0;
+
+  // Every map loaded first, so a read served to the wrong client shows
+  for (int n = 0; n < kMaps; ++n) {
+    write_stage(h, model, random_map(b, true));
+    commit_map(h, model, n, int(b.uniform(0, 2)), int(b.uniform(kMinGi, kMaxGi)), false);
+  }
+
+  const std::function<void()> frames = [&] {
+    d.eval();
+    if (tm_expected) {
+      const uint32_t codes = transmit ? d.tx_tm_codes : d.rx_tm_codes;
+      const uint32_t mask = transmit ? d.tx_nm_mask : d.rx_nm_mask;
+      b.check(codes == tm_expect, "frame read slot " + std::to_string(slot) + ": " + hex(codes) + " expected " +
+                                      hex(tm_expect));
+      b.check(mask == nm_expect, "frame mask read");
+      ++reads;
+    }
+    tm_expected = false;
+    d.tx_tm_valid = d.rx_tm_valid = d.tx_nm_valid = d.rx_nm_valid = 0;
+    if (!active) {
+      if (gap > 0) {
+        --gap;
+      } else if (!paused && (!outstanding || d.commit_pending)) {
+        // A frame is sized with the committed table
+        active = true;
+        transmit = b.chance(0.5);
+        d.table_map = uint32_t(b.uniform(0, kMaps - 1));
+        d.eval();
+        slot = d.table_slot;
+        remaining = int(b.uniform(50, 1500));
+        phase = 0;
+        d.tx_in_flight = transmit;
+        d.rx_in_flight = !transmit;
+      }
+    } else if (--remaining == 0) {
+      active = false;
+      d.tx_in_flight = d.rx_in_flight = 0;
+      gap = int(b.uniform(0, 20));
+    }
+    if (active && phase++ % 8 == 0) {
+      const int group = int(b.uniform(0, kWords - 1));
+      if (transmit) {
+        d.tx_tm_valid = d.tx_nm_valid = 1;
+        d.tx_tm_slot = slot;
+        d.tx_tm_group = d.tx_nm_group = group;
+      } else {
+        d.rx_tm_valid = d.rx_nm_valid = 1;
+        d.rx_tm_slot = slot;
+        d.rx_tm_group = d.rx_nm_group = group;
+      }
+      tm_expected = true;
+      pending_reads += d.commit_pending;
+      tm_expect = model.slot[slot][group];
+      nm_expect = model.mask[group / 4] >> (8 * (group % 4)) & 0xff;
+    }
+  };
+  h.set_hook(frames);
+
+  for (int round = 0; round < 12; ++round) {
+    const bool mask_commit = round % 3 == 2;
+    const int n = int(b.uniform(0, kMaps - 1));
+    uint32_t cfg = 0;
+    if (mask_commit) {
+      MaskWords mask = random_mask(b);
+      const int band = int(b.uniform(0, 1));
+      for (int w = 0; w < kMaskWords; ++w) h.write_ok(uint16_t(0x1400 + 4 * w), mask[w]);
+      h.write_ok(0x0308, uint32_t(band));
+      model.mask_staged = mask;
+      model.band_staged = band;
+    } else {
+      write_stage(h, model, random_map(b, true));
+      cfg = uint32_t(b.uniform(0, 2)) | uint32_t(b.uniform(kMinGi, kMaxGi)) << 16;
+      h.write_ok(0x0304, cfg);
+    }
+    outstanding = true;
+    h.write_ok(0x0300, mask_commit ? 0x100u : uint32_t(n));
+    const uint32_t commit = h.wait_commit();
+    paused = true;
+    while (active) h.tick();
+    if (!(commit >> 30 & 1)) {
+      if (mask_commit) {
+        model.mask = model.mask_staged;
+        model.band = model.band_staged;
+        for (int m = 0; m < kMaps; ++m) {
+          model.info_a[m] = map_info_a(model.slot[model.slot_of_map[m]], model.mask, model.band);
+        }
+      } else {
+        const int old_slot = model.slot_of_map[n];
+        model.slot_of_map[n] = model.staging;
+        model.staging = old_slot;
+        model.info_a[n] = map_info_a(model.slot[model.slot_of_map[n]], model.mask, model.band);
+        model.info_b[n] = (cfg & 0x1fff0003) | 0x80000000u;
+      }
+    } else {
+      b.check(mask_commit && used_count(model.mask_staged, model.band_staged) < 128, "commit refused");
+    }
+    outstanding = false;
+    h.set_hook(nullptr);
+    check_committed(h, model);
+    h.set_hook(frames);
+    paused = false;
+  }
+  b.check(pending_reads > 1000, "too few frame reads during commits: " + std::to_string(pending_reads));
+}
+
 // STREAMS
 
 struct Record {
@@ -1351,6 +1476,8 @@ int main(int argc, char **argv) {
     test_commits(h, true);
   } else if (mode == "hold") {
     test_hold(h);
+  } else if (mode == "busy") {
+    test_busy(h);
   } else if (mode == "streams") {
     test_streams(h);
   } else if (mode == "reset") {

@@ -132,7 +132,9 @@ module nks_host_tb_top
     input logic        ev_fc_failed,
     input logic        ev_pb_len_error,
     input logic        ev_line_lost,
-    input logic        ev_tx_underrun
+    input logic        ev_tx_underrun,
+
+    output logic commit_pending  // testbench view of TM_COMMIT[31]
 );
 
   axil_req_t      axil_req;
@@ -351,6 +353,7 @@ module nks_host_tb_top
     cfg_resp_wait            = cfg.resp_wait;
     cfg_lfsr_seed            = cfg.lfsr_seed;
     cfg_line_cfg             = cfg.line_cfg;
+    commit_pending           = u_host.commit_pending;
   end
 
 endmodule

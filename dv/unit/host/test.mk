@@ -36,3 +36,9 @@ host_reset_TOP := nks_host_tb_top
 host_reset_F   := $(HOST_F)
 host_reset_CPP := dv/unit/host/host_tb.cpp
 host_reset_RUNS := "+mode=reset +seed=1" "+mode=reset +seed=2 +verilator+rand+reset+2 +verilator+seed+2"
+
+UNIT_TESTS += host_busy
+host_busy_TOP := nks_host_tb_top
+host_busy_F   := $(HOST_F)
+host_busy_CPP := dv/unit/host/host_tb.cpp
+host_busy_RUNS := "+mode=busy +seed=1" "+mode=busy +seed=2"
