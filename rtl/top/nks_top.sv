@@ -485,36 +485,34 @@ module nks_top #(
   nks_top_fft_arb #(
       .CFG(CFG)
   ) u_fft_arb (
-      .clk       (clk),
-      .rst_n     (rst_n_core),
-      .tx_want   (fft_tx_want),
-      .tx_valid  (map_valid),
-      .tx_ready  (map_ready),
-      .tx_re     (map_re),
-      .tx_im     (map_im),
-      .tx_last   (map_last),
-      .tx_tok    (map_tok),
-      .tx_drain  (map_drain),
-      .rx_req    (sync_fft_req),
-      .rx_gnt    (sync_fft_gnt),
-      .rx_valid  (sync_valid),
-      .rx_ready  (sync_ready),
-      .rx_re     (sync_re),
-      .rx_im     (sync_im),
-      .rx_last   (sync_last),
-      .rx_tok    (sync_tok),
-      .rx_drain  (sync_drain),
-      .bank_ready(chest_bank_ready),
-      .bank_take (chest_bank_take),
-      .fft_valid (fft_in_valid),
-      .fft_ready (fft_in_ready),
-      .fft_re    (fft_in_re),
-      .fft_im    (fft_in_im),
-      .fft_last  (fft_in_last),
-      .fft_tok   (fft_in_tok),
-      .fft_drain (fft_drain),
-      .fft_idle  (fft_idle),
-      .tx_owner  (fft_tx_owner)
+      .clk      (clk),
+      .rst_n    (rst_n_core),
+      .tx_want  (fft_tx_want),
+      .tx_valid (map_valid),
+      .tx_ready (map_ready),
+      .tx_re    (map_re),
+      .tx_im    (map_im),
+      .tx_last  (map_last),
+      .tx_tok   (map_tok),
+      .tx_drain (map_drain),
+      .rx_req   (sync_fft_req),
+      .rx_gnt   (sync_fft_gnt),
+      .rx_valid (sync_valid),
+      .rx_ready (sync_ready),
+      .rx_re    (sync_re),
+      .rx_im    (sync_im),
+      .rx_last  (sync_last),
+      .rx_tok   (sync_tok),
+      .rx_drain (sync_drain),
+      .fft_valid(fft_in_valid),
+      .fft_ready(fft_in_ready),
+      .fft_re   (fft_in_re),
+      .fft_im   (fft_in_im),
+      .fft_last (fft_in_last),
+      .fft_tok  (fft_in_tok),
+      .fft_drain(fft_drain),
+      .fft_idle (fft_idle),
+      .tx_owner (fft_tx_owner)
   );
 
   nks_fft #(
@@ -600,6 +598,8 @@ module nks_top #(
       .fft_last     (sync_last),
       .fft_tok      (sync_tok),
       .fft_drain    (sync_drain),
+      .bank_ready   (chest_bank_ready),
+      .bank_take    (chest_bank_take),
       .fft_out_valid(sync_out_valid),
       .fft_out_re   (fft_out_re),
       .fft_out_im   (fft_out_im),
@@ -825,8 +825,10 @@ module nks_top #(
   a_afe_half_duplex :
   assert property (@(posedge clk) disable iff (!rst_n_core) !(afe_tx_en && afe_rx_en));
 
+  // Checked from the second edge of a reset, because the simulator applies
+  // a reset that is low from time zero only at the first edge.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_axil_awready && !s_axil_wready &&
       !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !s_axis_txfc_tready &&
       !s_axis_txpb_tready && !m_axis_rxfc_tvalid && !m_axis_rxpb_tvalid && !irq &&
       !afe_tx_en && !afe_rx_en && dac_data == '0);

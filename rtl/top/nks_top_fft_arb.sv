@@ -1,4 +1,4 @@
-// Shared FFT input: grants the transform to the transmitter or the receiver and claims estimator banks.
+// Shared FFT input: grants the transform to the transmitter or the receiver.
 module nks_top_fft_arb #(
     parameter nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
     parameter type fft_tok_t = nks_pkg::fft_tok_t,
@@ -30,10 +30,6 @@ module nks_top_fft_arb #(
     input  fft_tok_t                rx_tok,
     input  logic                    rx_drain,
 
-    // Channel estimator banks
-    input  logic bank_ready,
-    output logic bank_take,
-
     // FFT input
     output logic                    fft_valid,
     input  logic                    fft_ready,
@@ -46,8 +42,6 @@ module nks_top_fft_arb #(
 
     output logic tx_owner
 );
-
-  import nks_pkg::*;
 
   // ---------------------------------------------------------------------------
   // OWNERSHIP
@@ -90,38 +84,13 @@ module nks_top_fft_arb #(
   assign rx_gnt = rx_owner;
 
   // ---------------------------------------------------------------------------
-  // ESTIMATOR BANK CLAIM
-  // ---------------------------------------------------------------------------
-  // The FFT output has no ready, so an FC, payload or sound block enters only
-  // after the estimator has given it a bank. The sync unit's queue is credit
-  // based and holds its head while fft_ready is low, so this wait is safe.
-  logic needs_bank;
-  logic bank_held;
-  logic rx_pass;
-  logic rx_fire;
-
-  assign needs_bank = rx_tok.sym.kind == SYM_FC || rx_tok.sym.kind == SYM_PAYLOAD ||
-      rx_tok.sym.kind == SYM_SOUND;
-  assign bank_take = rx_owner && rx_valid && needs_bank && !bank_held && bank_ready;
-  assign rx_pass = rx_owner && (!needs_bank || bank_held);
-  assign rx_fire = rx_valid && rx_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_held <= 1'b0;
-    end else if (bank_take) begin
-      bank_held <= 1'b1;
-    end else if (rx_fire && rx_last) begin
-      bank_held <= 1'b0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // BLOCK TRACKING
   // ---------------------------------------------------------------------------
   logic tx_fire;
+  logic rx_fire;
 
   assign tx_fire = tx_valid && tx_ready;
+  assign rx_fire = rx_valid && rx_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,7 +104,7 @@ module nks_top_fft_arb #(
   // INPUT MUX
   // ---------------------------------------------------------------------------
   assign tx_ready = tx_owner && fft_ready;
-  assign rx_ready = rx_pass && fft_ready;
+  assign rx_ready = rx_owner && fft_ready;
 
   always_comb begin
     if (tx_owner) begin
@@ -145,7 +114,7 @@ module nks_top_fft_arb #(
       fft_last  = tx_last;
       fft_tok   = tx_tok;
     end else begin
-      fft_valid = rx_pass && rx_valid;
+      fft_valid = rx_owner && rx_valid;
       fft_re    = rx_re;
       fft_im    = rx_im;
       fft_last  = rx_last;
@@ -170,11 +139,8 @@ module nks_top_fft_arb #(
   a_rx_grant_held :
   assert property (@(posedge clk) disable iff (!rst_n) rx_owner && rx_req |=> rx_owner);
 
-  a_bank_before_block :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_fire && needs_bank |-> bank_held);
-
-  a_take_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) bank_take |-> bank_ready);
+  a_rx_blocks_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_fire && !rx_last |=> rx_owner);
 
   a_tx_drain_from_owner :
   assert property (@(posedge clk) disable iff (!rst_n) tx_drain |-> tx_owner);
