@@ -35,3 +35,4 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel estimator, commits: the notch mask and tone map are read when the FC symbol is equalized, before FC parse, while the host counts a receive frame in flight only from FC parse. A commit in between would change the mask under the FC pass.
 - Channel estimator, sound output: the per-carrier error stream has no ready, and the tone-map estimator that takes it is not built. Timing at 400 MHz rests on the synthesis estimate of ``nks_chest`` alone, and no mutant of the unit is drawn yet.
 - Receive model tests and accuracy study: ``selftest_rx`` and ``study_quick`` are registered in ``dv/model/test.mk`` and the ``study`` target in ``dv/study/study.mk``, and the Makefile includes neither, so ``make test`` does not run them and ``make study`` is not defined. Both tests pass when built with the model library and run through ``scripts/run_test.sh``, and the study figures come from ``make -f Makefile -f dv/study/study.mk study``.
+- Channel estimator, weights on weak bins: the 1 dB weight bound of the estimator chapter holds only for bins of at least 256 LSBs. A probe with symbols on block exponent 8 (bins near 150 LSBs) gave a weight 1.04 dB below the double-precision SNR. The sync unit always delivers exponent 7, so the test keeps its exponents at 6 and 7.

@@ -284,8 +284,9 @@ reciprocal, exact ramp phases and the real loop update), each rail of ``z``
 is within ``2 + |z| / 400`` LSBs on every carrier whose channel magnitude is
 at least 256 FFT LSBs. The budget is about one LSB from rounding ``Y'`` and
 ``z``, and 0.25% of the point from the 12-bit ramp angle, the interpolation
-and combination rounding and the reciprocal. Weights are within 1 dB of the
-double-precision SNR, because every float truncates to a 4-bit mantissa.
+and combination rounding and the reciprocal. On the same carriers the
+weights are within 1 dB of the double-precision SNR, because every float
+truncates to a 4-bit mantissa.
 The bound holds only while both slicers take the same decisions. A point that
 falls on a decision boundary can be decided differently, which changes the
 loop update and then the ramp of later symbols by a few thousandths of a

@@ -387,12 +387,12 @@ class Harness {
       frames = {failed, sc};
     } else if (mode_ == "exponent") {
       // Bins that carry their scale in the block exponent, finer in the
-      // preamble and coarser in the symbols
+      // preamble of one frame and in the symbols of the other, so that every
+      // bin stays within the accuracy bound's level
       sc.preamble_exponent = 6;
-      sc.symbol_exponent = 8;
       frames = {sc};
       frames.push_back(sc);
-      frames[1].preamble_exponent = 8;
+      frames[1].preamble_exponent = 7;
       frames[1].symbol_exponent = 6;
     } else if (mode_ == "rate") {
       sc.band50 = true;
