@@ -1,0 +1,292 @@
+Top level
+=========
+
+``nks_top`` holds every unit of the block, the reset synchronizer, the shared
+FFT with its input arbiter and output router, and the packing of the flat port
+signals of the interface chapter into the package's request and response
+structs. Every unit runs on ``clk`` and on the one synchronized reset.
+
+The top level adds three small modules of its own:
+
+- ``nks_top_fft_arb`` grants the FFT input to the mapper or to the sync unit,
+- ``nks_top_fft_route`` sends each FFT output block to the unit that owns it,
+- ``nks_top_rx_flight`` derives the host unit's ``rx_in_flight`` from the
+  frame-info token and the demapper's frame end.
+
+Connections
+-----------
+
+Each row is one link between units. Signals are named as in the unit's port
+table. Links to the block's ports are given as the port group of the
+interface chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - From
+     - To
+     - Signals
+   * - block ports ``s_axil_*``, ``s_axis_txfc_*``, ``s_axis_txpb_*``
+     - host
+     - ``s_axil_req/rsp``, ``s_axis_txfc_req/rsp``, ``s_axis_txpb_req/rsp``
+   * - host
+     - block ports ``m_axis_rxfc_*``, ``m_axis_rxpb_*``, ``irq``
+     - ``m_axis_rxfc_req/rsp``, ``m_axis_rxpb_req/rsp``, ``irq``
+   * - host
+     - channel-access engine
+     - ``desc_valid/ready``, ``desc``, ``cfg``, ``tm_table``, ``lfsr_load``,
+       ``abort_valid``, ``abort_tag``
+   * - channel-access engine
+     - host
+     - ``tx_status`` records, ``status``, ``tx_in_flight``, ``line_lost`` and
+       ``tx_underrun`` into ``events``
+   * - host
+     - transmit bit path
+     - ``txpb_req/rsp`` to ``s_axis_pb_req/rsp``
+   * - channel-access engine
+     - transmit bit path, mapper
+     - ``bits_frame_valid/ready``, ``map_frame_valid/ready``, ``frame_tok``,
+       and the FC fields on ``fc_req/rsp`` to the bit path's ``s_axis_fc``
+   * - transmit bit path
+     - mapper
+     - ``bits_valid/ready``, ``bits_beat``
+   * - mapper
+     - host
+     - ``tm_req/rsp`` on ``tx_tm``, ``nm_req/rsp`` on ``tx_nm``
+   * - mapper
+     - FFT arbiter
+     - ``out_valid/ready``, ``out_re``, ``out_im``, ``out_last``,
+       ``out_tok``, ``fft_drain``
+   * - shaper
+     - mapper
+     - ``bank_ready/take``, ``sym_deadline``, ``deadline_frame_id``
+   * - mapper
+     - channel-access engine
+     - ``status_valid``, ``status_frame_id``, ``status_underrun``
+   * - channel-access engine
+     - shaper
+     - ``cmd_valid/ready``, ``cmd``, and ``tx_active`` back to the engine
+   * - shaper
+     - block port ``dac_data``
+     - ``dac_data``
+   * - block ports ``afe_tick``, ``adc_data``
+     - sync unit, shaper
+     - ``afe_tick`` to both, ``adc_data`` to the sync unit
+   * - sync unit
+     - block port ``afe_gain``
+     - ``afe_gain``
+   * - sync unit
+     - FFT arbiter
+     - ``fft_req/gnt``, ``fft_valid/ready``, ``fft_re``, ``fft_im``,
+       ``fft_last``, ``fft_tok``, ``fft_drain``
+   * - channel estimator
+     - sync unit
+     - ``bank_ready``, and ``bank_take`` back
+   * - sync unit
+     - channel estimator
+     - ``sco_valid``, ``sco_q``
+   * - FFT
+     - FFT router, then shaper, channel estimator and sync unit
+     - ``out_valid`` per destination, ``out_re``, ``out_im``, ``out_bin``,
+       ``out_last``, ``out_tok`` shared
+   * - channel estimator
+     - host
+     - ``tm_req/rsp`` on ``rx_tm``, ``nm_req/rsp`` on ``rx_nm``
+   * - channel estimator
+     - demapper
+     - ``out_valid/ready``, ``out_data``, ``out_last``, ``out_tok``
+   * - demapper
+     - decoder
+     - ``row_valid/ready``, ``row_data``, ``row_last``, ``row_tok``
+   * - sync unit
+     - decoder, channel-access engine
+     - ``frame_end``, ``frame_end_id``
+   * - decoder
+     - back end
+     - ``hd_valid``, ``hd_data``, ``hd_last``, ``hd_tok``, ``done_valid``,
+       ``done_tok``, and ``verdict_valid``, ``verdict_pass`` back
+   * - back end
+     - host
+     - ``map_query_req/rsp``, ``m_axis_rxpb`` to ``rxpb``, ``m_axis_rxfc``
+       to ``rxfc``, ``sack_valid`` as ``events.pb_status``, ``missed``,
+       ``dropped``, ``fc_failed`` into ``events``
+   * - back end
+     - sync unit, channel estimator, demapper, channel-access engine,
+       ``nks_top_rx_flight``
+     - ``frame_valid``, ``frame_tok``
+   * - back end
+     - channel-access engine
+     - ``frame_fc``, ``sack_valid``, ``sack_status``
+   * - back end
+     - transmit bit path
+     - ``reenc_valid/ready``, ``reenc_req`` to ``reenc_req_valid/ready``,
+       ``reenc_req``
+   * - transmit bit path
+     - channel estimator
+     - ``reenc_valid/ready``, ``reenc_beat``
+   * - demapper
+     - ``nks_top_rx_flight``, then host
+     - ``frame_done``, ``frame_done_id``, then ``rx_in_flight``
+   * - sync unit
+     - channel-access engine
+     - ``cs_busy``, ``prs_detect``, and ``prs_slot`` back
+   * - block port ``mains_zc``
+     - channel-access engine
+     - ``mains_zc``
+   * - channel-access engine
+     - block ports ``afe_tx_en``, ``afe_rx_en``
+     - ``afe_tx_en``, ``afe_rx_en``
+   * - host
+     - sync unit, demapper, back end
+     - ``cfg.robo_gi`` to ``fc_gi``, ``cfg.iter_limit`` to ``fc_iter_limit``
+       and ``rx_iter_limit``
+
+The host unit's transmit bit path error ``pb_len_error`` goes into
+``events.pb_len_error``.
+
+Some outputs have no consumer inside the block. The channel estimator's sound
+error stream (``sound_*``) is for the tone-map estimator, which is not part of
+the block. The back end's ``fc_lost`` has no event in the host unit. The FFT's
+``out_sat``, the sync unit's ``sco_frame_id`` and the units' ``idle`` flags are
+left for observation.
+
+Shared FFT
+----------
+
+The FFT runs inverse blocks for the mapper and forward blocks for the sync
+unit, and it must be empty before the direction changes (FFT chapter). The
+arbiter keeps two owner flags, one per side, and at most one is set.
+
+- The transmit side is wanted while ``afe_tx_en`` is high or the channel-access
+  engine has a transmit frame in flight. It is granted in the first cycle in
+  which it is wanted, the receiver holds no grant and ``idle`` is high.
+- The transmit grant is kept until the side is no longer wanted, the mapper
+  has no block open or offered, and ``idle`` is high again, so the last
+  symbol has drained.
+- The receive side is granted in a cycle with ``fft_req`` high, no transmit
+  grant and the transmit side not wanted. Because the transmit grant always
+  ends on an empty FFT, the FFT then holds receive blocks or nothing. The
+  grant is held until ``fft_req`` falls, which the sync unit does after the
+  drain pulse of its block.
+
+The input mux passes the owner's sample, token and handshake, and
+``drain`` comes only from the owner. The side without a grant sees its ready
+low, and the sync unit's sample buffer and the mapper's bank credits absorb
+the wait.
+
+The FFT output has no ready. The router decodes the block token:
+
+============================== ====================================
+Block                          Destination
+============================== ====================================
+``inverse`` = 1                shaper
+``inverse`` = 0, kind not PRS  channel estimator
+``inverse`` = 0, kind PRS      sync unit (probe blocks)
+============================== ====================================
+
+Probe blocks are kept away from the estimator because its bank logic counts
+every forward block other than a preamble as one that holds a bank.
+
+Receive frame in flight
+-----------------------
+
+``rx_in_flight`` is high in the cycle of every frame-info token whose FC
+passed, so the host unit's query hold is released for every queried frame. A
+frame with payload symbols then stays in flight until the demapper's
+``frame_done``. A frame without payload symbols (a SACK) has no demapper end
+and is in flight for the token's cycle only. Assertions check that each
+``frame_done`` closes the open frame with its frame ID and that at most one
+frame is open.
+
+Reset and synchronizers
+-----------------------
+
+``rst_n`` goes through ``nks_reset_sync`` with two stages, and its output is
+the asynchronous reset of every unit. It asserts with the pin and releases at
+the second rising edge of ``clk`` after the pin rises. The host unit gates its
+register and TX stream readies with this reset, so they are first high in the
+third cycle after the pin rises, as the interface chapter states.
+
+``mains_zc`` is the only other asynchronous input. It goes unregistered to the
+channel-access engine, which holds the ``nks_sync_cell`` and the glitch filter.
+``afe_tick`` and ``adc_data`` are synchronous to ``clk``.
+
+Ports not functional yet
+------------------------
+
+The channel-access engine is not instantiated yet. Its outputs are held at
+their reset values in one section of ``nks_top``, with a comment on each tied
+signal, and its inputs are collected as unused. Until it is in place:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port or register
+     - Behaviour now
+   * - ``s_axis_txfc_*``
+     - Words are taken until the host unit's descriptor register is full,
+       and then ``tready`` stays low, because nothing takes descriptors.
+   * - ``s_axis_txpb_*``
+     - The host unit's slice takes two words and then holds ``tready`` low,
+       because the bit path takes PB words only for a sized frame.
+   * - ``m_axis_rxfc_*``
+     - Carries received FC records, never TX status records.
+   * - ``dac_data``, ``afe_tx_en``
+     - 0, nothing is sent.
+   * - ``afe_rx_en``
+     - 0. The receive path still runs on ``adc_data``.
+   * - ``mains_zc``
+     - No effect.
+   * - ``STATUS[0]``, ``[1]``, ``[2]``, ``[13:8]``, ``TX_QUEUE``,
+       ``LINE_PERIOD``
+     - Read 0.
+   * - ``TX_ABORT``, ``LFSR_SEED``, ``ACCESS_REGION``, ``TM_REGION``,
+       ``BACKOFF``, the interframe spaces, ``RESP_WAIT``, ``LINE_CFG``,
+       ``STATION``, ``CTRL``
+     - Stored and read back, with no effect.
+   * - ``IRQ_STATUS[0]``, ``[6]``, ``[8]``
+     - Never set.
+
+Known discrepancy
+-----------------
+
+The interface chapter gives ``MASK_INFO`` a reset value of 0. The host unit
+reads back 1,155 after reset, the used-carrier count of the reset mask and
+band. ``make test-top_reset_mask_info`` checks the interface chapter's value
+and fails on this.
+
+Verification
+------------
+
+================================= =========================================
+Target                            What it checks
+================================= =========================================
+``make lint-nks_top``             Verilator ``-Wall`` and slang on the whole
+                                  design, simulated and synthesis views
+``make elab-nks_top``             synthesis front end: no latches, loops,
+                                  undriven or multiply driven nets
+``make test-top_reset``           the reset behaviour of the interface
+                                  chapter, from the ports only
+``make test-top_reset_mask_info`` ``MASK_INFO`` after reset, see above
+================================= =========================================
+
+``top_reset`` holds ``rst_n`` low for a random number of cycles with a
+transfer offered on every input port, and checks in every cycle that each
+ready and valid output, ``irq``, ``afe_tx_en`` and ``afe_rx_en`` are low,
+``dac_data`` is 0 and ``afe_gain`` is 32. After the release it requires that
+no port takes a transfer in cycles 1 and 2 and that the register port and
+both TX streams take their offers in cycle 3. It then reads 99 registers in
+random order against the reset values of the interface chapter, reads four
+unmapped addresses for ``SLVERR``, runs 2,000 cycles on ADC noise with the RX
+streams empty, and resets again asynchronously in the middle of a read. The
+``afe_tx_en`` and ``afe_rx_en`` rule is checked in every cycle. Cycle ``n``
+after the release is the cycle that ends with the ``n``-th rising edge at
+which ``rst_n`` is high.
+
+Assertions in ``nks_top`` and the glue modules check the half-duplex enables,
+the quiet outputs during reset, single ownership of the FFT, direction changes
+only on an empty FFT, the sync unit's grant rule and the router's single
+destination per sample. No test yet runs a frame through the top level. The
+two-station loopback is the verification plan's.
