@@ -128,11 +128,15 @@ module nks_rx_sync #(
   logic              corr_read_valid;
   logic              block_en;
   logic              block_grant;
+  logic              block_pair_grant;
   logic [ADDR_W-1:0] block_addr;
   logic [ ADC_W:0]   block_data;
   logic              block_valid;
   logic              feed_buffer_en;
+  logic              feed_buffer_pair;
   logic [ADDR_W-1:0] feed_buffer_addr;
+  logic [ ADC_W:0]   block_data_even;
+  logic [ ADC_W:0]   block_data_odd;
   logic              avg_read_en;
   logic [ADDR_W-1:0] avg_read_addr_buffer;
   logic              avg_owns_return;
@@ -161,11 +165,15 @@ module nks_rx_sync #(
       .corr_en     (corr_read_en),
       .corr_addr   (corr_read_addr),
       .block_en    (block_en),
+      .block_pair  (feed_buffer_en && feed_buffer_pair),
       .block_grant (block_grant),
+      .block_pair_grant(block_pair_grant),
       .block_addr  (block_addr),
       .corr_data   (corr_read_data),
       .corr_rvalid (corr_read_valid),
       .block_data  (block_data),
+      .block_data_even(block_data_even),
+      .block_data_odd(block_data_odd),
       .block_rvalid(block_valid)
   );
 
@@ -259,9 +267,13 @@ module nks_rx_sync #(
       .tok         (feed_tok),
       .busy        (feed_busy),
       .buffer_en   (feed_buffer_en),
+      .buffer_pair (feed_buffer_pair),
       .buffer_grant(block_grant && feed_buffer_en),
+      .buffer_pair_grant(block_pair_grant && feed_buffer_en),
       .buffer_addr (feed_buffer_addr),
       .buffer_data (block_data),
+      .buffer_data_even(block_data_even),
+      .buffer_data_odd(block_data_odd),
       .buffer_valid(block_valid && !avg_owns_return),
       .avg_en      (feed_avg_en),
       .avg_addr    (feed_avg_addr),

@@ -16,14 +16,19 @@ module nks_rx_sync_buffer #(
     input logic              corr_en,
     input logic [ADDR_W-1:0] corr_addr,
 
-    // Block reads, taken when the bank is free
+    // Block reads, taken when the bank is free. A pair reads an even address
+    // and the next one, one from each bank.
     input  logic              block_en,
+    input  logic              block_pair,
     output logic              block_grant,
+    output logic              block_pair_grant,  // both samples of the pair were read
     input  logic [ADDR_W-1:0] block_addr,
 
     output logic [WIDTH-1:0] corr_data,  // one cycle after the read
     output logic             corr_rvalid,
     output logic [WIDTH-1:0] block_data,
+    output logic [WIDTH-1:0] block_data_even,  // both halves of a pair
+    output logic [WIDTH-1:0] block_data_odd,
     output logic             block_rvalid
 );
 
@@ -47,7 +52,9 @@ module nks_rx_sync_buffer #(
     if (corr_en) busy[corr_addr[0]] = 1'b1;
   end
 
+  // A pair that finds its odd bank busy is read as a single sample.
   assign block_grant = block_en && !busy[block_addr[0]];
+  assign block_pair_grant = block_grant && block_pair && !busy[1];
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     always_comb begin
@@ -61,7 +68,7 @@ module nks_rx_sync_buffer #(
       end else if (corr_en && corr_addr[0] == 1'(b)) begin
         bank_en[b] = 1'b1;
         bank_addr[b] = corr_addr[ADDR_W-1:1];
-      end else if (block_grant && block_addr[0] == 1'(b)) begin
+      end else if (block_grant && (block_pair_grant || block_addr[0] == 1'(b))) begin
         bank_en[b] = 1'b1;
       end
     end
@@ -103,6 +110,8 @@ module nks_rx_sync_buffer #(
 
   assign corr_data  = bank_rdata[corr_bank];
   assign block_data = bank_rdata[block_bank];
+  assign block_data_even = bank_rdata[0];
+  assign block_data_odd = bank_rdata[1];
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -110,6 +119,9 @@ module nks_rx_sync_buffer #(
   // The correlator's reads are scheduled between sample writes.
   a_corr_not_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(corr_en && write_en));
+
+  a_pair_even :
+  assert property (@(posedge clk) disable iff (!rst_n) block_en && block_pair |-> !block_addr[0]);
 
   a_block_bank_free :
   assert property (@(posedge clk) disable iff (!rst_n)

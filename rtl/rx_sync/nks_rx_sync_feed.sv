@@ -17,11 +17,15 @@ module nks_rx_sync_feed #(
     input  fft_tok_t          tok,
     output logic              busy,
 
-    // Sources
+    // Sources. Buffer reads come in pairs from both banks where they can.
     output logic              buffer_en,
+    output logic              buffer_pair,
     input  logic              buffer_grant,
+    input  logic              buffer_pair_grant,
     output logic [ADDR_W-1:0] buffer_addr,
     input  logic [ ADC_W:0]   buffer_data,
+    input  logic [ ADC_W:0]   buffer_data_even,
+    input  logic [ ADC_W:0]   buffer_data_odd,
     input  logic              buffer_valid,
 
     output logic                    avg_en,
@@ -40,7 +44,8 @@ module nks_rx_sync_feed #(
     output logic                    fft_drain
 );
 
-  localparam int unsigned FIFO_DEPTH = 8;
+  localparam int unsigned LANE_DEPTH = 4;
+  localparam int unsigned COUNT_W = $clog2(LANE_DEPTH + 1);
 
   typedef struct packed {
     logic signed [FFT_W-1:0] re;
@@ -50,26 +55,39 @@ module nks_rx_sync_feed #(
   // ---------------------------------------------------------------------------
   // READ ISSUE
   // ---------------------------------------------------------------------------
+  // Samples of even block index t go to lane 0 and odd ones to lane 1, so a
+  // pair read pushes once into each lane and the FFT pops them in turn.
   logic              active;
   logic              source_buffer;
   logic [ADDR_W-1:0] base;
   logic [       2:0] left_shift;
-  logic [      11:0] issue_count;
+  logic [      12:0] issue_count;  // block samples issued, 0 to 4,096
   logic              issue_done;
-  logic [       3:0] in_flight;
-  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
-  logic              room;
+  logic [ADDR_W-1:0] next_addr;
+  logic              want_pair;
+  logic [       1:0] room;
+  logic [       2:0] in_flight[2];
+  logic [COUNT_W-1:0] lane_count[2];
   logic              issue;
+  logic              issue_pair;
+  logic              return_pair;
+  logic              return_lane;  // lane of a single return
+  logic              return_last;  // the return holds sample 4,095
   logic              avg_pending;
-  logic              last_pending;
-  logic              buffer_last_pending;
 
-  assign room = (32'(fifo_count) + 32'(in_flight)) < FIFO_DEPTH;
-  assign buffer_en = active && source_buffer && !issue_done && room;
-  assign buffer_addr = base + ADDR_W'(issue_count);
-  assign avg_en = active && !source_buffer && !issue_done && room;
+  assign next_addr = base + ADDR_W'(issue_count);
+  assign want_pair = source_buffer && !next_addr[0] && issue_count < 13'd4095;
+  for (genvar l = 0; l < 2; l++) begin : g_room
+    assign room[l] = (32'(lane_count[l]) + 32'(in_flight[l])) < LANE_DEPTH;
+  end
+
+  assign buffer_en = active && source_buffer && !issue_done && (want_pair ? &room : room[issue_count[0]]);
+  assign buffer_pair = want_pair;
+  assign buffer_addr = next_addr;
+  assign avg_en = active && !source_buffer && !issue_done && room[issue_count[0]];
   assign avg_addr = base[8:0] + issue_count[8:0];
   assign issue = source_buffer ? buffer_grant : avg_en;
+  assign issue_pair = source_buffer && buffer_pair_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,91 +105,118 @@ module nks_rx_sync_feed #(
       issue_done <= 1'b0;
       fft_tok <= tok;
     end else if (issue) begin
-      issue_count <= issue_count + 1'b1;
-      if (issue_count == 12'd4095) issue_done <= 1'b1;
+      issue_count <= issue_count + (issue_pair ? 13'd2 : 13'd1);
+      if (issue_count + (issue_pair ? 13'd2 : 13'd1) == 13'd4096) issue_done <= 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       avg_pending <= 1'b0;
-      last_pending <= 1'b0;
+      return_pair <= 1'b0;
+      return_lane <= 1'b0;
+      return_last <= 1'b0;
     end else begin
-      avg_pending  <= avg_en;
-      last_pending <= issue && issue_count == 12'd4095;
+      avg_pending <= avg_en;
+      return_pair <= issue_pair;
+      return_lane <= issue_count[0];
+      return_last <= issue && (issue_count + (issue_pair ? 13'd2 : 13'd1) == 13'd4096);
     end
   end
 
-  assign buffer_last_pending = last_pending;
-
   // ---------------------------------------------------------------------------
-  // SAMPLE QUEUE
+  // LANES
   // ---------------------------------------------------------------------------
-  logic      push;
-  fft_word_t push_word;
-  logic      fifo_out_valid;
-  logic      pop;
-  fft_word_t head;
-  logic      fifo_full;
-  logic      unused_fifo_empty;
-  logic      unused_fifo_ready;
+  logic      returned;
+  logic      lane_push[2];
+  fft_word_t lane_word[2];
+  logic      lane_valid[2];
+  logic      lane_pop[2];
+  fft_word_t lane_head[2];
+  logic      unused_lane_ready[2];
+  logic      unused_lane_full[2];
+  logic      unused_lane_empty[2];
   logic      unused_blank;
+  logic      pop_lane;  // lane of the next sample to the FFT
+  logic signed [FFT_W-1:0] single_re;
+  logic      first_lane_buffer;  // lane of the even buffer address in a pair
 
-  assign unused_blank = buffer_data[ADC_W];
-
-  assign push = source_buffer ? buffer_valid : avg_pending;
+  assign unused_blank = buffer_data[ADC_W] ^ buffer_data_even[ADC_W] ^ buffer_data_odd[ADC_W];
+  assign returned = source_buffer ? buffer_valid : avg_pending;
+  assign single_re = source_buffer ? $signed({buffer_data[ADC_W-1:0], 4'b0000})
+                                   : FFT_W'(avg_data) <<< left_shift;
+  assign first_lane_buffer = base[0];  // t = address - base, so the even address has t parity base[0]
 
   always_comb begin
-    push_word.last = buffer_last_pending;
-    if (source_buffer) begin
-      push_word.re = $signed({buffer_data[ADC_W-1:0], 4'b0000});
-    end else begin
-      push_word.re = FFT_W'(avg_data) <<< left_shift;
+    for (int l = 0; l < 2; l++) begin
+      lane_push[l] = 1'b0;
+      lane_word[l] = '0;
+    end
+    if (returned && return_pair) begin
+      lane_push[0] = 1'b1;
+      lane_push[1] = 1'b1;
+      lane_word[first_lane_buffer].re = $signed({buffer_data_even[ADC_W-1:0], 4'b0000});
+      lane_word[!first_lane_buffer].re = $signed({buffer_data_odd[ADC_W-1:0], 4'b0000});
+      lane_word[1].last = return_last;
+    end else if (returned) begin
+      lane_push[return_lane] = 1'b1;
+      lane_word[return_lane].re = single_re;
+      lane_word[return_lane].last = return_last;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_flight <= '0;
-    end else begin
-      in_flight <= in_flight + 4'(issue) - 4'(push);
+  for (genvar l = 0; l < 2; l++) begin : g_lane
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_flight[l] <= '0;
+      end else begin
+        in_flight[l] <= in_flight[l] + 3'(issue && (issue_pair || issue_count[0] == 1'(l))) -
+            3'(lane_push[l]);
+      end
     end
-  end
 
-  nks_fifo #(
-      .T    (fft_word_t),
-      .DEPTH(FIFO_DEPTH)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (push),
-      .in_ready (unused_fifo_ready),
-      .in_data  (push_word),
-      .out_valid(fifo_out_valid),
-      .out_ready(pop),
-      .out_data (head),
-      .count    (fifo_count),
-      .full     (fifo_full),
-      .empty    (unused_fifo_empty)
-  );
+    nks_fifo #(
+        .T    (fft_word_t),
+        .DEPTH(LANE_DEPTH)
+    ) u_lane (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (lane_push[l]),
+        .in_ready (unused_lane_ready[l]),
+        .in_data  (lane_word[l]),
+        .out_valid(lane_valid[l]),
+        .out_ready(lane_pop[l]),
+        .out_data (lane_head[l]),
+        .count    (lane_count[l]),
+        .full     (unused_lane_full[l]),
+        .empty    (unused_lane_empty[l])
+    );
+
+    assign lane_pop[l] = fft_valid && fft_ready && pop_lane == 1'(l);
+  end
 
   // ---------------------------------------------------------------------------
   // FFT PORT
   // ---------------------------------------------------------------------------
-  assign fft_valid = fifo_out_valid && fft_gnt;
-  assign fft_re = head.re;
+  logic pop;
+
+  assign fft_valid = active && lane_valid[pop_lane] && fft_gnt;
+  assign fft_re = lane_head[pop_lane].re;
   assign fft_im = '0;
-  assign fft_last = head.last;
+  assign fft_last = lane_head[pop_lane].last;
   assign pop = fft_valid && fft_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active <= 1'b0;
       fft_drain <= 1'b0;
+      pop_lane <= 1'b0;
     end else begin
-      fft_drain <= pop && head.last;
+      fft_drain <= pop && fft_last;
+      if (pop) pop_lane <= !pop_lane;
       if (start && !busy) begin
         active <= 1'b1;
+        pop_lane <= 1'b0;
       end else if (fft_drain) begin
         active <= 1'b0;
       end
@@ -189,18 +234,23 @@ module nks_rx_sync_feed #(
 
   a_hold_until_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_valid && !fft_ready && fft_gnt ##1 fft_gnt |-> fft_valid && $stable(fft_re) && $stable(fft_last));
+      fft_valid && !fft_ready ##1 fft_gnt |-> fft_valid && $stable(fft_re) && $stable(fft_last));
 
   a_token_stable :
   assert property (@(posedge clk) disable iff (!rst_n) active && !$rose(active) |-> $stable(fft_tok));
 
-  a_queue_never_full_on_push :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !fifo_full);
+  a_lanes_never_full_on_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lane_push[0] |-> lane_count[0] < COUNT_W'(LANE_DEPTH)) and
+      (lane_push[1] |-> lane_count[1] < COUNT_W'(LANE_DEPTH)));
 
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
 
   a_last_on_4096 :
-  assert property (@(posedge clk) disable iff (!rst_n) push && push_word.last |-> issue_done);
+  assert property (@(posedge clk) disable iff (!rst_n) pop && fft_last |-> issue_done);
+
+  a_lanes_empty_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> lane_count[0] == 0 && lane_count[1] == 0);
 
 endmodule
