@@ -1,5 +1,5 @@
-Receive synchronization and channel estimation
-==============================================
+Receive synchronization
+=======================
 
 The receive synchronizer (``nks_rx_sync``) writes every ADC sample into a
 circular sample buffer and works on the buffer from there. It sets the
@@ -8,13 +8,13 @@ SYNCP/SYNCM sign change, averages the clean SYNCP periods into one block for
 the channel estimator, estimates the sample-clock offset, and then cuts every
 FC and payload symbol out of the buffer into the shared FFT with the window's
 slip in the symbol token. It also reports priority-resolution signals, carrier
-sense and the end of each frame. The channel estimator (``nks_chest``) takes
-the FFT output from there.
+sense and the end of each frame.
 
-This chapter defines every decision of the synchronizer in integers, so a
+This chapter defines every decision of the synchronizer in integers, so that a
 bit-true model can follow it sample for sample. Every sample index below is
 the index ``n`` of an ADC sample counted from reset, and ``x[n]`` is the signed
-12-bit ADC code taken on that ``afe_tick``.
+12-bit ADC code taken on that ``afe_tick``. The first ``afe_tick`` after reset
+delivers sample 0.
 
 Constants
 ---------
@@ -23,18 +23,18 @@ Constants
 Name                         Value       Use
 ============================ =========== =============================================
 ``BUFFER_DEPTH``             8,192       samples held in the sample buffer
-``AGC_BLOCK``                128         samples in one gain measurement
+``AGC_BLOCK``                512         samples in one gain measurement
 ``AGC_SETTLE``               16          samples skipped after a gain change
-``AGC_TARGET``               50          ``L`` of the target block power ``2^25``
-``AGC_HOLD``                 512         samples without a gain change before detection
+``AGC_TARGET``               54          ``L`` of the target block power ``2^27``
+``AGC_HOLD``                 528         samples from a gain change to detection
 ``DETECT_FLOOR``             65,536      least ``E2`` at which detection may fire
 ``PROBE_PASS``               107         agreeing carriers for the reference-phase probe
 ``BOUNDARY_LIMIT``           4,096       samples after detection to find the boundary
-``TIMING_OFFSET``            4,238       sign change to frame start, 16 samples early
-``IMPULSE_WINDOW``           16          samples in the short power window
-``IMPULSE_THRESHOLD``        ``2^25``    short-window power that marks an impulse
+``TIMING_OFFSET``            4,252       sign change to frame start, 32 samples early
+``IMPULSE_THRESHOLD``        ``2^25``    16-sample power that marks an impulse
 ``IMPULSE_BLOCK``            64          samples per erasure flag
 ``INFO_LIMIT``               10,240      samples after the FC window for frame info
+``TAIL_HOLD``                2,048       samples from a frame's end to the next search
 ============================ =========== =============================================
 
 Sample buffer
@@ -43,94 +43,100 @@ Sample buffer
 Sample ``x[n]`` is written at address ``n mod 8192`` together with one blank
 bit (see `Impulse detection`_). The buffer is never stalled and never skips a
 sample. Every read of sample ``s`` happens while ``n - 8192 < s < n``, where
-``n`` is the next sample to be written, and the unit asserts this on every read.
+``n`` is the next sample to be written, and the unit asserts this for every
+window it reads.
 
-The buffer is two single-port banks of 4,096 words of 13 bits, one for even and
-one for odd sample indices. The write of ``x[n]`` takes the cycle after its
-``afe_tick``. The three correlator reads of one sample (``x[n-512]``,
-``x[n-1024]`` and ``x[n-1536]``) all fall in the bank of ``x[n]`` and take the
-three following cycles. Block reads (preamble, FC and payload windows) take any
-cycle in which their bank is free, so a window is read at close to one sample a
-cycle. ``afe_tick`` must come exactly every fourth cycle.
+The buffer is two single-port banks of 4,096 words of 13 bits, one for even
+and one for odd sample indices. The write of ``x[n]`` takes the second cycle
+after its ``afe_tick``. The three correlator reads of one sample
+(``x[n-512]``, ``x[n-1024]`` and ``x[n-1536]``) fall in the bank of ``x[n]``
+and take the three following cycles. A window is read in pairs, an even
+sample and the next one in the same cycle, one from each bank. A pair whose
+odd bank is busy is read as a single sample. Outside search this gives one
+sample a cycle into the FFT. ``afe_tick`` must come exactly every fourth
+cycle.
 
 The FC and payload symbols are read from the buffer into the FFT, so the FC
 path (FFT, demap, decode, parse and reference re-encode) can use the buffer's
 slack. It must deliver the frame-info token within ``INFO_LIMIT`` samples of
-the end of the FC window, see `Frame information`_.
+the start of the FC window, see `Frame information`_.
 
 AGC
 ---
 
-``afe_gain`` is 32 after reset. It changes only in search (see `States`_) and
-holds its value in every other state.
-
-In search the gain is measured over blocks of ``AGC_BLOCK`` consecutive
-samples. The first block starts with the first sample of search. For a block
-with power ``P = sum of x[n]^2`` the level is
+``afe_gain`` is 32 after reset. The AGC runs in search, and after detection
+until it has settled (see below). It measures blocks of ``AGC_BLOCK``
+consecutive samples, one SYNCP period, so that a periodic preamble reads the
+same power whatever its phase and channel. The first block of a search starts
+with its first sample ``n0``. Samples taken while ``prs_slot`` is high are not
+measured, and a block simply goes on after them. For a block with power
+``P = sum of x[n]^2`` the level is
 
 ``L(P) = 2 * b + ((P >> (b - 1)) & 1)`` with ``b = floor(log2 P)``, and ``L(P) = 0`` for ``P < 2``.
 
-``L`` counts in steps of about 1.5 dB. With ``d = AGC_TARGET - L(P)``:
+``L`` counts in steps of about 1.5 dB. With ``d = AGC_TARGET - L(P)`` and the
+block's last sample ``l``:
 
-- if ``-1 <= d <= 1`` the gain is kept and the next block starts with the next
-  sample,
-- otherwise the gain becomes ``min(63, max(0, gain + ((3 * d) >> 1)))`` (an
-  arithmetic shift, so it rounds down) in the cycle after the block's last
-  sample is written, and the next block starts ``AGC_SETTLE`` samples after
-  that sample.
+- if ``-1 <= d <= 1`` the gain is kept and the next block starts with sample
+  ``l + 1``,
+- otherwise the gain becomes ``min(63, max(0, gain + s))`` with ``s = 3 * d``
+  when ``d < -4`` and ``s = (3 * d) >> 1`` (an arithmetic shift) otherwise,
+  and the next block starts with sample ``l + 17``. A block far above the
+  target is likely clipped and reads low, which is why its step is doubled.
 
-The target power ``2^25`` over 128 samples is an RMS of 512 codes, 12 dB below
-full scale, which is the receive level of the FFT chapter. A gain change that
-makes no difference after clamping still counts as a change.
+The new gain is on ``afe_gain`` from the ``afe_tick`` of sample ``l + 2``. A
+change that makes no difference after clamping still counts as a change. The
+target power ``2^27`` over 512 samples is an RMS of 512 codes, 12 dB below
+full scale, the receive level of the FFT chapter.
 
-When search ends (at detection), the gain is frozen. It stays frozen through
-the frame and search starts again from the frozen value.
+After detection at ``nd`` the AGC runs on until the first block that ends at
+sample ``nd + 2`` or later keeps the gain. The gain is then frozen, and
+samples after that block's last sample carry blank bits. It stays frozen
+through the frame and search starts again from the frozen value. ``ng``
+denotes the last sample of the block after which the gain last changed in
+the current search, or ``n0 - 16`` if it did not change.
 
 Correlator
 ----------
 
 The correlator runs in search and until the boundary is found. It works on the
 blanked samples ``y[k]``: ``y[k] = 0`` when sample ``k`` was written with its
-blank bit set or when ``k < n0``, the first sample of the current search, and
-``y[k] = x[k]`` otherwise. For every sample ``n >= n0`` it updates three running
-sums, all exact:
+blank bit set or when ``k < n0``, and ``y[k] = x[k]`` otherwise. With
+``sgn(v)`` = 1, 0 or -1 for positive, zero and negative ``v``, it keeps three
+running sums, all zero at ``n0 - 1``:
 
-====== ================================================ ===========================
-Sum    Definition                                       Update at sample ``n``
-====== ================================================ ===========================
-``C``  ``sum k = n-511 .. n of y[k] y[k-512]``          ``+ y[n] y[n-512] - y[n-512] y[n-1024]``
-``C2`` ``sum k = n-1023 .. n of y[k] y[k-512]``         ``+ y[n] y[n-512] - y[n-1024] y[n-1536]``
-``E2`` ``sum k = n-1023 .. n of y[k]^2``                ``+ y[n]^2 - y[n-1024]^2``
-====== ================================================ ===========================
+====== ==================================================== ============================================
+Sum    Definition                                           Update at sample ``n``
+====== ==================================================== ============================================
+``S``  ``sum k = n-511 .. n of sgn(y[k]) sgn(y[k-512])``    ``+ sgn(y[n]) sgn(y[n-512]) - sgn(y[n-512]) sgn(y[n-1024])``
+``C2`` ``sum k = n-1023 .. n of y[k] y[k-512]``             ``+ y[n] y[n-512] - y[n-1024] y[n-1536]``
+``E2`` ``sum k = n-1023 .. n of y[k]^2``                    ``+ y[n]^2 - y[n-1024]^2``
+====== ==================================================== ============================================
 
-All three are zero at ``n0 - 1``. ``C`` covers one SYNCP period, and ``C2`` and
-``E2`` combine two successive periods. Each fits in 36 bits signed, the width
-the unit keeps.
+``C2`` and ``E2`` combine two successive SYNCP periods, each fits in 36 bits
+signed. ``S`` covers one period in 11 bits.
 
 Detection and the reference-phase probe
 ---------------------------------------
 
 Detection fires at the first sample ``n`` of search at which all of these hold:
 
-- ``2 * C2[n] >= E2[n]`` (a normalized correlation of one half or more),
+- ``2 * C2[n] >= E2[n]``, a normalized correlation of one half or more,
 - ``E2[n] >= DETECT_FLOOR``,
-- the gain has not changed in the last ``AGC_HOLD`` samples: the last change
-  (if any in this search) came after a block that ended at sample
-  ``n - AGC_HOLD`` or earlier,
+- ``ng <= n - AGC_HOLD``, so the last 512 samples were taken at one gain,
 - ``n >= n0 + 1535``.
 
-We call this sample ``nd``. Search ends there, the gain is frozen, and
-``fc_gi`` is captured for the frame. Let ``ng`` be the last sample of the block
-after which the gain last changed in this search, or ``n0 - AGC_SETTLE`` if it
-did not change.
+We call this sample ``nd``. Search ends there, ``fc_gi`` is captured for the
+frame, and ``prs_slot`` as it was at the ``afe_tick`` of ``nd`` decides
+whether the detection is a PRS.
 
 A steady tone at a multiple of 195.3125 kHz passes this test, so the unit then
 checks the reference phases of the SYNCP carriers before it reports anything.
-It copies ``x[nd-511] .. x[nd]`` (the raw samples) and sends them to the FFT as
-one probe block of eight repetitions, sample ``t`` being ``x[nd - 511 + (t mod
-512)]`` in bits 15:4 of the real rail, with ``E_in = -4`` and token kind
-``SYM_PRS``. Every other consumer of the FFT ignores blocks of kind
-``SYM_PRS``.
+During search the average memory holds the last 512 samples, so
+``x[nd-511] .. x[nd]`` are at hand at detection. They go to the FFT as one probe
+block of eight repetitions, sample ``t`` being ``x[nd - 511 + (t mod 512)]``
+in bits 15:4 of the real rail, with ``E_in = -4`` and token kind ``SYM_PRS``.
+Every other consumer of the FFT ignores blocks of kind ``SYM_PRS``.
 
 From the probe block's output the unit takes the bins ``k = 8m`` for ``m`` = 10
 to 153 (the SYNCP carriers). For each it forms the octant ``o`` of the bin
@@ -150,41 +156,49 @@ Carrier ``m`` agrees when ``d2[m]`` is 7, 0 or 1. The second difference
 removes any linear phase, so the probe needs no timing. The probe passes when
 at least ``PROBE_PASS`` of the 142 carriers agree. Noise or a tone gives about
 53 agreeing carriers with a standard deviation of about 6, and a SYNCP gives
-nearly all 142. The DR-14 rule of at least a quarter of the preamble carriers
-is thus met with a large margin.
+nearly all 142. The rule of at least a quarter of the preamble carriers is
+thus met with a large margin. Note that a SYNCP fragment of a few dozen
+samples also passes, so the probe relies on the correlation test to see a
+whole period.
 
-If the probe fails, the unit returns to search. If it passes and ``nd`` fell
-inside a PRS slot, the unit reports a PRS (see `Priority-resolution
+If the probe fails, the unit returns to search. If it passes and the
+detection is a PRS, the unit reports a PRS (see `Priority-resolution
 signals`_). Otherwise the unit raises carrier sense.
 
 Boundary and frame timing
 -------------------------
 
-From ``nd + 1`` on the unit looks for the sign change of ``C``. A candidate is a
-sample ``nc`` with ``C[nc-1] >= 0`` and ``C[nc] < 0``. It is confirmed when
-``C[nc+128] < 0`` and ``C[nc+256] < 0``. A candidate that is not confirmed is
+From ``nd + 1`` on the unit looks for the sign change of ``S``. A candidate is
+a sample ``nc`` with ``S[nc-1] >= 0`` and ``S[nc] < 0``. It is confirmed when
+``S[nc+128] < 0`` and ``S[nc+256] < 0``. A candidate that is not confirmed is
 dropped and the search goes on from ``nc + 257``. If no candidate is confirmed
-with ``nc <= nd + BOUNDARY_LIMIT``, the unit returns to search once the probe
-result is known. A steady tone never changes sign, so it ends here if the probe
-did not stop it.
+with ``nc <= nd + BOUNDARY_LIMIT``, the frame fails. A steady tone never
+changes sign, so it ends here if the probe did not stop it.
 
-A failure (a failed probe, no boundary, no ``M``) returns the unit to search
-at the first sample at which the failure is established and the probe result
-is known.
-
-An impulse on the boundary is kept out of the correlation by the blank bits.
-Samples written after the gain froze carry the impulse detector's decision as
-their blank bit, and their ``y`` is zero.
+We use the signs rather than ``C2``'s products because the zero crossing of a
+product correlation falls where half of the window's energy has changed sign,
+and the SYNCP's energy is not spread evenly over the period. A channel of
+taps 1, 0.4 and -0.2 at delays 0, 3 and 9 moved the crossing of the
+one-period product correlation by 62 samples, and that of ``S`` by less than
+20. An impulse on the boundary is kept out of ``S`` by the blank bits, which
+moves the crossing early by up to half the impulse's length.
 
 The frame start is ``F = nc - TIMING_OFFSET``. In a clean channel the sign
-change of ``C`` falls 4,222 samples after the first sample of the PPDU (the
-crossfade of the two preamble segments, see the symbol chapter), so ``F`` lies 16
-samples early. Those 16 samples take the window into the clean part of the
-guard interval and absorb the delay spread of the channel.
+change of ``S`` falls about 4,220 samples after the first sample of the PPDU,
+the middle of the crossfade of the two preamble segments (see the symbol
+chapter), so ``F`` lies about 32 samples early. Those samples take the window
+into the clean part of the guard interval and absorb the delay spread of the
+channel.
 
-A frame needs both the passed probe and the confirmed boundary. The unit gives
-each frame a frame ID, counting from 0 after reset and by one per frame (8
-bits, wrapping), and keeps it for every block of the frame.
+A frame needs the passed probe, the confirmed boundary and a frozen gain.
+The unit gives each frame a frame ID, counting from 0 after reset and by one
+per frame (8 bits, wrapping), and keeps it for every block of the frame.
+
+A failure (a failed probe, no boundary, no ``M``, a gain not frozen by the
+time the boundary is confirmed) returns the unit to search once the probe
+result is known. The new ``n0`` is then the first sample whose ``afe_tick``
+comes in or after the cycle in which the unit decides, which depends on the
+FFT's timing.
 
 Preamble block
 --------------
@@ -195,11 +209,11 @@ taken at the final gain:
 - ``M = 4`` if ``ng + AGC_SETTLE <= F + 1536``,
 - ``M = 2`` if not and ``ng + AGC_SETTLE <= F + 2560``,
 - ``M = 1`` if not and ``ng + AGC_SETTLE <= F + 3072``,
-- otherwise the frame is dropped and the unit returns to search.
+- otherwise the frame fails.
 
-With ``S = F + 3584 - 512 M`` the average is
+With ``S0 = F + 3584 - 512 M`` the average is
 
-``A[i] = sum for p = 0 .. M-1 of x[S + 512 p + i]`` for ``i`` = 0 to 511,
+``A[i] = sum for p = 0 .. M-1 of x[S0 + 512 p + i]`` for ``i`` = 0 to 511,
 
 which stands for frame sample ``F + i`` modulo 512. The block goes to the FFT
 aligned with the FC window, so that the estimator sees both through the same
@@ -216,24 +230,30 @@ period 512, the FFT output holds the channel on every eighth carrier.
 Sample-clock offset
 -------------------
 
-The offset is estimated over the same periods, from the slope that a clock
-offset gives between successive periods. With ``x(i, p) = x[S + 512 p + i]`` and
-``g(i, p) = x(i+1, p) - x(i-1, p)``,
+The offset is estimated over the same periods, from the shift that a clock
+offset gives between successive periods. With ``x(i, p) = x[S0 + 512 p + i]``
+and ``g(i, p) = x(i+1, p) - x(i-1, p)``,
 
 ``Num = sum for i = 1 .. 510, p = 1 .. M-1 of (x(i, p) - x(i, p-1)) * g(i, p-1)``
 
 ``Den = sum for i = 1 .. 510, p = 1 .. M-1 of g(i, p-1)^2``
 
+``Den' = Den + (Den >> 2) + (Den >> 3) + (Den >> 5)``
+
 and the estimate in units of ``2^-24`` samples per sample is
 
-``q = -sign(Num) * min(32767, floor(2^16 * |Num| / Den))``,
+``q = -sign(Num) * min(32767, floor(2^16 * |Num| / Den'))``,
 
-or 0 when ``M = 1`` or ``Den = 0``. A positive ``q`` means that the receiver
-takes more samples per transmitted period than nominal, so later symbols lie
+or 0 when ``M = 1`` or ``Den = 0``. The central difference ``g`` reads low at
+the upper SYNCP carriers, by a factor of 1.407 over carriers ``8m`` for ``m``
+= 10 to 153, and ``Den'`` is ``Den`` times 1.40625 to correct it.
+
+A positive ``q`` means that the receiver takes more samples per transmitted
+period than nominal (the transmitter's clock is slower), so later symbols lie
 later in the stream. ``q`` is signed 16 bits, and 40 ppm is about 671. The
-division is done by a sequential divider (16 quotient bits, one a cycle).
-``q`` is given to the channel estimator on ``sco_q`` with the preamble
-block, as the start of its phase-ramp tracking.
+division is done by a sequential divider, one quotient bit a cycle. ``q``
+goes to the channel estimator on ``sco_q`` with a one-cycle ``sco_valid``
+before the preamble block's first sample.
 
 FFT windows
 -----------
@@ -253,14 +273,15 @@ accumulation (``D_fc = q * (4872 + fc_gi)``, ``D_0 = D_fc + q * (4096 + gi)``,
 a signed 8-bit value, so the window moves by one sample each time the drift
 passes half a sample. The window actually read is the 4,096 samples from
 ``W + sample_offset``, and the token carries ``sample_offset``. The channel
-estimator removes the fractional drift, and subtracts the integer slip from
+estimator removes the fractional drift and subtracts the integer slip from
 its ramp.
 
-A window is read once its last sample is written and the 64-sample erasure
-block that holds it is complete, see `Impulse detection`_. Its samples go to
-the FFT in order, ``x`` in bits 15:4 of the real rail, imaginary rail zero,
-``E_in = -4``. The unit raises ``fft_drain`` for one cycle after every block's
-last sample.
+A window is read once its last sample is written, the 64-sample erasure
+block that holds it is complete (see `Impulse detection`_), and the channel
+estimator offers a bank (``bank_ready``). The unit claims the bank with a
+one-cycle ``bank_take`` and then sends the samples in order, ``x`` in bits
+15:4 of the real rail, imaginary rail zero, ``E_in = -4``. It raises
+``fft_drain`` for one cycle after every block's last sample.
 
 Symbol tokens:
 
@@ -286,23 +307,24 @@ Frame information
 After the FC block the unit waits for a frame-info token (``frame_valid``)
 whose ``frame_id`` is the frame's own. Tokens of other frames are ignored.
 
-- ``fc_fail`` = 1: the unit returns to search at once.
+- ``fc_fail`` = 1: the unit returns to search at once, with ``n0`` the first
+  sample whose ``afe_tick`` comes in or after the cycle after the token.
 - ``sym_count`` = 0: the frame ends (a SACK).
 - Otherwise the unit reads ``sym_count`` payload windows with the token's
   ``gi``, ``map_slot``, ``robo``, ``band`` and ``frame_type``.
 
-A token that has not arrived by sample ``W_fc + INFO_LIMIT`` ends the frame
-without payload, and the unit returns to search at that sample. The first
-payload window then still lies inside the buffer for any ``gi``.
+A token that has not arrived when sample ``W_fc + INFO_LIMIT`` has been
+written ends the frame without payload and returns the unit to search. The
+first payload window then still lies inside the buffer for any ``gi``.
 
 Impulse detection
 -----------------
 
 The short-window power is ``s[n] = sum k = n-15 .. n of x[k]^2`` on the raw
-samples, and sample ``n`` is marked as an impulse when ``s[n] >= 2^25``, 9 dB
-above the AGC target over 16 samples. The blank bit written with ``x[n]`` is
-the mark, but only while the gain is frozen, so the AGC and detection always
-see every sample.
+samples (with ``x`` taken as 0 before reset), and sample ``n`` is marked as an
+impulse when ``s[n] >= 2^25``, 9 dB above the AGC target over 16 samples. The
+blank bit written with ``x[n]`` is the mark, but only while the gain is
+frozen, so the AGC and detection always see every sample.
 
 The marks are also ORed into one flag per 64-sample block ``n div 64``. A
 window from ``W`` is erased when any block from ``W div 64`` to
@@ -314,25 +336,33 @@ Priority-resolution signals
 ---------------------------
 
 The channel-access engine holds ``prs_slot`` high during every priority slot
-in which it listens. A detection whose ``nd`` falls in a cycle with
-``prs_slot`` high (sampled with the ``afe_tick`` of sample ``nd``) is taken as
-a PRS. If its probe passes, the unit strobes
+in which it listens. The AGC does not measure those samples, so the gain stays
+where the idle medium put it and a PRS at the start of the slot can be
+detected after one correlation window, even if it clips. A detection whose
+``prs_slot`` was high is taken as a PRS. If its probe passes, the unit strobes
 ``prs_detect`` for one cycle. Either way it returns to search as soon as the
-probe result is known, and raises no carrier sense. A PRS ends 776 samples
-before its slot, and the probe result comes about 2,200 samples after ``nd``,
-so a PRS detected at ``nd`` near 1,100 is reported before the slot ends.
+probe result is known, and raises no carrier sense. The probe result comes
+about 2,100 samples after ``nd``, so with detection about 1,100 samples into
+the slot the PRS is reported some 300 samples before the slot ends.
 
 Carrier sense and end of frame
 ------------------------------
 
 ``cs_busy`` is high from the cycle after a passed probe outside a PRS slot
-until the unit returns to search. The frame's last sample is
+until the frame ends or fails. The frame's last sample is
 
 ``F + 5120 + (4096 + fc_gi) + sym_count * (4096 + gi) + 247 + sample_offset``
 
 with the slip of the last payload symbol (of the FC symbol when ``sym_count``
-is 0). When that sample is written, the unit strobes ``frame_end`` with the
-frame's ID and returns to search with the next sample.
+is 0). ``frame_end`` is high for one cycle, with the frame's ID on
+``frame_end_id``, in the cycle of the ``afe_tick`` that follows that sample,
+or as soon as the last window has been started if frame information came so
+late that the last window starts after the frame's last sample.
+
+Search starts again with sample ``frame last + 1 + TAIL_HOLD``. The
+correlator's reads would leave the buffer's banks free only for single
+samples, and the hold lets the last window go into the FFT at full rate. The
+medium is still held by the interframe spaces at that time.
 
 States
 ------
@@ -340,16 +370,15 @@ States
 ============ ===============================================================
 State        What the unit does
 ============ ===============================================================
-search       AGC and correlator run, until detection
-detected     probe and boundary search run, gain frozen
-frame        preamble block, FC window, frame-info wait, payload windows
+search       AGC, correlator and capture of the last period run
+detected     probe and boundary search, AGC until it settles
+frame        preamble block, FC window, frame-info wait, payload windows,
+             tail hold
 ============ ===============================================================
 
-The unit returns to search when the probe fails, the boundary is not found,
-``M`` cannot be chosen, ``fc_fail`` arrives, the frame-info token is late, or
-the frame ends. A return to search sets ``n0`` to the next sample, so nothing
-before it reaches the correlator. A block that is partly in the FFT when the
-unit returns to search is completed first.
+A return to search sets ``n0`` to the next sample as stated above, so nothing
+before it reaches the correlator or the AGC. A block that is partly in the FFT
+when the unit returns to search is completed first.
 
 FFT port
 --------
@@ -357,9 +386,9 @@ FFT port
 The FFT is shared with the transmitter. The unit raises ``fft_req`` while it
 has a block to send or a block in progress, and drives ``fft_valid`` only while
 ``fft_gnt`` is high. The top level grants the FFT to the receiver only when the
-FFT is idle or already running receive blocks. Once granted, the grant is held
-until ``fft_req`` falls, which the unit does in the cycle after the drain
-pulse of its last block. Blocks follow the FFT chapter's stream rules.
+FFT is idle or already running receive blocks, and once granted the grant is
+held until ``fft_req`` falls, which the unit does in the cycle after the
+drain pulse of its block. Blocks follow the FFT chapter's stream rules.
 
 The unit reads the FFT output for blocks of kind ``SYM_PRS`` only (the probe).
 
@@ -390,19 +419,21 @@ Port              Dir    Type                  Use
 ``fft_last``      out    logic                 sample 4,095 of a block
 ``fft_tok``       out    ``fft_tok_t``         block token, ``inverse`` = 0
 ``fft_drain``     out    logic                 one-cycle pulse after a block
+``bank_ready``    in     logic                 the channel estimator has a free bank
+``bank_take``     out    logic                 a bank is claimed for the next block
 ``fft_out_valid`` in     logic                 FFT output sample
 ``fft_out_re``    in     signed [15:0]         output real rail
 ``fft_out_im``    in     signed [15:0]         output imaginary rail
 ``fft_out_bin``   in     logic [11:0]          output bin
 ``fft_out_last``  in     logic                 last output of a block
 ``fft_out_tok``   in     ``fft_tok_t``         output token
-``sco_valid``     out    logic                 ``sco_q`` is new (pulse, with the frame ID)
+``sco_valid``     out    logic                 ``sco_q`` is new (pulse)
 ``sco_q``         out    signed [15:0]         clock-offset estimate
 ``sco_frame_id``  out    logic [7:0]           frame of the estimate
 ``prs_slot``      in     logic                 a priority slot in which the station listens
 ``prs_detect``    out    logic                 a PRS was detected (pulse)
 ``cs_busy``       out    logic                 physical carrier sense
-``frame_end``     out    logic                 the frame's last sample (pulse)
+``frame_end``     out    logic                 the frame's last sample has passed (pulse)
 ``frame_end_id``  out    logic [7:0]           its frame ID
 ================= ====== ===================== ===========================================
 
@@ -410,32 +441,80 @@ Reset
 -----
 
 ``rst_n`` clears the sample counter, the state (search with ``n0 = 0``), the
-four correlator sums, the AGC (``afe_gain`` = 32, a new block from sample 0),
-the impulse window and flags, the frame ID counter, the probe and the FFT
-port. While ``rst_n`` is low, ``fft_req``, ``fft_valid``, ``fft_drain``,
-``sco_valid``, ``prs_detect``, ``cs_busy`` and ``frame_end`` are low. The
-sample buffer and the average memory are not cleared, which is safe because
-nothing before ``n0`` is read. A frame being received is lost, and a block
-that was inside the FFT is lost with the FFT's own reset. The first
-``afe_tick`` after reset writes sample 0.
+correlator sums, the AGC (``afe_gain`` = 32, a new block from sample 0),
+the impulse window and flags, the frame ID counter, the probe, the feeder and
+the FFT port. While ``rst_n`` is low, ``fft_req``, ``fft_valid``,
+``fft_drain``, ``bank_take``, ``sco_valid``, ``prs_detect``, ``cs_busy`` and
+``frame_end`` are low. The sample buffer and the average memory are not
+cleared, which is safe because nothing before ``n0`` is read. A frame being
+received is lost, and a block that was inside the FFT is lost with the FFT's
+own reset.
 
 Assertions
 ----------
 
-The unit asserts that no buffer read reaches a sample that is not yet written
-or already overwritten, that ``afe_tick`` comes every fourth cycle, that
-``fft_valid`` is only raised with ``fft_gnt`` and is held with its data until
-taken, that the token is constant over a block, and that ``fft_last`` comes with
-the 4,096th sample.
+The unit asserts that every window is complete when its read starts and that
+no window read reaches a sample already overwritten, that the averaged
+periods are written and still held, that ``afe_tick`` comes every fourth
+cycle, that ``fft_valid`` is only raised with ``fft_gnt`` and is held with its
+data until taken, that the token is constant over a block, that ``fft_last``
+comes with the 4,096th sample, that the gain does not move in the frame state,
+and that the correlator's reads never meet a sample write.
+
+Verification
+------------
+
+The reference model in ``dv/model`` has no synchronizer functions yet. The
+unit testbench therefore codes this chapter's decisions itself, from the text,
+and runs them over the ADC samples that the unit received. It compares the
+gain at every ``afe_tick``, every block that enters the FFT (token and all
+4,096 samples), every ``sco_q`` and every ``frame_end`` with them. It also
+checks the results against the true timing of the channel, which does not
+depend on the chapter. The testbench drives the unit with the FFT behind it,
+PPDUs of sound frames from the model's transmitter, the channel and AFE models
+of the loopback harness, random FFT grant delays and estimator banks held for
+random times.
+
+===================== ====================================================================
+Test                  Checks
+===================== ====================================================================
+``rx_sync_frames``    Two PPDUs at a random level from -20 to +10 dB, with noise 30 dB
+                      below the SYNCP and in half the runs three channel taps. Every
+                      block, gain, estimate and end against the chapter, ``F`` within
+                      24 samples of 32 before the true start (40 with taps), no gain
+                      change while ``cs_busy`` is high.
+``rx_sync_tone``      A steady tone at 9.765625 MHz alone for 60,000 samples: probes
+                      issued and failed, no carrier sense, no PRS, no frame block.
+``rx_sync_impulse``   Bursts 20 dB above the SYNCP on the SYNCP/SYNCM boundary and
+                      inside payload symbol 0's window: ``F`` within 40 samples, only
+                      symbol 0 erased, everything against the chapter.
+``rx_sync_sco``       150 ppm either way over five payload symbols: ``q`` within 20% of
+                      the true offset and at least two slips by the last symbol.
+``rx_sync_prs``       Two priority slots, a PRS in the first: one ``prs_detect`` before
+                      the first slot ends, no carrier sense, the probe against the
+                      chapter.
+``rx_sync_reset``     Reset in the middle of the first frame's payload, then a clean
+                      frame against the chapter.
+``rx_sync_fcfail``    A failed FC: no payload read, carrier sense dropped, then the
+                      next frame's blocks.
+===================== ====================================================================
+
+Results of ``make test-rx_sync_frames`` and the other targets above:
+
+==================================== ==============================================
+Figure                               Result
+==================================== ==============================================
+``F`` against 32 before true start   -8 to +4 samples (frames), -32 to -30 (impulse)
+``q`` at 150 ppm (true 2,517)        2,467 to 2,506 in magnitude
+PRS report after the slot start      3,216 to 3,254 samples, slot 3,584
+last payload sample into the FFT     2,322 to 2,553 cycles after ``frame_end``
+window read                          4,096 cycles a block
+==================================== ==============================================
+
+With the FFT's latency of 4,124 cycles the last payload bin leaves the FFT at
+most about 6,700 cycles after the frame's last sample.
 
 Channel estimate
 ----------------
 
-The averaged SYNCP periods give the channel on every eighth carrier, which is
-interpolated in between. In the 50 MHz band the carriers above the SYNCP
-carriers are estimated from the FC alone. When the FC decodes, its block is
-re-encoded by the transmit bit path and the estimate is refined on every used
-carrier with H = Y conj(X). Equalizer coefficients 1/H come from a
-table-seeded Newton-Raphson reciprocal, once per estimate. The per-carrier SNR
-weight for the demapper comes from the preamble repetitions and the FC
-residual, and from the PN symbols of sound frames.
+The channel estimator is specified in the chapter "Channel estimation and equalization".
