@@ -40,3 +40,4 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Host interface, reader collision: a mapper read and a channel estimator read of one tone-map slot in one cycle is not arbitrated. The mapper gets the slot and the estimator receives the mapper's word. This needs a transmit frame sized while a receive frame is still being equalized (an interframe space shorter than the receive pipeline), and only an assertion in ``nks_host_maps`` catches it.
 - Host interface, register map: ``MASK_INFO`` reads 1,155 after reset, the count of the mask and band in force, where the interface table gives 0, and ``TX_QUEUE[13:8]`` is six bits wide, so it shows only bits 5:0 of the head frame's 8-bit tag.
 - Host interface, counters: saturation of the 32-bit event counters is reached in no test. Timing at 400 MHz rests on the synthesis estimate of ``nks_host`` alone at the slow corner (161 ps to spare, from ``make synth TOP=nks_host``), not after layout.
+- Channel estimator, weight bound: ``make test-chest_weights`` fails and is listed as known failing. A group of eight carriers with one used carrier measures its noise from a single FC residual, and when that residual is small its rounding to a quarter LSB moves the weight 1.01 dB below the double-precision SNR, over the chapter's 1 dB bound. Found by a seed sweep of the notch test.
