@@ -28,7 +28,6 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel estimator, reference model: the bit-true model has no estimator functions. The ``chest_bands``, ``chest_events`` and ``chest_rate`` tests compare the RTL with the estimator chapter computed in double precision in the testbench, within the chapter's accuracy bound, at 45 dB SNR. Below that, a point on a decision boundary can be sliced differently by the two, which moves the double's tracking loop away from the RTL's.
 - Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone. In the unit tests' three-tap channel at 45 dB the payload EVM is -35.6 to -39.3 dB (``make test-chest_bands`` and ``test-chest_events``), short of what 4096-QAM at rate 8/9 needs. The estimator is not yet part of the 0.5 dB accuracy study.
 - Channel estimator, tracking: at 80 ppm with the sync unit's slope 4 ppm off, about 0.04 samples of timing error remain after ten symbols and the worst payload EVM is -27.2 dB (``make test-chest_events``, ``+mode=slips``). The loop gains (1/2 on timing, 2^-16 on slope) were not tuned further.
-- Channel estimator and receive synchronizer: the synchronizer of the receive chapter has no bank credit and reads payload windows as soon as their samples are buffered. At 4096-QAM the demapper takes about 5,900 cycles a symbol, so back-to-back blocks after the frame-info wait can find both estimator banks in use, which only an assertion catches. The synchronizer must wait for ``bank_ready`` and pulse ``bank_take``.
 - Channel estimator, window position: the ramp removes a fixed window turn of 496 samples, where the receive chapter places every window. The symbol chapter's window below GI 744 (turn ``G + 248 - floor((G + 248) / 2)``) is not supported.
 - Channel estimator, preamble timing: the drift from the preamble estimate to the FC symbol assumes four averaged SYNCP periods. With two or one the reference is 512 or 768 samples later (0.03 samples at 40 ppm), which is left to the loop and the refinement. Not tested with fewer periods.
 - Channel estimator, FC weights: the FC symbol's weights rank the carriers by preamble power (5.5 dB at the mean) and are not a measured SNR, because the averaged preamble block carries no noise estimate.
