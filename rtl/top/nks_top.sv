@@ -165,174 +165,178 @@ module nks_top #(
   typedef logic [3:0][LLR_W-1:0] llr_row_t;  // four LLRs, column 0 low
 
   // Register settings, committed tables and host events
-  host_cfg_t                         host_cfg;
-  tm_table_t                         tm_table;
-  logic                              lfsr_load;
-  logic                              abort_valid;
-  logic             [FRAME_ID_W-1:0] abort_tag;
-  cae_status_t                       cae_status;
-  host_events_t                      host_events;
-  logic                              rx_in_flight;
-  logic                              desc_valid;
-  logic                              desc_ready;
-  tx_desc_t                          tx_desc;
-  axis_req_t                         tx_status_req;
-  axis_rsp_t                         tx_status_rsp;
-  logic                              line_lost;
-  logic                              tx_underrun;
-  tm_read_req_t                      tx_tm_req;
-  tm_read_rsp_t                      tx_tm_rsp;
-  nm_read_req_t                      tx_nm_req;
-  nm_read_rsp_t                      tx_nm_rsp;
-  tm_read_req_t                      rx_tm_req;
-  tm_read_rsp_t                      rx_tm_rsp;
-  nm_read_req_t                      rx_nm_req;
-  nm_read_rsp_t                      rx_nm_rsp;
-  map_query_req_t                    map_query_req;
-  map_query_rsp_t                    map_query_rsp;
+  host_cfg_t                                     host_cfg;
+  tm_table_t                                     tm_table;
+  logic                                          lfsr_load;
+  logic                                          abort_valid;
+  logic             [            FRAME_ID_W-1:0] abort_tag;
+  cae_status_t                                   cae_status;
+  host_events_t                                  host_events;
+  logic                                          rx_in_flight;
+  logic                                          desc_valid;
+  logic                                          desc_ready;
+  tx_desc_t                                      tx_desc;
+  axis_req_t                                     tx_status_req;
+  axis_rsp_t                                     tx_status_rsp;
+  logic                                          line_lost;
+  logic                                          tx_underrun;
+  logic                                          tx_status_valid;
+  logic                                          tx_status_ready;
+  tx_status_t                                    tx_status;
+  logic                                          line_start;
+  logic                                          tm_region_valid;
+  logic             [$clog2(NUM_TM_REGIONS)-1:0] tm_region;
+  tm_read_req_t                                  tx_tm_req;
+  tm_read_rsp_t                                  tx_tm_rsp;
+  nm_read_req_t                                  tx_nm_req;
+  nm_read_rsp_t                                  tx_nm_rsp;
+  tm_read_req_t                                  rx_tm_req;
+  tm_read_rsp_t                                  rx_tm_rsp;
+  nm_read_req_t                                  rx_nm_req;
+  nm_read_rsp_t                                  rx_nm_rsp;
+  map_query_req_t                                map_query_req;
+  map_query_rsp_t                                map_query_rsp;
 
   // Frame start, channel-access engine to the transmit units
-  logic                              bits_frame_valid;
-  logic                              bits_frame_ready;
-  logic                              map_frame_valid;
-  logic                              map_frame_ready;
-  frame_tok_t                        tx_frame_tok;
-  logic                              shaper_cmd_valid;
-  logic                              shaper_cmd_ready;
-  shaper_cmd_t                       shaper_cmd;
-  logic                              tx_in_flight;
-  logic                              cae_tx_en;
-  logic                              cae_rx_en;
-  logic                              prs_slot;
+  logic                                          bits_frame_valid;
+  logic                                          bits_frame_ready;
+  logic                                          map_frame_valid;
+  logic                                          map_frame_ready;
+  frame_tok_t                                    tx_frame_tok;
+  logic                                          shaper_cmd_valid;
+  logic                                          shaper_cmd_ready;
+  shaper_cmd_t                                   shaper_cmd;
+  logic                                          tx_in_flight;
+  logic                                          prs_slot;
 
   // Transmit streams, host to bit path
-  axis_req_t                         bits_fc_req;
-  axis_rsp_t                         bits_fc_rsp;
-  axis_req_t                         bits_pb_req;
-  axis_rsp_t                         bits_pb_rsp;
-  logic                              pb_len_error;
-  logic                              bits_idle;
+  axis_req_t                                     bits_fc_req;
+  axis_rsp_t                                     bits_fc_rsp;
+  axis_req_t                                     bits_pb_req;
+  axis_rsp_t                                     bits_pb_rsp;
+  logic                                          pb_len_error;
+  logic                                          bits_idle;
 
   // Coded bits, bit path to mapper
-  logic                              bits_valid;
-  logic                              bits_ready;
-  bits_beat_t                        bits_beat;
+  logic                                          bits_valid;
+  logic                                          bits_ready;
+  bits_beat_t                                    bits_beat;
 
   // Mapper
-  logic                              map_valid;
-  logic                              map_ready;
-  logic signed      [     FFT_W-1:0] map_re;
-  logic signed      [     FFT_W-1:0] map_im;
-  logic                              map_last;
-  fft_tok_t                          map_tok;
-  logic                              map_drain;
-  logic                              map_status_valid;
-  logic             [FRAME_ID_W-1:0] map_status_frame_id;
-  logic                              map_status_underrun;
-  logic                              map_status_reserved;
+  logic                                          map_valid;
+  logic                                          map_ready;
+  logic signed      [                 FFT_W-1:0] map_re;
+  logic signed      [                 FFT_W-1:0] map_im;
+  logic                                          map_last;
+  fft_tok_t                                      map_tok;
+  logic                                          map_drain;
+  logic                                          map_status_valid;
+  logic             [            FRAME_ID_W-1:0] map_status_frame_id;
+  logic                                          map_status_underrun;
+  logic                                          map_status_reserved;
 
   // Shaper
-  logic                              shaper_bank_ready;
-  logic                              shaper_bank_take;
-  logic                              sym_deadline;
-  logic             [FRAME_ID_W-1:0] deadline_frame_id;
-  logic                              shaper_tx_active;
-  logic                              shaper_done;
+  logic                                          shaper_bank_ready;
+  logic                                          shaper_bank_take;
+  logic                                          sym_deadline;
+  logic             [            FRAME_ID_W-1:0] deadline_frame_id;
+  logic                                          shaper_tx_active;
+  logic                                          shaper_done;
 
   // Sync unit
-  logic                              sync_fft_req;
-  logic                              sync_fft_gnt;
-  logic                              sync_valid;
-  logic                              sync_ready;
-  logic signed      [     FFT_W-1:0] sync_re;
-  logic signed      [     FFT_W-1:0] sync_im;
-  logic                              sync_last;
-  fft_tok_t                          sync_tok;
-  logic                              sync_drain;
-  logic                              sco_valid;
-  logic signed      [          15:0] sco_q;
-  logic             [FRAME_ID_W-1:0] sco_frame_id;
-  logic                              prs_detect;
-  logic                              cs_busy;
-  logic                              sync_frame_end;
-  logic             [FRAME_ID_W-1:0] sync_frame_end_id;
+  logic                                          sync_fft_req;
+  logic                                          sync_fft_gnt;
+  logic                                          sync_valid;
+  logic                                          sync_ready;
+  logic signed      [                 FFT_W-1:0] sync_re;
+  logic signed      [                 FFT_W-1:0] sync_im;
+  logic                                          sync_last;
+  fft_tok_t                                      sync_tok;
+  logic                                          sync_drain;
+  logic                                          sco_valid;
+  logic signed      [                      15:0] sco_q;
+  logic             [            FRAME_ID_W-1:0] sco_frame_id;
+  logic                                          prs_detect;
+  logic                                          cs_busy;
+  logic                                          sync_frame_end;
+  logic             [            FRAME_ID_W-1:0] sync_frame_end_id;
 
   // Shared FFT
-  logic                              fft_in_valid;
-  logic                              fft_in_ready;
-  logic signed      [     FFT_W-1:0] fft_in_re;
-  logic signed      [     FFT_W-1:0] fft_in_im;
-  logic                              fft_in_last;
-  fft_tok_t                          fft_in_tok;
-  logic                              fft_drain;
-  logic                              fft_idle;
-  logic                              fft_tx_owner;
-  logic                              fft_tx_want;
-  logic                              fft_out_valid;
-  logic signed      [     FFT_W-1:0] fft_out_re;
-  logic signed      [     FFT_W-1:0] fft_out_im;
-  logic             [  FFT_LOG2-1:0] fft_out_bin;
-  logic                              fft_out_last;
-  logic                              fft_out_sat;
-  fft_tok_t                          fft_out_tok;
-  logic                              shaper_in_valid;
-  logic                              chest_in_valid;
-  logic                              sync_out_valid;
-  logic                              chest_bank_ready;
-  logic                              chest_bank_take;
+  logic                                          fft_in_valid;
+  logic                                          fft_in_ready;
+  logic signed      [                 FFT_W-1:0] fft_in_re;
+  logic signed      [                 FFT_W-1:0] fft_in_im;
+  logic                                          fft_in_last;
+  fft_tok_t                                      fft_in_tok;
+  logic                                          fft_drain;
+  logic                                          fft_idle;
+  logic                                          fft_tx_owner;
+  logic                                          fft_tx_want;
+  logic                                          fft_out_valid;
+  logic signed      [                 FFT_W-1:0] fft_out_re;
+  logic signed      [                 FFT_W-1:0] fft_out_im;
+  logic             [              FFT_LOG2-1:0] fft_out_bin;
+  logic                                          fft_out_last;
+  logic                                          fft_out_sat;
+  fft_tok_t                                      fft_out_tok;
+  logic                                          shaper_in_valid;
+  logic                                          chest_in_valid;
+  logic                                          sync_out_valid;
+  logic                                          chest_bank_ready;
+  logic                                          chest_bank_take;
 
   // Channel estimator
-  logic                              eq_valid;
-  logic                              eq_ready;
-  eq_carrier_t                       eq_data;
-  logic                              eq_last;
-  sym_tok_t                          eq_tok;
-  logic                              sound_valid;
-  logic             [ CARRIER_W-1:0] sound_carrier;
-  logic             [           7:0] sound_error;
-  logic                              sound_last;
-  sym_tok_t                          sound_tok;
-  logic                              chest_idle;
+  logic                                          eq_valid;
+  logic                                          eq_ready;
+  eq_carrier_t                                   eq_data;
+  logic                                          eq_last;
+  sym_tok_t                                      eq_tok;
+  logic                                          sound_valid;
+  logic             [             CARRIER_W-1:0] sound_carrier;
+  logic             [                       7:0] sound_error;
+  logic                                          sound_last;
+  sym_tok_t                                      sound_tok;
+  logic                                          chest_idle;
 
   // FC re-encode, back end to bit path to estimator
-  logic                              reenc_req_valid;
-  logic                              reenc_req_ready;
-  fc_reencode_req_t                  reenc_req;
-  logic                              reenc_valid;
-  logic                              reenc_ready;
-  bits_beat_t                        reenc_beat;
+  logic                                          reenc_req_valid;
+  logic                                          reenc_req_ready;
+  fc_reencode_req_t                              reenc_req;
+  logic                                          reenc_valid;
+  logic                                          reenc_ready;
+  bits_beat_t                                    reenc_beat;
 
   // Demapper
-  logic                              row_valid;
-  logic                              row_ready;
-  llr_row_t                          row_data;
-  logic                              row_last;
-  llr_row_tok_t                      row_tok;
-  logic                              demap_frame_done;
-  logic             [FRAME_ID_W-1:0] demap_frame_done_id;
+  logic                                          row_valid;
+  logic                                          row_ready;
+  llr_row_t                                      row_data;
+  logic                                          row_last;
+  llr_row_tok_t                                  row_tok;
+  logic                                          demap_frame_done;
+  logic             [            FRAME_ID_W-1:0] demap_frame_done_id;
 
   // Decoder and back end
-  logic                              hd_valid;
-  logic             [          31:0] hd_data;
-  logic                              hd_last;
-  hd_tok_t                           hd_tok;
-  logic                              verdict_valid;
-  logic                              verdict_pass;
-  logic                              done_valid;
-  dec_tok_t                          done_tok;
-  logic                              rx_frame_valid;
-  frame_tok_t                        rx_frame_tok;
-  logic             [         103:0] rx_frame_fc;
-  logic                              sack_valid;
-  pb_status_t                        sack_status;
-  axis_req_t                         back_rxfc_req;
-  axis_rsp_t                         back_rxfc_rsp;
-  axis_req_t                         back_rxpb_req;
-  axis_rsp_t                         back_rxpb_rsp;
-  logic                              rx_missed;
-  logic                              rx_dropped;
-  logic                              rx_fc_failed;
-  logic                              rx_fc_lost;
+  logic                                          hd_valid;
+  logic             [                      31:0] hd_data;
+  logic                                          hd_last;
+  hd_tok_t                                       hd_tok;
+  logic                                          verdict_valid;
+  logic                                          verdict_pass;
+  logic                                          done_valid;
+  dec_tok_t                                      done_tok;
+  logic                                          rx_frame_valid;
+  frame_tok_t                                    rx_frame_tok;
+  logic             [                     103:0] rx_frame_fc;
+  logic                                          sack_valid;
+  pb_status_t                                    sack_status;
+  axis_req_t                                     back_rxfc_req;
+  axis_rsp_t                                     back_rxfc_rsp;
+  axis_req_t                                     back_rxpb_req;
+  axis_rsp_t                                     back_rxpb_rsp;
+  logic                                          rx_missed;
+  logic                                          rx_dropped;
+  logic                                          rx_fc_failed;
+  logic                                          rx_fc_lost;
 
   // ---------------------------------------------------------------------------
   // HOST INTERFACE
@@ -412,6 +416,75 @@ module nks_top #(
   );
 
   // ---------------------------------------------------------------------------
+  // CHANNEL-ACCESS ENGINE
+  // ---------------------------------------------------------------------------
+  nks_cae #(
+      .CFG       (CFG),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) u_cae (
+      .clk                (clk),
+      .rst_n              (rst_n_core),
+      .cfg                (host_cfg),
+      .tm_table           (tm_table),
+      .desc_valid         (desc_valid),
+      .desc_ready         (desc_ready),
+      .desc               (tx_desc),
+      .abort_valid        (abort_valid),
+      .abort_tag          (abort_tag),
+      .bits_frame_valid   (bits_frame_valid),
+      .bits_frame_ready   (bits_frame_ready),
+      .map_frame_valid    (map_frame_valid),
+      .map_frame_ready    (map_frame_ready),
+      .frame_tok          (tx_frame_tok),
+      .fc_req             (bits_fc_req),
+      .fc_rsp             (bits_fc_rsp),
+      .shaper_cmd_valid   (shaper_cmd_valid),
+      .shaper_cmd_ready   (shaper_cmd_ready),
+      .shaper_cmd         (shaper_cmd),
+      .shaper_tx_active   (shaper_tx_active),
+      .map_status_valid   (map_status_valid),
+      .map_status_frame_id(map_status_frame_id),
+      .map_status_underrun(map_status_underrun),
+      .cs_busy            (cs_busy),
+      .prs_detect         (prs_detect),
+      .prs_slot           (prs_slot),
+      .rx_frame_end       (sync_frame_end),
+      .rx_frame_end_id    (sync_frame_end_id),
+      .rx_frame_valid     (rx_frame_valid),
+      .rx_frame_tok       (rx_frame_tok),
+      .rx_frame_fc        (rx_frame_fc),
+      .sack_valid         (sack_valid),
+      .sack_status        (sack_status),
+      .tx_status_valid    (tx_status_valid),
+      .tx_status_ready    (tx_status_ready),
+      .tx_status          (tx_status),
+      .mains_zc           (mains_zc),
+      .line_start         (line_start),
+      .tm_region_valid    (tm_region_valid),
+      .tm_region          (tm_region),
+      .tx_in_flight       (tx_in_flight),
+      .status             (cae_status),
+      .line_lost          (line_lost),
+      .tx_underrun        (tx_underrun),
+      .afe_tx_en          (afe_tx_en),
+      .afe_rx_en          (afe_rx_en)
+  );
+
+  nks_top_tx_status #(
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) u_tx_status (
+      .clk         (clk),
+      .rst_n       (rst_n_core),
+      .status_valid(tx_status_valid),
+      .status_ready(tx_status_ready),
+      .status      (tx_status),
+      .record_req  (tx_status_req),
+      .record_rsp  (tx_status_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
   // TRANSMIT BIT PATH
   // ---------------------------------------------------------------------------
   nks_tx_bits #(
@@ -480,7 +553,7 @@ module nks_top #(
   // SHARED FFT
   // ---------------------------------------------------------------------------
   // Transmit while the engine drives the AFE or has a frame in flight
-  assign fft_tx_want = cae_tx_en || tx_in_flight;
+  assign fft_tx_want = afe_tx_en || tx_in_flight;
 
   nks_top_fft_arb #(
       .CFG(CFG)
@@ -746,62 +819,13 @@ module nks_top #(
   );
 
   // ---------------------------------------------------------------------------
-  // UNITS NOT YET INTEGRATED
+  // OUTPUTS WITHOUT A CONSUMER
   // ---------------------------------------------------------------------------
-  // The channel-access engine is not instantiated. Its outputs are held at the
-  // values they take in reset, so its neighbours stay idle. The ports it
-  // serves are listed as not functional in the top chapter of the
-  // specification.
-  assign desc_ready       = 1'b0;  // descriptors stay queued in the host unit
-  assign bits_frame_valid = 1'b0;  // no frame is sized
-  assign map_frame_valid  = 1'b0;  // no frame is sized
-  assign tx_frame_tok     = '0;  // no frame token
-  assign bits_fc_req      = '0;  // no FC fields for the bit path
-  assign shaper_cmd_valid = 1'b0;  // no PPDU or PRS command
-  assign shaper_cmd       = '0;  // no command
-  assign tx_status_req    = '0;  // no TX status records
-  assign tx_in_flight     = 1'b0;  // no transmit frame
-  assign cae_status       = '0;  // line timer and queue at their reset state
-  assign line_lost        = 1'b0;  // line timer never free-runs
-  assign tx_underrun      = 1'b0;  // no frame ends in underrun
-  assign cae_tx_en        = 1'b0;  // transmitter off
-  assign cae_rx_en        = 1'b0;  // receiver off
-  assign prs_slot         = 1'b0;  // no priority slot
-  assign afe_tx_en        = cae_tx_en;
-  assign afe_rx_en        = cae_rx_en;
-
-  // Outputs that only the engine consumes
-  logic unused_cae_inputs;
-
-  assign unused_cae_inputs = ^{
-      host_cfg,
-      tm_table,
-      lfsr_load,
-      abort_valid,
-      abort_tag,
-      desc_valid,
-      tx_desc,
-      tx_status_rsp,
-      bits_frame_ready,
-      map_frame_ready,
-      bits_fc_rsp,
-      shaper_cmd_ready,
-      map_status_valid,
-      map_status_frame_id,
-      map_status_underrun,
-      map_status_reserved,
-      shaper_tx_active,
-      shaper_done,
-      bits_idle,
-      prs_detect,
-      cs_busy,
-      rx_frame_fc,
-      sack_status,
-      mains_zc
-  };
-
-  // Results with no consumer. The tone-map estimator is not part of this
-  // block, the host unit has no event for a lost FC record, and the
+  // The tone-map estimator is not part of this block, so the sound errors and
+  // the line timing have no consumer. The host unit has no event for a lost FC
+  // record, the engine reloads its LFSR when the seed changes rather than on
+  // the write pulse, the host flags reserved codes at commit, and the engine
+  // follows the shaper's tx_active rather than its done strobe. The
   // saturation flag, the estimate's frame ID and the idle flags are for
   // observation only.
   logic unused_observed;
@@ -812,7 +836,14 @@ module nks_top #(
       sound_error,
       sound_last,
       sound_tok,
+      line_start,
+      tm_region_valid,
+      tm_region,
       rx_fc_lost,
+      lfsr_load,
+      map_status_reserved,
+      bits_idle,
+      shaper_done,
       fft_out_sat,
       sco_frame_id,
       chest_idle,

@@ -1,4 +1,5 @@
 -F ../host/host.f
+-F ../cae/cae.f
 -F ../tx_bits/tx_bits.f
 -F ../mapper/mapper.f
 -F ../fft/fft.f
@@ -11,4 +12,5 @@
 nks_top_fft_arb.sv
 nks_top_fft_route.sv
 nks_top_rx_flight.sv
+nks_top_tx_status.sv
 nks_top.sv
