@@ -12,8 +12,8 @@ module nks_rx_sync #(
     input logic rst_n,
 
     // AFE
-    input  logic                    afe_tick,
-    input  logic signed [ADC_W-1:0] adc_data,
+    input  logic                     afe_tick,
+    input  logic signed [ ADC_W-1:0] adc_data,
     output logic        [GAIN_W-1:0] afe_gain,
 
     input logic [nks_pkg::GI_W-1:0] fc_gi,
@@ -39,23 +39,23 @@ module nks_rx_sync #(
 
     // FFT output, watched for probe blocks
     input logic                                fft_out_valid,
-    input logic signed [FFT_W-1:0]             fft_out_re,
-    input logic signed [FFT_W-1:0]             fft_out_im,
+    input logic signed [            FFT_W-1:0] fft_out_re,
+    input logic signed [            FFT_W-1:0] fft_out_im,
     input logic        [nks_pkg::FFT_LOG2-1:0] fft_out_bin,
     input logic                                fft_out_last,
     input fft_tok_t                            fft_out_tok,
 
     // Clock-offset estimate for the channel estimator
-    output logic                                 sco_valid,
-    output logic signed [                  15:0] sco_q,
+    output logic                                  sco_valid,
+    output logic signed [                   15:0] sco_q,
     output logic        [nks_pkg::FRAME_ID_W-1:0] sco_frame_id,
 
     // Channel access
-    input  logic                                 prs_slot,
-    output logic                                 prs_detect,
-    output logic                                 cs_busy,
-    output logic                                 frame_end,
-    output logic        [nks_pkg::FRAME_ID_W-1:0] frame_end_id
+    input  logic                           prs_slot,
+    output logic                           prs_detect,
+    output logic                           cs_busy,
+    output logic                           frame_end,
+    output logic [nks_pkg::FRAME_ID_W-1:0] frame_end_id
 );
 
   localparam int unsigned INDEX_W = 16;
@@ -85,17 +85,17 @@ module nks_rx_sync #(
   // ---------------------------------------------------------------------------
   // FRONT END
   // ---------------------------------------------------------------------------
-  logic                    agc_run;
-  logic                    restart;
-  logic                    gain_changed;
-  logic                    gain_kept;
-  index_t                  change_index;
-  logic                    write_en;
-  index_t                  write_index;
-  logic signed [ADC_W-1:0] write_sample;
-  logic                    write_blank;
-  logic                    write_first;
-  logic [NUM_FLAGS-1:0]    impulse_flags;
+  logic                        agc_run;
+  logic                        restart;
+  logic                        gain_changed;
+  logic                        gain_kept;
+  index_t                      change_index;
+  logic                        write_en;
+  index_t                      write_index;
+  logic signed [    ADC_W-1:0] write_sample;
+  logic                        write_blank;
+  logic                        write_first;
+  logic        [NUM_FLAGS-1:0] impulse_flags;
 
   nks_rx_sync_front #(
       .CFG(CFG)
@@ -124,19 +124,19 @@ module nks_rx_sync #(
   // ---------------------------------------------------------------------------
   logic              corr_read_en;
   logic [ADDR_W-1:0] corr_read_addr;
-  logic [ ADC_W:0]   corr_read_data;
+  logic [   ADC_W:0] corr_read_data;
   logic              corr_read_valid;
   logic              block_en;
   logic              block_grant;
   logic              block_pair_grant;
   logic [ADDR_W-1:0] block_addr;
-  logic [ ADC_W:0]   block_data;
+  logic [   ADC_W:0] block_data;
   logic              block_valid;
   logic              feed_buffer_en;
   logic              feed_buffer_pair;
   logic [ADDR_W-1:0] feed_buffer_addr;
-  logic [ ADC_W:0]   block_data_even;
-  logic [ ADC_W:0]   block_data_odd;
+  logic [   ADC_W:0] block_data_even;
+  logic [   ADC_W:0] block_data_odd;
   logic              avg_read_en;
   logic [ADDR_W-1:0] avg_read_addr_buffer;
   logic              avg_owns_return;
@@ -157,35 +157,35 @@ module nks_rx_sync #(
       .DEPTH(CFG.sample_buffer_depth),
       .WIDTH(ADC_W + 1)
   ) u_buffer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .write_en    (write_en),
-      .write_addr  (write_index[ADDR_W-1:0]),
-      .write_data  ({write_blank, write_sample}),
-      .corr_en     (corr_read_en),
-      .corr_addr   (corr_read_addr),
-      .block_en    (block_en),
-      .block_pair  (feed_buffer_en && feed_buffer_pair),
-      .block_grant (block_grant),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write_en        (write_en),
+      .write_addr      (write_index[ADDR_W-1:0]),
+      .write_data      ({write_blank, write_sample}),
+      .corr_en         (corr_read_en),
+      .corr_addr       (corr_read_addr),
+      .block_en        (block_en),
+      .block_pair      (feed_buffer_en && feed_buffer_pair),
+      .block_grant     (block_grant),
       .block_pair_grant(block_pair_grant),
-      .block_addr  (block_addr),
-      .corr_data   (corr_read_data),
-      .corr_rvalid (corr_read_valid),
-      .block_data  (block_data),
-      .block_data_even(block_data_even),
-      .block_data_odd(block_data_odd),
-      .block_rvalid(block_valid)
+      .block_addr      (block_addr),
+      .corr_data       (corr_read_data),
+      .corr_rvalid     (corr_read_valid),
+      .block_data      (block_data),
+      .block_data_even (block_data_even),
+      .block_data_odd  (block_data_odd),
+      .block_rvalid    (block_valid)
   );
 
   // ---------------------------------------------------------------------------
   // CORRELATOR
   // ---------------------------------------------------------------------------
-  logic                corr_enable;
-  logic                corr_valid;
-  index_t              corr_index;
-  logic                corr_negative;
+  logic                    corr_enable;
+  logic                    corr_valid;
+  index_t                  corr_index;
+  logic                    corr_negative;
   logic signed [ADC_W-1:0] corr_sample;
-  logic                corr_detect;
+  logic                    corr_detect;
 
   nks_rx_sync_corr #(
       .CFG(CFG)
@@ -212,81 +212,81 @@ module nks_rx_sync #(
   // ---------------------------------------------------------------------------
   // AVERAGING AND FEED
   // ---------------------------------------------------------------------------
-  logic                     capture_en;  // search keeps the last period for the probe
-  logic                     avg_start;
-  index_t                   avg_start_index;
-  logic [1:0]               avg_log2;
-  logic                     avg_busy;
-  logic                     avg_done;
-  logic signed [15:0]       avg_q;
-  logic                     feed_avg_en;
-  logic [8:0]               feed_avg_addr;
-  logic signed [ADC_W+1:0]  feed_avg_data;
+  logic                    capture_en;  // search keeps the last period for the probe
+  logic                    avg_start;
+  index_t                  avg_start_index;
+  logic        [      1:0] avg_log2;
+  logic                    avg_busy;
+  logic                    avg_done;
+  logic signed [     15:0] avg_q;
+  logic                    feed_avg_en;
+  logic        [      8:0] feed_avg_addr;
+  logic signed [ADC_W+1:0] feed_avg_data;
 
   nks_rx_sync_average #(
       .CFG(CFG)
   ) u_average (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (avg_start),
-      .start_addr   (avg_start_index[ADDR_W-1:0]),
-      .periods_log2 (avg_log2),
-      .busy         (avg_busy),
-      .done         (avg_done),
-      .read_en      (avg_read_en),
-      .read_grant   (block_grant && !feed_buffer_en),
-      .read_addr    (avg_read_addr_buffer),
-      .read_data    (block_data),
-      .read_valid   (block_valid && avg_owns_return),
-      .capture_en   (capture_en),
-      .capture_addr (corr_index[8:0]),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (avg_start),
+      .start_addr    (avg_start_index[ADDR_W-1:0]),
+      .periods_log2  (avg_log2),
+      .busy          (avg_busy),
+      .done          (avg_done),
+      .read_en       (avg_read_en),
+      .read_grant    (block_grant && !feed_buffer_en),
+      .read_addr     (avg_read_addr_buffer),
+      .read_data     (block_data),
+      .read_valid    (block_valid && avg_owns_return),
+      .capture_en    (capture_en),
+      .capture_addr  (corr_index[8:0]),
       .capture_sample(corr_sample),
-      .avg_read_en  (feed_avg_en),
-      .avg_read_addr(feed_avg_addr),
-      .avg_read_data(feed_avg_data),
-      .q            (avg_q)
+      .avg_read_en   (feed_avg_en),
+      .avg_read_addr (feed_avg_addr),
+      .avg_read_data (feed_avg_data),
+      .q             (avg_q)
   );
 
-  logic              feed_start;
-  logic              feed_from_buffer;
-  index_t            feed_start_index;
-  logic [2:0]        feed_shift;
-  fft_tok_t          feed_tok;
-  logic              feed_busy;
+  logic           feed_start;
+  logic           feed_from_buffer;
+  index_t         feed_start_index;
+  logic     [2:0] feed_shift;
+  fft_tok_t       feed_tok;
+  logic           feed_busy;
 
   nks_rx_sync_feed #(
       .CFG      (CFG),
       .fft_tok_t(fft_tok_t)
   ) u_feed (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (feed_start),
-      .from_buffer (feed_from_buffer),
-      .start_addr  (feed_start_index[ADDR_W-1:0]),
-      .shift       (feed_shift),
-      .tok         (feed_tok),
-      .busy        (feed_busy),
-      .buffer_en   (feed_buffer_en),
-      .buffer_pair (feed_buffer_pair),
-      .buffer_grant(block_grant && feed_buffer_en),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (feed_start),
+      .from_buffer      (feed_from_buffer),
+      .start_addr       (feed_start_index[ADDR_W-1:0]),
+      .shift            (feed_shift),
+      .tok              (feed_tok),
+      .busy             (feed_busy),
+      .buffer_en        (feed_buffer_en),
+      .buffer_pair      (feed_buffer_pair),
+      .buffer_grant     (block_grant && feed_buffer_en),
       .buffer_pair_grant(block_pair_grant && feed_buffer_en),
-      .buffer_addr (feed_buffer_addr),
-      .buffer_data (block_data),
-      .buffer_data_even(block_data_even),
-      .buffer_data_odd(block_data_odd),
-      .buffer_valid(block_valid && !avg_owns_return),
-      .avg_en      (feed_avg_en),
-      .avg_addr    (feed_avg_addr),
-      .avg_data    (feed_avg_data),
-      .fft_req     (fft_req),
-      .fft_gnt     (fft_gnt),
-      .fft_valid   (fft_valid),
-      .fft_ready   (fft_ready),
-      .fft_re      (fft_re),
-      .fft_im      (fft_im),
-      .fft_last    (fft_last),
-      .fft_tok     (fft_tok),
-      .fft_drain   (fft_drain)
+      .buffer_addr      (feed_buffer_addr),
+      .buffer_data      (block_data),
+      .buffer_data_even (block_data_even),
+      .buffer_data_odd  (block_data_odd),
+      .buffer_valid     (block_valid && !avg_owns_return),
+      .avg_en           (feed_avg_en),
+      .avg_addr         (feed_avg_addr),
+      .avg_data         (feed_avg_data),
+      .fft_req          (fft_req),
+      .fft_gnt          (fft_gnt),
+      .fft_valid        (fft_valid),
+      .fft_ready        (fft_ready),
+      .fft_re           (fft_re),
+      .fft_im           (fft_im),
+      .fft_last         (fft_last),
+      .fft_tok          (fft_tok),
+      .fft_drain        (fft_drain)
   );
 
   // ---------------------------------------------------------------------------
@@ -314,11 +314,11 @@ module nks_rx_sync #(
   // ---------------------------------------------------------------------------
   // SAMPLE HISTORY
   // ---------------------------------------------------------------------------
-  index_t      written;  // last sample written
-  logic [2:0]  prs_history;  // prs_slot at the last three ticks
-  logic        gain_recent;  // the last gain change is less than 4,096 samples back
-  logic [12:0] gain_age;
-  index_t      gain_index;  // ng
+  index_t        written;  // last sample written
+  logic   [ 2:0] prs_history;  // prs_slot at the last three ticks
+  logic          gain_recent;  // the last gain change is less than 4,096 samples back
+  logic   [12:0] gain_age;
+  index_t        gain_index;  // ng
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,14 +332,14 @@ module nks_rx_sync #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gain_age <= '0;
+      gain_age   <= '0;
       gain_index <= index_t'(0) - index_t'(AGC_SETTLE);
     end else if (gain_changed) begin
-      gain_age <= '0;
+      gain_age   <= '0;
       gain_index <= change_index;
     end else if (write_en && write_first) begin
       // With no change in a search, ng counts as n0 - AGC_SETTLE.
-      gain_age <= 13'(AGC_SETTLE);
+      gain_age   <= 13'(AGC_SETTLE);
       gain_index <= write_index - index_t'(AGC_SETTLE);
     end else if (write_en && gain_age != '1) begin
       gain_age <= gain_age + 1'b1;
@@ -398,27 +398,27 @@ module nks_rx_sync #(
     FR_TAIL
   } frame_state_e;
 
-  state_e       state;
-  probe_state_e probe_state;
-  edge_state_e  edge_state;
-  frame_state_e frame_state;
+  state_e                                 state;
+  probe_state_e                           probe_state;
+  edge_state_e                            edge_state;
+  frame_state_e                           frame_state;
 
-  index_t detect_index;  // nd
-  index_t edge_index;  // nc
-  logic   edge_rejected;
-  logic   c_prev_nonneg;
-  logic   prs_mode;
-  logic   probe_pass;
-  logic   agc_frozen;
-  logic [nks_pkg::GI_W-1:0] frame_fc_gi;
-  logic [nks_pkg::FRAME_ID_W-1:0] frame_id;
-  logic [nks_pkg::FRAME_ID_W-1:0] next_frame_id;
-  index_t frame_start;  // F
-  logic [1:0] periods_log2;
-  logic signed [15:0] q;
+  index_t                                 detect_index;  // nd
+  index_t                                 edge_index;  // nc
+  logic                                   edge_rejected;
+  logic                                   c_prev_nonneg;
+  logic                                   prs_mode;
+  logic                                   probe_pass;
+  logic                                   agc_frozen;
+  logic         [      nks_pkg::GI_W-1:0] frame_fc_gi;
+  logic         [nks_pkg::FRAME_ID_W-1:0] frame_id;
+  logic         [nks_pkg::FRAME_ID_W-1:0] next_frame_id;
+  index_t                                 frame_start;  // F
+  logic         [                    1:0] periods_log2;
+  logic signed  [                   15:0] q;
 
   // Frame information, of which the unit keeps only what places the payload windows
-  logic unused_frame_fields;
+  logic                                   unused_frame_fields;
   assign unused_frame_fields = ^frame_tok;
 
   nks_pkg::frame_type_e info_type;
@@ -445,7 +445,7 @@ module nks_rx_sync #(
   logic signed [OFFSET_W-1:0] offset_saturated;
 
   assign drift_rounded = drift + DRIFT_W'(1 << 23);
-  assign drift_whole = drift_rounded[DRIFT_W-1:24];
+  assign drift_whole   = drift_rounded[DRIFT_W-1:24];
 
   logic unused_drift_fraction;
   assign unused_drift_fraction = ^drift_rounded[23:0];
@@ -469,18 +469,18 @@ module nks_rx_sync #(
 
   assign window_end = window_start + index_t'(4095);
   assign flag_first = window_start[6+:FLAG_W];
-  assign flag_span = window_end[6+:FLAG_W] - flag_first;
+  assign flag_span  = window_end[6+:FLAG_W] - flag_first;
   always_comb begin
     for (int b = 0; b < NUM_FLAGS; b++) begin
       flag_mask[b] = (FLAG_W'(b) - flag_first) <= flag_span;
     end
   end
   assign window_erased = |(impulse_flags & flag_mask);
-  assign window_ready = reached(written, window_end | index_t'(63));
+  assign window_ready  = reached(written, window_end | index_t'(63));
 
   // Detection and boundary conditions from the correlator
-  logic detect_now;
-  logic hold_ok;
+  logic   detect_now;
+  logic   hold_ok;
   index_t since_detect;
   index_t since_gain;
 
@@ -488,7 +488,9 @@ module nks_rx_sync #(
   assign hold_ok = !gain_recent || $signed(since_gain) >= $signed(index_t'(AGC_HOLD));
   // In the cycle of a restart the armed flag still belongs to the old search.
   assign detect_now = state == ST_SEARCH && corr_valid && corr_detect && hold_ok && search_armed &&
-      !restart && reached(corr_index, search_first);
+      !restart && reached(
+      corr_index, search_first
+  );
   assign since_detect = corr_index - detect_index;
 
   // Averaging choice
@@ -509,7 +511,7 @@ module nks_rx_sync #(
       choose_log2 = 2'd0;
     end else begin
       choose_log2 = 2'd0;
-      choose_ok = 1'b0;
+      choose_ok   = 1'b0;
     end
   end
 
@@ -614,7 +616,7 @@ module nks_rx_sync #(
             end
             PROBE_WAIT: begin
               if (probe_result_valid) begin
-                probe_pass <= probe_result_pass;
+                probe_pass  <= probe_result_pass;
                 probe_state <= PROBE_KNOWN;
                 if (probe_result_pass && prs_mode) prs_detect <= 1'b1;
                 if (probe_result_pass && !prs_mode) cs_busy <= 1'b1;
@@ -655,12 +657,12 @@ module nks_rx_sync #(
           // Outcome, once the probe result is known
           if (probe_state == PROBE_KNOWN) begin
             if (!probe_pass || prs_mode || edge_state == EDGE_FAILED) begin
-              state <= ST_SEARCH;
+              state   <= ST_SEARCH;
               restart <= 1'b1;
               cs_busy <= 1'b0;
             end else if (edge_state == EDGE_FOUND) begin
               if (!choose_ok || !agc_frozen) begin
-                state <= ST_SEARCH;
+                state   <= ST_SEARCH;
                 restart <= 1'b1;
                 cs_busy <= 1'b0;
               end else begin
@@ -722,8 +724,8 @@ module nks_rx_sync #(
                 drift <= drift + DRIFT_W'(drift_product);
               end else begin
                 window_offset <= offset_saturated;
-                window_start <= window_nominal + index_t'(offset_saturated);
-                frame_state <= FR_WINDOW_WAIT;
+                window_start  <= window_nominal + index_t'(offset_saturated);
+                frame_state   <= FR_WINDOW_WAIT;
               end
             end
             FR_WINDOW_WAIT: begin
@@ -775,7 +777,7 @@ module nks_rx_sync #(
                 info_robo <= frame_tok.robo;
                 info_band <= frame_tok.band;
                 if (frame_tok.fc_fail) begin
-                  state <= ST_SEARCH;
+                  state   <= ST_SEARCH;
                   restart <= 1'b1;
                   cs_busy <= 1'b0;
                 end else if (frame_tok.sym_count == 0) begin
@@ -789,7 +791,7 @@ module nks_rx_sync #(
                   frame_state <= FR_PAY_DRIFT;
                 end
               end else if (reached(written, fc_nominal + INFO_LIMIT)) begin
-                state <= ST_SEARCH;
+                state   <= ST_SEARCH;
                 restart <= 1'b1;
                 cs_busy <= 1'b0;
               end
@@ -806,7 +808,7 @@ module nks_rx_sync #(
             default: begin
               // The correlator's reads would slow the last window's read, so search waits.
               if (reached(written, frame_last + TAIL_HOLD)) begin
-                state <= ST_SEARCH;
+                state   <= ST_SEARCH;
                 restart <= 1'b1;
               end
             end
@@ -824,27 +826,33 @@ module nks_rx_sync #(
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   a_window_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      feed_start && feed_from_buffer |-> reached(written, feed_start_index + index_t'(4095)));
+  assert property (@(posedge clk) disable iff (!rst_n) feed_start && feed_from_buffer |-> reached(
+      written, feed_start_index + index_t'(4095)
+  ));
 
   // The buffer is never overrun: a window's first sample is still held at every read.
   a_window_not_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      feed_buffer_en && block_grant |->
-      !reached(written, feed_start_index + index_t'(CFG.sample_buffer_depth)));
+  assert property (@(posedge clk) disable iff (!rst_n) feed_buffer_en && block_grant |-> !reached(
+      written, feed_start_index + index_t'(CFG.sample_buffer_depth)
+  ));
 
   a_average_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      avg_start && state == ST_FRAME |-> reached(written, frame_start + index_t'(3583)) &&
-      !reached(written, avg_start_index + index_t'(CFG.sample_buffer_depth - 2048)));
+  assert property (@(posedge clk) disable iff (!rst_n) avg_start && state == ST_FRAME |-> reached(
+      written, frame_start + index_t'(3583)
+  ) && !reached(
+      written, avg_start_index + index_t'(CFG.sample_buffer_depth - 2048)
+  ));
 
   a_probe_result_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       probe_result_valid |-> state == ST_DETECTED && probe_state == PROBE_WAIT);
 
   a_gain_frozen_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_FRAME && $past(state == ST_FRAME) |-> $stable(afe_gain));
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_FRAME && $past(
+      state == ST_FRAME
+  ) |-> $stable(
+      afe_gain
+  ));
 
   a_valid_needs_grant :
   assert property (@(posedge clk) disable iff (!rst_n) fft_valid |-> fft_gnt && fft_req);

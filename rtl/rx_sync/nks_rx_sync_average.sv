@@ -9,27 +9,27 @@ module nks_rx_sync_average #(
     input logic clk,
     input logic rst_n,
 
-    input logic              start,
-    input logic [ADDR_W-1:0] start_addr,    // sample S
-    input logic [       1:0] periods_log2,  // M = 1, 2 or 4
-    output logic             busy,
-    output logic             done,          // pulse, the average is written and q is final
+    input  logic              start,
+    input  logic [ADDR_W-1:0] start_addr,    // sample S
+    input  logic [       1:0] periods_log2,  // M = 1, 2 or 4
+    output logic              busy,
+    output logic              done,          // pulse, the average is written and q is final
 
     // Block reads of the sample buffer
     output logic              read_en,
     input  logic              read_grant,
     output logic [ADDR_W-1:0] read_addr,
-    input  logic [ADC_W:0]    read_data,
+    input  logic [   ADC_W:0] read_data,
     input  logic              read_valid,
 
     // Samples of the last SYNCP period in search, for the probe block
     input logic                    capture_en,
-    input logic [             8:0] capture_addr,
+    input logic        [      8:0] capture_addr,
     input logic signed [ADC_W-1:0] capture_sample,
 
     // Average memory read port for the feeder, idle while busy
     input  logic                    avg_read_en,
-    input  logic [             8:0] avg_read_addr,
+    input  logic        [      8:0] avg_read_addr,
     output logic signed [AVG_W-1:0] avg_read_data,
 
     output logic signed [Q_W-1:0] q
@@ -49,19 +49,19 @@ module nks_rx_sync_average #(
     AVG_DONE
   } avg_state_e;
 
-  avg_state_e state;
+  avg_state_e              state;
 
   // ---------------------------------------------------------------------------
   // READ ISSUE
   // ---------------------------------------------------------------------------
-  logic [ADDR_W-1:0] base;
-  logic [       1:0] periods_m1;  // M - 1
-  logic [       1:0] log2_m;
-  logic [       8:0] issue_column;
-  logic [       1:0] issue_period;
-  logic              issue_done;
+  logic       [ADDR_W-1:0] base;
+  logic       [       1:0] periods_m1;  // M - 1
+  logic       [       1:0] log2_m;
+  logic       [       8:0] issue_column;
+  logic       [       1:0] issue_period;
+  logic                    issue_done;
 
-  assign read_en = (state == AVG_READ) && !issue_done;
+  assign read_en   = (state == AVG_READ) && !issue_done;
   assign read_addr = base + ADDR_W'(issue_column) + ADDR_W'({issue_period, 9'd0});
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -137,9 +137,9 @@ module nks_rx_sync_average #(
       term_start <= 1'b0;
       pass_done <= 1'b0;
     end else begin
-      avg_write <= 1'b0;
+      avg_write  <= 1'b0;
       term_start <= 1'b0;
-      pass_done <= 1'b0;
+      pass_done  <= 1'b0;
       if (start && state == AVG_IDLE) begin
         return_column <= '0;
         return_period <= '0;
@@ -159,7 +159,7 @@ module nks_rx_sync_average #(
             right[p] <= (2'(p) == return_period) ? sample : column_now[p];
           end
           term_start <= return_column >= 9'd2;
-          pass_done <= return_column == 9'd511;
+          pass_done  <= return_column == 9'd511;
         end else begin
           return_period <= return_period + 1'b1;
         end
@@ -218,10 +218,10 @@ module nks_rx_sync_average #(
         den_term <= TERM_W'(slope * slope);
       end
       if (start && state == AVG_IDLE) begin
-        numerator <= '0;
+        numerator   <= '0;
         denominator <= '0;
       end else if (product_valid) begin
-        numerator <= numerator + ACC_W'(num_term);
+        numerator   <= numerator + ACC_W'(num_term);
         denominator <= denominator + ACC_W'(den_term);
       end
     end
@@ -301,7 +301,7 @@ module nks_rx_sync_average #(
           end else begin
             if (remainder >= divisor) begin
               remainder <= remainder - divisor;
-              quotient <= {quotient[Q_W-4:0], 1'b1};
+              quotient  <= {quotient[Q_W-4:0], 1'b1};
             end else begin
               quotient <= {quotient[Q_W-4:0], 1'b0};
             end
@@ -309,13 +309,16 @@ module nks_rx_sync_average #(
             divide_step <= divide_step + 1'b1;
             if (divide_step == 4'd15) begin
               state <= AVG_DONE;
-              q <= negative ? $signed({1'b0, quotient[Q_W-3:0], remainder >= divisor})
-                            : -$signed({1'b0, quotient[Q_W-3:0], remainder >= divisor});
+              q <= negative ? $signed(
+                  {1'b0, quotient[Q_W-3:0], remainder >= divisor}
+              ) : -$signed(
+                  {1'b0, quotient[Q_W-3:0], remainder >= divisor}
+              );
             end
           end
         end
         default: begin
-          done <= 1'b1;
+          done  <= 1'b1;
           state <= AVG_IDLE;
         end
       endcase
@@ -327,8 +330,8 @@ module nks_rx_sync_average #(
   // ---------------------------------------------------------------------------
   // AVERAGE MEMORY
   // ---------------------------------------------------------------------------
-  logic       ram_en;
-  logic [8:0] ram_addr;
+  logic             ram_en;
+  logic [      8:0] ram_addr;
   logic [AVG_W-1:0] ram_rdata;
 
   logic             ram_we;

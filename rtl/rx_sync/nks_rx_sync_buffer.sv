@@ -24,7 +24,7 @@ module nks_rx_sync_buffer #(
     output logic              block_pair_grant,  // both samples of the pair were read
     input  logic [ADDR_W-1:0] block_addr,
 
-    output logic [WIDTH-1:0] corr_data,  // one cycle after the read
+    output logic [WIDTH-1:0] corr_data,        // one cycle after the read
     output logic             corr_rvalid,
     output logic [WIDTH-1:0] block_data,
     output logic [WIDTH-1:0] block_data_even,  // both halves of a pair
@@ -58,15 +58,15 @@ module nks_rx_sync_buffer #(
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     always_comb begin
-      bank_en[b] = 1'b0;
-      bank_we[b] = 1'b0;
+      bank_en[b]   = 1'b0;
+      bank_we[b]   = 1'b0;
       bank_addr[b] = block_addr[ADDR_W-1:1];
       if (write_en && write_addr[0] == 1'(b)) begin
-        bank_en[b] = 1'b1;
-        bank_we[b] = 1'b1;
+        bank_en[b]   = 1'b1;
+        bank_we[b]   = 1'b1;
         bank_addr[b] = write_addr[ADDR_W-1:1];
       end else if (corr_en && corr_addr[0] == 1'(b)) begin
-        bank_en[b] = 1'b1;
+        bank_en[b]   = 1'b1;
         bank_addr[b] = corr_addr[ADDR_W-1:1];
       end else if (block_grant && (block_pair_grant || block_addr[0] == 1'(b))) begin
         bank_en[b] = 1'b1;
@@ -108,7 +108,7 @@ module nks_rx_sync_buffer #(
     end
   end
 
-  assign corr_data  = bank_rdata[corr_bank];
+  assign corr_data = bank_rdata[corr_bank];
   assign block_data = bank_rdata[block_bank];
   assign block_data_even = bank_rdata[0];
   assign block_data_odd = bank_rdata[1];

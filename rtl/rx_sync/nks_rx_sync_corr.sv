@@ -12,24 +12,24 @@ module nks_rx_sync_corr #(
     input logic enable,
 
     // Sample write from the front end
-    input logic                    write_en,
-    input logic [INDEX_W-1:0]      write_index,
-    input logic signed [ADC_W-1:0] write_sample,
-    input logic                    write_blank,
-    input logic                    write_first,
+    input logic                      write_en,
+    input logic        [INDEX_W-1:0] write_index,
+    input logic signed [  ADC_W-1:0] write_sample,
+    input logic                      write_blank,
+    input logic                      write_first,
 
     // Reads of the sample buffer
     output logic              read_en,
     output logic [ADDR_W-1:0] read_addr,
-    input  logic [ADC_W:0]    read_data,  // blank bit above the sample
+    input  logic [   ADC_W:0] read_data,  // blank bit above the sample
     input  logic              read_valid,
 
     // Sums after sample `out_index`
-    output logic                    out_valid,
-    output logic [INDEX_W-1:0]      out_index,
+    output logic out_valid,
+    output logic [INDEX_W-1:0] out_index,
     output logic signed [ADC_W-1:0] out_sample,  // y[out_index]
-    output logic                    out_negative,  // the sign correlation is below zero
-    output logic                    out_detect  // 2 C2 >= E2 and E2 above the floor, full history
+    output logic out_negative,  // the sign correlation is below zero
+    output logic out_detect  // 2 C2 >= E2 and E2 above the floor, full history
 );
 
   localparam int unsigned PRODUCT_W = 2 * ADC_W;
@@ -73,15 +73,15 @@ module nks_rx_sync_corr #(
   // ---------------------------------------------------------------------------
   // OPERANDS
   // ---------------------------------------------------------------------------
-  logic [FILL_W-1:0]       fill;  // samples since the first of the search, saturating
-  logic [FILL_W-1:0]       fill_a;
-  logic signed [ADC_W-1:0] y_a;
-  logic signed [ADC_W-1:0] y_b;
-  logic signed [ADC_W-1:0] y_c;
-  logic [INDEX_W-1:0]      index_a;
-  logic                    first_a;
-  logic [2:0]              return_step;
-  logic signed [ADC_W-1:0] y_read;
+  logic        [ FILL_W-1:0] fill;  // samples since the first of the search, saturating
+  logic        [ FILL_W-1:0] fill_a;
+  logic signed [  ADC_W-1:0] y_a;
+  logic signed [  ADC_W-1:0] y_b;
+  logic signed [  ADC_W-1:0] y_c;
+  logic        [INDEX_W-1:0] index_a;
+  logic                      first_a;
+  logic        [        2:0] return_step;
+  logic signed [  ADC_W-1:0] y_read;
 
   assign y_read = read_data[ADC_W] ? '0 : $signed(read_data[ADC_W-1:0]);
 
@@ -125,11 +125,11 @@ module nks_rx_sync_corr #(
   logic signed [ADC_W-1:0] y_d;
   logic                    stage_p;
   logic signed [PRODUCT_W-1:0] p_ab, p_cd, p_aa, p_cc;
-  logic signed [1:0]           s_ab, s_bc;  // products of the signs
-  logic [INDEX_W-1:0]      index_p;
-  logic signed [ADC_W-1:0] sample_p;
-  logic                    first_p;
-  logic                    full_p;
+  logic signed [1:0] s_ab, s_bc;  // products of the signs
+  logic        [INDEX_W-1:0] index_p;
+  logic signed [  ADC_W-1:0] sample_p;
+  logic                      first_p;
+  logic                      full_p;
 
   assign y_d = (fill_a >= FILL_W'(1536)) ? y_read : '0;
 
@@ -166,19 +166,19 @@ module nks_rx_sync_corr #(
   // ---------------------------------------------------------------------------
   // RUNNING SUMS
   // ---------------------------------------------------------------------------
-  logic                     stage_d;
+  logic stage_d;
   logic signed [DIFF_W-1:0] d_c2, d_e2;
-  logic signed [2:0]        d_s;
-  logic [INDEX_W-1:0]       index_d;
-  logic signed [ADC_W-1:0]  sample_d;
-  logic signed [ADC_W-1:0]  sample_s;
-  logic                     first_d;
-  logic                     full_d;
-  logic signed [SUM_W-1:0]  sum_c2, sum_e2;
-  logic signed [SIGN_W-1:0] sum_s;
-  logic                     stage_s;
-  logic [INDEX_W-1:0]       index_s;
-  logic                     full_s;
+  logic signed [        2:0] d_s;
+  logic        [INDEX_W-1:0] index_d;
+  logic signed [  ADC_W-1:0] sample_d;
+  logic signed [  ADC_W-1:0] sample_s;
+  logic                      first_d;
+  logic                      full_d;
+  logic signed [SUM_W-1:0] sum_c2, sum_e2;
+  logic signed [ SIGN_W-1:0] sum_s;
+  logic                      stage_s;
+  logic        [INDEX_W-1:0] index_s;
+  logic                      full_s;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

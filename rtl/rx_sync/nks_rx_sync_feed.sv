@@ -10,12 +10,12 @@ module nks_rx_sync_feed #(
     input logic clk,
     input logic rst_n,
 
-    input  logic              start,
-    input  logic              from_buffer,  // else from the average memory
-    input  logic [ADDR_W-1:0] start_addr,   // first buffer sample, or the rotation in its low 9 bits
-    input  logic [       2:0] shift,        // left shift of the average (4 - log2 M)
-    input  fft_tok_t          tok,
-    output logic              busy,
+    input logic start,
+    input logic from_buffer,  // else from the average memory
+    input logic [ADDR_W-1:0] start_addr,  // first buffer sample, or the rotation in its low 9 bits
+    input logic [2:0] shift,  // left shift of the average (4 - log2 M)
+    input fft_tok_t tok,
+    output logic busy,
 
     // Sources. Buffer reads come in pairs from both banks where they can.
     output logic              buffer_en,
@@ -23,13 +23,13 @@ module nks_rx_sync_feed #(
     input  logic              buffer_grant,
     input  logic              buffer_pair_grant,
     output logic [ADDR_W-1:0] buffer_addr,
-    input  logic [ ADC_W:0]   buffer_data,
-    input  logic [ ADC_W:0]   buffer_data_even,
-    input  logic [ ADC_W:0]   buffer_data_odd,
+    input  logic [   ADC_W:0] buffer_data,
+    input  logic [   ADC_W:0] buffer_data_even,
+    input  logic [   ADC_W:0] buffer_data_odd,
     input  logic              buffer_valid,
 
     output logic                    avg_en,
-    output logic [             8:0] avg_addr,
+    output logic        [      8:0] avg_addr,
     input  logic signed [AVG_W-1:0] avg_data,
 
     // FFT input
@@ -57,23 +57,23 @@ module nks_rx_sync_feed #(
   // ---------------------------------------------------------------------------
   // Samples of even block index t go to lane 0 and odd ones to lane 1, so a
   // pair read pushes once into each lane and the FFT pops them in turn.
-  logic              active;
-  logic              source_buffer;
-  logic [ADDR_W-1:0] base;
-  logic [       2:0] left_shift;
-  logic [      12:0] issue_count;  // block samples issued, 0 to 4,096
-  logic              issue_done;
-  logic [ADDR_W-1:0] next_addr;
-  logic              want_pair;
-  logic [       1:0] room;
-  logic [       2:0] in_flight[2];
-  logic [COUNT_W-1:0] lane_count[2];
-  logic              issue;
-  logic              issue_pair;
-  logic              return_pair;
-  logic              return_lane;  // lane of a single return
-  logic              return_last;  // the return holds sample 4,095
-  logic              avg_pending;
+  logic               active;
+  logic               source_buffer;
+  logic [ ADDR_W-1:0] base;
+  logic [        2:0] left_shift;
+  logic [       12:0] issue_count;  // block samples issued, 0 to 4,096
+  logic               issue_done;
+  logic [ ADDR_W-1:0] next_addr;
+  logic               want_pair;
+  logic [        1:0] room;
+  logic [        2:0] in_flight                                        [2];
+  logic [COUNT_W-1:0] lane_count                                       [2];
+  logic               issue;
+  logic               issue_pair;
+  logic               return_pair;
+  logic               return_lane;  // lane of a single return
+  logic               return_last;  // the return holds sample 4,095
+  logic               avg_pending;
 
   assign next_addr = base + ADDR_W'(issue_count);
   assign want_pair = source_buffer && !next_addr[0] && issue_count < 13'd4095;
@@ -127,24 +127,25 @@ module nks_rx_sync_feed #(
   // ---------------------------------------------------------------------------
   // LANES
   // ---------------------------------------------------------------------------
-  logic      returned;
-  logic      lane_push[2];
-  fft_word_t lane_word[2];
-  logic      lane_valid[2];
-  logic      lane_pop[2];
-  fft_word_t lane_head[2];
-  logic      unused_lane_ready[2];
-  logic      unused_lane_full[2];
-  logic      unused_lane_empty[2];
-  logic      unused_blank;
-  logic      pop_lane;  // lane of the next sample to the FFT
+  logic                    returned;
+  logic                    lane_push                                                       [2];
+  fft_word_t               lane_word                                                       [2];
+  logic                    lane_valid                                                      [2];
+  logic                    lane_pop                                                        [2];
+  fft_word_t               lane_head                                                       [2];
+  logic                    unused_lane_ready                                               [2];
+  logic                    unused_lane_full                                                [2];
+  logic                    unused_lane_empty                                               [2];
+  logic                    unused_blank;
+  logic                    pop_lane;  // lane of the next sample to the FFT
   logic signed [FFT_W-1:0] single_re;
-  logic      first_lane_buffer;  // lane of the even buffer address in a pair
+  logic                    first_lane_buffer;  // lane of the even buffer address in a pair
 
   assign unused_blank = buffer_data[ADC_W] ^ buffer_data_even[ADC_W] ^ buffer_data_odd[ADC_W];
   assign returned = source_buffer ? buffer_valid : avg_pending;
-  assign single_re = source_buffer ? $signed({buffer_data[ADC_W-1:0], 4'b0000})
-                                   : FFT_W'(avg_data) <<< left_shift;
+  assign single_re = source_buffer ? $signed(
+      {buffer_data[ADC_W-1:0], 4'b0000}
+  ) : FFT_W'(avg_data) <<< left_shift;
   assign first_lane_buffer = base[0];  // t = address - base, so the even address has t parity base[0]
 
   always_comb begin
@@ -215,7 +216,7 @@ module nks_rx_sync_feed #(
       fft_drain <= pop && fft_last;
       if (pop) pop_lane <= !pop_lane;
       if (start && !busy) begin
-        active <= 1'b1;
+        active   <= 1'b1;
         pop_lane <= 1'b0;
       end else if (fft_drain) begin
         active <= 1'b0;
@@ -234,10 +235,18 @@ module nks_rx_sync_feed #(
 
   a_hold_until_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_valid && !fft_ready ##1 fft_gnt |-> fft_valid && $stable(fft_re) && $stable(fft_last));
+      fft_valid && !fft_ready ##1 fft_gnt |-> fft_valid && $stable(
+      fft_re
+  ) && $stable(
+      fft_last
+  ));
 
   a_token_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) active && !$rose(active) |-> $stable(fft_tok));
+  assert property (@(posedge clk) disable iff (!rst_n) active && !$rose(
+      active
+  ) |-> $stable(
+      fft_tok
+  ));
 
   a_lanes_never_full_on_push :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,21 +12,21 @@ module nks_rx_sync_front #(
     input logic                    afe_tick,
     input logic signed [ADC_W-1:0] adc_data,
 
-    input logic agc_run,  // AGC runs and blank bits stay clear, else the gain is frozen
+    input logic agc_run,    // AGC runs and blank bits stay clear, else the gain is frozen
     input logic agc_pause,  // with afe_tick: the AGC skips this sample (priority slots)
-    input logic restart,  // the next sample starts a new search
+    input logic restart,    // the next sample starts a new search
 
     output logic [GAIN_W-1:0] afe_gain,
-    output logic              gain_changed,  // pulse, the block ending at change_index moved the gain
-    output logic              gain_kept,     // pulse, a block ended without a change
+    output logic gain_changed,  // pulse, the block ending at change_index moved the gain
+    output logic gain_kept,  // pulse, a block ended without a change
     output logic [INDEX_W-1:0] change_index,
 
     // Sample write, two cycles after its tick
-    output logic                    write_en,
-    output logic [INDEX_W-1:0]      write_index,
-    output logic signed [ADC_W-1:0] write_sample,
-    output logic                    write_blank,
-    output logic                    write_first,  // first sample of a search
+    output logic                      write_en,
+    output logic        [INDEX_W-1:0] write_index,
+    output logic signed [  ADC_W-1:0] write_sample,
+    output logic                      write_blank,
+    output logic                      write_first,   // first sample of a search
 
     output logic [NUM_FLAGS-1:0] impulse_flags  // one per 64-sample block
 );
@@ -46,12 +46,12 @@ module nks_rx_sync_front #(
   // ---------------------------------------------------------------------------
   // CAPTURE
   // ---------------------------------------------------------------------------
-  logic                     stage1;
-  logic                     pause1;
-  logic                     pause2;
-  logic signed [ADC_W-1:0]  sample1;
-  logic [SQUARE_W-1:0]      square1;
-  logic signed [2*ADC_W-1:0] product;
+  logic                       stage1;
+  logic                       pause1;
+  logic                       pause2;
+  logic signed [   ADC_W-1:0] sample1;
+  logic        [SQUARE_W-1:0] square1;
+  logic signed [ 2*ADC_W-1:0] product;
 
   assign product = adc_data * adc_data;
 
@@ -78,7 +78,7 @@ module nks_rx_sync_front #(
   // ---------------------------------------------------------------------------
   // SHORT-WINDOW POWER
   // ---------------------------------------------------------------------------
-  logic [SQUARE_W-1:0] history[WINDOW];
+  logic [SQUARE_W-1:0] history     [WINDOW];
   logic [ SHORT_W-1:0] short_power;
   logic [ SHORT_W-1:0] short_next;
   logic                mark2;
@@ -101,11 +101,11 @@ module nks_rx_sync_front #(
   // ---------------------------------------------------------------------------
   // SAMPLE WRITE
   // ---------------------------------------------------------------------------
-  logic                    stage2;
-  logic signed [ADC_W-1:0] sample2;
-  logic                    restart_pending;
-  logic                    first2;
-  logic [INDEX_W-1:0]      next_index;
+  logic                      stage2;
+  logic signed [  ADC_W-1:0] sample2;
+  logic                      restart_pending;
+  logic                      first2;
+  logic        [INDEX_W-1:0] next_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,9 +117,9 @@ module nks_rx_sync_front #(
     end else begin
       stage2 <= stage1;
       if (stage1) begin
-        pause2  <= pause1;
+        pause2 <= pause1;
         sample2 <= sample1;
-        first2  <= restart_pending || restart;
+        first2 <= restart_pending || restart;
         restart_pending <= 1'b0;
       end else if (restart) begin
         restart_pending <= 1'b1;
@@ -173,12 +173,12 @@ module nks_rx_sync_front #(
     end
   end
 
-  logic               gain_step_valid;
-  logic [POWER_W-1:0] block_power;
+  logic                   gain_step_valid;
+  logic [    POWER_W-1:0] block_power;
   logic [AGC_BLOCK_W-1:0] block_count;
-  logic [        4:0] settle;
-  logic               block_done;
-  logic [INDEX_W-1:0] block_end_index;
+  logic [            4:0] settle;
+  logic                   block_done;
+  logic [    INDEX_W-1:0] block_end_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -8,8 +8,8 @@ module nks_rx_sync_probe #(
     input logic rst_n,
 
     input logic                                fft_out_valid,
-    input logic signed [FFT_W-1:0]             fft_out_re,
-    input logic signed [FFT_W-1:0]             fft_out_im,
+    input logic signed [            FFT_W-1:0] fft_out_re,
+    input logic signed [            FFT_W-1:0] fft_out_im,
     input logic        [nks_pkg::FFT_LOG2-1:0] fft_out_bin,
     input logic                                fft_out_last,
     input fft_tok_t                            fft_out_tok,
@@ -61,20 +61,20 @@ module nks_rx_sync_probe #(
 
   always_comb begin
     logic [2:0] base;
-    base = 3'd0;
+    base   = 3'd0;
     rot_a0 = (FFT_W + 1)'(fft_out_re);
     rot_b0 = (FFT_W + 1)'(fft_out_im);
     if (rot_b0 < 0) begin
       rot_a0 = -rot_a0;
       rot_b0 = -rot_b0;
-      base = 3'd4;
+      base   = 3'd4;
     end
     rot_a1 = rot_a0;
     rot_b1 = rot_b0;
     if (rot_a0 <= 0) begin
       rot_a1 = rot_b0;
       rot_b1 = -rot_a0;
-      base = base + 3'd2;
+      base   = base + 3'd2;
     end
     octant = (rot_b1 >= rot_a1) ? base + 3'd1 : base;
   end
@@ -97,7 +97,7 @@ module nks_rx_sync_probe #(
   logic [2:0] d2_now;
   logic [7:0] agree;
 
-  assign z_now  = octant_store[(index < 8'(NUM_M)) ? index : 8'(NUM_M - 1)];
+  assign z_now  = octant_store[(index<8'(NUM_M))?index : 8'(NUM_M-1)];
   assign d1_now = z_now - z_prev;
   assign d2_now = d1_now - d1_prev;
 
@@ -117,9 +117,9 @@ module nks_rx_sync_probe #(
         index <= '0;
         agree <= '0;
       end else if (counting) begin
-        z_prev <= z_now;
+        z_prev  <= z_now;
         d1_prev <= d1_now;
-        index <= index + 1'b1;
+        index   <= index + 1'b1;
         if (index >= 8'd2 && (d2_now == 3'd7 || d2_now == 3'd0 || d2_now == 3'd1)) begin
           agree <= agree + 1'b1;
         end

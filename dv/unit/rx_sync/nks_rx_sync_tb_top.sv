@@ -5,10 +5,10 @@ module nks_rx_sync_tb_top
     input logic clk,
     input logic rst_n,
 
-    input  logic               afe_tick,
-    input  logic signed [11:0] adc_data,
-    output logic        [ 5:0] afe_gain,
-    input  logic [GI_W-1:0]    fc_gi,
+    input  logic                   afe_tick,
+    input  logic signed [    11:0] adc_data,
+    output logic        [     5:0] afe_gain,
+    input  logic        [GI_W-1:0] fc_gi,
 
     input logic                   info_valid,
     input logic [ FRAME_ID_W-1:0] info_frame_id,
@@ -48,18 +48,18 @@ module nks_rx_sync_tb_top
     output logic                  fft_idle
 );
 
-  frame_tok_t frame_tok;
-  fft_tok_t   in_tok;
-  fft_tok_t   out_tok;
-  logic       in_valid;
-  logic       in_ready;
-  logic       out_valid;
+  frame_tok_t         frame_tok;
+  fft_tok_t           in_tok;
+  fft_tok_t           out_tok;
+  logic               in_valid;
+  logic               in_ready;
+  logic               out_valid;
   logic signed [15:0] out_re;
   logic signed [15:0] out_im;
-  logic [11:0] out_bin;
-  logic       out_last;
-  logic       unused_sat;
-  logic       unused_sco_id;
+  logic        [11:0] out_bin;
+  logic               out_last;
+  logic               unused_sat;
+  logic               unused_sco_id;
 
   always_comb begin
     frame_tok            = '0;
