@@ -6,12 +6,14 @@ FFT with its input arbiter and output router, and the packing of the flat port
 signals of the interface chapter into the package's request and response
 structs. Every unit runs on ``clk`` and on the one synchronized reset.
 
-The top level adds three small modules of its own:
+The top level adds four small modules of its own:
 
 - ``nks_top_fft_arb`` grants the FFT input to the mapper or to the sync unit,
 - ``nks_top_fft_route`` sends each FFT output block to the unit that owns it,
 - ``nks_top_rx_flight`` derives the host unit's ``rx_in_flight`` from the
-  frame-info token and the demapper's frame end.
+  frame-info token and the demapper's frame end,
+- ``nks_top_tx_status`` turns the channel-access engine's TX status record
+  into the two stream words that the host unit merges onto ``m_axis_rxfc``.
 
 Connections
 -----------
@@ -38,8 +40,11 @@ interface chapter.
      - ``desc_valid/ready``, ``desc``, ``cfg``, ``tm_table``, ``lfsr_load``,
        ``abort_valid``, ``abort_tag``
    * - channel-access engine
+     - ``nks_top_tx_status``, then host
+     - ``tx_status_valid/ready``, ``tx_status``, then ``tx_status_req/rsp``
+   * - channel-access engine
      - host
-     - ``tx_status`` records, ``status``, ``tx_in_flight``, ``line_lost`` and
+     - ``status`` to ``cae_status``, ``tx_in_flight``, ``line_lost`` and
        ``tx_underrun`` into ``events``
    * - host
      - transmit bit path
@@ -142,14 +147,21 @@ interface chapter.
      - ``cfg.robo_gi`` to ``fc_gi``, ``cfg.iter_limit`` to ``fc_iter_limit``
        and ``rx_iter_limit``
 
-The host unit's transmit bit path error ``pb_len_error`` goes into
-``events.pb_len_error``.
+The transmit bit path's ``pb_len_error`` goes into ``events.pb_len_error``.
 
-Some outputs have no consumer inside the block. The channel estimator's sound
-error stream (``sound_*``) is for the tone-map estimator, which is not part of
-the block. The back end's ``fc_lost`` has no event in the host unit. The FFT's
-``out_sat``, the sync unit's ``sco_frame_id`` and the units' ``idle`` flags are
-left for observation.
+Some outputs have no consumer inside the block:
+
+- the channel estimator's sound error stream (``sound_*``) and the engine's
+  ``line_start``, ``tm_region_valid`` and ``tm_region``, which are for the
+  tone-map estimator, not part of the block;
+- the back end's ``fc_lost``, for which the host unit has no event;
+- the host unit's ``lfsr_load``, because the engine reloads its LFSR when
+  ``cfg.lfsr_seed`` changes;
+- the mapper's ``status_reserved``, because the host unit flags reserved codes
+  at commit;
+- the shaper's ``done``, because the engine follows ``tx_active``;
+- the FFT's ``out_sat``, the sync unit's ``sco_frame_id`` and the units'
+  ``idle`` flags, left for observation.
 
 Shared FFT
 ----------
@@ -215,47 +227,31 @@ channel-access engine, which holds the ``nks_sync_cell`` and the glitch filter.
 Ports not functional yet
 ------------------------
 
-The channel-access engine is not instantiated yet. Its outputs are held at
-their reset values in one section of ``nks_top``, with a comment on each tied
-signal, and its inputs are collected as unused. Until it is in place:
+Every unit of the data flow is instantiated, and every port of the interface
+chapter is driven by the unit that owns it. The following differ from the
+interface chapter:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 66
+- ``MASK_INFO`` reads 1,155 after reset, the used-carrier count of the reset
+  mask and band, where the register table gives 0.
+  ``make test-top_reset_mask_info`` checks the table's value and fails on
+  this.
+- ``LFSR_SEED`` is loaded into the back-off LFSR when its value changes. A
+  write of the value already held does not restart the LFSR, although the
+  register table says the seed is loaded on write.
+- An RX FC record that does not fit in the back end's record queue is lost
+  without a count or an interrupt.
 
-   * - Port or register
-     - Behaviour now
-   * - ``s_axis_txfc_*``
-     - Words are taken until the host unit's descriptor register is full,
-       and then ``tready`` stays low, because nothing takes descriptors.
-   * - ``s_axis_txpb_*``
-     - The host unit's slice takes two words and then holds ``tready`` low,
-       because the bit path takes PB words only for a sized frame.
-   * - ``m_axis_rxfc_*``
-     - Carries received FC records, never TX status records.
-   * - ``dac_data``, ``afe_tx_en``
-     - 0, nothing is sent.
-   * - ``afe_rx_en``
-     - 0. The receive path still runs on ``adc_data``.
-   * - ``mains_zc``
-     - No effect.
-   * - ``STATUS[0]``, ``[1]``, ``[2]``, ``[13:8]``, ``TX_QUEUE``,
-       ``LINE_PERIOD``
-     - Read 0.
-   * - ``TX_ABORT``, ``LFSR_SEED``, ``ACCESS_REGION``, ``TM_REGION``,
-       ``BACKOFF``, the interframe spaces, ``RESP_WAIT``, ``LINE_CFG``,
-       ``STATION``, ``CTRL``
-     - Stored and read back, with no effect.
-   * - ``IRQ_STATUS[0]``, ``[6]``, ``[8]``
-     - Never set.
+Transmit start and receive blocks
+---------------------------------
 
-Known discrepancy
------------------
-
-The interface chapter gives ``MASK_INFO`` a reset value of 0. The host unit
-reads back 1,155 after reset, the used-carrier count of the reset mask and
-band. ``make test-top_reset_mask_info`` checks the interface chapter's value
-and fails on this.
+A receive block that holds the FFT when a frame is sized keeps it until the
+block has drained, which is up to 8,220 cycles (4,096 samples in and the
+4,123-cycle flush). The mapper cannot place FC bins meanwhile. The FC
+symbol's deadline strobe comes 10,240 cycles after the PPDU's first sample,
+and placing the FC symbol takes about 4,096 cycles, so a receive block that
+starts just before sizing, with the shaper command sent at once, can make the
+FC symbol late and send part of it as PN fill. Outside received frames only
+the sync unit's probe blocks use the FFT. The case is not tested.
 
 Verification
 ------------
