@@ -45,4 +45,4 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Receive synchronizer, PRS deadline: a PRS was reported 330 to 370 samples before its slot ended (``make test-rx_sync_prs``) with the FFT granted within 300 cycles. A longer wait for the FFT, or a detection later than about 1,450 samples into the slot, reports it after the slot.
 - Receive synchronizer, timing estimate: ``F`` was checked on the clean channel, one three-tap channel and 60-sample impulses at 30 dB SNR only. Impulses on the SYNCP/SYNCM boundary move ``F`` early by about half their length (-32 samples measured), and no run below 30 dB SNR was made.
 - Receive synchronizer, status latency: the last payload sample enters the FFT up to 2,553 cycles after ``frame_end`` (``make test-rx_sync_frames``), so the last bin leaves the FFT about 6,700 cycles after the frame's last sample, against 4,250 in the architecture's last-PB budget. Found by the unit test, not measured at the top level.
-- Receive synchronizer, timing: 400 MHz was checked only with the synthesis estimate of ``nks_rx_sync`` alone at the slow corner (1 ps to spare as built for area, the latest path in the clock-offset denominator scaling), not after layout.
+- Receive synchronizer, timing: 400 MHz was checked only with the synthesis estimate of ``nks_rx_sync`` alone at the slow corner (1 ps to spare as built for area, the latest path in the clock-offset denominator scaling, from ``make synth TOP=nks_rx_sync``), not after layout.
