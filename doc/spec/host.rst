@@ -258,6 +258,20 @@ readies of the register port and of the host's TX streams are gated with
 high. With the top level's two-stage synchronizer that is the third cycle
 after the pin rises, as the interface chapter states.
 
+Implementation
+--------------
+
+``make synth TOP=nks_host`` gave 34,417 cells, 7,135 of them registers, and
+17 ``fakeram7_256x32`` macros for the slots. By the synthesis estimate at the
+slow corner the unit meets 2,500 ps with 161 ps to spare, the latest path
+being the saturating add of ``PB_LEN_ERR_COUNT``. Most registers are the two
+notch masks, the per-map state and the walk's 16 results.
+
+The unit tests cover 98.3% of the unit's lines and branches as the coverage
+build of ``host_regs``, ``host_maps``, ``host_masks``, ``host_hold``,
+``host_busy``, ``host_streams`` and ``host_reset`` counts them (first run of
+each).
+
 Readings of the interface chapter
 ---------------------------------
 
