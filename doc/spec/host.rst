@@ -269,8 +269,8 @@ notch masks, the per-map state and the walk's 16 results.
 
 The unit tests cover 98.3% of the unit's lines and branches as the coverage
 build of ``host_regs``, ``host_maps``, ``host_masks``, ``host_hold``,
-``host_busy``, ``host_streams`` and ``host_reset`` counts them (first run of
-each).
+``host_busy``, ``host_streams`` and ``host_reset`` counts them over all their
+runs (``make coverage``).
 
 Readings of the interface chapter
 ---------------------------------
