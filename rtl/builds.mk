@@ -48,3 +48,7 @@ nks_host_FILES := rtl/common/common.f rtl/host/host.f
 LINT_TOPS += nks_top
 ELAB_TOPS += nks_top
 nks_top_FILES := rtl/common/common.f rtl/top/top.f
+
+LINT_TOPS += nks_cae
+ELAB_TOPS += nks_cae
+nks_cae_FILES := rtl/common/common.f rtl/cae/cae.f

@@ -369,7 +369,8 @@ module nks_cae #(
 
   assign pick_map = head_region_map ? tm_map : head_map;
   assign pick_entry = tm_table.maps[pick_map];
-  assign pick_ok = !head_region_map || tm_in_region;
+  // Nothing is probed before the first beacon period has captured the tables
+  assign pick_ok = line_running && bp_pos != '0 && (!head_region_map || tm_in_region);
 
   always_comb begin
     if (head_robo != ROBO_OFF) begin
@@ -802,7 +803,7 @@ module nks_cae #(
       rx_frame_fc[55:48] == cur_tag;
   assign prs_send = PRS_SEND[prio][slot_index];
   assign claim = state == ST_PREP || (state == ST_PRS && prs_send && slot_timer < SLOT_W'(64) && !prs_heard);
-  assign head_locked = sizing || state == ST_PREP;
+  assign head_locked = size_start || sizing || state == ST_PREP;
   assign sack_issue = issue && prep_kind == TX_SACK;
   assign prs_slot = state == ST_PRS && !prs_send;
 
@@ -1061,7 +1062,7 @@ module nks_cae #(
   frame_tok_t                   sack_tok;
   logic       [FC_FIELD_W-1:0]  host_fc;
   logic       [FC_FIELD_W-1:0]  sack_fc;
-  logic       [FC_FIELD_W-1:0]  fc_fields;
+  logic       [           3:0][31:0] fc_fields;
   logic       [           1:0]  fc_word;
   logic                         fc_active;
   logic                         issue_frame;
@@ -1137,7 +1138,7 @@ module nks_cae #(
       fc_word   <= '0;
       fc_active <= 1'b0;
     end else if (issue_frame) begin
-      fc_fields <= prep_kind == TX_SACK ? sack_fc : host_fc;
+      fc_fields <= {(128 - FC_FIELD_W)'(0), prep_kind == TX_SACK ? sack_fc : host_fc};
       fc_word   <= '0;
       fc_active <= 1'b1;
     end else if (fc_active && fc_rsp.tready) begin
@@ -1151,7 +1152,7 @@ module nks_cae #(
   always_comb begin
     fc_req        = '0;
     fc_req.tvalid = fc_active;
-    fc_req.tdata  = fc_word == 2'd3 ? 32'(fc_fields[103:96]) : fc_fields[32*fc_word+:32];
+    fc_req.tdata  = fc_fields[fc_word];
     fc_req.tlast  = fc_word == 2'd3;
   end
 

@@ -116,24 +116,27 @@ module nks_cae_line #(
   // ---------------------------------------------------------------------------
   // PHASE ERROR
   // ---------------------------------------------------------------------------
-  // A crossing in the first quarter of a period is late by its position, less
-  // the correction already built into this period's length. One in the last
-  // quarter is early by the distance to the period end.
+  // A period starts in the cycle after the crossing that opens it, so a
+  // crossing in the last cycle is on time. One in the first quarter is late by
+  // its position plus one, less the correction already built into this
+  // period's length. One in the last quarter is early by the rest of the period.
   logic signed [ERR_W-1:0] applied;  // correction inside the current length
   logic signed [ERR_W-1:0] phase_err;
   logic signed [ERR_W-1:0] err_raw;
   logic signed [ERR_W-1:0] err_clamped;
+  logic        [ BP_W-1:0] pos_next;
   logic                    near_start;
   logic                    near_end;
 
+  assign pos_next = bp_pos + 1'b1;
   assign near_start = bp_pos < (bp_len >> 2);
   assign near_end = bp_pos >= bp_len - (bp_len >> 2);
 
   always_comb begin
     if (near_start) begin
-      err_raw = $signed({1'b0, bp_pos}) - applied;
+      err_raw = $signed({1'b0, pos_next}) - applied;
     end else begin
-      err_raw = $signed({1'b0, bp_pos}) - $signed({1'b0, bp_len});
+      err_raw = $signed({1'b0, pos_next}) - $signed({1'b0, bp_len});
     end
     if (err_raw > $signed(ERR_W'(PHASE_LIMIT))) begin
       err_clamped = $signed(ERR_W'(PHASE_LIMIT));
@@ -183,7 +186,7 @@ module nks_cae_line #(
         bp_len      <= next_len;
         line_period <= period_force;
         applied     <= phase_err;
-        phase_err   <= crossing ? -ERR_W'(1) : '0;
+        phase_err   <= '0;
       end else if (running) begin
         bp_pos <= bp_pos + 1'b1;
         if (crossing && (near_start || near_end)) begin

@@ -30,7 +30,10 @@ module nks_cae_queue #(
   logic                   push;
   logic       [DEPTH-1:0] occupied;
 
-  assign in_ready = count != COUNT_W'(DEPTH);
+  // Ready is a register, so no descriptor is taken in reset
+  logic [COUNT_W-1:0] count_next;
+
+  assign count_next = count + COUNT_W'(push) - COUNT_W'(pop);
   assign push = in_valid && in_ready;
   assign head_valid = count != '0;
   assign head_desc = slots[read_ptr];
@@ -48,6 +51,7 @@ module nks_cae_queue #(
       read_ptr  <= '0;
       write_ptr <= '0;
       count     <= '0;
+      in_ready  <= 1'b0;
       aborted   <= '0;
     end else begin
       if (push) begin
@@ -56,7 +60,8 @@ module nks_cae_queue #(
       if (pop) begin
         read_ptr <= PTR_W'(32'(read_ptr) + 1 == DEPTH ? 0 : 32'(read_ptr) + 1);
       end
-      count <= count + COUNT_W'(push) - COUNT_W'(pop);
+      count    <= count_next;
+      in_ready <= count_next != COUNT_W'(DEPTH);
 
       for (int n = 0; n < DEPTH; n++) begin
         if (push && PTR_W'(n) == write_ptr) begin

@@ -1,0 +1,149 @@
+#pragma once
+
+// Reference of the channel-access rules, written from the access, frame and
+// coding chapters: sizing, air time, region schedule and the back-off draw.
+
+#include <algorithm>
+#include <cstdint>
+#include <vector>
+
+namespace cae_ref {
+
+constexpr int kKindBeacon = 0;
+constexpr int kKindCsma = 1;
+constexpr int kKindTdma = 2;
+constexpr int kKindStayOut = 3;
+
+constexpr uint64_t kAuCycles = 4096;
+constexpr uint64_t kSlotCycles = 14336;
+constexpr uint64_t kPreambleSamples = 5120;
+constexpr uint64_t kTailSamples = 248;
+constexpr uint64_t kPrsSamples = 2808;
+
+// Coded bits of one PB with its ROBO copies (coding chapter, "Coded block")
+inline uint64_t coded_bits(int pb_size, int rate, int robo) {
+  if (robo == 1) return 5 * 2176;
+  if (robo == 2) return 4 * 8320;
+  if (robo == 3) return 2 * 8320;
+  static const uint64_t l136[3] = {2176, 1428, 1224};
+  static const uint64_t l520[3] = {8320, 5460, 4680};
+  return pb_size == 1 ? l136[rate] : l520[rate];
+}
+
+// Least S with S * B >= n * C (frame chapter, "Frame length")
+inline uint64_t symbol_count(uint64_t pbs, uint64_t coded, uint64_t bits_per_symbol) {
+  if (pbs == 0) return 0;
+  if (bits_per_symbol == 0) return UINT64_MAX;
+  return (pbs * coded + bits_per_symbol - 1) / bits_per_symbol;
+}
+
+inline uint64_t ppdu_samples(uint64_t fc_gi, uint64_t symbols, uint64_t gi) {
+  return kPreambleSamples + 4096 + fc_gi + symbols * (4096 + gi) + kTailSamples;
+}
+
+// Checked air time in cycles, with RIFS and the SACK when a response is expected
+inline uint64_t air_cycles(uint64_t fc_gi, uint64_t symbols, uint64_t gi, bool resp, uint64_t rifs) {
+  uint64_t cycles = 4 * ppdu_samples(fc_gi, symbols, gi);
+  if (resp) cycles += rifs + 4 * ppdu_samples(fc_gi, 0, 0);
+  return cycles;
+}
+
+struct AccessEntry {
+  bool valid = false;
+  int kind = kKindStayOut;
+  int link = 0;
+  uint32_t start = 0;  // allocation units
+};
+
+struct Segment {
+  uint64_t begin = 0;  // first cycle in the period
+  uint64_t end = 0;    // first cycle after it
+  int kind = kKindStayOut;
+  int link = 0;
+  int index = -1;  // table entry, -1 before the first region
+};
+
+// Region schedule of one period of the given length. Entries count in index
+// order up to the first invalid one or the first start that does not
+// increase. Cycle 0 is outside every region.
+inline std::vector<Segment> schedule(const std::vector<AccessEntry>& table, uint64_t length) {
+  std::vector<const AccessEntry*> used;
+  std::vector<int> index;
+  for (size_t i = 0; i < table.size(); ++i) {
+    if (!table[i].valid) break;
+    if (!used.empty() && table[i].start <= used.back()->start) break;
+    used.push_back(&table[i]);
+    index.push_back(static_cast<int>(i));
+  }
+  std::vector<Segment> segments;
+  uint64_t cursor = 0;
+  for (size_t k = 0; k < used.size(); ++k) {
+    uint64_t begin = std::max<uint64_t>(used[k]->start * kAuCycles, 1);
+    if (begin >= length) break;
+    if (begin > cursor) segments.push_back({cursor, begin, kKindStayOut, 0, -1});
+    uint64_t end = length;
+    if (k + 1 < used.size() && used[k + 1]->start * kAuCycles < length) end = used[k + 1]->start * kAuCycles;
+    segments.push_back({begin, end, used[k]->kind, used[k]->link, index[k]});
+    cursor = end;
+  }
+  if (cursor < length) segments.push_back({cursor, length, kKindStayOut, 0, -1});
+  return segments;
+}
+
+inline const Segment* segment_at(const std::vector<Segment>& segments, uint64_t pos) {
+  for (const Segment& segment : segments)
+    if (pos >= segment.begin && pos < segment.end) return &segment;
+  return nullptr;
+}
+
+// Longest region of a kind (and link, for TDMA) in one period
+inline uint64_t longest(const std::vector<Segment>& segments, int kind, int link) {
+  uint64_t best = 0;
+  for (const Segment& segment : segments) {
+    if (segment.index < 0 || segment.kind != kind) continue;
+    if (kind == kKindTdma && segment.link != link) continue;
+    best = std::max(best, segment.end - segment.begin);
+  }
+  return best;
+}
+
+// Back-off draw: a 16-bit Galois LFSR, x^16 + x^14 + x^13 + x^11 + 1, steps
+// once per attempt. The low byte is masked to the window's width and redrawn
+// while it exceeds the window.
+struct Lfsr {
+  uint16_t state = 0xACE1;
+  uint16_t step() {
+    const bool out = state & 1;
+    state >>= 1;
+    if (out) state ^= 0xB400;
+    return state;
+  }
+  int draw(int window) {
+    int mask = 0;
+    while (mask < window) mask = mask * 2 + 1;
+    for (;;) {
+      const int candidate = step() & 0xFF & mask;
+      if (candidate <= window) return candidate;
+    }
+  }
+};
+
+// Reset defaults of BACKOFF (interface document, "Back-off defaults")
+inline int default_window(int priority, int level) {
+  static const int low[4] = {7, 15, 31, 63};
+  static const int high[4] = {7, 15, 15, 31};
+  return priority < 2 ? low[level] : high[level];
+}
+
+inline int default_deferral(int level) {
+  static const int limit[4] = {0, 1, 3, 15};
+  return limit[level];
+}
+
+// Priority table (access chapter): does priority p send a PRS in slot s
+inline bool prs_sends(int priority, int slot) {
+  static const bool table[4][2] = {{false, false}, {false, true}, {true, false}, {true, true}};
+  return table[priority][slot];
+}
+
+}  // namespace cae_ref

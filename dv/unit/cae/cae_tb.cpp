@@ -1,0 +1,1160 @@
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "Vnks_cae_tb_top.h"
+#include "cae_ref.h"
+#include "nks_tb.h"
+
+namespace {
+
+using Bench = nks::Bench<Vnks_cae_tb_top>;
+using namespace cae_ref;
+
+constexpr int kData = 0;
+constexpr int kSack = 1;
+constexpr int kSound = 2;
+constexpr int kBeacon = 3;
+constexpr int kSent = 0;
+constexpr int kUnderrun = 1;
+constexpr int kRejected = 2;
+constexpr int kAborted = 3;
+constexpr uint64_t kShaperLatency = 9;  // command to sample 0, at the latest tick phase
+constexpr uint64_t kLine = 400000;      // line period of the tests
+constexpr int kStation = 0x21;
+constexpr int kStateSize = 6;  // the engine's final sizing state, observed for timing only
+
+// STIMULUS
+
+struct Desc {
+  int tag = 0;
+  int type = kData;
+  int pb_size = 1;
+  int robo = 0;
+  int map = 0;
+  int count = 1;
+  int prio = 1;
+  bool resp = false;
+  bool tdma = false;
+  bool region_map = false;
+  int dest = 0x42;
+  int link = 0;
+  uint32_t host = 0;
+  bool aborted = false;  // the harness aborted it while queued
+
+  uint32_t word0() const {
+    return static_cast<uint32_t>(tag) | type << 8 | pb_size << 10 | robo << 12 | map << 14 | count << 18 |
+           prio << 24 | (resp ? 1u << 26 : 0) | (tdma ? 1u << 27 : 0) | (region_map ? 1u << 28 : 0);
+  }
+  uint32_t word1() const { return static_cast<uint32_t>(dest) | link << 8; }
+};
+
+struct Token {
+  uint64_t cycle;
+  int id, type, pb_size, rate, robo, band, slot, gi, pb_count, syms, bits, used, fc_gi;
+  bool resp, discard;
+};
+
+struct Status {
+  int tag, result;
+  bool resp_ok, collision;
+  uint32_t pbs;
+};
+
+struct MapInfo {
+  int bits = 2000;
+  int rate = 0;
+  int gi = 556;
+  int slot = 0;
+};
+
+class Harness {
+ public:
+  Harness(int argc, char** argv, uint64_t watchdog) : bench(argc, argv, watchdog), dut(bench.dut()) {
+    for (int m = 0; m < 16; ++m) maps[m].slot = m + 1;
+    for (int p = 0; p < 4; ++p)
+      for (int b = 0; b < 4; ++b) backoff[p * 4 + b] = default_window(p, b) | default_deferral(b) << 8;
+  }
+
+  Bench bench;
+  Vnks_cae_tb_top& dut;
+
+  // Register settings
+  bool tx_enable = true;
+  bool sack_enable = true;
+  int robo_gi = 756;
+  uint32_t rifs = 36000, cifs = 40000, eifs = 60000, bifs = 8000, resp_wait = 100000;
+  uint32_t lfsr_seed = 0xACE1;
+  uint32_t line_cfg = kLine;
+  std::array<uint32_t, 16> backoff{};
+  std::vector<AccessEntry> access = std::vector<AccessEntry>(16);
+  std::array<uint32_t, 8> tm{};
+  std::array<MapInfo, 16> maps{};
+  int used_carriers = 917;
+
+  // Mains: rising edges at these cycles, each high for a quarter period
+  std::deque<uint64_t> edges;
+  uint64_t mains_high_until = 0;
+
+  // Stimulus queues
+  std::deque<Desc> to_send;
+  std::deque<Desc> queued;  // accepted by the engine, in order
+  std::map<uint64_t, std::vector<std::function<void()>>> events;
+  bool bits_stall = false;
+  bool fc_random_ready = true;
+  bool underrun_next = false;
+
+  // Receiver inputs driven this cycle
+  uint64_t cs_busy_until = 0;
+  std::function<void()> on_prs_slot;  // called in every cycle of a listening slot
+  bool abort_on_sizing = false;
+  int abort_tag = -1;
+
+  // Shaper model
+  uint64_t shaper_free = 0;
+  uint64_t active_from = 0, active_to = 0;
+  int last_samples = 0;
+  int last_token_id = 0;
+
+  // Records
+  std::vector<Token> tokens;
+  std::vector<Status> statuses;
+  std::vector<std::pair<uint64_t, int>> commands;  // cycle, kind (0 PPDU, 1 PRS)
+  std::vector<std::array<uint32_t, 4>> fc_frames;
+  std::vector<uint32_t> fc_words;
+  std::vector<uint64_t> bp_starts;
+  std::vector<uint64_t> bp_lengths;
+  std::vector<uint64_t> listen_starts;
+  uint64_t line_lost_count = 0;
+  uint64_t size_starts = 0;
+  std::vector<uint64_t> size_start_cycles;
+  std::vector<uint64_t> final_size_cycles;  // sizing that may lead to a start, for timing only
+
+  // Beacon period in force, as observed
+  bool bp_valid = false;
+  uint64_t bp_begin = 0;
+  std::vector<Segment> segments;
+
+  uint64_t now() const { return bench.cycle(); }
+
+  void apply() {
+    dut.tx_enable = tx_enable;
+    dut.rx_enable = 1;
+    dut.sack_enable = sack_enable;
+    dut.station = kStation;
+    dut.robo_gi = robo_gi;
+    dut.rifs = rifs;
+    dut.cifs = cifs;
+    dut.eifs = eifs;
+    dut.bifs = bifs;
+    dut.resp_wait = resp_wait;
+    dut.lfsr_seed = lfsr_seed;
+    dut.line_cfg = line_cfg;
+    for (int i = 0; i < 16; ++i) {
+      dut.backoff_words[i / 2] &= ~(0xFFFFu << (16 * (i % 2)));
+      dut.backoff_words[i / 2] |= backoff[i] << (16 * (i % 2));
+      const AccessEntry& entry = access[i];
+      dut.access_words[i] =
+          (entry.valid ? 1u << 31 : 0) | entry.link << 16 | (entry.kind & 3) << 12 | (entry.start & 0xFFF);
+      dut.map_words[i] = maps[i].bits | maps[i].rate << 15 | maps[i].gi << 17;
+    }
+    for (int i = 0; i < 8; ++i) dut.tm_words[i] = tm[i];
+    for (int i = 0; i < 16; ++i) {
+      dut.map_slots[i / 4] &= ~(0xFFu << (8 * (i % 4)));
+      dut.map_slots[i / 4] |= maps[i].slot << (8 * (i % 4));
+    }
+    dut.used_carriers = used_carriers;
+    dut.band = 0;
+  }
+
+  void at(uint64_t cycle, std::function<void()> action) { events[cycle].push_back(std::move(action)); }
+
+  void reset() {
+    apply();
+    dut.mains_zc = 0;
+    clear_inputs();
+    bench.reset(4);
+    bp_valid = false;
+    shaper_free = 0;
+    active_from = active_to = 0;
+  }
+
+  void clear_inputs() {
+    dut.desc_valid = 0;
+    dut.abort_valid = 0;
+    dut.map_status_valid = 0;
+    dut.map_status_underrun = 0;
+    dut.cs_busy = 0;
+    dut.prs_detect = 0;
+    dut.frame_end = 0;
+    dut.rx_valid = 0;
+    dut.rx_fc_fail = 0;
+    dut.sack_valid = 0;
+    dut.status_ready = 1;
+  }
+
+  // Frame length the shaper will play for a token
+  static int token_samples(const Token& token) {
+    return static_cast<int>(ppdu_samples(token.fc_gi, token.syms, token.gi));
+  }
+
+  void step() {
+    const uint64_t t = now();
+    apply();
+    clear_inputs();
+
+    // Mains
+    if (!edges.empty() && edges.front() == t) {
+      edges.pop_front();
+      mains_high_until = t + kLine / 4;
+    }
+    dut.mains_zc = t < mains_high_until;
+
+    // Scheduled receiver and host events
+    auto found = events.find(t);
+    if (found != events.end()) {
+      for (auto& action : found->second) action();
+      events.erase(found);
+    }
+    dut.cs_busy = t < cs_busy_until;
+
+    // Host
+    if (!to_send.empty()) {
+      dut.desc_valid = 1;
+      dut.desc_w0 = to_send.front().word0();
+      dut.desc_w1 = to_send.front().word1();
+      dut.desc_w2 = to_send.front().host;
+    }
+    if (abort_tag >= 0) {
+      dut.abort_valid = 1;
+      dut.abort_tag = abort_tag;
+    }
+
+    // Consumers
+    dut.bits_frame_ready = !bits_stall;
+    dut.map_frame_ready = 1;
+    dut.fc_tready = fc_random_ready ? bench.chance(0.7) : 1;
+    dut.cmd_ready = t >= shaper_free;
+    dut.tx_active = t >= active_from && t < active_to;
+    dut.eval();
+
+    if (dut.prs_slot && on_prs_slot) {
+      on_prs_slot();
+      dut.eval();
+    }
+    if (abort_on_sizing && dut.tx_in_flight && !in_flight_before_) {
+      dut.abort_valid = 1;
+      dut.abort_tag = queued.empty() ? 0 : queued.front().tag;
+      abort_on_sizing = false;
+      abort_at_sizing_ = true;
+      dut.eval();
+    } else {
+      abort_at_sizing_ = false;
+    }
+
+    monitor(t);
+
+    // Handshakes in this cycle
+    if (dut.desc_valid && dut.desc_ready) {
+      queued.push_back(to_send.front());
+      to_send.pop_front();
+    }
+    if (dut.abort_valid && !abort_at_sizing_) {
+      for (Desc& desc : queued)
+        if (desc.tag == static_cast<int>(dut.abort_tag)) desc.aborted = true;
+      abort_tag = -1;
+    }
+    if (dut.bits_frame_valid && dut.bits_frame_ready) take_token(t);
+    if (dut.cmd_valid && dut.cmd_ready) take_command(t);
+    if (dut.fc_tvalid && dut.fc_tready) {
+      fc_words.push_back(dut.fc_tdata);
+      bench.check(fc_words.size() <= 4, "FC item longer than four words");
+      bench.check(static_cast<bool>(dut.fc_tlast) == (fc_words.size() == 4), "FC tlast not on word 3");
+      if (dut.fc_tlast) {
+        fc_frames.push_back({fc_words[0], fc_words[1], fc_words[2], fc_words[3]});
+        fc_words.clear();
+      }
+    }
+    if (dut.status_valid && dut.status_ready) {
+      statuses.push_back({dut.status_tag, dut.status_result, static_cast<bool>(dut.status_resp_ok),
+                          static_cast<bool>(dut.status_collision), dut.status_pb_results});
+    }
+    in_flight_before_ = dut.tx_in_flight;
+    bench.tick();
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; ++i) step();
+  }
+
+  bool run_until(const std::function<bool()>& done, uint64_t limit) {
+    for (uint64_t i = 0; i < limit; ++i) {
+      if (done()) return true;
+      step();
+    }
+    return done();
+  }
+
+  // Rising edges every period from a start cycle
+  void mains_from(uint64_t first, int count, uint64_t period = kLine) {
+    for (int i = 0; i < count; ++i) edges.push_back(first + i * period);
+  }
+
+  // A received frame: carrier sense, FC token after the FC symbol, end pulse
+  void receive(uint64_t start, int id, int type, int syms, int gi, bool resp, int dest, int fc_id, int source,
+               uint32_t host, bool fc_fail = false) {
+    const uint64_t fc_at = start + 4 * (kPreambleSamples + 4096 + robo_gi) + 200;
+    const uint64_t end = start + 4 * ppdu_samples(robo_gi, syms, gi);
+    at(start, [this, end] { cs_busy_until = end; });
+    at(fc_at, [=, this] {
+      dut.rx_valid = 1;
+      dut.rx_frame_id = id;
+      dut.rx_type = type;
+      dut.rx_sym_count = syms;
+      dut.rx_gi = gi;
+      dut.rx_resp = resp;
+      dut.rx_fc_fail = fc_fail;
+      std::array<uint32_t, 4> fc{};
+      fc[0] = type | (resp ? 0u : 0u);
+      fc[1] = (resp ? 1u << 11 : 0) | (static_cast<uint32_t>(fc_id) << 16) | (static_cast<uint32_t>(source) << 24);
+      fc[2] = static_cast<uint32_t>(dest) | (host << 8);
+      fc[3] = host >> 24;
+      for (int w = 0; w < 4; ++w) dut.rx_fc[w] = fc[w];
+    });
+    if (!fc_fail) {
+      at(end, [=, this] {
+        dut.frame_end = 1;
+        dut.frame_end_id = id;
+      });
+    }
+  }
+
+  void sack_record(uint64_t cycle, int id, int pb, int result) {
+    at(cycle, [=, this] {
+      dut.sack_valid = 1;
+      dut.sack_frame_id = id;
+      dut.sack_pb_idx = pb;
+      dut.sack_result = result;
+    });
+  }
+
+  // Expected token fields of a descriptor
+  void expected_size(const Desc& desc, uint64_t& syms, int& gi, int& bits, int& rate) const {
+    if (desc.robo != 0) {
+      bits = 2 * used_carriers;
+      gi = robo_gi;
+      rate = 0;
+    } else {
+      const MapInfo& map = maps[desc.map];
+      bits = map.bits;
+      gi = map.gi;
+      rate = map.rate;
+    }
+    if (desc.type == kSound)
+      syms = desc.count;
+    else
+      syms = symbol_count(desc.count, coded_bits(desc.pb_size, rate, desc.robo), bits);
+  }
+
+  uint64_t expected_air(const Desc& desc) const {
+    uint64_t syms;
+    int gi, bits, rate;
+    expected_size(desc, syms, gi, bits, rate);
+    if (syms > 4095) return UINT64_MAX;
+    return air_cycles(robo_gi, syms, gi, desc.resp, rifs);
+  }
+
+  int desc_kind(const Desc& desc) const {
+    if (desc.type == kBeacon) return kKindBeacon;
+    return desc.tdma ? kKindTdma : kKindCsma;
+  }
+
+  bool expected_reject(const Desc& desc) const {
+    if (desc.type == kSack || desc.count == 0 || desc.count > 32) return true;
+    if (desc.type != kSound) {
+      if (desc.robo == 1 && desc.pb_size != 1) return true;
+      if (desc.robo >= 2 && desc.pb_size != 2) return true;
+      if (desc.robo == 0 && desc.pb_size != 1 && desc.pb_size != 2) return true;
+    }
+    const uint64_t air = expected_air(desc);
+    if (air == UINT64_MAX) return true;
+    return air + 16 > longest(segments, desc_kind(desc), desc.link);
+  }
+
+  bool relaxed_reject = false;  // the table changes during the run
+  std::string detail;
+
+ private:
+  bool in_flight_before_ = false;
+  bool abort_at_sizing_ = false;  // an abort that sizing must win
+
+  void monitor(uint64_t t) {
+    bench.check(!(dut.afe_tx_en && dut.afe_rx_en), "afe_tx_en and afe_rx_en both high");
+    if (dut.line_lost) ++line_lost_count;
+    if (dut.bp_start) {
+      bp_valid = true;
+      bp_begin = t;
+      bp_starts.push_back(t);
+      bp_lengths.push_back(dut.bp_len);
+      segments = schedule(access, dut.bp_len);
+    }
+    if (dut.tx_in_flight && !in_flight_before_) size_start_cycles.push_back(t);
+    if (dut.engine_state == kStateSize && last_engine_state_ != kStateSize) final_size_cycles.push_back(t - 1);
+    last_engine_state_ = dut.engine_state;
+    if (trace_state && dut.engine_state != last_state_) {
+      std::printf("%llu state %d\n", (unsigned long long)t, dut.engine_state);
+      last_state_ = dut.engine_state;
+    }
+    if (dut.afe_tx_en) {
+      bench.check(bp_valid, "transmission before the first beacon period");
+      const Segment* segment = segment_at(segments, t - bp_begin);
+      bench.check(segment != nullptr && segment->index >= 0 && segment->kind != kKindStayOut,
+                  "afe_tx_en high in a stay-out region at cycle " + std::to_string(t));
+    }
+    if (dut.prs_slot) {
+      if (listen_starts.empty() || listen_last_ + 1 != t) listen_starts.push_back(t);
+      listen_last_ = t;
+    }
+  }
+  uint64_t listen_last_ = 0;
+  int last_state_ = -1;
+  int last_engine_state_ = -1;
+
+ public:
+  bool trace_state = false;
+
+ private:
+
+  void take_token(uint64_t t) {
+    bench.check(dut.map_frame_valid && dut.map_frame_ready, "bit path and mapper tokens not taken together");
+    Token token{t,
+                dut.tok_frame_id,
+                dut.tok_type,
+                dut.tok_pb_size,
+                dut.tok_rate,
+                dut.tok_robo,
+                dut.tok_band,
+                dut.tok_map_slot,
+                dut.tok_gi,
+                dut.tok_pb_count,
+                dut.tok_sym_count,
+                dut.tok_bits,
+                dut.tok_used,
+                dut.tok_fc_gi,
+                static_cast<bool>(dut.tok_resp),
+                static_cast<bool>(dut.tok_discard)};
+    tokens.push_back(token);
+    if (token.type == kSack && !token.discard) return;
+    bench.check(!queued.empty(), "frame token with no queued descriptor");
+    const Desc desc = queued.front();
+    queued.pop_front();
+    bench.check(token.id == desc.tag, "token tag " + std::to_string(token.id) + " for head " + std::to_string(desc.tag));
+    const int consumed = desc.type == kSound ? 0 : desc.count;
+    if (token.discard) {
+      bench.check(desc.aborted || expected_reject(desc) || relaxed_reject,
+                  "frame " + std::to_string(desc.tag) + " discarded without cause");
+      if (desc.type != kSound) bench.check(token.pb_count == consumed, "discard token does not consume the PB count");
+      expected_status.push_back({desc.tag, desc.aborted ? kAborted : kRejected, false, false, 0});
+      return;
+    }
+    bench.check(!desc.aborted, "aborted frame " + std::to_string(desc.tag) + " sent");
+    bench.check(!expected_reject(desc) || relaxed_reject, "oversize frame " + std::to_string(desc.tag) + " sent");
+    uint64_t syms;
+    int gi, bits, rate;
+    expected_size(desc, syms, gi, bits, rate);
+    bench.check(static_cast<uint64_t>(token.syms) == syms,
+                "symbol count " + std::to_string(token.syms) + " expected " + std::to_string(syms));
+    bench.check(token.gi == gi && token.bits == bits && token.rate == rate, "token GI, bits or rate wrong");
+    bench.check(token.pb_count == consumed && token.fc_gi == robo_gi && token.resp == desc.resp,
+                "token PB count, FC GI or response wrong");
+    bench.check(desc.robo != 0 || token.slot == maps[desc.map].slot, "token map slot wrong");
+    bench.check(dut.tx_in_flight, "frame token while not in flight");
+    pending_fc.push_back(expected_fc(desc, token));
+    expected_status.push_back({desc.tag, underrun_next ? kUnderrun : kSent, false, false, 0});
+    current_desc = desc;
+  }
+
+  void take_command(uint64_t t) {
+    commands.push_back({t, dut.cmd_kind});
+    const bool prs = dut.cmd_kind;
+    int samples = static_cast<int>(kPrsSamples);
+    if (!prs) {
+      bench.check(!tokens.empty() && tokens.back().cycle == t, "PPDU command without a frame token");
+      samples = token_samples(tokens.back());
+      const Token& token = tokens.back();
+      // The PPDU, and RIFS and the SACK when a response is expected, end in the region
+      uint64_t end = t + kShaperLatency + 4ull * samples;
+      if (token.resp) end += rifs + 4 * ppdu_samples(robo_gi, 0, 0);
+      const Segment* segment = segment_at(segments, t - bp_begin);
+      bench.check(bp_valid && segment && segment->index >= 0 && segment->kind != kKindStayOut,
+                  "PPDU started outside a region");
+      bench.check(end <= bp_begin + segment->end, "PPDU or its response runs past the region end at cycle " +
+                                                       std::to_string(t));
+      if (token.type != kSack) {
+        const Desc& desc = current_desc;
+        bench.check(segment->kind == desc_kind(desc), "frame started in a region of the wrong kind");
+        if (desc.tdma) bench.check(segment->link == desc.link, "TDMA frame in another link's region");
+      }
+      map_status_at = t + kShaperLatency + 4ull * samples / 2;
+      const int id = token.id;
+      const bool underrun = underrun_next;
+      at(map_status_at, [this, id, underrun] {
+        dut.map_status_valid = 1;
+        dut.map_status_frame_id = id;
+        dut.map_status_underrun = underrun;
+      });
+    } else {
+      const Segment* segment = segment_at(segments, t - bp_begin);
+      bench.check(bp_valid && segment && segment->kind == kKindCsma, "PRS outside a CSMA region");
+      bench.check(t + kShaperLatency + 4ull * samples <= bp_begin + segment->end, "PRS runs past the region end");
+    }
+    active_from = t + kShaperLatency;
+    active_to = active_from + 4ull * samples;
+    shaper_free = active_to + 1;
+  }
+
+  std::array<uint32_t, 4> expected_fc(const Desc& desc, const Token& token) const {
+    uint64_t low = 0, high = 0;  // bits 0..63, 64..103
+    const bool sound = desc.type == kSound;
+    low |= static_cast<uint64_t>(desc.type);
+    low |= static_cast<uint64_t>(sound ? 0 : desc.pb_size) << 2;
+    low |= static_cast<uint64_t>(sound ? 0 : token.rate) << 4;
+    low |= static_cast<uint64_t>(sound ? 0 : desc.robo) << 6;
+    low |= static_cast<uint64_t>(desc.map) << 8;
+    low |= static_cast<uint64_t>(sound ? 0 : desc.count) << 12;
+    low |= static_cast<uint64_t>(token.syms) << 18;
+    low |= static_cast<uint64_t>(token.gi) << 30;
+    low |= static_cast<uint64_t>(desc.resp) << 43;
+    low |= static_cast<uint64_t>(desc.tag) << 48;
+    low |= static_cast<uint64_t>(kStation) << 56;
+    high |= static_cast<uint64_t>(desc.dest);
+    high |= static_cast<uint64_t>(desc.host) << 8;
+    return {static_cast<uint32_t>(low), static_cast<uint32_t>(low >> 32), static_cast<uint32_t>(high),
+            static_cast<uint32_t>(high >> 32) & 0xFF};
+  }
+
+ public:
+  std::deque<std::array<uint32_t, 4>> pending_fc;
+  std::vector<Status> expected_status;
+  Desc current_desc;
+  uint64_t map_status_at = 0;
+
+  // FC items in order of their tokens, SACKs checked by their own test
+  void check_fc() {
+    size_t host_index = 0;
+    for (size_t i = 0; i < fc_frames.size(); ++i) {
+      const auto& words = fc_frames[i];
+      if ((words[0] & 3) == kSack) continue;
+      bench.check(host_index < pending_fc.size(), "FC item with no frame");
+      bench.check(words == pending_fc[host_index], "FC fields of frame " + std::to_string(host_index) + " wrong");
+      ++host_index;
+    }
+  }
+
+  void expect_results(const std::vector<int>& results) {
+    bench.check(statuses.size() == results.size(), "status count " + std::to_string(statuses.size()));
+    for (size_t i = 0; i < results.size(); ++i)
+      bench.check(statuses[i].result == results[i], "status " + std::to_string(i) + " result " +
+                                                        std::to_string(statuses[i].result) + " expected " +
+                                                        std::to_string(results[i]));
+  }
+
+  void check_statuses() {
+    bench.check(statuses.size() == expected_status.size(),
+                "status records " + std::to_string(statuses.size()) + " expected " +
+                    std::to_string(expected_status.size()));
+    for (size_t i = 0; i < statuses.size(); ++i) {
+      const Status& got = statuses[i];
+      const Status& want = expected_status[i];
+      bench.check(got.tag == want.tag && got.result == want.result,
+                  "status " + std::to_string(i) + " tag " + std::to_string(got.tag) + " result " +
+                      std::to_string(got.result) + ", expected tag " + std::to_string(want.tag) + " result " +
+                      std::to_string(want.result));
+    }
+  }
+
+  // A CSMA region over most of the period, then stay-out
+  void simple_table() {
+    access[0] = {true, kKindCsma, 0, 1};
+    access[1] = {true, kKindStayOut, 0, 180};
+  }
+};
+
+// TESTS
+
+// Frames of every kind in a plain CSMA period, exact tokens, FC and status
+void test_basic(Harness& h) {
+  h.simple_table();
+  h.reset();
+  h.mains_from(100, 40);
+  for (int i = 0; i < 6; ++i) {
+    Desc desc;
+    desc.tag = 10 + i;
+    desc.count = 1 + i;
+    desc.map = i % 3;
+    desc.pb_size = i % 2 ? 2 : 1;
+    desc.prio = i % 4;
+    desc.host = 0x1000u * i + 7;
+    if (i == 3) desc.robo = 1, desc.pb_size = 1;
+    if (i == 4) desc.type = kSound, desc.count = 3;
+    h.to_send.push_back(desc);
+  }
+  h.maps[1] = {3000, 1, 756, 4};
+  h.maps[2] = {9000, 2, 1000, 9};
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 6; }, 12000000), "six frames not all sent");
+  h.run(1000);
+  h.check_statuses();
+  h.expect_results({kSent, kSent, kSent, kSent, kSent, kSent});
+  h.check_fc();
+}
+
+// DR-03: a TDMA region that holds a frame alone but not with RIFS and its SACK
+void test_region_end(Harness& h) {
+  Desc plain;
+  plain.tag = 1;
+  plain.tdma = true;
+  plain.link = 7;
+  plain.count = 4;
+  Desc asks = plain;
+  asks.tag = 2;
+  asks.resp = true;
+  const uint64_t short_air = h.expected_air(plain) + 16;
+  const uint64_t long_air = h.expected_air(asks) + 16;
+  // Short region fits the plain frame with little room, the long one fits both
+  const uint32_t short_au = static_cast<uint32_t>((short_air + 3 * kAuCycles) / kAuCycles);
+  h.bench.check(short_au * kAuCycles < long_air, "test setup: short region fits the response too");
+  h.access[0] = {true, kKindCsma, 0, 1};
+  h.access[1] = {true, kKindTdma, 7, 20};
+  h.access[2] = {true, kKindStayOut, 0, 20 + short_au};
+  h.access[3] = {true, kKindTdma, 7, 100};
+  h.access[4] = {true, kKindStayOut, 0, 190};
+  h.reset();
+  h.mains_from(100, 40);
+  h.to_send.push_back(plain);
+  h.to_send.push_back(asks);
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 2; }, 8000000), "frames not sent");
+  h.check_statuses();
+  h.expect_results({kSent, kSent});
+  const auto& first = h.tokens[0];
+  const auto& second = h.tokens[1];
+  h.bench.check(first.id == 1 && second.id == 2 && !first.discard && !second.discard, "frames out of order");
+  // The plain frame fits the short region, the one that expects a SACK waits for the long one
+  const uint64_t base = h.bp_starts[0];
+  h.bench.check(first.cycle - base >= 20 * kAuCycles && first.cycle - base < (20 + short_au) * kAuCycles,
+                "plain frame not in the short region");
+  h.bench.check(second.cycle - base >= 100 * kAuCycles && second.cycle - base < 190 * kAuCycles,
+                "response frame not in the long region");
+  h.check_fc();
+}
+
+// Beacon periods against the line-timer rule of the access chapter. A crossing
+// is taken 4,097 cycles after its rising edge, and the period it opens starts
+// in the next cycle.
+void check_periods(Harness& h, const std::vector<uint64_t>& edge_list) {
+  std::vector<uint64_t> taken;
+  for (uint64_t edge : edge_list) taken.push_back(edge + 4097);
+  const auto& starts = h.bp_starts;
+  const auto& lengths = h.bp_lengths;
+  h.bench.check(!starts.empty() && starts[0] == taken[0] + 1,
+                "first period starts at " + std::to_string(starts.empty() ? 0 : starts[0]));
+  h.bench.check(lengths[0] == 2ull * h.line_cfg, "first period length");
+  int64_t applied = 0;
+  for (size_t k = 1; k < starts.size(); ++k) {
+    const uint64_t begin = starts[k - 1];
+    const uint64_t length = lengths[k - 1];
+    h.bench.check(starts[k] == begin + length,
+                  "period " + std::to_string(k - 1) + " did not keep the length it started with");
+    const uint64_t last = starts[k] - 1;  // the length is fixed in this cycle
+    int64_t period = h.line_cfg;
+    int64_t error = 0;
+    for (size_t j = 1; j < taken.size(); ++j)
+      if (taken[j] < last) period = static_cast<int64_t>(taken[j] - taken[j - 1]);
+    for (uint64_t c : taken) {
+      if (c < begin || c >= last) continue;
+      const int64_t q = static_cast<int64_t>(c - begin);
+      const int64_t len = static_cast<int64_t>(length);
+      if (q < len / 4)
+        error = q + 1 - applied;
+      else if (q >= len - len / 4)
+        error = q + 1 - len;
+    }
+    error = std::max<int64_t>(-4096, std::min<int64_t>(4096, error));
+    const int64_t expected = std::max<int64_t>(2, 2 * period + error);
+    h.bench.check(static_cast<int64_t>(lengths[k]) == expected,
+                  "period " + std::to_string(k) + " length " + std::to_string(lengths[k]) + " expected " +
+                      std::to_string(expected));
+    applied = error;
+  }
+}
+
+// DR-15: an early and a late crossing change only later beacon periods
+void test_line_shift(Harness& h, bool early) {
+  h.simple_table();
+  h.reset();
+  const uint64_t first = 1000;
+  const uint64_t shift = 2000;
+  // Crossings every period, and from the one that should open period 3 on they move
+  std::vector<uint64_t> edge_list;
+  for (int i = 0; i < 12; ++i) {
+    uint64_t edge = first + i * kLine;
+    if (i >= 6) edge = early ? edge - shift : edge + shift;
+    edge_list.push_back(edge);
+    h.edges.push_back(edge);
+  }
+  // A frame waits in the queue throughout, so frames are sized against moving crossings
+  for (int i = 0; i < 6; ++i) {
+    Desc desc;
+    desc.tag = 5 + i;
+    desc.count = 4;
+    h.to_send.push_back(desc);
+  }
+  h.run(first + 11 * kLine);
+  if (h.bench.plusarg("debug", 0))
+    for (size_t i = 0; i < h.bp_starts.size(); ++i)
+      std::printf("period %zu start %llu length %llu\n", i, (unsigned long long)h.bp_starts[i],
+                  (unsigned long long)h.bp_lengths[i]);
+  h.bench.check(h.bp_starts.size() >= 5, "too few beacon periods");
+  check_periods(h, edge_list);
+  // The crossing that moved was seen while period 2 ran, which kept its length
+  h.bench.check(h.bp_starts[3] - h.bp_starts[2] == 2 * kLine, "the running period changed its length");
+  h.bench.check(h.bp_lengths[3] != 2 * kLine || h.bp_lengths[4] != 2 * kLine, "the moved crossing was ignored");
+  h.check_statuses();
+}
+
+// Loss of crossings: free-run after 1.25 periods, status and event
+void test_line_lost(Harness& h) {
+  h.simple_table();
+  h.reset();
+  h.mains_from(1000, 4);
+  h.run(1000 + 3 * kLine + 10000);
+  h.bench.check(h.dut.locked && !h.dut.free_running, "not locked after three periods");
+  h.bench.check(h.dut.line_period == kLine, "line period " + std::to_string(h.dut.line_period));
+  const uint64_t last_taken = 1000 + 3 * kLine + 4098;
+  h.bench.check(h.run_until([&] { return h.line_lost_count > 0; }, 2 * kLine), "no line_lost event");
+  const uint64_t lost_at = h.now();
+  h.bench.check(lost_at >= last_taken + kLine + kLine / 4 && lost_at <= last_taken + kLine + kLine / 4 + 4,
+                "free-run started at " + std::to_string(lost_at - last_taken));
+  h.run(4);
+  h.bench.check(h.dut.free_running && !h.dut.locked, "status bits after the loss");
+  const size_t before = h.bp_starts.size();
+  h.run(5 * kLine);
+  h.bench.check(h.bp_starts.size() >= before + 2, "periods stopped while free-running");
+  for (size_t i = before; i + 1 < h.bp_starts.size(); ++i)
+    h.bench.check(h.bp_starts[i + 1] - h.bp_starts[i] == 2 * kLine, "free-running period length");
+  h.bench.check(h.line_lost_count == 1, "line_lost raised more than once");
+  // Crossings come back
+  h.mains_from(h.now() + 100, 3);
+  h.run(3 * kLine);
+  h.bench.check(h.dut.locked && !h.dut.free_running, "not locked again after the crossings returned");
+}
+
+// DR-09: an oversize frame is rejected with its PBs consumed, the next one goes
+void test_oversize(Harness& h) {
+  h.simple_table();
+  h.maps[5] = {12, 0, 556, 6};  // a few loaded carriers
+  h.reset();
+  h.mains_from(100, 30);
+  Desc big;
+  big.tag = 30;
+  big.map = 5;
+  big.count = 4;
+  Desc next;
+  next.tag = 31;
+  h.to_send.push_back(big);
+  h.to_send.push_back(next);
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 2; }, 6000000), "statuses missing");
+  h.check_statuses();
+  h.bench.check(h.tokens.size() == 2 && h.tokens[0].discard && h.tokens[0].pb_count == 4 && !h.tokens[1].discard,
+                "discard token then the next frame expected");
+  h.check_fc();
+}
+
+// Abort of a queued frame, and an abort that meets sizing
+void test_abort(Harness& h) {
+  h.simple_table();
+  h.tx_enable = false;
+  h.reset();
+  h.mains_from(100, 30);
+  for (int i = 0; i < 3; ++i) {
+    Desc desc;
+    desc.tag = 40 + i;
+    h.to_send.push_back(desc);
+  }
+  h.run(20000);
+  h.bench.check(h.dut.tx_queued == 3 - (h.tokens.empty() ? 0 : 1) || h.dut.tx_queued == 3, "queue count");
+  h.abort_tag = 41;
+  h.run(10);
+  h.tx_enable = true;
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 3; }, 6000000), "statuses missing");
+  h.check_statuses();
+  h.bench.check(h.statuses[1].result == kAborted, "second frame not aborted");
+  // Abort in the cycle in which the next frame's sizing starts
+  Desc late;
+  late.tag = 50;
+  h.abort_on_sizing = true;
+  h.to_send.push_back(late);
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 4; }, 6000000), "frame 50 status missing");
+  h.bench.check(h.statuses[3].tag == 50 && h.statuses[3].result == kSent, "abort at sizing did not lose");
+  h.check_fc();
+}
+
+// Priority resolution for every pair: the other station follows the table
+void test_priority(Harness& h) {
+  h.simple_table();
+  h.reset();
+  h.mains_from(100, 200);
+  h.run(10000);
+  for (int own = 0; own < 4; ++own) {
+    for (int other = 0; other < 4; ++other) {
+      const size_t frames_before = h.statuses.size();
+      const size_t prs_before = h.commands.size();
+      bool other_lost = false;
+      int heard_slot = -1;
+      uint64_t round_start = 0;
+      // Detect the round's slots from the engine's PRS commands and listening
+      Desc desc;
+      desc.tag = own * 4 + other;
+      desc.prio = own;
+      const uint64_t listen_before = h.listen_starts.size();
+      h.on_prs_slot = [&] {
+        // The other station sends in this slot if its table says so and it
+        // has not heard the engine's PRS in an earlier slot.
+        const uint64_t t = h.now();
+        if (round_start == 0) round_start = t;
+        const int slot = t - round_start >= kSlotCycles - 100 ? 1 : 0;
+        if (!other_lost && prs_sends(other, slot) && heard_slot < 0 && t - round_start == (slot ? kSlotCycles : 0) + 4000) {
+          h.dut.prs_detect = 1;
+          heard_slot = slot;
+        }
+      };
+      h.to_send.push_back(desc);
+      // Run the first round only, up to the end of its second priority slot
+      h.bench.check(h.run_until([&] { return h.commands.size() > prs_before || h.listen_starts.size() > listen_before; },
+                                3000000),
+                    "no contention round");
+      const uint64_t first_activity = h.now();
+      // Round start: the first listening cycle or the PRS command, less the switch gap
+      if (h.commands.size() > prs_before)
+        round_start = h.commands[prs_before].first - 17;
+      else
+        round_start = first_activity;
+      if (prs_sends(own, 0) && !prs_sends(other, 0)) other_lost = true;  // other listened and heard us
+      h.run(2 * kSlotCycles - (h.now() - round_start) + 10);
+      const bool lost = own < other;
+      size_t prs_count = 0;
+      for (size_t i = prs_before; i < h.commands.size(); ++i) prs_count += h.commands[i].second;
+      size_t expected_prs = 0;
+      if (prs_sends(own, 0)) ++expected_prs;
+      const bool lost_in_slot0 = !prs_sends(own, 0) && prs_sends(other, 0);
+      if (prs_sends(own, 1) && !lost_in_slot0) ++expected_prs;
+      h.bench.check(prs_count == expected_prs, "priorities " + std::to_string(own) + "/" + std::to_string(other) +
+                                                   ": PRS count " + std::to_string(prs_count));
+      h.bench.check((heard_slot >= 0) == lost, "priorities " + std::to_string(own) + "/" + std::to_string(other) +
+                                                   ": PRS heard " + std::to_string(heard_slot));
+      if (lost) {
+        // The winner's frame holds the medium, the engine must not start in the meantime
+        const size_t tokens_before = h.tokens.size();
+        h.cs_busy_until = h.now() + 60000;
+        h.run(61000);
+        h.bench.check(h.tokens.size() == tokens_before, "a station that lost started a frame");
+      }
+      h.on_prs_slot = nullptr;
+      h.bench.check(h.run_until([&] { return h.statuses.size() > frames_before; }, 4000000),
+                    "frame never sent after the round");
+    }
+  }
+  h.check_statuses();
+}
+
+// Back-off draws, deferrals and collisions against the LFSR reference
+void test_backoff(Harness& h) {
+  // A long period, and every round starts just after a period boundary, so no
+  // back-off runs into the cycle between two periods.
+  const uint64_t line = 1000000;
+  h.access[0] = {true, kKindCsma, 0, 1};
+  h.resp_wait = 20000;
+  h.line_cfg = line;
+  h.reset();
+  h.mains_from(100, 40, line);
+  h.run(10000);
+  Lfsr lfsr;
+  int bpc = 0, deferral = 0, kept = -1;
+  const int prio = 3;  // sends PRS in both slots, so the rounds are visible
+  for (int round = 0; round < 8; ++round) {
+    Desc desc;
+    desc.tag = 60 + round;
+    desc.prio = prio;
+    desc.resp = round % 2 == 1;  // these collide: no SACK comes
+    const size_t periods = h.bp_starts.size();
+    h.bench.check(h.run_until([&] { return h.bp_starts.size() > periods; }, 3 * line), "no period boundary");
+    size_t cmd_before = h.commands.size();
+    const size_t size_before = h.size_start_cycles.size();
+    h.to_send.push_back(desc);
+    bool done_round = false;
+    while (!done_round) {
+      // Slot 0 PRS command marks the round
+      h.bench.check(h.run_until([&] { return h.commands.size() >= cmd_before + 2; }, 3000000), "no PRS");
+      const uint64_t slot0 = h.commands[h.commands.size() - 2].first - 17;
+      const uint64_t backoff_start = slot0 + 2 * kSlotCycles;
+      int count = kept;
+      if (count < 0) count = lfsr.draw(default_window(prio, bpc));
+      // Defer once in round 2, in the second slot of the count
+      if (round == 2 && count >= 2 && deferral == 0) {
+        h.run(backoff_start + kSlotCycles + 5000 - h.now());
+        h.cs_busy_until = h.now() + 50000;
+        h.run(2000);
+        kept = count - 1;
+        ++deferral;
+        if (deferral > default_deferral(bpc)) {
+          bpc = std::min(bpc + 1, 3);
+          deferral = 0;
+          kept = -1;
+        }
+        h.bench.check(h.size_start_cycles.size() == size_before + 1, "sized during a deferral");
+        cmd_before = h.commands.size();
+        continue;
+      }
+      // Sizing starts at the end of the last counted slot
+      h.bench.check(h.run_until([&] { return !h.final_size_cycles.empty() && h.final_size_cycles.back() >= backoff_start; },
+                                3000000),
+                    "no sizing after back-off");
+      const uint64_t sized_at = h.final_size_cycles.back();
+      if (h.bench.plusarg("debug", 0)) {
+        std::printf("round %d slot0 %llu backoff %llu sized %llu count %d cmds", round, (unsigned long long)slot0,
+                    (unsigned long long)backoff_start, (unsigned long long)sized_at, count);
+        for (size_t i = cmd_before; i < h.commands.size(); ++i) std::printf(" %llu", (unsigned long long)h.commands[i].first);
+        std::printf(" sizes");
+        for (size_t i = size_before; i < h.size_start_cycles.size(); ++i)
+          std::printf(" %llu", (unsigned long long)h.size_start_cycles[i]);
+        std::printf("\n");
+      }
+      const int64_t slots = static_cast<int64_t>(sized_at - backoff_start) / static_cast<int64_t>(kSlotCycles);
+      h.bench.check(sized_at >= backoff_start && slots == count,
+                    "round " + std::to_string(round) + ": back-off of " + std::to_string(slots) + " slots, expected " +
+                        std::to_string(count));
+      done_round = true;
+    }
+    kept = -1;
+    h.bench.check(h.run_until([&] { return h.statuses.size() == static_cast<size_t>(round + 1); }, 3000000),
+                  "status missing");
+    if (desc.resp) {
+      h.bench.check(h.statuses.back().collision, "no collision without a SACK");
+      bpc = std::min(bpc + 1, 3);
+    } else {
+      bpc = 0;
+    }
+    deferral = 0;
+    h.expected_status.back().collision = desc.resp;
+  }
+  h.check_statuses();
+}
+
+// TDMA frames in their link's regions and beacons in beacon regions
+void test_tdma_beacon(Harness& h) {
+  h.access[0] = {true, kKindBeacon, 0, 2};
+  h.access[1] = {true, kKindCsma, 0, 40};
+  h.access[2] = {true, kKindTdma, 5, 80};
+  h.access[3] = {true, kKindTdma, 6, 110};
+  h.access[4] = {true, kKindStayOut, 0, 140};
+  h.access[5] = {true, kKindCsma, 0, 160};
+  h.reset();
+  h.mains_from(100, 40);
+  Desc tdma6;
+  tdma6.tag = 70;
+  tdma6.tdma = true;
+  tdma6.link = 6;
+  Desc beacon;
+  beacon.tag = 71;
+  beacon.type = kBeacon;
+  beacon.robo = 1;
+  Desc csma;
+  csma.tag = 72;
+  Desc tdma5;
+  tdma5.tag = 73;
+  tdma5.tdma = true;
+  tdma5.link = 5;
+  Desc tdma9;  // no region of link 9: rejected
+  tdma9.tag = 74;
+  tdma9.tdma = true;
+  tdma9.link = 9;
+  for (const Desc& d : {tdma6, beacon, csma, tdma5, tdma9}) h.to_send.push_back(d);
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 5; }, 10000000), "statuses missing");
+  h.check_statuses();
+  h.check_fc();
+}
+
+// Automatic SACK that fits, and one that would run into stay-out
+void test_sack(Harness& h) {
+  h.access[0] = {true, kKindCsma, 0, 1};
+  h.access[1] = {true, kKindStayOut, 0, 120};
+  h.access[2] = {true, kKindCsma, 0, 121};
+  h.reset();
+  h.mains_from(100, 20);
+  h.run(10000);
+  h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
+  const uint64_t base = h.bp_starts.back();
+  // Frame 1 ends well inside the CSMA region
+  const uint64_t start1 = base + 20 * kAuCycles;
+  h.receive(start1, 3, kData, 2, 556, true, kStation, 0x77, 0x42, 0);
+  const uint64_t end1 = start1 + 4 * ppdu_samples(h.robo_gi, 2, 556);
+  h.sack_record(end1 + 1000, 3, 0, 0);
+  h.sack_record(end1 + 2000, 3, 1, 1);
+  h.sack_record(end1 + 3000, 3, 2, 0);
+  // Frame 2 ends so that RIFS and a SACK would cross into stay-out
+  const uint64_t sack_cycles = 4 * ppdu_samples(h.robo_gi, 0, 0);
+  const uint64_t end2 = base + 120 * kAuCycles - h.rifs - sack_cycles / 2;
+  const uint64_t start2 = end2 - 4 * ppdu_samples(h.robo_gi, 1, 556);
+  h.receive(start2, 4, kData, 1, 556, true, kStation, 0x78, 0x42, 0);
+  h.sack_record(end2 + 500, 4, 0, 0);
+  h.run(end2 + h.rifs + sack_cycles + 100000 - h.now());
+  int sacks = 0;
+  for (const Token& token : h.tokens) {
+    if (token.type != kSack) continue;
+    ++sacks;
+    h.bench.check(token.id == 0x77, "SACK token for the wrong frame");
+    h.bench.check(token.cycle >= end1 + h.rifs && token.cycle <= end1 + h.rifs + 64,
+                  "SACK not sent RIFS after the frame: " + std::to_string(token.cycle - end1));
+  }
+  h.bench.check(sacks == 1, "expected one SACK, got " + std::to_string(sacks));
+  h.bench.check(h.fc_frames.size() == 1, "SACK FC item missing");
+  const auto& fc = h.fc_frames[0];
+  h.bench.check((fc[0] & 0x3) == kSack && ((fc[1] >> 16) & 0xFF) == 0x77 && ((fc[1] >> 24) & 0xFF) == kStation &&
+                    (fc[2] & 0xFF) == 0x42 && ((fc[2] >> 8) & 0x7) == 0x5,
+                "SACK FC fields wrong");
+}
+
+// Reset while a frame is on air, then a clean frame
+void test_reset(Harness& h) {
+  h.simple_table();
+  h.reset();
+  h.mains_from(100, 40);
+  Desc first;
+  first.tag = 80;
+  first.count = 8;
+  h.to_send.push_back(first);
+  h.bench.check(h.run_until([&] { return static_cast<bool>(h.dut.afe_tx_en); }, 3000000), "frame never on air");
+  h.run(20000);
+  h.dut.rst_n = 0;
+  h.dut.eval();
+  h.bench.check(!h.dut.afe_tx_en && !h.dut.afe_rx_en && !h.dut.desc_ready && !h.dut.cmd_valid &&
+                    !h.dut.bits_frame_valid && !h.dut.status_valid,
+                "outputs active during reset");
+  h.bench.reset(4);
+  // The host resends, the harness forgets the lost frame
+  h.queued.clear();
+  h.to_send.clear();
+  h.expected_status.clear();
+  h.statuses.clear();
+  h.tokens.clear();
+  h.pending_fc.clear();
+  h.fc_frames.clear();
+  h.fc_words.clear();
+  h.bp_valid = false;
+  h.active_from = h.active_to = 0;
+  h.shaper_free = 0;
+  h.edges.clear();
+  h.mains_high_until = 0;
+  h.mains_from(h.now() + 50, 40);
+  Desc second;
+  second.tag = 81;
+  h.to_send.push_back(second);
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 1; }, 6000000), "frame after reset not sent");
+  h.check_statuses();
+  h.check_fc();
+}
+
+// Random tables, frames and receive traffic: nothing ever sent in stay-out
+void test_random(Harness& h) {
+  auto random_table = [&] {
+    for (auto& entry : h.access) entry = AccessEntry{};
+    uint32_t au = h.bench.uniform(0, 10);
+    const int entries = static_cast<int>(h.bench.uniform(1, 16));
+    for (int i = 0; i < entries; ++i) {
+      AccessEntry& entry = h.access[i];
+      entry.valid = !h.bench.chance(0.03);
+      entry.kind = static_cast<int>(h.bench.uniform(0, 3));
+      if (h.bench.chance(0.4)) entry.kind = kKindCsma;
+      entry.link = static_cast<int>(h.bench.uniform(0, 2));
+      entry.start = au;
+      au += static_cast<uint32_t>(h.bench.uniform(1, 40));
+      if (h.bench.chance(0.03)) entry.start = au / 2;  // not increasing: ends the table
+    }
+  };
+  random_table();
+  h.relaxed_reject = true;
+  h.resp_wait = 30000;
+  h.reset();
+  h.mains_from(100, 60);
+  int tag = 0;
+  const uint64_t end = 30 * kLine;
+  while (h.now() < end) {
+    if (h.to_send.size() < 2 && h.bench.chance(0.5)) {
+      Desc desc;
+      desc.tag = tag++ & 0xFF;
+      desc.type = h.bench.chance(0.1) ? kSound : h.bench.chance(0.1) ? kBeacon : kData;
+      desc.pb_size = static_cast<int>(h.bench.uniform(1, 2));
+      desc.count = static_cast<int>(h.bench.uniform(1, 8));
+      desc.map = static_cast<int>(h.bench.uniform(0, 3));
+      desc.prio = static_cast<int>(h.bench.uniform(0, 3));
+      desc.resp = h.bench.chance(0.3);
+      desc.tdma = h.bench.chance(0.2);
+      desc.link = static_cast<int>(h.bench.uniform(0, 2));
+      h.to_send.push_back(desc);
+    }
+    if (h.bench.chance(0.2)) {
+      const uint64_t start = h.now() + h.bench.uniform(1000, 200000);
+      h.receive(start, static_cast<int>(h.bench.uniform(0, 255)), h.bench.chance(0.5) ? kData : kSound,
+                static_cast<int>(h.bench.uniform(0, 6)), 556, h.bench.chance(0.3),
+                h.bench.chance(0.5) ? kStation : 3, 0x55, 0x42, 0, h.bench.chance(0.1));
+    }
+    if (h.bench.chance(0.05)) random_table();
+    h.run(h.bench.uniform(20000, 200000));
+  }
+  size_t sent = 0, discarded = 0, sacks = 0, prs = 0;
+  for (const Token& token : h.tokens) {
+    if (token.discard)
+      ++discarded;
+    else if (token.type == kSack)
+      ++sacks;
+    else
+      ++sent;
+  }
+  for (const auto& command : h.commands) prs += command.second;
+  h.bench.check(sent > 3 && discarded > 0 && prs > 3, "random run exercised too little");
+  // Every frame that left the queue has its status, in order, apart from the last one
+  h.bench.check(h.statuses.size() + 1 >= h.expected_status.size(), "status records missing");
+  for (size_t i = 0; i < h.statuses.size(); ++i)
+    h.bench.check(h.statuses[i].tag == h.expected_status[i].tag, "status out of order");
+  h.detail = "sent=" + std::to_string(sent) + " discarded=" + std::to_string(discarded) +
+             " sacks=" + std::to_string(sacks) + " prs=" + std::to_string(prs) +
+             " periods=" + std::to_string(h.bp_starts.size());
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Harness h(argc, argv, 400000000);
+  h.trace_state = h.bench.plusarg("trace", 0) != 0;
+  const int mode = static_cast<int>(h.bench.plusarg("mode", 0));
+  switch (mode) {
+    case 0: test_basic(h); break;
+    case 1: test_region_end(h); break;
+    case 2: test_line_shift(h, true); break;
+    case 3: test_line_shift(h, false); break;
+    case 4: test_line_lost(h); break;
+    case 5: test_oversize(h); break;
+    case 6: test_abort(h); break;
+    case 7: test_priority(h); break;
+    case 8: test_backoff(h); break;
+    case 9: test_tdma_beacon(h); break;
+    case 10: test_sack(h); break;
+    case 11: test_reset(h); break;
+    case 12: test_random(h); break;
+    default: h.bench.fail("unknown mode");
+  }
+  h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));
+}

@@ -1,0 +1,1 @@
+nks_cae_tb_top.sv

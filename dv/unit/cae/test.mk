@@ -1,0 +1,36 @@
+CAE_F   := rtl/common/common.f rtl/cae/cae.f dv/unit/cae/tb.f
+CAE_CPP := dv/unit/cae/cae_tb.cpp
+
+# One build serves every channel-access test. Each NAME sets the test's mode.
+define CAE_TEST
+UNIT_TESTS += $(1)
+$(1)_TOP   := nks_cae_tb_top
+$(1)_F     := $$(CAE_F)
+$(1)_CPP   := $$(CAE_CPP)
+$(1)_MODEL := no
+$(1)_FLAGS :=
+$(1)_RUNS  := $(2)
+endef
+
+# Frames of every kind with exact tokens, FC fields and status records
+$(eval $(call CAE_TEST,cae_basic,"+mode=0 +seed=1" "+mode=0 +seed=2 +verilator+rand+reset+2 +verilator+seed+2"))
+# Frames at region ends with and without a response (DR-03)
+$(eval $(call CAE_TEST,cae_region_end,"+mode=1 +seed=1"))
+# An early and a late mains crossing (DR-15), loss of crossings and free-run
+$(eval $(call CAE_TEST,cae_line,"+mode=2 +seed=1" "+mode=3 +seed=1" "+mode=4 +seed=1"))
+# An oversize frame rejected with its PBs consumed, then the next frame (DR-09)
+$(eval $(call CAE_TEST,cae_oversize,"+mode=5 +seed=1"))
+# Abort of a queued frame, and an abort in the cycle its sizing starts
+$(eval $(call CAE_TEST,cae_abort,"+mode=6 +seed=1"))
+# Priority resolution for all sixteen priority pairs
+$(eval $(call CAE_TEST,cae_priority,"+mode=7 +seed=1"))
+# Back-off counts against the LFSR reference, with deferrals and collisions
+$(eval $(call CAE_TEST,cae_backoff,"+mode=8 +seed=1"))
+# TDMA and beacon regions
+$(eval $(call CAE_TEST,cae_tdma_beacon,"+mode=9 +seed=1"))
+# An automatic SACK that fits and one that does not
+$(eval $(call CAE_TEST,cae_sack,"+mode=10 +seed=1"))
+# Reset while a frame is on air, then a clean frame
+$(eval $(call CAE_TEST,cae_reset,"+mode=11 +seed=1" "+mode=11 +seed=2 +verilator+rand+reset+2 +verilator+seed+5"))
+# Random region tables, frames and receive traffic on fixed seeds
+$(eval $(call CAE_TEST,cae_random,"+mode=12 +seed=1" "+mode=12 +seed=2" "+mode=12 +seed=3" "+mode=12 +seed=4"))
