@@ -1,0 +1,367 @@
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "loopback.h"
+
+using namespace nks;
+using namespace nks::top;
+
+namespace {
+
+#ifndef NKS_TEST_NAME
+#define NKS_TEST_NAME "top_loopback_clean"
+#endif
+
+constexpr int kStationNumber[kStations] = {0x11, 0x22};
+constexpr long kFrameWait = 4000000;   // cycles from the descriptor to the end of its PPDU
+constexpr long kRecordWait = 400000;   // cycles from the end of a PPDU to its last record
+constexpr int kPrsSamples = 2808;
+
+long plusarg(int argc, char **argv, const char *name, long fallback) {
+  const size_t length = std::strlen(name);
+  for (int k = 1; k < argc; ++k) {
+    if (argv[k][0] == '+' && std::strncmp(argv[k] + 1, name, length) == 0 && argv[k][1 + length] == '=') {
+      return std::strtol(argv[k] + 2 + length, nullptr, 0);
+    }
+  }
+  return fallback;
+}
+
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+// A line period of 150,000 samples keeps a wait for the first crossing short.
+// Both directions share the mains phase.
+BenchConfig bench_config(double noise_rms) {
+  BenchConfig config;
+  config.mains_period = 150000;
+  config.channel.noise_rms = noise_rms;
+  return config;
+}
+
+StationSetup station_setup(int station, const BenchConfig &config, const ToneMap &map, const CarrierMask &mask,
+                           bool commit_mask) {
+  StationSetup setup;
+  setup.station_number = kStationNumber[station];
+  setup.line_cycles = int(config.mains_period * kCyclesPerSample);
+  setup.map = map;
+  setup.mask = mask;
+  setup.commit_mask = commit_mask;
+  return setup;
+}
+
+// A few random notches inside the 30 MHz band, never below 128 used carriers.
+CarrierMask random_mask(Random &random) {
+  CarrierMask mask;
+  for (int notch = 0; notch < 3; ++notch) {
+    const int width = 1 + int(random.below(60));
+    const int first = kFirstCarrier + int(random.below(uint32_t(kLastCarrier30 - kFirstCarrier - width)));
+    for (int k = first; k < first + width; ++k) mask.notched[k] = 1;
+  }
+  return mask;
+}
+
+void release(Bench &bench, int station) {
+  bench.set_reset(station, false);
+  bench.run(3);
+}
+
+// PPDU AND PRS
+
+// The next burst of afe_tx_en, or a stop when none comes in time.
+DacBurst next_burst(Bench &bench, int station, long limit, const char *what) {
+  if (!bench.run_until([&] { return !bench.bursts[station].empty(); }, limit)) {
+    bench.fail(std::string("no ") + what + " on dac_data of station " + std::to_string(station) + " within " +
+               std::to_string(limit) + " cycles");
+  }
+  DacBurst burst = bench.bursts[station].front();
+  bench.bursts[station].pop_front();
+  return burst;
+}
+
+void check_burst(Bench &bench, const DacBurst &burst, const std::vector<int32_t> &expected, const std::string &what) {
+  bench.check(burst.after_tick, what + ": afe_tx_en rose in a cycle that does not follow afe_tick");
+  bench.check(burst.cycles == long(expected.size()) * kCyclesPerSample,
+              what + ": afe_tx_en high for " + std::to_string(burst.cycles) + " cycles, model PPDU gives " +
+                  std::to_string(expected.size() * kCyclesPerSample));
+  size_t mismatches = 0;
+  size_t first = 0;
+  const size_t common = std::min(burst.samples.size(), expected.size());
+  for (size_t n = 0; n < common; ++n) {
+    if (burst.samples[n] != expected[n]) {
+      if (mismatches == 0) first = n;
+      ++mismatches;
+    }
+  }
+  bench.check(burst.samples.size() == expected.size(),
+              what + ": " + std::to_string(burst.samples.size()) + " samples, model gives " +
+                  std::to_string(expected.size()));
+  bench.check(mismatches == 0, what + ": " + std::to_string(mismatches) + " samples differ from the model, first " +
+                                   (mismatches ? std::to_string(first) + " (" + std::to_string(burst.samples[first]) +
+                                                     ", model " + std::to_string(expected[first]) + ")"
+                                               : std::string()));
+}
+
+// Priority slots: 3 signals in both, 2 in slot 0 and 1 in slot 1.
+int prs_count(int priority) { return priority == 3 ? 2 : priority == 0 ? 0 : 1; }
+
+// The PRS bursts of a frame, then its PPDU against the model.
+DacBurst check_transmission(Bench &bench, int station, int priority, const TxResult &model, const std::string &what) {
+  static const std::vector<int32_t> prs = shape_prs();
+  for (int k = 0; k < prs_count(priority); ++k) {
+    const DacBurst burst = next_burst(bench, station, kFrameWait, "PRS");
+    check_burst(bench, burst, prs, what + " PRS " + std::to_string(k));
+  }
+  DacBurst burst = next_burst(bench, station, kFrameWait, "PPDU");
+  if (burst.samples.size() == prs.size()) bench.fail(what + ": a PRS where the PPDU was expected");
+  check_burst(bench, burst, model.dac, what + " PPDU");
+  return burst;
+}
+
+// RECORDS
+
+RxRecord next_record(Bench &bench, int station, long limit, const std::string &what) {
+  if (!bench.run_until([&] { return !bench.rx[station].records.empty(); }, limit)) {
+    bench.fail("no " + what + " on m_axis_rxfc of station " + std::to_string(station));
+  }
+  RxRecord record = bench.rx[station].records.front();
+  bench.rx[station].records.pop_front();
+  return record;
+}
+
+std::string words_text(const std::vector<uint32_t> &words) {
+  std::string text;
+  for (uint32_t word : words) text += (text.empty() ? "" : " ") + hex(word);
+  return text;
+}
+
+void check_tx_status(Bench &bench, const RxRecord &record, int tag, TxResultCode result, bool response_seen,
+                     bool collision, uint32_t sack_bits, const std::string &what) {
+  const uint32_t word0 = kRecordTxStatus | (uint32_t(tag) << 8) | (uint32_t(result) << 16) |
+                         (uint32_t(response_seen) << 18) | (uint32_t(collision) << 19);
+  const std::vector<uint32_t> expected = {word0, sack_bits};
+  bench.check(record.words == expected,
+              what + ": TX status " + words_text(record.words) + ", expected " + words_text(expected));
+}
+
+// Every PB of an admitted frame: one packet, in index order, with its body.
+void check_pb_packets(Bench &bench, int station, const HostFrame &frame, int iteration_limit, bool require_pass,
+                      const std::string &what) {
+  const int tag = int(frame.descriptor[0] & 0xff);
+  const int count = int(frame.bodies.size());
+  auto &packets = bench.rx[station].packets;
+  if (!bench.run_until([&] { return int(packets.size()) >= count; }, kRecordWait)) {
+    bench.fail(what + ": " + std::to_string(packets.size()) + " of " + std::to_string(count) +
+               " PB packets on m_axis_rxpb");
+  }
+  for (int i = 0; i < count; ++i) {
+    const RxPacket packet = packets.front();
+    packets.pop_front();
+    const std::string pb = what + " PB " + std::to_string(i);
+    const uint32_t low = packet.status & 0x7fff;
+    const int iterations = int((packet.status >> 15) & 0x1f);
+    const bool passed = low == status_low(tag, i, rx::PbResult::pass);
+    if (require_pass) {
+      bench.check(passed, pb + ": status " + hex(packet.status) + ", expected frame " + hex(tag) + " index " +
+                              std::to_string(i) + " pass");
+      bench.check(packet.body == frame.bodies[size_t(i)], pb + ": body differs from the one sent (" +
+                                                              std::to_string(packet.body.size()) + " words)");
+    } else {
+      bench.check((low & 0x1fff) == (status_low(tag, i, rx::PbResult::pass) & 0x1fff),
+                  pb + ": status " + hex(packet.status) + " names another frame or index");
+    }
+    if (passed) {
+      bench.check(iterations >= 1 && iterations <= iteration_limit,
+                  pb + ": " + std::to_string(iterations) + " iterations with a limit of " +
+                      std::to_string(iteration_limit));
+    }
+    bench.check((packet.status >> 28) == 0, pb + ": status bits 31:28 set in " + hex(packet.status));
+  }
+}
+
+// A SACK FC heard by the sender may come as an FC record. It must then
+// acknowledge the frame.
+void accept_sack_records(Bench &bench, int station, int tag, uint32_t sack_bits, const std::string &what) {
+  auto &records = bench.rx[station].records;
+  while (!records.empty() && (records.front().words[0] & 0xf) == kRecordFc) {
+    const RxRecord record = records.front();
+    records.pop_front();
+    bench.check(record.words.size() == 5 && (record.words[0] & 0x10), what + ": FC record " +
+                                                                         words_text(record.words));
+    if (record.words.size() != 5) continue;
+    std::vector<uint8_t> octets;
+    for (int k = 0; k < 13; ++k) octets.push_back(uint8_t(record.words[1 + k / 4] >> (8 * (k % 4))));
+    const Bits bits = bits_from_octets(octets);
+    const bool is_sack = bits_field(bits, 0, 2) == uint64_t(FrameType::sack);
+    bench.check(is_sack && int(bits_field(bits, 48, 8)) == tag && bits_field(bits, 72, 32) == sack_bits,
+                what + ": FC record heard by the sender is not the SACK of the frame: " + words_text(record.words));
+  }
+}
+
+// WHOLE FRAMES
+
+struct Link {
+  StationSetup setup[kStations];
+};
+
+// A frame from `from` to `to`, checked at the DAC, on the receiver's streams
+// and in the sender's TX status.
+void send_and_check(Bench &bench, const Link &link, int from, const HostFrame &frame, bool require_pass,
+                    const std::string &what) {
+  const int to = 1 - from;
+  const int tag = int(frame.descriptor[0] & 0xff);
+  const int priority = int((frame.descriptor[0] >> 24) & 3);
+  const int count = int(frame.bodies.size());
+  const TxResult model = model_ppdu(frame, kStationNumber[from], link.setup[from]);
+
+  bench.tx[from].push(frame);
+  check_transmission(bench, from, priority, model, what);
+
+  const RxRecord fc = next_record(bench, to, kRecordWait, what + " FC record");
+  bench.check(fc.words == fc_record(model.fc, true),
+              what + ": FC record " + words_text(fc.words) + ", model gives " + words_text(fc_record(model.fc, true)));
+  check_pb_packets(bench, to, frame, link.setup[to].iteration_limit, require_pass, what);
+
+  // The SACK sent back RIFS after the frame
+  const DacBurst sack = next_burst(bench, to, kRecordWait, "SACK");
+  bench.check(sack.samples.size() < model.dac.size(), what + ": the SACK burst is as long as a data frame");
+
+  const uint32_t all = count == 32 ? 0xffffffffu : (1u << count) - 1;
+  const RxRecord status = [&] {
+    for (;;) {
+      accept_sack_records(bench, from, tag, all, what);
+      if (!bench.rx[from].records.empty()) {
+        const RxRecord record = bench.rx[from].records.front();
+        bench.rx[from].records.pop_front();
+        return record;
+      }
+      if (!bench.run_until([&] { return !bench.rx[from].records.empty(); }, kRecordWait)) {
+        bench.fail(what + ": no TX status on m_axis_rxfc of the sender");
+      }
+    }
+  }();
+  check_tx_status(bench, status, tag, TxResultCode::sent, true, false, require_pass ? all : status.words.size() > 1 ? status.words[1] : 0, what);
+  accept_sack_records(bench, from, tag, all, what);
+}
+
+// Nothing left over once every frame is accounted for.
+void check_drained(Bench &bench) {
+  bench.run(20000);
+  for (int s = 0; s < kStations; ++s) {
+    bench.check(bench.rx[s].records.empty(), "station " + std::to_string(s) + " has " +
+                                                 std::to_string(bench.rx[s].records.size()) + " extra records, first " +
+                                                 (bench.rx[s].records.empty() ? std::string()
+                                                                              : words_text(bench.rx[s].records.front().words)));
+    bench.check(bench.rx[s].packets.empty(), "station " + std::to_string(s) + " has " +
+                                                 std::to_string(bench.rx[s].packets.size()) + " extra PB packets");
+    bench.check(bench.tx[s].idle(), "station " + std::to_string(s) + " did not take every TX beat");
+  }
+}
+
+bool read_irq_bit(Bench &bench, int station, int bit) {
+  return (bench.read_ok(station, kRegIrqStatus) >> bit) & 1;
+}
+
+// Payload RMS of a model QPSK frame on the 30 MHz band, in full-scale units
+double payload_rms() {
+  Random random(1);
+  StationSetup setup;
+  setup.map = qpsk_map(CodeRate::half, 756);
+  const HostFrame frame = random_data_frame(random, 1, 4, 0, 0, false, 0);
+  const TxResult model = model_ppdu(frame, 0, setup);
+  double power = 0;
+  size_t count = 0;
+  for (size_t n = kPreambleLength; n < model.dac.size(); ++n, ++count) power += double(model.dac[n]) * model.dac[n];
+  return std::sqrt(power / double(count)) / 2048.0;
+}
+
+// TESTS
+
+void top_tx_dac(Bench &bench, const BenchConfig &config) {
+  Random &random = bench.random;
+  const int gis[] = {556, 756, 1000, 4712};
+  const int gi = gis[bench.seed % 4];
+  const bool notches = bench.seed % 2 == 0;
+  const CarrierMask mask = notches ? random_mask(random) : CarrierMask{};
+  Link link;
+  link.setup[kStationA] = station_setup(kStationA, config, qpsk_map(CodeRate::half, gi), mask, notches);
+
+  // B stays in reset, and its outputs are checked there every cycle
+  release(bench, kStationA);
+  bench.setup(kStationA, link.setup[kStationA]);
+
+  const int tag = int(random.below(256));
+  const int count = 1 + int(random.below(4));
+  const int priority = int(random.below(4));
+  const HostFrame frame = random_data_frame(random, tag, count, 0, priority, false, kStationNumber[kStationB]);
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
+  std::fprintf(stderr, "  tag %d, %d PBs, priority %d, GI %d, %zu used carriers, %zu samples\n", tag, count,
+               priority, gi, used_carriers(mask).size(), model.dac.size());
+
+  bench.tx[kStationA].push(frame);
+  const DacBurst ppdu = check_transmission(bench, kStationA, priority, model, "frame");
+
+  const RxRecord status = next_record(bench, kStationA, kRecordWait, "TX status");
+  bench.check(status.cycle > ppdu.start + ppdu.cycles, "TX status written before the last sample left dac_data");
+  check_tx_status(bench, status, tag, TxResultCode::sent, false, false, 0, "frame");
+  bench.check(read_irq_bit(bench, kStationA, 0), "IRQ_STATUS[0] not set by the TX status");
+  bench.check(bench.read_ok(kStationA, kRegPbLenErrCount) == 0, "PB_LEN_ERR_COUNT is not 0");
+  check_drained(bench);
+}
+
+void loopback(Bench &bench, const BenchConfig &config, int frames, bool require_pass) {
+  Random &random = bench.random;
+  Link link;
+  for (int s = 0; s < kStations; ++s) {
+    link.setup[s] = station_setup(s, config, qpsk_map(CodeRate::half, 756), CarrierMask{}, false);
+  }
+  for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
+  bench.run(3);
+  for (int s = 0; s < kStations; ++s) bench.setup(s, link.setup[s]);
+
+  for (int f = 0; f < frames; ++f) {
+    const int count = f == 0 ? 20 : 1 + int(random.below(20));
+    const int tag = int(random.below(256));
+    const int priority = int(random.below(4));
+    const HostFrame frame = random_data_frame(random, tag, count, 0, priority, true, kStationNumber[kStationB]);
+    std::fprintf(stderr, "  frame %d: tag %d, %d PBs, priority %d\n", f, tag, count, priority);
+    send_and_check(bench, link, kStationA, frame, require_pass, "frame " + std::to_string(f));
+  }
+  check_drained(bench);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  const std::string name = NKS_TEST_NAME;
+  double noise = 0;
+  if (name == "top_loopback_awgn") {
+    // SNR in dB against the RMS of a full QPSK frame on the 30 MHz band
+    const double snr_db = double(plusarg(argc, argv, "snr_db", 10));
+    noise = payload_rms() * std::pow(10.0, -snr_db / 20.0);
+    std::fprintf(stderr, "  noise RMS %.5f of full scale for %.1f dB\n", noise, snr_db);
+  }
+  BenchConfig config = bench_config(noise);
+  config.max_cycles = plusarg(argc, argv, "max_cycles", 20000000);
+  Bench bench(argc, argv, NKS_TEST_NAME, config);
+  try {
+    bench.run(8);
+    if (name == "top_tx_dac") {
+      top_tx_dac(bench, config);
+    } else if (name == "top_loopback_clean") {
+      loopback(bench, config, int(plusarg(argc, argv, "frames", 3)), true);
+    } else if (name == "top_loopback_awgn") {
+      loopback(bench, config, int(plusarg(argc, argv, "frames", 3)), true);
+    } else {
+      bench.fail("no test named " + name);
+    }
+  } catch (const Failure &) {
+  }
+  return bench.finish();
+}

@@ -1,0 +1,117 @@
+// Two stations on one clock, each port of nks_top indexed by station.
+module nks_loopback_tb_top #(
+    localparam int STATIONS = 2,
+    localparam int AXIL_ADDR_WIDTH = 16,
+    localparam int AXIL_DATA_WIDTH = 32,
+    localparam int AXIL_STRB_WIDTH = AXIL_DATA_WIDTH / 8,
+    localparam int AXIS_DATA_WIDTH = 32,
+    localparam int RESP_WIDTH = 2,
+    localparam int SAMPLE_WIDTH = 12,
+    localparam int GAIN_WIDTH = 6
+) (
+    input logic clk,
+    input logic [STATIONS-1:0] rst_n,
+
+    // REGISTER PORT
+    input  logic [STATIONS-1:0]                      s_axil_awvalid,
+    output logic [STATIONS-1:0]                      s_axil_awready,
+    input  logic [STATIONS-1:0][AXIL_ADDR_WIDTH-1:0] s_axil_awaddr,
+    input  logic [STATIONS-1:0]                      s_axil_wvalid,
+    output logic [STATIONS-1:0]                      s_axil_wready,
+    input  logic [STATIONS-1:0][AXIL_DATA_WIDTH-1:0] s_axil_wdata,
+    input  logic [STATIONS-1:0][AXIL_STRB_WIDTH-1:0] s_axil_wstrb,
+    output logic [STATIONS-1:0]                      s_axil_bvalid,
+    input  logic [STATIONS-1:0]                      s_axil_bready,
+    output logic [STATIONS-1:0][     RESP_WIDTH-1:0] s_axil_bresp,
+    input  logic [STATIONS-1:0]                      s_axil_arvalid,
+    output logic [STATIONS-1:0]                      s_axil_arready,
+    input  logic [STATIONS-1:0][AXIL_ADDR_WIDTH-1:0] s_axil_araddr,
+    output logic [STATIONS-1:0]                      s_axil_rvalid,
+    input  logic [STATIONS-1:0]                      s_axil_rready,
+    output logic [STATIONS-1:0][AXIL_DATA_WIDTH-1:0] s_axil_rdata,
+    output logic [STATIONS-1:0][     RESP_WIDTH-1:0] s_axil_rresp,
+
+    // TX STREAMS
+    input  logic [STATIONS-1:0]                      s_axis_txfc_tvalid,
+    output logic [STATIONS-1:0]                      s_axis_txfc_tready,
+    input  logic [STATIONS-1:0][AXIS_DATA_WIDTH-1:0] s_axis_txfc_tdata,
+    input  logic [STATIONS-1:0]                      s_axis_txfc_tlast,
+    input  logic [STATIONS-1:0]                      s_axis_txpb_tvalid,
+    output logic [STATIONS-1:0]                      s_axis_txpb_tready,
+    input  logic [STATIONS-1:0][AXIS_DATA_WIDTH-1:0] s_axis_txpb_tdata,
+    input  logic [STATIONS-1:0]                      s_axis_txpb_tlast,
+
+    // RX STREAMS
+    output logic [STATIONS-1:0]                      m_axis_rxfc_tvalid,
+    input  logic [STATIONS-1:0]                      m_axis_rxfc_tready,
+    output logic [STATIONS-1:0][AXIS_DATA_WIDTH-1:0] m_axis_rxfc_tdata,
+    output logic [STATIONS-1:0]                      m_axis_rxfc_tuser,
+    output logic [STATIONS-1:0]                      m_axis_rxfc_tlast,
+    output logic [STATIONS-1:0]                      m_axis_rxpb_tvalid,
+    input  logic [STATIONS-1:0]                      m_axis_rxpb_tready,
+    output logic [STATIONS-1:0][AXIS_DATA_WIDTH-1:0] m_axis_rxpb_tdata,
+    output logic [STATIONS-1:0]                      m_axis_rxpb_tuser,
+    output logic [STATIONS-1:0]                      m_axis_rxpb_tlast,
+
+    // AFE
+    input  logic [STATIONS-1:0]                   afe_tick,
+    input  logic [STATIONS-1:0][SAMPLE_WIDTH-1:0] adc_data,
+    output logic [STATIONS-1:0][SAMPLE_WIDTH-1:0] dac_data,
+    output logic [STATIONS-1:0][  GAIN_WIDTH-1:0] afe_gain,
+    output logic [STATIONS-1:0]                   afe_tx_en,
+    output logic [STATIONS-1:0]                   afe_rx_en,
+    input  logic [STATIONS-1:0]                   mains_zc,
+    output logic [STATIONS-1:0]                   irq
+);
+
+  for (genvar station = 0; station < STATIONS; station++) begin : g_station
+    nks_top u_top (
+        .clk               (clk),
+        .rst_n             (rst_n[station]),
+        .s_axil_awvalid    (s_axil_awvalid[station]),
+        .s_axil_awready    (s_axil_awready[station]),
+        .s_axil_awaddr     (s_axil_awaddr[station]),
+        .s_axil_wvalid     (s_axil_wvalid[station]),
+        .s_axil_wready     (s_axil_wready[station]),
+        .s_axil_wdata      (s_axil_wdata[station]),
+        .s_axil_wstrb      (s_axil_wstrb[station]),
+        .s_axil_bvalid     (s_axil_bvalid[station]),
+        .s_axil_bready     (s_axil_bready[station]),
+        .s_axil_bresp      (s_axil_bresp[station]),
+        .s_axil_arvalid    (s_axil_arvalid[station]),
+        .s_axil_arready    (s_axil_arready[station]),
+        .s_axil_araddr     (s_axil_araddr[station]),
+        .s_axil_rvalid     (s_axil_rvalid[station]),
+        .s_axil_rready     (s_axil_rready[station]),
+        .s_axil_rdata      (s_axil_rdata[station]),
+        .s_axil_rresp      (s_axil_rresp[station]),
+        .s_axis_txfc_tvalid(s_axis_txfc_tvalid[station]),
+        .s_axis_txfc_tready(s_axis_txfc_tready[station]),
+        .s_axis_txfc_tdata (s_axis_txfc_tdata[station]),
+        .s_axis_txfc_tlast (s_axis_txfc_tlast[station]),
+        .s_axis_txpb_tvalid(s_axis_txpb_tvalid[station]),
+        .s_axis_txpb_tready(s_axis_txpb_tready[station]),
+        .s_axis_txpb_tdata (s_axis_txpb_tdata[station]),
+        .s_axis_txpb_tlast (s_axis_txpb_tlast[station]),
+        .m_axis_rxfc_tvalid(m_axis_rxfc_tvalid[station]),
+        .m_axis_rxfc_tready(m_axis_rxfc_tready[station]),
+        .m_axis_rxfc_tdata (m_axis_rxfc_tdata[station]),
+        .m_axis_rxfc_tuser (m_axis_rxfc_tuser[station]),
+        .m_axis_rxfc_tlast (m_axis_rxfc_tlast[station]),
+        .m_axis_rxpb_tvalid(m_axis_rxpb_tvalid[station]),
+        .m_axis_rxpb_tready(m_axis_rxpb_tready[station]),
+        .m_axis_rxpb_tdata (m_axis_rxpb_tdata[station]),
+        .m_axis_rxpb_tuser (m_axis_rxpb_tuser[station]),
+        .m_axis_rxpb_tlast (m_axis_rxpb_tlast[station]),
+        .afe_tick          (afe_tick[station]),
+        .adc_data          (adc_data[station]),
+        .dac_data          (dac_data[station]),
+        .afe_gain          (afe_gain[station]),
+        .afe_tx_en         (afe_tx_en[station]),
+        .afe_rx_en         (afe_rx_en[station]),
+        .mains_zc          (mains_zc[station]),
+        .irq               (irq[station])
+    );
+  end
+
+endmodule
