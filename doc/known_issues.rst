@@ -35,7 +35,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel estimator, sound output: the per-carrier error stream has no ready, and the tone-map estimator that takes it is not built. Timing at 400 MHz rests on the synthesis estimate of ``nks_chest`` alone, and no mutant of the unit is drawn yet.
 - Receive model tests and accuracy study: ``selftest_rx`` and ``study_quick`` are registered in ``dv/model/test.mk`` and the ``study`` target in ``dv/study/study.mk``, and the Makefile includes neither, so ``make test`` does not run them and ``make study`` is not defined. Both tests pass when built with the model library and run through ``scripts/run_test.sh``, and the study figures come from ``make -f Makefile -f dv/study/study.mk study``.
 - Channel estimator, weights on weak bins: the 1 dB weight bound of the estimator chapter holds only for bins of at least 256 LSBs. A probe with symbols on block exponent 8 (bins near 150 LSBs) gave a weight 1.04 dB below the double-precision SNR. The sync unit always delivers exponent 7, so the test keeps its exponents at 6 and 7.
-- Host interface, integration: the channel-access engine and the top level do not yet drive the unit's descriptor, TX status, ``tm_table``, ``cae_status``, ``tx_in_flight``, ``rx_in_flight`` and ``events`` ports. A commit waits after a map query until ``rx_in_flight`` rises, so a receive side that never raises it for a queried frame holds every later commit pending.
+- Host interface, integration: no test above the unit makes a commit, a map query or a merged record. That ``tx_in_flight`` is high in the sizing cycle and that ``rx_in_flight`` rises for every queried frame (or every later commit stays pending) was checked by reading ``nks_cae`` and ``nks_top_rx_flight``, not by a test.
 - Host interface, reader collision: a mapper read and a channel estimator read of one tone-map slot in one cycle is not arbitrated. The mapper gets the slot and the estimator receives the mapper's word. This needs a transmit frame sized while a receive frame is still being equalized (an interframe space shorter than the receive pipeline), and only an assertion in ``nks_host_maps`` catches it.
 - Host interface, register map: ``MASK_INFO`` reads 1,155 after reset, the count of the mask and band in force, where the interface table gives 0, and ``TX_QUEUE[13:8]`` is six bits wide, so it shows only bits 5:0 of the head frame's 8-bit tag.
 - Host interface, counters: saturation of the 32-bit event counters is reached in no test. Timing at 400 MHz rests on the synthesis estimate of ``nks_host`` alone at the slow corner (161 ps to spare, from ``make synth TOP=nks_host``), not after layout.
