@@ -4,4 +4,5 @@ nks_rx_sync_corr.sv
 nks_rx_sync_average.sv
 nks_rx_sync_feed.sv
 nks_rx_sync_probe.sv
+nks_rx_sync_ctrl.sv
 nks_rx_sync.sv

@@ -1,0 +1,642 @@
+// Control of the receive synchronizer: detection, probe, boundary, frame timing and windows.
+module nks_rx_sync_ctrl #(
+    parameter nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
+    parameter type frame_tok_t = nks_pkg::frame_tok_t,
+    parameter type fft_tok_t = nks_pkg::fft_tok_t,
+    localparam int unsigned GAIN_W = CFG.gain_width,
+    localparam int unsigned NUM_FLAGS = CFG.sample_buffer_depth / 64,
+    localparam int unsigned INDEX_W = 16,
+    localparam int unsigned ADDR_W = $clog2(CFG.sample_buffer_depth)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     afe_tick,
+    input logic [       GAIN_W-1:0] afe_gain,
+    input logic [nks_pkg::GI_W-1:0] fc_gi,
+    input logic                     prs_slot,
+
+    // Front end
+    output logic                 agc_run,
+    output logic                 restart,
+    input  logic                 gain_changed,
+    input  logic                 gain_kept,
+    input  logic [  INDEX_W-1:0] change_index,
+    input  logic                 write_en,
+    input  logic [  INDEX_W-1:0] write_index,
+    input  logic                 write_first,
+    input  logic [NUM_FLAGS-1:0] impulse_flags,
+
+    // Correlator and probe
+    output logic               corr_enable,
+    input  logic               corr_valid,
+    input  logic [INDEX_W-1:0] corr_index,
+    input  logic               corr_negative,
+    input  logic               corr_detect,
+    input  logic               probe_result_valid,
+    input  logic               probe_result_pass,
+
+    // Averaging
+    output logic                     capture_en,
+    output logic                     avg_start,
+    output logic        [ADDR_W-1:0] avg_start_addr,
+    output logic        [       1:0] avg_log2,
+    input  logic                     avg_busy,
+    input  logic                     avg_done,
+    input  logic signed [      15:0] avg_q,
+
+    // Feeder
+    output logic                  feed_start,
+    output logic                  feed_from_buffer,
+    output logic     [ADDR_W-1:0] feed_start_addr,
+    output logic     [       2:0] feed_shift,
+    output fft_tok_t              feed_tok,
+    input  logic                  feed_busy,
+    input  logic                  window_read,       // a window sample is read from the buffer
+
+    // Frame information and the estimator's banks
+    input  logic       frame_valid,
+    input  frame_tok_t frame_tok,
+    input  logic       bank_ready,
+    output logic       bank_take,
+
+    output logic                                  sco_valid,
+    output logic signed [                   15:0] sco_q,
+    output logic        [nks_pkg::FRAME_ID_W-1:0] sco_frame_id,
+    output logic                                  prs_detect,
+    output logic                                  cs_busy,
+    output logic                                  frame_end,
+    output logic        [nks_pkg::FRAME_ID_W-1:0] frame_end_id
+);
+
+  localparam int unsigned FLAG_W = $clog2(NUM_FLAGS);
+  localparam int unsigned DRIFT_W = 44;
+  localparam int unsigned STEP_W = 15;
+  localparam int unsigned OFFSET_W = nks_pkg::SAMPLE_OFFSET_W;
+  localparam logic [INDEX_W-1:0] TIMING_OFFSET = INDEX_W'(4252);
+  localparam logic [INDEX_W-1:0] BOUNDARY_LIMIT = INDEX_W'(4096);
+  localparam logic [INDEX_W-1:0] INFO_LIMIT = INDEX_W'(10240);
+  localparam logic [INDEX_W-1:0] FRAME_TAIL = INDEX_W'(4591);  // window start to last frame sample
+  localparam logic [INDEX_W-1:0] TAIL_HOLD = INDEX_W'(2048);  // search waits for the last window read
+  localparam int unsigned AGC_SETTLE = 16;
+  localparam int unsigned AGC_HOLD = 528;
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  // Modular comparison of sample indices that are less than half the range apart
+  function automatic logic reached(index_t now, index_t target);
+    index_t difference;
+    difference = now - target;
+    return !difference[INDEX_W-1];
+  endfunction
+
+  index_t avg_start_index;
+  index_t feed_start_index;
+
+  assign avg_start_addr  = avg_start_index[ADDR_W-1:0];
+  assign feed_start_addr = feed_start_index[ADDR_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // SAMPLE HISTORY
+  // ---------------------------------------------------------------------------
+  index_t        written;  // last sample written
+  logic   [ 2:0] prs_history;  // prs_slot at the last three ticks
+  logic          gain_recent;  // the last gain change is less than 4,096 samples back
+  logic   [12:0] gain_age;
+  index_t        gain_index;  // ng
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= '1;
+      prs_history <= '0;
+    end else begin
+      if (write_en) written <= write_index;
+      if (afe_tick) prs_history <= {prs_history[1:0], prs_slot};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_age   <= '0;
+      gain_index <= index_t'(0) - index_t'(AGC_SETTLE);
+    end else if (gain_changed) begin
+      gain_age   <= '0;
+      gain_index <= change_index;
+    end else if (write_en && write_first) begin
+      // With no change in a search, ng counts as n0 - AGC_SETTLE.
+      gain_age   <= 13'(AGC_SETTLE);
+      gain_index <= write_index - index_t'(AGC_SETTLE);
+    end else if (write_en && gain_age != '1) begin
+      gain_age <= gain_age + 1'b1;
+    end
+  end
+
+  assign gain_recent = gain_age < 13'd4096;
+
+  // First sample of the current search, so that correlator results still in
+  // flight from before a return to search are never taken for a detection.
+  index_t search_first;
+  logic   search_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_first <= '0;
+      search_armed <= 1'b0;
+    end else if (write_en && write_first) begin
+      search_first <= write_index;
+      search_armed <= 1'b1;
+    end else if (restart) begin
+      search_armed <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CONTROL
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    ST_SEARCH,
+    ST_DETECTED,
+    ST_FRAME
+  } state_e;
+
+  typedef enum logic [1:0] {
+    PROBE_COPY,
+    PROBE_WAIT,
+    PROBE_KNOWN
+  } probe_state_e;
+
+  typedef enum logic [1:0] {
+    EDGE_SEARCH,
+    EDGE_CONFIRM,
+    EDGE_FOUND,
+    EDGE_FAILED
+  } edge_state_e;
+
+  typedef enum logic [3:0] {
+    FR_AVERAGE,
+    FR_PREAMBLE,
+    FR_FC_DRIFT,
+    FR_WINDOW_WAIT,
+    FR_INFO,
+    FR_PAY_DRIFT,
+    FR_END,
+    FR_TAIL
+  } frame_state_e;
+
+  state_e                                 state;
+  probe_state_e                           probe_state;
+  edge_state_e                            edge_state;
+  frame_state_e                           frame_state;
+
+  index_t                                 detect_index;  // nd
+  index_t                                 edge_index;  // nc
+  logic                                   edge_rejected;
+  logic                                   c_prev_nonneg;
+  logic                                   prs_mode;
+  logic                                   probe_pass;
+  logic                                   agc_frozen;
+  logic         [      nks_pkg::GI_W-1:0] frame_fc_gi;
+  logic         [nks_pkg::FRAME_ID_W-1:0] frame_id;
+  logic         [nks_pkg::FRAME_ID_W-1:0] next_frame_id;
+  index_t                                 frame_start;  // F
+  logic         [                    1:0] periods_log2;
+  logic signed  [                   15:0] q;
+
+  // Frame information, of which the unit keeps only what places the payload windows
+  logic                                   unused_frame_fields;
+  assign unused_frame_fields = ^frame_tok;
+
+  nks_pkg::frame_type_e info_type;
+  logic [nks_pkg::GI_W-1:0] info_gi;
+  logic [nks_pkg::SYM_COUNT_W-1:0] info_sym_count;
+  logic [nks_pkg::MAP_SLOT_W-1:0] info_slot;
+  nks_pkg::robo_mode_e info_robo;
+  nks_pkg::band_e info_band;
+  logic [nks_pkg::SYM_COUNT_W-1:0] sym_index;
+
+  // Windows
+  index_t window_nominal;  // W
+  index_t window_start;  // W + sample_offset
+  index_t fc_nominal;
+  index_t frame_last;
+  logic signed [DRIFT_W-1:0] drift;
+  logic signed [OFFSET_W-1:0] window_offset;
+  logic window_is_fc;
+  logic [1:0] drift_step;
+  logic signed [STEP_W+16:0] drift_product;
+  logic [STEP_W-1:0] drift_distance;
+  logic signed [DRIFT_W-1:0] drift_rounded;
+  logic signed [DRIFT_W-25:0] drift_whole;
+  logic signed [OFFSET_W-1:0] offset_saturated;
+
+  assign drift_rounded = drift + DRIFT_W'(1 << 23);
+  assign drift_whole   = drift_rounded[DRIFT_W-1:24];
+
+  logic unused_drift_fraction;
+  assign unused_drift_fraction = ^drift_rounded[23:0];
+  always_comb begin
+    if (drift_whole > (DRIFT_W - 24)'(127)) begin
+      offset_saturated = OFFSET_W'(127);
+    end else if (drift_whole < -(DRIFT_W - 24)'(128)) begin
+      offset_saturated = -OFFSET_W'(128);
+    end else begin
+      offset_saturated = OFFSET_W'(drift_whole);
+    end
+  end
+
+  // Erasure over the window's 64-sample blocks
+  logic [FLAG_W-1:0] flag_first;
+  logic [FLAG_W-1:0] flag_span;
+  logic [NUM_FLAGS-1:0] flag_mask;
+  logic window_erased;
+  index_t window_end;
+  logic window_ready;
+
+  assign window_end = window_start + index_t'(4095);
+  assign flag_first = window_start[6+:FLAG_W];
+  assign flag_span  = window_end[6+:FLAG_W] - flag_first;
+  always_comb begin
+    for (int b = 0; b < NUM_FLAGS; b++) begin
+      flag_mask[b] = (FLAG_W'(b) - flag_first) <= flag_span;
+    end
+  end
+  assign window_erased = |(impulse_flags & flag_mask);
+  assign window_ready  = reached(written, window_end | index_t'(63));
+
+  // Detection and boundary conditions from the correlator
+  logic   detect_now;
+  logic   hold_ok;
+  index_t since_detect;
+  index_t since_gain;
+
+  assign since_gain = corr_index - gain_index;
+  assign hold_ok = !gain_recent || $signed(since_gain) >= $signed(index_t'(AGC_HOLD));
+  // In the cycle of a restart the armed flag still belongs to the old search.
+  assign detect_now = state == ST_SEARCH && corr_valid && corr_detect && hold_ok && search_armed &&
+      !restart && reached(
+      corr_index, search_first
+  );
+  assign since_detect = corr_index - detect_index;
+
+  // Averaging choice
+  logic [1:0] choose_log2;
+  logic choose_ok;
+  index_t settle_point;
+  index_t candidate_start;
+
+  assign settle_point = gain_index + index_t'(AGC_SETTLE);
+  assign candidate_start = edge_index - TIMING_OFFSET;
+  always_comb begin
+    choose_ok = 1'b1;
+    if (!gain_recent || reached(candidate_start + index_t'(1536), settle_point)) begin
+      choose_log2 = 2'd2;
+    end else if (reached(candidate_start + index_t'(2560), settle_point)) begin
+      choose_log2 = 2'd1;
+    end else if (reached(candidate_start + index_t'(3072), settle_point)) begin
+      choose_log2 = 2'd0;
+    end else begin
+      choose_log2 = 2'd0;
+      choose_ok   = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_SEARCH;
+      probe_state <= PROBE_COPY;
+      edge_state <= EDGE_SEARCH;
+      frame_state <= FR_AVERAGE;
+      detect_index <= '0;
+      edge_index <= '0;
+      edge_rejected <= 1'b0;
+      c_prev_nonneg <= 1'b0;
+      prs_mode <= 1'b0;
+      probe_pass <= 1'b0;
+      agc_frozen <= 1'b0;
+      frame_fc_gi <= '0;
+      frame_id <= '0;
+      next_frame_id <= '0;
+      frame_start <= '0;
+      periods_log2 <= '0;
+      q <= '0;
+      info_type <= nks_pkg::FRAME_DATA;
+      info_gi <= '0;
+      info_sym_count <= '0;
+      info_slot <= '0;
+      info_robo <= nks_pkg::ROBO_OFF;
+      info_band <= nks_pkg::BAND_30M;
+      sym_index <= '0;
+      window_nominal <= '0;
+      window_start <= '0;
+      fc_nominal <= '0;
+      frame_last <= '0;
+      drift <= '0;
+      window_offset <= '0;
+      window_is_fc <= 1'b0;
+      drift_step <= '0;
+      drift_product <= '0;
+      drift_distance <= '0;
+      avg_start <= 1'b0;
+      avg_start_index <= '0;
+      avg_log2 <= '0;
+      feed_start <= 1'b0;
+      bank_take <= 1'b0;
+      feed_from_buffer <= 1'b0;
+      feed_start_index <= '0;
+      feed_shift <= '0;
+      feed_tok <= '0;
+      restart <= 1'b0;
+      cs_busy <= 1'b0;
+      prs_detect <= 1'b0;
+      sco_valid <= 1'b0;
+      sco_q <= '0;
+      sco_frame_id <= '0;
+      frame_end <= 1'b0;
+      frame_end_id <= '0;
+    end else begin
+      avg_start <= 1'b0;
+      feed_start <= 1'b0;
+      bank_take <= 1'b0;
+      restart <= 1'b0;
+      prs_detect <= 1'b0;
+      sco_valid <= 1'b0;
+      frame_end <= 1'b0;
+
+      if (corr_valid) c_prev_nonneg <= !corr_negative;
+
+      unique case (state)
+        // ---------------------------------------------------------------------
+        ST_SEARCH: begin
+          if (detect_now) begin
+            state <= ST_DETECTED;
+            detect_index <= corr_index;
+            prs_mode <= prs_history[2];
+            frame_fc_gi <= fc_gi;
+            agc_frozen <= 1'b0;
+            probe_state <= PROBE_COPY;
+            edge_state <= EDGE_SEARCH;
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        ST_DETECTED: begin
+          // The AGC runs on until a block keeps the gain
+          if (gain_kept) agc_frozen <= 1'b1;
+
+          // Probe block: copy one period, then eight repetitions into the FFT
+          unique case (probe_state)
+            PROBE_COPY: begin
+              // The last period before detection is already in the average memory.
+              if (!feed_busy) begin
+                feed_start <= 1'b1;
+                feed_from_buffer <= 1'b0;
+                feed_start_index <= detect_index + 1'b1;
+                feed_shift <= 3'd4;
+                feed_tok <= '0;
+                feed_tok.sym.kind <= nks_pkg::SYM_PRS;
+                feed_tok.sym.frame_id <= next_frame_id;
+                feed_tok.exponent <= -5'sd4;
+                probe_state <= PROBE_WAIT;
+              end
+            end
+            PROBE_WAIT: begin
+              if (probe_result_valid) begin
+                probe_pass  <= probe_result_pass;
+                probe_state <= PROBE_KNOWN;
+                if (probe_result_pass && prs_mode) prs_detect <= 1'b1;
+                if (probe_result_pass && !prs_mode) cs_busy <= 1'b1;
+              end
+            end
+            default: ;
+          endcase
+
+          // Boundary: sign change of the sign correlation, confirmed 128 and 256 samples on
+          if (corr_valid && reached(corr_index, detect_index + 1'b1)) begin
+            unique case (edge_state)
+              EDGE_SEARCH: begin
+                if (since_detect > BOUNDARY_LIMIT) begin
+                  edge_state <= EDGE_FAILED;
+                end else if (c_prev_nonneg && corr_negative) begin
+                  edge_state <= EDGE_CONFIRM;
+                  edge_index <= corr_index;
+                  edge_rejected <= 1'b0;
+                end
+              end
+              EDGE_CONFIRM: begin
+                if (corr_index == edge_index + index_t'(128) && !corr_negative) begin
+                  edge_rejected <= 1'b1;
+                end
+                if (corr_index == edge_index + index_t'(256)) begin
+                  if (edge_rejected || !corr_negative) begin
+                    edge_state <= (corr_index - detect_index > BOUNDARY_LIMIT) ? EDGE_FAILED
+                                                                               : EDGE_SEARCH;
+                  end else begin
+                    edge_state <= EDGE_FOUND;
+                  end
+                end
+              end
+              default: ;
+            endcase
+          end
+
+          // Outcome, once the probe result is known
+          if (probe_state == PROBE_KNOWN) begin
+            if (!probe_pass || prs_mode || edge_state == EDGE_FAILED) begin
+              state   <= ST_SEARCH;
+              restart <= 1'b1;
+              cs_busy <= 1'b0;
+            end else if (edge_state == EDGE_FOUND) begin
+              if (!choose_ok || !agc_frozen) begin
+                state   <= ST_SEARCH;
+                restart <= 1'b1;
+                cs_busy <= 1'b0;
+              end else begin
+                state <= ST_FRAME;
+                frame_state <= FR_AVERAGE;
+                frame_start <= candidate_start;
+                periods_log2 <= choose_log2;
+                frame_id <= next_frame_id;
+                next_frame_id <= next_frame_id + 1'b1;
+              end
+            end
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        default: begin
+          unique case (frame_state)
+            FR_AVERAGE: begin
+              if (!avg_busy && !feed_busy) begin
+                avg_start <= 1'b1;
+                avg_start_index <= frame_start + index_t'(3584) - index_t'({periods_log2 == 2'd2,
+                                                                            periods_log2 == 2'd1,
+                                                                            periods_log2 == 2'd0,
+                                                                            9'd0});
+                avg_log2 <= periods_log2;
+                frame_state <= FR_PREAMBLE;
+              end
+            end
+            FR_PREAMBLE: begin
+              if (avg_done) begin
+                q <= avg_q;
+                sco_valid <= 1'b1;
+                sco_q <= avg_q;
+                sco_frame_id <= frame_id;
+                feed_start <= 1'b1;
+                feed_from_buffer <= 1'b0;
+                feed_start_index <= index_t'(frame_fc_gi) + index_t'(264);
+                feed_shift <= 3'd4 - 3'(periods_log2);
+                feed_tok <= '0;
+                feed_tok.sym.kind <= nks_pkg::SYM_PREAMBLE;
+                feed_tok.sym.frame_id <= frame_id;
+                feed_tok.sym.gi <= frame_fc_gi;
+                feed_tok.exponent <= -5'sd4;
+                fc_nominal <= frame_start + index_t'(4872) + index_t'(frame_fc_gi);
+                window_nominal <= frame_start + index_t'(4872) + index_t'(frame_fc_gi);
+                drift <= '0;
+                drift_distance <= STEP_W'(4872) + STEP_W'(frame_fc_gi);
+                drift_step <= 2'd0;
+                window_is_fc <= 1'b1;
+                frame_state <= FR_FC_DRIFT;
+              end
+            end
+            FR_FC_DRIFT, FR_PAY_DRIFT: begin
+              // Drift += q * distance, then the slip
+              drift_step <= drift_step + 1'b1;
+              if (drift_step == 2'd0) begin
+                drift_product <= q * $signed({1'b0, drift_distance});
+              end else if (drift_step == 2'd1) begin
+                drift <= drift + DRIFT_W'(drift_product);
+              end else begin
+                window_offset <= offset_saturated;
+                window_start  <= window_nominal + index_t'(offset_saturated);
+                frame_state   <= FR_WINDOW_WAIT;
+              end
+            end
+            FR_WINDOW_WAIT: begin
+              if (window_ready && !feed_busy && !feed_start && bank_ready) begin
+                bank_take <= 1'b1;
+                feed_start <= 1'b1;
+                feed_from_buffer <= 1'b1;
+                feed_start_index <= window_start;
+                feed_shift <= 3'd4;
+                feed_tok <= '0;
+                feed_tok.exponent <= -5'sd4;
+                feed_tok.sym.frame_id <= frame_id;
+                feed_tok.sym.erased <= window_erased;
+                feed_tok.sym.sample_offset <= window_offset;
+                if (window_is_fc) begin
+                  feed_tok.sym.kind <= nks_pkg::SYM_FC;
+                  feed_tok.sym.gi <= frame_fc_gi;
+                  frame_last <= window_start + FRAME_TAIL;
+                  frame_state <= FR_INFO;
+                end else begin
+                  feed_tok.sym.kind <= (info_type == nks_pkg::FRAME_SOUND) ?
+                      nks_pkg::SYM_SOUND : nks_pkg::SYM_PAYLOAD;
+                  feed_tok.sym.sym_idx <= sym_index;
+                  feed_tok.sym.map_slot <= info_slot;
+                  feed_tok.sym.robo <= info_robo;
+                  feed_tok.sym.band <= info_band;
+                  feed_tok.sym.gi <= info_gi;
+                  feed_tok.sym.last <= sym_index == info_sym_count - 1'b1;
+                  frame_last <= window_start + FRAME_TAIL;
+                  if (sym_index == info_sym_count - 1'b1) begin
+                    frame_state <= FR_END;
+                  end else begin
+                    sym_index <= sym_index + 1'b1;
+                    window_nominal <= window_nominal + index_t'(4096) + index_t'(info_gi);
+                    drift_distance <= STEP_W'(4096) + STEP_W'(info_gi);
+                    drift_step <= 2'd0;
+                    window_is_fc <= 1'b0;
+                    frame_state <= FR_PAY_DRIFT;
+                  end
+                end
+              end
+            end
+            FR_INFO: begin
+              if (frame_valid && frame_tok.frame_id == frame_id) begin
+                info_type <= frame_tok.frame_type;
+                info_gi <= frame_tok.gi;
+                info_sym_count <= frame_tok.sym_count;
+                info_slot <= frame_tok.map_slot;
+                info_robo <= frame_tok.robo;
+                info_band <= frame_tok.band;
+                if (frame_tok.fc_fail) begin
+                  state   <= ST_SEARCH;
+                  restart <= 1'b1;
+                  cs_busy <= 1'b0;
+                end else if (frame_tok.sym_count == 0) begin
+                  frame_state <= FR_END;
+                end else begin
+                  sym_index <= '0;
+                  window_nominal <= fc_nominal + index_t'(4096) + index_t'(frame_tok.gi);
+                  drift_distance <= STEP_W'(4096) + STEP_W'(frame_tok.gi);
+                  drift_step <= 2'd0;
+                  window_is_fc <= 1'b0;
+                  frame_state <= FR_PAY_DRIFT;
+                end
+              end else if (reached(written, fc_nominal + INFO_LIMIT)) begin
+                state   <= ST_SEARCH;
+                restart <= 1'b1;
+                cs_busy <= 1'b0;
+              end
+            end
+            FR_END: begin
+              // The last window can start after the frame's last sample when frame info was late.
+              if (reached(written, frame_last)) begin
+                frame_end <= 1'b1;
+                frame_end_id <= frame_id;
+                cs_busy <= 1'b0;
+                frame_state <= FR_TAIL;
+              end
+            end
+            default: begin
+              // The correlator's reads would slow the last window's read, so search waits.
+              if (reached(written, frame_last + TAIL_HOLD)) begin
+                state   <= ST_SEARCH;
+                restart <= 1'b1;
+              end
+            end
+          endcase
+        end
+      endcase
+    end
+  end
+
+  assign agc_run = state == ST_SEARCH || (state == ST_DETECTED && !agc_frozen);
+  assign capture_en = state == ST_SEARCH && corr_valid;
+  assign corr_enable = state != ST_FRAME;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  a_window_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) feed_start && feed_from_buffer |-> reached(
+      written, feed_start_index + index_t'(4095)
+  ));
+
+  // The buffer is never overrun: a window's first sample is still held at every read.
+  a_window_not_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) window_read |-> !reached(
+      written, feed_start_index + index_t'(CFG.sample_buffer_depth)
+  ));
+
+  a_average_written :
+  assert property (@(posedge clk) disable iff (!rst_n) avg_start && state == ST_FRAME |-> reached(
+      written, frame_start + index_t'(3583)
+  ) && !reached(
+      written, avg_start_index + index_t'(CFG.sample_buffer_depth - 2048)
+  ));
+
+  a_probe_result_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_result_valid |-> state == ST_DETECTED && probe_state == PROBE_WAIT);
+
+  a_gain_frozen_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_FRAME && $past(
+      state == ST_FRAME
+  ) |-> $stable(
+      afe_gain
+  ));
+
+endmodule
