@@ -25,6 +25,8 @@ module nks_ram_1r1w #(
   localparam int unsigned MACRO_WIDTH[NUM_MACROS] = '{64, 64, 46};
   localparam int unsigned MACRO_AREA[NUM_MACROS] = '{46474, 39552, 20966};
 
+  localparam int unsigned SEL_W = $clog2(NUM_MACROS);
+
 `ifdef SYNTHESIS
   localparam bit USE_MACROS = DEPTH * WIDTH > 4096;
 `else
@@ -37,9 +39,10 @@ module nks_ram_1r1w #(
     int unsigned best_cost = 0;
     int unsigned best = 0;
     for (int unsigned i = 0; i < NUM_MACROS; i++) begin
-      int unsigned rows = (DEPTH + MACRO_DEPTH[i] - 1) / MACRO_DEPTH[i];
-      int unsigned columns = (WIDTH + MACRO_WIDTH[i] - 1) / MACRO_WIDTH[i];
-      int unsigned cost = rows * columns * MACRO_AREA[i];
+      logic [SEL_W-1:0] index = SEL_W'(i);
+      int unsigned rows = (DEPTH + MACRO_DEPTH[index] - 1) / MACRO_DEPTH[index];
+      int unsigned columns = (WIDTH + MACRO_WIDTH[index] - 1) / MACRO_WIDTH[index];
+      int unsigned cost = rows * columns * MACRO_AREA[index];
       if (i == 0 || cost < best_cost) begin
         best_cost = cost;
         best = i;

@@ -21,7 +21,7 @@ module nks_rom #(
   function automatic padded_t pad_table();
     padded_t padded;
     for (int unsigned i = 0; i < SLOTS; i++) begin
-      padded[i] = (i < DEPTH) ? TABLE[i] : '0;
+      padded[ADDR_W'(i)] = (i < DEPTH) ? TABLE[ADDR_W'(i)] : '0;
     end
     return padded;
   endfunction

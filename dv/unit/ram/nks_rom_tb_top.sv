@@ -16,7 +16,7 @@ module nks_rom_tb_top #(
   function automatic table_t build_table();
     table_t values;
     for (int unsigned i = 0; i < DEPTH; i++) begin
-      values[i] = WIDTH'(i * i * 37 + i * 11 + 5);
+      values[ADDR_W'(i)] = WIDTH'(i * i * 37 + i * 11 + 5);
     end
     return values;
   endfunction
