@@ -599,6 +599,14 @@ module nks_host_maps #(
   a_slots_permutation :
   assert property (@(posedge clk) disable iff (!rst_n) &slot_seen);
 
+  a_tm_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tx_tm_req.valid |=> tx_tm_rsp.valid) and (rx_tm_req.valid |=> rx_tm_rsp.valid));
+
+  a_nm_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tx_nm_req.valid |=> tx_nm_rsp.valid) and (rx_nm_req.valid |=> rx_nm_rsp.valid));
+
   a_query_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
       map_query_req.valid && !map_query_rsp.valid |=> map_query_rsp.valid);
