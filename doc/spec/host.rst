@@ -116,8 +116,9 @@ Read ports and arbitration
 Every tone-map and mask read answers in the cycle after the request and is
 never refused. A tone-map response carries the RAM output of the requested
 slot. A mask response comes from a register loaded from the committed mask.
-The map query answers in the cycle after ``map_query_req.valid`` and answers
-once for a request held over several cycles.
+The map query answers in the cycle after ``map_query_req.valid``. A request
+still held in the cycle of its answer gets no second answer, which suits the
+back end, whose request drops in the cycle after the answer.
 
 Each slot RAM serves one access a cycle, chosen in this order:
 
