@@ -38,7 +38,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Host interface, integration: no test above the unit makes a commit, a map query or a merged record. That ``tx_in_flight`` is high in the sizing cycle and that ``rx_in_flight`` rises for every queried frame (or every later commit stays pending) was checked by reading ``nks_cae`` and ``nks_top_rx_flight``, not by a test.
 - Host interface, reader collision: a mapper read and a channel estimator read of one tone-map slot in one cycle is not arbitrated. The mapper gets the slot and the estimator receives the mapper's word. This needs a transmit frame sized while a receive frame is still being equalized (an interframe space shorter than the receive pipeline), and only an assertion in ``nks_host_maps`` catches it.
 - Host interface, register map: ``MASK_INFO`` reads 1,155 after reset, the count of the mask and band in force, where the interface table gives 0, and ``TX_QUEUE[13:8]`` is six bits wide, so it shows only bits 5:0 of the head frame's 8-bit tag.
-- Host interface, counters: saturation of the 32-bit event counters is reached in no test. Timing at 400 MHz rests on the synthesis estimate of ``nks_host`` alone at the slow corner (161 ps to spare, from ``make synth TOP=nks_host``), not after layout.
+- Host interface, timing: 400 MHz rests on the synthesis estimate of ``nks_host`` alone at the slow corner (161 ps to spare, from ``make synth TOP=nks_host``), not after layout. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 - Channel estimator, weight bound: ``make test-chest_weights`` fails and is listed as known failing. A group of eight carriers with one used carrier measures its noise from a single FC residual, and when that residual is small its rounding to a quarter LSB moves the weight 1.01 dB below the double-precision SNR, over the chapter's 1 dB bound. Found by a seed sweep of the notch test.
 - Receive synchronizer, model: the reference model has no synchronizer functions, so the unit testbench codes the receive chapter's decisions itself and compares the unit with them. That code was written from the chapter by the unit's designer, so it is not an independent implementation, and a misreading shared by both would pass.
 - Receive synchronizer, failure paths: after a failed probe, a missing boundary, a gain that never settles or a failed FC, search restarts at a sample that depends on cycle timing, so the testbench checks these paths by behaviour only. The frame-info time-out (``INFO_LIMIT``) and the frame dropped for an unsettled gain are not exercised by any test.

@@ -218,6 +218,7 @@ class Harness {
     d.table_map = 0;
     d.select_priority = 0;
     d.select_level = 0;
+    d.preset_counters = 0;
     clear_events();
   }
 
@@ -864,6 +865,25 @@ void test_registers(Harness &h) {
   b.check(h.read_ok(0x34) == expected[1], "DROPPED_COUNT");
   b.check(h.read_ok(0x38) == expected[2], "FC_FAIL_COUNT");
   b.check(h.read_ok(0x3C) == expected[3], "PB_LEN_ERR_COUNT");
+
+  // Saturation from 16 below the limit
+  d.preset_counters = 1;
+  h.tick();
+  d.preset_counters = 0;
+  h.tick();
+  b.check(h.read_ok(0x30) == 0xfffffff0u, "counter preset");
+  const int steps[3] = {14, 1, 25};
+  const uint32_t after[3] = {0xfffffffeu, 0xffffffffu, 0xffffffffu};
+  for (int step = 0; step < 3; ++step) {
+    for (int i = 0; i < steps[step]; ++i) {
+      d.ev_missed = d.ev_dropped = d.ev_fc_failed = d.ev_pb_len_error = 1;
+      h.tick();
+    }
+    for (uint16_t addr = 0x30; addr <= 0x3C; addr += 4) {
+      b.check(h.read_ok(addr) == after[step], "counter at " + hex(addr) + " after " + std::to_string(step) +
+                                                  " steps toward saturation");
+    }
+  }
 
   // Response timing (host chapter, "Register port")
   h.ticks(300);

@@ -134,7 +134,8 @@ module nks_host_tb_top
     input logic        ev_line_lost,
     input logic        ev_tx_underrun,
 
-    output logic commit_pending  // testbench view of TM_COMMIT[31]
+    output logic commit_pending,  // testbench view of TM_COMMIT[31]
+    input  logic preset_counters  // loads the event counters near their limit
 );
 
   axil_req_t      axil_req;
@@ -354,6 +355,25 @@ module nks_host_tb_top
     cfg_lfsr_seed            = cfg.lfsr_seed;
     cfg_line_cfg             = cfg.line_cfg;
     commit_pending           = u_host.commit_pending;
+  end
+
+  // ---------------------------------------------------------------------------
+  // COUNTER PRESET
+  // ---------------------------------------------------------------------------
+  // Saturation needs 2^32 events, so the testbench loads the counters 16 below
+  // it for one cycle and lets them count from there.
+  always @(posedge clk) begin
+    if (preset_counters) begin
+      force u_host.u_regs.missed_count = 32'hFFFF_FFF0;
+      force u_host.u_regs.dropped_count = 32'hFFFF_FFF0;
+      force u_host.u_regs.fc_fail_count = 32'hFFFF_FFF0;
+      force u_host.u_regs.len_err_count = 32'hFFFF_FFF0;
+    end else begin
+      release u_host.u_regs.missed_count;
+      release u_host.u_regs.dropped_count;
+      release u_host.u_regs.fc_fail_count;
+      release u_host.u_regs.len_err_count;
+    end
   end
 
 endmodule
