@@ -71,8 +71,9 @@ Register port
 The port holds one write and one read. AW and W are each taken in any cycle in
 which their holding register is empty. A register write is performed in the
 first cycle in which both are held and the B channel is free, and ``bvalid``
-rises in the next cycle. A read is performed in the cycle after its AR
-handshake, and ``rvalid`` rises in the next cycle. A read and a write taken in
+rises in the next cycle. A read is performed in the first cycle after its AR
+handshake in which the R channel is free, and ``rvalid`` rises in the next
+cycle. A read and a write taken in
 one cycle are performed in one cycle, so the read returns the value before the
 write.
 
