@@ -306,51 +306,82 @@ Top-level loopback
 ------------------
 
 Two ``nks_top`` instances, A and B, are joined by two channel models, one
-each way, and each has its own AXI drivers and AFE model. The model runs
-beside them, and every frame is compared at the DAC, at the FFT outputs, at
-the LLRs, at the decoded bits and at the status records. None of these tests
-exists yet. They will be run by ``make test-NAME`` under the names below.
+each way, and each has its own AXI drivers and AFE model
+(``dv/top/loopback.h``). The model runs beside them. A frame is checked at
+the DAC against ``transmit``, at the receiver's FC record and PB packets,
+and in the sender's TX status after the SACK.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 76
+   :widths: 24 56 20
 
    * - Test
      - Checks
-   * - ``top_first_frame``
-     - QPSK at rate 1/2 with 136-octet PBs over a flat noiseless channel.
-       DAC samples equal ``transmit``, every PB passes.
+     - Status
+   * - ``top_reset``, ``top_reset_mask_info``
+     - Reset behaviour of the interface chapter from the ports, as the top
+       chapter describes.
+     - Registered
+   * - ``top_tx_dac``
+     - A sends frames with a GI of 556, 756, 1,000 or 4,712 (by seed) and, on
+       even seeds, a random notch mask, while B is held in reset. Every DAC
+       burst equals the model's PPDU.
+     - Registered
+   * - ``top_loopback_clean``
+     - QPSK at rate 1/2 with 136-octet PBs, GI 756, over a clean channel. The
+       first frame has 20 PBs, later ones a random count, priority and tag.
+       DAC equals the model, B's FC record equals the model's FC, every PB
+       passes with its body, and A's TX status carries the SACK's results.
+     - Registered
+   * - ``top_loopback_awgn``
+     - As above with white noise at the SNR given by ``+snr_db``.
+     - Registered
+   * - ``top_loopback_reset``
+     - ``rst_n`` in mid-frame for the sender and for the receiver, an access
+       in the first cycle after reset, and the next frame exact (DR-08).
+     - Registered
+   * - ``top_random_init``
+     - The clean loopback with every flop starting from random state.
+     - Registered
+   * - ``top_tx``
+     - Registered in the unit tree.
+     - Registered
    * - ``top_noiseless_modes``
      - Every PB comes back exact for every combination of PB size, rate,
        ROBO mode, a GI of 556, 756 and 4,712, both bands and random tone maps
        including a single loaded carrier, over a noiseless channel.
+     - Not written
    * - ``top_impairments``
      - Multipath, coloured noise, two interferers and a 40 ppm clock offset
        long enough for two window slips (DR-01). Every PB matches the model.
+     - Not written
    * - ``top_impulses``
      - Impulse bursts locked to mains phase, one placed over the SYNCP/SYNCM
        boundary. Erased symbols and PB results match the model.
+     - Not written
    * - ``top_throughput``
      - The top mode (1,974 carriers, 4096-QAM, rate 8/9, GI 556, 520-octet
        PBs) back to back with at least four iterations, the sample input
        never stalled, and the last status within 28,000 cycles of the last
        payload sample. With an iteration limit of 16 and failing PBs, no
        sample overrun and at least four iterations reported (DR-04).
+     - Not written
    * - ``top_backpressure``
      - The host stalls the RX PB stream in mid-frame and at frame end. Each
        PB gets exactly one record, and none is lost or duplicated (DR-05).
+     - Not written
    * - ``top_tone_maps``
      - A map committed while a frame is queued on it, and a mask rewritten
        mid-frame (DR-02). Both frames keep their announced lengths.
+     - Not written
    * - ``top_underrun``
      - The host pauses inside a frame. The frame keeps its length with PN
        fill, its status says underrun, and the next frame is exact (DR-09).
-   * - ``top_reset``
-     - ``rst_n`` in mid-frame for TX and for RX, and an access on every port
-       in the first cycle after reset ends. The next frame is exact (DR-08).
+     - Not written
    * - ``top_access``
      - Region ends, stay-out with automatic SACKs, priority resolution and
        back-off (DR-03).
+     - Not written
 
 Invariants
 ----------
@@ -383,13 +414,13 @@ Corner cases
    * - A final symbol padded with PN fill, and a cut carrier
      - ``selftest_tx_map``, ``mapper_corner``
    * - A tone map rewritten by the host while a frame uses it
-     - ``top_tone_maps``
+     - ``top_tone_maps`` (not written)
    * - An impulse over the SYNCP/SYNCM boundary
-     - ``top_impulses``
+     - ``rx_sync_impulse``, ``top_impulses`` (not written)
    * - A tone map with a single loaded carrier
      - ``mapper_corner``, ``top_noiseless_modes``
    * - Reset in the middle of a received frame
-     - ``top_reset`` and each unit's reset test
+     - ``top_loopback_reset`` and each unit's reset test
    * - An odd used-carrier count (two-bit last FC beat)
      - ``selftest_tx_bits``, ``tx_bits_frames``
    * - A GI between 556 and 743 (tapered FFT window)
