@@ -292,9 +292,22 @@ and this plan does not vouch for their contents.
      - Whole frames from equalized points to status records against the
        receive model.
      - ``rx_chain``, ``rx_chain_strong``, ``rx_chain_m12``
-   * - ``nks_tm_est``, ``nks_cae``, ``nks_host``
-     - Not built. Their rows are added with the units. The host's test must
-       include a mask commit refused below 128 used carriers (DR-11).
+   * - ``nks_cae``
+     - Line timer and free-running, region capture at each beacon period,
+       nothing sent in stay-out (SACKs included), air-time checks at region
+       ends (DR-03), oversize rejection, abort, priority resolution, back-off
+       and deferral counters, TDMA and beacon regions, automatic SACK.
+     - ``cae_basic``, ``cae_line``, ``cae_region_end``, ``cae_oversize``,
+       ``cae_abort``, ``cae_priority``, ``cae_backoff``,
+       ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``
+   * - ``nks_host``
+     - Register map, ``SLVERR`` cases, staging and commits with the refusal
+       below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against
+       ``map_totals``, stream pairing by PB count, reset.
+     - ``host_regs``, ``host_maps``, ``host_masks``, ``host_hold``,
+       ``host_streams``, ``host_busy``, ``host_reset``
+   * - ``nks_tm_est``
+     - Not built.
      - None
    * - Common library
      - FIFOs, skid slice, RAM wrappers and synchronizers.
