@@ -131,8 +131,8 @@ Each slot RAM serves one access a cycle, chosen in this order:
 
 The mapper and the estimator never read one slot in the same cycle, because a
 transmit frame and a receive frame never overlap, and an assertion checks it.
-The last two only wait, and each reader takes at most one word in eight
-cycles, so the walk and the register port always progress. A commit never
+The last two only wait. A reader takes one word for every group of eight
+carriers it walks, so the walk and the register port always progress. A commit never
 changes a slot that a frame is reading, because it waits for no frame in
 flight.
 
