@@ -314,8 +314,9 @@ whose ``frame_id`` is the frame's own. Tokens of other frames are ignored.
   ``gi``, ``map_slot``, ``robo``, ``band`` and ``frame_type``.
 
 A token that has not arrived when sample ``W_fc + INFO_LIMIT`` has been
-written ends the frame without payload and returns the unit to search. The
-first payload window then still lies inside the buffer for any ``gi``.
+written ends the frame without payload, and search starts again with sample
+``W_fc + INFO_LIMIT + 1``. No ``frame_end`` is strobed. The first payload
+window then still lies inside the buffer for any ``gi``.
 
 Impulse detection
 -----------------
@@ -479,10 +480,11 @@ random times.
 Test                  Checks
 ===================== ====================================================================
 ``rx_sync_frames``    Two PPDUs at a random level from -20 to +10 dB, with noise 30 dB
-                      below the SYNCP and in half the runs three channel taps. Every
-                      block, gain, estimate and end against the chapter, ``F`` within
-                      24 samples of 32 before the true start (40 with taps), no gain
-                      change while ``cs_busy`` is high.
+                      (two runs 10 dB) below the SYNCP and in half the runs three
+                      channel taps. Every block, gain, estimate and end against the
+                      chapter, ``F`` within 24 samples of 32 before the true start
+                      (40 with taps or at 10 dB), no gain change while ``cs_busy``
+                      is high.
 ``rx_sync_tone``      A steady tone at 9.765625 MHz alone for 60,000 samples: probes
                       issued and failed, no carrier sense, no PRS, no frame block.
 ``rx_sync_impulse``   Bursts 20 dB above the SYNCP on the SYNCP/SYNCM boundary and
@@ -497,6 +499,8 @@ Test                  Checks
                       frame against the chapter.
 ``rx_sync_fcfail``    A failed FC: no payload read, carrier sense dropped, then the
                       next frame's blocks.
+``rx_sync_late``      Frame information that never comes: search restarts after
+                      ``W_fc + INFO_LIMIT``, and the next frame against the chapter.
 ===================== ====================================================================
 
 Results of ``make test-rx_sync_frames`` and the other targets above:
@@ -504,7 +508,8 @@ Results of ``make test-rx_sync_frames`` and the other targets above:
 ==================================== ==============================================
 Figure                               Result
 ==================================== ==============================================
-``F`` against 32 before true start   -8 to +4 samples (frames), -32 to -30 (impulse)
+``F`` against 32 before true start   -8 to +4 samples at 30 dB, +16 to +21 at 10 dB,
+                                     -32 to -30 with impulses
 ``q`` at 150 ppm (true 2,517)        2,467 to 2,506 in magnitude
 PRS report after the slot start      3,216 to 3,254 samples, slot 3,584
 last payload sample into the FFT     2,322 to 2,553 cycles after ``frame_end``

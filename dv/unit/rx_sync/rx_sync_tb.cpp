@@ -62,6 +62,7 @@ struct InfoPlan {
   int sym_count = 0;
   int gi = 556;
   bool sound = true;
+  bool withhold = false;  // the token never comes
 };
 
 // ---------------------------------------------------------------------------
@@ -379,6 +380,13 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       return run;
     }
     const InfoPlan plan = plans[plan_index++];
+    if (plan.withhold) {
+      // No frame information: search restarts after the sample W_fc + INFO_LIMIT
+      run.frames.push_back(frame);
+      n0 = w_fc + kInfoLimit + 1;
+      for (long k = n0; k < total; ++k) blank[k] = 0;
+      continue;
+    }
     if (plan.fc_fail) {
       run.frames.push_back(frame);
       run.exact_until = start + 4096;
@@ -545,7 +553,7 @@ class Harness {
         info_due = -1;
         if (plan_index_ < scenario.plans.size()) {
           const InfoPlan &plan = scenario.plans[plan_index_++];
-          dut.info_valid = 1;
+          dut.info_valid = !plan.withhold;
           dut.info_frame_id = info_frame_id_;
           dut.info_fc_fail = plan.fc_fail;
           dut.info_sym_count = plan.sym_count;
@@ -702,8 +710,8 @@ int main(int argc, char **argv) {
   nks::Bench<Dut> &bench = harness.bench();
   const std::string scenario_name = [&]() {
     const uint64_t code = bench.plusarg("scenario", 0);
-    const char *names[] = {"frames", "tone", "impulse", "sco", "prs", "reset", "fcfail"};
-    return std::string(code < 7 ? names[code] : "frames");
+    const char *names[] = {"frames", "tone", "impulse", "sco", "prs", "reset", "fcfail", "late"};
+    return std::string(code < 8 ? names[code] : "frames");
   }();
 
   Scenario s;
@@ -711,13 +719,14 @@ int main(int argc, char **argv) {
   s.fc_gi = 756;
   const double level_db = double(bench.uniform(0, 30)) - 20.0;  // preamble level against 0 dB gain
   const double level = std::pow(10.0, level_db / 20.0);
-  const double noise = level * 0.19 * std::pow(10.0, -30.0 / 20.0);  // 30 dB below the SYNCP RMS
+  const double snr_db = double(bench.plusarg("snr", 30));
+  const double noise = level * 0.19 * std::pow(10.0, -snr_db / 20.0);  // below the SYNCP RMS
   s.channel.noise_rms = noise;
   const long lead = long(bench.uniform(3000, 9000));
   std::vector<double> idle_lead(lead, 0.0);
 
   if (scenario_name == "frames" || scenario_name == "impulse" || scenario_name == "sco" ||
-      scenario_name == "reset" || scenario_name == "fcfail") {
+      scenario_name == "reset" || scenario_name == "fcfail" || scenario_name == "late") {
     const int gi1 = scenario_name == "sco" ? 556 : int(bench.uniform(556, 1200));
     const int n1 = scenario_name == "sco" ? 5 : int(bench.uniform(1, 3));
     append(s.tx, idle_lead);
@@ -725,7 +734,8 @@ int main(int argc, char **argv) {
     append(s.tx, ppdu_samples(n1, gi1, s.fc_gi, level));
     s.plans.push_back(InfoPlan{false, n1, gi1, true});
     append(s.tx, std::vector<double>(4000, 0.0));
-    if (scenario_name == "frames" || scenario_name == "reset" || scenario_name == "fcfail") {
+    if (scenario_name == "frames" || scenario_name == "reset" || scenario_name == "fcfail" ||
+        scenario_name == "late") {
       const int gi2 = int(bench.uniform(556, 4712));
       s.ppdu_starts.push_back(long(s.tx.size()));
       append(s.tx, ppdu_samples(1, gi2, s.fc_gi, level));
@@ -741,6 +751,7 @@ int main(int argc, char **argv) {
       s.channel.taps = {nks::top::Tap{0, 1.0}, nks::top::Tap{3, 0.4}, nks::top::Tap{9, -0.2}};
     }
     if (scenario_name == "fcfail") s.plans[0].fc_fail = true;
+    if (scenario_name == "late") s.plans[0].withhold = true;
     if (scenario_name == "reset") {
       s.reset_at = s.channel.latency + s.ppdu_starts[0] + 5120 + 4096 + s.fc_gi + 2000;
       s.plans_after_reset = 1;
@@ -874,7 +885,8 @@ int main(int argc, char **argv) {
     // In the reset scenario the sample count restarts, so convert by the samples before the epoch.
     const double expected = true_start - 32.0 - double(epoch_base);
     const double error = double(frame.frame_start) - expected;
-    const double tolerance = (scenario_name == "impulse" || s.channel.taps.size() > 1) ? 40.0 : 24.0;
+    const double tolerance =
+        (scenario_name == "impulse" || s.channel.taps.size() > 1 || snr_db < 30.0) ? 40.0 : 24.0;
     if (std::fabs(error) > tolerance) {
       bench.fail("frame " + std::to_string(f) + " starts at " + std::to_string(frame.frame_start) + ", " +
                  std::to_string(error) + " samples from the true start less 32 (tolerance " +

@@ -9,7 +9,8 @@ rx_sync_frames_CPP   := $(RX_SYNC_CPP)
 rx_sync_frames_MODEL := yes
 rx_sync_frames_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_frames_RUNS  := "+seed=1 +scenario=0" "+seed=2 +scenario=0" "+seed=3 +scenario=0" \
-                        "+seed=4 +scenario=0 +verilator+rand+reset+2 +verilator+seed+4"
+                        "+seed=4 +scenario=0 +verilator+rand+reset+2 +verilator+seed+4" \
+                        "+seed=5 +scenario=0 +snr=10" "+seed=6 +scenario=0 +snr=10"
 
 UNIT_TESTS += rx_sync_tone
 rx_sync_tone_TOP   := nks_rx_sync_tb_top
@@ -58,3 +59,11 @@ rx_sync_fcfail_CPP   := $(RX_SYNC_CPP)
 rx_sync_fcfail_MODEL := yes
 rx_sync_fcfail_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_fcfail_RUNS  := "+seed=61 +scenario=6" "+seed=62 +scenario=6"
+
+UNIT_TESTS += rx_sync_late
+rx_sync_late_TOP   := nks_rx_sync_tb_top
+rx_sync_late_F     := $(RX_SYNC_F)
+rx_sync_late_CPP   := $(RX_SYNC_CPP)
+rx_sync_late_MODEL := yes
+rx_sync_late_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_late_RUNS  := "+seed=71 +scenario=7" "+seed=72 +scenario=7"
