@@ -267,7 +267,9 @@ Implementation
 17 ``fakeram7_256x32`` macros for the slots. By the synthesis estimate at the
 slow corner the unit meets 2,500 ps with 161 ps to spare, the latest path
 being the saturating add of ``PB_LEN_ERR_COUNT``. Most registers are the two
-notch masks, the per-map state and the walk's 16 results.
+notch masks, the per-map state and the walk's 16 results. ``make equiv
+TOP=nks_host`` proved that netlist equal to the RTL, with the 17 macros
+compared at their pins. The unit has not been placed and routed.
 
 The unit tests cover 98.3% of the unit's lines and branches as the coverage
 build of ``host_regs``, ``host_maps``, ``host_masks``, ``host_hold``,
