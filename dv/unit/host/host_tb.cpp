@@ -932,6 +932,136 @@ void test_registers(Harness &h) {
   }
 }
 
+
+// CONCURRENT REGISTER TRAFFIC
+// Independent write and read streams with random delays and ready stalls. A
+// read must return a value its register held at some cycle from its AR
+// handshake to its rvalid, a write taking effect by the cycle of its bvalid.
+void test_concurrent(Harness &h) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  const std::vector<Reg> regs = register_map();
+  std::vector<const Reg *> pool;
+  for (const Reg &reg : regs) {
+    if (reg.name == "STATUS" || reg.name == "IRQ_STATUS" || reg.name == "TM_COMMIT" || reg.name == "TX_ABORT") {
+      continue;
+    }
+    if ((reg.name == "TM_STAGE" || reg.name == "MASK_STAGE") && (reg.addr & 0x1c) != 0) continue;
+    pool.push_back(&reg);
+  }
+  std::vector<std::vector<std::pair<uint64_t, uint32_t>>> history(0x1800 / 4);
+  for (const Reg &reg : regs) history[reg.addr / 4].push_back({0, reg.reset});
+  auto current = [&](uint16_t addr) { return history[addr / 4].back().second; };
+
+  struct Write {
+    bool active = false;
+    uint16_t addr = 0;
+    uint32_t data = 0;
+    uint8_t strb = 0;
+    int aw_delay = 0;
+    int w_delay = 0;
+    bool aw_done = false;
+    bool w_done = false;
+  } wr;
+  struct Read {
+    bool active = false;
+    uint16_t addr = 0;
+    int delay = 0;
+    bool ar_done = false;
+    uint64_t handshake = 0;
+  } rd;
+  int writes = 0;
+  int reads = 0;
+  bool b_seen = false;
+  bool r_seen = false;
+  uint64_t first_r = 0;
+  const int total = int(b.plusarg("accesses", 6000));
+  while (writes < total || reads < total || wr.active || rd.active) {
+    if (!wr.active && writes < total) {
+      const Reg *reg = pool[b.uniform(0, pool.size() - 1)];
+      wr = Write{};
+      wr.active = true;
+      wr.addr = reg->addr;
+      wr.data = uint32_t(b.uniform(0, 0xffffffffu));
+      if (reg->name == "RX_CFG") wr.data = uint32_t(b.uniform(0, 18));
+      if (reg->name == "ROBO_GI") wr.data = uint32_t(b.uniform(500, 4800));
+      wr.strb = b.chance(0.7) ? 0xf : uint8_t(b.uniform(0, 15));
+      wr.aw_delay = int(b.uniform(0, 4));
+      wr.w_delay = int(b.uniform(0, 4));
+    }
+    if (!rd.active && reads < total) {
+      rd = Read{};
+      rd.active = true;
+      rd.addr = b.chance(0.3) ? wr.addr : pool[b.uniform(0, pool.size() - 1)]->addr;
+      rd.delay = int(b.uniform(0, 4));
+    }
+    d.s_axil_awvalid = wr.active && !wr.aw_done && wr.aw_delay == 0;
+    d.s_axil_awaddr = wr.addr;
+    d.s_axil_wvalid = wr.active && !wr.w_done && wr.w_delay == 0;
+    d.s_axil_wdata = wr.data;
+    d.s_axil_wstrb = wr.strb;
+    d.s_axil_arvalid = rd.active && !rd.ar_done && rd.delay == 0;
+    d.s_axil_araddr = rd.addr;
+    d.s_axil_bready = b.chance(0.6);
+    d.s_axil_rready = b.chance(0.6);
+    d.eval();
+    const uint64_t now = b.cycle();
+    if (d.s_axil_awvalid && d.s_axil_awready) wr.aw_done = true;
+    if (d.s_axil_wvalid && d.s_axil_wready) wr.w_done = true;
+    if (d.s_axil_arvalid && d.s_axil_arready) {
+      rd.ar_done = true;
+      rd.handshake = now;
+    }
+    // The write has taken effect by the cycle in which bvalid rises
+    if (wr.active && d.s_axil_bvalid && !b_seen) {
+      b_seen = true;
+      const Reg *reg = nullptr;
+      for (const Reg *candidate : pool) {
+        if (candidate->addr == wr.addr) reg = candidate;
+      }
+      const uint32_t bytes = byte_mask(wr.strb);
+      uint32_t next = ((current(wr.addr) & ~bytes) | (wr.data & bytes)) & reg->fields;
+      bool ok = reg->access == Access::rw;
+      if (reg->name == "RX_CFG") ok = next >= 1 && next <= 16;
+      if (reg->name == "ROBO_GI") ok = next >= uint32_t(kMinGi) && next <= uint32_t(kMaxGi);
+      if (reg->name == "LFSR_SEED" && next == 0) next = 0xACE1;
+      b.check(d.s_axil_bresp == (ok ? kOkay : kSlverr), reg->name + " concurrent write response");
+      if (ok) history[wr.addr / 4].push_back({now, next});
+    }
+    if (wr.active && d.s_axil_bvalid && d.s_axil_bready) {
+      wr.active = false;
+      ++writes;
+    }
+    if (rd.active && d.s_axil_rvalid && !r_seen) {
+      r_seen = true;
+      first_r = now;
+    }
+    if (rd.active && d.s_axil_rvalid && d.s_axil_rready) {
+      b.check(d.s_axil_rresp == kOkay, "concurrent read response");
+      const auto &entries = history[rd.addr / 4];
+      bool match = false;
+      for (size_t i = 0; i < entries.size(); ++i) {
+        const uint64_t from = entries[i].first;
+        const uint64_t until = i + 1 < entries.size() ? entries[i + 1].first - 1 : ~uint64_t(0);
+        if (from <= first_r && until >= rd.handshake && entries[i].second == d.s_axil_rdata) match = true;
+      }
+      b.check(match, "concurrent read at " + hex(rd.addr) + " returned " + hex(d.s_axil_rdata) +
+                         ", which the register did not hold between its request and its answer");
+      rd.active = false;
+      r_seen = false;
+      ++reads;
+    }
+    h.tick();
+    if (!wr.active) b_seen = false;
+    if (wr.aw_delay > 0) --wr.aw_delay;
+    if (wr.w_delay > 0) --wr.w_delay;
+    if (rd.delay > 0) --rd.delay;
+    b.check(b.cycle() < 4000000, "concurrent traffic stalled");
+  }
+  d.s_axil_awvalid = d.s_axil_wvalid = d.s_axil_arvalid = 0;
+  d.s_axil_bready = d.s_axil_rready = 0;
+}
+
 void test_commits(Harness &h, bool masks) {
   Bench &b = h.bench();
   MapState model;
@@ -1490,6 +1620,8 @@ int main(int argc, char **argv) {
   }();
   if (mode == "regs") {
     test_registers(h);
+  } else if (mode == "concurrent") {
+    test_concurrent(h);
   } else if (mode == "maps") {
     test_commits(h, false);
   } else if (mode == "masks") {

@@ -42,3 +42,9 @@ host_busy_TOP := nks_host_tb_top
 host_busy_F   := $(HOST_F)
 host_busy_CPP := dv/unit/host/host_tb.cpp
 host_busy_RUNS := "+mode=busy +seed=1" "+mode=busy +seed=2"
+
+UNIT_TESTS += host_concurrent
+host_concurrent_TOP := nks_host_tb_top
+host_concurrent_F   := $(HOST_F)
+host_concurrent_CPP := dv/unit/host/host_tb.cpp
+host_concurrent_RUNS := "+mode=concurrent +seed=1" "+mode=concurrent +seed=2"
