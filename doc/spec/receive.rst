@@ -476,32 +476,36 @@ PPDUs of sound frames from the model's transmitter, the channel and AFE models
 of the loopback harness, random FFT grant delays and estimator banks held for
 random times.
 
-===================== ====================================================================
-Test                  Checks
-===================== ====================================================================
-``rx_sync_frames``    Two PPDUs at a random level from -20 to +10 dB, with noise 30 dB
-                      (two runs 10 dB) below the SYNCP and in half the runs three
-                      channel taps. Every block, gain, estimate and end against the
-                      chapter, ``F`` within 24 samples of 32 before the true start
-                      (40 with taps or at 10 dB), no gain change while ``cs_busy``
-                      is high.
-``rx_sync_tone``      A steady tone at 9.765625 MHz alone for 60,000 samples: probes
-                      issued and failed, no carrier sense, no PRS, no frame block.
-``rx_sync_impulse``   Bursts 20 dB above the SYNCP on the SYNCP/SYNCM boundary and
-                      inside payload symbol 0's window: ``F`` within 40 samples, only
-                      symbol 0 erased, everything against the chapter.
-``rx_sync_sco``       150 ppm either way over five payload symbols: ``q`` within 20% of
-                      the true offset and at least two slips by the last symbol.
-``rx_sync_prs``       Two priority slots, a PRS in the first: one ``prs_detect`` before
-                      the first slot ends, no carrier sense, the probe against the
-                      chapter.
-``rx_sync_reset``     Reset in the middle of the first frame's payload, then a clean
-                      frame against the chapter.
-``rx_sync_fcfail``    A failed FC: no payload read, carrier sense dropped, then the
-                      next frame's blocks.
-``rx_sync_late``      Frame information that never comes: search restarts after
-                      ``W_fc + INFO_LIMIT``, and the next frame against the chapter.
-===================== ====================================================================
+========================= ==================================================================
+Test                      Checks
+========================= ==================================================================
+``rx_sync_frames``        Two PPDUs at a random level from -20 to +10 dB, with noise 30 dB
+                          (two runs 10 dB) below the SYNCP and in half the runs three
+                          channel taps. Every block, gain, estimate and end against the
+                          chapter, ``F`` within 24 samples of 32 before the true start
+                          (40 with taps or at 10 dB), no gain change while ``cs_busy``
+                          is high.
+``rx_sync_tone``          A steady tone at 9.765625 MHz alone for 60,000 samples: probes
+                          issued and failed, no carrier sense, no PRS, no frame block.
+``rx_sync_tone_frames``   Two PPDUs under that tone 10 dB (one run 5 dB) below the
+                          SYNCP's power: both received.
+``rx_sync_tone_strong``   The same with the tone as strong as the SYNCP: both received.
+                          Fails, see the known issues.
+``rx_sync_impulse``       Bursts 20 dB above the SYNCP on the SYNCP/SYNCM boundary and
+                          inside payload symbol 0's window: ``F`` within 40 samples, only
+                          symbol 0 erased, everything against the chapter.
+``rx_sync_sco``           150 ppm either way over five payload symbols: ``q`` within 20% of
+                          the true offset and at least two slips by the last symbol.
+``rx_sync_prs``           Two priority slots, a PRS in the first: one ``prs_detect`` before
+                          the first slot ends, no carrier sense, the probe against the
+                          chapter.
+``rx_sync_reset``         Reset in the middle of the first frame's payload, then a clean
+                          frame against the chapter.
+``rx_sync_fcfail``        A failed FC: no payload read, carrier sense dropped, then the
+                          next frame's blocks.
+``rx_sync_late``          Frame information that never comes: search restarts after
+                          ``W_fc + INFO_LIMIT``, and the next frame against the chapter.
+========================= ==================================================================
 
 Results of ``make test-rx_sync_frames`` and the other targets above:
 

@@ -188,7 +188,6 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       if (block_count == kAgcBlock) {
         const int d = kAgcTarget - level_of(block_power);
         kept = d >= -1 && d <= 1;
-        if (std::getenv("NKS_AGC_TRACE")) std::printf("agc block end %ld power %lld L %d gain %d\n", n, block_power, level_of(block_power), gain);
         if (d > 1 || d < -1) {
           const int step = d < -4 ? 3 * d : (3 * d) >> 1;
           gain = std::min(63, std::max(0, gain + step));
@@ -710,8 +709,8 @@ int main(int argc, char **argv) {
   nks::Bench<Dut> &bench = harness.bench();
   const std::string scenario_name = [&]() {
     const uint64_t code = bench.plusarg("scenario", 0);
-    const char *names[] = {"frames", "tone", "impulse", "sco", "prs", "reset", "fcfail", "late"};
-    return std::string(code < 8 ? names[code] : "frames");
+    const char *names[] = {"frames", "tone", "impulse", "sco", "prs", "reset", "fcfail", "late", "toneframes"};
+    return std::string(code < 9 ? names[code] : "frames");
   }();
 
   Scenario s;
@@ -723,10 +722,12 @@ int main(int argc, char **argv) {
   const double noise = level * 0.19 * std::pow(10.0, -snr_db / 20.0);  // below the SYNCP RMS
   s.channel.noise_rms = noise;
   const long lead = long(bench.uniform(3000, 9000));
+  double tone_level_db = -100.0;  // tone under the frames, against the SYNCP's power
   std::vector<double> idle_lead(lead, 0.0);
 
   if (scenario_name == "frames" || scenario_name == "impulse" || scenario_name == "sco" ||
-      scenario_name == "reset" || scenario_name == "fcfail" || scenario_name == "late") {
+      scenario_name == "reset" || scenario_name == "fcfail" || scenario_name == "late" ||
+      scenario_name == "toneframes") {
     const int gi1 = scenario_name == "sco" ? 556 : int(bench.uniform(556, 1200));
     const int n1 = scenario_name == "sco" ? 5 : int(bench.uniform(1, 3));
     append(s.tx, idle_lead);
@@ -735,7 +736,7 @@ int main(int argc, char **argv) {
     s.plans.push_back(InfoPlan{false, n1, gi1, true});
     append(s.tx, std::vector<double>(4000, 0.0));
     if (scenario_name == "frames" || scenario_name == "reset" || scenario_name == "fcfail" ||
-        scenario_name == "late") {
+        scenario_name == "late" || scenario_name == "toneframes") {
       const int gi2 = int(bench.uniform(556, 4712));
       s.ppdu_starts.push_back(long(s.tx.size()));
       append(s.tx, ppdu_samples(1, gi2, s.fc_gi, level));
@@ -749,6 +750,15 @@ int main(int argc, char **argv) {
     }
     if (scenario_name == "frames" && bench.chance(0.5)) {
       s.channel.taps = {nks::top::Tap{0, 1.0}, nks::top::Tap{3, 0.4}, nks::top::Tap{9, -0.2}};
+    }
+    // A steady tone under the frames, its power against the SYNCP's in dB
+    const double tone_db = double(bench.plusarg("tone_db", scenario_name == "toneframes" ? 90 : 0)) - 100.0;
+    tone_level_db = tone_db;
+    if (tone_db > -100.0) {
+      nks::top::Interferer tone;
+      tone.frequency_hz = 9.765625e6;
+      tone.amplitude = level * 0.19 * 1.41 * std::pow(10.0, tone_db / 20.0);
+      s.channel.interferers.push_back(tone);
     }
     if (scenario_name == "fcfail") s.plans[0].fc_fail = true;
     if (scenario_name == "late") s.plans[0].withhold = true;
@@ -829,6 +839,25 @@ int main(int argc, char **argv) {
                                                             ", after its slot ended at " + std::to_string(slot_end));
     bench.check(epoch.busy.empty(), "carrier sense raised for a PRS");
     bench.pass("prs_at=" + std::to_string(epoch.prs_detect_samples[0] - s.prs_slots[0].first));
+  }
+
+  if (scenario_name == "toneframes") {
+    // Search restarts after each failed probe of the tone at a sample the chapter leaves to
+    // cycle timing, so only the outcome is checked: every PPDU gives a preamble and FC block.
+    int preambles = 0;
+    for (const Block &b : epoch.blocks) preambles += b.kind == kKindPreamble;
+    if (bench.plusarg("verbose", 0)) {
+      for (const Block &b : epoch.blocks)
+        std::printf("  rtl block %s at %ld agree %d\n", describe(b).c_str(), b.start_sample,
+                    b.kind == kKindProbe ? probe_agree(b.re) : -1);
+      for (const auto &r : epoch.busy) std::printf("  busy %ld..%ld\n", r.first, r.second);
+      for (long start : s.ppdu_starts) std::printf("  ppdu rx start %ld\n", start + s.channel.latency);
+    }
+    bench.check(preambles == int(s.plans.size()), "frames received under a tone " + std::to_string(int(tone_level_db)) +
+                                                      " dB against the SYNCP: " +
+                                                      std::to_string(preambles) + " of " +
+                                                      std::to_string(s.plans.size()));
+    bench.pass("frames=" + std::to_string(preambles));
   }
 
   if (scenario_name == "fcfail") {

@@ -67,3 +67,21 @@ rx_sync_late_CPP   := $(RX_SYNC_CPP)
 rx_sync_late_MODEL := yes
 rx_sync_late_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_late_RUNS  := "+seed=71 +scenario=7" "+seed=72 +scenario=7"
+
+# Frames under a steady tone 10 dB below the SYNCP, and -5 dB in one run
+UNIT_TESTS += rx_sync_tone_frames
+rx_sync_tone_frames_TOP   := nks_rx_sync_tb_top
+rx_sync_tone_frames_F     := $(RX_SYNC_F)
+rx_sync_tone_frames_CPP   := $(RX_SYNC_CPP)
+rx_sync_tone_frames_MODEL := yes
+rx_sync_tone_frames_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_tone_frames_RUNS  := "+seed=81 +scenario=8" "+seed=82 +scenario=8" "+seed=83 +scenario=8 +tone_db=95"
+
+# Frames under a steady tone as strong as the whole SYNCP
+UNIT_TESTS += rx_sync_tone_strong
+rx_sync_tone_strong_TOP   := nks_rx_sync_tb_top
+rx_sync_tone_strong_F     := $(RX_SYNC_F)
+rx_sync_tone_strong_CPP   := $(RX_SYNC_CPP)
+rx_sync_tone_strong_MODEL := yes
+rx_sync_tone_strong_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_tone_strong_RUNS  := "+seed=91 +scenario=8 +tone_db=100" "+seed=92 +scenario=8 +tone_db=100"
