@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "Vnks_host_tb_top.h"
+#include "nks_model.h"
 #include "nks_tb.h"
 
 namespace {
@@ -140,7 +141,7 @@ int used_count(const MaskWords &mask, int band) {
 }
 
 // MAP_INFO_A of a map under a mask and band, from the modulation chapter
-uint32_t map_info_a(const MapWords &map, const MaskWords &mask, int band) {
+uint32_t count_map_info_a(const MapWords &map, const MaskWords &mask, int band) {
   uint32_t bits = 0;
   uint32_t loaded = 0;
   bool reserved = false;
@@ -152,6 +153,27 @@ uint32_t map_info_a(const MapWords &map, const MaskWords &mask, int band) {
     reserved |= code >= 9;
   }
   return bits | uint32_t(reserved) << 15 | loaded << 16;
+}
+
+// The same totals from the reference model's commit helper, which must agree
+uint32_t map_info_a(const MapWords &map, const MaskWords &mask, int band) {
+  nks::ToneMap tone_map;
+  nks::CarrierMask carrier_mask;
+  for (int c = 0; c < kCarriers; ++c) {
+    tone_map.code[c] = uint8_t(map[c / 8] >> (4 * (c % 8)) & 15);
+    carrier_mask.notched[c] = uint8_t(mask[c / 32] >> (c % 32) & 1);
+  }
+  carrier_mask.band = band ? nks::Band::mhz50 : nks::Band::mhz30;
+  const nks::MapTotals totals = nks::map_totals(tone_map, carrier_mask);
+  const uint32_t model = uint32_t(totals.bits_per_symbol) | uint32_t(totals.reserved) << 15 |
+                         uint32_t(totals.loaded_carriers) << 16;
+  const uint32_t counted = count_map_info_a(map, mask, band);
+  if (model != counted) {
+    std::printf("FAIL %s: the model's totals %08x differ from the harness count %08x\n", NKS_TEST_NAME, model,
+                counted);
+    std::exit(1);
+  }
+  return model;
 }
 
 struct MapState {
