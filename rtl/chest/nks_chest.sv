@@ -480,7 +480,7 @@ module nks_chest #(
       .rdata(coef_read)
   );
 
-  // Stage 15: coefficient of the pass
+  // Coefficient of the pass
   logic signed [C_W-1:0] c_re;
   logic signed [C_W-1:0] c_im;
   logic        [    5:0] c_log;

@@ -52,7 +52,7 @@ module nks_chest_preamble #(
   // ---------------------------------------------------------------------------
   // PIPELINE
   // ---------------------------------------------------------------------------
-  // Stage 1: bin, its phase and its window turn
+  // Bin, its phase and its window turn
   logic                        s1_valid;
   logic                        s1_last;
   logic signed [      Y_W-1:0] s1_re;
@@ -90,7 +90,7 @@ module nks_chest_preamble #(
   logic        [          7:0] t4_m;
   logic        [          2:0] t4_phase;
 
-  // Stage 2: quarter turn, then sum or product
+  // Quarter turn, then sum or product
   logic                        s2_valid;
   logic                        s2_last;
   logic                        s2_odd;
@@ -98,13 +98,13 @@ module nks_chest_preamble #(
   logic signed [     H_W+14:0] s2_re;
   logic signed [     H_W+14:0] s2_im;
 
-  // Stage 3: estimate written
+  // Estimate written
   logic                        s3_valid;
   logic                        s3_last;
   logic signed [      H_W-1:0] s3_re;
   logic signed [      H_W-1:0] s3_im;
 
-  // Stage 4: power
+  // Power
   logic                        s4_valid;
   logic                        s4_last;
   logic        [    2*H_W-1:0] s4_square_re;
