@@ -160,7 +160,7 @@ module nks_rx_sync_ctrl #(
   } state_e;
 
   typedef enum logic [1:0] {
-    PROBE_COPY,
+    PROBE_START,
     PROBE_WAIT,
     PROBE_KNOWN
   } probe_state_e;
@@ -303,7 +303,7 @@ module nks_rx_sync_ctrl #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_SEARCH;
-      probe_state <= PROBE_COPY;
+      probe_state <= PROBE_START;
       edge_state <= EDGE_SEARCH;
       frame_state <= FR_AVERAGE;
       detect_index <= '0;
@@ -373,7 +373,7 @@ module nks_rx_sync_ctrl #(
             prs_mode <= prs_history[2];
             frame_fc_gi <= fc_gi;
             agc_frozen <= 1'b0;
-            probe_state <= PROBE_COPY;
+            probe_state <= PROBE_START;
             edge_state <= EDGE_SEARCH;
           end
         end
@@ -385,7 +385,7 @@ module nks_rx_sync_ctrl #(
 
           // Probe block: copy one period, then eight repetitions into the FFT
           unique case (probe_state)
-            PROBE_COPY: begin
+            PROBE_START: begin
               // The last period before detection is already in the average memory.
               if (!feed_busy) begin
                 feed_start <= 1'b1;
