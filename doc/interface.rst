@@ -187,7 +187,7 @@ Fields not listed read as 0 and ignore writes.
      - ``TX_QUEUE``
      - RO
      - 0x0
-     - [5:0] descriptors queued, [13:8] tag of the frame at the head
+     - [5:0] descriptors queued, [15:8] tag of the frame at the head
    * - 0x0030
      - ``MISSED_COUNT``
      - RO
@@ -291,7 +291,7 @@ Fields not listed read as 0 and ignore writes.
    * - 0x030C
      - ``MASK_INFO``
      - RO
-     - 0x0
+     - 1155
      - Committed mask and band: [10:0] used carriers, [16] band
    * - 0x0400 + 8n
      - ``MAP_INFO_A[n]``
@@ -607,7 +607,9 @@ in reset.
 The internal reset is released two cycles after ``rst_n`` rises. From the
 third cycle after ``rst_n`` rises, the register port accepts requests and every
 register reads its reset value. The TX streams accept beats, the RX streams are
-empty, the tone maps read as unloaded with ``MAP_INFO_B[n][31]`` = 0, and the
+empty, the tone maps read as unloaded with ``MAP_INFO_B[n][31]`` = 0, the
+committed notch mask is empty on the 1.8 to 30 MHz band (``MASK_INFO`` reads
+1,155 used carriers), and the
 line timer runs from ``LINE_CFG`` until it has measured two crossings. A frame
 that was on air or being received when reset came is lost, with no record. The
 host must resend its descriptors.

@@ -23,6 +23,9 @@ model and the RTL disagree, the chapter decides which one is fixed.
    spec/receive
    spec/rx_back
    spec/access
+   spec/host
+   spec/chest
+   spec/top
    design_review
    verification
    known_issues

@@ -188,7 +188,7 @@ module nks_host_regs #(
         ADDR_TX_ABORT:         value = '0;
         ADDR_TX_QUEUE: begin
           value[5:0]  = cae_status.tx_queued;
-          value[13:8] = cae_status.head_tag[5:0];
+          value[15:8] = cae_status.head_tag;
         end
         ADDR_MISSED_COUNT:     value = missed_count;
         ADDR_DROPPED_COUNT:    value = dropped_count;

@@ -73,7 +73,7 @@ std::vector<Reg> register_map() {
       {0x0018, "RX_CFG", Access::rw, 8, 0x1f},
       {0x001C, "ROBO_GI", Access::rw, 756, 0x1fff},
       {0x0020, "TX_ABORT", Access::wo, 0, 0xff},
-      {0x0024, "TX_QUEUE", Access::ro, 0, 0x3f3f},
+      {0x0024, "TX_QUEUE", Access::ro, 0, 0xff3f},
       {0x0030, "MISSED_COUNT", Access::ro, 0, 0xffffffffu},
       {0x0034, "DROPPED_COUNT", Access::ro, 0, 0xffffffffu},
       {0x0038, "FC_FAIL_COUNT", Access::ro, 0, 0xffffffffu},
