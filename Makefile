@@ -191,9 +191,10 @@ $(foreach t,$(UNIT_TESTS),$(eval $(call COVERAGE_RULES,$(t))))
 coverage:
 	@mkdir -p build/coverage
 	@rm -f build/coverage/results.log
-	@for t in $(UNIT_TESTS); do \
-	  $(MAKE) --no-print-directory coverage-$$t 2>&1 | tee -a build/coverage/results.log; \
-	done
+	@$(if $(MODEL_TESTS),$(MAKE) --no-print-directory $(MODEL_LIB) || true)
+	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(TEST_JOBS) -I {} sh -c \
+	  '$(MAKE) --no-print-directory coverage-{} > build/coverage/{}.out 2>&1; cat build/coverage/{}.out' \
+	  | tee build/coverage/results.log
 	@scripts/run_test.sh --summary build/coverage/results.log || true
 	python3 scripts/coverage.py build/coverage/*/*.dat
 
