@@ -174,7 +174,10 @@ Bench::Bench(int argc, char **argv, const char *name, const BenchConfig &config)
     channel_[s].reset(new Channel(channel));
   }
 
+  // rst_n falls before the first edge
   top_->clk = 0;
+  for (int s = 0; s < kStations; ++s) pins[s].rst_n(1);
+  top_->eval();
   for (int s = 0; s < kStations; ++s) pins[s].rst_n(0);
   top_->eval();
 }
@@ -193,7 +196,6 @@ void Bench::set_reset(int station, bool asserted) {
     pending_write[station] = PendingAccess{};
     pending_read[station] = PendingAccess{};
     burst_open_[station] = false;
-    reset_cycles_[station] = 0;
   }
   if (!asserted && !rst_n_[station]) release_cycle[station] = cycle_;
   rst_n_[station] = !asserted;
@@ -257,8 +259,16 @@ void Bench::check_reset_outputs(int s) {
                      !p.irq() && !p.afe_tx_en() && !p.afe_rx_en() && p.dac_data() == 0 &&
                      p.afe_gain() == kResetGain;
   if (!quiet) {
-    check(false, "station " + std::to_string(s) + " output not at its reset value while rst_n is low, cycle " +
-                     std::to_string(cycle_));
+    const std::string outputs = std::string(p.s_axil_awready() ? " awready" : "") + (p.s_axil_wready() ? " wready" : "") +
+                                (p.s_axil_arready() ? " arready" : "") + (p.s_axil_bvalid() ? " bvalid" : "") +
+                                (p.s_axil_rvalid() ? " rvalid" : "") + (p.s_axis_txfc_tready() ? " txfc_tready" : "") +
+                                (p.s_axis_txpb_tready() ? " txpb_tready" : "") +
+                                (p.m_axis_rxfc_tvalid() ? " rxfc_tvalid" : "") +
+                                (p.m_axis_rxpb_tvalid() ? " rxpb_tvalid" : "") + (p.irq() ? " irq" : "") +
+                                (p.afe_tx_en() ? " afe_tx_en" : "") + (p.afe_rx_en() ? " afe_rx_en" : "") +
+                                (p.dac_data() ? " dac_data" : "") + (p.afe_gain() != kResetGain ? " afe_gain" : "");
+    check(false, "station " + std::to_string(s) + " outputs not at their reset values while rst_n is low (" +
+                     outputs.substr(1) + "), cycle " + std::to_string(cycle_));
   }
 }
 
@@ -329,11 +339,10 @@ void Bench::cycle() {
 
   // Outputs as the rising edge sees them
   for (int s = 0; s < kStations; ++s) {
-    if (!rst_n_[s]) {
-      // The first cycle of a reset from power-up may still show the random state
-      if (reset_cycles_[s] > 0 || cycle_ > 0) check_reset_outputs(s);
-      ++reset_cycles_[s];
-    }
+    // Before the first clock edge the internal reset may not have changed
+    // at all, and the simulator then leaves reset flops untouched until an
+    // edge, so the outputs are checked from the first edge on.
+    if (!rst_n_[s] && cycle_ > 0) check_reset_outputs(s);
     if (rst_n_[s]) {
       tx[s].observe(pins[s], cycle_);
       rx[s].observe(pins[s], cycle_, protocol_errors);
@@ -474,7 +483,7 @@ void Bench::setup(int station, const StationSetup &setup) {
 bool Bench::check(bool condition, const std::string &what) {
   ++checks_;
   if (!condition) {
-    if (failures_ < 20) std::fprintf(stderr, "  check failed: %s\n", what.c_str());
+    if (failures_ < 40) std::fprintf(stderr, "  check failed: %s\n", what.c_str());
     if (failures_ == 0) first_failure_ = what;
     ++failures_;
   }

@@ -355,7 +355,6 @@ class Bench {
   bool tick_[kStations] = {false, false};
   bool previous_tick_[kStations] = {false, false};
   bool previous_mains_[kStations] = {false, false};
-  long reset_cycles_[kStations] = {0, 0};
   long cycle_ = 0;
   long checks_ = 0;
   long failures_ = 0;

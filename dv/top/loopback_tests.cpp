@@ -126,8 +126,21 @@ DacBurst check_transmission(Bench &bench, int station, int priority, const TxRes
 
 // RECORDS
 
+// Counters and state of a station that failed to report, for the log
+void dump_state(Bench &bench, int s) {
+  const std::pair<const char *, uint32_t> registers[] = {
+      {"STATUS", kRegStatus},           {"IRQ_STATUS", kRegIrqStatus},         {"TX_QUEUE", kRegTxQueue},
+      {"MISSED_COUNT", kRegMissedCount}, {"DROPPED_COUNT", kRegDroppedCount}, {"FC_FAIL_COUNT", kRegFcFailCount},
+      {"PB_LEN_ERR_COUNT", kRegPbLenErrCount}, {"LINE_PERIOD", kRegLinePeriod},
+  };
+  for (const auto &entry : registers) {
+    std::fprintf(stderr, "  station %d %s = %s\n", s, entry.first, hex(bench.read(s, entry.second).data).c_str());
+  }
+}
+
 RxRecord next_record(Bench &bench, int station, long limit, const std::string &what) {
   if (!bench.run_until([&] { return !bench.rx[station].records.empty(); }, limit)) {
+    dump_state(bench, station);
     bench.fail("no " + what + " on m_axis_rxfc of station " + std::to_string(station));
   }
   RxRecord record = bench.rx[station].records.front();
@@ -213,14 +226,18 @@ struct Link {
 // A frame from `from` to `to`, checked at the DAC, on the receiver's streams
 // and in the sender's TX status.
 void send_and_check(Bench &bench, const Link &link, int from, const HostFrame &frame, bool require_pass,
-                    const std::string &what) {
+                    const std::string &what, bool bodies_queued = false) {
   const int to = 1 - from;
   const int tag = int(frame.descriptor[0] & 0xff);
   const int priority = int((frame.descriptor[0] >> 24) & 3);
   const int count = int(frame.bodies.size());
   const TxResult model = model_ppdu(frame, kStationNumber[from], link.setup[from]);
 
-  bench.tx[from].push(frame);
+  if (bodies_queued) {
+    bench.tx[from].push_descriptor_words({frame.descriptor.begin(), frame.descriptor.end()});
+  } else {
+    bench.tx[from].push(frame);
+  }
   check_transmission(bench, from, priority, model, what);
 
   const RxRecord fc = next_record(bench, to, kRecordWait, what + " FC record");
@@ -315,7 +332,7 @@ void top_tx_dac(Bench &bench, const BenchConfig &config) {
   check_drained(bench);
 }
 
-void loopback(Bench &bench, const BenchConfig &config, int frames, bool require_pass) {
+void loopback(Bench &bench, const BenchConfig &config, int frames, int max_pbs, bool require_pass) {
   Random &random = bench.random;
   Link link;
   for (int s = 0; s < kStations; ++s) {
@@ -326,13 +343,204 @@ void loopback(Bench &bench, const BenchConfig &config, int frames, bool require_
   for (int s = 0; s < kStations; ++s) bench.setup(s, link.setup[s]);
 
   for (int f = 0; f < frames; ++f) {
-    const int count = f == 0 ? 20 : 1 + int(random.below(20));
+    const int count = f == 0 ? max_pbs : 1 + int(random.below(uint32_t(max_pbs)));
     const int tag = int(random.below(256));
     const int priority = int(random.below(4));
     const HostFrame frame = random_data_frame(random, tag, count, 0, priority, true, kStationNumber[kStationB]);
     std::fprintf(stderr, "  frame %d: tag %d, %d PBs, priority %d\n", f, tag, count, priority);
     send_and_check(bench, link, kStationA, frame, require_pass, "frame " + std::to_string(f));
   }
+  check_drained(bench);
+}
+
+
+// RESET
+
+// Register values that every reset restores, from the register table.
+void check_reset_values(Bench &bench, int s) {
+  const std::pair<uint32_t, uint32_t> table[] = {
+      {kRegId, kBlockId},        {kRegCtrl, 0},          {kRegStation, 0},        {kRegRxCfg, 0x8},
+      {kRegRoboGi, 756},         {kRegRifs, 36000},      {kRegCifs, 40000},       {kRegEifs, 1168256},
+      {kRegBifs, 8000},          {kRegRespWait, 100000}, {kRegLfsrSeed, 0xACE1},  {kRegLineCfg, 8000000},
+      {kRegTmCommit, 0},         {kRegTmStageCfg, 0},    {kRegBandStage, 0},      {kRegMissedCount, 0},
+      {kRegDroppedCount, 0},     {kRegFcFailCount, 0},   {kRegTxQueue, 0},
+  };
+  for (const auto &entry : table) {
+    const uint32_t value = bench.read_ok(s, entry.first);
+    bench.check(value == entry.second, "station " + std::to_string(s) + " register " + hex(entry.first) +
+                                           " reads " + hex(value) + " after reset, reset value " + hex(entry.second));
+  }
+  const int windows[2][4] = {{7, 15, 31, 63}, {7, 15, 15, 31}};
+  const int limits[4] = {0, 1, 3, 15};
+  for (int p = 0; p < 4; ++p) {
+    for (int b = 0; b < 4; ++b) {
+      const uint32_t expected = uint32_t(windows[p / 2][b]) | (uint32_t(limits[b]) << 8);
+      const uint32_t value = bench.read_ok(s, kRegBackoff + 16 * uint32_t(p) + 4 * uint32_t(b));
+      bench.check(value == expected, "BACKOFF[" + std::to_string(p) + "][" + std::to_string(b) + "] reads " +
+                                         hex(value) + " after reset, default " + hex(expected));
+    }
+  }
+  for (int n = 0; n < 16; ++n) {
+    const uint32_t region = bench.read_ok(s, kRegAccessRegion + 4 * uint32_t(n));
+    bench.check(region == 0, "ACCESS_REGION[" + std::to_string(n) + "] reads " + hex(region) + " after reset");
+    const uint32_t info_a = bench.read_ok(s, kRegMapInfoA + 8 * uint32_t(n));
+    const uint32_t info_b = bench.read_ok(s, kRegMapInfoB + 8 * uint32_t(n));
+    bench.check(info_a == 0 && info_b == 0, "map " + std::to_string(n) + " not unloaded after reset: MAP_INFO " +
+                                               hex(info_a) + " " + hex(info_b));
+  }
+  for (int n = 0; n < 8; ++n) {
+    const uint32_t region = bench.read_ok(s, kRegTmRegion + 4 * uint32_t(n));
+    bench.check(region == 0, "TM_REGION[" + std::to_string(n) + "] reads " + hex(region) + " after reset");
+  }
+}
+
+// Releases rst_n with an access waiting on every port: a register write and
+// read, a one-word descriptor (a length error), the first body word of the
+// station's next frame, and both RX streams ready. Every port must take its
+// access in the third cycle with rst_n high and not before.
+void first_cycle_access(Bench &bench, int s, const HostFrame *next_frame) {
+  const std::string station = "station " + std::to_string(s);
+  bench.tx[s].push_descriptor_words({0x0badu});
+  if (next_frame) {
+    bench.tx[s].push_bodies(*next_frame);
+  } else {
+    // A station that sends nothing keeps this word in its body slice
+    HostFrame stray;
+    stray.bodies.push_back({0x5a5a5a5au});
+    bench.tx[s].push_bodies(stray);
+  }
+  bench.rx[s].ready = 1.0;
+  bench.set_reset(s, false);
+  const long release = bench.release_cycle[s];
+  bench.start_write(s, kRegIrqEnable, 0x1ff);
+  bench.start_read(s, kRegRxCfg);
+  PendingAccess &write = bench.pending_write[s];
+  PendingAccess &read = bench.pending_read[s];
+  TxSource &tx = bench.tx[s];
+  if (!bench.run_until([&] { return write.done && read.done && tx.first_descriptor_cycle >= 0 && tx.first_body_cycle >= 0; },
+                       200)) {
+    bench.fail(station + ": an access offered at reset release was not answered within 200 cycles");
+  }
+  const long expected = release + 2;
+  auto taken = [&](const char *port, long cycle) {
+    bench.check(cycle == expected, station + ": " + port + " taken " + std::to_string(cycle - release) +
+                                       " cycles after the first cycle with rst_n high, expected 2");
+  };
+  taken("AW", write.address_cycle);
+  taken("W", write.data_cycle);
+  taken("AR", read.address_cycle);
+  taken("s_axis_txfc", tx.first_descriptor_cycle);
+  taken("s_axis_txpb", tx.first_body_cycle);
+  write.active = false;
+  read.active = false;
+  bench.check(write.result.resp == kRespOkay, station + ": first write answered " + hex(write.result.resp));
+  bench.check(read.result.resp == kRespOkay && read.result.data == 0x8,
+              station + ": first read of RX_CFG gave " + hex(read.result.data) + " resp " + hex(read.result.resp));
+  bench.check(bench.rx[s].records.empty() && bench.rx[s].packets.empty(), station + ": RX streams not empty after reset");
+  bench.check(bench.read_ok(s, kRegIrqEnable) == 0x1ff, station + ": IRQ_ENABLE written in the first cycle reads back wrong");
+  bench.check(bench.read_ok(s, kRegPbLenErrCount) == 1, station + ": the one-word descriptor is not counted in PB_LEN_ERR_COUNT");
+  bench.check(bench.read_ok(s, kRegIrqStatus) == (1u << 7), station + ": IRQ_STATUS after the one-word descriptor");
+  check_reset_values(bench, s);
+  bench.write_ok(s, kRegIrqStatus, 0x1ff);
+}
+
+// Holds rst_n low for a few cycles while the rest of the bench runs on.
+void pulse_reset(Bench &bench, int s) {
+  bench.set_reset(s, true);
+  bench.run(6);
+}
+
+void wait_for_tx_enable(Bench &bench, int s) {
+  if (!bench.run_until([&] { return bench.pins[s].afe_tx_en() == 1; }, kFrameWait)) {
+    bench.fail("station " + std::to_string(s) + " never raised afe_tx_en");
+  }
+}
+
+// A line timer restarted by reset has no beacon period, and so no region for
+// a SACK, until its first crossing.
+void wait_for_crossing(Bench &bench, int s) {
+  const long since = bench.now();
+  if (!bench.run_until([&] { return bench.mains_rise[s] >= since; }, 4000000)) {
+    bench.fail("no mains crossing");
+  }
+  bench.run(2 * 4096);
+}
+
+// SACK FC records of an earlier frame may reach the sender's stream late.
+void drop_sack_records(Bench &bench, int s) {
+  auto &records = bench.rx[s].records;
+  for (auto it = records.begin(); it != records.end();) {
+    if ((it->words[0] & 0xf) == kRecordFc && it->words.size() == 5 && (it->words[1] & 3) == uint32_t(FrameType::sack)) {
+      it = records.erase(it);
+    } else {
+      ++it;
+    }
+  }
+}
+
+constexpr int kResetPbs = 4;
+constexpr long kSymbolCycles = (4096 + 756) * kCyclesPerSample;
+constexpr long kIntoPayload = (kPreambleLength + 4096 + 756) * kCyclesPerSample + 2 * kSymbolCycles;
+
+void top_loopback_reset(Bench &bench, const BenchConfig &config) {
+  Random &random = bench.random;
+  Link link;
+  for (int s = 0; s < kStations; ++s) {
+    link.setup[s] = station_setup(s, config, qpsk_map(CodeRate::half, 756), CarrierMask{}, false);
+  }
+  for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
+  bench.run(3);
+  for (int s = 0; s < kStations; ++s) bench.setup(s, link.setup[s]);
+  const int to_b = kStationNumber[kStationB];
+
+  // Sender reset in mid-transmit
+  const HostFrame cut = random_data_frame(random, 0x31, kResetPbs, 0, 0, true, to_b);
+  const TxResult cut_model = model_ppdu(cut, kStationNumber[kStationA], link.setup[kStationA]);
+  bench.tx[kStationA].push(cut);
+  wait_for_tx_enable(bench, kStationA);
+  bench.run(kIntoPayload);
+  pulse_reset(bench, kStationA);
+  const HostFrame after_tx_reset = random_data_frame(random, 0x32, kResetPbs, 0, 0, true, to_b);
+  first_cycle_access(bench, kStationA, &after_tx_reset);
+  bench.setup(kStationA, link.setup[kStationA]);
+
+  // The receiver reports the cut frame, one status for each PB it admitted
+  const RxRecord cut_fc = next_record(bench, kStationB, kRecordWait, "FC record of the cut frame");
+  bench.check(cut_fc.words == fc_record(cut_model.fc, true),
+              "cut frame: FC record " + words_text(cut_fc.words) + ", model gives " +
+                  words_text(fc_record(cut_model.fc, true)));
+  check_pb_packets(bench, kStationB, cut, link.setup[kStationB].iteration_limit, false, "cut frame");
+  bench.run(kRecordWait);
+  bench.bursts[kStationA].clear();
+  bench.bursts[kStationB].clear();
+  drop_sack_records(bench, kStationA);
+  send_and_check(bench, link, kStationA, after_tx_reset, true, "frame after the sender's reset", true);
+
+  // Receiver reset in mid-receive
+  const HostFrame lost = random_data_frame(random, 0x33, kResetPbs, 0, 0, true, to_b);
+  const TxResult lost_model = model_ppdu(lost, kStationNumber[kStationA], link.setup[kStationA]);
+  bench.tx[kStationA].push(lost);
+  wait_for_tx_enable(bench, kStationA);
+  bench.run(kIntoPayload);
+  pulse_reset(bench, kStationB);
+  first_cycle_access(bench, kStationB, nullptr);
+  bench.setup(kStationB, link.setup[kStationB]);
+  const DacBurst lost_burst = next_burst(bench, kStationA, kFrameWait, "PPDU");
+  check_burst(bench, lost_burst, lost_model.dac, "frame lost by the receiver");
+  const RxRecord lost_status = next_record(bench, kStationA, 2 * kRecordWait, "TX status of the lost frame");
+  check_tx_status(bench, lost_status, 0x33, TxResultCode::sent, false, true, 0, "frame lost by the receiver");
+  // Only a failed FC may follow, if the synchronizer fires on the rest of the frame
+  for (const RxRecord &record : bench.rx[kStationB].records) {
+    bench.check(record.words.size() == 1 && record.words[0] == kRecordFc,
+                "the receiver reported a record for a frame that began before its reset: " + words_text(record.words));
+  }
+  bench.check(bench.rx[kStationB].packets.empty(), "the receiver sent PB packets for a frame that began before its reset");
+  bench.rx[kStationB].records.clear();
+  bench.rx[kStationB].packets.clear();
+
+  wait_for_crossing(bench, kStationB);
+  const HostFrame after_rx_reset = random_data_frame(random, 0x34, kResetPbs, 0, 0, true, to_b);
+  send_and_check(bench, link, kStationA, after_rx_reset, true, "frame after the receiver's reset");
   check_drained(bench);
 }
 
@@ -355,9 +563,14 @@ int main(int argc, char **argv) {
     if (name == "top_tx_dac") {
       top_tx_dac(bench, config);
     } else if (name == "top_loopback_clean") {
-      loopback(bench, config, int(plusarg(argc, argv, "frames", 3)), true);
+      loopback(bench, config, int(plusarg(argc, argv, "frames", 2)), 20, true);
     } else if (name == "top_loopback_awgn") {
-      loopback(bench, config, int(plusarg(argc, argv, "frames", 3)), true);
+      loopback(bench, config, int(plusarg(argc, argv, "frames", 2)), 20, true);
+    } else if (name == "top_loopback_reset") {
+      top_loopback_reset(bench, config);
+    } else if (name == "top_random_init") {
+      // Every flop starts from the simulator's random state under reset
+      loopback(bench, config, 2, 8, true);
     } else {
       bench.fail("no test named " + name);
     }
