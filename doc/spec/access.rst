@@ -13,13 +13,21 @@ unit (AU) is 4,096 cycles (10.24 us). A contention slot is 14,336 cycles
 (35.84 us), as the reference chapter (IEEE 1901: Broadband over Power Line
 Networks, section "CSMA Channel Access") gives it.
 
+The engine is split into a line timer (``nks_cae_line``), two region trackers
+(``nks_cae_region``, one for access regions and one for tone-map regions), a
+descriptor queue (``nks_cae_queue``), the sizing divider (``nks_cae_size``), a
+walk over the access table for the longest usable region
+(``nks_cae_longest``), and the sequencer in ``nks_cae`` itself.
+
 Line cycle and beacon period
 ----------------------------
 
 ``mains_zc`` passes through a synchronizer cell and a glitch filter that
 accepts a new level only after it has been stable for 4,096 cycles. A rising
-edge of the filtered signal is a crossing. The line period is the time
-between two successive crossings, measured with a 24-bit counter.
+edge of the filtered signal is a crossing. With the two synchronizer stages, a
+crossing is taken 4,097 cycles after the rising edge of ``mains_zc``. The line
+period is the time between two successive crossings, measured with a 24-bit
+counter.
 
 The beacon period is two line cycles. Its length and its region boundaries
 are fixed when it starts and never move while it runs. The first beacon
@@ -31,13 +39,35 @@ to plus or minus 4,096 cycles. A crossing that comes early or late therefore
 changes only later periods, and a frame sized against the running period can
 never run into a region that moved.
 
+We fix the phase error as follows. A period starts in the cycle after the
+crossing that opens it, so a crossing in the last cycle of a period is on
+time. For a crossing taken in cycle ``q`` (counted from 0) of a period of
+length ``L``:
+
+- if ``q < L/4`` the crossing is late by ``q + 1``, less the phase error
+  already built into ``L``,
+- if ``q >= L - L/4`` it is early by ``L - (q + 1)``,
+- a crossing in the middle half is the mid-period crossing and carries no
+  phase information.
+
+The length of the next period is fixed in the last cycle of the running one,
+from the registers as they stand then. A crossing in that cycle is on time and
+changes nothing. Because the early crossing also shortens the measured line
+period, a single step of the mains phase is corrected over two periods (the
+``cae_line`` test works one through).
+
 The two line cycles of a beacon period start at its start and at half its
-length. Tone-map region offsets count from the start of each line cycle.
+length (rounded down). Tone-map region offsets count from the start of each
+line cycle.
 
 If no crossing comes within 1.25 times the line period in force, the timer
 free-runs at that period, sets ``STATUS[1]`` and ``IRQ_STATUS[6]``, and keeps
 the regions. ``STATUS[0]`` is set once two crossings have been measured and
-cleared while free-running.
+cleared while free-running. The first crossing after a loss ends the
+free-run, and the next one measures a period again. If no crossing comes
+within 1.25 times ``LINE_CFG`` after reset, the first beacon period starts
+free-running at that moment, so a station without a mains signal still gets
+regions.
 
 Regions
 -------
@@ -50,13 +80,21 @@ tone-map regions). Time before the first access region, and every access
 region of kind stay-out, is stay-out. Entries whose start is not greater than
 the previous entry's are ignored with the rest of the table.
 
+The tables are captured in the first cycle of each period (of each line cycle
+for tone-map regions), and that cycle is outside every region. A region that
+starts at 0 therefore begins at cycle 1. A region whose start lies beyond the
+period's end never begins. Before the first beacon period there are no
+regions and nothing is sized or sent.
+
 Nothing is ever transmitted in a stay-out region. This holds for host frames,
-beacons and automatic SACKs.
+beacons, automatic SACKs and priority-resolution signals.
 
 Starting a frame
 ----------------
 
-A queued frame may start only when all of these hold:
+Frames start in descriptor order, because the PB bodies follow the
+descriptors on one stream. A queued frame may start only when all of these
+hold:
 
 - the medium has been idle for ``CIFS``, or for ``EIFS`` after a failed FC,
   or for ``RIFS`` for an automatic SACK, or for ``BIFS`` between frames of a
@@ -70,6 +108,10 @@ A queued frame may start only when all of these hold:
 - no commit is taking effect in that cycle (sizing wins over a commit that
   becomes due in the same cycle, see the interface document).
 
+The descriptor has no burst field, so the engine never forms bursts of its
+own. It uses ``BIFS`` as the interframe space of frames that do not contend,
+which are beacons in beacon regions and TDMA frames in their link's regions.
+
 If the checks fail for want of time, the frame waits for a later region. A
 frame whose air time exceeds the longest region it could use in the captured
 tables is rejected at the head of the queue. Its PBs are consumed and its TX
@@ -78,6 +120,37 @@ status says rejected.
 Sizing captures the physical tone-map slot, the map's totals, the GI and the
 symbol count, and broadcasts the frame-start token. From then on the frame is
 in flight and runs to its announced length.
+
+Sizing
+~~~~~~
+
+The symbol count is the least ``S`` with ``S x B >= n x C`` (frame chapter),
+with ``C`` the coded bits of one PB from the coding chapter (all copies for
+ROBO) and ``B`` the map's coded bits per symbol, or twice the used carriers for
+ROBO. A restoring divider forms ``(n x C + B - 1) / B`` one quotient bit a
+cycle over 22 bits. A sound frame takes ``S`` from the descriptor. Sizing takes
+26 cycles. The checked air time is the frame chapter's, with ``RIFS`` and the
+SACK added when a response is expected, plus 16 cycles for the shaper to start.
+
+A frame is sized twice. When it reaches the head of the queue, and again at
+each beacon period start while it waits, it is probed: sized against the map
+in force and compared with the longest region of its kind (and link, for
+TDMA) in the captured table. A region-map frame must also fit the tone-map
+region it would start in. The final sizing follows the end of back-off, or the
+start of a suitable beacon or TDMA region. It repeats the comparison and then
+the frame waits, with the receiver off, for the 16-cycle switch gap. It starts
+only if its window still fits the regions in the cycle of the start.
+
+The frame counts as in flight (``tx_in_flight``) from the first cycle of each
+sizing. A commit therefore never changes a map under a sizing. A frame whose
+final sizing does not fit goes back to waiting, and its in-flight state ends.
+
+A descriptor is rejected without sizing when its type is 1 (SACK), its PB
+count is 0 or above 32, or its PB size does not suit its ROBO mode. A frame is
+rejected when its symbol count exceeds 4,095, when its map has no loaded
+carrier, or when it does not fit the longest usable region. The discard token
+of a rejected or aborted frame carries the descriptor's PB count, so the bit
+path consumes its bodies (a type 1 descriptor is consumed as a data frame).
 
 Priority resolution and back-off
 --------------------------------
@@ -113,6 +186,17 @@ x^16 + x^14 + x^13 + x^11 + 1), reduced to the window by masking to the
 window's width and redrawing when the result exceeds CW. CW and the deferral
 limit come from ``BACKOFF[priority][BPC]``.
 
+The LFSR shifts right, and XORs 0xB400 into the shifted value when the bit
+shifted out is 1. It steps once per attempt, and an attempt takes the low
+eight bits of the new state ANDed with the smallest all-ones mask that covers
+CW. Writing ``LFSR_SEED`` reloads it (0 loads 0xACE1). A contention round
+starts only when at least two slots remain in the CSMA region, and the
+engine holds ``prs_slot`` high in the slots where it listens. A PRS is sent
+in a slot where the table says so, after the 16-cycle switch gap, so it
+starts 17 cycles into the slot. A station that lost returns to contention
+after the medium has been busy and idle again, or after ``EIFS`` of idle
+medium if the winner never sends.
+
 The count goes down by one at the end of every idle contention slot. When it
 reaches zero the frame is sized and started. If the medium becomes busy while
 the count is not zero, the deferral counter increases by one and the count is
@@ -120,11 +204,20 @@ kept for the next attempt. When the deferral counter passes the limit of its
 level, BPC increases by one (to at most 3) and the deferral counter returns to
 zero.
 
+When the deferral counter passes its limit, the kept count is dropped and the
+next round draws from the new window. A count is also kept, without a
+deferral, when the CSMA region ends during back-off. The cycle between two
+beacon periods is outside every region, so a back-off that reaches a period
+boundary ends there and resumes in a later round.
+
 After a frame that expected a response, the engine waits ``RESP_WAIT`` from
 its last sample. A SACK FC for the frame within the window is a success: BPC
 and the deferral counter of that priority return to zero. Otherwise the frame
 is judged collided and BPC increases by one. Frames without a response count
 as successes when their last sample is sent.
+
+After either outcome the kept count is dropped. Beacons and TDMA frames do
+not touch the back-off state.
 
 Carrier sense
 -------------
@@ -132,6 +225,13 @@ Carrier sense
 The medium is busy while the receiver reports a preamble (physical carrier
 sense) and until the end of the frame that a received FC announces, plus
 ``RIFS`` and a SACK when that FC asks for a response (virtual carrier sense).
+
+The virtual part starts at the frame-info token and lasts
+``4 x (sym_count x (4096 + gi) + 248)`` cycles, plus ``RIFS`` and the SACK's
+air time when a response is asked for. The token arrives after the FC symbol,
+so this holds the medium a little longer than the frame. A failed FC makes
+the next interframe space ``EIFS``. The medium also counts as busy while the
+engine itself transmits and for the 16 cycles after.
 
 Preamble detection must not fire on a steady narrowband interferer. A tone at
 a multiple of 195.3125 kHz repeats every 512 samples, so the lag-512
@@ -151,7 +251,170 @@ and its body was stored). The SACK's air time is checked against the current
 access region like any frame. If it does not fit, it is not sent, and the
 sender sees a collision.
 
+The last sample is the receiver's ``frame_end`` strobe. PB records that arrive
+before the SACK starts are included. The SACK starts ``RIFS`` plus the
+16-cycle switch gap after the strobe, in any access region other than
+stay-out, and is dropped if it cannot start within 4,096 cycles of that time.
+Its FC has type 1, the acknowledged frame's ID, ``STATION`` as source, the
+sender as destination and the PB results in the host field. A SACK is owed
+ahead of every host frame, which waits until it has gone or been dropped.
+
 The default ``RIFS`` of 36,000 cycles covers the last-PB status latency
 target of 28,000 cycles after the last payload sample plus SACK preparation.
 The decoder's deadline keeps the last status inside that target even at an
 iteration limit of 16 (see the decoder chapter).
+
+Transmit window and the AFE switch
+----------------------------------
+
+Every transmission (PPDU or PRS) has a window that opens in the cycle after
+the shaper takes its command and lasts the PPDU's air time plus 16 cycles.
+``afe_tx_en`` is the shaper's ``tx_active`` gated by this window, so nothing
+leaves the AFE outside the checked time. ``afe_rx_en`` is a register. It falls
+when the engine claims the AFE, the command is issued once it has been low for
+16 cycles, and it rises again 16 cycles after the window closes. The frame
+token goes to the bit path and the mapper in the same cycle as the shaper
+command, and only in a cycle in which all three are ready.
+
+Descriptor queue and abort
+--------------------------
+
+The queue holds eight descriptors. ``TX_ABORT`` marks every queued descriptor
+with the tag. An abort in the first cycle of a sizing of the head frame, or
+while that sizing runs, has no effect on it. A marked frame is discarded when
+it reaches the head, with a discard token and the status aborted. A frame
+that went back to waiting after a sizing can be aborted again.
+
+TX status
+~~~~~~~~~
+
+The engine writes one ``nks_pkg::tx_status_t`` for every descriptor: the tag,
+the result, the response and collision flags and the SACK's PB results. The
+host formats it as the TX status record of the interface document. A frame
+that the mapper reports with an underrun has the result underrun. The record
+is written when the last sample is sent, or at the end of the response wait.
+
+Ports
+-----
+
+``nks_cae`` has the parameter ``CFG`` and the type parameters
+``host_cfg_t``, ``tm_table_t``, ``tx_desc_t``, ``frame_tok_t``,
+``axis_req_t``, ``axis_rsp_t``, ``shaper_cmd_t``, ``pb_status_t``,
+``tx_status_t`` and ``cae_status_t``, with the defaults of ``nks_pkg``. The
+parameters ``ACCESS_REGIONS``, ``TM_REGIONS``, ``LINE_W``, ``AU_SHIFT``,
+``FILTER_CYCLES``, ``PHASE_LIMIT``, ``SLOT_CYCLES``, ``PRS_CYCLES`` and
+``QUEUE_DEPTH`` keep the values above except in the proofs.
+
+======================= ====== ==================== ============================================
+Port                    Dir    Type                 Use
+======================= ====== ==================== ============================================
+``cfg``                 in     ``host_cfg_t``       register settings and region tables
+``tm_table``            in     ``tm_table_t``       committed maps, used carriers and band
+``desc_valid``          in     logic                descriptor offered
+``desc_ready``          out    logic                descriptor taken
+``desc``                in     ``tx_desc_t``        three descriptor words
+``abort_valid``         in     logic                ``TX_ABORT`` written (pulse)
+``abort_tag``           in     logic [7:0]          its tag
+``bits_frame_valid``    out    logic                frame token to the bit path
+``bits_frame_ready``    in     logic                taken
+``map_frame_valid``     out    logic                frame token to the mapper
+``map_frame_ready``     in     logic                taken
+``frame_tok``           out    ``frame_tok_t``      the token
+``fc_req``, ``fc_rsp``  out/in AXI4-Stream          four FC field words to the bit path
+``shaper_cmd_valid``    out    logic                PPDU or PRS command
+``shaper_cmd_ready``    in     logic                taken
+``shaper_cmd``          out    ``shaper_cmd_t``     kind and frame ID
+``shaper_tx_active``    in     logic                the shaper sends
+``map_status_*``        in     logic, [7:0], logic  the mapper's frame status with underrun
+``cs_busy``             in     logic                physical carrier sense
+``prs_detect``          in     logic                a PRS was detected (pulse)
+``prs_slot``            out    logic                a priority slot in which the engine listens
+``rx_frame_end``        in     logic                received frame's last sample (pulse)
+``rx_frame_end_id``     in     logic [7:0]          its frame ID
+``rx_frame_valid``      in     logic                frame-info token (pulse)
+``rx_frame_tok``        in     ``frame_tok_t``      frame information
+``rx_frame_fc``         in     logic [103:0]        FC field bits
+``sack_valid``          in     logic                PB record written (pulse)
+``sack_status``         in     ``pb_status_t``      the record
+``tx_status_valid``     out    logic                TX status offered
+``tx_status_ready``     in     logic                taken
+``tx_status``           out    ``tx_status_t``      the record
+``mains_zc``            in     logic                asynchronous zero-cross input
+``line_start``          out    logic                a line cycle starts (pulse)
+``tm_region_valid``     out    logic                a tone-map region is in force
+``tm_region``           out    logic [2:0]          its index
+``tx_in_flight``        out    logic                a transmit frame is in flight
+``status``              out    ``cae_status_t``     ``STATUS``, ``TX_QUEUE``, ``LINE_PERIOD``
+``line_lost``           out    logic                free-run started (pulse)
+``tx_underrun``         out    logic                a TX status with underrun (pulse)
+``afe_tx_en``           out    logic                transmit enable
+``afe_rx_en``           out    logic                receive enable
+======================= ====== ==================== ============================================
+
+Reset
+-----
+
+``rst_n`` empties the queue and clears every timer, the back-off state, the
+SACK and the window. While it is low, and in the first cycle after it, no
+ready or valid output is high, and both AFE enables are low. From the second
+cycle the queue takes descriptors, the line timer waits for a crossing or for
+1.25 times ``LINE_CFG``, and ``afe_rx_en`` follows ``CTRL[1]``. A frame on air
+at the reset is cut off without a status.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/cae``) plays the host, the bit path, the
+mapper, the shaper, the receiver and the mains input. Its reference
+(``cae_ref.h``) is written from this chapter and the frame and coding chapters:
+sizing, air time, the region schedule, the line-timer rule, the priority table
+and the LFSR draw. Every run checks that ``afe_tx_en`` is never high in a
+stay-out region by its own schedule, that every PPDU (with ``RIFS`` and its
+SACK when one is expected) ends inside its region, and the tokens, FC fields
+and status records.
+
+=================== ==========================================================
+Test                What it runs
+=================== ==========================================================
+``cae_basic``       frames of every kind, exact tokens, FC fields and status
+``cae_region_end``  a TDMA region that fits a frame alone but not with its SACK
+``cae_line``        an early and a late crossing, and loss and return of crossings
+``cae_oversize``    a frame longer than any region, then the next frame
+``cae_abort``       abort of a queued frame, and an abort that meets sizing
+``cae_priority``    all sixteen priority pairs against a station that follows the table
+``cae_backoff``     eight rounds of draws, a deferral and collisions against the LFSR
+``cae_tdma_beacon`` TDMA frames of two links, a beacon and a link with no region
+``cae_sack``        a SACK that fits and one that would cross into stay-out
+``cae_reset``       reset while a frame is on air, then a clean frame
+``cae_random``      random tables, frames and receive traffic on four seeds
+=================== ==========================================================
+
+Proofs
+~~~~~~
+
+``make formal-cae`` runs SymbiYosys on ``formal/cae/nks_cae_formal.sv``, which
+instantiates the engine with three access regions, two tone-map regions, an
+8-bit line counter, 4-cycle allocation units, a 2-cycle glitch filter, 8-cycle
+slots, a 5-cycle PRS, a two-entry queue and a phase limit of 16. Every input
+is free, including ``mains_zc``, the region tables and the receiver's strobes,
+and reset is asserted in the first cycle only. The sizing divider is replaced
+by free results, of any latency, whose PPDU is no longer than the checked air
+time, so the proofs hold for any frame length. The common synchronizer cell is
+replaced by the same two flops without its concurrent assertion, which the
+proof tool cannot read.
+
+The properties are immediate assertions under ``FORMAL`` and concurrent
+assertions for the simulator:
+
+- ``afe_tx_en`` is high only where a reference written from the region rule
+  (the last captured entry that has started) allows it;
+- a command or frame start only happens in a region that is not stay-out,
+  with its whole window inside the region;
+- an open window never reaches past the end of its region;
+- ``afe_tx_en`` and ``afe_rx_en`` are never both high;
+- a station that heard a PRS in a slot where it listens sends no PRS and
+  starts no CSMA frame in that round;
+- PRS commands and listening slots follow the priority table above.
+
+Helper invariants on the trackers, the queue and the sequencer keep the
+induction on reachable states.

@@ -3,4 +3,7 @@ nks_cae_region.sv
 nks_cae_longest.sv
 nks_cae_size.sv
 nks_cae_queue.sv
+nks_cae_backoff.sv
+nks_cae_medium.sv
+nks_cae_frame.sv
 nks_cae.sv

@@ -16,6 +16,7 @@ module nks_cae #(
     parameter int unsigned LINE_W         = 24,
     parameter int unsigned AU_SHIFT       = 12,
     parameter int unsigned FILTER_CYCLES  = 4096,
+    parameter int unsigned PHASE_LIMIT    = 4096,
     parameter int unsigned SLOT_CYCLES    = nks_pkg::SLOT_CYCLES,
     parameter int unsigned PRS_CYCLES     = 4 * 2808,
     parameter int unsigned QUEUE_DEPTH    = 8
@@ -100,7 +101,6 @@ module nks_cae #(
   localparam int unsigned START_ALLOWANCE = 16;  // shaper command to sample 0, with margin
   localparam int unsigned SACK_LATE = 4096;
   localparam int unsigned IDLE_W = 24;
-  localparam int unsigned SACK_SAMPLES = PREAMBLE_SAMPLES + FFT_SIZE + ROLLOFF / 2;
   localparam int unsigned ACC_DATA_W = 10;
   localparam int unsigned ACC_IDX_W = (ACCESS_REGIONS > 1) ? $clog2(ACCESS_REGIONS) : 1;
   localparam int unsigned TM_IDX_W = (TM_REGIONS > 1) ? $clog2(TM_REGIONS) : 1;
@@ -153,7 +153,8 @@ module nks_cae #(
 
   nks_cae_line #(
       .LINE_W       (LINE_W),
-      .FILTER_CYCLES(FILTER_CYCLES)
+      .FILTER_CYCLES(FILTER_CYCLES),
+      .PHASE_LIMIT  (PHASE_LIMIT)
   ) u_line (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -310,7 +311,6 @@ module nks_cae #(
   logic                          head_resp;
   logic                          head_tdma;
   logic                          head_region_map;
-  logic        [            7:0] head_dest;
   logic        [            7:0] head_link;
   logic                          head_sound;
   logic                          head_bad;
@@ -326,7 +326,6 @@ module nks_cae #(
   assign head_resp = head_desc.word0[26];
   assign head_tdma = head_desc.word0[27];
   assign head_region_map = head_desc.word0[28];
-  assign head_dest = head_desc.word1[7:0];
   assign head_link = head_desc.word1[15:8];
   assign head_sound = head_type == FRAME_SOUND;
   assign head_kind = head_type == FRAME_BEACON ? KIND_BEACON : head_tdma ? KIND_TDMA : KIND_CSMA;
@@ -438,6 +437,7 @@ module nks_cae #(
   always_comb begin
     if (rst_n) begin
       assume (free_ppdu <= free_air);
+      assume (free_air < AIR_W'(1) << (AIR_W - 1));
     end
   end
 `endif
@@ -503,211 +503,101 @@ module nks_cae #(
   assign sized_window = size_ppdu + AIR_W'(START_ALLOWANCE);
 
   // ---------------------------------------------------------------------------
-  // MEDIUM STATE
+  // MEDIUM AND SACK
   // ---------------------------------------------------------------------------
-  // Virtual carrier sense holds the medium for the rest of a received frame,
-  // plus RIFS and a SACK when its FC asks for a response.
-  localparam int unsigned VCS_PROD_W = SYM_COUNT_W + GI_W + 1;
-
-  logic [    AIR_W-1:0] sack_ppdu;  // preamble, FC symbol and tail
-  logic [    AIR_W-1:0] vcs_count;
-  logic [VCS_PROD_W-1:0] vcs_product;
-  logic                 vcs_pending;
-  logic                 vcs_resp;
-  logic [    AIR_W-1:0] vcs_load;
-  logic                 claim;  // the engine holds the AFE for a transmission
-  logic                 window;
-  logic [    AIR_W-1:0] window_left;
-  logic                 medium_busy;
-  logic [          4:0] tail_gap;
-  logic [   IDLE_W-1:0] idle_count;
-  logic                 eifs_due;
-  logic                 fc_ok;
-
-  assign fc_ok = rx_frame_valid && !rx_frame_tok.fc_fail;
-  assign vcs_load = AIR_W'({AIR_W'(vcs_product) + AIR_W'(ROLLOFF / 2), 2'b00}) +
-      (vcs_resp ? AIR_W'(cfg.rifs) + sack_ppdu : '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sack_ppdu   <= '0;
-      vcs_product <= '0;
-      vcs_pending <= 1'b0;
-      vcs_resp    <= 1'b0;
-      vcs_count   <= '0;
-      idle_count  <= '0;
-      eifs_due    <= 1'b0;
-    end else begin
-      sack_ppdu <= AIR_W'({AIR_W'(SACK_SAMPLES) + AIR_W'(cfg.robo_gi), 2'b00});
-
-      vcs_pending <= fc_ok;
-      if (fc_ok) begin
-        vcs_product <= VCS_PROD_W'(rx_frame_tok.sym_count) * VCS_PROD_W'(FFT_SIZE + 32'(rx_frame_tok.gi));
-        vcs_resp    <= rx_frame_tok.resp_req;
-      end
-      if (vcs_pending && vcs_load > vcs_count) begin
-        vcs_count <= vcs_load;
-      end else if (vcs_count != '0) begin
-        vcs_count <= vcs_count - 1'b1;
-      end
-
-      if (medium_busy) begin
-        idle_count <= '0;
-      end else if (idle_count != '1) begin
-        idle_count <= idle_count + 1'b1;
-      end
-
-      if (rx_frame_valid && rx_frame_tok.fc_fail) begin
-        eifs_due <= 1'b1;
-      end else if (fc_ok || state == ST_PRS) begin
-        eifs_due <= 1'b0;
-      end
-    end
-  end
-
-  assign medium_busy = cs_busy || vcs_count != '0 || vcs_pending || claim || window || tail_gap != '0;
-
-  // ---------------------------------------------------------------------------
-  // AUTOMATIC SACK
-  // ---------------------------------------------------------------------------
+  logic                        claim;  // the engine holds the AFE for a transmission
+  logic                        window;
+  logic [           AIR_W-1:0] window_left;
+  logic [                 4:0] tail_gap;
+  logic                        medium_busy;
+  logic                        rx_busy;
+  logic [          IDLE_W-1:0] idle_count;
+  logic                        eifs_due;
+  logic [           AIR_W-1:0] sack_ppdu;
   logic                        sack_collect;
   logic                        sack_due;
-  logic [      FRAME_ID_W-1:0] sack_rx_id;
+  logic [           AIR_W-1:0] sack_timer;
   logic [      FRAME_ID_W-1:0] sack_fc_id;
   logic [                 7:0] sack_to;
   logic [MAX_PB_PER_FRAME-1:0] sack_bits;
-  logic [              AIR_W-1:0] sack_timer;
-  logic                        sack_ask;
   logic                        sack_ready;
   logic                        sack_late;
   logic                        sack_issue;
   logic                        sack_fits;
+  logic                        fc_ok;
 
-  assign sack_ask = fc_ok && cfg.sack_enable && rx_frame_tok.frame_type == FRAME_DATA &&
-      rx_frame_fc[43] && rx_frame_fc[71:64] == cfg.station;
+  nks_cae_medium #(
+      .frame_tok_t(frame_tok_t),
+      .pb_status_t(pb_status_t),
+      .AIR_W      (AIR_W),
+      .IDLE_W     (IDLE_W)
+  ) u_medium (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sack_enable     (cfg.sack_enable),
+      .station         (cfg.station),
+      .robo_gi         (cfg.robo_gi),
+      .rifs            (cfg.rifs),
+      .cs_busy         (cs_busy),
+      .rx_frame_valid  (rx_frame_valid),
+      .rx_frame_tok    (rx_frame_tok),
+      .rx_frame_fc     (rx_frame_fc),
+      .rx_frame_end    (rx_frame_end),
+      .rx_frame_end_id (rx_frame_end_id),
+      .sack_valid      (sack_valid),
+      .sack_status     (sack_status),
+      .own_busy        (claim || window || tail_gap != '0),
+      .contention_start(state == ST_PRS),
+      .sack_done       (sack_issue || sack_late || (state == ST_IDLE && sack_ready && !sack_fits)),
+      .medium_busy     (medium_busy),
+      .rx_busy         (rx_busy),
+      .idle_count      (idle_count),
+      .eifs_due        (eifs_due),
+      .sack_ppdu       (sack_ppdu),
+      .sack_collect    (sack_collect),
+      .sack_due        (sack_due),
+      .sack_timer      (sack_timer),
+      .sack_fc_id      (sack_fc_id),
+      .sack_to         (sack_to),
+      .sack_bits       (sack_bits)
+  );
+
+  assign fc_ok = rx_frame_valid && !rx_frame_tok.fc_fail;
   assign sack_ready = sack_due && sack_timer >= AIR_W'(cfg.rifs);
   assign sack_late = sack_due && sack_timer > AIR_W'(cfg.rifs) + AIR_W'(SACK_LATE);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sack_collect <= 1'b0;
-      sack_due     <= 1'b0;
-      sack_rx_id   <= '0;
-      sack_fc_id   <= '0;
-      sack_to      <= '0;
-      sack_bits    <= '0;
-      sack_timer   <= '0;
-    end else begin
-      if (sack_ask) begin
-        sack_collect <= 1'b1;
-        sack_due     <= 1'b0;
-        sack_rx_id   <= rx_frame_tok.frame_id;
-        sack_fc_id   <= rx_frame_fc[55:48];
-        sack_to      <= rx_frame_fc[63:56];
-        sack_bits    <= '0;
-      end else begin
-        if (sack_collect && sack_valid && sack_status.frame_id == sack_rx_id &&
-            sack_status.result == PB_PASS) begin
-          sack_bits[sack_status.pb_idx] <= 1'b1;
-        end
-        if (sack_collect && !sack_due && rx_frame_end && rx_frame_end_id == sack_rx_id) begin
-          sack_due   <= 1'b1;
-          sack_timer <= '0;
-        end else if (sack_due && sack_timer != '1) begin
-          sack_timer <= sack_timer + 1'b1;
-        end
-        if (sack_issue || sack_late || (state == ST_IDLE && sack_ready && !sack_fits)) begin
-          sack_collect <= 1'b0;
-          sack_due     <= 1'b0;
-        end
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // BACK-OFF
   // ---------------------------------------------------------------------------
-  logic [NUM_PRIORITIES-1:0][1:0] bpc;
-  logic [NUM_PRIORITIES-1:0][3:0] deferral;
-  logic [NUM_PRIORITIES-1:0][7:0] backoff_count;
-  logic [NUM_PRIORITIES-1:0]      have_count;
-  logic [              1:0]       prio;  // priority of the round in progress
-  backoff_entry_t                 level;
-  logic [             15:0]       lfsr;
-  logic [             15:0]       lfsr_next;
-  logic [             15:0]       seed_seen;
-  logic [             15:0]       seed;
-  logic [              7:0]       draw_mask;
-  logic [              7:0]       draw;
-  logic                           draw_step;
-  logic                           draw_ok;
-  logic [       SLOT_W-1:0]       slot_timer;
-  logic                           slot_end;
-  logic                           slot_index;
-  logic                           defer;
-  logic                           outcome_valid;
-  logic                           outcome_success;
+  logic [        1:0] prio;  // priority of the round in progress
+  logic [ SLOT_W-1:0] slot_timer;
+  logic               slot_end;
+  logic               slot_index;
+  logic               have_count;
+  logic               count_zero;
+  logic               defer;
+  logic               outcome_valid;
+  logic               outcome_success;
 
-  assign level = cfg.backoff[prio][bpc[prio]];
-  assign lfsr_next = {1'b0, lfsr[15:1]} ^ (lfsr[0] ? 16'hB400 : 16'h0000);
-  assign seed = cfg.lfsr_seed == '0 ? 16'hACE1 : cfg.lfsr_seed;
-  assign draw_mask = level.window | (level.window >> 1) | (level.window >> 2) | (level.window >> 3) |
-      (level.window >> 4) | (level.window >> 5) | (level.window >> 6) | (level.window >> 7);
-  assign draw = lfsr_next[7:0] & draw_mask;
-  assign draw_step = state == ST_BACKOFF && !have_count[prio];
-  assign draw_ok = draw <= level.window;
   assign slot_end = slot_timer == SLOT_W'(SLOT_CYCLES - 1);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lfsr      <= 16'hACE1;
-      seed_seen <= 16'hACE1;
-    end else if (cfg.lfsr_seed != seed_seen) begin
-      lfsr      <= seed;
-      seed_seen <= cfg.lfsr_seed;
-    end else if (draw_step) begin
-      lfsr <= lfsr_next;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bpc           <= '0;
-      deferral      <= '0;
-      backoff_count <= '0;
-      have_count    <= '0;
-    end else begin
-      if (draw_step && draw_ok) begin
-        backoff_count[prio] <= draw;
-        have_count[prio]    <= 1'b1;
-      end else if (state == ST_BACKOFF && have_count[prio] && backoff_count[prio] != '0 && slot_end &&
-                   !medium_busy) begin
-        backoff_count[prio] <= backoff_count[prio] - 1'b1;
-      end
-
-      if (defer) begin
-        if (deferral[prio] >= level.deferral) begin
-          bpc[prio]        <= bpc[prio] == 2'd3 ? 2'd3 : bpc[prio] + 1'b1;
-          deferral[prio]   <= '0;
-          have_count[prio] <= 1'b0;
-        end else begin
-          deferral[prio] <= deferral[prio] + 1'b1;
-        end
-      end
-
-      if (outcome_valid) begin
-        have_count[prio] <= 1'b0;
-        deferral[prio]   <= '0;
-        if (outcome_success) begin
-          bpc[prio] <= '0;
-        end else begin
-          bpc[prio] <= bpc[prio] == 2'd3 ? 2'd3 : bpc[prio] + 1'b1;
-        end
-      end
-    end
-  end
-
-  assign defer = state == ST_BACKOFF && have_count[prio] && backoff_count[prio] != '0 && medium_busy;
+  nks_cae_backoff #(
+      .backoff_entry_t(backoff_entry_t)
+  ) u_backoff (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .table_in       (cfg.backoff),
+      .lfsr_seed      (cfg.lfsr_seed),
+      .prio           (prio),
+      .active         (state == ST_BACKOFF),
+      .medium_busy    (medium_busy),
+      .slot_end       (slot_end),
+      .outcome_valid  (outcome_valid),
+      .outcome_success(outcome_success),
+      .have_count     (have_count),
+      .count_zero     (count_zero),
+      .defer          (defer)
+  );
 
   // ---------------------------------------------------------------------------
   // ACCESS DECISIONS
@@ -716,7 +606,7 @@ module nks_cae #(
   logic                       kind_ok;
   logic                       contend_ok;
   logic                       direct_ok;
-  logic                       fits_now;  // registered: the prepared window fits the regions
+  logic                       fits_now;  // the prepared window fits the regions
   logic           [AIR_W-1:0] prep_window;
   logic           [AIR_W-1:0] prep_check;
   logic                       prep_region_map;
@@ -738,16 +628,9 @@ module nks_cae #(
       32'(sack_ppdu) + START_ALLOWANCE + 2 <= 32'(acc_left);
   assign prep_host_kind_ok = prep_kind != TX_HOST || kind_ok;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fits_now <= 1'b0;
-    end else begin
-      fits_now <= acc_kind != KIND_STAY_OUT && prep_host_kind_ok &&
-          33'(prep_check) + 33'd2 <= 33'(acc_left) &&
-          (!prep_region_map || (tm_in_region && tm_index == prep_tm_index &&
-                                33'(prep_check) + 33'd2 <= 33'(tm_left)));
-    end
-  end
+  // The window must end no later than the last cycle of both regions
+  assign fits_now = acc_kind != KIND_STAY_OUT && prep_host_kind_ok && 33'(prep_check) < 33'(acc_left) &&
+      (!prep_region_map || (tm_in_region && tm_index == prep_tm_index && 33'(prep_check) < 33'(tm_left)));
 
   // Receive stays off for 16 cycles before a transmission and after it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -928,7 +811,7 @@ module nks_cae #(
           end
           if (prs_slot && prs_detect) begin
             state <= ST_LOST;
-          end else if ((cs_busy || vcs_count != '0 || vcs_pending) && !window) begin
+          end else if (rx_busy && !window) begin
             state <= ST_IDLE;
           end else if (slot_end && slot_index) begin
             slot_timer <= '0;
@@ -939,7 +822,7 @@ module nks_cae #(
         end
 
         ST_BACKOFF: begin
-          if (have_count[prio]) begin
+          if (have_count) begin
             if (slot_end) begin
               slot_timer <= '0;
             end else begin
@@ -948,7 +831,7 @@ module nks_cae #(
           end
           if (defer) begin
             state <= ST_IDLE;
-          end else if (have_count[prio] && backoff_count[prio] == '0) begin
+          end else if (have_count && count_zero) begin
             state <= ST_SIZE;
           end else if (!kind_ok || !cfg.tx_enable) begin
             state <= ST_IDLE;
@@ -1053,108 +936,47 @@ module nks_cae #(
        (!discard_map_pending || map_frame_ready));
   assign size_start = (state == ST_IDLE && !sack_collect && head_valid && !head_aborted &&
                        !head_bad && pick_ok && (!head_probed || direct_ok)) ||
-      (state == ST_BACKOFF && !defer && have_count[prio] && backoff_count[prio] == '0);
+      (state == ST_BACKOFF && !defer && have_count && count_zero);
 
   // ---------------------------------------------------------------------------
   // FRAME TOKEN AND FC FIELDS
   // ---------------------------------------------------------------------------
-  frame_tok_t                   host_tok;
-  frame_tok_t                   sack_tok;
-  logic       [FC_FIELD_W-1:0]  host_fc;
-  logic       [FC_FIELD_W-1:0]  sack_fc;
-  logic       [           3:0][31:0] fc_fields;
-  logic       [           1:0]  fc_word;
-  logic                         fc_active;
-  logic                         issue_frame;
-
-  always_comb begin
-    host_tok               = '0;
-    host_tok.frame_id      = head_tag;
-    host_tok.frame_type    = head_type == FRAME_SACK ? FRAME_DATA : head_type;
-    host_tok.pb_size       = head_size;
-    host_tok.rate          = sized_rate;
-    host_tok.robo          = head_robo;
-    host_tok.band          = tm_table.band;
-    host_tok.map_slot      = sized_slot;
-    host_tok.gi            = sized_gi;
-    host_tok.pb_count      = head_sound ? '0 : head_count;
-    host_tok.sym_count     = size_syms;
-    host_tok.bits_per_sym  = sized_bits;
-    host_tok.used_carriers = tm_table.used_carriers;
-    host_tok.iter_limit    = cfg.iter_limit;
-    host_tok.resp_req      = head_resp;
-    host_tok.discard       = state == ST_DISCARD;
-    host_tok.fc_gi         = cfg.robo_gi;
-
-    sack_tok               = '0;
-    sack_tok.frame_id      = sack_fc_id;
-    sack_tok.frame_type    = FRAME_SACK;
-    sack_tok.pb_size       = PB_16;
-    sack_tok.rate          = RATE_1_2;
-    sack_tok.robo          = ROBO_OFF;
-    sack_tok.band          = tm_table.band;
-    sack_tok.gi            = cfg.robo_gi;
-    sack_tok.bits_per_sym  = BITS_PER_SYM_W'({tm_table.used_carriers, 1'b0});
-    sack_tok.used_carriers = tm_table.used_carriers;
-    sack_tok.iter_limit    = cfg.iter_limit;
-    sack_tok.fc_gi         = cfg.robo_gi;
-
-    frame_tok = prep_kind == TX_SACK && state == ST_PREP ? sack_tok : host_tok;
-  end
-
-  always_comb begin
-    host_fc         = '0;
-    host_fc[1:0]    = head_type;
-    host_fc[3:2]    = head_sound ? 2'd0 : head_size;
-    host_fc[5:4]    = head_sound ? 2'd0 : sized_rate;
-    host_fc[7:6]    = head_sound ? 2'd0 : head_robo;
-    host_fc[11:8]   = sized_map;
-    host_fc[17:12]  = head_sound ? '0 : head_count;
-    host_fc[29:18]  = size_syms;
-    host_fc[42:30]  = sized_gi;
-    host_fc[43]     = head_resp;
-    host_fc[44]     = tm_table.band;
-    host_fc[55:48]  = head_tag;
-    host_fc[63:56]  = cfg.station;
-    host_fc[71:64]  = head_dest;
-    host_fc[103:72] = head_desc.word2;
-
-    sack_fc         = '0;
-    sack_fc[1:0]    = FRAME_SACK;
-    sack_fc[44]     = tm_table.band;
-    sack_fc[55:48]  = sack_fc_id;
-    sack_fc[63:56]  = cfg.station;
-    sack_fc[71:64]  = sack_to;
-    sack_fc[103:72] = sack_bits;
-  end
+  logic issue_frame;
 
   assign issue_frame = issue && prep_kind != TX_PRS;
   assign bits_frame_valid = issue_frame || (state == ST_DISCARD && discard_bits_pending);
   assign map_frame_valid = issue_frame || (state == ST_DISCARD && discard_map_pending);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fc_fields <= '0;
-      fc_word   <= '0;
-      fc_active <= 1'b0;
-    end else if (issue_frame) begin
-      fc_fields <= {(128 - FC_FIELD_W)'(0), prep_kind == TX_SACK ? sack_fc : host_fc};
-      fc_word   <= '0;
-      fc_active <= 1'b1;
-    end else if (fc_active && fc_rsp.tready) begin
-      fc_word <= fc_word + 1'b1;
-      if (fc_word == 2'd3) begin
-        fc_active <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    fc_req        = '0;
-    fc_req.tvalid = fc_active;
-    fc_req.tdata  = fc_fields[fc_word];
-    fc_req.tlast  = fc_word == 2'd3;
-  end
+  nks_cae_frame #(
+      .tx_desc_t  (tx_desc_t),
+      .frame_tok_t(frame_tok_t),
+      .axis_req_t (axis_req_t),
+      .axis_rsp_t (axis_rsp_t)
+  ) u_frame (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .head_desc    (head_desc),
+      .sized_rate   (sized_rate),
+      .sized_slot   (sized_slot),
+      .sized_gi     (sized_gi),
+      .sized_bits   (sized_bits),
+      .sized_map    (sized_map),
+      .sized_syms   (size_syms),
+      .sack_fc_id   (sack_fc_id),
+      .sack_to      (sack_to),
+      .sack_bits    (sack_bits),
+      .band         (tm_table.band),
+      .used_carriers(tm_table.used_carriers),
+      .station      (cfg.station),
+      .iter_limit   (cfg.iter_limit),
+      .robo_gi      (cfg.robo_gi),
+      .discard      (state == ST_DISCARD),
+      .sack_selected(prep_kind == TX_SACK && state == ST_PREP),
+      .issue_frame  (issue_frame),
+      .frame_tok    (frame_tok),
+      .fc_req       (fc_req),
+      .fc_rsp       (fc_rsp)
+  );
 
   assign shaper_cmd_valid = issue;
   assign shaper_cmd.kind = prep_kind == TX_PRS ? SHAPER_PRS : SHAPER_PPDU;
@@ -1215,7 +1037,6 @@ module nks_cae #(
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-`ifndef SYNTHESIS
   // Stay-out reference, written from the region rule without the tracker:
   // the last entry of the captured table that starts at or before this cycle.
   logic       ref_allowed;
@@ -1238,6 +1059,58 @@ module nks_cae #(
   logic host_csma_start;
   logic prs_start;
 
+  assign window_fits = !window || (32'(window_left) <= 32'(acc_left) && acc_kind != KIND_STAY_OUT);
+  assign host_csma_start = issue && prep_kind == TX_HOST && head_kind == KIND_CSMA;
+  assign prs_start = issue && prep_kind == TX_PRS;
+
+  // Priority table of the access chapter, written out again for the checks
+  logic table_send;
+  logic unused_checks;
+
+  assign table_send = slot_index ? (prio == 2'd3 || prio == 2'd1) : (prio == 2'd3 || prio == 2'd2);
+  assign unused_checks = ^{ref_allowed, window_fits, host_csma_start, prs_start, table_send};
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      // Helpers that keep the induction on reachable states
+      assert (!window || !afe_rx_en);
+      assert (state != ST_PRS || prep_kind == TX_PRS);
+      assert (state != ST_PREP || prep_kind != TX_PRS);
+      assert (!((state == ST_PRS || state == ST_BACKOFF) && prs_heard));
+      assert (!((state == ST_SIZE || (state == ST_PREP && prep_kind == TX_HOST)) && head_kind == KIND_CSMA &&
+                prs_heard));
+      assert (prep_window <= prep_check);
+      assert (window == (window_left != '0));
+      assert (!(state == ST_PREP || state == ST_PRS) || prep_window != '0);
+      assert (!(sizing || state == ST_DISCARD || state == ST_PRS || state == ST_BACKOFF ||
+                (state == ST_PREP && prep_kind == TX_HOST)) || head_valid);
+      assert (!head_pop || head_valid);
+
+      // Properties
+      assert (!afe_tx_en || ref_allowed);
+      assert (!(issue && !ref_allowed));
+      assert (!issue || 32'(prep_window) < 32'(acc_left));
+      assert (window_fits);
+      assert (!(afe_tx_en && afe_rx_en));
+      assert (!(host_csma_start && prs_heard));
+      assert (!(prs_start && prs_heard));
+      assert (!(prs_start && !table_send));
+      assert (!(prs_slot && table_send));
+
+      // Reachability of the cases above
+      cover (afe_tx_en);
+      cover (host_csma_start);
+      cover (issue && prep_kind == TX_HOST && head_kind != KIND_CSMA);
+      cover (issue && prep_kind == TX_SACK);
+      cover (prs_start);
+      cover (state == ST_LOST);
+    end
+  end
+`endif
+
+`ifndef SYNTHESIS
+`ifndef FORMAL
   // Cycles since each enable was last high, saturating
   logic [4:0] rx_low_cycles;
   logic [4:0] tx_low_cycles;
@@ -1252,25 +1125,6 @@ module nks_cae #(
     end
   end
 
-  assign window_fits = !window || (32'(window_left) <= 32'(acc_left) && acc_kind != KIND_STAY_OUT);
-  assign host_csma_start = issue && prep_kind == TX_HOST && head_kind == KIND_CSMA;
-  assign prs_start = issue && prep_kind == TX_PRS;
-
-`ifdef FORMAL
-  always_comb begin
-    if (rst_n) begin
-      assert (!afe_tx_en || ref_allowed);
-      assert (!(issue && !ref_allowed));
-      assert (!issue || 32'(prep_window) < 32'(acc_left));
-      assert (window_fits);
-      assert (!(afe_tx_en && afe_rx_en));
-      assert (!(host_csma_start && prs_heard));
-      assert (!(prs_start && prs_heard));
-      assert (!(prs_start && !PRS_SEND[prio][slot_index]));
-      assert (!(prs_slot && PRS_SEND[prio][slot_index]));
-    end
-  end
-`else
   a_tx_not_in_stay_out :
   assert property (@(posedge clk) disable iff (!rst_n) afe_tx_en |-> ref_allowed);
 
@@ -1289,6 +1143,14 @@ module nks_cae #(
   a_rx_gap_after_tx :
   assert property (@(posedge clk) disable iff (!rst_n) afe_rx_en |-> tx_low_cycles >= 5'(GAP_CYCLES));
 
+  a_window_count :
+  assert property (@(posedge clk) disable iff (!rst_n) window == (window_left != '0));
+
+  a_head_while_sizing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sizing || state == ST_DISCARD || state == ST_PRS || state == ST_BACKOFF ||
+      (state == ST_PREP && prep_kind == TX_HOST) |-> head_valid);
+
   a_loser_never_starts :
   assert property (@(posedge clk) disable iff (!rst_n) !(host_csma_start && prs_heard));
 
@@ -1296,10 +1158,10 @@ module nks_cae #(
   assert property (@(posedge clk) disable iff (!rst_n) !(prs_start && prs_heard));
 
   a_prs_by_table :
-  assert property (@(posedge clk) disable iff (!rst_n) prs_start |-> PRS_SEND[prio][slot_index]);
+  assert property (@(posedge clk) disable iff (!rst_n) prs_start |-> table_send);
 
   a_listen_by_table :
-  assert property (@(posedge clk) disable iff (!rst_n) prs_slot |-> !PRS_SEND[prio][slot_index]);
+  assert property (@(posedge clk) disable iff (!rst_n) prs_slot |-> !table_send);
 
   a_frame_taken_together :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1307,9 +1169,6 @@ module nks_cae #(
 
   a_shaper_inside_window :
   assert property (@(posedge clk) disable iff (!rst_n) !(shaper_tx_active && !window && $past(window)));
-
-  a_fc_stream_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) fc_req.tvalid && !fc_rsp.tready |=> $stable(fc_req));
 
   a_status_stable :
   assert property (@(posedge clk) disable iff (!rst_n) tx_status_valid && !tx_status_ready |=> $stable(tx_status));

@@ -214,6 +214,15 @@ module nks_cae_line #(
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      assert (!running || bp_pos < bp_len);
+      assert (bp_len >= MIN_LEN);
+    end
+  end
+`endif
+
 `ifndef SYNTHESIS
 `ifndef FORMAL
   a_pos_in_period :

@@ -83,8 +83,22 @@ module nks_cae_queue #(
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      assert (32'(count) <= DEPTH);
+      assert (PTR_W'(32'(read_ptr) + 32'(count)) == write_ptr);
+      assert (!in_ready || count != COUNT_W'(DEPTH));
+      assert (!pop || count != '0);
+    end
+  end
+`endif
+
 `ifndef SYNTHESIS
 `ifndef FORMAL
+  a_ready_when_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> count != COUNT_W'(DEPTH));
+
   a_depth_power_of_two :
   assert property (@(posedge clk) disable iff (!rst_n) (DEPTH & (DEPTH - 1)) == 0);
 

@@ -52,6 +52,16 @@ module nks_cae_region #(
     end
   end
 
+  // A start past the counter's range saturates, so the region never begins
+  function automatic logic [BP_W-1:0] to_cycles(logic [11:0] start);
+    logic [12+AU_SHIFT-1:0] wide;
+    wide = (12 + AU_SHIFT)'(start) << AU_SHIFT;
+    if (12 + AU_SHIFT > BP_W && (wide >> BP_W) != '0) begin
+      return '1;
+    end
+    return BP_W'(wide);
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_eff   <= '0;
@@ -60,7 +70,7 @@ module nks_cae_region #(
     end else if (capture) begin
       table_eff <= eff_in;
       for (int i = 0; i < ENTRIES; i++) begin
-        table_start[i] <= BP_W'(entry_start[i]) << AU_SHIFT;
+        table_start[i] <= to_cycles(entry_start[i]);
         table_data[i]  <= entry_data[i];
       end
     end
@@ -93,11 +103,11 @@ module nks_cae_region #(
 
   // First segment of a period, from the table being captured
   always_comb begin
-    first_start = BP_W'(entry_start[0]) << AU_SHIFT;
+    first_start = to_cycles(entry_start[0]);
     first_end = len;
     if (ENTRIES > 1) begin
-      if (eff_in[1 % ENTRIES] && (BP_W'(entry_start[1 % ENTRIES]) << AU_SHIFT) < len) begin
-        first_end = BP_W'(entry_start[1 % ENTRIES]) << AU_SHIFT;
+      if (eff_in[1 % ENTRIES] && to_cycles(entry_start[1 % ENTRIES]) < len) begin
+        first_end = to_cycles(entry_start[1 % ENTRIES]);
       end
     end
     first_now = eff_in[0] && first_start <= BP_W'(1);
@@ -141,8 +151,73 @@ module nks_cae_region #(
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  // The tracker's state against the captured table: the region in force is
+  // the last one that has started, and left reaches its end. Synthesis drops
+  // this logic, which only the checks read.
+  logic [BP_W-1:0] index_end;
+  logic [BP_W-1:0] first_from;
+  logic            table_sorted;
+
+  always_comb begin
+    index_end = len;
+    if (32'(index) + 1 < ENTRIES && table_eff[after_index_of(index)] && table_start[after_index_of(index)] < len) begin
+      index_end = table_start[after_index_of(index)];
+    end
+    first_from = (table_eff[0] && table_start[0] < len) ? table_start[0] : len;
+    table_sorted = 1'b1;
+    for (int i = 1; i < ENTRIES; i++) begin
+      if (table_eff[i] && table_start[i] != '1 && (!table_eff[i-1] || table_start[i] <= table_start[i-1])) begin
+        table_sorted = 1'b0;
+      end
+    end
+  end
+
+  function automatic logic [IDX_W-1:0] after_index_of(logic [IDX_W-1:0] at);
+    return IDX_W'(32'(at) + 1);
+  endfunction
+
+  logic unused_checks;
+
+  assign unused_checks = ^{index_end, first_from, table_sorted};
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      assert (table_sorted);
+      assert (32'(index) < ENTRIES);
+      assert (running || !in_region);
+      if (running && !capture) begin
+        assert (left != '0);
+        assert (32'(left) + 32'(pos) <= 32'(len));
+        if (in_region) begin
+          assert (table_eff[index] && table_start[index] < len && table_start[index] <= pos);
+          assert (32'(pos) + 32'(left) == 32'(index_end));
+        end else begin
+          assert (32'(pos) + 32'(left) == 32'(first_from));
+          assert (first_from > BP_W'(1));
+        end
+      end
+    end
+  end
+`endif
+
 `ifndef SYNTHESIS
 `ifndef FORMAL
+  a_table_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) table_sorted);
+
+  a_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(index) < ENTRIES);
+
+  a_region_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && !capture && in_region |-> table_eff[index] && table_start[index] <= pos &&
+      32'(pos) + 32'(left) == 32'(index_end));
+
+  a_before_first_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && !capture && !in_region |-> 32'(pos) + 32'(left) == 32'(first_from) && first_from > BP_W'(1));
+
   a_left_to_period_end :
   assert property (@(posedge clk) disable iff (!rst_n) running && !capture |-> 32'(left) + 32'(pos) <= 32'(len));
 

@@ -1,0 +1,24 @@
+// Two-flop synchronizer for the proofs, the common cell without its concurrent assertion.
+module nks_sync_cell #(
+    parameter int unsigned WIDTH = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [WIDTH-1:0] async_in,
+    output logic [WIDTH-1:0] sync_out
+);
+
+  logic [WIDTH-1:0] meta;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta     <= RESET_VALUE;
+      sync_out <= RESET_VALUE;
+    end else begin
+      meta     <= async_in;
+      sync_out <= meta;
+    end
+  end
+
+endmodule
