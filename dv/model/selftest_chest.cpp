@@ -1,0 +1,554 @@
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "nks_model.h"
+#include "nks_model_chest.h"
+#include "tx_selftest.h"
+
+using namespace nks;
+using namespace nks::chest;
+using nks::selftest::Checker;
+using nks::selftest::Random;
+
+namespace {
+
+using Complex = std::complex<double>;
+
+// SCENE
+
+struct Scene {
+  std::string name;
+  Band band = Band::mhz30;
+  bool sound = false;
+  bool robo = false;
+  int fc_gi = 756;
+  int gi = 556;
+  int symbols = 4;
+  int sco_q = 0;                  // 2^-24 samples a sample
+  std::vector<Complex> channel;   // per carrier, 1.0 is unity gain
+  std::vector<bool> erased;       // per payload symbol
+  double sat_limit = 0;           // clip level of the synthesized samples
+};
+
+struct Frame {
+  CarrierMask mask;
+  ToneMap map;
+  Bits fc_item;
+  std::vector<std::vector<Cint>> points;  // mapper points, FC symbol first
+  std::vector<int> offsets;               // sample_offset, FC symbol first
+  std::vector<double> delays;             // true delay at the window centre
+  double preamble_delay = 0;
+};
+
+// Sync's slip of a window from the predicted drift q * (W - F).
+int slip(int64_t q, int64_t distance) {
+  return int(saturate((q * distance + (int64_t(1) << 23)) >> 24, 8));
+}
+
+Frame build_frame(const Scene &scene, Random &random) {
+  Frame frame;
+  frame.mask.band = scene.band;
+  const int last = scene.band == Band::mhz50 ? kLastCarrier50 : kLastCarrier30;
+  for (int k = 0; k < kCarriers; ++k) {
+    const bool notch = (k >= 300 && k < 340) || (k > kFirstCarrier && random.below(40) == 0);
+    frame.mask.notched[k] = notch ? 1 : 0;
+  }
+  for (int k = kFirstCarrier; k <= last; ++k) {
+    const uint32_t draw = random.below(20);
+    frame.map.code[k] = uint8_t(draw == 0 ? 0 : draw == 1 ? 11 : 1 + random.below(8));
+  }
+
+  FcFields fields;
+  fields.type = scene.sound ? FrameType::sound : FrameType::data;
+  fields.band = scene.band;
+  fields.gi = scene.gi;
+  fields.symbols = scene.symbols;
+  fields.frame_id = 5;
+  fields.host = uint32_t(random.next());
+  const Bits block = fc_block(fields);
+  const Loading fc_loading = qpsk_loading(frame.mask);
+  frame.fc_item = fc_item(block, int(fc_loading.carrier.size()));
+
+  Loading loading = scene.sound ? sound_loading(frame.mask)
+                    : scene.robo ? qpsk_loading(frame.mask)
+                                 : payload_loading(frame.map, frame.mask);
+  Bits payload(size_t(loading.total) * scene.symbols);
+  for (auto &bit : payload) bit = uint8_t(random.bit());
+  frame.points = map_frame(frame.fc_item, payload, fc_loading, loading, scene.symbols);
+
+  // Windows relative to F, and the slips sync would give them.
+  const int64_t q = scene.sco_q;
+  const double slope = double(q) / 16777216.0;
+  frame.preamble_delay = slope * 2560.0;
+  int64_t start = 4872 + scene.fc_gi;
+  for (int s = 0; s <= scene.symbols; ++s) {
+    if (s == 1) start += 4096 + scene.gi;
+    if (s > 1) start += 4096 + scene.gi;
+    const int offset = slip(q, start);
+    frame.offsets.push_back(offset);
+    frame.delays.push_back(slope * double(start + 2048) - offset);
+  }
+  return frame;
+}
+
+// SYNTHESIS
+
+std::vector<Complex> inverse_dft(std::vector<Complex> spectrum) {
+  for (auto &v : spectrum) v = std::conj(v);
+  nks::selftest::fft_double(spectrum);
+  for (auto &v : spectrum) v = std::conj(v);
+  return spectrum;
+}
+
+// The FFT's output for a window holding `points` through the channel with
+// `delay` samples and the 496-sample turn of the receiver's window.
+FftOut window_block(const Scene &scene, const std::vector<Cint> &points, double delay,
+                    const SymToken &token, int &clipped) {
+  std::vector<Complex> spectrum(kFftSize);
+  for (int k = 1; k < kCarriers; ++k) {
+    const double turn = -2.0 * M_PI * k * (delay + kRolloff) / kFftSize;
+    spectrum[k] = Complex(points[k].re, points[k].im) * scene.channel[k] * std::polar(1.0, turn);
+  }
+  const std::vector<Complex> time = inverse_dft(spectrum);
+  FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), -4};
+  for (int t = 0; t < kFftSize; ++t) {
+    double u = 2.0 * time[t].real() / 64.0;
+    if (std::fabs(u) > scene.sat_limit) {
+      ++clipped;
+      u = u > 0 ? scene.sat_limit : -scene.sat_limit;
+    }
+    in.x[t] = {int32_t(std::lround(u)), 0};
+  }
+  const FftBlock out = fft(in);
+  return FftOut{token, out.exponent, out.x};
+}
+
+// The preamble block of the receive chapter for a SYNCP through the channel.
+FftOut preamble_block(const Scene &scene, double delay, const SymToken &token) {
+  FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), -4};
+  std::vector<double> period(kShortSymbol);
+  for (int i = 0; i < kShortSymbol; ++i) {
+    Complex sum = 0;
+    for (int m = 10; m <= 153; ++m) {
+      const int k = 8 * m;
+      const double angle = reference_phase(k) * M_PI / 4.0 + 2.0 * M_PI * m * (i + 256) / 512.0 -
+                           2.0 * M_PI * k * delay / kFftSize;
+      sum += 256.0 * std::sqrt(8.0) * scene.channel[k] * std::polar(1.0, angle);
+    }
+    period[i] = sum.real();
+  }
+  for (int t = 0; t < kFftSize; ++t) {
+    in.x[t] = {int32_t(std::lround(period[(t + token.gi + 264) % kShortSymbol])), 0};
+  }
+  const FftBlock out = fft(in);
+  return FftOut{token, out.exponent, out.x};
+}
+
+// DOUBLE-PRECISION CHAPTER
+
+// The estimator's arithmetic without rounding: exact turns, an exact
+// reciprocal and the real loop update. It starts from the same FFT bins.
+class DoubleChest {
+ public:
+  void preamble(const FftOut &block, int sco_q) {
+    slope_ = double(sco_q) / 16777216.0;
+    for (int m = 10; m <= 153; ++m) {
+      const Complex y = bin(block, 8 * m) *
+                        std::polar(1.0, -2.0 * M_PI * m * (block.token.gi - 504) / 512.0);
+      hp_[m] = y / (std::sqrt(8.0) * phase(8 * m));
+    }
+  }
+
+  bool interpolated(int k, Band band, Complex &h) const {
+    if (k < 80) {
+      h = hp_[10];
+    } else if (k <= 1224) {
+      const int m = k / 8;
+      const int r = k % 8;
+      h = r == 0 ? hp_[m] : ((8.0 - r) * hp_[m] + double(r) * hp_[m + 1]) / 8.0;
+    } else if (band == Band::mhz30 && k <= kLastCarrier30) {
+      h = hp_[153];
+    } else {
+      return false;
+    }
+    return true;
+  }
+
+  std::vector<Complex> fc(const FftOut &block, const std::vector<int> &carriers) {
+    drift_ = slope_ * (4360 + block.token.gi);
+    fc_rotated_ = ramp(block);
+    std::vector<Complex> z;
+    for (int k : carriers) {
+      Complex h;
+      z.push_back(interpolated(k, block.token.band, h) ? 2048.0 * fc_rotated_[k] / (h * phase(k))
+                                                        : Complex(0, 0));
+    }
+    return z;
+  }
+
+  void refine(const Bits &item, const std::vector<int> &carriers, Band band) {
+    channel_.assign(kCarriers, Complex(0, 0));
+    for (size_t i = 0; i < carriers.size(); ++i) {
+      const int k = carriers[i];
+      const int bit_i = item[2 * i];
+      const int bit_q = item[2 * i + 1];
+      const Complex x = Complex(bit_i ? 1 : -1, bit_q ? 1 : -1) / std::sqrt(2.0) * phase(k);
+      const Complex hf = fc_rotated_[k] / x;
+      Complex hi;
+      channel_[k] = interpolated(k, band, hi) ? 0.5 * (hi + hf) : hf;
+    }
+  }
+
+  std::vector<Complex> payload(const FftOut &block, const std::vector<int> &carriers,
+                               const std::vector<uint8_t> &codes) {
+    drift_ += slope_ * (4096 + block.token.gi);
+    const std::vector<Complex> rotated = ramp(block);
+    std::vector<Complex> z;
+    for (int k : carriers) z.push_back(2048.0 * rotated[k] / (channel_[k] * phase(k)));
+    if (!block.token.erased) track(block, carriers, codes, z);
+    return z;
+  }
+
+  Complex channel(int k) const { return channel_[k]; }
+
+ private:
+  static Complex bin(const FftOut &block, int k) {
+    return Complex(block.bins[k].re, block.bins[k].im) * std::ldexp(1.0, block.exponent);
+  }
+  static Complex phase(int k) { return std::polar(1.0, reference_phase(k) * M_PI / 4.0); }
+
+  std::vector<Complex> ramp(const FftOut &block) const {
+    const double tau = drift_ - block.token.sample_offset + kRolloff;
+    std::vector<Complex> out(kCarriers);
+    for (int k = 0; k < kCarriers; ++k) {
+      out[k] = bin(block, k) * std::polar(1.0, 2.0 * M_PI * k * tau / kFftSize);
+    }
+    return out;
+  }
+
+  void track(const FftOut &block, const std::vector<int> &carriers,
+             const std::vector<uint8_t> &codes, const std::vector<Complex> &z) {
+    static const double energy[9] = {0, 1, 2, 6, 10, 42, 170, 682, 2730};
+    static const int bits_i[9] = {1, 1, 1, 2, 2, 3, 4, 5, 6};
+    static const int bits_q[9] = {0, 0, 1, 1, 2, 3, 4, 5, 6};
+    double sum = 0;
+    for (size_t i = 0; i < carriers.size(); ++i) {
+      int code = codes[i];
+      if (block.token.robo != Robo::off) code = 2;
+      else if (block.token.kind == SymKind::sound || code == 0 || code > 8) code = 1;
+      const double scale = std::sqrt(energy[code]) / 2048.0;
+      const double u_i = z[i].real() * scale;
+      const double u_q = z[i].imag() * scale;
+      auto decide = [](double u, int bits) {
+        if (bits == 0) return 0.0;
+        const double limit = std::ldexp(1.0, bits) - 1;
+        return std::min(limit, std::max(-limit, 2.0 * std::floor(u / 2.0) + 1.0));
+      };
+      const double n_i = decide(u_i, bits_i[code]);
+      const double n_q = decide(u_q, bits_q[code]);
+      sum += carriers[i] * 256.0 * (u_q * n_i - u_i * n_q) / energy[code];
+    }
+    const double b = std::ldexp(1.0, block.token.band == Band::mhz50 ? 31 : 29);
+    drift_ -= sum / (2.0 * M_PI) * 8.0 / b;
+    slope_ -= sum / (2.0 * M_PI) / 4096.0 / b;
+  }
+
+  std::array<Complex, 154> hp_{};
+  std::vector<Complex> fc_rotated_;
+  std::vector<Complex> channel_;
+  double slope_ = 0;
+  double drift_ = 0;
+};
+
+// RUN
+
+struct Result {
+  double worst_excess = -1e9;   // largest error minus the bound, LSBs
+  double rms_vs_sent = 0;       // RMS distance to the sent point, LSBs
+  std::vector<double> mean_turn;  // per symbol, radians against the sent points
+  int last_offset = 0;
+};
+
+double decoded_snr(uint32_t weight) {
+  return (16.0 + (weight & 15)) * std::ldexp(1.0, int(weight >> 4)) / 128.0;
+}
+
+Result run_scene(const Scene &scene, Random &random, Checker &checker) {
+  const Frame frame = build_frame(scene, random);
+  ChannelEstimator unit;
+  DoubleChest reference;
+  unit.set_mask(frame.mask);
+  const int slot = 3;
+  unit.set_map(slot, frame.map);
+
+  SymToken token;
+  token.frame_id = 5;
+  token.kind = SymKind::preamble;
+  token.gi = scene.fc_gi;
+  const FftOut pre = preamble_block(scene, frame.preamble_delay, token);
+  unit.sco(scene.sco_q);
+  reference.preamble(pre, scene.sco_q);
+  unit.fft_block(pre);
+
+  CarrierMask fc_mask = frame.mask;
+  fc_mask.band = Band::mhz30;
+  const std::vector<int> fc_carriers = used_carriers(fc_mask);
+  const std::vector<int> carriers = used_carriers(frame.mask);
+
+  int clipped = 0;
+  std::vector<FftOut> blocks;
+  for (int s = 0; s <= scene.symbols; ++s) {
+    SymToken t;
+    t.frame_id = 5;
+    t.kind = s == 0 ? SymKind::fc : scene.sound ? SymKind::sound : SymKind::payload;
+    t.sym_idx = s == 0 ? 0 : s - 1;
+    t.map_slot = s == 0 ? 0 : slot;
+    t.robo = s == 0 || !scene.robo ? Robo::off : Robo::standard;
+    t.band = s == 0 ? Band::mhz30 : scene.band;
+    t.gi = s == 0 ? scene.fc_gi : scene.gi;
+    t.last = s == scene.symbols;
+    t.erased = s > 0 && s - 1 < int(scene.erased.size()) && scene.erased[s - 1];
+    t.sample_offset = frame.offsets[s];
+    blocks.push_back(window_block(scene, frame.points[s], frame.delays[s], t, clipped));
+  }
+  checker.check(clipped < 4 * (scene.symbols + 1), scene.name + ": synthesized samples rarely clip");
+
+  // Arrival order: FC, payload 0, then the frame information and item.
+  unit.fft_block(blocks[0]);
+  if (scene.symbols > 0) unit.fft_block(blocks[1]);
+  checker.check(unit.outputs.size() == 1, scene.name + ": payload waits for the refinement");
+  unit.frame_info(5, scene.band, false);
+  checker.check(unit.outputs.size() == 1, scene.name + ": refinement waits for its item");
+  unit.reencode(5, frame.fc_item);
+  for (int s = 2; s <= scene.symbols; ++s) unit.fft_block(blocks[s]);
+  checker.check(unit.idle(), scene.name + ": every bank released");
+  checker.check(unit.outputs.size() == size_t(scene.symbols + 1), scene.name + ": one output per symbol");
+  if (unit.outputs.size() != size_t(scene.symbols + 1)) return {};
+
+  Result result;
+  double sent_error = 0;
+  long sent_count = 0;
+  std::vector<Complex> fc_z = reference.fc(blocks[0], fc_carriers);
+  reference.refine(frame.fc_item, carriers, scene.band);
+  PnGenerator pn;
+  for (int s = 0; s <= scene.symbols; ++s) {
+    const SymbolOut &out = unit.outputs[s];
+    const std::vector<int> &list = s == 0 ? fc_carriers : carriers;
+    checker.check(out.token == blocks[s].token, scene.name + ": token of symbol " + std::to_string(s));
+    checker.check(out.beats.size() == list.size(), scene.name + ": one beat per used carrier");
+    if (out.beats.size() != list.size()) continue;
+    std::vector<uint8_t> codes;
+    for (int k : list) codes.push_back(frame.map.code[k]);
+    const std::vector<Complex> z = s == 0 ? fc_z : reference.payload(blocks[s], list, codes);
+
+    Complex turn_sum = 0;
+    for (size_t i = 0; i < list.size(); ++i) {
+      const int k = list[i];
+      const Beat &beat = out.beats[i];
+      checker.check(beat.carrier == k && beat.last == (i + 1 == list.size()),
+                    scene.name + ": carrier order and last");
+      const uint8_t code = s == 0 || scene.robo ? 2 : scene.sound ? 0 : frame.map.code[k];
+      checker.check(beat.code == code, scene.name + ": code of carrier " + std::to_string(k));
+
+      // Accuracy against the double-precision chapter.
+      Complex h;
+      const bool has = s == 0 ? reference.interpolated(k, Band::mhz30, h) : true;
+      if (s > 0) h = reference.channel(k);
+      const double magnitude = std::abs(h) / std::ldexp(1.0, blocks[s].exponent);
+      if (has && magnitude >= 256.0) {
+        const double bound = 2.0 + std::abs(z[i]) / 400.0;
+        const double excess = std::max(std::fabs(beat.point_i - z[i].real()),
+                                       std::fabs(beat.point_q - z[i].imag())) - bound;
+        result.worst_excess = std::max(result.worst_excess, excess);
+        checker.check(excess <= 0, scene.name + ": symbol " + std::to_string(s) + " carrier " +
+                                       std::to_string(k) + " within the bound (" +
+                                       std::to_string(beat.point_i) + "," + std::to_string(beat.point_q) +
+                                       " against " + std::to_string(z[i].real()) + "," +
+                                       std::to_string(z[i].imag()) + ")");
+      }
+      if (!has) {
+        checker.check(beat.point_i == 0 && beat.point_q == 0 && beat.weight == 0,
+                      scene.name + ": FC-only carrier has no information");
+        continue;
+      }
+
+      // Distance to the point that was sent, 2,048 for 1.0.
+      const Cint point = frame.points[s][k];
+      const Complex sent = Complex(point.re, point.im) / 4.0 / std::polar(1.0, reference_phase(k) * M_PI / 4.0);
+      const Complex got(beat.point_i, beat.point_q);
+      sent_error += std::norm(got - sent);
+      ++sent_count;
+      if (std::abs(sent) > 0) turn_sum += got / sent * std::norm(sent);
+
+      // FC weights rank the carriers by |Hi|^2 against the preamble power.
+      if (s == 0 && magnitude >= 256.0) {
+        double preamble_power = 0;
+        for (int m = 10; m <= 153; ++m) {
+          Complex hm;
+          reference.interpolated(8 * m, Band::mhz30, hm);
+          preamble_power += std::norm(hm);
+        }
+        const double snr = 512.0 * std::norm(h) / preamble_power;
+        checker.check(std::fabs(10 * std::log10(decoded_snr(beat.weight) / snr)) <= 1.0,
+                      scene.name + ": FC weight within 1 dB on carrier " + std::to_string(k));
+      }
+    }
+    result.mean_turn.push_back(std::arg(turn_sum));
+
+    if (s > 0) {
+      checker.check(out.token.erased == blocks[s].token.erased, scene.name + ": erased flag kept");
+    }
+    if (scene.sound && s > 0) {
+      if (s == 1) pn.reset();
+      checker.check(out.sound.size() == list.size(), scene.name + ": one sound error per carrier");
+      for (size_t i = 0; i < out.sound.size() && i < list.size(); ++i) {
+        const int expected = pn.next() ? 2048 : -2048;
+        const Beat &beat = out.beats[i];
+        checker.check((beat.point_i > 0) == (expected > 0),
+                      scene.name + ": PN fill matches the point on carrier " + std::to_string(list[i]));
+        const double energy = std::pow(beat.point_i - expected, 2) + std::pow(beat.point_q, 2);
+        const uint8_t error = out.sound[i].error;
+        bool consistent;
+        if (energy < 16) consistent = error == 0;
+        else if (error == 0xff) consistent = energy >= 65536.0 * 31.0;
+        else {
+          const double low = (16 + (error & 15)) * std::ldexp(1.0, error >> 4);
+          consistent = energy >= low && energy < low + std::ldexp(1.0, error >> 4);
+        }
+        checker.check(consistent && out.sound[i].carrier == list[i],
+                      scene.name + ": sound error of carrier " + std::to_string(list[i]));
+      }
+    }
+  }
+  result.last_offset = frame.offsets.back();
+  result.rms_vs_sent = sent_count ? std::sqrt(sent_error / sent_count / 2.0) : 0;
+  std::printf("  %s: worst excess %.2f LSB, RMS to the sent points %.2f LSB, offsets", scene.name.c_str(),
+              result.worst_excess, result.rms_vs_sent);
+  for (int o : frame.offsets) std::printf(" %d", o);
+  std::printf("\n");
+  return result;
+}
+
+// CHECKS
+
+void check_arithmetic(Checker &checker) {
+  checker.check(rh(5, 1) == 3 && rh(-5, 1) == -2 && rh(7, 0) == 7 && rh(-6, 2) == -1,
+                "Rh rounds halves up");
+  const Float5 a = float5(1);
+  const Float5 b = float5(100);
+  checker.check(a.f == 16 && a.x == -4 && b.f == 25 && b.x == 2 && float5(0).zero(), "F examples");
+  const Cint r0 = ramp_entry(0);
+  const Cint r1 = ramp_entry(1024);
+  const Cint r2 = ramp_entry(512);
+  checker.check(r0.re == 16384 && r0.im == 0 && r1.re == 0 && r1.im == 16384 && r2.re == 11585 &&
+                    r2.im == 11585,
+                "ramp table corners");
+  bool table = true;
+  for (int a2 = 0; a2 < 4096; ++a2) {
+    const Cint t = ramp_entry(a2);
+    table &= t.re == std::lround(16384 * std::cos(2 * M_PI * a2 / 4096)) &&
+             t.im == std::lround(16384 * std::sin(2 * M_PI * a2 / 4096));
+  }
+  checker.check(table, "ramp table by symmetry equals the formula");
+
+  // The reciprocal against 1/G, within 2^-12 relative.
+  Random random(7);
+  bool close = true;
+  bool range = true;
+  for (int n = 0; n < 20000; ++n) {
+    const int bits = 1 + int(random.below(17));
+    const Cint g{int32_t(random.below(1u << bits)) - (1 << (bits - 1)),
+                 int32_t(random.below(1u << bits)) - (1 << (bits - 1))};
+    if (g.re == 0 && g.im == 0) continue;
+    const Coefficient c = reciprocal(g);
+    const Complex exact = 1.0 / Complex(g.re, g.im);
+    const Complex got = Complex(c.cr, c.ci) * std::ldexp(1.0, -(c.h + 14));
+    close &= std::abs(got - exact) <= std::abs(exact) * std::ldexp(1.0, -12);
+    const double size = std::abs(Complex(c.cr, c.ci));
+    range &= size >= 11585 - 2 && size <= 23170 + 2;
+  }
+  checker.check(close, "reciprocal within 2^-12 of 1/G");
+  checker.check(range, "coefficient magnitude between 11,585 and 23,170");
+
+  checker.check(snr_weight(Float5{16, 0}, Float5{16, 0}, 0) == 0x30 &&
+                    snr_weight(Float5{16, 0}, Float5{16, 0}, 9) == 0xc0 &&
+                    snr_weight(Float5{}, Float5{16, 0}, 0) == 0 &&
+                    snr_weight(Float5{16, 0}, Float5{}, 0) == 0xff &&
+                    snr_weight(Float5{16, 0}, Float5{16, 8}, 0) == 0x01 &&
+                    snr_weight(Float5{16, 20}, Float5{16, 0}, 0) == 0xff,
+                "weight examples");
+}
+
+std::vector<Complex> flat_channel() { return std::vector<Complex>(kCarriers, Complex(1.0, 0.0)); }
+
+std::vector<Complex> smooth_channel(Random &random) {
+  std::vector<Complex> channel(kCarriers);
+  const double period = 300.0 + random.below(600);
+  const double start = random.uniform() * 2 * M_PI;
+  const double delay = 5.0 + random.below(30);
+  const double phase = random.uniform() * 2 * M_PI;
+  for (int k = 0; k < kCarriers; ++k) {
+    const double level = 1.15 + 0.15 * std::cos(2 * M_PI * k / period + start);
+    channel[k] = std::polar(level, phase - 2 * M_PI * k * delay / kFftSize);
+  }
+  return channel;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  const uint64_t seed = nks::selftest::seed_from_args(argc, argv);
+  Random random(seed);
+  Checker checker("selftest_chest");
+  check_arithmetic(checker);
+
+  Scene flat;
+  flat.name = "flat";
+  flat.channel = flat_channel();
+  flat.sat_limit = 32767;
+  const Result flat_result = run_scene(flat, random, checker);
+  // The FFT's 1.5 LSB RMS on a unity bin of 256 is 8.5 LSB a rail at 2,048.
+  checker.check(flat_result.rms_vs_sent < 8.5, "flat: close to the sent points");
+
+  Scene known = flat;
+  known.name = "channel";
+  known.channel = smooth_channel(random);
+  known.fc_gi = 556 + int(random.below(400));
+  known.gi = 556 + int(random.below(2000));
+  known.robo = random.bit();
+  run_scene(known, random, checker);
+
+  Scene wide = flat;
+  wide.name = "50 MHz";
+  wide.band = Band::mhz50;
+  wide.channel = smooth_channel(random);
+  for (auto &h : wide.channel) h *= 0.9;
+  run_scene(wide, random, checker);
+
+  // Two or more slips over the frame must not turn the points (DR-01).
+  Scene sco = flat;
+  sco.name = "slips";
+  sco.symbols = 6;
+  sco.sco_q = (random.bit() ? 1 : -1) * int(2400 + random.below(200));
+  sco.erased = {false, false, true};
+  const Result slip_result = run_scene(sco, random, checker);
+  checker.check(std::abs(slip_result.last_offset) >= 2, "slips: at least two slips by the last symbol");
+  double jump = 0;
+  for (size_t s = 2; s < slip_result.mean_turn.size(); ++s) {
+    jump = std::max(jump, std::fabs(std::remainder(slip_result.mean_turn[s] - slip_result.mean_turn[s - 1], 2 * M_PI)));
+  }
+  checker.check(slip_result.mean_turn.size() == size_t(sco.symbols + 1) && jump < 0.01,
+                "slips: no phase jump between payload symbols (" + std::to_string(jump) + " rad)");
+
+  Scene sound = flat;
+  sound.name = "sound";
+  sound.sound = true;
+  sound.symbols = 3;
+  sound.channel = smooth_channel(random);
+  run_scene(sound, random, checker);
+
+  return checker.finish();
+}
