@@ -27,7 +27,8 @@ struct Scene {
   int fc_gi = 756;
   int gi = 556;
   int symbols = 4;
-  int sco_q = 0;                  // 2^-24 samples a sample
+  int sco_q = 0;                  // 2^-24 samples a sample, as sync gives it
+  int true_q = 0;                 // the channel's own offset
   std::vector<Complex> channel;   // per carrier, 1.0 is unity gain
   std::vector<bool> erased;       // per payload symbol
   double sat_limit = 0;           // clip level of the synthesized samples
@@ -81,7 +82,7 @@ Frame build_frame(const Scene &scene, Random &random) {
 
   // Windows relative to F, and the slips sync would give them.
   const int64_t q = scene.sco_q;
-  const double slope = double(q) / 16777216.0;
+  const double slope = double(scene.true_q) / 16777216.0;
   frame.preamble_delay = slope * 2560.0;
   int64_t start = 4872 + scene.fc_gi;
   for (int s = 0; s <= scene.symbols; ++s) {
@@ -269,6 +270,7 @@ struct Result {
   double worst_excess = -1e9;   // largest error minus the bound, LSBs
   double rms_vs_sent = 0;       // RMS distance to the sent point, LSBs
   std::vector<double> mean_turn;  // per symbol, radians against the sent points
+  std::vector<double> residual;   // per symbol, timing error in samples from the phase slope
   int last_offset = 0;
 };
 
@@ -345,6 +347,8 @@ Result run_scene(const Scene &scene, Random &random, Checker &checker) {
     const std::vector<Complex> z = s == 0 ? fc_z : reference.payload(blocks[s], list, codes);
 
     Complex turn_sum = 0;
+    double slope_num = 0;
+    double slope_den = 0;
     for (size_t i = 0; i < list.size(); ++i) {
       const int k = list[i];
       const Beat &beat = out.beats[i];
@@ -381,7 +385,11 @@ Result run_scene(const Scene &scene, Random &random, Checker &checker) {
       const Complex got(beat.point_i, beat.point_q);
       sent_error += std::norm(got - sent);
       ++sent_count;
-      if (std::abs(sent) > 0) turn_sum += got / sent * std::norm(sent);
+      if (std::abs(sent) > 0) {
+        turn_sum += got / sent * std::norm(sent);
+        slope_num += k * std::arg(got / sent) * std::norm(sent);
+        slope_den += double(k) * k * std::norm(sent);
+      }
 
       // FC weights rank the carriers by |Hi|^2 against the preamble power.
       if (s == 0 && magnitude >= 256.0) {
@@ -397,6 +405,7 @@ Result run_scene(const Scene &scene, Random &random, Checker &checker) {
       }
     }
     result.mean_turn.push_back(std::arg(turn_sum));
+    result.residual.push_back(slope_den > 0 ? -slope_num / slope_den * kFftSize / (2 * M_PI) : 0);
 
     if (s > 0) {
       checker.check(out.token.erased == blocks[s].token.erased, scene.name + ": erased flag kept");
@@ -533,6 +542,7 @@ int main(int argc, char **argv) {
   sco.name = "slips";
   sco.symbols = 6;
   sco.sco_q = (random.bit() ? 1 : -1) * int(2400 + random.below(200));
+  sco.true_q = sco.sco_q;
   sco.erased = {false, false, true};
   const Result slip_result = run_scene(sco, random, checker);
   checker.check(std::abs(slip_result.last_offset) >= 2, "slips: at least two slips by the last symbol");
@@ -542,6 +552,26 @@ int main(int argc, char **argv) {
   }
   checker.check(slip_result.mean_turn.size() == size_t(sco.symbols + 1) && jump < 0.01,
                 "slips: no phase jump between payload symbols (" + std::to_string(jump) + " rad)");
+
+  // A slope estimate 10% short leaves a ramp that the loop must take out.
+  Scene loop = flat;
+  loop.name = "loop";
+  loop.robo = true;
+  loop.symbols = 10;
+  loop.true_q = (random.bit() ? 1 : -1) * 2500;
+  loop.sco_q = loop.true_q * 9 / 10;
+  const Result loop_result = run_scene(loop, random, checker);
+  if (loop_result.residual.size() == size_t(loop.symbols + 1)) {
+    double largest = 0;
+    for (double r : loop_result.residual) largest = std::max(largest, std::fabs(r));
+    std::printf("  loop: residual timing %.4f samples at payload 0, %.4f at the last, largest %.4f\n",
+                loop_result.residual[1], loop_result.residual.back(), largest);
+    checker.check(std::fabs(loop_result.residual.back()) < 0.5 * std::fabs(loop_result.residual[1]) &&
+                      largest < 0.15,
+                  "loop: the timing error stays small and halves by the last symbol");
+  } else {
+    checker.check(false, "loop: every symbol came out");
+  }
 
   Scene sound = flat;
   sound.name = "sound";
