@@ -139,27 +139,31 @@ in bits 15:4 of the real rail, with ``E_in = -4`` and token kind ``SYM_PRS``.
 Every other consumer of the FFT ignores blocks of kind ``SYM_PRS``.
 
 From the probe block's output the unit takes the bins ``k = 8m`` for ``m`` = 10
-to 153 (the SYNCP carriers). For each it forms the octant ``o`` of the bin
-value ``(a, b)`` = (``out_re``, ``out_im``):
+to 153 (the SYNCP carriers). Each bin ``(a, b)`` = (``out_re``, ``out_im``) is
+first brought to six bits a rail with its phase kept: with ``v = max(|a|, |b|)``
+and ``len(v)`` the number of bits of ``v`` (0 for 0), both rails are shifted
+right arithmetically by ``max(0, len(v) - 5)``, giving ``Y[m]``. Then
 
-#. ``base = 0``. If ``b < 0``, then ``(a, b) = (-a, -b)`` and ``base = 4``.
-#. If ``a <= 0``, then ``(a, b) = (b, -a)`` and ``base = base + 2``.
-#. ``o = base + 1`` if ``b >= a``, else ``o = base``.
+- ``A[m] = Y[m] conj(Y[m-1])`` for ``m`` = 11 to 153,
+- ``B[m] = A[m] conj(A[m-1])`` for ``m`` = 12 to 153,
 
-The negations are exact (17 bits). The reference-corrected octant is
-``z[m] = (o - phi[8m]) mod 8`` with ``phi`` from the modulation chapter, and
-
-- ``d1[m] = (z[m] - z[m-1]) mod 8`` for ``m`` = 11 to 153,
-- ``d2[m] = (d1[m] - d1[m-1]) mod 8`` for ``m`` = 12 to 153.
-
-Carrier ``m`` agrees when ``d2[m]`` is 7, 0 or 1. The second difference
-removes any linear phase, so the probe needs no timing. The probe passes when
-at least ``PROBE_PASS`` of the 142 carriers agree. Noise or a tone gives about
-53 agreeing carriers with a standard deviation of about 6, and a SYNCP gives
+both exact in integers, and with ``t = (phi[8m] - 2 phi[8m-8] + phi[8m-16])
+mod 8`` (``phi`` from the modulation chapter) carrier ``m`` agrees when the real
+part of ``B[m] exp(-j t pi / 4)`` is positive. Only its sign matters, so it is
+taken from ``Br``, ``Br + Bi``, ``Bi``, ``Bi - Br``, ``-Br``, ``-Br - Bi``,
+``-Bi`` or ``Br - Bi`` for ``t`` = 0 to 7. The second difference removes any
+linear phase, so the probe needs no timing. The probe passes when at least
+``PROBE_PASS`` of the 142 carriers agree. Noise or a tone gives about 71
+agreeing carriers with a standard deviation of about 6, and a SYNCP gives
 nearly all 142. The rule of at least a quarter of the preamble carriers is
 thus met with a large margin. Note that a SYNCP fragment of a few dozen
 samples also passes, so the probe relies on the correlation test to see a
 whole period.
+
+We first tried the octant of each bin instead of ``Y``. A window that turned
+the carriers by exactly two octants a step, with the phases close to an
+octant boundary, then failed a clean SYNCP (92 agreeing carriers, found by a
+seed sweep of ``rx_sync_frames``, now its run with seed 108).
 
 If the probe fails, the unit returns to search. If it passes and the
 detection is a PRS, the unit reports a PRS (see `Priority-resolution

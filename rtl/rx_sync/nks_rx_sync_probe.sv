@@ -38,97 +38,187 @@ module nks_rx_sync_probe #(
 
   localparam logic [3*TABLE_SIZE-1:0] SYNCP_PHASE = phase_table();
 
-  // ---------------------------------------------------------------------------
-  // OCTANTS
-  // ---------------------------------------------------------------------------
-  logic probe_block;
-  logic carrier_hit;
-  logic [8:0] carrier_m;
-  logic [7:0] carrier_index;
-  logic signed [FFT_W:0] rot_a0, rot_b0, rot_a1, rot_b1;
-  logic [2:0] octant;
-  logic [2:0] octant_store[NUM_M];
+  localparam int unsigned SMALL_W = 6;  // rails after normalization
+  localparam int unsigned CROSS_W = 2 * SMALL_W + 1;  // first-difference products
+  localparam int unsigned SECOND_W = 2 * CROSS_W + 1;  // second-difference products
 
-  logic unused_exponent;
+  // Second difference of the reference phase at m, in eighths of a turn
+  function automatic logic [2:0] phase_turn(logic [7:0] index);
+    logic [7:0] one_back;
+    logic [7:0] two_back;
+    one_back = index - 8'd1;
+    two_back = index - 8'd2;
+    return SYNCP_PHASE[3*index+:3] - 3'(2 * SYNCP_PHASE[3*one_back+:3]) + SYNCP_PHASE[3*two_back+:3];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CAPTURE AND NORMALIZATION
+  // ---------------------------------------------------------------------------
+  logic                        probe_block;
+  logic        [          8:0] carrier_m;
+  logic                        carrier_hit;
+  logic                        hit_reg;
+  logic        [          7:0] index_reg;
+  logic signed [    FFT_W-1:0] re_reg;
+  logic signed [    FFT_W-1:0] im_reg;
+  logic        [      FFT_W:0] magnitude;
+  logic        [          4:0] shift;
+  logic signed [    FFT_W-1:0] re_shifted;
+  logic signed [    FFT_W-1:0] im_shifted;
+  logic        [2*SMALL_W-1:0] carrier_store   [NUM_M];  // {re, im} of each SYNCP carrier
+
+  logic                        unused_exponent;
   assign unused_exponent = ^fft_out_tok.exponent;
 
   assign probe_block = fft_out_tok.sym.kind == nks_pkg::SYM_PRS && !fft_out_tok.inverse;
   assign carrier_m = fft_out_bin[nks_pkg::FFT_LOG2-1:3];
-  assign carrier_index = (carrier_m >= 9'(FIRST_M) && carrier_m <= 9'(LAST_M)) ?
-      8'(carrier_m - 9'(FIRST_M)) : 8'd0;
   assign carrier_hit = fft_out_valid && probe_block && fft_out_bin[2:0] == 3'd0 &&
       carrier_m >= 9'(FIRST_M) && carrier_m <= 9'(LAST_M);
 
-  always_comb begin
-    logic [2:0] base;
-    base   = 3'd0;
-    rot_a0 = (FFT_W + 1)'(fft_out_re);
-    rot_b0 = (FFT_W + 1)'(fft_out_im);
-    if (rot_b0 < 0) begin
-      rot_a0 = -rot_a0;
-      rot_b0 = -rot_b0;
-      base   = 3'd4;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_reg <= 1'b0;
+      index_reg <= '0;
+      re_reg <= '0;
+      im_reg <= '0;
+    end else begin
+      hit_reg <= carrier_hit;
+      if (carrier_hit) begin
+        index_reg <= 8'(carrier_m - 9'(FIRST_M));
+        re_reg <= fft_out_re;
+        im_reg <= fft_out_im;
+      end
     end
-    rot_a1 = rot_a0;
-    rot_b1 = rot_b0;
-    if (rot_a0 <= 0) begin
-      rot_a1 = rot_b0;
-      rot_b1 = -rot_a0;
-      base   = base + 3'd2;
-    end
-    octant = (rot_b1 >= rot_a1) ? base + 3'd1 : base;
   end
 
+  // Both rails shift by the same amount, so the phase survives in six bits.
+  always_comb begin
+    logic [FFT_W:0] abs_re;
+    logic [FFT_W:0] abs_im;
+    abs_re = re_reg[FFT_W-1] ? (FFT_W + 1)'(-re_reg) : (FFT_W + 1)'(re_reg);
+    abs_im = im_reg[FFT_W-1] ? (FFT_W + 1)'(-im_reg) : (FFT_W + 1)'(im_reg);
+    magnitude = (abs_re > abs_im) ? abs_re : abs_im;
+    shift = '0;
+    for (int b = SMALL_W - 1; b <= FFT_W; b++) begin
+      if (magnitude[b]) shift = 5'(b - SMALL_W + 2);
+    end
+  end
+
+  assign re_shifted = re_reg >>> shift;
+  assign im_shifted = im_reg >>> shift;
+
   always_ff @(posedge clk) begin
-    if (carrier_hit) begin
-      octant_store[carrier_index] <= octant - SYNCP_PHASE[3*carrier_index+:3];
+    if (hit_reg) begin
+      carrier_store[(index_reg<8'(NUM_M))?index_reg : 8'(NUM_M-1)] <= {
+        re_shifted[SMALL_W-1:0], im_shifted[SMALL_W-1:0]
+      };
     end
   end
 
   // ---------------------------------------------------------------------------
   // SECOND DIFFERENCES
   // ---------------------------------------------------------------------------
-  logic       counting;
-  logic [7:0] index;  // m - FIRST_M of the carrier being read
-  logic [2:0] z_prev;
-  logic [2:0] d1_prev;
-  logic [2:0] z_now;
-  logic [2:0] d1_now;
-  logic [2:0] d2_now;
-  logic [7:0] agree;
+  logic                       counting;
+  logic        [         7:0] index;  // m - FIRST_M of the carrier being read
+  logic signed [ SMALL_W-1:0] now_re;
+  logic signed [ SMALL_W-1:0] now_im;
+  logic signed [ SMALL_W-1:0] prev_re;
+  logic signed [ SMALL_W-1:0] prev_im;
+  logic signed [ CROSS_W-1:0] cross_re;  // A of the carrier read last cycle
+  logic signed [ CROSS_W-1:0] cross_im;
+  logic signed [ CROSS_W-1:0] cross_prev_re;
+  logic signed [ CROSS_W-1:0] cross_prev_im;
+  logic                       cross_valid;
+  logic        [         7:0] cross_index;
+  logic signed [SECOND_W-1:0] second_re;
+  logic signed [SECOND_W-1:0] second_im;
+  logic                       second_valid;
+  logic        [         2:0] second_turn;
+  logic signed [  SECOND_W:0] rotated;
+  logic                       second_last;
+  logic        [         7:0] agree;
 
-  assign z_now  = octant_store[(index<8'(NUM_M))?index : 8'(NUM_M-1)];
-  assign d1_now = z_now - z_prev;
-  assign d2_now = d1_now - d1_prev;
+  assign {now_re, now_im} = carrier_store[(index<8'(NUM_M))?index : 8'(NUM_M-1)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counting <= 1'b0;
       index <= '0;
-      z_prev <= '0;
-      d1_prev <= '0;
+      prev_re <= '0;
+      prev_im <= '0;
+      cross_re <= '0;
+      cross_im <= '0;
+      cross_prev_re <= '0;
+      cross_prev_im <= '0;
+      cross_valid <= 1'b0;
+      cross_index <= '0;
+      second_re <= '0;
+      second_im <= '0;
+      second_valid <= 1'b0;
+      second_last <= 1'b0;
+      second_turn <= '0;
+    end else begin
+      cross_valid  <= 1'b0;
+      second_valid <= 1'b0;
+      second_last  <= 1'b0;
+      if (fft_out_valid && probe_block && fft_out_last) begin
+        counting <= 1'b1;
+        index <= '0;
+      end else if (counting) begin
+        // A = Y(m) conj(Y(m-1))
+        prev_re <= now_re;
+        prev_im <= now_im;
+        cross_re <= CROSS_W'(now_re * prev_re) + CROSS_W'(now_im * prev_im);
+        cross_im <= CROSS_W'(now_im * prev_re) - CROSS_W'(now_re * prev_im);
+        cross_valid <= index >= 8'd1;
+        cross_index <= index;
+        index <= index + 1'b1;
+        if (index == 8'(NUM_M - 1)) counting <= 1'b0;
+      end
+
+      // B = A(m) conj(A(m-1))
+      if (cross_valid) begin
+        cross_prev_re <= cross_re;
+        cross_prev_im <= cross_im;
+        second_re <= SECOND_W'(cross_re * cross_prev_re) + SECOND_W'(cross_im * cross_prev_im);
+        second_im <= SECOND_W'(cross_im * cross_prev_re) - SECOND_W'(cross_re * cross_prev_im);
+        second_valid <= cross_index >= 8'd2;
+        second_last <= cross_index == 8'(NUM_M - 1);
+        second_turn <= phase_turn(cross_index);
+      end
+    end
+  end
+
+  // Real part of B turned back by the reference phase's second difference, up to a
+  // positive factor
+  always_comb begin
+    unique case (second_turn)
+      3'd0: rotated = (SECOND_W + 1)'(second_re);
+      3'd1: rotated = (SECOND_W + 1)'(second_re) + (SECOND_W + 1)'(second_im);
+      3'd2: rotated = (SECOND_W + 1)'(second_im);
+      3'd3: rotated = (SECOND_W + 1)'(second_im) - (SECOND_W + 1)'(second_re);
+      3'd4: rotated = -(SECOND_W + 1)'(second_re);
+      3'd5: rotated = -(SECOND_W + 1)'(second_re) - (SECOND_W + 1)'(second_im);
+      3'd6: rotated = -(SECOND_W + 1)'(second_im);
+      default: rotated = (SECOND_W + 1)'(second_re) - (SECOND_W + 1)'(second_im);
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       agree <= '0;
       result_valid <= 1'b0;
       result_pass <= 1'b0;
     end else begin
       result_valid <= 1'b0;
       if (fft_out_valid && probe_block && fft_out_last) begin
-        counting <= 1'b1;
-        index <= '0;
         agree <= '0;
-      end else if (counting) begin
-        z_prev  <= z_now;
-        d1_prev <= d1_now;
-        index   <= index + 1'b1;
-        if (index >= 8'd2 && (d2_now == 3'd7 || d2_now == 3'd0 || d2_now == 3'd1)) begin
-          agree <= agree + 1'b1;
-        end
-        if (index == 8'(NUM_M - 1)) begin
-          counting <= 1'b0;
-          result_valid <= 1'b1;
-          result_pass <= ((index >= 8'd2 && (d2_now == 3'd7 || d2_now == 3'd0 || d2_now == 3'd1))
-                          ? agree + 1'b1 : agree) >= 8'(PROBE_PASS);
-        end
+      end else if (second_valid && rotated > 0) begin
+        agree <= agree + 1'b1;
+      end
+      if (second_valid && second_last) begin
+        result_valid <= 1'b1;
+        result_pass  <= (rotated > 0 ? agree + 1'b1 : agree) >= 8'(PROBE_PASS);
       end
     end
   end
@@ -137,6 +227,12 @@ module nks_rx_sync_probe #(
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   a_no_probe_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n) counting |-> !(fft_out_valid && probe_block));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counting || cross_valid || second_valid |-> !(fft_out_valid && probe_block));
+
+  a_normalized :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_reg |-> re_shifted >= -(FFT_W'(32)) && re_shifted < FFT_W'(32) &&
+      im_shifted >= -(FFT_W'(32)) && im_shifted < FFT_W'(32));
 
 endmodule

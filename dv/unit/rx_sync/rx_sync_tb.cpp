@@ -74,20 +74,14 @@ int level_of(long long power) {
   return 2 * b + int((power >> (b - 1)) & 1);
 }
 
-int octant_of(long long a, long long b) {
-  int base = 0;
-  if (b < 0) {
-    a = -a;
-    b = -b;
-    base = 4;
-  }
-  if (a <= 0) {
-    long long t = a;
-    a = b;
-    b = -t;
-    base += 2;
-  }
-  return b >= a ? base + 1 : base;
+// Both rails shifted right by one amount so that the larger magnitude fits 5 bits
+void normalize(long long &a, long long &b) {
+  const long long magnitude = std::max(a < 0 ? -a : a, b < 0 ? -b : b);
+  int length = 0;
+  while ((magnitude >> length) != 0) ++length;
+  const int shift = std::max(0, length - 5);
+  a >>= shift;  // arithmetic, rounds down
+  b >>= shift;
 }
 
 int syncp_phase(int m) {
@@ -103,17 +97,23 @@ int probe_agree(const std::vector<int> &re) {
   for (int t = 0; t < 4096; ++t) in.x[t] = nks::Cint{re[t], 0};
   in.exponent = -4;
   const nks::FftBlock out = nks::fft(in);
-  std::vector<int> z(154, 0);
+  std::vector<long long> yr(154, 0), yi(154, 0), ar(154, 0), ai(154, 0);
   for (int m = 10; m <= 153; ++m) {
-    const int o = octant_of(out.x[8 * m].re, out.x[8 * m].im);
-    z[m] = ((o - syncp_phase(m)) % 8 + 8) % 8;
+    yr[m] = out.x[8 * m].re;
+    yi[m] = out.x[8 * m].im;
+    normalize(yr[m], yi[m]);
+  }
+  for (int m = 11; m <= 153; ++m) {
+    ar[m] = yr[m] * yr[m - 1] + yi[m] * yi[m - 1];
+    ai[m] = yi[m] * yr[m - 1] - yr[m] * yi[m - 1];
   }
   int agree = 0;
   for (int m = 12; m <= 153; ++m) {
-    const int d1 = ((z[m] - z[m - 1]) % 8 + 8) % 8;
-    const int d1p = ((z[m - 1] - z[m - 2]) % 8 + 8) % 8;
-    const int d2 = ((d1 - d1p) % 8 + 8) % 8;
-    if (d2 == 7 || d2 == 0 || d2 == 1) ++agree;
+    const long long br = ar[m] * ar[m - 1] + ai[m] * ai[m - 1];
+    const long long bi = ai[m] * ar[m - 1] - ar[m] * ai[m - 1];
+    const int turn = ((syncp_phase(m) - 2 * syncp_phase(m - 1) + syncp_phase(m - 2)) % 8 + 8) % 8;
+    const long long turned[8] = {br, br + bi, bi, bi - br, -br, -br - bi, -bi, br - bi};
+    if (turned[turn] > 0) ++agree;
   }
   return agree;
 }

@@ -10,7 +10,7 @@ rx_sync_frames_MODEL := yes
 rx_sync_frames_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_frames_RUNS  := "+seed=1 +scenario=0" "+seed=2 +scenario=0" "+seed=3 +scenario=0" \
                         "+seed=4 +scenario=0 +verilator+rand+reset+2 +verilator+seed+4" \
-                        "+seed=5 +scenario=0 +snr=10" "+seed=6 +scenario=0 +snr=10"
+                        "+seed=5 +scenario=0 +snr=10" "+seed=6 +scenario=0 +snr=10" "+seed=108 +scenario=0"
 
 UNIT_TESTS += rx_sync_tone
 rx_sync_tone_TOP   := nks_rx_sync_tb_top
