@@ -55,6 +55,10 @@ MODEL_SELFTESTS += selftest_chest
 selftest_chest_CPP := dv/model/selftest_chest.cpp
 selftest_chest_RUNS := +seed=1 +seed=2 +seed=3
 
+MODEL_SELFTESTS += selftest_sync
+selftest_sync_CPP := dv/model/selftest_sync.cpp
+selftest_sync_RUNS := +seed=1 +seed=2 +seed=3
+
 MODEL_TEST_DIR ?= build/model-tests
 MODEL_TEST_LIB ?= build/model/libnks_model.a
 

@@ -1,0 +1,175 @@
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "nks_model.h"
+#include "nks_model_chest.h"
+
+namespace nks::sync {
+
+// CONFIGURATION
+
+struct SyncConfig {
+  int fc_gi = 756;  // ROBO_GI
+  // Samples from detection to the first sample of the next search when the
+  // probe decides (failed probe or PRS). The unit's figure depends on the
+  // FFT's timing, so the testbench sets it from the unit.
+  int probe_samples = 2100;
+};
+
+// OUTPUTS
+
+// afe_gain takes `gain` from the afe_tick of `sample` (the block's last + 2).
+struct GainStep {
+  long sample = 0;
+  int gain = 0;
+};
+
+struct Detection {
+  long sample = 0;      // nd
+  bool prs = false;     // prs_slot at the tick of nd
+  int agreeing = 0;     // probe carriers that agree, of 142
+  bool passed = false;
+};
+
+// One block into the FFT: fft_re per sample (fft_im is 0), E_in = -4.
+struct FftInput {
+  chest::SymToken token;
+  long start = -1;       // first sample of a window, -1 for the probe and preamble blocks
+  long ready = 0;        // the sample after which the block can be read at the earliest
+  std::vector<int32_t> re;
+  int exponent = -4;
+};
+
+struct FrameTiming {
+  int frame_id = 0;
+  long detect = 0;       // nd
+  long boundary = 0;     // nc
+  long start = 0;        // F
+  int periods = 0;       // M
+  int sco_q = 0;
+  long frozen = 0;       // last sample of the block that froze the gain
+};
+
+struct FrameEnd {
+  int frame_id = 0;
+  long last_sample = 0;  // frame_end in the tick after it, or later
+};
+
+// Carrier sense from the sample whose tick follows the probe's decision.
+struct BusySpan {
+  long from = 0;
+  long to = -1;          // first sample without carrier sense, -1 while busy
+};
+
+// SAMPLE-BY-SAMPLE MODEL
+
+class Synchronizer {
+ public:
+  explicit Synchronizer(const SyncConfig &config = SyncConfig{});
+
+  void reset();
+
+  // The ADC sample of the next afe_tick, and prs_slot at that tick.
+  void sample(int x, bool prs_slot = false);
+
+  // frame_valid after the last sample given and before the next.
+  void frame_info(int frame_id, int frame_type, bool fc_fail, int sym_count, int gi,
+                  int map_slot, Robo robo, Band band);
+
+  long next_sample() const { return long(x_.size()); }
+  int gain() const { return gain_; }
+  // afe_gain at the tick of sample n (n at most next_sample()).
+  int gain_at(long n) const;
+  bool busy() const { return state_ != State::search && busy_; }
+
+  std::vector<GainStep> gains;
+  std::vector<Detection> detections;
+  std::vector<FftInput> blocks;   // probe, preamble, FC and payload blocks in order
+  std::vector<FrameTiming> frames;
+  std::vector<long> prs_detects;  // nd of each PRS whose probe passed
+  std::vector<FrameEnd> ends;
+  std::vector<BusySpan> busy_spans;
+
+ private:
+  enum class State { search, detected, frame };
+  enum class Wait { preamble_done, info, payload, tail };
+
+  void start_search(long n0);
+  void run_agc(long n, bool prs_slot);
+  void run_correlator(long n);
+  void detect(long n, bool prs_slot);
+  void boundary(long n);
+  void decide(long n);
+  void establish(long n);
+  void frame_step(long n);
+  void fail(long n, long n0);
+  void drop_busy(long n);
+  int probe(long nd);
+  FftInput window(long start, const chest::SymToken &token, long n) const;
+  int y(long k) const;
+
+  SyncConfig config_;
+  std::vector<int32_t> x_;
+  std::vector<uint8_t> blank_;
+  std::vector<uint8_t> impulse_block_;
+  int64_t short_power_ = 0;
+
+  State state_ = State::search;
+  long n0_ = 0;
+  int gain_ = 32;
+  long agc_start_ = 0;
+  int64_t agc_power_ = 0;
+  int agc_count_ = 0;
+  long ng_ = -16;
+  bool frozen_ = false;
+  long frozen_at_ = 0;
+
+  int s_ = 0;
+  int64_t c2_ = 0;
+  int64_t e2_ = 0;
+  int s_previous_ = 0;
+
+  long nd_ = 0;
+  bool prs_ = false;
+  int fc_gi_ = 0;
+  bool probe_known_ = false;
+  bool probe_passed_ = false;
+  long candidate_ = -1;
+  long resume_ = 0;
+  bool boundary_found_ = false;
+  bool boundary_failed_ = false;
+  bool boundary_frozen_ = false;
+  long nc_ = 0;
+  bool busy_ = false;
+
+  int frame_id_ = 0;
+  int current_id_ = 0;
+  long f_ = 0;
+  int q_ = 0;
+  Wait wait_ = Wait::preamble_done;
+  bool fc_sent_ = false;
+  int64_t drift_ = 0;
+  int fc_offset_ = 0;
+  long info_deadline_ = 0;
+  int sym_count_ = 0;
+  int gi_ = 0;
+  int frame_type_ = 0;
+  int map_slot_ = 0;
+  Robo robo_ = Robo::off;
+  Band band_ = Band::mhz30;
+  int next_symbol_ = 0;
+  int last_offset_ = 0;
+  long last_sample_ = 0;
+  bool info_seen_ = false;
+};
+
+// Helpers the testbench can call on their own.
+int agc_level(int64_t power);
+// Probe octant of an FFT output bin.
+int probe_octant(int32_t re, int32_t im);
+// q from the M averaged periods starting at s0.
+int clock_offset(const std::vector<int32_t> &x, long s0, int periods);
+
+}  // namespace nks::sync

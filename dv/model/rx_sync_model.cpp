@@ -1,0 +1,440 @@
+#include <cstdlib>
+#include <string>
+
+#include "nks_model_sync.h"
+#include "tx_internal.h"
+
+namespace nks::sync {
+
+namespace {
+
+constexpr int kBufferDepth = 8192;
+constexpr int kAgcBlock = 512;
+constexpr int kAgcSettle = 16;
+constexpr int kAgcTarget = 54;
+constexpr int kAgcHold = 528;
+constexpr int64_t kDetectFloor = 65536;
+constexpr int kProbePass = 107;
+constexpr int kBoundaryLimit = 4096;
+constexpr int kTimingOffset = 4252;
+constexpr int64_t kImpulseThreshold = int64_t(1) << 25;
+constexpr int kImpulseBlock = 64;
+constexpr int kInfoLimit = 10240;
+constexpr int kTailHold = 2048;
+
+int sign(int64_t v) { return v > 0 ? 1 : v < 0 ? -1 : 0; }
+
+int slip(int64_t drift) { return int(saturate((drift + (int64_t(1) << 23)) >> 24, 8)); }
+
+}  // namespace
+
+// HELPERS
+
+int agc_level(int64_t power) {
+  if (power < 2) return 0;
+  int b = 62;
+  while (!((power >> b) & 1)) --b;
+  return 2 * b + int((power >> (b - 1)) & 1);
+}
+
+int probe_octant(int32_t re, int32_t im) {
+  int64_t a = re;
+  int64_t b = im;
+  int base = 0;
+  if (b < 0) {
+    a = -a;
+    b = -b;
+    base = 4;
+  }
+  if (a <= 0) {
+    const int64_t t = a;
+    a = b;
+    b = -t;
+    base += 2;
+  }
+  return base + (b >= a ? 1 : 0);
+}
+
+int clock_offset(const std::vector<int32_t> &x, long s0, int periods) {
+  if (periods < 2) return 0;
+  auto at = [&](int i, int p) { return int64_t(x[s0 + 512 * p + i]); };
+  int64_t num = 0;
+  int64_t den = 0;
+  for (int p = 1; p < periods; ++p) {
+    for (int i = 1; i <= 510; ++i) {
+      const int64_t g = at(i + 1, p - 1) - at(i - 1, p - 1);
+      num += (at(i, p) - at(i, p - 1)) * g;
+      den += g * g;
+    }
+  }
+  if (den == 0) return 0;
+  const int64_t scaled = den + (den >> 2) + (den >> 3) + (den >> 5);
+  int64_t magnitude = (std::llabs(num) << 16) / scaled;
+  if (magnitude > 32767) magnitude = 32767;
+  return int(-sign(num) * magnitude);
+}
+
+// UNIT MODEL
+
+Synchronizer::Synchronizer(const SyncConfig &config) : config_(config) { reset(); }
+
+void Synchronizer::reset() {
+  x_.clear();
+  blank_.clear();
+  impulse_block_.clear();
+  short_power_ = 0;
+  gain_ = 32;
+  frame_id_ = 0;
+  busy_ = false;
+  start_search(0);
+}
+
+int Synchronizer::gain_at(long n) const {
+  int value = 32;
+  for (const GainStep &step : gains) {
+    if (step.sample <= n) value = step.gain;
+  }
+  return value;
+}
+
+void Synchronizer::start_search(long n0) {
+  state_ = State::search;
+  n0_ = n0;
+  agc_start_ = n0;
+  agc_power_ = 0;
+  agc_count_ = 0;
+  ng_ = n0 - kAgcSettle;
+  frozen_ = false;
+  s_ = 0;
+  c2_ = 0;
+  e2_ = 0;
+  s_previous_ = 0;
+}
+
+int Synchronizer::y(long k) const {
+  if (k < n0_ || k < 0 || blank_[k]) return 0;
+  return x_[k];
+}
+
+void Synchronizer::sample(int x, bool prs_slot) {
+  if (x < -2048 || x > 2047) model_fail("sync", "ADC samples are 12 bits");
+  const long n = long(x_.size());
+  x_.push_back(x);
+
+  // IMPULSE MARKS
+  short_power_ += int64_t(x) * x;
+  if (n >= 16) short_power_ -= int64_t(x_[n - 16]) * x_[n - 16];
+  const bool mark = frozen_ && short_power_ >= kImpulseThreshold;
+  blank_.push_back(mark ? 1 : 0);
+  if (impulse_block_.size() <= size_t(n / kImpulseBlock)) impulse_block_.push_back(0);
+  impulse_block_[n / kImpulseBlock] |= mark ? 1 : 0;
+
+  switch (state_) {
+    case State::search:
+      run_agc(n, prs_slot);
+      run_correlator(n);
+      detect(n, prs_slot);
+      break;
+    case State::detected:
+      if (!frozen_) run_agc(n, prs_slot);
+      if (!boundary_found_ && !boundary_failed_) {
+        run_correlator(n);
+        boundary(n);
+      }
+      decide(n);
+      break;
+    case State::frame:
+      frame_step(n);
+      break;
+  }
+}
+
+void Synchronizer::run_agc(long n, bool prs_slot) {
+  if (n < agc_start_ || prs_slot) return;
+  agc_power_ += int64_t(x_[n]) * x_[n];
+  if (++agc_count_ < kAgcBlock) return;
+
+  const int d = kAgcTarget - agc_level(agc_power_);
+  agc_power_ = 0;
+  agc_count_ = 0;
+  if (d >= -1 && d <= 1) {
+    agc_start_ = n + 1;
+    if (state_ == State::detected && n >= nd_ + 2) {
+      frozen_ = true;
+      frozen_at_ = n;
+    }
+    return;
+  }
+  const int step = d < -4 ? 3 * d : (3 * d) >> 1;
+  gain_ = std::min(63, std::max(0, gain_ + step));
+  gains.push_back({n + 2, gain_});
+  ng_ = n;
+  agc_start_ = n + kAgcSettle + 1;
+}
+
+void Synchronizer::run_correlator(long n) {
+  s_previous_ = s_;
+  const int64_t y0 = y(n);
+  const int64_t y1 = y(n - 512);
+  const int64_t y2 = y(n - 1024);
+  const int64_t y3 = y(n - 1536);
+  s_ += sign(y0) * sign(y1) - sign(y1) * sign(y2);
+  c2_ += y0 * y1 - y2 * y3;
+  e2_ += y0 * y0 - y2 * y2;
+}
+
+void Synchronizer::detect(long n, bool prs_slot) {
+  if (2 * c2_ < e2_ || e2_ < kDetectFloor || ng_ > n - kAgcHold || n < n0_ + 1535) return;
+  state_ = State::detected;
+  nd_ = n;
+  prs_ = prs_slot;
+  fc_gi_ = config_.fc_gi;
+  probe_known_ = false;
+  candidate_ = -1;
+  resume_ = n + 1;
+  boundary_found_ = false;
+  boundary_failed_ = false;
+  const int agreeing = probe(n);
+  probe_passed_ = agreeing >= kProbePass;
+  detections.push_back({n, prs_slot, agreeing, probe_passed_});
+}
+
+int Synchronizer::probe(long nd) {
+  FftInput block;
+  block.token.kind = chest::SymKind::prs;
+  block.token.frame_id = frame_id_;
+  block.token.gi = fc_gi_;
+  block.ready = nd;
+  block.re.resize(kFftSize);
+  FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), -4};
+  for (int t = 0; t < kFftSize; ++t) {
+    block.re[t] = x_[nd - 511 + (t % 512)] * 16;
+    in.x[t] = {block.re[t], 0};
+  }
+  blocks.push_back(block);
+
+  const FftBlock out = fft(in);
+  int z[154] = {};
+  int d1[154] = {};
+  int agreeing = 0;
+  for (int m = 10; m <= 153; ++m) {
+    const Cint v = out.x[8 * m];
+    z[m] = (probe_octant(v.re, v.im) - reference_phase(8 * m) + 8) & 7;
+    if (m >= 11) d1[m] = (z[m] - z[m - 1] + 8) & 7;
+    if (m >= 12) {
+      const int d2 = (d1[m] - d1[m - 1] + 8) & 7;
+      agreeing += d2 == 7 || d2 == 0 || d2 == 1 ? 1 : 0;
+    }
+  }
+  return agreeing;
+}
+
+void Synchronizer::boundary(long n) {
+  if (candidate_ < 0) {
+    if (n >= resume_ && n <= nd_ + kBoundaryLimit && s_previous_ >= 0 && s_ < 0) {
+      candidate_ = n;
+    } else if (n >= nd_ + kBoundaryLimit) {
+      boundary_failed_ = true;
+    }
+    return;
+  }
+  if (n == candidate_ + 128 && s_ >= 0) {
+    resume_ = candidate_ + 257;
+    candidate_ = -1;
+  } else if (n == candidate_ + 256) {
+    if (s_ < 0) {
+      nc_ = candidate_;
+      boundary_found_ = true;
+      boundary_frozen_ = frozen_;
+    } else {
+      resume_ = candidate_ + 257;
+      candidate_ = -1;
+    }
+  }
+}
+
+void Synchronizer::fail(long n, long n0) {
+  drop_busy(n + 1);
+  start_search(n0);
+}
+
+void Synchronizer::drop_busy(long n) {
+  if (busy_ && !busy_spans.empty() && busy_spans.back().to < 0) busy_spans.back().to = n;
+  busy_ = false;
+}
+
+void Synchronizer::decide(long n) {
+  if (!probe_known_) {
+    if (n < nd_ + config_.probe_samples - 1) return;
+    probe_known_ = true;
+    if (prs_) {
+      if (probe_passed_) prs_detects.push_back(nd_);
+      start_search(n + 1);
+      return;
+    }
+    if (!probe_passed_) {
+      start_search(n + 1);
+      return;
+    }
+    busy_ = true;
+    busy_spans.push_back({n + 1, -1});
+  }
+  if (boundary_failed_) {
+    fail(n, n + 1);
+    return;
+  }
+  if (boundary_found_) {
+    if (!boundary_frozen_) {
+      fail(n, n + 1);
+      return;
+    }
+    establish(n);
+  }
+}
+
+void Synchronizer::establish(long n) {
+  const long f = nc_ - kTimingOffset;
+  int periods;
+  if (ng_ + kAgcSettle <= f + 1536) {
+    periods = 4;
+  } else if (ng_ + kAgcSettle <= f + 2560) {
+    periods = 2;
+  } else if (ng_ + kAgcSettle <= f + 3072) {
+    periods = 1;
+  } else {
+    fail(n, n + 1);
+    return;
+  }
+  const long s0 = f + 3584 - 512 * periods;
+  if (s0 < 0 || s0 <= n - kBufferDepth) model_fail("sync", "averaged periods no longer held");
+
+  current_id_ = frame_id_;
+  frame_id_ = (frame_id_ + 1) & 0xff;
+  f_ = f;
+  q_ = clock_offset(x_, s0, periods);
+  frames.push_back({current_id_, nd_, nc_, f, periods, q_, frozen_at_});
+
+  FftInput block;
+  block.token.frame_id = current_id_;
+  block.token.kind = chest::SymKind::preamble;
+  block.token.gi = fc_gi_;
+  block.ready = n;
+  block.re.resize(kFftSize);
+  const int scale = periods == 4 ? 4 : periods == 2 ? 8 : 16;
+  for (int t = 0; t < kFftSize; ++t) {
+    const int i = (t + fc_gi_ + 264) % 512;
+    int32_t sum = 0;
+    for (int p = 0; p < periods; ++p) sum += x_[s0 + 512 * p + i];
+    block.re[t] = sum * scale;
+  }
+  blocks.push_back(block);
+
+  state_ = State::frame;
+  wait_ = Wait::preamble_done;
+  fc_sent_ = false;
+  info_seen_ = false;
+  drift_ = int64_t(q_) * (4872 + fc_gi_);
+  fc_offset_ = slip(drift_);
+  info_deadline_ = f + 5120 + fc_gi_ - 248 + kInfoLimit;
+  next_symbol_ = 0;
+  sym_count_ = 0;
+}
+
+FftInput Synchronizer::window(long start, const chest::SymToken &token, long n) const {
+  if (start <= n - kBufferDepth || start < 0) model_fail("sync", "window overwritten before its read");
+  FftInput block;
+  block.token = token;
+  block.start = start;
+  block.ready = n;
+  block.re.resize(kFftSize);
+  bool erased = false;
+  for (int t = 0; t < kFftSize; ++t) block.re[t] = x_[start + t] * 16;
+  for (long b = start / kImpulseBlock; b <= (start + kFftSize - 1) / kImpulseBlock; ++b) {
+    erased |= impulse_block_[b] != 0;
+  }
+  block.token.erased = erased;
+  return block;
+}
+
+void Synchronizer::frame_step(long n) {
+  auto complete = [&](long start) {
+    const long last = start + kFftSize - 1;
+    return n >= last && n >= (last / kImpulseBlock) * kImpulseBlock + kImpulseBlock - 1;
+  };
+
+  if (!fc_sent_) {
+    const long start = f_ + 5120 + fc_gi_ - 248 + fc_offset_;
+    if (!complete(start)) return;
+    chest::SymToken token;
+    token.frame_id = current_id_;
+    token.kind = chest::SymKind::fc;
+    token.gi = fc_gi_;
+    token.sample_offset = fc_offset_;
+    blocks.push_back(window(start, token, n));
+    fc_sent_ = true;
+    wait_ = Wait::info;
+    last_offset_ = fc_offset_;
+  }
+
+  if (wait_ == Wait::info) {
+    if (!info_seen_) {
+      if (n >= info_deadline_) {
+        drop_busy(n + 1);
+        start_search(n + 1);
+      }
+      return;
+    }
+    wait_ = Wait::payload;
+  }
+
+  if (wait_ == Wait::payload) {
+    while (next_symbol_ < sym_count_) {
+      const int64_t drift = drift_ + int64_t(q_) * (4096 + gi_);
+      const int offset = slip(drift);
+      const long start = f_ + 5120 + 4096 + fc_gi_ + long(next_symbol_) * (4096 + gi_) + gi_ - 248 + offset;
+      if (!complete(start)) return;
+      chest::SymToken token;
+      token.frame_id = current_id_;
+      token.kind = frame_type_ == int(FrameType::sound) ? chest::SymKind::sound : chest::SymKind::payload;
+      token.sym_idx = next_symbol_;
+      token.map_slot = map_slot_;
+      token.robo = robo_;
+      token.band = band_;
+      token.gi = gi_;
+      token.last = next_symbol_ == sym_count_ - 1;
+      token.sample_offset = offset;
+      blocks.push_back(window(start, token, n));
+      drift_ = drift;
+      last_offset_ = offset;
+      ++next_symbol_;
+    }
+    last_sample_ = f_ + 5120 + (4096 + fc_gi_) + long(sym_count_) * (4096 + gi_) + 247 + last_offset_;
+    ends.push_back({current_id_, last_sample_});
+    wait_ = Wait::tail;
+  }
+
+  if (wait_ == Wait::tail) {
+    if (busy_ && n >= last_sample_) drop_busy(std::max(n, last_sample_) + 1);
+    if (n >= last_sample_ + kTailHold) start_search(n + 1);
+  }
+}
+
+void Synchronizer::frame_info(int frame_id, int frame_type, bool fc_fail, int sym_count, int gi,
+                              int map_slot, Robo robo, Band band) {
+  if (state_ != State::frame || info_seen_ || (frame_id & 0xff) != current_id_) return;
+  if (fc_sent_ && wait_ != Wait::info) return;
+  if (fc_fail) {
+    drop_busy(next_sample());
+    start_search(next_sample());
+    return;
+  }
+  info_seen_ = true;
+  frame_type_ = frame_type;
+  sym_count_ = sym_count;
+  gi_ = gi;
+  map_slot_ = map_slot;
+  robo_ = robo;
+  band_ = band;
+}
+
+}  // namespace nks::sync

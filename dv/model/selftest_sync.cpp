@@ -1,0 +1,340 @@
+#include <cmath>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "nks_model.h"
+#include "nks_model_chest.h"
+#include "nks_model_sync.h"
+#include "tx_selftest.h"
+
+using namespace nks;
+using nks::selftest::Checker;
+using nks::selftest::Random;
+
+namespace {
+
+// LINK
+
+struct Link {
+  double level = 0.3;     // analog scale of the DAC codes at gain 32
+  double snr_db = 30;     // against the preamble's RMS
+  double ppm = 0;         // positive when the transmitter's clock is slower
+  long lead = 6000;       // idle samples ahead of the PPDU
+  long tail = 12000;
+  long burst_at = -1;     // first sample of a full-scale burst, -1 for none
+  int burst_length = 24;
+};
+
+struct Received {
+  std::vector<double> analog;
+  long start = 0;         // first sample of the PPDU
+  long length = 0;
+};
+
+double gaussian(Random &random) {
+  const double u1 = std::max(random.uniform(), 1e-300);
+  const double u2 = random.uniform();
+  return std::sqrt(-2.0 * std::log(u1)) * std::cos(2.0 * M_PI * u2);
+}
+
+// Windowed-sinc reading of the DAC stream at time t (in transmit samples).
+double read_at(const std::vector<int32_t> &dac, double t) {
+  const long centre = long(std::floor(t));
+  double sum = 0;
+  for (long j = centre - 15; j <= centre + 16; ++j) {
+    if (j < 0 || j >= long(dac.size())) continue;
+    const double d = t - j;
+    const double sinc = std::fabs(d) < 1e-12 ? 1.0 : std::sin(M_PI * d) / (M_PI * d);
+    const double window = 0.5 + 0.5 * std::cos(M_PI * d / 16.5);
+    sum += dac[j] * sinc * window;
+  }
+  return sum;
+}
+
+Received receive(const std::vector<int32_t> &dac, const Link &link, Random &random) {
+  Received rx;
+  rx.start = link.lead;
+  rx.length = long(dac.size());
+  const long total = link.lead + long(dac.size() * (1 + link.ppm * 1e-6)) + link.tail;
+  const double noise = 384.0 * link.level * std::pow(10.0, -link.snr_db / 20.0);
+  rx.analog.resize(total);
+  for (long n = 0; n < total; ++n) {
+    const double t = double(n - link.lead) / (1 + link.ppm * 1e-6);
+    double v = 0;
+    if (t > -16 && t < double(dac.size()) + 16) {
+      v = link.ppm == 0 ? (n - link.lead >= 0 && n - link.lead < long(dac.size()) ? dac[n - link.lead] : 0)
+                        : read_at(dac, t);
+    }
+    rx.analog[n] = v * link.level + noise * gaussian(random);
+  }
+  return rx;
+}
+
+int adc(double analog, int gain) {
+  const long v = std::lround(analog * std::pow(10.0, (gain - 32) / 20.0));
+  return int(std::max(-2048L, std::min(2047L, v)));
+}
+
+// Runs the synchronizer over the samples with a simple AGC'd front end. Frame
+// information follows each FC block `info_delay` samples later.
+void run(sync::Synchronizer &unit, const Received &rx, const Link &link, const FcFields &fc,
+         long info_delay, const std::vector<uint8_t> *prs_slot = nullptr) {
+  size_t informed = 0;
+  long due = -1;
+  for (long n = 0; n < long(rx.analog.size()); ++n) {
+    double v = rx.analog[n];
+    if (link.burst_at >= 0 && n >= link.burst_at && n < link.burst_at + link.burst_length) {
+      v = (n & 1 ? 1 : -1) * 1e6;
+    }
+    unit.sample(adc(v, unit.gain_at(n)), prs_slot ? (*prs_slot)[n] != 0 : false);
+    for (; informed < unit.blocks.size(); ++informed) {
+      if (unit.blocks[informed].token.kind == chest::SymKind::fc) due = n + info_delay;
+    }
+    if (due >= 0 && n >= due) {
+      unit.frame_info(unit.frames.back().frame_id, int(fc.type), false, fc.symbols, fc.gi, 0,
+                      Robo::off, fc.band);
+      due = -1;
+    }
+  }
+}
+
+TxResult sound_frame(Random &random, int symbols, int gi) {
+  TxFrame frame;
+  frame.fc.type = FrameType::sound;
+  frame.fc.symbols = symbols;
+  frame.fc.frame_id = int(random.below(256));
+  frame.map.gi = gi;
+  frame.mask.band = Band::mhz30;
+  frame.robo_gi = 756;
+  return transmit(frame);
+}
+
+// CHECKS ON ONE FRAME
+
+struct FrameCheck {
+  long start_error = 0;  // F against 32 before the PPDU
+  int sco_q = 0;
+  std::vector<int> offsets;
+  std::vector<bool> erased;
+};
+
+FrameCheck check_frame(Checker &checker, const std::string &name, const sync::Synchronizer &unit,
+                       const Received &rx, const TxResult &tx, bool decode_fc) {
+  FrameCheck result;
+  checker.check(unit.frames.size() == 1, name + ": one frame");
+  checker.check(unit.prs_detects.empty(), name + ": no PRS");
+  if (unit.frames.size() != 1) return result;
+  const sync::FrameTiming &frame = unit.frames[0];
+  const FcFields &fc = tx.fc;
+  result.start_error = frame.start - (rx.start - 32);
+  result.sco_q = frame.sco_q;
+  checker.check(std::labs(frame.boundary - (rx.start + 4220)) <= 24,
+                name + ": sign change about 4,220 samples into the PPDU (" +
+                    std::to_string(frame.boundary - rx.start) + ")");
+  checker.check(frame.detect > rx.start && frame.detect < frame.boundary, name + ": detection inside the SYNCP");
+
+  // Blocks: probe, preamble, FC, then the payload windows.
+  std::vector<const sync::FftInput *> windows;
+  const sync::FftInput *preamble = nullptr;
+  for (const sync::FftInput &block : unit.blocks) {
+    if (block.token.kind == chest::SymKind::preamble) preamble = &block;
+    if (block.token.kind == chest::SymKind::fc || block.token.kind == chest::SymKind::sound ||
+        block.token.kind == chest::SymKind::payload) {
+      windows.push_back(&block);
+    }
+  }
+  checker.check(preamble != nullptr, name + ": a preamble block");
+  checker.check(windows.size() == size_t(fc.symbols + 1), name + ": FC and every payload window");
+  if (!preamble || windows.size() != size_t(fc.symbols + 1)) return result;
+
+  checker.check(frame.periods == 4 || frame.periods == 2, name + ": two or four periods averaged");
+
+  for (size_t s = 0; s < windows.size(); ++s) {
+    const sync::FftInput &w = *windows[s];
+    const long nominal = s == 0 ? frame.start + 5120 + 756 - 248
+                                : frame.start + 5120 + 4096 + 756 + long(s - 1) * (4096 + fc.gi) + fc.gi - 248;
+    checker.check(w.start - nominal == w.token.sample_offset,
+                  name + ": window " + std::to_string(s) + " starts at its slip");
+    checker.check(w.token.kind == (s == 0 ? chest::SymKind::fc : chest::SymKind::sound) &&
+                      w.token.sym_idx == (s == 0 ? 0 : int(s) - 1) &&
+                      w.token.last == (s == size_t(fc.symbols)) &&
+                      w.token.gi == (s == 0 ? 756 : fc.gi) && w.token.frame_id == frame.frame_id,
+                  name + ": token of window " + std::to_string(s));
+    result.offsets.push_back(w.token.sample_offset);
+    result.erased.push_back(w.token.erased);
+  }
+
+  checker.check(unit.ends.size() == 1, name + ": one frame end");
+  if (!unit.ends.empty()) {
+    const long true_last = rx.start + long(std::lround(rx.length * 1.0)) - 1;
+    const long drift_last = result.offsets.back();
+    checker.check(std::labs(unit.ends[0].last_sample - (true_last - 32 + drift_last)) <= 24 + std::labs(drift_last),
+                  name + ": frame end near the PPDU's last sample");
+  }
+  checker.check(unit.busy_spans.size() == 1 && unit.busy_spans[0].to > unit.busy_spans[0].from,
+                name + ": carrier sense once, for the frame");
+
+  // The FC decided through the FFT and the estimator gives the sent bits.
+  if (decode_fc) {
+    chest::ChannelEstimator chest;
+    CarrierMask mask;
+    mask.band = Band::mhz30;
+    chest.set_mask(mask);
+    auto to_fft = [](const sync::FftInput &block) {
+      FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), block.exponent};
+      for (int t = 0; t < kFftSize; ++t) in.x[t] = {block.re[t], 0};
+      const FftBlock out = fft(in);
+      return chest::FftOut{block.token, out.exponent, out.x};
+    };
+    chest.sco(frame.sco_q);
+    chest.fft_block(to_fft(*preamble));
+    chest.fft_block(to_fft(*windows[0]));
+    checker.check(chest.outputs.size() == 1, name + ": the estimator equalizes the FC");
+    if (chest.outputs.size() == 1) {
+      const chest::SymbolOut &out = chest.outputs[0];
+      const size_t used = out.beats.size();
+      checker.check(tx.fc_item.size() == 2 * used, name + ": FC item covers the used carriers");
+      int wrong = 0;
+      double error = 0;
+      for (size_t i = 0; i < used && 2 * i + 1 < tx.fc_item.size(); ++i) {
+        const chest::Beat &beat = out.beats[i];
+        wrong += (beat.point_i > 0) != (tx.fc_item[2 * i] != 0);
+        wrong += (beat.point_q > 0) != (tx.fc_item[2 * i + 1] != 0);
+        error += std::pow(std::fabs(beat.point_i) - 1448.2, 2) + std::pow(std::fabs(beat.point_q) - 1448.2, 2);
+      }
+      const double evm = 10 * std::log10(error / used / (2048.0 * 2048.0));
+      std::printf("  %s: FC through the estimator, %d wrong bits, EVM %.1f dB\n", name.c_str(), wrong, evm);
+      checker.check(wrong == 0 && evm < -15, name + ": FC bits through the preamble estimate");
+    }
+  }
+  std::printf("  %s: F %+ld against 32 early, M %d, q %d, offsets", name.c_str(), result.start_error,
+              frame.periods, frame.sco_q);
+  for (int o : result.offsets) std::printf(" %d", o);
+  std::printf("\n");
+  return result;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  const uint64_t seed = nks::selftest::seed_from_args(argc, argv);
+  Random random(seed);
+  Checker checker("selftest_sync");
+
+  // Arithmetic examples of the chapter.
+  checker.check(sync::agc_level(1) == 0 && sync::agc_level(2) == 2 && sync::agc_level(3) == 3 &&
+                    sync::agc_level(int64_t(1) << 27) == 54 && sync::agc_level(3 * (int64_t(1) << 26)) == 53 + 2,
+                "AGC level examples");
+  checker.check(sync::probe_octant(100, 0) == 0 && sync::probe_octant(100, 100) == 1 &&
+                    sync::probe_octant(0, 100) == 2 && sync::probe_octant(-100, 50) == 3 &&
+                    sync::probe_octant(-100, -1) == 4 && sync::probe_octant(-100, -100) == 5 &&
+                    sync::probe_octant(0, -100) == 6 && sync::probe_octant(100, -50) == 7,
+                "probe octants");
+
+  // A clean frame.
+  {
+    const TxResult tx = sound_frame(random, 3, 556 + int(random.below(1500)));
+    Link link;
+    link.level = 0.15 + 0.4 * random.uniform();
+    link.lead = 5000 + random.below(4000);
+    const Received rx = receive(tx.dac, link, random);
+    sync::Synchronizer unit;
+    run(unit, rx, link, tx.fc, 3000);
+    const FrameCheck result = check_frame(checker, "clean", unit, rx, tx, true);
+    checker.check(std::labs(result.start_error) <= 12, "clean: F within 12 samples of 32 before the start");
+    checker.check(std::abs(result.sco_q) < 168, "clean: clock offset below 10 ppm");
+    for (size_t s = 0; s < result.erased.size(); ++s) {
+      checker.check(!result.erased[s] && result.offsets[s] == 0, "clean: no erasure and no slip");
+    }
+  }
+
+  // A steady tone at 9.765625 MHz alone never makes a frame (DR-14).
+  {
+    sync::Synchronizer unit;
+    const double amplitude = 50 + 400 * random.uniform();
+    const double phase = 2 * M_PI * random.uniform();
+    for (long n = 0; n < 60000; ++n) {
+      const double v = amplitude * std::cos(2 * M_PI * 400.0 * n / 4096.0 + phase) + 2.0 * gaussian(random);
+      unit.sample(adc(v, unit.gain_at(n)));
+    }
+    bool failed = !unit.detections.empty();
+    for (const sync::Detection &d : unit.detections) failed &= !d.passed;
+    std::printf("  tone: %zu probes, agreeing carriers", unit.detections.size());
+    for (const sync::Detection &d : unit.detections) std::printf(" %d", d.agreeing);
+    std::printf("\n");
+    checker.check(failed, "tone: probes issued and every one failed");
+    checker.check(unit.frames.empty() && unit.busy_spans.empty() && unit.prs_detects.empty(),
+                  "tone: no frame, no carrier sense, no PRS");
+    bool only_probes = true;
+    for (const sync::FftInput &block : unit.blocks) only_probes &= block.token.kind == chest::SymKind::prs;
+    checker.check(only_probes, "tone: no frame block");
+  }
+
+  // An impulse inside payload symbol 0's window erases that symbol only.
+  {
+    const int gi = 556 + int(random.below(1500));
+    const TxResult tx = sound_frame(random, 3, gi);
+    Link link;
+    link.lead = 5000 + random.below(4000);
+    link.burst_at = link.lead + 5120 + 4096 + 756 + gi + 1000 + random.below(2000);
+    const Received rx = receive(tx.dac, link, random);
+    sync::Synchronizer unit;
+    run(unit, rx, link, tx.fc, 3000);
+    const FrameCheck result = check_frame(checker, "impulse", unit, rx, tx, false);
+    checker.check(result.erased.size() == 4 && !result.erased[0] && result.erased[1] && !result.erased[2] &&
+                      !result.erased[3],
+                  "impulse: only payload symbol 0 erased");
+  }
+
+  // A clock offset over five payload symbols gives at least two slips.
+  for (int direction : {1, -1}) {
+    const TxResult tx = sound_frame(random, 5, 556 + int(random.below(300)));
+    Link link;
+    link.ppm = 150.0 * direction;
+    link.lead = 5000 + random.below(4000);
+    const Received rx = receive(tx.dac, link, random);
+    sync::Synchronizer unit;
+    run(unit, rx, link, tx.fc, 3000);
+    const std::string name = direction > 0 ? "slow transmitter" : "fast transmitter";
+    const FrameCheck result = check_frame(checker, name, unit, rx, tx, false);
+    if (result.offsets.empty()) continue;
+    const double expected = link.ppm * 1e-6 * 16777216.0;
+    checker.check(std::fabs(result.sco_q - expected) <= 0.2 * std::fabs(expected),
+                  name + ": q within 20% of the true offset (" + std::to_string(result.sco_q) + ")");
+    bool monotonic = true;
+    for (size_t s = 1; s < result.offsets.size(); ++s) {
+      monotonic &= direction * (result.offsets[s] - result.offsets[s - 1]) >= 0;
+    }
+    checker.check(monotonic && direction * result.offsets.back() >= 2,
+                  name + ": at least two slips, all with the sign of the offset");
+  }
+
+  // A PRS in a listening slot is reported without carrier sense. The idle
+  // medium sets the gain 6 to 20 dB below the PRS, see the known issues for
+  // stronger signals.
+  {
+    Link link;
+    link.lead = 3000 + random.below(3000);
+    link.level = 0.3;
+    link.snr_db = 6 + 14 * random.uniform();
+    const std::vector<int32_t> prs = shape_prs();
+    const Received rx = receive(prs, link, random);
+    std::vector<uint8_t> slot(rx.analog.size(), 0);
+    for (long n = rx.start; n < rx.start + 3584 && n < long(slot.size()); ++n) slot[n] = 1;
+    sync::Synchronizer unit;
+    FcFields none;
+    run(unit, rx, link, none, 3000, &slot);
+    std::printf("  PRS: slot from %ld, detections", rx.start);
+    for (const sync::Detection &d : unit.detections) std::printf(" %ld (%s, %d)", d.sample, d.prs ? "slot" : "idle", d.agreeing);
+    std::printf(", gain %d\n", unit.gain_at(rx.start));
+    checker.check(unit.prs_detects.size() == 1, "PRS: one detection");
+    if (!unit.prs_detects.empty()) {
+      checker.check(unit.prs_detects[0] > rx.start && unit.prs_detects[0] + 2100 < rx.start + 3584,
+                    "PRS: reported before the slot ends");
+    }
+    checker.check(unit.frames.empty() && unit.busy_spans.empty(), "PRS: no frame and no carrier sense");
+  }
+
+  return checker.finish();
+}
