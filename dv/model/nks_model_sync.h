@@ -167,8 +167,8 @@ class Synchronizer {
 
 // Helpers the testbench can call on their own.
 int agc_level(int64_t power);
-// Probe octant of an FFT output bin.
-int probe_octant(int32_t re, int32_t im);
+// Agreeing SYNCP carriers of a probe block's FFT output, natural order.
+int probe_agreeing(const std::vector<Cint> &bins);
 // q from the M averaged periods starting at s0.
 int clock_offset(const std::vector<int32_t> &x, long s0, int periods);
 

@@ -1,3 +1,5 @@
+#include <algorithm>
+#include <array>
 #include <cstdlib>
 #include <string>
 
@@ -37,22 +39,32 @@ int agc_level(int64_t power) {
   return 2 * b + int((power >> (b - 1)) & 1);
 }
 
-int probe_octant(int32_t re, int32_t im) {
-  int64_t a = re;
-  int64_t b = im;
-  int base = 0;
-  if (b < 0) {
-    a = -a;
-    b = -b;
-    base = 4;
+int probe_agreeing(const std::vector<Cint> &bins) {
+  std::array<Cint, 154> y{};
+  for (int m = 10; m <= 153; ++m) {
+    const Cint v = bins[8 * m];
+    const int64_t largest = std::max(std::llabs(v.re), std::llabs(v.im));
+    int length = 0;
+    while (length < 63 && (largest >> length) != 0) ++length;
+    const int shift = std::max(0, length - 5);
+    y[m] = {v.re >> shift, v.im >> shift};
   }
-  if (a <= 0) {
-    const int64_t t = a;
-    a = b;
-    b = -t;
-    base += 2;
+  auto times_conj = [](Cint p, Cint q) {
+    return Cint{p.re * q.re + p.im * q.im, p.im * q.re - p.re * q.im};
+  };
+  std::array<Cint, 154> a{};
+  int agreeing = 0;
+  for (int m = 11; m <= 153; ++m) {
+    a[m] = times_conj(y[m], y[m - 1]);
+    if (m < 12) continue;
+    const Cint b = times_conj(a[m], a[m - 1]);
+    const int t = (reference_phase(8 * m) - 2 * reference_phase(8 * m - 8) + reference_phase(8 * m - 16) + 16) & 7;
+    const int64_t r = b.re;
+    const int64_t i = b.im;
+    const int64_t turned[8] = {r, r + i, i, i - r, -r, -r - i, -i, r - i};
+    agreeing += turned[t] > 0 ? 1 : 0;
   }
-  return base + (b >= a ? 1 : 0);
+  return agreeing;
 }
 
 int clock_offset(const std::vector<int32_t> &x, long s0, int periods) {
@@ -213,20 +225,7 @@ int Synchronizer::probe(long nd) {
   }
   blocks.push_back(block);
 
-  const FftBlock out = fft(in);
-  int z[154] = {};
-  int d1[154] = {};
-  int agreeing = 0;
-  for (int m = 10; m <= 153; ++m) {
-    const Cint v = out.x[8 * m];
-    z[m] = (probe_octant(v.re, v.im) - reference_phase(8 * m) + 8) & 7;
-    if (m >= 11) d1[m] = (z[m] - z[m - 1] + 8) & 7;
-    if (m >= 12) {
-      const int d2 = (d1[m] - d1[m - 1] + 8) & 7;
-      agreeing += d2 == 7 || d2 == 0 || d2 == 1 ? 1 : 0;
-    }
-  }
-  return agreeing;
+  return probe_agreeing(fft(in).x);
 }
 
 void Synchronizer::boundary(long n) {

@@ -226,11 +226,6 @@ int main(int argc, char **argv) {
   checker.check(sync::agc_level(1) == 0 && sync::agc_level(2) == 2 && sync::agc_level(3) == 3 &&
                     sync::agc_level(int64_t(1) << 27) == 54 && sync::agc_level(3 * (int64_t(1) << 26)) == 53 + 2,
                 "AGC level examples");
-  checker.check(sync::probe_octant(100, 0) == 0 && sync::probe_octant(100, 100) == 1 &&
-                    sync::probe_octant(0, 100) == 2 && sync::probe_octant(-100, 50) == 3 &&
-                    sync::probe_octant(-100, -1) == 4 && sync::probe_octant(-100, -100) == 5 &&
-                    sync::probe_octant(0, -100) == 6 && sync::probe_octant(100, -50) == 7,
-                "probe octants");
 
   // A clean frame.
   {
@@ -311,13 +306,12 @@ int main(int argc, char **argv) {
   }
 
   // A PRS in a listening slot is reported without carrier sense. The idle
-  // medium sets the gain 6 to 20 dB below the PRS, see the known issues for
-  // stronger signals.
+  // medium sets the gain 6 to 40 dB below the PRS, so strong ones clip.
   {
     Link link;
     link.lead = 3000 + random.below(3000);
     link.level = 0.3;
-    link.snr_db = 6 + 14 * random.uniform();
+    link.snr_db = 6 + 34 * random.uniform();
     const std::vector<int32_t> prs = shape_prs();
     const Received rx = receive(prs, link, random);
     std::vector<uint8_t> slot(rx.analog.size(), 0);
