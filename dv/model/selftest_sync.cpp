@@ -78,8 +78,11 @@ int adc(double analog, int gain) {
 
 // Runs the synchronizer over the samples with a simple AGC'd front end. Frame
 // information follows each FC block `info_delay` samples later.
+enum class Info { normal, none, fail };
+
 void run(sync::Synchronizer &unit, const Received &rx, const Link &link, const FcFields &fc,
-         long info_delay, const std::vector<uint8_t> *prs_slot = nullptr) {
+         long info_delay, const std::vector<uint8_t> *prs_slot = nullptr,
+         const std::vector<Info> &policy = {}) {
   size_t informed = 0;
   long due = -1;
   for (long n = 0; n < long(rx.analog.size()); ++n) {
@@ -92,8 +95,12 @@ void run(sync::Synchronizer &unit, const Received &rx, const Link &link, const F
       if (unit.blocks[informed].token.kind == chest::SymKind::fc) due = n + info_delay;
     }
     if (due >= 0 && n >= due) {
-      unit.frame_info(unit.frames.back().frame_id, int(fc.type), false, fc.symbols, fc.gi, 0,
-                      Robo::off, fc.band);
+      const size_t index = unit.frames.size() - 1;
+      const Info info = index < policy.size() ? policy[index] : Info::normal;
+      if (info != Info::none) {
+        unit.frame_info(unit.frames.back().frame_id, int(fc.type), info == Info::fail, fc.symbols, fc.gi, 0,
+                        Robo::off, fc.band);
+      }
       due = -1;
     }
   }
@@ -303,6 +310,45 @@ int main(int argc, char **argv) {
     }
     checker.check(monotonic && direction * result.offsets.back() >= 2,
                   name + ": at least two slips, all with the sign of the offset");
+  }
+
+  // Frame information that never comes, then a failed FC, then a good frame.
+  {
+    const int gi = 556 + int(random.below(300));
+    const TxResult tx = sound_frame(random, 2, gi);
+    std::vector<int32_t> dac;
+    std::vector<long> starts;
+    for (int copy = 0; copy < 3; ++copy) {
+      starts.push_back(long(dac.size()));
+      dac.insert(dac.end(), tx.dac.begin(), tx.dac.end());
+      dac.insert(dac.end(), 6000, 0);
+    }
+    Link link;
+    link.lead = 5000 + random.below(4000);
+    const Received rx = receive(dac, link, random);
+    sync::Synchronizer unit;
+    run(unit, rx, link, tx.fc, 3000, nullptr, {Info::none, Info::fail, Info::normal});
+    checker.check(unit.frames.size() == 3, "info: three frames found");
+    if (unit.frames.size() == 3) {
+      for (int f = 0; f < 3; ++f) {
+        checker.check(unit.frames[f].frame_id == f &&
+                          std::labs(unit.frames[f].start - (link.lead + starts[f] - 32)) <= 12,
+                      "info: frame " + std::to_string(f) + " timing and ID");
+      }
+      int windows[3] = {0, 0, 0};
+      for (const sync::FftInput &block : unit.blocks) {
+        if (block.start >= 0) ++windows[block.token.frame_id % 3];
+      }
+      checker.check(windows[0] == 1 && windows[1] == 1 && windows[2] == 3,
+                    "info: payload windows only for the frame with information");
+      checker.check(unit.ends.size() == 1 && unit.ends[0].frame_id == 2, "info: frame end only for the last frame");
+      const long fc_window = unit.frames[0].start + 5120 + 756 - 248;
+      checker.check(unit.busy_spans.size() == 3 && unit.busy_spans[0].to == fc_window + 10241,
+                    "info: carrier sense ends when the frame information times out");
+      checker.check(unit.busy_spans.size() == 3 && unit.busy_spans[1].to > unit.busy_spans[1].from &&
+                        unit.busy_spans[1].to < unit.frames[1].start + 5120 + 756 + 4096 + 3000 + 64 + 2,
+                    "info: carrier sense ends at the failed FC's information");
+    }
   }
 
   // A PRS in a listening slot is reported without carrier sense. The idle
