@@ -278,33 +278,17 @@ double decoded_snr(uint32_t weight) {
   return (16.0 + (weight & 15)) * std::ldexp(1.0, int(weight >> 4)) / 128.0;
 }
 
-Result run_scene(const Scene &scene, Random &random, Checker &checker) {
-  const Frame frame = build_frame(scene, random);
-  ChannelEstimator unit;
-  DoubleChest reference;
-  unit.set_mask(frame.mask);
-  const int slot = 3;
-  unit.set_map(slot, frame.map);
-
+// The preamble block, then the FC and payload windows of a frame.
+std::vector<FftOut> make_blocks(const Scene &scene, const Frame &frame, int frame_id, int slot,
+                                int &clipped) {
   SymToken token;
-  token.frame_id = 5;
+  token.frame_id = frame_id;
   token.kind = SymKind::preamble;
   token.gi = scene.fc_gi;
-  const FftOut pre = preamble_block(scene, frame.preamble_delay, token);
-  unit.sco(scene.sco_q);
-  reference.preamble(pre, scene.sco_q);
-  unit.fft_block(pre);
-
-  CarrierMask fc_mask = frame.mask;
-  fc_mask.band = Band::mhz30;
-  const std::vector<int> fc_carriers = used_carriers(fc_mask);
-  const std::vector<int> carriers = used_carriers(frame.mask);
-
-  int clipped = 0;
-  std::vector<FftOut> blocks;
+  std::vector<FftOut> blocks{preamble_block(scene, frame.preamble_delay, token)};
   for (int s = 0; s <= scene.symbols; ++s) {
     SymToken t;
-    t.frame_id = 5;
+    t.frame_id = frame_id;
     t.kind = s == 0 ? SymKind::fc : scene.sound ? SymKind::sound : SymKind::payload;
     t.sym_idx = s == 0 ? 0 : s - 1;
     t.map_slot = s == 0 ? 0 : slot;
@@ -316,7 +300,30 @@ Result run_scene(const Scene &scene, Random &random, Checker &checker) {
     t.sample_offset = frame.offsets[s];
     blocks.push_back(window_block(scene, frame.points[s], frame.delays[s], t, clipped));
   }
+  return blocks;
+}
+
+Result run_scene(const Scene &scene, Random &random, Checker &checker) {
+  const Frame frame = build_frame(scene, random);
+  ChannelEstimator unit;
+  DoubleChest reference;
+  unit.set_mask(frame.mask);
+  const int slot = 3;
+  unit.set_map(slot, frame.map);
+
+  int clipped = 0;
+  std::vector<FftOut> blocks = make_blocks(scene, frame, 5, slot, clipped);
+  const FftOut pre = blocks.front();
+  blocks.erase(blocks.begin());
   checker.check(clipped < 4 * (scene.symbols + 1), scene.name + ": synthesized samples rarely clip");
+  unit.sco(scene.sco_q);
+  reference.preamble(pre, scene.sco_q);
+  unit.fft_block(pre);
+
+  CarrierMask fc_mask = frame.mask;
+  fc_mask.band = Band::mhz30;
+  const std::vector<int> fc_carriers = used_carriers(fc_mask);
+  const std::vector<int> carriers = used_carriers(frame.mask);
 
   // Arrival order: FC, payload 0, then the frame information and item.
   unit.fft_block(blocks[0]);
@@ -506,6 +513,81 @@ std::vector<Complex> smooth_channel(Random &random) {
   return channel;
 }
 
+// The next frame's preamble and slope may arrive while the previous frame's
+// payload waits for its refinement, and a failed FC releases its bank.
+bool same_output(const SymbolOut &a, const SymbolOut &b) {
+  if (a.token != b.token || a.beats.size() != b.beats.size() || a.sound.size() != b.sound.size()) return false;
+  for (size_t i = 0; i < a.beats.size(); ++i) {
+    const Beat &x = a.beats[i];
+    const Beat &y = b.beats[i];
+    if (x.point_i != y.point_i || x.point_q != y.point_q || x.weight != y.weight || x.code != y.code ||
+        x.carrier != y.carrier || x.last != y.last) {
+      return false;
+    }
+  }
+  return true;
+}
+
+void check_two_frames(Checker &checker, Random &random) {
+  Scene a;
+  a.name = "first";
+  a.symbols = 2;
+  a.sco_q = 300;
+  a.true_q = 300;
+  a.channel = smooth_channel(random);
+  a.sat_limit = 32767;
+  Scene b = a;
+  b.channel = smooth_channel(random);
+  b.sco_q = -900;
+  const Frame fa = build_frame(a, random);
+  const Frame fb = build_frame(b, random);
+  int clipped = 0;
+  const std::vector<FftOut> ba = make_blocks(a, fa, 5, 3, clipped);
+  const std::vector<FftOut> bb = make_blocks(b, fb, 6, 3, clipped);
+
+  ChannelEstimator first;
+  ChannelEstimator second;
+  ChannelEstimator both;
+  for (ChannelEstimator *unit : {&first, &second, &both}) {
+    unit->set_mask(fa.mask);
+    unit->set_map(3, fa.map);
+  }
+  first.sco(a.sco_q);
+  first.fft_block(ba[0]);
+  first.fft_block(ba[1]);
+  first.frame_info(5, a.band, false);
+  first.reencode(5, fa.fc_item);
+  first.fft_block(ba[2]);
+  first.fft_block(ba[3]);
+
+  second.sco(b.sco_q);
+  second.fft_block(bb[0]);
+  second.fft_block(bb[1]);
+  second.frame_info(6, b.band, true);
+
+  both.sco(a.sco_q);
+  both.fft_block(ba[0]);
+  both.fft_block(ba[1]);
+  both.fft_block(ba[2]);
+  both.sco(b.sco_q);
+  both.fft_block(bb[0]);
+  both.frame_info(5, a.band, false);
+  both.reencode(5, fa.fc_item);
+  both.fft_block(ba[3]);
+  both.fft_block(bb[1]);
+  both.frame_info(6, b.band, true);
+
+  checker.check(first.outputs.size() == 3 && second.outputs.size() == 1 && both.outputs.size() == 4,
+                "two frames: every symbol equalized");
+  if (both.outputs.size() == 4 && first.outputs.size() == 3 && second.outputs.size() == 1) {
+    bool equal = true;
+    for (int s = 0; s < 3; ++s) equal &= same_output(both.outputs[s], first.outputs[s]);
+    checker.check(equal, "two frames: the next preamble leaves the waiting frame alone");
+    checker.check(same_output(both.outputs[3], second.outputs[0]), "two frames: the next FC uses its own preamble");
+  }
+  checker.check(both.idle() && second.idle(), "two frames: a failed FC releases its bank");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -572,6 +654,8 @@ int main(int argc, char **argv) {
   } else {
     checker.check(false, "loop: every symbol came out");
   }
+
+  check_two_frames(checker, random);
 
   Scene sound = flat;
   sound.name = "sound";
