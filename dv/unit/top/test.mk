@@ -11,3 +11,12 @@ top_reset_mask_info_TOP  := nks_top
 top_reset_mask_info_F    := rtl/common/common.f rtl/top/top.f
 top_reset_mask_info_CPP  := dv/unit/top/top_reset_tb.cpp
 top_reset_mask_info_RUNS := "+seed=1 +mask_info=1"
+
+# One frame from the host ports to dac_data, compared with the model's transmitter
+UNIT_TESTS += top_tx
+top_tx_TOP   := nks_top
+top_tx_F     := rtl/common/common.f rtl/top/top.f
+top_tx_CPP   := dv/unit/top/top_tx_tb.cpp
+top_tx_MODEL := yes
+top_tx_RUNS  := "+seed=2" "+seed=4" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3" \
+                "+seed=1 +mapped=1" "+seed=2 +mapped=1 +verilator+rand+reset+2 +verilator+seed+2"
