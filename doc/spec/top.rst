@@ -266,6 +266,8 @@ Target                            What it checks
 ``make test-top_reset``           the reset behaviour of the interface
                                   chapter, from the ports only
 ``make test-top_reset_mask_info`` ``MASK_INFO`` after reset, see above
+``make test-top_tx``              one frame from the host ports to
+                                  ``dac_data``, against the model
 ================================= =========================================
 
 ``top_reset`` holds ``rst_n`` low for a random number of cycles with a
@@ -281,8 +283,22 @@ streams empty, and resets again asynchronously in the middle of a read. The
 after the release is the cycle that ends with the ``n``-th rising edge at
 which ``rst_n`` is high.
 
+``top_tx`` writes one CSMA access region, ``IRQ_ENABLE[0]`` and ``CTRL[0]``,
+gives the line timer one mains crossing, and sends one data frame on the TX
+streams. Three runs use a ROBO mode (MINI-ROBO, ROBO and HS-ROBO, two PBs
+each). Two runs first commit a random tone map of codes 0 to 8 with a random
+rate and GI through ``TM_STAGE``, ``TM_STAGE_CFG`` and ``TM_COMMIT``, and send
+two or three PBs on it. The model builds the frame from the same descriptor
+and bodies (``frame_from_descriptor``, then ``transmit``). The test requires
+every DAC sample of the PPDU to equal the model's, one ``afe_tx_en`` interval
+of exactly the PPDU's length, ``dac_data`` 0 whenever ``afe_tx_en`` is low,
+the two-word TX status record (kind 2, the tag, result sent, no response bits,
+no PB results), ``irq`` and ``IRQ_STATUS[0]`` set, and ``PB_LEN_ERR_COUNT`` 0.
+The ADC input is 0, so the sync unit never asks for the FFT and the switch
+between directions is not exercised.
+
 Assertions in ``nks_top`` and the glue modules check the half-duplex enables,
 the quiet outputs during reset, single ownership of the FFT, direction changes
 only on an empty FFT, the sync unit's grant rule and the router's single
-destination per sample. No test yet runs a frame through the top level. The
+destination per sample. No test receives a frame at the top level yet. The
 two-station loopback is the verification plan's.
