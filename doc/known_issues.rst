@@ -48,3 +48,6 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Receive synchronizer, timing: 400 MHz was checked only with the synthesis estimate of ``nks_rx_sync`` alone at the slow corner (13 ps to spare as built for area, the latest path in the correlator's power sum, from ``make synth TOP=nks_rx_sync``), not after layout.
 - Receive synchronizer, tones: a steady tone on a SYNCP carrier as strong as the whole SYNCP keeps the sign correlation from changing sign at the SYNCP/SYNCM boundary, so the probe passes but no boundary is found and the frame is lost. ``make test-rx_sync_tone_strong`` fails and is listed as known failing. Frames were received with the tone 5 and 10 dB below the SYNCP (``make test-rx_sync_tone_frames``). A notch ahead of the correlator, or a boundary test against the level of the SYNCP alone, would be needed.
 - Channel estimator, erased FC symbol: an FC symbol marked erased whose FC still decodes refines the estimate and measures the group noise from the impulse-hit bins, so the frame's coefficients and weights carry the impulse. Found by reasoning, not tested.
+- Receive models, self-tests: ``selftest_chest`` and ``selftest_sync`` are registered in ``dv/model/test.mk``, which the Makefile does not include, so ``make test`` does not run them. They pass with ``make -f dv/model/test.mk test-selftest_chest test-selftest_sync``. Neither unit testbench calls the new models yet.
+- Receive synchronizer, model: the return to search after a failed probe or a PRS depends on the FFT's timing, which the model takes as a fixed number of samples from detection (``SyncConfig::probe_samples``, 2,100 by default). A comparison with the unit must set it from the unit's decision, or the two searches can start at different samples.
+- Channel estimator, model: the coefficients and group noise of carriers that no refinement has written are zero in the model and unreset RAM contents in the unit, so a comparison is defined only on carriers refined in the frame's own band and mask.
