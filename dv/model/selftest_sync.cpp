@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <string>
@@ -119,6 +120,14 @@ TxResult sound_frame(Random &random, int symbols, int gi) {
 
 // CHECKS ON ONE FRAME
 
+std::vector<long> window_starts(const sync::Synchronizer &unit) {
+  std::vector<long> starts;
+  for (const sync::FftInput &block : unit.blocks) {
+    if (block.start >= 0) starts.push_back(block.start);
+  }
+  return starts;
+}
+
 struct FrameCheck {
   long start_error = 0;  // F against 32 before the PPDU
   int sco_q = 0;
@@ -127,7 +136,7 @@ struct FrameCheck {
 };
 
 FrameCheck check_frame(Checker &checker, const std::string &name, const sync::Synchronizer &unit,
-                       const Received &rx, const TxResult &tx, bool decode_fc) {
+                       const Received &rx, const TxResult &tx, double evm_limit) {
   FrameCheck result;
   checker.check(unit.frames.size() == 1, name + ": one frame");
   checker.check(unit.prs_detects.empty(), name + ": no PRS");
@@ -183,7 +192,7 @@ FrameCheck check_frame(Checker &checker, const std::string &name, const sync::Sy
                 name + ": carrier sense once, for the frame");
 
   // The FC decided through the FFT and the estimator gives the sent bits.
-  if (decode_fc) {
+  {
     chest::ChannelEstimator chest;
     CarrierMask mask;
     mask.band = Band::mhz30;
@@ -212,7 +221,38 @@ FrameCheck check_frame(Checker &checker, const std::string &name, const sync::Sy
       }
       const double evm = 10 * std::log10(error / used / (2048.0 * 2048.0));
       std::printf("  %s: FC through the estimator, %d wrong bits, EVM %.1f dB\n", name.c_str(), wrong, evm);
-      checker.check(wrong == 0 && evm < -15, name + ": FC bits through the preamble estimate");
+      checker.check(wrong <= int(used / 200) && evm < evm_limit, name + ": FC bits through the preamble estimate");
+    }
+
+    // The sound symbols after the refinement, against their PN fill.
+    chest.frame_info(frame.frame_id, Band::mhz30, false);
+    chest.reencode(frame.frame_id, tx.fc_item);
+    for (size_t w = 1; w < windows.size(); ++w) chest.fft_block(to_fft(*windows[w]));
+    checker.check(chest.outputs.size() == windows.size() && chest.idle(), name + ": every sound symbol equalized");
+    std::vector<double> evms;
+    PnGenerator pn;
+    for (size_t w = 1; w < chest.outputs.size(); ++w) {
+      const chest::SymbolOut &out = chest.outputs[w];
+      if (w == 1) pn.reset();
+      double error = 0;
+      int wrong = 0;
+      for (const chest::Beat &beat : out.beats) {
+        const int expected = pn.next() ? 2048 : -2048;
+        error += std::pow(beat.point_i - expected, 2) + std::pow(beat.point_q, 2);
+        wrong += (beat.point_i > 0) != (expected > 0);
+      }
+      const double evm = 10 * std::log10(error / std::max<size_t>(1, out.beats.size()) / (2048.0 * 2048.0));
+      std::printf("  %s: sound symbol %zu EVM %.1f dB, %d wrong signs%s\n", name.c_str(), w - 1, evm, wrong,
+                  out.token.erased ? ", erased" : "");
+      if (!out.token.erased) {
+        evms.push_back(evm);
+        checker.check(evm < evm_limit && wrong <= int(out.beats.size() / 200),
+                      name + ": sound symbol " + std::to_string(w - 1) + " through the estimator");
+      }
+    }
+    if (!evms.empty()) {
+      const auto range = std::minmax_element(evms.begin(), evms.end());
+      checker.check(*range.second - *range.first < 4, name + ": no symbol stands out, slips included");
     }
   }
   std::printf("  %s: F %+ld against 32 early, M %d, q %d, offsets", name.c_str(), result.start_error,
@@ -243,7 +283,7 @@ int main(int argc, char **argv) {
     const Received rx = receive(tx.dac, link, random);
     sync::Synchronizer unit;
     run(unit, rx, link, tx.fc, 3000);
-    const FrameCheck result = check_frame(checker, "clean", unit, rx, tx, true);
+    const FrameCheck result = check_frame(checker, "clean", unit, rx, tx, -20);
     checker.check(std::labs(result.start_error) <= 12, "clean: F within 12 samples of 32 before the start");
     checker.check(std::abs(result.sco_q) < 168, "clean: clock offset below 10 ppm");
     for (size_t s = 0; s < result.erased.size(); ++s) {
@@ -283,7 +323,7 @@ int main(int argc, char **argv) {
     const Received rx = receive(tx.dac, link, random);
     sync::Synchronizer unit;
     run(unit, rx, link, tx.fc, 3000);
-    const FrameCheck result = check_frame(checker, "impulse", unit, rx, tx, false);
+    const FrameCheck result = check_frame(checker, "impulse", unit, rx, tx, -20);
     checker.check(result.erased.size() == 4 && !result.erased[0] && result.erased[1] && !result.erased[2] &&
                       !result.erased[3],
                   "impulse: only payload symbol 0 erased");
@@ -299,11 +339,19 @@ int main(int argc, char **argv) {
     sync::Synchronizer unit;
     run(unit, rx, link, tx.fc, 3000);
     const std::string name = direction > 0 ? "slow transmitter" : "fast transmitter";
-    const FrameCheck result = check_frame(checker, name, unit, rx, tx, false);
+    // At 150 ppm the top carriers move by 0.18 bins in a symbol, and the
+    // crosstalk between carriers alone is about 14 dB below the points.
+    const FrameCheck result = check_frame(checker, name, unit, rx, tx, -10);
     if (result.offsets.empty()) continue;
     const double expected = link.ppm * 1e-6 * 16777216.0;
     checker.check(std::fabs(result.sco_q - expected) <= 0.2 * std::fabs(expected),
                   name + ": q within 20% of the true offset (" + std::to_string(result.sco_q) + ")");
+    const std::vector<long> starts = window_starts(unit);
+    for (size_t w = 0; w < starts.size() && w < result.offsets.size(); ++w) {
+      const double drift = link.ppm * 1e-6 * double(starts[w] - result.offsets[w] - unit.frames[0].start);
+      checker.check(std::fabs(result.offsets[w] - drift) <= 0.6,
+                    name + ": slip of window " + std::to_string(w) + " follows the true drift");
+    }
     bool monotonic = true;
     for (size_t s = 1; s < result.offsets.size(); ++s) {
       monotonic &= direction * (result.offsets[s] - result.offsets[s - 1]) >= 0;
