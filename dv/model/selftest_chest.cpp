@@ -32,6 +32,7 @@ struct Scene {
   std::vector<Complex> channel;   // per carrier, 1.0 is unity gain
   std::vector<bool> erased;       // per payload symbol
   double sat_limit = 0;           // clip level of the synthesized samples
+  double noise = 0;               // RMS of added noise, FFT input LSBs
 };
 
 struct Frame {
@@ -107,7 +108,7 @@ std::vector<Complex> inverse_dft(std::vector<Complex> spectrum) {
 // The FFT's output for a window holding `points` through the channel with
 // `delay` samples and the 496-sample turn of the receiver's window.
 FftOut window_block(const Scene &scene, const std::vector<Cint> &points, double delay,
-                    const SymToken &token, int &clipped) {
+                    const SymToken &token, int &clipped, Random &random) {
   std::vector<Complex> spectrum(kFftSize);
   for (int k = 1; k < kCarriers; ++k) {
     const double turn = -2.0 * M_PI * k * (delay + kRolloff) / kFftSize;
@@ -117,6 +118,10 @@ FftOut window_block(const Scene &scene, const std::vector<Cint> &points, double 
   FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), -4};
   for (int t = 0; t < kFftSize; ++t) {
     double u = 2.0 * time[t].real() / 64.0;
+    if (scene.noise > 0) {
+      const double u1 = std::max(random.uniform(), 1e-300);
+      u += scene.noise * std::sqrt(-2.0 * std::log(u1)) * std::cos(2.0 * M_PI * random.uniform());
+    }
     if (std::fabs(u) > scene.sat_limit) {
       ++clipped;
       u = u > 0 ? scene.sat_limit : -scene.sat_limit;
@@ -192,6 +197,9 @@ class DoubleChest {
 
   void refine(const Bits &item, const std::vector<int> &carriers, Band band) {
     channel_.assign(kCarriers, Complex(0, 0));
+    std::vector<double> sums(256, 0.0);
+    std::vector<int> counts(256, 0);
+    Complex previous = 0;
     for (size_t i = 0; i < carriers.size(); ++i) {
       const int k = carriers[i];
       const int bit_i = item[2 * i];
@@ -199,7 +207,15 @@ class DoubleChest {
       const Complex x = Complex(bit_i ? 1 : -1, bit_q ? 1 : -1) / std::sqrt(2.0) * phase(k);
       const Complex hf = fc_rotated_[k] / x;
       Complex hi;
-      channel_[k] = interpolated(k, band, hi) ? 0.5 * (hi + hf) : hf;
+      const bool has = interpolated(k, band, hi);
+      channel_[k] = has ? 0.5 * (hi + hf) : hf;
+      sums[k / 8] += std::norm(has ? hf - hi : hf - previous);
+      ++counts[k / 8];
+      previous = hf;
+    }
+    noise_.assign(256, 0.0);
+    for (int group = 0; group < 256; ++group) {
+      if (counts[group] > 0) noise_[group] = sums[group] / counts[group];
     }
   }
 
@@ -214,6 +230,7 @@ class DoubleChest {
   }
 
   Complex channel(int k) const { return channel_[k]; }
+  double noise(int k) const { return noise_[k / 8]; }
 
  private:
   static Complex bin(const FftOut &block, int k) {
@@ -260,6 +277,7 @@ class DoubleChest {
   std::array<Complex, 154> hp_{};
   std::vector<Complex> fc_rotated_;
   std::vector<Complex> channel_;
+  std::vector<double> noise_;
   double slope_ = 0;
   double drift_ = 0;
 };
@@ -280,7 +298,7 @@ double decoded_snr(uint32_t weight) {
 
 // The preamble block, then the FC and payload windows of a frame.
 std::vector<FftOut> make_blocks(const Scene &scene, const Frame &frame, int frame_id, int slot,
-                                int &clipped) {
+                                int &clipped, Random &random) {
   SymToken token;
   token.frame_id = frame_id;
   token.kind = SymKind::preamble;
@@ -298,7 +316,7 @@ std::vector<FftOut> make_blocks(const Scene &scene, const Frame &frame, int fram
     t.last = s == scene.symbols;
     t.erased = s > 0 && s - 1 < int(scene.erased.size()) && scene.erased[s - 1];
     t.sample_offset = frame.offsets[s];
-    blocks.push_back(window_block(scene, frame.points[s], frame.delays[s], t, clipped));
+    blocks.push_back(window_block(scene, frame.points[s], frame.delays[s], t, clipped, random));
   }
   return blocks;
 }
@@ -312,7 +330,7 @@ Result run_scene(const Scene &scene, Random &random, Checker &checker) {
   unit.set_map(slot, frame.map);
 
   int clipped = 0;
-  std::vector<FftOut> blocks = make_blocks(scene, frame, 5, slot, clipped);
+  std::vector<FftOut> blocks = make_blocks(scene, frame, 5, slot, clipped, random);
   const FftOut pre = blocks.front();
   blocks.erase(blocks.begin());
   checker.check(clipped < 4 * (scene.symbols + 1), scene.name + ": synthesized samples rarely clip");
@@ -396,6 +414,17 @@ Result run_scene(const Scene &scene, Random &random, Checker &checker) {
         turn_sum += got / sent * std::norm(sent);
         slope_num += k * std::arg(got / sent) * std::norm(sent);
         slope_den += double(k) * k * std::norm(sent);
+      }
+
+      // Payload weights are |H|^2 over the group's FC residual.
+      if (s > 0 && magnitude >= 256.0) {
+        const double snr = std::norm(h) / reference.noise(k);
+        const double snr_db = 10 * std::log10(snr);
+        bool close;
+        if (snr_db > 39.5) close = beat.weight == 0xff || std::fabs(10 * std::log10(decoded_snr(beat.weight) / snr)) <= 1.0;
+        else close = std::fabs(10 * std::log10(decoded_snr(beat.weight) / snr)) <= 1.0;
+        checker.check(close, scene.name + ": payload weight within 1 dB on carrier " + std::to_string(k) +
+                                 " (" + std::to_string(beat.weight) + " for " + std::to_string(snr_db) + " dB)");
       }
 
       // FC weights rank the carriers by |Hi|^2 against the preamble power.
@@ -542,8 +571,8 @@ void check_two_frames(Checker &checker, Random &random) {
   const Frame fa = build_frame(a, random);
   const Frame fb = build_frame(b, random);
   int clipped = 0;
-  const std::vector<FftOut> ba = make_blocks(a, fa, 5, 3, clipped);
-  const std::vector<FftOut> bb = make_blocks(b, fb, 6, 3, clipped);
+  const std::vector<FftOut> ba = make_blocks(a, fa, 5, 3, clipped, random);
+  const std::vector<FftOut> bb = make_blocks(b, fb, 6, 3, clipped, random);
 
   ChannelEstimator first;
   ChannelEstimator second;
@@ -656,6 +685,14 @@ int main(int argc, char **argv) {
   }
 
   check_two_frames(checker, random);
+
+  // Noise 25 dB below the points gives weights inside the format's range.
+  Scene noisy = flat;
+  noisy.name = "noise";
+  noisy.robo = true;
+  noisy.channel = smooth_channel(random);
+  noisy.noise = 6150.0 * std::pow(10.0, -25.0 / 20.0);
+  run_scene(noisy, random, checker);
 
   Scene sound = flat;
   sound.name = "sound";
