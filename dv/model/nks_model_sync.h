@@ -69,6 +69,7 @@ class Synchronizer {
  public:
   explicit Synchronizer(const SyncConfig &config = SyncConfig{});
 
+  // rst_n: sample numbering starts again at 0 and the logs below are cleared.
   void reset();
 
   // The ADC sample of the next afe_tick, and prs_slot at that tick.

@@ -91,6 +91,13 @@ int clock_offset(const std::vector<int32_t> &x, long s0, int periods) {
 Synchronizer::Synchronizer(const SyncConfig &config) : config_(config) { reset(); }
 
 void Synchronizer::reset() {
+  gains.clear();
+  detections.clear();
+  blocks.clear();
+  frames.clear();
+  prs_detects.clear();
+  ends.clear();
+  busy_spans.clear();
   x_.clear();
   blank_.clear();
   impulse_block_.clear();

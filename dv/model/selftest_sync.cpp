@@ -399,6 +399,25 @@ int main(int argc, char **argv) {
     }
   }
 
+  // A reset inside the payload, then a frame received as after power-up.
+  {
+    const TxResult tx = sound_frame(random, 3, 556 + int(random.below(300)));
+    Link link;
+    link.lead = 5000 + random.below(2000);
+    const Received first = receive(tx.dac, link, random);
+    sync::Synchronizer unit;
+    const long cut = first.start + 5120 + 4096 + 756 + 2000;
+    Received part = first;
+    part.analog.resize(cut);
+    run(unit, part, link, tx.fc, 3000);
+    checker.check(unit.frames.size() == 1 && unit.ends.empty(), "reset: first frame cut in its payload");
+    unit.reset();
+    const Received second = receive(tx.dac, link, random);
+    run(unit, second, link, tx.fc, 3000);
+    check_frame(checker, "after reset", unit, second, tx, -20);
+    checker.check(!unit.frames.empty() && unit.frames[0].frame_id == 0, "reset: frame IDs count from 0 again");
+  }
+
   // A PRS in a listening slot is reported without carrier sense. The idle
   // medium sets the gain 6 to 40 dB below the PRS, so strong ones clip.
   {
