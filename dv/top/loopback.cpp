@@ -346,10 +346,12 @@ void Bench::cycle() {
     if (rst_n_[s]) {
       tx[s].observe(pins[s], cycle_);
       rx[s].observe(pins[s], cycle_, protocol_errors);
+      observe_register_port(s);
     }
-    observe_register_port(s);
-    check_enables(s);
-    watch_dac(s);
+    if (cycle_ > 0) {
+      check_enables(s);
+      watch_dac(s);
+    }
     previous_tick_[s] = tick_[s];
   }
 

@@ -16,7 +16,7 @@ namespace {
 #endif
 
 constexpr int kStationNumber[kStations] = {0x11, 0x22};
-constexpr long kFrameWait = 4000000;   // cycles from the descriptor to the end of its PPDU
+constexpr long kFrameWait = 2000000;   // descriptor to the end of its PPDU, a beacon period wait included
 constexpr long kRecordWait = 400000;   // cycles from the end of a PPDU to its last record
 constexpr int kPrsSamples = 2808;
 
@@ -225,8 +225,8 @@ struct Link {
 
 // A frame from `from` to `to`, checked at the DAC, on the receiver's streams
 // and in the sender's TX status.
-void send_and_check(Bench &bench, const Link &link, int from, const HostFrame &frame, bool require_pass,
-                    const std::string &what, bool bodies_queued = false) {
+void send_and_check(Bench &bench, const Link &link, int from, const HostFrame &frame, const std::string &what,
+                    bool bodies_queued = false) {
   const int to = 1 - from;
   const int tag = int(frame.descriptor[0] & 0xff);
   const int priority = int((frame.descriptor[0] >> 24) & 3);
@@ -243,7 +243,7 @@ void send_and_check(Bench &bench, const Link &link, int from, const HostFrame &f
   const RxRecord fc = next_record(bench, to, kRecordWait, what + " FC record");
   bench.check(fc.words == fc_record(model.fc, true),
               what + ": FC record " + words_text(fc.words) + ", model gives " + words_text(fc_record(model.fc, true)));
-  check_pb_packets(bench, to, frame, link.setup[to].iteration_limit, require_pass, what);
+  check_pb_packets(bench, to, frame, link.setup[to].iteration_limit, true, what);
 
   // The SACK sent back RIFS after the frame
   const DacBurst sack = next_burst(bench, to, kRecordWait, "SACK");
@@ -263,7 +263,7 @@ void send_and_check(Bench &bench, const Link &link, int from, const HostFrame &f
       }
     }
   }();
-  check_tx_status(bench, status, tag, TxResultCode::sent, true, false, require_pass ? all : status.words.size() > 1 ? status.words[1] : 0, what);
+  check_tx_status(bench, status, tag, TxResultCode::sent, true, false, all, what);
   accept_sack_records(bench, from, tag, all, what);
 }
 
@@ -332,7 +332,7 @@ void top_tx_dac(Bench &bench, const BenchConfig &config) {
   check_drained(bench);
 }
 
-void loopback(Bench &bench, const BenchConfig &config, int frames, int max_pbs, bool require_pass) {
+void loopback(Bench &bench, const BenchConfig &config, int frames, int max_pbs) {
   Random &random = bench.random;
   Link link;
   for (int s = 0; s < kStations; ++s) {
@@ -342,13 +342,17 @@ void loopback(Bench &bench, const BenchConfig &config, int frames, int max_pbs, 
   bench.run(3);
   for (int s = 0; s < kStations; ++s) bench.setup(s, link.setup[s]);
 
+  // Host gaps on the TX streams and a slow reader on the RX streams
+  bench.tx[kStationA].gap = 0.2;
+  bench.rx[kStationB].ready = 0.6;
+
   for (int f = 0; f < frames; ++f) {
     const int count = f == 0 ? max_pbs : 1 + int(random.below(uint32_t(max_pbs)));
     const int tag = int(random.below(256));
     const int priority = int(random.below(4));
     const HostFrame frame = random_data_frame(random, tag, count, 0, priority, true, kStationNumber[kStationB]);
     std::fprintf(stderr, "  frame %d: tag %d, %d PBs, priority %d\n", f, tag, count, priority);
-    send_and_check(bench, link, kStationA, frame, require_pass, "frame " + std::to_string(f));
+    send_and_check(bench, link, kStationA, frame, "frame " + std::to_string(f));
   }
   check_drained(bench);
 }
@@ -482,7 +486,8 @@ constexpr int kResetPbs = 4;
 constexpr long kSymbolCycles = (4096 + 756) * kCyclesPerSample;
 constexpr long kIntoPayload = (kPreambleLength + 4096 + 756) * kCyclesPerSample + 2 * kSymbolCycles;
 
-void top_loopback_reset(Bench &bench, const BenchConfig &config) {
+// Run 0 resets the sender in mid-transmit, run 1 the receiver in mid-receive.
+void top_loopback_reset(Bench &bench, const BenchConfig &config, int which) {
   Random &random = bench.random;
   Link link;
   for (int s = 0; s < kStations; ++s) {
@@ -493,54 +498,57 @@ void top_loopback_reset(Bench &bench, const BenchConfig &config) {
   for (int s = 0; s < kStations; ++s) bench.setup(s, link.setup[s]);
   const int to_b = kStationNumber[kStationB];
 
-  // Sender reset in mid-transmit
-  const HostFrame cut = random_data_frame(random, 0x31, kResetPbs, 0, 0, true, to_b);
-  const TxResult cut_model = model_ppdu(cut, kStationNumber[kStationA], link.setup[kStationA]);
-  bench.tx[kStationA].push(cut);
-  wait_for_tx_enable(bench, kStationA);
-  bench.run(kIntoPayload);
-  pulse_reset(bench, kStationA);
-  const HostFrame after_tx_reset = random_data_frame(random, 0x32, kResetPbs, 0, 0, true, to_b);
-  first_cycle_access(bench, kStationA, &after_tx_reset);
-  bench.setup(kStationA, link.setup[kStationA]);
+  if (which == 0) {
+    const HostFrame cut = random_data_frame(random, 0x31, kResetPbs, 0, 0, true, to_b);
+    const TxResult cut_model = model_ppdu(cut, kStationNumber[kStationA], link.setup[kStationA]);
+    bench.tx[kStationA].push(cut);
+    wait_for_tx_enable(bench, kStationA);
+    bench.run(kIntoPayload);
+    pulse_reset(bench, kStationA);
+    const HostFrame after_tx_reset = random_data_frame(random, 0x32, kResetPbs, 0, 0, true, to_b);
+    first_cycle_access(bench, kStationA, &after_tx_reset);
+    bench.setup(kStationA, link.setup[kStationA]);
 
-  // The receiver reports the cut frame, one status for each PB it admitted
-  const RxRecord cut_fc = next_record(bench, kStationB, kRecordWait, "FC record of the cut frame");
-  bench.check(cut_fc.words == fc_record(cut_model.fc, true),
-              "cut frame: FC record " + words_text(cut_fc.words) + ", model gives " +
-                  words_text(fc_record(cut_model.fc, true)));
-  check_pb_packets(bench, kStationB, cut, link.setup[kStationB].iteration_limit, false, "cut frame");
-  bench.run(kRecordWait);
-  bench.bursts[kStationA].clear();
-  bench.bursts[kStationB].clear();
-  drop_sack_records(bench, kStationA);
-  send_and_check(bench, link, kStationA, after_tx_reset, true, "frame after the sender's reset", true);
+    // The receiver reports the cut frame, one status for each PB it admitted,
+    // and may answer it with a SACK that nobody waits for
+    const RxRecord cut_fc = next_record(bench, kStationB, kRecordWait, "FC record of the cut frame");
+    bench.check(cut_fc.words == fc_record(cut_model.fc, true),
+                "cut frame: FC record " + words_text(cut_fc.words) + ", model gives " +
+                    words_text(fc_record(cut_model.fc, true)));
+    check_pb_packets(bench, kStationB, cut, link.setup[kStationB].iteration_limit, false, "cut frame");
+    bench.run_until([&] { return !bench.bursts[kStationB].empty(); }, kRecordWait);
+    bench.run(kSymbolCycles);
+    bench.bursts[kStationA].clear();
+    bench.bursts[kStationB].clear();
+    drop_sack_records(bench, kStationA);
+    send_and_check(bench, link, kStationA, after_tx_reset, "frame after the sender's reset", true);
+  } else {
+    const HostFrame lost = random_data_frame(random, 0x33, kResetPbs, 0, 0, true, to_b);
+    const TxResult lost_model = model_ppdu(lost, kStationNumber[kStationA], link.setup[kStationA]);
+    bench.tx[kStationA].push(lost);
+    wait_for_tx_enable(bench, kStationA);
+    bench.run(kIntoPayload);
+    pulse_reset(bench, kStationB);
+    first_cycle_access(bench, kStationB, nullptr);
+    bench.setup(kStationB, link.setup[kStationB]);
+    const DacBurst lost_burst = next_burst(bench, kStationA, kFrameWait, "PPDU");
+    check_burst(bench, lost_burst, lost_model.dac, "frame lost by the receiver");
+    const RxRecord lost_status = next_record(bench, kStationA, 2 * kRecordWait, "TX status of the lost frame");
+    check_tx_status(bench, lost_status, 0x33, TxResultCode::sent, false, true, 0, "frame lost by the receiver");
 
-  // Receiver reset in mid-receive
-  const HostFrame lost = random_data_frame(random, 0x33, kResetPbs, 0, 0, true, to_b);
-  const TxResult lost_model = model_ppdu(lost, kStationNumber[kStationA], link.setup[kStationA]);
-  bench.tx[kStationA].push(lost);
-  wait_for_tx_enable(bench, kStationA);
-  bench.run(kIntoPayload);
-  pulse_reset(bench, kStationB);
-  first_cycle_access(bench, kStationB, nullptr);
-  bench.setup(kStationB, link.setup[kStationB]);
-  const DacBurst lost_burst = next_burst(bench, kStationA, kFrameWait, "PPDU");
-  check_burst(bench, lost_burst, lost_model.dac, "frame lost by the receiver");
-  const RxRecord lost_status = next_record(bench, kStationA, 2 * kRecordWait, "TX status of the lost frame");
-  check_tx_status(bench, lost_status, 0x33, TxResultCode::sent, false, true, 0, "frame lost by the receiver");
-  // Only a failed FC may follow, if the synchronizer fires on the rest of the frame
-  for (const RxRecord &record : bench.rx[kStationB].records) {
-    bench.check(record.words.size() == 1 && record.words[0] == kRecordFc,
-                "the receiver reported a record for a frame that began before its reset: " + words_text(record.words));
+    // Only a failed FC may follow, if the synchronizer fires on the rest of the frame
+    for (const RxRecord &record : bench.rx[kStationB].records) {
+      bench.check(record.words.size() == 1 && record.words[0] == kRecordFc,
+                  "the receiver reported a record for a frame that began before its reset: " + words_text(record.words));
+    }
+    bench.check(bench.rx[kStationB].packets.empty(), "the receiver sent PB packets for a frame that began before its reset");
+    bench.rx[kStationB].records.clear();
+    bench.rx[kStationB].packets.clear();
+
+    wait_for_crossing(bench, kStationB);
+    const HostFrame after_rx_reset = random_data_frame(random, 0x34, kResetPbs, 0, 0, true, to_b);
+    send_and_check(bench, link, kStationA, after_rx_reset, "frame after the receiver's reset");
   }
-  bench.check(bench.rx[kStationB].packets.empty(), "the receiver sent PB packets for a frame that began before its reset");
-  bench.rx[kStationB].records.clear();
-  bench.rx[kStationB].packets.clear();
-
-  wait_for_crossing(bench, kStationB);
-  const HostFrame after_rx_reset = random_data_frame(random, 0x34, kResetPbs, 0, 0, true, to_b);
-  send_and_check(bench, link, kStationA, after_rx_reset, true, "frame after the receiver's reset");
   check_drained(bench);
 }
 
@@ -563,14 +571,14 @@ int main(int argc, char **argv) {
     if (name == "top_tx_dac") {
       top_tx_dac(bench, config);
     } else if (name == "top_loopback_clean") {
-      loopback(bench, config, int(plusarg(argc, argv, "frames", 2)), 20, true);
+      loopback(bench, config, int(plusarg(argc, argv, "frames", 2)), 20);
     } else if (name == "top_loopback_awgn") {
-      loopback(bench, config, int(plusarg(argc, argv, "frames", 2)), 20, true);
+      loopback(bench, config, int(plusarg(argc, argv, "frames", 2)), 20);
     } else if (name == "top_loopback_reset") {
-      top_loopback_reset(bench, config);
+      top_loopback_reset(bench, config, int(plusarg(argc, argv, "receiver", 0)));
     } else if (name == "top_random_init") {
       // Every flop starts from the simulator's random state under reset
-      loopback(bench, config, 2, 8, true);
+      loopback(bench, config, 2, 8);
     } else {
       bench.fail("no test named " + name);
     }

@@ -19,6 +19,6 @@ $(foreach t,$(LOOPBACK_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(LOOPBACK_DE
 top_tx_dac_RUNS := +seed=1 +seed=2
 top_loopback_clean_RUNS := +seed=1
 top_loopback_awgn_RUNS := "+seed=1 +snr_db=10"
-top_loopback_reset_RUNS := +seed=1
+top_loopback_reset_RUNS := "+seed=1 +receiver=0" "+seed=1 +receiver=1"
 top_random_init_RUNS := "+seed=1 +verilator+rand+reset+2 +verilator+seed+1" \
   "+seed=2 +verilator+rand+reset+2 +verilator+seed+2"
