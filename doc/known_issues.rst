@@ -51,3 +51,4 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Receive models, self-tests: ``selftest_chest`` and ``selftest_sync`` are registered in ``dv/model/test.mk``, which the Makefile does not include, so ``make test`` does not run them. They pass with ``make -f dv/model/test.mk test-selftest_chest test-selftest_sync``. Neither unit testbench calls the new models yet.
 - Receive synchronizer, model: the return to search after a failed probe or a PRS depends on the FFT's timing, which the model takes as a fixed number of samples from detection (``SyncConfig::probe_samples``, 2,100 by default). A comparison with the unit must set it from the unit's decision, or the two searches can start at different samples.
 - Channel estimator, model: the coefficients and group noise of carriers that no refinement has written are zero in the model and unreset RAM contents in the unit, so a comparison is defined only on carriers refined in the frame's own band and mask.
+- Receive synchronizer, tones, missed frames: under a steady tone 10 dB below the SYNCP the unit detects the tone, probes it for about 2,100 samples, fails, and searches again from an empty correlator, so it is blind for about 3,600 samples in every cycle. A preamble that starts in a blind stretch is detected too late for the boundary or the averaging, and 2 of 32 frames in a 16-seed sweep were lost. ``make test-rx_sync_tone_miss`` keeps two such seeds and is listed as known failing. Resuming search with the correlator's history after a failed probe was tried and lost 3 of 24, because the probe then saw clipped samples before the AGC had measured the new level.

@@ -85,3 +85,12 @@ rx_sync_tone_strong_CPP   := $(RX_SYNC_CPP)
 rx_sync_tone_strong_MODEL := yes
 rx_sync_tone_strong_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_tone_strong_RUNS  := "+seed=91 +scenario=8 +tone_db=100" "+seed=92 +scenario=8 +tone_db=100"
+
+# Seeds of a sweep under a tone 10 dB below the SYNCP in which one frame was missed
+UNIT_TESTS += rx_sync_tone_miss
+rx_sync_tone_miss_TOP   := nks_rx_sync_tb_top
+rx_sync_tone_miss_F     := $(RX_SYNC_F)
+rx_sync_tone_miss_CPP   := $(RX_SYNC_CPP)
+rx_sync_tone_miss_MODEL := yes
+rx_sync_tone_miss_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_tone_miss_RUNS  := "+seed=315 +scenario=8" "+seed=323 +scenario=8"
