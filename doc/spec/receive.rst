@@ -495,6 +495,8 @@ Test                      Checks
                           SYNCP's power: both received.
 ``rx_sync_tone_strong``   The same with the tone as strong as the SYNCP: both received.
                           Fails, see the known issues.
+``rx_sync_tone_miss``     Two seeds of a sweep at 10 dB below the SYNCP that lose a frame.
+                          Fails, see the known issues.
 ``rx_sync_impulse``       Bursts 20 dB above the SYNCP on the SYNCP/SYNCM boundary and
                           inside payload symbol 0's window: ``F`` within 40 samples, only
                           symbol 0 erased, everything against the chapter.
