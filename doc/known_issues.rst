@@ -52,3 +52,14 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Receive synchronizer, model: the return to search after a failed probe or a PRS depends on the FFT's timing, which the model takes as a fixed number of samples from detection (``SyncConfig::probe_samples``, 2,100 by default). A comparison with the unit must set it from the unit's decision, or the two searches can start at different samples.
 - Channel estimator, model: the coefficients and group noise of carriers that no refinement has written are zero in the model and unreset RAM contents in the unit, so a comparison is defined only on carriers refined in the frame's own band and mask.
 - Receive synchronizer, tones, missed frames: under a steady tone 10 dB below the SYNCP the unit detects the tone, probes it for about 2,100 samples, fails, and searches again from an empty correlator, so it is blind for about 3,600 samples in every cycle. A preamble that starts in a blind stretch is detected too late for the boundary or the averaging, and 2 of 32 frames in a 16-seed sweep were lost. ``make test-rx_sync_tone_miss`` keeps two such seeds and is listed as known failing. Resuming search with the correlator's history after a failed probe was tried and lost 3 of 24, because the probe then saw clipped samples before the AGC had measured the new level.
+- Channel-access engine, bursts: the TX descriptor has no burst field, so the engine never forms bursts. ``BIFS`` serves only as the interframe space of beacons and TDMA frames.
+- Channel-access engine, period boundaries: the first cycle of every beacon period is outside every region, so a priority round or back-off that reaches a boundary ends there and resumes in a later round, even when one CSMA region spans the boundary.
+- Channel-access engine, phase steps: an early crossing shortens both the measured line period and the phase error, so one step of the mains phase is corrected over two beacon periods with an overshoot (``cae_line`` gives 794,000 and then 804,000 cycles for a 2,000-cycle step at a 400,000-cycle line period).
+- Channel-access engine, region-map frames: a region-map frame that fits no tone-map region with that region's map is never rejected and waits at the head of the queue until the host aborts it.
+- Channel-access engine, SACK: a frame that asks for a SACK while the engine waits for the response to its own frame gets none, and the owed SACK is dropped 4,096 cycles after it was due.
+- Channel-access engine, commits: each probe of a waiting frame (at the head of the queue and at every beacon period start) raises ``tx_in_flight`` for about 26 cycles and delays a pending commit by that long.
+- Channel-access engine, PRS timing: a PRS starts 17 cycles into its priority slot, after the receive-off gap, not at the slot's first sample as the symbol chapter says.
+- Channel-access engine, proofs: the proofs replace the sizing divider with free results and the common synchronizer cell with a copy without its concurrent assertion. The divider is checked only in simulation, by its exactness assertion and the token checks of the unit tests.
+- Channel-access engine, timing: 400 MHz was checked only with the synthesis estimate of ``nks_cae`` alone at the slow corner (``make synth TOP=nks_cae``: 13,430 cells, 10 ps to spare, the latest path from the beacon period length into the tone-map region counter), not after layout.
+- Channel-access engine, integration: ``nks_top`` does not instantiate the engine yet, and the host unit must turn ``nks_pkg::tx_status_t`` into the TX status record of the interface document.
+- Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
