@@ -4,7 +4,6 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
-#include <cstdlib>
 #include <deque>
 #include <string>
 #include <vector>
@@ -154,12 +153,10 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
   std::vector<uint8_t> blank(total, 0);
 
   int gain = 32;
-  long gain_from = 0;  // gain applies from this tick on
+  // A new gain is in force from the tick of sample `from` on
   auto set_gain_from = [&](long from, int value) {
     for (long k = std::max(0L, from); k < total; ++k) run.gain[k] = value;
-    gain_from = from;
   };
-  (void)gain_from;
 
   long n0 = 0;
   int frame_id = 0;
@@ -168,7 +165,6 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     // SEARCH
     long ng = n0 - kAgcSettle;
     bool changed = false;
-    long block_start = n0;
     long long block_power = 0;
     int block_count = 0;
     long skip_until = n0;
@@ -198,11 +194,9 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
         }
         block_power = 0;
         block_count = 0;
-        block_start = n + 1;
       }
       return kept;
     };
-    (void)block_start;
     auto corr_sample = [&](long n) {
       const long long a = y(n), b = y(n - 512), cc = y(n - 1024), d = y(n - 1536);
       auto sgn = [](long long v) { return v > 0 ? 1 : (v < 0 ? -1 : 0); };
@@ -798,11 +792,6 @@ int main(int argc, char **argv) {
   size_t blocks_checked = 0;
   std::string detail;
   const Epoch &epoch = epochs.back();
-  if (std::getenv("NKS_X_DUMP")) {
-    FILE *f = std::fopen(std::getenv("NKS_X_DUMP"), "w");
-    for (size_t n = 0; n < epoch.x.size(); ++n) std::fprintf(f, "%d %d\n", epoch.x[n], epoch.gain[n]);
-    std::fclose(f);
-  }
   check_frozen(bench, epoch);
 
   if (scenario_name == "tone") {
