@@ -364,14 +364,18 @@ and in the sender's TX status after the SACK.
        ROBO mode, a GI of 556, 756 and 4,712, both bands and random tone maps
        including a single loaded carrier, over a noiseless channel.
      - Not written
-   * - ``top_impairments``
-     - Multipath, coloured noise, two interferers and a 40 ppm clock offset
-       long enough for two window slips (DR-01). Every PB matches the model.
-     - Not written
-   * - ``top_impulses``
-     - Impulse bursts locked to mains phase, one placed over the SYNCP/SYNCM
-       boundary. Erased symbols and PB results match the model.
-     - Not written
+   * - ``top_channel_impairments``
+     - Three multipath taps, coloured noise at the SNR of ``+snr_db``
+       (20 dB), two interferers and a clock offset of ``+ppm`` (40), several
+       window slips in one 20-PB frame (DR-01). DAC equals the model, FC
+       record equals the model's FC, every PB passes with its body, and its
+       status carries the FC's frame ID and its index.
+     - Written (``dv/top/test_channel_loopback.cpp``), not registered
+   * - ``top_channel_impulses``
+     - Impulse bursts in the first half of every mains period. PBs may fail,
+       but each gets one status with the frame's ID and its index, and a PB
+       that passes has its body.
+     - Written, not registered, not run
    * - ``top_throughput``
      - The top mode (1,974 carriers, 4096-QAM, rate 8/9, GI 556, 520-octet
        PBs) back to back with at least four iterations, the sample input
@@ -429,7 +433,7 @@ Corner cases
    * - A tone map rewritten by the host while a frame uses it
      - ``top_tone_maps`` (not written)
    * - An impulse over the SYNCP/SYNCM boundary
-     - ``rx_sync_impulse``, ``top_impulses`` (not written)
+     - ``rx_sync_impulse``
    * - A tone map with a single loaded carrier
      - ``mapper_corner``, ``top_noiseless_modes``
    * - Reset in the middle of a received frame

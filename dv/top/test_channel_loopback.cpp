@@ -1,0 +1,190 @@
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "loopback.h"
+
+using namespace nks;
+using namespace nks::top;
+
+namespace {
+
+#ifndef NKS_TEST_NAME
+#define NKS_TEST_NAME "top_channel_impairments"
+#endif
+
+constexpr int kStationNumber[kStations] = {0x11, 0x22};
+constexpr long kFrameWait = 4000000;
+constexpr long kRecordWait = 400000;
+
+long plusarg(int argc, char **argv, const char *name, long fallback) {
+  const size_t length = std::strlen(name);
+  for (int k = 1; k < argc; ++k) {
+    if (argv[k][0] == '+' && std::strncmp(argv[k] + 1, name, length) == 0 && argv[k][1 + length] == '=') {
+      return std::strtol(argv[k] + 2 + length, nullptr, 0);
+    }
+  }
+  return fallback;
+}
+
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+// RMS of a full QPSK frame's payload on the 30 MHz band, in full-scale units.
+double payload_rms(const StationSetup &setup) {
+  Random random(7);
+  const HostFrame frame = random_data_frame(random, 1, 4, 0, 0, false, 0);
+  const TxResult model = model_ppdu(frame, 0, setup);
+  double power = 0;
+  size_t count = 0;
+  for (size_t n = kPreambleLength; n < model.dac.size(); ++n, ++count) power += double(model.dac[n]) * model.dac[n];
+  return std::sqrt(power / double(count)) / 2048.0;
+}
+
+StationSetup station_setup(int station, const BenchConfig &config, int gi) {
+  StationSetup setup;
+  setup.station_number = kStationNumber[station];
+  setup.line_cycles = int(config.mains_period * kCyclesPerSample);
+  setup.map = qpsk_map(CodeRate::half, gi);
+  return setup;
+}
+
+// The next PPDU of a station, skipping its PRS bursts.
+DacBurst next_ppdu(Bench &bench, int station, const std::string &what) {
+  for (;;) {
+    if (!bench.run_until([&] { return !bench.bursts[station].empty(); }, kFrameWait)) {
+      bench.fail(what + ": no PPDU on dac_data of station " + std::to_string(station));
+    }
+    DacBurst burst = bench.bursts[station].front();
+    bench.bursts[station].pop_front();
+    if (burst.samples.size() != size_t(kPrsLength)) return burst;
+  }
+}
+
+// A frame from A to B: the DAC against the model, B's FC record, and every
+// PB packet. With `require_pass`, every PB must pass with its body intact.
+void send_and_check(Bench &bench, const StationSetup setup[kStations], const HostFrame &frame, bool require_pass,
+                    const std::string &what) {
+  const int tag = int(frame.descriptor[0] & 0xff);
+  const int count = int(frame.bodies.size());
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], setup[kStationA]);
+  bench.tx[kStationA].push(frame);
+
+  const DacBurst burst = next_ppdu(bench, kStationA, what);
+  size_t mismatches = burst.samples.size() == model.dac.size() ? 0 : 1;
+  for (size_t n = 0; n < std::min(burst.samples.size(), model.dac.size()); ++n) {
+    mismatches += burst.samples[n] != model.dac[n] ? 1 : 0;
+  }
+  bench.check(mismatches == 0, what + ": PPDU differs from the model in " + std::to_string(mismatches) + " samples");
+
+  if (!bench.run_until([&] { return !bench.rx[kStationB].records.empty(); }, kRecordWait)) {
+    bench.fail(what + ": no FC record at the receiver");
+  }
+  const RxRecord fc = bench.rx[kStationB].records.front();
+  bench.rx[kStationB].records.pop_front();
+  bench.check(fc.words == fc_record(model.fc, true), what + ": FC record differs from the model's FC");
+
+  auto &packets = bench.rx[kStationB].packets;
+  if (!bench.run_until([&] { return int(packets.size()) >= count; }, kRecordWait)) {
+    bench.fail(what + ": " + std::to_string(packets.size()) + " of " + std::to_string(count) + " PB packets");
+  }
+  int passed = 0;
+  for (int i = 0; i < count; ++i) {
+    const RxPacket packet = packets.front();
+    packets.pop_front();
+    const std::string pb = what + " PB " + std::to_string(i);
+    const bool pass = ((packet.status >> 13) & 3) == 0;
+    passed += pass ? 1 : 0;
+    bench.check((packet.status & 0xff) == uint32_t(tag), pb + ": status " + hex(packet.status) + " carries another frame ID than " + hex(tag));
+    bench.check(((packet.status >> 8) & 0x1f) == uint32_t(i), pb + ": status " + hex(packet.status) + " carries another index");
+    if (pass) bench.check(packet.body == frame.bodies[size_t(i)], pb + ": passed with a body that differs");
+  }
+  std::fprintf(stderr, "  %s: %d of %d PBs passed\n", what.c_str(), passed, count);
+  if (require_pass) bench.check(passed == count, what + ": " + std::to_string(count - passed) + " PBs failed");
+
+  // The sender's own records (its TX status and the SACK it heard)
+  bench.run(kRecordWait / 4);
+  bench.rx[kStationA].records.clear();
+}
+
+// Multipath, noise, two interferers and a sample-clock offset long enough for
+// several window slips in one frame. Every PB must come back.
+void impairments(Bench &bench, const BenchConfig &config, int frames) {
+  StationSetup setup[kStations];
+  for (int s = 0; s < kStations; ++s) setup[s] = station_setup(s, config, 756);
+  for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
+  bench.run(3);
+  for (int s = 0; s < kStations; ++s) bench.setup(s, setup[s]);
+
+  for (int f = 0; f < frames; ++f) {
+    const int count = f == 0 ? 20 : 1 + int(bench.random.below(20));
+    const HostFrame frame =
+        random_data_frame(bench.random, int(bench.random.below(256)), count, 0, 0, true, kStationNumber[kStationB]);
+    send_and_check(bench, setup, frame, true, "frame " + std::to_string(f));
+  }
+}
+
+// Impulse bursts locked to the mains phase over every frame. PBs may fail,
+// but every PB still gets exactly one record, in order.
+void impulses(Bench &bench, const BenchConfig &config, int frames) {
+  StationSetup setup[kStations];
+  for (int s = 0; s < kStations; ++s) setup[s] = station_setup(s, config, 756);
+  for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
+  bench.run(3);
+  for (int s = 0; s < kStations; ++s) bench.setup(s, setup[s]);
+
+  for (int f = 0; f < frames; ++f) {
+    const int count = 1 + int(bench.random.below(20));
+    const HostFrame frame =
+        random_data_frame(bench.random, int(bench.random.below(256)), count, 0, 0, true, kStationNumber[kStationB]);
+    send_and_check(bench, setup, frame, false, "frame " + std::to_string(f));
+  }
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  const std::string name = NKS_TEST_NAME;
+  BenchConfig config;
+  config.mains_period = 150000;
+  config.max_cycles = plusarg(argc, argv, "max_cycles", 20000000);
+  const double rms = payload_rms(station_setup(kStationA, config, 756));
+
+  if (name == "top_channel_impairments") {
+    const double snr_db = double(plusarg(argc, argv, "snr_db", 20));
+    config.channel.taps = {{0, 1.0}, {9, 0.3}, {23, -0.12}};
+    config.channel.noise_rms = rms * std::pow(10.0, -snr_db / 20.0);
+    config.channel.noise_filter = {1.0, 0.5};
+    config.channel.interferers = {{7.1e6, 0.3 * rms, 0.0}, {21.45e6, 0.1 * rms, 1.0}};
+    config.channel.clock_offset_ppm = double(plusarg(argc, argv, "ppm", 40));
+    std::fprintf(stderr, "  SNR %.1f dB, clock offset %.1f ppm\n", snr_db, config.channel.clock_offset_ppm);
+  } else if (name == "top_channel_impulses") {
+    config.channel.impulses.enabled = true;
+    config.channel.impulses.window_start = 0.0;
+    config.channel.impulses.window_end = 0.5;
+    config.channel.impulses.bursts_per_cycle = 2;
+    config.channel.impulses.burst_length = 300;
+    config.channel.impulses.amplitude = 4.0 * rms;
+  }
+
+  Bench bench(argc, argv, NKS_TEST_NAME, config);
+  try {
+    bench.run(8);
+    const int frames = int(plusarg(argc, argv, "frames", 2));
+    if (name == "top_channel_impairments") {
+      impairments(bench, config, frames);
+    } else if (name == "top_channel_impulses") {
+      impulses(bench, config, frames);
+    } else {
+      bench.fail("no test named " + name);
+    }
+  } catch (const Failure &) {
+  }
+  return bench.finish();
+}
