@@ -1,0 +1,46 @@
+[tasks]
+rate_1_2
+rate_16_21
+rate_8_9
+stall
+
+[options]
+rate_1_2: mode bmc
+rate_1_2: depth 552
+rate_16_21: mode bmc
+rate_16_21: depth 365
+rate_8_9: mode bmc
+rate_8_9: depth 314
+stall: mode prove
+stall: depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+rate_1_2: read_slang --ignore-assertions -F common.f nks_demapper_pkg.sv nks_demapper_rowgen.sv nks_demapper_rows.sv nks_rx_rows_check.sv --top nks_rx_rows_check -G RATE=0
+rate_16_21: read_slang --ignore-assertions -F common.f nks_demapper_pkg.sv nks_demapper_rowgen.sv nks_demapper_rows.sv nks_rx_rows_check.sv --top nks_rx_rows_check -G RATE=1
+rate_8_9: read_slang --ignore-assertions -F common.f nks_demapper_pkg.sv nks_demapper_rowgen.sv nks_demapper_rows.sv nks_rx_rows_check.sv --top nks_rx_rows_check -G RATE=2
+stall: read_slang --ignore-assertions -F common.f nks_demapper_pkg.sv nks_demapper_rowgen.sv nks_demapper_rows.sv nks_rx_rows_check.sv --top nks_rx_rows_check -G RATE=0
+rate_1_2: read_verilog -formal -DSEQUENCE rx_rows_top.v
+rate_16_21: read_verilog -formal -DSEQUENCE rx_rows_top.v
+rate_8_9: read_verilog -formal -DSEQUENCE rx_rows_top.v
+stall: read_verilog -formal rx_rows_top.v
+prep -top rx_rows_top
+async2sync
+
+[files]
+../../rtl/common/common.f
+../../rtl/common/nks_pkg.sv
+../../rtl/common/nks_fifo.sv
+../../rtl/common/nks_skid.sv
+../../rtl/common/nks_ram_1rw.sv
+../../rtl/common/nks_ram_1r1w.sv
+../../rtl/common/nks_rom.sv
+../../rtl/common/nks_sync_cell.sv
+../../rtl/common/nks_reset_sync.sv
+../../rtl/demapper/nks_demapper_pkg.sv
+../../rtl/demapper/nks_demapper_rowgen.sv
+../../rtl/demapper/nks_demapper_rows.sv
+nks_rx_rows_check.sv
+rx_rows_top.v
