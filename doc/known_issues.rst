@@ -63,3 +63,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, timing: 400 MHz was checked only with the synthesis estimate of ``nks_cae`` alone at the slow corner (``make synth TOP=nks_cae``: 13,430 cells, 10 ps to spare, the latest path from the beacon period length into the tone-map region counter), not after layout.
 - Channel-access engine, integration: ``nks_top`` does not instantiate the engine yet, and the host unit must turn ``nks_pkg::tx_status_t`` into the TX status record of the interface document.
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
+- Top-level loopback, PB status: ``make test-top_loopback_clean`` fails. Every PB of a 20-PB QPSK frame at rate 1/2 over an ideal channel comes back exact with a pass, but its status beat carries frame ID 0 instead of the frame ID of its FC.
+- Top-level loopback, AWGN: ``make test-top_loopback_awgn`` fails with the same frame ID, and at 10 dB the FC of the second frame fails its checksum at the receiver. The receive model starts from FFT outputs, so the receiver is compared with the data sent rather than with the bit-true model.
+- Top-level loopback, reset: ``make test-top_loopback_reset`` fails. After the sender is reset in mid-transmit, the frame it sends next leaves its DAC exact, but the receiver records no FC for it.
+- Top-level loopback, random initial state: ``make test-top_random_init`` fails because the turbo decoder control's ``a_ready_not_in_reset`` assertion fires at the first clock edge while ``rst_n`` is low.

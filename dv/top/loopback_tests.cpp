@@ -404,6 +404,11 @@ void check_reset_values(Bench &bench, int s) {
 // access in the third cycle with rst_n high and not before.
 void first_cycle_access(Bench &bench, int s, const HostFrame *next_frame) {
   const std::string station = "station " + std::to_string(s);
+
+  // Records that completed before the reset are not looked at again
+  bench.rx[s].records.clear();
+  bench.rx[s].packets.clear();
+
   bench.tx[s].push_descriptor_words({0x0badu});
   if (next_frame) {
     bench.tx[s].push_bodies(*next_frame);
@@ -564,21 +569,19 @@ int main(int argc, char **argv) {
     std::fprintf(stderr, "  noise RMS %.5f of full scale for %.1f dB\n", noise, snr_db);
   }
   BenchConfig config = bench_config(noise);
-  config.max_cycles = plusarg(argc, argv, "max_cycles", 20000000);
+  config.max_cycles = plusarg(argc, argv, "max_cycles", 4000000);
   Bench bench(argc, argv, NKS_TEST_NAME, config);
   try {
     bench.run(8);
     if (name == "top_tx_dac") {
       top_tx_dac(bench, config);
-    } else if (name == "top_loopback_clean") {
-      loopback(bench, config, int(plusarg(argc, argv, "frames", 2)), 20);
-    } else if (name == "top_loopback_awgn") {
-      loopback(bench, config, int(plusarg(argc, argv, "frames", 2)), 20);
+    } else if (name == "top_loopback_clean" || name == "top_loopback_awgn") {
+      loopback(bench, config, int(plusarg(argc, argv, "frames", 1)), int(plusarg(argc, argv, "max_pbs", 20)));
     } else if (name == "top_loopback_reset") {
       top_loopback_reset(bench, config, int(plusarg(argc, argv, "receiver", 0)));
     } else if (name == "top_random_init") {
       // Every flop starts from the simulator's random state under reset
-      loopback(bench, config, 2, 8);
+      loopback(bench, config, 1, 8);
     } else {
       bench.fail("no test named " + name);
     }

@@ -16,9 +16,11 @@ $(foreach t,$(LOOPBACK_TESTS),$(eval $(t)_FLAGS := $(LOOPBACK_FLAGS)))
 $(foreach t,$(LOOPBACK_TESTS),$(eval build/test/$(t)/obj/$(t): $(LOOPBACK_DEPS)))
 $(foreach t,$(LOOPBACK_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(LOOPBACK_DEPS)))
 
+# A run stays well under the wall-clock limit, so the frames of a test are
+# spread over runs: the longest frame alone, then two short ones back to back.
 top_tx_dac_RUNS := +seed=1 +seed=2
-top_loopback_clean_RUNS := +seed=1
-top_loopback_awgn_RUNS := "+seed=1 +snr_db=10"
+top_loopback_clean_RUNS := "+seed=1 +frames=1 +max_pbs=20" "+seed=2 +frames=2 +max_pbs=8"
+top_loopback_awgn_RUNS := "+seed=1 +snr_db=10 +frames=1 +max_pbs=20" "+seed=2 +snr_db=10 +frames=2 +max_pbs=8"
 top_loopback_reset_RUNS := "+seed=1 +receiver=0" "+seed=1 +receiver=1"
 top_random_init_RUNS := "+seed=1 +verilator+rand+reset+2 +verilator+seed+1" \
   "+seed=2 +verilator+rand+reset+2 +verilator+seed+2"
