@@ -300,5 +300,8 @@ between directions is not exercised.
 Assertions in ``nks_top`` and the glue modules check the half-duplex enables,
 the quiet outputs during reset, single ownership of the FFT, direction changes
 only on an empty FFT, the sync unit's grant rule and the router's single
-destination per sample. No test receives a frame at the top level yet. The
-two-station loopback is the verification plan's.
+destination per sample. The receive path at the top level is left to the
+verification plan's two-station loopback, whose AFE model applies
+``afe_gain``. The sync unit freezes its gain only when the level reaches its
+target, so a run that feeds the model's PPDU straight into ``adc_data`` with
+no gain model receives no frame (tried once, not kept as a test).
