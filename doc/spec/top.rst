@@ -268,6 +268,8 @@ Target                            What it checks
 ``make test-top_reset_mask_info`` ``MASK_INFO`` after reset, see above
 ``make test-top_tx``              one frame from the host ports to
                                   ``dac_data``, against the model
+``make test-top_fft``             the shared FFT, arbiter and router under
+                                  random traffic from both directions
 ================================= =========================================
 
 ``top_reset`` holds ``rst_n`` low for a random number of cycles with a
@@ -294,8 +296,20 @@ every DAC sample of the PPDU to equal the model's, one ``afe_tx_en`` interval
 of exactly the PPDU's length, ``dac_data`` 0 whenever ``afe_tx_en`` is low,
 the two-word TX status record (kind 2, the tag, result sent, no response bits,
 no PB results), ``irq`` and ``IRQ_STATUS[0]`` set, and ``PB_LEN_ERR_COUNT`` 0.
-The ADC input is 0, so the sync unit never asks for the FFT and the switch
-between directions is not exercised.
+The ADC input is 0, so the sync unit never asks for the FFT.
+
+``top_fft`` runs the arbiter, the FFT and the router alone. A mapper-like
+source offers blocks only while the transmit side is wanted and drains two to
+six cycles after each block, and the engine lets go up to 6,000 cycles after
+the last drain. A sync-like source requests, sends only with the grant, drains
+in the cycle after its last sample and drops the request in the cycle after
+that, with blocks of every receive kind. Episodes of both directions are
+started at random, often while the other runs. Every output block must have
+4,096 samples, keep its token, reach the unit its token names, and come out in
+order within its direction, and no block may be lost. Each run must hand the
+FFT over at least twice and make one side wait for the other. A copy of the
+arbiter that releases the transmit grant without waiting for ``idle`` fails
+all four runs.
 
 Assertions in ``nks_top`` and the glue modules check the half-duplex enables,
 the quiet outputs during reset, single ownership of the FFT, direction changes

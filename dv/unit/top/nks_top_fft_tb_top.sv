@@ -49,19 +49,19 @@ module nks_top_fft_tb_top
     rx_tok.sym.sym_idx = rx_seq;
   end
 
-  logic                                 fft_valid;
-  logic                                 fft_ready;
-  logic signed [     NKS_CFG.fft_width-1:0] fft_re;
-  logic signed [     NKS_CFG.fft_width-1:0] fft_im;
-  logic                                 fft_last;
-  fft_tok_t                             fft_tok;
-  logic                                 fft_drain;
-  logic                                 out_valid;
-  logic signed [     NKS_CFG.fft_width-1:0] out_re;
-  logic signed [     NKS_CFG.fft_width-1:0] out_im;
-  logic        [FFT_LOG2-1:0]           out_bin;
-  logic                                 out_sat;
-  fft_tok_t                             out_tok;
+  logic                                fft_valid;
+  logic                                fft_ready;
+  logic signed [NKS_CFG.fft_width-1:0] fft_re;
+  logic signed [NKS_CFG.fft_width-1:0] fft_im;
+  logic                                fft_last;
+  fft_tok_t                            fft_tok;
+  logic                                fft_drain;
+  logic                                out_valid;
+  logic signed [NKS_CFG.fft_width-1:0] unused_out_re;
+  logic signed [NKS_CFG.fft_width-1:0] unused_out_im;
+  logic        [         FFT_LOG2-1:0] unused_out_bin;
+  logic                                unused_out_sat;
+  fft_tok_t                            out_tok;
 
   nks_top_fft_arb u_arb (
       .clk      (clk),
@@ -106,11 +106,11 @@ module nks_top_fft_tb_top
       .drain    (fft_drain),
       .idle     (fft_idle),
       .out_valid(out_valid),
-      .out_re   (out_re),
-      .out_im   (out_im),
-      .out_bin  (out_bin),
+      .out_re   (unused_out_re),
+      .out_im   (unused_out_im),
+      .out_bin  (unused_out_bin),
       .out_last (out_last),
-      .out_sat  (out_sat),
+      .out_sat  (unused_out_sat),
       .out_tok  (out_tok)
   );
 
