@@ -309,8 +309,7 @@ started at random, often while the other runs. Every output block must have
 order within its direction, and no block may be lost. Each run must hand the
 FFT over at least twice and make one side wait for the other. A copy of the
 arbiter that releases the transmit grant without waiting for ``idle``, run by
-hand on a copy of the tree, fails
-all four runs.
+hand on a copy of the tree, fails all four runs.
 
 Assertions in ``nks_top`` and the glue modules check the half-duplex enables,
 the quiet outputs during reset, single ownership of the FFT, direction changes
