@@ -40,7 +40,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Host interface, register map: ``MASK_INFO`` reads 1,155 after reset, the count of the mask and band in force, where the interface table gives 0, and ``TX_QUEUE[13:8]`` is six bits wide, so it shows only bits 5:0 of the head frame's 8-bit tag.
 - Host interface, timing: 400 MHz rests on the synthesis estimate of ``nks_host`` alone at the slow corner (161 ps to spare, from ``make synth TOP=nks_host``), not after layout. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 - Channel estimator, weight bound: ``make test-chest_weights`` fails and is listed as known failing. A group of eight carriers with one used carrier measures its noise from a single FC residual, and when that residual is small its rounding to a quarter LSB moves the weight 1.01 dB below the double-precision SNR, over the chapter's 1 dB bound. Found by a seed sweep of the notch test.
-- Receive synchronizer, model: the reference model has no synchronizer functions, so the unit testbench codes the receive chapter's decisions itself and compares the unit with them. That code was written from the chapter by the unit's designer, so it is not an independent implementation, and a misreading shared by both would pass.
+- Receive synchronizer, model comparison: after a failed probe or a PRS, search restarts at a sample that depends on the FFT's timing, so the testbench compares the unit with the reference model only up to the first such detection. The tone tests therefore check the first probe block against the model and everything after it by behaviour only.
 - Receive synchronizer, failure paths: after a failed probe, a missing boundary, a gain that never settles or a failed FC, search restarts at a sample that depends on cycle timing, so the testbench checks these paths by behaviour only. The frame dropped for an unsettled gain is not exercised by any test.
 - Receive synchronizer, PRS deadline: a PRS was reported 330 to 370 samples before its slot ended (``make test-rx_sync_prs``) with the FFT granted within 300 cycles. A longer wait for the FFT, or a detection later than about 1,450 samples into the slot, reports it after the slot.
 - Receive synchronizer, timing estimate: ``F`` was checked on the clean channel, one three-tap channel and 60-sample impulses, at 30 dB SNR and in two runs at 10 dB. It comes later as the SNR falls (+16 to +21 samples against 32 before the true start at 10 dB in ``make test-rx_sync_frames``), and a probe run at 6 dB put it 47 samples late, outside the test's 40-sample bound and so 15 samples into the falling ramp. Impulses on the SYNCP/SYNCM boundary move ``F`` early by about half their length (-32 samples measured).

@@ -135,7 +135,9 @@ checks the reference phases of the SYNCP carriers before it reports anything.
 During search the average memory holds the last 512 samples, so
 ``x[nd-511] .. x[nd]`` are at hand at detection. They go to the FFT as one probe
 block of eight repetitions, sample ``t`` being ``x[nd - 511 + (t mod 512)]``
-in bits 15:4 of the real rail, with ``E_in = -4`` and token kind ``SYM_PRS``.
+in bits 15:4 of the real rail, with ``E_in = -4``. Its token has kind
+``SYM_PRS``, the frame ID that the next frame will get, ``gi = fc_gi`` and every
+other field 0.
 Every other consumer of the FFT ignores blocks of kind ``SYM_PRS``.
 
 From the probe block's output the unit takes the bins ``k = 8m`` for ``m`` = 10
@@ -469,18 +471,21 @@ and that the correlator's reads never meet a sample write.
 Verification
 ------------
 
-The reference model in ``dv/model`` has no synchronizer functions yet. The
-unit testbench therefore codes this chapter's decisions itself, from the text,
-and runs them over the ADC samples that the unit received. It compares the
+The unit testbench runs the reference model's synchronizer
+(``nks::sync::Synchronizer``) over the ADC samples that the unit received, with
+the frame information at the samples where the unit got it, and compares the
 gain at every ``afe_tick``, every block that enters the FFT (token and all
-4,096 samples), every ``sco_q`` and every ``frame_end`` with them. It also
-checks the results against the true timing of the channel, which does not
-depend on the chapter. The testbench drives the unit with the FFT behind it,
-PPDUs of sound frames from the model's transmitter, the channel and AFE models
-of the loopback harness, random FFT grant delays and estimator banks held for
-random times.
+4,096 samples), every ``sco_q`` and every ``frame_end``. It also runs its own
+coding of this chapter's decisions, written separately, and compares the unit
+with that too. Where a probe fails or a PRS is seen, search restarts at a
+sample that depends on the FFT's timing, and both comparisons end there. The
+results are also checked against the true timing of the channel, which does
+not depend on the chapter. The testbench drives the unit with the FFT behind
+it, PPDUs of sound frames from the model's transmitter, the channel and AFE
+models of the loopback harness, random FFT grant delays and estimator banks
+held for random times.
 
-========================= ==================================================================
+======================= ==================================================================
 Test                      Checks
 ========================= ==================================================================
 ``rx_sync_frames``        Two PPDUs at a random level from -20 to +10 dB, with noise 30 dB

@@ -395,6 +395,7 @@ module nks_rx_sync_ctrl #(
                 feed_tok <= '0;
                 feed_tok.sym.kind <= nks_pkg::SYM_PRS;
                 feed_tok.sym.frame_id <= next_frame_id;
+                feed_tok.sym.gi <= frame_fc_gi;
                 feed_tok.exponent <= -5'sd4;
                 probe_state <= PROBE_WAIT;
               end

@@ -12,6 +12,7 @@
 #include "afe_model.h"
 #include "channel_model.h"
 #include "nks_model.h"
+#include "nks_model_sync.h"
 #include "nks_tb.h"
 
 namespace {
@@ -229,6 +230,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     Block probe;
     probe.kind = kKindProbe;
     probe.frame_id = frame_id;
+    probe.gi = fc_gi;
     probe.exponent = -4;
     probe.re.resize(4096);
     for (int t = 0; t < 4096; ++t) probe.re[t] = x[nd - 511 + (t % 512)] * 16;
@@ -457,6 +459,13 @@ struct Epoch {
   std::vector<std::pair<long, long>> busy;  // cs_busy intervals in samples
   std::vector<int> sco;
   long first_rx = 0;  // receiver sample of the epoch's sample 0
+  // Frame information: samples whose afe_tick came before the token, and the token
+  struct Info {
+    long samples_before = 0;
+    int frame_id = 0;
+    InfoPlan plan;
+  };
+  std::vector<Info> infos;
 };
 
 class Harness {
@@ -547,6 +556,12 @@ class Harness {
         if (plan_index_ < scenario.plans.size()) {
           const InfoPlan &plan = scenario.plans[plan_index_++];
           dut.info_valid = !plan.withhold;
+          if (!plan.withhold) {
+            now_info_.samples_before = long(epochs_.back().x.size()) - (tick && !in_reset ? 1 : 0);
+            now_info_.frame_id = info_frame_id_;
+            now_info_.plan = plan;
+            epochs_.back().infos.push_back(now_info_);
+          }
           dut.info_frame_id = info_frame_id_;
           dut.info_fc_fail = plan.fc_fail;
           dut.info_sym_count = plan.sym_count;
@@ -638,6 +653,7 @@ class Harness {
   size_t plan_index_ = 0;
   int info_frame_id_ = 0;
   int pending_takes_ = 0;
+  Epoch::Info now_info_;
 };
 
 // ---------------------------------------------------------------------------
@@ -694,6 +710,96 @@ void check_frozen(nks::Bench<Dut> &bench, const Epoch &epoch) {
                                                                    " while carrier sense was up");
     }
   }
+}
+
+
+// ---------------------------------------------------------------------------
+// REFERENCE MODEL
+// ---------------------------------------------------------------------------
+int kind_code(nks::chest::SymKind kind) {
+  switch (kind) {
+    case nks::chest::SymKind::preamble: return kKindPreamble;
+    case nks::chest::SymKind::fc: return kKindFc;
+    case nks::chest::SymKind::payload: return kKindPayload;
+    case nks::chest::SymKind::sound: return kKindSound;
+    default: return kKindProbe;
+  }
+}
+
+// Runs the reference model over the samples the unit received and compares gains,
+// blocks, estimates and frame ends. Where the model's first probe fails or a PRS is
+// seen, search restarts at a sample that depends on the FFT's timing, so the
+// comparison ends there.
+size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc_gi) {
+  nks::sync::SyncConfig config;
+  config.fc_gi = fc_gi;
+  nks::sync::Synchronizer model(config);
+  size_t info = 0;
+  for (long n = 0; n < long(epoch.x.size()); ++n) {
+    while (info < epoch.infos.size() && epoch.infos[info].samples_before == n) {
+      const InfoPlan &plan = epoch.infos[info].plan;
+      model.frame_info(epoch.infos[info].frame_id, plan.sound ? 2 : 0, plan.fc_fail, plan.sym_count, plan.gi, 3,
+                       nks::Robo::off, nks::Band::mhz30);
+      ++info;
+    }
+    model.sample(epoch.x[n], epoch.prs[n] != 0);
+  }
+  long limit = long(epoch.x.size());
+  for (const nks::sync::Detection &d : model.detections) {
+    if (!d.passed || d.prs) {
+      limit = d.sample;
+      break;
+    }
+  }
+  for (long n = 0; n < limit; ++n) {
+    if (model.gain_at(n) != epoch.gain[n]) {
+      bench.fail("reference model: afe_gain " + std::to_string(epoch.gain[n]) + " at sample " + std::to_string(n) +
+                 ", model " + std::to_string(model.gain_at(n)));
+    }
+  }
+  size_t checked = 0;
+  for (size_t i = 0; i < model.blocks.size() && i < epoch.blocks.size(); ++i) {
+    const nks::sync::FftInput &want = model.blocks[i];
+    const Block &got = epoch.blocks[i];
+    Block expected;
+    expected.kind = kind_code(want.token.kind);
+    expected.frame_id = want.token.frame_id & 0xff;
+    expected.sym_idx = want.token.sym_idx;
+    expected.gi = want.token.gi;
+    expected.last = want.token.last;
+    expected.erased = want.token.erased;
+    expected.offset = want.token.sample_offset;
+    bench.check(got.kind == expected.kind && got.frame_id == expected.frame_id && got.sym_idx == expected.sym_idx &&
+                    got.gi == expected.gi && got.last == expected.last && got.erased == expected.erased &&
+                    got.offset == expected.offset && got.exponent == want.exponent,
+                "reference model: block " + std::to_string(i) + " token " + describe(got) + ", model " +
+                    describe(expected));
+    bench.check(want.re.size() == 4096, "reference model: block of " + std::to_string(want.re.size()));
+    for (int t = 0; t < 4096; ++t) {
+      if (got.re[t] != want.re[t]) {
+        bench.fail("reference model: block " + std::to_string(i) + " (" + describe(expected) + ") sample " +
+                   std::to_string(t) + " is " + std::to_string(got.re[t]) + ", model " + std::to_string(want.re[t]));
+      }
+    }
+    ++checked;
+    if (expected.kind == kKindProbe && got.start_sample >= limit) break;
+  }
+  if (limit == long(epoch.x.size())) {
+    bench.check(model.blocks.size() == epoch.blocks.size(), "reference model: " + std::to_string(model.blocks.size()) +
+                                                                " blocks, unit " + std::to_string(epoch.blocks.size()));
+    bench.check(model.ends.size() == epoch.frame_end_samples.size(), "reference model: frame ends differ in number");
+    for (size_t f = 0; f < model.ends.size(); ++f) {
+      bench.check(model.ends[f].last_sample == epoch.frame_end_samples[f],
+                  "reference model: frame_end after sample " + std::to_string(epoch.frame_end_samples[f]) +
+                      ", model " + std::to_string(model.ends[f].last_sample));
+    }
+    bench.check(model.frames.size() == epoch.sco.size(), "reference model: estimates differ in number");
+    for (size_t f = 0; f < model.frames.size(); ++f) {
+      bench.check(model.frames[f].sco_q == epoch.sco[f], "reference model: sco_q " + std::to_string(epoch.sco[f]) +
+                                                             ", model " + std::to_string(model.frames[f].sco_q));
+    }
+  }
+  return checked;
 }
 
 }  // namespace
@@ -793,6 +899,8 @@ int main(int argc, char **argv) {
   std::string detail;
   const Epoch &epoch = epochs.back();
   check_frozen(bench, epoch);
+  const size_t reference_blocks = compare_with_reference(bench, epoch, s.fc_gi);
+  detail += " ref_blocks=" + std::to_string(reference_blocks);
 
   if (scenario_name == "tone") {
     bench.check(epoch.busy.empty(), "carrier sense on a steady tone");
@@ -804,7 +912,7 @@ int main(int argc, char **argv) {
       ++probes;
     }
     bench.check(probes > 0, "the tone never reached the probe, so the test shows nothing");
-    bench.pass("probes=" + std::to_string(probes));
+    bench.pass("probes=" + std::to_string(probes) + detail);
   }
 
   if (scenario_name == "prs") {
@@ -827,7 +935,7 @@ int main(int argc, char **argv) {
                                                             std::to_string(epoch.prs_detect_samples[0]) +
                                                             ", after its slot ended at " + std::to_string(slot_end));
     bench.check(epoch.busy.empty(), "carrier sense raised for a PRS");
-    bench.pass("prs_at=" + std::to_string(epoch.prs_detect_samples[0] - s.prs_slots[0].first));
+    bench.pass("prs_at=" + std::to_string(epoch.prs_detect_samples[0] - s.prs_slots[0].first) + detail);
   }
 
   if (scenario_name == "toneframes") {
@@ -846,7 +954,7 @@ int main(int argc, char **argv) {
                                                       " dB against the SYNCP: " +
                                                       std::to_string(preambles) + " of " +
                                                       std::to_string(s.plans.size()));
-    bench.pass("frames=" + std::to_string(preambles));
+    bench.pass("frames=" + std::to_string(preambles) + detail);
   }
 
   if (scenario_name == "fcfail") {
@@ -867,7 +975,8 @@ int main(int argc, char **argv) {
     const long ppdu0_end = s.channel.latency + s.ppdu_starts[1] - 4000;
     bench.check(epoch.busy[0].second < ppdu0_end - 2000, "carrier sense held after the failed FC");
     bench.check(epoch.frame_end_samples.size() == 1, "frame_end after a failed FC");
-    bench.pass("blocks=" + std::to_string(blocks_checked) + " busy_end=" + std::to_string(epoch.busy[0].second));
+    bench.pass("blocks=" + std::to_string(blocks_checked) + " busy_end=" + std::to_string(epoch.busy[0].second) +
+               detail);
   }
 
   // Frames: the model decides every block, and the true PPDU start bounds the timing
