@@ -485,7 +485,7 @@ it, PPDUs of sound frames from the model's transmitter, the channel and AFE
 models of the loopback harness, random FFT grant delays and estimator banks
 held for random times.
 
-======================= ==================================================================
+========================= ==================================================================
 Test                      Checks
 ========================= ==================================================================
 ``rx_sync_frames``        Two PPDUs at a random level from -20 to +10 dB, with noise 30 dB
