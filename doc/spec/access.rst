@@ -135,8 +135,9 @@ SACK added when a response is expected, plus 16 cycles for the shaper to start.
 A frame is sized twice. When it reaches the head of the queue, and again at
 each beacon period start while it waits, it is probed: sized against the map
 in force and compared with the longest region of its kind (and link, for
-TDMA) in the captured table. A region-map frame must also fit the tone-map
-region it would start in. The final sizing follows the end of back-off, or the
+TDMA) in the captured table. A region-map frame is sized with the map of the
+tone-map region in force and is not rejected for that region's length, because
+another region's map may suit it. The final sizing follows the end of back-off, or the
 start of a suitable beacon or TDMA region. It repeats the comparison and then
 the frame waits, with the receiver off, for the 16-cycle switch gap. It starts
 only if its window still fits the regions in the cycle of the start.
@@ -395,13 +396,22 @@ Proofs
 ``make formal-cae`` runs SymbiYosys on ``formal/cae/nks_cae_formal.sv``, which
 instantiates the engine with three access regions, two tone-map regions, an
 8-bit line counter, 4-cycle allocation units, a 2-cycle glitch filter, 8-cycle
-slots, a 5-cycle PRS, a two-entry queue and a phase limit of 16. Every input
-is free, including ``mains_zc``, the region tables and the receiver's strobes,
-and reset is asserted in the first cycle only. The sizing divider is replaced
-by free results, of any latency, whose PPDU is no longer than the checked air
-time, so the proofs hold for any frame length. The common synchronizer cell is
-replaced by the same two flops without its concurrent assertion, which the
-proof tool cannot read.
+slots, a 2-cycle PRS, a two-entry queue, a phase limit of 16, a 2-cycle switch
+gap and start allowance, and a SACK of one fixed sample plus an FC guard
+interval below 4 samples. Every other input is free, including ``mains_zc``,
+the region tables, the register settings and the receiver's strobes, and
+reset is asserted in the first cycle only. The sizing divider is replaced by
+free results, of any latency, whose PPDU is no longer than the checked air
+time, so the proofs hold for any frame length. Those results are left
+undriven in the RTL and made free in every cycle by the proof script. The
+common synchronizer cell is replaced by the same two flops without its
+concurrent assertion, which the proof tool cannot read.
+
+The ``prove`` task is a k-induction of depth 16 with the basecase checked to
+the same depth. The ``cover`` task is a bounded search to depth 44 that must
+reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
+frame start, a SACK start, a PRS and a lost priority round. An undecided
+task fails the target.
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:

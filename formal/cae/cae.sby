@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 16
 cover: mode cover
-cover: depth 60
+cover: depth 44
 
 [engines]
 prove: smtbmc yices
@@ -14,9 +14,10 @@ cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL -I. nks_pkg.sv nks_sync_cell_formal.sv nks_cae_line.sv nks_cae_region.sv nks_cae_longest.sv nks_cae_size.sv nks_cae_queue.sv nks_cae_backoff.sv nks_cae_medium.sv nks_cae_frame.sv nks_cae.sv nks_cae_formal.sv --top nks_cae_formal
+hierarchy -top nks_cae_formal
+setundef -undriven -anyseq
 prep -top nks_cae_formal
 async2sync
-chformal -early
 
 [files]
 ../../rtl/common/nks_pkg.sv

@@ -44,6 +44,11 @@ module nks_cae_formal (
     end
   end
 
+  // A short FC guard interval keeps a SACK within the reduced periods
+  always_comb begin
+    assume (cfg.robo_gi < 13'd4);
+  end
+
   nks_cae #(
       .ACCESS_REGIONS(3),
       .TM_REGIONS    (2),
@@ -51,9 +56,12 @@ module nks_cae_formal (
       .AU_SHIFT      (2),
       .FILTER_CYCLES (2),
       .PHASE_LIMIT   (16),
-      .SLOT_CYCLES   (8),
-      .PRS_CYCLES    (5),
-      .QUEUE_DEPTH   (2)
+      .SLOT_CYCLES    (8),
+      .PRS_CYCLES     (2),
+      .QUEUE_DEPTH    (2),
+      .GAP_CYCLES     (2),
+      .START_ALLOWANCE(2),
+      .SACK_SAMPLES   (1)
   ) u_cae (
       .clk                (clk),
       .rst_n              (rst_n),

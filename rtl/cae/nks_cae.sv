@@ -19,7 +19,10 @@ module nks_cae #(
     parameter int unsigned PHASE_LIMIT    = 4096,
     parameter int unsigned SLOT_CYCLES    = nks_pkg::SLOT_CYCLES,
     parameter int unsigned PRS_CYCLES     = 4 * 2808,
-    parameter int unsigned QUEUE_DEPTH    = 8
+    parameter int unsigned QUEUE_DEPTH    = 8,
+    parameter int unsigned GAP_CYCLES     = 16,  // receive off before and after a transmission
+    parameter int unsigned START_ALLOWANCE = 16,  // shaper command to sample 0, with margin
+    parameter int unsigned SACK_SAMPLES    = nks_pkg::PREAMBLE_SAMPLES + nks_pkg::FFT_SIZE + nks_pkg::ROLLOFF / 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -97,8 +100,6 @@ module nks_cae #(
 
   localparam int unsigned BP_W = LINE_W + 2;
   localparam int unsigned AIR_W = 30;
-  localparam int unsigned GAP_CYCLES = 16;
-  localparam int unsigned START_ALLOWANCE = 16;  // shaper command to sample 0, with margin
   localparam int unsigned SACK_LATE = 4096;
   localparam int unsigned IDLE_W = 24;
   localparam int unsigned ACC_DATA_W = 10;
@@ -106,6 +107,7 @@ module nks_cae #(
   localparam int unsigned TM_IDX_W = (TM_REGIONS > 1) ? $clog2(TM_REGIONS) : 1;
   localparam int unsigned SLOT_W = $clog2(SLOT_CYCLES + 1);
   localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned PRS_LATEST = SLOT_CYCLES > 128 ? 64 : SLOT_CYCLES / 2;
 
   localparam logic [1:0] KIND_BEACON = 2'd0;
   localparam logic [1:0] KIND_CSMA = 2'd1;
@@ -478,8 +480,8 @@ module nks_cae #(
 
   assign sizing = state == ST_PROBE || state == ST_SIZE;
   assign sized = sizing && !size_busy && !walk_busy && !size_start;
-  assign sized_fail = size_too_long || AIR_W'(size_air) > AIR_W'(walk_longest) ||
-      (head_region_map && AIR_W'(size_air) > AIR_W'(tm_seg_len));
+  // A region-map frame that misses its tone-map region waits for another one
+  assign sized_fail = size_too_long || AIR_W'(size_air) + AIR_W'(START_ALLOWANCE) > AIR_W'(walk_longest);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -529,8 +531,9 @@ module nks_cae #(
   nks_cae_medium #(
       .frame_tok_t(frame_tok_t),
       .pb_status_t(pb_status_t),
-      .AIR_W      (AIR_W),
-      .IDLE_W     (IDLE_W)
+      .AIR_W       (AIR_W),
+      .IDLE_W      (IDLE_W),
+      .SACK_SAMPLES(SACK_SAMPLES)
   ) u_medium (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -685,7 +688,9 @@ module nks_cae #(
   assign resp_match = fc_ok && rx_frame_tok.frame_type == FRAME_SACK && rx_frame_fc[71:64] == cfg.station &&
       rx_frame_fc[55:48] == cur_tag;
   assign prs_send = PRS_SEND[prio][slot_index];
-  assign claim = state == ST_PREP || (state == ST_PRS && prs_send && slot_timer < SLOT_W'(64) && !prs_heard);
+  // A PRS that cannot start early in its slot is skipped
+  assign claim = state == ST_PREP ||
+      (state == ST_PRS && prs_send && 32'(slot_timer) < PRS_LATEST && !prs_heard);
   assign head_locked = size_start || sizing || state == ST_PREP;
   assign sack_issue = issue && prep_kind == TX_SACK;
   assign prs_slot = state == ST_PRS && !prs_send;
@@ -1028,6 +1033,7 @@ module nks_cae #(
       tm_table_eff,
       tm_table_start,
       tm_table_data,
+      tm_seg_len,
       cfg,
       tm_table,
       head_desc,

@@ -3,7 +3,8 @@ module nks_cae_medium #(
     parameter type frame_tok_t = nks_pkg::frame_tok_t,
     parameter type pb_status_t = nks_pkg::pb_status_t,
     parameter int unsigned AIR_W  = 30,
-    parameter int unsigned IDLE_W = 24
+    parameter int unsigned IDLE_W = 24,
+    parameter int unsigned SACK_SAMPLES = nks_pkg::PREAMBLE_SAMPLES + nks_pkg::FFT_SIZE + nks_pkg::ROLLOFF / 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,7 +47,6 @@ module nks_cae_medium #(
   import nks_pkg::*;
 
   localparam int unsigned PROD_W = SYM_COUNT_W + GI_W + 1;
-  localparam int unsigned SACK_SAMPLES = PREAMBLE_SAMPLES + FFT_SIZE + ROLLOFF / 2;
 
   // ---------------------------------------------------------------------------
   // VIRTUAL CARRIER SENSE

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -385,11 +386,36 @@ class Harness {
     return air + 16 > longest(segments, desc_kind(desc), desc.link);
   }
 
+  // Tone-map region in force at a cycle: its map and the cycle it ends
+  bool tm_at(uint64_t t, int& map, uint64_t& end) const {
+    if (!bp_valid) return false;
+    const uint64_t length = bp_length_;
+    const uint64_t half = length / 2;
+    uint64_t pos = t - bp_begin;
+    uint64_t base = bp_begin;
+    uint64_t line = half;
+    if (pos >= half) {
+      pos -= half;
+      base += half;
+      line = length - half;
+    }
+    std::vector<AccessEntry> table(8);
+    for (int i = 0; i < 8; ++i) table[i] = {static_cast<bool>(tm[i] >> 31), kKindCsma,
+                                            static_cast<int>((tm[i] >> 16) & 0xF), tm[i] & 0xFFF};
+    const auto line_segments = schedule(table, line);
+    const Segment* segment = segment_at(line_segments, pos);
+    if (!segment || segment->index < 0) return false;
+    map = segment->link;
+    end = base + segment->end;
+    return true;
+  }
+
   bool relaxed_reject = false;  // the table changes during the run
   std::string detail;
 
  private:
   bool in_flight_before_ = false;
+  uint64_t bp_length_ = 0;
   bool abort_at_sizing_ = false;  // an abort that sizing must win
 
   void monitor(uint64_t t) {
@@ -401,6 +427,7 @@ class Harness {
       bp_starts.push_back(t);
       bp_lengths.push_back(dut.bp_len);
       segments = schedule(access, dut.bp_len);
+      bp_length_ = dut.bp_len;
     }
     if (dut.tx_in_flight && !in_flight_before_) size_start_cycles.push_back(t);
     if (dut.engine_state == kStateSize && last_engine_state_ != kStateSize) final_size_cycles.push_back(t - 1);
@@ -462,6 +489,19 @@ class Harness {
       return;
     }
     bench.check(!desc.aborted, "aborted frame " + std::to_string(desc.tag) + " sent");
+    Desc resolved = desc;
+    if (desc.region_map) {
+      int map = 0;
+      uint64_t end = 0;
+      bench.check(tm_at(t, map, end), "region-map frame started outside a tone-map region");
+      resolved.map = map;
+      region_map_end = end;
+    }
+    take_host_token(token, resolved);
+  }
+
+  void take_host_token(const Token& token, const Desc& desc) {
+    const int consumed = desc.type == kSound ? 0 : desc.count;
     bench.check(!expected_reject(desc) || relaxed_reject, "oversize frame " + std::to_string(desc.tag) + " sent");
     uint64_t syms;
     int gi, bits, rate;
@@ -498,6 +538,8 @@ class Harness {
         const Desc& desc = current_desc;
         bench.check(segment->kind == desc_kind(desc), "frame started in a region of the wrong kind");
         if (desc.tdma) bench.check(segment->link == desc.link, "TDMA frame in another link's region");
+        if (desc.region_map)
+          bench.check(end <= region_map_end, "region-map frame runs past its tone-map region");
       }
       map_status_at = t + kShaperLatency + 4ull * samples / 2;
       const int id = token.id;
@@ -542,6 +584,7 @@ class Harness {
   std::vector<Status> expected_status;
   Desc current_desc;
   uint64_t map_status_at = 0;
+  uint64_t region_map_end = 0;
 
   // FC items in order of their tokens, SACKs checked by their own test
   void check_fc() {
@@ -785,7 +828,7 @@ void test_abort(Harness& h) {
     h.to_send.push_back(desc);
   }
   h.run(20000);
-  h.bench.check(h.dut.tx_queued == 3 - (h.tokens.empty() ? 0 : 1) || h.dut.tx_queued == 3, "queue count");
+  h.bench.check(h.tokens.empty() && h.dut.tx_queued == 3 && h.dut.head_tag == 40, "queue count or head tag");
   h.abort_tag = 41;
   h.run(10);
   h.tx_enable = true;
@@ -1067,6 +1110,38 @@ void test_reset(Harness& h) {
   h.check_fc();
 }
 
+// Region-map frames take the map of the tone-map region they start in
+void test_region_map(Harness& h) {
+  h.access[0] = {true, kKindCsma, 0, 1};
+  // Line cycles of 400,000 cycles (97 AU): three tone-map regions each
+  h.tm[0] = 1u << 31 | 1u << 16 | 0;
+  h.tm[1] = 1u << 31 | 2u << 16 | 30;
+  h.tm[2] = 1u << 31 | 3u << 16 | 60;
+  h.maps[1] = {1500, 0, 556, 3};
+  h.maps[2] = {4000, 1, 756, 7};
+  h.maps[3] = {9000, 2, 900, 11};
+  h.reset();
+  h.mains_from(100, 40);
+  for (int i = 0; i < 8; ++i) {
+    Desc desc;
+    desc.tag = 90 + i;
+    desc.region_map = true;
+    desc.count = 1 + i % 3;
+    desc.prio = 3;
+    h.to_send.push_back(desc);
+  }
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 8; }, 12000000), "region-map frames not sent");
+  h.check_statuses();
+  h.expect_results({kSent, kSent, kSent, kSent, kSent, kSent, kSent, kSent});
+  std::vector<int> slots;
+  for (const Token& token : h.tokens) slots.push_back(token.slot);
+  std::sort(slots.begin(), slots.end());
+  slots.erase(std::unique(slots.begin(), slots.end()), slots.end());
+  h.bench.check(slots.size() >= 2, "region-map frames all used one map");
+  h.check_fc();
+  h.detail = "maps=" + std::to_string(slots.size());
+}
+
 // Random tables, frames and receive traffic: nothing ever sent in stay-out
 void test_random(Harness& h) {
   auto random_table = [&] {
@@ -1154,6 +1229,7 @@ int main(int argc, char** argv) {
     case 10: test_sack(h); break;
     case 11: test_reset(h); break;
     case 12: test_random(h); break;
+    case 13: test_region_map(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

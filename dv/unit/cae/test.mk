@@ -34,3 +34,5 @@ $(eval $(call CAE_TEST,cae_sack,"+mode=10 +seed=1"))
 $(eval $(call CAE_TEST,cae_reset,"+mode=11 +seed=1" "+mode=11 +seed=2 +verilator+rand+reset+2 +verilator+seed+5"))
 # Random region tables, frames and receive traffic on fixed seeds
 $(eval $(call CAE_TEST,cae_random,"+mode=12 +seed=1" "+mode=12 +seed=2" "+mode=12 +seed=3" "+mode=12 +seed=4"))
+# Region-map frames on the tone-map region they start in
+$(eval $(call CAE_TEST,cae_region_map,"+mode=13 +seed=1"))
