@@ -45,7 +45,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Receive synchronizer, PRS deadline: a PRS was reported 330 to 370 samples before its slot ended (``make test-rx_sync_prs``) with the FFT granted within 300 cycles. A longer wait for the FFT, or a detection later than about 1,450 samples into the slot, reports it after the slot.
 - Receive synchronizer, timing estimate: ``F`` was checked on the clean channel, one three-tap channel and 60-sample impulses, at 30 dB SNR and in two runs at 10 dB. It comes later as the SNR falls (+16 to +21 samples against 32 before the true start at 10 dB in ``make test-rx_sync_frames``), and a probe run at 6 dB put it 47 samples late, outside the test's 40-sample bound and so 15 samples into the falling ramp. Impulses on the SYNCP/SYNCM boundary move ``F`` early by about half their length (-32 samples measured).
 - Receive synchronizer, status latency: the last payload sample enters the FFT up to 2,553 cycles after ``frame_end`` (``make test-rx_sync_frames``), so the last bin leaves the FFT about 6,700 cycles after the frame's last sample, against 4,250 in the architecture's last-PB budget. Found by the unit test, not measured at the top level.
-- Receive synchronizer, timing: 400 MHz was checked only with the synthesis estimate of ``nks_rx_sync`` alone at the slow corner (13 ps to spare as built for area, the latest path in the correlator's power sum, from ``make synth TOP=nks_rx_sync``), not after layout.
+- Receive synchronizer, timing: 400 MHz was checked only with the synthesis estimate of ``nks_rx_sync`` alone at the slow corner (15 ps to spare as built for area, the latest path in the correlator's power sum, from ``make synth TOP=nks_rx_sync``), not after layout.
 - Receive synchronizer, tones: a steady tone on a SYNCP carrier as strong as the whole SYNCP keeps the sign correlation from changing sign at the SYNCP/SYNCM boundary, so the probe passes but no boundary is found and the frame is lost. ``make test-rx_sync_tone_strong`` fails and is listed as known failing. Frames were received with the tone 5 and 10 dB below the SYNCP (``make test-rx_sync_tone_frames``). A notch ahead of the correlator, or a boundary test against the level of the SYNCP alone, would be needed.
 - Channel estimator, erased FC symbol: an FC symbol marked erased whose FC still decodes refines the estimate and measures the group noise from the impulse-hit bins, so the frame's coefficients and weights carry the impulse. Found by reasoning, not tested.
 - Receive models, self-tests: ``selftest_chest`` and ``selftest_sync`` are registered in ``dv/model/test.mk``, which the Makefile does not include, so ``make test`` does not run them. They pass with ``make -f dv/model/test.mk test-selftest_chest test-selftest_sync``. Neither unit testbench calls the new models yet.
