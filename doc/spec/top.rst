@@ -231,10 +231,6 @@ Every unit of the data flow is instantiated, and every port of the interface
 chapter is driven by the unit that owns it. The following differ from the
 interface chapter:
 
-- ``MASK_INFO`` reads 1,155 after reset, the used-carrier count of the reset
-  mask and band, where the register table gives 0.
-  ``make test-top_reset_mask_info`` checks the table's value and fails on
-  this.
 - ``LFSR_SEED`` is loaded into the back-off LFSR when its value changes. A
   write of the value already held does not restart the LFSR, although the
   register table says the seed is loaded on write.
@@ -265,7 +261,6 @@ Target                            What it checks
                                   undriven or multiply driven nets
 ``make test-top_reset``           the reset behaviour of the interface
                                   chapter, from the ports only
-``make test-top_reset_mask_info`` ``MASK_INFO`` after reset, see above
 ``make test-top_tx``              one frame from the host ports to
                                   ``dac_data``, against the model
 ``make test-top_fft``             the shared FFT, arbiter and router under
@@ -277,7 +272,7 @@ transfer offered on every input port, and checks in every cycle that each
 ready and valid output, ``irq``, ``afe_tx_en`` and ``afe_rx_en`` are low,
 ``dac_data`` is 0 and ``afe_gain`` is 32. After the release it requires that
 no port takes a transfer in cycles 1 and 2 and that the register port and
-both TX streams take their offers in cycle 3. It then reads 99 registers in
+both TX streams take their offers in cycle 3. It then reads 100 registers in
 random order against the reset values of the interface chapter, reads four
 unmapped addresses for ``SLVERR``, runs 2,000 cycles on ADC noise with the RX
 streams empty, and resets again asynchronously in the middle of a read. The

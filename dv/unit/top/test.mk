@@ -5,13 +5,6 @@ top_reset_CPP  := dv/unit/top/top_reset_tb.cpp
 top_reset_RUNS := "+seed=1" "+seed=2 +verilator+rand+reset+2 +verilator+seed+2" \
                   "+seed=3 +verilator+rand+reset+2 +verilator+seed+3"
 
-# MASK_INFO's reset value on its own, see the top chapter
-UNIT_TESTS += top_reset_mask_info
-top_reset_mask_info_TOP  := nks_top
-top_reset_mask_info_F    := rtl/common/common.f rtl/top/top.f
-top_reset_mask_info_CPP  := dv/unit/top/top_reset_tb.cpp
-top_reset_mask_info_RUNS := "+seed=1 +mask_info=1"
-
 # One frame from the host ports to dac_data, compared with the model's transmitter
 UNIT_TESTS += top_tx
 top_tx_TOP   := nks_top

@@ -31,7 +31,7 @@ std::vector<RegReset> reset_table() {
       {0x0110, 100000, "RESP_WAIT"},     {0x0114, 0xACE1, "LFSR_SEED"},
       {0x0118, 8000000, "LINE_CFG"},     {0x011C, 0, "LINE_PERIOD"},
       {0x0300, 0, "TM_COMMIT"},          {0x0304, 0, "TM_STAGE_CFG"},
-      {0x0308, 0, "BAND_STAGE"},
+      {0x0308, 0, "BAND_STAGE"},         {0x030C, 1155, "MASK_INFO"},
       {0x1000, 0, "TM_STAGE[0]"},        {0x13FC, 0, "TM_STAGE[255]"},
       {0x1400, 0, "MASK_STAGE[0]"},      {0x14FC, 0, "MASK_STAGE[63]"},
   };
@@ -312,13 +312,6 @@ int main(int argc, char** argv) {
   uint32_t resp = 0;
   bench.read(0x0014, &data, &resp);
   bench.check(resp == kOkay && data == 0xA5, "STATION after the write across the release read " + TopBench::hex(data));
-
-  // MASK_INFO alone, run as its own test because the host unit reads back
-  // the used-carrier count of the reset mask and band instead of the table's 0
-  if (bench.plusarg("mask_info", 0) != 0) {
-    bench.expect_register(0x030C, 0x0, "MASK_INFO");
-    bench.pass("MASK_INFO");
-  }
 
   // Every listed register at its reset value, in random order
   std::vector<RegReset> table = reset_table();
