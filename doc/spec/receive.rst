@@ -265,7 +265,7 @@ FFT windows
 -----------
 
 The FC symbol's window nominally starts at ``W_fc = F + 5120 + fc_gi - 248``,
-where the symbol chapter puts the receiver's window, and payload symbol ``i``
+and payload symbol ``i``
 at
 
 ``W_i = F + 5120 + 4096 + fc_gi + i * (4096 + gi) + gi - 248``.
@@ -277,7 +277,10 @@ accumulation (``D_fc = q * (4872 + fc_gi)``, ``D_0 = D_fc + q * (4096 + gi)``,
 ``sample_offset = sat8((D + 2^23) >> 24)``,
 
 a signed 8-bit value, so the window moves by one sample each time the drift
-passes half a sample. The window actually read is the 4,096 samples from
+passes half a sample. These are the symbol chapter's windows for a guard
+interval of 744 or more. Below 744 the symbol chapter splits the taper between
+the two ramps, which the unit and the channel estimator do not follow yet (see
+the known issues), so every window here ends where the falling ramp begins. The window actually read is the 4,096 samples from
 ``W + sample_offset``, and the token carries ``sample_offset``. The channel
 estimator removes the fractional drift and subtracts the integer slip from
 its ramp.
