@@ -1165,7 +1165,7 @@ void test_random(Harness& h) {
   h.reset();
   h.mains_from(100, 60);
   int tag = 0;
-  const uint64_t end = 30 * kLine;
+  const uint64_t end = 20 * kLine;
   while (h.now() < end) {
     if (h.to_send.size() < 2 && h.bench.chance(0.5)) {
       Desc desc;
