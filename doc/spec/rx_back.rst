@@ -132,12 +132,17 @@ short         the done token has ``fail`` set (the frame ended first)
 ============= ================================================================
 
 The record's fields and the status beat's bit layout are those of the RX PB
-stream in the interface chapter. Iterations are the done token's, and 0 for
+stream in the interface chapter. Its frame ID is the frame ID field of the
+frame's FC (bits 55:48). The back end keeps that field for the last four
+admitted frames with PBs, indexed by the low two bits of the receiver's own
+frame ID, and reads it back when each PB's done token arrives. Iterations are the done token's, and 0 for
 dropped and short PBs. The mean LLR magnitude is the done token's, and 0 for
 short PBs.
 
 The same record goes to the channel-access engine on ``sack_valid`` and
-``sack_status`` one cycle after it is written. A PB counts as received in the SACK
+``sack_status`` one cycle after it is written, except that its frame ID there is
+the receiver's own frame ID, which the engine matches against the frame-info
+token. A PB counts as received in the SACK
 only if its result is pass, so a dropped PB is reported as not received and the
 sender repeats it.
 

@@ -222,6 +222,7 @@ class BackEnd {
   RxConfig config_;
   int reserved_ = 0;
   int next_id_ = 0;
+  int tags_[4] = {0, 0, 0, 0};  // FC frame ID by the receiver's frame ID, low two bits
   std::deque<Record> fifo_;
   std::deque<int> fifo_slots_;  // slot per record, -1 without a body
   std::vector<Slot> slots_;

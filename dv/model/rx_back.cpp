@@ -124,6 +124,7 @@ BackEnd::FcOutcome BackEnd::fc_done(int frame_id, const Bits &decisions, const M
   } else if (occupancy() + reserved_ + info.pb_count <= config_.status_fifo_depth) {
     admitted = true;
     reserved_ += info.pb_count;
+    tags_[frame_id & 3] = int(field(decisions, 48, 8));
   } else {
     info.refused = true;
     out.missed = true;
@@ -157,15 +158,16 @@ BackEnd::Record BackEnd::pb_done(int frame_id, int pb_idx, bool short_pb, int it
     return !slot.done && slot.frame_id == frame_id && slot.pb_idx == pb_idx;
   });
   int id = -1;
+  int tag = tags_[frame_id & 3];
   if (short_pb) {
-    record.status = status_word(frame_id, pb_idx, PbResult::short_pb, 0, 0);
+    record.status = status_word(tag, pb_idx, PbResult::short_pb, 0, 0);
   } else if (owner == slots_.end()) {
-    record.status = status_word(frame_id, pb_idx, PbResult::dropped, 0, mean_llr);
+    record.status = status_word(tag, pb_idx, PbResult::dropped, 0, mean_llr);
   } else {
     owner->done = true;
     id = owner->id;
     record.body = owner->body;
-    record.status = status_word(frame_id, pb_idx, owner->passed ? PbResult::pass : PbResult::fail,
+    record.status = status_word(tag, pb_idx, owner->passed ? PbResult::pass : PbResult::fail,
                                 iterations, mean_llr);
   }
   if (reserved_ > 0) --reserved_;

@@ -542,17 +542,17 @@ void check_back_end(Checker &check, Random &random) {
   rx::BackEnd::Record r0 = back.pb_done(3, 0, false, 2, 17);
   rx::BackEnd::Record r1 = back.pb_done(3, 1, false, 2, 17);
   rx::BackEnd::Record r2 = back.pb_done(3, 2, false, 2, 17);
-  check.check(r0.status == rx::status_word(3, 0, rx::PbResult::pass, 2, 17) && r0.body == words,
+  check.check(r0.status == rx::status_word(0x5a, 0, rx::PbResult::pass, 2, 17) && r0.body == words,
               "a stored passing PB has its body and a pass record");
-  check.check(r2.status == rx::status_word(3, 2, rx::PbResult::dropped, 0, 17) && r2.body.empty(),
+  check.check(r2.status == rx::status_word(0x5a, 2, rx::PbResult::dropped, 0, 17) && r2.body.empty(),
               "a PB with no body slot is dropped");
   back.host_took();
   back.pb_stream(3, 3, broken);
   rx::BackEnd::Record r3 = back.pb_done(3, 3, false, 8, 4);
-  check.check(r3.status == rx::status_word(3, 3, rx::PbResult::fail, 8, 4) && r3.body.size() == 33,
+  check.check(r3.status == rx::status_word(0x5a, 3, rx::PbResult::fail, 8, 4) && r3.body.size() == 33,
               "a freed slot takes the next PB");
   rx::BackEnd::Record r4 = back.pb_done(3, 4, true, 3, 9);
-  check.check(r4.status == rx::status_word(3, 4, rx::PbResult::short_pb, 0, 0), "a short PB record");
+  check.check(r4.status == rx::status_word(0x5a, 4, rx::PbResult::short_pb, 0, 0), "a short PB record");
   check.check(rx::status_word(0xab, 0x1f, rx::PbResult::short_pb, 16, 255) ==
                   (0xabu | 0x1fu << 8 | 3u << 13 | 16u << 15 | 255u << 20),
               "status beat layout");
@@ -663,7 +663,7 @@ void check_chain(Checker &check, Random &random) {
     bool exact = !frame.fc.info.refused && frame.fc_decode.passed &&
                  int(frame.records.size()) == fields.pb_count;
     for (int k = 0; exact && k < fields.pb_count; ++k) {
-      exact = frame.records[k].status == rx::status_word(7, k, rx::PbResult::pass, 1, frame.decodes[k].mean_llr) &&
+      exact = frame.records[k].status == rx::status_word(0x21, k, rx::PbResult::pass, 1, frame.decodes[k].mean_llr) &&
               frame.records[k].body == rx::body_words(scramble(crc32_append(pbs[k])));
     }
     check.check(exact, "frame of " + std::to_string(fields.pb_count) + " PBs, ROBO " +
@@ -676,7 +676,7 @@ void check_chain(Checker &check, Random &random) {
     rx::RxFrame cut = rx::receive_frame(cut_back, 8, fc_symbol, symbols, info, 8, 4, config);
     int last = fields.pb_count - 1;
     check.check(int(cut.records.size()) == fields.pb_count &&
-                    cut.records[last].status == rx::status_word(8, last, rx::PbResult::short_pb, 0, 0),
+                    cut.records[last].status == rx::status_word(0x21, last, rx::PbResult::short_pb, 0, 0),
                 "a frame missing its last symbol reports a short PB");
   }
 }

@@ -159,6 +159,8 @@ module nks_rx_back #(
       .done_tok     (done_tok),
       .reserve_valid(reserve_valid),
       .reserve_count(reserve_count),
+      .reserve_index(frame_tok.frame_id[1:0]),
+      .reserve_tag  (frame_fc[55:48]),
       .free_records (free_records),
       .sack_valid   (sack_valid),
       .sack_status  (sack_status),

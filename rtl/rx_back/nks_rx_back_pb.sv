@@ -28,6 +28,8 @@ module nks_rx_back_pb #(
 
     input  logic                           reserve_valid,  // a frame was admitted
     input  logic [nks_pkg::PB_COUNT_W-1:0] reserve_count,
+    input  logic [                    1:0] reserve_index,  // the receiver's frame ID, low bits
+    input  logic [nks_pkg::FRAME_ID_W-1:0] reserve_tag,  // frame ID field of its FC
     output logic [             FREE_W-1:0] free_records,
 
     output logic       sack_valid,
@@ -46,9 +48,11 @@ module nks_rx_back_pb #(
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned STAGED_W = 3;  // status beats between the FIFO and the host
+  localparam int unsigned TAGS = 4;  // admitted frames whose PBs can still be in the decoder
+  localparam int unsigned TAG_INDEX_W = 2;
 
   typedef struct packed {
-    pb_status_t status;
+    pb_status_t status;  // frame ID from the FC
     logic has_body;
     logic [SLOT_W-1:0] slot;
     logic long_body;  // 129 body words, else 33
@@ -67,6 +71,19 @@ module nks_rx_back_pb #(
       4'b0, status.mean_llr, status.iterations, status.result, status.pb_idx, status.frame_id
     };
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // FC FRAME IDS
+  // ---------------------------------------------------------------------------
+  logic [TAGS-1:0][nks_pkg::FRAME_ID_W-1:0] tag_table;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_table <= '0;
+    end else if (reserve_valid) begin
+      tag_table[reserve_index] <= reserve_tag;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // BODY SLOTS
@@ -196,7 +213,7 @@ module nks_rx_back_pb #(
 
   always_comb begin
     record_in                 = '0;
-    record_in.status.frame_id = done_tok.pb.frame_id;
+    record_in.status.frame_id = tag_table[done_tok.pb.frame_id[TAG_INDEX_W-1:0]];
     record_in.status.pb_idx   = done_tok.pb.pb_idx;
     record_in.long_body       = done_tok.pb.pb_size == nks_pkg::PB_520;
     record_in.slot            = cur_slot;
@@ -243,7 +260,8 @@ module nks_rx_back_pb #(
       sack_valid <= record_push;
       dropped    <= record_push && record_in.status.result == nks_pkg::PB_DROPPED;
       if (record_push) begin
-        sack_status <= record_in.status;
+        sack_status          <= record_in.status;
+        sack_status.frame_id <= done_tok.pb.frame_id;  // the SACK logic matches the receiver's ID
       end
     end
   end

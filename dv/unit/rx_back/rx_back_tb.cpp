@@ -463,7 +463,7 @@ class RxBackTest {
         model_->pb_done(block.frame_id, block.pb_idx, block.short_pb, block.iterations, block.mean_llr);
     for (uint32_t word : record.body) rxpb_expected_.push_back({word, false, false});
     rxpb_expected_.push_back({record.status, true, true});
-    sack_expected_.push_back(record.status);
+    sack_expected_.push_back((record.status & ~0xFFu) | uint32_t(block.frame_id & 0xFF));
     done_cycles_.push_back(bench_.cycle());
     if (((record.status >> 13) & 3) == 2) ++expected_dropped_;
   }

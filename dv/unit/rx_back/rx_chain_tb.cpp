@@ -155,7 +155,7 @@ class ChainTest {
         for (int b = 0; b < 32; ++b) word |= uint32_t(pbs[p][32 * w + b]) << b;
         rxpb_.push_back({word, 0xFFFFFFFF, false, false});
       }
-      uint32_t status = uint32_t(frame_id) | uint32_t(p) << 8;
+      uint32_t status = uint32_t(fields.frame_id) | uint32_t(p) << 8;  // the FC's frame ID
       rxpb_.push_back({status, 0x7FFF, true, true});
     }
 
