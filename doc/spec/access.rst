@@ -132,13 +132,13 @@ cycle over 22 bits. A sound frame takes ``S`` from the descriptor. Sizing takes
 26 cycles. The checked air time is the frame chapter's, with ``RIFS`` and the
 SACK added when a response is expected, plus 16 cycles for the shaper to start.
 
-A frame is sized twice. When it reaches the head of the queue, and again at
-each beacon period start while it waits, it is probed: sized against the map
-in force and compared with the longest region of its kind (and link, for
-TDMA) in the captured table. A region-map frame is sized with the map of the
-tone-map region in force and is not rejected for that region's length, because
-another region's map may suit it. The final sizing follows the end of back-off, or the
-start of a suitable beacon or TDMA region. It repeats the comparison and then
+A frame goes through two kinds of sizing. When it reaches the head of the
+queue, and again at each beacon period start while it waits, it is probed:
+sized against the map in force and compared with the longest region of its
+kind (and link, for TDMA) in the captured table. A region-map frame is sized
+with the map of the tone-map region in force and is not rejected for that
+region's length, because another region's map may suit it. The final sizing
+follows the end of back-off, or the start of a suitable beacon or TDMA region. It repeats the comparison and then
 the frame waits, with the receiver off, for the 16-cycle switch gap. It starts
 only if its window still fits the regions in the cycle of the start.
 
@@ -194,7 +194,9 @@ CW. Writing ``LFSR_SEED`` reloads it (0 loads 0xACE1). A contention round
 starts only when at least two slots remain in the CSMA region, and the
 engine holds ``prs_slot`` high in the slots where it listens. A PRS is sent
 in a slot where the table says so, after the 16-cycle switch gap, so it
-starts 17 cycles into the slot. A station that lost returns to contention
+starts 17 cycles into the slot. If the shaper cannot take it within the first
+64 cycles of the slot, that PRS is skipped and the round goes on. A station
+that lost returns to contention
 after the medium has been busy and idle again, or after ``EIFS`` of idle
 medium if the winner never sends.
 
