@@ -27,8 +27,9 @@ First review
        fails.
      - The symbol token carries the window's integer sample offset, and the
        channel estimator subtracts it from the ramp.
-     - Loopback with a clock offset long enough for two slips, every PB
-       passing and matching the model. Not written.
+     - Unit level: ``make test-rx_sync_sco`` (two or more slips with their
+       offsets) and ``make test-chest_events`` (four slips at 80 ppm, no
+       phase jump). The loopback with a clock offset is not written.
    * - DR-02
      - high
      - A frame is sized on map 3 at 12 bits a carrier. During its back-off
@@ -39,9 +40,9 @@ First review
        slot and totals. Mask and band are staged and committed like maps.
        Staging writes during a pending commit get ``SLVERR``. Totals are
        recomputed at commit.
-     - Host test committing the map of a queued frame during its back-off
-       and rewriting the mask mid-frame, both frames exact at their announced
-       lengths. Not written.
+     - ``make test-host_hold`` (a commit meeting sizing in one cycle, commits
+       held while a frame is in flight) and ``make test-host_busy``. The
+       frame-level loopback version is not written.
    * - DR-03
      - high
      - A frame ends 20 us before a CSMA region that is followed by stay-out.
@@ -49,8 +50,8 @@ First review
        broken or the SACK is lost and the PBs are sent twice.
      - A frame that expects a response is checked with ``RIFS`` and the SACK
        included. The responder checks its SACK against the region as well.
-     - Directed channel-access test at region ends, and the formal stay-out
-       property including SACKs. Not written.
+     - ``make test-cae_region_end``, ``make test-cae_sack`` and the stay-out
+       proof in ``make formal``.
    * - DR-04
      - high
      - Top mode with iteration limit 16 and PBs that never pass: 9,920
@@ -59,10 +60,8 @@ First review
      - The iteration limit is a maximum. A PB may end at a half-iteration
        boundary once the next PB is complete and the demapper waits, after
        at least four iterations. The decoder never waits on its output.
-     - Top mode, limit 16, impulse erasures making PBs fail: no sample
-       overrun (assertion), one status per PB, at least four iterations
-       reported. Decoder unit test of the backlog cap in
-       ``make test-turbo_dec``.
+     - ``make test-turbo_dec_backlog`` at unit level. The top-mode loopback
+       with erasures is not written.
    * - DR-05
      - high
      - The host holds the RX PB stream for 100 us at the end of a burst.
@@ -71,8 +70,7 @@ First review
      - Records carry frame ID and PB index. The status FIFO holds a whole
        frame's PBs and a frame is admitted only with room. Bodies that do not
        fit are dropped with a "dropped" record.
-     - Back-end unit test with the host stalling mid-frame and at frame end,
-       in ``make test-rx_back``.
+     - ``make test-rx_back_stall`` and ``make test-rx_back_missed``.
    * - DR-06
      - high
      - The backward pass re-reads LLRs and extrinsics from the single-port
@@ -82,16 +80,15 @@ First review
      - Alphas and branch inputs go through a LIFO, and only the forward pass
        reads memory. Systematic, parity and extrinsic values sit in separate
        memories with at most one read and one write a cycle.
-     - Decoder throughput at four iterations measured in
-       ``make test-turbo_dec``, with an assertion on accesses per memory per
-       cycle.
+     - ``make test-turbo_dec_throughput`` (1.93 bits a cycle), with an
+       assertion on accesses per memory per cycle.
    * - DR-07
      - medium
      - The encoder needs a natural and an interleaved read every cycle from
        one single-port PB buffer, which gives one bit a cycle. With two
        buffers, loading plus pre-pass exceeds the encoding pass.
      - Three PB buffers, each written as two read copies.
-     - Encoder rate measured in ``make test-tx_bits``.
+     - ``make test-tx_bits_rate`` (1.59 to 1.66 information bits a cycle).
    * - DR-08
      - high
      - A TX soft reset flushes the FC re-encode job that RX waits for, and RX
@@ -99,9 +96,9 @@ First review
        and withdraws ``tvalid`` mid-packet.
      - No soft resets. One reset domain, and a TX abort only for frames not
        yet sized.
-     - ``rst_n`` alone in mid-frame for TX and for RX, with an access on
-       every port in the first cycle after reset and the next frame exact.
-       Unit-level reset tests exist per unit. Top-level test not written.
+     - ``make test-top_loopback_reset`` and ``make test-top_reset``, plus a
+       reset test in every unit. See the known issues for the state of the
+       loopback reset test.
    * - DR-09
      - high
      - The host pauses inside PB 2 of a 4-PB frame. PBs 2 and 3 become PBs 0
@@ -110,21 +107,23 @@ First review
      - The descriptor's PB count pairs the streams and that many PBs are
        always consumed. A frame longer than the longest region it could use
        is rejected with a status.
-     - Underrun test with late PBs and then an exact frame, and an oversize
-       frame rejected with the next frame sent. Not written.
+     - ``make test-cae_oversize``, ``make test-tx_bits_frames`` (a discarded
+       32-PB frame) and ``make test-mapper_underrun``. The loopback underrun
+       test is not written.
    * - DR-10
      - medium
      - One half-duplex ``nks_top`` cannot receive its own transmission.
      - The loopback testbench has two stations, A and B, with a channel each
        way.
-     - The loopback testbench. Not written.
+     - The loopback testbench, ``make test-top_loopback_clean``.
    * - DR-11
      - medium
      - A notch mask leaves 100 used carriers. FC bits 100 to 127 and their
        copies are never sent, so no FC decodes.
      - A mask or band that leaves fewer than 128 used carriers is refused at
        commit.
-     - Host register test. Not written.
+     - ``make test-host_masks`` (127 used carriers refused, 128
+       accepted).
 
 Second review
 -------------
@@ -146,8 +145,8 @@ Second review
        lost.
      - A PB counts as received in the SACK only if its checksum passed and
        its whole body was stored. A dropped PB is reported as not received.
-     - Back-end unit test checking the SACK results under host stalls, in
-       ``make test-rx_back``.
+     - ``make test-rx_back_stall`` checks every SACK result under host
+       stalls.
    * - DR-13
      - high
      - Top mode: PB 0 is complete at 1,170 cycles and PB 1 at 2,340, when
@@ -156,7 +155,7 @@ Second review
      - The backlog cap may end a PB only after min(4, limit) full
        iterations. The average load fits the symbol period and the
        two-symbol frequency-domain buffer absorbs the demapper's wait.
-     - Decoder unit test of the cap in ``make test-turbo_dec``.
+     - ``make test-turbo_dec_backlog``.
    * - DR-14
      - medium
      - A steady tone at 9.765625 MHz repeats every 512 samples. Its lag-512
@@ -164,8 +163,9 @@ Second review
        carrier sense keeps the station off the air in CSMA regions.
      - Detection also requires correlation with the SYNCP reference phases
        across at least a quarter of the preamble carriers.
-     - Loopback with a strong tone and no frames: no detection, frames still
-       sent. Not written, and the receiver synchronization is not built yet.
+     - ``make test-rx_sync_tone`` and ``make test-rx_sync_tone_frames`` at
+       unit level. Stronger tones still lose frames (known issues). The
+       loopback version is not written.
    * - DR-15
      - high
      - The line period measured 20.00 ms. A frame sized to end 5 us before
@@ -174,9 +174,9 @@ Second review
        for 15 us in stay-out.
      - A beacon period's length and region boundaries are fixed at its
        start. Crossings adjust only later periods.
-     - Channel-access test with an early crossing, and the formal stay-out
-       property with a free crossing input. Not written, and the
-       channel-access engine is not built yet.
+     - ``make test-cae_line`` (early and late crossings, loss of crossings)
+       and the stay-out proof in ``make formal`` with a free crossing
+       input.
    * - DR-16
      - high
      - Two stations hold different versions of map n. The receiver's map
@@ -185,8 +185,8 @@ Second review
      - At the frame's last symbol the demapper ends every outstanding PB
        with a failed token. Its status says short, its buffer is freed, and
        surplus LLRs are discarded.
-     - Demapper and back-end unit tests with a short frame, in
-       ``make test-demapper`` and ``make test-rx_back``.
+     - ``make test-turbo_dec_short`` and the short PBs of
+       ``make test-rx_back_random``.
    * - DR-17
      - high
      - Limit 16, and the last two PBs of a full top-mode symbol fail. Nothing
@@ -195,4 +195,4 @@ Second review
      - A decoding deadline counted from the frame's last sample ends the
        remaining PBs in time for the SACK, leaving each at least four
        iterations. Unfinished PBs are reported as failed.
-     - Decoder unit test of the deadline in ``make test-turbo_dec``.
+     - ``make test-turbo_dec_deadline``.
