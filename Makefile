@@ -204,11 +204,14 @@ TEST_JOBS ?= 1
 MODEL_TESTS := $(strip $(foreach t,$(UNIT_TESTS),$(if $(filter yes,$($(t)_MODEL)),$(t))))
 
 # The model library is built once up front, so parallel tests do not race on it.
+# Each run counts its own copy of the lines, so that two runs in one tree do
+# not count each other's.
 test:
 	@mkdir -p build/test
-	@rm -f build/test/results.log
 	@$(if $(MODEL_TESTS),$(MAKE) --no-print-directory $(MODEL_LIB) || true)
-	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(TEST_JOBS) -I {} sh -c \
-	  '$(MAKE) --no-print-directory test-{} > build/test/{}.out 2>&1; cat build/test/{}.out' \
-	  | tee build/test/results.log
-	@scripts/run_test.sh --summary build/test/results.log
+	@results=build/test/results-$$$$.log; \
+	  printf '%s\n' $(UNIT_TESTS) | xargs -P $(TEST_JOBS) -I {} sh -c \
+	    '$(MAKE) --no-print-directory test-{} > build/test/{}.out 2>&1; cat build/test/{}.out' \
+	    | tee $$results; \
+	  cp $$results build/test/results.log; \
+	  scripts/run_test.sh --summary $$results; status=$$?; rm -f $$results; exit $$status
