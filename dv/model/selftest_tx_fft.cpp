@@ -147,6 +147,51 @@ void check_saturation(Checker &checker) {
   checker.check(flat, "an impulse gives a flat spectrum without saturation");
 }
 
+// Levels stated in the FFT chapter for its producers.
+void check_levels(Checker &checker, Random &random) {
+  for (int carriers : {1974, 1155}) {
+    FftBlock in;
+    in.x.resize(kFftSize);
+    in.exponent = -13;
+    for (int k = 74; k < 74 + carriers; ++k) in.x[k] = {random.bit() ? 5793 : -5793, random.bit() ? 5793 : -5793};
+    const FftBlock out = ifft(in);
+    double power = 0;
+    double rail = 0;
+    for (const Cint &x : out.x) {
+      power += double(x.re) * x.re + double(x.im) * x.im;
+      rail += double(x.re) * x.re;
+    }
+    const double rms = std::sqrt(power / kFftSize);
+    const double expected = 8192.0 * std::sqrt(double(carriers)) / 64.0;
+    checker.check(std::fabs(rms / expected - 1.0) < 0.01 && out.exponent == -7,
+                  "IFFT RMS 8192 sqrt(n) / 64 at exponent -7, n=" + std::to_string(carriers));
+    checker.check(std::fabs(std::sqrt(rail / kFftSize) / (expected / std::sqrt(2.0)) - 1.0) < 0.03,
+                  "IFFT rail RMS, n=" + std::to_string(carriers));
+  }
+
+  // A real input of RMS 8,192 spread evenly over 1,974 carriers gives loaded
+  // bins of about 261.
+  std::vector<double> signal(kFftSize, 0.0);
+  std::vector<double> phase(kCarriers);
+  for (int k = 74; k < 74 + 1974; ++k) phase[k] = random.uniform() * 2.0 * M_PI;
+  for (int n = 0; n < kFftSize; ++n) {
+    for (int k = 74; k < 74 + 1974; ++k) signal[n] += std::cos(2.0 * M_PI * k * n / kFftSize + phase[k]);
+  }
+  double power = 0;
+  for (double v : signal) power += v * v;
+  const double scale = 8192.0 / std::sqrt(power / kFftSize);
+  FftBlock in;
+  in.x.resize(kFftSize);
+  in.exponent = -4;
+  for (int n = 0; n < kFftSize; ++n) in.x[n] = {int32_t(std::lround(signal[n] * scale / 16.0)) * 16, 0};
+  const FftBlock out = fft(in);
+  double bins = 0;
+  for (int k = 74; k < 74 + 1974; ++k) bins += double(out.x[k].re) * out.x[k].re + double(out.x[k].im) * out.x[k].im;
+  const double bin_rms = std::sqrt(bins / 1974);
+  checker.check(std::fabs(bin_rms - 261.0) < 5.0 && out.exponent == 7,
+                "loaded bins about 261 at exponent 7, got " + std::to_string(bin_rms));
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -155,5 +200,6 @@ int main(int argc, char **argv) {
   check_arithmetic(checker);
   check_accuracy(checker, random);
   check_saturation(checker);
+  check_levels(checker, random);
   return checker.finish();
 }
