@@ -122,7 +122,9 @@ Makefile does not include that file yet, so ``make test`` does not run them.
        chapter. Error against a double-precision DFT within 1.5 LSB RMS and
        6 LSB (FFT) and 3 LSB RMS and 12 LSB (IFFT) for ADC-like, full-scale
        complex and unity-power transmit blocks. A full-scale DC block sets
-       the flag of bin 0 only.
+       the flag of bin 0 only. The IFFT of unity-power points has an RMS of
+       ``8192 sqrt(n) / 64`` at exponent -7, and a real input of RMS 8,192 on
+       1,974 carriers gives bins of about 261 at exponent 7.
    * - ``selftest_tx_shape``
      - The window ramps add to one. The SYNCP peak is 12,870 and its RMS
        6,144, and its spectrum holds carriers 8m (m = 10 to 153) at the
