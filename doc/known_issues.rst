@@ -68,3 +68,4 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Top-level loopback, AWGN: ``make test-top_loopback_awgn`` fails with the same frame ID, and at 10 dB the FC of the second frame fails its checksum at the receiver. The receive model starts from FFT outputs, so the receiver is compared with the data sent rather than with the bit-true model.
 - Top-level loopback, reset: ``make test-top_loopback_reset`` fails. After the sender is reset in mid-transmit, the frame it sends next leaves its DAC exact, but the receiver records no FC for it.
 - Top-level loopback, random initial state: ``make test-top_random_init`` fails because the turbo decoder control's ``a_ready_not_in_reset`` assertion fires at the first clock edge while ``rst_n`` is low.
+- Coverage builds of the receive synchronizer: ``make coverage`` builds with Verilator itself, and there every ``rx_sync_*`` test failed (``afe_gain`` 3 to 6 steps above the model in ``rx_sync_frames``, ``rx_sync_sco``, ``rx_sync_reset`` and ``rx_sync_impulse``, a missing PRS block in ``rx_sync_prs``, no tone at the probe in ``rx_sync_tone``), while the simulator's builds of the same tests pass. The simulator warns (VLDIFF) that ``nks_rx_sync_probe.sv`` indexes with an index wider than its range, which Verilator cuts and the standard does not. Until the two agree, the coverage figures of ``rtl/rx_sync`` come from failing runs.
