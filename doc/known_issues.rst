@@ -65,7 +65,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, integration: ``nks_top`` does not instantiate the engine yet, and the host unit must turn ``nks_pkg::tx_status_t`` into the TX status record of the interface document.
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
 - Top-level loopback, PB status: ``make test-top_loopback_clean`` fails. Every PB of a 20-PB QPSK frame at rate 1/2 over an ideal channel comes back exact with a pass, but its status beat carries frame ID 0 instead of the frame ID of its FC.
-- Top-level loopback, AWGN: ``make test-top_loopback_awgn`` fails with the same frame ID, and at 10 dB the FC of the second frame fails its checksum at the receiver. The receive model starts from FFT outputs, so the receiver is compared with the data sent rather than with the bit-true model.
-- Top-level loopback, reset: ``make test-top_loopback_reset`` fails. After the sender is reset in mid-transmit, the frame it sends next leaves its DAC exact, but the receiver records no FC for it.
+- Top-level loopback, frames after a PRS: a data frame sent with priority 1 or 2, so that the sender signals in a priority slot first, leaves the sender's DAC exact but is not received. Over an ideal channel the receiver records no FC (``make test-top_loopback_clean``, second run), and at 10 dB its FC fails the checksum (``make test-top_loopback_awgn``). The receive model starts from FFT outputs, so these tests compare the receiver with the data sent rather than with the bit-true model.
+- Top-level loopback, reset: ``make test-top_loopback_reset`` fails. After the sender is reset in mid-transmit, the receiver records no FC for the next frame. After the receiver is reset in mid-receive, the next frame comes back exact, but the sender's TX status reports a collision although the receiver sent its SACK.
 - Top-level loopback, random initial state: ``make test-top_random_init`` fails because the turbo decoder control's ``a_ready_not_in_reset`` assertion fires at the first clock edge while ``rst_n`` is low.
 - Coverage builds of the receive synchronizer: ``make coverage`` builds with Verilator itself, and there every ``rx_sync_*`` test failed (``afe_gain`` 3 to 6 steps above the model in ``rx_sync_frames``, ``rx_sync_sco``, ``rx_sync_reset`` and ``rx_sync_impulse``, a missing PRS block in ``rx_sync_prs``, no tone at the probe in ``rx_sync_tone``), while the simulator's builds of the same tests pass. The simulator warns (VLDIFF) that ``nks_rx_sync_probe.sv`` indexes with an index wider than its range, which Verilator cuts and the standard does not. Until the two agree, the coverage figures of ``rtl/rx_sync`` come from failing runs.

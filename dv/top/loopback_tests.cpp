@@ -18,7 +18,6 @@ namespace {
 constexpr int kStationNumber[kStations] = {0x11, 0x22};
 constexpr long kFrameWait = 2000000;   // descriptor to the end of its PPDU, a beacon period wait included
 constexpr long kRecordWait = 400000;   // cycles from the end of a PPDU to its last record
-constexpr int kPrsSamples = 2808;
 
 long plusarg(int argc, char **argv, const char *name, long fallback) {
   const size_t length = std::strlen(name);
