@@ -81,9 +81,9 @@ module nks_top #(
   // ---------------------------------------------------------------------------
   // RESET
   // ---------------------------------------------------------------------------
-  // The synchronizer's output is flopped there and is every unit's
-  // asynchronous reset. Keeping the net by name lets the lint waiver for that
-  // mixed use sit here rather than on the shared synchronizer.
+  // The synchronizer flops this net and every unit takes it as its
+  // asynchronous reset, which the linter reports as a mixed use. Keeping the
+  // net by name puts the waiver here rather than on the shared synchronizer.
   /* verilator lint_off SYNCASYNCNET */
   logic rst_n_core  /* verilator public_flat_rd */;
   /* verilator lint_on SYNCASYNCNET */
