@@ -12,10 +12,10 @@ RTL.
 
 Testbenches are C++ harnesses around the design as the simulator builds it
 from Verilator's options (``tools/README.rst`` names the tool), with
-assertions on. Every test prints one ``PASS NAME``
-or ``FAIL NAME: reason`` line per run, and ``scripts/run_test.sh`` turns a
-missing line, a crash or a time-out into a failure. Random tests run on fixed
-seeds given as ``+seed=N``.
+assertions on. Every test prints one ``PASS NAME`` or ``FAIL NAME: reason``
+line per run, and ``scripts/run_test.sh`` turns a missing line, a crash or a
+time-out into a failure. Random tests run on fixed seeds given as
+``+seed=N``.
 
 The reference model
 -------------------
