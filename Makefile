@@ -8,7 +8,8 @@ CXXFLAGS_COMMON := -O2 -std=c++17
 
 include tools/tools.mk
 include rtl/builds.mk
-include $(sort $(wildcard dv/unit/*/test.mk dv/formal/*/test.mk))
+include $(sort $(wildcard dv/unit/*/test.mk dv/formal/*/test.mk formal/*/formal.mk))
+include dv/model/test.mk
 
 VLT_WAIVERS := rtl/lint/verilator.vlt
 MACRO_MODELS := $(sort $(wildcard rtl/common/sim/*.sv))
@@ -37,6 +38,9 @@ MODEL_OBJECTS := $(MODEL_SOURCES:dv/model/%.cpp=build/model/%.o)
 MODEL_LIB := build/model/libnks_model.a
 
 model: $(MODEL_LIB)
+
+# The accuracy study; its quick form runs as the model test study_quick
+include dv/study/study.mk
 
 $(MODEL_LIB): $(MODEL_OBJECTS)
 	@mkdir -p $(@D)
@@ -135,8 +139,10 @@ endef
 $(foreach t,$(UNIT_TESTS),$(eval $(call TEST_RULES,$(t))))
 
 # Deliberate test bugs from dv/mutants.tsv, each run on a copy of the tree
-mutants:
-	python3 scripts/mutants.py run --jobs 2
+MUTANT_JOBS ?= 2
+
+mutants: $(MODEL_LIB)
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 # One line a test: name, top and .f files, read by scripts/mutants.py
 list-tests:
@@ -149,7 +155,10 @@ list-tests:
 # failed task fails the target.
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
 
-formal:
+# Each formal/<unit>/formal.mk defines a target formal-<unit> of its own.
+FORMAL_UNITS := $(patsubst formal/%/formal.mk,formal-%,$(wildcard formal/*/formal.mk))
+
+formal: $(FORMAL_UNITS)
 	@mkdir -p build/formal
 	@status=0; for job in $(FORMAL_JOBS); do \
 	  name=$$(basename $$job .sby); \
@@ -208,9 +217,9 @@ MODEL_TESTS := $(strip $(foreach t,$(UNIT_TESTS),$(if $(filter yes,$($(t)_MODEL)
 # not count each other's.
 test:
 	@mkdir -p build/test
-	@$(if $(MODEL_TESTS),$(MAKE) --no-print-directory $(MODEL_LIB) || true)
+	@$(if $(MODEL_TESTS)$(MODEL_SELFTESTS),$(MAKE) --no-print-directory $(MODEL_LIB) || true)
 	@results=build/test/results-$$$$.log; \
-	  printf '%s\n' $(UNIT_TESTS) | xargs -P $(TEST_JOBS) -I {} sh -c \
+	  printf '%s\n' $(UNIT_TESTS) $(MODEL_SELFTESTS) | xargs -P $(TEST_JOBS) -I {} sh -c \
 	    '$(MAKE) --no-print-directory test-{} > build/test/{}.out 2>&1; cat build/test/{}.out' \
 	    | tee $$results; \
 	  cp $$results build/test/results.log; \
