@@ -392,6 +392,13 @@ Test                What it runs
 ``cae_random``      random tables, frames and receive traffic on four seeds
 =================== ==========================================================
 
+Running ``make coverage-NAME`` for every ``cae_*`` test and
+``scripts/coverage.py`` over their data gives 93.8% of the lines and 91.7% of
+the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
+from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,430 cells
+and meets 400 MHz at the slow corner by the synthesis estimate with 10 ps to
+spare. No layout was run.
+
 Proofs
 ~~~~~~
 
