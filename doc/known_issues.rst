@@ -62,7 +62,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, PRS timing: a PRS starts 17 cycles into its priority slot, after the receive-off gap, not at the slot's first sample as the symbol chapter says.
 - Channel-access engine, proofs: the proofs replace the sizing divider with free results and the common synchronizer cell with a copy without its concurrent assertion. The divider is checked only in simulation, by its exactness assertion and the token checks of the unit tests.
 - Channel-access engine, timing: 400 MHz was checked only with the synthesis estimate of ``nks_cae`` alone at the slow corner (``make synth TOP=nks_cae``: 13,430 cells, 10 ps to spare, the latest path from the beacon period length into the tone-map region counter), not after layout.
-- Channel-access engine, integration: ``nks_top`` does not instantiate the engine yet, and the host unit must turn ``nks_pkg::tx_status_t`` into the TX status record of the interface document.
+- Channel-access engine, integration: only the unit testbench exercises the engine. No top-level loopback test drives frames through it.
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
 - Top-level loopback, PB status: ``make test-top_loopback_clean`` fails. Every PB of a 20-PB QPSK frame at rate 1/2 over an ideal channel comes back exact with a pass, but its status beat carries frame ID 0 instead of the frame ID of its FC.
 - Top-level loopback, frames after a PRS: a data frame sent with priority 1 or 2, so that the sender signals in a priority slot first, leaves the sender's DAC exact but is not received. Over an ideal channel the receiver records no FC (``make test-top_loopback_clean``, second run), and at 10 dB its FC fails the checksum (``make test-top_loopback_awgn``). The receive model starts from FFT outputs, so these tests compare the receiver with the data sent rather than with the bit-true model.
