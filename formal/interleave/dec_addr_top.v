@@ -7,6 +7,7 @@ module dec_addr_top (
     input [11:0] target
 );
   reg started = 1'b0;
+  reg running = 1'b0;  // after the first cycle out of reset
   wire busy;
   wire addr_bad;
   wire bank_bad;
@@ -15,6 +16,7 @@ module dec_addr_top (
   wire helper_bad;
 
   always @(posedge clk) started <= 1'b1;
+  always @(posedge clk) running <= started;
 
   nks_dec_addr_check u_check (
       .clk(clk),
@@ -34,9 +36,13 @@ module dec_addr_top (
 
   // A half-iteration starts only when none runs, and never with an abort. The
   // once check is inductive only when a half-iteration fits in the proof's
-  // depth, so the larger blocks leave it out of the induction tasks.
+  // depth, so the larger blocks leave it out of the induction tasks and check
+  // it over one half-iteration started in the first cycle out of reset.
   always @* begin
     if (started) assume (!(start && (busy || half_abort)));
+`ifdef FIRST_ONLY
+    assume (start == (started && !running) && !half_abort);
+`endif
     assert (!addr_bad);
     assert (!bank_bad);
 `ifndef NO_ONCE

@@ -20,7 +20,8 @@ module nks_rx_fc_check #(
     output logic                 count_bad,
     output logic                 once_bad,
     output logic                 column_bad,
-    output logic                 hold_bad
+    output logic                 hold_bad,
+    output logic                 restart_bad
 );
 
   import nks_pkg::*;
@@ -161,6 +162,24 @@ module nks_rx_fc_check #(
   assign hold_bad = stalled && u_fc.generator != gen_before;
 
   // ---------------------------------------------------------------------------
+  // BLOCK START
+  // ---------------------------------------------------------------------------
+  // Every FC block starts from the cleared generator.
+  logic fresh;  // symbol ended, no row emitted yet
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh <= 1'b0;
+    end else if (u_fc.in_fire && in_last) begin
+      fresh <= 1'b1;
+    end else if (u_fc.row_emit) begin
+      fresh <= 1'b0;
+    end
+  end
+
+  assign restart_bad = fresh && u_fc.generator != '0;
+
+  // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   a_counts :
@@ -174,5 +193,8 @@ module nks_rx_fc_check #(
 
   a_stall_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !hold_bad);
+
+  a_block_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !restart_bad);
 
 endmodule

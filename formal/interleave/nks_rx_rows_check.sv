@@ -20,7 +20,8 @@ module nks_rx_rows_check #(
     output logic                        count_bad,
     output logic                        once_bad,
     output logic                        column_bad,
-    output logic                        hold_bad
+    output logic                        hold_bad,
+    output logic                        restart_bad
 );
 
   import nks_pkg::*;
@@ -175,6 +176,21 @@ module nks_rx_rows_check #(
 
   assign hold_bad = stalled && u_rows.generator != gen_before;
 
+  // ---------------------------------------------------------------------------
+  // BLOCK START
+  // ---------------------------------------------------------------------------
+  // Every PB starts from the cleared generator: its row count follows the
+  // checker's, and at row 0 the whole state is zero. Without ROBO there is one
+  // copy.
+  assign restart_bad = u_rows.generator.t >= OUT_W'(TOTAL_ROWS) ||
+      (u_rows.generator.t == '0 && u_rows.generator != '0) ||
+      u_rows.generator.t != groups || u_rows.rows_done != groups ||
+      (u_rows.state != 2'd1 && groups != '0) ||  // outside RUN
+      (u_rows.state != 2'd0 && (u_rows.copy != '0 || u_rows.copies != 3'd1 ||
+                                 u_rows.format != nks_demapper_pkg::block_format(
+          PB_136, RATE_CODE
+      )));
+
   // Only whole PBs are sent: the frame end comes after the PB's last group.
   assign environment_ok = !(in_valid && in_end && u_rows.state == 2'd1);
 
@@ -195,5 +211,8 @@ module nks_rx_rows_check #(
 
   a_stall_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !hold_bad);
+
+  a_block_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !restart_bad);
 
 endmodule

@@ -13,7 +13,8 @@ module nks_tx_rows_check #(
     output logic             once_bad,
     output logic             rotate_bad,
     output logic             out_valid,
-    output logic             hold_bad
+    output logic             hold_bad,
+    output logic             restart_bad
 );
 
   import nks_pkg::*;
@@ -173,6 +174,18 @@ module nks_tx_rows_check #(
   assign hold_bad = stalled && u_out.gen != gen_before;
 
   // ---------------------------------------------------------------------------
+  // BLOCK START
+  // ---------------------------------------------------------------------------
+  // Every block starts from the cleared generator: its row count follows the
+  // checker's, and at row 0 the whole state is zero. Without ROBO there is one
+  // copy and no start-row phase.
+  assign restart_bad = u_out.gen.row >= OUT_W'(TOTAL_ROWS) ||
+      (u_out.gen.row == '0 && u_out.gen != '0) ||
+      (running && u_out.gen.row != rows_seen) || u_out.copy_rows != rows_seen ||
+      (u_out.out_state == 2'd0 && rows_seen != '0) ||  // OUT_IDLE
+      u_out.out_state == 2'd1 || u_out.copy != '0;  // OUT_SHIFTS
+
+  // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   a_counts :
@@ -186,5 +199,8 @@ module nks_tx_rows_check #(
 
   a_stall_holds :
   assert property (@(posedge clk) disable iff (!rst_n) !hold_bad);
+
+  a_block_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !restart_bad);
 
 endmodule

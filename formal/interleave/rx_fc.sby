@@ -1,12 +1,12 @@
 [tasks]
 fc
-stall
+induction
 
 [options]
 fc: mode bmc
 fc: depth 72
-stall: mode prove
-stall: depth 4
+induction: mode prove
+induction: depth 4
 
 [engines]
 smtbmc yices
@@ -14,7 +14,7 @@ smtbmc yices
 [script]
 read_slang --ignore-assertions -F common.f nks_demapper_pkg.sv nks_demapper_rowgen.sv nks_demapper_fc.sv nks_rx_fc_check.sv --top nks_rx_fc_check
 fc: read_verilog -formal -DSEQUENCE rx_fc_top.v
-stall: read_verilog -formal rx_fc_top.v
+induction: read_verilog -formal rx_fc_top.v
 prep -top rx_fc_top
 async2sync
 

@@ -15,6 +15,7 @@ module rx_fc_top (
   wire once_bad;
   wire column_bad;
   wire hold_bad;
+  wire restart_bad;
 
   always @(posedge clk) started <= 1'b1;
 
@@ -34,12 +35,13 @@ module rx_fc_top (
       .count_bad(count_bad),
       .once_bad(once_bad),
       .column_bad(column_bad),
-      .hold_bad(hold_bad)
+      .hold_bad(hold_bad),
+      .restart_bad(restart_bad)
   );
 
   // The sequence task ends an FC symbol at its first carrier, so the
-  // accumulators start from any values, and takes every beat. The stall task
-  // leaves every input free.
+  // accumulators start from any values, and takes every beat. The induction
+  // task leaves every input free.
   always @* begin
 `ifdef SEQUENCE
     assume (in_valid && in_last && in_index == 11'd127 && out_ready);
@@ -48,6 +50,7 @@ module rx_fc_top (
     assert (!column_bad);
 `else
     assert (!hold_bad);
+    assert (!restart_bad);
 `endif
   end
 endmodule

@@ -2,7 +2,7 @@
 rate_1_2
 rate_16_21
 rate_8_9
-stall
+induction
 
 [options]
 rate_1_2: mode bmc
@@ -11,8 +11,8 @@ rate_16_21: mode bmc
 rate_16_21: depth 365
 rate_8_9: mode bmc
 rate_8_9: depth 314
-stall: mode prove
-stall: depth 4
+induction: mode prove
+induction: depth 4
 
 [engines]
 smtbmc yices
@@ -21,11 +21,11 @@ smtbmc yices
 rate_1_2: read_slang --ignore-assertions -F common.f nks_demapper_pkg.sv nks_demapper_rowgen.sv nks_demapper_rows.sv nks_rx_rows_check.sv --top nks_rx_rows_check -G RATE=0
 rate_16_21: read_slang --ignore-assertions -F common.f nks_demapper_pkg.sv nks_demapper_rowgen.sv nks_demapper_rows.sv nks_rx_rows_check.sv --top nks_rx_rows_check -G RATE=1
 rate_8_9: read_slang --ignore-assertions -F common.f nks_demapper_pkg.sv nks_demapper_rowgen.sv nks_demapper_rows.sv nks_rx_rows_check.sv --top nks_rx_rows_check -G RATE=2
-stall: read_slang --ignore-assertions -F common.f nks_demapper_pkg.sv nks_demapper_rowgen.sv nks_demapper_rows.sv nks_rx_rows_check.sv --top nks_rx_rows_check -G RATE=0
+induction: read_slang --ignore-assertions -F common.f nks_demapper_pkg.sv nks_demapper_rowgen.sv nks_demapper_rows.sv nks_rx_rows_check.sv --top nks_rx_rows_check -G RATE=0
 rate_1_2: read_verilog -formal -DSEQUENCE rx_rows_top.v
 rate_16_21: read_verilog -formal -DSEQUENCE rx_rows_top.v
 rate_8_9: read_verilog -formal -DSEQUENCE rx_rows_top.v
-stall: read_verilog -formal rx_rows_top.v
+induction: read_verilog -formal rx_rows_top.v
 prep -top rx_rows_top
 async2sync
 

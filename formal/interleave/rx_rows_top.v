@@ -14,6 +14,7 @@ module rx_rows_top (
   wire once_bad;
   wire column_bad;
   wire hold_bad;
+  wire restart_bad;
 
   always @(posedge clk) started <= 1'b1;
 
@@ -32,11 +33,12 @@ module rx_rows_top (
       .count_bad(count_bad),
       .once_bad(once_bad),
       .column_bad(column_bad),
-      .hold_bad(hold_bad)
+      .hold_bad(hold_bad),
+      .restart_bad(restart_bad)
   );
 
-  // The sequence tasks offer a group every cycle and take every beat, the stall
-  // task leaves both sides free.
+  // The sequence tasks offer a group every cycle and take every beat, the
+  // induction task leaves both sides free.
   always @* begin
     if (started) assume (environment_ok);
 `ifdef SEQUENCE
@@ -46,6 +48,7 @@ module rx_rows_top (
     assert (!column_bad);
 `else
     assert (!hold_bad);
+    assert (!restart_bad);
 `endif
   end
 endmodule

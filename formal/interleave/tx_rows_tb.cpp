@@ -26,6 +26,7 @@ int main(int argc, char** argv) {
       bench.check(!dut.once_bad, "target row not emitted once at cycle " + std::to_string(bench.cycle()));
       bench.check(!dut.rotate_bad, "column rotation wrong at cycle " + std::to_string(bench.cycle()));
       bench.check(!dut.hold_bad, "generator moved in a stall at cycle " + std::to_string(bench.cycle()));
+      bench.check(!dut.restart_bad, "block did not start from row 0 at cycle " + std::to_string(bench.cycle()));
       window_beats += dut.out_valid && dut.out_ready;
       stalls += dut.out_valid && !dut.out_ready;
       bench.tick();

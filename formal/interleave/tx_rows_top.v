@@ -9,6 +9,7 @@ module tx_rows_top (
   wire once_bad;
   wire rotate_bad;
   wire hold_bad;
+  wire restart_bad;
 
   always @(posedge clk) started <= 1'b1;
 
@@ -22,10 +23,12 @@ module tx_rows_top (
       .once_bad(once_bad),
       .rotate_bad(rotate_bad),
       .out_valid(),
-      .hold_bad(hold_bad)
+      .hold_bad(hold_bad),
+      .restart_bad(restart_bad)
   );
 
-  // The sequence tasks run the read-out without stalls, the stall task with any.
+  // The sequence tasks run the read-out without stalls, the induction task with
+  // any.
   always @* begin
 `ifdef SEQUENCE
     assume (out_ready);
@@ -34,6 +37,7 @@ module tx_rows_top (
     assert (!rotate_bad);
 `else
     assert (!hold_bad);
+    assert (!restart_bad);
 `endif
   end
 endmodule
