@@ -331,7 +331,8 @@ void top_tx_dac(Bench &bench, const BenchConfig &config) {
   check_drained(bench);
 }
 
-void loopback(Bench &bench, const BenchConfig &config, int frames, int max_pbs) {
+// A priority below 0 draws one per frame.
+void loopback(Bench &bench, const BenchConfig &config, int frames, int max_pbs, int fixed_priority) {
   Random &random = bench.random;
   Link link;
   for (int s = 0; s < kStations; ++s) {
@@ -348,7 +349,8 @@ void loopback(Bench &bench, const BenchConfig &config, int frames, int max_pbs) 
   for (int f = 0; f < frames; ++f) {
     const int count = f == 0 ? max_pbs : 1 + int(random.below(uint32_t(max_pbs)));
     const int tag = int(random.below(256));
-    const int priority = int(random.below(4));
+    const int drawn = int(random.below(4));
+    const int priority = fixed_priority < 0 ? drawn : fixed_priority;
     const HostFrame frame = random_data_frame(random, tag, count, 0, priority, true, kStationNumber[kStationB]);
     std::fprintf(stderr, "  frame %d: tag %d, %d PBs, priority %d\n", f, tag, count, priority);
     send_and_check(bench, link, kStationA, frame, "frame " + std::to_string(f));
@@ -575,12 +577,13 @@ int main(int argc, char **argv) {
     if (name == "top_tx_dac") {
       top_tx_dac(bench, config);
     } else if (name == "top_loopback_clean" || name == "top_loopback_awgn") {
-      loopback(bench, config, int(plusarg(argc, argv, "frames", 1)), int(plusarg(argc, argv, "max_pbs", 20)));
+      loopback(bench, config, int(plusarg(argc, argv, "frames", 1)), int(plusarg(argc, argv, "max_pbs", 20)),
+               int(plusarg(argc, argv, "priority", -1)));
     } else if (name == "top_loopback_reset") {
       top_loopback_reset(bench, config, int(plusarg(argc, argv, "receiver", 0)));
     } else if (name == "top_random_init") {
       // Every flop starts from the simulator's random state under reset
-      loopback(bench, config, 1, 8);
+      loopback(bench, config, 1, 8, -1);
     } else {
       bench.fail("no test named " + name);
     }
