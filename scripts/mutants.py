@@ -337,12 +337,16 @@ def run_one(row):
     for test in row["tests"].split():
         try:
             result = subprocess.run(["make", "--no-print-directory", f"test-{test}"], cwd=tree,
-                                    capture_output=True, text=True, timeout=RUN_TIMEOUT)
+                                    capture_output=True, text=True, timeout=RUN_TIMEOUT,
+                                    env=dict(os.environ, STOP_AT_FAIL="1"))
         except subprocess.TimeoutExpired:
             return row, "time-out", test
         lines = [line for line in result.stdout.splitlines() if re.match(r"(PASS|FAIL) ", line)]
         if any("build failed" in line for line in lines) or not lines:
             return row, "build error", test
+        # A wall-clock time-out is not a kill; the testbench's cycle watchdog is
+        if any("wall-clock time-out" in line for line in lines):
+            return row, "time-out", test
         if any(line.startswith("FAIL ") for line in lines):
             return row, "killed", test
     return row, "survived", row["tests"]

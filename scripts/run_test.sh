@@ -68,5 +68,9 @@ for run in "$@"; do
     result="$result (listed as known failing but passed)"
   fi
   echo "$result"
+  # A mutant run needs only the first failure
+  if [[ -n ${STOP_AT_FAIL:-} && $result == FAIL* ]]; then
+    break
+  fi
 done
 exit $status

@@ -495,7 +495,7 @@ void TurboDecTest::run_random() {
     }
     pending_.back().cut_allowed = flood;
   }
-  run_until_done(40'000'000);
+  run_until_done(4'000'000);
 }
 
 // Noiseless blocks of every size and rate come back exact at the first verdict.
