@@ -9,7 +9,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Transmit bit path, integration: rejected and aborted frames rely on the channel-access engine sending a frame token with ``discard`` set so that their PBs are consumed. No test above the unit covers this yet.
 - Model tests: the transmit model self-tests and the channel and AFE tests are defined in ``dv/model/test.mk``, which the Makefile does not include, so ``make test`` does not run them.
 - Top-level loopback: the loopback tests of the verification plan for every mode combination, the top-mode throughput, RX backpressure, tone-map commits, underrun and channel access are not written, and no cover point is collected yet.
-- Top-level loopback, impairments: ``top_channel_impairments`` and ``top_channel_impulses`` (``dv/top/test_channel_loopback.cpp``) have no make target yet. Built by hand with the unit-test command of ``top_loopback_clean`` and run at seed 1, ``top_channel_impairments`` failed: the first frame (20 PBs through three taps, 20 dB coloured noise, two tones and +40 ppm) passed every PB with its body, but every status beat carried frame ID 0 instead of the FC's frame ID (``top_loopback_clean`` shows the same), and the second frame's FC record never reached the receiver's RX FC stream. ``top_channel_impulses`` has not been run.
+- Top-level loopback, impairments: ``top_channel_impairments`` and ``top_channel_impulses`` (``dv/top/test_channel_loopback.cpp``) have no make target yet. Built by hand with the unit-test command of ``top_loopback_clean`` and run at seed 1, ``top_channel_impairments`` failed: the first frame (20 PBs through three taps, 20 dB coloured noise, two tones and +40 ppm) passed every PB with its body, but every status beat carried frame ID 0 instead of the FC's frame ID (``top_loopback_clean`` shows the same), and the second frame's FC record never reached the receiver's RX FC stream. The second frame is lost the same way with the clock offset at 0 ppm (``+ppm=0``), so the cause is the noise, the tones or the taps, not the drift. ``top_channel_impulses`` has not been run.
 - Shaper, preamble and PRS: both are played from ROM on every eighth carrier of the 1.8 to 30 MHz band and ignore the notch mask, so notched bands still carry preamble and PRS energy.
 - Shaper, short guard intervals: at guard intervals from 556 to 743 samples the receiver's FFT window includes up to 94 samples of each ramp, an inter-carrier interference floor of about -41.6 dB at 556 (symbol chapter). Found by calculation, not measured in a loopback.
 - Shaper, late symbol: a symbol that is not complete in its bank when its extended start comes is only caught by an assertion, and the hardware has no recovery. The deadline margin is exercised by the transmit chain test (mapper, FFT and shaper), but only for the frames it draws.
