@@ -143,6 +143,11 @@ MUTANT_JOBS ?= 2
 
 mutants: $(MODEL_LIB)
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+	python3 scripts/mutants.py equiv
+
+# Survivors marked equivalent in the table, each proved with formal/mutants/m<id>.eqy
+mutants-equiv:
+	python3 scripts/mutants.py equiv
 
 # One line a test: name, top and .f files, read by scripts/mutants.py
 list-tests:

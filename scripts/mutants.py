@@ -362,19 +362,87 @@ def run(ids, jobs):
     WORK.mkdir(parents=True, exist_ok=True)
     counts = {}
     unmet = 0
+    # A survivor still waiting for its new test is listed like a known failing test
+    known = {}
+    known_file = ROOT / "dv" / "known_failing.txt"
+    if known_file.exists():
+        for line in known_file.read_text().splitlines():
+            if line.startswith("mutant-"):
+                name, _, reason = line.partition(" ")
+                known[name[len("mutant-"):]] = reason.strip()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, outcome, test in pool.map(run_one, rows):
             counts[outcome] = counts.get(outcome, 0) + 1
             waived = outcome == "survived" and row.get("waiver")
-            if outcome != "killed" and not waived:
+            listed = outcome == "survived" and row["id"] in known
+            if outcome != "killed" and not waived and not listed:
                 unmet += 1
             note = f" (waived: {row['waiver']})" if waived else ""
+            if waived and row["waiver"].startswith("equivalent"):
+                note = f" ({row['waiver']})"
+            if listed:
+                note = f" (known survivor: {known[row['id']]})"
+            elif outcome == "killed" and row["id"] in known:
+                note = " (listed as a known survivor but killed)"
             print(f"{outcome.upper():12} {row['id']:>3} {row['file']}:{row['line']} {row['operator']} "
                   f"[{test}]{note}")
             if outcome == "killed":
                 shutil.rmtree(WORK / f"m{row['id']}", ignore_errors=True)
     print(", ".join(f"{value} {key}" for key, value in sorted(counts.items())))
     return 1 if unmet else 0
+
+
+# -----------------------------------------------------------------------------
+# EQUIVALENCE
+# -----------------------------------------------------------------------------
+# A survivor whose waiver column begins "equivalent" is proved equal to the
+# product by the equivalence checker, with formal/mutants/m<id>.eqy. The job
+# reads the product file from gold/ and the mutated copy from gate/, plus the
+# packages it names, which are copied beside it.
+def equiv(ids):
+    rows = [row for row in read_table() if row.get("waiver", "").startswith("equivalent")]
+    if ids:
+        rows = [row for row in rows if row["id"] in ids]
+    status = 0
+    for row in rows:
+        job = ROOT / "formal" / "mutants" / f"m{row['id']}.eqy"
+        work = WORK / "equiv" / f"m{row['id']}"
+        if not job.exists():
+            print(f"FAIL mutant {row['id']}: {job.relative_to(ROOT)} is missing")
+            status = 1
+            continue
+        shutil.rmtree(work, ignore_errors=True)
+        for side in ("gold", "gate"):
+            (work / side).mkdir(parents=True)
+            shutil.copy2(ROOT / row["file"], work / side / Path(row["file"]).name)
+        for name in re.findall(r"(\S+_pkg\.sv)", job.read_text()):
+            source = next(iter(sorted((ROOT / "rtl").rglob(name))), None)
+            if source is None:
+                print(f"FAIL mutant {row['id']}: package {name} not found")
+                status = 1
+                break
+            shutil.copy2(source, work / name)
+        else:
+            gate = work / "gate" / Path(row["file"]).name
+            lines = gate.read_text().splitlines(keepends=True)
+            index = int(row["line"]) - 1
+            if lines[index].strip() != row["old"]:
+                print(f"FAIL mutant {row['id']}: line gone")
+                status = 1
+                continue
+            indent = re.match(r"\s*", lines[index]).group(0)
+            lines[index] = indent + row["new"] + "\n"
+            gate.write_text("".join(lines))
+            shutil.copy2(job, work / job.name)
+            result = subprocess.run(["eqy", "-f", job.name], cwd=work, capture_output=True, text=True,
+                                    env=dict(os.environ, TMPDIR="/tmp"))
+            (work / "eqy.log").write_text(result.stdout + result.stderr)
+            proved = result.returncode == 0 and "DONE (PASS" in result.stdout
+            print(f"{'PASS' if proved else 'FAIL'} mutant {row['id']} equivalence, see {work.relative_to(ROOT)}/eqy.log")
+            status |= 0 if proved else 1
+    if not rows:
+        print("no mutant is marked equivalent")
+    return status
 
 
 def main():
@@ -387,7 +455,11 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--jobs", type=int, default=2)
+    equiv_parser = commands.add_parser("equiv")
+    equiv_parser.add_argument("--ids", default="")
     arguments = parser.parse_args()
+    if arguments.command == "equiv":
+        return equiv({value for value in arguments.ids.split(",") if value})
     if arguments.command == "draw":
         return draw(arguments.count, arguments.seed, arguments.under)
     return run({value for value in arguments.ids.split(",") if value}, arguments.jobs)

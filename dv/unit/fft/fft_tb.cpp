@@ -68,6 +68,7 @@ class FftTest {
     reset_test_ = bench_.plusarg("reset", 0) != 0;
     groups_ = static_cast<int>(bench_.plusarg("groups", 6));
     verbose_ = bench_.plusarg("verbose", 0) != 0;
+    negative_dc_ = bench_.plusarg("negdc", 0) != 0;
   }
 
   void run() {
@@ -139,6 +140,7 @@ class FftTest {
     if (!inverse) {
       block.exponent = -4;
       int pick = static_cast<int>(bench_.uniform(0, 9));
+      if (negative_dc_) pick = 9;  // the first forward block of the run
       if (pick < 4) {
         // receive samples, a 12-bit code in bits 15:4
         double sigma = std::vector<double>{256.0, 2048.0, 8192.0, 8192.0}[pick];
@@ -161,9 +163,13 @@ class FftTest {
           block.im[n] = clamp16(sigma * normal(rng));
         }
       } else {
-        // full-scale DC, which the last stage must saturate
+        // full-scale DC, which the last stage must saturate. At -32,768 the first
+        // stage's halved sums land exactly on the most negative value, which is
+        // not a saturation.
         block.shape = Shape::saturating;
-        for (int n = 0; n < kPoints; ++n) block.re[n] = 32767;
+        int32_t level = negative_dc_ || bench_.chance(0.5) ? -32768 : 32767;
+        negative_dc_ = false;
+        for (int n = 0; n < kPoints; ++n) block.re[n] = level;
       }
     } else {
       block.exponent = -13;
@@ -427,6 +433,7 @@ class FftTest {
   int groups_ = 6;
   bool reset_test_ = false;
   bool verbose_ = false;
+  bool negative_dc_ = false;
   uint64_t reset_cycle_ = 0;  // first cycle after the last reset
   bool may_wait_ = true;  // a flush or a reset came after the last block start
 };

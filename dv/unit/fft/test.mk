@@ -13,5 +13,5 @@ fft_model_F     := rtl/common/common.f rtl/fft/fft.f dv/unit/fft/tb.f
 fft_model_CPP   := dv/unit/fft/fft_tb.cpp
 fft_model_MODEL := yes
 fft_model_FLAGS := -CFLAGS -DNKS_FFT_MODEL
-fft_model_RUNS  := "+seed=11 +groups=10" "+seed=12 +reset=1 +groups=10" \
+fft_model_RUNS  := "+seed=11 +groups=10 +negdc=1" "+seed=12 +reset=1 +groups=10" \
                    "+seed=13 +reset=1 +groups=8 +verilator+rand+reset+2 +verilator+seed+13"
