@@ -7,7 +7,6 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Transmit bit path, ROBO copier: bits that wrap at the end of a copy do not keep the U/C carrier spacing of the start-bit rule, and for some used-carrier counts (ROBO on 128 carriers) two copies of such a bit share a carrier. Found by working the rule of the coding chapter over the mode table, not by a test.
 - Transmit bit path, area: the coded store is eight 1R1W banks of 2,080 bits, each under the macro threshold, so it is built from about 16,600 flip-flops.
 - Transmit bit path, integration: rejected and aborted frames rely on the channel-access engine sending a frame token with ``discard`` set so that their PBs are consumed. No test above the unit covers this yet.
-- Model tests: the transmit model self-tests and the channel and AFE tests are defined in ``dv/model/test.mk``, which the Makefile does not include, so ``make test`` does not run them.
 - Top-level loopback: the loopback tests of the verification plan for every mode combination, the top-mode throughput, RX backpressure, tone-map commits, underrun and channel access are not written, and no cover point is collected yet.
 - Top-level loopback, impairments: ``top_channel_impairments`` and ``top_channel_impulses`` (``dv/top/test_channel_loopback.cpp``) have no make target yet. Built by hand with the unit-test command of ``top_loopback_clean`` and run at seed 1, ``top_channel_impairments`` failed: the first frame (20 PBs through three taps, 20 dB coloured noise, two tones and +40 ppm) passed every PB with its body, but every status beat carried frame ID 0 instead of the FC's frame ID (``top_loopback_clean`` shows the same), and the second frame's FC record never reached the receiver's RX FC stream. The second frame is lost the same way with the clock offset at 0 ppm (``+ppm=0``), so the cause is the noise, the tones or the taps, not the drift. ``top_channel_impulses`` has not been run.
 - Shaper, preamble and PRS: both are played from ROM on every eighth carrier of the 1.8 to 30 MHz band and ignore the notch mask, so notched bands still carry preamble and PRS energy.
@@ -18,15 +17,15 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - FFT, timing: 400 MHz was checked only with the synthesis estimate of ``nks_fft`` alone at the slow corner (about 9 ps to spare as built for area, the latest path in a twiddle multiplier), not after layout and not by a make target.
 - Turbo decoder, area: each input buffer is 32 banks of 2,080 bits, each under the macro threshold, so the two buffers take about 133,000 flip-flops.
 - Turbo decoder, timing: 400 MHz was checked only with the synthesis estimate of ``nks_turbo_dec`` alone at the slow corner (about 12 ps to spare as built for area), not after layout and not by a make target.
-- Turbo decoder, deadline: the ``frame_end`` input must come from the receive synchronizer, which is not built yet. The deadline and the backlog cap are tested in the unit testbench only, not at the top mode with the demapper's real timing.
+- Turbo decoder, deadline: the deadline and the backlog cap are tested in the unit testbench only (``make test-turbo_dec_deadline``, ``make test-turbo_dec_backlog``), not at the top mode with the demapper's real timing. The decoder takes ``frame_end`` from the receive synchronizer at the top level.
 - Demapper and receive back end, timing: 400 MHz was checked only with the synthesis estimate of ``nks_demapper`` and ``nks_rx_back`` alone at the slow corner (11 ps and 69 ps to spare as built for area), not after layout and not by a make target.
 - Demapper, frame information: a payload symbol waits at the input until a frame-info token with its frame ID arrives. If an upstream fault sends payload symbols of a frame whose FC never reached the back end, the receive path stalls until reset. There is no timeout.
-- Receive back end, integration: the map query port and the ``fc_fail`` and ``refused`` frame-info fields have no counterpart in the host, sync, estimator or channel-access units yet. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked only by an assertion in the unit testbench.
+- Receive back end, integration: the map query and the ``fc_fail`` and ``refused`` frame-info fields are connected at the top level, but only the unit tests and the loopback runs exercise them. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked by an assertion.
 - Coding chapter, ROBO copier: ``make test-selftest_tx_robo`` fails. For 17 used-carrier counts with MINI-ROBO (all 2,176 bits at 1,360 carriers), 15 with ROBO (2,496 of 8,320 bits at 1,664) and 2 with HS-ROBO (872 bits at 438), some coded bits have two copies on one used carrier, so those copies add time diversity only.
 - Layout: ``make pnr TOP=nks_common_sample`` (the common library at sample sizes) does not close. The better of two runs (macro halo 2 um, then 6 um) left 1,185 detailed-route violations, mostly M4 spacing and shorts at the pin edges of the ``fakeregfile_128x64`` macros, and extraction stops on them, so no timing after layout was obtained. No unit has been taken through layout.
 - Equivalence: ``make equiv`` proves synthesized netlists only, not routed ones. On ``nks_common_sample`` it is inconclusive under the control rule because that top resets its flops from its own reset synchronizer.
 - Receive and symbol chapters, payload FFT window below GI 744: the receive chapter reads payload symbol ``i`` from ``W_i = ... + gi - 248`` with the frame start about 32 samples early, while the symbol chapter places the window at ``floor((G + 248) / 2)`` for ``G < 744``. At GI 556 the receive chapter's window starts about 126 samples earlier, on ramp values down to 0.59, for a noiseless self-interference of about -27 dB instead of -41.6 dB (worked from the window table, not run through the receiver). The model's ``fft_window_offset`` follows the symbol chapter.
-- Channel estimator, reference model: the bit-true model has no estimator functions. The ``chest_bands``, ``chest_events`` and ``chest_rate`` tests compare the RTL with the estimator chapter computed in double precision in the testbench, within the chapter's accuracy bound, at 45 dB SNR. Below that, a point on a decision boundary can be sliced differently by the two, which moves the double's tracking loop away from the RTL's.
+- Channel estimator, reference model: the bit-true estimator and synchronizer models exist (``make test-selftest_chest``, ``make test-selftest_sync``), but the unit testbenches do not call them yet. The ``chest_*`` tests compare the RTL with the estimator chapter computed in double precision in the testbench, within the chapter's bound, and the ``rx_sync_*`` tests compare with the synchronizer model only up to the first failed probe.
 - Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone. In the unit tests' three-tap channel at 45 dB the payload EVM is -35.6 to -39.3 dB (``make test-chest_bands`` and ``test-chest_events``), short of what 4096-QAM at rate 8/9 needs. The estimator is not yet part of the 0.5 dB accuracy study.
 - Channel estimator, tracking: at 80 ppm with the sync unit's slope 4 ppm off, about 0.04 samples of timing error remain after ten symbols and the worst payload EVM is -27.2 dB (``make test-chest_events``, ``+mode=slips``). The loop gains (1/2 on timing, 2^-16 on slope) were not tuned further.
 - Channel estimator, window position: the ramp removes a fixed window turn of 496 samples, where the receive chapter places every window. The symbol chapter's window below GI 744 (turn ``G + 248 - floor((G + 248) / 2)``) is not supported.
@@ -34,11 +33,9 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel estimator, FC weights: the FC symbol's weights rank the carriers by preamble power (5.5 dB at the mean) and are not a measured SNR, because the averaged preamble block carries no noise estimate.
 - Channel estimator, commits: the notch mask and tone map are read when the FC symbol is equalized, before FC parse, while the host counts a receive frame in flight only from FC parse. A commit in between would change the mask under the FC pass.
 - Channel estimator, sound output: the per-carrier error stream has no ready, and the tone-map estimator that takes it is not built. Timing at 400 MHz rests on the synthesis estimate of ``nks_chest`` alone, and no mutant of the unit is drawn yet.
-- Receive model tests and accuracy study: ``selftest_rx`` and ``study_quick`` are registered in ``dv/model/test.mk`` and the ``study`` target in ``dv/study/study.mk``, and the Makefile includes neither, so ``make test`` does not run them and ``make study`` is not defined. Both tests pass when built with the model library and run through ``scripts/run_test.sh``, and the study figures come from ``make -f Makefile -f dv/study/study.mk study``.
 - Channel estimator, weights on weak bins: the 1 dB weight bound of the estimator chapter holds only for bins of at least 256 LSBs. A probe with symbols on block exponent 8 (bins near 150 LSBs) gave a weight 1.04 dB below the double-precision SNR. The sync unit always delivers exponent 7, so the test keeps its exponents at 6 and 7.
 - Host interface, integration: no test above the unit makes a commit, a map query or a merged record. That ``tx_in_flight`` is high in the sizing cycle and that ``rx_in_flight`` rises for every queried frame (or every later commit stays pending) was checked by reading ``nks_cae`` and ``nks_top_rx_flight``, not by a test.
 - Host interface, reader collision: a mapper read and a channel estimator read of one tone-map slot in one cycle is not arbitrated. The mapper gets the slot and the estimator receives the mapper's word. This needs a transmit frame sized while a receive frame is still being equalized (an interframe space shorter than the receive pipeline), and only an assertion in ``nks_host_maps`` catches it.
-- Host interface, register map: ``MASK_INFO`` reads 1,155 after reset, the count of the mask and band in force, where the interface table gives 0, and ``TX_QUEUE[13:8]`` is six bits wide, so it shows only bits 5:0 of the head frame's 8-bit tag.
 - Host interface, timing: 400 MHz rests on the synthesis estimate of ``nks_host`` alone at the slow corner (161 ps to spare, from ``make synth TOP=nks_host``), not after layout. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 - Channel estimator, weight bound: ``make test-chest_weights`` fails and is listed as known failing. A group of eight carriers with one used carrier measures its noise from a single FC residual, and when that residual is small its rounding to a quarter LSB moves the weight 1.01 dB below the double-precision SNR, over the chapter's 1 dB bound. Found by a seed sweep of the notch test.
 - Receive synchronizer, model comparison: after a failed probe or a PRS, search restarts at a sample that depends on the FFT's timing, so the testbench compares the unit with the reference model only up to the first such detection. The tone tests therefore check the first probe block against the model and everything after it by behaviour only.
@@ -49,7 +46,6 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Receive synchronizer, timing: 400 MHz was checked only with the synthesis estimate of ``nks_rx_sync`` alone at the slow corner (15 ps to spare as built for area, the latest path in the correlator's power sum, from ``make synth TOP=nks_rx_sync``), not after layout.
 - Receive synchronizer, tones: a steady tone on a SYNCP carrier as strong as the whole SYNCP keeps the sign correlation from changing sign at the SYNCP/SYNCM boundary, so the probe passes but no boundary is found and the frame is lost. ``make test-rx_sync_tone_strong`` fails and is listed as known failing. Frames were received with the tone 5 and 10 dB below the SYNCP (``make test-rx_sync_tone_frames``). A notch ahead of the correlator, or a boundary test against the level of the SYNCP alone, would be needed.
 - Channel estimator, erased FC symbol: an FC symbol marked erased whose FC still decodes refines the estimate and measures the group noise from the impulse-hit bins, so the frame's coefficients and weights carry the impulse. Found by reasoning, not tested.
-- Receive models, self-tests: ``selftest_chest`` and ``selftest_sync`` are registered in ``dv/model/test.mk``, which the Makefile does not include, so ``make test`` does not run them. They pass with ``make -f dv/model/test.mk test-selftest_chest test-selftest_sync``. Neither unit testbench calls the new models yet.
 - Receive synchronizer, model: the return to search after a failed probe or a PRS depends on the FFT's timing, which the model takes as a fixed number of samples from detection (``SyncConfig::probe_samples``, 2,100 by default). A comparison with the unit must set it from the unit's decision, or the two searches can start at different samples.
 - Channel estimator, model: the coefficients and group noise of carriers that no refinement has written are zero in the model and unreset RAM contents in the unit, so a comparison is defined only on carriers refined in the frame's own band and mask.
 - Receive synchronizer, tones, missed frames: under a steady tone 10 dB below the SYNCP the unit detects the tone, probes it for about 2,100 samples, fails, and searches again from an empty correlator, so it is blind for about 3,600 samples in every cycle. A preamble that starts in a blind stretch is detected too late for the boundary or the averaging, and 2 of 32 frames in a 16-seed sweep were lost. ``make test-rx_sync_tone_miss`` keeps two such seeds and is listed as known failing. Resuming search with the correlator's history after a failed probe was tried and lost 3 of 24, because the probe then saw clipped samples before the AGC had measured the new level.
@@ -70,3 +66,9 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Coverage builds of the receive synchronizer: ``make coverage`` builds with Verilator itself, and there the six ``rx_sync_*`` tests of that run all failed (``afe_gain`` 3 to 6 steps above the model in ``rx_sync_frames``, ``rx_sync_sco``, ``rx_sync_reset`` and ``rx_sync_impulse``, a missing PRS block in ``rx_sync_prs``, no tone at the probe in ``rx_sync_tone``), while the simulator's builds of the same tests pass. The simulator warns (VLDIFF) that ``nks_rx_sync_probe.sv`` indexes with an index wider than its range, which Verilator cuts and the standard does not. Until the two agree, the coverage figures of ``rtl/rx_sync`` come from failing runs.
 - Formal, interleavers: ROBO copies are not proved. A MINI-ROBO PB is 2,720 rows, past what the bounded proofs reach, so the copy restarts from the saved generator state and the start rows of ``nks_tx_bits_robo`` and ``nks_demapper_copies`` rest on the units' simulation tests. The row generators are proved on the FC block and the 136-octet tables, not on the 520-octet tables.
 - Formal, decoder read rotation: the rotation is written inline in ``nks_turbo_dec``, so the proof applies the same rule in its checker, and the decoder's own rotation is checked only in simulation (``make test-interleave_dec_bind``).
+
+- Timing: every unit and the whole block meet the 2,500 ps clock only by the synthesis estimate at the slow corner, not after layout. ``make synth TOP=nks_top`` gives 970,373 cells and 37 ps to spare, and the tightest units are ``nks_turbo_dec`` (3 ps), ``nks_fft`` (6 ps) and ``nks_rx_back`` (9 ps).
+- Tone-map estimator: the unit (per-region SNR from sound frames, bit loading with thresholds and margin, code-rate choice) is not built. Sound frames are sent and received, and the channel estimator produces the per-carrier error stream that the estimator would take.
+- Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is not measured at the top level, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
+- Top-level loopback, review cases: the loopback tests that the design review asks for with a clock offset (DR-01), map and mask commits around a queued frame (DR-02), top mode with erasures (DR-04), late PBs (DR-09) and a strong tone (DR-14) are not written.
+- Mutants: rows 7, 11 and 24 of ``dv/mutants.tsv`` survive their tests and are listed in ``dv/known_failing.txt`` until a new test kills them. Row 7 raises the demapper's ROBO start-row ready flag early, row 11 starts the synchronizer's boundary search two steps early, and row 24 breaks the synchronizer's lag-512 correlation sum, which survives because the synchronizer test stops comparing with the model at the first failed probe. Row 1 is waived and row 20 is proved equivalent, as the table says.

@@ -28,4 +28,5 @@ model and the RTL disagree, the chapter decides which one is fixed.
    spec/top
    design_review
    verification
+   formal
    known_issues
