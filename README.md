@@ -1,11 +1,102 @@
 # Nooksack-BPL
 
-Nooksack-BPL is a broadband powerline OFDM baseband with its low MAC, written in SystemVerilog for a single 400 MHz clock in the ASAP7 kit. The RTL is in `rtl/`, the testbenches and the reference model are in `dv/`, and the specification is in `doc/`. The tools that run each step, and their versions, are listed in `tools/README.rst`.
-
-To run the checks that CI runs:
+Nooksack-BPL is a broadband powerline OFDM baseband with its low MAC, in
+SystemVerilog, on one 400 MHz clock in the ASAP7 kit. It has a shared
+4096-point FFT, up to 1,974 carriers loaded from BPSK to 4096-QAM, a duobinary
+tail-biting turbo code at rates 1/2, 16/21 and 8/9, three ROBO modes and
+hardware channel access. The host sees AXI4-Lite registers and four
+AXI4-Stream ports, and the analog front end a 100 MSa/s sample interface with a
+tick, a gain word and two enables.
 
 ```
-make lint test elab
+ s_axis_txfc ─► nks_host ─► nks_cae ─(frame token)─► nks_tx_bits ─► nks_mapper ─► nks_fft ─► nks_shaper ─► dac_data
+ s_axis_txpb ─► nks_host ─────────────────────────────┘    ▲                          (IFFT)     ▲ preamble, PRS
+                                                           │ FC re-encode                        │
+ adc_data ─► nks_rx_sync ─► nks_fft ─► nks_chest ─► nks_demapper ─► nks_turbo_dec ─► nks_rx_back ─► nks_host ─► m_axis_rxpb, m_axis_rxfc
+               │ (FFT)                                                                   │
+               └─ carrier sense, PRS ─► nks_cae ◄── frame info, SACK results ────────────┘
+ mains_zc ─► nks_cae (line timer, regions)        tone maps, notch mask ◄─ nks_host
 ```
 
-`make test` prints one line per test run and ends with a line giving the numbers of passed and failed runs.
+The specification is in `doc/` (start at `doc/specification.rst`). What the
+ports and registers do is in `doc/interface.rst`, and the C register header is
+`sw/nks_regs.h`. The RTL is in `rtl/`, one folder per unit with its `.f` file
+list, and `rtl/top/top.f` lists the whole block. The testbenches, the bit-true
+reference model and the accuracy study are in `dv/`, the formal proofs in
+`formal/` and `dv/formal/`, and the synthesis constraints in `syn/`. Which tool
+runs each step, and its version, is in `tools/README.rst`.
+
+## Running the checks
+
+CI runs the README's test command:
+
+```
+make lint test elab formal mutants
+```
+
+`make test` prints one line per run and ends with a line giving the numbers of
+passed and failed runs. Tests listed in `dv/known_failing.txt` still run, and
+their failures are reported but do not fail the target. Other targets are
+`make test-NAME` for one test, `make coverage`, `make synth TOP=unit`,
+`make equiv TOP=unit`, `make pnr TOP=unit` and `make study`.
+
+## What works
+
+Every unit below is built in its final microarchitecture and passes its own
+tests against the bit-true reference model, which was written from the
+specification alone.
+
+- Transmit bit path: CRC-24 and CRC-32, scrambler, turbo encoder with three PB
+  buffers and the circulation pre-pass, puncturing, channel interleaver with
+  sub-bank switching, ROBO copier, FC diversity copier and FC re-encode.
+- Mapper with all eight constellations, reference phases, PN fill and the PN
+  pad, and the symbol shaper with prefix, window, overlap, GI up to 4,712
+  samples, preamble and PRS.
+- Shared FFT/IFFT, checked against NumPy and bit for bit against the model.
+- Receive synchronizer, channel estimator, soft demapper, turbo decoder and
+  receive back end.
+- Host interface with the register map, tone-map staging and commits, and the
+  stream ports. Channel-access engine with the line timer, regions, CSMA with
+  priority resolution and back-off, TDMA and beacon regions, automatic SACK and
+  the AFE switch.
+- `nks_top` connects all of them. One frame sent from the host ports comes out
+  on `dac_data` equal to the model's samples (`make test-top_tx`).
+
+The two-station loopback testbench exists and runs. Its tests are listed as
+known failing, with the reason seen, in `doc/known_issues.rst`.
+
+## Not built yet
+
+- The tone-map estimator (per-region SNR from sound frames, bit loading and
+  rate choice). Sound frames are sent and received, but nothing measures them.
+- MPDU bursts. The channel-access engine sends single frames.
+- Layout of any unit to a clean route (`make pnr` does not close on the
+  platform's register-file macros).
+
+## Measured results
+
+Each figure names the make target that measured it. Timing figures are
+synthesis estimates at the slow corner, not layout.
+
+| Item | Target | Measured | Make target |
+|---|---|---|---|
+| Encoder rate, 520-octet PBs | at least 1.3 bits a cycle | 1.59 / 1.64 / 1.66 at 1/2, 16/21, 8/9 | `make test-tx_bits_rate` |
+| Decoder rate, 4 iterations, 520-octet PBs | at least 1.3 bits a cycle | 1.93 (2,155 cycles a PB) | `make test-turbo_dec_throughput` |
+| Demapper, 1,974 carriers at 4096-QAM | 5,922 cycles | 5,909 cycles | `make test-demapper_rate` |
+| Channel estimator output, 1,974 carriers | one carrier a cycle | 1,974 cycles | `make test-chest_rate` |
+| Back end, decoder done to status beat | 300 cycles | 133 cycles at most | `make test-rx_back_latency` |
+| FFT against NumPy, worst RMS / peak error | 1.5 / 6 LSB | 1.05 / 3.23 LSB | `make test-fft_numpy` |
+| IFFT against NumPy, worst RMS / peak error | 3 / 12 LSB | 1.96 / 6.58 LSB | `make test-fft_numpy` |
+| Fixed point against double at PER 10^-2, 4 iterations | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, at the constellation level without FFT, sync or estimation | `make study` |
+| Whole block at 2,500 ps | met | met by 37 ps; 970,373 cells, 236,494 registers, 210,756 um² | `make synth TOP=nks_top` |
+| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | not measured at the top level | none yet |
+
+The turbo decoder alone is 656,151 cells, most of them the flip-flops of its
+input buffers, whose banks are each below the size at which the RAM wrapper
+uses the platform's macros (see the known issues).
+
+## Known issues
+
+`doc/known_issues.rst` lists every failing test, missed target and feature not
+yet built, a line and a reason each. `doc/design_review.rst` lists the review
+cases and the test that covers each.
