@@ -62,8 +62,15 @@ specification alone.
 - `nks_top` connects all of them. One frame sent from the host ports comes out
   on `dac_data` equal to the model's samples (`make test-top_tx`).
 
-The two-station loopback testbench exists and runs. Its tests are listed as
-known failing, with the reason seen, in `doc/known_issues.rst`.
+The two-station loopback testbench puts two `nks_top` instances back to back
+through channel and AFE models. A frame of 20 random 136-octet PBs at QPSK rate
+1/2 and priority 0 goes from station A's host ports to station B's RX streams
+exact, with one pass status per PB, B's FC record and B's automatic SACK
+reaching A's TX status, over an ideal channel and at 10 dB AWGN (the first run
+of `make test-top_loopback_clean` and of `make test-top_loopback_awgn`). A
+frame sent at priority 1, after a priority-resolution signal, is not received,
+and the reset and random-initial-state loopback runs fail too. These tests are
+listed as known failing, with the case seen, in `doc/known_issues.rst`.
 
 ## Not built yet
 
