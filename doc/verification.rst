@@ -333,9 +333,17 @@ and in the sender's TX status after the SACK.
    * - Test
      - Checks
      - Status
-   * - ``top_reset``, ``top_reset_mask_info``
+   * - ``top_reset``
      - Reset behaviour of the interface chapter from the ports, as the top
-       chapter describes.
+       chapter describes, with ``MASK_INFO`` at 1,155.
+     - Registered
+   * - ``top_tx``
+     - One frame from the host ports to ``dac_data`` (ROBO modes and random
+       committed tone maps), every DAC sample against the model.
+     - Registered
+   * - ``top_fft``
+     - The shared-FFT arbiter, the FFT and the output router under random
+       traffic from both directions.
      - Registered
    * - ``top_tx_dac``
      - A sends frames with a GI of 556, 756, 1,000 or 4,712 (by seed) and, on
@@ -413,10 +421,12 @@ ones at its ports, and the loopback asserts all of them.
   encoder assertion that the coding chapter requires).
 - Every interleaver is a permutation: the turbo interleaver at each size and
   the channel interleaver at each size and rate (model self-test), and the
-  address generators at reduced sizes (formal, not set up yet).
+  address generators at reduced sizes (``make formal``, see the formal
+  chapter).
 - No PB is lost or duplicated between the TX PB stream and the RX status.
 - ``afe_tx_en`` and ``afe_rx_en`` are never both high.
-- Nothing is transmitted in a stay-out region (formal, not set up yet).
+- Nothing is transmitted in a stay-out region (``make formal``, the
+  channel-access proof).
 
 Corner cases
 ------------
@@ -475,14 +485,18 @@ Accuracy study
 The fixed-point receiver must be within 0.5 dB of the double-precision model
 at a PB error rate of 10^-2 in AWGN, at four iterations, for ROBO, 64-QAM at
 rate 16/21 and 4096-QAM at rate 8/9. The receive side of the model carries
-both chains. ``study_quick`` in ``dv/model/test.mk`` is the short form, and
-``make study`` in ``dv/study/study.mk`` the full sweep. The Makefile includes
-neither file yet.
+both chains. ``study_quick`` in ``dv/model/test.mk`` is the short form, run by
+``make test``, and ``make study`` the full sweep.
 
 Formal and mutants
 ------------------
 
-SymbiYosys proofs (stay-out, priority resolution, interleaver address
-generators at reduced sizes) are not set up, and there is no ``formal``
-target yet. ``mutants`` is declared in the Makefile but has no rule yet, and
-the mutant table does not exist.
+``make formal`` runs every proof of the formal chapter: the FIFO and skid
+slice, the channel-access engine's stay-out and priority properties, and the
+interleaver address generators. An undecided proof fails the target.
+
+``make mutants`` applies each row of ``dv/mutants.tsv`` (deliberate test bugs)
+to a copy of the tree and runs its tests. A build error or a wall-clock
+time-out is not a kill. Survivors are waived (at most two, each with a reason),
+proved equivalent with the equivalence checker, or listed in
+``dv/known_failing.txt`` until a new test kills them.
