@@ -72,3 +72,4 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is not measured at the top level, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
 - Top-level loopback, review cases: the loopback tests that the design review asks for with a clock offset (DR-01), map and mask commits around a queued frame (DR-02), top mode with erasures (DR-04), late PBs (DR-09) and a strong tone (DR-14) are not written.
 - Mutants: rows 7, 11 and 24 of ``dv/mutants.tsv`` survive their tests and are listed in ``dv/known_failing.txt`` until a new test kills them. Row 7 raises the demapper's ROBO start-row ready flag early, row 11 starts the synchronizer's boundary search two steps early, and row 24 breaks the synchronizer's lag-512 correlation sum, which survives because the synchronizer test stops comparing with the model at the first failed probe. Row 1 is waived and row 20 is proved equivalent, as the table says.
+- Elaboration warning: synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two (1,040, 260 and 34 entries in the decoder) could pass the end of the array. The wrapper asserts every address in range, so the warning does not fail ``make elab``, but an equivalence check treats the reference's unknown value there as a don't-care.
