@@ -92,8 +92,8 @@ synthesis estimates at the slow corner, not layout.
 | Demapper, 1,974 carriers at 4096-QAM | 5,922 cycles | 5,909 cycles | `make test-demapper_rate` |
 | Channel estimator output, 1,974 carriers | one carrier a cycle | 1,974 cycles | `make test-chest_rate` |
 | Back end, decoder done to status beat | 300 cycles | 133 cycles at most | `make test-rx_back_latency` |
-| FFT against NumPy, worst RMS / peak error | 1.5 / 6 LSB | 1.05 / 3.23 LSB | `make test-fft_numpy` |
-| IFFT against NumPy, worst RMS / peak error | 3 / 12 LSB | 1.96 / 6.58 LSB | `make test-fft_numpy` |
+| FFT against exact DFT, worst RMS / peak error | 1.5 / 6 LSB | 1.05 / 3.23 LSB | `make test-fft_numpy`, `make test-fft_model` |
+| IFFT against exact DFT, worst RMS / peak error | 3 / 12 LSB | 1.97 / 6.61 LSB | `make test-fft_numpy`, `make test-fft_model` |
 | Fixed point against double at PER 10^-2, 4 iterations | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, at the constellation level without FFT, sync or estimation | `make study` |
 | Whole block at 2,500 ps | met | met by 37 ps; 970,373 cells, 236,494 registers, 210,756 um² | `make synth TOP=nks_top` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | not measured at the top level | none yet |
