@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Generate the carrier reference-phase table of the mapper.
 
-Writes rtl/mapper/nks_ref_phase_pkg.sv. Entry k is the phase of carrier k in
+Writes rtl/common/nks_ref_phase_pkg.sv, which the mapper and the channel
+estimator share. Entry k is the phase of carrier k in
 multiples of pi/4: a chirp with its vertex at carrier 80, rounded to the
 nearest multiple of pi/4.
 """
@@ -44,7 +45,7 @@ def render():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", default="rtl/mapper/nks_ref_phase_pkg.sv")
+    parser.add_argument("--out", default="rtl/common/nks_ref_phase_pkg.sv")
     args = parser.parse_args()
     with open(args.out, "w", encoding="ascii") as out:
         out.write(render())

@@ -71,9 +71,9 @@ module nks_chest_estimate #(
   );
 
   nks_rom #(
-      .DEPTH(nks_chest_tables_pkg::PHASE_DEPTH),
+      .DEPTH(nks_ref_phase_pkg::REF_PHASE_DEPTH),
       .WIDTH(3),
-      .TABLE(nks_chest_tables_pkg::PHASE)
+      .TABLE(nks_ref_phase_pkg::REF_PHASE)
   ) u_phase (
       .clk  (clk),
       .en   (issue_valid),

@@ -117,9 +117,9 @@ module nks_chest_preamble #(
   logic signed [  SLOPE_W-1:0] block_slope;
 
   nks_rom #(
-      .DEPTH(nks_chest_tables_pkg::PHASE_DEPTH),
+      .DEPTH(nks_ref_phase_pkg::REF_PHASE_DEPTH),
       .WIDTH(3),
-      .TABLE(nks_chest_tables_pkg::PHASE)
+      .TABLE(nks_ref_phase_pkg::REF_PHASE)
   ) u_phase (
       .clk  (clk),
       .en   (preamble_sample),

@@ -1,4 +1,5 @@
 nks_pkg.sv
+nks_ref_phase_pkg.sv
 nks_fifo.sv
 nks_skid.sv
 nks_ram_1rw.sv

@@ -2,6 +2,9 @@
 
 // The package holds constants for every unit, and each build uses only some.
 lint_off -rule UNUSEDPARAM -file "*nks_pkg.sv"
+// The reference phases are shared by the mapper and the channel estimator,
+// and builds of other units never read them.
+lint_off -rule UNUSEDPARAM -file "*nks_ref_phase_pkg.sv"
 
 // Macro tiles are padded to whole columns, and the padding bits of the read
 // data are never used.
