@@ -276,6 +276,14 @@ multiply:
 coefficients of the last refinement, and the FC symbol uses those of its own
 pass. Carriers with a zero coefficient give (0, 0).
 
+The outputs of a payload or sound symbol are defined only on carriers that
+the last refinement wrote, which are the used carriers of the frame's own band
+and mask. A carrier used in the symbol but not refined (the mask changed
+between the FC and the payload, or the store has not been written since
+reset) takes whatever the stores hold for it, and the RAMs are not reset.
+The bit-true model holds zero in those entries, so the two are compared only
+on refined carriers.
+
 Accuracy
 ~~~~~~~~
 

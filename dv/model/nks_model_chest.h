@@ -147,6 +147,11 @@ class ChannelEstimator {
   int64_t slope() const { return slope_; }
   bool idle() const { return queue_.empty(); }
 
+  // Coefficient store and group noise as the last refinement left them.
+  // Entries that no refinement has written since construction are zero.
+  const Coefficient &coefficient(int carrier) const { return coefficients_.at(carrier); }
+  Float5 group_noise(int group) const { return noise_.at(group); }
+
  private:
   struct Preamble {
     int frame_id = -1;

@@ -8,12 +8,14 @@
 
 #include "Vnks_chest_tb_top.h"
 #include "nks_model.h"
+#include "nks_model_chest.h"
 #include "nks_tb.h"
 
 namespace {
 
 using Complex = std::complex<double>;
 using Bench = nks::Bench<Vnks_chest_tb_top>;
+namespace chest = nks::chest;
 
 constexpr double kPi = 3.14159265358979323846;
 constexpr int kKindPreamble = 0;
@@ -346,6 +348,7 @@ class Harness {
 
   void run() {
     tb_.reset();
+    model_.reset();
     tick();
     Scenario sc;
     std::vector<Scenario> frames;
@@ -411,8 +414,11 @@ class Harness {
     }
     for (int i = 0; i < 50; ++i) tick();
     tb_.check(tb_.dut().idle, "not idle at the end");
+    tb_.check(model_beats_.empty() && model_sound_.empty(), "the model has symbols the unit never sent");
     tb_.pass("mode=" + mode_ + " symbols=" + std::to_string(symbols_checked_) +
-             " carriers=" + std::to_string(carriers_checked_) + " worst=" + fmt(worst_error_) +
+             " carriers=" + std::to_string(carriers_checked_) + " exact_coefficients=" +
+             std::to_string(coefficients_checked_) + " exact_noise=" + std::to_string(noise_checked_) +
+             " exact_sound=" + std::to_string(sound_checked_) + " worst=" + fmt(worst_error_) +
              " worst_weight_db=" + fmt(worst_weight_db_) + " worst_evm_db=" + fmt(worst_evm_db_) +
              (rate_cycles_ ? " cycles_per_symbol=" + std::to_string(rate_cycles_) : ""));
   }
@@ -429,6 +435,8 @@ class Harness {
     auto &d = tb_.dut();
     bool tm_req = d.tm_req_valid, nm_req = d.nm_req_valid;
     int tm_group = d.tm_req_group, nm_group = d.nm_req_group;
+    if (d.coef_write) coefficient_write(d.coef_k, d.coef_word);
+    if (d.noise_write) noise_write(d.noise_group, d.noise_word);
     tb_.tick();
     d.tm_rsp_valid = tm_req;
     d.nm_rsp_valid = nm_req;
@@ -518,6 +526,66 @@ class Harness {
     }
     d.fft_valid = 0;
     d.fft_last = 0;
+
+    chest::SymToken token;
+    token.frame_id = frame_->id;
+    token.kind = kind == kKindPreamble ? chest::SymKind::preamble
+                 : kind == kKindFc      ? chest::SymKind::fc
+                 : kind == kKindSound   ? chest::SymKind::sound
+                                        : chest::SymKind::payload;
+    token.sym_idx = sym_idx;
+    token.map_slot = 3;
+    token.robo = frame_->sc.robo ? nks::Robo::standard : nks::Robo::off;
+    token.band = d.fft_band ? nks::Band::mhz50 : nks::Band::mhz30;
+    token.gi = gi;
+    token.last = last_symbol;
+    token.erased = erased;
+    token.sample_offset = offset;
+    model_.fft_block({token, static_cast<int>(static_cast<int8_t>(d.fft_exponent)), bins});
+    collect_model();
+  }
+
+  // Moves the model's finished symbols to the queues the two output streams are checked against.
+  void collect_model() {
+    while (!model_.outputs.empty()) {
+      if (!model_.outputs.front().sound.empty()) model_sound_.push_back(model_.outputs.front());
+      model_beats_.push_back(std::move(model_.outputs.front()));
+      model_.outputs.pop_front();
+    }
+  }
+
+  // The refinement's store writes, exactly as the model computes them
+  void coefficient_write(int k, const uint64_t word) {
+    tb_.check(k < nks::kCarriers && nks::carrier_used(refine_mask_, k), "coefficient written for unused carrier " + std::to_string(k));
+    const chest::Coefficient &c = model_.coefficient(k);
+    int re = static_cast<int16_t>((word >> 27) & 0xffff);
+    int im = static_cast<int16_t>((word >> 11) & 0xffff);
+    int p = static_cast<int>((word >> 5) & 63);
+    int mantissa = static_cast<int>((word >> 1) & 15);
+    bool zero = word & 1;
+    bool same = zero == c.power.zero() && (c.zero ? zero : re == c.cr && im == c.ci && p == c.p && 16 + mantissa == c.power.f);
+    if (!same) {
+      tb_.fail("coefficient of carrier " + std::to_string(k) + " is (" + std::to_string(re) + ", " + std::to_string(im) +
+               ", p " + std::to_string(p) + ", S " + std::to_string(16 + mantissa) + ") against the model's (" +
+               std::to_string(c.cr) + ", " + std::to_string(c.ci) + ", p " + std::to_string(c.p) + ", S " +
+               std::to_string(c.power.f) + ")");
+    }
+    refined_[k] = true;
+    ++coefficients_checked_;
+  }
+
+  void noise_write(int group, uint32_t word) {
+    chest::Float5 n = model_.group_noise(group);
+    bool zero = (word >> 12) & 1;
+    int mantissa = 16 + static_cast<int>((word >> 8) & 15);
+    int exponent = static_cast<int8_t>(word & 0xff);
+    bool same = n.zero() ? zero : !zero && mantissa == n.f && exponent == n.x;
+    if (!same) {
+      tb_.fail("noise of group " + std::to_string(group) + " is (" + std::to_string(mantissa) + ", " +
+               std::to_string(exponent) + (zero ? ", zero" : "") + ") against the model's (" + std::to_string(n.f) +
+               ", " + std::to_string(n.x) + ")");
+    }
+    ++noise_checked_;
   }
 
   void run_frame(const Frame &frame) {
@@ -529,6 +597,9 @@ class Harness {
     sound_count_ = 0;
     sound_symbol_ = 0;
     auto &d = tb_.dut();
+    model_.set_mask(frame.mask);
+    model_.set_map(3, frame.map);
+    model_.sco(frame.sco_q);
     d.sco_q = frame.sco_q;
     d.sco_valid = 1;
     step();
@@ -552,6 +623,8 @@ class Harness {
     d.frame_valid = 1;
     step();
     d.frame_valid = 0;
+    model_.frame_info(frame.id, frame.sc.band50 ? nks::Band::mhz50 : nks::Band::mhz30, frame.sc.fc_fail);
+    collect_model();
     if (frame.sc.fc_fail) {
       for (int i = 0; i < 200; ++i) step();
       tb_.check(d.bank_ready, "FC bank not released after a failed FC");
@@ -579,6 +652,10 @@ class Harness {
 
   void send_reference(const Frame &frame) {
     auto &d = tb_.dut();
+    refine_mask_ = frame.mask;
+    refined_.assign(nks::kCarriers, false);
+    model_.reencode(frame.id, frame.fc_item);
+    collect_model();
     std::vector<nks::BitsBeat> beats = nks::to_beats(frame.fc_item);
     for (size_t b = 0; b < beats.size();) {
       if (!d.reenc_valid) d.reenc_valid = tb_.chance(0.8);
@@ -618,6 +695,11 @@ class Harness {
     pending_.clear();
     symbol_beats_ = 0;
     sound_count_ = 0;
+    model_.reset();
+    model_.outputs.clear();
+    model_beats_.clear();
+    model_sound_.clear();
+    model_sound_beat_ = 0;
   }
 
   void wait_symbol_done(int kind, int sym_idx) {
@@ -665,6 +747,7 @@ class Harness {
     tb_.check(beat.last == (index + 1 == p.expected.z.size()), "last flag wrong, " + where);
     tb_.check(beat.code == p.expected.code[index], "code differs, " + where);
     if (index == 0) first_beat_cycle_ = tb_.cycle();
+    compare_model(beat, index, where);
 
     Complex z = p.expected.z[index];
     double bound_i = 2 + std::abs(z) / 400, bound_q = bound_i;
@@ -714,7 +797,41 @@ class Harness {
     }
   }
 
+  // Bit-true check of one out_* beat against the model
+  void compare_model(const Beat &beat, size_t index, const std::string &where) {
+    tb_.check(!model_beats_.empty(), "beat with no symbol from the model, " + where);
+    const chest::SymbolOut &symbol = model_beats_.front();
+    tb_.check(index < symbol.beats.size(), "more beats than the model, " + where);
+    const chest::Beat &m = symbol.beats[index];
+    tb_.check(symbol.token.frame_id == beat.frame_id && symbol.token.sym_idx == beat.sym_idx &&
+                  symbol.token.erased == beat.erased,
+              "token differs from the model's, " + where);
+    tb_.check(m.carrier == frame_->used[index], "model carrier differs, " + where);
+    if (beat.kind != kKindFc) tb_.check(refined_[m.carrier], "carrier not refined in this frame, " + where);
+    if (beat.i != m.point_i || beat.q != m.point_q || beat.weight != static_cast<int>(m.weight) ||
+        beat.code != m.code || beat.last != m.last) {
+      tb_.fail("beat (" + std::to_string(beat.i) + ", " + std::to_string(beat.q) + ") weight " +
+               std::to_string(beat.weight) + " code " + std::to_string(beat.code) + " against the model's (" +
+               std::to_string(m.point_i) + ", " + std::to_string(m.point_q) + ") weight " + std::to_string(m.weight) +
+               " code " + std::to_string(m.code) + ", " + where);
+    }
+    if (beat.last) model_beats_.pop_front();
+  }
+
   void sound_beat(int k, int error, bool last) {
+    tb_.check(!model_sound_.empty(), "sound beat with no sound symbol from the model");
+    const std::vector<chest::SoundBeat> &model_sound = model_sound_.front().sound;
+    tb_.check(model_sound_beat_ < model_sound.size(), "more sound beats than the model");
+    const chest::SoundBeat &m = model_sound[model_sound_beat_];
+    if (k != m.carrier || error != m.error || last != m.last) {
+      tb_.fail("sound beat at carrier " + std::to_string(k) + " error " + std::to_string(error) +
+               " against the model's carrier " + std::to_string(m.carrier) + " error " + std::to_string(m.error));
+    }
+    ++sound_checked_;
+    if (++model_sound_beat_ == model_sound.size()) {
+      model_sound_.pop_front();
+      model_sound_beat_ = 0;
+    }
     size_t position = 0;
     while (position < pending_.size() && pending_[position].sym_idx != sound_symbol_) ++position;
     tb_.check(position < pending_.size() && pending_[position].kind == kKindSound, "sound beat with no sound symbol");
@@ -745,6 +862,15 @@ class Harness {
 
   Bench tb_;
   std::string mode_;
+  chest::ChannelEstimator model_;
+  std::deque<chest::SymbolOut> model_beats_;  // symbols whose out_* beats are due
+  std::deque<chest::SymbolOut> model_sound_;  // sound symbols whose sound_* beats are due
+  size_t model_sound_beat_ = 0;
+  nks::CarrierMask refine_mask_;
+  std::vector<bool> refined_ = std::vector<bool>(nks::kCarriers, false);
+  uint64_t coefficients_checked_ = 0;
+  uint64_t noise_checked_ = 0;
+  uint64_t sound_checked_ = 0;
   const Frame *frame_ = nullptr;
   std::unique_ptr<Reference> reference_;
   std::deque<Pending> pending_;

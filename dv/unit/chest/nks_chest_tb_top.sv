@@ -69,7 +69,15 @@ module nks_chest_tb_top
     output logic                   sound_last,
     output logic [SYM_COUNT_W-1:0] sound_sym_idx,
 
-    output logic idle
+    output logic idle,
+
+    // Store writes of the refinement, probed for the comparison with the model
+    output logic        coef_write,
+    output logic [10:0] coef_k,
+    output logic [42:0] coef_word,
+    output logic        noise_write,
+    output logic [ 7:0] noise_group,
+    output logic [12:0] noise_word
 );
 
   fft_tok_t     fft_tok;
@@ -167,5 +175,13 @@ module nks_chest_tb_top
   assign out_sym_idx   = out_tok.sym_idx;
   assign out_erased    = out_tok.erased;
   assign sound_sym_idx = sound_tok.sym_idx;
+
+  // STORE PROBES
+  assign coef_write    = u_dut.u_coef.en && u_dut.u_coef.we;
+  assign coef_k        = u_dut.u_coef.addr;
+  assign coef_word     = u_dut.u_coef.wdata;
+  assign noise_write   = u_dut.u_noise.wen;
+  assign noise_group   = u_dut.u_noise.waddr;
+  assign noise_word    = u_dut.u_noise.wdata;
 
 endmodule

@@ -1,4 +1,5 @@
-# Channel estimator against the chapter computed in double precision
+# Channel estimator against the bit-true model, exactly, and against the
+# chapter computed in double precision, within its accuracy bound
 CHEST_F := rtl/common/common.f rtl/chest/chest.f dv/unit/chest/tb.f
 
 # Bands, notches and tone maps
