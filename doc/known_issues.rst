@@ -25,7 +25,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Layout: ``make pnr TOP=nks_common_sample`` (the common library at sample sizes) does not close. The better of two runs (macro halo 2 um, then 6 um) left 1,185 detailed-route violations, mostly M4 spacing and shorts at the pin edges of the ``fakeregfile_128x64`` macros, and extraction stops on them, so no timing after layout was obtained. No unit has been taken through layout.
 - Equivalence: ``make equiv`` proves synthesized netlists only, not routed ones. On ``nks_common_sample`` it is inconclusive under the control rule because that top resets its flops from its own reset synchronizer.
 - Receive and symbol chapters, payload FFT window below GI 744: the receive chapter reads payload symbol ``i`` from ``W_i = ... + gi - 248`` with the frame start about 32 samples early, while the symbol chapter places the window at ``floor((G + 248) / 2)`` for ``G < 744``. At GI 556 the receive chapter's window starts about 126 samples earlier, on ramp values down to 0.59, for a noiseless self-interference of about -27 dB instead of -41.6 dB (worked from the window table, not run through the receiver). The model's ``fft_window_offset`` follows the symbol chapter.
-- Channel estimator, reference model: the bit-true estimator and synchronizer models exist (``make test-selftest_chest``, ``make test-selftest_sync``), but the unit testbenches do not call them yet. The ``chest_*`` tests compare the RTL with the estimator chapter computed in double precision in the testbench, within the chapter's bound, and the ``rx_sync_*`` tests compare with the synchronizer model only up to the first failed probe.
+- Receive synchronizer, reference model: the ``rx_sync_*`` tests compare with the synchronizer model (``make test-selftest_sync``) only up to the first failed probe.
 - Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone. In the unit tests' three-tap channel at 45 dB the payload EVM is -35.6 to -39.3 dB (``make test-chest_bands`` and ``test-chest_events``), short of what 4096-QAM at rate 8/9 needs. The estimator is not yet part of the 0.5 dB accuracy study.
 - Channel estimator, tracking: at 80 ppm with the sync unit's slope 4 ppm off, about 0.04 samples of timing error remain after ten symbols and the worst payload EVM is -27.2 dB (``make test-chest_events``, ``+mode=slips``). The loop gains (1/2 on timing, 2^-16 on slope) were not tuned further.
 - Channel estimator, window position: the ramp removes a fixed window turn of 496 samples, where the receive chapter places every window. The symbol chapter's window below GI 744 (turn ``G + 248 - floor((G + 248) / 2)``) is not supported.
@@ -47,7 +47,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Receive synchronizer, tones: a steady tone on a SYNCP carrier as strong as the whole SYNCP keeps the sign correlation from changing sign at the SYNCP/SYNCM boundary, so the probe passes but no boundary is found and the frame is lost. ``make test-rx_sync_tone_strong`` fails and is listed as known failing. Frames were received with the tone 5 and 10 dB below the SYNCP (``make test-rx_sync_tone_frames``). A notch ahead of the correlator, or a boundary test against the level of the SYNCP alone, would be needed.
 - Channel estimator, erased FC symbol: an FC symbol marked erased whose FC still decodes refines the estimate and measures the group noise from the impulse-hit bins, so the frame's coefficients and weights carry the impulse. Found by reasoning, not tested.
 - Receive synchronizer, model: the return to search after a failed probe or a PRS depends on the FFT's timing, which the model takes as a fixed number of samples from detection (``SyncConfig::probe_samples``, 2,100 by default). A comparison with the unit must set it from the unit's decision, or the two searches can start at different samples.
-- Channel estimator, model: the coefficients and group noise of carriers that no refinement has written are zero in the model and unreset RAM contents in the unit, so a comparison is defined only on carriers refined in the frame's own band and mask.
+- Channel estimator, unrefined carriers: the coefficients and group noise of carriers that no refinement has written are zero in the model and unreset RAM contents in the unit. The estimator chapter defines the outputs only on carriers refined in the frame's own band and mask, and the ``chest_*`` tests compare with the model exactly there. In every test that is every used carrier, and the testbench fails a beat on a carrier its frame did not refine, so a mask changed between FC and payload is not exercised.
 - Receive synchronizer, tones, missed frames: under a steady tone 10 dB below the SYNCP the unit detects the tone, probes it for about 2,100 samples, fails, and searches again from an empty correlator, so it is blind for about 3,600 samples in every cycle. A preamble that starts in a blind stretch is detected too late for the boundary or the averaging, and 2 of 32 frames in a 16-seed sweep were lost. ``make test-rx_sync_tone_miss`` keeps two such seeds and is listed as known failing. Resuming search with the correlator's history after a failed probe was tried and lost 3 of 24, because the probe then saw clipped samples before the AGC had measured the new level.
 - Channel-access engine, bursts: the TX descriptor has no burst field, so the engine never forms bursts. ``BIFS`` serves only as the interframe space of beacons and TDMA frames.
 - Channel-access engine, period boundaries: the first cycle of every beacon period is outside every region, so a priority round or back-off that reaches a boundary ends there and resumes in a later round, even when one CSMA region spans the boundary.
