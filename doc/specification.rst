@@ -25,6 +25,7 @@ model and the RTL disagree, the chapter decides which one is fixed.
    spec/access
    spec/host
    spec/chest
+   spec/tonemap
    spec/top
    design_review
    verification

@@ -59,6 +59,10 @@ MODEL_SELFTESTS += selftest_sync
 selftest_sync_CPP := dv/model/selftest_sync.cpp
 selftest_sync_RUNS := +seed=1 +seed=2 +seed=3
 
+MODEL_SELFTESTS += selftest_tonemap
+selftest_tonemap_CPP := dv/model/tonemap_selftest.cpp
+selftest_tonemap_RUNS := +seed=1 +seed=2
+
 MODEL_TEST_DIR ?= build/model-tests
 MODEL_TEST_LIB ?= build/model/libnks_model.a
 

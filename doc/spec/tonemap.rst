@@ -1,0 +1,286 @@
+Tone-map estimator
+==================
+
+The tone-map estimator (``nks_tonemap``) measures the channel from received
+sound frames and proposes a tone map for each tone-map region of the line
+cycle. The receiver collects sound frames and derives a map for every region
+of the line cycle, as the reference chapter describes (IEEE 1901: Broadband
+over Power Line Networks, section "Channel Estimation"). The estimator takes
+the channel estimator's sound error stream, accumulates a log-domain noise
+figure for every carrier separately in each of the eight tone-map regions,
+and on command turns the averages into a 4-bit code per carrier and a code
+rate per region. The host reads the results and writes the maps it wants
+into the tone-map memory. The estimator never writes a map itself.
+
+Noise figure
+------------
+
+The channel estimator sends one beat per used carrier of a sound symbol, with
+the error energy ``Ne`` as the 8-bit float ``c`` of its chapter (four
+exponent bits ``x = c[7:4]`` above four mantissa bits ``j = c[3:0]``, so
+``Ne`` is about ``(16 + j) * 2^x``). The estimator converts it to a log2
+value in sixteenths:
+
+    ``l = 16 * x + LOG[j]``, with ``LOG[j] = round(16 * log2(1 + j / 16))``:
+    0, 1, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 15
+
+so ``log2(Ne)`` is about ``4 + l / 16`` and ``l`` is 0 to 255. The points of
+a sound symbol have 1.0 at 2,048, so the signal energy is ``2^22`` and the SNR
+of a carrier in sixteenths of an octave is ``288 - l``. One unit is 0.188 dB.
+The range runs from 33 (6.2 dB) to 288 (54.2 dB), matching the limits of the
+error float.
+
+Accumulation
+------------
+
+Every carrier ``k`` (0 to 2,047) of every region ``r`` (0 to 7) has one
+accumulator ``A[r][k]`` with a 15-bit sum ``n`` and a ``seen`` bit. Each
+region has a symbol count ``C[r]``. An accumulated symbol adds ``l`` to ``n``
+and sets ``seen`` for every carrier that it carries. Carriers that the
+symbol does not carry (notched, out of band, or below carrier 74) are left
+alone.
+
+The region of a symbol is the region of its frame. At the first beat of a
+symbol whose ``sym_idx`` is 0, or whose frame ID differs from the frame ID
+of the last region capture, the estimator captures ``tm_region`` and
+``tm_region_valid`` from the channel-access engine. Later symbols of the same
+frame keep the capture. The first beat leaves the channel estimator about
+one symbol after the symbol was on air, and a frame never spans two
+tone-map regions, so the capture falls in the frame's own region unless the
+frame has only one sound symbol and ends within that latency of the
+region's end.
+
+A symbol is accumulated only if all of these hold at its first beat:
+
+- ``cfg.enable`` is set and the token's kind is ``SYM_SOUND``,
+- the token's ``erased`` bit is clear,
+- the captured region is valid,
+- ``C[r]`` is below ``2^K``, where ``K`` is ``cfg.average_log2`` (0 to 7),
+- no command on region ``r`` is running (``busy`` high with ``r`` in the
+  command's region mask).
+
+The count ``C[r]`` is incremented at that first beat. A region with
+``C[r] = 2^K`` is full and takes no more symbols, so a sum never passes
+``255 * 128 = 32,640`` and needs no saturation. A symbol is one run of beats
+up to the beat with ``sound_last``, and its decision holds for all of its
+beats.
+
+Averaging and bit loading
+-------------------------
+
+The average is taken over exactly ``2^K`` symbols, so it is a shift. For a
+carrier with ``seen`` set:
+
+#. ``a = (n + h) >> K`` with ``h = 2^(K-1)`` for ``K >= 1`` and 0 for
+   ``K = 0``, so ``a`` is the mean of ``l``, 0 to 255.
+#. ``s = 288 - a`` is the carrier's mean SNR (9 bits).
+#. ``e = s - cfg.margin`` (signed).
+#. For each rate ``q`` (0 for 1/2, 1 for 16/21, 2 for 8/9), the code
+   ``code_q`` is the largest ``i`` of 1 to 8 with
+   ``e >= cfg.threshold[i-1] + off_q``, or 0 if there is none. ``off_0`` is
+   0, ``off_1`` is ``cfg.rate_offset[0]`` and ``off_2`` is
+   ``cfg.rate_offset[1]``.
+
+``cfg.threshold[i-1]`` is the SNR (in the same units) needed for code ``i``,
+that is for 1, 2, 3, 4, 6, 8, 10 and 12 bits. The thresholds need not be
+increasing. A carrier without ``seen`` gets code 0 at every rate and is left
+out of every region figure. Codes 9 to 15 are never produced.
+
+The mean of ``l`` is a geometric mean of the noise energy. For Gaussian noise
+the error energy is exponential, whose geometric mean is 2.5 dB below its
+power mean, so the thresholds must carry that offset. Impulse noise that
+hits only some symbols raises the log mean less than the power mean. Erased
+symbols are skipped, which removes the impulses that the synchronizer marks.
+
+A region that is evaluated before it is full is still divided by ``2^K``, so
+its SNRs read high. The host evaluates a region once its count shows it full.
+
+Rate choice
+-----------
+
+An evaluation walks all 2,048 carriers of a region and forms, over the seen
+carriers:
+
+- ``B_q``, the sum of ``tm_bits(code_q)`` for each rate,
+- ``S``, the sum of ``s`` (20 bits),
+- ``N``, the number of seen carriers.
+
+The throughput of a rate is proportional to ``126 * R_q * B_q``, which is
+``63 * B_0``, ``96 * B_1`` and ``112 * B_2``. Among the rates whose bit in
+``cfg.rate_enable`` is set (bit ``q`` for rate ``q``) the estimator picks the
+one with the largest throughput, and the lower rate on a tie. With no rate
+enabled it picks 1/2. The region keeps the rate, ``B`` of that rate, ``S``
+and ``N``. The mean SNR of the region is ``S / N``, which the host computes.
+
+The per-carrier codes that the read port returns are those of the region's
+last chosen rate (1/2 after a clear or reset), computed from the thresholds
+and margin in force at the read. The host must not change ``cfg`` between an
+evaluation and the reads that belong to it.
+
+Commands
+--------
+
+The host sends commands on a valid/ready port. Each carries a kind and a mask
+of regions.
+
+=========== ==============================================================
+Kind        Action
+=========== ==============================================================
+``CLEAR``   sets ``n``, ``seen`` and the count of every masked region to 0,
+            and marks its results not evaluated
+``EVALUATE`` computes ``B``, ``S``, ``N`` and the rate of every masked
+            region, in ascending region order
+=========== ==============================================================
+
+``cmd_ready`` is ``!busy``. In the cycle after a command is accepted
+``busy`` rises, and it stays high until the command is complete. While it is
+high, a symbol of a masked region that begins is not accumulated (as the
+list above says). A command starts work only when the symbol open at its
+acceptance, if that symbol belongs to a masked region, has left the
+accumulation pipeline. A clear writes one word a cycle (four carriers, 512
+words a region) and an evaluation reads one, in cycles that sound beats do
+not need, so a command on ``m`` regions takes at least ``512 * m`` cycles.
+Symbols of other regions are accumulated normally while a command runs.
+The read port is closed while ``busy`` is high.
+
+Read port
+---------
+
+A read request names a region and a group of four carriers
+(``k = 4 * group`` to ``4 * group + 3``). It is accepted in a cycle with
+``rd_req.valid`` and ``rd_ready`` both high, and the response is valid in
+the third cycle after that, for one cycle, with no backpressure. For each of
+the four carriers it returns ``seen``, the code at the region's rate and
+``s``, and it returns the rate itself. A carrier without ``seen`` reads
+code 0 and ``s`` 0. ``rd_ready`` is low while ``busy`` is high and in every
+cycle in which a sound beat uses the store, which is the cycle after each
+accumulated beat.
+
+A read sees every sound beat offered before the cycle in which it is
+accepted, and none offered in or after that cycle. Requests can be accepted
+in consecutive cycles, and responses come in order.
+
+Region results are outputs, one entry a region:
+
+================ ===== =====================================================
+Field            Bits  Meaning
+================ ===== =====================================================
+``count``        8     accumulated symbols ``C[r]``
+``full``         1     ``C[r] = 2^K``
+``evaluated``    1     an evaluation has completed since the last clear
+``rate``         2     chosen rate, ``code_rate_e``
+``bits``         15    ``B`` of the chosen rate, bits a symbol
+``snr_sum``      20    ``S``
+``carriers``     11    ``N``
+================ ===== =====================================================
+
+Configuration
+-------------
+
+``cfg`` is a struct input that the host unit drives from registers.
+
+===================== ====== ===============================================
+Field                 Bits   Meaning
+===================== ====== ===============================================
+``enable``            1      accumulate sound symbols
+``average_log2``      3      ``K``, symbols per average ``2^K``
+``margin``            8      subtracted from every SNR
+``threshold[0..7]``   8 x 9  SNR for codes 1 to 8
+``rate_offset[0..1]`` 2 x 8  added to the thresholds at 16/21 and 8/9
+``rate_enable``       3      rates the choice may pick
+===================== ====== ===============================================
+
+Registers for the host
+~~~~~~~~~~~~~~~~~~~~~~
+
+The host unit will need these registers. None is mapped yet.
+
+=================== ====== ==================================================
+Register            Access Contents
+=================== ====== ==================================================
+``TME_CTRL``        RW     ``enable``, ``average_log2``, ``rate_enable``
+``TME_MARGIN``      RW     ``margin``, ``rate_offset[0]``, ``rate_offset[1]``
+``TME_THRESH0..3``  RW     two thresholds each
+``TME_CMD``         W      kind and region mask, SLVERR while busy
+``TME_STATUS``      R      ``busy``, and ``full`` and ``evaluated`` of each
+                           region
+``TME_REGIONn``     R      two words a region: ``count``, ``rate``, ``bits``,
+                           ``snr_sum`` and ``carriers``
+``TME_READ``        W      region and carrier group of a read
+``TME_CODES``       R      four codes and ``seen`` bits of the last read
+``TME_SNR0..1``     R      the four ``s`` of the last read
+=================== ====== ==================================================
+
+Ports
+-----
+
+===================== ====== ===================== ==============================
+Port                  Dir    Type                  Meaning
+===================== ====== ===================== ==============================
+``clk``, ``rst_n``    in     logic                 clock, asynchronous reset
+``cfg``               in     ``cfg_t``             configuration
+``sound_valid``       in     logic                 sound beat, no ready
+``sound_carrier``     in     logic [10:0]          its carrier
+``sound_error``       in     logic [7:0]           error float
+``sound_last``        in     logic                 last beat of the symbol
+``sound_tok``         in     ``sym_tok_t``         symbol token
+``tm_region_valid``   in     logic                 a tone-map region is in force
+``tm_region``         in     logic [2:0]           its index
+``cmd_valid``         in     logic                 command offered
+``cmd_ready``         out    logic                 command taken
+``cmd``               in     ``cmd_t``             kind and region mask
+``busy``              out    logic                 a command is running
+``rd_req``            in     ``rd_req_t``          read request
+``rd_ready``          out    logic                 read request taken
+``rd_rsp``            out    ``rd_rsp_t``          read response
+``region_result``     out    ``region_t`` x 8      results of every region
+===================== ====== ===================== ==============================
+
+The sound inputs connect to the channel estimator's ``sound_*`` outputs, and
+``tm_region_valid`` and ``tm_region`` to the channel-access engine's outputs
+of the same names. ``sound_valid`` may be high in every cycle.
+
+Microarchitecture
+-----------------
+
+The accumulators are one store of 4,096 words of 64 bits (four carriers of
+16 bits, word ``{r, k[10:2]}``), 262 kbit, behind ``nks_ram_1r1w`` with one
+read and one write a cycle. A beat is registered, reads its word, adds ``l``
+to its lane and writes the word back two cycles after the read. A read that
+follows a write to the same word by one or two cycles takes the newer word
+from the pipeline instead of the store, so beats on consecutive carriers of
+one word, and beats of back-to-back symbols on the same carriers, always add
+to the latest sum. The host reads and the evaluation walk use the same read
+path and forwarding in cycles without a beat. The evaluation pipeline forms
+the three codes of four carriers a cycle, sums their bits, and chooses the
+rate with three constant multiplies once the region is walked.
+
+Reset
+-----
+
+``rst_n`` clears the counts, the region results, the region capture and the
+pipelines. The store is not reset, so leaving reset starts a clear of all
+eight regions: ``busy`` is high from the first cycle after reset until the
+4,096 words are written, and ``cmd_ready`` and ``rd_ready`` stay low until
+then. Sound beats in that time are not accumulated. While ``rst_n`` is low,
+``cmd_ready``, ``rd_ready`` and ``rd_rsp.valid`` are low.
+
+Verification
+------------
+
+The unit testbench compares every read response and every region result
+with the reference model (``dv/model/nks_model_tonemap.h``), exactly.
+
+=================== ==========================================================
+Test                Stimulus
+=================== ==========================================================
+``tonemap_basic``   directed symbols per region, constant errors, evaluation
+                    of every rate choice, reads of every group
+``tonemap_random``  random errors, regions, notches, erasures, frame changes
+                    and configurations on fixed seeds, commands and reads
+                    during sound traffic
+``tonemap_reset``   reset in mid-symbol and during a clear, a command and a
+                    read offered in the first cycle after reset
+``tonemap_hazard``  one used carrier per symbol, symbols back to back, and
+                    carriers of one word on consecutive cycles
+=================== ==========================================================
