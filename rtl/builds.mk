@@ -52,3 +52,7 @@ nks_top_FILES := rtl/common/common.f rtl/top/top.f
 LINT_TOPS += nks_cae
 ELAB_TOPS += nks_cae
 nks_cae_FILES := rtl/common/common.f rtl/cae/cae.f
+
+LINT_TOPS += nks_tonemap
+ELAB_TOPS += nks_tonemap
+nks_tonemap_FILES := rtl/common/common.f rtl/tonemap/tonemap.f

@@ -71,8 +71,9 @@ Averaging and bit loading
 The average is taken over exactly ``2^K`` symbols, so it is a shift. For a
 carrier with ``seen`` set:
 
-#. ``a = (n + h) >> K`` with ``h = 2^(K-1)`` for ``K >= 1`` and 0 for
-   ``K = 0``, so ``a`` is the mean of ``l``, 0 to 255.
+#. ``a = min(255, (n + h) >> K)`` with ``h = 2^(K-1)`` for ``K >= 1`` and 0
+   for ``K = 0``, so ``a`` is the mean of ``l``. The limit matters only for a
+   sum taken with a larger ``K`` than the one in force.
 #. ``s = 288 - a`` is the carrier's mean SNR (9 bits).
 #. ``e = s - cfg.margin`` (signed).
 #. For each rate ``q`` (0 for 1/2, 1 for 16/21, 2 for 8/9), the code
@@ -171,7 +172,7 @@ Field            Bits  Meaning
 ``rate``         2     chosen rate, ``code_rate_e``
 ``bits``         15    ``B`` of the chosen rate, bits a symbol
 ``snr_sum``      20    ``S``
-``carriers``     11    ``N``
+``carriers``     12    ``N``
 ================ ===== =====================================================
 
 Configuration
@@ -246,11 +247,13 @@ Microarchitecture
 The accumulators are one store of 4,096 words of 64 bits (four carriers of
 16 bits, word ``{r, k[10:2]}``), 262 kbit, behind ``nks_ram_1r1w`` with one
 read and one write a cycle. A beat is registered, reads its word, adds ``l``
-to its lane and writes the word back two cycles after the read. A read that
-follows a write to the same word by one or two cycles takes the newer word
-from the pipeline instead of the store, so beats on consecutive carriers of
-one word, and beats of back-to-back symbols on the same carriers, always add
-to the latest sum. The host reads and the evaluation walk use the same read
+to its lane and writes the word back two cycles after the read. A read
+issued in the cycle of a write to the same word, or in the cycle before it,
+takes the newer word from the write stages instead of the store, so beats on
+consecutive carriers of one word, and beats of back-to-back symbols on the
+same carriers, always add to the latest sum. The register files give
+undefined data for a read of the word being written, so that read is not
+issued at all. The host reads and the evaluation walk use the same read
 path and forwarding in cycles without a beat. The evaluation pipeline forms
 the three codes of four carriers a cycle, sums their bits, and chooses the
 rate with three constant multiplies once the region is walked.

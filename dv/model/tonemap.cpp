@@ -1,5 +1,7 @@
 #include "nks_model_tonemap.h"
 
+#include <algorithm>
+
 namespace nks::tonemap {
 
 namespace {
@@ -24,7 +26,7 @@ Carrier evaluate_carrier(const Config &config, int sum, bool seen) {
   if (!seen) return carrier;
   int k = config.average_log2;
   int half = k >= 1 ? 1 << (k - 1) : 0;
-  int mean = (sum + half) >> k;
+  int mean = std::min(255, (sum + half) >> k);
   carrier.seen = true;
   carrier.snr = kSnrTop - mean;
   int excess = carrier.snr - config.margin;

@@ -168,15 +168,16 @@ void check_clear() {
 }  // namespace
 
 int main(int argc, char **argv) {
-  std::mt19937 rng(seed_from(argc, argv));
+  int seed = seed_from(argc, argv);
+  std::mt19937 rng(seed);
   check_log();
   check_average(rng);
   check_loading(rng);
   check_clear();
   if (!g_failure.empty()) {
-    std::printf("FAIL selftest_tonemap: %s\n", g_failure.c_str());
+    std::printf("FAIL selftest_tonemap: %s (seed %d)\n", g_failure.c_str(), seed);
     return 1;
   }
-  std::printf("PASS selftest_tonemap\n");
+  std::printf("PASS selftest_tonemap seed=%d\n", seed);
   return 0;
 }

@@ -1,0 +1,1 @@
+nks_tonemap_tb_top.sv
