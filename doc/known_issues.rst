@@ -68,7 +68,10 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Formal, decoder read rotation: the rotation is written inline in ``nks_turbo_dec``, so the proof applies the same rule in its checker, and the decoder's own rotation is checked only in simulation (``make test-interleave_dec_bind``).
 
 - Timing: every unit and the whole block meet the 2,500 ps clock only by the synthesis estimate at the slow corner, not after layout. ``make synth TOP=nks_top`` gives 970,373 cells and 37 ps to spare, and the tightest units are ``nks_turbo_dec`` (3 ps), ``nks_fft`` (6 ps) and ``nks_rx_back`` (9 ps).
-- Tone-map estimator: the unit (per-region SNR from sound frames, bit loading with thresholds and margin, code-rate choice) is not built. Sound frames are sent and received, and the channel estimator produces the per-carrier error stream that the estimator would take.
+- Tone-map estimator, integration: ``nks_tonemap`` is built and passes its unit tests (``make test-tonemap_basic``, ``tonemap_random``, ``tonemap_reset``, ``tonemap_hazard``), but it is not instantiated in ``nks_top``, and ``nks_host`` maps none of the registers that the estimator chapter lists. No test above the unit sends sound frames through it, and no mutant of the unit is drawn yet.
+- Tone-map estimator, region capture: a frame's region is captured at the first beat of its first sound symbol, about one symbol after that symbol was on air. A frame of one sound symbol that ends within that time of its region's end is counted in the next region. Found by reasoning, not tested.
+- Tone-map estimator, averaging: the mean is taken over the log of the error energy, which reads about 2.5 dB better than the power mean under Gaussian noise, so the thresholds must carry that offset. No threshold set has been checked against PB error rates. A carrier missed by some symbols of an average (a notch mask or band committed without a clear) is averaged over too few symbols and reads high.
+- Tone-map estimator, timing: 400 MHz rests on the synthesis estimate of ``nks_tonemap`` alone at the slow corner (30 ps to spare, the latest path from ``cfg`` through the code comparisons to the read response), not after layout.
 - Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is not measured at the top level, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
 - Top-level loopback, review cases: the loopback tests that the design review asks for with a clock offset (DR-01), map and mask commits around a queued frame (DR-02), top mode with erasures (DR-04), late PBs (DR-09) and a strong tone (DR-14) are not written.
 - Mutants: rows 7, 11 and 24 of ``dv/mutants.tsv`` survive their tests and are listed in ``dv/known_failing.txt`` until a new test kills them. Row 7 raises the demapper's ROBO start-row ready flag early, row 11 starts the synchronizer's boundary search two steps early, and row 24 breaks the synchronizer's lag-512 correlation sum, which survives because the synchronizer test stops comparing with the model at the first failed probe. Row 1 is waived and row 20 is proved equivalent, as the table says.
