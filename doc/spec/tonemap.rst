@@ -178,7 +178,9 @@ Field            Bits  Meaning
 Configuration
 -------------
 
-``cfg`` is a struct input that the host unit drives from registers.
+``cfg`` is a struct input that the host unit drives from registers. The
+struct types of every port are type parameters with their defaults in
+``nks_tonemap_pkg``.
 
 ===================== ====== ===============================================
 Field                 Bits   Meaning
@@ -219,7 +221,7 @@ Ports
 Port                  Dir    Type                  Meaning
 ===================== ====== ===================== ==============================
 ``clk``, ``rst_n``    in     logic                 clock, asynchronous reset
-``cfg``               in     ``cfg_t``             configuration
+``cfg``               in     ``tonemap_cfg_t``     configuration
 ``sound_valid``       in     logic                 sound beat, no ready
 ``sound_carrier``     in     logic [10:0]          its carrier
 ``sound_error``       in     logic [7:0]           error float
@@ -229,12 +231,12 @@ Port                  Dir    Type                  Meaning
 ``tm_region``         in     logic [2:0]           its index
 ``cmd_valid``         in     logic                 command offered
 ``cmd_ready``         out    logic                 command taken
-``cmd``               in     ``cmd_t``             kind and region mask
+``cmd``               in     ``tonemap_cmd_t``     kind and region mask
 ``busy``              out    logic                 a command is running
-``rd_req``            in     ``rd_req_t``          read request
+``rd_req``            in     ``tonemap_rd_req_t``  read request
 ``rd_ready``          out    logic                 read request taken
-``rd_rsp``            out    ``rd_rsp_t``          read response
-``region_result``     out    ``region_t`` x 8      results of every region
+``rd_rsp``            out    ``tonemap_rd_rsp_t``  read response
+``region_result``     out    ``tonemap_region_t``  eight entries, one a region
 ===================== ====== ===================== ==============================
 
 The sound inputs connect to the channel estimator's ``sound_*`` outputs, and
