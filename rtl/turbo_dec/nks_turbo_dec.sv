@@ -111,15 +111,13 @@ module nks_turbo_dec #(
   logic                    row_read;
   logic                    row_read_buffer;
   logic [MEM_W-1:0]        row_read_mem;
-  logic                    row_read_half;
   logic [POS_W-1:0]        row_read_addr;
-  logic [      3:0][C-1:0] row_rdata;
+  logic [      7:0][C-1:0] row_rdata;
   logic                    row_write;
   logic                    row_write_buffer;
   logic [MEM_W-1:0]        row_write_mem;
-  logic                    row_write_half;
   logic [POS_W-1:0]        row_write_addr;
-  logic [      3:0][C-1:0] row_wdata;
+  logic [      7:0][C-1:0] row_wdata;
 
   nks_turbo_dec_rows #(
       .CFG      (CFG),
@@ -135,13 +133,11 @@ module nks_turbo_dec #(
       .read           (row_read),
       .read_buffer    (row_read_buffer),
       .read_mem       (row_read_mem),
-      .read_half      (row_read_half),
       .read_addr      (row_read_addr),
       .rdata          (row_rdata),
       .write          (row_write),
       .write_buffer   (row_write_buffer),
       .write_mem      (row_write_mem),
-      .write_half     (row_write_half),
       .write_addr     (row_write_addr),
       .wdata          (row_wdata),
       .complete       (complete),
@@ -159,7 +155,7 @@ module nks_turbo_dec #(
   logic     [      7:0][C-1:0] sys_a           [NUM_BUFFERS];
   logic     [      7:0][C-1:0] sys_b           [NUM_BUFFERS];
   logic     [      7:0][C-1:0] buffer_parity   [NUM_BUFFERS];
-  logic     [      3:0][C-1:0] buffer_row_rdata[NUM_BUFFERS];
+  logic     [      7:0][C-1:0] buffer_row_rdata[NUM_BUFFERS];
   logic                        row_buffer_q;
 
   for (genvar b = 0; b < NUM_BUFFERS; b++) begin : g_buffer
@@ -178,12 +174,10 @@ module nks_turbo_dec #(
         .parity        (buffer_parity[b]),
         .row_read      (row_read && row_read_buffer == 1'(b)),
         .row_read_mem  (row_read_mem),
-        .row_read_half (row_read_half),
         .row_read_addr (row_read_addr),
         .row_rdata     (buffer_row_rdata[b]),
         .row_write     (row_write && row_write_buffer == 1'(b)),
         .row_write_mem (row_write_mem),
-        .row_write_half(row_write_half),
         .row_write_addr(row_write_addr),
         .row_wdata     (row_wdata)
     );
@@ -268,28 +262,28 @@ module nks_turbo_dec #(
   // ---------------------------------------------------------------------------
   // EXTRINSIC MEMORY
   // ---------------------------------------------------------------------------
-  logic [EXT_WORD_W-1:0] ext_rdata[NUM_BANKS];
-  logic [EXT_WORD_W-1:0] ext_wdata[NUM_BANKS];
-  logic                  ext_read;
+  // Every bank is read at rd_addr and written at wb_addr, so the eight banks
+  // share one wide word.
+  logic [NUM_BANKS-1:0][EXT_WORD_W-1:0] ext_rdata;
+  logic [NUM_BANKS-1:0][EXT_WORD_W-1:0] ext_wdata;
+  logic                                 ext_read;
 
   // The first half-iteration of a block uses a-priori values of 0.
   assign ext_read = rd_valid && !(first_pass && !decoder);
 
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_extrinsic
-    nks_ram_1r1w #(
-        .DEPTH(MAX_WINDOW),
-        .WIDTH(EXT_WORD_W)
-    ) u_ram (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .wen  (wb_valid),
-        .waddr(wb_addr),
-        .wdata(ext_wdata[bank]),
-        .ren  (ext_read),
-        .raddr(rd_addr),
-        .rdata(ext_rdata[bank])
-    );
-  end
+  nks_turbo_dec_ram #(
+      .DEPTH(MAX_WINDOW),
+      .WIDTH(NUM_BANKS * EXT_WORD_W)
+  ) u_extrinsic (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .wen  (wb_valid),
+      .waddr(wb_addr),
+      .wdata(ext_wdata),
+      .ren  (ext_read),
+      .raddr(rd_addr),
+      .rdata(ext_rdata)
+  );
 
   // ---------------------------------------------------------------------------
   // READ ROTATION (S1)

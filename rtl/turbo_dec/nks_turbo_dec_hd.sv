@@ -72,21 +72,21 @@ module nks_turbo_dec_hd #(
   assign read_last_word   = read_word == words_per_window - 1'b1;
   assign read_addr        = (read_half ? HD_ADDR_W'(HD_WORDS) : '0) + read_word;
 
-  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_window
-    nks_ram_1r1w #(
-        .DEPTH(HD_DEPTH),
-        .WIDTH(32)
-    ) u_ram (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .wen  (word_done),
-        .waddr(write_addr),
-        .wdata(word_next[w]),
-        .ren  (reading && read_window == BANK_W'(w)),
-        .raddr(read_addr),
-        .rdata(rdata[w])
-    );
-  end
+  // All eight windows write at one address, so they share one wide word and
+  // the stream picks its window from the word read.
+  nks_ram_1r1w #(
+      .DEPTH(HD_DEPTH),
+      .WIDTH(NUM_WINDOWS * 32)
+  ) u_ram (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .wen  (word_done),
+      .waddr(write_addr),
+      .wdata(word_next),
+      .ren  (reading),
+      .raddr(read_addr),
+      .rdata(rdata)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

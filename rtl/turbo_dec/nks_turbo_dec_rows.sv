@@ -14,19 +14,19 @@ module nks_turbo_dec_rows #(
     input logic     [3:0][C-1:0] beat_data,
     input logic                  beat_last,
 
-    // Buffer access
+    // Buffer word read, data one cycle later
     output logic                                       read,
     output logic                                       read_buffer,
     output logic [nks_turbo_dec_pkg::MEM_W-1:0]        read_mem,
-    output logic                                       read_half,
     output logic [nks_turbo_dec_pkg::POS_W-1:0]        read_addr,
-    input  logic [                         3:0][C-1:0] rdata,
+    input  logic [                         7:0][C-1:0] rdata,
+
+    // Buffer word write
     output logic                                       write,
     output logic                                       write_buffer,
     output logic [nks_turbo_dec_pkg::MEM_W-1:0]        write_mem,
-    output logic                                       write_half,
     output logic [nks_turbo_dec_pkg::POS_W-1:0]        write_addr,
-    output logic [                         3:0][C-1:0] wdata,
+    output logic [                         7:0][C-1:0] wdata,
 
     // Block complete once its last beat is written
     output logic complete,
@@ -167,10 +167,11 @@ module nks_turbo_dec_rows #(
   end
 
   // ---------------------------------------------------------------------------
-  // R3: READ FOR ACCUMULATION
+  // R3: WORD READ
   // ---------------------------------------------------------------------------
-  // A row written again right behind itself takes the value being written
-  // instead of reading the bank in the cycle of the write.
+  // A row writes four banks of an eight-bank word, so every row reads its word
+  // first. A word written again right behind itself takes the value being
+  // written instead of reading the RAM in the cycle of the write.
   logic                 r3_valid;
   target_t              r3_target;
   logic    [3:0][C-1:0] r3_data;
@@ -180,13 +181,11 @@ module nks_turbo_dec_rows #(
   logic                 same_as_r4;
 
   assign same_as_r4 = write && r2_target.buffer == r4_target.buffer
-      && r2_target.mem == r4_target.mem && r2_target.half == r4_target.half
-      && r2_target.addr == r4_target.addr;
+      && r2_target.mem == r4_target.mem && r2_target.addr == r4_target.addr;
 
-  assign read = r2_valid && r2_target.accumulate && !r2_target.fail && !same_as_r4;
+  assign read = r2_valid && !r2_target.fail && !same_as_r4;
   assign read_buffer = r2_target.buffer;
   assign read_mem = r2_target.mem;
-  assign read_half = r2_target.half;
   assign read_addr = r2_target.addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,12 +203,16 @@ module nks_turbo_dec_rows #(
   end
 
   // ---------------------------------------------------------------------------
-  // R4: SATURATING WRITE
+  // R4: SATURATING WORD WRITE
   // ---------------------------------------------------------------------------
-  logic [3:0][C-1:0] previous_wdata;
+  // Column c of a row is window 2c in the lower half of the table and 2c + 1 in
+  // the upper half.
+  logic [7:0][C-1:0] stored;
+  logic [7:0][C-1:0] previous_wdata;
 
   assign r4_valid  = r3_valid;
   assign r4_target = r3_target;
+  assign stored    = r3_forward ? previous_wdata : rdata;
 
   function automatic logic [C-1:0] saturate(logic signed [C:0] value);
     if (value > LLR_MAX) begin
@@ -221,22 +224,22 @@ module nks_turbo_dec_rows #(
   endfunction
 
   always_comb begin
+    wdata = stored;
     for (int column = 0; column < 4; column++) begin
       logic signed [C:0] sum;
-      logic [C-1:0] stored;
-      stored = r3_forward ? previous_wdata[column] : rdata[column];
-      sum = (C + 1)'($signed(r3_data[column]));
+      int bank;
+      bank = 2 * column + int'(r4_target.half);
+      sum  = (C + 1)'($signed(r3_data[column]));
       if (r4_target.accumulate) begin
-        sum = sum + (C + 1)'($signed(stored));
+        sum = sum + (C + 1)'($signed(stored[bank]));
       end
-      wdata[column] = saturate(sum);
+      wdata[bank] = saturate(sum);
     end
   end
 
   assign write        = r4_valid && !r4_target.fail;
   assign write_buffer = r4_target.buffer;
   assign write_mem    = r4_target.mem;
-  assign write_half   = r4_target.half;
   assign write_addr   = r4_target.addr;
 
   always_ff @(posedge clk) begin
@@ -258,9 +261,17 @@ module nks_turbo_dec_rows #(
   assert property (@(posedge clk) disable iff (!rst_n)
       r1_valid && !r1_info.fail |-> {1'b0, step} < {1'b0, window, 1'b0});
 
-  a_no_read_of_written_slot :
+  a_no_read_of_written_word :
   assert property (@(posedge clk) disable iff (!rst_n)
       read && write |-> !(read_buffer == write_buffer && read_mem == write_mem
-                          && read_half == write_half && read_addr == write_addr));
+                          && read_addr == write_addr));
+
+  // The word under write was read in the cycle before, unless it was forwarded.
+  a_word_read_before_write :
+  assert property (@(posedge clk) disable iff (!rst_n) write && !r3_forward |-> $past(
+      read
+  ) && $past(
+      {read_buffer, read_mem, read_addr}
+  ) == {write_buffer, write_mem, write_addr});
 
 endmodule

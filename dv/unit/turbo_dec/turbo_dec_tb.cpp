@@ -164,6 +164,19 @@ class TurboDecTest {
         rows.push_back(beat);
       }
       std::shuffle(rows.begin(), rows.end(), bench_.rng());
+      // Info rows r and r + Ri/2 fill the two halves of one buffer word, so
+      // the random mode sends some back to back to exercise the forwarding of
+      // a shared word.
+      for (size_t i = 0; mode_ == "random" && i + 1 < rows.size(); ++i) {
+        if (rows[i].parity || !bench_.chance(0.1)) continue;
+        int partner = (rows[i].row + g.info_rows / 2) % g.info_rows;
+        for (size_t j = i + 1; j < rows.size(); ++j) {
+          if (!rows[j].parity && rows[j].row == partner) {
+            std::swap(rows[i + 1], rows[j]);
+            break;
+          }
+        }
+      }
       for (RowBeat &beat : rows) {
         beat.accumulate = copy > 0;
         block.beats.push_back(beat);
