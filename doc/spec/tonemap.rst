@@ -304,3 +304,6 @@ Test                Stimulus
 ``tonemap_hazard``  one used carrier per symbol, symbols back to back, and
                     carriers of one word on consecutive cycles
 =================== ==========================================================
+
+The four tests together reach every line and branch of ``rtl/tonemap`` (66
+lines and 88 branches, from the ``make coverage-tonemap_*`` builds).
