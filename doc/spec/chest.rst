@@ -293,8 +293,9 @@ is within ``2 + |z| / 400`` LSBs on every carrier whose channel magnitude is
 at least 256 FFT LSBs. The budget is about one LSB from rounding ``Y'`` and
 ``z``, and 0.25% of the point from the 12-bit ramp angle, the interpolation
 and combination rounding and the reciprocal. On the same carriers the
-weights are within 1 dB of the double-precision SNR, because every float
-truncates to a 4-bit mantissa.
+weights are within 1 dB of the double-precision SNR, which applies the noise
+floor of `Group noise`_ as well. The 1 dB covers the floats, each truncated
+to a 4-bit mantissa.
 The bound holds only while both slicers take the same decisions. A point that
 falls on a decision boundary can be decided differently, which changes the
 loop update and then the ramp of later symbols by a few thousandths of a
@@ -312,7 +313,18 @@ and counts them (``c`` = 1 to 8). A group without used carriers keeps no
 value. With ``(f, x) = F(sum)`` and ``NC[c] = round(4096 / c)`` (4,096, 2,048,
 1,365, 1,024, 819, 683, 585, 512), the group noise is
 ``N = (fn, x + xn - 12)`` where ``(fn, xn) = F(f * NC[c])``. A zero sum gives a
-zero noise.
+zero noise, except in the groups below.
+
+A group with one or two used carriers is held at the noise floor
+``N_min = (16, 7)``, which is 2,048 in units of ``H`` squared. If its ``N`` is
+zero or its ``x`` is below 7, the group noise is ``N_min``. Such a group
+measures its noise from one or two residuals, and these can be small by
+chance. A residual of a few tens of units of ``H`` is then set largely by the
+rounding of ``Hf``, ``Hi`` and the ramp angle (up to about three units), so
+the weight would follow the rounding rather than the channel. The floor
+limits the weight of these carriers to ``S / 2048``, which is 34.5 dB for a
+channel of 600 FFT LSBs and 27 dB at 256. Groups of three or more carriers
+have no floor.
 
 Weight
 ~~~~~~

@@ -12,6 +12,9 @@ constexpr int kChannelBits = 18;
 constexpr int kCoefficientBits = 16;
 constexpr int kFirstSyncp = 10;
 constexpr int kLastSyncp = 153;
+// Noise floor of groups with one or two used carriers, 2,048 in units of H squared
+constexpr int kFloorCount = 2;
+constexpr Float5 kNoiseFloor{16, 7};
 
 // Multiplies by (-j)^q.
 Cint quarter_turn(Cint v, int q) {
@@ -410,11 +413,12 @@ void ChannelEstimator::refine(const FftOut &block, const std::vector<Cint> &rota
     if (sums[group] >> 41) model_fail("chest", "group noise sum above 41 bits");
     const Float5 sum = float5(sums[group]);
     if (sum.zero()) {
-      noise_[group] = Float5{};
+      noise_[group] = counts[group] <= kFloorCount ? kNoiseFloor : Float5{};
       continue;
     }
     const Float5 scaled = float5(uint64_t(sum.f) * nc[counts[group]]);
     noise_[group] = {scaled.f, sum.x + scaled.x - 12};
+    if (counts[group] <= kFloorCount && noise_[group].x < kNoiseFloor.x) noise_[group] = kNoiseFloor;
   }
   ref_exponent_ = pre->exponent;
 }

@@ -161,6 +161,7 @@ class DoubleChest {
  public:
   void preamble(const FftOut &block, int sco_q) {
     slope_ = double(sco_q) / 16777216.0;
+    noise_floor_ = std::ldexp(1.0, 2 * block.exponent + 7);
     for (int m = 10; m <= 153; ++m) {
       const Complex y = bin(block, 8 * m) *
                         std::polar(1.0, -2.0 * M_PI * m * (block.token.gi - 504) / 512.0);
@@ -216,6 +217,7 @@ class DoubleChest {
     noise_.assign(256, 0.0);
     for (int group = 0; group < 256; ++group) {
       if (counts[group] > 0) noise_[group] = sums[group] / counts[group];
+      if (counts[group] > 0 && counts[group] <= 2) noise_[group] = std::max(noise_[group], noise_floor_);
     }
   }
 
@@ -278,6 +280,7 @@ class DoubleChest {
   std::vector<Complex> fc_rotated_;
   std::vector<Complex> channel_;
   std::vector<double> noise_;
+  double noise_floor_ = 0;  // 2,048 units of H squared at the preamble's exponent
   double slope_ = 0;
   double drift_ = 0;
 };

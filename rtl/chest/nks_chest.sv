@@ -352,6 +352,7 @@ module nks_chest #(
   logic   [      3:0] n11_count;
   logic   [  K_W-4:0] n11_group;
   logic               n12_valid;
+  logic               n12_floor;
   logic   [     17:0] n12_scaled;
   float_t             unused_n12_sum;
   logic   [  K_W-4:0] n12_group;
@@ -401,23 +402,40 @@ module nks_chest #(
     end
   end
 
+  localparam logic signed [FLOAT_X_W-1:0] FLOOR_X = FLOAT_X_W'(NOISE_FLOOR_X);
+
+  logic signed [FLOAT_X_W-1:0] n11_noise_x;  // exponent of N for one or two carriers
+
+  assign n11_noise_x = n11_count == 4'd2 ? n11_sum.exponent - 8'sd1 : n11_sum.exponent;
+
   always_ff @(posedge clk) begin
     n10_group <= ctl[9].k[K_W-1:3];
     n11_sum <= to_float(FLOAT_IN_W'(n10_sum));
     n11_count <= n10_count;
     n11_group <= n10_group;
     n12_scaled <= 18'({1'b1, n11_sum.mantissa} * group_scale(n11_count));
+    n12_floor <= n11_count <= 4'(NOISE_FLOOR_COUNT) && (n11_sum.zero || n11_noise_x < FLOOR_X);
     unused_n12_sum <= n11_sum;
     n12_group <= n11_group;
     n13_group <= n12_group;
   end
 
+  // A group of one or two carriers can show a residual that is small by chance
+  // and then mostly rounding, so its noise is held at the floor. With one or two
+  // carriers the count's scale is a power of two, which lets the floor test use
+  // the sum's exponent a stage early.
   always_ff @(posedge clk) begin
     float_t unused_scaled;
     unused_scaled = to_float(FLOAT_IN_W'(n12_scaled));
-    n13_noise.zero <= unused_n12_sum.zero;
-    n13_noise.mantissa <= unused_scaled.mantissa;
-    n13_noise.exponent <= unused_n12_sum.exponent + unused_scaled.exponent - FLOAT_X_W'(12);
+    if (n12_floor) begin
+      n13_noise.zero     <= 1'b0;
+      n13_noise.mantissa <= '0;
+      n13_noise.exponent <= FLOAT_X_W'(NOISE_FLOOR_X);
+    end else begin
+      n13_noise.zero     <= unused_n12_sum.zero;
+      n13_noise.mantissa <= unused_scaled.mantissa;
+      n13_noise.exponent <= unused_n12_sum.exponent + unused_scaled.exponent - FLOAT_X_W'(12);
+    end
   end
 
   float_t noise_word;

@@ -260,7 +260,13 @@ class Reference {
       group_sum[k / 8] += std::norm(e);
       group_count[k / 8] += 1;
     }
-    for (int g = 0; g < 256; ++g) noise_[g] = group_count[g] ? group_sum[g] / group_count[g] : 0.0;
+    // Groups of one or two used carriers are held at the noise floor of
+    // 2,048 units of H squared, H's unit being a quarter of a preamble LSB.
+    double floor = std::ldexp(2048.0, 2 * (f_.sc.preamble_exponent - 9));
+    for (int g = 0; g < 256; ++g) {
+      noise_[g] = group_count[g] ? group_sum[g] / group_count[g] : 0.0;
+      if (group_count[g] > 0 && group_count[g] <= 2) noise_[g] = std::max(noise_[g], floor);
+    }
   }
 
   Expected payload(int symbol, bool erased) {

@@ -28,8 +28,8 @@ chest_rate_CPP   := dv/unit/chest/chest_tb.cpp
 chest_rate_MODEL := yes
 chest_rate_RUNS  := "+mode=rate +seed=1"
 
-# A weight 1.01 dB below the double-precision SNR: one used carrier in its
-# group, whose small FC residual is rounded to a quarter LSB
+# A group with one used carrier and a small FC residual, held at the noise
+# floor (1.01 dB below the double-precision SNR without it)
 UNIT_TESTS += chest_weights
 chest_weights_TOP   := nks_chest_tb_top
 chest_weights_F     := $(CHEST_F)
