@@ -37,7 +37,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Host interface, integration: no test above the unit makes a commit, a map query or a merged record. That ``tx_in_flight`` is high in the sizing cycle and that ``rx_in_flight`` rises for every queried frame (or every later commit stays pending) was checked by reading ``nks_cae`` and ``nks_top_rx_flight``, not by a test.
 - Host interface, reader collision: a mapper read and a channel estimator read of one tone-map slot in one cycle is not arbitrated. The mapper gets the slot and the estimator receives the mapper's word. This needs a transmit frame sized while a receive frame is still being equalized (an interframe space shorter than the receive pipeline), and only an assertion in ``nks_host_maps`` catches it.
 - Host interface, timing: 400 MHz rests on the synthesis estimate of ``nks_host`` alone at the slow corner (161 ps to spare, from ``make synth TOP=nks_host``), not after layout. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
-- Channel estimator, weight bound: ``make test-chest_weights`` fails and is listed as known failing. A group of eight carriers with one used carrier measures its noise from a single FC residual, and when that residual is small its rounding to a quarter LSB moves the weight 1.01 dB below the double-precision SNR, over the chapter's 1 dB bound. Found by a seed sweep of the notch test.
+- Channel estimator, noise floor: a group of eight carriers with one or two used carriers is held at a noise floor of 2,048 units of ``H`` squared, because its one or two FC residuals can be small enough to be set by rounding (a weight 1.01 dB under the double-precision SNR without the floor, ``make test-chest_weights``). This limits the weight of such carriers to about 34.5 dB for a channel of 600 FFT LSBs and 27 dB at 256. With the floor, the weights stayed within 0.77 dB of the double-precision SNR over 150 seeds of the notch run and 30 seeds each of the ``30m``, ``50m``, ``single``, ``exponent``, ``sound`` and ``erased`` runs (the test binary run by hand, no make target).
 - Receive synchronizer, model comparison: after a failed probe or a PRS, search restarts at a sample that depends on the FFT's timing, so the testbench compares the unit with the reference model only up to the first such detection. The tone tests therefore check the first probe block against the model and everything after it by behaviour only.
 - Receive synchronizer, failure paths: after a failed probe, a missing boundary, a gain that never settles or a failed FC, search restarts at a sample that depends on cycle timing, so the testbench checks these paths by behaviour only. The frame dropped for an unsettled gain is not exercised by any test.
 - Receive synchronizer, PRS deadline: a PRS was reported 330 to 370 samples before its slot ended (``make test-rx_sync_prs``) with the FFT granted within 300 cycles. A longer wait for the FFT, or a detection later than about 1,450 samples into the slot, reports it after the slot.
