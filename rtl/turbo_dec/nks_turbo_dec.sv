@@ -384,41 +384,82 @@ module nks_turbo_dec #(
   logic [7:0][M-1:0] window_start[NUM_WINDOWS];
   logic signed [2:0][E-1:0] extrinsic[NUM_WINDOWS];
   logic [7:0][1:0] decision;
+  logic [NUM_WINDOWS-1:0][7:0][M-1:0] boundary_rdata;
+  logic [7:0][M-1:0] beta[NUM_WINDOWS];
 
   for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_engine
     nks_turbo_dec_engine #(
         .CFG(CFG)
     ) u_engine (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .half_start         (setup),
-        .decoder            (decoder),
-        .first_pass         (first_pass),
-        .window_start_in    (window_end[(w+NUM_WINDOWS-1)%NUM_WINDOWS]),
-        .window_end_in      (window_start[(w+1)%NUM_WINDOWS]),
-        .window_end_out     (window_end[w]),
-        .window_start_out   (window_start[w]),
-        .llr_a              (in_llr_a[w]),
-        .llr_b              (in_llr_b[w]),
-        .llr_y              (in_llr_y[w]),
-        .apriori            (in_apriori[w]),
-        .fwd_valid          (fwd_valid),
-        .fwd_first          (fwd_first),
-        .fwd_last           (fwd_last),
-        .fwd_slot           (fwd_slot),
-        .bwd_read           (bwd_read),
-        .bwd_slot           (bwd_slot),
-        .boundary_read      (boundary_read),
-        .boundary_read_addr (boundary_read_addr),
-        .sub_first          (sub_first),
-        .sub_final          (sub_final),
-        .sub_store          (sub_store),
-        .boundary_write_addr(boundary_write_addr),
-        .store_window_start (store_window_start),
-        .extrinsic          (extrinsic[w]),
-        .decision           (decision[w])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .half_start        (setup),
+        .decoder           (decoder),
+        .first_pass        (first_pass),
+        .window_start_in   (window_end[(w+NUM_WINDOWS-1)%NUM_WINDOWS]),
+        .window_end_in     (window_start[(w+1)%NUM_WINDOWS]),
+        .window_end_out    (window_end[w]),
+        .window_start_out  (window_start[w]),
+        .llr_a             (in_llr_a[w]),
+        .llr_b             (in_llr_b[w]),
+        .llr_y             (in_llr_y[w]),
+        .apriori           (in_apriori[w]),
+        .fwd_valid         (fwd_valid),
+        .fwd_first         (fwd_first),
+        .fwd_last          (fwd_last),
+        .fwd_slot          (fwd_slot),
+        .bwd_read          (bwd_read),
+        .bwd_slot          (bwd_slot),
+        .sub_first         (sub_first),
+        .sub_final         (sub_final),
+        .sub_store         (sub_store),
+        .store_window_start(store_window_start),
+        .boundary_rdata    (boundary_rdata[w]),
+        .beta_out          (beta[w]),
+        .extrinsic         (extrinsic[w]),
+        .decision          (decision[w])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // BOUNDARY METRICS
+  // ---------------------------------------------------------------------------
+  // All engines store and load their sub-window boundaries at one address, so
+  // one wide RAM holds them. It is written from the registered metric a cycle
+  // after the store step, which keeps its input pins out of the recursion loop.
+  logic [NUM_WINDOWS-1:0][7:0][M-1:0] boundary_wdata;
+  logic                               boundary_write;
+  logic [            3:0]             boundary_write_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      boundary_write        <= 1'b0;
+      boundary_write_addr_q <= '0;
+    end else begin
+      boundary_write        <= sub_store && !store_window_start;
+      boundary_write_addr_q <= boundary_write_addr;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WINDOWS; w++) begin
+      boundary_wdata[w] = beta[w];
+    end
+  end
+
+  nks_ram_1r1w #(
+      .DEPTH(2 * NUM_BANKS),
+      .WIDTH(NUM_WINDOWS * 8 * M)
+  ) u_boundary (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .wen  (boundary_write),
+      .waddr(boundary_write_addr_q),
+      .wdata(boundary_wdata),
+      .ren  (boundary_read),
+      .raddr(boundary_read_addr),
+      .rdata(boundary_rdata)
+  );
 
   // ---------------------------------------------------------------------------
   // WRITE-BACK ROTATION (T9)

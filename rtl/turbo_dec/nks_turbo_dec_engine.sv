@@ -31,16 +31,17 @@ module nks_turbo_dec_engine #(
     input logic                                      fwd_last,
     input logic [nks_turbo_dec_pkg::LIFO_ADDR_W-1:0] fwd_slot,
 
-    // Backward control (stages T0, T1, T2)
+    // Backward control (stages T0 and T2)
     input logic bwd_read,
     input logic [nks_turbo_dec_pkg::LIFO_ADDR_W-1:0] bwd_slot,
-    input logic boundary_read,
-    input logic [3:0] boundary_read_addr,
     input logic sub_first,
     input logic sub_final,  // last sub-window of the window
     input logic sub_store,
-    input logic [3:0] boundary_write_addr,
     input logic store_window_start,
+
+    // Sub-window boundary RAM shared by the engines
+    input  logic [7:0][M-1:0] boundary_rdata,  // read in T0
+    output logic [7:0][M-1:0] beta_out,        // backward metric of the step in T3
 
     // Output (stage T9)
     output logic signed [2:0][E-1:0] extrinsic,
@@ -173,7 +174,7 @@ module nks_turbo_dec_engine #(
   metrics_t    beta;
   metrics_t    beta_in;
   metrics_t    beta_next;
-  metrics_t    boundary_rdata;
+  metrics_t    boundary_q;
 
   always_ff @(posedge clk) begin
     bwd_branch <= branch_metrics(
@@ -182,19 +183,11 @@ module nks_turbo_dec_engine #(
     bwd_entry <= lifo_read;
   end
 
-  nks_ram_1r1w #(
-      .DEPTH(2 * NUM_BANKS),
-      .WIDTH(METRICS_W)
-  ) u_boundary (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .wen  (sub_store && !store_window_start),
-      .waddr(boundary_write_addr),
-      .wdata(beta_next),
-      .ren  (boundary_read),
-      .raddr(boundary_read_addr),
-      .rdata(boundary_rdata)
-  );
+  // The RAM's access time would sit in the recursion loop, so its data is
+  // registered first.
+  always_ff @(posedge clk) begin
+    boundary_q <= boundary_rdata;
+  end
 
   always_comb begin
     if (!sub_first) begin
@@ -204,7 +197,7 @@ module nks_turbo_dec_engine #(
     end else if (sub_final) begin
       beta_in = beta_end_init;
     end else begin
-      beta_in = boundary_rdata;
+      beta_in = boundary_q;
     end
   end
 
@@ -223,6 +216,8 @@ module nks_turbo_dec_engine #(
       window_start_saved[decoder] <= beta_next;
     end
   end
+
+  assign beta_out = beta;
 
   // ---------------------------------------------------------------------------
   // EXTRINSIC OUTPUT
@@ -264,11 +259,6 @@ module nks_turbo_dec_engine #(
   a_lifo_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
       fwd_valid && bwd_read |-> fwd_slot != bwd_slot);
-
-  a_boundary_read_write_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      boundary_read && sub_store && !store_window_start |->
-      boundary_read_addr != boundary_write_addr);
 
   logic [1:0] init_select;
 

@@ -357,9 +357,10 @@ module nks_turbo_dec_seq (
   assign bwd_read = back[0].valid;
   assign bwd_slot = back[0].pos[LIFO_ADDR_W-1:0];
 
-  // T1: boundary metrics of the next sub-window, unused in the first pass
-  assign boundary_read = back[1].valid && back[1].sub_first && !back[1].sub_final && !first_pass;
-  assign boundary_read_addr = {decoder, 3'(back[1].sub)};
+  // T0: boundary metrics of the next sub-window, unused in the first pass.
+  // The engines register them, so they arrive in T2.
+  assign boundary_read = back[0].valid && back[0].sub_first && !back[0].sub_final && !first_pass;
+  assign boundary_read_addr = {decoder, 3'(back[0].sub)};
 
   // T2
   assign sub_first = back[2].valid && back[2].sub_first;
