@@ -536,8 +536,8 @@ tracking update adds about 40 cycles after each payload symbol.
 Figure                                          Result                                  Measured by
 =============================================== ======================================= ==========================
 Output rate, 1,974 carriers, demapper ready     1,974 cycles from first to last beat    ``make test-chest_rate``
-Synthesis at 2,500 ps, slow corner              met with 59 ps to spare (estimate)      ``make synth TOP=nks_chest``
-Cells                                           53,891, of them 9,674 registers         ``make synth TOP=nks_chest``
+Synthesis at 2,500 ps, slow corner              met with 50 ps to spare (estimate)      ``make synth TOP=nks_chest``
+Cells                                           53,841, of them 9,676 registers         ``make synth TOP=nks_chest``
 =============================================== ======================================= ==========================
 
 Reset
