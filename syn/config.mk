@@ -13,6 +13,7 @@ export ADDITIONAL_LIBS     = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7
                                     $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib))
 export GDS_ALLOW_EMPTY     = fake.*
 export MACRO_PLACE_HALO    = 2 2
+export POST_MACRO_PLACE_TCL = $(NKS_ROOT)/syn/regfile_pin_access.tcl
 
 # Slow corner for setup, fast corner for hold
 export CORNER              = WC
