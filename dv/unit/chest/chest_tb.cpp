@@ -547,7 +547,8 @@ class Harness {
     token.last = last_symbol;
     token.erased = erased;
     token.sample_offset = offset;
-    model_.fft_block({token, static_cast<int>(static_cast<int8_t>(d.fft_exponent)), bins});
+    int exponent = kind == kKindPreamble ? frame_->sc.preamble_exponent : frame_->sc.symbol_exponent;
+    model_.fft_block({token, exponent, bins});
     collect_model();
   }
 
