@@ -15,8 +15,8 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Mapper and shaper, timing: 400 MHz was checked only with the synthesis estimate at the slow corner (about 20 ps to spare as built for area), not after layout.
 - FFT, accuracy: the FFT's own rounding noise is about 48 dB below the loaded bins at the receive level of the FFT chapter (ADC at -12 dBFS). The fixed-point accuracy study feeds points straight into the demapper, so this noise is not yet part of the 0.5 dB comparison for 4096-QAM at rate 8/9. Found by calculation and the unit test's error figures.
 - FFT, timing: 400 MHz was checked only with the synthesis estimate of ``nks_fft`` alone at the slow corner (about 9 ps to spare as built for area, the latest path in a twiddle multiplier), not after layout and not by a make target.
-- Turbo decoder, area: each input buffer is 32 banks of 2,080 bits, each under the macro threshold, so the two buffers take about 133,000 flip-flops.
-- Turbo decoder, timing: 400 MHz was checked only with the synthesis estimate of ``nks_turbo_dec`` alone at the slow corner (about 12 ps to spare as built for area), not after layout and not by a make target.
+- Turbo decoder, area: the LLR buffers, extrinsics, boundary metrics and decisions are on 67 register-file macros (decoder chapter, "Memories"), but no layout of the decoder has been run, and the layout of the common library had route violations at the pin edges of the 128 x 64 register files that the buffers use. The last four entries of every 260-entry RAM (2,720 bits) are flip-flops.
+- Turbo decoder, timing: 400 MHz was checked only with the synthesis estimate of ``nks_turbo_dec`` alone at the slow corner (3 ps to spare as built for area, the latest path in a backward recursion, ``make synth TOP=nks_turbo_dec``), not after layout.
 - Turbo decoder, deadline: the deadline and the backlog cap are tested in the unit testbench only (``make test-turbo_dec_deadline``, ``make test-turbo_dec_backlog``), not at the top mode with the demapper's real timing. The decoder takes ``frame_end`` from the receive synchronizer at the top level.
 - Demapper and receive back end, timing: 400 MHz was checked only with the synthesis estimate of ``nks_demapper`` and ``nks_rx_back`` alone at the slow corner (11 ps and 69 ps to spare as built for area), not after layout and not by a make target.
 - Demapper, frame information: a payload symbol waits at the input until a frame-info token with its frame ID arrives. If an upstream fault sends payload symbols of a frame whose FC never reached the back end, the receive path stalls until reset. There is no timeout.
@@ -75,4 +75,4 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is not measured at the top level, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
 - Top-level loopback, review cases: the loopback tests that the design review asks for with a clock offset (DR-01), map and mask commits around a queued frame (DR-02), top mode with erasures (DR-04), late PBs (DR-09) and a strong tone (DR-14) are not written.
 - Mutants: rows 7, 11 and 24 of ``dv/mutants.tsv`` survive their tests and are listed in ``dv/known_failing.txt`` until a new test kills them. Row 7 raises the demapper's ROBO start-row ready flag early, row 11 starts the synchronizer's boundary search two steps early, and row 24 breaks the synchronizer's lag-512 correlation sum, which survives because the synchronizer test stops comparing with the model at the first failed probe. Row 1 is waived and row 20 is proved equivalent, as the table says.
-- Elaboration warning: synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two (1,040, 260 and 34 entries in the decoder) could pass the end of the array. The wrapper asserts every address in range, so the warning does not fail ``make elab``, but an equivalence check treats the reference's unknown value there as a don't-care.
+- Elaboration warning: synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two (1,040 entries in the transmit bit path) could pass the end of the array. The wrapper asserts every address in range, so the warning does not fail ``make elab``, but an equivalence check treats the reference's unknown value there as a don't-care.

@@ -409,36 +409,64 @@ Microarchitecture
 Memories
 ~~~~~~~~
 
-Each input buffer has four memories, each split into eight window banks of ``W``
-entries: systematic ``A``, systematic ``B``, parity 1 (by natural step) and parity
-2 (by interleaved step). The extrinsic memory has eight banks of ``W`` words of
-``3E`` bits. Symbol ``i`` sits in bank ``i div W`` at address ``i mod W``. Every
-bank is a 1R1W memory behind the RAM wrapper and sees at most one read and one
-write a cycle:
+Each input buffer has four RAMs: systematic ``A``, systematic ``B``, parity 1
+(by natural step) and parity 2 (by interleaved step). Symbol ``i`` sits in window
+bank ``i div W`` at address ``i mod W``, and a RAM word holds the eight banks of
+one address, so the forward pass reads all eight windows of a RAM with one
+access. The extrinsic RAM is arranged the same way, with ``3E`` bits a bank.
+Every RAM has one read and one write port and sees at most one of each a cycle:
 
-- The buffer being filled gets the read and the write of the row pipeline
-  (read-modify-write for ``accumulate``, with forwarding for a row written again
-  within the pipeline).
+- The buffer being filled gets the read and the write of the row pipeline.
 - The buffer being decoded gets only the forward pass's reads.
-- The extrinsic memory gets the forward pass's reads and the backward pass's
+- The extrinsic RAM gets the forward pass's reads and the backward pass's
   writes.
 
-A row beat touches the same memory and address in four banks, ``2c + h`` for
-column ``c``, where ``h`` says whether the offset falls in the first or second
-window of the quarter.
+A row beat changes four banks of one word, ``2c + h`` for column ``c``, where
+``h`` says whether the offset falls in the first or second window of the quarter.
+The macros have no write mask, so the row pipeline reads the word of every beat,
+replaces the four values (saturated, and added to the stored values for
+``accumulate``) and writes the whole word back in the next cycle. When the next
+beat falls in the same word, it takes the word being written instead of reading
+the RAM. Information rows ``r`` and ``r + N/4`` share a word in this way.
 
-All memories go through the 1R1W RAM wrapper. With ``M`` the metric width:
+The read of one beat and the write of the beat before it fall in the same cycle,
+so the buffers stay on 1R1W memories rather than pairs of single-port banks.
+Consecutive beats often hit one RAM at addresses of equal parity (at rate 16/21
+information rows ``r`` and ``r + 16`` can follow each other), and rows may come in
+any order, so an even/odd split would still collide. On this platform the
+128 x 64 register file is also smaller than the single-port macro of that shape.
 
-================== ========= =================== =====================================
-Memory             Instances Entries x bits      Use
-================== ========= =================== =====================================
-Input buffer banks 64        260 x ``C``         2 buffers x 4 kinds x 8 windows
-Extrinsic banks    8         260 x ``3E``        a-priori in, extrinsic out
-Metric LIFO        8         64 x (8M + 3C + 3E) two sub-windows per engine
-Address LIFO       1         64 x 12             interleaved write-back addresses
-Boundary metrics   8         16 x 8M             sub-window starts 1 to 8, per decoder
-Decision buffers   8         34 x 32             two halves of one window's decisions
-================== ========= =================== =====================================
+Every memory goes through the 1R1W RAM wrapper, which maps anything over 4,096
+bits onto the platform's register files. A 260-entry RAM keeps its last four
+entries in flip-flops beside a 256-entry macro part (``nks_turbo_dec_ram``),
+because a third row of macros for them would be almost empty. With ``M`` the
+metric width:
+
+================== ========= ======================= ======================================
+Memory             Instances Entries x bits          Contents
+================== ========= ======================= ======================================
+Input buffer       8         260 x ``8C``            2 buffers x 4 RAMs, one bank a window
+Extrinsic          1         260 x ``24E``           a-priori in, extrinsic out
+Metric LIFO        8         64 x (8M + 3C + 3E)     two sub-windows per engine
+Address LIFO       1         64 x 12                 interleaved write-back addresses
+Boundary metrics   1         16 x ``64M``            sub-window starts 1 to 8, per decoder
+Decisions          1         34 x 256                two halves of every window's decisions
+================== ========= ======================= ======================================
+
+With the default widths all of these except the address LIFO are on macros. The
+synthesis of ``nks_turbo_dec`` alone (``make synth TOP=nks_turbo_dec``) gives:
+
+================================ =============
+Item                             Value
+================================ =============
+Cells                            109,795
+Registers                        24,940
+Area                             29,904 um2
+Register files 128 x 64          22
+Register files 64 x 64           28
+Register files 32 x 46           17
+Slack at 2,500 ps (slow corner)  3 ps
+================================ =============
 
 The window-start and window-end metrics (``FB[w][0]`` and ``FA[w]``, per decoder)
 are registers in each engine, because neighbouring engines read them.
@@ -465,12 +493,17 @@ runs the backward recursion and the extrinsic and decision logic. The recursion
 loop holds one add and a two-level compare-select, and the extrinsic and decision
 logic is pipelined outside it. Only the forward pass reads the memories.
 
-Boundary metrics are kept per engine. At the start of a half-iteration each engine
-latches its window-end backward metrics before any engine overwrites them, which
-keeps the tail-biting wrap on the previous half-iteration's values.
+The engines store and load their sub-window boundary metrics at one address, so
+they share the boundary RAM. The load is read in stage T0 into a register in each
+engine and the store writes the registered metric a cycle after its step, so the
+RAM's access and setup times stay out of the recursion loop. At the start of a
+half-iteration each engine latches its window-end backward metrics before any
+engine overwrites them, which keeps the tail-biting wrap on the previous
+half-iteration's values.
 
-Hard decisions go into a per-engine buffer of two halves, one written by the
-current natural half-iteration while the other streams. A small gearbox joins the
+Hard decisions go into one buffer of two halves, one written by the current
+natural half-iteration while the other streams. A word holds 16 symbols of every
+window, and the stream reads the words of one window after the other. A small gearbox joins the
 eight windows' bits into 32-bit words, because ``2W`` bits are not a multiple of
 32 for 544 and 2,080 symbols.
 
