@@ -41,7 +41,7 @@ module nks_turbo_dec_engine #(
 
     // Sub-window boundary RAM shared by the engines
     input  logic [7:0][M-1:0] boundary_rdata,  // read in T0
-    output logic [7:0][M-1:0] beta_out,        // backward metric of the step in T3
+    output logic [7:0][M-1:0] beta_out,        // registered backward metric, a cycle after its step
 
     // Output (stage T9)
     output logic signed [2:0][E-1:0] extrinsic,
