@@ -156,21 +156,42 @@ list-tests:
 # -----------------------------------------------------------------------------
 # FORMAL
 # -----------------------------------------------------------------------------
-# Every dv/formal/<name>/<name>.sby is proved with all its tasks. An unproven or
-# failed task fails the target.
-FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
+# Each formal/<unit>/formal.mk defines a target formal-<unit> of its own, and
+# each job dv/formal/*/<name>.sby is proved with all its tasks by formal-<name>.
+# The folders run TEST_JOBS at a time. A failed or undecided task fails the
+# target.
+FORMAL_UNITS := $(patsubst formal/%/formal.mk,%,$(wildcard formal/*/formal.mk))
+FORMAL_SBY := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_CHECKS := $(basename $(notdir $(FORMAL_SBY)))
 
-# Each formal/<unit>/formal.mk defines a target formal-<unit> of its own.
-FORMAL_UNITS := $(patsubst formal/%/formal.mk,formal-%,$(wildcard formal/*/formal.mk))
-
-formal: $(FORMAL_UNITS)
+formal:
 	@mkdir -p build/formal
-	@status=0; for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$job .sby); \
-	  ( cd $$(dirname $$job) && TMPDIR=/tmp sby -f --prefix $(CURDIR)/build/formal/$$name $$name.sby ) \
-	    > build/formal/$$name.log 2>&1 || status=1; \
-	  grep -E 'DONE \(' build/formal/$$name.log; \
-	done; exit $$status
+	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) -Otarget $(addprefix formal-,$(FORMAL_UNITS) $(FORMAL_CHECKS))
+
+define FORMAL_CHECK
+.PHONY: formal-$(1)
+formal-$(1):
+	@mkdir -p build/formal
+	@( cd $(dir $(2)) && TMPDIR=/tmp sby -f --prefix $(CURDIR)/build/formal/$(1) $(1).sby ) \
+	  > build/formal/$(1).log 2>&1; status=$$$$?; \
+	  grep -E 'DONE \(' build/formal/$(1).log || echo "$(1): no result"; exit $$$$status
+endef
+
+$(foreach sby,$(FORMAL_SBY),$(eval $(call FORMAL_CHECK,$(basename $(notdir $(sby))),$(sby))))
+
+# The proof tool copies only the [files] of a job into its work folder, so
+# before the proofs of a folder run, every source that a job's script names,
+# and every entry of a .f list it reads, must be listed there.
+define FORMAL_FILES
+formal-$(1): formal-files-$(1)
+.PHONY: formal-files-$(1)
+formal-files-$(1):
+	@python3 scripts/check_sby_files.py $(2)
+endef
+
+$(foreach unit,$(FORMAL_UNITS),$(eval $(call FORMAL_FILES,$(unit),$(wildcard formal/$(unit)/*.sby))))
+$(foreach sby,$(FORMAL_SBY),$(eval $(call FORMAL_FILES,$(basename $(notdir $(sby))),$(sby))))
+
 
 # -----------------------------------------------------------------------------
 # COVERAGE
