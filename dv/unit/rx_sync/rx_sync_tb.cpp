@@ -39,6 +39,7 @@ constexpr long long kImpulseThreshold = 1LL << 25;
 constexpr int kInfoLimit = 10240;
 constexpr int kFrameTail = 4591;
 constexpr int kTailHold = 2048;
+constexpr long kDecisionSlack = 16;  // samples, see compare_with_reference
 
 // One block as it entered the FFT
 struct Block {
@@ -457,11 +458,16 @@ struct Epoch {
   std::vector<long> frame_end_cycles;
   std::vector<long> prs_detect_samples;
   std::vector<std::pair<long, long>> busy;  // cs_busy intervals in samples
+  std::vector<long> tick_cycle;             // cycle of each sample's afe_tick
+  std::vector<long> prs_detect_cycles;
+  std::vector<long> busy_rise_cycles;
+  std::vector<long> busy_fall_cycles;
   std::vector<int> sco;
   long first_rx = 0;  // receiver sample of the epoch's sample 0
   // Frame information: samples whose afe_tick came before the token, and the token
   struct Info {
     long samples_before = 0;
+    long cycle = 0;
     int frame_id = 0;
     InfoPlan plan;
   };
@@ -491,6 +497,9 @@ class Harness {
     std::deque<long> bank_release;  // cycles at which claimed banks come free
     epochs_.emplace_back();
 
+    // Every probe block waits the same number of cycles for its grant, so the unit's
+    // return to search after a probe is the same number of samples after every detection.
+    const long probe_grant_delay = long(bench_.uniform(0, 300));
     long rx = 0;  // receiver sample
     long tx_index = 0;
     bool block_open = false;
@@ -530,6 +539,7 @@ class Harness {
         if (!in_reset) {
           dut.afe_tick = 1;
           epoch.x.push_back(code);
+          epoch.tick_cycle.push_back(long(bench_.cycle()));
           epoch.gain.push_back(dut.afe_gain);
           epoch.prs.push_back(slot);
         }
@@ -558,6 +568,7 @@ class Harness {
           dut.info_valid = !plan.withhold;
           if (!plan.withhold) {
             now_info_.samples_before = long(epochs_.back().x.size()) - (tick && !in_reset ? 1 : 0);
+            now_info_.cycle = long(bench_.cycle());
             now_info_.frame_id = info_frame_id_;
             now_info_.plan = plan;
             epochs_.back().infos.push_back(now_info_);
@@ -576,7 +587,11 @@ class Harness {
 
       // The FFT is granted a little while after each request
       if (dut.fft_req && !dut.fft_gnt) {
-        if (grant_due < 0) grant_due = long(bench_.cycle()) + long(bench_.uniform(0, 300));
+        if (grant_due < 0) {
+          // Outside carrier sense the request is a probe's
+          const long delay = dut.cs_busy ? long(bench_.uniform(0, 300)) : probe_grant_delay;
+          grant_due = long(bench_.cycle()) + delay;
+        }
         if (long(bench_.cycle()) >= grant_due) dut.fft_gnt = 1;
       }
       if (!dut.fft_req) {
@@ -631,10 +646,19 @@ class Harness {
           now.frame_end_samples.push_back(long(now.x.size()) - 2);
           now.frame_end_cycles.push_back(long(bench_.cycle()));
         }
-        if (dut.prs_detect) now.prs_detect_samples.push_back(long(now.x.size()) - 1);
+        if (dut.prs_detect) {
+          now.prs_detect_samples.push_back(long(now.x.size()) - 1);
+          now.prs_detect_cycles.push_back(long(bench_.cycle()));
+        }
         if (dut.sco_valid) now.sco.push_back(static_cast<int16_t>(dut.sco_q));
-        if (dut.cs_busy && !busy_prev) busy_from = long(now.x.size());
-        if (!dut.cs_busy && busy_prev) now.busy.push_back({busy_from, long(now.x.size())});
+        if (dut.cs_busy && !busy_prev) {
+          busy_from = long(now.x.size());
+          now.busy_rise_cycles.push_back(long(bench_.cycle()));
+        }
+        if (!dut.cs_busy && busy_prev) {
+          now.busy.push_back({busy_from, long(now.x.size())});
+          now.busy_fall_cycles.push_back(long(bench_.cycle()));
+        }
         busy_prev = dut.cs_busy;
       } else {
         bench_.check(!dut.fft_req && !dut.cs_busy && !dut.frame_end && !dut.prs_detect && !dut.sco_valid,
@@ -726,39 +750,224 @@ int kind_code(nks::chest::SymKind kind) {
   }
 }
 
-// Runs the reference model over the samples the unit received and compares gains,
-// blocks, estimates and frame ends. Where the model's first probe fails or a PRS is
-// seen, search restarts at a sample that depends on the FFT's timing, so the
-// comparison ends there.
-size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc_gi) {
+// First sample whose afe_tick comes in or after `cycle`
+long sample_from_cycle(const Epoch &epoch, long cycle) {
+  return long(std::lower_bound(epoch.tick_cycle.begin(), epoch.tick_cycle.end(), cycle) - epoch.tick_cycle.begin());
+}
+
+// The unit's detection sample for each probe block, the last of the 512 samples that
+// the block repeats, looked for among the samples written just before the block began
+std::vector<long> probe_detections(nks::Bench<Dut> &bench, const Epoch &epoch) {
+  std::vector<long> found;
+  for (const Block &b : epoch.blocks) {
+    if (b.kind != kKindProbe) continue;
+    long nd = -1;
+    for (long k = b.start_sample - 1; k >= 511 && k >= b.start_sample - 256 && nd < 0; --k) {
+      bool same = true;
+      for (int t = 0; t < 512 && same; ++t) same = b.re[t] == epoch.x[k - 511 + t] * 16;
+      if (same) nd = k;
+    }
+    bench.check(nd >= 0, "probe block started after sample " + std::to_string(b.start_sample) +
+                             " repeats none of the 512-sample spans that end in the 256 samples before it");
+    found.push_back(nd);
+  }
+  return found;
+}
+
+// The reference model over the first `until` samples of an epoch. A failed FC's token
+// goes in before the first sample whose afe_tick comes in or after the cycle after it.
+nks::sync::Synchronizer run_reference(const Epoch &epoch, int fc_gi, long probe_samples, long until) {
   nks::sync::SyncConfig config;
   config.fc_gi = fc_gi;
+  config.probe_samples = int(probe_samples);
   nks::sync::Synchronizer model(config);
   size_t info = 0;
-  for (long n = 0; n < long(epoch.x.size()); ++n) {
-    while (info < epoch.infos.size() && epoch.infos[info].samples_before == n) {
+  for (long n = 0; n < until; ++n) {
+    while (info < epoch.infos.size()) {
       const InfoPlan &plan = epoch.infos[info].plan;
+      const long due =
+          plan.fc_fail ? sample_from_cycle(epoch, epoch.infos[info].cycle + 1) : epoch.infos[info].samples_before;
+      if (due > n) break;
       model.frame_info(epoch.infos[info].frame_id, plan.sound ? 2 : 0, plan.fc_fail, plan.sym_count, plan.gi, 3,
                        nks::Robo::off, nks::Band::mhz30);
       ++info;
     }
     model.sample(epoch.x[n], epoch.prs[n] != 0);
   }
-  long limit = long(epoch.x.size());
+  return model;
+}
+
+// The model matches the unit's detections and gains before sample `until`
+bool agrees_before(const nks::sync::Synchronizer &model, const Epoch &epoch, const std::vector<long> &detections,
+                   long until) {
+  size_t seen = 0;
   for (const nks::sync::Detection &d : model.detections) {
-    if (!d.passed || d.prs) {
-      limit = d.sample;
-      break;
+    if (d.sample >= until) break;
+    if (seen >= detections.size() || detections[seen] != d.sample) return false;
+    ++seen;
+  }
+  for (long n = 0; n < until; ++n) {
+    if (model.gain_at(n) != epoch.gain[n]) return false;
+  }
+  return true;
+}
+
+// Samples from a detection to the first sample of the next search when the probe
+// decides. The chapter counts them from the cycle in which the unit decides, which no
+// port shows for a failed probe. Where the decision reaches a port, the unit returns
+// to search with the first sample whose afe_tick comes in or after the cycle in which
+// prs_detect pulses or cs_busy rises, and that figure must be the same for every
+// detection of the run. A run of failed probes only takes the latest figure that puts
+// the model's second detection and every gain before it where the unit's are. Every
+// later restart is then checked with that figure.
+long restart_samples(nks::Bench<Dut> &bench, const Epoch &epoch, const std::vector<long> &detections, int fc_gi,
+                     std::string &how) {
+  std::vector<long> probe_cycles;
+  for (const Block &b : epoch.blocks) {
+    if (b.kind == kKindProbe) probe_cycles.push_back(b.start_cycle);
+  }
+  std::vector<long> decisions = epoch.prs_detect_cycles;
+  decisions.insert(decisions.end(), epoch.busy_rise_cycles.begin(), epoch.busy_rise_cycles.end());
+  std::sort(decisions.begin(), decisions.end());
+  long samples = -1;
+  for (long decision : decisions) {
+    const long probe =
+        long(std::lower_bound(probe_cycles.begin(), probe_cycles.end(), decision) - probe_cycles.begin()) - 1;
+    bench.check(probe >= 0, "a decision at cycle " + std::to_string(decision) + " before any probe block");
+    const long restart = sample_from_cycle(epoch, decision) - detections[probe];
+    bench.check(samples < 0 || samples == restart, "the unit decides " + std::to_string(restart) +
+                                                       " samples after one detection and " + std::to_string(samples) +
+                                                       " after another");
+    samples = restart;
+  }
+  if (samples >= 0) {
+    how = "port";
+    return samples;
+  }
+  // Nothing to follow: at most one probe, whose decision no port shows
+  if (detections.size() < 2) {
+    how = "none";
+    return 2100;
+  }
+
+  const long latest = detections[1] - 1535 - detections[0];
+  for (long candidate = latest; candidate > 0 && candidate > latest - 1024; --candidate) {
+    const nks::sync::Synchronizer model = run_reference(epoch, fc_gi, candidate, detections[1] + 1);
+    if (agrees_before(model, epoch, detections, detections[1] + 1)) {
+      how = "fit";
+      return candidate;
     }
   }
-  for (long n = 0; n < limit; ++n) {
+  bench.fail("reference model: no return to search within 1,024 samples of the latest possible one puts the "
+             "second detection at sample " + std::to_string(detections[1]));
+}
+
+// Runs the reference model over the samples the unit received, with its return to
+// search after each probe set from the unit, and compares every gain, detection,
+// block, estimate, PRS report, carrier-sense span and frame end of the epoch.
+size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc_gi, long bank_hold,
+                              std::string &detail) {
+  const std::vector<long> detections = probe_detections(bench, epoch);
+  std::string how;
+  const long restart = restart_samples(bench, epoch, detections, fc_gi, how);
+  detail += " restart=" + std::to_string(restart) + "/" + how;
+  const long total = long(epoch.x.size());
+  const nks::sync::Synchronizer model = run_reference(epoch, fc_gi, restart, total);
+  auto prefix = [](const std::string &what) { return "reference model: " + what; };
+  std::vector<long> unit_from;
+  std::vector<long> unit_to;
+  for (size_t i = 0; i < epoch.busy_rise_cycles.size(); ++i) {
+    unit_from.push_back(sample_from_cycle(epoch, epoch.busy_rise_cycles[i]));
+    unit_to.push_back(i < epoch.busy_fall_cycles.size() ? sample_from_cycle(epoch, epoch.busy_fall_cycles[i]) : -1);
+  }
+
+  if (bench.plusarg("verbose", 0)) {
+    for (size_t i = 0; i < std::max(detections.size(), model.detections.size()); ++i)
+      std::printf("detection %zu unit %ld model %ld agree %d\n", i, i < detections.size() ? detections[i] : -1L,
+                  i < model.detections.size() ? model.detections[i].sample : -1L,
+                  i < model.detections.size() ? model.detections[i].agreeing : -1);
+    for (size_t i = 0; i < std::max(unit_from.size(), model.busy_spans.size()); ++i)
+      std::printf("carrier sense unit %ld..%ld model %ld..%ld\n", i < unit_from.size() ? unit_from[i] : -1L,
+                  i < unit_to.size() ? unit_to[i] : -1L, i < model.busy_spans.size() ? model.busy_spans[i].from : -1L,
+                  i < model.busy_spans.size() ? model.busy_spans[i].to : -1L);
+  }
+
+  if (bench.plusarg("verbose", 0)) {
+    for (long n = 1; n < total; ++n)
+      if (model.gain_at(n) != model.gain_at(n - 1) || epoch.gain[n] != epoch.gain[n - 1])
+        std::printf("gain at %ld unit %d model %d\n", n, epoch.gain[n], model.gain_at(n));
+    for (const Epoch::Info &info : epoch.infos)
+      std::printf("info before sample %ld cycle %ld fail %d\n", info.samples_before, info.cycle, info.plan.fc_fail);
+  }
+
+  // HORIZON
+  // A missing boundary, a gain not frozen or no M found after the probe has decided
+  // sends the model back to search with the next sample. The chapter leaves the cycle
+  // of that decision to the unit, which needs a few samples more to take it, so the
+  // unit may return up to kDecisionSlack samples later than the model, never earlier.
+  // The comparison ends there, because the model cannot follow.
+  long horizon = total;
+  for (size_t i = 0; i < model.busy_spans.size() && i < unit_from.size(); ++i) {
+    const nks::sync::BusySpan &span = model.busy_spans[i];
+    bool established = false;
+    for (const nks::sync::FrameTiming &frame : model.frames) established |= frame.detect + restart == span.from;
+    if (established || span.to == unit_to[i] || span.from != unit_from[i]) continue;
+    bench.check(span.to >= 0 && unit_to[i] >= span.to && unit_to[i] <= span.to + kDecisionSlack,
+                prefix("a frame that failed after its probe ends carrier sense at sample " +
+                       std::to_string(unit_to[i]) + ", model " + std::to_string(span.to)));
+    horizon = span.to;
+    detail += " compared_until=" + std::to_string(horizon);
+    break;
+  }
+
+  // A block that the model issues near the end of the run may still be waiting for the
+  // FFT or a bank when the run stops, so it need not be there.
+  const long last_cycle = epoch.tick_cycle.back();
+  auto may_be_pending = [&](const nks::sync::FftInput &block) {
+    const long wait = block.token.kind == nks::chest::SymKind::prs ? 5000 : bank_hold + 5000;
+    return epoch.tick_cycle[std::min(block.ready, total - 1)] + wait > last_cycle;
+  };
+  size_t model_blocks = 0;
+  while (model_blocks < model.blocks.size() && model.blocks[model_blocks].ready < horizon) ++model_blocks;
+  if (horizon == total) {
+    while (model_blocks > epoch.blocks.size() && may_be_pending(model.blocks[model_blocks - 1])) --model_blocks;
+  }
+  size_t model_detections = 0;
+  size_t probes = 0;
+  for (size_t i = 0; i < model_blocks; ++i) probes += model.blocks[i].token.kind == nks::chest::SymKind::prs;
+  while (model_detections < model.detections.size() && model_detections < probes) ++model_detections;
+  size_t unit_detections = 0;
+  while (unit_detections < detections.size() && detections[unit_detections] < horizon) ++unit_detections;
+
+  // GAIN AT EVERY TICK
+  for (long n = 0; n < horizon; ++n) {
     if (model.gain_at(n) != epoch.gain[n]) {
-      bench.fail("reference model: afe_gain " + std::to_string(epoch.gain[n]) + " at sample " + std::to_string(n) +
-                 ", model " + std::to_string(model.gain_at(n)));
+      bench.fail(prefix("afe_gain " + std::to_string(epoch.gain[n]) + " at sample " + std::to_string(n) + ", model " +
+                        std::to_string(model.gain_at(n))));
     }
   }
+
+  // DETECTIONS
+  for (size_t i = 0; i < model_detections || i < unit_detections; ++i) {
+    if (i >= unit_detections) {
+      bench.fail(prefix("detection at sample " + std::to_string(model.detections[i].sample) +
+                        " without a probe block from the unit"));
+    }
+    if (i >= model_detections) {
+      bench.fail(prefix("the unit's probe of sample " + std::to_string(detections[i]) +
+                        " has no detection in the model"));
+    }
+    bench.check(model.detections[i].sample == detections[i],
+                prefix("probe " + std::to_string(i) + " of sample " + std::to_string(detections[i]) + ", model " +
+                       std::to_string(model.detections[i].sample)));
+  }
+
+  // BLOCKS
+  bench.check(horizon < total ? epoch.blocks.size() >= model_blocks : epoch.blocks.size() == model_blocks,
+              prefix(std::to_string(model_blocks) + " blocks, unit " + std::to_string(epoch.blocks.size())));
   size_t checked = 0;
-  for (size_t i = 0; i < model.blocks.size() && i < epoch.blocks.size(); ++i) {
+  size_t preambles = 0;
+  for (size_t i = 0; i < model_blocks; ++i) {
     const nks::sync::FftInput &want = model.blocks[i];
     const Block &got = epoch.blocks[i];
     Block expected;
@@ -772,45 +981,147 @@ size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc
     bench.check(got.kind == expected.kind && got.frame_id == expected.frame_id && got.sym_idx == expected.sym_idx &&
                     got.gi == expected.gi && got.last == expected.last && got.erased == expected.erased &&
                     got.offset == expected.offset && got.exponent == want.exponent,
-                "reference model: block " + std::to_string(i) + " token " + describe(got) + ", model " +
-                    describe(expected));
-    bench.check(want.re.size() == 4096, "reference model: block of " + std::to_string(want.re.size()));
+                prefix("block " + std::to_string(i) + " token " + describe(got) + ", model " + describe(expected)));
+    bench.check(want.re.size() == 4096, prefix("block of " + std::to_string(want.re.size())));
     for (int t = 0; t < 4096; ++t) {
       if (got.re[t] != want.re[t]) {
-        bench.fail("reference model: block " + std::to_string(i) + " (" + describe(expected) + ") sample " +
-                   std::to_string(t) + " is " + std::to_string(got.re[t]) + ", model " + std::to_string(want.re[t]));
+        bench.fail(prefix("block " + std::to_string(i) + " (" + describe(expected) + ") sample " + std::to_string(t) +
+                          " is " + std::to_string(got.re[t]) + ", model " + std::to_string(want.re[t])));
       }
     }
+    preambles += expected.kind == kKindPreamble;
     ++checked;
-    if (expected.kind == kKindProbe && got.start_sample >= limit) break;
   }
-  if (limit == long(epoch.x.size())) {
-    bench.check(model.blocks.size() == epoch.blocks.size(), "reference model: " + std::to_string(model.blocks.size()) +
-                                                                " blocks, unit " + std::to_string(epoch.blocks.size()));
-    bench.check(model.ends.size() == epoch.frame_end_samples.size(), "reference model: frame ends differ in number");
-    for (size_t f = 0; f < model.ends.size(); ++f) {
-      bench.check(model.ends[f].last_sample == epoch.frame_end_samples[f],
-                  "reference model: frame_end after sample " + std::to_string(epoch.frame_end_samples[f]) +
-                      ", model " + std::to_string(model.ends[f].last_sample));
-    }
-    bench.check(model.frames.size() == epoch.sco.size(), "reference model: estimates differ in number");
-    for (size_t f = 0; f < model.frames.size(); ++f) {
-      bench.check(model.frames[f].sco_q == epoch.sco[f], "reference model: sco_q " + std::to_string(epoch.sco[f]) +
-                                                             ", model " + std::to_string(model.frames[f].sco_q));
-    }
+
+  // ESTIMATES, PRS REPORTS AND FRAME ENDS
+  bench.check(epoch.sco.size() >= preambles, prefix(std::to_string(epoch.sco.size()) + " estimates for " +
+                                                    std::to_string(preambles) + " preamble blocks"));
+  for (size_t f = 0; f < preambles; ++f) {
+    bench.check(model.frames[f].sco_q == epoch.sco[f], prefix("sco_q " + std::to_string(epoch.sco[f]) + ", model " +
+                                                              std::to_string(model.frames[f].sco_q)));
+  }
+  size_t model_prs = 0;
+  while (model_prs < model.prs_detects.size() && model.prs_detects[model_prs] + restart <= horizon) ++model_prs;
+  size_t unit_prs = 0;
+  while (unit_prs < epoch.prs_detect_cycles.size() &&
+         sample_from_cycle(epoch, epoch.prs_detect_cycles[unit_prs]) <= horizon) {
+    ++unit_prs;
+  }
+  bench.check(model_prs == unit_prs,
+              prefix(std::to_string(model_prs) + " PRS reports, unit " + std::to_string(unit_prs)));
+  for (size_t i = 0; i < model_prs; ++i) {
+    const long from = sample_from_cycle(epoch, epoch.prs_detect_cycles[i]);
+    bench.check(from == model.prs_detects[i] + restart,
+                prefix("PRS reported before sample " + std::to_string(from) + ", model after detection at " +
+                       std::to_string(model.prs_detects[i])));
+  }
+  size_t model_ends = 0;
+  while (model_ends < model.ends.size() && model.ends[model_ends].last_sample + 1 < horizon) ++model_ends;
+  bench.check(epoch.frame_end_samples.size() >= model_ends &&
+                  (horizon < total || epoch.frame_end_samples.size() == model_ends ||
+                   (epoch.frame_end_samples.size() + 1 == model.ends.size() && model_ends == model.ends.size() - 1)),
+              prefix(std::to_string(model.ends.size()) + " frame ends, unit " +
+                     std::to_string(epoch.frame_end_samples.size())));
+  for (size_t f = 0; f < model_ends; ++f) {
+    bench.check(model.ends[f].last_sample == epoch.frame_end_samples[f],
+                prefix("frame_end after sample " + std::to_string(epoch.frame_end_samples[f]) + ", model " +
+                       std::to_string(model.ends[f].last_sample)));
+  }
+
+  // CARRIER SENSE
+  size_t model_spans = 0;
+  while (model_spans < model.busy_spans.size() && model.busy_spans[model_spans].from <= horizon) ++model_spans;
+  bench.check(horizon < total ? unit_from.size() >= model_spans : unit_from.size() == model_spans,
+              prefix("carrier sense rose " + std::to_string(unit_from.size()) + " times, model " +
+                     std::to_string(model_spans)));
+  for (size_t i = 0; i < model_spans; ++i) {
+    const nks::sync::BusySpan &span = model.busy_spans[i];
+    bench.check(unit_from[i] == span.from, prefix("carrier sense from sample " + std::to_string(unit_from[i]) +
+                                                  ", model " + std::to_string(span.from)));
+    const bool parted = horizon < total && (span.to < 0 || span.to >= horizon);
+    bench.check(parted || unit_to[i] == span.to, prefix("carrier sense until sample " + std::to_string(unit_to[i]) +
+                                                        ", model " + std::to_string(span.to)));
   }
   return checked;
 }
 
 }  // namespace
 
+// ---------------------------------------------------------------------------
+// SIGN CHANGE AT DETECTION
+// ---------------------------------------------------------------------------
+constexpr double kBoundaryLevel = 1.0;  // SYNCP 1.5 to 3 dB below the AGC target at gain 32
+constexpr long kResetSamples = 10;    // samples that a reset of 37 cycles takes out
+constexpr long kFirstDetection = 1535;
+
+// S, C2 and E2 of the receive chapter over x from its first sample, nothing before it
+struct Correlation {
+  std::vector<int> s;
+  std::vector<long long> c2;
+  std::vector<long long> e2;
+};
+
+Correlation correlate(const std::vector<int> &x) {
+  Correlation c;
+  auto at = [&](long k) -> long long { return k < 0 ? 0 : x[k]; };
+  auto sgn = [](long long v) { return v > 0 ? 1 : (v < 0 ? -1 : 0); };
+  int s = 0;
+  long long c2 = 0;
+  long long e2 = 0;
+  for (long n = 0; n < long(x.size()); ++n) {
+    s += sgn(at(n)) * sgn(at(n - 512)) - sgn(at(n - 512)) * sgn(at(n - 1024));
+    c2 += at(n) * at(n - 512) - at(n - 1024) * at(n - 1536);
+    e2 += at(n) * at(n) - at(n - 1024) * at(n - 1024);
+    c.s.push_back(s);
+    c.c2.push_back(c2);
+    c.e2.push_back(e2);
+  }
+  return c;
+}
+
+struct BoundaryPlan {
+  long epoch_start = -1;  // receiver sample that becomes sample 0 after the reset
+  long sign_change = -1;  // first sample with S below zero, in the search's numbering
+};
+
+// The reset point at which search begins 1,535 samples before the SYNCP/SYNCM sign
+// change, give or take the plusargs before and after, so that detection comes just
+// after, on or just before the sign change. Each candidate runs the channel, the ADC
+// and the reference model's AGC in a loop, as the unit will see them after the reset.
+BoundaryPlan plan_boundary(nks::Bench<Dut> &bench, const Scenario &s) {
+  nks::top::Channel channel(s.channel);
+  std::vector<double> analog;
+  for (long n = 0; n < s.samples; ++n) analog.push_back(channel.step(n < long(s.tx.size()) ? s.tx[n] : 0.0));
+  nks::sync::SyncConfig config;
+  config.fc_gi = s.fc_gi;
+  const long change = kFirstDetection - long(bench.plusarg("before", 0)) + long(bench.plusarg("after", 0));
+  const long expected = s.channel.latency + s.ppdu_starts[0] + 4220;
+  for (long start = expected - change - 64; start < expected - change + 64; ++start) {
+    nks::top::AfeConfig afe_config;
+    afe_config.seed = bench.seed();
+    nks::top::Afe afe(afe_config);
+    nks::sync::Synchronizer model(config);
+    std::vector<int> x;
+    for (long n = 0; n <= std::max(change, kFirstDetection); ++n) {
+      x.push_back(afe.adc(analog[start + n], model.gain_at(n), true));
+      model.sample(x.back());
+    }
+    const Correlation c = correlate(x);
+    const bool detected = !model.detections.empty() && model.detections[0].sample == kFirstDetection;
+    if (detected && c.s[change - 1] >= 0 && c.s[change] < 0) return BoundaryPlan{start, change};
+  }
+  bench.fail("no reset point puts the SYNCP/SYNCM sign change " + std::to_string(change - kFirstDetection) +
+             " samples from detection");
+}
+
 int main(int argc, char **argv) {
   Harness harness(argc, argv);
   nks::Bench<Dut> &bench = harness.bench();
   const std::string scenario_name = [&]() {
     const uint64_t code = bench.plusarg("scenario", 0);
-    const char *names[] = {"frames", "tone", "impulse", "sco", "prs", "reset", "fcfail", "late", "toneframes"};
-    return std::string(code < 9 ? names[code] : "frames");
+    const char *names[] = {"frames", "tone", "impulse", "sco",        "prs",     "reset",
+                           "fcfail", "late", "toneframes", "boundary", "offgrid"};
+    return std::string(code < 11 ? names[code] : "frames");
   }();
 
   Scenario s;
@@ -872,6 +1183,25 @@ int main(int argc, char **argv) {
     tone.amplitude = level * 0.19 * 1.41;
     s.channel.interferers.push_back(tone);
     append(s.tx, std::vector<double>(60000, 0.0));
+  } else if (scenario_name == "offgrid") {
+    // A fifth of a SYNCP carrier spacing off the grid: 72 degrees a period, a lag-512
+    // correlation of 0.31
+    nks::top::Interferer tone;
+    tone.frequency_hz = 9.765625e6 + 0.2 * 195312.5;
+    tone.amplitude = level * 0.19 * 1.41;
+    s.channel.interferers.push_back(tone);
+    append(s.tx, std::vector<double>(40000, 0.0));
+  } else if (scenario_name == "boundary") {
+    // A preamble whose SYNCM goes on for ten more periods in a silent channel, so that
+    // S stays far from zero and from another sign change for the whole boundary search.
+    // The reset point is chosen below.
+    append(s.tx, std::vector<double>(2000, 0.0));
+    s.ppdu_starts.push_back(long(s.tx.size()));
+    const std::vector<double> ppdu = ppdu_samples(1, 556, s.fc_gi, kBoundaryLevel);
+    s.tx.insert(s.tx.end(), ppdu.begin(), ppdu.begin() + 4864);
+    for (int period = 0; period < 10; ++period) s.tx.insert(s.tx.end(), ppdu.begin() + 4352, ppdu.begin() + 4864);
+    append(s.tx, std::vector<double>(8000, 0.0));
+    s.channel.noise_rms = 0.0;
   } else {
     // Two priority slots, a PRS in the first only
     append(s.tx, idle_lead);
@@ -890,6 +1220,11 @@ int main(int argc, char **argv) {
     s.bursts.push_back(Burst{ppdu + 5120 + 4096 + s.fc_gi + gi + 1500, 40, 2.0 * level});
   }
   s.samples = long(s.tx.size()) + s.channel.latency + 500;
+  BoundaryPlan boundary;
+  if (scenario_name == "boundary") {
+    boundary = plan_boundary(bench, s);
+    s.reset_at = boundary.epoch_start - kResetSamples;
+  }
 
   harness.run(s);
 
@@ -899,8 +1234,38 @@ int main(int argc, char **argv) {
   std::string detail;
   const Epoch &epoch = epochs.back();
   check_frozen(bench, epoch);
-  const size_t reference_blocks = compare_with_reference(bench, epoch, s.fc_gi);
+  const size_t reference_blocks =
+      compare_with_reference(bench, epoch, s.fc_gi, long(bench.plusarg("bank_hold", 30000)), detail);
   detail += " ref_blocks=" + std::to_string(reference_blocks);
+
+  if (scenario_name == "offgrid") {
+    bench.check(epoch.blocks.empty(), "a tone off the SYNCP grid gave " + std::to_string(epoch.blocks.size()) +
+                                          " blocks, first " + (epoch.blocks.empty() ? "" : describe(epoch.blocks[0])));
+    bench.check(epoch.busy.empty() && epoch.prs_detect_samples.empty(), "carrier sense or a PRS on an off-grid tone");
+    bench.pass("gain=" + std::to_string(epoch.gain.back()) + detail);
+  }
+
+  if (scenario_name == "boundary") {
+    // The stimulus holds only if the unit's search began where planned and the model
+    // detected 1,535 samples later, with the sign change where planned.
+    bench.check(epoch.first_rx == boundary.epoch_start, "search began at receiver sample " +
+                                                            std::to_string(epoch.first_rx) + ", planned " +
+                                                            std::to_string(boundary.epoch_start));
+    const nks::sync::Synchronizer model = run_reference(epoch, s.fc_gi, 2100, long(epoch.x.size()));
+    bench.check(!model.detections.empty() && model.detections[0].sample == kFirstDetection,
+                "the model did not detect at sample 1535 of the search");
+    const Correlation c = correlate(epoch.x);
+    const long change = boundary.sign_change;
+    bench.check(c.s[change - 1] >= 0 && c.s[change] < 0, "S is " + std::to_string(c.s[change - 1]) + " and " +
+                                                             std::to_string(c.s[change]) + " at samples " +
+                                                             std::to_string(change - 1) + " and " +
+                                                             std::to_string(change) + ", planned a sign change");
+    std::string spans;
+    for (const auto &span : epoch.busy) {
+      spans += " busy=" + std::to_string(span.first) + ".." + std::to_string(span.second);
+    }
+    bench.pass("sign_change=" + std::to_string(change - kFirstDetection) + spans + detail);
+  }
 
   if (scenario_name == "tone") {
     bench.check(epoch.busy.empty(), "carrier sense on a steady tone");
