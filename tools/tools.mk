@@ -19,4 +19,4 @@ SYN_SYNTH = tools/synth.sh $(1) $(2) $(3)
 SYN_EQUIV = tools/eqcheck.sh $(1) $(2)
 
 # Place and route: the stock OpenROAD flow on the router, fed with the netlist
-PNR_FLOW_VARS = OPENROAD_EXE=/usr/local/bin/laypnr
+PNR_FLOW_VARS = OPENROAD_EXE=/usr/local/bin/laypnr POST_FLOORPLAN_TCL=$(CURDIR)/tools/align_port_clocks.tcl
