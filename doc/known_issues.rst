@@ -25,7 +25,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Layout: ``make pnr TOP=nks_common_sample`` (the common library at sample sizes) does not close. The better of two runs (macro halo 2 um, then 6 um) left 1,185 detailed-route violations, mostly M4 spacing and shorts at the pin edges of the ``fakeregfile_128x64`` macros, and extraction stops on them, so no timing after layout was obtained. No unit has been taken through layout.
 - Equivalence: ``make equiv`` proves synthesized netlists only, not routed ones. On ``nks_common_sample`` it is inconclusive under the control rule because that top resets its flops from its own reset synchronizer.
 - Receive and symbol chapters, payload FFT window below GI 744: the receive chapter reads payload symbol ``i`` from ``W_i = ... + gi - 248`` with the frame start about 32 samples early, while the symbol chapter places the window at ``floor((G + 248) / 2)`` for ``G < 744``. At GI 556 the receive chapter's window starts about 126 samples earlier, on ramp values down to 0.59, for a noiseless self-interference of about -27 dB instead of -41.6 dB (worked from the window table, not run through the receiver). The model's ``fft_window_offset`` follows the symbol chapter.
-- Receive synchronizer, reference model: the ``rx_sync_*`` tests compare with the synchronizer model (``make test-selftest_sync``) only up to the first failed probe.
+- Receive synchronizer, model comparison: the ``rx_sync_*`` tests run the synchronizer model over every sample the unit received and compare every gain, detection, FFT block with its token, clock-offset estimate, PRS report, carrier-sense span and frame end. The chapter counts the return to search after a probe from the cycle in which the unit decides, which no port shows for a failed probe. The testbench therefore grants every probe block after the same delay within a run (random from run to run), reads the restart at the first sample whose ``afe_tick`` comes in or after the cycle in which ``prs_detect`` pulses or ``cs_busy`` rises, and gives the model that figure as ``probe_samples``. A run of failed probes only (``make test-rx_sync_tone``) takes the figure that puts the model's second detection where the unit's is, and checks every later restart with it. The testbench's own second coding of the chapter still stops at the first failed probe, PRS or failed frame.
 - Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone. In the unit tests' three-tap channel at 45 dB the payload EVM is -35.6 to -39.3 dB (``make test-chest_bands`` and ``test-chest_events``), short of what 4096-QAM at rate 8/9 needs. The estimator is not yet part of the 0.5 dB accuracy study.
 - Channel estimator, tracking: at 80 ppm with the sync unit's slope 4 ppm off, about 0.04 samples of timing error remain after ten symbols and the worst payload EVM is -27.2 dB (``make test-chest_events``, ``+mode=slips``). The loop gains (1/2 on timing, 2^-16 on slope) were not tuned further.
 - Channel estimator, window position: the ramp removes a fixed window turn of 496 samples, where the receive chapter places every window. The symbol chapter's window below GI 744 (turn ``G + 248 - floor((G + 248) / 2)``) is not supported.
@@ -38,15 +38,15 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Host interface, reader collision: a mapper read and a channel estimator read of one tone-map slot in one cycle is not arbitrated. The mapper gets the slot and the estimator receives the mapper's word. This needs a transmit frame sized while a receive frame is still being equalized (an interframe space shorter than the receive pipeline), and only an assertion in ``nks_host_maps`` catches it.
 - Host interface, timing: 400 MHz rests on the synthesis estimate of ``nks_host`` alone at the slow corner (161 ps to spare, from ``make synth TOP=nks_host``), not after layout. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 - Channel estimator, noise floor: a group of eight carriers with one or two used carriers is held at a noise floor of 2,048 units of ``H`` squared, because its one or two FC residuals can be small enough to be set by rounding (a weight 1.01 dB under the double-precision SNR without the floor, ``make test-chest_weights``). This limits the weight of such carriers to about 34.5 dB for a channel of 600 FFT LSBs and 27 dB at 256. With the floor, the weights stayed within 0.77 dB of the double-precision SNR over 150 seeds of the notch run and 30 seeds each of the ``30m``, ``50m``, ``single``, ``exponent``, ``sound`` and ``erased`` runs (the test binary run by hand, no make target).
-- Receive synchronizer, model comparison: after a failed probe or a PRS, search restarts at a sample that depends on the FFT's timing, so the testbench compares the unit with the reference model only up to the first such detection. The tone tests therefore check the first probe block against the model and everything after it by behaviour only.
-- Receive synchronizer, failure paths: after a failed probe, a missing boundary, a gain that never settles or a failed FC, search restarts at a sample that depends on cycle timing, so the testbench checks these paths by behaviour only. The frame dropped for an unsettled gain is not exercised by any test.
+- Receive synchronizer, failures after the probe: a missing boundary, a gain not frozen or no ``M``, found after the probe has decided, returns the model to search with the next sample, and the unit up to three samples later (``make test-rx_sync_boundary`` and ``rx_sync_tone_strong``). The chapter does not fix the cycle of that decision, so the testbench accepts the unit's return up to 16 samples after the model's, never before it, and compares nothing after it in that run. The frame dropped for an unsettled gain is not exercised by any test.
+- Receive synchronizer, failed FC: when the frame-info token with ``fc_fail`` comes in the cycle of an ``afe_tick``, the unit starts search with that tick's sample, one sample before the receive chapter's first sample whose ``afe_tick`` comes in or after the cycle after the token. Its AGC blocks and detections then run one sample ahead of the model. ``make test-rx_sync_fcfail`` fails in its second run and is listed as known failing.
 - Receive synchronizer, PRS deadline: a PRS was reported 330 to 370 samples before its slot ended (``make test-rx_sync_prs``) with the FFT granted within 300 cycles. A longer wait for the FFT, or a detection later than about 1,450 samples into the slot, reports it after the slot.
 - Receive synchronizer, timing estimate: ``F`` was checked on the clean channel, one three-tap channel and 60-sample impulses, at 30 dB SNR and in two runs at 10 dB. It comes later as the SNR falls (+16 to +21 samples against 32 before the true start at 10 dB in ``make test-rx_sync_frames``), and a probe run at 6 dB put it 47 samples late, outside the test's 40-sample bound and so 15 samples into the falling ramp. Impulses on the SYNCP/SYNCM boundary move ``F`` early by about half their length (-32 samples measured).
 - Receive synchronizer, status latency: the last payload sample enters the FFT up to 2,553 cycles after ``frame_end`` (``make test-rx_sync_frames``), so the last bin leaves the FFT about 6,700 cycles after the frame's last sample, against 4,250 in the architecture's last-PB budget. Found by the unit test, not measured at the top level.
 - Receive synchronizer, timing: 400 MHz was checked only with the synthesis estimate of ``nks_rx_sync`` alone at the slow corner (15 ps to spare as built for area, the latest path in the correlator's power sum, from ``make synth TOP=nks_rx_sync``), not after layout.
 - Receive synchronizer, tones: a steady tone on a SYNCP carrier as strong as the whole SYNCP keeps the sign correlation from changing sign at the SYNCP/SYNCM boundary, so the probe passes but no boundary is found and the frame is lost. ``make test-rx_sync_tone_strong`` fails and is listed as known failing. Frames were received with the tone 5 and 10 dB below the SYNCP (``make test-rx_sync_tone_frames``). A notch ahead of the correlator, or a boundary test against the level of the SYNCP alone, would be needed.
 - Channel estimator, erased FC symbol: an FC symbol marked erased whose FC still decodes refines the estimate and measures the group noise from the impulse-hit bins, so the frame's coefficients and weights carry the impulse. Found by reasoning, not tested.
-- Receive synchronizer, model: the return to search after a failed probe or a PRS depends on the FFT's timing, which the model takes as a fixed number of samples from detection (``SyncConfig::probe_samples``, 2,100 by default). A comparison with the unit must set it from the unit's decision, or the two searches can start at different samples.
+- Receive synchronizer, model: ``SyncConfig::probe_samples`` holds for every detection of a run, so the testbench cannot vary the FFT grant delay of probe blocks within a run.
 - Channel estimator, unrefined carriers: the coefficients and group noise of carriers that no refinement has written are zero in the model and unreset RAM contents in the unit. The estimator chapter defines the outputs only on carriers refined in the frame's own band and mask, and the ``chest_*`` tests compare with the model exactly there. In every test that is every used carrier, and the testbench fails a beat on a carrier its frame did not refine, so a mask changed between FC and payload is not exercised.
 - Receive synchronizer, tones, missed frames: under a steady tone 10 dB below the SYNCP the unit detects the tone, probes it for about 2,100 samples, fails, and searches again from an empty correlator, so it is blind for about 3,600 samples in every cycle. A preamble that starts in a blind stretch is detected too late for the boundary or the averaging, and 2 of 32 frames in a 16-seed sweep were lost. ``make test-rx_sync_tone_miss`` keeps two such seeds and is listed as known failing. Resuming search with the correlator's history after a failed probe was tried and lost 3 of 24, because the probe then saw clipped samples before the AGC had measured the new level.
 - Channel-access engine, bursts: the TX descriptor has no burst field, so the engine never forms bursts. ``BIFS`` serves only as the interframe space of beacons and TDMA frames.
@@ -74,5 +74,5 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Tone-map estimator, timing: 400 MHz rests on the synthesis estimate of ``nks_tonemap`` alone at the slow corner (30 ps to spare, the latest path from ``cfg`` through the code comparisons to the read response), not after layout.
 - Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is not measured at the top level, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
 - Top-level loopback, review cases: the loopback tests that the design review asks for with a clock offset (DR-01), map and mask commits around a queued frame (DR-02), top mode with erasures (DR-04), late PBs (DR-09) and a strong tone (DR-14) are not written.
-- Mutants: rows 7, 11 and 24 of ``dv/mutants.tsv`` survive their tests and are listed in ``dv/known_failing.txt`` until a new test kills them. Row 7 raises the demapper's ROBO start-row ready flag early, row 11 starts the synchronizer's boundary search two steps early, and row 24 breaks the synchronizer's lag-512 correlation sum, which survives because the synchronizer test stops comparing with the model at the first failed probe. Row 1 is waived and row 20 is proved equivalent, as the table says.
+- Mutants: rows 7 and 11 of ``dv/mutants.tsv`` survive their tests and are listed in ``dv/known_failing.txt`` until a new test kills them. Row 7 raises the demapper's ROBO start-row ready flag early. Row 11 starts the synchronizer's boundary search two steps early and survives ``rx_sync_boundary`` too, which puts the SYNCP/SYNCM sign change on the detection sample and one sample before it. Row 24, which breaks the synchronizer's lag-512 correlation sum, is killed by ``rx_sync_offgrid``. Row 1 is waived and row 20 is proved equivalent, as the table says.
 - Elaboration warning: synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two (1,040 entries in the transmit bit path) could pass the end of the array. The wrapper asserts every address in range, so the warning does not fail ``make elab``, but an equivalence check treats the reference's unknown value there as a don't-care.
