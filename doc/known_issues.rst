@@ -32,7 +32,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel estimator, preamble timing: the drift from the preamble estimate to the FC symbol assumes four averaged SYNCP periods. With two or one the reference is 512 or 768 samples later (0.03 samples at 40 ppm), which is left to the loop and the refinement. Not tested with fewer periods.
 - Channel estimator, FC weights: the FC symbol's weights rank the carriers by preamble power (5.5 dB at the mean) and are not a measured SNR, because the averaged preamble block carries no noise estimate.
 - Channel estimator, commits: the notch mask and tone map are read when the FC symbol is equalized, before FC parse, while the host counts a receive frame in flight only from FC parse. A commit in between would change the mask under the FC pass.
-- Channel estimator, sound output: the per-carrier error stream has no ready, and the tone-map estimator that takes it is not built. Timing at 400 MHz rests on the synthesis estimate of ``nks_chest`` alone, and no mutant of the unit is drawn yet.
+- Channel estimator, sound output: the per-carrier error stream has no ready, and the tone-map estimator that takes it is not built. Timing at 400 MHz rests on the synthesis estimate of ``nks_chest`` alone.
 - Channel estimator, weights on weak bins: the 1 dB weight bound of the estimator chapter holds only for bins of at least 256 LSBs. A probe with symbols on block exponent 8 (bins near 150 LSBs) gave a weight 1.04 dB below the double-precision SNR. Repeated over 40 seeds with the noise floor in place, 37 passed, two gave weights 1.01 and 1.05 dB below SNRs near 38.5 dB and one a point just outside its bound. The sync unit always delivers exponent 7, so the test keeps its exponents at 6 and 7.
 - Host interface, integration: no test above the unit makes a commit, a map query or a merged record. That ``tx_in_flight`` is high in the sizing cycle and that ``rx_in_flight`` rises for every queried frame (or every later commit stays pending) was checked by reading ``nks_cae`` and ``nks_top_rx_flight``, not by a test.
 - Host interface, reader collision: a mapper read and a channel estimator read of one tone-map slot in one cycle is not arbitrated. The mapper gets the slot and the estimator receives the mapper's word. This needs a transmit frame sized while a receive frame is still being equalized (an interframe space shorter than the receive pipeline), and only an assertion in ``nks_host_maps`` catches it.
@@ -68,11 +68,12 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Formal, decoder read rotation: the rotation is written inline in ``nks_turbo_dec``, so the proof applies the same rule in its checker, and the decoder's own rotation is checked only in simulation (``make test-interleave_dec_bind``).
 
 - Timing: every unit and the whole block meet the 2,500 ps clock only by the synthesis estimate at the slow corner, not after layout. ``make synth TOP=nks_top`` gives 970,373 cells and 37 ps to spare, and the tightest units are ``nks_turbo_dec`` (3 ps), ``nks_fft`` (6 ps) and ``nks_rx_back`` (9 ps).
-- Tone-map estimator, integration: ``nks_tonemap`` is built and passes its unit tests (``make test-tonemap_basic``, ``tonemap_random``, ``tonemap_reset``, ``tonemap_hazard``), but it is not instantiated in ``nks_top``, and ``nks_host`` maps none of the registers that the estimator chapter lists. No test above the unit sends sound frames through it, and no mutant of the unit is drawn yet.
+- Tone-map estimator, integration: ``nks_tonemap`` is built and passes its unit tests (``make test-tonemap_basic``, ``tonemap_random``, ``tonemap_reset``, ``tonemap_hazard``), but it is not instantiated in ``nks_top``, and ``nks_host`` maps none of the registers that the estimator chapter lists. No test above the unit sends sound frames through it.
 - Tone-map estimator, region capture: a frame's region is captured at the first beat of its first sound symbol, about one symbol after that symbol was on air. A frame of one sound symbol that ends within that time of its region's end is counted in the next region. Found by reasoning, not tested.
 - Tone-map estimator, averaging: the mean is taken over the log of the error energy, which reads about 2.5 dB better than the power mean under Gaussian noise, so the thresholds must carry that offset. No threshold set has been checked against PB error rates. A carrier missed by some symbols of an average (a notch mask or band committed without a clear) is averaged over too few symbols and reads high.
 - Tone-map estimator, timing: 400 MHz rests on the synthesis estimate of ``nks_tonemap`` alone at the slow corner (30 ps to spare, the latest path from ``cfg`` through the code comparisons to the read response), not after layout.
 - Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is not measured at the top level, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
 - Top-level loopback, review cases: the loopback tests that the design review asks for with a clock offset (DR-01), map and mask commits around a queued frame (DR-02), top mode with erasures (DR-04), late PBs (DR-09) and a strong tone (DR-14) are not written.
 - Mutants: rows 7 and 11 of ``dv/mutants.tsv`` survive their tests and are listed in ``dv/known_failing.txt`` until a new test kills them. Row 7 raises the demapper's ROBO start-row ready flag early. Row 11 starts the synchronizer's boundary search two steps early and survives ``rx_sync_boundary`` too, which puts the SYNCP/SYNCM sign change on the detection sample and one sample before it. Row 24, which breaks the synchronizer's lag-512 correlation sum, is killed by ``rx_sync_offgrid``. Row 1 is waived and row 20 is proved equivalent, as the table says.
+- Mutants of the channel estimator: rows 34 and 35 of ``dv/mutants.tsv`` survive ``chest_bands``, ``chest_events`` and ``chest_rate`` and are listed in ``dv/known_failing.txt``. Row 34 drops the reset of the noise accumulator's group count, which the last carrier of every pass clears before a refinement pass reads it. Row 35 resets a preamble-end flag high, which only swaps the two halves of the preamble store, and its pulse is over two cycles before the first SYNCP bin can be written. By this reasoning no input can show either fault, but the equivalence checker matches registers one to one and cannot prove it. Row 32 is proved equivalent (``make mutants-equiv``). Rows 31, 33 and 41 and the tone-map rows 36 to 40 are killed.
 - Elaboration warning: synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two (1,040 entries in the transmit bit path) could pass the end of the array. The wrapper asserts every address in range, so the warning does not fail ``make elab``, but an equivalence check treats the reference's unknown value there as a don't-care.
