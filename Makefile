@@ -2,7 +2,7 @@ SHELL := bash
 .SUFFIXES:
 .DEFAULT_GOAL := all
 
-JOBS ?= 4
+JOBS ?= 2
 CXX ?= g++
 CXXFLAGS_COMMON := -O2 -std=c++17
 
@@ -26,7 +26,7 @@ check-tools:
 	@echo "tools found: $(EDA_TOOLS) verilator slang"
 
 help:
-	@echo "make lint | test | elab | model | test-NAME | coverage | formal | mutants | synth | equiv | pnr"
+	@echo "make lint | test | elab | model | test-NAME | run-NAME.K | coverage | formal | mutants | synth | equiv | pnr"
 	@echo "tests: $(UNIT_TESTS)"
 
 # -----------------------------------------------------------------------------
@@ -55,11 +55,17 @@ build/model/%.o: dv/model/%.cpp $(wildcard dv/model/*.h)
 # -----------------------------------------------------------------------------
 # LINT
 # -----------------------------------------------------------------------------
+# Lint, tests and proofs run TEST_JOBS at a time. The whole block takes
+# longest to lint, so it starts first.
+TEST_JOBS ?= 1
+top_first = $(filter nks_top,$(1)) $(filter-out nks_top,$(1))
+
 # Every shipped build is linted twice: as simulated, and as synthesis reads it
 # with the macro models in place of the platform's memories.
 LINT_SYN_VIEW = -DSYNTHESIS -F rtl/common/sim/macros.f
 
-lint: $(addprefix lint-,$(LINT_TOPS))
+lint:
+	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) -Otarget $(addprefix lint-,$(call top_first,$(LINT_TOPS)))
 	@echo "lint passed: $(LINT_TOPS)"
 
 lint-%:
@@ -117,27 +123,124 @@ TB_INCLUDES := -I$(CURDIR)/dv/unit/common -I$(CURDIR)/dv/model
 SIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-initial unique --x-assign unique -Wno-fatal \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
 
-define TEST_RULES
-build/test/$(1)/obj/$(1): $$($(1)_CPP) $$(RTL_SOURCES) $$(TB_HEADERS) $$(wildcard dv/unit/*/test.mk) \
+# Tests with the same top, files, harness, model and flags share one build,
+# named after the first of them (NAME_BUILD). The others run its binary with
+# +test=NAME, so a harness that picks its sequence by name must read that.
+# Tests in OWN_BUILD_TESTS keep a build each, because their harness picks its
+# sequence from the name it was compiled with.
+OWN_BUILD_TESTS := top_tx_dac top_loopback_clean top_loopback_awgn top_loopback_reset top_random_init
+empty :=
+space := $(empty) $(empty)
+build_key = $(subst $(space),|,$(strip $($(1)_TOP) $($(1)_F) $($(1)_CPP) $(filter yes,$($(1)_MODEL)) $($(1)_FLAGS) \
+  $(filter $(OWN_BUILD_TESTS),$(1))))
+first_build = $(firstword $(foreach other,$(UNIT_TESTS),$(if $(filter $($(1)_KEY),$($(other)_KEY)),$(other))))
+$(foreach t,$(UNIT_TESTS),$(eval $(t)_KEY := $$(call build_key,$(t))))
+$(foreach t,$(UNIT_TESTS),$(eval $(t)_BUILD := $$(call first_build,$(t))))
+SIM_BUILDS := $(foreach t,$(UNIT_TESTS),$(if $(filter $(t),$($(t)_BUILD)),$(t)))
+
+# The simulator counts no coverage, so coverage builds use Verilator itself.
+# Harnesses write their counts through nks::Bench in dv/unit/common. Code that
+# runs once at start-up is compiled without optimization, which shortens the
+# builds and costs no run time.
+COVERAGE_FLAGS := --cc --exe --build -j $(JOBS) --assert --coverage-line --coverage-user \
+  --x-initial unique --x-assign unique -Wno-fatal -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+test_BUILDER = $(SIM_VERILATE) $(SIM_FLAGS)
+coverage_BUILDER = verilator $(COVERAGE_FLAGS)
+
+# A failed build leaves no binary, and every run of its tests then fails.
+# $(1) build, $(2) test or coverage
+define BUILD_RULES
+build/$(2)/$(1)/obj/$(1): $$($(1)_CPP) $$(RTL_SOURCES) $$(TB_HEADERS) $$(wildcard dv/unit/*/test.mk) \
     $(if $(filter yes,$($(1)_MODEL)),$(MODEL_LIB))
 	@rm -f $$@
-	@mkdir -p build/test/$(1)
-	@echo "build $(1)"
-	@$$(SIM_VERILATE) $$(SIM_FLAGS) $$(VLT_WAIVERS) --top-module $$($(1)_TOP) \
+	@mkdir -p build/$(2)/$(1)
+	@echo "$(if $(filter coverage,$(2)),coverage )build $(1)"
+	@$$($(2)_BUILDER) $$(VLT_WAIVERS) --top-module $$($(1)_TOP) \
 	  $$(addprefix -F ,$$($(1)_F)) $$($(1)_FLAGS) $$(abspath $$($(1)_CPP)) \
 	  -CFLAGS '-O2 -DNKS_TEST_NAME=\"$(1)\" $$(TB_INCLUDES)' \
 	  $(if $(filter yes,$($(1)_MODEL)),-LDFLAGS $(CURDIR)/$(MODEL_LIB)) \
-	  -Mdir build/test/$(1)/obj -o $(1) > build/test/$(1)/build.log 2>&1 \
-	  || { tail -n 20 build/test/$(1)/build.log; rm -f $$@; exit 1; }
-
-.PHONY: test-$(1)
-test-$(1):
-	@$$(MAKE) --no-print-directory build/test/$(1)/obj/$(1) || true
-	@scripts/run_test.sh $(1) build/test/$(1)/obj/$(1) $$($(1)_RUNS)
+	  -Mdir build/$(2)/$(1)/obj -o $(1) > build/$(2)/$(1)/build.log 2>&1 \
+	  || { tail -n 20 build/$(2)/$(1)/build.log; rm -f $$@; }
 endef
 
+# make test-NAME runs the runs of one test in turn. A run of coverage keeps its
+# counts only if it passed.
+define TEST_RULES
+.PHONY: test-$(1) coverage-$(1)
+test-$(1): build/test/$($(1)_BUILD)/obj/$($(1)_BUILD)
+	@scripts/run_test.sh $(1) $$< $$($(1)_RUNS)
+
+coverage-$(1): build/coverage/$($(1)_BUILD)/obj/$($(1)_BUILD)
+	@rm -f build/coverage/$(1)/*.dat*
+	@COVERAGE_DIR=build/coverage/$(1) scripts/run_test.sh $(1) $$< $$($(1)_RUNS)
+endef
+
+$(foreach b,$(SIM_BUILDS),$(eval $(call BUILD_RULES,$(b),test)))
+$(foreach b,$(SIM_BUILDS),$(eval $(call BUILD_RULES,$(b),coverage)))
 $(foreach t,$(UNIT_TESTS),$(eval $(call TEST_RULES,$(t))))
 
+test_binary = $(if $($(1)_BUILD),build/test/$($(1)_BUILD)/obj/$($(1)_BUILD),$(MODEL_TEST_DIR)/$(1)/obj/$(1))
+
+# make test and make coverage run every run on its own, TEST_JOBS at a time.
+# run-NAME.K and coverage-run-NAME.K run the Kth plusarg set of test NAME.
+.SECONDEXPANSION:
+run-%: $$(call test_binary,$$(basename $$*))
+	@scripts/run_test.sh --run $(subst .,,$(suffix $*)) $(basename $*) $< $($(basename $*)_RUNS)
+
+coverage-run-%: build/coverage/$$($$(basename $$*)_BUILD)/obj/$$($$(basename $$*)_BUILD)
+	@COVERAGE_DIR=build/coverage/$(basename $*) \
+	  scripts/run_test.sh --run $(subst .,,$(suffix $*)) $(basename $*) $< $($(basename $*)_RUNS)
+
+# Tests whose runs take longest start first, as measured with make test.
+LONG_TESTS := top_tx_dac top_tx top_loopback_clean top_loopback_awgn top_loopback_reset top_random_init \
+  cae_random shaper_tx_chain cae_backoff rx_sync_frames cae_line rx_chain
+ALL_TESTS := $(UNIT_TESTS) $(MODEL_SELFTESTS)
+TEST_ORDER := $(foreach t,$(LONG_TESTS),$(filter $(t),$(ALL_TESTS))) $(filter-out $(LONG_TESTS),$(ALL_TESTS))
+
+# The shell splits each test's plusarg sets, as run_test.sh receives them, into
+# one make target a run. $(1) tests, $(2) target prefix
+list_runs = $(foreach t,$(1),set -- $($(t)_RUNS); k=0; for run in "$$@"; do k=$$((k + 1)); \
+  runs="$$runs $(2)$(t).$$k"; done; [ $$k -gt 0 ] || runs="$$runs $(2)$(t).1";)
+
+RUN_ALL = $(MAKE) --no-print-directory -k -j$(TEST_JOBS) -Otarget
+
+MODEL_TESTS := $(strip $(foreach t,$(UNIT_TESTS),$(if $(filter yes,$($(t)_MODEL)),$(t))))
+
+# The model library is built up front, so parallel tests do not race on it.
+# Each make test counts its own copy of the lines, so that two in one tree do
+# not count each other's.
+test:
+	@mkdir -p build/test
+	@$(if $(MODEL_TESTS)$(MODEL_SELFTESTS),$(MAKE) --no-print-directory -j$(TEST_JOBS) $(MODEL_LIB))
+	@runs=""; $(call list_runs,$(TEST_ORDER),run-) \
+	  [ -n "$$runs" ] || { echo "no tests"; exit 1; }; \
+	  results=build/test/results-$$$$.log; \
+	  $(RUN_ALL) $$runs 2>&1 | tee $$results; \
+	  cp $$results build/test/results.log; \
+	  scripts/run_test.sh --summary $$results $$(wc -w <<< "$$runs"); status=$$?; rm -f $$results; exit $$status
+
+# -----------------------------------------------------------------------------
+# COVERAGE
+# -----------------------------------------------------------------------------
+# Line and branch coverage of the RTL over the passing runs of every unit test,
+# or of the tests in COVERAGE_TESTS. A failed run, unless its test is listed as
+# known failing, fails the target after the figures are printed.
+COVERAGE_TESTS ?= $(UNIT_TESTS)
+
+coverage:
+	@mkdir -p build/coverage
+	@$(if $(MODEL_TESTS),$(MAKE) --no-print-directory -j$(TEST_JOBS) $(MODEL_LIB))
+	@rm -f $(foreach t,$(UNIT_TESTS),build/coverage/$(t)/*.dat*)
+	@runs=""; $(call list_runs,$(filter $(COVERAGE_TESTS),$(TEST_ORDER)),coverage-run-) \
+	  [ -n "$$runs" ] || { echo "no tests"; exit 1; }; \
+	  $(RUN_ALL) $$runs 2>&1 | tee build/coverage/results.log; \
+	  echo "$$runs" | wc -w > build/coverage/runs.count
+	@python3 scripts/coverage.py $$(ls $(foreach t,$(COVERAGE_TESTS),build/coverage/$(t)/*.dat) 2> /dev/null)
+	@scripts/run_test.sh --summary build/coverage/results.log $$(cat build/coverage/runs.count)
+
+# -----------------------------------------------------------------------------
+# MUTANTS
+# -----------------------------------------------------------------------------
 # Deliberate test bugs from dv/mutants.tsv, each run on a copy of the tree
 MUTANT_JOBS ?= 2
 
@@ -192,61 +295,3 @@ endef
 $(foreach unit,$(FORMAL_UNITS),$(eval $(call FORMAL_FILES,$(unit),$(wildcard formal/$(unit)/*.sby))))
 $(foreach sby,$(FORMAL_SBY),$(eval $(call FORMAL_FILES,$(basename $(notdir $(sby))),$(sby))))
 
-
-# -----------------------------------------------------------------------------
-# COVERAGE
-# -----------------------------------------------------------------------------
-# The simulator counts no coverage, so these builds use Verilator itself.
-# Harnesses write their counts through nks::Bench in dv/unit/common.
-COVERAGE_FLAGS := --cc --exe --build -j $(JOBS) --assert --coverage-line --coverage-user \
-  --x-initial unique --x-assign unique -Wno-fatal -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
-
-define COVERAGE_RULES
-build/coverage/$(1)/obj/$(1): $$($(1)_CPP) $$(RTL_SOURCES) $$(TB_HEADERS) $$(wildcard dv/unit/*/test.mk) \
-    $(if $(filter yes,$($(1)_MODEL)),$(MODEL_LIB))
-	@rm -f $$@
-	@mkdir -p build/coverage/$(1)
-	@echo "coverage build $(1)"
-	@verilator $$(COVERAGE_FLAGS) $$(VLT_WAIVERS) --top-module $$($(1)_TOP) \
-	  $$(addprefix -F ,$$($(1)_F)) $$($(1)_FLAGS) $$(abspath $$($(1)_CPP)) \
-	  -CFLAGS '-O2 -DNKS_TEST_NAME=\"$(1)\" $$(TB_INCLUDES)' \
-	  $(if $(filter yes,$($(1)_MODEL)),-LDFLAGS $(CURDIR)/$(MODEL_LIB)) \
-	  -Mdir build/coverage/$(1)/obj -o $(1) > build/coverage/$(1)/build.log 2>&1 \
-	  || { tail -n 20 build/coverage/$(1)/build.log; rm -f $$@; exit 1; }
-
-.PHONY: coverage-$(1)
-coverage-$(1):
-	@$$(MAKE) --no-print-directory build/coverage/$(1)/obj/$(1) || true
-	@rm -f build/coverage/$(1)/*.dat
-	@COVERAGE_DIR=build/coverage/$(1) scripts/run_test.sh $(1) build/coverage/$(1)/obj/$(1) $$($(1)_RUNS)
-endef
-
-$(foreach t,$(UNIT_TESTS),$(eval $(call COVERAGE_RULES,$(t))))
-
-coverage:
-	@mkdir -p build/coverage
-	@rm -f build/coverage/results.log
-	@$(if $(MODEL_TESTS),$(MAKE) --no-print-directory $(MODEL_LIB) || true)
-	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(TEST_JOBS) -I {} sh -c \
-	  '$(MAKE) --no-print-directory coverage-{} > build/coverage/{}.out 2>&1; cat build/coverage/{}.out' \
-	  | tee build/coverage/results.log
-	@scripts/run_test.sh --summary build/coverage/results.log || true
-	python3 scripts/coverage.py build/coverage/*/*.dat
-
-# Tests run TEST_JOBS at a time, and each prints its lines when it ends.
-TEST_JOBS ?= 1
-
-MODEL_TESTS := $(strip $(foreach t,$(UNIT_TESTS),$(if $(filter yes,$($(t)_MODEL)),$(t))))
-
-# The model library is built once up front, so parallel tests do not race on it.
-# Each run counts its own copy of the lines, so that two runs in one tree do
-# not count each other's.
-test:
-	@mkdir -p build/test
-	@$(if $(MODEL_TESTS)$(MODEL_SELFTESTS),$(MAKE) --no-print-directory $(MODEL_LIB) || true)
-	@results=build/test/results-$$$$.log; \
-	  printf '%s\n' $(UNIT_TESTS) $(MODEL_SELFTESTS) | xargs -P $(TEST_JOBS) -I {} sh -c \
-	    '$(MAKE) --no-print-directory test-{} > build/test/{}.out 2>&1; cat build/test/{}.out' \
-	    | tee $$results; \
-	  cp $$results build/test/results.log; \
-	  scripts/run_test.sh --summary $$results; status=$$?; rm -f $$results; exit $$status

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs one unit test binary once per plusarg set and prints one line per run.
-#   run_test.sh NAME BINARY [RUN...]     exits 1 if a run failed that is not listed as known
-#   run_test.sh --summary LOG            counts the result lines of LOG
+#   run_test.sh [--run K] NAME BINARY [RUN...]   exits 1 if a run failed that is not listed as known;
+#                                                with --run, only the Kth set runs
+#   run_test.sh --summary LOG [RUNS]             counts the result lines of LOG, of RUNS expected
 set -uo pipefail
 
 known_file=dv/known_failing.txt
@@ -14,17 +15,44 @@ if [[ ${1:-} == --summary ]]; then
   if ((known > 0)); then
     echo "$known of the failures are listed in $known_file"
   fi
+  # A listed test that passed every run is named, but does not fail the target
+  fixed=$(awk '/^(PASS|FAIL) / { name = $2; sub(/:$/, "", name) }
+    /^PASS .*\(listed as known failing but passed\)$/ { passing[name] = 1 }
+    /^FAIL / { failing[name] = 1 }
+    END { for (name in passing) if (!(name in failing)) print name }' "$2" | sort | tr '\n' ' ' | sed 's/ $//')
+  if [[ -n $fixed ]]; then
+    echo "listed in $known_file but passed every run: $fixed"
+  fi
+  missing=$((${3:-0} - passed - failed))
+  if ((missing > 0)); then
+    echo "$missing of $3 runs gave no result line"
+  fi
   echo "$passed passed, $failed failed"
-  ((failed == known))
+  ((failed == known && missing <= 0))
   exit
 fi
 
+only=0
+if [[ ${1:-} == --run ]]; then
+  only=$2
+  shift 2
+fi
 name=$1
 binary=$2
 shift 2
 if (($# == 0)); then
   set -- ""
 fi
+if ((only > $#)); then
+  echo "FAIL $name: no run $only in its $# plusarg sets"
+  exit 1
+fi
+
+# A binary built for another test of the same build is told which test runs,
+# and its result lines, which carry the build's name, are given this test's.
+built=$(basename "$binary")
+logs=$(dirname "$binary")/../../$name
+mkdir -p "$logs"
 
 known_reason=""
 if [[ -f $known_file ]]; then
@@ -36,18 +64,25 @@ status=0
 index=0
 for run in "$@"; do
   index=$((index + 1))
-  log=$(dirname "$binary")/../run$index.log
+  if ((only > 0 && index != only)); then
+    continue
+  fi
+  log=$logs/run$index.log
   if [[ ! -x $binary ]]; then
     result="FAIL $name: build failed, see $(dirname "$binary")/../build.log"
   else
     extra=""
+    if [[ $built != "$name" ]]; then
+      extra="+test=$name"
+    fi
     if [[ -n ${COVERAGE_DIR:-} ]]; then
-      extra="+verilator+coverage+file+$COVERAGE_DIR/run$index.dat"
+      extra="$extra +verilator+coverage+file+$COVERAGE_DIR/run$index.dat"
     fi
     # shellcheck disable=SC2086
     timeout "$run_timeout" "$binary" $run $extra >"$log" 2>&1
     code=$?
-    result=$(grep -E "^(PASS|FAIL) $name[ :]" "$log" | tail -n 1)
+    result=$(grep -E "^(PASS|FAIL) ($name|$built)[ :]" "$log" | tail -n 1)
+    result=$(sed -E "s/^(PASS|FAIL) $built([ :])/\1 $name\2/" <<<"$result")
     if ((code == 124)); then
       result="FAIL $name: wall-clock time-out after ${run_timeout}s ($run)"
     elif [[ -z $result ]]; then
@@ -59,6 +94,10 @@ for run in "$@"; do
     fi
   fi
   if [[ $result == FAIL* ]]; then
+    # Counts of a failed run are kept apart from those of passing runs
+    if [[ -n ${COVERAGE_DIR:-} && -f $COVERAGE_DIR/run$index.dat ]]; then
+      mv "$COVERAGE_DIR/run$index.dat" "$COVERAGE_DIR/run$index.dat.failed"
+    fi
     if [[ $listed == yes ]]; then
       result="$result (known failing: $known_reason)"
     else
