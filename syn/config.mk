@@ -14,6 +14,8 @@ export ADDITIONAL_LIBS     = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7
 export GDS_ALLOW_EMPTY     = fake.*
 export MACRO_PLACE_HALO    = 2 2
 export POST_MACRO_PLACE_TCL = $(NKS_ROOT)/syn/regfile_pin_access.tcl
+export POST_CTS_TCL        = $(NKS_ROOT)/syn/after_clock_tree.tcl
+export POST_FINAL_REPORT_TCL = $(NKS_ROOT)/syn/corner_report.tcl
 
 # Slow corner for setup, fast corner for hold
 export CORNER              = WC
@@ -25,3 +27,7 @@ export CORE_UTILIZATION   ?= 40
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY      ?= 0.60
+
+# Hold is repaired with 10 ps to spare, because detailed routing comes after
+# the last repair and its wires move the early paths by a few picoseconds
+export HOLD_SLACK_MARGIN   = 10

@@ -2,20 +2,37 @@
 set clock_port clk
 set clock_period 2500
 create_clock -name core_clk -period $clock_period [get_ports $clock_port]
-set_clock_uncertainty 100 [get_clocks core_clk]
+
+# Ports are timed against the registers of the neighbouring blocks, which sit
+# on this clock behind a tree of their own. In layout the port delays refer to
+# a virtual copy of the clock that follows the tree of the block, so that a
+# port path starts or ends where such a register would. Synthesis has ideal
+# clocks, where the copy would equal the clock itself, and its estimate is
+# kept on the clock itself.
+if {[llength [info commands ord::get_db_block]] > 0} {
+  set port_clock core_clk_ports
+  create_clock -name $port_clock -period $clock_period
+} else {
+  set port_clock core_clk
+}
+
+# The setup figure holds the period jitter. Hold is checked on one edge, where
+# that jitter cancels, so its figure is a margin for on-chip variation.
+set_clock_uncertainty -setup 100 [all_clocks]
+set_clock_uncertainty -hold 30 [all_clocks]
 
 # Port budgets: a port shares the cycle with logic in the next block
-set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_n]]
-set_input_delay -clock core_clk -max [expr {0.3 * $clock_period}] $data_inputs
-set_input_delay -clock core_clk -min 20 $data_inputs
-set_output_delay -clock core_clk -max [expr {0.3 * $clock_period}] [all_outputs]
-set_output_delay -clock core_clk -min 20 [all_outputs]
+set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports $clock_port]]
+set_input_delay -clock $port_clock -max [expr {0.3 * $clock_period}] $inputs
+set_input_delay -clock $port_clock -min 20 $inputs
+set_output_delay -clock $port_clock -max [expr {0.3 * $clock_period}] [all_outputs]
+set_output_delay -clock $port_clock -min 20 [all_outputs]
 
 # The reset is asserted asynchronously and released by a synchronizer at the
 # top. It reaches the flops unbuffered until placement, so it is kept out of
-# data timing here and checked as recovery and removal after the clock tree.
+# timing here. Layout takes this exception back after the clock tree and checks
+# the release as recovery and removal (syn/after_clock_tree.tcl).
 set_false_path -from [get_ports rst_n]
 
 set_load 2 [all_outputs]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
