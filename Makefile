@@ -125,14 +125,13 @@ SIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-initial unique --x-assig
 
 # Tests with the same top, files, harness, model and flags share one build,
 # named after the first of them (NAME_BUILD). The others run its binary with
-# +test=NAME, so a harness that picks its sequence by name must read that.
-# Tests in OWN_BUILD_TESTS keep a build each, because their harness picks its
-# sequence from the name it was compiled with.
-OWN_BUILD_TESTS := top_tx_dac top_loopback_clean top_loopback_awgn top_loopback_reset top_random_init
+# +test=NAME. A harness that uses NKS_TEST_NAME itself may pick its sequence by
+# the name it was compiled with, so each of its tests keeps a build of its own.
+NAMED_HARNESSES := $(shell grep -l NKS_TEST_NAME $(sort $(foreach t,$(UNIT_TESTS),$($(t)_CPP))) 2> /dev/null)
 empty :=
 space := $(empty) $(empty)
 build_key = $(subst $(space),|,$(strip $($(1)_TOP) $($(1)_F) $($(1)_CPP) $(filter yes,$($(1)_MODEL)) $($(1)_FLAGS) \
-  $(filter $(OWN_BUILD_TESTS),$(1))))
+  $(if $(filter $(NAMED_HARNESSES),$($(1)_CPP)),$(1))))
 first_build = $(firstword $(foreach other,$(UNIT_TESTS),$(if $(filter $($(1)_KEY),$($(other)_KEY)),$(other))))
 $(foreach t,$(UNIT_TESTS),$(eval $(t)_KEY := $$(call build_key,$(t))))
 $(foreach t,$(UNIT_TESTS),$(eval $(t)_BUILD := $$(call first_build,$(t))))
