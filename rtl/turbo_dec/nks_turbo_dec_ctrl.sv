@@ -419,7 +419,9 @@ module nks_turbo_dec_ctrl #(
   assert property (@(posedge clk) disable iff (!rst_n)
       block_ends && !verdict_pass |-> iteration >= cut_floor);
 
+  // Checked from the second edge of a reset, because the simulator applies a
+  // reset that is low from time zero only at the first edge.
   a_ready_not_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !row_ready);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !row_ready);
 
 endmodule
