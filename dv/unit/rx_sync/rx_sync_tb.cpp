@@ -133,15 +133,17 @@ struct ModelRun {
   std::vector<Block> blocks;
   std::vector<int> gain;  // in force at each tick
   std::vector<ModelFrame> frames;
+  std::vector<ModelFrame> probes;  // detections of a failed probe or a PRS
   long exact_until = 0;   // samples the model covers exactly
   std::string stop_reason;
 };
 
-// Runs the receive chapter over the samples of one reset epoch. The model stops
-// where the chapter leaves the next sample of search to cycle timing (a failed
-// probe or boundary, or a failed FC).
+// Runs the receive chapter over the samples of one reset epoch. After a failed probe
+// or a PRS, search starts again `restart` samples after the detection, the figure the
+// reference model comparison read from the unit. The model stops where a frame fails
+// after a passed probe or on a failed FC.
 ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoPlan> &plans,
-                   const std::vector<uint8_t> &prs_slot) {
+                   const std::vector<uint8_t> &prs_slot, long restart) {
   ModelRun run;
   const long total = long(x.size());
   run.gain.assign(total, 32);
@@ -233,19 +235,24 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     probe.frame_id = frame_id;
     probe.gi = fc_gi;
     probe.exponent = -4;
+    probe.start_sample = nd;
     probe.re.resize(4096);
     for (int t = 0; t < 4096; ++t) probe.re[t] = x[nd - 511 + (t % 512)] * 16;
     frame.probe_pass = probe_agree(probe.re) >= kProbePass;
     run.blocks.push_back(probe);
 
-    // Boundary, from nd + 1
+    // Boundary, from nd + 1, until the next search after a probe that only decides
+    const bool probe_only = prs || !frame.probe_pass;
+    const long resume = probe_only ? std::min(total, nd + restart) : total;
     long nc = -1;
+    long reached = nd + 1;
     {
       bool prev_nonneg = c >= 0;
       std::vector<long long> cs;  // C from nd + 1 on
       long candidate = -1;
       bool rejected = false;
-      for (long n = nd + 1; n < total; ++n) {
+      for (long n = nd + 1; n < resume; ++n) {
+        reached = n;
         // The AGC runs on until a block that ends at nd + 2 or later keeps the gain.
         if (frozen_from < 0 && n >= nd + 2 && agc_sample(n)) {
           frozen_from = n + 1;
@@ -275,16 +282,25 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       }
     }
     frame.nc = nc;
+    if (probe_only) {
+      for (long n = reached + 1; n < resume; ++n) {
+        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n)) frozen_from = n + 1;
+      }
+      run.probes.push_back(frame);
+      n0 = resume;
+      for (long k = n0; k < total; ++k) blank[k] = 0;
+      continue;
+    }
     if (!prs && frame.probe_pass && nc >= 0 && (frozen_from < 0 || frozen_from > nc + 256)) {
       run.frames.push_back(frame);
       run.exact_until = nd;
       run.stop_reason = "AGC not settled by the boundary";
       return run;
     }
-    if (prs || !frame.probe_pass || nc < 0) {
+    if (nc < 0) {
       run.frames.push_back(frame);
       run.exact_until = nd;
-      run.stop_reason = prs ? "PRS" : (!frame.probe_pass ? "probe failed" : "no boundary");
+      run.stop_reason = "no boundary";
       return run;
     }
 
@@ -701,6 +717,8 @@ void compare_with_model(nks::Bench<Dut> &bench, const Epoch &epoch, const ModelR
   }
   for (size_t i = 0; i < model.blocks.size(); ++i) {
     const Block &want = model.blocks[i];
+    // A probe of the last 2,048 samples may still be in the unit when the run ends
+    if (i >= epoch.blocks.size() && want.kind == kKindProbe && want.start_sample > long(epoch.x.size()) - 2048) break;
     bench.check(i < epoch.blocks.size(), "missing block " + std::to_string(i) + ": " + describe(want));
     const Block &got = epoch.blocks[i];
     bench.check(got.kind == want.kind && got.frame_id == want.frame_id && got.sym_idx == want.sym_idx &&
@@ -865,11 +883,11 @@ long restart_samples(nks::Bench<Dut> &bench, const Epoch &epoch, const std::vect
 // Runs the reference model over the samples the unit received, with its return to
 // search after each probe set from the unit, and compares every gain, detection,
 // block, estimate, PRS report, carrier-sense span and frame end of the epoch.
-size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc_gi, long bank_hold,
+size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc_gi, long bank_hold, long &restart,
                               std::string &detail) {
   const std::vector<long> detections = probe_detections(bench, epoch);
   std::string how;
-  const long restart = restart_samples(bench, epoch, detections, fc_gi, how);
+  restart = restart_samples(bench, epoch, detections, fc_gi, how);
   detail += " restart=" + std::to_string(restart) + "/" + how;
   const long total = long(epoch.x.size());
   const nks::sync::Synchronizer model = run_reference(epoch, fc_gi, restart, total);
@@ -1234,8 +1252,9 @@ int main(int argc, char **argv) {
   std::string detail;
   const Epoch &epoch = epochs.back();
   check_frozen(bench, epoch);
+  long restart = 0;
   const size_t reference_blocks =
-      compare_with_reference(bench, epoch, s.fc_gi, long(bench.plusarg("bank_hold", 30000)), detail);
+      compare_with_reference(bench, epoch, s.fc_gi, long(bench.plusarg("bank_hold", 30000)), restart, detail);
   detail += " ref_blocks=" + std::to_string(reference_blocks);
 
   if (scenario_name == "offgrid") {
@@ -1277,12 +1296,16 @@ int main(int argc, char **argv) {
       ++probes;
     }
     bench.check(probes > 0, "the tone never reached the probe, so the test shows nothing");
-    bench.pass("probes=" + std::to_string(probes) + detail);
+    const ModelRun model = run_model(epoch.x, s.fc_gi, {}, epoch.prs, restart);
+    compare_with_model(bench, epoch, model, blocks_checked);
+    bench.check(blocks_checked == epoch.blocks.size(), "the chapter's coding gave " + std::to_string(blocks_checked) +
+                                                           " probes, unit " + std::to_string(epoch.blocks.size()));
+    bench.pass("probes=" + std::to_string(probes) + " blocks=" + std::to_string(blocks_checked) + detail);
   }
 
   if (scenario_name == "prs") {
-    const ModelRun model = run_model(epoch.x, s.fc_gi, {}, epoch.prs);
-    bench.check(!model.frames.empty() && model.frames[0].probe_pass, "the model finds no PRS");
+    const ModelRun model = run_model(epoch.x, s.fc_gi, {}, epoch.prs, restart);
+    bench.check(!model.probes.empty() && model.probes[0].probe_pass, "the model finds no PRS");
     compare_with_model(bench, epoch, model, blocks_checked);
     if (bench.plusarg("verbose", 0))
       for (const Block &b : epoch.blocks)
@@ -1294,7 +1317,7 @@ int main(int argc, char **argv) {
                                                           " from the first slot's start");
     const long slot_end = s.prs_slots[0].second;
     if (bench.plusarg("verbose", 0))
-      std::printf("slot start %ld, nd %ld, reported %ld\n", s.prs_slots[0].first, model.frames[0].nd,
+      std::printf("slot start %ld, nd %ld, reported %ld\n", s.prs_slots[0].first, model.probes[0].nd,
                   epoch.prs_detect_samples.empty() ? -1L : epoch.prs_detect_samples[0]);
     bench.check(epoch.prs_detect_samples[0] < slot_end, "PRS reported at sample " +
                                                             std::to_string(epoch.prs_detect_samples[0]) +
@@ -1304,8 +1327,9 @@ int main(int argc, char **argv) {
   }
 
   if (scenario_name == "toneframes") {
-    // Search restarts after each failed probe of the tone at a sample the chapter leaves to
-    // cycle timing, so only the outcome is checked: every PPDU gives a preamble and FC block.
+    // Every PPDU gives a preamble and FC block
+    const ModelRun model = run_model(epoch.x, s.fc_gi, s.plans, epoch.prs, restart);
+    compare_with_model(bench, epoch, model, blocks_checked);
     int preambles = 0;
     for (const Block &b : epoch.blocks) preambles += b.kind == kKindPreamble;
     if (bench.plusarg("verbose", 0)) {
@@ -1319,14 +1343,14 @@ int main(int argc, char **argv) {
                                                       " dB against the SYNCP: " +
                                                       std::to_string(preambles) + " of " +
                                                       std::to_string(s.plans.size()));
-    bench.pass("frames=" + std::to_string(preambles) + detail);
+    bench.pass("frames=" + std::to_string(preambles) + " blocks=" + std::to_string(blocks_checked) + detail);
   }
 
   if (scenario_name == "fcfail") {
     // The chapter leaves the sample at which search restarts after a failed FC to cycle
     // timing, so the model covers the first frame up to its FC and the second is checked
     // against the true timing and the block sequence.
-    const ModelRun model = run_model(epoch.x, s.fc_gi, s.plans, epoch.prs);
+    const ModelRun model = run_model(epoch.x, s.fc_gi, s.plans, epoch.prs, restart);
     compare_with_model(bench, epoch, model, blocks_checked);
     bench.check(model.stop_reason == "FC failed", "model stopped for " + model.stop_reason);
     std::vector<int> kinds;
@@ -1347,7 +1371,7 @@ int main(int argc, char **argv) {
   // Frames: the model decides every block, and the true PPDU start bounds the timing
   std::vector<InfoPlan> plans = s.plans;
   if (scenario_name == "reset") plans.erase(plans.begin(), plans.begin() + long(plans.size()) - 1);
-  const ModelRun model = run_model(epoch.x, s.fc_gi, plans, epoch.prs);
+  const ModelRun model = run_model(epoch.x, s.fc_gi, plans, epoch.prs, restart);
   if (bench.plusarg("verbose", 0)) {
     std::printf("model stop: %s, exact until %ld, frames %zu, blocks %zu; rtl blocks %zu, busy %zu\n",
                 model.stop_reason.c_str(), model.exact_until, model.frames.size(), model.blocks.size(),
