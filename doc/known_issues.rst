@@ -25,7 +25,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Layout: ``make pnr TOP=nks_common_sample`` (the common library at sample sizes) does not close. The better of two runs (macro halo 2 um, then 6 um) left 1,185 detailed-route violations, mostly M4 spacing and shorts at the pin edges of the ``fakeregfile_128x64`` macros, and extraction stops on them, so no timing after layout was obtained. No unit has been taken through layout.
 - Equivalence: ``make equiv`` proves synthesized netlists only, not routed ones. On ``nks_common_sample`` it is inconclusive under the control rule because that top resets its flops from its own reset synchronizer.
 - Receive and symbol chapters, payload FFT window below GI 744: the receive chapter reads payload symbol ``i`` from ``W_i = ... + gi - 248`` with the frame start about 32 samples early, while the symbol chapter places the window at ``floor((G + 248) / 2)`` for ``G < 744``. At GI 556 the receive chapter's window starts about 126 samples earlier, on ramp values down to 0.59, for a noiseless self-interference of about -27 dB instead of -41.6 dB (worked from the window table, not run through the receiver). The model's ``fft_window_offset`` follows the symbol chapter.
-- Receive synchronizer, model comparison: the ``rx_sync_*`` tests run the synchronizer model over every sample the unit received and compare every gain, detection, FFT block with its token, clock-offset estimate, PRS report, carrier-sense span and frame end. The chapter counts the return to search after a probe from the cycle in which the unit decides, which no port shows for a failed probe. The testbench therefore grants every probe block after the same delay within a run (random from run to run), reads the restart at the first sample whose ``afe_tick`` comes in or after the cycle in which ``prs_detect`` pulses or ``cs_busy`` rises, and gives the model that figure as ``probe_samples``. A run of failed probes only (``make test-rx_sync_tone``) takes the figure that puts the model's second detection where the unit's is, and checks every later restart with it. The testbench's own second coding of the chapter still stops at the first failed probe, PRS or failed frame.
+- Receive synchronizer, model comparison: the ``rx_sync_*`` tests run the synchronizer model over every sample the unit received and compare every gain, detection, FFT block with its token, clock-offset estimate, PRS report, carrier-sense span and frame end. The chapter counts the return to search after a probe from the cycle in which the unit decides, which no port shows for a failed probe. The testbench therefore grants every probe block after the same delay within a run (random from run to run), reads the restart at the first sample whose ``afe_tick`` comes in or after the cycle in which ``prs_detect`` pulses or ``cs_busy`` rises, and gives the model that figure as ``probe_samples``. A run of failed probes only (``make test-rx_sync_tone``) takes the figure that puts the model's second detection where the unit's is, and checks every later restart with it. The testbench's own second coding of the chapter takes the same restarts and stops where a frame fails after a passed probe or its FC fails.
 - Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone. In the unit tests' three-tap channel at 45 dB the payload EVM is -35.6 to -39.3 dB (``make test-chest_bands`` and ``test-chest_events``), short of what 4096-QAM at rate 8/9 needs. The estimator is not yet part of the 0.5 dB accuracy study.
 - Channel estimator, tracking: at 80 ppm with the sync unit's slope 4 ppm off, about 0.04 samples of timing error remain after ten symbols and the worst payload EVM is -27.2 dB (``make test-chest_events``, ``+mode=slips``). The loop gains (1/2 on timing, 2^-16 on slope) were not tuned further.
 - Channel estimator, window position: the ramp removes a fixed window turn of 496 samples, where the receive chapter places every window. The symbol chapter's window below GI 744 (turn ``G + 248 - floor((G + 248) / 2)``) is not supported.
