@@ -4,7 +4,7 @@ Known issues
 Each line names a failing test, a missed target or a feature not yet built, with its reason.
 
 
-- Transmit bit path, ROBO copier: bits that wrap at the end of a copy do not keep the U/C carrier spacing of the start-bit rule, and for some used-carrier counts (ROBO on 128 carriers) two copies of such a bit share a carrier. Found by working the rule of the coding chapter over the mode table, not by a test.
+- Transmit bit path and demapper, ROBO copier: the start-bit search of the coding chapter keeps the copies of every coded bit at least U/(3C) used carriers apart (``make test-selftest_tx_robo``), not at the ideal U/C. The search takes about 1,030 cycles at the start of a MINI-ROBO frame, before the first copy is sent and before the receiver demaps the first payload symbol. 400 MHz was checked only with the synthesis estimate of ``nks_tx_bits_robo`` and ``nks_demapper_copies`` alone at the slow corner (492 ps and 647 ps to spare, from ``make synth`` with ``TOP`` set to each module and its unit's file lists), not after layout. The transmit row proofs of ``make formal-interleave`` elaborate the idle search inside ``nks_tx_bits_out``, which makes the ``tx_rows`` tasks about 2.3 times slower (``rate_8_9`` took 90 s of process time against 39 s without the search).
 - Transmit bit path, area: the coded store is eight 1R1W banks of 2,080 bits, each under the macro threshold, so it is built from about 16,600 flip-flops.
 - Transmit bit path, integration: rejected and aborted frames rely on the channel-access engine sending a frame token with ``discard`` set so that their PBs are consumed. No test above the unit covers this yet.
 - Top-level loopback: the loopback tests of the verification plan for every mode combination, the top-mode throughput, RX backpressure, tone-map commits, underrun and channel access are not written, and no cover point is collected yet.
@@ -21,7 +21,6 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Demapper and receive back end, timing: 400 MHz was checked only with the synthesis estimate of ``nks_demapper`` and ``nks_rx_back`` alone at the slow corner (11 ps and 69 ps to spare as built for area), not after layout and not by a make target.
 - Demapper, frame information: a payload symbol waits at the input until a frame-info token with its frame ID arrives. If an upstream fault sends payload symbols of a frame whose FC never reached the back end, the receive path stalls until reset. There is no timeout.
 - Receive back end, integration: the map query and the ``fc_fail`` and ``refused`` frame-info fields are connected at the top level, but only the unit tests and the loopback runs exercise them. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked by an assertion.
-- Coding chapter, ROBO copier: ``make test-selftest_tx_robo`` fails. For 17 used-carrier counts with MINI-ROBO (all 2,176 bits at 1,360 carriers), 15 with ROBO (2,496 of 8,320 bits at 1,664) and 2 with HS-ROBO (872 bits at 438), some coded bits have two copies on one used carrier, so those copies add time diversity only.
 - Layout: ``make pnr TOP=nks_common_sample`` (the common library at sample sizes) does not close. The better of two runs (macro halo 2 um, then 6 um) left 1,185 detailed-route violations, mostly M4 spacing and shorts at the pin edges of the ``fakeregfile_128x64`` macros, and extraction stops on them, so no timing after layout was obtained. No unit has been taken through layout.
 - Equivalence: ``make equiv`` proves synthesized netlists only, not routed ones. On ``nks_common_sample`` it is inconclusive under the control rule because that top resets its flops from its own reset synchronizer.
 - Receive and symbol chapters, payload FFT window below GI 744: the receive chapter reads payload symbol ``i`` from ``W_i = ... + gi - 248`` with the frame start about 32 samples early, while the symbol chapter places the window at ``floor((G + 248) / 2)`` for ``G < 744``. At GI 556 the receive chapter's window starts about 126 samples earlier, on ramp values down to 0.59, for a noiseless self-interference of about -27 dB instead of -41.6 dB (worked from the window table, not run through the receiver). The model's ``fft_window_offset`` follows the symbol chapter.
@@ -74,6 +73,6 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Tone-map estimator, timing: 400 MHz rests on the synthesis estimate of ``nks_tonemap`` alone at the slow corner (30 ps to spare, the latest path from ``cfg`` through the code comparisons to the read response), not after layout.
 - Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is not measured at the top level, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
 - Top-level loopback, review cases: the loopback tests that the design review asks for with a clock offset (DR-01), map and mask commits around a queued frame (DR-02), top mode with erasures (DR-04), late PBs (DR-09) and a strong tone (DR-14) are not written.
-- Mutants: rows 7 and 11 of ``dv/mutants.tsv`` survive their tests and are listed in ``dv/known_failing.txt`` until a new test kills them. Row 7 raises the demapper's ROBO start-row ready flag early. Row 11 starts the synchronizer's boundary search two steps early and survives ``rx_sync_boundary`` too, which puts the SYNCP/SYNCM sign change on the detection sample and one sample before it. Row 24, which breaks the synchronizer's lag-512 correlation sum, is killed by ``rx_sync_offgrid``. Row 1 is waived and row 20 is proved equivalent, as the table says.
+- Mutants: row 11 of ``dv/mutants.tsv`` survives its tests and is listed in ``dv/known_failing.txt`` until a new test kills it. Row 11 starts the synchronizer's boundary search two steps early and survives ``rx_sync_boundary`` too, which puts the SYNCP/SYNCM sign change on the detection sample and one sample before it. Row 24, which breaks the synchronizer's lag-512 correlation sum, is killed by ``rx_sync_offgrid``. Row 1 is waived and row 20 is proved equivalent, as the table says.
 - Mutants of the channel estimator: rows 34 and 35 of ``dv/mutants.tsv`` survive ``chest_bands``, ``chest_events`` and ``chest_rate`` and are listed in ``dv/known_failing.txt``. Row 34 drops the reset of the noise accumulator's group count, which the last carrier of every pass clears before a refinement pass reads it. Row 35 resets a preamble-end flag high, which only swaps the two halves of the preamble store, and its pulse is over two cycles before the first SYNCP bin can be written. By this reasoning no input can show either fault, but the equivalence checker matches registers one to one and cannot prove it. Row 32 is proved equivalent (``make mutants-equiv``). Rows 31, 33 and 41 and the tone-map rows 36 to 40 are killed.
 - Elaboration warning: synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two (1,040 entries in the transmit bit path) could pass the end of the array. The wrapper asserts every address in range, so the warning does not fail ``make elab``, but an equivalence check treats the reference's unknown value there as a don't-care.

@@ -242,9 +242,8 @@ ROBO copier
 ROBO modes are QPSK at rate 1/2 on every used carrier, so a payload symbol carries
 ``B = 2U`` bits. The copier reads the interleaved block of each PB ``C`` times,
 each time from a different starting bit, and emits the ``C`` copies back to back.
-Each copy is the whole block of ``L`` bits, so no copy is ever cut. Nothing is
-inserted between copies or between PBs. The mapper completes the last symbol of
-the frame with PN fill.
+Each copy is the whole block of ``L`` bits, so no copy is ever cut. The mapper
+completes the last symbol of the frame with PN fill.
 
 ================ ========= ====== ====== ======
 Mode             PB octets ``C``  ``L``  ``T``
@@ -258,31 +257,61 @@ In a ROBO frame the PB size and rate follow the mode, whatever the frame token's
 ``pb_size`` and ``rate`` fields say.
 
 Copy ``k`` (``k = 0 .. C-1``) starts at bit ``s_k`` of the interleaved block and
-emits ``c[s_k], c[s_k + 1], ..., c[L-1], c[0], ..., c[s_k - 1]``. The start bit is
-computed once per frame:
+emits ``c[s_k], c[s_k + 1], ..., c[L-1], c[0], ..., c[s_k - 1]``. ``s_0`` is 0.
+No bits are inserted between copies or between PBs, so a ROBO PB takes ``C*L``
+bits of the payload item at every used-carrier count. The copies are not padded
+to a carrier grid because padding would make a PB's length depend on ``U``, and
+the spacing of the copies comes from the start bits alone.
 
-1. ``d_k = 2 * floor(k * U / C)``, the bit offset of ``k*U/C`` carriers.
-2. ``e_k = (k*L - d_k) mod 2U``, taken in ``0 .. 2U-1``.
-3. ``s_k = e_k - (e_k mod 4)``, rounded down to a whole interleaver row.
-4. If ``s_k >= L``, ``s_k = s_k - L``. This happens only when ``2U > L``.
+Placement of the copies
+~~~~~~~~~~~~~~~~~~~~~~~
 
-``s_0`` is 0. Copy ``k`` of a PB starts ``k*L`` bits after copy 0, so bit ``x`` of
-the block, if ``x >= s_k``, lands ``k*L - s_k`` stream bits after its place in copy
-0, which is ``d_k`` (or ``d_k + 2``, from the rounding) modulo ``2U``. Its copies
-therefore sit about ``U/C`` used carriers apart, and ``L/2U`` symbols apart in
-time. The bits below ``s_k`` wrap to the end of the copy and move by a further
-``L mod 2U`` bits, so their spacing is not controlled. For some counts two
-copies of a wrapped bit can share a carrier (ROBO on 128 used carriers, where
-``L mod 2U`` is ``U`` bits and a wrapped copy lands on the carrier of the copy
-two further on). When step 4 applies (MINI-ROBO on more than 1088 used carriers)
-the offset of the unwrapped bits is ``d_k + L`` instead. Because the copier counts
-used carriers only, a copy that wraps across a notch simply continues on the next
-used carrier.
+The reference chapter gives the copy counts and says only that the copies are
+read with different cyclic shifts. We choose the shifts so that the ``C`` copies
+of every coded bit land on ``C`` different used carriers, spread as widely as a
+search over 64 candidates allows.
 
-The arithmetic needs no divider. ``floor(x/4)`` and ``floor(x/2)`` are shifts, and
-for ``C = 5`` the unit uses ``floor(x * 13108 / 65536)``, which equals
-``floor(x/5)`` for every ``x`` below 16384 (here ``x <= 4 * 1974``). The residue
-``k*L mod 2U`` is reduced by repeated subtraction when the frame starts.
+With ``h = L/2`` (the carriers of one copy), ``l = h mod U`` and
+``sigma_k = s_k / 2``, bit ``x`` of copy ``k`` is on used carrier
+``floor(x/2) + p_k`` modulo ``U``, counted from the carrier of bit 0 of copy 0,
+where
+
+- ``p_k = (k*l - sigma_k) mod U`` when ``floor(x/2) >= sigma_k``, and
+- ``p_k = (k*l - sigma_k + l) mod U`` when ``floor(x/2) < sigma_k``, for the
+  bits that wrap to the end of the copy.
+
+Every bit therefore sees one of at most ``C`` wrap stages: at stage ``j`` the
+copies with ``sigma_k > sigma_j`` are wrapped and the others are not. The start
+bits are chosen once per frame from ``U`` and the mode. For each rotation step
+``m = 0 .. 63``:
+
+1. ``t = (l - floor(m*U/64)) mod U``.
+2. ``sigma_k`` is ``(k*t) mod U`` rounded down to an even number, for
+   ``k = 0 .. C-1``. The step is skipped if any ``sigma_k`` is ``h`` or more,
+   which can happen only in MINI-ROBO above 1,088 used carriers.
+3. At each stage ``j = 0 .. C-1`` every copy is placed at
+   ``q_k = (k*l - sigma_k + w_k) mod U``, where ``w_k`` is ``l`` if
+   ``sigma_k > sigma_j`` and 0 otherwise. Every pair of copies gives the
+   circular distance ``min(d, U - d)`` with ``d = (q_a - q_b) mod U``.
+4. The step's gap is the smallest of these distances over all stages and pairs.
+
+The step with the largest gap is used, the first one on a tie, and
+``s_k = 2 * sigma_k``. Because ``sigma_k`` is even, every copy starts on a whole
+interleaver row (``s_k / 4``), and because ``sigma_k < U``, that row is below
+987.
+
+For every ``U`` from 128 to 1,974 and every mode, the ``C`` copies of each
+coded bit are then on ``C`` different used carriers and at least ``U/(3C)``
+carriers apart (checked bit by bit by ``make test-selftest_tx_robo``). The ideal
+spacing would be ``U/C``. The copies of a bit are also about ``L/2U`` symbols
+apart in time when ``L > 2U``. Because the copier counts used carriers only, a
+copy that wraps across a notch simply continues on the next used carrier.
+
+The search needs no divider. ``floor(m*U/64)`` is a running sum of ``U``
+shifted right by six bits, ``(k*t) mod U`` and ``(k*l) mod U`` are running sums
+with one conditional subtraction a step, and ``h mod U`` takes six shifted
+subtractions. Each step takes about ``2C + 6`` cycles, so the search of a
+MINI-ROBO frame takes about 1,030 cycles.
 
 Streams to the mapper
 ---------------------
@@ -408,7 +437,8 @@ The payload path is a four-stage pipeline with one PB in each stage:
   of the four column banks of the row's table, picks the row's bit and rotates the
   four bits for sub-bank switching. In ROBO modes it saves its state when it passes
   the next copy's start row, and the next copy resumes from that state. The start
-  rows are computed by a small sequential unit at the first PB of each ROBO frame.
+  rows are searched by a small sequential unit at the first PB of each ROBO frame,
+  and the first copy of that PB waits for the search.
 
 Pre-pass and encode take ``N`` cycles each and the output ``T`` rows (``C*T`` in
 ROBO modes), so a long frame approaches two information bits a cycle. The FC and

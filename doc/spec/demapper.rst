@@ -227,11 +227,14 @@ frame's last PB and ``fail`` = 0.
 
 In a ROBO frame each PB is sent ``C`` times. Copy ``k`` starts at output row
 ``s_k / 4``, with ``s_k`` as in the coding chapter, and walks the rows
-cyclically, ``T`` rows in all. The demapper computes ``s_1 .. s_(C-1)`` from
-``U`` (the token's ``used_carriers``) when the frame's token arrives. The row
-generator's state at row ``s_k / 4`` is captured while copy ``k - 1`` passes
-that row, and copy ``k`` starts from the captured state. Copy 0 starts from
-row 0. The rows of copy 0 have ``accumulate`` = 0 and the rows of later copies
+cyclically, ``T`` rows in all. The demapper runs the coding chapter's search for
+``s_1 .. s_(C-1)`` from ``U`` (the token's ``used_carriers``) when the frame's
+token arrives, which takes about 1,030 cycles for MINI-ROBO. Payload symbols of
+the frame wait at the input until the search is done. A frame token that
+arrives during a search restarts it for the new frame. The row generator's
+state at row ``s_k / 4`` is captured while copy ``k - 1`` passes that row, and
+copy ``k`` starts from the captured state. Copy 0 starts from row 0. The rows
+of copy 0 have ``accumulate`` = 0 and the rows of later copies
 ``accumulate`` = 1.
 
 A PB ends with the beat that carries its last row (of its last copy in ROBO),

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <map>
@@ -90,14 +91,52 @@ int robo_copy_count(Robo robo) {
   }
 }
 
+// Copy k starts sigma_k carriers into the block. Rotation step m gives
+// sigma_k = k * t mod U (made even) with t = (l - floor(m U / 64)) mod U, and the
+// step whose closest pair of copies is widest over every wrap stage wins.
 int robo_start_bit(int copy, int copies, int coded_bits, int used_carriers) {
-  int64_t carriers = int64_t(copy) * used_carriers / copies;
-  int64_t offset = 2 * carriers;
-  int64_t period = 2 * int64_t(used_carriers);
-  int64_t e = ((int64_t(copy) * coded_bits - offset) % period + period) % period;
-  int64_t start = e - e % 4;
-  if (start >= coded_bits) start -= coded_bits;
-  return int(start);
+  const int u = used_carriers;
+  const int carriers = coded_bits / 2;
+  const int l = carriers % u;
+  int best_gap = -1;
+  std::vector<int> chosen(static_cast<size_t>(copies), 0);
+  for (int m = 0; m < 64; ++m) {
+    const int t = (l - (m * u) / 64 + u) % u;
+    std::vector<int> sigma(static_cast<size_t>(copies));
+    int r = 0;
+    bool fits = true;
+    for (int k = 0; k < copies; ++k) {
+      sigma[size_t(k)] = r & ~1;
+      fits = fits && sigma[size_t(k)] < carriers;
+      r = (r + t) % u;
+    }
+    if (!fits) continue;
+    int gap = u;
+    for (int stage = 0; stage < copies; ++stage) {
+      std::vector<int> carrier(static_cast<size_t>(copies));
+      int base = 0;
+      for (int k = 0; k < copies; ++k) {
+        int place = base - sigma[size_t(k)] + (sigma[size_t(k)] > sigma[size_t(stage)] ? l : 0);
+        carrier[size_t(k)] = ((place % u) + u) % u;
+        base = (base + l) % u;
+      }
+      for (int a = 0; a < copies; ++a) {
+        for (int b = a + 1; b < copies; ++b) {
+          int d = std::abs(carrier[size_t(a)] - carrier[size_t(b)]);
+          gap = std::min(gap, std::min(d, u - d));
+        }
+      }
+    }
+    if (gap > best_gap) {
+      best_gap = gap;
+      chosen = sigma;
+    }
+  }
+  if (best_gap < 0) {
+    std::fprintf(stderr, "robo_start_bit: no rotation step fits %d carriers\n", u);
+    std::abort();
+  }
+  return 2 * chosen[size_t(copy)];
 }
 
 }  // namespace nks::rx

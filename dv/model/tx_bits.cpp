@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "nks_model.h"
 #include "tx_internal.h"
 
@@ -232,14 +234,52 @@ Bits encode_block(const Bits &host_bits, PbSize size, CodeRate rate) {
 
 // ROBO AND FC COPIERS
 
+// Start bits of the C copies: the best of 64 rotation steps, judged by the
+// closest pair of copies over every wrap stage (coding chapter, "ROBO copier").
+static std::vector<int> robo_starts(int copies, int coded_bits, int used_carriers) {
+  const int64_t u = used_carriers;
+  const int64_t half = coded_bits / 2;  // carriers of one copy
+  const int64_t residue = half % u;
+  std::vector<int64_t> sigma(copies), best_sigma(copies, 0);
+  int64_t best = -1;
+  for (int64_t m = 0; m < 64; ++m) {
+    const int64_t spacing = (m * u) >> 6;
+    const int64_t step = ((residue - spacing) % u + u) % u;
+    bool valid = true;
+    for (int k = 0; k < copies; ++k) {
+      const int64_t r = (k * step) % u;
+      sigma[k] = r - r % 2;
+      valid &= sigma[k] < half;
+    }
+    if (!valid) continue;
+    int64_t closest = u;
+    for (int c = 0; c < copies; ++c) {
+      std::vector<int64_t> place(copies);
+      for (int k = 0; k < copies; ++k) {
+        const int64_t wrapped = sigma[k] > sigma[c] ? residue : 0;
+        place[k] = ((k * residue - sigma[k] + wrapped) % u + u) % u;
+      }
+      for (int a = 1; a < copies; ++a) {
+        for (int b = 0; b < a; ++b) {
+          const int64_t d = ((place[a] - place[b]) % u + u) % u;
+          closest = std::min(closest, std::min(d, u - d));
+        }
+      }
+    }
+    if (closest > best) {
+      best = closest;
+      best_sigma = sigma;
+    }
+  }
+  if (best < 0) model_fail("robo_starts", "no rotation step fits " + std::to_string(used_carriers) + " carriers");
+  std::vector<int> starts(copies);
+  for (int k = 0; k < copies; ++k) starts[k] = int(2 * best_sigma[k]);
+  return starts;
+}
+
 int robo_start(int copy, int copies, int coded_bits, int used_carriers) {
-  const int64_t d = 2 * ((int64_t(copy) * used_carriers) / copies);
-  const int64_t span = 2 * int64_t(used_carriers);
-  int64_t e = (int64_t(copy) * coded_bits - d) % span;
-  if (e < 0) e += span;
-  int64_t s = e - e % 4;
-  if (s >= coded_bits) s -= coded_bits;
-  return int(s);
+  if (copy < 0 || copy >= copies) model_fail("robo_start", "copy out of range");
+  return robo_starts(copies, coded_bits, used_carriers)[size_t(copy)];
 }
 
 Bits robo_copy(const Bits &interleaved, Robo robo, int used_carriers) {
@@ -248,9 +288,9 @@ Bits robo_copy(const Bits &interleaved, Robo robo, int used_carriers) {
   const int length = int(interleaved.size());
   Bits out;
   out.reserve(size_t(copies) * length);
+  const std::vector<int> starts = robo_starts(copies, length, used_carriers);
   for (int k = 0; k < copies; ++k) {
-    const int start = robo_start(k, copies, length, used_carriers);
-    for (int x = 0; x < length; ++x) out.push_back(interleaved[(start + x) % length]);
+    for (int x = 0; x < length; ++x) out.push_back(interleaved[(starts[size_t(k)] + x) % length]);
   }
   return out;
 }

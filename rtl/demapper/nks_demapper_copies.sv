@@ -1,4 +1,4 @@
-// Start rows of the ROBO copies of a frame, worked out once when its frame information arrives.
+// Start rows of the ROBO copies of a frame, searched when its frame information arrives.
 module nks_demapper_copies (
     input logic clk,
     input logic rst_n,
@@ -13,134 +13,318 @@ module nks_demapper_copies (
 
   import nks_demapper_pkg::*;
 
-  localparam int unsigned VALUE_W = 16;  // k L, at most 4 x 8,320
-  localparam int unsigned CARR_W = 13;  // k U, at most 4 x 1,974
-  localparam int unsigned FIFTH_W = 14;
-  localparam logic [FIFTH_W-1:0] FIFTH = 14'd13108;  // floor(x * 13108 / 2^16) = floor(x / 5) below 16,384
-  localparam int unsigned REDUCE_STEPS = 8;
+  localparam int unsigned COPIES_MAX = 5;
+  localparam int unsigned CARR_W = nks_pkg::USED_CARRIERS_W;
+  localparam int unsigned HALF_W = 13;  // carriers of one copy, 1088 or 4160
+  localparam int unsigned SPACING_W = CARR_W + 6;  // m U for m up to 63
+  localparam int unsigned STEPS = 64;
+  localparam int unsigned STEP_W = 6;
+  localparam int unsigned SHIFT_W = 3;
+  localparam int unsigned REDUCE_SHIFTS = 5;  // 4160 / 128 is below 2^6
+  localparam int unsigned PAIRS = COPIES_MAX * (COPIES_MAX - 1) / 2;
+  localparam int unsigned PIPE = 4;  // places, distances, gaps, half minima
 
-  typedef enum logic [1:0] {
-    IDLE,
-    PREPARE,
-    REDUCE,
-    STORE
-  } state_e;
+  typedef logic [CARR_W-1:0] carrier_t;
+
+  // ---------------------------------------------------------------------------
+  // MODULAR HELPERS
+  // ---------------------------------------------------------------------------
+  function automatic carrier_t add_mod(carrier_t a, carrier_t b, carrier_t modulus);
+    logic [CARR_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum >= {1'b0, modulus}) ? CARR_W'(sum - {1'b0, modulus}) : sum[CARR_W-1:0];
+  endfunction
+
+  function automatic carrier_t sub_mod(carrier_t a, carrier_t b, carrier_t modulus);
+    return (a >= b) ? carrier_t'(a - b) : carrier_t'(a + modulus - b);
+  endfunction
+
+  function automatic carrier_t min2(carrier_t a, carrier_t b);
+    return (b < a) ? b : a;
+  endfunction
+
+  function automatic carrier_t min5(carrier_t a, carrier_t b, carrier_t c, carrier_t d,
+                                    carrier_t e);
+    return min2(min2(a, b), min2(c, min2(d, e)));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // FRAME CONSTANTS
   // ---------------------------------------------------------------------------
-  state_e                            state;
-  logic   [                     2:0] copies;
-  logic   [                     2:0] copy;
-  logic   [             VALUE_W-1:0] block_bits;  // L
-  logic   [             VALUE_W-1:0] ring_bits;  // 2U
-  logic   [             VALUE_W-1:0] copy_bits;  // k L
-  logic   [              CARR_W-1:0] copy_carriers;  // k U
-  logic   [             VALUE_W-1:0] residue;
-  logic   [                     2:0] reduce_step;
+  typedef enum logic [2:0] {
+    IDLE,
+    REDUCE,  // l = (L/2) mod U by shifted subtraction
+    STEP,    // rotation step t of candidate m
+    SIGMA,   // sigma_k and the unwrapped place of copy k
+    CUTS,    // one wrap stage a cycle into the gap pipeline
+    JUDGE    // keep the candidate with the widest closest pair
+  } state_e;
+
+  state_e                              state;
+  logic     [                     2:0] copies;
+  carrier_t                            modulus;  // U
+  logic     [              HALF_W-1:0] half_block;  // L/2
+  logic     [              HALF_W-1:0] remainder;
+  logic     [             SHIFT_W-1:0] shift;
+  carrier_t                            residue;  // l
+  logic     [HALF_W+REDUCE_SHIFTS-1:0] shifted_modulus;
+
+  assign shifted_modulus = (HALF_W + REDUCE_SHIFTS)'(modulus) << shift;
 
   // ---------------------------------------------------------------------------
-  // OFFSET OF COPY k
+  // CANDIDATE
   // ---------------------------------------------------------------------------
-  logic   [      CARR_W+FIFTH_W-1:0] fifth_product;
-  logic   [              CARR_W-1:0] carrier_offset;  // floor(k U / C)
-  logic   [VALUE_W+REDUCE_STEPS-1:0] ring_shifted;
-  logic   [             VALUE_W-1:0] rounded;
+  logic     [    STEP_W-1:0] candidate;  // m
+  logic     [ SPACING_W-1:0] spacing_sum;  // m U
+  carrier_t                  step;  // t
+  carrier_t                  multiple;  // k t mod U
+  carrier_t                  copy_residue;  // k l mod U
+  logic     [           2:0] copy;
+  carrier_t [COPIES_MAX-1:0] sigma;
+  carrier_t [COPIES_MAX-1:0] place;  // (k l - sigma_k) mod U
+  logic                      fits;  // every sigma_k below L/2
+  carrier_t                  closest;
+  carrier_t                  best;
+  logic                      have_best;
+  carrier_t [COPIES_MAX-1:0] best_sigma;
+  carrier_t                  spacing;
+  carrier_t                  even_multiple;
 
-  assign fifth_product = copy_carriers * FIFTH;
-  assign ring_shifted  = (VALUE_W + REDUCE_STEPS)'(ring_bits) << reduce_step;
-  assign rounded       = {residue[VALUE_W-1:2], 2'b00};
+  assign spacing       = carrier_t'(spacing_sum >> 6);
+  assign even_multiple = {multiple[CARR_W-1:1], 1'b0};
+
+  // ---------------------------------------------------------------------------
+  // GAP PIPELINE
+  // ---------------------------------------------------------------------------
+  logic     [           2:0] cut;
+  carrier_t                  cut_sigma;
+  logic                      cut_issue;
+  logic     [      PIPE-1:0] pipe_valid;
+  carrier_t [COPIES_MAX-1:0] stage_place;
+  carrier_t [     PAIRS-1:0] pair_distance;
+  logic     [     PAIRS-1:0] pair_used;
+  logic     [     PAIRS-1:0] pair_live;
+  carrier_t [     PAIRS-1:0] pair_gap;  // the modulus for unused pairs
+  carrier_t [           1:0] half_gap;
+  carrier_t                  stage_gap;
 
   always_comb begin
-    unique case (copies)
-      3'd5:    carrier_offset = CARR_W'(fifth_product >> 16);
-      3'd4:    carrier_offset = copy_carriers >> 2;
-      default: carrier_offset = copy_carriers >> 1;
-    endcase
+    cut_sigma = '0;
+    for (int k = 0; k < COPIES_MAX; k++) begin
+      if (cut == 3'(k)) begin
+        cut_sigma = sigma[k];
+      end
+    end
   end
+
+  assign cut_issue = state == CUTS;
+
+  // Pairs (a, b) with a < b, counted in a fixed order.
+  always_comb begin
+    int unsigned index;
+    index = 0;
+    for (int b = 1; b < COPIES_MAX; b++) begin
+      for (int a = 0; a < b; a++) begin
+        pair_used[index] = 3'(b) < copies;
+        index++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    int unsigned index;
+    if (cut_issue) begin
+      for (int k = 0; k < COPIES_MAX; k++) begin
+        stage_place[k] <= (sigma[k] > cut_sigma) ? add_mod(place[k], residue, modulus) : place[k];
+      end
+    end
+    if (pipe_valid[0]) begin
+      index = 0;
+      for (int b = 1; b < COPIES_MAX; b++) begin
+        for (int a = 0; a < b; a++) begin
+          pair_distance[index] <= sub_mod(stage_place[b], stage_place[a], modulus);
+          index++;
+        end
+      end
+      pair_live <= pair_used;
+    end
+    if (pipe_valid[1]) begin
+      for (int p = 0; p < PAIRS; p++) begin
+        if (!pair_live[p]) begin
+          pair_gap[p] <= modulus;
+        end else if (pair_distance[p] > modulus - pair_distance[p]) begin
+          pair_gap[p] <= modulus - pair_distance[p];
+        end else begin
+          pair_gap[p] <= pair_distance[p];
+        end
+      end
+    end
+    if (pipe_valid[2]) begin
+      half_gap[0] <= min5(pair_gap[0], pair_gap[1], pair_gap[2], pair_gap[3], pair_gap[4]);
+      half_gap[1] <= min5(pair_gap[5], pair_gap[6], pair_gap[7], pair_gap[8], pair_gap[9]);
+    end
+  end
+
+  assign stage_gap = min2(half_gap[0], half_gap[1]);
 
   // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
+  // A new frame's information restarts the search, because it replaces the
+  // frame that the rows were being searched for.
+  logic judge_wins;
+
+  assign judge_wins = fits && (!have_best || closest > best);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state         <= IDLE;
-      ready         <= 1'b1;
-      copies        <= '0;
-      copy          <= '0;
-      block_bits    <= '0;
-      ring_bits     <= '0;
-      copy_bits     <= '0;
-      copy_carriers <= '0;
-      residue       <= '0;
-      reduce_step   <= '0;
-      start_row     <= '0;
+      state        <= IDLE;
+      ready        <= 1'b1;
+      copies       <= '0;
+      modulus      <= '0;
+      half_block   <= '0;
+      remainder    <= '0;
+      shift        <= '0;
+      residue      <= '0;
+      candidate    <= '0;
+      spacing_sum  <= '0;
+      step         <= '0;
+      multiple     <= '0;
+      copy_residue <= '0;
+      copy         <= '0;
+      sigma        <= '0;
+      place        <= '0;
+      fits         <= 1'b0;
+      cut          <= '0;
+      pipe_valid   <= '0;
+      closest      <= '0;
+      best         <= '0;
+      have_best    <= 1'b0;
+      best_sigma   <= '0;
+      start_row    <= '0;
     end else begin
-      unique case (state)
-        IDLE: begin
-          if (start && robo != nks_pkg::ROBO_OFF) begin
-            state         <= PREPARE;
-            ready         <= 1'b0;
-            copies        <= 3'(nks_pkg::robo_copies(robo));
-            copy          <= 3'd1;
-            block_bits    <= (robo == nks_pkg::ROBO_MINI) ? 16'd2176 : 16'd8320;
-            ring_bits     <= VALUE_W'({used_carriers, 1'b0});
-            copy_bits     <= (robo == nks_pkg::ROBO_MINI) ? 16'd2176 : 16'd8320;
-            copy_carriers <= CARR_W'(used_carriers);
-            start_row     <= '0;
-          end
-        end
+      pipe_valid <= {pipe_valid[PIPE-2:0], cut_issue};
+      if (pipe_valid[PIPE-1] && stage_gap < closest) begin
+        closest <= stage_gap;
+      end
 
-        PREPARE: begin
-          residue     <= copy_bits - VALUE_W'({carrier_offset, 1'b0});
-          reduce_step <= 3'(REDUCE_STEPS - 1);
-          state       <= REDUCE;
-        end
+      if (start && robo == nks_pkg::ROBO_OFF) begin
+        state <= IDLE;
+        ready <= 1'b1;
+      end else if (start) begin
+        state       <= REDUCE;
+        ready       <= 1'b0;
+        copies      <= 3'(nks_pkg::robo_copies(robo));
+        modulus     <= used_carriers;
+        half_block  <= (robo == nks_pkg::ROBO_MINI) ? HALF_W'(1088) : HALF_W'(4160);
+        remainder   <= (robo == nks_pkg::ROBO_MINI) ? HALF_W'(1088) : HALF_W'(4160);
+        shift       <= SHIFT_W'(REDUCE_SHIFTS);
+        candidate   <= '0;
+        spacing_sum <= '0;
+        have_best   <= 1'b0;
+        best        <= '0;
+        best_sigma  <= '0;
+        sigma       <= '0;
+        pipe_valid  <= '0;
+      end else begin
+        unique case (state)
+          IDLE: begin
+          end
 
-        REDUCE: begin
-          if ((VALUE_W + REDUCE_STEPS)'(residue) >= ring_shifted) begin
-            residue <= residue - VALUE_W'(ring_shifted);
+          REDUCE: begin
+            if ((HALF_W + REDUCE_SHIFTS)'(remainder) >= shifted_modulus) begin
+              remainder <= remainder - HALF_W'(shifted_modulus);
+            end
+            if (shift == '0) begin
+              state <= STEP;
+            end else begin
+              shift <= shift - 1'b1;
+            end
           end
-          if (reduce_step == '0) begin
-            state <= STORE;
-          end else begin
-            reduce_step <= reduce_step - 1'b1;
-          end
-        end
 
-        STORE: begin
-          if (rounded >= block_bits) begin
-            start_row[copy-1'b1] <= OUT_ROWS_W'((rounded - block_bits) >> 2);
-          end else begin
-            start_row[copy-1'b1] <= OUT_ROWS_W'(rounded >> 2);
+          STEP: begin
+            residue      <= carrier_t'(remainder);
+            step         <= sub_mod(carrier_t'(remainder), spacing, modulus);
+            multiple     <= '0;
+            copy_residue <= '0;
+            copy         <= '0;
+            fits         <= 1'b1;
+            state        <= SIGMA;
           end
-          if (copy + 1'b1 == copies) begin
-            state <= IDLE;
-            ready <= 1'b1;
-          end else begin
-            copy          <= copy + 1'b1;
-            copy_bits     <= copy_bits + block_bits;
-            copy_carriers <= copy_carriers + CARR_W'(used_carriers);
-            state         <= PREPARE;
-          end
-        end
 
-        default: state <= IDLE;
-      endcase
+          SIGMA: begin
+            sigma[copy]  <= even_multiple;
+            place[copy]  <= sub_mod(copy_residue, even_multiple, modulus);
+            fits         <= fits && HALF_W'(even_multiple) < half_block;
+            multiple     <= add_mod(multiple, step, modulus);
+            copy_residue <= add_mod(copy_residue, residue, modulus);
+            if (copy == copies - 1'b1) begin
+              cut     <= '0;
+              closest <= modulus;
+              state   <= CUTS;
+            end else begin
+              copy <= copy + 1'b1;
+            end
+          end
+
+          CUTS: begin
+            if (cut == copies - 1'b1) begin
+              state <= JUDGE;
+            end else begin
+              cut <= cut + 1'b1;
+            end
+          end
+
+          default: begin
+            if (pipe_valid == '0) begin
+              if (judge_wins) begin
+                best       <= closest;
+                have_best  <= 1'b1;
+                best_sigma <= sigma;
+              end
+              candidate   <= candidate + 1'b1;
+              spacing_sum <= spacing_sum + SPACING_W'(modulus);
+              if (candidate == STEP_W'(STEPS - 1)) begin
+                state <= IDLE;
+                ready <= 1'b1;
+                for (int k = 1; k < COPIES_MAX; k++) begin
+                  start_row[k-1] <= OUT_ROWS_W'(judge_wins ? sigma[k][CARR_W-1:1] : best_sigma[k][CARR_W-1:1]);
+                end
+              end else begin
+                state <= STEP;
+              end
+            end
+          end
+        endcase
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  a_start_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> ready);
+  if (PAIRS != 10) begin : g_pairs_check
+    $error("the gap minimum is written for five copies");
+  end
 
   a_enough_carriers :
   assert property (@(posedge clk) disable iff (!rst_n)
       start && robo != nks_pkg::ROBO_OFF |-> used_carriers >= 11'(nks_pkg::MIN_USED_CARRIERS));
 
   a_reduced :
-  assert property (@(posedge clk) disable iff (!rst_n) state == STORE |-> residue < ring_bits);
+  assert property (@(posedge clk) disable iff (!rst_n) state == STEP |-> remainder < HALF_W'(modulus));
+
+  a_some_step_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == JUDGE && pipe_valid == '0 && candidate == STEP_W'(STEPS - 1) |-> have_best || fits);
+
+  a_ready_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ready |-> state == IDLE);
+
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  c_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) start && !ready);
 
 endmodule

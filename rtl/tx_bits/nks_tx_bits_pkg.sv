@@ -21,7 +21,6 @@ package nks_tx_bits_pkg;
   localparam int MAX_COPIES = 5;
   localparam int COPY_W = 3;
   localparam int CARRIER_BITS_W = USED_CARRIERS_W + 1;  // 2U
-  localparam int STREAM_BITS_W = 14;  // bits of one copy, up to 8320
 
   localparam logic [31:0] CRC32_POLY = 32'h04C1_1DB7;
   localparam logic [23:0] CRC24_POLY = 24'h80_0063;

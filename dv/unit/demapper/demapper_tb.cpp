@@ -96,7 +96,7 @@ class DemapperTest {
           robo = Robo(bench_.uniform(1, 3));
         }
         // ROBO runs alternate few and many carriers; MINI-ROBO above 1,088
-        // used carriers wraps its copy starts past the block.
+        // used carriers skips the rotation steps that do not fit the block.
         int used = mode == "robo" && (n / 3) % 2 == 1 ? int(bench_.uniform(1089, 1974))
                                                        : int(bench_.uniform(128, 420));
         Frame frame = make_frame(next_id(), used, robo, int(bench_.uniform(1, 3)), -1);

@@ -433,11 +433,12 @@ void test_frames(Bench &bench, Harness &harness, bool length_errors) {
   for (int robo = 1; robo <= 3; ++robo) {
     harness.queue_frame(data_frame(bench, id++, kPb136, 0, robo, robo == 1 ? 2 : 1));
   }
-  // Start rows that stress the copier: MINI-ROBO on 1,974 carriers takes
-  // step 4 of the start-bit rule, on 133 carriers copy 2 starts on the last
-  // row of copy 1, and on 151 copies 0 and 1 start together. ROBO on 129 and
-  // HS-ROBO on 128 carriers start every copy on row 0.
-  const int corner_robo[][2] = {{1, 1974}, {1, 133}, {1, 151}, {1, 128}, {2, 129}, {2, 179}, {3, 128}};
+  // Start rows that stress the copier: MINI-ROBO on 128 carriers starts copy 3
+  // below copy 2, on 917 every copy starts on row 0, on 1,041 copy 1 starts 26
+  // rows before the block ends, and above 1,088 some rotation steps do not fit.
+  // ROBO on 1,944 and HS-ROBO on 1,788 carriers give the latest start rows.
+  const int corner_robo[][2] = {{1, 128},  {1, 917}, {1, 1041}, {1, 1089}, {1, 1974},
+                                {2, 1944}, {2, 129}, {3, 1788}, {3, 128}};
   for (const auto &corner : corner_robo) {
     Frame frame = data_frame(bench, id++, kPb136, 0, corner[0], 1);
     frame.used_carriers = corner[1];
