@@ -103,7 +103,8 @@ class DemapperTest {
         run_frame(frame);
       }
     }
-    bench_.pass("rows=" + std::to_string(rows_checked_) + " frames=" + std::to_string(frames_done_));
+    bench_.pass("rows=" + std::to_string(rows_checked_) + " frames=" + std::to_string(frames_done_) +
+                " restarts=" + std::to_string(restarts_));
   }
 
  private:
@@ -117,6 +118,7 @@ class DemapperTest {
   std::deque<int> expected_done_;
   uint64_t rows_checked_ = 0;
   int frames_done_ = 0;
+  int restarts_ = 0;  // ROBO tokens sent during another frame's search
 
   int next_id() { return (frame_counter_++ * 37 + 5) & 255; }
 
@@ -379,6 +381,23 @@ class DemapperTest {
     }
     int delay = int(bench_.uniform(0, 40));
     for (int c = 0; c < delay; ++c) step(ready_probability_, valid_probability_);
+
+    // In ROBO runs a token of another ROBO frame, whose payload never comes,
+    // often arrives first, so the real token lands in the middle of its search.
+    if (mode_ == "robo" && frame.format.robo != Robo::off && bench_.chance(0.5)) {
+      Frame other = frame;
+      other.frame_id = (frame.frame_id + 128) & 255;
+      other.format.robo = Robo(1 + int(frame.format.robo) % 3);
+      other.used = int(bench_.uniform(128, 1974));
+      other.fc_fail = false;
+      other.refused = false;
+      drive_frame_info(other, true);
+      step(ready_probability_, valid_probability_);
+      drive_frame_info(other, false);
+      int wait = int(bench_.uniform(1, 900));
+      for (int c = 0; c < wait; ++c) step(ready_probability_, valid_probability_);
+      ++restarts_;
+    }
     drive_frame_info(frame, true);
     step(ready_probability_, valid_probability_);
     drive_frame_info(frame, false);
