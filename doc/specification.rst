@@ -30,4 +30,5 @@ model and the RTL disagree, the chapter decides which one is fixed.
    design_review
    verification
    formal
+   physical
    known_issues

@@ -1,0 +1,332 @@
+Physical design
+===============
+
+We take the design through layout on ASAP7 with the stock OpenROAD flow,
+block by block. Every block uses one flow configuration (``syn/config.mk``)
+and one set of constraints (``syn/constraints.sdc``), and the same
+constraints drive synthesis. ``tools/README.rst`` names the tool that runs
+each step.
+
+Flow
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Make target
+     - Steps
+     - Output
+   * - ``make synth TOP=X``
+     - Synthesis at the slow corner, with the memory macros as library cells
+     - ``build/synth/X/X.v``
+   * - ``make pnr TOP=X``
+     - Synthesis, then floorplan, macro placement, tap cells, power grid,
+       placement, clock tree, global and detailed route, fill, extraction,
+       timing at both corners and the GDS merge
+     - ``build/pnr/X/results/asap7/X/base/6_final.*``
+   * - ``make equiv TOP=X``
+     - Synthesis, then the equivalence check of the synthesized netlist
+       against the RTL
+     - ``build/synth/X/eq/``
+
+A layout has passed when the three reports below are clean.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Report in ``build/pnr/X/reports/asap7/X/base/``
+     - Content
+   * - ``5_route_drc.rpt``
+     - Violations left by the detailed router (empty when there are none)
+   * - ``6_corners.rpt``
+     - Nets without wires, the worst slack of every path group at each
+       corner for setup (``max``) and hold (``min``), and the ports that
+       lack an input or output delay
+   * - ``6_finish.rpt``
+     - The flow's own summary: critical paths, slew, capacitance and
+       fanout checks, power
+
+The flow runs three scripts of ours at fixed points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Script
+     - After
+     - Purpose
+   * - ``syn/regfile_pin_access.tcl``
+     - macro placement
+     - Blocks M5 over the pin edge of each register-file macro
+   * - ``syn/after_clock_tree.tcl``
+     - clock tree
+     - Takes back the false path on ``rst_n``, so that the release of the
+       reset is timed as recovery and removal, and repairs hold a second
+       time with a cap of 60 % new buffers in place of the flow's 20 %
+   * - ``syn/corner_report.tcl``
+     - final report
+     - Writes ``6_corners.rpt``
+
+Floorplan
+---------
+
+Each block gets a square core sized from its cell area, with the platform's
+power grid: M1 and M2 rails on the rows, M5 and M6 stripes, and the macros
+tied in on M5 and M6. Signals route on M2 to M7, the clock on M4 and above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Setting
+     - Value
+   * - Core utilization, aspect ratio
+     - 40 %, 1
+   * - Core margin
+     - 2 um
+   * - Placement density
+     - 0.60
+   * - Macro halo (cells keep out)
+     - 2 um on each side
+   * - Rows cut back around macros
+     - 2 um (platform default)
+   * - Port pins
+     - M4 on the left and right edges, M5 on the top and bottom
+   * - Hold repair margin
+     - 10 ps
+
+Register-file macros
+~~~~~~~~~~~~~~~~~~~~
+
+The ``fakeregfile`` macros have all signal pins on one edge, on M4, as
+0.024 um squares at a pitch of 0.144 um. Their M4 supply straps (0.096 um
+wide) start 0.024 um behind the pins, and the M4 obstruction of the abstract
+starts only 0.1 um in, so the strap ends lie exposed. The ``fakeram7`` macros
+cover the whole macro, pins included, with their M4 obstruction and do not
+show the problem.
+
+Left alone, the router reached these pins from M6 through a via stack that
+lands on the pin, and padded the M4 landing to the minimum area towards the
+inside of the macro, over the strap ends. The earlier runs left 1,185 to
+1,792 violations, all but a few on M4 at the pin edges (shorts, spacing,
+end-of-line and corner spacing against ``VDD`` and ``VSS``). A wider halo did
+not help, because the fault lies inside the macro outline.
+
+``syn/regfile_pin_access.tcl`` finds the pin edge of each placed
+register-file macro from its signal pins, whatever the orientation, and
+places an M5 routing obstruction over the outer 0.1 um of the macro along
+that edge. No via can then land on a pin, and the router enters every pin
+along its M4 track from outside the macro, which is how it treats the
+``fakeram7`` macros. The first run with this setting routed with no
+violations.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Constraint
+     - Value
+   * - Clock ``core_clk`` on ``clk``
+     - 2,500 ps (400 MHz)
+   * - Clock uncertainty, setup / hold
+     - 100 ps / 30 ps
+   * - Input and output delay, maximum
+     - 750 ps (0.3 of the period)
+   * - Input and output delay, minimum
+     - 20 ps
+   * - Output load
+     - 2 fF
+   * - Input driver
+     - ``BUFx2_ASAP7_75t_R``
+   * - Slow corner (``WC``)
+     - SS libraries, 0.63 V, 100 C
+   * - Fast corner (``BC``)
+     - FF libraries, 0.77 V, 25 C
+
+Every input, ``rst_n`` included, and every output has both a minimum and a
+maximum delay. Setup and hold are both checked at both corners.
+
+The hold uncertainty is lower than the setup figure because period jitter
+does not act on a check made at a single clock edge. The 30 ps are a margin
+for on-chip variation on top of the skew that the propagated clock already
+shows.
+
+A port delay counts from a register in the neighbouring block, which sits
+behind a clock tree like ours. In layout the port delays therefore refer to a
+virtual copy of the clock, ``core_clk_ports``, which the router keeps aligned
+with the arrival of the clock at the block's own registers. With the port
+delays on the ideal clock instead, every input looks about 140 ps early after
+the clock tree. In two otherwise equal runs of ``nks_cae``, hold repair added
+6,246 buffers with the port delays on the ideal clock and 3,092 with the
+aligned copy. Synthesis has ideal clocks and keeps the port delays on
+``core_clk``, so its estimates are unchanged.
+
+The reset is asserted asynchronously and released by the synchronizer at the
+top. Until the clock tree its net reaches every flop without buffers, so the
+constraints keep it out of timing. After the clock tree
+``syn/after_clock_tree.tcl`` takes that exception back, and from then on the
+release is repaired and reported as recovery and removal (the
+``asynchronous`` path group).
+
+Results
+-------
+
+Each figure below comes from the reports of ``make pnr TOP=X`` run on the
+commit that adds this chapter. Slack is the worst over the path groups
+(register to register, ports, and reset recovery and removal). Cells after
+layout exclude fill and tap cells, and the area is that of the cells and
+macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 16 9 9 9 9 6 12
+
+   * - Unit
+     - Cells, synthesis / layout
+     - Area, die
+     - Setup, slow (ps)
+     - Hold, slow (ps)
+     - Setup, fast (ps)
+     - Hold, fast (ps)
+     - DRC
+     - Make target
+   * - ``nks_cae``
+     - 13,430 / 19,696
+     - 2,503 um², 74.1 um square
+     - 55.9
+     - 17.1
+     - 443.0
+     - 10.3
+     - 0
+     - ``make pnr TOP=nks_cae``
+   * - ``nks_common_sample``
+     - 12,512 / 22,863 (13 macros)
+     - 15,869 um² (12,970 in macros), 196.6 um square
+     - 466.2
+     - 19.4
+     - 952.6
+     - 7.3
+     - 0
+     - ``make pnr TOP=nks_common_sample``
+   * - ``nks_mapper``
+     - 4,054 / 4,911
+     - 650 um², 41.9 um square
+     - 668.6
+     - 15.8
+     - 819.5
+     - 9.5
+     - 0
+     - ``make pnr TOP=nks_mapper``
+   * - ``nks_shaper``
+     - 6,482 / 7,273 (4 macros)
+     - 14,549 um² (13,548 in macros), 193.1 um square
+     - 393.3
+     - 23.4
+     - 1,221.1
+     - 9.2
+     - 0
+     - ``make pnr TOP=nks_shaper``
+   * - ``nks_rx_back``
+     - 9,912 / 13,594 (5 macros)
+     - 3,254 um² (1,404 in macros), 89.2 um square
+     - 916.9
+     - 16.4
+     - 1,261.8
+     - 10.0
+     - 0
+     - ``make pnr TOP=nks_rx_back``
+   * - ``nks_rx_sync``
+     - 22,711 / 25,982 (6 macros)
+     - 18,144 um² (14,250 in macros), 214.3 um square
+     - 194.4
+     - 19.2
+     - 676.1
+     - 8.9
+     - 0
+     - ``make pnr TOP=nks_rx_sync``
+   * - ``nks_demapper``
+     - 27,427 / 30,004
+     - 4,167 um², 102.7 um square
+     - 85.0
+     - 24.0
+     - 582.3
+     - 9.6
+     - 0
+     - ``make pnr TOP=nks_demapper``
+   * - ``nks_host``
+     - 34,516 / 51,449 (17 macros)
+     - 12,904 um² (5,969 in macros), 173.0 um square
+     - 183.0
+     - 22.8
+     - 490.0
+     - 10.1
+     - 0
+     - ``make pnr TOP=nks_host``
+
+Every net of these blocks is routed, and every port has a minimum and a
+maximum delay (``6_corners.rpt``).
+
+Most of the growth from synthesis to layout is hold buffers, from 432 in
+``nks_mapper`` to 3,575 in ``nks_cae``, 8,044 in ``nks_common_sample`` and
+11,334 in ``nks_host``. The platform's RAM and register-file macros ask 50 ps
+of hold on every input pin, and the 30 ps hold uncertainty sets most of the
+rest. The virtual port
+clock also has a single latency across both corners, so at each corner the
+ports are checked partly against the tree of the other corner and read worse
+than they are.
+
+Setup slack after layout is well above the synthesis estimate for some units
+(``nks_rx_back`` shows 917 ps where synthesis estimated 9 ps). We have not
+looked into the difference, and the synthesis estimate stays the figure for
+units without a layout.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv TOP=X`` proves the synthesized netlist equal to the RTL, and it
+did for ``nks_cae``, ``nks_mapper``, ``nks_shaper``, ``nks_rx_back``,
+``nks_rx_sync``, ``nks_demapper`` and ``nks_host``. For the same seven units
+the routed netlist (``6_final.v``) was proved equal to the same RTL reference
+by running the job of ``make equiv`` on it in place of the synthesized
+netlist, and each check ended equivalent. No make target runs the check on
+routed netlists yet. The routed netlist of ``nks_common_sample`` was not
+checked, because the check of its synthesized netlist is already
+inconclusive (see the known issues).
+
+Not taken through layout
+------------------------
+
+The units below have no layout yet. Their timing rests on the synthesis
+estimate at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Unit
+     - Cells in synthesis
+     - Reason
+   * - ``nks_top``
+     - 970,373
+     - Past 40,000 cells, and no reduced-size build of the whole block
+       exists yet
+   * - ``nks_turbo_dec``
+     - 109,795
+     - Past 40,000 cells, no reduced-size build yet
+   * - ``nks_tx_bits``
+     - 91,306
+     - Past 40,000 cells, no reduced-size build yet
+   * - ``nks_chest``
+     - 53,841
+     - Past 40,000 cells, no reduced-size build yet
+   * - ``nks_fft``
+     - 51,146
+     - Past 40,000 cells, no reduced-size build yet
+   * - ``nks_tonemap``
+     - 7,810
+     - Not run yet
