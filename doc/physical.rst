@@ -30,7 +30,8 @@ Flow
        against the RTL
      - ``build/synth/X/eq/``
 
-A layout has passed when the three reports below are clean.
+A layout passes when ``5_route_drc.rpt`` is empty and ``6_corners.rpt``
+shows no net without wires, no negative slack and no port without a delay.
 
 .. list-table::
    :header-rows: 1
@@ -176,8 +177,8 @@ release is repaired and reported as recovery and removal (the
 Results
 -------
 
-Each figure below comes from the reports of ``make pnr TOP=X`` run on the
-commit that adds this chapter. Slack is the worst over the path groups
+Each figure below comes from the reports of ``make pnr TOP=X``, run with the
+settings and constraints of this chapter. Slack is the worst over the path groups
 (register to register, ports, and reset recovery and removal). Cells after
 layout exclude fill and tap cells, and the area is that of the cells and
 macros.
@@ -274,8 +275,8 @@ maximum delay (``6_corners.rpt``).
 Most of the growth from synthesis to layout is hold buffers, from 432 in
 ``nks_mapper`` to 3,575 in ``nks_cae``, 8,044 in ``nks_common_sample`` and
 11,334 in ``nks_host``. The platform's RAM and register-file macros ask 50 ps
-of hold on every input pin, and the 30 ps hold uncertainty sets most of the
-rest. The virtual port
+of hold on every input pin, and every path between registers must cover the
+30 ps hold uncertainty. The virtual port
 clock also has a single latency across both corners, so at each corner the
 ports are checked partly against the tree of the other corner and read worse
 than they are.
