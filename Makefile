@@ -171,6 +171,7 @@ test-$(1): build/test/$($(1)_BUILD)/obj/$($(1)_BUILD)
 
 coverage-$(1): build/coverage/$($(1)_BUILD)/obj/$($(1)_BUILD)
 	@rm -f build/coverage/$(1)/*.dat*
+	@mkdir -p build/test/$(1)
 	@COVERAGE_DIR=build/coverage/$(1) scripts/run_test.sh $(1) $$< $$($(1)_RUNS)
 endef
 
@@ -186,7 +187,9 @@ test_binary = $(if $($(1)_BUILD),build/test/$($(1)_BUILD)/obj/$($(1)_BUILD),$(MO
 run-%: $$(call test_binary,$$(basename $$*))
 	@scripts/run_test.sh --run $(subst .,,$(suffix $*)) $(basename $*) $< $($(basename $*)_RUNS)
 
+# Harnesses may write files of their own under build/test/NAME.
 coverage-run-%: build/coverage/$$($$(basename $$*)_BUILD)/obj/$$($$(basename $$*)_BUILD)
+	@mkdir -p build/test/$(basename $*)
 	@COVERAGE_DIR=build/coverage/$(basename $*) \
 	  scripts/run_test.sh --run $(subst .,,$(suffix $*)) $(basename $*) $< $($(basename $*)_RUNS)
 
@@ -234,7 +237,7 @@ coverage:
 	  [ -n "$$runs" ] || { echo "no tests"; exit 1; }; \
 	  $(RUN_ALL) $$runs 2>&1 | tee build/coverage/results.log; \
 	  echo "$$runs" | wc -w > build/coverage/runs.count
-	@python3 scripts/coverage.py $$(ls $(foreach t,$(COVERAGE_TESTS),build/coverage/$(t)/*.dat) 2> /dev/null)
+	@python3 scripts/coverage.py $$(ls $(foreach t,$(COVERAGE_TESTS),build/coverage/$(t)/*.dat*) 2> /dev/null)
 	@scripts/run_test.sh --summary build/coverage/results.log $$(cat build/coverage/runs.count)
 
 # -----------------------------------------------------------------------------

@@ -2,6 +2,9 @@
 """Line and branch coverage of the RTL per file, from Verilator coverage data files.
 
   coverage.py [--min PERCENT] FILE.dat...
+
+A file named *.dat.failed comes from a failed run. Its points are counted as
+points of the design, but none of its hits.
 """
 
 import argparse
@@ -62,6 +65,7 @@ def main():
     hits = collections.defaultdict(int)  # (file, kind, line, column, comment) -> count
     user = collections.defaultdict(int)  # (file, line, comment) -> count
     for path in arguments.data:
+        failed = path.endswith(".failed")
         with open(path, errors="replace") as handle:
             for line in handle:
                 match = POINT.match(line.rstrip("\n"))
@@ -72,12 +76,12 @@ def main():
                 name = source_name(point.get("f", ""))
                 if not name.startswith("rtl/") or any(name.startswith(prefix) for prefix, _ in EXCLUDED):
                     continue
+                count = 0 if failed else int(match.group(2))
                 if kind == "user":
-                    user[(name, point.get("l"), point.get("o"))] += int(match.group(2))
+                    user[(name, point.get("l"), point.get("o"))] += count
                 if kind not in ("line", "branch"):
                     continue
-                where = (name, kind, point.get("l"), point.get("n"), point.get("o"))
-                hits[where] += int(match.group(2))
+                hits[(name, kind, point.get("l"), point.get("n"), point.get("o"))] += count
 
     totals = collections.defaultdict(lambda: [0, 0])
     for (name, kind, *_), count in hits.items():
