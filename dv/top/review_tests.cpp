@@ -1,0 +1,834 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "loopback.h"
+
+using namespace nks;
+using namespace nks::top;
+
+namespace {
+
+constexpr int kStationNumber[kStations] = {0x11, 0x22};
+constexpr long kFrameWait = 400000;  // descriptor to the first sample of its PPDU
+constexpr long kRecordWait = 400000;  // end of a PPDU to its last record
+constexpr int kCommitIrq = 3;
+constexpr int kUnderrunIrq = 8;
+
+long plusarg(int argc, char **argv, const char *name, long fallback) {
+  const size_t length = std::strlen(name);
+  for (int k = 1; k < argc; ++k) {
+    if (argv[k][0] == '+' && std::strncmp(argv[k] + 1, name, length) == 0 && argv[k][1 + length] == '=') {
+      return std::strtol(argv[k] + 2 + length, nullptr, 0);
+    }
+  }
+  return fallback;
+}
+
+// A harness built by hand, without a test name, takes it from +test=NAME.
+std::string test_name(int argc, char **argv) {
+#ifdef NKS_TEST_NAME
+  (void)argc;
+  (void)argv;
+  return NKS_TEST_NAME;
+#else
+  for (int k = 1; k < argc; ++k) {
+    if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
+  }
+  return "top_review";
+#endif
+}
+
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+std::string words_text(const std::vector<uint32_t> &words) {
+  std::string text;
+  for (uint32_t word : words) text += (text.empty() ? "" : " ") + hex(word);
+  return text;
+}
+
+// LINK SETUP
+
+struct Link {
+  StationSetup setup[kStations];
+};
+
+StationSetup station_setup(int station, const BenchConfig &config, const ToneMap &map, const CarrierMask &mask) {
+  StationSetup setup;
+  setup.station_number = kStationNumber[station];
+  setup.line_cycles = int(config.mains_period * kCyclesPerSample);
+  setup.map = map;
+  setup.mask = mask;
+  setup.commit_mask = mask.band != Band::mhz30 || used_carriers(mask).size() != size_t(kLastCarrier30 - kFirstCarrier + 1);
+  return setup;
+}
+
+void start_link(Bench &bench, const Link &link) {
+  for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
+  bench.run(3);
+  for (int s = 0; s < kStations; ++s) bench.setup(s, link.setup[s]);
+}
+
+ToneMap uniform_map(ToneCode code, CodeRate rate, int gi) {
+  ToneMap map;
+  map.rate = rate;
+  map.gi = gi;
+  map.code.fill(uint8_t(code));
+  return map;
+}
+
+// A few random notches inside the 30 MHz band, never near 128 used carriers.
+CarrierMask random_mask(Random &random, Band band) {
+  CarrierMask mask;
+  mask.band = band;
+  for (int notch = 0; notch < 3; ++notch) {
+    const int width = 1 + int(random.below(60));
+    const int first = kFirstCarrier + int(random.below(uint32_t(kLastCarrier30 - kFirstCarrier - width)));
+    for (int k = first; k < first + width; ++k) mask.notched[size_t(k)] = 1;
+  }
+  return mask;
+}
+
+// A data frame at priority 0. PB bodies are random, 33 or 129 words.
+HostFrame data_frame(Random &random, int tag, int count, PbSize size, int map, bool response, int destination) {
+  HostFrame frame;
+  frame.descriptor[0] = uint32_t(tag & 0xff) | (uint32_t(size) << 10) | (uint32_t(map & 0xf) << 14) |
+                        (uint32_t(count) << 18) | (uint32_t(response) << 26);
+  frame.descriptor[1] = uint32_t(destination & 0xff);
+  frame.descriptor[2] = uint32_t(random.next());
+  const int words = geometry(size, CodeRate::half).host_octets / 4;
+  for (int p = 0; p < count; ++p) {
+    std::vector<uint32_t> body(static_cast<size_t>(words));
+    for (auto &word : body) word = uint32_t(random.next() >> 32);
+    frame.bodies.push_back(body);
+  }
+  return frame;
+}
+
+int frame_tag(const HostFrame &frame) { return int(frame.descriptor[0] & 0xff); }
+
+uint32_t all_pbs(int count) { return count >= 32 ? 0xffffffffu : (1u << count) - 1; }
+
+// Mean power of the SYNCP part of a model preamble, in full-scale units.
+double syncp_power(const TxResult &model) {
+  double power = 0;
+  const int first = 512;
+  const int last = 3584;
+  for (int n = first; n < last; ++n) power += double(model.dac[size_t(n)]) * model.dac[size_t(n)];
+  return power / double(last - first) / (2048.0 * 2048.0);
+}
+
+// ONE FRAME
+
+// A line in the log every 100,000 cycles while a check waits, with the
+// enables of both stations.
+bool heartbeat(Bench &bench) {
+  if (bench.now() % 100000 == 0) {
+    std::fprintf(stderr, "  cycle %ld, afe_tx_en %d%d, afe_rx_en %d%d\n", bench.now(),
+                 int(bench.pins[kStationA].afe_tx_en()), int(bench.pins[kStationB].afe_tx_en()),
+                 int(bench.pins[kStationA].afe_rx_en()), int(bench.pins[kStationB].afe_rx_en()));
+  }
+  return false;
+}
+
+// Counters and state of a station that failed to send or report, for the log
+void dump_state(Bench &bench, int s) {
+  const std::pair<const char *, uint32_t> registers[] = {
+      {"STATUS", kRegStatus},           {"IRQ_STATUS", kRegIrqStatus},         {"TX_QUEUE", kRegTxQueue},
+      {"MISSED_COUNT", kRegMissedCount}, {"DROPPED_COUNT", kRegDroppedCount}, {"FC_FAIL_COUNT", kRegFcFailCount},
+      {"PB_LEN_ERR_COUNT", kRegPbLenErrCount}, {"LINE_PERIOD", kRegLinePeriod},
+  };
+  for (const auto &entry : registers) {
+    std::fprintf(stderr, "  station %d %s = %s\n", s, entry.first, hex(bench.read(s, entry.second).data).c_str());
+  }
+}
+
+// The next PPDU of a station against the model, sample by sample.
+DacBurst check_ppdu(Bench &bench, int station, const TxResult &model, const std::string &what) {
+  if (!bench.run_until([&] { return heartbeat(bench) || bench.pins[station].afe_tx_en() || !bench.bursts[station].empty(); },
+                       kFrameWait)) {
+    dump_state(bench, station);
+    bench.fail(what + ": no PPDU on dac_data of station " + std::to_string(station));
+  }
+  const long air = long(model.dac.size()) * kCyclesPerSample + 1000;
+  if (!bench.run_until([&] { return heartbeat(bench) || !bench.bursts[station].empty(); }, air)) {
+    dump_state(bench, station);
+    bench.fail(what + ": afe_tx_en still high " + std::to_string(air) + " cycles after it rose, the model PPDU has " +
+               std::to_string(model.dac.size()) + " samples");
+  }
+  const DacBurst burst = bench.bursts[station].front();
+  bench.bursts[station].pop_front();
+  size_t differ = 0;
+  size_t first = 0;
+  const size_t common = std::min(burst.samples.size(), model.dac.size());
+  for (size_t n = 0; n < common; ++n) {
+    if (burst.samples[n] != model.dac[n]) {
+      if (differ == 0) first = n;
+      ++differ;
+    }
+  }
+  bench.check(burst.after_tick, what + ": afe_tx_en rose in a cycle that does not follow afe_tick");
+  bench.check(burst.samples.size() == model.dac.size(), what + ": " + std::to_string(burst.samples.size()) +
+                                                             " samples on air, the model PPDU has " +
+                                                             std::to_string(model.dac.size()));
+  bench.check(differ == 0, what + ": " + std::to_string(differ) + " samples differ from the model, first at " +
+                               std::to_string(first));
+  return burst;
+}
+
+RxRecord next_record(Bench &bench, int station, long limit, const std::string &what) {
+  if (!bench.run_until([&] { return heartbeat(bench) || !bench.rx[station].records.empty(); }, limit)) {
+    dump_state(bench, station);
+    bench.fail(what + ": no record on m_axis_rxfc of station " + std::to_string(station));
+  }
+  const RxRecord record = bench.rx[station].records.front();
+  bench.rx[station].records.pop_front();
+  return record;
+}
+
+void check_fc_record(Bench &bench, int station, const TxResult &model, const std::string &what) {
+  const RxRecord fc = next_record(bench, station, kRecordWait, what + " FC record");
+  bench.check(fc.words == fc_record(model.fc, true),
+              what + ": FC record " + words_text(fc.words) + ", model gives " + words_text(fc_record(model.fc, true)));
+}
+
+// Exactly one packet per PB, in index order, with the frame's ID. The
+// caller judges the results.
+std::vector<RxPacket> take_packets(Bench &bench, int station, const HostFrame &frame, long limit,
+                                   const std::string &what) {
+  const int tag = frame_tag(frame);
+  const int count = int(frame.bodies.size());
+  auto &queue = bench.rx[station].packets;
+  if (!bench.run_until([&] { return heartbeat(bench) || int(queue.size()) >= count; }, limit)) {
+    bench.fail(what + ": " + std::to_string(queue.size()) + " of " + std::to_string(count) +
+               " PB packets on m_axis_rxpb");
+  }
+  std::vector<RxPacket> packets(queue.begin(), queue.begin() + count);
+  queue.erase(queue.begin(), queue.begin() + count);
+  for (int i = 0; i < count; ++i) {
+    const uint32_t status = packets[size_t(i)].status;
+    bench.check((status & 0x1fff) == (status_low(tag, i, rx::PbResult::pass) & 0x1fff),
+                what + " PB " + std::to_string(i) + ": status " + hex(status) + " names another frame or index");
+    bench.check((status >> 28) == 0, what + " PB " + std::to_string(i) + ": status bits 31:28 set in " + hex(status));
+  }
+  return packets;
+}
+
+rx::PbResult pb_result(const RxPacket &packet) { return rx::PbResult((packet.status >> 13) & 3); }
+int pb_iterations(const RxPacket &packet) { return int((packet.status >> 15) & 0x1f); }
+
+// Every PB passed with the body that was sent.
+void check_all_pass(Bench &bench, const std::vector<RxPacket> &packets, const HostFrame &frame, int limit,
+                    const std::string &what) {
+  for (size_t i = 0; i < packets.size(); ++i) {
+    const std::string pb = what + " PB " + std::to_string(i);
+    bench.check(pb_result(packets[i]) == rx::PbResult::pass, pb + ": status " + hex(packets[i].status) + " is not a pass");
+    bench.check(packets[i].body == frame.bodies[i], pb + ": body differs from the one sent");
+    bench.check(pb_iterations(packets[i]) >= 1 && pb_iterations(packets[i]) <= limit,
+                pb + ": " + std::to_string(pb_iterations(packets[i])) + " iterations with a limit of " +
+                    std::to_string(limit));
+  }
+}
+
+// The sender's TX status, after any SACK FC records that it heard.
+RxRecord take_tx_status(Bench &bench, int station, int tag, const std::string &what) {
+  for (;;) {
+    const RxRecord record = next_record(bench, station, kRecordWait, what + " TX status");
+    if ((record.words[0] & 0xf) == kRecordTxStatus) return record;
+    bench.check(record.words.size() == 5 && (record.words[0] & 0x10), what + ": record " + words_text(record.words) +
+                                                                          " at the sender");
+    if (record.words.size() != 5) continue;
+    std::vector<uint8_t> octets;
+    for (int k = 0; k < 13; ++k) octets.push_back(uint8_t(record.words[size_t(1 + k / 4)] >> (8 * (k % 4))));
+    const Bits bits = bits_from_octets(octets);
+    bench.check(bits_field(bits, 0, 2) == uint64_t(FrameType::sack) && int(bits_field(bits, 48, 8)) == tag,
+                what + ": FC record at the sender is not the SACK of the frame: " + words_text(record.words));
+  }
+}
+
+void check_tx_status(Bench &bench, const RxRecord &record, int tag, TxResultCode result, bool response_seen,
+                     bool collision, uint32_t sack, const std::string &what) {
+  const uint32_t word0 = kRecordTxStatus | (uint32_t(tag) << 8) | (uint32_t(result) << 16) |
+                         (uint32_t(response_seen) << 18) | (uint32_t(collision) << 19);
+  const std::vector<uint32_t> expected = {word0, sack};
+  bench.check(record.words == expected,
+              what + ": TX status " + words_text(record.words) + ", expected " + words_text(expected));
+}
+
+void check_sent_status(Bench &bench, int station, const RxRecord &record, int tag, TxResultCode result,
+                       uint32_t sack, const std::string &what) {
+  const bool collision = (record.words[0] >> 19) & 1;
+  check_tx_status(bench, record, tag, result, true, false, sack, what);
+  if (collision) dump_state(bench, station);
+}
+
+// Waits out the SACK burst of the receiver so that it is not taken for a PPDU.
+void drop_sack_burst(Bench &bench, int receiver) {
+  bench.run(4 * 4096);
+  if (bench.bursts[receiver].empty()) std::fprintf(stderr, "  station %d sent no SACK\n", receiver);
+  bench.bursts[receiver].clear();
+}
+
+// A frame from `from`, exact at the DAC, at the receiver and in the TX status.
+DacBurst send_exact(Bench &bench, const Link &link, int from, const HostFrame &frame, const std::string &what) {
+  const int to = 1 - from;
+  const TxResult model = model_ppdu(frame, kStationNumber[from], link.setup[from]);
+  bench.tx[from].push(frame);
+  const DacBurst burst = check_ppdu(bench, from, model, what);
+  check_fc_record(bench, to, model, what);
+  const std::vector<RxPacket> packets = take_packets(bench, to, frame, kRecordWait, what);
+  check_all_pass(bench, packets, frame, link.setup[to].iteration_limit, what);
+  const RxRecord status = take_tx_status(bench, from, frame_tag(frame), what);
+  check_sent_status(bench, from, status, frame_tag(frame), TxResultCode::sent, all_pbs(int(frame.bodies.size())),
+                    what);
+  drop_sack_burst(bench, to);
+  return burst;
+}
+
+void check_drained(Bench &bench) {
+  bench.run(20000);
+  for (int s = 0; s < kStations; ++s) {
+    const std::string station = "station " + std::to_string(s);
+    bench.check(bench.rx[s].records.empty(), station + " has " + std::to_string(bench.rx[s].records.size()) +
+                                                 " records left over");
+    bench.check(bench.rx[s].packets.empty(), station + " has " + std::to_string(bench.rx[s].packets.size()) +
+                                                 " PB packets left over");
+    bench.check(bench.tx[s].idle(), station + " did not take every TX beat");
+  }
+}
+
+// SEQUENCES OF QPSK FRAMES
+
+// Frames of 1 to 20 PBs until the run's PB budget is spent.
+void qpsk_frames(Bench &bench, const BenchConfig &config, int budget) {
+  Link link;
+  for (int s = 0; s < kStations; ++s) {
+    link.setup[s] = station_setup(s, config, qpsk_map(CodeRate::half, 756), CarrierMask{});
+  }
+  start_link(bench, link);
+  bench.tx[kStationA].gap = 0.2;
+  bench.rx[kStationB].ready = 0.7;
+
+  int spent = 0;
+  for (int f = 0;; ++f) {
+    const int count = 1 + int(bench.random.below(20));
+    if (f > 0 && spent + count > budget) break;
+    spent += count;
+    const HostFrame frame =
+        data_frame(bench.random, int(bench.random.below(256)), count, PbSize::small, 0, true, kStationNumber[kStationB]);
+    std::fprintf(stderr, "  frame %d: tag %d, %d PBs\n", f, frame_tag(frame), count);
+    send_exact(bench, link, kStationA, frame, "frame " + std::to_string(f));
+  }
+  check_drained(bench);
+}
+
+// SAMPLE-CLOCK OFFSET
+
+// One long frame under the channel's clock offset. The window slips by
+// about one sample per 1e6 / ppm samples, and every PB must still pass.
+void clock_offset(Bench &bench, const BenchConfig &config, int gi, int count) {
+  Link link;
+  for (int s = 0; s < kStations; ++s) {
+    link.setup[s] = station_setup(s, config, qpsk_map(CodeRate::half, gi), CarrierMask{});
+  }
+  start_link(bench, link);
+  const HostFrame frame =
+      data_frame(bench.random, int(bench.random.below(256)), count, PbSize::small, 0, true, kStationNumber[kStationB]);
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
+  const double drift = std::fabs(config.channel.clock_offset_ppm) * 1e-6 * double(model.dac.size());
+  std::fprintf(stderr, "  %+.0f ppm, GI %d, %d PBs in %d payload symbols, drift over the PPDU %.1f samples\n",
+               config.channel.clock_offset_ppm, gi, count, model.fc.symbols, drift);
+  send_exact(bench, link, kStationA, frame, "frame");
+  check_drained(bench);
+}
+
+// COMMITS AROUND FRAMES
+
+// Cycle of the latest irq rise of each station, watched every cycle.
+struct IrqWatch {
+  long rise[kStations] = {-1, -1};
+  bool level[kStations] = {false, false};
+
+  void sample(Bench &bench) {
+    for (int s = 0; s < kStations; ++s) {
+      const bool high = bench.pins[s].irq();
+      if (high && !level[s]) rise[s] = bench.now();
+      level[s] = high;
+    }
+  }
+};
+
+// Register accesses and waits that keep the watch running.
+class Watched {
+ public:
+  Watched(Bench &bench, IrqWatch &watch) : bench_(bench), watch_(watch) {}
+
+  void cycle() {
+    bench_.cycle();
+    watch_.sample(bench_);
+  }
+
+  bool until(const std::function<bool()> &done, long limit) {
+    for (long k = 0; k < limit; ++k) {
+      if (done()) return true;
+      cycle();
+    }
+    return done();
+  }
+
+  Access write(int s, uint32_t address, uint32_t data) {
+    bench_.start_write(s, address, data);
+    PendingAccess &w = bench_.pending_write[s];
+    if (!until([&] { return w.done; }, 2000)) bench_.fail("write to " + hex(address) + " never answered");
+    w.active = false;
+    return w.result;
+  }
+
+  Access read(int s, uint32_t address) {
+    bench_.start_read(s, address);
+    PendingAccess &r = bench_.pending_read[s];
+    if (!until([&] { return r.done; }, 2000)) bench_.fail("read of " + hex(address) + " never answered");
+    r.active = false;
+    return r.result;
+  }
+
+  void write_ok(int s, uint32_t address, uint32_t data) {
+    const Access access = write(s, address, data);
+    bench_.check(access.resp == kRespOkay, "write of " + hex(data) + " to " + hex(address) + " on station " +
+                                               std::to_string(s) + " answered " + hex(access.resp));
+  }
+
+  uint32_t read_ok(int s, uint32_t address) {
+    const Access access = read(s, address);
+    bench_.check(access.resp == kRespOkay, "read of " + hex(address) + " answered " + hex(access.resp));
+    return access.data;
+  }
+
+ private:
+  Bench &bench_;
+  IrqWatch &watch_;
+};
+
+void stage_map(Watched &port, int s, const ToneMap &map) {
+  for (int w = 0; w < kCarriers / 8; ++w) {
+    uint32_t word = 0;
+    for (int k = 0; k < 8; ++k) word |= uint32_t(map.code[size_t(8 * w + k)] & 0xf) << (4 * k);
+    port.write_ok(s, kRegTmStage + 4 * uint32_t(w), word);
+  }
+  port.write_ok(s, kRegTmStageCfg, uint32_t(map.rate) | (uint32_t(map.gi) << 16));
+}
+
+void stage_mask(Watched &port, int s, const CarrierMask &mask) {
+  for (int w = 0; w < kCarriers / 32; ++w) {
+    uint32_t word = 0;
+    for (int k = 0; k < 32; ++k) word |= uint32_t(mask.notched[size_t(32 * w + k)] & 1) << k;
+    port.write_ok(s, kRegMaskStage + 4 * uint32_t(w), word);
+  }
+  port.write_ok(s, kRegBandStage, uint32_t(mask.band));
+}
+
+// A commit requested while a frame of `s` is in flight: pending at once, and
+// a staging write meanwhile gets SLVERR and changes nothing.
+void request_commit(Bench &bench, Watched &port, int s, uint32_t request, uint32_t flight_bit,
+                    const std::string &what) {
+  port.write_ok(s, kRegIrqStatus, 0x1ff);
+  const uint32_t staged = port.read_ok(s, kRegTmStage);
+  port.write_ok(s, kRegTmCommit, request);
+  const uint32_t commit = port.read_ok(s, kRegTmCommit);
+  const uint32_t status = port.read_ok(s, kRegStatus);
+  bench.check(commit == (request | (1u << 31)), what + ": TM_COMMIT reads " + hex(commit) + " after request " +
+                                                    hex(request) + ", expected it pending");
+  bench.check((status & flight_bit) && (status & (1u << 4)),
+              what + ": STATUS reads " + hex(status) + ", expected the frame in flight and the commit pending");
+  const Access refused = port.write(s, kRegTmStage, ~staged);
+  bench.check(refused.resp == kRespSlvErr, what + ": a staging write during the pending commit answered " +
+                                               hex(refused.resp));
+  bench.check(port.read_ok(s, kRegTmStage) == staged, what + ": a refused staging write changed TM_STAGE[0]");
+}
+
+void check_committed(Bench &bench, Watched &port, int s, const ToneMap &map, const CarrierMask &mask,
+                     const std::string &what) {
+  const uint32_t commit = port.read_ok(s, kRegTmCommit);
+  bench.check(!(commit & (3u << 30)), what + ": TM_COMMIT reads " + hex(commit) + " after the commit");
+  const MapTotals totals = map_totals(map, mask);
+  const uint32_t info_a = uint32_t(totals.bits_per_symbol) | (uint32_t(totals.reserved) << 15) |
+                          (uint32_t(totals.loaded_carriers) << 16);
+  const uint32_t info_b = uint32_t(map.rate) | (uint32_t(map.gi) << 16) | (1u << 31);
+  const uint32_t used = uint32_t(used_carriers(mask).size()) | (uint32_t(mask.band) << 16);
+  bench.check(port.read_ok(s, kRegMapInfoA) == info_a, what + ": MAP_INFO_A[0] differs from the model's totals " +
+                                                           hex(info_a));
+  bench.check(port.read_ok(s, kRegMapInfoB) == info_b, what + ": MAP_INFO_B[0] is not " + hex(info_b));
+  bench.check(port.read_ok(s, kRegMaskInfo) == used, what + ": MASK_INFO is not " + hex(used));
+}
+
+// A sender commits while its frame is on air and a second frame waits in its
+// queue. The receiver commits the same change once it has parsed the first
+// frame's FC. The first frame must use the old map or mask throughout, the
+// second the new one. Map commits go from A to B, mask and band commits from
+// B to A.
+void commits(Bench &bench, const BenchConfig &config, bool mask_commit, Band band) {
+  const int from = mask_commit ? kStationB : kStationA;
+  const int to = 1 - from;
+  const ToneMap old_map = qpsk_map(CodeRate::half, 756);
+  const ToneMap new_map = mask_commit ? old_map : uniform_map(ToneCode::qam16, CodeRate::r16_21, 556);
+  const CarrierMask old_mask;
+  const CarrierMask new_mask = mask_commit ? random_mask(bench.random, band) : old_mask;
+
+  Link before;
+  for (int s = 0; s < kStations; ++s) before.setup[s] = station_setup(s, config, old_map, old_mask);
+  start_link(bench, before);
+  Link after = before;
+  for (int s = 0; s < kStations; ++s) {
+    after.setup[s].map = new_map;
+    after.setup[s].mask = new_mask;
+  }
+  IrqWatch watch;
+  Watched port(bench, watch);
+  for (int s = 0; s < kStations; ++s) port.write_ok(s, kRegIrqEnable, 1u << kCommitIrq);
+
+  const int destination = kStationNumber[to];
+  const HostFrame first = data_frame(bench.random, 0x41, 2, PbSize::small, 0, true, destination);
+  const HostFrame second = data_frame(bench.random, 0x42, 2, PbSize::small, 0, true, destination);
+  const TxResult first_model = model_ppdu(first, kStationNumber[from], before.setup[from]);
+  const TxResult second_model = model_ppdu(second, kStationNumber[from], after.setup[from]);
+  std::fprintf(stderr, "  %s commit from station %d: %zu to %zu used carriers, %d and %d payload symbols\n",
+               mask_commit ? "mask" : "map", from, used_carriers(old_mask).size(), used_carriers(new_mask).size(),
+               first_model.fc.symbols, second_model.fc.symbols);
+
+  // Sender: the first frame on air, the second queued behind it
+  bench.tx[from].push(first);
+  if (!port.until([&] { return bench.pins[from].afe_tx_en() == 1; }, kFrameWait)) {
+    bench.fail("the first frame never went on air");
+  }
+  bench.tx[from].push(second);
+  if (mask_commit) {
+    stage_mask(port, from, new_mask);
+  } else {
+    stage_map(port, from, new_map);
+  }
+  const uint32_t request = mask_commit ? (1u << 8) : 0u;
+  request_commit(bench, port, from, request, 1u << 2, "sender");
+  watch.rise[from] = -1;
+
+  // Receiver: after the first frame's FC parse
+  check_fc_record(bench, to, first_model, "first frame");
+  if (mask_commit) {
+    stage_mask(port, to, new_mask);
+  } else {
+    stage_map(port, to, new_map);
+  }
+  request_commit(bench, port, to, request, 1u << 3, "receiver");
+  watch.rise[to] = -1;
+
+  // The first frame, all on the old settings
+  if (!port.until([&] { return !bench.bursts[from].empty(); }, kFrameWait)) bench.fail("the first frame never ended");
+  const DacBurst burst = check_ppdu(bench, from, first_model, "first frame");
+  const long sent_end = burst.start + burst.cycles;
+  const long heard_end = sent_end + long(config.channel.latency) * kCyclesPerSample;
+  auto &queue = bench.rx[to].packets;
+  if (!port.until([&] { return queue.size() >= first.bodies.size() && watch.rise[from] >= 0 && watch.rise[to] >= 0; },
+                  kRecordWait)) {
+    bench.fail("the first frame's PB packets or a commit did not come (sender irq " + std::to_string(watch.rise[from]) +
+               ", receiver irq " + std::to_string(watch.rise[to]) + ")");
+  }
+  const std::vector<RxPacket> packets = take_packets(bench, to, first, 1, "first frame");
+  check_all_pass(bench, packets, first, before.setup[to].iteration_limit, "first frame");
+
+  // The sender's commit follows its last sample, the receiver's the end of
+  // the frame on its ADC, irq two cycles after the commit takes effect
+  const long sender_delay = watch.rise[from] - sent_end;
+  const long receiver_delay = watch.rise[to] - heard_end;
+  std::fprintf(stderr, "  sender's commit irq %ld cycles after afe_tx_en fell, receiver's %ld cycles after the "
+               "last sample reached its ADC\n", sender_delay, receiver_delay);
+  bench.check(sender_delay >= 0, "the sender's commit took effect before its frame's last sample left dac_data");
+  bench.check(sender_delay <= 64, "the sender's commit took effect " + std::to_string(sender_delay) +
+                                      " cycles after its frame ended, with nothing else in flight");
+  bench.check(receiver_delay >= 0, "the receiver's commit took effect before the frame's last sample arrived");
+  check_committed(bench, port, from, new_map, new_mask, "sender");
+  check_committed(bench, port, to, new_map, new_mask, "receiver");
+
+  // The first frame's SACK and status, then the queued frame on the new settings
+  const RxRecord first_status = take_tx_status(bench, from, 0x41, "first frame");
+  check_sent_status(bench, from, first_status, 0x41, TxResultCode::sent, all_pbs(2), "first frame");
+  drop_sack_burst(bench, to);
+  check_ppdu(bench, from, second_model, "queued frame");
+  check_fc_record(bench, to, second_model, "queued frame");
+  check_all_pass(bench, take_packets(bench, to, second, kRecordWait, "queued frame"), second,
+                 after.setup[to].iteration_limit, "queued frame");
+  const RxRecord second_status = take_tx_status(bench, from, 0x42, "queued frame");
+  check_sent_status(bench, from, second_status, 0x42, TxResultCode::sent, all_pbs(2), "queued frame");
+  drop_sack_burst(bench, to);
+  check_drained(bench);
+}
+
+// LATE PBS
+
+// The host offers only the first `ready` bodies of a frame and the rest once
+// the frame has left the DAC. The mapper then waits at the first carrier of
+// PB `ready`, which the model fixes, and fills the rest with PN.
+void underrun(Bench &bench, const BenchConfig &config, int count, int ready) {
+  Link link;
+  for (int s = 0; s < kStations; ++s) {
+    link.setup[s] = station_setup(s, config, qpsk_map(CodeRate::half, 756), CarrierMask{});
+  }
+  start_link(bench, link);
+
+  const HostFrame late =
+      data_frame(bench.random, 0x51, count, PbSize::small, 0, true, kStationNumber[kStationB]);
+  TxFrame model_frame = frame_from_descriptor(late.descriptor, late.bodies, kStationNumber[kStationA],
+                                              link.setup[kStationA].map, link.setup[kStationA].mask, 756);
+  const int bits_per_symbol = payload_loading(link.setup[kStationA].map, link.setup[kStationA].mask).total;
+  const long first_missing = long(ready) * pb_coded_bits(PbSize::small, CodeRate::half, Robo::off);
+  model_frame.underrun.symbol = 1 + int(first_missing / bits_per_symbol);
+  model_frame.underrun.carrier = int((first_missing % bits_per_symbol) / 2);
+  const TxResult model = transmit(model_frame);
+  std::fprintf(stderr, "  %d PBs, %d offered, PN from payload symbol %d carrier %d of %d symbols\n", count, ready,
+               model_frame.underrun.symbol - 1, model_frame.underrun.carrier, model.fc.symbols);
+
+  HostFrame offered = late;
+  offered.bodies.resize(size_t(ready));
+  HostFrame held = late;
+  held.bodies.erase(held.bodies.begin(), held.bodies.begin() + ready);
+  bench.tx[kStationA].push(offered);
+  if (bench.run_until([&] { return bench.pins[kStationA].afe_tx_en() == 1; }, kFrameWait)) {
+    std::fprintf(stderr, "  late frame on air at cycle %ld\n", bench.now());
+  }
+  check_ppdu(bench, kStationA, model, "late frame");
+  bench.tx[kStationA].push_bodies(held);
+
+  // PBs before the underrun come back, the rest fail
+  check_fc_record(bench, kStationB, model, "late frame");
+  const std::vector<RxPacket> packets = take_packets(bench, kStationB, late, kRecordWait, "late frame");
+  for (int i = 0; i < count; ++i) {
+    const RxPacket &packet = packets[size_t(i)];
+    const std::string pb = "late frame PB " + std::to_string(i);
+    if (i < ready) {
+      bench.check(pb_result(packet) == rx::PbResult::pass && packet.body == late.bodies[size_t(i)],
+                  pb + ": sent whole, status " + hex(packet.status) + (packet.body == late.bodies[size_t(i)] ? "" : ", body differs"));
+    } else {
+      bench.check(pb_result(packet) == rx::PbResult::fail, pb + ": sent as PN, status " + hex(packet.status));
+    }
+  }
+  const RxRecord status = take_tx_status(bench, kStationA, 0x51, "late frame");
+  check_sent_status(bench, kStationA, status, 0x51, TxResultCode::underrun, all_pbs(ready), "late frame");
+  const uint32_t causes = bench.read_ok(kStationA, kRegIrqStatus);
+  bench.check(causes & (1u << kUnderrunIrq), "IRQ_STATUS " + hex(causes) + " without the underrun cause");
+  bench.write_ok(kStationA, kRegIrqStatus, 0x1ff);
+  drop_sack_burst(bench, kStationB);
+  bench.check(bench.tx[kStationA].idle(), "the late bodies were not all taken after the frame");
+
+  // The next frame takes its own bodies
+  const HostFrame next = data_frame(bench.random, 0x52, 3, PbSize::small, 0, true, kStationNumber[kStationB]);
+  send_exact(bench, link, kStationA, next, "next frame");
+  const uint32_t after = bench.read_ok(kStationA, kRegIrqStatus);
+  bench.check(!(after & (1u << kUnderrunIrq)), "the next frame set the underrun cause");
+  check_drained(bench);
+}
+
+// TOP MODE WITH ERASURES
+
+// Receiver samples in impulse bursts, from a copy of the channel that feeds
+// station `to`. The copy draws the same random numbers, because impulse
+// timing never depends on the signal.
+std::vector<std::pair<long, long>> impulse_bursts(const Bench &bench, const BenchConfig &config, int from,
+                                                  long samples) {
+  ChannelConfig copy = config.channel;
+  copy.impulses.mains_period = config.mains_period;
+  copy.mains_phase = config.mains_phase;
+  copy.seed = bench.seed * 16 + 8 + uint64_t(from);
+  Channel channel(copy);
+  std::vector<std::pair<long, long>> bursts;
+  bool open = false;
+  for (long n = 0; n < samples; ++n) {
+    channel.step(0.0);
+    if (channel.in_burst() && !open) bursts.push_back({n, n});
+    if (channel.in_burst()) bursts.back().second = n;
+    open = channel.in_burst();
+  }
+  return bursts;
+}
+
+// 4096-QAM at rate 8/9 on every carrier of the 50 MHz band, 520-octet PBs,
+// GI 556 and an iteration limit of 16 at the receiver. With impulses, PBs
+// whose symbols were all clear must pass, the others pass exact or fail,
+// and failed PBs report at least four iterations.
+void top_mode(Bench &bench, const BenchConfig &config, int count, bool impulses) {
+  CarrierMask mask;
+  mask.band = Band::mhz50;
+  const ToneMap map = uniform_map(ToneCode::qam4096, CodeRate::r8_9, 556);
+  Link link;
+  for (int s = 0; s < kStations; ++s) link.setup[s] = station_setup(s, config, map, mask);
+  link.setup[kStationB].iteration_limit = 16;
+  start_link(bench, link);
+
+  const HostFrame frame =
+      data_frame(bench.random, 0x61, count, PbSize::large, 0, true, kStationNumber[kStationB]);
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
+  const Loading loading = payload_loading(map, mask);
+  const int coded = pb_coded_bits(PbSize::large, CodeRate::r8_9, Robo::off);
+  std::fprintf(stderr, "  %zu used carriers, %d bits a symbol, %d PBs in %d payload symbols\n",
+               used_carriers(mask).size(), loading.total, count, model.fc.symbols);
+
+  bench.tx[kStationA].push(frame);
+  const DacBurst burst = check_ppdu(bench, kStationA, model, "top-mode frame");
+  check_fc_record(bench, kStationB, model, "top-mode frame");
+  const std::vector<RxPacket> packets = take_packets(bench, kStationB, frame, kRecordWait, "top-mode frame");
+
+  // Last-PB status latency from the PPDU's last sample at the receiver's ADC
+  const long first_sample = (burst.start - 1) / kCyclesPerSample;
+  const long last_heard = burst.start + burst.cycles + long(config.channel.latency) * kCyclesPerSample;
+  const long latency = packets.back().cycle - last_heard;
+  std::fprintf(stderr, "  last PB status %ld cycles after the PPDU's last sample reached the receiver's ADC\n",
+               latency);
+  bench.check(latency <= 28000, "last PB status " + std::to_string(latency) +
+                                    " cycles after the last payload sample, target 28,000");
+
+  // Symbols touched by impulses, with the ramps on either side
+  std::vector<bool> hit(size_t(model.fc.symbols), false);
+  bool preamble_or_fc_hit = false;
+  if (impulses) {
+    const long receiver_end = first_sample + long(config.channel.latency) + long(model.dac.size()) + 4096;
+    const long fc_start = kPreambleLength;
+    const long payload_start = fc_start + kFftSize + link.setup[kStationA].robo_gi;
+    const long symbol = kFftSize + map.gi;
+    for (const auto &span : impulse_bursts(bench, config, kStationA, receiver_end)) {
+      const long first = span.first - config.channel.latency - first_sample;
+      const long last = span.second - config.channel.latency - first_sample;
+      if (last < 0 || first >= long(model.dac.size())) continue;
+      std::fprintf(stderr, "  impulse over PPDU samples %ld to %ld\n", first, last);
+      if (first < payload_start + kRolloff) preamble_or_fc_hit = true;
+      for (int i = 0; i < model.fc.symbols; ++i) {
+        const long start = payload_start + i * symbol - kRolloff;
+        const long end = payload_start + (i + 1) * symbol + kRolloff;
+        if (last >= start && first < end) hit[size_t(i)] = true;
+      }
+    }
+  }
+  int passed = 0;
+  int hit_pbs = 0;
+  for (int i = 0; i < count; ++i) {
+    const RxPacket &packet = packets[size_t(i)];
+    const std::string pb = "top-mode PB " + std::to_string(i);
+    const int first_symbol = int(long(i) * coded / loading.total);
+    const int last_symbol = int((long(i + 1) * coded - 1) / loading.total);
+    bool clear = true;
+    for (int s = first_symbol; s <= last_symbol; ++s) clear = clear && !hit[size_t(s)];
+    hit_pbs += clear ? 0 : 1;
+    const rx::PbResult result = pb_result(packet);
+    if (result == rx::PbResult::pass) {
+      ++passed;
+      bench.check(packet.body == frame.bodies[size_t(i)], pb + ": passed with a body that differs");
+    } else {
+      bench.check(result == rx::PbResult::fail, pb + ": status " + hex(packet.status) + " is neither pass nor fail");
+      bench.check(!clear, pb + ": failed although no impulse touched its symbols, status " + hex(packet.status));
+      bench.check(pb_iterations(packet) >= 4 && pb_iterations(packet) <= 16,
+                  pb + ": failed after " + std::to_string(pb_iterations(packet)) + " iterations");
+    }
+  }
+  std::fprintf(stderr, "  %d of %d PBs passed, %d PBs on symbols with impulses%s\n", passed, count, hit_pbs,
+               preamble_or_fc_hit ? ", an impulse before the payload" : "");
+  if (impulses) bench.check(hit_pbs > 0, "no impulse fell on a payload symbol, so nothing was erased");
+
+  // The SACK reports exactly the PBs that passed, if it reached the sender
+  uint32_t passed_bits = 0;
+  for (int i = 0; i < count; ++i) passed_bits |= pb_result(packets[size_t(i)]) == rx::PbResult::pass ? 1u << i : 0u;
+  const RxRecord status = take_tx_status(bench, kStationA, 0x61, "top-mode frame");
+  const bool heard = (status.words[0] >> 18) & 1;
+  if (impulses && !heard) {
+    check_tx_status(bench, status, 0x61, TxResultCode::sent, false, true, 0, "top-mode frame");
+  } else {
+    check_tx_status(bench, status, 0x61, TxResultCode::sent, true, false, passed_bits, "top-mode frame");
+  }
+  drop_sack_burst(bench, kStationB);
+  check_drained(bench);
+}
+
+// NARROWBAND TONE
+
+// Frames from A to B with a steady tone at 9.765625 MHz on both channels,
+// `tone_db` against the SYNCP's power. Every frame must come back exact.
+void tone(Bench &bench, const BenchConfig &config, int frames) {
+  Link link;
+  for (int s = 0; s < kStations; ++s) {
+    link.setup[s] = station_setup(s, config, qpsk_map(CodeRate::half, 756), CarrierMask{});
+  }
+  start_link(bench, link);
+  for (int f = 0; f < frames; ++f) {
+    const int count = 1 + int(bench.random.below(4));
+    const HostFrame frame =
+        data_frame(bench.random, 0x70 + f, count, PbSize::small, 0, true, kStationNumber[kStationB]);
+    std::fprintf(stderr, "  frame %d: %d PBs\n", f, count);
+    send_exact(bench, link, kStationA, frame, "frame " + std::to_string(f));
+  }
+  check_drained(bench);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  const std::string name = test_name(argc, argv);
+  BenchConfig config;
+  config.mains_period = 150000;
+  config.max_cycles = plusarg(argc, argv, "max_cycles", 1200000);
+
+  if (name == "top_review_sco") {
+    config.channel.clock_offset_ppm = double(plusarg(argc, argv, "ppm", 40));
+  } else if (name == "top_review_top_mode" && plusarg(argc, argv, "impulses", 1)) {
+    // Bursts 18 dB above the payload's RMS
+    StationSetup setup;
+    setup.map = uniform_map(ToneCode::qam4096, CodeRate::r8_9, 556);
+    setup.mask.band = Band::mhz50;
+    Random random(1);
+    const TxResult model = model_ppdu(data_frame(random, 1, 8, PbSize::large, 0, false, 0), 0, setup);
+    double power = 0;
+    for (size_t n = kPreambleLength; n < model.dac.size(); ++n) power += double(model.dac[n]) * model.dac[n];
+    const double rms = std::sqrt(power / double(model.dac.size() - kPreambleLength)) / 2048.0;
+    config.channel.impulses.enabled = true;
+    config.channel.impulses.window_start = double(plusarg(argc, argv, "window_start", 0)) / 1000.0;
+    config.channel.impulses.window_end = double(plusarg(argc, argv, "window_end", 1000)) / 1000.0;
+    config.channel.impulses.bursts_per_cycle = int(plusarg(argc, argv, "bursts", 6));
+    config.channel.impulses.burst_length = 300;
+    config.channel.impulses.amplitude = 8.0 * rms;
+    std::fprintf(stderr, "  payload RMS %.4f of full scale, impulse peak %.4f\n", rms, 8.0 * rms);
+  } else if (name == "top_review_tone" || name == "top_review_tone_strong") {
+    StationSetup setup;
+    setup.map = qpsk_map(CodeRate::half, 756);
+    Random random(1);
+    const HostFrame frame = data_frame(random, 1, 1, PbSize::small, 0, false, 0);
+    const double power = syncp_power(model_ppdu(frame, 0, setup));
+    const double tone_db = double(plusarg(argc, argv, "tone_db", name == "top_review_tone" ? -10 : 0));
+    const double amplitude = std::sqrt(2.0 * power * std::pow(10.0, tone_db / 10.0));
+    config.channel.interferers = {{9.765625e6, amplitude, 0.3}};
+    std::fprintf(stderr, "  tone at 9.765625 MHz, %.1f dB against the SYNCP, amplitude %.4f\n", tone_db, amplitude);
+  }
+
+  Bench bench(argc, argv, name.c_str(), config);
+  try {
+    bench.run(8);
+    if (name == "top_review_frames") {
+      qpsk_frames(bench, config, int(plusarg(argc, argv, "budget", 16)));
+    } else if (name == "top_review_sco") {
+      clock_offset(bench, config, int(plusarg(argc, argv, "gi", 556)), int(plusarg(argc, argv, "pbs", 14)));
+    } else if (name == "top_review_commits") {
+      commits(bench, config, plusarg(argc, argv, "mask", 0) != 0, Band(plusarg(argc, argv, "band", 0)));
+    } else if (name == "top_review_underrun") {
+      underrun(bench, config, int(plusarg(argc, argv, "pbs", 6)), int(plusarg(argc, argv, "ready", 2)));
+    } else if (name == "top_review_top_mode") {
+      top_mode(bench, config, int(plusarg(argc, argv, "pbs", 32)), plusarg(argc, argv, "impulses", 1) != 0);
+    } else if (name == "top_review_tone" || name == "top_review_tone_strong") {
+      tone(bench, config, int(plusarg(argc, argv, "frames", 2)));
+    } else {
+      bench.fail("no test named " + name);
+    }
+  } catch (const Failure &) {
+  }
+  return bench.finish();
+}
