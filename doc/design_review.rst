@@ -29,7 +29,9 @@ First review
        channel estimator subtracts it from the ramp.
      - Unit level: ``make test-rx_sync_sco`` (two or more slips with their
        offsets) and ``make test-chest_events`` (four slips at 80 ppm, no
-       phase jump). The loopback with a clock offset is not written.
+       phase jump). Top level: ``make test-top_review_sco``, one long frame
+       at GI 556 under +40, +150 and -150 ppm (fails, see the known
+       issues).
    * - DR-02
      - high
      - A frame is sized on map 3 at 12 bits a carrier. During its back-off
@@ -41,8 +43,10 @@ First review
        Staging writes during a pending commit get ``SLVERR``. Totals are
        recomputed at commit.
      - ``make test-host_hold`` (a commit meeting sizing in one cycle, commits
-       held while a frame is in flight) and ``make test-host_busy``. The
-       frame-level loopback version is not written.
+       held while a frame is in flight) and ``make test-host_busy``. Top
+       level: ``make test-top_review_commits``, map, mask and band commits
+       by sender and receiver around an in-flight and a queued frame (fails,
+       see the known issues).
    * - DR-03
      - high
      - A frame ends 20 us before a CSMA region that is followed by stay-out.
@@ -60,8 +64,9 @@ First review
      - The iteration limit is a maximum. A PB may end at a half-iteration
        boundary once the next PB is complete and the demapper waits, after
        at least four iterations. The decoder never waits on its output.
-     - ``make test-turbo_dec_backlog`` at unit level. The top-mode loopback
-       with erasures is not written.
+     - ``make test-turbo_dec_backlog`` at unit level. Top level: ``make
+       test-top_review_top_mode``, 32 PBs clean and with impulses at an
+       iteration limit of 16 (fails, see the known issues).
    * - DR-05
      - high
      - The host holds the RX PB stream for 100 us at the end of a burst.
@@ -108,8 +113,8 @@ First review
        always consumed. A frame longer than the longest region it could use
        is rejected with a status.
      - ``make test-cae_oversize``, ``make test-tx_bits_frames`` (a discarded
-       32-PB frame) and ``make test-mapper_underrun``. The loopback underrun
-       test is not written.
+       32-PB frame) and ``make test-mapper_underrun``. Top level: ``make
+       test-top_review_underrun`` (fails, see the known issues).
    * - DR-10
      - medium
      - One half-duplex ``nks_top`` cannot receive its own transmission.
@@ -164,8 +169,9 @@ Second review
      - Detection also requires correlation with the SYNCP reference phases
        across at least a quarter of the preamble carriers.
      - ``make test-rx_sync_tone`` and ``make test-rx_sync_tone_frames`` at
-       unit level. Stronger tones still lose frames (known issues). The
-       loopback version is not written.
+       unit level. Stronger tones still lose frames (known issues). Top
+       level: ``make test-top_review_tone``, a tone 10 dB below the SYNCP
+       (fails, see the known issues).
    * - DR-15
      - high
      - The line period measured 20.00 ms. A frame sized to end 5 us before
