@@ -62,7 +62,10 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Top-level loopback, frames after a PRS: a data frame sent with priority 1, so that the sender signals in a priority slot first, leaves the sender's DAC exact but is not received. Over an ideal channel the receiver records no FC (``make test-top_loopback_clean``, second run), and at 10 dB its FC fails the checksum (``make test-top_loopback_awgn``, second run). The same frame with priority 0 comes back exact. The receive model starts from FFT outputs, so these tests compare the receiver with the data sent rather than with the bit-true model.
 - Top-level loopback, reset: ``make test-top_loopback_reset`` fails. After the sender is reset in mid-transmit, the receiver records no FC for the sender's next frame, although that frame leaves the DAC exact. After the receiver is reset in mid-receive, the next frame comes back exact, but the sender's TX status reports a collision (no SACK matched) with SACK bits 0.
 - Top-level loopback, random initial state: ``make test-top_random_init`` fails because the turbo decoder control's ``a_ready_not_in_reset`` assertion fires at the first clock edge while ``rst_n`` is low.
-- Coverage builds of the receive synchronizer: ``make coverage`` builds with Verilator itself, and there the six ``rx_sync_*`` tests of that run all failed (``afe_gain`` 3 to 6 steps above the model in ``rx_sync_frames``, ``rx_sync_sco``, ``rx_sync_reset`` and ``rx_sync_impulse``, a missing PRS block in ``rx_sync_prs``, no tone at the probe in ``rx_sync_tone``), while the simulator's builds of the same tests pass. The simulator warns (VLDIFF) that ``nks_rx_sync_probe.sv`` indexes with an index wider than its range, which Verilator cuts and the standard does not. Until the two agree, the coverage figures of ``rtl/rx_sync`` come from failing runs.
+- Coverage builds of the receive synchronizer: ``make coverage`` builds with Verilator itself, and there every run of the eleven ``rx_sync_*`` tests failed at commit ``dba7bef`` (``afe_gain`` 3 to 6 steps away from the model in most, a missing PRS block in ``rx_sync_prs``, no tone at the probe in ``rx_sync_tone``, no frame received under a tone), while the simulator's builds of the same tests pass. The simulator warns (VLDIFF) that ``nks_rx_sync_probe.sv`` indexes with an index wider than its range, which Verilator cuts and the standard does not. Until the two agree, the points of ``rtl/rx_sync`` count as uncovered in the coverage figures.
+- Coverage, top level: the coverage figures of the verification plan leave out the seven tests on ``nks_top`` (``top_reset``, ``top_tx`` and the five loopback tests), because the Verilator builds of the whole block had not finished compiling after 13 minutes on the shared machine. ``make coverage`` includes them. Coverage is not part of CI yet.
+- Formal, FIFO proof: ``make formal`` stops at the ``[files]`` check of ``dv/formal/fifo/fifo.sby``, whose list lacks ``nks_ref_phase_pkg.sv`` that ``rtl/common/common.f`` names. Run without the check, all three tasks of that proof end in ERROR because the package cannot be read.
+- CI run time: ``make test`` is bounded by its longest runs. On the shared machine under load the third runs of ``top_tx`` and ``top_tx_dac`` passed the 900 s wall-clock limit of a run (``RUN_TIMEOUT`` in ``scripts/run_test.sh``) and failed, and CI has not been timed since the builds were shared and the runs spread over every core.
 - Formal, interleavers: ROBO copies are not proved. A MINI-ROBO PB is 2,720 rows, past what the bounded proofs reach, so the copy restarts from the saved generator state and the start rows of ``nks_tx_bits_robo`` and ``nks_demapper_copies`` rest on the units' simulation tests. The row generators are proved on the FC block and the 136-octet tables, not on the 520-octet tables.
 - Formal, decoder read rotation: the rotation is written inline in ``nks_turbo_dec``, so the proof applies the same rule in its checker, and the decoder's own rotation is checked only in simulation (``make test-interleave_dec_bind``).
 

@@ -78,8 +78,8 @@ Model self-tests
 The self-tests check properties the chapters promise, with oracles written
 differently from the model. ``dv/model/test.mk`` defines them, with a
 ``test-NAME`` rule each and ``model-tests`` for all. The receive model's own
-tests (``selftest_rx``, ``study_quick``) are listed in the same file. The
-Makefile does not include that file yet, so ``make test`` does not run them.
+tests (``selftest_rx``, ``study_quick``) are listed in the same file, and
+``make test`` runs them all with the unit tests.
 
 .. list-table::
    :header-rows: 1
@@ -500,3 +500,104 @@ to a copy of the tree and runs its tests. A build error or a wall-clock
 time-out is not a kill. Survivors are waived (at most two, each with a reason),
 proved equivalent with the equivalence checker, or listed in
 ``dv/known_failing.txt`` until a new test kills them.
+
+Running the checks
+------------------
+
+``make test`` runs every unit test and model self-test. Each run of a test
+(one plusarg set) is a make target of its own, and ``TEST_JOBS`` of them go
+side by side. The tests with the longest runs, listed in ``LONG_TESTS`` in the
+Makefile, start first. ``make test-NAME`` runs the runs of one test in turn,
+and ``make run-NAME.K`` its Kth run alone.
+
+Tests whose top, file lists, harness, model flag and simulator flags are all
+the same share one build, named after the first of them. The other tests run
+that binary with ``+test=NAME``, and the result lines it prints under the
+build's name are reported under theirs. A harness that uses ``NKS_TEST_NAME``
+itself may pick its sequence by the name it was compiled with, so each of its
+tests keeps a build of its own. A harness that takes its sequence from its
+plusargs alone is shared.
+
+The summary counts the ``PASS`` and ``FAIL`` lines, and a run that printed no
+result line counts as a failure. A failed run of a test listed in
+``dv/known_failing.txt`` is printed with the listed reason and does not fail
+the target. A passing run of a listed test is marked ``listed as known failing
+but passed``, and the summary names every listed test that passed all its
+runs, so that its line can be removed. That does not fail the target either.
+
+Coverage
+~~~~~~~~
+
+``make coverage`` builds the same shared builds in Verilator with line and
+user coverage, because the simulator counts none, and runs every run as
+``make test`` does. ``COVERAGE_TESTS`` narrows it to a list of tests. Only
+the hits of passing runs are counted, and the points that only failed runs
+reach count as uncovered. ``scripts/coverage.py`` prints the line and branch
+figures per RTL file and in total, the cover points never hit, and the sources
+left out with the reason for each:
+
+- ``rtl/common/sim/``, the simulation models of the platform's memory macros,
+  which the netlist replaces.
+- The testbench tops in ``dv/`` and the proof checkers in ``formal/``.
+- Functions that the RAM wrappers and the ROM evaluate during elaboration only,
+  marked ``verilator coverage_off`` in the RTL.
+
+The figures below come from ``make coverage`` with ``COVERAGE_TESTS`` set to
+every unit test except the seven on ``nks_top`` (``top_reset``, ``top_tx`` and
+the five loopback tests), at commit ``dba7bef``. The Verilator builds of the
+whole block had not finished compiling after 13 minutes on the shared machine,
+so the top level was left out of this run.
+
+============  ===============  ================
+Points        Covered          Share
+============  ===============  ================
+Line          1,105 of 1,367   80.8 %
+Branch        1,615 of 1,928   83.8 %
+Cover points  13 of 13         100 %
+============  ===============  ================
+
+Every ``rx_sync_*`` run fails in the Verilator builds (see the known issues),
+so the 137 line and 266 branch points of ``rtl/rx_sync`` count as uncovered.
+Without them the figures are 89.8 % of lines and 97.2 % of branches.
+
+Proofs
+~~~~~~
+
+``make formal`` runs the proofs of every ``formal/<unit>/formal.mk`` and every
+job in ``dv/formal/``, ``TEST_JOBS`` folders at a time. The proof tool copies
+only the files listed in a job's ``[files]`` section, so before the proofs of
+a folder run, ``scripts/check_sby_files.py`` checks that every source named in
+the job's ``[script]``, and every entry of a ``.f`` list read there with
+``-F``, is listed and is the same file. A missing or stale entry fails the
+target before any proof starts.
+
+CI
+~~
+
+``.ci/run`` installs the packages it needs, checks that the tools are on the
+machine, and runs ``make lint test elab formal mutants`` with ``TEST_JOBS``
+and ``MUTANT_JOBS`` set to the number of cores and two compile jobs a build.
+The targets are ten minutes for lint, test and elaboration, and half an hour
+with the proofs and the mutants. Coverage joins CI once every unit runs at the
+top level.
+
+We timed the targets on the shared eight-core machine while other work ran on
+it (load averages between 3 and 68), so the figures below are upper bounds.
+
+- ``make lint`` took 76 s one top at a time and 74 s with ``TEST_JOBS=2``. The
+  lint of ``nks_top`` alone takes about 50 s and bounds it. ``make elab`` takes
+  5 s.
+- ``make test`` with ``TEST_JOBS=2``, before the builds were shared: the 77
+  tests timed spent 297 s building, 209 s of it on binaries that another test
+  of the same build had already built, and 3,250 s running. ``top_tx`` and
+  ``top_tx_dac`` ran their five and four runs in turn for 1,424 s and 1,408 s,
+  and the third run of each passed the 900 s wall-clock limit of a run under
+  that load. Their runs now go side by side, so the target is bounded by its
+  longest run.
+- ``make formal`` ran its folders in turn, about 13 minutes by the proof logs
+  (5.3 for ``formal/cae``, 7.4 for ``formal/interleave``, 0.5 for
+  ``dv/formal/fifo``). The folders now run side by side, bounded by the
+  interleavers, whose four jobs still run in turn.
+- ``make coverage`` took 31.7 minutes one test at a time on an earlier tree
+  without the top-level tests, and 14.6 minutes with ``TEST_JOBS=2`` for the
+  run above.
