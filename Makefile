@@ -60,19 +60,26 @@ build/model/%.o: dv/model/%.cpp $(wildcard dv/model/*.h)
 TEST_JOBS ?= 1
 top_first = $(filter nks_top,$(1)) $(filter-out nks_top,$(1))
 
-# Every shipped build is linted twice: as simulated, and as synthesis reads it
-# with the macro models in place of the platform's memories.
+# Every shipped build is linted twice, as two targets: as simulated, and as
+# synthesis reads it with the macro models in place of the platform's memories.
 LINT_SYN_VIEW = -DSYNTHESIS -F rtl/common/sim/macros.f
 
 lint:
-	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) -Otarget $(addprefix lint-,$(call top_first,$(LINT_TOPS)))
+	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) -Otarget \
+	  $(foreach top,$(call top_first,$(LINT_TOPS)),lint-sim-$(top) lint-syn-$(top))
 	@echo "lint passed: $(LINT_TOPS)"
 
-lint-%:
+lint-%: lint-sim-% lint-syn-%
+	@:
+
+lint-sim-%:
 	@test -n "$($*_FILES)" || { echo "$*_FILES is not set in rtl/builds.mk"; exit 1; }
 	verilator --lint-only -Wall $(VLT_WAIVERS) $(addprefix -F ,$($*_FILES)) --top-module $*
-	verilator --lint-only -Wall $(VLT_WAIVERS) $(addprefix -F ,$($*_FILES)) $(LINT_SYN_VIEW) --top-module $*
 	slang -q -Werror $(addprefix -F ,$($*_FILES)) --top $*
+
+lint-syn-%:
+	@test -n "$($*_FILES)" || { echo "$*_FILES is not set in rtl/builds.mk"; exit 1; }
+	verilator --lint-only -Wall $(VLT_WAIVERS) $(addprefix -F ,$($*_FILES)) $(LINT_SYN_VIEW) --top-module $*
 	slang -q -Werror $(addprefix -F ,$($*_FILES)) $(LINT_SYN_VIEW) --top $*
 
 # -----------------------------------------------------------------------------
