@@ -30,6 +30,8 @@ Name                         Value       Use
 ``DETECT_FLOOR``             65,536      least ``E2`` at which detection may fire
 ``PROBE_PASS``               107         agreeing carriers for the reference-phase probe
 ``BOUNDARY_LIMIT``           4,096       samples after detection to find the boundary
+``QUIET_LEVEL``              96          ``|S|`` below which the burst may have ended
+``QUIET_LIMIT``              384         samples of small ``|S|`` that end a burst
 ``TIMING_OFFSET``            4,252       sign change to frame start, 32 samples early
 ``IMPULSE_THRESHOLD``        ``2^25``    16-sample power that marks an impulse
 ``IMPULSE_BLOCK``            64          samples per erasure flag
@@ -111,10 +113,13 @@ Sum    Definition                                           Update at sample ``n
 ``S``  ``sum k = n-511 .. n of sgn(y[k]) sgn(y[k-512])``    ``+ sgn(y[n]) sgn(y[n-512]) - sgn(y[n-512]) sgn(y[n-1024])``
 ``C2`` ``sum k = n-1023 .. n of y[k] y[k-512]``             ``+ y[n] y[n-512] - y[n-1024] y[n-1536]``
 ``E2`` ``sum k = n-1023 .. n of y[k]^2``                    ``+ y[n]^2 - y[n-1024]^2``
+``C1`` ``sum k = n-511 .. n of y[k] y[k-512]``              ``+ y[n] y[n-512] - y[n-512] y[n-1024]``
+``E1`` ``sum k = n-511 .. n of y[k]^2``                     ``+ y[n]^2 - y[n-512]^2``
 ====== ==================================================== ============================================
 
-``C2`` and ``E2`` combine two successive SYNCP periods, each fits in 36 bits
-signed. ``S`` covers one period in 11 bits.
+``C2`` and ``E2`` combine two successive SYNCP periods, and ``C1`` and ``E1``
+cover one period. Each fits in 36 bits signed. ``S`` covers one period in 11
+bits.
 
 Detection and the reference-phase probe
 ---------------------------------------
@@ -176,10 +181,39 @@ Boundary and frame timing
 
 From ``nd + 1`` on the unit looks for the sign change of ``S``. A candidate is
 a sample ``nc`` with ``S[nc-1] >= 0`` and ``S[nc] < 0``. It is confirmed when
-``S[nc+128] < 0`` and ``S[nc+256] < 0``. A candidate that is not confirmed is
+``S[nc+128] < 0``, ``S[nc+256] < 0`` and ``8 C1[k] + E1[k] <= 0`` for at least
+one ``k`` from ``nc`` to ``nc + 256``. A candidate that is not confirmed is
 dropped and the search goes on from ``nc + 257``. If no candidate is confirmed
 with ``nc <= nd + BOUNDARY_LIMIT``, the frame fails. A steady tone never
 changes sign, so it ends here if the probe did not stop it.
+
+The condition on ``C1`` asks for a last period that is the one before it
+negated, with a normalized correlation of -1/8 or less. Across a SYNCP/SYNCM
+boundary it reaches about -1 in a clean channel, and -0.16 was seen under the
+tone 5 dB below the SYNCP of ``rx_sync_tone_frames``. In noise alone it has a
+standard deviation of about 1/sqrt(512) = 0.044, so a sign change of ``S`` in
+the noise after a burst is seldom confirmed.
+
+The frame also fails at the first sample ``n`` at which
+``-QUIET_LEVEL < S[k] < QUIET_LEVEL`` has held for every ``k`` from
+``n - QUIET_LIMIT + 1`` to ``n``, all of them after ``nd``, unless a boundary was
+confirmed before. This ends a burst that stops without a SYNCM, above all a
+PRS heard outside a listening slot. Its five periods are followed by silence
+or noise, and ``S`` then falls to about zero 512 samples after the burst, where
+noise alone gives a standard deviation of about 23. A real boundary takes
+``S`` through the band in about 290 samples at the detection limit, where
+``S`` is about 170 before the boundary and -170 after it. Under the tone 5 dB
+below the SYNCP of ``rx_sync_tone_frames``, ``S`` stays inside the band after
+the boundary, but the boundary was confirmed about 330 samples after ``S``
+entered the band, and the rule no longer applies once a boundary is confirmed.
+
+Without this rule the unit would stay in the detected state until
+``nd + BOUNDARY_LIMIT``, some 5,700 samples after the start of a PRS that was
+detected late. A PPDU that follows the priority slots with a zero back-off
+starts 3,584 samples after the PRS, so its preamble would be mostly gone when
+search starts again. With the rule, search starts again when the probe result
+is known, at most about 1,300 samples into that preamble, which still leaves
+time for detection, the boundary and four averaged periods.
 
 We use the signs rather than ``C2``'s products because the zero crossing of a
 product correlation falls where half of the window's energy has changed sign,
@@ -355,6 +389,11 @@ probe result is known, and raises no carrier sense. The probe result comes
 about 2,100 samples after ``nd``, so with detection about 1,100 samples into
 the slot the PRS is reported some 300 samples before the slot ends.
 
+A station that does not contend holds ``prs_slot`` low, so it takes a PRS for
+a preamble. The probe passes and carrier sense rises, and the frame then
+fails by the quiet rule of `Boundary and frame timing`_ about 800 samples
+after the PRS ends, or when the probe result is known if that comes later.
+
 Carrier sense and end of frame
 ------------------------------
 
@@ -520,6 +559,13 @@ Test                      Checks
 ``rx_sync_late``          Frame information that never comes: search restarts after
                           ``W_fc + INFO_LIMIT``, and the next frame against the chapter.
 ========================= ==================================================================
+
+No unit test sends a PRS outside a listening slot. That case, with the quiet
+rule and the ``C1`` condition deciding, is run at the top level by the second
+runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``,
+whose first frame has priority 1, so the receiving station hears the sender's
+PRS without contending. A search that lasts longer than 32,768 samples, half
+the range of the unit's sample index, is run by ``make test-top_loopback_reset``.
 
 Results of ``make test-rx_sync_frames`` and the other targets above:
 
