@@ -584,9 +584,10 @@ top level.
 We timed the targets on the shared eight-core machine while other work ran on
 it (load averages between 3 and 68), so the figures below are upper bounds.
 
-- ``make lint`` took 76 s one top at a time and 74 s with ``TEST_JOBS=2``. The
-  lint of ``nks_top`` alone takes about 50 s and bounds it. ``make elab`` takes
-  5 s.
+- ``make lint`` took 76 s one top at a time, and takes 39 s with
+  ``TEST_JOBS=2`` now that the simulated and the synthesis view of each top
+  are linted as two targets. The synthesis view of ``nks_top`` takes about
+  25 s and bounds it. ``make elab`` takes 5 s.
 - ``make test`` with ``TEST_JOBS=2``, before the builds were shared: the 77
   tests timed spent 297 s building, 209 s of it on binaries that another test
   of the same build had already built, and 3,250 s running. ``top_tx`` and
