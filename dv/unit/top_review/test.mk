@@ -6,7 +6,7 @@ REVIEW_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/t
 REVIEW_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/afe_model.h dv/top/channel_model.h)
 
 REVIEW_TESTS := top_review_frames top_review_sco top_review_commits top_review_underrun \
-  top_review_top_mode top_review_tone
+  top_review_top_mode top_review_tone top_review_tone_strong
 UNIT_TESTS += $(REVIEW_TESTS)
 
 $(foreach t,$(REVIEW_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -37,5 +37,6 @@ top_review_underrun_RUNS := "+seed=1 +pbs=6 +ready=2" "+seed=2 +pbs=3 +ready=0"
 # DR-04: the top mode clean, then with impulses and an iteration limit of 16
 top_review_top_mode_RUNS := "+seed=1 +impulses=0" "+seed=2 +impulses=1"
 
-# DR-14: a steady tone 10 dB below the SYNCP
+# DR-14: a steady tone 10 dB below the SYNCP, and one as strong as the SYNCP
 top_review_tone_RUNS := +seed=1
+top_review_tone_strong_RUNS := +seed=1
