@@ -30,7 +30,8 @@ First review
      - Unit level: ``make test-rx_sync_sco`` (two or more slips with their
        offsets) and ``make test-chest_events`` (four slips at 80 ppm, no
        phase jump). Top level: ``make test-top_review_sco``, one long frame
-       at GI 556 under +40, +150 and -150 ppm (fails, see the known
+       at GI 556 under +40, +150 and -150 ppm. Every PB comes back exact
+       at +40 and +150 ppm, and the +40 ppm run fails on its SACK (known
        issues).
    * - DR-02
      - high
@@ -170,8 +171,9 @@ Second review
        across at least a quarter of the preamble carriers.
      - ``make test-rx_sync_tone`` and ``make test-rx_sync_tone_frames`` at
        unit level. Stronger tones still lose frames (known issues). Top
-       level: ``make test-top_review_tone``, a tone 10 dB below the SYNCP
-       (fails, see the known issues).
+       level: ``make test-top_review_tone`` (a tone 10 dB below the SYNCP)
+       and ``make test-top_review_tone_strong`` (as strong as the SYNCP),
+       both failing, see the known issues.
    * - DR-15
      - high
      - The line period measured 20.00 ms. A frame sized to end 5 us before
