@@ -200,11 +200,15 @@ coverage-run-%: build/coverage/$$($$(basename $$*)_BUILD)/obj/$$($$(basename $$*
 	@COVERAGE_DIR=build/coverage/$(basename $*) \
 	  scripts/run_test.sh --run $(subst .,,$(suffix $*)) $(basename $*) $< $($(basename $*)_RUNS)
 
-# Tests whose runs take longest start first, as measured with make test.
+# Tests of the whole block start first, those whose runs took longest in make
+# test ahead, then the longest unit tests.
 LONG_TESTS := top_tx_dac top_tx top_loopback_clean top_loopback_awgn top_loopback_reset top_random_init \
   cae_random shaper_tx_chain cae_backoff rx_sync_frames cae_line rx_chain
 ALL_TESTS := $(UNIT_TESTS) $(MODEL_SELFTESTS)
-TEST_ORDER := $(foreach t,$(LONG_TESTS),$(filter $(t),$(ALL_TESTS))) $(filter-out $(LONG_TESTS),$(ALL_TESTS))
+BLOCK_TESTS := $(foreach t,$(ALL_TESTS),$(if $(filter rtl/top/top.f,$($(t)_F)),$(t)))
+unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+TEST_ORDER := $(call unique,$(filter $(BLOCK_TESTS),$(LONG_TESTS)) $(BLOCK_TESTS) \
+  $(filter $(ALL_TESTS),$(LONG_TESTS)) $(ALL_TESTS))
 
 # The shell splits each test's plusarg sets, as run_test.sh receives them, into
 # one make target a run. $(1) tests, $(2) target prefix
