@@ -506,8 +506,8 @@ Running the checks
 
 ``make test`` runs every unit test and model self-test. Each run of a test
 (one plusarg set) is a make target of its own, and ``TEST_JOBS`` of them go
-side by side. The tests with the longest runs, listed in ``LONG_TESTS`` in the
-Makefile, start first. ``make test-NAME`` runs the runs of one test in turn,
+side by side. The tests of the whole block start first, those listed in
+``LONG_TESTS`` in the Makefile ahead, and then the unit tests listed there. ``make test-NAME`` runs the runs of one test in turn,
 and ``make run-NAME.K`` its Kth run alone.
 
 Tests whose top, file lists, harness, model flag and simulator flags are all
@@ -599,6 +599,11 @@ it (load averages between 3 and 68), so the figures below are upper bounds.
   (5.3 for ``formal/cae``, 7.4 for ``formal/interleave``, 0.5 for
   ``dv/formal/fifo``). The folders now run side by side, bounded by the
   interleavers, whose four jobs still run in turn.
+- ``make mutants`` with ``MUTANT_JOBS=2`` took 260 s for the 30 rows of the
+  table and the equivalence proof (25 killed, the five survivors waived,
+  proved equivalent or listed, as the table says).
 - ``make coverage`` took 31.7 minutes one test at a time on an earlier tree
   without the top-level tests, and 14.6 minutes with ``TEST_JOBS=2`` for the
   run above.
+
+The whole of CI has not been timed since these changes.
