@@ -507,8 +507,9 @@ Running the checks
 ``make test`` runs every unit test and model self-test. Each run of a test
 (one plusarg set) is a make target of its own, and ``TEST_JOBS`` of them go
 side by side. The tests of the whole block start first, those listed in
-``LONG_TESTS`` in the Makefile ahead, and then the unit tests listed there. ``make test-NAME`` runs the runs of one test in turn,
-and ``make run-NAME.K`` its Kth run alone.
+``LONG_TESTS`` in the Makefile ahead, and then the unit tests listed there.
+``make test-NAME`` runs the runs of one test in turn, and ``make run-NAME.K``
+its Kth run alone.
 
 Tests whose top, file lists, harness, model flag and simulator flags are all
 the same share one build, named after the first of them. The other tests run
@@ -589,8 +590,8 @@ it (load averages between 3 and 68), so the figures below are upper bounds.
   are linted as two targets. The synthesis view of ``nks_top`` takes about
   25 s and bounds it. ``make elab`` takes 5 s.
 - ``make test`` with ``TEST_JOBS=2``, before the builds were shared: the 77
-  tests timed spent 297 s building, 209 s of it on binaries that another test
-  of the same build had already built, and 3,250 s running. ``top_tx`` and
+  tests timed spent 297 s building, 172 s of it on binaries that are now
+  shared with another test, and 3,250 s running. ``top_tx`` and
   ``top_tx_dac`` ran their five and four runs in turn for 1,424 s and 1,408 s,
   and the third run of each passed the 900 s wall-clock limit of a run under
   that load. Their runs now go side by side, so the target is bounded by its
