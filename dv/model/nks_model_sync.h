@@ -130,6 +130,8 @@ class Synchronizer {
   int s_ = 0;
   int64_t c2_ = 0;
   int64_t e2_ = 0;
+  int64_t c1_ = 0;  // one-period product correlation
+  int64_t e1_ = 0;  // one-period energy
   int s_previous_ = 0;
 
   long nd_ = 0;
@@ -138,7 +140,9 @@ class Synchronizer {
   bool probe_known_ = false;
   bool probe_passed_ = false;
   long candidate_ = -1;
+  bool reversed_ = false;  // 8 C1 + E1 <= 0 at a sample since the candidate
   long resume_ = 0;
+  int quiet_ = 0;  // consecutive samples with |S| below QUIET_LEVEL since nd
   bool boundary_found_ = false;
   bool boundary_failed_ = false;
   bool boundary_frozen_ = false;

@@ -18,6 +18,8 @@ constexpr int kAgcHold = 528;
 constexpr int64_t kDetectFloor = 65536;
 constexpr int kProbePass = 107;
 constexpr int kBoundaryLimit = 4096;
+constexpr int kQuietLevel = 96;
+constexpr int kQuietLimit = 384;
 constexpr int kTimingOffset = 4252;
 constexpr int64_t kImpulseThreshold = int64_t(1) << 25;
 constexpr int kImpulseBlock = 64;
@@ -127,6 +129,8 @@ void Synchronizer::start_search(long n0) {
   s_ = 0;
   c2_ = 0;
   e2_ = 0;
+  c1_ = 0;
+  e1_ = 0;
   s_previous_ = 0;
 }
 
@@ -200,6 +204,8 @@ void Synchronizer::run_correlator(long n) {
   s_ += sign(y0) * sign(y1) - sign(y1) * sign(y2);
   c2_ += y0 * y1 - y2 * y3;
   e2_ += y0 * y0 - y2 * y2;
+  c1_ += y0 * y1 - y1 * y2;
+  e1_ += y0 * y0 - y1 * y1;
 }
 
 void Synchronizer::detect(long n, bool prs_slot) {
@@ -211,6 +217,7 @@ void Synchronizer::detect(long n, bool prs_slot) {
   probe_known_ = false;
   candidate_ = -1;
   resume_ = n + 1;
+  quiet_ = 0;
   boundary_found_ = false;
   boundary_failed_ = false;
   const int agreeing = probe(n);
@@ -236,19 +243,27 @@ int Synchronizer::probe(long nd) {
 }
 
 void Synchronizer::boundary(long n) {
+  // A burst that ends without a boundary leaves S near zero.
+  quiet_ = (s_ > -kQuietLevel && s_ < kQuietLevel) ? quiet_ + 1 : 0;
+  if (quiet_ >= kQuietLimit) {
+    boundary_failed_ = true;
+    return;
+  }
   if (candidate_ < 0) {
     if (n >= resume_ && n <= nd_ + kBoundaryLimit && s_previous_ >= 0 && s_ < 0) {
       candidate_ = n;
+      reversed_ = 8 * c1_ + e1_ <= 0;
     } else if (n >= nd_ + kBoundaryLimit) {
       boundary_failed_ = true;
     }
     return;
   }
+  reversed_ = reversed_ || 8 * c1_ + e1_ <= 0;
   if (n == candidate_ + 128 && s_ >= 0) {
     resume_ = candidate_ + 257;
     candidate_ = -1;
   } else if (n == candidate_ + 256) {
-    if (s_ < 0) {
+    if (s_ < 0 && reversed_) {
       nc_ = candidate_;
       boundary_found_ = true;
       boundary_frozen_ = frozen_;

@@ -166,6 +166,8 @@ module nks_rx_sync #(
   logic                    corr_valid;
   index_t                  corr_index;
   logic                    corr_negative;
+  logic                    corr_quiet;
+  logic                    corr_reversed;
   logic signed [ADC_W-1:0] corr_sample;
   logic                    corr_detect;
 
@@ -187,6 +189,8 @@ module nks_rx_sync #(
       .out_valid   (corr_valid),
       .out_index   (corr_index),
       .out_negative(corr_negative),
+      .out_quiet   (corr_quiet),
+      .out_reversed(corr_reversed),
       .out_sample  (corr_sample),
       .out_detect  (corr_detect)
   );
@@ -320,6 +324,8 @@ module nks_rx_sync #(
       .corr_valid        (corr_valid),
       .corr_index        (corr_index),
       .corr_negative     (corr_negative),
+      .corr_quiet        (corr_quiet),
+      .corr_reversed     (corr_reversed),
       .corr_detect       (corr_detect),
       .probe_result_valid(probe_result_valid),
       .probe_result_pass (probe_result_pass),

@@ -29,6 +29,8 @@ module nks_rx_sync_corr #(
     output logic [INDEX_W-1:0] out_index,
     output logic signed [ADC_W-1:0] out_sample,  // y[out_index]
     output logic out_negative,  // the sign correlation is below zero
+    output logic out_quiet,  // the sign correlation is within +-(QUIET_LEVEL - 1)
+    output logic out_reversed,  // 8 C1 <= -E1, the last period is the one before it negated
     output logic out_detect  // 2 C2 >= E2 and E2 above the floor, full history
 );
 
@@ -37,6 +39,7 @@ module nks_rx_sync_corr #(
   localparam int unsigned FILL_W = 11;
   localparam int unsigned SIGN_W = 11;  // sign correlation over 512 samples
   localparam logic signed [SUM_W-1:0] DETECT_FLOOR = SUM_W'(65536);
+  localparam logic signed [SIGN_W-1:0] QUIET_LEVEL = SIGN_W'(96);
 
   // ---------------------------------------------------------------------------
   // READ SEQUENCE
@@ -62,12 +65,17 @@ module nks_rx_sync_corr #(
   end
 
   assign read_en = |read_step;
+
+  // A priority chain rather than a unique case, because the step flops are
+  // not one-hot before the first reset edge from a random start.
   always_comb begin
-    unique case (1'b1)
-      read_step[0]: read_addr = base_addr - ADDR_W'(512);
-      read_step[1]: read_addr = base_addr - ADDR_W'(1024);
-      default:      read_addr = base_addr - ADDR_W'(1536);
-    endcase
+    if (read_step[0]) begin
+      read_addr = base_addr - ADDR_W'(512);
+    end else if (read_step[1]) begin
+      read_addr = base_addr - ADDR_W'(1024);
+    end else begin
+      read_addr = base_addr - ADDR_W'(1536);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -124,7 +132,7 @@ module nks_rx_sync_corr #(
 
   logic signed [ADC_W-1:0] y_d;
   logic                    stage_p;
-  logic signed [PRODUCT_W-1:0] p_ab, p_cd, p_aa, p_cc;
+  logic signed [PRODUCT_W-1:0] p_ab, p_cd, p_aa, p_cc, p_bc, p_bb;
   logic signed [1:0] s_ab, s_bc;  // products of the signs
   logic        [INDEX_W-1:0] index_p;
   logic signed [  ADC_W-1:0] sample_p;
@@ -142,6 +150,8 @@ module nks_rx_sync_corr #(
       p_cd <= '0;
       p_aa <= '0;
       p_cc <= '0;
+      p_bc <= '0;
+      p_bb <= '0;
       index_p <= '0;
       sample_p <= '0;
       first_p <= 1'b0;
@@ -155,6 +165,8 @@ module nks_rx_sync_corr #(
         p_cd <= y_c * y_d;
         p_aa <= y_a * y_a;
         p_cc <= y_c * y_c;
+        p_bc <= y_b * y_c;
+        p_bb <= y_b * y_b;
         index_p <= index_a;
         sample_p <= y_a;
         first_p <= first_a;
@@ -167,14 +179,14 @@ module nks_rx_sync_corr #(
   // RUNNING SUMS
   // ---------------------------------------------------------------------------
   logic stage_d;
-  logic signed [DIFF_W-1:0] d_c2, d_e2;
+  logic signed [DIFF_W-1:0] d_c2, d_e2, d_c1, d_e1;
   logic signed [        2:0] d_s;
   logic        [INDEX_W-1:0] index_d;
   logic signed [  ADC_W-1:0] sample_d;
   logic signed [  ADC_W-1:0] sample_s;
   logic                      first_d;
   logic                      full_d;
-  logic signed [SUM_W-1:0] sum_c2, sum_e2;
+  logic signed [SUM_W-1:0] sum_c2, sum_e2, sum_c1, sum_e1;
   logic signed [ SIGN_W-1:0] sum_s;
   logic                      stage_s;
   logic        [INDEX_W-1:0] index_s;
@@ -186,6 +198,8 @@ module nks_rx_sync_corr #(
       d_s <= '0;
       d_c2 <= '0;
       d_e2 <= '0;
+      d_c1 <= '0;
+      d_e1 <= '0;
       index_d <= '0;
       sample_d <= '0;
       sample_s <= '0;
@@ -195,6 +209,8 @@ module nks_rx_sync_corr #(
       sum_s <= '0;
       sum_c2 <= '0;
       sum_e2 <= '0;
+      sum_c1 <= '0;
+      sum_e1 <= '0;
       index_s <= '0;
       full_s <= 1'b0;
     end else begin
@@ -203,6 +219,8 @@ module nks_rx_sync_corr #(
         d_s <= 3'(s_ab) - 3'(s_bc);
         d_c2 <= DIFF_W'(p_ab) - DIFF_W'(p_cd);
         d_e2 <= DIFF_W'(p_aa) - DIFF_W'(p_cc);
+        d_c1 <= DIFF_W'(p_ab) - DIFF_W'(p_bc);
+        d_e1 <= DIFF_W'(p_aa) - DIFF_W'(p_bb);
         index_d <= index_p;
         sample_d <= sample_p;
         first_d <= first_p;
@@ -213,6 +231,8 @@ module nks_rx_sync_corr #(
         sum_s <= (first_d ? '0 : sum_s) + SIGN_W'(d_s);
         sum_c2 <= (first_d ? '0 : sum_c2) + SUM_W'(d_c2);
         sum_e2 <= (first_d ? '0 : sum_e2) + SUM_W'(d_e2);
+        sum_c1 <= (first_d ? '0 : sum_c1) + SUM_W'(d_c1);
+        sum_e1 <= (first_d ? '0 : sum_e1) + SUM_W'(d_e1);
         index_s <= index_d;
         sample_s <= sample_d;
         full_s <= full_d;
@@ -224,15 +244,20 @@ module nks_rx_sync_corr #(
   assign out_index = index_s;
   assign out_sample = sample_s;
   assign out_negative = sum_s[SIGN_W-1];
+  assign out_quiet = sum_s > -QUIET_LEVEL && sum_s < QUIET_LEVEL;
+  assign out_reversed = 8 * sum_c1 + sum_e1 <= 0;
   assign out_detect = full_s && (2 * sum_c2 >= sum_e2) && (sum_e2 >= DETECT_FLOOR);
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  a_read_step_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_step));
+
   a_reads_return :
   assert property (@(posedge clk) disable iff (!rst_n) read_en |=> read_valid);
 
   a_power_non_negative :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_s |-> sum_e2 >= 0);
+  assert property (@(posedge clk) disable iff (!rst_n) stage_s |-> sum_e2 >= 0 && sum_e1 >= 0);
 
 endmodule

@@ -32,6 +32,8 @@ module nks_rx_sync_ctrl #(
     input  logic               corr_valid,
     input  logic [INDEX_W-1:0] corr_index,
     input  logic               corr_negative,
+    input  logic               corr_quiet,
+    input  logic               corr_reversed,
     input  logic               corr_detect,
     input  logic               probe_result_valid,
     input  logic               probe_result_pass,
@@ -80,6 +82,8 @@ module nks_rx_sync_ctrl #(
   localparam logic [INDEX_W-1:0] TAIL_HOLD = INDEX_W'(2048);  // search waits for the last window read
   localparam int unsigned AGC_SETTLE = 16;
   localparam int unsigned AGC_HOLD = 528;
+  localparam int unsigned QUIET_LIMIT = 384;  // samples of a small sign correlation that end a burst
+  localparam int unsigned QUIET_W = $clog2(QUIET_LIMIT + 1);
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -135,18 +139,27 @@ module nks_rx_sync_ctrl #(
 
   // First sample of the current search, so that correlator results still in
   // flight from before a return to search are never taken for a detection.
+  // The search goes live when that sample leaves the correlator. A flag is
+  // kept rather than an index comparison, because a search can last longer
+  // than half the range of the sample index.
   index_t search_first;
   logic   search_armed;
+  logic   search_live;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       search_first <= '0;
       search_armed <= 1'b0;
+      search_live  <= 1'b0;
     end else if (write_en && write_first) begin
       search_first <= write_index;
       search_armed <= 1'b1;
+      search_live  <= 1'b0;
     end else if (restart) begin
       search_armed <= 1'b0;
+      search_live  <= 1'b0;
+    end else if (search_armed && corr_valid && corr_index == search_first) begin
+      search_live <= 1'b1;
     end
   end
 
@@ -180,7 +193,8 @@ module nks_rx_sync_ctrl #(
     FR_INFO,
     FR_PAY_DRIFT,
     FR_END,
-    FR_TAIL
+    FR_TAIL,
+    FR_DROP
   } frame_state_e;
 
   state_e                                 state;
@@ -191,6 +205,8 @@ module nks_rx_sync_ctrl #(
   index_t                                 detect_index;  // nd
   index_t                                 edge_index;  // nc
   logic                                   edge_rejected;
+  logic                                   edge_reversed;  // C1 fell below -E1 / 8 since nc
+  logic         [            QUIET_W-1:0] quiet_count;
   logic                                   c_prev_nonneg;
   logic                                   prs_mode;
   logic                                   probe_pass;
@@ -271,11 +287,9 @@ module nks_rx_sync_ctrl #(
 
   assign since_gain = corr_index - gain_index;
   assign hold_ok = !gain_recent || $signed(since_gain) >= $signed(index_t'(AGC_HOLD));
-  // In the cycle of a restart the armed flag still belongs to the old search.
-  assign detect_now = state == ST_SEARCH && corr_valid && corr_detect && hold_ok && search_armed &&
-      !restart && reached(
-      corr_index, search_first
-  );
+  // In the cycle of a restart the live flag still belongs to the old search.
+  assign detect_now = state == ST_SEARCH && corr_valid && corr_detect && hold_ok && search_live &&
+      !restart;
   assign since_detect = corr_index - detect_index;
 
   // Averaging choice
@@ -309,6 +323,8 @@ module nks_rx_sync_ctrl #(
       detect_index <= '0;
       edge_index <= '0;
       edge_rejected <= 1'b0;
+      edge_reversed <= 1'b0;
+      quiet_count <= '0;
       c_prev_nonneg <= 1'b0;
       prs_mode <= 1'b0;
       probe_pass <= 1'b0;
@@ -375,6 +391,7 @@ module nks_rx_sync_ctrl #(
             agc_frozen <= 1'b0;
             probe_state <= PROBE_START;
             edge_state <= EDGE_SEARCH;
+            quiet_count <= '0;
           end
         end
 
@@ -412,6 +429,7 @@ module nks_rx_sync_ctrl #(
           endcase
 
           // Boundary: sign change of the sign correlation, confirmed 128 and 256 samples on
+          // once the one-period correlation has also turned negative
           if (corr_valid && reached(corr_index, detect_index + 1'b1)) begin
             unique case (edge_state)
               EDGE_SEARCH: begin
@@ -421,14 +439,18 @@ module nks_rx_sync_ctrl #(
                   edge_state <= EDGE_CONFIRM;
                   edge_index <= corr_index;
                   edge_rejected <= 1'b0;
+                  edge_reversed <= corr_reversed;
                 end
               end
               EDGE_CONFIRM: begin
                 if (corr_index == edge_index + index_t'(128) && !corr_negative) begin
                   edge_rejected <= 1'b1;
                 end
+                if (corr_reversed) begin
+                  edge_reversed <= 1'b1;
+                end
                 if (corr_index == edge_index + index_t'(256)) begin
-                  if (edge_rejected || !corr_negative) begin
+                  if (edge_rejected || !corr_negative || !(edge_reversed || corr_reversed)) begin
                     edge_state <= (corr_index - detect_index > BOUNDARY_LIMIT) ? EDGE_FAILED
                                                                                : EDGE_SEARCH;
                   end else begin
@@ -438,6 +460,16 @@ module nks_rx_sync_ctrl #(
               end
               default: ;
             endcase
+
+            // A burst without a boundary, such as a PRS outside a listening
+            // slot, leaves the sign correlation near zero once it ends.
+            if (!corr_quiet) begin
+              quiet_count <= '0;
+            end else if (quiet_count != QUIET_W'(QUIET_LIMIT - 1)) begin
+              quiet_count <= quiet_count + 1'b1;
+            end else if (edge_state != EDGE_FOUND) begin
+              edge_state <= EDGE_FAILED;
+            end
           end
 
           // Outcome, once the probe result is known
@@ -563,9 +595,7 @@ module nks_rx_sync_ctrl #(
                 info_robo <= frame_tok.robo;
                 info_band <= frame_tok.band;
                 if (frame_tok.fc_fail) begin
-                  state   <= ST_SEARCH;
-                  restart <= 1'b1;
-                  cs_busy <= 1'b0;
+                  frame_state <= FR_DROP;
                 end else if (frame_tok.sym_count == 0) begin
                   frame_state <= FR_END;
                 end else begin
@@ -590,6 +620,13 @@ module nks_rx_sync_ctrl #(
                 cs_busy <= 1'b0;
                 frame_state <= FR_TAIL;
               end
+            end
+            FR_DROP: begin
+              // Search restarts a cycle after the token, so a tick in the token's own
+              // cycle stays out of it.
+              state   <= ST_SEARCH;
+              restart <= 1'b1;
+              cs_busy <= 1'b0;
             end
             default: begin
               // The correlator's reads would slow the last window's read, so search waits.
