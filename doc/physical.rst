@@ -268,9 +268,28 @@ macros.
      - 10.1
      - 0
      - ``make pnr TOP=nks_host``
+   * - ``nks_fft``
+     - 51,146 / 55,359 (16 macros)
+     - 13,719 um² (5,973 in macros), 185.8 um square
+     - 327.2
+     - 22.6
+     - 1,059.4
+     - 8.1
+     - 0
+     - ``make pnr TOP=nks_fft``
+   * - ``nks_tx_bits``
+     - 94,333 / 100,000 (6 macros)
+     - 15,202 um² (2,107 in macros), 194.6 um square
+     - 397.3
+     - 20.3
+     - 943.6
+     - 7.7
+     - 0
+     - ``make pnr TOP=nks_tx_bits``
 
 Every net of these blocks is routed, and every port has a minimum and a
-maximum delay (``6_corners.rpt``).
+maximum delay (``6_corners.rpt``). ``nks_fft`` and ``nks_tx_bits`` are past
+40,000 cells in synthesis but were taken through whole.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
 ``nks_mapper`` to 3,575 in ``nks_cae``, 8,044 in ``nks_common_sample`` and
@@ -291,7 +310,8 @@ Equivalence
 
 ``make equiv TOP=X`` proves the synthesized netlist equal to the RTL, and it
 did for ``nks_cae``, ``nks_mapper``, ``nks_shaper``, ``nks_rx_back``,
-``nks_rx_sync``, ``nks_demapper`` and ``nks_host``. For the same seven units
+``nks_rx_sync``, ``nks_demapper``, ``nks_host``, ``nks_fft`` and
+``nks_tx_bits``. For the same nine units
 the routed netlist (``6_final.v``) was proved equal to the same RTL reference
 by running the job of ``make equiv`` on it in place of the synthesized
 netlist, and each check ended equivalent. No make target runs the check on
@@ -319,14 +339,8 @@ estimate at the slow corner.
    * - ``nks_turbo_dec``
      - 109,795
      - Past 40,000 cells, no reduced-size build yet
-   * - ``nks_tx_bits``
-     - 91,306
-     - Past 40,000 cells, no reduced-size build yet
    * - ``nks_chest``
      - 53,841
-     - Past 40,000 cells, no reduced-size build yet
-   * - ``nks_fft``
-     - 51,146
      - Past 40,000 cells, no reduced-size build yet
    * - ``nks_tonemap``
      - 7,810
