@@ -23,6 +23,7 @@ async2sync
 [files]
 ../../../rtl/common/common.f
 ../../../rtl/common/nks_pkg.sv
+../../../rtl/common/nks_ref_phase_pkg.sv
 ../../../rtl/common/nks_fifo.sv
 ../../../rtl/common/nks_skid.sv
 ../../../rtl/common/nks_ram_1rw.sv
