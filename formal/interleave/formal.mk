@@ -1,14 +1,20 @@
 INTERLEAVE_JOBS := tx_rows rx_fc rx_rows dec_addr
 
-# Every task of every job runs. A failed or undecided task fails the target.
+# Every task of every job runs. A failed or undecided task fails its job, and
+# the jobs run side by side when make has the slots.
 .PHONY: formal-interleave
-formal-interleave:
+formal-interleave: $(addprefix formal-interleave-,$(INTERLEAVE_JOBS))
+
+define INTERLEAVE_JOB
+.PHONY: formal-interleave-$(1)
+formal-interleave-$(1): formal-files-interleave
 	@mkdir -p build/formal
-	@status=0; for job in $(INTERLEAVE_JOBS); do \
-	  ( cd formal/interleave && TMPDIR=/tmp sby -f -j 4 --prefix $(CURDIR)/build/formal/$$job $$job.sby ) \
-	    > build/formal/$$job.log 2>&1 || status=1; \
-	  grep -E 'DONE \(' build/formal/$$job.log || { echo "$$job: no result"; status=1; }; \
-	done; exit $$status
+	@( cd formal/interleave && TMPDIR=/tmp sby -f -j 4 --prefix $(CURDIR)/build/formal/$(1) $(1).sby ) \
+	  > build/formal/$(1).log 2>&1; status=$$$$?; \
+	  grep -E 'DONE \(' build/formal/$(1).log || { echo "$(1): no result"; status=1; }; exit $$$$status
+endef
+
+$(foreach job,$(INTERLEAVE_JOBS),$(eval $(call INTERLEAVE_JOB,$(job))))
 
 # The same checkers in the simulator, with their properties as concurrent assertions
 INTERLEAVE_F := rtl/common/common.f
