@@ -17,6 +17,7 @@ module nks_rom #(
 
   typedef logic [WIDTH-1:0] padded_t[SLOTS];
 
+  // Evaluated at elaboration only, so it has no run-time coverage
   // verilator coverage_off
   function automatic padded_t pad_table();
     padded_t padded;
