@@ -102,10 +102,8 @@ tests (``selftest_rx``, ``study_quick``) are listed in the same file, and
        size and rate, rate 1/2 alternates from an information row, each
        output row spans four window pairs, and sub-bank switching takes
        columns in the stated order. Every FC bit is on air exactly when
-       ``U >= 128``. ROBO start bits are whole rows inside the block, copies
-       sit ``d_k`` or ``d_k + 2`` bits apart (plus ``L`` when step 4
-       applies), and the multiply-by-13,108 division by 5 holds below 16,384.
-       FC fields round-trip and sit at the stated octets.
+       ``U >= 128``. ROBO start bits are whole rows inside the block, and
+       every copy is the whole block rotated. FC fields round-trip and sit at the stated octets.
    * - ``selftest_tx_map``
      - Scale constants and level powers equal the modulation table, and the
        level powers are the mean over every pattern. Gray labelling on every
@@ -152,8 +150,8 @@ tests (``selftest_rx``, ``study_quick``) are listed in the same file, and
        -41.6 dB at 556.
    * - ``selftest_tx_robo``
      - For every used-carrier count from 128 to 1,974 and every ROBO mode,
-       the copies of each coded bit sit on different used carriers. Fails
-       for 34 counts (see the known issues).
+       the copies of each coded bit sit on different used carriers, at least
+       ``U/(3C)`` carriers apart, checked bit by bit.
 
 Channel and AFE models
 ----------------------
@@ -284,12 +282,12 @@ and this plan does not vouch for their contents.
      - ``rx_sync_frames``, ``rx_sync_tone``, ``rx_sync_impulse``,
        ``rx_sync_sco``, ``rx_sync_prs``, ``rx_sync_reset``
    * - ``nks_chest``
-     - Equalized points, SNR weights and tracking against the receive model
-       in both bands, with notches, a single carrier, erased symbols, window
-       slips, sound frames and a failed FC.
-     - ``chest_30m``, ``chest_50m``, ``chest_single``, ``chest_notch``,
-       ``chest_erased``, ``chest_slips``, ``chest_sound``, ``chest_fcfail``,
-       ``chest_rate``, ``chest_reset``
+     - Every output beat, sound error, coefficient and group-noise write
+       equal to the bit-true estimator model, and points and weights within
+       the estimator chapter's bounds of a double-precision estimate, in both
+       bands, with notches, a single carrier, erased symbols, window slips,
+       sound frames, a failed FC and reset.
+     - ``chest_bands``, ``chest_events``, ``chest_rate``, ``chest_weights``
    * - Receive chain (demapper, decoder, back end)
      - Whole frames from equalized points to status records against the
        receive model.
@@ -438,7 +436,8 @@ Corner cases
    * - Case
      - Where
    * - ROBO copies that wrap across notched carriers, and MINI-ROBO with
-       more than 1,088 used carriers (step 4 of the start rule)
+       more than 1,088 used carriers (rotation steps that do not fit are
+       skipped)
      - ``selftest_tx_bits``, ``tx_bits_frames``, ``top_noiseless_modes``
    * - A final symbol padded with PN fill, and a cut carrier
      - ``selftest_tx_map``, ``mapper_corner``
