@@ -31,7 +31,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel estimator, preamble timing: the drift from the preamble estimate to the FC symbol assumes four averaged SYNCP periods. With two or one the reference is 512 or 768 samples later (0.03 samples at 40 ppm), which is left to the loop and the refinement. Not tested with fewer periods.
 - Channel estimator, FC weights: the FC symbol's weights rank the carriers by preamble power (5.5 dB at the mean) and are not a measured SNR, because the averaged preamble block carries no noise estimate.
 - Channel estimator, commits: the notch mask and tone map are read when the FC symbol is equalized, before FC parse, while the host counts a receive frame in flight only from FC parse. A commit in between would change the mask under the FC pass.
-- Channel estimator, sound output: the per-carrier error stream has no ready, and the tone-map estimator that takes it is not built. Timing at 400 MHz rests on the synthesis estimate of ``nks_chest`` alone.
+- Channel estimator, sound output: the per-carrier error stream has no ready, so the tone-map estimator must take one carrier a cycle, as ``nks_tonemap`` does. The two are not connected in ``nks_top`` yet. Timing at 400 MHz rests on the synthesis estimate of ``nks_chest`` alone.
 - Channel estimator, weights on weak bins: the 1 dB weight bound of the estimator chapter holds only for bins of at least 256 LSBs. A probe with symbols on block exponent 8 (bins near 150 LSBs) gave a weight 1.04 dB below the double-precision SNR. Repeated over 40 seeds with the noise floor in place, 37 passed, two gave weights 1.01 and 1.05 dB below SNRs near 38.5 dB and one a point just outside its bound. The sync unit always delivers exponent 7, so the test keeps its exponents at 6 and 7.
 - Host interface, integration: no test above the unit makes a commit, a map query or a merged record. That ``tx_in_flight`` is high in the sizing cycle and that ``rx_in_flight`` rises for every queried frame (or every later commit stays pending) was checked by reading ``nks_cae`` and ``nks_top_rx_flight``, not by a test.
 - Host interface, reader collision: a mapper read and a channel estimator read of one tone-map slot in one cycle is not arbitrated. The mapper gets the slot and the estimator receives the mapper's word. This needs a transmit frame sized while a receive frame is still being equalized (an interframe space shorter than the receive pipeline), and only an assertion in ``nks_host_maps`` catches it.
