@@ -656,13 +656,13 @@ std::vector<std::pair<long, long>> impulse_bursts(const Bench &bench, const Benc
   return bursts;
 }
 
-// 4096-QAM at rate 8/9 on every carrier of the 50 MHz band, 520-octet PBs,
-// GI 556 and an iteration limit of 16 at the receiver. With impulses, PBs
-// whose symbols were all clear must pass, the others pass exact or fail,
-// and failed PBs report at least four iterations.
-void top_mode(Bench &bench, const BenchConfig &config, int count, bool impulses) {
+// 4096-QAM at rate 8/9 on every carrier of the band, 520-octet PBs, GI 556
+// and an iteration limit of 16 at the receiver. With impulses, PBs whose
+// symbols were all clear must pass, the others pass exact or fail, and
+// failed PBs report at least four iterations.
+void top_mode(Bench &bench, const BenchConfig &config, int count, bool impulses, Band band) {
   CarrierMask mask;
-  mask.band = Band::mhz50;
+  mask.band = band;
   const ToneMap map = uniform_map(ToneCode::qam4096, CodeRate::r8_9, 556);
   Link link;
   for (int s = 0; s < kStations; ++s) link.setup[s] = station_setup(s, config, map, mask);
@@ -822,7 +822,8 @@ int main(int argc, char **argv) {
     } else if (name == "top_review_underrun") {
       underrun(bench, config, int(plusarg(argc, argv, "pbs", 6)), int(plusarg(argc, argv, "ready", 2)));
     } else if (name == "top_review_top_mode") {
-      top_mode(bench, config, int(plusarg(argc, argv, "pbs", 32)), plusarg(argc, argv, "impulses", 1) != 0);
+      top_mode(bench, config, int(plusarg(argc, argv, "pbs", 32)), plusarg(argc, argv, "impulses", 1) != 0,
+               Band(plusarg(argc, argv, "band", 1)));
     } else if (name == "top_review_tone" || name == "top_review_tone_strong") {
       tone(bench, config, int(plusarg(argc, argv, "frames", 2)));
     } else {

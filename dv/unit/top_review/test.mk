@@ -34,8 +34,9 @@ top_review_commits_RUNS := "+seed=1 +mask=0" "+seed=2 +mask=1 +band=0" "+seed=3 
 # DR-09: the PB stream runs dry inside a payload symbol, and before the first
 top_review_underrun_RUNS := "+seed=1 +pbs=6 +ready=2" "+seed=2 +pbs=3 +ready=0"
 
-# DR-04: the top mode clean, then with impulses and an iteration limit of 16
-top_review_top_mode_RUNS := "+seed=1 +impulses=0" "+seed=2 +impulses=1"
+# DR-04: the top mode clean, then with impulses and an iteration limit of 16,
+# and clean on the 30 MHz band
+top_review_top_mode_RUNS := "+seed=1 +impulses=0" "+seed=2 +impulses=1" "+seed=3 +impulses=0 +band=0"
 
 # DR-14: a steady tone 10 dB below the SYNCP, and one as strong as the SYNCP
 top_review_tone_RUNS := +seed=1
