@@ -66,8 +66,9 @@ First review
        boundary once the next PB is complete and the demapper waits, after
        at least four iterations. The decoder never waits on its output.
      - ``make test-turbo_dec_backlog`` at unit level. Top level: ``make
-       test-top_review_top_mode``, 32 PBs clean and with impulses at an
-       iteration limit of 16 (fails, see the known issues).
+       test-top_review_top_mode``, 32 PBs at an iteration limit of 16 on
+       the 50 MHz band clean and with impulses, and on the 30 MHz band
+       clean (fails, see the known issues).
    * - DR-05
      - high
      - The host holds the RX PB stream for 100 us at the end of a burst.

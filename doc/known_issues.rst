@@ -78,7 +78,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Top-level review cases, missed SACK: in ``top_review_frames`` (seed 1, a 3-PB frame), ``top_review_sco`` (+40 ppm) and both ``top_review_commits`` runs that were made, the receiver sends its SACK, but the sender's TX status reports a collision with SACK results 0. The sender's ``FC_FAIL_COUNT`` stays 0, so it never detected the SACK. The same exchange works in ``top_review_underrun`` and ``top_review_tone``.
 - Top-level review cases, next frame lost: after a station has received a frame and sent its SACK, it records no FC for the next frame from the same sender, although that frame leaves the sender's DAC exact and ``FC_FAIL_COUNT`` stays 0 (``top_review_underrun``, ``top_review_tone``, and the queued frame of ``top_review_commits``). The first frame of each of these runs checks out: the late frame of ``top_review_underrun`` matches the model with PN from the first carrier of the first missing PB, reports underrun and takes its late bodies, ``irq`` shows each commit 11 to 13 cycles after the sender's ``afe_tx_en`` falls and about 7,430 cycles after the last sample reaches the receiver, and the queued frames leave the DAC exact on the new map, mask and band.
 - Top-level review cases, strong tone: under a steady tone at 9.765625 MHz as strong as the SYNCP on both channels, the receiver records no FC for the first frame of ``top_review_tone_strong``, and ``FC_FAIL_COUNT`` stays 0, as in the synchronizer's own ``rx_sync_tone_strong``. With the tone 10 dB weaker (``top_review_tone``) the first frame and its SACK come back exact.
-- Top-level review cases, top mode: ``top_review_top_mode`` stops when the receiver's ``a_groups_exist`` assertion in ``nks_host_maps`` fires at cycle 120,192, while the FC of a 32-PB top-mode frame on the 50 MHz band is received (with and without impulses). The top mode has therefore not been received at the top level, and the last-PB status latency there is not measured.
+- Top-level review cases, top mode: on the 50 MHz band ``top_review_top_mode`` stops when the receiver's ``a_groups_exist`` assertion in ``nks_host_maps`` fires at cycle 120,192, while the FC of a 32-PB top-mode frame is received (with and without impulses). On the 30 MHz band (run ``+band=0``, 1,155 carriers) the frame leaves the DAC exact and its FC record is right, but all 32 PBs fail over the noiseless channel, each after 4 iterations with a mean LLR of about 25. Their last status came 21,617 cycles after the PPDU's last sample reached the receiver's ADC, under the 28,000-cycle target, but no top-mode PB has yet been received at the top level, so neither the impulse case nor the latency of a passing frame is measured.
 - Mutants: row 11 of ``dv/mutants.tsv`` survives its tests and is listed in ``dv/known_failing.txt`` until a new test kills it. Row 11 starts the synchronizer's boundary search two steps early and survives ``rx_sync_boundary`` too, which puts the SYNCP/SYNCM sign change on the detection sample and one sample before it. Row 24, which breaks the synchronizer's lag-512 correlation sum, is killed by ``rx_sync_offgrid``. Row 1 is waived and row 20 is proved equivalent, as the table says.
 - Mutants of the channel estimator: rows 34 and 35 of ``dv/mutants.tsv`` survive ``chest_bands``, ``chest_events`` and ``chest_rate`` and are listed in ``dv/known_failing.txt``. Row 34 drops the reset of the noise accumulator's group count, which the last carrier of every pass clears before a refinement pass reads it. Row 35 resets a preamble-end flag high, which only swaps the two halves of the preamble store, and its pulse is over two cycles before the first SYNCP bin can be written. By this reasoning no input can show either fault, but the equivalence checker matches registers one to one and cannot prove it. Row 32 is proved equivalent (``make mutants-equiv``). Rows 31, 33 and 41 and the tone-map rows 36 to 40 are killed.
 - Elaboration warning: synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two (1,040 entries in the transmit bit path) could pass the end of the array. The wrapper asserts every address in range, so the warning does not fail ``make elab``, but an equivalence check treats the reference's unknown value there as a don't-care.
