@@ -31,8 +31,8 @@ First review
        offsets) and ``make test-chest_events`` (four slips at 80 ppm, no
        phase jump). Top level: ``make test-top_review_sco``, one long frame
        at GI 556 under +40, +150 and -150 ppm. Every PB comes back exact
-       at +40 and +150 ppm, and the +40 ppm run fails on its SACK (known
-       issues).
+       in all three. The 150 ppm runs pass, and the +40 ppm run fails on
+       its SACK (known issues).
    * - DR-02
      - high
      - A frame is sized on map 3 at 12 bits a carrier. During its back-off
