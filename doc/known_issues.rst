@@ -21,8 +21,8 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Demapper and receive back end, timing: 400 MHz was checked only with the synthesis estimate of ``nks_demapper`` and ``nks_rx_back`` alone at the slow corner (11 ps and 69 ps to spare as built for area), not after layout and not by a make target.
 - Demapper, frame information: a payload symbol waits at the input until a frame-info token with its frame ID arrives. If an upstream fault sends payload symbols of a frame whose FC never reached the back end, the receive path stalls until reset. There is no timeout.
 - Receive back end, integration: the map query and the ``fc_fail`` and ``refused`` frame-info fields are connected at the top level, but only the unit tests and the loopback runs exercise them. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked by an assertion.
-- Layout: ten blocks close with ``make pnr`` at both corners, with every net routed and no router violation: ``nks_cae``, ``nks_common_sample``, ``nks_mapper``, ``nks_shaper``, ``nks_rx_back``, ``nks_rx_sync``, ``nks_demapper``, ``nks_host``, ``nks_fft`` and ``nks_tx_bits`` (figures in ``doc/physical.rst``). The whole block, ``nks_turbo_dec`` and ``nks_chest`` have no layout (all three are past 40,000 cells and have no reduced-size build), and ``nks_tonemap`` has not been run. Hold repair adds many buffers (3,575 in ``nks_cae``, 11,334 in ``nks_host``), and the virtual port clock has one latency for both corners, so port paths are checked against the later tree at one corner and the earlier at the other. The register-file macros route clean only with the M5 blockage over their pin edges that ``syn/regfile_pin_access.tcl`` adds.
-- Equivalence: ``make equiv`` proves synthesized netlists only. The routed netlists of ``nks_cae``, ``nks_mapper``, ``nks_shaper``, ``nks_rx_back``, ``nks_rx_sync``, ``nks_demapper``, ``nks_host``, ``nks_fft`` and ``nks_tx_bits`` were proved equal to their RTL by running the same job on them by hand, which no make target does yet. On ``nks_common_sample`` the check is inconclusive under the control rule because that top resets its flops from its own reset synchronizer, and its routed netlist was not checked.
+- Layout: twelve blocks close with ``make pnr`` at both corners, with every net routed and no router violation: ``nks_cae``, ``nks_common_sample``, ``nks_mapper``, ``nks_shaper``, ``nks_rx_back``, ``nks_rx_sync``, ``nks_demapper``, ``nks_host``, ``nks_fft``, ``nks_tx_bits``, ``nks_tonemap`` and ``nks_chest`` (figures in ``doc/physical.rst``). ``make pnr TOP=nks_turbo_dec`` routes clean but misses hold at the fast corner by 0.07 ps on one path (``u_seq.wb_entry_pipe[7][9]`` to ``waddr_in[6]`` of ``u_extrinsic.u_main`` row 0), because routing took the 10 ps hold margin and the flow repairs no hold after detailed routing. This is the result of one run. The whole block (``nks_top``) has no layout and no reduced-size build, so its glue logic and the paths between units have not been through layout. Hold repair adds many buffers (3,575 in ``nks_cae``, 11,334 in ``nks_host``), and the virtual port clock has one latency for both corners, so port paths are checked against the later tree at one corner and the earlier at the other. The register-file macros route clean only with the M5 blockage over their pin edges that ``syn/regfile_pin_access.tcl`` adds.
+- Equivalence: ``make equiv`` proves synthesized netlists only. The routed netlists of ``nks_cae``, ``nks_mapper``, ``nks_shaper``, ``nks_rx_back``, ``nks_rx_sync``, ``nks_demapper``, ``nks_host``, ``nks_fft``, ``nks_tx_bits``, ``nks_tonemap``, ``nks_chest`` and ``nks_turbo_dec`` were proved equal to their RTL by running the same job on them by hand, which no make target does yet. On ``nks_common_sample`` the check is inconclusive under the control rule because that top resets its flops from its own reset synchronizer, and its routed netlist was not checked.
 - Receive and symbol chapters, payload FFT window below GI 744: the receive chapter reads payload symbol ``i`` from ``W_i = ... + gi - 248`` with the frame start about 32 samples early, while the symbol chapter places the window at ``floor((G + 248) / 2)`` for ``G < 744``. At GI 556 the receive chapter's window starts about 126 samples earlier, on ramp values down to 0.59, for a noiseless self-interference of about -27 dB instead of -41.6 dB (worked from the window table, not run through the receiver). The model's ``fft_window_offset`` follows the symbol chapter.
 - Receive synchronizer, model comparison: the ``rx_sync_*`` tests run the synchronizer model over every sample the unit received and compare every gain, detection, FFT block with its token, clock-offset estimate, PRS report, carrier-sense span and frame end. The chapter counts the return to search after a probe from the cycle in which the unit decides, which no port shows for a failed probe. The testbench therefore grants every probe block after the same delay within a run (random from run to run), reads the restart at the first sample whose ``afe_tick`` comes in or after the cycle in which ``prs_detect`` pulses or ``cs_busy`` rises, and gives the model that figure as ``probe_samples``. A run of failed probes only (``make test-rx_sync_tone``) takes the figure that puts the model's second detection where the unit's is, and checks every later restart with it. The testbench's own second coding of the chapter takes the same restarts and stops where a frame fails after a passed probe or its FC fails.
 - Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone. In the unit tests' three-tap channel at 45 dB the payload EVM is -35.6 to -39.3 dB (``make test-chest_bands`` and ``test-chest_events``), short of what 4096-QAM at rate 8/9 needs. The estimator is not yet part of the 0.5 dB accuracy study.

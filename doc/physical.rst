@@ -178,10 +178,10 @@ Results
 -------
 
 Each figure below comes from the reports of ``make pnr TOP=X``, run with the
-settings and constraints of this chapter. Slack is the worst over the path groups
-(register to register, ports, and reset recovery and removal). Cells after
-layout exclude fill and tap cells, and the area is that of the cells and
-macros.
+settings and constraints of this chapter. Slack is the worst over the path
+groups (register to register, ports, and reset recovery and removal).
+Cells after layout exclude fill and tap cells, and the area is that of the
+cells and macros.
 
 .. list-table::
    :header-rows: 1
@@ -286,10 +286,46 @@ macros.
      - 7.7
      - 0
      - ``make pnr TOP=nks_tx_bits``
+   * - ``nks_tonemap``
+     - 7,810 / 16,094 (32 macros)
+     - 10,778 um² (8,989 in macros), 162.7 um square
+     - 149.3
+     - 27.2
+     - 482.8
+     - 10.0
+     - 0
+     - ``make pnr TOP=nks_tonemap``
+   * - ``nks_chest``
+     - 53,841 / 60,570 (8 macros)
+     - 23,025 um² (14,672 in macros), 240.0 um square
+     - 227.0
+     - 26.2
+     - 886.9
+     - 8.7
+     - 0
+     - ``make pnr TOP=nks_chest``
+   * - ``nks_turbo_dec``
+     - 109,795 / 126,296 (67 macros)
+     - 32,220 um² (14,470 in macros), 280.1 um square
+     - 530.7
+     - 27.5
+     - 939.7
+     - **-0.07**
+     - 0
+     - ``make pnr TOP=nks_turbo_dec``
 
 Every net of these blocks is routed, and every port has a minimum and a
-maximum delay (``6_corners.rpt``). ``nks_fft`` and ``nks_tx_bits`` are past
-40,000 cells in synthesis but were taken through whole.
+maximum delay (``6_corners.rpt``). ``nks_chest``, ``nks_fft``,
+``nks_tx_bits`` and ``nks_turbo_dec`` are past 40,000 cells in synthesis but
+were taken through whole.
+
+``nks_turbo_dec`` misses hold at the fast corner by 0.07 ps on one path, from
+``u_seq.wb_entry_pipe[7][9]`` through one inverter to ``waddr_in[6]`` of the
+register file ``u_extrinsic.u_main`` (row 0). The next endpoint meets hold by
+2.02 ps. Hold is repaired with 10 ps to spare before detailed routing, and the
+flow repairs nothing after it, so the routed wire of this net took the whole
+margin. The clean fix is a hold repair on the routed design, which the flow
+does not run yet. This is the result of one run.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
 ``nks_mapper`` to 3,575 in ``nks_cae``, 8,044 in ``nks_common_sample`` and
@@ -310,8 +346,9 @@ Equivalence
 
 ``make equiv TOP=X`` proves the synthesized netlist equal to the RTL, and it
 did for ``nks_cae``, ``nks_mapper``, ``nks_shaper``, ``nks_rx_back``,
-``nks_rx_sync``, ``nks_demapper``, ``nks_host``, ``nks_fft`` and
-``nks_tx_bits``. For the same nine units
+``nks_rx_sync``, ``nks_demapper``, ``nks_host``, ``nks_fft``,
+``nks_tx_bits``, ``nks_tonemap``, ``nks_chest`` and ``nks_turbo_dec``. For
+the same twelve units
 the routed netlist (``6_final.v``) was proved equal to the same RTL reference
 by running the job of ``make equiv`` on it in place of the synthesized
 netlist, and each check ended equivalent. No make target runs the check on
@@ -322,26 +359,9 @@ inconclusive (see the known issues).
 Not taken through layout
 ------------------------
 
-The units below have no layout yet. Their timing rests on the synthesis
-estimate at the slow corner.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 20 55
-
-   * - Unit
-     - Cells in synthesis
-     - Reason
-   * - ``nks_top``
-     - 970,373
-     - Past 40,000 cells, and no reduced-size build of the whole block
-       exists yet
-   * - ``nks_turbo_dec``
-     - 109,795
-     - Past 40,000 cells, no reduced-size build yet
-   * - ``nks_chest``
-     - 53,841
-     - Past 40,000 cells, no reduced-size build yet
-   * - ``nks_tonemap``
-     - 7,810
-     - Not run yet
+The whole block (``nks_top``, 970,373 cells in synthesis) has no layout. It
+is far past 40,000 cells, and no reduced-size build of it exists yet, so its
+timing rests on the synthesis estimate at the slow corner. Its units are in
+the table above, but the glue logic of the top (FFT arbitration and routing,
+the receive in-flight flag, the transmit status record) and the paths between
+units have not been through layout.
