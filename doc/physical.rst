@@ -165,7 +165,8 @@ delays on the ideal clock instead, every input looks about 140 ps early after
 the clock tree. In two otherwise equal runs of ``nks_cae``, hold repair added
 6,246 buffers with the port delays on the ideal clock and 3,092 with the
 aligned copy. Synthesis has ideal clocks and keeps the port delays on
-``core_clk``, so its estimates are unchanged.
+``core_clk``, so its results are unchanged (``nks_cae`` synthesizes to the
+same cell count and slack as with the earlier constraints).
 
 The reset is asserted asynchronously and released by the synchronizer at the
 top. Until the clock tree its net reaches every flop without buffers, so the
