@@ -558,10 +558,18 @@ void top_loopback_reset(Bench &bench, const BenchConfig &config, int which) {
   check_drained(bench);
 }
 
+// +test=NAME runs another sequence of the same harness.
+std::string test_name(int argc, char **argv) {
+  for (int k = 1; k < argc; ++k) {
+    if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
+  }
+  return NKS_TEST_NAME;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
-  const std::string name = NKS_TEST_NAME;
+  const std::string name = test_name(argc, argv);
   double noise = 0;
   if (name == "top_loopback_awgn") {
     // SNR in dB against the RMS of a full QPSK frame on the 30 MHz band
@@ -571,7 +579,7 @@ int main(int argc, char **argv) {
   }
   BenchConfig config = bench_config(noise);
   config.max_cycles = plusarg(argc, argv, "max_cycles", 4000000);
-  Bench bench(argc, argv, NKS_TEST_NAME, config);
+  Bench bench(argc, argv, name.c_str(), config);
   try {
     bench.run(8);
     if (name == "top_tx_dac") {

@@ -115,7 +115,7 @@ void send_and_check(Bench &bench, const StationSetup setup[kStations], const Hos
 
 // Multipath, noise, two interferers and a sample-clock offset long enough for
 // several window slips in one frame. Every PB must come back.
-void impairments(Bench &bench, const BenchConfig &config, int frames) {
+void impairments(Bench &bench, const BenchConfig &config, int frames, int max_pbs) {
   StationSetup setup[kStations];
   for (int s = 0; s < kStations; ++s) setup[s] = station_setup(s, config, 756);
   for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
@@ -123,7 +123,7 @@ void impairments(Bench &bench, const BenchConfig &config, int frames) {
   for (int s = 0; s < kStations; ++s) bench.setup(s, setup[s]);
 
   for (int f = 0; f < frames; ++f) {
-    const int count = f == 0 ? 20 : 1 + int(bench.random.below(20));
+    const int count = f == 0 ? max_pbs : 1 + int(bench.random.below(uint32_t(max_pbs)));
     const HostFrame frame =
         random_data_frame(bench.random, int(bench.random.below(256)), count, 0, 0, true, kStationNumber[kStationB]);
     send_and_check(bench, setup, frame, true, "frame " + std::to_string(f));
@@ -132,7 +132,7 @@ void impairments(Bench &bench, const BenchConfig &config, int frames) {
 
 // Impulse bursts locked to the mains phase over every frame. PBs may fail,
 // but every PB still gets exactly one record, in order.
-void impulses(Bench &bench, const BenchConfig &config, int frames) {
+void impulses(Bench &bench, const BenchConfig &config, int frames, int max_pbs) {
   StationSetup setup[kStations];
   for (int s = 0; s < kStations; ++s) setup[s] = station_setup(s, config, 756);
   for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
@@ -140,17 +140,25 @@ void impulses(Bench &bench, const BenchConfig &config, int frames) {
   for (int s = 0; s < kStations; ++s) bench.setup(s, setup[s]);
 
   for (int f = 0; f < frames; ++f) {
-    const int count = 1 + int(bench.random.below(20));
+    const int count = 1 + int(bench.random.below(uint32_t(max_pbs)));
     const HostFrame frame =
         random_data_frame(bench.random, int(bench.random.below(256)), count, 0, 0, true, kStationNumber[kStationB]);
     send_and_check(bench, setup, frame, false, "frame " + std::to_string(f));
   }
 }
 
+// +test=NAME runs the other sequence of the same harness.
+std::string test_name(int argc, char **argv) {
+  for (int k = 1; k < argc; ++k) {
+    if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
+  }
+  return NKS_TEST_NAME;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
-  const std::string name = NKS_TEST_NAME;
+  const std::string name = test_name(argc, argv);
   BenchConfig config;
   config.mains_period = 150000;
   config.max_cycles = plusarg(argc, argv, "max_cycles", 20000000);
@@ -173,14 +181,15 @@ int main(int argc, char **argv) {
     config.channel.impulses.amplitude = 4.0 * rms;
   }
 
-  Bench bench(argc, argv, NKS_TEST_NAME, config);
+  Bench bench(argc, argv, name.c_str(), config);
   try {
     bench.run(8);
     const int frames = int(plusarg(argc, argv, "frames", 2));
+    const int max_pbs = int(plusarg(argc, argv, "max_pbs", 20));
     if (name == "top_channel_impairments") {
-      impairments(bench, config, frames);
+      impairments(bench, config, frames, max_pbs);
     } else if (name == "top_channel_impulses") {
-      impulses(bench, config, frames);
+      impulses(bench, config, frames, max_pbs);
     } else {
       bench.fail("no test named " + name);
     }

@@ -24,3 +24,21 @@ top_loopback_awgn_RUNS := "+seed=1 +snr_db=10 +frames=1 +max_pbs=20" "+seed=2 +s
 top_loopback_reset_RUNS := "+seed=1 +receiver=0" "+seed=1 +receiver=1"
 top_random_init_RUNS := "+seed=1 +verilator+rand+reset+2 +verilator+seed+1" \
   "+seed=2 +verilator+rand+reset+2 +verilator+seed+2"
+
+# The same bench under channel impairments and impulse noise, with its own sequences
+CHANNEL_CPP := dv/top/test_channel_loopback.cpp dv/top/loopback.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+CHANNEL_TESTS := top_channel_impairments top_channel_impulses
+UNIT_TESTS += $(CHANNEL_TESTS)
+
+$(foreach t,$(CHANNEL_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
+$(foreach t,$(CHANNEL_TESTS),$(eval $(t)_F := $(LOOPBACK_F)))
+$(foreach t,$(CHANNEL_TESTS),$(eval $(t)_CPP := $(CHANNEL_CPP)))
+$(foreach t,$(CHANNEL_TESTS),$(eval $(t)_MODEL := yes))
+$(foreach t,$(CHANNEL_TESTS),$(eval $(t)_FLAGS := $(LOOPBACK_FLAGS)))
+$(foreach t,$(CHANNEL_TESTS),$(eval build/test/$(t)/obj/$(t): $(LOOPBACK_DEPS)))
+$(foreach t,$(CHANNEL_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(LOOPBACK_DEPS)))
+
+# Three taps, coloured noise at 20 dB, two tones and +40 ppm: the longest frame
+# alone, then two shorter ones. Impulses 4 times the payload RMS twice a line cycle.
+top_channel_impairments_RUNS := "+seed=1 +frames=1 +max_pbs=20" "+seed=2 +frames=2 +max_pbs=6"
+top_channel_impulses_RUNS := "+seed=1 +frames=2 +max_pbs=8"
