@@ -614,6 +614,23 @@ line timer runs from ``LINE_CFG`` until it has measured two crossings. A frame
 that was on air or being received when reset came is lost, with no record. The
 host must resend its descriptors.
 
+A station that is reset while it sends stops at once: ``afe_tx_en`` falls and
+``dac_data`` is 0 from the cycle in which ``rst_n`` is low, and no TX status
+is written for the frame. A station that is reset while it receives drops the
+frame and its records, and its receiver searches again from the first sample
+after the release. It may then detect the rest of the frame, which gives at
+most an FC record with the checksum failed. The sender of that frame receives
+no SACK, so its TX status reports a collision.
+
+The other station treats a frame cut short by the sender's reset like any
+other frame. If its FC was received, the receiver reads every payload symbol
+that the FC announced, reports one status beat for every PB of the admitted
+frame (PBs that ended in the missing part fail), holds the medium busy until
+the announced end, and answers with a SACK if one was asked for. If the cut
+came before the FC, the receiver reports at most a failed FC and searches
+again. In both cases the next frame from either station is received
+normally.
+
 Concurrent requests
 -------------------
 

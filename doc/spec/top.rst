@@ -265,6 +265,19 @@ Target                            What it checks
                                   ``dac_data``, against the model
 ``make test-top_fft``             the shared FFT, arbiter and router under
                                   random traffic from both directions
+``make test-top_loopback_clean``  two stations over an ideal channel, each
+                                  frame exact at the DAC, in the receiver's
+                                  FC record and PB packets, and in the
+                                  sender's TX status after the SACK
+``make test-top_loopback_awgn``   the same at 10 dB
+``make test-top_loopback_reset``  the sender reset in mid-transmit and the
+                                  receiver reset in mid-receive, an access on
+                                  every port in the first cycle after
+                                  reset, and the next frame exact
+``make test-top_random_init``     a loopback frame from random initial state
+``make test-top_channel_*``       loopback under multipath, coloured noise,
+                                  tones and clock offset (``impairments``),
+                                  and under impulses (``impulses``)
 ================================= =========================================
 
 ``top_reset`` holds ``rst_n`` low for a random number of cycles with a
