@@ -8,7 +8,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Transmit bit path, area: the coded store is eight 1R1W banks of 2,080 bits, each under the macro threshold, so it is built from about 16,600 flip-flops.
 - Transmit bit path, integration: rejected and aborted frames rely on the channel-access engine sending a frame token with ``discard`` set so that their PBs are consumed. No test above the unit covers this yet.
 - Top-level loopback: the loopback tests of the verification plan for every mode combination, the top-mode throughput, RX backpressure, tone-map commits, underrun and channel access are not written, and no cover point is collected yet.
-- Top-level loopback, impairments: ``top_channel_impairments`` and ``top_channel_impulses`` (``dv/top/test_channel_loopback.cpp``) have no make target yet. Built by hand with the unit-test command of ``top_loopback_clean`` and run at seed 1, ``top_channel_impairments`` failed: the first frame (20 PBs through three taps, 20 dB coloured noise, two tones and +40 ppm) passed every PB with its body, but every status beat carried frame ID 0 instead of the FC's frame ID (``top_loopback_clean`` shows the same), and the second frame's FC record never reached the receiver's RX FC stream. The second frame is lost the same way with the clock offset at 0 ppm (``+ppm=0``), so the cause is the noise, the tones or the taps, not the drift. ``top_channel_impulses`` has not been run.
+- Top-level loopback, impairments: ``make test-top_channel_impairments`` (three taps, coloured noise at 20 dB, two tones and +40 ppm, one run of a 20-PB frame and one of two frames of up to 6 PBs) and ``make test-top_channel_impulses`` (bursts four times the payload RMS, twice a line cycle, two frames of up to 8 PBs) pass with every status beat carrying the FC's frame ID. Each setting runs one or two seeds, and in the one impulse run no PB failed, so the record rules for failed PBs under impulses are not exercised at the top level.
 - Shaper, preamble and PRS: both are played from ROM on every eighth carrier of the 1.8 to 30 MHz band and ignore the notch mask, so notched bands still carry preamble and PRS energy.
 - Shaper, short guard intervals: at guard intervals from 556 to 743 samples the receiver's FFT window includes up to 94 samples of each ramp, an inter-carrier interference floor of about -41.6 dB at 556 (symbol chapter). Found by calculation, not measured in a loopback.
 - Shaper, late symbol: a symbol that is not complete in its bank when its extended start comes is only caught by an assertion, and the hardware has no recovery. The deadline margin is exercised by the transmit chain test (mapper, FFT and shaper), but only for the frames it draws.
@@ -38,11 +38,10 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Host interface, timing: 400 MHz rests on the synthesis estimate of ``nks_host`` alone at the slow corner (161 ps to spare, from ``make synth TOP=nks_host``), not after layout. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 - Channel estimator, noise floor: a group of eight carriers with one or two used carriers is held at a noise floor of 2,048 units of ``H`` squared, because its one or two FC residuals can be small enough to be set by rounding (a weight 1.01 dB under the double-precision SNR without the floor, ``make test-chest_weights``). This limits the weight of such carriers to about 34.5 dB for a channel of 600 FFT LSBs and 27 dB at 256. With the floor, the weights stayed within 0.77 dB of the double-precision SNR over 150 seeds of the notch run and 30 seeds each of the ``30m``, ``50m``, ``single``, ``exponent``, ``sound`` and ``erased`` runs (the test binary run by hand, no make target).
 - Receive synchronizer, failures after the probe: a missing boundary, a gain not frozen or no ``M``, found after the probe has decided, returns the model to search with the next sample, and the unit up to three samples later (``make test-rx_sync_boundary`` and ``rx_sync_tone_strong``). The chapter does not fix the cycle of that decision, so the testbench accepts the unit's return up to 16 samples after the model's, never before it, and compares nothing after it in that run. The frame dropped for an unsettled gain is not exercised by any test.
-- Receive synchronizer, failed FC: when the frame-info token with ``fc_fail`` comes in the cycle of an ``afe_tick``, the unit starts search with that tick's sample, one sample before the receive chapter's first sample whose ``afe_tick`` comes in or after the cycle after the token. Its AGC blocks and detections then run one sample ahead of the model. ``make test-rx_sync_fcfail`` fails in its second run and is listed as known failing.
 - Receive synchronizer, PRS deadline: a PRS was reported 330 to 370 samples before its slot ended (``make test-rx_sync_prs``) with the FFT granted within 300 cycles. A longer wait for the FFT, or a detection later than about 1,450 samples into the slot, reports it after the slot.
 - Receive synchronizer, timing estimate: ``F`` was checked on the clean channel, one three-tap channel and 60-sample impulses, at 30 dB SNR and in two runs at 10 dB. It comes later as the SNR falls (+16 to +21 samples against 32 before the true start at 10 dB in ``make test-rx_sync_frames``), and a probe run at 6 dB put it 47 samples late, outside the test's 40-sample bound and so 15 samples into the falling ramp. Impulses on the SYNCP/SYNCM boundary move ``F`` early by about half their length (-32 samples measured).
 - Receive synchronizer, status latency: the last payload sample enters the FFT up to 2,553 cycles after ``frame_end`` (``make test-rx_sync_frames``), so the last bin leaves the FFT about 6,700 cycles after the frame's last sample, against 4,250 in the architecture's last-PB budget. Found by the unit test, not measured at the top level.
-- Receive synchronizer, timing: 400 MHz was checked only with the synthesis estimate of ``nks_rx_sync`` alone at the slow corner (15 ps to spare as built for area, the latest path in the correlator's power sum, from ``make synth TOP=nks_rx_sync``), not after layout.
+- Receive synchronizer, timing: 400 MHz was checked only with the synthesis estimate of ``nks_rx_sync`` alone at the slow corner (``make synth TOP=nks_rx_sync``: 22,711 cells, 10 ps to spare as built for area, the latest path in the correlator's one-period power sum), not after layout.
 - Receive synchronizer, tones: a steady tone on a SYNCP carrier as strong as the whole SYNCP keeps the sign correlation from changing sign at the SYNCP/SYNCM boundary, so the probe passes but no boundary is found and the frame is lost. ``make test-rx_sync_tone_strong`` fails and is listed as known failing. Frames were received with the tone 5 and 10 dB below the SYNCP (``make test-rx_sync_tone_frames``). A notch ahead of the correlator, or a boundary test against the level of the SYNCP alone, would be needed.
 - Channel estimator, erased FC symbol: an FC symbol marked erased whose FC still decodes refines the estimate and measures the group noise from the impulse-hit bins, so the frame's coefficients and weights carry the impulse. Found by reasoning, not tested.
 - Receive synchronizer, model: ``SyncConfig::probe_samples`` holds for every detection of a run, so the testbench cannot vary the FFT grant delay of probe blocks within a run.
@@ -59,10 +58,9 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, timing: 400 MHz was checked only with the synthesis estimate of ``nks_cae`` alone at the slow corner (``make synth TOP=nks_cae``: 13,430 cells, 10 ps to spare, the latest path from the beacon period length into the tone-map region counter), not after layout.
 - Channel-access engine, integration: only the unit testbench exercises the engine. No top-level loopback test drives frames through it.
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
-- Top-level loopback, frames after a PRS: a data frame sent with priority 1, so that the sender signals in a priority slot first, leaves the sender's DAC exact but is not received. Over an ideal channel the receiver records no FC (``make test-top_loopback_clean``, second run), and at 10 dB its FC fails the checksum (``make test-top_loopback_awgn``, second run). The same frame with priority 0 comes back exact. The receive model starts from FFT outputs, so these tests compare the receiver with the data sent rather than with the bit-true model.
-- Top-level loopback, reset: ``make test-top_loopback_reset`` fails. After the sender is reset in mid-transmit, the receiver records no FC for the sender's next frame, although that frame leaves the DAC exact. After the receiver is reset in mid-receive, the next frame comes back exact, but the sender's TX status reports a collision (no SACK matched) with SACK bits 0.
-- Top-level loopback, random initial state: ``make test-top_random_init`` fails because the turbo decoder control's ``a_ready_not_in_reset`` assertion fires at the first clock edge while ``rst_n`` is low.
-- Coverage builds of the receive synchronizer: ``make coverage`` builds with Verilator itself, and there every run of the eleven ``rx_sync_*`` tests failed at commit ``dba7bef`` (``afe_gain`` 3 to 6 steps away from the model in most, a missing PRS block in ``rx_sync_prs``, no tone at the probe in ``rx_sync_tone``, no frame received under a tone), while the simulator's builds of the same tests pass. The simulator warns (VLDIFF) that ``nks_rx_sync_probe.sv`` indexes with an index wider than its range, which Verilator cuts and the standard does not. Until the two agree, the points of ``rtl/rx_sync`` count as uncovered in the coverage figures.
+- Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble and returns to search by the quiet rule of the receive chapter, or when the probe result is known if that is later. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). A PRS detected near its end restarts search up to about 1,300 samples into that PPDU, which leaves little margin for the four averaged periods. A sign change of noise after the PRS is confirmed as a boundary, and the PPDU lost, only if the one-period correlation also falls below -1/8, worked out to well under one in a hundred and not measured. No sweep over seeds, SNR or back-off was run.
+- Receive synchronizer, unit testbench: the testbench's own coding of the receive chapter has neither the quiet rule nor the ``C1`` condition of the boundary, so it agrees with the unit only while neither decides. Every ``rx_sync_*`` run agrees with it and with the model, which has both rules.
+- Coverage builds of the receive synchronizer: under Verilator itself (``make coverage``) the ``rx_sync_*`` tests fail because the unit testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits. The simulator masks the port and Verilator does not, so the unit stores the upper bits as set blank bits and its correlator and AGC part from the model (``afe_gain`` 57 against 51 at sample 8,353 of ``rx_sync_frames`` seed 1). With the code masked in a copy of the testbench, that run passes under Verilator. The probe's phase table is now indexed with an exact width and the simulator gives no VLDIFF warning on the unit. Until the testbench masks the code, the points of ``rtl/rx_sync`` count as uncovered in the coverage figures.
 - Coverage, top level: the coverage figures of the verification plan leave out the seven tests on ``nks_top`` (``top_reset``, ``top_tx`` and the five loopback tests), because the Verilator builds of the whole block had not finished compiling after 13 minutes on the shared machine. ``make coverage`` includes them. Coverage is not part of CI yet.
 - Formal, FIFO proof: ``make formal`` stops at the ``[files]`` check of ``dv/formal/fifo/fifo.sby``, whose list lacks ``nks_ref_phase_pkg.sv`` that ``rtl/common/common.f`` names. Run without the check, all three tasks of that proof end in ERROR because the package cannot be read.
 - CI run time: ``make test`` is bounded by its longest runs. On the shared machine under load the third runs of ``top_tx`` and ``top_tx_dac`` passed the 900 s wall-clock limit of a run (``RUN_TIMEOUT`` in ``scripts/run_test.sh``) and failed, and CI has not been timed since the builds were shared and the runs spread over every core.
