@@ -378,31 +378,43 @@ and in the sender's TX status after the SACK.
        window slips in one 20-PB frame (DR-01). DAC equals the model, FC
        record equals the model's FC, every PB passes with its body, and its
        status carries the FC's frame ID and its index.
-     - Written (``dv/top/test_channel_loopback.cpp``), not registered
+     - Registered
    * - ``top_channel_impulses``
      - Impulse bursts in the first half of every mains period. PBs may fail,
        but each gets one status with the frame's ID and its index, and a PB
        that passes has its body.
-     - Written, not registered, not run
-   * - ``top_throughput``
-     - The top mode (1,974 carriers, 4096-QAM, rate 8/9, GI 556, 520-octet
-       PBs) back to back with at least four iterations, the sample input
-       never stalled, and the last status within 28,000 cycles of the last
-       payload sample. With an iteration limit of 16 and failing PBs, no
-       sample overrun and at least four iterations reported (DR-04).
-     - Not written
+     - Registered
+   * - ``top_review_top_mode``
+     - The top mode (4096-QAM, rate 8/9, 520-octet PBs, every carrier of the
+       band) with and without impulses. Every PB exact or reported failed,
+       none lost or duplicated, and the last status within 28,000 cycles of
+       the last sample (DR-04).
+     - Registered, known failing
+   * - ``top_review_sco``
+     - Long frames at +40, +150 and -150 ppm, so the FFT window slips, every
+       PB exact (DR-01).
+     - Registered, known failing
+   * - ``top_review_frames``
+     - Frames of 1 to 20 random 136-octet PBs at QPSK rate 1/2 in sequence.
+     - Registered, known failing
+   * - ``top_review_tone``, ``top_review_tone_strong``
+     - A steady tone 10 dB below the SYNCP, and one as strong as the SYNCP,
+       on both channels while frames are sent (DR-14).
+     - Registered, known failing
    * - ``top_backpressure``
      - The host stalls the RX PB stream in mid-frame and at frame end. Each
        PB gets exactly one record, and none is lost or duplicated (DR-05).
      - Not written
-   * - ``top_tone_maps``
-     - A map committed while a frame is queued on it, and a mask rewritten
-       mid-frame (DR-02). Both frames keep their announced lengths.
-     - Not written
-   * - ``top_underrun``
-     - The host pauses inside a frame. The frame keeps its length with PN
-       fill, its status says underrun, and the next frame is exact (DR-09).
-     - Not written
+   * - ``top_review_commits``
+     - Map, mask and band commits requested around a queued and an in-flight
+       frame. A frame never sees a change, and each commit takes effect when
+       neither direction has a frame in flight (DR-02).
+     - Registered, known failing
+   * - ``top_review_underrun``
+     - The TX PB stream runs dry inside a frame. The frame keeps its length
+       with PN fill, its status says underrun, and the next frame is exact
+       (DR-09).
+     - Registered, known failing
    * - ``top_access``
      - Region ends, stay-out with automatic SACKs, priority resolution and
        back-off (DR-03).
@@ -442,7 +454,7 @@ Corner cases
    * - A final symbol padded with PN fill, and a cut carrier
      - ``selftest_tx_map``, ``mapper_corner``
    * - A tone map rewritten by the host while a frame uses it
-     - ``top_tone_maps`` (not written)
+     - ``top_review_commits``
    * - An impulse over the SYNCP/SYNCM boundary
      - ``rx_sync_impulse``
    * - A tone map with a single loaded carrier
