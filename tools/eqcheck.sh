@@ -1,16 +1,19 @@
 #!/usr/bin/env bash
-# Proves the synthesized netlist of a top equal to its RTL: eqcheck.sh TOP FILE.f...
-# Needs the output of synth.sh in build/synth/TOP.
+# Proves a netlist of a top equal to its RTL: eqcheck.sh TOP NETLIST WORK FILE.f...
+# NETLIST is the output of synth.sh or the routed netlist of the same synthesis,
+# and the stages of synth.sh in build/synth/TOP guide the proof of either.
 set -euo pipefail
 
 top=$1
-shift
+netlist=$2
+work=$3
+shift 3
 root=$(pwd -P)
 synth=$root/build/synth/$top
-work=$synth/eq
 lib_dir=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow}/platforms/asap7/lib/NLDM
 
-test -f "$synth/$top.v" || { echo "no netlist in $synth, run make synth TOP=$top first"; exit 1; }
+test -f "$netlist" || { echo "no netlist $netlist"; exit 1; }
+test -d "$synth/stages" || { echo "no synthesis stages in $synth, run make synth TOP=$top first"; exit 1; }
 
 libs=()
 for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
@@ -34,7 +37,7 @@ for lib in "${libs[@]}"; do
 done
 # The memory macros are library cells, so both sides keep them as boxes
 gatesyn ref --top "$top" "${lib_args[@]}" -o "$work/in/ref.v" --findings "$work/in/findings.txt" "${lists[@]}"
-cp "$synth/$top.v" "$work/in/net.v"
+cp "$netlist" "$work/in/net.v"
 cp -r "$synth/stages" "$work/in/stages"
 
 # x and undriven findings make the reference's x a don't-care
@@ -59,5 +62,7 @@ hints: ['in/stages']
 budget_wall_s: 1800
 JOB
 
+# Only an equivalent verdict passes, whatever the exit status says
 cd "$work"
 eqcheck --config job.yaml 2>&1 | tee eqcheck.log
+grep -q 'Verdict: EQUIVALENT (exit 0)' eqcheck.log || { echo "$top: no equivalent verdict in $work/eqcheck.log"; exit 1; }

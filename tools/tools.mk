@@ -15,8 +15,8 @@ EDA_TOOLS := poppy gatesyn
 # stages that guide equivalence checking
 SYN_SYNTH = tools/synth.sh $(1) $(2) $(3)
 
-# Equivalence of the synthesized netlist with the RTL
-SYN_EQUIV = tools/eqcheck.sh $(1) $(2)
+# Equivalence of a netlist with the RTL: top, netlist, work folder, .f files
+SYN_EQUIV = tools/eqcheck.sh $(1) $(2) $(3) $(4)
 
 # Place and route: the stock OpenROAD flow on the router, fed with the netlist
 PNR_FLOW_VARS = OPENROAD_EXE=/usr/local/bin/laypnr POST_FLOORPLAN_TCL=$(CURDIR)/tools/align_port_clocks.tcl
