@@ -107,7 +107,13 @@ synth:
 	$(call SYN_SYNTH,$(TOP),build/synth/$(TOP),$($(TOP)_FILES))
 
 equiv: synth
-	$(call SYN_EQUIV,$(TOP),$($(TOP)_FILES))
+	$(call SYN_EQUIV,$(TOP),build/synth/$(TOP)/$(TOP).v,build/synth/$(TOP)/eq,$($(TOP)_FILES))
+
+# The routed netlist of the last make pnr, against the RTL as it is now
+.PHONY: equiv-routed
+equiv-routed:
+	@test -n "$($(TOP)_FILES)" || { echo "$(TOP)_FILES is not set in rtl/builds.mk"; exit 1; }
+	$(call SYN_EQUIV,$(TOP),build/pnr/$(TOP)/results/asap7/$(TOP)/base/6_final.v,build/equiv/$(TOP),$($(TOP)_FILES))
 
 # The flow's own synthesis step only copies the netlist in
 pnr: synth
