@@ -29,5 +29,11 @@ export CORE_MARGIN         = 2
 export PLACE_DENSITY      ?= 0.60
 
 # Hold is repaired with 10 ps to spare, because detailed routing comes after
-# the last repair and its wires move the early paths by a few picoseconds
+# the last repair and its wires move the early paths by a few picoseconds.
+# Routing took 10.07 ps from one path of the decoder (a write address of its
+# extrinsic RAM), so that block keeps 20 ps.
+ifeq ($(DESIGN_NAME),nks_turbo_dec)
+export HOLD_SLACK_MARGIN   = 20
+else
 export HOLD_SLACK_MARGIN   = 10
+endif
