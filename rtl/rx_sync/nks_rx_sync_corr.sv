@@ -66,16 +66,14 @@ module nks_rx_sync_corr #(
 
   assign read_en = |read_step;
 
-  // A priority chain rather than a unique case, because the step flops are
-  // not one-hot before the first reset edge from a random start.
+  // A priority case rather than a unique one, because the step flops are not
+  // one-hot before the first reset edge from a random start.
   always_comb begin
-    if (read_step[0]) begin
-      read_addr = base_addr - ADDR_W'(512);
-    end else if (read_step[1]) begin
-      read_addr = base_addr - ADDR_W'(1024);
-    end else begin
-      read_addr = base_addr - ADDR_W'(1536);
-    end
+    priority case (1'b1)
+      read_step[0]: read_addr = base_addr - ADDR_W'(512);
+      read_step[1]: read_addr = base_addr - ADDR_W'(1024);
+      default:      read_addr = base_addr - ADDR_W'(1536);
+    endcase
   end
 
   // ---------------------------------------------------------------------------

@@ -23,18 +23,15 @@ module nks_rx_sync_probe #(
   localparam int unsigned NUM_M = LAST_M - FIRST_M + 1;
   localparam int unsigned PROBE_PASS = 107;
 
-  // Reference phases of carriers 8m, from the modulation chapter's quadratic law. The table
-  // is padded to 256 entries so that no index can run off its end.
+  // Reference phases of carriers 8m by the modulation chapter's law, padded to 256 entries
   localparam int unsigned TABLE_SIZE = 256;
-  localparam int unsigned TABLE_BIT_W = $clog2(3 * TABLE_SIZE);  // bit position in the table
+  localparam int unsigned POSITION_W = $clog2(3 * TABLE_SIZE);  // bit position in the table
 
   function automatic logic [3*TABLE_SIZE-1:0] phase_table();
     logic [3*TABLE_SIZE-1:0] table_bits;
-    logic [TABLE_BIT_W-1:0] position;
     table_bits = '0;
     for (int unsigned m = FIRST_M; m <= LAST_M; m++) begin
-      position = TABLE_BIT_W'(3 * (m - FIRST_M));
-      table_bits[position+:3] = 3'((((8 * m - 80) * (8 * m - 80)) + 1152) / 2304);
+      table_bits[POSITION_W'(3*(m-FIRST_M))+:3] = 3'((((8 * m - 80) * (8 * m - 80)) + 1152) / 2304);
     end
     return table_bits;
   endfunction
@@ -47,12 +44,11 @@ module nks_rx_sync_probe #(
 
   // Second difference of the reference phase at m, in eighths of a turn
   function automatic logic [2:0] phase_turn(logic [7:0] index);
-    logic [7:0] one_back;
-    logic [7:0] two_back;
+    logic [7:0] one_back, two_back;
     one_back = index - 8'd1;
     two_back = index - 8'd2;
-    return SYNCP_PHASE[TABLE_BIT_W'(3*index)+:3] - 3'(2 * SYNCP_PHASE[TABLE_BIT_W'(3*one_back)+:3]) +
-        SYNCP_PHASE[TABLE_BIT_W'(3*two_back)+:3];
+    return SYNCP_PHASE[POSITION_W'(3*index)+:3] - 3'(2 * SYNCP_PHASE[POSITION_W'(3*one_back)+:3]) +
+        SYNCP_PHASE[POSITION_W'(3*two_back)+:3];
   endfunction
 
   // ---------------------------------------------------------------------------
