@@ -59,7 +59,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, integration: only the unit testbench exercises the engine. No top-level loopback test drives frames through it.
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
 - Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble and returns to search by the quiet rule of the receive chapter, or when the probe result is known if that is later. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). A PRS detected near its end restarts search up to about 1,300 samples into that PPDU, which leaves little margin for the four averaged periods. A sign change of noise after the PRS is confirmed as a boundary, and the PPDU lost, only if the one-period correlation also falls below -1/8, worked out to well under one in a hundred and not measured. No sweep over seeds, SNR or back-off was run.
-- Receive synchronizer, unit testbench: the testbench's own coding of the receive chapter has neither the quiet rule nor the ``C1`` condition of the boundary, so it agrees with the unit only while neither decides. Every ``rx_sync_*`` run agrees with it and with the model, which has both rules.
+- Receive synchronizer, unit testbench: the testbench's own coding of the receive chapter has neither the quiet rule nor the ``C1`` condition of the boundary, so it agrees with the unit only while neither decides. In every ``rx_sync_*`` run that passes, the unit agrees with it and with the model, which has both rules.
 - Coverage builds of the receive synchronizer: under Verilator itself (``make coverage``) the ``rx_sync_*`` tests fail because the unit testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits. The simulator masks the port and Verilator does not, so the unit stores the upper bits as set blank bits and its correlator and AGC part from the model (``afe_gain`` 57 against 51 at sample 8,353 of ``rx_sync_frames`` seed 1). With the code masked in a copy of the testbench, that run passes under Verilator. The probe's phase table is now indexed with an exact width and the simulator gives no VLDIFF warning on the unit. Until the testbench masks the code, the points of ``rtl/rx_sync`` count as uncovered in the coverage figures.
 - Coverage, top level: the coverage figures of the verification plan leave out the seven tests on ``nks_top`` (``top_reset``, ``top_tx`` and the five loopback tests), because the Verilator builds of the whole block had not finished compiling after 13 minutes on the shared machine. ``make coverage`` includes them. Coverage is not part of CI yet.
 - Formal, FIFO proof: ``make formal`` stops at the ``[files]`` check of ``dv/formal/fifo/fifo.sby``, whose list lacks ``nks_ref_phase_pkg.sv`` that ``rtl/common/common.f`` names. Run without the check, all three tasks of that proof end in ERROR because the package cannot be read.
