@@ -355,8 +355,15 @@ the FC symbol cannot be measured before it is decoded. Its weights therefore
 only rank the carriers: a carrier at the mean preamble power gets 512/144,
 about 5.5 dB, and the turbo decoder's max-log arithmetic does not depend on
 the absolute level. The payload weight is ``|H|^2`` over the group's FC
-residual, which is the real SNR of the equalized point. The preamble's
+residual, which is the SNR of the FC symbol's equalized points. The preamble's
 averaging is what keeps the residual close to the FC symbol's own noise.
+
+Note that the weight carries to the payload only the noise that the payload
+symbols share with the FC symbol. Anything that only the payload windows see
+is not in it, such as the taper and overlap inside a window at a payload
+guard interval below 744 while the FC symbol's window is untapered. The
+weights then overstate the payload SNR, and wrong LLR signs come out strong
+(figures in the known issues, top-mode line).
 
 Sample-clock tracking
 ---------------------
