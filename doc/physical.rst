@@ -29,6 +29,10 @@ Flow
      - Synthesis, then the equivalence check of the synthesized netlist
        against the RTL
      - ``build/synth/X/eq/``
+   * - ``make equiv-routed TOP=X``
+     - The equivalence check of the routed netlist of the last
+       ``make pnr TOP=X`` against the RTL
+     - ``build/equiv/X/``
 
 A layout passes when ``5_route_drc.rpt`` is empty and ``6_corners.rpt``
 shows no net without wires, no negative slack and no port without a delay.
@@ -96,7 +100,7 @@ tied in on M5 and M6. Signals route on M2 to M7, the clock on M4 and above.
    * - Port pins
      - M4 on the left and right edges, M5 on the top and bottom
    * - Hold repair margin
-     - 10 ps
+     - 10 ps, 20 ps in ``nks_turbo_dec``
 
 Register-file macros
 ~~~~~~~~~~~~~~~~~~~~
@@ -243,12 +247,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_rx_back``
    * - ``nks_rx_sync``
-     - 22,711 / 25,982 (6 macros)
-     - 18,144 um² (14,250 in macros), 214.3 um square
-     - 194.4
-     - 19.2
-     - 676.1
-     - 8.9
+     - 22,729 / 26,152 (6 macros)
+     - 18,227 um² (14,250 in macros), 214.2 um square
+     - 203.3
+     - 29.5
+     - 675.0
+     - 9.9
      - 0
      - ``make pnr TOP=nks_rx_sync``
    * - ``nks_demapper``
@@ -306,12 +310,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_chest``
    * - ``nks_turbo_dec``
-     - 109,795 / 126,296 (67 macros)
-     - 32,220 um² (14,470 in macros), 280.1 um square
-     - 530.7
-     - 27.5
-     - 939.7
-     - **-0.07**
+     - 109,795 / 137,461 (67 macros)
+     - 33,044 um² (14,470 in macros), 280.1 um square
+     - 498.7
+     - 47.7
+     - 940.1
+     - 2.2
      - 0
      - ``make pnr TOP=nks_turbo_dec``
 
@@ -320,19 +324,25 @@ maximum delay (``6_corners.rpt``). ``nks_chest``, ``nks_fft``,
 ``nks_tx_bits`` and ``nks_turbo_dec`` are past 40,000 cells in synthesis but
 were taken through whole.
 
-``nks_turbo_dec`` misses hold at the fast corner by 0.07 ps on one path, from
-``u_seq.wb_entry_pipe[7][9]`` through one inverter to ``waddr_in[6]`` of the
-register file ``u_extrinsic.u_main`` (row 0). The next endpoint meets hold by
-2.02 ps. Hold is repaired with 10 ps to spare before detailed routing, and the
-flow repairs nothing after it, so the routed wire of this net took the whole
-margin. The clean fix is a hold repair on the routed design, which the flow
-does not run yet. This is the result of one run.
+The flow repairs hold for the last time before detailed routing, and the
+routed wires then take a few picoseconds from the early paths. With the usual
+10 ps margin, ``nks_turbo_dec`` missed hold at the fast corner by 0.07 ps on
+one path, from ``u_seq.wb_entry_pipe[7][9]`` through one inverter to
+``waddr_in[6]`` of the register file ``u_extrinsic.u_main`` (row 0). The
+decoder is therefore repaired with 20 ps to spare. The run in the table, with
+that margin, meets hold at the fast corner by 2.16 ps on a path of the same
+kind, from ``u_seq.wb_entry_pipe[7][5]`` through a hold buffer and one
+inverter to ``waddr_in[2]`` of row 1, column 1. The inverter drives three
+register files there, and the routed wire to the pin adds 20.5 ps. The run
+has 16,993 hold buffers, and its setup slack at the slow corner fell from
+530.7 ps to 498.7 ps. A hold repair on the routed design was not tried,
+because the flow does not run one.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
-``nks_mapper`` to 3,575 in ``nks_cae``, 8,044 in ``nks_common_sample`` and
-11,334 in ``nks_host``. The platform's RAM and register-file macros ask 50 ps
-of hold on every input pin, and every path between registers must cover the
-30 ps hold uncertainty. The virtual port
+``nks_mapper`` to 3,575 in ``nks_cae``, 8,044 in ``nks_common_sample``,
+11,334 in ``nks_host`` and 16,993 in ``nks_turbo_dec``. The platform's RAM
+and register-file macros ask 50 ps of hold on every input pin, and every path
+between registers must cover the 30 ps hold uncertainty. The virtual port
 clock also has a single latency across both corners, so at each corner the
 ports are checked partly against the tree of the other corner and read worse
 than they are.
@@ -348,14 +358,24 @@ Equivalence
 ``make equiv TOP=X`` proves the synthesized netlist equal to the RTL, and it
 did for ``nks_cae``, ``nks_mapper``, ``nks_shaper``, ``nks_rx_back``,
 ``nks_rx_sync``, ``nks_demapper``, ``nks_host``, ``nks_fft``,
-``nks_tx_bits``, ``nks_tonemap``, ``nks_chest`` and ``nks_turbo_dec``. For
-the same twelve units
-the routed netlist (``6_final.v``) was proved equal to the same RTL reference
-by running the job of ``make equiv`` on it in place of the synthesized
-netlist, and each check ended equivalent. No make target runs the check on
-routed netlists yet. The routed netlist of ``nks_common_sample`` was not
-checked, because the check of its synthesized netlist is already
-inconclusive (see the known issues).
+``nks_tx_bits``, ``nks_tonemap``, ``nks_chest`` and ``nks_turbo_dec``.
+
+``make equiv-routed TOP=X`` runs the same check on the routed netlist
+(``6_final.v``, without fill and tap cells) of the last ``make pnr TOP=X``,
+against the RTL as it is at the time of the check. Its hints are the stages
+of the synthesis in ``build/synth/X``, which match the routed netlist only
+until that unit is synthesized again from changed RTL. It fails when the routed netlist is missing or the verdict
+is not equivalent. ``make equiv-routed TOP=X`` ended equivalent for the
+routed netlists of the table, for every unit but ``nks_common_sample``, whose
+check stops inconclusive on its reset synchronizer as the check of its
+synthesized netlist does. A copy of the routed ``nks_cae`` netlist with one
+inverter changed into a buffer ended not equivalent.
+
+The RTL of ``nks_rx_sync`` changed after its first layout, and the check of
+that older routed netlist was still searching after seven minutes, with no
+verdict, when it was stopped. The row of ``nks_rx_sync`` is from a new
+``make pnr TOP=nks_rx_sync`` on the changed RTL, whose routed netlist was
+proved equivalent.
 
 Not taken through layout
 ------------------------
