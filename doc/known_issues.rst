@@ -12,17 +12,17 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Shaper, preamble and PRS: both are played from ROM on every eighth carrier of the 1.8 to 30 MHz band and ignore the notch mask, so notched bands still carry preamble and PRS energy.
 - Shaper, short guard intervals: at guard intervals from 556 to 743 samples the receiver's FFT window includes up to 94 samples of each ramp, an inter-carrier interference floor of about -41.6 dB at 556 (symbol chapter). Found by calculation, not measured in a loopback.
 - Shaper, late symbol: a symbol that is not complete in its bank when its extended start comes is only caught by an assertion, and the hardware has no recovery. The deadline margin is exercised by the transmit chain test (mapper, FFT and shaper), but only for the frames it draws.
-- Mapper and shaper, timing: 400 MHz was checked only with the synthesis estimate at the slow corner (about 20 ps to spare as built for area), not after layout.
+- Mapper and shaper, timing: ``make pnr TOP=nks_mapper`` and ``make pnr TOP=nks_shaper`` meet 400 MHz after layout for each unit alone, with 668.6 ps and 393.3 ps of setup slack at the slow corner and 9.5 ps and 9.2 ps of hold slack at the fast corner.
 - FFT, accuracy: the FFT's own rounding noise is about 48 dB below the loaded bins at the receive level of the FFT chapter (ADC at -12 dBFS). The fixed-point accuracy study feeds points straight into the demapper, so this noise is not yet part of the 0.5 dB comparison for 4096-QAM at rate 8/9. Found by calculation and the unit test's error figures.
-- FFT, timing: 400 MHz was checked only with the synthesis estimate of ``nks_fft`` alone at the slow corner (about 9 ps to spare as built for area, the latest path in a twiddle multiplier), not after layout and not by a make target.
+- FFT, timing: ``make pnr TOP=nks_fft`` meets 400 MHz after layout for the unit alone, with 327.2 ps of setup slack at the slow corner and 8.1 ps of hold slack at the fast corner.
 - Turbo decoder, area: the LLR buffers, extrinsics, boundary metrics and decisions are on 67 register-file macros (decoder chapter, "Memories"), but no layout of the decoder has been run, and the layout of the common library had route violations at the pin edges of the 128 x 64 register files that the buffers use. The last four entries of every 260-entry RAM (2,720 bits) are flip-flops.
-- Turbo decoder, timing: 400 MHz was checked only with the synthesis estimate of ``nks_turbo_dec`` alone at the slow corner (3 ps to spare as built for area, the latest path in a backward recursion, ``make synth TOP=nks_turbo_dec``), not after layout.
+- Turbo decoder, timing: ``make pnr TOP=nks_turbo_dec`` meets 400 MHz after layout for the unit alone, with 498.7 ps of setup slack at the slow corner, but only with a hold repair margin of 20 ps where the other units take 10 ps. Its fast-corner hold slack is 2.16 ps, on a write address of the extrinsic register files whose routed wire adds 20.5 ps, and the flow repairs no hold after detailed routing.
 - Turbo decoder, deadline: the deadline and the backlog cap are tested in the unit testbench only (``make test-turbo_dec_deadline``, ``make test-turbo_dec_backlog``), not at the top mode with the demapper's real timing. The decoder takes ``frame_end`` from the receive synchronizer at the top level.
-- Demapper and receive back end, timing: 400 MHz was checked only with the synthesis estimate of ``nks_demapper`` and ``nks_rx_back`` alone at the slow corner (11 ps and 69 ps to spare as built for area), not after layout and not by a make target.
+- Demapper and receive back end, timing: ``make pnr TOP=nks_demapper`` and ``make pnr TOP=nks_rx_back`` meet 400 MHz after layout for each unit alone, with 85.0 ps and 916.9 ps of setup slack at the slow corner and 9.6 ps and 10.0 ps of hold slack at the fast corner.
 - Demapper, frame information: a payload symbol waits at the input until a frame-info token with its frame ID arrives. If an upstream fault sends payload symbols of a frame whose FC never reached the back end, the receive path stalls until reset. There is no timeout.
 - Receive back end, integration: the map query and the ``fc_fail`` and ``refused`` frame-info fields are connected at the top level, but only the unit tests and the loopback runs exercise them. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked by an assertion.
-- Layout: twelve blocks close with ``make pnr`` at both corners, with every net routed and no router violation: ``nks_cae``, ``nks_common_sample``, ``nks_mapper``, ``nks_shaper``, ``nks_rx_back``, ``nks_rx_sync``, ``nks_demapper``, ``nks_host``, ``nks_fft``, ``nks_tx_bits``, ``nks_tonemap`` and ``nks_chest`` (figures in ``doc/physical.rst``). ``make pnr TOP=nks_turbo_dec`` routes clean but misses hold at the fast corner by 0.07 ps on one path (``u_seq.wb_entry_pipe[7][9]`` to ``waddr_in[6]`` of ``u_extrinsic.u_main`` row 0), because routing took the 10 ps hold margin and the flow repairs no hold after detailed routing. This is the result of one run. The whole block (``nks_top``) has no layout and no reduced-size build, so its glue logic and the paths between units have not been through layout. Hold repair adds many buffers (3,575 in ``nks_cae``, 11,334 in ``nks_host``), and the virtual port clock has one latency for both corners, so port paths are checked against the later tree at one corner and the earlier at the other. The register-file macros route clean only with the M5 blockage over their pin edges that ``syn/regfile_pin_access.tcl`` adds.
-- Equivalence: ``make equiv`` proves synthesized netlists only. The routed netlists of ``nks_cae``, ``nks_mapper``, ``nks_shaper``, ``nks_rx_back``, ``nks_rx_sync``, ``nks_demapper``, ``nks_host``, ``nks_fft``, ``nks_tx_bits``, ``nks_tonemap``, ``nks_chest`` and ``nks_turbo_dec`` were proved equal to their RTL by running the same job on them by hand, which no make target does yet. On ``nks_common_sample`` the check is inconclusive under the control rule because that top resets its flops from its own reset synchronizer, and its routed netlist was not checked.
+- Layout: all thirteen blocks close with ``make pnr`` at both corners, with every net routed and no router violation (figures in ``doc/physical.rst``). ``nks_turbo_dec`` closes hold only with a 20 ps repair margin, because routing took 10.07 ps from a path repaired with 10 ps, and the flow repairs no hold after detailed routing. Each figure is the result of one run. The whole block (``nks_top``) has no layout and no reduced-size build, so its glue logic and the paths between units have not been through layout. Hold repair adds many buffers (3,575 in ``nks_cae``, 16,993 in ``nks_turbo_dec``), and the virtual port clock has one latency for both corners, so port paths are checked against the later tree at one corner and the earlier at the other. The register-file macros route clean only with the M5 blockage over their pin edges that ``syn/regfile_pin_access.tcl`` adds.
+- Equivalence: ``make equiv-routed TOP=X`` proves the routed netlist of the last layout equal to the RTL, and it did for every laid-out block but ``nks_common_sample``. There, as with ``make equiv``, the check is inconclusive under the control rule because that top resets its flops from its own reset synchronizer. A layout older than its RTL is not proved (the first layout of ``nks_rx_sync`` gave no verdict in seven minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 - Receive and symbol chapters, payload FFT window below GI 744: the receive chapter reads payload symbol ``i`` from ``W_i = ... + gi - 248`` with the frame start about 32 samples early, while the symbol chapter places the window at ``floor((G + 248) / 2)`` for ``G < 744``. At GI 556 the receive chapter's window starts about 126 samples earlier, on ramp values down to 0.59, for a noiseless self-interference of about -27 dB instead of -41.6 dB (worked from the window table, not run through the receiver). The model's ``fft_window_offset`` follows the symbol chapter.
 - Receive synchronizer, model comparison: the ``rx_sync_*`` tests run the synchronizer model over every sample the unit received and compare every gain, detection, FFT block with its token, clock-offset estimate, PRS report, carrier-sense span and frame end. The chapter counts the return to search after a probe from the cycle in which the unit decides, which no port shows for a failed probe. The testbench therefore grants every probe block after the same delay within a run (random from run to run), reads the restart at the first sample whose ``afe_tick`` comes in or after the cycle in which ``prs_detect`` pulses or ``cs_busy`` rises, and gives the model that figure as ``probe_samples``. A run of failed probes only (``make test-rx_sync_tone``) takes the figure that puts the model's second detection where the unit's is, and checks every later restart with it. The testbench's own second coding of the chapter takes the same restarts and stops where a frame fails after a passed probe or its FC fails.
 - Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone. In the unit tests' three-tap channel at 45 dB the payload EVM is -35.6 to -39.3 dB (``make test-chest_bands`` and ``test-chest_events``), short of what 4096-QAM at rate 8/9 needs. The estimator is not yet part of the 0.5 dB accuracy study.
@@ -31,17 +31,17 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel estimator, preamble timing: the drift from the preamble estimate to the FC symbol assumes four averaged SYNCP periods. With two or one the reference is 512 or 768 samples later (0.03 samples at 40 ppm), which is left to the loop and the refinement. Not tested with fewer periods.
 - Channel estimator, FC weights: the FC symbol's weights rank the carriers by preamble power (5.5 dB at the mean) and are not a measured SNR, because the averaged preamble block carries no noise estimate.
 - Channel estimator, commits: the notch mask and tone map are read when the FC symbol is equalized, before FC parse, while the host counts a receive frame in flight only from FC parse. A commit in between would change the mask under the FC pass.
-- Channel estimator, sound output: the per-carrier error stream has no ready, so the tone-map estimator must take one carrier a cycle, as ``nks_tonemap`` does. The two are not connected in ``nks_top`` yet. Timing at 400 MHz rests on the synthesis estimate of ``nks_chest`` alone.
+- Channel estimator, sound output: the per-carrier error stream has no ready, so the tone-map estimator must take one carrier a cycle, as ``nks_tonemap`` does. The two are not connected in ``nks_top`` yet. After layout ``nks_chest`` alone meets 400 MHz with 227.0 ps of setup slack at the slow corner and 8.7 ps of hold slack at the fast corner (``make pnr TOP=nks_chest``).
 - Channel estimator, weights on weak bins: the 1 dB weight bound of the estimator chapter holds only for bins of at least 256 LSBs. A probe with symbols on block exponent 8 (bins near 150 LSBs) gave a weight 1.04 dB below the double-precision SNR. Repeated over 40 seeds with the noise floor in place, 37 passed, two gave weights 1.01 and 1.05 dB below SNRs near 38.5 dB and one a point just outside its bound. The sync unit always delivers exponent 7, so the test keeps its exponents at 6 and 7.
 - Host interface, integration: no test above the unit makes a commit, a map query or a merged record. That ``tx_in_flight`` is high in the sizing cycle and that ``rx_in_flight`` rises for every queried frame (or every later commit stays pending) was checked by reading ``nks_cae`` and ``nks_top_rx_flight``, not by a test.
 - Host interface, reader collision: a mapper read and a channel estimator read of one tone-map slot in one cycle is not arbitrated. The mapper gets the slot and the estimator receives the mapper's word. This needs a transmit frame sized while a receive frame is still being equalized (an interframe space shorter than the receive pipeline), and only an assertion in ``nks_host_maps`` catches it.
-- Host interface, timing: 400 MHz rests on the synthesis estimate of ``nks_host`` alone at the slow corner (161 ps to spare, from ``make synth TOP=nks_host``), not after layout. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
+- Host interface, timing: ``make pnr TOP=nks_host`` meets 400 MHz after layout for the unit alone, with 183.0 ps of setup slack at the slow corner and 10.1 ps of hold slack at the fast corner. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 - Channel estimator, noise floor: a group of eight carriers with one or two used carriers is held at a noise floor of 2,048 units of ``H`` squared, because its one or two FC residuals can be small enough to be set by rounding (a weight 1.01 dB under the double-precision SNR without the floor, ``make test-chest_weights``). This limits the weight of such carriers to about 34.5 dB for a channel of 600 FFT LSBs and 27 dB at 256. With the floor, the weights stayed within 0.77 dB of the double-precision SNR over 150 seeds of the notch run and 30 seeds each of the ``30m``, ``50m``, ``single``, ``exponent``, ``sound`` and ``erased`` runs (the test binary run by hand, no make target).
 - Receive synchronizer, failures after the probe: a missing boundary, a gain not frozen or no ``M``, found after the probe has decided, returns the model to search with the next sample, and the unit up to three samples later (``make test-rx_sync_boundary`` and ``rx_sync_tone_strong``). The chapter does not fix the cycle of that decision, so the testbench accepts the unit's return up to 16 samples after the model's, never before it, and compares nothing after it in that run. The frame dropped for an unsettled gain is not exercised by any test.
 - Receive synchronizer, PRS deadline: a PRS was reported 330 to 370 samples before its slot ended (``make test-rx_sync_prs``) with the FFT granted within 300 cycles. A longer wait for the FFT, or a detection later than about 1,450 samples into the slot, reports it after the slot.
 - Receive synchronizer, timing estimate: ``F`` was checked on the clean channel, one three-tap channel and 60-sample impulses, at 30 dB SNR and in two runs at 10 dB. It comes later as the SNR falls (+16 to +21 samples against 32 before the true start at 10 dB in ``make test-rx_sync_frames``), and a probe run at 6 dB put it 47 samples late, outside the test's 40-sample bound and so 15 samples into the falling ramp. Impulses on the SYNCP/SYNCM boundary move ``F`` early by about half their length (-32 samples measured).
 - Receive synchronizer, status latency: the last payload sample enters the FFT up to 2,553 cycles after ``frame_end`` (``make test-rx_sync_frames``), so the last bin leaves the FFT about 6,700 cycles after the frame's last sample, against 4,250 in the architecture's last-PB budget. Found by the unit test, not measured at the top level.
-- Receive synchronizer, timing: 400 MHz was checked only with the synthesis estimate of ``nks_rx_sync`` alone at the slow corner (``make synth TOP=nks_rx_sync``: 22,711 cells, 10 ps to spare as built for area, the latest path in the correlator's one-period power sum), not after layout.
+- Receive synchronizer, timing: ``make pnr TOP=nks_rx_sync`` meets 400 MHz after layout for the unit alone, with 203.3 ps of setup slack at the slow corner and 9.9 ps of hold slack at the fast corner.
 - Receive synchronizer, tones: a steady tone on a SYNCP carrier as strong as the whole SYNCP keeps the sign correlation from changing sign at the SYNCP/SYNCM boundary, so the probe passes but no boundary is found and the frame is lost. ``make test-rx_sync_tone_strong`` fails and is listed as known failing. Frames were received with the tone 5 and 10 dB below the SYNCP (``make test-rx_sync_tone_frames``). A notch ahead of the correlator, or a boundary test against the level of the SYNCP alone, would be needed.
 - Channel estimator, erased FC symbol: an FC symbol marked erased whose FC still decodes refines the estimate and measures the group noise from the impulse-hit bins, so the frame's coefficients and weights carry the impulse. Found by reasoning, not tested.
 - Receive synchronizer, model: ``SyncConfig::probe_samples`` holds for every detection of a run, so the testbench cannot vary the FFT grant delay of probe blocks within a run.
@@ -55,7 +55,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, commits: each probe of a waiting frame (at the head of the queue and at every beacon period start) raises ``tx_in_flight`` for about 26 cycles and delays a pending commit by that long.
 - Channel-access engine, PRS timing: a PRS starts 17 cycles into its priority slot, after the receive-off gap, not at the slot's first sample as the symbol chapter says.
 - Channel-access engine, proofs: the proofs replace the sizing divider with free results and the common synchronizer cell with a copy without its concurrent assertion. The divider is checked only in simulation, by its exactness assertion and the token checks of the unit tests.
-- Channel-access engine, timing: 400 MHz was checked only with the synthesis estimate of ``nks_cae`` alone at the slow corner (``make synth TOP=nks_cae``: 13,430 cells, 10 ps to spare, the latest path from the beacon period length into the tone-map region counter), not after layout.
+- Channel-access engine, timing: ``make pnr TOP=nks_cae`` meets 400 MHz after layout for the unit alone, with 55.9 ps of setup slack at the slow corner, the least of the laid-out units, and 10.3 ps of hold slack at the fast corner.
 - Channel-access engine, integration: only the unit testbench exercises the engine. No top-level loopback test drives frames through it.
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
 - Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble and returns to search by the quiet rule of the receive chapter, or when the probe result is known if that is later. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). A PRS detected near its end restarts search up to about 1,300 samples into that PPDU, which leaves little margin for the four averaged periods. A sign change of noise after the PRS is confirmed as a boundary, and the PPDU lost, only if the one-period correlation also falls below -1/8, worked out to well under one in a hundred and not measured. No sweep over seeds, SNR or back-off was run.
@@ -67,11 +67,11 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Formal, interleavers: ROBO copies are not proved. A MINI-ROBO PB is 2,720 rows, past what the bounded proofs reach, so the copy restarts from the saved generator state and the start rows of ``nks_tx_bits_robo`` and ``nks_demapper_copies`` rest on the units' simulation tests. The row generators are proved on the FC block and the 136-octet tables, not on the 520-octet tables.
 - Formal, decoder read rotation: the rotation is written inline in ``nks_turbo_dec``, so the proof applies the same rule in its checker, and the decoder's own rotation is checked only in simulation (``make test-interleave_dec_bind``).
 
-- Timing: every unit and the whole block meet the 2,500 ps clock only by the synthesis estimate at the slow corner, not after layout. ``make synth TOP=nks_top`` gives 970,373 cells and 37 ps to spare, and the tightest units are ``nks_turbo_dec`` (3 ps), ``nks_fft`` (6 ps) and ``nks_rx_back`` (9 ps).
+- Timing: every unit meets the 2,500 ps clock after layout on its own, at both corners, with its ports timed against budgets of 0.3 of the period (``make pnr TOP=X``, figures in ``doc/physical.rst``). Hold slack at the fast corner is thin, 2.16 ps in ``nks_turbo_dec`` and 7.3 to 10.3 ps in the others. The whole block has only the synthesis estimate at the slow corner (``make synth TOP=nks_top``: 970,373 cells, 37 ps to spare), so the glue of the top and the paths between units have no layout timing.
 - Tone-map estimator, integration: ``nks_tonemap`` is built and passes its unit tests (``make test-tonemap_basic``, ``tonemap_random``, ``tonemap_reset``, ``tonemap_hazard``), but it is not instantiated in ``nks_top``, and ``nks_host`` maps none of the registers that the estimator chapter lists. No test above the unit sends sound frames through it.
 - Tone-map estimator, region capture: a frame's region is captured at the first beat of its first sound symbol, about one symbol after that symbol was on air. A frame of one sound symbol that ends within that time of its region's end is counted in the next region. Found by reasoning, not tested.
 - Tone-map estimator, averaging: the mean is taken over the log of the error energy, which reads about 2.5 dB better than the power mean under Gaussian noise, so the thresholds must carry that offset. No threshold set has been checked against PB error rates. A carrier missed by some symbols of an average (a notch mask or band committed without a clear) is averaged over too few symbols and reads high.
-- Tone-map estimator, timing: 400 MHz rests on the synthesis estimate of ``nks_tonemap`` alone at the slow corner (30 ps to spare, the latest path from ``cfg`` through the code comparisons to the read response), not after layout.
+- Tone-map estimator, timing: ``make pnr TOP=nks_tonemap`` meets 400 MHz after layout for the unit alone, with 149.3 ps of setup slack at the slow corner and 10.0 ps of hold slack at the fast corner.
 - Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is not measured at the top level, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
 - Top-level review cases, response window: in ``top_review_frames`` (seeds 1 and 2), ``top_review_sco`` (+40 ppm), ``top_review_underrun`` (no PB offered) and two of the three ``top_review_commits`` runs, the receiver sends its SACK, but the sender's TX status reports a collision with SACK results 0 and its ``FC_FAIL_COUNT`` stays 0. In ``top_review_underrun`` seed 1 the SACK is heard, but the receiver then records no FC for the next frame, which leaves the sender's DAC exact. With ``RESP_WAIT`` written to 400,000 cycles at both stations, ``top_review_frames`` seed 2, ``top_review_sco`` at +40 ppm, the map commit of ``top_review_commits`` and both ``top_review_underrun`` seeds pass whole. The reset value of 100,000 cycles must cover ``RIFS`` (36,000), the SACK's own air time (40,880 cycles at an FC guard interval of 756) and the sender's FC decoding, which leaves too little margin, so the default or the point at which the window is judged needs to change. The registered runs keep the reset value.
 - Top-level review cases, what the failing runs show: every PB is exact under +40, +150 and -150 ppm. The late frame of ``top_review_underrun`` matches the model with PN from the first carrier of the first missing PB, reports underrun and takes its late bodies. ``irq`` shows each commit 11 to 13 cycles after the sender's ``afe_tx_en`` falls and about 7,430 cycles after the last sample reaches the receiver, and the queued frames of the map commit and of the mask commit on the 30 MHz band leave the DAC exact on the new settings. In the run with the mask and the 50 MHz band, at a ``RESP_WAIT`` of 400,000, the sender hears the SACK and then stops on the ``a_groups_exist`` assertion below (cycle 236,928), before its queued frame goes out. ``top_review_frames`` seed 3, both 150 ppm runs and the mask commit on the 30 MHz band pass with the reset value.
