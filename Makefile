@@ -26,7 +26,7 @@ check-tools:
 	@echo "tools found: $(EDA_TOOLS) verilator slang"
 
 help:
-	@echo "make lint | test | elab | model | test-NAME | run-NAME.K | coverage | formal | mutants | synth | equiv | pnr"
+	@echo "make lint | test | elab | model | test-NAME | run-NAME.K | coverage | formal | mutants | synth | equiv | pnr | equiv-routed"
 	@echo "tests: $(UNIT_TESTS)"
 
 # -----------------------------------------------------------------------------
