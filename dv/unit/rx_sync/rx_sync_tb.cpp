@@ -546,7 +546,7 @@ class Harness {
         for (auto &range : scenario.prs_slots) slot = slot || (rx >= range.first && rx < range.second);
         dut.prs_slot = slot;
         const int code = afe.adc(analog, dut.afe_gain, true);
-        dut.adc_data = code;
+        dut.adc_data = code & 0xfff;
         if (rx == scenario.reset_at) {
           dut.rst_n = 0;
           in_reset = true;
