@@ -61,29 +61,36 @@ specification alone.
   the AFE switch.
 - `nks_top` connects all of them. One frame sent from the host ports comes out
   on `dac_data` equal to the model's samples (`make test-top_tx`).
+- Tone-map estimator (`nks_tonemap`): per-region SNR from sound frames, bit
+  loading with thresholds and margin, and the rate choice, with its own
+  chapter, model and unit tests. It is not yet connected in `nks_top`.
 
 The two-station loopback testbench puts two `nks_top` instances back to back
-through channel and AFE models. A frame of 20 random 136-octet PBs at QPSK rate
-1/2 and priority 0 goes from station A's host ports to station B's RX streams
-exact, with one pass status per PB, B's FC record and B's automatic SACK
-reaching A's TX status, over an ideal channel and at 10 dB AWGN (the first run
-of `make test-top_loopback_clean` and of `make test-top_loopback_awgn`). A
-frame sent at priority 1, after a priority-resolution signal, is not received,
-and the reset and random-initial-state loopback runs fail too. These tests are
-listed as known failing, with the case seen, in `doc/known_issues.rst`.
+through channel and AFE models. Frames of random 136-octet PBs at QPSK rate 1/2
+go from station A's host ports to station B's RX streams exact, with one pass
+status per PB, B's FC record and B's automatic SACK reaching A's TX status:
+over an ideal channel and at 10 dB AWGN, at priority 0 and 1
+(`make test-top_loopback_clean`, `make test-top_loopback_awgn`), through
+multipath, coloured noise, tones, impulses and clock offsets up to 150 ppm
+(`make test-top_channel_impairments`, `top_channel_impulses`,
+`top_review_sco`), after a reset of either station in mid-frame
+(`make test-top_loopback_reset`), from random initial state
+(`make test-top_random_init`), and with a PB stream that runs dry inside a
+frame (`make test-top_review_underrun`). The top mode (4096-QAM at rate 8/9)
+is not yet received at the top level, and a steady tone near the SYNCP's
+level loses frames. These and the other failing tests are listed, with the
+case seen, in `doc/known_issues.rst`.
 
 ## Not built yet
 
-- The tone-map estimator (per-region SNR from sound frames, bit loading and
-  rate choice). Sound frames are sent and received, but nothing measures them.
+- The tone-map estimator's connection to `nks_top` and its host registers.
 - MPDU bursts. The channel-access engine sends single frames.
-- Layout of any unit to a clean route (`make pnr` does not close on the
-  platform's register-file macros).
+- Layout of the whole block. Each unit is laid out alone.
 
 ## Measured results
 
-Each figure names the make target that measured it. Timing figures are
-synthesis estimates at the slow corner, not layout.
+Each figure names the make target that measured it. Timing from `make synth`
+is an estimate at the slow corner before layout.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
@@ -95,12 +102,16 @@ synthesis estimates at the slow corner, not layout.
 | FFT against exact DFT, worst RMS / peak error | 1.5 / 6 LSB | 1.05 / 3.23 LSB | `make test-fft_numpy`, `make test-fft_model` |
 | IFFT against exact DFT, worst RMS / peak error | 3 / 12 LSB | 1.97 / 6.61 LSB | `make test-fft_numpy`, `make test-fft_model` |
 | Fixed point against double at PER 10^-2, 4 iterations | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, at the constellation level without FFT, sync or estimation | `make study` |
-| Whole block at 2,500 ps | met | met by 37 ps; 970,373 cells, 236,494 registers, 210,756 um² | `make synth TOP=nks_top` |
-| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | not measured at the top level | none yet |
+| Whole block at 2,500 ps | met | met by 74 ps; 419,370 cells, 86,290 registers, 131,454 um² (estimate before layout) | `make synth TOP=nks_top` |
+| Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_cae`: setup +55.9 / +443.0 ps, hold +17.1 / +10.3 ps, 0 violations); the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
+| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds | `make equiv-routed TOP=unit` |
+| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 21,617 cycles for a 32-PB top-mode frame on the 30 MHz band whose PBs all failed; no passing top-mode frame measured | `make test-top_review_top_mode` |
+| Line and branch coverage | 90% each | 80.8% lines, 83.8% branches, without the whole-block tests, and with the synchronizer's tests failing in that build (see `doc/verification.rst`) | `make coverage` |
 
-The turbo decoder alone is 656,151 cells, most of them the flip-flops of its
-input buffers, whose banks are each below the size at which the RAM wrapper
-uses the platform's macros (see the known issues).
+The whole block is past 40,000 cells, so its units are laid out one by one
+from one configuration and SDC (`syn/`). The
+turbo decoder's memories are on the platform's register files (109,795 cells
+for the decoder alone).
 
 ## Known issues
 
