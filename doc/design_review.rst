@@ -31,8 +31,7 @@ First review
        offsets) and ``make test-chest_events`` (four slips at 80 ppm, no
        phase jump). Top level: ``make test-top_review_sco``, one long frame
        at GI 556 under +40, +150 and -150 ppm. Every PB comes back exact
-       in all three. The 150 ppm runs pass, and the +40 ppm run fails on
-       its SACK (known issues).
+       in all three, and the test passes.
    * - DR-02
      - high
      - A frame is sized on map 3 at 12 bits a carrier. During its back-off
@@ -46,8 +45,9 @@ First review
      - ``make test-host_hold`` (a commit meeting sizing in one cycle, commits
        held while a frame is in flight) and ``make test-host_busy``. Top
        level: ``make test-top_review_commits``, map, mask and band commits
-       by sender and receiver around an in-flight and a queued frame (fails,
-       see the known issues).
+       by sender and receiver around an in-flight and a queued frame. The
+       map and 30 MHz mask runs pass, and the 50 MHz band run fails on a
+       host assertion (known issues).
    * - DR-03
      - high
      - A frame ends 20 us before a CSMA region that is followed by stay-out.
@@ -116,7 +116,7 @@ First review
        is rejected with a status.
      - ``make test-cae_oversize``, ``make test-tx_bits_frames`` (a discarded
        32-PB frame) and ``make test-mapper_underrun``. Top level: ``make
-       test-top_review_underrun`` (fails, see the known issues).
+       test-top_review_underrun``, which passes.
    * - DR-10
      - medium
      - One half-duplex ``nks_top`` cannot receive its own transmission.
