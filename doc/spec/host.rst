@@ -121,6 +121,15 @@ The map query answers in the cycle after ``map_query_req.valid``. A request
 still held in the cycle of its answer gets no second answer, which suits the
 back end, whose request drops in the cycle after the answer.
 
+The group field of a read request is 9 bits wide, so a request can name
+groups 256 to 511, which hold no carrier. Such a read takes no slot port and
+answers in the next cycle like any other, with all codes 0 and all eight mask
+bits set (notched). The channel estimator reads the group after the one it
+walks, so on the 50 MHz band its read ahead of group 255 names group 256. ``make
+test-host_maps`` and ``make test-host_masks`` check these answers, and that a
+``TM_STAGE`` read keeps its five cycles while such a read names the staging
+slot.
+
 Each slot RAM serves one access a cycle, chosen in this order:
 
 1. the reset clear,
@@ -263,18 +272,19 @@ after the pin rises, as the interface chapter states.
 Implementation
 --------------
 
-``make synth TOP=nks_host`` gave 34,417 cells, 7,135 of them registers, and
+``make synth TOP=nks_host`` gave 34,427 cells, 7,136 of them registers, and
 17 ``fakeram7_256x32`` macros for the slots. By the synthesis estimate at the
-slow corner the unit meets 2,500 ps with 161 ps to spare, the latest path
+slow corner the unit meets 2,500 ps with 206 ps to spare, the latest path
 being the saturating add of ``PB_LEN_ERR_COUNT``. Most registers are the two
 notch masks, the per-map state and the walk's 16 results. ``make equiv
 TOP=nks_host`` proved that netlist equal to the RTL, with the 17 macros
 compared at their pins. The unit has not been placed and routed.
 
-The unit tests cover 98.3% of the unit's lines and branches as the coverage
-build of ``host_regs``, ``host_maps``, ``host_masks``, ``host_hold``,
-``host_busy``, ``host_streams`` and ``host_reset`` counts them over all their
-runs (``make coverage``).
+The unit tests cover 98.3% of the unit's lines and 98.9% of its branches as
+the coverage build of ``host_regs``, ``host_maps``, ``host_masks``,
+``host_hold``, ``host_busy``, ``host_streams`` and ``host_reset`` counts them
+over all their runs (``make coverage-host_regs`` and the others, summed by
+``scripts/coverage.py``).
 
 Readings of the interface chapter
 ---------------------------------

@@ -103,7 +103,11 @@ module nks_host_maps #(
   // Per slot, highest first: reset clear, transmit reader, receive reader,
   // staging access, totals walk. The readers are never held off, and the two
   // of them never address one slot in a cycle because transmit and receive
-  // frames do not overlap.
+  // frames do not overlap. A group past the last word takes no slot port.
+  logic                                       tx_tm_exists;
+  logic                                       rx_tm_exists;
+  logic                                       tx_nm_exists;
+  logic                                       rx_nm_exists;
   logic  [      2**SLOT_W-1:0]                tx_hit;  // slots past the last never hit
   logic  [      2**SLOT_W-1:0]                rx_hit;
   logic  [  NUM_MAP_SLOTS-1:0]                ram_en;
@@ -122,12 +126,17 @@ module nks_host_maps #(
   logic  [         SLOT_W-1:0]                walk_slot;
   logic                                       walk_grant;
 
+  assign tx_tm_exists = 32'(tx_tm_req.group) < TM_WORDS;
+  assign rx_tm_exists = 32'(rx_tm_req.group) < TM_WORDS;
+  assign tx_nm_exists = 32'(tx_nm_req.group) < TM_WORDS;
+  assign rx_nm_exists = 32'(rx_nm_req.group) < TM_WORDS;
+
   always_comb begin
     tx_hit = '0;
     rx_hit = '0;
     for (int s = 0; s < NUM_MAP_SLOTS; s++) begin
-      tx_hit[s] = tx_tm_req.valid && tx_tm_req.slot == SLOT_W'(s);
-      rx_hit[s] = rx_tm_req.valid && rx_tm_req.slot == SLOT_W'(s);
+      tx_hit[s] = tx_tm_req.valid && tx_tm_exists && tx_tm_req.slot == SLOT_W'(s);
+      rx_hit[s] = rx_tm_req.valid && rx_tm_exists && rx_tm_req.slot == SLOT_W'(s);
     end
   end
 
@@ -224,17 +233,18 @@ module nks_host_maps #(
       rx_nm_valid_q <= rx_nm_req.valid;
       tx_slot_q     <= tx_tm_req.slot;
       rx_slot_q     <= rx_tm_req.slot;
-      tx_zero_q     <= clearing;
-      rx_zero_q     <= clearing;
+      tx_zero_q     <= clearing || !tx_tm_exists;
+      rx_zero_q     <= clearing || !rx_tm_exists;
     end
   end
 
+  // Carriers past 2,047 read as notched
   always_ff @(posedge clk) begin
     if (tx_nm_req.valid) begin
-      tx_mask_q <= mask_committed[TM_ADDR_W'(tx_nm_req.group)];
+      tx_mask_q <= tx_nm_exists ? mask_committed[TM_ADDR_W'(tx_nm_req.group)] : '1;
     end
     if (rx_nm_req.valid) begin
-      rx_mask_q <= mask_committed[TM_ADDR_W'(rx_nm_req.group)];
+      rx_mask_q <= rx_nm_exists ? mask_committed[TM_ADDR_W'(rx_nm_req.group)] : '1;
     end
   end
 
@@ -563,16 +573,15 @@ module nks_host_maps #(
   a_walk_only_for_commit :
   assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> commit_pending);
 
-  a_groups_exist :
-  assert property (@(posedge clk) disable iff (!rst_n) (tx_tm_req.valid |-> tx_tm_req.group < $bits(
-      tx_tm_req.group
-  )'(TM_WORDS)) and(rx_tm_req.valid |-> rx_tm_req.group < $bits(
-      rx_tm_req.group
-  )'(TM_WORDS)) and(tx_nm_req.valid |-> tx_nm_req.group < $bits(
-      tx_nm_req.group
-  )'(TM_WORDS)) and(rx_nm_req.valid |-> rx_nm_req.group < $bits(
-      rx_nm_req.group
-  )'(TM_WORDS)));
+  a_tm_past_last_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tx_tm_req.valid && !tx_tm_exists |=> tx_tm_rsp.codes == '0) and
+      (rx_tm_req.valid && !rx_tm_exists |=> rx_tm_rsp.codes == '0));
+
+  a_nm_past_last_notched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tx_nm_req.valid && !tx_nm_exists |=> &tx_nm_rsp.mask) and
+      (rx_nm_req.valid && !rx_nm_exists |=> &rx_nm_rsp.mask));
 
   a_commit_request_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !commit_pending);

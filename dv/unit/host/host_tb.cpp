@@ -668,6 +668,48 @@ int access_cycles(Harness &h, bool write, uint16_t addr, uint32_t data, uint8_t 
   return cycles;
 }
 
+// READS PAST THE LAST GROUP
+// Groups 256 to 511 hold no carrier. They must answer zero codes and a mask of
+// all ones and take no slot port, so a TM_STAGE read keeps its five cycles
+// while one of the readers names the staging slot with such a group.
+void check_reads_past_last(Harness &h, const MapState &model) {
+  Dut &d = h.dut();
+  Bench &b = h.bench();
+  const int other = (model.staging + 1 + int(b.uniform(0, kSlots - 2))) % kSlots;
+  bool staging_on_rx = false;
+  bool issued = false;
+  int answered = 0;
+  h.set_hook([&] {
+    if (issued) {
+      b.check(d.tx_tm_rsp_valid && d.rx_tm_rsp_valid && d.tx_nm_rsp_valid && d.rx_nm_rsp_valid,
+              "read past the last group not answered");
+      b.check(d.tx_tm_codes == 0 && d.rx_tm_codes == 0,
+              "codes past the last group " + hex(d.tx_tm_codes) + " and " + hex(d.rx_tm_codes) + ", expected 0");
+      b.check(d.tx_nm_mask == 0xff && d.rx_nm_mask == 0xff, "mask past the last group " + hex(d.tx_nm_mask) +
+                                                                " and " + hex(d.rx_nm_mask) + ", expected ff");
+      ++answered;
+    }
+    d.tx_tm_valid = d.rx_tm_valid = d.tx_nm_valid = d.rx_nm_valid = 1;
+    d.tx_tm_slot = staging_on_rx ? other : model.staging;
+    d.rx_tm_slot = staging_on_rx ? model.staging : other;
+    d.tx_tm_group = issued ? int(b.uniform(kWords, 2 * kWords - 1)) : kWords;
+    d.rx_tm_group = issued ? int(b.uniform(kWords, 2 * kWords - 1)) : kWords;
+    d.tx_nm_group = int(b.uniform(kWords, 2 * kWords - 1));
+    d.rx_nm_group = int(b.uniform(kWords, 2 * kWords - 1));
+    issued = true;
+  });
+  for (int i = 0; i < 8; ++i) {
+    staging_on_rx = i % 2 == 1;
+    const int w = int(b.uniform(0, kWords - 1));
+    b.check(access_cycles(h, false, uint16_t(0x1000 + 4 * w), 0, 0xf) == 5,
+            "TM_STAGE read timing with a reader past the last group on the staging slot");
+  }
+  h.set_hook(nullptr);
+  d.tx_tm_valid = d.rx_tm_valid = d.tx_nm_valid = d.rx_nm_valid = 0;
+  h.tick();
+  b.check(answered >= 8 * 5, "too few reads past the last group: " + std::to_string(answered));
+}
+
 void test_registers(Harness &h) {
   Bench &b = h.bench();
   Dut &d = h.dut();
@@ -1089,6 +1131,7 @@ void test_commits(Harness &h, bool masks) {
   MapState model;
   check_committed(h, model);
   check_read_ports(h, model);
+  check_reads_past_last(h, model);
   const int rounds = int(b.plusarg("rounds", masks ? 6 : 10));
   for (int round = 0; round < rounds; ++round) {
     if (masks && round % 2 == 1) {
@@ -1125,6 +1168,7 @@ void test_commits(Harness &h, bool masks) {
   for (int w = 0; w < kWords; w += 17) {
     b.check(h.read_ok(uint16_t(0x1000 + 4 * w)) == model.slot[model.staging][w], "staging area after commits");
   }
+  check_reads_past_last(h, model);
 }
 
 // Commits held off by frames in flight and queries, and the staging writes refused meanwhile
