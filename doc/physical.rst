@@ -265,12 +265,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_demapper``
    * - ``nks_host``
-     - 34,516 / 51,449 (17 macros)
-     - 12,904 um² (5,969 in macros), 173.0 um square
-     - 183.0
-     - 22.8
-     - 490.0
-     - 10.1
+     - 34,427 / 50,222 (17 macros)
+     - 12,826 um² (5,969 in macros), 173.0 um square
+     - 351.2
+     - 33.3
+     - 596.3
+     - 10.9
      - 0
      - ``make pnr TOP=nks_host``
    * - ``nks_fft``
@@ -340,7 +340,7 @@ because the flow does not run one.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
 ``nks_mapper`` to 3,575 in ``nks_cae``, 8,044 in ``nks_common_sample``,
-11,334 in ``nks_host`` and 16,993 in ``nks_turbo_dec``. The platform's RAM
+11,334 in ``nks_host`` (in the run before its last change) and 16,993 in ``nks_turbo_dec``. The platform's RAM
 and register-file macros ask 50 ps of hold on every input pin, and every path
 between registers must cover the 30 ps hold uncertainty. The virtual port
 clock also has a single latency across both corners, so at each corner the
