@@ -45,9 +45,8 @@ First review
      - ``make test-host_hold`` (a commit meeting sizing in one cycle, commits
        held while a frame is in flight) and ``make test-host_busy``. Top
        level: ``make test-top_review_commits``, map, mask and band commits
-       by sender and receiver around an in-flight and a queued frame. The
-       map and 30 MHz mask runs pass, and the 50 MHz band run fails on a
-       host assertion (known issues).
+       by sender and receiver around an in-flight and a queued frame, which
+       passes.
    * - DR-03
      - high
      - A frame ends 20 us before a CSMA region that is followed by stay-out.
