@@ -393,10 +393,10 @@ and in the sender's TX status after the SACK.
    * - ``top_review_sco``
      - Long frames at +40, +150 and -150 ppm, so the FFT window slips, every
        PB exact (DR-01).
-     - Registered, known failing
+     - Registered
    * - ``top_review_frames``
      - Frames of 1 to 20 random 136-octet PBs at QPSK rate 1/2 in sequence.
-     - Registered, known failing
+     - Registered
    * - ``top_review_tone``, ``top_review_tone_strong``
      - A steady tone 10 dB below the SYNCP, and one as strong as the SYNCP,
        on both channels while frames are sent (DR-14).
@@ -409,12 +409,12 @@ and in the sender's TX status after the SACK.
      - Map, mask and band commits requested around a queued and an in-flight
        frame. A frame never sees a change, and each commit takes effect when
        neither direction has a frame in flight (DR-02).
-     - Registered, known failing
+     - Registered
    * - ``top_review_underrun``
      - The TX PB stream runs dry inside a frame. The frame keeps its length
        with PN fill, its status says underrun, and the next frame is exact
        (DR-09).
-     - Registered, known failing
+     - Registered
    * - ``top_access``
      - Region ends, stay-out with automatic SACKs, priority resolution and
        back-off (DR-03).
