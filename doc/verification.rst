@@ -610,7 +610,7 @@ it (load averages between 3 and 68), so the figures below are upper bounds.
 - ``make formal`` ran its folders in turn, about 13 minutes by the proof logs
   (5.3 for ``formal/cae``, 7.4 for ``formal/interleave``, 0.5 for
   ``dv/formal/fifo``). The folders now run side by side, bounded by the
-  interleavers, whose four jobs still run in turn.
+  interleavers. Their four jobs now run side by side too.
 - ``make mutants`` with ``MUTANT_JOBS=2`` took 260 s for the 30 rows of the
   table and the equivalence proof (25 killed, the five survivors waived,
   proved equivalent or listed, as the table says).
@@ -618,4 +618,9 @@ it (load averages between 3 and 68), so the figures below are upper bounds.
   without the top-level tests, and 14.6 minutes with ``TEST_JOBS=2`` for the
   run above.
 
-The whole of CI has not been timed since these changes.
+``.ci/run`` in a fresh clone with an empty ``HOME`` took 26 minutes on the
+eight-core machine with nothing else running on it (``make test`` 299 passed
+and 9 failed runs, all of listed tests; every proof passed; 35 mutants killed,
+the six survivors waived, proved equivalent or listed). Lint, test and
+elaboration alone were not timed apart, and they take most of it, against the
+ten-minute aim.
