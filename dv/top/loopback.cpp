@@ -13,12 +13,6 @@ namespace nks::top {
 
 namespace {
 
-std::string hex(uint64_t value) {
-  char text[32];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 bool chance(Random &random, double probability) {
   if (probability >= 1.0) return true;
   if (probability <= 0.0) return false;
@@ -514,6 +508,41 @@ int Bench::finish() {
                 first_failure_.c_str());
   }
   return 1;
+}
+
+// LOG HELPERS
+
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+std::string words_text(const std::vector<uint32_t> &words) {
+  std::string text;
+  for (uint32_t word : words) text += (text.empty() ? "" : " ") + hex(word);
+  return text;
+}
+
+long plusarg(int argc, char **argv, const char *name, long fallback) {
+  const size_t length = std::strlen(name);
+  for (int k = 1; k < argc; ++k) {
+    if (argv[k][0] == '+' && std::strncmp(argv[k] + 1, name, length) == 0 && argv[k][1 + length] == '=') {
+      return std::strtol(argv[k] + 2 + length, nullptr, 0);
+    }
+  }
+  return fallback;
+}
+
+void dump_state(Bench &bench, int station) {
+  const std::pair<const char *, uint32_t> registers[] = {
+      {"STATUS", kRegStatus},           {"IRQ_STATUS", kRegIrqStatus},         {"TX_QUEUE", kRegTxQueue},
+      {"MISSED_COUNT", kRegMissedCount}, {"DROPPED_COUNT", kRegDroppedCount}, {"FC_FAIL_COUNT", kRegFcFailCount},
+      {"PB_LEN_ERR_COUNT", kRegPbLenErrCount}, {"LINE_PERIOD", kRegLinePeriod},
+  };
+  for (const auto &entry : registers) {
+    std::fprintf(stderr, "  station %d %s = %s\n", station, entry.first, hex(bench.read(station, entry.second).data).c_str());
+  }
 }
 
 // MODEL SIDE

@@ -365,6 +365,17 @@ class Bench {
   long last_rx_high_[kStations] = {-1000, -1000};
 };
 
+// LOG HELPERS
+
+std::string hex(uint64_t value);
+std::string words_text(const std::vector<uint32_t> &words);
+
+// The value of +NAME=value on the command line, or `fallback`.
+long plusarg(int argc, char **argv, const char *name, long fallback);
+
+// Counters and state of a station that failed to send or report, for the log
+void dump_state(Bench &bench, int station);
+
 // MODEL SIDE
 
 // A random data frame of 136-octet PBs on logical map `map`.

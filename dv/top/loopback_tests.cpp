@@ -19,22 +19,6 @@ constexpr int kStationNumber[kStations] = {0x11, 0x22};
 constexpr long kFrameWait = 2000000;   // descriptor to the end of its PPDU, a beacon period wait included
 constexpr long kRecordWait = 400000;   // cycles from the end of a PPDU to its last record
 
-long plusarg(int argc, char **argv, const char *name, long fallback) {
-  const size_t length = std::strlen(name);
-  for (int k = 1; k < argc; ++k) {
-    if (argv[k][0] == '+' && std::strncmp(argv[k] + 1, name, length) == 0 && argv[k][1 + length] == '=') {
-      return std::strtol(argv[k] + 2 + length, nullptr, 0);
-    }
-  }
-  return fallback;
-}
-
-std::string hex(uint64_t value) {
-  char text[32];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 // A line period of 150,000 samples keeps a wait for the first crossing short.
 // Both directions share the mains phase.
 BenchConfig bench_config(double noise_rms) {
@@ -125,18 +109,6 @@ DacBurst check_transmission(Bench &bench, int station, int priority, const TxRes
 
 // RECORDS
 
-// Counters and state of a station that failed to report, for the log
-void dump_state(Bench &bench, int s) {
-  const std::pair<const char *, uint32_t> registers[] = {
-      {"STATUS", kRegStatus},           {"IRQ_STATUS", kRegIrqStatus},         {"TX_QUEUE", kRegTxQueue},
-      {"MISSED_COUNT", kRegMissedCount}, {"DROPPED_COUNT", kRegDroppedCount}, {"FC_FAIL_COUNT", kRegFcFailCount},
-      {"PB_LEN_ERR_COUNT", kRegPbLenErrCount}, {"LINE_PERIOD", kRegLinePeriod},
-  };
-  for (const auto &entry : registers) {
-    std::fprintf(stderr, "  station %d %s = %s\n", s, entry.first, hex(bench.read(s, entry.second).data).c_str());
-  }
-}
-
 RxRecord next_record(Bench &bench, int station, long limit, const std::string &what) {
   if (!bench.run_until([&] { return !bench.rx[station].records.empty(); }, limit)) {
     dump_state(bench, station);
@@ -145,12 +117,6 @@ RxRecord next_record(Bench &bench, int station, long limit, const std::string &w
   RxRecord record = bench.rx[station].records.front();
   bench.rx[station].records.pop_front();
   return record;
-}
-
-std::string words_text(const std::vector<uint32_t> &words) {
-  std::string text;
-  for (uint32_t word : words) text += (text.empty() ? "" : " ") + hex(word);
-  return text;
 }
 
 void check_tx_status(Bench &bench, const RxRecord &record, int tag, TxResultCode result, bool response_seen,

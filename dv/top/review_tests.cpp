@@ -19,16 +19,6 @@ constexpr long kRecordWait = 400000;  // end of a PPDU to its last record
 constexpr int kCommitIrq = 3;
 constexpr int kUnderrunIrq = 8;
 
-long plusarg(int argc, char **argv, const char *name, long fallback) {
-  const size_t length = std::strlen(name);
-  for (int k = 1; k < argc; ++k) {
-    if (argv[k][0] == '+' && std::strncmp(argv[k] + 1, name, length) == 0 && argv[k][1 + length] == '=') {
-      return std::strtol(argv[k] + 2 + length, nullptr, 0);
-    }
-  }
-  return fallback;
-}
-
 // A harness built by hand, without a test name, takes it from +test=NAME.
 std::string test_name(int argc, char **argv) {
 #ifdef NKS_TEST_NAME
@@ -41,18 +31,6 @@ std::string test_name(int argc, char **argv) {
   }
   return "top_review";
 #endif
-}
-
-std::string hex(uint64_t value) {
-  char text[32];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
-std::string words_text(const std::vector<uint32_t> &words) {
-  std::string text;
-  for (uint32_t word : words) text += (text.empty() ? "" : " ") + hex(word);
-  return text;
 }
 
 // LINK SETUP
@@ -137,18 +115,6 @@ bool heartbeat(Bench &bench) {
                  int(bench.pins[kStationA].afe_rx_en()), int(bench.pins[kStationB].afe_rx_en()));
   }
   return false;
-}
-
-// Counters and state of a station that failed to send or report, for the log
-void dump_state(Bench &bench, int s) {
-  const std::pair<const char *, uint32_t> registers[] = {
-      {"STATUS", kRegStatus},           {"IRQ_STATUS", kRegIrqStatus},         {"TX_QUEUE", kRegTxQueue},
-      {"MISSED_COUNT", kRegMissedCount}, {"DROPPED_COUNT", kRegDroppedCount}, {"FC_FAIL_COUNT", kRegFcFailCount},
-      {"PB_LEN_ERR_COUNT", kRegPbLenErrCount}, {"LINE_PERIOD", kRegLinePeriod},
-  };
-  for (const auto &entry : registers) {
-    std::fprintf(stderr, "  station %d %s = %s\n", s, entry.first, hex(bench.read(s, entry.second).data).c_str());
-  }
 }
 
 // The next PPDU of a station against the model, sample by sample.

@@ -20,22 +20,6 @@ constexpr int kStationNumber[kStations] = {0x11, 0x22};
 constexpr long kFrameWait = 4000000;
 constexpr long kRecordWait = 400000;
 
-long plusarg(int argc, char **argv, const char *name, long fallback) {
-  const size_t length = std::strlen(name);
-  for (int k = 1; k < argc; ++k) {
-    if (argv[k][0] == '+' && std::strncmp(argv[k] + 1, name, length) == 0 && argv[k][1 + length] == '=') {
-      return std::strtol(argv[k] + 2 + length, nullptr, 0);
-    }
-  }
-  return fallback;
-}
-
-std::string hex(uint64_t value) {
-  char text[32];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
 // RMS of a full QPSK frame's payload on the 30 MHz band, in full-scale units.
 double payload_rms(const StationSetup &setup) {
   Random random(7);
