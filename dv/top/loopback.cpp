@@ -4,6 +4,7 @@
 #include <cstdlib>
 #include <cstring>
 
+#include "Vnks_loopback_tb_top__Dpi.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -78,6 +79,64 @@ void TxSource::observe(const Pins &pins, long cycle) {
   }
 }
 
+// PB ORDER
+
+void PbOrder::fc_record(const std::vector<uint32_t> &words, long cycle) {
+  const bool passed = (words[0] >> 4) & 1;
+  const bool admitted = (words[0] >> 5) & 1;
+  if ((words[0] & 0xf) != kRecordFc || !passed || !admitted || words.size() != 5) return;
+  std::vector<uint8_t> octets;
+  for (int k = 0; k < 13; ++k) octets.push_back(uint8_t(words[size_t(1 + k / 4)] >> (8 * (k % 4))));
+  const Bits bits = bits_from_octets(octets);
+  const int type = int(bits_field(bits, 0, 2));
+  const int count = int(bits_field(bits, 12, 6));
+  const bool carries_pbs = type == int(FrameType::data) || type == int(FrameType::beacon);
+  if (!carries_pbs || count == 0) return;
+  open_.push_back({int(bits_field(bits, 48, 8)), count, 0, cycle});
+}
+
+void PbOrder::status(uint32_t status, long cycle, std::vector<std::string> &errors) {
+  ++statuses;
+  const int tag = int(status & 0xff);
+  const int index = int((status >> 8) & 0x1f);
+  const std::string pb = "status " + hex(status) + " (frame " + std::to_string(tag) + " PB " +
+                         std::to_string(index) + ") at cycle " + std::to_string(cycle);
+  if (open_.empty()) {
+    errors.push_back(pb + " with no admitted frame waiting for PBs: reported twice or never announced");
+    return;
+  }
+  Frame &head = open_.front();
+  if (tag != head.tag) {
+    errors.push_back(pb + " while frame " + std::to_string(head.tag) + " still misses PBs " +
+                     std::to_string(head.next) + " to " + std::to_string(head.count - 1));
+    open_.pop_front();
+    return;
+  }
+  if (index < head.next) {
+    errors.push_back(pb + " after PB " + std::to_string(head.next - 1) + " of that frame: duplicated or out of order");
+    return;
+  }
+  if (index >= head.count) {
+    errors.push_back(pb + " past the frame's " + std::to_string(head.count) + " PBs");
+    return;
+  }
+  if (index > head.next) {
+    errors.push_back(pb + " skips PBs " + std::to_string(head.next) + " to " + std::to_string(index - 1));
+  }
+  head.next = index + 1;
+  if (head.next == head.count) open_.pop_front();
+}
+
+std::string PbOrder::incomplete() const {
+  std::string text;
+  for (const Frame &frame : open_) {
+    text += (text.empty() ? "" : ", ") + std::string("frame ") + std::to_string(frame.tag) + " (FC record at cycle " +
+            std::to_string(frame.cycle) + ") without PBs " + std::to_string(frame.next) + " to " +
+            std::to_string(frame.count - 1);
+  }
+  return text;
+}
+
 // RX SINK
 
 void RxSink::drive(Pins &pins, Random &random) {
@@ -88,6 +147,7 @@ void RxSink::drive(Pins &pins, Random &random) {
 }
 
 void RxSink::clear() {
+  order.clear();
   fc_held_ = Held{};
   pb_held_ = Held{};
   fc_partial_ = RxRecord{};
@@ -117,6 +177,7 @@ void RxSink::observe(const Pins &pins, long cycle, std::vector<std::string> &err
     fc_partial_.words.push_back(fc_data);
     if (fc_last) {
       fc_partial_.cycle = cycle;
+      order.fc_record(fc_partial_.words, cycle);
       records.push_back(fc_partial_);
       fc_partial_ = RxRecord{};
     } else if (fc_partial_.words.size() >= 5) {
@@ -134,6 +195,7 @@ void RxSink::observe(const Pins &pins, long cycle, std::vector<std::string> &err
       if (!pb_last) errors.push_back("m_axis_rxpb status beat without tlast");
       pb_partial_.status = pb_data;
       pb_partial_.cycle = cycle;
+      order.status(pb_data, cycle, errors);
       packets.push_back(pb_partial_);
       pb_partial_ = RxPacket{};
     } else {
@@ -431,6 +493,7 @@ void Bench::commit(int station, uint32_t request) {
 
 void Bench::setup(int station, const StationSetup &setup) {
   const int s = station;
+  if (boundary_tap) boundary_tap->tables(s, setup.map, setup.mask);
   check(read_ok(s, kRegId) == kBlockId, "ID register");
   write_ok(s, kRegStation, uint32_t(setup.station_number));
   write_ok(s, kRegLineCfg, uint32_t(setup.line_cycles));
@@ -496,6 +559,13 @@ void Bench::fail(const std::string &what) {
 
 int Bench::finish() {
   std::fprintf(stderr, "  %ld cycles\n", cycle_);
+  for (int s = 0; s < kStations; ++s) {
+    const std::string missing = rx[s].order.incomplete();
+    check(missing.empty(), "station " + std::to_string(s) + " ended with " + missing);
+    if (rx[s].order.statuses > 0) {
+      std::fprintf(stderr, "  station %d: %ld PB statuses, each once and in order\n", s, rx[s].order.statuses);
+    }
+  }
   if (failures_ == 0 && checks_ > 0) {
     std::printf("PASS %s seed %llu (%ld checks, %ld cycles)\n", name_,
                 static_cast<unsigned long long>(seed), checks_, cycle_);
@@ -509,6 +579,10 @@ int Bench::finish() {
   }
   return 1;
 }
+
+// RECEIVE BOUNDARIES
+
+BoundaryTap *boundary_tap = nullptr;
 
 // LOG HELPERS
 
@@ -590,3 +664,90 @@ uint32_t status_low(int frame_id, int pb_index, rx::PbResult result) {
 }
 
 }  // namespace nks::top
+
+// DPI calls of the testbench top
+using nks::top::boundary_tap;
+
+namespace {
+
+int32_t extend(int value, int width) { return int32_t(nks::wrap(value, width)); }
+
+nks::top::SymFields sym_fields(int frame_id, int kind, int sym_idx, int sample_offset, int erased, int last) {
+  nks::top::SymFields sym;
+  sym.frame_id = frame_id;
+  sym.kind = kind;
+  sym.sym_idx = sym_idx;
+  sym.sample_offset = sample_offset;
+  sym.erased = erased != 0;
+  sym.last = last != 0;
+  return sym;
+}
+
+}  // namespace
+
+void nks_tap_fft_in(int station, int re, int im, int last, int exponent, int frame_id, int kind, int sym_idx,
+                    int sample_offset, int erased, int sym_last, int map_slot, int robo, int band, int gi) {
+  if (!boundary_tap) return;
+  nks::top::SymFields sym = sym_fields(frame_id, kind, sym_idx, sample_offset, erased, sym_last);
+  sym.map_slot = map_slot;
+  sym.robo = robo;
+  sym.band = band;
+  sym.gi = gi;
+  boundary_tap->fft_in(station, {extend(re, 16), extend(im, 16)}, last != 0, extend(exponent, 5), sym);
+}
+
+void nks_tap_fft_out(int station, int bin, int re, int im, int last, int sat, int exponent) {
+  if (boundary_tap) boundary_tap->fft_out(station, bin, {extend(re, 16), extend(im, 16)}, last != 0, sat != 0, extend(exponent, 5));
+}
+
+void nks_tap_sco(int station, int q) {
+  if (boundary_tap) boundary_tap->sco(station, extend(q, 16));
+}
+
+void nks_tap_frame(int station, int frame_id, int frame_type, int pb_size, int rate, int robo, int band, int map_slot,
+                   int pb_count, int used_carriers, int fc_fail, int refused) {
+  if (!boundary_tap) return;
+  boundary_tap->frame(station, {frame_id, frame_type, pb_size, rate, robo, band, map_slot, pb_count, used_carriers,
+                                fc_fail != 0, refused != 0});
+}
+
+void nks_tap_reenc(int station, int data, int count, int last, int frame_id) {
+  if (boundary_tap) boundary_tap->reenc(station, data, count, last != 0, frame_id);
+}
+
+void nks_tap_eq(int station, int point_i, int point_q, int weight, int code, int last, int frame_id, int kind,
+                int sym_idx, int erased, int sym_last) {
+  if (!boundary_tap) return;
+  nks::chest::Beat beat;
+  beat.point_i = extend(point_i, 14);
+  beat.point_q = extend(point_q, 14);
+  beat.weight = uint32_t(weight);
+  beat.code = uint8_t(code);
+  beat.last = last != 0;
+  boundary_tap->eq(station, beat, sym_fields(frame_id, kind, sym_idx, 0, erased, sym_last));
+}
+
+void nks_tap_row(int station, int llr0, int llr1, int llr2, int llr3, int last, int frame_id, int pb_idx, int is_fc,
+                 int pb_last, int fail, int parity, int row, int accumulate) {
+  if (!boundary_tap) return;
+  nks::top::RowFields fields;
+  fields.llr = {llr0, llr1, llr2, llr3};
+  fields.last = last != 0;
+  fields.frame_id = frame_id;
+  fields.pb_idx = pb_idx;
+  fields.is_fc = is_fc != 0;
+  fields.pb_last = pb_last != 0;
+  fields.fail = fail != 0;
+  fields.parity = parity != 0;
+  fields.row = row;
+  fields.accumulate = accumulate != 0;
+  boundary_tap->row(station, fields);
+}
+
+void nks_tap_hd(int station, int data, int last, int frame_id, int pb_idx, int is_fc, int half_iter) {
+  if (boundary_tap) boundary_tap->hd(station, uint32_t(data), last != 0, frame_id, pb_idx, is_fc != 0, half_iter);
+}
+
+void nks_tap_done(int station, int frame_id, int pb_idx, int is_fc, int fail, int iterations, int mean_llr) {
+  if (boundary_tap) boundary_tap->done(station, frame_id, pb_idx, is_fc != 0, fail != 0, iterations, mean_llr);
+}

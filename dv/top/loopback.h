@@ -11,6 +11,7 @@
 #include "afe_model.h"
 #include "channel_model.h"
 #include "nks_model.h"
+#include "nks_model_chest.h"
 #include "tx_selftest.h"
 
 namespace nks::top {
@@ -202,12 +203,35 @@ struct RxPacket {
   long cycle = 0;
 };
 
+// The PBs that admitted FC records announce, checked against the status
+// beats as each one arrives: every (frame ID, PB index) once, in order, and
+// none missing when a later one comes.
+class PbOrder {
+ public:
+  void fc_record(const std::vector<uint32_t> &words, long cycle);
+  void status(uint32_t status, long cycle, std::vector<std::string> &errors);
+  void clear() { open_.clear(); }
+  // Frames whose last status has not come, for the end of a test
+  std::string incomplete() const;
+  long statuses = 0;
+
+ private:
+  struct Frame {
+    int tag = 0;
+    int count = 0;
+    int next = 0;
+    long cycle = 0;  // of the FC record
+  };
+  std::deque<Frame> open_;
+};
+
 // m_axis_rxfc and m_axis_rxpb with random tready and AXI4-Stream checks.
 class RxSink {
  public:
   void drive(Pins &pins, Random &random);
   void observe(const Pins &pins, long cycle, std::vector<std::string> &errors);
   void clear();
+  PbOrder order;
 
   double ready = 1.0;  // chance of tready in a cycle
   std::deque<RxRecord> records;
@@ -364,6 +388,68 @@ class Bench {
   long last_tx_high_[kStations] = {-1000, -1000};
   long last_rx_high_[kStations] = {-1000, -1000};
 };
+
+// RECEIVE BOUNDARIES
+
+// Transfers at the receive units' boundaries, as the testbench top reports
+// them through DPI. Fields follow the RTL's token encodings.
+struct SymFields {
+  int frame_id = 0;
+  int kind = 0;  // 0 preamble, 1 FC, 2 payload, 3 sound, 4 PRS
+  int sym_idx = 0;
+  int sample_offset = 0;
+  bool erased = false;
+  bool last = false;
+  int map_slot = 0;
+  int robo = 0;
+  int band = 0;
+  int gi = 0;
+};
+
+struct FrameFields {
+  int frame_id = 0;
+  int frame_type = 0;
+  int pb_size = 0;
+  int rate = 0;
+  int robo = 0;
+  int band = 0;
+  int map_slot = 0;
+  int pb_count = 0;
+  int used_carriers = 0;
+  bool fc_fail = false;
+  bool refused = false;
+};
+
+struct RowFields {
+  std::array<int32_t, 4> llr{};
+  bool last = false;
+  int frame_id = 0;
+  int pb_idx = 0;
+  bool is_fc = false;
+  bool pb_last = false;
+  bool fail = false;
+  bool parity = false;
+  int row = 0;
+  bool accumulate = false;
+};
+
+class BoundaryTap {
+ public:
+  virtual ~BoundaryTap() = default;
+  virtual void tables(int station, const ToneMap &map, const CarrierMask &mask) = 0;
+  virtual void fft_in(int station, Cint sample, bool last, int exponent, const SymFields &sym) = 0;
+  virtual void fft_out(int station, int bin, Cint sample, bool last, bool sat, int exponent) = 0;
+  virtual void sco(int station, int q) = 0;
+  virtual void frame(int station, const FrameFields &frame) = 0;
+  virtual void reenc(int station, int data, int count, bool last, int frame_id) = 0;
+  virtual void eq(int station, const chest::Beat &beat, const SymFields &sym) = 0;
+  virtual void row(int station, const RowFields &row) = 0;
+  virtual void hd(int station, uint32_t data, bool last, int frame_id, int pb_idx, bool is_fc, int half_iter) = 0;
+  virtual void done(int station, int frame_id, int pb_idx, bool is_fc, bool fail, int iterations, int mean_llr) = 0;
+};
+
+// The tap that the DPI calls reach, none when null.
+extern BoundaryTap *boundary_tap;
 
 // LOG HELPERS
 

@@ -1,9 +1,11 @@
 #include <cmath>
 #include <cstdio>
 #include <cstring>
+#include <memory>
 #include <string>
 #include <vector>
 
+#include "boundary.h"
 #include "loopback.h"
 
 using namespace nks;
@@ -546,6 +548,8 @@ int main(int argc, char **argv) {
   BenchConfig config = bench_config(noise);
   config.max_cycles = plusarg(argc, argv, "max_cycles", 4000000);
   Bench bench(argc, argv, name.c_str(), config);
+  std::unique_ptr<BoundaryCheck> boundary;
+  if (plusarg(argc, argv, "boundary", name == "top_loopback_awgn" ? 1 : 0)) boundary.reset(new BoundaryCheck(bench, 3));
   try {
     bench.run(8);
     if (name == "top_tx_dac") {
@@ -563,5 +567,6 @@ int main(int argc, char **argv) {
     }
   } catch (const Failure &) {
   }
+  if (boundary) boundary->report();
   return bench.finish();
 }

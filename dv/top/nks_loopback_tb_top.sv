@@ -64,6 +64,106 @@ module nks_loopback_tb_top #(
     output logic [STATIONS-1:0]                   irq
 );
 
+  // RECEIVE BOUNDARIES
+  import "DPI-C" function void nks_tap_fft_in(
+    input int station,
+    input int re,
+    input int im,
+    input int last,
+    input int exponent,
+    input int frame_id,
+    input int kind,
+    input int sym_idx,
+    input int sample_offset,
+    input int erased,
+    input int sym_last,
+    input int map_slot,
+    input int robo,
+    input int band,
+    input int gi
+  );
+  import "DPI-C" function void nks_tap_fft_out(
+    input int station,
+    input int bin,
+    input int re,
+    input int im,
+    input int last,
+    input int sat,
+    input int exponent
+  );
+  import "DPI-C" function void nks_tap_sco(
+    input int station,
+    input int q
+  );
+  import "DPI-C" function void nks_tap_frame(
+    input int station,
+    input int frame_id,
+    input int frame_type,
+    input int pb_size,
+    input int rate,
+    input int robo,
+    input int band,
+    input int map_slot,
+    input int pb_count,
+    input int used_carriers,
+    input int fc_fail,
+    input int refused
+  );
+  import "DPI-C" function void nks_tap_reenc(
+    input int station,
+    input int data,
+    input int count,
+    input int last,
+    input int frame_id
+  );
+  import "DPI-C" function void nks_tap_eq(
+    input int station,
+    input int point_i,
+    input int point_q,
+    input int weight,
+    input int code,
+    input int last,
+    input int frame_id,
+    input int kind,
+    input int sym_idx,
+    input int erased,
+    input int sym_last
+  );
+  import "DPI-C" function void nks_tap_row(
+    input int station,
+    input int llr0,
+    input int llr1,
+    input int llr2,
+    input int llr3,
+    input int last,
+    input int frame_id,
+    input int pb_idx,
+    input int is_fc,
+    input int pb_last,
+    input int fail,
+    input int parity,
+    input int row,
+    input int accumulate
+  );
+  import "DPI-C" function void nks_tap_hd(
+    input int station,
+    input int data,
+    input int last,
+    input int frame_id,
+    input int pb_idx,
+    input int is_fc,
+    input int half_iter
+  );
+  import "DPI-C" function void nks_tap_done(
+    input int station,
+    input int frame_id,
+    input int pb_idx,
+    input int is_fc,
+    input int fail,
+    input int iterations,
+    input int mean_llr
+  );
+
   for (genvar station = 0; station < STATIONS; station++) begin : g_station
     nks_top u_top (
         .clk               (clk),
@@ -112,6 +212,58 @@ module nks_loopback_tb_top #(
         .mains_zc          (mains_zc[station]),
         .irq               (irq[station])
     );
+
+    // Receive transfers at the unit boundaries, for the models in the harness
+    always_ff @(posedge clk) begin
+      if (u_top.fft_in_valid && u_top.fft_in_ready && !u_top.fft_in_tok.inverse) begin
+        nks_tap_fft_in(station, int'(u_top.fft_in_re), int'(u_top.fft_in_im), int'(u_top.fft_in_last),
+                       int'(u_top.fft_in_tok.exponent), int'(u_top.fft_in_tok.sym.frame_id),
+                       int'(u_top.fft_in_tok.sym.kind), int'(u_top.fft_in_tok.sym.sym_idx),
+                       int'(u_top.fft_in_tok.sym.sample_offset), int'(u_top.fft_in_tok.sym.erased),
+                       int'(u_top.fft_in_tok.sym.last), int'(u_top.fft_in_tok.sym.map_slot),
+                       int'(u_top.fft_in_tok.sym.robo), int'(u_top.fft_in_tok.sym.band),
+                       int'(u_top.fft_in_tok.sym.gi));
+      end
+      if (u_top.fft_out_valid && !u_top.fft_out_tok.inverse) begin
+        nks_tap_fft_out(station, int'(u_top.fft_out_bin), int'(u_top.fft_out_re), int'(u_top.fft_out_im),
+                        int'(u_top.fft_out_last), int'(u_top.fft_out_sat), int'(u_top.fft_out_tok.exponent));
+      end
+      if (u_top.sco_valid) nks_tap_sco(station, int'(u_top.sco_q));
+      if (u_top.rx_frame_valid) begin
+        nks_tap_frame(station, int'(u_top.rx_frame_tok.frame_id), int'(u_top.rx_frame_tok.frame_type),
+                      int'(u_top.rx_frame_tok.pb_size), int'(u_top.rx_frame_tok.rate),
+                      int'(u_top.rx_frame_tok.robo), int'(u_top.rx_frame_tok.band),
+                      int'(u_top.rx_frame_tok.map_slot), int'(u_top.rx_frame_tok.pb_count),
+                      int'(u_top.rx_frame_tok.used_carriers), int'(u_top.rx_frame_tok.fc_fail),
+                      int'(u_top.rx_frame_tok.refused));
+      end
+      if (u_top.reenc_valid && u_top.reenc_ready) begin
+        nks_tap_reenc(station, int'(u_top.reenc_beat.data), int'(u_top.reenc_beat.count),
+                      int'(u_top.reenc_beat.last), int'(u_top.reenc_beat.tok.frame_id));
+      end
+      if (u_top.eq_valid && u_top.eq_ready) begin
+        nks_tap_eq(station, int'(u_top.eq_data.point_i), int'(u_top.eq_data.point_q), int'(u_top.eq_data.weight),
+                   int'(u_top.eq_data.code), int'(u_top.eq_last), int'(u_top.eq_tok.frame_id),
+                   int'(u_top.eq_tok.kind), int'(u_top.eq_tok.sym_idx), int'(u_top.eq_tok.erased),
+                   int'(u_top.eq_tok.last));
+      end
+      if (u_top.row_valid && u_top.row_ready) begin
+        nks_tap_row(station, int'($signed(u_top.row_data[0])), int'($signed(u_top.row_data[1])),
+                    int'($signed(u_top.row_data[2])), int'($signed(u_top.row_data[3])), int'(u_top.row_last),
+                    int'(u_top.row_tok.pb.frame_id), int'(u_top.row_tok.pb.pb_idx), int'(u_top.row_tok.pb.is_fc),
+                    int'(u_top.row_tok.pb.last), int'(u_top.row_tok.pb.fail), int'(u_top.row_tok.kind),
+                    int'(u_top.row_tok.row), int'(u_top.row_tok.accumulate));
+      end
+      if (u_top.hd_valid) begin
+        nks_tap_hd(station, int'(u_top.hd_data), int'(u_top.hd_last), int'(u_top.hd_tok.pb.frame_id),
+                   int'(u_top.hd_tok.pb.pb_idx), int'(u_top.hd_tok.pb.is_fc), int'(u_top.hd_tok.half_iter));
+      end
+      if (u_top.done_valid) begin
+        nks_tap_done(station, int'(u_top.done_tok.pb.frame_id), int'(u_top.done_tok.pb.pb_idx),
+                     int'(u_top.done_tok.pb.is_fc), int'(u_top.done_tok.pb.fail),
+                     int'(u_top.done_tok.iterations), int'(u_top.done_tok.mean_llr));
+      end
+    end
   end
 
 endmodule

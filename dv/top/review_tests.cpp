@@ -3,9 +3,11 @@
 #include <cstdio>
 #include <cstring>
 #include <functional>
+#include <memory>
 #include <string>
 #include <vector>
 
+#include "boundary.h"
 #include "loopback.h"
 
 using namespace nks;
@@ -19,16 +21,15 @@ constexpr long kRecordWait = 400000;  // end of a PPDU to its last record
 constexpr int kCommitIrq = 3;
 constexpr int kUnderrunIrq = 8;
 
-// A harness built by hand, without a test name, takes it from +test=NAME.
+// +test=NAME picks the sequence, so a test outside make test can run on the
+// build of another. Without it a harness runs the test it was built for.
 std::string test_name(int argc, char **argv) {
-#ifdef NKS_TEST_NAME
-  (void)argc;
-  (void)argv;
-  return NKS_TEST_NAME;
-#else
   for (int k = 1; k < argc; ++k) {
     if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
   }
+#ifdef NKS_TEST_NAME
+  return NKS_TEST_NAME;
+#else
   return "top_review";
 #endif
 }
@@ -622,14 +623,26 @@ std::vector<std::pair<long, long>> impulse_bursts(const Bench &bench, const Benc
   return bursts;
 }
 
-// 4096-QAM at rate 8/9 on every carrier of the band, 520-octet PBs, GI 556
-// and an iteration limit of 16 at the receiver. With impulses, PBs whose
-// symbols were all clear must pass, the others pass exact or fail, and
-// failed PBs report at least four iterations.
-void top_mode(Bench &bench, const BenchConfig &config, int count, bool impulses, Band band) {
+// 4096-QAM at rate 8/9 on every carrier of the band and 520-octet PBs, an
+// iteration limit of 16 at the receiver. With impulses, PBs whose symbols
+// were all clear must pass, the others pass exact or fail. A PB that fails
+// must report at least four iterations, because the backlog cap and the
+// deadline may only end a PB after four.
+struct TopModeRun {
+  int count = 32;
+  int gi = 556;
+  Band band = Band::mhz50;
+  bool impulses = false;
+  BoundaryCheck *boundary = nullptr;
+  bool report_rate = false;
+};
+
+void top_mode(Bench &bench, const BenchConfig &config, const TopModeRun &run) {
+  const int count = run.count;
+  const bool impulses = run.impulses;
   CarrierMask mask;
-  mask.band = band;
-  const ToneMap map = uniform_map(ToneCode::qam4096, CodeRate::r8_9, 556);
+  mask.band = run.band;
+  const ToneMap map = uniform_map(ToneCode::qam4096, CodeRate::r8_9, run.gi);
   Link link;
   for (int s = 0; s < kStations; ++s) link.setup[s] = station_setup(s, config, map, mask);
   link.setup[kStationB].iteration_limit = 16;
@@ -640,8 +653,8 @@ void top_mode(Bench &bench, const BenchConfig &config, int count, bool impulses,
   const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
   const Loading loading = payload_loading(map, mask);
   const int coded = pb_coded_bits(PbSize::large, CodeRate::r8_9, Robo::off);
-  std::fprintf(stderr, "  %zu used carriers, %d bits a symbol, %d PBs in %d payload symbols\n",
-               used_carriers(mask).size(), loading.total, count, model.fc.symbols);
+  std::fprintf(stderr, "  %zu used carriers, %d bits a symbol, GI %d, %d PBs in %d payload symbols\n",
+               used_carriers(mask).size(), loading.total, run.gi, count, model.fc.symbols);
 
   bench.tx[kStationA].push(frame);
   const DacBurst burst = check_ppdu(bench, kStationA, model, "top-mode frame");
@@ -680,6 +693,7 @@ void top_mode(Bench &bench, const BenchConfig &config, int count, bool impulses,
   }
   int passed = 0;
   int hit_pbs = 0;
+  std::string iterations;
   for (int i = 0; i < count; ++i) {
     const RxPacket &packet = packets[size_t(i)];
     const std::string pb = "top-mode PB " + std::to_string(i);
@@ -689,9 +703,12 @@ void top_mode(Bench &bench, const BenchConfig &config, int count, bool impulses,
     for (int s = first_symbol; s <= last_symbol; ++s) clear = clear && !hit[size_t(s)];
     hit_pbs += clear ? 0 : 1;
     const rx::PbResult result = pb_result(packet);
+    iterations += " " + std::to_string(pb_iterations(packet)) + (result == rx::PbResult::pass ? "" : "x");
     if (result == rx::PbResult::pass) {
       ++passed;
       bench.check(packet.body == frame.bodies[size_t(i)], pb + ": passed with a body that differs");
+      bench.check(pb_iterations(packet) >= 1 && pb_iterations(packet) <= 16,
+                  pb + ": passed after " + std::to_string(pb_iterations(packet)) + " iterations");
     } else {
       bench.check(result == rx::PbResult::fail, pb + ": status " + hex(packet.status) + " is neither pass nor fail");
       bench.check(!clear, pb + ": failed although no impulse touched its symbols, status " + hex(packet.status));
@@ -699,9 +716,21 @@ void top_mode(Bench &bench, const BenchConfig &config, int count, bool impulses,
                   pb + ": failed after " + std::to_string(pb_iterations(packet)) + " iterations");
     }
   }
+  std::fprintf(stderr, "  iterations by PB (x failed):%s\n", iterations.c_str());
   std::fprintf(stderr, "  %d of %d PBs passed, %d PBs on symbols with impulses%s\n", passed, count, hit_pbs,
                preamble_or_fc_hit ? ", an impulse before the payload" : "");
   if (impulses) bench.check(hit_pbs > 0, "no impulse fell on a payload symbol, so nothing was erased");
+
+  // Decoder rate over the cycles in which a complete PB waited or was decoded
+  if (run.report_rate && run.boundary) {
+    const long busy = run.boundary->decoder_busy_cycles(kStationB);
+    const long bits = run.boundary->decoded_bits(kStationB);
+    const double rate = busy > 0 ? double(bits) / double(busy) : 0.0;
+    std::fprintf(stderr, "  decoder: %ld information bits in %ld busy cycles, %.2f bits a cycle (target 1.3)\n",
+                 bits, busy, rate);
+    bench.check(bits == long(count) * 2 * geometry(PbSize::large, CodeRate::r8_9).symbols,
+                "the decoder finished " + std::to_string(bits) + " information bits, not every PB's");
+  }
 
   // The SACK reports exactly the PBs that passed, if it reached the sender
   uint32_t passed_bits = 0;
@@ -764,6 +793,11 @@ int main(int argc, char **argv) {
     config.channel.impulses.burst_length = 300;
     config.channel.impulses.amplitude = 8.0 * rms;
     std::fprintf(stderr, "  payload RMS %.4f of full scale, impulse peak %.4f\n", rms, 8.0 * rms);
+  } else if (name == "top_mode_channels" || name == "top_mode_channels_all") {
+    const long medium = plusarg(argc, argv, "medium", 1);
+    if (medium == 1) config.channel.taps = {{0, 1.0}, {9, 0.3}, {23, -0.12}};
+    if (medium == 2) config.channel.clock_offset_ppm = double(plusarg(argc, argv, "ppm", 150));
+    std::fprintf(stderr, "  %s\n", medium == 1 ? "three taps" : medium == 2 ? "clock offset" : "ideal channel");
   } else if (name == "top_review_tone" || name == "top_review_tone_strong") {
     StationSetup setup;
     setup.map = qpsk_map(CodeRate::half, 756);
@@ -777,6 +811,10 @@ int main(int argc, char **argv) {
   }
 
   Bench bench(argc, argv, name.c_str(), config);
+  const bool top_mode_test = name == "top_review_top_mode" || name == "top_sustained" || name == "top_mode_channels" ||
+                             name == "top_mode_channels_all";
+  std::unique_ptr<BoundaryCheck> boundary;
+  if (plusarg(argc, argv, "boundary", top_mode_test ? 1 : 0)) boundary.reset(new BoundaryCheck(bench, 3));
   try {
     bench.run(8);
     if (name == "top_review_frames") {
@@ -787,9 +825,15 @@ int main(int argc, char **argv) {
       commits(bench, config, plusarg(argc, argv, "mask", 0) != 0, Band(plusarg(argc, argv, "band", 0)));
     } else if (name == "top_review_underrun") {
       underrun(bench, config, int(plusarg(argc, argv, "pbs", 6)), int(plusarg(argc, argv, "ready", 2)));
-    } else if (name == "top_review_top_mode") {
-      top_mode(bench, config, int(plusarg(argc, argv, "pbs", 32)), plusarg(argc, argv, "impulses", 1) != 0,
-               Band(plusarg(argc, argv, "band", 1)));
+    } else if (top_mode_test) {
+      TopModeRun run;
+      run.count = int(plusarg(argc, argv, "pbs", 32));
+      run.gi = int(plusarg(argc, argv, "gi", 556));
+      run.band = Band(plusarg(argc, argv, "band", 1));
+      run.impulses = name == "top_review_top_mode" && plusarg(argc, argv, "impulses", 1) != 0;
+      run.boundary = boundary.get();
+      run.report_rate = name == "top_sustained";
+      top_mode(bench, config, run);
     } else if (name == "top_review_tone" || name == "top_review_tone_strong") {
       tone(bench, config, int(plusarg(argc, argv, "frames", 2)));
     } else {
@@ -797,5 +841,6 @@ int main(int argc, char **argv) {
     }
   } catch (const Failure &) {
   }
+  if (boundary) boundary->report();
   return bench.finish();
 }

@@ -2,9 +2,11 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <memory>
 #include <string>
 #include <vector>
 
+#include "boundary.h"
 #include "loopback.h"
 
 using namespace nks;
@@ -166,6 +168,8 @@ int main(int argc, char **argv) {
   }
 
   Bench bench(argc, argv, name.c_str(), config);
+  std::unique_ptr<BoundaryCheck> boundary;
+  if (plusarg(argc, argv, "boundary", true ? 1 : 0)) boundary.reset(new BoundaryCheck(bench, 3));
   try {
     bench.run(8);
     const int frames = int(plusarg(argc, argv, "frames", 2));
@@ -179,5 +183,6 @@ int main(int argc, char **argv) {
     }
   } catch (const Failure &) {
   }
+  if (boundary) boundary->report();
   return bench.finish();
 }

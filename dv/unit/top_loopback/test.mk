@@ -1,9 +1,9 @@
 # Top-level loopback: two nks_top stations through the channel and AFE models.
 # Every test builds the same harness, which picks its sequence by name.
 LOOPBACK_F := rtl/common/common.f rtl/top/top.f
-LOOPBACK_CPP := dv/top/loopback_tests.cpp dv/top/loopback.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+LOOPBACK_CPP := dv/top/loopback_tests.cpp dv/top/loopback.cpp dv/top/boundary.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
 LOOPBACK_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
-LOOPBACK_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/afe_model.h dv/top/channel_model.h)
+LOOPBACK_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
 
 LOOPBACK_TESTS := top_tx_dac top_loopback_clean top_loopback_awgn top_loopback_reset top_random_init
 UNIT_TESTS += $(LOOPBACK_TESTS)
@@ -26,7 +26,7 @@ top_random_init_RUNS := "+seed=1 +verilator+rand+reset+2 +verilator+seed+1" \
   "+seed=2 +verilator+rand+reset+2 +verilator+seed+2"
 
 # The same bench under channel impairments and impulse noise, with its own sequences
-CHANNEL_CPP := dv/top/test_channel_loopback.cpp dv/top/loopback.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+CHANNEL_CPP := dv/top/test_channel_loopback.cpp dv/top/loopback.cpp dv/top/boundary.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
 CHANNEL_TESTS := top_channel_impairments top_channel_impulses
 UNIT_TESTS += $(CHANNEL_TESTS)
 

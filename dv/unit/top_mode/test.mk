@@ -12,3 +12,43 @@ $(TOP_MODE_CHAIN): $(TOP_MODE_CHAIN_CPP) $(MODEL_LIB) $(wildcard dv/model/*.h dv
 .PHONY: model-top-mode
 model-top-mode: $(TOP_MODE_CHAIN)
 	@$(TOP_MODE_CHAIN) $(MODEL_CHAIN_ARGS) | tee build/model-chain/top_mode.log
+
+# Top-mode frames on the two-station loopback, with the receive units compared
+# with the models at their boundaries. The review harness picks the sequence.
+TOP_MODE_F := rtl/common/common.f rtl/top/top.f
+TOP_MODE_CPP := dv/top/review_tests.cpp dv/top/loopback.cpp dv/top/boundary.cpp dv/top/channel_model.cpp \
+  dv/top/afe_model.cpp
+TOP_MODE_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
+TOP_MODE_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h \
+  dv/top/channel_model.h)
+
+UNIT_TESTS += top_mode_channels
+top_mode_channels_TOP := nks_loopback_tb_top
+top_mode_channels_F := $(TOP_MODE_F)
+top_mode_channels_CPP := $(TOP_MODE_CPP)
+top_mode_channels_MODEL := yes
+top_mode_channels_FLAGS := $(TOP_MODE_FLAGS)
+build/test/top_mode_channels/obj/top_mode_channels: $(TOP_MODE_DEPS)
+build/coverage/top_mode_channels/obj/top_mode_channels: $(TOP_MODE_DEPS)
+
+# Noiseless 32-PB frames, +medium=1 three taps, +medium=2 a clock offset of
+# +ppm. Three fixed cases run in make test and all eighteen in
+# make test-top_mode_channels_all.
+top_mode_channels_RUNS := "+seed=1 +band=1 +gi=556 +medium=1" "+seed=2 +band=0 +gi=756 +medium=2 +ppm=150" \
+  "+seed=3 +band=1 +gi=4712 +medium=2 +ppm=-150"
+top_mode_channels_all_RUNS := $(foreach band,0 1,$(foreach gi,556 756 4712,\
+  "+seed=1 +band=$(band) +gi=$(gi) +medium=1" "+seed=1 +band=$(band) +gi=$(gi) +medium=2 +ppm=150" \
+  "+seed=1 +band=$(band) +gi=$(gi) +medium=2 +ppm=-150"))
+
+# DR-13: one 32-PB frame of back-to-back top-mode symbols on the 50 MHz band
+top_sustained_RUNS := "+seed=1 +band=1 +gi=556 +pbs=32"
+
+# Tests outside make test run on the build of top_mode_channels, which takes
+# its sequence from +test
+top_mode_channels_all_BUILD := top_mode_channels
+top_sustained_BUILD := top_mode_channels
+.PHONY: test-top_mode_channels_all test-top_sustained
+test-top_mode_channels_all: build/test/top_mode_channels/obj/top_mode_channels
+	@scripts/run_test.sh top_mode_channels_all $< $(top_mode_channels_all_RUNS)
+test-top_sustained: build/test/top_mode_channels/obj/top_mode_channels
+	@scripts/run_test.sh top_sustained $< $(top_sustained_RUNS)

@@ -1,9 +1,9 @@
 # Top-level cases of the design review on the two-station loopback. One
 # harness serves every test and picks its sequence by name.
 REVIEW_F := rtl/common/common.f rtl/top/top.f
-REVIEW_CPP := dv/top/review_tests.cpp dv/top/loopback.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+REVIEW_CPP := dv/top/review_tests.cpp dv/top/loopback.cpp dv/top/boundary.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
 REVIEW_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
-REVIEW_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/afe_model.h dv/top/channel_model.h)
+REVIEW_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
 
 REVIEW_TESTS := top_review_frames top_review_sco top_review_commits top_review_underrun \
   top_review_top_mode top_review_tone top_review_tone_strong
