@@ -153,6 +153,49 @@ tests (``selftest_rx``, ``study_quick``) are listed in the same file, and
        the copies of each coded bit sit on different used carriers, at least
        ``U/(3C)`` carriers apart, checked bit by bit.
 
+Top-mode chain on the models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make model-top-mode`` (``dv/model/top_mode_chain.cpp``) sends a 32-PB
+top-mode frame (4096-QAM, rate 8/9, 520-octet PBs, every carrier of the
+band) from ``transmit`` through the channel and AFE models into the
+synchronizer, FFT, channel estimator, demapper and decoder models, with the
+FC decoded by the models and its frame information and re-encoded item fed
+back as the block does. It runs both bands at GI 556, 756 and 4,712, over an
+ideal channel, three taps (0, 9 and 23 samples at 1, 0.3 and -0.12) and
++150 and -150 ppm. For each case it prints the PBs passed, the iterations of
+each PB at a limit of 16, the EVM of the equalized points against the sent
+points, the share of payload LLRs with the wrong sign, the frame start
+against the PPDU and the ADC conversions at the rails. It judges nothing and
+is not part of ``make test``. ``+band``, ``+gi`` and ``+medium`` in
+``MODEL_CHAIN_ARGS`` pick cases.
+
+With the current model no case receives every PB. Over the ideal channel:
+
+=========  =======  ===========  ======================  =====================
+Band       GI       PBs passed   Payload EVM (dB)        Payload samples at
+                                                         the ADC's rails
+=========  =======  ===========  ======================  =====================
+30 MHz     556      0            -27.9 to -26.0          38
+30 MHz     756      30           -39.7 to -32.7          40
+30 MHz     4,712    29           -39.1 to -32.6          76
+50 MHz     556      0            -25.4 to -23.2          282
+50 MHz     756      0            -24.0 to -22.8          292
+50 MHz     4,712    0            -27.9 to -25.4          566
+=========  =======  ===========  ======================  =====================
+
+The preamble, which sets the gain, is sent at -15.2 dBFS on both bands. The
+payload is sent at -15.0 dBFS on the 30 MHz band and at -12.5 to -12.7 dBFS
+on the 50 MHz band, because the preamble has no carriers above 30 MHz, so
+the ADC clips the 50 MHz payload about seven times as often. Three taps
+pass 26 PBs on the 30 MHz band at GI 756 and 4,712 and none elsewhere. At
++150 and -150 ppm no PB passes on either band: the FC symbol's EVM is
+already -12.3 to -12.8 dB, which is the inter-carrier interference of the
+sample-clock offset itself (a carrier at index ``k`` is shifted by
+``k * 150e-6`` carrier spacings). On the 50 MHz band the carriers above
+1,228, whose estimate comes from the FC symbol alone, read -0.6 to -1.8 dB
+there.
+
 Channel and AFE models
 ----------------------
 
@@ -324,6 +367,36 @@ each way, and each has its own AXI drivers and AFE model
 the DAC against ``transmit``, at the receiver's FC record and PB packets,
 and in the sender's TX status after the SACK.
 
+Every loopback test also checks the PB status beats as each one arrives on
+``m_axis_rxpb``. An FC record that was admitted and announces PBs opens its
+frame, and its statuses must then come once each, in index order, with the
+frame's ID. A status that repeats an index, skips one, names another frame
+before the open frame is complete, or comes with no frame open fails the
+run at once, and a frame still open when the test ends fails it too.
+
+With ``+boundary=1`` the testbench top reports the receive transfers of both
+stations through DPI (``dv/top/boundary.cpp``), and each receive unit is
+checked against its model on the RTL's own input at that unit's boundary:
+
+- FFT: every receive block taken at the input, transformed by ``fft``, must
+  give the output block's bins, saturation flags and exponent.
+- Channel estimator: the model takes the RTL's output blocks, ``sco_q``, the
+  frame-information tokens and the re-encoded FC items in the order the unit
+  sees them. Every equalized symbol must match in token, point, weight and
+  code on every carrier.
+- Demapper: the model demaps the RTL's equalized carriers, and every LLR row
+  beat must match in token fields and the four LLRs.
+- Decoder: the model decodes each block from the RTL's rows with an
+  iteration limit of 16. Every hard-decision stream must equal the model's
+  decisions of the same iteration, and every done token must carry the
+  number of streams sent and the model's mean LLR. A block that the RTL ends
+  before the model's verdict (backlog cap or deadline) is counted, not
+  failed.
+
+The synchronizer is not compared at this level, because its unit tests run
+the synchronizer model over every sample. The check is on by default in the
+top-mode tests, ``top_loopback_awgn`` and the two impairment tests.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 56 20
@@ -389,6 +462,21 @@ and in the sender's TX status after the SACK.
        band) with and without impulses. Every PB exact or reported failed,
        none lost or duplicated, and the last status within 28,000 cycles of
        the last sample (DR-04).
+     - Registered, known failing
+   * - ``top_sustained``
+     - One 32-PB top-mode frame on all 1,974 carriers of the 50 MHz band at
+       GI 556, noiseless. Every PB passes, a PB that fails reports at least
+       four iterations, and the last status comes within 28,000 cycles of
+       the last sample at the ADC. It reports the iterations of each PB and
+       the decoder's rate, information bits over the cycles in which a
+       complete PB waited for or was in the decoder, against 1.3 bits a cycle
+       (DR-13). Outside ``make test``.
+     - Registered, known failing
+   * - ``top_mode_channels``
+     - Noiseless 32-PB top-mode frames at GI 556, 756 and 4,712 on both bands,
+       through three taps and at +150 and -150 ppm. Every PB exact. Three
+       fixed cases run in ``make test``, all eighteen in
+       ``make test-top_mode_channels_all``.
      - Registered, known failing
    * - ``top_review_sco``
      - Long frames at +40, +150 and -150 ppm, so the FFT window slips, every

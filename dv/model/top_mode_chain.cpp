@@ -58,6 +58,8 @@ struct Outcome {
   std::vector<double> wrong_signs;  // share of payload LLRs against the sent bit
   double fc_evm = 0;
   long start_error = 0;
+  double preamble_dbfs = 0;  // RMS at the DAC
+  double payload_dbfs = 0;
   int clipped = 0;
   int fc_clipped = 0;
 };
@@ -142,6 +144,16 @@ Outcome run_case(const Case &test, uint64_t seed) {
   const TxResult tx = transmit(frame);
   const Loading loading = payload_loading(map, mask);
   const int used = int(used_carriers(mask).size());
+  const long payload_start = kPreambleLength + kFftSize + frame.robo_gi;
+  double preamble_power = 0;
+  double payload_power = 0;
+  for (size_t n = 0; n < tx.dac.size(); ++n) {
+    const double power = double(tx.dac[n]) * tx.dac[n] / (2048.0 * 2048.0);
+    if (long(n) < kPreambleLength) preamble_power += power;
+    if (long(n) >= payload_start) payload_power += power;
+  }
+  outcome.preamble_dbfs = db(preamble_power / kPreambleLength);
+  outcome.payload_dbfs = db(payload_power / double(long(tx.dac.size()) - payload_start));
 
   // Medium and converter
   top::ChannelConfig channel_config;
@@ -174,7 +186,6 @@ Outcome run_case(const Case &test, uint64_t seed) {
     const double analog = channel.step(afe.dac(code, true));
     const int sample = afe.adc(analog, synchronizer.gain(), true);
     const long heard = k - channel_config.latency;
-    const long payload_start = kPreambleLength + kFftSize + frame.robo_gi;
     outcome.fc_clipped += afe.clipped() && heard >= kPreambleLength && heard < payload_start ? 1 : 0;
     outcome.clipped += afe.clipped() && heard >= payload_start && heard < long(tx.dac.size()) ? 1 : 0;
     synchronizer.sample(sample);
@@ -344,6 +355,8 @@ int main(int argc, char **argv) {
                     outcome.offsets.empty() ? 0 : *std::min_element(outcome.offsets.begin(), outcome.offsets.end()),
                     outcome.offsets.empty() ? 0 : *std::max_element(outcome.offsets.begin(), outcome.offsets.end()),
                     outcome.fc_clipped, outcome.clipped);
+        std::printf("  DAC RMS %.1f dBFS over the preamble, %.1f dBFS over the payload\n", outcome.preamble_dbfs,
+                    outcome.payload_dbfs);
         std::printf("  iterations by PB:");
         for (size_t p = 0; p < outcome.iterations.size(); ++p) {
           std::printf(" %d%s", outcome.iterations[p], outcome.pb_passed[p] ? "" : "x");

@@ -380,6 +380,7 @@ void Bench::cycle() {
     const double sent = afe_[other]->dac(pins[other].dac_sample(), pins[other].afe_tx_en());
     const double heard = channel_[other]->step(sent);
     const int code = afe_[s]->adc(heard, int(pins[s].afe_gain()), pins[s].afe_rx_en());
+    if (afe_[s]->clipped()) clipped[s].push_back(cycle_);
     pins[s].adc_data(uint64_t(code) & 0xfff);
   }
 

@@ -362,6 +362,7 @@ class Bench {
   TxSource tx[kStations];
   RxSink rx[kStations];
   std::deque<DacBurst> bursts[kStations];
+  std::vector<long> clipped[kStations];  // cycles of ADC conversions at the rails
   std::vector<std::string> protocol_errors;
 
  private:

@@ -670,6 +670,19 @@ void top_mode(Bench &bench, const BenchConfig &config, const TopModeRun &run) {
   bench.check(latency <= 28000, "last PB status " + std::to_string(latency) +
                                     " cycles after the last payload sample, target 28,000");
 
+  // ADC conversions at the rails while the frame was heard
+  const long first_heard = burst.start + long(config.channel.latency) * kCyclesPerSample;
+  const long payload_heard = first_heard + long(kPreambleLength + kFftSize + link.setup[kStationA].robo_gi) *
+                                               kCyclesPerSample;
+  long fc_clipped = 0;
+  long payload_clipped = 0;
+  for (long cycle : bench.clipped[kStationB]) {
+    fc_clipped += cycle >= first_heard + kPreambleLength * kCyclesPerSample && cycle < payload_heard ? 1 : 0;
+    payload_clipped += cycle >= payload_heard && cycle <= last_heard ? 1 : 0;
+  }
+  std::fprintf(stderr, "  ADC at its rails on %ld samples of the FC symbol and %ld of the payload\n", fc_clipped,
+               payload_clipped);
+
   // Symbols touched by impulses, with the ramps on either side
   std::vector<bool> hit(size_t(model.fc.symbols), false);
   bool preamble_or_fc_hit = false;
