@@ -161,7 +161,14 @@ Second review
      - The backlog cap may end a PB only after min(4, limit) full
        iterations. The average load fits the symbol period and the
        two-symbol frequency-domain buffer absorbs the demapper's wait.
-     - ``make test-turbo_dec_backlog``.
+     - ``make test-turbo_dec_backlog`` at unit level. Top level: ``make
+       test-top_sustained``, one 32-PB frame of back-to-back top-mode
+       symbols on the 50 MHz band at GI 556 with the demapper's real
+       timing. Every PB must pass, a PB that fails must report at least
+       four iterations, and the decoder's rate and the last status's
+       latency are reported. It fails, because no PB of the frame is
+       received yet (see the known issues). In that run 24 of the 32 PBs
+       ended at exactly four iterations and none with fewer.
    * - DR-14
      - medium
      - A steady tone at 9.765625 MHz repeats every 512 samples. Its lag-512
