@@ -67,7 +67,8 @@ rx::FrameFormat frame_format(const FrameFields &frame) {
 
 }  // namespace
 
-BoundaryCheck::BoundaryCheck(Bench &bench, unsigned stations) : bench_(bench) {
+BoundaryCheck::BoundaryCheck(Bench &bench, unsigned stations, bool synchronizer)
+    : bench_(bench), synchronizer_(synchronizer) {
   for (int s = 0; s < kStations; ++s) stations_[size_t(s)].enabled = (stations >> s) & 1;
   boundary_tap = this;
 }
@@ -115,6 +116,23 @@ void BoundaryCheck::tables(int station, const ToneMap &map, const CarrierMask &m
   for (int slot = 0; slot < 32; ++slot) st.estimator.set_map(slot, map);
 }
 
+// The synchronizer model takes every sample that the unit takes, from the
+// first tick after its reset
+void BoundaryCheck::sample(int station, int code, bool prs_slot, bool reset) {
+  Station &st = stations_[size_t(station)];
+  if (!st.enabled || !synchronizer_) return;
+  if (reset) {
+    if (!st.in_reset) {
+      st.synchronizer.reset();
+      st.sync_next = 0;
+    }
+    st.in_reset = true;
+    return;
+  }
+  st.in_reset = false;
+  st.synchronizer.sample(code, prs_slot);
+}
+
 void BoundaryCheck::sco(int station, int q) {
   Station &st = stations_[size_t(station)];
   if (st.enabled) st.estimator.sco(q);
@@ -125,6 +143,10 @@ void BoundaryCheck::frame(int station, const FrameFields &frame) {
   if (!st.enabled) return;
   st.frames[frame.frame_id] = frame;
   st.streams.erase(frame.frame_id);
+  if (synchronizer_) {
+    st.synchronizer.frame_info(frame.frame_id, frame.frame_type, frame.fc_fail, frame.sym_count, frame.gi,
+                               frame.map_slot, Robo(frame.robo), Band(frame.band));
+  }
   st.estimator.frame_info(frame.frame_id, Band(frame.band), frame.fc_fail);
 }
 
@@ -151,7 +173,44 @@ void BoundaryCheck::fft_in(int station, Cint sample, bool last, int exponent, co
   st.filling.samples.push_back(sample);
   if (!last) return;
   st.pending.push_back(st.filling);
+  const FftBlockIn in = st.filling;
   st.filling = FftBlockIn{};
+  if (!synchronizer_) return;
+
+  // The synchronizer model's next block, fed with the same ADC samples
+  const std::string name = symbol_name(in.sym);
+  if (st.sync_next >= st.synchronizer.blocks.size()) {
+    differ(station, st.sync, "synchronizer", name + ": a block that the model has not sent");
+    return;
+  }
+  const sync::FftInput &model = st.synchronizer.blocks[st.sync_next++];
+  const chest::SymToken expected = token(in.sym);
+  const chest::SymToken &t = model.token;
+  const bool same_token = t.frame_id == expected.frame_id && t.kind == expected.kind &&
+                          (t.kind == chest::SymKind::prs || t.kind == chest::SymKind::preamble ||
+                           (t.sym_idx == expected.sym_idx && t.sample_offset == expected.sample_offset &&
+                            t.erased == expected.erased && t.last == expected.last && t.gi == expected.gi));
+  int wrong = 0;
+  int first = -1;
+  for (size_t k = 0; k < in.samples.size() && k < model.re.size(); ++k) {
+    if (in.samples[k].re != model.re[k] || in.samples[k].im != 0) {
+      if (first < 0) first = int(k);
+      ++wrong;
+    }
+  }
+  if (!same_token) {
+    differ(station, st.sync, "synchronizer",
+           name + " offset " + std::to_string(in.sym.sample_offset) + ": the model's next block is frame " +
+               std::to_string(t.frame_id) + " kind " + std::to_string(int(t.kind)) + " symbol " +
+               std::to_string(t.sym_idx) + " offset " + std::to_string(t.sample_offset) + " from sample " +
+               std::to_string(model.start));
+  } else if (in.exponent != model.exponent || in.samples.size() != model.re.size() || wrong > 0) {
+    differ(station, st.sync, "synchronizer",
+           name + ": exponent " + std::to_string(in.exponent) + " against " + std::to_string(model.exponent) + ", " +
+               std::to_string(wrong) + " samples differ, first " + std::to_string(first));
+  } else {
+    ++st.sync.compared;
+  }
 }
 
 void BoundaryCheck::fft_out(int station, int bin, Cint sample, bool last, bool sat, int exponent) {
@@ -449,10 +508,10 @@ void BoundaryCheck::report() const {
     const Station &st = stations_[size_t(s)];
     if (!st.enabled) continue;
     std::fprintf(stderr,
-                 "  station %d against the models: FFT %ld blocks (%ld differ), estimator %ld symbols (%ld), "
-                 "demapper %ld row beats (%ld), decoder %ld streams (%ld) and %ld done tokens (%ld), "
-                 "%ld blocks ended before the model's verdict\n",
-                 s, st.fft.compared, st.fft.differ, st.eq.compared, st.eq.differ, st.rows.compared, st.rows.differ,
+                 "  station %d against the models: synchronizer %ld blocks (%ld differ), FFT %ld blocks (%ld), "
+                 "estimator %ld symbols (%ld), demapper %ld row beats (%ld), decoder %ld streams (%ld) and "
+                 "%ld done tokens (%ld), %ld blocks ended before the model's verdict\n",
+                 s, st.sync.compared, st.sync.differ, st.fft.compared, st.fft.differ, st.eq.compared, st.eq.differ, st.rows.compared, st.rows.differ,
                  st.hd.compared, st.hd.differ, st.done.compared, st.done.differ, st.capped);
   }
 }

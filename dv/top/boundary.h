@@ -9,20 +9,23 @@
 #include "loopback.h"
 #include "nks_model_chest.h"
 #include "nks_model_rx.h"
+#include "nks_model_sync.h"
 
 namespace nks::top {
 
 // The receive units of one or both stations against the bit-true models. Each
 // model takes the RTL's own input at its unit's boundary, so a difference is
-// pinned to one unit: the FFT on every receive block, the channel estimator on
-// every equalized carrier, the demapper on every LLR row, the decoder on every
+// pinned to one unit: the synchronizer (optional) on every block it sends to
+// the FFT, the FFT on every receive block, the channel estimator on every
+// equalized carrier, the demapper on every LLR row, the decoder on every
 // hard-decision stream and done token.
 class BoundaryCheck : public BoundaryTap {
  public:
-  BoundaryCheck(Bench &bench, unsigned stations);
+  BoundaryCheck(Bench &bench, unsigned stations, bool synchronizer);
   ~BoundaryCheck() override;
 
   void tables(int station, const ToneMap &map, const CarrierMask &mask) override;
+  void sample(int station, int code, bool prs_slot, bool reset) override;
   void fft_in(int station, Cint sample, bool last, int exponent, const SymFields &sym) override;
   void fft_out(int station, int bin, Cint sample, bool last, bool sat, int exponent) override;
   void sco(int station, int q) override;
@@ -68,6 +71,9 @@ class BoundaryCheck : public BoundaryTap {
 
   struct Station {
     bool enabled = false;
+    sync::Synchronizer synchronizer;
+    size_t sync_next = 0;  // the model's next block to compare
+    bool in_reset = true;
     chest::ChannelEstimator estimator;
     // FFT
     FftBlockIn filling;
@@ -88,7 +94,7 @@ class BoundaryCheck : public BoundaryTap {
     std::map<BlockKey, rx::InputBuffer> buffers;
     std::map<BlockKey, Decode> decodes;
     std::vector<uint32_t> hd_words;
-    Counts fft, eq, rows, hd, done;
+    Counts sync, fft, eq, rows, hd, done;
     long capped = 0;  // blocks the RTL ended before the model's verdict
   };
 
@@ -98,6 +104,7 @@ class BoundaryCheck : public BoundaryTap {
   const FrameFields *frame_of(int station, int frame_id) const;
 
   Bench &bench_;
+  bool synchronizer_;
   std::array<Station, kStations> stations_;
 };
 

@@ -706,10 +706,14 @@ void nks_tap_sco(int station, int q) {
 }
 
 void nks_tap_frame(int station, int frame_id, int frame_type, int pb_size, int rate, int robo, int band, int map_slot,
-                   int pb_count, int used_carriers, int fc_fail, int refused) {
+                   int pb_count, int used_carriers, int fc_fail, int refused, int sym_count, int gi) {
   if (!boundary_tap) return;
   boundary_tap->frame(station, {frame_id, frame_type, pb_size, rate, robo, band, map_slot, pb_count, used_carriers,
-                                fc_fail != 0, refused != 0});
+                                fc_fail != 0, refused != 0, sym_count, gi});
+}
+
+void nks_tap_sample(int station, int code, int prs_slot, int reset) {
+  if (boundary_tap) boundary_tap->sample(station, extend(code, 12), prs_slot != 0, reset != 0);
 }
 
 void nks_tap_reenc(int station, int data, int count, int last, int frame_id) {

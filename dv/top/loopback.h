@@ -419,6 +419,8 @@ struct FrameFields {
   int used_carriers = 0;
   bool fc_fail = false;
   bool refused = false;
+  int sym_count = 0;
+  int gi = 0;
 };
 
 struct RowFields {
@@ -438,6 +440,7 @@ class BoundaryTap {
  public:
   virtual ~BoundaryTap() = default;
   virtual void tables(int station, const ToneMap &map, const CarrierMask &mask) = 0;
+  virtual void sample(int station, int code, bool prs_slot, bool reset) = 0;
   virtual void fft_in(int station, Cint sample, bool last, int exponent, const SymFields &sym) = 0;
   virtual void fft_out(int station, int bin, Cint sample, bool last, bool sat, int exponent) = 0;
   virtual void sco(int station, int q) = 0;

@@ -549,7 +549,9 @@ int main(int argc, char **argv) {
   config.max_cycles = plusarg(argc, argv, "max_cycles", 4000000);
   Bench bench(argc, argv, name.c_str(), config);
   std::unique_ptr<BoundaryCheck> boundary;
-  if (plusarg(argc, argv, "boundary", name == "top_loopback_awgn" ? 1 : 0)) boundary.reset(new BoundaryCheck(bench, 3));
+  if (plusarg(argc, argv, "boundary", name == "top_loopback_awgn" ? 1 : 0)) {
+    boundary.reset(new BoundaryCheck(bench, 3, plusarg(argc, argv, "sync_model", 0) != 0));
+  }
   try {
     bench.run(8);
     if (name == "top_tx_dac") {

@@ -65,6 +65,12 @@ module nks_loopback_tb_top #(
 );
 
   // RECEIVE BOUNDARIES
+  import "DPI-C" function void nks_tap_sample(
+    input int station,
+    input int code,
+    input int prs_slot,
+    input int reset
+  );
   import "DPI-C" function void nks_tap_fft_in(
     input int station,
     input int re,
@@ -107,7 +113,9 @@ module nks_loopback_tb_top #(
     input int pb_count,
     input int used_carriers,
     input int fc_fail,
-    input int refused
+    input int refused,
+    input int sym_count,
+    input int gi
   );
   import "DPI-C" function void nks_tap_reenc(
     input int station,
@@ -215,6 +223,9 @@ module nks_loopback_tb_top #(
 
     // Receive transfers at the unit boundaries, for the models in the harness
     always_ff @(posedge clk) begin
+      if (afe_tick[station]) begin
+        nks_tap_sample(station, int'($signed(adc_data[station])), int'(u_top.prs_slot), int'(!u_top.rst_n_core));
+      end
       if (u_top.fft_in_valid && u_top.fft_in_ready && !u_top.fft_in_tok.inverse) begin
         nks_tap_fft_in(station, int'(u_top.fft_in_re), int'(u_top.fft_in_im), int'(u_top.fft_in_last),
                        int'(u_top.fft_in_tok.exponent), int'(u_top.fft_in_tok.sym.frame_id),
@@ -235,7 +246,8 @@ module nks_loopback_tb_top #(
                       int'(u_top.rx_frame_tok.robo), int'(u_top.rx_frame_tok.band),
                       int'(u_top.rx_frame_tok.map_slot), int'(u_top.rx_frame_tok.pb_count),
                       int'(u_top.rx_frame_tok.used_carriers), int'(u_top.rx_frame_tok.fc_fail),
-                      int'(u_top.rx_frame_tok.refused));
+                      int'(u_top.rx_frame_tok.refused), int'(u_top.rx_frame_tok.sym_count),
+                      int'(u_top.rx_frame_tok.gi));
       end
       if (u_top.reenc_valid && u_top.reenc_ready) begin
         nks_tap_reenc(station, int'(u_top.reenc_beat.data), int'(u_top.reenc_beat.count),

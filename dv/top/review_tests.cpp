@@ -827,7 +827,9 @@ int main(int argc, char **argv) {
   const bool top_mode_test = name == "top_review_top_mode" || name == "top_sustained" || name == "top_mode_channels" ||
                              name == "top_mode_channels_all";
   std::unique_ptr<BoundaryCheck> boundary;
-  if (plusarg(argc, argv, "boundary", top_mode_test ? 1 : 0)) boundary.reset(new BoundaryCheck(bench, 3));
+  if (plusarg(argc, argv, "boundary", top_mode_test ? 1 : 0)) {
+    boundary.reset(new BoundaryCheck(bench, 3, plusarg(argc, argv, "sync_model", top_mode_test ? 1 : 0) != 0));
+  }
   try {
     bench.run(8);
     if (name == "top_review_frames") {

@@ -169,7 +169,9 @@ int main(int argc, char **argv) {
 
   Bench bench(argc, argv, name.c_str(), config);
   std::unique_ptr<BoundaryCheck> boundary;
-  if (plusarg(argc, argv, "boundary", true ? 1 : 0)) boundary.reset(new BoundaryCheck(bench, 3));
+  if (plusarg(argc, argv, "boundary", 1)) {
+    boundary.reset(new BoundaryCheck(bench, 3, plusarg(argc, argv, "sync_model", 0) != 0));
+  }
   try {
     bench.run(8);
     const int frames = int(plusarg(argc, argv, "frames", 2));
