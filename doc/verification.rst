@@ -378,6 +378,10 @@ With ``+boundary=1`` the testbench top reports the receive transfers of both
 stations through DPI (``dv/top/boundary.cpp``), and each receive unit is
 checked against its model on the RTL's own input at that unit's boundary:
 
+- Synchronizer (with ``+sync_model=1``): the model takes every ADC sample and
+  ``prs_slot`` from the first tick after the unit's reset, and the frame
+  information when the unit gets it. Every block that the unit sends to the
+  FFT must equal the model's next block in token and samples.
 - FFT: every receive block taken at the input, transformed by ``fft``, must
   give the output block's bins, saturation flags and exponent.
 - Channel estimator: the model takes the RTL's output blocks, ``sco_q``, the
@@ -393,9 +397,11 @@ checked against its model on the RTL's own input at that unit's boundary:
   before the model's verdict (backlog cap or deadline) is counted, not
   failed.
 
-The synchronizer is not compared at this level, because its unit tests run
-the synchronizer model over every sample. The check is on by default in the
-top-mode tests, ``top_loopback_awgn`` and the two impairment tests.
+The boundary check is on by default in the top-mode tests,
+``top_loopback_awgn`` and the two impairment tests, and the synchronizer's
+part of it in the top-mode tests only. Under noise the synchronizer can
+probe noise and fail, and the model then needs the unit's probe delay, which
+only the unit testbench measures.
 
 .. list-table::
    :header-rows: 1
@@ -470,7 +476,7 @@ top-mode tests, ``top_loopback_awgn`` and the two impairment tests.
        the last sample at the ADC. It reports the iterations of each PB and
        the decoder's rate, information bits over the cycles in which a
        complete PB waited for or was in the decoder, against 1.3 bits a cycle
-       (DR-13). Outside ``make test``.
+       (DR-13).
      - Registered, known failing
    * - ``top_mode_channels``
      - Noiseless 32-PB top-mode frames at GI 556, 756 and 4,712 on both bands,

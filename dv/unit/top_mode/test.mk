@@ -22,14 +22,16 @@ TOP_MODE_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv
 TOP_MODE_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h \
   dv/top/channel_model.h)
 
-UNIT_TESTS += top_mode_channels
-top_mode_channels_TOP := nks_loopback_tb_top
-top_mode_channels_F := $(TOP_MODE_F)
-top_mode_channels_CPP := $(TOP_MODE_CPP)
-top_mode_channels_MODEL := yes
-top_mode_channels_FLAGS := $(TOP_MODE_FLAGS)
-build/test/top_mode_channels/obj/top_mode_channels: $(TOP_MODE_DEPS)
-build/coverage/top_mode_channels/obj/top_mode_channels: $(TOP_MODE_DEPS)
+TOP_MODE_TESTS := top_sustained top_mode_channels
+UNIT_TESTS += $(TOP_MODE_TESTS)
+
+$(foreach t,$(TOP_MODE_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
+$(foreach t,$(TOP_MODE_TESTS),$(eval $(t)_F := $(TOP_MODE_F)))
+$(foreach t,$(TOP_MODE_TESTS),$(eval $(t)_CPP := $(TOP_MODE_CPP)))
+$(foreach t,$(TOP_MODE_TESTS),$(eval $(t)_MODEL := yes))
+$(foreach t,$(TOP_MODE_TESTS),$(eval $(t)_FLAGS := $(TOP_MODE_FLAGS)))
+$(foreach t,$(TOP_MODE_TESTS),$(eval build/test/$(t)/obj/$(t): $(TOP_MODE_DEPS)))
+$(foreach t,$(TOP_MODE_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(TOP_MODE_DEPS)))
 
 # Noiseless 32-PB frames, +medium=1 three taps, +medium=2 a clock offset of
 # +ppm. Three fixed cases run in make test and all eighteen in
@@ -40,15 +42,13 @@ top_mode_channels_all_RUNS := $(foreach band,0 1,$(foreach gi,556 756 4712,\
   "+seed=1 +band=$(band) +gi=$(gi) +medium=1" "+seed=1 +band=$(band) +gi=$(gi) +medium=2 +ppm=150" \
   "+seed=1 +band=$(band) +gi=$(gi) +medium=2 +ppm=-150"))
 
-# DR-13: one 32-PB frame of back-to-back top-mode symbols on the 50 MHz band
+# DR-13: one 32-PB frame of back-to-back top-mode symbols on the 50 MHz band,
+# about two and a half minutes
 top_sustained_RUNS := "+seed=1 +band=1 +gi=556 +pbs=32"
 
-# Tests outside make test run on the build of top_mode_channels, which takes
-# its sequence from +test
+# The eighteen cases run on the build of top_mode_channels, which takes its
+# sequence from +test, and stay out of make test
 top_mode_channels_all_BUILD := top_mode_channels
-top_sustained_BUILD := top_mode_channels
-.PHONY: test-top_mode_channels_all test-top_sustained
+.PHONY: test-top_mode_channels_all
 test-top_mode_channels_all: build/test/top_mode_channels/obj/top_mode_channels
 	@scripts/run_test.sh top_mode_channels_all $< $(top_mode_channels_all_RUNS)
-test-top_sustained: build/test/top_mode_channels/obj/top_mode_channels
-	@scripts/run_test.sh top_sustained $< $(top_sustained_RUNS)
