@@ -108,7 +108,9 @@ chest::FftOut transform(const sync::FftInput &block) {
 rx::RxSymbol rx_symbol(const chest::SymbolOut &out) {
   rx::RxSymbol symbol;
   symbol.erased = out.token.erased;
-  for (const chest::Beat &beat : out.beats) symbol.carriers.push_back({beat.point_i, beat.point_q, beat.weight, beat.code});
+  for (const chest::Beat &beat : out.beats) {
+    symbol.carriers.push_back({beat.point_i, beat.point_q, beat.weight, beat.code});
+  }
   return symbol;
 }
 

@@ -503,15 +503,25 @@ void BoundaryCheck::done(int station, int frame_id, int pb_idx, bool is_fc, bool
 
 // SUMMARY
 
-void BoundaryCheck::report() const {
+void BoundaryCheck::report() {
   for (int s = 0; s < kStations; ++s) {
-    const Station &st = stations_[size_t(s)];
+    Station &st = stations_[size_t(s)];
     if (!st.enabled) continue;
+    const size_t blocks = st.synchronizer.blocks.size();
+    const size_t unsent = synchronizer_ ? blocks - std::min(st.sync_next, blocks) : 0;
+    if (unsent > 0) {
+      differ(s, st.sync, "synchronizer", std::to_string(unsent) + " blocks of the model never left the unit");
+    }
+    if (!st.estimator.outputs.empty()) {
+      differ(s, st.eq, "estimator", std::to_string(st.estimator.outputs.size()) +
+                                         " symbols of the model never left the unit");
+    }
     std::fprintf(stderr,
                  "  station %d against the models: synchronizer %ld blocks (%ld differ), FFT %ld blocks (%ld), "
                  "estimator %ld symbols (%ld), demapper %ld row beats (%ld), decoder %ld streams (%ld) and "
                  "%ld done tokens (%ld), %ld blocks ended before the model's verdict\n",
-                 s, st.sync.compared, st.sync.differ, st.fft.compared, st.fft.differ, st.eq.compared, st.eq.differ, st.rows.compared, st.rows.differ,
+                 s, st.sync.compared, st.sync.differ, st.fft.compared, st.fft.differ, st.eq.compared, st.eq.differ,
+                 st.rows.compared, st.rows.differ,
                  st.hd.compared, st.hd.differ, st.done.compared, st.done.differ, st.capped);
   }
 }
@@ -520,7 +530,9 @@ long BoundaryCheck::decoder_busy_cycles(int station) const {
   std::vector<std::pair<long, long>> spans;
   for (const auto &entry : stations_[size_t(station)].decodes) {
     const Decode &decode = entry.second;
-    if (!decode.is_fc && decode.decoded && decode.done >= decode.complete) spans.push_back({decode.complete, decode.done});
+    if (!decode.is_fc && decode.decoded && decode.done >= decode.complete) {
+      spans.push_back({decode.complete, decode.done});
+    }
   }
   std::sort(spans.begin(), spans.end());
   long busy = 0;

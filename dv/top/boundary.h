@@ -36,8 +36,9 @@ class BoundaryCheck : public BoundaryTap {
   void hd(int station, uint32_t data, bool last, int frame_id, int pb_idx, bool is_fc, int half_iter) override;
   void done(int station, int frame_id, int pb_idx, bool is_fc, bool fail, int iterations, int mean_llr) override;
 
-  // One line per station and boundary: transfers compared and differences
-  void report() const;
+  // One line per station: transfers compared and differences at each
+  // boundary. Blocks and symbols that a model sent and the unit did not fail.
+  void report();
 
   // Cycles in which a complete block of `station` waited for or was in the
   // decoder, and the information bits of the PBs it finished in them.

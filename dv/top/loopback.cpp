@@ -698,7 +698,8 @@ void nks_tap_fft_in(int station, int re, int im, int last, int exponent, int fra
 }
 
 void nks_tap_fft_out(int station, int bin, int re, int im, int last, int sat, int exponent) {
-  if (boundary_tap) boundary_tap->fft_out(station, bin, {extend(re, 16), extend(im, 16)}, last != 0, sat != 0, extend(exponent, 5));
+  if (!boundary_tap) return;
+  boundary_tap->fft_out(station, bin, {extend(re, 16), extend(im, 16)}, last != 0, sat != 0, extend(exponent, 5));
 }
 
 void nks_tap_sco(int station, int q) {

@@ -224,51 +224,55 @@ module nks_loopback_tb_top #(
     // Receive transfers at the unit boundaries, for the models in the harness
     always_ff @(posedge clk) begin
       if (afe_tick[station]) begin
-        nks_tap_sample(station, int'($signed(adc_data[station])), int'(u_top.prs_slot), int'(!u_top.rst_n_core));
+        nks_tap_sample(station, int'($signed(adc_data[station])), int'(u_top.prs_slot),
+                       int'(!u_top.rst_n_core));
       end
       if (u_top.fft_in_valid && u_top.fft_in_ready && !u_top.fft_in_tok.inverse) begin
-        nks_tap_fft_in(station, int'(u_top.fft_in_re), int'(u_top.fft_in_im), int'(u_top.fft_in_last),
-                       int'(u_top.fft_in_tok.exponent), int'(u_top.fft_in_tok.sym.frame_id),
-                       int'(u_top.fft_in_tok.sym.kind), int'(u_top.fft_in_tok.sym.sym_idx),
-                       int'(u_top.fft_in_tok.sym.sample_offset), int'(u_top.fft_in_tok.sym.erased),
-                       int'(u_top.fft_in_tok.sym.last), int'(u_top.fft_in_tok.sym.map_slot),
-                       int'(u_top.fft_in_tok.sym.robo), int'(u_top.fft_in_tok.sym.band),
-                       int'(u_top.fft_in_tok.sym.gi));
+        nks_tap_fft_in(station, int'(u_top.fft_in_re), int'(u_top.fft_in_im),
+                       int'(u_top.fft_in_last), int'(u_top.fft_in_tok.exponent),
+                       int'(u_top.fft_in_tok.sym.frame_id), int'(u_top.fft_in_tok.sym.kind),
+                       int'(u_top.fft_in_tok.sym.sym_idx), int'(u_top.fft_in_tok.sym.sample_offset),
+                       int'(u_top.fft_in_tok.sym.erased), int'(u_top.fft_in_tok.sym.last),
+                       int'(u_top.fft_in_tok.sym.map_slot), int'(u_top.fft_in_tok.sym.robo),
+                       int'(u_top.fft_in_tok.sym.band), int'(u_top.fft_in_tok.sym.gi));
       end
       if (u_top.fft_out_valid && !u_top.fft_out_tok.inverse) begin
-        nks_tap_fft_out(station, int'(u_top.fft_out_bin), int'(u_top.fft_out_re), int'(u_top.fft_out_im),
-                        int'(u_top.fft_out_last), int'(u_top.fft_out_sat), int'(u_top.fft_out_tok.exponent));
+        nks_tap_fft_out(station, int'(u_top.fft_out_bin), int'(u_top.fft_out_re),
+                        int'(u_top.fft_out_im), int'(u_top.fft_out_last), int'(u_top.fft_out_sat),
+                        int'(u_top.fft_out_tok.exponent));
       end
       if (u_top.sco_valid) nks_tap_sco(station, int'(u_top.sco_q));
       if (u_top.rx_frame_valid) begin
-        nks_tap_frame(station, int'(u_top.rx_frame_tok.frame_id), int'(u_top.rx_frame_tok.frame_type),
-                      int'(u_top.rx_frame_tok.pb_size), int'(u_top.rx_frame_tok.rate),
-                      int'(u_top.rx_frame_tok.robo), int'(u_top.rx_frame_tok.band),
-                      int'(u_top.rx_frame_tok.map_slot), int'(u_top.rx_frame_tok.pb_count),
-                      int'(u_top.rx_frame_tok.used_carriers), int'(u_top.rx_frame_tok.fc_fail),
-                      int'(u_top.rx_frame_tok.refused), int'(u_top.rx_frame_tok.sym_count),
-                      int'(u_top.rx_frame_tok.gi));
+        nks_tap_frame(station, int'(u_top.rx_frame_tok.frame_id),
+                      int'(u_top.rx_frame_tok.frame_type), int'(u_top.rx_frame_tok.pb_size),
+                      int'(u_top.rx_frame_tok.rate), int'(u_top.rx_frame_tok.robo),
+                      int'(u_top.rx_frame_tok.band), int'(u_top.rx_frame_tok.map_slot),
+                      int'(u_top.rx_frame_tok.pb_count), int'(u_top.rx_frame_tok.used_carriers),
+                      int'(u_top.rx_frame_tok.fc_fail), int'(u_top.rx_frame_tok.refused),
+                      int'(u_top.rx_frame_tok.sym_count), int'(u_top.rx_frame_tok.gi));
       end
       if (u_top.reenc_valid && u_top.reenc_ready) begin
         nks_tap_reenc(station, int'(u_top.reenc_beat.data), int'(u_top.reenc_beat.count),
                       int'(u_top.reenc_beat.last), int'(u_top.reenc_beat.tok.frame_id));
       end
       if (u_top.eq_valid && u_top.eq_ready) begin
-        nks_tap_eq(station, int'(u_top.eq_data.point_i), int'(u_top.eq_data.point_q), int'(u_top.eq_data.weight),
-                   int'(u_top.eq_data.code), int'(u_top.eq_last), int'(u_top.eq_tok.frame_id),
-                   int'(u_top.eq_tok.kind), int'(u_top.eq_tok.sym_idx), int'(u_top.eq_tok.erased),
-                   int'(u_top.eq_tok.last));
+        nks_tap_eq(station, int'(u_top.eq_data.point_i), int'(u_top.eq_data.point_q),
+                   int'(u_top.eq_data.weight), int'(u_top.eq_data.code), int'(u_top.eq_last),
+                   int'(u_top.eq_tok.frame_id), int'(u_top.eq_tok.kind), int'(u_top.eq_tok.sym_idx),
+                   int'(u_top.eq_tok.erased), int'(u_top.eq_tok.last));
       end
       if (u_top.row_valid && u_top.row_ready) begin
-        nks_tap_row(station, int'($signed(u_top.row_data[0])), int'($signed(u_top.row_data[1])),
-                    int'($signed(u_top.row_data[2])), int'($signed(u_top.row_data[3])), int'(u_top.row_last),
-                    int'(u_top.row_tok.pb.frame_id), int'(u_top.row_tok.pb.pb_idx), int'(u_top.row_tok.pb.is_fc),
-                    int'(u_top.row_tok.pb.last), int'(u_top.row_tok.pb.fail), int'(u_top.row_tok.kind),
-                    int'(u_top.row_tok.row), int'(u_top.row_tok.accumulate));
+        nks_tap_row(
+            station, int'($signed(u_top.row_data[0])), int'($signed(u_top.row_data[1])),
+            int'($signed(u_top.row_data[2])), int'($signed(u_top.row_data[3])),
+            int'(u_top.row_last), int'(u_top.row_tok.pb.frame_id), int'(u_top.row_tok.pb.pb_idx),
+            int'(u_top.row_tok.pb.is_fc), int'(u_top.row_tok.pb.last), int'(u_top.row_tok.pb.fail),
+            int'(u_top.row_tok.kind), int'(u_top.row_tok.row), int'(u_top.row_tok.accumulate));
       end
       if (u_top.hd_valid) begin
-        nks_tap_hd(station, int'(u_top.hd_data), int'(u_top.hd_last), int'(u_top.hd_tok.pb.frame_id),
-                   int'(u_top.hd_tok.pb.pb_idx), int'(u_top.hd_tok.pb.is_fc), int'(u_top.hd_tok.half_iter));
+        nks_tap_hd(station, int'(u_top.hd_data), int'(u_top.hd_last),
+                   int'(u_top.hd_tok.pb.frame_id), int'(u_top.hd_tok.pb.pb_idx),
+                   int'(u_top.hd_tok.pb.is_fc), int'(u_top.hd_tok.half_iter));
       end
       if (u_top.done_valid) begin
         nks_tap_done(station, int'(u_top.done_tok.pb.frame_id), int'(u_top.done_tok.pb.pb_idx),
