@@ -265,6 +265,8 @@ void BoundaryCheck::fft_out(int station, int bin, Cint sample, bool last, bool s
     ++st.fft.compared;
   }
 
+  if (in.sym.erased) std::fprintf(stderr, "  station %d: %s erased at cycle %ld\n", station, name.c_str(), bench_.now());
+
   // The estimator model takes the RTL's output block, as the unit does
   if (in.sym.kind != kKindPrs) st.estimator.fft_block(chest::FftOut{token(in.sym), exponent, bins});
 }
@@ -298,18 +300,22 @@ void BoundaryCheck::eq(int station, const chest::Beat &beat, const SymFields &sy
     } else {
       int wrong = 0;
       size_t first = 0;
+      std::string carriers;
       for (size_t k = 0; k < beats.size(); ++k) {
         const chest::Beat &a = beats[k];
         const chest::Beat &b = model.beats[k];
         if (a.point_i != b.point_i || a.point_q != b.point_q || a.weight != b.weight || a.code != b.code) {
-          if (wrong++ == 0) first = k;
+          if (wrong == 0) first = k;
+          if (wrong < 8) carriers += " " + std::to_string(b.carrier);
+          ++wrong;
         }
       }
       if (wrong > 0) {
         const chest::Beat &a = beats[first];
         const chest::Beat &b = model.beats[first];
         differ(station, st.eq, "estimator",
-               name + ": " + std::to_string(wrong) + " carriers differ, first carrier " + std::to_string(b.carrier) +
+               name + (sym.erased ? " (erased)" : "") + ": " + std::to_string(wrong) + " carriers differ (" +
+                   carriers.substr(1) + (wrong > 8 ? " ..." : "") + "), first carrier " + std::to_string(b.carrier) +
                    " point (" + std::to_string(a.point_i) + ", " + std::to_string(a.point_q) + ") weight " +
                    std::to_string(a.weight) + " against (" + std::to_string(b.point_i) + ", " +
                    std::to_string(b.point_q) + ") weight " + std::to_string(b.weight));
