@@ -327,8 +327,17 @@ constexpr int kPreambleLength = 5120;
 constexpr int kRampTail = 248;
 constexpr int kPrsLength = 2808;
 
+constexpr int kFirstSyncpM = 10;  // SYNCP carriers 8m
+constexpr int kLastSyncpM = 153;
+constexpr int kCosFraction = 12;  // fractional bits of the period builder's cosine table
+
 std::vector<int32_t> window_table();  // W[0..495]
-std::vector<int32_t> syncp_table();   // R[0..511], pre-window domain
+
+// The SYNCP period R[0..511] in the pre-window domain, built from the SYNCP
+// carriers that the mask leaves. syncp_table() is the reset mask's period.
+bool syncp_carrier_kept(const CarrierMask &mask, int m);
+std::vector<int32_t> syncp_period(const CarrierMask &mask);
+std::vector<int32_t> syncp_table();
 
 // Pre-window levels u[n] of a symbol body from the IFFT output.
 std::vector<int32_t> body_levels(const FftBlock &ifft_out);
@@ -357,8 +366,14 @@ long air_time_cycles(int fc_gi, int payload_symbols, int gi, bool response, long
 // the payload symbols.
 std::vector<int32_t> shape_ppdu(const std::vector<ShapedSymbol> &symbols);
 
+// The same with the period `syncp`. A late symbol (index, FC symbol 0) is
+// not sent, and the PPDU ends with the falling tail of the segment before it.
+std::vector<int32_t> shape_ppdu(const std::vector<ShapedSymbol> &symbols, const std::vector<int32_t> &syncp,
+                                int late_symbol = -1);
+
 // DAC codes of a priority-resolution signal.
 std::vector<int32_t> shape_prs();
+std::vector<int32_t> shape_prs(const std::vector<int32_t> &syncp);
 
 // WHOLE TRANSMITTER
 
@@ -374,6 +389,7 @@ struct TxFrame {
   CarrierMask mask;
   int robo_gi = 756;      // FC symbol and ROBO payload symbols
   Underrun underrun;
+  CarrierMask preamble_mask;  // the mask of the shaper's active period, the reset mask until a commit swaps it
 };
 
 struct TxResult {

@@ -15,17 +15,44 @@ std::vector<int32_t> window_table() {
   return table;
 }
 
-std::vector<int32_t> syncp_table() {
-  std::vector<int32_t> table(kShortSymbol);
-  for (int n = 0; n < kShortSymbol; ++n) {
-    double sum = 0.0;
-    for (int m = 10; m <= 153; ++m) {
-      sum += std::cos(2.0 * M_PI * m * n / kShortSymbol + reference_phase(8 * m) * M_PI / 4.0);
-    }
-    table[n] = int32_t(std::lround(256.0 * std::sqrt(8.0) * sum));
+// The builder's quarter-wave table: the SYNCP carrier amplitude 256 * sqrt(8)
+// times cos(2 pi r / 512), with kCosFraction fractional bits.
+static std::vector<int64_t> cos_quarter() {
+  std::vector<int64_t> table(kShortSymbol / 4);
+  for (int r = 0; r < kShortSymbol / 4; ++r) {
+    table[r] = std::llround(256.0 * std::sqrt(8.0) * std::ldexp(1.0, kCosFraction) *
+                            std::cos(2.0 * M_PI * r / kShortSymbol));
   }
   return table;
 }
+
+static int64_t cos_term(const std::vector<int64_t> &table, int phase) {
+  const int quarter = kShortSymbol / 4;
+  const int quadrant = (phase % kShortSymbol) / quarter;
+  const int offset = phase % quarter;
+  int64_t value = table[offset];
+  if (quadrant % 2) value = offset == 0 ? 0 : table[quarter - offset];
+  return quadrant == 1 || quadrant == 2 ? -value : value;
+}
+
+bool syncp_carrier_kept(const CarrierMask &mask, int m) { return !mask.notched.at(8 * m); }
+
+std::vector<int32_t> syncp_period(const CarrierMask &mask) {
+  static const std::vector<int64_t> table = cos_quarter();
+  std::vector<int32_t> period(kShortSymbol);
+  for (int n = 0; n < kShortSymbol; ++n) {
+    int64_t sum = 0;
+    for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) {
+      if (!syncp_carrier_kept(mask, m)) continue;
+      sum += cos_term(table, (m * n + 64 * reference_phase(8 * m)) % kShortSymbol);
+    }
+    const int64_t value = (sum + (int64_t(1) << (kCosFraction - 1))) >> kCosFraction;
+    period[n] = saturate16(value);
+  }
+  return period;
+}
+
+std::vector<int32_t> syncp_table() { return syncp_period(CarrierMask{}); }
 
 // IFFT OUTPUT
 
@@ -76,8 +103,7 @@ std::vector<int32_t> sum_segments(const std::vector<Segment> &segments, int leng
   return dac;
 }
 
-Segment syncp_segment(int start, int length) {
-  const std::vector<int32_t> r = syncp_table();
+Segment syncp_segment(const std::vector<int32_t> &r, int start, int length) {
   Segment segment{start, std::vector<int32_t>(length)};
   for (int j = 0; j < length; ++j) segment.level[j] = r[(j + 256) % kShortSymbol];
   return segment;
@@ -100,19 +126,27 @@ long air_time_cycles(int fc_gi, int payload_symbols, int gi, bool response, long
 }
 
 std::vector<int32_t> shape_ppdu(const std::vector<ShapedSymbol> &symbols) {
+  return shape_ppdu(symbols, syncp_table());
+}
+
+std::vector<int32_t> shape_ppdu(const std::vector<ShapedSymbol> &symbols, const std::vector<int32_t> &r,
+                                int late_symbol) {
   if (symbols.empty()) model_fail("shape_ppdu", "a PPDU has an FC symbol");
+  if (r.size() != size_t(kShortSymbol)) model_fail("shape_ppdu", "a period is 512 samples");
   std::vector<Segment> segments;
 
   // Preamble
-  segments.push_back(syncp_segment(0, 4088));
-  const std::vector<int32_t> r = syncp_table();
+  segments.push_back(syncp_segment(r, 0, 4088));
   Segment syncm{3840, std::vector<int32_t>(1528)};
   for (int j = 0; j < 1528; ++j) syncm.level[j] = -r[j % kShortSymbol];
   segments.push_back(syncm);
 
-  // FC and payload symbols
+  // FC and payload symbols, up to a late one
+  if (late_symbol == 0) return sum_segments(segments, 3840 + 1528);
   int start = kPreambleLength;
-  for (const ShapedSymbol &symbol : symbols) {
+  for (size_t s = 0; s < symbols.size(); ++s) {
+    const ShapedSymbol &symbol = symbols[s];
+    if (late_symbol >= 0 && int(s) == late_symbol) break;
     if (symbol.gi < 556 || symbol.gi > kMaxGi) model_fail("shape_ppdu", "GI out of range");
     if (symbol.body.size() != size_t(kFftSize)) model_fail("shape_ppdu", "a body is 4,096 samples");
     const int extended = kFftSize + symbol.gi + kRampTail;
@@ -127,7 +161,12 @@ std::vector<int32_t> shape_ppdu(const std::vector<ShapedSymbol> &symbols) {
   return sum_segments(segments, start + kRampTail);
 }
 
-std::vector<int32_t> shape_prs() { return sum_segments({syncp_segment(0, kPrsLength)}, kPrsLength); }
+std::vector<int32_t> shape_prs() { return shape_prs(syncp_table()); }
+
+std::vector<int32_t> shape_prs(const std::vector<int32_t> &r) {
+  if (r.size() != size_t(kShortSymbol)) model_fail("shape_prs", "a period is 512 samples");
+  return sum_segments({syncp_segment(r, 0, kPrsLength)}, kPrsLength);
+}
 
 // WHOLE TRANSMITTER
 
@@ -186,7 +225,7 @@ TxResult transmit(const TxFrame &frame) {
     result.bodies.push_back(ifft(in));
     result.symbols.push_back({body_levels(result.bodies.back()), s == 0 ? frame.robo_gi : fc.gi});
   }
-  result.dac = shape_ppdu(result.symbols);
+  result.dac = shape_ppdu(result.symbols, syncp_period(frame.preamble_mask));
   return result;
 }
 

@@ -4,7 +4,8 @@ module nks_shaper #(
     parameter type fft_tok_t = nks_pkg::fft_tok_t,
     parameter type shaper_cmd_t = nks_pkg::shaper_cmd_t,
     localparam int unsigned IN_W = CFG.fft_width,
-    localparam int unsigned DAC_W = CFG.dac_width
+    localparam int unsigned DAC_W = CFG.dac_width,
+    localparam int unsigned PERIOD_ADDR_W = $clog2(nks_preamble_pkg::SYNCP_DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,7 +32,20 @@ module nks_shaper #(
     input  logic                    afe_tick,
     output logic signed [DAC_W-1:0] dac_data,
     output logic                    tx_active,
-    output logic                    done
+    output logic                    done,
+    output logic                    late_cut,  // strobe, the PPDU ended before a late symbol
+
+    // SYNCP period under the notch mask
+    input  logic                                        period_build,
+    input  logic [nks_pkg::NUM_BINS/8-1:0][        7:0] mask_staged,
+    output logic                                        period_built,
+    input  logic                                        mask_swap,
+    output logic                                        preamble_ready,
+    output logic                                        shaper_idle,
+    output logic                                        period_wr_valid,
+    output logic                                        period_wr_active,
+    output logic        [                PERIOD_ADDR_W-1:0] period_wr_addr,
+    output logic signed [    nks_preamble_pkg::SYNCP_W-1:0] period_wr_sample
 );
 
   import nks_pkg::*;
@@ -43,7 +57,7 @@ module nks_shaper #(
   localparam int ADDR_W = FFT_LOG2;
   localparam int POS_W = 14;  // extended symbols up to 9,056 samples
   localparam int LEVEL_W = 16;
-  localparam int ROM_W = $clog2(SYNCP_DEPTH);
+  localparam int ROM_W = PERIOD_ADDR_W;
   localparam int RAMP_W = $clog2(WINDOW_DEPTH);
   localparam int PRODUCT_W = LEVEL_W + WINDOW_W + 1;
   localparam int SUM_W = PRODUCT_W + 1;
@@ -148,8 +162,13 @@ module nks_shaper #(
   logic     [      GI_W-1:0] next_gi;
 
   logic                      pipe_busy;
+  logic                      symbol_due;  // a symbol of the banks starts at this sample
+  logic                      symbol_late;
+  logic                      start_successor;
+  logic                      draining;  // dropping the rest of a cut PPDU
+  logic                      drain_release;
 
-  assign cmd_ready   = alive && !running && !pipe_busy;
+  assign cmd_ready   = alive && preamble_ready && !running && !pipe_busy && !draining;
   assign cmd_fire    = cmd_valid && cmd_ready;
   assign tick_sample = afe_tick && running;
 
@@ -157,6 +176,12 @@ module nks_shaper #(
   assign next_gi = bank_gi[next_bank];
   assign at_successor = cur_pos == cur_length - POS_W'(HALF_RAMP + 1);
   assign at_end = cur_pos == cur_length - 1'b1;
+
+  // A symbol that is not complete in its bank when its extended start comes
+  // ends the PPDU there, with the falling ramp of the segment already playing.
+  assign symbol_due = tick_sample && at_successor && has_successor && cur_kind != SEG_SYNCP;
+  assign symbol_late = symbol_due && !bank_full[next_bank];
+  assign start_successor = at_successor && has_successor && !symbol_late;
 
   always_comb begin
     unique case (cur_kind)
@@ -192,8 +217,10 @@ module nks_shaper #(
       cur_pos       <= '0;
       cur_rom       <= SYNCP_PHASE;
       prev_valid    <= 1'b0;
+    end else if (drain_release) begin
+      play_bank <= !play_bank;
     end else if (tick_sample) begin
-      if (at_successor && has_successor) begin
+      if (start_successor) begin
         prev_valid <= 1'b1;
         prev_kind  <= cur_kind;
         prev_bank  <= cur_bank;
@@ -235,8 +262,35 @@ module nks_shaper #(
     if (tick_sample && prev_valid && prev_kind == SEG_SYMBOL && cur_pos == POS_W'(HALF_RAMP - 1)) begin
       bank_release[prev_bank] = 1'b1;
     end
-    if (tick_sample && at_end && !(at_successor && has_successor) && cur_kind == SEG_SYMBOL) begin
+    if (tick_sample && at_end && cur_kind == SEG_SYMBOL) begin
       bank_release[cur_bank] = 1'b1;
+    end
+    if (drain_release) begin
+      bank_release[play_bank] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LATE SYMBOL
+  // ---------------------------------------------------------------------------
+  // The cut PPDU's remaining symbols still arrive from the FFT. Each is dropped
+  // as soon as its bank is full, up to the PPDU's last symbol, and no command
+  // is taken until then so that the next PPDU finds its own FC symbol first.
+  // The drain waits for the segment engine to stop, so that it never moves
+  // play_bank under a playing segment.
+  assign drain_release = draining && !running && bank_full[play_bank];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining <= 1'b0;
+      late_cut <= 1'b0;
+    end else begin
+      late_cut <= symbol_late;
+      if (symbol_late) begin
+        draining <= 1'b1;
+      end else if (drain_release && bank_last[play_bank]) begin
+        draining <= 1'b0;
+      end
     end
   end
 
@@ -325,8 +379,9 @@ module nks_shaper #(
   logic                read_phase;
   logic [   ROM_W-1:0] syncp_addr_cur;
   logic [   ROM_W-1:0] syncp_addr_prev;
-  logic [ LEVEL_W-1:0] syncp_cur;
-  logic [ LEVEL_W-1:0] syncp_prev;
+  logic                period_read;
+  logic [   ROM_W-1:0] period_addr;
+  logic [ LEVEL_W-1:0] period_level;
   logic [WINDOW_W-1:0] window_cur;
   logic [WINDOW_W-1:0] window_prev;
   logic [  RAMP_W-1:0] tail_window_index;
@@ -337,6 +392,12 @@ module nks_shaper #(
   assign syncp_addr_prev   = sample_prev_kind == SEG_SYNCP ? ROM_W'(sample_tail_index) :
                              ROM_W'(sample_tail_index) + SYNCP_PHASE;
   assign tail_window_index = RAMP_W'(HALF_RAMP - 1) - sample_tail_index;
+
+  // One period read serves both segments. Only the SYNCM's first 248 samples
+  // have a period segment on both sides, and there the SYNCP's tail and the
+  // SYNCM read the same sample.
+  assign period_read = read_phase && (sample_kind != SEG_SYMBOL || sample_prev && sample_prev_kind != SEG_SYMBOL);
+  assign period_addr = sample_kind != SEG_SYMBOL ? syncp_addr_cur : syncp_addr_prev;
 
   always_comb begin
     read_en   = '0;
@@ -351,26 +412,21 @@ module nks_shaper #(
     end
   end
 
-  nks_rom #(
-      .DEPTH(SYNCP_DEPTH),
-      .WIDTH(SYNCP_W),
-      .TABLE(SYNCP)
-  ) u_syncp_cur (
-      .clk  (clk),
-      .en   (read_phase),
-      .addr (syncp_addr_cur),
-      .rdata(syncp_cur)
-  );
-
-  nks_rom #(
-      .DEPTH(SYNCP_DEPTH),
-      .WIDTH(SYNCP_W),
-      .TABLE(SYNCP)
-  ) u_syncp_prev (
-      .clk  (clk),
-      .en   (read_phase),
-      .addr (syncp_addr_prev),
-      .rdata(syncp_prev)
+  nks_shaper_period u_period (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .period_build    (period_build),
+      .mask_staged     (mask_staged),
+      .period_built    (period_built),
+      .mask_swap       (mask_swap),
+      .preamble_ready  (preamble_ready),
+      .read_en         (period_read),
+      .read_addr       (period_addr),
+      .read_data       (period_level),
+      .period_wr_valid (period_wr_valid),
+      .period_wr_active(period_wr_active),
+      .period_wr_addr  (period_wr_addr),
+      .period_wr_sample(period_wr_sample)
   );
 
   nks_rom #(
@@ -410,13 +466,13 @@ module nks_shaper #(
   always_ff @(posedge clk) begin
     if (tick_2) begin
       unique case (sample_kind)
-        SEG_SYNCP: level_cur <= syncp_cur;
-        SEG_SYNCM: level_cur <= -syncp_cur;
+        SEG_SYNCP: level_cur <= period_level;
+        SEG_SYNCM: level_cur <= -period_level;
         default:   level_cur <= read_data[sample_bank];
       endcase
       unique case (sample_prev_kind)
-        SEG_SYNCP: level_prev <= syncp_prev;
-        SEG_SYNCM: level_prev <= -syncp_prev;
+        SEG_SYNCP: level_prev <= period_level;
+        SEG_SYNCM: level_prev <= -period_level;
         default:   level_prev <= read_data[sample_prev_bank];
       endcase
       weight_cur  <= sample_ramp ? {1'b0, window_cur} : WINDOW_ONE;
@@ -466,6 +522,9 @@ module nks_shaper #(
 
   assign pipe_busy = output_due || tx_active;
 
+  // Idle for a mask swap: nothing playing, nothing claimed and no command waiting
+  assign shaper_idle = alive && !running && !pipe_busy && !draining && claimed == '0 && !cmd_valid;
+
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
@@ -487,20 +546,27 @@ module nks_shaper #(
   a_claims_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) claimed <= 2'd2);
 
-  a_symbol_ready_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   tick_sample && at_successor && has_successor && cur_kind != SEG_SYNCP |->
-                   bank_full[next_bank]);
-
   a_fc_of_this_ppdu :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   tick_sample && at_successor && cur_kind == SEG_SYNCM |->
+                   symbol_due && bank_full[next_bank] && cur_kind == SEG_SYNCM |->
                    bank_frame_id[next_bank] == ppdu_frame_id);
 
   a_gi_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   tick_sample && at_successor && has_successor && cur_kind != SEG_SYNCP |->
+                   symbol_due && bank_full[next_bank] |->
                    next_gi >= GI_W'(MIN_GI) && next_gi <= GI_W'(MAX_GI));
+
+  a_drain_this_ppdu :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drain_release |-> bank_frame_id[play_bank] == ppdu_frame_id);
+
+  a_one_period_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_phase && sample_kind != SEG_SYMBOL && sample_prev && sample_prev_kind != SEG_SYMBOL |->
+                   syncp_addr_cur == syncp_addr_prev);
+
+  a_commands_after_build :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_fire |-> preamble_ready);
 
   a_ramps_apart :
   assert property (@(posedge clk) disable iff (!rst_n) running |-> !(rising && falling));

@@ -28,11 +28,24 @@ module nks_shaper_tb_top
     input  logic               afe_tick,
     output logic signed [11:0] dac_data,
     output logic               tx_active,
-    output logic               done
+    output logic               done,
+    output logic               late_cut,
+
+    input  logic                  period_build,
+    input  logic [NUM_BINS/8-1:0] mask_staged,  // bit 0 of each group, the SYNCP carrier 8g
+    output logic                  period_built,
+    input  logic                  mask_swap,
+    output logic                  preamble_ready,
+    output logic                  shaper_idle,
+    output logic                  period_wr_valid,
+    output logic                  period_wr_active,
+    output logic [           8:0] period_wr_addr,
+    output logic signed [    15:0] period_wr_sample
 );
 
-  shaper_cmd_t cmd;
-  fft_tok_t    in_tok;
+  shaper_cmd_t                     cmd;
+  fft_tok_t                        in_tok;
+  logic        [NUM_BINS/8-1:0][7:0] mask_groups;
 
   always_comb begin
     cmd                 = '0;
@@ -44,6 +57,9 @@ module nks_shaper_tb_top
     in_tok.sym.frame_id = in_frame_id;
     in_tok.sym.gi       = in_gi;
     in_tok.sym.last     = in_sym_last;
+    for (int g = 0; g < NUM_BINS / 8; g++) begin
+      mask_groups[g] = {7'd0, mask_staged[g]};
+    end
   end
 
   nks_shaper u_shaper (
@@ -64,7 +80,18 @@ module nks_shaper_tb_top
       .afe_tick         (afe_tick),
       .dac_data         (dac_data),
       .tx_active        (tx_active),
-      .done             (done)
+      .done             (done),
+      .late_cut         (late_cut),
+      .period_build     (period_build),
+      .mask_staged      (mask_groups),
+      .period_built     (period_built),
+      .mask_swap        (mask_swap),
+      .preamble_ready   (preamble_ready),
+      .shaper_idle      (shaper_idle),
+      .period_wr_valid  (period_wr_valid),
+      .period_wr_active (period_wr_active),
+      .period_wr_addr   (period_wr_addr),
+      .period_wr_sample (period_wr_sample)
   );
 
 endmodule

@@ -211,7 +211,18 @@ module nks_tx_chain_tb_top
       .afe_tick         (afe_tick),
       .dac_data         (dac_data),
       .tx_active        (tx_active),
-      .done             (done)
+      .done             (done),
+      .late_cut         (),
+      .period_build     (1'b0),
+      .mask_staged      ('0),
+      .period_built     (),
+      .mask_swap        (1'b0),
+      .preamble_ready   (),
+      .shaper_idle      (),
+      .period_wr_valid  (),
+      .period_wr_active (),
+      .period_wr_addr   (),
+      .period_wr_sample ()
   );
 
 endmodule

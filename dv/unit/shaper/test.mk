@@ -15,6 +15,21 @@ shaper_reset_CPP   := dv/unit/shaper/shaper_tb.cpp
 shaper_reset_MODEL := yes
 shaper_reset_RUNS  := "+mode=reset +seed=1" "+mode=reset +seed=2 +verilator+rand+reset+2 +verilator+seed+2"
 
+UNIT_TESTS += shaper_mask
+shaper_mask_TOP   := nks_shaper_tb_top
+shaper_mask_F     := $(SHAPER_F)
+shaper_mask_CPP   := dv/unit/shaper/shaper_tb.cpp
+shaper_mask_MODEL := yes
+shaper_mask_RUNS  := "+mode=mask +seed=1" "+mode=mask +seed=2" \
+                     "+mode=mask +seed=3 +verilator+rand+reset+2 +verilator+seed+3"
+
+UNIT_TESTS += shaper_late
+shaper_late_TOP   := nks_shaper_tb_top
+shaper_late_F     := $(SHAPER_F)
+shaper_late_CPP   := dv/unit/shaper/shaper_tb.cpp
+shaper_late_MODEL := yes
+shaper_late_RUNS  := "+mode=late +seed=1" "+mode=late +seed=2 +verilator+rand+reset+2 +verilator+seed+2"
+
 # Mapper, FFT and shaper together against the whole transmit model, with real deadlines
 TX_CHAIN_F := rtl/common/common.f rtl/mapper/mapper.f rtl/fft/fft.f rtl/shaper/shaper.f dv/unit/shaper/chain.f
 
