@@ -420,6 +420,12 @@ module nks_shaper_period #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    write_en && !build_is_reset |-> write_addr[PERIOD_ADDR_W] != active_copy);
 
+  // The reset mask keeps every SYNCP carrier, and its build reproduces the
+  // generator's table exactly.
+  a_reset_build_is_syncp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_en && build_is_reset |-> write_data == SYNCP[write_addr[PERIOD_ADDR_W-1:0]]);
+
   a_mask_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    building && !build_is_reset && !request_pending && !period_build |-> $stable(

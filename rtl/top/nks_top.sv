@@ -242,6 +242,14 @@ module nks_top #(
   logic             [            FRAME_ID_W-1:0] deadline_frame_id;
   logic                                          shaper_tx_active;
   logic                                          shaper_done;
+  logic                                          shaper_late_cut;
+  logic                                          shaper_period_built;
+  logic                                          preamble_ready;
+  logic                                          shaper_idle;
+  logic                                          period_wr_valid;
+  logic                                          period_wr_active;
+  logic                  [                    8:0] period_wr_addr;
+  logic signed           [                   15:0] period_wr_sample;
 
   // Sync unit
   logic                                          sync_fft_req;
@@ -480,6 +488,8 @@ module nks_top #(
       .status_valid(tx_status_valid),
       .status_ready(tx_status_ready),
       .status      (tx_status),
+      .late_cut     (shaper_late_cut),
+      .late_frame_id(deadline_frame_id),
       .record_req  (tx_status_req),
       .record_rsp  (tx_status_rsp)
   );
@@ -645,8 +655,27 @@ module nks_top #(
       .afe_tick         (afe_tick),
       .dac_data         (dac_data),
       .tx_active        (shaper_tx_active),
-      .done             (shaper_done)
+      .done             (shaper_done),
+      .late_cut         (shaper_late_cut),
+      .period_build     (1'b0),
+      .mask_staged      ('0),
+      .period_built     (shaper_period_built),
+      .mask_swap        (1'b0),
+      .preamble_ready   (preamble_ready),
+      .shaper_idle      (shaper_idle),
+      .period_wr_valid  (period_wr_valid),
+      .period_wr_active (period_wr_active),
+      .period_wr_addr   (period_wr_addr),
+      .period_wr_sample (period_wr_sample)
   );
+
+  // The host's build requests and swap are tied off, so the reset mask's
+  // period plays until the host drives them. The CAE waits for the period
+  // through cmd_ready, and the synchronizer has no reference port yet.
+  logic unused_period;
+
+  assign unused_period = ^{shaper_period_built, preamble_ready, shaper_idle, period_wr_valid, period_wr_active,
+                           period_wr_addr, period_wr_sample};
 
   // ---------------------------------------------------------------------------
   // RECEIVE SYNCHRONIZER

@@ -11,6 +11,10 @@ module nks_top_tx_status #(
     output logic       status_ready,
     input  tx_status_t status,
 
+    // PPDU ended by the shaper at a late symbol
+    input logic                           late_cut,
+    input logic [nks_pkg::FRAME_ID_W-1:0] late_frame_id,
+
     output axis_req_t record_req,
     input  axis_rsp_t record_rsp
 );
@@ -36,6 +40,29 @@ module nks_top_tx_status #(
   end
 
   // ---------------------------------------------------------------------------
+  // LATE SYMBOL
+  // ---------------------------------------------------------------------------
+  // The cut is kept with its frame ID until the record of that frame is
+  // taken. A later cut replaces it.
+  logic                           late_held;
+  logic [nks_pkg::FRAME_ID_W-1:0] late_tag;
+  logic                           late_match;
+
+  assign late_match = late_held && late_tag == status.tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_held <= 1'b0;
+      late_tag  <= '0;
+    end else if (late_cut) begin
+      late_held <= 1'b1;
+      late_tag  <= late_frame_id;
+    end else if (status_ready && late_match) begin
+      late_held <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // RECORD WORDS
   // ---------------------------------------------------------------------------
   logic [nks_pkg::AXIS_DATA_W-1:0] first_data;
@@ -47,6 +74,7 @@ module nks_top_tx_status #(
     first_data[17:16] = status.result;
     first_data[18]    = status.resp_ok;
     first_data[19]    = status.collision;
+    first_data[20]    = late_match;
   end
 
   always_comb begin

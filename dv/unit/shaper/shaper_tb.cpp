@@ -441,7 +441,8 @@ class ShaperBench {
         bench_.check(active && jobs_[next_job - 1].late >= 0 && !cut_seen_, "unexpected late_cut");
         cut_seen_ = true;
         ++cuts_;
-        for (Claim &claim : claims_) claim.stalled = false;
+        for (Claim &claim : claims_)
+          if (symbol_order_[claim.symbol]->job == int(next_job) - 1) claim.stalled = false;
       }
       if (tick) {
         if (dut_.tx_active) {
