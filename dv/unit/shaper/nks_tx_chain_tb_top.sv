@@ -39,6 +39,12 @@ module nks_tx_chain_tb_top
     output logic                  cmd_ready,
     input  logic [FRAME_ID_W-1:0] cmd_frame_id,
 
+    input  logic                  period_build,
+    input  logic [NUM_BINS/8-1:0] mask_staged,  // bit 0 of each group, the SYNCP carrier 8g
+    output logic                  period_built,
+    input  logic                  mask_swap,
+    output logic                  shaper_idle,
+
     input  logic                       afe_tick,
     output logic signed [        11:0] dac_data,
     output logic                       tx_active,
@@ -193,6 +199,14 @@ module nks_tx_chain_tb_top
   assign map_out_re      = map_re;
   assign map_out_im      = map_im;
 
+  logic [NUM_BINS/8-1:0][7:0] mask_groups;
+
+  always_comb begin
+    for (int g = 0; g < NUM_BINS / 8; g++) begin
+      mask_groups[g] = {7'd0, mask_staged[g]};
+    end
+  end
+
   nks_shaper u_shaper (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -213,12 +227,12 @@ module nks_tx_chain_tb_top
       .tx_active        (tx_active),
       .done             (done),
       .late_cut         (),
-      .period_build     (1'b0),
-      .mask_staged      ('0),
-      .period_built     (),
-      .mask_swap        (1'b0),
+      .period_build     (period_build),
+      .mask_staged      (mask_groups),
+      .period_built     (period_built),
+      .mask_swap        (mask_swap),
       .preamble_ready   (),
-      .shaper_idle      (),
+      .shaper_idle      (shaper_idle),
       .period_wr_valid  (),
       .period_wr_active (),
       .period_wr_addr   (),

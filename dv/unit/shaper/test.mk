@@ -40,3 +40,11 @@ shaper_tx_chain_CPP   := dv/unit/shaper/tx_chain_tb.cpp
 shaper_tx_chain_MODEL := yes
 shaper_tx_chain_RUNS  := "+mode=random +seed=1" "+mode=random +seed=2" "+mode=underrun +seed=1" \
                          "+mode=top +seed=1 +bitrate=55"
+
+# Notch depth of the preamble against the payload's, on DAC samples checked against the model
+UNIT_TESTS += shaper_notch_depth
+shaper_notch_depth_TOP   := nks_tx_chain_tb_top
+shaper_notch_depth_F     := $(TX_CHAIN_F)
+shaper_notch_depth_CPP   := dv/unit/shaper/tx_chain_tb.cpp
+shaper_notch_depth_MODEL := yes
+shaper_notch_depth_RUNS  := "+mode=notch +seed=1" "+mode=notch +seed=2"

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <array>
 #include <climits>
+#include <cmath>
 #include <deque>
 #include <string>
 #include <vector>
@@ -22,6 +23,10 @@ using nks::Robo;
 using nks::ToneMap;
 
 constexpr int kSlots = 17;
+
+// Notch depth bounds of the symbol chapter
+constexpr double kNotchBoundDb = -50.0;
+constexpr double kNotchMarginDb = 3.0;
 
 struct Case {
   nks::TxFrame frame;
@@ -84,6 +89,8 @@ class ChainBench {
     } else if (mode_ == "top") {
       cases_.push_back(top_case(0));
       cases_.push_back(top_case(1));
+    } else if (mode_ == "notch") {
+      for (int i = 0; i < 4; ++i) cases_.push_back(notch_case(i));
     } else if (mode_ == "underrun") {
       cases_.push_back(underrun_case(0));
       cases_.push_back(random_case(1));
@@ -96,8 +103,15 @@ class ChainBench {
     }
     simulate();
     bench_.check(frames_checked_ == cases_.size(), "not every PPDU was checked");
+    std::string depths;
+    if (mode_ == "notch") {
+      char text[160];
+      std::snprintf(text, sizeof text, " notch depth preamble %.1f dB payload %.1f dB", worst_preamble_db_,
+                    worst_payload_db_);
+      depths = text;
+    }
     bench_.pass("mode=" + mode_ + " frames=" + std::to_string(cases_.size()) +
-                " samples=" + std::to_string(samples_checked_));
+                " samples=" + std::to_string(samples_checked_) + " commits=" + std::to_string(commits_) + depths);
   }
 
  private:
@@ -128,7 +142,10 @@ class ChainBench {
     return mask;
   }
 
+  // Every frame is preceded by a commit of its mask, so its preamble is built
+  // from that mask.
   Case finish(nks::TxFrame frame, uint64_t gap) {
+    frame.preamble_mask = frame.mask;
     Case c;
     c.frame = std::move(frame);
     c.result = nks::transmit(c.frame);
@@ -162,6 +179,29 @@ class ChainBench {
       frame.pbs = random_pbs(frame.pb_size, int(bench_.uniform(1, 2)));
     }
     return finish(frame, bench_.uniform(0, 5000));
+  }
+
+  // Wide notches across the SYNCP carriers, QPSK to 256-QAM, and guard
+  // intervals that leave a body window untapered
+  Case notch_case(int index) {
+    nks::TxFrame frame;
+    frame.fc.type = FrameType::data;
+    frame.fc.frame_id = 60 + index;
+    frame.fc.tone_map = index;
+    frame.mask.band = index % 2 ? Band::mhz50 : Band::mhz30;
+    const int notches = int(bench_.uniform(2, 5));
+    for (int n = 0; n < notches; ++n) {
+      const int first = int(bench_.uniform(80, 1150));
+      const int width = int(bench_.uniform(17, 120));
+      for (int k = first; k < std::min(first + width, nks::kCarriers); ++k) frame.mask.notched[k] = 1;
+    }
+    frame.robo_gi = 756;
+    frame.map.gi = int(bench_.uniform(744, 1500));
+    frame.map.rate = CodeRate::half;
+    for (int k = 0; k < nks::kCarriers; ++k) frame.map.code[k] = uint8_t(bench_.uniform(2, 5));
+    frame.pb_size = PbSize::large;
+    frame.pbs = random_pbs(PbSize::large, 2);
+    return finish(frame, bench_.uniform(0, 2000));
   }
 
   // All 1,974 carriers at 4096-QAM, rate 8/9, GI 556, 520-octet PBs
@@ -212,6 +252,8 @@ class ChainBench {
     dut_.nm_rsp_valid = 0;
     dut_.cmd_valid = 0;
     dut_.afe_tick = 0;
+    dut_.period_build = 0;
+    dut_.mask_swap = 0;
   }
 
   void offer(const Case &c) {
@@ -242,6 +284,100 @@ class ChainBench {
     ppdu_over_ = false;
   }
 
+  // ---------------------------------------------------------------------------
+  // NOTCH DEPTH
+  // ---------------------------------------------------------------------------
+  // Power of the strongest notched carrier against the mean power of the used
+  // carriers, in dB, from a DFT over an untapered stretch of the DAC samples.
+  // The preamble is read over six SYNCP periods (samples 512 to 3,583), whose
+  // average is one 512-sample period with the SYNCP carriers at bins m. A
+  // symbol is read through its receiver's window, 4,096 samples from G - 248
+  // after its extended start, which needs G of 744 or more.
+  static double depth_db(const std::vector<double> &power, const std::vector<int> &used,
+                         const std::vector<int> &notched) {
+    double mean = 0.0, worst = 0.0;
+    for (int k : used) mean += power[k];
+    mean /= double(used.size());
+    for (int k : notched) worst = std::max(worst, power[k]);
+    return 10.0 * std::log10(std::max(worst, 1e-30) / mean);
+  }
+
+  static std::vector<double> dft_power(const std::vector<double> &x, int first_bin, int last_bin) {
+    const int size = int(x.size());
+    std::vector<double> power(last_bin + 1, 0.0);
+    for (int k = first_bin; k <= last_bin; ++k) {
+      double re = 0.0, im = 0.0;
+      for (int n = 0; n < size; ++n) {
+        const double angle = -2.0 * M_PI * double((int64_t(k) * n) % size) / size;
+        re += x[n] * std::cos(angle);
+        im += x[n] * std::sin(angle);
+      }
+      power[k] = re * re + im * im;
+    }
+    return power;
+  }
+
+  void check_notch_depth(const Case &c) {
+    const CarrierMask &mask = c.frame.mask;
+    const std::vector<int32_t> &dac = c.result.dac;
+
+    std::vector<double> period(nks::kShortSymbol, 0.0);
+    for (int n = 512; n < 3584; ++n) period[n % nks::kShortSymbol] += dac[n] / 6.0;
+    const std::vector<double> syncp = dft_power(period, nks::kFirstSyncpM, nks::kLastSyncpM);
+    std::vector<int> kept, notched;
+    for (int m = nks::kFirstSyncpM; m <= nks::kLastSyncpM; ++m) (nks::syncp_carrier_kept(mask, m) ? kept : notched).push_back(m);
+    bench_.check(!notched.empty() && !kept.empty(), "notch case without notched and kept SYNCP carriers");
+    const double preamble_db = depth_db(syncp, kept, notched);
+
+    const int last = mask.band == Band::mhz50 ? nks::kLastCarrier50 : nks::kLastCarrier30;
+    std::vector<int> used, notched_band;
+    for (int k = nks::kFirstCarrier; k <= last; ++k) (nks::carrier_used(mask, k) ? used : notched_band).push_back(k);
+    double payload_db = -1e9;
+    long start = nks::kPreambleLength;
+    for (const nks::ShapedSymbol &symbol : c.result.symbols) {
+      if (symbol.gi >= 744) {
+        const long window = start + symbol.gi - nks::kRampTail;
+        const std::vector<double> body(dac.begin() + window, dac.begin() + window + 4096);
+        payload_db = std::max(payload_db, depth_db(dft_power(body, 0, last), used, notched_band));
+      }
+      start += 4096 + symbol.gi;
+    }
+    bench_.check(payload_db > -1e9, "notch case without an untapered symbol");
+    worst_preamble_db_ = std::max(worst_preamble_db_, preamble_db);
+    worst_payload_db_ = std::max(worst_payload_db_, payload_db);
+    bench_.check(preamble_db <= kNotchBoundDb, "preamble notch only " + std::to_string(preamble_db) + " dB deep");
+    bench_.check(preamble_db <= payload_db + kNotchMarginDb,
+                 "preamble notch " + std::to_string(preamble_db) + " dB against the payload's " +
+                     std::to_string(payload_db) + " dB");
+  }
+
+  // ---------------------------------------------------------------------------
+  // COMMITS
+  // ---------------------------------------------------------------------------
+  void idle_cycle(uint64_t phase) {
+    dut_.afe_tick = bench_.cycle() % 4 == phase;
+    dut_.eval();
+    bench_.tick();
+  }
+
+  // The host's side of a mask commit: the build request, then the swap once
+  // the period is built and the shaper is idle.
+  void commit_mask(const CarrierMask &mask, uint64_t phase) {
+    for (int w = 0; w < nks::kCarriers / 8 / 32; ++w) {
+      uint32_t word = 0;
+      for (int b = 0; b < 32; ++b) word |= uint32_t(mask.notched[8 * (32 * w + b)] & 1) << b;
+      dut_.mask_staged[w] = word;
+    }
+    dut_.period_build = 1;
+    idle_cycle(phase);
+    dut_.period_build = 0;
+    while (!(dut_.period_built && dut_.shaper_idle)) idle_cycle(phase);
+    dut_.mask_swap = 1;
+    idle_cycle(phase);
+    dut_.mask_swap = 0;
+    ++commits_;
+  }
+
   void simulate() {
     const uint64_t phase = bench_.uniform(0, 3);
     bool tm_pending = false, nm_pending = false;
@@ -251,6 +387,7 @@ class ChainBench {
 
     for (size_t index = 0; index < cases_.size(); ++index) {
       const Case &c = cases_[index];
+      commit_mask(c.frame.mask, phase);
       const uint64_t start = bench_.cycle() + c.gap;
       bool offered = false;
       bool frame_taken = false, cmd_taken = false;
@@ -353,6 +490,7 @@ class ChainBench {
             ++samples_checked_;
           } else if (was_active) {
             bench_.check(next_sample_ == expected_->size(), "PPDU ended early");
+            if (mode_ == "notch") check_notch_depth(c);
             ppdu_over_ = true;
             ++frames_checked_;
           }
@@ -392,6 +530,9 @@ class ChainBench {
   size_t map_symbol_ = 0;
   size_t map_bin_ = 0;
   double bit_rate_ = 0.9;
+  int commits_ = 0;
+  double worst_preamble_db_ = -1e9;
+  double worst_payload_db_ = -1e9;
 };
 
 }  // namespace
