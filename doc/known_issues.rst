@@ -9,9 +9,9 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Transmit bit path, integration: rejected and aborted frames rely on the channel-access engine sending a frame token with ``discard`` set so that their PBs are consumed. No test above the unit covers this yet.
 - Top-level loopback: the loopback tests of the verification plan for every mode combination, the top-mode throughput, RX backpressure, tone-map commits, underrun and channel access are not written, and no cover point is collected yet.
 - Top-level loopback, impairments: ``make test-top_channel_impairments`` (three taps, coloured noise at 20 dB, two tones and +40 ppm, one run of a 20-PB frame and one of two frames of up to 6 PBs) and ``make test-top_channel_impulses`` (bursts four times the payload RMS, twice a line cycle, two frames of up to 8 PBs) pass with every status beat carrying the FC's frame ID. Each setting runs one or two seeds, and in the one impulse run no PB failed, so the record rules for failed PBs under impulses are not exercised at the top level.
-- Shaper, preamble and PRS: both are played from ROM on every eighth carrier of the 1.8 to 30 MHz band and ignore the notch mask, so notched bands still carry preamble and PRS energy.
+- Shaper, preamble under the notch mask at the top level: ``nks_top`` ties the shaper's ``period_build`` and ``mask_swap`` low and leaves its ``period_wr`` port and ``shaper_idle`` without a consumer, because the host's and the synchronizer's ends are not in this block yet. Until they are, the preamble and PRS keep the reset mask's period after a mask commit, and the top-level tests expect that (``preamble_mask`` of the transmit model left at the reset mask).
 - Shaper, short guard intervals: at guard intervals from 556 to 743 samples the receiver's FFT window includes up to 94 samples of each ramp, an inter-carrier interference floor of about -41.6 dB at 556 (symbol chapter). Found by calculation, not measured in a loopback.
-- Shaper, late symbol: a symbol that is not complete in its bank when its extended start comes is only caught by an assertion, and the hardware has no recovery. The deadline margin is exercised by the transmit chain test (mapper, FFT and shaper), but only for the frames it draws.
+- Shaper, late symbol: the cut PPDU and the drop of its remaining symbols are tested at the unit only (``make test-shaper_late``). No top-level test stalls the FFT, and no test reads bit 20 of the TX status record. A cut SACK has no TX status record, so its cut stays held until a record with the same frame tag comes or a later cut replaces it.
 - Mapper and shaper, timing: ``make pnr TOP=nks_mapper`` and ``make pnr TOP=nks_shaper`` meet 400 MHz after layout for each unit alone, with 668.6 ps and 393.3 ps of setup slack at the slow corner and 9.5 ps and 9.2 ps of hold slack at the fast corner.
 - FFT, accuracy: the FFT's own rounding noise is about 48 dB below the loaded bins at the receive level of the FFT chapter (ADC at -12 dBFS). The fixed-point accuracy study feeds points straight into the demapper, so this noise is not yet part of the 0.5 dB comparison for 4096-QAM at rate 8/9. Found by calculation and the unit test's error figures.
 - FFT, timing: ``make pnr TOP=nks_fft`` meets 400 MHz after layout for the unit alone, with 327.2 ps of setup slack at the slow corner and 8.1 ps of hold slack at the fast corner.

@@ -251,9 +251,14 @@ and this plan does not vouch for their contents.
    * - ``nks_shaper``
      - DAC codes equal to ``shape_ppdu`` and ``shape_prs`` at every GI from
        556 to 4,712, with ``tx_active``, ``sym_deadline`` and bank credits
-       at their stated cycles.
-     - ``shaper_ppdu``, ``shaper_reset``, ``shaper_tx_chain`` (mapper, FFT
-       and shaper together at the top mode)
+       at their stated cycles. Periods built from random masks equal to
+       ``syncp_period``, with commits requested before a command, during a
+       preamble or PRS and with a symbol queued, and the build and reset
+       times of the chapter. PPDUs cut at a late symbol. Preamble notch
+       depth against the payload's.
+     - ``shaper_ppdu``, ``shaper_reset``, ``shaper_mask``, ``shaper_late``,
+       ``shaper_tx_chain`` (mapper, FFT and shaper together at the top
+       mode), ``shaper_notch_depth``
    * - ``nks_demapper``
      - LLR rows equal to the receive model for every code, SNR weight,
        erasure, ROBO copy and FC combining.

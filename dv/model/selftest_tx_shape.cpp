@@ -75,6 +75,55 @@ void check_tables(Checker &checker) {
   checker.check(spectrum, "SYNCP carries carriers 8m, m = 10 to 153, at the reference phases");
 }
 
+// The builder's period against the double-precision sum it stands for: the
+// unmasked period exactly, and for random masks within the table's rounding.
+// Notched carriers are absent and kept ones keep their level and phase.
+void check_masked_period(Checker &checker, Random &random) {
+  const std::vector<int32_t> unmasked = syncp_period(CarrierMask{});
+  bool exact = true;
+  for (int n = 0; n < 512; ++n) {
+    double sum = 0.0;
+    for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m)
+      sum += std::cos(2.0 * M_PI * m * n / 512 + reference_phase(8 * m) * M_PI / 4.0);
+    exact &= unmasked[n] == int32_t(std::lround(256.0 * std::sqrt(8.0) * sum));
+  }
+  checker.check(exact, "unmasked period equals the double-precision SYNCP");
+
+  for (int trial = 0; trial < 20; ++trial) {
+    CarrierMask mask;
+    const int notches = 1 + int(random.below(5));
+    for (int i = 0; i < notches; ++i) {
+      const int first = 74 + int(random.below(1150));
+      const int width = 1 + int(random.below(150));
+      for (int k = first; k < std::min(first + width, kCarriers); ++k) mask.notched[k] = 1;
+    }
+    if (trial == 0) mask = CarrierMask{};
+    const std::vector<int32_t> r = syncp_period(mask);
+    double worst = 0.0;
+    for (int n = 0; n < 512; ++n) {
+      double sum = 0.0;
+      for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m)
+        if (syncp_carrier_kept(mask, m)) sum += std::cos(2.0 * M_PI * m * n / 512 + reference_phase(8 * m) * M_PI / 4.0);
+      worst = std::max(worst, std::fabs(r[n] - 256.0 * std::sqrt(8.0) * sum));
+    }
+    checker.check(worst <= 0.5 + 144.0 / 8192.0, "masked period within rounding of its sum, trial " + std::to_string(trial));
+
+    bool spectrum = true;
+    for (int m = 0; m < 256; ++m) {
+      Complex sum = 0;
+      for (int n = 0; n < 512; ++n) sum += double(r[n]) * std::polar(1.0, -2.0 * M_PI * m * n / 512);
+      const double amplitude = std::abs(sum) / 256.0;
+      if (m >= kFirstSyncpM && m <= kLastSyncpM && syncp_carrier_kept(mask, m)) {
+        const double phase_error = std::abs(std::arg(sum * std::polar(1.0, -reference_phase(8 * m) * M_PI / 4.0)));
+        spectrum &= std::fabs(amplitude - 256.0 * std::sqrt(8.0)) < 1.0 && phase_error < 1e-3;
+      } else {
+        spectrum &= amplitude < 1.0;
+      }
+    }
+    checker.check(spectrum, "masked period holds the kept SYNCP carriers only, trial " + std::to_string(trial));
+  }
+}
+
 std::vector<int32_t> random_body(Random &random, int amplitude) {
   std::vector<int32_t> body(kFftSize);
   for (auto &u : body) u = int32_t(random.below(2 * amplitude + 1)) - amplitude;
@@ -340,6 +389,7 @@ int main(int argc, char **argv) {
   Random random(nks::selftest::seed_from_args(argc, argv));
   check_tables(checker);
   check_preamble(checker, random);
+  check_masked_period(checker, random);
   check_symbols(checker, random);
   check_levels_path(checker, random);
   check_loopback(checker, random);
