@@ -31,6 +31,7 @@ COS_DEPTH = SHORT_SYMBOL // 4
 COS_W = 22
 LANES = 8
 STEPS = (LAST_M - FIRST_M + 1) // LANES
+STEP_SLOTS = 32  # the phase table padded with zeros to the step counter's range
 
 
 def syncp():
@@ -79,7 +80,7 @@ def lane_phases():
         for lane in range(LANES):
             word |= ref_phase(8 * (FIRST_M + LANES * step + lane)) << (3 * lane)
         words.append(word)
-    return words
+    return words + [0] * (STEP_SLOTS - STEPS)
 
 
 def window():
@@ -117,6 +118,7 @@ def render():
         f"  localparam int NUM_SYNCP = {LAST_M - FIRST_M + 1};\n"
         f"  localparam int PERIOD_LANES = {LANES};\n"
         f"  localparam int PERIOD_STEPS = {STEPS};\n"
+        f"  localparam int PERIOD_STEP_SLOTS = {STEP_SLOTS};\n"
         f"  localparam int COS_DEPTH = {COS_DEPTH};\n"
         f"  localparam int COS_W = {COS_W};\n"
         f"  localparam int COS_FRACTION = {COS_FRACTION};\n"
@@ -132,8 +134,9 @@ def render():
         + sv_array(cos_quarter(), lambda v: f"{COS_W}'d{v}")
         + "\n  };\n"
         "\n"
-        "  // Reference phases of carriers 8m, m = FIRST_SYNCP_M + 8 * step + lane, 3 bits a lane\n"
-        f"  localparam logic [3*PERIOD_LANES-1:0] LANE_PHASE[PERIOD_STEPS] = '{{\n"
+        "  // Reference phases of carriers 8m, m = FIRST_SYNCP_M + 8 * step + lane, 3 bits a\n"
+        "  // lane, padded with zeros past the last step\n"
+        f"  localparam logic [3*PERIOD_LANES-1:0] LANE_PHASE[PERIOD_STEP_SLOTS] = '{{\n"
         + sv_array(lane_phases(), lambda v: f"24'h{v:06x}")
         + "\n  };\n"
         "\n"

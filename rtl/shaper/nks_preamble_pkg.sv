@@ -9,6 +9,7 @@ package nks_preamble_pkg;
   localparam int NUM_SYNCP = 144;
   localparam int PERIOD_LANES = 8;
   localparam int PERIOD_STEPS = 18;
+  localparam int PERIOD_STEP_SLOTS = 32;
   localparam int COS_DEPTH = 128;
   localparam int COS_W = 22;
   localparam int COS_FRACTION = 12;
@@ -102,11 +103,13 @@ package nks_preamble_pkg;
       22'd290701, 22'd254459, 22'd218179, 22'd181866, 22'd145526, 22'd109164, 22'd72785, 22'd36395
   };
 
-  // Reference phases of carriers 8m, m = FIRST_SYNCP_M + 8 * step + lane, 3 bits a lane
-  localparam logic [3*PERIOD_LANES-1:0] LANE_PHASE[PERIOD_STEPS] = '{
+  // Reference phases of carriers 8m, m = FIRST_SYNCP_M + 8 * step + lane, 3 bits a
+  // lane, padded with zeros past the last step
+  localparam logic [3*PERIOD_LANES-1:0] LANE_PHASE[PERIOD_STEP_SLOTS] = '{
       24'h248000, 24'hd6c6d2, 24'hf63447, 24'h67e8c8, 24'h434434, 24'hac667c, 24'h873158, 24'hcfc357,
       24'h820a6a, 24'ha68820, 24'h54cef2, 24'h743c67, 24'he5e0e8, 24'hc14c14, 24'h2e6e5c, 24'h053978,
-      24'h4dcb77, 24'h00024a
+      24'h4dcb77, 24'h00024a, 24'h000000, 24'h000000, 24'h000000, 24'h000000, 24'h000000, 24'h000000,
+      24'h000000, 24'h000000, 24'h000000, 24'h000000, 24'h000000, 24'h000000, 24'h000000, 24'h000000
   };
 
   // Rising ramp over entries 0 to 495, 32768 is 1.0, then padding

@@ -52,12 +52,13 @@ module nks_shaper_period #(
   // request that comes during it waits, and one that comes during a shadow
   // build restarts that build with the new mask.
   logic                 active_copy;
+  logic                 issue;  // the lanes read the table in this cycle
   logic                 build_copy;
   logic                 building;
   logic                 build_is_reset;
   logic                 reset_pending;
   logic                 request_pending;
-  logic [NUM_SYNCP-1:0] keep;  // kept SYNCP carriers of the build, bit m - 10
+  logic [NUM_SYNCP-1:0] keep;  // kept SYNCP carriers, turned by eight at every step
   logic                 start_build;
   logic                 restart_build;
   logic                 build_last;  // last sample of the build is written
@@ -95,16 +96,22 @@ module nks_shaper_period #(
           build_is_reset <= 1'b1;
           build_copy     <= active_copy;
           reset_pending  <= 1'b0;
+          keep           <= '1;
         end else begin
           build_is_reset  <= 1'b0;
           build_copy      <= !active_copy;
           request_pending <= 1'b0;
           keep            <= staged_keep;
         end
-      end else if (build_last) begin
-        building <= 1'b0;
-        if (build_is_reset) begin
-          preamble_ready <= 1'b1;
+      end else begin
+        if (issue) begin
+          keep <= {keep[PERIOD_LANES-1:0], keep[NUM_SYNCP-1:PERIOD_LANES]};
+        end
+        if (build_last) begin
+          building <= 1'b0;
+          if (build_is_reset) begin
+            preamble_ready <= 1'b1;
+          end
         end
       end
     end
@@ -119,7 +126,6 @@ module nks_shaper_period #(
   // for the pair of samples n and n + 256. Even lanes hold even m and odd lanes
   // odd m, and an odd m changes sign over 256 samples, so the pair is
   // (even sum + odd sum, even sum - odd sum).
-  logic                                  issue;
   logic [  STEP_W-1:0]                   step;
   logic [  PAIR_W-1:0]                   pair;
   logic [   LANES-1:0][     PHASE_W-1:0] lane_start;  // (10 + lane) * n mod 512
@@ -188,7 +194,7 @@ module nks_shaper_period #(
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_phase[lane] = lane_theta[lane] + {reference_word[3*lane+:3], 6'd0};
-      lane_kept[lane] = keep[LANES*step+lane];
+      lane_kept[lane] = keep[lane];
     end
   end
 
