@@ -51,7 +51,9 @@ specification alone.
   sub-bank switching, ROBO copier, FC diversity copier and FC re-encode.
 - Mapper with all eight constellations, reference phases, PN fill and the PN
   pad, and the symbol shaper with prefix, window, overlap, GI up to 4,712
-  samples, preamble and PRS.
+  samples, preamble and PRS. The shaper builds the preamble's period from the
+  notch mask and ends a PPDU at a late symbol. In `nks_top` the host does not
+  request the build yet, so the preamble keeps the reset mask's period.
 - Shared FFT/IFFT, checked against NumPy and bit for bit against the model.
 - Receive synchronizer, channel estimator, soft demapper, turbo decoder and
   receive back end.
@@ -105,6 +107,7 @@ is an estimate at the slow corner before layout.
 | Whole block at 2,500 ps | met | met by 74 ps; 419,370 cells, 86,290 registers, 131,454 um² (estimate before layout) | `make synth TOP=nks_top` |
 | Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_cae`: setup +55.9 / +443.0 ps, hold +17.1 / +10.3 ps, 0 violations); the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
 | Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds | `make equiv-routed TOP=unit` |
+| Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 21,617 cycles for a 32-PB top-mode frame on the 30 MHz band whose PBs all failed; no passing top-mode frame measured | `make test-top_review_top_mode` |
 | Line and branch coverage | 90% each | 80.8% lines, 83.8% branches, without the whole-block tests, and with the synchronizer's tests failing in that build (see `doc/verification.rst`) | `make coverage` |
 
