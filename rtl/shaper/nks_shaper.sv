@@ -33,19 +33,19 @@ module nks_shaper #(
     output logic signed [DAC_W-1:0] dac_data,
     output logic                    tx_active,
     output logic                    done,
-    output logic                    late_cut,  // strobe, the PPDU ended before a late symbol
+    output logic                    late_cut,   // strobe, the PPDU ended before a late symbol
 
     // SYNCP period under the notch mask
-    input  logic                                        period_build,
-    input  logic [nks_pkg::NUM_BINS/8-1:0][        7:0] mask_staged,
-    output logic                                        period_built,
-    input  logic                                        mask_swap,
-    output logic                                        preamble_ready,
-    output logic                                        shaper_idle,
-    output logic                                        period_wr_valid,
-    output logic                                        period_wr_active,
-    output logic        [                PERIOD_ADDR_W-1:0] period_wr_addr,
-    output logic signed [    nks_preamble_pkg::SYNCP_W-1:0] period_wr_sample
+    input  logic                                             period_build,
+    input  logic        [      nks_pkg::NUM_BINS/8-1:0][7:0] mask_staged,
+    output logic                                             period_built,
+    input  logic                                             mask_swap,
+    output logic                                             preamble_ready,
+    output logic                                             shaper_idle,
+    output logic                                             period_wr_valid,
+    output logic                                             period_wr_active,
+    output logic        [            PERIOD_ADDR_W-1:0]      period_wr_addr,
+    output logic signed [nks_preamble_pkg::SYNCP_W-1:0]      period_wr_sample
 );
 
   import nks_pkg::*;
@@ -520,7 +520,7 @@ module nks_shaper #(
     end
   end
 
-  assign pipe_busy = output_due || tx_active;
+  assign pipe_busy   = output_due || tx_active;
 
   // Idle for a mask swap: nothing playing, nothing claimed and no command waiting
   assign shaper_idle = alive && !running && !pipe_busy && !draining && claimed == '0 && !cmd_valid;

@@ -7,11 +7,11 @@ module nks_shaper_period #(
     input logic rst_n,
 
     // Build requests and the swap from the host
-    input  logic                                        period_build,
-    input  logic [nks_pkg::NUM_BINS/8-1:0][        7:0] mask_staged,
-    output logic                                        period_built,
-    input  logic                                        mask_swap,
-    output logic                                        preamble_ready,
+    input  logic                                period_build,
+    input  logic [nks_pkg::NUM_BINS/8-1:0][7:0] mask_staged,
+    output logic                                period_built,
+    input  logic                                mask_swap,
+    output logic                                preamble_ready,
 
     // Reads of the active copy by the segment engine
     input  logic                            read_en,
@@ -126,13 +126,13 @@ module nks_shaper_period #(
   // for the pair of samples n and n + 256. Even lanes hold even m and odd lanes
   // odd m, and an odd m changes sign over 256 samples, so the pair is
   // (even sum + odd sum, even sum - odd sum).
-  logic [  STEP_W-1:0]                   step;
-  logic [  PAIR_W-1:0]                   pair;
-  logic [   LANES-1:0][     PHASE_W-1:0] lane_start;  // (10 + lane) * n mod 512
-  logic [   LANES-1:0][     PHASE_W-1:0] lane_theta;  // m * n mod 512
-  logic [ PHASE_W-1:0]                   pair_step;  // 8n mod 512
-  logic [ PHASE_W-1:0]                   next_pair_step;
-  logic [   LANES-1:0][     PHASE_W-1:0] next_lane_start;
+  logic [ STEP_W-1:0]              step;
+  logic [ PAIR_W-1:0]              pair;
+  logic [  LANES-1:0][PHASE_W-1:0] lane_start;  // (10 + lane) * n mod 512
+  logic [  LANES-1:0][PHASE_W-1:0] lane_theta;  // m * n mod 512
+  logic [PHASE_W-1:0]              pair_step;  // 8n mod 512
+  logic [PHASE_W-1:0]              next_pair_step;
+  logic [  LANES-1:0][PHASE_W-1:0] next_lane_start;
 
   assign next_pair_step = pair_step + PHASE_W'(8);
 
@@ -181,20 +181,20 @@ module nks_shaper_period #(
   // ---------------------------------------------------------------------------
   // A phase is split into its quadrant and an offset into the quarter wave.
   // Odd quadrants read the table backwards, and their offset 0 is cos(pi / 2).
-  logic [LANES-1:0][   PHASE_W-1:0] lane_phase;
-  logic [LANES-1:0][COS_ADDR_W-1:0] lane_addr;
-  logic [LANES-1:0]                 lane_zero;
-  logic [LANES-1:0]                 lane_negate;
-  logic [LANES-1:0]                 lane_kept;
-  logic [LANES-1:0][     COS_W-1:0] lane_cos;
-  logic [3*LANES-1:0]               reference_word;
+  logic [  LANES-1:0][   PHASE_W-1:0] lane_phase;
+  logic [  LANES-1:0][COS_ADDR_W-1:0] lane_addr;
+  logic [  LANES-1:0]                 lane_zero;
+  logic [  LANES-1:0]                 lane_negate;
+  logic [  LANES-1:0]                 lane_kept;
+  logic [  LANES-1:0][     COS_W-1:0] lane_cos;
+  logic [3*LANES-1:0]                 reference_word;
 
   assign reference_word = LANE_PHASE[step];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_phase[lane] = lane_theta[lane] + {reference_word[3*lane+:3], 6'd0};
-      lane_kept[lane] = keep[lane];
+      lane_kept[lane]  = keep[lane];
     end
   end
 
@@ -227,29 +227,29 @@ module nks_shaper_period #(
   // ---------------------------------------------------------------------------
   // TERMS AND SUMS
   // ---------------------------------------------------------------------------
-  logic                                  lookup_valid;
-  logic                                  lookup_first;
-  logic                                  lookup_last;
-  logic        [  PAIR_W-1:0]            lookup_pair;
-  logic        [   LANES-1:0]            lookup_use;
-  logic        [   LANES-1:0]            lookup_negate;
-  logic                                  term_valid;
-  logic                                  term_first;
-  logic                                  term_last;
-  logic        [  PAIR_W-1:0]            term_pair;
-  logic        [   LANES-1:0][TERM_W-1:0] term;  // signed terms
-  logic                                  sum_valid;
-  logic                                  sum_first;
-  logic                                  sum_last;
-  logic        [  PAIR_W-1:0]            sum_pair;
-  logic signed [LANE_SUM_W-1:0]          even_sum;
-  logic signed [LANE_SUM_W-1:0]          odd_sum;
-  logic                                  total_valid;
-  logic        [  PAIR_W-1:0]            total_pair;
-  logic signed [     ACC_W-1:0]          even_acc;
-  logic signed [     ACC_W-1:0]          odd_acc;
-  logic signed [LANE_SUM_W-1:0]          next_even;
-  logic signed [LANE_SUM_W-1:0]          next_odd;
+  logic                                     lookup_valid;
+  logic                                     lookup_first;
+  logic                                     lookup_last;
+  logic        [    PAIR_W-1:0]             lookup_pair;
+  logic        [     LANES-1:0]             lookup_use;
+  logic        [     LANES-1:0]             lookup_negate;
+  logic                                     term_valid;
+  logic                                     term_first;
+  logic                                     term_last;
+  logic        [    PAIR_W-1:0]             term_pair;
+  logic        [     LANES-1:0][TERM_W-1:0] term;  // signed terms
+  logic                                     sum_valid;
+  logic                                     sum_first;
+  logic                                     sum_last;
+  logic        [    PAIR_W-1:0]             sum_pair;
+  logic signed [LANE_SUM_W-1:0]             even_sum;
+  logic signed [LANE_SUM_W-1:0]             odd_sum;
+  logic                                     total_valid;
+  logic        [    PAIR_W-1:0]             total_pair;
+  logic signed [     ACC_W-1:0]             even_acc;
+  logic signed [     ACC_W-1:0]             odd_acc;
+  logic signed [LANE_SUM_W-1:0]             next_even;
+  logic signed [LANE_SUM_W-1:0]             next_odd;
 
   always_comb begin
     next_even = '0;
@@ -316,18 +316,18 @@ module nks_shaper_period #(
   // ROUNDING AND WRITES
   // ---------------------------------------------------------------------------
   // The pair is written in two cycles, n first and n + 256 in the next.
-  logic signed [   TOTAL_W-1:0] total_low;
-  logic signed [   TOTAL_W-1:0] total_high;
-  logic signed [  RESULT_W-1:0] result_low;
-  logic signed [  RESULT_W-1:0] result_high;
-  logic signed [   LEVEL_W-1:0] level_low;
-  logic signed [   LEVEL_W-1:0] level_high;
-  logic                         high_due;
-  logic signed [   LEVEL_W-1:0] high_level;
-  logic        [    PAIR_W-1:0] high_pair;
-  logic                         write_en;
+  logic signed [    TOTAL_W-1:0] total_low;
+  logic signed [    TOTAL_W-1:0] total_high;
+  logic signed [   RESULT_W-1:0] result_low;
+  logic signed [   RESULT_W-1:0] result_high;
+  logic signed [    LEVEL_W-1:0] level_low;
+  logic signed [    LEVEL_W-1:0] level_high;
+  logic                          high_due;
+  logic signed [    LEVEL_W-1:0] high_level;
+  logic        [     PAIR_W-1:0] high_pair;
+  logic                          write_en;
   logic        [PERIOD_ADDR_W:0] write_addr;
-  logic signed [   LEVEL_W-1:0] write_data;
+  logic signed [    LEVEL_W-1:0] write_data;
 
   localparam logic signed [TOTAL_W-1:0] HALF = TOTAL_W'(1 << (COS_FRACTION - 1));
 

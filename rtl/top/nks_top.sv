@@ -248,8 +248,8 @@ module nks_top #(
   logic                                          shaper_idle;
   logic                                          period_wr_valid;
   logic                                          period_wr_active;
-  logic                  [                    8:0] period_wr_addr;
-  logic signed           [                   15:0] period_wr_sample;
+  logic             [                       8:0] period_wr_addr;
+  logic signed      [                      15:0] period_wr_sample;
 
   // Sync unit
   logic                                          sync_fft_req;
@@ -483,15 +483,15 @@ module nks_top #(
       .axis_req_t(axis_req_t),
       .axis_rsp_t(axis_rsp_t)
   ) u_tx_status (
-      .clk         (clk),
-      .rst_n       (rst_n_core),
-      .status_valid(tx_status_valid),
-      .status_ready(tx_status_ready),
-      .status      (tx_status),
+      .clk          (clk),
+      .rst_n        (rst_n_core),
+      .status_valid (tx_status_valid),
+      .status_ready (tx_status_ready),
+      .status       (tx_status),
       .late_cut     (shaper_late_cut),
       .late_frame_id(deadline_frame_id),
-      .record_req  (tx_status_req),
-      .record_rsp  (tx_status_rsp)
+      .record_req   (tx_status_req),
+      .record_rsp   (tx_status_rsp)
   );
 
   // ---------------------------------------------------------------------------

@@ -31,20 +31,20 @@ module nks_shaper_tb_top
     output logic               done,
     output logic               late_cut,
 
-    input  logic                  period_build,
-    input  logic [NUM_BINS/8-1:0] mask_staged,  // bit 0 of each group, the SYNCP carrier 8g
-    output logic                  period_built,
-    input  logic                  mask_swap,
-    output logic                  preamble_ready,
-    output logic                  shaper_idle,
-    output logic                  period_wr_valid,
-    output logic                  period_wr_active,
-    output logic [           8:0] period_wr_addr,
-    output logic signed [    15:0] period_wr_sample
+    input logic period_build,
+    input logic [NUM_BINS/8-1:0] mask_staged,  // bit 0 of each group, the SYNCP carrier 8g
+    output logic period_built,
+    input logic mask_swap,
+    output logic preamble_ready,
+    output logic shaper_idle,
+    output logic period_wr_valid,
+    output logic period_wr_active,
+    output logic [8:0] period_wr_addr,
+    output logic signed [15:0] period_wr_sample
 );
 
-  shaper_cmd_t                     cmd;
-  fft_tok_t                        in_tok;
+  shaper_cmd_t                       cmd;
+  fft_tok_t                          in_tok;
   logic        [NUM_BINS/8-1:0][7:0] mask_groups;
 
   always_comb begin

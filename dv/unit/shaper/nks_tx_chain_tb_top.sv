@@ -40,7 +40,7 @@ module nks_tx_chain_tb_top
     input  logic [FRAME_ID_W-1:0] cmd_frame_id,
 
     input  logic                  period_build,
-    input  logic [NUM_BINS/8-1:0] mask_staged,  // bit 0 of each group, the SYNCP carrier 8g
+    input  logic [NUM_BINS/8-1:0] mask_staged,   // bit 0 of each group, the SYNCP carrier 8g
     output logic                  period_built,
     input  logic                  mask_swap,
     output logic                  shaper_idle,
