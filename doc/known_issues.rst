@@ -12,7 +12,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Shaper, preamble under the notch mask at the top level: ``nks_top`` ties the shaper's ``period_build`` and ``mask_swap`` low and leaves its ``period_wr`` port and ``shaper_idle`` without a consumer, because the host's and the synchronizer's ends are not in this block yet. Until they are, the preamble and PRS keep the reset mask's period after a mask commit, and the top-level tests expect that (``preamble_mask`` of the transmit model left at the reset mask).
 - Shaper, short guard intervals: at guard intervals from 556 to 743 samples the receiver's FFT window includes up to 94 samples of each ramp, an inter-carrier interference floor of about -41.6 dB at 556 (symbol chapter). Found by calculation, not measured in a loopback.
 - Shaper, late symbol: the cut PPDU and the drop of its remaining symbols are tested at the unit only (``make test-shaper_late``). No top-level test stalls the FFT, and no test reads bit 20 of the TX status record. A cut SACK has no TX status record, so its cut stays held until a record with the same frame tag comes or a later cut replaces it.
-- Mapper and shaper, timing: ``make pnr TOP=nks_mapper`` and ``make pnr TOP=nks_shaper`` meet 400 MHz after layout for each unit alone, with 668.6 ps and 393.3 ps of setup slack at the slow corner and 9.5 ps and 9.2 ps of hold slack at the fast corner.
+- Mapper and shaper, timing: ``make pnr TOP=nks_mapper`` and ``make pnr TOP=nks_shaper`` meet 400 MHz after layout for each unit alone, with 668.6 ps and 436.5 ps of setup slack at the slow corner and 9.5 ps and 7.3 ps of hold slack at the fast corner.
 - FFT, accuracy: the FFT's own rounding noise is about 48 dB below the loaded bins at the receive level of the FFT chapter (ADC at -12 dBFS). The fixed-point accuracy study feeds points straight into the demapper, so this noise is not yet part of the 0.5 dB comparison for 4096-QAM at rate 8/9. Found by calculation and the unit test's error figures.
 - FFT, timing: ``make pnr TOP=nks_fft`` meets 400 MHz after layout for the unit alone, with 327.2 ps of setup slack at the slow corner and 8.1 ps of hold slack at the fast corner.
 - Turbo decoder, area: the LLR buffers, extrinsics, boundary metrics and decisions are on 67 register-file macros (decoder chapter, "Memories"), and the decoder's layout routes clean with them (``make pnr TOP=nks_turbo_dec``, see the physical design chapter). The last four entries of every 260-entry RAM (2,720 bits) are flip-flops.

@@ -229,12 +229,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_mapper``
    * - ``nks_shaper``
-     - 6,482 / 7,273 (4 macros)
-     - 14,549 um² (13,548 in macros), 193.1 um square
-     - 393.3
-     - 23.4
-     - 1,221.1
-     - 9.2
+     - 10,175 / 13,232 (12 macros)
+     - 17,580 um² (15,795 in macros), 210.8 um square
+     - 436.5
+     - 36.3
+     - 713.3
+     - 7.3
      - 0
      - ``make pnr TOP=nks_shaper``
    * - ``nks_rx_back``
