@@ -411,12 +411,13 @@ class ShaperBench {
         open_job_ = std::max(open_job_, int(next_job));
       }
 
+      // A symbol claimed in an earlier cycle keeps the shaper busy
+      const bool queued = !claims_.empty() || streaming_ >= 0;
       drive_source(n);
       try_swap(job_open(next_job, active, command_offered));
       dut_.afe_tick = tick;
       dut_.eval();
-      if (job_open(next_job, active, command_offered) && (active || command_offered || streaming_ >= 0))
-        bench_.check(!dut_.shaper_idle, "shaper_idle while a job is open");
+      if (active || command_offered || queued) bench_.check(!dut_.shaper_idle, "shaper_idle with a job playing or queued");
 
       bool command_taken = false;
       if (dut_.cmd_valid && dut_.cmd_ready) {
