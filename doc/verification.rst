@@ -439,8 +439,9 @@ only the unit testbench measures.
        passes with its body, and A's TX status carries the SACK's results.
      - Registered
    * - ``top_loopback_awgn``
-     - As above with white noise at the SNR given by ``+snr_db``.
-     - Registered
+     - As above with white noise at the SNR given by ``+snr_db``, and the
+       boundary check.
+     - Registered, known failing
    * - ``top_loopback_reset``
      - ``rst_n`` in mid-frame for the sender and for the receiver, an access
        in the first cycle after reset, and the next frame exact (DR-08).
@@ -461,13 +462,14 @@ only the unit testbench measures.
        (20 dB), two interferers and a clock offset of ``+ppm`` (40), several
        window slips in one 20-PB frame (DR-01). DAC equals the model, FC
        record equals the model's FC, every PB passes with its body, and its
-       status carries the FC's frame ID and its index.
-     - Registered
+       status carries the FC's frame ID and its index. With the boundary
+       check.
+     - Registered, known failing
    * - ``top_channel_impulses``
      - Impulse bursts in the first half of every mains period. PBs may fail,
        but each gets one status with the frame's ID and its index, and a PB
-       that passes has its body.
-     - Registered
+       that passes has its body. With the boundary check.
+     - Registered, known failing
    * - ``top_review_top_mode``
      - The top mode (4096-QAM, rate 8/9, 520-octet PBs, every carrier of the
        band) with and without impulses. Every PB exact or reported failed,
