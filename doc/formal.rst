@@ -208,9 +208,8 @@ Not covered
 
 - ROBO copies. A MINI-ROBO PB is 2,720 rows, past the depth the bounded tasks
   reach in reasonable time, so neither the copy restarts from the saved row nor
-  the start rows of ``nks_tx_bits_robo`` and ``nks_demapper_copies`` are
-  proved. The 520-octet tables are not proved on the row generators for the
-  same reason.
+  the start rows of ``nks_robo_search`` are proved. The 520-octet tables are
+  not proved on the row generators for the same reason.
 - The transmit FC interleaver is fixed wiring computed at elaboration in
   ``nks_tx_bits_fc`` and is not part of these proofs.
 - The row generators' sequence properties are bounded. That later blocks and

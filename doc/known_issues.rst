@@ -4,7 +4,7 @@ Known issues
 Each line names a failing test, a missed target or a feature not yet built, with its reason.
 
 
-- Transmit bit path and demapper, ROBO copier: the start-bit search of the coding chapter keeps the copies of every coded bit at least U/(3C) used carriers apart (``make test-selftest_tx_robo``), not at the ideal U/C. The search takes about 1,030 cycles at the start of a MINI-ROBO frame, before the first copy is sent and before the receiver demaps the first payload symbol. 400 MHz was checked only with the synthesis estimate of ``nks_tx_bits_robo`` and ``nks_demapper_copies`` alone at the slow corner (492 ps and 647 ps to spare, from ``make synth`` with ``TOP`` set to each module and its unit's file lists). The layouts of ``nks_tx_bits`` and ``nks_demapper`` meet both corners (``make pnr``), and ``make equiv-routed`` proves their routed netlists equal to this RTL. The transmit row proofs of ``make formal-interleave`` elaborate the idle search inside ``nks_tx_bits_out``, which makes the ``tx_rows`` tasks about 2.3 times slower (``rate_8_9`` took 90 s of process time against 39 s without the search).
+- Transmit bit path and demapper, ROBO copier: the start-bit search of the coding chapter keeps the copies of every coded bit at least U/(3C) used carriers apart (``make test-selftest_tx_robo``), not at the ideal U/C. The search takes about 1,030 cycles at the start of a MINI-ROBO frame, before the first copy is sent and before the receiver demaps the first payload symbol. Both units run the search in ``nks_robo_search``, and 400 MHz was checked for it only with the synthesis estimate of the module alone at the slow corner (701 ps to spare, 3,731 cells, from ``make synth TOP=nks_robo_search nks_robo_search_FILES=rtl/common/common.f``). The layouts of ``nks_tx_bits`` and ``nks_demapper`` and their ``make equiv-routed`` proofs were made before the search moved into that module, and have not been run again. The transmit row proofs of ``make formal-interleave`` elaborate the idle search inside ``nks_tx_bits_out``, which makes the ``tx_rows`` tasks about 2.3 times slower (``rate_8_9`` took 90 s of process time against 39 s without the search).
 - Transmit bit path, area: the coded store is eight 1R1W banks of 2,080 bits, each under the macro threshold, so it is built from about 16,600 flip-flops.
 - Transmit bit path, integration: rejected and aborted frames rely on the channel-access engine sending a frame token with ``discard`` set so that their PBs are consumed. No test above the unit covers this yet.
 - Top-level loopback: the loopback tests of the verification plan for every mode combination, the top-mode throughput, RX backpressure, tone-map commits, underrun and channel access are not written, and no cover point is collected yet.
@@ -64,7 +64,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Coverage, top level: the coverage figures of the verification plan leave out the seven tests on ``nks_top`` (``top_reset``, ``top_tx`` and the five loopback tests), because the Verilator builds of the whole block had not finished compiling after 13 minutes on the shared machine. ``make coverage`` includes them. Coverage is not part of CI yet.
 - Formal, FIFO proof: ``make formal`` stops at the ``[files]`` check of ``dv/formal/fifo/fifo.sby``, whose list lacks ``nks_ref_phase_pkg.sv`` that ``rtl/common/common.f`` names. Run without the check, all three tasks of that proof end in ERROR because the package cannot be read.
 - CI run time: ``make test`` is bounded by its longest runs. On the shared machine under load the third runs of ``top_tx`` and ``top_tx_dac`` passed the 900 s wall-clock limit of a run (``RUN_TIMEOUT`` in ``scripts/run_test.sh``) and failed, and the runs now go side by side. The whole of ``.ci/run`` took 26 minutes on the otherwise idle eight-core machine, most of it in ``make test``, against the ten-minute aim for lint, test and elaboration.
-- Formal, interleavers: ROBO copies are not proved. A MINI-ROBO PB is 2,720 rows, past what the bounded proofs reach, so the copy restarts from the saved generator state and the start rows of ``nks_tx_bits_robo`` and ``nks_demapper_copies`` rest on the units' simulation tests. The row generators are proved on the FC block and the 136-octet tables, not on the 520-octet tables.
+- Formal, interleavers: ROBO copies are not proved. A MINI-ROBO PB is 2,720 rows, past what the bounded proofs reach, so the copy restarts from the saved generator state and the start rows of ``nks_robo_search`` rest on the units' simulation tests. The row generators are proved on the FC block and the 136-octet tables, not on the 520-octet tables.
 - Formal, decoder read rotation: the rotation is written inline in ``nks_turbo_dec``, so the proof applies the same rule in its checker, and the decoder's own rotation is checked only in simulation (``make test-interleave_dec_bind``).
 
 - Timing: every unit meets the 2,500 ps clock after layout on its own, at both corners, with its ports timed against budgets of 0.3 of the period (``make pnr TOP=X``, figures in ``doc/physical.rst``). Hold slack at the fast corner is thin, 2.16 ps in ``nks_turbo_dec`` and 7.3 to 10.3 ps in the others. The whole block has only the synthesis estimate at the slow corner (``make synth TOP=nks_top``: 970,373 cells, 37 ps to spare), so the glue of the top and the paths between units have no layout timing.

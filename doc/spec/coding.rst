@@ -313,6 +313,11 @@ with one conditional subtraction a step, and ``h mod U`` takes six shifted
 subtractions. Each step takes about ``2C + 6`` cycles, so the search of a
 MINI-ROBO frame takes about 1,030 cycles.
 
+The transmit bit path and the demapper run the search in the same module,
+``nks_robo_search``. A start during a search begins again with the new
+inputs, and a start in a frame without ROBO stops it. The transmit bit path
+starts it only while it is idle.
+
 Streams to the mapper
 ---------------------
 

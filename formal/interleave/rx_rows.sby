@@ -35,6 +35,7 @@ async2sync
 ../../rtl/common/nks_ref_phase_pkg.sv
 ../../rtl/common/nks_fifo.sv
 ../../rtl/common/nks_skid.sv
+../../rtl/common/nks_robo_search.sv
 ../../rtl/common/nks_ram_1rw.sv
 ../../rtl/common/nks_ram_1r1w.sv
 ../../rtl/common/nks_rom.sv

@@ -53,6 +53,7 @@ module nks_demapper #(
   // ---------------------------------------------------------------------------
   frame_tok_t                                         info;
   logic                                               info_valid;
+  logic                                               copies_busy;
   logic                                               copies_ready;
   logic       [3:0][nks_demapper_pkg::OUT_ROWS_W-1:0] start_row;
 
@@ -66,15 +67,21 @@ module nks_demapper #(
     end
   end
 
-  nks_demapper_copies u_copies (
+  // A new frame's information restarts the search, because it replaces the
+  // frame that the rows were being searched for.
+  nks_robo_search #(
+      .ROW_W(nks_demapper_pkg::OUT_ROWS_W)
+  ) u_copies (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (frame_valid && !frame_tok.fc_fail && !frame_tok.refused),
       .robo         (frame_tok.robo),
       .used_carriers(frame_tok.used_carriers),
-      .ready        (copies_ready),
+      .busy         (copies_busy),
       .start_row    (start_row)
   );
+
+  assign copies_ready = !copies_busy;
 
   // ---------------------------------------------------------------------------
   // INPUT GATE

@@ -1,5 +1,7 @@
-// Start rows of the ROBO copies of a frame, searched when its frame information arrives.
-module nks_demapper_copies (
+// Start rows of the ROBO copies of a frame, searched over 64 rotation steps.
+module nks_robo_search #(
+    parameter int unsigned ROW_W = 12
+) (
     input logic clk,
     input logic rst_n,
 
@@ -7,11 +9,9 @@ module nks_demapper_copies (
     input nks_pkg::robo_mode_e                                robo,
     input logic                [nks_pkg::USED_CARRIERS_W-1:0] used_carriers,
 
-    output logic                                         ready,     // start rows valid
-    output logic [3:0][nks_demapper_pkg::OUT_ROWS_W-1:0] start_row  // entry k-1 for copy k
+    output logic                  busy,
+    output logic [3:0][ROW_W-1:0] start_row  // entry k-1 for copy k
 );
-
-  import nks_demapper_pkg::*;
 
   localparam int unsigned COPIES_MAX = 5;
   localparam int unsigned CARR_W = nks_pkg::USED_CARRIERS_W;
@@ -170,8 +170,8 @@ module nks_demapper_copies (
   // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
-  // A new frame's information restarts the search, because it replaces the
-  // frame that the rows were being searched for.
+  // A start during a search begins again for the new frame, and a start
+  // without ROBO stops the search.
   logic judge_wins;
 
   assign judge_wins = fits && (!have_best || closest > best);
@@ -179,7 +179,6 @@ module nks_demapper_copies (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state        <= IDLE;
-      ready        <= 1'b1;
       copies       <= '0;
       modulus      <= '0;
       half_block   <= '0;
@@ -210,10 +209,8 @@ module nks_demapper_copies (
 
       if (start && robo == nks_pkg::ROBO_OFF) begin
         state <= IDLE;
-        ready <= 1'b1;
       end else if (start) begin
         state       <= REDUCE;
-        ready       <= 1'b0;
         copies      <= 3'(nks_pkg::robo_copies(robo));
         modulus     <= used_carriers;
         half_block  <= (robo == nks_pkg::ROBO_MINI) ? HALF_W'(1088) : HALF_W'(4160);
@@ -276,6 +273,7 @@ module nks_demapper_copies (
           end
 
           default: begin
+            // Wait for the last stage to leave the pipeline.
             if (pipe_valid == '0) begin
               if (judge_wins) begin
                 best       <= closest;
@@ -286,9 +284,8 @@ module nks_demapper_copies (
               spacing_sum <= spacing_sum + SPACING_W'(modulus);
               if (candidate == STEP_W'(STEPS - 1)) begin
                 state <= IDLE;
-                ready <= 1'b1;
                 for (int k = 1; k < COPIES_MAX; k++) begin
-                  start_row[k-1] <= OUT_ROWS_W'(judge_wins ? sigma[k][CARR_W-1:1] : best_sigma[k][CARR_W-1:1]);
+                  start_row[k-1] <= ROW_W'(judge_wins ? sigma[k][CARR_W-1:1] : best_sigma[k][CARR_W-1:1]);
                 end
               end else begin
                 state <= STEP;
@@ -300,6 +297,8 @@ module nks_demapper_copies (
     end
   end
 
+  assign busy = state != IDLE;
+
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
@@ -307,24 +306,31 @@ module nks_demapper_copies (
     $error("the gap minimum is written for five copies");
   end
 
-  a_enough_carriers :
+  if (ROW_W < CARR_W - 1) begin : g_row_check
+    $error("a start row needs CARR_W - 1 bits");
+  end
+
+  a_carriers_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start && robo != nks_pkg::ROBO_OFF |-> used_carriers >= 11'(nks_pkg::MIN_USED_CARRIERS));
+      start && robo != nks_pkg::ROBO_OFF |->
+      used_carriers >= CARR_W'(nks_pkg::MIN_USED_CARRIERS) &&
+      used_carriers <= CARR_W'(nks_pkg::MAX_USED_CARRIERS));
 
   a_reduced :
   assert property (@(posedge clk) disable iff (!rst_n) state == STEP |-> remainder < HALF_W'(modulus));
 
+  // At least one step fits, so the result is never the cleared vector by default.
   a_some_step_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == JUDGE && pipe_valid == '0 && candidate == STEP_W'(STEPS - 1) |-> have_best || fits);
-
-  a_ready_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) ready |-> state == IDLE);
 
   // ---------------------------------------------------------------------------
   // COVER POINTS
   // ---------------------------------------------------------------------------
   c_restart :
-  cover property (@(posedge clk) disable iff (!rst_n) start && !ready);
+  cover property (@(posedge clk) disable iff (!rst_n) start && busy);
+
+  c_step_does_not_fit :
+  cover property (@(posedge clk) disable iff (!rst_n) state == JUDGE && pipe_valid == '0 && !fits);
 
 endmodule
