@@ -19,7 +19,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Turbo decoder, timing: ``make pnr TOP=nks_turbo_dec`` meets 400 MHz after layout for the unit alone, with 498.7 ps of setup slack at the slow corner, but only with a hold repair margin of 20 ps where the other units take 10 ps. Its fast-corner hold slack is 2.16 ps, on a write address of the extrinsic register files whose routed wire adds 20.5 ps, and the flow repairs no hold after detailed routing.
 - Turbo decoder, deadline: the deadline and the backlog cap are tested in the unit testbench only (``make test-turbo_dec_deadline``, ``make test-turbo_dec_backlog``), not at the top mode with the demapper's real timing. The decoder takes ``frame_end`` from the receive synchronizer at the top level.
 - Demapper and receive back end, timing: ``make pnr TOP=nks_demapper`` and ``make pnr TOP=nks_rx_back`` meet 400 MHz after layout for each unit alone, with 85.0 ps and 916.9 ps of setup slack at the slow corner and 9.6 ps and 10.0 ps of hold slack at the fast corner.
-- Demapper, frame information: a payload symbol waits at the input until a frame-info token with its frame ID arrives. If an upstream fault sends payload symbols of a frame whose FC never reached the back end, the receive path stalls until reset. There is no timeout.
+- Demapper, frame information: payload symbols of a frame whose information never came are dropped and counted at that frame's ``frame_end`` (``make test-demapper_orphan``), but only the latest ended frame is kept, ``orphan_count`` has no host register yet, and no top-level test loses an FC to show it.
 - Receive back end, integration: the map query and the ``fc_fail`` and ``refused`` frame-info fields are connected at the top level, but only the unit tests and the loopback runs exercise them. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked by an assertion.
 - Layout: all thirteen blocks close with ``make pnr`` at both corners, with every net routed and no router violation (figures in ``doc/physical.rst``). ``nks_turbo_dec`` closes hold only with a 20 ps repair margin, because routing took 10.07 ps from a path repaired with 10 ps, and the flow repairs no hold after detailed routing. Each figure is the result of one run. The whole block (``nks_top``) has no layout and no reduced-size build, so its glue logic and the paths between units have not been through layout. Hold repair adds many buffers (3,575 in ``nks_cae``, 16,993 in ``nks_turbo_dec``), and the virtual port clock has one latency for both corners, so port paths are checked against the later tree at one corner and the earlier at the other. The register-file macros route clean only with the M5 blockage over their pin edges that ``syn/regfile_pin_access.tcl`` adds.
 - Equivalence: ``make equiv-routed TOP=X`` proves the routed netlist of the last layout equal to the RTL, and it did for every laid-out block but ``nks_common_sample``. There, as with ``make equiv``, the check is inconclusive under the control rule because that top resets its flops from its own reset synchronizer. A layout older than its RTL is not proved (the first layout of ``nks_rx_sync`` gave no verdict in seven minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.

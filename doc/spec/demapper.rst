@@ -58,17 +58,44 @@ Frame information
 -----------------
 
 The receive back end broadcasts a frame-info token (``nks_pkg::frame_tok_t``)
-after it parses an FC. The demapper keeps the most recent one. A payload
-symbol is held at the input until a token with its frame ID has arrived,
-because the estimator can only equalize a payload symbol after the FC has been
-decoded, so the token always arrives first. A payload symbol of a frame whose
-FC failed (``fc_fail``) or that was not admitted (``refused``), and every
-symbol of kind ``SYM_SOUND``, ``SYM_PREAMBLE`` or ``SYM_PRS``, is taken and
-produces nothing. Frames with ``pb_count`` of 0 produce nothing either.
+for every FC it parses, also when the FC failed (``fc_fail``) or the frame was
+not admitted (``refused``). The demapper keeps the most recent one. A payload
+symbol is held at the input until a token with its frame ID has arrived. In
+normal operation the token always arrives first, because the synchronizer
+reads no payload window before it has the token, and the estimator can only
+equalize a payload symbol after the FC has been decoded. A payload symbol of a
+frame whose FC failed or that was not admitted, and every symbol of kind
+``SYM_SOUND``, ``SYM_PREAMBLE`` or ``SYM_PRS``, is taken and produces nothing.
+Frames with ``pb_count`` of 0 produce nothing either.
 
 The demapper uses these fields of the token: ``frame_id``, ``pb_size``,
 ``rate``, ``robo``, ``pb_count``, ``used_carriers`` and ``iter_limit``. In a
 ROBO frame the PB size and rate follow the mode, as in the coding chapter.
+
+Frames without information
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Payload symbols whose token never comes can only follow a fault upstream, for
+example an FC block lost between the demapper and the back end. Held at the
+input, they would stop the receive path until reset. The demapper therefore
+takes the synchronizer's end of frame (``frame_end`` with ``frame_end_id``,
+receive chapter) and keeps the ID of the latest frame that ended. A payload
+symbol is an orphan when its frame ID is that ID and differs from the frame
+ID of the held token. An orphan symbol is taken and produces no LLR, no row
+and no ``frame_done``, because no frame was opened for it. The first orphan
+symbol after each ``frame_end`` adds one to ``orphan_count``, which saturates
+at 65,535, so the count is one per dropped frame. A frame-info token whose
+frame ID is the kept one clears it, so that a frame ID reused 256 frames later
+is never taken for the ended frame.
+
+The synchronizer strobes ``frame_end`` of a frame with payload only after that
+frame's token, so a symbol that has its token is never dropped this way. The
+frame's last payload bin leaves the FFT about 6,700 cycles after
+``frame_end`` (receive chapter), and while the estimator and the decoder keep
+up, its last symbol reaches the demapper long before the next frame can end,
+at the earliest one preamble and one FC symbol later (over 36,000 cycles).
+Only the latest ended frame is therefore kept. An orphan symbol that arrives
+after another frame has ended is held until reset.
 
 LLR computation
 ---------------
@@ -258,7 +285,7 @@ When the frame's last beat has left the unit, the demapper pulses
 ``frame_done`` with the frame ID, which ends the frame's time in flight for the
 host's commits. A frame that produces no rows (its FC failed, it was refused,
 or it is a sound frame) pulses ``frame_done`` when its last payload symbol is
-taken. The next FC symbol is held at the input until ``frame_done`` of the
+taken. Orphan symbols never pulse ``frame_done``. The next FC symbol is held at the input until ``frame_done`` of the
 previous frame, so the rows of two frames never mix.
 
 Output to the decoder
@@ -299,6 +326,9 @@ Port                Dir    Type                   Use
 ``frame_valid``     in     logic                  frame-info token (broadcast)
 ``frame_tok``       in     ``frame_tok_t``        frame information
 ``fc_iter_limit``   in     5 bits                 iteration limit for FC blocks
+``frame_end``       in     logic                  pulse, the synchronizer ended a
+                                                  frame
+``frame_end_id``    in     8 bits                 its frame ID
 ``row_valid``       out    logic                  row beat offered
 ``row_ready``       in     logic                  row beat taken
 ``row_data``        out    4 x ``llr_acc_width``  LLRs in column order
@@ -306,6 +336,9 @@ Port                Dir    Type                   Use
 ``row_tok``         out    ``llr_row_tok_t``      row token
 ``frame_done``      out    logic                  pulse, frame fully demapped
 ``frame_done_id``   out    8 bits                 its frame ID
+``orphan_count``    out    16 bits                frames whose payload was
+                                                  dropped without information,
+                                                  saturating
 =================== ====== ====================== ==============================
 
 Throughput and latency
@@ -322,8 +355,9 @@ readout adds 64 cycles after the FC symbol.
 Reset
 -----
 
-``rst_n`` clears the frame information, the row generator, the repacking
-buffer and the FC combiner's control. ``row_valid`` and ``frame_done`` are low
+``rst_n`` clears the frame information, the ended frame ID,
+``orphan_count``, the row generator, the repacking buffer and the FC
+combiner's control. ``row_valid`` and ``frame_done`` are low
 while it is asserted. ``in_ready`` is low while it is asserted and in the first
 cycle after it, and from the second cycle the unit takes carrier beats and
 holds payload symbols until a frame-info token arrives. The FC

@@ -5,7 +5,8 @@ module nks_demapper #(
     parameter  type               sym_tok_t    = nks_pkg::sym_tok_t,
     parameter  type               frame_tok_t  = nks_pkg::frame_tok_t,
     parameter  type               row_tok_t    = nks_pkg::llr_row_tok_t,
-    localparam int unsigned       SUM_W        = CFG.llr_acc_width
+    localparam int unsigned       SUM_W        = CFG.llr_acc_width,
+    localparam int unsigned       ORPHAN_W     = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +22,9 @@ module nks_demapper #(
 
     input logic [nks_pkg::ITER_W-1:0] fc_iter_limit,
 
+    input logic                           frame_end,
+    input logic [nks_pkg::FRAME_ID_W-1:0] frame_end_id,
+
     output logic                      row_valid,
     input  logic                      row_ready,
     output logic     [3:0][SUM_W-1:0] row_data,
@@ -28,7 +32,9 @@ module nks_demapper #(
     output row_tok_t                  row_tok,
 
     output logic                           frame_done,
-    output logic [nks_pkg::FRAME_ID_W-1:0] frame_done_id
+    output logic [nks_pkg::FRAME_ID_W-1:0] frame_done_id,
+
+    output logic [ORPHAN_W-1:0] orphan_count
 );
 
   localparam int unsigned LLR_W = CFG.llr_width;
@@ -106,6 +112,7 @@ module nks_demapper #(
   logic                                rows_done;
   logic [     nks_pkg::FRAME_ID_W-1:0] rows_done_id;
   logic                                rows_release;
+  logic                                orphan;  // payload of an ended frame without information
 
   assign is_fc_symbol  = in_tok.kind == nks_pkg::SYM_FC;
   assign is_payload    = in_tok.kind == nks_pkg::SYM_PAYLOAD;
@@ -115,7 +122,8 @@ module nks_demapper #(
 
   // Payload symbols wait for their frame information and the copy start rows.
   // An FC symbol waits until the previous frame's rows and its end beats are
-  // out, so the frame information never changes under a running frame.
+  // out, so the frame information never changes under a running frame. A
+  // payload symbol whose frame has ended without information is dropped.
   always_comb begin
     route = 1'b0;
     drop  = 1'b0;
@@ -125,6 +133,8 @@ module nks_demapper #(
       if (info_match && copies_ready && !fc_busy) begin
         route = frame_decoded;
         drop  = !frame_decoded;
+      end else if (orphan) begin
+        drop = 1'b1;
       end
     end else begin
       drop = 1'b1;
@@ -171,6 +181,44 @@ module nks_demapper #(
         payload_busy <= 1'b1;
       end else if (rows_release) begin
         payload_busy <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ORPHAN SYMBOLS
+  // ---------------------------------------------------------------------------
+  // The synchronizer ends a frame with payload only after its information, so
+  // a payload symbol that reaches its frame's end without information has lost
+  // its FC upstream. The latest ended frame is kept, and a token of that frame
+  // clears it so that a reused ID is not taken for an ended frame.
+  logic                           ended_valid;
+  logic [nks_pkg::FRAME_ID_W-1:0] ended_id;
+  logic                           ended_counted;
+  logic                           orphan_fire;
+
+  assign orphan      = is_payload && !info_match && ended_valid && ended_id == in_tok.frame_id;
+  assign orphan_fire = drop_fire && orphan;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_valid   <= 1'b0;
+      ended_id      <= '0;
+      ended_counted <= 1'b0;
+      orphan_count  <= '0;
+    end else begin
+      if (orphan_fire && !ended_counted && orphan_count != '1) begin
+        orphan_count <= orphan_count + 1'b1;
+      end
+
+      if (frame_end) begin
+        ended_valid   <= 1'b1;
+        ended_id      <= frame_end_id;
+        ended_counted <= 1'b0;
+      end else if (frame_valid && frame_tok.frame_id == ended_id) begin
+        ended_valid <= 1'b0;
+      end else if (orphan_fire) begin
+        ended_counted <= 1'b1;
       end
     end
   end
@@ -351,7 +399,7 @@ module nks_demapper #(
   logic                           dropped_end;
 
   assign rows_release = done_pending && !seq_row_valid && !row_valid;
-  assign dropped_end  = drop_fire && in_last && in_tok.last && (is_payload || is_sound);
+  assign dropped_end  = drop_fire && !orphan && in_last && in_tok.last && (is_payload || is_sound);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -416,7 +464,16 @@ module nks_demapper #(
   a_info_not_under_frame :
   assert property (@(posedge clk) disable iff (!rst_n) frame_valid |-> !payload_busy);
 
+  a_orphan_count_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n) orphan_count == '1 |=> orphan_count == '1);
+
   a_fail_ends_block :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_tok.pb.fail |-> row_last);
+
+  // ---------------------------------------------------------------------------
+  // COVER POINTS
+  // ---------------------------------------------------------------------------
+  c_orphan_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) orphan_fire && in_last && in_tok.last);
 
 endmodule

@@ -314,6 +314,7 @@ module nks_top #(
   llr_row_tok_t                                  row_tok;
   logic                                          demap_frame_done;
   logic             [            FRAME_ID_W-1:0] demap_frame_done_id;
+  logic             [                      15:0] demap_orphan_count;
 
   // Decoder and back end
   logic                                          hd_valid;
@@ -745,13 +746,16 @@ module nks_top #(
       .frame_valid  (rx_frame_valid),
       .frame_tok    (rx_frame_tok),
       .fc_iter_limit(host_cfg.iter_limit),
+      .frame_end    (sync_frame_end),
+      .frame_end_id (sync_frame_end_id),
       .row_valid    (row_valid),
       .row_ready    (row_ready),
       .row_data     (row_data),
       .row_last     (row_last),
       .row_tok      (row_tok),
       .frame_done   (demap_frame_done),
-      .frame_done_id(demap_frame_done_id)
+      .frame_done_id(demap_frame_done_id),
+      .orphan_count (demap_orphan_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -827,10 +831,12 @@ module nks_top #(
   // the write pulse, the host flags reserved codes at commit, and the engine
   // follows the shaper's tx_active rather than its done strobe. The
   // saturation flag, the estimate's frame ID and the idle flags are for
-  // observation only.
+  // observation only. The host has no register for the demapper's count of
+  // dropped orphan frames yet.
   logic unused_observed;
 
   assign unused_observed = ^{
+      demap_orphan_count,
       sound_valid,
       sound_carrier,
       sound_error,

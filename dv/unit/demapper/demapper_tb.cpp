@@ -76,6 +76,8 @@ class DemapperTest {
 
     if (mode == "rate") {
       run_rate();
+    } else if (mode == "orphan") {
+      run_orphans(int(bench_.plusarg("frames", 8)));
     } else if (mode == "reset") {
       run_reset();
     } else if (mode == "codes") {
@@ -104,7 +106,7 @@ class DemapperTest {
       }
     }
     bench_.pass("rows=" + std::to_string(rows_checked_) + " frames=" + std::to_string(frames_done_) +
-                " restarts=" + std::to_string(restarts_));
+                " restarts=" + std::to_string(restarts_) + " orphans=" + std::to_string(orphans_));
   }
 
  private:
@@ -119,6 +121,7 @@ class DemapperTest {
   uint64_t rows_checked_ = 0;
   int frames_done_ = 0;
   int restarts_ = 0;  // ROBO tokens sent during another frame's search
+  int orphans_ = 0;  // frames whose payload came without frame information
 
   int next_id() { return (frame_counter_++ * 37 + 5) & 255; }
 
@@ -264,6 +267,15 @@ class DemapperTest {
     }
   }
 
+  // The synchronizer's end of a frame, for one cycle
+  void pulse_frame_end(int frame_id) {
+    auto &d = bench_.dut();
+    d.frame_end = 1;
+    d.frame_end_id = frame_id;
+    step(ready_probability_, valid_probability_);
+    d.frame_end = 0;
+  }
+
   void drive_frame_info(const Frame &frame, bool on) {
     auto &d = bench_.dut();
     d.frame_valid = on;
@@ -401,7 +413,75 @@ class DemapperTest {
     drive_frame_info(frame, true);
     step(ready_probability_, valid_probability_);
     drive_frame_info(frame, false);
+
+    // As at the top level, the synchronizer ends the frame after its
+    // information, while its payload is still on the way.
+    if (mode_ == "orphan") {
+      int wait = int(bench_.uniform(0, 3000));
+      for (int c = 0; c < wait; ++c) step(ready_probability_, valid_probability_);
+      pulse_frame_end(frame.frame_id);
+    }
     drain(50'000'000);
+  }
+
+  // Payload symbols of a frame whose information never comes, offered before
+  // or after the synchronizer ends that frame. They must be held until that
+  // end, then taken with no row and no frame_done, and counted once. The
+  // good frame after each must come out exact.
+  void run_orphans(int rounds) {
+    auto &d = bench_.dut();
+    for (int round = 0; round < rounds; ++round) {
+      Robo robo = bench_.chance(0.3) ? Robo(bench_.uniform(1, 3)) : Robo::off;
+      Frame orphan = make_frame(next_id(), int(bench_.uniform(128, 420)), robo, int(bench_.uniform(1, 3)), -1);
+      orphan.sound = false;
+
+      // Its FC symbol passed the demapper but was lost further on
+      if (bench_.chance(0.5)) {
+        expect_frame(orphan);
+        queue_symbol(orphan, orphan.fc, kSymFc, false, orphan.fc_erased);
+        int n = 0;
+        while (!expected_.empty() || !input_.empty()) {
+          step(ready_probability_, valid_probability_);
+          bench_.check(++n < 100000, "FC rows of the orphan frame did not arrive");
+        }
+      }
+
+      bool end_first = bench_.chance(0.5);
+      if (end_first) pulse_frame_end(orphan.frame_id);
+      size_t beats = 0;
+      for (size_t s = 0; s < orphan.payload.size(); ++s) {
+        queue_symbol(orphan, orphan.payload[s], kSymPayload, s + 1 == orphan.payload.size(), orphan.erased[s]);
+        beats += orphan.payload[s].size();
+      }
+      if (!end_first) {
+        // Held, also past the end of another frame
+        int wait = int(bench_.uniform(200, 3000));
+        for (int c = 0; c < wait; ++c) step(ready_probability_, valid_probability_);
+        pulse_frame_end((orphan.frame_id + 1) & 255);
+        for (int c = 0; c < 200; ++c) step(ready_probability_, valid_probability_);
+        bench_.check(input_.size() == beats, "a payload symbol without frame information was taken " +
+                                                 std::string("before its frame ended"));
+        bench_.check(int(d.orphan_count) == orphans_, "orphan count moved before the frame ended");
+        pulse_frame_end(orphan.frame_id);
+      }
+      int n = 0;
+      while (!input_.empty()) {
+        step(ready_probability_, valid_probability_);
+        bench_.check(++n < 1000000, "payload of an ended frame without information was not taken");
+      }
+      ++orphans_;
+      idle(20);
+      bench_.check(int(d.orphan_count) == orphans_, "orphan count " + std::to_string(d.orphan_count) +
+                                                        ", frames dropped " + std::to_string(orphans_));
+
+      // A good frame straight after
+      Frame good = make_frame(next_id(), int(bench_.uniform(128, 420)), Robo(bench_.uniform(0, 3)),
+                              int(bench_.uniform(1, 3)), -1);
+      good.fc_fail = false;
+      good.refused = false;
+      run_frame(good);
+    }
+    bench_.check(int(bench_.dut().orphan_count) == orphans_, "final orphan count");
   }
 
   void run_reset() {

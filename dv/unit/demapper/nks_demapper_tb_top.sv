@@ -30,6 +30,9 @@ module nks_demapper_tb_top
 
     input logic [ITER_W-1:0] fc_iter_limit,
 
+    input logic                  frame_end,
+    input logic [FRAME_ID_W-1:0] frame_end_id,
+
     output logic                  row_valid,
     input  logic                  row_ready,
     output logic [          31:0] row_data,
@@ -48,7 +51,9 @@ module nks_demapper_tb_top
     output logic                  row_accumulate,
 
     output logic                  frame_done,
-    output logic [FRAME_ID_W-1:0] frame_done_id
+    output logic [FRAME_ID_W-1:0] frame_done_id,
+
+    output logic [15:0] orphan_count
 );
 
   eq_carrier_t  carrier;
@@ -92,13 +97,16 @@ module nks_demapper_tb_top
       .frame_valid  (frame_valid),
       .frame_tok    (frame),
       .fc_iter_limit(fc_iter_limit),
+      .frame_end    (frame_end),
+      .frame_end_id (frame_end_id),
       .row_valid    (row_valid),
       .row_ready    (row_ready),
       .row_data     (row_data),
       .row_last     (row_last),
       .row_tok      (tok),
       .frame_done   (frame_done),
-      .frame_done_id(frame_done_id)
+      .frame_done_id(frame_done_id),
+      .orphan_count (orphan_count)
   );
 
   assign row_frame_id   = tok.pb.frame_id;

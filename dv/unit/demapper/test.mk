@@ -35,3 +35,13 @@ demapper_rate_F     := $(DEMAPPER_F)
 demapper_rate_CPP   := dv/unit/demapper/demapper_tb.cpp
 demapper_rate_MODEL := yes
 demapper_rate_RUNS  := "+mode=rate +seed=1"
+
+# Payload of frames whose information never comes, dropped at the frame's end,
+# each followed by a good frame
+UNIT_TESTS += demapper_orphan
+demapper_orphan_TOP   := nks_demapper_tb_top
+demapper_orphan_F     := $(DEMAPPER_F)
+demapper_orphan_CPP   := dv/unit/demapper/demapper_tb.cpp
+demapper_orphan_MODEL := yes
+demapper_orphan_RUNS  := "+mode=orphan +seed=1 +frames=8" "+mode=orphan +seed=2 +frames=8 +stall=0" \
+                         "+mode=orphan +seed=3 +frames=8 +verilator+rand+reset+2 +verilator+seed+3"
