@@ -16,7 +16,7 @@ MACRO_MODELS := $(sort $(wildcard rtl/common/sim/*.sv))
 RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') $(VLT_WAIVERS)
 TB_HEADERS := $(wildcard dv/unit/common/*.h)
 
-.PHONY: all lint elab test model mutants help check-tools list-tests synth pnr coverage equiv formal
+.PHONY: all lint elab test model mutants help check-tools list-tests synth pnr coverage equiv formal ci
 all: lint test elab
 
 check-tools:
@@ -26,7 +26,7 @@ check-tools:
 	@echo "tools found: $(EDA_TOOLS) verilator slang"
 
 help:
-	@echo "make lint | test | elab | model | test-NAME | run-NAME.K | coverage | formal | mutants | synth | equiv | pnr | equiv-routed"
+	@echo "make ci | lint | test | elab | model | test-NAME | run-NAME.K | coverage | formal | mutants | synth | equiv | pnr | equiv-routed"
 	@echo "tests: $(UNIT_TESTS)"
 
 # -----------------------------------------------------------------------------
@@ -138,9 +138,12 @@ SIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-initial unique --x-assig
 
 # Tests with the same top, files, harness, model and flags share one build,
 # named after the first of them (NAME_BUILD). The others run its binary with
-# +test=NAME. A harness that uses NKS_TEST_NAME itself may pick its sequence by
-# the name it was compiled with, so each of its tests keeps a build of its own.
-NAMED_HARNESSES := $(shell grep -l NKS_TEST_NAME $(sort $(foreach t,$(UNIT_TESTS),$($(t)_CPP))) 2> /dev/null)
+# +test=NAME. A harness that uses NKS_TEST_NAME itself, and does not read
+# +test=NAME first, may pick its sequence by the name it was compiled with, so
+# each of its tests keeps a build of its own.
+TEST_HARNESSES := $(sort $(foreach t,$(UNIT_TESTS),$($(t)_CPP)))
+NAME_USERS := $(shell grep -l NKS_TEST_NAME $(TEST_HARNESSES) 2> /dev/null)
+NAMED_HARNESSES := $(if $(NAME_USERS),$(shell grep -L '"+test=' $(NAME_USERS)))
 empty :=
 space := $(empty) $(empty)
 build_key = $(subst $(space),|,$(strip $($(1)_TOP) $($(1)_F) $($(1)_CPP) $(filter yes,$($(1)_MODEL)) $($(1)_FLAGS) \
@@ -236,7 +239,29 @@ test:
 	  results=build/test/results-$$$$.log; \
 	  $(RUN_ALL) $$runs 2>&1 | tee $$results; \
 	  cp $$results build/test/results.log; \
-	  scripts/run_test.sh --summary $$results $$(wc -w <<< "$$runs"); status=$$?; rm -f $$results; exit $$status
+	  scripts/run_test.sh --summary $$results $$(wc -w <<< "$$runs"); status=$$?; rm -f $$results; \
+	  scripts/run_test.sh --longest 10 $$runs; exit $$status
+
+# -----------------------------------------------------------------------------
+# CI
+# -----------------------------------------------------------------------------
+# Lint, then the proofs beside the tests and the elaboration, then the mutants.
+# The proofs end with a few long bounded checks on one core each, so they run
+# at a lower priority and take the cores that the tests leave idle. The
+# mutants come last because their runs have wall-clock limits. Every stage
+# runs, and the target fails if any of them failed.
+ci:
+	@mkdir -p build
+	@status=0; \
+	  $(MAKE) --no-print-directory lint || status=1; \
+	  $(MAKE) --no-print-directory $(MODEL_LIB) || status=1; \
+	  nice -n 10 $(MAKE) --no-print-directory formal > build/ci-formal.log 2>&1 & formal=$$!; \
+	  $(MAKE) --no-print-directory test || status=1; \
+	  $(MAKE) --no-print-directory elab || status=1; \
+	  wait $$formal || status=1; \
+	  echo "formal:"; cat build/ci-formal.log; \
+	  $(MAKE) --no-print-directory mutants || status=1; \
+	  exit $$status
 
 # -----------------------------------------------------------------------------
 # COVERAGE
@@ -260,12 +285,14 @@ coverage:
 # -----------------------------------------------------------------------------
 # MUTANTS
 # -----------------------------------------------------------------------------
-# Deliberate test bugs from dv/mutants.tsv, each run on a copy of the tree
+# Deliberate test bugs from dv/mutants.tsv, each run on a copy of the tree.
+# MUTANT_IDS (comma separated) runs only those rows.
 MUTANT_JOBS ?= 2
+MUTANT_IDS ?=
 
 mutants: $(MODEL_LIB)
-	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
-	python3 scripts/mutants.py equiv
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+	python3 scripts/mutants.py equiv $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # Survivors marked equivalent in the table, each proved with formal/mutants/m<id>.eqy
 mutants-equiv:

@@ -526,9 +526,15 @@ Tests whose top, file lists, harness, model flag and simulator flags are all
 the same share one build, named after the first of them. The other tests run
 that binary with ``+test=NAME``, and the result lines it prints under the
 build's name are reported under theirs. A harness that uses ``NKS_TEST_NAME``
-itself may pick its sequence by the name it was compiled with, so each of its
-tests keeps a build of its own. A harness that takes its sequence from its
-plusargs alone is shared.
+itself, and does not read ``+test=NAME`` first, may pick its sequence by the
+name it was compiled with, so each of its tests keeps a build of its own. A
+harness that takes its sequence from its plusargs is shared. The loopback,
+channel and review harnesses read ``+test=NAME`` first, so the sixteen tests
+on the whole block take five builds (``top_reset``, ``top_tx`` and one for
+each of the three harnesses).
+
+Each run's wall time in whole seconds is written to ``build/times/NAME.K``,
+and ``make test`` ends by listing its ten longest runs.
 
 The summary counts the ``PASS`` and ``FAIL`` lines, and a run that printed no
 result line counts as a failure. A failed run of a test listed in
@@ -587,11 +593,19 @@ CI
 ~~
 
 ``.ci/run`` installs the packages it needs, checks that the tools are on the
-machine, and runs ``make lint test elab formal mutants`` with ``TEST_JOBS``
-and ``MUTANT_JOBS`` set to the number of cores and two compile jobs a build.
-The targets are ten minutes for lint, test and elaboration, and half an hour
-with the proofs and the mutants. Coverage joins CI once every unit runs at the
-top level.
+machine, and runs ``make ci`` with ``TEST_JOBS`` and ``MUTANT_JOBS`` set to
+the number of cores and two compile jobs a build. ``make ci`` runs ``make
+lint``, then ``make test`` and ``make elab`` while ``make formal`` runs beside
+them at a lower priority, then ``make mutants``. The proofs end with a few
+long bounded tasks on one core each, and in that way they use the cores that
+the last test runs leave idle without slowing any run towards its wall-clock
+limit. The mutants come last because their runs have wall-clock limits too.
+Every stage runs even when an earlier one failed, and the target fails if any
+of them failed. ``make ci`` takes the narrowing variables of its stages, for
+example ``TEST_ORDER``, ``FORMAL_UNITS``, ``FORMAL_CHECKS``, ``MUTANT_IDS``,
+``LINT_TOPS`` and ``ELAB_TOPS``. The targets are ten minutes for lint, test
+and elaboration, and half an hour with the proofs and the mutants. Coverage
+joins CI once every unit runs at the top level.
 
 We timed the targets on the shared eight-core machine while other work ran on
 it (load averages between 3 and 68), so the figures below are upper bounds.

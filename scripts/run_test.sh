@@ -3,10 +3,24 @@
 #   run_test.sh [--run K] NAME BINARY [RUN...]   exits 1 if a run failed that is not listed as known;
 #                                                with --run, only the Kth set runs
 #   run_test.sh --summary LOG [RUNS]             counts the result lines of LOG, of RUNS expected
+#   run_test.sh --longest N NAME.K...            lists the N longest of these runs, in seconds
 set -uo pipefail
 
 known_file=dv/known_failing.txt
 run_timeout=${RUN_TIMEOUT:-900}
+times_dir=build/times
+
+if [[ ${1:-} == --longest ]]; then
+  count=$2
+  shift 2
+  for run in "$@"; do
+    run=${run#run-}
+    if [[ -f $times_dir/$run ]]; then
+      echo "$(cat "$times_dir/$run") $run"
+    fi
+  done | sort -rn | head -n "$count" | awk 'NR == 1 { printf "longest runs (s):" } { printf " %s %s", $2, $1 } END { if (NR) print "" }'
+  exit 0
+fi
 
 if [[ ${1:-} == --summary ]]; then
   passed=$(grep -c '^PASS ' "$2")
@@ -52,7 +66,7 @@ fi
 # and its result lines, which carry the build's name, are given this test's.
 built=$(basename "$binary")
 logs=$(dirname "$binary")/../../$name
-mkdir -p "$logs"
+mkdir -p "$logs" "$times_dir"
 
 known_reason=""
 if [[ -f $known_file ]]; then
@@ -68,6 +82,7 @@ for run in "$@"; do
     continue
   fi
   log=$logs/run$index.log
+  rm -f "$times_dir/$name.$index"
   if [[ ! -x $binary ]]; then
     result="FAIL $name: build failed, see $(dirname "$binary")/../build.log"
   else
@@ -78,9 +93,11 @@ for run in "$@"; do
     if [[ -n ${COVERAGE_DIR:-} ]]; then
       extra="$extra +verilator+coverage+file+$COVERAGE_DIR/run$index.dat"
     fi
+    started=$SECONDS
     # shellcheck disable=SC2086
     timeout "$run_timeout" "$binary" $run $extra >"$log" 2>&1
     code=$?
+    echo $((SECONDS - started)) >"$times_dir/$name.$index"
     result=$(grep -E "^(PASS|FAIL) ($name|$built)[ :]" "$log" | tail -n 1)
     result=$(sed -E "s/^(PASS|FAIL) $built([ :])/\1 $name\2/" <<<"$result")
     if ((code == 124)); then

@@ -19,16 +19,14 @@ constexpr long kRecordWait = 400000;  // end of a PPDU to its last record
 constexpr int kCommitIrq = 3;
 constexpr int kUnderrunIrq = 8;
 
-// A harness built by hand, without a test name, takes it from +test=NAME.
+// +test=NAME runs another sequence of the same harness.
 std::string test_name(int argc, char **argv) {
-#ifdef NKS_TEST_NAME
-  (void)argc;
-  (void)argv;
-  return NKS_TEST_NAME;
-#else
   for (int k = 1; k < argc; ++k) {
     if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
   }
+#ifdef NKS_TEST_NAME
+  return NKS_TEST_NAME;
+#else
   return "top_review";
 #endif
 }

@@ -31,11 +31,14 @@ runs each step, and its version, is in `tools/README.rst`.
 CI runs the README's test command:
 
 ```
-make lint test elab formal mutants
+make ci
 ```
 
-`make test` prints one line per run and ends with a line giving the numbers of
-passed and failed runs. Tests listed in `dv/known_failing.txt` still run, and
+`make ci` runs `make lint`, then `make test` and `make elab` with
+`make formal` beside them at a lower priority, then `make mutants`, and fails
+if any of them failed. `make test` prints one line per run and ends with a
+line giving the numbers of passed and failed runs, followed by its ten
+longest runs in seconds. Tests listed in `dv/known_failing.txt` still run, and
 their failures are reported but do not fail the target. Other targets are
 `make test-NAME` for one test, `make coverage`, `make synth TOP=unit`,
 `make equiv TOP=unit`, `make pnr TOP=unit` and `make study`.
