@@ -210,8 +210,11 @@ coverage-run-%: build/coverage/$$($$(basename $$*)_BUILD)/obj/$$($$(basename $$*
 	  scripts/run_test.sh --run $(subst .,,$(suffix $*)) $(basename $*) $< $($(basename $*)_RUNS)
 
 # Tests of the whole block start first, those whose runs took longest in make
-# test ahead, then the longest unit tests.
-LONG_TESTS := top_tx_dac top_tx top_loopback_clean top_loopback_awgn top_loopback_reset top_random_init \
+# test ahead, then the longest unit tests. The first runs of the loopback,
+# channel and clock-offset tests simulate about 500,000 to 590,000 cycles of
+# two stations, several times the 150,000 of a top_tx_dac run.
+LONG_TESTS := top_loopback_clean top_loopback_awgn top_channel_impairments top_review_sco top_review_top_mode \
+  top_tx_dac top_tx top_loopback_reset top_random_init \
   cae_random shaper_tx_chain cae_backoff rx_sync_frames cae_line rx_chain
 ALL_TESTS := $(UNIT_TESTS) $(MODEL_SELFTESTS)
 BLOCK_TESTS := $(foreach t,$(ALL_TESTS),$(if $(filter rtl/top/top.f,$($(t)_F)),$(t)))
@@ -246,8 +249,9 @@ test:
 # CI
 # -----------------------------------------------------------------------------
 # Lint, then the proofs beside the tests and the elaboration, then the mutants.
-# The proofs end with a few long bounded checks on one core each, so they run
-# at a lower priority and take the cores that the tests leave idle. The
+# The proofs end with a few long bounded checks on one core each, so they start
+# with the tests at nice 5, which gives a proof about a quarter of a test run's
+# share of a core, and finish on the cores that the last runs leave idle. The
 # mutants come last because their runs have wall-clock limits. Every stage
 # runs, and the target fails if any of them failed.
 ci:
@@ -255,7 +259,7 @@ ci:
 	@status=0; \
 	  $(MAKE) --no-print-directory lint || status=1; \
 	  $(MAKE) --no-print-directory $(MODEL_LIB) || status=1; \
-	  nice -n 10 $(MAKE) --no-print-directory formal > build/ci-formal.log 2>&1 & formal=$$!; \
+	  nice -n 5 $(MAKE) --no-print-directory formal > build/ci-formal.log 2>&1 & formal=$$!; \
 	  $(MAKE) --no-print-directory test || status=1; \
 	  $(MAKE) --no-print-directory elab || status=1; \
 	  wait $$formal || status=1; \

@@ -596,10 +596,12 @@ CI
 machine, and runs ``make ci`` with ``TEST_JOBS`` and ``MUTANT_JOBS`` set to
 the number of cores and two compile jobs a build. ``make ci`` runs ``make
 lint``, then ``make test`` and ``make elab`` while ``make formal`` runs beside
-them at a lower priority, then ``make mutants``. The proofs end with a few
-long bounded tasks on one core each, and in that way they use the cores that
-the last test runs leave idle without slowing any run towards its wall-clock
-limit. The mutants come last because their runs have wall-clock limits too.
+them at nice 5, then ``make mutants``. The proofs end with a few long bounded
+tasks on one core each. At nice 5 a proof gets about a quarter of a test
+run's share of a core, so the long tasks are well under way when the tests
+end and finish on the cores that the last runs leave idle, while the test runs
+keep most of their speed towards their wall-clock limit. The mutants come last
+because their runs have wall-clock limits too.
 Every stage runs even when an earlier one failed, and the target fails if any
 of them failed. ``make ci`` takes the narrowing variables of its stages, for
 example ``TEST_ORDER``, ``FORMAL_UNITS``, ``FORMAL_CHECKS``, ``MUTANT_IDS``,
@@ -638,3 +640,28 @@ and 9 failed runs, all of listed tests; every proof passed; 35 mutants killed,
 the six survivors waived, proved equivalent or listed). Lint, test and
 elaboration alone were not timed apart, and they take most of it, against the
 ten-minute aim.
+
+Before ``make ci`` and the shared loopback builds we timed the slow parts one
+by one, not the whole of CI, with load averages of 8 to 24 on the machine:
+
+- A build of the loopback, channel or review harness took 18 to 26 s of wall
+  time and 12 to 15 s of process time with two compile jobs. Sharing removes
+  11 of the 16 builds of the whole block, about 2.5 minutes of process time in
+  ``make test``, and 11 Verilator builds of the whole block in ``make
+  coverage``.
+- Runs of the whole block took 157 s (``top_tx_dac.1``, 149,044 cycles),
+  470 s (``top_review_top_mode.1``), 639 s (``top_review_sco.1``, 492,916
+  cycles), 625 s (``top_channel_impairments.1``, 586,633 cycles) and 318 s at
+  a load of 8 and 715 s at a load of 20 (``top_loopback_clean.1``, 584,820
+  cycles). ``top_reset.1`` took 1 s. The 45 runs of the whole block are most
+  of ``make test``, and the runs of about 500,000 cycles now start first.
+- The four tasks of ``tx_rows`` took 275 to 705 s and those of ``rx_rows``
+  220 to 660 s of wall time, two at a time. The longest task of each job is the
+  rate 1/2 check, which bounds ``make formal``.
+
+We expect ``make ci`` to take about 20 minutes where ``.ci/run`` took 26: about
+half a minute from the shared builds and three to five minutes from the
+proofs running beside the tests (their wall time, about five to seven minutes,
+less their share of the cores). That is an estimate from the figures above,
+and ``make ci`` was run whole only in a narrowed form (one lint top, two unit
+tests, the FIFO proofs and two mutant rows), which passed.

@@ -36,7 +36,7 @@ make ci
 
 `make ci` runs `make lint`, then `make test` and `make elab` with
 `make formal` beside them at a lower priority, then `make mutants`, and fails
-if any of them failed. `make test` prints one line per run and ends with a
+if any of them failed (see `doc/verification.rst`). `make test` prints one line per run and ends with a
 line giving the numbers of passed and failed runs, followed by its ten
 longest runs in seconds. Tests listed in `dv/known_failing.txt` still run, and
 their failures are reported but do not fail the target. Other targets are
