@@ -63,7 +63,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Coverage builds of the receive synchronizer: under Verilator itself (``make coverage``) the ``rx_sync_*`` tests fail because the unit testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits. The simulator masks the port and Verilator does not, so the unit stores the upper bits as set blank bits and its correlator and AGC part from the model (``afe_gain`` 57 against 51 at sample 8,353 of ``rx_sync_frames`` seed 1). With the code masked in a copy of the testbench, that run passes under Verilator. The probe's phase table is now indexed with an exact width and the simulator gives no VLDIFF warning on the unit. Until the testbench masks the code, the points of ``rtl/rx_sync`` count as uncovered in the coverage figures.
 - Coverage, top level: the coverage figures of the verification plan leave out the seven tests on ``nks_top`` (``top_reset``, ``top_tx`` and the five loopback tests), because the Verilator builds of the whole block had not finished compiling after 13 minutes on the shared machine. ``make coverage`` includes them. Coverage is not part of CI yet.
 - Formal, FIFO proof: ``make formal`` stops at the ``[files]`` check of ``dv/formal/fifo/fifo.sby``, whose list lacks ``nks_ref_phase_pkg.sv`` that ``rtl/common/common.f`` names. Run without the check, all three tasks of that proof end in ERROR because the package cannot be read.
-- CI run time: ``.ci/run`` took 26 minutes on the idle eight-core machine before ``make ci`` shared the loopback builds and ran the proofs beside the tests, about 20 minutes is expected now but was not measured whole, and the 45 runs of the whole block (157 to 715 s each under load, ``doc/verification.rst``) keep lint, test and elaboration above the ten-minute aim.
+- CI run time: ``.ci/run`` took 26 minutes on the idle eight-core machine before ``make ci`` shared the loopback builds and ran the proofs beside the tests, about 21 to 23 minutes is expected now but was not measured whole, and the 45 runs of the whole block (157 to 715 s each under load, ``doc/verification.rst``) keep lint, test and elaboration above the ten-minute aim.
 - Formal, interleavers: ROBO copies are not proved. A MINI-ROBO PB is 2,720 rows, past what the bounded proofs reach, so the copy restarts from the saved generator state and the start rows of ``nks_robo_search`` rest on the units' simulation tests. The row generators are proved on the FC block and the 136-octet tables, not on the 520-octet tables.
 - Formal, decoder read rotation: the rotation is written inline in ``nks_turbo_dec``, so the proof applies the same rule in its checker, and the decoder's own rotation is checked only in simulation (``make test-interleave_dec_bind``).
 

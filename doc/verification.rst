@@ -256,9 +256,12 @@ and this plan does not vouch for their contents.
        and shaper together at the top mode)
    * - ``nks_demapper``
      - LLR rows equal to the receive model for every code, SNR weight,
-       erasure, ROBO copy and FC combining.
+       erasure, ROBO copy and FC combining. Payload symbols of a frame whose
+       information never comes are held until that frame's end, then
+       dropped with no row and no ``frame_done`` and counted once, and the
+       next frame is exact.
      - ``demapper_random``, ``demapper_codes``, ``demapper_robo``,
-       ``demapper_rate``, ``demapper_reset``
+       ``demapper_rate``, ``demapper_reset``, ``demapper_orphan``
    * - ``nks_turbo_dec``
      - Hard decisions, iterations and mean LLR equal to the receive model,
        with the backlog cap and deadline judged as the decoder chapter
@@ -659,9 +662,11 @@ by one, not the whole of CI, with load averages of 8 to 24 on the machine:
   220 to 660 s of wall time, two at a time. The longest task of each job is the
   rate 1/2 check, which bounds ``make formal``.
 
-We expect ``make ci`` to take about 20 minutes where ``.ci/run`` took 26: about
-half a minute from the shared builds and three to five minutes from the
-proofs running beside the tests (their wall time, about five to seven minutes,
-less their share of the cores). That is an estimate from the figures above,
+We expect ``make ci`` to take about 21 to 23 minutes where ``.ci/run`` took
+26: about half a minute from the shared builds and three to four minutes from
+the proofs running beside the tests. Alone, ``make formal`` takes about as
+long as ``formal/cae`` (5.3 minutes above) or its longest interleaver task (3
+to 4 minutes in the formal chapter's table), and beside the tests it costs
+only its share of the cores. That is an estimate from the figures above,
 and ``make ci`` was run whole only in a narrowed form (one lint top, two unit
 tests, the FIFO proofs and two mutant rows), which passed.
