@@ -105,7 +105,7 @@ interface chapter.
      - decoder
      - ``row_valid/ready``, ``row_data``, ``row_last``, ``row_tok``
    * - sync unit
-     - decoder, channel-access engine
+     - demapper, decoder, channel-access engine
      - ``frame_end``, ``frame_end_id``
    * - decoder
      - back end
