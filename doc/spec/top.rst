@@ -155,6 +155,7 @@ Some outputs have no consumer inside the block:
   ``line_start``, ``tm_region_valid`` and ``tm_region``, which are for the
   tone-map estimator, not part of the block;
 - the back end's ``fc_lost``, for which the host unit has no event;
+- the demapper's ``orphan_count``, for which the host unit has no register yet;
 - the host unit's ``lfsr_load``, because the engine reloads its LFSR when
   ``cfg.lfsr_seed`` changes;
 - the mapper's ``status_reserved``, because the host unit flags reserved codes
