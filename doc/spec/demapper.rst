@@ -83,8 +83,8 @@ receive chapter) and keeps the ID of the latest frame that ended. A payload
 symbol is an orphan when its frame ID is that ID and differs from the frame
 ID of the held token. An orphan symbol is taken and produces no LLR, no row
 and no ``frame_done``, because no frame was opened for it. The first orphan
-symbol after each ``frame_end`` adds one to ``orphan_count``, which saturates
-at 65,535, so the count is one per dropped frame. A frame-info token whose
+symbol after each ``frame_end`` adds one to ``orphan_count``, which counts
+dropped frames and saturates at 65,535. A frame-info token whose
 frame ID is the kept one clears it, so that a frame ID reused 256 frames later
 is never taken for the ended frame.
 
