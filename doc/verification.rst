@@ -661,7 +661,8 @@ by one, not the whole of CI, with load averages of 8 to 24 on the machine:
   470 s (``top_review_top_mode.1``), 639 s (``top_review_sco.1``, 492,916
   cycles), 625 s (``top_channel_impairments.1``, 586,633 cycles) and 318 s at
   a load of 8 and 715 s at a load of 20 (``top_loopback_clean.1``, 584,820
-  cycles). ``top_reset.1`` took 1 s. The 45 runs of the whole block are most
+  cycles), 605 s (``top_loopback_reset.1``, 568,420 cycles) and 324 s
+  (``top_channel_impulses.1``, 705,833 cycles). ``top_reset.1`` took 1 s. The 45 runs of the whole block are most
   of ``make test``, and the runs of about 500,000 cycles now start first.
 - The four tasks of ``tx_rows`` took 275 to 705 s and those of ``rx_rows``
   220 to 660 s of wall time, two at a time. The longest task of each job is the
