@@ -21,8 +21,7 @@ constexpr long kRecordWait = 400000;  // end of a PPDU to its last record
 constexpr int kCommitIrq = 3;
 constexpr int kUnderrunIrq = 8;
 
-// +test=NAME picks the sequence, so a test outside make test can run on the
-// build of another. Without it a harness runs the test it was built for.
+// +test=NAME runs another sequence of the same harness.
 std::string test_name(int argc, char **argv) {
   for (int k = 1; k < argc; ++k) {
     if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;

@@ -48,7 +48,8 @@ top_sustained_RUNS := "+seed=1 +band=1 +gi=556 +pbs=32"
 
 # The eighteen cases run on the build of top_mode_channels, which takes its
 # sequence from +test, and stay out of make test
-top_mode_channels_all_BUILD := top_mode_channels
+top_mode_channels_all_BUILD = $(top_mode_channels_BUILD)
 .PHONY: test-top_mode_channels_all
-test-top_mode_channels_all: build/test/top_mode_channels/obj/top_mode_channels
-	@scripts/run_test.sh top_mode_channels_all $< $(top_mode_channels_all_RUNS)
+test-top_mode_channels_all:
+	@$(MAKE) --no-print-directory $(call test_binary,top_mode_channels)
+	@scripts/run_test.sh top_mode_channels_all $(call test_binary,top_mode_channels) $(top_mode_channels_all_RUNS)
