@@ -17,7 +17,12 @@ The engine is split into a line timer (``nks_cae_line``), two region trackers
 (``nks_cae_region``, one for access regions and one for tone-map regions), a
 descriptor queue (``nks_cae_queue``), the sizing divider (``nks_cae_size``), a
 walk over the access table for the longest usable region
-(``nks_cae_longest``), and the sequencer in ``nks_cae`` itself.
+(``nks_cae_longest``), the medium state with the SACK owed
+(``nks_cae_medium``), the back-off counter (``nks_cae_backoff``), the frame
+token and FC fields (``nks_cae_frame``) and the sequencer (``nks_cae_seq``),
+which holds the access decisions, the transmit window and the TX status.
+``nks_cae`` decodes the head descriptor, picks the map for sizing and connects
+the parts.
 
 Line cycle and beacon period
 ----------------------------

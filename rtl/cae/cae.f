@@ -6,4 +6,5 @@ nks_cae_queue.sv
 nks_cae_backoff.sv
 nks_cae_medium.sv
 nks_cae_frame.sv
+nks_cae_seq.sv
 nks_cae.sv

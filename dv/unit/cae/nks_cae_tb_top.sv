@@ -284,6 +284,6 @@ module nks_cae_tb_top (
 
   assign bp_start = u_dut.bp_start;
   assign bp_len   = u_dut.bp_len;
-  assign engine_state = u_dut.state;
+  assign engine_state = u_dut.u_seq.state;
 
 endmodule
