@@ -111,7 +111,14 @@ hold:
   later than the end of the current access region, and, when it uses a region
   map, no later than the end of the current tone-map region;
 - no commit is taking effect in that cycle (sizing wins over a commit that
-  becomes due in the same cycle, see the interface document).
+  becomes due in the same cycle, see the interface document);
+- the shaper's preamble period is built (``preamble_ready``).
+
+``preamble_ready`` is low from reset until the shaper has built the preamble
+period of the reset mask. While it is low the engine sizes nothing, opens no
+contention round, prepares no SACK and issues no shaper command. It still
+discards aborted and invalid descriptors at the head of the queue, and a SACK
+owed in that time is dropped by the rule of the SACK section below.
 
 The descriptor has no burst field, so the engine never forms bursts of its
 own. It uses ``BIFS`` as the interframe space of frames that do not contend,
@@ -333,6 +340,7 @@ Port                    Dir    Type                 Use
 ``shaper_cmd_ready``    in     logic                taken
 ``shaper_cmd``          out    ``shaper_cmd_t``     kind and frame ID
 ``shaper_tx_active``    in     logic                the shaper sends
+``preamble_ready``      in     logic                the shaper's preamble period is built
 ``map_status_*``        in     logic, [7:0], logic  the mapper's frame status with underrun
 ``cs_busy``             in     logic                physical carrier sense
 ``prs_detect``          in     logic                a PRS was detected (pulse)
@@ -366,8 +374,12 @@ Reset
 SACK and the window. While it is low, and in the first cycle after it, no
 ready or valid output is high, and both AFE enables are low. From the second
 cycle the queue takes descriptors, the line timer waits for a crossing or for
-1.25 times ``LINE_CFG``, and ``afe_rx_en`` follows ``CTRL[1]``. A frame on air
-at the reset is cut off without a status.
+1.25 times ``LINE_CFG``, and ``afe_rx_en`` follows ``CTRL[1]``. Nothing is
+sent before ``preamble_ready`` rises. A frame on air at the reset is cut off
+without a status.
+
+``nks_top`` ties ``preamble_ready`` high, because the shaper plays its
+preamble from ROM and has nothing to build.
 
 Verification
 ------------
@@ -395,6 +407,8 @@ Test                What it runs
 ``cae_sack``        a SACK that fits and one that would cross into stay-out
 ``cae_reset``       reset while a frame is on air, then a clean frame
 ``cae_random``      random tables, frames and receive traffic on four seeds
+``cae_region_map``  region-map frames on the tone-map region they start in
+``cae_preamble``    a descriptor and an owed SACK while ``preamble_ready`` is low
 =================== ==========================================================
 
 Running ``make coverage-NAME`` for every ``cae_*`` test and

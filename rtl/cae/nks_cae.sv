@@ -54,6 +54,7 @@ module nks_cae #(
     input  logic        shaper_cmd_ready,
     output shaper_cmd_t shaper_cmd,
     input  logic        shaper_tx_active,
+    input  logic        preamble_ready,  // the shaper's preamble period is built
 
     // Mapper frame status
     input logic       map_status_valid,
@@ -646,6 +647,7 @@ module nks_cae #(
       .shaper_cmd_ready   (shaper_cmd_ready),
       .shaper_cmd         (shaper_cmd),
       .shaper_tx_active   (shaper_tx_active),
+      .preamble_ready     (preamble_ready),
       .map_status_valid   (map_status_valid),
       .map_status_frame_id(map_status_frame_id),
       .map_status_underrun(map_status_underrun),

@@ -98,6 +98,7 @@ module nks_cae_seq #(
     input  logic              shaper_cmd_ready,
     output shaper_cmd_t       shaper_cmd,
     input  logic              shaper_tx_active,
+    input  logic              preamble_ready,
     input  logic              map_status_valid,
     input  logic        [7:0] map_status_frame_id,
     input  logic              map_status_underrun,
@@ -246,7 +247,7 @@ module nks_cae_seq #(
 
   assign gap_done = gap_count == 5'(GAP_CYCLES) && !afe_rx_en && tail_gap == '0;
   assign resources_ready = shaper_cmd_ready && (prep_kind == TX_PRS || (bits_frame_ready && map_frame_ready));
-  assign issue = claim && !window && gap_done && fits_now && resources_ready;
+  assign issue = claim && !window && gap_done && fits_now && resources_ready && preamble_ready;
   assign afe_tx_en = window && shaper_tx_active;
 
 
@@ -331,7 +332,7 @@ module nks_cae_seq #(
 
       unique case (state)
         ST_IDLE: begin
-          if (sack_ready && !sack_late && sack_fits) begin
+          if (preamble_ready && sack_ready && !sack_late && sack_fits) begin
             prep_kind       <= TX_SACK;
             prep_window     <= sack_ppdu + AIR_W'(START_ALLOWANCE);
             prep_check      <= sack_ppdu + AIR_W'(START_ALLOWANCE);
@@ -344,6 +345,8 @@ module nks_cae_seq #(
             discard_bits_pending <= 1'b1;
             discard_map_pending  <= 1'b1;
             state                <= ST_DISCARD;
+          end else if (!preamble_ready) begin
+            state <= ST_IDLE;
           end else if (head_valid && !head_probed && pick_ok) begin
             state <= ST_PROBE;
           end else if (head_valid && head_probed && pick_ok && direct_ok) begin
@@ -522,7 +525,7 @@ module nks_cae_seq #(
   assign head_pop = (state == ST_PREP && issue && prep_kind == TX_HOST) ||
       (state == ST_DISCARD && (!discard_bits_pending || bits_frame_ready) &&
        (!discard_map_pending || map_frame_ready));
-  assign size_start = (state == ST_IDLE && !sack_collect && head_valid && !head_aborted &&
+  assign size_start = (state == ST_IDLE && preamble_ready && !sack_collect && head_valid && !head_aborted &&
                        !head_bad && pick_ok && (!head_probed || direct_ok)) ||
       (state == ST_BACKOFF && !defer && have_count && count_zero);
 
@@ -630,6 +633,7 @@ module nks_cae_seq #(
       assert (!(prs_start && prs_heard));
       assert (!(prs_start && !table_send));
       assert (!(prs_slot && table_send));
+      assert (!(issue && !preamble_ready));
 
       // Reachability of the cases above
       cover (afe_tx_en);
@@ -695,6 +699,9 @@ module nks_cae_seq #(
 
   a_listen_by_table :
   assert property (@(posedge clk) disable iff (!rst_n) prs_slot |-> !table_send);
+
+  a_no_start_before_preamble :
+  assert property (@(posedge clk) disable iff (!rst_n) !preamble_ready |-> !issue);
 
   a_frame_taken_together :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -443,6 +443,7 @@ module nks_top #(
       .shaper_cmd_ready   (shaper_cmd_ready),
       .shaper_cmd         (shaper_cmd),
       .shaper_tx_active   (shaper_tx_active),
+      .preamble_ready     (1'b1),  // the preamble plays from ROM
       .map_status_valid   (map_status_valid),
       .map_status_frame_id(map_status_frame_id),
       .map_status_underrun(map_status_underrun),

@@ -84,8 +84,9 @@ class Harness {
   Bench bench;
   Vnks_cae_tb_top& dut;
 
-  // Register settings
+  // Register settings and the shaper's preamble
   bool tx_enable = true;
+  bool preamble_ready = true;
   bool sack_enable = true;
   int robo_gi = 756;
   uint32_t rifs = 36000, cifs = 40000, eifs = 60000, bifs = 8000, resp_wait = 100000;
@@ -144,6 +145,7 @@ class Harness {
 
   void apply() {
     dut.tx_enable = tx_enable;
+    dut.preamble_ready = preamble_ready;
     dut.rx_enable = 1;
     dut.sack_enable = sack_enable;
     dut.station = kStation;
@@ -194,6 +196,7 @@ class Harness {
     dut.frame_end = 0;
     dut.rx_valid = 0;
     dut.rx_fc_fail = 0;
+    dut.rx_refused = 0;
     dut.sack_valid = 0;
     dut.status_ready = 1;
   }
@@ -1142,6 +1145,57 @@ void test_region_map(Harness& h) {
   h.detail = "maps=" + std::to_string(slots.size());
 }
 
+// Nothing starts before the shaper's preamble is built: neither the first
+// descriptor after reset nor a SACK owed in that time
+void test_preamble(Harness& h) {
+  h.simple_table();
+  h.preamble_ready = false;
+  h.reset();
+  h.mains_from(100, 40);
+  Desc first;
+  first.tag = 0x31;
+  first.count = 2;
+  h.to_send.push_back(first);
+  h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
+  const uint64_t base = h.bp_starts[0];
+  const uint64_t start = base + 20 * kAuCycles;
+  h.receive(start, 9, kData, 2, 556, true, kStation, 0x66, 0x42, 0);
+  const uint64_t rx_end = start + 4 * ppdu_samples(h.robo_gi, 2, 556);
+  h.sack_record(rx_end + 1000, 9, 0, 0);
+  // The owed SACK is dropped 4,096 cycles after it was due
+  const uint64_t ready_at = rx_end + h.rifs + 4096 + 20000;
+  bool transmitted = false;
+  bool in_flight = false;
+  while (h.now() < ready_at) {
+    h.step();
+    transmitted = transmitted || h.dut.afe_tx_en;
+    in_flight = in_flight || h.dut.tx_in_flight;
+  }
+  h.bench.check(h.tokens.empty() && h.commands.empty() && h.fc_frames.empty(),
+                "a token or shaper command before the preamble was ready");
+  h.bench.check(!transmitted && !in_flight && h.size_start_cycles.empty(),
+                "sizing or transmission before the preamble was ready");
+  h.bench.check(h.dut.tx_queued == 1 && h.dut.head_tag == 0x31, "the first descriptor left the queue");
+  h.preamble_ready = true;
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 1; }, 4000000), "frame not sent after ready");
+  h.bench.check(h.tokens.size() == 1 && h.tokens[0].cycle > ready_at && h.tokens[0].id == 0x31,
+                "first token not the waiting frame");
+  h.check_statuses();
+  h.check_fc();
+  // A SACK owed once the preamble is ready goes out as usual
+  const uint64_t second = h.now() + 20000;
+  h.receive(second, 10, kData, 1, 556, true, kStation, 0x67, 0x42, 0);
+  const uint64_t second_end = second + 4 * ppdu_samples(h.robo_gi, 1, 556);
+  h.run(second_end + h.rifs + 100000 - h.now());
+  int sacks = 0;
+  for (const Token& token : h.tokens) {
+    if (token.type != kSack) continue;
+    ++sacks;
+    h.bench.check(token.id == 0x67 && token.cycle >= second_end + h.rifs, "SACK for the wrong frame or early");
+  }
+  h.bench.check(sacks == 1, "expected one SACK, got " + std::to_string(sacks));
+}
+
 // Random tables, frames and receive traffic: nothing ever sent in stay-out
 void test_random(Harness& h) {
   auto random_table = [&] {
@@ -1230,6 +1284,7 @@ int main(int argc, char** argv) {
     case 11: test_reset(h); break;
     case 12: test_random(h); break;
     case 13: test_region_map(h); break;
+    case 14: test_preamble(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

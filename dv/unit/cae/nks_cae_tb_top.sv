@@ -66,6 +66,7 @@ module nks_cae_tb_top (
     output logic       cmd_kind,
     output logic [7:0] cmd_frame_id,
     input  logic       tx_active,
+    input  logic       preamble_ready,
     input  logic       map_status_valid,
     input  logic [7:0] map_status_frame_id,
     input  logic       map_status_underrun,
@@ -83,6 +84,7 @@ module nks_cae_tb_top (
     input  logic [ 12:0] rx_gi,
     input  logic         rx_resp,
     input  logic         rx_fc_fail,
+    input  logic         rx_refused,
     input  logic [103:0] rx_fc,
     input  logic         sack_valid,
     input  logic [  7:0] sack_frame_id,
@@ -191,6 +193,7 @@ module nks_cae_tb_top (
     rx_tok.gi         = rx_gi;
     rx_tok.resp_req   = rx_resp;
     rx_tok.fc_fail    = rx_fc_fail;
+    rx_tok.refused    = rx_refused;
 
     sack_status          = '0;
     sack_status.frame_id = sack_frame_id;
@@ -219,6 +222,7 @@ module nks_cae_tb_top (
       .shaper_cmd_ready   (cmd_ready),
       .shaper_cmd         (shaper_cmd),
       .shaper_tx_active   (tx_active),
+      .preamble_ready     (preamble_ready),
       .map_status_valid   (map_status_valid),
       .map_status_frame_id(map_status_frame_id),
       .map_status_underrun(map_status_underrun),

@@ -36,3 +36,5 @@ $(eval $(call CAE_TEST,cae_reset,"+mode=11 +seed=1" "+mode=11 +seed=2 +verilator
 $(eval $(call CAE_TEST,cae_random,"+mode=12 +seed=1" "+mode=12 +seed=2" "+mode=12 +seed=3" "+mode=12 +seed=4"))
 # Region-map frames on the tone-map region they start in
 $(eval $(call CAE_TEST,cae_region_map,"+mode=13 +seed=1"))
+# Nothing starts before the shaper's preamble is built
+$(eval $(call CAE_TEST,cae_preamble,"+mode=14 +seed=1"))
