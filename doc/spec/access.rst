@@ -159,11 +159,39 @@ sizing. A commit therefore never changes a map under a sizing. A frame whose
 final sizing does not fit goes back to waiting, and its in-flight state ends.
 
 A descriptor is rejected without sizing when its type is 1 (SACK), its PB
-count is 0 or above 32, or its PB size does not suit its ROBO mode. A frame is
+count is 0 or above 32, its PB size does not suit its ROBO mode (data and
+beacon frames), or it is a sound frame that asks for a response. A frame is
 rejected when its symbol count exceeds 4,095, when its map has no loaded
-carrier, or when it does not fit the longest usable region. The discard token
-of a rejected or aborted frame carries the descriptor's PB count, so the bit
-path consumes its bodies (a type 1 descriptor is consumed as a data frame).
+carrier (except a sound frame), or when it does not fit the longest usable
+region. The discard token of a rejected or aborted frame carries the
+descriptor's PB count, so the bit path consumes its bodies (a type 1
+descriptor is consumed as a data frame, and a sound frame has none).
+
+Sound frames
+~~~~~~~~~~~~
+
+A descriptor of type 2 is a sound frame. Its PB count field gives the number
+of payload symbols (1 to 32), no PB bodies follow it, and its PB size and
+ROBO fields are ignored. It is sized with the GI of its tone map (of the
+tone-map region's map when it asks for one), which need not load any carrier,
+and it takes its access like a data frame of its priority (CSMA, or TDMA when
+the descriptor asks for it).
+
+The frame token of a sound frame has ``frame_type`` 2, ``pb_count`` 0,
+``pb_size`` 0, ``robo`` off, rate 1/2, the map's slot and GI, and the
+descriptor's symbol count. The bit path then sends an FC item only, and the
+mapper fills every used carrier of every payload symbol with PN from its
+generator, reset at the first payload symbol (modulation chapter). The FC
+fields follow the frame chapter, with PB size, rate, ROBO mode and PB count 0
+and the map number in the tone map field.
+
+Only data frames are answered with a SACK, so a sound frame that asks for a
+response is rejected rather than left to time out as a collision.
+
+At the receiver the synchronizer marks the payload symbols of a sound frame
+``SYM_SOUND``, and the channel estimator sends the error of every used carrier
+of those symbols on its ``sound_*`` stream, which the tone-map estimator
+accumulates (tone-map chapter).
 
 Priority resolution and back-off
 --------------------------------
@@ -391,7 +419,9 @@ sizing, air time, the region schedule, the line-timer rule, the priority table
 and the LFSR draw. Every run checks that ``afe_tx_en`` is never high in a
 stay-out region by its own schedule, that every PPDU (with ``RIFS`` and its
 SACK when one is expected) ends inside its region, and the tokens, FC fields
-and status records.
+and status records. ``cae_sound`` also builds every sound frame it sends with
+the bit-true model's transmitter from the same descriptor and compares the FC
+fields, the symbol count, the GI and the PPDU length.
 
 =================== ==========================================================
 Test                What it runs
@@ -409,6 +439,7 @@ Test                What it runs
 ``cae_random``      random tables, frames and receive traffic on four seeds
 ``cae_region_map``  region-map frames on the tone-map region they start in
 ``cae_preamble``    a descriptor and an owed SACK while ``preamble_ready`` is low
+``cae_sound``       sound frames against the model, and rejected ones
 =================== ==========================================================
 
 Running ``make coverage-NAME`` for every ``cae_*`` test and

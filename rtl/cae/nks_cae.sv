@@ -313,6 +313,10 @@ module nks_cae #(
     if (head_count == '0 || head_count > PB_COUNT_W'(MAX_PB_PER_FRAME)) begin
       head_bad = 1'b1;
     end
+    // Only data frames are answered with a SACK
+    if (head_sound && head_resp) begin
+      head_bad = 1'b1;
+    end
     if (!head_sound) begin
       unique case (head_robo)
         ROBO_MINI: head_bad = head_bad || head_size != PB_136;
@@ -347,7 +351,7 @@ module nks_cae #(
   assign pick_ok = line_running && bp_pos != '0 && (!head_region_map || tm_in_region);
 
   always_comb begin
-    if (head_robo != ROBO_OFF) begin
+    if (head_robo != ROBO_OFF && !head_sound) begin
       pick_rate = RATE_1_2;
       pick_bits = BITS_PER_SYM_W'({tm_table.used_carriers, 1'b0});
       pick_gi   = cfg.robo_gi;

@@ -71,9 +71,9 @@ module nks_cae_frame #(
     host_tok               = '0;
     host_tok.frame_id      = head_desc.word0[7:0];
     host_tok.frame_type    = head_type == FRAME_SACK ? FRAME_DATA : head_type;
-    host_tok.pb_size       = head_size;
-    host_tok.rate          = sized_rate;
-    host_tok.robo          = head_robo;
+    host_tok.pb_size       = head_sound ? PB_16 : head_size;
+    host_tok.rate          = head_sound ? RATE_1_2 : sized_rate;
+    host_tok.robo          = head_sound ? ROBO_OFF : head_robo;
     host_tok.band          = band;
     host_tok.map_slot      = sized_slot;
     host_tok.gi            = sized_gi;

@@ -9,6 +9,7 @@
 
 #include "Vnks_cae_tb_top.h"
 #include "cae_ref.h"
+#include "nks_model.h"
 #include "nks_tb.h"
 
 namespace {
@@ -348,7 +349,13 @@ class Harness {
 
   // Expected token fields of a descriptor
   void expected_size(const Desc& desc, uint64_t& syms, int& gi, int& bits, int& rate) const {
-    if (desc.robo != 0) {
+    if (desc.type == kSound) {
+      // The PB size and ROBO fields mean nothing in a sound frame
+      const MapInfo& map = maps[desc.map];
+      bits = map.bits;
+      gi = map.gi;
+      rate = 0;
+    } else if (desc.robo != 0) {
       bits = 2 * used_carriers;
       gi = robo_gi;
       rate = 0;
@@ -379,6 +386,7 @@ class Harness {
 
   bool expected_reject(const Desc& desc) const {
     if (desc.type == kSack || desc.count == 0 || desc.count > 32) return true;
+    if (desc.type == kSound && desc.resp) return true;
     if (desc.type != kSound) {
       if (desc.robo == 1 && desc.pb_size != 1) return true;
       if (desc.robo >= 2 && desc.pb_size != 2) return true;
@@ -487,7 +495,7 @@ class Harness {
     if (token.discard) {
       bench.check(desc.aborted || expected_reject(desc) || relaxed_reject,
                   "frame " + std::to_string(desc.tag) + " discarded without cause");
-      if (desc.type != kSound) bench.check(token.pb_count == consumed, "discard token does not consume the PB count");
+      bench.check(token.pb_count == consumed, "discard token does not consume the PB count");
       expected_status.push_back({desc.tag, desc.aborted ? kAborted : kRejected, false, false, 0});
       return;
     }
@@ -514,9 +522,13 @@ class Harness {
     bench.check(token.gi == gi && token.bits == bits && token.rate == rate, "token GI, bits or rate wrong");
     bench.check(token.pb_count == consumed && token.fc_gi == robo_gi && token.resp == desc.resp,
                 "token PB count, FC GI or response wrong");
-    bench.check(desc.robo != 0 || token.slot == maps[desc.map].slot, "token map slot wrong");
+    bench.check(desc.robo != 0 || desc.type == kSound || token.slot == maps[desc.map].slot, "token map slot wrong");
+    if (desc.type == kSound)
+      bench.check(token.slot == maps[desc.map].slot && token.robo == 0 && token.pb_size == 0,
+                  "sound token slot, ROBO mode or PB size wrong");
     bench.check(dut.tx_in_flight, "frame token while not in flight");
     pending_fc.push_back(expected_fc(desc, token));
+    sent.push_back({token, desc});
     expected_status.push_back({desc.tag, underrun_next ? kUnderrun : kSent, false, false, 0});
     current_desc = desc;
   }
@@ -584,6 +596,7 @@ class Harness {
 
  public:
   std::deque<std::array<uint32_t, 4>> pending_fc;
+  std::vector<std::pair<Token, Desc>> sent;  // frames that went on air, in order
   std::vector<Status> expected_status;
   Desc current_desc;
   uint64_t map_status_at = 0;
@@ -1145,6 +1158,79 @@ void test_region_map(Harness& h) {
   h.detail = "maps=" + std::to_string(slots.size());
 }
 
+// Sound frames: the descriptor's symbol count of PN symbols, no PBs, and the
+// FC and PPDU length of the model's transmitter for the same descriptor
+void test_sound(Harness& h) {
+  h.simple_table();
+  h.maps[1] = {3000, 1, 756, 4};
+  h.maps[2] = {0, 0, 600, 9};  // no loaded carrier, which a sound frame does not need
+  nks::CarrierMask mask;
+  h.used_carriers = static_cast<int>(nks::used_carriers(mask).size());
+  h.reset();
+  h.mains_from(100, 60);
+  auto sound = [](int tag, int count, int map) {
+    Desc desc;
+    desc.tag = tag;
+    desc.type = kSound;
+    desc.count = count;
+    desc.map = map;
+    desc.prio = 2;
+    desc.host = 0xA5000000u | static_cast<uint32_t>(tag);
+    return desc;
+  };
+  std::vector<Desc> list;
+  list.push_back(sound(1, 1, 0));
+  list.push_back(sound(2, 5, 1));
+  list.push_back(sound(3, 32, 2));
+  Desc robo = sound(4, 3, 2);  // PB size and ROBO mode are ignored
+  robo.robo = 1;
+  robo.pb_size = 3;
+  list.push_back(robo);
+  list.push_back(sound(5, 0, 0));   // no symbols
+  list.push_back(sound(6, 33, 0));  // too many symbols
+  Desc asks = sound(7, 2, 0);       // no SACK answers a sound frame
+  asks.resp = true;
+  list.push_back(asks);
+  Desc data;  // its PBs follow the sound frames' nothing
+  data.tag = 8;
+  data.count = 2;
+  list.push_back(data);
+  for (const Desc& desc : list) h.to_send.push_back(desc);
+  h.bench.check(h.run_until([&] { return h.statuses.size() == list.size(); }, 16000000), "statuses missing");
+  h.run(1000);
+  h.check_statuses();
+  h.expect_results({kSent, kSent, kSent, kSent, kRejected, kRejected, kRejected, kSent});
+  h.check_fc();
+  for (const Token& token : h.tokens)
+    if (token.discard) h.bench.check(token.pb_count == 0, "discard token of a sound frame consumes PBs");
+
+  // The model's transmitter for the same descriptors
+  int checked = 0;
+  for (size_t i = 0; i < h.sent.size(); ++i) {
+    const Token& token = h.sent[i].first;
+    const Desc& desc = h.sent[i].second;
+    if (desc.type != kSound) continue;
+    nks::ToneMap map;
+    map.gi = h.maps[desc.map].gi;
+    map.rate = static_cast<nks::CodeRate>(h.maps[desc.map].rate);
+    const std::array<uint32_t, 3> words = {desc.word0(), desc.word1(), desc.host};
+    const nks::TxFrame frame = nks::frame_from_descriptor(words, {}, kStation, map, mask, h.robo_gi);
+    const nks::TxResult model = nks::transmit(frame);
+    const auto& fc = h.fc_frames[i];
+    bool same = true;
+    for (int bit = 0; bit < 104; ++bit) same = same && model.fc_block[bit] == ((fc[bit / 32] >> (bit % 32)) & 1);
+    h.bench.check(same, "sound frame " + std::to_string(desc.tag) + ": FC fields differ from the model");
+    h.bench.check(model.fc.symbols == token.syms && model.fc.gi == token.gi &&
+                      model.bins.size() == static_cast<size_t>(token.syms) + 1,
+                  "sound frame " + std::to_string(desc.tag) + ": symbols or GI differ from the model");
+    h.bench.check(model.dac.size() == ppdu_samples(token.fc_gi, token.syms, token.gi),
+                  "sound frame " + std::to_string(desc.tag) + ": PPDU length differs from the model");
+    ++checked;
+  }
+  h.bench.check(checked == 4, "sound frames checked against the model: " + std::to_string(checked));
+  h.detail = "model=" + std::to_string(checked);
+}
+
 // Nothing starts before the shaper's preamble is built: neither the first
 // descriptor after reset nor a SACK owed in that time
 void test_preamble(Harness& h) {
@@ -1285,6 +1371,7 @@ int main(int argc, char** argv) {
     case 12: test_random(h); break;
     case 13: test_region_map(h); break;
     case 14: test_preamble(h); break;
+    case 15: test_sound(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

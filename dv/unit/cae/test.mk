@@ -7,7 +7,7 @@ UNIT_TESTS += $(1)
 $(1)_TOP   := nks_cae_tb_top
 $(1)_F     := $$(CAE_F)
 $(1)_CPP   := $$(CAE_CPP)
-$(1)_MODEL := no
+$(1)_MODEL := yes
 $(1)_FLAGS :=
 $(1)_RUNS  := $(2)
 endef
@@ -38,3 +38,5 @@ $(eval $(call CAE_TEST,cae_random,"+mode=12 +seed=1" "+mode=12 +seed=2" "+mode=1
 $(eval $(call CAE_TEST,cae_region_map,"+mode=13 +seed=1"))
 # Nothing starts before the shaper's preamble is built
 $(eval $(call CAE_TEST,cae_preamble,"+mode=14 +seed=1"))
+# Sound frames against the model's transmitter, and sound descriptors that are rejected
+$(eval $(call CAE_TEST,cae_sound,"+mode=15 +seed=1"))
