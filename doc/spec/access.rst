@@ -271,7 +271,10 @@ sense) and until the end of the frame that a received FC announces, plus
 
 The virtual part starts at the frame-info token and lasts
 ``4 x (sym_count x (4096 + gi) + 248)`` cycles, plus ``RIFS`` and the SACK's
-air time when a response is asked for. The token arrives after the FC symbol,
+air time when a response is asked for. Every FC that passed its checksum
+counts, also one that the receiver refused at admission (``refused`` set).
+Its payload is ignored, but its length still holds the medium, so a back-off
+in progress cannot run out inside it. The token arrives after the FC symbol,
 so this holds the medium a little longer than the frame. A failed FC makes
 the next interframe space ``EIFS``. The medium also counts as busy while the
 engine itself transmits and for the 16 cycles after.
@@ -440,6 +443,7 @@ Test                What it runs
 ``cae_region_map``  region-map frames on the tone-map region they start in
 ``cae_preamble``    a descriptor and an owed SACK while ``preamble_ready`` is low
 ``cae_sound``       sound frames against the model, and rejected ones
+``cae_refused``     a refused frame sensed only up to its FC, during back-off
 =================== ==========================================================
 
 Running ``make coverage-NAME`` for every ``cae_*`` test and

@@ -309,14 +309,17 @@ class Harness {
     for (int i = 0; i < count; ++i) edges.push_back(first + i * period);
   }
 
-  // A received frame: carrier sense, FC token after the FC symbol, end pulse
+  // A received frame: carrier sense, FC token after the FC symbol, end pulse.
+  // With short_carrier the physical carrier sense ends with the FC token.
   void receive(uint64_t start, int id, int type, int syms, int gi, bool resp, int dest, int fc_id, int source,
-               uint32_t host, bool fc_fail = false) {
+               uint32_t host, bool fc_fail = false, bool refused = false, bool short_carrier = false) {
     const uint64_t fc_at = start + 4 * (kPreambleSamples + 4096 + robo_gi) + 200;
     const uint64_t end = start + 4 * ppdu_samples(robo_gi, syms, gi);
-    at(start, [this, end] { cs_busy_until = end; });
+    const uint64_t carrier_end = short_carrier ? fc_at + 1 : end;
+    at(start, [this, carrier_end] { cs_busy_until = carrier_end; });
     at(fc_at, [=, this] {
       dut.rx_valid = 1;
+      dut.rx_refused = refused;
       dut.rx_frame_id = id;
       dut.rx_type = type;
       dut.rx_sym_count = syms;
@@ -1282,6 +1285,62 @@ void test_preamble(Harness& h) {
   h.bench.check(sacks == 1, "expected one SACK, got " + std::to_string(sacks));
 }
 
+// DR-13: a frame refused at admission still carries its length, so the
+// medium stays busy to its end although physical carrier sense stopped at
+// the FC, and a back-off in progress does not expire inside it
+void test_refused(Harness& h) {
+  h.simple_table();
+  const int prio = 3;  // sends in both priority slots, so the round is visible
+  h.backoff[prio * 4] = 255u | static_cast<uint32_t>(default_deferral(0)) << 8;
+  // A seed whose first draw keeps the frame in back-off for eight slots or more
+  uint16_t seed = 1;
+  for (;;) {
+    Lfsr lfsr;
+    lfsr.state = seed;
+    if (lfsr.draw(255) >= 8) break;
+    ++seed;
+  }
+  h.lfsr_seed = seed;
+  h.reset();
+  h.mains_from(100, 40);
+  h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
+  h.run(10000);
+  Desc desc;
+  desc.tag = 0x44;
+  desc.prio = prio;
+  h.to_send.push_back(desc);
+  h.bench.check(h.run_until([&] { return h.commands.size() >= 2; }, 2000000), "no priority round");
+  const uint64_t slot0 = h.commands[0].first - 17;
+  const uint64_t backoff_start = slot0 + 2 * kSlotCycles;
+  const uint64_t start = backoff_start + 2 * kSlotCycles + 1000;
+  h.bench.check(h.now() < start && h.final_size_cycles.empty(), "the frame left back-off too early");
+  const int syms = 40;
+  const int gi = 556;
+  h.receive(start, 12, kData, syms, gi, true, 0x55, 0x70, 0x42, 0, false, true, true);
+  const uint64_t end = start + 4 * ppdu_samples(h.robo_gi, syms, gi);
+  const uint64_t held = end + h.rifs + 4 * ppdu_samples(h.robo_gi, 0, 0);
+  const size_t commands = h.commands.size();
+  bool transmitted = false;
+  h.run(start - h.now());
+  while (h.now() < held + h.cifs) {
+    h.step();
+    transmitted = transmitted || h.dut.afe_tx_en;
+  }
+  if (h.bench.plusarg("debug", 0)) {
+    std::printf("tokens %zu tx %d start %llu end %llu held %llu cifs %u\n", h.tokens.size(), transmitted, (unsigned long long)start, (unsigned long long)end,
+                (unsigned long long)held, h.cifs);
+    for (const auto& command : h.commands) std::printf("command %llu kind %d\n", (unsigned long long)command.first, command.second);
+    for (uint64_t c : h.final_size_cycles) std::printf("size %llu\n", (unsigned long long)c);
+  }
+  h.bench.check(h.commands.size() == commands && h.tokens.empty() && h.final_size_cycles.empty() && !transmitted,
+                "a transmission started inside the refused frame or its response");
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 1; }, 8000000), "frame not sent after the refused one");
+  h.bench.check(h.commands[commands].first >= held + h.cifs, "first command after the refused frame too early");
+  h.check_statuses();
+  h.check_fc();
+  h.detail = "seed=" + std::to_string(seed) + " wait=" + std::to_string(h.commands[commands].first - end);
+}
+
 // Random tables, frames and receive traffic: nothing ever sent in stay-out
 void test_random(Harness& h) {
   auto random_table = [&] {
@@ -1372,6 +1431,7 @@ int main(int argc, char** argv) {
     case 13: test_region_map(h); break;
     case 14: test_preamble(h); break;
     case 15: test_sound(h); break;
+    case 16: test_refused(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));
