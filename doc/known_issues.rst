@@ -21,7 +21,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Demapper and receive back end, timing: ``make pnr TOP=nks_demapper`` and ``make pnr TOP=nks_rx_back`` meet 400 MHz after layout for each unit alone, with 85.0 ps and 916.9 ps of setup slack at the slow corner and 9.6 ps and 10.0 ps of hold slack at the fast corner.
 - Demapper, frame information: a payload symbol waits at the input until a frame-info token with its frame ID arrives. If an upstream fault sends payload symbols of a frame whose FC never reached the back end, the receive path stalls until reset. There is no timeout.
 - Receive back end, integration: the map query and the ``fc_fail`` and ``refused`` frame-info fields are connected at the top level, but only the unit tests and the loopback runs exercise them. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked by an assertion.
-- Layout: all thirteen blocks close with ``make pnr`` at both corners, with every net routed and no router violation (figures in ``doc/physical.rst``). ``nks_turbo_dec`` closes hold only with a 20 ps repair margin, because routing took 10.07 ps from a path repaired with 10 ps, and the flow repairs no hold after detailed routing. Each figure is the result of one run. The whole block (``nks_top``) has no layout and no reduced-size build, so its glue logic and the paths between units have not been through layout. Hold repair adds many buffers (3,575 in ``nks_cae``, 16,993 in ``nks_turbo_dec``), and the virtual port clock has one latency for both corners, so port paths are checked against the later tree at one corner and the earlier at the other. The register-file macros route clean only with the M5 blockage over their pin edges that ``syn/regfile_pin_access.tcl`` adds.
+- Layout: all thirteen blocks close with ``make pnr`` at both corners, with every net routed and no router violation (figures in ``doc/physical.rst``). ``nks_turbo_dec`` closes hold only with a 20 ps repair margin, because routing took 10.07 ps from a path repaired with 10 ps, and the flow repairs no hold after detailed routing. Each figure is the result of one run. The whole block (``nks_top``) has no layout and no reduced-size build, so its glue logic and the paths between units have not been through layout. Hold repair adds many buffers (2,786 in ``nks_cae``, 16,993 in ``nks_turbo_dec``), and the virtual port clock has one latency for both corners, so port paths are checked against the later tree at one corner and the earlier at the other. The register-file macros route clean only with the M5 blockage over their pin edges that ``syn/regfile_pin_access.tcl`` adds.
 - Equivalence: ``make equiv-routed TOP=X`` proves the routed netlist of the last layout equal to the RTL, and it did for every laid-out block but ``nks_common_sample``. There, as with ``make equiv``, the check is inconclusive under the control rule because that top resets its flops from its own reset synchronizer. A layout older than its RTL is not proved (the first layout of ``nks_rx_sync`` gave no verdict in seven minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 - Receive and symbol chapters, payload FFT window below GI 744: the receive chapter reads payload symbol ``i`` from ``W_i = ... + gi - 248`` with the frame start about 32 samples early, while the symbol chapter places the window at ``floor((G + 248) / 2)`` for ``G < 744``. At GI 556 the receive chapter's window starts about 126 samples earlier, on ramp values down to 0.59, for a noiseless self-interference of about -27 dB instead of -41.6 dB (worked from the window table, not run through the receiver). The model's ``fft_window_offset`` follows the symbol chapter. The change was made in the receive chapter, the synchronizer model and ``nks_rx_sync_ctrl`` together and run, but the block does not hold it. For ``G < 744`` it adds ``floor((744 - G) / 2)`` to the window start and to ``sample_offset``, which becomes ``sat8(((D + 2^23) >> 24) + floor((744 - G) / 2))``, and leaves the frame's last sample on the slip alone. At GI 556 the 8-bit offset then leaves 33 samples for the drift, about 47 payload symbols at 150 ppm. Two tests place the window by the old rule on their own, so they fail on every frame below GI 744: the unit testbench's coding of the receive chapter (``rx_sync_sco`` seeds 31 and 32 at GI 556, ``rx_sync_frames`` seed 5 at 701 and ``rx_sync_impulse`` seed 22 at 579, first payload offset 92, 21 and 82 against -2, 0 and 0) and the slip check of ``selftest_sync`` (seeds 2 and 3, the slow transmitter). In those unit runs the changed unit matched the changed model on every block, token and sample before the testbench's own coding stopped the run. Every other ``rx_sync_*`` run except the two listed as failing, ``selftest_sync`` seed 1, ``top_loopback_clean``, ``chest_events`` and ``make lint`` passed with the change. At the top level ``make run-top_review_top_mode.3`` (30 MHz band, GI 556) then received 23 of the 32 PBs, the last PB status coming 17,096 cycles after the PPDU's last sample reached the ADC, the same count as the copy of the synchronizer in the top-mode line below. The nine that fail (PBs 0, 8 to 11, 23, 26, 27 and 29) have no impulse on their symbols. By the models' figures in the top-mode line, what remains is the frame start about 32 samples early (four PBs need 5 or 6 iterations against the backlog cap of 4, and none more than 3 with an exact start), but this run did not measure the frame start or the iterations of each PB.
 - Receive synchronizer, model comparison: the ``rx_sync_*`` tests run the synchronizer model over every sample the unit received and compare every gain, detection, FFT block with its token, clock-offset estimate, PRS report, carrier-sense span and frame end. The chapter counts the return to search after a probe from the cycle in which the unit decides, which no port shows for a failed probe. The testbench therefore grants every probe block after the same delay within a run (random from run to run), reads the restart at the first sample whose ``afe_tick`` comes in or after the cycle in which ``prs_detect`` pulses or ``cs_busy`` rises, and gives the model that figure as ``probe_samples``. A run of failed probes only (``make test-rx_sync_tone``) takes the figure that puts the model's second detection where the unit's is, and checks every later restart with it. The testbench's own second coding of the chapter takes the same restarts and stops where a frame fails after a passed probe or its FC fails.
@@ -55,9 +55,10 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, commits: each probe of a waiting frame (at the head of the queue and at every beacon period start) raises ``tx_in_flight`` for about 26 cycles and delays a pending commit by that long.
 - Channel-access engine, PRS timing: a PRS starts 17 cycles into its priority slot, after the receive-off gap, not at the slot's first sample as the symbol chapter says.
 - Channel-access engine, proofs: the proofs replace the sizing divider with free results and the common synchronizer cell with a copy without its concurrent assertion. The divider is checked only in simulation, by its exactness assertion and the token checks of the unit tests.
-- Channel-access engine, timing: ``make pnr TOP=nks_cae`` meets 400 MHz after layout for the unit alone, with 55.9 ps of setup slack at the slow corner, the least of the laid-out units, and 10.3 ps of hold slack at the fast corner.
+- Channel-access engine, timing: ``make pnr TOP=nks_cae`` meets 400 MHz after layout for the unit alone, with 51.6 ps of setup slack at the slow corner, the least of the laid-out units, and 9.9 ps of hold slack at the fast corner.
 - Channel-access engine, integration: only the unit testbench exercises the engine. No top-level loopback test drives frames through it.
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
+- Channel-access engine, beacons: a beacon descriptor that asks for a response is sent and then waits ``RESP_WAIT`` for a SACK that never comes, because only data frames are answered, so its status reports a collision. A sound frame that asks for one is rejected instead. Found by reasoning, not tested.
 - Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble and returns to search by the quiet rule of the receive chapter, or when the probe result is known if that is later. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). A PRS detected near its end restarts search up to about 1,300 samples into that PPDU, which leaves little margin for the four averaged periods. A sign change of noise after the PRS is confirmed as a boundary, and the PPDU lost, only if the one-period correlation also falls below -1/8, worked out to well under one in a hundred and not measured. No sweep over seeds, SNR or back-off was run.
 - Receive synchronizer, unit testbench: the testbench's own coding of the receive chapter has neither the quiet rule nor the ``C1`` condition of the boundary, so it agrees with the unit only while neither decides. In every ``rx_sync_*`` run that passes, the unit agrees with it and with the model, which has both rules.
 - Coverage builds of the receive synchronizer: under Verilator itself (``make coverage``) the ``rx_sync_*`` tests fail because the unit testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits. The simulator masks the port and Verilator does not, so the unit stores the upper bits as set blank bits and its correlator and AGC part from the model (``afe_gain`` 57 against 51 at sample 8,353 of ``rx_sync_frames`` seed 1). With the code masked in a copy of the testbench, that run passes under Verilator. The probe's phase table is now indexed with an exact width and the simulator gives no VLDIFF warning on the unit. Until the testbench masks the code, the points of ``rtl/rx_sync`` count as uncovered in the coverage figures.

@@ -447,11 +447,12 @@ Test                What it runs
 =================== ==========================================================
 
 Running ``make coverage-NAME`` for every ``cae_*`` test and
-``scripts/coverage.py`` over their data gives 93.8% of the lines and 91.7% of
+``scripts/coverage.py`` over their data gives 94.6% of the lines and 92.3% of
 the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
-from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,430 cells
-and meets 400 MHz at the slow corner by the synthesis estimate with 10 ps to
-spare. No layout was run.
+from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,392 cells
+and meets 400 MHz at the slow corner by the synthesis estimate with 6 ps to
+spare. The layout figures are in the physical design chapter
+(``make pnr TOP=nks_cae``).
 
 Proofs
 ~~~~~~

@@ -1285,7 +1285,7 @@ void test_preamble(Harness& h) {
   h.bench.check(sacks == 1, "expected one SACK, got " + std::to_string(sacks));
 }
 
-// DR-13: a frame refused at admission still carries its length, so the
+// A frame refused at admission still carries its length, so the
 // medium stays busy to its end although physical carrier sense stopped at
 // the FC, and a back-off in progress does not expire inside it
 void test_refused(Harness& h) {
@@ -1338,7 +1338,7 @@ void test_refused(Harness& h) {
   h.bench.check(h.commands[commands].first >= held + h.cifs, "first command after the refused frame too early");
   h.check_statuses();
   h.check_fc();
-  h.detail = "seed=" + std::to_string(seed) + " wait=" + std::to_string(h.commands[commands].first - end);
+  h.detail = "lfsr=" + std::to_string(seed) + " wait=" + std::to_string(h.commands[commands].first - end);
 }
 
 // Random tables, frames and receive traffic: nothing ever sent in stay-out

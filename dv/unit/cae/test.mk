@@ -40,5 +40,5 @@ $(eval $(call CAE_TEST,cae_region_map,"+mode=13 +seed=1"))
 $(eval $(call CAE_TEST,cae_preamble,"+mode=14 +seed=1"))
 # Sound frames against the model's transmitter, and sound descriptors that are rejected
 $(eval $(call CAE_TEST,cae_sound,"+mode=15 +seed=1"))
-# A frame refused at admission holds the medium for its length during back-off (DR-13)
+# A frame refused at admission holds the medium for its length during back-off
 $(eval $(call CAE_TEST,cae_refused,"+mode=16 +seed=1" "+mode=16 +seed=2"))
