@@ -296,10 +296,14 @@ and this plan does not vouch for their contents.
      - Line timer and free-running, region capture at each beacon period,
        nothing sent in stay-out (SACKs included), air-time checks at region
        ends (DR-03), oversize rejection, abort, priority resolution, back-off
-       and deferral counters, TDMA and beacon regions, automatic SACK.
+       and deferral counters, TDMA and beacon regions, automatic SACK,
+       region-map frames, nothing started before the preamble is ready,
+       sound frames against the model's transmitter, and a refused frame
+       holding the medium during back-off.
      - ``cae_basic``, ``cae_line``, ``cae_region_end``, ``cae_oversize``,
        ``cae_abort``, ``cae_priority``, ``cae_backoff``,
-       ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``
+       ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``,
+       ``cae_region_map``, ``cae_preamble``, ``cae_sound``, ``cae_refused``
    * - ``nks_host``
      - Register map, ``SLVERR`` cases, staging and commits with the refusal
        below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against
