@@ -488,7 +488,8 @@ assertions for the simulator:
 - ``afe_tx_en`` and ``afe_rx_en`` are never both high;
 - a station that heard a PRS in a slot where it listens sends no PRS and
   starts no CSMA frame in that round;
-- PRS commands and listening slots follow the priority table above.
+- PRS commands and listening slots follow the priority table above;
+- no shaper command is issued while ``preamble_ready`` is low.
 
 Helper invariants on the trackers, the queue and the sequencer keep the
 induction on reachable states.
