@@ -409,8 +409,7 @@ cycle the queue takes descriptors, the line timer waits for a crossing or for
 sent before ``preamble_ready`` rises. A frame on air at the reset is cut off
 without a status.
 
-``nks_top`` ties ``preamble_ready`` high, because the shaper plays its
-preamble from ROM and has nothing to build.
+In ``nks_top`` the input is the shaper's ``preamble_ready`` (symbol chapter).
 
 Verification
 ------------

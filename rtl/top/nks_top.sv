@@ -451,7 +451,7 @@ module nks_top #(
       .shaper_cmd_ready   (shaper_cmd_ready),
       .shaper_cmd         (shaper_cmd),
       .shaper_tx_active   (shaper_tx_active),
-      .preamble_ready     (1'b1),  // the preamble plays from ROM
+      .preamble_ready     (preamble_ready),
       .map_status_valid   (map_status_valid),
       .map_status_frame_id(map_status_frame_id),
       .map_status_underrun(map_status_underrun),
@@ -671,12 +671,12 @@ module nks_top #(
   );
 
   // The host's build requests and swap are tied off, so the reset mask's
-  // period plays until the host drives them. The CAE waits for the period
-  // through cmd_ready, and the synchronizer has no reference port yet.
+  // period plays until the host drives them. The synchronizer has no
+  // reference port yet.
   logic unused_period;
 
-  assign unused_period = ^{shaper_period_built, preamble_ready, shaper_idle, period_wr_valid, period_wr_active,
-                           period_wr_addr, period_wr_sample};
+  assign unused_period = ^{shaper_period_built, shaper_idle, period_wr_valid, period_wr_active, period_wr_addr,
+                           period_wr_sample};
 
   // ---------------------------------------------------------------------------
   // RECEIVE SYNCHRONIZER
