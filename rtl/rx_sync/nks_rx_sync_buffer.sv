@@ -120,6 +120,11 @@ module nks_rx_sync_buffer #(
   a_corr_not_on_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(corr_en && write_en));
 
+  // A sample write always takes its bank, so the buffer never drops a sample.
+  a_write_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_en |-> bank_en[write_addr[0]] && bank_we[write_addr[0]]);
+
   a_pair_even :
   assert property (@(posedge clk) disable iff (!rst_n) block_en && block_pair |-> !block_addr[0]);
 

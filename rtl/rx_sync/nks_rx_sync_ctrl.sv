@@ -75,6 +75,11 @@ module nks_rx_sync_ctrl #(
   localparam int unsigned DRIFT_W = 44;
   localparam int unsigned STEP_W = 15;
   localparam int unsigned OFFSET_W = nks_pkg::SAMPLE_OFFSET_W;
+  localparam int unsigned WHOLE_W = DRIFT_W - 24;  // drift in whole samples
+  localparam int unsigned SHIFT_W = 9;  // window shift below GI 744, at most 372
+  localparam logic [nks_pkg::GI_W-1:0] UNTAPERED_GI = nks_pkg::GI_W'(744);
+  localparam logic signed [WHOLE_W:0] OFFSET_MAX = (WHOLE_W + 1)'((1 << (OFFSET_W - 1)) - 1);
+  localparam logic signed [WHOLE_W:0] OFFSET_MIN = -(WHOLE_W + 1)'(1 << (OFFSET_W - 1));
   localparam logic [INDEX_W-1:0] TIMING_OFFSET = INDEX_W'(4252);
   localparam logic [INDEX_W-1:0] BOUNDARY_LIMIT = INDEX_W'(4096);
   localparam logic [INDEX_W-1:0] INFO_LIMIT = INDEX_W'(10240);
@@ -233,30 +238,42 @@ module nks_rx_sync_ctrl #(
   // Windows
   index_t window_nominal;  // W
   index_t window_start;  // W + sample_offset
+  logic [nks_pkg::GI_W-1:0] window_gi;
+  logic [SHIFT_W-1:0] window_shift;  // floor((744 - G) / 2) below GI 744
+  logic [nks_pkg::GI_W-1:0] shift_difference;
   index_t fc_nominal;
   index_t frame_last;
   logic signed [DRIFT_W-1:0] drift;
   logic signed [OFFSET_W-1:0] window_offset;
   logic window_is_fc;
-  logic [1:0] drift_step;
+  logic [2:0] drift_step;
   logic signed [STEP_W+16:0] drift_product;
   logic [STEP_W-1:0] drift_distance;
   logic signed [DRIFT_W-1:0] drift_rounded;
-  logic signed [DRIFT_W-25:0] drift_whole;
+  logic signed [WHOLE_W-1:0] drift_whole;
+  logic signed [WHOLE_W:0] offset_sum;
   logic signed [OFFSET_W-1:0] offset_saturated;
 
   assign drift_rounded = drift + DRIFT_W'(1 << 23);
-  assign drift_whole   = drift_rounded[DRIFT_W-1:24];
 
   logic unused_drift_fraction;
   assign unused_drift_fraction = ^drift_rounded[23:0];
+
+  // Window shift of the symbol chapter below GI 744
+  assign window_gi = window_is_fc ? frame_fc_gi : info_gi;
+  assign shift_difference = UNTAPERED_GI - window_gi;
+
+  logic unused_shift_bits;
+  assign unused_shift_bits = ^{shift_difference[nks_pkg::GI_W-1:SHIFT_W+1], shift_difference[0]};
+
+  assign offset_sum = (WHOLE_W + 1)'(drift_whole) + (WHOLE_W + 1)'(window_shift);
   always_comb begin
-    if (drift_whole > (DRIFT_W - 24)'(127)) begin
-      offset_saturated = OFFSET_W'(127);
-    end else if (drift_whole < -(DRIFT_W - 24)'(128)) begin
-      offset_saturated = -OFFSET_W'(128);
+    if (offset_sum > OFFSET_MAX) begin
+      offset_saturated = OFFSET_W'(OFFSET_MAX);
+    end else if (offset_sum < OFFSET_MIN) begin
+      offset_saturated = OFFSET_W'(OFFSET_MIN);
     end else begin
-      offset_saturated = OFFSET_W'(drift_whole);
+      offset_saturated = OFFSET_W'(offset_sum);
     end
   end
 
@@ -350,6 +367,8 @@ module nks_rx_sync_ctrl #(
       window_offset <= '0;
       window_is_fc <= 1'b0;
       drift_step <= '0;
+      drift_whole <= '0;
+      window_shift <= '0;
       drift_product <= '0;
       drift_distance <= '0;
       avg_start <= 1'b0;
@@ -528,23 +547,27 @@ module nks_rx_sync_ctrl #(
                 window_nominal <= frame_start + index_t'(4872) + index_t'(frame_fc_gi);
                 drift <= '0;
                 drift_distance <= STEP_W'(4872) + STEP_W'(frame_fc_gi);
-                drift_step <= 2'd0;
+                drift_step <= '0;
                 window_is_fc <= 1'b1;
                 frame_state <= FR_FC_DRIFT;
               end
             end
             FR_FC_DRIFT, FR_PAY_DRIFT: begin
-              // Drift += q * distance, then the slip
+              // Drift += q * distance, then the slip and the window shift
               drift_step <= drift_step + 1'b1;
-              if (drift_step == 2'd0) begin
-                drift_product <= q * $signed({1'b0, drift_distance});
-              end else if (drift_step == 2'd1) begin
-                drift <= drift + DRIFT_W'(drift_product);
-              end else begin
-                window_offset <= offset_saturated;
-                window_start  <= window_nominal + index_t'(offset_saturated);
-                frame_state   <= FR_WINDOW_WAIT;
-              end
+              unique case (drift_step)
+                3'd0: begin
+                  drift_product <= q * $signed({1'b0, drift_distance});
+                  window_shift <= (window_gi < UNTAPERED_GI) ? shift_difference[1+:SHIFT_W] : '0;
+                end
+                3'd1: drift <= drift + DRIFT_W'(drift_product);
+                3'd2: drift_whole <= drift_rounded[DRIFT_W-1:24];
+                3'd3: window_offset <= offset_saturated;
+                default: begin
+                  window_start <= window_nominal + index_t'(window_offset);
+                  frame_state  <= FR_WINDOW_WAIT;
+                end
+              endcase
             end
             FR_WINDOW_WAIT: begin
               if (window_ready && !feed_busy && !feed_start && bank_ready) begin
@@ -561,7 +584,7 @@ module nks_rx_sync_ctrl #(
                 if (window_is_fc) begin
                   feed_tok.sym.kind <= nks_pkg::SYM_FC;
                   feed_tok.sym.gi <= frame_fc_gi;
-                  frame_last <= window_start + FRAME_TAIL;
+                  frame_last <= window_start + FRAME_TAIL - index_t'(window_shift);
                   frame_state <= FR_INFO;
                 end else begin
                   feed_tok.sym.kind <= (info_type == nks_pkg::FRAME_SOUND) ?
@@ -572,14 +595,14 @@ module nks_rx_sync_ctrl #(
                   feed_tok.sym.band <= info_band;
                   feed_tok.sym.gi <= info_gi;
                   feed_tok.sym.last <= sym_index == info_sym_count - 1'b1;
-                  frame_last <= window_start + FRAME_TAIL;
+                  frame_last <= window_start + FRAME_TAIL - index_t'(window_shift);
                   if (sym_index == info_sym_count - 1'b1) begin
                     frame_state <= FR_END;
                   end else begin
                     sym_index <= sym_index + 1'b1;
                     window_nominal <= window_nominal + index_t'(4096) + index_t'(info_gi);
                     drift_distance <= STEP_W'(4096) + STEP_W'(info_gi);
-                    drift_step <= 2'd0;
+                    drift_step <= '0;
                     window_is_fc <= 1'b0;
                     frame_state <= FR_PAY_DRIFT;
                   end
@@ -602,7 +625,7 @@ module nks_rx_sync_ctrl #(
                   sym_index <= '0;
                   window_nominal <= fc_nominal + index_t'(4096) + index_t'(frame_tok.gi);
                   drift_distance <= STEP_W'(4096) + STEP_W'(frame_tok.gi);
-                  drift_step <= 2'd0;
+                  drift_step <= '0;
                   window_is_fc <= 1'b0;
                   frame_state <= FR_PAY_DRIFT;
                 end

@@ -37,8 +37,8 @@ module nks_rx_sync_front #(
   localparam int unsigned AGC_BLOCK_W = 9;  // 512 samples, one SYNCP period
   localparam int unsigned POWER_W = SQUARE_W + AGC_BLOCK_W;
   localparam int unsigned LEVEL_W = 7;
-  localparam logic [SHORT_W-1:0] IMPULSE_THRESHOLD = SHORT_W'(1 << 25);
-  localparam int signed AGC_TARGET = 54;
+  localparam logic [SHORT_W-1:0] IMPULSE_THRESHOLD = SHORT_W'(1 << 23);  // 9 dB over the target
+  localparam int signed AGC_TARGET = 50;
   localparam int unsigned AGC_SETTLE = 16;
   localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(32);
   localparam int unsigned FLAG_W = $clog2(NUM_FLAGS);
@@ -279,6 +279,15 @@ module nks_rx_sync_front #(
   // ---------------------------------------------------------------------------
   a_tick_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) afe_tick |=> !afe_tick [* 3] ##1 afe_tick);
+
+  // The sample input is never stalled: every tick is written two cycles later.
+  a_tick_written :
+  assert property (@(posedge clk) disable iff (!rst_n) afe_tick |-> ##2 write_en);
+
+  a_write_from_tick :
+  assert property (@(posedge clk) disable iff (!rst_n) write_en |-> $past(
+      afe_tick, 2
+  ));
 
   a_short_power_exact :
   assert property (@(posedge clk) disable iff (!rst_n) short_power < SHORT_W'(WINDOW << (SQUARE_W - 1)) + 1);

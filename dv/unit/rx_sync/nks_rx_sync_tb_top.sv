@@ -34,7 +34,7 @@ module nks_rx_sync_tb_top
     output logic        [       GI_W-1:0] tok_gi,
     output logic                          tok_last,
     output logic                          tok_erased,
-    output logic signed [            7:0] tok_sample_offset,
+    output logic signed [SAMPLE_OFFSET_W-1:0] tok_sample_offset,
     output logic signed [  FFT_EXP_W-1:0] tok_exponent,
 
     output logic               sco_valid,
