@@ -33,7 +33,7 @@ struct SymToken {
   int gi = 0;
   bool last = false;
   bool erased = false;
-  int sample_offset = 0;  // signed 8 bits
+  int sample_offset = 0;  // signed 13 bits
   bool operator==(const SymToken &other) const;
   bool operator!=(const SymToken &other) const { return !(*this == other); }
 };

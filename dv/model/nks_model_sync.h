@@ -165,12 +165,16 @@ class Synchronizer {
   Robo robo_ = Robo::off;
   Band band_ = Band::mhz30;
   int next_symbol_ = 0;
-  int last_offset_ = 0;
+  int last_slip_ = 0;  // sample_offset of the last window less its shift
   long last_sample_ = 0;
   bool info_seen_ = false;
 };
 
 // Helpers the testbench can call on their own.
+constexpr int kSampleOffsetBits = 13;  // signed sample_offset of a symbol token
+// Samples by which a window of guard interval gi starts later than gi - 248
+// after the symbol's extended start (symbol chapter).
+int window_shift(int gi);
 int agc_level(int64_t power);
 // Agreeing SYNCP carriers of a probe block's FFT output, natural order.
 int probe_agreeing(const std::vector<Cint> &bins);

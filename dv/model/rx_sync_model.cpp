@@ -13,7 +13,7 @@ namespace {
 constexpr int kBufferDepth = 8192;
 constexpr int kAgcBlock = 512;
 constexpr int kAgcSettle = 16;
-constexpr int kAgcTarget = 54;
+constexpr int kAgcTarget = 50;
 constexpr int kAgcHold = 528;
 constexpr int64_t kDetectFloor = 65536;
 constexpr int kProbePass = 107;
@@ -21,18 +21,23 @@ constexpr int kBoundaryLimit = 4096;
 constexpr int kQuietLevel = 96;
 constexpr int kQuietLimit = 384;
 constexpr int kTimingOffset = 4252;
-constexpr int64_t kImpulseThreshold = int64_t(1) << 25;
+constexpr int64_t kImpulseThreshold = int64_t(1) << 23;
 constexpr int kImpulseBlock = 64;
 constexpr int kInfoLimit = 10240;
 constexpr int kTailHold = 2048;
 
 int sign(int64_t v) { return v > 0 ? 1 : v < 0 ? -1 : 0; }
 
-int slip(int64_t drift) { return int(saturate((drift + (int64_t(1) << 23)) >> 24, 8)); }
+// The window's sample_offset: the slip of drift D plus the window shift of its guard interval.
+int window_offset(int64_t drift, int gi) {
+  return int(saturate(((drift + (int64_t(1) << 23)) >> 24) + window_shift(gi), kSampleOffsetBits));
+}
 
 }  // namespace
 
 // HELPERS
+
+int window_shift(int gi) { return gi < 744 ? (744 - gi) / 2 : 0; }
 
 int agc_level(int64_t power) {
   if (power < 2) return 0;
@@ -355,7 +360,7 @@ void Synchronizer::establish(long n) {
   fc_sent_ = false;
   info_seen_ = false;
   drift_ = int64_t(q_) * (4872 + fc_gi_);
-  fc_offset_ = slip(drift_);
+  fc_offset_ = window_offset(drift_, fc_gi_);
   info_deadline_ = f + 5120 + fc_gi_ - 248 + kInfoLimit;
   next_symbol_ = 0;
   sym_count_ = 0;
@@ -394,7 +399,7 @@ void Synchronizer::frame_step(long n) {
     blocks.push_back(window(start, token, n));
     fc_sent_ = true;
     wait_ = Wait::info;
-    last_offset_ = fc_offset_;
+    last_slip_ = fc_offset_ - window_shift(fc_gi_);
   }
 
   if (wait_ == Wait::info) {
@@ -411,7 +416,7 @@ void Synchronizer::frame_step(long n) {
   if (wait_ == Wait::payload) {
     while (next_symbol_ < sym_count_) {
       const int64_t drift = drift_ + int64_t(q_) * (4096 + gi_);
-      const int offset = slip(drift);
+      const int offset = window_offset(drift, gi_);
       const long start = f_ + 5120 + 4096 + fc_gi_ + long(next_symbol_) * (4096 + gi_) + gi_ - 248 + offset;
       if (!complete(start)) return;
       chest::SymToken token;
@@ -426,10 +431,10 @@ void Synchronizer::frame_step(long n) {
       token.sample_offset = offset;
       blocks.push_back(window(start, token, n));
       drift_ = drift;
-      last_offset_ = offset;
+      last_slip_ = offset - window_shift(gi_);
       ++next_symbol_;
     }
-    last_sample_ = f_ + 5120 + (4096 + fc_gi_) + long(sym_count_) * (4096 + gi_) + 247 + last_offset_;
+    last_sample_ = f_ + 5120 + (4096 + fc_gi_) + long(sym_count_) * (4096 + gi_) + 247 + last_slip_;
     ends.push_back({current_id_, last_sample_});
     wait_ = Wait::tail;
   }

@@ -132,6 +132,7 @@ struct FrameCheck {
   long start_error = 0;  // F against 32 before the PPDU
   int sco_q = 0;
   std::vector<int> offsets;
+  std::vector<int> slips;  // sample_offset less the window shift of the GI
   std::vector<bool> erased;
 };
 
@@ -172,19 +173,27 @@ FrameCheck check_frame(Checker &checker, const std::string &name, const sync::Sy
                                 : frame.start + 5120 + 4096 + 756 + long(s - 1) * (4096 + fc.gi) + fc.gi - 248;
     checker.check(w.start - nominal == w.token.sample_offset,
                   name + ": window " + std::to_string(s) + " starts at its slip");
+    // Less its slip, the window starts where the symbol chapter places it after the
+    // symbol's extended start, counted from F.
+    const int gi = s == 0 ? 756 : fc.gi;
+    const long extended = s == 0 ? 5120 : 5120 + 4096 + 756 + long(s - 1) * (4096 + fc.gi);
+    const int slip = w.token.sample_offset - sync::window_shift(gi);
+    checker.check(w.start - slip == frame.start + extended + fft_window_offset(gi),
+                  name + ": window " + std::to_string(s) + " at the symbol chapter's place");
     checker.check(w.token.kind == (s == 0 ? chest::SymKind::fc : chest::SymKind::sound) &&
                       w.token.sym_idx == (s == 0 ? 0 : int(s) - 1) &&
                       w.token.last == (s == size_t(fc.symbols)) &&
                       w.token.gi == (s == 0 ? 756 : fc.gi) && w.token.frame_id == frame.frame_id,
                   name + ": token of window " + std::to_string(s));
     result.offsets.push_back(w.token.sample_offset);
+    result.slips.push_back(w.token.sample_offset - sync::window_shift(w.token.gi));
     result.erased.push_back(w.token.erased);
   }
 
   checker.check(unit.ends.size() == 1, name + ": one frame end");
   if (!unit.ends.empty()) {
     const long true_last = rx.start + long(std::lround(rx.length * 1.0)) - 1;
-    const long drift_last = result.offsets.back();
+    const long drift_last = result.slips.back();
     checker.check(std::labs(unit.ends[0].last_sample - (true_last - 32 + drift_last)) <= 24 + std::labs(drift_last),
                   name + ": frame end near the PPDU's last sample");
   }
@@ -287,7 +296,7 @@ int main(int argc, char **argv) {
     checker.check(std::labs(result.start_error) <= 12, "clean: F within 12 samples of 32 before the start");
     checker.check(std::abs(result.sco_q) < 168, "clean: clock offset below 10 ppm");
     for (size_t s = 0; s < result.erased.size(); ++s) {
-      checker.check(!result.erased[s] && result.offsets[s] == 0, "clean: no erasure and no slip");
+      checker.check(!result.erased[s] && result.slips[s] == 0, "clean: no erasure and no slip");
     }
   }
 
@@ -342,21 +351,21 @@ int main(int argc, char **argv) {
     // At 150 ppm the top carriers move by 0.18 bins in a symbol, and the
     // crosstalk between carriers alone is about 14 dB below the points.
     const FrameCheck result = check_frame(checker, name, unit, rx, tx, -10);
-    if (result.offsets.empty()) continue;
+    if (result.slips.empty()) continue;
     const double expected = link.ppm * 1e-6 * 16777216.0;
     checker.check(std::fabs(result.sco_q - expected) <= 0.2 * std::fabs(expected),
                   name + ": q within 20% of the true offset (" + std::to_string(result.sco_q) + ")");
     const std::vector<long> starts = window_starts(unit);
-    for (size_t w = 0; w < starts.size() && w < result.offsets.size(); ++w) {
+    for (size_t w = 0; w < starts.size() && w < result.slips.size(); ++w) {
       const double drift = link.ppm * 1e-6 * double(starts[w] - result.offsets[w] - unit.frames[0].start);
-      checker.check(std::fabs(result.offsets[w] - drift) <= 0.6,
+      checker.check(std::fabs(result.slips[w] - drift) <= 0.6,
                     name + ": slip of window " + std::to_string(w) + " follows the true drift");
     }
     bool monotonic = true;
-    for (size_t s = 1; s < result.offsets.size(); ++s) {
-      monotonic &= direction * (result.offsets[s] - result.offsets[s - 1]) >= 0;
+    for (size_t s = 1; s < result.slips.size(); ++s) {
+      monotonic &= direction * (result.slips[s] - result.slips[s - 1]) >= 0;
     }
-    checker.check(monotonic && direction * result.offsets.back() >= 2,
+    checker.check(monotonic && direction * result.slips.back() >= 2,
                   name + ": at least two slips, all with the sign of the offset");
   }
 
@@ -441,6 +450,74 @@ int main(int argc, char **argv) {
                     "PRS: reported before the slot ends");
     }
     checker.check(unit.frames.empty() && unit.busy_spans.empty(), "PRS: no frame and no carrier sense");
+  }
+
+  // The AGC target for the top mode: over a sweep of input levels the gain settles
+  // anywhere in its keep band, and the payload is then measured at the ADC. The
+  // error is the ADC code against the unrounded, unclipped input.
+  for (Band band : {Band::mhz30, Band::mhz50}) {
+    TxFrame frame;
+    frame.fc.type = FrameType::data;
+    frame.fc.frame_id = int(random.below(256));
+    frame.pb_size = PbSize::large;
+    frame.robo_gi = 756;
+    frame.mask.band = band;
+    frame.map.rate = CodeRate::r8_9;
+    frame.map.gi = 556;
+    frame.map.code.fill(uint8_t(ToneCode::qam4096));
+    for (int p = 0; p < 32; ++p) {
+      Bits pb(8 * geometry(PbSize::large, CodeRate::half).host_octets);
+      for (auto &bit : pb) bit = uint8_t(random.bit());
+      frame.pbs.push_back(pb);
+    }
+    const TxResult tx = transmit(frame);
+    const std::string name = band == Band::mhz30 ? "AGC, 30 MHz band" : "AGC, 50 MHz band";
+    long samples = 0;
+    long clipped = 0;
+    long worst_clipped = 0;
+    double lowest_snr = 1e9;
+    double lowest_rms = 0;
+    double highest_rms = -1e9;
+    int frames = 0;
+    for (double level_db = -10; level_db <= 10; level_db += 0.5) {
+      Link link;
+      link.level = 0.3 * std::pow(10.0, level_db / 20.0);
+      link.snr_db = 60;
+      link.lead = 5000 + random.below(2000);
+      const Received rx = receive(tx.dac, link, random);
+      sync::Synchronizer unit;
+      run(unit, rx, link, tx.fc, 3000);
+      if (unit.frames.size() != 1) continue;
+      ++frames;
+      const long first = rx.start + 5120 + 4096 + 756;
+      const long last = rx.start + rx.length - 248;
+      const int gain = unit.gain_at(first);
+      double power = 0;
+      double error = 0;
+      long clips = 0;
+      for (long n = first; n < last; ++n) {
+        const double v = rx.analog[n] * std::pow(10.0, (gain - 32) / 20.0);
+        const int code = adc(rx.analog[n], gain);
+        clips += code == 2047 || code == -2048;
+        power += v * v;
+        error += (code - v) * (code - v);
+      }
+      const double rms_db = 10 * std::log10(power / double(last - first) / (2048.0 * 2048.0));
+      const double snr = 10 * std::log10(power / error);
+      samples += last - first;
+      clipped += clips;
+      worst_clipped = std::max(worst_clipped, clips);
+      lowest_snr = std::min(lowest_snr, snr);
+      lowest_rms = std::min(lowest_rms, rms_db);
+      highest_rms = std::max(highest_rms, rms_db);
+    }
+    std::printf("  %s: %d frames, payload RMS %.1f to %.1f dBFS, %ld of %ld samples clipped (at most %ld in a frame), "
+                "ADC error at least %.1f dB below the payload\n",
+                name.c_str(), frames, lowest_rms, highest_rms, clipped, samples, worst_clipped, lowest_snr);
+    checker.check(frames == 41, name + ": every level received");
+    checker.check(double(clipped) <= 1e-5 * double(samples), name + ": clipping negligible");
+    checker.check(lowest_snr >= 55.0, name + ": ADC error at least 55 dB below the payload");
+    checker.check(highest_rms <= -13.0, name + ": payload RMS at most -13 dBFS");
   }
 
   return checker.finish();

@@ -29,16 +29,19 @@ constexpr int kKindProbe = 4;
 // Constants of the receive chapter
 constexpr int kAgcBlock = 512;
 constexpr int kAgcSettle = 16;
-constexpr int kAgcTarget = 54;
+constexpr int kAgcTarget = 50;
 constexpr int kAgcHold = 528;
 constexpr long long kDetectFloor = 65536;
 constexpr int kProbePass = 107;
 constexpr int kBoundaryLimit = 4096;
 constexpr int kTimingOffset = 4252;
-constexpr long long kImpulseThreshold = 1LL << 25;
+constexpr long long kImpulseThreshold = 1LL << 23;
 constexpr int kInfoLimit = 10240;
 constexpr int kFrameTail = 4591;
+constexpr int kUntaperedGi = 744;  // least GI whose window misses both ramps
+constexpr int kOffsetBits = 13;    // signed sample_offset
 constexpr int kTailHold = 2048;
+constexpr int kMaxSymbols = 4095;  // payload symbols of the longest frame
 constexpr long kDecisionSlack = 16;  // samples, see compare_with_reference
 
 // One block as it entered the FFT
@@ -357,9 +360,13 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     run.blocks.push_back(pre);
 
     // Windows
-    auto offset_of = [](long long drift) {
-      long long whole = (drift + (1LL << 23)) >> 24;
-      return int(std::min(127LL, std::max(-128LL, whole)));
+    // Below GI 744 the window moves later by half the missing guard, which the
+    // token's sample_offset carries on top of the slip.
+    auto shift_of = [](int gi) { return gi < kUntaperedGi ? (kUntaperedGi - gi) / 2 : 0; };
+    auto offset_of = [&](long long drift, int gi) {
+      const long long limit = 1LL << (kOffsetBits - 1);
+      const long long whole = ((drift + (1LL << 23)) >> 24) + shift_of(gi);
+      return int(std::min(limit - 1, std::max(-limit, whole)));
     };
     auto window_block = [&](long start, int kind, int sym_idx, int gi, bool last, int offset) {
       Block b;
@@ -381,10 +388,10 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     };
     const long w_fc = F + 4872 + fc_gi;
     long long drift = 1LL * q * (4872 + fc_gi);
-    int offset = offset_of(drift);
+    int offset = offset_of(drift, fc_gi);
     long start = w_fc + offset;
     run.blocks.push_back(window_block(start, kKindFc, 0, fc_gi, false, offset));
-    long frame_last = start + kFrameTail;
+    long frame_last = start - shift_of(fc_gi) + kFrameTail;
     if (plan_index >= plans.size()) {
       run.frames.push_back(frame);
       run.exact_until = start + 4096;
@@ -409,11 +416,11 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     for (int i = 0; i < plan.sym_count; ++i) {
       w += 4096 + plan.gi;
       drift += 1LL * q * (4096 + plan.gi);
-      offset = offset_of(drift);
+      offset = offset_of(drift, plan.gi);
       start = w + offset;
       run.blocks.push_back(window_block(start, plan.sound ? kKindSound : kKindPayload, i, plan.gi,
                                         i == plan.sym_count - 1, offset));
-      frame_last = start + kFrameTail;
+      frame_last = start - shift_of(plan.gi) + kFrameTail;
     }
     frame.frame_last = frame_last;
     run.frames.push_back(frame);
@@ -637,7 +644,7 @@ class Harness {
             current.gi = dut.tok_gi;
             current.last = dut.tok_last;
             current.erased = dut.tok_erased;
-            current.offset = static_cast<int8_t>(dut.tok_sample_offset);
+            current.offset = int(static_cast<int16_t>(dut.tok_sample_offset << (16 - kOffsetBits)) >> (16 - kOffsetBits));
             current.exponent = static_cast<int8_t>(dut.tok_exponent << 3) >> 3;
             current.start_sample = long(now.x.size());
             current.start_cycle = long(bench_.cycle());
@@ -1138,13 +1145,13 @@ int main(int argc, char **argv) {
   const std::string scenario_name = [&]() {
     const uint64_t code = bench.plusarg("scenario", 0);
     const char *names[] = {"frames", "tone", "impulse", "sco",        "prs",     "reset",
-                           "fcfail", "late", "toneframes", "boundary", "offgrid"};
-    return std::string(code < 11 ? names[code] : "frames");
+                           "fcfail", "late", "toneframes", "boundary", "offgrid", "long"};
+    return std::string(code < 12 ? names[code] : "frames");
   }();
 
   Scenario s;
   s.channel.seed = bench.seed();
-  s.fc_gi = 756;
+  s.fc_gi = int(bench.plusarg("fc_gi", 756));  // ROBO_GI
   const double level_db = double(bench.uniform(0, 30)) - 20.0;  // preamble level against 0 dB gain
   const double level = std::pow(10.0, level_db / 20.0);
   const double snr_db = double(bench.plusarg("snr", 30));
@@ -1156,9 +1163,11 @@ int main(int argc, char **argv) {
 
   if (scenario_name == "frames" || scenario_name == "impulse" || scenario_name == "sco" ||
       scenario_name == "reset" || scenario_name == "fcfail" || scenario_name == "late" ||
-      scenario_name == "toneframes") {
-    const int gi1 = scenario_name == "sco" ? 556 : int(bench.uniform(556, 1200));
-    const int n1 = scenario_name == "sco" ? 5 : int(bench.uniform(1, 3));
+      scenario_name == "toneframes" || scenario_name == "long") {
+    // The longest frame has the most payload symbols that sizing accepts (access chapter).
+    const bool clocked = scenario_name == "sco" || scenario_name == "long";
+    const int gi1 = clocked ? 556 : int(bench.uniform(556, 1200));
+    const int n1 = scenario_name == "long" ? kMaxSymbols : scenario_name == "sco" ? 5 : int(bench.uniform(1, 3));
     append(s.tx, idle_lead);
     s.ppdu_starts.push_back(long(s.tx.size()));
     append(s.tx, ppdu_samples(n1, gi1, s.fc_gi, level));
@@ -1175,6 +1184,10 @@ int main(int argc, char **argv) {
     if (scenario_name == "sco") {
       const double ppm = bench.chance(0.5) ? 150.0 : -150.0;
       s.channel.clock_offset_ppm = ppm;
+      s.channel.latency = 2000;
+    }
+    if (scenario_name == "long") {
+      s.channel.clock_offset_ppm = bench.plusarg("fast", 0) ? -150.0 : 150.0;
       s.channel.latency = 2000;
     }
     if (scenario_name == "frames" && bench.chance(0.5)) {
@@ -1430,18 +1443,36 @@ int main(int argc, char **argv) {
     }
     detail += " erased=" + std::to_string(erased);
   }
-  if (scenario_name == "sco") {
+  if (scenario_name == "sco" || scenario_name == "long") {
     const double q_true = -s.channel.clock_offset_ppm * 1e-6 * 16777216.0;
-    const double q_error = double(model.frames[0].q) - q_true;
-    bench.check(std::fabs(q_error) <= 0.2 * std::fabs(q_true), "clock-offset estimate " +
-                                                                  std::to_string(model.frames[0].q) + ", true " +
-                                                                  std::to_string(q_true));
+    const int q = model.frames[0].q;
+    const double q_error = double(q) - q_true;
+    bench.check(std::fabs(q_error) <= 0.2 * std::fabs(q_true), "clock-offset estimate " + std::to_string(q) +
+                                                                  ", true " + std::to_string(q_true));
+    // Each window's slip, its sample_offset less the shift of its GI, against the drift
+    // of the true clock offset. The estimate's own error bounds the difference.
+    int last_slip = 0;
     int last_offset = 0;
-    for (const Block &b : epoch.blocks) last_offset = b.offset;
-    bench.check(std::abs(last_offset) >= 2, "the frame ends with a slip of " + std::to_string(last_offset) +
-                                                ", fewer than two");
-    detail += " q=" + std::to_string(model.frames[0].q) + " q_true=" + std::to_string(int(q_true)) +
-              " last_offset=" + std::to_string(last_offset);
+    int windows = 0;
+    for (const Block &b : epoch.blocks) {
+      if (b.kind != kKindFc && b.kind != kKindSound && b.kind != kKindPayload) continue;
+      const int shift = b.gi < kUntaperedGi ? (kUntaperedGi - b.gi) / 2 : 0;
+      const long distance = b.kind == kKindFc ? 4872L + s.fc_gi
+                                              : 4872L + s.fc_gi + long(b.sym_idx + 1) * (4096 + b.gi);
+      const double drift = q_true * double(distance) / 16777216.0;
+      const double bound = std::fabs(q_error) * double(distance) / 16777216.0 + 1.0;
+      const int slip = b.offset - shift;
+      bench.check(std::fabs(slip - drift) <= bound, "window " + describe(b) + " slips " + std::to_string(slip) +
+                                                        " samples, true drift " + std::to_string(drift));
+      last_slip = slip;
+      last_offset = b.offset;
+      ++windows;
+    }
+    bench.check(windows == 1 + s.plans[0].sym_count, "windows read: " + std::to_string(windows));
+    bench.check(std::abs(last_slip) >= 2, "the frame ends with a slip of " + std::to_string(last_slip) +
+                                              ", fewer than two");
+    detail += " q=" + std::to_string(q) + " q_true=" + std::to_string(int(q_true)) +
+              " last_slip=" + std::to_string(last_slip) + " last_offset=" + std::to_string(last_offset);
   }
   // Cycles from frame_end to the last payload sample entering the FFT, frame by frame
   long tail = -1000000;

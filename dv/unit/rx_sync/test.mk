@@ -10,7 +10,8 @@ rx_sync_frames_MODEL := yes
 rx_sync_frames_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_frames_RUNS  := "+seed=1 +scenario=0" "+seed=2 +scenario=0" "+seed=3 +scenario=0" \
                         "+seed=4 +scenario=0 +verilator+rand+reset+2 +verilator+seed+4" \
-                        "+seed=5 +scenario=0 +snr=10" "+seed=6 +scenario=0 +snr=10" "+seed=108 +scenario=0"
+                        "+seed=5 +scenario=0 +snr=10" "+seed=6 +scenario=0 +snr=10" "+seed=108 +scenario=0" \
+                        "+seed=7 +scenario=0 +fc_gi=556"
 
 UNIT_TESTS += rx_sync_tone
 rx_sync_tone_TOP   := nks_rx_sync_tb_top
@@ -114,3 +115,15 @@ rx_sync_offgrid_CPP   := $(RX_SYNC_CPP)
 rx_sync_offgrid_MODEL := yes
 rx_sync_offgrid_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_offgrid_RUNS  := "+seed=111 +scenario=10" "+seed=112 +scenario=10"
+
+# The longest frame (4,095 payload symbols at GI 556) under 150 ppm either way. Each
+# run takes several minutes, so the target stays out of make test and shares the
+# build of rx_sync_frames.
+# make run-rx_sync_long.K runs one of them.
+rx_sync_long_BUILD := rx_sync_frames
+rx_sync_long_RUNS  := "+seed=121 +scenario=11 +bank_hold=12000 +watchdog=100000000" \
+                      "+seed=122 +scenario=11 +fast=1 +bank_hold=12000 +watchdog=100000000"
+
+.PHONY: test-rx_sync_long
+test-rx_sync_long: build/test/rx_sync_frames/obj/rx_sync_frames
+	@scripts/run_test.sh rx_sync_long $< $(rx_sync_long_RUNS)
