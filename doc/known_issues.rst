@@ -13,7 +13,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Shaper, short guard intervals: at guard intervals from 556 to 743 samples the receiver's FFT window includes up to 94 samples of each ramp, an inter-carrier interference floor of about -41.6 dB at 556 (symbol chapter). Found by calculation, not measured in a loopback.
 - Shaper, late symbol: a symbol that is not complete in its bank when its extended start comes is only caught by an assertion, and the hardware has no recovery. The deadline margin is exercised by the transmit chain test (mapper, FFT and shaper), but only for the frames it draws.
 - Mapper and shaper, timing: ``make pnr TOP=nks_mapper`` and ``make pnr TOP=nks_shaper`` meet 400 MHz after layout for each unit alone, with 668.6 ps and 393.3 ps of setup slack at the slow corner and 9.5 ps and 9.2 ps of hold slack at the fast corner.
-- FFT, accuracy: the FFT's own rounding noise is about 48 dB below the loaded bins at the receive level of the FFT chapter (ADC at -12 dBFS). The fixed-point accuracy study feeds points straight into the demapper, so this noise is not yet part of the 0.5 dB comparison for 4096-QAM at rate 8/9. Found by calculation and the unit test's error figures.
+- FFT, accuracy: the FFT's own rounding noise is about 48 dB below the loaded bins with the ADC at -12 dBFS, and about 43 to 46 dB below them at the top mode's receive level (payload at -17 to -14 dBFS, from the AGC target of the receive chapter). The fixed-point accuracy study feeds points straight into the demapper, so this noise is not yet part of the 0.5 dB comparison for 4096-QAM at rate 8/9. Found by calculation and the unit test's error figures.
 - FFT, timing: ``make pnr TOP=nks_fft`` meets 400 MHz after layout for the unit alone, with 327.2 ps of setup slack at the slow corner and 8.1 ps of hold slack at the fast corner.
 - Turbo decoder, area: the LLR buffers, extrinsics, boundary metrics and decisions are on 67 register-file macros (decoder chapter, "Memories"), and the decoder's layout routes clean with them (``make pnr TOP=nks_turbo_dec``, see the physical design chapter). The last four entries of every 260-entry RAM (2,720 bits) are flip-flops.
 - Turbo decoder, timing: ``make pnr TOP=nks_turbo_dec`` meets 400 MHz after layout for the unit alone, with 498.7 ps of setup slack at the slow corner, but only with a hold repair margin of 20 ps where the other units take 10 ps. Its fast-corner hold slack is 2.16 ps, on a write address of the extrinsic register files whose routed wire adds 20.5 ps, and the flow repairs no hold after detailed routing.
@@ -27,12 +27,11 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Receive synchronizer, model comparison: the ``rx_sync_*`` tests run the synchronizer model over every sample the unit received and compare every gain, detection, FFT block with its token, clock-offset estimate, PRS report, carrier-sense span and frame end. The chapter counts the return to search after a probe from the cycle in which the unit decides, which no port shows for a failed probe. The testbench therefore grants every probe block after the same delay within a run (random from run to run), reads the restart at the first sample whose ``afe_tick`` comes in or after the cycle in which ``prs_detect`` pulses or ``cs_busy`` rises, and gives the model that figure as ``probe_samples``. A run of failed probes only (``make test-rx_sync_tone``) takes the figure that puts the model's second detection where the unit's is, and checks every later restart with it. The testbench's own second coding of the chapter takes the same restarts and stops where a frame fails after a passed probe or its FC fails.
 - Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone. In the unit tests' three-tap channel at 45 dB the payload EVM is -35.6 to -39.3 dB (``make test-chest_bands`` and ``test-chest_events``), short of what 4096-QAM at rate 8/9 needs. The estimator is not yet part of the 0.5 dB accuracy study.
 - Channel estimator, tracking: at 80 ppm with the sync unit's slope 4 ppm off, about 0.04 samples of timing error remain after ten symbols and the worst payload EVM is -27.2 dB (``make test-chest_events``, ``+mode=slips``). The loop gains (1/2 on timing, 2^-16 on slope) were not tuned further.
-- Channel estimator, window position: the ramp removes a fixed window turn of 496 samples, where the receive chapter places every window. The symbol chapter's window below GI 744 (turn ``G + 248 - floor((G + 248) / 2)``) needs no change to the estimator if the synchronizer carries the extra ``floor((744 - G) / 2)`` samples in ``sample_offset``, which the ramp subtracts. The models and the top-mode run of the receive chapter's line above use it that way with the estimator unchanged. The synchronizer does not do this yet (that line).
 - Channel estimator, preamble timing: the drift from the preamble estimate to the FC symbol assumes four averaged SYNCP periods. With two or one the reference is 512 or 768 samples later (0.03 samples at 40 ppm), which is left to the loop and the refinement. Not tested with fewer periods.
 - Channel estimator, FC weights: the FC symbol's weights rank the carriers by preamble power (5.5 dB at the mean) and are not a measured SNR, because the averaged preamble block carries no noise estimate.
 - Channel estimator, commits: the notch mask and tone map are read when the FC symbol is equalized, before FC parse, while the host counts a receive frame in flight only from FC parse. A commit in between would change the mask under the FC pass.
 - Channel estimator, sound output: the per-carrier error stream has no ready, so the tone-map estimator must take one carrier a cycle, as ``nks_tonemap`` does. The two are not connected in ``nks_top`` yet. After layout ``nks_chest`` alone meets 400 MHz with 227.0 ps of setup slack at the slow corner and 8.7 ps of hold slack at the fast corner (``make pnr TOP=nks_chest``).
-- Channel estimator, weights on weak bins: the 1 dB weight bound of the estimator chapter holds only for bins of at least 256 LSBs. A probe with symbols on block exponent 8 (bins near 150 LSBs) gave a weight 1.04 dB below the double-precision SNR. Repeated over 40 seeds with the noise floor in place, 37 passed, two gave weights 1.01 and 1.05 dB below SNRs near 38.5 dB and one a point just outside its bound. The sync unit always delivers exponent 7, so the test keeps its exponents at 6 and 7.
+- Channel estimator, weights on weak bins: the 1 dB weight bound of the estimator chapter holds only for bins of at least 256 LSBs. A probe with symbols on block exponent 8 (bins near 150 LSBs) gave a weight 1.04 dB below the double-precision SNR. Repeated over 40 seeds with the noise floor in place, 37 passed, two gave weights 1.01 and 1.05 dB below SNRs near 38.5 dB and one a point just outside its bound. The sync unit always delivers exponent 7, so the test keeps its exponents at 6 and 7. At the AGC target of the receive chapter the top mode's payload bins are about 150 to 210 LSBs (by calculation from the FFT chapter), below that bound, and no test has measured the weights there.
 - Host interface, integration: no test above the unit makes a commit, a map query or a merged record. That ``tx_in_flight`` is high in the sizing cycle and that ``rx_in_flight`` rises for every queried frame (or every later commit stays pending) was checked by reading ``nks_cae`` and ``nks_top_rx_flight``, not by a test.
 - Host interface, reader collision: a mapper read and a channel estimator read of one tone-map slot in one cycle is not arbitrated. The mapper gets the slot and the estimator receives the mapper's word. This needs a transmit frame sized while a receive frame is still being equalized (an interframe space shorter than the receive pipeline), and only an assertion in ``nks_host_maps`` catches it.
 - Host interface, timing: ``make pnr TOP=nks_host`` meets 400 MHz after layout for the unit alone, with 183.0 ps of setup slack at the slow corner and 10.1 ps of hold slack at the fast corner. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.

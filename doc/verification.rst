@@ -276,11 +276,12 @@ and this plan does not vouch for their contents.
        ``rx_back_fc_queue``, ``rx_back_latency``, ``rx_back_reset``
    * - ``nks_rx_sync``
      - Frame detection, boundary, AGC, preamble block, clock-offset estimate,
-       window slips, erasures and PRS detection against the receive model,
-       with tones, impulses (one on the SYNCP/SYNCM boundary) and clock
-       offsets.
+       window slips and shifts, erasures and PRS detection against the
+       receive model, with tones, impulses (one on the SYNCP/SYNCM boundary)
+       and clock offsets, and the longest frame at 150 ppm either way.
      - ``rx_sync_frames``, ``rx_sync_tone``, ``rx_sync_impulse``,
-       ``rx_sync_sco``, ``rx_sync_prs``, ``rx_sync_reset``
+       ``rx_sync_sco``, ``rx_sync_prs``, ``rx_sync_reset``, and
+       ``rx_sync_long`` outside ``make test``
    * - ``nks_chest``
      - Every output beat, sound error, coefficient and group-noise write
        equal to the bit-true estimator model, and points and weights within

@@ -228,8 +228,9 @@ magnitude equals the sine's peak, so even a full-scale interferer fits.
 
 For a real input of RMS ``sigma`` (in 16-bit units) spread evenly over ``n``
 carriers, the loaded bins have an RMS magnitude of ``sigma * sqrt(2 / n)``. With
-the AGC holding the ADC at -12 dBFS (``sigma`` = 8,192), 1,974 carriers give bins
-of about 261. The output exponent is 7.
+the ADC at -12 dBFS (``sigma`` = 8,192), 1,974 carriers give bins of about 261.
+The AGC of the receive chapter holds the top mode's payload at about -17 to
+-14 dBFS, where the bins are about 150 to 210. The output exponent is 7.
 
 Accuracy
 --------
@@ -248,8 +249,8 @@ IFFT        3.0 LSB                 12 LSB
 These bounds hold for any input level at which nothing saturates, because the
 error is dominated by the rounding of the last few stages and not by the signal.
 The twiddle quantization adds a relative error of about ``10^-4``, which is below
-1 LSB at full scale. At the receive level above, the FFT's own noise is therefore
-about 48 dB below the loaded bins.
+1 LSB at full scale. At -12 dBFS the FFT's own noise is therefore about 48 dB
+below the loaded bins, and at the top mode's receive level about 43 to 46 dB.
 
 Stream rules
 ------------

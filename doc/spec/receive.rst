@@ -25,7 +25,7 @@ Name                         Value       Use
 ``BUFFER_DEPTH``             8,192       samples held in the sample buffer
 ``AGC_BLOCK``                512         samples in one gain measurement
 ``AGC_SETTLE``               16          samples skipped after a gain change
-``AGC_TARGET``               54          ``L`` of the target block power ``2^27``
+``AGC_TARGET``               50          ``L`` of the target block power ``2^25``
 ``AGC_HOLD``                 528         samples from a gain change to detection
 ``DETECT_FLOOR``             65,536      least ``E2`` at which detection may fire
 ``PROBE_PASS``               107         agreeing carriers for the reference-phase probe
@@ -33,7 +33,7 @@ Name                         Value       Use
 ``QUIET_LEVEL``              96          ``|S|`` below which the burst may have ended
 ``QUIET_LIMIT``              384         samples of small ``|S|`` that end a burst
 ``TIMING_OFFSET``            4,252       sign change to frame start, 32 samples early
-``IMPULSE_THRESHOLD``        ``2^25``    16-sample power that marks an impulse
+``IMPULSE_THRESHOLD``        ``2^23``    16-sample power that marks an impulse
 ``IMPULSE_BLOCK``            64          samples per erasure flag
 ``INFO_LIMIT``               10,240      samples after the FC window for frame info
 ``TAIL_HOLD``                2,048       samples from a frame's end to the next search
@@ -87,9 +87,34 @@ block's last sample ``l``:
   target is likely clipped and reads low, which is why its step is doubled.
 
 The new gain is on ``afe_gain`` from the ``afe_tick`` of sample ``l + 2``. A
-change that makes no difference after clamping still counts as a change. The
-target power ``2^27`` over 512 samples is an RMS of 512 codes, 12 dB below
-full scale, the receive level of the FFT chapter.
+change that makes no difference after clamping still counts as a change.
+
+The target power ``2^25`` over 512 samples is an RMS of 256 codes, 18 dB below
+full scale. A block is kept anywhere from ``L`` = 49 to 51, so the gain settles
+with the SYNCP between about -19.3 and -15 dBFS. The payload has the SYNCP's
+power spectral density, which puts it about 0.4 dB below the SYNCP on the
+30 MHz band and 2 dB above it on the 50 MHz band. We chose the target so that
+the top mode's payload stays near -15 dBFS, where an OFDM signal with a crest
+factor of about 13 dB seldom clips. The figures below come from the AGC part of
+``make test-selftest_sync``, which sends a frame of 32 PBs of 520 octets at
+4096-QAM, rate 8/9 and GI 556 through the model's synchronizer at 41 input
+levels 0.5 dB apart. The ADC error is the code against the unrounded,
+unclipped input.
+
+================ ==================== ======================== =======================
+Band             Payload RMS          Clipped samples          ADC error below payload
+================ ==================== ======================== =======================
+1.8 to 30 MHz    -19.4 to -15.8 dBFS  0 of 2,098,052 per seed  57.7 dB or more
+1.8 to 50 MHz    -17.1 to -14.0 dBFS  0 of 1,335,124 per seed  60.0 dB or more
+================ ==================== ======================== =======================
+
+The ADC error is spread over all 2,048 bins and the payload over its loaded
+carriers only, so per carrier it is further below the points than the table
+shows, and far below the SNR that 4096-QAM at rate 8/9 needs. The FFT's own
+rounding noise does not scale with the input, so at this level it is about
+43 to 46 dB below the top mode's bins (FFT chapter). With the previous target
+``L`` = 54 the top mode's payload sat at about -10.9 dBFS and up to 3 samples in
+1,000 clipped.
 
 After detection at ``nd`` the AGC runs on until the first block that ends at
 sample ``nd + 2`` or later keeps the gain. The gain is then frozen, and
@@ -307,17 +332,31 @@ at
 The predicted drift of a window is ``D = q * (W - F)``, formed exactly by
 accumulation (``D_fc = q * (4872 + fc_gi)``, ``D_0 = D_fc + q * (4096 + gi)``,
 ``D_(i+1) = D_i + q * (4096 + gi)``). The window's slip is
+``r = (D + 2^23) >> 24``, so the window moves by one sample each time the drift
+passes half a sample.
 
-``sample_offset = sat8((D + 2^23) >> 24)``,
+``W`` ends the window where the falling ramp begins, which is the symbol
+chapter's window for a guard interval ``G`` of 744 or more. Below 744 the
+symbol chapter splits the taper evenly between the two ramps, which moves the
+window later by the shift ``h = floor((744 - G) / 2)`` (94 at GI 556), with
+``h = 0`` from 744 on. ``G`` is ``fc_gi`` for the FC window and ``gi`` for a
+payload window. The token carries the slip and the shift together as
 
-a signed 8-bit value, so the window moves by one sample each time the drift
-passes half a sample. These are the symbol chapter's windows for a guard
-interval of 744 or more. Below 744 the symbol chapter splits the taper between
-the two ramps, which the unit and the channel estimator do not follow yet (see
-the known issues), so every window here ends where the falling ramp begins. The window actually read is the 4,096 samples from
-``W + sample_offset``, and the token carries ``sample_offset``. The channel
-estimator removes the fractional drift and subtracts the integer slip from
-its ramp.
+``sample_offset = sat13(r + h)``,
+
+a signed 13-bit value (``SAMPLE_OFFSET_W``, saturated to -4,096 .. 4,095), and
+the window actually read is the 4,096 samples from ``W + sample_offset``. The
+channel estimator removes the fractional drift and subtracts ``sample_offset``
+from its ramp, whose fixed turn of 496 samples then leaves the symbol
+chapter's turn ``G + 248 - s``, so the estimator needs no other rule for the
+shift.
+
+The longest frame has 4,095 payload symbols, the most that sizing accepts
+(access chapter). At GI 556 and 150 ppm its last window drifts by
+4,095 x 4,652 x 150e-6 = 2,858 samples, and with the shift of 94 this stays
+well inside the 13-bit range. ``make test-rx_sync_long`` receives such a frame
+at +150 and -150 ppm against the model. It is not part of ``make test`` because
+each run takes several minutes.
 
 A window is read once its last sample is written, the 64-sample erasure
 block that holds it is complete (see `Impulse detection`_), and the channel
@@ -341,7 +380,7 @@ Field             FC symbol                 Payload symbol ``i``
 ``gi``            ``fc_gi``                 ``gi`` from frame info
 ``last``          0                         ``i = sym_count - 1``
 ``erased``        impulse in the window     impulse in the window
-``sample_offset`` the FC's slip             the symbol's slip
+``sample_offset`` the FC window's offset    the window's offset
 ================= ========================= =====================================
 
 Frame information
@@ -366,7 +405,8 @@ Impulse detection
 
 The short-window power is ``s[n] = sum k = n-15 .. n of x[k]^2`` on the raw
 samples (with ``x`` taken as 0 before reset), and sample ``n`` is marked as an
-impulse when ``s[n] >= 2^25``, 9 dB above the AGC target over 16 samples. The
+impulse when ``s[n] >= 2^23``, 9 dB above the AGC target over 16 samples. The
+threshold is set relative to the AGC target and must move with it. The
 blank bit written with ``x[n]`` is the mark, but only while the gain is
 frozen, so the AGC and detection always see every sample.
 
@@ -400,10 +440,10 @@ Carrier sense and end of frame
 ``cs_busy`` is high from the cycle after a passed probe outside a PRS slot
 until the frame ends or fails. The frame's last sample is
 
-``F + 5120 + (4096 + fc_gi) + sym_count * (4096 + gi) + 247 + sample_offset``
+``F + 5120 + (4096 + fc_gi) + sym_count * (4096 + gi) + 247 + sample_offset - h``
 
-with the slip of the last payload symbol (of the FC symbol when ``sym_count``
-is 0). ``frame_end`` is high for one cycle, with the frame's ID on
+with ``sample_offset`` and ``h`` of the last payload window (of the FC window
+when ``sym_count`` is 0), so only the slip moves it and the shift does not. ``frame_end`` is high for one cycle, with the frame's ID on
 ``frame_end_id``, in the cycle of the ``afe_tick`` that follows that sample,
 or as soon as the last window has been started if frame information came so
 late that the last window starts after the frame's last sample.
@@ -535,7 +575,8 @@ Test                      Checks
                           channel taps. Every block, gain, estimate and end against the
                           chapter, ``F`` within 24 samples of 32 before the true start
                           (40 with taps or at 10 dB), no gain change while ``cs_busy``
-                          is high.
+                          is high. One run has ``fc_gi`` 556, so the FC window is
+                          shifted too.
 ``rx_sync_tone``          A steady tone at 9.765625 MHz alone for 60,000 samples: probes
                           issued and failed, no carrier sense, no PRS, no frame block.
 ``rx_sync_tone_frames``   Two PPDUs under that tone 10 dB (one run 5 dB) below the
@@ -547,8 +588,12 @@ Test                      Checks
 ``rx_sync_impulse``       Bursts 20 dB above the SYNCP on the SYNCP/SYNCM boundary and
                           inside payload symbol 0's window: ``F`` within 40 samples, only
                           symbol 0 erased, everything against the chapter.
-``rx_sync_sco``           150 ppm either way over five payload symbols: ``q`` within 20% of
-                          the true offset and at least two slips by the last symbol.
+``rx_sync_sco``           150 ppm either way over five payload symbols at GI 556: ``q``
+                          within 20% of the true offset, every window's slip
+                          (``sample_offset - h``) within the estimate's error of the
+                          true drift, and at least two slips by the last symbol.
+``rx_sync_long``          As ``rx_sync_sco`` over the longest frame, 4,095 payload
+                          symbols at GI 556, at +150 and -150 ppm. Not in ``make test``.
 ``rx_sync_prs``           Two priority slots, a PRS in the first: one ``prs_detect`` before
                           the first slot ends, no carrier sense, the probe against the
                           chapter.
