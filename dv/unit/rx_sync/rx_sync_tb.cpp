@@ -1187,8 +1187,9 @@ int main(int argc, char **argv) {
       s.channel.latency = 2000;
     }
     if (scenario_name == "long") {
+      // The resampler's latency must cover the whole drift, 2,858 samples by the end.
       s.channel.clock_offset_ppm = bench.plusarg("fast", 0) ? -150.0 : 150.0;
-      s.channel.latency = 2000;
+      s.channel.latency = 4000;
     }
     if (scenario_name == "frames" && bench.chance(0.5)) {
       s.channel.taps = {nks::top::Tap{0, 1.0}, nks::top::Tap{3, 0.4}, nks::top::Tap{9, -0.2}};

@@ -116,11 +116,12 @@ rx_sync_offgrid_MODEL := yes
 rx_sync_offgrid_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_offgrid_RUNS  := "+seed=111 +scenario=10" "+seed=112 +scenario=10"
 
-# The longest frame (4,095 payload symbols at GI 556) under 150 ppm either way. Each
-# run takes several minutes, so the target stays out of make test and shares the
-# build of rx_sync_frames.
-# make run-rx_sync_long.K runs one of them.
+# The longest frame (4,095 payload symbols at GI 556) under 150 ppm either way. A run
+# is about 76 million cycles, so the target stays out of make test, shares the build
+# of rx_sync_frames and lifts the wall-clock limit of a run. make run-rx_sync_long.K
+# runs one of them.
 rx_sync_long_BUILD := rx_sync_frames
+test-rx_sync_long run-rx_sync_long.1 run-rx_sync_long.2: export RUN_TIMEOUT := 7200
 rx_sync_long_RUNS  := "+seed=121 +scenario=11 +bank_hold=12000 +watchdog=100000000" \
                       "+seed=122 +scenario=11 +fast=1 +bank_hold=12000 +watchdog=100000000"
 
