@@ -112,9 +112,7 @@ The ADC error is spread over all 2,048 bins and the payload over its loaded
 carriers only, so per carrier it is further below the points than the table
 shows, and far below the SNR that 4096-QAM at rate 8/9 needs. The FFT's own
 rounding noise does not scale with the input, so at this level it is about
-43 to 46 dB below the top mode's bins (FFT chapter). With the previous target
-``L`` = 54 the top mode's payload sat at about -10.9 dBFS and up to 3 samples in
-1,000 clipped.
+43 to 46 dB below the top mode's bins (FFT chapter).
 
 After detection at ``nd`` the AGC runs on until the first block that ends at
 sample ``nd + 2`` or later keeps the gain. The gain is then frozen, and
@@ -348,8 +346,8 @@ a signed 13-bit value (``SAMPLE_OFFSET_W``, saturated to -4,096 .. 4,095), and
 the window actually read is the 4,096 samples from ``W + sample_offset``. The
 channel estimator removes the fractional drift and subtracts ``sample_offset``
 from its ramp, whose fixed turn of 496 samples then leaves the symbol
-chapter's turn ``G + 248 - s``, so the estimator needs no other rule for the
-shift.
+chapter's turn ``G + 248 - floor((G + 248) / 2)``, so the estimator needs no
+other rule for the shift.
 
 The longest frame has 4,095 payload symbols, the most that sizing accepts
 (access chapter). At GI 556 and 150 ppm its last window drifts by
@@ -443,10 +441,11 @@ until the frame ends or fails. The frame's last sample is
 ``F + 5120 + (4096 + fc_gi) + sym_count * (4096 + gi) + 247 + sample_offset - h``
 
 with ``sample_offset`` and ``h`` of the last payload window (of the FC window
-when ``sym_count`` is 0), so only the slip moves it and the shift does not. ``frame_end`` is high for one cycle, with the frame's ID on
-``frame_end_id``, in the cycle of the ``afe_tick`` that follows that sample,
-or as soon as the last window has been started if frame information came so
-late that the last window starts after the frame's last sample.
+when ``sym_count`` is 0), so only the slip moves it and the shift does not.
+``frame_end`` is high for one cycle, with the frame's ID on ``frame_end_id``,
+in the cycle of the ``afe_tick`` that follows that sample, or as soon as the
+last window has been started if frame information came so late that the last
+window starts after the frame's last sample.
 
 Search starts again with sample ``frame last + 1 + TAIL_HOLD``. The
 correlator's reads would leave the buffer's banks free only for single
