@@ -616,16 +616,18 @@ Results of ``make test-rx_sync_frames`` and the other targets above:
 ==================================== ==============================================
 Figure                               Result
 ==================================== ==============================================
-``F`` against 32 before true start   -8 to +4 samples at 30 dB, +16 to +21 at 10 dB,
-                                     -32 to -30 with impulses
-``q`` at 150 ppm (true 2,517)        2,467 to 2,506 in magnitude
-PRS report after the slot start      3,216 to 3,254 samples, slot 3,584
-last payload sample into the FFT     2,322 to 2,553 cycles after ``frame_end``
+``F`` against 32 before true start   -7 to +4 samples at 30 dB, +16 to +21 at 10 dB,
+                                     -29 to -25 with impulses
+``q`` at 150 ppm (true 2,517)        2,505 to 2,533 in magnitude
+PRS report after the slot start      3,236 to 3,274 samples, slot 3,584
+last payload sample into the FFT     2,197 to 2,886 cycles after ``frame_end``
 window read                          4,096 cycles a block
 ==================================== ==============================================
 
 With the FFT's latency of 4,124 cycles the last payload bin leaves the FFT at
-most about 6,700 cycles after the frame's last sample.
+most about 7,000 cycles after the frame's last sample. Below GI 744 the last
+window ends up to ``h`` samples after the frame's last sample (94 at GI 556,
+376 cycles), which the largest figures above include.
 
 Channel estimate
 ----------------
