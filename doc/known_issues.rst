@@ -39,6 +39,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Receive synchronizer, PRS deadline: a PRS was reported 310 to 348 samples before its slot ended (``make test-rx_sync_prs``) with the FFT granted within 300 cycles. A longer wait for the FFT, or a detection later than about 1,450 samples into the slot, reports it after the slot.
 - Receive synchronizer, timing estimate: ``F`` was checked on the clean channel, one three-tap channel and 60-sample impulses, at 30 dB SNR and in two runs at 10 dB. It comes later as the SNR falls (+16 to +21 samples against 32 before the true start at 10 dB in ``make test-rx_sync_frames``), and a probe run at 6 dB put it 47 samples late, outside the test's 40-sample bound and so 15 samples into the falling ramp. Impulses on the SYNCP/SYNCM boundary move ``F`` early by about half their length (-32 samples measured).
 - Receive synchronizer, status latency: the last payload sample enters the FFT up to 2,886 cycles after ``frame_end`` (``make test-rx_sync_sco`` at GI 556, whose last window ends 94 samples after the frame's last sample), so the last bin leaves the FFT about 7,000 cycles after the frame's last sample, against 4,250 in the architecture's last-PB budget. Found by the unit test, not measured at the top level.
+- Receive synchronizer, longest frame: ``make test-rx_sync_long`` receives 4,095 payload symbols at GI 556 and 150 ppm either way against the model, but in its +150 ppm run ``q`` was 1.9% below the true offset, so the last window lay about 55 samples from the true drift. The estimator's timing loop must take that up, and no test runs the estimator over so long a frame. The target is outside ``make test`` because a run takes 76 million cycles.
 - Receive synchronizer, timing: ``make pnr TOP=nks_rx_sync`` meets 400 MHz after layout for the unit alone, with 203.3 ps of setup slack at the slow corner and 9.9 ps of hold slack at the fast corner. That layout predates the window shift below GI 744 and the 13-bit ``sample_offset`` (two more cycles of offset arithmetic per window, on registers), and the unit has not been laid out or synthesized again since.
 - Receive synchronizer, tones: a steady tone on a SYNCP carrier as strong as the whole SYNCP keeps the sign correlation from changing sign at the SYNCP/SYNCM boundary, so the probe passes but no boundary is found and the frame is lost. ``make test-rx_sync_tone_strong`` fails and is listed as known failing. Frames were received with the tone 5 and 10 dB below the SYNCP (``make test-rx_sync_tone_frames``). A notch ahead of the correlator, or a boundary test against the level of the SYNCP alone, would be needed.
 - Channel estimator, erased FC symbol: an FC symbol marked erased whose FC still decodes refines the estimate and measures the group noise from the impulse-hit bins, so the frame's coefficients and weights carry the impulse. Found by reasoning, not tested.

@@ -354,7 +354,7 @@ The longest frame has 4,095 payload symbols, the most that sizing accepts
 4,095 x 4,652 x 150e-6 = 2,858 samples, and with the shift of 94 this stays
 well inside the 13-bit range. ``make test-rx_sync_long`` receives such a frame
 at +150 and -150 ppm against the model. It is not part of ``make test`` because
-each run takes several minutes.
+a run is 76 million cycles (47 minutes on a loaded machine).
 
 A window is read once its last sample is written, the 64-sample erasure
 block that holds it is complete (see `Impulse detection`_), and the channel
@@ -621,6 +621,10 @@ Figure                               Result
 ``q`` at 150 ppm (true 2,517)        2,505 to 2,533 in magnitude
 PRS report after the slot start      3,236 to 3,274 samples, slot 3,584
 last payload sample into the FFT     2,197 to 2,886 cycles after ``frame_end``
+longest frame, last window's slip    -2,803 at +150 ppm (``q`` 2,468), 2,851 at
+                                     -150 ppm (``q`` 2,510), every one of the
+                                     4,098 blocks equal to the model
+                                     (``make test-rx_sync_long``)
 window read                          4,096 cycles a block
 ==================================== ==============================================
 
