@@ -618,10 +618,10 @@ Figure                               Result
 ==================================== ==============================================
 ``F`` against 32 before true start   -7 to +4 samples at 30 dB, +16 to +21 at 10 dB,
                                      -29 to -25 with impulses
-``q`` at 150 ppm (true 2,517)        2,505 to 2,533 in magnitude
+``q`` at 150 ppm (true 2,517)        2,468 to 2,533 in magnitude
 PRS report after the slot start      3,236 to 3,274 samples, slot 3,584
 last payload sample into the FFT     2,197 to 2,886 cycles after ``frame_end``
-longest frame, last window's slip    -2,803 at +150 ppm (``q`` 2,468), 2,851 at
+longest frame, last window's slip    -2,803 at +150 ppm (``q`` -2,468), 2,851 at
                                      -150 ppm (``q`` 2,510), every one of the
                                      4,098 blocks equal to the model
                                      (``make test-rx_sync_long``)
