@@ -82,7 +82,8 @@ multipath, coloured noise, tones, impulses and clock offsets up to 150 ppm
 (`make test-top_loopback_reset`), from random initial state
 (`make test-top_random_init`), and with a PB stream that runs dry inside a
 frame (`make test-top_review_underrun`). The top mode (4096-QAM at rate 8/9)
-is not yet received at the top level, and a steady tone near the SYNCP's
+is not yet received in full at the top level (29 of 32 PBs on the 30 MHz band
+in `make run-top_review_top_mode.3`), and a steady tone near the SYNCP's
 level loses frames. These and the other failing tests are listed, with the
 case seen, in `doc/known_issues.rst`.
 
