@@ -41,4 +41,41 @@ struct DecodeResult {
 DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit,
                           const std::function<bool(const Bits &)> &verdict);
 
+// FRONT END
+
+// The channel estimator's steps without rounding: the preamble estimate on
+// carriers 8m, its linear interpolation, the FC refinement and the group
+// noise. Timing is ideal, so there is no drift or tracking.
+using Complex = std::complex<double>;
+
+// Forward transform of 4,096 samples, natural order, no scaling.
+std::vector<Complex> fft(const std::vector<double> &samples);
+
+// Bins turned by exp(j 2 pi k tau / 4096), tau in samples.
+std::vector<Complex> turn(const std::vector<Complex> &bins, double tau);
+
+struct Equalized {
+  Complex point;        // unity average power
+  double noise = 0.0;   // complex noise variance of the point, 0 for no information
+};
+
+class ChannelEstimate {
+ public:
+  // Preamble block bins and the FC guard interval.
+  void preamble(const std::vector<Complex> &bins, int gi);
+
+  // The turned FC bins and the FC re-encode item, two bits per used carrier.
+  void refine(const std::vector<Complex> &turned, const std::vector<int> &carriers, const Bits &item,
+              Band band);
+
+  Equalized equalize(const Complex &turned, int carrier) const;
+
+ private:
+  Complex interpolated(int carrier, Band band, bool &has) const;
+
+  std::vector<Complex> preamble_ = std::vector<Complex>(154);
+  std::vector<Complex> channel_ = std::vector<Complex>(kCarriers);  // G, reference phase included
+  std::vector<double> noise_ = std::vector<double>(256);
+};
+
 }  // namespace nks::flt

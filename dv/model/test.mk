@@ -51,6 +51,10 @@ MODEL_SELFTESTS += study_quick
 study_quick_CPP := dv/study/study.cpp
 study_quick_RUNS := "--quick --threads=2"
 
+MODEL_SELFTESTS += chain_quick
+chain_quick_CPP := dv/study/chain.cpp dv/top/afe_model.cpp
+chain_quick_RUNS := "--quick --threads=2"
+
 MODEL_SELFTESTS += selftest_chest
 selftest_chest_CPP := dv/model/selftest_chest.cpp
 selftest_chest_RUNS := +seed=1 +seed=2 +seed=3
