@@ -63,6 +63,8 @@ struct Options {
   int quick_pbs = 80;
   int gi = 756;  // payload guard interval outside ROBO
   int sound_frames = 6;
+  int margin = 0;        // estimator margin of the map sweep
+  std::vector<int> given;  // thresholds and rate offsets that skip the search
   double map_low = 8.0;  // SNR sweep of the proposed maps, dB
   double map_high = 44.0;
   double map_step = 4.0;
@@ -589,10 +591,9 @@ double threshold_snr(const Mode &mode, int index, double low, double high, int p
   return high;
 }
 
-int threshold_study(const Options &options, double power) {
-  tonemap::Config config;
-  config.average_log2 = kAverageLog2;
-  config.margin = 0;
+// Threshold of code i at rate 1/2 from the reading at its PER target, and one
+// offset per rate that covers every code.
+bool search_thresholds(tonemap::Config &config, const Options &options, double power) {
   std::printf("Tone-map thresholds. Each code alone on every carrier, one PB a frame, %d PBs a probe,\n",
               options.pbs);
   std::printf("bisection on a 0.25 dB grid for PB error rate %.0e or less in the fixed chain. The reading is\n",
@@ -619,7 +620,7 @@ int threshold_study(const Options &options, double power) {
   }
   if (!complete) {
     std::printf("A search or a reading did not complete, so no threshold set is given.\n");
-    return 1;
+    return false;
   }
 
   // Threshold of code i at rate 1/2, and one offset per rate that covers every code
@@ -631,7 +632,22 @@ int threshold_study(const Options &options, double power) {
     }
     config.rate_offset[q - 1] = offset;
   }
-  std::printf("\nthreshold[0..7] =");
+  std::printf("\n");
+  return true;
+
+}
+
+int threshold_study(const Options &options, double power) {
+  tonemap::Config config;
+  config.average_log2 = kAverageLog2;
+  config.margin = options.margin;
+  if (options.given.empty()) {
+    if (!search_thresholds(config, options, power)) return 1;
+  } else {
+    for (int i = 0; i < 8; ++i) config.threshold[i] = options.given[i];
+    config.rate_offset = {options.given[8], options.given[9]};
+  }
+  std::printf("threshold[0..7] =");
   for (int t : config.threshold) std::printf(" %d", t);
   std::printf("\nrate_offset[0..1] = %d %d, margin %d, average_log2 %d\n\n", config.rate_offset[0],
               config.rate_offset[1], config.margin, config.average_log2);
@@ -696,6 +712,22 @@ int main(int argc, char **argv) {
     else if (std::strcmp(arg, "--thresholds") == 0) options.run = Options::Run::thresholds;
     else if (std::strncmp(arg, "--threads=", 10) == 0) options.threads = std::atoi(arg + 10);
     else if (std::strcmp(arg, "--ideal-timing") == 0) options.timing = Options::Timing::ideal;
+    else if (std::strncmp(arg, "--set=", 6) == 0) {
+      const char *text = arg + 6;
+      for (;;) {
+        char *end = nullptr;
+        const long value = std::strtol(text, &end, 10);
+        if (end == text) break;
+        options.given.push_back(int(value));
+        if (*end != ',') break;
+        text = end + 1;
+      }
+      if (options.given.size() != 10) {
+        std::fprintf(stderr, "--set takes eight thresholds and two rate offsets\n");
+        return 2;
+      }
+    }
+    else if (std::strncmp(arg, "--margin=", 9) == 0) options.margin = std::atoi(arg + 9);
     else if (std::strncmp(arg, "--sound-frames=", 15) == 0) options.sound_frames = std::atoi(arg + 15);
     else if (std::strncmp(arg, "--gi=", 5) == 0) options.gi = std::atoi(arg + 5);
     else if (std::strncmp(arg, "--pbs=", 6) == 0) options.pbs = std::atoi(arg + 6);
@@ -710,7 +742,7 @@ int main(int argc, char **argv) {
     else if (std::strncmp(arg, "+seed=", 6) == 0) options.seed = std::strtoull(arg + 6, nullptr, 0);
     else {
       std::fprintf(stderr,
-                   "usage: %s [--quick | --thresholds] [--ideal-timing] [--gi=N] [--sound-frames=N] [--threads=N] [--pbs=N] [--quick-pbs=N] [--step=DB]\n"
+                   "usage: %s [--quick | --thresholds] [--ideal-timing] [--gi=N] [--sound-frames=N] [--margin=N] [--set=T1,..,T8,O1,O2] [--threads=N] [--pbs=N] [--quick-pbs=N] [--step=DB]\n"
                    "       [--mode=N]... [+seed=N] [--eq-width=N] [--llr-width=N] [--acc-width=N]\n"
                    "       [--ext-width=N] [--metric-width=N]\n",
                    argv[0]);
