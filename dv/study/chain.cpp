@@ -48,7 +48,7 @@ const Mode kModes[] = {
     {"ROBO", 2, CodeRate::half, Robo::standard, 2.0, 10.0, 3.5},
     {"HS-ROBO", 2, CodeRate::half, Robo::high_speed, 2.0, 10.0, 3.5},
     {"64-QAM 16/21", 5, CodeRate::r16_21, Robo::off, 17.0, 22.0, 18.5},
-    {"4096-QAM 8/9", 8, CodeRate::r8_9, Robo::off, 38.0, 44.0, 40.0},
+    {"4096-QAM 8/9", 8, CodeRate::r8_9, Robo::off, 38.0, 44.0, 41.5},
 };
 constexpr int kModeCount = int(sizeof kModes / sizeof kModes[0]);
 
@@ -62,6 +62,7 @@ struct Options {
   int pbs = 600;          // PBs a sweep point
   int quick_pbs = 80;
   int gi = 756;  // payload guard interval outside ROBO
+  bool double_from_adc = false;
   int sound_frames = 6;
   int margin = 0;        // estimator margin of the map sweep
   std::vector<int> given;  // thresholds and rate offsets that skip the search
@@ -161,9 +162,10 @@ chest::FftOut fixed_fft(const sync::FftInput &block) {
   return chest::FftOut{block.token, out.exponent, out.x};
 }
 
-// The double chain's block: the same samples before the ADC's rounding, taken
-// as the synchronizer takes them.
-std::vector<double> ideal_block(const Reception &rx, const sync::FftInput &block) {
+// The double chain's block: the same samples before the ADC's rounding and
+// clipping (or the ADC codes themselves), taken as the synchronizer takes them.
+std::vector<double> ideal_block(const Reception &rx, const sync::FftInput &block, bool adc) {
+  auto sample = [&](long n) { return adc ? double(rx.link.adc[n]) : rx.link.ideal[n]; };
   std::vector<double> re(kFftSize);
   if (block.token.kind == chest::SymKind::preamble) {
     const int periods = rx.timing.periods;
@@ -172,11 +174,11 @@ std::vector<double> ideal_block(const Reception &rx, const sync::FftInput &block
     for (int t = 0; t < kFftSize; ++t) {
       const int i = (t + block.token.gi + 264) % 512;
       double sum = 0.0;
-      for (int p = 0; p < periods; ++p) sum += rx.link.ideal[s0 + 512 * p + i];
+      for (int p = 0; p < periods; ++p) sum += sample(s0 + 512 * p + i);
       re[t] = sum * scale;
     }
   } else {
-    for (int t = 0; t < kFftSize; ++t) re[t] = rx.link.ideal[block.start + t] * 16.0;
+    for (int t = 0; t < kFftSize; ++t) re[t] = sample(block.start + t) * 16.0;
   }
   return re;
 }
@@ -277,15 +279,16 @@ Outcome run_frame(const Mode &mode, const ToneMap *map, double snr_db, uint64_t 
 
   // Double chain
   flt::ChannelEstimate channel;
-  channel.preamble(flt::fft(ideal_block(rx, *preamble)), preamble->token.gi);
+  const bool adc = options.double_from_adc;
   const bool shared = options.timing == Options::Timing::shared;
-  channel.refine(flt::turn(flt::fft(ideal_block(rx, *fc)), shared ? turns[0] : ideal_tau(*fc)), carriers, tx.fc_item,
-                 Band::mhz30);
+  channel.preamble(flt::fft(ideal_block(rx, *preamble, adc)), preamble->token.gi);
+  const double fc_tau = shared ? turns[0] : ideal_tau(*fc);
+  channel.refine(flt::turn(flt::fft(ideal_block(rx, *fc, adc)), fc_tau), carriers, tx.fc_item, Band::mhz30);
   std::vector<double> soft;
   for (size_t s = 0; s < payload.size(); ++s) {
     const sync::FftInput *block = payload[s];
     const double tau = shared ? turns[s + 1] : ideal_tau(*block);
-    const std::vector<flt::Complex> turned = flt::turn(flt::fft(ideal_block(rx, *block)), tau);
+    const std::vector<flt::Complex> turned = flt::turn(flt::fft(ideal_block(rx, *block, adc)), tau);
     for (int k : carriers) {
       const int code = qpsk ? 2 : frame.map.code[k];
       const flt::Equalized point = channel.equalize(turned[k], k);
@@ -568,15 +571,23 @@ const char *const kRateName[3] = {"1/2", "16/21", "8/9"};
 // target, by bisection over [low, high].
 double threshold_snr(const Mode &mode, int index, double low, double high, int pbs, double power,
                      const Options &options, int &errors_at) {
+  // Frames that the synchronizer misses are left out, because no threshold changes them.
   auto passes = [&](double snr, int &errors) {
     const Point point = run_point(mode, index, snr, pbs, power, options);
-    errors = point.fixed_errors;
-    return point.per(true) <= kTargetPer;
+    errors = point.fixed_errors - point.missed;
+    const int delivered = point.pbs - point.missed;
+    return delivered > 0 && errors <= kTargetPer * delivered;
   };
+  // The top of the range moves up 3 dB at a time, at most three times.
   int errors = 0;
-  if (!passes(high, errors)) {
-    errors_at = errors;
-    return NAN;
+  int raised = 0;
+  while (!passes(high, errors)) {
+    if (++raised > 3) {
+      errors_at = errors;
+      return NAN;
+    }
+    low = high;
+    high += 3.0;
   }
   errors_at = errors;
   while (high - low > 0.25 + 1e-9) {
@@ -596,9 +607,10 @@ double threshold_snr(const Mode &mode, int index, double low, double high, int p
 bool search_thresholds(tonemap::Config &config, const Options &options, double power) {
   std::printf("Tone-map thresholds. Each code alone on every carrier, one PB a frame, %d PBs a probe,\n",
               options.pbs);
-  std::printf("bisection on a 0.25 dB grid for PB error rate %.0e or less in the fixed chain. The reading is\n",
+  std::printf("bisection on a 0.25 dB grid for PB error rate %.0e or less in the fixed chain, over the frames\n",
               kTargetPer);
-  std::printf("the estimator's mean s over %d sound frames of %d symbols (K = %d) at that SNR.\n\n",
+  std::printf("that the synchronizer delivers. The reading is the estimator's mean s over %d sound frames\n"
+              "of %d symbols (K = %d) at that SNR.\n\n",
               options.sound_frames, kSoundSymbols, kAverageLog2);
   std::printf("%5s %6s %9s %7s %9s %9s\n", "code", "rate", "SNR dB", "errors", "s mean", "s spread");
   std::array<std::array<double, 3>, 8> readings{};
@@ -712,6 +724,7 @@ int main(int argc, char **argv) {
     else if (std::strcmp(arg, "--thresholds") == 0) options.run = Options::Run::thresholds;
     else if (std::strncmp(arg, "--threads=", 10) == 0) options.threads = std::atoi(arg + 10);
     else if (std::strcmp(arg, "--ideal-timing") == 0) options.timing = Options::Timing::ideal;
+    else if (std::strcmp(arg, "--double-from-adc") == 0) options.double_from_adc = true;
     else if (std::strncmp(arg, "--set=", 6) == 0) {
       const char *text = arg + 6;
       for (;;) {
@@ -742,7 +755,7 @@ int main(int argc, char **argv) {
     else if (std::strncmp(arg, "+seed=", 6) == 0) options.seed = std::strtoull(arg + 6, nullptr, 0);
     else {
       std::fprintf(stderr,
-                   "usage: %s [--quick | --thresholds] [--ideal-timing] [--gi=N] [--sound-frames=N] [--margin=N] [--set=T1,..,T8,O1,O2] [--threads=N] [--pbs=N] [--quick-pbs=N] [--step=DB]\n"
+                   "usage: %s [--quick | --thresholds] [--ideal-timing] [--double-from-adc] [--gi=N] [--sound-frames=N] [--margin=N] [--set=T1,..,T8,O1,O2] [--threads=N] [--pbs=N] [--quick-pbs=N] [--step=DB]\n"
                    "       [--mode=N]... [+seed=N] [--eq-width=N] [--llr-width=N] [--acc-width=N]\n"
                    "       [--ext-width=N] [--metric-width=N]\n",
                    argv[0]);
@@ -762,8 +775,9 @@ int main(int argc, char **argv) {
   for (int k = 0; k < argc; ++k) std::printf(" %s", argv[k]);
   std::printf("\n");
   std::printf("Transmit model DAC codes, AWGN at the ADC, the AFE model's 12-bit ADC, the synchronizer model.\n");
-  std::printf("Fixed: FFT, channel estimator, demapper and decoder models. Double: the same samples before\n");
-  std::printf("the ADC's rounding, at the synchronizer's windows, through a double FFT, the same channel estimate\n");
+  std::printf("Fixed: FFT, channel estimator, demapper and decoder models. Double: %s,\n",
+              options.double_from_adc ? "the same ADC codes" : "the same samples before the ADC's rounding and clipping");
+  std::printf("at the synchronizer's windows, through a double FFT, the same channel estimate\n");
   std::printf("in double, the float demapper and decoder. Double timing: %s.\n",
               options.timing == Options::Timing::shared
                   ? "the fixed estimator's window turns (same clock-offset estimate and tracking)"

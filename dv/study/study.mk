@@ -5,6 +5,7 @@
 STUDY_BIN := build/study/study
 CHAIN_BIN := build/study/chain
 STUDY_THREADS ?= 3
+CHAIN_FLAGS ?=
 
 $(STUDY_BIN): dv/study/study.cpp $(MODEL_LIB) $(wildcard dv/model/*.h)
 	@mkdir -p $(@D)
@@ -20,12 +21,12 @@ study: $(STUDY_BIN)
 	set -o pipefail; $(STUDY_BIN) --threads=$(STUDY_THREADS) | tee $(dir $(STUDY_BIN))study.log
 
 study-chain: $(CHAIN_BIN)
-	set -o pipefail; $(CHAIN_BIN) --threads=$(STUDY_THREADS) --pbs=300 | tee $(dir $(CHAIN_BIN))chain.log
+	set -o pipefail; $(CHAIN_BIN) --threads=$(STUDY_THREADS) --pbs=300 $(CHAIN_FLAGS) | tee $(dir $(CHAIN_BIN))chain.log
 
 study-chain-ideal: $(CHAIN_BIN)
-	set -o pipefail; $(CHAIN_BIN) --threads=$(STUDY_THREADS) --pbs=300 --ideal-timing | \
+	set -o pipefail; $(CHAIN_BIN) --threads=$(STUDY_THREADS) --pbs=300 --ideal-timing $(CHAIN_FLAGS) | \
 	  tee $(dir $(CHAIN_BIN))chain_ideal.log
 
 study-thresholds: $(CHAIN_BIN)
-	set -o pipefail; $(CHAIN_BIN) --thresholds --threads=$(STUDY_THREADS) --pbs=300 | \
+	set -o pipefail; $(CHAIN_BIN) --thresholds --threads=$(STUDY_THREADS) --pbs=300 $(CHAIN_FLAGS) | \
 	  tee $(dir $(CHAIN_BIN))thresholds.log
