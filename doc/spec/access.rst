@@ -17,7 +17,12 @@ The engine is split into a line timer (``nks_cae_line``), two region trackers
 (``nks_cae_region``, one for access regions and one for tone-map regions), a
 descriptor queue (``nks_cae_queue``), the sizing divider (``nks_cae_size``), a
 walk over the access table for the longest usable region
-(``nks_cae_longest``), and the sequencer in ``nks_cae`` itself.
+(``nks_cae_longest``), the medium state with the SACK owed
+(``nks_cae_medium``), the back-off counter (``nks_cae_backoff``), the frame
+token and FC fields (``nks_cae_frame``) and the sequencer (``nks_cae_seq``),
+which holds the access decisions, the transmit window and the TX status.
+``nks_cae`` decodes the head descriptor, picks the map for sizing and connects
+the parts.
 
 Line cycle and beacon period
 ----------------------------
@@ -106,7 +111,14 @@ hold:
   later than the end of the current access region, and, when it uses a region
   map, no later than the end of the current tone-map region;
 - no commit is taking effect in that cycle (sizing wins over a commit that
-  becomes due in the same cycle, see the interface document).
+  becomes due in the same cycle, see the interface document);
+- the shaper's preamble period is built (``preamble_ready``).
+
+``preamble_ready`` is low from reset until the shaper has built the preamble
+period of the reset mask. While it is low the engine sizes nothing, opens no
+contention round, prepares no SACK and issues no shaper command. It still
+discards aborted and invalid descriptors at the head of the queue, and a SACK
+owed in that time is dropped by the rule of the SACK section below.
 
 The descriptor has no burst field, so the engine never forms bursts of its
 own. It uses ``BIFS`` as the interframe space of frames that do not contend,
@@ -147,11 +159,39 @@ sizing. A commit therefore never changes a map under a sizing. A frame whose
 final sizing does not fit goes back to waiting, and its in-flight state ends.
 
 A descriptor is rejected without sizing when its type is 1 (SACK), its PB
-count is 0 or above 32, or its PB size does not suit its ROBO mode. A frame is
+count is 0 or above 32, its PB size does not suit its ROBO mode (data and
+beacon frames), or it is a sound frame that asks for a response. A frame is
 rejected when its symbol count exceeds 4,095, when its map has no loaded
-carrier, or when it does not fit the longest usable region. The discard token
-of a rejected or aborted frame carries the descriptor's PB count, so the bit
-path consumes its bodies (a type 1 descriptor is consumed as a data frame).
+carrier (except a sound frame), or when it does not fit the longest usable
+region. The discard token of a rejected or aborted frame carries the
+descriptor's PB count, so the bit path consumes its bodies (a type 1
+descriptor is consumed as a data frame, and a sound frame has none).
+
+Sound frames
+~~~~~~~~~~~~
+
+A descriptor of type 2 is a sound frame. Its PB count field gives the number
+of payload symbols (1 to 32), no PB bodies follow it, and its PB size and
+ROBO fields are ignored. It is sized with the GI of its tone map (of the
+tone-map region's map when it asks for one), which need not load any carrier,
+and it takes its access like a data frame of its priority (CSMA, or TDMA when
+the descriptor asks for it).
+
+The frame token of a sound frame has ``frame_type`` 2, ``pb_count`` 0,
+``pb_size`` 0, ``robo`` off, rate 1/2, the map's slot and GI, and the
+descriptor's symbol count. The bit path then sends an FC item only, and the
+mapper fills every used carrier of every payload symbol with PN from its
+generator, reset at the first payload symbol (modulation chapter). The FC
+fields follow the frame chapter, with PB size, rate, ROBO mode and PB count 0
+and the map number in the tone map field.
+
+Only data frames are answered with a SACK, so a sound frame that asks for a
+response is rejected rather than left to time out as a collision.
+
+At the receiver the synchronizer marks the payload symbols of a sound frame
+``SYM_SOUND``, and the channel estimator sends the error of every used carrier
+of those symbols on its ``sound_*`` stream, which the tone-map estimator
+accumulates (tone-map chapter).
 
 Priority resolution and back-off
 --------------------------------
@@ -231,7 +271,10 @@ sense) and until the end of the frame that a received FC announces, plus
 
 The virtual part starts at the frame-info token and lasts
 ``4 x (sym_count x (4096 + gi) + 248)`` cycles, plus ``RIFS`` and the SACK's
-air time when a response is asked for. The token arrives after the FC symbol,
+air time when a response is asked for. Every FC that passed its checksum
+counts, also one that the receiver refused at admission (``refused`` set).
+Its payload is ignored, but its length still holds the medium, so a back-off
+in progress cannot run out inside it. The token arrives after the FC symbol,
 so this holds the medium a little longer than the frame. A failed FC makes
 the next interframe space ``EIFS``. The medium also counts as busy while the
 engine itself transmits and for the 16 cycles after.
@@ -328,6 +371,7 @@ Port                    Dir    Type                 Use
 ``shaper_cmd_ready``    in     logic                taken
 ``shaper_cmd``          out    ``shaper_cmd_t``     kind and frame ID
 ``shaper_tx_active``    in     logic                the shaper sends
+``preamble_ready``      in     logic                the shaper's preamble period is built
 ``map_status_*``        in     logic, [7:0], logic  the mapper's frame status with underrun
 ``cs_busy``             in     logic                physical carrier sense
 ``prs_detect``          in     logic                a PRS was detected (pulse)
@@ -361,8 +405,11 @@ Reset
 SACK and the window. While it is low, and in the first cycle after it, no
 ready or valid output is high, and both AFE enables are low. From the second
 cycle the queue takes descriptors, the line timer waits for a crossing or for
-1.25 times ``LINE_CFG``, and ``afe_rx_en`` follows ``CTRL[1]``. A frame on air
-at the reset is cut off without a status.
+1.25 times ``LINE_CFG``, and ``afe_rx_en`` follows ``CTRL[1]``. Nothing is
+sent before ``preamble_ready`` rises. A frame on air at the reset is cut off
+without a status.
+
+In ``nks_top`` the input is the shaper's ``preamble_ready`` (symbol chapter).
 
 Verification
 ------------
@@ -374,7 +421,9 @@ sizing, air time, the region schedule, the line-timer rule, the priority table
 and the LFSR draw. Every run checks that ``afe_tx_en`` is never high in a
 stay-out region by its own schedule, that every PPDU (with ``RIFS`` and its
 SACK when one is expected) ends inside its region, and the tokens, FC fields
-and status records.
+and status records. ``cae_sound`` also builds every sound frame it sends with
+the bit-true model's transmitter from the same descriptor and compares the FC
+fields, the symbol count, the GI and the PPDU length.
 
 =================== ==========================================================
 Test                What it runs
@@ -390,14 +439,19 @@ Test                What it runs
 ``cae_sack``        a SACK that fits and one that would cross into stay-out
 ``cae_reset``       reset while a frame is on air, then a clean frame
 ``cae_random``      random tables, frames and receive traffic on four seeds
+``cae_region_map``  region-map frames on the tone-map region they start in
+``cae_preamble``    a descriptor and an owed SACK while ``preamble_ready`` is low
+``cae_sound``       sound frames against the model, and rejected ones
+``cae_refused``     a refused frame sensed only up to its FC, during back-off
 =================== ==========================================================
 
 Running ``make coverage-NAME`` for every ``cae_*`` test and
-``scripts/coverage.py`` over their data gives 93.8% of the lines and 91.7% of
+``scripts/coverage.py`` over their data gives 94.6% of the lines and 92.3% of
 the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
-from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,430 cells
-and meets 400 MHz at the slow corner by the synthesis estimate with 10 ps to
-spare. No layout was run.
+from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,392 cells
+and meets 400 MHz at the slow corner by the synthesis estimate with 6 ps to
+spare. The layout figures are in the physical design chapter
+(``make pnr TOP=nks_cae``).
 
 Proofs
 ~~~~~~
@@ -433,7 +487,8 @@ assertions for the simulator:
 - ``afe_tx_en`` and ``afe_rx_en`` are never both high;
 - a station that heard a PRS in a slot where it listens sends no PRS and
   starts no CSMA frame in that round;
-- PRS commands and listening slots follow the priority table above.
+- PRS commands and listening slots follow the priority table above;
+- no shaper command is issued while ``preamble_ready`` is low.
 
 Helper invariants on the trackers, the queue and the sequencer keep the
 induction on reachable states.

@@ -9,6 +9,7 @@
 
 #include "Vnks_cae_tb_top.h"
 #include "cae_ref.h"
+#include "nks_model.h"
 #include "nks_tb.h"
 
 namespace {
@@ -84,8 +85,9 @@ class Harness {
   Bench bench;
   Vnks_cae_tb_top& dut;
 
-  // Register settings
+  // Register settings and the shaper's preamble
   bool tx_enable = true;
+  bool preamble_ready = true;
   bool sack_enable = true;
   int robo_gi = 756;
   uint32_t rifs = 36000, cifs = 40000, eifs = 60000, bifs = 8000, resp_wait = 100000;
@@ -144,6 +146,7 @@ class Harness {
 
   void apply() {
     dut.tx_enable = tx_enable;
+    dut.preamble_ready = preamble_ready;
     dut.rx_enable = 1;
     dut.sack_enable = sack_enable;
     dut.station = kStation;
@@ -194,6 +197,7 @@ class Harness {
     dut.frame_end = 0;
     dut.rx_valid = 0;
     dut.rx_fc_fail = 0;
+    dut.rx_refused = 0;
     dut.sack_valid = 0;
     dut.status_ready = 1;
   }
@@ -305,14 +309,17 @@ class Harness {
     for (int i = 0; i < count; ++i) edges.push_back(first + i * period);
   }
 
-  // A received frame: carrier sense, FC token after the FC symbol, end pulse
+  // A received frame: carrier sense, FC token after the FC symbol, end pulse.
+  // With short_carrier the physical carrier sense ends with the FC token.
   void receive(uint64_t start, int id, int type, int syms, int gi, bool resp, int dest, int fc_id, int source,
-               uint32_t host, bool fc_fail = false) {
+               uint32_t host, bool fc_fail = false, bool refused = false, bool short_carrier = false) {
     const uint64_t fc_at = start + 4 * (kPreambleSamples + 4096 + robo_gi) + 200;
     const uint64_t end = start + 4 * ppdu_samples(robo_gi, syms, gi);
-    at(start, [this, end] { cs_busy_until = end; });
+    const uint64_t carrier_end = short_carrier ? fc_at + 1 : end;
+    at(start, [this, carrier_end] { cs_busy_until = carrier_end; });
     at(fc_at, [=, this] {
       dut.rx_valid = 1;
+      dut.rx_refused = refused;
       dut.rx_frame_id = id;
       dut.rx_type = type;
       dut.rx_sym_count = syms;
@@ -345,7 +352,13 @@ class Harness {
 
   // Expected token fields of a descriptor
   void expected_size(const Desc& desc, uint64_t& syms, int& gi, int& bits, int& rate) const {
-    if (desc.robo != 0) {
+    if (desc.type == kSound) {
+      // The PB size and ROBO fields mean nothing in a sound frame
+      const MapInfo& map = maps[desc.map];
+      bits = map.bits;
+      gi = map.gi;
+      rate = 0;
+    } else if (desc.robo != 0) {
       bits = 2 * used_carriers;
       gi = robo_gi;
       rate = 0;
@@ -376,6 +389,7 @@ class Harness {
 
   bool expected_reject(const Desc& desc) const {
     if (desc.type == kSack || desc.count == 0 || desc.count > 32) return true;
+    if (desc.type == kSound && desc.resp) return true;
     if (desc.type != kSound) {
       if (desc.robo == 1 && desc.pb_size != 1) return true;
       if (desc.robo >= 2 && desc.pb_size != 2) return true;
@@ -484,7 +498,7 @@ class Harness {
     if (token.discard) {
       bench.check(desc.aborted || expected_reject(desc) || relaxed_reject,
                   "frame " + std::to_string(desc.tag) + " discarded without cause");
-      if (desc.type != kSound) bench.check(token.pb_count == consumed, "discard token does not consume the PB count");
+      bench.check(token.pb_count == consumed, "discard token does not consume the PB count");
       expected_status.push_back({desc.tag, desc.aborted ? kAborted : kRejected, false, false, 0});
       return;
     }
@@ -511,9 +525,13 @@ class Harness {
     bench.check(token.gi == gi && token.bits == bits && token.rate == rate, "token GI, bits or rate wrong");
     bench.check(token.pb_count == consumed && token.fc_gi == robo_gi && token.resp == desc.resp,
                 "token PB count, FC GI or response wrong");
-    bench.check(desc.robo != 0 || token.slot == maps[desc.map].slot, "token map slot wrong");
+    bench.check(desc.robo != 0 || desc.type == kSound || token.slot == maps[desc.map].slot, "token map slot wrong");
+    if (desc.type == kSound)
+      bench.check(token.slot == maps[desc.map].slot && token.robo == 0 && token.pb_size == 0,
+                  "sound token slot, ROBO mode or PB size wrong");
     bench.check(dut.tx_in_flight, "frame token while not in flight");
     pending_fc.push_back(expected_fc(desc, token));
+    sent.push_back({token, desc});
     expected_status.push_back({desc.tag, underrun_next ? kUnderrun : kSent, false, false, 0});
     current_desc = desc;
   }
@@ -581,6 +599,7 @@ class Harness {
 
  public:
   std::deque<std::array<uint32_t, 4>> pending_fc;
+  std::vector<std::pair<Token, Desc>> sent;  // frames that went on air, in order
   std::vector<Status> expected_status;
   Desc current_desc;
   uint64_t map_status_at = 0;
@@ -1142,6 +1161,186 @@ void test_region_map(Harness& h) {
   h.detail = "maps=" + std::to_string(slots.size());
 }
 
+// Sound frames: the descriptor's symbol count of PN symbols, no PBs, and the
+// FC and PPDU length of the model's transmitter for the same descriptor
+void test_sound(Harness& h) {
+  h.simple_table();
+  h.maps[1] = {3000, 1, 756, 4};
+  h.maps[2] = {0, 0, 600, 9};  // no loaded carrier, which a sound frame does not need
+  nks::CarrierMask mask;
+  h.used_carriers = static_cast<int>(nks::used_carriers(mask).size());
+  h.reset();
+  h.mains_from(100, 60);
+  auto sound = [](int tag, int count, int map) {
+    Desc desc;
+    desc.tag = tag;
+    desc.type = kSound;
+    desc.count = count;
+    desc.map = map;
+    desc.prio = 2;
+    desc.host = 0xA5000000u | static_cast<uint32_t>(tag);
+    return desc;
+  };
+  std::vector<Desc> list;
+  list.push_back(sound(1, 1, 0));
+  list.push_back(sound(2, 5, 1));
+  list.push_back(sound(3, 32, 2));
+  Desc robo = sound(4, 3, 2);  // PB size and ROBO mode are ignored
+  robo.robo = 1;
+  robo.pb_size = 3;
+  list.push_back(robo);
+  list.push_back(sound(5, 0, 0));   // no symbols
+  list.push_back(sound(6, 33, 0));  // too many symbols
+  Desc asks = sound(7, 2, 0);       // no SACK answers a sound frame
+  asks.resp = true;
+  list.push_back(asks);
+  Desc data;  // its PBs follow the sound frames' nothing
+  data.tag = 8;
+  data.count = 2;
+  list.push_back(data);
+  for (const Desc& desc : list) h.to_send.push_back(desc);
+  h.bench.check(h.run_until([&] { return h.statuses.size() == list.size(); }, 16000000), "statuses missing");
+  h.run(1000);
+  h.check_statuses();
+  h.expect_results({kSent, kSent, kSent, kSent, kRejected, kRejected, kRejected, kSent});
+  h.check_fc();
+  for (const Token& token : h.tokens)
+    if (token.discard) h.bench.check(token.pb_count == 0, "discard token of a sound frame consumes PBs");
+
+  // The model's transmitter for the same descriptors
+  int checked = 0;
+  for (size_t i = 0; i < h.sent.size(); ++i) {
+    const Token& token = h.sent[i].first;
+    const Desc& desc = h.sent[i].second;
+    if (desc.type != kSound) continue;
+    nks::ToneMap map;
+    map.gi = h.maps[desc.map].gi;
+    map.rate = static_cast<nks::CodeRate>(h.maps[desc.map].rate);
+    const std::array<uint32_t, 3> words = {desc.word0(), desc.word1(), desc.host};
+    const nks::TxFrame frame = nks::frame_from_descriptor(words, {}, kStation, map, mask, h.robo_gi);
+    const nks::TxResult model = nks::transmit(frame);
+    const auto& fc = h.fc_frames[i];
+    bool same = true;
+    for (int bit = 0; bit < 104; ++bit) same = same && model.fc_block[bit] == ((fc[bit / 32] >> (bit % 32)) & 1);
+    h.bench.check(same, "sound frame " + std::to_string(desc.tag) + ": FC fields differ from the model");
+    h.bench.check(model.fc.symbols == token.syms && model.fc.gi == token.gi &&
+                      model.bins.size() == static_cast<size_t>(token.syms) + 1,
+                  "sound frame " + std::to_string(desc.tag) + ": symbols or GI differ from the model");
+    h.bench.check(model.dac.size() == ppdu_samples(token.fc_gi, token.syms, token.gi),
+                  "sound frame " + std::to_string(desc.tag) + ": PPDU length differs from the model");
+    ++checked;
+  }
+  h.bench.check(checked == 4, "sound frames checked against the model: " + std::to_string(checked));
+  h.detail = "model=" + std::to_string(checked);
+}
+
+// Nothing starts before the shaper's preamble is built: neither the first
+// descriptor after reset nor a SACK owed in that time
+void test_preamble(Harness& h) {
+  h.simple_table();
+  h.preamble_ready = false;
+  h.reset();
+  h.mains_from(100, 40);
+  Desc first;
+  first.tag = 0x31;
+  first.count = 2;
+  h.to_send.push_back(first);
+  h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
+  const uint64_t base = h.bp_starts[0];
+  const uint64_t start = base + 20 * kAuCycles;
+  h.receive(start, 9, kData, 2, 556, true, kStation, 0x66, 0x42, 0);
+  const uint64_t rx_end = start + 4 * ppdu_samples(h.robo_gi, 2, 556);
+  h.sack_record(rx_end + 1000, 9, 0, 0);
+  // The owed SACK is dropped 4,096 cycles after it was due
+  const uint64_t ready_at = rx_end + h.rifs + 4096 + 20000;
+  bool transmitted = false;
+  bool in_flight = false;
+  while (h.now() < ready_at) {
+    h.step();
+    transmitted = transmitted || h.dut.afe_tx_en;
+    in_flight = in_flight || h.dut.tx_in_flight;
+  }
+  h.bench.check(h.tokens.empty() && h.commands.empty() && h.fc_frames.empty(),
+                "a token or shaper command before the preamble was ready");
+  h.bench.check(!transmitted && !in_flight && h.size_start_cycles.empty(),
+                "sizing or transmission before the preamble was ready");
+  h.bench.check(h.dut.tx_queued == 1 && h.dut.head_tag == 0x31, "the first descriptor left the queue");
+  h.preamble_ready = true;
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 1; }, 4000000), "frame not sent after ready");
+  h.bench.check(h.tokens.size() == 1 && h.tokens[0].cycle > ready_at && h.tokens[0].id == 0x31,
+                "first token not the waiting frame");
+  h.check_statuses();
+  h.check_fc();
+  // A SACK owed once the preamble is ready goes out as usual
+  const uint64_t second = h.now() + 20000;
+  h.receive(second, 10, kData, 1, 556, true, kStation, 0x67, 0x42, 0);
+  const uint64_t second_end = second + 4 * ppdu_samples(h.robo_gi, 1, 556);
+  h.run(second_end + h.rifs + 100000 - h.now());
+  int sacks = 0;
+  for (const Token& token : h.tokens) {
+    if (token.type != kSack) continue;
+    ++sacks;
+    h.bench.check(token.id == 0x67 && token.cycle >= second_end + h.rifs, "SACK for the wrong frame or early");
+  }
+  h.bench.check(sacks == 1, "expected one SACK, got " + std::to_string(sacks));
+}
+
+// A frame refused at admission still carries its length, so the
+// medium stays busy to its end although physical carrier sense stopped at
+// the FC, and a back-off in progress does not expire inside it
+void test_refused(Harness& h) {
+  h.simple_table();
+  const int prio = 3;  // sends in both priority slots, so the round is visible
+  h.backoff[prio * 4] = 255u | static_cast<uint32_t>(default_deferral(0)) << 8;
+  // A seed whose first draw keeps the frame in back-off for eight slots or more
+  uint16_t seed = 1;
+  for (;;) {
+    Lfsr lfsr;
+    lfsr.state = seed;
+    if (lfsr.draw(255) >= 8) break;
+    ++seed;
+  }
+  h.lfsr_seed = seed;
+  h.reset();
+  h.mains_from(100, 40);
+  h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
+  h.run(10000);
+  Desc desc;
+  desc.tag = 0x44;
+  desc.prio = prio;
+  h.to_send.push_back(desc);
+  h.bench.check(h.run_until([&] { return h.commands.size() >= 2; }, 2000000), "no priority round");
+  const uint64_t slot0 = h.commands[0].first - 17;
+  const uint64_t backoff_start = slot0 + 2 * kSlotCycles;
+  const uint64_t start = backoff_start + 2 * kSlotCycles + 1000;
+  h.bench.check(h.now() < start && h.final_size_cycles.empty(), "the frame left back-off too early");
+  const int syms = 40;
+  const int gi = 556;
+  h.receive(start, 12, kData, syms, gi, true, 0x55, 0x70, 0x42, 0, false, true, true);
+  const uint64_t end = start + 4 * ppdu_samples(h.robo_gi, syms, gi);
+  const uint64_t held = end + h.rifs + 4 * ppdu_samples(h.robo_gi, 0, 0);
+  const size_t commands = h.commands.size();
+  bool transmitted = false;
+  h.run(start - h.now());
+  while (h.now() < held + h.cifs) {
+    h.step();
+    transmitted = transmitted || h.dut.afe_tx_en;
+  }
+  if (h.bench.plusarg("debug", 0)) {
+    std::printf("tokens %zu tx %d start %llu end %llu held %llu cifs %u\n", h.tokens.size(), transmitted, (unsigned long long)start, (unsigned long long)end,
+                (unsigned long long)held, h.cifs);
+    for (const auto& command : h.commands) std::printf("command %llu kind %d\n", (unsigned long long)command.first, command.second);
+    for (uint64_t c : h.final_size_cycles) std::printf("size %llu\n", (unsigned long long)c);
+  }
+  h.bench.check(h.commands.size() == commands && h.tokens.empty() && h.final_size_cycles.empty() && !transmitted,
+                "a transmission started inside the refused frame or its response");
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 1; }, 8000000), "frame not sent after the refused one");
+  h.bench.check(h.commands[commands].first >= held + h.cifs, "first command after the refused frame too early");
+  h.check_statuses();
+  h.check_fc();
+  h.detail = "lfsr=" + std::to_string(seed) + " wait=" + std::to_string(h.commands[commands].first - end);
+}
+
 // Random tables, frames and receive traffic: nothing ever sent in stay-out
 void test_random(Harness& h) {
   auto random_table = [&] {
@@ -1230,6 +1429,9 @@ int main(int argc, char** argv) {
     case 11: test_reset(h); break;
     case 12: test_random(h); break;
     case 13: test_region_map(h); break;
+    case 14: test_preamble(h); break;
+    case 15: test_sound(h); break;
+    case 16: test_refused(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));
