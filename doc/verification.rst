@@ -507,9 +507,310 @@ Accuracy study
 
 The fixed-point receiver must be within 0.5 dB of the double-precision model
 at a PB error rate of 10^-2 in AWGN, at four iterations, for ROBO, 64-QAM at
-rate 16/21 and 4096-QAM at rate 8/9. The receive side of the model carries
-both chains. ``study_quick`` in ``dv/model/test.mk`` is the short form, run by
-``make test``, and ``make study`` the full sweep.
+rate 16/21 and 4096-QAM at rate 8/9. We measure it twice: through the whole
+receive chain, and at the constellation only. The SNR is Es/N0 per used
+carrier in both.
+
+Whole receive chain
+~~~~~~~~~~~~~~~~~~~
+
+``dv/study/chain.cpp`` sends each PB as a data frame of its own through the
+transmit model, adds white Gaussian noise to the DAC codes and converts them
+with the AFE model's 12-bit ADC under the synchronizer model's gain. The
+Es/N0 is set from the DAC power of a noise-free sound frame. The fixed chain
+is the synchronizer, FFT, channel estimator, demapper and decoder models at
+the widths of the configuration struct. The double chain
+(``dv/model/float_front.cpp`` with the float demapper and decoder) takes the
+same samples before the ADC's rounding and clipping, cut at the
+synchronizer's windows, through a double FFT and the same channel estimate
+formed in double. Both chains share the synchronizer's decisions and, by
+default, the fixed estimator's window turn of every symbol (the drift
+predicted from the clock-offset estimate and the tracking loop), so the
+comparison is of the arithmetic alone. Other settings:
+
+- FC decoding is taken as correct, and the estimator gets the transmitted FC
+  item for its refinement.
+- One PB a frame, 520 octets (136 in MINI-ROBO), 30 MHz band without notches.
+- Payload guard interval 756 outside ROBO, because the receive window at 556
+  takes in the taper (known issues).
+- A frame that the synchronizer does not deliver is a PB error in both chains
+  and is counted in the ``missed`` column.
+- 300 PBs a point at 0.5 dB steps, the crossing found by log-linear
+  interpolation. At a PER of 10^-2, 300 PBs give a 95 % interval of 0.2 % to
+  2.9 %, which is about a quarter of a decibel on the steep curves and more
+  where the curve is flat.
+
+``make study-chain`` runs the sweep and ``chain_quick`` is its short form in
+``make test``. At one SNR per mode (ROBO 3.5 dB, 64-QAM 18.5 dB, 4096-QAM
+41.5 dB) and a fixed seed, the fixed chain given 0.5 dB more must have no
+more PB errors over 80 PBs than the double chain, and the double chain must
+have some errors and some passes there. ``make study-chain-ideal`` gives the
+double chain exact timing instead (only the windows' integer slips), and
+``CHAIN_FLAGS`` passes further options such as ``--mode=N``, the widths or
+``--double-from-adc``.
+
+.. list-table:: SNR at a PB error rate of 10^-2 through the whole chain (``make study-chain``)
+   :header-rows: 1
+   :widths: 22 17 17 14 30
+
+   * - Mode
+     - Fixed (dB)
+     - Double (dB)
+     - Gap (dB)
+     - Result
+   * - MINI-ROBO
+     - 9.66
+     - 9.66
+     - 0.00
+     - within 0.5 dB
+   * - ROBO
+     - 9.71
+     - 9.71
+     - 0.00
+     - within 0.5 dB
+   * - HS-ROBO
+     - above 10
+     - above 10
+     - not found
+     - missed, PER 1.0 x 10^-2 in both at 10 dB
+   * - 64-QAM 16/21
+     - 19.26
+     - 19.26
+     - 0.00
+     - within 0.5 dB
+   * - 4096-QAM 8/9
+     - above 44
+     - 40.39
+     - above 3.6
+     - missed
+
+Every ROBO point of the sweep has the two chains within three PB errors of
+each other, so the ROBO gap is zero within the statistics. The ROBO crossings lie
+far above where the code works, for two reasons that both chains share:
+
+- The synchronizer misses frames at low SNR, 5 % of the ROBO frames at 4 dB
+  and 75 % at 2 dB.
+- All three ROBO modes have a PER floor of 1 to 19 % from 5 to 9.5 dB. The
+  synchronizer's clock-offset estimate is noisy at these SNRs although the
+  channel has no offset, and the estimator turns the payload symbols by the
+  drift it predicts, so the high carriers of the later symbols rotate. With
+  exact timing the double chain's ROBO errors are the missed frames alone,
+  4.7 % at 4 dB, and it has no PB error at 5 dB, where the shared timing
+  gives 30 % (``make study-chain-ideal CHAIN_FLAGS="--mode=1"``).
+
+For 4096-QAM at rate 8/9 the fixed chain has a PER floor of 5 to 15 % from
+41 to 44 dB, where the double chain is error-free. The floor comes from the
+ADC. With the double chain fed the same ADC codes
+(``make study-chain CHAIN_FLAGS="--mode=4 --double-from-adc"``) it shows the
+same floor, 3 to 11 % from 41 to 44 dB, and above the floor the fixed chain
+needs about 0.5 dB more than it for PER 0.2 to 0.35. At the AGC target of
+-12 dBFS the peaks of the 4096-QAM payload clip. The widths after the ADC do
+not move the floor: an LLR of 7 bits, an LLR of 8 bits with a combined LLR of
+10, an extrinsic of 8 bits or a state metric of 14 bits each gave the same 23 errors in 200 PBs at 42 dB as the shipped widths
+(``make study-chain CHAIN_FLAGS="--quick --mode=4 --quick-pbs=200 --llr-width=7"``
+and so on).
+
+Constellation level
+~~~~~~~~~~~~~~~~~~~
+
+``dv/study/study.cpp`` feeds the constellation points with noise straight into
+the demapper with an ideal known channel and the exact SNR weight, so it
+leaves out synchronization, the FFT and channel estimation. ``make study`` runs
+the sweep and ``study_quick`` is its short form in ``make test``.
+
+.. list-table:: Gap at a PB error rate of 10^-2 at the constellation (``make study``)
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Mode
+     - Gap (dB)
+     - Result
+   * - MINI-ROBO
+     - 0.10
+     - within 0.5 dB
+   * - ROBO
+     - 0.08
+     - within 0.5 dB
+   * - HS-ROBO
+     - 0.04
+     - within 0.5 dB
+   * - 64-QAM 16/21
+     - 0.03
+     - within 0.5 dB
+   * - 4096-QAM 8/9
+     - 0.04
+     - within 0.5 dB
+
+Tone-map thresholds
+~~~~~~~~~~~~~~~~~~~
+
+``make study-thresholds`` sets the tone-map estimator's thresholds from the
+model. For each code on every carrier at each rate, it finds by bisection on a
+0.25 dB grid, with 300 PBs a probe, the least SNR at which the fixed chain has
+at most 1 % PB errors over the frames that the synchronizer delivers. At that
+SNR it takes the estimator's mean carrier SNR ``s`` (sixteenths of an octave,
+0.188 dB a unit) over six sound frames of eight symbols each, averaged as the
+estimator does with ``K = 3``. The threshold of a code is its reading at rate
+1/2, rounded up, and the offset of a rate is the largest amount by which a
+code's reading at that rate exceeds the code's threshold.
+
+.. list-table:: Search and readings (``make study-thresholds``)
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Code
+     - 1/2 (dB)
+     - ``s``
+     - 16/21 (dB)
+     - ``s``
+     - 8/9 (dB)
+     - ``s``
+   * - 1 (BPSK)
+     - 3.50
+     - 42.5
+     - 9.25
+     - 60.0
+     - 5.50
+     - 47.2
+   * - 2 (QPSK)
+     - 8.00
+     - 54.7
+     - 10.00
+     - 63.4
+     - 10.75
+     - 65.1
+   * - 3 (8-QAM)
+     - 10.25
+     - 64.0
+     - 12.50
+     - 75.2
+     - 14.75
+     - 86.0
+   * - 4 (16-QAM)
+     - 11.25
+     - 68.0
+     - 14.25
+     - 83.7
+     - 17.00
+     - 97.7
+   * - 5 (64-QAM)
+     - 14.75
+     - 86.0
+     - 19.75
+     - 113.0
+     - 22.25
+     - 125.4
+   * - 6 (256-QAM)
+     - 19.75
+     - 113.0
+     - 24.50
+     - 138.0
+     - 27.75
+     - 154.2
+   * - 7 (1024-QAM)
+     - 25.25
+     - 141.4
+     - 29.75
+     - 163.6
+     - 34.25
+     - 185.2
+   * - 8 (4096-QAM)
+     - 30.75
+     - 170.3
+     - 36.25
+     - 194.4
+     - not found
+     -
+
+The low codes are set by the synchronizer rather than by the code. Below
+about 10 dB the frames of several symbols see the PER floor of the clock-offset
+estimate, which is also why BPSK at 16/21 needs more than at 8/9. 4096-QAM at
+8/9 reached no SNR with 1 % PB errors up to 51.5 dB, because of the ADC floor
+above, so it is left out of the 8/9 offset. The reading lies 2.3 dB above the
+true SNR for QPSK at rate 1/2, 1.4 dB for 64-QAM and 1.3 dB for 4096-QAM,
+which is the 2.5 dB of the log mean less the noise of the channel estimate that
+the sound error also carries.
+
+The set in the estimator's register units:
+
+============================ ==============================================
+Field                        Value
+============================ ==============================================
+``threshold[0..7]``          43, 55, 64, 68, 86, 113, 142, 171
+``rate_offset[0..1]``        27, 44
+``margin``                   0
+``average_log2``             3 (the readings above assume it)
+============================ ==============================================
+
+With this set,
+``make study-thresholds CHAIN_FLAGS="--set=43,55,64,68,86,113,142,171,27,44"``
+builds a map and picks a rate from each of six sound frames at each SNR, as
+the estimator would, and sends 300 PBs over the maps in turn.
+
+.. list-table:: PBs on the proposed maps
+   :header-rows: 1
+   :widths: 14 14 18 18 36
+
+   * - SNR (dB)
+     - Rate
+     - Bits a symbol
+     - PB errors
+     - Result
+   * - 8
+     - 1/2
+     - 1,856
+     - 4 of 300
+     - above 10^-2 (95 % interval 0.5 to 3.4 %)
+   * - 12
+     - 1/2
+     - 3,964
+     - 0 of 300
+     - met
+   * - 16
+     - 1/2
+     - 6,459
+     - 0 of 300
+     - met
+   * - 20
+     - 16/21
+     - 5,705
+     - 0 of 300
+     - met
+   * - 24
+     - 16/21
+     - 7,710
+     - 0 of 300
+     - met
+   * - 28
+     - 16/21
+     - 9,141
+     - 0 of 300
+     - met
+   * - 32
+     - 8/9
+     - 9,498
+     - 0 of 300
+     - met
+   * - 36
+     - 8/9
+     - 11,116
+     - 0 of 300
+     - met
+   * - 40
+     - 8/9
+     - 12,095
+     - 0 of 300
+     - met
+   * - 44
+     - 8/9
+     - 12,947
+     - 0 of 300
+     - met
+
+The rate and bits are those of the first map at each SNR. At 8 dB the maps
+are BPSK and QPSK, and the frames of several symbols meet the clock-offset
+floor. Zero errors in 300 PBs bounds the PER at 1.3 % with 95 % confidence,
+not at 1 %.
 
 Formal and mutants
 ------------------

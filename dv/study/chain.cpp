@@ -604,7 +604,9 @@ double threshold_snr(const Mode &mode, int index, double low, double high, int p
 
 // Threshold of code i at rate 1/2 from the reading at its PER target, and one
 // offset per rate that covers every code.
-bool search_thresholds(tonemap::Config &config, const Options &options, double power) {
+// Returns false when no set could be formed. `complete` is cleared when a
+// search or a reading failed.
+bool search_thresholds(tonemap::Config &config, const Options &options, double power, bool &complete) {
   std::printf("Tone-map thresholds. Each code alone on every carrier, one PB a frame, %d PBs a probe,\n",
               options.pbs);
   std::printf("bisection on a 0.25 dB grid for PB error rate %.0e or less in the fixed chain, over the frames\n",
@@ -614,7 +616,7 @@ bool search_thresholds(tonemap::Config &config, const Options &options, double p
               options.sound_frames, kSoundSymbols, kAverageLog2);
   std::printf("%5s %6s %9s %7s %9s %9s\n", "code", "rate", "SNR dB", "errors", "s mean", "s spread");
   std::array<std::array<double, 3>, 8> readings{};
-  bool complete = true;
+  complete = true;
   for (int code = 1; code <= 8; ++code) {
     for (int q = 0; q < 3; ++q) {
       const Mode mode{"map", code, CodeRate(q), Robo::off, 0.0, 0.0, 0.0};
@@ -630,16 +632,22 @@ bool search_thresholds(tonemap::Config &config, const Options &options, double p
       std::fflush(stdout);
     }
   }
-  if (!complete) {
-    std::printf("A search or a reading did not complete, so no threshold set is given.\n");
-    return false;
+  // A code whose search failed at 16/21 or 8/9 is left out of that offset,
+  // and the sweep still fails. Without every rate 1/2 threshold there is no set.
+  for (int code = 1; code <= 8; ++code) {
+    if (std::isnan(readings[code - 1][0])) {
+      std::printf("No rate 1/2 threshold for code %d, so no threshold set is given.\n", code);
+      return false;
+    }
+    config.threshold[code - 1] = int(std::ceil(readings[code - 1][0]));
   }
-
-  // Threshold of code i at rate 1/2, and one offset per rate that covers every code
-  for (int code = 1; code <= 8; ++code) config.threshold[code - 1] = int(std::ceil(readings[code - 1][0]));
   for (int q = 1; q < 3; ++q) {
     int offset = 0;
     for (int code = 1; code <= 8; ++code) {
+      if (std::isnan(readings[code - 1][q])) {
+        std::printf("Code %d at rate %s is left out of the rate offset.\n", code, kRateName[q]);
+        continue;
+      }
       offset = std::max(offset, int(std::ceil(readings[code - 1][q])) - config.threshold[code - 1]);
     }
     config.rate_offset[q - 1] = offset;
@@ -653,8 +661,9 @@ int threshold_study(const Options &options, double power) {
   tonemap::Config config;
   config.average_log2 = kAverageLog2;
   config.margin = options.margin;
+  bool ok = true;
   if (options.given.empty()) {
-    if (!search_thresholds(config, options, power)) return 1;
+    if (!search_thresholds(config, options, power, ok)) return 1;
   } else {
     for (int i = 0; i < 8; ++i) config.threshold[i] = options.given[i];
     config.rate_offset = {options.given[8], options.given[9]};
@@ -670,7 +679,6 @@ int threshold_study(const Options &options, double power) {
   std::printf("on maps from %d sound frames in turn.\n", options.sound_frames);
   std::printf("%8s %6s %10s %7s %7s %10s %18s\n", "SNR dB", "rate", "bits/sym", "PBs", "missed", "fixed PER",
               "95 %");
-  bool ok = true;
   for (double snr = options.map_low; snr <= options.map_high + 1e-9; snr += options.map_step) {
     std::vector<ToneMap> maps;
     std::vector<int> rates;
