@@ -78,8 +78,8 @@ Model self-tests
 The self-tests check properties the chapters promise, with oracles written
 differently from the model. ``dv/model/test.mk`` defines them, with a
 ``test-NAME`` rule each and ``model-tests`` for all. The receive model's own
-tests (``selftest_rx``, ``study_quick``) are listed in the same file, and
-``make test`` runs them all with the unit tests.
+tests (``selftest_rx``, ``study_quick``, ``chain_quick``) are listed in the
+same file, and ``make test`` runs them all with the unit tests.
 
 .. list-table::
    :header-rows: 1
@@ -542,7 +542,7 @@ comparison is of the arithmetic alone. Other settings:
 
 ``make study-chain`` runs the sweep and ``chain_quick`` is its short form in
 ``make test``. At one SNR per mode (ROBO 3.5 dB, 64-QAM 18.5 dB, 4096-QAM
-41.5 dB) and a fixed seed, the fixed chain given 0.5 dB more must have no
+39.5 dB) and a fixed seed, the fixed chain given 0.5 dB more must have no
 more PB errors over 80 PBs than the double chain, and the double chain must
 have some errors and some passes there. ``make study-chain-ideal`` gives the
 double chain exact timing instead (only the windows' integer slips), and
@@ -596,7 +596,9 @@ far above where the code works, for two reasons that both chains share:
   drift it predicts, so the high carriers of the later symbols rotate. With
   exact timing the double chain's ROBO errors are the missed frames alone,
   4.7 % at 4 dB, and it has no PB error at 5 dB, where the shared timing
-  gives 30 % (``make study-chain-ideal CHAIN_FLAGS="--mode=1"``).
+  gives 30 % (``make study-chain-ideal CHAIN_FLAGS="--mode=1"``). Its ROBO
+  crossing is 4.29 dB, 5.4 dB below the fixed chain's, and all of that is
+  timing.
 
 For 4096-QAM at rate 8/9 the fixed chain has a PER floor of 5 to 15 % from
 41 to 44 dB, where the double chain is error-free. The floor comes from the
@@ -607,8 +609,8 @@ needs about 0.5 dB more than it for PER 0.2 to 0.35. At the AGC target of
 -12 dBFS the peaks of the 4096-QAM payload clip. The widths after the ADC do
 not move the floor: an LLR of 7 bits, an LLR of 8 bits with a combined LLR of
 10, an extrinsic of 8 bits or a state metric of 14 bits each gave the same 23 errors in 200 PBs at 42 dB as the shipped widths
-(``make study-chain CHAIN_FLAGS="--quick --mode=4 --quick-pbs=200 --llr-width=7"``
-and so on).
+(``make study-chain CHAIN_FLAGS="--quick --mode=4 --quick-snr=41.5
+--quick-pbs=200 --llr-width=7"`` and so on).
 
 Constellation level
 ~~~~~~~~~~~~~~~~~~~

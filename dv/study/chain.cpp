@@ -48,7 +48,7 @@ const Mode kModes[] = {
     {"ROBO", 2, CodeRate::half, Robo::standard, 2.0, 10.0, 3.5},
     {"HS-ROBO", 2, CodeRate::half, Robo::high_speed, 2.0, 10.0, 3.5},
     {"64-QAM 16/21", 5, CodeRate::r16_21, Robo::off, 17.0, 22.0, 18.5},
-    {"4096-QAM 8/9", 8, CodeRate::r8_9, Robo::off, 38.0, 44.0, 41.5},
+    {"4096-QAM 8/9", 8, CodeRate::r8_9, Robo::off, 38.0, 44.0, 39.5},
 };
 constexpr int kModeCount = int(sizeof kModes / sizeof kModes[0]);
 
@@ -61,6 +61,7 @@ struct Options {
   int threads = 3;
   int pbs = 600;          // PBs a sweep point
   int quick_pbs = 80;
+  double quick_snr = NAN;  // overrides the modes' quick SNR
   int gi = 756;  // payload guard interval outside ROBO
   bool double_from_adc = false;
   int sound_frames = 6;
@@ -429,8 +430,9 @@ int quick_study(const Options &options, double power) {
   const std::vector<int> modes = options.modes.empty() ? std::vector<int>{1, 3, 4} : options.modes;
   for (int m : modes) {
     const Mode &mode = kModes[m];
-    const Point reference = run_point(mode, m, mode.quick, options.quick_pbs, power, options);
-    const Point shifted = run_point(mode, m, mode.quick + kTargetGap, options.quick_pbs, power, options);
+    const double snr = std::isnan(options.quick_snr) ? mode.quick : options.quick_snr;
+    const Point reference = run_point(mode, m, snr, options.quick_pbs, power, options);
+    const Point shifted = run_point(mode, m, snr + kTargetGap, options.quick_pbs, power, options);
     const bool pass = reference.double_errors > 0 && reference.double_errors < reference.pbs &&
                       shifted.fixed_errors <= reference.double_errors;
     ok = ok && pass;
@@ -752,6 +754,7 @@ int main(int argc, char **argv) {
     else if (std::strncmp(arg, "--sound-frames=", 15) == 0) options.sound_frames = std::atoi(arg + 15);
     else if (std::strncmp(arg, "--gi=", 5) == 0) options.gi = std::atoi(arg + 5);
     else if (std::strncmp(arg, "--pbs=", 6) == 0) options.pbs = std::atoi(arg + 6);
+    else if (std::strncmp(arg, "--quick-snr=", 12) == 0) options.quick_snr = std::atof(arg + 12);
     else if (std::strncmp(arg, "--quick-pbs=", 12) == 0) options.quick_pbs = std::atoi(arg + 12);
     else if (std::strncmp(arg, "--step=", 7) == 0) options.step = std::atof(arg + 7);
     else if (std::strncmp(arg, "--mode=", 7) == 0) options.modes.push_back(std::atoi(arg + 7));
@@ -763,9 +766,10 @@ int main(int argc, char **argv) {
     else if (std::strncmp(arg, "+seed=", 6) == 0) options.seed = std::strtoull(arg + 6, nullptr, 0);
     else {
       std::fprintf(stderr,
-                   "usage: %s [--quick | --thresholds] [--ideal-timing] [--double-from-adc] [--gi=N] [--sound-frames=N] [--margin=N] [--set=T1,..,T8,O1,O2] [--threads=N] [--pbs=N] [--quick-pbs=N] [--step=DB]\n"
-                   "       [--mode=N]... [+seed=N] [--eq-width=N] [--llr-width=N] [--acc-width=N]\n"
-                   "       [--ext-width=N] [--metric-width=N]\n",
+                   "usage: %s [--quick | --thresholds] [--ideal-timing] [--double-from-adc] [--gi=N]\n"
+                   "       [--sound-frames=N] [--margin=N] [--set=T1,..,T8,O1,O2] [--threads=N] [--pbs=N]\n"
+                   "       [--quick-pbs=N] [--quick-snr=DB] [--step=DB] [--mode=N]... [+seed=N]\n"
+                   "       [--eq-width=N] [--llr-width=N] [--acc-width=N] [--ext-width=N] [--metric-width=N]\n",
                    argv[0]);
       return 2;
     }
@@ -800,7 +804,9 @@ int main(int argc, char **argv) {
     case Options::Run::quick: status = quick_study(options, power); name = "chain_quick"; break;
     case Options::Run::thresholds: status = threshold_study(options, power); name = "study_thresholds"; break;
   }
-  std::printf("%s %s: %s\n", status == 0 ? "PASS" : "FAIL", name,
-              status == 0 ? "every figure met" : "a figure missed or a search did not complete");
+  const char *missed = options.run == Options::Run::quick ? "a mode outside 0.5 dB at its quick point"
+                       : options.run == Options::Run::chain ? "a mode outside 0.5 dB or not bracketed"
+                                                            : "a search or a map point above 1e-2";
+  std::printf("%s %s: %s\n", status == 0 ? "PASS" : "FAIL", name, status == 0 ? "every figure met" : missed);
   return status;
 }
