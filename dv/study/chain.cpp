@@ -192,6 +192,7 @@ struct Outcome {
   bool found = false;
   bool fixed_error = true;
   bool double_error = true;
+  long clipped = 0;  // ADC samples clipped from the FC window on
 };
 
 TxFrame data_frame(const Mode &mode, const ToneMap *map, int gi, Random &random, Bits &host) {
@@ -237,6 +238,11 @@ Outcome run_frame(const Mode &mode, const ToneMap *map, double snr_db, uint64_t 
   }
   if (!rx.found || !preamble || !fc || int(payload.size()) != tx.fc.symbols) return outcome;
   outcome.found = true;
+
+  // ADC samples clipped from the FC window on, found against the samples before the ADC
+  for (size_t n = size_t(std::max(0L, fc->start)); n < rx.link.adc.size(); ++n) {
+    outcome.clipped += std::fabs(rx.link.ideal[n] - rx.link.adc[n]) > 0.5;
+  }
 
   auto body_of = [&host](const Bits &decisions) {
     Bits body = rx::descramble(decisions);
@@ -316,6 +322,7 @@ struct Point {
   int missed = 0;  // frames the synchronizer did not deliver, errors in both chains
   int fixed_errors = 0;
   int double_errors = 0;
+  long clipped = 0;  // clipped ADC samples from the FC window on, over all frames
   double per(bool fixed) const { return double(fixed ? fixed_errors : double_errors) / pbs; }
 };
 
@@ -348,6 +355,7 @@ Point run_point(const Mode &mode, int mode_index, double snr, int pbs, double po
     point.missed += !o.found;
     point.fixed_errors += o.fixed_error;
     point.double_errors += o.double_error;
+    point.clipped += o.clipped;
   }
   return point;
 }
@@ -391,15 +399,15 @@ int chain_study(const Options &options, double power) {
     const Mode &mode = kModes[m];
     std::vector<Point> points;
     std::printf("%s, PB error rate against Es/N0, %d PBs a point\n", mode.name, options.pbs);
-    std::printf("%8s %6s %7s %12s %12s %18s\n", "SNR dB", "PBs", "missed", "fixed PER", "double PER",
-                "fixed PER 95 %");
+    std::printf("%8s %6s %7s %12s %12s %18s %8s\n", "SNR dB", "PBs", "missed", "fixed PER", "double PER",
+                "fixed PER 95 %", "clipped");
     for (double snr = mode.low; snr <= mode.high + 1e-9; snr += options.step) {
       const Point point = run_point(mode, m, snr, options.pbs, power, options);
       double low = 0.0;
       double high = 0.0;
       wilson(point.fixed_errors, point.pbs, low, high);
-      std::printf("%8.2f %6d %7d %12.4f %12.4f %8.4f to %.4f\n", snr, point.pbs, point.missed, point.per(true),
-                  point.per(false), low, high);
+      std::printf("%8.2f %6d %7d %12.4f %12.4f %8.4f to %.4f %8ld\n", snr, point.pbs, point.missed,
+                  point.per(true), point.per(false), low, high, point.clipped);
       std::fflush(stdout);
       points.push_back(point);
       if (point.fixed_errors == 0 && point.double_errors == 0) break;
@@ -436,9 +444,10 @@ int quick_study(const Options &options, double power) {
     const bool pass = reference.double_errors > 0 && reference.double_errors < reference.pbs &&
                       shifted.fixed_errors <= reference.double_errors;
     ok = ok && pass;
-    std::printf("%-14s double PER %.3f at %.2f dB, fixed PER %.3f at %.2f dB (%d PBs each, %d and %d missed)  %s\n",
+    std::printf("%-14s double PER %.3f at %.2f dB, fixed PER %.3f at %.2f dB (%d PBs each, %d and %d missed, "
+                "%ld clipped samples)  %s\n",
                 mode.name, reference.per(false), reference.snr, shifted.per(true), shifted.snr, reference.pbs,
-                reference.missed, shifted.missed, pass ? "PASS" : "FAIL");
+                reference.missed, shifted.missed, reference.clipped + shifted.clipped, pass ? "PASS" : "FAIL");
     std::fflush(stdout);
   }
   return ok ? 0 : 1;
