@@ -64,6 +64,7 @@ struct Options {
   double quick_snr = NAN;  // overrides the modes' quick SNR
   int gi = 756;  // payload guard interval outside ROBO
   bool double_from_adc = false;
+  bool exact_fft = false;  // fixed chain's FFT replaced by a double DFT at the same output scale
   int sound_frames = 6;
   int margin = 0;        // estimator margin of the map sweep
   std::vector<int> given;  // thresholds and rate offsets that skip the search
@@ -163,6 +164,25 @@ chest::FftOut fixed_fft(const sync::FftInput &block) {
   return chest::FftOut{block.token, out.exponent, out.x};
 }
 
+// A double DFT of the same input, scaled to the fixed FFT's output by least
+// squares and rounded, to separate the FFT's rounding from the rest of the chain.
+chest::FftOut rounded_fft(const sync::FftInput &block) {
+  chest::FftOut out = fixed_fft(block);
+  const std::vector<flt::Complex> exact = flt::fft(std::vector<double>(block.re.begin(), block.re.end()));
+  std::complex<double> cross = 0.0;
+  double power = 0.0;
+  for (int k = 0; k < kFftSize; ++k) {
+    cross += std::complex<double>(out.bins[k].re, out.bins[k].im) * std::conj(exact[k]);
+    power += std::norm(exact[k]);
+  }
+  const double scale = power > 0.0 ? std::real(cross) / power : 0.0;
+  for (int k = 0; k < kFftSize; ++k) {
+    out.bins[k].re = int32_t(std::lround(scale * exact[k].real()));
+    out.bins[k].im = int32_t(std::lround(scale * exact[k].imag()));
+  }
+  return out;
+}
+
 // The double chain's block: the same samples before the ADC's rounding and
 // clipping (or the ADC codes themselves), taken as the synchronizer takes them.
 std::vector<double> ideal_block(const Reception &rx, const sync::FftInput &block, bool adc) {
@@ -260,8 +280,11 @@ Outcome run_frame(const Mode &mode, const ToneMap *map, double snr_db, uint64_t 
   estimator.set_mask(frame.mask);
   estimator.set_map(0, frame.map);
   estimator.sco(rx.timing.sco_q);
-  estimator.fft_block(fixed_fft(*preamble));
-  estimator.fft_block(fixed_fft(*fc));
+  auto transform = [&options](const sync::FftInput &block) {
+    return options.exact_fft ? rounded_fft(block) : fixed_fft(block);
+  };
+  estimator.fft_block(transform(*preamble));
+  estimator.fft_block(transform(*fc));
   std::vector<double> turns = {double(int32_t(estimator.drift())) / (1 << 20) + ideal_tau(*fc)};
   estimator.frame_info(rx.timing.frame_id, Band::mhz30, false);
   estimator.reencode(rx.timing.frame_id, tx.fc_item);
@@ -269,7 +292,7 @@ Outcome run_frame(const Mode &mode, const ToneMap *map, double snr_db, uint64_t 
     const int64_t step = chest::rh(estimator.slope() * (kFftSize + block->token.gi), 12);
     const int64_t predicted = wrap(estimator.drift() + step, 32);
     turns.push_back(double(predicted) / (1 << 20) + ideal_tau(*block));
-    estimator.fft_block(fixed_fft(*block));
+    estimator.fft_block(transform(*block));
   }
   std::vector<int32_t> stream;
   for (size_t s = 1; s < estimator.outputs.size(); ++s) {
@@ -744,6 +767,7 @@ int main(int argc, char **argv) {
     else if (std::strncmp(arg, "--threads=", 10) == 0) options.threads = std::atoi(arg + 10);
     else if (std::strcmp(arg, "--ideal-timing") == 0) options.timing = Options::Timing::ideal;
     else if (std::strcmp(arg, "--double-from-adc") == 0) options.double_from_adc = true;
+    else if (std::strcmp(arg, "--exact-fft") == 0) options.exact_fft = true;
     else if (std::strncmp(arg, "--set=", 6) == 0) {
       const char *text = arg + 6;
       for (;;) {
@@ -775,7 +799,7 @@ int main(int argc, char **argv) {
     else if (std::strncmp(arg, "+seed=", 6) == 0) options.seed = std::strtoull(arg + 6, nullptr, 0);
     else {
       std::fprintf(stderr,
-                   "usage: %s [--quick | --thresholds] [--ideal-timing] [--double-from-adc] [--gi=N]\n"
+                   "usage: %s [--quick | --thresholds] [--ideal-timing] [--double-from-adc] [--exact-fft] [--gi=N]\n"
                    "       [--sound-frames=N] [--margin=N] [--set=T1,..,T8,O1,O2] [--threads=N] [--pbs=N]\n"
                    "       [--quick-pbs=N] [--quick-snr=DB] [--step=DB] [--mode=N]... [+seed=N]\n"
                    "       [--eq-width=N] [--llr-width=N] [--acc-width=N] [--ext-width=N] [--metric-width=N]\n",
@@ -796,7 +820,8 @@ int main(int argc, char **argv) {
   for (int k = 0; k < argc; ++k) std::printf(" %s", argv[k]);
   std::printf("\n");
   std::printf("Transmit model DAC codes, AWGN at the ADC, the AFE model's 12-bit ADC, the synchronizer model.\n");
-  std::printf("Fixed: FFT, channel estimator, demapper and decoder models. Double: %s,\n",
+  std::printf("Fixed: %s, channel estimator, demapper and decoder models. Double: %s,\n",
+              options.exact_fft ? "double DFT rounded at the FFT model's output scale" : "FFT",
               options.double_from_adc ? "the same ADC codes" : "the same samples before the ADC's rounding and clipping");
   std::printf("at the synchronizer's windows, through a double FFT, the same channel estimate\n");
   std::printf("in double, the float demapper and decoder. Double timing: %s.\n",
