@@ -628,8 +628,13 @@ comparison is of the arithmetic alone. Other settings:
 - FC decoding is taken as correct, and the estimator gets the transmitted FC
   item for its refinement.
 - One PB a frame, 520 octets (136 in MINI-ROBO), 30 MHz band without notches.
-- Payload guard interval 756 outside ROBO, because the receive window at 556
-  takes in the taper (known issues).
+- Payload guard interval 756 outside ROBO. Below GI 744 the receive window
+  takes in part of both ramps (94 samples of each at GI 556, symbol chapter),
+  and 4096-QAM at rate 8/9 then has a PER floor in both chains, 37.5 % of
+  80 PBs at 44 dB in the double chain
+  (``make study-chain CHAIN_FLAGS="--quick --mode=4 --gi=556 --quick-snr=44"``).
+- The AGC target is 50 (receive chapter), and the sweep counts the ADC
+  samples that clip from the FC window on in its ``clipped`` column.
 - A frame that the synchronizer does not deliver is a PB error in both chains
   and is counted in the ``missed`` column.
 - 300 PBs a point at 0.5 dB steps, the crossing found by log-linear
@@ -643,10 +648,12 @@ comparison is of the arithmetic alone. Other settings:
 more PB errors over 80 PBs than the double chain, and the double chain must
 have some errors and some passes there. ``make study-chain-ideal`` gives the
 double chain exact timing instead (only the windows' integer slips), and
-``CHAIN_FLAGS`` passes further options such as ``--mode=N``, the widths or
-``--double-from-adc``.
+``CHAIN_FLAGS`` passes further options such as ``--mode=N``, the widths,
+``--double-from-adc`` (the double chain takes the ADC codes) or
+``--exact-fft`` (the fixed chain's FFT is replaced by a double DFT, scaled to
+the FFT model's output by least squares and rounded).
 
-.. list-table:: SNR at a PB error rate of 10^-2 through the whole chain (``make study-chain``)
+.. list-table:: SNR at a PB error rate of 10^-2 through the whole chain (``make study-chain``, 300 PBs a point)
    :header-rows: 1
    :widths: 22 17 17 14 30
 
@@ -656,13 +663,13 @@ double chain exact timing instead (only the windows' integer slips), and
      - Gap (dB)
      - Result
    * - MINI-ROBO
-     - 9.66
-     - 9.66
+     - 7.37
+     - 7.37
      - 0.00
      - within 0.5 dB
    * - ROBO
-     - 9.71
-     - 9.71
+     - 9.84
+     - 9.84
      - 0.00
      - within 0.5 dB
    * - HS-ROBO
@@ -671,43 +678,53 @@ double chain exact timing instead (only the windows' integer slips), and
      - not found
      - missed, PER 1.0 x 10^-2 in both at 10 dB
    * - 64-QAM 16/21
+     - 19.37
      - 19.26
-     - 19.26
-     - 0.00
+     - 0.11
      - within 0.5 dB
    * - 4096-QAM 8/9
-     - above 44
+     - 43.10
      - 40.39
-     - above 3.6
+     - 2.71
      - missed
 
-Every ROBO point of the sweep has the two chains within three PB errors of
-each other, so the ROBO gap is zero within the statistics. The ROBO crossings lie
-far above where the code works, for two reasons that both chains share:
+Every ROBO point of the sweep has the two chains within two PB errors of
+each other, so the ROBO gap is zero within the statistics. The crossing is
+taken where the PER first falls below 10^-2, and MINI-ROBO's 7.37 dB is a
+dip of 2 errors in 300 at 7.5 dB, after which the PER rises to 4.7 % at 9 dB.
+The ROBO crossings lie far above where the code works, for two reasons that
+both chains share:
 
-- The synchronizer misses frames at low SNR, 5 % of the ROBO frames at 4 dB
-  and 75 % at 2 dB.
-- All three ROBO modes have a PER floor of 1 to 19 % from 5 to 9.5 dB. The
+- The synchronizer misses frames at low SNR, 6 % of the ROBO frames at 4 dB
+  and 77 % at 2 dB.
+- All three ROBO modes have a PER floor of 0.7 to 29 % from 5 to 9.5 dB. The
   synchronizer's clock-offset estimate is noisy at these SNRs although the
   channel has no offset, and the estimator turns the payload symbols by the
-  drift it predicts, so the high carriers of the later symbols rotate. With
-  exact timing the double chain's ROBO errors are the missed frames alone,
-  4.7 % at 4 dB, and it has no PB error at 5 dB, where the shared timing
-  gives 30 % (``make study-chain-ideal CHAIN_FLAGS="--mode=1"``). Its ROBO
-  crossing is 4.29 dB, 5.4 dB below the fixed chain's, and all of that is
-  timing.
+  drift it predicts, so the high carriers of the later symbols rotate. At
+  6 dB the double chain has a ROBO PER of 17 % with the shared timing and no
+  PB error in 300 with exact timing
+  (``make study-chain CHAIN_FLAGS="--quick --mode=1 --quick-snr=6 --quick-pbs=300"``
+  and the same flags on ``make study-chain-ideal``). The whole ROBO sweep
+  with exact timing was not rerun at the AGC target of 50. At the previous
+  target of 54 it gave a crossing of 4.29 dB.
 
-For 4096-QAM at rate 8/9 the fixed chain has a PER floor of 5 to 15 % from
-41 to 44 dB, where the double chain is error-free. The floor comes from the
-ADC. With the double chain fed the same ADC codes
-(``make study-chain CHAIN_FLAGS="--mode=4 --double-from-adc"``) it shows the
-same floor, 3 to 11 % from 41 to 44 dB, and above the floor the fixed chain
-needs about 0.5 dB more than it for PER 0.2 to 0.35. At the AGC target of
--12 dBFS the peaks of the 4096-QAM payload clip. The widths after the ADC do
-not move the floor: an LLR of 7 bits, an LLR of 8 bits with a combined LLR of
-10, an extrinsic of 8 bits or a state metric of 14 bits each gave the same 23 errors in 200 PBs at 42 dB as the shipped widths
-(``make study-chain CHAIN_FLAGS="--quick --mode=4 --quick-snr=41.5
---quick-pbs=200 --llr-width=7"`` and so on).
+For 4096-QAM at rate 8/9 the fixed chain needs 2.7 dB more than the double
+chain, and its PER stays near 1 % from 42.5 to 43 dB. No ADC sample clips at
+the AGC target of 50. With the double chain fed the same ADC codes
+(``make study-chain CHAIN_FLAGS="--mode=4 --double-from-adc"``) the sweep
+counts no clipped sample from the FC window on in 3,900 frames from 38 to
+44 dB, and the double crossing is 40.38 dB against 40.39, with the PER within
+8 errors in 300 of the unrounded samples' at every point. The ADC is
+therefore not the cause. Most of the gap is the FFT's rounding. With the
+fixed chain's FFT replaced by a rounded double DFT
+(``make study-chain CHAIN_FLAGS="--mode=4 --exact-fft"``) the fixed crossing
+moves to 41.50 dB, a gap of 1.11 dB. The target of 50 sets the samples about
+6 dB lower than the previous target did, and the FFT's rounding noise does
+not scale with its input, so it is now 43 to 46 dB below the top mode's bins
+(receive chapter), close to the 40 dB that the code needs. The remaining
+1.1 dB lies after the FFT, in the channel estimator or the demapper, since
+the constellation level puts the demapper and decoder at 0.04 dB. It was not
+split further.
 
 Constellation level
 ~~~~~~~~~~~~~~~~~~~
