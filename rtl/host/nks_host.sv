@@ -14,7 +14,12 @@ module nks_host #(
     parameter type tm_table_t      = nks_pkg::tm_table_t,
     parameter type cae_status_t    = nks_pkg::cae_status_t,
     parameter type host_events_t   = nks_pkg::host_events_t,
-    parameter type tx_desc_t       = nks_pkg::tx_desc_t
+    parameter type tx_desc_t       = nks_pkg::tx_desc_t,
+    parameter type tonemap_cfg_t    = nks_tonemap_pkg::tonemap_cfg_t,
+    parameter type tonemap_cmd_t    = nks_tonemap_pkg::tonemap_cmd_t,
+    parameter type tonemap_rd_req_t = nks_tonemap_pkg::tonemap_rd_req_t,
+    parameter type tonemap_rd_rsp_t = nks_tonemap_pkg::tonemap_rd_rsp_t,
+    parameter type tonemap_region_t = nks_tonemap_pkg::tonemap_region_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -66,7 +71,26 @@ module nks_host #(
     input  cae_status_t                            cae_status,
     input  logic                                   tx_in_flight,
     input  logic                                   rx_in_flight,
-    input  host_events_t                           events
+    input  host_events_t                           events,
+
+    // Preamble period of the notch mask
+    output logic period_build,
+    input  logic period_built,
+    input  logic shaper_idle,
+    output logic mask_swap,
+    input  logic preamble_ready,
+
+    // Tone-map estimator
+    output tonemap_cfg_t                                              tme_cfg,
+    output logic            [nks_tonemap_pkg::NUM_REGIONS-1:0]        tme_region_enable,
+    output logic                                                      tme_cmd_valid,
+    input  logic                                                      tme_cmd_ready,
+    output tonemap_cmd_t                                              tme_cmd,
+    input  logic                                                      tme_busy,
+    output tonemap_rd_req_t                                           tme_rd_req,
+    input  logic                                                      tme_rd_ready,
+    input  tonemap_rd_rsp_t                                           tme_rd_rsp,
+    input  tonemap_region_t [nks_tonemap_pkg::NUM_REGIONS-1:0]        tme_region_result
 );
 
   import nks_pkg::*;
@@ -103,6 +127,16 @@ module nks_host #(
   logic                                fc_record;
   logic                                status_record;
   logic         [    NUM_IRQ-1:0]      irq_events;
+  logic         [           15:0]      tme_read_addr;
+  logic         [           32:0]      tme_read_probe;
+  logic                                tme_read_take;
+  logic         [           15:0]      tme_write_addr;
+  logic         [           32:0]      tme_write_probe;
+  logic                                tme_write_error;
+  logic                                tme_write_ok;
+  logic         [           31:0]      tme_write_merged;
+  logic                                tme_done;
+  logic                                tme_full;
 
   // ---------------------------------------------------------------------------
   // REGISTERS
@@ -118,6 +152,8 @@ module nks_host #(
     irq_events[IRQ_LINE_LOST]      = events.line_lost;
     irq_events[IRQ_LEN_ERROR]      = events.pb_len_error || desc_error;
     irq_events[IRQ_UNDERRUN]       = events.tx_underrun;
+    irq_events[IRQ_TME_DONE]       = tme_done;
+    irq_events[IRQ_TME_FULL]       = tme_full;
   end
 
   nks_host_regs #(
@@ -138,6 +174,15 @@ module nks_host #(
       .cae_status      (cae_status),
       .tx_in_flight    (tx_in_flight),
       .rx_in_flight    (rx_in_flight),
+      .preamble_ready  (preamble_ready),
+      .tme_read_addr   (tme_read_addr),
+      .tme_read_probe  (tme_read_probe),
+      .tme_read_take   (tme_read_take),
+      .tme_write_addr  (tme_write_addr),
+      .tme_write_probe (tme_write_probe),
+      .tme_write_error (tme_write_error),
+      .tme_write_ok    (tme_write_ok),
+      .tme_write_merged(tme_write_merged),
       .irq_events      (irq_events),
       .count_missed    (events.missed),
       .count_dropped   (events.dropped),
@@ -207,6 +252,10 @@ module nks_host #(
       .last_refused  (last_refused),
       .tx_in_flight  (tx_in_flight),
       .rx_in_flight  (rx_in_flight),
+      .period_build  (period_build),
+      .period_built  (period_built),
+      .shaper_idle   (shaper_idle),
+      .mask_swap     (mask_swap),
       .tm_table      (tm_table),
       .map_totals    (map_totals),
       .map_committed (map_committed),
@@ -220,6 +269,41 @@ module nks_host #(
       .rx_nm_rsp     (rx_nm_rsp),
       .map_query_req (map_query_req),
       .map_query_rsp (map_query_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // TONE-MAP ESTIMATOR
+  // ---------------------------------------------------------------------------
+  nks_host_tme #(
+      .tonemap_cfg_t   (tonemap_cfg_t),
+      .tonemap_cmd_t   (tonemap_cmd_t),
+      .tonemap_rd_req_t(tonemap_rd_req_t),
+      .tonemap_rd_rsp_t(tonemap_rd_rsp_t),
+      .tonemap_region_t(tonemap_region_t)
+  ) u_tme (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .read_addr        (tme_read_addr),
+      .read_probe       (tme_read_probe),
+      .read_take        (tme_read_take),
+      .write_addr       (tme_write_addr),
+      .write_probe      (tme_write_probe),
+      .write_error      (tme_write_error),
+      .write_ok         (tme_write_ok),
+      .write_merged     (tme_write_merged),
+      .mask_swap        (mask_swap),
+      .tme_cfg          (tme_cfg),
+      .tme_region_enable(tme_region_enable),
+      .tme_cmd_valid    (tme_cmd_valid),
+      .tme_cmd_ready    (tme_cmd_ready),
+      .tme_cmd          (tme_cmd),
+      .tme_busy         (tme_busy),
+      .tme_rd_req       (tme_rd_req),
+      .tme_rd_ready     (tme_rd_ready),
+      .tme_rd_rsp       (tme_rd_rsp),
+      .tme_region_result(tme_region_result),
+      .event_done       (tme_done),
+      .event_full       (tme_full)
   );
 
   // ---------------------------------------------------------------------------

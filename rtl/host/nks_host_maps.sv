@@ -41,6 +41,12 @@ module nks_host_maps #(
     input  logic                                            tx_in_flight,
     input  logic                                            rx_in_flight,
 
+    // Preamble period of the staged mask
+    output logic                                            period_build,
+    input  logic                                            period_built,
+    input  logic                                            shaper_idle,
+    output logic                                            mask_swap,
+
     // Committed state
     output tm_table_t                                     tm_table,
     output nks_host_pkg::totals_t [nks_pkg::NUM_MAPS-1:0] map_totals,
@@ -100,10 +106,12 @@ module nks_host_maps #(
   // ---------------------------------------------------------------------------
   // SLOT PORT ARBITRATION
   // ---------------------------------------------------------------------------
-  // Per slot, highest first: reset clear, transmit reader, receive reader,
-  // staging access, totals walk. The readers are never held off, and the two
-  // of them never address one slot in a cycle because transmit and receive
-  // frames do not overlap. A group past the last word takes no slot port.
+  // Every slot is two macros with the same contents. The transmit copy serves
+  // the mapper, the staging access and the walk, the receive copy serves the
+  // channel estimator, and both take every write. The readers are never held
+  // off, so both can read one slot in one cycle. A staging write waits for
+  // both copies, the other accesses for the transmit copy only. A group past
+  // the last word takes no slot port.
   logic                                       tx_tm_exists;
   logic                                       rx_tm_exists;
   logic                                       tx_nm_exists;
@@ -115,6 +123,10 @@ module nks_host_maps #(
   logic  [  NUM_MAP_SLOTS-1:0][TM_ADDR_W-1:0] ram_addr;
   logic  [  NUM_MAP_SLOTS-1:0][TM_WORD_W-1:0] ram_wdata;
   logic  [  NUM_MAP_SLOTS-1:0][TM_WORD_W-1:0] ram_rdata;
+  logic  [  NUM_MAP_SLOTS-1:0]                rx_ram_en;
+  logic  [  NUM_MAP_SLOTS-1:0]                rx_ram_we;
+  logic  [  NUM_MAP_SLOTS-1:0][TM_ADDR_W-1:0] rx_ram_addr;
+  logic  [  NUM_MAP_SLOTS-1:0][TM_WORD_W-1:0] rx_ram_rdata;
 
   logic                                       stage_port_valid;
   logic                                       stage_port_we;
@@ -140,10 +152,9 @@ module nks_host_maps #(
     end
   end
 
-  assign stage_grant = stage_port_valid && !clearing &&
-      !tx_hit[staging_slot] && !rx_hit[staging_slot];
-  assign walk_grant = walk_read_valid && !clearing &&
-      !tx_hit[walk_slot] && !rx_hit[walk_slot] &&
+  assign stage_grant = stage_port_valid && !clearing && !tx_hit[staging_slot] &&
+      !(stage_port_we && rx_hit[staging_slot]);
+  assign walk_grant = walk_read_valid && !clearing && !tx_hit[walk_slot] &&
       !(stage_grant && walk_slot == staging_slot);
 
   always_comb begin
@@ -159,9 +170,6 @@ module nks_host_maps #(
       end else if (tx_hit[s]) begin
         ram_en[s]   = 1'b1;
         ram_addr[s] = TM_ADDR_W'(tx_tm_req.group);
-      end else if (rx_hit[s]) begin
-        ram_en[s]   = 1'b1;
-        ram_addr[s] = TM_ADDR_W'(rx_tm_req.group);
       end else if (stage_grant && staging_slot == SLOT_W'(s)) begin
         ram_en[s]    = 1'b1;
         ram_we[s]    = stage_port_we;
@@ -170,6 +178,27 @@ module nks_host_maps #(
       end else if (walk_grant && walk_slot == SLOT_W'(s)) begin
         ram_en[s]   = 1'b1;
         ram_addr[s] = walk_read_group;
+      end
+    end
+  end
+
+  // Receive copy: the clear and staging writes, otherwise the estimator
+  always_comb begin
+    for (int s = 0; s < NUM_MAP_SLOTS; s++) begin
+      rx_ram_en[s]   = 1'b0;
+      rx_ram_we[s]   = 1'b0;
+      rx_ram_addr[s] = '0;
+      if (clearing) begin
+        rx_ram_en[s]   = 1'b1;
+        rx_ram_we[s]   = 1'b1;
+        rx_ram_addr[s] = clear_addr;
+      end else if (rx_hit[s]) begin
+        rx_ram_en[s]   = 1'b1;
+        rx_ram_addr[s] = TM_ADDR_W'(rx_tm_req.group);
+      end else if (stage_grant && stage_port_we && staging_slot == SLOT_W'(s)) begin
+        rx_ram_en[s]   = 1'b1;
+        rx_ram_we[s]   = 1'b1;
+        rx_ram_addr[s] = stage_addr;
       end
     end
   end
@@ -186,6 +215,19 @@ module nks_host_maps #(
         .addr (ram_addr[s]),
         .wdata(ram_wdata[s]),
         .rdata(ram_rdata[s])
+    );
+
+    nks_ram_1rw #(
+        .DEPTH(TM_WORDS),
+        .WIDTH(TM_WORD_W)
+    ) u_rx_ram (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .en   (rx_ram_en[s]),
+        .we   (rx_ram_we[s]),
+        .addr (rx_ram_addr[s]),
+        .wdata(ram_wdata[s]),
+        .rdata(rx_ram_rdata[s])
     );
   end
 
@@ -254,7 +296,7 @@ module nks_host_maps #(
     tx_tm_rsp.codes = tx_zero_q ? '0 : slot_data(ram_rdata, tx_slot_q);
     rx_tm_rsp       = '0;
     rx_tm_rsp.valid = rx_tm_valid_q;
-    rx_tm_rsp.codes = rx_zero_q ? '0 : slot_data(ram_rdata, rx_slot_q);
+    rx_tm_rsp.codes = rx_zero_q ? '0 : slot_data(rx_ram_rdata, rx_slot_q);
     tx_nm_rsp       = '0;
     tx_nm_rsp.valid = tx_nm_valid_q;
     tx_nm_rsp.mask  = tx_mask_q;
@@ -396,9 +438,14 @@ module nks_host_maps #(
     end
   end
 
+  // A mask commit also waits for the preamble period of its mask and for the
+  // shaper to fall silent, so the shaper and the synchronizer swap copies
+  // between frames.
   assign frames_idle = !tx_in_flight && !rx_in_flight && !query_hold && !map_query_req.valid;
   assign walk_start = commit_state == COMMIT_START && !clearing;
-  assign apply = commit_state == COMMIT_WAIT && frames_idle;
+  assign apply = commit_state == COMMIT_WAIT && frames_idle &&
+      (pending_kind == COMMIT_MAP || (period_built && shaper_idle));
+  assign mask_swap = apply && pending_kind == COMMIT_MASK;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -453,6 +500,14 @@ module nks_host_maps #(
   end
 
   assign commit_pending = commit_state != COMMIT_IDLE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_build <= 1'b0;
+    end else begin
+      period_build <= commit_state == COMMIT_IDLE && commit_valid && commit_kind == COMMIT_MASK;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // TOTALS WALK
@@ -555,10 +610,6 @@ module nks_host_maps #(
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  a_readers_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tx_tm_req.valid && rx_tm_req.valid |-> tx_tm_req.slot != rx_tm_req.slot);
-
   a_tx_slot_exists :
   assert property (@(posedge clk) disable iff (!rst_n)
       tx_tm_req.valid |-> tx_tm_req.slot < SLOT_W'(NUM_MAP_SLOTS));
@@ -569,6 +620,12 @@ module nks_host_maps #(
 
   a_commit_not_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) apply |-> !tx_in_flight && !rx_in_flight);
+
+  a_swap_with_period :
+  assert property (@(posedge clk) disable iff (!rst_n) mask_swap |-> period_built && shaper_idle);
+
+  a_build_before_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) period_build |-> !mask_swap);
 
   a_walk_only_for_commit :
   assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> commit_pending);

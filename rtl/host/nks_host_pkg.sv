@@ -36,6 +36,16 @@ package nks_host_pkg;
   localparam logic [15:0] ADDR_BAND_STAGE = 16'h0308;
   localparam logic [15:0] ADDR_MASK_INFO = 16'h030C;
   localparam logic [15:0] ADDR_MAP_INFO = 16'h0400;  // 32 words, A and B per map
+  localparam logic [15:0] ADDR_TME_CTRL = 16'h0500;
+  localparam logic [15:0] ADDR_TME_MARGIN = 16'h0504;
+  localparam logic [15:0] ADDR_TME_THRESH = 16'h0508;  // 4 words
+  localparam logic [15:0] ADDR_TME_CMD = 16'h0518;
+  localparam logic [15:0] ADDR_TME_STATUS = 16'h051C;
+  localparam logic [15:0] ADDR_TME_READ = 16'h0520;
+  localparam logic [15:0] ADDR_TME_CODES = 16'h0524;
+  localparam logic [15:0] ADDR_TME_SNR0 = 16'h0528;
+  localparam logic [15:0] ADDR_TME_SNR1 = 16'h052C;
+  localparam logic [15:0] ADDR_TME_REGION = 16'h0580;  // 8 regions of 4 words, A, B, C and a hole
   localparam logic [15:0] ADDR_TM_STAGE = 16'h1000;  // 256 words
   localparam logic [15:0] ADDR_MASK_STAGE = 16'h1400;  // 64 words
 
@@ -53,6 +63,24 @@ package nks_host_pkg;
   localparam logic [15:0] RESET_LFSR_SEED = 16'hACE1;
   localparam logic [23:0] RESET_LINE_CFG = 24'd8000000;
 
+  // Tone-map estimator settings. The thresholds are SNRs in sixteenths of an
+  // octave (0.188 dB), for codes 1 to 8.
+  localparam logic [2:0] RESET_TME_AVERAGE_LOG2 = 3'd4;
+  localparam logic [2:0] RESET_TME_RATE_ENABLE = 3'b111;
+  localparam logic [7:0] RESET_TME_MARGIN = 8'd16;
+  localparam logic [7:0] RESET_TME_OFFSET_16_21 = 8'd11;
+  localparam logic [7:0] RESET_TME_OFFSET_8_9 = 8'd21;
+  localparam logic [8:0] RESET_TME_THRESHOLD[8] = '{
+      9'd48,  // BPSK
+      9'd64,  // QPSK
+      9'd80,  // 8-QAM
+      9'd96,  // 16-QAM
+      9'd128,  // 64-QAM
+      9'd160,  // 256-QAM
+      9'd192,  // 1024-QAM
+      9'd224  // 4096-QAM
+  };
+
   // Contention window and deferral limit by priority and BPC level
   function automatic backoff_entry_t backoff_default(int access_priority, int level);
     backoff_entry_t entry;
@@ -68,7 +96,7 @@ package nks_host_pkg;
   // ---------------------------------------------------------------------------
   // INTERRUPT CAUSES
   // ---------------------------------------------------------------------------
-  localparam int NUM_IRQ = 9;
+  localparam int NUM_IRQ = 11;
   localparam int IRQ_TX_STATUS = 0;
   localparam int IRQ_FC_RECORD = 1;
   localparam int IRQ_PB_STATUS = 2;
@@ -78,6 +106,8 @@ package nks_host_pkg;
   localparam int IRQ_LINE_LOST = 6;
   localparam int IRQ_LEN_ERROR = 7;
   localparam int IRQ_UNDERRUN = 8;
+  localparam int IRQ_TME_DONE = 9;
+  localparam int IRQ_TME_FULL = 10;
 
   // ---------------------------------------------------------------------------
   // COMMITS

@@ -20,6 +20,17 @@ module nks_host_regs #(
     input cae_status_t cae_status,
     input logic        tx_in_flight,
     input logic        rx_in_flight,
+    input logic        preamble_ready,
+
+    // Tone-map estimator registers
+    output logic [15:0] tme_read_addr,
+    input  logic [32:0] tme_read_probe,
+    output logic        tme_read_take,
+    output logic [15:0] tme_write_addr,
+    input  logic [32:0] tme_write_probe,
+    input  logic        tme_write_error,
+    output logic        tme_write_ok,
+    output logic [31:0] tme_write_merged,
 
     // Interrupt causes and counted events
     input  logic [nks_host_pkg::NUM_IRQ-1:0] irq_events,
@@ -117,6 +128,10 @@ module nks_host_regs #(
   function automatic logic in_map_info(addr_t addr);
     return addr[15:7] == ADDR_MAP_INFO[15:7];
   endfunction
+
+  function automatic logic in_tme(addr_t addr);
+    return addr[15:8] == ADDR_TME_CTRL[15:8];
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -178,6 +193,7 @@ module nks_host_regs #(
           value[3]    = rx_in_flight;
           value[4]    = commit_pending;
           value[5]    = reserved_any;
+          value[6]    = preamble_ready;
           value[13:8] = cae_status.tx_queued;
         end
         ADDR_IRQ_STATUS:       value[NUM_IRQ-1:0] = irq_status;
@@ -339,6 +355,8 @@ module nks_host_regs #(
   always_comb begin
     if (staging_target) begin
       write_error = commit_pending;
+    end else if (in_tme(aw_addr)) begin
+      write_error = tme_write_error;
     end else if (in_backoff(aw_addr) || in_access_region(aw_addr) || in_tm_region(aw_addr)) begin
       write_error = 1'b0;
     end else begin
@@ -407,7 +425,7 @@ module nks_host_regs #(
   logic [32:0] read_probe;
   logic        read_now;
 
-  always_comb read_probe = read_value(ar_addr);
+  always_comb read_probe = in_tme(ar_addr) ? tme_read_probe : read_value(ar_addr);
   assign read_now = read_waiting && !in_tm_stage(ar_addr);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -455,7 +473,7 @@ module nks_host_regs #(
   // verilator lint_on UNUSEDSIGNAL
 
   assign write_word = {aw_addr[15:2], 2'b00};
-  always_comb write_probe = read_value(aw_addr);
+  always_comb write_probe = in_tme(aw_addr) ? tme_write_probe : read_value(aw_addr);
   assign write_old = write_probe[31:0];
   assign merged    = (write_old & ~wmask) | (w_data & wmask);
 
@@ -537,6 +555,12 @@ module nks_host_regs #(
   assign mask_addr    = aw_addr[MASK_ADDR_W+1:2];
   assign mask_wdata   = w_data;
   assign mask_strb    = w_strb;
+
+  assign tme_read_addr    = ar_addr;
+  assign tme_read_take    = read_now && in_tme(ar_addr);
+  assign tme_write_addr   = aw_addr;
+  assign tme_write_ok     = write_ok && in_tme(aw_addr);
+  assign tme_write_merged = merged;
 
   // ---------------------------------------------------------------------------
   // INTERRUPTS

@@ -10,7 +10,10 @@ package nks_tonemap_pkg;
   localparam int LANE_W = $clog2(LANES);
   localparam int GROUP_W = nks_pkg::CARRIER_W - LANE_W;
   localparam int WORD_ADDR_W = REGION_W + GROUP_W;
+  // The host unit imports this package for the port types only.
+  // verilator lint_off UNUSEDPARAM
   localparam int WORDS = 2 ** WORD_ADDR_W;
+  // verilator lint_on UNUSEDPARAM
   localparam int SUM_W = 15;  // 128 symbols of 255
   localparam int LOG_W = 8;
   localparam int ERROR_W = 8;
@@ -29,10 +32,12 @@ package nks_tonemap_pkg;
   localparam int SNR_TOP = 288;  // 22 bits of signal energy less the float's 4, in sixteenths
 
   // Throughput weights 126 R: 63 at 1/2, 96 at 16/21, 112 at 8/9
+  // verilator lint_off UNUSEDPARAM
   localparam int THROUGHPUT_W = BITS_W + 7;
   localparam int WEIGHT_HALF = 63;
   localparam int WEIGHT_16_21 = 96;
   localparam int WEIGHT_8_9 = 112;
+  // verilator lint_on UNUSEDPARAM
 
   // ---------------------------------------------------------------------------
   // STORE WORD

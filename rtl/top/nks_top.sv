@@ -329,6 +329,28 @@ module nks_top #(
   logic             [                     103:0] rx_frame_fc;
   logic                                          sack_valid;
   pb_status_t                                    sack_status;
+
+  // Preamble period and receive frame start
+  logic                                          period_build;
+  logic                                          period_built;
+  logic                                          shaper_idle;
+  logic                                          mask_swap;
+  logic                                          preamble_ready;
+  logic                                          rx_frame_start;
+
+  // Tone-map estimator
+  nks_tonemap_pkg::tonemap_cfg_t                 tme_cfg;
+  logic [nks_tonemap_pkg::NUM_REGIONS-1:0]       tme_region_enable;
+  logic                                          tme_cmd_valid;
+  logic                                          tme_cmd_ready;
+  nks_tonemap_pkg::tonemap_cmd_t                 tme_cmd;
+  logic                                          tme_busy;
+  nks_tonemap_pkg::tonemap_rd_req_t              tme_rd_req;
+  logic                                          tme_rd_ready;
+  nks_tonemap_pkg::tonemap_rd_rsp_t              tme_rd_rsp;
+  nks_tonemap_pkg::tonemap_region_t [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_region_result;
+  logic                                          sound_region_valid;
+  logic [nks_tonemap_pkg::REGION_W-1:0]          sound_region;
   axis_req_t                                     back_rxfc_req;
   axis_rsp_t                                     back_rxfc_rsp;
   axis_req_t                                     back_rxpb_req;
@@ -389,8 +411,30 @@ module nks_top #(
       .cae_status     (cae_status),
       .tx_in_flight   (tx_in_flight),
       .rx_in_flight   (rx_in_flight),
-      .events         (host_events)
+      .events         (host_events),
+      .period_build   (period_build),
+      .period_built   (period_built),
+      .shaper_idle    (shaper_idle),
+      .mask_swap      (mask_swap),
+      .preamble_ready (preamble_ready),
+      .tme_cfg          (tme_cfg),
+      .tme_region_enable(tme_region_enable),
+      .tme_cmd_valid    (tme_cmd_valid),
+      .tme_cmd_ready    (tme_cmd_ready),
+      .tme_cmd          (tme_cmd),
+      .tme_busy         (tme_busy),
+      .tme_rd_req       (tme_rd_req),
+      .tme_rd_ready     (tme_rd_ready),
+      .tme_rd_rsp       (tme_rd_rsp),
+      .tme_region_result(tme_region_result)
   );
+
+  // The shaper plays its preamble from ROM and keeps no period copies yet, so
+  // every period counts as built and ready. It is idle with nothing on air
+  // and no command waiting.
+  assign period_built   = 1'b1;
+  assign preamble_ready = 1'b1;
+  assign shaper_idle    = !shaper_tx_active && !shaper_cmd_valid;
 
   always_comb begin
     host_events              = '0;
@@ -403,15 +447,19 @@ module nks_top #(
     host_events.tx_underrun  = tx_underrun;
   end
 
+  // A receive frame starts when the last sample of its preamble block enters
+  // the FFT. Probe blocks carry the PRS kind and are not frame starts.
+  assign rx_frame_start = sync_valid && sync_ready && sync_last && !sync_tok.inverse &&
+      sync_tok.sym.kind == SYM_PREAMBLE;
+
   nks_top_rx_flight u_rx_flight (
       .clk            (clk),
       .rst_n          (rst_n_core),
+      .frame_start    (rx_frame_start),
       .frame_valid    (rx_frame_valid),
-      .frame_id       (rx_frame_tok.frame_id),
       .frame_sym_count(rx_frame_tok.sym_count),
       .frame_fc_fail  (rx_frame_tok.fc_fail),
       .frame_done     (demap_frame_done),
-      .frame_done_id  (demap_frame_done_id),
       .rx_in_flight   (rx_in_flight)
   );
 
@@ -730,6 +778,53 @@ module nks_top #(
   );
 
   // ---------------------------------------------------------------------------
+  // TONE-MAP ESTIMATOR
+  // ---------------------------------------------------------------------------
+  // The region of a frame is the one in force when its preamble block enters
+  // the FFT, kept with the frame's ID. Sound symbols of another frame, or of a
+  // region the host has not enabled, see no region.
+  logic                                 start_region_valid;
+  logic [nks_tonemap_pkg::REGION_W-1:0] start_region;
+  logic [               FRAME_ID_W-1:0] start_frame_id;
+
+  always_ff @(posedge clk or negedge rst_n_core) begin
+    if (!rst_n_core) begin
+      start_region_valid <= 1'b0;
+      start_region       <= '0;
+      start_frame_id     <= '0;
+    end else if (rx_frame_start) begin
+      start_region_valid <= tm_region_valid;
+      start_region       <= tm_region;
+      start_frame_id     <= sync_tok.sym.frame_id;
+    end
+  end
+
+  assign sound_region_valid = start_region_valid && start_frame_id == sound_tok.frame_id &&
+      tme_region_enable[start_region];
+  assign sound_region = start_region;
+
+  nks_tonemap u_tonemap (
+      .clk            (clk),
+      .rst_n          (rst_n_core),
+      .cfg            (tme_cfg),
+      .sound_valid    (sound_valid),
+      .sound_carrier  (sound_carrier),
+      .sound_error    (sound_error),
+      .sound_last     (sound_last),
+      .sound_tok      (sound_tok),
+      .tm_region_valid(sound_region_valid),
+      .tm_region      (sound_region),
+      .cmd_valid      (tme_cmd_valid),
+      .cmd_ready      (tme_cmd_ready),
+      .cmd            (tme_cmd),
+      .busy           (tme_busy),
+      .rd_req         (tme_rd_req),
+      .rd_ready       (tme_rd_ready),
+      .rd_rsp         (tme_rd_rsp),
+      .region_result  (tme_region_result)
+  );
+
+  // ---------------------------------------------------------------------------
   // DEMAPPER
   // ---------------------------------------------------------------------------
   nks_demapper #(
@@ -821,8 +916,8 @@ module nks_top #(
   // ---------------------------------------------------------------------------
   // OUTPUTS WITHOUT A CONSUMER
   // ---------------------------------------------------------------------------
-  // The tone-map estimator is not part of this block, so the sound errors and
-  // the line timing have no consumer. The host unit has no event for a lost FC
+  // The line start has no consumer, and the period build and swap wait for
+  // the shaper's period copies. The host unit has no event for a lost FC
   // record, the engine reloads its LFSR when the seed changes rather than on
   // the write pulse, the host flags reserved codes at commit, and the engine
   // follows the shaper's tx_active rather than its done strobe. The
@@ -831,14 +926,10 @@ module nks_top #(
   logic unused_observed;
 
   assign unused_observed = ^{
-      sound_valid,
-      sound_carrier,
-      sound_error,
-      sound_last,
-      sound_tok,
       line_start,
-      tm_region_valid,
-      tm_region,
+      period_build,
+      mask_swap,
+      demap_frame_done_id,
       rx_fc_lost,
       lfsr_load,
       map_status_reserved,

@@ -1,15 +1,15 @@
-// Receive frame in flight, from its frame-info token to the demapper's frame end.
+// Receive frame in flight, from its preamble block to its last demapped symbol.
 module nks_top_rx_flight (
     input logic clk,
     input logic rst_n,
 
+    input logic frame_start,
+
     input logic                            frame_valid,
-    input logic [ nks_pkg::FRAME_ID_W-1:0] frame_id,
     input logic [nks_pkg::SYM_COUNT_W-1:0] frame_sym_count,
     input logic                            frame_fc_fail,
 
-    input logic                           frame_done,
-    input logic [nks_pkg::FRAME_ID_W-1:0] frame_done_id,
+    input logic frame_done,
 
     output logic rx_in_flight
 );
@@ -17,47 +17,46 @@ module nks_top_rx_flight (
   // ---------------------------------------------------------------------------
   // FRAME COUNT
   // ---------------------------------------------------------------------------
-  // Every frame whose FC passed was queried, so rx_in_flight rises with its
-  // token to release the host's query hold. Frames with payload symbols stay
-  // in flight until the demapper has taken their last symbol. A frame without
-  // payload (a SACK) reaches no demapper end, so it is in flight for the
-  // token's cycle only. The demapper holds the next FC until the previous
-  // frame is done, so at most one frame is counted at a time.
+  // A frame opens when the synchronizer hands its preamble block to the FFT,
+  // before the channel estimator reads the mask and map for its FC symbol.
+  // Every preamble block is followed by an FC block and so by a frame-info
+  // token. A frame closes at that token when its FC failed or it has no
+  // payload, and otherwise at the demapper's frame end. The demapper may
+  // still finish one frame while the next one's FC is on its way, so two
+  // frames can be open.
   localparam int COUNT_W = 2;
+  localparam int MAX_OPEN = 2;
 
-  logic                           parsed;
-  logic                           opens;
-  logic [            COUNT_W-1:0] open_frames;
-  logic [nks_pkg::FRAME_ID_W-1:0] open_id;
+  logic               ends_at_info;
+  logic [COUNT_W-1:0] closes;
+  logic [COUNT_W-1:0] open_frames;
 
-  assign parsed = frame_valid && !frame_fc_fail;
-  assign opens  = parsed && frame_sym_count != '0;
+  assign ends_at_info = frame_valid && (frame_fc_fail || frame_sym_count == '0);
+  assign closes = COUNT_W'(ends_at_info) + COUNT_W'(frame_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_frames <= '0;
-      open_id     <= '0;
     end else begin
-      open_frames <= open_frames + COUNT_W'(opens) - COUNT_W'(frame_done);
-      if (opens) begin
-        open_id <= frame_id;
-      end
+      open_frames <= open_frames + COUNT_W'(frame_start) - closes;
     end
   end
 
-  assign rx_in_flight = parsed || open_frames != '0;
+  assign rx_in_flight = frame_start || open_frames != '0;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  a_info_for_open_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_valid |-> open_frames != '0);
+
   a_done_for_open_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> open_frames != '0 || opens);
+  assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> open_frames != '0);
 
-  a_done_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      frame_done && open_frames == COUNT_W'(1) |-> frame_done_id == open_id);
+  a_open_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) open_frames <= COUNT_W'(MAX_OPEN));
 
-  a_one_frame_open :
-  assert property (@(posedge clk) disable iff (!rst_n) open_frames <= COUNT_W'(1));
+  a_closes_open :
+  assert property (@(posedge clk) disable iff (!rst_n) closes <= open_frames);
 
 endmodule

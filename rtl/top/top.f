@@ -9,6 +9,9 @@
 -F ../demapper/demapper.f
 -F ../turbo_dec/turbo_dec.f
 -F ../rx_back/rx_back.f
+../tonemap/nks_tonemap_store.sv
+../tonemap/nks_tonemap_scan.sv
+../tonemap/nks_tonemap.sv
 nks_top_fft_arb.sv
 nks_top_fft_route.sv
 nks_top_rx_flight.sv

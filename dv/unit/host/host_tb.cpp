@@ -66,9 +66,10 @@ std::vector<Reg> register_map() {
   std::vector<Reg> regs = {
       {0x0000, "ID", Access::ro, 0x4E4B5301u, 0xffffffffu},
       {0x0004, "CTRL", Access::rw, 0, 0x7},
-      {0x0008, "STATUS", Access::ro, 0, 0x3f3f},
-      {0x000C, "IRQ_STATUS", Access::w1c, 0, 0x1ff},
-      {0x0010, "IRQ_ENABLE", Access::rw, 0, 0x1ff},
+      // PREAMBLE_READY follows the harness, which holds preamble_ready high
+      {0x0008, "STATUS", Access::ro, 0x40, 0x3f7f},
+      {0x000C, "IRQ_STATUS", Access::w1c, 0, 0x7ff},
+      {0x0010, "IRQ_ENABLE", Access::rw, 0, 0x7ff},
       {0x0014, "STATION", Access::rw, 0, 0xff},
       {0x0018, "RX_CFG", Access::rw, 8, 0x1f},
       {0x001C, "ROBO_GI", Access::rw, 756, 0x1fff},
@@ -91,7 +92,27 @@ std::vector<Reg> register_map() {
       {0x0308, "BAND_STAGE", Access::rw, 0, 0x1},
       // Committed mask and band after reset: no notches, 1.8 to 30 MHz
       {0x030C, "MASK_INFO", Access::ro, kLast30 - kFirstCarrier + 1, 0x107ff},
+      // Estimator settings at reset, as the interface chapter gives them
+      {0x0500, "TME_CTRL", Access::rw, 0x00ff0740u, 0x00ff0771u},
+      {0x0504, "TME_MARGIN", Access::rw, 0x00150b10u, 0x00ffffffu},
+      {0x0508, "TME_THRESH", Access::rw, 0x00400030u, 0x01ff01ffu},
+      {0x050C, "TME_THRESH", Access::rw, 0x00600050u, 0x01ff01ffu},
+      {0x0510, "TME_THRESH", Access::rw, 0x00a00080u, 0x01ff01ffu},
+      {0x0514, "TME_THRESH", Access::rw, 0x00e000c0u, 0x01ff01ffu},
+      {0x0518, "TME_CMD", Access::rw, 0, 0x0000ff01u},
+      {0x051C, "TME_STATUS", Access::ro, 0, 0x00ffff03u},
+      {0x0520, "TME_READ", Access::rw, 0, 0x01ff0007u},
+      {0x0524, "TME_CODES", Access::ro, 0, 0xff3fffffu},
+      {0x0528, "TME_SNR0", Access::ro, 0, 0x01ff01ffu},
+      {0x052C, "TME_SNR1", Access::ro, 0, 0x01ff01ffu},
   };
+  // Region results after the clear that follows reset, which moves every
+  // sequence number to 1
+  for (int n = 0; n < 8; ++n) {
+    regs.push_back({uint16_t(0x580 + 16 * n), "TME_REGION_A", Access::ro, 0x00010000u, 0x00ff0fffu});
+    regs.push_back({uint16_t(0x584 + 16 * n), "TME_REGION_B", Access::ro, 0, 0x0fff7fffu});
+    regs.push_back({uint16_t(0x588 + 16 * n), "TME_REGION_C", Access::ro, 0x01000000u, 0xff0fffffu});
+  }
   const int windows[2][4] = {{7, 15, 31, 63}, {7, 15, 15, 31}};
   const int deferrals[4] = {0, 1, 3, 15};
   for (int p = 0; p < 4; ++p) {
@@ -241,6 +262,17 @@ class Harness {
     d.select_priority = 0;
     d.select_level = 0;
     d.preset_counters = 0;
+    d.period_built = 1;
+    d.shaper_idle = 1;
+    d.preamble_ready = 1;
+    d.flight_start = 0;
+    d.flight_info = 0;
+    d.flight_sym_count = 0;
+    d.flight_fc_fail = 0;
+    d.flight_done = 0;
+    d.sound_valid = 0;
+    d.sound_region_valid = 0;
+    d.sound_region = 0;
     clear_events();
   }
 
@@ -389,7 +421,8 @@ class Harness {
 
 // TONE-MAP PORT CHECK
 // Reads every group of every physical slot, transmit and receive ports in the
-// same cycles on different slots, and the mask through both mask ports.
+// same cycles, on one slot in half the cycles (other groups or the same group)
+// and on different slots in the rest, and the mask through both mask ports.
 void check_read_ports(Harness &h, const MapState &model) {
   Dut &d = h.dut();
   Bench &b = h.bench();
@@ -397,12 +430,14 @@ void check_read_ports(Harness &h, const MapState &model) {
     const int other = (s + 1 + int(b.uniform(0, kSlots - 2))) % kSlots;
     for (int g = 0; g <= kWords; ++g) {
       const bool issue = g < kWords;
-      const int rx_group = (g * 37 + 5) % kWords;
+      const bool same_slot = b.chance(0.5);
+      const int rx_group = same_slot && b.chance(0.2) ? g % kWords : (g * 37 + 5) % kWords;
+      const int rx_slot = same_slot ? s : other;
       d.tx_tm_valid = issue;
       d.tx_tm_slot = s;
       d.tx_tm_group = g % kWords;
       d.rx_tm_valid = issue && b.chance(0.8);
-      d.rx_tm_slot = other;
+      d.rx_tm_slot = rx_slot;
       d.rx_tm_group = rx_group;
       d.tx_nm_valid = issue;
       d.tx_nm_group = g % kWords;
@@ -416,8 +451,9 @@ void check_read_ports(Harness &h, const MapState &model) {
       b.check(d.tx_tm_codes == model.slot[s][g],
               "TX tone-map read slot " + std::to_string(s) + " group " + std::to_string(g) + ": " +
                   hex(d.tx_tm_codes) + " expected " + hex(model.slot[s][g]));
-      b.check(!rx_issued || (d.rx_tm_rsp_valid && d.rx_tm_codes == model.slot[other][rx_group]),
-              "RX tone-map read slot " + std::to_string(other) + " group " + std::to_string(rx_group));
+      b.check(!rx_issued || (d.rx_tm_rsp_valid && d.rx_tm_codes == model.slot[rx_slot][rx_group]),
+              "RX tone-map read slot " + std::to_string(rx_slot) + " group " + std::to_string(rx_group) + ": " +
+                  hex(d.rx_tm_codes) + " expected " + hex(model.slot[rx_slot][rx_group]));
       b.check(!(rx_issued == false && d.rx_tm_rsp_valid), "RX response without request");
       const uint32_t tx_mask = model.mask[g / 4] >> (8 * (g % 4)) & 0xff;
       const uint32_t rx_mask = model.mask[rx_group / 4] >> (8 * (rx_group % 4)) & 0xff;
@@ -715,6 +751,9 @@ void test_registers(Harness &h) {
   Dut &d = h.dut();
   const std::vector<Reg> regs = register_map();
 
+  // The estimator's clear after reset ends first, about 4,100 cycles in
+  h.ticks(4200);
+
   // Reset values over the whole decoded range, unmapped words read 0 with SLVERR
   std::vector<const Reg *> by_word(0x1800 / 4, nullptr);
   for (const Reg &reg : regs) by_word[reg.addr / 4] = &reg;
@@ -747,7 +786,7 @@ void test_registers(Harness &h) {
       addr = regs[b.uniform(0, regs.size() - 1)].addr;
     }
     const Reg *reg = by_word[addr / 4];
-    if (reg && reg->name == "TM_COMMIT") continue;
+    if (reg && (reg->name == "TM_COMMIT" || reg->name == "TME_CMD" || reg->name == "TME_READ")) continue;
     uint32_t data = uint32_t(b.uniform(0, 0xffffffffu));
     const uint8_t strb = b.chance(0.6) ? 0xf : uint8_t(b.uniform(0, 15));
     if (reg && reg->name == "RX_CFG" && b.chance(0.5)) data = uint32_t(b.uniform(0, 20));
@@ -843,12 +882,14 @@ void test_registers(Harness &h) {
   d.head_tag = 0x2a;
   d.line_period = 0x7a1200;
   d.tx_in_flight = 1;
-  b.check(h.read_ok(0x0008) == (1u | 4u | 37u << 8), "STATUS from its inputs");
+  b.check(h.read_ok(0x0008) == (1u | 4u | 0x40u | 37u << 8), "STATUS from its inputs");
   d.tx_in_flight = 0;
   d.rx_in_flight = 1;
   d.line_locked = 0;
   d.line_free_running = 1;
+  d.preamble_ready = 0;
   b.check(h.read_ok(0x0008) == (2u | 8u | 37u << 8), "STATUS from its inputs");
+  d.preamble_ready = 1;
   d.rx_in_flight = 0;
   b.check(h.read_ok(0x0024) == (37u | 0x2au << 8), "TX_QUEUE");
   b.check(h.read_ok(0x011C) == 0x7a1200u, "LINE_PERIOD");
@@ -1007,7 +1048,9 @@ void test_concurrent(Harness &h) {
   const std::vector<Reg> regs = register_map();
   std::vector<const Reg *> pool;
   for (const Reg &reg : regs) {
-    if (reg.name == "STATUS" || reg.name == "IRQ_STATUS" || reg.name == "TM_COMMIT" || reg.name == "TX_ABORT") {
+    // The estimator's registers have their own test (host_tme)
+    if (reg.name == "STATUS" || reg.name == "IRQ_STATUS" || reg.name == "TM_COMMIT" || reg.name == "TX_ABORT" ||
+        reg.name.rfind("TME_", 0) == 0) {
       continue;
     }
     if ((reg.name == "TM_STAGE" || reg.name == "MASK_STAGE") && (reg.addr & 0x1c) != 0) continue;
@@ -1672,6 +1715,185 @@ void test_reset(Harness &h) {
   }
 }
 
+// PREAMBLE PERIOD AND MASK COMMITS
+// A mask commit asks for the period build once, waits for the build, for an
+// idle shaper and for no frame in flight, and pulses mask_swap in the cycle
+// before the new mask is visible. Each round holds the commit by one of these.
+void test_preamble(Harness &h) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  MapState model;
+
+  // PREAMBLE_READY from the first cycle after reset
+  d.preamble_ready = 0;
+  d.rst_n = 0;
+  h.ticks(3);
+  d.rst_n = 1;
+  d.eval();
+  b.check(!(h.read_ok(0x0008) >> 6 & 1), "STATUS[6] set with preamble_ready low");
+  d.preamble_ready = 1;
+  b.check(h.read_ok(0x0008) >> 6 & 1, "STATUS[6] clear with preamble_ready high");
+  h.ticks(300);
+
+  int builds = 0;
+  int swaps = 0;
+  uint64_t build_cycle = 0;
+  uint64_t swap_cycle = 0;
+  uint64_t used_change_cycle = 0;
+  int build_delay = 0;
+  int countdown = 0;
+  uint32_t used_before = 0;
+  h.set_hook([&] {
+    d.eval();
+    if (d.period_build) {
+      ++builds;
+      build_cycle = b.cycle();
+      countdown = build_delay;
+    }
+    d.period_built = !d.period_build && countdown == 0;
+    if (countdown > 0 && !d.period_build) --countdown;
+    d.eval();
+    if (d.mask_swap) {
+      ++swaps;
+      swap_cycle = b.cycle();
+      b.check(d.period_built && d.shaper_idle && !d.tx_in_flight && !d.rx_in_flight, "mask_swap while held");
+    }
+    if (d.table_used != used_before) {
+      used_change_cycle = b.cycle();
+      used_before = d.table_used;
+    }
+  });
+  used_before = d.table_used;
+
+  const char *names[5] = {"none", "period build", "shaper busy", "TX frame", "RX frame"};
+  for (int round = 0; round < 10; ++round) {
+    const int blocker = round % 5;
+    MaskWords mask = random_mask(b);
+    const int band = int(b.uniform(0, 1));
+    if (used_count(mask, band) == used_count(model.mask, model.band)) mask[10] ^= 1u;
+    write_mask(h, model, mask, band);
+    build_delay = blocker == 1 ? 6000 : int(b.uniform(0, 2000));
+    d.shaper_idle = blocker != 2;
+    d.tx_in_flight = blocker == 3;
+    d.rx_in_flight = blocker == 4;
+    builds = swaps = 0;
+    b.check(h.write(0x0300, 0x100, 0xf, true, true) == kOkay, "mask TM_COMMIT refused");
+    const uint64_t write_cycle = h.last_b_cycle() - 1;
+    b.check(builds == 1 && build_cycle == write_cycle + 1,
+            "period_build for a mask commit, " + std::to_string(builds) + " pulses");
+
+    // Past the walk, the commit still waits for its blocker
+    while (b.cycle() < write_cycle + 5000) h.tick();
+    const std::string name = names[blocker];
+    if (blocker != 0) {
+      b.check(d.commit_pending && swaps == 0, "mask commit took effect under " + name);
+      b.check(d.table_used == model.mask_info() % 65536, "mask changed under " + name);
+      d.shaper_idle = 1;
+      d.tx_in_flight = 0;
+      d.rx_in_flight = 0;
+    }
+    while (d.commit_pending) {
+      h.tick();
+      d.eval();
+      b.check(b.cycle() < write_cycle + 10000, "mask commit never took effect after " + name);
+    }
+    h.tick();
+    b.check(builds == 1 && swaps == 1, "mask_swap pulses " + std::to_string(swaps));
+    b.check(used_change_cycle == swap_cycle + 1, "committed mask visible in cycle " + std::to_string(used_change_cycle) +
+                                                     ", mask_swap in " + std::to_string(swap_cycle));
+    if (blocker == 1) b.check(swap_cycle >= build_cycle + 6000, "mask commit before its period was built");
+    model.mask = model.mask_staged;
+    model.band = model.band_staged;
+    b.check(h.read_ok(0x030C) == model.mask_info(), "MASK_INFO after the commit");
+    h.write_ok(0x000C, 0x7ff);
+
+    // A map commit needs no period and is not held by the shaper
+    if (round % 2 == 0) {
+      d.shaper_idle = 0;
+      build_delay = 100000;
+      countdown = 100000;
+      builds = swaps = 0;
+      commit_map(h, model, int(b.uniform(0, kMaps - 1)), 0, 756, false);
+      b.check(builds == 0 && swaps == 0, "period_build or mask_swap for a map commit");
+      countdown = 0;
+      d.shaper_idle = 1;
+    }
+  }
+  h.set_hook(nullptr);
+  check_committed(h, model);
+}
+
+// RECEIVE FRAME IN FLIGHT
+// A map commit requested between a frame's preamble block and its frame-info
+// token waits for the frame to end: at a failed FC, at a frame without payload
+// or at the demapper's end, and with a second frame started meanwhile.
+void test_flight(Harness &h) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  MapState model;
+  h.write_ok(0x0304, 756u << 16);
+  auto pulse = [&](unsigned char &pin) {
+    pin = 1;
+    h.tick();
+    pin = 0;
+  };
+  auto info = [&](bool fc_fail, int sym_count) {
+    d.flight_fc_fail = fc_fail;
+    d.flight_sym_count = sym_count;
+    pulse(d.flight_info);
+    d.flight_fc_fail = 0;
+    d.flight_sym_count = 0;
+  };
+  auto held = [&](int n, const std::string &where) {
+    d.table_map = n;
+    d.eval();
+    b.check(d.commit_pending && d.table_slot == model.slot_of_map[n], "commit took effect " + where);
+    b.check(d.flight_rx_in_flight, "rx_in_flight low " + where);
+  };
+  const char *names[4] = {"failed FC", "no payload", "payload", "second frame"};
+  for (int round = 0; round < 16; ++round) {
+    const int ending = round % 4;
+    const int n = int(b.uniform(0, kMaps - 1));
+    pulse(d.flight_start);
+    h.ticks(int(b.uniform(0, 300)));
+    b.check(h.write(0x0300, uint32_t(n), 0xf, true, true) == kOkay, "TM_COMMIT refused");
+    h.ticks(600);
+    const std::string name = names[ending];
+    held(n, "before the frame info of a frame with " + name);
+    if (ending == 0) {
+      info(true, 0);
+    } else if (ending == 1) {
+      info(false, 0);
+    } else {
+      info(false, int(b.uniform(1, 40)));
+      h.ticks(int(b.uniform(1, 500)));
+      held(n, "before the demapper's end of a frame with " + name);
+      if (ending == 3) {
+        pulse(d.flight_start);
+        h.ticks(int(b.uniform(0, 50)));
+      }
+      pulse(d.flight_done);
+      if (ending == 3) {
+        h.ticks(int(b.uniform(1, 300)));
+        held(n, "while the second frame is open");
+        info(b.chance(0.5), 0);
+      }
+    }
+    // Free from the cycle after the closing pulse
+    d.eval();
+    b.check(!d.flight_rx_in_flight, "rx_in_flight high after the frame with " + name + " ended");
+    h.tick();
+    d.eval();
+    b.check(!d.commit_pending, "commit still pending after the frame with " + name + " ended");
+    const int old_slot = model.slot_of_map[n];
+    model.slot_of_map[n] = model.staging;
+    model.staging = old_slot;
+    model.info_a[n] = map_info_a(model.slot[model.slot_of_map[n]], model.mask, model.band);
+    model.info_b[n] = (756u << 16) | 0x80000000u;
+    check_committed(h, model);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1700,6 +1922,10 @@ int main(int argc, char **argv) {
     test_streams(h);
   } else if (mode == "reset") {
     test_reset(h);
+  } else if (mode == "preamble") {
+    test_preamble(h);
+  } else if (mode == "flight") {
+    test_flight(h);
   } else {
     b.fail("unknown mode " + mode);
   }

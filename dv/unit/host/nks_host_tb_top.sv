@@ -135,7 +135,44 @@ module nks_host_tb_top
     input logic        ev_tx_underrun,
 
     output logic commit_pending,  // testbench view of TM_COMMIT[31]
-    input  logic preset_counters  // loads the event counters near their limit
+    input  logic preset_counters,  // loads the event counters near their limit
+
+    // Preamble period
+    output logic period_build,
+    input  logic period_built,
+    input  logic shaper_idle,
+    output logic mask_swap,
+    input  logic preamble_ready,
+
+    // Receive frame in flight, ORed with rx_in_flight
+    input  logic              flight_start,
+    input  logic              flight_info,
+    input  logic [      11:0] flight_sym_count,
+    input  logic              flight_fc_fail,
+    input  logic              flight_done,
+    output logic              flight_rx_in_flight,
+
+    // Tone-map estimator behind the host's ports
+    input  logic        sound_valid,
+    input  logic [10:0] sound_carrier,
+    input  logic [ 7:0] sound_error,
+    input  logic        sound_last,
+    input  logic [ 7:0] sound_frame_id,
+    input  logic [11:0] sound_sym_idx,
+    input  logic        sound_kind_sound,
+    input  logic        sound_erased,
+    input  logic        sound_region_valid,
+    input  logic [ 2:0] sound_region,
+    output logic        tme_region_valid,  // after the host's region enables
+    output logic        tme_busy,
+    output logic        tme_cmd_valid,
+    output logic        tme_cmd_ready,
+    output logic        tme_cmd_kind,
+    output logic [ 7:0] tme_cmd_regions,
+    output logic        tme_rd_valid,
+    output logic        tme_rd_ready,
+    output logic [ 2:0] tme_rd_region,
+    output logic [ 8:0] tme_rd_group
 );
 
   axil_req_t      axil_req;
@@ -171,6 +208,15 @@ module nks_host_tb_top
   tm_table_t      tm_table;
   cae_status_t    cae_status;
   host_events_t   events;
+  logic           rx_flight;
+
+  nks_tonemap_pkg::tonemap_cfg_t                                    tme_cfg;
+  logic            [nks_tonemap_pkg::NUM_REGIONS-1:0]               tme_region_enable;
+  nks_tonemap_pkg::tonemap_cmd_t                                    tme_cmd;
+  nks_tonemap_pkg::tonemap_rd_req_t                                 tme_rd_req;
+  nks_tonemap_pkg::tonemap_rd_rsp_t                                 tme_rd_rsp;
+  nks_tonemap_pkg::tonemap_region_t [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_region_result;
+  sym_tok_t                                                         sound_tok;
 
   // ---------------------------------------------------------------------------
   // INPUTS
@@ -279,8 +325,65 @@ module nks_host_tb_top
       .abort_tag      (abort_tag),
       .cae_status     (cae_status),
       .tx_in_flight   (tx_in_flight),
-      .rx_in_flight   (rx_in_flight),
-      .events         (events)
+      .rx_in_flight   (rx_in_flight || rx_flight),
+      .events         (events),
+      .period_build   (period_build),
+      .period_built   (period_built),
+      .shaper_idle    (shaper_idle),
+      .mask_swap      (mask_swap),
+      .preamble_ready (preamble_ready),
+      .tme_cfg          (tme_cfg),
+      .tme_region_enable(tme_region_enable),
+      .tme_cmd_valid    (tme_cmd_valid),
+      .tme_cmd_ready    (tme_cmd_ready),
+      .tme_cmd          (tme_cmd),
+      .tme_busy         (tme_busy),
+      .tme_rd_req       (tme_rd_req),
+      .tme_rd_ready     (tme_rd_ready),
+      .tme_rd_rsp       (tme_rd_rsp),
+      .tme_region_result(tme_region_result)
+  );
+
+  nks_top_rx_flight u_rx_flight (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_start    (flight_start),
+      .frame_valid    (flight_info),
+      .frame_sym_count(flight_sym_count),
+      .frame_fc_fail  (flight_fc_fail),
+      .frame_done     (flight_done),
+      .rx_in_flight   (rx_flight)
+  );
+
+  // The region enables gate the region as nks_top does
+  always_comb begin
+    sound_tok          = '0;
+    sound_tok.frame_id = sound_frame_id;
+    sound_tok.sym_idx  = sound_sym_idx;
+    sound_tok.kind     = sound_kind_sound ? SYM_SOUND : SYM_PAYLOAD;
+    sound_tok.erased   = sound_erased;
+    tme_region_valid   = sound_region_valid && tme_region_enable[sound_region];
+  end
+
+  nks_tonemap u_tonemap (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (tme_cfg),
+      .sound_valid    (sound_valid),
+      .sound_carrier  (sound_carrier),
+      .sound_error    (sound_error),
+      .sound_last     (sound_last),
+      .sound_tok      (sound_tok),
+      .tm_region_valid(tme_region_valid),
+      .tm_region      (sound_region),
+      .cmd_valid      (tme_cmd_valid),
+      .cmd_ready      (tme_cmd_ready),
+      .cmd            (tme_cmd),
+      .busy           (tme_busy),
+      .rd_req         (tme_rd_req),
+      .rd_ready       (tme_rd_ready),
+      .rd_rsp         (tme_rd_rsp),
+      .region_result  (tme_region_result)
   );
 
   // ---------------------------------------------------------------------------
@@ -355,6 +458,12 @@ module nks_host_tb_top
     cfg_lfsr_seed            = cfg.lfsr_seed;
     cfg_line_cfg             = cfg.line_cfg;
     commit_pending           = u_host.commit_pending;
+    flight_rx_in_flight      = rx_flight;
+    tme_cmd_kind             = tme_cmd.kind;
+    tme_cmd_regions          = tme_cmd.regions;
+    tme_rd_valid             = tme_rd_req.valid;
+    tme_rd_region            = tme_rd_req.region;
+    tme_rd_group             = tme_rd_req.group;
   end
 
   // ---------------------------------------------------------------------------

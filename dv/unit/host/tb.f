@@ -1,1 +1,5 @@
+../../../rtl/tonemap/nks_tonemap_store.sv
+../../../rtl/tonemap/nks_tonemap_scan.sv
+../../../rtl/tonemap/nks_tonemap.sv
+../../../rtl/top/nks_top_rx_flight.sv
 nks_host_tb_top.sv

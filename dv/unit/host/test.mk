@@ -56,3 +56,17 @@ host_concurrent_F   := $(HOST_F)
 host_concurrent_CPP := dv/unit/host/host_tb.cpp
 host_concurrent_MODEL := yes
 host_concurrent_RUNS := "+mode=concurrent +seed=1" "+mode=concurrent +seed=2"
+
+UNIT_TESTS += host_preamble
+host_preamble_TOP := nks_host_tb_top
+host_preamble_F   := $(HOST_F)
+host_preamble_CPP := dv/unit/host/host_tb.cpp
+host_preamble_MODEL := yes
+host_preamble_RUNS := "+mode=preamble +seed=1" "+mode=preamble +seed=2"
+
+UNIT_TESTS += host_flight
+host_flight_TOP := nks_host_tb_top
+host_flight_F   := $(HOST_F)
+host_flight_CPP := dv/unit/host/host_tb.cpp
+host_flight_MODEL := yes
+host_flight_RUNS := "+mode=flight +seed=1" "+mode=flight +seed=2"
