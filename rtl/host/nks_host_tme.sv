@@ -326,14 +326,19 @@ module nks_host_tme #(
     end
   end
 
-  // Every command, and the clear after reset, moves the region_sequence numbers of
-  // its regions on when it ends.
+  // A region's sequence number is odd while a command on it runs, so it moves
+  // on when the command is taken and again when it ends. Reset leaves it at 1
+  // for the clear that follows reset.
+  logic command_taken;
+
+  assign command_taken = tme_cmd_valid && tme_cmd_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      region_sequence <= '0;
-    end else if (command_ends) begin
+      region_sequence <= {NUM_REGIONS{SEQ_W'(1)}};
+    end else begin
       for (int r = 0; r < NUM_REGIONS; r++) begin
-        if (running_mask[r]) begin
+        if ((command_taken && tme_cmd.regions[r]) || (command_ends && running_mask[r])) begin
           region_sequence[r] <= region_sequence[r] + 1'b1;
         end
       end
@@ -443,6 +448,9 @@ module nks_host_tme #(
 
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) read_write |-> !read_pending);
+
+  a_take_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) command_taken |-> !command_ends);
 
   a_one_command :
   assert property (@(posedge clk) disable iff (!rst_n) host_command |-> !command_open && !tme_busy);

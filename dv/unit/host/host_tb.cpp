@@ -3,11 +3,14 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
+#include <optional>
 #include <string>
 #include <vector>
 
 #include "Vnks_host_tb_top.h"
 #include "nks_model.h"
+#include "nks_model_tonemap.h"
 #include "nks_tb.h"
 
 namespace {
@@ -107,11 +110,11 @@ std::vector<Reg> register_map() {
       {0x052C, "TME_SNR1", Access::ro, 0, 0x01ff01ffu},
   };
   // Region results after the clear that follows reset, which moves every
-  // sequence number to 1
+  // sequence number from 1 to 2
   for (int n = 0; n < 8; ++n) {
-    regs.push_back({uint16_t(0x580 + 16 * n), "TME_REGION_A", Access::ro, 0x00010000u, 0x00ff0fffu});
+    regs.push_back({uint16_t(0x580 + 16 * n), "TME_REGION_A", Access::ro, 0x00020000u, 0x00ff0fffu});
     regs.push_back({uint16_t(0x584 + 16 * n), "TME_REGION_B", Access::ro, 0, 0x0fff7fffu});
-    regs.push_back({uint16_t(0x588 + 16 * n), "TME_REGION_C", Access::ro, 0x01000000u, 0xff0fffffu});
+    regs.push_back({uint16_t(0x588 + 16 * n), "TME_REGION_C", Access::ro, 0x02000000u, 0xff0fffffu});
   }
   const int windows[2][4] = {{7, 15, 31, 63}, {7, 15, 15, 31}};
   const int deferrals[4] = {0, 1, 3, 15};
@@ -1894,6 +1897,384 @@ void test_flight(Harness &h) {
   }
 }
 
+// TONE-MAP ESTIMATOR REGISTERS
+// The estimator sits behind the host's ports in the testbench, and the
+// estimator model follows every beat, command and read as the unit sees them.
+namespace tme = nks::tonemap;
+
+constexpr uint16_t kTmeCtrl = 0x0500;
+constexpr uint16_t kTmeMargin = 0x0504;
+constexpr uint16_t kTmeThresh = 0x0508;
+constexpr uint16_t kTmeCmd = 0x0518;
+constexpr uint16_t kTmeStatus = 0x051C;
+constexpr uint16_t kTmeRead = 0x0520;
+constexpr uint16_t kTmeCodes = 0x0524;
+constexpr uint16_t kTmeSnr0 = 0x0528;
+constexpr uint16_t kTmeRegion = 0x0580;
+constexpr int kIrqTmeDone = 9;
+constexpr int kIrqTmeFull = 10;
+
+struct SoundBeat {
+  int carrier = 0;
+  int error = 0;
+  bool last = false;
+  int frame = 0;
+  int sym_idx = 0;
+  bool erased = false;
+  bool region_valid = false;
+  int region = 0;
+};
+
+// Fields of a region that change only when a command ends
+struct RegionUpdate {
+  bool evaluated = false;
+  int rate = 0;
+  int bits = 0;
+  int snr_sum = 0;
+  int carriers = 0;
+};
+
+class TmeSide {
+ public:
+  explicit TmeSide(Harness &h) : h_(h) {
+    busy_prev_ = h.dut().tme_busy;
+    sequence_.fill(1);
+  }
+
+  // Runs before every clock edge
+  void cycle() {
+    Dut &d = h_.dut();
+    std::optional<SoundBeat> beat;
+    if (!beats_.empty()) {
+      beat = beats_.front();
+      beats_.pop_front();
+    }
+    d.sound_valid = beat.has_value();
+    if (beat) {
+      d.sound_carrier = beat->carrier;
+      d.sound_error = beat->error;
+      d.sound_last = beat->last;
+      d.sound_frame_id = beat->frame;
+      d.sound_sym_idx = beat->sym_idx;
+      d.sound_kind_sound = 1;
+      d.sound_erased = beat->erased;
+      d.sound_region_valid = beat->region_valid;
+      d.sound_region = beat->region;
+    } else {
+      d.sound_region_valid = 0;
+    }
+    d.eval();
+    const bool busy = d.tme_busy;
+    if (busy_prev_ && !busy) complete();
+    busy_prev_ = busy;
+    if (d.tme_rd_valid && d.tme_rd_ready) {
+      read_expected_ = model_.read(d.tme_rd_region, d.tme_rd_group);
+      read_sequence_ = sequence_[d.tme_rd_region];
+    }
+    if (beat) {
+      model_.beat(beat->carrier, beat->error, beat->last, beat->frame, beat->sym_idx, true, beat->erased,
+                  d.tme_region_valid, beat->region, busy, running_mask_);
+    }
+    if (d.tme_cmd_valid && d.tme_cmd_ready) {
+      running_kind_ = d.tme_cmd_kind;
+      running_mask_ = d.tme_cmd_regions;
+      for (int r = 0; r < tme::kRegions; ++r) {
+        if (running_mask_ >> r & 1) sequence_[r] = (sequence_[r] + 1) & 0xff;
+      }
+      ++commands_;
+    }
+  }
+
+  void complete() {
+    if (running_kind_ == 0) {
+      model_.clear(running_mask_);
+    } else {
+      model_.evaluate(running_mask_);
+    }
+    for (int r = 0; r < tme::kRegions; ++r) {
+      if (!(running_mask_ >> r & 1)) continue;
+      sequence_[r] = (sequence_[r] + 1) & 0xff;
+      const tme::RegionResult result = model_.region(r);
+      history_[r][sequence_[r]] = {result.evaluated, result.rate, result.bits, result.snr_sum, result.carriers};
+      if (!history_[r].count((sequence_[r] - 2) & 0xff)) history_[r][(sequence_[r] - 2) & 0xff] = RegionUpdate{};
+    }
+  }
+
+  // One symbol on the given carriers, some beats dropped
+  void add_symbol(const std::vector<int> &carriers, int frame, int sym_idx, int region, bool region_valid,
+                  bool erased, int noise) {
+    Bench &b = h_.bench();
+    std::vector<SoundBeat> symbol;
+    for (int c : carriers) {
+      if (b.chance(0.05)) continue;
+      SoundBeat beat;
+      beat.carrier = c;
+      const int error = noise + int(b.uniform(0, 24)) - 12;
+      beat.error = std::clamp(error, 0, 255);
+      beat.frame = frame;
+      beat.sym_idx = sym_idx;
+      beat.erased = erased;
+      beat.region_valid = region_valid;
+      beat.region = region;
+      symbol.push_back(beat);
+    }
+    if (symbol.empty()) return;
+    symbol.back().last = true;
+    for (const SoundBeat &beat : symbol) beats_.push_back(beat);
+  }
+
+  bool quiet() const { return beats_.empty(); }
+
+  tme::Estimator &model() { return model_; }
+  int sequence(int r) const { return sequence_[r]; }
+  int commands() const { return commands_; }
+  const tme::ReadResponse &read_expected() const { return read_expected_; }
+  int read_sequence() const { return read_sequence_; }
+  bool known(int r, int seq) const { return history_[r].count(seq) != 0; }
+  const RegionUpdate &update(int r, int seq) const { return history_[r].at(seq); }
+
+ private:
+  Harness &h_;
+  tme::Estimator model_;
+  std::deque<SoundBeat> beats_;
+  bool busy_prev_ = false;
+  int running_kind_ = 0;
+  int running_mask_ = 0xff;  // the clear after reset
+  int commands_ = 0;
+  std::array<int, tme::kRegions> sequence_{};
+  std::array<std::map<int, RegionUpdate>, tme::kRegions> history_;
+  tme::ReadResponse read_expected_;
+  int read_sequence_ = 0;
+};
+
+void wait_tme_idle(Harness &h, TmeSide &side) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  const uint64_t start = b.cycle();
+  while (!side.quiet() || d.tme_busy || d.tme_cmd_valid) {
+    h.tick();
+    d.eval();
+    b.check(b.cycle() - start < 200000, "estimator never went idle");
+  }
+  h.ticks(4);
+}
+
+// Writes every setting and gives the model the same
+void write_tme_config(Harness &h, TmeSide &side, const tme::Config &config, int region_enable) {
+  h.write_ok(kTmeCtrl, uint32_t(config.enable) | uint32_t(config.average_log2) << 4 |
+                           uint32_t(config.rate_enable) << 8 | uint32_t(region_enable) << 16);
+  h.write_ok(kTmeMargin, uint32_t(config.margin) | uint32_t(config.rate_offset[0]) << 8 |
+                             uint32_t(config.rate_offset[1]) << 16);
+  for (int i = 0; i < 4; ++i) {
+    h.write_ok(uint16_t(kTmeThresh + 4 * i),
+               uint32_t(config.threshold[2 * i]) | uint32_t(config.threshold[2 * i + 1]) << 16);
+  }
+  side.model().set_config(config);
+}
+
+tme::Config random_tme_config(Bench &b) {
+  tme::Config config;
+  config.enable = true;
+  config.average_log2 = int(b.uniform(1, 3));
+  config.margin = int(b.uniform(0, 40));
+  int level = int(b.uniform(20, 60));
+  for (int i = 0; i < tme::kCodes; ++i) {
+    config.threshold[i] = std::min(level, 511);
+    level += int(b.uniform(5, 30));
+  }
+  config.rate_offset = {int(b.uniform(0, 20)), int(b.uniform(10, 40))};
+  config.rate_enable = int(b.uniform(1, 7));
+  return config;
+}
+
+// Three words of a region, read in order, against the model when quiet
+void check_tme_region(Harness &h, TmeSide &side, int r) {
+  Bench &b = h.bench();
+  const uint16_t base = uint16_t(kTmeRegion + 16 * r);
+  const uint32_t a = h.read_ok(base);
+  const uint32_t bw = h.read_ok(uint16_t(base + 4));
+  const uint32_t c = h.read_ok(uint16_t(base + 8));
+  const tme::RegionResult m = side.model().region(r);
+  const uint32_t ea = uint32_t(m.count) | uint32_t(m.full) << 8 | uint32_t(m.evaluated) << 9 |
+                      uint32_t(m.rate) << 10 | uint32_t(side.sequence(r)) << 16;
+  const uint32_t eb = uint32_t(m.bits) | uint32_t(m.carriers) << 16;
+  const uint32_t ec = uint32_t(m.snr_sum) | uint32_t(side.sequence(r)) << 24;
+  b.check(a == ea && bw == eb && c == ec, "TME_REGION " + std::to_string(r) + ": " + hex(a) + " " + hex(bw) +
+                                              " " + hex(c) + ", the model gives " + hex(ea) + " " + hex(eb) +
+                                              " " + hex(ec));
+}
+
+// TME_READ of one group, against the model at the cycle the unit took it
+void check_tme_read(Harness &h, TmeSide &side, int r, int group) {
+  Bench &b = h.bench();
+  h.write_ok(kTmeRead, uint32_t(r) | uint32_t(group) << 16);
+  int guard = 0;
+  while (h.read_ok(kTmeStatus) >> 1 & 1) b.check(++guard < 1000, "TME_READ never answered");
+  const uint32_t codes = h.read_ok(kTmeCodes);
+  const uint32_t snr01 = h.read_ok(kTmeSnr0);
+  const uint32_t snr23 = h.read_ok(uint16_t(kTmeSnr0 + 4));
+  const tme::ReadResponse &m = side.read_expected();
+  uint32_t ecodes = uint32_t(m.rate) << 20 | uint32_t(side.read_sequence()) << 24;
+  for (int k = 0; k < 4; ++k) ecodes |= uint32_t(m.lane[k].code) << (4 * k) | uint32_t(m.lane[k].seen) << (16 + k);
+  const uint32_t esnr01 = uint32_t(m.lane[0].snr) | uint32_t(m.lane[1].snr) << 16;
+  const uint32_t esnr23 = uint32_t(m.lane[2].snr) | uint32_t(m.lane[3].snr) << 16;
+  b.check(codes == ecodes && snr01 == esnr01 && snr23 == esnr23,
+          "TME_READ region " + std::to_string(r) + " group " + std::to_string(group) + ": " + hex(codes) + " " +
+              hex(snr01) + " " + hex(snr23) + ", the model gives " + hex(ecodes) + " " + hex(esnr01) + " " +
+              hex(esnr23));
+}
+
+// Sound frames of one region, their symbols queued back to back
+int frame_counter = 0;
+
+void queue_frames(Harness &h, TmeSide &side, int region, int symbols, const std::vector<int> &carriers) {
+  Bench &b = h.bench();
+  const int frame = frame_counter++ & 0xff;
+  const int noise = int(b.uniform(40, 200));
+  for (int i = 0; i < symbols; ++i) {
+    side.add_symbol(carriers, frame, i, region, true, b.chance(0.05), noise);
+  }
+}
+
+std::vector<int> random_carriers(Bench &b, int count) {
+  std::vector<int> carriers;
+  int c = int(b.uniform(74, 200));
+  while (int(carriers.size()) < count && c < kCarriers) {
+    carriers.push_back(c);
+    c += int(b.uniform(1, 6));
+  }
+  return carriers;
+}
+
+void test_tme(Harness &h) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  MapState model;
+  TmeSide side(h);
+  h.set_hook([&] { side.cycle(); });
+
+  // The clear after reset, then the settings
+  wait_tme_idle(h, side);
+  for (int r = 0; r < tme::kRegions; ++r) b.check(side.sequence(r) == 2, "reset clear did not end");
+  for (int r = 0; r < tme::kRegions; ++r) check_tme_region(h, side, r);
+  tme::Config config = random_tme_config(b);
+  int region_enable = int(b.uniform(1, 254)) | 1;
+  write_tme_config(h, side, config, region_enable);
+  h.write_ok(0x0010, 0x7ff);
+  h.write_ok(0x000C, 0x7ff);
+
+  for (int round = 0; round < 6; ++round) {
+    // Averages in every region, the disabled ones included
+    for (int r = 0; r < tme::kRegions; ++r) {
+      const std::vector<int> carriers = random_carriers(b, int(b.uniform(60, 200)));
+      queue_frames(h, side, r, int(b.uniform(1, (1 << config.average_log2) + 1)), carriers);
+    }
+    wait_tme_idle(h, side);
+    for (int r = 0; r < tme::kRegions; ++r) check_tme_region(h, side, r);
+    const uint32_t irq = h.read_ok(0x000C);
+    bool any_full = false;
+    for (int r = 0; r < tme::kRegions; ++r) any_full |= side.model().region(r).full && (region_enable >> r & 1);
+    b.check(!any_full || (irq >> kIrqTmeFull & 1), "no full interrupt with a full enabled region");
+    h.write_ok(0x000C, 0x7ff);
+
+    // An evaluation, with the region's three words read while it ends.
+    // Every read must give one update, never a mix.
+    const int target = int(b.uniform(0, 7));
+    const int eval_mask = (1 << target) | int(b.uniform(0, 255));
+    const int before = side.commands();
+    h.write_ok(kTmeCmd, 1u | uint32_t(eval_mask) << 8);
+    b.check(h.write(kTmeCmd, 0u | 0xffu << 8) == kSlverr, "TME_CMD accepted while a command runs");
+    b.check(h.write(kTmeThresh, 0x01230045u) == kSlverr, "TME_THRESH written while a command runs");
+    b.check(h.write(kTmeMargin, 0x00000001u) == kSlverr, "TME_MARGIN written while a command runs");
+    b.check(h.read_ok(kTmeStatus) & 1, "TME_STATUS busy low while a command runs");
+    // An odd sequence number is a read taken while the command ran, which
+    // gives the update before it or the one after it.
+    std::vector<std::array<uint32_t, 3>> during;
+    while (d.tme_busy || d.tme_cmd_valid || side.commands() == before) {
+      const uint16_t base = uint16_t(kTmeRegion + 16 * target);
+      const uint32_t a = h.read_ok(base);
+      const uint32_t bw = h.read_ok(uint16_t(base + 4));
+      const uint32_t c = h.read_ok(uint16_t(base + 8));
+      during.push_back({a, bw, c});
+      b.check(during.size() < 5000, "evaluation never ended");
+    }
+    wait_tme_idle(h, side);
+    int odd_reads = 0;
+    for (const auto &words : during) {
+      const uint32_t a = words[0];
+      const uint32_t bw = words[1];
+      const uint32_t c = words[2];
+      const int seq = int(a >> 16 & 0xff);
+      b.check(seq == int(c >> 24), "TME_REGION words of two updates: " + hex(a) + " " + hex(c));
+      auto matches = [&](int s) {
+        if (!side.known(target, s)) return false;
+        const RegionUpdate &u = side.update(target, s);
+        return bool(a >> 9 & 1) == u.evaluated && int(a >> 10 & 3) == u.rate &&
+               bw == (uint32_t(u.bits) | uint32_t(u.carriers) << 16) && int(c & 0xfffff) == u.snr_sum;
+      };
+      const bool odd = seq & 1;
+      odd_reads += odd;
+      b.check(odd ? (matches((seq - 1) & 0xff) || matches((seq + 1) & 0xff)) : matches(seq),
+              "TME_REGION " + std::to_string(target) + " read during its evaluation: " + hex(a) + " " + hex(bw) +
+                  " " + hex(c) + " is not the update of sequence number " + std::to_string(seq));
+    }
+    b.check(odd_reads > 0, "no read while the evaluation ran");
+    b.check(h.read_ok(0x000C) >> kIrqTmeDone & 1, "no interrupt at the end of an evaluation");
+    h.write_ok(0x000C, 0x7ff);
+    for (int r = 0; r < tme::kRegions; ++r) check_tme_region(h, side, r);
+    for (int i = 0; i < 12; ++i) check_tme_read(h, side, target, int(b.uniform(0, 511)));
+
+    // A clear of a region while its symbols arrive: the open symbol ends
+    // first and the next ones that begin before the clear ends are dropped
+    const int cleared = int(b.uniform(0, 7));
+    const std::vector<int> carriers = random_carriers(b, 150);
+    queue_frames(h, side, cleared, 3, carriers);
+    h.ticks(int(b.uniform(10, 300)));
+    h.write_ok(kTmeCmd, 0u | 1u << (8 + cleared));
+    wait_tme_idle(h, side);
+    for (int r = 0; r < tme::kRegions; ++r) check_tme_region(h, side, r);
+    check_tme_read(h, side, cleared, carriers[0] / 4);
+
+    // A notch mask commit restarts every average
+    for (int r = 0; r < tme::kRegions; ++r) {
+      queue_frames(h, side, r, 1, random_carriers(b, 80));
+    }
+    wait_tme_idle(h, side);
+    std::array<int, tme::kRegions> sequence_before{};
+    for (int r = 0; r < tme::kRegions; ++r) sequence_before[r] = side.sequence(r);
+    MaskWords mask = random_mask(b);
+    write_mask(h, model, mask, int(b.uniform(0, 1)));
+    h.write_ok(0x000C, 0x7ff);
+    h.write_ok(0x0300, 0x100);
+    h.wait_commit();
+    wait_tme_idle(h, side);
+    for (int r = 0; r < tme::kRegions; ++r) {
+      b.check(side.sequence(r) == ((sequence_before[r] + 2) & 0xff), "no clear of every region after a commit");
+      b.check(side.model().region(r).count == 0, "an average survived a mask commit");
+      check_tme_region(h, side, r);
+    }
+    b.check(h.read_ok(0x000C) >> kIrqTmeDone & 1, "no interrupt at the end of the clear after a commit");
+    h.write_ok(0x000C, 0x7ff);
+
+    if (round % 2 == 1) {
+      config = random_tme_config(b);
+      region_enable = int(b.uniform(0, 255));
+      write_tme_config(h, side, config, region_enable);
+    }
+  }
+
+  // Every group of one evaluated region
+  for (int r = 0; r < tme::kRegions; ++r) {
+    queue_frames(h, side, r, 1 << config.average_log2, random_carriers(b, 300));
+  }
+  wait_tme_idle(h, side);
+  h.write_ok(kTmeCmd, 1u | 0xffu << 8);
+  wait_tme_idle(h, side);
+  const int r = int(b.uniform(0, 7));
+  for (int g = 0; g < 512; g += 3) check_tme_read(h, side, r, g);
+  h.set_hook(nullptr);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1926,6 +2307,8 @@ int main(int argc, char **argv) {
     test_preamble(h);
   } else if (mode == "flight") {
     test_flight(h);
+  } else if (mode == "tme") {
+    test_tme(h);
   } else {
     b.fail("unknown mode " + mode);
   }

@@ -70,3 +70,10 @@ host_flight_F   := $(HOST_F)
 host_flight_CPP := dv/unit/host/host_tb.cpp
 host_flight_MODEL := yes
 host_flight_RUNS := "+mode=flight +seed=1" "+mode=flight +seed=2"
+
+UNIT_TESTS += host_tme
+host_tme_TOP := nks_host_tb_top
+host_tme_F   := $(HOST_F)
+host_tme_CPP := dv/unit/host/host_tb.cpp
+host_tme_MODEL := yes
+host_tme_RUNS := "+mode=tme +seed=1" "+mode=tme +seed=2" "+mode=tme +seed=3"
