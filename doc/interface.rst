@@ -149,7 +149,8 @@ Fields not listed read as 0 and ignore writes.
      - 0x0
      - [0] line period locked, [1] line timer free-running, [2] TX frame in
        flight, [3] RX frame in flight, [4] commit pending, [5] a committed
-       map holds a reserved code, [13:8] TX descriptors queued
+       map holds a reserved code, [6] ``PREAMBLE_READY``, [13:8] TX
+       descriptors queued
    * - 0x000C
      - ``IRQ_STATUS``
      - W1C
@@ -305,6 +306,74 @@ Fields not listed read as 0 and ignore writes.
      - 0x0
      - Logical map n: [1:0] code rate, [28:16] GI, [31] committed at least
        once
+   * - 0x0500
+     - ``TME_CTRL``
+     - RW
+     - 0x00FF0740
+     - Tone-map estimator: [0] accumulate sound symbols, [6:4] symbols per
+       average as a power of two (``K``, 0 to 7), [10:8] rates the choice
+       may pick (bit 0 for 1/2, 1 for 16/21, 2 for 8/9), [23:16] one
+       enable per tone-map region
+   * - 0x0504
+     - ``TME_MARGIN``
+     - RW
+     - 0x00150B10
+     - [7:0] margin subtracted from every carrier SNR, [15:8] threshold
+       offset at 16/21, [23:16] threshold offset at 8/9
+   * - 0x0508 + 4i
+     - ``TME_THRESH[i]``
+     - RW
+     - see `Tone-map estimator`_
+     - i = 0 to 3: [8:0] SNR needed for code 2i+1, [24:16] SNR needed for
+       code 2i+2
+   * - 0x0518
+     - ``TME_CMD``
+     - RW
+     - 0x0
+     - Write: [0] kind (0 clear, 1 evaluate), [15:8] regions. Read: [0] and
+       [15:8] of the last command, [31] estimator busy.
+   * - 0x051C
+     - ``TME_STATUS``
+     - RO
+     - 0x0
+     - [0] busy, [1] carrier read pending, [15:8] region full, [23:16]
+       region evaluated
+   * - 0x0520
+     - ``TME_READ``
+     - RW
+     - 0x0
+     - Write: [2:0] region, [24:16] group of four carriers, starts a carrier
+       read. Read: the same fields, [31] read pending.
+   * - 0x0524
+     - ``TME_CODES``
+     - RO
+     - 0x0
+     - Last carrier read: [15:0] codes of carriers 4g to 4g+3, carrier 4g+k
+       in bits 4k+3 to 4k, [19:16] seen bit of each carrier, [21:20] the
+       region's rate, [31:24] the region's sequence number
+   * - 0x0528, 0x052C
+     - ``TME_SNR0``, ``TME_SNR1``
+     - RO
+     - 0x0
+     - Last carrier read: SNR of carriers 4g and 4g+1 (``TME_SNR0``), 4g+2
+       and 4g+3 (``TME_SNR1``), in bits [8:0] and [24:16]
+   * - 0x0580 + 16r
+     - ``TME_REGION_A[r]``
+     - RO
+     - 0x00020000
+     - Region r = 0 to 7: [7:0] symbols averaged, [8] full, [9] evaluated,
+       [11:10] chosen rate, [23:16] sequence number. A read also takes a
+       snapshot of the region's B and C words.
+   * - 0x0584 + 16r
+     - ``TME_REGION_B[r]``
+     - RO
+     - 0x0
+     - [14:0] coded bits a symbol at the chosen rate, [27:16] seen carriers
+   * - 0x0588 + 16r
+     - ``TME_REGION_C[r]``
+     - RO
+     - 0x02000000
+     - [19:0] sum of the carrier SNRs, [31:24] sequence number
    * - 0x1000 to 0x13FC
      - ``TM_STAGE``
      - RW
@@ -372,8 +441,19 @@ A commit is pending from the write of ``TM_COMMIT`` until it takes effect. It
 takes effect at the first cycle in which neither direction has a frame in
 flight. A transmit frame is in flight from the moment the channel-access
 engine sizes it until its last sample has left ``dac_data``. A receive frame is
-in flight from its FC parse until its last payload symbol has been demapped.
-A frame therefore never sees a map, mask or band change.
+in flight from the detection of its preamble (the synchronizer hands the
+preamble block to the FFT) until its last payload symbol has been demapped,
+its FC has failed, or its FC has announced no payload. A frame therefore
+never sees a map, mask or band change, and the channel estimator reads the
+mask and map of the FC symbol under the same commit as the rest of the frame.
+
+The preamble and the PRS are built for the committed notch mask. A mask
+commit therefore also waits until the preamble period of the staged mask
+has been built and the transmitter plays nothing, and the new period and
+the new mask take effect in the same cycle. While ``STATUS[6]``
+(``PREAMBLE_READY``) is low, after reset and until the period of the reset
+mask has been built, the block starts no transmission and detects no
+frame.
 
 When a map commit takes effect, the staging slot becomes the physical slot of
 logical map n, and the slot that held map n becomes the staging slot. The
@@ -395,6 +475,50 @@ A refused commit sets ``TM_COMMIT[30]`` and ``IRQ_STATUS[4]``.
 While a commit is pending, writes to ``TM_STAGE``, ``TM_STAGE_CFG``,
 ``MASK_STAGE``, ``BAND_STAGE`` and ``TM_COMMIT`` get ``SLVERR`` and are not
 written. Reads of the staging area are always allowed.
+
+Tone-map estimator
+------------------
+
+The block measures the channel from received sound frames and proposes a
+tone map for each of the eight tone-map regions of the line cycle (tone-map
+estimator chapter). A sound frame counts for the region in force when its
+preamble is detected. The host enables the estimator and the regions in
+``TME_CTRL``, waits for a region to be full (``TME_STATUS[8+r]`` or
+``IRQ_STATUS[10]``), writes an evaluate command to ``TME_CMD`` and, when
+``IRQ_STATUS[9]`` is set, reads the region's result and its carriers. The
+block never writes a tone map itself.
+
+SNRs, thresholds and the margin are in sixteenths of an octave of SNR
+(0.188 dB). The reset thresholds are:
+
+====== ========== ========== ==========
+Code   Threshold  Code       Threshold
+====== ========== ========== ==========
+1      48         5          128
+2      64         6          160
+3      80         7          192
+4      96         8          224
+====== ========== ========== ==========
+
+A carrier read is a write of ``TME_READ``. It is answered within a few
+cycles once the estimator is not busy, and ``TME_STATUS[1]`` is low when
+``TME_CODES``, ``TME_SNR0`` and ``TME_SNR1`` hold its result. The codes are
+those of the region's last chosen rate under the settings in force at the
+read.
+
+Every region has an 8-bit sequence number. It moves on by one when a
+command on the region is taken and by one when the command ends, so it is
+odd while the region's results may change. The clear that follows reset
+leaves it at 2. A read of ``TME_REGION_A[r]`` takes the region's B and C
+words in the same cycle, and later reads of ``TME_REGION_B[r]`` and
+``TME_REGION_C[r]`` return that snapshot until the next read of an A word.
+The three words therefore always belong to one update of the region. The
+host reads A first and compares the sequence numbers in A and C with the one
+in ``TME_CODES`` to match carrier reads to a result.
+
+A mask or band commit ends every average. When it takes effect the block
+clears all eight regions (their sequence numbers move on by two), so no
+average mixes carriers of two masks.
 
 Transmit streams
 ----------------
@@ -589,6 +713,10 @@ Interrupts
      - TX PB or descriptor length error
    * - 8
      - TX underrun
+   * - 9
+     - Tone-map estimator command complete (not for the clear after reset)
+   * - 10
+     - An enabled tone-map region became full
 
 A cause is set by its event and cleared by writing 1 to its bit. If an event
 and a clearing write meet in one cycle, the event wins and the bit stays set.
@@ -678,3 +806,26 @@ Concurrent requests
    * - Writes on AW and W in different cycles
      - Each channel is taken when offered. The write happens when both are
        held, and ``bvalid`` follows one cycle later.
+   * - A commit request and a receive frame between preamble and FC parse
+     - The commit waits until the frame ends
+   * - A mask or band commit and a preamble period not yet built, or a
+       transmitter still playing
+     - The commit waits for both
+   * - A ``TME_CMD``, ``TME_CTRL``, ``TME_MARGIN`` or ``TME_THRESH`` write
+       while an estimator command runs or waits
+     - ``SLVERR``, nothing written, so every evaluation runs on one set of
+       settings
+   * - A ``TME_READ`` write while the last carrier read is pending
+     - ``SLVERR``, the pending read is unchanged
+   * - A clear of a region and a sound symbol of that region
+     - A symbol begun before the clear is taken is accumulated and then
+       cleared. A symbol that begins while the clear runs is not
+       accumulated. Symbols of other regions are accumulated.
+   * - A read of a region's result and an evaluation of that region
+     - The A, B and C words give the update before or the update after,
+       never a mix, and an odd sequence number says that the command was
+       running
+   * - A mask or band commit and an average in progress
+     - Every region is cleared when the commit takes effect. An estimator
+       command that runs then finishes first, and commands written before
+       the clear has ended get ``SLVERR``.

@@ -36,6 +36,18 @@
 #define NKS_MASK_INFO           0x030Cu
 #define NKS_MAP_INFO_A(n)       (0x0400u + 8u * (uint32_t)(n))
 #define NKS_MAP_INFO_B(n)       (0x0404u + 8u * (uint32_t)(n))
+#define NKS_TME_CTRL            0x0500u
+#define NKS_TME_MARGIN          0x0504u
+#define NKS_TME_THRESH(i)       (0x0508u + 4u * (uint32_t)(i))
+#define NKS_TME_CMD             0x0518u
+#define NKS_TME_STATUS          0x051Cu
+#define NKS_TME_READ            0x0520u
+#define NKS_TME_CODES           0x0524u
+#define NKS_TME_SNR0            0x0528u
+#define NKS_TME_SNR1            0x052Cu
+#define NKS_TME_REGION_A(r)     (0x0580u + 16u * (uint32_t)(r))
+#define NKS_TME_REGION_B(r)     (0x0584u + 16u * (uint32_t)(r))
+#define NKS_TME_REGION_C(r)     (0x0588u + 16u * (uint32_t)(r))
 #define NKS_TM_STAGE(w)         (0x1000u + 4u * (uint32_t)(w))
 #define NKS_MASK_STAGE(w)       (0x1400u + 4u * (uint32_t)(w))
 
@@ -59,6 +71,7 @@
 #define NKS_STATUS_RX_BUSY      (1u << 3)
 #define NKS_STATUS_COMMIT_PEND  (1u << 4)
 #define NKS_STATUS_RESERVED_TM  (1u << 5)
+#define NKS_STATUS_PREAMBLE_READY (1u << 6)
 #define NKS_STATUS_TXQ(v)       (((v) >> 8) & 0x3Fu)
 
 /* IRQ_STATUS and IRQ_ENABLE */
@@ -71,6 +84,8 @@
 #define NKS_IRQ_LINE_LOST       (1u << 6)
 #define NKS_IRQ_LEN_ERR         (1u << 7)
 #define NKS_IRQ_UNDERRUN        (1u << 8)
+#define NKS_IRQ_TME_DONE        (1u << 9)
+#define NKS_IRQ_TME_FULL        (1u << 10)
 
 /* BACKOFF */
 #define NKS_BACKOFF_CW(v)       ((uint32_t)(v) & 0xFFu)
@@ -109,6 +124,38 @@
 #define NKS_MAP_RATE(v)         ((v) & 0x3u)
 #define NKS_MAP_GI(v)           (((v) >> 16) & 0x1FFFu)
 #define NKS_MAP_VALID(v)        (((v) >> 31) & 0x1u)
+
+/* TONE-MAP ESTIMATOR */
+#define NKS_TME_ENABLE          (1u << 0)
+#define NKS_TME_AVERAGE_LOG2(k) (((uint32_t)(k) & 0x7u) << 4)
+#define NKS_TME_RATES(m)        (((uint32_t)(m) & 0x7u) << 8)
+#define NKS_TME_REGIONS(m)      (((uint32_t)(m) & 0xFFu) << 16)
+#define NKS_TME_MARGIN_SET(m, o1, o2) \
+  (((uint32_t)(m) & 0xFFu) | (((uint32_t)(o1) & 0xFFu) << 8) | (((uint32_t)(o2) & 0xFFu) << 16))
+#define NKS_TME_THRESH_SET(lo, hi) (((uint32_t)(lo) & 0x1FFu) | (((uint32_t)(hi) & 0x1FFu) << 16))
+#define NKS_TME_CLEAR           0u
+#define NKS_TME_EVALUATE        1u
+#define NKS_TME_CMD_SET(kind, regions) (((uint32_t)(kind) & 0x1u) | (((uint32_t)(regions) & 0xFFu) << 8))
+#define NKS_TME_BUSY            (1u << 0)
+#define NKS_TME_READ_PENDING    (1u << 1)
+#define NKS_TME_FULL(v, r)      (((v) >> (8 + (r))) & 0x1u)
+#define NKS_TME_EVALUATED(v, r) (((v) >> (16 + (r))) & 0x1u)
+#define NKS_TME_READ_SET(r, g)  (((uint32_t)(r) & 0x7u) | (((uint32_t)(g) & 0x1FFu) << 16))
+#define NKS_TME_CODE(v, k)      (((v) >> (4 * (k))) & 0xFu)
+#define NKS_TME_SEEN(v, k)      (((v) >> (16 + (k))) & 0x1u)
+#define NKS_TME_CODES_RATE(v)   (((v) >> 20) & 0x3u)
+#define NKS_TME_SEQUENCE_A(v)   (((v) >> 16) & 0xFFu)
+#define NKS_TME_SEQUENCE_C(v)   (((v) >> 24) & 0xFFu)
+#define NKS_TME_SNR_LO(v)       ((v) & 0x1FFu)
+#define NKS_TME_SNR_HI(v)       (((v) >> 16) & 0x1FFu)
+#define NKS_TME_COUNT(v)        ((v) & 0xFFu)
+#define NKS_TME_IS_FULL(v)      (((v) >> 8) & 0x1u)
+#define NKS_TME_IS_EVALUATED(v) (((v) >> 9) & 0x1u)
+#define NKS_TME_RATE(v)         (((v) >> 10) & 0x3u)
+#define NKS_TME_BITS(v)         ((v) & 0x7FFFu)
+#define NKS_TME_CARRIERS(v)     (((v) >> 16) & 0xFFFu)
+#define NKS_TME_SNR_SUM(v)      ((v) & 0xFFFFFu)
+#define NKS_NUM_TME_REGIONS     8u
 
 /* TONE-MAP CODES */
 #define NKS_TM_ZERO             0u

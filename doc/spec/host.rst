@@ -10,15 +10,17 @@ timing inside the unit.
 
 The unit is split into the register file (``nks_host_regs``), the tone-map
 memory and commits (``nks_host_maps``), the totals walk (``nks_host_walk``),
-the descriptor check (``nks_host_txfc``) and the record merge
-(``nks_host_rxfc``).
+the descriptor check (``nks_host_txfc``), the record merge
+(``nks_host_rxfc``) and the tone-map estimator's registers
+(``nks_host_tme``).
 
 Ports
 -----
 
 ``nks_host`` has type parameters for the AXI4-Lite and AXI4-Stream structs,
 the read ports and the map query, the configuration, tone-map table, status,
-event and descriptor structs, all with the ``nks_pkg`` defaults.
+event and descriptor structs, all with the ``nks_pkg`` defaults, and for the
+estimator's structs, with the ``nks_tonemap_pkg`` defaults.
 
 ===================== ====== ===================== ==========================================
 Port                  Dir    Type                  Use
@@ -53,8 +55,22 @@ Port                  Dir    Type                  Use
 ``cae_status``        in     ``cae_status_t``      line timer and queue state for ``STATUS``,
                                                    ``TX_QUEUE`` and ``LINE_PERIOD``
 ``tx_in_flight``      in     logic                 a transmit frame is sized and not ended
-``rx_in_flight``      in     logic                 a receive frame is parsed and not demapped
+``rx_in_flight``      in     logic                 a receive frame is detected and not ended
 ``events``            in     ``host_events_t``     one-cycle pulses for counters and causes
+``period_build``      out    logic                 pulse, build the preamble period of
+                                                   ``mask_staged``
+``period_built``      in     logic                 the shaper's shadow period holds the last
+                                                   build
+``shaper_idle``       in     logic                 the shaper plays and holds nothing
+``mask_swap``         out    logic                 pulse, a mask commit takes effect
+``preamble_ready``    in     logic                 the period of the reset mask is built
+``tme_cfg``           out    ``tonemap_cfg_t``     estimator settings
+``tme_region_enable`` out    8 bits                regions whose sound frames count
+``tme_cmd_*``         out/in ``tonemap_cmd_t``     estimator commands, valid and ready
+``tme_busy``          in     logic                 an estimator command runs
+``tme_rd_*``          out/in ``tonemap_rd_*_t``    carrier reads, request, ready and
+                                                   response
+``tme_region_result`` in     ``tonemap_region_t``  the eight region results
 ===================== ====== ===================== ==========================================
 
 ``tx_in_flight`` must be high in the cycle in which the channel-access engine
@@ -64,6 +80,16 @@ a frame sized in a cycle where a commit was due sees the old maps and then
 holds the commit off. ``rx_in_flight`` must rise for every frame that was
 queried, which the receive side does for refused and sound frames too,
 because the demapper reports their end as well.
+
+At the top level ``nks_top_rx_flight`` raises ``rx_in_flight`` in the cycle
+in which the last sample of a preamble block enters the FFT and holds it
+until the frame ends: at its frame-info token when the FC failed or
+announced no payload, and otherwise at the demapper's ``frame_done``. Every
+preamble block is followed by an FC block and so by a frame-info token. The
+demapper may still finish one frame while the next one's FC is on its way,
+so the module counts up to two open frames. The channel estimator reads the
+mask and map for the FC symbol long after the preamble block, so a commit
+can no longer come between the two.
 
 Register port
 -------------
@@ -130,17 +156,24 @@ test-host_maps`` and ``make test-host_masks`` check these answers, and that a
 ``TM_STAGE`` read keeps its five cycles while such a read names the staging
 slot.
 
-Each slot RAM serves one access a cycle, chosen in this order:
+Every slot is built from two ``nks_ram_1rw`` macros with the same contents,
+the transmit copy and the receive copy. Both take every write (the reset
+clear and ``TM_STAGE`` writes), so they never differ. The receive copy serves
+only the channel estimator's reads, and the transmit copy serves, in this
+order:
 
 1. the reset clear,
 2. the mapper's read,
-3. the channel estimator's read,
-4. a ``TM_STAGE`` access of the register port (staging slot only),
-5. the totals walk.
+3. a ``TM_STAGE`` access of the register port (staging slot only),
+4. the totals walk.
 
-The mapper and the estimator never read one slot in the same cycle, because a
-transmit frame and a receive frame never overlap, and an assertion checks it.
-The last two only wait. A reader takes one word for every group of eight
+A ``TM_STAGE`` write also waits while the estimator reads the staging slot.
+The two readers therefore each get their own slot's word in every cycle,
+also when both name one slot, which happens when a transmit frame is sized
+while a receive frame is still being equalized (an interframe space shorter
+than the receive pipeline). The read latency of both stays one cycle. ``make
+test-host_maps`` reads both ports in the same cycles, on one slot in half of
+them, and checks every answer. The last two only wait. A reader takes one word for every group of eight
 carriers it walks, so the walk and the register port always progress. A commit never
 changes a slot that a frame is reading, because it waits for no frame in
 flight.
@@ -151,8 +184,20 @@ Commits
 A ``TM_COMMIT`` write that is not refused at once makes the commit pending.
 The totals walk then counts the new totals while the datapath still runs on
 the old maps, and the commit waits in its last state until a cycle with
-``tx_in_flight``, ``rx_in_flight`` and the query hold all low. It takes effect
-in that cycle. The query hold is set by ``map_query_req.valid`` and cleared by
+``tx_in_flight``, ``rx_in_flight`` and the query hold all low. A mask commit
+also needs ``period_built`` and ``shaper_idle`` high in that cycle. It takes
+effect in that cycle, and for a mask commit ``mask_swap`` is high in it, so
+the shaper and the synchronizer swap their period copies at the same clock
+edge that loads the new mask, band and totals.
+
+``period_build`` pulses in the cycle after a mask commit request is taken
+(``W+1`` in the table below). The staged mask cannot change while the commit
+is pending, so it is stable from the pulse to the commit. A mask commit that
+is refused at the end of its walk leaves a built period in the shadow copy,
+which the next request builds again. Map commits neither pulse
+``period_build`` nor wait for the shaper. ``make test-host_preamble`` holds
+a mask commit by each condition in turn, checks the single pulse and checks
+that the new mask is visible in the cycle after ``mask_swap``. The query hold is set by ``map_query_req.valid`` and cleared by
 ``rx_in_flight``, so no commit comes between a query and its frame.
 
 For a commit written in cycle ``W``, with no frame in flight and the slots
@@ -173,7 +218,7 @@ table visible, pending clear
 ``IRQ_STATUS[3]`` and ``irq`` ``A+2``            ``A+2``
 ============================= ================== ==================
 
-A map commit with rate 3 or a GI outside 556 to 4,712 samples is refused at
+The table holds with ``period_built`` and ``shaper_idle`` high. A map commit with rate 3 or a GI outside 556 to 4,712 samples is refused at
 once. ``TM_COMMIT[30]`` is set in ``W+1``, ``IRQ_STATUS[4]`` in ``W+2``, and
 the commit is never pending. A mask commit that leaves fewer than 128 used
 carriers is refused when its walk ends, with ``TM_COMMIT[30]`` and the end of
@@ -233,6 +278,40 @@ from the first word of a record to its ``tlast``, and between records the
 sources alternate when both wait. A word offered to the output slice and not
 yet taken keeps its source. ``tuser`` is always 0.
 
+Tone-map estimator registers
+----------------------------
+
+``nks_host_tme`` holds the estimator's settings, its command and carrier
+read, and the sequence numbers and snapshot of the interface chapter. The
+register file hands it every access in ``0x0500`` to ``0x05FC``. Settings
+go to the estimator as ``tme_cfg`` and ``tme_region_enable``, and the top
+level gives a sound frame no region when its region is not enabled.
+
+A ``TME_CMD`` write sets ``tme_cmd_valid``, which is held until
+``tme_cmd_ready``. The command stays open until ``tme_busy`` falls after it
+has risen, and ``TME_STATUS[0]`` is high meanwhile. A mask commit leaves a
+clear of all regions owed, which is offered when no command is open. The
+sequence number of every region of a command moves on in the cycle after
+the command is taken and in the cycle after ``tme_busy`` falls. The estimator
+writes the whole result of a region in one cycle, so the snapshot taken by
+an A read is one update.
+
+A ``TME_READ`` write sets ``tme_rd_req.valid``, held until ``tme_rd_ready``.
+The response comes three cycles after the request is taken (estimator
+chapter) and is stored with the region's sequence number of the cycle in
+which the request was taken. An assertion checks each response against the
+requests taken.
+
+``IRQ_STATUS[9]`` is set in the cycle after ``tme_busy`` falls at the end of
+a command that this unit offered, so not after the clear that follows reset.
+``IRQ_STATUS[10]`` is set when the ``full`` bit of an enabled region rises.
+
+``make test-host_tme`` puts ``nks_tonemap`` behind the unit's ports and runs
+the estimator model on every beat, command and read: region results and
+carrier reads against the model, reads of a region while its evaluation
+ends, a clear while symbols of its region arrive, refused writes while a
+command runs, and a mask commit that meets partial averages in every region.
+
 Interrupt causes
 ----------------
 
@@ -252,6 +331,8 @@ Bit Cause                                 Source
 7   TX PB or descriptor length error      ``events.pb_len_error`` or the
                                           descriptor check
 8   TX underrun                           ``events.tx_underrun``
+9   Estimator command complete            ``nks_host_tme``
+10  Enabled estimator region became full  ``nks_host_tme``
 === ===================================== =====================================
 
 Cause 2 comes from the status FIFO, not from the RX PB stream, because a host
@@ -272,19 +353,23 @@ after the pin rises, as the interface chapter states.
 Implementation
 --------------
 
-``make synth TOP=nks_host`` gave 34,427 cells, 7,136 of them registers, and
-17 ``fakeram7_256x32`` macros for the slots. By the synthesis estimate at the
-slow corner the unit meets 2,500 ps with 206 ps to spare, the latest path
-being the saturating add of ``PB_LEN_ERR_COUNT``. Most registers are the two
-notch masks, the per-map state and the walk's 16 results. ``make equiv
-TOP=nks_host`` proved that netlist equal to the RTL, with the 17 macros
-compared at their pins. The unit has not been placed and routed.
+``make synth TOP=nks_host`` gave 36,195 cells, 7,494 of them registers, and
+34 ``fakeram7_256x32`` macros, two for each slot. By the synthesis estimate
+at the slow corner the unit meets 2,500 ps with 3 ps to spare. The latest
+path runs from ``map_query_req.valid`` through the commit decision to
+``mask_swap``, which must be high in the cycle in which the commit takes
+effect. Most registers are the two notch masks, the per-map state, the
+walk's 16 results and the estimator's settings. The equivalence proof
+(``make equiv TOP=nks_host``) and the layout were made for the unit with one
+macro a slot and have not been repeated.
 
-The unit tests cover 98.3% of the unit's lines and 98.9% of its branches as
-the coverage build of ``host_regs``, ``host_maps``, ``host_masks``,
+The unit tests covered 98.3% of the unit's lines and 98.9% of its branches
+as the coverage build of ``host_regs``, ``host_maps``, ``host_masks``,
 ``host_hold``, ``host_busy``, ``host_streams`` and ``host_reset`` counts them
 over all their runs (``make coverage-host_regs`` and the others, summed by
-``scripts/coverage.py``).
+``scripts/coverage.py``), before ``nks_host_tme`` and the period handshake
+were added. The figure has not been measured again with ``host_preamble``,
+``host_flight`` and ``host_tme``.
 
 Readings of the interface chapter
 ---------------------------------

@@ -43,12 +43,17 @@ alone.
 The region of a symbol is the region of its frame. At the first beat of a
 symbol whose ``sym_idx`` is 0, or whose frame ID differs from the frame ID
 of the last region capture, the estimator captures ``tm_region`` and
-``tm_region_valid`` from the channel-access engine. Later symbols of the same
-frame keep the capture. The first beat leaves the channel estimator about
-one symbol after the symbol was on air, and a frame never spans two
-tone-map regions, so the capture falls in the frame's own region unless the
-frame has only one sound symbol and ends within that latency of the
-region's end.
+``tm_region_valid``. Later symbols of the same frame keep the capture.
+
+The first beat leaves the channel estimator about one symbol after the
+symbol was on air, which can be in the next region for a frame of one sound
+symbol that ends near its region's end. ``nks_top`` therefore takes the
+channel-access engine's region in the cycle in which the frame's preamble
+block enters the FFT, keeps it with the frame ID, and drives ``tm_region``
+with it. ``tm_region_valid`` is high only for beats whose frame ID is the
+kept one and whose region the host has enabled in ``TME_CTRL``. A frame
+never spans two tone-map regions, so the region at its preamble is its
+own.
 
 A symbol is accumulated only if all of these hold at its first beat:
 
@@ -95,6 +100,11 @@ symbols are skipped, which removes the impulses that the synchronizer marks.
 
 A region that is evaluated before it is full is still divided by ``2^K``, so
 its SNRs read high. The host evaluates a region once its count shows it full.
+
+A carrier that some symbols of an average did not carry would also read
+high. Within one mask and band every sound symbol carries the same carriers,
+and the host unit clears all eight regions when a notch mask or band commit
+takes effect, so no average mixes two masks.
 
 Rate choice
 -----------
@@ -196,23 +206,10 @@ Field                 Bits   Meaning
 Registers for the host
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The host unit will need these registers. None is mapped yet.
-
-=================== ====== ==================================================
-Register            Access Contents
-=================== ====== ==================================================
-``TME_CTRL``        RW     ``enable``, ``average_log2``, ``rate_enable``
-``TME_MARGIN``      RW     ``margin``, ``rate_offset[0]``, ``rate_offset[1]``
-``TME_THRESH0..3``  RW     two thresholds each
-``TME_CMD``         W      kind and region mask, SLVERR while busy
-``TME_STATUS``      R      ``busy``, and ``full`` and ``evaluated`` of each
-                           region
-``TME_REGIONn``     R      two words a region: ``count``, ``rate``, ``bits``,
-                           ``snr_sum`` and ``carriers``
-``TME_READ``        W      region and carrier group of a read
-``TME_CODES``       R      four codes and ``seen`` bits of the last read
-``TME_SNR0..1``     R      the four ``s`` of the last read
-=================== ====== ==================================================
+The host unit drives ``cfg``, the commands and the reads from the ``TME_*``
+registers of the interface chapter, which also gives the reset thresholds
+(``nks_host_pkg``), the sequence numbers and the outcome of every request
+that meets an update.
 
 Ports
 -----
@@ -240,8 +237,9 @@ Port                  Dir    Type                  Meaning
 ===================== ====== ===================== ==============================
 
 The sound inputs connect to the channel estimator's ``sound_*`` outputs, and
-``tm_region_valid`` and ``tm_region`` to the channel-access engine's outputs
-of the same names. ``sound_valid`` may be high in every cycle.
+``tm_region_valid`` and ``tm_region`` to the region that ``nks_top`` keeps
+from the frame's preamble block (`Accumulation`_). ``sound_valid`` may be
+high in every cycle.
 
 Microarchitecture
 -----------------

@@ -11,7 +11,7 @@ The top level adds four small modules of its own:
 - ``nks_top_fft_arb`` grants the FFT input to the mapper or to the sync unit,
 - ``nks_top_fft_route`` sends each FFT output block to the unit that owns it,
 - ``nks_top_rx_flight`` derives the host unit's ``rx_in_flight`` from the
-  frame-info token and the demapper's frame end,
+  preamble block, the frame-info token and the demapper's frame end,
 - ``nks_top_tx_status`` turns the channel-access engine's TX status record
   into the two stream words that the host unit merges onto ``m_axis_rxfc``.
 
@@ -132,7 +132,26 @@ interface chapter.
      - ``reenc_valid/ready``, ``reenc_beat``
    * - demapper
      - ``nks_top_rx_flight``, then host
-     - ``frame_done``, ``frame_done_id``, then ``rx_in_flight``
+     - ``frame_done``, then ``rx_in_flight``
+   * - sync unit's FFT input
+     - ``nks_top_rx_flight``, region capture
+     - last beat of a preamble block taken by the FFT arbiter
+   * - channel estimator
+     - tone-map estimator
+     - ``sound_*``
+   * - channel-access engine
+     - region capture, then tone-map estimator
+     - ``tm_region_valid``, ``tm_region``, kept with the frame ID at the
+       preamble block
+   * - host
+     - tone-map estimator
+     - ``tme_cfg`` to ``cfg``, ``tme_cmd_*``, ``tme_busy``, ``tme_rd_*``,
+       ``tme_region_result``, and ``tme_region_enable`` to the region
+       capture
+   * - host
+     - shaper
+     - ``period_build``, ``mask_swap`` (no consumer yet), and
+       ``period_built``, ``shaper_idle``, ``preamble_ready`` back
    * - sync unit
      - channel-access engine
      - ``cs_busy``, ``prs_detect``, and ``prs_slot`` back
@@ -151,9 +170,11 @@ The transmit bit path's ``pb_len_error`` goes into ``events.pb_len_error``.
 
 Some outputs have no consumer inside the block:
 
-- the channel estimator's sound error stream (``sound_*``) and the engine's
-  ``line_start``, ``tm_region_valid`` and ``tm_region``, which are for the
-  tone-map estimator, not part of the block;
+- the engine's ``line_start``;
+- the host unit's ``period_build`` and ``mask_swap``, because the shaper and
+  the synchronizer keep no period copies yet. ``nks_top`` ties
+  ``period_built`` and ``preamble_ready`` high and derives ``shaper_idle``
+  from the shaper's ``tx_active`` and a waiting shaper command;
 - the back end's ``fc_lost``, for which the host unit has no event;
 - the host unit's ``lfsr_load``, because the engine reloads its LFSR when
   ``cfg.lfsr_seed`` changes;
@@ -203,13 +224,16 @@ every forward block other than a preamble as one that holds a bank.
 Receive frame in flight
 -----------------------
 
-``rx_in_flight`` is high in the cycle of every frame-info token whose FC
-passed, so the host unit's query hold is released for every queried frame. A
-frame with payload symbols then stays in flight until the demapper's
-``frame_done``. A frame without payload symbols (a SACK) has no demapper end
-and is in flight for the token's cycle only. Assertions check that each
-``frame_done`` closes the open frame with its frame ID and that at most one
-frame is open.
+A frame opens in the cycle in which the last sample of its preamble block is
+taken by the FFT arbiter (kind ``SYM_PREAMBLE``, forward). Probe blocks carry
+the PRS kind and open nothing. ``rx_in_flight`` is high from that cycle until
+the frame closes: in the cycle of its frame-info token when the FC failed or
+announced no payload (a SACK), and otherwise in the cycle of the demapper's
+``frame_done``. Every preamble block is followed by an FC block and so by a
+frame-info token. Two frames can be open, one still being demapped and the
+next one's FC on its way. Assertions check that no token or frame end comes
+without an open frame and that at most two are open. ``make
+test-host_flight`` runs the module with the host unit.
 
 Reset and synchronizers
 -----------------------
