@@ -30,12 +30,10 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel estimator, window position: the ramp removes a fixed window turn of 496 samples, where the receive chapter places every window. The symbol chapter's window below GI 744 (turn ``G + 248 - floor((G + 248) / 2)``) needs no change to the estimator if the synchronizer carries the extra ``floor((744 - G) / 2)`` samples in ``sample_offset``, which the ramp subtracts. The models and the top-mode run of the receive chapter's line above use it that way with the estimator unchanged. The synchronizer does not do this yet (that line).
 - Channel estimator, preamble timing: the drift from the preamble estimate to the FC symbol assumes four averaged SYNCP periods. With two or one the reference is 512 or 768 samples later (0.03 samples at 40 ppm), which is left to the loop and the refinement. Not tested with fewer periods.
 - Channel estimator, FC weights: the FC symbol's weights rank the carriers by preamble power (5.5 dB at the mean) and are not a measured SNR, because the averaged preamble block carries no noise estimate.
-- Channel estimator, commits: the notch mask and tone map are read when the FC symbol is equalized, before FC parse, while the host counts a receive frame in flight only from FC parse. A commit in between would change the mask under the FC pass.
-- Channel estimator, sound output: the per-carrier error stream has no ready, so the tone-map estimator must take one carrier a cycle, as ``nks_tonemap`` does. The two are not connected in ``nks_top`` yet. After layout ``nks_chest`` alone meets 400 MHz with 227.0 ps of setup slack at the slow corner and 8.7 ps of hold slack at the fast corner (``make pnr TOP=nks_chest``).
+- Channel estimator, sound output: the per-carrier error stream has no ready, so the tone-map estimator must take one carrier a cycle, as ``nks_tonemap`` does. ``nks_top`` connects the two. After layout ``nks_chest`` alone meets 400 MHz with 227.0 ps of setup slack at the slow corner and 8.7 ps of hold slack at the fast corner (``make pnr TOP=nks_chest``).
 - Channel estimator, weights on weak bins: the 1 dB weight bound of the estimator chapter holds only for bins of at least 256 LSBs. A probe with symbols on block exponent 8 (bins near 150 LSBs) gave a weight 1.04 dB below the double-precision SNR. Repeated over 40 seeds with the noise floor in place, 37 passed, two gave weights 1.01 and 1.05 dB below SNRs near 38.5 dB and one a point just outside its bound. The sync unit always delivers exponent 7, so the test keeps its exponents at 6 and 7.
-- Host interface, integration: no test above the unit makes a commit, a map query or a merged record. That ``tx_in_flight`` is high in the sizing cycle and that ``rx_in_flight`` rises for every queried frame (or every later commit stays pending) was checked by reading ``nks_cae`` and ``nks_top_rx_flight``, not by a test.
-- Host interface, reader collision: a mapper read and a channel estimator read of one tone-map slot in one cycle is not arbitrated. The mapper gets the slot and the estimator receives the mapper's word. This needs a transmit frame sized while a receive frame is still being equalized (an interframe space shorter than the receive pipeline), and only an assertion in ``nks_host_maps`` catches it.
-- Host interface, timing: ``make pnr TOP=nks_host`` meets 400 MHz after layout for the unit alone, with 183.0 ps of setup slack at the slow corner and 10.1 ps of hold slack at the fast corner. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
+- Host interface, integration: a receive frame is in flight from its preamble block (``nks_top_rx_flight``), and ``make test-host_flight`` runs that module with the host unit and holds a commit requested between a preamble and its frame-info token. At the top level ``top_review_commits`` makes map and mask commits between frames, but no top-level run places a commit request inside a frame's preamble-to-FC window on purpose, and the map query and merged records are exercised only by the loopback runs.
+- Host interface, timing and layout: ``make pnr TOP=nks_host`` and ``make equiv TOP=nks_host`` were run on the unit with one macro a tone-map slot. The unit now has two (34 macros) and the estimator's registers, and only ``make synth TOP=nks_host`` was repeated, which meets 2,500 ps by 3 ps at the slow corner with the latest path from ``map_query_req.valid`` to ``mask_swap``, a port-to-port path through the commit decision. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 - Channel estimator, noise floor: a group of eight carriers with one or two used carriers is held at a noise floor of 2,048 units of ``H`` squared, because its one or two FC residuals can be small enough to be set by rounding (a weight 1.01 dB under the double-precision SNR without the floor, ``make test-chest_weights``). This limits the weight of such carriers to about 34.5 dB for a channel of 600 FFT LSBs and 27 dB at 256. With the floor, the weights stayed within 0.77 dB of the double-precision SNR over 150 seeds of the notch run and 30 seeds each of the ``30m``, ``50m``, ``single``, ``exponent``, ``sound`` and ``erased`` runs (the test binary run by hand, no make target).
 - Receive synchronizer, failures after the probe: a missing boundary, a gain not frozen or no ``M``, found after the probe has decided, returns the model to search with the next sample, and the unit up to three samples later (``make test-rx_sync_boundary`` and ``rx_sync_tone_strong``). The chapter does not fix the cycle of that decision, so the testbench accepts the unit's return up to 16 samples after the model's, never before it, and compares nothing after it in that run. The frame dropped for an unsettled gain is not exercised by any test.
 - Receive synchronizer, PRS deadline: a PRS was reported 330 to 370 samples before its slot ended (``make test-rx_sync_prs``) with the FFT granted within 300 cycles. A longer wait for the FFT, or a detection later than about 1,450 samples into the slot, reports it after the slot.
@@ -68,10 +66,10 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Formal, decoder read rotation: the rotation is written inline in ``nks_turbo_dec``, so the proof applies the same rule in its checker, and the decoder's own rotation is checked only in simulation (``make test-interleave_dec_bind``).
 
 - Timing: every unit meets the 2,500 ps clock after layout on its own, at both corners, with its ports timed against budgets of 0.3 of the period (``make pnr TOP=X``, figures in ``doc/physical.rst``). Hold slack at the fast corner is thin, 2.16 ps in ``nks_turbo_dec`` and 7.3 to 10.3 ps in the others. The whole block has only the synthesis estimate at the slow corner (``make synth TOP=nks_top``: 970,373 cells, 37 ps to spare), so the glue of the top and the paths between units have no layout timing.
-- Tone-map estimator, integration: ``nks_tonemap`` is built and passes its unit tests (``make test-tonemap_basic``, ``tonemap_random``, ``tonemap_reset``, ``tonemap_hazard``), but it is not instantiated in ``nks_top``, and ``nks_host`` maps none of the registers that the estimator chapter lists. No test above the unit sends sound frames through it.
-- Tone-map estimator, region capture: a frame's region is captured at the first beat of its first sound symbol, about one symbol after that symbol was on air. A frame of one sound symbol that ends within that time of its region's end is counted in the next region. Found by reasoning, not tested.
-- Tone-map estimator, averaging: the mean is taken over the log of the error energy, which reads about 2.5 dB better than the power mean under Gaussian noise, so the thresholds must carry that offset. No threshold set has been checked against PB error rates. A carrier missed by some symbols of an average (a notch mask or band committed without a clear) is averaged over too few symbols and reads high.
+- Tone-map estimator, integration: ``nks_top`` instantiates ``nks_tonemap`` with the region of each sound frame taken at its preamble block, and ``nks_host`` maps its registers (``make test-host_tme`` runs the host unit with the estimator and its model). No top-level test sends sound frames yet, because the channel-access engine does not send frame type 2, so the connection in ``nks_top`` and the region capture at the preamble block were checked by reading and ``make lint`` only.
+- Tone-map estimator, averaging: the mean is taken over the log of the error energy, which reads about 2.5 dB better than the power mean under Gaussian noise, so the thresholds must carry that offset. No threshold set has been checked against PB error rates. The reset thresholds in ``nks_host_pkg`` (48 to 224 sixteenths for codes 1 to 8) are placeholders until that is done.
 - Tone-map estimator, timing: ``make pnr TOP=nks_tonemap`` meets 400 MHz after layout for the unit alone, with 149.3 ps of setup slack at the slow corner and 10.0 ps of hold slack at the fast corner.
+- Host interface, preamble period: ``period_build`` and ``mask_swap`` have no consumer in ``nks_top``, and ``period_built`` and ``preamble_ready`` are tied high there, because the shaper and the synchronizer keep no period copies yet. The host side of the handshake is tested at unit level only (``make test-host_preamble``).
 - Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is not measured at the top level, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
 - Top-level review cases, response window: the SACKs that the senders missed in ``top_review_frames``, ``top_review_sco``, ``top_review_underrun`` and the map run of ``top_review_commits`` were lost by the receive synchronizer (a search longer than half its index range could not detect), and these runs now pass with ``RESP_WAIT`` at its reset value of 100,000 cycles. That value still leaves little margin over ``RIFS`` (36,000), the SACK's own air time (40,880 cycles at an FC guard interval of 756) and the sender's FC decoding. The margin was not measured.
 - Top-level review cases, what the failing runs show: every PB is exact under +40, +150 and -150 ppm. The late frame of ``top_review_underrun`` matches the model with PN from the first carrier of the first missing PB, reports underrun and takes its late bodies. ``irq`` shows each commit 11 to 13 cycles after the sender's ``afe_tx_en`` falls and about 7,430 cycles after the last sample reaches the receiver, and the queued frames of the map commit and of the mask commit on the 30 MHz band leave the DAC exact on the new settings. The run with the mask and the 50 MHz band stopped on the host's ``a_groups_exist`` assertion until the host defined its answer to reads past the last carrier group (line below), and all three runs of ``top_review_commits`` now pass.

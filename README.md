@@ -63,7 +63,9 @@ specification alone.
   on `dac_data` equal to the model's samples (`make test-top_tx`).
 - Tone-map estimator (`nks_tonemap`): per-region SNR from sound frames, bit
   loading with thresholds and margin, and the rate choice, with its own
-  chapter, model and unit tests. It is not yet connected in `nks_top`.
+  chapter, model and unit tests. `nks_top` connects it to the channel
+  estimator, and the host maps its registers; no top-level test sends sound
+  frames through it yet.
 
 The two-station loopback testbench puts two `nks_top` instances back to back
 through channel and AFE models. Frames of random 136-octet PBs at QPSK rate 1/2
@@ -83,7 +85,6 @@ case seen, in `doc/known_issues.rst`.
 
 ## Not built yet
 
-- The tone-map estimator's connection to `nks_top` and its host registers.
 - MPDU bursts. The channel-access engine sends single frames.
 - Layout of the whole block. Each unit is laid out alone.
 
