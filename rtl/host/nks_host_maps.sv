@@ -42,10 +42,10 @@ module nks_host_maps #(
     input  logic                                            rx_in_flight,
 
     // Preamble period of the staged mask
-    output logic                                            period_build,
-    input  logic                                            period_built,
-    input  logic                                            shaper_idle,
-    output logic                                            mask_swap,
+    output logic period_build,
+    input  logic period_built,
+    input  logic shaper_idle,
+    output logic mask_swap,
 
     // Committed state
     output tm_table_t                                     tm_table,

@@ -545,16 +545,16 @@ module nks_host_regs #(
   end
 
   // Pulses of a write
-  assign lfsr_load    = write_ok && write_word == ADDR_LFSR_SEED;
-  assign abort_valid  = write_ok && write_word == ADDR_TX_ABORT && w_strb[0];
-  assign abort_tag    = w_data[FRAME_ID_W-1:0];
-  assign commit_valid = write_ok && write_word == ADDR_TM_COMMIT && w_strb != '0;
-  assign commit_map   = merged[MAP_W-1:0];
-  assign commit_kind  = commit_kind_e'(merged[8]);
-  assign mask_write   = write_ok && in_mask_stage(aw_addr);
-  assign mask_addr    = aw_addr[MASK_ADDR_W+1:2];
-  assign mask_wdata   = w_data;
-  assign mask_strb    = w_strb;
+  assign lfsr_load        = write_ok && write_word == ADDR_LFSR_SEED;
+  assign abort_valid      = write_ok && write_word == ADDR_TX_ABORT && w_strb[0];
+  assign abort_tag        = w_data[FRAME_ID_W-1:0];
+  assign commit_valid     = write_ok && write_word == ADDR_TM_COMMIT && w_strb != '0;
+  assign commit_map       = merged[MAP_W-1:0];
+  assign commit_kind      = commit_kind_e'(merged[8]);
+  assign mask_write       = write_ok && in_mask_stage(aw_addr);
+  assign mask_addr        = aw_addr[MASK_ADDR_W+1:2];
+  assign mask_wdata       = w_data;
+  assign mask_strb        = w_strb;
 
   assign tme_read_addr    = ar_addr;
   assign tme_read_take    = read_now && in_tme(ar_addr);

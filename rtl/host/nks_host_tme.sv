@@ -11,30 +11,30 @@ module nks_host_tme #(
 
     // Register port, decoded by nks_host_regs
     input  logic [15:0] read_addr,
-    output logic [32:0] read_probe,  // {mapped, value}
-    input  logic        read_take,  // read_addr is answered in this cycle
+    output logic [32:0] read_probe,   // {mapped, value}
+    input  logic        read_take,    // read_addr is answered in this cycle
     input  logic [15:0] write_addr,
     output logic [32:0] write_probe,
     output logic        write_error,
-    input  logic        write_ok,  // write_addr is written in this cycle
+    input  logic        write_ok,     // write_addr is written in this cycle
     // verilator lint_off UNUSEDSIGNAL
-    input  logic [31:0] write_merged,  // no register uses bits 31:25
+    input  logic [31:0] write_merged, // no register uses bits 31:25
     // verilator lint_on UNUSEDSIGNAL
 
     // Mask or band commit taking effect
     input logic mask_swap,
 
     // Estimator
-    output tonemap_cfg_t                                                  tme_cfg,
-    output logic            [nks_tonemap_pkg::NUM_REGIONS-1:0]            tme_region_enable,
-    output logic                                                          tme_cmd_valid,
-    input  logic                                                          tme_cmd_ready,
-    output tonemap_cmd_t                                                  tme_cmd,
-    input  logic                                                          tme_busy,
-    output tonemap_rd_req_t                                               tme_rd_req,
-    input  logic                                                          tme_rd_ready,
-    input  tonemap_rd_rsp_t                                               tme_rd_rsp,
-    input  tonemap_region_t [nks_tonemap_pkg::NUM_REGIONS-1:0]            tme_region_result,
+    output tonemap_cfg_t                                       tme_cfg,
+    output logic            [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_region_enable,
+    output logic                                               tme_cmd_valid,
+    input  logic                                               tme_cmd_ready,
+    output tonemap_cmd_t                                       tme_cmd,
+    input  logic                                               tme_busy,
+    output tonemap_rd_req_t                                    tme_rd_req,
+    input  logic                                               tme_rd_ready,
+    input  tonemap_rd_rsp_t                                    tme_rd_rsp,
+    input  tonemap_region_t [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_region_result,
 
     output logic event_done,
     output logic event_full
@@ -52,13 +52,13 @@ module nks_host_tme #(
   // ---------------------------------------------------------------------------
   // SETTINGS
   // ---------------------------------------------------------------------------
-  logic                                       enable;
-  logic [   AVERAGE_W-1:0]                    average_log2;
-  logic [   NUM_RATES-1:0]                    rate_enable;
-  logic [ NUM_REGIONS-1:0]                    region_enable;
-  logic [    MARGIN_W-1:0]                    margin;
-  logic [ NUM_RATES-2:0][   OFFSET_W-1:0]     rate_offset;
-  logic [ NUM_CODES-1:0][THRESHOLD_W-1:0]     threshold;
+  logic                                    enable;
+  logic [  AVERAGE_W-1:0]                  average_log2;
+  logic [  NUM_RATES-1:0]                  rate_enable;
+  logic [NUM_REGIONS-1:0]                  region_enable;
+  logic [   MARGIN_W-1:0]                  margin;
+  logic [  NUM_RATES-2:0][   OFFSET_W-1:0] rate_offset;
+  logic [  NUM_CODES-1:0][THRESHOLD_W-1:0] threshold;
 
   always_comb begin
     tme_cfg              = '0;
@@ -77,15 +77,15 @@ module nks_host_tme #(
   // ---------------------------------------------------------------------------
   // A command is open from its write until busy falls at its end. The clear
   // owed to a mask commit waits for an open command and blocks new ones.
-  logic                               command_open;
-  logic                               command_started;  // busy seen since the command was taken
-  logic                               clear_owed;
-  logic [     NUM_REGIONS-1:0]        running_mask;
-  logic                               running_counted;  // ends with the done interrupt
-  logic                               busy_q;
-  logic                               command_ends;
-  logic [     NUM_REGIONS-1:0][SEQ_W-1:0] region_sequence;
-  logic                               busy_any;
+  logic                              command_open;
+  logic                              command_started;  // busy seen since the command was taken
+  logic                              clear_owed;
+  logic [NUM_REGIONS-1:0]            running_mask;
+  logic                              running_counted;  // ends with the done interrupt
+  logic                              busy_q;
+  logic                              command_ends;
+  logic [NUM_REGIONS-1:0][SEQ_W-1:0] region_sequence;
+  logic                              busy_any;
 
   assign busy_any = command_open || clear_owed || tme_busy;
   assign command_ends = busy_q && !tme_busy;
@@ -102,33 +102,33 @@ module nks_host_tme #(
   // ---------------------------------------------------------------------------
   // READ STATE
   // ---------------------------------------------------------------------------
-  logic                                  read_pending;
-  logic [  REGION_W-1:0]                 read_region;
-  logic [   GROUP_W-1:0]                 read_group;
-  logic [     SEQ_W-1:0]                 read_sequence;
-  logic [RESPONSE_DELAY-1:0]             read_in_flight;
+  logic                                 read_pending;
+  logic            [      REGION_W-1:0] read_region;
+  logic            [       GROUP_W-1:0] read_group;
+  logic            [         SEQ_W-1:0] read_sequence;
+  logic            [RESPONSE_DELAY-1:0] read_in_flight;
   // verilator lint_off UNUSEDSIGNAL
-  tonemap_rd_rsp_t                       read_result;  // its valid bit is read_pending
+  tonemap_rd_rsp_t                      read_result;  // its valid bit is read_pending
   // verilator lint_on UNUSEDSIGNAL
-  logic [     SEQ_W-1:0]                 read_result_sequence;
+  logic            [         SEQ_W-1:0] read_result_sequence;
 
   // Snapshot of the region read last through its first word
-  logic                  snap_valid;
-  logic [  REGION_W-1:0] snap_region;
-  tonemap_region_t       snap;
-  logic [     SEQ_W-1:0] snap_sequence;
+  logic                                 snap_valid;
+  logic            [      REGION_W-1:0] snap_region;
+  tonemap_region_t                      snap;
+  logic            [         SEQ_W-1:0] snap_sequence;
 
   // ---------------------------------------------------------------------------
   // READ VALUES
   // ---------------------------------------------------------------------------
   function automatic logic [32:0] value_of(addr_t addr);
-    word_t           value;
-    logic            mapped;
-    logic [REGION_W-1:0] region;
+    word_t                          value;
+    logic                           mapped;
+    logic            [REGION_W-1:0] region;
     // verilator lint_off UNUSEDSIGNAL
-    tonemap_region_t result;  // the first word is always live
+    tonemap_region_t                result;  // the first word is always live
     // verilator lint_on UNUSEDSIGNAL
-    logic [SEQ_W-1:0] result_sequence;
+    logic            [   SEQ_W-1:0] result_sequence;
     value           = '0;
     mapped          = 1'b1;
     region          = addr[4+:REGION_W];
@@ -148,8 +148,8 @@ module nks_host_tme #(
           value[23:16] = region_sequence[region];
         end
         2'd1: begin
-          value[BITS_W-1:0]        = result.bits;
-          value[16+:CARRIERS_W]    = result.carriers;
+          value[BITS_W-1:0]     = result.bits;
+          value[16+:CARRIERS_W] = result.carriers;
         end
         2'd2: begin
           value[SNR_SUM_W-1:0] = result.snr_sum;
@@ -173,8 +173,8 @@ module nks_host_tme #(
           value[23:16] = rate_offset[1];
         end
         ADDR_TME_THRESH, ADDR_TME_THRESH + 16'd4, ADDR_TME_THRESH + 16'd8, ADDR_TME_THRESH + 16'd12: begin
-          value[8:0]   = threshold[{addr[3:2] - 2'd2, 1'b0}];
-          value[24:16] = threshold[{addr[3:2] - 2'd2, 1'b1}];
+          value[8:0]   = threshold[{addr[3:2]-2'd2, 1'b0}];
+          value[24:16] = threshold[{addr[3:2]-2'd2, 1'b1}];
         end
         ADDR_TME_CMD: begin
           value[0]    = tme_cmd.kind;
@@ -190,9 +190,9 @@ module nks_host_tme #(
           end
         end
         ADDR_TME_READ: begin
-          value[REGION_W-1:0]  = read_region;
-          value[16+:GROUP_W]   = read_group;
-          value[31]            = read_pending;
+          value[REGION_W-1:0] = read_region;
+          value[16+:GROUP_W]  = read_group;
+          value[31]           = read_pending;
         end
         ADDR_TME_CODES: begin
           for (int k = 0; k < LANES; k++) begin
@@ -203,12 +203,12 @@ module nks_host_tme #(
           value[31:24] = read_result_sequence;
         end
         ADDR_TME_SNR0: begin
-          value[SNR_W-1:0]  = read_result.lane[0].snr;
-          value[16+:SNR_W]  = read_result.lane[1].snr;
+          value[SNR_W-1:0] = read_result.lane[0].snr;
+          value[16+:SNR_W] = read_result.lane[1].snr;
         end
         ADDR_TME_SNR1: begin
-          value[SNR_W-1:0]  = read_result.lane[2].snr;
-          value[16+:SNR_W]  = read_result.lane[3].snr;
+          value[SNR_W-1:0] = read_result.lane[2].snr;
+          value[16+:SNR_W] = read_result.lane[3].snr;
         end
         default: mapped = 1'b0;
       endcase
@@ -267,8 +267,8 @@ module nks_host_tme #(
           rate_offset[1] <= write_merged[23:16];
         end
         ADDR_TME_THRESH, ADDR_TME_THRESH + 16'd4, ADDR_TME_THRESH + 16'd8, ADDR_TME_THRESH + 16'd12: begin
-          threshold[{write_addr[3:2] - 2'd2, 1'b0}] <= write_merged[8:0];
-          threshold[{write_addr[3:2] - 2'd2, 1'b1}] <= write_merged[24:16];
+          threshold[{write_addr[3:2]-2'd2, 1'b0}] <= write_merged[8:0];
+          threshold[{write_addr[3:2]-2'd2, 1'b1}] <= write_merged[24:16];
         end
         default: ;
       endcase

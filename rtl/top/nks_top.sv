@@ -338,19 +338,6 @@ module nks_top #(
   logic                                          preamble_ready;
   logic                                          rx_frame_start;
 
-  // Tone-map estimator
-  nks_tonemap_pkg::tonemap_cfg_t                 tme_cfg;
-  logic [nks_tonemap_pkg::NUM_REGIONS-1:0]       tme_region_enable;
-  logic                                          tme_cmd_valid;
-  logic                                          tme_cmd_ready;
-  nks_tonemap_pkg::tonemap_cmd_t                 tme_cmd;
-  logic                                          tme_busy;
-  nks_tonemap_pkg::tonemap_rd_req_t              tme_rd_req;
-  logic                                          tme_rd_ready;
-  nks_tonemap_pkg::tonemap_rd_rsp_t              tme_rd_rsp;
-  nks_tonemap_pkg::tonemap_region_t [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_region_result;
-  logic                                          sound_region_valid;
-  logic [nks_tonemap_pkg::REGION_W-1:0]          sound_region;
   axis_req_t                                     back_rxfc_req;
   axis_rsp_t                                     back_rxfc_rsp;
   axis_req_t                                     back_rxpb_req;
@@ -359,6 +346,27 @@ module nks_top #(
   logic                                          rx_dropped;
   logic                                          rx_fc_failed;
   logic                                          rx_fc_lost;
+
+  // Tone-map estimator
+  typedef logic [nks_tonemap_pkg::REGION_W-1:0] tme_region_t;
+  typedef logic [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_regions_t;
+  typedef nks_tonemap_pkg::tonemap_region_t [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_results_t;
+
+  nks_tonemap_pkg::tonemap_cfg_t                     tme_cfg;
+  tme_regions_t                                      tme_region_enable;
+  logic                                              tme_cmd_valid;
+  logic                                              tme_cmd_ready;
+  nks_tonemap_pkg::tonemap_cmd_t                     tme_cmd;
+  logic                                              tme_busy;
+  nks_tonemap_pkg::tonemap_rd_req_t                  tme_rd_req;
+  logic                                              tme_rd_ready;
+  nks_tonemap_pkg::tonemap_rd_rsp_t                  tme_rd_rsp;
+  tme_results_t                                      tme_region_result;
+  logic                                              sound_region_valid;
+  tme_region_t                                       sound_region;
+  logic                                              start_region_valid;
+  tme_region_t                                       start_region;
+  logic                             [FRAME_ID_W-1:0] start_frame_id;
 
   // ---------------------------------------------------------------------------
   // HOST INTERFACE
@@ -369,54 +377,54 @@ module nks_top #(
       .axis_req_t(axis_req_t),
       .axis_rsp_t(axis_rsp_t)
   ) u_host (
-      .clk            (clk),
-      .rst_n          (rst_n_core),
-      .s_axil_req     (host_axil_req),
-      .s_axil_rsp     (host_axil_rsp),
-      .s_axis_txfc_req(host_txfc_req),
-      .s_axis_txfc_rsp(host_txfc_rsp),
-      .s_axis_txpb_req(host_txpb_req),
-      .s_axis_txpb_rsp(host_txpb_rsp),
-      .m_axis_rxfc_req(host_rxfc_req),
-      .m_axis_rxfc_rsp(host_rxfc_rsp),
-      .m_axis_rxpb_req(host_rxpb_req),
-      .m_axis_rxpb_rsp(host_rxpb_rsp),
-      .irq            (irq),
-      .desc_valid     (desc_valid),
-      .desc_ready     (desc_ready),
-      .desc           (tx_desc),
-      .txpb_req       (bits_pb_req),
-      .txpb_rsp       (bits_pb_rsp),
-      .rxpb_req       (back_rxpb_req),
-      .rxpb_rsp       (back_rxpb_rsp),
-      .rxfc_req       (back_rxfc_req),
-      .rxfc_rsp       (back_rxfc_rsp),
-      .tx_status_req  (tx_status_req),
-      .tx_status_rsp  (tx_status_rsp),
-      .tx_tm_req      (tx_tm_req),
-      .tx_tm_rsp      (tx_tm_rsp),
-      .rx_tm_req      (rx_tm_req),
-      .rx_tm_rsp      (rx_tm_rsp),
-      .tx_nm_req      (tx_nm_req),
-      .tx_nm_rsp      (tx_nm_rsp),
-      .rx_nm_req      (rx_nm_req),
-      .rx_nm_rsp      (rx_nm_rsp),
-      .map_query_req  (map_query_req),
-      .map_query_rsp  (map_query_rsp),
-      .cfg            (host_cfg),
-      .tm_table       (tm_table),
-      .lfsr_load      (lfsr_load),
-      .abort_valid    (abort_valid),
-      .abort_tag      (abort_tag),
-      .cae_status     (cae_status),
-      .tx_in_flight   (tx_in_flight),
-      .rx_in_flight   (rx_in_flight),
-      .events         (host_events),
-      .period_build   (period_build),
-      .period_built   (period_built),
-      .shaper_idle    (shaper_idle),
-      .mask_swap      (mask_swap),
-      .preamble_ready (preamble_ready),
+      .clk              (clk),
+      .rst_n            (rst_n_core),
+      .s_axil_req       (host_axil_req),
+      .s_axil_rsp       (host_axil_rsp),
+      .s_axis_txfc_req  (host_txfc_req),
+      .s_axis_txfc_rsp  (host_txfc_rsp),
+      .s_axis_txpb_req  (host_txpb_req),
+      .s_axis_txpb_rsp  (host_txpb_rsp),
+      .m_axis_rxfc_req  (host_rxfc_req),
+      .m_axis_rxfc_rsp  (host_rxfc_rsp),
+      .m_axis_rxpb_req  (host_rxpb_req),
+      .m_axis_rxpb_rsp  (host_rxpb_rsp),
+      .irq              (irq),
+      .desc_valid       (desc_valid),
+      .desc_ready       (desc_ready),
+      .desc             (tx_desc),
+      .txpb_req         (bits_pb_req),
+      .txpb_rsp         (bits_pb_rsp),
+      .rxpb_req         (back_rxpb_req),
+      .rxpb_rsp         (back_rxpb_rsp),
+      .rxfc_req         (back_rxfc_req),
+      .rxfc_rsp         (back_rxfc_rsp),
+      .tx_status_req    (tx_status_req),
+      .tx_status_rsp    (tx_status_rsp),
+      .tx_tm_req        (tx_tm_req),
+      .tx_tm_rsp        (tx_tm_rsp),
+      .rx_tm_req        (rx_tm_req),
+      .rx_tm_rsp        (rx_tm_rsp),
+      .tx_nm_req        (tx_nm_req),
+      .tx_nm_rsp        (tx_nm_rsp),
+      .rx_nm_req        (rx_nm_req),
+      .rx_nm_rsp        (rx_nm_rsp),
+      .map_query_req    (map_query_req),
+      .map_query_rsp    (map_query_rsp),
+      .cfg              (host_cfg),
+      .tm_table         (tm_table),
+      .lfsr_load        (lfsr_load),
+      .abort_valid      (abort_valid),
+      .abort_tag        (abort_tag),
+      .cae_status       (cae_status),
+      .tx_in_flight     (tx_in_flight),
+      .rx_in_flight     (rx_in_flight),
+      .events           (host_events),
+      .period_build     (period_build),
+      .period_built     (period_built),
+      .shaper_idle      (shaper_idle),
+      .mask_swap        (mask_swap),
+      .preamble_ready   (preamble_ready),
       .tme_cfg          (tme_cfg),
       .tme_region_enable(tme_region_enable),
       .tme_cmd_valid    (tme_cmd_valid),
@@ -783,10 +791,6 @@ module nks_top #(
   // The region of a frame is the one in force when its preamble block enters
   // the FFT, kept with the frame's ID. Sound symbols of another frame, or of a
   // region the host has not enabled, see no region.
-  logic                                 start_region_valid;
-  logic [nks_tonemap_pkg::REGION_W-1:0] start_region;
-  logic [               FRAME_ID_W-1:0] start_frame_id;
-
   always_ff @(posedge clk or negedge rst_n_core) begin
     if (!rst_n_core) begin
       start_region_valid <= 1'b0;

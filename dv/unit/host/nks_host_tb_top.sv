@@ -135,7 +135,7 @@ module nks_host_tb_top
     input logic        ev_tx_underrun,
 
     output logic commit_pending,  // testbench view of TM_COMMIT[31]
-    input  logic preset_counters,  // loads the event counters near their limit
+    input  logic preset_counters, // loads the event counters near their limit
 
     // Preamble period
     output logic period_build,
@@ -145,12 +145,12 @@ module nks_host_tb_top
     input  logic preamble_ready,
 
     // Receive frame in flight, ORed with rx_in_flight
-    input  logic              flight_start,
-    input  logic              flight_info,
-    input  logic [      11:0] flight_sym_count,
-    input  logic              flight_fc_fail,
-    input  logic              flight_done,
-    output logic              flight_rx_in_flight,
+    input  logic        flight_start,
+    input  logic        flight_info,
+    input  logic [11:0] flight_sym_count,
+    input  logic        flight_fc_fail,
+    input  logic        flight_done,
+    output logic        flight_rx_in_flight,
 
     // Tone-map estimator behind the host's ports
     input  logic        sound_valid,
@@ -163,7 +163,7 @@ module nks_host_tb_top
     input  logic        sound_erased,
     input  logic        sound_region_valid,
     input  logic [ 2:0] sound_region,
-    output logic        tme_region_valid,  // after the host's region enables
+    output logic        tme_region_valid,    // after the host's region enables
     output logic        tme_busy,
     output logic        tme_cmd_valid,
     output logic        tme_cmd_ready,
@@ -175,48 +175,48 @@ module nks_host_tb_top
     output logic [ 8:0] tme_rd_group
 );
 
-  axil_req_t      axil_req;
-  axil_rsp_t      axil_rsp;
-  axis_req_t      txfc_req;
-  axis_rsp_t      txfc_rsp;
-  axis_req_t      txpb_req;
-  axis_rsp_t      txpb_rsp;
-  axis_req_t      rxfc_req;
-  axis_rsp_t      rxfc_rsp;
-  axis_req_t      rxpb_req;
-  axis_rsp_t      rxpb_rsp;
-  tx_desc_t       desc;
-  axis_req_t      unit_txpb_req;
-  axis_rsp_t      unit_txpb_rsp;
-  axis_req_t      unit_rxpb_req;
-  axis_rsp_t      unit_rxpb_rsp;
-  axis_req_t      unit_rxfc_req;
-  axis_rsp_t      unit_rxfc_rsp;
-  axis_req_t      unit_status_req;
-  axis_rsp_t      unit_status_rsp;
-  tm_read_req_t   tx_tm_req;
-  tm_read_rsp_t   tx_tm_rsp;
-  tm_read_req_t   rx_tm_req;
-  tm_read_rsp_t   rx_tm_rsp;
-  nm_read_req_t   tx_nm_req;
-  nm_read_rsp_t   tx_nm_rsp;
-  nm_read_req_t   rx_nm_req;
-  nm_read_rsp_t   rx_nm_rsp;
-  map_query_req_t query_req;
-  map_query_rsp_t query_rsp;
-  host_cfg_t      cfg;
-  tm_table_t      tm_table;
-  cae_status_t    cae_status;
-  host_events_t   events;
-  logic           rx_flight;
+  axil_req_t                                                           axil_req;
+  axil_rsp_t                                                           axil_rsp;
+  axis_req_t                                                           txfc_req;
+  axis_rsp_t                                                           txfc_rsp;
+  axis_req_t                                                           txpb_req;
+  axis_rsp_t                                                           txpb_rsp;
+  axis_req_t                                                           rxfc_req;
+  axis_rsp_t                                                           rxfc_rsp;
+  axis_req_t                                                           rxpb_req;
+  axis_rsp_t                                                           rxpb_rsp;
+  tx_desc_t                                                            desc;
+  axis_req_t                                                           unit_txpb_req;
+  axis_rsp_t                                                           unit_txpb_rsp;
+  axis_req_t                                                           unit_rxpb_req;
+  axis_rsp_t                                                           unit_rxpb_rsp;
+  axis_req_t                                                           unit_rxfc_req;
+  axis_rsp_t                                                           unit_rxfc_rsp;
+  axis_req_t                                                           unit_status_req;
+  axis_rsp_t                                                           unit_status_rsp;
+  tm_read_req_t                                                        tx_tm_req;
+  tm_read_rsp_t                                                        tx_tm_rsp;
+  tm_read_req_t                                                        rx_tm_req;
+  tm_read_rsp_t                                                        rx_tm_rsp;
+  nm_read_req_t                                                        tx_nm_req;
+  nm_read_rsp_t                                                        tx_nm_rsp;
+  nm_read_req_t                                                        rx_nm_req;
+  nm_read_rsp_t                                                        rx_nm_rsp;
+  map_query_req_t                                                      query_req;
+  map_query_rsp_t                                                      query_rsp;
+  host_cfg_t                                                           cfg;
+  tm_table_t                                                           tm_table;
+  cae_status_t                                                         cae_status;
+  host_events_t                                                        events;
+  logic                                                                rx_flight;
 
-  nks_tonemap_pkg::tonemap_cfg_t                                    tme_cfg;
-  logic            [nks_tonemap_pkg::NUM_REGIONS-1:0]               tme_region_enable;
-  nks_tonemap_pkg::tonemap_cmd_t                                    tme_cmd;
-  nks_tonemap_pkg::tonemap_rd_req_t                                 tme_rd_req;
-  nks_tonemap_pkg::tonemap_rd_rsp_t                                 tme_rd_rsp;
+  nks_tonemap_pkg::tonemap_cfg_t                                       tme_cfg;
+  logic                             [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_region_enable;
+  nks_tonemap_pkg::tonemap_cmd_t                                       tme_cmd;
+  nks_tonemap_pkg::tonemap_rd_req_t                                    tme_rd_req;
+  nks_tonemap_pkg::tonemap_rd_rsp_t                                    tme_rd_rsp;
   nks_tonemap_pkg::tonemap_region_t [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_region_result;
-  sym_tok_t                                                         sound_tok;
+  sym_tok_t                                                            sound_tok;
 
   // ---------------------------------------------------------------------------
   // INPUTS
@@ -284,54 +284,54 @@ module nks_host_tb_top
   // DUT
   // ---------------------------------------------------------------------------
   nks_host u_host (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axil_req     (axil_req),
-      .s_axil_rsp     (axil_rsp),
-      .s_axis_txfc_req(txfc_req),
-      .s_axis_txfc_rsp(txfc_rsp),
-      .s_axis_txpb_req(txpb_req),
-      .s_axis_txpb_rsp(txpb_rsp),
-      .m_axis_rxfc_req(rxfc_req),
-      .m_axis_rxfc_rsp(rxfc_rsp),
-      .m_axis_rxpb_req(rxpb_req),
-      .m_axis_rxpb_rsp(rxpb_rsp),
-      .irq            (irq),
-      .desc_valid     (desc_valid),
-      .desc_ready     (desc_ready),
-      .desc           (desc),
-      .txpb_req       (unit_txpb_req),
-      .txpb_rsp       (unit_txpb_rsp),
-      .rxpb_req       (unit_rxpb_req),
-      .rxpb_rsp       (unit_rxpb_rsp),
-      .rxfc_req       (unit_rxfc_req),
-      .rxfc_rsp       (unit_rxfc_rsp),
-      .tx_status_req  (unit_status_req),
-      .tx_status_rsp  (unit_status_rsp),
-      .tx_tm_req      (tx_tm_req),
-      .tx_tm_rsp      (tx_tm_rsp),
-      .rx_tm_req      (rx_tm_req),
-      .rx_tm_rsp      (rx_tm_rsp),
-      .tx_nm_req      (tx_nm_req),
-      .tx_nm_rsp      (tx_nm_rsp),
-      .rx_nm_req      (rx_nm_req),
-      .rx_nm_rsp      (rx_nm_rsp),
-      .map_query_req  (query_req),
-      .map_query_rsp  (query_rsp),
-      .cfg            (cfg),
-      .tm_table       (tm_table),
-      .lfsr_load      (lfsr_load),
-      .abort_valid    (abort_valid),
-      .abort_tag      (abort_tag),
-      .cae_status     (cae_status),
-      .tx_in_flight   (tx_in_flight),
-      .rx_in_flight   (rx_in_flight || rx_flight),
-      .events         (events),
-      .period_build   (period_build),
-      .period_built   (period_built),
-      .shaper_idle    (shaper_idle),
-      .mask_swap      (mask_swap),
-      .preamble_ready (preamble_ready),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_req       (axil_req),
+      .s_axil_rsp       (axil_rsp),
+      .s_axis_txfc_req  (txfc_req),
+      .s_axis_txfc_rsp  (txfc_rsp),
+      .s_axis_txpb_req  (txpb_req),
+      .s_axis_txpb_rsp  (txpb_rsp),
+      .m_axis_rxfc_req  (rxfc_req),
+      .m_axis_rxfc_rsp  (rxfc_rsp),
+      .m_axis_rxpb_req  (rxpb_req),
+      .m_axis_rxpb_rsp  (rxpb_rsp),
+      .irq              (irq),
+      .desc_valid       (desc_valid),
+      .desc_ready       (desc_ready),
+      .desc             (desc),
+      .txpb_req         (unit_txpb_req),
+      .txpb_rsp         (unit_txpb_rsp),
+      .rxpb_req         (unit_rxpb_req),
+      .rxpb_rsp         (unit_rxpb_rsp),
+      .rxfc_req         (unit_rxfc_req),
+      .rxfc_rsp         (unit_rxfc_rsp),
+      .tx_status_req    (unit_status_req),
+      .tx_status_rsp    (unit_status_rsp),
+      .tx_tm_req        (tx_tm_req),
+      .tx_tm_rsp        (tx_tm_rsp),
+      .rx_tm_req        (rx_tm_req),
+      .rx_tm_rsp        (rx_tm_rsp),
+      .tx_nm_req        (tx_nm_req),
+      .tx_nm_rsp        (tx_nm_rsp),
+      .rx_nm_req        (rx_nm_req),
+      .rx_nm_rsp        (rx_nm_rsp),
+      .map_query_req    (query_req),
+      .map_query_rsp    (query_rsp),
+      .cfg              (cfg),
+      .tm_table         (tm_table),
+      .lfsr_load        (lfsr_load),
+      .abort_valid      (abort_valid),
+      .abort_tag        (abort_tag),
+      .cae_status       (cae_status),
+      .tx_in_flight     (tx_in_flight),
+      .rx_in_flight     (rx_in_flight || rx_flight),
+      .events           (events),
+      .period_build     (period_build),
+      .period_built     (period_built),
+      .shaper_idle      (shaper_idle),
+      .mask_swap        (mask_swap),
+      .preamble_ready   (preamble_ready),
       .tme_cfg          (tme_cfg),
       .tme_region_enable(tme_region_enable),
       .tme_cmd_valid    (tme_cmd_valid),
