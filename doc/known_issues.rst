@@ -70,6 +70,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Tone-map estimator, averaging: the mean is taken over the log of the error energy, which reads about 2.5 dB better than the power mean under Gaussian noise, so the thresholds must carry that offset. No threshold set has been checked against PB error rates. The reset thresholds in ``nks_host_pkg`` (48 to 224 sixteenths for codes 1 to 8) are placeholders until that is done.
 - Tone-map estimator, timing: ``make pnr TOP=nks_tonemap`` meets 400 MHz after layout for the unit alone, with 149.3 ps of setup slack at the slow corner and 10.0 ps of hold slack at the fast corner.
 - Host interface, preamble period: ``period_build`` and ``mask_swap`` have no consumer in ``nks_top``, and ``period_built`` and ``preamble_ready`` are tied high there, because the shaper and the synchronizer keep no period copies yet. The host side of the handshake is tested at unit level only (``make test-host_preamble``).
+- Receive frame in flight, late frame information: a frame whose frame-info token comes after the synchronizer has given up waiting (``INFO_LIMIT``) and announces payload stays in flight until the demapper's frame end, which does not come (demapper line above), so every later commit stays pending until reset. Found by reading ``nks_rx_sync_ctrl``, not tested.
 - Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is not measured at the top level, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
 - Top-level review cases, response window: the SACKs that the senders missed in ``top_review_frames``, ``top_review_sco``, ``top_review_underrun`` and the map run of ``top_review_commits`` were lost by the receive synchronizer (a search longer than half its index range could not detect), and these runs now pass with ``RESP_WAIT`` at its reset value of 100,000 cycles. That value still leaves little margin over ``RIFS`` (36,000), the SACK's own air time (40,880 cycles at an FC guard interval of 756) and the sender's FC decoding. The margin was not measured.
 - Top-level review cases, what the failing runs show: every PB is exact under +40, +150 and -150 ppm. The late frame of ``top_review_underrun`` matches the model with PN from the first carrier of the first missing PB, reports underrun and takes its late bodies. ``irq`` shows each commit 11 to 13 cycles after the sender's ``afe_tx_en`` falls and about 7,430 cycles after the last sample reaches the receiver, and the queued frames of the map commit and of the mask commit on the 30 MHz band leave the DAC exact on the new settings. The run with the mask and the 50 MHz band stopped on the host's ``a_groups_exist`` assertion until the host defined its answer to reads past the last carrier group (line below), and all three runs of ``top_review_commits`` now pass.
