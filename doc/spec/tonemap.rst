@@ -47,10 +47,10 @@ of the last region capture, the estimator captures ``tm_region`` and
 
 The first beat leaves the channel estimator about one symbol after the
 symbol was on air, which can be in the next region for a frame of one sound
-symbol that ends near its region's end. ``nks_top`` therefore takes the
-channel-access engine's region in the cycle in which the frame's preamble
-block enters the FFT, keeps it with the frame ID, and drives ``tm_region``
-with it. ``tm_region_valid`` is high only for beats whose frame ID is the
+symbol that ends near its region's end. ``nks_top_sound_region`` in
+``nks_top`` therefore takes the channel-access engine's region in the cycle
+in which the frame's preamble block enters the FFT, keeps it with the frame
+ID, and drives ``tm_region`` with it. ``tm_region_valid`` is high only for beats whose frame ID is the
 kept one and whose region the host has enabled in ``TME_CTRL``. A frame
 never spans two tone-map regions, so the region at its preamble is its
 own.
@@ -238,7 +238,10 @@ Port                  Dir    Type                  Meaning
 
 The sound inputs connect to the channel estimator's ``sound_*`` outputs, and
 ``tm_region_valid`` and ``tm_region`` to the region that ``nks_top`` keeps
-from the frame's preamble block (`Accumulation`_). ``sound_valid`` may be
+from the frame's preamble block (`Accumulation`_). ``make test-host_tme``
+runs ``nks_top_sound_region`` with the estimator and moves the engine's
+region on after every frame start, so every frame there is counted in the
+region of its preamble. ``sound_valid`` may be
 high in every cycle.
 
 Microarchitecture

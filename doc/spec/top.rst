@@ -12,6 +12,8 @@ The top level adds four small modules of its own:
 - ``nks_top_fft_route`` sends each FFT output block to the unit that owns it,
 - ``nks_top_rx_flight`` derives the host unit's ``rx_in_flight`` from the
   preamble block, the frame-info token and the demapper's frame end,
+- ``nks_top_sound_region`` keeps the tone-map region of each received frame
+  from its preamble block for the tone-map estimator,
 - ``nks_top_tx_status`` turns the channel-access engine's TX status record
   into the two stream words that the host unit merges onto ``m_axis_rxfc``.
 
@@ -134,20 +136,21 @@ interface chapter.
      - ``nks_top_rx_flight``, then host
      - ``frame_done``, then ``rx_in_flight``
    * - sync unit's FFT input
-     - ``nks_top_rx_flight``, region capture
-     - last beat of a preamble block taken by the FFT arbiter
+     - ``nks_top_rx_flight``, ``nks_top_sound_region``
+     - last beat of a preamble block taken by the FFT arbiter, with its
+       frame ID
    * - channel estimator
      - tone-map estimator
      - ``sound_*``
    * - channel-access engine
-     - region capture, then tone-map estimator
+     - ``nks_top_sound_region``, then tone-map estimator
      - ``tm_region_valid``, ``tm_region``, kept with the frame ID at the
        preamble block
    * - host
      - tone-map estimator
      - ``tme_cfg`` to ``cfg``, ``tme_cmd_*``, ``tme_busy``, ``tme_rd_*``,
-       ``tme_region_result``, and ``tme_region_enable`` to the region
-       capture
+       ``tme_region_result``, and ``tme_region_enable`` to
+       ``nks_top_sound_region``
    * - host
      - shaper
      - ``period_build``, ``mask_swap`` (no consumer yet), and

@@ -352,21 +352,18 @@ module nks_top #(
   typedef logic [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_regions_t;
   typedef nks_tonemap_pkg::tonemap_region_t [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_results_t;
 
-  nks_tonemap_pkg::tonemap_cfg_t                     tme_cfg;
-  tme_regions_t                                      tme_region_enable;
-  logic                                              tme_cmd_valid;
-  logic                                              tme_cmd_ready;
-  nks_tonemap_pkg::tonemap_cmd_t                     tme_cmd;
-  logic                                              tme_busy;
-  nks_tonemap_pkg::tonemap_rd_req_t                  tme_rd_req;
-  logic                                              tme_rd_ready;
-  nks_tonemap_pkg::tonemap_rd_rsp_t                  tme_rd_rsp;
-  tme_results_t                                      tme_region_result;
-  logic                                              sound_region_valid;
-  tme_region_t                                       sound_region;
-  logic                                              start_region_valid;
-  tme_region_t                                       start_region;
-  logic                             [FRAME_ID_W-1:0] start_frame_id;
+  nks_tonemap_pkg::tonemap_cfg_t    tme_cfg;
+  tme_regions_t                     tme_region_enable;
+  logic                             tme_cmd_valid;
+  logic                             tme_cmd_ready;
+  nks_tonemap_pkg::tonemap_cmd_t    tme_cmd;
+  logic                             tme_busy;
+  nks_tonemap_pkg::tonemap_rd_req_t tme_rd_req;
+  logic                             tme_rd_ready;
+  nks_tonemap_pkg::tonemap_rd_rsp_t tme_rd_rsp;
+  tme_results_t                     tme_region_result;
+  logic                             sound_region_valid;
+  tme_region_t                      sound_region;
 
   // ---------------------------------------------------------------------------
   // HOST INTERFACE
@@ -788,24 +785,18 @@ module nks_top #(
   // ---------------------------------------------------------------------------
   // TONE-MAP ESTIMATOR
   // ---------------------------------------------------------------------------
-  // The region of a frame is the one in force when its preamble block enters
-  // the FFT, kept with the frame's ID. Sound symbols of another frame, or of a
-  // region the host has not enabled, see no region.
-  always_ff @(posedge clk or negedge rst_n_core) begin
-    if (!rst_n_core) begin
-      start_region_valid <= 1'b0;
-      start_region       <= '0;
-      start_frame_id     <= '0;
-    end else if (rx_frame_start) begin
-      start_region_valid <= tm_region_valid;
-      start_region       <= tm_region;
-      start_frame_id     <= sync_tok.sym.frame_id;
-    end
-  end
-
-  assign sound_region_valid = start_region_valid && start_frame_id == sound_tok.frame_id &&
-      tme_region_enable[start_region];
-  assign sound_region = start_region;
+  nks_top_sound_region u_sound_region (
+      .clk               (clk),
+      .rst_n             (rst_n_core),
+      .frame_start       (rx_frame_start),
+      .frame_start_id    (sync_tok.sym.frame_id),
+      .tm_region_valid   (tm_region_valid),
+      .tm_region         (tm_region),
+      .region_enable     (tme_region_enable),
+      .sound_frame_id    (sound_tok.frame_id),
+      .sound_region_valid(sound_region_valid),
+      .sound_region      (sound_region)
+  );
 
   nks_tonemap u_tonemap (
       .clk            (clk),

@@ -15,5 +15,6 @@
 nks_top_fft_arb.sv
 nks_top_fft_route.sv
 nks_top_rx_flight.sv
+nks_top_sound_region.sv
 nks_top_tx_status.sv
 nks_top.sv

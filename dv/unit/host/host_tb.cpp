@@ -274,8 +274,10 @@ class Harness {
     d.flight_fc_fail = 0;
     d.flight_done = 0;
     d.sound_valid = 0;
-    d.sound_region_valid = 0;
-    d.sound_region = 0;
+    d.frame_start = 0;
+    d.frame_start_id = 0;
+    d.engine_region_valid = 0;
+    d.engine_region = 0;
     clear_events();
   }
 
@@ -1914,7 +1916,10 @@ constexpr uint16_t kTmeRegion = 0x0580;
 constexpr int kIrqTmeDone = 9;
 constexpr int kIrqTmeFull = 10;
 
+// A sound beat, or the frame start (preamble block) that precedes a frame's
+// beats, which carries the engine's region of that cycle
 struct SoundBeat {
+  bool start = false;
   int carrier = 0;
   int error = 0;
   bool last = false;
@@ -1949,8 +1954,20 @@ class TmeSide {
       beat = beats_.front();
       beats_.pop_front();
     }
-    d.sound_valid = beat.has_value();
-    if (beat) {
+    // The engine's region moves on after every frame start, as it does for a
+    // frame that ends near its region's end
+    Bench &b = h_.bench();
+    d.frame_start = beat && beat->start;
+    d.sound_valid = beat && !beat->start;
+    if (beat && beat->start) {
+      d.frame_start_id = beat->frame;
+      d.engine_region_valid = beat->region_valid;
+      d.engine_region = beat->region;
+    } else {
+      d.engine_region_valid = b.chance(0.5);
+      d.engine_region = int(b.uniform(0, 7));
+    }
+    if (d.sound_valid) {
       d.sound_carrier = beat->carrier;
       d.sound_error = beat->error;
       d.sound_last = beat->last;
@@ -1958,10 +1975,6 @@ class TmeSide {
       d.sound_sym_idx = beat->sym_idx;
       d.sound_kind_sound = 1;
       d.sound_erased = beat->erased;
-      d.sound_region_valid = beat->region_valid;
-      d.sound_region = beat->region;
-    } else {
-      d.sound_region_valid = 0;
     }
     d.eval();
     const bool busy = d.tme_busy;
@@ -1971,9 +1984,15 @@ class TmeSide {
       read_expected_ = model_.read(d.tme_rd_region, d.tme_rd_group);
       read_sequence_ = sequence_[d.tme_rd_region];
     }
-    if (beat) {
+    if (beat && beat->start) {
+      started_frame_ = beat->frame;
+    } else if (beat) {
+      const bool region_valid = beat->region_valid && beat->frame == started_frame_ &&
+                                (region_enable_ >> beat->region & 1);
+      b.check(bool(d.tme_region_valid) == region_valid && (!region_valid || d.tme_region == beat->region),
+              "region of frame " + std::to_string(beat->frame) + " not the one at its frame start");
       model_.beat(beat->carrier, beat->error, beat->last, beat->frame, beat->sym_idx, true, beat->erased,
-                  d.tme_region_valid, beat->region, busy, running_mask_);
+                  region_valid, beat->region, busy, running_mask_);
     }
     if (d.tme_cmd_valid && d.tme_cmd_ready) {
       running_kind_ = d.tme_cmd_kind;
@@ -1999,6 +2018,17 @@ class TmeSide {
       if (!history_[r].count((sequence_[r] - 2) & 0xff)) history_[r][(sequence_[r] - 2) & 0xff] = RegionUpdate{};
     }
   }
+
+  void add_start(int frame, int region, bool region_valid) {
+    SoundBeat start;
+    start.start = true;
+    start.frame = frame;
+    start.region = region;
+    start.region_valid = region_valid;
+    beats_.push_back(start);
+  }
+
+  void set_region_enable(int enable) { region_enable_ = enable; }
 
   // One symbol on the given carriers, some beats dropped
   void add_symbol(const std::vector<int> &carriers, int frame, int sym_idx, int region, bool region_valid,
@@ -2040,6 +2070,8 @@ class TmeSide {
   bool busy_prev_ = false;
   int running_kind_ = 0;
   int running_mask_ = 0xff;  // the clear after reset
+  int region_enable_ = 0xff;
+  int started_frame_ = -1;
   int commands_ = 0;
   std::array<int, tme::kRegions> sequence_{};
   std::array<std::map<int, RegionUpdate>, tme::kRegions> history_;
@@ -2070,6 +2102,7 @@ void write_tme_config(Harness &h, TmeSide &side, const tme::Config &config, int 
                uint32_t(config.threshold[2 * i]) | uint32_t(config.threshold[2 * i + 1]) << 16);
   }
   side.model().set_config(config);
+  side.set_region_enable(region_enable);
 }
 
 tme::Config random_tme_config(Bench &b) {
@@ -2131,8 +2164,12 @@ void queue_frames(Harness &h, TmeSide &side, int region, int symbols, const std:
   Bench &b = h.bench();
   const int frame = frame_counter++ & 0xff;
   const int noise = int(b.uniform(40, 200));
+  // A frame without its own start takes no region
+  const bool started = !b.chance(0.05);
+  const bool region_valid = !b.chance(0.05);
+  if (started) side.add_start(frame, region, region_valid);
   for (int i = 0; i < symbols; ++i) {
-    side.add_symbol(carriers, frame, i, region, true, b.chance(0.05), noise);
+    side.add_symbol(carriers, frame, i, region, region_valid, b.chance(0.05), noise);
   }
 }
 

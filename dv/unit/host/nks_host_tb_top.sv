@@ -161,9 +161,12 @@ module nks_host_tb_top
     input  logic [11:0] sound_sym_idx,
     input  logic        sound_kind_sound,
     input  logic        sound_erased,
-    input  logic        sound_region_valid,
-    input  logic [ 2:0] sound_region,
-    output logic        tme_region_valid,    // after the host's region enables
+    input  logic        frame_start,          // preamble block of frame_start_id
+    input  logic [ 7:0] frame_start_id,
+    input  logic        engine_region_valid,  // the channel-access engine's region
+    input  logic [ 2:0] engine_region,
+    output logic        tme_region_valid,     // kept from the frame start, after the enables
+    output logic [ 2:0] tme_region,
     output logic        tme_busy,
     output logic        tme_cmd_valid,
     output logic        tme_cmd_ready,
@@ -355,15 +358,26 @@ module nks_host_tb_top
       .rx_in_flight   (rx_flight)
   );
 
-  // The region enables gate the region as nks_top does
   always_comb begin
     sound_tok          = '0;
     sound_tok.frame_id = sound_frame_id;
     sound_tok.sym_idx  = sound_sym_idx;
     sound_tok.kind     = sound_kind_sound ? SYM_SOUND : SYM_PAYLOAD;
     sound_tok.erased   = sound_erased;
-    tme_region_valid   = sound_region_valid && tme_region_enable[sound_region];
   end
+
+  nks_top_sound_region u_sound_region (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .frame_start       (frame_start),
+      .frame_start_id    (frame_start_id),
+      .tm_region_valid   (engine_region_valid),
+      .tm_region         (engine_region),
+      .region_enable     (tme_region_enable),
+      .sound_frame_id    (sound_frame_id),
+      .sound_region_valid(tme_region_valid),
+      .sound_region      (tme_region)
+  );
 
   nks_tonemap u_tonemap (
       .clk            (clk),
@@ -375,7 +389,7 @@ module nks_host_tb_top
       .sound_last     (sound_last),
       .sound_tok      (sound_tok),
       .tm_region_valid(tme_region_valid),
-      .tm_region      (sound_region),
+      .tm_region      (tme_region),
       .cmd_valid      (tme_cmd_valid),
       .cmd_ready      (tme_cmd_ready),
       .cmd            (tme_cmd),
