@@ -134,14 +134,14 @@ Commands
 The host sends commands on a valid/ready port. Each carries a kind and a mask
 of regions.
 
-=========== ==============================================================
-Kind        Action
-=========== ==============================================================
-``CLEAR``   sets ``n``, ``seen`` and the count of every masked region to 0,
-            and marks its results not evaluated
+============ ==============================================================
+Kind         Action
+============ ==============================================================
+``CLEAR``    sets ``n``, ``seen`` and the count of every masked region to 0,
+             and marks its results not evaluated
 ``EVALUATE`` computes ``B``, ``S``, ``N`` and the rate of every masked
-            region, in ascending region order
-=========== ==============================================================
+             region, in ascending region order
+============ ==============================================================
 
 ``cmd_ready`` is ``!busy``. In the cycle after a command is accepted
 ``busy`` rises, and it stays high until the command is complete. While it is
