@@ -188,7 +188,9 @@ the old maps, and the commit waits in its last state until a cycle with
 also needs ``period_built`` and ``shaper_idle`` high in that cycle. It takes
 effect in that cycle, and for a mask commit ``mask_swap`` is high in it, so
 the shaper and the synchronizer swap their period copies at the same clock
-edge that loads the new mask, band and totals.
+edge that loads the new mask, band and totals. The query hold is set by
+``map_query_req.valid`` and cleared by ``rx_in_flight``, so no commit comes
+between a query and its frame.
 
 ``period_build`` pulses in the cycle after a mask commit request is taken
 (``W+1`` in the table below). The staged mask cannot change while the commit
@@ -197,8 +199,7 @@ is refused at the end of its walk leaves a built period in the shadow copy,
 which the next request builds again. Map commits neither pulse
 ``period_build`` nor wait for the shaper. ``make test-host_preamble`` holds
 a mask commit by each condition in turn, checks the single pulse and checks
-that the new mask is visible in the cycle after ``mask_swap``. The query hold is set by ``map_query_req.valid`` and cleared by
-``rx_in_flight``, so no commit comes between a query and its frame.
+that the new mask is visible in the cycle after ``mask_swap``.
 
 For a commit written in cycle ``W``, with no frame in flight and the slots
 otherwise idle:
@@ -218,8 +219,8 @@ table visible, pending clear
 ``IRQ_STATUS[3]`` and ``irq`` ``A+2``            ``A+2``
 ============================= ================== ==================
 
-The table holds with ``period_built`` and ``shaper_idle`` high. A map commit with rate 3 or a GI outside 556 to 4,712 samples is refused at
-once. ``TM_COMMIT[30]`` is set in ``W+1``, ``IRQ_STATUS[4]`` in ``W+2``, and
+The table holds with ``period_built`` and ``shaper_idle`` high. A map commit
+with rate 3 or a GI outside 556 to 4,712 samples is refused at once. ``TM_COMMIT[30]`` is set in ``W+1``, ``IRQ_STATUS[4]`` in ``W+2``, and
 the commit is never pending. A mask commit that leaves fewer than 128 used
 carriers is refused when its walk ends, with ``TM_COMMIT[30]`` and the end of
 pending in ``W+4101`` and ``IRQ_STATUS[4]`` in ``W+4102``. A new request
