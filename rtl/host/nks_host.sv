@@ -74,11 +74,12 @@ module nks_host #(
     input  host_events_t                           events,
 
     // Preamble period of the notch mask
-    output logic period_build,
-    input  logic period_built,
-    input  logic shaper_idle,
-    output logic mask_swap,
-    input  logic preamble_ready,
+    output logic                                period_build,
+    output logic [nks_pkg::NUM_BINS/8-1:0][7:0] mask_staged,
+    input  logic                                period_built,
+    input  logic                                shaper_idle,
+    output logic                                mask_swap,
+    input  logic                                preamble_ready,
 
     // Tone-map estimator
     output tonemap_cfg_t                                       tme_cfg,
@@ -99,44 +100,43 @@ module nks_host #(
   // ---------------------------------------------------------------------------
   // INTERCONNECT
   // ---------------------------------------------------------------------------
-  logic                                stage_valid;
-  logic                                stage_write;
-  logic         [  TM_ADDR_W-1:0]      stage_addr;
-  logic         [  TM_WORD_W-1:0]      stage_wdata;
-  logic         [            3:0]      stage_strb;
-  logic                                stage_done;
-  logic         [  TM_WORD_W-1:0]      stage_rdata;
-  logic                                mask_write;
-  logic         [MASK_ADDR_W-1:0]      mask_addr;
-  logic         [           31:0]      mask_wdata;
-  logic         [            3:0]      mask_strb;
-  logic         [ NUM_BINS/8-1:0][7:0] mask_staged;
-  band_e                               band_staged;
-  logic         [            1:0]      stage_rate;
-  logic         [       GI_W-1:0]      stage_gi;
-  logic                                commit_valid;
-  logic         [      MAP_W-1:0]      commit_map;
-  commit_kind_e                        commit_kind;
-  logic                                commit_pending;
-  logic                                commit_done;
-  logic                                commit_refused;
-  logic                                last_refused;
-  totals_t      [   NUM_MAPS-1:0]      map_totals;
-  logic         [   NUM_MAPS-1:0]      map_committed;
-  logic                                desc_error;
-  logic                                fc_record;
-  logic                                status_record;
-  logic         [    NUM_IRQ-1:0]      irq_events;
-  logic         [           15:0]      tme_read_addr;
-  logic         [           32:0]      tme_read_probe;
-  logic                                tme_read_take;
-  logic         [           15:0]      tme_write_addr;
-  logic         [           32:0]      tme_write_probe;
-  logic                                tme_write_error;
-  logic                                tme_write_ok;
-  logic         [           31:0]      tme_write_merged;
-  logic                                tme_done;
-  logic                                tme_full;
+  logic                           stage_valid;
+  logic                           stage_write;
+  logic         [  TM_ADDR_W-1:0] stage_addr;
+  logic         [  TM_WORD_W-1:0] stage_wdata;
+  logic         [            3:0] stage_strb;
+  logic                           stage_done;
+  logic         [  TM_WORD_W-1:0] stage_rdata;
+  logic                           mask_write;
+  logic         [MASK_ADDR_W-1:0] mask_addr;
+  logic         [           31:0] mask_wdata;
+  logic         [            3:0] mask_strb;
+  band_e                          band_staged;
+  logic         [            1:0] stage_rate;
+  logic         [       GI_W-1:0] stage_gi;
+  logic                           commit_valid;
+  logic         [      MAP_W-1:0] commit_map;
+  commit_kind_e                   commit_kind;
+  logic                           commit_pending;
+  logic                           commit_done;
+  logic                           commit_refused;
+  logic                           last_refused;
+  totals_t      [   NUM_MAPS-1:0] map_totals;
+  logic         [   NUM_MAPS-1:0] map_committed;
+  logic                           desc_error;
+  logic                           fc_record;
+  logic                           status_record;
+  logic         [    NUM_IRQ-1:0] irq_events;
+  logic         [           15:0] tme_read_addr;
+  logic         [           32:0] tme_read_probe;
+  logic                           tme_read_take;
+  logic         [           15:0] tme_write_addr;
+  logic         [           32:0] tme_write_probe;
+  logic                           tme_write_error;
+  logic                           tme_write_ok;
+  logic         [           31:0] tme_write_merged;
+  logic                           tme_done;
+  logic                           tme_full;
 
   // ---------------------------------------------------------------------------
   // REGISTERS

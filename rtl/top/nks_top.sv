@@ -340,10 +340,7 @@ module nks_top #(
 
   // Preamble period and receive frame start
   logic                                          period_build;
-  logic                                          period_built;
-  logic                                          shaper_idle;
   logic                                          mask_swap;
-  logic                                          preamble_ready;
   logic                                          rx_frame_start;
 
   axis_req_t                                     back_rxfc_req;
@@ -359,6 +356,9 @@ module nks_top #(
   typedef logic [nks_tonemap_pkg::REGION_W-1:0] tme_region_t;
   typedef logic [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_regions_t;
   typedef nks_tonemap_pkg::tonemap_region_t [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_results_t;
+  typedef logic [NUM_BINS/8-1:0][7:0] mask_groups_t;
+
+  mask_groups_t                     mask_staged;
 
   nks_tonemap_pkg::tonemap_cfg_t    tme_cfg;
   tme_regions_t                     tme_region_enable;
@@ -426,7 +426,8 @@ module nks_top #(
       .rx_in_flight     (rx_in_flight),
       .events           (host_events),
       .period_build     (period_build),
-      .period_built     (period_built),
+      .mask_staged      (mask_staged),
+      .period_built     (shaper_period_built),
       .shaper_idle      (shaper_idle),
       .mask_swap        (mask_swap),
       .preamble_ready   (preamble_ready),
@@ -442,12 +443,6 @@ module nks_top #(
       .tme_region_result(tme_region_result)
   );
 
-  // The shaper plays its preamble from ROM and keeps no period copies yet, so
-  // every period counts as built and ready. It is idle with nothing on air
-  // and no command waiting.
-  assign period_built   = 1'b1;
-  assign preamble_ready = 1'b1;
-  assign shaper_idle    = !shaper_tx_active && !shaper_cmd_valid;
 
   always_comb begin
     host_events              = '0;
@@ -710,10 +705,10 @@ module nks_top #(
       .tx_active        (shaper_tx_active),
       .done             (shaper_done),
       .late_cut         (shaper_late_cut),
-      .period_build     (1'b0),
-      .mask_staged      ('0),
+      .period_build     (period_build),
+      .mask_staged      (mask_staged),
       .period_built     (shaper_period_built),
-      .mask_swap        (1'b0),
+      .mask_swap        (mask_swap),
       .preamble_ready   (preamble_ready),
       .shaper_idle      (shaper_idle),
       .period_wr_valid  (period_wr_valid),
@@ -722,13 +717,11 @@ module nks_top #(
       .period_wr_sample (period_wr_sample)
   );
 
-  // The host's build requests and swap are tied off, so the reset mask's
-  // period plays until the host drives them. The CAE waits for the period
-  // through cmd_ready, and the synchronizer has no reference port yet.
+  // The synchronizer has no reference port yet, so the built samples have no
+  // consumer.
   logic unused_period;
 
-  assign unused_period = ^{shaper_period_built, preamble_ready, shaper_idle, period_wr_valid, period_wr_active,
-                           period_wr_addr, period_wr_sample};
+  assign unused_period = ^{period_wr_valid, period_wr_active, period_wr_addr, period_wr_sample};
 
   // ---------------------------------------------------------------------------
   // RECEIVE SYNCHRONIZER
@@ -940,8 +933,8 @@ module nks_top #(
   // ---------------------------------------------------------------------------
   // OUTPUTS WITHOUT A CONSUMER
   // ---------------------------------------------------------------------------
-  // The line start has no consumer, and the period build and swap wait for
-  // the shaper's period copies. The host unit has no event for a lost FC
+  // The line start has no consumer, and nks_top_rx_flight counts frames
+  // without their IDs. The host unit has no event for a lost FC
   // record, the engine reloads its LFSR when the seed changes rather than on
   // the write pulse, the host flags reserved codes at commit, and the engine
   // follows the shaper's tx_active rather than its done strobe. The
@@ -951,8 +944,6 @@ module nks_top #(
 
   assign unused_observed = ^{
       line_start,
-      period_build,
-      mask_swap,
       demap_frame_done_id,
       rx_fc_lost,
       lfsr_load,

@@ -1748,13 +1748,23 @@ void test_preamble(Harness &h) {
   int build_delay = 0;
   int countdown = 0;
   uint32_t used_before = 0;
+  MaskWords built_mask{};
+  bool mask_moved = false;
+  auto staged_now = [&] {
+    MaskWords words{};
+    for (int w = 0; w < kMaskWords; ++w) words[w] = d.mask_staged[w];
+    return words;
+  };
   h.set_hook([&] {
     d.eval();
     if (d.period_build) {
       ++builds;
       build_cycle = b.cycle();
       countdown = build_delay;
+      built_mask = staged_now();
     }
+    // The staged mask holds from the build request to the commit
+    if (builds > 0 && swaps == 0 && staged_now() != built_mask) mask_moved = true;
     d.period_built = !d.period_build && countdown == 0;
     if (countdown > 0 && !d.period_build) --countdown;
     d.eval();
@@ -1782,10 +1792,12 @@ void test_preamble(Harness &h) {
     d.tx_in_flight = blocker == 3;
     d.rx_in_flight = blocker == 4;
     builds = swaps = 0;
+    mask_moved = false;
     b.check(h.write(0x0300, 0x100, 0xf, true, true) == kOkay, "mask TM_COMMIT refused");
     const uint64_t write_cycle = h.last_b_cycle() - 1;
     b.check(builds == 1 && build_cycle == write_cycle + 1,
             "period_build for a mask commit, " + std::to_string(builds) + " pulses");
+    b.check(built_mask == model.mask_staged, "mask_staged at period_build is not the staged mask");
 
     // Past the walk, the commit still waits for its blocker
     while (b.cycle() < write_cycle + 5000) h.tick();
@@ -1804,6 +1816,7 @@ void test_preamble(Harness &h) {
     }
     h.tick();
     b.check(builds == 1 && swaps == 1, "mask_swap pulses " + std::to_string(swaps));
+    b.check(!mask_moved, "mask_staged changed between period_build and mask_swap");
     b.check(used_change_cycle == swap_cycle + 1, "committed mask visible in cycle " + std::to_string(used_change_cycle) +
                                                      ", mask_swap in " + std::to_string(swap_cycle));
     if (blocker == 1) b.check(swap_cycle >= build_cycle + 6000, "mask commit before its period was built");

@@ -138,11 +138,12 @@ module nks_host_tb_top
     input  logic preset_counters, // loads the event counters near their limit
 
     // Preamble period
-    output logic period_build,
-    input  logic period_built,
-    input  logic shaper_idle,
-    output logic mask_swap,
-    input  logic preamble_ready,
+    output logic          period_build,
+    output logic [2047:0] mask_staged,    // bit c for carrier c
+    input  logic          period_built,
+    input  logic          shaper_idle,
+    output logic          mask_swap,
+    input  logic          preamble_ready,
 
     // Receive frame in flight, ORed with rx_in_flight
     input  logic        flight_start,
@@ -331,6 +332,7 @@ module nks_host_tb_top
       .rx_in_flight     (rx_in_flight || rx_flight),
       .events           (events),
       .period_build     (period_build),
+      .mask_staged      (mask_staged),
       .period_built     (period_built),
       .shaper_idle      (shaper_idle),
       .mask_swap        (mask_swap),
