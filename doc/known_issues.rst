@@ -9,7 +9,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Transmit bit path, integration: rejected and aborted frames rely on the channel-access engine sending a frame token with ``discard`` set so that their PBs are consumed. No test above the unit covers this yet.
 - Top-level loopback: the loopback tests of the verification plan for every mode combination, the top-mode throughput, RX backpressure, tone-map commits, underrun and channel access are not written, and no cover point is collected yet.
 - Top-level loopback, impairments: ``make test-top_channel_impairments`` (three taps, coloured noise at 20 dB, two tones and +40 ppm, one run of a 20-PB frame and one of two frames of up to 6 PBs) and ``make test-top_channel_impulses`` (bursts four times the payload RMS, twice a line cycle, two frames of up to 8 PBs) pass with every status beat carrying the FC's frame ID. Each setting runs one or two seeds, and in the one impulse run no PB failed, so the record rules for failed PBs under impulses are not exercised at the top level.
-- Shaper, preamble under the notch mask at the top level: ``nks_top`` ties the shaper's ``period_build`` and ``mask_swap`` low and leaves its ``period_wr`` port and ``shaper_idle`` without a consumer, because the host's and the synchronizer's ends are not in this block yet. Until they are, the preamble and PRS keep the reset mask's period after a mask commit, and the top-level tests expect that (``preamble_mask`` of the transmit model left at the reset mask).
+- Shaper, preamble under the notch mask at the top level: ``nks_top`` wires the host's ``period_build``, ``mask_staged`` and ``mask_swap`` to the shaper, so the preamble and PRS follow every mask commit, and the top-level harness models each frame's preamble with the mask in force. The synchronizer's correlation reference is not in this block yet, so the shaper's ``period_wr`` port has no consumer and the receiver still correlates with the full-band period.
 - Shaper, short guard intervals: at guard intervals from 556 to 743 samples the receiver's FFT window includes up to 94 samples of each ramp, an inter-carrier interference floor of about -41.6 dB at 556 (symbol chapter). Found by calculation, not measured in a loopback.
 - Shaper, late symbol: the cut PPDU and the drop of its remaining symbols are tested at the unit only (``make test-shaper_late``). No top-level test stalls the FFT, and no test reads bit 20 of the TX status record. A cut SACK has no TX status record, so its cut stays held until a record with the same frame tag comes or a later cut replaces it.
 - Mapper and shaper, timing: ``make pnr TOP=nks_mapper`` and ``make pnr TOP=nks_shaper`` meet 400 MHz after layout for each unit alone, with 668.6 ps and 436.5 ps of setup slack at the slow corner and 9.5 ps and 7.3 ps of hold slack at the fast corner.
@@ -69,7 +69,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Tone-map estimator, integration: ``nks_top`` instantiates ``nks_tonemap`` with the region of each sound frame taken at its preamble block, and ``nks_host`` maps its registers (``make test-host_tme`` runs the host unit with the estimator and its model). The region capture at the preamble block (``nks_top_sound_region``) is run in that test with the engine's region moving on after every frame start. No top-level test sends sound frames yet, because the channel-access engine does not send frame type 2, so the connections in ``nks_top`` were checked by reading and ``make lint`` only.
 - Tone-map estimator, averaging: the mean is taken over the log of the error energy, which reads about 2.5 dB better than the power mean under Gaussian noise, so the thresholds must carry that offset. No threshold set has been checked against PB error rates. The reset thresholds in ``nks_host_pkg`` (48 to 224 sixteenths for codes 1 to 8) are placeholders until that is done.
 - Tone-map estimator, timing: ``make pnr TOP=nks_tonemap`` meets 400 MHz after layout for the unit alone, with 149.3 ps of setup slack at the slow corner and 10.0 ps of hold slack at the fast corner.
-- Host interface, preamble period: ``period_build`` and ``mask_swap`` have no consumer in ``nks_top``, and ``period_built`` and ``preamble_ready`` are tied high there, because the shaper and the synchronizer keep no period copies yet. The host side of the handshake is tested at unit level only (``make test-host_preamble``).
+- Host interface, preamble period: the host's end of the handshake is tested at unit level (``make test-host_preamble``) and wired to the shaper in ``nks_top``. Neither the synchronizer's swap on ``mask_swap`` nor the channel-access engine's wait on ``preamble_ready`` is in this block yet, so ``PREAMBLE_READY`` is only shown in ``STATUS``.
 - Receive frame in flight, late frame information: a frame whose frame-info token comes after the synchronizer has given up waiting (``INFO_LIMIT``) and announces payload stays in flight until the demapper's frame end, which does not come (demapper line above), so every later commit stays pending until reset. Found by reading ``nks_rx_sync_ctrl``, not tested.
 - Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is not measured at the top level, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
 - Top-level review cases, response window: the SACKs that the senders missed in ``top_review_frames``, ``top_review_sco``, ``top_review_underrun`` and the map run of ``top_review_commits`` were lost by the receive synchronizer (a search longer than half its index range could not detect), and these runs now pass with ``RESP_WAIT`` at its reset value of 100,000 cycles. That value still leaves little margin over ``RIFS`` (36,000), the SACK's own air time (40,880 cycles at an FC guard interval of 756) and the sender's FC decoding. The margin was not measured.

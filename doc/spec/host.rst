@@ -59,6 +59,8 @@ Port                  Dir    Type                  Use
 ``events``            in     ``host_events_t``     one-cycle pulses for counters and causes
 ``period_build``      out    logic                 pulse, build the preamble period of
                                                    ``mask_staged``
+``mask_staged``       out    2,048 bits            staged notch mask, byte ``g`` for carrier
+                                                   group ``g``
 ``period_built``      in     logic                 the shaper's shadow period holds the last
                                                    build
 ``shaper_idle``       in     logic                 the shaper plays and holds nothing

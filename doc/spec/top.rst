@@ -153,7 +153,7 @@ interface chapter.
        ``nks_top_sound_region``
    * - host
      - shaper
-     - ``period_build``, ``mask_swap`` (no consumer yet), and
+     - ``period_build``, ``mask_staged``, ``mask_swap``, and
        ``period_built``, ``shaper_idle``, ``preamble_ready`` back
    * - sync unit
      - channel-access engine
@@ -174,10 +174,8 @@ The transmit bit path's ``pb_len_error`` goes into ``events.pb_len_error``.
 Some outputs have no consumer inside the block:
 
 - the engine's ``line_start``;
-- the host unit's ``period_build`` and ``mask_swap``, because the shaper and
-  the synchronizer keep no period copies yet. ``nks_top`` ties
-  ``period_built`` and ``preamble_ready`` high and derives ``shaper_idle``
-  from the shaper's ``tx_active`` and a waiting shaper command;
+- the shaper's ``period_wr_*``, because the synchronizer has no correlation
+  reference port yet;
 - the back end's ``fc_lost``, for which the host unit has no event;
 - the host unit's ``lfsr_load``, because the engine reloads its LFSR when
   ``cfg.lfsr_seed`` changes;

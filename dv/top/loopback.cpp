@@ -573,8 +573,11 @@ ToneMap qpsk_map(CodeRate rate, int gi) {
 }
 
 TxResult model_ppdu(const HostFrame &frame, int station, const StationSetup &setup) {
-  return transmit(frame_from_descriptor(frame.descriptor, frame.bodies, station, setup.map, setup.mask,
-                                        setup.robo_gi));
+  // The preamble is built from the mask in force, as is the payload
+  TxFrame model = frame_from_descriptor(frame.descriptor, frame.bodies, station, setup.map, setup.mask,
+                                        setup.robo_gi);
+  model.preamble_mask = setup.mask;
+  return transmit(model);
 }
 
 std::vector<uint32_t> fc_record(const FcFields &fields, bool admitted) {
