@@ -94,9 +94,11 @@ void check_burst(Bench &bench, const DacBurst &burst, const std::vector<int32_t>
 // Priority slots: 3 signals in both, 2 in slot 0 and 1 in slot 1.
 int prs_count(int priority) { return priority == 3 ? 2 : priority == 0 ? 0 : 1; }
 
-// The PRS bursts of a frame, then its PPDU against the model.
-DacBurst check_transmission(Bench &bench, int station, int priority, const TxResult &model, const std::string &what) {
-  static const std::vector<int32_t> prs = shape_prs();
+// The PRS bursts of a frame, then its PPDU against the model. The PRS comes
+// from the period of the station's committed mask.
+DacBurst check_transmission(Bench &bench, int station, int priority, const TxResult &model, const std::string &what,
+                            const CarrierMask &mask) {
+  const std::vector<int32_t> prs = shape_prs(syncp_period(mask));
   for (int k = 0; k < prs_count(priority); ++k) {
     const DacBurst burst = next_burst(bench, station, kFrameWait, "PRS");
     check_burst(bench, burst, prs, what + " PRS " + std::to_string(k));
@@ -203,7 +205,7 @@ void send_and_check(Bench &bench, const Link &link, int from, const HostFrame &f
   } else {
     bench.tx[from].push(frame);
   }
-  check_transmission(bench, from, priority, model, what);
+  check_transmission(bench, from, priority, model, what, link.setup[from].mask);
 
   const RxRecord fc = next_record(bench, to, kRecordWait, what + " FC record");
   bench.check(fc.words == fc_record(model.fc, true),
@@ -287,7 +289,7 @@ void top_tx_dac(Bench &bench, const BenchConfig &config) {
                priority, gi, used_carriers(mask).size(), model.dac.size());
 
   bench.tx[kStationA].push(frame);
-  const DacBurst ppdu = check_transmission(bench, kStationA, priority, model, "frame");
+  const DacBurst ppdu = check_transmission(bench, kStationA, priority, model, "frame", mask);
 
   const RxRecord status = next_record(bench, kStationA, kRecordWait, "TX status");
   bench.check(status.cycle > ppdu.start + ppdu.cycles, "TX status written before the last sample left dac_data");
