@@ -261,9 +261,12 @@ and this plan does not vouch for their contents.
        mode), ``shaper_notch_depth``
    * - ``nks_demapper``
      - LLR rows equal to the receive model for every code, SNR weight,
-       erasure, ROBO copy and FC combining.
+       erasure, ROBO copy and FC combining. Payload symbols of a frame whose
+       information never comes are held until that frame's end, then
+       dropped with no row and no ``frame_done`` and counted once, and the
+       next frame is exact.
      - ``demapper_random``, ``demapper_codes``, ``demapper_robo``,
-       ``demapper_rate``, ``demapper_reset``
+       ``demapper_rate``, ``demapper_reset``, ``demapper_orphan``
    * - ``nks_turbo_dec``
      - Hard decisions, iterations and mean LLR equal to the receive model,
        with the backlog cap and deadline judged as the decoder chapter
@@ -301,10 +304,14 @@ and this plan does not vouch for their contents.
      - Line timer and free-running, region capture at each beacon period,
        nothing sent in stay-out (SACKs included), air-time checks at region
        ends (DR-03), oversize rejection, abort, priority resolution, back-off
-       and deferral counters, TDMA and beacon regions, automatic SACK.
+       and deferral counters, TDMA and beacon regions, automatic SACK,
+       region-map frames, nothing started before the preamble is ready,
+       sound frames against the model's transmitter, and a refused frame
+       holding the medium during back-off.
      - ``cae_basic``, ``cae_line``, ``cae_region_end``, ``cae_oversize``,
        ``cae_abort``, ``cae_priority``, ``cae_backoff``,
-       ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``
+       ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``,
+       ``cae_region_map``, ``cae_preamble``, ``cae_sound``, ``cae_refused``
    * - ``nks_host``
      - Register map, ``SLVERR`` cases, staging and commits with the refusal
        below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against
@@ -531,9 +538,15 @@ Tests whose top, file lists, harness, model flag and simulator flags are all
 the same share one build, named after the first of them. The other tests run
 that binary with ``+test=NAME``, and the result lines it prints under the
 build's name are reported under theirs. A harness that uses ``NKS_TEST_NAME``
-itself may pick its sequence by the name it was compiled with, so each of its
-tests keeps a build of its own. A harness that takes its sequence from its
-plusargs alone is shared.
+itself, and does not read ``+test=NAME`` first, may pick its sequence by the
+name it was compiled with, so each of its tests keeps a build of its own. A
+harness that takes its sequence from its plusargs is shared. The loopback,
+channel and review harnesses read ``+test=NAME`` first, so the sixteen tests
+on the whole block take five builds (``top_reset``, ``top_tx`` and one for
+each of the three harnesses).
+
+Each run's wall time in whole seconds is written to ``build/times/NAME.K``,
+and ``make test`` ends by listing its ten longest runs.
 
 The summary counts the ``PASS`` and ``FAIL`` lines, and a run that printed no
 result line counts as a failure. A failed run of a test listed in
@@ -592,11 +605,21 @@ CI
 ~~
 
 ``.ci/run`` installs the packages it needs, checks that the tools are on the
-machine, and runs ``make lint test elab formal mutants`` with ``TEST_JOBS``
-and ``MUTANT_JOBS`` set to the number of cores and two compile jobs a build.
-The targets are ten minutes for lint, test and elaboration, and half an hour
-with the proofs and the mutants. Coverage joins CI once every unit runs at the
-top level.
+machine, and runs ``make ci`` with ``TEST_JOBS`` and ``MUTANT_JOBS`` set to
+the number of cores and two compile jobs a build. ``make ci`` runs ``make
+lint``, then ``make test`` and ``make elab`` while ``make formal`` runs beside
+them at nice 5, then ``make mutants``. The proofs end with a few long bounded
+tasks on one core each. At nice 5 a proof gets about a quarter of a test
+run's share of a core, so the long tasks are well under way when the tests
+end and finish on the cores that the last runs leave idle, while the test runs
+keep most of their speed towards their wall-clock limit. The mutants come last
+because their runs have wall-clock limits too.
+Every stage runs even when an earlier one failed, and the target fails if any
+of them failed. ``make ci`` takes the narrowing variables of its stages, for
+example ``TEST_ORDER``, ``FORMAL_UNITS``, ``FORMAL_CHECKS``, ``MUTANT_IDS``,
+``LINT_TOPS`` and ``ELAB_TOPS``. The targets are ten minutes for lint, test
+and elaboration, and half an hour with the proofs and the mutants. Coverage
+joins CI once every unit runs at the top level.
 
 We timed the targets on the shared eight-core machine while other work ran on
 it (load averages between 3 and 68), so the figures below are upper bounds.
@@ -629,3 +652,31 @@ and 9 failed runs, all of listed tests; every proof passed; 35 mutants killed,
 the six survivors waived, proved equivalent or listed). Lint, test and
 elaboration alone were not timed apart, and they take most of it, against the
 ten-minute aim.
+
+Before ``make ci`` and the shared loopback builds we timed the slow parts one
+by one, not the whole of CI, with load averages of 8 to 24 on the machine:
+
+- A build of the loopback, channel or review harness took 18 to 26 s of wall
+  time and 12 to 15 s of process time with two compile jobs. Sharing removes
+  11 of the 16 builds of the whole block, about 2.5 minutes of process time in
+  ``make test``, and 11 Verilator builds of the whole block in ``make
+  coverage``.
+- Runs of the whole block took 157 s (``top_tx_dac.1``, 149,044 cycles),
+  470 s (``top_review_top_mode.1``), 639 s (``top_review_sco.1``, 492,916
+  cycles), 625 s (``top_channel_impairments.1``, 586,633 cycles) and 318 s at
+  a load of 8 and 715 s at a load of 20 (``top_loopback_clean.1``, 584,820
+  cycles), 605 s (``top_loopback_reset.1``, 568,420 cycles) and 324 s
+  (``top_channel_impulses.1``, 705,833 cycles). ``top_reset.1`` took 1 s. The 45 runs of the whole block are most
+  of ``make test``, and the runs of about 500,000 cycles now start first.
+- The four tasks of ``tx_rows`` took 275 to 705 s and those of ``rx_rows``
+  220 to 660 s of wall time, two at a time. The longest task of each job is the
+  rate 1/2 check, which bounds ``make formal``.
+
+We expect ``make ci`` to take about 21 to 23 minutes where ``.ci/run`` took
+26: about half a minute from the shared builds and three to four minutes from
+the proofs running beside the tests. Alone, ``make formal`` takes about as
+long as ``formal/cae`` (5.3 minutes above) or its longest interleaver task (3
+to 4 minutes in the formal chapter's table), and beside the tests it costs
+only its share of the cores. That is an estimate from the figures above,
+and ``make ci`` was run whole only in a narrowed form (one lint top, two unit
+tests, the FIFO proofs and two mutant rows), which passed.
