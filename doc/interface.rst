@@ -309,7 +309,7 @@ Fields not listed read as 0 and ignore writes.
    * - 0x0500
      - ``TME_CTRL``
      - RW
-     - 0x00FF0740
+     - 0x00FF0730
      - Tone-map estimator: [0] accumulate sound symbols, [6:4] symbols per
        average as a power of two (``K``, 0 to 7), [10:8] rates the choice
        may pick (bit 0 for 1/2, 1 for 16/21, 2 for 8/9), [23:16] one
@@ -317,7 +317,7 @@ Fields not listed read as 0 and ignore writes.
    * - 0x0504
      - ``TME_MARGIN``
      - RW
-     - 0x00150B10
+     - 0x002C1B00
      - [7:0] margin subtracted from every carrier SNR, [15:8] threshold
        offset at 16/21, [23:16] threshold offset at 8/9
    * - 0x0508 + 4i
@@ -489,16 +489,19 @@ preamble is detected. The host enables the estimator and the regions in
 block never writes a tone map itself.
 
 SNRs, thresholds and the margin are in sixteenths of an octave of SNR
-(0.188 dB). The reset thresholds are:
+(0.188 dB). The reset values are the threshold set of the verification plan
+(``make study-thresholds``), which assumes eight symbols an average:
 
 ====== ========== ========== ==========
 Code   Threshold  Code       Threshold
 ====== ========== ========== ==========
-1      48         5          128
-2      64         6          160
-3      80         7          192
-4      96         8          224
+1      43         5          86
+2      55         6          113
+3      64         7          142
+4      68         8          171
 ====== ========== ========== ==========
+
+The offsets are 27 at rate 16/21 and 44 at rate 8/9, and the margin is 0.
 
 A carrier read is a write of ``TME_READ``. It is answered within a few
 cycles once the estimator is not busy, and ``TME_STATUS[1]`` is low when

@@ -67,7 +67,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 
 - Timing: every unit meets the 2,500 ps clock after layout on its own, at both corners, with its ports timed against budgets of 0.3 of the period (``make pnr TOP=X``, figures in ``doc/physical.rst``). Hold slack at the fast corner is thin, 2.16 ps in ``nks_turbo_dec`` and 7.3 to 10.3 ps in the others. The whole block has only the synthesis estimate at the slow corner (``make synth TOP=nks_top``: 970,373 cells, 37 ps to spare), so the glue of the top and the paths between units have no layout timing.
 - Tone-map estimator, integration: ``nks_top`` instantiates ``nks_tonemap`` with the region of each sound frame taken at its preamble block, and ``nks_host`` maps its registers (``make test-host_tme`` runs the host unit with the estimator and its model). The region capture at the preamble block (``nks_top_sound_region``) is run in that test with the engine's region moving on after every frame start. The channel-access engine sends sound frames (``make test-cae_sound``), but no top-level test sends one through to the estimator yet, so the connections in ``nks_top`` were checked by reading and ``make lint`` only.
-- Tone-map estimator, averaging: the mean is taken over the log of the error energy, which reads about 2.5 dB better than the power mean under Gaussian noise, so the thresholds must carry that offset. No threshold set has been checked against PB error rates. The reset thresholds in ``nks_host_pkg`` (48 to 224 sixteenths for codes 1 to 8) are placeholders until that is done.
+- Tone-map estimator, averaging: the mean is taken over the log of the error energy, which reads about 2.5 dB better than the power mean under Gaussian noise, so the thresholds must carry that offset. The register reset values in ``nks_host_pkg`` are the set of ``make study-thresholds``, which was checked against PB error rates in the model chain only (verification plan), not through the block.
 - Tone-map estimator, timing: ``make pnr TOP=nks_tonemap`` meets 400 MHz after layout for the unit alone, with 149.3 ps of setup slack at the slow corner and 10.0 ps of hold slack at the fast corner.
 - Host interface, preamble period: the host's end of the handshake is tested at unit level (``make test-host_preamble``) and wired to the shaper in ``nks_top``. The synchronizer's swap on ``mask_swap`` is not in this block yet.
 - Receive frame in flight, late frame information: a frame whose frame-info token comes after the synchronizer has given up waiting (``INFO_LIMIT``) and announces payload stays in flight until the demapper's frame end, which does not come (demapper line above), so every later commit stays pending until reset. Found by reading ``nks_rx_sync_ctrl``, not tested.

@@ -63,22 +63,23 @@ package nks_host_pkg;
   localparam logic [15:0] RESET_LFSR_SEED = 16'hACE1;
   localparam logic [23:0] RESET_LINE_CFG = 24'd8000000;
 
-  // Tone-map estimator settings. The thresholds are SNRs in sixteenths of an
+  // Tone-map estimator settings, from the threshold study of the verification
+  // plan (make study-thresholds). The thresholds are SNRs in sixteenths of an
   // octave (0.188 dB), for codes 1 to 8.
-  localparam logic [2:0] RESET_TME_AVERAGE_LOG2 = 3'd4;
+  localparam logic [2:0] RESET_TME_AVERAGE_LOG2 = 3'd3;
   localparam logic [2:0] RESET_TME_RATE_ENABLE = 3'b111;
-  localparam logic [7:0] RESET_TME_MARGIN = 8'd16;
-  localparam logic [7:0] RESET_TME_OFFSET_16_21 = 8'd11;
-  localparam logic [7:0] RESET_TME_OFFSET_8_9 = 8'd21;
+  localparam logic [7:0] RESET_TME_MARGIN = 8'd0;
+  localparam logic [7:0] RESET_TME_OFFSET_16_21 = 8'd27;
+  localparam logic [7:0] RESET_TME_OFFSET_8_9 = 8'd44;
   localparam logic [8:0] RESET_TME_THRESHOLD[8] = '{
-      9'd48,  // BPSK
-      9'd64,  // QPSK
-      9'd80,  // 8-QAM
-      9'd96,  // 16-QAM
-      9'd128,  // 64-QAM
-      9'd160,  // 256-QAM
-      9'd192,  // 1024-QAM
-      9'd224  // 4096-QAM
+      9'd43,  // BPSK
+      9'd55,  // QPSK
+      9'd64,  // 8-QAM
+      9'd68,  // 16-QAM
+      9'd86,  // 64-QAM
+      9'd113,  // 256-QAM
+      9'd142,  // 1024-QAM
+      9'd171  // 4096-QAM
   };
 
   // Contention window and deferral limit by priority and BPC level

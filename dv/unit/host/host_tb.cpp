@@ -96,12 +96,12 @@ std::vector<Reg> register_map() {
       // Committed mask and band after reset: no notches, 1.8 to 30 MHz
       {0x030C, "MASK_INFO", Access::ro, kLast30 - kFirstCarrier + 1, 0x107ff},
       // Estimator settings at reset, as the interface chapter gives them
-      {0x0500, "TME_CTRL", Access::rw, 0x00ff0740u, 0x00ff0771u},
-      {0x0504, "TME_MARGIN", Access::rw, 0x00150b10u, 0x00ffffffu},
-      {0x0508, "TME_THRESH", Access::rw, 0x00400030u, 0x01ff01ffu},
-      {0x050C, "TME_THRESH", Access::rw, 0x00600050u, 0x01ff01ffu},
-      {0x0510, "TME_THRESH", Access::rw, 0x00a00080u, 0x01ff01ffu},
-      {0x0514, "TME_THRESH", Access::rw, 0x00e000c0u, 0x01ff01ffu},
+      {0x0500, "TME_CTRL", Access::rw, 0x00ff0730u, 0x00ff0771u},
+      {0x0504, "TME_MARGIN", Access::rw, 0x002c1b00u, 0x00ffffffu},
+      {0x0508, "TME_THRESH", Access::rw, 0x0037002bu, 0x01ff01ffu},
+      {0x050C, "TME_THRESH", Access::rw, 0x00440040u, 0x01ff01ffu},
+      {0x0510, "TME_THRESH", Access::rw, 0x00710056u, 0x01ff01ffu},
+      {0x0514, "TME_THRESH", Access::rw, 0x00ab008eu, 0x01ff01ffu},
       {0x0518, "TME_CMD", Access::rw, 0, 0x0000ff01u},
       {0x051C, "TME_STATUS", Access::ro, 0, 0x00ffff03u},
       {0x0520, "TME_READ", Access::rw, 0, 0x01ff0007u},
