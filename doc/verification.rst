@@ -704,9 +704,11 @@ both chains share:
   6 dB the double chain has a ROBO PER of 17 % with the shared timing and no
   PB error in 300 with exact timing
   (``make study-chain CHAIN_FLAGS="--quick --mode=1 --quick-snr=6 --quick-pbs=300"``
-  and the same flags on ``make study-chain-ideal``). The whole ROBO sweep
-  with exact timing was not rerun at the AGC target of 50. At the previous
-  target of 54 it gave a crossing of 4.29 dB.
+  and the same flags on ``make study-chain-ideal``). With exact timing the
+  double chain's ROBO errors are the missed frames alone, 5.7 % at 4 dB,
+  and it has no PB error from 4.5 dB on. Its ROBO crossing is 4.25 dB,
+  5.6 dB below the fixed chain's, and all of that is timing
+  (``make study-chain-ideal CHAIN_FLAGS="--mode=1"``).
 
 For 4096-QAM at rate 8/9 the fixed chain needs 2.7 dB more than the double
 chain, and its PER stays near 1 % from 42.5 to 43 dB. No ADC sample clips at
