@@ -724,9 +724,9 @@ moves to 41.50 dB, a gap of 1.11 dB. The target of 50 sets the samples about
 6 dB lower than the previous target did, and the FFT's rounding noise does
 not scale with its input, so it is now 43 to 46 dB below the top mode's bins
 (receive chapter), close to the 40 dB that the code needs. The remaining
-1.1 dB lies after the FFT, in the channel estimator or the demapper, since
-the constellation level puts the demapper and decoder at 0.04 dB. It was not
-split further.
+1.1 dB lies after the FFT. The constellation level puts the demapper and
+decoder at 0.04 dB, which points to the channel estimator, but the gap was
+not split further.
 
 Constellation level
 ~~~~~~~~~~~~~~~~~~~
