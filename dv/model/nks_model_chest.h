@@ -33,7 +33,7 @@ struct SymToken {
   int gi = 0;
   bool last = false;
   bool erased = false;
-  int sample_offset = 0;  // signed 8 bits
+  int sample_offset = 0;  // signed 13 bits
   bool operator==(const SymToken &other) const;
   bool operator!=(const SymToken &other) const { return !(*this == other); }
 };
@@ -111,6 +111,18 @@ Cint reference_turn(Cint h, int phi);
 // Channel of carrier 8m from a preamble block bin (Hp[m]).
 Cint preamble_channel(Cint bin, int m, int gi);
 
+// Angle of (re, im) in 2^-20 turns by the estimator's CORDIC, 0 for (0, 0).
+int cordic_angle(int64_t re, int64_t im);
+
+// Preamble preparation: the delay D_p (2^-20 samples) from the phase slope
+// of the estimates on unmasked SYNCP carriers, and the estimates with that
+// slope removed and masked carriers filled in (index m = 10 to 153).
+struct PreparedPreamble {
+  int64_t delay = 0;
+  std::array<Cint, 154> estimate{};
+};
+PreparedPreamble prepare_preamble(const std::array<Cint, 154> &hp, const std::array<bool, 154> &valid);
+
 // UNIT MODEL
 
 // Transaction model of nks_chest. Blocks, frame-info tokens and re-encode
@@ -146,6 +158,8 @@ class ChannelEstimator {
   int64_t drift() const { return drift_; }
   int64_t slope() const { return slope_; }
   bool idle() const { return queue_.empty(); }
+  // Delay D_p of the last prepared preamble (2^-20 samples).
+  int64_t preamble_delay() const { return prepared_.delay; }
 
   // Coefficient store and group noise as the last refinement left them.
   // Entries that no refinement has written since construction are zero.
@@ -174,7 +188,7 @@ class ChannelEstimator {
 
   void advance();
   const Preamble *find_preamble(int frame_id) const;
-  Cint interpolated(const Preamble &pre, int carrier, Band band, bool &has) const;
+  Cint interpolated(int carrier, Band band, bool &has) const;
   std::vector<Cint> ramp(const FftOut &block) const;
   SymbolOut equalize_fc(const FftOut &block, const std::vector<Cint> &rotated);
   SymbolOut equalize_payload(const FftOut &block, const std::vector<Cint> &rotated);
@@ -198,6 +212,7 @@ class ChannelEstimator {
   int fc_exponent_ = 0;
   int ref_exponent_ = 0;  // E_H of the last refinement
   PnGenerator pn_;
+  PreparedPreamble prepared_;
 };
 
 }  // namespace nks::chest

@@ -15,6 +15,13 @@ constexpr int kLastSyncp = 153;
 // Noise floor of groups with one or two used carriers, 2,048 in units of H squared
 constexpr int kFloorCount = 2;
 constexpr Float5 kNoiseFloor{16, 7};
+constexpr int kCordicSteps = 18;
+constexpr int kSlopeSumBits = 46;
+// FC share of the refined channel, 2^-1
+constexpr int kFcShift = 1;
+
+// round(2^24 / L), L = 2 to 144 SYNCP steps across a masked run
+int64_t gap_reciprocal(int length) { return std::lround(16777216.0 / length); }
 
 // Multiplies by (-j)^q.
 Cint quarter_turn(Cint v, int q) {
@@ -166,6 +173,89 @@ Cint preamble_channel(Cint bin, int m, int gi) {
   return saturate_channel(int64_t(a.re) + a.im, int64_t(a.im) - a.re);
 }
 
+int cordic_angle(int64_t re, int64_t im) {
+  static const int atan_table[kCordicSteps] = {131072, 77376, 40884, 20753, 10417, 5213,
+                                               2607,   1304,  652,   326,   163,   81,
+                                               41,     20,    10,    5,     3,     1};
+  if (re == 0 && im == 0) return 0;
+  int64_t x = re;
+  int64_t y = im;
+  int64_t z = 0;
+  if (x < 0) {
+    x = -x;
+    y = -y;
+    z = 524288;
+  }
+  for (int i = 0; i < kCordicSteps; ++i) {
+    const int64_t dx = y >> i;
+    const int64_t dy = x >> i;
+    if (y >= 0) {
+      x += dx;
+      y -= dy;
+      z += atan_table[i];
+    } else {
+      x -= dx;
+      y += dy;
+      z -= atan_table[i];
+    }
+  }
+  return int(wrap(z, 20));
+}
+
+PreparedPreamble prepare_preamble(const std::array<Cint, 154> &hp, const std::array<bool, 154> &valid) {
+  PreparedPreamble out;
+
+  // Phase step between neighbouring unmasked SYNCP carriers
+  int64_t sum_re = 0;
+  int64_t sum_im = 0;
+  for (int m = kFirstSyncp; m < kLastSyncp; ++m) {
+    if (!valid[m] || !valid[m + 1]) continue;
+    const Cint a = hp[m + 1];
+    const Cint b = hp[m];
+    sum_re += int64_t(a.re) * b.re + int64_t(a.im) * b.im;
+    sum_im += int64_t(a.im) * b.re - int64_t(a.re) * b.im;
+  }
+  if (!fits(sum_re, kSlopeSumBits) || !fits(sum_im, kSlopeSumBits)) model_fail("chest", "slope sum width");
+  // Eighths of a sample, so that every SYNCP carrier turns by a whole table angle
+  const int64_t eighths = -rh(cordic_angle(sum_re, sum_im), 8);
+  out.delay = eighths * (1 << 17);
+
+  // Slope removed on the unmasked carriers
+  std::array<Cint, 154> flat{};
+  for (int m = kFirstSyncp; m <= kLastSyncp; ++m) {
+    if (!valid[m]) continue;
+    const int angle = int((int64_t(m) * eighths) & 4095);
+    const Cint r = rotate(hp[m], angle, 14);
+    flat[m] = saturate_channel(r.re, r.im);
+  }
+
+  // Masked carriers filled from their unmasked neighbours
+  for (int m = kFirstSyncp; m <= kLastSyncp; ++m) {
+    if (valid[m]) {
+      out.estimate[m] = flat[m];
+      continue;
+    }
+    int below = m - 1;
+    while (below >= kFirstSyncp && !valid[below]) --below;
+    int above = m + 1;
+    while (above <= kLastSyncp && !valid[above]) ++above;
+    const bool has_below = below >= kFirstSyncp;
+    const bool has_above = above <= kLastSyncp;
+    if (has_below && has_above) {
+      const int64_t step = rh(int64_t(m - below) * gap_reciprocal(above - below), 8);
+      const Cint a = flat[below];
+      const Cint b = flat[above];
+      out.estimate[m] = saturate_channel(a.re + rh(int64_t(b.re - a.re) * step, 16),
+                                         a.im + rh(int64_t(b.im - a.im) * step, 16));
+    } else if (has_below) {
+      out.estimate[m] = flat[below];
+    } else if (has_above) {
+      out.estimate[m] = flat[above];
+    }
+  }
+  return out;
+}
+
 // UNIT MODEL
 
 ChannelEstimator::ChannelEstimator(const ChestConfig &config) : config_(config) {
@@ -246,19 +336,20 @@ const ChannelEstimator::Preamble *ChannelEstimator::find_preamble(int frame_id) 
   return nullptr;
 }
 
-Cint ChannelEstimator::interpolated(const Preamble &pre, int carrier, Band band, bool &has) const {
+Cint ChannelEstimator::interpolated(int carrier, Band band, bool &has) const {
+  const std::array<Cint, 154> &hp = prepared_.estimate;
   has = true;
-  if (carrier < 8 * kFirstSyncp) return pre.hp[kFirstSyncp];
+  if (carrier < 8 * kFirstSyncp) return hp[kFirstSyncp];
   if (carrier <= 8 * kLastSyncp) {
     const int m = carrier >> 3;
     const int r = carrier & 7;
-    if (r == 0) return pre.hp[m];
-    const Cint a = pre.hp[m];
-    const Cint b = pre.hp[m + 1];
+    if (r == 0) return hp[m];
+    const Cint a = hp[m];
+    const Cint b = hp[m + 1];
     return {int32_t(rh(int64_t(8 - r) * a.re + int64_t(r) * b.re, 3)),
             int32_t(rh(int64_t(8 - r) * a.im + int64_t(r) * b.im, 3))};
   }
-  if (band == Band::mhz30 && carrier <= kLastCarrier30) return pre.hp[kLastSyncp];
+  if (band == Band::mhz30 && carrier <= kLastCarrier30) return hp[kLastSyncp];
   has = false;
   return {};
 }
@@ -300,7 +391,7 @@ SymbolOut ChannelEstimator::equalize_fc(const FftOut &block, const std::vector<C
     beat.carrier = k;
     beat.code = 2;
     bool has = false;
-    const Cint hi = interpolated(*pre, k, block.token.band, has);
+    const Cint hi = interpolated(k, block.token.band, has);
     if (has) {
       const Coefficient c = reciprocal(reference_turn(hi, reference_phase(k)));
       const Cint z = equalize(rotated[k], c, block.exponent, pre->exponent, config_.eq_width);
@@ -390,12 +481,12 @@ void ChannelEstimator::refine(const FftOut &block, const std::vector<Cint> &rota
     }
 
     bool has = false;
-    const Cint hi = interpolated(*pre, k, band, has);
+    const Cint hi = interpolated(k, band, has);
     Cint h;
     Cint e;
     if (has) {
       e = {hf.re - hi.re, hf.im - hi.im};
-      h = {int32_t(hi.re + rh(e.re, 1)), int32_t(hi.im + rh(e.im, 1))};
+      h = {int32_t(hi.re + rh(e.re, kFcShift)), int32_t(hi.im + rh(e.im, kFcShift))};
     } else {
       h = hf;
       e = {hf.re - previous_hf.re, hf.im - previous_hf.im};
@@ -458,8 +549,11 @@ void ChannelEstimator::advance() {
       if (!head.equalized) {
         const Preamble *pre = find_preamble(block.token.frame_id);
         if (!pre) model_fail("chest", "FC symbol without a preamble estimate of its frame");
+        std::array<bool, 154> valid{};
+        for (int m = kFirstSyncp; m <= kLastSyncp; ++m) valid[m] = used(8 * m, block.token.band);
+        prepared_ = prepare_preamble(pre->hp, valid);
         slope_ = pre->slope;
-        drift_ = wrap(rh(slope_ * (4360 + block.token.gi), 12), 32);
+        drift_ = wrap(rh(slope_ * (4360 + block.token.gi), 12) + prepared_.delay, 32);
         fc_rotated_ = ramp(block);
         outputs.push_back(equalize_fc(block, fc_rotated_));
         head.equalized = true;

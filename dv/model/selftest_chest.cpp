@@ -33,6 +33,7 @@ struct Scene {
   std::vector<bool> erased;       // per payload symbol
   double sat_limit = 0;           // clip level of the synthesized samples
   double noise = 0;               // RMS of added noise, FFT input LSBs
+  double start = 0;               // frame start error in samples, positive when early
 };
 
 struct Frame {
@@ -84,14 +85,14 @@ Frame build_frame(const Scene &scene, Random &random) {
   // Windows relative to F, and the slips sync would give them.
   const int64_t q = scene.sco_q;
   const double slope = double(scene.true_q) / 16777216.0;
-  frame.preamble_delay = slope * 2560.0;
+  frame.preamble_delay = slope * 2560.0 + scene.start;
   int64_t start = 4872 + scene.fc_gi;
   for (int s = 0; s <= scene.symbols; ++s) {
     if (s == 1) start += 4096 + scene.gi;
     if (s > 1) start += 4096 + scene.gi;
     const int offset = slip(q, start);
     frame.offsets.push_back(offset);
-    frame.delays.push_back(slope * double(start + 2048) - offset);
+    frame.delays.push_back(slope * double(start + 2048) - offset + scene.start);
   }
   return frame;
 }
@@ -132,14 +133,16 @@ FftOut window_block(const Scene &scene, const std::vector<Cint> &points, double 
   return FftOut{token, out.exponent, out.x};
 }
 
-// The preamble block of the receive chapter for a SYNCP through the channel.
-FftOut preamble_block(const Scene &scene, double delay, const SymToken &token) {
+// The preamble block of the receive chapter for a SYNCP through the channel,
+// without the SYNCP carriers that the mask notches.
+FftOut preamble_block(const Scene &scene, const CarrierMask &mask, double delay, const SymToken &token) {
   FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), -4};
   std::vector<double> period(kShortSymbol);
   for (int i = 0; i < kShortSymbol; ++i) {
     Complex sum = 0;
     for (int m = 10; m <= 153; ++m) {
       const int k = 8 * m;
+      if (mask.notched[k]) continue;
       const double angle = reference_phase(k) * M_PI / 4.0 + 2.0 * M_PI * m * (i + 256) / 512.0 -
                            2.0 * M_PI * k * delay / kFftSize;
       sum += 256.0 * std::sqrt(8.0) * scene.channel[k] * std::polar(1.0, angle);
@@ -159,15 +162,48 @@ FftOut preamble_block(const Scene &scene, double delay, const SymToken &token) {
 // reciprocal and the real loop update. It starts from the same FFT bins.
 class DoubleChest {
  public:
-  void preamble(const FftOut &block, int sco_q) {
+  void preamble(const FftOut &block, int sco_q, const CarrierMask &mask) {
     slope_ = double(sco_q) / 16777216.0;
     noise_floor_ = std::ldexp(1.0, 2 * block.exponent + 7);
+    std::array<bool, 154> valid{};
+    std::array<Complex, 154> raw{};
     for (int m = 10; m <= 153; ++m) {
       const Complex y = bin(block, 8 * m) *
                         std::polar(1.0, -2.0 * M_PI * m * (block.token.gi - 504) / 512.0);
-      hp_[m] = y / (std::sqrt(8.0) * phase(8 * m));
+      raw[m] = y / (std::sqrt(8.0) * phase(8 * m));
+      valid[m] = carrier_used(mask, 8 * m);
+    }
+
+    // Delay from the phase step between unmasked neighbours, then the slope
+    // removed and the masked carriers filled by straight lines.
+    Complex step = 0;
+    for (int m = 10; m < 153; ++m) {
+      if (valid[m] && valid[m + 1]) step += raw[m + 1] * std::conj(raw[m]);
+    }
+    exact_delay_ = std::abs(step) > 0 ? -512.0 * std::arg(step) / (2.0 * M_PI) : 0.0;
+    delay_ = std::round(8.0 * exact_delay_) / 8.0;
+    for (int m = 10; m <= 153; ++m) {
+      raw[m] *= std::polar(1.0, 2.0 * M_PI * 8 * m * delay_ / kFftSize);
+    }
+    for (int m = 10; m <= 153; ++m) {
+      if (valid[m]) {
+        hp_[m] = raw[m];
+        continue;
+      }
+      int below = m - 1;
+      while (below >= 10 && !valid[below]) --below;
+      int above = m + 1;
+      while (above <= 153 && !valid[above]) ++above;
+      if (below >= 10 && above <= 153) {
+        hp_[m] = raw[below] + (raw[above] - raw[below]) * double(m - below) / double(above - below);
+      } else {
+        hp_[m] = below >= 10 ? raw[below] : above <= 153 ? raw[above] : Complex(0, 0);
+      }
     }
   }
+
+  double delay() const { return delay_; }
+  double exact_delay() const { return exact_delay_; }
 
   bool interpolated(int k, Band band, Complex &h) const {
     if (k < 80) {
@@ -185,7 +221,7 @@ class DoubleChest {
   }
 
   std::vector<Complex> fc(const FftOut &block, const std::vector<int> &carriers) {
-    drift_ = slope_ * (4360 + block.token.gi);
+    drift_ = slope_ * (4360 + block.token.gi) + delay_;
     fc_rotated_ = ramp(block);
     std::vector<Complex> z;
     for (int k : carriers) {
@@ -283,6 +319,8 @@ class DoubleChest {
   double noise_floor_ = 0;  // 2,048 units of H squared at the preamble's exponent
   double slope_ = 0;
   double drift_ = 0;
+  double delay_ = 0;        // samples, from the preamble's phase slope, in eighths
+  double exact_delay_ = 0;  // the same before rounding
 };
 
 // RUN
@@ -293,6 +331,7 @@ struct Result {
   std::vector<double> mean_turn;  // per symbol, radians against the sent points
   std::vector<double> residual;   // per symbol, timing error in samples from the phase slope
   int last_offset = 0;
+  double delay = 0;  // samples, the unit's preamble delay
 };
 
 double decoded_snr(uint32_t weight) {
@@ -306,7 +345,7 @@ std::vector<FftOut> make_blocks(const Scene &scene, const Frame &frame, int fram
   token.frame_id = frame_id;
   token.kind = SymKind::preamble;
   token.gi = scene.fc_gi;
-  std::vector<FftOut> blocks{preamble_block(scene, frame.preamble_delay, token)};
+  std::vector<FftOut> blocks{preamble_block(scene, frame.mask, frame.preamble_delay, token)};
   for (int s = 0; s <= scene.symbols; ++s) {
     SymToken t;
     t.frame_id = frame_id;
@@ -338,7 +377,9 @@ Result run_scene(const Scene &scene, Random &random, Checker &checker) {
   blocks.erase(blocks.begin());
   checker.check(clipped < 4 * (scene.symbols + 1), scene.name + ": synthesized samples rarely clip");
   unit.sco(scene.sco_q);
-  reference.preamble(pre, scene.sco_q);
+  CarrierMask preamble_mask = frame.mask;
+  preamble_mask.band = Band::mhz30;
+  reference.preamble(pre, scene.sco_q, preamble_mask);
   unit.fft_block(pre);
 
   CarrierMask fc_mask = frame.mask;
@@ -359,6 +400,12 @@ Result run_scene(const Scene &scene, Random &random, Checker &checker) {
   if (unit.outputs.size() != size_t(scene.symbols + 1)) return {};
 
   Result result;
+  result.delay = double(unit.preamble_delay()) / 1048576.0;
+  // The two round to eighths of a sample and can fall on either side of a half.
+  const double delay_error = result.delay - reference.exact_delay();
+  checker.check(std::fabs(delay_error) <= 0.0625 + 0.005,
+                scene.name + ": preamble delay " + std::to_string(result.delay) + " within 1/16 sample of " +
+                    std::to_string(reference.exact_delay()));
   double sent_error = 0;
   long sent_count = 0;
   std::vector<Complex> fc_z = reference.fc(blocks[0], fc_carriers);
@@ -473,8 +520,8 @@ Result run_scene(const Scene &scene, Random &random, Checker &checker) {
   }
   result.last_offset = frame.offsets.back();
   result.rms_vs_sent = sent_count ? std::sqrt(sent_error / sent_count / 2.0) : 0;
-  std::printf("  %s: worst excess %.2f LSB, RMS to the sent points %.2f LSB, offsets", scene.name.c_str(),
-              result.worst_excess, result.rms_vs_sent);
+  std::printf("  %s: worst excess %.2f LSB, RMS to the sent points %.2f LSB, delay %.4f (double %.4f), offsets",
+              scene.name.c_str(), result.worst_excess, result.rms_vs_sent, result.delay, reference.exact_delay());
   for (int o : frame.offsets) std::printf(" %d", o);
   std::printf("\n");
   return result;
@@ -528,6 +575,20 @@ void check_arithmetic(Checker &checker) {
                     snr_weight(Float5{16, 0}, Float5{16, 8}, 0) == 0x01 &&
                     snr_weight(Float5{16, 20}, Float5{16, 0}, 0) == 0xff,
                 "weight examples");
+}
+
+// Three taps, the outer two up to 30 samples late
+std::vector<Complex> multipath_channel(Random &random) {
+  std::vector<Complex> channel(kCarriers);
+  const double delay1 = 2.0 + random.below(8);
+  const double delay2 = 10.0 + random.below(21);
+  const double phase1 = random.uniform() * 2 * M_PI;
+  const double phase2 = random.uniform() * 2 * M_PI;
+  for (int k = 0; k < kCarriers; ++k) {
+    channel[k] = Complex(0.9, 0.1) + 0.25 * std::polar(1.0, phase1 - 2 * M_PI * k * delay1 / kFftSize) +
+                 0.12 * std::polar(1.0, phase2 - 2 * M_PI * k * delay2 / kFftSize);
+  }
+  return channel;
 }
 
 std::vector<Complex> flat_channel() { return std::vector<Complex>(kCarriers, Complex(1.0, 0.0)); }
@@ -688,6 +749,18 @@ int main(int argc, char **argv) {
   }
 
   check_two_frames(checker, random);
+
+  // A frame start 28 to 36 samples early through three taps (the start
+  // error and the channel's own delay, minus the slope the estimate removes)
+  Scene early = flat;
+  early.name = "early start";
+  early.channel = multipath_channel(random);
+  early.start = 28.0 + random.below(9) + random.uniform();
+  early.sco_q = 1200;
+  early.true_q = 1200;
+  const Result early_result = run_scene(early, random, checker);
+  checker.check(std::fabs(early_result.delay - early.start) < 4.0,
+                "early start: preamble delay within the channel's spread of the start error");
 
   // Noise 25 dB below the points gives weights inside the format's range.
   Scene noisy = flat;
