@@ -102,6 +102,14 @@ module nks_chest #(
   logic        [          7:0] pre_read_m;
   logic signed [      H_W-1:0] pre_re;
   logic signed [      H_W-1:0] pre_im;
+  logic                        prep_start;
+  logic                        prep_done;
+  logic signed [  DRIFT_W-1:0] prep_delay;
+  nm_read_req_t                prep_nm_req;
+  logic                        table_read_en;
+  logic        [          7:0] table_read_m;
+  logic signed [      H_W-1:0] table_re;
+  logic signed [      H_W-1:0] table_im;
   float_t                      pre_power            [2];
   logic signed [FFT_EXP_W-1:0] pre_exponent         [2];
   logic signed [  SLOPE_W-1:0] pre_slope            [2];
@@ -158,6 +166,33 @@ module nks_chest #(
   );
 
   // ---------------------------------------------------------------------------
+  // PREAMBLE PREPARATION
+  // ---------------------------------------------------------------------------
+  nks_chest_prep #(
+      .CFG          (CFG),
+      .nm_read_req_t(nm_read_req_t),
+      .nm_read_rsp_t(nm_read_rsp_t)
+  ) u_prep (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (prep_start),
+      .half         (head_half),
+      .done         (prep_done),
+      .pre_read_en  (pre_read_en),
+      .pre_read_half(pre_read_half),
+      .pre_read_m   (pre_read_m),
+      .pre_re       (pre_re),
+      .pre_im       (pre_im),
+      .nm_req       (prep_nm_req),
+      .nm_rsp       (nm_rsp),
+      .delay        (prep_delay),
+      .read_en      (table_read_en),
+      .read_m       (table_read_m),
+      .read_re      (table_re),
+      .read_im      (table_im)
+  );
+
+  // ---------------------------------------------------------------------------
   // WALKER
   // ---------------------------------------------------------------------------
   pass_e                     pass_kind;
@@ -209,13 +244,16 @@ module nks_chest #(
       .head_release    (head_release),
       .read_en         (read_en),
       .read_addr       (read_addr),
-      .pre_read_en     (pre_read_en),
-      .pre_read_half   (pre_read_half),
-      .pre_read_m      (pre_read_m),
-      .pre_re          (pre_re),
-      .pre_im          (pre_im),
+      .pre_read_en     (table_read_en),
+      .pre_read_m      (table_read_m),
+      .pre_re          (table_re),
+      .pre_im          (table_im),
       .pre_slope       (pre_slope),
       .pre_exponent    (pre_exponent),
+      .prep_start      (prep_start),
+      .prep_done       (prep_done),
+      .prep_delay      (prep_delay),
+      .prep_nm_req     (prep_nm_req),
       .frame_valid     (frame_valid),
       .frame_tok       (frame_tok),
       .reenc_valid     (reenc_valid),

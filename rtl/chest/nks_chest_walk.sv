@@ -27,12 +27,17 @@ module nks_chest_walk #(
 
     // Preamble estimate
     output logic                                 pre_read_en,
-    output logic                                 pre_read_half,
     output logic        [                   7:0] pre_read_m,
     input  logic signed [               H_W-1:0] pre_re,
     input  logic signed [               H_W-1:0] pre_im,
     input  logic signed [           SLOPE_W-1:0] pre_slope    [2],
     input  logic signed [nks_pkg::FFT_EXP_W-1:0] pre_exponent [2],
+
+    // Preamble preparation before the FC pass
+    output logic                      prep_start,
+    input  logic                      prep_done,
+    input  logic signed [DRIFT_W-1:0] prep_delay,
+    input  nm_read_req_t              prep_nm_req,
 
     // Frame information and FC reference
     input  logic       frame_valid,
@@ -87,6 +92,7 @@ module nks_chest_walk #(
 
   typedef enum logic [3:0] {
     ST_IDLE,
+    ST_PREP,
     ST_ADVANCE,
     ST_DRIFT,
     ST_RAMP,
@@ -180,9 +186,10 @@ module nks_chest_walk #(
     tm_req = '0;
     nm_req = '0;
     pre_read_en = 1'b0;
-    pre_read_half = pass_half;
     pre_read_m = 8'(FIRST_SYNCP);
-    if (state == ST_FETCH) begin
+    if (state == ST_PREP) begin
+      nm_req = prep_nm_req;
+    end else if (state == ST_FETCH) begin
       tm_req.valid = 1'b1;
       tm_req.group = (K_W - 2)'(FIRST_CARRIER / 8);
       nm_req.valid = 1'b1;
@@ -333,11 +340,17 @@ module nks_chest_walk #(
             pass_exp_diff <= 6'(head_tok.exponent) - 6'(pre_exponent[head_half]);
             if (head_tok.sym.kind == SYM_FC) begin
               pass_kind <= PASS_FC;
-              state <= ST_ADVANCE;
+              state <= ST_PREP;
             end else if (head_tok.sym.kind inside {SYM_PAYLOAD, SYM_SOUND}) begin
               pass_kind <= PASS_DATA;
               state <= ST_ADVANCE;
             end
+          end
+        end
+
+        ST_PREP: begin
+          if (prep_done) begin
+            state <= ST_ADVANCE;
           end
         end
 
@@ -364,7 +377,7 @@ module nks_chest_walk #(
         end
 
         ST_DRIFT: begin
-          drift <= (pass_kind == PASS_FC ? '0 : drift) + DRIFT_W'(round_shift(WIDE'(advance), 12));
+          drift <= (pass_kind == PASS_FC ? prep_delay : drift) + DRIFT_W'(round_shift(WIDE'(advance), 12));
           last_carrier <= pass_band ? K_W'(LAST_CARRIER_50M) : K_W'(LAST_CARRIER_30M);
           state <= ST_RAMP;
         end
@@ -413,6 +426,7 @@ module nks_chest_walk #(
   assign unused_fields = ^{frame_info, head_tok};
 
   assign pass_start = state == ST_LOAD;
+  assign prep_start = state == ST_IDLE && head_valid && !pipe_busy && head_tok.sym.kind == SYM_FC;
   assign read_en = issue;
   assign read_addr = carrier;
   assign idle = state == ST_IDLE && !head_valid && !pipe_busy;

@@ -47,6 +47,7 @@ struct Scenario {
   bool fc_band50 = false;  // FC token in the 50 MHz band, which the sync unit never sends
   int preamble_exponent = 7;  // block exponents, 7 as the sync unit feeds them
   int symbol_exponent = 7;
+  int wide_notches = 0;  // notches of 40 to 200 carriers, which mask runs of SYNCP carriers
 };
 
 struct Frame {
@@ -64,6 +65,7 @@ struct Frame {
   std::vector<int> offsets;  // window offset of each symbol, FC first
   std::vector<double> drift;  // true drift of each symbol, FC first
   std::vector<std::vector<nks::Cint>> blocks;  // FFT bins, preamble first
+  double start_error = 0;  // samples the frame start comes early, as the sync unit's does
 };
 
 int sign14(int value) { return (value & 0x2000) ? (value & 0x3fff) - 0x4000 : (value & 0x3fff); }
@@ -87,6 +89,11 @@ Frame build_frame(Bench &tb, int id, const Scenario &sc) {
   for (int n = 0; n < sc.notches; ++n) {
     int start = static_cast<int>(tb.uniform(100, last - 40));
     int width = static_cast<int>(tb.uniform(1, 12));
+    for (int k = start; k < start + width && k <= last; ++k) f.mask.notched[k] = 1;
+  }
+  for (int n = 0; n < sc.wide_notches; ++n) {
+    int start = static_cast<int>(tb.uniform(70, 1150));
+    int width = static_cast<int>(tb.uniform(40, 200));
     for (int k = start; k < start + width && k <= last; ++k) f.mask.notched[k] = 1;
   }
   f.used = nks::used_carriers(f.mask);
@@ -136,24 +143,33 @@ Frame build_frame(Bench &tb, int id, const Scenario &sc) {
   f.fc_gi = guards[tb.uniform(0, 2)];
   f.gi = guards[tb.uniform(0, 1)];
   f.sco_q = static_cast<int16_t>(std::lround((sc.ppm + sc.ppm_error) * 1e-6 * 16777216.0));
-  // Drift from the centre of four averaged SYNCP periods to the FC window's centre
+  // Frame start up to 40 samples early, which turns every block by the same slope
+  f.start_error = static_cast<double>(tb.uniform(0, 40)) + static_cast<double>(tb.uniform(0, 99)) / 100.0;
+  // Drift from the centre of four averaged SYNCP periods to the FC window's
+  // centre. Below a guard interval of 744 the window sits floor((744 - G) / 2)
+  // samples later, which the token's offset carries.
   double drift = eps * (4360 + f.fc_gi);
   for (size_t s = 0; s < f.points.size(); ++s) {
     if (s > 0) drift += eps * (4096 + f.gi);
+    int guard = s == 0 ? f.fc_gi : f.gi;
+    int later = guard < 744 ? (744 - guard) / 2 : 0;
     f.drift.push_back(drift);
-    f.offsets.push_back(static_cast<int>(std::lround(drift)));
+    f.offsets.push_back(static_cast<int>(std::lround(drift)) + later);
   }
 
   // Preamble block: SYNCP carriers at sqrt(8) with their reference phase,
   // aligned with the FC window as the sync unit feeds it
   std::normal_distribution<double> noise(0.0, sc.snr_db > 0 ? kGain * std::pow(10.0, -sc.snr_db / 20) / std::sqrt(2.0) : 0.0);
   auto window = [&](int k) { return std::polar(1.0, -2 * kPi * k * 496.0 / 4096); };
+  auto start_turn = [&](int k) { return std::polar(1.0, -2 * kPi * k * f.start_error / 4096); };
   std::vector<nks::Cint> pre(4096);
   for (int m = 10; m <= 153; ++m) {
     int k = 8 * m;
     // The averaged periods leave a quarter of a symbol's noise.
-    Complex y = kGain * std::sqrt(8.0) * f.channel[k] * std::polar(1.0, nks::reference_phase(k) * kPi / 4) *
-                    std::polar(1.0, 2 * kPi * k * (f.fc_gi - 504) / 4096) +
+    // The preamble obeys the notch mask.
+    double level = f.mask.notched[k] ? 0.0 : 1.0;
+    Complex y = level * kGain * std::sqrt(8.0) * f.channel[k] * std::polar(1.0, nks::reference_phase(k) * kPi / 4) *
+                    std::polar(1.0, 2 * kPi * k * (f.fc_gi - 504) / 4096) * start_turn(k) +
                 0.5 * Complex(noise(tb.rng()), noise(tb.rng()));
     y = std::ldexp(1.0, 7 - sc.preamble_exponent) * y;
     pre[k] = {quantize(y.real()), quantize(y.imag())};
@@ -165,7 +181,7 @@ Frame build_frame(Bench &tb, int id, const Scenario &sc) {
     double late = f.offsets[s] - f.drift[s];
     for (int k = 1; k < nks::kCarriers; ++k) {
       Complex x(f.points[s][k].re / 8192.0, f.points[s][k].im / 8192.0);
-      Complex y = kGain * f.channel[k] * x * window(k) * std::polar(1.0, 2 * kPi * k * late / 4096);
+      Complex y = kGain * f.channel[k] * x * window(k) * start_turn(k) * std::polar(1.0, 2 * kPi * k * late / 4096);
       if (std::abs(x) > 0) y += Complex(noise(tb.rng()), noise(tb.rng()));
       y = std::ldexp(1.0, 7 - sc.symbol_exponent) * y;
       bins[k] = {quantize(y.real()), quantize(y.imag())};
@@ -191,16 +207,54 @@ class Reference {
  public:
   explicit Reference(const Frame &frame) : f_(frame) {
     band50_ = frame.sc.band50;
+    std::array<Complex, 154> raw{};
+    std::array<bool, 154> valid{};
+    nks::CarrierMask fc_mask = frame.mask;
+    fc_mask.band = nks::Band::mhz30;
     for (int m = 10; m <= 153; ++m) {
       const nks::Cint &y = frame.blocks[0][8 * m];
-      hp_[m] = std::ldexp(1.0, frame.sc.preamble_exponent - 7) * Complex(y.re, y.im) * std::polar(1.0, -nks::reference_phase(8 * m) * kPi / 4) *
+      raw[m] = std::ldexp(1.0, frame.sc.preamble_exponent - 7) * Complex(y.re, y.im) * std::polar(1.0, -nks::reference_phase(8 * m) * kPi / 4) *
                std::polar(1.0, -2 * kPi * 8 * m * (frame.fc_gi - 504) / 4096) / std::sqrt(8.0);
-      preamble_power_ += std::norm(hp_[m]);
+      preamble_power_ += std::norm(raw[m]);
+      valid[m] = nks::carrier_used(fc_mask, 8 * m);
+    }
+
+    // Delay from the phase step between unmasked neighbours, removed before
+    // the masked carriers are filled by straight lines. The same estimate on
+    // the noiseless channel gives the delay that the slope truly has.
+    Complex step = 0;
+    Complex true_step = 0;
+    for (int m = 10; m < 153; ++m) {
+      if (!valid[m] || !valid[m + 1]) continue;
+      step += raw[m + 1] * std::conj(raw[m]);
+      true_step += start(8 * m + 8) * frame.channel[8 * m + 8] * std::conj(start(8 * m) * frame.channel[8 * m]);
+    }
+    delay_ = std::abs(step) > 0 ? -512.0 * std::arg(step) / (2 * kPi) : 0.0;
+    true_delay_ = std::abs(true_step) > 0 ? -512.0 * std::arg(true_step) / (2 * kPi) : 0.0;
+    for (int m = 10; m <= 153; ++m) raw[m] *= std::polar(1.0, 2 * kPi * 8 * m * delay_ / 4096);
+    for (int m = 10; m <= 153; ++m) {
+      if (valid[m]) {
+        hp_[m] = raw[m];
+        continue;
+      }
+      int below = m - 1;
+      while (below >= 10 && !valid[below]) --below;
+      int above = m + 1;
+      while (above <= 153 && !valid[above]) ++above;
+      if (below >= 10 && above <= 153) {
+        hp_[m] = raw[below] + (raw[above] - raw[below]) * static_cast<double>(m - below) / static_cast<double>(above - below);
+      } else {
+        hp_[m] = below >= 10 ? raw[below] : above <= 153 ? raw[above] : Complex(0, 0);
+      }
     }
     eps_ = frame.sco_q / 16777216.0;
   }
 
+  double delay() const { return delay_; }
+  double true_delay() const { return true_delay_; }
+
   static Complex turn(int k) { return std::polar(1.0, nks::reference_phase(k) * kPi / 4); }
+  Complex start(int k) const { return std::polar(1.0, -2 * kPi * k * f_.start_error / 4096); }
 
   bool has_preamble(int k) const { return !(band50_ && k > 1224); }
 
@@ -219,7 +273,7 @@ class Reference {
   }
 
   Expected fc_symbol() {
-    drift_ = eps_ * (4360 + f_.fc_gi);
+    drift_ = eps_ * (4360 + f_.fc_gi) + delay_;
     Expected e;
     bool fc_band50 = f_.sc.fc_band50;
     for (int k : f_.used) {
@@ -320,6 +374,8 @@ class Reference {
   std::array<Complex, 2048> h_{};
   std::array<double, 256> noise_{};
   double preamble_power_ = 0;
+  double delay_ = 0;       // samples, from the preamble's phase slope
+  double true_delay_ = 0;  // the same from the noiseless channel
   double drift_ = 0;
   double eps_ = 0;
   nks::PnGenerator pn_;
@@ -426,6 +482,7 @@ class Harness {
              std::to_string(coefficients_checked_) + " exact_noise=" + std::to_string(noise_checked_) +
              " exact_sound=" + std::to_string(sound_checked_) + " worst=" + fmt(worst_error_) +
              " worst_weight_db=" + fmt(worst_weight_db_) + " worst_evm_db=" + fmt(worst_evm_db_) +
+             " delay_rounding=" + fmt3(worst_delay_rounding_) + " delay_residual=" + fmt3(worst_delay_residual_) +
              (rate_cycles_ ? " cycles_per_symbol=" + std::to_string(rate_cycles_) : ""));
   }
 
@@ -433,6 +490,12 @@ class Harness {
   static std::string fmt(double v) {
     char text[32];
     std::snprintf(text, sizeof text, "%.2f", v);
+    return text;
+  }
+
+  static std::string fmt3(double v) {
+    char text[32];
+    std::snprintf(text, sizeof text, "%.3f", v);
     return text;
   }
 
@@ -621,6 +684,7 @@ class Harness {
     // Payload symbol 0 goes in while the FC waits for its reference.
     if (n > 0 && !frame.sc.fc_fail) feed_payload(frame, next_payload++);
     wait_symbol_done(kKindFc, 0);
+    check_delay();
 
     // FC decode latency, then the frame information and the reference
     for (int i = 0; i < 1500; ++i) step();
@@ -647,6 +711,23 @@ class Harness {
         return;
       }
       wait_symbol_done(frame.sc.sound ? kKindSound : kKindPayload, s);
+    }
+  }
+
+  // The model's delay, which the unit matches through every equalized point,
+  // rounds to eighths of a sample. The residual against the noiseless
+  // channel's slope also holds the noise of the estimate.
+  void check_delay() {
+    double delay = static_cast<double>(model_.preamble_delay()) / 1048576.0;
+    double rounding = std::fabs(delay - reference_->delay());
+    double residual = std::fabs(delay - reference_->true_delay());
+    worst_delay_rounding_ = std::max(worst_delay_rounding_, rounding);
+    worst_delay_residual_ = std::max(worst_delay_residual_, residual);
+    if (rounding > 0.0625 + 0.005) {
+      tb_.fail("preamble delay " + fmt(delay) + " against " + fmt(reference_->delay()) + " in double precision");
+    }
+    if (residual > 0.25) {
+      tb_.fail("preamble delay " + fmt(delay) + " against " + fmt(reference_->true_delay()) + " from the noiseless channel");
     }
   }
 
@@ -892,6 +973,8 @@ class Harness {
   double worst_error_ = 0;
   double worst_weight_db_ = 0;
   double worst_evm_db_ = -100;
+  double worst_delay_rounding_ = 0;
+  double worst_delay_residual_ = 0;
   double evm_error_ = 0;
   double evm_power_ = 0;
 };
