@@ -48,6 +48,7 @@ struct Scenario {
   int preamble_exponent = 7;  // block exponents, 7 as the sync unit feeds them
   int symbol_exponent = 7;
   int wide_notches = 0;  // notches of 40 to 200 carriers, which mask runs of SYNCP carriers
+  bool edge_notches = false;  // the lowest and highest SYNCP carriers masked
 };
 
 struct Frame {
@@ -90,6 +91,10 @@ Frame build_frame(Bench &tb, int id, const Scenario &sc) {
     int start = static_cast<int>(tb.uniform(100, last - 40));
     int width = static_cast<int>(tb.uniform(1, 12));
     for (int k = start; k < start + width && k <= last; ++k) f.mask.notched[k] = 1;
+  }
+  if (sc.edge_notches) {
+    for (int k = 60; k <= 130; ++k) f.mask.notched[k] = 1;
+    for (int k = 1180; k <= 1228; ++k) f.mask.notched[k] = 1;
   }
   for (int n = 0; n < sc.wide_notches; ++n) {
     int start = static_cast<int>(tb.uniform(70, 1150));
@@ -429,6 +434,12 @@ class Harness {
       frames.push_back(sc);
       frames[1].band50 = true;
       frames[1].fc_band50 = true;
+    } else if (mode_ == "syncp") {
+      // Runs of masked SYNCP carriers inside the band and at both its ends
+      sc.wide_notches = 4;
+      frames = {sc, sc};
+      frames[1].edge_notches = true;
+      frames[1].band50 = true;
     } else if (mode_ == "erased") {
       sc.erased = 1;
       sc.payload_symbols = 4;
@@ -481,8 +492,8 @@ class Harness {
              " carriers=" + std::to_string(carriers_checked_) + " exact_coefficients=" +
              std::to_string(coefficients_checked_) + " exact_noise=" + std::to_string(noise_checked_) +
              " exact_sound=" + std::to_string(sound_checked_) + " worst=" + fmt(worst_error_) +
-             " worst_weight_db=" + fmt(worst_weight_db_) + " worst_evm_db=" + fmt(worst_evm_db_) +
-             " delay_rounding=" + fmt3(worst_delay_rounding_) + " delay_residual=" + fmt3(worst_delay_residual_) +
+             " worst_weight_db=" + fmt(worst_weight_db_) +  " worst_evm_db=" + fmt(worst_evm_db_) +
+             " worst_own_db=" + fmt(worst_own_db_) + " delay_rounding=" + fmt3(worst_delay_rounding_) + " delay_residual=" + fmt3(worst_delay_residual_) +
              (rate_cycles_ ? " cycles_per_symbol=" + std::to_string(rate_cycles_) : ""));
   }
 
@@ -865,6 +876,15 @@ class Harness {
       Complex sent = Complex(x.re / 8192.0, x.im / 8192.0) * std::polar(1.0, -nks::reference_phase(k) * kPi / 4);
       evm_error_ += std::norm(Complex(beat.i / kUnit, beat.q / kUnit) - sent);
       evm_power_ += std::norm(Complex(x.re / 8192.0, x.im / 8192.0));
+      // The estimator's own error: the point against the same bin divided by
+      // the true channel and timing
+      int s = p.sym_idx + 1;
+      const nks::Cint &y = frame_->blocks[s + 1][k];
+      double late = frame_->offsets[s] - frame_->drift[s];
+      Complex path = kGain * frame_->channel[k] * std::polar(1.0, -2 * kPi * k * (496.0 + frame_->start_error - late) / 4096) *
+                     std::polar(1.0, nks::reference_phase(k) * kPi / 4);
+      Complex ideal = std::ldexp(1.0, frame_->sc.symbol_exponent - 7) * Complex(y.re, y.im) / path;
+      own_error_ += std::norm(Complex(beat.i / kUnit, beat.q / kUnit) - ideal);
     }
     ++carriers_checked_;
     ++symbol_beats_;
@@ -873,7 +893,8 @@ class Harness {
         double evm = 10 * std::log10(evm_error_ / evm_power_);
         worst_evm_db_ = std::max(worst_evm_db_, evm);
         if (evm > -25.0) tb_.fail("EVM " + fmt(evm) + " dB against the sent points, " + where);
-        evm_error_ = evm_power_ = 0;
+        worst_own_db_ = std::max(worst_own_db_, 10 * std::log10(own_error_ / evm_power_));
+        evm_error_ = evm_power_ = own_error_ = 0;
       }
       if (mode_ == "rate" && p.kind == kKindPayload) {
         rate_cycles_ = std::max<uint64_t>(rate_cycles_, tb_.cycle() - first_beat_cycle_ + 1);
@@ -976,6 +997,8 @@ class Harness {
   double worst_delay_rounding_ = 0;
   double worst_delay_residual_ = 0;
   double evm_error_ = 0;
+  double own_error_ = 0;
+  double worst_own_db_ = -100;
   double evm_power_ = 0;
 };
 

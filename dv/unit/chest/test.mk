@@ -2,14 +2,15 @@
 # chapter computed in double precision, within its accuracy bound
 CHEST_F := rtl/common/common.f rtl/chest/chest.f dv/unit/chest/tb.f
 
-# Bands, notches and tone maps
+# Bands, notches and tone maps, and runs of masked SYNCP carriers
 UNIT_TESTS += chest_bands
 chest_bands_TOP   := nks_chest_tb_top
 chest_bands_F     := $(CHEST_F)
 chest_bands_CPP   := dv/unit/chest/chest_tb.cpp
 chest_bands_MODEL := yes
 chest_bands_RUNS  := "+mode=30m +seed=1" "+mode=50m +seed=2 +verilator+rand+reset+2 +verilator+seed+2" \
-                     "+mode=single +seed=3" "+mode=notch +seed=4" "+mode=exponent +seed=5"
+                     "+mode=single +seed=3" "+mode=notch +seed=4" "+mode=exponent +seed=5" \
+                     "+mode=syncp +seed=6" "+mode=syncp +seed=7"
 
 # Erasure, window slips, sound frames, reset in mid-frame and a failed FC
 UNIT_TESTS += chest_events
