@@ -88,32 +88,32 @@ module nks_chest #(
   // ---------------------------------------------------------------------------
   // BUFFERS
   // ---------------------------------------------------------------------------
-  fft_tok_t                    head_tok;
-  logic                        head_valid;
-  logic                        head_half;
-  logic                        head_release;
-  logic                        read_en;
-  logic        [      K_W-1:0] read_addr;
-  logic        [    2*Y_W-1:0] bank_word;
-  logic                        banks_empty;
-  logic                        preamble_half;
-  logic                        pre_read_en;
-  logic                        pre_read_half;
-  logic        [          7:0] pre_read_m;
-  logic signed [      H_W-1:0] pre_re;
-  logic signed [      H_W-1:0] pre_im;
-  logic                        prep_start;
-  logic                        prep_done;
-  logic signed [  DRIFT_W-1:0] prep_delay;
-  nm_read_req_t                prep_nm_req;
-  logic                        table_read_en;
-  logic        [          7:0] table_read_m;
-  logic signed [      H_W-1:0] table_re;
-  logic signed [      H_W-1:0] table_im;
-  float_t                      pre_power            [2];
-  logic signed [FFT_EXP_W-1:0] pre_exponent         [2];
-  logic signed [  SLOPE_W-1:0] pre_slope            [2];
-  logic                        unused_preamble_busy;
+  fft_tok_t                     head_tok;
+  logic                         head_valid;
+  logic                         head_half;
+  logic                         head_release;
+  logic                         read_en;
+  logic         [      K_W-1:0] read_addr;
+  logic         [    2*Y_W-1:0] bank_word;
+  logic                         banks_empty;
+  logic                         preamble_half;
+  logic                         pre_read_en;
+  logic                         pre_read_half;
+  logic         [          7:0] pre_read_m;
+  logic signed  [      H_W-1:0] pre_re;
+  logic signed  [      H_W-1:0] pre_im;
+  logic                         prep_start;
+  logic                         prep_done;
+  logic signed  [  DRIFT_W-1:0] prep_delay;
+  nm_read_req_t                 prep_nm_req;
+  logic                         table_read_en;
+  logic         [          7:0] table_read_m;
+  logic signed  [      H_W-1:0] table_re;
+  logic signed  [      H_W-1:0] table_im;
+  float_t                       pre_power            [2];
+  logic signed  [FFT_EXP_W-1:0] pre_exponent         [2];
+  logic signed  [  SLOPE_W-1:0] pre_slope            [2];
+  logic                         unused_preamble_busy;
 
   nks_chest_banks #(
       .CFG      (CFG),

@@ -259,8 +259,12 @@ module nks_chest_estimate #(
       s7_h_re <= s6_f_re;
       s7_h_im <= s6_f_im;
     end else begin
-      s7_h_re <= H_W'(WIDE'(s6_interp_re) + round_shift(WIDE'(s6_f_re) - WIDE'(s6_interp_re), FC_SHARE_SHIFT));
-      s7_h_im <= H_W'(WIDE'(s6_interp_im) + round_shift(WIDE'(s6_f_im) - WIDE'(s6_interp_im), FC_SHARE_SHIFT));
+      s7_h_re <= H_W'(WIDE'(s6_interp_re) + round_shift(
+          WIDE'(s6_f_re) - WIDE'(s6_interp_re), FC_SHARE_SHIFT
+      ));
+      s7_h_im <= H_W'(WIDE'(s6_interp_im) + round_shift(
+          WIDE'(s6_f_im) - WIDE'(s6_interp_im), FC_SHARE_SHIFT
+      ));
     end
     if (fc_only_s6) begin
       s7_e_re <= (H_W + 1)'(s6_f_re) - (H_W + 1)'(previous_re);

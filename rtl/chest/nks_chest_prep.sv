@@ -14,11 +14,11 @@ module nks_chest_prep #(
     output logic done,
 
     // Preamble estimate as captured
-    output logic                        pre_read_en,
-    output logic                        pre_read_half,
-    output logic        [          7:0] pre_read_m,
-    input  logic signed [      H_W-1:0] pre_re,
-    input  logic signed [      H_W-1:0] pre_im,
+    output logic                  pre_read_en,
+    output logic                  pre_read_half,
+    output logic        [    7:0] pre_read_m,
+    input  logic signed [H_W-1:0] pre_re,
+    input  logic signed [H_W-1:0] pre_im,
 
     // Notch mask, bit 0 of group m is SYNCP carrier 8m
     output nm_read_req_t nm_req,
@@ -28,10 +28,10 @@ module nks_chest_prep #(
     output logic signed [DRIFT_W-1:0] delay,
 
     // Prepared estimate, read by the walker
-    input  logic                        read_en,
-    input  logic        [          7:0] read_m,
-    output logic signed [      H_W-1:0] read_re,
-    output logic signed [      H_W-1:0] read_im
+    input  logic                  read_en,
+    input  logic        [    7:0] read_m,
+    output logic signed [H_W-1:0] read_re,
+    output logic signed [H_W-1:0] read_im
 );
 
   import nks_pkg::*;
@@ -71,17 +71,17 @@ module nks_chest_prep #(
     logic signed [H_W-1:0] re;
   } entry_t;
 
-  state_e                        state;
-  logic   [         INDEX_W-1:0] index;
-  logic   [                 4:0] step;  // CORDIC step
-  logic                          pipe_busy;
+  state_e                      state;
+  logic        [  INDEX_W-1:0] index;
+  logic        [          4:0] step;  // CORDIC step
+  logic                        pipe_busy;
 
-  logic                          table_wen;
-  logic   [         INDEX_W-1:0] table_waddr;
-  entry_t                        table_wdata;
-  logic                          table_ren;
-  logic   [         INDEX_W-1:0] table_raddr;
-  entry_t                        table_rdata;
+  logic                        table_wen;
+  logic        [  INDEX_W-1:0] table_waddr;
+  entry_t                      table_wdata;
+  logic                        table_ren;
+  logic        [  INDEX_W-1:0] table_raddr;
+  entry_t                      table_rdata;
 
   logic signed [EIGHTHS_W-1:0] eighths;
   logic        [         11:0] flat_angle;
@@ -89,16 +89,16 @@ module nks_chest_prep #(
   // ---------------------------------------------------------------------------
   // SEQUENCER
   // ---------------------------------------------------------------------------
-  logic issue_slope;
-  logic issue_flat;
-  logic issue_fill;
-  logic last_index;
-  logic cordic_done;
+  logic                        issue_slope;
+  logic                        issue_flat;
+  logic                        issue_fill;
+  logic                        last_index;
+  logic                        cordic_done;
 
   assign issue_slope = state == ST_SLOPE;
-  assign issue_flat = state == ST_FLAT;
-  assign issue_fill = state == ST_FILL;
-  assign last_index = state == ST_FILL ? index == '0 : index == INDEX_W'(SYNCP_COUNT - 1);
+  assign issue_flat  = state == ST_FLAT;
+  assign issue_fill  = state == ST_FILL;
+  assign last_index  = state == ST_FILL ? index == '0 : index == INDEX_W'(SYNCP_COUNT - 1);
   assign cordic_done = step == 5'(STEPS - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,25 +189,25 @@ module nks_chest_prep #(
   // PHASE SLOPE
   // ---------------------------------------------------------------------------
   // Products of each unmasked carrier with its unmasked lower neighbour
-  logic                        a1_valid;
-  logic                        a1_first;
-  logic        [  INDEX_W-1:0] a1_index;
-  logic                        a2_valid;
-  logic                        a2_pair;
-  logic                        a3_valid;
-  logic                        a3_pair;
-  logic                        below_ok;
-  logic signed [      H_W-1:0] below_re;
-  logic signed [      H_W-1:0] below_im;
-  logic signed [    2*H_W-1:0] a2_re_re;
-  logic signed [    2*H_W-1:0] a2_im_im;
-  logic signed [    2*H_W-1:0] a2_im_re;
-  logic signed [    2*H_W-1:0] a2_re_im;
-  logic signed [    2*H_W+1:0] a3_re;
-  logic signed [    2*H_W+1:0] a3_im;
-  logic signed [        SUM_W-1:0] sum_re;
-  logic signed [        SUM_W-1:0] sum_im;
-  logic                        syncp_ok;
+  logic                      a1_valid;
+  logic                      a1_first;
+  logic        [INDEX_W-1:0] a1_index;
+  logic                      a2_valid;
+  logic                      a2_pair;
+  logic                      a3_valid;
+  logic                      a3_pair;
+  logic                      below_ok;
+  logic signed [    H_W-1:0] below_re;
+  logic signed [    H_W-1:0] below_im;
+  logic signed [  2*H_W-1:0] a2_re_re;
+  logic signed [  2*H_W-1:0] a2_im_im;
+  logic signed [  2*H_W-1:0] a2_im_re;
+  logic signed [  2*H_W-1:0] a2_re_im;
+  logic signed [  2*H_W+1:0] a3_re;
+  logic signed [  2*H_W+1:0] a3_im;
+  logic signed [  SUM_W-1:0] sum_re;
+  logic signed [  SUM_W-1:0] sum_im;
+  logic                      syncp_ok;
 
   assign syncp_ok = !nm_rsp.mask[0];
 
@@ -263,9 +263,9 @@ module nks_chest_prep #(
   logic signed [CORDIC_W-1:0] shifted_y;
   logic signed [ ANGLE_W-1:0] step_angle;
 
-  assign sum_zero = sum_re == '0 && sum_im == '0;
-  assign shifted_x = cordic_x >>> step;
-  assign shifted_y = cordic_y >>> step;
+  assign sum_zero   = sum_re == '0 && sum_im == '0;
+  assign shifted_x  = cordic_x >>> step;
+  assign shifted_y  = cordic_y >>> step;
   assign step_angle = ANGLE_W'(nks_chest_tables_pkg::ATAN[step]);
 
   always_ff @(posedge clk) begin
@@ -345,26 +345,26 @@ module nks_chest_prep #(
       .rdata(sine_high)
   );
 
-  logic                        f1_valid;
-  logic        [  INDEX_W-1:0] f1_index;
-  logic signed [         16:0] f1_cos;
-  logic signed [         16:0] f1_sin;
-  logic                        f2_valid;
-  logic                        f2_ok;
-  logic        [  INDEX_W-1:0] f2_index;
+  logic                      f1_valid;
+  logic        [INDEX_W-1:0] f1_index;
+  logic signed [       16:0] f1_cos;
+  logic signed [       16:0] f1_sin;
+  logic                      f2_valid;
+  logic                      f2_ok;
+  logic        [INDEX_W-1:0] f2_index;
   logic signed [   H_W+16:0] f2_re_cos;
   logic signed [   H_W+16:0] f2_im_sin;
   logic signed [   H_W+16:0] f2_re_sin;
   logic signed [   H_W+16:0] f2_im_cos;
-  logic                        f3_valid;
-  logic                        f3_ok;
-  logic        [  INDEX_W-1:0] f3_index;
-  logic signed [      H_W-1:0] f3_re;
-  logic signed [      H_W-1:0] f3_im;
-  logic                        flat_has_below;
-  logic        [  INDEX_W-1:0] flat_below_index;
-  logic signed [      H_W-1:0] flat_below_re;
-  logic signed [      H_W-1:0] flat_below_im;
+  logic                      f3_valid;
+  logic                      f3_ok;
+  logic        [INDEX_W-1:0] f3_index;
+  logic signed [    H_W-1:0] f3_re;
+  logic signed [    H_W-1:0] f3_im;
+  logic                      flat_has_below;
+  logic        [INDEX_W-1:0] flat_below_index;
+  logic signed [    H_W-1:0] flat_below_re;
+  logic signed [    H_W-1:0] flat_below_im;
 
   always_comb begin
     unique case (f1_quadrant)
@@ -431,53 +431,53 @@ module nks_chest_prep #(
   // ---------------------------------------------------------------------------
   // Walked downwards: a masked carrier lies on the straight line between its
   // unmasked neighbours, or takes the only one it has
-  logic                        g1_valid;
-  logic        [  INDEX_W-1:0] g1_index;
-  logic                        above_ok;
-  logic        [  INDEX_W-1:0] above_index;
-  logic signed [      H_W-1:0] above_re;
-  logic signed [      H_W-1:0] above_im;
+  logic                           g1_valid;
+  logic        [     INDEX_W-1:0] g1_index;
+  logic                           above_ok;
+  logic        [     INDEX_W-1:0] above_index;
+  logic signed [         H_W-1:0] above_re;
+  logic signed [         H_W-1:0] above_im;
 
-  logic                        g2_valid;
-  logic        [  INDEX_W-1:0] g2_index;
-  entry_t                      g2_entry;
-  logic                        g2_has_above;
-  logic        [          7:0] g2_gap;
-  logic signed [      H_W-1:0] g2_above_re;
-  logic signed [      H_W-1:0] g2_above_im;
+  logic                           g2_valid;
+  logic        [     INDEX_W-1:0] g2_index;
+  entry_t                         g2_entry;
+  logic                           g2_has_above;
+  logic        [             7:0] g2_gap;
+  logic signed [         H_W-1:0] g2_above_re;
+  logic signed [         H_W-1:0] g2_above_im;
 
-  logic                        g3_valid;
-  logic        [  INDEX_W-1:0] g3_index;
-  entry_t                      g3_entry;
-  logic                        g3_has_above;
-  logic signed [      H_W-1:0] g3_above_re;
-  logic signed [      H_W-1:0] g3_above_im;
-  logic        [    GAP_W-1:0] gap_recip;
+  logic                           g3_valid;
+  logic        [     INDEX_W-1:0] g3_index;
+  entry_t                         g3_entry;
+  logic                           g3_has_above;
+  logic signed [         H_W-1:0] g3_above_re;
+  logic signed [         H_W-1:0] g3_above_im;
+  logic        [       GAP_W-1:0] gap_recip;
 
-  logic                        g4_valid;
-  logic        [  INDEX_W-1:0] g4_index;
-  entry_t                      g4_entry;
-  logic                        g4_has_above;
-  logic signed [      H_W-1:0] g4_above_re;
-  logic signed [      H_W-1:0] g4_above_im;
-  logic        [  GAP_W+7:0] g4_position;
+  logic                           g4_valid;
+  logic        [     INDEX_W-1:0] g4_index;
+  entry_t                         g4_entry;
+  logic                           g4_has_above;
+  logic signed [         H_W-1:0] g4_above_re;
+  logic signed [         H_W-1:0] g4_above_im;
+  logic        [       GAP_W+7:0] g4_position;
 
-  logic                        g5_valid;
-  logic        [  INDEX_W-1:0] g5_index;
-  entry_t                      g5_entry;
-  logic                        g5_has_above;
-  logic signed [      H_W-1:0] g5_above_re;
-  logic signed [      H_W-1:0] g5_above_im;
-  logic        [ WEIGHT_W-1:0] g5_weight;
-  logic signed [        H_W:0] g5_rise_re;
-  logic signed [        H_W:0] g5_rise_im;
+  logic                           g5_valid;
+  logic        [     INDEX_W-1:0] g5_index;
+  entry_t                         g5_entry;
+  logic                           g5_has_above;
+  logic signed [         H_W-1:0] g5_above_re;
+  logic signed [         H_W-1:0] g5_above_im;
+  logic        [    WEIGHT_W-1:0] g5_weight;
+  logic signed [           H_W:0] g5_rise_re;
+  logic signed [           H_W:0] g5_rise_im;
 
-  logic                        g6_valid;
-  logic        [  INDEX_W-1:0] g6_index;
-  entry_t                      g6_entry;
-  logic                        g6_has_above;
-  logic signed [      H_W-1:0] g6_above_re;
-  logic signed [      H_W-1:0] g6_above_im;
+  logic                           g6_valid;
+  logic        [     INDEX_W-1:0] g6_index;
+  entry_t                         g6_entry;
+  logic                           g6_has_above;
+  logic signed [         H_W-1:0] g6_above_re;
+  logic signed [         H_W-1:0] g6_above_im;
   logic signed [H_W+WEIGHT_W+1:0] g6_step_re;
   logic signed [H_W+WEIGHT_W+1:0] g6_step_im;
 
@@ -613,13 +613,13 @@ module nks_chest_prep #(
         table_wdata.im = flat_below_im;
       end
     end else if (g6_valid) begin
-      table_wen = 1'b1;
+      table_wen   = 1'b1;
       table_waddr = g6_index;
       table_wdata = filled;
     end
   end
 
-  assign table_ren = issue_flat || issue_fill || read_en;
+  assign table_ren   = issue_flat || issue_fill || read_en;
   assign table_raddr = (issue_flat || issue_fill) ? index : INDEX_W'(read_m - 8'(FIRST_SYNCP));
 
   nks_ram_1r1w #(
@@ -652,8 +652,7 @@ module nks_chest_prep #(
   assert property (@(posedge clk) disable iff (!rst_n) read_en |-> state == ST_IDLE);
 
   a_one_writer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({a1_valid, f3_valid, g6_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({a1_valid, f3_valid, g6_valid}));
 
   a_gap_in_table :
   assert property (@(posedge clk) disable iff (!rst_n)

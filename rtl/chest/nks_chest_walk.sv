@@ -30,14 +30,14 @@ module nks_chest_walk #(
     output logic        [                   7:0] pre_read_m,
     input  logic signed [               H_W-1:0] pre_re,
     input  logic signed [               H_W-1:0] pre_im,
-    input  logic signed [           SLOPE_W-1:0] pre_slope    [2],
-    input  logic signed [nks_pkg::FFT_EXP_W-1:0] pre_exponent [2],
+    input  logic signed [           SLOPE_W-1:0] pre_slope   [2],
+    input  logic signed [nks_pkg::FFT_EXP_W-1:0] pre_exponent[2],
 
     // Preamble preparation before the FC pass
-    output logic                      prep_start,
-    input  logic                      prep_done,
-    input  logic signed [DRIFT_W-1:0] prep_delay,
-    input  nm_read_req_t              prep_nm_req,
+    output logic                       prep_start,
+    input  logic                       prep_done,
+    input  logic signed  [DRIFT_W-1:0] prep_delay,
+    input  nm_read_req_t               prep_nm_req,
 
     // Frame information and FC reference
     input  logic       frame_valid,
@@ -377,7 +377,9 @@ module nks_chest_walk #(
         end
 
         ST_DRIFT: begin
-          drift <= (pass_kind == PASS_FC ? prep_delay : drift) + DRIFT_W'(round_shift(WIDE'(advance), 12));
+          drift <= (pass_kind == PASS_FC ? prep_delay : drift) + DRIFT_W'(round_shift(
+              WIDE'(advance), 12
+          ));
           last_carrier <= pass_band ? K_W'(LAST_CARRIER_50M) : K_W'(LAST_CARRIER_30M);
           state <= ST_RAMP;
         end
