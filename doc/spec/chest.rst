@@ -116,16 +116,72 @@ The estimator also keeps the preamble power ``Sp = F(sum over m of
 turn, so the next frame's preamble may arrive while the previous frame's FC
 still waits for its reference.
 
+Preamble preparation
+~~~~~~~~~~~~~~~~~~~~
+
+The sync unit's frame start comes up to a few tens of samples early, and the
+channel's own delay adds to that. A delay of ``d`` samples turns carrier ``k``
+by ``exp(-j * 2 * pi * k * d / 4096)``, which is 0.39 rad between SYNCP carriers
+at ``d`` = 32. A straight line between two such points cuts the arc, and
+carriers below 80 and above 1,224, which hold the outermost estimate, are
+turned against it. We therefore measure the delay from the phase step between
+neighbouring SYNCP carriers, remove that slope from the estimate before it is
+interpolated, and add the same delay to the ramp of every symbol of the frame,
+so the bins lose the slope as well.
+
+The preparation runs when the frame's FC symbol reaches the head of the banks,
+before its pass. It reads the notch mask of the symbol token's band, and SYNCP
+carrier ``8m`` is valid if the mask does not notch it. The preamble obeys the
+same mask, so a notched SYNCP carrier carries no energy. The host counts a
+receive frame in flight from preamble detection, so the committed mask is the
+one the preamble was sent with.
+
+#. Phase step. Over ``m`` = 10 to 152 with carriers ``8m`` and ``8m + 8``
+   both valid, ``C = sum of Hp[m + 1] * conj(Hp[m])``, exact, 46 bits a rail.
+#. Angle. ``z`` is the angle of ``C`` in ``2^-20`` turns from 18 vectoring
+   CORDIC steps. With ``(x, y) = C``, and ``x, y, z`` replaced by
+   ``-x, -y, 2^19`` first if ``x < 0`` (``z`` = 0 otherwise), step ``i`` = 0
+   to 17 takes ``dx = y >>> i`` and ``dy = x >>> i`` (arithmetic shifts) and
+   sets ``(x, y, z)`` to ``(x + dx, y - dy, z + A[i])`` if ``y >= 0``, else
+   to ``(x - dx, y + dy, z - A[i])``, with
+   ``A[i] = round(2^20 * atan(2^-i) / (2 pi))`` (131,072, 77,376, 40,884 and
+   so on down to 1). ``z`` wraps to a signed 20-bit value, and is 0 if ``C``
+   is zero.
+#. Delay. ``n = -Rh(z, 8)``, in eighths of a sample (``d = -512 z`` turns),
+   and ``D_p = n * 2^17`` in units of ``2^-20`` samples. Whole eighths make
+   the turn of every SYNCP carrier an exact angle index of the ramp table.
+#. Slope removal. A valid carrier's ``Hq[m]`` is ``Hp[m]`` rotated as the
+   preamble bins are, ``Rh(yr * cs - yi * sn, 14)`` and
+   ``Rh(yr * sn + yi * cs, 14)``, with the ramp table's angle index
+   ``(m * n) mod 4096``, and saturated to 18 bits.
+#. Fill. A masked carrier between valid carriers ``b < m < a`` lies on their
+   line. With ``L = a - b`` and ``R[L] = round(2^24 / L)`` (2 to 144),
+   ``w = Rh((m - b) * R[L], 8)`` and, per rail,
+   ``Hq[m] = sat(Hq[b] + Rh((Hq[a] - Hq[b]) * w, 16), 18)``. A masked carrier
+   with a valid carrier on one side only takes that carrier's value, and with
+   none the value (0, 0).
+
+We call the result the prepared estimate. Its residual delay, the
+prepared delay against the delay that the same step gives on the noiseless
+channel, is at most 1/16 of a sample from the rounding to eighths plus the
+noise of the step. Over the unit tests' three-tap channels at 45 dB, with the
+frame start 0 to 41 samples early and runs of up to 25 masked SYNCP carriers,
+it was at most 0.064 samples (``make test-chest_bands``, ``test-chest_events``,
+``test-chest_rate`` and ``test-chest_weights``). A slope of that size turns
+neighbouring SYNCP carriers by less than 0.001 rad. The preparation takes
+about 470 cycles.
+
 Interpolation
 ~~~~~~~~~~~~~
 
-The preamble estimate of carrier ``k``, ``Hi(k)``, is:
+The preamble estimate of carrier ``k``, ``Hi(k)``, is built from the
+prepared estimate:
 
-- ``Hp[10]`` for ``k`` < 80,
-- ``Hp[m]`` for ``k = 8m``, and
-  ``Rh((8 - r) * Hp[m] + r * Hp[m + 1], 3)`` per rail for ``k = 8m + r``,
+- ``Hq[10]`` for ``k`` < 80,
+- ``Hq[m]`` for ``k = 8m``, and
+  ``Rh((8 - r) * Hq[m] + r * Hq[m + 1], 3)`` per rail for ``k = 8m + r``,
   ``r`` = 1 to 7, up to carrier 1,224,
-- ``Hp[153]`` for 1,225 to 1,228 in the 30 MHz band.
+- ``Hq[153]`` for 1,225 to 1,228 in the 30 MHz band.
 
 In the 50 MHz band, carriers 1,225 to 2,047 have no preamble estimate. We call
 them FC-only carriers.
@@ -146,7 +202,8 @@ At the start of each symbol's processing, ``D`` advances by the time from the
 previous window:
 
 - FC symbol: ``eps`` is loaded from the preamble's slope and
-  ``D = Rh(eps * (4360 + G), 12)``, where ``G`` is the token's ``gi``. 4,360
+  ``D = D_p + Rh(eps * (4360 + G), 12)``, where ``G`` is the token's ``gi``
+  and ``D_p`` the delay of the preamble preparation. 4,360
   samples separate the centre of four averaged SYNCP periods (frame sample
   2,560) from the centre of the FC window at a zero guard interval. With two
   or one averaged periods the centre is 512 or 768 samples later, which the
@@ -154,7 +211,7 @@ previous window:
 - Payload and sound symbols: ``D = D + Rh(eps * (4096 + G), 12)``.
 
 The ramp of the symbol is ``tau = D - o * 2^20 + 496 * 2^20`` (32 bits,
-wrapping), where ``o`` is the token's ``sample_offset``. Subtracting the
+wrapping), where ``o`` is the token's ``sample_offset`` (signed, 13 bits). Subtracting the
 integer offset means a window slip changes ``tau`` by exactly one sample and
 the phase of every carrier stays continuous. The constant 496 removes the
 window position. For carrier ``k`` the phase word is
@@ -217,7 +274,10 @@ FC-only                      ``Hf``                          ``Hf - Hf`` of the 
 The preamble estimate has the lower noise, because it is averaged over
 several periods, but linear interpolation across eight carriers misses the
 channel's curvature. The equal weighting halves that bias at a small cost in
-noise. An FC-only carrier's ``H`` carries the full noise of one symbol,
+noise. It also halves the timing drift between the preamble and the FC symbol
+that a slightly wrong sample-clock slope leaves in ``Hf - Hi``. A quarter share
+for the FC gave 0.1 to 0.9 dB more estimator error in every run of the unit
+tests below, so the share stays at one half. An FC-only carrier's ``H`` carries the full noise of one symbol,
 which the residual of neighbouring carriers measures (its variance is twice
 the bin noise, the same as the equalized point's noise from a noisy ``H``).
 
@@ -434,8 +494,9 @@ Frame sequence
 For every frame:
 
 #. The preamble block arrives and is captured as it streams out of the FFT.
-#. The FC symbol fills a bank, is equalized with ``Hi`` and sent to the
-   demapper, and its bank waits.
+#. The FC symbol fills a bank. When it reaches the head, the preamble
+   preparation runs, and the symbol is equalized with ``Hi`` and sent to the
+   demapper. Its bank waits.
 #. If the frame-info token with the FC's frame ID has ``fc_fail`` set, the
    bank is released without a refinement. Otherwise the re-encode item
    arrives, the refinement writes the coefficients and the group noise, and
@@ -513,8 +574,18 @@ refinement pass is paced by the re-encode stream instead and produces no
 beats.
 
 The mask and codes of the next group of eight carriers are read while the
-current group is walked, and the preamble estimates ``Hp[m]`` and
-``Hp[m + 1]`` are held in registers for the interpolation.
+current group is walked, and the prepared estimates ``Hq[m]`` and
+``Hq[m + 1]`` are held in registers for the interpolation.
+
+The preamble preparation (``nks_chest_prep``) makes three passes over the 144
+SYNCP carriers at one a cycle, with the walker holding the mask port. The
+first reads the captured estimate and the mask and sums the phase step, the
+CORDIC then takes one step a cycle, the second pass rotates the valid carriers
+upwards and notes the nearest valid carrier below each masked one, and the
+third walks downwards with the nearest valid carrier above and fills the
+masked ones. The prepared estimate has a store of its own, which the FC pass
+and the refinement of the same frame read. No other frame can be prepared in
+between, because banks are processed in order.
 
 Storage:
 
@@ -525,16 +596,19 @@ FFT banks          2 x 2,048    32                     ``nks_ram_1rw`` x 2
 Coefficients       2,048        43 (c, p, S)           ``nks_ram_1rw``
 Group noise        256          13 (float)             ``nks_ram_1r1w``
 Preamble estimate  2 x 256      36                     ``nks_ram_1r1w``
+Prepared estimate  144          46                     ``nks_ram_1r1w``
 ================== ============ ====================== ========================
 
-The banks hold 131 kbit and the coefficient and noise stores 91 kbit.
+The banks hold 131 kbit, the coefficient and noise stores 91 kbit and the two
+preamble stores 25 kbit.
 
 Throughput
 ~~~~~~~~~~
 
 A pass takes one cycle a walked carrier plus a few cycles of setup and the
 pipeline latency: about 2,010 cycles in the 50 MHz band and 1,190 in the 30
-MHz band, against the 16,384-cycle budget of a symbol. The output runs at one
+MHz band, against the 16,384-cycle budget of a symbol. The FC pass comes
+about 470 cycles later for the preamble preparation. The output runs at one
 carrier a cycle while the demapper is ready. The refinement takes about the
 same time once the re-encode item streams at two carriers a beat, and the
 tracking update adds about 40 cycles after each payload symbol.
@@ -564,27 +638,57 @@ Verification
 
 The unit testbench builds frames with a three-tap channel at 45 dB SNR,
 random notches and tone maps, a sample-clock offset with the sync unit's
-window slips, and FFT output with random gaps. It gives the same blocks,
-frame-info tokens and re-encode items to the unit and to the bit-true model,
-and every beat on ``out_*`` and ``sound_*`` and every write to the
+window slips, and FFT output with random gaps. Every frame starts 0 to 41
+samples early, which turns the preamble and every symbol by the same slope,
+the preamble carries no energy on notched SYNCP carriers, and below a guard
+interval of 744 the window sits ``floor((744 - G) / 2)`` samples later with
+the token's ``sample_offset`` carrying it. The testbench gives the same
+blocks, frame-info tokens and re-encode items to the unit and to the bit-true
+model, and every beat on ``out_*`` and ``sound_*`` and every write to the
 coefficient and group-noise stores must equal the model's exactly. The
-testbench also computes this chapter in double precision and checks every
-point and weight against the bounds of `Accuracy`_, and the payload EVM
-against the sent points at -25 dB.
+testbench also computes this chapter in double precision, with the exact
+angle of the phase step and no rounding of the delay, and checks every point
+and weight against the bounds of `Accuracy`_, the payload EVM against the
+sent points at -25 dB, and the prepared delay within 1/16 sample plus 0.005
+of the double-precision delay and within 0.25 samples of the delay that the
+phase step gives on the noiseless channel.
 
 =================== =========================================================
 Test                Runs
 =================== =========================================================
 ``chest_bands``     30 MHz with a ROBO frame, 50 MHz, a single loaded carrier,
                     60 notches with an FC token in the 50 MHz band, block
-                    exponents 6 and 7
+                    exponents 6 and 7, and two runs with four notches of 40
+                    to 200 carriers, one of them also masking the lowest and
+                    highest SYNCP carriers in the 50 MHz band
 ``chest_events``    an erased symbol, ten symbols at 80 ppm with window slips,
                     a sound frame, reset in mid-frame, a failed FC
 ``chest_rate``      1,974 carriers with the demapper always ready
 ``chest_weights``   a group with one used carrier and a small FC residual
 =================== =========================================================
 
-Over the runs of these four make targets (``make test-chest_bands`` and so
-on) the largest point error was 0.64 of its bound and the largest weight
-error 0.65 dB. ``make test-selftest_chest`` checks the model
-against the double-precision chapter on its own scenes.
+Every run prints its worst payload EVM against the sent points and the
+estimator's own error, the point against the same bin divided by the true
+channel and timing, each as the worst symbol's error power over its point
+power. Over the 14 runs of these four make targets (``make test-chest_bands``
+and so on):
+
+======================================== ===================================
+Figure                                   Result
+======================================== ===================================
+Largest point error against its bound    0.66
+Largest weight error                     0.96 dB
+Payload EVM against the sent points      -35.7 to -38.8 dB, -27.2 dB at 80 ppm
+Estimator's own error                    -36.2 to -40.7 dB, -27.3 dB at 80 ppm
+Prepared delay against the noiseless     at most 0.064 samples
+channel's
+======================================== ===================================
+
+The own error at 45 dB is mostly the noise of one FC symbol in ``H`` and the
+drift that the testbench's 1 ppm error in the sync unit's slope leaves to the
+tracking loop. The first run of ``chest_bands`` with the plusarg ``+snr=90``
+added, which leaves only the drift, gives -41.3 dB.
+
+``make test-selftest_chest`` checks the model against the double-precision
+chapter on its own scenes, synthesized through the FFT model, among them a
+frame that starts 28 to 37 samples early through three taps.
