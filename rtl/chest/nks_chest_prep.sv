@@ -127,9 +127,10 @@ module nks_chest_prep #(
           end
         end
         ST_ANGLE: begin
-          step <= step + 1'b1;
           if (cordic_done) begin
             state <= ST_TURN;
+          end else begin
+            step <= step + 1'b1;
           end
         end
         ST_TURN: begin
@@ -262,11 +263,13 @@ module nks_chest_prep #(
   logic signed [CORDIC_W-1:0] shifted_x;
   logic signed [CORDIC_W-1:0] shifted_y;
   logic signed [ ANGLE_W-1:0] step_angle;
+  logic        [         4:0] atan_index;  // clamped, so that no read passes the table
 
   assign sum_zero   = sum_re == '0 && sum_im == '0;
   assign shifted_x  = cordic_x >>> step;
   assign shifted_y  = cordic_y >>> step;
-  assign step_angle = ANGLE_W'(nks_chest_tables_pkg::ATAN[step]);
+  assign atan_index = step > 5'(STEPS - 1) ? 5'(STEPS - 1) : step;
+  assign step_angle = ANGLE_W'(nks_chest_tables_pkg::ATAN[atan_index]);
 
   always_ff @(posedge clk) begin
     if (state == ST_SLOPE_DRAIN) begin
