@@ -447,15 +447,18 @@ about 256 times the phase error in radians. Over the symbol
 ``A = sum of k * psi`` (40 bits), and with ``B`` = 29 for the 30 MHz band and
 31 for the 50 MHz band:
 
-    ``D = D - Rh(A * 163, B - 13)``, ``eps = sat(eps - Rh(A * 163, B - 10), 24)``
+    ``D = D - Rh(A * 163, B - 13)``, ``eps = sat(eps - Rh(A * 163, B - 12), 24)``
 
 163/1024 stands for ``1/(2 pi)`` and ``2^B`` for the sum of ``k^2`` over the
 band. A positive ``A`` means the points are turned ahead, so ``D`` is too
 large. This is a second-order loop with a gain of 1/2 on the timing and
-2^-16 on the slope per sample, which is 0.07 to 0.13 per symbol. Its poles
-lie no further than 0.82 from the origin, so it is stable with margin.
-Notches and loading lower the gain, by up to a factor of two. The update
-takes effect at the next symbol's start, before ``D`` advances.
+2^-14 on the slope per sample, which is 0.28 to 0.52 per symbol. Its poles
+lie 0.71 from the origin, so it is stable with margin. Notches and loading
+lower the gain, by up to a factor of two, which moves the poles out to 0.87.
+The update takes effect at the next symbol's start, before ``D`` advances.
+A slope gain of 2^-16 gave 0.2 to 2.4 dB more estimator error in every run
+of the unit tests, because it took out the 1 to 4 ppm that the testbench's
+sync unit leaves in the slope over more symbols than the frames have.
 
 Sound symbols
 -------------
@@ -676,10 +679,10 @@ and so on):
 ======================================== ===================================
 Figure                                   Result
 ======================================== ===================================
-Largest point error against its bound    0.66
+Largest point error against its bound    0.74
 Largest weight error                     0.96 dB
-Payload EVM against the sent points      -35.7 to -38.8 dB, -27.2 dB at 80 ppm
-Estimator's own error                    -36.2 to -40.7 dB, -27.3 dB at 80 ppm
+Payload EVM against the sent points      -37.1 to -39.3 dB, -29.1 dB at 80 ppm
+Estimator's own error                    -38.1 to -41.4 dB, -29.4 dB at 80 ppm
 Prepared delay against the noiseless     at most 0.064 samples
 channel's
 ======================================== ===================================
@@ -687,7 +690,7 @@ channel's
 The own error at 45 dB is mostly the noise of one FC symbol in ``H`` and the
 drift that the testbench's 1 ppm error in the sync unit's slope leaves to the
 tracking loop. The first run of ``chest_bands`` with the plusarg ``+snr=90``
-added, which leaves only the drift, gives -41.3 dB.
+added, which leaves only the drift, gives -41.6 dB.
 
 ``make test-selftest_chest`` checks the model against the double-precision
 chapter on its own scenes, synthesized through the FFT model, among them a

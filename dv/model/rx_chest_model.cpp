@@ -538,7 +538,7 @@ void ChannelEstimator::track(const SymbolOut &out, const FftOut &block) {
   if (!fits(sum, 40)) model_fail("chest", "tracking sum above 40 bits");
   const int b = token.band == Band::mhz50 ? 31 : 29;
   drift_ = wrap(drift_ - rh(sum * 163, b - 13), 32);
-  slope_ = saturate(slope_ - rh(sum * 163, b - 10), 24);
+  slope_ = saturate(slope_ - rh(sum * 163, b - 12), 24);
 }
 
 void ChannelEstimator::advance() {

@@ -309,7 +309,7 @@ class DoubleChest {
     }
     const double b = std::ldexp(1.0, block.token.band == Band::mhz50 ? 31 : 29);
     drift_ -= sum / (2.0 * M_PI) * 8.0 / b;
-    slope_ -= sum / (2.0 * M_PI) / 4096.0 / b;
+    slope_ -= sum / (2.0 * M_PI) / 1024.0 / b;
   }
 
   std::array<Complex, 154> hp_{};

@@ -143,7 +143,7 @@ module nks_chest_track #(
 
   always_ff @(posedge clk) begin
     update_drift <= -DRIFT_W'(round_shift(WIDE'(gain_product), sum_shift - 13));
-    update_slope <= -SLOPE_W'(round_shift(WIDE'(gain_product), sum_shift - 10));
+    update_slope <= -SLOPE_W'(round_shift(WIDE'(gain_product), sum_shift - 12));
   end
 
   assign busy = |valid || gain_valid || update_valid;

@@ -352,7 +352,7 @@ class Reference {
     if (!erased) {
       int b = band50_ ? 31 : 29;
       drift_ -= moment * 163.0 / std::pow(2.0, b - 13) / 1048576.0;
-      eps_ -= moment * 163.0 / std::pow(2.0, b - 10) / 4294967296.0;
+      eps_ -= moment * 163.0 / std::pow(2.0, b - 12) / 4294967296.0;
     }
     return e;
   }
