@@ -25,13 +25,15 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Equivalence: ``make equiv-routed TOP=X`` proves the routed netlist of the last layout equal to the RTL, and it did for every laid-out block but ``nks_common_sample``. There, as with ``make equiv``, the check is inconclusive under the control rule because that top resets its flops from its own reset synchronizer. A layout older than its RTL is not proved (the first layout of ``nks_rx_sync`` gave no verdict in seven minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 - Receive and symbol chapters, payload FFT window below GI 744: the receive chapter reads payload symbol ``i`` from ``W_i = ... + gi - 248`` with the frame start about 32 samples early, while the symbol chapter places the window at ``floor((G + 248) / 2)`` for ``G < 744``. At GI 556 the receive chapter's window starts about 126 samples earlier, on ramp values down to 0.59, for a noiseless self-interference of about -27 dB instead of -41.6 dB (worked from the window table, not run through the receiver). The model's ``fft_window_offset`` follows the symbol chapter. The change was made in the receive chapter, the synchronizer model and ``nks_rx_sync_ctrl`` together and run, but the block does not hold it. For ``G < 744`` it adds ``floor((744 - G) / 2)`` to the window start and to ``sample_offset``, which becomes ``sat8(((D + 2^23) >> 24) + floor((744 - G) / 2))``, and leaves the frame's last sample on the slip alone. At GI 556 the 8-bit offset then leaves 33 samples for the drift, about 47 payload symbols at 150 ppm. Two tests place the window by the old rule on their own, so they fail on every frame below GI 744: the unit testbench's coding of the receive chapter (``rx_sync_sco`` seeds 31 and 32 at GI 556, ``rx_sync_frames`` seed 5 at 701 and ``rx_sync_impulse`` seed 22 at 579, first payload offset 92, 21 and 82 against -2, 0 and 0) and the slip check of ``selftest_sync`` (seeds 2 and 3, the slow transmitter). In those unit runs the changed unit matched the changed model on every block, token and sample before the testbench's own coding stopped the run. Every other ``rx_sync_*`` run except the two listed as failing, ``selftest_sync`` seed 1, ``top_loopback_clean``, ``chest_events`` and ``make lint`` passed with the change. At the top level ``make run-top_review_top_mode.3`` (30 MHz band, GI 556) then received 23 of the 32 PBs, the last PB status coming 17,096 cycles after the PPDU's last sample reached the ADC, the same count as the copy of the synchronizer in the top-mode line below. The nine that fail (PBs 0, 8 to 11, 23, 26, 27 and 29) have no impulse on their symbols. By the models' figures in the top-mode line, what remains is the frame start about 32 samples early (four PBs need 5 or 6 iterations against the backlog cap of 4, and none more than 3 with an exact start), but this run did not measure the frame start or the iterations of each PB.
 - Receive synchronizer, model comparison: the ``rx_sync_*`` tests run the synchronizer model over every sample the unit received and compare every gain, detection, FFT block with its token, clock-offset estimate, PRS report, carrier-sense span and frame end. The chapter counts the return to search after a probe from the cycle in which the unit decides, which no port shows for a failed probe. The testbench therefore grants every probe block after the same delay within a run (random from run to run), reads the restart at the first sample whose ``afe_tick`` comes in or after the cycle in which ``prs_detect`` pulses or ``cs_busy`` rises, and gives the model that figure as ``probe_samples``. A run of failed probes only (``make test-rx_sync_tone``) takes the figure that puts the model's second detection where the unit's is, and checks every later restart with it. The testbench's own second coding of the chapter takes the same restarts and stops where a frame fails after a passed probe or its FC fails.
-- Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone. In the unit tests' three-tap channel at 45 dB the payload EVM is -35.6 to -39.3 dB (``make test-chest_bands`` and ``test-chest_events``), short of what 4096-QAM at rate 8/9 needs. The estimator is not yet part of the 0.5 dB accuracy study.
-- Channel estimator, tracking: at 80 ppm with the sync unit's slope 4 ppm off, about 0.04 samples of timing error remain after ten symbols and the worst payload EVM is -27.2 dB (``make test-chest_events``, ``+mode=slips``). The loop gains (1/2 on timing, 2^-16 on slope) were not tuned further.
+- Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers once the preparation has removed its phase slope, and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone with the full noise of one symbol. In the unit tests' three-tap channels at 45 dB with the frame start up to 41 samples early, the estimator's own error (its point against the bin divided by the true channel and timing, worst symbol) is -38.1 to -41.4 dB, and -29.4 dB at 80 ppm (``make test-chest_bands``, ``test-chest_events``, ``test-chest_rate`` and ``test-chest_weights``). That is 1.3 to 4.6 dB below the noise of the 36.81 dB Es/N0 at which ``make study`` puts a PB error rate of 10^-2 for 4096-QAM at rate 8/9 with a known channel. Most of it is the FC symbol's noise in ``H`` and the drift that the testbench's 1 ppm slope error leaves, and the estimator is not part of the 0.5 dB study.
+- Channel estimator, tracking: at 80 ppm with the sync unit's slope 4 ppm off the worst payload EVM is -29.1 dB (``make test-chest_events``, ``+mode=slips``), with the slope gain at 2^-14 a sample. The gains (1/2 on timing, 2^-14 on slope) were chosen from the unit tests' runs at 45 dB, and no sweep over SNR and clock offset was run.
 - Channel estimator, window position: the ramp removes a fixed window turn of 496 samples, where the receive chapter places every window. The symbol chapter's window below GI 744 (turn ``G + 248 - floor((G + 248) / 2)``) needs no change to the estimator if the synchronizer carries the extra ``floor((744 - G) / 2)`` samples in ``sample_offset``, which the ramp subtracts. The models and the top-mode run of the receive chapter's line above use it that way with the estimator unchanged. The synchronizer does not do this yet (that line).
 - Channel estimator, preamble timing: the drift from the preamble estimate to the FC symbol assumes four averaged SYNCP periods. With two or one the reference is 512 or 768 samples later (0.03 samples at 40 ppm), which is left to the loop and the refinement. Not tested with fewer periods.
 - Channel estimator, FC weights: the FC symbol's weights rank the carriers by preamble power (5.5 dB at the mean) and are not a measured SNR, because the averaged preamble block carries no noise estimate.
-- Channel estimator, commits: the notch mask and tone map are read when the FC symbol is equalized, before FC parse, while the host counts a receive frame in flight only from FC parse. A commit in between would change the mask under the FC pass.
-- Channel estimator, sound output: the per-carrier error stream has no ready, so the tone-map estimator must take one carrier a cycle, as ``nks_tonemap`` does. The two are not connected in ``nks_top`` yet. After layout ``nks_chest`` alone meets 400 MHz with 227.0 ps of setup slack at the slow corner and 8.7 ps of hold slack at the fast corner (``make pnr TOP=nks_chest``).
+- Channel estimator, commits: the notch mask and tone map are read when the FC symbol is equalized, and the preamble preparation reads the SYNCP carriers' mask bits just before, all before FC parse, while the host counts a receive frame in flight only from FC parse. A commit in between would change the mask under the FC pass and make the preparation skip other SYNCP carriers than the preamble left out.
+- Channel estimator, sound output: the per-carrier error stream has no ready, so the tone-map estimator must take one carrier a cycle, as ``nks_tonemap`` does. The two are not connected in ``nks_top`` yet.
+- Channel estimator, layout: the layout of ``nks_chest`` (227.0 ps of setup slack at the slow corner, 8.7 ps of hold slack at the fast corner) is older than the preamble preparation, and ``make pnr`` and ``make equiv-routed`` were not run again. Synthesis alone meets 2,500 ps with 23 ps to spare, 67,367 cells against 53,841 before (``make synth TOP=nks_chest``).
+- Channel estimator, masked preamble: the preparation fills masked SYNCP carriers on the line between their unmasked neighbours and holds the outermost unmasked one beyond them. Runs of up to 25 masked SYNCP carriers, at both ends of the band too, are tested against the model (``make test-chest_bands``), but no frame with the shaper's masked preamble has been received at the top level. With every SYNCP carrier masked the FC pass has no estimate and gives points and weights of 0.
 - Channel estimator, weights on weak bins: the 1 dB weight bound of the estimator chapter holds only for bins of at least 256 LSBs. A probe with symbols on block exponent 8 (bins near 150 LSBs) gave a weight 1.04 dB below the double-precision SNR. Repeated over 40 seeds with the noise floor in place, 37 passed, two gave weights 1.01 and 1.05 dB below SNRs near 38.5 dB and one a point just outside its bound. The sync unit always delivers exponent 7, so the test keeps its exponents at 6 and 7.
 - Host interface, integration: no test above the unit makes a commit, a map query or a merged record. That ``tx_in_flight`` is high in the sizing cycle and that ``rx_in_flight`` rises for every queried frame (or every later commit stays pending) was checked by reading ``nks_cae`` and ``nks_top_rx_flight``, not by a test.
 - Host interface, reader collision: a mapper read and a channel estimator read of one tone-map slot in one cycle is not arbitrated. The mapper gets the slot and the estimator receives the mapper's word. This needs a transmit frame sized while a receive frame is still being equalized (an interframe space shorter than the receive pipeline), and only an assertion in ``nks_host_maps`` catches it.
@@ -78,5 +80,5 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Top-level review cases, tones: with a steady tone at 9.765625 MHz 10 dB below the SYNCP on both channels (``top_review_tone``), the first frame and its SACK come back exact, but the receiver records no FC for the second frame and ``FC_FAIL_COUNT`` stays 0, also with ``RESP_WAIT`` at 400,000. At unit level the synchronizer also loses frames under such a tone (``rx_sync_tone_miss``). With the tone as strong as the SYNCP (``top_review_tone_strong``) the first frame is already lost, as in ``rx_sync_tone_strong``.
 - Top-level review cases, top mode: on the 50 MHz band the channel estimator reads one carrier group ahead, so after group 255 it reads group 256, which holds no carrier. The host's ``a_groups_exist`` assertion took that read as an error and stopped ``top_review_top_mode`` at cycle 120,192 and the 50 MHz mask run of ``top_review_commits`` at cycle 236,928. The host chapter now defines the answer to such a read (zero codes, every carrier notched, no slot port taken), and ``nks_host_maps`` checks that answer instead. In a build of the same harness that also held a change to the synchronizer's payload windows, the 50 MHz mask run of ``top_review_commits`` passes, and both 50 MHz runs of ``top_review_top_mode`` receive the frame to its end but lose all 32 PBs (16 of them on symbols with impulses in the impulse run), the last PB status coming 21,491 cycles after the last sample reached the ADC. Why the 50 MHz PBs fail was not examined. On the 30 MHz band (run ``+seed=3 +impulses=0 +band=0``, 1,155 carriers) the frame leaves the DAC exact and its FC record is right, but all 32 PBs fail over the noiseless channel, each after 4 iterations with a mean LLR of about 25. The cause is the payload FFT window at GI 556 (the receive and symbol chapters' line above), not the channel estimator or the demapper. In that run the receiver's FFT bins of the 11 payload symbols are 26.3 to 28.8 dB above their error against the sent points through one fitted gain per carrier, and the window starts 32 samples before the place that the estimator's 496-sample turn assumes. The transmit model's own DAC samples read through a window at that place (276 samples after the extended start) give 26.8 dB, and 40.8 dB at the symbol chapter's 402, so the error is the taper and the next symbol's overlap inside the window. The estimator's points have an EVM of -25.7 to -28.5 dB but a mean weight of 36.6 dB, because the weights come from the FC residual and the FC symbol's window (guard interval 756) is untapered. Demapped with the model, 8.8 to 12.8% of the payload LLRs have the wrong sign, about a third of them with a magnitude of 16 or more, so the decoder cannot converge. The estimator, demapper and decoder models fed from the transmit model's DAC give the same figures and lose all 32 PBs. With the payload window at 402 and the extra 94 samples carried in the token's ``sample_offset``, which the estimator's ramp already subtracts, they receive all 32 PBs with no change to the estimator. With the frame start 32 samples early the payload EVM is -34.5 to -37.4 dB and four PBs need 5 or 6 iterations, more than the backlog cap guarantees. With an exact frame start it is -39.3 to -44.3 dB and no PB needs more than 3. The offset's 8-bit range then leaves 33 samples for the drift, about 47 payload symbols at 150 ppm and GI 556. A copy of the synchronizer with its payload windows moved that way (same run) raised the FFT bins to 34.0 to 39.2 dB and the estimator's points to an EVM of -32.8 to -37.0 dB, and 23 of the 32 PBs passed. The other nine failed at the backlog cap of 4 iterations, four of them on payload symbol 3, the symbol with the worst FFT figure. The estimator's own error in that run, its point against the bin divided by the fitted channel, is -38.6 to -40.8 dB, and -43 dB without the ten carriers below 80 and above 1,224. Those carriers hold the outermost preamble estimate, which the 32-sample early frame start turns against them. Extrapolating them from the two outermost preamble carriers moved the models' payload EVM from -34.5 to -37.4 dB to -35.4 to -39.4 dB (not in the chapter, model or RTL). The ADC clips up to 3 samples in every 1,000 of the payload, whose RMS the AGC sets at -10.9 dBFS, and how much of the FFT stage's error this makes was not separated. These figures come from a copy of the loopback harness with probes on the FFT output and the estimator output, and from programs on the model, not from a make target. The frame's last PB status came 21,617 cycles after the PPDU's last sample reached the receiver's ADC, under the 28,000-cycle target, but no top-mode PB has yet been received at the top level, so neither the impulse case nor the latency of a passing frame is measured.
 - Mutants: row 11 of ``dv/mutants.tsv`` survives its tests and is listed in ``dv/known_failing.txt`` until a new test kills it. Row 11 starts the synchronizer's boundary search two steps early and survives ``rx_sync_boundary`` too, which puts the SYNCP/SYNCM sign change on the detection sample and one sample before it. Row 24, which breaks the synchronizer's lag-512 correlation sum, is killed by ``rx_sync_offgrid``. Row 1 is waived and row 20 is proved equivalent, as the table says.
-- Mutants of the channel estimator: rows 34 and 35 of ``dv/mutants.tsv`` survive ``chest_bands``, ``chest_events`` and ``chest_rate`` and are listed in ``dv/known_failing.txt``. Row 34 drops the reset of the noise accumulator's group count, which the last carrier of every pass clears before a refinement pass reads it. Row 35 resets a preamble-end flag high, which only swaps the two halves of the preamble store, and its pulse is over two cycles before the first SYNCP bin can be written. By this reasoning no input can show either fault, but the equivalence checker matches registers one to one and cannot prove it. Row 32 is proved equivalent (``make mutants-equiv``). Rows 31, 33 and 41 and the tone-map rows 36 to 40 are killed.
+- Mutants of the channel estimator: rows 34 and 35 of ``dv/mutants.tsv`` survive ``chest_bands``, ``chest_events`` and ``chest_rate`` and are listed in ``dv/known_failing.txt``. Row 34 drops the reset of the noise accumulator's group count, which the last carrier of every pass clears before a refinement pass reads it. Row 35 resets a preamble-end flag high, which only swaps the two halves of the preamble store, and its pulse is over two cycles before the first SYNCP bin can be written. By this reasoning no input can show either fault. The equivalence checker matches registers one to one and cannot prove it, and no sequential proof of the unit against its mutated copy was made, because the unit's stores (about 250 kbit) leave no tractable induction without an abstraction of the RAMs. Row 32 is proved equivalent (``make mutants-equiv``). Rows 31, 33 and 41 and the tone-map rows 36 to 40 are killed.
 - Elaboration warning: synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two (1,040 entries in the transmit bit path) could pass the end of the array. The wrapper asserts every address in range, so the warning does not fail ``make elab``, but an equivalence check treats the reference's unknown value there as a don't-care.
