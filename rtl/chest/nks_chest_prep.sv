@@ -170,8 +170,10 @@ module nks_chest_prep #(
 
   logic half_held;
 
-  always_ff @(posedge clk) begin
-    if (state == ST_IDLE && start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_held <= 1'b0;
+    end else if (state == ST_IDLE && start) begin
       half_held <= half;
     end
   end
@@ -255,7 +257,8 @@ module nks_chest_prep #(
   // ---------------------------------------------------------------------------
   // ANGLE
   // ---------------------------------------------------------------------------
-  // Vectoring CORDIC, one step a cycle; a left half-plane sum starts half a turn on
+  // Vectoring CORDIC, one step a cycle. A sum in the left half-plane is
+  // negated first and starts half a turn on.
   logic signed [CORDIC_W-1:0] cordic_x;
   logic signed [CORDIC_W-1:0] cordic_y;
   logic signed [ ANGLE_W-1:0] cordic_z;
@@ -418,11 +421,18 @@ module nks_chest_prep #(
   end
 
   // Nearest unmasked carrier below, as the walk goes up
-  always_ff @(posedge clk) begin
-    if (state == ST_ANGLE) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flat_has_below <= 1'b0;
+    end else if (state == ST_ANGLE) begin
       flat_has_below <= 1'b0;
     end else if (f3_valid && f3_ok) begin
       flat_has_below <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f3_valid && f3_ok) begin
       flat_below_index <= f3_index;
       flat_below_re <= f3_re;
       flat_below_im <= f3_im;
@@ -503,11 +513,18 @@ module nks_chest_prep #(
   end
 
   // Nearest unmasked carrier above
-  always_ff @(posedge clk) begin
-    if (state == ST_FLAT_DRAIN) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      above_ok <= 1'b0;
+    end else if (state == ST_FLAT_DRAIN) begin
       above_ok <= 1'b0;
     end else if (g1_valid && table_rdata.ok) begin
       above_ok <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (g1_valid && table_rdata.ok) begin
       above_index <= g1_index;
       above_re <= table_rdata.re;
       above_im <= table_rdata.im;
@@ -555,7 +572,7 @@ module nks_chest_prep #(
     g6_step_im <= g5_rise_im * $signed({1'b0, g5_weight});
   end
 
-  // Read only for a run with both ends, the gap is meaningless otherwise
+  // Read only for a run with both ends, where the gap means something
   logic g2_inside;
 
   assign g2_inside = g2_valid && !g2_entry.ok && g2_entry.has_below && g2_has_above;
@@ -650,6 +667,9 @@ module nks_chest_prep #(
   // ---------------------------------------------------------------------------
   a_mask_response :
   assert property (@(posedge clk) disable iff (!rst_n) a1_valid |-> nm_rsp.valid);
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> state == ST_IDLE);
 
   a_walker_waits :
   assert property (@(posedge clk) disable iff (!rst_n) read_en |-> state == ST_IDLE);
