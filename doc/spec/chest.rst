@@ -628,8 +628,8 @@ Reset
 -----
 
 ``rst_n`` clears the bank states and claims, the preamble estimate's
-bookkeeping, the walker, the pipeline's valid bits, the output FIFO, and
-``D`` and ``eps``. The RAM contents are not cleared. A symbol in the banks
+bookkeeping, the preparation's sequencer and delay, the walker, the
+pipeline's valid bits, the output FIFO, and ``D`` and ``eps``. The RAM contents are not cleared. A symbol in the banks
 is lost. While ``rst_n`` is low, ``out_valid``, ``sound_valid``,
 ``reenc_ready`` and ``bank_ready`` are low, and they stay low in the first
 cycle after it. From the second cycle both banks are free and ``bank_ready``
