@@ -37,7 +37,7 @@ package nks_pkg;
   localparam int BITS_PER_SYM_W = 15;  // up to 23,688 coded bits
   localparam int USED_CARRIERS_W = 11;
   localparam int ITER_W = 5;  // 1 to 16
-  localparam int SAMPLE_OFFSET_W = 13;  // signed window slip in samples
+  localparam int SAMPLE_OFFSET_W = 13;  // signed window offset in samples
   localparam int NUM_WINDOWS = 8;
 
   // Turbo block sizes in duobinary symbols
