@@ -34,6 +34,7 @@ struct Scene {
   double sat_limit = 0;           // clip level of the synthesized samples
   double noise = 0;               // RMS of added noise, FFT input LSBs
   double start = 0;               // frame start error in samples, positive when early
+  bool top_mode = false;          // 4096-QAM on every carrier
 };
 
 struct Frame {
@@ -48,7 +49,7 @@ struct Frame {
 
 // Sync's slip of a window from the predicted drift q * (W - F).
 int slip(int64_t q, int64_t distance) {
-  return int(saturate((q * distance + (int64_t(1) << 23)) >> 24, 8));
+  return int(saturate((q * distance + (int64_t(1) << 23)) >> 24, 13));
 }
 
 Frame build_frame(const Scene &scene, Random &random) {
@@ -56,12 +57,13 @@ Frame build_frame(const Scene &scene, Random &random) {
   frame.mask.band = scene.band;
   const int last = scene.band == Band::mhz50 ? kLastCarrier50 : kLastCarrier30;
   for (int k = 0; k < kCarriers; ++k) {
-    const bool notch = (k >= 300 && k < 340) || (k > kFirstCarrier && random.below(40) == 0);
+    const bool notch = !scene.top_mode && ((k >= 300 && k < 340) || (k > kFirstCarrier && random.below(40) == 0));
     frame.mask.notched[k] = notch ? 1 : 0;
   }
   for (int k = kFirstCarrier; k <= last; ++k) {
     const uint32_t draw = random.below(20);
     frame.map.code[k] = uint8_t(draw == 0 ? 0 : draw == 1 ? 11 : 1 + random.below(8));
+    if (scene.top_mode) frame.map.code[k] = 8;
   }
 
   FcFields fields;
@@ -332,6 +334,7 @@ struct Result {
   std::vector<double> residual;   // per symbol, timing error in samples from the phase slope
   int last_offset = 0;
   double delay = 0;  // samples, the unit's preamble delay
+  double worst_evm_db = -200;  // payload symbols against the sent points
 };
 
 double decoded_snr(uint32_t weight) {
@@ -422,6 +425,8 @@ Result run_scene(const Scene &scene, Random &random, Checker &checker) {
     const std::vector<Complex> z = s == 0 ? fc_z : reference.payload(blocks[s], list, codes);
 
     Complex turn_sum = 0;
+    double symbol_error = 0;
+    double symbol_power = 0;
     double slope_num = 0;
     double slope_den = 0;
     for (size_t i = 0; i < list.size(); ++i) {
@@ -460,6 +465,8 @@ Result run_scene(const Scene &scene, Random &random, Checker &checker) {
       const Complex got(beat.point_i, beat.point_q);
       sent_error += std::norm(got - sent);
       ++sent_count;
+      symbol_error += std::norm(got - sent);
+      symbol_power += std::norm(sent);
       if (std::abs(sent) > 0) {
         turn_sum += got / sent * std::norm(sent);
         slope_num += k * std::arg(got / sent) * std::norm(sent);
@@ -491,6 +498,9 @@ Result run_scene(const Scene &scene, Random &random, Checker &checker) {
       }
     }
     result.mean_turn.push_back(std::arg(turn_sum));
+    if (s > 0 && symbol_power > 0) {
+      result.worst_evm_db = std::max(result.worst_evm_db, 10 * std::log10(symbol_error / symbol_power));
+    }
     result.residual.push_back(slope_den > 0 ? -slope_num / slope_den * kFftSize / (2 * M_PI) : 0);
 
     if (s > 0) {
@@ -520,8 +530,9 @@ Result run_scene(const Scene &scene, Random &random, Checker &checker) {
   }
   result.last_offset = frame.offsets.back();
   result.rms_vs_sent = sent_count ? std::sqrt(sent_error / sent_count / 2.0) : 0;
-  std::printf("  %s: worst excess %.2f LSB, RMS to the sent points %.2f LSB, delay %.4f (double %.4f), offsets",
-              scene.name.c_str(), result.worst_excess, result.rms_vs_sent, result.delay, reference.exact_delay());
+  std::printf("  %s: worst excess %.2f LSB, RMS to the sent points %.2f LSB, worst payload EVM %.1f dB, delay %.4f (double %.4f), offsets",
+              scene.name.c_str(), result.worst_excess, result.rms_vs_sent, result.worst_evm_db, result.delay,
+              reference.exact_delay());
   for (int o : frame.offsets) std::printf(" %d", o);
   std::printf("\n");
   return result;
@@ -761,6 +772,26 @@ int main(int argc, char **argv) {
   const Result early_result = run_scene(early, random, checker);
   checker.check(std::fabs(early_result.delay - early.start) < 4.0,
                 "early start: preamble delay within the channel's spread of the start error");
+
+  // The top mode's conditions without noise: 4096-QAM on every carrier,
+  // three taps, the frame start 32 samples early, 150 ppm with the sync
+  // unit's slope 1 ppm off, eleven payload symbols at GI 556, in both bands.
+  // The worst payload symbol, with the FFT's rounding, must stay below the
+  // 36.8 dB at which make study puts PER 10^-2 for 4096-QAM at rate 8/9.
+  for (Band band : {Band::mhz30, Band::mhz50}) {
+    Scene top = flat;
+    top.name = band == Band::mhz30 ? "top mode 30 MHz" : "top mode 50 MHz";
+    top.band = band;
+    top.top_mode = true;
+    top.symbols = 11;
+    top.channel = multipath_channel(random);
+    top.start = 32.0;
+    top.true_q = (random.bit() ? 1 : -1) * 2517;
+    top.sco_q = top.true_q + (random.bit() ? 1 : -1) * 17;
+    const Result top_result = run_scene(top, random, checker);
+    checker.check(top_result.worst_evm_db < -36.8,
+                  top.name + ": worst payload EVM " + std::to_string(top_result.worst_evm_db) + " dB below -36.8 dB");
+  }
 
   // Noise 25 dB below the points gives weights inside the format's range.
   Scene noisy = flat;
