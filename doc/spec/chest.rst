@@ -694,4 +694,14 @@ added, which leaves only the drift, gives -41.6 dB.
 
 ``make test-selftest_chest`` checks the model against the double-precision
 chapter on its own scenes, synthesized through the FFT model, among them a
-frame that starts 28 to 37 samples early through three taps.
+frame that starts 28 to 37 samples early through three taps. Two of its scenes
+take the top mode's conditions without noise, one in each band: 4096-QAM on
+every carrier, three taps, the frame start 32 samples early, 150 ppm with the
+sync unit's slope 1 ppm off, and eleven payload symbols at a guard interval
+of 556. The worst payload symbol against the sent points, with the FFT's
+rounding, must stay below -36.8 dB, where ``make study`` puts a PB error rate
+of 10^-2 for 4096-QAM at rate 8/9 (36.81 dB). Over its three seeds it was
+-39.8 to -40.2 dB in the 30 MHz band and -38.1 to -38.3 dB in the 50 MHz band.
+Most of the rest in the 50 MHz band is the drift that the slope error leaves
+in the first payload symbols before the loop takes it out, which grows with
+the carrier index.
