@@ -4,7 +4,7 @@ Known issues
 Each line names a failing test, a missed target or a feature not yet built, with its reason.
 
 
-- Transmit bit path and demapper, ROBO copier: the start-bit search of the coding chapter keeps the copies of every coded bit at least U/(3C) used carriers apart (``make test-selftest_tx_robo``), not at the ideal U/C. The search takes about 1,030 cycles at the start of a MINI-ROBO frame, before the first copy is sent and before the receiver demaps the first payload symbol. 400 MHz was checked only with the synthesis estimate of ``nks_tx_bits_robo`` and ``nks_demapper_copies`` alone at the slow corner (492 ps and 647 ps to spare, from ``make synth`` with ``TOP`` set to each module and its unit's file lists). The layouts of ``nks_tx_bits`` and ``nks_demapper`` meet both corners (``make pnr``), and ``make equiv-routed`` proves their routed netlists equal to this RTL. The transmit row proofs of ``make formal-interleave`` elaborate the idle search inside ``nks_tx_bits_out``, which makes the ``tx_rows`` tasks about 2.3 times slower (``rate_8_9`` took 90 s of process time against 39 s without the search).
+- Transmit bit path and demapper, ROBO copier: the start-bit search of the coding chapter keeps the copies of every coded bit at least U/(3C) used carriers apart (``make test-selftest_tx_robo``), not at the ideal U/C. The search takes about 1,030 cycles at the start of a MINI-ROBO frame, before the first copy is sent and before the receiver demaps the first payload symbol. Both units run the search in ``nks_robo_search``, and 400 MHz was checked for it only with the synthesis estimate of the module alone at the slow corner (701 ps to spare, 3,731 cells, from ``make synth TOP=nks_robo_search nks_robo_search_FILES=rtl/common/common.f``). The layouts of ``nks_tx_bits`` and ``nks_demapper`` and their ``make equiv-routed`` proofs were made before the search moved into that module, and have not been run again. The transmit row proofs of ``make formal-interleave`` elaborate the idle search inside ``nks_tx_bits_out``, which makes the ``tx_rows`` tasks about 2.3 times slower (``rate_8_9`` took 90 s of process time against 39 s without the search).
 - Transmit bit path, area: the coded store is eight 1R1W banks of 2,080 bits, each under the macro threshold, so it is built from about 16,600 flip-flops.
 - Transmit bit path, integration: rejected and aborted frames rely on the channel-access engine sending a frame token with ``discard`` set so that their PBs are consumed. No test above the unit covers this yet.
 - Top-level loopback: the loopback tests of the verification plan for every mode combination, the top-mode throughput, RX backpressure, tone-map commits, underrun and channel access are not written, and no cover point is collected yet.
@@ -19,7 +19,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Turbo decoder, timing: ``make pnr TOP=nks_turbo_dec`` meets 400 MHz after layout for the unit alone, with 498.7 ps of setup slack at the slow corner, but only with a hold repair margin of 20 ps where the other units take 10 ps. Its fast-corner hold slack is 2.16 ps, on a write address of the extrinsic register files whose routed wire adds 20.5 ps, and the flow repairs no hold after detailed routing.
 - Turbo decoder, deadline: the deadline and the backlog cap are tested in the unit testbench only (``make test-turbo_dec_deadline``, ``make test-turbo_dec_backlog``), not at the top mode with the demapper's real timing. The decoder takes ``frame_end`` from the receive synchronizer at the top level.
 - Demapper and receive back end, timing: ``make pnr TOP=nks_demapper`` and ``make pnr TOP=nks_rx_back`` meet 400 MHz after layout for each unit alone, with 85.0 ps and 916.9 ps of setup slack at the slow corner and 9.6 ps and 10.0 ps of hold slack at the fast corner.
-- Demapper, frame information: a payload symbol waits at the input until a frame-info token with its frame ID arrives. If an upstream fault sends payload symbols of a frame whose FC never reached the back end, the receive path stalls until reset. There is no timeout.
+- Demapper, frame information: payload symbols of a frame whose information never came are dropped and counted at that frame's ``frame_end`` (``make test-demapper_orphan``), but only the latest ended frame is kept, ``orphan_count`` has no host register yet, and no top-level test loses an FC to show it.
 - Receive back end, integration: the map query and the ``fc_fail`` and ``refused`` frame-info fields are connected at the top level, but only the unit tests and the loopback runs exercise them. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked by an assertion.
 - Layout: all thirteen blocks close with ``make pnr`` at both corners, with every net routed and no router violation (figures in ``doc/physical.rst``). ``nks_turbo_dec`` closes hold only with a 20 ps repair margin, because routing took 10.07 ps from a path repaired with 10 ps, and the flow repairs no hold after detailed routing. Each figure is the result of one run. The whole block (``nks_top``) has no layout and no reduced-size build, so its glue logic and the paths between units have not been through layout. Hold repair adds many buffers (3,575 in ``nks_cae``, 16,993 in ``nks_turbo_dec``), and the virtual port clock has one latency for both corners, so port paths are checked against the later tree at one corner and the earlier at the other. The register-file macros route clean only with the M5 blockage over their pin edges that ``syn/regfile_pin_access.tcl`` adds.
 - Equivalence: ``make equiv-routed TOP=X`` proves the routed netlist of the last layout equal to the RTL, and it did for every laid-out block but ``nks_common_sample``. There, as with ``make equiv``, the check is inconclusive under the control rule because that top resets its flops from its own reset synchronizer. A layout older than its RTL is not proved (the first layout of ``nks_rx_sync`` gave no verdict in seven minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
@@ -66,8 +66,8 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Coverage builds of the receive synchronizer: under Verilator itself (``make coverage``) the ``rx_sync_*`` tests fail because the unit testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits. The simulator masks the port and Verilator does not, so the unit stores the upper bits as set blank bits and its correlator and AGC part from the model (``afe_gain`` 57 against 51 at sample 8,353 of ``rx_sync_frames`` seed 1). With the code masked in a copy of the testbench, that run passes under Verilator. The probe's phase table is now indexed with an exact width and the simulator gives no VLDIFF warning on the unit. Until the testbench masks the code, the points of ``rtl/rx_sync`` count as uncovered in the coverage figures.
 - Coverage, top level: the coverage figures of the verification plan leave out the seven tests on ``nks_top`` (``top_reset``, ``top_tx`` and the five loopback tests), because the Verilator builds of the whole block had not finished compiling after 13 minutes on the shared machine. ``make coverage`` includes them. Coverage is not part of CI yet.
 - Formal, FIFO proof: ``make formal`` stops at the ``[files]`` check of ``dv/formal/fifo/fifo.sby``, whose list lacks ``nks_ref_phase_pkg.sv`` that ``rtl/common/common.f`` names. Run without the check, all three tasks of that proof end in ERROR because the package cannot be read.
-- CI run time: ``make test`` is bounded by its longest runs. On the shared machine under load the third runs of ``top_tx`` and ``top_tx_dac`` passed the 900 s wall-clock limit of a run (``RUN_TIMEOUT`` in ``scripts/run_test.sh``) and failed, and the runs now go side by side. The whole of ``.ci/run`` took 26 minutes on the otherwise idle eight-core machine, most of it in ``make test``, against the ten-minute aim for lint, test and elaboration.
-- Formal, interleavers: ROBO copies are not proved. A MINI-ROBO PB is 2,720 rows, past what the bounded proofs reach, so the copy restarts from the saved generator state and the start rows of ``nks_tx_bits_robo`` and ``nks_demapper_copies`` rest on the units' simulation tests. The row generators are proved on the FC block and the 136-octet tables, not on the 520-octet tables.
+- CI run time: ``.ci/run`` took 26 minutes on the idle eight-core machine before ``make ci`` shared the loopback builds and ran the proofs beside the tests, about 21 to 23 minutes is expected now but was not measured whole, and the 45 runs of the whole block (157 to 715 s each under load, ``doc/verification.rst``) keep lint, test and elaboration above the ten-minute aim.
+- Formal, interleavers: ROBO copies are not proved. A MINI-ROBO PB is 2,720 rows, past what the bounded proofs reach, so the copy restarts from the saved generator state and the start rows of ``nks_robo_search`` rest on the units' simulation tests. The row generators are proved on the FC block and the 136-octet tables, not on the 520-octet tables.
 - Formal, decoder read rotation: the rotation is written inline in ``nks_turbo_dec``, so the proof applies the same rule in its checker, and the decoder's own rotation is checked only in simulation (``make test-interleave_dec_bind``).
 
 - Timing: every unit meets the 2,500 ps clock after layout on its own, at both corners, with its ports timed against budgets of 0.3 of the period (``make pnr TOP=X``, figures in ``doc/physical.rst``). Hold slack at the fast corner is thin, 2.16 ps in ``nks_turbo_dec`` and 7.3 to 10.3 ps in the others. The whole block has only the synthesis estimate at the slow corner (``make synth TOP=nks_top``: 970,373 cells, 37 ps to spare), so the glue of the top and the paths between units have no layout timing.
