@@ -15,6 +15,7 @@ QUARTER = 1024
 SCALE = 16384
 SEEDS = 64
 CORDIC_STEPS = 18
+ATAN_DEPTH = 32  # the step counter's range, padded with zeros
 GAP_DEPTH = 145  # runs of 2 to 144 SYNCP steps
 
 
@@ -39,7 +40,8 @@ def seed_table():
 
 def atan_table():
     # round(2^20 * atan(2^-i) / (2 pi)), in 2^-20 turns
-    return [round_away(2**20 * math.atan(2.0**-i) / (2 * math.pi)) for i in range(CORDIC_STEPS)]
+    steps = [round_away(2**20 * math.atan(2.0**-i) / (2 * math.pi)) for i in range(CORDIC_STEPS)]
+    return steps + [0] * (ATAN_DEPTH - CORDIC_STEPS)
 
 
 def gap_table():
@@ -75,7 +77,8 @@ def render():
         "package nks_chest_tables_pkg;\n\n"
         f"  localparam int unsigned SINE_DEPTH = {QUARTER + 1};\n"
         f"  localparam int unsigned SEED_DEPTH = {SEEDS};\n"
-        f"  localparam int unsigned ATAN_DEPTH = {CORDIC_STEPS};\n"
+        f"  localparam int unsigned CORDIC_STEPS = {CORDIC_STEPS};\n"
+        f"  localparam int unsigned ATAN_DEPTH = {ATAN_DEPTH};\n"
         f"  localparam int unsigned GAP_DEPTH = {GAP_DEPTH};\n\n"
         "  // round(16384 * sin(2 pi i / 4096)), i = 0 to 1024\n"
         "  localparam logic [15:0] SINE[SINE_DEPTH] = '{\n"
@@ -85,7 +88,7 @@ def render():
         "  localparam logic [16:0] SEED[SEED_DEPTH] = '{\n"
         f"{seed_rows}\n"
         "  };\n\n"
-        "  // round(2^20 * atan(2^-i) / (2 pi)), CORDIC steps in 2^-20 turns\n"
+        "  // round(2^20 * atan(2^-i) / (2 pi)), CORDIC steps in 2^-20 turns, zero past the last step\n"
         "  localparam logic [17:0] ATAN[ATAN_DEPTH] = '{\n"
         f"{atan_rows}\n"
         "  };\n\n"

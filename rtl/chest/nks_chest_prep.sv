@@ -43,7 +43,7 @@ module nks_chest_prep #(
   localparam int unsigned CORDIC_W = SUM_W + 2;
   localparam int unsigned ANGLE_W = 20;  // 2^-20 turns
   localparam int unsigned EIGHTHS_W = 13;  // delay in eighths of a sample
-  localparam int unsigned STEPS = nks_chest_tables_pkg::ATAN_DEPTH;
+  localparam int unsigned STEPS = nks_chest_tables_pkg::CORDIC_STEPS;
   localparam int unsigned GAP_W = 24;
   localparam int unsigned WEIGHT_W = 17;  // position in the run, 2^-16
   localparam int unsigned WORD_W = 2 + 8 + 2 * H_W;
@@ -266,13 +266,11 @@ module nks_chest_prep #(
   logic signed [CORDIC_W-1:0] shifted_x;
   logic signed [CORDIC_W-1:0] shifted_y;
   logic signed [ ANGLE_W-1:0] step_angle;
-  logic        [         4:0] atan_index;  // clamped, so that no read passes the table
 
   assign sum_zero   = sum_re == '0 && sum_im == '0;
   assign shifted_x  = cordic_x >>> step;
   assign shifted_y  = cordic_y >>> step;
-  assign atan_index = step > 5'(STEPS - 1) ? 5'(STEPS - 1) : step;
-  assign step_angle = ANGLE_W'(nks_chest_tables_pkg::ATAN[atan_index]);
+  assign step_angle = ANGLE_W'(nks_chest_tables_pkg::ATAN[step]);
 
   always_ff @(posedge clk) begin
     if (state == ST_SLOPE_DRAIN) begin

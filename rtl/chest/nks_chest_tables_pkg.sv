@@ -3,7 +3,8 @@ package nks_chest_tables_pkg;
 
   localparam int unsigned SINE_DEPTH = 1025;
   localparam int unsigned SEED_DEPTH = 64;
-  localparam int unsigned ATAN_DEPTH = 18;
+  localparam int unsigned CORDIC_STEPS = 18;
+  localparam int unsigned ATAN_DEPTH = 32;
   localparam int unsigned GAP_DEPTH = 145;
 
   // round(16384 * sin(2 pi i / 4096)), i = 0 to 1024
@@ -108,11 +109,14 @@ package nks_chest_tables_pkg;
       17'd34808, 17'd34521, 17'd34239, 17'd33962, 17'd33689, 17'd33421, 17'd33157, 17'd32897
   };
 
-  // round(2^20 * atan(2^-i) / (2 pi)), CORDIC steps in 2^-20 turns
+  // round(2^20 * atan(2^-i) / (2 pi)), CORDIC steps in 2^-20 turns, zero past the last step
   localparam logic [17:0] ATAN[ATAN_DEPTH] = '{
       18'd131072, 18'd77376, 18'd40884, 18'd20753, 18'd10417, 18'd5213,
       18'd2607, 18'd1304, 18'd652, 18'd326, 18'd163, 18'd81,
-      18'd41, 18'd20, 18'd10, 18'd5, 18'd3, 18'd1
+      18'd41, 18'd20, 18'd10, 18'd5, 18'd3, 18'd1,
+      18'd0, 18'd0, 18'd0, 18'd0, 18'd0, 18'd0,
+      18'd0, 18'd0, 18'd0, 18'd0, 18'd0, 18'd0,
+      18'd0, 18'd0
   };
 
   // round(2^24 / L) for a masked run spanning L SYNCP steps
