@@ -620,8 +620,8 @@ tracking update adds about 40 cycles after each payload symbol.
 Figure                                          Result                                  Measured by
 =============================================== ======================================= ==========================
 Output rate, 1,974 carriers, demapper ready     1,974 cycles from first to last beat    ``make test-chest_rate``
-Synthesis at 2,500 ps, slow corner              met with 23 ps to spare (estimate)      ``make synth TOP=nks_chest``
-Cells                                           67,367, of them 11,129 registers        ``make synth TOP=nks_chest``
+Synthesis at 2,500 ps, slow corner              met with 62 ps to spare (estimate)      ``make synth TOP=nks_chest``
+Cells                                           67,438, of them 11,129 registers        ``make synth TOP=nks_chest``
 =============================================== ======================================= ==========================
 
 Reset
