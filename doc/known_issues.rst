@@ -29,7 +29,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel estimator, layout: the layout figures of the sound-output line below are older than the preamble preparation, and ``make pnr`` and ``make equiv-routed`` were not run again for ``nks_chest``. Synthesis alone meets 2,500 ps with 62 ps to spare, with 67,438 cells against 53,841 before (``make synth TOP=nks_chest``).
 - Channel estimator, masked preamble: the preparation fills masked SYNCP carriers on the line between their unmasked neighbours and holds the outermost unmasked one beyond them. Runs of up to 25 masked SYNCP carriers, at both ends of the band too, are tested against the model (``make test-chest_bands``), but no frame with the shaper's masked preamble has been received at the top level. With every SYNCP carrier masked the FC pass has no estimate and gives points and weights of 0.
 - Channel estimator, top mode: in a build that also held the synchronizer's payload window below GI 744 with its offset in ``sample_offset``, which this tree does not have yet, ``make run-top_review_top_mode.3`` (30 MHz band, GI 556, ideal channel) received all 32 PBs, the last PB status coming 11,049 cycles after the PPDU's last sample reached the ADC. ``.1`` (50 MHz band) received 30 of the 32, PBs 20 and 25 failing at the backlog cap of 4 iterations, and ``.2`` (50 MHz band with impulses, one of them over the FC symbol) 17, three of its failed PBs on clear symbols. The test reports no iteration count for passing PBs and runs without multipath or clock offset, so the aim of every top-mode PB within four iterations over three taps at 150 ppm on both bands is not shown.
-- Channel estimator, tracking: at 80 ppm with the sync unit's slope 4 ppm off the worst payload EVM is -29.1 dB (``make test-chest_events``, ``+mode=slips``), with the slope gain at 2^-14 a sample. The gains (1/2 on timing, 2^-14 on slope) were chosen from the unit tests' runs at 45 dB, and no sweep over SNR and clock offset was run. The QPSK phase error ``psi`` is ``Rh`` of a halving, so it carries a bias of about +1/4 LSB, which each loop update turns into about 0.0004 samples of timing against the double-precision chapter (model self-test scenes, found while the FC update above was tried). Rounding it symmetrically removed that in the model, but the change is not in the design.
+- Channel estimator, tracking: at 80 ppm with the sync unit's slope 4 ppm off the worst payload EVM is -29.1 dB (``make test-chest_events``, ``+mode=slips``), with the slope gain at 2^-14 a sample. The gains (1/2 on timing, 2^-14 on slope) were chosen from the unit tests' runs at 45 dB, and no sweep over SNR and clock offset was run. The QPSK phase error ``psi`` is ``Rh`` of a halving, so it carries a bias of about +1/4 LSB, which each loop update turns into about 0.0004 samples of timing against the double-precision chapter (seen in the model self-test's scenes). Rounding it symmetrically removed that in the model, but the change is not in the design.
 - Channel estimator, window position: the ramp removes a fixed window turn of 496 samples, where the receive chapter places every window. The symbol chapter's window below GI 744 (turn ``G + 248 - floor((G + 248) / 2)``) needs no change to the estimator if the synchronizer carries the extra ``floor((744 - G) / 2)`` samples in ``sample_offset``, which the ramp subtracts. The models and the top-mode run of the receive chapter's line above use it that way with the estimator unchanged. The synchronizer does not do this yet (that line).
 - Channel estimator, preamble timing: the drift from the preamble estimate to the FC symbol assumes four averaged SYNCP periods. With two or one the reference is 512 or 768 samples later (0.03 samples at 40 ppm), which is left to the loop and the refinement. Not tested with fewer periods.
 - Channel estimator, FC weights: the FC symbol's weights rank the carriers by preamble power (5.5 dB at the mean) and are not a measured SNR, because the averaged preamble block carries no noise estimate.
