@@ -25,7 +25,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Equivalence: ``make equiv-routed TOP=X`` proves the routed netlist of the last layout equal to the RTL, and it did for every laid-out block but ``nks_common_sample``. There, as with ``make equiv``, the check is inconclusive under the control rule because that top resets its flops from its own reset synchronizer. A layout older than its RTL is not proved (the first layout of ``nks_rx_sync`` gave no verdict in seven minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 - Receive and symbol chapters, payload FFT window below GI 744: the receive chapter reads payload symbol ``i`` from ``W_i = ... + gi - 248`` with the frame start about 32 samples early, while the symbol chapter places the window at ``floor((G + 248) / 2)`` for ``G < 744``. At GI 556 the receive chapter's window starts about 126 samples earlier, on ramp values down to 0.59, for a noiseless self-interference of about -27 dB instead of -41.6 dB (worked from the window table, not run through the receiver). The model's ``fft_window_offset`` follows the symbol chapter. The change was made in the receive chapter, the synchronizer model and ``nks_rx_sync_ctrl`` together and run, but the block does not hold it. For ``G < 744`` it adds ``floor((744 - G) / 2)`` to the window start and to ``sample_offset``, which becomes ``sat8(((D + 2^23) >> 24) + floor((744 - G) / 2))``, and leaves the frame's last sample on the slip alone. At GI 556 the 8-bit offset then leaves 33 samples for the drift, about 47 payload symbols at 150 ppm. Two tests place the window by the old rule on their own, so they fail on every frame below GI 744: the unit testbench's coding of the receive chapter (``rx_sync_sco`` seeds 31 and 32 at GI 556, ``rx_sync_frames`` seed 5 at 701 and ``rx_sync_impulse`` seed 22 at 579, first payload offset 92, 21 and 82 against -2, 0 and 0) and the slip check of ``selftest_sync`` (seeds 2 and 3, the slow transmitter). In those unit runs the changed unit matched the changed model on every block, token and sample before the testbench's own coding stopped the run. Every other ``rx_sync_*`` run except the two listed as failing, ``selftest_sync`` seed 1, ``top_loopback_clean``, ``chest_events`` and ``make lint`` passed with the change. At the top level ``make run-top_review_top_mode.3`` (30 MHz band, GI 556) then received 23 of the 32 PBs, the last PB status coming 17,096 cycles after the PPDU's last sample reached the ADC, the same count as the copy of the synchronizer in the top-mode line below. The nine that fail (PBs 0, 8 to 11, 23, 26, 27 and 29) have no impulse on their symbols. By the models' figures in the top-mode line, what remains is the frame start about 32 samples early (four PBs need 5 or 6 iterations against the backlog cap of 4, and none more than 3 with an exact start), but this run did not measure the frame start or the iterations of each PB.
 - Receive synchronizer, model comparison: the ``rx_sync_*`` tests run the synchronizer model over every sample the unit received and compare every gain, detection, FFT block with its token, clock-offset estimate, PRS report, carrier-sense span and frame end. The chapter counts the return to search after a probe from the cycle in which the unit decides, which no port shows for a failed probe. The testbench therefore grants every probe block after the same delay within a run (random from run to run), reads the restart at the first sample whose ``afe_tick`` comes in or after the cycle in which ``prs_detect`` pulses or ``cs_busy`` rises, and gives the model that figure as ``probe_samples``. A run of failed probes only (``make test-rx_sync_tone``) takes the figure that puts the model's second detection where the unit's is, and checks every later restart with it. The testbench's own second coding of the chapter takes the same restarts and stops where a frame fails after a passed probe or its FC fails.
-- Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers once the preparation has removed its phase slope, and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone with the full noise of one symbol. In the unit tests' three-tap channels at 45 dB with the frame start up to 41 samples early, the estimator's own error (its point against the bin divided by the true channel and timing, worst symbol) is -38.1 to -41.4 dB, and -29.4 dB at 80 ppm (``make test-chest_bands``, ``test-chest_events``, ``test-chest_rate`` and ``test-chest_weights``). That is 1.3 to 4.6 dB below the noise of the 36.81 dB Es/N0 at which ``make study`` puts a PB error rate of 10^-2 for 4096-QAM at rate 8/9 with a known channel. Most of it is the FC symbol's noise in ``H`` and the drift that the testbench's 1 ppm slope error leaves, and the estimator is not part of the 0.5 dB study. Under the top mode's conditions without noise (three taps, frame start 32 samples early, 150 ppm with the slope 1 ppm off, eleven symbols at GI 556) the model's worst payload EVM, with the FFT's rounding, is -39.8 to -40.2 dB in the 30 MHz band and only -38.1 to -38.3 dB in the 50 MHz band (``make test-selftest_chest``), mostly the drift that the slope error leaves in the first payload symbols. Updating the loop from QPSK decisions on the FC symbol itself was tried in the model, the unit and both testbenches and took most of that drift out, but in one self-test scene each it moved the model's weights (with the refinement turning the FC bins again) or its first payload points at the highest carriers (without) just past the chapter's bounds against the double-precision chapter, so it is not in the design.
+- Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers once the preparation has removed its phase slope, and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone with the full noise of one symbol. In the unit tests' three-tap channels at 45 dB with the frame start up to 41 samples early, the estimator's own error (its point against the bin divided by the true channel and timing, worst symbol) is -38.1 to -41.4 dB, and -29.4 dB at 80 ppm (``make test-chest_bands``, ``test-chest_events``, ``test-chest_rate`` and ``test-chest_weights``). That is 1.3 to 4.6 dB below the noise of the 36.81 dB Es/N0 at which ``make study`` puts a PB error rate of 10^-2 for 4096-QAM at rate 8/9 with a known channel. Most of it is the FC symbol's noise in ``H`` and the drift that the testbench's 1 ppm slope error leaves, and the estimator is not part of the 0.5 dB study. Under the top mode's conditions without noise (three taps, frame start 32 samples early, 150 ppm with the slope 1 ppm off, eleven symbols at GI 556) the model's worst payload EVM, with the FFT's rounding but without the clock offset's interference within a window, is -39.8 to -40.2 dB in the 30 MHz band and only -38.1 to -38.3 dB in the 50 MHz band (``make test-selftest_chest``), mostly the drift that the slope error leaves in the first payload symbols. Updating the loop from QPSK decisions on the FC symbol itself was tried in the model, the unit and both testbenches and took most of that drift out, but in one self-test scene each it moved the model's weights (with the refinement turning the FC bins again) or its first payload points at the highest carriers (without) just past the chapter's bounds against the double-precision chapter, so it is not in the design.
 - Channel estimator, layout: the layout figures of the sound-output line below are older than the preamble preparation, and ``make pnr`` and ``make equiv-routed`` were not run again for ``nks_chest``. Synthesis alone meets 2,500 ps with 62 ps to spare, with 67,438 cells against 53,841 before (``make synth TOP=nks_chest``).
 - Channel estimator, masked preamble: the preparation fills masked SYNCP carriers on the line between their unmasked neighbours and holds the outermost unmasked one beyond them. Runs of up to 25 masked SYNCP carriers, at both ends of the band too, are tested against the model (``make test-chest_bands``), but no frame with the shaper's masked preamble has been received at the top level. With every SYNCP carrier masked the FC pass has no estimate and gives points and weights of 0.
 - Channel estimator, top mode: in a build that also held the synchronizer's payload window below GI 744 with its offset in ``sample_offset``, which this tree does not have yet, ``make run-top_review_top_mode.3`` (30 MHz band, GI 556, ideal channel) received all 32 PBs, the last PB status coming 11,049 cycles after the PPDU's last sample reached the ADC. ``.1`` (50 MHz band) received 30 of the 32, PBs 20 and 25 failing at the backlog cap of 4 iterations, and ``.2`` (50 MHz band with impulses, one of them over the FC symbol) 17, three of its failed PBs on clear symbols. The test reports no iteration count for passing PBs and runs without multipath or clock offset, so the aim of every top-mode PB within four iterations over three taps at 150 ppm on both bands is not shown.

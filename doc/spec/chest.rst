@@ -704,4 +704,6 @@ of 10^-2 for 4096-QAM at rate 8/9 (36.81 dB). Over its three seeds it was
 -39.8 to -40.2 dB in the 30 MHz band and -38.1 to -38.3 dB in the 50 MHz band.
 Most of the rest in the 50 MHz band is the drift that the slope error leaves
 in the first payload symbols before the loop takes it out, which grows with
-the carrier index.
+the carrier index. The scenes hold each window's delay constant, so they leave
+out the inter-carrier interference of the clock offset within a window, which
+at 150 ppm is far above these figures (known issues, ``top_mode_channels``).

@@ -778,6 +778,8 @@ int main(int argc, char **argv) {
   // unit's slope 1 ppm off, eleven payload symbols at GI 556, in both bands.
   // The worst payload symbol, with the FFT's rounding, must stay below the
   // 36.8 dB at which make study puts PER 10^-2 for 4096-QAM at rate 8/9.
+  // Each window holds one delay, so the clock offset's interference within a
+  // window is not in these scenes.
   for (Band band : {Band::mhz30, Band::mhz50}) {
     Scene top = flat;
     top.name = band == Band::mhz30 ? "top mode 30 MHz" : "top mode 50 MHz";
