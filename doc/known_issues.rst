@@ -27,7 +27,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers once the preparation has removed its phase slope, and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone with the full noise of one symbol. In the unit tests' three-tap channels at 45 dB with the frame start up to 41 samples early, the estimator's own error (its point against the bin divided by the true channel and timing, worst symbol) is -38.1 to -41.4 dB, and -29.4 dB at 80 ppm (``make test-chest_bands``, ``test-chest_events``, ``test-chest_rate`` and ``test-chest_weights``). That is 1.3 to 4.6 dB below the noise of the 36.81 dB Es/N0 at which ``make study`` puts a PB error rate of 10^-2 for 4096-QAM at rate 8/9 with a known channel. Most of it is the FC symbol's noise in ``H`` and the drift that the testbench's 1 ppm slope error leaves, and the estimator is not part of the 0.5 dB study. Under the top mode's conditions without noise (three taps, frame start 32 samples early, 150 ppm with the slope 1 ppm off, eleven symbols at GI 556) the model's worst payload EVM, with the FFT's rounding but without the clock offset's interference within a window, is -39.8 to -40.2 dB in the 30 MHz band and only -38.1 to -38.3 dB in the 50 MHz band (``make test-selftest_chest``), mostly the drift that the slope error leaves in the first payload symbols. Updating the loop from QPSK decisions on the FC symbol itself was tried in the model, the unit and both testbenches and took most of that drift out, but in one self-test scene each it moved the model's weights (with the refinement turning the FC bins again) or its first payload points at the highest carriers (without) just past the chapter's bounds against the double-precision chapter, so it is not in the design.
 - Channel estimator, layout: the layout figures of the sound-output line below are older than the preamble preparation, and ``make pnr`` and ``make equiv-routed`` were not run again for ``nks_chest``. Synthesis alone meets 2,500 ps with 62 ps to spare, with 67,438 cells against 53,841 before (``make synth TOP=nks_chest``).
 - Channel estimator, masked preamble: the preparation fills masked SYNCP carriers on the line between their unmasked neighbours and holds the outermost unmasked one beyond them. Runs of up to 25 masked SYNCP carriers, at both ends of the band too, are tested against the model (``make test-chest_bands``), but no frame with the shaper's masked preamble has been received at the top level. With every SYNCP carrier masked the FC pass has no estimate and gives points and weights of 0.
-- Channel estimator, top mode: in a build that also held the synchronizer's payload window below GI 744 with its offset in ``sample_offset``, which this tree does not have yet, ``make run-top_review_top_mode.3`` (30 MHz band, GI 556, ideal channel) received all 32 PBs, the last PB status coming 11,049 cycles after the PPDU's last sample reached the ADC. ``.1`` (50 MHz band) received 30 of the 32, PBs 20 and 25 failing at the backlog cap of 4 iterations, and ``.2`` (50 MHz band with impulses, one of them over the FC symbol) 17, three of its failed PBs on clear symbols. The test reports no iteration count for passing PBs and runs without multipath or clock offset, so the aim of every top-mode PB within four iterations over three taps at 150 ppm on both bands is not shown. At 150 ppm the clock offset's interference within a window alone (``top_mode_channels``) is far above what 4096-QAM needs, and no change to the estimator removes it.
+- Channel estimator, top mode: with the preamble preparation the 30 MHz run of ``make test-top_review_top_mode`` receives all 32 PBs and the 50 MHz run 30 (review-cases line below). In a build just before the synchronizer's window change was merged, run ``.2`` (50 MHz band with impulses, one of them over the FC symbol) received 17 of the 32, three of its failed PBs on clear symbols, because an FC symbol hit by an impulse refines the estimate from the hit bins (erased FC symbol line). The test reports the iterations but runs without multipath or clock offset, so the aim of every top-mode PB within four iterations over three taps at 150 ppm on both bands is not shown. At 150 ppm the clock offset's interference within a window alone (``top_mode_channels``) is far above what 4096-QAM needs, and no change to the estimator removes it.
 - Channel estimator, tracking: at 80 ppm with the sync unit's slope 4 ppm off the worst payload EVM is -29.1 dB (``make test-chest_events``, ``+mode=slips``), with the slope gain at 2^-14 a sample. The gains (1/2 on timing, 2^-14 on slope) were chosen from the unit tests' runs at 45 dB, and no sweep over SNR and clock offset was run. The QPSK phase error ``psi`` is ``Rh`` of a halving, so it carries a bias of about +1/4 LSB, which each loop update turns into about 0.0004 samples of timing against the double-precision chapter (seen in the model self-test's scenes). Rounding it symmetrically removed that in the model, but the change is not in the design.
 - Channel estimator, preamble timing: the drift from the preamble estimate to the FC symbol assumes four averaged SYNCP periods. With two or one the reference is 512 or 768 samples later (0.03 samples at 40 ppm), which is left to the loop and the refinement. Not tested with fewer periods.
 - Channel estimator, FC weights: the FC symbol's weights rank the carriers by preamble power (5.5 dB at the mean) and are not a measured SNR, because the averaged preamble block carries no noise estimate.
@@ -79,7 +79,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Top-level review cases, response window: the SACKs that the senders missed in ``top_review_frames``, ``top_review_sco``, ``top_review_underrun`` and the map run of ``top_review_commits`` were lost by the receive synchronizer (a search longer than half its index range could not detect), and these runs now pass with ``RESP_WAIT`` at its reset value of 100,000 cycles. That value still leaves little margin over ``RIFS`` (36,000), the SACK's own air time (40,880 cycles at an FC guard interval of 756) and the sender's FC decoding. The margin was not measured.
 - Top-level review cases, what the failing runs show: every PB is exact under +40, +150 and -150 ppm. The late frame of ``top_review_underrun`` matches the model with PN from the first carrier of the first missing PB, reports underrun and takes its late bodies. ``irq`` shows each commit 11 to 13 cycles after the sender's ``afe_tx_en`` falls and about 7,430 cycles after the last sample reaches the receiver, and the queued frames of the map commit and of the mask commit on the 30 MHz band leave the DAC exact on the new settings. The run with the mask and the 50 MHz band stopped on the host's ``a_groups_exist`` assertion until the host defined its answer to reads past the last carrier group (line below), and all three runs of ``top_review_commits`` now pass.
 - Top-level review cases, tones: with a steady tone at 9.765625 MHz 10 dB below the SYNCP on both channels (``top_review_tone``), the first frame and its SACK come back exact, but the receiver records no FC for the second frame and ``FC_FAIL_COUNT`` stays 0, also with ``RESP_WAIT`` at 400,000. At unit level the synchronizer also loses frames under such a tone (``rx_sync_tone_miss``). With the tone as strong as the SYNCP (``top_review_tone_strong``) the first frame is already lost, as in ``rx_sync_tone_strong``.
-- Top-level review cases, top mode: on the 30 MHz band (``make run-top_review_top_mode.3``, GI 556, 1,155 carriers, noiseless channel) 29 of the 32 PBs pass and PBs 0, 5 and 11 fail after 4 iterations with a mean LLR of 25, the last PB status coming 12,791 cycles after the PPDU's last sample reached the ADC. By earlier runs of the models, the frame start 32 samples early (``TIMING_OFFSET``) makes some PBs need 5 or 6 iterations against the backlog cap of 4, which fits these failures, but this run did not measure the frame start or the iterations each PB needed. The two 50 MHz runs were not repeated after the receive chapter's window shift and AGC target. Before them both received the frame to its end but lost all 32 PBs, and why was not examined. The host chapter defines the answer to the estimator's read of carrier group 256 on the 50 MHz band, which ``nks_host_maps`` checks.
+- Top-level review cases, top mode: on the 30 MHz band (``make run-top_review_top_mode.3``, GI 556, 1,155 carriers, noiseless channel) all 32 PBs pass after 2 to 4 iterations, the last PB status coming 11,049 cycles after the PPDU's last sample reached the ADC, and the receive units match the models on every block and symbol. On the 50 MHz band (``.1``, 1,974 carriers) 30 of the 32 pass and PBs 20 and 25 fail at the backlog cap of 4 iterations, the passing ones taking 2 to 4, with the estimator matching its model on all 8 symbols. Run ``.2`` (50 MHz band with impulses) was not repeated on this tree. The host chapter defines the answer to the estimator's read of carrier group 256 on the 50 MHz band, which ``nks_host_maps`` checks.
 - Mutants: row 11 of ``dv/mutants.tsv`` survives its tests and is listed in ``dv/known_failing.txt`` until a new test kills it. Row 11 starts the synchronizer's boundary search two steps early and survives ``rx_sync_boundary`` too, which puts the SYNCP/SYNCM sign change on the detection sample and one sample before it. Row 24, which breaks the synchronizer's lag-512 correlation sum, is killed by ``rx_sync_offgrid``. Row 1 is waived and row 20 is proved equivalent, as the table says.
 - Mutants of the channel estimator: rows 34 and 35 of ``dv/mutants.tsv`` survive ``chest_bands``, ``chest_events`` and ``chest_rate`` and are listed in ``dv/known_failing.txt``. Row 34 drops the reset of the noise accumulator's group count, which the last carrier of every pass clears before a refinement pass reads it. Row 35 resets a preamble-end flag high, which only swaps the two halves of the preamble store, and its pulse is over two cycles before the first SYNCP bin can be written. By this reasoning no input can show either fault. The equivalence checker matches registers one to one and cannot prove it, and no sequential proof of the unit against its mutated copy was made, because the unit's stores (about 250 kbit) leave no tractable induction without an abstraction of the RAMs. Row 32 is proved equivalent (``make mutants-equiv``). Rows 31, 33 and 41 and the tone-map rows 36 to 40 are killed.
 - Elaboration warning: synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two (1,040 entries in the transmit bit path) could pass the end of the array. The wrapper asserts every address in range, so the warning does not fail ``make elab``, but an equivalence check treats the reference's unknown value there as a don't-care.
