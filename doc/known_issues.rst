@@ -27,7 +27,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers once the preparation has removed its phase slope, and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone with the full noise of one symbol. In the unit tests' three-tap channels at 45 dB with the frame start up to 41 samples early, the estimator's own error (its point against the bin divided by the true channel and timing, worst symbol) is -38.1 to -41.4 dB, and -29.4 dB at 80 ppm (``make test-chest_bands``, ``test-chest_events``, ``test-chest_rate`` and ``test-chest_weights``). That is 1.3 to 4.6 dB below the noise of the 36.81 dB Es/N0 at which ``make study`` puts a PB error rate of 10^-2 for 4096-QAM at rate 8/9 with a known channel. Most of it is the FC symbol's noise in ``H`` and the drift that the testbench's 1 ppm slope error leaves, and the estimator is not part of the 0.5 dB study. Under the top mode's conditions without noise (three taps, frame start 32 samples early, 150 ppm with the slope 1 ppm off, eleven symbols at GI 556) the model's worst payload EVM, with the FFT's rounding but without the clock offset's interference within a window, is -39.8 to -40.2 dB in the 30 MHz band and only -38.1 to -38.3 dB in the 50 MHz band (``make test-selftest_chest``), mostly the drift that the slope error leaves in the first payload symbols. Updating the loop from QPSK decisions on the FC symbol itself was tried in the model, the unit and both testbenches and took most of that drift out, but in one self-test scene each it moved the model's weights (with the refinement turning the FC bins again) or its first payload points at the highest carriers (without) just past the chapter's bounds against the double-precision chapter, so it is not in the design.
 - Channel estimator, layout: the layout figures of the sound-output line below are older than the preamble preparation, and ``make pnr`` and ``make equiv-routed`` were not run again for ``nks_chest``. Synthesis alone meets 2,500 ps with 62 ps to spare, with 67,438 cells against 53,841 before (``make synth TOP=nks_chest``).
 - Channel estimator, masked preamble: the preparation fills masked SYNCP carriers on the line between their unmasked neighbours and holds the outermost unmasked one beyond them. Runs of up to 25 masked SYNCP carriers, at both ends of the band too, are tested against the model (``make test-chest_bands``), but no frame with the shaper's masked preamble has been received at the top level. With every SYNCP carrier masked the FC pass has no estimate and gives points and weights of 0.
-- Channel estimator, top mode: with the preamble preparation the 30 MHz run of ``make test-top_review_top_mode`` receives all 32 PBs and the 50 MHz run 30 (review-cases line below). In a build just before the synchronizer's window change was merged, run ``.2`` (50 MHz band with impulses, one of them over the FC symbol) received 17 of the 32, three of its failed PBs on clear symbols, because an FC symbol hit by an impulse refines the estimate from the hit bins (erased FC symbol line). The test reports the iterations but runs without multipath or clock offset, so the aim of every top-mode PB within four iterations over three taps at 150 ppm on both bands is not shown. At 150 ppm the clock offset's interference within a window alone (``top_mode_channels``) is far above what 4096-QAM needs, and no change to the estimator removes it.
+- Channel estimator, top mode: with the preamble preparation the 30 MHz run of ``make test-top_review_top_mode`` receives all 32 PBs and the 50 MHz run 30 (review-cases line below). In a build that held this estimator and the synchronizer's window change before both were in this tree, run ``.2`` (50 MHz band with impulses, one of them over the FC symbol) received 17 of the 32, three of its failed PBs on clear symbols, because an FC symbol hit by an impulse refines the estimate from the hit bins (erased FC symbol line). The test reports the iterations but runs without multipath or clock offset, so the aim of every top-mode PB within four iterations over three taps at 150 ppm on both bands is not shown. At 150 ppm the clock offset's interference within a window alone (``top_mode_channels``) is far above what 4096-QAM needs, and no change to the estimator removes it.
 - Channel estimator, tracking: at 80 ppm with the sync unit's slope 4 ppm off the worst payload EVM is -29.1 dB (``make test-chest_events``, ``+mode=slips``), with the slope gain at 2^-14 a sample. The gains (1/2 on timing, 2^-14 on slope) were chosen from the unit tests' runs at 45 dB, and no sweep over SNR and clock offset was run. The QPSK phase error ``psi`` is ``Rh`` of a halving, so it carries a bias of about +1/4 LSB, which each loop update turns into about 0.0004 samples of timing against the double-precision chapter (seen in the model self-test's scenes). Rounding it symmetrically removed that in the model, but the change is not in the design.
 - Channel estimator, preamble timing: the drift from the preamble estimate to the FC symbol assumes four averaged SYNCP periods. With two or one the reference is 512 or 768 samples later (0.03 samples at 40 ppm), which is left to the loop and the refinement. Not tested with fewer periods.
 - Channel estimator, FC weights: the FC symbol's weights rank the carriers by preamble power (5.5 dB at the mean) and are not a measured SNR, because the averaged preamble block carries no noise estimate.

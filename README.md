@@ -81,10 +81,10 @@ multipath, coloured noise, tones, impulses and clock offsets up to 150 ppm
 `top_review_sco`), after a reset of either station in mid-frame
 (`make test-top_loopback_reset`), from random initial state
 (`make test-top_random_init`), and with a PB stream that runs dry inside a
-frame (`make test-top_review_underrun`). The top mode (4096-QAM at rate 8/9)
-is not yet received in full at the top level (29 of 32 PBs on the 30 MHz band
-in `make run-top_review_top_mode.3`), and a steady tone near the SYNCP's
-level loses frames. These and the other failing tests are listed, with the
+frame (`make test-top_review_underrun`). A 32-PB top-mode frame (4096-QAM
+at rate 8/9) over the noiseless channel is received in full on the 30 MHz band
+(`make run-top_review_top_mode.3`), but on the 50 MHz band 2 of its 32 PBs
+fail (`.1`), and a steady tone near the SYNCP's level loses frames. These and the other failing tests are listed, with the
 case seen, in `doc/known_issues.rst`.
 
 ## Not built yet
@@ -112,7 +112,7 @@ is an estimate at the slow corner before layout.
 | Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_cae`: setup +55.9 / +443.0 ps, hold +17.1 / +10.3 ps, 0 violations); the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
 | Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds | `make equiv-routed TOP=unit` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
-| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 21,617 cycles for a 32-PB top-mode frame on the 30 MHz band whose PBs all failed; no passing top-mode frame measured | `make test-top_review_top_mode` |
+| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 11,049 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed; 11,589 on the 50 MHz band with 2 PBs failed | `make test-top_review_top_mode` |
 | Line and branch coverage | 90% each | 80.8% lines, 83.8% branches, without the whole-block tests, and with the synchronizer's tests failing in that build (see `doc/verification.rst`) | `make coverage` |
 
 The whole block is past 40,000 cells, so its units are laid out one by one
