@@ -75,7 +75,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Tone-map estimator, region capture: a frame's region is captured at the first beat of its first sound symbol, about one symbol after that symbol was on air. A frame of one sound symbol that ends within that time of its region's end is counted in the next region. Found by reasoning, not tested.
 - Tone-map estimator, averaging: the mean is taken over the log of the error energy, which reads about 2.5 dB better than the power mean under Gaussian noise, so the thresholds must carry that offset. No threshold set has been checked against PB error rates. A carrier missed by some symbols of an average (a notch mask or band committed without a clear) is averaged over too few symbols and reads high.
 - Tone-map estimator, timing: ``make pnr TOP=nks_tonemap`` meets 400 MHz after layout for the unit alone, with 149.3 ps of setup slack at the slow corner and 10.0 ps of hold slack at the fast corner.
-- Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is not measured at the top level, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
+- Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is met by the two noiseless runs of ``make test-top_review_top_mode`` (11,049 cycles on the 30 MHz band, 11,589 on the 50 MHz band), but not measured with multipath, clock offset or a full backlog, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
 - Top-level review cases, response window: the SACKs that the senders missed in ``top_review_frames``, ``top_review_sco``, ``top_review_underrun`` and the map run of ``top_review_commits`` were lost by the receive synchronizer (a search longer than half its index range could not detect), and these runs now pass with ``RESP_WAIT`` at its reset value of 100,000 cycles. That value still leaves little margin over ``RIFS`` (36,000), the SACK's own air time (40,880 cycles at an FC guard interval of 756) and the sender's FC decoding. The margin was not measured.
 - Top-level review cases, what the failing runs show: every PB is exact under +40, +150 and -150 ppm. The late frame of ``top_review_underrun`` matches the model with PN from the first carrier of the first missing PB, reports underrun and takes its late bodies. ``irq`` shows each commit 11 to 13 cycles after the sender's ``afe_tx_en`` falls and about 7,430 cycles after the last sample reaches the receiver, and the queued frames of the map commit and of the mask commit on the 30 MHz band leave the DAC exact on the new settings. The run with the mask and the 50 MHz band stopped on the host's ``a_groups_exist`` assertion until the host defined its answer to reads past the last carrier group (line below), and all three runs of ``top_review_commits`` now pass.
 - Top-level review cases, tones: with a steady tone at 9.765625 MHz 10 dB below the SYNCP on both channels (``top_review_tone``), the first frame and its SACK come back exact, but the receiver records no FC for the second frame and ``FC_FAIL_COUNT`` stays 0, also with ``RESP_WAIT`` at 400,000. At unit level the synchronizer also loses frames under such a tone (``rx_sync_tone_miss``). With the tone as strong as the SYNCP (``top_review_tone_strong``) the first frame is already lost, as in ``rx_sync_tone_strong``.
