@@ -3,11 +3,14 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
+#include <optional>
 #include <string>
 #include <vector>
 
 #include "Vnks_host_tb_top.h"
 #include "nks_model.h"
+#include "nks_model_tonemap.h"
 #include "nks_tb.h"
 
 namespace {
@@ -66,9 +69,10 @@ std::vector<Reg> register_map() {
   std::vector<Reg> regs = {
       {0x0000, "ID", Access::ro, 0x4E4B5301u, 0xffffffffu},
       {0x0004, "CTRL", Access::rw, 0, 0x7},
-      {0x0008, "STATUS", Access::ro, 0, 0x3f3f},
-      {0x000C, "IRQ_STATUS", Access::w1c, 0, 0x1ff},
-      {0x0010, "IRQ_ENABLE", Access::rw, 0, 0x1ff},
+      // PREAMBLE_READY follows the harness, which holds preamble_ready high
+      {0x0008, "STATUS", Access::ro, 0x40, 0x3f7f},
+      {0x000C, "IRQ_STATUS", Access::w1c, 0, 0x7ff},
+      {0x0010, "IRQ_ENABLE", Access::rw, 0, 0x7ff},
       {0x0014, "STATION", Access::rw, 0, 0xff},
       {0x0018, "RX_CFG", Access::rw, 8, 0x1f},
       {0x001C, "ROBO_GI", Access::rw, 756, 0x1fff},
@@ -91,7 +95,27 @@ std::vector<Reg> register_map() {
       {0x0308, "BAND_STAGE", Access::rw, 0, 0x1},
       // Committed mask and band after reset: no notches, 1.8 to 30 MHz
       {0x030C, "MASK_INFO", Access::ro, kLast30 - kFirstCarrier + 1, 0x107ff},
+      // Estimator settings at reset, as the interface chapter gives them
+      {0x0500, "TME_CTRL", Access::rw, 0x00ff0730u, 0x00ff0771u},
+      {0x0504, "TME_MARGIN", Access::rw, 0x002c1b00u, 0x00ffffffu},
+      {0x0508, "TME_THRESH", Access::rw, 0x0037002bu, 0x01ff01ffu},
+      {0x050C, "TME_THRESH", Access::rw, 0x00440040u, 0x01ff01ffu},
+      {0x0510, "TME_THRESH", Access::rw, 0x00710056u, 0x01ff01ffu},
+      {0x0514, "TME_THRESH", Access::rw, 0x00ab008eu, 0x01ff01ffu},
+      {0x0518, "TME_CMD", Access::rw, 0, 0x0000ff01u},
+      {0x051C, "TME_STATUS", Access::ro, 0, 0x00ffff03u},
+      {0x0520, "TME_READ", Access::rw, 0, 0x01ff0007u},
+      {0x0524, "TME_CODES", Access::ro, 0, 0xff3fffffu},
+      {0x0528, "TME_SNR0", Access::ro, 0, 0x01ff01ffu},
+      {0x052C, "TME_SNR1", Access::ro, 0, 0x01ff01ffu},
   };
+  // Region results after the clear that follows reset, which moves every
+  // sequence number from 1 to 2
+  for (int n = 0; n < 8; ++n) {
+    regs.push_back({uint16_t(0x580 + 16 * n), "TME_REGION_A", Access::ro, 0x00020000u, 0x00ff0fffu});
+    regs.push_back({uint16_t(0x584 + 16 * n), "TME_REGION_B", Access::ro, 0, 0x0fff7fffu});
+    regs.push_back({uint16_t(0x588 + 16 * n), "TME_REGION_C", Access::ro, 0x02000000u, 0xff0fffffu});
+  }
   const int windows[2][4] = {{7, 15, 31, 63}, {7, 15, 15, 31}};
   const int deferrals[4] = {0, 1, 3, 15};
   for (int p = 0; p < 4; ++p) {
@@ -241,6 +265,19 @@ class Harness {
     d.select_priority = 0;
     d.select_level = 0;
     d.preset_counters = 0;
+    d.period_built = 1;
+    d.shaper_idle = 1;
+    d.preamble_ready = 1;
+    d.flight_start = 0;
+    d.flight_info = 0;
+    d.flight_sym_count = 0;
+    d.flight_fc_fail = 0;
+    d.flight_done = 0;
+    d.sound_valid = 0;
+    d.frame_start = 0;
+    d.frame_start_id = 0;
+    d.engine_region_valid = 0;
+    d.engine_region = 0;
     clear_events();
   }
 
@@ -389,7 +426,8 @@ class Harness {
 
 // TONE-MAP PORT CHECK
 // Reads every group of every physical slot, transmit and receive ports in the
-// same cycles on different slots, and the mask through both mask ports.
+// same cycles, on one slot in half the cycles (other groups or the same group)
+// and on different slots in the rest, and the mask through both mask ports.
 void check_read_ports(Harness &h, const MapState &model) {
   Dut &d = h.dut();
   Bench &b = h.bench();
@@ -397,12 +435,14 @@ void check_read_ports(Harness &h, const MapState &model) {
     const int other = (s + 1 + int(b.uniform(0, kSlots - 2))) % kSlots;
     for (int g = 0; g <= kWords; ++g) {
       const bool issue = g < kWords;
-      const int rx_group = (g * 37 + 5) % kWords;
+      const bool same_slot = b.chance(0.5);
+      const int rx_group = same_slot && b.chance(0.2) ? g % kWords : (g * 37 + 5) % kWords;
+      const int rx_slot = same_slot ? s : other;
       d.tx_tm_valid = issue;
       d.tx_tm_slot = s;
       d.tx_tm_group = g % kWords;
       d.rx_tm_valid = issue && b.chance(0.8);
-      d.rx_tm_slot = other;
+      d.rx_tm_slot = rx_slot;
       d.rx_tm_group = rx_group;
       d.tx_nm_valid = issue;
       d.tx_nm_group = g % kWords;
@@ -416,8 +456,9 @@ void check_read_ports(Harness &h, const MapState &model) {
       b.check(d.tx_tm_codes == model.slot[s][g],
               "TX tone-map read slot " + std::to_string(s) + " group " + std::to_string(g) + ": " +
                   hex(d.tx_tm_codes) + " expected " + hex(model.slot[s][g]));
-      b.check(!rx_issued || (d.rx_tm_rsp_valid && d.rx_tm_codes == model.slot[other][rx_group]),
-              "RX tone-map read slot " + std::to_string(other) + " group " + std::to_string(rx_group));
+      b.check(!rx_issued || (d.rx_tm_rsp_valid && d.rx_tm_codes == model.slot[rx_slot][rx_group]),
+              "RX tone-map read slot " + std::to_string(rx_slot) + " group " + std::to_string(rx_group) + ": " +
+                  hex(d.rx_tm_codes) + " expected " + hex(model.slot[rx_slot][rx_group]));
       b.check(!(rx_issued == false && d.rx_tm_rsp_valid), "RX response without request");
       const uint32_t tx_mask = model.mask[g / 4] >> (8 * (g % 4)) & 0xff;
       const uint32_t rx_mask = model.mask[rx_group / 4] >> (8 * (rx_group % 4)) & 0xff;
@@ -715,6 +756,9 @@ void test_registers(Harness &h) {
   Dut &d = h.dut();
   const std::vector<Reg> regs = register_map();
 
+  // The estimator's clear after reset ends first, about 4,100 cycles in
+  h.ticks(4200);
+
   // Reset values over the whole decoded range, unmapped words read 0 with SLVERR
   std::vector<const Reg *> by_word(0x1800 / 4, nullptr);
   for (const Reg &reg : regs) by_word[reg.addr / 4] = &reg;
@@ -747,7 +791,7 @@ void test_registers(Harness &h) {
       addr = regs[b.uniform(0, regs.size() - 1)].addr;
     }
     const Reg *reg = by_word[addr / 4];
-    if (reg && reg->name == "TM_COMMIT") continue;
+    if (reg && (reg->name == "TM_COMMIT" || reg->name == "TME_CMD" || reg->name == "TME_READ")) continue;
     uint32_t data = uint32_t(b.uniform(0, 0xffffffffu));
     const uint8_t strb = b.chance(0.6) ? 0xf : uint8_t(b.uniform(0, 15));
     if (reg && reg->name == "RX_CFG" && b.chance(0.5)) data = uint32_t(b.uniform(0, 20));
@@ -843,12 +887,14 @@ void test_registers(Harness &h) {
   d.head_tag = 0x2a;
   d.line_period = 0x7a1200;
   d.tx_in_flight = 1;
-  b.check(h.read_ok(0x0008) == (1u | 4u | 37u << 8), "STATUS from its inputs");
+  b.check(h.read_ok(0x0008) == (1u | 4u | 0x40u | 37u << 8), "STATUS from its inputs");
   d.tx_in_flight = 0;
   d.rx_in_flight = 1;
   d.line_locked = 0;
   d.line_free_running = 1;
+  d.preamble_ready = 0;
   b.check(h.read_ok(0x0008) == (2u | 8u | 37u << 8), "STATUS from its inputs");
+  d.preamble_ready = 1;
   d.rx_in_flight = 0;
   b.check(h.read_ok(0x0024) == (37u | 0x2au << 8), "TX_QUEUE");
   b.check(h.read_ok(0x011C) == 0x7a1200u, "LINE_PERIOD");
@@ -1007,7 +1053,9 @@ void test_concurrent(Harness &h) {
   const std::vector<Reg> regs = register_map();
   std::vector<const Reg *> pool;
   for (const Reg &reg : regs) {
-    if (reg.name == "STATUS" || reg.name == "IRQ_STATUS" || reg.name == "TM_COMMIT" || reg.name == "TX_ABORT") {
+    // The estimator's registers have their own test (host_tme)
+    if (reg.name == "STATUS" || reg.name == "IRQ_STATUS" || reg.name == "TM_COMMIT" || reg.name == "TX_ABORT" ||
+        reg.name.rfind("TME_", 0) == 0) {
       continue;
     }
     if ((reg.name == "TM_STAGE" || reg.name == "MASK_STAGE") && (reg.addr & 0x1c) != 0) continue;
@@ -1672,6 +1720,611 @@ void test_reset(Harness &h) {
   }
 }
 
+// PREAMBLE PERIOD AND MASK COMMITS
+// A mask commit asks for the period build once, waits for the build, for an
+// idle shaper and for no frame in flight, and pulses mask_swap in the cycle
+// before the new mask is visible. Each round holds the commit by one of these.
+void test_preamble(Harness &h) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  MapState model;
+
+  // PREAMBLE_READY from the first cycle after reset
+  d.preamble_ready = 0;
+  d.rst_n = 0;
+  h.ticks(3);
+  d.rst_n = 1;
+  d.eval();
+  b.check(!(h.read_ok(0x0008) >> 6 & 1), "STATUS[6] set with preamble_ready low");
+  d.preamble_ready = 1;
+  b.check(h.read_ok(0x0008) >> 6 & 1, "STATUS[6] clear with preamble_ready high");
+  h.ticks(300);
+
+  int builds = 0;
+  int swaps = 0;
+  uint64_t build_cycle = 0;
+  uint64_t swap_cycle = 0;
+  uint64_t used_change_cycle = 0;
+  int build_delay = 0;
+  int countdown = 0;
+  uint32_t used_before = 0;
+  MaskWords built_mask{};
+  bool mask_moved = false;
+  auto staged_now = [&] {
+    MaskWords words{};
+    for (int w = 0; w < kMaskWords; ++w) words[w] = d.mask_staged[w];
+    return words;
+  };
+  h.set_hook([&] {
+    d.eval();
+    if (d.period_build) {
+      ++builds;
+      build_cycle = b.cycle();
+      countdown = build_delay;
+      built_mask = staged_now();
+    }
+    // The staged mask holds from the build request to the commit
+    if (builds > 0 && swaps == 0 && staged_now() != built_mask) mask_moved = true;
+    d.period_built = !d.period_build && countdown == 0;
+    if (countdown > 0 && !d.period_build) --countdown;
+    d.eval();
+    if (d.mask_swap) {
+      ++swaps;
+      swap_cycle = b.cycle();
+      b.check(d.period_built && d.shaper_idle && !d.tx_in_flight && !d.rx_in_flight, "mask_swap while held");
+    }
+    if (d.table_used != used_before) {
+      used_change_cycle = b.cycle();
+      used_before = d.table_used;
+    }
+  });
+  used_before = d.table_used;
+
+  const char *names[5] = {"none", "period build", "shaper busy", "TX frame", "RX frame"};
+  for (int round = 0; round < 10; ++round) {
+    const int blocker = round % 5;
+    MaskWords mask = random_mask(b);
+    const int band = int(b.uniform(0, 1));
+    if (used_count(mask, band) == used_count(model.mask, model.band)) mask[10] ^= 1u;
+    write_mask(h, model, mask, band);
+    build_delay = blocker == 1 ? 6000 : int(b.uniform(0, 2000));
+    d.shaper_idle = blocker != 2;
+    d.tx_in_flight = blocker == 3;
+    d.rx_in_flight = blocker == 4;
+    builds = swaps = 0;
+    mask_moved = false;
+    b.check(h.write(0x0300, 0x100, 0xf, true, true) == kOkay, "mask TM_COMMIT refused");
+    const uint64_t write_cycle = h.last_b_cycle() - 1;
+    b.check(builds == 1 && build_cycle == write_cycle + 1,
+            "period_build for a mask commit, " + std::to_string(builds) + " pulses");
+    b.check(built_mask == model.mask_staged, "mask_staged at period_build is not the staged mask");
+
+    // Past the walk, the commit still waits for its blocker
+    while (b.cycle() < write_cycle + 5000) h.tick();
+    const std::string name = names[blocker];
+    if (blocker != 0) {
+      b.check(d.commit_pending && swaps == 0, "mask commit took effect under " + name);
+      b.check(d.table_used == model.mask_info() % 65536, "mask changed under " + name);
+      d.shaper_idle = 1;
+      d.tx_in_flight = 0;
+      d.rx_in_flight = 0;
+    }
+    while (d.commit_pending) {
+      h.tick();
+      d.eval();
+      b.check(b.cycle() < write_cycle + 10000, "mask commit never took effect after " + name);
+    }
+    h.tick();
+    b.check(builds == 1 && swaps == 1, "mask_swap pulses " + std::to_string(swaps));
+    b.check(!mask_moved, "mask_staged changed between period_build and mask_swap");
+    b.check(used_change_cycle == swap_cycle + 1, "committed mask visible in cycle " + std::to_string(used_change_cycle) +
+                                                     ", mask_swap in " + std::to_string(swap_cycle));
+    if (blocker == 1) b.check(swap_cycle >= build_cycle + 6000, "mask commit before its period was built");
+    model.mask = model.mask_staged;
+    model.band = model.band_staged;
+    b.check(h.read_ok(0x030C) == model.mask_info(), "MASK_INFO after the commit");
+    h.write_ok(0x000C, 0x7ff);
+
+    // A map commit needs no period and is not held by the shaper
+    if (round % 2 == 0) {
+      d.shaper_idle = 0;
+      build_delay = 100000;
+      countdown = 100000;
+      builds = swaps = 0;
+      commit_map(h, model, int(b.uniform(0, kMaps - 1)), 0, 756, false);
+      b.check(builds == 0 && swaps == 0, "period_build or mask_swap for a map commit");
+      countdown = 0;
+      d.shaper_idle = 1;
+    }
+  }
+  h.set_hook(nullptr);
+  check_committed(h, model);
+}
+
+// RECEIVE FRAME IN FLIGHT
+// A map commit requested between a frame's preamble block and its frame-info
+// token waits for the frame to end: at a failed FC, at a frame without payload
+// or at the demapper's end, and with a second frame started meanwhile.
+void test_flight(Harness &h) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  MapState model;
+  h.write_ok(0x0304, 756u << 16);
+  auto pulse = [&](unsigned char &pin) {
+    pin = 1;
+    h.tick();
+    pin = 0;
+  };
+  auto info = [&](bool fc_fail, int sym_count) {
+    d.flight_fc_fail = fc_fail;
+    d.flight_sym_count = sym_count;
+    pulse(d.flight_info);
+    d.flight_fc_fail = 0;
+    d.flight_sym_count = 0;
+  };
+  auto held = [&](int n, const std::string &where) {
+    d.table_map = n;
+    d.eval();
+    b.check(d.commit_pending && d.table_slot == model.slot_of_map[n], "commit took effect " + where);
+    b.check(d.flight_rx_in_flight, "rx_in_flight low " + where);
+  };
+  const char *names[4] = {"failed FC", "no payload", "payload", "second frame"};
+  for (int round = 0; round < 16; ++round) {
+    const int ending = round % 4;
+    const int n = int(b.uniform(0, kMaps - 1));
+    pulse(d.flight_start);
+    h.ticks(int(b.uniform(0, 300)));
+    b.check(h.write(0x0300, uint32_t(n), 0xf, true, true) == kOkay, "TM_COMMIT refused");
+    h.ticks(600);
+    const std::string name = names[ending];
+    held(n, "before the frame info of a frame with " + name);
+    if (ending == 0) {
+      info(true, 0);
+    } else if (ending == 1) {
+      info(false, 0);
+    } else {
+      info(false, int(b.uniform(1, 40)));
+      h.ticks(int(b.uniform(1, 500)));
+      held(n, "before the demapper's end of a frame with " + name);
+      if (ending == 3) {
+        pulse(d.flight_start);
+        h.ticks(int(b.uniform(0, 50)));
+      }
+      pulse(d.flight_done);
+      if (ending == 3) {
+        h.ticks(int(b.uniform(1, 300)));
+        held(n, "while the second frame is open");
+        info(b.chance(0.5), 0);
+      }
+    }
+    // Free from the cycle after the closing pulse
+    d.eval();
+    b.check(!d.flight_rx_in_flight, "rx_in_flight high after the frame with " + name + " ended");
+    h.tick();
+    d.eval();
+    b.check(!d.commit_pending, "commit still pending after the frame with " + name + " ended");
+    const int old_slot = model.slot_of_map[n];
+    model.slot_of_map[n] = model.staging;
+    model.staging = old_slot;
+    model.info_a[n] = map_info_a(model.slot[model.slot_of_map[n]], model.mask, model.band);
+    model.info_b[n] = (756u << 16) | 0x80000000u;
+    check_committed(h, model);
+  }
+}
+
+// TONE-MAP ESTIMATOR REGISTERS
+// The estimator sits behind the host's ports in the testbench, and the
+// estimator model follows every beat, command and read as the unit sees them.
+namespace tme = nks::tonemap;
+
+constexpr uint16_t kTmeCtrl = 0x0500;
+constexpr uint16_t kTmeMargin = 0x0504;
+constexpr uint16_t kTmeThresh = 0x0508;
+constexpr uint16_t kTmeCmd = 0x0518;
+constexpr uint16_t kTmeStatus = 0x051C;
+constexpr uint16_t kTmeRead = 0x0520;
+constexpr uint16_t kTmeCodes = 0x0524;
+constexpr uint16_t kTmeSnr0 = 0x0528;
+constexpr uint16_t kTmeRegion = 0x0580;
+constexpr int kIrqTmeDone = 9;
+constexpr int kIrqTmeFull = 10;
+
+// A sound beat, or the frame start (preamble block) that precedes a frame's
+// beats, which carries the engine's region of that cycle
+struct SoundBeat {
+  bool start = false;
+  int carrier = 0;
+  int error = 0;
+  bool last = false;
+  int frame = 0;
+  int sym_idx = 0;
+  bool erased = false;
+  bool region_valid = false;
+  int region = 0;
+};
+
+// Fields of a region that change only when a command ends
+struct RegionUpdate {
+  bool evaluated = false;
+  int rate = 0;
+  int bits = 0;
+  int snr_sum = 0;
+  int carriers = 0;
+};
+
+class TmeSide {
+ public:
+  explicit TmeSide(Harness &h) : h_(h) {
+    busy_prev_ = h.dut().tme_busy;
+    sequence_.fill(1);
+  }
+
+  // Runs before every clock edge
+  void cycle() {
+    Dut &d = h_.dut();
+    std::optional<SoundBeat> beat;
+    if (!beats_.empty()) {
+      beat = beats_.front();
+      beats_.pop_front();
+    }
+    // The engine's region moves on after every frame start, as it does for a
+    // frame that ends near its region's end
+    Bench &b = h_.bench();
+    d.frame_start = beat && beat->start;
+    d.sound_valid = beat && !beat->start;
+    if (beat && beat->start) {
+      d.frame_start_id = beat->frame;
+      d.engine_region_valid = beat->region_valid;
+      d.engine_region = beat->region;
+    } else {
+      d.engine_region_valid = b.chance(0.5);
+      d.engine_region = int(b.uniform(0, 7));
+    }
+    if (d.sound_valid) {
+      d.sound_carrier = beat->carrier;
+      d.sound_error = beat->error;
+      d.sound_last = beat->last;
+      d.sound_frame_id = beat->frame;
+      d.sound_sym_idx = beat->sym_idx;
+      d.sound_kind_sound = 1;
+      d.sound_erased = beat->erased;
+    }
+    d.eval();
+    const bool busy = d.tme_busy;
+    if (busy_prev_ && !busy) complete();
+    busy_prev_ = busy;
+    if (d.tme_rd_valid && d.tme_rd_ready) {
+      read_expected_ = model_.read(d.tme_rd_region, d.tme_rd_group);
+      read_sequence_ = sequence_[d.tme_rd_region];
+    }
+    if (beat && beat->start) {
+      started_frame_ = beat->frame;
+    } else if (beat) {
+      const bool region_valid = beat->region_valid && beat->frame == started_frame_ &&
+                                (region_enable_ >> beat->region & 1);
+      b.check(bool(d.tme_region_valid) == region_valid && (!region_valid || d.tme_region == beat->region),
+              "region of frame " + std::to_string(beat->frame) + " not the one at its frame start");
+      model_.beat(beat->carrier, beat->error, beat->last, beat->frame, beat->sym_idx, true, beat->erased,
+                  region_valid, beat->region, busy, running_mask_);
+    }
+    if (d.tme_cmd_valid && d.tme_cmd_ready) {
+      running_kind_ = d.tme_cmd_kind;
+      running_mask_ = d.tme_cmd_regions;
+      for (int r = 0; r < tme::kRegions; ++r) {
+        if (running_mask_ >> r & 1) sequence_[r] = (sequence_[r] + 1) & 0xff;
+      }
+      ++commands_;
+    }
+  }
+
+  void complete() {
+    if (running_kind_ == 0) {
+      model_.clear(running_mask_);
+    } else {
+      model_.evaluate(running_mask_);
+    }
+    for (int r = 0; r < tme::kRegions; ++r) {
+      if (!(running_mask_ >> r & 1)) continue;
+      sequence_[r] = (sequence_[r] + 1) & 0xff;
+      const tme::RegionResult result = model_.region(r);
+      history_[r][sequence_[r]] = {result.evaluated, result.rate, result.bits, result.snr_sum, result.carriers};
+      if (!history_[r].count((sequence_[r] - 2) & 0xff)) history_[r][(sequence_[r] - 2) & 0xff] = RegionUpdate{};
+    }
+  }
+
+  void add_start(int frame, int region, bool region_valid) {
+    SoundBeat start;
+    start.start = true;
+    start.frame = frame;
+    start.region = region;
+    start.region_valid = region_valid;
+    beats_.push_back(start);
+  }
+
+  void set_region_enable(int enable) { region_enable_ = enable; }
+
+  // One symbol on the given carriers, some beats dropped
+  void add_symbol(const std::vector<int> &carriers, int frame, int sym_idx, int region, bool region_valid,
+                  bool erased, int noise) {
+    Bench &b = h_.bench();
+    std::vector<SoundBeat> symbol;
+    for (int c : carriers) {
+      if (b.chance(0.05)) continue;
+      SoundBeat beat;
+      beat.carrier = c;
+      const int error = noise + int(b.uniform(0, 24)) - 12;
+      beat.error = std::clamp(error, 0, 255);
+      beat.frame = frame;
+      beat.sym_idx = sym_idx;
+      beat.erased = erased;
+      beat.region_valid = region_valid;
+      beat.region = region;
+      symbol.push_back(beat);
+    }
+    if (symbol.empty()) return;
+    symbol.back().last = true;
+    for (const SoundBeat &beat : symbol) beats_.push_back(beat);
+  }
+
+  bool quiet() const { return beats_.empty(); }
+
+  tme::Estimator &model() { return model_; }
+  int sequence(int r) const { return sequence_[r]; }
+  int commands() const { return commands_; }
+  const tme::ReadResponse &read_expected() const { return read_expected_; }
+  int read_sequence() const { return read_sequence_; }
+  bool known(int r, int seq) const { return history_[r].count(seq) != 0; }
+  const RegionUpdate &update(int r, int seq) const { return history_[r].at(seq); }
+
+ private:
+  Harness &h_;
+  tme::Estimator model_;
+  std::deque<SoundBeat> beats_;
+  bool busy_prev_ = false;
+  int running_kind_ = 0;
+  int running_mask_ = 0xff;  // the clear after reset
+  int region_enable_ = 0xff;
+  int started_frame_ = -1;
+  int commands_ = 0;
+  std::array<int, tme::kRegions> sequence_{};
+  std::array<std::map<int, RegionUpdate>, tme::kRegions> history_;
+  tme::ReadResponse read_expected_;
+  int read_sequence_ = 0;
+};
+
+void wait_tme_idle(Harness &h, TmeSide &side) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  const uint64_t start = b.cycle();
+  while (!side.quiet() || d.tme_busy || d.tme_cmd_valid) {
+    h.tick();
+    d.eval();
+    b.check(b.cycle() - start < 200000, "estimator never went idle");
+  }
+  h.ticks(4);
+}
+
+// Writes every setting and gives the model the same
+void write_tme_config(Harness &h, TmeSide &side, const tme::Config &config, int region_enable) {
+  h.write_ok(kTmeCtrl, uint32_t(config.enable) | uint32_t(config.average_log2) << 4 |
+                           uint32_t(config.rate_enable) << 8 | uint32_t(region_enable) << 16);
+  h.write_ok(kTmeMargin, uint32_t(config.margin) | uint32_t(config.rate_offset[0]) << 8 |
+                             uint32_t(config.rate_offset[1]) << 16);
+  for (int i = 0; i < 4; ++i) {
+    h.write_ok(uint16_t(kTmeThresh + 4 * i),
+               uint32_t(config.threshold[2 * i]) | uint32_t(config.threshold[2 * i + 1]) << 16);
+  }
+  side.model().set_config(config);
+  side.set_region_enable(region_enable);
+}
+
+tme::Config random_tme_config(Bench &b) {
+  tme::Config config;
+  config.enable = true;
+  config.average_log2 = int(b.uniform(1, 3));
+  config.margin = int(b.uniform(0, 40));
+  int level = int(b.uniform(20, 60));
+  for (int i = 0; i < tme::kCodes; ++i) {
+    config.threshold[i] = std::min(level, 511);
+    level += int(b.uniform(5, 30));
+  }
+  config.rate_offset = {int(b.uniform(0, 20)), int(b.uniform(10, 40))};
+  config.rate_enable = int(b.uniform(1, 7));
+  return config;
+}
+
+// Three words of a region, read in order, against the model when quiet
+void check_tme_region(Harness &h, TmeSide &side, int r) {
+  Bench &b = h.bench();
+  const uint16_t base = uint16_t(kTmeRegion + 16 * r);
+  const uint32_t a = h.read_ok(base);
+  const uint32_t bw = h.read_ok(uint16_t(base + 4));
+  const uint32_t c = h.read_ok(uint16_t(base + 8));
+  const tme::RegionResult m = side.model().region(r);
+  const uint32_t ea = uint32_t(m.count) | uint32_t(m.full) << 8 | uint32_t(m.evaluated) << 9 |
+                      uint32_t(m.rate) << 10 | uint32_t(side.sequence(r)) << 16;
+  const uint32_t eb = uint32_t(m.bits) | uint32_t(m.carriers) << 16;
+  const uint32_t ec = uint32_t(m.snr_sum) | uint32_t(side.sequence(r)) << 24;
+  b.check(a == ea && bw == eb && c == ec, "TME_REGION " + std::to_string(r) + ": " + hex(a) + " " + hex(bw) +
+                                              " " + hex(c) + ", the model gives " + hex(ea) + " " + hex(eb) +
+                                              " " + hex(ec));
+}
+
+// TME_READ of one group, against the model at the cycle the unit took it
+void check_tme_read(Harness &h, TmeSide &side, int r, int group) {
+  Bench &b = h.bench();
+  h.write_ok(kTmeRead, uint32_t(r) | uint32_t(group) << 16);
+  int guard = 0;
+  while (h.read_ok(kTmeStatus) >> 1 & 1) b.check(++guard < 1000, "TME_READ never answered");
+  const uint32_t codes = h.read_ok(kTmeCodes);
+  const uint32_t snr01 = h.read_ok(kTmeSnr0);
+  const uint32_t snr23 = h.read_ok(uint16_t(kTmeSnr0 + 4));
+  const tme::ReadResponse &m = side.read_expected();
+  uint32_t ecodes = uint32_t(m.rate) << 20 | uint32_t(side.read_sequence()) << 24;
+  for (int k = 0; k < 4; ++k) ecodes |= uint32_t(m.lane[k].code) << (4 * k) | uint32_t(m.lane[k].seen) << (16 + k);
+  const uint32_t esnr01 = uint32_t(m.lane[0].snr) | uint32_t(m.lane[1].snr) << 16;
+  const uint32_t esnr23 = uint32_t(m.lane[2].snr) | uint32_t(m.lane[3].snr) << 16;
+  b.check(codes == ecodes && snr01 == esnr01 && snr23 == esnr23,
+          "TME_READ region " + std::to_string(r) + " group " + std::to_string(group) + ": " + hex(codes) + " " +
+              hex(snr01) + " " + hex(snr23) + ", the model gives " + hex(ecodes) + " " + hex(esnr01) + " " +
+              hex(esnr23));
+}
+
+// Sound frames of one region, their symbols queued back to back
+int frame_counter = 0;
+
+void queue_frames(Harness &h, TmeSide &side, int region, int symbols, const std::vector<int> &carriers) {
+  Bench &b = h.bench();
+  const int frame = frame_counter++ & 0xff;
+  const int noise = int(b.uniform(40, 200));
+  // A frame without its own start takes no region
+  const bool started = !b.chance(0.05);
+  const bool region_valid = !b.chance(0.05);
+  if (started) side.add_start(frame, region, region_valid);
+  for (int i = 0; i < symbols; ++i) {
+    side.add_symbol(carriers, frame, i, region, region_valid, b.chance(0.05), noise);
+  }
+}
+
+std::vector<int> random_carriers(Bench &b, int count) {
+  std::vector<int> carriers;
+  int c = int(b.uniform(74, 200));
+  while (int(carriers.size()) < count && c < kCarriers) {
+    carriers.push_back(c);
+    c += int(b.uniform(1, 6));
+  }
+  return carriers;
+}
+
+void test_tme(Harness &h) {
+  Bench &b = h.bench();
+  Dut &d = h.dut();
+  MapState model;
+  TmeSide side(h);
+  h.set_hook([&] { side.cycle(); });
+
+  // The clear after reset, then the settings
+  wait_tme_idle(h, side);
+  for (int r = 0; r < tme::kRegions; ++r) b.check(side.sequence(r) == 2, "reset clear did not end");
+  for (int r = 0; r < tme::kRegions; ++r) check_tme_region(h, side, r);
+  tme::Config config = random_tme_config(b);
+  int region_enable = int(b.uniform(1, 254)) | 1;
+  write_tme_config(h, side, config, region_enable);
+  h.write_ok(0x0010, 0x7ff);
+  h.write_ok(0x000C, 0x7ff);
+
+  for (int round = 0; round < 6; ++round) {
+    // Averages in every region, the disabled ones included
+    for (int r = 0; r < tme::kRegions; ++r) {
+      const std::vector<int> carriers = random_carriers(b, int(b.uniform(60, 200)));
+      queue_frames(h, side, r, int(b.uniform(1, (1 << config.average_log2) + 1)), carriers);
+    }
+    wait_tme_idle(h, side);
+    for (int r = 0; r < tme::kRegions; ++r) check_tme_region(h, side, r);
+    const uint32_t irq = h.read_ok(0x000C);
+    bool any_full = false;
+    for (int r = 0; r < tme::kRegions; ++r) any_full |= side.model().region(r).full && (region_enable >> r & 1);
+    b.check(!any_full || (irq >> kIrqTmeFull & 1), "no full interrupt with a full enabled region");
+    h.write_ok(0x000C, 0x7ff);
+
+    // An evaluation, with the region's three words read while it ends.
+    // Every read must give one update, never a mix.
+    const int target = int(b.uniform(0, 7));
+    const int eval_mask = (1 << target) | int(b.uniform(0, 255));
+    const int before = side.commands();
+    h.write_ok(kTmeCmd, 1u | uint32_t(eval_mask) << 8);
+    b.check(h.write(kTmeCmd, 0u | 0xffu << 8) == kSlverr, "TME_CMD accepted while a command runs");
+    b.check(h.write(kTmeThresh, 0x01230045u) == kSlverr, "TME_THRESH written while a command runs");
+    b.check(h.write(kTmeMargin, 0x00000001u) == kSlverr, "TME_MARGIN written while a command runs");
+    b.check(h.read_ok(kTmeStatus) & 1, "TME_STATUS busy low while a command runs");
+    // An odd sequence number is a read taken while the command ran, which
+    // gives the update before it or the one after it.
+    std::vector<std::array<uint32_t, 3>> during;
+    while (d.tme_busy || d.tme_cmd_valid || side.commands() == before) {
+      const uint16_t base = uint16_t(kTmeRegion + 16 * target);
+      const uint32_t a = h.read_ok(base);
+      const uint32_t bw = h.read_ok(uint16_t(base + 4));
+      const uint32_t c = h.read_ok(uint16_t(base + 8));
+      during.push_back({a, bw, c});
+      b.check(during.size() < 5000, "evaluation never ended");
+    }
+    wait_tme_idle(h, side);
+    int odd_reads = 0;
+    for (const auto &words : during) {
+      const uint32_t a = words[0];
+      const uint32_t bw = words[1];
+      const uint32_t c = words[2];
+      const int seq = int(a >> 16 & 0xff);
+      b.check(seq == int(c >> 24), "TME_REGION words of two updates: " + hex(a) + " " + hex(c));
+      auto matches = [&](int s) {
+        if (!side.known(target, s)) return false;
+        const RegionUpdate &u = side.update(target, s);
+        return bool(a >> 9 & 1) == u.evaluated && int(a >> 10 & 3) == u.rate &&
+               bw == (uint32_t(u.bits) | uint32_t(u.carriers) << 16) && int(c & 0xfffff) == u.snr_sum;
+      };
+      const bool odd = seq & 1;
+      odd_reads += odd;
+      b.check(odd ? (matches((seq - 1) & 0xff) || matches((seq + 1) & 0xff)) : matches(seq),
+              "TME_REGION " + std::to_string(target) + " read during its evaluation: " + hex(a) + " " + hex(bw) +
+                  " " + hex(c) + " is not the update of sequence number " + std::to_string(seq));
+    }
+    b.check(odd_reads > 0, "no read while the evaluation ran");
+    b.check(h.read_ok(0x000C) >> kIrqTmeDone & 1, "no interrupt at the end of an evaluation");
+    h.write_ok(0x000C, 0x7ff);
+    for (int r = 0; r < tme::kRegions; ++r) check_tme_region(h, side, r);
+    for (int i = 0; i < 12; ++i) check_tme_read(h, side, target, int(b.uniform(0, 511)));
+
+    // A clear of a region while its symbols arrive: the open symbol ends
+    // first and the next ones that begin before the clear ends are dropped
+    const int cleared = int(b.uniform(0, 7));
+    const std::vector<int> carriers = random_carriers(b, 150);
+    queue_frames(h, side, cleared, 3, carriers);
+    h.ticks(int(b.uniform(10, 300)));
+    h.write_ok(kTmeCmd, 0u | 1u << (8 + cleared));
+    wait_tme_idle(h, side);
+    for (int r = 0; r < tme::kRegions; ++r) check_tme_region(h, side, r);
+    check_tme_read(h, side, cleared, carriers[0] / 4);
+
+    // A notch mask commit restarts every average
+    for (int r = 0; r < tme::kRegions; ++r) {
+      queue_frames(h, side, r, 1, random_carriers(b, 80));
+    }
+    wait_tme_idle(h, side);
+    std::array<int, tme::kRegions> sequence_before{};
+    for (int r = 0; r < tme::kRegions; ++r) sequence_before[r] = side.sequence(r);
+    MaskWords mask = random_mask(b);
+    write_mask(h, model, mask, int(b.uniform(0, 1)));
+    h.write_ok(0x000C, 0x7ff);
+    h.write_ok(0x0300, 0x100);
+    h.wait_commit();
+    wait_tme_idle(h, side);
+    for (int r = 0; r < tme::kRegions; ++r) {
+      b.check(side.sequence(r) == ((sequence_before[r] + 2) & 0xff), "no clear of every region after a commit");
+      b.check(side.model().region(r).count == 0, "an average survived a mask commit");
+      check_tme_region(h, side, r);
+    }
+    b.check(h.read_ok(0x000C) >> kIrqTmeDone & 1, "no interrupt at the end of the clear after a commit");
+    h.write_ok(0x000C, 0x7ff);
+
+    if (round % 2 == 1) {
+      config = random_tme_config(b);
+      region_enable = int(b.uniform(0, 255));
+      write_tme_config(h, side, config, region_enable);
+    }
+  }
+
+  // Every group of one evaluated region
+  for (int r = 0; r < tme::kRegions; ++r) {
+    queue_frames(h, side, r, 1 << config.average_log2, random_carriers(b, 300));
+  }
+  wait_tme_idle(h, side);
+  h.write_ok(kTmeCmd, 1u | 0xffu << 8);
+  wait_tme_idle(h, side);
+  const int r = int(b.uniform(0, 7));
+  for (int g = 0; g < 512; g += 3) check_tme_read(h, side, r, g);
+  h.set_hook(nullptr);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1700,6 +2353,12 @@ int main(int argc, char **argv) {
     test_streams(h);
   } else if (mode == "reset") {
     test_reset(h);
+  } else if (mode == "preamble") {
+    test_preamble(h);
+  } else if (mode == "flight") {
+    test_flight(h);
+  } else if (mode == "tme") {
+    test_tme(h);
   } else {
     b.fail("unknown mode " + mode);
   }

@@ -135,42 +135,92 @@ module nks_host_tb_top
     input logic        ev_tx_underrun,
 
     output logic commit_pending,  // testbench view of TM_COMMIT[31]
-    input  logic preset_counters  // loads the event counters near their limit
+    input  logic preset_counters, // loads the event counters near their limit
+
+    // Preamble period
+    output logic          period_build,
+    output logic [2047:0] mask_staged,    // bit c for carrier c
+    input  logic          period_built,
+    input  logic          shaper_idle,
+    output logic          mask_swap,
+    input  logic          preamble_ready,
+
+    // Receive frame in flight, ORed with rx_in_flight
+    input  logic        flight_start,
+    input  logic        flight_info,
+    input  logic [11:0] flight_sym_count,
+    input  logic        flight_fc_fail,
+    input  logic        flight_done,
+    output logic        flight_rx_in_flight,
+
+    // Tone-map estimator behind the host's ports
+    input  logic        sound_valid,
+    input  logic [10:0] sound_carrier,
+    input  logic [ 7:0] sound_error,
+    input  logic        sound_last,
+    input  logic [ 7:0] sound_frame_id,
+    input  logic [11:0] sound_sym_idx,
+    input  logic        sound_kind_sound,
+    input  logic        sound_erased,
+    input  logic        frame_start,          // preamble block of frame_start_id
+    input  logic [ 7:0] frame_start_id,
+    input  logic        engine_region_valid,  // the channel-access engine's region
+    input  logic [ 2:0] engine_region,
+    output logic        tme_region_valid,     // kept from the frame start, after the enables
+    output logic [ 2:0] tme_region,
+    output logic        tme_busy,
+    output logic        tme_cmd_valid,
+    output logic        tme_cmd_ready,
+    output logic        tme_cmd_kind,
+    output logic [ 7:0] tme_cmd_regions,
+    output logic        tme_rd_valid,
+    output logic        tme_rd_ready,
+    output logic [ 2:0] tme_rd_region,
+    output logic [ 8:0] tme_rd_group
 );
 
-  axil_req_t      axil_req;
-  axil_rsp_t      axil_rsp;
-  axis_req_t      txfc_req;
-  axis_rsp_t      txfc_rsp;
-  axis_req_t      txpb_req;
-  axis_rsp_t      txpb_rsp;
-  axis_req_t      rxfc_req;
-  axis_rsp_t      rxfc_rsp;
-  axis_req_t      rxpb_req;
-  axis_rsp_t      rxpb_rsp;
-  tx_desc_t       desc;
-  axis_req_t      unit_txpb_req;
-  axis_rsp_t      unit_txpb_rsp;
-  axis_req_t      unit_rxpb_req;
-  axis_rsp_t      unit_rxpb_rsp;
-  axis_req_t      unit_rxfc_req;
-  axis_rsp_t      unit_rxfc_rsp;
-  axis_req_t      unit_status_req;
-  axis_rsp_t      unit_status_rsp;
-  tm_read_req_t   tx_tm_req;
-  tm_read_rsp_t   tx_tm_rsp;
-  tm_read_req_t   rx_tm_req;
-  tm_read_rsp_t   rx_tm_rsp;
-  nm_read_req_t   tx_nm_req;
-  nm_read_rsp_t   tx_nm_rsp;
-  nm_read_req_t   rx_nm_req;
-  nm_read_rsp_t   rx_nm_rsp;
-  map_query_req_t query_req;
-  map_query_rsp_t query_rsp;
-  host_cfg_t      cfg;
-  tm_table_t      tm_table;
-  cae_status_t    cae_status;
-  host_events_t   events;
+  axil_req_t                                                           axil_req;
+  axil_rsp_t                                                           axil_rsp;
+  axis_req_t                                                           txfc_req;
+  axis_rsp_t                                                           txfc_rsp;
+  axis_req_t                                                           txpb_req;
+  axis_rsp_t                                                           txpb_rsp;
+  axis_req_t                                                           rxfc_req;
+  axis_rsp_t                                                           rxfc_rsp;
+  axis_req_t                                                           rxpb_req;
+  axis_rsp_t                                                           rxpb_rsp;
+  tx_desc_t                                                            desc;
+  axis_req_t                                                           unit_txpb_req;
+  axis_rsp_t                                                           unit_txpb_rsp;
+  axis_req_t                                                           unit_rxpb_req;
+  axis_rsp_t                                                           unit_rxpb_rsp;
+  axis_req_t                                                           unit_rxfc_req;
+  axis_rsp_t                                                           unit_rxfc_rsp;
+  axis_req_t                                                           unit_status_req;
+  axis_rsp_t                                                           unit_status_rsp;
+  tm_read_req_t                                                        tx_tm_req;
+  tm_read_rsp_t                                                        tx_tm_rsp;
+  tm_read_req_t                                                        rx_tm_req;
+  tm_read_rsp_t                                                        rx_tm_rsp;
+  nm_read_req_t                                                        tx_nm_req;
+  nm_read_rsp_t                                                        tx_nm_rsp;
+  nm_read_req_t                                                        rx_nm_req;
+  nm_read_rsp_t                                                        rx_nm_rsp;
+  map_query_req_t                                                      query_req;
+  map_query_rsp_t                                                      query_rsp;
+  host_cfg_t                                                           cfg;
+  tm_table_t                                                           tm_table;
+  cae_status_t                                                         cae_status;
+  host_events_t                                                        events;
+  logic                                                                rx_flight;
+
+  nks_tonemap_pkg::tonemap_cfg_t                                       tme_cfg;
+  logic                             [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_region_enable;
+  nks_tonemap_pkg::tonemap_cmd_t                                       tme_cmd;
+  nks_tonemap_pkg::tonemap_rd_req_t                                    tme_rd_req;
+  nks_tonemap_pkg::tonemap_rd_rsp_t                                    tme_rd_rsp;
+  nks_tonemap_pkg::tonemap_region_t [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_region_result;
+  sym_tok_t                                                            sound_tok;
 
   // ---------------------------------------------------------------------------
   // INPUTS
@@ -238,49 +288,118 @@ module nks_host_tb_top
   // DUT
   // ---------------------------------------------------------------------------
   nks_host u_host (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_req       (axil_req),
+      .s_axil_rsp       (axil_rsp),
+      .s_axis_txfc_req  (txfc_req),
+      .s_axis_txfc_rsp  (txfc_rsp),
+      .s_axis_txpb_req  (txpb_req),
+      .s_axis_txpb_rsp  (txpb_rsp),
+      .m_axis_rxfc_req  (rxfc_req),
+      .m_axis_rxfc_rsp  (rxfc_rsp),
+      .m_axis_rxpb_req  (rxpb_req),
+      .m_axis_rxpb_rsp  (rxpb_rsp),
+      .irq              (irq),
+      .desc_valid       (desc_valid),
+      .desc_ready       (desc_ready),
+      .desc             (desc),
+      .txpb_req         (unit_txpb_req),
+      .txpb_rsp         (unit_txpb_rsp),
+      .rxpb_req         (unit_rxpb_req),
+      .rxpb_rsp         (unit_rxpb_rsp),
+      .rxfc_req         (unit_rxfc_req),
+      .rxfc_rsp         (unit_rxfc_rsp),
+      .tx_status_req    (unit_status_req),
+      .tx_status_rsp    (unit_status_rsp),
+      .tx_tm_req        (tx_tm_req),
+      .tx_tm_rsp        (tx_tm_rsp),
+      .rx_tm_req        (rx_tm_req),
+      .rx_tm_rsp        (rx_tm_rsp),
+      .tx_nm_req        (tx_nm_req),
+      .tx_nm_rsp        (tx_nm_rsp),
+      .rx_nm_req        (rx_nm_req),
+      .rx_nm_rsp        (rx_nm_rsp),
+      .map_query_req    (query_req),
+      .map_query_rsp    (query_rsp),
+      .cfg              (cfg),
+      .tm_table         (tm_table),
+      .lfsr_load        (lfsr_load),
+      .abort_valid      (abort_valid),
+      .abort_tag        (abort_tag),
+      .cae_status       (cae_status),
+      .tx_in_flight     (tx_in_flight),
+      .rx_in_flight     (rx_in_flight || rx_flight),
+      .events           (events),
+      .period_build     (period_build),
+      .mask_staged      (mask_staged),
+      .period_built     (period_built),
+      .shaper_idle      (shaper_idle),
+      .mask_swap        (mask_swap),
+      .preamble_ready   (preamble_ready),
+      .tme_cfg          (tme_cfg),
+      .tme_region_enable(tme_region_enable),
+      .tme_cmd_valid    (tme_cmd_valid),
+      .tme_cmd_ready    (tme_cmd_ready),
+      .tme_cmd          (tme_cmd),
+      .tme_busy         (tme_busy),
+      .tme_rd_req       (tme_rd_req),
+      .tme_rd_ready     (tme_rd_ready),
+      .tme_rd_rsp       (tme_rd_rsp),
+      .tme_region_result(tme_region_result)
+  );
+
+  nks_top_rx_flight u_rx_flight (
       .clk            (clk),
       .rst_n          (rst_n),
-      .s_axil_req     (axil_req),
-      .s_axil_rsp     (axil_rsp),
-      .s_axis_txfc_req(txfc_req),
-      .s_axis_txfc_rsp(txfc_rsp),
-      .s_axis_txpb_req(txpb_req),
-      .s_axis_txpb_rsp(txpb_rsp),
-      .m_axis_rxfc_req(rxfc_req),
-      .m_axis_rxfc_rsp(rxfc_rsp),
-      .m_axis_rxpb_req(rxpb_req),
-      .m_axis_rxpb_rsp(rxpb_rsp),
-      .irq            (irq),
-      .desc_valid     (desc_valid),
-      .desc_ready     (desc_ready),
-      .desc           (desc),
-      .txpb_req       (unit_txpb_req),
-      .txpb_rsp       (unit_txpb_rsp),
-      .rxpb_req       (unit_rxpb_req),
-      .rxpb_rsp       (unit_rxpb_rsp),
-      .rxfc_req       (unit_rxfc_req),
-      .rxfc_rsp       (unit_rxfc_rsp),
-      .tx_status_req  (unit_status_req),
-      .tx_status_rsp  (unit_status_rsp),
-      .tx_tm_req      (tx_tm_req),
-      .tx_tm_rsp      (tx_tm_rsp),
-      .rx_tm_req      (rx_tm_req),
-      .rx_tm_rsp      (rx_tm_rsp),
-      .tx_nm_req      (tx_nm_req),
-      .tx_nm_rsp      (tx_nm_rsp),
-      .rx_nm_req      (rx_nm_req),
-      .rx_nm_rsp      (rx_nm_rsp),
-      .map_query_req  (query_req),
-      .map_query_rsp  (query_rsp),
-      .cfg            (cfg),
-      .tm_table       (tm_table),
-      .lfsr_load      (lfsr_load),
-      .abort_valid    (abort_valid),
-      .abort_tag      (abort_tag),
-      .cae_status     (cae_status),
-      .tx_in_flight   (tx_in_flight),
-      .rx_in_flight   (rx_in_flight),
-      .events         (events)
+      .frame_start    (flight_start),
+      .frame_valid    (flight_info),
+      .frame_sym_count(flight_sym_count),
+      .frame_fc_fail  (flight_fc_fail),
+      .frame_done     (flight_done),
+      .rx_in_flight   (rx_flight)
+  );
+
+  always_comb begin
+    sound_tok          = '0;
+    sound_tok.frame_id = sound_frame_id;
+    sound_tok.sym_idx  = sound_sym_idx;
+    sound_tok.kind     = sound_kind_sound ? SYM_SOUND : SYM_PAYLOAD;
+    sound_tok.erased   = sound_erased;
+  end
+
+  nks_top_sound_region u_sound_region (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .frame_start       (frame_start),
+      .frame_start_id    (frame_start_id),
+      .tm_region_valid   (engine_region_valid),
+      .tm_region         (engine_region),
+      .region_enable     (tme_region_enable),
+      .sound_frame_id    (sound_frame_id),
+      .sound_region_valid(tme_region_valid),
+      .sound_region      (tme_region)
+  );
+
+  nks_tonemap u_tonemap (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (tme_cfg),
+      .sound_valid    (sound_valid),
+      .sound_carrier  (sound_carrier),
+      .sound_error    (sound_error),
+      .sound_last     (sound_last),
+      .sound_tok      (sound_tok),
+      .tm_region_valid(tme_region_valid),
+      .tm_region      (tme_region),
+      .cmd_valid      (tme_cmd_valid),
+      .cmd_ready      (tme_cmd_ready),
+      .cmd            (tme_cmd),
+      .busy           (tme_busy),
+      .rd_req         (tme_rd_req),
+      .rd_ready       (tme_rd_ready),
+      .rd_rsp         (tme_rd_rsp),
+      .region_result  (tme_region_result)
   );
 
   // ---------------------------------------------------------------------------
@@ -355,6 +474,12 @@ module nks_host_tb_top
     cfg_lfsr_seed            = cfg.lfsr_seed;
     cfg_line_cfg             = cfg.line_cfg;
     commit_pending           = u_host.commit_pending;
+    flight_rx_in_flight      = rx_flight;
+    tme_cmd_kind             = tme_cmd.kind;
+    tme_cmd_regions          = tme_cmd.regions;
+    tme_rd_valid             = tme_rd_req.valid;
+    tme_rd_region            = tme_rd_req.region;
+    tme_rd_group             = tme_rd_req.group;
   end
 
   // ---------------------------------------------------------------------------
