@@ -44,11 +44,12 @@ std::vector<Complex> turn(const std::vector<Complex> &bins, double tau) {
 
 // CHANNEL ESTIMATE
 
-void ChannelEstimate::preamble(const std::vector<Complex> &bins, int gi) {
+void ChannelEstimate::preamble(const std::vector<Complex> &bins, int gi, double delay) {
   for (int m = kFirstSyncp; m <= kLastSyncp; ++m) {
     const int turn_index = ((m * (504 - gi)) % 512 + 512) % 512;
     const Complex y = bins[8 * m] * std::polar(1.0, 2.0 * M_PI * turn_index / 512.0);
-    preamble_[m] = y * phase_eighths(-reference_phase(8 * m)) / std::sqrt(8.0);
+    const Complex slope = std::polar(1.0, 2.0 * M_PI * 8.0 * m * delay / kFftSize);
+    preamble_[m] = y * slope * phase_eighths(-reference_phase(8 * m)) / std::sqrt(8.0);
   }
 }
 

@@ -61,8 +61,9 @@ struct Equalized {
 
 class ChannelEstimate {
  public:
-  // Preamble block bins and the FC guard interval.
-  void preamble(const std::vector<Complex> &bins, int gi);
+  // Preamble block bins, the FC guard interval and the delay in samples that
+  // the estimate is turned by, as the fixed estimator's preparation removes it.
+  void preamble(const std::vector<Complex> &bins, int gi, double delay = 0.0);
 
   // The turned FC bins and the FC re-encode item, two bits per used carrier.
   void refine(const std::vector<Complex> &turned, const std::vector<int> &carriers, const Bits &item,

@@ -311,7 +311,10 @@ Outcome run_frame(const Mode &mode, const ToneMap *map, double snr_db, uint64_t 
   flt::ChannelEstimate channel;
   const bool adc = options.double_from_adc;
   const bool shared = options.timing == Options::Timing::shared;
-  channel.preamble(flt::fft(ideal_block(rx, *preamble, adc)), preamble->token.gi);
+  // The shared turns hold the delay that the fixed estimator took out of its
+  // preamble estimate, so the double estimate loses the same delay.
+  const double delay = shared ? double(estimator.preamble_delay()) / (1 << 20) : 0.0;
+  channel.preamble(flt::fft(ideal_block(rx, *preamble, adc)), preamble->token.gi, delay);
   const double fc_tau = shared ? turns[0] : ideal_tau(*fc);
   channel.refine(flt::turn(flt::fft(ideal_block(rx, *fc, adc)), fc_tau), carriers, tx.fc_item, Band::mhz30);
   std::vector<double> soft;
