@@ -622,8 +622,10 @@ same samples before the ADC's rounding and clipping, cut at the
 synchronizer's windows, through a double FFT and the same channel estimate
 formed in double. Both chains share the synchronizer's decisions and, by
 default, the fixed estimator's window turn of every symbol (the drift
-predicted from the clock-offset estimate and the tracking loop), so the
-comparison is of the arithmetic alone. Other settings:
+predicted from the clock-offset estimate and the tracking loop, with the
+preamble delay that the estimator's preparation takes out of its preamble
+estimate, which the double estimate then loses too), so the comparison is of
+the arithmetic alone. Other settings:
 
 - FC decoding is taken as correct, and the estimator gets the transmitted FC
   item for its refinement.
@@ -644,7 +646,7 @@ comparison is of the arithmetic alone. Other settings:
 
 ``make study-chain`` runs the sweep and ``chain_quick`` is its short form in
 ``make test``. At one SNR per mode (ROBO 3.5 dB, 64-QAM 18.5 dB, 4096-QAM
-39.5 dB) and a fixed seed, the fixed chain given 0.5 dB more must have no
+37.5 dB) and a fixed seed, the fixed chain given 0.5 dB more must have no
 more PB errors over 80 PBs than the double chain, and the double chain must
 have some errors and some passes there. ``make study-chain-ideal`` gives the
 double chain exact timing instead (only the windows' integer slips), and
@@ -668,65 +670,55 @@ the FFT model's output by least squares and rounded).
      - 0.00
      - within 0.5 dB
    * - ROBO
-     - 9.84
-     - 9.84
+     - 9.57
+     - 9.57
      - 0.00
      - within 0.5 dB
    * - HS-ROBO
-     - above 10
-     - above 10
-     - not found
-     - missed, PER 1.0 x 10^-2 in both at 10 dB
+     - 9.50
+     - 9.50
+     - 0.00
+     - within 0.5 dB
    * - 64-QAM 16/21
-     - 19.37
-     - 19.26
-     - 0.11
+     - 19.16
+     - 19.16
+     - 0.00
      - within 0.5 dB
    * - 4096-QAM 8/9
-     - 43.10
-     - 40.39
-     - 2.71
+     - 39.35
+     - 37.92
+     - 1.44
      - missed
 
-Every ROBO point of the sweep has the two chains within two PB errors of
-each other, so the ROBO gap is zero within the statistics. The crossing is
-taken where the PER first falls below 10^-2, and MINI-ROBO's 7.37 dB is a
-dip of 2 errors in 300 at 7.5 dB, after which the PER rises to 4.7 % at 9 dB.
-The ROBO crossings lie far above where the code works, for two reasons that
-both chains share:
+No ADC sample clips at the AGC target of 50. The ``clipped`` column is zero
+at every point of the sweep. Every ROBO point has the two chains within one
+PB error of each other, so the ROBO gap is zero within the statistics. The
+crossing is taken where the PER first falls below 10^-2, and MINI-ROBO's
+7.37 dB is a dip to 2 errors in 300 at 7.5 and 8 dB, after which the PER
+rises to 4.3 % at 9 dB. The ROBO crossings lie far above where the code
+works, for two reasons that both chains share:
 
 - The synchronizer misses frames at low SNR, 6 % of the ROBO frames at 4 dB
   and 77 % at 2 dB.
-- All three ROBO modes have a PER floor of 0.7 to 29 % from 5 to 9.5 dB. The
+- All three ROBO modes have a PER floor of 0.7 to 15 % from 5 to 9.5 dB. The
   synchronizer's clock-offset estimate is noisy at these SNRs although the
   channel has no offset, and the estimator turns the payload symbols by the
   drift it predicts, so the high carriers of the later symbols rotate. At
-  6 dB the double chain has a ROBO PER of 17 % with the shared timing and no
+  6 dB the double chain has a ROBO PER of 6.7 % with the shared timing and no
   PB error in 300 with exact timing
-  (``make study-chain CHAIN_FLAGS="--quick --mode=1 --quick-snr=6 --quick-pbs=300"``
-  and the same flags on ``make study-chain-ideal``). With exact timing the
-  double chain's ROBO errors are the missed frames alone, 5.7 % at 4 dB,
-  and it has no PB error from 4.5 dB on. Its ROBO crossing is 4.25 dB,
-  5.6 dB below the fixed chain's, and all of that is timing
-  (``make study-chain-ideal CHAIN_FLAGS="--mode=1"``).
+  (``make study-chain-ideal CHAIN_FLAGS="--quick --mode=1 --quick-snr=6 --quick-pbs=300"``).
+  The whole ROBO sweep with exact timing was not rerun with the estimator's
+  preamble preparation. Before it, at the same AGC target, it gave a crossing
+  of 4.25 dB with the missed frames as the only errors.
 
-For 4096-QAM at rate 8/9 the fixed chain needs 2.7 dB more than the double
-chain, and its PER stays near 1 % from 42.5 to 43 dB. No ADC sample clips at
-the AGC target of 50. With the double chain fed the same ADC codes
-(``make study-chain CHAIN_FLAGS="--mode=4 --double-from-adc"``) the sweep
-counts no clipped sample from the FC window on in 3,900 frames from 38 to
-44 dB, and the double crossing is 40.38 dB against 40.39, with the PER within
-8 errors in 300 of the unrounded samples' at every point. The ADC is
-therefore not the cause. Most of the gap is the FFT's rounding. With the
-fixed chain's FFT replaced by a rounded double DFT
-(``make study-chain CHAIN_FLAGS="--mode=4 --exact-fft"``) the fixed crossing
-moves to 41.50 dB, a gap of 1.11 dB. The target of 50 sets the samples about
-6 dB lower than the previous target did, and the FFT's rounding noise does
-not scale with its input, so it is now 43 to 46 dB below the top mode's bins
-(receive chapter), close to the 40 dB that the code needs. The remaining
-1.1 dB lies after the FFT. The constellation level puts the demapper and
-decoder at 0.04 dB, which points to the channel estimator, but the gap was
-not split further.
+For 4096-QAM at rate 8/9 the fixed chain needs 1.44 dB more than the double
+chain. The gap is the FFT's rounding. With the fixed chain's FFT replaced by
+a rounded double DFT (``make study-chain CHAIN_FLAGS="--mode=4 --exact-fft"``)
+the fixed crossing moves to 38.00 dB, a gap of 0.08 dB. The target of 50
+sets the samples about 6 dB lower than the previous target did, and the
+FFT's rounding noise does not scale with its input, so it is now 43 to 46 dB
+below the top mode's bins (receive chapter), close to the 38 dB that the
+code needs.
 
 Constellation level
 ~~~~~~~~~~~~~~~~~~~

@@ -48,7 +48,7 @@ const Mode kModes[] = {
     {"ROBO", 2, CodeRate::half, Robo::standard, 2.0, 10.0, 3.5},
     {"HS-ROBO", 2, CodeRate::half, Robo::high_speed, 2.0, 10.0, 3.5},
     {"64-QAM 16/21", 5, CodeRate::r16_21, Robo::off, 17.0, 22.0, 18.5},
-    {"4096-QAM 8/9", 8, CodeRate::r8_9, Robo::off, 38.0, 44.0, 39.5},
+    {"4096-QAM 8/9", 8, CodeRate::r8_9, Robo::off, 35.0, 44.0, 37.5},
 };
 constexpr int kModeCount = int(sizeof kModes / sizeof kModes[0]);
 
