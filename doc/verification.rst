@@ -632,7 +632,7 @@ the arithmetic alone. Other settings:
 - One PB a frame, 520 octets (136 in MINI-ROBO), 30 MHz band without notches.
 - Payload guard interval 756 outside ROBO. Below GI 744 the receive window
   takes in part of both ramps (94 samples of each at GI 556, symbol chapter),
-  and 4096-QAM at rate 8/9 then has a PER floor in both chains, 37.5 % of
+  and 4096-QAM at rate 8/9 then has a PER floor in both chains, 13.8 % of
   80 PBs at 44 dB in the double chain
   (``make study-chain CHAIN_FLAGS="--quick --mode=4 --gi=556 --quick-snr=44"``).
 - The AGC target is 50 (receive chapter), and the sweep counts the ADC
