@@ -216,3 +216,66 @@ Not covered
   stalled blocks repeat the first block rests on the ``induction`` tasks
   together with the fact that the generator changes only through its next-row
   logic on an issued row.
+
+Channel estimator group count
+-----------------------------
+
+The estimator sums the residual power of each carrier group in ``nks_chest``.
+``group_count`` counts the used carriers of the group at pipeline stage 9 and
+is cleared by every group end, and the last carrier of a pass is always a group
+end. The count leaves this logic only at a group end of a refinement pass,
+where it decides ``n10_valid`` and, through ``n10_count`` to ``n13_noise``,
+the word written to the noise store. ``n10_count`` is loaded in every cycle,
+but the store takes it only with ``n13_valid``.
+
+We prove on the unmodified unit that a refinement pass never presents a group
+end at stage 9 before some group end has passed stage 9 since reset. The reset
+value of the count is then never read, so row 34 of ``dv/mutants.tsv``, which
+drops that reset, cannot change any output.
+
+The checker ``formal/chest/nks_chest_group_check.sv`` instantiates
+``nks_chest`` and leaves every input undriven, so the proof script makes each
+input free in every cycle. No assumption on the environment is made, because
+the order of passes (a refinement pass only after an FC pass) is enforced by
+the walker itself. The memory and table wrappers are replaced by
+``formal/chest/nks_memories_free.sv``, whose read data is free in every cycle,
+so the proof holds for any memory contents. The checker reads the pipeline and
+the walker by hierarchical reference. The walker's states are compared by
+their codes in the order of its ``state_e``, so the checker must follow any
+change to that order.
+
+Besides the property itself, the checker proves three helpers that make it
+inductive:
+
+- a refinement pass implies that a group end has passed stage 9;
+- the walker waits for the reference (``ST_WAIT_REF``) only after that;
+- while the walker drains a pass, either that has happened or a group end is
+  valid in one of stages 1 to 9.
+
+============================ ========================= ================ =============== ======= ====== =======
+Job and task                 Unit                      Inputs           Kind            Depth   Result Time
+============================ ========================= ================ =============== ======= ====== =======
+``group induction``          ``nks_chest``             all free         k-induction     4       pass   0:02
+============================ ========================= ================ =============== ======= ====== =======
+
+``formal/chest/formal.mk`` defines ``make formal-chest``, which ``make formal``
+runs with the other proofs and which writes ``build/formal/group.log``.
+
+To see that the checks can fail, two deliberate test bugs were applied by hand
+to copies of ``nks_chest_walk`` outside the tree. They are not part of any make
+target.
+
+=============================================== =================== =============================
+Deliberate test bug                             Task                Failed check
+=============================================== =================== =============================
+the walker leaves ``ST_DRAIN`` without waiting  ``group induction`` wait helper, induction step
+for the pipeline to empty
+an FC symbol starts a refinement pass           ``group induction`` refinement helper, base case,
+                                                                    step 3
+=============================================== =================== =============================
+
+Row 35 of ``dv/mutants.tsv`` (the preamble end flag of ``nks_chest_preamble``
+reset high) is not proved. The extra end pulse swaps which half of the
+preamble store and its summaries each later preamble uses, so a proof must
+relate the store of the product to the store of the mutated copy with the
+halves swapped. The row is waived.

@@ -915,14 +915,31 @@ Formal and mutants
 ------------------
 
 ``make formal`` runs every proof of the formal chapter: the FIFO and skid
-slice, the channel-access engine's stay-out and priority properties, and the
-interleaver address generators. An undecided proof fails the target.
+slice, the channel-access engine's stay-out and priority properties, the
+interleaver address generators and the channel estimator's group noise count.
+An undecided proof fails the target.
 
 ``make mutants`` applies each row of ``dv/mutants.tsv`` (deliberate test bugs)
 to a copy of the tree and runs its tests. A build error or a wall-clock
 time-out is not a kill. Survivors are waived (at most two, each with a reason),
 proved equivalent with the equivalence checker, or listed in
 ``dv/known_failing.txt`` until a new test kills them.
+
+Some survivors change only a reset value that the design overwrites before it
+is read. The equivalence checker matches registers one to one and cannot prove
+these, so we prove on the product that the value is never read before it is
+written, which makes the mutant equivalent:
+
+- Row 34 drops the reset of the estimator's group noise count.
+  ``make formal-chest`` proves by k-induction that no refinement pass reads the
+  count before a group end has cleared it (formal chapter). The row's reason
+  begins "proved", and ``make mutants`` lists it as waived, because the script
+  treats every reason that does not begin "equivalent" as a waiver.
+- Row 35 resets the preamble end flag of ``nks_chest_preamble`` high. The extra
+  pulse only swaps which half of the preamble store and its summaries each
+  preamble uses. No proof was made, because the two designs' stores must be
+  related with their halves swapped, so the row is waived. With row 1 this uses
+  both waivers.
 
 Running the checks
 ------------------
