@@ -24,22 +24,22 @@ module nks_chest_group_check (
   // DESIGN
   // ---------------------------------------------------------------------------
   // The inputs are never driven, so the proof script makes them free.
-  logic                                fft_valid;
-  logic signed [              Y_W-1:0] fft_re;
-  logic signed [              Y_W-1:0] fft_im;
-  logic        [nks_pkg::FFT_LOG2-1:0] fft_bin;
-  logic                                fft_last;
-  fft_tok_t                            fft_tok;
-  logic                                bank_take;
-  logic                                sco_valid;
-  logic signed [            SCO_W-1:0] sco_q;
-  logic                                frame_valid;
-  frame_tok_t                          frame_tok;
-  logic                                reenc_valid;
-  bits_beat_t                          reenc_beat;
-  tm_read_rsp_t                        tm_rsp;
-  nm_read_rsp_t                        nm_rsp;
-  logic                                out_ready;
+  logic                                 fft_valid;
+  logic signed  [              Y_W-1:0] fft_re;
+  logic signed  [              Y_W-1:0] fft_im;
+  logic         [nks_pkg::FFT_LOG2-1:0] fft_bin;
+  logic                                 fft_last;
+  fft_tok_t                             fft_tok;
+  logic                                 bank_take;
+  logic                                 sco_valid;
+  logic signed  [            SCO_W-1:0] sco_q;
+  logic                                 frame_valid;
+  frame_tok_t                           frame_tok;
+  logic                                 reenc_valid;
+  bits_beat_t                           reenc_beat;
+  tm_read_rsp_t                         tm_rsp;
+  nm_read_rsp_t                         nm_rsp;
+  logic                                 out_ready;
 
   nks_chest u_chest (
       .clk          (clk),
@@ -105,10 +105,9 @@ module nks_chest_group_check (
     end
   end
 
-  assign read_bad = count_group_end && u_chest.refine && !group_cleared;
+  assign read_bad   = count_group_end && u_chest.refine && !group_cleared;
   assign refine_bad = u_chest.pass_kind == PASS_REFINE && !group_cleared;
-  assign wait_bad = u_chest.u_walk.state == WALK_WAIT_REF && !group_cleared;
-  assign drain_bad = u_chest.u_walk.state == WALK_DRAIN && !group_cleared &&
-      !end_in_flight;
+  assign wait_bad   = u_chest.u_walk.state == WALK_WAIT_REF && !group_cleared;
+  assign drain_bad  = u_chest.u_walk.state == WALK_DRAIN && !group_cleared && !end_in_flight;
 
 endmodule
