@@ -80,5 +80,5 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Top-level review cases, tones: with a steady tone at 9.765625 MHz 10 dB below the SYNCP on both channels (``top_review_tone``), the first frame and its SACK come back exact, but the receiver records no FC for the second frame and ``FC_FAIL_COUNT`` stays 0, also with ``RESP_WAIT`` at 400,000. At unit level the synchronizer also loses frames under such a tone (``rx_sync_tone_miss``). With the tone as strong as the SYNCP (``top_review_tone_strong``) the first frame is already lost, as in ``rx_sync_tone_strong``.
 - Top-level review cases, top mode: on the 30 MHz band (``make run-top_review_top_mode.3``, GI 556, 1,155 carriers, noiseless channel) all 32 PBs pass after 2 to 4 iterations, the last PB status coming 11,049 cycles after the PPDU's last sample reached the ADC, and the receive units match the models on every block and symbol. On the 50 MHz band (``.1``, 1,974 carriers) 30 of the 32 pass and PBs 20 and 25 fail at the backlog cap of 4 iterations, the passing ones taking 2 to 4, with the estimator matching its model on all 8 symbols. Run ``.2`` (50 MHz band with impulses) was not repeated on this tree. The host chapter defines the answer to the estimator's read of carrier group 256 on the 50 MHz band, which ``nks_host_maps`` checks.
 - Mutants: row 11 of ``dv/mutants.tsv`` survives its tests and is listed in ``dv/known_failing.txt`` until a new test kills it. Row 11 starts the synchronizer's boundary search two steps early and survives ``rx_sync_boundary`` too, which puts the SYNCP/SYNCM sign change on the detection sample and one sample before it. Row 24, which breaks the synchronizer's lag-512 correlation sum, is killed by ``rx_sync_offgrid``. Row 1 is waived and row 20 is proved equivalent, as the table says.
-- Mutants of the channel estimator: row 35 of ``dv/mutants.tsv`` is waived, which with row 1 uses both waivers. It resets a preamble-end flag high, and by reasoning the extra pulse only swaps the two halves of the preamble store and its summaries, over two cycles before the first SYNCP bin can be written, but no proof was made, because it needs the stores of the product and the mutated copy related with their halves swapped. Row 34 is proved by ``make formal-chest`` (formal chapter) and row 32 by ``make mutants-equiv``. ``make mutants`` prints row 34 as waived, because the script reports every survivor with a reason that does not begin "equivalent" that way.
+- Mutants of the channel estimator: row 35 of ``dv/mutants.tsv`` is waived, which with row 1 uses both waivers. It resets a preamble-end flag high, and by reasoning the extra pulse only swaps the two halves of the preamble store and its summaries, over two cycles before the first SYNCP bin can be written, but no proof was made, because it needs the stores of the product and the mutated copy related with their halves swapped. Row 34 is proved by ``make formal-chest`` (formal chapter) and row 32 by ``make mutants-equiv``.
 - Elaboration warning: synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two (1,040 entries in the transmit bit path) could pass the end of the array. The wrapper asserts every address in range, so the warning does not fail ``make elab``, but an equivalence check treats the reference's unknown value there as a don't-care.

@@ -933,8 +933,8 @@ written, which makes the mutant equivalent:
 - Row 34 drops the reset of the estimator's group noise count.
   ``make formal-chest`` proves by k-induction that no refinement pass reads the
   count before a group end has cleared it (formal chapter). The row's reason
-  begins "proved", and ``make mutants`` lists it as waived, because the script
-  treats every reason that does not begin "equivalent" as a waiver.
+  begins "proved", and ``make mutants`` prints that reason in place of a
+  waiver.
 - Row 35 resets the preamble end flag of ``nks_chest_preamble`` high. The extra
   pulse only swaps which half of the preamble store and its summaries each
   preamble uses. No proof was made, because the two designs' stores must be

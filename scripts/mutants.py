@@ -378,7 +378,7 @@ def run(ids, jobs):
             if outcome != "killed" and not waived and not listed:
                 unmet += 1
             note = f" (waived: {row['waiver']})" if waived else ""
-            if waived and row["waiver"].startswith("equivalent"):
+            if waived and row["waiver"].startswith(("equivalent", "proved")):
                 note = f" ({row['waiver']})"
             if listed:
                 note = f" (known survivor: {known[row['id']]})"
