@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <vector>
 
@@ -45,6 +46,7 @@ struct FftInput {
 struct FrameTiming {
   int frame_id = 0;
   long detect = 0;       // nd
+  long peak = 0;         // np
   long boundary = 0;     // nc
   long start = 0;        // F
   int periods = 0;       // M
@@ -76,6 +78,12 @@ class Synchronizer {
   void sample(int x, bool prs_slot = false);
 
   // frame_valid after the last sample given and before the next.
+  // The period port: a sample of the active (1) or shadow (0) reference, and
+  // mask_swap. preamble_ready gates detection.
+  void period_write(bool active, int addr, int value);
+  void mask_swap();
+  void set_preamble_ready(bool ready) { preamble_ready_ = ready; }
+
   void frame_info(int frame_id, int frame_type, bool fc_fail, int sym_count, int gi,
                   int map_slot, Robo robo, Band band);
 
@@ -110,6 +118,7 @@ class Synchronizer {
   int probe(long nd);
   FftInput window(long start, const chest::SymToken &token, long n) const;
   int y(long k) const;
+  bool strong() const;
 
   SyncConfig config_;
   std::vector<int32_t> x_;
@@ -127,22 +136,21 @@ class Synchronizer {
   bool frozen_ = false;
   long frozen_at_ = 0;
 
-  int s_ = 0;
-  int64_t c2_ = 0;
+  std::array<int, 512> reference_{};  // +1 or -1 a sample
+  std::array<int, 512> shadow_{};
+  bool preamble_ready_ = true;
   int64_t e2_ = 0;
-  int64_t c1_ = 0;  // one-period product correlation
-  int64_t e1_ = 0;  // one-period energy
-  int s_previous_ = 0;
+  int64_t x_corr_ = 0;             // X, two periods of the cross-correlation
+  std::vector<int64_t> period_;    // P from n0 on
 
   long nd_ = 0;
   bool prs_ = false;
   int fc_gi_ = 0;
   bool probe_known_ = false;
   bool probe_passed_ = false;
-  long candidate_ = -1;
-  bool reversed_ = false;  // 8 C1 + E1 <= 0 at a sample since the candidate
-  long resume_ = 0;
-  int quiet_ = 0;  // consecutive samples with |S| below QUIET_LEVEL since nd
+  long peak_ = 0;
+  int64_t peak_value_ = 0;
+  int weak_ = 0;  // successive weak aligned samples
   bool boundary_found_ = false;
   bool boundary_failed_ = false;
   bool boundary_frozen_ = false;

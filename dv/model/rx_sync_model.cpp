@@ -17,10 +17,11 @@ constexpr int kAgcTarget = 54;
 constexpr int kAgcHold = 528;
 constexpr int64_t kDetectFloor = 65536;
 constexpr int kProbePass = 107;
-constexpr int kBoundaryLimit = 4096;
-constexpr int kQuietLevel = 96;
-constexpr int kQuietLimit = 384;
-constexpr int kTimingOffset = 4252;
+constexpr int64_t kDetectRatio = 32;
+constexpr int kPeakSpan = 8;
+constexpr int kBoundaryPeriods = 8;
+constexpr int kWeakLimit = 2;
+constexpr int kTimingOffset = 4895;
 constexpr int64_t kImpulseThreshold = int64_t(1) << 25;
 constexpr int kImpulseBlock = 64;
 constexpr int kInfoLimit = 10240;
@@ -107,8 +108,18 @@ void Synchronizer::reset() {
   gain_ = 32;
   frame_id_ = 0;
   busy_ = false;
+  const std::vector<int32_t> r = syncp_table();
+  for (int k = 0; k < 512; ++k) reference_[k] = r[k] < 0 ? -1 : 1;
+  shadow_ = reference_;
   start_search(0);
 }
+
+void Synchronizer::period_write(bool active, int addr, int value) {
+  std::array<int, 512> &copy = active ? reference_ : shadow_;
+  copy[addr & 511] = value < 0 ? -1 : 1;
+}
+
+void Synchronizer::mask_swap() { std::swap(reference_, shadow_); }
 
 int Synchronizer::gain_at(long n) const {
   int value = 32;
@@ -126,12 +137,9 @@ void Synchronizer::start_search(long n0) {
   agc_count_ = 0;
   ng_ = n0 - kAgcSettle;
   frozen_ = false;
-  s_ = 0;
-  c2_ = 0;
   e2_ = 0;
-  c1_ = 0;
-  e1_ = 0;
-  s_previous_ = 0;
+  x_corr_ = 0;
+  period_.clear();
 }
 
 int Synchronizer::y(long k) const {
@@ -196,28 +204,29 @@ void Synchronizer::run_agc(long n, bool prs_slot) {
 }
 
 void Synchronizer::run_correlator(long n) {
-  s_previous_ = s_;
   const int64_t y0 = y(n);
-  const int64_t y1 = y(n - 512);
   const int64_t y2 = y(n - 1024);
-  const int64_t y3 = y(n - 1536);
-  s_ += sign(y0) * sign(y1) - sign(y1) * sign(y2);
-  c2_ += y0 * y1 - y2 * y3;
   e2_ += y0 * y0 - y2 * y2;
-  c1_ += y0 * y1 - y1 * y2;
-  e1_ += y0 * y0 - y1 * y1;
+  int64_t p = 0;
+  for (int k = 0; k < 512; ++k) p += int64_t(y(n - 511 + k)) * reference_[k];
+  period_.push_back(p);
+  const size_t count = period_.size();
+  x_corr_ = p + (count > 512 ? period_[count - 513] : 0);
 }
 
+bool Synchronizer::strong() const { return x_corr_ * x_corr_ >= kDetectRatio * e2_ && e2_ >= kDetectFloor; }
+
 void Synchronizer::detect(long n, bool prs_slot) {
-  if (2 * c2_ < e2_ || e2_ < kDetectFloor || ng_ > n - kAgcHold || n < n0_ + 1535) return;
+  if (!preamble_ready_) return;
+  if (x_corr_ <= 0 || !strong() || ng_ > n - kAgcHold || n < n0_ + 1535) return;
   state_ = State::detected;
   nd_ = n;
   prs_ = prs_slot;
   fc_gi_ = config_.fc_gi;
   probe_known_ = false;
-  candidate_ = -1;
-  resume_ = n + 1;
-  quiet_ = 0;
+  peak_ = n;
+  peak_value_ = x_corr_;
+  weak_ = 0;
   boundary_found_ = false;
   boundary_failed_ = false;
   const int agreeing = probe(n);
@@ -243,35 +252,23 @@ int Synchronizer::probe(long nd) {
 }
 
 void Synchronizer::boundary(long n) {
-  // A burst that ends without a boundary leaves S near zero.
-  quiet_ = (s_ > -kQuietLevel && s_ < kQuietLevel) ? quiet_ + 1 : 0;
-  if (quiet_ >= kQuietLimit) {
-    boundary_failed_ = true;
-    return;
-  }
-  if (candidate_ < 0) {
-    if (n >= resume_ && n <= nd_ + kBoundaryLimit && s_previous_ >= 0 && s_ < 0) {
-      candidate_ = n;
-      reversed_ = 8 * c1_ + e1_ <= 0;
-    } else if (n >= nd_ + kBoundaryLimit) {
-      boundary_failed_ = true;
+  // The period phase is the largest correlation over the first samples from nd.
+  if (n < nd_ + kPeakSpan) {
+    if (x_corr_ > peak_value_) {
+      peak_ = n;
+      peak_value_ = x_corr_;
     }
     return;
   }
-  reversed_ = reversed_ || 8 * c1_ + e1_ <= 0;
-  if (n == candidate_ + 128 && s_ >= 0) {
-    resume_ = candidate_ + 257;
-    candidate_ = -1;
-  } else if (n == candidate_ + 256) {
-    if (s_ < 0 && reversed_) {
-      nc_ = candidate_;
-      boundary_found_ = true;
-      boundary_frozen_ = frozen_;
-    } else {
-      resume_ = candidate_ + 257;
-      candidate_ = -1;
-    }
+  if ((n - peak_) % 512 != 0) return;
+  if (strong() && x_corr_ < 0) {
+    nc_ = n;
+    boundary_found_ = true;
+    boundary_frozen_ = frozen_;
+    return;
   }
+  weak_ = strong() ? 0 : weak_ + 1;
+  if (weak_ >= kWeakLimit || n - peak_ >= 512L * kBoundaryPeriods) boundary_failed_ = true;
 }
 
 void Synchronizer::fail(long n, long n0) {
@@ -333,7 +330,7 @@ void Synchronizer::establish(long n) {
   frame_id_ = (frame_id_ + 1) & 0xff;
   f_ = f;
   q_ = clock_offset(x_, s0, periods);
-  frames.push_back({current_id_, nd_, nc_, f, periods, q_, frozen_at_});
+  frames.push_back({current_id_, nd_, peak_, nc_, f, periods, q_, frozen_at_});
 
   FftInput block;
   block.token.frame_id = current_id_;

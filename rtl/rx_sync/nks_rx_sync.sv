@@ -50,6 +50,14 @@ module nks_rx_sync #(
     output logic signed [                   15:0] sco_q,
     output logic        [nks_pkg::FRAME_ID_W-1:0] sco_frame_id,
 
+    // Correlation reference from the shaper's period builder
+    input logic               period_wr_valid,
+    input logic               period_wr_active,
+    input logic        [ 8:0] period_wr_addr,
+    input logic signed [15:0] period_wr_sample,
+    input logic               mask_swap,
+    input logic               preamble_ready,
+
     // Channel access
     input  logic                           prs_slot,
     output logic                           prs_detect,
@@ -104,10 +112,6 @@ module nks_rx_sync #(
   // ---------------------------------------------------------------------------
   // SAMPLE BUFFER
   // ---------------------------------------------------------------------------
-  logic              corr_read_en;
-  logic [ADDR_W-1:0] corr_read_addr;
-  logic [   ADC_W:0] corr_read_data;
-  logic              corr_read_valid;
   logic              block_en;
   logic              block_grant;
   logic              block_pair_grant;
@@ -144,15 +148,11 @@ module nks_rx_sync #(
       .write_en        (write_en),
       .write_addr      (write_index[ADDR_W-1:0]),
       .write_data      ({write_blank, write_sample}),
-      .corr_en         (corr_read_en),
-      .corr_addr       (corr_read_addr),
       .block_en        (block_en),
       .block_pair      (feed_buffer_en && feed_buffer_pair),
       .block_grant     (block_grant),
       .block_pair_grant(block_pair_grant),
       .block_addr      (block_addr),
-      .corr_data       (corr_read_data),
-      .corr_rvalid     (corr_read_valid),
       .block_data      (block_data),
       .block_data_even (block_data_even),
       .block_data_odd  (block_data_odd),
@@ -162,37 +162,40 @@ module nks_rx_sync #(
   // ---------------------------------------------------------------------------
   // CORRELATOR
   // ---------------------------------------------------------------------------
-  logic                    corr_enable;
-  logic                    corr_valid;
-  index_t                  corr_index;
-  logic                    corr_negative;
-  logic                    corr_quiet;
-  logic                    corr_reversed;
-  logic signed [ADC_W-1:0] corr_sample;
-  logic                    corr_detect;
+  localparam int unsigned CORR_W = ADC_W + 11;
 
-  nks_rx_sync_corr #(
+  logic                     corr_enable;
+  logic                     corr_valid;
+  index_t                   corr_index;
+  logic signed [ ADC_W-1:0] corr_sample;
+  logic signed [CORR_W-1:0] corr_value;
+  logic                     corr_positive;
+  logic                     corr_strong;
+  logic                     corr_detect;
+
+  nks_rx_sync_xcorr #(
       .CFG(CFG)
-  ) u_corr (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enable      (corr_enable),
-      .write_en    (write_en),
-      .write_index (write_index),
-      .write_sample(write_sample),
-      .write_blank (write_blank),
-      .write_first (write_first),
-      .read_en     (corr_read_en),
-      .read_addr   (corr_read_addr),
-      .read_data   (corr_read_data),
-      .read_valid  (corr_read_valid),
-      .out_valid   (corr_valid),
-      .out_index   (corr_index),
-      .out_negative(corr_negative),
-      .out_quiet   (corr_quiet),
-      .out_reversed(corr_reversed),
-      .out_sample  (corr_sample),
-      .out_detect  (corr_detect)
+  ) u_xcorr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (corr_enable),
+      .write_en        (write_en),
+      .write_index     (write_index),
+      .write_sample    (write_sample),
+      .write_blank     (write_blank),
+      .write_first     (write_first),
+      .period_wr_valid (period_wr_valid),
+      .period_wr_active(period_wr_active),
+      .period_wr_addr  (period_wr_addr),
+      .period_wr_sample(period_wr_sample),
+      .mask_swap       (mask_swap),
+      .out_valid       (corr_valid),
+      .out_index       (corr_index),
+      .out_sample      (corr_sample),
+      .out_corr        (corr_value),
+      .out_positive    (corr_positive),
+      .out_strong      (corr_strong),
+      .out_detect      (corr_detect)
   );
 
   // ---------------------------------------------------------------------------
@@ -323,10 +326,11 @@ module nks_rx_sync #(
       .corr_enable       (corr_enable),
       .corr_valid        (corr_valid),
       .corr_index        (corr_index),
-      .corr_negative     (corr_negative),
-      .corr_quiet        (corr_quiet),
-      .corr_reversed     (corr_reversed),
+      .corr_value        (corr_value),
+      .corr_positive     (corr_positive),
+      .corr_strong       (corr_strong),
       .corr_detect       (corr_detect),
+      .preamble_ready    (preamble_ready),
       .probe_result_valid(probe_result_valid),
       .probe_result_pass (probe_result_pass),
       .capture_en        (capture_en),

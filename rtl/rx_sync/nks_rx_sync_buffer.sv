@@ -12,10 +12,6 @@ module nks_rx_sync_buffer #(
     input logic [ADDR_W-1:0] write_addr,
     input logic [ WIDTH-1:0] write_data,
 
-    // Correlator reads, never refused
-    input logic              corr_en,
-    input logic [ADDR_W-1:0] corr_addr,
-
     // Block reads, taken when the bank is free. A pair reads an even address
     // and the next one, one from each bank.
     input  logic              block_en,
@@ -24,8 +20,6 @@ module nks_rx_sync_buffer #(
     output logic              block_pair_grant,  // both samples of the pair were read
     input  logic [ADDR_W-1:0] block_addr,
 
-    output logic [WIDTH-1:0] corr_data,        // one cycle after the read
-    output logic             corr_rvalid,
     output logic [WIDTH-1:0] block_data,
     output logic [WIDTH-1:0] block_data_even,  // both halves of a pair
     output logic [WIDTH-1:0] block_data_odd,
@@ -43,13 +37,11 @@ module nks_rx_sync_buffer #(
   logic [1:0] bank_we;
   logic [BANK_ADDR_W-1:0] bank_addr[2];
   logic [WIDTH-1:0] bank_rdata[2];
-  logic corr_bank;
   logic block_bank;
 
   always_comb begin
     busy = '0;
     if (write_en) busy[write_addr[0]] = 1'b1;
-    if (corr_en) busy[corr_addr[0]] = 1'b1;
   end
 
   // A pair that finds its odd bank busy is read as a single sample.
@@ -65,9 +57,6 @@ module nks_rx_sync_buffer #(
         bank_en[b]   = 1'b1;
         bank_we[b]   = 1'b1;
         bank_addr[b] = write_addr[ADDR_W-1:1];
-      end else if (corr_en && corr_addr[0] == 1'(b)) begin
-        bank_en[b]   = 1'b1;
-        bank_addr[b] = corr_addr[ADDR_W-1:1];
       end else if (block_grant && (block_pair_grant || block_addr[0] == 1'(b))) begin
         bank_en[b] = 1'b1;
       end
@@ -92,23 +81,16 @@ module nks_rx_sync_buffer #(
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corr_bank    <= 1'b0;
       block_bank   <= 1'b0;
-      corr_rvalid  <= 1'b0;
       block_rvalid <= 1'b0;
     end else begin
-      corr_rvalid  <= corr_en;
       block_rvalid <= block_grant;
-      if (corr_en) begin
-        corr_bank <= corr_addr[0];
-      end
       if (block_grant) begin
         block_bank <= block_addr[0];
       end
     end
   end
 
-  assign corr_data = bank_rdata[corr_bank];
   assign block_data = bank_rdata[block_bank];
   assign block_data_even = bank_rdata[0];
   assign block_data_odd = bank_rdata[1];
@@ -116,15 +98,11 @@ module nks_rx_sync_buffer #(
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  // The correlator's reads are scheduled between sample writes.
-  a_corr_not_on_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(corr_en && write_en));
-
   a_pair_even :
   assert property (@(posedge clk) disable iff (!rst_n) block_en && block_pair |-> !block_addr[0]);
 
   a_block_bank_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      block_grant |-> !(corr_en && corr_addr[0] == block_addr[0]));
+      block_grant |-> !(write_en && write_addr[0] == block_addr[0]));
 
 endmodule

@@ -6,7 +6,8 @@ module nks_rx_sync_ctrl #(
     localparam int unsigned GAIN_W = CFG.gain_width,
     localparam int unsigned NUM_FLAGS = CFG.sample_buffer_depth / 64,
     localparam int unsigned INDEX_W = 16,
-    localparam int unsigned ADDR_W = $clog2(CFG.sample_buffer_depth)
+    localparam int unsigned ADDR_W = $clog2(CFG.sample_buffer_depth),
+    localparam int unsigned CORR_W = CFG.adc_width + 11
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,10 +32,11 @@ module nks_rx_sync_ctrl #(
     output logic               corr_enable,
     input  logic               corr_valid,
     input  logic [INDEX_W-1:0] corr_index,
-    input  logic               corr_negative,
-    input  logic               corr_quiet,
-    input  logic               corr_reversed,
+    input  logic signed [CORR_W-1:0] corr_value,
+    input  logic               corr_positive,
+    input  logic               corr_strong,
     input  logic               corr_detect,
+    input  logic               preamble_ready,
     input  logic               probe_result_valid,
     input  logic               probe_result_pass,
 
@@ -75,15 +77,16 @@ module nks_rx_sync_ctrl #(
   localparam int unsigned DRIFT_W = 44;
   localparam int unsigned STEP_W = 15;
   localparam int unsigned OFFSET_W = nks_pkg::SAMPLE_OFFSET_W;
-  localparam logic [INDEX_W-1:0] TIMING_OFFSET = INDEX_W'(4252);
-  localparam logic [INDEX_W-1:0] BOUNDARY_LIMIT = INDEX_W'(4096);
+  localparam logic [INDEX_W-1:0] TIMING_OFFSET = INDEX_W'(4895);
+  localparam logic [INDEX_W-1:0] PERIOD = INDEX_W'(512);
+  localparam logic [INDEX_W-1:0] PEAK_SPAN = INDEX_W'(8);  // samples from nd in which the peak is taken
+  localparam int unsigned BOUNDARY_PERIODS = 8;
+  localparam int unsigned EDGE_COUNT_W = $clog2(BOUNDARY_PERIODS + 1);
   localparam logic [INDEX_W-1:0] INFO_LIMIT = INDEX_W'(10240);
   localparam logic [INDEX_W-1:0] FRAME_TAIL = INDEX_W'(4591);  // window start to last frame sample
   localparam logic [INDEX_W-1:0] TAIL_HOLD = INDEX_W'(2048);  // search waits for the last window read
   localparam int unsigned AGC_SETTLE = 16;
   localparam int unsigned AGC_HOLD = 528;
-  localparam int unsigned QUIET_LIMIT = 384;  // samples of a small sign correlation that end a burst
-  localparam int unsigned QUIET_W = $clog2(QUIET_LIMIT + 1);
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -179,8 +182,8 @@ module nks_rx_sync_ctrl #(
   } probe_state_e;
 
   typedef enum logic [1:0] {
+    EDGE_PEAK,
     EDGE_SEARCH,
-    EDGE_CONFIRM,
     EDGE_FOUND,
     EDGE_FAILED
   } edge_state_e;
@@ -203,11 +206,11 @@ module nks_rx_sync_ctrl #(
   frame_state_e                           frame_state;
 
   index_t                                 detect_index;  // nd
-  index_t                                 edge_index;  // nc
-  logic                                   edge_rejected;
-  logic                                   edge_reversed;  // C1 fell below -E1 / 8 since nc
-  logic         [            QUIET_W-1:0] quiet_count;
-  logic                                   c_prev_nonneg;
+  index_t                                 edge_index;  // next aligned sample, nc once found
+  index_t                                 peak_index;  // np
+  logic signed  [             CORR_W-1:0] peak_value;
+  logic         [       EDGE_COUNT_W-1:0] edge_count;  // aligned samples tested
+  logic                                   edge_weak;  // the last aligned sample was weak
   logic                                   prs_mode;
   logic                                   probe_pass;
   logic                                   agc_frozen;
@@ -282,15 +285,23 @@ module nks_rx_sync_ctrl #(
   // Detection and boundary conditions from the correlator
   logic   detect_now;
   logic   hold_ok;
-  index_t since_detect;
   index_t since_gain;
 
   assign since_gain = corr_index - gain_index;
   assign hold_ok = !gain_recent || $signed(since_gain) >= $signed(index_t'(AGC_HOLD));
   // In the cycle of a restart the live flag still belongs to the old search.
   assign detect_now = state == ST_SEARCH && corr_valid && corr_detect && hold_ok && search_live &&
-      !restart;
-  assign since_detect = corr_index - detect_index;
+      preamble_ready && !restart;
+
+  // The boundary test at an aligned sample
+  index_t peak_next;
+  logic   edge_negative;
+  logic   edge_give_up;
+
+  assign peak_next = (corr_value > peak_value) ? corr_index : peak_index;
+  assign edge_negative = corr_strong && !corr_positive;
+  assign edge_give_up = (edge_weak && !corr_strong) ||
+      edge_count == EDGE_COUNT_W'(BOUNDARY_PERIODS);
 
   // Averaging choice
   logic [1:0] choose_log2;
@@ -322,10 +333,10 @@ module nks_rx_sync_ctrl #(
       frame_state <= FR_AVERAGE;
       detect_index <= '0;
       edge_index <= '0;
-      edge_rejected <= 1'b0;
-      edge_reversed <= 1'b0;
-      quiet_count <= '0;
-      c_prev_nonneg <= 1'b0;
+      peak_index <= '0;
+      peak_value <= '0;
+      edge_count <= '0;
+      edge_weak <= 1'b0;
       prs_mode <= 1'b0;
       probe_pass <= 1'b0;
       agc_frozen <= 1'b0;
@@ -378,8 +389,6 @@ module nks_rx_sync_ctrl #(
       sco_valid <= 1'b0;
       frame_end <= 1'b0;
 
-      if (corr_valid) c_prev_nonneg <= !corr_negative;
-
       unique case (state)
         // ---------------------------------------------------------------------
         ST_SEARCH: begin
@@ -390,8 +399,11 @@ module nks_rx_sync_ctrl #(
             frame_fc_gi <= fc_gi;
             agc_frozen <= 1'b0;
             probe_state <= PROBE_START;
-            edge_state <= EDGE_SEARCH;
-            quiet_count <= '0;
+            edge_state <= EDGE_PEAK;
+            peak_index <= corr_index;
+            peak_value <= corr_value;
+            edge_count <= '0;
+            edge_weak <= 1'b0;
           end
         end
 
@@ -428,48 +440,36 @@ module nks_rx_sync_ctrl #(
             default: ;
           endcase
 
-          // Boundary: sign change of the sign correlation, confirmed 128 and 256 samples on
-          // once the one-period correlation has also turned negative
-          if (corr_valid && reached(corr_index, detect_index + 1'b1)) begin
+          // Boundary: the first aligned sample whose two-period correlation
+          // is strong and negative
+          if (corr_valid) begin
             unique case (edge_state)
-              EDGE_SEARCH: begin
-                if (since_detect > BOUNDARY_LIMIT) begin
-                  edge_state <= EDGE_FAILED;
-                end else if (c_prev_nonneg && corr_negative) begin
-                  edge_state <= EDGE_CONFIRM;
-                  edge_index <= corr_index;
-                  edge_rejected <= 1'b0;
-                  edge_reversed <= corr_reversed;
+              EDGE_PEAK: begin
+                if (corr_value > peak_value) begin
+                  peak_index <= corr_index;
+                  peak_value <= corr_value;
+                end
+                if (corr_index == detect_index + PEAK_SPAN - 1'b1) begin
+                  edge_state <= EDGE_SEARCH;
+                  edge_index <= peak_next + PERIOD;
+                  edge_count <= EDGE_COUNT_W'(1);
                 end
               end
-              EDGE_CONFIRM: begin
-                if (corr_index == edge_index + index_t'(128) && !corr_negative) begin
-                  edge_rejected <= 1'b1;
-                end
-                if (corr_reversed) begin
-                  edge_reversed <= 1'b1;
-                end
-                if (corr_index == edge_index + index_t'(256)) begin
-                  if (edge_rejected || !corr_negative || !(edge_reversed || corr_reversed)) begin
-                    edge_state <= (corr_index - detect_index > BOUNDARY_LIMIT) ? EDGE_FAILED
-                                                                               : EDGE_SEARCH;
-                  end else begin
+              EDGE_SEARCH: begin
+                if (corr_index == edge_index) begin
+                  if (edge_negative) begin
                     edge_state <= EDGE_FOUND;
+                  end else if (edge_give_up) begin
+                    edge_state <= EDGE_FAILED;
+                  end else begin
+                    edge_index <= edge_index + PERIOD;
+                    edge_count <= edge_count + 1'b1;
+                    edge_weak  <= !corr_strong;
                   end
                 end
               end
               default: ;
             endcase
-
-            // A burst without a boundary, such as a PRS outside a listening
-            // slot, leaves the sign correlation near zero once it ends.
-            if (!corr_quiet) begin
-              quiet_count <= '0;
-            end else if (quiet_count != QUIET_W'(QUIET_LIMIT - 1)) begin
-              quiet_count <= quiet_count + 1'b1;
-            end else if (edge_state != EDGE_FOUND) begin
-              edge_state <= EDGE_FAILED;
-            end
           end
 
           // Outcome, once the probe result is known

@@ -1,6 +1,7 @@
+nks_rx_sync_ref_pkg.sv
 nks_rx_sync_buffer.sv
 nks_rx_sync_front.sv
-nks_rx_sync_corr.sv
+nks_rx_sync_xcorr.sv
 nks_rx_sync_average.sv
 nks_rx_sync_feed.sv
 nks_rx_sync_probe.sv

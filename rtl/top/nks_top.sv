@@ -682,6 +682,14 @@ module nks_top #(
       .sco_valid    (sco_valid),
       .sco_q        (sco_q),
       .sco_frame_id (sco_frame_id),
+      // The shaper's period port and the host's mask swap are not built yet, so
+      // the synchronizer keeps its reset reference and may detect from reset.
+      .period_wr_valid (1'b0),
+      .period_wr_active(1'b0),
+      .period_wr_addr  ('0),
+      .period_wr_sample('0),
+      .mask_swap       (1'b0),
+      .preamble_ready  (1'b1),
       .prs_slot     (prs_slot),
       .prs_detect   (prs_detect),
       .cs_busy      (cs_busy),

@@ -33,13 +33,25 @@ constexpr int kAgcTarget = 54;
 constexpr int kAgcHold = 528;
 constexpr long long kDetectFloor = 65536;
 constexpr int kProbePass = 107;
-constexpr int kBoundaryLimit = 4096;
-constexpr int kTimingOffset = 4252;
+constexpr long long kDetectRatio = 32;
+constexpr int kPeakSpan = 8;
+constexpr int kBoundaryPeriods = 8;
+constexpr int kTimingOffset = 4895;
 constexpr long long kImpulseThreshold = 1LL << 25;
 constexpr int kInfoLimit = 10240;
 constexpr int kFrameTail = 4591;
 constexpr int kTailHold = 2048;
 constexpr long kDecisionSlack = 16;  // samples, see compare_with_reference
+
+// Sign of each SYNCP sample, +1 for zero
+const std::vector<int> &reference_sign() {
+  static const std::vector<int> sign = [] {
+    std::vector<int> out;
+    for (int32_t v : nks::syncp_table()) out.push_back(v < 0 ? -1 : 1);
+    return out;
+  }();
+  return sign;
+}
 
 // One block as it entered the FFT
 struct Block {
@@ -172,7 +184,9 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     long long block_power = 0;
     int block_count = 0;
     long skip_until = n0;
-    long long c = 0, c2 = 0, e2 = 0;  // c is the sign correlation
+    long long e2 = 0;
+    long long xc = 0;                 // X, the two-period cross-correlation
+    std::vector<long long> period;    // P from n0 on
     auto y = [&](long k) -> long long {
       if (k < n0 || k < 0) return 0;
       return blank[k] ? 0 : x[k];
@@ -202,18 +216,20 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       return kept;
     };
     auto corr_sample = [&](long n) {
-      const long long a = y(n), b = y(n - 512), cc = y(n - 1024), d = y(n - 1536);
-      auto sgn = [](long long v) { return v > 0 ? 1 : (v < 0 ? -1 : 0); };
-      c += sgn(a) * sgn(b) - sgn(b) * sgn(cc);
-      c2 += a * b - cc * d;
+      const long long a = y(n), cc = y(n - 1024);
       e2 += a * a - cc * cc;
+      long long p = 0;
+      for (int k = 0; k < 512; ++k) p += reference_sign()[k] * y(n - 511 + k);
+      period.push_back(p);
+      xc = p + (period.size() > 512 ? period[period.size() - 513] : 0);
     };
+    auto strong = [&]() { return xc * xc >= kDetectRatio * e2 && e2 >= kDetectFloor; };
     long nd = -1;
     for (long n = n0; n < total; ++n) {
       agc_sample(n);
       corr_sample(n);
       const bool hold = !changed || ng <= n - kAgcHold;
-      if (n >= n0 + 1535 && 2 * c2 >= e2 && e2 >= kDetectFloor && hold) {
+      if (n >= n0 + 1535 && xc > 0 && strong() && hold) {
         nd = n;
         break;
       }
@@ -247,10 +263,9 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     long nc = -1;
     long reached = nd + 1;
     {
-      bool prev_nonneg = c >= 0;
-      std::vector<long long> cs;  // C from nd + 1 on
-      long candidate = -1;
-      bool rejected = false;
+      long peak = nd;
+      long long peak_value = xc;
+      int weak = 0;
       for (long n = nd + 1; n < resume; ++n) {
         reached = n;
         // The AGC runs on until a block that ends at nd + 2 or later keeps the gain.
@@ -259,26 +274,20 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
           for (long k = frozen_from; k < total; ++k) blank[k] = mark[k];
         }
         corr_sample(n);
-        const bool negative = c < 0;
-        if (candidate < 0) {
-          if (n - nd > kBoundaryLimit) break;
-          if (prev_nonneg && negative) {
-            candidate = n;
-            rejected = false;
+        if (n < nd + kPeakSpan) {
+          if (xc > peak_value) {
+            peak = n;
+            peak_value = xc;
           }
-        } else {
-          if (n == candidate + 128 && !negative) rejected = true;
-          if (n == candidate + 256) {
-            if (rejected || !negative) {
-              if (n - nd > kBoundaryLimit) break;
-              candidate = -1;
-            } else {
-              nc = candidate;
-              break;
-            }
-          }
+          continue;
         }
-        prev_nonneg = !negative;
+        if ((n - peak) % 512 != 0) continue;
+        if (strong() && xc < 0) {
+          nc = n;
+          break;
+        }
+        weak = strong() ? 0 : weak + 1;
+        if (weak == 2 || n - peak == 512L * kBoundaryPeriods) break;
       }
     }
     frame.nc = nc;
@@ -291,7 +300,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       for (long k = n0; k < total; ++k) blank[k] = 0;
       continue;
     }
-    if (!prs && frame.probe_pass && nc >= 0 && (frozen_from < 0 || frozen_from > nc + 256)) {
+    if (!prs && frame.probe_pass && nc >= 0 && frozen_from < 0) {
       run.frames.push_back(frame);
       run.exact_until = nd;
       run.stop_reason = "AGC not settled by the boundary";
@@ -508,6 +517,12 @@ class Harness {
     dut.info_valid = 0;
     dut.fft_gnt = 0;
     dut.prs_slot = 0;
+    dut.period_wr_valid = 0;
+    dut.period_wr_active = 0;
+    dut.period_wr_addr = 0;
+    dut.period_wr_sample = 0;
+    dut.mask_swap = 0;
+    dut.preamble_ready = 1;
     dut.bank_ready = 1;
     bench_.reset();
     std::deque<long> bank_release;  // cycles at which claimed banks come free
