@@ -28,11 +28,11 @@ Name                         Value       Use
 ``AGC_TARGET``               54          ``L`` of the target block power ``2^27``
 ``AGC_HOLD``                 528         samples from a gain change to detection
 ``DETECT_FLOOR``             65,536      least ``E2`` at which detection may fire
+``DETECT_RATIO``             32          ``X^2 >= DETECT_RATIO * E2`` for a strong ``X``
+``PEAK_SPAN``                8           samples from detection in which the peak is taken
+``BOUNDARY_PERIODS``         10          aligned samples after the peak to find the boundary
 ``PROBE_PASS``               107         agreeing carriers for the reference-phase probe
-``BOUNDARY_LIMIT``           4,096       samples after detection to find the boundary
-``QUIET_LEVEL``              96          ``|S|`` below which the burst may have ended
-``QUIET_LIMIT``              384         samples of small ``|S|`` that end a burst
-``TIMING_OFFSET``            4,252       sign change to frame start, 32 samples early
+``TIMING_OFFSET``            4,895       boundary sample to frame start, 32 samples early
 ``IMPULSE_THRESHOLD``        ``2^25``    16-sample power that marks an impulse
 ``IMPULSE_BLOCK``            64          samples per erasure flag
 ``INFO_LIMIT``               10,240      samples after the FC window for frame info
@@ -50,13 +50,10 @@ window it reads.
 
 The buffer is two single-port banks of 4,096 words of 13 bits, one for even
 and one for odd sample indices. The write of ``x[n]`` takes the second cycle
-after its ``afe_tick``. The three correlator reads of one sample
-(``x[n-512]``, ``x[n-1024]`` and ``x[n-1536]``) fall in the bank of ``x[n]``
-and take the three following cycles. A window is read in pairs, an even
-sample and the next one in the same cycle, one from each bank. A pair whose
-odd bank is busy is read as a single sample. Outside search this gives one
-sample a cycle into the FFT. ``afe_tick`` must come exactly every fourth
-cycle.
+after its ``afe_tick``. A window is read in pairs, an even sample and the next
+one in the same cycle, one from each bank. A pair whose bank is being written
+is read as a single sample. This gives about one sample a cycle into the FFT.
+``afe_tick`` must come exactly every fourth cycle.
 
 The FC and payload symbols are read from the buffer into the FFT, so the FC
 path (FFT, demap, decode, parse and reference re-encode) can use the buffer's
@@ -103,46 +100,61 @@ Correlator
 
 The correlator runs in search and until the boundary is found. It works on the
 blanked samples ``y[k]``: ``y[k] = 0`` when sample ``k`` was written with its
-blank bit set or when ``k < n0``, and ``y[k] = x[k]`` otherwise. With
-``sgn(v)`` = 1, 0 or -1 for positive, zero and negative ``v``, it keeps three
-running sums, all zero at ``n0 - 1``:
+blank bit set or when ``k < n0``, and ``y[k] = x[k]`` otherwise.
 
-====== ==================================================== ============================================
-Sum    Definition                                           Update at sample ``n``
-====== ==================================================== ============================================
-``S``  ``sum k = n-511 .. n of sgn(y[k]) sgn(y[k-512])``    ``+ sgn(y[n]) sgn(y[n-512]) - sgn(y[n-512]) sgn(y[n-1024])``
-``C2`` ``sum k = n-1023 .. n of y[k] y[k-512]``             ``+ y[n] y[n-512] - y[n-1024] y[n-1536]``
-``E2`` ``sum k = n-1023 .. n of y[k]^2``                    ``+ y[n]^2 - y[n-1024]^2``
-``C1`` ``sum k = n-511 .. n of y[k] y[k-512]``              ``+ y[n] y[n-512] - y[n-512] y[n-1024]``
-``E1`` ``sum k = n-511 .. n of y[k]^2``                     ``+ y[n]^2 - y[n-512]^2``
-====== ==================================================== ============================================
+Its reference is one SYNCP period reduced to signs, ``r[k]`` = -1 where period
+sample ``k`` is negative and +1 otherwise, for ``k`` = 0 to 511. A preamble
+sample ``j`` of the PPDU is SYNCP sample ``(j + 256) mod 512`` (symbol
+chapter), so the reference lines up with the last 512 samples at ``n = 255
+mod 512`` counted from the PPDU's first sample. The unit keeps three sums:
 
-``C2`` and ``E2`` combine two successive SYNCP periods, and ``C1`` and ``E1``
-cover one period. Each fits in 36 bits signed. ``S`` covers one period in 11
-bits.
+====== ===================================================== =========================
+Sum    Definition                                            Width
+====== ===================================================== =========================
+``P``  ``sum k = 0 .. 511 of r[k] y[n - 511 + k]``           22 bits signed
+``X``  ``P[n] + P[n-512]``, with ``P[m] = 0`` for ``m < n0`` 23 bits signed
+``E2`` ``sum k = n-1023 .. n of y[k]^2``                     33 bits
+====== ===================================================== =========================
+
+``X`` is strong at ``n`` when ``X[n]^2 >= DETECT_RATIO * E2[n]`` and
+``E2[n] >= DETECT_FLOOR``. For the reference's power of 1,024 over two periods
+this is a normalized correlation of at least 1/sqrt(32) = 0.18 in magnitude.
+A clean SYNCP at the aligned sample gives about 0.8, the loss of the sign
+reference. Noise alone has a standard deviation of 1/32, so the test is 5.7
+standard deviations away. A steady tone on a SYNCP carrier meets only that
+carrier's share of the reference, about 0.075 whatever its power, so a tone
+alone is never strong. Under a tone as strong as the SYNCP the aligned sample
+still reads about 0.57, and under a tone 10 dB stronger 0.24.
+
+The reference is held in two copies, active and shadow. Each sample on the
+shaper's period port (``period_wr_valid``) writes the sign of
+``period_wr_sample`` at ``period_wr_addr`` into the copy that
+``period_wr_active`` selects, and ``mask_swap`` exchanges the copies in its
+cycle. After reset both copies hold the signs of the SYNCP table of the symbol
+chapter, the preamble of the reset mask.
 
 Detection and the reference-phase probe
 ---------------------------------------
 
 Detection fires at the first sample ``n`` of search at which all of these hold:
 
-- ``2 * C2[n] >= E2[n]``, a normalized correlation of one half or more,
-- ``E2[n] >= DETECT_FLOOR``,
+- ``X[n] > 0`` and ``X`` is strong,
 - ``ng <= n - AGC_HOLD``, so the last 512 samples were taken at one gain,
-- ``n >= n0 + 1535``.
+- ``n >= n0 + 1535``,
+- ``preamble_ready`` is high.
 
 We call this sample ``nd``. Search ends there, ``fc_gi`` is captured for the
 frame, and ``prs_slot`` as it was at the ``afe_tick`` of ``nd`` decides
-whether the detection is a PRS.
+whether the detection is a PRS. Detection can fire a few hundred samples into a
+preamble, because the idle medium before it adds little to ``E2``.
 
-A steady tone at a multiple of 195.3125 kHz passes this test, so the unit then
-checks the reference phases of the SYNCP carriers before it reports anything.
-During search the average memory holds the last 512 samples, so
-``x[nd-511] .. x[nd]`` are at hand at detection. They go to the FFT as one probe
-block of eight repetitions, sample ``t`` being ``x[nd - 511 + (t mod 512)]``
-in bits 15:4 of the real rail, with ``E_in = -4``. Its token has kind
-``SYM_PRS``, the frame ID that the next frame will get, ``gi = fc_gi`` and every
-other field 0.
+The unit then checks the reference phases of the SYNCP carriers over the
+period after detection before it reports anything. The average memory keeps
+capturing samples until ``x[nd+512]`` is written, so ``x[nd+1] .. x[nd+512]``
+are at hand. They go to the FFT as one probe block of eight repetitions,
+sample ``t`` being ``x[nd + 1 + (t mod 512)]`` in bits 15:4 of the real rail,
+with ``E_in = -4``. Its token has kind ``SYM_PRS``, the frame ID that the next
+frame will get, ``gi = fc_gi`` and every other field 0.
 Every other consumer of the FFT ignores blocks of kind ``SYM_PRS``.
 
 From the probe block's output the unit takes the bins ``k = 8m`` for ``m`` = 10
@@ -162,10 +174,7 @@ taken from ``Br``, ``Br + Bi``, ``Bi``, ``Bi - Br``, ``-Br``, ``-Br - Bi``,
 linear phase, so the probe needs no timing. The probe passes when at least
 ``PROBE_PASS`` of the 142 carriers agree. Noise or a tone gives about 71
 agreeing carriers with a standard deviation of about 6, and a SYNCP gives
-nearly all 142. The rule of at least a quarter of the preamble carriers is
-thus met with a large margin. Note that a SYNCP fragment of a few dozen
-samples also passes, so the probe relies on the correlation test to see a
-whole period.
+nearly all 142.
 
 We first tried the octant of each bin instead of ``Y``. A window that turned
 the carriers by exactly two octants a step, with the phases close to an
@@ -176,66 +185,56 @@ If the probe fails, the unit returns to search. If it passes and the
 detection is a PRS, the unit reports a PRS (see `Priority-resolution
 signals`_). Otherwise the unit raises carrier sense.
 
+Since a tone cannot make ``X`` strong, the probe no longer stands between a
+tone and carrier sense. It is kept as a second check of the SYNCP phases
+before carrier sense and a PRS report, and it takes no search time from a
+preamble, because it only runs after a detection.
+
 Boundary and frame timing
 -------------------------
 
-From ``nd + 1`` on the unit looks for the sign change of ``S``. A candidate is
-a sample ``nc`` with ``S[nc-1] >= 0`` and ``S[nc] < 0``. It is confirmed when
-``S[nc+128] < 0``, ``S[nc+256] < 0`` and ``8 C1[k] + E1[k] <= 0`` for at least
-one ``k`` from ``nc`` to ``nc + 256``. A candidate that is not confirmed is
-dropped and the search goes on from ``nc + 257``. If no candidate is confirmed
-with ``nc <= nd + BOUNDARY_LIMIT``, the frame fails. A steady tone never
-changes sign, so it ends here if the probe did not stop it.
+``X`` peaks at the aligned sample of every SYNCP period. The peak ``np`` is
+the first sample of ``nd`` to ``nd + PEAK_SPAN - 1`` with the largest ``X``.
+The unit then tests the aligned samples ``q = np + 512 i`` for ``i`` = 1 to
+``BOUNDARY_PERIODS``, in order:
 
-The condition on ``C1`` asks for a last period that is the one before it
-negated, with a normalized correlation of -1/8 or less. Across a SYNCP/SYNCM
-boundary it reaches about -1 in a clean channel, and -0.16 was seen under the
-tone 5 dB below the SYNCP of ``rx_sync_tone_frames``. In noise alone it has a
-standard deviation of about 1/sqrt(512) = 0.044, so a sign change of ``S`` in
-the noise after a burst is seldom confirmed.
+- ``X[q] < 0`` and strong: the boundary is found, ``nc = q``,
+- ``X[q]`` strong and positive: the search goes on,
+- ``X[q]`` not strong (weak): the search goes on, but a second weak sample in
+  a row fails the frame.
 
-The frame also fails at the first sample ``n`` at which
-``-QUIET_LEVEL < S[k] < QUIET_LEVEL`` has held for every ``k`` from
-``n - QUIET_LIMIT + 1`` to ``n``, all of them after ``nd``, unless a boundary was
-confirmed before. This ends a burst that stops without a SYNCM, above all a
-PRS heard outside a listening slot. Its five periods are followed by silence
-or noise, and ``S`` then falls to about zero 512 samples after the burst, where
-noise alone gives a standard deviation of about 23. A real boundary takes
-``S`` through the band in about 290 samples at the detection limit, where
-``S`` is about 170 before the boundary and -170 after it. Under the tone 5 dB
-below the SYNCP of ``rx_sync_tone_frames``, ``S`` stays inside the band after
-the boundary, but the boundary was confirmed about 330 samples after ``S``
-entered the band, and the rule no longer applies once a boundary is confirmed.
+If no boundary is found at ``i = BOUNDARY_PERIODS`` the frame fails. A steady
+tone never gets here.
 
-Without this rule the unit would stay in the detected state until
-``nd + BOUNDARY_LIMIT``, some 5,700 samples after the start of a PRS that was
-detected late. A PPDU that follows the priority slots with a zero back-off
-starts 3,584 samples after the PRS, so its preamble would be mostly gone when
-search starts again. With the rule, search starts again when the probe result
-is known, at most about 1,300 samples into that preamble, which still leaves
-time for detection, the boundary and four averaged periods.
+In a clean channel the aligned samples of the preamble read about +1 (two
+SYNCP periods), +0.48 (the period over the 248-sample crossfade of the two
+segments, see the symbol chapter) and then -1.52, in units of one matched
+period. The boundary is thus the end of the first whole SYNCM period, 4,863
+samples after the PPDU's first sample. A detection as early as the first
+aligned sample leaves nine periods to the boundary, hence ``BOUNDARY_PERIODS``.
+One weak sample in a row is allowed for the crossfade period, which is weak
+when detection comes late or under a strong tone.
 
-We use the signs rather than ``C2``'s products because the zero crossing of a
-product correlation falls where half of the window's energy has changed sign,
-and the SYNCP's energy is not spread evenly over the period. A channel of
-taps 1, 0.4 and -0.2 at delays 0, 3 and 9 moved the crossing of the
-one-period product correlation by 62 samples, and that of ``S`` by less than
-20. An impulse on the boundary is kept out of ``S`` by the blank bits, which
-moves the crossing early by up to half the impulse's length.
+The weak rule ends a burst that stops without a SYNCM, above all a PRS heard
+outside a listening slot. The aligned samples read weak one or two periods
+after the PRS ends, and search starts again when the probe result is known, if
+that comes later. A PPDU that follows the priority slots with a zero back-off
+starts 3,584 samples after the PRS, so its preamble then still has time for
+detection, the boundary and four averaged periods.
 
-The frame start is ``F = nc - TIMING_OFFSET``. In a clean channel the sign
-change of ``S`` falls about 4,220 samples after the first sample of the PPDU,
-the middle of the crossfade of the two preamble segments (see the symbol
-chapter), so ``F`` lies about 32 samples early. Those samples take the window
-into the clean part of the guard interval and absorb the delay spread of the
-channel.
+An impulse is kept out of ``X`` and ``E2`` by the blank bits once the gain is
+frozen.
 
-A frame needs the passed probe, the confirmed boundary and a frozen gain.
+The frame start is ``F = nc - TIMING_OFFSET``, 32 samples before the PPDU's
+first sample in a clean channel. Those samples take the window into the clean
+part of the guard interval and absorb the delay spread of the channel.
+
+A frame needs the passed probe, the boundary and a frozen gain.
 The unit gives each frame a frame ID, counting from 0 after reset and by one
 per frame (8 bits, wrapping), and keeps it for every block of the frame.
 
 A failure (a failed probe, no boundary, no ``M``, a gain not frozen by the
-time the boundary is confirmed) returns the unit to search once the probe
+time the boundary is found) returns the unit to search once the probe
 result is known. The new ``n0`` is then the first sample whose ``afe_tick``
 comes in or after the cycle in which the unit decides, which depends on the
 FFT's timing.
@@ -382,17 +381,17 @@ Priority-resolution signals
 The channel-access engine holds ``prs_slot`` high during every priority slot
 in which it listens. The AGC does not measure those samples, so the gain stays
 where the idle medium put it and a PRS at the start of the slot can be
-detected after one correlation window, even if it clips. A detection whose
+detected within a few hundred samples, even if it clips. A detection whose
 ``prs_slot`` was high is taken as a PRS. If its probe passes, the unit strobes
 ``prs_detect`` for one cycle. Either way it returns to search as soon as the
 probe result is known, and raises no carrier sense. The probe result comes
-about 2,100 samples after ``nd``, so with detection about 1,100 samples into
-the slot the PRS is reported some 300 samples before the slot ends.
+about 2,600 samples after ``nd`` (512 samples of capture and the FFT), so the
+PRS is reported well before the 3,584-sample slot ends.
 
 A station that does not contend holds ``prs_slot`` low, so it takes a PRS for
 a preamble. The probe passes and carrier sense rises, and the frame then
-fails by the quiet rule of `Boundary and frame timing`_ about 800 samples
-after the PRS ends, or when the probe result is known if that comes later.
+fails by the weak rule of `Boundary and frame timing`_ when the probe result is
+known.
 
 Carrier sense and end of frame
 ------------------------------
@@ -408,9 +407,8 @@ is 0). ``frame_end`` is high for one cycle, with the frame's ID on
 or as soon as the last window has been started if frame information came so
 late that the last window starts after the frame's last sample.
 
-Search starts again with sample ``frame last + 1 + TAIL_HOLD``. The
-correlator's reads would leave the buffer's banks free only for single
-samples, and the hold lets the last window go into the FFT at full rate. The
+Search starts again with sample ``frame last + 1 + TAIL_HOLD``, which lets the
+last window go into the FFT before a probe block can queue behind it. The
 medium is still held by the interframe spaces at that time.
 
 States
@@ -448,53 +446,60 @@ Ports
 ``frame_tok_t``, ``sym_tok_t`` and ``fft_tok_t``, with the defaults of
 ``nks_pkg``.
 
-================= ====== ===================== ===========================================
-Port              Dir    Type                  Use
-================= ====== ===================== ===========================================
-``clk``           in     logic                 400 MHz clock
-``rst_n``         in     logic                 asynchronous reset, active low
-``afe_tick``      in     logic                 sample strobe, every fourth cycle
-``adc_data``      in     signed [11:0]         ADC sample, valid with ``afe_tick``
-``afe_gain``      out    logic [5:0]           receive gain, 1 dB a step
-``fc_gi``         in     logic [12:0]          ``ROBO_GI``, guard interval of the FC symbol
-``frame_valid``   in     logic                 frame-info token (pulse)
-``frame_tok``     in     ``frame_tok_t``       frame information
-``fft_req``       out    logic                 the unit wants the FFT
-``fft_gnt``       in     logic                 the FFT is the receiver's
-``fft_valid``     out    logic                 FFT input sample offered
-``fft_ready``     in     logic                 the FFT's ``in_ready``
-``fft_re``        out    signed [15:0]         real rail
-``fft_im``        out    signed [15:0]         imaginary rail, always 0
-``fft_last``      out    logic                 sample 4,095 of a block
-``fft_tok``       out    ``fft_tok_t``         block token, ``inverse`` = 0
-``fft_drain``     out    logic                 one-cycle pulse after a block
-``bank_ready``    in     logic                 the channel estimator has a free bank
-``bank_take``     out    logic                 a bank is claimed for the next block
-``fft_out_valid`` in     logic                 FFT output sample
-``fft_out_re``    in     signed [15:0]         output real rail
-``fft_out_im``    in     signed [15:0]         output imaginary rail
-``fft_out_bin``   in     logic [11:0]          output bin
-``fft_out_last``  in     logic                 last output of a block
-``fft_out_tok``   in     ``fft_tok_t``         output token
-``sco_valid``     out    logic                 ``sco_q`` is new (pulse)
-``sco_q``         out    signed [15:0]         clock-offset estimate
-``sco_frame_id``  out    logic [7:0]           frame of the estimate
-``prs_slot``      in     logic                 a priority slot in which the station listens
-``prs_detect``    out    logic                 a PRS was detected (pulse)
-``cs_busy``       out    logic                 physical carrier sense
-``frame_end``     out    logic                 the frame's last sample has passed (pulse)
-``frame_end_id``  out    logic [7:0]           its frame ID
-================= ====== ===================== ===========================================
+====================== ====== ===================== ===========================================
+Port                   Dir    Type                  Use
+====================== ====== ===================== ===========================================
+``clk``                in     logic                 400 MHz clock
+``rst_n``              in     logic                 asynchronous reset, active low
+``afe_tick``           in     logic                 sample strobe, every fourth cycle
+``adc_data``           in     signed [11:0]         ADC sample, valid with ``afe_tick``
+``afe_gain``           out    logic [5:0]           receive gain, 1 dB a step
+``fc_gi``              in     logic [12:0]          ``ROBO_GI``, guard interval of the FC symbol
+``frame_valid``        in     logic                 frame-info token (pulse)
+``frame_tok``          in     ``frame_tok_t``       frame information
+``fft_req``            out    logic                 the unit wants the FFT
+``fft_gnt``            in     logic                 the FFT is the receiver's
+``fft_valid``          out    logic                 FFT input sample offered
+``fft_ready``          in     logic                 the FFT's ``in_ready``
+``fft_re``             out    signed [15:0]         real rail
+``fft_im``             out    signed [15:0]         imaginary rail, always 0
+``fft_last``           out    logic                 sample 4,095 of a block
+``fft_tok``            out    ``fft_tok_t``         block token, ``inverse`` = 0
+``fft_drain``          out    logic                 one-cycle pulse after a block
+``bank_ready``         in     logic                 the channel estimator has a free bank
+``bank_take``          out    logic                 a bank is claimed for the next block
+``fft_out_valid``      in     logic                 FFT output sample
+``fft_out_re``         in     signed [15:0]         output real rail
+``fft_out_im``         in     signed [15:0]         output imaginary rail
+``fft_out_bin``        in     logic [11:0]          output bin
+``fft_out_last``       in     logic                 last output of a block
+``fft_out_tok``        in     ``fft_tok_t``         output token
+``sco_valid``          out    logic                 ``sco_q`` is new (pulse)
+``sco_q``              out    signed [15:0]         clock-offset estimate
+``sco_frame_id``       out    logic [7:0]           frame of the estimate
+``period_wr_valid``    in     logic                 a reference sample from the shaper (pulse)
+``period_wr_active``   in     logic                 1 writes the active copy, 0 the shadow
+``period_wr_addr``     in     logic [8:0]           period sample
+``period_wr_sample``   in     signed [15:0]         sample value, only its sign is kept
+``mask_swap``          in     logic                 exchange the active and shadow copies
+``preamble_ready``     in     logic                 detection is allowed
+``prs_slot``           in     logic                 a priority slot in which the station listens
+``prs_detect``         out    logic                 a PRS was detected (pulse)
+``cs_busy``            out    logic                 physical carrier sense
+``frame_end``          out    logic                 the frame's last sample has passed (pulse)
+``frame_end_id``       out    logic [7:0]           its frame ID
+====================== ====== ===================== ===========================================
 
 Reset
 -----
 
 ``rst_n`` clears the sample counter, the state (search with ``n0 = 0``), the
-correlator sums, the AGC (``afe_gain`` = 32, a new block from sample 0),
-the impulse window and flags, the frame ID counter, the probe, the feeder and
+correlator sums, the AGC (``afe_gain`` = 32, a new block from sample 0), the
+impulse window and flags, the frame ID counter, the probe, the feeder and
 the FFT port. While ``rst_n`` is low, ``fft_req``, ``fft_valid``,
 ``fft_drain``, ``bank_take``, ``sco_valid``, ``prs_detect``, ``cs_busy`` and
-``frame_end`` are low. The sample buffer and the average memory are not
+``frame_end`` are low. Both reference copies are set to the SYNCP signs. The sample buffer, the
+average memory and the correlator's one-period delay memory are not
 cleared, which is safe because nothing before ``n0`` is read. A frame being
 received is lost, and a block that was inside the FFT is lost with the FFT's
 own reset.
@@ -508,7 +513,8 @@ periods are written and still held, that ``afe_tick`` comes every fourth
 cycle, that ``fft_valid`` is only raised with ``fft_gnt`` and is held with its
 data until taken, that the token is constant over a block, that ``fft_last``
 comes with the 4,096th sample, that the gain does not move in the frame state,
-and that the correlator's reads never meet a sample write.
+that samples reach the correlator exactly four cycles apart and that no
+reference write comes with ``mask_swap``.
 
 Verification
 ------------
@@ -560,8 +566,8 @@ Test                      Checks
                           ``W_fc + INFO_LIMIT``, and the next frame against the chapter.
 ========================= ==================================================================
 
-No unit test sends a PRS outside a listening slot. That case, with the quiet
-rule and the ``C1`` condition deciding, is run at the top level by the second
+No unit test sends a PRS outside a listening slot. That case, with the weak
+rule deciding, is run at the top level by the second
 runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``,
 whose first frame has priority 1, so the receiving station hears the sender's
 PRS without contending. A search that lasts longer than 32,768 samples, half

@@ -16,7 +16,7 @@ struct SyncConfig {
   // Samples from detection to the first sample of the next search when the
   // probe decides (failed probe or PRS). The unit's figure depends on the
   // FFT's timing, so the testbench sets it from the unit.
-  int probe_samples = 2100;
+  int probe_samples = 2612;
 };
 
 // OUTPUTS
@@ -115,7 +115,7 @@ class Synchronizer {
   void frame_step(long n);
   void fail(long n, long n0);
   void drop_busy(long n);
-  int probe(long nd);
+  int probe(long nd, long n);
   FftInput window(long start, const chest::SymToken &token, long n) const;
   int y(long k) const;
   bool strong() const;

@@ -19,7 +19,7 @@ constexpr int64_t kDetectFloor = 65536;
 constexpr int kProbePass = 107;
 constexpr int64_t kDetectRatio = 32;
 constexpr int kPeakSpan = 8;
-constexpr int kBoundaryPeriods = 8;
+constexpr int kBoundaryPeriods = 10;
 constexpr int kWeakLimit = 2;
 constexpr int kTimingOffset = 4895;
 constexpr int64_t kImpulseThreshold = int64_t(1) << 25;
@@ -167,6 +167,11 @@ void Synchronizer::sample(int x, bool prs_slot) {
       detect(n, prs_slot);
       break;
     case State::detected:
+      if (n == nd_ + 512) {
+        Detection &last = detections.back();
+        last.agreeing = probe(nd_, n);
+        last.passed = probe_passed_ = last.agreeing >= kProbePass;
+      }
       if (!frozen_) run_agc(n, prs_slot);
       if (!boundary_found_ && !boundary_failed_) {
         run_correlator(n);
@@ -229,21 +234,20 @@ void Synchronizer::detect(long n, bool prs_slot) {
   weak_ = 0;
   boundary_found_ = false;
   boundary_failed_ = false;
-  const int agreeing = probe(n);
-  probe_passed_ = agreeing >= kProbePass;
-  detections.push_back({n, prs_slot, agreeing, probe_passed_});
+  probe_passed_ = false;
+  detections.push_back({n, prs_slot, 0, false});
 }
 
-int Synchronizer::probe(long nd) {
+int Synchronizer::probe(long nd, long n) {
   FftInput block;
   block.token.kind = chest::SymKind::prs;
   block.token.frame_id = frame_id_;
   block.token.gi = fc_gi_;
-  block.ready = nd;
+  block.ready = n;
   block.re.resize(kFftSize);
   FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), -4};
   for (int t = 0; t < kFftSize; ++t) {
-    block.re[t] = x_[nd - 511 + (t % 512)] * 16;
+    block.re[t] = x_[nd + 1 + (t % 512)] * 16;
     in.x[t] = {block.re[t], 0};
   }
   blocks.push_back(block);

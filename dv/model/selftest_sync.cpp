@@ -145,8 +145,8 @@ FrameCheck check_frame(Checker &checker, const std::string &name, const sync::Sy
   const FcFields &fc = tx.fc;
   result.start_error = frame.start - (rx.start - 32);
   result.sco_q = frame.sco_q;
-  checker.check(std::labs(frame.boundary - (rx.start + 4220)) <= 24,
-                name + ": sign change about 4,220 samples into the PPDU (" +
+  checker.check(std::labs(frame.boundary - (rx.start + 4863)) <= 24,
+                name + ": first SYNCM period ends about 4,863 samples into the PPDU (" +
                     std::to_string(frame.boundary - rx.start) + ")");
   checker.check(frame.detect > rx.start && frame.detect < frame.boundary, name + ": detection inside the SYNCP");
 
@@ -291,7 +291,7 @@ int main(int argc, char **argv) {
     }
   }
 
-  // A steady tone at 9.765625 MHz alone never makes a frame (DR-14).
+  // A steady tone at 9.765625 MHz alone is never detected.
   {
     sync::Synchronizer unit;
     const double amplitude = 50 + 400 * random.uniform();
@@ -300,17 +300,11 @@ int main(int argc, char **argv) {
       const double v = amplitude * std::cos(2 * M_PI * 400.0 * n / 4096.0 + phase) + 2.0 * gaussian(random);
       unit.sample(adc(v, unit.gain_at(n)));
     }
-    bool failed = !unit.detections.empty();
-    for (const sync::Detection &d : unit.detections) failed &= !d.passed;
-    std::printf("  tone: %zu probes, agreeing carriers", unit.detections.size());
-    for (const sync::Detection &d : unit.detections) std::printf(" %d", d.agreeing);
-    std::printf("\n");
-    checker.check(failed, "tone: probes issued and every one failed");
+    std::printf("  tone: %zu detections\n", unit.detections.size());
+    checker.check(unit.detections.empty(), "tone: never detected");
     checker.check(unit.frames.empty() && unit.busy_spans.empty() && unit.prs_detects.empty(),
                   "tone: no frame, no carrier sense, no PRS");
-    bool only_probes = true;
-    for (const sync::FftInput &block : unit.blocks) only_probes &= block.token.kind == chest::SymKind::prs;
-    checker.check(only_probes, "tone: no frame block");
+    checker.check(unit.blocks.empty(), "tone: no block");
   }
 
   // An impulse inside payload symbol 0's window erases that symbol only.
@@ -437,7 +431,7 @@ int main(int argc, char **argv) {
     std::printf(", gain %d\n", unit.gain_at(rx.start));
     checker.check(unit.prs_detects.size() == 1, "PRS: one detection");
     if (!unit.prs_detects.empty()) {
-      checker.check(unit.prs_detects[0] > rx.start && unit.prs_detects[0] + 2100 < rx.start + 3584,
+      checker.check(unit.prs_detects[0] > rx.start && unit.prs_detects[0] + 2612 < rx.start + 3584,
                     "PRS: reported before the slot ends");
     }
     checker.check(unit.frames.empty() && unit.busy_spans.empty(), "PRS: no frame and no carrier sense");

@@ -80,7 +80,7 @@ module nks_rx_sync_ctrl #(
   localparam logic [INDEX_W-1:0] TIMING_OFFSET = INDEX_W'(4895);
   localparam logic [INDEX_W-1:0] PERIOD = INDEX_W'(512);
   localparam logic [INDEX_W-1:0] PEAK_SPAN = INDEX_W'(8);  // samples from nd in which the peak is taken
-  localparam int unsigned BOUNDARY_PERIODS = 8;
+  localparam int unsigned BOUNDARY_PERIODS = 10;
   localparam int unsigned EDGE_COUNT_W = $clog2(BOUNDARY_PERIODS + 1);
   localparam logic [INDEX_W-1:0] INFO_LIMIT = INDEX_W'(10240);
   localparam logic [INDEX_W-1:0] FRAME_TAIL = INDEX_W'(4591);  // window start to last frame sample
@@ -176,6 +176,7 @@ module nks_rx_sync_ctrl #(
   } state_e;
 
   typedef enum logic [1:0] {
+    PROBE_CAPTURE,
     PROBE_START,
     PROBE_WAIT,
     PROBE_KNOWN
@@ -398,7 +399,7 @@ module nks_rx_sync_ctrl #(
             prs_mode <= prs_history[2];
             frame_fc_gi <= fc_gi;
             agc_frozen <= 1'b0;
-            probe_state <= PROBE_START;
+            probe_state <= PROBE_CAPTURE;
             edge_state <= EDGE_PEAK;
             peak_index <= corr_index;
             peak_value <= corr_value;
@@ -412,10 +413,15 @@ module nks_rx_sync_ctrl #(
           // The AGC runs on until a block keeps the gain
           if (gain_kept) agc_frozen <= 1'b1;
 
-          // Probe block: copy one period, then eight repetitions into the FFT
+          // Probe block: the period after detection, eight times into the FFT.
+          // Detection can come a few hundred samples into a preamble, so the
+          // period before it may still hold the idle medium.
           unique case (probe_state)
+            PROBE_CAPTURE: begin
+              if (corr_valid && corr_index == detect_index + PERIOD) probe_state <= PROBE_START;
+            end
             PROBE_START: begin
-              // The last period before detection is already in the average memory.
+              // The average memory now holds samples nd + 1 to nd + 512.
               if (!feed_busy) begin
                 feed_start <= 1'b1;
                 feed_from_buffer <= 1'b0;
@@ -642,7 +648,8 @@ module nks_rx_sync_ctrl #(
   end
 
   assign agc_run = state == ST_SEARCH || (state == ST_DETECTED && !agc_frozen);
-  assign capture_en = state == ST_SEARCH && corr_valid;
+  assign capture_en = (state == ST_SEARCH || (state == ST_DETECTED && probe_state == PROBE_CAPTURE)) &&
+      corr_valid;
   assign corr_enable = state != ST_FRAME;
 
   // ---------------------------------------------------------------------------

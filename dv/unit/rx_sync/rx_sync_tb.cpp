@@ -35,7 +35,7 @@ constexpr long long kDetectFloor = 65536;
 constexpr int kProbePass = 107;
 constexpr long long kDetectRatio = 32;
 constexpr int kPeakSpan = 8;
-constexpr int kBoundaryPeriods = 8;
+constexpr int kBoundaryPeriods = 10;
 constexpr int kTimingOffset = 4895;
 constexpr long long kImpulseThreshold = 1LL << 25;
 constexpr int kInfoLimit = 10240;
@@ -253,7 +253,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     probe.exponent = -4;
     probe.start_sample = nd;
     probe.re.resize(4096);
-    for (int t = 0; t < 4096; ++t) probe.re[t] = x[nd - 511 + (t % 512)] * 16;
+    for (int t = 0; t < 4096; ++t) probe.re[t] = x[nd + 1 + (t % 512)] * 16;
     frame.probe_pass = probe_agree(probe.re) >= kProbePass;
     run.blocks.push_back(probe);
 
@@ -798,7 +798,7 @@ std::vector<long> probe_detections(nks::Bench<Dut> &bench, const Epoch &epoch) {
     for (long k = b.start_sample - 1; k >= 511 && k >= b.start_sample - 256 && nd < 0; --k) {
       bool same = true;
       for (int t = 0; t < 512 && same; ++t) same = b.re[t] == epoch.x[k - 511 + t] * 16;
-      if (same) nd = k;
+      if (same) nd = k - 512;  // the probe takes the period after detection
     }
     bench.check(nd >= 0, "probe block started after sample " + std::to_string(b.start_sample) +
                              " repeats none of the 512-sample spans that end in the 256 samples before it");
@@ -880,7 +880,7 @@ long restart_samples(nks::Bench<Dut> &bench, const Epoch &epoch, const std::vect
   // Nothing to follow: at most one probe, whose decision no port shows
   if (detections.size() < 2) {
     how = "none";
-    return 2100;
+    return 2612;
   }
 
   const long latest = detections[1] - 1535 - detections[0];
@@ -1285,7 +1285,7 @@ int main(int argc, char **argv) {
     bench.check(epoch.first_rx == boundary.epoch_start, "search began at receiver sample " +
                                                             std::to_string(epoch.first_rx) + ", planned " +
                                                             std::to_string(boundary.epoch_start));
-    const nks::sync::Synchronizer model = run_reference(epoch, s.fc_gi, 2100, long(epoch.x.size()));
+    const nks::sync::Synchronizer model = run_reference(epoch, s.fc_gi, 2612, long(epoch.x.size()));
     bench.check(!model.detections.empty() && model.detections[0].sample == kFirstDetection,
                 "the model did not detect at sample 1535 of the search");
     const Correlation c = correlate(epoch.x);
@@ -1304,18 +1304,12 @@ int main(int argc, char **argv) {
   if (scenario_name == "tone") {
     bench.check(epoch.busy.empty(), "carrier sense on a steady tone");
     bench.check(epoch.prs_detect_samples.empty(), "PRS reported on a steady tone");
-    int probes = 0;
-    for (const Block &b : epoch.blocks) {
-      bench.check(b.kind == kKindProbe, "a frame block on a steady tone: " + describe(b));
-      bench.check(probe_agree(b.re) < kProbePass, "a probe block of the tone passes the model's probe");
-      ++probes;
-    }
-    bench.check(probes > 0, "the tone never reached the probe, so the test shows nothing");
+    bench.check(epoch.blocks.empty(), "a steady tone gave " + std::to_string(epoch.blocks.size()) +
+                                          " blocks, first " + (epoch.blocks.empty() ? "" : describe(epoch.blocks[0])));
     const ModelRun model = run_model(epoch.x, s.fc_gi, {}, epoch.prs, restart);
     compare_with_model(bench, epoch, model, blocks_checked);
-    bench.check(blocks_checked == epoch.blocks.size(), "the chapter's coding gave " + std::to_string(blocks_checked) +
-                                                           " probes, unit " + std::to_string(epoch.blocks.size()));
-    bench.pass("probes=" + std::to_string(probes) + " blocks=" + std::to_string(blocks_checked) + detail);
+    bench.check(model.probes.empty() && model.frames.empty(), "the chapter's coding detects the tone");
+    bench.pass("gain=" + std::to_string(epoch.gain.back()) + detail);
   }
 
   if (scenario_name == "prs") {
