@@ -1081,70 +1081,45 @@ size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc
 }  // namespace
 
 // ---------------------------------------------------------------------------
-// SIGN CHANGE AT DETECTION
+// LATE DETECTION
 // ---------------------------------------------------------------------------
 constexpr double kBoundaryLevel = 1.0;  // SYNCP 1.5 to 3 dB below the AGC target at gain 32
 constexpr long kResetSamples = 10;    // samples that a reset of 37 cycles takes out
 constexpr long kFirstDetection = 1535;
 
-// S, C2 and E2 of the receive chapter over x from its first sample, nothing before it
-struct Correlation {
-  std::vector<int> s;
-  std::vector<long long> c2;
-  std::vector<long long> e2;
-};
-
-Correlation correlate(const std::vector<int> &x) {
-  Correlation c;
-  auto at = [&](long k) -> long long { return k < 0 ? 0 : x[k]; };
-  auto sgn = [](long long v) { return v > 0 ? 1 : (v < 0 ? -1 : 0); };
-  int s = 0;
-  long long c2 = 0;
-  long long e2 = 0;
-  for (long n = 0; n < long(x.size()); ++n) {
-    s += sgn(at(n)) * sgn(at(n - 512)) - sgn(at(n - 512)) * sgn(at(n - 1024));
-    c2 += at(n) * at(n - 512) - at(n - 1024) * at(n - 1536);
-    e2 += at(n) * at(n) - at(n - 1024) * at(n - 1024);
-    c.s.push_back(s);
-    c.c2.push_back(c2);
-    c.e2.push_back(e2);
-  }
-  return c;
-}
-
 struct BoundaryPlan {
   long epoch_start = -1;  // receiver sample that becomes sample 0 after the reset
-  long sign_change = -1;  // first sample with S below zero, in the search's numbering
+  long peak = -1;         // np in the search's numbering
+  long boundary = -1;     // nc
 };
 
-// The reset point at which search begins 1,535 samples before the SYNCP/SYNCM sign
-// change, give or take the plusargs before and after, so that detection comes just
-// after, on or just before the sign change. Each candidate runs the channel, the ADC
-// and the reference model's AGC in a loop, as the unit will see them after the reset.
+// The reset point at which search begins so that the reference model detects at the
+// first sample it may, 1,535 samples into the search, with the boundary `periods`
+// aligned samples after the peak. With two, the aligned sample between them covers the
+// crossfade of the SYNCP and SYNCM segments. Each candidate runs the channel, the ADC
+// and the reference model in a loop, as the unit will see them after the reset.
 BoundaryPlan plan_boundary(nks::Bench<Dut> &bench, const Scenario &s) {
   nks::top::Channel channel(s.channel);
   std::vector<double> analog;
   for (long n = 0; n < s.samples; ++n) analog.push_back(channel.step(n < long(s.tx.size()) ? s.tx[n] : 0.0));
   nks::sync::SyncConfig config;
   config.fc_gi = s.fc_gi;
-  const long change = kFirstDetection - long(bench.plusarg("before", 0)) + long(bench.plusarg("after", 0));
-  const long expected = s.channel.latency + s.ppdu_starts[0] + 4220;
-  for (long start = expected - change - 64; start < expected - change + 64; ++start) {
+  const long periods = long(bench.plusarg("periods", 2));
+  const long expected = s.channel.latency + s.ppdu_starts[0] + 4863 - 512 * periods;
+  for (long start = expected - kFirstDetection - 8; start < expected - kFirstDetection + 8; ++start) {
     nks::top::AfeConfig afe_config;
     afe_config.seed = bench.seed();
     nks::top::Afe afe(afe_config);
     nks::sync::Synchronizer model(config);
-    std::vector<int> x;
-    for (long n = 0; n <= std::max(change, kFirstDetection); ++n) {
-      x.push_back(afe.adc(analog[start + n], model.gain_at(n), true));
-      model.sample(x.back());
+    for (long n = 0; n <= kFirstDetection + 512 * (periods + 1) + 2700; ++n) {
+      model.sample(afe.adc(analog[start + n], model.gain_at(n), true));
     }
-    const Correlation c = correlate(x);
-    const bool detected = !model.detections.empty() && model.detections[0].sample == kFirstDetection;
-    if (detected && c.s[change - 1] >= 0 && c.s[change] < 0) return BoundaryPlan{start, change};
+    if (model.detections.empty() || model.detections[0].sample != kFirstDetection || model.frames.empty()) continue;
+    const nks::sync::FrameTiming &frame = model.frames[0];
+    if (frame.boundary == frame.peak + 512 * periods) return BoundaryPlan{start, frame.peak, frame.boundary};
   }
-  bench.fail("no reset point puts the SYNCP/SYNCM sign change " + std::to_string(change - kFirstDetection) +
-             " samples from detection");
+  bench.fail("no reset point puts the boundary " + std::to_string(periods) +
+             " periods after a detection at the first sample of the search");
 }
 
 int main(int argc, char **argv) {
@@ -1225,9 +1200,8 @@ int main(int argc, char **argv) {
     s.channel.interferers.push_back(tone);
     append(s.tx, std::vector<double>(40000, 0.0));
   } else if (scenario_name == "boundary") {
-    // A preamble whose SYNCM goes on for ten more periods in a silent channel, so that
-    // S stays far from zero and from another sign change for the whole boundary search.
-    // The reset point is chosen below.
+    // A preamble whose SYNCM goes on for ten more periods in a silent channel. The
+    // reset point is chosen below.
     append(s.tx, std::vector<double>(2000, 0.0));
     s.ppdu_starts.push_back(long(s.tx.size()));
     const std::vector<double> ppdu = ppdu_samples(1, 556, s.fc_gi, kBoundaryLevel);
@@ -1281,24 +1255,19 @@ int main(int argc, char **argv) {
 
   if (scenario_name == "boundary") {
     // The stimulus holds only if the unit's search began where planned and the model
-    // detected 1,535 samples later, with the sign change where planned.
+    // detected 1,535 samples later, with the boundary where planned.
     bench.check(epoch.first_rx == boundary.epoch_start, "search began at receiver sample " +
                                                             std::to_string(epoch.first_rx) + ", planned " +
                                                             std::to_string(boundary.epoch_start));
     const nks::sync::Synchronizer model = run_reference(epoch, s.fc_gi, 2612, long(epoch.x.size()));
     bench.check(!model.detections.empty() && model.detections[0].sample == kFirstDetection,
                 "the model did not detect at sample 1535 of the search");
-    const Correlation c = correlate(epoch.x);
-    const long change = boundary.sign_change;
-    bench.check(c.s[change - 1] >= 0 && c.s[change] < 0, "S is " + std::to_string(c.s[change - 1]) + " and " +
-                                                             std::to_string(c.s[change]) + " at samples " +
-                                                             std::to_string(change - 1) + " and " +
-                                                             std::to_string(change) + ", planned a sign change");
-    std::string spans;
-    for (const auto &span : epoch.busy) {
-      spans += " busy=" + std::to_string(span.first) + ".." + std::to_string(span.second);
-    }
-    bench.pass("sign_change=" + std::to_string(change - kFirstDetection) + spans + detail);
+    bench.check(!model.frames.empty() && model.frames[0].boundary == boundary.boundary,
+                "the model's boundary moved from the planned sample " + std::to_string(boundary.boundary));
+    int preambles = 0;
+    for (const Block &b : epoch.blocks) preambles += b.kind == kKindPreamble;
+    bench.check(preambles == 1, "the frame detected late gave " + std::to_string(preambles) + " preamble blocks");
+    bench.pass("boundary=" + std::to_string(boundary.boundary - boundary.peak) + detail);
   }
 
   if (scenario_name == "tone") {

@@ -95,16 +95,15 @@ rx_sync_tone_miss_MODEL := yes
 rx_sync_tone_miss_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_tone_miss_RUNS  := "+seed=315 +scenario=8" "+seed=323 +scenario=8"
 
-# Search started by a reset 1,535 samples before the SYNCP/SYNCM sign change of a
-# preamble whose SYNCM goes on: the sign change on detection, one sample before it and
-# one sample after it
+# Search started by a reset so that detection comes at the first sample it may, two or
+# three periods before the boundary of a preamble whose SYNCM goes on
 UNIT_TESTS += rx_sync_boundary
 rx_sync_boundary_TOP   := nks_rx_sync_tb_top
 rx_sync_boundary_F     := $(RX_SYNC_F)
 rx_sync_boundary_CPP   := $(RX_SYNC_CPP)
 rx_sync_boundary_MODEL := yes
 rx_sync_boundary_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
-rx_sync_boundary_RUNS  := "+seed=101 +scenario=9" "+seed=102 +scenario=9 +before=1" "+seed=103 +scenario=9 +after=1"
+rx_sync_boundary_RUNS  := "+seed=101 +scenario=9" "+seed=102 +scenario=9 +periods=3" "+seed=103 +scenario=9 +periods=2"
 
 # A steady tone a fifth of a carrier spacing off the SYNCP grid, never detected
 UNIT_TESTS += rx_sync_offgrid
