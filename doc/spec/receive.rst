@@ -150,10 +150,11 @@ preamble, because the idle medium before it adds little to ``E2``.
 
 The unit then checks the reference phases of the SYNCP carriers over the
 period after detection before it reports anything. The average memory keeps
-capturing samples until ``x[nd+512]`` is written, so ``x[nd+1] .. x[nd+512]``
-are at hand. They go to the FFT as one probe block of eight repetitions,
-sample ``t`` being ``x[nd + 1 + (t mod 512)]`` in bits 15:4 of the real rail,
-with ``E_in = -4``. Its token has kind ``SYM_PRS``, the frame ID that the next
+capturing the correlator's samples until ``y[nd+512]`` is written, so
+``y[nd+1] .. y[nd+512]`` are at hand. They go to the FFT as one probe block of
+eight repetitions, sample ``t`` being ``y[nd + 1 + (t mod 512)]`` in bits 15:4
+of the real rail, with ``E_in = -4``. A sample blanked for an impulse thus
+enters the probe as 0 once the gain is frozen. Its token has kind ``SYM_PRS``, the frame ID that the next
 frame will get, ``gi = fc_gi`` and every other field 0.
 Every other consumer of the FFT ignores blocks of kind ``SYM_PRS``.
 

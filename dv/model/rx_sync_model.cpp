@@ -247,7 +247,7 @@ int Synchronizer::probe(long nd, long n) {
   block.re.resize(kFftSize);
   FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), -4};
   for (int t = 0; t < kFftSize; ++t) {
-    block.re[t] = x_[nd + 1 + (t % 512)] * 16;
+    block.re[t] = y(nd + 1 + (t % 512)) * 16;
     in.x[t] = {block.re[t], 0};
   }
   blocks.push_back(block);

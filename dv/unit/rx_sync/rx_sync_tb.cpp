@@ -245,21 +245,26 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     frame.nd = nd;
     const bool prs = prs_slot.size() > size_t(nd) && prs_slot[nd];
 
-    // Probe block
+    // Probe block over the period after detection, with its blank bits, built once
+    // sample nd + 512 is in
     Block probe;
     probe.kind = kKindProbe;
     probe.frame_id = frame_id;
     probe.gi = fc_gi;
     probe.exponent = -4;
     probe.start_sample = nd;
-    probe.re.resize(4096);
-    for (int t = 0; t < 4096; ++t) probe.re[t] = x[nd + 1 + (t % 512)] * 16;
-    frame.probe_pass = probe_agree(probe.re) >= kProbePass;
-    run.blocks.push_back(probe);
+    bool probe_only = false;
+    long resume = total;
+    auto build_probe = [&]() {
+      probe.re.resize(4096);
+      for (int t = 0; t < 4096; ++t) probe.re[t] = int(y(nd + 1 + (t % 512))) * 16;
+      frame.probe_pass = probe_agree(probe.re) >= kProbePass;
+      run.blocks.push_back(probe);
+      probe_only = prs || !frame.probe_pass;
+      resume = probe_only ? std::min(total, nd + restart) : total;
+    };
 
     // Boundary, from nd + 1, until the next search after a probe that only decides
-    const bool probe_only = prs || !frame.probe_pass;
-    const long resume = probe_only ? std::min(total, nd + restart) : total;
     long nc = -1;
     long reached = nd + 1;
     {
@@ -274,6 +279,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
           for (long k = frozen_from; k < total; ++k) blank[k] = mark[k];
         }
         corr_sample(n);
+        if (n == nd + 512) build_probe();
         if (n < nd + kPeakSpan) {
           if (xc > peak_value) {
             peak = n;
@@ -289,6 +295,14 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
         weak = strong() ? 0 : weak + 1;
         if (weak == 2 || n - peak == 512L * kBoundaryPeriods) break;
       }
+    }
+    if (probe.re.empty()) {
+      if (nd + 512 >= total) {
+        run.exact_until = total;
+        run.stop_reason = "end of samples before the probe";
+        return run;
+      }
+      build_probe();
     }
     frame.nc = nc;
     if (probe_only) {
@@ -797,7 +811,8 @@ std::vector<long> probe_detections(nks::Bench<Dut> &bench, const Epoch &epoch) {
     long nd = -1;
     for (long k = b.start_sample - 1; k >= 511 && k >= b.start_sample - 256 && nd < 0; --k) {
       bool same = true;
-      for (int t = 0; t < 512 && same; ++t) same = b.re[t] == epoch.x[k - 511 + t] * 16;
+      // A sample blanked for an impulse reads 0
+      for (int t = 0; t < 512 && same; ++t) same = b.re[t] == epoch.x[k - 511 + t] * 16 || b.re[t] == 0;
       if (same) nd = k - 512;  // the probe takes the period after detection
     }
     bench.check(nd >= 0, "probe block started after sample " + std::to_string(b.start_sample) +
@@ -1175,8 +1190,18 @@ int main(int argc, char **argv) {
     tone_level_db = tone_db;
     if (tone_db > -100.0) {
       nks::top::Interferer tone;
-      tone.frequency_hz = 9.765625e6;
+      tone.frequency_hz = double(bench.plusarg("tone_hz", 9765625));
       tone.amplitude = level * 0.19 * 1.41 * std::pow(10.0, tone_db / 20.0);
+      tone.phase = 0.001 * double(bench.uniform(0, 6283));
+      s.channel.interferers.push_back(tone);
+    }
+    // A second tone, on or off the carrier grid
+    const double second_db = double(bench.plusarg("second_db", 0)) - 100.0;
+    if (second_db > -100.0) {
+      nks::top::Interferer tone;
+      tone.frequency_hz = double(bench.plusarg("second_hz", 21234567));
+      tone.amplitude = level * 0.19 * 1.41 * std::pow(10.0, second_db / 20.0);
+      tone.phase = 0.001 * double(bench.uniform(0, 6283));
       s.channel.interferers.push_back(tone);
     }
     if (scenario_name == "fcfail") s.plans[0].fc_fail = true;
@@ -1219,12 +1244,31 @@ int main(int argc, char **argv) {
     s.prs_slots.push_back({slot0, slot0 + 3584});
     s.prs_slots.push_back({slot0 + 3584, slot0 + 7168});
   }
+  const int burst_case = int(bench.plusarg("burst", 0));
   if (scenario_name == "impulse") {
-    // One burst on the SYNCP/SYNCM boundary and one inside payload symbol 0's window
     const long ppdu = s.channel.latency + s.ppdu_starts[0];
-    s.bursts.push_back(Burst{ppdu + 3900, 60, 2.0 * level});
-    const int gi = s.plans[0].gi;
-    s.bursts.push_back(Burst{ppdu + 5120 + 4096 + s.fc_gi + gi + 1500, 40, 2.0 * level});
+    const double above_30db = level * 0.19 * 1.41 * 31.6;
+    if (burst_case == 0) {
+      // One burst on the SYNCP/SYNCM boundary and one inside payload symbol 0's window
+      s.bursts.push_back(Burst{ppdu + 3900, 60, 2.0 * level});
+      const int gi = s.plans[0].gi;
+      s.bursts.push_back(Burst{ppdu + 5120 + 4096 + s.fc_gi + gi + 1500, 40, 2.0 * level});
+    } else if (burst_case == 1) {
+      // 200 samples 30 dB above the signal, centred on the middle of the crossfade
+      s.bursts.push_back(Burst{ppdu + 3964 - 100, 200, above_30db});
+    } else if (burst_case == 2) {
+      // The same burst centred in one of the four averaged SYNCP periods
+      const long period = long(bench.plusarg("period", 0));
+      s.bursts.push_back(Burst{ppdu + 1504 + 512 * period + 256 - 100, 200, above_30db});
+    } else {
+      // Bursts locked to the mains phase, one inside the preamble
+      s.channel.impulses.enabled = true;
+      s.channel.impulses.amplitude = above_30db;
+      s.channel.impulses.burst_length = 200;
+      s.channel.impulses.window_end = s.channel.impulses.window_start + 201.0 / s.channel.impulses.mains_period;
+      const long at = ppdu + long(bench.uniform(500, 4500));
+      s.channel.mains_phase = s.channel.impulses.window_start - double(at) / s.channel.impulses.mains_period;
+    }
   }
   s.samples = long(s.tx.size()) + s.channel.latency + 500;
   BoundaryPlan boundary;
@@ -1396,7 +1440,7 @@ int main(int argc, char **argv) {
     bench.check(epoch.sco[f] == model.frames[f].q, "sco_q " + std::to_string(epoch.sco[f]) + ", model " +
                                                        std::to_string(model.frames[f].q));
   }
-  if (scenario_name == "impulse") {
+  if (scenario_name == "impulse" && burst_case == 0) {
     int erased = 0;
     for (const Block &b : epoch.blocks) {
       if (b.kind == kKindSound || b.kind == kKindPayload) {
@@ -1407,6 +1451,22 @@ int main(int argc, char **argv) {
       if (b.kind == kKindFc) bench.check(!b.erased, "the FC window is marked erased");
     }
     detail += " erased=" + std::to_string(erased);
+  }
+  if (scenario_name == "impulse" && burst_case > 0) {
+    // The frame is received, and no averaged period holds a sample of the burst
+    bench.check(model.frames.size() == 1, "frames under the burst: " + std::to_string(model.frames.size()));
+    const ModelFrame &frame = model.frames[0];
+    const long first = frame.frame_start + 3584 - 512L * frame.periods;
+    long long power = 0;
+    long hit = -1;
+    for (long n = std::max(0L, first - 16); n < frame.frame_start + 3584; ++n) {
+      power += 1LL * epoch.x[n] * epoch.x[n];
+      if (n - 16 >= std::max(0L, first - 16)) power -= 1LL * epoch.x[n - 16] * epoch.x[n - 16];
+      if (n >= first && power >= kImpulseThreshold && hit < 0) hit = n;
+    }
+    bench.check(hit < 0, "averaged period " + std::to_string((hit - first) / 512) + " of " +
+                             std::to_string(frame.periods) + " holds the burst at sample " + std::to_string(hit));
+    detail += " M=" + std::to_string(frame.periods);
   }
   if (scenario_name == "sco") {
     const double q_true = -s.channel.clock_offset_ppm * 1e-6 * 16777216.0;

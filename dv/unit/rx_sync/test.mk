@@ -113,3 +113,52 @@ rx_sync_offgrid_CPP   := $(RX_SYNC_CPP)
 rx_sync_offgrid_MODEL := yes
 rx_sync_offgrid_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_offgrid_RUNS  := "+seed=111 +scenario=10" "+seed=112 +scenario=10"
+
+# One or two steady tones on and off the carrier grid, each as strong as the SYNCP,
+# with noise 15 or 20 dB below the SYNCP
+UNIT_TESTS += rx_sync_tones
+rx_sync_tones_TOP   := nks_rx_sync_tb_top
+rx_sync_tones_F     := $(RX_SYNC_F)
+rx_sync_tones_CPP   := $(RX_SYNC_CPP)
+rx_sync_tones_MODEL := yes
+rx_sync_tones_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_tones_RUNS  := "+seed=131 +scenario=8 +tone_db=100 +tone_hz=3320312 +second_db=100 +second_hz=21234567 +snr=20" \
+                       "+seed=132 +scenario=8 +tone_db=100 +tone_hz=27343750 +snr=20" \
+                       "+seed=133 +scenario=8 +tone_db=100 +tone_hz=5012345 +second_db=97 +second_hz=14648437 +snr=15"
+
+# The 9.765625 MHz tone 10 dB above the SYNCP's power
+UNIT_TESTS += rx_sync_tone_above
+rx_sync_tone_above_TOP   := nks_rx_sync_tb_top
+rx_sync_tone_above_F     := $(RX_SYNC_F)
+rx_sync_tone_above_CPP   := $(RX_SYNC_CPP)
+rx_sync_tone_above_MODEL := yes
+rx_sync_tone_above_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_tone_above_RUNS  := "+seed=151 +scenario=8 +tone_db=110" "+seed=152 +scenario=8 +tone_db=110"
+
+# A burst of 200 samples 30 dB above the signal centred on the SYNCP/SYNCM crossfade
+UNIT_TESTS += rx_sync_impulse_boundary
+rx_sync_impulse_boundary_TOP   := nks_rx_sync_tb_top
+rx_sync_impulse_boundary_F     := $(RX_SYNC_F)
+rx_sync_impulse_boundary_CPP   := $(RX_SYNC_CPP)
+rx_sync_impulse_boundary_MODEL := yes
+rx_sync_impulse_boundary_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_impulse_boundary_RUNS  := "+seed=141 +scenario=2 +burst=1" "+seed=148 +scenario=2 +burst=1 +snr=20"
+
+# The same burst centred in each of the four averaged SYNCP periods in turn
+UNIT_TESTS += rx_sync_impulse_periods
+rx_sync_impulse_periods_TOP   := nks_rx_sync_tb_top
+rx_sync_impulse_periods_F     := $(RX_SYNC_F)
+rx_sync_impulse_periods_CPP   := $(RX_SYNC_CPP)
+rx_sync_impulse_periods_MODEL := yes
+rx_sync_impulse_periods_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_impulse_periods_RUNS  := "+seed=142 +scenario=2 +burst=2 +period=0" "+seed=143 +scenario=2 +burst=2 +period=1" \
+                                 "+seed=144 +scenario=2 +burst=2 +period=2" "+seed=145 +scenario=2 +burst=2 +period=3"
+
+# Bursts locked to the mains phase, one 30 dB burst inside the preamble
+UNIT_TESTS += rx_sync_impulse_mains
+rx_sync_impulse_mains_TOP   := nks_rx_sync_tb_top
+rx_sync_impulse_mains_F     := $(RX_SYNC_F)
+rx_sync_impulse_mains_CPP   := $(RX_SYNC_CPP)
+rx_sync_impulse_mains_MODEL := yes
+rx_sync_impulse_mains_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_impulse_mains_RUNS  := "+seed=146 +scenario=2 +burst=3" "+seed=147 +scenario=2 +burst=3"
