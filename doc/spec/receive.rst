@@ -148,15 +148,18 @@ frame, and ``prs_slot`` as it was at the ``afe_tick`` of ``nd`` decides
 whether the detection is a PRS. Detection can fire a few hundred samples into a
 preamble, because the idle medium before it adds little to ``E2``.
 
-The unit then checks the reference phases of the SYNCP carriers over the
-period after detection before it reports anything. The average memory keeps
-capturing the correlator's samples until ``y[nd+512]`` is written, so
-``y[nd+1] .. y[nd+512]`` are at hand. They go to the FFT as one probe block of
-eight repetitions, sample ``t`` being ``y[nd + 1 + (t mod 512)]`` in bits 15:4
-of the real rail, with ``E_in = -4``. A sample blanked for an impulse thus
-enters the probe as 0 once the gain is frozen. Its token has kind ``SYM_PRS``, the frame ID that the next
-frame will get, ``gi = fc_gi`` and every other field 0.
-Every other consumer of the FFT ignores blocks of kind ``SYM_PRS``.
+A detection outside a PRS slot raises carrier sense at once (see `Carrier
+sense and end of frame`_) and goes on to the boundary, which confirms the
+preamble. A detection in a PRS slot is checked against the reference phases of
+the SYNCP carriers over the period after detection before a PRS is reported.
+The average memory keeps capturing the correlator's samples until
+``y[nd+512]`` is written, so ``y[nd+1] .. y[nd+512]`` are at hand. They go to
+the FFT as one probe block of eight repetitions, sample ``t`` being
+``y[nd + 1 + (t mod 512)]`` in bits 15:4 of the real rail, with ``E_in = -4``.
+A sample blanked for an impulse thus enters the probe as 0 once the gain is
+frozen. Its token has kind ``SYM_PRS``, the frame ID that the next frame will
+get, ``gi = fc_gi`` and every other field 0. Every other consumer of the FFT
+ignores blocks of kind ``SYM_PRS``.
 
 From the probe block's output the unit takes the bins ``k = 8m`` for ``m`` = 10
 to 153 (the SYNCP carriers). Each bin ``(a, b)`` = (``out_re``, ``out_im``) is
@@ -182,14 +185,14 @@ the carriers by exactly two octants a step, with the phases close to an
 octant boundary, then failed a clean SYNCP (92 agreeing carriers, found by a
 seed sweep of ``rx_sync_frames``, now its run with seed 108).
 
-If the probe fails, the unit returns to search. If it passes and the
-detection is a PRS, the unit reports a PRS (see `Priority-resolution
-signals`_). Otherwise the unit raises carrier sense.
+If the probe fails, the unit returns to search. If it passes, the unit
+reports a PRS (see `Priority-resolution signals`_).
 
-Since a tone cannot make ``X`` strong, the probe no longer stands between a
-tone and carrier sense. It is kept as a second check of the SYNCP phases
-before carrier sense and a PRS report, and it takes no search time from a
-preamble, because it only runs after a detection.
+We probed every detection at first, as the guard against a tone. ``X``
+cannot be made strong by a tone, and the probe fails a clean SYNCP well
+above the SNR at which the boundary is still found (about 92 agreeing
+carriers at a SYNCP 0 dB above the noise over 0 to 50 MHz), so it would cost
+frames at low SNR. It is kept for the PRS, which has no boundary to confirm it.
 
 Boundary and frame timing
 -------------------------
@@ -218,8 +221,7 @@ when detection comes late or under a strong tone.
 
 The weak rule ends a burst that stops without a SYNCM, above all a PRS heard
 outside a listening slot. The aligned samples read weak one or two periods
-after the PRS ends, and search starts again when the probe result is known, if
-that comes later. A PPDU that follows the priority slots with a zero back-off
+after the PRS ends, and search starts again there. A PPDU that follows the priority slots with a zero back-off
 starts 3,584 samples after the PRS, so its preamble then still has time for
 detection, the boundary and four averaged periods.
 
@@ -230,15 +232,15 @@ The frame start is ``F = nc - TIMING_OFFSET``, 32 samples before the PPDU's
 first sample in a clean channel. Those samples take the window into the clean
 part of the guard interval and absorb the delay spread of the channel.
 
-A frame needs the passed probe, the boundary and a frozen gain.
+A frame needs the boundary and a frozen gain.
 The unit gives each frame a frame ID, counting from 0 after reset and by one
 per frame (8 bits, wrapping), and keeps it for every block of the frame.
 
-A failure (a failed probe, no boundary, no ``M``, a gain not frozen by the
-time the boundary is found) returns the unit to search once the probe
-result is known. The new ``n0`` is then the first sample whose ``afe_tick``
-comes in or after the cycle in which the unit decides, which depends on the
-FFT's timing.
+A failure (no boundary, no ``M``, a gain not frozen by the time the boundary
+is found) returns the unit to search. So does a PRS slot's detection once its
+probe result is known. The new ``n0`` is then the first sample whose
+``afe_tick`` comes in or after the cycle in which the unit decides, which for
+the probe depends on the FFT's timing.
 
 Preamble block
 --------------
@@ -390,15 +392,15 @@ about 2,600 samples after ``nd`` (512 samples of capture and the FFT), so the
 PRS is reported well before the 3,584-sample slot ends.
 
 A station that does not contend holds ``prs_slot`` low, so it takes a PRS for
-a preamble. The probe passes and carrier sense rises, and the frame then
-fails by the weak rule of `Boundary and frame timing`_ when the probe result is
-known.
+a preamble. Carrier sense rises, and the frame then fails by the weak rule of
+`Boundary and frame timing`_ one or two periods after the PRS ends.
 
 Carrier sense and end of frame
 ------------------------------
 
-``cs_busy`` is high from the cycle after a passed probe outside a PRS slot
-until the frame ends or fails. The frame's last sample is
+``cs_busy`` rises in the cycle after the correlator's result for a
+detection outside a PRS slot, and is high at the ``afe_tick`` of sample
+``nd + 4``. It stays high until the frame ends or fails. The frame's last sample is
 
 ``F + 5120 + (4096 + fc_gi) + sym_count * (4096 + gi) + 247 + sample_offset``
 

@@ -21,6 +21,7 @@ constexpr int64_t kDetectRatio = 32;
 constexpr int kPeakSpan = 8;
 constexpr int kBoundaryPeriods = 10;
 constexpr int kWeakLimit = 2;
+constexpr int kBusyDelay = 4;  // samples from nd to the first with carrier sense
 constexpr int kTimingOffset = 4895;
 constexpr int64_t kImpulseThreshold = int64_t(1) << 25;
 constexpr int kImpulseBlock = 64;
@@ -167,7 +168,7 @@ void Synchronizer::sample(int x, bool prs_slot) {
       detect(n, prs_slot);
       break;
     case State::detected:
-      if (n == nd_ + 512) {
+      if (prs_ && n == nd_ + 512) {
         Detection &last = detections.back();
         last.agreeing = probe(nd_, n);
         last.passed = probe_passed_ = last.agreeing >= kProbePass;
@@ -228,14 +229,19 @@ void Synchronizer::detect(long n, bool prs_slot) {
   nd_ = n;
   prs_ = prs_slot;
   fc_gi_ = config_.fc_gi;
-  probe_known_ = false;
   peak_ = n;
   peak_value_ = x_corr_;
   weak_ = 0;
   boundary_found_ = false;
   boundary_failed_ = false;
-  probe_passed_ = false;
-  detections.push_back({n, prs_slot, 0, false});
+  // Only a PRS is probed. A preamble raises carrier sense at once.
+  probe_known_ = !prs_slot;
+  probe_passed_ = !prs_slot;
+  detections.push_back({n, prs_slot, 0, !prs_slot});
+  if (!prs_slot) {
+    busy_ = true;
+    busy_spans.push_back({n + kBusyDelay, -1});
+  }
 }
 
 int Synchronizer::probe(long nd, long n) {

@@ -399,7 +399,11 @@ module nks_rx_sync_ctrl #(
             prs_mode <= prs_history[2];
             frame_fc_gi <= fc_gi;
             agc_frozen <= 1'b0;
-            probe_state <= PROBE_CAPTURE;
+            // Only a PRS is probed. A preamble raises carrier sense at once and
+            // is confirmed by its boundary.
+            probe_state <= prs_history[2] ? PROBE_CAPTURE : PROBE_KNOWN;
+            probe_pass <= !prs_history[2];
+            cs_busy <= !prs_history[2];
             edge_state <= EDGE_PEAK;
             peak_index <= corr_index;
             peak_value <= corr_value;

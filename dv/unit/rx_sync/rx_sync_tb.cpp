@@ -253,8 +253,10 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     probe.gi = fc_gi;
     probe.exponent = -4;
     probe.start_sample = nd;
+    // Only a PRS is probed
     bool probe_only = false;
     long resume = total;
+    frame.probe_pass = !prs;
     auto build_probe = [&]() {
       probe.re.resize(4096);
       for (int t = 0; t < 4096; ++t) probe.re[t] = int(y(nd + 1 + (t % 512))) * 16;
@@ -279,7 +281,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
           for (long k = frozen_from; k < total; ++k) blank[k] = mark[k];
         }
         corr_sample(n);
-        if (n == nd + 512) build_probe();
+        if (prs && n == nd + 512) build_probe();
         if (n < nd + kPeakSpan) {
           if (xc > peak_value) {
             peak = n;
@@ -296,7 +298,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
         if (weak == 2 || n - peak == 512L * kBoundaryPeriods) break;
       }
     }
-    if (probe.re.empty()) {
+    if (prs && probe.re.empty()) {
       if (nd + 512 >= total) {
         run.exact_until = total;
         run.stop_reason = "end of samples before the probe";
@@ -774,11 +776,17 @@ void compare_with_model(nks::Bench<Dut> &bench, const Epoch &epoch, const ModelR
 }
 
 // AGC never moves while carrier sense is up
-void check_frozen(nks::Bench<Dut> &bench, const Epoch &epoch) {
-  for (const auto &range : epoch.busy) {
-    for (long n = range.first + 1; n < range.second && n < long(epoch.gain.size()); ++n) {
-      bench.check(epoch.gain[n] == epoch.gain[range.first], "afe_gain moved at sample " + std::to_string(n) +
-                                                                   " while carrier sense was up");
+void check_frozen(nks::Bench<Dut> &bench, const Epoch &epoch, const ModelRun &model) {
+  // Carrier sense rises at detection, while the AGC may still settle. From the
+  // boundary on the gain is frozen until carrier sense drops.
+  for (const ModelFrame &frame : model.frames) {
+    if (frame.nc < 0) continue;
+    for (const auto &range : epoch.busy) {
+      if (frame.nc < range.first || frame.nc >= range.second) continue;
+      for (long n = frame.nc + 1; n < range.second && n < long(epoch.gain.size()); ++n) {
+        bench.check(epoch.gain[n] == epoch.gain[frame.nc], "afe_gain moved at sample " + std::to_string(n) +
+                                                               " after the boundary, with carrier sense up");
+      }
     }
   }
 }
@@ -874,9 +882,8 @@ long restart_samples(nks::Bench<Dut> &bench, const Epoch &epoch, const std::vect
   for (const Block &b : epoch.blocks) {
     if (b.kind == kKindProbe) probe_cycles.push_back(b.start_cycle);
   }
+  // Only a PRS is probed, and its report is the only decision a port shows
   std::vector<long> decisions = epoch.prs_detect_cycles;
-  decisions.insert(decisions.end(), epoch.busy_rise_cycles.begin(), epoch.busy_rise_cycles.end());
-  std::sort(decisions.begin(), decisions.end());
   long samples = -1;
   for (long decision : decisions) {
     const long probe =
@@ -1284,7 +1291,6 @@ int main(int argc, char **argv) {
   size_t blocks_checked = 0;
   std::string detail;
   const Epoch &epoch = epochs.back();
-  check_frozen(bench, epoch);
   long restart = 0;
   const size_t reference_blocks =
       compare_with_reference(bench, epoch, s.fc_gi, long(bench.plusarg("bank_hold", 30000)), restart, detail);
@@ -1352,6 +1358,7 @@ int main(int argc, char **argv) {
     // Every PPDU gives a preamble and FC block
     const ModelRun model = run_model(epoch.x, s.fc_gi, s.plans, epoch.prs, restart);
     compare_with_model(bench, epoch, model, blocks_checked);
+    check_frozen(bench, epoch, model);
     int preambles = 0;
     for (const Block &b : epoch.blocks) preambles += b.kind == kKindPreamble;
     if (bench.plusarg("verbose", 0)) {
@@ -1413,6 +1420,7 @@ int main(int argc, char **argv) {
     std::printf("  ppdu rx start %ld\n", s.ppdu_starts[0] + s.channel.latency);
   }
   compare_with_model(bench, epoch, model, blocks_checked);
+  check_frozen(bench, epoch, model);
   bench.check(!model.frames.empty(), "no frame detected");
   const size_t first_ppdu = scenario_name == "reset" ? 1 : 0;
   const long epoch_base = epoch.first_rx;

@@ -162,3 +162,18 @@ rx_sync_impulse_mains_CPP   := $(RX_SYNC_CPP)
 rx_sync_impulse_mains_MODEL := yes
 rx_sync_impulse_mains_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_impulse_mains_RUNS  := "+seed=146 +scenario=2 +burst=3" "+seed=147 +scenario=2 +burst=3"
+
+# Detection figures of the synchronizer model, outside CI: missed frames at the
+# SNR where MINI-ROBO reaches a PB error rate of 10^-2, and false detections on
+# noise alone and on a tone alone
+SYNC_FIGURES_BIN := build/sync_figures/sync_figures
+
+$(SYNC_FIGURES_BIN): dv/unit/rx_sync/sync_figures.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a \
+    $(wildcard dv/model/*.h dv/top/*_model.h)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ dv/unit/rx_sync/sync_figures.cpp \
+	  dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a
+
+.PHONY: sync-figures
+sync-figures: $(SYNC_FIGURES_BIN)
+	$(SYNC_FIGURES_BIN) +seed=1 +frames=100 +snr=-7 +samples=10000000
