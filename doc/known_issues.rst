@@ -24,7 +24,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Layout: all thirteen blocks close with ``make pnr`` at both corners, with every net routed and no router violation (figures in ``doc/physical.rst``). ``nks_turbo_dec`` closes hold only with a 20 ps repair margin, because routing took 10.07 ps from a path repaired with 10 ps, and the flow repairs no hold after detailed routing. Each figure is the result of one run. The whole block (``nks_top``) has no layout and no reduced-size build, so its glue logic and the paths between units have not been through layout. Hold repair adds many buffers (3,575 in ``nks_cae``, 16,993 in ``nks_turbo_dec``), and the virtual port clock has one latency for both corners, so port paths are checked against the later tree at one corner and the earlier at the other. The register-file macros route clean only with the M5 blockage over their pin edges that ``syn/regfile_pin_access.tcl`` adds.
 - Equivalence: ``make equiv-routed TOP=X`` proves the routed netlist of the last layout equal to the RTL, and it did for every laid-out block but ``nks_common_sample``. There, as with ``make equiv``, the check is inconclusive under the control rule because that top resets its flops from its own reset synchronizer. A layout older than its RTL is not proved (the first layout of ``nks_rx_sync`` gave no verdict in seven minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 - Receive and symbol chapters, payload FFT window below GI 744: the receive chapter reads payload symbol ``i`` from ``W_i = ... + gi - 248`` with the frame start about 32 samples early, while the symbol chapter places the window at ``floor((G + 248) / 2)`` for ``G < 744``. At GI 556 the receive chapter's window starts about 126 samples earlier, on ramp values down to 0.59, for a noiseless self-interference of about -27 dB instead of -41.6 dB (worked from the window table, not run through the receiver). The model's ``fft_window_offset`` follows the symbol chapter. The change was made in the receive chapter, the synchronizer model and ``nks_rx_sync_ctrl`` together and run, but the block does not hold it. For ``G < 744`` it adds ``floor((744 - G) / 2)`` to the window start and to ``sample_offset``, which becomes ``sat8(((D + 2^23) >> 24) + floor((744 - G) / 2))``, and leaves the frame's last sample on the slip alone. At GI 556 the 8-bit offset then leaves 33 samples for the drift, about 47 payload symbols at 150 ppm. Two tests place the window by the old rule on their own, so they fail on every frame below GI 744: the unit testbench's coding of the receive chapter (``rx_sync_sco`` seeds 31 and 32 at GI 556, ``rx_sync_frames`` seed 5 at 701 and ``rx_sync_impulse`` seed 22 at 579, first payload offset 92, 21 and 82 against -2, 0 and 0) and the slip check of ``selftest_sync`` (seeds 2 and 3, the slow transmitter). In those unit runs the changed unit matched the changed model on every block, token and sample before the testbench's own coding stopped the run. Every other ``rx_sync_*`` run except the two listed as failing, ``selftest_sync`` seed 1, ``top_loopback_clean``, ``chest_events`` and ``make lint`` passed with the change. At the top level ``make run-top_review_top_mode.3`` (30 MHz band, GI 556) then received 23 of the 32 PBs, the last PB status coming 17,096 cycles after the PPDU's last sample reached the ADC, the same count as the copy of the synchronizer in the top-mode line below. The nine that fail (PBs 0, 8 to 11, 23, 26, 27 and 29) have no impulse on their symbols. By the models' figures in the top-mode line, what remains is the frame start about 32 samples early (four PBs need 5 or 6 iterations against the backlog cap of 4, and none more than 3 with an exact start), but this run did not measure the frame start or the iterations of each PB.
-- Receive synchronizer, model comparison: the ``rx_sync_*`` tests run the synchronizer model over every sample the unit received and compare every gain, detection, FFT block with its token, clock-offset estimate, PRS report, carrier-sense span and frame end. The chapter counts the return to search after a probe from the cycle in which the unit decides, which no port shows for a failed probe. The testbench therefore grants every probe block after the same delay within a run (random from run to run), reads the restart at the first sample whose ``afe_tick`` comes in or after the cycle in which ``prs_detect`` pulses or ``cs_busy`` rises, and gives the model that figure as ``probe_samples``. A run of failed probes only (``make test-rx_sync_tone``) takes the figure that puts the model's second detection where the unit's is, and checks every later restart with it. The testbench's own second coding of the chapter takes the same restarts and stops where a frame fails after a passed probe or its FC fails.
+- Receive synchronizer, model comparison: the ``rx_sync_*`` tests run the synchronizer model over every sample the unit received and compare every gain, detection, FFT block with its token, clock-offset estimate, PRS report, carrier-sense span and frame end. Only a detection in a PRS slot is probed, and the chapter counts the return to search after its probe from the cycle in which the unit decides, which no port shows for a failed probe. The testbench therefore grants every probe block after the same delay within a run (random from run to run), reads the restart at the first sample whose ``afe_tick`` comes in or after the cycle in which ``prs_detect`` pulses, and gives the model that figure as ``probe_samples``. The testbench's own second coding of the chapter takes the same restarts and stops where a frame fails or its FC fails.
 - Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone. In the unit tests' three-tap channel at 45 dB the payload EVM is -35.6 to -39.3 dB (``make test-chest_bands`` and ``test-chest_events``), short of what 4096-QAM at rate 8/9 needs. The estimator is not yet part of the 0.5 dB accuracy study.
 - Channel estimator, tracking: at 80 ppm with the sync unit's slope 4 ppm off, about 0.04 samples of timing error remain after ten symbols and the worst payload EVM is -27.2 dB (``make test-chest_events``, ``+mode=slips``). The loop gains (1/2 on timing, 2^-16 on slope) were not tuned further.
 - Channel estimator, window position: the ramp removes a fixed window turn of 496 samples, where the receive chapter places every window. The symbol chapter's window below GI 744 (turn ``G + 248 - floor((G + 248) / 2)``) needs no change to the estimator if the synchronizer carries the extra ``floor((744 - G) / 2)`` samples in ``sample_offset``, which the ramp subtracts. The models and the top-mode run of the receive chapter's line above use it that way with the estimator unchanged. The synchronizer does not do this yet (that line).
@@ -37,16 +37,13 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Host interface, reader collision: a mapper read and a channel estimator read of one tone-map slot in one cycle is not arbitrated. The mapper gets the slot and the estimator receives the mapper's word. This needs a transmit frame sized while a receive frame is still being equalized (an interframe space shorter than the receive pipeline), and only an assertion in ``nks_host_maps`` catches it.
 - Host interface, timing: ``make pnr TOP=nks_host`` meets 400 MHz after layout for the unit alone, with 183.0 ps of setup slack at the slow corner and 10.1 ps of hold slack at the fast corner. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 - Channel estimator, noise floor: a group of eight carriers with one or two used carriers is held at a noise floor of 2,048 units of ``H`` squared, because its one or two FC residuals can be small enough to be set by rounding (a weight 1.01 dB under the double-precision SNR without the floor, ``make test-chest_weights``). This limits the weight of such carriers to about 34.5 dB for a channel of 600 FFT LSBs and 27 dB at 256. With the floor, the weights stayed within 0.77 dB of the double-precision SNR over 150 seeds of the notch run and 30 seeds each of the ``30m``, ``50m``, ``single``, ``exponent``, ``sound`` and ``erased`` runs (the test binary run by hand, no make target).
-- Receive synchronizer, failures after the probe: a missing boundary, a gain not frozen or no ``M``, found after the probe has decided, returns the model to search with the next sample, and the unit up to three samples later (``make test-rx_sync_boundary`` and ``rx_sync_tone_strong``). The chapter does not fix the cycle of that decision, so the testbench accepts the unit's return up to 16 samples after the model's, never before it, and compares nothing after it in that run. The frame dropped for an unsettled gain is not exercised by any test.
-- Receive synchronizer, PRS deadline: a PRS was reported 330 to 370 samples before its slot ended (``make test-rx_sync_prs``) with the FFT granted within 300 cycles. A longer wait for the FFT, or a detection later than about 1,450 samples into the slot, reports it after the slot.
-- Receive synchronizer, timing estimate: ``F`` was checked on the clean channel, one three-tap channel and 60-sample impulses, at 30 dB SNR and in two runs at 10 dB. It comes later as the SNR falls (+16 to +21 samples against 32 before the true start at 10 dB in ``make test-rx_sync_frames``), and a probe run at 6 dB put it 47 samples late, outside the test's 40-sample bound and so 15 samples into the falling ramp. Impulses on the SYNCP/SYNCM boundary move ``F`` early by about half their length (-32 samples measured).
-- Receive synchronizer, status latency: the last payload sample enters the FFT up to 2,553 cycles after ``frame_end`` (``make test-rx_sync_frames``), so the last bin leaves the FFT about 6,700 cycles after the frame's last sample, against 4,250 in the architecture's last-PB budget. Found by the unit test, not measured at the top level.
-- Receive synchronizer, timing: ``make pnr TOP=nks_rx_sync`` meets 400 MHz after layout for the unit alone, with 203.3 ps of setup slack at the slow corner and 9.9 ps of hold slack at the fast corner.
-- Receive synchronizer, tones: a steady tone on a SYNCP carrier as strong as the whole SYNCP keeps the sign correlation from changing sign at the SYNCP/SYNCM boundary, so the probe passes but no boundary is found and the frame is lost. ``make test-rx_sync_tone_strong`` fails and is listed as known failing. Frames were received with the tone 5 and 10 dB below the SYNCP (``make test-rx_sync_tone_frames``). A notch ahead of the correlator, or a boundary test against the level of the SYNCP alone, would be needed.
+- Receive synchronizer, failures: a missing boundary, a gain not frozen, no ``M`` or no averaged period without an impulse returns the model to search with the next sample, and the unit a few samples later. The chapter does not fix the cycle of that decision, so the testbench accepts the unit's return up to 16 samples after the model's, never before it, and compares nothing after it in that run. The frame dropped for an unsettled gain is not exercised by any test. A frame lost because every averaged period held an impulse is checked only for its loss (``make test-rx_sync_impulse_mains`` seed 147); no unit test sends a second frame after it.
+- Receive synchronizer, PRS deadline: a PRS was reported 2,888 and 2,918 samples after its slot started (``make test-rx_sync_prs``, slot 3,584) with the FFT granted within 300 cycles. The probe waits for the 512 samples after detection, so a detection later than about 1,100 samples into the slot, or a longer wait for the FFT, reports it after the slot.
+- Receive synchronizer, timing estimate: ``F`` was 0 or 1 sample from 32 before the true start in every ``rx_sync_*`` run, on the clean channel, one three-tap channel, under tones and with 30 dB bursts, at 30 and 10 dB SNR (``make test-rx_sync_frames`` and the tests after it). With the three taps the boundary follows the strongest tap, so a channel whose strongest path comes late puts ``F`` that much later. Not measured over a sweep of channels.
+- Receive synchronizer, status latency: the last payload sample enters the FFT up to 2,595 cycles after ``frame_end`` (``make test-rx_sync_frames`` and the impulse tests), so the last bin leaves the FFT about 6,700 cycles after the frame's last sample, against 4,250 in the architecture's last-PB budget. Found by the unit test, not measured at the top level.
 - Channel estimator, erased FC symbol: an FC symbol marked erased whose FC still decodes refines the estimate and measures the group noise from the impulse-hit bins, so the frame's coefficients and weights carry the impulse. Found by reasoning, not tested.
-- Receive synchronizer, model: ``SyncConfig::probe_samples`` holds for every detection of a run, so the testbench cannot vary the FFT grant delay of probe blocks within a run.
+- Receive synchronizer, model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench cannot vary the FFT grant delay of probe blocks within a run.
 - Channel estimator, unrefined carriers: the coefficients and group noise of carriers that no refinement has written are zero in the model and unreset RAM contents in the unit. The estimator chapter defines the outputs only on carriers refined in the frame's own band and mask, and the ``chest_*`` tests compare with the model exactly there. In every test that is every used carrier, and the testbench fails a beat on a carrier its frame did not refine, so a mask changed between FC and payload is not exercised.
-- Receive synchronizer, tones, missed frames: under a steady tone 10 dB below the SYNCP the unit detects the tone, probes it for about 2,100 samples, fails, and searches again from an empty correlator, so it is blind for about 3,600 samples in every cycle. A preamble that starts in a blind stretch is detected too late for the boundary or the averaging, and 2 of 32 frames in a 16-seed sweep were lost. ``make test-rx_sync_tone_miss`` keeps two such seeds and is listed as known failing. Resuming search with the correlator's history after a failed probe was tried and lost 3 of 24, because the probe then saw clipped samples before the AGC had measured the new level.
 - Channel-access engine, bursts: the TX descriptor has no burst field, so the engine never forms bursts. ``BIFS`` serves only as the interframe space of beacons and TDMA frames.
 - Channel-access engine, period boundaries: the first cycle of every beacon period is outside every region, so a priority round or back-off that reaches a boundary ends there and resumes in a later round, even when one CSMA region spans the boundary.
 - Channel-access engine, phase steps: an early crossing shortens both the measured line period and the phase error, so one step of the mains phase is corrected over two beacon periods with an overshoot (``cae_line`` gives 794,000 and then 804,000 cycles for a 2,000-cycle step at a 400,000-cycle line period).
@@ -58,8 +55,12 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, timing: ``make pnr TOP=nks_cae`` meets 400 MHz after layout for the unit alone, with 55.9 ps of setup slack at the slow corner, the least of the laid-out units, and 10.3 ps of hold slack at the fast corner.
 - Channel-access engine, integration: only the unit testbench exercises the engine. No top-level loopback test drives frames through it.
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
-- Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble and returns to search by the quiet rule of the receive chapter, or when the probe result is known if that is later. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). A PRS detected near its end restarts search up to about 1,300 samples into that PPDU, which leaves little margin for the four averaged periods. A sign change of noise after the PRS is confirmed as a boundary, and the PPDU lost, only if the one-period correlation also falls below -1/8, worked out to well under one in a hundred and not measured. No sweep over seeds, SNR or back-off was run.
-- Receive synchronizer, unit testbench: the testbench's own coding of the receive chapter has neither the quiet rule nor the ``C1`` condition of the boundary, so it agrees with the unit only while neither decides. In every ``rx_sync_*`` run that passes, the unit agrees with it and with the model, which has both rules.
+- Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble, raises carrier sense and returns to search by the weak rule of the receive chapter one or two periods after the PRS ends. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``), with the synchronizer of the cross-correlation only in the runs listed in the report of that change. No sweep over seeds, SNR or back-off was run.
+- Receive synchronizer, sound payloads: a sound symbol carries the reference phases on the SYNCP carriers, so a search that starts inside a sound frame's payload can detect it. The boundary then fails by the weak rule and carrier sense drops again within a few periods. Seen once, in ``make test-rx_sync_impulse_mains`` seed 147 after the frame was lost. Not measured further.
+- Receive synchronizer, preamble estimate with periods left out: a period with an impulse is left out of the preamble average, which moves the centre of the averaged periods by up to 1,536 samples against the four-period centre that the channel estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm), as with ``M`` of 2 or 1.
+- Receive synchronizer, correlation reference: the period port, ``mask_swap`` and ``preamble_ready`` are built into the unit and its testbench top, but no test writes a reference or swaps copies, and ``nks_top`` ties them to their idle values (no write, no swap, ready) until the shaper's period builder and the host's swap are in the block. The unit detects with the signs of the SYNCP table from reset.
+- Receive synchronizer, timing and layout: the cross-correlation adds a 512-sample window of registers, 128 taps a cycle with an adder tree and a 512-word delay memory. It passes lint, but it has not been through ``make synth``, ``make pnr`` or ``make equiv-routed``. The last layout of ``nks_rx_sync`` (203.3 ps of setup slack at the slow corner, 9.9 ps of hold slack at the fast corner) was of the lag-512 correlator.
+- Receive synchronizer, unit testbench: the testbench's own coding of the receive chapter leaves out the gain-freeze timing of the decision and stops at the first failed frame, so it agrees with the unit only up to there. In every ``rx_sync_*`` run that passes, the unit agrees with it and with the model.
 - Coverage builds of the receive synchronizer: under Verilator itself (``make coverage``) the ``rx_sync_*`` tests fail because the unit testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits. The simulator masks the port and Verilator does not, so the unit stores the upper bits as set blank bits and its correlator and AGC part from the model (``afe_gain`` 57 against 51 at sample 8,353 of ``rx_sync_frames`` seed 1). With the code masked in a copy of the testbench, that run passes under Verilator. The probe's phase table is now indexed with an exact width and the simulator gives no VLDIFF warning on the unit. Until the testbench masks the code, the points of ``rtl/rx_sync`` count as uncovered in the coverage figures.
 - Coverage, top level: the coverage figures of the verification plan leave out the seven tests on ``nks_top`` (``top_reset``, ``top_tx`` and the five loopback tests), because the Verilator builds of the whole block had not finished compiling after 13 minutes on the shared machine. ``make coverage`` includes them. Coverage is not part of CI yet.
 - Formal, FIFO proof: ``make formal`` stops at the ``[files]`` check of ``dv/formal/fifo/fifo.sby``, whose list lacks ``nks_ref_phase_pkg.sv`` that ``rtl/common/common.f`` names. Run without the check, all three tasks of that proof end in ERROR because the package cannot be read.
@@ -75,8 +76,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is not measured at the top level, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
 - Top-level review cases, response window: the SACKs that the senders missed in ``top_review_frames``, ``top_review_sco``, ``top_review_underrun`` and the map run of ``top_review_commits`` were lost by the receive synchronizer (a search longer than half its index range could not detect), and these runs now pass with ``RESP_WAIT`` at its reset value of 100,000 cycles. That value still leaves little margin over ``RIFS`` (36,000), the SACK's own air time (40,880 cycles at an FC guard interval of 756) and the sender's FC decoding. The margin was not measured.
 - Top-level review cases, what the failing runs show: every PB is exact under +40, +150 and -150 ppm. The late frame of ``top_review_underrun`` matches the model with PN from the first carrier of the first missing PB, reports underrun and takes its late bodies. ``irq`` shows each commit 11 to 13 cycles after the sender's ``afe_tx_en`` falls and about 7,430 cycles after the last sample reaches the receiver, and the queued frames of the map commit and of the mask commit on the 30 MHz band leave the DAC exact on the new settings. The run with the mask and the 50 MHz band stopped on the host's ``a_groups_exist`` assertion until the host defined its answer to reads past the last carrier group (line below), and all three runs of ``top_review_commits`` now pass.
-- Top-level review cases, tones: with a steady tone at 9.765625 MHz 10 dB below the SYNCP on both channels (``top_review_tone``), the first frame and its SACK come back exact, but the receiver records no FC for the second frame and ``FC_FAIL_COUNT`` stays 0, also with ``RESP_WAIT`` at 400,000. At unit level the synchronizer also loses frames under such a tone (``rx_sync_tone_miss``). With the tone as strong as the SYNCP (``top_review_tone_strong``) the first frame is already lost, as in ``rx_sync_tone_strong``.
 - Top-level review cases, top mode: on the 50 MHz band the channel estimator reads one carrier group ahead, so after group 255 it reads group 256, which holds no carrier. The host's ``a_groups_exist`` assertion took that read as an error and stopped ``top_review_top_mode`` at cycle 120,192 and the 50 MHz mask run of ``top_review_commits`` at cycle 236,928. The host chapter now defines the answer to such a read (zero codes, every carrier notched, no slot port taken), and ``nks_host_maps`` checks that answer instead. In a build of the same harness that also held a change to the synchronizer's payload windows, the 50 MHz mask run of ``top_review_commits`` passes, and both 50 MHz runs of ``top_review_top_mode`` receive the frame to its end but lose all 32 PBs (16 of them on symbols with impulses in the impulse run), the last PB status coming 21,491 cycles after the last sample reached the ADC. Why the 50 MHz PBs fail was not examined. On the 30 MHz band (run ``+seed=3 +impulses=0 +band=0``, 1,155 carriers) the frame leaves the DAC exact and its FC record is right, but all 32 PBs fail over the noiseless channel, each after 4 iterations with a mean LLR of about 25. The cause is the payload FFT window at GI 556 (the receive and symbol chapters' line above), not the channel estimator or the demapper. In that run the receiver's FFT bins of the 11 payload symbols are 26.3 to 28.8 dB above their error against the sent points through one fitted gain per carrier, and the window starts 32 samples before the place that the estimator's 496-sample turn assumes. The transmit model's own DAC samples read through a window at that place (276 samples after the extended start) give 26.8 dB, and 40.8 dB at the symbol chapter's 402, so the error is the taper and the next symbol's overlap inside the window. The estimator's points have an EVM of -25.7 to -28.5 dB but a mean weight of 36.6 dB, because the weights come from the FC residual and the FC symbol's window (guard interval 756) is untapered. Demapped with the model, 8.8 to 12.8% of the payload LLRs have the wrong sign, about a third of them with a magnitude of 16 or more, so the decoder cannot converge. The estimator, demapper and decoder models fed from the transmit model's DAC give the same figures and lose all 32 PBs. With the payload window at 402 and the extra 94 samples carried in the token's ``sample_offset``, which the estimator's ramp already subtracts, they receive all 32 PBs with no change to the estimator. With the frame start 32 samples early the payload EVM is -34.5 to -37.4 dB and four PBs need 5 or 6 iterations, more than the backlog cap guarantees. With an exact frame start it is -39.3 to -44.3 dB and no PB needs more than 3. The offset's 8-bit range then leaves 33 samples for the drift, about 47 payload symbols at 150 ppm and GI 556. A copy of the synchronizer with its payload windows moved that way (same run) raised the FFT bins to 34.0 to 39.2 dB and the estimator's points to an EVM of -32.8 to -37.0 dB, and 23 of the 32 PBs passed. The other nine failed at the backlog cap of 4 iterations, four of them on payload symbol 3, the symbol with the worst FFT figure. The estimator's own error in that run, its point against the bin divided by the fitted channel, is -38.6 to -40.8 dB, and -43 dB without the ten carriers below 80 and above 1,224. Those carriers hold the outermost preamble estimate, which the 32-sample early frame start turns against them. Extrapolating them from the two outermost preamble carriers moved the models' payload EVM from -34.5 to -37.4 dB to -35.4 to -39.4 dB (not in the chapter, model or RTL). The ADC clips up to 3 samples in every 1,000 of the payload, whose RMS the AGC sets at -10.9 dBFS, and how much of the FFT stage's error this makes was not separated. These figures come from a copy of the loopback harness with probes on the FFT output and the estimator output, and from programs on the model, not from a make target. The frame's last PB status came 21,617 cycles after the PPDU's last sample reached the receiver's ADC, under the 28,000-cycle target, but no top-mode PB has yet been received at the top level, so neither the impulse case nor the latency of a passing frame is measured.
-- Mutants: row 11 of ``dv/mutants.tsv`` survives its tests and is listed in ``dv/known_failing.txt`` until a new test kills it. Row 11 starts the synchronizer's boundary search two steps early and survives ``rx_sync_boundary`` too, which puts the SYNCP/SYNCM sign change on the detection sample and one sample before it. Row 24, which breaks the synchronizer's lag-512 correlation sum, is killed by ``rx_sync_offgrid``. Row 1 is waived and row 20 is proved equivalent, as the table says.
+- Mutants of the receive synchronizer: rows 11, 23, 24 and 25 of ``dv/mutants.tsv`` left the table with their lines, when the lag-512 correlator and its boundary search were replaced by the cross-correlation. No row has yet been drawn in ``nks_rx_sync_xcorr`` or the new boundary test, so ``make mutants`` no longer exercises the synchronizer's detection path. Rows 1 and 20 stay waived and proved equivalent as the table says.
 - Mutants of the channel estimator: rows 34 and 35 of ``dv/mutants.tsv`` survive ``chest_bands``, ``chest_events`` and ``chest_rate`` and are listed in ``dv/known_failing.txt``. Row 34 drops the reset of the noise accumulator's group count, which the last carrier of every pass clears before a refinement pass reads it. Row 35 resets a preamble-end flag high, which only swaps the two halves of the preamble store, and its pulse is over two cycles before the first SYNCP bin can be written. By this reasoning no input can show either fault, but the equivalence checker matches registers one to one and cannot prove it. Row 32 is proved equivalent (``make mutants-equiv``). Rows 31, 33 and 41 and the tone-map rows 36 to 40 are killed.
 - Elaboration warning: synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two (1,040 entries in the transmit bit path) could pass the end of the array. The wrapper asserts every address in range, so the warning does not fail ``make elab``, but an equivalence check treats the reference's unknown value there as a don't-care.

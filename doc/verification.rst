@@ -277,10 +277,16 @@ and this plan does not vouch for their contents.
    * - ``nks_rx_sync``
      - Frame detection, boundary, AGC, preamble block, clock-offset estimate,
        window slips, erasures and PRS detection against the receive model,
-       with tones, impulses (one on the SYNCP/SYNCM boundary) and clock
-       offsets.
-     - ``rx_sync_frames``, ``rx_sync_tone``, ``rx_sync_impulse``,
-       ``rx_sync_sco``, ``rx_sync_prs``, ``rx_sync_reset``
+       with one or two tones on and off the carrier grid up to 10 dB above
+       the SYNCP, 30 dB bursts on the SYNCP/SYNCM boundary, in each averaged
+       period and locked to the mains, late detection and clock offsets.
+     - ``rx_sync_frames``, ``rx_sync_tone``, ``rx_sync_tones``,
+       ``rx_sync_tone_frames``, ``rx_sync_tone_strong``,
+       ``rx_sync_tone_above``, ``rx_sync_tone_miss``, ``rx_sync_offgrid``,
+       ``rx_sync_impulse``, ``rx_sync_impulse_boundary``,
+       ``rx_sync_impulse_periods``, ``rx_sync_impulse_mains``,
+       ``rx_sync_boundary``, ``rx_sync_sco``, ``rx_sync_prs``,
+       ``rx_sync_reset``, ``rx_sync_fcfail``, ``rx_sync_late``
    * - ``nks_chest``
      - Every output beat, sound error, coefficient and group-noise write
        equal to the bit-true estimator model, and points and weights within
@@ -456,7 +462,16 @@ Corner cases
    * - A tone map rewritten by the host while a frame uses it
      - ``top_review_commits``
    * - An impulse over the SYNCP/SYNCM boundary
-     - ``rx_sync_impulse``
+     - ``rx_sync_impulse``, ``rx_sync_impulse_boundary``, ``top_sync_burst``
+   * - A 30 dB burst in an averaged SYNCP period
+     - ``rx_sync_impulse_periods``, ``rx_sync_impulse_mains``,
+       ``top_sync_burst``
+   * - Steady tones on and off the carrier grid, up to 10 dB above the SYNCP
+     - ``rx_sync_tones``, ``rx_sync_tone_above``, ``top_sync_tones``,
+       ``top_sync_tone_above``, ``top_review_tone``, ``top_review_tone_strong``
+   * - Detection at the first sample of a search, two or three periods before
+       the boundary
+     - ``rx_sync_boundary``
    * - A tone map with a single loaded carrier
      - ``mapper_corner``, ``top_noiseless_modes``
    * - Reset in the middle of a received frame

@@ -50,6 +50,7 @@ struct FrameTiming {
   long boundary = 0;     // nc
   long start = 0;        // F
   int periods = 0;       // M
+  int keep = 0;          // bit p set for an averaged period without an impulse
   int sco_q = 0;
   long frozen = 0;       // last sample of the block that froze the gain
 };
@@ -183,6 +184,6 @@ int agc_level(int64_t power);
 // Agreeing SYNCP carriers of a probe block's FFT output, natural order.
 int probe_agreeing(const std::vector<Cint> &bins);
 // q from the M averaged periods starting at s0.
-int clock_offset(const std::vector<int32_t> &x, long s0, int periods);
+int clock_offset(const std::vector<int32_t> &x, long s0, int periods, unsigned keep = 0xf);
 
 }  // namespace nks::sync

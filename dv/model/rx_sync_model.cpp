@@ -21,7 +21,9 @@ constexpr int64_t kDetectRatio = 32;
 constexpr int kPeakSpan = 8;
 constexpr int kBoundaryPeriods = 10;
 constexpr int kWeakLimit = 2;
-constexpr int kBusyDelay = 4;  // samples from nd to the first with carrier sense
+constexpr int kBusyDelay = 4;
+// 16 / K in units of 2^-12 for K kept periods
+constexpr int64_t kReciprocal[4] = {65536, 32768, 21845, 16384};  // samples from nd to the first with carrier sense
 constexpr int kTimingOffset = 4895;
 constexpr int64_t kImpulseThreshold = int64_t(1) << 25;
 constexpr int kImpulseBlock = 64;
@@ -71,12 +73,13 @@ int probe_agreeing(const std::vector<Cint> &bins) {
   return agreeing;
 }
 
-int clock_offset(const std::vector<int32_t> &x, long s0, int periods) {
+int clock_offset(const std::vector<int32_t> &x, long s0, int periods, unsigned keep) {
   if (periods < 2) return 0;
   auto at = [&](int i, int p) { return int64_t(x[s0 + 512 * p + i]); };
   int64_t num = 0;
   int64_t den = 0;
   for (int p = 1; p < periods; ++p) {
+    if (!((keep >> p) & 1) || !((keep >> (p - 1)) & 1)) continue;
     for (int i = 1; i <= 510; ++i) {
       const int64_t g = at(i + 1, p - 1) - at(i - 1, p - 1);
       num += (at(i, p) - at(i, p - 1)) * g;
@@ -158,8 +161,9 @@ void Synchronizer::sample(int x, bool prs_slot) {
   if (n >= 16) short_power_ -= int64_t(x_[n - 16]) * x_[n - 16];
   const bool mark = frozen_ && short_power_ >= kImpulseThreshold;
   blank_.push_back(mark ? 1 : 0);
+  // The block flags take every mark, frozen gain or not.
   if (impulse_block_.size() <= size_t(n / kImpulseBlock)) impulse_block_.push_back(0);
-  impulse_block_[n / kImpulseBlock] |= mark ? 1 : 0;
+  impulse_block_[n / kImpulseBlock] |= short_power_ >= kImpulseThreshold ? 1 : 0;
 
   switch (state_) {
     case State::search:
@@ -336,11 +340,29 @@ void Synchronizer::establish(long n) {
   const long s0 = f + 3584 - 512 * periods;
   if (s0 < 0 || s0 <= n - kBufferDepth) model_fail("sync", "averaged periods no longer held");
 
+  // A period with an impulse mark in any 64-sample block it touches is left out.
+  unsigned keep = 0;
+  int kept = 0;
+  for (int p = 0; p < periods; ++p) {
+    bool hit = false;
+    for (long b = (s0 + 512 * p) / kImpulseBlock; b <= (s0 + 512 * p + 511) / kImpulseBlock; ++b) {
+      hit |= impulse_block_[b] != 0;
+    }
+    if (!hit) {
+      keep |= 1u << p;
+      ++kept;
+    }
+  }
+  if (kept == 0) {
+    fail(n, n + 1);
+    return;
+  }
+
   current_id_ = frame_id_;
   frame_id_ = (frame_id_ + 1) & 0xff;
   f_ = f;
-  q_ = clock_offset(x_, s0, periods);
-  frames.push_back({current_id_, nd_, peak_, nc_, f, periods, q_, frozen_at_});
+  q_ = clock_offset(x_, s0, periods, keep);
+  frames.push_back({current_id_, nd_, peak_, nc_, f, periods, int(keep), q_, frozen_at_});
 
   FftInput block;
   block.token.frame_id = current_id_;
@@ -348,12 +370,12 @@ void Synchronizer::establish(long n) {
   block.token.gi = fc_gi_;
   block.ready = n;
   block.re.resize(kFftSize);
-  const int scale = periods == 4 ? 4 : periods == 2 ? 8 : 16;
+  const int64_t reciprocal = kReciprocal[kept - 1];
   for (int t = 0; t < kFftSize; ++t) {
     const int i = (t + fc_gi_ + 264) % 512;
-    int32_t sum = 0;
-    for (int p = 0; p < periods; ++p) sum += x_[s0 + 512 * p + i];
-    block.re[t] = sum * scale;
+    int64_t sum = 0;
+    for (int p = 0; p < periods; ++p) sum += ((keep >> p) & 1) ? x_[s0 + 512 * p + i] : 0;
+    block.re[t] = int32_t((sum * reciprocal + 2048) >> 12);
   }
   blocks.push_back(block);
 

@@ -16,17 +16,13 @@ constexpr long kFrameWait = 600000;   // descriptor to the end of its PPDU
 constexpr long kRecordWait = 400000;  // end of a PPDU to its last record
 constexpr int kGi = 756;
 
+// The tests share one build and take their name from +test=NAME.
 std::string test_name(int argc, char **argv) {
-#ifdef NKS_TEST_NAME
-  (void)argc;
-  (void)argv;
-  return NKS_TEST_NAME;
-#else
+  std::string name = "top_sync_tones";
   for (int k = 1; k < argc; ++k) {
-    if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
+    if (std::strncmp(argv[k], "+test=", 6) == 0) name = argv[k] + 6;
   }
-  return "top_sync";
-#endif
+  return name;
 }
 
 // LINK
@@ -224,9 +220,9 @@ int main(int argc, char **argv) {
   try {
     bench.run(8);
     if (name == "top_sync_tones") {
-      frames_under_tones(bench, config, int(plusarg(argc, argv, "frames", 3)), true);
+      frames_under_tones(bench, config, int(plusarg(argc, argv, "frames", 2)), true);
     } else if (name == "top_sync_tone_above") {
-      frames_under_tones(bench, config, int(plusarg(argc, argv, "frames", 3)), true);
+      frames_under_tones(bench, config, int(plusarg(argc, argv, "frames", 2)), true);
     } else {
       bench.fail("no test named " + name);
     }

@@ -201,16 +201,17 @@ module nks_rx_sync #(
   // ---------------------------------------------------------------------------
   // AVERAGING AND FEED
   // ---------------------------------------------------------------------------
-  logic                     capture_en;  // search keeps the last period for the probe
+  logic                     capture_en;  // the period after a PRS slot's detection, for the probe
   logic                     avg_start;
   logic        [ADDR_W-1:0] avg_start_addr;
   logic        [       1:0] avg_log2;
+  logic        [       3:0] avg_keep;
   logic                     avg_busy;
   logic                     avg_done;
   logic signed [      15:0] avg_q;
   logic                     feed_avg_en;
   logic        [       8:0] feed_avg_addr;
-  logic signed [ ADC_W+1:0] feed_avg_data;
+  logic signed [      15:0] feed_avg_data;
 
   nks_rx_sync_average #(
       .CFG(CFG)
@@ -220,6 +221,7 @@ module nks_rx_sync #(
       .start         (avg_start),
       .start_addr    (avg_start_addr),
       .periods_log2  (avg_log2),
+      .keep          (avg_keep),
       .busy          (avg_busy),
       .done          (avg_done),
       .read_en       (avg_read_en),
@@ -337,6 +339,7 @@ module nks_rx_sync #(
       .avg_start         (avg_start),
       .avg_start_addr    (avg_start_addr),
       .avg_log2          (avg_log2),
+      .avg_keep          (avg_keep),
       .avg_busy          (avg_busy),
       .avg_done          (avg_done),
       .avg_q             (avg_q),

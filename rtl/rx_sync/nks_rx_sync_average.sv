@@ -3,7 +3,7 @@ module nks_rx_sync_average #(
     parameter nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
     localparam int unsigned ADC_W = CFG.adc_width,
     localparam int unsigned ADDR_W = $clog2(CFG.sample_buffer_depth),
-    localparam int unsigned AVG_W = ADC_W + 2,
+    localparam int unsigned AVG_W = 16,  // the mean in bits 15:4, or a captured sample
     localparam int unsigned Q_W = 16
 ) (
     input logic clk,
@@ -12,6 +12,7 @@ module nks_rx_sync_average #(
     input  logic              start,
     input  logic [ADDR_W-1:0] start_addr,    // sample S
     input  logic [       1:0] periods_log2,  // M = 1, 2 or 4
+    input  logic [       3:0] keep,          // periods without an impulse, bit p for period p
     output logic              busy,
     output logic              done,          // pulse, the average is written and q is final
 
@@ -22,7 +23,7 @@ module nks_rx_sync_average #(
     input  logic [   ADC_W:0] read_data,
     input  logic              read_valid,
 
-    // Samples of the last SYNCP period in search, for the probe block
+    // Samples of the period after a PRS slot's detection, for the probe block
     input logic                    capture_en,
     input logic        [      8:0] capture_addr,
     input logic signed [ADC_W-1:0] capture_sample,
@@ -40,6 +41,17 @@ module nks_rx_sync_average #(
   localparam int unsigned ACC_W = 40;
   localparam int unsigned DIVIDEND_W = ACC_W + 16;
   localparam int unsigned MAX_PERIODS = 4;
+  localparam int unsigned SUM_W = ADC_W + 2;
+  localparam int unsigned RECIPROCAL_W = 17;
+  localparam int unsigned SCALED_W = SUM_W + RECIPROCAL_W;
+
+  // 16 / K in units of 2^-12 for K kept periods
+  localparam logic [RECIPROCAL_W-1:0] RECIPROCAL[MAX_PERIODS] = '{
+      RECIPROCAL_W'(65536),
+      RECIPROCAL_W'(32768),
+      RECIPROCAL_W'(21845),
+      RECIPROCAL_W'(16384)
+  };
 
   typedef enum logic [2:0] {
     AVG_IDLE,
@@ -57,6 +69,8 @@ module nks_rx_sync_average #(
   logic       [ADDR_W-1:0] base;
   logic       [       1:0] periods_m1;  // M - 1
   logic       [       1:0] log2_m;
+  logic       [       3:0] keep_r;
+  logic [RECIPROCAL_W-1:0] reciprocal;
   logic       [       8:0] issue_column;
   logic       [       1:0] issue_period;
   logic                    issue_done;
@@ -69,12 +83,16 @@ module nks_rx_sync_average #(
       base <= '0;
       periods_m1 <= '0;
       log2_m <= '0;
+      keep_r <= '0;
+      reciprocal <= '0;
       issue_column <= '0;
       issue_period <= '0;
       issue_done <= 1'b0;
     end else if (start && state == AVG_IDLE) begin
       base <= start_addr;
       log2_m <= periods_log2;
+      keep_r <= keep;
+      reciprocal <= RECIPROCAL[2'($countones(keep))-2'd1];
       periods_m1 <= 2'((1 << periods_log2) - 1);
       issue_column <= '0;
       issue_period <= '0;
@@ -98,8 +116,10 @@ module nks_rx_sync_average #(
   logic signed [ADC_W-1:0] column_now[MAX_PERIODS];
   logic signed [ADC_W-1:0] column_prev[MAX_PERIODS];
   logic signed [ADC_W-1:0] column_prev2[MAX_PERIODS];
-  logic signed [AVG_W-1:0] column_sum;
-  logic signed [AVG_W-1:0] column_total;
+  logic signed [SUM_W-1:0] column_sum;
+  logic signed [SUM_W-1:0] column_total;
+  logic signed [SUM_W-1:0] column_term;
+  logic signed [SCALED_W-1:0] column_scaled;
   logic signed [ADC_W-1:0] sample;
   logic column_complete;
   logic avg_write;
@@ -115,7 +135,11 @@ module nks_rx_sync_average #(
   assign sample = $signed(read_data[ADC_W-1:0]);
   logic unused_blank;
   assign unused_blank = read_data[ADC_W];
-  assign column_total = ((return_period == 0) ? '0 : column_sum) + AVG_W'(sample);
+  // A period with an impulse adds nothing, and the sum of the K kept periods
+  // is scaled by 16 / K.
+  assign column_term = keep_r[return_period] ? SUM_W'(sample) : '0;
+  assign column_total = ((return_period == 0) ? '0 : column_sum) + column_term;
+  assign column_scaled = SCALED_W'(column_total) * $signed({1'b0, reciprocal}) + SCALED_W'(2048);
   assign column_complete = read_valid && (return_period == periods_m1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -150,7 +174,7 @@ module nks_rx_sync_average #(
           return_column <= return_column + 1'b1;
           avg_write <= 1'b1;
           avg_write_addr <= return_column;
-          avg_write_data <= column_total;
+          avg_write_data <= AVG_W'(column_scaled >>> 12);
           for (int p = 0; p < MAX_PERIODS; p++) begin
             column_prev2[p] <= column_prev[p];
             column_prev[p] <= (2'(p) == return_period) ? sample : column_now[p];
@@ -196,9 +220,10 @@ module nks_rx_sync_average #(
       if (term_start && periods_m1 != 0) begin
         term_period <= 2'd1;
       end else if (term_period != 0) begin
+        // Only pairs of kept periods add to the estimate
         step_diff <= DIFF_W'(centre[term_period]) - DIFF_W'(centre[term_before]);
         slope <= DIFF_W'(right[term_before]) - DIFF_W'(left[term_before]);
-        term_valid <= 1'b1;
+        term_valid <= keep_r[term_period] && keep_r[term_before];
         term_period <= (term_period == periods_m1) ? 2'd0 : term_period + 1'b1;
       end
     end
@@ -370,5 +395,9 @@ module nks_rx_sync_average #(
 
   a_periods :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> periods_log2 <= 2'd2);
+
+  a_keeps_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> (keep & 4'((1 << (1 << periods_log2)) - 1)) == keep && keep != '0);
 
 endmodule

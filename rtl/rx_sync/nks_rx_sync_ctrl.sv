@@ -45,6 +45,7 @@ module nks_rx_sync_ctrl #(
     output logic                     avg_start,
     output logic        [ADDR_W-1:0] avg_start_addr,
     output logic        [       1:0] avg_log2,
+    output logic        [       3:0] avg_keep,
     input  logic                     avg_busy,
     input  logic                     avg_done,
     input  logic signed [      15:0] avg_q,
@@ -220,6 +221,7 @@ module nks_rx_sync_ctrl #(
   logic         [nks_pkg::FRAME_ID_W-1:0] next_frame_id;
   index_t                                 frame_start;  // F
   logic         [                    1:0] periods_log2;
+  logic         [                    3:0] periods_keep;
   logic signed  [                   15:0] q;
 
   // Frame information, of which the unit keeps only what places the payload windows
@@ -305,7 +307,11 @@ module nks_rx_sync_ctrl #(
       edge_count == EDGE_COUNT_W'(BOUNDARY_PERIODS);
 
   // Averaging choice
+  localparam int unsigned MAX_PERIODS = 4;
+
   logic [1:0] choose_log2;
+  logic [MAX_PERIODS-1:0] choose_keep;
+  index_t average_first;  // S0
   logic choose_ok;
   index_t settle_point;
   index_t candidate_start;
@@ -324,6 +330,28 @@ module nks_rx_sync_ctrl #(
       choose_log2 = 2'd0;
       choose_ok   = 1'b0;
     end
+  end
+
+  // A period is left out of the average when a 64-sample block it touches holds
+  // an impulse mark, whatever the gain did then.
+  assign average_first = candidate_start + index_t'(3584) -
+      index_t'({choose_log2 == 2'd2, choose_log2 == 2'd1, choose_log2 == 2'd0, 9'd0});
+
+  for (genvar p = 0; p < MAX_PERIODS; p++) begin : g_period_hit
+    index_t            period_first;
+    logic [FLAG_W-1:0] hit_first;
+    logic [FLAG_W-1:0] hit_span;
+    logic [NUM_FLAGS-1:0] hit_mask;
+
+    assign period_first = average_first + index_t'(p * 512);
+    assign hit_first    = period_first[6+:FLAG_W];
+    assign hit_span     = FLAG_W'((period_first + index_t'(511)) >> 6) - hit_first;
+    always_comb begin
+      for (int b = 0; b < NUM_FLAGS; b++) begin
+        hit_mask[b] = (FLAG_W'(b) - hit_first) <= hit_span;
+      end
+    end
+    assign choose_keep[p] = (p < (1 << choose_log2)) && !(|(impulse_flags & hit_mask));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -346,6 +374,7 @@ module nks_rx_sync_ctrl #(
       next_frame_id <= '0;
       frame_start <= '0;
       periods_log2 <= '0;
+      periods_keep <= '0;
       q <= '0;
       info_type <= nks_pkg::FRAME_DATA;
       info_gi <= '0;
@@ -367,6 +396,7 @@ module nks_rx_sync_ctrl #(
       avg_start <= 1'b0;
       avg_start_index <= '0;
       avg_log2 <= '0;
+      avg_keep <= '0;
       feed_start <= 1'b0;
       bank_take <= 1'b0;
       feed_from_buffer <= 1'b0;
@@ -489,7 +519,7 @@ module nks_rx_sync_ctrl #(
               restart <= 1'b1;
               cs_busy <= 1'b0;
             end else if (edge_state == EDGE_FOUND) begin
-              if (!choose_ok || !agc_frozen) begin
+              if (!choose_ok || !agc_frozen || choose_keep == '0) begin
                 state   <= ST_SEARCH;
                 restart <= 1'b1;
                 cs_busy <= 1'b0;
@@ -498,6 +528,7 @@ module nks_rx_sync_ctrl #(
                 frame_state <= FR_AVERAGE;
                 frame_start <= candidate_start;
                 periods_log2 <= choose_log2;
+                periods_keep <= choose_keep;
                 frame_id <= next_frame_id;
                 next_frame_id <= next_frame_id + 1'b1;
               end
@@ -516,6 +547,7 @@ module nks_rx_sync_ctrl #(
                                                                             periods_log2 == 2'd0,
                                                                             9'd0});
                 avg_log2 <= periods_log2;
+                avg_keep <= periods_keep;
                 frame_state <= FR_PREAMBLE;
               end
             end
@@ -528,7 +560,7 @@ module nks_rx_sync_ctrl #(
                 feed_start <= 1'b1;
                 feed_from_buffer <= 1'b0;
                 feed_start_index <= index_t'(frame_fc_gi) + index_t'(264);
-                feed_shift <= 3'd4 - 3'(periods_log2);
+                feed_shift <= 3'd0;
                 feed_tok <= '0;
                 feed_tok.sym.kind <= nks_pkg::SYM_PREAMBLE;
                 feed_tok.sym.frame_id <= frame_id;
@@ -652,8 +684,7 @@ module nks_rx_sync_ctrl #(
   end
 
   assign agc_run = state == ST_SEARCH || (state == ST_DETECTED && !agc_frozen);
-  assign capture_en = (state == ST_SEARCH || (state == ST_DETECTED && probe_state == PROBE_CAPTURE)) &&
-      corr_valid;
+  assign capture_en = state == ST_DETECTED && probe_state == PROBE_CAPTURE && corr_valid;
   assign corr_enable = state != ST_FRAME;
 
   // ---------------------------------------------------------------------------

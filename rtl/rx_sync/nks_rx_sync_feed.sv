@@ -4,7 +4,7 @@ module nks_rx_sync_feed #(
     parameter type fft_tok_t = nks_pkg::fft_tok_t,
     localparam int unsigned ADC_W = CFG.adc_width,
     localparam int unsigned ADDR_W = $clog2(CFG.sample_buffer_depth),
-    localparam int unsigned AVG_W = ADC_W + 2,
+    localparam int unsigned AVG_W = 16,
     localparam int unsigned FFT_W = CFG.fft_width
 ) (
     input logic clk,
@@ -13,7 +13,7 @@ module nks_rx_sync_feed #(
     input logic start,
     input logic from_buffer,  // else from the average memory
     input logic [ADDR_W-1:0] start_addr,  // first buffer sample, or the rotation in its low 9 bits
-    input logic [2:0] shift,  // left shift of the average (4 - log2 M)
+    input logic [2:0] shift,  // left shift of the average memory's words
     input fft_tok_t tok,
     output logic busy,
 

@@ -146,6 +146,7 @@ struct ModelRun {
   std::vector<int> gain;  // in force at each tick
   std::vector<ModelFrame> frames;
   std::vector<ModelFrame> probes;  // detections of a failed probe or a PRS
+  std::vector<ModelFrame> lost;    // frames lost because every averaged period held an impulse
   long exact_until = 0;   // samples the model covers exactly
   std::string stop_reason;
 };
@@ -345,16 +346,32 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     const long S = F + 3584 - 512L * M;
     frame.frame_start = F;
     frame.periods = M;
+    // Periods touching a 64-sample block with an impulse mark are left out
+    std::vector<bool> kept(size_t(M), true);
+    int kept_count = 0;
+    for (int p = 0; p < M; ++p) {
+      for (long b = (S + 512L * p) / 64; b <= (S + 512L * p + 511) / 64; ++b) {
+        for (long k = b * 64; k < b * 64 + 64; ++k) kept[size_t(p)] = kept[size_t(p)] && !mark[k];
+      }
+      kept_count += kept[size_t(p)] ? 1 : 0;
+    }
+    if (kept_count == 0) {
+      run.lost.push_back(frame);
+      run.exact_until = nd;
+      run.stop_reason = "every averaged period hit";
+      return run;
+    }
     auto xs = [&](int i, int p) -> long long { return x[S + 512L * p + i]; };
     std::vector<long long> avg(512);
     for (int i = 0; i < 512; ++i) {
       long long sum = 0;
-      for (int p = 0; p < M; ++p) sum += xs(i, p);
+      for (int p = 0; p < M; ++p) sum += kept[size_t(p)] ? xs(i, p) : 0;
       avg[i] = sum;
     }
     long long num = 0, den = 0;
     for (int i = 1; i <= 510; ++i) {
       for (int p = 1; p < M; ++p) {
+        if (!kept[size_t(p)] || !kept[size_t(p - 1)]) continue;
         const long long g = xs(i + 1, p - 1) - xs(i - 1, p - 1);
         num += (xs(i, p) - xs(i, p - 1)) * g;
         den += g * g;
@@ -378,7 +395,11 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     pre.gi = fc_gi;
     pre.exponent = -4;
     pre.re.resize(4096);
-    for (int t = 0; t < 4096; ++t) pre.re[t] = int(avg[(t + fc_gi + 264) % 512] << (4 - log2m));
+    // The mean of the kept periods in bits 15:4, 16 / K rounded to 2^-12
+    const long long reciprocal[4] = {65536, 32768, 21845, 16384};
+    for (int t = 0; t < 4096; ++t) {
+      pre.re[t] = int((avg[(t + fc_gi + 264) % 512] * reciprocal[kept_count - 1] + 2048) >> 12);
+    }
     run.blocks.push_back(pre);
 
     // Windows
@@ -1421,7 +1442,7 @@ int main(int argc, char **argv) {
   }
   compare_with_model(bench, epoch, model, blocks_checked);
   check_frozen(bench, epoch, model);
-  bench.check(!model.frames.empty(), "no frame detected");
+  bench.check(!model.frames.empty() || !model.lost.empty(), "no frame detected");
   const size_t first_ppdu = scenario_name == "reset" ? 1 : 0;
   const long epoch_base = epoch.first_rx;
   for (size_t f = 0; f < model.frames.size(); ++f) {
@@ -1441,7 +1462,7 @@ int main(int argc, char **argv) {
     detail += " F_err" + std::to_string(f) + "=" + std::to_string(int(std::lround(error))) + " M" +
               std::to_string(f) + "=" + std::to_string(frame.periods);
   }
-  bench.check(model.frames.size() == plans.size(), "frames detected: " + std::to_string(model.frames.size()) +
+  bench.check(model.frames.size() + model.lost.size() == plans.size(), "frames detected: " + std::to_string(model.frames.size()) +
                                                        " of " + std::to_string(plans.size()));
   bench.check(epoch.sco.size() == model.frames.size(), "one clock-offset estimate per frame");
   for (size_t f = 0; f < model.frames.size(); ++f) {
@@ -1460,21 +1481,47 @@ int main(int argc, char **argv) {
     }
     detail += " erased=" + std::to_string(erased);
   }
-  if (scenario_name == "impulse" && burst_case > 0) {
-    // The frame is received, and no averaged period holds a sample of the burst
+  if (scenario_name == "impulse" && burst_case > 0 && !model.lost.empty()) {
+    // A frame whose averaged periods all hold the burst is lost: carrier sense
+    // drops and no block of it reaches the FFT.
+    bench.check(model.frames.empty() && epoch.blocks.empty(), "blocks of a frame whose averaged periods all hold the burst");
+    bench.check(!epoch.busy.empty() && epoch.busy[0].second < long(epoch.x.size()), "carrier sense held after the loss");
+    detail += " lost=1";
+  }
+  if (scenario_name == "impulse" && burst_case > 0 && model.lost.empty()) {
+    // The frame is received, and its preamble block is the mean of the averaged
+    // periods that touch no 64-sample block with a burst sample.
     bench.check(model.frames.size() == 1, "frames under the burst: " + std::to_string(model.frames.size()));
     const ModelFrame &frame = model.frames[0];
     const long first = frame.frame_start + 3584 - 512L * frame.periods;
-    long long power = 0;
-    long hit = -1;
-    for (long n = std::max(0L, first - 16); n < frame.frame_start + 3584; ++n) {
-      power += 1LL * epoch.x[n] * epoch.x[n];
-      if (n - 16 >= std::max(0L, first - 16)) power -= 1LL * epoch.x[n - 16] * epoch.x[n - 16];
-      if (n >= first && power >= kImpulseThreshold && hit < 0) hit = n;
+    auto marked = [&](long n) {
+      long long power = 0;
+      for (long k = std::max(0L, n - 15); k <= n; ++k) power += 1LL * epoch.x[k] * epoch.x[k];
+      return power >= kImpulseThreshold;
+    };
+    std::vector<int> clean;
+    for (int p = 0; p < frame.periods; ++p) {
+      bool hit = false;
+      for (long n = (first + 512L * p) / 64 * 64; n < (first + 512L * p + 511) / 64 * 64 + 64; ++n) hit = hit || marked(n);
+      if (!hit) clean.push_back(p);
     }
-    bench.check(hit < 0, "averaged period " + std::to_string((hit - first) / 512) + " of " +
-                             std::to_string(frame.periods) + " holds the burst at sample " + std::to_string(hit));
-    detail += " M=" + std::to_string(frame.periods);
+    const Block *preamble = nullptr;
+    for (const Block &b : epoch.blocks) {
+      if (b.kind == kKindPreamble && preamble == nullptr) preamble = &b;
+    }
+    bench.check(preamble != nullptr && !clean.empty(), "no preamble block, or every averaged period hit");
+    int worst = 0;
+    for (int t = 0; t < 4096; ++t) {
+      const long i = (t + s.fc_gi + 264) % 512;
+      double sum = 0;
+      for (int p : clean) sum += epoch.x[first + 512L * p + i];
+      const double expected = 16.0 * sum / double(clean.size());
+      worst = std::max(worst, int(std::lround(std::fabs(preamble->re[t] - expected))));
+    }
+    bench.check(worst <= 1, "the preamble block is " + std::to_string(worst) +
+                                " LSBs from the mean of the periods without the burst");
+    const int hit_periods = frame.periods - int(clean.size());
+    detail += " M=" + std::to_string(frame.periods) + " hit=" + std::to_string(hit_periods);
   }
   if (scenario_name == "sco") {
     const double q_true = -s.channel.clock_offset_ppm * 1e-6 * 16777216.0;
