@@ -622,8 +622,9 @@ Figure                               Result
                                      tones and impulses
 ``q`` at 150 ppm (true 2,517)        2,467 to 2,506 in magnitude
 PRS report after the slot start      2,888 and 2,918 samples, slot 3,584
-missed frames at -7 dB               RESULT_MISSED
-false detections, 10^7 samples       RESULT_FALSE
+missed frames at -7 dB               0 of 100
+false detections, 10^7 samples       0 on noise, 0 on the tone on the grid, 0 on
+                                     the tone off it
 last payload sample into the FFT     2,205 to 2,595 cycles after ``frame_end``
 window read                          4,096 cycles a block
 ==================================== ==============================================
