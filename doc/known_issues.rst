@@ -9,10 +9,10 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Transmit bit path, integration: rejected and aborted frames rely on the channel-access engine sending a frame token with ``discard`` set so that their PBs are consumed. No test above the unit covers this yet.
 - Top-level loopback: the loopback tests of the verification plan for every mode combination, the top-mode throughput, RX backpressure, tone-map commits, underrun and channel access are not written, and no cover point is collected yet.
 - Top-level loopback, impairments: ``make test-top_channel_impairments`` (three taps, coloured noise at 20 dB, two tones and +40 ppm, one run of a 20-PB frame and one of two frames of up to 6 PBs) and ``make test-top_channel_impulses`` (bursts four times the payload RMS, twice a line cycle, two frames of up to 8 PBs) pass with every status beat carrying the FC's frame ID. Each setting runs one or two seeds, and in the one impulse run no PB failed, so the record rules for failed PBs under impulses are not exercised at the top level.
-- Shaper, preamble and PRS: both are played from ROM on every eighth carrier of the 1.8 to 30 MHz band and ignore the notch mask, so notched bands still carry preamble and PRS energy.
+- Shaper, preamble under the notch mask at the top level: ``nks_top`` ties the shaper's ``period_build`` and the shaper's and synchronizer's ``mask_swap`` low and leaves ``shaper_idle`` without a consumer, because the host's end is not in this block yet. The synchronizer takes the shaper's ``period_wr`` port and ``preamble_ready``. Until they are, the preamble and PRS keep the reset mask's period after a mask commit, and the top-level tests expect that (``preamble_mask`` of the transmit model left at the reset mask).
 - Shaper, short guard intervals: at guard intervals from 556 to 743 samples the receiver's FFT window includes up to 94 samples of each ramp, an inter-carrier interference floor of about -41.6 dB at 556 (symbol chapter). Found by calculation, not measured in a loopback.
-- Shaper, late symbol: a symbol that is not complete in its bank when its extended start comes is only caught by an assertion, and the hardware has no recovery. The deadline margin is exercised by the transmit chain test (mapper, FFT and shaper), but only for the frames it draws.
-- Mapper and shaper, timing: ``make pnr TOP=nks_mapper`` and ``make pnr TOP=nks_shaper`` meet 400 MHz after layout for each unit alone, with 668.6 ps and 393.3 ps of setup slack at the slow corner and 9.5 ps and 9.2 ps of hold slack at the fast corner.
+- Shaper, late symbol: the cut PPDU and the drop of its remaining symbols are tested at the unit only (``make test-shaper_late``). No top-level test stalls the FFT, and no test reads bit 20 of the TX status record. A cut SACK has no TX status record, so its cut stays held until a record with the same frame tag comes or a later cut replaces it.
+- Mapper and shaper, timing: ``make pnr TOP=nks_mapper`` and ``make pnr TOP=nks_shaper`` meet 400 MHz after layout for each unit alone, with 668.6 ps and 436.5 ps of setup slack at the slow corner and 9.5 ps and 7.3 ps of hold slack at the fast corner.
 - FFT, accuracy: the FFT's own rounding noise is about 48 dB below the loaded bins at the receive level of the FFT chapter (ADC at -12 dBFS). The fixed-point accuracy study feeds points straight into the demapper, so this noise is not yet part of the 0.5 dB comparison for 4096-QAM at rate 8/9. Found by calculation and the unit test's error figures.
 - FFT, timing: ``make pnr TOP=nks_fft`` meets 400 MHz after layout for the unit alone, with 327.2 ps of setup slack at the slow corner and 8.1 ps of hold slack at the fast corner.
 - Turbo decoder, area: the LLR buffers, extrinsics, boundary metrics and decisions are on 67 register-file macros (decoder chapter, "Memories"), and the decoder's layout routes clean with them (``make pnr TOP=nks_turbo_dec``, see the physical design chapter). The last four entries of every 260-entry RAM (2,720 bits) are flip-flops.
@@ -58,7 +58,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble, raises carrier sense and returns to search by the weak rule of the receive chapter one or two periods after the PRS ends. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``), with the synchronizer of the cross-correlation only in the runs listed in the report of that change. No sweep over seeds, SNR or back-off was run.
 - Receive synchronizer, sound payloads: a sound symbol carries the reference phases on the SYNCP carriers, so a search that starts inside a sound frame's payload can detect it. The boundary then fails by the weak rule and carrier sense drops again within a few periods. Seen once, in ``make test-rx_sync_impulse_mains`` seed 147 after the frame was lost. Not measured further.
 - Receive synchronizer, preamble estimate with periods left out: a period with an impulse is left out of the preamble average, which moves the centre of the averaged periods by up to 1,536 samples against the four-period centre that the channel estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm), as with ``M`` of 2 or 1.
-- Receive synchronizer, correlation reference: the period port, ``mask_swap`` and ``preamble_ready`` are built into the unit and its testbench top, but no test writes a reference or swaps copies, and ``nks_top`` ties them to their idle values (no write, no swap, ready) until the shaper's period builder and the host's swap are in the block. The unit detects with the signs of the SYNCP table from reset.
+- Receive synchronizer, correlation reference: ``nks_top`` connects the shaper's ``period_wr`` port and ``preamble_ready`` to the synchronizer, so each station correlates with the period its own shaper built for the reset mask. No test writes a reference after a mask commit or swaps the copies, because the host's ``mask_swap`` is tied low (shaper line above), and the unit testbench ties the port to idle. The top-level runs after this connection are the ones named in the tone, impulse and PRS lines here.
 - Receive synchronizer, timing and layout: the cross-correlation adds a 512-sample window of registers, 128 taps a cycle with an adder tree and a 512-word delay memory. It passes lint, but it has not been through ``make synth``, ``make pnr`` or ``make equiv-routed``. The last layout of ``nks_rx_sync`` (203.3 ps of setup slack at the slow corner, 9.9 ps of hold slack at the fast corner) was of the lag-512 correlator.
 - Top-level tones off the carrier grid: with a tone at 21.234567 MHz as strong as the SYNCP, alone or beside the 9.765625 MHz tone, and noise 20 dB below the SYNCP (``make run-top_sync_tones.1`` and the same harness with ``+tone_hz=21234567 +second=0``), the receiving station records the frame's FC with its checksum failed. The unit finds the same frame timing exactly under such tones (``make test-rx_sync_tones``), and the on-grid tone at 27.34375 MHz passes at the top level (``make run-top_sync_tones.2``). The off-grid tone leaks into every FFT bin near it, and the channel estimator weights the FC carriers by preamble power, which the tone raises. Which of the two breaks the FC was not examined.
 - Receive synchronizer, unit testbench: the testbench's own coding of the receive chapter leaves out the gain-freeze timing of the decision and stops at the first failed frame, so it agrees with the unit only up to there. In every ``rx_sync_*`` run that passes, the unit agrees with it and with the model.
