@@ -38,7 +38,7 @@ make lint test elab formal mutants
 passed and failed runs. Tests listed in `dv/known_failing.txt` still run, and
 their failures are reported but do not fail the target. Other targets are
 `make test-NAME` for one test, `make coverage`, `make synth TOP=unit`,
-`make equiv TOP=unit`, `make pnr TOP=unit` and `make study`.
+`make equiv TOP=unit`, `make pnr TOP=unit`, `make study` and `make sync-figures`.
 
 ## What works
 
@@ -78,10 +78,13 @@ multipath, coloured noise, tones, impulses and clock offsets up to 150 ppm
 `top_review_sco`), after a reset of either station in mid-frame
 (`make test-top_loopback_reset`), from random initial state
 (`make test-top_random_init`), and with a PB stream that runs dry inside a
-frame (`make test-top_review_underrun`). The top mode (4096-QAM at rate 8/9)
-is not yet received at the top level, and a steady tone near the SYNCP's
-level loses frames. These and the other failing tests are listed, with the
-case seen, in `doc/known_issues.rst`.
+frame (`make test-top_review_underrun`). The receive synchronizer detects and
+times the preamble by cross-correlation with the SYNCP period, which a steady
+tone cannot satisfy, and leaves SYNCP periods hit by an impulse out of the
+preamble average. The top mode (4096-QAM at rate 8/9) is not yet received at
+the top level, and under a tone off the carrier grid as strong as the SYNCP the
+FC of a detected frame fails. These and the other failing tests are listed,
+with the case seen, in `doc/known_issues.rst`.
 
 ## Not built yet
 
@@ -109,6 +112,7 @@ is an estimate at the slow corner before layout.
 | Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds | `make equiv-routed TOP=unit` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 21,617 cycles for a 32-PB top-mode frame on the 30 MHz band whose PBs all failed; no passing top-mode frame measured | `make test-top_review_top_mode` |
+| Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
 | Line and branch coverage | 90% each | 80.8% lines, 83.8% branches, without the whole-block tests, and with the synchronizer's tests failing in that build (see `doc/verification.rst`) | `make coverage` |
 
 The whole block is past 40,000 cells, so its units are laid out one by one
