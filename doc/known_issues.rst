@@ -60,7 +60,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Receive synchronizer, preamble estimate with periods left out: a period with an impulse is left out of the preamble average, which moves the centre of the averaged periods by up to 1,536 samples against the four-period centre that the channel estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm), as with ``M`` of 2 or 1.
 - Receive synchronizer, correlation reference: ``nks_top`` connects the shaper's ``period_wr`` port and ``preamble_ready`` to the synchronizer, so each station correlates with the period its own shaper built for the reset mask. No test writes a reference after a mask commit or swaps the copies, because the host's ``mask_swap`` is tied low (shaper line above), and the unit testbench ties the port to idle. The top-level runs after this connection are the ones named in the tone, impulse and PRS lines here.
 - Receive synchronizer, timing and layout: the cross-correlation adds a 512-sample window of registers, 128 taps a cycle with an adder tree and a 512-word delay memory. It passes lint, but it has not been through ``make synth``, ``make pnr`` or ``make equiv-routed``. The last layout of ``nks_rx_sync`` (203.3 ps of setup slack at the slow corner, 9.9 ps of hold slack at the fast corner) was of the lag-512 correlator.
-- Top-level tones off the carrier grid: with a tone at 21.234567 MHz as strong as the SYNCP, alone or beside the 9.765625 MHz tone, and noise 20 dB below the SYNCP (``make run-top_sync_tones.1`` and the same harness with ``+tone_hz=21234567 +second=0``), the receiving station records the frame's FC with its checksum failed. The unit finds the same frame timing exactly under such tones (``make test-rx_sync_tones``), and the on-grid tone at 27.34375 MHz passes at the top level (``make run-top_sync_tones.2``). The off-grid tone leaks into every FFT bin near it, and the channel estimator weights the FC carriers by preamble power, which the tone raises. Which of the two breaks the FC was not examined.
+- Top-level tones off the carrier grid: with a tone at 21.234567 MHz as strong as the SYNCP, alone or beside the 9.765625 MHz tone, and noise 20 dB below the SYNCP (``make run-top_sync_tones.1`` and the same harness with ``+tone_hz=21234567 +second=0``), the receiving station records the frame's FC with its checksum failed. The unit finds the same frame timing exactly under such tones (``make test-rx_sync_tones``), and the on-grid tone at 27.34375 MHz passes at the top level (``make run-top_sync_tones.2``). The off-grid tone leaks into every FFT bin near it, and the channel estimator weights the FC carriers by preamble power, which the tone raises. Which of the two breaks the FC was not examined. Under the 9.765625 MHz tone 10 dB above the SYNCP (``make test-top_sync_tone_above``, one run of two frames) the receiver recorded frame 0 with its FC failed and gave no record for frame 1, so 0 of 2 frames were received, where the unit alone found both frames with their exact timing in each of two runs (``make test-rx_sync_tone_above``). The top-level runs under a tone as strong as the SYNCP on the grid pass (``make test-top_review_tone_strong``, ``make run-top_sync_tones.2``).
 - Receive synchronizer, unit testbench: the testbench's own coding of the receive chapter leaves out the gain-freeze timing of the decision and stops at the first failed frame, so it agrees with the unit only up to there. In every ``rx_sync_*`` run that passes, the unit agrees with it and with the model.
 - Coverage builds of the receive synchronizer: under Verilator itself (``make coverage``) the ``rx_sync_*`` tests fail because the unit testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits. The simulator masks the port and Verilator does not, so the unit stores the upper bits as set blank bits and its correlator and AGC part from the model (``afe_gain`` 57 against 51 at sample 8,353 of ``rx_sync_frames`` seed 1). With the code masked in a copy of the testbench, that run passes under Verilator. The probe's phase table is now indexed with an exact width and the simulator gives no VLDIFF warning on the unit. Until the testbench masks the code, the points of ``rtl/rx_sync`` count as uncovered in the coverage figures.
 - Coverage, top level: the coverage figures of the verification plan leave out the seven tests on ``nks_top`` (``top_reset``, ``top_tx`` and the five loopback tests), because the Verilator builds of the whole block had not finished compiling after 13 minutes on the shared machine. ``make coverage`` includes them. Coverage is not part of CI yet.
