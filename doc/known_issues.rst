@@ -56,10 +56,10 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, integration: the loopback tests (``make test-top_loopback_clean`` and the others the README lists) send data frames at priorities drawn per frame, with automatic SACKs, through both stations' engines, in one CSMA region over the whole beacon period and with only one station sending. No top-level test covers contention between stations, TDMA, beacon or stay-out regions, sound frames or frames refused at admission.
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
 - Channel-access engine, beacons: a beacon descriptor that asks for a response is sent and then waits ``RESP_WAIT`` for a SACK that never comes, because only data frames are answered, so its status reports a collision. A sound frame that asks for one is rejected instead. Found by reasoning, not tested.
-- Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble, raises carrier sense and returns to search by the weak rule of the receive chapter one or two periods after the PRS ends. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``), with the synchronizer of the cross-correlation only in the runs listed in the report of that change. No sweep over seeds, SNR or back-off was run.
+- Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble, raises carrier sense and returns to search by the weak rule of the receive chapter one or two periods after the PRS ends. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). Both passed with the cross-correlation, one seed each. No sweep over seeds, SNR or back-off was run.
 - Receive synchronizer, sound payloads: a sound symbol carries the reference phases on the SYNCP carriers, so a search that starts inside a sound frame's payload can detect it. The boundary then fails by the weak rule and carrier sense drops again within a few periods. Seen once, in ``make test-rx_sync_impulse_mains`` seed 147 after the frame was lost. Not measured further.
 - Receive synchronizer, preamble estimate with periods left out: a period with an impulse is left out of the preamble average, which moves the centre of the averaged periods by up to 1,536 samples against the four-period centre that the channel estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm), as with ``M`` of 2 or 1.
-- Receive synchronizer, correlation reference: ``nks_top`` connects the shaper's ``period_wr`` port and ``preamble_ready`` to the synchronizer, so each station correlates with the period its own shaper built for the reset mask. No test writes a reference after a mask commit or swaps the copies, because the host's ``mask_swap`` is tied low (shaper line above), and the unit testbench ties the port to idle. The top-level runs after this connection are the ones named in the tone, impulse and PRS lines here.
+- Receive synchronizer, correlation reference: ``nks_top`` connects the shaper's ``period_wr`` port and ``preamble_ready`` to the synchronizer, so each station correlates with the period its own shaper built for the reset mask. No test writes a reference after a mask commit or swaps the copies, because the host's ``mask_swap`` is tied low (shaper line above), and the unit testbench ties the port to idle. The top-level runs named in the tone, impulse and PRS lines here ran with this connection.
 - Receive synchronizer, timing and layout: the cross-correlation adds a 512-sample window of registers, 128 taps a cycle with an adder tree and a 512-word delay memory. It passes lint, but it has not been through ``make synth``, ``make pnr`` or ``make equiv-routed``. The last layout of ``nks_rx_sync`` (203.3 ps of setup slack at the slow corner, 9.9 ps of hold slack at the fast corner) was of the lag-512 correlator.
 - Top-level tones off the carrier grid: with a tone at 21.234567 MHz as strong as the SYNCP, alone or beside the 9.765625 MHz tone, and noise 20 dB below the SYNCP (``make run-top_sync_tones.1`` and the same harness with ``+tone_hz=21234567 +second=0``), the receiving station records the frame's FC with its checksum failed. The unit finds the same frame timing exactly under such tones (``make test-rx_sync_tones``), and the on-grid tone at 27.34375 MHz passes at the top level (``make run-top_sync_tones.2``). The off-grid tone leaks into every FFT bin near it, and the channel estimator weights the FC carriers by preamble power, which the tone raises. Which of the two breaks the FC was not examined. Under the 9.765625 MHz tone 10 dB above the SYNCP (``make test-top_sync_tone_above``, one run of two frames) the receiver recorded frame 0 with its FC failed and gave no record for frame 1, so 0 of 2 frames were received, where the unit alone found both frames with their exact timing in each of two runs (``make test-rx_sync_tone_above``). The top-level runs under a tone as strong as the SYNCP on the grid pass (``make test-top_review_tone_strong``, ``make run-top_sync_tones.2``).
 - Receive synchronizer, unit testbench: the testbench's own coding of the receive chapter leaves out the gain-freeze timing of the decision and stops at the first failed frame, so it agrees with the unit only up to there. In every ``rx_sync_*`` run that passes, the unit agrees with it and with the model.
