@@ -56,7 +56,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, integration: the loopback tests (``make test-top_loopback_clean`` and the others the README lists) send data frames at priorities drawn per frame, with automatic SACKs, through both stations' engines, in one CSMA region over the whole beacon period and with only one station sending. No top-level test covers contention between stations, TDMA, beacon or stay-out regions, sound frames or frames refused at admission.
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
 - Channel-access engine, beacons: a beacon descriptor that asks for a response is sent and then waits ``RESP_WAIT`` for a SACK that never comes, because only data frames are answered, so its status reports a collision. A sound frame that asks for one is rejected instead. Found by reasoning, not tested.
-- Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble, raises carrier sense and returns to search by the weak rule of the receive chapter one or two periods after the PRS ends. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). Both passed with the cross-correlation, one seed each. No sweep over seeds, SNR or back-off was run.
+- Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble, raises carrier sense and returns to search by the weak rule of the receive chapter one or two periods after the PRS ends. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). Both passed with the cross-correlation, one seed each, in a build before the loopback harness checked the units at their block boundaries. No sweep over seeds, SNR or back-off was run.
 - Receive synchronizer, sound payloads: a sound symbol carries the reference phases on the SYNCP carriers, so a search that starts inside a sound frame's payload can detect it. The boundary then fails by the weak rule and carrier sense drops again within a few periods. Seen once, in ``make test-rx_sync_impulse_mains`` seed 147 after the frame was lost. Not measured further.
 - Receive synchronizer, preamble estimate with periods left out: a period with an impulse is left out of the preamble average, which moves the centre of the averaged periods by up to 1,536 samples against the four-period centre that the channel estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm), as with ``M`` of 2 or 1.
 - Receive synchronizer, correlation reference: ``nks_top`` connects the shaper's ``period_wr`` port and ``preamble_ready`` to the synchronizer, so each station correlates with the period its own shaper built for the reset mask. No test writes a reference after a mask commit or swaps the copies, because the host's ``mask_swap`` is tied low (shaper line above), and the unit testbench ties the port to idle. The top-level runs named in the tone, impulse and PRS lines here ran with this connection.
