@@ -338,6 +338,12 @@ module nks_top #(
   logic             [                     103:0] rx_frame_fc;
   logic                                          sack_valid;
   pb_status_t                                    sack_status;
+
+  // Preamble period and receive frame start
+  logic                                          period_build;
+  logic                                          mask_swap;
+  logic                                          rx_frame_start;
+
   axis_req_t                                     back_rxfc_req;
   axis_rsp_t                                     back_rxfc_rsp;
   axis_req_t                                     back_rxpb_req;
@@ -346,6 +352,27 @@ module nks_top #(
   logic                                          rx_dropped;
   logic                                          rx_fc_failed;
   logic                                          rx_fc_lost;
+
+  // Tone-map estimator
+  typedef logic [nks_tonemap_pkg::REGION_W-1:0] tme_region_t;
+  typedef logic [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_regions_t;
+  typedef nks_tonemap_pkg::tonemap_region_t [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_results_t;
+  typedef logic [NUM_BINS/8-1:0][7:0] mask_groups_t;
+
+  mask_groups_t                     mask_staged;
+
+  nks_tonemap_pkg::tonemap_cfg_t    tme_cfg;
+  tme_regions_t                     tme_region_enable;
+  logic                             tme_cmd_valid;
+  logic                             tme_cmd_ready;
+  nks_tonemap_pkg::tonemap_cmd_t    tme_cmd;
+  logic                             tme_busy;
+  nks_tonemap_pkg::tonemap_rd_req_t tme_rd_req;
+  logic                             tme_rd_ready;
+  nks_tonemap_pkg::tonemap_rd_rsp_t tme_rd_rsp;
+  tme_results_t                     tme_region_result;
+  logic                             sound_region_valid;
+  tme_region_t                      sound_region;
 
   // ---------------------------------------------------------------------------
   // HOST INTERFACE
@@ -356,50 +383,67 @@ module nks_top #(
       .axis_req_t(axis_req_t),
       .axis_rsp_t(axis_rsp_t)
   ) u_host (
-      .clk            (clk),
-      .rst_n          (rst_n_core),
-      .s_axil_req     (host_axil_req),
-      .s_axil_rsp     (host_axil_rsp),
-      .s_axis_txfc_req(host_txfc_req),
-      .s_axis_txfc_rsp(host_txfc_rsp),
-      .s_axis_txpb_req(host_txpb_req),
-      .s_axis_txpb_rsp(host_txpb_rsp),
-      .m_axis_rxfc_req(host_rxfc_req),
-      .m_axis_rxfc_rsp(host_rxfc_rsp),
-      .m_axis_rxpb_req(host_rxpb_req),
-      .m_axis_rxpb_rsp(host_rxpb_rsp),
-      .irq            (irq),
-      .desc_valid     (desc_valid),
-      .desc_ready     (desc_ready),
-      .desc           (tx_desc),
-      .txpb_req       (bits_pb_req),
-      .txpb_rsp       (bits_pb_rsp),
-      .rxpb_req       (back_rxpb_req),
-      .rxpb_rsp       (back_rxpb_rsp),
-      .rxfc_req       (back_rxfc_req),
-      .rxfc_rsp       (back_rxfc_rsp),
-      .tx_status_req  (tx_status_req),
-      .tx_status_rsp  (tx_status_rsp),
-      .tx_tm_req      (tx_tm_req),
-      .tx_tm_rsp      (tx_tm_rsp),
-      .rx_tm_req      (rx_tm_req),
-      .rx_tm_rsp      (rx_tm_rsp),
-      .tx_nm_req      (tx_nm_req),
-      .tx_nm_rsp      (tx_nm_rsp),
-      .rx_nm_req      (rx_nm_req),
-      .rx_nm_rsp      (rx_nm_rsp),
-      .map_query_req  (map_query_req),
-      .map_query_rsp  (map_query_rsp),
-      .cfg            (host_cfg),
-      .tm_table       (tm_table),
-      .lfsr_load      (lfsr_load),
-      .abort_valid    (abort_valid),
-      .abort_tag      (abort_tag),
-      .cae_status     (cae_status),
-      .tx_in_flight   (tx_in_flight),
-      .rx_in_flight   (rx_in_flight),
-      .events         (host_events)
+      .clk              (clk),
+      .rst_n            (rst_n_core),
+      .s_axil_req       (host_axil_req),
+      .s_axil_rsp       (host_axil_rsp),
+      .s_axis_txfc_req  (host_txfc_req),
+      .s_axis_txfc_rsp  (host_txfc_rsp),
+      .s_axis_txpb_req  (host_txpb_req),
+      .s_axis_txpb_rsp  (host_txpb_rsp),
+      .m_axis_rxfc_req  (host_rxfc_req),
+      .m_axis_rxfc_rsp  (host_rxfc_rsp),
+      .m_axis_rxpb_req  (host_rxpb_req),
+      .m_axis_rxpb_rsp  (host_rxpb_rsp),
+      .irq              (irq),
+      .desc_valid       (desc_valid),
+      .desc_ready       (desc_ready),
+      .desc             (tx_desc),
+      .txpb_req         (bits_pb_req),
+      .txpb_rsp         (bits_pb_rsp),
+      .rxpb_req         (back_rxpb_req),
+      .rxpb_rsp         (back_rxpb_rsp),
+      .rxfc_req         (back_rxfc_req),
+      .rxfc_rsp         (back_rxfc_rsp),
+      .tx_status_req    (tx_status_req),
+      .tx_status_rsp    (tx_status_rsp),
+      .tx_tm_req        (tx_tm_req),
+      .tx_tm_rsp        (tx_tm_rsp),
+      .rx_tm_req        (rx_tm_req),
+      .rx_tm_rsp        (rx_tm_rsp),
+      .tx_nm_req        (tx_nm_req),
+      .tx_nm_rsp        (tx_nm_rsp),
+      .rx_nm_req        (rx_nm_req),
+      .rx_nm_rsp        (rx_nm_rsp),
+      .map_query_req    (map_query_req),
+      .map_query_rsp    (map_query_rsp),
+      .cfg              (host_cfg),
+      .tm_table         (tm_table),
+      .lfsr_load        (lfsr_load),
+      .abort_valid      (abort_valid),
+      .abort_tag        (abort_tag),
+      .cae_status       (cae_status),
+      .tx_in_flight     (tx_in_flight),
+      .rx_in_flight     (rx_in_flight),
+      .events           (host_events),
+      .period_build     (period_build),
+      .mask_staged      (mask_staged),
+      .period_built     (shaper_period_built),
+      .shaper_idle      (shaper_idle),
+      .mask_swap        (mask_swap),
+      .preamble_ready   (preamble_ready),
+      .tme_cfg          (tme_cfg),
+      .tme_region_enable(tme_region_enable),
+      .tme_cmd_valid    (tme_cmd_valid),
+      .tme_cmd_ready    (tme_cmd_ready),
+      .tme_cmd          (tme_cmd),
+      .tme_busy         (tme_busy),
+      .tme_rd_req       (tme_rd_req),
+      .tme_rd_ready     (tme_rd_ready),
+      .tme_rd_rsp       (tme_rd_rsp),
+      .tme_region_result(tme_region_result)
   );
+
 
   always_comb begin
     host_events              = '0;
@@ -412,15 +456,19 @@ module nks_top #(
     host_events.tx_underrun  = tx_underrun;
   end
 
+  // A receive frame starts when the last sample of its preamble block enters
+  // the FFT. Probe blocks carry the PRS kind and are not frame starts.
+  assign rx_frame_start = sync_valid && sync_ready && sync_last && !sync_tok.inverse &&
+      sync_tok.sym.kind == SYM_PREAMBLE;
+
   nks_top_rx_flight u_rx_flight (
       .clk            (clk),
       .rst_n          (rst_n_core),
+      .frame_start    (rx_frame_start),
       .frame_valid    (rx_frame_valid),
-      .frame_id       (rx_frame_tok.frame_id),
       .frame_sym_count(rx_frame_tok.sym_count),
       .frame_fc_fail  (rx_frame_tok.fc_fail),
       .frame_done     (demap_frame_done),
-      .frame_done_id  (demap_frame_done_id),
       .rx_in_flight   (rx_in_flight)
   );
 
@@ -659,10 +707,10 @@ module nks_top #(
       .tx_active        (shaper_tx_active),
       .done             (shaper_done),
       .late_cut         (shaper_late_cut),
-      .period_build     (1'b0),
-      .mask_staged      ('0),
+      .period_build     (period_build),
+      .mask_staged      (mask_staged),
       .period_built     (shaper_period_built),
-      .mask_swap        (1'b0),
+      .mask_swap        (mask_swap),
       .preamble_ready   (preamble_ready),
       .shaper_idle      (shaper_idle),
       .period_wr_valid  (period_wr_valid),
@@ -670,13 +718,6 @@ module nks_top #(
       .period_wr_addr   (period_wr_addr),
       .period_wr_sample (period_wr_sample)
   );
-
-  // The host's build requests and swap are tied off, so the reset mask's
-  // period plays until the host drives them. The synchronizer takes the
-  // period as its correlation reference.
-  logic unused_period;
-
-  assign unused_period = ^{shaper_period_built, shaper_idle};
 
   // ---------------------------------------------------------------------------
   // RECEIVE SYNCHRONIZER
@@ -712,12 +753,11 @@ module nks_top #(
       .sco_valid    (sco_valid),
       .sco_q        (sco_q),
       .sco_frame_id (sco_frame_id),
-      // The host's mask swap is tied off as at the shaper.
       .period_wr_valid (period_wr_valid),
       .period_wr_active(period_wr_active),
       .period_wr_addr  (period_wr_addr),
       .period_wr_sample(period_wr_sample),
-      .mask_swap       (1'b0),
+      .mask_swap       (mask_swap),
       .preamble_ready  (preamble_ready),
       .prs_slot     (prs_slot),
       .prs_detect   (prs_detect),
@@ -764,6 +804,43 @@ module nks_top #(
       .sound_last   (sound_last),
       .sound_tok    (sound_tok),
       .idle         (chest_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // TONE-MAP ESTIMATOR
+  // ---------------------------------------------------------------------------
+  nks_top_sound_region u_sound_region (
+      .clk               (clk),
+      .rst_n             (rst_n_core),
+      .frame_start       (rx_frame_start),
+      .frame_start_id    (sync_tok.sym.frame_id),
+      .tm_region_valid   (tm_region_valid),
+      .tm_region         (tm_region),
+      .region_enable     (tme_region_enable),
+      .sound_frame_id    (sound_tok.frame_id),
+      .sound_region_valid(sound_region_valid),
+      .sound_region      (sound_region)
+  );
+
+  nks_tonemap u_tonemap (
+      .clk            (clk),
+      .rst_n          (rst_n_core),
+      .cfg            (tme_cfg),
+      .sound_valid    (sound_valid),
+      .sound_carrier  (sound_carrier),
+      .sound_error    (sound_error),
+      .sound_last     (sound_last),
+      .sound_tok      (sound_tok),
+      .tm_region_valid(sound_region_valid),
+      .tm_region      (sound_region),
+      .cmd_valid      (tme_cmd_valid),
+      .cmd_ready      (tme_cmd_ready),
+      .cmd            (tme_cmd),
+      .busy           (tme_busy),
+      .rd_req         (tme_rd_req),
+      .rd_ready       (tme_rd_ready),
+      .rd_rsp         (tme_rd_rsp),
+      .region_result  (tme_region_result)
   );
 
   // ---------------------------------------------------------------------------
@@ -861,8 +938,8 @@ module nks_top #(
   // ---------------------------------------------------------------------------
   // OUTPUTS WITHOUT A CONSUMER
   // ---------------------------------------------------------------------------
-  // The tone-map estimator is not part of this block, so the sound errors and
-  // the line timing have no consumer. The host unit has no event for a lost FC
+  // The line start has no consumer, and nks_top_rx_flight counts frames
+  // without their IDs. The host unit has no event for a lost FC
   // record, the engine reloads its LFSR when the seed changes rather than on
   // the write pulse, the host flags reserved codes at commit, and the engine
   // follows the shaper's tx_active rather than its done strobe. The
@@ -873,14 +950,8 @@ module nks_top #(
 
   assign unused_observed = ^{
       demap_orphan_count,
-      sound_valid,
-      sound_carrier,
-      sound_error,
-      sound_last,
-      sound_tok,
       line_start,
-      tm_region_valid,
-      tm_region,
+      demap_frame_done_id,
       rx_fc_lost,
       lfsr_load,
       map_status_reserved,

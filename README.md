@@ -68,7 +68,9 @@ specification alone.
   on `dac_data` equal to the model's samples (`make test-top_tx`).
 - Tone-map estimator (`nks_tonemap`): per-region SNR from sound frames, bit
   loading with thresholds and margin, and the rate choice, with its own
-  chapter, model and unit tests. It is not yet connected in `nks_top`.
+  chapter, model and unit tests. `nks_top` connects it to the channel
+  estimator, and the host maps its registers; no top-level test sends sound
+  frames through it yet.
 
 The two-station loopback testbench puts two `nks_top` instances back to back
 through channel and AFE models. Frames of random 136-octet PBs at QPSK rate 1/2
@@ -84,14 +86,14 @@ multipath, coloured noise, tones, impulses and clock offsets up to 150 ppm
 frame (`make test-top_review_underrun`). The receive synchronizer detects and
 times the preamble by cross-correlation with the SYNCP period, which a steady
 tone cannot satisfy, and leaves SYNCP periods hit by an impulse out of the
-preamble average. The top mode (4096-QAM at rate 8/9) is not yet received at
-the top level, and under a tone off the carrier grid as strong as the SYNCP the
-FC of a detected frame fails. These and the other failing tests are listed,
-with the case seen, in `doc/known_issues.rst`.
+preamble average. The top mode (4096-QAM at rate 8/9) is not yet received in
+full at the top level (29 of 32 PBs on the 30 MHz band in
+`make run-top_review_top_mode.3`), and under a tone off the carrier grid as
+strong as the SYNCP the FC of a detected frame fails. These and the other
+failing tests are listed, with the case seen, in `doc/known_issues.rst`.
 
 ## Not built yet
 
-- The tone-map estimator's connection to `nks_top` and its host registers.
 - MPDU bursts. The channel-access engine sends single frames.
 - Layout of the whole block. Each unit is laid out alone.
 
