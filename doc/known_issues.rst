@@ -33,7 +33,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Host interface, integration: a receive frame is in flight from its preamble block (``nks_top_rx_flight``), and ``make test-host_flight`` runs that module with the host unit and holds a commit requested between a preamble and its frame-info token. At the top level ``top_review_commits`` makes map and mask commits between frames, but no top-level run places a commit request inside a frame's preamble-to-FC window on purpose, and the map query and merged records are exercised only by the loopback runs.
 - Host interface, timing and layout: ``make pnr TOP=nks_host`` and ``make equiv TOP=nks_host`` were run on the unit with one macro a tone-map slot. The unit now has two (34 macros) and the estimator's registers, and only ``make synth TOP=nks_host`` was repeated, which meets 2,500 ps by 3 ps at the slow corner with the latest path from ``map_query_req.valid`` to ``mask_swap``, a port-to-port path through the commit decision. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 - Channel estimator, noise floor: a group of eight carriers with one or two used carriers is held at a noise floor of 2,048 units of ``H`` squared, because its one or two FC residuals can be small enough to be set by rounding (a weight 1.01 dB under the double-precision SNR without the floor, ``make test-chest_weights``). This limits the weight of such carriers to about 34.5 dB for a channel of 600 FFT LSBs and 27 dB at 256. With the floor, the weights stayed within 0.77 dB of the double-precision SNR over 150 seeds of the notch run and 30 seeds each of the ``30m``, ``50m``, ``single``, ``exponent``, ``sound`` and ``erased`` runs (the test binary run by hand, no make target).
-- Receive synchronizer, failures: a missing boundary, a gain not frozen, no ``M`` or no averaged period without an impulse returns the model to search with the next sample, and the unit a few samples later. The chapter does not fix the cycle of that decision, so the testbench accepts the unit's return up to 16 samples after the model's, never before it, and compares nothing after it in that run. The frame dropped for an unsettled gain is not exercised by any test. A frame lost because every averaged period held an impulse is checked only for its loss (``make test-rx_sync_impulse_mains`` seed 147); no unit test sends a second frame after it.
+- Receive synchronizer, failures: a missing boundary, a gain not frozen, no ``M`` or no averaged period without an impulse returns the model to search with the next sample, and the unit a few samples later. The chapter does not fix the cycle of that decision, so the testbench accepts the unit's return up to 16 samples after the model's, never before it, and compares nothing after it in that run. The frame dropped for an unsettled gain is not exercised by any test. A frame lost because every averaged period held an impulse was seen in ``make test-rx_sync_impulse_mains`` seed 147 before the impulse threshold moved to 2^23; with it that seed keeps two of four periods, so no test now exercises the loss, and none sends a frame after it.
 - Receive synchronizer, PRS deadline: a PRS was reported 2,888 and 2,918 samples after its slot started (``make test-rx_sync_prs``, slot 3,584) with the FFT granted within 300 cycles. The probe waits for the 512 samples after detection, so a detection later than about 1,100 samples into the slot, or a longer wait for the FFT, reports it after the slot.
 - Receive synchronizer, timing estimate: ``F`` was 0 or 1 sample from 32 before the true start in every ``rx_sync_*`` run, on the clean channel, one three-tap channel, under tones and with 30 dB bursts, at 30 and 10 dB SNR (``make test-rx_sync_frames`` and the tests after it). With the three taps the boundary follows the strongest tap, so a channel whose strongest path comes late puts ``F`` that much later. Not measured over a sweep of channels.
 - Receive synchronizer, status latency: the last payload sample enters the FFT up to 2,886 cycles after ``frame_end`` (``make test-rx_sync_sco`` at GI 556, whose last window ends 94 samples after the frame's last sample), so the last bin leaves the FFT about 7,000 cycles after the frame's last sample, against 4,250 in the architecture's last-PB budget. Found by the unit test, not measured at the top level.
@@ -54,7 +54,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
 - Channel-access engine, beacons: a beacon descriptor that asks for a response is sent and then waits ``RESP_WAIT`` for a SACK that never comes, because only data frames are answered, so its status reports a collision. A sound frame that asks for one is rejected instead. Found by reasoning, not tested.
 - Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble, raises carrier sense and returns to search by the weak rule of the receive chapter one or two periods after the PRS ends. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). Both passed with the cross-correlation, one seed each, in a build before the loopback harness checked the units at their block boundaries. No sweep over seeds, SNR or back-off was run.
-- Receive synchronizer, sound payloads: a sound symbol carries the reference phases on the SYNCP carriers, so a search that starts inside a sound frame's payload can detect it. The boundary then fails by the weak rule and carrier sense drops again within a few periods. Seen once, in ``make test-rx_sync_impulse_mains`` seed 147 after the frame was lost. Not measured further.
+- Receive synchronizer, sound payloads: a sound symbol carries the reference phases on the SYNCP carriers, so a search that starts inside a sound frame's payload can detect it. The boundary then fails by the weak rule and carrier sense drops again within a few periods. Seen once, in ``make test-rx_sync_impulse_mains`` seed 147 when that frame was lost. Not measured further.
 - Receive synchronizer, preamble estimate with periods left out: a period with an impulse is left out of the preamble average, which moves the centre of the averaged periods by up to 1,536 samples against the four-period centre that the channel estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm), as with ``M`` of 2 or 1.
 - Receive synchronizer, correlation reference: ``nks_top`` connects the shaper's ``period_wr`` port, ``preamble_ready`` and the host's ``mask_swap`` to the synchronizer, so each station correlates with the period its own shaper built. No synchronizer test writes a reference or swaps the copies: the unit testbench ties the port to idle, and no top-level run was checked for detection after a mask commit.
 - Receive synchronizer, timing and layout: the cross-correlation adds a 512-sample window of registers, 128 taps a cycle with an adder tree and a 512-word delay memory. It passes lint, but it has not been through ``make synth``, ``make pnr`` or ``make equiv-routed``. The last layout of ``nks_rx_sync`` (203.3 ps of setup slack at the slow corner, 9.9 ps of hold slack at the fast corner) was of the lag-512 correlator.
