@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <vector>
 
@@ -15,7 +16,7 @@ struct SyncConfig {
   // Samples from detection to the first sample of the next search when the
   // probe decides (failed probe or PRS). The unit's figure depends on the
   // FFT's timing, so the testbench sets it from the unit.
-  int probe_samples = 2100;
+  int probe_samples = 2612;
 };
 
 // OUTPUTS
@@ -45,9 +46,11 @@ struct FftInput {
 struct FrameTiming {
   int frame_id = 0;
   long detect = 0;       // nd
+  long peak = 0;         // np
   long boundary = 0;     // nc
   long start = 0;        // F
   int periods = 0;       // M
+  int keep = 0;          // bit p set for an averaged period without an impulse
   int sco_q = 0;
   long frozen = 0;       // last sample of the block that froze the gain
 };
@@ -76,6 +79,12 @@ class Synchronizer {
   void sample(int x, bool prs_slot = false);
 
   // frame_valid after the last sample given and before the next.
+  // The period port: a sample of the active (1) or shadow (0) reference, and
+  // mask_swap. preamble_ready gates detection.
+  void period_write(bool active, int addr, int value);
+  void mask_swap();
+  void set_preamble_ready(bool ready) { preamble_ready_ = ready; }
+
   void frame_info(int frame_id, int frame_type, bool fc_fail, int sym_count, int gi,
                   int map_slot, Robo robo, Band band);
 
@@ -107,9 +116,10 @@ class Synchronizer {
   void frame_step(long n);
   void fail(long n, long n0);
   void drop_busy(long n);
-  int probe(long nd);
+  int probe(long nd, long n);
   FftInput window(long start, const chest::SymToken &token, long n) const;
   int y(long k) const;
+  bool strong() const;
 
   SyncConfig config_;
   std::vector<int32_t> x_;
@@ -127,22 +137,21 @@ class Synchronizer {
   bool frozen_ = false;
   long frozen_at_ = 0;
 
-  int s_ = 0;
-  int64_t c2_ = 0;
+  std::array<int, 512> reference_{};  // +1 or -1 a sample
+  std::array<int, 512> shadow_{};
+  bool preamble_ready_ = true;
   int64_t e2_ = 0;
-  int64_t c1_ = 0;  // one-period product correlation
-  int64_t e1_ = 0;  // one-period energy
-  int s_previous_ = 0;
+  int64_t x_corr_ = 0;             // X, two periods of the cross-correlation
+  std::vector<int64_t> period_;    // P from n0 on
 
   long nd_ = 0;
   bool prs_ = false;
   int fc_gi_ = 0;
   bool probe_known_ = false;
   bool probe_passed_ = false;
-  long candidate_ = -1;
-  bool reversed_ = false;  // 8 C1 + E1 <= 0 at a sample since the candidate
-  long resume_ = 0;
-  int quiet_ = 0;  // consecutive samples with |S| below QUIET_LEVEL since nd
+  long peak_ = 0;
+  int64_t peak_value_ = 0;
+  int weak_ = 0;  // successive weak aligned samples
   bool boundary_found_ = false;
   bool boundary_failed_ = false;
   bool boundary_frozen_ = false;
@@ -179,6 +188,6 @@ int agc_level(int64_t power);
 // Agreeing SYNCP carriers of a probe block's FFT output, natural order.
 int probe_agreeing(const std::vector<Cint> &bins);
 // q from the M averaged periods starting at s0.
-int clock_offset(const std::vector<int32_t> &x, long s0, int periods);
+int clock_offset(const std::vector<int32_t> &x, long s0, int periods, unsigned keep = 0xf);
 
 }  // namespace nks::sync

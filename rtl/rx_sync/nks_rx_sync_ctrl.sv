@@ -6,7 +6,8 @@ module nks_rx_sync_ctrl #(
     localparam int unsigned GAIN_W = CFG.gain_width,
     localparam int unsigned NUM_FLAGS = CFG.sample_buffer_depth / 64,
     localparam int unsigned INDEX_W = 16,
-    localparam int unsigned ADDR_W = $clog2(CFG.sample_buffer_depth)
+    localparam int unsigned ADDR_W = $clog2(CFG.sample_buffer_depth),
+    localparam int unsigned CORR_W = CFG.adc_width + 11
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,10 +32,11 @@ module nks_rx_sync_ctrl #(
     output logic               corr_enable,
     input  logic               corr_valid,
     input  logic [INDEX_W-1:0] corr_index,
-    input  logic               corr_negative,
-    input  logic               corr_quiet,
-    input  logic               corr_reversed,
+    input  logic signed [CORR_W-1:0] corr_value,
+    input  logic               corr_positive,
+    input  logic               corr_strong,
     input  logic               corr_detect,
+    input  logic               preamble_ready,
     input  logic               probe_result_valid,
     input  logic               probe_result_pass,
 
@@ -43,6 +45,7 @@ module nks_rx_sync_ctrl #(
     output logic                     avg_start,
     output logic        [ADDR_W-1:0] avg_start_addr,
     output logic        [       1:0] avg_log2,
+    output logic        [       3:0] avg_keep,
     input  logic                     avg_busy,
     input  logic                     avg_done,
     input  logic signed [      15:0] avg_q,
@@ -80,15 +83,16 @@ module nks_rx_sync_ctrl #(
   localparam logic [nks_pkg::GI_W-1:0] UNTAPERED_GI = nks_pkg::GI_W'(744);
   localparam logic signed [WHOLE_W:0] OFFSET_MAX = (WHOLE_W + 1)'((1 << (OFFSET_W - 1)) - 1);
   localparam logic signed [WHOLE_W:0] OFFSET_MIN = -(WHOLE_W + 1)'(1 << (OFFSET_W - 1));
-  localparam logic [INDEX_W-1:0] TIMING_OFFSET = INDEX_W'(4252);
-  localparam logic [INDEX_W-1:0] BOUNDARY_LIMIT = INDEX_W'(4096);
+  localparam logic [INDEX_W-1:0] TIMING_OFFSET = INDEX_W'(4895);
+  localparam logic [INDEX_W-1:0] PERIOD = INDEX_W'(512);
+  localparam logic [INDEX_W-1:0] PEAK_SPAN = INDEX_W'(8);  // samples from nd in which the peak is taken
+  localparam int unsigned BOUNDARY_PERIODS = 10;
+  localparam int unsigned EDGE_COUNT_W = $clog2(BOUNDARY_PERIODS + 1);
   localparam logic [INDEX_W-1:0] INFO_LIMIT = INDEX_W'(10240);
   localparam logic [INDEX_W-1:0] FRAME_TAIL = INDEX_W'(4591);  // window start to last frame sample
   localparam logic [INDEX_W-1:0] TAIL_HOLD = INDEX_W'(2048);  // search waits for the last window read
   localparam int unsigned AGC_SETTLE = 16;
   localparam int unsigned AGC_HOLD = 528;
-  localparam int unsigned QUIET_LIMIT = 384;  // samples of a small sign correlation that end a burst
-  localparam int unsigned QUIET_W = $clog2(QUIET_LIMIT + 1);
 
   typedef logic [INDEX_W-1:0] index_t;
 
@@ -178,14 +182,15 @@ module nks_rx_sync_ctrl #(
   } state_e;
 
   typedef enum logic [1:0] {
+    PROBE_CAPTURE,
     PROBE_START,
     PROBE_WAIT,
     PROBE_KNOWN
   } probe_state_e;
 
   typedef enum logic [1:0] {
+    EDGE_PEAK,
     EDGE_SEARCH,
-    EDGE_CONFIRM,
     EDGE_FOUND,
     EDGE_FAILED
   } edge_state_e;
@@ -208,11 +213,11 @@ module nks_rx_sync_ctrl #(
   frame_state_e                           frame_state;
 
   index_t                                 detect_index;  // nd
-  index_t                                 edge_index;  // nc
-  logic                                   edge_rejected;
-  logic                                   edge_reversed;  // C1 fell below -E1 / 8 since nc
-  logic         [            QUIET_W-1:0] quiet_count;
-  logic                                   c_prev_nonneg;
+  index_t                                 edge_index;  // next aligned sample, nc once found
+  index_t                                 peak_index;  // np
+  logic signed  [             CORR_W-1:0] peak_value;
+  logic         [       EDGE_COUNT_W-1:0] edge_count;  // aligned samples tested
+  logic                                   edge_weak;  // the last aligned sample was weak
   logic                                   prs_mode;
   logic                                   probe_pass;
   logic                                   agc_frozen;
@@ -221,6 +226,7 @@ module nks_rx_sync_ctrl #(
   logic         [nks_pkg::FRAME_ID_W-1:0] next_frame_id;
   index_t                                 frame_start;  // F
   logic         [                    1:0] periods_log2;
+  logic         [                    3:0] periods_keep;
   logic signed  [                   15:0] q;
 
   // Frame information, of which the unit keeps only what places the payload windows
@@ -299,18 +305,30 @@ module nks_rx_sync_ctrl #(
   // Detection and boundary conditions from the correlator
   logic   detect_now;
   logic   hold_ok;
-  index_t since_detect;
   index_t since_gain;
 
   assign since_gain = corr_index - gain_index;
   assign hold_ok = !gain_recent || $signed(since_gain) >= $signed(index_t'(AGC_HOLD));
   // In the cycle of a restart the live flag still belongs to the old search.
   assign detect_now = state == ST_SEARCH && corr_valid && corr_detect && hold_ok && search_live &&
-      !restart;
-  assign since_detect = corr_index - detect_index;
+      preamble_ready && !restart;
+
+  // The boundary test at an aligned sample
+  index_t peak_next;
+  logic   edge_negative;
+  logic   edge_give_up;
+
+  assign peak_next = (corr_value > peak_value) ? corr_index : peak_index;
+  assign edge_negative = corr_strong && !corr_positive;
+  assign edge_give_up = (edge_weak && !corr_strong) ||
+      edge_count == EDGE_COUNT_W'(BOUNDARY_PERIODS);
 
   // Averaging choice
+  localparam int unsigned MAX_PERIODS = 4;
+
   logic [1:0] choose_log2;
+  logic [MAX_PERIODS-1:0] choose_keep;
+  index_t average_first;  // S0
   logic choose_ok;
   index_t settle_point;
   index_t candidate_start;
@@ -331,6 +349,28 @@ module nks_rx_sync_ctrl #(
     end
   end
 
+  // A period is left out of the average when a 64-sample block it touches holds
+  // an impulse mark, whatever the gain did then.
+  assign average_first = candidate_start + index_t'(3584) -
+      index_t'({choose_log2 == 2'd2, choose_log2 == 2'd1, choose_log2 == 2'd0, 9'd0});
+
+  for (genvar p = 0; p < MAX_PERIODS; p++) begin : g_period_hit
+    index_t            period_first;
+    logic [FLAG_W-1:0] hit_first;
+    logic [FLAG_W-1:0] hit_span;
+    logic [NUM_FLAGS-1:0] hit_mask;
+
+    assign period_first = average_first + index_t'(p * 512);
+    assign hit_first    = period_first[6+:FLAG_W];
+    assign hit_span     = FLAG_W'((period_first + index_t'(511)) >> 6) - hit_first;
+    always_comb begin
+      for (int b = 0; b < NUM_FLAGS; b++) begin
+        hit_mask[b] = (FLAG_W'(b) - hit_first) <= hit_span;
+      end
+    end
+    assign choose_keep[p] = (p < (1 << choose_log2)) && !(|(impulse_flags & hit_mask));
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_SEARCH;
@@ -339,10 +379,10 @@ module nks_rx_sync_ctrl #(
       frame_state <= FR_AVERAGE;
       detect_index <= '0;
       edge_index <= '0;
-      edge_rejected <= 1'b0;
-      edge_reversed <= 1'b0;
-      quiet_count <= '0;
-      c_prev_nonneg <= 1'b0;
+      peak_index <= '0;
+      peak_value <= '0;
+      edge_count <= '0;
+      edge_weak <= 1'b0;
       prs_mode <= 1'b0;
       probe_pass <= 1'b0;
       agc_frozen <= 1'b0;
@@ -351,6 +391,7 @@ module nks_rx_sync_ctrl #(
       next_frame_id <= '0;
       frame_start <= '0;
       periods_log2 <= '0;
+      periods_keep <= '0;
       q <= '0;
       info_type <= nks_pkg::FRAME_DATA;
       info_gi <= '0;
@@ -374,6 +415,7 @@ module nks_rx_sync_ctrl #(
       avg_start <= 1'b0;
       avg_start_index <= '0;
       avg_log2 <= '0;
+      avg_keep <= '0;
       feed_start <= 1'b0;
       bank_take <= 1'b0;
       feed_from_buffer <= 1'b0;
@@ -397,8 +439,6 @@ module nks_rx_sync_ctrl #(
       sco_valid <= 1'b0;
       frame_end <= 1'b0;
 
-      if (corr_valid) c_prev_nonneg <= !corr_negative;
-
       unique case (state)
         // ---------------------------------------------------------------------
         ST_SEARCH: begin
@@ -408,9 +448,16 @@ module nks_rx_sync_ctrl #(
             prs_mode <= prs_history[2];
             frame_fc_gi <= fc_gi;
             agc_frozen <= 1'b0;
-            probe_state <= PROBE_START;
-            edge_state <= EDGE_SEARCH;
-            quiet_count <= '0;
+            // Only a PRS is probed. A preamble raises carrier sense at once and
+            // is confirmed by its boundary.
+            probe_state <= prs_history[2] ? PROBE_CAPTURE : PROBE_KNOWN;
+            probe_pass <= !prs_history[2];
+            cs_busy <= !prs_history[2];
+            edge_state <= EDGE_PEAK;
+            peak_index <= corr_index;
+            peak_value <= corr_value;
+            edge_count <= '0;
+            edge_weak <= 1'b0;
           end
         end
 
@@ -419,10 +466,15 @@ module nks_rx_sync_ctrl #(
           // The AGC runs on until a block keeps the gain
           if (gain_kept) agc_frozen <= 1'b1;
 
-          // Probe block: copy one period, then eight repetitions into the FFT
+          // Probe block: the period after detection, eight times into the FFT.
+          // Detection can come a few hundred samples into a preamble, so the
+          // period before it may still hold the idle medium.
           unique case (probe_state)
+            PROBE_CAPTURE: begin
+              if (corr_valid && corr_index == detect_index + PERIOD) probe_state <= PROBE_START;
+            end
             PROBE_START: begin
-              // The last period before detection is already in the average memory.
+              // The average memory now holds samples nd + 1 to nd + 512.
               if (!feed_busy) begin
                 feed_start <= 1'b1;
                 feed_from_buffer <= 1'b0;
@@ -447,48 +499,36 @@ module nks_rx_sync_ctrl #(
             default: ;
           endcase
 
-          // Boundary: sign change of the sign correlation, confirmed 128 and 256 samples on
-          // once the one-period correlation has also turned negative
-          if (corr_valid && reached(corr_index, detect_index + 1'b1)) begin
+          // Boundary: the first aligned sample whose two-period correlation
+          // is strong and negative
+          if (corr_valid) begin
             unique case (edge_state)
-              EDGE_SEARCH: begin
-                if (since_detect > BOUNDARY_LIMIT) begin
-                  edge_state <= EDGE_FAILED;
-                end else if (c_prev_nonneg && corr_negative) begin
-                  edge_state <= EDGE_CONFIRM;
-                  edge_index <= corr_index;
-                  edge_rejected <= 1'b0;
-                  edge_reversed <= corr_reversed;
+              EDGE_PEAK: begin
+                if (corr_value > peak_value) begin
+                  peak_index <= corr_index;
+                  peak_value <= corr_value;
+                end
+                if (corr_index == detect_index + PEAK_SPAN - 1'b1) begin
+                  edge_state <= EDGE_SEARCH;
+                  edge_index <= peak_next + PERIOD;
+                  edge_count <= EDGE_COUNT_W'(1);
                 end
               end
-              EDGE_CONFIRM: begin
-                if (corr_index == edge_index + index_t'(128) && !corr_negative) begin
-                  edge_rejected <= 1'b1;
-                end
-                if (corr_reversed) begin
-                  edge_reversed <= 1'b1;
-                end
-                if (corr_index == edge_index + index_t'(256)) begin
-                  if (edge_rejected || !corr_negative || !(edge_reversed || corr_reversed)) begin
-                    edge_state <= (corr_index - detect_index > BOUNDARY_LIMIT) ? EDGE_FAILED
-                                                                               : EDGE_SEARCH;
-                  end else begin
+              EDGE_SEARCH: begin
+                if (corr_index == edge_index) begin
+                  if (edge_negative) begin
                     edge_state <= EDGE_FOUND;
+                  end else if (edge_give_up) begin
+                    edge_state <= EDGE_FAILED;
+                  end else begin
+                    edge_index <= edge_index + PERIOD;
+                    edge_count <= edge_count + 1'b1;
+                    edge_weak  <= !corr_strong;
                   end
                 end
               end
               default: ;
             endcase
-
-            // A burst without a boundary, such as a PRS outside a listening
-            // slot, leaves the sign correlation near zero once it ends.
-            if (!corr_quiet) begin
-              quiet_count <= '0;
-            end else if (quiet_count != QUIET_W'(QUIET_LIMIT - 1)) begin
-              quiet_count <= quiet_count + 1'b1;
-            end else if (edge_state != EDGE_FOUND) begin
-              edge_state <= EDGE_FAILED;
-            end
           end
 
           // Outcome, once the probe result is known
@@ -498,7 +538,7 @@ module nks_rx_sync_ctrl #(
               restart <= 1'b1;
               cs_busy <= 1'b0;
             end else if (edge_state == EDGE_FOUND) begin
-              if (!choose_ok || !agc_frozen) begin
+              if (!choose_ok || !agc_frozen || choose_keep == '0) begin
                 state   <= ST_SEARCH;
                 restart <= 1'b1;
                 cs_busy <= 1'b0;
@@ -507,6 +547,7 @@ module nks_rx_sync_ctrl #(
                 frame_state <= FR_AVERAGE;
                 frame_start <= candidate_start;
                 periods_log2 <= choose_log2;
+                periods_keep <= choose_keep;
                 frame_id <= next_frame_id;
                 next_frame_id <= next_frame_id + 1'b1;
               end
@@ -525,6 +566,7 @@ module nks_rx_sync_ctrl #(
                                                                             periods_log2 == 2'd0,
                                                                             9'd0});
                 avg_log2 <= periods_log2;
+                avg_keep <= periods_keep;
                 frame_state <= FR_PREAMBLE;
               end
             end
@@ -537,7 +579,7 @@ module nks_rx_sync_ctrl #(
                 feed_start <= 1'b1;
                 feed_from_buffer <= 1'b0;
                 feed_start_index <= index_t'(frame_fc_gi) + index_t'(264);
-                feed_shift <= 3'd4 - 3'(periods_log2);
+                feed_shift <= 3'd0;
                 feed_tok <= '0;
                 feed_tok.sym.kind <= nks_pkg::SYM_PREAMBLE;
                 feed_tok.sym.frame_id <= frame_id;
@@ -665,7 +707,7 @@ module nks_rx_sync_ctrl #(
   end
 
   assign agc_run = state == ST_SEARCH || (state == ST_DETECTED && !agc_frozen);
-  assign capture_en = state == ST_SEARCH && corr_valid;
+  assign capture_en = state == ST_DETECTED && probe_state == PROBE_CAPTURE && corr_valid;
   assign corr_enable = state != ST_FRAME;
 
   // ---------------------------------------------------------------------------
