@@ -46,7 +46,8 @@ First review
        held while a frame is in flight) and ``make test-host_busy``. Top
        level: ``make test-top_review_commits``, map, mask and band commits
        by sender and receiver around an in-flight and a queued frame, which
-       passes.
+       passes. A receive frame counts as in flight from its preamble block:
+       ``make test-host_flight``.
    * - DR-03
      - high
      - A frame ends 20 us before a CSMA region that is followed by stay-out.
@@ -174,13 +175,18 @@ Second review
      - A steady tone at 9.765625 MHz repeats every 512 samples. Its lag-512
        autocorrelation matches a SYNCP, detection fires again and again, and
        carrier sense keeps the station off the air in CSMA regions.
-     - Detection also requires correlation with the SYNCP reference phases
-       across at least a quarter of the preamble carriers.
-     - ``make test-rx_sync_tone`` and ``make test-rx_sync_tone_frames`` at
-       unit level. Stronger tones still lose frames (known issues). Top
-       level: ``make test-top_review_tone`` (a tone 10 dB below the SYNCP)
-       and ``make test-top_review_tone_strong`` (as strong as the SYNCP),
-       both failing, see the known issues.
+     - Detection, carrier sense and the boundary use the cross-correlation
+       of two SYNCP periods with the sign of the reference period, which a
+       tone reaches only through the SYNCP carriers beside it. The probe
+       runs only for a detection inside a PRS slot, so it no longer blinds
+       the search.
+     - Unit level: ``make test-rx_sync_tone``, ``rx_sync_tone_frames``,
+       ``rx_sync_tone_strong``, ``rx_sync_tone_miss``, ``rx_sync_tones``
+       and ``rx_sync_tone_above``, which pass. Top level: ``make
+       test-top_review_tone`` and ``top_review_tone_strong``, which pass,
+       and ``top_sync_tones`` and ``top_sync_tone_above``, which fail after
+       detection (known issues). False detections and misses on fixed
+       seeds: ``make sync-figures``.
    * - DR-15
      - high
      - The line period measured 20.00 ms. A frame sized to end 5 us before
@@ -211,3 +217,77 @@ Second review
        remaining PBs in time for the SACK, leaving each at least four
        iterations. Unfinished PBs are reported as failed.
      - ``make test-turbo_dec_deadline``.
+
+Review of the revisions after the first integration
+---------------------------------------------------
+
+A third review read the requirements and the plan as revised after the first
+integration. Its case numbers continue those above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 32 30 24
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-18
+     - high
+     - Top mode: PB 1 of a symbol ends at cycle 2,410 after two iterations,
+       because PB 2 is complete and the demapper waits.
+     - The backlog cap and the deadline end a PB only after four full
+       iterations, or the programmed limit if that is lower (the case of
+       DR-13, already in the decoder).
+     - ``make test-turbo_dec_backlog`` and ``turbo_dec_deadline``. Top level:
+       ``make test-top_sustained``, which checks four or more iterations on
+       every PB and fails for now (known issues).
+   * - DR-19
+     - high
+     - The host stalls the RX PB stream, a good 40-symbol FC is refused and
+       no frame information goes out, so the channel-access engine's
+       back-off expires inside that frame's payload.
+     - Frame information goes out for every FC that passes, with the refused
+       flag for a frame that is not admitted. Virtual carrier sense takes
+       its length, and the demapper discards its symbols. Payload symbols
+       that never find frame information are dropped at the frame end that
+       the synchronizer reports, and counted.
+     - ``make test-cae_refused`` (no transmission before the refused frame's
+       end, RIFS, SACK and CIFS) and ``make test-demapper_orphan``. Top
+       level: ``make test-top_errors``.
+   * - DR-20
+     - medium
+     - A mask commit during PRS0 starts rewriting the period RAM about 8,300
+       cycles before the PRS must play, so the PRS mixes old and new periods
+       or is held and priority is lost.
+     - The shaper builds the new period by direct synthesis into a shadow
+       copy under the old mask. The host swaps mask, totals, period and the
+       synchronizer's reference in one cycle, only with no frame in flight
+       and the shaper idle.
+     - ``make test-shaper_mask`` (commits before a command, during a
+       preamble or PRS, with a symbol queued), ``make test-host_preamble``
+       and ``make test-shaper_notch_depth``. Top level: ``make
+       test-top_review_commits`` and ``top_tx_dac`` with notched masks.
+   * - DR-21
+     - high
+     - A 200-sample burst 30 dB up, centred on the SYNCP/SYNCM boundary, puts
+       about 12 times the SYNCP energy into the averaged period, so the FC
+       fails although the burst was flagged.
+     - Impulse flags reach the preamble path. A period with a flag is left
+       out of the average and the clock-offset estimate, the sum is scaled
+       by the periods kept, and the frame fails if none is kept.
+     - ``make test-rx_sync_impulse_boundary``, ``rx_sync_impulse_periods``
+       and ``rx_sync_impulse_mains``. Top level: ``make
+       test-top_sync_burst``.
+   * - DR-22
+     - high
+     - After power-up no commit need happen, so the first PRS or preamble
+       plays whatever the period RAM holds.
+     - The reset mask's period is built when reset ends. The channel-access
+       engine starts nothing and the synchronizer does not detect until
+       ``preamble_ready``, which the host shows as ``STATUS.PREAMBLE_READY``.
+     - ``make test-shaper_reset``, the random-initial-state runs of
+       ``shaper_ppdu`` and ``shaper_mask``, ``make test-cae_preamble`` and
+       ``make test-host_preamble``. Top level: ``make test-top_random_init``
+       and ``top_reset``.
