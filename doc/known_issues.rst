@@ -9,7 +9,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Transmit bit path, integration: rejected and aborted frames rely on the channel-access engine sending a frame token with ``discard`` set so that their PBs are consumed. No test above the unit covers this yet.
 - Top-level loopback: the loopback tests of the verification plan for every mode combination, the top-mode throughput, RX backpressure, tone-map commits, underrun and channel access are not written, and no cover point is collected yet.
 - Top-level loopback, impairments: ``make test-top_channel_impairments`` (three taps, coloured noise at 20 dB, two tones and +40 ppm, one run of a 20-PB frame and one of two frames of up to 6 PBs) and ``make test-top_channel_impulses`` (bursts four times the payload RMS, twice a line cycle, two frames of up to 8 PBs) pass with every status beat carrying the FC's frame ID. Each setting runs one or two seeds, and in the one impulse run no PB failed, so the record rules for failed PBs under impulses are not exercised at the top level.
-- Shaper, preamble under the notch mask at the top level: ``nks_top`` wires the host's ``period_build``, ``mask_staged`` and ``mask_swap`` to the shaper, so the preamble and PRS follow every mask commit, and the top-level harness models each frame's preamble with the mask in force. The synchronizer's correlation reference is not in this block yet, so the shaper's ``period_wr`` port has no consumer and the receiver still correlates with the full-band period.
+- Shaper, preamble under the notch mask at the top level: ``nks_top`` wires the host's ``period_build``, ``mask_staged`` and ``mask_swap`` to the shaper, so the preamble and PRS follow every mask commit, and the top-level harness models each frame's preamble with the mask in force. The synchronizer's correlation reference is not in this block yet, so the shaper's ``period_wr`` port has no consumer and the receiver still correlates with the full-band period. The synchronizer takes the shaper's ``period_wr`` port, ``preamble_ready`` and the host's ``mask_swap``.
 - Shaper, short guard intervals: at guard intervals from 556 to 743 samples the receiver's FFT window includes up to 94 samples of each ramp, an inter-carrier interference floor of about -41.6 dB at 556 (symbol chapter). Found by calculation, not measured in a loopback.
 - Shaper, late symbol: the cut PPDU and the drop of its remaining symbols are tested at the unit only (``make test-shaper_late``). No top-level test stalls the FFT, and no test reads bit 20 of the TX status record. A cut SACK has no TX status record, so its cut stays held until a record with the same frame tag comes or a later cut replaces it.
 - Mapper and shaper, timing: ``make pnr TOP=nks_mapper`` and ``make pnr TOP=nks_shaper`` meet 400 MHz after layout for each unit alone, with 668.6 ps and 436.5 ps of setup slack at the slow corner and 9.5 ps and 7.3 ps of hold slack at the fast corner.
@@ -23,7 +23,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Receive back end, integration: the map query and the ``fc_fail`` and ``refused`` frame-info fields are connected at the top level, but only the unit tests and the loopback runs exercise them. The rule that the decoder sends a block's done token before the next block's first hard-decision word is checked by an assertion.
 - Layout: all thirteen blocks close with ``make pnr`` at both corners, with every net routed and no router violation (figures in ``doc/physical.rst``). ``nks_turbo_dec`` closes hold only with a 20 ps repair margin, because routing took 10.07 ps from a path repaired with 10 ps, and the flow repairs no hold after detailed routing. Each figure is the result of one run. The whole block (``nks_top``) has no layout and no reduced-size build, so its glue logic and the paths between units have not been through layout. Hold repair adds many buffers (2,786 in ``nks_cae``, 16,993 in ``nks_turbo_dec``), and the virtual port clock has one latency for both corners, so port paths are checked against the later tree at one corner and the earlier at the other. The register-file macros route clean only with the M5 blockage over their pin edges that ``syn/regfile_pin_access.tcl`` adds.
 - Equivalence: ``make equiv-routed TOP=X`` proves the routed netlist of the last layout equal to the RTL, and it did for every laid-out block but ``nks_common_sample``. There, as with ``make equiv``, the check is inconclusive under the control rule because that top resets its flops from its own reset synchronizer. A layout older than its RTL is not proved (the first layout of ``nks_rx_sync`` gave no verdict in seven minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
-- Receive synchronizer, model comparison: the ``rx_sync_*`` tests run the synchronizer model over every sample the unit received and compare every gain, detection, FFT block with its token, clock-offset estimate, PRS report, carrier-sense span and frame end. The chapter counts the return to search after a probe from the cycle in which the unit decides, which no port shows for a failed probe. The testbench therefore grants every probe block after the same delay within a run (random from run to run), reads the restart at the first sample whose ``afe_tick`` comes in or after the cycle in which ``prs_detect`` pulses or ``cs_busy`` rises, and gives the model that figure as ``probe_samples``. A run of failed probes only (``make test-rx_sync_tone``) takes the figure that puts the model's second detection where the unit's is, and checks every later restart with it. The testbench's own second coding of the chapter takes the same restarts and stops where a frame fails after a passed probe or its FC fails.
+- Receive synchronizer, model comparison: the ``rx_sync_*`` tests run the synchronizer model over every sample the unit received and compare every gain, detection, FFT block with its token, clock-offset estimate, PRS report, carrier-sense span and frame end. Only a detection in a PRS slot is probed, and the chapter counts the return to search after its probe from the cycle in which the unit decides, which no port shows for a failed probe. The testbench therefore grants every probe block after the same delay within a run (random from run to run), reads the restart at the first sample whose ``afe_tick`` comes in or after the cycle in which ``prs_detect`` pulses, and gives the model that figure as ``probe_samples``. The testbench's own second coding of the chapter takes the same restarts and stops where a frame fails or its FC fails.
 - Channel estimator, estimate quality: the preamble estimate is interpolated linearly over eight carriers once the preparation has removed its phase slope, and averaged equally with one FC symbol, and carriers above 30 MHz use the FC alone with the full noise of one symbol. In the unit tests' three-tap channels at 45 dB with the frame start up to 41 samples early, the estimator's own error (its point against the bin divided by the true channel and timing, worst symbol) is -38.1 to -41.4 dB, and -29.4 dB at 80 ppm (``make test-chest_bands``, ``test-chest_events``, ``test-chest_rate`` and ``test-chest_weights``). That is 1.3 to 4.6 dB below the noise of the 36.81 dB Es/N0 at which ``make study`` puts a PB error rate of 10^-2 for 4096-QAM at rate 8/9 with a known channel. Most of it is the FC symbol's noise in ``H`` and the drift that the testbench's 1 ppm slope error leaves, and the estimator is not part of the 0.5 dB study. Under the top mode's conditions without noise (three taps, frame start 32 samples early, 150 ppm with the slope 1 ppm off, eleven symbols at GI 556) the model's worst payload EVM, with the FFT's rounding but without the clock offset's interference within a window, is -39.8 to -40.2 dB in the 30 MHz band and only -38.1 to -38.3 dB in the 50 MHz band (``make test-selftest_chest``), mostly the drift that the slope error leaves in the first payload symbols. Updating the loop from QPSK decisions on the FC symbol itself was tried in the model, the unit and both testbenches and took most of that drift out, but in one self-test scene each it moved the model's weights (with the refinement turning the FC bins again) or its first payload points at the highest carriers (without) just past the chapter's bounds against the double-precision chapter, so it is not in the design.
 - Channel estimator, layout: the layout figures of the sound-output line below are older than the preamble preparation, and ``make pnr`` and ``make equiv-routed`` were not run again for ``nks_chest``. Synthesis alone meets 2,500 ps with 62 ps to spare, with 67,438 cells against 53,841 before (``make synth TOP=nks_chest``).
 - Channel estimator, masked preamble: the preparation fills masked SYNCP carriers on the line between their unmasked neighbours and holds the outermost unmasked one beyond them. Runs of up to 25 masked SYNCP carriers, at both ends of the band too, are tested against the model (``make test-chest_bands``), but no frame with the shaper's masked preamble has been received at the top level. With every SYNCP carrier masked the FC pass has no estimate and gives points and weights of 0.
@@ -36,17 +36,14 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Host interface, integration: a receive frame is in flight from its preamble block (``nks_top_rx_flight``), and ``make test-host_flight`` runs that module with the host unit and holds a commit requested between a preamble and its frame-info token. At the top level ``top_review_commits`` makes map and mask commits between frames, but no top-level run places a commit request inside a frame's preamble-to-FC window on purpose, and the map query and merged records are exercised only by the loopback runs.
 - Host interface, timing and layout: ``make pnr TOP=nks_host`` and ``make equiv TOP=nks_host`` were run on the unit with one macro a tone-map slot. The unit now has two (34 macros) and the estimator's registers, and only ``make synth TOP=nks_host`` was repeated, which meets 2,500 ps by 3 ps at the slow corner with the latest path from ``map_query_req.valid`` to ``mask_swap``, a port-to-port path through the commit decision. The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 - Channel estimator, noise floor: a group of eight carriers with one or two used carriers is held at a noise floor of 2,048 units of ``H`` squared, because its one or two FC residuals can be small enough to be set by rounding (a weight 1.01 dB under the double-precision SNR without the floor, ``make test-chest_weights``). This limits the weight of such carriers to about 34.5 dB for a channel of 600 FFT LSBs and 27 dB at 256. With the floor, the weights stayed within 0.77 dB of the double-precision SNR over 150 seeds of the notch run and 30 seeds each of the ``30m``, ``50m``, ``single``, ``exponent``, ``sound`` and ``erased`` runs (the test binary run by hand, no make target).
-- Receive synchronizer, failures after the probe: a missing boundary, a gain not frozen or no ``M``, found after the probe has decided, returns the model to search with the next sample, and the unit up to three samples later (``make test-rx_sync_boundary`` and ``rx_sync_tone_strong``). The chapter does not fix the cycle of that decision, so the testbench accepts the unit's return up to 16 samples after the model's, never before it, and compares nothing after it in that run. The frame dropped for an unsettled gain is not exercised by any test.
-- Receive synchronizer, PRS deadline: a PRS was reported 310 to 348 samples before its slot ended (``make test-rx_sync_prs``) with the FFT granted within 300 cycles. A longer wait for the FFT, or a detection later than about 1,450 samples into the slot, reports it after the slot.
-- Receive synchronizer, timing estimate: ``F`` was checked on the clean channel, one three-tap channel and 60-sample impulses, at 30 dB SNR and in two runs at 10 dB. It comes later as the SNR falls (+16 to +21 samples against 32 before the true start at 10 dB in ``make test-rx_sync_frames``), and a probe run at 6 dB put it 47 samples late, outside the test's 40-sample bound and so 15 samples into the falling ramp. Impulses on the SYNCP/SYNCM boundary move ``F`` early by about half their length (-32 samples measured).
+- Receive synchronizer, failures: a missing boundary, a gain not frozen, no ``M`` or no averaged period without an impulse returns the model to search with the next sample, and the unit a few samples later. The chapter does not fix the cycle of that decision, so the testbench accepts the unit's return up to 16 samples after the model's, never before it, and compares nothing after it in that run. The frame dropped for an unsettled gain is not exercised by any test. A frame lost because every averaged period held an impulse was seen in ``make test-rx_sync_impulse_mains`` seed 147 before the impulse threshold moved to 2^23; with it that seed keeps two of four periods, so no test now exercises the loss, and none sends a frame after it.
+- Receive synchronizer, PRS deadline: a PRS was reported 2,888 and 2,918 samples after its slot started (``make test-rx_sync_prs``, slot 3,584) with the FFT granted within 300 cycles. The probe waits for the 512 samples after detection, so a detection later than about 1,100 samples into the slot, or a longer wait for the FFT, reports it after the slot.
+- Receive synchronizer, timing estimate: ``F`` was 0 or 1 sample from 32 before the true start in every ``rx_sync_*`` run, on the clean channel, one three-tap channel, under tones and with 30 dB bursts, at 30 and 10 dB SNR (``make test-rx_sync_frames`` and the tests after it). With the three taps the boundary follows the strongest tap, so a channel whose strongest path comes late puts ``F`` that much later. Not measured over a sweep of channels.
 - Receive synchronizer, status latency: the last payload sample enters the FFT up to 2,886 cycles after ``frame_end`` (``make test-rx_sync_sco`` at GI 556, whose last window ends 94 samples after the frame's last sample), so the last bin leaves the FFT about 7,000 cycles after the frame's last sample, against 4,250 in the architecture's last-PB budget. Found by the unit test, not measured at the top level.
 - Receive synchronizer, longest frame: ``make test-rx_sync_long`` receives 4,095 payload symbols at GI 556 and 150 ppm either way against the model, but in its +150 ppm run ``q`` was 1.9% below the true offset, so the last window lay about 55 samples from the true drift. The estimator's timing loop must take that up, and no test runs the estimator over so long a frame. The target is outside ``make test`` because a run takes 76 million cycles.
-- Receive synchronizer, timing: ``make pnr TOP=nks_rx_sync`` meets 400 MHz after layout for the unit alone, with 203.3 ps of setup slack at the slow corner and 9.9 ps of hold slack at the fast corner. That layout predates the window shift below GI 744 and the 13-bit ``sample_offset`` (two more cycles of offset arithmetic per window, on registers), and the unit has not been laid out or synthesized again since.
-- Receive synchronizer, tones: a steady tone on a SYNCP carrier as strong as the whole SYNCP keeps the sign correlation from changing sign at the SYNCP/SYNCM boundary, so the probe passes but no boundary is found and the frame is lost. ``make test-rx_sync_tone_strong`` fails and is listed as known failing. Frames were received with the tone 5 and 10 dB below the SYNCP (``make test-rx_sync_tone_frames``). A notch ahead of the correlator, or a boundary test against the level of the SYNCP alone, would be needed.
 - Channel estimator, erased FC symbol: an FC symbol marked erased whose FC still decodes refines the estimate and measures the group noise from the impulse-hit bins, so the frame's coefficients and weights carry the impulse. Found by reasoning, not tested.
-- Receive synchronizer, model: ``SyncConfig::probe_samples`` holds for every detection of a run, so the testbench cannot vary the FFT grant delay of probe blocks within a run.
+- Receive synchronizer, model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench cannot vary the FFT grant delay of probe blocks within a run.
 - Channel estimator, unrefined carriers: the coefficients and group noise of carriers that no refinement has written are zero in the model and unreset RAM contents in the unit. The estimator chapter defines the outputs only on carriers refined in the frame's own band and mask, and the ``chest_*`` tests compare with the model exactly there. In every test that is every used carrier, and the testbench fails a beat on a carrier its frame did not refine, so a mask changed between FC and payload is not exercised.
-- Receive synchronizer, tones, missed frames: under a steady tone 10 dB below the SYNCP the unit detects the tone, probes it for about 2,100 samples, fails, and searches again from an empty correlator, so it is blind for about 3,600 samples in every cycle. A preamble that starts in a blind stretch is detected too late for the boundary or the averaging, and 2 of 32 frames in a 16-seed sweep were lost. ``make test-rx_sync_tone_miss`` keeps two such seeds and is listed as known failing. Resuming search with the correlator's history after a failed probe was tried and lost 3 of 24, because the probe then saw clipped samples before the AGC had measured the new level.
 - Channel-access engine, bursts: the TX descriptor has no burst field, so the engine never forms bursts. ``BIFS`` serves only as the interframe space of beacons and TDMA frames.
 - Channel-access engine, period boundaries: the first cycle of every beacon period is outside every region, so a priority round or back-off that reaches a boundary ends there and resumes in a later round, even when one CSMA region spans the boundary.
 - Channel-access engine, phase steps: an early crossing shortens both the measured line period and the phase error, so one step of the mains phase is corrected over two beacon periods with an overshoot (``cae_line`` gives 794,000 and then 804,000 cycles for a 2,000-cycle step at a 400,000-cycle line period).
@@ -59,8 +56,13 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, integration: the loopback tests (``make test-top_loopback_clean`` and the others the README lists) send data frames at priorities drawn per frame, with automatic SACKs, through both stations' engines, in one CSMA region over the whole beacon period and with only one station sending. No top-level test covers contention between stations, TDMA, beacon or stay-out regions, sound frames or frames refused at admission.
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
 - Channel-access engine, beacons: a beacon descriptor that asks for a response is sent and then waits ``RESP_WAIT`` for a SACK that never comes, because only data frames are answered, so its status reports a collision. A sound frame that asks for one is rejected instead. Found by reasoning, not tested.
-- Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble and returns to search by the quiet rule of the receive chapter, or when the probe result is known if that is later. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). A PRS detected near its end restarts search up to about 1,300 samples into that PPDU, which leaves little margin for the four averaged periods. A sign change of noise after the PRS is confirmed as a boundary, and the PPDU lost, only if the one-period correlation also falls below -1/8, worked out to well under one in a hundred and not measured. No sweep over seeds, SNR or back-off was run.
-- Receive synchronizer, unit testbench: the testbench's own coding of the receive chapter has neither the quiet rule nor the ``C1`` condition of the boundary, so it agrees with the unit only while neither decides. In every ``rx_sync_*`` run that passes, the unit agrees with it and with the model, which has both rules.
+- Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble, raises carrier sense and returns to search by the weak rule of the receive chapter one or two periods after the PRS ends. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). Both passed with the cross-correlation, one seed each, in a build before the loopback harness checked the units at their block boundaries. No sweep over seeds, SNR or back-off was run.
+- Receive synchronizer, sound payloads: a sound symbol carries the reference phases on the SYNCP carriers, so a search that starts inside a sound frame's payload can detect it. The boundary then fails by the weak rule and carrier sense drops again within a few periods. Seen once, in ``make test-rx_sync_impulse_mains`` seed 147 when that frame was lost. Not measured further.
+- Receive synchronizer, preamble estimate with periods left out: a period with an impulse is left out of the preamble average, which moves the centre of the averaged periods by up to 1,536 samples against the four-period centre that the channel estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm), as with ``M`` of 2 or 1.
+- Receive synchronizer, correlation reference: ``nks_top`` connects the shaper's ``period_wr`` port, ``preamble_ready`` and the host's ``mask_swap`` to the synchronizer, so each station correlates with the period its own shaper built. No synchronizer test writes a reference or swaps the copies: the unit testbench ties the port to idle, and no top-level run was checked for detection after a mask commit.
+- Receive synchronizer, timing and layout: the cross-correlation adds a 512-sample window of registers, 128 taps a cycle with an adder tree and a 512-word delay memory. It passes lint, but it has not been through ``make synth``, ``make pnr`` or ``make equiv-routed``. The last layout of ``nks_rx_sync`` (203.3 ps of setup slack at the slow corner, 9.9 ps of hold slack at the fast corner) was of the lag-512 correlator.
+- Top-level tones off the carrier grid: with a tone at 21.234567 MHz as strong as the SYNCP, alone or beside the 9.765625 MHz tone, and noise 20 dB below the SYNCP (``make run-top_sync_tones.1`` and the same harness with ``+tone_hz=21234567 +second=0``), the receiving station records the frame's FC with its checksum failed. The unit finds the same frame timing exactly under such tones (``make test-rx_sync_tones``), and the on-grid tone at 27.34375 MHz passes at the top level (``make run-top_sync_tones.2``). The off-grid tone leaks into every FFT bin near it, and the channel estimator weights the FC carriers by preamble power, which the tone raises. Which of the two breaks the FC was not examined. Under the 9.765625 MHz tone 10 dB above the SYNCP (``make test-top_sync_tone_above``, one run of two frames) the receiver recorded frame 0 with its FC failed and gave no record for frame 1, so 0 of 2 frames were received, where the unit alone found both frames with their exact timing in each of two runs (``make test-rx_sync_tone_above``). The top-level runs under a tone as strong as the SYNCP on the grid pass (``make test-top_review_tone_strong``, ``make run-top_sync_tones.2``).
+- Receive synchronizer, unit testbench: the testbench's own coding of the receive chapter leaves out the gain-freeze timing of the decision and stops at the first failed frame, so it agrees with the unit only up to there. In every ``rx_sync_*`` run that passes, the unit agrees with it and with the model.
 - Coverage builds of the receive synchronizer: under Verilator itself (``make coverage``) the ``rx_sync_*`` tests fail because the unit testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits. The simulator masks the port and Verilator does not, so the unit stores the upper bits as set blank bits and its correlator and AGC part from the model (``afe_gain`` 57 against 51 at sample 8,353 of ``rx_sync_frames`` seed 1). With the code masked in a copy of the testbench, that run passes under Verilator. The probe's phase table is now indexed with an exact width and the simulator gives no VLDIFF warning on the unit. Until the testbench masks the code, the points of ``rtl/rx_sync`` count as uncovered in the coverage figures.
 - Coverage, top level: the coverage figures of the verification plan leave out the seven tests on ``nks_top`` (``top_reset``, ``top_tx`` and the five loopback tests), because the Verilator builds of the whole block had not finished compiling after 13 minutes on the shared machine. ``make coverage`` includes them. Coverage is not part of CI yet.
 - Formal, FIFO proof: ``make formal`` stops at the ``[files]`` check of ``dv/formal/fifo/fifo.sby``, whose list lacks ``nks_ref_phase_pkg.sv`` that ``rtl/common/common.f`` names. Run without the check, all three tasks of that proof end in ERROR because the package cannot be read.
@@ -77,8 +79,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Last-PB status latency: the 28,000-cycle target for the last PB of a top-mode frame is met by the two noiseless runs of ``make test-top_review_top_mode`` (11,049 cycles on the 30 MHz band, 11,589 on the 50 MHz band), but not measured with multipath, clock offset or a full backlog, and the synchronizer line above puts the last FFT bin later than the architecture budget assumed.
 - Top-level review cases, response window: the SACKs that the senders missed in ``top_review_frames``, ``top_review_sco``, ``top_review_underrun`` and the map run of ``top_review_commits`` were lost by the receive synchronizer (a search longer than half its index range could not detect), and these runs now pass with ``RESP_WAIT`` at its reset value of 100,000 cycles. That value still leaves little margin over ``RIFS`` (36,000), the SACK's own air time (40,880 cycles at an FC guard interval of 756) and the sender's FC decoding. The margin was not measured.
 - Top-level review cases, what the failing runs show: every PB is exact under +40, +150 and -150 ppm. The late frame of ``top_review_underrun`` matches the model with PN from the first carrier of the first missing PB, reports underrun and takes its late bodies. ``irq`` shows each commit 11 to 13 cycles after the sender's ``afe_tx_en`` falls and about 7,430 cycles after the last sample reaches the receiver, and the queued frames of the map commit and of the mask commit on the 30 MHz band leave the DAC exact on the new settings. The run with the mask and the 50 MHz band stopped on the host's ``a_groups_exist`` assertion until the host defined its answer to reads past the last carrier group (line below), and all three runs of ``top_review_commits`` now pass.
-- Top-level review cases, tones: with a steady tone at 9.765625 MHz 10 dB below the SYNCP on both channels (``top_review_tone``), the first frame and its SACK come back exact, but the receiver records no FC for the second frame and ``FC_FAIL_COUNT`` stays 0, also with ``RESP_WAIT`` at 400,000. At unit level the synchronizer also loses frames under such a tone (``rx_sync_tone_miss``). With the tone as strong as the SYNCP (``top_review_tone_strong``) the first frame is already lost, as in ``rx_sync_tone_strong``.
 - Top-level review cases, top mode: on the 30 MHz band (``make run-top_review_top_mode.3``, GI 556, 1,155 carriers, noiseless channel) all 32 PBs pass after 2 to 4 iterations, the last PB status coming 11,049 cycles after the PPDU's last sample reached the ADC, and the receive units match the models on every block and symbol. On the 50 MHz band (``.1``, 1,974 carriers) 30 of the 32 pass and PBs 20 and 25 fail at the backlog cap of 4 iterations, the passing ones taking 2 to 4, with the estimator matching its model on all 8 symbols. Run ``.2`` (50 MHz band with impulses) was not repeated on this tree. The host chapter defines the answer to the estimator's read of carrier group 256 on the 50 MHz band, which ``nks_host_maps`` checks.
-- Mutants: row 11 of ``dv/mutants.tsv`` survives its tests and is listed in ``dv/known_failing.txt`` until a new test kills it. Row 11 starts the synchronizer's boundary search two steps early and survives ``rx_sync_boundary`` too, which puts the SYNCP/SYNCM sign change on the detection sample and one sample before it. Row 24, which breaks the synchronizer's lag-512 correlation sum, is killed by ``rx_sync_offgrid``. Row 1 is waived and row 20 is proved equivalent, as the table says.
-- Mutants of the channel estimator: rows 34 and 35 of ``dv/mutants.tsv`` survive ``chest_bands``, ``chest_events`` and ``chest_rate`` and are listed in ``dv/known_failing.txt``. Row 34 drops the reset of the noise accumulator's group count, which the last carrier of every pass clears before a refinement pass reads it. Row 35 resets a preamble-end flag high, which only swaps the two halves of the preamble store, and its pulse is over two cycles before the first SYNCP bin can be written. By this reasoning no input can show either fault. The equivalence checker matches registers one to one and cannot prove it, and no sequential proof of the unit against its mutated copy was made, because the unit's stores (about 250 kbit) leave no tractable induction without an abstraction of the RAMs. Row 32 is proved equivalent (``make mutants-equiv``). Rows 31, 33 and 41 and the tone-map rows 36 to 40 are killed.
+- Mutants of the receive synchronizer: rows 11, 23, 24 and 25 of ``dv/mutants.tsv`` left the table with their lines, when the lag-512 correlator and its boundary search were replaced by the cross-correlation. No row has yet been drawn in ``nks_rx_sync_xcorr`` or the new boundary test, so ``make mutants`` no longer exercises the synchronizer's detection path. Rows 1 and 20 stay waived and proved equivalent as the table says.
+- Mutants of the channel estimator: row 35 of ``dv/mutants.tsv`` is waived, which with row 1 uses both waivers. It resets a preamble-end flag high, and by reasoning the extra pulse only swaps the two halves of the preamble store and its summaries, over two cycles before the first SYNCP bin can be written, but no proof was made, because it needs the stores of the product and the mutated copy related with their halves swapped. Row 34 is proved by ``make formal-chest`` (formal chapter) and row 32 by ``make mutants-equiv``.
 - Elaboration warning: synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two (1,040 entries in the transmit bit path) could pass the end of the array. The wrapper asserts every address in range, so the warning does not fail ``make elab``, but an equivalence check treats the reference's unknown value there as a don't-care.

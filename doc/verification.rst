@@ -328,10 +328,17 @@ and this plan does not vouch for their contents.
    * - ``nks_rx_sync``
      - Frame detection, boundary, AGC, preamble block, clock-offset estimate,
        window slips and shifts, erasures and PRS detection against the
-       receive model, with tones, impulses (one on the SYNCP/SYNCM boundary)
-       and clock offsets, and the longest frame at 150 ppm either way.
-     - ``rx_sync_frames``, ``rx_sync_tone``, ``rx_sync_impulse``,
-       ``rx_sync_sco``, ``rx_sync_prs``, ``rx_sync_reset``, and
+       receive model, with one or two tones on and off the carrier grid up
+       to 10 dB above the SYNCP, 30 dB bursts on the SYNCP/SYNCM boundary,
+       in each averaged period and locked to the mains, late detection,
+       clock offsets, and the longest frame at 150 ppm either way.
+     - ``rx_sync_frames``, ``rx_sync_tone``, ``rx_sync_tones``,
+       ``rx_sync_tone_frames``, ``rx_sync_tone_strong``,
+       ``rx_sync_tone_above``, ``rx_sync_tone_miss``, ``rx_sync_offgrid``,
+       ``rx_sync_impulse``, ``rx_sync_impulse_boundary``,
+       ``rx_sync_impulse_periods``, ``rx_sync_impulse_mains``,
+       ``rx_sync_boundary``, ``rx_sync_sco``, ``rx_sync_prs``,
+       ``rx_sync_reset``, ``rx_sync_fcfail``, ``rx_sync_late``, and
        ``rx_sync_long`` outside ``make test``
    * - ``nks_chest``
      - Every output beat, sound error, coefficient and group-noise write
@@ -565,7 +572,16 @@ Corner cases
    * - A tone map rewritten by the host while a frame uses it
      - ``top_review_commits``
    * - An impulse over the SYNCP/SYNCM boundary
-     - ``rx_sync_impulse``
+     - ``rx_sync_impulse``, ``rx_sync_impulse_boundary``, ``top_sync_burst``
+   * - A 30 dB burst in an averaged SYNCP period
+     - ``rx_sync_impulse_periods``, ``rx_sync_impulse_mains``,
+       ``top_sync_burst``
+   * - Steady tones on and off the carrier grid, up to 10 dB above the SYNCP
+     - ``rx_sync_tones``, ``rx_sync_tone_above``, ``top_sync_tones``,
+       ``top_sync_tone_above``, ``top_review_tone``, ``top_review_tone_strong``
+   * - Detection at the first sample of a search, two or three periods before
+       the boundary
+     - ``rx_sync_boundary``
    * - A tone map with a single loaded carrier
      - ``mapper_corner``, ``top_noiseless_modes``
    * - Reset in the middle of a received frame
@@ -926,14 +942,31 @@ Formal and mutants
 ------------------
 
 ``make formal`` runs every proof of the formal chapter: the FIFO and skid
-slice, the channel-access engine's stay-out and priority properties, and the
-interleaver address generators. An undecided proof fails the target.
+slice, the channel-access engine's stay-out and priority properties, the
+interleaver address generators and the channel estimator's group noise count.
+An undecided proof fails the target.
 
 ``make mutants`` applies each row of ``dv/mutants.tsv`` (deliberate test bugs)
 to a copy of the tree and runs its tests. A build error or a wall-clock
 time-out is not a kill. Survivors are waived (at most two, each with a reason),
 proved equivalent with the equivalence checker, or listed in
 ``dv/known_failing.txt`` until a new test kills them.
+
+Some survivors change only a reset value that the design overwrites before it
+is read. The equivalence checker matches registers one to one and cannot prove
+these, so we prove on the product that the value is never read before it is
+written, which makes the mutant equivalent:
+
+- Row 34 drops the reset of the estimator's group noise count.
+  ``make formal-chest`` proves by k-induction that no refinement pass reads the
+  count before a group end has cleared it (formal chapter). The row's reason
+  begins "proved", and ``make mutants`` prints that reason in place of a
+  waiver.
+- Row 35 resets the preamble end flag of ``nks_chest_preamble`` high. The extra
+  pulse only swaps which half of the preamble store and its summaries each
+  preamble uses. No proof was made, because the two designs' stores must be
+  related with their halves swapped, so the row is waived. With row 1 this uses
+  both waivers.
 
 Running the checks
 ------------------

@@ -17,10 +17,14 @@ constexpr int kAgcTarget = 50;
 constexpr int kAgcHold = 528;
 constexpr int64_t kDetectFloor = 65536;
 constexpr int kProbePass = 107;
-constexpr int kBoundaryLimit = 4096;
-constexpr int kQuietLevel = 96;
-constexpr int kQuietLimit = 384;
-constexpr int kTimingOffset = 4252;
+constexpr int64_t kDetectRatio = 32;
+constexpr int kPeakSpan = 8;
+constexpr int kBoundaryPeriods = 10;
+constexpr int kWeakLimit = 2;
+constexpr int kBusyDelay = 4;  // samples from nd to the first with carrier sense
+// 16 / K in units of 2^-12 for K kept periods
+constexpr int64_t kReciprocal[4] = {65536, 32768, 21845, 16384};
+constexpr int kTimingOffset = 4895;
 constexpr int64_t kImpulseThreshold = int64_t(1) << 23;
 constexpr int kImpulseBlock = 64;
 constexpr int kInfoLimit = 10240;
@@ -74,12 +78,13 @@ int probe_agreeing(const std::vector<Cint> &bins) {
   return agreeing;
 }
 
-int clock_offset(const std::vector<int32_t> &x, long s0, int periods) {
+int clock_offset(const std::vector<int32_t> &x, long s0, int periods, unsigned keep) {
   if (periods < 2) return 0;
   auto at = [&](int i, int p) { return int64_t(x[s0 + 512 * p + i]); };
   int64_t num = 0;
   int64_t den = 0;
   for (int p = 1; p < periods; ++p) {
+    if (!((keep >> p) & 1) || !((keep >> (p - 1)) & 1)) continue;
     for (int i = 1; i <= 510; ++i) {
       const int64_t g = at(i + 1, p - 1) - at(i - 1, p - 1);
       num += (at(i, p) - at(i, p - 1)) * g;
@@ -112,8 +117,18 @@ void Synchronizer::reset() {
   gain_ = 32;
   frame_id_ = 0;
   busy_ = false;
+  const std::vector<int32_t> r = syncp_table();
+  for (int k = 0; k < 512; ++k) reference_[k] = r[k] < 0 ? -1 : 1;
+  shadow_ = reference_;
   start_search(0);
 }
+
+void Synchronizer::period_write(bool active, int addr, int value) {
+  std::array<int, 512> &copy = active ? reference_ : shadow_;
+  copy[addr & 511] = value < 0 ? -1 : 1;
+}
+
+void Synchronizer::mask_swap() { std::swap(reference_, shadow_); }
 
 int Synchronizer::gain_at(long n) const {
   int value = 32;
@@ -131,12 +146,9 @@ void Synchronizer::start_search(long n0) {
   agc_count_ = 0;
   ng_ = n0 - kAgcSettle;
   frozen_ = false;
-  s_ = 0;
-  c2_ = 0;
   e2_ = 0;
-  c1_ = 0;
-  e1_ = 0;
-  s_previous_ = 0;
+  x_corr_ = 0;
+  period_.clear();
 }
 
 int Synchronizer::y(long k) const {
@@ -154,8 +166,9 @@ void Synchronizer::sample(int x, bool prs_slot) {
   if (n >= 16) short_power_ -= int64_t(x_[n - 16]) * x_[n - 16];
   const bool mark = frozen_ && short_power_ >= kImpulseThreshold;
   blank_.push_back(mark ? 1 : 0);
+  // The block flags take every mark, frozen gain or not.
   if (impulse_block_.size() <= size_t(n / kImpulseBlock)) impulse_block_.push_back(0);
-  impulse_block_[n / kImpulseBlock] |= mark ? 1 : 0;
+  impulse_block_[n / kImpulseBlock] |= short_power_ >= kImpulseThreshold ? 1 : 0;
 
   switch (state_) {
     case State::search:
@@ -164,6 +177,11 @@ void Synchronizer::sample(int x, bool prs_slot) {
       detect(n, prs_slot);
       break;
     case State::detected:
+      if (prs_ && n == nd_ + 512) {
+        Detection &last = detections.back();
+        last.agreeing = probe(nd_, n);
+        last.passed = probe_passed_ = last.agreeing >= kProbePass;
+      }
       if (!frozen_) run_agc(n, prs_slot);
       if (!boundary_found_ && !boundary_failed_) {
         run_correlator(n);
@@ -201,45 +219,50 @@ void Synchronizer::run_agc(long n, bool prs_slot) {
 }
 
 void Synchronizer::run_correlator(long n) {
-  s_previous_ = s_;
   const int64_t y0 = y(n);
-  const int64_t y1 = y(n - 512);
   const int64_t y2 = y(n - 1024);
-  const int64_t y3 = y(n - 1536);
-  s_ += sign(y0) * sign(y1) - sign(y1) * sign(y2);
-  c2_ += y0 * y1 - y2 * y3;
   e2_ += y0 * y0 - y2 * y2;
-  c1_ += y0 * y1 - y1 * y2;
-  e1_ += y0 * y0 - y1 * y1;
+  int64_t p = 0;
+  for (int k = 0; k < 512; ++k) p += int64_t(y(n - 511 + k)) * reference_[k];
+  period_.push_back(p);
+  const size_t count = period_.size();
+  x_corr_ = p + (count > 512 ? period_[count - 513] : 0);
 }
 
+bool Synchronizer::strong() const { return x_corr_ * x_corr_ >= kDetectRatio * e2_ && e2_ >= kDetectFloor; }
+
 void Synchronizer::detect(long n, bool prs_slot) {
-  if (2 * c2_ < e2_ || e2_ < kDetectFloor || ng_ > n - kAgcHold || n < n0_ + 1535) return;
+  if (!preamble_ready_) return;
+  if (x_corr_ <= 0 || !strong() || ng_ > n - kAgcHold || n < n0_ + 1535) return;
   state_ = State::detected;
   nd_ = n;
   prs_ = prs_slot;
   fc_gi_ = config_.fc_gi;
-  probe_known_ = false;
-  candidate_ = -1;
-  resume_ = n + 1;
-  quiet_ = 0;
+  peak_ = n;
+  peak_value_ = x_corr_;
+  weak_ = 0;
   boundary_found_ = false;
   boundary_failed_ = false;
-  const int agreeing = probe(n);
-  probe_passed_ = agreeing >= kProbePass;
-  detections.push_back({n, prs_slot, agreeing, probe_passed_});
+  // Only a PRS is probed. A preamble raises carrier sense at once.
+  probe_known_ = !prs_slot;
+  probe_passed_ = !prs_slot;
+  detections.push_back({n, prs_slot, 0, !prs_slot});
+  if (!prs_slot) {
+    busy_ = true;
+    busy_spans.push_back({n + kBusyDelay, -1});
+  }
 }
 
-int Synchronizer::probe(long nd) {
+int Synchronizer::probe(long nd, long n) {
   FftInput block;
   block.token.kind = chest::SymKind::prs;
   block.token.frame_id = frame_id_;
   block.token.gi = fc_gi_;
-  block.ready = nd;
+  block.ready = n;
   block.re.resize(kFftSize);
   FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), -4};
   for (int t = 0; t < kFftSize; ++t) {
-    block.re[t] = x_[nd - 511 + (t % 512)] * 16;
+    block.re[t] = y(nd + 1 + (t % 512)) * 16;
     in.x[t] = {block.re[t], 0};
   }
   blocks.push_back(block);
@@ -248,35 +271,23 @@ int Synchronizer::probe(long nd) {
 }
 
 void Synchronizer::boundary(long n) {
-  // A burst that ends without a boundary leaves S near zero.
-  quiet_ = (s_ > -kQuietLevel && s_ < kQuietLevel) ? quiet_ + 1 : 0;
-  if (quiet_ >= kQuietLimit) {
-    boundary_failed_ = true;
-    return;
-  }
-  if (candidate_ < 0) {
-    if (n >= resume_ && n <= nd_ + kBoundaryLimit && s_previous_ >= 0 && s_ < 0) {
-      candidate_ = n;
-      reversed_ = 8 * c1_ + e1_ <= 0;
-    } else if (n >= nd_ + kBoundaryLimit) {
-      boundary_failed_ = true;
+  // The period phase is the largest correlation over the first samples from nd.
+  if (n < nd_ + kPeakSpan) {
+    if (x_corr_ > peak_value_) {
+      peak_ = n;
+      peak_value_ = x_corr_;
     }
     return;
   }
-  reversed_ = reversed_ || 8 * c1_ + e1_ <= 0;
-  if (n == candidate_ + 128 && s_ >= 0) {
-    resume_ = candidate_ + 257;
-    candidate_ = -1;
-  } else if (n == candidate_ + 256) {
-    if (s_ < 0 && reversed_) {
-      nc_ = candidate_;
-      boundary_found_ = true;
-      boundary_frozen_ = frozen_;
-    } else {
-      resume_ = candidate_ + 257;
-      candidate_ = -1;
-    }
+  if ((n - peak_) % 512 != 0) return;
+  if (strong() && x_corr_ < 0) {
+    nc_ = n;
+    boundary_found_ = true;
+    boundary_frozen_ = frozen_;
+    return;
   }
+  weak_ = strong() ? 0 : weak_ + 1;
+  if (weak_ >= kWeakLimit || n - peak_ >= 512L * kBoundaryPeriods) boundary_failed_ = true;
 }
 
 void Synchronizer::fail(long n, long n0) {
@@ -334,11 +345,29 @@ void Synchronizer::establish(long n) {
   const long s0 = f + 3584 - 512 * periods;
   if (s0 < 0 || s0 <= n - kBufferDepth) model_fail("sync", "averaged periods no longer held");
 
+  // A period with an impulse mark in any 64-sample block it touches is left out.
+  unsigned keep = 0;
+  int kept = 0;
+  for (int p = 0; p < periods; ++p) {
+    bool hit = false;
+    for (long b = (s0 + 512 * p) / kImpulseBlock; b <= (s0 + 512 * p + 511) / kImpulseBlock; ++b) {
+      hit |= impulse_block_[b] != 0;
+    }
+    if (!hit) {
+      keep |= 1u << p;
+      ++kept;
+    }
+  }
+  if (kept == 0) {
+    fail(n, n + 1);
+    return;
+  }
+
   current_id_ = frame_id_;
   frame_id_ = (frame_id_ + 1) & 0xff;
   f_ = f;
-  q_ = clock_offset(x_, s0, periods);
-  frames.push_back({current_id_, nd_, nc_, f, periods, q_, frozen_at_});
+  q_ = clock_offset(x_, s0, periods, keep);
+  frames.push_back({current_id_, nd_, peak_, nc_, f, periods, int(keep), q_, frozen_at_});
 
   FftInput block;
   block.token.frame_id = current_id_;
@@ -346,12 +375,12 @@ void Synchronizer::establish(long n) {
   block.token.gi = fc_gi_;
   block.ready = n;
   block.re.resize(kFftSize);
-  const int scale = periods == 4 ? 4 : periods == 2 ? 8 : 16;
+  const int64_t reciprocal = kReciprocal[kept - 1];
   for (int t = 0; t < kFftSize; ++t) {
     const int i = (t + fc_gi_ + 264) % 512;
-    int32_t sum = 0;
-    for (int p = 0; p < periods; ++p) sum += x_[s0 + 512 * p + i];
-    block.re[t] = sum * scale;
+    int64_t sum = 0;
+    for (int p = 0; p < periods; ++p) sum += ((keep >> p) & 1) ? x_[s0 + 512 * p + i] : 0;
+    block.re[t] = int32_t((sum * reciprocal + 2048) >> 12);
   }
   blocks.push_back(block);
 
