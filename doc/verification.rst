@@ -686,8 +686,8 @@ the FFT model's output by least squares and rounded).
      - 0.00
      - within 0.5 dB
    * - ROBO
-     - 9.57
-     - 9.57
+     - 9.60
+     - 9.60
      - 0.00
      - within 0.5 dB
    * - HS-ROBO
@@ -696,41 +696,44 @@ the FFT model's output by least squares and rounded).
      - 0.00
      - within 0.5 dB
    * - 64-QAM 16/21
-     - 19.16
-     - 19.16
-     - 0.00
+     - 19.25
+     - 19.18
+     - 0.07
      - within 0.5 dB
    * - 4096-QAM 8/9
-     - 39.35
-     - 37.92
-     - 1.44
+     - 39.28
+     - 37.81
+     - 1.47
      - missed
 
-No ADC sample clips at the AGC target of 50. The ``clipped`` column is zero
-at every point of the sweep. Every ROBO point has the two chains within one
+ROBO, 64-QAM and 4096-QAM were measured on the current synchronizer model
+(``make study-chain CHAIN_FLAGS="--mode=1 --mode=3 --mode=4"``). MINI-ROBO and
+HS-ROBO were measured on the synchronizer model before its latest change and
+were not rerun. No ADC sample clips at the AGC target of 50. The ``clipped``
+column is zero at every point of the sweep. Every ROBO point has the two chains within one
 PB error of each other, so the ROBO gap is zero within the statistics. The
 crossing is taken where the PER first falls below 10^-2, and MINI-ROBO's
 7.37 dB is a dip to 2 errors in 300 at 7.5 and 8 dB, after which the PER
-rises to 4.3 % at 9 dB. The ROBO crossings lie far above where the code
-works, for two reasons that both chains share:
+rises to 4.3 % at 9 dB.
 
-- The synchronizer misses frames at low SNR, 6 % of the ROBO frames at 4 dB
-  and 77 % at 2 dB.
-- All three ROBO modes have a PER floor of 0.7 to 15 % from 5 to 9.5 dB. The
-  synchronizer's clock-offset estimate is noisy at these SNRs although the
-  channel has no offset, and the estimator turns the payload symbols by the
-  drift it predicts, so the high carriers of the later symbols rotate. At
-  6 dB the double chain has a ROBO PER of 6.7 % with the shared timing and no
-  PB error in 300 with exact timing
-  (``make study-chain-ideal CHAIN_FLAGS="--quick --mode=1 --quick-snr=6 --quick-pbs=300"``).
-  The whole ROBO sweep with exact timing was not rerun with the estimator's
-  preamble preparation. Before it, at the same AGC target, it gave a crossing
-  of 4.25 dB with the missed frames as the only errors.
+The ROBO crossings lie far above where the code works, although the
+synchronizer now delivers every ROBO frame from 2 dB on. ROBO has a PER floor
+of 1.3 to 13 % from 5 to 9.5 dB in both chains (MINI-ROBO and HS-ROBO 0.7 to
+15 % on the previous synchronizer model). The synchronizer's clock-offset
+estimate is noisy at these SNRs although the channel has no offset, and the
+estimator turns the payload symbols by the drift it predicts, so the high
+carriers of the later symbols rotate. At 6 dB the double chain has a ROBO
+PER of 6.3 % with the shared timing and no PB error in 300 with exact timing
+(``make study-chain-ideal CHAIN_FLAGS="--quick --mode=1 --quick-snr=6 --quick-pbs=300"``).
+The whole ROBO sweep with exact timing was not rerun on the current models.
+Before the estimator's preamble preparation, at the same AGC target, it gave
+a crossing of 4.25 dB with the missed frames as the only errors.
 
-For 4096-QAM at rate 8/9 the fixed chain needs 1.44 dB more than the double
-chain. The gap is the FFT's rounding. With the fixed chain's FFT replaced by
-a rounded double DFT (``make study-chain CHAIN_FLAGS="--mode=4 --exact-fft"``)
-the fixed crossing moves to 38.00 dB, a gap of 0.08 dB. The target of 50
+For 4096-QAM at rate 8/9 the fixed chain needs 1.47 dB more than the double
+chain. Most of the gap is the FFT's rounding. With the fixed chain's FFT
+replaced by a rounded double DFT
+(``make study-chain CHAIN_FLAGS="--mode=4 --exact-fft"``) the fixed crossing
+moves to 38.19 dB, a gap of 0.38 dB. The target of 50
 sets the samples about 6 dB lower than the previous target did, and the
 FFT's rounding noise does not scale with its input, so it is now 43 to 46 dB
 below the top mode's bins (receive chapter), close to the 38 dB that the
