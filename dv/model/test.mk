@@ -63,6 +63,12 @@ MODEL_SELFTESTS += selftest_tonemap
 selftest_tonemap_CPP := dv/model/tonemap_selftest.cpp
 selftest_tonemap_RUNS := +seed=1 +seed=2
 
+# Every frame of the pairwise plan in dv/top/mode_plan.h, through the
+# time-domain and the frequency-domain paths
+MODEL_SELFTESTS += selftest_modes
+selftest_modes_CPP := dv/model/selftest_modes.cpp
+selftest_modes_RUNS := +seed=1 "+seed=1 --frequency"
+
 MODEL_TEST_DIR ?= build/model-tests
 MODEL_TEST_LIB ?= build/model/libnks_model.a
 
@@ -85,3 +91,8 @@ $(foreach t,$(MODEL_SELFTESTS),$(eval $(call MODEL_TEST_RULES,$(t))))
 .PHONY: model-tests
 model-tests:
 	@status=0; for t in $(MODEL_SELFTESTS); do $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) test-$$t || status=1; done; exit $$status
+
+# The whole mode product of dv/top/mode_plan.h (1,512 frames), outside make test
+selftest_modes_full_CPP := dv/model/selftest_modes.cpp
+selftest_modes_full_RUNS := "+seed=1 --full" "+seed=1 --full --frequency"
+$(eval $(call MODEL_TEST_RULES,selftest_modes_full))
