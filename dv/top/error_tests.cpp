@@ -1,0 +1,320 @@
+// Host stalls, refused, rejected and aborted frames on the two-station loopback.
+#include <algorithm>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "loopback.h"
+#include "mode_bench.h"
+
+using namespace nks;
+using namespace nks::top;
+
+namespace nks::modes {
+
+namespace {
+
+constexpr int kBodySlots = 4;        // RX body buffer, in PBs
+constexpr int kStatusDepth = 32;     // RX status FIFO, in records
+constexpr uint32_t kFcMissed = 1u << 6;
+constexpr uint32_t kFcAdmitted = 1u << 5;
+
+struct Link {
+  StationSetup setup[kStations];
+};
+
+// Both stations on the 30 MHz band with `map` in logical map 1.
+Link start_link(Bench &bench, const BenchConfig &config, const ToneMap &map) {
+  Link link;
+  for (int s = 0; s < kStations; ++s) link.setup[s] = base_setup(s, config, CarrierMask{});
+  for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
+  bench.run(3);
+  for (int s = 0; s < kStations; ++s) {
+    bench.setup(s, link.setup[s]);
+    commit_map(bench, s, kMapSlot, map, CarrierMask{});
+    link.setup[s].map = map;
+  }
+  return link;
+}
+
+FrameSetting small_frame(int pbs) {
+  FrameSetting s;
+  s.size = PbSize::small;
+  s.rate = CodeRate::r8_9;
+  s.map = 4;  // 64-QAM
+  s.gi = 756;
+  s.pbs = pbs;
+  return s;
+}
+
+HostFrame frame_with(Random &random, int tag, int pbs, bool response, int destination) {
+  HostFrame frame = mode_frame(random, tag, small_frame(pbs), destination);
+  frame.descriptor[0] |= uint32_t(response) << 26;
+  return frame;
+}
+
+int tag_of(const HostFrame &frame) { return int(frame.descriptor[0] & 0xff); }
+
+uint32_t tx_word0(int tag, TxResultCode result, bool response_seen) {
+  return kRecordTxStatus | (uint32_t(tag) << 8) | (uint32_t(result) << 16) | (uint32_t(response_seen) << 18);
+}
+
+// The sender's TX status, after any SACK FC records that it heard.
+RxRecord tx_status(Bench &bench, int station, const std::string &what) {
+  for (;;) {
+    const RxRecord record = next_record(bench, station, what + " TX status");
+    if ((record.words[0] & 0xf) == kRecordTxStatus) return record;
+  }
+}
+
+void expect_tx_status(Bench &bench, int station, int tag, TxResultCode result, bool response_seen, uint32_t sack,
+                      const std::string &what) {
+  const RxRecord record = tx_status(bench, station, what);
+  const std::vector<uint32_t> expected = {tx_word0(tag, result, response_seen), sack};
+  bench.check(record.words == expected,
+              what + ": TX status " + words_text(record.words) + ", expected " + words_text(expected));
+}
+
+// Waits for `count` PB packets of station `station` and returns them.
+std::vector<RxPacket> packets_of(Bench &bench, int station, int count, const std::string &what) {
+  auto &queue = bench.rx[station].packets;
+  if (!bench.run_until([&] { return heartbeat(bench) || int(queue.size()) >= count; }, kRecordWait)) {
+    bench.fail(what + ": " + std::to_string(queue.size()) + " of " + std::to_string(count) + " PB packets");
+  }
+  std::vector<RxPacket> packets(queue.begin(), queue.begin() + count);
+  queue.erase(queue.begin(), queue.begin() + count);
+  return packets;
+}
+
+rx::PbResult result_of(const RxPacket &packet) { return rx::PbResult((packet.status >> 13) & 3); }
+
+// Waits out a SACK burst so that it is not taken for the next PPDU.
+void drop_bursts(Bench &bench, int station) {
+  bench.run(4 * 4096);
+  bench.bursts[station].clear();
+}
+
+// RX BACKPRESSURE
+
+// B's host takes nothing from m_axis_rxfc and m_axis_rxpb while a frame of
+// `pbs` PBs arrives. The back-end model, told of no host read, gives the PBs
+// that keep a body. The rest are dropped, the SACK reports them as not
+// received, and A's TX status shows them. Sent again with the host reading,
+// every PB is exact.
+void backpressure(Bench &bench, const BenchConfig &config, int pbs) {
+  const Link link = start_link(bench, config, uniform_map(ToneCode::qam64, CodeRate::r8_9, 756));
+  Random &random = bench.random;
+  const HostFrame frame = frame_with(random, 0x31, pbs, true, kStationNumber[kStationB]);
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
+
+  // Expected drops from the back-end model
+  rx::BackEnd back;
+  const Loading loading = payload_loading(link.setup[kStationB].map, CarrierMask{});
+  const rx::MapInfo info{kMapSlot, loading.total, int(used_carriers(CarrierMask{}).size())};
+  back.fc_done(0, model.fc_block, info, link.setup[kStationB].iteration_limit);
+  uint32_t kept = 0;
+  for (int p = 0; p < pbs; ++p) {
+    const Bits sent = scramble(crc32_append(bits_from_words(frame.bodies[size_t(p)], 132)));
+    back.pb_stream(0, p, sent);
+    const rx::BackEnd::Record record = back.pb_done(0, p, false, 1, 0);
+    if (!record.body.empty()) kept |= 1u << p;
+  }
+  std::fprintf(stderr, "  %d PBs, the model keeps bodies %s\n", pbs, hex(kept).c_str());
+  bench.check(kept == (1u << kBodySlots) - 1, "back-end model kept " + hex(kept) + ", the body buffer holds 4 PBs");
+
+  bench.rx[kStationB].ready = 0.0;
+  bench.tx[kStationA].push(frame);
+  check_ppdu(bench, kStationA, model, "stalled frame");
+  expect_tx_status(bench, kStationA, tag_of(frame), TxResultCode::sent, true, kept, "stalled frame");
+  drop_bursts(bench, kStationB);
+  bench.check(bench.rx[kStationB].packets.empty(), "a PB packet left station B while its host stalled");
+
+  bench.rx[kStationB].ready = 1.0;
+  const RxRecord fc = next_record(bench, kStationB, "stalled frame FC record");
+  bench.check(fc.words == fc_record(model.fc, true), "stalled frame: FC record " + words_text(fc.words));
+  const std::vector<RxPacket> packets = packets_of(bench, kStationB, pbs, "stalled frame");
+  for (int p = 0; p < pbs; ++p) {
+    const RxPacket &packet = packets[size_t(p)];
+    const bool has_body = (kept >> p) & 1;
+    const std::string pb = "stalled frame PB " + std::to_string(p);
+    bench.check((packet.status & 0x1fff) == (status_low(tag_of(frame), p, rx::PbResult::pass) & 0x1fff),
+                pb + ": status " + hex(packet.status) + " names another frame or index");
+    if (has_body) {
+      bench.check(result_of(packet) == rx::PbResult::pass && packet.body == frame.bodies[size_t(p)],
+                  pb + ": expected a pass with its body, status " + hex(packet.status));
+    } else {
+      bench.check(result_of(packet) == rx::PbResult::dropped && packet.body.empty() && ((packet.status >> 15) & 0x1f) == 0,
+                  pb + ": expected a dropped record without a body, status " + hex(packet.status));
+    }
+  }
+  const uint32_t dropped = bench.read_ok(kStationB, kRegDroppedCount);
+  bench.check(dropped == uint32_t(pbs - kBodySlots), "DROPPED_COUNT reads " + std::to_string(dropped));
+
+  // The dropped PBs again, with the host reading
+  HostFrame again = frame_with(random, 0x32, pbs - kBodySlots, true, kStationNumber[kStationB]);
+  for (int p = kBodySlots; p < pbs; ++p) again.bodies[size_t(p - kBodySlots)] = frame.bodies[size_t(p)];
+  const TxResult model_again = model_ppdu(again, kStationNumber[kStationA], link.setup[kStationA]);
+  bench.tx[kStationA].push(again);
+  check_ppdu(bench, kStationA, model_again, "frame sent again");
+  const RxRecord fc_again = next_record(bench, kStationB, "frame sent again FC record");
+  bench.check(fc_again.words == fc_record(model_again.fc, true), "frame sent again: FC record " + words_text(fc_again.words));
+  const std::vector<RxPacket> received = packets_of(bench, kStationB, pbs - kBodySlots, "frame sent again");
+  for (size_t p = 0; p < received.size(); ++p) {
+    bench.check(result_of(received[p]) == rx::PbResult::pass && received[p].body == again.bodies[p],
+                "frame sent again PB " + std::to_string(p) + ": status " + hex(received[p].status));
+  }
+  const int rest = pbs - kBodySlots;
+  expect_tx_status(bench, kStationA, tag_of(again), TxResultCode::sent, true, rest >= 32 ? ~0u : (1u << rest) - 1,
+                   "frame sent again");
+  drop_bursts(bench, kStationB);
+  check_drained(bench);
+}
+
+// REFUSED AT ADMISSION
+
+// B's host stalls while a frame of `pbs` PBs is admitted and its records
+// wait. A second frame of as many PBs does not fit the status FIFO, so B
+// refuses it: an FC record with the missed bit, MISSED_COUNT 1 and no PB
+// packet. B's own frame, queued as A's second PPDU starts, must not go on air
+// before that PPDU has ended at B, although no PB of it is decoded.
+void refused(Bench &bench, const BenchConfig &config, int pbs) {
+  const Link link = start_link(bench, config, uniform_map(ToneCode::qam64, CodeRate::r8_9, 756));
+  Random &random = bench.random;
+  bench.check(2 * pbs > kStatusDepth && pbs <= kStatusDepth, "the two frames must overflow the status FIFO");
+
+  bench.rx[kStationB].ready = 0.0;
+  const HostFrame first = frame_with(random, 0x41, pbs, false, kStationNumber[kStationB]);
+  const TxResult first_model = model_ppdu(first, kStationNumber[kStationA], link.setup[kStationA]);
+  bench.tx[kStationA].push(first);
+  check_ppdu(bench, kStationA, first_model, "admitted frame");
+  expect_tx_status(bench, kStationA, tag_of(first), TxResultCode::sent, false, 0, "admitted frame");
+
+  const HostFrame second = frame_with(random, 0x42, pbs, false, kStationNumber[kStationB]);
+  const TxResult second_model = model_ppdu(second, kStationNumber[kStationA], link.setup[kStationA]);
+  const HostFrame reply = frame_with(random, 0x43, 1, false, kStationNumber[kStationA]);
+  const TxResult reply_model = model_ppdu(reply, kStationNumber[kStationB], link.setup[kStationB]);
+  bench.tx[kStationA].push(second);
+  if (!bench.run_until([&] { return heartbeat(bench) || bench.pins[kStationA].afe_tx_en(); }, kFrameWait)) {
+    bench.fail("refused frame: no PPDU from station A");
+  }
+  const long second_start = bench.now();
+  bench.tx[kStationB].push(reply);
+  check_ppdu(bench, kStationA, second_model, "refused frame");
+  const long second_end_at_b = second_start + long(second_model.dac.size()) * kCyclesPerSample +
+                               long(config.channel.latency) * kCyclesPerSample;
+  expect_tx_status(bench, kStationA, tag_of(second), TxResultCode::sent, false, 0, "refused frame");
+
+  if (!bench.run_until([&] { return heartbeat(bench) || bench.pins[kStationB].afe_tx_en(); }, kFrameWait)) {
+    bench.fail("station B never sent its queued frame");
+  }
+  const long reply_start = bench.now();
+  std::fprintf(stderr, "  B's frame rose %ld cycles after A's refused PPDU ended at B\n", reply_start - second_end_at_b);
+  bench.check(reply_start > second_end_at_b, "station B went on air " + std::to_string(second_end_at_b - reply_start) +
+                                                 " cycles before A's refused PPDU ended at its ADC");
+  check_ppdu(bench, kStationB, reply_model, "B's frame");
+  const RxRecord reply_fc = next_record(bench, kStationA, "B's frame FC record");
+  bench.check(reply_fc.words == fc_record(reply_model.fc, true), "B's frame: FC record " + words_text(reply_fc.words));
+  const std::vector<RxPacket> reply_packets = packets_of(bench, kStationA, 1, "B's frame");
+  bench.check(result_of(reply_packets[0]) == rx::PbResult::pass && reply_packets[0].body == reply.bodies[0],
+              "B's frame PB 0: status " + hex(reply_packets[0].status));
+
+  // B's host reads everything: the first frame's PBs, the refused FC, no PB of it
+  bench.rx[kStationB].ready = 1.0;
+  const RxRecord first_fc = next_record(bench, kStationB, "admitted frame FC record");
+  bench.check(first_fc.words == fc_record(first_model.fc, true), "admitted frame: FC record " + words_text(first_fc.words));
+  const RxRecord second_fc = next_record(bench, kStationB, "refused frame FC record");
+  bench.check(second_fc.words.size() == 5 && (second_fc.words[0] & kFcMissed) && !(second_fc.words[0] & kFcAdmitted),
+              "refused frame: FC record " + words_text(second_fc.words) + " without the missed bit");
+  expect_tx_status(bench, kStationB, tag_of(reply), TxResultCode::sent, false, 0, "B's frame");
+  const std::vector<RxPacket> packets = packets_of(bench, kStationB, pbs, "admitted frame");
+  for (int p = 0; p < pbs; ++p) {
+    const RxPacket &packet = packets[size_t(p)];
+    const rx::PbResult expected = p < kBodySlots ? rx::PbResult::pass : rx::PbResult::dropped;
+    bench.check((packet.status & 0x7fff) == status_low(tag_of(first), p, expected),
+                "admitted frame PB " + std::to_string(p) + ": status " + hex(packet.status));
+  }
+  bench.run(20000);
+  bench.check(bench.rx[kStationB].packets.empty(), "station B sent a PB packet of the refused frame");
+  const uint32_t missed = bench.read_ok(kStationB, kRegMissedCount);
+  bench.check(missed == 1, "MISSED_COUNT reads " + std::to_string(missed));
+
+  // The link still carries a frame exact
+  const HostFrame last = frame_with(random, 0x44, 2, false, kStationNumber[kStationB]);
+  send_exact(bench, link.setup, last, "frame after the refusal");
+  check_drained(bench);
+}
+
+// REJECTED AND ABORTED FRAMES
+
+// A descriptor with 40 PBs, one whose frame would need more than 4,095
+// symbols, and a queued frame aborted while another is on air. Each one's
+// bodies are taken, each gets its TX status, and the next frame is exact.
+void rejected(Bench &bench, const BenchConfig &config) {
+  Link link = start_link(bench, config, uniform_map(ToneCode::qam64, CodeRate::r8_9, 756));
+  Random &random = bench.random;
+
+  // Too many PBs: rejected without sizing
+  HostFrame many = frame_with(random, 0x51, 40, false, kStationNumber[kStationB]);
+  bench.tx[kStationA].push(many);
+  expect_tx_status(bench, kStationA, 0x51, TxResultCode::rejected, false, 0, "40-PB descriptor");
+  bench.check(bench.bursts[kStationA].empty() && !bench.pins[kStationA].afe_tx_en(), "the 40-PB frame went on air");
+
+  // Oversize: one loaded BPSK carrier in logical map 2
+  ToneMap single = uniform_map(ToneCode::unloaded, CodeRate::half, 756);
+  single.code[size_t(kFirstCarrier + 100)] = uint8_t(ToneCode::bpsk);
+  commit_map(bench, kStationA, 2, single, CarrierMask{});
+  HostFrame oversize = frame_with(random, 0x52, 2, false, kStationNumber[kStationB]);
+  oversize.descriptor[0] = (oversize.descriptor[0] & ~(0xfu << 14)) | (2u << 14);
+  bench.tx[kStationA].push(oversize);
+  expect_tx_status(bench, kStationA, 0x52, TxResultCode::rejected, false, 0, "frame of more than 4,095 symbols");
+
+  // Aborted: the second of two frames, while the first is on air
+  const HostFrame on_air = frame_with(random, 0x53, 8, false, kStationNumber[kStationB]);
+  const HostFrame victim = frame_with(random, 0x54, 3, false, kStationNumber[kStationB]);
+  const TxResult on_air_model = model_ppdu(on_air, kStationNumber[kStationA], link.setup[kStationA]);
+  bench.tx[kStationA].push(on_air);
+  bench.tx[kStationA].push(victim);
+  if (!bench.run_until([&] { return heartbeat(bench) || bench.pins[kStationA].afe_tx_en(); }, kFrameWait)) {
+    bench.fail("no PPDU for the frame ahead of the aborted one");
+  }
+  bench.write_ok(kStationA, kRegTxAbort, 0x54);
+  check_ppdu(bench, kStationA, on_air_model, "frame ahead of the aborted one");
+  const RxRecord fc = next_record(bench, kStationB, "frame ahead FC record");
+  bench.check(fc.words == fc_record(on_air_model.fc, true), "frame ahead: FC record " + words_text(fc.words));
+  const std::vector<RxPacket> packets = packets_of(bench, kStationB, 8, "frame ahead");
+  for (int p = 0; p < 8; ++p) {
+    bench.check(result_of(packets[size_t(p)]) == rx::PbResult::pass && packets[size_t(p)].body == on_air.bodies[size_t(p)],
+                "frame ahead PB " + std::to_string(p) + ": status " + hex(packets[size_t(p)].status));
+  }
+  expect_tx_status(bench, kStationA, 0x53, TxResultCode::sent, false, 0, "frame ahead");
+  expect_tx_status(bench, kStationA, 0x54, TxResultCode::aborted, false, 0, "aborted frame");
+
+  // Every body was taken, and the next frame is exact
+  bench.run(2000);
+  bench.check(bench.tx[kStationA].idle(), "station A did not take the bodies of the rejected and aborted frames");
+  const HostFrame next = frame_with(random, 0x55, 3, false, kStationNumber[kStationB]);
+  send_exact(bench, link.setup, next, "frame after the rejections");
+  check_drained(bench);
+}
+
+}  // namespace
+
+int error_test(int argc, char **argv, const std::string &name, const BenchConfig &config) {
+  Bench bench(argc, argv, name.c_str(), config);
+  try {
+    bench.run(8);
+    if (name == "top_errors_backpressure") {
+      backpressure(bench, config, int(plusarg(argc, argv, "pbs", 8)));
+    } else if (name == "top_errors_refused") {
+      refused(bench, config, int(plusarg(argc, argv, "pbs", 20)));
+    } else if (name == "top_errors_rejected") {
+      rejected(bench, config);
+    } else {
+      bench.fail("no test named " + name);
+    }
+  } catch (const Failure &) {
+  }
+  return bench.finish();
+}
+
+}  // namespace nks::modes

@@ -1,0 +1,302 @@
+// Mode combinations and corner cases of the two-station loopback.
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+#include <set>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "loopback.h"
+#include "mode_bench.h"
+#include "mode_plan.h"
+
+using namespace nks;
+using namespace nks::top;
+using namespace nks::modes;
+
+namespace nks::modes {
+
+std::string test_name(int argc, char **argv) {
+  for (int k = 1; k < argc; ++k) {
+    if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
+  }
+#ifdef NKS_TEST_NAME
+  return NKS_TEST_NAME;
+#else
+  return "top_modes";
+#endif
+}
+
+// STATION SETUP
+
+StationSetup base_setup(int station, const BenchConfig &config, const CarrierMask &mask) {
+  StationSetup setup;
+  setup.station_number = kStationNumber[station];
+  setup.line_cycles = int(config.mains_period * kCyclesPerSample);
+  setup.tone_map = 0;
+  setup.map = uniform_map(ToneCode::qpsk, CodeRate::half, 756);
+  setup.mask = mask;
+  setup.commit_mask = mask.band != Band::mhz30 || used_carriers(mask).size() != size_t(kLastCarrier30 - kFirstCarrier + 1);
+  return setup;
+}
+
+// Stages `map` and commits it to logical map `slot`, with MAP_INFO read back.
+void commit_map(Bench &bench, int station, int slot, const ToneMap &map, const CarrierMask &mask) {
+  for (int w = 0; w < kCarriers / 8; ++w) {
+    uint32_t word = 0;
+    for (int k = 0; k < 8; ++k) word |= uint32_t(map.code[size_t(8 * w + k)] & 0xf) << (4 * k);
+    bench.write_ok(station, kRegTmStage + 4 * uint32_t(w), word);
+  }
+  bench.write_ok(station, kRegTmStageCfg, uint32_t(map.rate) | (uint32_t(map.gi) << 16));
+  bench.commit(station, uint32_t(slot));
+  const MapTotals totals = map_totals(map, mask);
+  const uint32_t info_a = uint32_t(totals.bits_per_symbol) | (uint32_t(totals.reserved) << 15) |
+                          (uint32_t(totals.loaded_carriers) << 16);
+  const uint32_t seen_a = bench.read_ok(station, kRegMapInfoA + 8 * uint32_t(slot));
+  bench.check(seen_a == info_a, "MAP_INFO_A of map " + std::to_string(slot) + " reads " + hex(seen_a) +
+                                    ", model totals give " + hex(info_a));
+}
+
+HostFrame mode_frame(Random &random, int tag, const FrameSetting &setting, int destination) {
+  HostFrame frame;
+  const PbSize size = setting.pb_size();
+  frame.descriptor[0] = uint32_t(tag & 0xff) | (uint32_t(size) << 10) | (uint32_t(setting.robo) << 12) |
+                        (uint32_t(kMapSlot) << 14) | (uint32_t(setting.pbs) << 18);
+  frame.descriptor[1] = uint32_t(destination & 0xff);
+  frame.descriptor[2] = uint32_t(random.next());
+  const int words = geometry(size, CodeRate::half).host_octets / 4;
+  for (int p = 0; p < setting.pbs; ++p) {
+    std::vector<uint32_t> body(static_cast<size_t>(words));
+    for (auto &word : body) word = uint32_t(random.next() >> 32);
+    frame.bodies.push_back(body);
+  }
+  return frame;
+}
+
+// CHECKS OF ONE FRAME
+
+bool heartbeat(Bench &bench) {
+  if (bench.now() % 100000 == 0) {
+    std::fprintf(stderr, "  cycle %ld, afe_tx_en %d%d\n", bench.now(), int(bench.pins[kStationA].afe_tx_en()),
+                 int(bench.pins[kStationB].afe_tx_en()));
+  }
+  return false;
+}
+
+void check_ppdu(Bench &bench, int station, const TxResult &model, const std::string &what) {
+  if (!bench.run_until([&] { return heartbeat(bench) || !bench.bursts[station].empty() || bench.pins[station].afe_tx_en(); },
+                       kFrameWait)) {
+    dump_state(bench, station);
+    bench.fail(what + ": no PPDU on dac_data");
+  }
+  const long air = long(model.dac.size()) * kCyclesPerSample + 1000;
+  if (!bench.run_until([&] { return heartbeat(bench) || !bench.bursts[station].empty(); }, air)) {
+    bench.fail(what + ": afe_tx_en still high " + std::to_string(air) + " cycles after it rose");
+  }
+  const DacBurst burst = bench.bursts[station].front();
+  bench.bursts[station].pop_front();
+  size_t differ = 0;
+  size_t first = 0;
+  const size_t common = std::min(burst.samples.size(), model.dac.size());
+  for (size_t n = 0; n < common; ++n) {
+    if (burst.samples[n] != model.dac[n]) {
+      if (differ == 0) first = n;
+      ++differ;
+    }
+  }
+  bench.check(burst.samples.size() == model.dac.size(), what + ": " + std::to_string(burst.samples.size()) +
+                                                             " samples on air, the model PPDU has " +
+                                                             std::to_string(model.dac.size()));
+  bench.check(differ == 0, what + ": " + std::to_string(differ) + " samples differ from the model, first at " +
+                               std::to_string(first));
+}
+
+RxRecord next_record(Bench &bench, int station, const std::string &what) {
+  if (!bench.run_until([&] { return heartbeat(bench) || !bench.rx[station].records.empty(); }, kRecordWait)) {
+    dump_state(bench, station);
+    bench.fail(what + ": no record on m_axis_rxfc of station " + std::to_string(station));
+  }
+  const RxRecord record = bench.rx[station].records.front();
+  bench.rx[station].records.pop_front();
+  return record;
+}
+
+// Model PPDU at the DAC, FC record, every PB exact, and a sent TX status.
+void send_exact(Bench &bench, const StationSetup (&setup)[kStations], const HostFrame &frame, const std::string &what) {
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], setup[kStationA]);
+  const int tag = int(frame.descriptor[0] & 0xff);
+  const int count = int(frame.bodies.size());
+  std::fprintf(stderr, "  %s: %d PBs in %d payload symbols, %zu samples\n", what.c_str(), count, model.fc.symbols,
+               model.dac.size());
+  bench.tx[kStationA].push(frame);
+  check_ppdu(bench, kStationA, model, what);
+
+  const RxRecord fc = next_record(bench, kStationB, what + " FC record");
+  bench.check(fc.words == fc_record(model.fc, true),
+              what + ": FC record " + words_text(fc.words) + ", model gives " + words_text(fc_record(model.fc, true)));
+
+  auto &queue = bench.rx[kStationB].packets;
+  if (!bench.run_until([&] { return heartbeat(bench) || int(queue.size()) >= count; }, kRecordWait)) {
+    bench.fail(what + ": " + std::to_string(queue.size()) + " of " + std::to_string(count) + " PB packets");
+  }
+  for (int i = 0; i < count; ++i) {
+    const RxPacket packet = queue.front();
+    queue.pop_front();
+    const std::string pb = what + " PB " + std::to_string(i);
+    bench.check((packet.status & 0x7fff) == status_low(tag, i, rx::PbResult::pass),
+                pb + ": status " + hex(packet.status) + ", expected a pass of frame " + std::to_string(tag));
+    bench.check(packet.body == frame.bodies[size_t(i)], pb + ": body differs from the one sent");
+    const int iterations = int((packet.status >> 15) & 0x1f);
+    bench.check(iterations >= 1 && iterations <= setup[kStationB].iteration_limit,
+                pb + ": " + std::to_string(iterations) + " iterations");
+  }
+
+  const RxRecord status = next_record(bench, kStationA, what + " TX status");
+  const std::vector<uint32_t> expected = {kRecordTxStatus | (uint32_t(tag) << 8), 0};
+  bench.check(status.words == expected,
+              what + ": TX status " + words_text(status.words) + ", expected " + words_text(expected));
+}
+
+void check_drained(Bench &bench) {
+  bench.run(20000);
+  for (int s = 0; s < kStations; ++s) {
+    const std::string station = "station " + std::to_string(s);
+    bench.check(bench.rx[s].records.empty(), station + " has records left over");
+    bench.check(bench.rx[s].packets.empty(), station + " has PB packets left over");
+    bench.check(bench.tx[s].idle(), station + " did not take every TX beat");
+    bench.check(bench.bursts[s].empty(), station + " sent a PPDU that no check expected");
+  }
+}
+
+}  // namespace nks::modes
+
+namespace {
+
+// A RUN OF FRAMES
+
+// Every frame of one run goes from A to B on the run's band and mask. Each
+// frame's map is committed to logical map 1 at both stations, and ROBO_GI is
+// written at both before a ROBO frame, since it is also the FC's GI.
+void run_frames(Bench &bench, const BenchConfig &config, const PlanRun &run, const CarrierMask &mask, Random &random) {
+  StationSetup setup[kStations];
+  for (int s = 0; s < kStations; ++s) setup[s] = base_setup(s, config, mask);
+  for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
+  bench.run(3);
+  for (int s = 0; s < kStations; ++s) bench.setup(s, setup[s]);
+  std::fprintf(stderr, "  band %s, %s, %zu used carriers\n", run.band == Band::mhz50 ? "50 MHz" : "30 MHz",
+               notch_name(run.notches), used_carriers(mask).size());
+
+  for (size_t f = 0; f < run.frames.size(); ++f) {
+    const FrameSetting &setting = run.frames[f];
+    const std::string what = "frame " + std::to_string(f) + " (" + setting_text(setting) + ")";
+    const ToneMap map = frame_map(random, setting, mask);
+    for (int s = 0; s < kStations; ++s) {
+      if (setting.robo != Robo::off) {
+        setup[s].robo_gi = setting.gi;
+        bench.write_ok(s, kRegRoboGi, uint32_t(setting.gi));
+      } else {
+        commit_map(bench, s, kMapSlot, map, mask);
+      }
+      setup[s].map = map;
+    }
+    const HostFrame frame = mode_frame(random, 0x40 + int(f), setting, kStationNumber[kStationB]);
+
+    // Pad carriers of the last symbol, from the model
+    const TxResult model = model_ppdu(frame, kStationNumber[kStationA], setup[kStationA]);
+    const Loading loading = setting.robo == Robo::off ? payload_loading(map, mask) : qpsk_loading(mask);
+    const long pad = long(model.fc.symbols) * loading.total - long(model.payload_item.size());
+    std::fprintf(stderr, "  %s: %ld pad bits in the last symbol\n", what.c_str(), pad);
+    if (setting.pad >= 0) {
+      bench.check((pad > 0) == (setting.pad > 0), what + ": " + std::to_string(pad) + " pad bits, the case needs " +
+                                                      (setting.pad > 0 ? "some" : "none"));
+    }
+    send_exact(bench, setup, frame, what);
+  }
+  check_drained(bench);
+}
+
+// CORNER CASES
+
+// 1: ROBO copies across many notches in each ROBO mode.
+// 2: the last symbol padded with PN fill, then a mask of exactly 1,088 used
+//    carriers whose QPSK frames at rate 1/2 fill their last symbol.
+// 3: one loaded carrier, a 136-octet PB over about a hundred symbols.
+PlanRun corner_run(int corner, Random &random, CarrierMask &mask) {
+  PlanRun run;
+  FrameSetting s;
+  if (corner == 1) {
+    run.notches = kNotchesMany;
+    for (int robo = 1; robo <= 3; ++robo) {
+      s.robo = Robo(robo);
+      s.notches = kNotchesMany;
+      run.frames.push_back(s);
+    }
+    mask = run_mask(random, run.band, run.notches);
+  } else if (corner == 2) {
+    s.map = 1;
+    s.rate = CodeRate::r16_21;
+    s.pad = 1;
+    run.frames.push_back(s);
+    s.rate = CodeRate::half;
+    s.pbs = 2;
+    s.pad = 0;
+    run.frames.push_back(s);
+    mask = exact_mask(random);
+    run.notches = 1;
+  } else {
+    s.map = kSingleMap;
+    s.rate = CodeRate::r8_9;
+    run.frames.push_back(s);
+    mask = CarrierMask{};
+  }
+  return run;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  const std::string name = test_name(argc, argv);
+  BenchConfig config;
+  config.mains_period = 150000;
+  config.max_cycles = plusarg(argc, argv, "max_cycles", 1500000);
+  const int index = int(plusarg(argc, argv, "run", 1));
+
+  // The runs of this test: plan runs without the top mode, with it, the
+  // whole product, or a corner case
+  const Plan plan = name == "top_modes_full" ? full_plan() : pairwise_plan(kPlanSeed);
+  std::vector<int> runs;
+  if (name == "top_modes_full") {
+    for (size_t r = 0; r < plan.runs.size(); ++r) runs.push_back(int(r));
+  } else if (name == "top_modes" || name == "top_modes_top") {
+    runs = plan_runs(plan, name == "top_modes_top");
+  }
+  if (plusarg(argc, argv, "list", 0)) {
+    std::fprintf(stderr, "%s: %zu runs\n", name.c_str(), runs.size());
+    for (int r : runs) print_run(plan, r);
+    return 0;
+  }
+
+  if (name.rfind("top_errors", 0) == 0) return error_test(argc, argv, name, config);
+
+  Bench bench(argc, argv, name.c_str(), config);
+  try {
+    Random random(bench.seed * 1000 + uint64_t(index));
+    bench.run(8);
+    if (name == "top_modes_corners") {
+      CarrierMask mask;
+      const PlanRun run = corner_run(index, random, mask);
+      run_frames(bench, config, run, mask, random);
+    } else if (index >= 1 && index <= int(runs.size())) {
+      const int r = runs[size_t(index - 1)];
+      print_run(plan, r);
+      const PlanRun &run = plan.runs[size_t(r)];
+      const CarrierMask mask = run_mask(random, run.band, run.notches);
+      run_frames(bench, config, run, mask, random);
+    } else {
+      bench.fail("no run " + std::to_string(index) + " in the " + std::to_string(runs.size()) + " runs of " + name);
+    }
+  } catch (const Failure &) {
+  }
+  return bench.finish();
+}

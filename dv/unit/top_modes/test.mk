@@ -1,0 +1,38 @@
+# Mode combinations on the two-station loopback. One build serves the mode
+# tests and the host error tests, which pick their sequence by name.
+MODES_F := rtl/common/common.f rtl/top/top.f
+MODES_CPP := dv/top/mode_tests.cpp dv/top/error_tests.cpp dv/top/loopback.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+MODES_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
+MODES_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/mode_plan.h dv/top/mode_bench.h \
+  $(wildcard dv/top/loopback*.h dv/top/afe_model.h dv/top/channel_model.h)
+
+MODES_TESTS := top_modes top_modes_top top_modes_corners
+UNIT_TESTS += $(MODES_TESTS)
+
+$(foreach t,$(MODES_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
+$(foreach t,$(MODES_TESTS),$(eval $(t)_F := $(MODES_F)))
+$(foreach t,$(MODES_TESTS),$(eval $(t)_CPP := $(MODES_CPP)))
+$(foreach t,$(MODES_TESTS),$(eval $(t)_MODEL := yes))
+$(foreach t,$(MODES_TESTS),$(eval $(t)_FLAGS := $(MODES_FLAGS)))
+$(foreach t,$(MODES_TESTS),$(eval build/test/$(t)/obj/$(t): $(MODES_DEPS)))
+$(foreach t,$(MODES_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(MODES_DEPS)))
+
+# The pairwise plan of dv/top/mode_plan.h (seed 7): 48 frames in 27 runs
+# cover every pair of PB size, rate, ROBO mode, GI, map, band and notches.
+# The two runs whose frames are 4096-QAM at rate 8/9 are top_modes_top.
+# `make run-top_modes.K` with +list=1 prints the plan without simulating.
+top_modes_RUNS := $(foreach k,$(shell seq 1 25),+run=$(k))
+top_modes_top_RUNS := +run=1 +run=2
+
+# ROBO copies across notches, a padded and an exactly filled last symbol, and
+# one loaded carrier (about 2,000,000 cycles)
+top_modes_corners_RUNS := +run=1 +run=2 "+run=3 +max_cycles=3000000"
+
+# The whole product of dv/top/mode_plan.h, one frame a run (1,512 runs), is
+# not part of make test.
+top_modes_full_RUNS := $(foreach k,$(shell seq 1 1512),+run=$(k))
+
+.PHONY: test-top_modes_full
+test-top_modes_full:
+	@$(MAKE) --no-print-directory build/test/$(top_modes_BUILD)/obj/$(top_modes_BUILD)
+	@scripts/run_test.sh top_modes_full build/test/$(top_modes_BUILD)/obj/$(top_modes_BUILD) $(top_modes_full_RUNS)
