@@ -148,6 +148,19 @@ tests (``selftest_rx``, ``study_quick``) are listed in the same file, and
        error power of the points seen through it over a noiseless channel:
        below -55 dB for GIs of 744, 756 and 1,000, and within 1 dB of
        -41.6 dB at 556.
+   * - ``selftest_modes``
+     - Every frame of the pairwise plan of ``dv/top/mode_plan.h`` (48
+       frames) goes through ``transmit`` and back through the receive
+       models (``receive_frame``: demapper, row writer, turbo decoder and
+       back end), and every PB must pass with its body and status. The time
+       path cuts each symbol's FFT window from the DAC samples where the
+       symbol chapter places it, runs the model's FFT with the DAC codes at
+       the top of its 16-bit input, removes the window turn, and divides by
+       one real gain fitted on the FC symbol's known points. Its SNR weight
+       is the SNR measured over the frame. The frequency path feeds the
+       mapper's points to the demapper. Neither path runs the synchronizer
+       or the channel estimator models. ``make test-selftest_modes_full``
+       runs the whole product (1,512 frames) outside ``make test``.
    * - ``selftest_tx_robo``
      - For every used-carrier count from 128 to 1,974 and every ROBO mode,
        the copies of each coded bit sit on different used carriers, at least
@@ -375,11 +388,34 @@ and in the sender's TX status after the SACK.
    * - ``top_tx``
      - Registered in the unit tree.
      - Registered
-   * - ``top_noiseless_modes``
-     - Every PB comes back exact for every combination of PB size, rate,
-       ROBO mode, a GI of 556, 756 and 4,712, both bands and random tone maps
-       including a single loaded carrier, over a noiseless channel.
-     - Not written
+   * - ``top_modes``
+     - The pairwise plan of ``dv/top/mode_plan.h`` without its 4096-QAM
+       frames at rate 8/9, in 25 runs. Each run sends its frames from A to B
+       on its band and notch mask, commits each frame's map to logical map 1
+       at both stations, or writes ``ROBO_GI`` at both for a ROBO frame. DAC
+       equals the model, B's FC record equals the model's FC, every PB passes
+       with its body, and A's TX status says sent. Each run prints its frames
+       and the pairs it covers first.
+     - Registered
+   * - ``top_modes_top``
+     - The two runs of the plan whose frames are 4096-QAM at rate 8/9 (GI
+       1,500 with random notches on the 30 MHz band, GI 4,712 on the 50 MHz
+       band), checked as ``top_modes``.
+     - Registered
+   * - ``top_modes_corners``
+     - Run 1: a frame in each ROBO mode over a 30 MHz mask of twelve notches,
+       with one at each end of the band, so the copies wrap across notched
+       carriers. Run 2: on a mask of exactly 1,088 used carriers, a QPSK frame
+       at rate 16/21 whose last symbol carries PN pad, then two PBs at rate
+       1/2 that fill their last symbol exactly (the model's pad count is
+       checked first). Run 3: one carrier at 4096-QAM, a 136-octet PB at rate
+       8/9 over 102 payload symbols.
+     - Registered
+   * - ``top_modes_full``
+     - The whole product of ``dv/top/mode_plan.h`` (1,512 frames, one a
+       run), checked as ``top_modes``. Not part of ``make test``, and not run
+       yet.
+     - Registered
    * - ``top_channel_impairments``
      - Three multipath taps, coloured noise at the SNR of ``+snr_db``
        (20 dB), two interferers and a clock offset of ``+ppm`` (40), several
@@ -409,10 +445,29 @@ and in the sender's TX status after the SACK.
      - A steady tone 10 dB below the SYNCP, and one as strong as the SYNCP,
        on both channels while frames are sent (DR-14).
      - Registered, known failing
-   * - ``top_backpressure``
-     - The host stalls the RX PB stream in mid-frame and at frame end. Each
-       PB gets exactly one record, and none is lost or duplicated (DR-05).
-     - Not written
+   * - ``top_errors_backpressure``
+     - B's host takes nothing from either RX stream while a frame of 8 PBs
+       arrives. The back-end model, told of no host read, keeps the bodies
+       of PBs 0 to 3. A's TX status carries a SACK of exactly those. Once the
+       host reads, B gives its FC record, passes with bodies for PBs 0 to 3
+       and dropped records without a body for 4 to 7, and ``DROPPED_COUNT``
+       reads 4. The four dropped PBs, sent again, come back exact (DR-05).
+     - Registered
+   * - ``top_errors_refused``
+     - With B's host stalled, a frame of 20 PBs is admitted and its records
+       wait, so a second frame of 20 PBs does not fit the status FIFO. B
+       queues a frame of its own when A's second PPDU starts, and must not
+       raise ``afe_tx_en`` before that PPDU has ended at its ADC. B's frame
+       reaches A exact. Once the host reads, the refused frame's FC record
+       has the missed bit and not the admitted one, no PB packet of it comes,
+       ``MISSED_COUNT`` reads 1, and the next frame is exact.
+     - Registered
+   * - ``top_errors_rejected``
+     - A descriptor of 40 PBs and a frame of more than 4,095 symbols (one
+       BPSK carrier, two 136-octet PBs) are rejected, and a queued frame is
+       aborted with ``TX_ABORT`` while the frame ahead of it is on air. Each
+       has its TX status, every body is taken, and the next frame is exact.
+     - Registered
    * - ``top_review_commits``
      - Map, mask and band commits requested around a queued and an in-flight
        frame. A frame never sees a change, and each commit takes effect when
@@ -458,21 +513,24 @@ Corner cases
    * - ROBO copies that wrap across notched carriers, and MINI-ROBO with
        more than 1,088 used carriers (rotation steps that do not fit are
        skipped)
-     - ``selftest_tx_bits``, ``tx_bits_frames``, ``top_noiseless_modes``
+     - ``selftest_tx_bits``, ``tx_bits_frames``, ``selftest_modes``,
+       ``top_modes_corners``
    * - A final symbol padded with PN fill, and a cut carrier
      - ``selftest_tx_map``, ``mapper_corner``
+   * - A final symbol with no pad carrier
+     - ``top_modes_corners``
    * - A tone map rewritten by the host while a frame uses it
      - ``top_review_commits``
    * - An impulse over the SYNCP/SYNCM boundary
      - ``rx_sync_impulse``
    * - A tone map with a single loaded carrier
-     - ``mapper_corner``, ``top_noiseless_modes``
+     - ``mapper_corner``, ``selftest_modes``, ``top_modes_corners``
    * - Reset in the middle of a received frame
      - ``top_loopback_reset`` and each unit's reset test
    * - An odd used-carrier count (two-bit last FC beat)
      - ``selftest_tx_bits``, ``tx_bits_frames``
    * - A GI between 556 and 743 (tapered FFT window)
-     - ``shaper_ppdu``, ``top_noiseless_modes``
+     - ``shaper_ppdu``, ``selftest_modes``, ``top_modes``
 
 Cover points
 ------------

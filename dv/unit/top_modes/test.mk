@@ -1,11 +1,6 @@
-# Mode combinations on the two-station loopback. One build serves the mode
-# tests and the host error tests, which pick their sequence by name.
-MODES_F := rtl/common/common.f rtl/top/top.f
-MODES_CPP := dv/top/mode_tests.cpp dv/top/error_tests.cpp dv/top/loopback.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
-MODES_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
-MODES_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/mode_plan.h dv/top/mode_bench.h \
-  $(wildcard dv/top/loopback*.h dv/top/afe_model.h dv/top/channel_model.h)
-
+# Mode combinations on the two-station loopback. The build and its variables
+# come from dv/unit/top_errors/test.mk, which make reads first, so the mode
+# and host error tests share one binary and pick their sequence by name.
 MODES_TESTS := top_modes top_modes_top top_modes_corners
 UNIT_TESTS += $(MODES_TESTS)
 

@@ -1,0 +1,29 @@
+# Host errors on the two-station loopback. The harness also holds the mode
+# tests of dv/unit/top_modes/test.mk, which use the variables below.
+MODES_F := rtl/common/common.f rtl/top/top.f
+MODES_CPP := dv/top/mode_tests.cpp dv/top/error_tests.cpp dv/top/loopback.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+MODES_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
+MODES_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/mode_plan.h dv/top/mode_bench.h \
+  $(wildcard dv/top/loopback*.h dv/top/afe_model.h dv/top/channel_model.h)
+
+ERRORS_TESTS := top_errors_backpressure top_errors_refused top_errors_rejected
+UNIT_TESTS += $(ERRORS_TESTS)
+
+$(foreach t,$(ERRORS_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
+$(foreach t,$(ERRORS_TESTS),$(eval $(t)_F := $(MODES_F)))
+$(foreach t,$(ERRORS_TESTS),$(eval $(t)_CPP := $(MODES_CPP)))
+$(foreach t,$(ERRORS_TESTS),$(eval $(t)_MODEL := yes))
+$(foreach t,$(ERRORS_TESTS),$(eval $(t)_FLAGS := $(MODES_FLAGS)))
+$(foreach t,$(ERRORS_TESTS),$(eval build/test/$(t)/obj/$(t): $(MODES_DEPS)))
+$(foreach t,$(ERRORS_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(MODES_DEPS)))
+
+# The host stalls B's RX streams through a frame of 8 PBs, which are sent
+# again with the host reading
+top_errors_backpressure_RUNS := "+seed=1 +pbs=8"
+
+# A frame of 20 PBs waits in B's status FIFO, so the next one is refused while
+# B holds a frame of its own
+top_errors_refused_RUNS := "+seed=1 +pbs=20"
+
+# A 40-PB descriptor, a frame of more than 4,095 symbols and an aborted frame
+top_errors_rejected_RUNS := +seed=1
