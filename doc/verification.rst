@@ -408,8 +408,12 @@ and in the sender's TX status after the SACK.
        carriers. Run 2: on a mask of exactly 1,088 used carriers, a QPSK frame
        at rate 16/21 whose last symbol carries PN pad, then two PBs at rate
        1/2 that fill their last symbol exactly (the model's pad count is
-       checked first). Run 3: one carrier at 4096-QAM, a 136-octet PB at rate
-       8/9 over 102 payload symbols.
+       checked first).
+     - Registered
+   * - ``top_modes_single``
+     - One carrier at 4096-QAM, a 136-octet PB at rate 8/9 over 102 payload
+       symbols at GI 756, checked as ``top_modes``. About 2,000,000 cycles,
+       so it is not part of ``make test``.
      - Registered
    * - ``top_modes_full``
      - The whole product of ``dv/top/mode_plan.h`` (1,512 frames, one a
@@ -524,7 +528,7 @@ Corner cases
    * - An impulse over the SYNCP/SYNCM boundary
      - ``rx_sync_impulse``
    * - A tone map with a single loaded carrier
-     - ``mapper_corner``, ``selftest_modes``, ``top_modes_corners``
+     - ``mapper_corner``, ``selftest_modes``, ``top_modes_single``
    * - Reset in the middle of a received frame
      - ``top_loopback_reset`` and each unit's reset test
    * - An odd used-carrier count (two-bit last FC beat)

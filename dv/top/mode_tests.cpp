@@ -283,7 +283,7 @@ int main(int argc, char **argv) {
   try {
     Random random(bench.seed * 1000 + uint64_t(index));
     bench.run(8);
-    if (name == "top_modes_corners") {
+    if (name == "top_modes_corners" || name == "top_modes_single") {
       CarrierMask mask;
       const PlanRun run = corner_run(index, random, mask);
       run_frames(bench, config, run, mask, random);

@@ -19,15 +19,18 @@ $(foreach t,$(MODES_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(MODES_DEPS)))
 top_modes_RUNS := $(foreach k,$(shell seq 1 25),+run=$(k))
 top_modes_top_RUNS := +run=1 +run=2
 
-# ROBO copies across notches, a padded and an exactly filled last symbol, and
-# one loaded carrier (about 2,000,000 cycles)
-top_modes_corners_RUNS := +run=1 +run=2 "+run=3 +max_cycles=3000000"
+# ROBO copies across notches, and a padded and an exactly filled last symbol
+top_modes_corners_RUNS := +run=1 +run=2
 
 # The whole product of dv/top/mode_plan.h, one frame a run (1,512 runs), is
 # not part of make test.
 top_modes_full_RUNS := $(foreach k,$(shell seq 1 1512),+run=$(k))
 
-.PHONY: test-top_modes_full
-test-top_modes_full:
+# One loaded carrier with a PB over 102 payload symbols, about 2,000,000
+# cycles, is also kept out of make test.
+top_modes_single_RUNS := "+run=3 +max_cycles=3000000"
+
+.PHONY: test-top_modes_full test-top_modes_single
+test-top_modes_full test-top_modes_single: test-%:
 	@$(MAKE) --no-print-directory build/test/$(top_modes_BUILD)/obj/$(top_modes_BUILD)
-	@scripts/run_test.sh top_modes_full build/test/$(top_modes_BUILD)/obj/$(top_modes_BUILD) $(top_modes_full_RUNS)
+	@scripts/run_test.sh $* build/test/$(top_modes_BUILD)/obj/$(top_modes_BUILD) $($*_RUNS)
