@@ -55,6 +55,22 @@ HostFrame frame_with(Random &random, int tag, int pbs, bool response, int destin
 
 int tag_of(const HostFrame &frame) { return int(frame.descriptor[0] & 0xff); }
 
+long body_words(const HostFrame &frame) {
+  long words = 0;
+  for (const auto &body : frame.bodies) words += long(body.size());
+  return words;
+}
+
+// Station A's TX PB stream must have taken exactly `expected` words by now,
+// and take no more in the next 4,000 cycles.
+void check_bodies_taken(Bench &bench, long expected, const std::string &what) {
+  bench.run_until([&] { return bench.tx[kStationA].body_beats >= expected; }, 4000);
+  bench.run(4000);
+  bench.check(bench.tx[kStationA].body_beats == expected,
+              what + ": station A took " + std::to_string(bench.tx[kStationA].body_beats) + " body words, expected " +
+                  std::to_string(expected));
+}
+
 uint32_t tx_word0(int tag, TxResultCode result, bool response_seen) {
   return kRecordTxStatus | (uint32_t(tag) << 8) | (uint32_t(result) << 16) | (uint32_t(response_seen) << 18);
 }
@@ -258,6 +274,8 @@ void rejected(Bench &bench, const BenchConfig &config) {
   bench.tx[kStationA].push(many);
   expect_tx_status(bench, kStationA, 0x51, TxResultCode::rejected, false, 0, "40-PB descriptor");
   bench.check(bench.bursts[kStationA].empty() && !bench.pins[kStationA].afe_tx_en(), "the 40-PB frame went on air");
+  long taken = body_words(many);
+  check_bodies_taken(bench, taken, "40-PB descriptor");
 
   // Oversize: one loaded BPSK carrier in logical map 2
   ToneMap single = uniform_map(ToneCode::unloaded, CodeRate::half, 756);
@@ -267,6 +285,8 @@ void rejected(Bench &bench, const BenchConfig &config) {
   oversize.descriptor[0] = (oversize.descriptor[0] & ~(0xfu << 14)) | (2u << 14);
   bench.tx[kStationA].push(oversize);
   expect_tx_status(bench, kStationA, 0x52, TxResultCode::rejected, false, 0, "frame of more than 4,095 symbols");
+  taken += body_words(oversize);
+  check_bodies_taken(bench, taken, "frame of more than 4,095 symbols");
 
   // Aborted: the second of two frames, while the first is on air
   const HostFrame on_air = frame_with(random, 0x53, 8, false, kStationNumber[kStationB]);
@@ -290,8 +310,8 @@ void rejected(Bench &bench, const BenchConfig &config) {
   expect_tx_status(bench, kStationA, 0x54, TxResultCode::aborted, false, 0, "aborted frame");
 
   // Every body was taken, and the next frame is exact
-  bench.run(2000);
-  bench.check(bench.tx[kStationA].idle(), "station A did not take the bodies of the rejected and aborted frames");
+  taken += body_words(on_air) + body_words(victim);
+  check_bodies_taken(bench, taken, "aborted frame");
   const HostFrame next = frame_with(random, 0x55, 3, false, kStationNumber[kStationB]);
   send_exact(bench, link.setup, next, "frame after the rejections");
   check_drained(bench);
