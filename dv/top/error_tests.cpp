@@ -317,6 +317,57 @@ void rejected(Bench &bench, const BenchConfig &config) {
   check_drained(bench);
 }
 
+// STALLS IN THE TX STREAMS
+
+// One frame of 3 PBs for each stall point: before each descriptor word, and
+// before the first, second, middle and last word of each body. Both TX
+// streams hold tvalid low for `stall` cycles from that point, and every frame
+// must come out exact with a sent status.
+void stalls(Bench &bench, const BenchConfig &config, long stall) {
+  const Link link = start_link(bench, config, uniform_map(ToneCode::qam64, CodeRate::r8_9, 756));
+  Random &random = bench.random;
+  struct Point {
+    bool descriptor;
+    long beat;
+  };
+  std::vector<Point> points = {{true, 0}, {true, 1}, {true, 2}};
+  for (long pb = 0; pb < 3; ++pb) {
+    for (long word : {0L, 1L, 16L, 32L}) points.push_back({false, 33 * pb + word});
+  }
+  for (size_t k = 0; k < points.size(); ++k) {
+    const Point &point = points[k];
+    const std::string what = std::string("stall before ") + (point.descriptor ? "descriptor" : "body") + " word " +
+                             std::to_string(point.beat);
+    const HostFrame frame = frame_with(random, 0x60 + int(k), 3, false, kStationNumber[kStationB]);
+    const long base = point.descriptor ? bench.tx[kStationA].descriptor_beats : bench.tx[kStationA].body_beats;
+    const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
+    bench.tx[kStationA].push(frame);
+    const bool reached = bench.run_until(
+        [&] {
+          const long beats = point.descriptor ? bench.tx[kStationA].descriptor_beats : bench.tx[kStationA].body_beats;
+          return beats >= base + point.beat;
+        },
+        kFrameWait);
+    if (!reached) bench.fail(what + ": the stream never reached the point");
+    bench.tx[kStationA].gap = 1.0;
+    const bool on_air = bench.pins[kStationA].afe_tx_en() != 0;
+    bench.run(stall);
+    bench.tx[kStationA].gap = 0.0;
+    std::fprintf(stderr, "  %s, %s\n", what.c_str(), on_air ? "frame on air" : "frame not yet on air");
+
+    check_ppdu(bench, kStationA, model, what);
+    const RxRecord fc = next_record(bench, kStationB, what + " FC record");
+    bench.check(fc.words == fc_record(model.fc, true), what + ": FC record " + words_text(fc.words));
+    const std::vector<RxPacket> packets = packets_of(bench, kStationB, 3, what);
+    for (int p = 0; p < 3; ++p) {
+      bench.check(result_of(packets[size_t(p)]) == rx::PbResult::pass && packets[size_t(p)].body == frame.bodies[size_t(p)],
+                  what + " PB " + std::to_string(p) + ": status " + hex(packets[size_t(p)].status));
+    }
+    expect_tx_status(bench, kStationA, tag_of(frame), TxResultCode::sent, false, 0, what);
+  }
+  check_drained(bench);
+}
+
 }  // namespace
 
 int error_test(int argc, char **argv, const std::string &name, const BenchConfig &config) {
@@ -329,6 +380,8 @@ int error_test(int argc, char **argv, const std::string &name, const BenchConfig
       refused(bench, config, int(plusarg(argc, argv, "pbs", 20)));
     } else if (name == "top_errors_rejected") {
       rejected(bench, config);
+    } else if (name == "top_errors_stalls") {
+      stalls(bench, config, plusarg(argc, argv, "stall", 600));
     } else {
       bench.fail("no test named " + name);
     }

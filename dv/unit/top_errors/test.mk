@@ -6,7 +6,7 @@ MODES_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/to
 MODES_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/mode_plan.h dv/top/mode_bench.h \
   $(wildcard dv/top/loopback*.h dv/top/afe_model.h dv/top/channel_model.h)
 
-ERRORS_TESTS := top_errors_backpressure top_errors_refused top_errors_rejected
+ERRORS_TESTS := top_errors_backpressure top_errors_refused top_errors_rejected top_errors_stalls
 UNIT_TESTS += $(ERRORS_TESTS)
 
 $(foreach t,$(ERRORS_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -27,3 +27,7 @@ top_errors_refused_RUNS := "+seed=1 +pbs=20"
 
 # A 40-PB descriptor, a frame of more than 4,095 symbols and an aborted frame
 top_errors_rejected_RUNS := +seed=1
+
+# Both TX streams stall for 600 cycles before each descriptor word and at
+# the start, second word, middle and last word of each of 3 bodies
+top_errors_stalls_RUNS := "+seed=1 +stall=600"
