@@ -396,12 +396,12 @@ and in the sender's TX status after the SACK.
        equals the model, B's FC record equals the model's FC, every PB passes
        with its body, and A's TX status says sent. Each run prints its frames
        and the pairs it covers first.
-     - Registered
+     - Registered, known failing
    * - ``top_modes_top``
      - The two runs of the plan whose frames are 4096-QAM at rate 8/9 (GI
        1,500 with random notches on the 30 MHz band, GI 4,712 on the 50 MHz
        band), checked as ``top_modes``.
-     - Registered
+     - Registered, known failing
    * - ``top_modes_corners``
      - Run 1: a frame in each ROBO mode over a 30 MHz mask of twelve notches,
        with one at each end of the band, so the copies wrap across notched
@@ -465,12 +465,19 @@ and in the sender's TX status after the SACK.
        reaches A exact. Once the host reads, the refused frame's FC record
        has the missed bit and not the admitted one, no PB packet of it comes,
        ``MISSED_COUNT`` reads 1, and the next frame is exact.
-     - Registered
+     - Registered, known failing
    * - ``top_errors_rejected``
      - A descriptor of 40 PBs and a frame of more than 4,095 symbols (one
        BPSK carrier, two 136-octet PBs) are rejected, and a queued frame is
        aborted with ``TX_ABORT`` while the frame ahead of it is on air. Each
-       has its TX status, every body is taken, and the next frame is exact.
+       has its TX status, the TX PB stream has taken exactly the bodies of
+       the descriptors so far after each one, and the next frame is exact.
+     - Registered, known failing
+   * - ``top_errors_stalls``
+     - Both TX streams hold ``tvalid`` low for 600 cycles before each
+       descriptor word, and before the first, second, middle and last word
+       of each body of a 3-PB frame, one frame a point. Every frame is exact
+       at the DAC and at B, and its status says sent.
      - Registered
    * - ``top_review_commits``
      - Map, mask and band commits requested around a queued and an in-flight
