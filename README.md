@@ -81,7 +81,14 @@ multipath, coloured noise, tones, impulses and clock offsets up to 150 ppm
 `top_review_sco`), after a reset of either station in mid-frame
 (`make test-top_loopback_reset`), from random initial state
 (`make test-top_random_init`), and with a PB stream that runs dry inside a
-frame (`make test-top_review_underrun`). The top mode (4096-QAM at rate 8/9)
+frame (`make test-top_review_underrun`). Every frame of a pairwise plan over
+PB size, rate, ROBO mode, GI, tone map, band and notches, and the whole
+product of those settings, comes back exact through the transmit model and
+the receive models (`make test-selftest_modes`,
+`make test-selftest_modes_full`). On the loopback, the plan's runs are
+`make test-top_modes` and `make test-top_modes_top`, and RX backpressure,
+refused, rejected and aborted frames and TX stream stalls are
+`make test-top_errors_*`; some of these fail (see below). The top mode (4096-QAM at rate 8/9)
 is not yet received at the top level, and a steady tone near the SYNCP's
 level loses frames. These and the other failing tests are listed, with the
 case seen, in `doc/known_issues.rst`.
