@@ -150,7 +150,7 @@ tests (``selftest_rx``, ``study_quick``) are listed in the same file, and
        -41.6 dB at 556.
    * - ``selftest_modes``
      - Every frame of the pairwise plan of ``dv/top/mode_plan.h`` (48
-       frames) goes through ``transmit`` and back through the receive
+       frames, without the map of one loaded carrier) goes through ``transmit`` and back through the receive
        models (``receive_frame``: demapper, row writer, turbo decoder and
        back end), and every PB must pass with its body and status. The time
        path cuts each symbol's FFT window from the DAC samples where the
@@ -395,7 +395,9 @@ and in the sender's TX status after the SACK.
        at both stations, or writes ``ROBO_GI`` at both for a ROBO frame. DAC
        equals the model, B's FC record equals the model's FC, every PB passes
        with its body, and A's TX status says sent. Each run prints its frames
-       and the pairs it covers first.
+       and the pairs it covers first. The plan covers all 256 pairs of the
+       seven settings but leaves out the map with one loaded carrier, whose
+       frames run to hundreds of symbols.
      - Registered, known failing
    * - ``top_modes_top``
      - The two runs of the plan whose frames are 4096-QAM at rate 8/9 (GI

@@ -13,7 +13,9 @@ $(foreach t,$(MODES_TESTS),$(eval build/test/$(t)/obj/$(t): $(MODES_DEPS)))
 $(foreach t,$(MODES_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(MODES_DEPS)))
 
 # The pairwise plan of dv/top/mode_plan.h (seed 7): 48 frames in 27 runs
-# cover every pair of PB size, rate, ROBO mode, GI, map, band and notches.
+# cover all 256 pairs of PB size, rate, ROBO mode, GI, map, band and notches.
+# The map with one loaded carrier is left out of the plan, because its frames
+# run to hundreds of symbols, so its pairs are only in top_modes_full.
 # The two runs whose frames are 4096-QAM at rate 8/9 are top_modes_top.
 # `make run-top_modes.K` with +list=1 prints the plan without simulating.
 top_modes_RUNS := $(foreach k,$(shell seq 1 25),+run=$(k))
