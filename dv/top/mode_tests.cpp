@@ -279,6 +279,14 @@ int main(int argc, char **argv) {
 
   if (name.rfind("top_errors", 0) == 0) return error_test(argc, argv, name, config);
 
+  // The watchdog grows with the run's air time, for the long frames of the
+  // full product
+  if (index >= 1 && index <= int(runs.size())) {
+    long samples = 0;
+    for (const FrameSetting &s : plan.runs[size_t(runs[size_t(index - 1)])].frames) samples += planned_samples(s);
+    config.max_cycles = std::max(config.max_cycles, 1000000 + 6 * samples);
+  }
+
   Bench bench(argc, argv, name.c_str(), config);
   try {
     Random random(bench.seed * 1000 + uint64_t(index));

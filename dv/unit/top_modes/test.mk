@@ -17,7 +17,8 @@ $(foreach t,$(MODES_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(MODES_DEPS)))
 # The map with one loaded carrier is left out of the plan, because its frames
 # run to hundreds of symbols, so its pairs are only in top_modes_full.
 # The two runs whose frames are 4096-QAM at rate 8/9 are top_modes_top.
-# `make run-top_modes.K` with +list=1 prints the plan without simulating.
+# The binary prints the runs of a test without simulating when given
+# +test=NAME +list=1.
 top_modes_RUNS := $(foreach k,$(shell seq 1 25),+run=$(k))
 top_modes_top_RUNS := +run=1 +run=2
 
