@@ -319,11 +319,12 @@ void rejected(Bench &bench, const BenchConfig &config) {
 
 // STALLS IN THE TX STREAMS
 
-// One frame of 3 PBs for each stall point: before each descriptor word, and
-// before the first, second, middle and last word of each body. Both TX
+// One frame of 3 PBs for each stall point from `first`, `count` of them:
+// before each descriptor word, and before the first, second, middle and last
+// word of each body. Both TX
 // streams hold tvalid low for `stall` cycles from that point, and every frame
 // must come out exact with a sent status.
-void stalls(Bench &bench, const BenchConfig &config, long stall) {
+void stalls(Bench &bench, const BenchConfig &config, long stall, int first, int count) {
   const Link link = start_link(bench, config, uniform_map(ToneCode::qam64, CodeRate::r8_9, 756));
   Random &random = bench.random;
   struct Point {
@@ -334,7 +335,8 @@ void stalls(Bench &bench, const BenchConfig &config, long stall) {
   for (long pb = 0; pb < 3; ++pb) {
     for (long word : {0L, 1L, 16L, 32L}) points.push_back({false, 33 * pb + word});
   }
-  for (size_t k = 0; k < points.size(); ++k) {
+  const size_t last = std::min(points.size(), size_t(first + count));
+  for (size_t k = size_t(first); k < last; ++k) {
     const Point &point = points[k];
     const std::string what = std::string("stall before ") + (point.descriptor ? "descriptor" : "body") + " word " +
                              std::to_string(point.beat);
@@ -381,7 +383,8 @@ int error_test(int argc, char **argv, const std::string &name, const BenchConfig
     } else if (name == "top_errors_rejected") {
       rejected(bench, config);
     } else if (name == "top_errors_stalls") {
-      stalls(bench, config, plusarg(argc, argv, "stall", 600));
+      stalls(bench, config, plusarg(argc, argv, "stall", 600), int(plusarg(argc, argv, "first", 0)),
+             int(plusarg(argc, argv, "count", 15)));
     } else {
       bench.fail("no test named " + name);
     }

@@ -29,5 +29,7 @@ top_errors_refused_RUNS := "+seed=1 +pbs=20"
 top_errors_rejected_RUNS := +seed=1
 
 # Both TX streams stall for 600 cycles before each descriptor word and at
-# the start, second word, middle and last word of each of 3 bodies
-top_errors_stalls_RUNS := "+seed=1 +stall=600"
+# the start, second word, middle and last word of each of 3 bodies, one frame
+# a point (about 170,000 cycles each), five points a run
+top_errors_stalls_RUNS := "+seed=1 +stall=600 +first=0 +count=5" "+seed=2 +stall=600 +first=5 +count=5" \
+  "+seed=3 +stall=600 +first=10 +count=5"
