@@ -478,8 +478,9 @@ and in the sender's TX status after the SACK.
    * - ``top_errors_stalls``
      - Both TX streams hold ``tvalid`` low for 600 cycles before each
        descriptor word, and before the first, second, middle and last word
-       of each body of a 3-PB frame, one frame a point. Every frame is exact
-       at the DAC and at B, and its status says sent.
+       of each body of a 3-PB frame, one frame a point and five points a
+       run. Every frame is exact at the DAC and at B, and its status says
+       sent.
      - Registered
    * - ``top_review_commits``
      - Map, mask and band commits requested around a queued and an in-flight
