@@ -2,11 +2,13 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstring>
+#include <memory>
 #include <set>
 #include <string>
 #include <utility>
 #include <vector>
 
+#include "boundary.h"
 #include "loopback.h"
 #include "mode_bench.h"
 #include "mode_plan.h"
@@ -288,6 +290,8 @@ int main(int argc, char **argv) {
   }
 
   Bench bench(argc, argv, name.c_str(), config);
+  std::unique_ptr<BoundaryCheck> boundary;
+  if (plusarg(argc, argv, "boundary", 0)) boundary.reset(new BoundaryCheck(bench, 3, false));
   try {
     Random random(bench.seed * 1000 + uint64_t(index));
     bench.run(8);
@@ -306,5 +310,6 @@ int main(int argc, char **argv) {
     }
   } catch (const Failure &) {
   }
+  if (boundary) boundary->report();
   return bench.finish();
 }

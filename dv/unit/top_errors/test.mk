@@ -1,10 +1,11 @@
 # Host errors on the two-station loopback. The harness also holds the mode
 # tests of dv/unit/top_modes/test.mk, which use the variables below.
 MODES_F := rtl/common/common.f rtl/top/top.f
-MODES_CPP := dv/top/mode_tests.cpp dv/top/error_tests.cpp dv/top/loopback.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+MODES_CPP := dv/top/mode_tests.cpp dv/top/error_tests.cpp dv/top/loopback.cpp dv/top/boundary.cpp \
+  dv/top/channel_model.cpp dv/top/afe_model.cpp
 MODES_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
 MODES_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/mode_plan.h dv/top/mode_bench.h \
-  $(wildcard dv/top/loopback*.h dv/top/afe_model.h dv/top/channel_model.h)
+  $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
 
 ERRORS_TESTS := top_errors_backpressure top_errors_refused top_errors_rejected top_errors_stalls
 UNIT_TESTS += $(ERRORS_TESTS)
