@@ -88,7 +88,8 @@ the receive models (`make test-selftest_modes`,
 `make test-selftest_modes_full`). On the loopback, the plan's runs are
 `make test-top_modes` and `make test-top_modes_top`, and RX backpressure,
 refused, rejected and aborted frames and TX stream stalls are
-`make test-top_errors_*`; some of these fail (see below). The top mode (4096-QAM at rate 8/9)
+`top_errors_backpressure`, `top_errors_refused`, `top_errors_rejected` and
+`top_errors_stalls`. Some of these fail (see below). The top mode (4096-QAM at rate 8/9)
 is not yet received at the top level, and a steady tone near the SYNCP's
 level loses frames. These and the other failing tests are listed, with the
 case seen, in `doc/known_issues.rst`.
