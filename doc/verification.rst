@@ -601,8 +601,9 @@ Runs of the mode and host error tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These runs were made one by one with ``make run-NAME.K`` on the shared
-machine, most of them before the unit-boundary checks and the new
-channel-access sequencer reached this branch. Runs not named were not made.
+machine. Those marked "again" were also made after the unit-boundary checks
+and the new channel-access sequencer reached this branch, with the same
+result, and the others only before. Runs not named were not made.
 
 .. list-table::
    :header-rows: 1
@@ -615,9 +616,9 @@ channel-access sequencer reached this branch. Runs not named were not made.
    * - ``selftest_modes_full`` 1 and 2
      - Pass, 1,512 frames each. The time path took 4.1 min of processor
        time and the frequency path 2.2 min.
-   * - ``top_modes`` 1, 3 to 9, 11 and 12
+   * - ``top_modes`` 1 (again), 3, 4 (again), 5 to 9, 11 and 12
      - Pass. A run took 1.5 to 8.5 min of wall time under load.
-   * - ``top_modes`` 2
+   * - ``top_modes`` 2 (again)
      - Fail. The PB of the 1024-QAM frame at rate 8/9 and GI 556 fails after
        8 iterations with a mean LLR of 27. The 4096-QAM frame at rate 1/2 and
        GI 756 of the same run passes.
@@ -626,19 +627,18 @@ channel-access sequencer reached this branch. Runs not named were not made.
    * - ``top_modes_top`` 2
      - Fail. The PB (GI 4,712, 50 MHz band, no notch) fails after 8
        iterations with a mean LLR of 13.
-   * - ``top_modes_corners`` 1 and 2
+   * - ``top_modes_corners`` 1 and 2 (again)
+     - Pass. Run 1 took 11 min of wall time under load (1,113,065 cycles).
+   * - ``top_errors_backpressure`` 1 (again)
      - Pass.
-   * - ``top_errors_backpressure`` 1
-     - Pass.
-   * - ``top_errors_refused`` 1
+   * - ``top_errors_refused`` 1 (again)
      - Fail. B goes on air 1,008 cycles before A's refused PPDU has ended at
        its ADC, and A records no FC for B's frame.
-   * - ``top_errors_rejected`` 1
-     - Fail, also after the merge. The 40-PB descriptor leaves 32 bodies
-       in the stream, which the next frames take.
-   * - ``top_errors_stalls``
-     - Points 0 to 8 passed in one run before the test was split, and run 3
-       (points 10 to 14) passed. Point 9 was not run.
+   * - ``top_errors_rejected`` 1 (again)
+     - Fail. The 40-PB descriptor leaves 32 bodies in the stream, which the
+       next frames take.
+   * - ``top_errors_stalls`` 1 (again) and 3
+     - Pass.
 
 Invariants
 ----------
