@@ -616,7 +616,7 @@ result, and the others only before. Runs not named were not made.
    * - ``selftest_modes_full`` 1 and 2
      - Pass, 1,512 frames each. The time path took 4.1 min of processor
        time and the frequency path 2.2 min.
-   * - ``top_modes`` 1 (again), 3, 4 (again), 5 to 9, 11 and 12
+   * - ``top_modes`` 1 (again), 3, 4 (again), 5 to 9, 10 (again), 11 and 12
      - Pass. A run took 1.5 to 8.5 min of wall time under load.
    * - ``top_modes`` 2 (again)
      - Fail. The PB of the 1024-QAM frame at rate 8/9 and GI 556 fails after
@@ -637,7 +637,7 @@ result, and the others only before. Runs not named were not made.
    * - ``top_errors_rejected`` 1 (again)
      - Fail. The 40-PB descriptor leaves 32 bodies in the stream, which the
        next frames take.
-   * - ``top_errors_stalls`` 1 (again) and 3
+   * - ``top_errors_stalls`` 1 to 3 (1 and 2 again)
      - Pass.
 
 Invariants
