@@ -68,7 +68,9 @@ specification alone.
   on `dac_data` equal to the model's samples (`make test-top_tx`).
 - Tone-map estimator (`nks_tonemap`): per-region SNR from sound frames, bit
   loading with thresholds and margin, and the rate choice, with its own
-  chapter, model and unit tests. It is not yet connected in `nks_top`.
+  chapter, model and unit tests. `nks_top` connects it to the channel
+  estimator, and the host maps its registers; no top-level test sends sound
+  frames through it yet.
 
 The two-station loopback testbench puts two `nks_top` instances back to back
 through channel and AFE models. Frames of random 136-octet PBs at QPSK rate 1/2
@@ -89,14 +91,14 @@ the receive models (`make test-selftest_modes`,
 `make test-top_modes` and `make test-top_modes_top`, and RX backpressure,
 refused, rejected and aborted frames and TX stream stalls are
 `top_errors_backpressure`, `top_errors_refused`, `top_errors_rejected` and
-`top_errors_stalls`. Some of these fail (see below). The top mode (4096-QAM at rate 8/9)
-is not yet received at the top level, and a steady tone near the SYNCP's
-level loses frames. These and the other failing tests are listed, with the
+`top_errors_stalls`. Some of these fail (see below). A 32-PB top-mode frame (4096-QAM
+at rate 8/9) over the noiseless channel is received in full on the 30 MHz band
+(`make run-top_review_top_mode.3`), but on the 50 MHz band 2 of its 32 PBs
+fail (`.1`), and a steady tone near the SYNCP's level loses frames. These and the other failing tests are listed, with the
 case seen, in `doc/known_issues.rst`.
 
 ## Not built yet
 
-- The tone-map estimator's connection to `nks_top` and its host registers.
 - MPDU bursts. The channel-access engine sends single frames.
 - Layout of the whole block. Each unit is laid out alone.
 
@@ -119,7 +121,7 @@ is an estimate at the slow corner before layout.
 | Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_cae`: setup +55.9 / +443.0 ps, hold +17.1 / +10.3 ps, 0 violations); the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
 | Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds | `make equiv-routed TOP=unit` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
-| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 21,617 cycles for a 32-PB top-mode frame on the 30 MHz band whose PBs all failed; no passing top-mode frame measured | `make test-top_review_top_mode` |
+| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 11,049 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed; 11,589 on the 50 MHz band with 2 PBs failed | `make test-top_review_top_mode` |
 | Line and branch coverage | 90% each | 80.8% lines, 83.8% branches, without the whole-block tests, and with the synchronizer's tests failing in that build (see `doc/verification.rst`) | `make coverage` |
 
 The whole block is past 40,000 cells, so its units are laid out one by one
