@@ -8,8 +8,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Transmit bit path, area: the coded store is eight 1R1W banks of 2,080 bits, each under the macro threshold, so it is built from about 16,600 flip-flops.
 - Transmit bit path, integration: a descriptor of 40 PBs is rejected, but the TX PB stream takes only 266 words, 8 bodies and 2 words, where 1,320 are owed (``make run-top_errors_rejected.1``), so the frames after it go on air with its leftover bodies. A frame of more than 4,095 symbols (2 bodies) and an aborted frame (3 bodies) each had exactly their bodies taken in that run.
 - Top-level loopback: the tests of the top-mode throughput and of channel access between the two stations (regions, stay-out, TDMA allocations, both stations contending at each priority) are not written, and no cover point is collected yet.
-- Top-level modes: the pairwise plan (``make test-top_modes``, 25 runs, and ``top_modes_top``, 2 runs) was not run whole on the RTL, and ``top_modes_full`` (1,512 runs) and ``top_modes_single`` were not run. The runs that were run and what they gave are in the verification chapter's loopback table. In ``make run-top_modes.2`` the PB of a 1024-QAM frame at rate 8/9 and GI 556 fails after 8 iterations with a mean LLR of 27, where the model, reading the symbol chapter's window, passes it. This is the payload window below GI 744 (receive and symbol chapters' line above).
-- Top-level modes, top mode: in ``make run-top_modes_top.2`` a 520-octet PB of 4096-QAM at rate 8/9, GI 4,712, on the 50 MHz band with no notch fails after 8 iterations with a mean LLR of 13, so the failure is not only the window below GI 744. The model's time-domain path (``selftest_modes``) passes the same setting at about 48 dB.
+- Top-level modes: the pairwise plan (``make test-top_modes``, 25 runs, and ``top_modes_top``, 2 runs) was not run whole on the RTL, and ``top_modes_full`` (1,512 runs) and ``top_modes_single`` were not run. Runs 13 to 21, 23 and 25 of ``top_modes`` were never made. The runs that were made, and on which RTL, are in the verification chapter. ``make run-top_modes.2`` (a 1024-QAM PB at rate 8/9 and GI 556 failing after 8 iterations, mean LLR 27) and ``make run-top_modes_top.2`` (4096-QAM at rate 8/9, GI 4,712, 50 MHz band, failing after 8 iterations, mean LLR 13) failed until the channel-estimator and receive changes of main reached the branch, and passed once after them. Both tests stay listed until every run has been made on the current RTL.
 - Model mode product: ``selftest_modes`` feeds the receive models from an ideal receiver (the symbol chapter's window, one real gain fitted on the FC symbol's known points, one weight for the frame), not from the synchronizer and channel-estimator models, so it does not cover their part of any mode.
 - Top-level refusal at admission: with its status FIFO full, station B refuses A's frame (FC record with the missed bit) but raises ``afe_tx_en`` for its own queued frame 1,008 cycles before A's PPDU has ended at its ADC, 16 cycles after A's ``afe_tx_en`` fell, and A then records no FC for B's frame (``make run-top_errors_refused.1``). Virtual carrier sense for a refused frame was not measured apart from physical carrier sense.
 - Top-level loopback, impairments: ``make test-top_channel_impairments`` (three taps, coloured noise at 20 dB, two tones and +40 ppm, one run of a 20-PB frame and one of two frames of up to 6 PBs) and ``make test-top_channel_impulses`` (bursts four times the payload RMS, twice a line cycle, two frames of up to 8 PBs) pass with every status beat carrying the FC's frame ID. Each setting runs one or two seeds, and in the one impulse run no PB failed, so the record rules for failed PBs under impulses are not exercised at the top level.

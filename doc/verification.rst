@@ -604,7 +604,9 @@ Runs of the mode and host error tests
 These runs were made one by one with ``make run-NAME.K`` on the shared
 machine. Those marked "again" were also made after the unit-boundary checks
 and the new channel-access sequencer reached this branch, with the same
-result, and the others only before. Runs not named were not made.
+result, and the others only before. Those marked "third" were made once more
+after the channel-estimator and receive changes that followed. Runs not
+named were not made.
 
 .. list-table::
    :header-rows: 1
@@ -623,11 +625,15 @@ result, and the others only before. Runs not named were not made.
      - Fail. The PB of the 1024-QAM frame at rate 8/9 and GI 556 fails after
        8 iterations with a mean LLR of 27. The 4096-QAM frame at rate 1/2 and
        GI 756 of the same run passes.
+   * - ``top_modes`` 2 (third)
+     - Pass.
    * - ``top_modes_top`` 1
      - Pass (4096-QAM at rate 8/9, GI 1,500, 30 MHz band, random notches).
    * - ``top_modes_top`` 2
      - Fail. The PB (GI 4,712, 50 MHz band, no notch) fails after 8
        iterations with a mean LLR of 13.
+   * - ``top_modes_top`` 2 (third)
+     - Pass.
    * - ``top_modes_corners`` 1 and 2 (again)
      - Pass. Run 1 took 11 min of wall time under load (1,113,065 cycles).
    * - ``top_errors_backpressure`` 1 (again)
