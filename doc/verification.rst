@@ -625,7 +625,7 @@ named were not made.
      - Fail. The PB of the 1024-QAM frame at rate 8/9 and GI 556 fails after
        8 iterations with a mean LLR of 27. The 4096-QAM frame at rate 1/2 and
        GI 756 of the same run passes.
-   * - ``top_modes`` 2 (third)
+   * - ``top_modes`` 2, 22 and 24 (third)
      - Pass.
    * - ``top_modes_top`` 1
      - Pass (4096-QAM at rate 8/9, GI 1,500, 30 MHz band, random notches).
