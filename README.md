@@ -41,7 +41,7 @@ line giving the numbers of passed and failed runs, followed by its ten
 longest runs in seconds. Tests listed in `dv/known_failing.txt` still run, and
 their failures are reported but do not fail the target. Other targets are
 `make test-NAME` for one test, `make coverage`, `make synth TOP=unit`,
-`make equiv TOP=unit`, `make pnr TOP=unit` and `make study`.
+`make equiv TOP=unit`, `make pnr TOP=unit`, `make study` and `make sync-figures`.
 
 ## What works
 
@@ -91,11 +91,15 @@ the receive models (`make test-selftest_modes`,
 `make test-top_modes` and `make test-top_modes_top`, and RX backpressure,
 refused, rejected and aborted frames and TX stream stalls are
 `top_errors_backpressure`, `top_errors_refused`, `top_errors_rejected` and
-`top_errors_stalls`. Some of these fail (see below). A 32-PB top-mode frame (4096-QAM
-at rate 8/9) over the noiseless channel is received in full on the 30 MHz band
+`top_errors_stalls`. Some of these fail (see below). The receive synchronizer detects and
+times the preamble by cross-correlation with the SYNCP period, which a steady
+tone cannot satisfy, and leaves SYNCP periods hit by an impulse out of the
+preamble average. A 32-PB top-mode frame (4096-QAM at rate 8/9) over the
+noiseless channel is received in full on the 30 MHz band
 (`make run-top_review_top_mode.3`), but on the 50 MHz band 2 of its 32 PBs
-fail (`.1`), and a steady tone near the SYNCP's level loses frames. These and the other failing tests are listed, with the
-case seen, in `doc/known_issues.rst`.
+fail (`.1`), and under a tone off the carrier grid as strong as the SYNCP the
+FC of a detected frame fails. These and the other failing tests are listed,
+with the case seen, in `doc/known_issues.rst`.
 
 ## Not built yet
 
@@ -122,6 +126,7 @@ is an estimate at the slow corner before layout.
 | Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds | `make equiv-routed TOP=unit` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 11,049 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed; 11,589 on the 50 MHz band with 2 PBs failed | `make test-top_review_top_mode` |
+| Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
 | Line and branch coverage | 90% each | 80.8% lines, 83.8% branches, without the whole-block tests, and with the synchronizer's tests failing in that build (see `doc/verification.rst`) | `make coverage` |
 
 The whole block is past 40,000 cells, so its units are laid out one by one
