@@ -117,7 +117,10 @@ module nks_shaper_period #(
     end
   end
 
-  assign period_built = !request_pending && !(building && !build_is_reset);
+  // The last shadow write leaves on the port one cycle after building ends, so
+  // the build counts as done only once that write has gone.
+  assign period_built = !request_pending && !(building && !build_is_reset) &&
+      !(period_wr_valid && !period_wr_active);
 
   // ---------------------------------------------------------------------------
   // SCHEDULE

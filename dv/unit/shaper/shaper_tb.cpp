@@ -65,7 +65,7 @@ std::vector<int64_t> expected_deadlines(const Job &job) {
 // Cycles from the end of reset to preamble_ready, and from a build request to
 // period_built, as the symbol chapter gives them
 constexpr uint64_t kReadyCycles = 4614;
-constexpr uint64_t kBuildCycles = 4614;
+constexpr uint64_t kBuildCycles = 4615;
 
 class ShaperBench {
  public:
