@@ -427,10 +427,67 @@ and in the sender's TX status after the SACK.
        with PN fill, its status says underrun, and the next frame is exact
        (DR-09).
      - Registered
-   * - ``top_access``
-     - Region ends, stay-out with automatic SACKs, priority resolution and
-       back-off (DR-03).
-     - Not written
+   * - ``top_access_regions``
+     - Beacon, TDMA, CSMA and stay-out regions and three tone-map regions.
+       Each frame starts in a region of its kind (TDMA in its own link) and
+       ends there with RIFS and its SACK, a TDMA frame of a link without a
+       region is rejected, and every PB is exact (DR-03).
+     - Registered
+   * - ``top_access_contention``
+     - Both stations contend in one CSMA round at each priority, with first
+       draws two or more slots apart. The smaller draw sends first, and each
+       frame's slot count on ``afe_tx_en`` equals the LFSR draw.
+     - Registered
+   * - ``top_access_adjacent``
+     - As above with first draws one slot apart.
+     - Registered
+   * - ``top_access_mains``
+     - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings
+       come early or late, while both stations send frames with SACKs.
+     - Registered
+
+Channel access between two stations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``top_access_*`` tests (``dv/top/access_tests.cpp``) program the region
+tables, ``CIFS`` and ``LFSR_SEED`` through the register port before the first
+crossing, and follow every cycle with their own reference of the access
+chapter. The reference takes each station's crossings from the cycle in which
+the bench raises its ``mains_zc``, adds the 4,097 cycles of the synchronizer
+and the glitch filter, and forms the beacon periods and their lengths by the
+line-timer rule, with the regions of the table captured at each start.
+
+The checks are:
+
+- ``afe_tx_en`` of either station is never high in stay-out, before the
+  first beacon period, or in the first cycle of a period;
+- every burst on ``afe_tx_en`` is a PRS equal to the model's, the next queued
+  frame equal to the model's PPDU, or a SACK of the model's length, and a PRS
+  lies in a CSMA region;
+- a frame starts in a region of its kind (a TDMA frame in its own link), and
+  the frame with ``RIFS`` and its SACK, when it asks for one, ends in that
+  region;
+- the receiver's FC records equal the model's, every PB passes with its
+  body, and the sender's TX status and SACK FC records are as expected;
+- a SACK rises on the responder's ``afe_tx_en`` between ``RIFS`` plus the
+  switch gap and that plus 4,096 cycles after the frame's last sample
+  reached its ADC (256 samples of channel latency after it left the DAC),
+  and the last PB status comes within 28,000 cycles of that sample and
+  before the SACK starts;
+- in a contention round, the station whose LFSR draw is smaller sends
+  first. The loser defers, passes the deferral limit of BPC 0 and draws from
+  the window of BPC 1. The slot count from slot 0 of the round, which is 17
+  cycles before the round's first PRS, to the frame's start equals the draw.
+  Two PRS of one round are exactly one slot apart.
+
+Region boundaries are checked to within 8 cycles, because the crossing is
+placed from the bench's own drive of ``mains_zc`` and not from a port of the
+design. No port shows BPC or the deferral counter, so the back-off table is
+checked only through the slot counts. At priority 0 no station sends a PRS,
+so that run checks the order of the frames but no slot count. The
+bench gives ``mains_zc`` a fixed period, so ``top_access_mains`` steps from
+``LINE_CFG`` to the measured period rather than within a run. The frame
+start latency after a slot boundary is printed, not checked.
 
 Invariants
 ----------

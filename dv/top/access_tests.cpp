@@ -1,0 +1,862 @@
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "loopback.h"
+
+using namespace nks;
+using namespace nks::top;
+
+namespace {
+
+constexpr int kStationNumber[kStations] = {0x11, 0x22};
+constexpr long kAuCycles = 4096;
+constexpr long kSlotCycles = 14336;
+constexpr long kSwitchGap = 16;
+constexpr long kPrsOffset = kSwitchGap + 1;   // PRS start within its slot
+constexpr long kCrossingDelay = 4097;         // synchronizer and glitch filter
+constexpr long kPhaseLimit = 4096;
+constexpr long kSackStartWindow = 4096;       // a SACK that cannot start in this is dropped
+constexpr long kLastPbTarget = 28000;
+constexpr int kAccessEntries = 16;
+constexpr int kTmEntries = 8;
+
+// The reference places period starts from the cycle in which the bench drives
+// mains_zc high, which may be a cycle or two off the design's own count, so
+// boundaries are checked to within this many cycles.
+constexpr long kEdgeTolerance = 8;
+
+std::string test_name(int argc, char **argv) {
+  for (int k = 1; k < argc; ++k) {
+    if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
+  }
+  return NKS_TEST_NAME;
+}
+
+// REGION TABLE
+
+enum class Kind { beacon = 0, csma = 1, tdma = 2, stay_out = 3 };
+
+const char *kind_name(Kind kind) {
+  static const char *names[] = {"beacon", "CSMA", "TDMA", "stay-out"};
+  return names[int(kind)];
+}
+
+uint32_t access_word(int start_au, Kind kind, int link = 0) {
+  return (1u << 31) | (uint32_t(link & 0xff) << 16) | (uint32_t(kind) << 12) | uint32_t(start_au & 0xfff);
+}
+
+uint32_t tm_word(int start_au, int map) { return (1u << 31) | (uint32_t(map & 0xf) << 16) | uint32_t(start_au & 0xfff); }
+
+using AccessTable = std::array<uint32_t, kAccessEntries>;
+
+struct Region {
+  Kind kind = Kind::stay_out;
+  int link = 0;
+  long begin = 0;
+  long end = 0;
+};
+
+// The regions of one beacon period by the access chapter: entries in index
+// order up to the first invalid one or the first start not above the one
+// before, a start of 0 begins at cycle 1, and every gap is stay-out.
+std::vector<Region> period_regions(const AccessTable &table, long start, long length) {
+  std::vector<Region> regions;
+  long previous = -1;
+  for (int n = 0; n < kAccessEntries; ++n) {
+    const uint32_t word = table[size_t(n)];
+    if (!(word >> 31)) break;
+    const long start_au = long(word & 0xfff);
+    if (start_au <= previous) break;
+    previous = start_au;
+    const long begin = std::max<long>(1, start_au * kAuCycles);
+    if (begin >= length) break;
+    if (!regions.empty()) regions.back().end = start + begin;
+    regions.push_back({Kind((word >> 12) & 3), int((word >> 16) & 0xff), start + begin, start + length});
+  }
+  return regions;
+}
+
+// LINE TIMER REFERENCE
+
+struct Period {
+  long start = 0;
+  long length = 0;
+  long line = 0;  // line period the length was formed from
+  std::vector<Region> regions;
+};
+
+// Beacon periods of one station from its mains crossings, by the line-timer
+// rule of the access chapter, with the table in force at each period start.
+class LineReference {
+ public:
+  explicit LineReference(long line_cfg) : line_cfg_(line_cfg) {}
+
+  void set_table(const AccessTable &table) { table_ = table; }
+
+  void step(long cycle, long rise) {
+    if (rise >= 0 && rise != last_rise_) {
+      last_rise_ = rise;
+      taken.push_back(rise + kCrossingDelay);
+    }
+    if (periods.empty()) {
+      if (!taken.empty() && cycle >= taken.front() + 1) open(taken.front() + 1, 2 * line_cfg_, line_cfg_);
+      return;
+    }
+    const Period &running = periods.back();
+    if (cycle < running.start + running.length) return;
+
+    // The next length, fixed in the last cycle of the running period
+    const long last = running.start + running.length - 1;
+    long line = line_cfg_;
+    for (size_t j = 1; j < taken.size(); ++j) {
+      if (taken[j] < last) line = taken[j] - taken[j - 1];
+    }
+    long error = 0;
+    bool phase_seen = false;
+    for (long crossing : taken) {
+      if (crossing < running.start || crossing >= last) continue;
+      const long q = crossing - running.start;
+      if (q < running.length / 4) {
+        error = q + 1 - applied_;
+        phase_seen = true;
+      } else if (q >= running.length - running.length / 4) {
+        error = q + 1 - running.length;
+        phase_seen = true;
+      }
+    }
+    error = std::max(-kPhaseLimit, std::min(kPhaseLimit, error));
+    applied_ = phase_seen ? error : 0;
+    open(running.start + running.length, 2 * line + error, line);
+  }
+
+  // The period that holds `cycle`, or null before the first one.
+  const Period *period_at(long cycle) const {
+    for (auto it = periods.rbegin(); it != periods.rend(); ++it) {
+      if (cycle >= it->start) return cycle < it->start + it->length ? &*it : nullptr;
+    }
+    return nullptr;
+  }
+
+  // The region that holds `cycle`. Cycle 0 of a period, gaps and time
+  // outside every period are stay-out.
+  Region region_at(long cycle) const {
+    const Period *period = period_at(cycle);
+    if (!period) return Region{Kind::stay_out, 0, cycle, cycle + 1};
+    Region gap{Kind::stay_out, 0, period->start, period->start + period->length};
+    for (const Region &region : period->regions) {
+      if (cycle < region.begin) {
+        gap.end = region.begin;
+        return gap;
+      }
+      if (cycle < region.end) return region;
+      gap.begin = region.end;
+    }
+    return gap;
+  }
+
+  std::vector<long> taken;
+  std::vector<Period> periods;
+
+ private:
+  void open(long start, long length, long line) {
+    Period period;
+    period.start = start;
+    period.length = length;
+    period.line = line;
+    period.regions = period_regions(table_, start, length);
+    periods.push_back(period);
+  }
+
+  long line_cfg_;
+  long last_rise_ = -1;
+  long applied_ = 0;
+  AccessTable table_{};
+};
+
+// BACK-OFF REFERENCE
+
+// The access chapter's Galois LFSR and draw, one per station.
+class BackoffDraw {
+ public:
+  void seed(uint32_t value) { state_ = value == 0 ? 0xACE1u : (value & 0xffff); }
+
+  int draw(int window) {
+    uint32_t mask = 0;
+    while (mask < uint32_t(window)) mask = (mask << 1) | 1;
+    for (;;) {
+      const uint32_t out = state_ & 1;
+      state_ >>= 1;
+      if (out) state_ ^= 0xB400;
+      const int value = int(state_ & 0xff & mask);
+      if (value <= window) return value;
+    }
+  }
+
+ private:
+  uint32_t state_ = 0xACE1;
+};
+
+// Contention windows of the interface chapter's back-off defaults
+int default_window(int priority, int level) {
+  static const int low[4] = {7, 15, 31, 63};
+  static const int high[4] = {7, 15, 15, 31};
+  return priority < 2 ? low[level] : high[level];
+}
+
+// Priority slots in which a station signals (slot 0, slot 1)
+bool sends_prs(int priority, int slot) { return slot == 0 ? priority >= 2 : (priority & 1) != 0; }
+
+// FRAMES AND THEIR PLACE
+
+struct Expected {
+  HostFrame frame;
+  TxResult model;
+  int from = 0;
+  Kind kind = Kind::csma;
+  int link = 0;
+  bool response = false;
+  bool rejected = false;
+  int iteration_limit = 8;
+  // Filled in as the run goes
+  bool seen = false;
+  DacBurst burst;
+};
+
+int frame_tag(const HostFrame &frame) { return int(frame.descriptor[0] & 0xff); }
+uint32_t all_pbs(int count) { return count >= 32 ? 0xffffffffu : (1u << count) - 1; }
+
+HostFrame make_frame(Random &random, int tag, int count, int map, int priority, bool response, int destination,
+                     Kind kind, int link) {
+  HostFrame frame = random_data_frame(random, tag, count, map, priority, response, destination);
+  if (kind == Kind::beacon) frame.descriptor[0] |= uint32_t(FrameType::beacon) << 8;
+  if (kind == Kind::tdma) {
+    frame.descriptor[0] |= 1u << 27;
+    frame.descriptor[1] |= uint32_t(link & 0xff) << 8;
+  }
+  return frame;
+}
+
+// The SACK's PPDU length from the model: an FC-only frame at the ROBO GI.
+long sack_air_cycles(const StationSetup &setup) {
+  TxFrame sack;
+  sack.fc.type = FrameType::sack;
+  sack.map = setup.map;
+  sack.mask = setup.mask;
+  sack.robo_gi = setup.robo_gi;
+  return long(transmit(sack).dac.size()) * kCyclesPerSample;
+}
+
+// THE ACCESS BENCH
+
+struct AccessConfig {
+  long line_cfg = 0;
+  AccessTable table{};
+  std::array<uint32_t, kTmEntries> tm_table{};
+  bool second_map = false;
+  uint32_t cifs = 40000;
+  uint32_t lfsr_seed[kStations] = {0xACE1, 0xACE1};
+};
+
+class AccessRun {
+ public:
+  AccessRun(Bench &bench, const BenchConfig &bench_config, const AccessConfig &config)
+      : bench_(bench), config_(config), latency_(long(bench_config.channel.latency) * kCyclesPerSample),
+        line_{LineReference(config.line_cfg), LineReference(config.line_cfg)} {
+    for (int s = 0; s < kStations; ++s) {
+      setup[s].station_number = kStationNumber[s];
+      setup[s].line_cycles = int(config.line_cfg);
+      setup[s].map = qpsk_map(CodeRate::half, 756);
+      second[s] = setup[s];
+      second[s].map = qpsk_map(CodeRate::r16_21, 556);
+      line_[s].set_table(single_csma());
+    }
+    sack_cycles_ = sack_air_cycles(setup[kStationA]);
+  }
+
+  StationSetup setup[kStations];
+  StationSetup second[kStations];  // logical map 1
+  std::vector<Expected> frames;
+  std::vector<DacBurst> prs[kStations];
+  std::vector<DacBurst> sacks[kStations];
+  long rifs = 36000;
+
+  static AccessTable single_csma() {
+    AccessTable table{};
+    table[0] = access_word(0, Kind::csma);
+    return table;
+  }
+
+  // The interface chapter's setup, then the region tables, the second map
+  // and the interframe space, all before the first crossing is taken.
+  void start() {
+    for (int s = 0; s < kStations; ++s) bench_.set_reset(s, false);
+    cycle();
+    cycle();
+    cycle();
+    for (int s = 0; s < kStations; ++s) bench_.setup(s, setup[s]);
+    for (int s = 0; s < kStations; ++s) {
+      for (int n = 0; n < kAccessEntries; ++n) write(s, kRegAccessRegion + 4 * uint32_t(n), config_.table[size_t(n)]);
+      for (int n = 0; n < kTmEntries; ++n) write(s, kRegTmRegion + 4 * uint32_t(n), config_.tm_table[size_t(n)]);
+      write(s, kRegCifs, config_.cifs);
+      write(s, kRegLfsrSeed, config_.lfsr_seed[s]);
+      line_[s].set_table(config_.table);
+      if (config_.second_map) commit_second(s);
+    }
+    for (int s = 0; s < kStations; ++s) {
+      bench_.check(line_[s].periods.empty(),
+                   "station " + std::to_string(s) + " setup ran into the first beacon period, cycle " +
+                       std::to_string(bench_.now()));
+    }
+    rifs = long(read(kStationA, kRegRifs));
+    std::fprintf(stderr, "  setup done at cycle %ld, SACK %ld cycles, RIFS %ld\n", bench_.now(), sack_cycles_, rifs);
+  }
+
+  void queue(Expected expected) {
+    const StationSetup &from = (expected.frame.descriptor[0] >> 14 & 0xf) == 1 ? second[expected.from] : setup[expected.from];
+    expected.model = model_ppdu(expected.frame, kStationNumber[expected.from], from);
+    expected.iteration_limit = setup[1 - expected.from].iteration_limit;
+    bench_.tx[expected.from].push(expected.frame);
+    std::fprintf(stderr, "  station %d queues tag %d: %s, %zu PBs, priority %u%s, %ld cycles on air%s\n",
+                 expected.from, frame_tag(expected.frame), kind_name(expected.kind), expected.frame.bodies.size(),
+                 (expected.frame.descriptor[0] >> 24) & 3, expected.response ? ", response" : "",
+                 long(expected.model.dac.size()) * kCyclesPerSample, expected.rejected ? ", to be rejected" : "");
+    frames.push_back(expected);
+  }
+
+  // One bench cycle with the line references, the stay-out check and the
+  // burst sorting.
+  void cycle() {
+    bench_.cycle();
+    const long now = bench_.now();
+    for (int s = 0; s < kStations; ++s) {
+      line_[s].step(now, bench_.mains_rise[s]);
+      if (bench_.pins[s].afe_tx_en()) check_not_stay_out(s, now);
+      while (!bench_.bursts[s].empty()) {
+        sort_burst(s, bench_.bursts[s].front());
+        bench_.bursts[s].pop_front();
+      }
+    }
+    if (now % 200000 == 0) {
+      std::fprintf(stderr, "  cycle %ld, afe_tx_en %d%d, %zu beacon periods\n", now,
+                   int(bench_.pins[kStationA].afe_tx_en()), int(bench_.pins[kStationB].afe_tx_en()),
+                   line_[kStationA].periods.size());
+    }
+  }
+
+  template <typename Done>
+  bool until(Done done, long limit) {
+    for (long k = 0; k < limit; ++k) {
+      if (done()) return true;
+      cycle();
+    }
+    return done();
+  }
+
+  uint32_t read(int s, uint32_t address) {
+    bench_.start_read(s, address);
+    PendingAccess &r = bench_.pending_read[s];
+    if (!until([&] { return r.done; }, 2000)) bench_.fail("read of " + hex(address) + " never answered");
+    r.active = false;
+    bench_.check(r.result.resp == kRespOkay, "read of " + hex(address) + " answered " + hex(r.result.resp));
+    return r.result.data;
+  }
+
+  void write(int s, uint32_t address, uint32_t data) {
+    bench_.start_write(s, address, data);
+    PendingAccess &w = bench_.pending_write[s];
+    if (!until([&] { return w.done; }, 2000)) bench_.fail("write to " + hex(address) + " never answered");
+    w.active = false;
+    bench_.check(w.result.resp == kRespOkay, "write of " + hex(data) + " to " + hex(address) + " on station " +
+                                                 std::to_string(s) + " answered " + hex(w.result.resp));
+  }
+
+  // Every frame's TX status at its sender, then the SACKs and records settle.
+  void wait_for_statuses(long limit) {
+    const auto done = [&] {
+      for (int s = 0; s < kStations; ++s) {
+        size_t statuses = 0;
+        for (const RxRecord &record : bench_.rx[s].records) statuses += (record.words[0] & 0xf) == kRecordTxStatus;
+        size_t queued = 0;
+        for (const Expected &e : frames) queued += e.from == s;
+        if (statuses < queued) return false;
+      }
+      return true;
+    };
+    if (!until(done, limit)) {
+      for (int s = 0; s < kStations; ++s) dump_state(bench_, s);
+      bench_.fail("not every frame has its TX status after " + std::to_string(limit) + " cycles (deadlock?)");
+    }
+    until([] { return false; }, 2 * sack_cycles_ + rifs);
+  }
+
+  // Records and packets of every frame, against the model, and the SACK's
+  // place after each frame that asked for one.
+  void check_frames() {
+    for (int s = 0; s < kStations; ++s) check_station_records(s);
+    for (Expected &e : frames) {
+      const std::string what = "tag " + std::to_string(frame_tag(e.frame));
+      if (e.rejected) {
+        bench_.check(!e.seen, what + ": a frame to be rejected went on air");
+        continue;
+      }
+      if (!bench_.check(e.seen, what + ": never on air")) continue;
+      check_place(e, what);
+      if (e.response) check_sack(e, what);
+    }
+    for (int s = 0; s < kStations; ++s) {
+      bench_.check(bench_.tx[s].idle(), "station " + std::to_string(s) + " did not take every TX beat");
+      bench_.check(bench_.rx[s].packets.empty(), "station " + std::to_string(s) + " has " +
+                                                     std::to_string(bench_.rx[s].packets.size()) +
+                                                     " PB packets that no frame explains");
+    }
+    for (int s = 0; s < kStations; ++s) {
+      if (line_[s].periods.empty()) continue;
+      const Period &period = line_[s].periods.back();
+      const uint32_t measured = read(s, kRegLinePeriod) & 0xffffff;
+      std::fprintf(stderr, "  station %d: %zu beacon periods, the last %ld cycles from a line period of %ld, "
+                   "LINE_PERIOD %u\n", s, line_[s].periods.size(), period.length, period.line, measured);
+    }
+  }
+
+  LineReference &line(int s) { return line_[s]; }
+  long stay_out_cycles(int s) const { return stay_out_[s]; }
+  long sack_cycles() const { return sack_cycles_; }
+
+ private:
+  void commit_second(int s) {
+    const ToneMap &map = second[s].map;
+    for (int w = 0; w < kCarriers / 8; ++w) {
+      uint32_t word = 0;
+      for (int k = 0; k < 8; ++k) word |= uint32_t(map.code[size_t(8 * w + k)] & 0xf) << (4 * k);
+      write(s, kRegTmStage + 4 * uint32_t(w), word);
+    }
+    write(s, kRegTmStageCfg, uint32_t(map.rate) | (uint32_t(map.gi) << 16));
+    write(s, kRegTmCommit, 1);
+    if (!until([&] { return !(read(s, kRegTmCommit) & (1u << 31)); }, 20000)) bench_.fail("commit of map 1 pending");
+    bench_.check(!(read(s, kRegTmCommit) & (1u << 30)), "commit of map 1 refused");
+  }
+
+  void check_not_stay_out(int s, long now) {
+    const bool before = line_[s].region_at(now - kEdgeTolerance).kind == Kind::stay_out;
+    const bool here = line_[s].region_at(now).kind == Kind::stay_out;
+    const bool after = line_[s].region_at(now + kEdgeTolerance).kind == Kind::stay_out;
+    if (before && here && after) {
+      if (stay_out_[s] == 0) {
+        const Region region = line_[s].region_at(now);
+        bench_.check(false, "station " + std::to_string(s) + " afe_tx_en high in stay-out at cycle " +
+                                std::to_string(now) + " (stay-out from " + std::to_string(region.begin) + " to " +
+                                std::to_string(region.end) + ")");
+      }
+      ++stay_out_[s];
+    }
+  }
+
+  void sort_burst(int s, const DacBurst &burst) {
+    static const std::vector<int32_t> prs_samples = shape_prs();
+    if (burst.samples == prs_samples) {
+      prs[s].push_back(burst);
+      const Region region = line_[s].region_at(burst.start + kEdgeTolerance);
+      bench_.check(region.kind == Kind::csma, "station " + std::to_string(s) + " PRS at cycle " +
+                                                  std::to_string(burst.start) + " in a " + kind_name(region.kind) +
+                                                  " region");
+      return;
+    }
+    for (Expected &e : frames) {
+      if (e.from != s || e.seen || e.rejected) continue;
+      if (burst.samples == e.model.dac) {
+        e.seen = true;
+        e.burst = burst;
+        std::fprintf(stderr, "  station %d sends tag %d at cycle %ld for %ld cycles\n", s, frame_tag(e.frame),
+                     burst.start, burst.cycles);
+        return;
+      }
+      break;  // frames leave in descriptor order
+    }
+    if (burst.cycles == sack_cycles_) {
+      sacks[s].push_back(burst);
+      return;
+    }
+    bench_.check(false, "station " + std::to_string(s) + " burst at cycle " + std::to_string(burst.start) + " of " +
+                            std::to_string(burst.cycles) + " cycles is neither a PRS, the next queued frame on the "
+                                                           "model nor a SACK");
+  }
+
+  // The whole frame, with RIFS and its SACK when it asks for one, inside one
+  // region of its kind.
+  void check_place(const Expected &e, const std::string &what) {
+    const Region region = line_[e.from].region_at(e.burst.start + kEdgeTolerance);
+    const long end = e.burst.start + e.burst.cycles + (e.response ? rifs + sack_cycles_ : 0);
+    std::fprintf(stderr, "  %s: %s region from %ld to %ld, frame from %ld, ends with its response at %ld\n",
+                 what.c_str(), kind_name(region.kind), region.begin, region.end, e.burst.start, end);
+    bench_.check(region.kind == e.kind, what + ": started in a " + std::string(kind_name(region.kind)) +
+                                            " region, expected " + kind_name(e.kind));
+    if (e.kind == Kind::tdma) {
+      bench_.check(region.link == e.link, what + ": started in the TDMA region of link " +
+                                              std::to_string(region.link) + ", its own is " + std::to_string(e.link));
+    }
+    bench_.check(end <= region.end + kEdgeTolerance, what + ": ends at " + std::to_string(end) +
+                                                         ", past its region's end at " + std::to_string(region.end));
+  }
+
+  void check_sack(const Expected &e, const std::string &what) {
+    const int to = 1 - e.from;
+    const long heard_end = e.burst.start + e.burst.cycles + latency_;
+    const DacBurst *sack = nullptr;
+    for (const DacBurst &burst : sacks[to]) {
+      if (burst.start > heard_end) {
+        sack = &burst;
+        break;
+      }
+    }
+    if (!bench_.check(sack != nullptr, what + ": no SACK from station " + std::to_string(to))) return;
+    const long delay = sack->start - heard_end;
+    std::fprintf(stderr, "  %s: SACK on afe_tx_en %ld cycles after the last sample reached station %d, RIFS %ld\n",
+                 what.c_str(), delay, to, rifs);
+    bench_.check(delay >= rifs + kSwitchGap, what + ": SACK " + std::to_string(delay) +
+                                                 " cycles after the frame's end, before RIFS and the switch gap");
+    bench_.check(delay <= rifs + kSwitchGap + kSackStartWindow,
+                 what + ": SACK " + std::to_string(delay) + " cycles after the frame's end, later than RIFS, the "
+                                                            "switch gap and the start window");
+    const Region region = line_[to].region_at(sack->start + kEdgeTolerance);
+    bench_.check(region.kind != Kind::stay_out, what + ": SACK in stay-out");
+  }
+
+  // The receiver's FC records and PB packets in air order, and the sender's
+  // SACK FC records and TX status.
+  void check_station_records(int s) {
+    std::vector<const Expected *> heard;
+    for (const Expected &e : frames) {
+      if (e.from != s && e.seen) heard.push_back(&e);
+    }
+    std::sort(heard.begin(), heard.end(), [](const Expected *a, const Expected *b) { return a->burst.start < b->burst.start; });
+
+    std::vector<RxRecord> fcs;
+    std::vector<RxRecord> sack_fcs;
+    std::vector<RxRecord> statuses;
+    for (const RxRecord &record : bench_.rx[s].records) {
+      if ((record.words[0] & 0xf) == kRecordTxStatus) {
+        statuses.push_back(record);
+        continue;
+      }
+      if (record.words.size() == 5) {
+        std::vector<uint8_t> octets;
+        for (int k = 0; k < 13; ++k) octets.push_back(uint8_t(record.words[size_t(1 + k / 4)] >> (8 * (k % 4))));
+        const Bits bits = bits_from_octets(octets);
+        if (bits_field(bits, 0, 2) == uint64_t(FrameType::sack)) {
+          sack_fcs.push_back(record);
+          continue;
+        }
+      }
+      fcs.push_back(record);
+    }
+    bench_.rx[s].records.clear();
+
+    const std::string station = "station " + std::to_string(s);
+    bench_.check(fcs.size() == heard.size(), station + ": " + std::to_string(fcs.size()) + " FC records for " +
+                                                 std::to_string(heard.size()) + " frames heard");
+    auto &packets = bench_.rx[s].packets;
+    for (size_t f = 0; f < heard.size() && f < fcs.size(); ++f) {
+      const Expected &e = *heard[f];
+      const std::string what = station + " tag " + std::to_string(frame_tag(e.frame));
+      const std::vector<uint32_t> expected = fc_record(e.model.fc, true);
+      bench_.check(fcs[f].words == expected, what + ": FC record " + words_text(fcs[f].words) + ", model gives " +
+                                                 words_text(expected));
+      const size_t count = e.frame.bodies.size();
+      if (!bench_.check(packets.size() >= count, what + ": " + std::to_string(packets.size()) + " PB packets left for " +
+                                                     std::to_string(count) + " PBs")) {
+        return;
+      }
+      for (size_t i = 0; i < count; ++i) {
+        const RxPacket &packet = packets[i];
+        const std::string pb = what + " PB " + std::to_string(i);
+        bench_.check((packet.status & 0x7fff) == status_low(frame_tag(e.frame), int(i), rx::PbResult::pass),
+                     pb + ": status " + hex(packet.status) + " is not a pass of this frame and index");
+        bench_.check(packet.body == e.frame.bodies[i], pb + ": body differs from the one sent");
+      }
+      if (e.response) {
+        const long heard_end = e.burst.start + e.burst.cycles + latency_;
+        const long last_status = packets[count - 1].cycle - heard_end;
+        const DacBurst *sack = nullptr;
+        for (const DacBurst &burst : sacks[s]) {
+          if (burst.start > heard_end) {
+            sack = &burst;
+            break;
+          }
+        }
+        std::fprintf(stderr, "  %s: last PB status %ld cycles after the last sample reached the receiver\n",
+                     what.c_str(), last_status);
+        bench_.check(last_status <= kLastPbTarget, what + ": last PB status " + std::to_string(last_status) +
+                                                       " cycles after the frame's end, target 28,000");
+        if (sack) {
+          bench_.check(packets[count - 1].cycle < sack->start, what + ": last PB status after the SACK started");
+        }
+      }
+      packets.erase(packets.begin(), packets.begin() + long(count));
+    }
+
+    // The sender's side
+    std::vector<const Expected *> sent;
+    for (const Expected &e : frames) {
+      if (e.from == s) sent.push_back(&e);
+    }
+    bench_.check(statuses.size() == sent.size(), station + ": " + std::to_string(statuses.size()) +
+                                                     " TX status records for " + std::to_string(sent.size()) +
+                                                     " frames queued");
+    for (size_t f = 0; f < sent.size() && f < statuses.size(); ++f) {
+      const Expected &e = *sent[f];
+      const int tag = frame_tag(e.frame);
+      const TxResultCode result = e.rejected ? TxResultCode::rejected : TxResultCode::sent;
+      const bool answered = e.response && !e.rejected;
+      const uint32_t word0 = kRecordTxStatus | (uint32_t(tag) << 8) | (uint32_t(result) << 16) |
+                             (uint32_t(answered) << 18);
+      const std::vector<uint32_t> expected = {word0, answered ? all_pbs(int(e.frame.bodies.size())) : 0u};
+      bench_.check(statuses[f].words == expected, station + " tag " + std::to_string(tag) + ": TX status " +
+                                                      words_text(statuses[f].words) + ", expected " +
+                                                      words_text(expected));
+    }
+    size_t answered = 0;
+    for (const Expected *e : sent) answered += e->response && !e->rejected;
+    bench_.check(sack_fcs.size() == answered, station + ": " + std::to_string(sack_fcs.size()) + " SACK FC records for " +
+                                                  std::to_string(answered) + " frames that asked for one");
+  }
+
+  Bench &bench_;
+  AccessConfig config_;
+  long latency_;
+  LineReference line_[kStations];
+  long sack_cycles_ = 0;
+  long stay_out_[kStations] = {0, 0};
+};
+
+// REGIONS
+
+// A beacon period of beacon, TDMA, CSMA and stay-out regions and three
+// tone-map regions. Station A sends a beacon, a TDMA frame of its link with a
+// SACK and a CSMA frame. Station B sends a TDMA frame for a link that has no
+// region, which is rejected, and a CSMA frame on map 1.
+void regions(Bench &bench, const BenchConfig &bench_config) {
+  AccessConfig config;
+  config.line_cfg = long(bench_config.mains_period) * kCyclesPerSample;
+  config.table[0] = access_word(1, Kind::beacon);
+  config.table[1] = access_word(20, Kind::stay_out);
+  config.table[2] = access_word(24, Kind::tdma, 7);
+  config.table[3] = access_word(66, Kind::csma);
+  config.table[4] = access_word(150, Kind::stay_out);
+  config.table[5] = access_word(160, Kind::csma);
+  config.tm_table[0] = tm_word(0, 0);
+  config.tm_table[1] = tm_word(40, 1);
+  config.tm_table[2] = tm_word(70, 0);
+  config.second_map = true;
+  config.cifs = 8000;
+  config.lfsr_seed[kStationB] = 0x5A5A;
+  AccessRun run(bench, bench_config, config);
+  run.start();
+
+  Random &random = bench.random;
+  const int a = kStationNumber[kStationA];
+  const int b = kStationNumber[kStationB];
+  Expected beacon;
+  beacon.frame = make_frame(random, 0x21, 1, 0, 0, false, b, Kind::beacon, 0);
+  beacon.kind = Kind::beacon;
+  run.queue(beacon);
+  Expected tdma;
+  tdma.frame = make_frame(random, 0x22, 2, 1, 0, true, b, Kind::tdma, 7);
+  tdma.kind = Kind::tdma;
+  tdma.link = 7;
+  tdma.response = true;
+  run.queue(tdma);
+  Expected csma_a;
+  csma_a.frame = make_frame(random, 0x23, 1, 0, 1, false, b, Kind::csma, 0);
+  run.queue(csma_a);
+  Expected orphan;
+  orphan.from = kStationB;
+  orphan.frame = make_frame(random, 0x31, 1, 0, 0, false, a, Kind::tdma, 9);
+  orphan.kind = Kind::tdma;
+  orphan.link = 9;
+  orphan.rejected = true;
+  run.queue(orphan);
+  Expected csma_b;
+  csma_b.from = kStationB;
+  csma_b.frame = make_frame(random, 0x32, 2, 1, 1, false, a, Kind::csma, 0);
+  run.queue(csma_b);
+
+  run.wait_for_statuses(3 * 2 * config.line_cfg);
+  run.check_frames();
+  for (int s = 0; s < kStations; ++s) {
+    bench.check(run.stay_out_cycles(s) == 0, "station " + std::to_string(s) + ": afe_tx_en high in stay-out for " +
+                                                 std::to_string(run.stay_out_cycles(s)) + " cycles");
+  }
+}
+
+// CONTENTION
+
+// Both stations queue a frame with a SACK at one priority in the same cycle,
+// in one CSMA region. The station with the smaller draw sends first. The
+// other defers, which at BPC 0 passes the deferral limit, so its next round
+// draws from the window of BPC 1. Slot counts are read from afe_tx_en: a
+// round's PRS starts 17 cycles into its slot, and the frame starts in slot
+// 2 + count after slot 0.
+void contention(Bench &bench, const BenchConfig &bench_config, int priority, int apart) {
+  AccessConfig config;
+  config.line_cfg = long(bench_config.mains_period) * kCyclesPerSample;
+  config.table[0] = access_word(0, Kind::csma);
+  config.cifs = 8000;
+
+  // Seeds whose first draws are `apart` slots apart, so that the first round
+  // has a winner
+  BackoffDraw draws[kStations];
+  config.lfsr_seed[kStationA] = uint32_t(0x1D2B + bench.seed);
+  config.lfsr_seed[kStationB] = 0x3C4D;
+  int first[kStations] = {0, 0};
+  for (;;) {
+    for (int s = 0; s < kStations; ++s) {
+      draws[s].seed(config.lfsr_seed[s]);
+      first[s] = draws[s].draw(default_window(priority, 0));
+    }
+    if (std::abs(first[kStationA] - first[kStationB]) == apart) break;
+    if (++config.lfsr_seed[kStationB] > 0xffff) bench.fail("no seed gives draws " + std::to_string(apart) + " apart");
+  }
+  const int winner = first[kStationA] < first[kStationB] ? kStationA : kStationB;
+  const int loser = 1 - winner;
+  const int second = draws[loser].draw(default_window(priority, 1));
+  std::fprintf(stderr, "  priority %d, seeds %#x and %#x: draws %d and %d, station %d first; station %d then draws %d "
+               "from window %d\n", priority, config.lfsr_seed[0], config.lfsr_seed[1], first[0], first[1], winner,
+               loser, second, default_window(priority, 1));
+
+  AccessRun run(bench, bench_config, config);
+  run.start();
+  // Both descriptors offered in one cycle, after the first period has begun
+  if (!run.until([&] { return !run.line(kStationA).periods.empty() && !run.line(kStationB).periods.empty(); },
+                 4 * config.line_cfg)) {
+    bench.fail("no beacon period began");
+  }
+  for (int s = 0; s < kStations; ++s) {
+    Expected e;
+    e.from = s;
+    e.frame = make_frame(bench.random, 0x40 + s, 1, 0, priority, true, kStationNumber[1 - s], Kind::csma, 0);
+    e.response = true;
+    run.queue(e);
+  }
+  run.wait_for_statuses(4 * config.line_cfg);
+  run.check_frames();
+
+  // Rounds on afe_tx_en: the winner's first, the loser's second
+  const int signals = int(sends_prs(priority, 0)) + int(sends_prs(priority, 1));
+  const Expected *sent[kStations] = {&run.frames[0], &run.frames[1]};
+  bench.check(sent[winner]->seen && sent[loser]->seen &&
+                  sent[winner]->burst.start < sent[loser]->burst.start,
+              "station " + std::to_string(winner) + ", whose draw was smaller, did not send first");
+  const int counts[kStations] = {winner == kStationA ? first[kStationA] : second,
+                                 winner == kStationB ? first[kStationB] : second};
+  for (int s = 0; s < kStations; ++s) {
+    const std::string station = "station " + std::to_string(s);
+    const std::vector<DacBurst> &signalled = run.prs[s];
+    const int rounds = s == winner ? 1 : 2;
+    bench.check(long(signalled.size()) == long(rounds * signals),
+                station + ": " + std::to_string(signalled.size()) + " PRS bursts for " + std::to_string(rounds) +
+                    " rounds at priority " + std::to_string(priority));
+    if (signals == 0 || long(signalled.size()) != long(rounds * signals) || !sent[s]->seen) continue;
+    const DacBurst &last_round = signalled[size_t((rounds - 1) * signals)];
+    if (signals == 2) {
+      const long spacing = signalled[size_t((rounds - 1) * signals + 1)].start - last_round.start;
+      bench.check(spacing == kSlotCycles, station + ": PRS in slots 0 and 1 " + std::to_string(spacing) +
+                                              " cycles apart, a slot is 14,336");
+    }
+    const long slot0 = last_round.start - kPrsOffset - (sends_prs(priority, 0) ? 0 : kSlotCycles);
+    const long elapsed = sent[s]->burst.start - slot0;
+    const long slots = elapsed / kSlotCycles - 2;
+    std::fprintf(stderr, "  %s: frame %ld cycles after slot 0 of its round, %ld back-off slots and %ld cycles, "
+                 "draw %d\n", station.c_str(), elapsed, slots, elapsed % kSlotCycles, counts[s]);
+    bench.check(slots == counts[s], station + ": " + std::to_string(slots) + " back-off slots before the frame, the "
+                                              "LFSR draw gives " + std::to_string(counts[s]));
+  }
+}
+
+// MAINS
+
+// The line period in force for the first beacon period is LINE_CFG, and the
+// mains runs `step` per mille away from it, so the crossing that should end a
+// period comes early or late. Both stations send a frame with a SACK, and the
+// frames run across crossings.
+void mains(Bench &bench, const BenchConfig &bench_config, long line_cfg) {
+  AccessConfig config;
+  config.line_cfg = line_cfg;
+  const long period_au = 2 * line_cfg / kAuCycles;
+  config.table[0] = access_word(1, Kind::csma);
+  config.table[1] = access_word(int(period_au - 3), Kind::stay_out);
+  config.cifs = 8000;
+  config.lfsr_seed[kStationB] = 0x7E57;
+  AccessRun run(bench, bench_config, config);
+  run.start();
+  std::fprintf(stderr, "  LINE_CFG %ld cycles, mains period %.0f cycles, stay-out from AU %ld\n", line_cfg,
+               bench_config.mains_period * kCyclesPerSample, period_au - 3);
+  for (int s = 0; s < kStations; ++s) {
+    Expected e;
+    e.from = s;
+    e.frame = make_frame(bench.random, 0x50 + s, 3, 0, 1, true, kStationNumber[1 - s], Kind::csma, 0);
+    e.response = true;
+    run.queue(e);
+  }
+  run.wait_for_statuses(8 * line_cfg);
+  run.check_frames();
+
+  // Crossings taken while a frame or its SACK was on air, and period lengths
+  int inside = 0;
+  for (long crossing : run.line(kStationA).taken) {
+    for (const Expected &e : run.frames) {
+      if (e.seen && crossing >= e.burst.start && crossing < e.burst.start + e.burst.cycles + run.rifs + run.sack_cycles()) {
+        ++inside;
+        std::fprintf(stderr, "  crossing taken at %ld during tag %d\n", crossing, frame_tag(e.frame));
+      }
+    }
+  }
+  for (const Period &period : run.line(kStationA).periods) {
+    std::fprintf(stderr, "  beacon period from %ld, %ld cycles\n", period.start, period.length);
+  }
+  bench.check(run.line(kStationA).periods.size() >= 2, "the run did not reach a second beacon period");
+  bench.check(inside > 0, "no crossing was taken while a frame or its response was on air");
+  for (int s = 0; s < kStations; ++s) {
+    bench.check(run.stay_out_cycles(s) == 0, "station " + std::to_string(s) + ": afe_tx_en high in stay-out for " +
+                                                 std::to_string(run.stay_out_cycles(s)) + " cycles");
+  }
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  const std::string name = test_name(argc, argv);
+  BenchConfig config;
+  config.max_cycles = plusarg(argc, argv, "max_cycles", 3000000);
+  // A crossing well after setup, so that every period runs on the test's tables
+  config.mains_phase = 0.9;
+  long line_cfg = 0;
+  if (name == "top_access_regions") {
+    config.mains_period = 100000;
+  } else if (name == "top_access_contention" || name == "top_access_adjacent") {
+    config.mains_period = 150000;
+  } else if (name == "top_access_mains") {
+    line_cfg = 150000;
+    config.mains_period = double(line_cfg) / kCyclesPerSample * (1000.0 + double(plusarg(argc, argv, "step", -50))) / 1000.0;
+  }
+
+  Bench bench(argc, argv, name.c_str(), config);
+  try {
+    bench.run(8);
+    if (name == "top_access_regions") {
+      regions(bench, config);
+    } else if (name == "top_access_contention" || name == "top_access_adjacent") {
+      contention(bench, config, int(plusarg(argc, argv, "priority", 0)), int(plusarg(argc, argv, "apart", 2)));
+    } else if (name == "top_access_mains") {
+      mains(bench, config, line_cfg);
+    } else {
+      bench.fail("no test named " + name);
+    }
+  } catch (const Failure &) {
+  }
+  return bench.finish();
+}

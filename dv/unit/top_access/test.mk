@@ -1,0 +1,30 @@
+# Channel access between two stations on the loopback bench. One harness
+# serves every test and picks its sequence with +test=NAME.
+ACCESS_F := rtl/common/common.f rtl/top/top.f
+ACCESS_CPP := dv/top/access_tests.cpp dv/top/loopback.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+ACCESS_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
+ACCESS_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/afe_model.h dv/top/channel_model.h)
+
+ACCESS_TESTS := top_access_regions top_access_contention top_access_adjacent top_access_mains
+UNIT_TESTS += $(ACCESS_TESTS)
+
+$(foreach t,$(ACCESS_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
+$(foreach t,$(ACCESS_TESTS),$(eval $(t)_F := $(ACCESS_F)))
+$(foreach t,$(ACCESS_TESTS),$(eval $(t)_CPP := $(ACCESS_CPP)))
+$(foreach t,$(ACCESS_TESTS),$(eval $(t)_MODEL := yes))
+$(foreach t,$(ACCESS_TESTS),$(eval $(t)_FLAGS := $(ACCESS_FLAGS)))
+$(foreach t,$(ACCESS_TESTS),$(eval build/test/$(t)/obj/$(t): $(ACCESS_DEPS)))
+$(foreach t,$(ACCESS_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(ACCESS_DEPS)))
+
+# One beacon period of beacon, TDMA, CSMA and stay-out regions and three
+# tone-map regions, with frames from both stations
+top_access_regions_RUNS := +seed=1
+
+# Both stations in one CSMA round at each priority, first draws two or more
+# slots apart, and one slot apart
+top_access_contention_RUNS := "+seed=1 +priority=0 +apart=2" "+seed=2 +priority=1 +apart=3" \
+  "+seed=3 +priority=2 +apart=2" "+seed=4 +priority=3 +apart=4"
+top_access_adjacent_RUNS := "+seed=1 +priority=2 +apart=1" "+seed=2 +priority=0 +apart=1"
+
+# Mains 5% faster and 5% slower than LINE_CFG
+top_access_mains_RUNS := "+seed=1 +step=-50" "+seed=2 +step=50"
