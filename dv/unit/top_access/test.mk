@@ -1,9 +1,9 @@
 # Channel access between two stations on the loopback bench. One harness
 # serves every test and picks its sequence with +test=NAME.
 ACCESS_F := rtl/common/common.f rtl/top/top.f
-ACCESS_CPP := dv/top/access_tests.cpp dv/top/loopback.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+ACCESS_CPP := dv/top/access_tests.cpp dv/top/loopback.cpp dv/top/boundary.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
 ACCESS_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
-ACCESS_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/afe_model.h dv/top/channel_model.h)
+ACCESS_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
 
 ACCESS_TESTS := top_access_regions top_access_contention top_access_adjacent top_access_mains
 UNIT_TESTS += $(ACCESS_TESTS)
