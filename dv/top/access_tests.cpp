@@ -24,6 +24,7 @@ constexpr long kSackStartWindow = 4096;       // a SACK that cannot start in thi
 constexpr long kLastPbTarget = 28000;
 constexpr int kAccessEntries = 16;
 constexpr int kTmEntries = 8;
+constexpr long kDrainCycles = 20000;        // records after the last TX status
 
 // The reference places period starts from the cycle in which the bench drives
 // mains_zc high, which may be a cycle or two off the design's own count, so
@@ -392,7 +393,7 @@ class AccessRun {
       for (int s = 0; s < kStations; ++s) dump_state(bench_, s);
       bench_.fail("not every frame has its TX status after " + std::to_string(limit) + " cycles (deadlock?)");
     }
-    until([] { return false; }, 2 * sack_cycles_ + rifs);
+    until([] { return false; }, kDrainCycles);
   }
 
   // Records and packets of every frame, against the model, and the SACK's
@@ -836,8 +837,8 @@ int main(int argc, char **argv) {
   const std::string name = test_name(argc, argv);
   BenchConfig config;
   config.max_cycles = plusarg(argc, argv, "max_cycles", 3000000);
-  // A crossing well after setup, so that every period runs on the test's tables
-  config.mains_phase = 0.9;
+  // The first crossing after setup, so that every period runs on the test's tables
+  config.mains_phase = 0.97;
   long line_cfg = 0;
   if (name == "top_access_regions") {
     config.mains_period = 100000;

@@ -16,15 +16,31 @@ $(foreach t,$(ACCESS_TESTS),$(eval $(t)_FLAGS := $(ACCESS_FLAGS)))
 $(foreach t,$(ACCESS_TESTS),$(eval build/test/$(t)/obj/$(t): $(ACCESS_DEPS)))
 $(foreach t,$(ACCESS_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(ACCESS_DEPS)))
 
+# Each run simulates 450,000 to 750,000 cycles of two stations. make test
+# runs the first sets, and make test-top_access_all every set.
+
 # One beacon period of beacon, TDMA, CSMA and stay-out regions and three
 # tone-map regions, with frames from both stations
 top_access_regions_RUNS := +seed=1
 
-# Both stations in one CSMA round at each priority, first draws two or more
-# slots apart, and one slot apart
-top_access_contention_RUNS := "+seed=1 +priority=0 +apart=2" "+seed=2 +priority=1 +apart=3" \
-  "+seed=3 +priority=2 +apart=2" "+seed=4 +priority=3 +apart=4"
-top_access_adjacent_RUNS := "+seed=1 +priority=2 +apart=1" "+seed=2 +priority=0 +apart=1"
+# Both stations in one CSMA round, first draws two or more slots apart, and
+# one slot apart
+top_access_contention_RUNS := "+seed=2 +priority=1 +apart=3" "+seed=4 +priority=3 +apart=4"
+top_access_contention_all_RUNS := "+seed=1 +priority=0 +apart=2" $(top_access_contention_RUNS) \
+  "+seed=3 +priority=2 +apart=2"
+top_access_adjacent_RUNS := "+seed=1 +priority=2 +apart=1"
+top_access_adjacent_all_RUNS := $(top_access_adjacent_RUNS) "+seed=2 +priority=0 +apart=1"
 
 # Mains 5% faster and 5% slower than LINE_CFG
-top_access_mains_RUNS := "+seed=1 +step=-50" "+seed=2 +step=50"
+top_access_mains_RUNS := "+seed=1 +step=-50"
+top_access_mains_all_RUNS := $(top_access_mains_RUNS) "+seed=2 +step=50"
+
+.PHONY: test-top_access_all
+test-top_access_all:
+	@$(MAKE) --no-print-directory $(call test_binary,top_access_regions)
+	@binary=$(call test_binary,top_access_regions); status=0; \
+	  scripts/run_test.sh top_access_regions $$binary $(top_access_regions_RUNS) || status=1; \
+	  scripts/run_test.sh top_access_contention $$binary $(top_access_contention_all_RUNS) || status=1; \
+	  scripts/run_test.sh top_access_adjacent $$binary $(top_access_adjacent_all_RUNS) || status=1; \
+	  scripts/run_test.sh top_access_mains $$binary $(top_access_mains_all_RUNS) || status=1; \
+	  exit $$status
