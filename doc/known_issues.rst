@@ -7,7 +7,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Transmit bit path and demapper, ROBO copier: the start-bit search of the coding chapter keeps the copies of every coded bit at least U/(3C) used carriers apart (``make test-selftest_tx_robo``), not at the ideal U/C. The search takes about 1,030 cycles at the start of a MINI-ROBO frame, before the first copy is sent and before the receiver demaps the first payload symbol. Both units run the search in ``nks_robo_search``, and 400 MHz was checked for it only with the synthesis estimate of the module alone at the slow corner (701 ps to spare, 3,731 cells, from ``make synth TOP=nks_robo_search nks_robo_search_FILES=rtl/common/common.f``). The layouts of ``nks_tx_bits`` and ``nks_demapper`` and their ``make equiv-routed`` proofs were made before the search moved into that module, and have not been run again. The transmit row proofs of ``make formal-interleave`` elaborate the idle search inside ``nks_tx_bits_out``, which makes the ``tx_rows`` tasks about 2.3 times slower (``rate_8_9`` took 90 s of process time against 39 s without the search).
 - Transmit bit path, area: the coded store is eight 1R1W banks of 2,080 bits, each under the macro threshold, so it is built from about 16,600 flip-flops.
 - Transmit bit path, integration: rejected and aborted frames rely on the channel-access engine sending a frame token with ``discard`` set so that their PBs are consumed. No test above the unit covers this yet.
-- Top-level loopback: the loopback tests of the verification plan for every mode combination, the top-mode throughput, RX backpressure, tone-map commits, underrun and channel access are not written, and no cover point is collected yet.
+- Top-level loopback: the loopback tests of the verification plan for every mode combination, the top-mode throughput, RX backpressure, tone-map commits and underrun are not written, and no cover point is collected yet.
 - Top-level loopback, impairments: ``make test-top_channel_impairments`` (three taps, coloured noise at 20 dB, two tones and +40 ppm, one run of a 20-PB frame and one of two frames of up to 6 PBs) and ``make test-top_channel_impulses`` (bursts four times the payload RMS, twice a line cycle, two frames of up to 8 PBs) pass with every status beat carrying the FC's frame ID. Each setting runs one or two seeds, and in the one impulse run no PB failed, so the record rules for failed PBs under impulses are not exercised at the top level.
 - Shaper, preamble under the notch mask at the top level: ``nks_top`` ties the shaper's ``period_build`` and ``mask_swap`` low and leaves its ``period_wr`` port and ``shaper_idle`` without a consumer, because the host's and the synchronizer's ends are not in this block yet. Until they are, the preamble and PRS keep the reset mask's period after a mask commit, and the top-level tests expect that (``preamble_mask`` of the transmit model left at the reset mask).
 - Shaper, short guard intervals: at guard intervals from 556 to 743 samples the receiver's FFT window includes up to 94 samples of each ramp, an inter-carrier interference floor of about -41.6 dB at 556 (symbol chapter). Found by calculation, not measured in a loopback.
@@ -56,7 +56,10 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, PRS timing: a PRS starts 17 cycles into its priority slot, after the receive-off gap, not at the slot's first sample as the symbol chapter says.
 - Channel-access engine, proofs: the proofs replace the sizing divider with free results and the common synchronizer cell with a copy without its concurrent assertion. The divider is checked only in simulation, by its exactness assertion and the token checks of the unit tests.
 - Channel-access engine, timing: ``make pnr TOP=nks_cae`` meets 400 MHz after layout for the unit alone, with 51.6 ps of setup slack at the slow corner, the least of the laid-out units, and 9.9 ps of hold slack at the fast corner.
-- Channel-access engine, integration: the loopback tests (``make test-top_loopback_clean`` and the others the README lists) send data frames at priorities drawn per frame, with automatic SACKs, through both stations' engines, in one CSMA region over the whole beacon period and with only one station sending. No top-level test covers contention between stations, TDMA, beacon or stay-out regions, sound frames or frames refused at admission.
+- Channel-access engine, integration: the loopback tests (``make test-top_loopback_clean`` and the others the README lists) send data frames at priorities drawn per frame, with automatic SACKs, through both stations' engines, in one CSMA region over the whole beacon period and with only one station sending. The ``top_access_*`` tests cover contention between the two stations, TDMA, beacon and stay-out regions and a TDMA frame rejected for want of a region. No top-level test sends sound frames or frames refused at admission.
+- Channel-access engine, adjacent draws: when the two stations' first back-off draws are one slot apart (``make test-top_access_adjacent``, draws 6 and 7 at priority 2), the later station's carrier sense has not risen by the end of the slot in which the other frame starts, so it sends 14,338 cycles after it and both frames collide. The receive chapter puts a passed probe about 3,200 samples after a signal's start, and the bench adds 256 samples of channel latency, against a slot of 3,584 samples. Draws two or more slots apart defer as the back-off rule says (``make test-top_access_contention``).
+- Channel-access engine, RIFS: the automatic SACK rises 35,898 cycles after the frame's last sample reaches the responder's ADC (``make test-top_access_regions``, a TDMA frame of 2 PBs), 118 cycles short of ``RIFS`` and the switch gap, because ``frame_end`` comes about 30 samples before that sample, with the frame start found about 32 samples early. Only that test checks the lower bound, and the others check that the SACK starts within 4,096 cycles of ``RIFS`` and the switch gap.
+- Channel-access engine, top-level back-off: no register shows BPC or the deferral counter, so ``top_access_contention`` checks the back-off table only through slot counts on ``afe_tx_en``, and at priority 0, where no PRS marks slot 0, it checks the order of the frames but no count. The bench drives ``mains_zc`` at a fixed period, so ``top_access_mains`` steps from ``LINE_CFG`` to the measured period at the first beacon period rather than within a run.
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
 - Channel-access engine, beacons: a beacon descriptor that asks for a response is sent and then waits ``RESP_WAIT`` for a SACK that never comes, because only data frames are answered, so its status reports a collision. A sound frame that asks for one is rejected instead. Found by reasoning, not tested.
 - Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble and returns to search by the quiet rule of the receive chapter, or when the probe result is known if that is later. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). A PRS detected near its end restarts search up to about 1,300 samples into that PPDU, which leaves little margin for the four averaged periods. A sign change of noise after the PRS is confirmed as a boundary, and the PPDU lost, only if the one-period correlation also falls below -1/8, worked out to well under one in a hundred and not measured. No sweep over seeds, SNR or back-off was run.

@@ -528,7 +528,7 @@ only the unit testbench measures.
        Each frame starts in a region of its kind (TDMA in its own link) and
        ends there with RIFS and its SACK, a TDMA frame of a link without a
        region is rejected, and every PB is exact (DR-03).
-     - Registered
+     - Registered, known failing
    * - ``top_access_contention``
      - Both stations contend in one CSMA round at each priority, with first
        draws two or more slots apart. The smaller draw sends first, and each
@@ -536,7 +536,7 @@ only the unit testbench measures.
      - Registered
    * - ``top_access_adjacent``
      - As above with first draws one slot apart.
-     - Registered
+     - Registered, known failing
    * - ``top_access_mains``
      - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings
        come early or late, while both stations send frames with SACKs.
@@ -565,11 +565,12 @@ The checks are:
   region;
 - the receiver's FC records equal the model's, every PB passes with its
   body, and the sender's TX status and SACK FC records are as expected;
-- a SACK rises on the responder's ``afe_tx_en`` between ``RIFS`` plus the
-  switch gap and that plus 4,096 cycles after the frame's last sample
+- a SACK rises on the responder's ``afe_tx_en`` no later than ``RIFS``
+  plus the switch gap plus 4,096 cycles after the frame's last sample
   reached its ADC (256 samples of channel latency after it left the DAC),
-  and the last PB status comes within 28,000 cycles of that sample and
-  before the SACK starts;
+  and in ``top_access_regions`` also no earlier than ``RIFS`` plus the
+  switch gap. The last PB status comes within 28,000 cycles of that sample
+  and before the SACK starts;
 - in a contention round, the station whose LFSR draw is smaller sends
   first. The loser defers, passes the deferral limit of BPC 0 and draws from
   the window of BPC 1. The slot count from slot 0 of the round, which is 17
@@ -584,6 +585,11 @@ so that run checks the order of the frames but no slot count. The
 bench gives ``mains_zc`` a fixed period, so ``top_access_mains`` steps from
 ``LINE_CFG`` to the measured period rather than within a run. The frame
 start latency after a slot boundary is printed, not checked.
+
+A run simulates 450,000 to 750,000 cycles of two stations. ``make test``
+runs the first sets of ``dv/unit/top_access/test.mk``, and
+``make test-top_access_all`` adds priorities 0 and 2, a second adjacent pair
+and the slower mains.
 
 Invariants
 ----------
