@@ -539,7 +539,9 @@ only the unit testbench measures.
      - Registered, known failing
    * - ``top_access_mains``
      - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings
-       come early or late, while both stations send frames with SACKs.
+       come early or late and later periods change length, while both
+       stations send frames with SACKs across crossings. Each run must take
+       a crossing during a frame or its response.
      - Registered
 
 Channel access between two stations
@@ -555,8 +557,8 @@ line-timer rule, with the regions of the table captured at each start.
 
 The checks are:
 
-- ``afe_tx_en`` of either station is never high in stay-out, before the
-  first beacon period, or in the first cycle of a period;
+- ``afe_tx_en`` of either station is never high in stay-out or before the
+  first beacon period;
 - every burst on ``afe_tx_en`` is a PRS equal to the model's, the next queued
   frame equal to the model's PPDU, or a SACK of the model's length, and a PRS
   lies in a CSMA region;
