@@ -422,6 +422,9 @@ class AccessRun {
       const uint32_t measured = read(s, kRegLinePeriod) & 0xffffff;
       std::fprintf(stderr, "  station %d: %zu beacon periods, the last %ld cycles from a line period of %ld, "
                    "LINE_PERIOD %u\n", s, line_[s].periods.size(), period.length, period.line, measured);
+      bench_.check(long(measured) == period.line, "station " + std::to_string(s) + ": LINE_PERIOD " +
+                                                     std::to_string(measured) + ", the line-timer rule gives " +
+                                                     std::to_string(period.line));
     }
   }
 
