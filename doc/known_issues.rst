@@ -58,7 +58,7 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, integration: the loopback tests (``make test-top_loopback_clean`` and the others the README lists) send data frames at priorities drawn per frame, with automatic SACKs, through both stations' engines, in one CSMA region over the whole beacon period and with only one station sending. The ``top_access_*`` tests cover contention between the two stations, TDMA, beacon and stay-out regions and a TDMA frame rejected for want of a region. No top-level test sends sound frames or frames refused at admission.
 - Channel-access engine, adjacent draws: when the two stations' first back-off draws are one slot apart (``make test-top_access_adjacent``, draws 6 and 7 at priority 2), the later station's carrier sense has not risen by the end of the slot in which the other frame starts, so it sends 14,338 cycles after it and both frames collide. The receive chapter puts a passed probe about 3,200 samples after a signal's start, and the bench adds 256 samples of channel latency, against a slot of 3,584 samples. Draws two or more slots apart defer as the back-off rule says (``make test-top_access_contention``).
 - Channel-access engine, RIFS: the automatic SACK rises 35,898 cycles after the frame's last sample reaches the responder's ADC (``make test-top_access_regions``, a TDMA frame of 2 PBs), 118 cycles short of ``RIFS`` and the switch gap, because ``frame_end`` comes about 30 samples before that sample, with the frame start found about 32 samples early. Only that test checks the lower bound, and the others check that the SACK starts within 4,096 cycles of ``RIFS`` and the switch gap.
-- Channel-access engine, top-level back-off: no register shows BPC or the deferral counter, so ``top_access_contention`` checks the back-off table only through slot counts on ``afe_tx_en``, and at priority 0, where no PRS marks slot 0, it checks the order of the frames but no count. The bench drives ``mains_zc`` at a fixed period, so ``top_access_mains`` steps from ``LINE_CFG`` to the measured period at the first beacon period rather than within a run.
+- Channel-access engine, top-level back-off: no register shows BPC or the deferral counter, so ``top_access_contention`` checks the back-off table only through slot counts on ``afe_tx_en``, and at priority 0, where no PRS marks slot 0, it checks the order of the frames but no count. The bench drives ``mains_zc`` at a fixed period, so ``top_access_mains`` steps from ``LINE_CFG`` to the measured period at the first beacon period rather than within a run. In both of its runs the crossings taken during a frame or its SACK were mid-period crossings, and the early or late one fell between frames, so no phase step has yet come during a frame.
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
 - Channel-access engine, beacons: a beacon descriptor that asks for a response is sent and then waits ``RESP_WAIT`` for a SACK that never comes, because only data frames are answered, so its status reports a collision. A sound frame that asks for one is rejected instead. Found by reasoning, not tested.
 - Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble and returns to search by the quiet rule of the receive chapter, or when the probe result is known if that is later. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). A PRS detected near its end restarts search up to about 1,300 samples into that PPDU, which leaves little margin for the four averaged periods. A sign change of noise after the PRS is confirmed as a boundary, and the PPDU lost, only if the one-period correlation also falls below -1/8, worked out to well under one in a hundred and not measured. No sweep over seeds, SNR or back-off was run.

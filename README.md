@@ -81,7 +81,15 @@ multipath, coloured noise, tones, impulses and clock offsets up to 150 ppm
 `top_review_sco`), after a reset of either station in mid-frame
 (`make test-top_loopback_reset`), from random initial state
 (`make test-top_random_init`), and with a PB stream that runs dry inside a
-frame (`make test-top_review_underrun`). The top mode (4096-QAM at rate 8/9)
+frame (`make test-top_review_underrun`). When both stations queue a frame in
+one CSMA round, the smaller back-off draw goes first and each frame's slot
+count follows the LFSR (`make test-top_access_contention`), and with the mains
+5% off `LINE_CFG` no station sends in stay-out and every frame comes back
+exact (`make test-top_access_mains`). In a beacon period of beacon, TDMA, CSMA
+and stay-out regions every frame keeps to its region and comes back exact,
+but the automatic SACK starts 118 cycles short of `RIFS`
+(`make test-top_access_regions`), and two draws one slot apart collide
+(`make test-top_access_adjacent`). The top mode (4096-QAM at rate 8/9)
 is not yet received in full at the top level (29 of 32 PBs on the 30 MHz band
 in `make run-top_review_top_mode.3`), and a steady tone near the SYNCP's
 level loses frames. These and the other failing tests are listed, with the
