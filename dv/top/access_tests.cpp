@@ -849,7 +849,8 @@ int main(int argc, char **argv) {
     config.mains_period = 150000;
   } else if (name == "top_access_mains") {
     line_cfg = 150000;
-    config.mains_period = double(line_cfg) / kCyclesPerSample * (1000.0 + double(plusarg(argc, argv, "step", -50))) / 1000.0;
+    const double step = double(plusarg(argc, argv, "step", -50)) / 1000.0;
+    config.mains_period = double(line_cfg) / kCyclesPerSample * (1.0 + step);
   }
 
   Bench bench(argc, argv, name.c_str(), config);
