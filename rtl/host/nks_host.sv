@@ -1,20 +1,25 @@
 // Host interface: registers, tone-map memory, stream ports and interrupt.
 module nks_host #(
-    parameter type axil_req_t      = nks_pkg::axil_req_t,
-    parameter type axil_rsp_t      = nks_pkg::axil_rsp_t,
-    parameter type axis_req_t      = nks_pkg::axis_req_t,
-    parameter type axis_rsp_t      = nks_pkg::axis_rsp_t,
-    parameter type tm_read_req_t   = nks_pkg::tm_read_req_t,
-    parameter type tm_read_rsp_t   = nks_pkg::tm_read_rsp_t,
-    parameter type nm_read_req_t   = nks_pkg::nm_read_req_t,
-    parameter type nm_read_rsp_t   = nks_pkg::nm_read_rsp_t,
-    parameter type map_query_req_t = nks_pkg::map_query_req_t,
-    parameter type map_query_rsp_t = nks_pkg::map_query_rsp_t,
-    parameter type host_cfg_t      = nks_pkg::host_cfg_t,
-    parameter type tm_table_t      = nks_pkg::tm_table_t,
-    parameter type cae_status_t    = nks_pkg::cae_status_t,
-    parameter type host_events_t   = nks_pkg::host_events_t,
-    parameter type tx_desc_t       = nks_pkg::tx_desc_t
+    parameter type axil_req_t       = nks_pkg::axil_req_t,
+    parameter type axil_rsp_t       = nks_pkg::axil_rsp_t,
+    parameter type axis_req_t       = nks_pkg::axis_req_t,
+    parameter type axis_rsp_t       = nks_pkg::axis_rsp_t,
+    parameter type tm_read_req_t    = nks_pkg::tm_read_req_t,
+    parameter type tm_read_rsp_t    = nks_pkg::tm_read_rsp_t,
+    parameter type nm_read_req_t    = nks_pkg::nm_read_req_t,
+    parameter type nm_read_rsp_t    = nks_pkg::nm_read_rsp_t,
+    parameter type map_query_req_t  = nks_pkg::map_query_req_t,
+    parameter type map_query_rsp_t  = nks_pkg::map_query_rsp_t,
+    parameter type host_cfg_t       = nks_pkg::host_cfg_t,
+    parameter type tm_table_t       = nks_pkg::tm_table_t,
+    parameter type cae_status_t     = nks_pkg::cae_status_t,
+    parameter type host_events_t    = nks_pkg::host_events_t,
+    parameter type tx_desc_t        = nks_pkg::tx_desc_t,
+    parameter type tonemap_cfg_t    = nks_tonemap_pkg::tonemap_cfg_t,
+    parameter type tonemap_cmd_t    = nks_tonemap_pkg::tonemap_cmd_t,
+    parameter type tonemap_rd_req_t = nks_tonemap_pkg::tonemap_rd_req_t,
+    parameter type tonemap_rd_rsp_t = nks_tonemap_pkg::tonemap_rd_rsp_t,
+    parameter type tonemap_region_t = nks_tonemap_pkg::tonemap_region_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -66,7 +71,27 @@ module nks_host #(
     input  cae_status_t                            cae_status,
     input  logic                                   tx_in_flight,
     input  logic                                   rx_in_flight,
-    input  host_events_t                           events
+    input  host_events_t                           events,
+
+    // Preamble period of the notch mask
+    output logic                                period_build,
+    output logic [nks_pkg::NUM_BINS/8-1:0][7:0] mask_staged,
+    input  logic                                period_built,
+    input  logic                                shaper_idle,
+    output logic                                mask_swap,
+    input  logic                                preamble_ready,
+
+    // Tone-map estimator
+    output tonemap_cfg_t                                       tme_cfg,
+    output logic            [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_region_enable,
+    output logic                                               tme_cmd_valid,
+    input  logic                                               tme_cmd_ready,
+    output tonemap_cmd_t                                       tme_cmd,
+    input  logic                                               tme_busy,
+    output tonemap_rd_req_t                                    tme_rd_req,
+    input  logic                                               tme_rd_ready,
+    input  tonemap_rd_rsp_t                                    tme_rd_rsp,
+    input  tonemap_region_t [nks_tonemap_pkg::NUM_REGIONS-1:0] tme_region_result
 );
 
   import nks_pkg::*;
@@ -75,34 +100,43 @@ module nks_host #(
   // ---------------------------------------------------------------------------
   // INTERCONNECT
   // ---------------------------------------------------------------------------
-  logic                                stage_valid;
-  logic                                stage_write;
-  logic         [  TM_ADDR_W-1:0]      stage_addr;
-  logic         [  TM_WORD_W-1:0]      stage_wdata;
-  logic         [            3:0]      stage_strb;
-  logic                                stage_done;
-  logic         [  TM_WORD_W-1:0]      stage_rdata;
-  logic                                mask_write;
-  logic         [MASK_ADDR_W-1:0]      mask_addr;
-  logic         [           31:0]      mask_wdata;
-  logic         [            3:0]      mask_strb;
-  logic         [ NUM_BINS/8-1:0][7:0] mask_staged;
-  band_e                               band_staged;
-  logic         [            1:0]      stage_rate;
-  logic         [       GI_W-1:0]      stage_gi;
-  logic                                commit_valid;
-  logic         [      MAP_W-1:0]      commit_map;
-  commit_kind_e                        commit_kind;
-  logic                                commit_pending;
-  logic                                commit_done;
-  logic                                commit_refused;
-  logic                                last_refused;
-  totals_t      [   NUM_MAPS-1:0]      map_totals;
-  logic         [   NUM_MAPS-1:0]      map_committed;
-  logic                                desc_error;
-  logic                                fc_record;
-  logic                                status_record;
-  logic         [    NUM_IRQ-1:0]      irq_events;
+  logic                           stage_valid;
+  logic                           stage_write;
+  logic         [  TM_ADDR_W-1:0] stage_addr;
+  logic         [  TM_WORD_W-1:0] stage_wdata;
+  logic         [            3:0] stage_strb;
+  logic                           stage_done;
+  logic         [  TM_WORD_W-1:0] stage_rdata;
+  logic                           mask_write;
+  logic         [MASK_ADDR_W-1:0] mask_addr;
+  logic         [           31:0] mask_wdata;
+  logic         [            3:0] mask_strb;
+  band_e                          band_staged;
+  logic         [            1:0] stage_rate;
+  logic         [       GI_W-1:0] stage_gi;
+  logic                           commit_valid;
+  logic         [      MAP_W-1:0] commit_map;
+  commit_kind_e                   commit_kind;
+  logic                           commit_pending;
+  logic                           commit_done;
+  logic                           commit_refused;
+  logic                           last_refused;
+  totals_t      [   NUM_MAPS-1:0] map_totals;
+  logic         [   NUM_MAPS-1:0] map_committed;
+  logic                           desc_error;
+  logic                           fc_record;
+  logic                           status_record;
+  logic         [    NUM_IRQ-1:0] irq_events;
+  logic         [           15:0] tme_read_addr;
+  logic         [           32:0] tme_read_probe;
+  logic                           tme_read_take;
+  logic         [           15:0] tme_write_addr;
+  logic         [           32:0] tme_write_probe;
+  logic                           tme_write_error;
+  logic                           tme_write_ok;
+  logic         [           31:0] tme_write_merged;
+  logic                           tme_done;
+  logic                           tme_full;
 
   // ---------------------------------------------------------------------------
   // REGISTERS
@@ -118,6 +152,8 @@ module nks_host #(
     irq_events[IRQ_LINE_LOST]      = events.line_lost;
     irq_events[IRQ_LEN_ERROR]      = events.pb_len_error || desc_error;
     irq_events[IRQ_UNDERRUN]       = events.tx_underrun;
+    irq_events[IRQ_TME_DONE]       = tme_done;
+    irq_events[IRQ_TME_FULL]       = tme_full;
   end
 
   nks_host_regs #(
@@ -138,6 +174,15 @@ module nks_host #(
       .cae_status      (cae_status),
       .tx_in_flight    (tx_in_flight),
       .rx_in_flight    (rx_in_flight),
+      .preamble_ready  (preamble_ready),
+      .tme_read_addr   (tme_read_addr),
+      .tme_read_probe  (tme_read_probe),
+      .tme_read_take   (tme_read_take),
+      .tme_write_addr  (tme_write_addr),
+      .tme_write_probe (tme_write_probe),
+      .tme_write_error (tme_write_error),
+      .tme_write_ok    (tme_write_ok),
+      .tme_write_merged(tme_write_merged),
       .irq_events      (irq_events),
       .count_missed    (events.missed),
       .count_dropped   (events.dropped),
@@ -207,6 +252,10 @@ module nks_host #(
       .last_refused  (last_refused),
       .tx_in_flight  (tx_in_flight),
       .rx_in_flight  (rx_in_flight),
+      .period_build  (period_build),
+      .period_built  (period_built),
+      .shaper_idle   (shaper_idle),
+      .mask_swap     (mask_swap),
       .tm_table      (tm_table),
       .map_totals    (map_totals),
       .map_committed (map_committed),
@@ -220,6 +269,41 @@ module nks_host #(
       .rx_nm_rsp     (rx_nm_rsp),
       .map_query_req (map_query_req),
       .map_query_rsp (map_query_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // TONE-MAP ESTIMATOR
+  // ---------------------------------------------------------------------------
+  nks_host_tme #(
+      .tonemap_cfg_t   (tonemap_cfg_t),
+      .tonemap_cmd_t   (tonemap_cmd_t),
+      .tonemap_rd_req_t(tonemap_rd_req_t),
+      .tonemap_rd_rsp_t(tonemap_rd_rsp_t),
+      .tonemap_region_t(tonemap_region_t)
+  ) u_tme (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .read_addr        (tme_read_addr),
+      .read_probe       (tme_read_probe),
+      .read_take        (tme_read_take),
+      .write_addr       (tme_write_addr),
+      .write_probe      (tme_write_probe),
+      .write_error      (tme_write_error),
+      .write_ok         (tme_write_ok),
+      .write_merged     (tme_write_merged),
+      .mask_swap        (mask_swap),
+      .tme_cfg          (tme_cfg),
+      .tme_region_enable(tme_region_enable),
+      .tme_cmd_valid    (tme_cmd_valid),
+      .tme_cmd_ready    (tme_cmd_ready),
+      .tme_cmd          (tme_cmd),
+      .tme_busy         (tme_busy),
+      .tme_rd_req       (tme_rd_req),
+      .tme_rd_ready     (tme_rd_ready),
+      .tme_rd_rsp       (tme_rd_rsp),
+      .tme_region_result(tme_region_result),
+      .event_done       (tme_done),
+      .event_full       (tme_full)
   );
 
   // ---------------------------------------------------------------------------
