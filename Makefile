@@ -224,8 +224,13 @@ TEST_ORDER := $(call unique,$(filter $(BLOCK_TESTS),$(LONG_TESTS)) $(BLOCK_TESTS
 
 # The shell splits each test's plusarg sets, as run_test.sh receives them, into
 # one make target a run. $(1) tests, $(2) target prefix
+# A test that sets NAME_CI_COUNT runs only its first that many sets in make test
+# and make coverage, to keep CI near half an hour. make test FULL=1, like
+# make test-NAME, runs every set.
+run_limit = $(if $(FULL),$$#,$(or $($(1)_CI_COUNT),$$#))
 list_runs = $(foreach t,$(1),set -- $($(t)_RUNS); k=0; for run in "$$@"; do k=$$((k + 1)); \
-  runs="$$runs $(2)$(t).$$k"; done; [ $$k -gt 0 ] || runs="$$runs $(2)$(t).1";)
+  if [ $$k -le $(call run_limit,$(t)) ]; then runs="$$runs $(2)$(t).$$k"; fi; done; \
+  [ $$k -gt 0 ] || runs="$$runs $(2)$(t).1";)
 
 RUN_ALL = $(MAKE) --no-print-directory -k -j$(TEST_JOBS) -Otarget
 

@@ -26,6 +26,7 @@ top_access_regions_RUNS := +seed=1
 # Both stations in one CSMA round, first draws two or more slots apart, and
 # one slot apart
 top_access_contention_RUNS := "+seed=2 +priority=1 +apart=3" "+seed=4 +priority=3 +apart=4"
+top_access_contention_CI_COUNT := 1
 top_access_contention_all_RUNS := "+seed=1 +priority=0 +apart=2" $(top_access_contention_RUNS) \
   "+seed=3 +priority=2 +apart=2"
 top_access_adjacent_RUNS := "+seed=1 +priority=2 +apart=1"

@@ -34,3 +34,4 @@ top_errors_rejected_RUNS := +seed=1
 # a point (about 170,000 cycles each), five points a run
 top_errors_stalls_RUNS := "+seed=1 +stall=600 +first=0 +count=5" "+seed=2 +stall=600 +first=5 +count=5" \
   "+seed=3 +stall=600 +first=10 +count=5"
+top_errors_stalls_CI_COUNT := 1
