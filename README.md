@@ -83,7 +83,23 @@ multipath, coloured noise, tones, impulses and clock offsets up to 150 ppm
 `top_review_sco`), after a reset of either station in mid-frame
 (`make test-top_loopback_reset`), from random initial state
 (`make test-top_random_init`), and with a PB stream that runs dry inside a
-frame (`make test-top_review_underrun`). The receive synchronizer detects and
+frame (`make test-top_review_underrun`). Every frame of a pairwise plan over
+PB size, rate, ROBO mode, GI, tone map, band and notches, and the whole
+product of those settings, comes back exact through the transmit model and
+the receive models (`make test-selftest_modes`,
+`make test-selftest_modes_full`). On the loopback, the plan's runs are
+`make test-top_modes` and `make test-top_modes_top`, and RX backpressure,
+refused, rejected and aborted frames and TX stream stalls are
+`top_errors_backpressure`, `top_errors_refused`, `top_errors_rejected` and
+`top_errors_stalls`. Some of these fail (see below). When both stations queue a frame in
+one CSMA round, the smaller back-off draw goes first and each frame's slot
+count follows the LFSR (`make test-top_access_contention`), and with the mains
+5% off `LINE_CFG` no station sends in stay-out and every frame comes back
+exact (`make test-top_access_mains`). In a beacon period of beacon, TDMA, CSMA
+and stay-out regions every frame keeps to its region and comes back exact,
+but the automatic SACK starts 118 cycles short of `RIFS`
+(`make test-top_access_regions`), and two draws one slot apart collide
+(`make test-top_access_adjacent`). The receive synchronizer detects and
 times the preamble by cross-correlation with the SYNCP period, which a steady
 tone cannot satisfy, and leaves SYNCP periods hit by an impulse out of the
 preamble average. A 32-PB top-mode frame (4096-QAM at rate 8/9) over the
