@@ -1,0 +1,29 @@
+# Sound frames from A to B through the loopback channel, and B's tone-map
+# estimator read through its registers against the bit-true model.
+TONEMAP_F := rtl/common/common.f rtl/top/top.f
+TONEMAP_CPP := dv/top/tonemap_tests.cpp dv/top/loopback.cpp dv/top/boundary.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+TONEMAP_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
+TONEMAP_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
+
+TONEMAP_TESTS := top_tonemap
+UNIT_TESTS += $(TONEMAP_TESTS)
+
+$(foreach t,$(TONEMAP_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
+$(foreach t,$(TONEMAP_TESTS),$(eval $(t)_F := $(TONEMAP_F)))
+$(foreach t,$(TONEMAP_TESTS),$(eval $(t)_CPP := $(TONEMAP_CPP)))
+$(foreach t,$(TONEMAP_TESTS),$(eval $(t)_MODEL := yes))
+$(foreach t,$(TONEMAP_TESTS),$(eval $(t)_FLAGS := $(TONEMAP_FLAGS)))
+$(foreach t,$(TONEMAP_TESTS),$(eval build/test/$(t)/obj/$(t): $(TONEMAP_DEPS)))
+$(foreach t,$(TONEMAP_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(TONEMAP_DEPS)))
+
+# Two symbols an average, one sound frame in each of four regions
+top_tonemap_RUNS := "+seed=1 +average_log2=1 +symbols=2"
+
+# Eight symbols an average (the thresholds' own) in frames of two symbols,
+# on the same build and out of make test
+top_tonemap_long_RUNS := "+seed=2 +average_log2=3 +symbols=2 +rounds=4"
+top_tonemap_long_BUILD = $(top_tonemap_BUILD)
+.PHONY: test-top_tonemap_long
+test-top_tonemap_long:
+	@$(MAKE) --no-print-directory $(call test_binary,top_tonemap)
+	@scripts/run_test.sh top_tonemap_long $(call test_binary,top_tonemap) $(top_tonemap_long_RUNS)
