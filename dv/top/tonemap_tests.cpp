@@ -40,6 +40,9 @@ constexpr int kTmeDoneIrq = 9;
 // Four tone-map regions, starts in allocation units
 const std::vector<int> kRegionStart = {0, 24, 48, 72};
 
+// A frame and its access delay outlast a region, so two regions apart share a line cycle
+const std::vector<size_t> kSoundOrder = {0, 2, 1, 3};
+
 std::string test_name(int argc, char **argv) {
   for (int k = 1; k < argc; ++k) {
     if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
@@ -227,6 +230,14 @@ tonemap::Config estimator_config(int average_log2, int margin) {
 }
 
 void write_estimator(Bench &bench, const tonemap::Config &config, int regions) {
+  // The clear after reset still runs, and settings written meanwhile are refused
+  uint32_t status = 1;
+  for (int k = 0; k < 200 && (status & 1); ++k) {
+    status = bench.read_ok(kStationB, kRegTmeStatus);
+    if (status & 1) bench.run(100);
+  }
+  if (status & 1) bench.fail("estimator still busy 20,000 cycles after reset");
+
   for (int i = 0; i < 4; ++i) {
     bench.write_ok(kStationB, kRegTmeThresh + 4 * i,
                    uint32_t(config.threshold[size_t(2 * i)]) | (uint32_t(config.threshold[size_t(2 * i + 1)]) << 16));
@@ -358,7 +369,7 @@ void estimate(Bench &bench, const BenchConfig &config, int average_log2, int mar
   // Sound frames placed a little after each region starts
   int tag = 1;
   for (int round = 0; round < rounds; ++round) {
-    for (size_t r = 0; r < kRegionStart.size(); ++r) {
+    for (size_t r : kSoundOrder) {
       const long target = long(kRegionStart[r]) * kUnitCycles + 2 * kRegionGuard;
       const bool placed = wait_polled(
           bench, line,
@@ -373,9 +384,10 @@ void estimate(Bench &bench, const BenchConfig &config, int average_log2, int mar
       const long start = bench.now();
       wait_polled(bench, line, [&] { return !bench.bursts[kStationA].empty(); }, 400000);
       if (bench.bursts[kStationA].empty()) bench.fail("sound frame " + std::to_string(tag - 1) + " never sent");
+      const DacBurst burst = bench.bursts[kStationA].front();
       bench.bursts[kStationA].clear();
-      std::fprintf(stderr, "  sound frame %d for region %zu: descriptor at offset %ld, on air %ld cycles later\n",
-                   tag - 1, r, line.offset(start), bench.now() - start);
+      std::fprintf(stderr, "  sound frame %d for region %zu: descriptor at line offset %ld, on air from %ld for %ld cycles\n",
+                   tag - 1, r, line.offset(start), line.offset(burst.start), burst.cycles);
       run_polled(bench, line, 40000);
     }
   }
