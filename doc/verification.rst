@@ -528,6 +528,30 @@ only the unit testbench measures.
      - Region ends, stay-out with automatic SACKs, priority resolution and
        back-off (DR-03).
      - Not written
+   * - ``top_tonemap``
+     - Four tone-map regions over a line cycle of 400,000 cycles, a channel
+       with four multipath taps, coloured noise, a tone at 9.765625 MHz and
+       impulses locked to the mains phase in region 1. A sends a sound frame
+       of two symbols into each region, and B averages two symbols a region
+       with a margin of 4. B's counts, full bits, rate, coded bits, seen
+       carriers, SNR sum and sequence numbers, and the codes, seen bits and
+       SNRs of every group of four carriers, equal the tone-map model's. The
+       model is fed by the channel estimator model, which takes B's own FFT
+       output blocks, frame tokens and re-encode items at the boundary taps.
+       A frame's region is the line-cycle region at the cycle its preamble
+       block enters B's FFT, counted from B's mains crossings, and a preamble
+       within 8,000 cycles of a region edge fails the run.
+       ``make test-top_tonemap_long`` averages eight symbols in frames of two.
+     - Registered
+   * - ``top_tonemap`` loading
+     - B's result written into A's maps and assigned to their regions, A's
+       data frames in every region at a PER of 10^-2 or less, and the region
+       with impulses loaded lower than the quiet ones.
+     - Not written
+   * - ``top_tonemap`` races
+     - A host read and a clear that meet an update at the top level, and a
+       notch-mask commit that meets an average.
+     - Not written
 
 Invariants
 ----------
