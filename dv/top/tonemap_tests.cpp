@@ -36,6 +36,7 @@ constexpr int kCrossingDelay = 4097;  // mains_zc rise to the crossing
 constexpr int kUnitCycles = 4096;     // allocation unit
 constexpr long kRegionGuard = 8000;   // cycles either side of a region boundary
 constexpr int kTmeDoneIrq = 9;
+constexpr long kAccessLead = 18000;   // descriptor ahead of the region, under the 29,000 to 46,000 of access seen
 
 // Four tone-map regions, starts in allocation units
 const std::vector<int> kRegionStart = {0, 24, 48, 72};
@@ -370,7 +371,8 @@ void estimate(Bench &bench, const BenchConfig &config, int average_log2, int mar
   int tag = 1;
   for (int round = 0; round < rounds; ++round) {
     for (size_t r : kSoundOrder) {
-      const long target = long(kRegionStart[r]) * kUnitCycles + 2 * kRegionGuard;
+      const long target =
+          (long(kRegionStart[r]) * kUnitCycles - kAccessLead + line.line_cycles) % line.line_cycles;
       const bool placed = wait_polled(
           bench, line,
           [&] {
@@ -429,8 +431,9 @@ int main(int argc, char **argv) {
   config.channel.interferers = {{9.765625e6, 0.01, 0.3}};
   config.channel.impulses.enabled = plusarg(argc, argv, "impulses", 1) != 0;
   config.channel.impulses.mains_period = config.mains_period;
-  config.channel.impulses.window_start = 0.30;
-  config.channel.impulses.window_end = 0.45;
+  // Late in region 1, after A has taken the medium for that region's frame
+  config.channel.impulses.window_start = 0.38;
+  config.channel.impulses.window_end = 0.48;
   config.channel.impulses.bursts_per_cycle = 4;
   config.channel.impulses.burst_length = 300;
   config.channel.impulses.amplitude = 0.3;
