@@ -542,7 +542,10 @@ only the unit testbench measures.
        block enters B's FFT, counted from B's mains crossings, and a preamble
        within 8,000 cycles of a region edge fails the run.
        ``make test-top_tonemap_long`` averages eight symbols in frames of two.
-     - Registered
+       In ``make test-top_tonemap`` regions 0 to 2 equal the model in all
+       three words and all 512 carrier groups (1,155 seen carriers each,
+       rate 8/9), and region 3 receives no sound frame.
+     - Registered, known failing
    * - ``top_tonemap`` loading
      - B's result written into A's maps and assigned to their regions, A's
        data frames in every region at a PER of 10^-2 or less, and the region
