@@ -148,6 +148,19 @@ same file, and ``make test`` runs them all with the unit tests.
        error power of the points seen through it over a noiseless channel:
        below -55 dB for GIs of 744, 756 and 1,000, and within 1 dB of
        -41.6 dB at 556.
+   * - ``selftest_modes``
+     - Every frame of the pairwise plan of ``dv/top/mode_plan.h`` (48
+       frames, without the map of one loaded carrier) goes through ``transmit`` and back through the receive
+       models (``receive_frame``: demapper, row writer, turbo decoder and
+       back end), and every PB must pass with its body and status. The time
+       path cuts each symbol's FFT window from the DAC samples where the
+       symbol chapter places it, runs the model's FFT with the DAC codes at
+       the top of its 16-bit input, removes the window turn, and divides by
+       one real gain fitted on the FC symbol's known points. Its SNR weight
+       is the SNR measured over the frame. The frequency path feeds the
+       mapper's points to the demapper. Neither path runs the synchronizer
+       or the channel estimator models. ``make test-selftest_modes_full``
+       runs the whole product (1,512 frames) outside ``make test``.
    * - ``selftest_tx_robo``
      - For every used-carrier count from 128 to 1,974 and every ROBO mode,
        the copies of each coded bit sit on different used carriers, at least
@@ -328,10 +341,17 @@ and this plan does not vouch for their contents.
    * - ``nks_rx_sync``
      - Frame detection, boundary, AGC, preamble block, clock-offset estimate,
        window slips and shifts, erasures and PRS detection against the
-       receive model, with tones, impulses (one on the SYNCP/SYNCM boundary)
-       and clock offsets, and the longest frame at 150 ppm either way.
-     - ``rx_sync_frames``, ``rx_sync_tone``, ``rx_sync_impulse``,
-       ``rx_sync_sco``, ``rx_sync_prs``, ``rx_sync_reset``, and
+       receive model, with one or two tones on and off the carrier grid up
+       to 10 dB above the SYNCP, 30 dB bursts on the SYNCP/SYNCM boundary,
+       in each averaged period and locked to the mains, late detection,
+       clock offsets, and the longest frame at 150 ppm either way.
+     - ``rx_sync_frames``, ``rx_sync_tone``, ``rx_sync_tones``,
+       ``rx_sync_tone_frames``, ``rx_sync_tone_strong``,
+       ``rx_sync_tone_above``, ``rx_sync_tone_miss``, ``rx_sync_offgrid``,
+       ``rx_sync_impulse``, ``rx_sync_impulse_boundary``,
+       ``rx_sync_impulse_periods``, ``rx_sync_impulse_mains``,
+       ``rx_sync_boundary``, ``rx_sync_sco``, ``rx_sync_prs``,
+       ``rx_sync_reset``, ``rx_sync_fcfail``, ``rx_sync_late``, and
        ``rx_sync_long`` outside ``make test``
    * - ``nks_chest``
      - Every output beat, sound error, coefficient and group-noise write
@@ -460,11 +480,40 @@ only the unit testbench measures.
    * - ``top_tx``
      - Registered in the unit tree.
      - Registered
-   * - ``top_noiseless_modes``
-     - Every PB comes back exact for every combination of PB size, rate,
-       ROBO mode, a GI of 556, 756 and 4,712, both bands and random tone maps
-       including a single loaded carrier, over a noiseless channel.
-     - Not written
+   * - ``top_modes``
+     - The pairwise plan of ``dv/top/mode_plan.h`` without its 4096-QAM
+       frames at rate 8/9, in 25 runs. Each run sends its frames from A to B
+       on its band and notch mask, commits each frame's map to logical map 1
+       at both stations, or writes ``ROBO_GI`` at both for a ROBO frame. DAC
+       equals the model, B's FC record equals the model's FC, every PB passes
+       with its body, and A's TX status says sent. Each run prints its frames
+       and the pairs it covers first. The plan covers all 256 pairs of the
+       seven settings but leaves out the map with one loaded carrier, whose
+       frames run to hundreds of symbols.
+     - Registered, known failing
+   * - ``top_modes_top``
+     - The two runs of the plan whose frames are 4096-QAM at rate 8/9 (GI
+       1,500 with random notches on the 30 MHz band, GI 4,712 on the 50 MHz
+       band), checked as ``top_modes``.
+     - Registered, known failing
+   * - ``top_modes_corners``
+     - Run 1: a frame in each ROBO mode over a 30 MHz mask of twelve notches,
+       with one at each end of the band, so the copies wrap across notched
+       carriers. Run 2: on a mask of exactly 1,088 used carriers, a QPSK frame
+       at rate 16/21 whose last symbol carries PN pad, then two PBs at rate
+       1/2 that fill their last symbol exactly (the model's pad count is
+       checked first).
+     - Registered
+   * - ``top_modes_single``
+     - One carrier at 4096-QAM, a 136-octet PB at rate 8/9 over 102 payload
+       symbols at GI 756, checked as ``top_modes``. About 2,000,000 cycles,
+       so it is not part of ``make test``.
+     - Registered
+   * - ``top_modes_full``
+     - The whole product of ``dv/top/mode_plan.h`` (1,512 frames, one a
+       run), checked as ``top_modes``. Not part of ``make test``, and not run
+       yet.
+     - Registered
    * - ``top_channel_impairments``
      - Three multipath taps, coloured noise at the SNR of ``+snr_db``
        (20 dB), two interferers and a clock offset of ``+ppm`` (40), several
@@ -510,10 +559,37 @@ only the unit testbench measures.
      - A steady tone 10 dB below the SYNCP, and one as strong as the SYNCP,
        on both channels while frames are sent (DR-14).
      - Registered, known failing
-   * - ``top_backpressure``
-     - The host stalls the RX PB stream in mid-frame and at frame end. Each
-       PB gets exactly one record, and none is lost or duplicated (DR-05).
-     - Not written
+   * - ``top_errors_backpressure``
+     - B's host takes nothing from either RX stream while a frame of 8 PBs
+       arrives. The back-end model, told of no host read, keeps the bodies
+       of PBs 0 to 3. A's TX status carries a SACK of exactly those. Once the
+       host reads, B gives its FC record, passes with bodies for PBs 0 to 3
+       and dropped records without a body for 4 to 7, and ``DROPPED_COUNT``
+       reads 4. The four dropped PBs, sent again, come back exact (DR-05).
+     - Registered
+   * - ``top_errors_refused``
+     - With B's host stalled, a frame of 20 PBs is admitted and its records
+       wait, so a second frame of 20 PBs does not fit the status FIFO. B
+       queues a frame of its own when A's second PPDU starts, and must not
+       raise ``afe_tx_en`` before that PPDU has ended at its ADC. B's frame
+       reaches A exact. Once the host reads, the refused frame's FC record
+       has the missed bit and not the admitted one, no PB packet of it comes,
+       ``MISSED_COUNT`` reads 1, and the next frame is exact.
+     - Registered, known failing
+   * - ``top_errors_rejected``
+     - A descriptor of 40 PBs and a frame of more than 4,095 symbols (one
+       BPSK carrier, two 136-octet PBs) are rejected, and a queued frame is
+       aborted with ``TX_ABORT`` while the frame ahead of it is on air. Each
+       has its TX status, the TX PB stream has taken exactly the bodies of
+       the descriptors so far after each one, and the next frame is exact.
+     - Registered, known failing
+   * - ``top_errors_stalls``
+     - Both TX streams hold ``tvalid`` low for 600 cycles before each
+       descriptor word, and before the first, second, middle and last word
+       of each body of a 3-PB frame, one frame a point and five points a
+       run. Every frame is exact at the DAC and at B, and its status says
+       sent.
+     - Registered
    * - ``top_review_commits``
      - Map, mask and band commits requested around a queued and an in-flight
        frame. A frame never sees a change, and each commit takes effect when
@@ -524,10 +600,6 @@ only the unit testbench measures.
        with PN fill, its status says underrun, and the next frame is exact
        (DR-09).
      - Registered
-   * - ``top_access``
-     - Region ends, stay-out with automatic SACKs, priority resolution and
-       back-off (DR-03).
-     - Not written
    * - ``top_tonemap``
      - Four tone-map regions over a line cycle of 400,000 cycles, a channel
        with four multipath taps, coloured noise, a tone at 9.765625 MHz and
@@ -555,6 +627,128 @@ only the unit testbench measures.
      - A host read and a clear that meet an update at the top level, and a
        notch-mask commit that meets an average.
      - Not written
+   * - ``top_access_regions``
+     - Beacon, TDMA, CSMA and stay-out regions and three tone-map regions.
+       Each frame starts in a region of its kind (TDMA in its own link) and
+       ends there with RIFS and its SACK, a TDMA frame of a link without a
+       region is rejected, and every PB is exact (DR-03).
+     - Registered, known failing
+   * - ``top_access_contention``
+     - Both stations contend in one CSMA round at each priority, with first
+       draws two or more slots apart. The smaller draw sends first, and each
+       frame's slot count on ``afe_tx_en`` equals the LFSR draw.
+     - Registered
+   * - ``top_access_adjacent``
+     - As above with first draws one slot apart.
+     - Registered, known failing
+   * - ``top_access_mains``
+     - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings
+       come early or late and later periods change length, while both
+       stations send frames with SACKs across crossings. Each run must take
+       a crossing during a frame or its response.
+     - Registered
+
+Channel access between two stations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``top_access_*`` tests (``dv/top/access_tests.cpp``) program the region
+tables, ``CIFS`` and ``LFSR_SEED`` through the register port before the first
+crossing, and follow every cycle with their own reference of the access
+chapter. The reference takes each station's crossings from the cycle in which
+the bench raises its ``mains_zc``, adds the 4,097 cycles of the synchronizer
+and the glitch filter, and forms the beacon periods and their lengths by the
+line-timer rule, with the regions of the table captured at each start.
+
+The checks are:
+
+- ``afe_tx_en`` of either station is never high in stay-out or before the
+  first beacon period;
+- every burst on ``afe_tx_en`` is a PRS equal to the model's, the next queued
+  frame equal to the model's PPDU, or a SACK of the model's length, and a PRS
+  lies in a CSMA region;
+- a frame starts in a region of its kind (a TDMA frame in its own link), and
+  the frame with ``RIFS`` and its SACK, when it asks for one, ends in that
+  region;
+- the receiver's FC records equal the model's, every PB passes with its
+  body, and the sender's TX status and SACK FC records are as expected;
+- a SACK rises on the responder's ``afe_tx_en`` no later than ``RIFS``
+  plus the switch gap plus 4,096 cycles after the frame's last sample
+  reached its ADC (256 samples of channel latency after it left the DAC),
+  and in ``top_access_regions`` also no earlier than ``RIFS`` plus the
+  switch gap. The last PB status comes within 28,000 cycles of that sample
+  and before the SACK starts;
+- in a contention round, the station whose LFSR draw is smaller sends
+  first. The loser defers, passes the deferral limit of BPC 0 and draws from
+  the window of BPC 1. The slot count from slot 0 of the round, which is 17
+  cycles before the round's first PRS, to the frame's start equals the draw.
+  Two PRS of one round are exactly one slot apart.
+
+Region boundaries are checked to within 8 cycles, because the crossing is
+placed from the bench's own drive of ``mains_zc`` and not from a port of the
+design. No port shows BPC or the deferral counter, so the back-off table is
+checked only through the slot counts. At priority 0 no station sends a PRS,
+so that run checks the order of the frames but no slot count. The
+bench gives ``mains_zc`` a fixed period, so ``top_access_mains`` steps from
+``LINE_CFG`` to the measured period rather than within a run. The frame
+start latency after a slot boundary is printed, not checked.
+
+A run simulates 450,000 to 750,000 cycles of two stations. ``make test``
+runs the first sets of ``dv/unit/top_access/test.mk``, and
+``make test-top_access_all`` adds priorities 0 and 2, a second adjacent pair
+and the slower mains.
+
+Runs of the mode and host error tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs were made one by one with ``make run-NAME.K`` on the shared
+machine. Those marked "again" were also made after the unit-boundary checks
+and the new channel-access sequencer reached this branch, with the same
+result, and the others only before. Those marked "third" were made once more
+after the channel-estimator and receive changes that followed. Runs not
+named were not made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Runs
+     - Result
+   * - ``selftest_modes`` 1 and 2
+     - Pass, 48 frames each, about 2 s.
+   * - ``selftest_modes_full`` 1 and 2
+     - Pass, 1,512 frames each. The time path took 4.1 min of processor
+       time and the frequency path 2.2 min.
+   * - ``top_modes`` 1 (again), 3, 4 (again), 5 to 9, 10 (again), 11 and 12
+     - Pass. A run took 1.5 to 8.5 min of wall time under load.
+   * - ``top_modes`` 2 (again)
+     - Fail. The PB of the 1024-QAM frame at rate 8/9 and GI 556 fails after
+       8 iterations with a mean LLR of 27. The 4096-QAM frame at rate 1/2 and
+       GI 756 of the same run passes.
+   * - ``top_modes`` 2, 22 and 24 (third)
+     - Pass.
+   * - ``top_modes`` 4 and ``top_modes_corners`` 2, after the
+       cross-correlation synchronizer came in
+     - ``top_modes`` 4 passes. ``top_modes_corners`` 2 stops at cycle 9,239,
+       before any frame, on the synchronizer's assertion ``a_swap_alone``.
+   * - ``top_modes_top`` 1
+     - Pass (4096-QAM at rate 8/9, GI 1,500, 30 MHz band, random notches).
+   * - ``top_modes_top`` 2
+     - Fail. The PB (GI 4,712, 50 MHz band, no notch) fails after 8
+       iterations with a mean LLR of 13.
+   * - ``top_modes_top`` 2 (third)
+     - Pass.
+   * - ``top_modes_corners`` 1 and 2 (again)
+     - Pass. Run 1 took 11 min of wall time under load (1,113,065 cycles).
+   * - ``top_errors_backpressure`` 1 (again)
+     - Pass.
+   * - ``top_errors_refused`` 1 (again)
+     - Fail. B goes on air 1,008 cycles before A's refused PPDU has ended at
+       its ADC, and A records no FC for B's frame.
+   * - ``top_errors_rejected`` 1 (again)
+     - Fail. The 40-PB descriptor leaves 32 bodies in the stream, which the
+       next frames take.
+   * - ``top_errors_stalls`` 1 to 3 (1 and 2 again)
+     - Pass.
 
 Invariants
 ----------
@@ -586,21 +780,33 @@ Corner cases
    * - ROBO copies that wrap across notched carriers, and MINI-ROBO with
        more than 1,088 used carriers (rotation steps that do not fit are
        skipped)
-     - ``selftest_tx_bits``, ``tx_bits_frames``, ``top_noiseless_modes``
+     - ``selftest_tx_bits``, ``tx_bits_frames``, ``selftest_modes``,
+       ``top_modes_corners``
    * - A final symbol padded with PN fill, and a cut carrier
      - ``selftest_tx_map``, ``mapper_corner``
+   * - A final symbol with no pad carrier
+     - ``top_modes_corners``
    * - A tone map rewritten by the host while a frame uses it
      - ``top_review_commits``
    * - An impulse over the SYNCP/SYNCM boundary
-     - ``rx_sync_impulse``
+     - ``rx_sync_impulse``, ``rx_sync_impulse_boundary``, ``top_sync_burst``
+   * - A 30 dB burst in an averaged SYNCP period
+     - ``rx_sync_impulse_periods``, ``rx_sync_impulse_mains``,
+       ``top_sync_burst``
+   * - Steady tones on and off the carrier grid, up to 10 dB above the SYNCP
+     - ``rx_sync_tones``, ``rx_sync_tone_above``, ``top_sync_tones``,
+       ``top_sync_tone_above``, ``top_review_tone``, ``top_review_tone_strong``
+   * - Detection at the first sample of a search, two or three periods before
+       the boundary
+     - ``rx_sync_boundary``
    * - A tone map with a single loaded carrier
-     - ``mapper_corner``, ``top_noiseless_modes``
+     - ``mapper_corner``, ``selftest_modes``, ``top_modes_single``
    * - Reset in the middle of a received frame
      - ``top_loopback_reset`` and each unit's reset test
    * - An odd used-carrier count (two-bit last FC beat)
      - ``selftest_tx_bits``, ``tx_bits_frames``
    * - A GI between 556 and 743 (tapered FFT window)
-     - ``shaper_ppdu``, ``top_noiseless_modes``
+     - ``shaper_ppdu``, ``selftest_modes``, ``top_modes``
 
 Cover points
 ------------

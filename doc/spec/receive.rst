@@ -28,11 +28,11 @@ Name                         Value       Use
 ``AGC_TARGET``               50          ``L`` of the target block power ``2^25``
 ``AGC_HOLD``                 528         samples from a gain change to detection
 ``DETECT_FLOOR``             65,536      least ``E2`` at which detection may fire
+``DETECT_RATIO``             32          ``X^2 >= DETECT_RATIO * E2`` for a strong ``X``
+``PEAK_SPAN``                8           samples from detection in which the peak is taken
+``BOUNDARY_PERIODS``         10          aligned samples after the peak to find the boundary
 ``PROBE_PASS``               107         agreeing carriers for the reference-phase probe
-``BOUNDARY_LIMIT``           4,096       samples after detection to find the boundary
-``QUIET_LEVEL``              96          ``|S|`` below which the burst may have ended
-``QUIET_LIMIT``              384         samples of small ``|S|`` that end a burst
-``TIMING_OFFSET``            4,252       sign change to frame start, 32 samples early
+``TIMING_OFFSET``            4,895       boundary sample to frame start, 32 samples early
 ``IMPULSE_THRESHOLD``        ``2^23``    16-sample power that marks an impulse
 ``IMPULSE_BLOCK``            64          samples per erasure flag
 ``INFO_LIMIT``               10,240      samples after the FC window for frame info
@@ -50,13 +50,10 @@ window it reads.
 
 The buffer is two single-port banks of 4,096 words of 13 bits, one for even
 and one for odd sample indices. The write of ``x[n]`` takes the second cycle
-after its ``afe_tick``. The three correlator reads of one sample
-(``x[n-512]``, ``x[n-1024]`` and ``x[n-1536]``) fall in the bank of ``x[n]``
-and take the three following cycles. A window is read in pairs, an even
-sample and the next one in the same cycle, one from each bank. A pair whose
-odd bank is busy is read as a single sample. Outside search this gives one
-sample a cycle into the FFT. ``afe_tick`` must come exactly every fourth
-cycle.
+after its ``afe_tick``. A window is read in pairs, an even sample and the next
+one in the same cycle, one from each bank. A pair whose bank is being written
+is read as a single sample. This gives about one sample a cycle into the FFT.
+``afe_tick`` must come exactly every fourth cycle.
 
 The FC and payload symbols are read from the buffer into the FFT, so the FC
 path (FFT, demap, decode, parse and reference re-encode) can use the buffer's
@@ -87,7 +84,9 @@ block's last sample ``l``:
   target is likely clipped and reads low, which is why its step is doubled.
 
 The new gain is on ``afe_gain`` from the ``afe_tick`` of sample ``l + 2``. A
-change that makes no difference after clamping still counts as a change.
+change that makes no difference after clamping still counts as a change. A
+steady tone counts in the block power, so under a tone 10 dB above the SYNCP the
+SYNCP settles about 10 dB lower, an RMS of about 80 codes.
 
 The target power ``2^25`` over 512 samples is an RMS of 256 codes, 18 dB below
 full scale. A block is kept anywhere from ``L`` = 49 to 51, so the gain settles
@@ -126,47 +125,66 @@ Correlator
 
 The correlator runs in search and until the boundary is found. It works on the
 blanked samples ``y[k]``: ``y[k] = 0`` when sample ``k`` was written with its
-blank bit set or when ``k < n0``, and ``y[k] = x[k]`` otherwise. With
-``sgn(v)`` = 1, 0 or -1 for positive, zero and negative ``v``, it keeps three
-running sums, all zero at ``n0 - 1``:
+blank bit set or when ``k < n0``, and ``y[k] = x[k]`` otherwise.
 
-====== ==================================================== ============================================
-Sum    Definition                                           Update at sample ``n``
-====== ==================================================== ============================================
-``S``  ``sum k = n-511 .. n of sgn(y[k]) sgn(y[k-512])``    ``+ sgn(y[n]) sgn(y[n-512]) - sgn(y[n-512]) sgn(y[n-1024])``
-``C2`` ``sum k = n-1023 .. n of y[k] y[k-512]``             ``+ y[n] y[n-512] - y[n-1024] y[n-1536]``
-``E2`` ``sum k = n-1023 .. n of y[k]^2``                    ``+ y[n]^2 - y[n-1024]^2``
-``C1`` ``sum k = n-511 .. n of y[k] y[k-512]``              ``+ y[n] y[n-512] - y[n-512] y[n-1024]``
-``E1`` ``sum k = n-511 .. n of y[k]^2``                     ``+ y[n]^2 - y[n-512]^2``
-====== ==================================================== ============================================
+Its reference is one SYNCP period reduced to signs, ``r[k]`` = -1 where period
+sample ``k`` is negative and +1 otherwise, for ``k`` = 0 to 511. A preamble
+sample ``j`` of the PPDU is SYNCP sample ``(j + 256) mod 512`` (symbol
+chapter), so the reference lines up with the last 512 samples at ``n = 255
+mod 512`` counted from the PPDU's first sample. The unit keeps three sums:
 
-``C2`` and ``E2`` combine two successive SYNCP periods, and ``C1`` and ``E1``
-cover one period. Each fits in 36 bits signed. ``S`` covers one period in 11
-bits.
+====== ===================================================== =========================
+Sum    Definition                                            Width
+====== ===================================================== =========================
+``P``  ``sum k = 0 .. 511 of r[k] y[n - 511 + k]``           22 bits signed
+``X``  ``P[n] + P[n-512]``, with ``P[m] = 0`` for ``m < n0`` 23 bits signed
+``E2`` ``sum k = n-1023 .. n of y[k]^2``                     33 bits
+====== ===================================================== =========================
+
+``X`` is strong at ``n`` when ``X[n]^2 >= DETECT_RATIO * E2[n]`` and
+``E2[n] >= DETECT_FLOOR``. For the reference's power of 1,024 over two periods
+this is a normalized correlation of at least 1/sqrt(32) = 0.18 in magnitude.
+A clean SYNCP at the aligned sample gives about 0.8, the loss of the sign
+reference. Noise alone has a standard deviation of 1/32, so the test is 5.7
+standard deviations away. A steady tone on a SYNCP carrier meets only that
+carrier's share of the reference, about 0.075 whatever its power, so a tone
+alone is never strong. Under a tone as strong as the SYNCP the aligned sample
+still reads about 0.57, and under a tone 10 dB stronger 0.24.
+
+The reference is held in two copies, active and shadow. Each sample on the
+shaper's period port (``period_wr_valid``) writes the sign of
+``period_wr_sample`` at ``period_wr_addr`` into the copy that
+``period_wr_active`` selects, and ``mask_swap`` exchanges the copies in its
+cycle. After reset both copies hold the signs of the SYNCP table of the symbol
+chapter, the preamble of the reset mask.
 
 Detection and the reference-phase probe
 ---------------------------------------
 
 Detection fires at the first sample ``n`` of search at which all of these hold:
 
-- ``2 * C2[n] >= E2[n]``, a normalized correlation of one half or more,
-- ``E2[n] >= DETECT_FLOOR``,
+- ``X[n] > 0`` and ``X`` is strong,
 - ``ng <= n - AGC_HOLD``, so the last 512 samples were taken at one gain,
-- ``n >= n0 + 1535``.
+- ``n >= n0 + 1535``,
+- ``preamble_ready`` is high.
 
 We call this sample ``nd``. Search ends there, ``fc_gi`` is captured for the
 frame, and ``prs_slot`` as it was at the ``afe_tick`` of ``nd`` decides
-whether the detection is a PRS.
+whether the detection is a PRS. Detection can fire a few hundred samples into a
+preamble, because the idle medium before it adds little to ``E2``.
 
-A steady tone at a multiple of 195.3125 kHz passes this test, so the unit then
-checks the reference phases of the SYNCP carriers before it reports anything.
-During search the average memory holds the last 512 samples, so
-``x[nd-511] .. x[nd]`` are at hand at detection. They go to the FFT as one probe
-block of eight repetitions, sample ``t`` being ``x[nd - 511 + (t mod 512)]``
-in bits 15:4 of the real rail, with ``E_in = -4``. Its token has kind
-``SYM_PRS``, the frame ID that the next frame will get, ``gi = fc_gi`` and every
-other field 0.
-Every other consumer of the FFT ignores blocks of kind ``SYM_PRS``.
+A detection outside a PRS slot raises carrier sense at once (see `Carrier
+sense and end of frame`_) and goes on to the boundary, which confirms the
+preamble. A detection in a PRS slot is checked against the reference phases of
+the SYNCP carriers over the period after detection before a PRS is reported.
+The average memory keeps capturing the correlator's samples until
+``y[nd+512]`` is written, so ``y[nd+1] .. y[nd+512]`` are at hand. They go to
+the FFT as one probe block of eight repetitions, sample ``t`` being
+``y[nd + 1 + (t mod 512)]`` in bits 15:4 of the real rail, with ``E_in = -4``.
+A sample blanked for an impulse thus enters the probe as 0 once the gain is
+frozen. Its token has kind ``SYM_PRS``, the frame ID that the next frame will
+get, ``gi = fc_gi`` and every other field 0. Every other consumer of the FFT
+ignores blocks of kind ``SYM_PRS``.
 
 From the probe block's output the unit takes the bins ``k = 8m`` for ``m`` = 10
 to 153 (the SYNCP carriers). Each bin ``(a, b)`` = (``out_re``, ``out_im``) is
@@ -185,83 +203,69 @@ taken from ``Br``, ``Br + Bi``, ``Bi``, ``Bi - Br``, ``-Br``, ``-Br - Bi``,
 linear phase, so the probe needs no timing. The probe passes when at least
 ``PROBE_PASS`` of the 142 carriers agree. Noise or a tone gives about 71
 agreeing carriers with a standard deviation of about 6, and a SYNCP gives
-nearly all 142. The rule of at least a quarter of the preamble carriers is
-thus met with a large margin. Note that a SYNCP fragment of a few dozen
-samples also passes, so the probe relies on the correlation test to see a
-whole period.
+nearly all 142.
 
 We first tried the octant of each bin instead of ``Y``. A window that turned
 the carriers by exactly two octants a step, with the phases close to an
 octant boundary, then failed a clean SYNCP (92 agreeing carriers, found by a
 seed sweep of ``rx_sync_frames``, now its run with seed 108).
 
-If the probe fails, the unit returns to search. If it passes and the
-detection is a PRS, the unit reports a PRS (see `Priority-resolution
-signals`_). Otherwise the unit raises carrier sense.
+If the probe fails, the unit returns to search. If it passes, the unit
+reports a PRS (see `Priority-resolution signals`_).
+
+We probed every detection at first, as the guard against a tone. ``X``
+cannot be made strong by a tone, and the probe fails a clean SYNCP well
+above the SNR at which the boundary is still found (about 92 agreeing
+carriers at a SYNCP 0 dB above the noise over 0 to 50 MHz), so it would cost
+frames at low SNR. It is kept for the PRS, which has no boundary to confirm it.
 
 Boundary and frame timing
 -------------------------
 
-From ``nd + 1`` on the unit looks for the sign change of ``S``. A candidate is
-a sample ``nc`` with ``S[nc-1] >= 0`` and ``S[nc] < 0``. It is confirmed when
-``S[nc+128] < 0``, ``S[nc+256] < 0`` and ``8 C1[k] + E1[k] <= 0`` for at least
-one ``k`` from ``nc`` to ``nc + 256``. A candidate that is not confirmed is
-dropped and the search goes on from ``nc + 257``. If no candidate is confirmed
-with ``nc <= nd + BOUNDARY_LIMIT``, the frame fails. A steady tone never
-changes sign, so it ends here if the probe did not stop it.
+``X`` peaks at the aligned sample of every SYNCP period. The peak ``np`` is
+the first sample of ``nd`` to ``nd + PEAK_SPAN - 1`` with the largest ``X``.
+The unit then tests the aligned samples ``q = np + 512 i`` for ``i`` = 1 to
+``BOUNDARY_PERIODS``, in order:
 
-The condition on ``C1`` asks for a last period that is the one before it
-negated, with a normalized correlation of -1/8 or less. Across a SYNCP/SYNCM
-boundary it reaches about -1 in a clean channel, and -0.16 was seen under the
-tone 5 dB below the SYNCP of ``rx_sync_tone_frames``. In noise alone it has a
-standard deviation of about 1/sqrt(512) = 0.044, so a sign change of ``S`` in
-the noise after a burst is seldom confirmed.
+- ``X[q] < 0`` and strong: the boundary is found, ``nc = q``,
+- ``X[q]`` strong and positive: the search goes on,
+- ``X[q]`` not strong (weak): the search goes on, but a second weak sample in
+  a row fails the frame.
 
-The frame also fails at the first sample ``n`` at which
-``-QUIET_LEVEL < S[k] < QUIET_LEVEL`` has held for every ``k`` from
-``n - QUIET_LIMIT + 1`` to ``n``, all of them after ``nd``, unless a boundary was
-confirmed before. This ends a burst that stops without a SYNCM, above all a
-PRS heard outside a listening slot. Its five periods are followed by silence
-or noise, and ``S`` then falls to about zero 512 samples after the burst, where
-noise alone gives a standard deviation of about 23. A real boundary takes
-``S`` through the band in about 290 samples at the detection limit, where
-``S`` is about 170 before the boundary and -170 after it. Under the tone 5 dB
-below the SYNCP of ``rx_sync_tone_frames``, ``S`` stays inside the band after
-the boundary, but the boundary was confirmed about 330 samples after ``S``
-entered the band, and the rule no longer applies once a boundary is confirmed.
+If no boundary is found at ``i = BOUNDARY_PERIODS`` the frame fails. A steady
+tone never gets here.
 
-Without this rule the unit would stay in the detected state until
-``nd + BOUNDARY_LIMIT``, some 5,700 samples after the start of a PRS that was
-detected late. A PPDU that follows the priority slots with a zero back-off
-starts 3,584 samples after the PRS, so its preamble would be mostly gone when
-search starts again. With the rule, search starts again when the probe result
-is known, at most about 1,300 samples into that preamble, which still leaves
-time for detection, the boundary and four averaged periods.
+In a clean channel the aligned samples of the preamble read about +1 (two
+SYNCP periods), +0.48 (the period over the 248-sample crossfade of the two
+segments, see the symbol chapter) and then -1.52, in units of one matched
+period. The boundary is thus the end of the first whole SYNCM period, 4,863
+samples after the PPDU's first sample. A detection as early as the first
+aligned sample leaves nine periods to the boundary, hence ``BOUNDARY_PERIODS``.
+One weak sample in a row is allowed for the crossfade period, which is weak
+when detection comes late or under a strong tone.
 
-We use the signs rather than ``C2``'s products because the zero crossing of a
-product correlation falls where half of the window's energy has changed sign,
-and the SYNCP's energy is not spread evenly over the period. A channel of
-taps 1, 0.4 and -0.2 at delays 0, 3 and 9 moved the crossing of the
-one-period product correlation by 62 samples, and that of ``S`` by less than
-20. An impulse on the boundary is kept out of ``S`` by the blank bits, which
-moves the crossing early by up to half the impulse's length.
+The weak rule ends a burst that stops without a SYNCM, above all a PRS heard
+outside a listening slot. The aligned samples read weak one or two periods
+after the PRS ends, and search starts again there. A PPDU that follows the priority slots with a zero back-off
+starts 3,584 samples after the PRS, so its preamble then still has time for
+detection, the boundary and four averaged periods.
 
-The frame start is ``F = nc - TIMING_OFFSET``. In a clean channel the sign
-change of ``S`` falls about 4,220 samples after the first sample of the PPDU,
-the middle of the crossfade of the two preamble segments (see the symbol
-chapter), so ``F`` lies about 32 samples early. Those samples take the window
-into the clean part of the guard interval and absorb the delay spread of the
-channel.
+An impulse is kept out of ``X`` and ``E2`` by the blank bits once the gain is
+frozen.
 
-A frame needs the passed probe, the confirmed boundary and a frozen gain.
+The frame start is ``F = nc - TIMING_OFFSET``, 32 samples before the PPDU's
+first sample in a clean channel. Those samples take the window into the clean
+part of the guard interval and absorb the delay spread of the channel.
+
+A frame needs the boundary and a frozen gain.
 The unit gives each frame a frame ID, counting from 0 after reset and by one
 per frame (8 bits, wrapping), and keeps it for every block of the frame.
 
-A failure (a failed probe, no boundary, no ``M``, a gain not frozen by the
-time the boundary is confirmed) returns the unit to search once the probe
-result is known. The new ``n0`` is then the first sample whose ``afe_tick``
-comes in or after the cycle in which the unit decides, which depends on the
-FFT's timing.
+A failure (no boundary, no ``M``, a gain not frozen by the time the boundary
+is found) returns the unit to search. So does a PRS slot's detection once its
+probe result is known. The new ``n0`` is then the first sample whose
+``afe_tick`` comes in or after the cycle in which the unit decides, which for
+the probe depends on the FFT's timing.
 
 Preamble block
 --------------
@@ -274,19 +278,24 @@ taken at the final gain:
 - ``M = 1`` if not and ``ng + AGC_SETTLE <= F + 3072``,
 - otherwise the frame fails.
 
-With ``S0 = F + 3584 - 512 M`` the average is
+With ``S0 = F + 3584 - 512 M``, period ``p`` (0 to ``M - 1``) covers samples
+``S0 + 512 p`` to ``S0 + 512 p + 511``. It is kept unless a 64-sample block
+``n div 64`` that it touches holds an impulse mark (see `Impulse detection`_),
+whether or not the gain was frozen then. With ``K`` kept periods the sum is
 
-``A[i] = sum for p = 0 .. M-1 of x[S0 + 512 p + i]`` for ``i`` = 0 to 511,
+``A[i] = sum over kept p of x[S0 + 512 p + i]`` for ``i`` = 0 to 511,
 
-which stands for frame sample ``F + i`` modulo 512. The block goes to the FFT
-aligned with the FC window, so that the estimator sees both through the same
-frame timing. FFT input sample ``t`` (0 to 4,095) is
+which stands for frame sample ``F + i`` modulo 512. If no period is kept the
+frame fails. The block goes to the FFT aligned with the FC window, so that the
+estimator sees both through the same frame timing. FFT input sample ``t``
+(0 to 4,095) is the mean of the kept periods in bits 15:4,
 
-``A[(t + fc_gi + 264) mod 512] * 2^(4 - log2 M)`` on the real rail,
+``(A[(t + fc_gi + 264) mod 512] * R[K] + 2048) >> 12`` on the real rail,
 
-with the imaginary rail zero and ``E_in = -4``. The FC window starts at
-``F + 4872 + fc_gi``, and ``4872 mod 512 = 264``. The sum never exceeds 16 bits
-(4 x -2,048 x 4 is -32,768). The token has kind ``SYM_PREAMBLE``, ``sym_idx``
+with ``R`` = 65,536, 32,768, 21,845 and 16,384 for ``K`` = 1 to 4 (16 / K in
+units of 2^-12, exact but for ``K`` = 3) and an arithmetic shift, with the imaginary rail zero and ``E_in = -4``. The FC window starts at
+``F + 4872 + fc_gi``, and ``4872 mod 512 = 264``. The result never exceeds
+16 bits (-2,048 x 16 is -32,768). The token has kind ``SYM_PREAMBLE``, ``sym_idx``
 0, ``gi = fc_gi``, ``sample_offset`` 0 and ``erased`` 0. Because the SYNCP has
 period 512, the FFT output holds the channel on every eighth carrier.
 
@@ -300,6 +309,8 @@ and ``g(i, p) = x(i+1, p) - x(i-1, p)``,
 ``Num = sum for i = 1 .. 510, p = 1 .. M-1 of (x(i, p) - x(i, p-1)) * g(i, p-1)``
 
 ``Den = sum for i = 1 .. 510, p = 1 .. M-1 of g(i, p-1)^2``
+
+where only the pairs ``p - 1``, ``p`` of kept periods add terms,
 
 ``Den' = Den + (Den >> 2) + (Den >> 3) + (Den >> 5)``
 
@@ -408,7 +419,9 @@ threshold is set relative to the AGC target and must move with it. The
 blank bit written with ``x[n]`` is the mark, but only while the gain is
 frozen, so the AGC and detection always see every sample.
 
-The marks are also ORed into one flag per 64-sample block ``n div 64``. A
+The marks are also ORed into one flag per 64-sample block ``n div 64``, frozen
+gain or not. The preamble block leaves out every averaged period that touches a
+flagged block (see `Preamble block`_). A
 window from ``W`` is erased when any block from ``W div 64`` to
 ``(W + 4095) div 64`` holds a mark, which is why the window waits for its last
 block to complete. An erased symbol's token has ``erased`` = 1 and the
@@ -420,23 +433,23 @@ Priority-resolution signals
 The channel-access engine holds ``prs_slot`` high during every priority slot
 in which it listens. The AGC does not measure those samples, so the gain stays
 where the idle medium put it and a PRS at the start of the slot can be
-detected after one correlation window, even if it clips. A detection whose
+detected within a few hundred samples, even if it clips. A detection whose
 ``prs_slot`` was high is taken as a PRS. If its probe passes, the unit strobes
 ``prs_detect`` for one cycle. Either way it returns to search as soon as the
 probe result is known, and raises no carrier sense. The probe result comes
-about 2,100 samples after ``nd``, so with detection about 1,100 samples into
-the slot the PRS is reported some 300 samples before the slot ends.
+about 2,600 samples after ``nd`` (512 samples of capture and the FFT), so the
+PRS is reported well before the 3,584-sample slot ends.
 
 A station that does not contend holds ``prs_slot`` low, so it takes a PRS for
-a preamble. The probe passes and carrier sense rises, and the frame then
-fails by the quiet rule of `Boundary and frame timing`_ about 800 samples
-after the PRS ends, or when the probe result is known if that comes later.
+a preamble. Carrier sense rises, and the frame then fails by the weak rule of
+`Boundary and frame timing`_ one or two periods after the PRS ends.
 
 Carrier sense and end of frame
 ------------------------------
 
-``cs_busy`` is high from the cycle after a passed probe outside a PRS slot
-until the frame ends or fails. The frame's last sample is
+``cs_busy`` rises in the cycle after the correlator's result for a
+detection outside a PRS slot, and is high at the ``afe_tick`` of sample
+``nd + 4``. It stays high until the frame ends or fails. The frame's last sample is
 
 ``F + 5120 + (4096 + fc_gi) + sym_count * (4096 + gi) + 247 + sample_offset - h``
 
@@ -447,9 +460,8 @@ in the cycle of the ``afe_tick`` that follows that sample, or as soon as the
 last window has been started if frame information came so late that the last
 window starts after the frame's last sample.
 
-Search starts again with sample ``frame last + 1 + TAIL_HOLD``. The
-correlator's reads would leave the buffer's banks free only for single
-samples, and the hold lets the last window go into the FFT at full rate. The
+Search starts again with sample ``frame last + 1 + TAIL_HOLD``, which lets the
+last window go into the FFT before a probe block can queue behind it. The
 medium is still held by the interframe spaces at that time.
 
 States
@@ -458,8 +470,8 @@ States
 ============ ===============================================================
 State        What the unit does
 ============ ===============================================================
-search       AGC, correlator and capture of the last period run
-detected     probe and boundary search, AGC until it settles
+search       AGC and correlator run
+detected     boundary search, the probe of a PRS, AGC until it settles
 frame        preamble block, FC window, frame-info wait, payload windows,
              tail hold
 ============ ===============================================================
@@ -487,53 +499,60 @@ Ports
 ``frame_tok_t``, ``sym_tok_t`` and ``fft_tok_t``, with the defaults of
 ``nks_pkg``.
 
-================= ====== ===================== ===========================================
-Port              Dir    Type                  Use
-================= ====== ===================== ===========================================
-``clk``           in     logic                 400 MHz clock
-``rst_n``         in     logic                 asynchronous reset, active low
-``afe_tick``      in     logic                 sample strobe, every fourth cycle
-``adc_data``      in     signed [11:0]         ADC sample, valid with ``afe_tick``
-``afe_gain``      out    logic [5:0]           receive gain, 1 dB a step
-``fc_gi``         in     logic [12:0]          ``ROBO_GI``, guard interval of the FC symbol
-``frame_valid``   in     logic                 frame-info token (pulse)
-``frame_tok``     in     ``frame_tok_t``       frame information
-``fft_req``       out    logic                 the unit wants the FFT
-``fft_gnt``       in     logic                 the FFT is the receiver's
-``fft_valid``     out    logic                 FFT input sample offered
-``fft_ready``     in     logic                 the FFT's ``in_ready``
-``fft_re``        out    signed [15:0]         real rail
-``fft_im``        out    signed [15:0]         imaginary rail, always 0
-``fft_last``      out    logic                 sample 4,095 of a block
-``fft_tok``       out    ``fft_tok_t``         block token, ``inverse`` = 0
-``fft_drain``     out    logic                 one-cycle pulse after a block
-``bank_ready``    in     logic                 the channel estimator has a free bank
-``bank_take``     out    logic                 a bank is claimed for the next block
-``fft_out_valid`` in     logic                 FFT output sample
-``fft_out_re``    in     signed [15:0]         output real rail
-``fft_out_im``    in     signed [15:0]         output imaginary rail
-``fft_out_bin``   in     logic [11:0]          output bin
-``fft_out_last``  in     logic                 last output of a block
-``fft_out_tok``   in     ``fft_tok_t``         output token
-``sco_valid``     out    logic                 ``sco_q`` is new (pulse)
-``sco_q``         out    signed [15:0]         clock-offset estimate
-``sco_frame_id``  out    logic [7:0]           frame of the estimate
-``prs_slot``      in     logic                 a priority slot in which the station listens
-``prs_detect``    out    logic                 a PRS was detected (pulse)
-``cs_busy``       out    logic                 physical carrier sense
-``frame_end``     out    logic                 the frame's last sample has passed (pulse)
-``frame_end_id``  out    logic [7:0]           its frame ID
-================= ====== ===================== ===========================================
+====================== ====== ===================== ===========================================
+Port                   Dir    Type                  Use
+====================== ====== ===================== ===========================================
+``clk``                in     logic                 400 MHz clock
+``rst_n``              in     logic                 asynchronous reset, active low
+``afe_tick``           in     logic                 sample strobe, every fourth cycle
+``adc_data``           in     signed [11:0]         ADC sample, valid with ``afe_tick``
+``afe_gain``           out    logic [5:0]           receive gain, 1 dB a step
+``fc_gi``              in     logic [12:0]          ``ROBO_GI``, guard interval of the FC symbol
+``frame_valid``        in     logic                 frame-info token (pulse)
+``frame_tok``          in     ``frame_tok_t``       frame information
+``fft_req``            out    logic                 the unit wants the FFT
+``fft_gnt``            in     logic                 the FFT is the receiver's
+``fft_valid``          out    logic                 FFT input sample offered
+``fft_ready``          in     logic                 the FFT's ``in_ready``
+``fft_re``             out    signed [15:0]         real rail
+``fft_im``             out    signed [15:0]         imaginary rail, always 0
+``fft_last``           out    logic                 sample 4,095 of a block
+``fft_tok``            out    ``fft_tok_t``         block token, ``inverse`` = 0
+``fft_drain``          out    logic                 one-cycle pulse after a block
+``bank_ready``         in     logic                 the channel estimator has a free bank
+``bank_take``          out    logic                 a bank is claimed for the next block
+``fft_out_valid``      in     logic                 FFT output sample
+``fft_out_re``         in     signed [15:0]         output real rail
+``fft_out_im``         in     signed [15:0]         output imaginary rail
+``fft_out_bin``        in     logic [11:0]          output bin
+``fft_out_last``       in     logic                 last output of a block
+``fft_out_tok``        in     ``fft_tok_t``         output token
+``sco_valid``          out    logic                 ``sco_q`` is new (pulse)
+``sco_q``              out    signed [15:0]         clock-offset estimate
+``sco_frame_id``       out    logic [7:0]           frame of the estimate
+``period_wr_valid``    in     logic                 a reference sample from the shaper (pulse)
+``period_wr_active``   in     logic                 1 writes the active copy, 0 the shadow
+``period_wr_addr``     in     logic [8:0]           period sample
+``period_wr_sample``   in     signed [15:0]         sample value, only its sign is kept
+``mask_swap``          in     logic                 exchange the active and shadow copies
+``preamble_ready``     in     logic                 detection is allowed
+``prs_slot``           in     logic                 a priority slot in which the station listens
+``prs_detect``         out    logic                 a PRS was detected (pulse)
+``cs_busy``            out    logic                 physical carrier sense
+``frame_end``          out    logic                 the frame's last sample has passed (pulse)
+``frame_end_id``       out    logic [7:0]           its frame ID
+====================== ====== ===================== ===========================================
 
 Reset
 -----
 
 ``rst_n`` clears the sample counter, the state (search with ``n0 = 0``), the
-correlator sums, the AGC (``afe_gain`` = 32, a new block from sample 0),
-the impulse window and flags, the frame ID counter, the probe, the feeder and
+correlator sums, the AGC (``afe_gain`` = 32, a new block from sample 0), the
+impulse window and flags, the frame ID counter, the probe, the feeder and
 the FFT port. While ``rst_n`` is low, ``fft_req``, ``fft_valid``,
 ``fft_drain``, ``bank_take``, ``sco_valid``, ``prs_detect``, ``cs_busy`` and
-``frame_end`` are low. The sample buffer and the average memory are not
+``frame_end`` are low. Both reference copies are set to the SYNCP signs. The sample buffer, the
+average memory and the correlator's one-period delay memory are not
 cleared, which is safe because nothing before ``n0`` is read. A frame being
 received is lost, and a block that was inside the FFT is lost with the FFT's
 own reset.
@@ -547,7 +566,8 @@ periods are written and still held, that ``afe_tick`` comes every fourth
 cycle, that ``fft_valid`` is only raised with ``fft_gnt`` and is held with its
 data until taken, that the token is constant over a block, that ``fft_last``
 comes with the 4,096th sample, that the gain does not move in the frame state,
-and that the correlator's reads never meet a sample write.
+that samples reach the correlator exactly four cycles apart and that no
+reference write comes with ``mask_swap``.
 
 Verification
 ------------
@@ -558,68 +578,99 @@ the frame information at the samples where the unit got it, and compares the
 gain at every ``afe_tick``, every block that enters the FFT (token and all
 4,096 samples), every ``sco_q`` and every ``frame_end``. It also runs its own
 coding of this chapter's decisions, written separately, and compares the unit
-with that too. Where a probe fails or a PRS is seen, search restarts at a
-sample that depends on the FFT's timing, and both comparisons end there. The
+with that too. Where a PRS's probe decides, search restarts at a sample that
+depends on the FFT's timing, which the testbench reads from the unit. The
 results are also checked against the true timing of the channel, which does
 not depend on the chapter. The testbench drives the unit with the FFT behind
 it, PPDUs of sound frames from the model's transmitter, the channel and AFE
 models of the loopback harness, random FFT grant delays and estimator banks
-held for random times.
+held for random times. The tone levels below are against the SYNCP's power.
 
-========================= ==================================================================
-Test                      Checks
-========================= ==================================================================
-``rx_sync_frames``        Two PPDUs at a random level from -20 to +10 dB, with noise 30 dB
-                          (two runs 10 dB) below the SYNCP and in half the runs three
-                          channel taps. Every block, gain, estimate and end against the
-                          chapter, ``F`` within 24 samples of 32 before the true start
-                          (40 with taps or at 10 dB), no gain change while ``cs_busy``
-                          is high. One run has ``fc_gi`` 556, so the FC window is
-                          shifted too.
-``rx_sync_tone``          A steady tone at 9.765625 MHz alone for 60,000 samples: probes
-                          issued and failed, no carrier sense, no PRS, no frame block.
-``rx_sync_tone_frames``   Two PPDUs under that tone 10 dB (one run 5 dB) below the
-                          SYNCP's power: both received.
-``rx_sync_tone_strong``   The same with the tone as strong as the SYNCP: both received.
-                          Fails, see the known issues.
-``rx_sync_tone_miss``     Two seeds of a sweep at 10 dB below the SYNCP that lose a frame.
-                          Fails, see the known issues.
-``rx_sync_impulse``       Bursts 20 dB above the SYNCP on the SYNCP/SYNCM boundary and
-                          inside payload symbol 0's window: ``F`` within 40 samples, only
-                          symbol 0 erased, everything against the chapter.
-``rx_sync_sco``           150 ppm either way over five payload symbols at GI 556: ``q``
-                          within 20% of the true offset, every window's slip
-                          (``sample_offset - h``) within the estimate's error of the
-                          true drift, and at least two slips by the last symbol.
-``rx_sync_long``          As ``rx_sync_sco`` over the longest frame, 4,095 payload
-                          symbols at GI 556, at +150 and -150 ppm. Not in ``make test``.
-``rx_sync_prs``           Two priority slots, a PRS in the first: one ``prs_detect`` before
-                          the first slot ends, no carrier sense, the probe against the
-                          chapter.
-``rx_sync_reset``         Reset in the middle of the first frame's payload, then a clean
-                          frame against the chapter.
-``rx_sync_fcfail``        A failed FC: no payload read, carrier sense dropped, then the
-                          next frame's blocks.
-``rx_sync_late``          Frame information that never comes: search restarts after
-                          ``W_fc + INFO_LIMIT``, and the next frame against the chapter.
-========================= ==================================================================
+============================ ===============================================================
+Test                         Checks
+============================ ===============================================================
+``rx_sync_frames``           Two PPDUs at a random level from -20 to +10 dB, with noise 30 dB
+                             (two runs 10 dB) below the SYNCP and in half the runs three
+                             channel taps. Every block, gain, estimate and end against the
+                             chapter, ``F`` within 24 samples of 32 before the true start
+                             (40 with taps or at 10 dB), no gain change from the boundary
+                             while ``cs_busy`` is high. One run has ``fc_gi`` 556, so the FC
+                             window is shifted too.
+``rx_sync_tone``             A steady tone at 9.765625 MHz alone for 60,000 samples: no
+                             detection, no carrier sense, no PRS, no block.
+``rx_sync_offgrid``          The same a fifth of a carrier spacing off the grid.
+``rx_sync_tone_frames``      Two PPDUs under that tone at -10 dB (one run -5 dB): both
+                             received.
+``rx_sync_tone_strong``      The same at 0 dB.
+``rx_sync_tone_miss``        Two seeds at -10 dB that lost a frame with the lag-512
+                             detector.
+``rx_sync_tones``            One or two tones at 0 dB and -3 dB, on and off the grid
+                             (3.32, 5.01, 9.77, 14.65, 21.23 and 27.34 MHz), noise 15 or
+                             20 dB below the SYNCP: both PPDUs received.
+``rx_sync_tone_above``       The 9.765625 MHz tone at +10 dB: both PPDUs received.
+``rx_sync_impulse``          Bursts 20 dB above the SYNCP on the SYNCP/SYNCM boundary and
+                             inside payload symbol 0's window: ``F`` within 40 samples, only
+                             symbol 0 erased, everything against the chapter.
+``rx_sync_impulse_boundary`` A 200-sample burst 30 dB above the signal centred on the
+                             crossfade: the frame received, no averaged period holding the
+                             burst.
+``rx_sync_impulse_periods``  The same burst centred in each averaged period in turn.
+                             The frame received, its preamble block the mean of the periods
+                             without the burst.
+``rx_sync_impulse_mains``    The burst locked to the mains phase at a random place in the
+                             preamble: received as above, or lost with carrier sense dropped
+                             where every averaged period holds it.
+``rx_sync_boundary``         Search started by a reset so that detection comes at the first
+                             sample it may, two or three periods before the boundary.
+``rx_sync_sco``              150 ppm either way over five payload symbols at GI 556: ``q``
+                             within 20% of the true offset, every window's slip
+                             (``sample_offset - h``) within the estimate's error of the
+                             true drift, and at least two slips by the last symbol.
+``rx_sync_long``             As ``rx_sync_sco`` over the longest frame, 4,095 payload
+                             symbols at GI 556, at +150 and -150 ppm. Not in ``make test``.
+``rx_sync_prs``              Two priority slots, a PRS in the first: one ``prs_detect`` before
+                             the first slot ends, no carrier sense, the probe against the
+                             chapter.
+``rx_sync_reset``            Reset in the middle of the first frame's payload, then a clean
+                             frame against the chapter.
+``rx_sync_fcfail``           A failed FC: no payload read, carrier sense dropped, then the
+                             next frame's blocks.
+``rx_sync_late``             Frame information that never comes: search restarts after
+                             ``W_fc + INFO_LIMIT``, and the next frame against the chapter.
+============================ ===============================================================
 
-No unit test sends a PRS outside a listening slot. That case, with the quiet
-rule and the ``C1`` condition deciding, is run at the top level by the second
-runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``,
-whose first frame has priority 1, so the receiving station hears the sender's
-PRS without contending. A search that lasts longer than 32,768 samples, half
-the range of the unit's sample index, is run by ``make test-top_loopback_reset``.
+No unit test sends a PRS outside a listening slot. That case, with the weak
+rule deciding, is run at the top level by the second runs of
+``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, whose
+first frame has priority 1, so the receiving station hears the sender's PRS
+without contending. A search that lasts longer than 32,768 samples, half the
+range of the unit's sample index, is run by ``make test-top_loopback_reset``.
+At the top level ``make test-top_sync_tones``, ``test-top_sync_tone_above``
+and ``test-top_sync_burst`` send frames from one station to the other under
+the same tones and bursts. The sending station must then also keep its own
+carrier sense low in the CSMA region.
 
-Results of ``make test-rx_sync_frames`` and the other targets above:
+``make sync-figures`` runs the synchronizer model alone over 100 sound frames
+at a SYNCP 7 dB below the noise over 0 to 50 MHz, and over 10^7 samples each of
+noise alone, the 9.765625 MHz tone alone and the tone a fifth of a carrier
+spacing off the grid. A SYNCP 7 dB below that noise is an Es/N0 of -4.5 dB on
+its carriers, where MINI-ROBO reaches a PB error rate of about 10^-2 (the
+quick accuracy study gives 0.14 at -5.0 dB). The unit matches the model on
+every detection of the runs above.
+
+Results of ``make test-rx_sync_frames``, the other targets above and
+``make sync-figures``:
 
 ==================================== ==============================================
 Figure                               Result
 ==================================== ==============================================
-``F`` against 32 before true start   -7 to +4 samples at 30 dB, +16 to +21 at 10 dB,
-                                     -29 to -25 with impulses
+``F`` against 32 before true start   0 to +1 sample in every run, with noise, taps,
+                                     tones and impulses
 ``q`` at 150 ppm (true 2,517)        2,468 to 2,533 in magnitude
-PRS report after the slot start      3,236 to 3,274 samples, slot 3,584
+PRS report after the slot start      2,888 and 2,918 samples, slot 3,584
+missed frames at -7 dB               0 of 100
+false detections, 10^7 samples       0 on noise, 0 on the tone on the grid, 0 on
+                                     the tone off it
 last payload sample into the FFT     2,197 to 2,886 cycles after ``frame_end``
 longest frame, last window's slip    -2,803 at +150 ppm (``q`` -2,468), 2,851 at
                                      -150 ppm (``q`` 2,510), every one of the

@@ -719,12 +719,6 @@ module nks_top #(
       .period_wr_sample (period_wr_sample)
   );
 
-  // The synchronizer has no reference port yet, so the built samples have no
-  // consumer.
-  logic unused_period;
-
-  assign unused_period = ^{period_wr_valid, period_wr_active, period_wr_addr, period_wr_sample};
-
   // ---------------------------------------------------------------------------
   // RECEIVE SYNCHRONIZER
   // ---------------------------------------------------------------------------
@@ -759,6 +753,12 @@ module nks_top #(
       .sco_valid    (sco_valid),
       .sco_q        (sco_q),
       .sco_frame_id (sco_frame_id),
+      .period_wr_valid (period_wr_valid),
+      .period_wr_active(period_wr_active),
+      .period_wr_addr  (period_wr_addr),
+      .period_wr_sample(period_wr_sample),
+      .mask_swap       (mask_swap),
+      .preamble_ready  (preamble_ready),
       .prs_slot     (prs_slot),
       .prs_detect   (prs_detect),
       .cs_busy      (cs_busy),
