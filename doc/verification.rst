@@ -382,14 +382,41 @@ and this plan does not vouch for their contents.
        ``map_totals``, stream pairing by PB count, reset.
      - ``host_regs``, ``host_maps``, ``host_masks``, ``host_hold``,
        ``host_streams``, ``host_busy``, ``host_reset``
-   * - ``nks_tm_est``
-     - Not built.
-     - None
+   * - ``nks_host``, further tests
+     - Register traffic on both AXI4-Lite channels at once
+       (``host_concurrent``). The host's end of the preamble-period handshake
+       (``host_preamble``). A receive frame in flight from its preamble block
+       (``nks_top_rx_flight``) holding a commit requested before its
+       frame-info token (``host_flight``). The tone-map estimator's registers
+       at 0x0500 to 0x05BC with ``nks_tonemap`` and its model, and the region
+       capture at the preamble block (``host_tme``).
+     - ``host_concurrent``, ``host_preamble``, ``host_flight``, ``host_tme``
+   * - ``nks_tonemap``
+     - Symbols in every region, each rate choice and reads of every group.
+       Random frames, regions, notches, erasures, configurations, commands
+       and reads. Reset in mid-symbol, during the reset clear and during an
+       evaluation. Back-to-back updates of one word and reads of the word
+       being written.
+     - ``tonemap_basic``, ``tonemap_random``, ``tonemap_reset``,
+       ``tonemap_hazard``
    * - Common library
-     - FIFOs, skid slice, RAM wrappers and synchronizers.
+     - FIFOs, skid slice, RAM wrappers and synchronizers. The FIFO proof's
+       checker also runs in the simulator on the flop, RAM and slice builds.
      - ``fifo_flops``, ``fifo_pair``, ``fifo_ram``, ``fifo_ram_macros``,
        ``skid``, ``ram_1rw``, ``ram_1rw_tiles``, ``ram_1rw_columns``,
-       ``ram_1r1w``, ``ram_1r1w_tiles``, ``rom``, ``sync``
+       ``ram_1r1w``, ``ram_1r1w_tiles``, ``rom``, ``sync``,
+       ``fifo_check_flops``, ``fifo_check_ram``, ``fifo_check_slice``
+   * - Interleaver checkers
+     - The checkers of ``formal/interleave`` in the simulator, with their
+       properties as concurrent assertions: transmit and receive rows at each
+       rate, the receive FC block, the decoder's addresses for the FC,
+       136-octet and 520-octet blocks, and the decoder's unit test with the
+       same checks bound onto its read rotation.
+     - ``interleave_tx_rows_1_2``, ``interleave_tx_rows_16_21``,
+       ``interleave_tx_rows_8_9``, ``interleave_rx_rows_1_2``,
+       ``interleave_rx_rows_16_21``, ``interleave_rx_rows_8_9``,
+       ``interleave_rx_fc``, ``interleave_dec_fc``, ``interleave_dec_136``,
+       ``interleave_dec_520``, ``interleave_dec_bind``
 
 Top-level loopback
 ------------------
@@ -1197,6 +1224,34 @@ side by side. The tests of the whole block start first, those listed in
 ``LONG_TESTS`` in the Makefile ahead, and then the unit tests listed there.
 ``make test-NAME`` runs the runs of one test in turn, and ``make run-NAME.K``
 its Kth run alone.
+
+A test that sets ``NAME_CI_COUNT`` in its ``test.mk`` runs only its first that
+many runs in ``make test`` and ``make coverage``, to keep CI near half an
+hour. Four of the longest loopback tests set it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - Runs in ``make test``
+     - Runs in all
+   * - ``top_modes``
+     - 6
+     - 25
+   * - ``top_errors_stalls``
+     - 1
+     - 3
+   * - ``top_sync_burst``
+     - 2
+     - 5
+   * - ``top_access_contention``
+     - 1
+     - 2
+
+``make test FULL=1`` runs every run of every test, as ``make test-NAME``
+does for one test. CI runs ``make ci``, which runs ``make test`` without
+``FULL``, so the later runs of these four tests are not part of CI.
 
 Tests whose top, file lists, harness, model flag and simulator flags are all
 the same share one build, named after the first of them. The other tests run
