@@ -371,11 +371,41 @@ check stops inconclusive on its reset synchronizer as the check of its
 synthesized netlist does. A copy of the routed ``nks_cae`` netlist with one
 inverter changed into a buffer ended not equivalent.
 
-The RTL of ``nks_rx_sync`` changed after its first layout, and the check of
-that older routed netlist was still searching after seven minutes, with no
-verdict, when it was stopped. The row of ``nks_rx_sync`` is from a new
-``make pnr TOP=nks_rx_sync`` on the changed RTL, whose routed netlist was
-proved equivalent.
+A routed netlist older than its RTL is not proved (the check of the first
+layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
+minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
+
+Six units changed after their last layout: ``nks_rx_sync`` (the
+cross-correlation), ``nks_chest`` (the preamble preparation), ``nks_host``
+(a second macro a tone-map slot and the estimator's registers),
+``nks_demapper`` and ``nks_tx_bits`` (the ROBO start search in
+``nks_robo_search``) and ``nks_tonemap``. Their rows in the table above, and
+their routed-equivalence results, are of the earlier RTL. The synthesis
+estimates at the slow corner that were repeated on the changed RTL are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Build
+     - Setup, slow (ps)
+     - Make target
+   * - ``nks_chest``, 67,438 cells
+     - 62
+     - ``make synth TOP=nks_chest``
+   * - ``nks_host``
+     - 3
+     - ``make synth TOP=nks_host``
+   * - ``nks_robo_search`` alone, 3,731 cells
+     - 701
+     - ``make synth TOP=nks_robo_search``
+   * - ``nks_top``, 970,373 cells
+     - 37
+     - ``make synth TOP=nks_top``
+
+The latest path of ``nks_host`` runs from ``map_query_req.valid`` to
+``mask_swap``, a port-to-port path through the commit decision. The
+cross-correlation of ``nks_rx_sync`` has been through lint only.
 
 Not taken through layout
 ------------------------
