@@ -585,7 +585,7 @@ only the unit testbench measures.
    * - ``top_review_tone``, ``top_review_tone_strong``
      - A steady tone 10 dB below the SYNCP, and one as strong as the SYNCP,
        on both channels while frames are sent (DR-14).
-     - Registered, known failing
+     - Registered
    * - ``top_errors_backpressure``
      - B's host takes nothing from either RX stream while a frame of 8 PBs
        arrives. The back-end model, told of no host read, keeps the bodies

@@ -36,12 +36,22 @@ make ci
 
 `make ci` runs `make lint`, then `make test` and `make elab` with
 `make formal` beside them at a lower priority, then `make mutants`, and fails
-if any of them failed (see `doc/verification.rst`). `make test` prints one line per run and ends with a
-line giving the numbers of passed and failed runs, followed by its ten
-longest runs in seconds. Tests listed in `dv/known_failing.txt` still run, and
-their failures are reported but do not fail the target. Other targets are
-`make test-NAME` for one test, `make coverage`, `make synth TOP=unit`,
-`make equiv TOP=unit`, `make pnr TOP=unit`, `make study` and `make sync-figures`.
+if any of them failed (see `doc/verification.rst`). `make test` prints one
+line per run and ends with a line giving the numbers of passed and failed
+runs, followed by its ten longest runs in seconds. Tests listed in
+`dv/known_failing.txt` still run, and their failures are reported but do not
+fail the target.
+
+To keep CI near half an hour, `make test` runs only the first
+`NAME_CI_COUNT` runs of the longest loopback tests: 6 of the 25 runs of
+`top_modes`, 1 of 3 of `top_errors_stalls`, 2 of 5 of `top_sync_burst` and
+1 of 2 of `top_access_contention`. `make test FULL=1` runs every run of every
+test, and `make test-NAME` every run of one test.
+
+Other targets are `make run-NAME.K` for one run, `make coverage`,
+`make synth TOP=unit`, `make equiv TOP=unit`, `make pnr TOP=unit`,
+`make equiv-routed TOP=unit`, `make study`, `make study-chain` and
+`make sync-figures`.
 
 ## What works
 
@@ -54,23 +64,31 @@ specification alone.
   sub-bank switching, ROBO copier, FC diversity copier and FC re-encode.
 - Mapper with all eight constellations, reference phases, PN fill and the PN
   pad, and the symbol shaper with prefix, window, overlap, GI up to 4,712
-  samples, preamble and PRS. The shaper builds the preamble's period from the
-  notch mask and ends a PPDU at a late symbol. In `nks_top` the host does not
-  request the build yet, so the preamble keeps the reset mask's period.
+  samples, preamble and PRS. The preamble and PRS follow the notch mask: the
+  shaper builds the new period in a shadow copy by direct synthesis and swaps
+  it in at the commit, and after reset it builds the reset mask's period and
+  reports it in `STATUS.PREAMBLE_READY`. A transmit symbol that comes late
+  ends the PPDU and sets bit 20 of the frame's TX status.
 - Shared FFT/IFFT, checked against NumPy and bit for bit against the model.
-- Receive synchronizer, channel estimator, soft demapper, turbo decoder and
-  receive back end.
+- Receive synchronizer, which detects and times the preamble by
+  cross-correlation with the SYNCP period and leaves SYNCP periods hit by an
+  impulse out of the preamble average. A tone up to the SYNCP's power no
+  longer loses frames at unit level (`make test-rx_sync_tones`) or at the top
+  level (`make test-top_review_tone`, `make test-top_review_tone_strong`).
+- Channel estimator, soft demapper, turbo decoder and receive back end. The
+  demapper drops and counts payload whose frame information never came, at
+  the frame end (`make test-demapper_orphan`).
 - Host interface with the register map, tone-map staging and commits, and the
-  stream ports. Channel-access engine with the line timer, regions, CSMA with
-  priority resolution and back-off, TDMA and beacon regions, automatic SACK and
-  the AFE switch.
+  stream ports. Channel-access engine, with its sequencer in `nks_cae_seq`:
+  line timer, regions, CSMA with priority resolution and back-off, TDMA and
+  beacon regions, automatic SACK, sound frames, the AFE switch, and no frame
+  started before the preamble is ready.
+- Tone-map estimator (`nks_tonemap`): per-region SNR from sound frames, bit
+  loading with thresholds and margin, and the rate choice. `nks_top`
+  instantiates it, and the host maps its registers at 0x0500 to 0x05BC
+  (`make test-host_tme`).
 - `nks_top` connects all of them. One frame sent from the host ports comes out
   on `dac_data` equal to the model's samples (`make test-top_tx`).
-- Tone-map estimator (`nks_tonemap`): per-region SNR from sound frames, bit
-  loading with thresholds and margin, and the rate choice, with its own
-  chapter, model and unit tests. `nks_top` connects it to the channel
-  estimator, and the host maps its registers; no top-level test sends sound
-  frames through it yet.
 
 The two-station loopback testbench puts two `nks_top` instances back to back
 through channel and AFE models. Frames of random 136-octet PBs at QPSK rate 1/2
@@ -83,35 +101,45 @@ multipath, coloured noise, tones, impulses and clock offsets up to 150 ppm
 `top_review_sco`), after a reset of either station in mid-frame
 (`make test-top_loopback_reset`), from random initial state
 (`make test-top_random_init`), and with a PB stream that runs dry inside a
-frame (`make test-top_review_underrun`). Every frame of a pairwise plan over
-PB size, rate, ROBO mode, GI, tone map, band and notches, and the whole
-product of those settings, comes back exact through the transmit model and
-the receive models (`make test-selftest_modes`,
-`make test-selftest_modes_full`). On the loopback, the plan's runs are
-`make test-top_modes` and `make test-top_modes_top`, and RX backpressure,
-refused, rejected and aborted frames and TX stream stalls are
-`top_errors_backpressure`, `top_errors_refused`, `top_errors_rejected` and
-`top_errors_stalls`. Some of these fail (see below). When both stations queue a frame in
-one CSMA round, the smaller back-off draw goes first and each frame's slot
-count follows the LFSR (`make test-top_access_contention`), and with the mains
-5% off `LINE_CFG` no station sends in stay-out and every frame comes back
-exact (`make test-top_access_mains`). In a beacon period of beacon, TDMA, CSMA
-and stay-out regions every frame keeps to its region and comes back exact,
-but the automatic SACK starts 118 cycles short of `RIFS`
-(`make test-top_access_regions`), and two draws one slot apart collide
-(`make test-top_access_adjacent`). The receive synchronizer detects and
-times the preamble by cross-correlation with the SYNCP period, which a steady
-tone cannot satisfy, and leaves SYNCP periods hit by an impulse out of the
-preamble average. A 32-PB top-mode frame (4096-QAM at rate 8/9) over the
-noiseless channel is received in full on the 30 MHz band
-(`make run-top_review_top_mode.3`), but on the 50 MHz band 2 of its 32 PBs
-fail (`.1`), and under a tone off the carrier grid as strong as the SYNCP the
-FC of a detected frame fails. These and the other failing tests are listed,
-with the case seen, in `doc/known_issues.rst`.
+frame (`make test-top_review_underrun`). In `top_loopback_awgn` and the two
+channel tests the second frame's estimator output differs from the model on
+a few carriers although its PBs pass, so these are listed. Every frame of a
+pairwise plan over PB size, rate, ROBO mode, GI, tone map, band and notches,
+and the whole product of those settings, comes back exact through the
+transmit model and the receive models (`make test-selftest_modes`,
+`make test-selftest_modes_full`). When both stations queue a frame in one
+CSMA round, the smaller back-off draw goes first and each frame's slot count
+follows the LFSR (`make test-top_access_contention`), and with the mains 5%
+off `LINE_CFG` no station sends in stay-out and every frame comes back exact
+(`make test-top_access_mains`).
+
+The top mode (4096-QAM at rate 8/9, GI 556, 520-octet PBs) is received in
+full on the 30 MHz band over the noiseless channel: 32 of 32 PBs, the last
+PB status 11,049 cycles after the last sample (`make run-top_review_top_mode.3`).
+
+Failing tests are listed, with the case seen, in `doc/known_issues.rst`. Among
+them:
+
+- On the 50 MHz band 30 of 32 top-mode PBs pass, and PBs 20 and 25 end at the
+  decoder's backlog cap of 4 iterations (`make run-top_review_top_mode.1`).
+  The 50 MHz sustained target (`top_sustained`) fails.
+- At +-150 ppm the sample-clock offset's interference within one window
+  (about -13 dB EVM) makes the top mode impossible without a resampler, which
+  the specification does not have (`top_mode_channels`).
+- An off-grid tone as strong as the SYNCP, and a tone 10 dB above it, still
+  break frames after detection (`top_sync_tones`, `top_sync_tone_above`).
+- In the tone-map test at the top level regions 0 to 2 match the model, but
+  the last region gets no sound frame (`top_tonemap`).
+- Two back-off draws one slot apart collide (`top_access_adjacent`), and the
+  automatic SACK starts 118 cycles short of `RIFS` (`top_access_regions`).
+- A rejected descriptor of 40 PBs leaves bodies on the TX PB stream
+  (`top_errors_rejected`), and a refusing station goes on air early
+  (`top_errors_refused`).
 
 ## Not built yet
 
 - MPDU bursts. The channel-access engine sends single frames.
+- A resampler for the sample-clock offset.
 - Layout of the whole block. Each unit is laid out alone.
 
 ## Measured results
@@ -122,18 +150,19 @@ is an estimate at the slow corner before layout.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Encoder rate, 520-octet PBs | at least 1.3 bits a cycle | 1.59 / 1.64 / 1.66 at 1/2, 16/21, 8/9 | `make test-tx_bits_rate` |
-| Decoder rate, 4 iterations, 520-octet PBs | at least 1.3 bits a cycle | 1.93 (2,155 cycles a PB) | `make test-turbo_dec_throughput` |
+| Decoder rate, 4 iterations, 520-octet PBs | at least 1.3 bits a cycle | 1.93 (2,155 cycles a PB) in the unit; not measured at the top level with passing PBs | `make test-turbo_dec_throughput`; `make test-top_sustained` fails |
 | Demapper, 1,974 carriers at 4096-QAM | 5,922 cycles | 5,909 cycles | `make test-demapper_rate` |
 | Channel estimator output, 1,974 carriers | one carrier a cycle | 1,974 cycles | `make test-chest_rate` |
 | Back end, decoder done to status beat | 300 cycles | 133 cycles at most | `make test-rx_back_latency` |
 | FFT against exact DFT, worst RMS / peak error | 1.5 / 6 LSB | 1.05 / 3.23 LSB | `make test-fft_numpy`, `make test-fft_model` |
 | IFFT against exact DFT, worst RMS / peak error | 3 / 12 LSB | 1.97 / 6.61 LSB | `make test-fft_numpy`, `make test-fft_model` |
-| Fixed point against double at PER 10^-2, 4 iterations | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, at the constellation level without FFT, sync or estimation | `make study` |
-| Whole block at 2,500 ps | met | met by 74 ps; 419,370 cells, 86,290 registers, 131,454 um² (estimate before layout) | `make synth TOP=nks_top` |
-| Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_cae`: setup +55.9 / +443.0 ps, hold +17.1 / +10.3 ps, 0 violations); the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
-| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds | `make equiv-routed TOP=unit` |
+| Fixed point against double at PER 10^-2, 4 iterations, whole receive chain | within 0.5 dB | ROBO 0.00 dB, 64-QAM 16/21 0.07 dB; 4096-QAM 8/9 missed by 1.47 dB (39.28 against 37.81 dB), 0.38 dB with an exact FFT | `make study-chain` |
+| Fixed point against double at PER 10^-2, 4 iterations, at the constellation | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, without FFT, sync or estimation | `make study` |
+| Whole block at 2,500 ps | met | met by 37 ps; 970,373 cells (estimate before layout) | `make synth TOP=nks_top` |
+| Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_cae`: setup +51.6 / +460.2 ps, hold +18.1 / +9.9 ps, 0 violations); the layouts of `nks_rx_sync`, `nks_chest`, `nks_host`, `nks_demapper`, `nks_tx_bits` and `nks_tonemap` predate their current RTL; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
+| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out; not run on the current RTL of the six units above | `make equiv-routed TOP=unit` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
-| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 11,049 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed; 11,589 on the 50 MHz band with 2 PBs failed | `make test-top_review_top_mode` |
+| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 11,049 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel; 11,589 on the 50 MHz band with 2 PBs failed | `make test-top_review_top_mode` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
 | Line and branch coverage | 90% each | 80.8% lines, 83.8% branches, without the whole-block tests, and with the synchronizer's tests failing in that build (see `doc/verification.rst`) | `make coverage` |
 
