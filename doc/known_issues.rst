@@ -40,7 +40,7 @@ Channel estimator
 -----------------
 
 - ``top_loopback_awgn``, ``top_channel_impairments`` and ``top_channel_impulses``: the payload symbols of the second received frame leave the estimator with carriers 74 to 79 unlike the model, although the PBs still pass.
-- Estimate quality: the estimator's own error is -38.1 to -41.4 dB at 45 dB and -29.4 dB at 80 ppm in the unit tests (estimator chapter), close to the 36.81 dB that the top mode needs, and the estimator is not yet in the 0.5 dB comparison.
+- Estimate quality: the estimator's own error in the unit tests is -38.1 to -41.4 dB at 45 dB and -29.4 dB at 80 ppm (estimator chapter), only 1.3 to 4.6 dB below the noise at which the top mode reaches a PB error rate of 10^-2, mostly the FC symbol's noise and the drift left by the slope error.
 - Erased FC symbol: an erased FC symbol whose FC still decodes refines the estimate and the group noise from the impulse-hit bins. Found by reasoning, not tested at unit level.
 - Tracking gains (1/2 on timing, 2^-14 on slope) were chosen from runs at 45 dB, with no sweep over SNR and clock offset, and the QPSK phase error ``psi`` carries a bias of about +1/4 LSB.
 - Weights on weak bins: the 1 dB weight bound holds only for bins of at least 256 LSBs, and the top mode's payload bins are about 150 to 210 LSBs at the AGC target. No test measures the weights there.
@@ -59,8 +59,6 @@ Demapper
 Turbo decoder
 -------------
 
-- ``top_review_top_mode``: on the 50 MHz band PBs 20 and 25 of 32 end at the backlog cap of 4 iterations over the noiseless channel, and with impulses an FC symbol hit by one spoils the estimate. The 30 MHz run passes.
-- ``top_sustained``: every PB of the 32-PB top-mode frame on the 50 MHz band fails, which the model chain reproduces with ADC clipping of the payload and a payload window below GI 744. The decoded rate at the top level is therefore not measured with passing PBs.
 - The deadline and backlog cap are tested at unit level only (``make test-turbo_dec_deadline``, ``make test-turbo_dec_backlog``), not with the demapper's real timing.
 - Layout closes hold only with a 20 ps repair margin, leaving 2.16 ps at the fast corner, because the flow repairs no hold after detailed routing.
 
@@ -101,7 +99,9 @@ Top level
 ---------
 
 - ``top_mode_channels`` and ``top_mode_channels_all``: the top mode fails on both bands, because at +-150 ppm the sample-clock offset's interference within one window (about -13 dB EVM) is far above what 4096-QAM needs, and the specification has no resampler. ADC clipping at the preamble's gain and the payload window below GI 744 add to it.
-- ``top_modes``: runs 13 to 21, 23 and 25 were never made, and run 2 passed once after the receive changes.
+- ``top_review_top_mode``: on the 50 MHz band PBs 20 and 25 of 32 end at the backlog cap of 4 iterations over the noiseless channel, and with impulses an FC symbol hit by one spoils the estimate. The 30 MHz run passes.
+- ``top_sustained``: every PB of the 32-PB top-mode frame on the 50 MHz band fails, which the model chain reproduces with ADC clipping of the payload and a payload window below GI 744. The decoded rate at the top level is therefore not measured with passing PBs.
+- ``top_modes``: runs 13 to 21, 23 and 25 were never made, so the test stays listed until every run has been made on the current RTL. Run 2 (1024-QAM at rate 8/9) passed once after the receive changes.
 - ``top_modes_top``: run 2 passed once after the receive changes, and run 1 was not made again. ``top_modes_full`` and ``top_modes_single`` were not run.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
 - The impairment and impulse tests run one or two seeds each, and no PB failed under impulses, so the record rules for failed PBs are not exercised at the top level.
