@@ -728,8 +728,10 @@ named were not made.
      - Pass.
    * - ``top_modes`` 4 and ``top_modes_corners`` 2, after the
        cross-correlation synchronizer came in
-     - ``top_modes`` 4 passes. ``top_modes_corners`` 2 stops at cycle 9,239,
-       before any frame, on the synchronizer's assertion ``a_swap_alone``.
+     - ``top_modes`` 4 passes. ``top_modes_corners`` 2 stopped at cycle 9,239,
+       before any frame, on the synchronizer's assertion ``a_swap_alone``,
+       because the shaper raised ``period_built`` in the cycle of the build's
+       last reference write. With ``period_built`` one cycle later it passes.
    * - ``top_modes_top`` 1
      - Pass (4096-QAM at rate 8/9, GI 1,500, 30 MHz band, random notches).
    * - ``top_modes_top`` 2
