@@ -48,7 +48,7 @@ module nks_tx_bits_load #(
   load_state_e                    load_state;
   pb_job_t                        current;
   code_params_t                   params;
-  logic         [   PB_IDX_W-1:0] pb_idx;
+  logic         [ PB_COUNT_W-1:0] pb_idx;  // reaches 63 in a discarded frame
   logic         [     SLOT_W-1:0] slot;
   logic         [WORD_ADDR_W-1:0] word_index;
   logic                           padding;  // body ended early, zero octets follow
@@ -66,7 +66,7 @@ module nks_tx_bits_load #(
 
   assign params            = code_params(current.pb_size, current.rate);
   assign last_body_word    = word_index == params.words - WORD_ADDR_W'(2);
-  assign last_pb           = pb_idx == PB_IDX_W'(current.pb_count - 1'b1);
+  assign last_pb           = pb_idx == PB_COUNT_W'(current.pb_count - 1'b1);
 
   assign job_ready         = enable && load_state == LOAD_IDLE;
   assign current_slot_free = |(slot_free & (NUM_SLOTS'(1) << slot));
@@ -215,7 +215,7 @@ module nks_tx_bits_load #(
     if (load_state == LOAD_CRC) begin
       loaded_slot               <= slot;
       loaded_meta.frame_id      <= current.frame_id;
-      loaded_meta.pb_idx        <= pb_idx;
+      loaded_meta.pb_idx        <= pb_idx[PB_IDX_W-1:0];
       loaded_meta.pb_size       <= current.pb_size;
       loaded_meta.rate          <= current.rate;
       loaded_meta.robo          <= current.robo;
@@ -241,6 +241,12 @@ module nks_tx_bits_load #(
 
   a_job_has_pbs :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job.pb_count != '0);
+
+  // A rejected descriptor can ask for more PBs than a frame holds, and only
+  // the discard path counts past MAX_PB_PER_FRAME.
+  a_kept_job_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job.discard |-> job.pb_count <= PB_COUNT_W'(MAX_PB_PER_FRAME));
 
   a_write_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) write_en |-> write_addr < params.words);

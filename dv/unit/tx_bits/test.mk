@@ -38,3 +38,12 @@ tx_bits_rate_F     := $(TX_BITS_F) dv/unit/tx_bits/tb.f
 tx_bits_rate_CPP   := $(TX_BITS_CPP)
 tx_bits_rate_MODEL := yes
 tx_bits_rate_RUNS  := "+mode=3 +seed=1 +rate=0" "+mode=3 +seed=1 +rate=1" "+mode=3 +seed=1 +rate=2"
+
+# Discard tokens of 33 PBs up to the field's maximum of 63, each followed by a
+# one-PB frame
+UNIT_TESTS += tx_bits_rejected
+tx_bits_rejected_TOP   := nks_tx_bits_tb_top
+tx_bits_rejected_F     := $(TX_BITS_F) dv/unit/tx_bits/tb.f
+tx_bits_rejected_CPP   := $(TX_BITS_CPP)
+tx_bits_rejected_MODEL := yes
+tx_bits_rejected_RUNS  := "+mode=4 +seed=1" "+mode=4 +seed=2 +stall=3000"

@@ -461,6 +461,26 @@ void test_frames(Bench &bench, Harness &harness, bool length_errors) {
   harness.check_length_errors();
 }
 
+// Discard tokens of rejected descriptors asking for 33 PBs up to the
+// largest count the 6-bit field holds, each taking exactly that many bodies.
+// A one-PB data frame follows each, so a body left behind or taken too many
+// shows up in the next frame's payload or stalls the streams.
+void test_rejected_counts(Bench &bench, Harness &harness) {
+  harness.set_rates(0.9, 0.8);
+  constexpr int kMaxPbPerFrame = 32;
+  constexpr int kFieldMax = (1 << 6) - 1;
+  int id = int(bench.uniform(0, 255));
+  for (int count = kMaxPbPerFrame + 1; count <= kFieldMax; ++count) {
+    const int size = count % 4 == 0 ? kPb520 : kPb136;
+    Frame rejected = data_frame(bench, id++, size, 0, 0, count);
+    rejected.discard = true;
+    harness.queue_frame(rejected);
+    harness.queue_frame(data_frame(bench, id++, kPb136, int(bench.uniform(0, 2)), 0, 1));
+  }
+  harness.run_until_done(8000000);
+  harness.check_length_errors();
+}
+
 // Reset in the middle of traffic, checks of the ports during and right after
 // reset, then a fresh set of frames that must come out exact.
 void test_reset(Bench &bench, Harness &harness) {
@@ -550,6 +570,9 @@ int main(int argc, char **argv) {
       break;
     case 3:
       test_rate(bench, harness, detail);
+      break;
+    case 4:
+      test_rejected_counts(bench, harness);
       break;
     default:
       bench.fail("unknown +mode");
