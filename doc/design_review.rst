@@ -115,7 +115,8 @@ First review
        always consumed. A frame longer than the longest region it could use
        is rejected with a status.
      - ``make test-cae_oversize``, ``make test-tx_bits_frames`` (a discarded
-       32-PB frame) and ``make test-mapper_underrun``. Top level: ``make
+       32-PB frame), ``make test-tx_bits_rejected`` (discarded frames of 33
+       to 63 PBs) and ``make test-mapper_underrun``. Top level: ``make
        test-top_review_underrun``, which passes.
    * - DR-10
      - medium

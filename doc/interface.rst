@@ -530,7 +530,9 @@ A frame is a descriptor on ``s_axis_txfc`` and its PB bodies on
 ``s_axis_txpb``. Descriptors and bodies are paired by count: the block always
 takes exactly the descriptor's PB count of bodies from ``s_axis_txpb`` for
 each descriptor, in descriptor order, whether the frame goes on air, is
-rejected or is aborted.
+rejected or is aborted. This holds for every value of the PB count field, so a
+descriptor rejected for asking more than 32 PBs still takes all of its bodies,
+up to 63.
 
 The descriptor is three words, with ``tlast`` on the third. A descriptor of
 another length is discarded up to its ``tlast`` and counted in

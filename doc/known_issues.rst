@@ -6,7 +6,6 @@ Each line names a failing test, a missed target or a feature not yet built, with
 
 - Transmit bit path and demapper, ROBO copier: the start-bit search of the coding chapter keeps the copies of every coded bit at least U/(3C) used carriers apart (``make test-selftest_tx_robo``), not at the ideal U/C. The search takes about 1,030 cycles at the start of a MINI-ROBO frame, before the first copy is sent and before the receiver demaps the first payload symbol. Both units run the search in ``nks_robo_search``, and 400 MHz was checked for it only with the synthesis estimate of the module alone at the slow corner (701 ps to spare, 3,731 cells, from ``make synth TOP=nks_robo_search nks_robo_search_FILES=rtl/common/common.f``). The layouts of ``nks_tx_bits`` and ``nks_demapper`` and their ``make equiv-routed`` proofs were made before the search moved into that module, and have not been run again. The transmit row proofs of ``make formal-interleave`` elaborate the idle search inside ``nks_tx_bits_out``, which makes the ``tx_rows`` tasks about 2.3 times slower (``rate_8_9`` took 90 s of process time against 39 s without the search).
 - Transmit bit path, area: the coded store is eight 1R1W banks of 2,080 bits, each under the macro threshold, so it is built from about 16,600 flip-flops.
-- Transmit bit path, integration: a descriptor of 40 PBs is rejected, but the TX PB stream takes only 266 words, 8 bodies and 2 words, where 1,320 are owed (``make run-top_errors_rejected.1``), so the frames after it go on air with its leftover bodies. A frame of more than 4,095 symbols (2 bodies) and an aborted frame (3 bodies) each had exactly their bodies taken in that run.
 - Top-level loopback: the tests of the top-mode throughput and of channel access between the two stations (regions, stay-out, TDMA allocations, both stations contending at each priority) are not written, and no cover point is collected yet.
 - Top-level modes: the pairwise plan (``make test-top_modes``, 25 runs, and ``top_modes_top``, 2 runs) was not run whole on the RTL, and ``top_modes_full`` (1,512 runs) and ``top_modes_single`` were not run. Runs 13 to 21, 23 and 25 of ``top_modes`` were never made. The runs that were made, and on which RTL, are in the verification chapter. ``make run-top_modes.2`` (a 1024-QAM PB at rate 8/9 and GI 556 failing after 8 iterations, mean LLR 27) and ``make run-top_modes_top.2`` (4096-QAM at rate 8/9, GI 4,712, 50 MHz band, failing after 8 iterations, mean LLR 13) failed until the channel-estimator and receive changes of main reached the branch, and passed once after them. Both tests stay listed until every run has been made on the current RTL.
 - Model mode product: ``selftest_modes`` feeds the receive models from an ideal receiver (the symbol chapter's window, one real gain fitted on the FC symbol's known points, one weight for the frame), not from the synchronizer and channel-estimator models, so it does not cover their part of any mode.

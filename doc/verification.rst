@@ -286,11 +286,12 @@ and this plan does not vouch for their contents.
      - Every beat of FC and payload items equal to ``fc_item`` and
        ``payload_item`` for every PB size, rate and ROBO mode, ``U`` from 128
        to 1,974 (odd and even), PB counts 1 to 32. Discarded frames consume
-       their PBs. Short and long bodies raise ``pb_len_error`` and are
-       completed with zeros. FC re-encode answers while a payload frame is
-       in progress. Sustained rate at least 1.3 information bits a cycle.
+       their PBs, with every count from 33 to 63 as well. Short and long
+       bodies raise ``pb_len_error`` and are completed with zeros. FC
+       re-encode answers while a payload frame is in progress. Sustained rate
+       at least 1.3 information bits a cycle.
      - ``tx_bits_frames``, ``tx_bits_length``, ``tx_bits_rate``,
-       ``tx_bits_reset``
+       ``tx_bits_reset``, ``tx_bits_rejected``
    * - ``nks_mapper``
      - Every point and token equal to ``map_frame`` for every code, both
        bands, random notch masks, sound frames and ROBO. PN fill across
@@ -582,7 +583,7 @@ only the unit testbench measures.
        aborted with ``TX_ABORT`` while the frame ahead of it is on air. Each
        has its TX status, the TX PB stream has taken exactly the bodies of
        the descriptors so far after each one, and the next frame is exact.
-     - Registered, known failing
+     - Registered
    * - ``top_errors_stalls``
      - Both TX streams hold ``tvalid`` low for 600 cycles before each
        descriptor word, and before the first, second, middle and last word
@@ -655,6 +656,9 @@ named were not made.
    * - ``top_errors_rejected`` 1 (again)
      - Fail. The 40-PB descriptor leaves 32 bodies in the stream, which the
        next frames take.
+   * - ``top_errors_rejected`` 1 (after the PB loader's discard count was
+       widened to the PB count field)
+     - Pass (305,878 cycles).
    * - ``top_errors_stalls`` 1 to 3 (1 and 2 again)
      - Pass.
 

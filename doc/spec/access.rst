@@ -431,7 +431,7 @@ Test                What it runs
 ``cae_basic``       frames of every kind, exact tokens, FC fields and status
 ``cae_region_end``  a TDMA region that fits a frame alone but not with its SACK
 ``cae_line``        an early and a late crossing, and loss and return of crossings
-``cae_oversize``    a frame longer than any region, then the next frame
+``cae_oversize``    a frame longer than any region, 33 and 63 PBs, then the next frame
 ``cae_abort``       abort of a queued frame, and an abort that meets sizing
 ``cae_priority``    all sixteen priority pairs against a station that follows the table
 ``cae_backoff``     eight rounds of draws, a deferral and collisions against the LFSR

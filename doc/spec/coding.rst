@@ -402,8 +402,10 @@ Each accepted frame token takes, in token order, one FC block from the FC stream
 and exactly ``pb_count`` PBs from the PB stream. SACK and sound frames take no PBs,
 whatever ``pb_count`` holds. A token with ``discard`` set (a
 frame rejected or aborted by the channel-access engine) takes no FC block, still
-takes its ``pb_count`` PBs, and drops them. PB words are accepted only when a
-frame that owns them has been accepted, so a PB never moves to another frame.
+takes its ``pb_count`` PBs, and drops them. Such a token can hold any count of
+the 6-bit field, up to 63, not only the 32 a frame can carry. PB words are
+accepted only when a frame that owns them has been accepted, so a PB never moves
+to another frame.
 If the mapper gives up on a frame (an underrun), it drains the rest of that
 frame's items, which still arrive whole.
 

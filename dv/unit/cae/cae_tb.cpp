@@ -824,14 +824,25 @@ void test_oversize(Harness& h) {
   big.tag = 30;
   big.map = 5;
   big.count = 4;
+  // Above the 32 PBs a frame holds, up to the 6-bit field's maximum
+  Desc over;
+  over.tag = 32;
+  over.count = 33;
+  Desc field_max;
+  field_max.tag = 33;
+  field_max.count = 63;
   Desc next;
   next.tag = 31;
   h.to_send.push_back(big);
+  h.to_send.push_back(over);
+  h.to_send.push_back(field_max);
   h.to_send.push_back(next);
-  h.bench.check(h.run_until([&] { return h.statuses.size() == 2; }, 6000000), "statuses missing");
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 4; }, 6000000), "statuses missing");
   h.check_statuses();
-  h.bench.check(h.tokens.size() == 2 && h.tokens[0].discard && h.tokens[0].pb_count == 4 && !h.tokens[1].discard,
-                "discard token then the next frame expected");
+  h.bench.check(h.tokens.size() == 4 && h.tokens[0].discard && h.tokens[0].pb_count == 4 &&
+                    h.tokens[1].discard && h.tokens[1].pb_count == 33 && h.tokens[2].discard &&
+                    h.tokens[2].pb_count == 63 && !h.tokens[3].discard,
+                "three discard tokens then the next frame expected");
   h.check_fc();
 }
 

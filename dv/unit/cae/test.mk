@@ -18,7 +18,8 @@ $(eval $(call CAE_TEST,cae_basic,"+mode=0 +seed=1" "+mode=0 +seed=2 +verilator+r
 $(eval $(call CAE_TEST,cae_region_end,"+mode=1 +seed=1"))
 # An early and a late mains crossing (DR-15), loss of crossings and free-run
 $(eval $(call CAE_TEST,cae_line,"+mode=2 +seed=1" "+mode=3 +seed=1" "+mode=4 +seed=1"))
-# An oversize frame rejected with its PBs consumed, then the next frame (DR-09)
+# An oversize frame and descriptors of 33 and 63 PBs rejected with their PBs
+# consumed, then the next frame (DR-09)
 $(eval $(call CAE_TEST,cae_oversize,"+mode=5 +seed=1"))
 # Abort of a queued frame, and an abort in the cycle its sizing starts
 $(eval $(call CAE_TEST,cae_abort,"+mode=6 +seed=1"))

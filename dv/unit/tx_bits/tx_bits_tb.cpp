@@ -467,6 +467,7 @@ void test_frames(Bench &bench, Harness &harness, bool length_errors) {
 // shows up in the next frame's payload or stalls the streams.
 void test_rejected_counts(Bench &bench, Harness &harness) {
   harness.set_rates(0.9, 0.8);
+  harness.set_long_stalls(bench.plusarg("stall", 0));
   constexpr int kMaxPbPerFrame = 32;
   constexpr int kFieldMax = (1 << 6) - 1;
   int id = int(bench.uniform(0, 255));
