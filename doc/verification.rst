@@ -601,10 +601,102 @@ only the unit testbench measures.
        with PN fill, its status says underrun, and the next frame is exact
        (DR-09).
      - Registered
-   * - ``top_access``
-     - Region ends, stay-out with automatic SACKs, priority resolution and
-       back-off (DR-03).
+   * - ``top_tonemap``
+     - Four tone-map regions over a line cycle of 400,000 cycles, a channel
+       with four multipath taps, coloured noise, a tone at 9.765625 MHz and
+       impulses locked to the mains phase in region 1. A sends a sound frame
+       of two symbols into each region, and B averages two symbols a region
+       with a margin of 4. B's counts, full bits, rate, coded bits, seen
+       carriers, SNR sum and sequence numbers, and the codes, seen bits and
+       SNRs of every group of four carriers, equal the tone-map model's. The
+       model is fed by the channel estimator model, which takes B's own FFT
+       output blocks, frame tokens and re-encode items at the boundary taps.
+       A frame's region is the line-cycle region at the cycle its preamble
+       block enters B's FFT, counted from B's mains crossings, and a preamble
+       within 8,000 cycles of a region edge fails the run.
+       ``make test-top_tonemap_long`` averages eight symbols in frames of two.
+       In ``make test-top_tonemap`` regions 0 to 2 equal the model in all
+       three words and all 512 carrier groups (1,155 seen carriers each,
+       rate 8/9), and region 3 receives no sound frame.
+     - Registered, known failing
+   * - ``top_tonemap`` loading
+     - B's result written into A's maps and assigned to their regions, A's
+       data frames in every region at a PER of 10^-2 or less, and the region
+       with impulses loaded lower than the quiet ones.
      - Not written
+   * - ``top_tonemap`` races
+     - A host read and a clear that meet an update at the top level, and a
+       notch-mask commit that meets an average.
+     - Not written
+   * - ``top_access_regions``
+     - Beacon, TDMA, CSMA and stay-out regions and three tone-map regions.
+       Each frame starts in a region of its kind (TDMA in its own link) and
+       ends there with RIFS and its SACK, a TDMA frame of a link without a
+       region is rejected, and every PB is exact (DR-03).
+     - Registered, known failing
+   * - ``top_access_contention``
+     - Both stations contend in one CSMA round at each priority, with first
+       draws two or more slots apart. The smaller draw sends first, and each
+       frame's slot count on ``afe_tx_en`` equals the LFSR draw.
+     - Registered
+   * - ``top_access_adjacent``
+     - As above with first draws one slot apart.
+     - Registered, known failing
+   * - ``top_access_mains``
+     - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings
+       come early or late and later periods change length, while both
+       stations send frames with SACKs across crossings. Each run must take
+       a crossing during a frame or its response.
+     - Registered
+
+Channel access between two stations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``top_access_*`` tests (``dv/top/access_tests.cpp``) program the region
+tables, ``CIFS`` and ``LFSR_SEED`` through the register port before the first
+crossing, and follow every cycle with their own reference of the access
+chapter. The reference takes each station's crossings from the cycle in which
+the bench raises its ``mains_zc``, adds the 4,097 cycles of the synchronizer
+and the glitch filter, and forms the beacon periods and their lengths by the
+line-timer rule, with the regions of the table captured at each start.
+
+The checks are:
+
+- ``afe_tx_en`` of either station is never high in stay-out or before the
+  first beacon period;
+- every burst on ``afe_tx_en`` is a PRS equal to the model's, the next queued
+  frame equal to the model's PPDU, or a SACK of the model's length, and a PRS
+  lies in a CSMA region;
+- a frame starts in a region of its kind (a TDMA frame in its own link), and
+  the frame with ``RIFS`` and its SACK, when it asks for one, ends in that
+  region;
+- the receiver's FC records equal the model's, every PB passes with its
+  body, and the sender's TX status and SACK FC records are as expected;
+- a SACK rises on the responder's ``afe_tx_en`` no later than ``RIFS``
+  plus the switch gap plus 4,096 cycles after the frame's last sample
+  reached its ADC (256 samples of channel latency after it left the DAC),
+  and in ``top_access_regions`` also no earlier than ``RIFS`` plus the
+  switch gap. The last PB status comes within 28,000 cycles of that sample
+  and before the SACK starts;
+- in a contention round, the station whose LFSR draw is smaller sends
+  first. The loser defers, passes the deferral limit of BPC 0 and draws from
+  the window of BPC 1. The slot count from slot 0 of the round, which is 17
+  cycles before the round's first PRS, to the frame's start equals the draw.
+  Two PRS of one round are exactly one slot apart.
+
+Region boundaries are checked to within 8 cycles, because the crossing is
+placed from the bench's own drive of ``mains_zc`` and not from a port of the
+design. No port shows BPC or the deferral counter, so the back-off table is
+checked only through the slot counts. At priority 0 no station sends a PRS,
+so that run checks the order of the frames but no slot count. The
+bench gives ``mains_zc`` a fixed period, so ``top_access_mains`` steps from
+``LINE_CFG`` to the measured period rather than within a run. The frame
+start latency after a slot boundary is printed, not checked.
+
+A run simulates 450,000 to 750,000 cycles of two stations. ``make test``
+runs the first sets of ``dv/unit/top_access/test.mk``, and
+``make test-top_access_all`` adds priorities 0 and 2, a second adjacent pair
+and the slower mains.
 
 Runs of the mode and host error tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -637,8 +729,10 @@ named were not made.
      - Pass.
    * - ``top_modes`` 4 and ``top_modes_corners`` 2, after the
        cross-correlation synchronizer came in
-     - ``top_modes`` 4 passes. ``top_modes_corners`` 2 stops at cycle 9,239,
-       before any frame, on the synchronizer's assertion ``a_swap_alone``.
+     - ``top_modes`` 4 passes. ``top_modes_corners`` 2 stopped at cycle 9,239,
+       before any frame, on the synchronizer's assertion ``a_swap_alone``,
+       because the shaper raised ``period_built`` in the cycle of the build's
+       last reference write. With ``period_built`` one cycle later it passes.
    * - ``top_modes_top`` 1
      - Pass (4096-QAM at rate 8/9, GI 1,500, 30 MHz band, random notches).
    * - ``top_modes_top`` 2
@@ -767,14 +861,21 @@ same samples before the ADC's rounding and clipping, cut at the
 synchronizer's windows, through a double FFT and the same channel estimate
 formed in double. Both chains share the synchronizer's decisions and, by
 default, the fixed estimator's window turn of every symbol (the drift
-predicted from the clock-offset estimate and the tracking loop), so the
-comparison is of the arithmetic alone. Other settings:
+predicted from the clock-offset estimate and the tracking loop, with the
+preamble delay that the estimator's preparation takes out of its preamble
+estimate, which the double estimate then loses too), so the comparison is of
+the arithmetic alone. Other settings:
 
 - FC decoding is taken as correct, and the estimator gets the transmitted FC
   item for its refinement.
 - One PB a frame, 520 octets (136 in MINI-ROBO), 30 MHz band without notches.
-- Payload guard interval 756 outside ROBO, because the receive window at 556
-  takes in the taper (known issues).
+- Payload guard interval 756 outside ROBO. Below GI 744 the receive window
+  takes in part of both ramps (94 samples of each at GI 556, symbol chapter),
+  and 4096-QAM at rate 8/9 then has a PER floor in both chains, 13.8 % of
+  80 PBs at 44 dB in the double chain
+  (``make study-chain CHAIN_FLAGS="--quick --mode=4 --gi=556 --quick-snr=44"``).
+- The AGC target is 50 (receive chapter), and the sweep counts the ADC
+  samples that clip from the FC window on in its ``clipped`` column.
 - A frame that the synchronizer does not deliver is a PB error in both chains
   and is counted in the ``missed`` column.
 - 300 PBs a point at 0.5 dB steps, the crossing found by log-linear
@@ -784,14 +885,16 @@ comparison is of the arithmetic alone. Other settings:
 
 ``make study-chain`` runs the sweep and ``chain_quick`` is its short form in
 ``make test``. At one SNR per mode (ROBO 3.5 dB, 64-QAM 18.5 dB, 4096-QAM
-39.5 dB) and a fixed seed, the fixed chain given 0.5 dB more must have no
+37.5 dB) and a fixed seed, the fixed chain given 0.5 dB more must have no
 more PB errors over 80 PBs than the double chain, and the double chain must
 have some errors and some passes there. ``make study-chain-ideal`` gives the
 double chain exact timing instead (only the windows' integer slips), and
-``CHAIN_FLAGS`` passes further options such as ``--mode=N``, the widths or
-``--double-from-adc``.
+``CHAIN_FLAGS`` passes further options such as ``--mode=N``, the widths,
+``--double-from-adc`` (the double chain takes the ADC codes) or
+``--exact-fft`` (the fixed chain's FFT is replaced by a double DFT, scaled to
+the FFT model's output by least squares and rounded).
 
-.. list-table:: SNR at a PB error rate of 10^-2 through the whole chain (``make study-chain``)
+.. list-table:: SNR at a PB error rate of 10^-2 through the whole chain (``make study-chain``, 300 PBs a point)
    :header-rows: 1
    :widths: 22 17 17 14 30
 
@@ -801,58 +904,63 @@ double chain exact timing instead (only the windows' integer slips), and
      - Gap (dB)
      - Result
    * - MINI-ROBO
-     - 9.66
-     - 9.66
+     - 7.37
+     - 7.37
      - 0.00
      - within 0.5 dB
    * - ROBO
-     - 9.71
-     - 9.71
+     - 9.60
+     - 9.60
      - 0.00
      - within 0.5 dB
    * - HS-ROBO
-     - above 10
-     - above 10
-     - not found
-     - missed, PER 1.0 x 10^-2 in both at 10 dB
-   * - 64-QAM 16/21
-     - 19.26
-     - 19.26
+     - 9.50
+     - 9.50
      - 0.00
      - within 0.5 dB
+   * - 64-QAM 16/21
+     - 19.25
+     - 19.18
+     - 0.07
+     - within 0.5 dB
    * - 4096-QAM 8/9
-     - above 44
-     - 40.39
-     - above 3.6
+     - 39.28
+     - 37.81
+     - 1.47
      - missed
 
-Every ROBO point of the sweep has the two chains within three PB errors of
-each other, so the ROBO gap is zero within the statistics. The ROBO crossings lie
-far above where the code works, for two reasons that both chains share:
+ROBO, 64-QAM and 4096-QAM were measured on the current synchronizer model
+(``make study-chain CHAIN_FLAGS="--mode=1 --mode=3 --mode=4"``). MINI-ROBO and
+HS-ROBO were measured on the synchronizer model before its latest change and
+were not rerun. No ADC sample clips at the AGC target of 50. The ``clipped``
+column is zero at every point of the sweep. Every ROBO point has the two chains within one
+PB error of each other, so the ROBO gap is zero within the statistics. The
+crossing is taken where the PER first falls below 10^-2, and MINI-ROBO's
+7.37 dB is a dip to 2 errors in 300 at 7.5 and 8 dB, after which the PER
+rises to 4.3 % at 9 dB.
 
-- The synchronizer misses frames at low SNR, 5 % of the ROBO frames at 4 dB
-  and 75 % at 2 dB.
-- All three ROBO modes have a PER floor of 1 to 19 % from 5 to 9.5 dB. The
-  synchronizer's clock-offset estimate is noisy at these SNRs although the
-  channel has no offset, and the estimator turns the payload symbols by the
-  drift it predicts, so the high carriers of the later symbols rotate. With
-  exact timing the double chain's ROBO errors are the missed frames alone,
-  4.7 % at 4 dB, and it has no PB error at 5 dB, where the shared timing
-  gives 30 % (``make study-chain-ideal CHAIN_FLAGS="--mode=1"``). Its ROBO
-  crossing is 4.29 dB, 5.4 dB below the fixed chain's, and all of that is
-  timing.
+The ROBO crossings lie far above where the code works, although the
+synchronizer now delivers every ROBO frame from 2 dB on. ROBO has a PER floor
+of 1.3 to 13 % from 5 to 9.5 dB in both chains (MINI-ROBO and HS-ROBO 0.7 to
+15 % on the previous synchronizer model). The synchronizer's clock-offset
+estimate is noisy at these SNRs although the channel has no offset, and the
+estimator turns the payload symbols by the drift it predicts, so the high
+carriers of the later symbols rotate. At 6 dB the double chain has a ROBO
+PER of 6.3 % with the shared timing and no PB error in 300 with exact timing
+(``make study-chain-ideal CHAIN_FLAGS="--quick --mode=1 --quick-snr=6 --quick-pbs=300"``).
+The whole ROBO sweep with exact timing was not rerun on the current models.
+Before the estimator's preamble preparation, at the same AGC target, it gave
+a crossing of 4.25 dB with the missed frames as the only errors.
 
-For 4096-QAM at rate 8/9 the fixed chain has a PER floor of 5 to 15 % from
-41 to 44 dB, where the double chain is error-free. The floor comes from the
-ADC. With the double chain fed the same ADC codes
-(``make study-chain CHAIN_FLAGS="--mode=4 --double-from-adc"``) it shows the
-same floor, 3 to 11 % from 41 to 44 dB, and above the floor the fixed chain
-needs about 0.5 dB more than it for PER 0.2 to 0.35. At the AGC target of
--12 dBFS the peaks of the 4096-QAM payload clip. The widths after the ADC do
-not move the floor: an LLR of 7 bits, an LLR of 8 bits with a combined LLR of
-10, an extrinsic of 8 bits or a state metric of 14 bits each gave the same 23 errors in 200 PBs at 42 dB as the shipped widths
-(``make study-chain CHAIN_FLAGS="--quick --mode=4 --quick-snr=41.5
---quick-pbs=200 --llr-width=7"`` and so on).
+For 4096-QAM at rate 8/9 the fixed chain needs 1.47 dB more than the double
+chain. Most of the gap is the FFT's rounding. With the fixed chain's FFT
+replaced by a rounded double DFT
+(``make study-chain CHAIN_FLAGS="--mode=4 --exact-fft"``) the fixed crossing
+moves to 38.19 dB, a gap of 0.38 dB. The target of 50
+sets the samples about 6 dB lower than the previous target did, and the
+FFT's rounding noise does not scale with its input, so it is now 43 to 46 dB
+below the top mode's bins (receive chapter), close to the 38 dB that the
+code needs.
 
 Constellation level
 ~~~~~~~~~~~~~~~~~~~

@@ -48,7 +48,7 @@ const Mode kModes[] = {
     {"ROBO", 2, CodeRate::half, Robo::standard, 2.0, 10.0, 3.5},
     {"HS-ROBO", 2, CodeRate::half, Robo::high_speed, 2.0, 10.0, 3.5},
     {"64-QAM 16/21", 5, CodeRate::r16_21, Robo::off, 17.0, 22.0, 18.5},
-    {"4096-QAM 8/9", 8, CodeRate::r8_9, Robo::off, 38.0, 44.0, 39.5},
+    {"4096-QAM 8/9", 8, CodeRate::r8_9, Robo::off, 35.0, 44.0, 37.5},
 };
 constexpr int kModeCount = int(sizeof kModes / sizeof kModes[0]);
 
@@ -64,6 +64,7 @@ struct Options {
   double quick_snr = NAN;  // overrides the modes' quick SNR
   int gi = 756;  // payload guard interval outside ROBO
   bool double_from_adc = false;
+  bool exact_fft = false;  // fixed chain's FFT replaced by a double DFT at the same output scale
   int sound_frames = 6;
   int margin = 0;        // estimator margin of the map sweep
   std::vector<int> given;  // thresholds and rate offsets that skip the search
@@ -163,6 +164,25 @@ chest::FftOut fixed_fft(const sync::FftInput &block) {
   return chest::FftOut{block.token, out.exponent, out.x};
 }
 
+// A double DFT of the same input, scaled to the fixed FFT's output by least
+// squares and rounded, to separate the FFT's rounding from the rest of the chain.
+chest::FftOut rounded_fft(const sync::FftInput &block) {
+  chest::FftOut out = fixed_fft(block);
+  const std::vector<flt::Complex> exact = flt::fft(std::vector<double>(block.re.begin(), block.re.end()));
+  std::complex<double> cross = 0.0;
+  double power = 0.0;
+  for (int k = 0; k < kFftSize; ++k) {
+    cross += std::complex<double>(out.bins[k].re, out.bins[k].im) * std::conj(exact[k]);
+    power += std::norm(exact[k]);
+  }
+  const double scale = power > 0.0 ? std::real(cross) / power : 0.0;
+  for (int k = 0; k < kFftSize; ++k) {
+    out.bins[k].re = int32_t(std::lround(scale * exact[k].real()));
+    out.bins[k].im = int32_t(std::lround(scale * exact[k].imag()));
+  }
+  return out;
+}
+
 // The double chain's block: the same samples before the ADC's rounding and
 // clipping (or the ADC codes themselves), taken as the synchronizer takes them.
 std::vector<double> ideal_block(const Reception &rx, const sync::FftInput &block, bool adc) {
@@ -192,6 +212,7 @@ struct Outcome {
   bool found = false;
   bool fixed_error = true;
   bool double_error = true;
+  long clipped = 0;  // ADC samples clipped from the FC window on
 };
 
 TxFrame data_frame(const Mode &mode, const ToneMap *map, int gi, Random &random, Bits &host) {
@@ -238,6 +259,11 @@ Outcome run_frame(const Mode &mode, const ToneMap *map, double snr_db, uint64_t 
   if (!rx.found || !preamble || !fc || int(payload.size()) != tx.fc.symbols) return outcome;
   outcome.found = true;
 
+  // ADC samples clipped from the FC window on, found against the samples before the ADC
+  for (size_t n = size_t(std::max(0L, fc->start)); n < rx.link.adc.size(); ++n) {
+    outcome.clipped += std::fabs(rx.link.ideal[n] - rx.link.adc[n]) > 0.5;
+  }
+
   auto body_of = [&host](const Bits &decisions) {
     Bits body = rx::descramble(decisions);
     body.resize(host.size());
@@ -254,8 +280,11 @@ Outcome run_frame(const Mode &mode, const ToneMap *map, double snr_db, uint64_t 
   estimator.set_mask(frame.mask);
   estimator.set_map(0, frame.map);
   estimator.sco(rx.timing.sco_q);
-  estimator.fft_block(fixed_fft(*preamble));
-  estimator.fft_block(fixed_fft(*fc));
+  auto transform = [&options](const sync::FftInput &block) {
+    return options.exact_fft ? rounded_fft(block) : fixed_fft(block);
+  };
+  estimator.fft_block(transform(*preamble));
+  estimator.fft_block(transform(*fc));
   std::vector<double> turns = {double(int32_t(estimator.drift())) / (1 << 20) + ideal_tau(*fc)};
   estimator.frame_info(rx.timing.frame_id, Band::mhz30, false);
   estimator.reencode(rx.timing.frame_id, tx.fc_item);
@@ -263,7 +292,7 @@ Outcome run_frame(const Mode &mode, const ToneMap *map, double snr_db, uint64_t 
     const int64_t step = chest::rh(estimator.slope() * (kFftSize + block->token.gi), 12);
     const int64_t predicted = wrap(estimator.drift() + step, 32);
     turns.push_back(double(predicted) / (1 << 20) + ideal_tau(*block));
-    estimator.fft_block(fixed_fft(*block));
+    estimator.fft_block(transform(*block));
   }
   std::vector<int32_t> stream;
   for (size_t s = 1; s < estimator.outputs.size(); ++s) {
@@ -282,7 +311,10 @@ Outcome run_frame(const Mode &mode, const ToneMap *map, double snr_db, uint64_t 
   flt::ChannelEstimate channel;
   const bool adc = options.double_from_adc;
   const bool shared = options.timing == Options::Timing::shared;
-  channel.preamble(flt::fft(ideal_block(rx, *preamble, adc)), preamble->token.gi);
+  // The shared turns hold the delay that the fixed estimator took out of its
+  // preamble estimate, so the double estimate loses the same delay.
+  const double delay = shared ? double(estimator.preamble_delay()) / (1 << 20) : 0.0;
+  channel.preamble(flt::fft(ideal_block(rx, *preamble, adc)), preamble->token.gi, delay);
   const double fc_tau = shared ? turns[0] : ideal_tau(*fc);
   channel.refine(flt::turn(flt::fft(ideal_block(rx, *fc, adc)), fc_tau), carriers, tx.fc_item, Band::mhz30);
   std::vector<double> soft;
@@ -316,6 +348,7 @@ struct Point {
   int missed = 0;  // frames the synchronizer did not deliver, errors in both chains
   int fixed_errors = 0;
   int double_errors = 0;
+  long clipped = 0;  // clipped ADC samples from the FC window on, over all frames
   double per(bool fixed) const { return double(fixed ? fixed_errors : double_errors) / pbs; }
 };
 
@@ -348,6 +381,7 @@ Point run_point(const Mode &mode, int mode_index, double snr, int pbs, double po
     point.missed += !o.found;
     point.fixed_errors += o.fixed_error;
     point.double_errors += o.double_error;
+    point.clipped += o.clipped;
   }
   return point;
 }
@@ -391,15 +425,15 @@ int chain_study(const Options &options, double power) {
     const Mode &mode = kModes[m];
     std::vector<Point> points;
     std::printf("%s, PB error rate against Es/N0, %d PBs a point\n", mode.name, options.pbs);
-    std::printf("%8s %6s %7s %12s %12s %18s\n", "SNR dB", "PBs", "missed", "fixed PER", "double PER",
-                "fixed PER 95 %");
+    std::printf("%8s %6s %7s %12s %12s %18s %8s\n", "SNR dB", "PBs", "missed", "fixed PER", "double PER",
+                "fixed PER 95 %", "clipped");
     for (double snr = mode.low; snr <= mode.high + 1e-9; snr += options.step) {
       const Point point = run_point(mode, m, snr, options.pbs, power, options);
       double low = 0.0;
       double high = 0.0;
       wilson(point.fixed_errors, point.pbs, low, high);
-      std::printf("%8.2f %6d %7d %12.4f %12.4f %8.4f to %.4f\n", snr, point.pbs, point.missed, point.per(true),
-                  point.per(false), low, high);
+      std::printf("%8.2f %6d %7d %12.4f %12.4f %8.4f to %.4f %8ld\n", snr, point.pbs, point.missed,
+                  point.per(true), point.per(false), low, high, point.clipped);
       std::fflush(stdout);
       points.push_back(point);
       if (point.fixed_errors == 0 && point.double_errors == 0) break;
@@ -436,9 +470,10 @@ int quick_study(const Options &options, double power) {
     const bool pass = reference.double_errors > 0 && reference.double_errors < reference.pbs &&
                       shifted.fixed_errors <= reference.double_errors;
     ok = ok && pass;
-    std::printf("%-14s double PER %.3f at %.2f dB, fixed PER %.3f at %.2f dB (%d PBs each, %d and %d missed)  %s\n",
+    std::printf("%-14s double PER %.3f at %.2f dB, fixed PER %.3f at %.2f dB (%d PBs each, %d and %d missed, "
+                "%ld clipped samples)  %s\n",
                 mode.name, reference.per(false), reference.snr, shifted.per(true), shifted.snr, reference.pbs,
-                reference.missed, shifted.missed, pass ? "PASS" : "FAIL");
+                reference.missed, shifted.missed, reference.clipped + shifted.clipped, pass ? "PASS" : "FAIL");
     std::fflush(stdout);
   }
   return ok ? 0 : 1;
@@ -735,6 +770,7 @@ int main(int argc, char **argv) {
     else if (std::strncmp(arg, "--threads=", 10) == 0) options.threads = std::atoi(arg + 10);
     else if (std::strcmp(arg, "--ideal-timing") == 0) options.timing = Options::Timing::ideal;
     else if (std::strcmp(arg, "--double-from-adc") == 0) options.double_from_adc = true;
+    else if (std::strcmp(arg, "--exact-fft") == 0) options.exact_fft = true;
     else if (std::strncmp(arg, "--set=", 6) == 0) {
       const char *text = arg + 6;
       for (;;) {
@@ -766,7 +802,7 @@ int main(int argc, char **argv) {
     else if (std::strncmp(arg, "+seed=", 6) == 0) options.seed = std::strtoull(arg + 6, nullptr, 0);
     else {
       std::fprintf(stderr,
-                   "usage: %s [--quick | --thresholds] [--ideal-timing] [--double-from-adc] [--gi=N]\n"
+                   "usage: %s [--quick | --thresholds] [--ideal-timing] [--double-from-adc] [--exact-fft] [--gi=N]\n"
                    "       [--sound-frames=N] [--margin=N] [--set=T1,..,T8,O1,O2] [--threads=N] [--pbs=N]\n"
                    "       [--quick-pbs=N] [--quick-snr=DB] [--step=DB] [--mode=N]... [+seed=N]\n"
                    "       [--eq-width=N] [--llr-width=N] [--acc-width=N] [--ext-width=N] [--metric-width=N]\n",
@@ -787,7 +823,8 @@ int main(int argc, char **argv) {
   for (int k = 0; k < argc; ++k) std::printf(" %s", argv[k]);
   std::printf("\n");
   std::printf("Transmit model DAC codes, AWGN at the ADC, the AFE model's 12-bit ADC, the synchronizer model.\n");
-  std::printf("Fixed: FFT, channel estimator, demapper and decoder models. Double: %s,\n",
+  std::printf("Fixed: %s, channel estimator, demapper and decoder models. Double: %s,\n",
+              options.exact_fft ? "double DFT rounded at the FFT model's output scale" : "FFT",
               options.double_from_adc ? "the same ADC codes" : "the same samples before the ADC's rounding and clipping");
   std::printf("at the synchronizer's windows, through a double FFT, the same channel estimate\n");
   std::printf("in double, the float demapper and decoder. Double timing: %s.\n",
