@@ -10,7 +10,6 @@ Transmit bit path
 
 - ROBO copier: the copies of a coded bit are kept at least U/(3C) used carriers apart (``make test-selftest_tx_robo``), not the ideal U/C, because the start search of the coding chapter tries only 64 rotation steps.
 - Coded store: the eight 1R1W banks of 2,080 bits are each under the macro threshold, so the store is built from about 16,600 flip-flops.
-- ``top_errors_rejected``: a rejected descriptor of 40 PBs has only 8 of its bodies taken from the TX PB stream, so the frames after it go on air with its leftover bodies.
 
 Mapper and shaper
 -----------------

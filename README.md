@@ -132,8 +132,7 @@ them:
   the last region gets no sound frame (`top_tonemap`).
 - Two back-off draws one slot apart collide (`top_access_adjacent`), and the
   automatic SACK starts 118 cycles short of `RIFS` (`top_access_regions`).
-- A rejected descriptor of 40 PBs leaves bodies on the TX PB stream
-  (`top_errors_rejected`), and a refusing station goes on air early
+- A refusing station goes on air before the refused PPDU has ended
   (`top_errors_refused`).
 
 ## Not built yet
