@@ -258,6 +258,12 @@ module nks_chest_walk #(
   assign x_take = reenc_valid && reenc_ready;
   assign x_pop = issue && used && pass_kind == PASS_REFINE;
 
+  // Bits above the beat's count are not defined and would stay behind in the
+  // register for the next frame, so they are cleared on the way in.
+  logic [7:0] x_beat_bits;
+
+  assign x_beat_bits = 8'(reenc_beat.data) & ~(8'hff << reenc_beat.count);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       x_bits  <= '0;
@@ -273,7 +279,7 @@ module nks_chest_walk #(
         count_after = count_after - 4'd2;
       end
       if (x_take) begin
-        bits_after  = bits_after | (8'(reenc_beat.data) << count_after);
+        bits_after  = bits_after | (x_beat_bits << count_after);
         count_after = count_after + 4'(reenc_beat.count);
       end
       x_bits  <= bits_after;
