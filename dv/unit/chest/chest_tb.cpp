@@ -49,6 +49,7 @@ struct Scenario {
   int symbol_exponent = 7;
   int wide_notches = 0;  // notches of 40 to 200 carriers, which mask runs of SYNCP carriers
   bool edge_notches = false;  // the lowest and highest SYNCP carriers masked
+  bool odd_used = false;  // an odd used-carrier count, so the FC item ends in a beat of two bits
 };
 
 struct Frame {
@@ -102,6 +103,10 @@ Frame build_frame(Bench &tb, int id, const Scenario &sc) {
     for (int k = start; k < start + width && k <= last; ++k) f.mask.notched[k] = 1;
   }
   f.used = nks::used_carriers(f.mask);
+  if (sc.odd_used && f.used.size() % 2 == 0) {
+    f.mask.notched[f.used.back()] = 1;
+    f.used = nks::used_carriers(f.mask);
+  }
 
   int single_carrier = f.used[tb.uniform(0, f.used.size() - 1)];
   for (int k = 0; k < nks::kCarriers; ++k) {
@@ -440,6 +445,12 @@ class Harness {
       frames = {sc, sc};
       frames[1].edge_notches = true;
       frames[1].band50 = true;
+    } else if (mode_ == "frames") {
+      // Three frames back to back, each with its own channel and frame start,
+      // and FC items that end in a short beat
+      sc.odd_used = true;
+      frames = {sc, sc, sc};
+      frames[1].band50 = true;
     } else if (mode_ == "erased") {
       sc.erased = 1;
       sc.payload_symbols = 4;
@@ -758,7 +769,9 @@ class Harness {
     std::vector<nks::BitsBeat> beats = nks::to_beats(frame.fc_item);
     for (size_t b = 0; b < beats.size();) {
       if (!d.reenc_valid) d.reenc_valid = tb_.chance(0.8);
-      d.reenc_data = beats[b].data;
+      // The bits above the beat's count are not defined, and they are set here
+      // as the bit path's FC encoder leaves them from its register.
+      d.reenc_data = (beats[b].data | ~((1 << beats[b].count) - 1)) & 15;
       d.reenc_count = beats[b].count;
       d.reenc_last = beats[b].last;
       d.reenc_frame_id = frame.id;
