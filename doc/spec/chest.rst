@@ -244,6 +244,9 @@ FC refinement
 
 When the FC has been decoded, the transmit bit path re-encodes it and sends
 the ``2U`` bits of its FC item, ``U`` being the frame's used carriers. The
+bits of a beat above its ``count`` are not defined and must be ignored. When
+``U`` is odd the bit path's last beat carries two such bits, and keeping them
+would spoil the reference of the next frame's first carrier. The
 estimator then walks the FC symbol a second time, in the band of the
 frame-info token with the FC's frame ID, and for used carrier ``i`` (counted
 from 0) takes bits ``bI = 2i`` and ``bQ = 2i + 1`` of the item. The QPSK point
