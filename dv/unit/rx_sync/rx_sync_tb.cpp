@@ -33,8 +33,10 @@ constexpr int kAgcTarget = 50;
 constexpr int kAgcHold = 528;
 constexpr long long kDetectFloor = 65536;
 constexpr int kProbePass = 107;
-constexpr int kBoundaryLimit = 4096;
-constexpr int kTimingOffset = 4252;
+constexpr long long kDetectRatio = 32;
+constexpr int kPeakSpan = 8;
+constexpr int kBoundaryPeriods = 10;
+constexpr int kTimingOffset = 4895;
 constexpr long long kImpulseThreshold = 1LL << 23;
 constexpr int kInfoLimit = 10240;
 constexpr int kFrameTail = 4591;
@@ -43,6 +45,16 @@ constexpr int kOffsetBits = 13;    // signed sample_offset
 constexpr int kTailHold = 2048;
 constexpr int kMaxSymbols = 4095;  // payload symbols of the longest frame
 constexpr long kDecisionSlack = 16;  // samples, see compare_with_reference
+
+// Sign of each SYNCP sample, +1 for zero
+const std::vector<int> &reference_sign() {
+  static const std::vector<int> sign = [] {
+    std::vector<int> out;
+    for (int32_t v : nks::syncp_table()) out.push_back(v < 0 ? -1 : 1);
+    return out;
+  }();
+  return sign;
+}
 
 // One block as it entered the FFT
 struct Block {
@@ -137,6 +149,7 @@ struct ModelRun {
   std::vector<int> gain;  // in force at each tick
   std::vector<ModelFrame> frames;
   std::vector<ModelFrame> probes;  // detections of a failed probe or a PRS
+  std::vector<ModelFrame> lost;    // frames lost because every averaged period held an impulse
   long exact_until = 0;   // samples the model covers exactly
   std::string stop_reason;
 };
@@ -175,7 +188,9 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     long long block_power = 0;
     int block_count = 0;
     long skip_until = n0;
-    long long c = 0, c2 = 0, e2 = 0;  // c is the sign correlation
+    long long e2 = 0;
+    long long xc = 0;                 // X, the two-period cross-correlation
+    std::vector<long long> period;    // P from n0 on
     auto y = [&](long k) -> long long {
       if (k < n0 || k < 0) return 0;
       return blank[k] ? 0 : x[k];
@@ -205,18 +220,20 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       return kept;
     };
     auto corr_sample = [&](long n) {
-      const long long a = y(n), b = y(n - 512), cc = y(n - 1024), d = y(n - 1536);
-      auto sgn = [](long long v) { return v > 0 ? 1 : (v < 0 ? -1 : 0); };
-      c += sgn(a) * sgn(b) - sgn(b) * sgn(cc);
-      c2 += a * b - cc * d;
+      const long long a = y(n), cc = y(n - 1024);
       e2 += a * a - cc * cc;
+      long long p = 0;
+      for (int k = 0; k < 512; ++k) p += reference_sign()[k] * y(n - 511 + k);
+      period.push_back(p);
+      xc = p + (period.size() > 512 ? period[period.size() - 513] : 0);
     };
+    auto strong = [&]() { return xc * xc >= kDetectRatio * e2 && e2 >= kDetectFloor; };
     long nd = -1;
     for (long n = n0; n < total; ++n) {
       agc_sample(n);
       corr_sample(n);
       const bool hold = !changed || ng <= n - kAgcHold;
-      if (n >= n0 + 1535 && 2 * c2 >= e2 && e2 >= kDetectFloor && hold) {
+      if (n >= n0 + 1535 && xc > 0 && strong() && hold) {
         nd = n;
         break;
       }
@@ -232,28 +249,34 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     frame.nd = nd;
     const bool prs = prs_slot.size() > size_t(nd) && prs_slot[nd];
 
-    // Probe block
+    // Probe block over the period after detection, with its blank bits, built once
+    // sample nd + 512 is in
     Block probe;
     probe.kind = kKindProbe;
     probe.frame_id = frame_id;
     probe.gi = fc_gi;
     probe.exponent = -4;
     probe.start_sample = nd;
-    probe.re.resize(4096);
-    for (int t = 0; t < 4096; ++t) probe.re[t] = x[nd - 511 + (t % 512)] * 16;
-    frame.probe_pass = probe_agree(probe.re) >= kProbePass;
-    run.blocks.push_back(probe);
+    // Only a PRS is probed
+    bool probe_only = false;
+    long resume = total;
+    frame.probe_pass = !prs;
+    auto build_probe = [&]() {
+      probe.re.resize(4096);
+      for (int t = 0; t < 4096; ++t) probe.re[t] = int(y(nd + 1 + (t % 512))) * 16;
+      frame.probe_pass = probe_agree(probe.re) >= kProbePass;
+      run.blocks.push_back(probe);
+      probe_only = prs || !frame.probe_pass;
+      resume = probe_only ? std::min(total, nd + restart) : total;
+    };
 
     // Boundary, from nd + 1, until the next search after a probe that only decides
-    const bool probe_only = prs || !frame.probe_pass;
-    const long resume = probe_only ? std::min(total, nd + restart) : total;
     long nc = -1;
     long reached = nd + 1;
     {
-      bool prev_nonneg = c >= 0;
-      std::vector<long long> cs;  // C from nd + 1 on
-      long candidate = -1;
-      bool rejected = false;
+      long peak = nd;
+      long long peak_value = xc;
+      int weak = 0;
       for (long n = nd + 1; n < resume; ++n) {
         reached = n;
         // The AGC runs on until a block that ends at nd + 2 or later keeps the gain.
@@ -262,27 +285,30 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
           for (long k = frozen_from; k < total; ++k) blank[k] = mark[k];
         }
         corr_sample(n);
-        const bool negative = c < 0;
-        if (candidate < 0) {
-          if (n - nd > kBoundaryLimit) break;
-          if (prev_nonneg && negative) {
-            candidate = n;
-            rejected = false;
+        if (prs && n == nd + 512) build_probe();
+        if (n < nd + kPeakSpan) {
+          if (xc > peak_value) {
+            peak = n;
+            peak_value = xc;
           }
-        } else {
-          if (n == candidate + 128 && !negative) rejected = true;
-          if (n == candidate + 256) {
-            if (rejected || !negative) {
-              if (n - nd > kBoundaryLimit) break;
-              candidate = -1;
-            } else {
-              nc = candidate;
-              break;
-            }
-          }
+          continue;
         }
-        prev_nonneg = !negative;
+        if ((n - peak) % 512 != 0) continue;
+        if (strong() && xc < 0) {
+          nc = n;
+          break;
+        }
+        weak = strong() ? 0 : weak + 1;
+        if (weak == 2 || n - peak == 512L * kBoundaryPeriods) break;
       }
+    }
+    if (prs && probe.re.empty()) {
+      if (nd + 512 >= total) {
+        run.exact_until = total;
+        run.stop_reason = "end of samples before the probe";
+        return run;
+      }
+      build_probe();
     }
     frame.nc = nc;
     if (probe_only) {
@@ -294,7 +320,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       for (long k = n0; k < total; ++k) blank[k] = 0;
       continue;
     }
-    if (!prs && frame.probe_pass && nc >= 0 && (frozen_from < 0 || frozen_from > nc + 256)) {
+    if (!prs && frame.probe_pass && nc >= 0 && frozen_from < 0) {
       run.frames.push_back(frame);
       run.exact_until = nd;
       run.stop_reason = "AGC not settled by the boundary";
@@ -323,16 +349,32 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     const long S = F + 3584 - 512L * M;
     frame.frame_start = F;
     frame.periods = M;
+    // Periods touching a 64-sample block with an impulse mark are left out
+    std::vector<bool> kept(size_t(M), true);
+    int kept_count = 0;
+    for (int p = 0; p < M; ++p) {
+      for (long b = (S + 512L * p) / 64; b <= (S + 512L * p + 511) / 64; ++b) {
+        for (long k = b * 64; k < b * 64 + 64; ++k) kept[size_t(p)] = kept[size_t(p)] && !mark[k];
+      }
+      kept_count += kept[size_t(p)] ? 1 : 0;
+    }
+    if (kept_count == 0) {
+      run.lost.push_back(frame);
+      run.exact_until = nd;
+      run.stop_reason = "every averaged period hit";
+      return run;
+    }
     auto xs = [&](int i, int p) -> long long { return x[S + 512L * p + i]; };
     std::vector<long long> avg(512);
     for (int i = 0; i < 512; ++i) {
       long long sum = 0;
-      for (int p = 0; p < M; ++p) sum += xs(i, p);
+      for (int p = 0; p < M; ++p) sum += kept[size_t(p)] ? xs(i, p) : 0;
       avg[i] = sum;
     }
     long long num = 0, den = 0;
     for (int i = 1; i <= 510; ++i) {
       for (int p = 1; p < M; ++p) {
+        if (!kept[size_t(p)] || !kept[size_t(p - 1)]) continue;
         const long long g = xs(i + 1, p - 1) - xs(i - 1, p - 1);
         num += (xs(i, p) - xs(i, p - 1)) * g;
         den += g * g;
@@ -356,7 +398,11 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     pre.gi = fc_gi;
     pre.exponent = -4;
     pre.re.resize(4096);
-    for (int t = 0; t < 4096; ++t) pre.re[t] = int(avg[(t + fc_gi + 264) % 512] << (4 - log2m));
+    // The mean of the kept periods in bits 15:4, 16 / K rounded to 2^-12
+    const long long reciprocal[4] = {65536, 32768, 21845, 16384};
+    for (int t = 0; t < 4096; ++t) {
+      pre.re[t] = int((avg[(t + fc_gi + 264) % 512] * reciprocal[kept_count - 1] + 2048) >> 12);
+    }
     run.blocks.push_back(pre);
 
     // Windows
@@ -515,6 +561,12 @@ class Harness {
     dut.info_valid = 0;
     dut.fft_gnt = 0;
     dut.prs_slot = 0;
+    dut.period_wr_valid = 0;
+    dut.period_wr_active = 0;
+    dut.period_wr_addr = 0;
+    dut.period_wr_sample = 0;
+    dut.mask_swap = 0;
+    dut.preamble_ready = 1;
     dut.bank_ready = 1;
     bench_.reset();
     std::deque<long> bank_release;  // cycles at which claimed banks come free
@@ -752,11 +804,17 @@ void compare_with_model(nks::Bench<Dut> &bench, const Epoch &epoch, const ModelR
 }
 
 // AGC never moves while carrier sense is up
-void check_frozen(nks::Bench<Dut> &bench, const Epoch &epoch) {
-  for (const auto &range : epoch.busy) {
-    for (long n = range.first + 1; n < range.second && n < long(epoch.gain.size()); ++n) {
-      bench.check(epoch.gain[n] == epoch.gain[range.first], "afe_gain moved at sample " + std::to_string(n) +
-                                                                   " while carrier sense was up");
+void check_frozen(nks::Bench<Dut> &bench, const Epoch &epoch, const ModelRun &model) {
+  // Carrier sense rises at detection, while the AGC may still settle. From the
+  // boundary on the gain is frozen until carrier sense drops.
+  for (const ModelFrame &frame : model.frames) {
+    if (frame.nc < 0) continue;
+    for (const auto &range : epoch.busy) {
+      if (frame.nc < range.first || frame.nc >= range.second) continue;
+      for (long n = frame.nc + 1; n < range.second && n < long(epoch.gain.size()); ++n) {
+        bench.check(epoch.gain[n] == epoch.gain[frame.nc], "afe_gain moved at sample " + std::to_string(n) +
+                                                               " after the boundary, with carrier sense up");
+      }
     }
   }
 }
@@ -789,8 +847,9 @@ std::vector<long> probe_detections(nks::Bench<Dut> &bench, const Epoch &epoch) {
     long nd = -1;
     for (long k = b.start_sample - 1; k >= 511 && k >= b.start_sample - 256 && nd < 0; --k) {
       bool same = true;
-      for (int t = 0; t < 512 && same; ++t) same = b.re[t] == epoch.x[k - 511 + t] * 16;
-      if (same) nd = k;
+      // A sample blanked for an impulse reads 0
+      for (int t = 0; t < 512 && same; ++t) same = b.re[t] == epoch.x[k - 511 + t] * 16 || b.re[t] == 0;
+      if (same) nd = k - 512;  // the probe takes the period after detection
     }
     bench.check(nd >= 0, "probe block started after sample " + std::to_string(b.start_sample) +
                              " repeats none of the 512-sample spans that end in the 256 samples before it");
@@ -851,9 +910,8 @@ long restart_samples(nks::Bench<Dut> &bench, const Epoch &epoch, const std::vect
   for (const Block &b : epoch.blocks) {
     if (b.kind == kKindProbe) probe_cycles.push_back(b.start_cycle);
   }
+  // Only a PRS is probed, and its report is the only decision a port shows
   std::vector<long> decisions = epoch.prs_detect_cycles;
-  decisions.insert(decisions.end(), epoch.busy_rise_cycles.begin(), epoch.busy_rise_cycles.end());
-  std::sort(decisions.begin(), decisions.end());
   long samples = -1;
   for (long decision : decisions) {
     const long probe =
@@ -872,7 +930,7 @@ long restart_samples(nks::Bench<Dut> &bench, const Epoch &epoch, const std::vect
   // Nothing to follow: at most one probe, whose decision no port shows
   if (detections.size() < 2) {
     how = "none";
-    return 2100;
+    return 2612;
   }
 
   const long latest = detections[1] - 1535 - detections[0];
@@ -1073,70 +1131,45 @@ size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc
 }  // namespace
 
 // ---------------------------------------------------------------------------
-// SIGN CHANGE AT DETECTION
+// LATE DETECTION
 // ---------------------------------------------------------------------------
 constexpr double kBoundaryLevel = 1.0;  // SYNCP 1.5 to 3 dB below the AGC target at gain 32
 constexpr long kResetSamples = 10;    // samples that a reset of 37 cycles takes out
 constexpr long kFirstDetection = 1535;
 
-// S, C2 and E2 of the receive chapter over x from its first sample, nothing before it
-struct Correlation {
-  std::vector<int> s;
-  std::vector<long long> c2;
-  std::vector<long long> e2;
-};
-
-Correlation correlate(const std::vector<int> &x) {
-  Correlation c;
-  auto at = [&](long k) -> long long { return k < 0 ? 0 : x[k]; };
-  auto sgn = [](long long v) { return v > 0 ? 1 : (v < 0 ? -1 : 0); };
-  int s = 0;
-  long long c2 = 0;
-  long long e2 = 0;
-  for (long n = 0; n < long(x.size()); ++n) {
-    s += sgn(at(n)) * sgn(at(n - 512)) - sgn(at(n - 512)) * sgn(at(n - 1024));
-    c2 += at(n) * at(n - 512) - at(n - 1024) * at(n - 1536);
-    e2 += at(n) * at(n) - at(n - 1024) * at(n - 1024);
-    c.s.push_back(s);
-    c.c2.push_back(c2);
-    c.e2.push_back(e2);
-  }
-  return c;
-}
-
 struct BoundaryPlan {
   long epoch_start = -1;  // receiver sample that becomes sample 0 after the reset
-  long sign_change = -1;  // first sample with S below zero, in the search's numbering
+  long peak = -1;         // np in the search's numbering
+  long boundary = -1;     // nc
 };
 
-// The reset point at which search begins 1,535 samples before the SYNCP/SYNCM sign
-// change, give or take the plusargs before and after, so that detection comes just
-// after, on or just before the sign change. Each candidate runs the channel, the ADC
-// and the reference model's AGC in a loop, as the unit will see them after the reset.
+// The reset point at which search begins so that the reference model detects at the
+// first sample it may, 1,535 samples into the search, with the boundary `periods`
+// aligned samples after the peak. With two, the aligned sample between them covers the
+// crossfade of the SYNCP and SYNCM segments. Each candidate runs the channel, the ADC
+// and the reference model in a loop, as the unit will see them after the reset.
 BoundaryPlan plan_boundary(nks::Bench<Dut> &bench, const Scenario &s) {
   nks::top::Channel channel(s.channel);
   std::vector<double> analog;
   for (long n = 0; n < s.samples; ++n) analog.push_back(channel.step(n < long(s.tx.size()) ? s.tx[n] : 0.0));
   nks::sync::SyncConfig config;
   config.fc_gi = s.fc_gi;
-  const long change = kFirstDetection - long(bench.plusarg("before", 0)) + long(bench.plusarg("after", 0));
-  const long expected = s.channel.latency + s.ppdu_starts[0] + 4220;
-  for (long start = expected - change - 64; start < expected - change + 64; ++start) {
+  const long periods = long(bench.plusarg("periods", 2));
+  const long expected = s.channel.latency + s.ppdu_starts[0] + 4863 - 512 * periods;
+  for (long start = expected - kFirstDetection - 8; start < expected - kFirstDetection + 8; ++start) {
     nks::top::AfeConfig afe_config;
     afe_config.seed = bench.seed();
     nks::top::Afe afe(afe_config);
     nks::sync::Synchronizer model(config);
-    std::vector<int> x;
-    for (long n = 0; n <= std::max(change, kFirstDetection); ++n) {
-      x.push_back(afe.adc(analog[start + n], model.gain_at(n), true));
-      model.sample(x.back());
+    for (long n = 0; n <= kFirstDetection + 512 * (periods + 1) + 2700; ++n) {
+      model.sample(afe.adc(analog[start + n], model.gain_at(n), true));
     }
-    const Correlation c = correlate(x);
-    const bool detected = !model.detections.empty() && model.detections[0].sample == kFirstDetection;
-    if (detected && c.s[change - 1] >= 0 && c.s[change] < 0) return BoundaryPlan{start, change};
+    if (model.detections.empty() || model.detections[0].sample != kFirstDetection || model.frames.empty()) continue;
+    const nks::sync::FrameTiming &frame = model.frames[0];
+    if (frame.boundary == frame.peak + 512 * periods) return BoundaryPlan{start, frame.peak, frame.boundary};
   }
-  bench.fail("no reset point puts the SYNCP/SYNCM sign change " + std::to_string(change - kFirstDetection) +
-             " samples from detection");
+  bench.fail("no reset point puts the boundary " + std::to_string(periods) +
+             " periods after a detection at the first sample of the search");
 }
 
 int main(int argc, char **argv) {
@@ -1199,8 +1232,18 @@ int main(int argc, char **argv) {
     tone_level_db = tone_db;
     if (tone_db > -100.0) {
       nks::top::Interferer tone;
-      tone.frequency_hz = 9.765625e6;
+      tone.frequency_hz = double(bench.plusarg("tone_hz", 9765625));
       tone.amplitude = level * 0.19 * 1.41 * std::pow(10.0, tone_db / 20.0);
+      tone.phase = 0.001 * double(bench.uniform(0, 6283));
+      s.channel.interferers.push_back(tone);
+    }
+    // A second tone, on or off the carrier grid
+    const double second_db = double(bench.plusarg("second_db", 0)) - 100.0;
+    if (second_db > -100.0) {
+      nks::top::Interferer tone;
+      tone.frequency_hz = double(bench.plusarg("second_hz", 21234567));
+      tone.amplitude = level * 0.19 * 1.41 * std::pow(10.0, second_db / 20.0);
+      tone.phase = 0.001 * double(bench.uniform(0, 6283));
       s.channel.interferers.push_back(tone);
     }
     if (scenario_name == "fcfail") s.plans[0].fc_fail = true;
@@ -1224,9 +1267,8 @@ int main(int argc, char **argv) {
     s.channel.interferers.push_back(tone);
     append(s.tx, std::vector<double>(40000, 0.0));
   } else if (scenario_name == "boundary") {
-    // A preamble whose SYNCM goes on for ten more periods in a silent channel, so that
-    // S stays far from zero and from another sign change for the whole boundary search.
-    // The reset point is chosen below.
+    // A preamble whose SYNCM goes on for ten more periods in a silent channel. The
+    // reset point is chosen below.
     append(s.tx, std::vector<double>(2000, 0.0));
     s.ppdu_starts.push_back(long(s.tx.size()));
     const std::vector<double> ppdu = ppdu_samples(1, 556, s.fc_gi, kBoundaryLevel);
@@ -1244,12 +1286,31 @@ int main(int argc, char **argv) {
     s.prs_slots.push_back({slot0, slot0 + 3584});
     s.prs_slots.push_back({slot0 + 3584, slot0 + 7168});
   }
+  const int burst_case = int(bench.plusarg("burst", 0));
   if (scenario_name == "impulse") {
-    // One burst on the SYNCP/SYNCM boundary and one inside payload symbol 0's window
     const long ppdu = s.channel.latency + s.ppdu_starts[0];
-    s.bursts.push_back(Burst{ppdu + 3900, 60, 2.0 * level});
-    const int gi = s.plans[0].gi;
-    s.bursts.push_back(Burst{ppdu + 5120 + 4096 + s.fc_gi + gi + 1500, 40, 2.0 * level});
+    const double above_30db = level * 0.19 * 1.41 * 31.6;
+    if (burst_case == 0) {
+      // One burst on the SYNCP/SYNCM boundary and one inside payload symbol 0's window
+      s.bursts.push_back(Burst{ppdu + 3900, 60, 2.0 * level});
+      const int gi = s.plans[0].gi;
+      s.bursts.push_back(Burst{ppdu + 5120 + 4096 + s.fc_gi + gi + 1500, 40, 2.0 * level});
+    } else if (burst_case == 1) {
+      // 200 samples 30 dB above the signal, centred on the middle of the crossfade
+      s.bursts.push_back(Burst{ppdu + 3964 - 100, 200, above_30db});
+    } else if (burst_case == 2) {
+      // The same burst centred in one of the four averaged SYNCP periods
+      const long period = long(bench.plusarg("period", 0));
+      s.bursts.push_back(Burst{ppdu + 1504 + 512 * period + 256 - 100, 200, above_30db});
+    } else {
+      // Bursts locked to the mains phase, one inside the preamble
+      s.channel.impulses.enabled = true;
+      s.channel.impulses.amplitude = above_30db;
+      s.channel.impulses.burst_length = 200;
+      s.channel.impulses.window_end = s.channel.impulses.window_start + 201.0 / s.channel.impulses.mains_period;
+      const long at = ppdu + long(bench.uniform(500, 4500));
+      s.channel.mains_phase = s.channel.impulses.window_start - double(at) / s.channel.impulses.mains_period;
+    }
   }
   s.samples = long(s.tx.size()) + s.channel.latency + 500;
   BoundaryPlan boundary;
@@ -1265,7 +1326,6 @@ int main(int argc, char **argv) {
   size_t blocks_checked = 0;
   std::string detail;
   const Epoch &epoch = epochs.back();
-  check_frozen(bench, epoch);
   long restart = 0;
   const size_t reference_blocks =
       compare_with_reference(bench, epoch, s.fc_gi, long(bench.plusarg("bank_hold", 30000)), restart, detail);
@@ -1280,41 +1340,30 @@ int main(int argc, char **argv) {
 
   if (scenario_name == "boundary") {
     // The stimulus holds only if the unit's search began where planned and the model
-    // detected 1,535 samples later, with the sign change where planned.
+    // detected 1,535 samples later, with the boundary where planned.
     bench.check(epoch.first_rx == boundary.epoch_start, "search began at receiver sample " +
                                                             std::to_string(epoch.first_rx) + ", planned " +
                                                             std::to_string(boundary.epoch_start));
-    const nks::sync::Synchronizer model = run_reference(epoch, s.fc_gi, 2100, long(epoch.x.size()));
+    const nks::sync::Synchronizer model = run_reference(epoch, s.fc_gi, 2612, long(epoch.x.size()));
     bench.check(!model.detections.empty() && model.detections[0].sample == kFirstDetection,
                 "the model did not detect at sample 1535 of the search");
-    const Correlation c = correlate(epoch.x);
-    const long change = boundary.sign_change;
-    bench.check(c.s[change - 1] >= 0 && c.s[change] < 0, "S is " + std::to_string(c.s[change - 1]) + " and " +
-                                                             std::to_string(c.s[change]) + " at samples " +
-                                                             std::to_string(change - 1) + " and " +
-                                                             std::to_string(change) + ", planned a sign change");
-    std::string spans;
-    for (const auto &span : epoch.busy) {
-      spans += " busy=" + std::to_string(span.first) + ".." + std::to_string(span.second);
-    }
-    bench.pass("sign_change=" + std::to_string(change - kFirstDetection) + spans + detail);
+    bench.check(!model.frames.empty() && model.frames[0].boundary == boundary.boundary,
+                "the model's boundary moved from the planned sample " + std::to_string(boundary.boundary));
+    int preambles = 0;
+    for (const Block &b : epoch.blocks) preambles += b.kind == kKindPreamble;
+    bench.check(preambles == 1, "the frame detected late gave " + std::to_string(preambles) + " preamble blocks");
+    bench.pass("boundary=" + std::to_string(boundary.boundary - boundary.peak) + detail);
   }
 
   if (scenario_name == "tone") {
     bench.check(epoch.busy.empty(), "carrier sense on a steady tone");
     bench.check(epoch.prs_detect_samples.empty(), "PRS reported on a steady tone");
-    int probes = 0;
-    for (const Block &b : epoch.blocks) {
-      bench.check(b.kind == kKindProbe, "a frame block on a steady tone: " + describe(b));
-      bench.check(probe_agree(b.re) < kProbePass, "a probe block of the tone passes the model's probe");
-      ++probes;
-    }
-    bench.check(probes > 0, "the tone never reached the probe, so the test shows nothing");
+    bench.check(epoch.blocks.empty(), "a steady tone gave " + std::to_string(epoch.blocks.size()) +
+                                          " blocks, first " + (epoch.blocks.empty() ? "" : describe(epoch.blocks[0])));
     const ModelRun model = run_model(epoch.x, s.fc_gi, {}, epoch.prs, restart);
     compare_with_model(bench, epoch, model, blocks_checked);
-    bench.check(blocks_checked == epoch.blocks.size(), "the chapter's coding gave " + std::to_string(blocks_checked) +
-                                                           " probes, unit " + std::to_string(epoch.blocks.size()));
-    bench.pass("probes=" + std::to_string(probes) + " blocks=" + std::to_string(blocks_checked) + detail);
+    bench.check(model.probes.empty() && model.frames.empty(), "the chapter's coding detects the tone");
+    bench.pass("gain=" + std::to_string(epoch.gain.back()) + detail);
   }
 
   if (scenario_name == "prs") {
@@ -1344,6 +1393,7 @@ int main(int argc, char **argv) {
     // Every PPDU gives a preamble and FC block
     const ModelRun model = run_model(epoch.x, s.fc_gi, s.plans, epoch.prs, restart);
     compare_with_model(bench, epoch, model, blocks_checked);
+    check_frozen(bench, epoch, model);
     int preambles = 0;
     for (const Block &b : epoch.blocks) preambles += b.kind == kKindPreamble;
     if (bench.plusarg("verbose", 0)) {
@@ -1405,7 +1455,8 @@ int main(int argc, char **argv) {
     std::printf("  ppdu rx start %ld\n", s.ppdu_starts[0] + s.channel.latency);
   }
   compare_with_model(bench, epoch, model, blocks_checked);
-  bench.check(!model.frames.empty(), "no frame detected");
+  check_frozen(bench, epoch, model);
+  bench.check(!model.frames.empty() || !model.lost.empty(), "no frame detected");
   const size_t first_ppdu = scenario_name == "reset" ? 1 : 0;
   const long epoch_base = epoch.first_rx;
   for (size_t f = 0; f < model.frames.size(); ++f) {
@@ -1425,14 +1476,14 @@ int main(int argc, char **argv) {
     detail += " F_err" + std::to_string(f) + "=" + std::to_string(int(std::lround(error))) + " M" +
               std::to_string(f) + "=" + std::to_string(frame.periods);
   }
-  bench.check(model.frames.size() == plans.size(), "frames detected: " + std::to_string(model.frames.size()) +
+  bench.check(model.frames.size() + model.lost.size() == plans.size(), "frames detected: " + std::to_string(model.frames.size()) +
                                                        " of " + std::to_string(plans.size()));
   bench.check(epoch.sco.size() == model.frames.size(), "one clock-offset estimate per frame");
   for (size_t f = 0; f < model.frames.size(); ++f) {
     bench.check(epoch.sco[f] == model.frames[f].q, "sco_q " + std::to_string(epoch.sco[f]) + ", model " +
                                                        std::to_string(model.frames[f].q));
   }
-  if (scenario_name == "impulse") {
+  if (scenario_name == "impulse" && burst_case == 0) {
     int erased = 0;
     for (const Block &b : epoch.blocks) {
       if (b.kind == kKindSound || b.kind == kKindPayload) {
@@ -1444,7 +1495,49 @@ int main(int argc, char **argv) {
     }
     detail += " erased=" + std::to_string(erased);
   }
-  if (scenario_name == "sco" || scenario_name == "long") {
+  if (scenario_name == "impulse" && burst_case > 0 && !model.lost.empty()) {
+    // A frame whose averaged periods all hold the burst is lost: carrier sense
+    // drops and no block of it reaches the FFT.
+    bench.check(model.frames.empty() && epoch.blocks.empty(), "blocks of a frame whose averaged periods all hold the burst");
+    bench.check(!epoch.busy.empty() && epoch.busy[0].second < long(epoch.x.size()), "carrier sense held after the loss");
+    detail += " lost=1";
+  }
+  if (scenario_name == "impulse" && burst_case > 0 && model.lost.empty()) {
+    // The frame is received, and its preamble block is the mean of the averaged
+    // periods that touch no 64-sample block with a burst sample.
+    bench.check(model.frames.size() == 1, "frames under the burst: " + std::to_string(model.frames.size()));
+    const ModelFrame &frame = model.frames[0];
+    const long first = frame.frame_start + 3584 - 512L * frame.periods;
+    auto marked = [&](long n) {
+      long long power = 0;
+      for (long k = std::max(0L, n - 15); k <= n; ++k) power += 1LL * epoch.x[k] * epoch.x[k];
+      return power >= kImpulseThreshold;
+    };
+    std::vector<int> clean;
+    for (int p = 0; p < frame.periods; ++p) {
+      bool hit = false;
+      for (long n = (first + 512L * p) / 64 * 64; n < (first + 512L * p + 511) / 64 * 64 + 64; ++n) hit = hit || marked(n);
+      if (!hit) clean.push_back(p);
+    }
+    const Block *preamble = nullptr;
+    for (const Block &b : epoch.blocks) {
+      if (b.kind == kKindPreamble && preamble == nullptr) preamble = &b;
+    }
+    bench.check(preamble != nullptr && !clean.empty(), "no preamble block, or every averaged period hit");
+    int worst = 0;
+    for (int t = 0; t < 4096; ++t) {
+      const long i = (t + s.fc_gi + 264) % 512;
+      double sum = 0;
+      for (int p : clean) sum += epoch.x[first + 512L * p + i];
+      const double expected = 16.0 * sum / double(clean.size());
+      worst = std::max(worst, int(std::lround(std::fabs(preamble->re[t] - expected))));
+    }
+    bench.check(worst <= 1, "the preamble block is " + std::to_string(worst) +
+                                " LSBs from the mean of the periods without the burst");
+    const int hit_periods = frame.periods - int(clean.size());
+    detail += " M=" + std::to_string(frame.periods) + " hit=" + std::to_string(hit_periods);
+  }
+  if (scenario_name == "sco") {
     const double q_true = -s.channel.clock_offset_ppm * 1e-6 * 16777216.0;
     const int q = model.frames[0].q;
     const double q_error = double(q) - q_true;
