@@ -37,7 +37,6 @@ Receive synchronizer
 Channel estimator
 -----------------
 
-- ``top_loopback_awgn``, ``top_channel_impairments`` and ``top_channel_impulses``: the payload symbols of the second received frame leave the estimator with carriers 74 to 79 unlike the model, although the PBs still pass.
 - Estimate quality: the estimator's own error in the unit tests is -38.1 to -41.4 dB at 45 dB and -29.4 dB at 80 ppm (estimator chapter), only 1.3 to 4.6 dB below the noise at which the top mode reaches a PB error rate of 10^-2, mostly the FC symbol's noise and the drift left by the slope error.
 - Erased FC symbol: an erased FC symbol whose FC still decodes refines the estimate and the group noise from the impulse-hit bins. Found by reasoning, not tested at unit level.
 - Tracking gains (1/2 on timing, 2^-14 on slope) were chosen from runs at 45 dB, with no sweep over SNR and clock offset, and the QPSK phase error ``psi`` carries a bias of about +1/4 LSB.

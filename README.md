@@ -101,9 +101,7 @@ multipath, coloured noise, tones, impulses and clock offsets up to 150 ppm
 `top_review_sco`), after a reset of either station in mid-frame
 (`make test-top_loopback_reset`), from random initial state
 (`make test-top_random_init`), and with a PB stream that runs dry inside a
-frame (`make test-top_review_underrun`). In `top_loopback_awgn` and the two
-channel tests the second frame's estimator output differs from the model on
-a few carriers although its PBs pass, so these are listed. Every frame of a
+frame (`make test-top_review_underrun`). Every frame of a
 pairwise plan over PB size, rate, ROBO mode, GI, tone map, band and notches,
 and the whole product of those settings, comes back exact through the
 transmit model and the receive models (`make test-selftest_modes`,
