@@ -497,7 +497,7 @@ only the unit testbench measures.
    * - ``top_loopback_awgn``
      - As above with white noise at the SNR given by ``+snr_db``, and the
        boundary check.
-     - Registered, known failing
+     - Registered
    * - ``top_loopback_reset``
      - ``rst_n`` in mid-frame for the sender and for the receiver, an access
        in the first cycle after reset, and the next frame exact (DR-08).
@@ -549,12 +549,12 @@ only the unit testbench measures.
        record equals the model's FC, every PB passes with its body, and its
        status carries the FC's frame ID and its index. With the boundary
        check.
-     - Registered, known failing
+     - Registered
    * - ``top_channel_impulses``
      - Impulse bursts in the first half of every mains period. PBs may fail,
        but each gets one status with the frame's ID and its index, and a PB
        that passes has its body. With the boundary check.
-     - Registered, known failing
+     - Registered
    * - ``top_review_top_mode``
      - The top mode (4096-QAM, rate 8/9, 520-octet PBs, every carrier of the
        band) with and without impulses. Every PB exact or reported failed,
