@@ -62,12 +62,13 @@ Each line names a failing test, a missed target or a feature not yet built, with
 - Channel-access engine, random test: with region tables that change during the run, ``cae_random`` does not check the cause of each rejection against the reference.
 - Channel-access engine, beacons: a beacon descriptor that asks for a response is sent and then waits ``RESP_WAIT`` for a SACK that never comes, because only data frames are answered, so its status reports a collision. A sound frame that asks for one is rejected instead. Found by reasoning, not tested.
 - Receive synchronizer, PRS outside a listening slot: a station that does not contend takes a PRS for a preamble, raises carrier sense and returns to search by the weak rule of the receive chapter one or two periods after the PRS ends. A PPDU sent right after the priority slots is then received, which was run once over an ideal channel and once at 10 dB (the second runs of ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``). Both passed with the cross-correlation, one seed each, in a build before the loopback harness checked the units at their block boundaries. No sweep over seeds, SNR or back-off was run.
+- Receive synchronizer, gain step after an early detection: at 20 dB SNR the search gain puts the noise at the AGC target, so the first AGC block over a preamble detected 254 samples in reads 8 levels above the target and the gain steps down by 24 after detection. The two aligned samples that follow then read weak and the frame fails by the weak rule, and it is received only by a second detection 3,326 samples into the same preamble, still with four averaged periods (``make run-rx_sync_impulse_boundary.2``, seed 148). How often this happens over seeds and SNR, and how close the second detection comes to losing the frame, was not measured.
 - Receive synchronizer, sound payloads: a sound symbol carries the reference phases on the SYNCP carriers, so a search that starts inside a sound frame's payload can detect it. The boundary then fails by the weak rule and carrier sense drops again within a few periods. Seen once, in ``make test-rx_sync_impulse_mains`` seed 147 when that frame was lost. Not measured further.
 - Receive synchronizer, preamble estimate with periods left out: a period with an impulse is left out of the preamble average, which moves the centre of the averaged periods by up to 1,536 samples against the four-period centre that the channel estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm), as with ``M`` of 2 or 1.
 - Receive synchronizer, correlation reference: ``nks_top`` connects the shaper's ``period_wr`` port, ``preamble_ready`` and the host's ``mask_swap`` to the synchronizer, so each station correlates with the period its own shaper built. No synchronizer test writes a reference or swaps the copies: the unit testbench ties the port to idle, and no top-level run was checked for detection after a mask commit.
 - Receive synchronizer, timing and layout: the cross-correlation adds a 512-sample window of registers, 128 taps a cycle with an adder tree and a 512-word delay memory. It passes lint, but it has not been through ``make synth``, ``make pnr`` or ``make equiv-routed``. The last layout of ``nks_rx_sync`` (203.3 ps of setup slack at the slow corner, 9.9 ps of hold slack at the fast corner) was of the lag-512 correlator.
 - Top-level tones off the carrier grid: with a tone at 21.234567 MHz as strong as the SYNCP, alone or beside the 9.765625 MHz tone, and noise 20 dB below the SYNCP (``make run-top_sync_tones.1`` and the same harness with ``+tone_hz=21234567 +second=0``), the receiving station records the frame's FC with its checksum failed. The unit finds the same frame timing exactly under such tones (``make test-rx_sync_tones``), and the on-grid tone at 27.34375 MHz passes at the top level (``make run-top_sync_tones.2``). The off-grid tone leaks into every FFT bin near it, and the channel estimator weights the FC carriers by preamble power, which the tone raises. Which of the two breaks the FC was not examined. Under the 9.765625 MHz tone 10 dB above the SYNCP (``make test-top_sync_tone_above``, one run of two frames) the receiver recorded frame 0 with its FC failed and gave no record for frame 1, so 0 of 2 frames were received, where the unit alone found both frames with their exact timing in each of two runs (``make test-rx_sync_tone_above``). The top-level runs under a tone as strong as the SYNCP on the grid pass (``make test-top_review_tone_strong``, ``make run-top_sync_tones.2``).
-- Receive synchronizer, unit testbench: the testbench's own coding of the receive chapter leaves out the gain-freeze timing of the decision and stops at the first failed frame, so it agrees with the unit only up to there. In every ``rx_sync_*`` run that passes, the unit agrees with it and with the model.
+- Receive synchronizer, unit testbench: the testbench's own coding of the receive chapter leaves out the gain-freeze timing of the decision and stops at the first failed frame, so it agrees with the unit only up to there. The exception is a detection outside a PRS slot that finds no boundary, after which it searches again from the sample where the unit's carrier sense fell. In every ``rx_sync_*`` run that passes, the unit agrees with it and with the model.
 - Coverage builds of the receive synchronizer: under Verilator itself (``make coverage``) the ``rx_sync_*`` tests fail because the unit testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits. The simulator masks the port and Verilator does not, so the unit stores the upper bits as set blank bits and its correlator and AGC part from the model (``afe_gain`` 57 against 51 at sample 8,353 of ``rx_sync_frames`` seed 1). With the code masked in a copy of the testbench, that run passes under Verilator. The probe's phase table is now indexed with an exact width and the simulator gives no VLDIFF warning on the unit. Until the testbench masks the code, the points of ``rtl/rx_sync`` count as uncovered in the coverage figures.
 - Coverage, top level: the coverage figures of the verification plan leave out the seven tests on ``nks_top`` (``top_reset``, ``top_tx`` and the five loopback tests), because the Verilator builds of the whole block had not finished compiling after 13 minutes on the shared machine. ``make coverage`` includes them. Coverage is not part of CI yet.
 - Formal, FIFO proof: ``make formal`` stops at the ``[files]`` check of ``dv/formal/fifo/fifo.sby``, whose list lacks ``nks_ref_phase_pkg.sv`` that ``rtl/common/common.f`` names. Run without the check, all three tasks of that proof end in ERROR because the package cannot be read.

@@ -150,16 +150,20 @@ struct ModelRun {
   std::vector<ModelFrame> frames;
   std::vector<ModelFrame> probes;  // detections of a failed probe or a PRS
   std::vector<ModelFrame> lost;    // frames lost because every averaged period held an impulse
+  std::vector<ModelFrame> failed;  // detections outside a PRS slot that found no boundary
   long exact_until = 0;   // samples the model covers exactly
   std::string stop_reason;
 };
 
 // Runs the receive chapter over the samples of one reset epoch. After a failed probe
 // or a PRS, search starts again `restart` samples after the detection, the figure the
-// reference model comparison read from the unit. The model stops where a frame fails
-// after a passed probe or on a failed FC.
+// reference model comparison read from the unit. A detection that finds no boundary
+// returns to search at the sample where the unit's carrier sense for it fell, when
+// `busy` holds that span. Otherwise the model stops where a frame fails, and on a
+// failed FC.
 ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoPlan> &plans,
-                   const std::vector<uint8_t> &prs_slot, long restart) {
+                   const std::vector<uint8_t> &prs_slot, long restart,
+                   const std::vector<std::pair<long, long>> &busy = {}) {
   ModelRun run;
   const long total = long(x.size());
   run.gain.assign(total, 32);
@@ -327,6 +331,21 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       return run;
     }
     if (nc < 0) {
+      // The chapter leaves the cycle of the return to the unit, so search resumes where
+      // its carrier sense fell, and the AGC measures the samples up to there.
+      long resume_at = -1;
+      for (const auto &span : busy) {
+        if (span.first == nd + 4 && span.second > reached) resume_at = span.second;
+      }
+      if (!prs && resume_at >= 0 && resume_at < total) {
+        for (long n = reached + 1; n < resume_at; ++n) {
+          if (frozen_from < 0 && n >= nd + 2 && agc_sample(n)) frozen_from = n + 1;
+        }
+        run.failed.push_back(frame);
+        n0 = resume_at;
+        for (long k = n0; k < total; ++k) blank[k] = 0;
+        continue;
+      }
       run.frames.push_back(frame);
       run.exact_until = nd;
       run.stop_reason = "no boundary";
@@ -1435,11 +1454,12 @@ int main(int argc, char **argv) {
   // Frames: the model decides every block, and the true PPDU start bounds the timing
   std::vector<InfoPlan> plans = s.plans;
   if (scenario_name == "reset") plans.erase(plans.begin(), plans.begin() + long(plans.size()) - 1);
-  const ModelRun model = run_model(epoch.x, s.fc_gi, plans, epoch.prs, restart);
+  const ModelRun model = run_model(epoch.x, s.fc_gi, plans, epoch.prs, restart, epoch.busy);
   if (bench.plusarg("verbose", 0)) {
     std::printf("model stop: %s, exact until %ld, frames %zu, blocks %zu; rtl blocks %zu, busy %zu\n",
                 model.stop_reason.c_str(), model.exact_until, model.frames.size(), model.blocks.size(),
                 epoch.blocks.size(), epoch.busy.size());
+    for (const ModelFrame &f : model.failed) std::printf("  model detection nd %ld found no boundary\n", f.nd);
     for (const ModelFrame &f : model.frames)
       std::printf("  model frame nd %ld nc %ld F %ld M %d q %d last %ld probe %d\n", f.nd, f.nc, f.frame_start,
                   f.periods, f.q, f.frame_last, f.probe_pass);
