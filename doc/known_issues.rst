@@ -23,6 +23,7 @@ Receive synchronizer
 
 - ``top_sync_tones``: under a tone off the carrier grid as strong as the SYNCP the frame is detected but its FC fails the checksum, because the tone leaks into the bins near it and raises the estimator's FC weights there. Which of the two breaks the FC was not examined.
 - ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP 0 of 2 frames are received (one FC failed, one frame not recorded), although ``make test-rx_sync_tone_above`` finds both frames' timing at unit level.
+- Gain step after an early detection: at 20 dB SNR a preamble detected 254 samples in can step the gain down by 24 and fail by the weak rule, so the frame is received only by a second detection later in the same preamble (``make run-rx_sync_impulse_boundary.2``). How often this happens over seeds and SNR was not measured.
 - Correlation reference: no test writes the synchronizer's reference or swaps its copies (the unit testbench ties ``period_wr`` idle), and no top-level run checks detection after a mask commit.
 - Failure timing: the chapter does not fix the cycle at which a failed frame returns to search, so the testbench accepts the unit up to 16 samples after the model and compares nothing after it. A frame dropped for an unsettled gain or for impulses in every averaged period is not exercised.
 - PRS deadline: a detection later than about 1,100 samples into the slot, or an FFT grant later than 300 cycles, reports the PRS after its slot (``make test-rx_sync_prs``, receive chapter).
@@ -78,7 +79,7 @@ Channel-access engine
 
 - ``top_access_adjacent``: with first back-off draws one slot apart the later station has no carrier sense by the end of the slot, so both frames collide, because a passed probe comes about 3,200 samples after a signal's start.
 - ``top_access_regions``: the automatic SACK rises 118 cycles short of ``RIFS`` and the switch gap, because ``frame_end`` comes about 30 samples before the frame's last sample. Only that test checks the lower bound.
-- ``top_errors_refused``: with its status FIFO full station B refuses A's frame but goes on air 1,008 cycles before that PPDU has ended at its ADC, and A records no FC for B's frame.
+- ``top_errors_refused``: station B takes A's preamble for a PRS in its own listening slot, so it never receives the frame, and a later false detection ends its round so that it goes on air 19,330 cycles before A's PPDU ends.
 - Bursts are not built, because the TX descriptor has no burst field.
 - The first cycle of each beacon period is outside every region, so a priority round or back-off that reaches it ends there.
 - An early mains crossing is corrected over two beacon periods with an overshoot (``cae_line``).

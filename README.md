@@ -130,7 +130,8 @@ them:
   the last region gets no sound frame (`top_tonemap`).
 - Two back-off draws one slot apart collide (`top_access_adjacent`), and the
   automatic SACK starts 118 cycles short of `RIFS` (`top_access_regions`).
-- A refusing station goes on air before the refused PPDU has ended
+- A station that takes the other's preamble for a PRS in its listening
+  slot loses that frame and goes on air before it ends
   (`top_errors_refused`).
 
 ## Not built yet
