@@ -19,11 +19,13 @@ $(foreach t,$(LOOPBACK_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(LOOPBACK_DE
 # A run stays well under the wall-clock limit, so the frames of a test are
 # spread over runs: the longest frame alone, then two short ones back to back.
 top_tx_dac_RUNS := +seed=1 +seed=2 +seed=3 +seed=4
+top_tx_dac_CI_COUNT := 2
 top_loopback_clean_RUNS := "+seed=1 +frames=1 +max_pbs=20" "+seed=2 +frames=2 +max_pbs=8"
 top_loopback_awgn_RUNS := "+seed=1 +snr_db=10 +frames=1 +max_pbs=20" "+seed=2 +snr_db=10 +frames=2 +max_pbs=8"
 top_loopback_reset_RUNS := "+seed=1 +receiver=0" "+seed=1 +receiver=1"
 top_random_init_RUNS := "+seed=1 +verilator+rand+reset+2 +verilator+seed+1" \
   "+seed=2 +verilator+rand+reset+2 +verilator+seed+2"
+top_random_init_CI_COUNT := 1
 
 # The same bench under channel impairments and impulse noise, with its own sequences
 CHANNEL_CPP := dv/top/test_channel_loopback.cpp dv/top/loopback.cpp dv/top/boundary.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp

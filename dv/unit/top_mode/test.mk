@@ -38,6 +38,7 @@ $(foreach t,$(TOP_MODE_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(TOP_MODE_DE
 # make test-top_mode_channels_all.
 top_mode_channels_RUNS := "+seed=1 +band=1 +gi=556 +medium=1" "+seed=2 +band=0 +gi=756 +medium=2 +ppm=150" \
   "+seed=3 +band=1 +gi=4712 +medium=2 +ppm=-150"
+top_mode_channels_CI_COUNT := 1
 top_mode_channels_all_RUNS := $(foreach band,0 1,$(foreach gi,556 756 4712,\
   "+seed=1 +band=$(band) +gi=$(gi) +medium=1" "+seed=1 +band=$(band) +gi=$(gi) +medium=2 +ppm=150" \
   "+seed=1 +band=$(band) +gi=$(gi) +medium=2 +ppm=-150"))

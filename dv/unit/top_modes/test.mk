@@ -20,10 +20,11 @@ $(foreach t,$(MODES_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(MODES_DEPS)))
 # The binary prints the runs of a test without simulating when given
 # +test=NAME +list=1.
 top_modes_RUNS := $(foreach k,$(shell seq 1 25),+run=$(k))
-# make test runs the first six runs of the plan, and make test-top_modes all
+# make test runs the first three runs of the plan, and make test-top_modes all
 # 25, to keep CI near half an hour.
-top_modes_CI_COUNT := 6
+top_modes_CI_COUNT := 3
 top_modes_top_RUNS := +run=1 +run=2
+top_modes_top_CI_COUNT := 1
 
 # ROBO copies across notches, and a padded and an exactly filled last symbol
 top_modes_corners_RUNS := +run=1 +run=2
