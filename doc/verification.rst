@@ -1233,7 +1233,7 @@ its Kth run alone.
 
 A test that sets ``NAME_CI_COUNT`` in its ``test.mk`` runs only its first that
 many runs in ``make test`` and ``make coverage``, to keep CI near half an
-hour. Four of the longest loopback tests set it:
+hour. These loopback tests set it:
 
 .. list-table::
    :header-rows: 1
@@ -1242,14 +1242,38 @@ hour. Four of the longest loopback tests set it:
    * - Test
      - Runs in ``make test``
      - Runs in all
+   * - ``top_tx``
+     - 2
+     - 5
+   * - ``top_tx_dac``
+     - 2
+     - 4
+   * - ``top_random_init``
+     - 1
+     - 2
    * - ``top_modes``
-     - 6
+     - 3
      - 25
+   * - ``top_modes_top``
+     - 1
+     - 2
+   * - ``top_mode_channels``
+     - 1
+     - 3
+   * - ``top_review_frames``
+     - 1
+     - 3
+   * - ``top_review_sco``
+     - 1
+     - 3
+   * - ``top_review_underrun``
+     - 1
+     - 2
    * - ``top_errors_stalls``
      - 1
      - 3
    * - ``top_sync_burst``
-     - 2
+     - 1
      - 5
    * - ``top_access_contention``
      - 1
@@ -1257,7 +1281,7 @@ hour. Four of the longest loopback tests set it:
 
 ``make test FULL=1`` runs every run of every test, as ``make test-NAME``
 does for one test. CI runs ``make ci``, which runs ``make test`` without
-``FULL``, so the later runs of these four tests are not part of CI.
+``FULL``, so the later runs of these tests are not part of CI.
 
 Tests whose top, file lists, harness, model flag and simulator flags are all
 the same share one build, named after the first of them. The other tests run

@@ -43,10 +43,10 @@ runs, followed by its ten longest runs in seconds. Tests listed in
 fail the target.
 
 To keep CI near half an hour, `make test` runs only the first
-`NAME_CI_COUNT` runs of the longest loopback tests: 6 of the 25 runs of
-`top_modes`, 1 of 3 of `top_errors_stalls`, 2 of 5 of `top_sync_burst` and
-1 of 2 of `top_access_contention`. `make test FULL=1` runs every run of every
-test, and `make test-NAME` every run of one test.
+`NAME_CI_COUNT` runs of the longest loopback tests (for example 3 of the 25
+runs of `top_modes`, and 1 of 5 of `top_sync_burst`). The full list is in
+`doc/verification.rst`. `make test FULL=1` runs every run of every test, and
+`make test-NAME` every run of one test.
 
 Other targets are `make run-NAME.K` for one run, `make coverage`,
 `make synth TOP=unit`, `make equiv TOP=unit`, `make pnr TOP=unit`,
