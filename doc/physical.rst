@@ -399,8 +399,8 @@ estimates at the slow corner that were repeated on the changed RTL are below.
    * - ``nks_robo_search`` alone, 3,731 cells
      - 701
      - ``make synth TOP=nks_robo_search``
-   * - ``nks_top``, 970,373 cells
-     - 37
+   * - ``nks_top``, 475,717 cells, 97,946 registers, 159,391 um²
+     - 27
      - ``make synth TOP=nks_top``
 
 The latest path of ``nks_host`` runs from ``map_query_req.valid`` to
@@ -410,7 +410,7 @@ cross-correlation of ``nks_rx_sync`` has been through lint only.
 Not taken through layout
 ------------------------
 
-The whole block (``nks_top``, 970,373 cells in synthesis) has no layout. It
+The whole block (``nks_top``, 475,717 cells in synthesis) has no layout. It
 is far past 40,000 cells, and no reduced-size build of it exists yet, so its
 timing rests on the synthesis estimate at the slow corner. Its units are in
 the table above, but the glue logic of the top (FFT arbitration and routing,
