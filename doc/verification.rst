@@ -1242,8 +1242,17 @@ hour. These loopback tests set it:
    * - Test
      - Runs in ``make test``
      - Runs in all
-   * - ``top_tx``
+   * - ``top_loopback_clean``
+     - 1
      - 2
+   * - ``top_loopback_awgn``
+     - 1
+     - 2
+   * - ``top_loopback_reset``
+     - 1
+     - 2
+   * - ``top_tx``
+     - 1
      - 5
    * - ``top_tx_dac``
      - 2
@@ -1252,7 +1261,7 @@ hour. These loopback tests set it:
      - 1
      - 2
    * - ``top_modes``
-     - 3
+     - 2
      - 25
    * - ``top_modes_top``
      - 1

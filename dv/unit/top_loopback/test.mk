@@ -21,8 +21,11 @@ $(foreach t,$(LOOPBACK_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(LOOPBACK_DE
 top_tx_dac_RUNS := +seed=1 +seed=2 +seed=3 +seed=4
 top_tx_dac_CI_COUNT := 2
 top_loopback_clean_RUNS := "+seed=1 +frames=1 +max_pbs=20" "+seed=2 +frames=2 +max_pbs=8"
+top_loopback_clean_CI_COUNT := 1
 top_loopback_awgn_RUNS := "+seed=1 +snr_db=10 +frames=1 +max_pbs=20" "+seed=2 +snr_db=10 +frames=2 +max_pbs=8"
+top_loopback_awgn_CI_COUNT := 1
 top_loopback_reset_RUNS := "+seed=1 +receiver=0" "+seed=1 +receiver=1"
+top_loopback_reset_CI_COUNT := 1
 top_random_init_RUNS := "+seed=1 +verilator+rand+reset+2 +verilator+seed+1" \
   "+seed=2 +verilator+rand+reset+2 +verilator+seed+2"
 top_random_init_CI_COUNT := 1

@@ -20,9 +20,9 @@ $(foreach t,$(MODES_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(MODES_DEPS)))
 # The binary prints the runs of a test without simulating when given
 # +test=NAME +list=1.
 top_modes_RUNS := $(foreach k,$(shell seq 1 25),+run=$(k))
-# make test runs the first three runs of the plan, and make test-top_modes all
+# make test runs the first two runs of the plan, and make test-top_modes all
 # 25, to keep CI near half an hour.
-top_modes_CI_COUNT := 3
+top_modes_CI_COUNT := 2
 top_modes_top_RUNS := +run=1 +run=2
 top_modes_top_CI_COUNT := 1
 
