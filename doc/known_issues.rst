@@ -78,7 +78,6 @@ Tone-map estimator
 Channel-access engine
 ---------------------
 
-- ``top_access_adjacent``: with first back-off draws one slot apart the later station has no carrier sense by the end of the slot, so both frames collide, because a passed probe comes about 3,200 samples after a signal's start.
 - ``top_access_regions``: the automatic SACK rises 118 cycles short of ``RIFS`` and the switch gap, because ``frame_end`` comes about 30 samples before the frame's last sample. Only that test checks the lower bound.
 - ``top_errors_refused``: station B takes A's preamble for a PRS in its own listening slot, so it never receives the frame, and a later false detection ends its round so that it goes on air 19,330 cycles before A's PPDU ends.
 - Bursts are not built, because the TX descriptor has no burst field.
@@ -100,8 +99,8 @@ Top level
 - ``top_mode_channels`` and ``top_mode_channels_all``: the top mode fails on both bands, because at +-150 ppm the sample-clock offset's interference within one window (about -13 dB EVM) is far above what 4096-QAM needs, and the specification has no resampler. ADC clipping at the preamble's gain and the payload window below GI 744 add to it.
 - ``top_review_top_mode``: on the 50 MHz band PBs 20 and 25 of 32 end at the backlog cap of 4 iterations over the noiseless channel, and with impulses an FC symbol hit by one spoils the estimate. The 30 MHz run passes.
 - ``top_sustained``: every PB of the 32-PB top-mode frame on the 50 MHz band fails, which the model chain reproduces with ADC clipping of the payload and a payload window below GI 744. The decoded rate at the top level is therefore not measured with passing PBs.
-- ``top_modes``: runs 13 to 21, 23 and 25 were never made, so the test stays listed until every run has been made on the current RTL. Run 2 (1024-QAM at rate 8/9) passed once after the receive changes.
-- ``top_modes_top``: run 2 passed once after the receive changes, and run 1 was not made again. ``top_modes_full`` and ``top_modes_single`` were not run.
+- ``top_modes``: ``make test`` runs 2 of the plan's 25 runs, and runs 13 to 21, 23 and 25 were never made on the current RTL, so not every pair of settings is checked in CI.
+- ``top_modes_top`` run 2, ``top_modes_full`` and ``top_modes_single`` are outside ``make test`` and were not run on the current RTL.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
 - The impairment and impulse tests run one or two seeds each, and no PB failed under impulses, so the record rules for failed PBs are not exercised at the top level.
 - The last-PB status target is met only over the noiseless channel (``make test-top_review_top_mode``), not with multipath, clock offset or a full backlog.
@@ -125,4 +124,4 @@ Accuracy, formal and mutants
 - ``mutant-45`` and ``mutant-47``: each resets a register of the cross-correlation's write stage that every tick writes before any step reads it. Equivalent by reasoning, with no proof or killing test yet.
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
 - Coverage (``make coverage``, 80.8% lines and 83.8% branches against 90%) leaves out the tests of ``nks_top`` and is not part of CI.
-- CI (``.ci/run``) takes more than the ten-minute aim for lint, test and elaboration, because of the runs of the whole block.
+- CI: ``.ci/run`` took 32 min 21 s on the idle eight-core machine (346 runs passed, 10 listed failures, 35 mutants killed, 7 survivors accounted for), over the half-hour aim, because of the runs of the whole block. Two more runs were then moved out of ``make test`` (``top_review_commits`` 3 and ``top_tx_dac`` 2), which has not been timed again.

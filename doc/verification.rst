@@ -667,8 +667,9 @@ only the unit testbench measures.
        frame's slot count on ``afe_tx_en`` equals the LFSR draw.
      - Registered
    * - ``top_access_adjacent``
-     - As above with first draws one slot apart.
-     - Registered, known failing
+     - As above with first draws one slot apart. It passes since carrier
+       sense rises at detection.
+     - Registered
    * - ``top_access_mains``
      - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings
        come early or late and later periods change length, while both
@@ -1255,7 +1256,7 @@ hour. These loopback tests set it:
      - 1
      - 5
    * - ``top_tx_dac``
-     - 2
+     - 1
      - 4
    * - ``top_random_init``
      - 1
@@ -1287,6 +1288,9 @@ hour. These loopback tests set it:
    * - ``top_access_contention``
      - 1
      - 2
+   * - ``top_review_commits``
+     - 2
+     - 3
 
 ``make test FULL=1`` runs every run of every test, as ``make test-NAME``
 does for one test. CI runs ``make ci``, which runs ``make test`` without

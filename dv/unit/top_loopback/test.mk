@@ -19,7 +19,7 @@ $(foreach t,$(LOOPBACK_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(LOOPBACK_DE
 # A run stays well under the wall-clock limit, so the frames of a test are
 # spread over runs: the longest frame alone, then two short ones back to back.
 top_tx_dac_RUNS := +seed=1 +seed=2 +seed=3 +seed=4
-top_tx_dac_CI_COUNT := 2
+top_tx_dac_CI_COUNT := 1
 top_loopback_clean_RUNS := "+seed=1 +frames=1 +max_pbs=20" "+seed=2 +frames=2 +max_pbs=8"
 top_loopback_clean_CI_COUNT := 1
 top_loopback_awgn_RUNS := "+seed=1 +snr_db=10 +frames=1 +max_pbs=20" "+seed=2 +snr_db=10 +frames=2 +max_pbs=8"

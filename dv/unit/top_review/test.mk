@@ -32,6 +32,7 @@ top_review_sco_CI_COUNT := 1
 
 # DR-02: a map commit from A to B, then mask commits from B to A on each band
 top_review_commits_RUNS := "+seed=1 +mask=0" "+seed=2 +mask=1 +band=0" "+seed=3 +mask=1 +band=1"
+top_review_commits_CI_COUNT := 2
 
 # DR-09: the PB stream runs dry inside a payload symbol, and before the first
 top_review_underrun_RUNS := "+seed=1 +pbs=6 +ready=2" "+seed=2 +pbs=3 +ready=0"

@@ -128,8 +128,7 @@ them:
   break frames after detection (`top_sync_tones`, `top_sync_tone_above`).
 - In the tone-map test at the top level regions 0 to 2 match the model, but
   the last region gets no sound frame (`top_tonemap`).
-- Two back-off draws one slot apart collide (`top_access_adjacent`), and the
-  automatic SACK starts 118 cycles short of `RIFS` (`top_access_regions`).
+- The automatic SACK starts 118 cycles short of `RIFS` (`top_access_regions`).
 - A station that takes the other's preamble for a PRS in its listening
   slot loses that frame and goes on air before it ends
   (`top_errors_refused`).
