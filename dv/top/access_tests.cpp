@@ -31,13 +31,6 @@ constexpr long kDrainCycles = 20000;        // records after the last TX status
 // boundaries are checked to within this many cycles.
 constexpr long kEdgeTolerance = 8;
 
-std::string test_name(int argc, char **argv) {
-  for (int k = 1; k < argc; ++k) {
-    if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
-  }
-  return NKS_TEST_NAME;
-}
-
 // REGION TABLE
 
 enum class Kind { beacon = 0, csma = 1, tdma = 2, stay_out = 3 };
@@ -837,7 +830,7 @@ void mains(Bench &bench, const BenchConfig &bench_config, long line_cfg) {
 }  // namespace
 
 int main(int argc, char **argv) {
-  const std::string name = test_name(argc, argv);
+  const std::string name = test_name(argc, argv, NKS_TEST_NAME);
   BenchConfig config;
   config.max_cycles = plusarg(argc, argv, "max_cycles", 3000000);
   // The first crossing after setup, so that every period runs on the test's tables

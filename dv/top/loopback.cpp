@@ -609,6 +609,13 @@ long plusarg(int argc, char **argv, const char *name, long fallback) {
   return fallback;
 }
 
+std::string test_name(int argc, char **argv, const char *fallback) {
+  for (int k = 1; k < argc; ++k) {
+    if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
+  }
+  return fallback;
+}
+
 void dump_state(Bench &bench, int station) {
   const std::pair<const char *, uint32_t> registers[] = {
       {"STATUS", kRegStatus},           {"IRQ_STATUS", kRegIrqStatus},         {"TX_QUEUE", kRegTxQueue},

@@ -463,6 +463,9 @@ std::string words_text(const std::vector<uint32_t> &words);
 // The value of +NAME=value on the command line, or `fallback`.
 long plusarg(int argc, char **argv, const char *name, long fallback);
 
+// The sequence named by +test=NAME on the command line, or `fallback`.
+std::string test_name(int argc, char **argv, const char *fallback);
+
 // Counters and state of a station that failed to send or report, for the log
 void dump_state(Bench &bench, int station);
 

@@ -528,18 +528,10 @@ void top_loopback_reset(Bench &bench, const BenchConfig &config, int which) {
   check_drained(bench);
 }
 
-// +test=NAME runs another sequence of the same harness.
-std::string test_name(int argc, char **argv) {
-  for (int k = 1; k < argc; ++k) {
-    if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
-  }
-  return NKS_TEST_NAME;
-}
-
 }  // namespace
 
 int main(int argc, char **argv) {
-  const std::string name = test_name(argc, argv);
+  const std::string name = test_name(argc, argv, NKS_TEST_NAME);
   double noise = 0;
   if (name == "top_loopback_awgn") {
     // SNR in dB against the RMS of a full QPSK frame on the 30 MHz band

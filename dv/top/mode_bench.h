@@ -19,7 +19,6 @@ constexpr long kFrameWait = 400000;   // descriptor to the first sample of its P
 constexpr long kRecordWait = 400000;  // end of a PPDU to its last record
 constexpr int kMapSlot = 1;
 
-std::string test_name(int argc, char **argv);
 StationSetup base_setup(int station, const BenchConfig &config, const CarrierMask &mask);
 void commit_map(Bench &bench, int station, int slot, const ToneMap &map, const CarrierMask &mask);
 HostFrame mode_frame(Random &random, int tag, const FrameSetting &setting, int destination);

@@ -19,17 +19,6 @@ using namespace nks::modes;
 
 namespace nks::modes {
 
-std::string test_name(int argc, char **argv) {
-  for (int k = 1; k < argc; ++k) {
-    if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
-  }
-#ifdef NKS_TEST_NAME
-  return NKS_TEST_NAME;
-#else
-  return "top_modes";
-#endif
-}
-
 // STATION SETUP
 
 StationSetup base_setup(int station, const BenchConfig &config, const CarrierMask &mask) {
@@ -175,6 +164,12 @@ void check_drained(Bench &bench) {
 
 namespace {
 
+#ifdef NKS_TEST_NAME
+constexpr const char *kDefaultTest = NKS_TEST_NAME;
+#else
+constexpr const char *kDefaultTest = "top_modes";
+#endif
+
 // A RUN OF FRAMES
 
 // Every frame of one run goes from A to B on the run's band and mask. Each
@@ -258,7 +253,7 @@ PlanRun corner_run(int corner, Random &random, CarrierMask &mask) {
 }  // namespace
 
 int main(int argc, char **argv) {
-  const std::string name = test_name(argc, argv);
+  const std::string name = test_name(argc, argv, kDefaultTest);
   BenchConfig config;
   config.mains_period = 150000;
   config.max_cycles = plusarg(argc, argv, "max_cycles", 1500000);

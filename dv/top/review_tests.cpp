@@ -20,18 +20,11 @@ constexpr long kFrameWait = 400000;  // descriptor to the first sample of its PP
 constexpr long kRecordWait = 400000;  // end of a PPDU to its last record
 constexpr int kCommitIrq = 3;
 constexpr int kUnderrunIrq = 8;
-
-// +test=NAME runs another sequence of the same harness.
-std::string test_name(int argc, char **argv) {
-  for (int k = 1; k < argc; ++k) {
-    if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
-  }
 #ifdef NKS_TEST_NAME
-  return NKS_TEST_NAME;
+constexpr const char *kDefaultTest = NKS_TEST_NAME;
 #else
-  return "top_review";
+constexpr const char *kDefaultTest = "top_review";
 #endif
-}
 
 // LINK SETUP
 
@@ -781,7 +774,7 @@ void tone(Bench &bench, const BenchConfig &config, int frames) {
 }  // namespace
 
 int main(int argc, char **argv) {
-  const std::string name = test_name(argc, argv);
+  const std::string name = test_name(argc, argv, kDefaultTest);
   BenchConfig config;
   config.mains_period = 150000;
   config.max_cycles = plusarg(argc, argv, "max_cycles", 1200000);

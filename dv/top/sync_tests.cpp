@@ -16,15 +16,6 @@ constexpr long kFrameWait = 600000;   // descriptor to the end of its PPDU
 constexpr long kRecordWait = 400000;  // end of a PPDU to its last record
 constexpr int kGi = 756;
 
-// The tests share one build and take their name from +test=NAME.
-std::string test_name(int argc, char **argv) {
-  std::string name = "top_sync_tones";
-  for (int k = 1; k < argc; ++k) {
-    if (std::strncmp(argv[k], "+test=", 6) == 0) name = argv[k] + 6;
-  }
-  return name;
-}
-
 // LINK
 
 StationSetup setup_for(int station, const BenchConfig &config) {
@@ -189,7 +180,7 @@ void burst_on_preamble(int argc, char **argv, BenchConfig config, long at) {
 }  // namespace
 
 int main(int argc, char **argv) {
-  const std::string name = test_name(argc, argv);
+  const std::string name = test_name(argc, argv, "top_sync_tones");
   BenchConfig config;
   config.mains_period = 150000;
   config.max_cycles = plusarg(argc, argv, "max_cycles", 1500000);

@@ -133,18 +133,10 @@ void impulses(Bench &bench, const BenchConfig &config, int frames, int max_pbs) 
   }
 }
 
-// +test=NAME runs the other sequence of the same harness.
-std::string test_name(int argc, char **argv) {
-  for (int k = 1; k < argc; ++k) {
-    if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
-  }
-  return NKS_TEST_NAME;
-}
-
 }  // namespace
 
 int main(int argc, char **argv) {
-  const std::string name = test_name(argc, argv);
+  const std::string name = test_name(argc, argv, NKS_TEST_NAME);
   BenchConfig config;
   config.mains_period = 150000;
   config.max_cycles = plusarg(argc, argv, "max_cycles", 20000000);

@@ -44,13 +44,6 @@ const std::vector<int> kRegionStart = {0, 24, 48, 72};
 // A frame and its access delay outlast a region, so two regions apart share a line cycle
 const std::vector<size_t> kSoundOrder = {0, 2, 1, 3};
 
-std::string test_name(int argc, char **argv) {
-  for (int k = 1; k < argc; ++k) {
-    if (std::strncmp(argv[k], "+test=", 6) == 0) return argv[k] + 6;
-  }
-  return "top_tonemap";
-}
-
 // LINE-CYCLE POSITION OF STATION B
 
 // Rises of B's mains_zc, polled every cycle by the sequence.
@@ -419,7 +412,7 @@ void estimate(Bench &bench, const BenchConfig &config, int average_log2, int mar
 }  // namespace
 
 int main(int argc, char **argv) {
-  const std::string name = test_name(argc, argv);
+  const std::string name = test_name(argc, argv, "top_tonemap");
   BenchConfig config;
   config.mains_period = double(plusarg(argc, argv, "mains_period", 100000));
   config.max_cycles = plusarg(argc, argv, "max_cycles", 6000000);
