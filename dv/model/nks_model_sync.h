@@ -17,6 +17,9 @@ struct SyncConfig {
   // probe decides (failed probe or PRS). The unit's figure depends on the
   // FFT's timing, so the testbench sets it from the unit.
   int probe_samples = 2612;
+  // False reads every window as whole samples without interpolation, as a
+  // receiver without the interpolator would, for comparison in the model chain.
+  bool interpolate = true;
 };
 
 // OUTPUTS
@@ -34,12 +37,13 @@ struct Detection {
   bool passed = false;
 };
 
-// One block into the FFT: fft_re per sample (fft_im is 0), E_in = -4.
+// One block into the FFT, E_in = -4. fft_im is 0 but in an interpolated window.
 struct FftInput {
   chest::SymToken token;
-  long start = -1;       // first sample of a window, -1 for the probe and preamble blocks
+  long start = -1;       // W + sample_offset of a window, -1 for the probe and preamble blocks
   long ready = 0;        // the sample after which the block can be read at the earliest
   std::vector<int32_t> re;
+  std::vector<int32_t> im;
   int exponent = -4;
 };
 
@@ -118,6 +122,7 @@ class Synchronizer {
   void drop_busy(long n);
   int probe(long nd, long n);
   FftInput window(long start, const chest::SymToken &token, long n) const;
+  bool window_complete(long start, long n) const;
   int y(long k) const;
   bool strong() const;
 
@@ -189,5 +194,24 @@ int agc_level(int64_t power);
 int probe_agreeing(const std::vector<Cint> &bins);
 // q from the M averaged periods starting at s0.
 int clock_offset(const std::vector<int32_t> &x, long s0, int periods, unsigned keep = 0xf);
+
+// Interpolation. Sample t of a window is read at position t + i + phase / 256
+// from its start, with (i, phase) = interp_position(q, t - 2048 + h) for the
+// window shift h, and sample j of the averaged period at j + i + phase / 256
+// with interp_position(q, j - 256).
+struct InterpPosition {
+  int whole = 0;  // i
+  int phase = 0;  // 0 to 255
+};
+InterpPosition interp_position(int q, int distance);
+// The first and last buffer samples that a window starting at `start` reads.
+long window_first(long start);
+long window_last(long start);
+// The 4,096 interpolated samples of a window from the buffer samples x (indexed from 0).
+void interpolate_window(const std::vector<int32_t> &x, long start, int q, int shift, std::vector<int32_t> &re,
+                        std::vector<int32_t> &im);
+// The preamble block from the 512 averaged values (FFT scale), read circularly from `rotation`.
+void interpolate_period(const std::vector<int32_t> &period, int rotation, int q, std::vector<int32_t> &re,
+                        std::vector<int32_t> &im);
 
 }  // namespace nks::sync

@@ -4,6 +4,7 @@
 #include <string>
 
 #include "nks_model_sync.h"
+#include "nks_sync_interp_table.h"
 #include "tx_internal.h"
 
 namespace nks::sync {
@@ -96,6 +97,57 @@ int clock_offset(const std::vector<int32_t> &x, long s0, int periods, unsigned k
   int64_t magnitude = (std::llabs(num) << 16) / scaled;
   if (magnitude > 32767) magnitude = 32767;
   return int(-sign(num) * magnitude);
+}
+
+InterpPosition interp_position(int q, int distance) {
+  const int64_t advance = int64_t(q) * distance;
+  const int64_t position = (advance + (int64_t(1) << 15)) >> 16;
+  return {int(position >> 8), int(position & 255)};
+}
+
+// The read range covers the taps of every q and shift, whole parts -5 to 4.
+long window_first(long start) { return start - 8; }
+
+long window_last(long start) { return start + kFftSize - 1 + 8; }
+
+void interpolate_taps(int phase, const int64_t (&taps)[kInterpTaps], int32_t &re, int32_t &im) {
+  // Phase p is phase 256 - p with the taps reversed and conjugated.
+  const bool mirrored = phase >= kInterpStored;
+  const int row = mirrored ? kInterpPhases - phase : phase;
+  int64_t sum_re = 0;
+  int64_t sum_im = 0;
+  for (int i = 0; i < kInterpTaps; ++i) {
+    const int16_t *c = kInterpCoef[row][mirrored ? kInterpTaps - 1 - i : i];
+    sum_re += taps[i] * c[0];
+    sum_im += taps[i] * (mirrored ? -c[1] : c[1]);
+  }
+  re = int32_t(saturate((sum_re + (int64_t(1) << (kInterpScaleBits - 1))) >> kInterpScaleBits, 16));
+  im = int32_t(saturate((sum_im + (int64_t(1) << (kInterpScaleBits - 1))) >> kInterpScaleBits, 16));
+}
+
+void interpolate_window(const std::vector<int32_t> &x, long start, int q, int shift, std::vector<int32_t> &re,
+                        std::vector<int32_t> &im) {
+  re.assign(kFftSize, 0);
+  im.assign(kFftSize, 0);
+  for (int t = 0; t < kFftSize; ++t) {
+    const InterpPosition at = interp_position(q, t - 2048 + shift);
+    int64_t taps[kInterpTaps];
+    for (int i = 0; i < kInterpTaps; ++i) taps[i] = int64_t(x.at(size_t(start + t + at.whole + kInterpFirstTap + i))) * 16;
+    interpolate_taps(at.phase, taps, re[size_t(t)], im[size_t(t)]);
+  }
+}
+
+void interpolate_period(const std::vector<int32_t> &period, int rotation, int q, std::vector<int32_t> &re,
+                        std::vector<int32_t> &im) {
+  re.assign(kFftSize, 0);
+  im.assign(kFftSize, 0);
+  for (int t = 0; t < kFftSize; ++t) {
+    const int j = (t + rotation) % 512;
+    const InterpPosition at = interp_position(q, j - 256);
+    int64_t taps[kInterpTaps];
+    for (int i = 0; i < kInterpTaps; ++i) taps[i] = period[size_t((j + at.whole + kInterpFirstTap + i + 1024) % 512)];
+    interpolate_taps(at.phase, taps, re[size_t(t)], im[size_t(t)]);
+  }
 }
 
 // UNIT MODEL
@@ -260,6 +312,7 @@ int Synchronizer::probe(long nd, long n) {
   block.token.gi = fc_gi_;
   block.ready = n;
   block.re.resize(kFftSize);
+  block.im.assign(kFftSize, 0);
   FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), -4};
   for (int t = 0; t < kFftSize; ++t) {
     block.re[t] = y(nd + 1 + (t % 512)) * 16;
@@ -374,14 +427,14 @@ void Synchronizer::establish(long n) {
   block.token.kind = chest::SymKind::preamble;
   block.token.gi = fc_gi_;
   block.ready = n;
-  block.re.resize(kFftSize);
   const int64_t reciprocal = kReciprocal[kept - 1];
-  for (int t = 0; t < kFftSize; ++t) {
-    const int i = (t + fc_gi_ + 264) % 512;
+  std::vector<int32_t> mean(512);
+  for (int i = 0; i < 512; ++i) {
     int64_t sum = 0;
     for (int p = 0; p < periods; ++p) sum += ((keep >> p) & 1) ? x_[s0 + 512 * p + i] : 0;
-    block.re[t] = int32_t((sum * reciprocal + 2048) >> 12);
+    mean[size_t(i)] = int32_t((sum * reciprocal + 2048) >> 12);
   }
+  interpolate_period(mean, fc_gi_ + 264, config_.interpolate ? q_ : 0, block.re, block.im);
   blocks.push_back(block);
 
   state_ = State::frame;
@@ -396,26 +449,28 @@ void Synchronizer::establish(long n) {
 }
 
 FftInput Synchronizer::window(long start, const chest::SymToken &token, long n) const {
-  if (start <= n - kBufferDepth || start < 0) model_fail("sync", "window overwritten before its read");
+  const int q = config_.interpolate ? q_ : 0;
+  const long first = window_first(start);
+  const long last = window_last(start);
+  if (first <= n - kBufferDepth || first < 0) model_fail("sync", "window overwritten before its read");
   FftInput block;
   block.token = token;
   block.start = start;
   block.ready = n;
-  block.re.resize(kFftSize);
+  interpolate_window(x_, start, q, window_shift(token.gi), block.re, block.im);
   bool erased = false;
-  for (int t = 0; t < kFftSize; ++t) block.re[t] = x_[start + t] * 16;
-  for (long b = start / kImpulseBlock; b <= (start + kFftSize - 1) / kImpulseBlock; ++b) {
-    erased |= impulse_block_[b] != 0;
-  }
+  for (long b = first / kImpulseBlock; b <= last / kImpulseBlock; ++b) erased |= impulse_block_[b] != 0;
   block.token.erased = erased;
   return block;
 }
 
+bool Synchronizer::window_complete(long start, long n) const {
+  const long last = window_last(start);
+  return n >= last && n >= (last / kImpulseBlock) * kImpulseBlock + kImpulseBlock - 1;
+}
+
 void Synchronizer::frame_step(long n) {
-  auto complete = [&](long start) {
-    const long last = start + kFftSize - 1;
-    return n >= last && n >= (last / kImpulseBlock) * kImpulseBlock + kImpulseBlock - 1;
-  };
+  auto complete = [&](long start) { return window_complete(start, n); };
 
   if (!fc_sent_) {
     const long start = f_ + 5120 + fc_gi_ - 248 + fc_offset_;

@@ -54,6 +54,7 @@ struct Outcome {
   std::vector<double> evm;        // payload symbols, every used carrier
   std::vector<double> evm_low;    // carriers up to 1,228
   std::vector<double> evm_high;   // carriers above 1,228
+  std::vector<std::vector<double>> evm_range;  // payload symbols by carrier range, kRanges
   std::vector<int> offsets;
   std::vector<double> wrong_signs;  // share of payload LLRs against the sent bit
   double fc_evm = 0;
@@ -75,23 +76,39 @@ std::complex<double> sent_point(const Cint &bin, int carrier) {
   return std::complex<double>(bin.re, bin.im) * std::polar(0.25, angle);
 }
 
+// Carrier ranges of the payload EVM by range (lowest carrier of each)
+constexpr int kRangeStart[] = {74, 512, 1024, 1229, 1536, 1984};
+constexpr int kRanges = 6;
+
+int range_of(int carrier) {
+  int range = 0;
+  while (range + 1 < kRanges && carrier >= kRangeStart[range + 1]) ++range;
+  return range;
+}
+
 struct Evm {
   double all = 0;
   double low = 0;
   double high = 0;
+  double range[kRanges] = {};
 };
 
 Evm symbol_evm(const chest::SymbolOut &out, const std::vector<Cint> &bins) {
   double error[2] = {0, 0};
   double power[2] = {0, 0};
+  double range_error[kRanges] = {};
+  double range_power[kRanges] = {};
   for (const chest::Beat &beat : out.beats) {
     const std::complex<double> expected = sent_point(bins[size_t(beat.carrier)], beat.carrier);
     const std::complex<double> seen(beat.point_i, beat.point_q);
     const int part = beat.carrier > kLastCarrier30 ? 1 : 0;
     error[part] += std::norm(seen - expected);
     power[part] += std::norm(expected);
+    range_error[range_of(beat.carrier)] += std::norm(seen - expected);
+    range_power[range_of(beat.carrier)] += std::norm(expected);
   }
   Evm evm;
+  for (int r = 0; r < kRanges; ++r) evm.range[r] = range_power[r] > 0 ? db(range_error[r] / range_power[r]) : 0;
   evm.all = db((error[0] + error[1]) / std::max(power[0] + power[1], 1.0));
   evm.low = power[0] > 0 ? db(error[0] / power[0]) : 0;
   evm.high = power[1] > 0 ? db(error[1] / power[1]) : 0;
@@ -100,7 +117,7 @@ Evm symbol_evm(const chest::SymbolOut &out, const std::vector<Cint> &bins) {
 
 chest::FftOut transform(const sync::FftInput &block) {
   FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), block.exponent};
-  for (int t = 0; t < kFftSize; ++t) in.x[size_t(t)] = {block.re[size_t(t)], 0};
+  for (int t = 0; t < kFftSize; ++t) in.x[size_t(t)] = {block.re[size_t(t)], block.im[size_t(t)]};
   const FftBlock out = fft(in);
   return chest::FftOut{block.token, out.exponent, out.x};
 }
@@ -116,7 +133,7 @@ rx::RxSymbol rx_symbol(const chest::SymbolOut &out) {
 
 // ONE FRAME
 
-Outcome run_case(const Case &test, uint64_t seed) {
+Outcome run_case(const Case &test, uint64_t seed, bool interpolate) {
   Outcome outcome;
   Random random(seed);
 
@@ -166,7 +183,9 @@ Outcome run_case(const Case &test, uint64_t seed) {
   top::Channel channel(channel_config);
   top::Afe afe;
 
-  sync::Synchronizer synchronizer;
+  sync::SyncConfig sync_config;
+  sync_config.interpolate = interpolate;
+  sync::Synchronizer synchronizer(sync_config);
   chest::ChannelEstimator estimator;
   estimator.set_mask(mask);
   estimator.set_map(0, map);
@@ -260,6 +279,8 @@ Outcome run_case(const Case &test, uint64_t seed) {
     outcome.evm.push_back(evm.all);
     outcome.evm_low.push_back(evm.low);
     outcome.evm_high.push_back(evm.high);
+    outcome.evm_range.resize(kRanges);
+    for (int r = 0; r < kRanges; ++r) outcome.evm_range[size_t(r)].push_back(evm.range[r]);
     payload.push_back(rx_symbol(payload_out[s]));
   }
 
@@ -315,11 +336,13 @@ long arg(int argc, char **argv, const char *name, long fallback) {
 
 // Every case of the top mode, or those picked by +band, +gi (any guard
 // interval) and +medium (0 ideal, 1 three taps, 2 +150 ppm, 3 -150 ppm).
+// +interp=0 reads the windows without the interpolator.
 int main(int argc, char **argv) {
   const uint64_t seed = uint64_t(arg(argc, argv, "seed", 1));
   const long band_pick = arg(argc, argv, "band", -1);
   const long gi_pick = arg(argc, argv, "gi", -1);
   const long medium_pick = arg(argc, argv, "medium", -1);
+  const bool interpolate = arg(argc, argv, "interp", 1) != 0;
   int cases = 0;
   int exact = 0;
   for (Band band : {Band::mhz30, Band::mhz50}) {
@@ -328,7 +351,7 @@ int main(int argc, char **argv) {
       for (Medium medium : {Medium::ideal, Medium::taps, Medium::fast, Medium::slow}) {
         if (band_pick >= 0 && band_pick != long(band)) continue;
         if (medium_pick >= 0 && medium_pick != long(medium)) continue;
-        const Outcome outcome = run_case({band, gi, medium}, seed);
+        const Outcome outcome = run_case({band, gi, medium}, seed, interpolate);
         ++cases;
         exact += outcome.passed == kPbs ? 1 : 0;
         std::printf("%s band, GI %d, %s: ", band == Band::mhz50 ? "50 MHz" : "30 MHz", gi, medium_name(medium));
@@ -359,6 +382,15 @@ int main(int argc, char **argv) {
                     outcome.fc_clipped, outcome.clipped);
         std::printf("  DAC RMS %.1f dBFS over the preamble, %.1f dBFS over the payload\n", outcome.preamble_dbfs,
                     outcome.payload_dbfs);
+        std::printf("  payload EVM by carriers (worst symbol):");
+        for (int r = 0; r < kRanges; ++r) {
+          if (outcome.evm_range[size_t(r)].empty() || (band == Band::mhz30 && kRangeStart[r] > kLastCarrier30)) continue;
+          const int end = r + 1 < kRanges ? kRangeStart[r + 1] - 1 : kLastCarrier50;
+          std::printf(" %d-%d %.1f dB%s", kRangeStart[r], band == Band::mhz30 ? std::min(end, kLastCarrier30) : end,
+                      *std::max_element(outcome.evm_range[size_t(r)].begin(), outcome.evm_range[size_t(r)].end()),
+                      r + 1 < kRanges ? "," : "");
+        }
+        std::printf("\n");
         std::printf("  iterations by PB:");
         for (size_t p = 0; p < outcome.iterations.size(); ++p) {
           std::printf(" %d%s", outcome.iterations[p], outcome.pb_passed[p] ? "" : "x");

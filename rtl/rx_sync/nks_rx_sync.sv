@@ -242,6 +242,9 @@ module nks_rx_sync #(
   logic                  feed_from_buffer;
   logic     [ADDR_W-1:0] feed_start_addr;
   logic     [       2:0] feed_shift;
+  logic signed [15:0] feed_q;
+  logic signed [12:0] feed_distance;
+  logic feed_period;
   fft_tok_t              feed_tok;
   logic                  feed_busy;
 
@@ -254,6 +257,9 @@ module nks_rx_sync #(
       .start            (feed_start),
       .from_buffer      (feed_from_buffer),
       .start_addr       (feed_start_addr),
+      .q                (feed_q),
+      .distance         (feed_distance),
+      .period           (feed_period),
       .shift            (feed_shift),
       .tok              (feed_tok),
       .busy             (feed_busy),
@@ -347,6 +353,9 @@ module nks_rx_sync #(
       .feed_from_buffer  (feed_from_buffer),
       .feed_start_addr   (feed_start_addr),
       .feed_shift        (feed_shift),
+      .feed_q            (feed_q),
+      .feed_distance     (feed_distance),
+      .feed_period       (feed_period),
       .feed_tok          (feed_tok),
       .feed_busy         (feed_busy),
       .window_read       (feed_buffer_en && block_grant),

@@ -55,6 +55,9 @@ module nks_rx_sync_ctrl #(
     output logic                  feed_from_buffer,
     output logic     [ADDR_W-1:0] feed_start_addr,
     output logic     [       2:0] feed_shift,
+    output logic signed [15:0] feed_q,
+    output logic signed [12:0] feed_distance,
+    output logic feed_period,
     output fft_tok_t              feed_tok,
     input  logic                  feed_busy,
     input  logic                  window_read,       // a window sample is read from the buffer
@@ -91,6 +94,8 @@ module nks_rx_sync_ctrl #(
   localparam logic [INDEX_W-1:0] INFO_LIMIT = INDEX_W'(10240);
   localparam logic [INDEX_W-1:0] FRAME_TAIL = INDEX_W'(4591);  // window start to last frame sample
   localparam logic [INDEX_W-1:0] TAIL_HOLD = INDEX_W'(2048);  // search waits for the last window read
+  localparam logic [INDEX_W-1:0] READ_LEAD = INDEX_W'(8);  // read range before a block's first sample
+  localparam logic [INDEX_W-1:0] READ_REACH = INDEX_W'(4103);  // last sample of the read range
   localparam int unsigned AGC_SETTLE = 16;
   localparam int unsigned AGC_HOLD = 528;
 
@@ -241,6 +246,10 @@ module nks_rx_sync_ctrl #(
   nks_pkg::band_e info_band;
   logic [nks_pkg::SYM_COUNT_W-1:0] sym_index;
 
+  // The preamble block starts at sample (fc_gi + 264) mod 512 of the period
+  logic [8:0] preamble_first;
+  assign preamble_first = 9'(frame_fc_gi) + 9'd264;
+
   // Windows
   index_t window_nominal;  // W
   index_t window_start;  // W + sample_offset
@@ -291,8 +300,11 @@ module nks_rx_sync_ctrl #(
   index_t window_end;
   logic window_ready;
 
-  assign window_end = window_start + index_t'(4095);
-  assign flag_first = window_start[6+:FLAG_W];
+  index_t read_first;
+
+  assign read_first = window_start - READ_LEAD;
+  assign window_end = window_start + READ_REACH;
+  assign flag_first = read_first[6+:FLAG_W];
   assign flag_span  = window_end[6+:FLAG_W] - flag_first;
   always_comb begin
     for (int b = 0; b < NUM_FLAGS; b++) begin
@@ -421,6 +433,9 @@ module nks_rx_sync_ctrl #(
       feed_from_buffer <= 1'b0;
       feed_start_index <= '0;
       feed_shift <= '0;
+      feed_q <= '0;
+      feed_distance <= '0;
+      feed_period <= 1'b0;
       feed_tok <= '0;
       restart <= 1'b0;
       cs_busy <= 1'b0;
@@ -478,8 +493,11 @@ module nks_rx_sync_ctrl #(
               if (!feed_busy) begin
                 feed_start <= 1'b1;
                 feed_from_buffer <= 1'b0;
-                feed_start_index <= detect_index + 1'b1;
+                feed_start_index <= detect_index + 1'b1 - READ_LEAD;
                 feed_shift <= 3'd4;
+                feed_q <= '0;
+                feed_distance <= '0;
+                feed_period <= 1'b1;
                 feed_tok <= '0;
                 feed_tok.sym.kind <= nks_pkg::SYM_PRS;
                 feed_tok.sym.frame_id <= next_frame_id;
@@ -578,8 +596,11 @@ module nks_rx_sync_ctrl #(
                 sco_frame_id <= frame_id;
                 feed_start <= 1'b1;
                 feed_from_buffer <= 1'b0;
-                feed_start_index <= index_t'(frame_fc_gi) + index_t'(264);
+                feed_start_index <= index_t'(frame_fc_gi) + index_t'(264) - READ_LEAD;
                 feed_shift <= 3'd0;
+                feed_q <= avg_q;
+                feed_distance <= 13'(preamble_first) - 13'sd256;
+                feed_period <= 1'b1;
                 feed_tok <= '0;
                 feed_tok.sym.kind <= nks_pkg::SYM_PREAMBLE;
                 feed_tok.sym.frame_id <= frame_id;
@@ -616,8 +637,11 @@ module nks_rx_sync_ctrl #(
                 bank_take <= 1'b1;
                 feed_start <= 1'b1;
                 feed_from_buffer <= 1'b1;
-                feed_start_index <= window_start;
+                feed_start_index <= read_first;
                 feed_shift <= 3'd4;
+                feed_q <= q;
+                feed_distance <= 13'(window_shift) - 13'sd2048;
+                feed_period <= 1'b0;
                 feed_tok <= '0;
                 feed_tok.exponent <= -5'sd4;
                 feed_tok.sym.frame_id <= frame_id;
@@ -715,7 +739,7 @@ module nks_rx_sync_ctrl #(
   // ---------------------------------------------------------------------------
   a_window_complete :
   assert property (@(posedge clk) disable iff (!rst_n) feed_start && feed_from_buffer |-> reached(
-      written, feed_start_index + index_t'(4095)
+      written, feed_start_index + READ_LEAD + READ_REACH
   ));
 
   // The buffer is never overrun: a window's first sample is still held at every read.

@@ -1,4 +1,4 @@
-// FFT feeder of the receive synchronizer: one 4,096-sample block from the average memory or the buffer.
+// FFT feeder of the receive synchronizer: one interpolated 4,096-sample block from the average memory or the buffer.
 module nks_rx_sync_feed #(
     parameter nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
     parameter type fft_tok_t = nks_pkg::fft_tok_t,
@@ -12,7 +12,10 @@ module nks_rx_sync_feed #(
 
     input logic start,
     input logic from_buffer,  // else from the average memory
-    input logic [ADDR_W-1:0] start_addr,  // first buffer sample, or the rotation in its low 9 bits
+    input logic [ADDR_W-1:0] start_addr,  // first sample of the read range, buffer or average memory
+    input logic signed [15:0] q,  // clock-offset estimate for the interpolator
+    input logic signed [12:0] distance,  // interpolator distance of the first block sample
+    input logic period,  // the block repeats the average memory
     input logic [2:0] shift,  // left shift of the average memory's words
     input fft_tok_t tok,
     output logic busy,
@@ -45,6 +48,7 @@ module nks_rx_sync_feed #(
 );
 
   localparam int unsigned LANE_DEPTH = 4;
+  localparam logic [12:0] READ_COUNT = 13'd4112;  // 4,096 samples and the taps' reach either side
   localparam int unsigned COUNT_W = $clog2(LANE_DEPTH + 1);
 
   typedef struct packed {
@@ -61,7 +65,7 @@ module nks_rx_sync_feed #(
   logic               source_buffer;
   logic [ ADDR_W-1:0] base;
   logic [        2:0] left_shift;
-  logic [       12:0] issue_count;  // block samples issued, 0 to 4,096
+  logic [       12:0] issue_count;  // samples of the read range issued
   logic               issue_done;
   logic [ ADDR_W-1:0] next_addr;
   logic               want_pair;
@@ -76,15 +80,15 @@ module nks_rx_sync_feed #(
   logic               avg_pending;
 
   assign next_addr = base + ADDR_W'(issue_count);
-  assign want_pair = source_buffer && !next_addr[0] && issue_count < 13'd4095;
+  assign want_pair = source_buffer && !next_addr[0] && issue_count < READ_COUNT - 1'b1;
   for (genvar l = 0; l < 2; l++) begin : g_room
     assign room[l] = (32'(lane_count[l]) + 32'(in_flight[l])) < LANE_DEPTH;
   end
 
-  assign buffer_en = active && source_buffer && !issue_done && (want_pair ? &room : room[issue_count[0]]);
+  assign buffer_en = source_buffer && !issue_done && (want_pair ? &room : room[issue_count[0]]);
   assign buffer_pair = want_pair;
   assign buffer_addr = next_addr;
-  assign avg_en = active && !source_buffer && !issue_done && room[issue_count[0]];
+  assign avg_en = !source_buffer && !issue_done && room[issue_count[0]];
   assign avg_addr = base[8:0] + issue_count[8:0];
   assign issue = source_buffer ? buffer_grant : avg_en;
   assign issue_pair = source_buffer && buffer_pair_grant;
@@ -95,7 +99,7 @@ module nks_rx_sync_feed #(
       base <= '0;
       left_shift <= '0;
       issue_count <= '0;
-      issue_done <= 1'b0;
+      issue_done <= 1'b1;
       fft_tok <= '0;
     end else if (start && !busy) begin
       source_buffer <= from_buffer;
@@ -106,7 +110,7 @@ module nks_rx_sync_feed #(
       fft_tok <= tok;
     end else if (issue) begin
       issue_count <= issue_count + (issue_pair ? 13'd2 : 13'd1);
-      if (issue_count + (issue_pair ? 13'd2 : 13'd1) == 13'd4096) issue_done <= 1'b1;
+      if (issue_count + (issue_pair ? 13'd2 : 13'd1) == READ_COUNT) issue_done <= 1'b1;
     end
   end
 
@@ -120,7 +124,7 @@ module nks_rx_sync_feed #(
       avg_pending <= avg_en;
       return_pair <= issue_pair;
       return_lane <= issue_count[0];
-      return_last <= issue && (issue_count + (issue_pair ? 13'd2 : 13'd1) == 13'd4096);
+      return_last <= issue && (issue_count + (issue_pair ? 13'd2 : 13'd1) == READ_COUNT);
     end
   end
 
@@ -140,6 +144,7 @@ module nks_rx_sync_feed #(
   logic                    pop_lane;  // lane of the next sample to the FFT
   logic signed [FFT_W-1:0] single_re;
   logic                    first_lane_buffer;  // lane of the even buffer address in a pair
+  logic                    raw_pop;  // the lanes' next sample leaves for the FFT or the interpolator
 
   assign unused_blank = buffer_data[ADC_W] ^ buffer_data_even[ADC_W] ^ buffer_data_odd[ADC_W];
   assign returned = source_buffer ? buffer_valid : avg_pending;
@@ -193,19 +198,59 @@ module nks_rx_sync_feed #(
         .empty    (unused_lane_empty[l])
     );
 
-    assign lane_pop[l] = fft_valid && fft_ready && pop_lane == 1'(l);
+    assign lane_pop[l] = raw_pop && pop_lane == 1'(l);
   end
+
+  // ---------------------------------------------------------------------------
+  // INTERPOLATOR
+  // ---------------------------------------------------------------------------
+  logic                    interp_start;
+  logic                    interp_busy;
+  logic                    interp_in_ready;
+  logic                    interp_valid;
+  logic signed [FFT_W-1:0] interp_re;
+  logic signed [FFT_W-1:0] interp_im;
+  logic                    interp_last;
+  logic                    unused_raw_last;
+
+  assign interp_start = start && !busy;
+  assign unused_raw_last = lane_head[pop_lane].last;
+
+  nks_rx_sync_interp #(
+      .CFG(CFG)
+  ) u_interp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (interp_start),
+      .q        (q),
+      .distance (distance),
+      .period   (period),
+      .busy     (interp_busy),
+      .in_valid (lane_valid[pop_lane]),
+      .in_ready (interp_in_ready),
+      .in_sample(lane_head[pop_lane].re),
+      .out_valid(interp_valid),
+      .out_ready(fft_ready && fft_gnt && active),
+      .out_re   (interp_re),
+      .out_im   (interp_im),
+      .out_last (interp_last)
+  );
 
   // ---------------------------------------------------------------------------
   // FFT PORT
   // ---------------------------------------------------------------------------
   logic pop;
+  logic read_drained;  // every sample of the read range has left the lanes
 
-  assign fft_valid = active && lane_valid[pop_lane] && fft_gnt;
-  assign fft_re = lane_head[pop_lane].re;
-  assign fft_im = '0;
-  assign fft_last = lane_head[pop_lane].last;
+  // Samples past the block's last tap drain into the interpolator after the block.
+  assign raw_pop = lane_valid[pop_lane] && interp_in_ready;
+  assign fft_valid = active && fft_gnt && interp_valid;
+  assign fft_re = interp_re;
+  assign fft_im = interp_im;
+  assign fft_last = interp_last;
   assign pop = fft_valid && fft_ready;
+  assign read_drained = issue_done && in_flight[0] == '0 && in_flight[1] == '0 && !lane_valid[0] &&
+      !lane_valid[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,7 +259,7 @@ module nks_rx_sync_feed #(
       pop_lane <= 1'b0;
     end else begin
       fft_drain <= pop && fft_last;
-      if (pop) pop_lane <= !pop_lane;
+      if (raw_pop) pop_lane <= !pop_lane;
       if (start && !busy) begin
         active   <= 1'b1;
         pop_lane <= 1'b0;
@@ -224,7 +269,7 @@ module nks_rx_sync_feed #(
     end
   end
 
-  assign busy = active;
+  assign busy = active || !read_drained;
   assign fft_req = active;
 
   // ---------------------------------------------------------------------------
@@ -238,8 +283,16 @@ module nks_rx_sync_feed #(
       fft_valid && !fft_ready ##1 fft_gnt |-> fft_valid && $stable(
       fft_re
   ) && $stable(
+      fft_im
+  ) && $stable(
       fft_last
   ));
+
+  a_interp_idle_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_start |-> !interp_busy);
+
+  a_read_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) (buffer_en || avg_en) |-> active || !read_drained);
 
   a_token_stable :
   assert property (@(posedge clk) disable iff (!rst_n) active && !$rose(
@@ -256,8 +309,6 @@ module nks_rx_sync_feed #(
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
 
-  a_last_on_4096 :
-  assert property (@(posedge clk) disable iff (!rst_n) pop && fft_last |-> issue_done);
 
   a_lanes_empty_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> lane_count[0] == 0 && lane_count[1] == 0);

@@ -1,8 +1,10 @@
 nks_rx_sync_ref_pkg.sv
+nks_rx_sync_interp_pkg.sv
 nks_rx_sync_buffer.sv
 nks_rx_sync_front.sv
 nks_rx_sync_xcorr.sv
 nks_rx_sync_average.sv
+nks_rx_sync_interp.sv
 nks_rx_sync_feed.sv
 nks_rx_sync_probe.sv
 nks_rx_sync_ctrl.sv

@@ -13,6 +13,7 @@
 #include "channel_model.h"
 #include "nks_model.h"
 #include "nks_model_sync.h"
+#include "nks_sync_interp_table.h"
 #include "nks_tb.h"
 
 namespace {
@@ -67,6 +68,7 @@ struct Block {
   int offset = 0;
   int exponent = 0;
   std::vector<int> re;
+  std::vector<int> im;
   long start_sample = 0;  // samples written when its first sample was taken
   long end_cycle = 0;     // cycle of its last sample
   long start_cycle = 0;
@@ -132,6 +134,55 @@ int probe_agree(const std::vector<int> &re) {
     if (turned[turn] > 0) ++agree;
   }
   return agree;
+}
+
+// INTERPOLATION
+// The chapter's interpolation, with the position carried from sample to sample
+// as the unit does, and every phase's taps expanded from the table.
+struct PhaseTaps {
+  int re[8];
+  int im[8];
+};
+
+const std::vector<PhaseTaps> &phase_taps() {
+  static const std::vector<PhaseTaps> taps = [] {
+    std::vector<PhaseTaps> out(256);
+    for (int p = 0; p < 256; ++p) {
+      for (int n = 0; n < 8; ++n) {
+        if (p <= 128) {
+          out[size_t(p)].re[n] = nks::sync::kInterpCoef[p][n][0];
+          out[size_t(p)].im[n] = nks::sync::kInterpCoef[p][n][1];
+        } else {
+          // c[p][n] = conj(c[256 - p][1 - n]) over tap offsets -3 to 4
+          out[size_t(p)].re[n] = nks::sync::kInterpCoef[256 - p][7 - n][0];
+          out[size_t(p)].im[n] = -nks::sync::kInterpCoef[256 - p][7 - n][1];
+        }
+      }
+    }
+    return out;
+  }();
+  return taps;
+}
+
+int rail(long long sum) {
+  const long long v = (sum + 2048) >> 12;
+  return int(std::min(32767LL, std::max(-32768LL, v)));
+}
+
+// value(k) is the input at offset k from the block sample's whole position
+template <typename Value>
+void interp_sample(long long position, const Value &value, int &re, int &im) {
+  const int whole = int(position >> 24);
+  const PhaseTaps &c = phase_taps()[size_t((position >> 16) & 255)];
+  long long sum_re = 0;
+  long long sum_im = 0;
+  for (int n = 0; n < 8; ++n) {
+    const long long v = value(whole + n - 3);
+    sum_re += v * c.re[n];
+    sum_im += v * c.im[n];
+  }
+  re = rail(sum_re);
+  im = rail(sum_im);
 }
 
 struct ModelFrame {
@@ -417,10 +468,21 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     pre.gi = fc_gi;
     pre.exponent = -4;
     pre.re.resize(4096);
-    // The mean of the kept periods in bits 15:4, 16 / K rounded to 2^-12
+    pre.im.resize(4096);
+    // The mean of the kept periods in bits 15:4, 16 / K rounded to 2^-12,
+    // interpolated around the period's sample 256
     const long long reciprocal[4] = {65536, 32768, 21845, 16384};
+    std::vector<long long> mean(512);
+    for (int i = 0; i < 512; ++i) mean[size_t(i)] = (avg[i] * reciprocal[kept_count - 1] + 2048) >> 12;
+    long long position = 0;
     for (int t = 0; t < 4096; ++t) {
-      pre.re[t] = int((avg[(t + fc_gi + 264) % 512] * reciprocal[kept_count - 1] + 2048) >> 12);
+      const int j = (t + fc_gi + 264) % 512;
+      if (t == 0 || j == 0) {
+        position = 1LL * q * (j - 256) + 32768;
+      } else {
+        position += q;
+      }
+      interp_sample(position, [&](int k) { return mean[size_t((j + k + 1024) % 512)]; }, pre.re[t], pre.im[t]);
     }
     run.blocks.push_back(pre);
 
@@ -443,12 +505,18 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       b.offset = offset;
       b.exponent = -4;
       b.re.resize(4096);
+      b.im.resize(4096);
+      // The read range reaches 8 samples either side of the window
       bool erased = false;
-      for (long k = (start / 64) * 64; k <= ((start + 4095) / 64) * 64 + 63 && k < total; ++k) {
+      for (long k = ((start - 8) / 64) * 64; k <= ((start + 4103) / 64) * 64 + 63 && k < total; ++k) {
         if (mark[k]) erased = true;
       }
       b.erased = erased;
-      for (int t = 0; t < 4096; ++t) b.re[t] = (start + t < total) ? x[start + t] * 16 : 0;
+      long long position = 1LL * q * (shift_of(gi) - 2048) + 32768;
+      for (int t = 0; t < 4096; ++t, position += q) {
+        interp_sample(position, [&](int k) { return start + t + k < total ? 16LL * x[start + t + k] : 0LL; },
+                      b.re[t], b.im[t]);
+      }
       return b;
     };
     const long w_fc = F + 4872 + fc_gi;
@@ -722,7 +790,7 @@ class Harness {
             block_open = true;
           }
           current.re.push_back(static_cast<int16_t>(dut.fft_re));
-          bench_.check(dut.fft_im == 0, "imaginary rail not zero");
+          current.im.push_back(static_cast<int16_t>(dut.fft_im));
           if (dut.fft_last) {
             bench_.check(current.re.size() == 4096, "block of " + std::to_string(current.re.size()) + " samples");
             if (current.kind == kKindFc) {
@@ -804,9 +872,11 @@ void compare_with_model(nks::Bench<Dut> &bench, const Epoch &epoch, const ModelR
                     got.offset == want.offset && got.exponent == want.exponent,
                 "block " + std::to_string(i) + " token " + describe(got) + ", model " + describe(want));
     for (int t = 0; t < 4096; ++t) {
-      if (got.re[t] != want.re[t]) {
+      const int want_im = want.im.empty() ? 0 : want.im[t];
+      if (got.re[t] != want.re[t] || got.im[t] != want_im) {
         bench.fail("block " + std::to_string(i) + " (" + describe(want) + ") sample " + std::to_string(t) + " is " +
-                   std::to_string(got.re[t]) + ", model " + std::to_string(want.re[t]));
+                   std::to_string(got.re[t]) + " " + std::to_string(got.im[t]) + ", chapter " +
+                   std::to_string(want.re[t]) + " " + std::to_string(want_im));
       }
     }
     ++blocks_checked;
@@ -1086,9 +1156,10 @@ size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc
                 prefix("block " + std::to_string(i) + " token " + describe(got) + ", model " + describe(expected)));
     bench.check(want.re.size() == 4096, prefix("block of " + std::to_string(want.re.size())));
     for (int t = 0; t < 4096; ++t) {
-      if (got.re[t] != want.re[t]) {
+      if (got.re[t] != want.re[t] || got.im[t] != want.im[t]) {
         bench.fail(prefix("block " + std::to_string(i) + " (" + describe(expected) + ") sample " + std::to_string(t) +
-                          " is " + std::to_string(got.re[t]) + ", model " + std::to_string(want.re[t])));
+                          " is " + std::to_string(got.re[t]) + " " + std::to_string(got.im[t]) + ", model " +
+                          std::to_string(want.re[t]) + " " + std::to_string(want.im[t])));
       }
     }
     preambles += expected.kind == kKindPreamble;

@@ -4,9 +4,12 @@
 TOP_MODE_CHAIN := build/model-chain/top_mode_chain
 TOP_MODE_CHAIN_CPP := dv/model/top_mode_chain.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
 
-$(TOP_MODE_CHAIN): $(TOP_MODE_CHAIN_CPP) $(MODEL_LIB) $(wildcard dv/model/*.h dv/top/*.h)
+# The model library's variable is set after this file is read, so its path is spelt out.
+TOP_MODE_MODEL_LIB := build/model/libnks_model.a
+
+$(TOP_MODE_CHAIN): $(TOP_MODE_CHAIN_CPP) $(TOP_MODE_MODEL_LIB) $(wildcard dv/model/*.h dv/top/*.h)
 	@mkdir -p $(@D)
-	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ $(TOP_MODE_CHAIN_CPP) $(MODEL_LIB)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ $(TOP_MODE_CHAIN_CPP) $(TOP_MODE_MODEL_LIB)
 
 # MODEL_CHAIN_ARGS picks cases, for example "+band=1 +gi=556 +medium=0"
 .PHONY: model-top-mode
