@@ -286,18 +286,23 @@ whether or not the gain was frozen then. With ``K`` kept periods the sum is
 ``A[i] = sum over kept p of x[S0 + 512 p + i]`` for ``i`` = 0 to 511,
 
 which stands for frame sample ``F + i`` modulo 512. If no period is kept the
-frame fails. The block goes to the FFT aligned with the FC window, so that the
-estimator sees both through the same frame timing. FFT input sample ``t``
-(0 to 4,095) is the mean of the kept periods in bits 15:4,
+frame fails. The mean of the kept periods in bits 15:4 is
 
-``(A[(t + fc_gi + 264) mod 512] * R[K] + 2048) >> 12`` on the real rail,
+``v[i] = (A[i] * R[K] + 2048) >> 12``
 
 with ``R`` = 65,536, 32,768, 21,845 and 16,384 for ``K`` = 1 to 4 (16 / K in
-units of 2^-12, exact but for ``K`` = 3) and an arithmetic shift, with the imaginary rail zero and ``E_in = -4``. The FC window starts at
-``F + 4872 + fc_gi``, and ``4872 mod 512 = 264``. The result never exceeds
-16 bits (-2,048 x 16 is -32,768). The token has kind ``SYM_PREAMBLE``, ``sym_idx``
-0, ``gi = fc_gi``, ``sample_offset`` 0 and ``erased`` 0. Because the SYNCP has
-period 512, the FFT output holds the channel on every eighth carrier.
+units of 2^-12, exact but for ``K`` = 3) and an arithmetic shift. It never
+exceeds 16 bits (-2,048 x 16 is -32,768).
+
+The block goes to the FFT aligned with the FC window, so that the estimator
+sees both through the same frame timing. The FC window starts at
+``F + 4872 + fc_gi``, and ``4872 mod 512 = 264``, so FFT input sample ``t``
+(0 to 4,095) is period sample ``j = (t + fc_gi + 264) mod 512``, interpolated
+as `Interpolation`_ defines with ``d = j - 256``, reading ``v`` circularly
+(``v[k mod 512]``), and with ``E_in = -4``. The token has kind
+``SYM_PREAMBLE``, ``sym_idx`` 0, ``gi = fc_gi``, ``sample_offset`` 0 and
+``erased`` 0. Because the SYNCP has period 512, the FFT output holds the
+channel on every eighth carrier.
 
 Sample-clock offset
 -------------------
@@ -367,12 +372,14 @@ well inside the 13-bit range. ``make test-rx_sync_long`` receives such a frame
 at +150 and -150 ppm against the model. It is not part of ``make test`` because
 a run is 76 million cycles (47 minutes on a loaded machine).
 
-A window is read once its last sample is written, the 64-sample erasure
-block that holds it is complete (see `Impulse detection`_), and the channel
-estimator offers a bank (``bank_ready``). The unit claims the bank with a
-one-cycle ``bank_take`` and then sends the samples in order, ``x`` in bits
-15:4 of the real rail, imaginary rail zero, ``E_in = -4``. It raises
-``fft_drain`` for one cycle after every block's last sample.
+The window's samples are interpolated (see `Interpolation`_), so the unit
+reads the range from ``W + sample_offset - 8`` to ``W + sample_offset +
+4103``. A window is read once the last sample of that range is written, the
+64-sample erasure block that holds it is complete (see `Impulse detection`_),
+and the channel estimator offers a bank (``bank_ready``). The unit claims the
+bank with a one-cycle ``bank_take`` and then sends the interpolated samples in
+order with ``E_in = -4``. It raises ``fft_drain`` for one cycle after every
+block's last sample.
 
 Symbol tokens:
 
@@ -391,6 +398,83 @@ Field             FC symbol                 Payload symbol ``i``
 ``erased``        impulse in the window     impulse in the window
 ``sample_offset`` the FC window's offset    the window's offset
 ================= ========================= =====================================
+
+Interpolation
+-------------
+
+The clock offset stretches every window. Over the 4,096 samples of one window
+the delay of the transmitted signal grows by ``4096 q 2^-24`` samples, 0.61 at
+150 ppm, so carrier ``k`` lies ``k`` times the offset off the FFT's grid and
+leaks into its neighbours. The estimator removes one delay per symbol, which
+leaves about -13 dB of this interference in the top mode. The unit therefore
+reads every window, and the preamble block, through an interpolator that gives
+every sample of a block the delay of its centre. The slip, ``sample_offset``
+and ``sco_q`` are those of the sections above, and the estimator's ramp then
+holds for the whole window.
+
+Sample ``t`` of a window is taken at ``t + d q 2^-24`` samples from
+``W + sample_offset``, with ``d = t - 2048 + h``. The shift ``h`` is in ``d``
+because the estimator places its drift at ``W + 2048``, without the shift.
+Sample ``j`` of the preamble block's period is taken at ``j + (j - 256) q
+2^-24``, and sample 256 of the averaged period is the centre of the averaged
+periods, frame sample 2,560 when ``M = 4``.
+
+In integers, with arithmetic shifts, a block sample with distance ``d`` has
+
+- position ``P = (q * d + 2^15) >> 16``, in 2^-8 samples,
+- whole part ``i = P >> 8`` and phase ``p = P mod 256``,
+
+and its rails are
+
+``re = sat16((sum n = -3 .. 4 of cr[p][n] * u(i + n) + 2^11) >> 12)``
+
+``im = sat16((sum n = -3 .. 4 of ci[p][n] * u(i + n) + 2^11) >> 12)``
+
+where ``u(k)`` is ``16 x`` of the buffer sample ``k`` places after the block
+sample's nominal one (``x[W + sample_offset + t + k]``), or ``v[(j + k) mod
+512]`` for the preamble block. The probe block is not interpolated, which is
+the same as ``q = 0``. With ``|q| <= 32767`` and ``|d| <= 2420``, ``i`` lies
+between -5 and 4, so a window reads from 8 samples before its first sample to
+8 after its last.
+
+The coefficients ``c[p][n] = cr + j ci`` are complex, 14 bits a rail with 1.0
+at 4,096. Phase 0 is 1.0 at ``n = 0`` and 0 elsewhere, so with ``q = 0`` the
+real rail is ``16 x`` and the imaginary rail 0, as without the interpolator.
+Phases 1 to 128 are stored, and phase ``p`` above 128 is
+``c[p][n] = conj(c[256 - p][1 - n])``. Each stored phase is the least-squares
+fit of ``exp(j 2 pi f p / 256)`` over ``f`` from 72/4096 to 1/2 of the sample
+rate, rounded half away from zero. ``scripts/gen_sync_interp.py`` generates the
+table into ``rtl/rx_sync/nks_rx_sync_interp_pkg.sv`` and
+``dv/model/nks_sync_interp_table.h``.
+
+The filter is complex because the 50 MHz band reaches carrier 2,047, 0.012 MHz
+below half the sample rate. A real filter advances a real signal near half the
+sample rate only if it is thousands of taps long, because its response there
+is real. The complex filter has to be right on the positive frequencies only,
+since the estimator keeps FFT bins 0 to 2,047 and drops their mirrors, and the
+negative frequencies are left free. Its response is within -58.0 dB of the
+ideal advance on carriers 74 to 2,047 for every phase. The phase step of
+1/256 sample adds at most -47 dB at carrier 2,047 and less below it. A real
+8-tap filter fitted the same way would reach -43 dB only up to carrier 1,228.
+
+Interpolation of the preamble block reads ``v`` around the period's end, where
+the averaged periods do not join exactly. At 150 ppm the seam is 0.08 samples
+wide and touches the seven samples next to it.
+
+The model chain (``make model-top-mode-sco``) receives the top mode at GI 556
+over the noiseless channel at +150 and -150 ppm, with and without the
+interpolator. The channel model resamples with a 64-tap windowed sinc, which
+is itself wrong by -15 dB at carrier 1,983 and by 0 dB at 2,047. Carriers
+above about 1,950 are therefore not a figure of the receiver. With a 2,048-tap
+sinc the top range reached -19.9 dB, and the rest did not move by more than
+3 dB. Payload EVM of the worst symbol, by carrier range:
+
+.. include:: top_mode_sco_table.rst
+
+In the 50 MHz band the carriers above 1,228 are still about 3 to 8 dB worse
+than without the offset. ``q`` is up to 1.9% off the true offset, and until the
+estimator's loop has taken that out, the drift between symbols grows with the
+carrier index.
 
 Frame information
 -----------------
@@ -422,9 +506,8 @@ frozen, so the AGC and detection always see every sample.
 The marks are also ORed into one flag per 64-sample block ``n div 64``, frozen
 gain or not. The preamble block leaves out every averaged period that touches a
 flagged block (see `Preamble block`_). A
-window from ``W`` is erased when any block from ``W div 64`` to
-``(W + 4095) div 64`` holds a mark, which is why the window waits for its last
-block to complete. An erased symbol's token has ``erased`` = 1 and the
+window is erased when any block that its read range touches holds a mark,
+which is why the window waits for its last block to complete. An erased symbol's token has ``erased`` = 1 and the
 demapper gives its carriers zero LLRs.
 
 Priority-resolution signals
