@@ -104,6 +104,7 @@ class Synchronizer {
   std::vector<FrameTiming> frames;
   std::vector<long> prs_detects;  // nd of each PRS whose probe passed
   std::vector<FrameEnd> ends;
+  std::vector<FrameEnd> drops;    // frames given up without frame information, at that sample
   std::vector<BusySpan> busy_spans;
 
  private:

@@ -161,6 +161,7 @@ void Synchronizer::reset() {
   frames.clear();
   prs_detects.clear();
   ends.clear();
+  drops.clear();
   busy_spans.clear();
   x_.clear();
   blank_.clear();
@@ -489,6 +490,7 @@ void Synchronizer::frame_step(long n) {
   if (wait_ == Wait::info) {
     if (!info_seen_) {
       if (n >= info_deadline_) {
+        drops.push_back({current_id_, n});
         drop_busy(n + 1);
         start_search(n + 1);
       }

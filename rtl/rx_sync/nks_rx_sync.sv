@@ -63,7 +63,9 @@ module nks_rx_sync #(
     output logic                           prs_detect,
     output logic                           cs_busy,
     output logic                           frame_end,
-    output logic [nks_pkg::FRAME_ID_W-1:0] frame_end_id
+    output logic [nks_pkg::FRAME_ID_W-1:0] frame_end_id,
+    output logic                           frame_drop,     // frame information too late, no payload read
+    output logic [nks_pkg::FRAME_ID_W-1:0] frame_drop_id
 );
 
   localparam int unsigned INDEX_W = 16;
@@ -369,7 +371,9 @@ module nks_rx_sync #(
       .prs_detect        (prs_detect),
       .cs_busy           (cs_busy),
       .frame_end         (frame_end),
-      .frame_end_id      (frame_end_id)
+      .frame_end_id      (frame_end_id),
+      .frame_drop        (frame_drop),
+      .frame_drop_id     (frame_drop_id)
   );
 
   // ---------------------------------------------------------------------------

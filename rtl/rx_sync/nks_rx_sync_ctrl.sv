@@ -74,7 +74,9 @@ module nks_rx_sync_ctrl #(
     output logic                                  prs_detect,
     output logic                                  cs_busy,
     output logic                                  frame_end,
-    output logic        [nks_pkg::FRAME_ID_W-1:0] frame_end_id
+    output logic        [nks_pkg::FRAME_ID_W-1:0] frame_end_id,
+    output logic                                  frame_drop,
+    output logic        [nks_pkg::FRAME_ID_W-1:0] frame_drop_id
 );
 
   localparam int unsigned FLAG_W = $clog2(NUM_FLAGS);
@@ -445,6 +447,8 @@ module nks_rx_sync_ctrl #(
       sco_frame_id <= '0;
       frame_end <= 1'b0;
       frame_end_id <= '0;
+      frame_drop <= 1'b0;
+      frame_drop_id <= '0;
     end else begin
       avg_start <= 1'b0;
       feed_start <= 1'b0;
@@ -453,6 +457,7 @@ module nks_rx_sync_ctrl #(
       prs_detect <= 1'b0;
       sco_valid <= 1'b0;
       frame_end <= 1'b0;
+      frame_drop <= 1'b0;
 
       unique case (state)
         // ---------------------------------------------------------------------
@@ -696,9 +701,11 @@ module nks_rx_sync_ctrl #(
                   frame_state <= FR_PAY_DRIFT;
                 end
               end else if (reached(written, fc_nominal + INFO_LIMIT)) begin
-                state   <= ST_SEARCH;
+                state <= ST_SEARCH;
                 restart <= 1'b1;
                 cs_busy <= 1'b0;
+                frame_drop <= 1'b1;
+                frame_drop_id <= frame_id;
               end
             end
             FR_END: begin

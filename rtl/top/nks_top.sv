@@ -268,6 +268,8 @@ module nks_top #(
   logic                                          cs_busy;
   logic                                          sync_frame_end;
   logic             [            FRAME_ID_W-1:0] sync_frame_end_id;
+  logic                                          sync_frame_drop;
+  logic             [            FRAME_ID_W-1:0] sync_frame_drop_id;
 
   // Shared FFT
   logic                                          fft_in_valid;
@@ -466,9 +468,12 @@ module nks_top #(
       .rst_n          (rst_n_core),
       .frame_start    (rx_frame_start),
       .frame_valid    (rx_frame_valid),
+      .frame_id       (rx_frame_tok.frame_id),
       .frame_sym_count(rx_frame_tok.sym_count),
       .frame_fc_fail  (rx_frame_tok.fc_fail),
       .frame_done     (demap_frame_done),
+      .frame_drop     (sync_frame_drop),
+      .frame_drop_id  (sync_frame_drop_id),
       .rx_in_flight   (rx_in_flight)
   );
 
@@ -763,7 +768,9 @@ module nks_top #(
       .prs_detect   (prs_detect),
       .cs_busy      (cs_busy),
       .frame_end    (sync_frame_end),
-      .frame_end_id (sync_frame_end_id)
+      .frame_end_id (sync_frame_end_id),
+      .frame_drop   (sync_frame_drop),
+      .frame_drop_id(sync_frame_drop_id)
   );
 
   // ---------------------------------------------------------------------------

@@ -273,6 +273,9 @@ class Harness {
     d.flight_sym_count = 0;
     d.flight_fc_fail = 0;
     d.flight_done = 0;
+    d.flight_frame_id = 0;
+    d.flight_drop = 0;
+    d.flight_drop_id = 0;
     d.sound_valid = 0;
     d.frame_start = 0;
     d.frame_start_id = 0;
@@ -1844,7 +1847,9 @@ void test_preamble(Harness &h) {
 // RECEIVE FRAME IN FLIGHT
 // A map commit requested between a frame's preamble block and its frame-info
 // token waits for the frame to end: at a failed FC, at a frame without payload
-// or at the demapper's end, and with a second frame started meanwhile.
+// or at the demapper's end, with a second frame started meanwhile, and at the
+// synchronizer's drop of a frame whose token came too late. That token, which
+// may announce payload, then changes nothing.
 void test_flight(Harness &h) {
   Bench &b = h.bench();
   Dut &d = h.dut();
@@ -1868,10 +1873,11 @@ void test_flight(Harness &h) {
     b.check(d.commit_pending && d.table_slot == model.slot_of_map[n], "commit took effect " + where);
     b.check(d.flight_rx_in_flight, "rx_in_flight low " + where);
   };
-  const char *names[4] = {"failed FC", "no payload", "payload", "second frame"};
-  for (int round = 0; round < 16; ++round) {
-    const int ending = round % 4;
+  const char *names[5] = {"failed FC", "no payload", "payload", "second frame", "late frame information"};
+  for (int round = 0; round < 20; ++round) {
+    const int ending = round % 5;
     const int n = int(b.uniform(0, kMaps - 1));
+    d.flight_frame_id = round;
     pulse(d.flight_start);
     h.ticks(int(b.uniform(0, 300)));
     b.check(h.write(0x0300, uint32_t(n), 0xf, true, true) == kOkay, "TM_COMMIT refused");
@@ -1882,6 +1888,9 @@ void test_flight(Harness &h) {
       info(true, 0);
     } else if (ending == 1) {
       info(false, 0);
+    } else if (ending == 4) {
+      d.flight_drop_id = round;
+      pulse(d.flight_drop);
     } else {
       info(false, int(b.uniform(1, 40)));
       h.ticks(int(b.uniform(1, 500)));
@@ -1909,6 +1918,12 @@ void test_flight(Harness &h) {
     model.info_a[n] = map_info_a(model.slot[model.slot_of_map[n]], model.mask, model.band);
     model.info_b[n] = (756u << 16) | 0x80000000u;
     check_committed(h, model);
+    if (ending == 4) {
+      h.ticks(int(b.uniform(1, 2000)));
+      info(b.chance(0.25), b.chance(0.25) ? 0 : int(b.uniform(1, 40)));
+      d.eval();
+      b.check(!d.flight_rx_in_flight, "rx_in_flight high after the late frame information");
+    }
   }
 }
 

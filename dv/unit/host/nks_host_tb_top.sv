@@ -148,9 +148,12 @@ module nks_host_tb_top
     // Receive frame in flight, ORed with rx_in_flight
     input  logic        flight_start,
     input  logic        flight_info,
+    input  logic [ 7:0] flight_frame_id,
     input  logic [11:0] flight_sym_count,
     input  logic        flight_fc_fail,
     input  logic        flight_done,
+    input  logic        flight_drop,
+    input  logic [ 7:0] flight_drop_id,
     output logic        flight_rx_in_flight,
 
     // Tone-map estimator behind the host's ports
@@ -354,9 +357,12 @@ module nks_host_tb_top
       .rst_n          (rst_n),
       .frame_start    (flight_start),
       .frame_valid    (flight_info),
+      .frame_id       (flight_frame_id),
       .frame_sym_count(flight_sym_count),
       .frame_fc_fail  (flight_fc_fail),
       .frame_done     (flight_done),
+      .frame_drop     (flight_drop),
+      .frame_drop_id  (flight_drop_id),
       .rx_in_flight   (rx_flight)
   );
 

@@ -52,6 +52,8 @@ module nks_rx_sync_tb_top
     output logic                  cs_busy,
     output logic                  frame_end,
     output logic [FRAME_ID_W-1:0] frame_end_id,
+    output logic                  frame_drop,
+    output logic [FRAME_ID_W-1:0] frame_drop_id,
     output logic                  fft_idle
 );
 
@@ -118,6 +120,8 @@ module nks_rx_sync_tb_top
       .prs_detect   (prs_detect),
       .cs_busy      (cs_busy),
       .frame_end    (frame_end),
+      .frame_drop   (frame_drop),
+      .frame_drop_id(frame_drop_id),
       .frame_end_id (frame_end_id)
   );
 

@@ -612,6 +612,8 @@ struct Epoch {
   std::vector<Block> blocks;
   std::vector<long> frame_end_samples;
   std::vector<long> frame_end_cycles;
+  std::vector<long> drop_samples;  // frame_drop, the last sample written
+  std::vector<int> drop_ids;
   std::vector<long> prs_detect_samples;
   std::vector<std::pair<long, long>> busy;  // cs_busy intervals in samples
   std::vector<long> tick_cycle;             // cycle of each sample's afe_tick
@@ -807,6 +809,10 @@ class Harness {
           bench_.check(dut.afe_tick, "frame_end away from an afe_tick");
           now.frame_end_samples.push_back(long(now.x.size()) - 2);
           now.frame_end_cycles.push_back(long(bench_.cycle()));
+        }
+        if (dut.frame_drop) {
+          now.drop_samples.push_back(long(now.x.size()) - 1);
+          now.drop_ids.push_back(int(dut.frame_drop_id));
         }
         if (dut.prs_detect) {
           now.prs_detect_samples.push_back(long(now.x.size()) - 1);
@@ -1199,6 +1205,23 @@ size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc
     bench.check(model.ends[f].last_sample == epoch.frame_end_samples[f],
                 prefix("frame_end after sample " + std::to_string(epoch.frame_end_samples[f]) + ", model " +
                        std::to_string(model.ends[f].last_sample)));
+  }
+
+  // Frames given up for late frame information, within the decision slack
+  size_t model_drops = 0;
+  while (model_drops < model.drops.size() && model.drops[model_drops].last_sample + kDecisionSlack < horizon) {
+    ++model_drops;
+  }
+  bench.check(epoch.drop_ids.size() >= model_drops && (horizon < total || epoch.drop_ids.size() == model.drops.size()),
+              prefix(std::to_string(model.drops.size()) + " frames dropped, unit " +
+                     std::to_string(epoch.drop_ids.size())));
+  for (size_t f = 0; f < model_drops && f < epoch.drop_ids.size(); ++f) {
+    bench.check(epoch.drop_ids[f] == (model.drops[f].frame_id & 0xff) &&
+                    std::labs(epoch.drop_samples[f] - model.drops[f].last_sample) <= kDecisionSlack,
+                prefix("frame " + std::to_string(epoch.drop_ids[f]) + " dropped after sample " +
+                       std::to_string(epoch.drop_samples[f]) + ", model frame " +
+                       std::to_string(model.drops[f].frame_id) + " after " +
+                       std::to_string(model.drops[f].last_sample)));
   }
 
   // CARRIER SENSE
@@ -1627,6 +1650,11 @@ int main(int argc, char **argv) {
                                 " LSBs from the mean of the periods without the burst");
     const int hit_periods = frame.periods - int(clean.size());
     detail += " M=" + std::to_string(frame.periods) + " hit=" + std::to_string(hit_periods);
+  }
+  if (scenario_name == "late") {
+    bench.check(epoch.drop_ids.size() == 1, "frame_drop pulsed " + std::to_string(epoch.drop_ids.size()) +
+                                                " times for one frame without information");
+    detail += " dropped=" + std::to_string(epoch.drop_ids.size());
   }
   if (scenario_name == "sco") {
     const double q_true = -s.channel.clock_offset_ppm * 1e-6 * 16777216.0;
