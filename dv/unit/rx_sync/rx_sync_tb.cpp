@@ -47,15 +47,26 @@ constexpr int kTailHold = 2048;
 constexpr int kMaxSymbols = 4095;  // payload symbols of the longest frame
 constexpr long kDecisionSlack = 16;  // samples, see compare_with_reference
 
-// Sign of each SYNCP sample, +1 for zero
-const std::vector<int> &reference_sign() {
-  static const std::vector<int> sign = [] {
+// Sign of each correlation reference sample, +1 for zero. It is the SYNCP's
+// after reset, and a scenario that writes a new reference before its first
+// PPDU sets it for the whole run.
+std::vector<int> &reference_sign() {
+  static std::vector<int> sign = [] {
     std::vector<int> out;
     for (int32_t v : nks::syncp_table()) out.push_back(v < 0 ? -1 : 1);
     return out;
   }();
   return sign;
 }
+
+// A write on the period port or a mask_swap, before the sample `sample`
+struct PeriodOp {
+  long sample = 0;
+  bool swap = false;
+  bool active = false;
+  int addr = 0;
+  int value = 0;
+};
 
 // One block as it entered the FFT
 struct Block {
@@ -584,15 +595,18 @@ struct Scenario {
   int fc_gi = 756;
   long reset_at = -1;  // receiver sample at which rst_n is pulsed
   size_t plans_after_reset = 0;
+  std::vector<PeriodOp> period_program;  // driven one a cycle from cycle 40 after reset
   long samples = 0;
 };
 
-std::vector<double> ppdu_samples(int symbols, int gi, int fc_gi, double level) {
+std::vector<double> ppdu_samples(int symbols, int gi, int fc_gi, double level,
+                                 const nks::CarrierMask &mask = nks::CarrierMask{}) {
   nks::TxFrame frame;
   frame.fc.type = nks::FrameType::sound;
   frame.fc.symbols = symbols;
   frame.map.gi = gi;
   frame.robo_gi = fc_gi;
+  frame.mask = mask;
   frame.mask.band = nks::Band::mhz30;
   const nks::TxResult result = nks::transmit(frame);
   std::vector<double> out(result.dac.size());
@@ -612,6 +626,7 @@ struct Epoch {
   std::vector<Block> blocks;
   std::vector<long> frame_end_samples;
   std::vector<long> frame_end_cycles;
+  std::vector<PeriodOp> period_ops;
   std::vector<long> drop_samples;  // frame_drop, the last sample written
   std::vector<int> drop_ids;
   std::vector<long> prs_detect_samples;
@@ -723,6 +738,21 @@ class Harness {
         busy_prev = false;
       }
       Epoch &now = epochs_.back();
+
+      // Reference writes and the swap
+      dut.period_wr_valid = 0;
+      dut.mask_swap = 0;
+      if (epochs_.size() == 1 && long(bench_.cycle()) >= 40 && program_index_ < scenario.period_program.size() &&
+          !in_reset) {
+        PeriodOp op = scenario.period_program[program_index_++];
+        op.sample = long(now.x.size());
+        dut.mask_swap = op.swap;
+        dut.period_wr_valid = !op.swap;
+        dut.period_wr_active = op.active;
+        dut.period_wr_addr = op.addr;
+        dut.period_wr_sample = uint16_t(op.value);
+        now.period_ops.push_back(op);
+      }
 
       // Frame information after each FC block
       if (info_due >= 0 && long(bench_.cycle()) >= info_due) {
@@ -843,6 +873,7 @@ class Harness {
   nks::Bench<Dut> bench_;
   std::vector<Epoch> epochs_;
   size_t plan_index_ = 0;
+  size_t program_index_ = 0;
   int info_frame_id_ = 0;
   int pending_takes_ = 0;
   Epoch::Info now_info_;
@@ -961,7 +992,16 @@ nks::sync::Synchronizer run_reference(const Epoch &epoch, int fc_gi, long probe_
   config.probe_samples = int(probe_samples);
   nks::sync::Synchronizer model(config);
   size_t info = 0;
+  size_t op = 0;
   for (long n = 0; n < until; ++n) {
+    for (; op < epoch.period_ops.size() && epoch.period_ops[op].sample <= n; ++op) {
+      const PeriodOp &w = epoch.period_ops[op];
+      if (w.swap) {
+        model.mask_swap();
+      } else {
+        model.period_write(w.active, w.addr, w.value);
+      }
+    }
     while (info < epoch.infos.size()) {
       const InfoPlan &plan = epoch.infos[info].plan;
       const long due =
@@ -1291,8 +1331,8 @@ int main(int argc, char **argv) {
   const std::string scenario_name = [&]() {
     const uint64_t code = bench.plusarg("scenario", 0);
     const char *names[] = {"frames", "tone", "impulse", "sco",        "prs",     "reset",
-                           "fcfail", "late", "toneframes", "boundary", "offgrid", "long"};
-    return std::string(code < 12 ? names[code] : "frames");
+                           "fcfail", "late", "toneframes", "boundary", "offgrid", "long", "reference"};
+    return std::string(code < 13 ? names[code] : "frames");
   }();
 
   Scenario s;
@@ -1307,23 +1347,51 @@ int main(int argc, char **argv) {
   double tone_level_db = -100.0;  // tone under the frames, against the SYNCP's power
   std::vector<double> idle_lead(lead, 0.0);
 
+  // A new reference for a notched mask goes into the shadow copy, the active
+  // copy is overwritten with inverted signs, and the swap brings the new one in
+  // before the first PPDU. The inverted copy, now the shadow, is written again.
+  // Neither inverted copy must reach the correlator.
+  nks::CarrierMask mask;
+  if (scenario_name == "reference") {
+    const int first = int(bench.uniform(100, 900));
+    const int width = int(bench.uniform(60, 200));
+    for (int k = first; k < first + width; ++k) mask.notched[size_t(k)] = 1;
+    const std::vector<int32_t> period = nks::syncp_period(mask);
+    std::vector<int> &sign = reference_sign();
+    int changed = 0;
+    for (int k = 0; k < 512; ++k) {
+      const int next = period[size_t(k)] < 0 ? -1 : 1;
+      changed += next != sign[size_t(k)];
+      sign[size_t(k)] = next;
+      s.period_program.push_back(PeriodOp{0, false, false, k, period[size_t(k)]});
+    }
+    bench.check(changed > 0, "the notched mask leaves the reference as it was");
+    for (int k = 0; k < 512; ++k) {
+      s.period_program.push_back(PeriodOp{0, false, true, k, period[size_t(k)] < 0 ? 1000 : -1000});
+    }
+    s.period_program.push_back(PeriodOp{0, true, false, 0, 0});
+    for (int k = 0; k < 512; ++k) {
+      s.period_program.push_back(PeriodOp{0, false, false, k, period[size_t(k)] < 0 ? 1000 : -1000});
+    }
+  }
+
   if (scenario_name == "frames" || scenario_name == "impulse" || scenario_name == "sco" ||
       scenario_name == "reset" || scenario_name == "fcfail" || scenario_name == "late" ||
-      scenario_name == "toneframes" || scenario_name == "long") {
+      scenario_name == "toneframes" || scenario_name == "long" || scenario_name == "reference") {
     // The longest frame has the most payload symbols that sizing accepts (access chapter).
     const bool clocked = scenario_name == "sco" || scenario_name == "long";
     const int gi1 = clocked ? 556 : int(bench.uniform(556, 1200));
     const int n1 = scenario_name == "long" ? kMaxSymbols : scenario_name == "sco" ? 5 : int(bench.uniform(1, 3));
     append(s.tx, idle_lead);
     s.ppdu_starts.push_back(long(s.tx.size()));
-    append(s.tx, ppdu_samples(n1, gi1, s.fc_gi, level));
+    append(s.tx, ppdu_samples(n1, gi1, s.fc_gi, level, mask));
     s.plans.push_back(InfoPlan{false, n1, gi1, true});
     append(s.tx, std::vector<double>(4000, 0.0));
     if (scenario_name == "frames" || scenario_name == "reset" || scenario_name == "fcfail" ||
-        scenario_name == "late" || scenario_name == "toneframes") {
+        scenario_name == "late" || scenario_name == "toneframes" || scenario_name == "reference") {
       const int gi2 = int(bench.uniform(556, 4712));
       s.ppdu_starts.push_back(long(s.tx.size()));
-      append(s.tx, ppdu_samples(1, gi2, s.fc_gi, level));
+      append(s.tx, ppdu_samples(1, gi2, s.fc_gi, level, mask));
       s.plans.push_back(InfoPlan{false, 1, gi2, true});
       append(s.tx, std::vector<double>(3000, 0.0));
     }
@@ -1650,6 +1718,14 @@ int main(int argc, char **argv) {
                                 " LSBs from the mean of the periods without the burst");
     const int hit_periods = frame.periods - int(clean.size());
     detail += " M=" + std::to_string(frame.periods) + " hit=" + std::to_string(hit_periods);
+  }
+  if (scenario_name == "reference") {
+    bench.check(epoch.period_ops.size() == s.period_program.size(),
+                "reference program: " + std::to_string(epoch.period_ops.size()) + " of " +
+                    std::to_string(s.period_program.size()) + " port operations before the first PPDU");
+    bench.check(model.frames.size() == 2, "frames received with the new reference: " +
+                                               std::to_string(model.frames.size()));
+    detail += " notched_reference";
   }
   if (scenario_name == "late") {
     bench.check(epoch.drop_ids.size() == 1, "frame_drop pulsed " + std::to_string(epoch.drop_ids.size()) +

@@ -191,3 +191,11 @@ rx_sync_long_RUNS  := "+seed=121 +scenario=11 +bank_hold=12000 +watchdog=1000000
 .PHONY: test-rx_sync_long
 test-rx_sync_long: build/test/rx_sync_frames/obj/rx_sync_frames
 	@scripts/run_test.sh rx_sync_long $< $(rx_sync_long_RUNS)
+
+UNIT_TESTS += rx_sync_reference
+rx_sync_reference_TOP   := nks_rx_sync_tb_top
+rx_sync_reference_F     := $(RX_SYNC_F)
+rx_sync_reference_CPP   := $(RX_SYNC_CPP)
+rx_sync_reference_MODEL := yes
+rx_sync_reference_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_reference_RUNS  := "+seed=161 +scenario=12" "+seed=162 +scenario=12"
