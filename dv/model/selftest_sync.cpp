@@ -208,7 +208,7 @@ FrameCheck check_frame(Checker &checker, const std::string &name, const sync::Sy
     chest.set_mask(mask);
     auto to_fft = [](const sync::FftInput &block) {
       FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), block.exponent};
-      for (int t = 0; t < kFftSize; ++t) in.x[t] = {block.re[t], 0};
+      for (int t = 0; t < kFftSize; ++t) in.x[t] = {block.re[t], block.im[t]};
       const FftBlock out = fft(in);
       return chest::FftOut{block.token, out.exponent, out.x};
     };

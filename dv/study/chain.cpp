@@ -159,7 +159,7 @@ void receive(Reception &rx, const TxResult &tx, double snr_db, double power, Ran
 
 chest::FftOut fixed_fft(const sync::FftInput &block) {
   FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), block.exponent};
-  for (int t = 0; t < kFftSize; ++t) in.x[t] = {block.re[t], 0};
+  for (int t = 0; t < kFftSize; ++t) in.x[t] = {block.re[t], block.im[t]};
   const FftBlock out = fft(in);
   return chest::FftOut{block.token, out.exponent, out.x};
 }
@@ -168,7 +168,10 @@ chest::FftOut fixed_fft(const sync::FftInput &block) {
 // squares and rounded, to separate the FFT's rounding from the rest of the chain.
 chest::FftOut rounded_fft(const sync::FftInput &block) {
   chest::FftOut out = fixed_fft(block);
-  const std::vector<flt::Complex> exact = flt::fft(std::vector<double>(block.re.begin(), block.re.end()));
+  // The synchronizer's interpolated windows have both rails.
+  std::vector<flt::Complex> exact = flt::fft(std::vector<double>(block.re.begin(), block.re.end()));
+  const std::vector<flt::Complex> imaginary = flt::fft(std::vector<double>(block.im.begin(), block.im.end()));
+  for (int k = 0; k < kFftSize; ++k) exact[k] += flt::Complex(0.0, 1.0) * imaginary[k];
   std::complex<double> cross = 0.0;
   double power = 0.0;
   for (int k = 0; k < kFftSize; ++k) {

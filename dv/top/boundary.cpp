@@ -193,7 +193,7 @@ void BoundaryCheck::fft_in(int station, Cint sample, bool last, int exponent, co
   int wrong = 0;
   int first = -1;
   for (size_t k = 0; k < in.samples.size() && k < model.re.size(); ++k) {
-    if (in.samples[k].re != model.re[k] || in.samples[k].im != 0) {
+    if (in.samples[k].re != model.re[k] || in.samples[k].im != model.im[k]) {
       if (first < 0) first = int(k);
       ++wrong;
     }

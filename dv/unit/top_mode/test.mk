@@ -16,6 +16,14 @@ $(TOP_MODE_CHAIN): $(TOP_MODE_CHAIN_CPP) $(TOP_MODE_MODEL_LIB) $(wildcard dv/mod
 model-top-mode: $(TOP_MODE_CHAIN)
 	@$(TOP_MODE_CHAIN) $(MODEL_CHAIN_ARGS) | tee build/model-chain/top_mode.log
 
+# The clock-offset cases at GI 556 on both bands, with the window interpolator
+# and without it (receive chapter, "Interpolation")
+.PHONY: model-top-mode-sco
+model-top-mode-sco: $(TOP_MODE_CHAIN)
+	@for interp in 1 0; do for medium in 2 3; do \
+	  echo "interpolator $$interp"; $(TOP_MODE_CHAIN) +gi=556 +medium=$$medium +interp=$$interp; \
+	done; done | tee build/model-chain/top_mode_sco.log
+
 # Top-mode frames on the two-station loopback, with the receive units compared
 # with the models at their boundaries. The review harness picks the sequence.
 TOP_MODE_F := rtl/common/common.f rtl/top/top.f
