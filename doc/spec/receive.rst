@@ -453,28 +453,76 @@ sample rate only if it is thousands of taps long, because its response there
 is real. The complex filter has to be right on the positive frequencies only,
 since the estimator keeps FFT bins 0 to 2,047 and drops their mirrors, and the
 negative frequencies are left free. Its response is within -58.0 dB of the
-ideal advance on carriers 74 to 2,047 for every phase. The phase step of
-1/256 sample adds at most -47 dB at carrier 2,047 and less below it. A real
-8-tap filter fitted the same way would reach -43 dB only up to carrier 1,228.
+ideal advance on carriers 74 to 2,047 for every phase
+(``scripts/gen_sync_interp.py --check``), and the phase step of 1/256 sample
+adds at most about -47 dB at carrier 2,047.
 
-Interpolation of the preamble block reads ``v`` around the period's end, where
-the averaged periods do not join exactly. At 150 ppm the seam is 0.08 samples
-wide and touches the seven samples next to it.
+The negative frequencies limit the result. The filter does not move them as
+the clock offset needs, and the window's edges cut the change of their
+response over the window, so part of them leaks into the positive bins. The
+leak is largest next to half the sample rate. We tried fitting the negative
+frequencies as well, with weights from 0.03 to 3 and with 12 and 16 taps, but none
+lowered the error on the upper carriers without raising it elsewhere.
 
-The model chain (``make model-top-mode-sco``) receives the top mode at GI 556
-over the noiseless channel at +150 and -150 ppm, with and without the
-interpolator. The channel model resamples with a 64-tap windowed sinc, which
-is itself wrong by -15 dB at carrier 1,983 and by 0 dB at 2,047. Carriers
-above about 1,950 are therefore not a figure of the receiver. With a 2,048-tap
-sinc the top range reached -19.9 dB, and the rest did not move by more than
-3 dB. Payload EVM of the worst symbol, by carrier range:
+Interpolation of the preamble block reads ``v`` across the end of the
+period, where the averaged periods do not join exactly. At 150 ppm the step
+there is 0.08 samples and reaches the seven samples next to it.
 
-.. include:: top_mode_sco_table.rst
+Datapath
+~~~~~~~~
 
-In the 50 MHz band the carriers above 1,228 are still about 3 to 8 dB worse
-than without the offset. ``q`` is up to 1.9% off the true offset, and until the
-estimator's loop has taken that out, the drift between symbols grows with the
-carrier index.
+The interpolator (``nks_rx_sync_interp``) sits between the feeder's sample
+lanes and the FFT port, and every block goes through it. The feeder reads the
+whole range of a block, 4,112 samples, from the buffer or the average memory.
+The interpolator drops the samples before the first tap, keeps eight in a
+queue of ten, and issues one output a cycle while the queue holds eight. A
+step of two samples costs one cycle, and a step of zero holds the queue. The
+coefficients come from a ROM of 129 rows of 224 bits, read in the issue cycle.
+One multiply per tap and rail follows, with two adder stages, rounding and
+saturation, and an eight-entry output FIFO that issues only against free
+space, so the FFT's ``in_ready`` never stalls the pipeline. The samples past
+the last tap drain into the interpolator after the block, before the next
+block may start. The sample input and the buffer writes are not affected.
+
+=========================== ==========================================================
+Resource                    Count
+=========================== ==========================================================
+Multipliers                 16 of 16 x 14 bits (8 taps, two rails), and one of
+                            16 x 13 bits for the first position of a block
+Coefficient ROM             129 x 224 bits
+Pipeline                    issue, coefficient select, multiply, pair sums, sum and
+                            round, then the output FIFO
+Block read                  4,096 outputs in about 4,112 cycles with the FFT ready
+=========================== ==========================================================
+
+Results
+~~~~~~~
+
+``make model-top-mode-sco`` receives the top mode (32 PBs of 520 octets,
+4096-QAM at rate 8/9, GI 556) through the model chain over the noiseless
+channel at +150 and -150 ppm, with and without the interpolator. The decoder's
+limit there is 16 iterations. EVM is that of the worst payload symbol against
+the sent points.
+
+================ ========== ======= ============ ============= ============= ============= ============= =============
+Band             Offset     PBs     74 to 511    512 to 1,023  1,024 to      1,229 to      1,536 to      1,984 to
+                                                               1,228         1,535         1,983         2,047
+================ ========== ======= ============ ============= ============= ============= ============= =============
+30 MHz           +150 ppm   32/32   -35.1 dB     -35.6 dB      -34.4 dB
+30 MHz           -150 ppm   32/32   -35.2 dB     -35.8 dB      -34.6 dB
+50 MHz           +150 ppm   20/32   -35.1 dB     -35.1 dB      -35.3 dB      -33.0 dB      -28.1 dB      -3.2 dB
+50 MHz           -150 ppm   21/32   -35.2 dB     -35.1 dB      -35.7 dB      -32.9 dB      -27.6 dB      -0.5 dB
+30 MHz, without  +150 ppm   0/32    -19.6 dB     -11.8 dB      -8.6 dB
+50 MHz, without  +150 ppm   0/32    -19.9 dB     -12.1 dB      -8.5 dB       -3.3 dB       0.2 dB        2.5 dB
+================ ========== ======= ============ ============= ============= ============= ============= =============
+
+The noiseless channel without an offset gives -34.2 to -37.0 dB in the same
+ranges, and 30 of 32 PBs on the 50 MHz band (``make model-top-mode
+MODEL_CHAIN_ARGS="+gi=556 +medium=0"``). The 30 MHz band therefore loses
+almost nothing to the offset. On the 50 MHz band the carriers above 1,228 lose
+3 to 8 dB, part of it the leak of the negative frequencies and part of it the
+channel model. Its 64-tap windowed sinc cannot resample the carriers next to
+half the sample rate either, so the top range is no figure of the receiver.
 
 Frame information
 -----------------
@@ -490,7 +538,10 @@ whose ``frame_id`` is the frame's own. Tokens of other frames are ignored.
 
 A token that has not arrived when sample ``W_fc + INFO_LIMIT`` has been
 written ends the frame without payload, and search starts again with sample
-``W_fc + INFO_LIMIT + 1``. No ``frame_end`` is strobed. The first payload
+``W_fc + INFO_LIMIT + 1``. No ``frame_end`` is strobed. Instead ``frame_drop``
+is high for one cycle with the frame's ID on ``frame_drop_id``, so that the
+top level stops counting the frame in flight. A token that comes later is
+ignored. The first payload
 window then still lies inside the buffer for any ``gi``.
 
 Impulse detection
@@ -598,7 +649,7 @@ Port                   Dir    Type                  Use
 ``fft_valid``          out    logic                 FFT input sample offered
 ``fft_ready``          in     logic                 the FFT's ``in_ready``
 ``fft_re``             out    signed [15:0]         real rail
-``fft_im``             out    signed [15:0]         imaginary rail, always 0
+``fft_im``             out    signed [15:0]         imaginary rail
 ``fft_last``           out    logic                 sample 4,095 of a block
 ``fft_tok``            out    ``fft_tok_t``         block token, ``inverse`` = 0
 ``fft_drain``          out    logic                 one-cycle pulse after a block
@@ -624,6 +675,8 @@ Port                   Dir    Type                  Use
 ``cs_busy``            out    logic                 physical carrier sense
 ``frame_end``          out    logic                 the frame's last sample has passed (pulse)
 ``frame_end_id``       out    logic [7:0]           its frame ID
+``frame_drop``         out    logic                 no frame information by the deadline (pulse)
+``frame_drop_id``      out    logic [7:0]           its frame ID
 ====================== ====== ===================== ===========================================
 
 Reset
@@ -633,8 +686,8 @@ Reset
 correlator sums, the AGC (``afe_gain`` = 32, a new block from sample 0), the
 impulse window and flags, the frame ID counter, the probe, the feeder and
 the FFT port. While ``rst_n`` is low, ``fft_req``, ``fft_valid``,
-``fft_drain``, ``bank_take``, ``sco_valid``, ``prs_detect``, ``cs_busy`` and
-``frame_end`` are low. Both reference copies are set to the SYNCP signs. The sample buffer, the
+``fft_drain``, ``bank_take``, ``sco_valid``, ``prs_detect``, ``cs_busy``,
+``frame_end`` and ``frame_drop`` are low. Both reference copies are set to the SYNCP signs. The sample buffer, the
 average memory and the correlator's one-period delay memory are not
 cleared, which is safe because nothing before ``n0`` is read. A frame being
 received is lost, and a block that was inside the FFT is lost with the FFT's
@@ -650,16 +703,21 @@ cycle, that ``fft_valid`` is only raised with ``fft_gnt`` and is held with its
 data until taken, that the token is constant over a block, that ``fft_last``
 comes with the 4,096th sample, that the gain does not move in the frame state,
 that samples reach the correlator exactly four cycles apart and that no
-reference write comes with ``mask_swap``.
+reference write comes with ``mask_swap``. The interpolator asserts that a
+block starts only when the previous one has drained, that the first whole
+part lies in -5 to 4, that every step is 0, 1 or 2 samples and the queue holds
+it, and that its output FIFO is never pushed full and holds a sample until the
+FFT takes it.
 
 Verification
 ------------
 
 The unit testbench runs the reference model's synchronizer
 (``nks::sync::Synchronizer``) over the ADC samples that the unit received, with
-the frame information at the samples where the unit got it, and compares the
-gain at every ``afe_tick``, every block that enters the FFT (token and all
-4,096 samples), every ``sco_q`` and every ``frame_end``. It also runs its own
+the frame information and the reference port's writes at the samples where
+the unit got them, and compares the gain at every ``afe_tick``, every block
+that enters the FFT (token and all 4,096 samples on both rails), every
+``sco_q``, every ``frame_end`` and every ``frame_drop``. It also runs its own
 coding of this chapter's decisions, written separately, and compares the unit
 with that too. Where a PRS's probe decides, search restarts at a sample that
 depends on the FFT's timing, which the testbench reads from the unit. The
@@ -719,7 +777,12 @@ Test                         Checks
 ``rx_sync_fcfail``           A failed FC: no payload read, carrier sense dropped, then the
                              next frame's blocks.
 ``rx_sync_late``             Frame information that never comes: search restarts after
-                             ``W_fc + INFO_LIMIT``, and the next frame against the chapter.
+                             ``W_fc + INFO_LIMIT`` with one ``frame_drop`` of the frame's ID,
+                             and the next frame against the chapter.
+``rx_sync_reference``        A reference for a notched mask written into the shadow copy, the
+                             active copy overwritten with inverted signs, ``mask_swap``, and
+                             the new shadow overwritten again, all before the first PPDU:
+                             both PPDUs of that mask received against the chapter.
 ============================ ===============================================================
 
 No unit test sends a PRS outside a listening slot. That case, with the weak
@@ -754,12 +817,14 @@ PRS report after the slot start      2,888 and 2,918 samples, slot 3,584
 missed frames at -7 dB               0 of 100
 false detections, 10^7 samples       0 on noise, 0 on the tone on the grid, 0 on
                                      the tone off it
-last payload sample into the FFT     2,197 to 2,886 cycles after ``frame_end``
+last payload sample into the FFT     2,229 to 2,916 cycles after ``frame_end``
 longest frame, last window's slip    -2,803 at +150 ppm (``q`` -2,468), 2,851 at
                                      -150 ppm (``q`` 2,510), every one of the
                                      4,098 blocks equal to the model
-                                     (``make test-rx_sync_long``)
-window read                          4,096 cycles a block
+                                     (``make test-rx_sync_long``, before the
+                                     interpolator)
+window read                          4,096 cycles from a block's first sample into
+                                     the FFT to its last
 ==================================== ==============================================
 
 With the FFT's latency of 4,124 cycles the last payload bin leaves the FFT at

@@ -135,6 +135,9 @@ interface chapter.
    * - demapper
      - ``nks_top_rx_flight``, then host
      - ``frame_done``, then ``rx_in_flight``
+   * - sync unit
+     - ``nks_top_rx_flight``
+     - ``frame_drop``, ``frame_drop_id``
    * - sync unit's FFT input
      - ``nks_top_rx_flight``, ``nks_top_sound_region``
      - last beat of a preamble block taken by the FFT arbiter, with its
@@ -230,12 +233,16 @@ A frame opens in the cycle in which the last sample of its preamble block is
 taken by the FFT arbiter (kind ``SYM_PREAMBLE``, forward). Probe blocks carry
 the PRS kind and open nothing. ``rx_in_flight`` is high from that cycle until
 the frame closes: in the cycle of its frame-info token when the FC failed or
-announced no payload (a SACK), and otherwise in the cycle of the demapper's
-``frame_done``. Every preamble block is followed by an FC block and so by a
-frame-info token. Two frames can be open, one still being demapped and the
-next one's FC on its way. Assertions check that no token or frame end comes
-without an open frame and that at most two are open. ``make
-test-host_flight`` runs the module with the host unit.
+announced no payload (a SACK), in the cycle of the sync unit's ``frame_drop``
+when the token did not come within ``INFO_LIMIT`` (receive chapter), and
+otherwise in the cycle of the demapper's ``frame_done``. Every preamble block
+is followed by an FC block and so by a frame-info token or a drop. A token
+that comes after its frame's drop closes nothing, whatever it announces. Only
+the latest dropped frame ID is kept for this. Two frames can be open, one
+still being demapped and the next one's FC on its way. Assertions check that
+no token, drop or frame end comes without an open frame and that at most two
+are open. ``make test-host_flight`` runs the module with the host unit,
+dropped frames and late tokens included.
 
 Reset and synchronizers
 -----------------------

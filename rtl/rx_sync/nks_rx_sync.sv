@@ -59,12 +59,12 @@ module nks_rx_sync #(
     input logic               preamble_ready,
 
     // Channel access
-    input  logic                           prs_slot,
-    output logic                           prs_detect,
-    output logic                           cs_busy,
-    output logic                           frame_end,
+    input logic prs_slot,
+    output logic prs_detect,
+    output logic cs_busy,
+    output logic frame_end,
     output logic [nks_pkg::FRAME_ID_W-1:0] frame_end_id,
-    output logic                           frame_drop,     // frame information too late, no payload read
+    output logic frame_drop,  // frame information too late, no payload read
     output logic [nks_pkg::FRAME_ID_W-1:0] frame_drop_id
 );
 
@@ -240,15 +240,15 @@ module nks_rx_sync #(
       .q             (avg_q)
   );
 
-  logic                  feed_start;
-  logic                  feed_from_buffer;
-  logic     [ADDR_W-1:0] feed_start_addr;
-  logic     [       2:0] feed_shift;
-  logic signed [15:0] feed_q;
-  logic signed [12:0] feed_distance;
-  logic feed_period;
-  fft_tok_t              feed_tok;
-  logic                  feed_busy;
+  logic                     feed_start;
+  logic                     feed_from_buffer;
+  logic        [ADDR_W-1:0] feed_start_addr;
+  logic        [       2:0] feed_shift;
+  logic signed [      15:0] feed_q;
+  logic signed [      12:0] feed_distance;
+  logic                     feed_period;
+  fft_tok_t                 feed_tok;
+  logic                     feed_busy;
 
   nks_rx_sync_feed #(
       .CFG      (CFG),

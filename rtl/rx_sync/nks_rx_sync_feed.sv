@@ -131,20 +131,20 @@ module nks_rx_sync_feed #(
   // ---------------------------------------------------------------------------
   // LANES
   // ---------------------------------------------------------------------------
-  logic                    returned;
-  logic                    lane_push                                                       [2];
-  fft_word_t               lane_word                                                       [2];
-  logic                    lane_valid                                                      [2];
-  logic                    lane_pop                                                        [2];
-  fft_word_t               lane_head                                                       [2];
-  logic                    unused_lane_ready                                               [2];
-  logic                    unused_lane_full                                                [2];
-  logic                    unused_lane_empty                                               [2];
-  logic                    unused_blank;
-  logic                    pop_lane;  // lane of the next sample to the FFT
+  logic returned;
+  logic lane_push[2];
+  fft_word_t lane_word[2];
+  logic lane_valid[2];
+  logic lane_pop[2];
+  fft_word_t lane_head[2];
+  logic unused_lane_ready[2];
+  logic unused_lane_full[2];
+  logic unused_lane_empty[2];
+  logic unused_blank;
+  logic pop_lane;  // lane of the next sample to the FFT
   logic signed [FFT_W-1:0] single_re;
-  logic                    first_lane_buffer;  // lane of the even buffer address in a pair
-  logic                    raw_pop;  // the lanes' next sample leaves for the FFT or the interpolator
+  logic first_lane_buffer;  // lane of the even buffer address in a pair
+  logic raw_pop;  // the lanes' next sample leaves for the FFT or the interpolator
 
   assign unused_blank = buffer_data[ADC_W] ^ buffer_data_even[ADC_W] ^ buffer_data_odd[ADC_W];
   assign returned = source_buffer ? buffer_valid : avg_pending;

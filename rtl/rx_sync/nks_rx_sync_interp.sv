@@ -143,7 +143,7 @@ module nks_rx_sync_interp #(
   // ---------------------------------------------------------------------------
   // Entry 0 is the first tap of the next block sample. Samples past the last
   // tap of the block are dropped.
-  sample_t                     queue      [QUEUE_DEPTH];
+  sample_t                     queue       [QUEUE_DEPTH];
   logic    [QUEUE_COUNT_W-1:0] queue_count;
   logic                        push;
   logic    [QUEUE_COUNT_W-1:0] kept;
@@ -160,10 +160,10 @@ module nks_rx_sync_interp #(
     endcase
   end
 
-  assign push = in_valid && in_ready && in_state == IN_RUN;
+  assign push   = in_valid && in_ready && in_state == IN_RUN;
   assign credit = 32'(out_count) + 32'(in_flight) < OUT_DEPTH;
-  assign issue = in_state == IN_RUN && queue_count >= QUEUE_COUNT_W'(TAPS) && credit;
-  assign kept = queue_count - QUEUE_COUNT_W'(step);
+  assign issue  = in_state == IN_RUN && queue_count >= QUEUE_COUNT_W'(TAPS) && credit;
+  assign kept   = queue_count - QUEUE_COUNT_W'(step);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,7 +196,7 @@ module nks_rx_sync_interp #(
   logic [ROW_ADDR_W-1:0] row_addr;
   logic [     ROW_W-1:0] row;
 
-  assign mirror = phase > PHASE_W'(INTERP_STORED - 1);
+  assign mirror   = phase > PHASE_W'(INTERP_STORED - 1);
   assign row_addr = mirror ? ROW_ADDR_W'(9'd256 - 9'(phase)) : ROW_ADDR_W'(phase);
 
   nks_rom #(
@@ -213,47 +213,47 @@ module nks_rx_sync_interp #(
   // ---------------------------------------------------------------------------
   // PIPELINE
   // ---------------------------------------------------------------------------
-  logic                                 s1_valid;
-  logic                                 s1_last;
-  logic                                 s1_mirror;
-  sample_t                              s1_tap   [TAPS];
-  logic                                 s2_valid;
-  logic                                 s2_last;
-  sample_t                              s2_tap   [TAPS];
-  coef_t                                s2_re    [TAPS];
-  coef_t                                s2_im    [TAPS];
-  logic                                 s3_valid;
-  logic                                 s3_last;
-  logic signed        [  PRODUCT_W-1:0] s3_re    [TAPS];
-  logic signed        [  PRODUCT_W-1:0] s3_im    [TAPS];
-  logic                                 s4_valid;
-  logic                                 s4_last;
-  logic signed        [     PAIR_W-1:0] s4_re    [TAPS/2];
-  logic signed        [     PAIR_W-1:0] s4_im    [TAPS/2];
-  logic signed        [      SUM_W-1:0] sum_re;
-  logic signed        [      SUM_W-1:0] sum_im;
-  out_word_t                            result;
+  logic                        s1_valid;
+  logic                        s1_last;
+  logic                        s1_mirror;
+  sample_t                     s1_tap    [  TAPS];
+  logic                        s2_valid;
+  logic                        s2_last;
+  sample_t                     s2_tap    [  TAPS];
+  coef_t                       s2_re     [  TAPS];
+  coef_t                       s2_im     [  TAPS];
+  logic                        s3_valid;
+  logic                        s3_last;
+  logic signed [PRODUCT_W-1:0] s3_re     [  TAPS];
+  logic signed [PRODUCT_W-1:0] s3_im     [  TAPS];
+  logic                        s4_valid;
+  logic                        s4_last;
+  logic signed [   PAIR_W-1:0] s4_re     [TAPS/2];
+  logic signed [   PAIR_W-1:0] s4_im     [TAPS/2];
+  logic signed [    SUM_W-1:0] sum_re;
+  logic signed [    SUM_W-1:0] sum_im;
+  out_word_t                   result;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
-      s3_valid <= 1'b0;
-      s4_valid <= 1'b0;
-      s1_last <= 1'b0;
-      s2_last <= 1'b0;
-      s3_last <= 1'b0;
-      s4_last <= 1'b0;
+      s1_valid  <= 1'b0;
+      s2_valid  <= 1'b0;
+      s3_valid  <= 1'b0;
+      s4_valid  <= 1'b0;
+      s1_last   <= 1'b0;
+      s2_last   <= 1'b0;
+      s3_last   <= 1'b0;
+      s4_last   <= 1'b0;
       s1_mirror <= 1'b0;
     end else begin
       s1_valid <= issue;
       s2_valid <= s1_valid;
       s3_valid <= s2_valid;
       s4_valid <= s3_valid;
-      s1_last <= issue && out_index == 12'd4095;
-      s2_last <= s1_last;
-      s3_last <= s2_last;
-      s4_last <= s3_last;
+      s1_last  <= issue && out_index == 12'd4095;
+      s2_last  <= s1_last;
+      s3_last  <= s2_last;
+      s4_last  <= s3_last;
       if (issue) s1_mirror <= mirror;
     end
   end
@@ -347,9 +347,11 @@ module nks_rx_sync_interp #(
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
 
   a_skip_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_state == IN_SETUP |-> $signed(first_position[POSITION_W-1-:4]) >= -5 &&
-      $signed(first_position[POSITION_W-1-:4]) <= 4);
+  assert property (@(posedge clk) disable iff (!rst_n) in_state == IN_SETUP |-> $signed(
+      first_position[POSITION_W-1-:4]
+  ) >= -5 && $signed(
+      first_position[POSITION_W-1-:4]
+  ) <= 4);
 
   a_step_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> step <= 2'd2);
@@ -365,6 +367,8 @@ module nks_rx_sync_interp #(
 
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_word));
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_word
+  ));
 
 endmodule
