@@ -341,7 +341,8 @@ and this plan does not vouch for their contents.
        ``rx_back_fc_queue``, ``rx_back_latency``, ``rx_back_reset``
    * - ``nks_rx_sync``
      - Frame detection, boundary, AGC, preamble block, clock-offset estimate,
-       window slips and shifts, erasures and PRS detection against the
+       window slips and shifts, interpolated windows on both rails, erasures,
+       frame drops, reference writes and swaps and PRS detection against the
        receive model, with one or two tones on and off the carrier grid up
        to 10 dB above the SYNCP, 30 dB bursts on the SYNCP/SYNCM boundary,
        in each averaged period and locked to the mains, late detection,
@@ -352,8 +353,8 @@ and this plan does not vouch for their contents.
        ``rx_sync_impulse``, ``rx_sync_impulse_boundary``,
        ``rx_sync_impulse_periods``, ``rx_sync_impulse_mains``,
        ``rx_sync_boundary``, ``rx_sync_sco``, ``rx_sync_prs``,
-       ``rx_sync_reset``, ``rx_sync_fcfail``, ``rx_sync_late``, and
-       ``rx_sync_long`` outside ``make test``
+       ``rx_sync_reset``, ``rx_sync_fcfail``, ``rx_sync_late``,
+       ``rx_sync_reference``, and ``rx_sync_long`` outside ``make test``
    * - ``nks_chest``
      - Every output beat, sound error, coefficient and group-noise write
        equal to the bit-true estimator model, and points and weights within

@@ -75,6 +75,10 @@ specification alone.
   impulse out of the preamble average. A tone up to the SYNCP's power no
   longer loses frames at unit level (`make test-rx_sync_tones`) or at the top
   level (`make test-top_review_tone`, `make test-top_review_tone_strong`).
+  Every window and the preamble block are read through a complex 8-tap
+  interpolator that takes the sample-clock offset out of each window. In the
+  model chain the top mode at +150 and -150 ppm then passes 32 of 32 PBs on
+  the 30 MHz band, against none without it (`make model-top-mode-sco`).
 - Channel estimator, soft demapper, turbo decoder and receive back end. The
   demapper drops and counts payload whose frame information never came, at
   the frame end (`make test-demapper_orphan`).
@@ -136,7 +140,6 @@ them:
 ## Not built yet
 
 - MPDU bursts. The channel-access engine sends single frames.
-- A resampler for the sample-clock offset.
 - Layout of the whole block. Each unit is laid out alone.
 
 ## Measured results
@@ -155,7 +158,7 @@ is an estimate at the slow corner before layout.
 | IFFT against exact DFT, worst RMS / peak error | 3 / 12 LSB | 1.97 / 6.61 LSB | `make test-fft_numpy`, `make test-fft_model` |
 | Fixed point against double at PER 10^-2, 4 iterations, whole receive chain | within 0.5 dB | ROBO 0.00 dB, 64-QAM 16/21 0.07 dB; 4096-QAM 8/9 missed by 1.47 dB (39.28 against 37.81 dB), 0.38 dB with an exact FFT | `make study-chain` |
 | Fixed point against double at PER 10^-2, 4 iterations, at the constellation | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, without FFT, sync or estimation | `make study` |
-| Whole block at 2,500 ps | met | met by 27 ps; 475,717 cells, 97,946 registers, 159,391 um² (estimate before layout) | `make synth TOP=nks_top` |
+| Whole block at 2,500 ps | met | met by 27 ps; 475,717 cells, 97,946 registers, 159,391 um² (estimate before layout, on the RTL before the synchronizer's window interpolator) | `make synth TOP=nks_top` |
 | Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_cae`: setup +51.6 / +460.2 ps, hold +18.1 / +9.9 ps, 0 violations); the layouts of `nks_rx_sync`, `nks_chest`, `nks_host`, `nks_demapper`, `nks_tx_bits` and `nks_tonemap` predate their current RTL; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
 | Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out; not run on the current RTL of the six units above | `make equiv-routed TOP=unit` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
