@@ -99,7 +99,8 @@ Channel-access engine
 Top level
 ---------
 
-- ``top_mode_channels`` and ``top_mode_channels_all``: the top mode fails on both bands, because at +-150 ppm the sample-clock offset's interference within one window (about -13 dB EVM) is far above what 4096-QAM needs, and the specification has no resampler. ADC clipping at the preamble's gain and the payload window below GI 744 add to it.
+- ``top_mode_channels``: run 2 (30 MHz band, GI 756, +150 ppm) passes 32 of 32 PBs. On the 50 MHz band run 1 (three taps, no offset) passes 23 of 32, with payload symbol 0 erased although no impulse came (cause not examined) and PBs 20, 25 and 27 at the 4-iteration cap as in ``top_review_top_mode``, and run 3 (GI 4712, -150 ppm) passes 14 of 32, because of the interpolator's leak above carrier 1,500 and the channel model next to half the sample rate (receive chapter, ``make model-top-mode-sco``).
+- ``top_mode_channels_all``: the runs made on the current RTL are listed below the table of runs in the README; the 50 MHz cases fail as above.
 - ``top_review_top_mode``: on the 50 MHz band PBs 20 and 25 of 32 end at the backlog cap of 4 iterations over the noiseless channel, and with impulses an FC symbol hit by one spoils the estimate. The 30 MHz run passes.
 - ``top_sustained``: every PB of the 32-PB top-mode frame on the 50 MHz band fails, which the model chain reproduces with ADC clipping of the payload and a payload window below GI 744. The decoded rate at the top level is therefore not measured with passing PBs.
 - ``top_modes``: ``make test`` runs 2 of the plan's 25 runs, and runs 13 to 21, 23 and 25 were never made on the current RTL, so not every pair of settings is checked in CI.
