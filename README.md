@@ -125,9 +125,11 @@ them:
 - On the 50 MHz band 30 of 32 top-mode PBs pass, and PBs 20 and 25 end at the
   decoder's backlog cap of 4 iterations (`make run-top_review_top_mode.1`).
   The 50 MHz sustained target (`top_sustained`) fails.
-- At +-150 ppm the sample-clock offset's interference within one window
-  (about -13 dB EVM) makes the top mode impossible without a resampler, which
-  the specification does not have (`top_mode_channels`).
+- At +150 ppm the top mode passes 32 of 32 PBs on the 30 MHz band at the top
+  level (`make run-top_mode_channels.2`), but on the 50 MHz band at -150 ppm
+  only 14 of 32 (`make run-top_mode_channels.3`), because the window
+  interpolator leaks into the carriers above about 1,500 and the channel
+  model cannot resample the carriers next to half the sample rate.
 - An off-grid tone as strong as the SYNCP, and a tone 10 dB above it, still
   break frames after detection (`top_sync_tones`, `top_sync_tone_above`).
 - In the tone-map test at the top level regions 0 to 2 match the model, but
