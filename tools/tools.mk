@@ -20,3 +20,7 @@ SYN_EQUIV = tools/eqcheck.sh $(1) $(2) $(3) $(4)
 
 # Place and route: the stock OpenROAD flow on the router, fed with the netlist
 PNR_FLOW_VARS = OPENROAD_EXE=/usr/local/bin/laypnr POST_FLOORPLAN_TCL=$(CURDIR)/tools/align_port_clocks.tcl
+
+# Four-state simulation of a netlist or the RTL from unknown state, with the
+# cell models' timing off: $(1) top. The seed comes from run_gls.sh.
+GLS_SIM = poppy sim -nospecify --top $(1)
