@@ -26,7 +26,7 @@ check-tools:
 	@echo "tools found: $(EDA_TOOLS) verilator slang"
 
 help:
-	@echo "make ci | lint | test | elab | model | test-NAME | run-NAME.K | coverage | formal | mutants | synth | equiv | pnr | equiv-routed"
+	@echo "make ci | lint | test | elab | model | test-NAME | run-NAME.K | coverage | formal | mutants | synth | equiv | pnr | equiv-routed | gls | gls-rtl"
 	@echo "tests: $(UNIT_TESTS)"
 
 # -----------------------------------------------------------------------------
@@ -122,6 +122,40 @@ pnr: synth
 	  NKS_ROOT=$(CURDIR) DESIGN_NAME=$(TOP) NUM_CORES=$(NUM_CORES) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/build/synth/$(TOP)/$(TOP).v $(PNR_FLOW_VARS) \
 	  WORK_HOME=$(CURDIR)/build/pnr/$(TOP)
+
+# -----------------------------------------------------------------------------
+# GATE-LEVEL SIMULATION
+# -----------------------------------------------------------------------------
+# The reset test of dv/gls on the synthesized netlist of nks_top, in four
+# states and from unknown state, once a seed. The kit's cell models run
+# without timing, with the macro models of rtl/common/sim. make gls
+# synthesizes first, and make gls-sim reuses a netlist newer than every RTL
+# source. make gls-rtl runs the same test on the RTL.
+GLS_TOP := nks_top
+GLS_SEEDS ?= 1 2 3 4 5
+GLS_TB := dv/gls/nks_gls_tb.sv
+GLS_NETLIST := build/synth/$(GLS_TOP)/$(GLS_TOP).v
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELL_MODELS = $(sort $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) $(GLS_CELL_DIR)/empty.v
+GLS_TIMEOUT ?= 3600
+
+.PHONY: gls gls-sim gls-rtl
+gls:
+	$(MAKE) --no-print-directory synth TOP=$(GLS_TOP)
+	$(MAKE) --no-print-directory gls-sim
+
+gls-sim:
+	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST), run make gls"; exit 1; }
+	@test -z "$$(find $(RTL_SOURCES) -newer $(GLS_NETLIST))" || \
+	  { echo "$(GLS_NETLIST) is older than the RTL, run make gls"; exit 1; }
+	@test -n "$(GLS_CELL_MODELS)" || { echo "no cell models in $(GLS_CELL_DIR)"; exit 1; }
+	@scripts/run_gls.sh build/gls/netlist "$(GLS_SEEDS)" $(GLS_TIMEOUT) \
+	  $(call GLS_SIM,nks_gls_tb) $(CURDIR)/$(GLS_NETLIST) $(addprefix -v ,$(GLS_CELL_MODELS)) \
+	  $(abspath $(MACRO_MODELS)) $(CURDIR)/$(GLS_TB)
+
+gls-rtl:
+	@scripts/run_gls.sh build/gls/rtl "$(GLS_SEEDS)" $(GLS_TIMEOUT) \
+	  $(call GLS_SIM,nks_gls_tb) $(addprefix -F $(CURDIR)/,$($(GLS_TOP)_FILES)) $(CURDIR)/$(GLS_TB)
 
 # -----------------------------------------------------------------------------
 # UNIT TESTS
