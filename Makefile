@@ -128,9 +128,11 @@ pnr: synth
 # -----------------------------------------------------------------------------
 # The reset test of dv/gls on the synthesized netlist of nks_top, in four
 # states and from unknown state, once a seed. The kit's cell models run
-# without timing, with the macro models of rtl/common/sim. make gls
-# synthesizes first, and make gls-sim reuses a netlist newer than every RTL
-# source. make gls-rtl runs the same test on the RTL.
+# without timing, with the macro models of rtl/common/sim. Then two runs of
+# top_tx on the same netlist, in two states, every DAC sample compared with
+# the model. make gls synthesizes first, and make gls-sim and make gls-tx
+# reuse a netlist newer than every RTL source. make gls-rtl runs the reset
+# test on the RTL.
 GLS_TOP := nks_top
 GLS_SEEDS ?= 1 2 3 4 5
 GLS_TB := dv/gls/nks_gls_tb.sv
@@ -138,17 +140,24 @@ GLS_NETLIST := build/synth/$(GLS_TOP)/$(GLS_TOP).v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(sort $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v)) $(GLS_CELL_DIR)/empty.v
 GLS_TIMEOUT ?= 3600
+GLS_TX_RUNS := "+seed=2" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3"
+GLS_TX_BINARY := build/gls/gls_top_tx/obj/gls_top_tx
 
-.PHONY: gls gls-sim gls-rtl
+.PHONY: gls gls-sim gls-tx gls-netlist gls-rtl
 gls:
 	$(MAKE) --no-print-directory synth TOP=$(GLS_TOP)
-	$(MAKE) --no-print-directory gls-sim
+	@status=0; \
+	  $(MAKE) --no-print-directory gls-sim || status=1; \
+	  $(MAKE) --no-print-directory gls-tx || status=1; \
+	  exit $$status
 
-gls-sim:
+gls-netlist:
 	@test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST), run make gls"; exit 1; }
 	@test -z "$$(find $(RTL_SOURCES) -newer $(GLS_NETLIST))" || \
 	  { echo "$(GLS_NETLIST) is older than the RTL, run make gls"; exit 1; }
 	@test -n "$(GLS_CELL_MODELS)" || { echo "no cell models in $(GLS_CELL_DIR)"; exit 1; }
+
+gls-sim: gls-netlist
 	@scripts/run_gls.sh build/gls/netlist "$(GLS_SEEDS)" $(GLS_TIMEOUT) \
 	  $(call GLS_SIM,nks_gls_tb) $(CURDIR)/$(GLS_NETLIST) $(addprefix -v ,$(GLS_CELL_MODELS)) \
 	  $(abspath $(MACRO_MODELS)) $(CURDIR)/$(GLS_TB)
@@ -156,6 +165,20 @@ gls-sim:
 gls-rtl:
 	@scripts/run_gls.sh build/gls/rtl "$(GLS_SEEDS)" $(GLS_TIMEOUT) \
 	  $(call GLS_SIM,nks_gls_tb) $(addprefix -F $(CURDIR)/,$($(GLS_TOP)_FILES)) $(CURDIR)/$(GLS_TB)
+
+# A failed build leaves no binary, and both runs then fail
+$(GLS_TX_BINARY): $(GLS_NETLIST) $(top_tx_CPP) $(TB_HEADERS) $(MODEL_LIB)
+	@rm -f $@
+	@mkdir -p build/gls/gls_top_tx
+	@echo "build gls_top_tx"
+	@$(SIM_VERILATE) $(SIM_FLAGS) --top-module $(GLS_TOP) $(GLS_NETLIST) $(GLS_CELL_MODELS) $(MACRO_MODELS) \
+	  $(abspath $(top_tx_CPP)) -CFLAGS '-O2 -DNKS_TEST_NAME=\"gls_top_tx\" $(TB_INCLUDES)' \
+	  -LDFLAGS $(CURDIR)/$(MODEL_LIB) -Mdir build/gls/gls_top_tx/obj -o gls_top_tx \
+	  > build/gls/gls_top_tx/build.log 2>&1 || { tail -n 20 build/gls/gls_top_tx/build.log; rm -f $@; }
+
+gls-tx: gls-netlist
+	@$(MAKE) --no-print-directory $(MODEL_LIB) $(GLS_TX_BINARY)
+	@RUN_TIMEOUT=$(GLS_TIMEOUT) scripts/run_test.sh gls_top_tx $(GLS_TX_BINARY) $(GLS_TX_RUNS)
 
 # -----------------------------------------------------------------------------
 # UNIT TESTS
