@@ -256,12 +256,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_rx_sync``
    * - ``nks_demapper``
-     - 27,427 / 30,004
-     - 4,167 um², 102.7 um square
-     - 85.0
-     - 24.0
-     - 582.3
-     - 9.6
+     - 27,686 / 30,314
+     - 4,163 um², 103.0 um square
+     - 137.2
+     - 24.2
+     - 542.3
+     - 8.1
      - 0
      - ``make pnr TOP=nks_demapper``
    * - ``nks_host``
@@ -283,12 +283,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_fft``
    * - ``nks_tx_bits``
-     - 94,333 / 100,000 (6 macros)
-     - 15,202 um² (2,107 in macros), 194.6 um square
-     - 397.3
-     - 20.3
-     - 943.6
-     - 7.7
+     - 94,287 / 99,775 (6 macros)
+     - 15,075 um² (2,107 in macros), 194.6 um square
+     - 468.6
+     - 13.9
+     - 982.9
+     - 8.9
      - 0
      - ``make pnr TOP=nks_tx_bits``
    * - ``nks_tonemap``
@@ -375,12 +375,13 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-Six units changed after their last layout: ``nks_rx_sync`` (the
+Four units changed after their last layout: ``nks_rx_sync`` (the
 cross-correlation), ``nks_chest`` (the preamble preparation), ``nks_host``
-(a second macro a tone-map slot and the estimator's registers),
-``nks_demapper`` and ``nks_tx_bits`` (the ROBO start search in
-``nks_robo_search``) and ``nks_tonemap``. Their rows in the table above, and
-their routed-equivalence results, are of the earlier RTL. The synthesis
+(a second macro a tone-map slot and the estimator's registers) and
+``nks_tonemap``. Their rows in the table above, and their routed-equivalence
+results, are of the earlier RTL. ``nks_demapper`` and ``nks_tx_bits`` were
+laid out again on their current RTL, with the ROBO start search in
+``nks_robo_search``, and both routed netlists ended equivalent to it. The synthesis
 estimates at the slow corner that were repeated on the changed RTL are below.
 
 .. list-table::
@@ -396,9 +397,6 @@ estimates at the slow corner that were repeated on the changed RTL are below.
    * - ``nks_host``
      - 3
      - ``make synth TOP=nks_host``
-   * - ``nks_robo_search`` alone, 3,731 cells
-     - 701
-     - ``make synth TOP=nks_robo_search``
    * - ``nks_top``, 475,717 cells, 97,946 registers, 159,391 um²
      - 27
      - ``make synth TOP=nks_top``
@@ -406,6 +404,75 @@ estimates at the slow corner that were repeated on the changed RTL are below.
 The latest path of ``nks_host`` runs from ``map_query_req.valid`` to
 ``mask_swap``, a port-to-port path through the commit decision. The
 cross-correlation of ``nks_rx_sync`` has been through lint only.
+
+Gate-level simulation
+---------------------
+
+``make gls`` synthesizes ``nks_top`` as ``make synth`` does and runs two
+tests on its netlist, with the kit's cell models and the macro models of
+``rtl/common/sim``. The cell models run with their timing off, so the runs
+check function and reset, not timing.
+
+The reset test (``dv/gls/nks_gls_tb.sv``, one run for each seed in
+``GLS_SEEDS``, 1 to 5 by default) runs in four states. Nothing sets an
+initial value, so every flop and every macro output starts at X. Before the
+first clock edge the test checks that the outputs read X, which shows that the
+state did start unknown and that the check below can fail. It then follows
+``top_reset``:
+
+- a power-up reset of 3 to 40 cycles with every input port offering a
+  transfer, and the reset values of the interface chapter on the outputs;
+- the release, with nothing taken in cycles 1 and 2 and the register port
+  and both TX streams taking their offers in cycle 3;
+- 100 registers read back at their reset values in random order, and four
+  unmapped addresses answered with ``SLVERR``;
+- 2,000 cycles of ADC noise with the RX streams empty and ``irq`` low;
+- an asynchronous reset in the middle of a read, a second release, and
+  ``CTRL`` and ``STATION`` back at zero.
+
+From the first edge on, in every cycle, each control output must be known
+(the AXI4-Lite and stream handshakes, ``irq``, ``afe_tx_en`` and
+``afe_rx_en``), and so must ``afe_gain`` and ``dac_data``. The responses and
+stream payloads must be known while their valid is high.
+
+The transmit test is ``top_tx`` of ``make test``, built on the netlist with
+its C++ harness and run in two states: run 1 of ``top_tx`` from the
+simulator's default start and run 3 with a random one
+(``+verilator+rand+reset+2``). Every DAC sample of the frame is compared with the
+model's transmitter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Run
+     - Result
+     - Make target
+   * - Reset test on the netlist, seeds 1 to 5
+     - 5 of 5 passed, 2,587 to 2,819 cycles each, every cycle checked known
+     - ``make gls-sim``
+   * - ``top_tx`` runs 1 and 3 on the netlist
+     - 2 of 2 passed: 83,000 and 58,740 DAC samples equal to the model's,
+       424,893 and 327,853 cycles
+     - ``make gls-tx``
+   * - Reset test on the RTL, seeds 1 to 5
+     - 3 of 5 passed, seeds 1 and 5 stop on an assertion (below)
+     - ``make gls-rtl``
+
+A copy of the netlist with the asynchronous reset of
+``u_host.u_txfc.desc_valid`` tied off, a deliberate test bug made outside the
+repository, failed the reset test at cycle 33 with ``m_axis_rxfc_tvalid``
+unknown.
+
+The same reset test on the RTL stops on ``a_tick_written`` of
+``nks_rx_sync_front`` when an AFE tick falls on the edge at which the
+synchronized reset rises. The unit's flops still see the reset at that edge
+and drop the tick, while the assertion's ``disable iff`` reads the reset after
+the edge and expects the tick to be written. The netlist carries no
+assertions, so the gate-level runs do not see it.
+
+Not run at gate level: timing (no delays are annotated), the routed
+netlists, the loopback tests, and the receive path with frames.
 
 Not taken through layout
 ------------------------
