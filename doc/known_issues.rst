@@ -110,7 +110,6 @@ Physical design
 ---------------
 
 - ``nks_rx_sync``, ``nks_chest``, ``nks_host`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
-- ``make gls-rtl``: seeds 1 and 5 stop on ``a_tick_written`` of ``nks_rx_sync_front``, because an AFE tick on the edge where the synchronized reset rises is dropped by the flops, which still see the reset, while the assertion's ``disable iff`` reads the reset after that edge.
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the synthesized netlist only, not the routed netlists or the receive path.
 - ``make equiv-routed`` is inconclusive for ``nks_common_sample``, because that top resets its flops from its own reset synchronizer.
 - Port paths are checked against one virtual clock latency at both corners.

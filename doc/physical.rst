@@ -456,7 +456,7 @@ model's transmitter.
        424,893 and 327,853 cycles
      - ``make gls-tx``
    * - Reset test on the RTL, seeds 1 to 5
-     - 3 of 5 passed, seeds 1 and 5 stop on an assertion (below)
+     - 5 of 5 passed
      - ``make gls-rtl``
 
 A copy of the netlist with the asynchronous reset of
@@ -464,12 +464,11 @@ A copy of the netlist with the asynchronous reset of
 repository, failed the reset test at cycle 33 with ``m_axis_rxfc_tvalid``
 unknown.
 
-The same reset test on the RTL stops on ``a_tick_written`` of
-``nks_rx_sync_front`` when an AFE tick falls on the edge at which the
+On the RTL, seeds 1 and 5 first stopped on ``a_tick_written`` of
+``nks_rx_sync_front``, where an AFE tick fell on the edge at which the
 synchronized reset rises. The unit's flops still see the reset at that edge
 and drop the tick, while the assertion's ``disable iff`` reads the reset after
-the edge and expects the tick to be written. The netlist carries no
-assertions, so the gate-level runs do not see it.
+the edge. The assertion's antecedent now takes the sampled reset as well.
 
 Not run at gate level: timing (no delays are annotated), the routed
 netlists, the loopback tests, and the receive path with frames.

@@ -281,8 +281,10 @@ module nks_rx_sync_front #(
   assert property (@(posedge clk) disable iff (!rst_n) afe_tick |=> !afe_tick [* 3] ##1 afe_tick);
 
   // The sample input is never stalled: every tick is written two cycles later.
+  // A tick on the edge that releases the reset meets flops still in reset, so
+  // the antecedent takes the reset's sampled value as well.
   a_tick_written :
-  assert property (@(posedge clk) disable iff (!rst_n) afe_tick |-> ##2 write_en);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && afe_tick |-> ##2 write_en);
 
   a_write_from_tick :
   assert property (@(posedge clk) disable iff (!rst_n) write_en |-> $past(
