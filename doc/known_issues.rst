@@ -37,7 +37,7 @@ Receive synchronizer
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
 - Area: the cross-correlation keeps its 512-sample window in flip-flops and reads 128 taps a cycle by index, which synthesis of ``nks_top`` counts among the largest groups of gates. A banked RAM or a rotating tap order was not tried, and ``nks_rx_sync`` has no layout on this RTL.
-- Coverage: under Verilator the ``rx_sync_*`` tests fail because the testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits, so the unit's points count as uncovered.
+- Coverage: the last ``make coverage`` found the ``rx_sync_*`` tests failing under Verilator, because the testbench wrote negative ADC codes into ``adc_data`` without masking them to 12 bits. The testbench masks them now, but ``make coverage`` has not been run again.
 
 Channel estimator
 -----------------
