@@ -432,10 +432,10 @@ and its rails are
 
 where ``u(k)`` is ``16 x`` of the buffer sample ``k`` places after the block
 sample's nominal one (``x[W + sample_offset + t + k]``), or ``v[(j + k) mod
-512]`` for the preamble block. The probe block is not interpolated, which is
-the same as ``q = 0``. With ``|q| <= 32767`` and ``|d| <= 2420``, ``i`` lies
-between -5 and 4, so a window reads from 8 samples before its first sample to
-8 after its last.
+512]`` for the preamble block. The probe block is read with ``q = 0``, which
+leaves it as it was. With ``|q| <= 32767`` and ``d`` from -2,048 to 2,419,
+``i`` lies between -5 and 4, so a window reads from 8 samples before its first
+sample to 8 after its last.
 
 The coefficients ``c[p][n] = cr + j ci`` are complex, 14 bits a rail with 1.0
 at 4,096. Phase 0 is 1.0 at ``n = 0`` and 0 elsewhere, so with ``q = 0`` the
@@ -454,15 +454,15 @@ is real. The complex filter has to be right on the positive frequencies only,
 since the estimator keeps FFT bins 0 to 2,047 and drops their mirrors, and the
 negative frequencies are left free. Its response is within -58.0 dB of the
 ideal advance on carriers 74 to 2,047 for every phase
-(``scripts/gen_sync_interp.py --check``), and the phase step of 1/256 sample
-adds at most about -47 dB at carrier 2,047.
+(``scripts/gen_sync_interp.py --check``). By calculation, the phase step of
+1/256 sample adds about -47 dB at carrier 2,047 and less below it.
 
 The negative frequencies limit the result. The filter does not move them as
 the clock offset needs, and the window's edges cut the change of their
 response over the window, so part of them leaks into the positive bins. The
 leak is largest next to half the sample rate. We tried fitting the negative
-frequencies as well, with weights from 0.03 to 3 and with 12 and 16 taps, but none
-lowered the error on the upper carriers without raising it elsewhere.
+frequencies as well, with weights from 0.03 to 3 and with 12 and 16 taps, but
+none lowered the error on the upper carriers without raising it elsewhere.
 
 Interpolation of the preamble block reads ``v`` across the end of the
 period, where the averaged periods do not join exactly. At 150 ppm the step
