@@ -34,7 +34,7 @@ module nks_rx_sync_interp #(
   localparam int unsigned PHASE_W = $clog2(INTERP_PHASES);
   localparam int unsigned QUEUE_DEPTH = TAPS + 2;  // room for a step of two
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned POSITION_W = 28;  // q * (t - 2048) + 2^15, at most 2^26 in magnitude
+  localparam int unsigned POSITION_W = 28;  // q * distance + 2^15, under 2^27 in magnitude
   localparam int unsigned WHOLE_LSB = 24;
   localparam int unsigned PRODUCT_W = FFT_W + COEF_W;
   localparam int unsigned PAIR_W = PRODUCT_W + 1;
