@@ -100,7 +100,7 @@ Top level
 ---------
 
 - ``top_mode_channels``: run 2 (30 MHz band, GI 756, +150 ppm) passes 32 of 32 PBs. On the 50 MHz band run 1 (three taps, no offset) passes 23 of 32, with payload symbol 0 erased although no impulse came (cause not examined) and PBs 20, 25 and 27 at the 4-iteration cap as in ``top_review_top_mode``, and run 3 (GI 4712, -150 ppm) passes 14 of 32, because of the interpolator's leak above carrier 1,500 and the channel model next to half the sample rate (receive chapter, ``make model-top-mode-sco``).
-- ``top_mode_channels_all``: the runs made on the current RTL are listed below the table of runs in the README; the 50 MHz cases fail as above.
+- ``top_mode_channels_all`` (runs made on the current RTL): on the 30 MHz band runs 3, 6, 8 and 9 (GI 556, 756 and 4,712 at +150 or -150 ppm) pass 32 of 32 PBs, while run 1 (GI 556, three taps) and run 2 (GI 556, +150 ppm) pass 31 of 32 with one PB at the 4-iteration cap, as the payload window below GI 744 leaves less margin. On the 50 MHz band runs 11 and 12 (GI 556, +150 and -150 ppm) pass 15 and 17 of 32 for the reasons of ``top_mode_channels``. The other runs were not made on this RTL.
 - ``top_review_top_mode``: on the 50 MHz band PBs 20 and 25 of 32 end at the backlog cap of 4 iterations over the noiseless channel, and with impulses an FC symbol hit by one spoils the estimate. The 30 MHz run passes.
 - ``top_sustained``: every PB of the 32-PB top-mode frame on the 50 MHz band fails, which the model chain reproduces with ADC clipping of the payload and a payload window below GI 744. The decoded rate at the top level is therefore not measured with passing PBs.
 - ``top_modes``: ``make test`` runs 2 of the plan's 25 runs, and runs 13 to 21, 23 and 25 were never made on the current RTL, so not every pair of settings is checked in CI.
