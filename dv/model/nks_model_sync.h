@@ -20,6 +20,8 @@ struct SyncConfig {
   // False reads every window as whole samples without interpolation, as a
   // receiver without the interpolator would, for comparison in the model chain.
   bool interpolate = true;
+  // False leaves the ramps in the windows below GI 744, for comparison in the model chain.
+  bool detaper = true;
 };
 
 // OUTPUTS
@@ -211,6 +213,9 @@ long window_last(long start);
 // The 4,096 interpolated samples of a window from the buffer samples x (indexed from 0).
 void interpolate_window(const std::vector<int32_t> &x, long start, int q, int shift, std::vector<int32_t> &re,
                         std::vector<int32_t> &im);
+// Divides the samples of a window of guard interval gi that lie on its symbol's
+// ramps by the window value, in place (receive chapter, "De-taper").
+void detaper_window(int gi, std::vector<int32_t> &re, std::vector<int32_t> &im);
 // The preamble block from the 512 averaged values (FFT scale), read circularly from `rotation`.
 void interpolate_period(const std::vector<int32_t> &period, int rotation, int q, std::vector<int32_t> &re,
                         std::vector<int32_t> &im);

@@ -4,6 +4,7 @@
 #include <string>
 
 #include "nks_model_sync.h"
+#include "nks_sync_detaper_table.h"
 #include "nks_sync_interp_table.h"
 #include "tx_internal.h"
 
@@ -134,6 +135,22 @@ void interpolate_window(const std::vector<int32_t> &x, long start, int q, int sh
     int64_t taps[kInterpTaps];
     for (int i = 0; i < kInterpTaps; ++i) taps[i] = int64_t(x.at(size_t(start + t + at.whole + kInterpFirstTap + i))) * 16;
     interpolate_taps(at.phase, taps, re[size_t(t)], im[size_t(t)]);
+  }
+}
+
+void detaper_window(int gi, std::vector<int32_t> &re, std::vector<int32_t> &im) {
+  if (gi >= 744) return;
+  if (gi < 556) model_fail("sync", "guard interval below 556");
+  const int start = (gi + kRampTail) / 2;
+  const int extended = kFftSize + gi + kRampTail;
+  for (int t = 0; t < kFftSize; ++t) {
+    const int e = start + t;
+    const int ramp = e < kRolloff ? e : e >= extended - kRolloff ? extended - 1 - e : -1;
+    if (ramp < 0) continue;
+    const int64_t factor = kDetaperFactor[ramp - kDetaperFirst];
+    const int64_t half = int64_t(1) << (kDetaperScaleBits - 1);
+    re[size_t(t)] = int32_t(saturate((re[size_t(t)] * factor + half) >> kDetaperScaleBits, 16));
+    im[size_t(t)] = int32_t(saturate((im[size_t(t)] * factor + half) >> kDetaperScaleBits, 16));
   }
 }
 
@@ -459,6 +476,7 @@ FftInput Synchronizer::window(long start, const chest::SymToken &token, long n) 
   block.start = start;
   block.ready = n;
   interpolate_window(x_, start, q, window_shift(token.gi), block.re, block.im);
+  if (config_.detaper) detaper_window(token.gi, block.re, block.im);
   bool erased = false;
   for (long b = first / kImpulseBlock; b <= last / kImpulseBlock; ++b) erased |= impulse_block_[b] != 0;
   block.token.erased = erased;

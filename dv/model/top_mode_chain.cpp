@@ -133,7 +133,7 @@ rx::RxSymbol rx_symbol(const chest::SymbolOut &out) {
 
 // ONE FRAME
 
-Outcome run_case(const Case &test, uint64_t seed, bool interpolate) {
+Outcome run_case(const Case &test, uint64_t seed, bool interpolate, bool detaper) {
   Outcome outcome;
   Random random(seed);
 
@@ -185,6 +185,7 @@ Outcome run_case(const Case &test, uint64_t seed, bool interpolate) {
 
   sync::SyncConfig sync_config;
   sync_config.interpolate = interpolate;
+  sync_config.detaper = detaper;
   sync::Synchronizer synchronizer(sync_config);
   chest::ChannelEstimator estimator;
   estimator.set_mask(mask);
@@ -336,13 +337,15 @@ long arg(int argc, char **argv, const char *name, long fallback) {
 
 // Every case of the top mode, or those picked by +band, +gi (any guard
 // interval) and +medium (0 ideal, 1 three taps, 2 +150 ppm, 3 -150 ppm).
-// +interp=0 reads the windows without the interpolator.
+// +interp=0 reads the windows without the interpolator, and +detaper=0 leaves
+// the ramps in the windows below GI 744.
 int main(int argc, char **argv) {
   const uint64_t seed = uint64_t(arg(argc, argv, "seed", 1));
   const long band_pick = arg(argc, argv, "band", -1);
   const long gi_pick = arg(argc, argv, "gi", -1);
   const long medium_pick = arg(argc, argv, "medium", -1);
   const bool interpolate = arg(argc, argv, "interp", 1) != 0;
+  const bool detaper = arg(argc, argv, "detaper", 1) != 0;
   int cases = 0;
   int exact = 0;
   for (Band band : {Band::mhz30, Band::mhz50}) {
@@ -351,7 +354,7 @@ int main(int argc, char **argv) {
       for (Medium medium : {Medium::ideal, Medium::taps, Medium::fast, Medium::slow}) {
         if (band_pick >= 0 && band_pick != long(band)) continue;
         if (medium_pick >= 0 && medium_pick != long(medium)) continue;
-        const Outcome outcome = run_case({band, gi, medium}, seed, interpolate);
+        const Outcome outcome = run_case({band, gi, medium}, seed, interpolate, detaper);
         ++cases;
         exact += outcome.passed == kPbs ? 1 : 0;
         std::printf("%s band, GI %d, %s: ", band == Band::mhz50 ? "50 MHz" : "30 MHz", gi, medium_name(medium));

@@ -24,6 +24,14 @@ model-top-mode-sco: $(TOP_MODE_CHAIN)
 	  echo "interpolator $$interp"; $(TOP_MODE_CHAIN) +gi=556 +medium=$$medium +interp=$$interp; \
 	done; done | tee build/model-chain/top_mode_sco.log
 
+# GI 556 on both bands over the noiseless channel and at +150 ppm, with the
+# de-taper and without it (receive chapter, "De-taper")
+.PHONY: model-top-mode-detaper
+model-top-mode-detaper: $(TOP_MODE_CHAIN)
+	@for detaper in 1 0; do for medium in 0 2; do \
+	  echo "de-taper $$detaper"; $(TOP_MODE_CHAIN) +gi=556 +medium=$$medium +detaper=$$detaper; \
+	done; done | tee build/model-chain/top_mode_detaper.log
+
 # Top-mode frames on the two-station loopback, with the receive units compared
 # with the models at their boundaries. The review harness picks the sequence.
 TOP_MODE_F := rtl/common/common.f rtl/top/top.f
