@@ -212,6 +212,11 @@ module nks_rx_sync_feed #(
   logic signed [FFT_W-1:0] interp_im;
   logic                    interp_last;
   logic                    unused_raw_last;
+  logic                    detaper_in_ready;
+  logic                    detaper_valid;
+  logic signed [FFT_W-1:0] detaper_re;
+  logic signed [FFT_W-1:0] detaper_im;
+  logic                    detaper_last;
 
   assign interp_start = start && !busy;
   assign unused_raw_last = lane_head[pop_lane].last;
@@ -230,10 +235,33 @@ module nks_rx_sync_feed #(
       .in_ready (interp_in_ready),
       .in_sample(lane_head[pop_lane].re),
       .out_valid(interp_valid),
-      .out_ready(fft_ready && fft_gnt && active),
+      .out_ready(detaper_in_ready),
       .out_re   (interp_re),
       .out_im   (interp_im),
       .out_last (interp_last)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DE-TAPER
+  // ---------------------------------------------------------------------------
+  nks_rx_sync_detaper #(
+      .CFG(CFG)
+  ) u_detaper (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (interp_start),
+      .kind     (tok.sym.kind),
+      .gi       (tok.sym.gi),
+      .in_valid (interp_valid),
+      .in_ready (detaper_in_ready),
+      .in_re    (interp_re),
+      .in_im    (interp_im),
+      .in_last  (interp_last),
+      .out_valid(detaper_valid),
+      .out_ready(fft_ready && fft_gnt && active),
+      .out_re   (detaper_re),
+      .out_im   (detaper_im),
+      .out_last (detaper_last)
   );
 
   // ---------------------------------------------------------------------------
@@ -244,10 +272,10 @@ module nks_rx_sync_feed #(
 
   // Samples past the block's last tap drain into the interpolator after the block.
   assign raw_pop = lane_valid[pop_lane] && interp_in_ready;
-  assign fft_valid = active && fft_gnt && interp_valid;
-  assign fft_re = interp_re;
-  assign fft_im = interp_im;
-  assign fft_last = interp_last;
+  assign fft_valid = active && fft_gnt && detaper_valid;
+  assign fft_re = detaper_re;
+  assign fft_im = detaper_im;
+  assign fft_last = detaper_last;
   assign pop = fft_valid && fft_ready;
   assign read_drained = issue_done && in_flight[0] == '0 && in_flight[1] == '0 && !lane_valid[0] &&
       !lane_valid[1];
