@@ -283,6 +283,35 @@ int main(int argc, char **argv) {
                     sync::agc_level(int64_t(1) << 27) == 54 && sync::agc_level(3 * (int64_t(1) << 26)) == 53 + 2,
                 "AGC level examples");
 
+  // De-taper: a tapered constant comes back within one step on both ramps at
+  // every GI below 744, and nothing changes from 744 on.
+  {
+    const std::vector<int32_t> w = window_table();
+    bool restored = true;
+    bool untouched = true;
+    for (int gi : {556, 557, 650, 743, 744, 756}) {
+      const int start = gi < 744 ? (gi + kRampTail) / 2 : gi - kRampTail;
+      const int extended = kFftSize + gi + kRampTail;
+      const int level = 20000 - int(random.below(40000));
+      std::vector<int32_t> re(kFftSize);
+      std::vector<int32_t> im(kFftSize);
+      for (int t = 0; t < kFftSize; ++t) {
+        const int e = start + t;
+        const int32_t value = e < kRolloff ? w[size_t(e)] : e >= extended - kRolloff ? w[size_t(extended - 1 - e)] : 32768;
+        re[size_t(t)] = int32_t(std::lround(level * (value / 32768.0)));
+        im[size_t(t)] = -re[size_t(t)];
+      }
+      const std::vector<int32_t> sent = re;
+      sync::detaper_window(gi, re, im);
+      for (int t = 0; t < kFftSize; ++t) {
+        if (gi < 744) restored &= std::abs(re[size_t(t)] - level) <= 1 && std::abs(im[size_t(t)] + level) <= 1;
+        if (gi >= 744) untouched &= re[size_t(t)] == sent[size_t(t)] && im[size_t(t)] == -sent[size_t(t)];
+      }
+    }
+    checker.check(restored, "de-taper restores the ramp samples below GI 744");
+    checker.check(untouched, "de-taper leaves windows from GI 744 unchanged");
+  }
+
   // A clean frame.
   {
     const TxResult tx = sound_frame(random, 3, 556 + int(random.below(1500)));

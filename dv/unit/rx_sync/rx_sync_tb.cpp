@@ -196,6 +196,27 @@ void interp_sample(long long position, const Value &value, int &re, int &im) {
   im = rail(sum_im);
 }
 
+// DE-TAPER
+// Below GI 744 a window sample on a ramp of its symbol is scaled by the
+// reciprocal of its window value, round(2^30 / W), here formed from the
+// transmit model's window and not from the unit's table.
+void detaper(int gi, std::vector<int> &re, std::vector<int> &im) {
+  static const std::vector<int32_t> w = nks::window_table();
+  if (gi >= kUntaperedGi) return;
+  const int start = (gi + 248) / 2;
+  const int extended = 4096 + gi + 248;
+  for (int t = 0; t < 4096; ++t) {
+    const int e = start + t;
+    const int k = e < 496 ? e : e >= extended - 496 ? extended - 1 - e : -1;
+    if (k < 0) continue;
+    const long long factor = ((1LL << 31) + w[size_t(k)]) / (2LL * w[size_t(k)]);
+    for (int *v : {&re[size_t(t)], &im[size_t(t)]}) {
+      const long long scaled = (*v * factor + (1LL << 14)) >> 15;
+      *v = int(std::min(32767LL, std::max(-32768LL, scaled)));
+    }
+  }
+}
+
 struct ModelFrame {
   long nd = -1;
   long nc = -1;
@@ -528,6 +549,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
         interp_sample(position, [&](int k) { return start + t + k < total ? 16LL * x[start + t + k] : 0LL; },
                       b.re[t], b.im[t]);
       }
+      detaper(gi, b.re, b.im);
       return b;
     };
     const long w_fc = F + 4872 + fc_gi;
