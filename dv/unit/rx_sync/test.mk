@@ -76,7 +76,8 @@ rx_sync_tone_frames_F     := $(RX_SYNC_F)
 rx_sync_tone_frames_CPP   := $(RX_SYNC_CPP)
 rx_sync_tone_frames_MODEL := yes
 rx_sync_tone_frames_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
-rx_sync_tone_frames_RUNS  := "+seed=81 +scenario=8" "+seed=82 +scenario=8" "+seed=83 +scenario=8 +tone_db=95"
+rx_sync_tone_frames_RUNS  := "+seed=81 +scenario=8" "+seed=82 +scenario=8" "+seed=83 +scenario=8 +tone_db=95" \
+                             "+seed=84 +scenario=8 +fc_gi=556"
 
 # Frames under a steady tone as strong as the whole SYNCP
 UNIT_TESTS += rx_sync_tone_strong
