@@ -513,21 +513,110 @@ the sent points.
 Band             Offset     PBs     74 to 511    512 to 1,023  1,024 to      1,229 to      1,536 to      1,984 to
                                                                1,228         1,535         1,983         2,047
 ================ ========== ======= ============ ============= ============= ============= ============= =============
-30 MHz           +150 ppm   32/32   -35.1 dB     -35.6 dB      -34.4 dB
-30 MHz           -150 ppm   32/32   -35.2 dB     -35.8 dB      -34.6 dB
-50 MHz           +150 ppm   20/32   -35.1 dB     -35.1 dB      -35.3 dB      -33.0 dB      -28.1 dB      -3.2 dB
-50 MHz           -150 ppm   21/32   -35.2 dB     -35.1 dB      -35.7 dB      -32.9 dB      -27.6 dB      -0.5 dB
+30 MHz           +150 ppm   32/32   -39.1 dB     -38.3 dB      -37.9 dB
+30 MHz           -150 ppm   32/32   -39.3 dB     -38.7 dB      -37.9 dB
+50 MHz           +150 ppm   23/32   -37.3 dB     -36.6 dB      -37.4 dB      -34.7 dB      -28.0 dB      -3.2 dB
+50 MHz           -150 ppm   24/32   -37.2 dB     -36.2 dB      -36.9 dB      -34.4 dB      -27.8 dB      -0.5 dB
 30 MHz, without  +150 ppm   0/32    -19.6 dB     -11.8 dB      -8.6 dB
-50 MHz, without  +150 ppm   0/32    -19.9 dB     -12.1 dB      -8.5 dB       -3.3 dB       0.2 dB        2.5 dB
+50 MHz, without  +150 ppm   0/32    -19.8 dB     -12.1 dB      -8.5 dB       -3.3 dB       0.2 dB        2.5 dB
 ================ ========== ======= ============ ============= ============= ============= ============= =============
 
-The noiseless channel without an offset gives -34.2 to -37.0 dB in the same
-ranges, and 30 of 32 PBs on the 50 MHz band (``make model-top-mode
-MODEL_CHAIN_ARGS="+gi=556 +medium=0"``). The 30 MHz band therefore loses
-almost nothing to the offset. On the 50 MHz band the carriers above 1,228 lose
-3 to 8 dB, part of it the leak of the negative frequencies and part of it the
-channel model. Its 64-tap windowed sinc cannot resample the carriers next to
+The windows are de-tapered in every case (see `De-taper`_). The noiseless
+channel without an offset gives -36.1 to -39.4 dB in the same ranges, and 30
+of 32 PBs on the 50 MHz band (``make model-top-mode-detaper``). The 30 MHz band
+therefore loses under 1 dB to the offset. On the 50 MHz band the carriers up
+to 1,228 lose about 1.5 dB and those above 4 to 11 dB, part of it the leak of
+the negative frequencies and part of it the channel model. Its 64-tap windowed sinc cannot resample the carriers next to
 half the sample rate either, so the top range is no figure of the receiver.
+
+De-taper
+--------
+
+Below a guard interval of 744 the window takes in the top of both ramps of its
+own symbol (symbol chapter), while no other symbol reaches into it. The unit
+divides every window sample that lies on a ramp by its window value. This is
+done after the interpolator, which has already placed window sample ``t`` at
+extended sample ``e = s + t`` of the transmitted symbol, with
+``s = floor((G + 248) / 2)`` and ``G`` the window's guard interval (``fc_gi``
+for the FC window, ``gi`` for a payload window). The window index of sample
+``t`` is
+
+- ``k = e`` on the rising ramp, where ``e <= 495``,
+- ``k = G + 4343 - e`` on the falling ramp, where ``e >= G + 3848``,
+
+and both of its rails become
+
+``re = sat16((re * R[k - 402] + 2^14) >> 15)``
+
+``im = sat16((im * R[k - 402] + 2^14) >> 15)``
+
+with arithmetic shifts. ``R[i] = round(2^30 / W[402 + i])``, rounded half up
+for ``i`` = 0 .. 93, is an unsigned 16-bit reciprocal with 1.0 at 32,768. Index
+402 is the lowest that a window holds at the smallest allowed guard interval of
+556, so the table serves every ``G`` from 556 to 743, and ``R[93]`` is exactly
+32,768. The other samples, every window from ``G`` = 744 on, the preamble
+block and the probe block pass unchanged. ``scripts/gen_detaper.py`` generates
+the table from the window of ``scripts/gen_preamble.py`` into
+``rtl/rx_sync/nks_rx_sync_detaper_pkg.sv`` and
+``dv/model/nks_sync_detaper_table.h``, and with ``--check`` compares the
+committed files with it.
+
+The division is exact over a flat channel with exact frame timing. Over
+multipath the taper acts on the sum of the delayed paths, and a timing error
+moves the taper against the table. Either way a ramp sample is off by about
+the window's slope times the delay, at most 0.2% of the sample per sample of
+delay at index 402. Noise on the 188 de-tapered samples of a window at GI 556
+grows by up to 1/0.91.
+
+Datapath
+~~~~~~~~
+
+The de-taper (``nks_rx_sync_detaper``) sits in the feeder between the
+interpolator's output FIFO and the FFT port. At a block's start it loads the
+ramp bounds and table bases from the token's ``kind`` and ``gi``, and a
+counter of the block's samples then selects the table row. The factor and
+the sample are registered, one multiply a rail follows, then rounding and
+saturation. The three stages move together and hold only while the FFT holds
+``in_ready`` low, and the interpolator's output FIFO takes the samples behind
+them. The token is not delayed because it stays constant over the block.
+
+=========================== ==========================================================
+Resource                    Count
+=========================== ==========================================================
+Multipliers                 2 of 16 x 17 bits (one a rail)
+Table                       94 x 16 bits, constant
+Pipeline                    factor select, multiply, round and saturate (3 cycles)
+=========================== ==========================================================
+
+Results
+~~~~~~~
+
+``make model-top-mode-detaper`` receives the top mode at GI 556 through the
+model chain over the noiseless channel and at +150 ppm, with and without the
+de-taper. The decoder's limit there is 16 iterations. EVM is that of the
+worst payload symbol against the sent points, over carriers 74 to 1,228, and
+on the 50 MHz band over 1,229 to 2,047 as well.
+
+========= ========== ========= ======= ========== ============== ==============
+Band      Offset     De-taper  PBs     Mean       74 to 1,228    1,229 to
+                                       iterations                2,047
+========= ========== ========= ======= ========== ============== ==============
+30 MHz    none       with      32/32   1.5        -38.4 dB
+30 MHz    none       without   32/32   2.7        -34.5 dB
+50 MHz    none       with      30/32   2.7        -38.2 dB       -36.1 dB
+50 MHz    none       without   30/32   3.7        -35.0 dB       -34.2 dB
+30 MHz    +150 ppm   with      32/32   1.8        -37.9 dB
+30 MHz    +150 ppm   without   32/32   2.8        -34.4 dB
+50 MHz    +150 ppm   with      23/32   6.7        -36.6 dB       -3.2 dB
+50 MHz    +150 ppm   without   20/32   8.4        -35.1 dB       -3.2 dB
+========= ========== ========= ======= ========== ============== ==============
+
+Over the noiseless channel the de-taper gains 2 to 4 dB, and 3.5 dB on the 30
+MHz band at +150 ppm. On the 50 MHz band at +150 ppm the clock offset limits,
+and the gain is 1.5 dB below carrier 1,229 and none above. The decoder needs
+one to two iterations fewer on average. The 50 MHz band's two
+failed PBs over the noiseless channel fail with and without it, so the ramps
+are not their cause.
 
 Frame information
 -----------------
