@@ -14,7 +14,6 @@ Transmit bit path
 Mapper and shaper
 -----------------
 
-- Guard intervals of 556 to 743 samples put up to 94 samples of each ramp in the receive window (symbol chapter). Found by calculation, not measured in a loopback.
 - Late symbol: the cut PPDU is tested at unit level only (``make test-shaper_late``), and no test reads TX status bit 20, because no top-level test stalls the FFT.
 - A cut SACK has no TX status record, so its cut stays held until a record with the same frame tag comes or a later cut replaces it. Found by reasoning, not tested.
 
@@ -33,6 +32,7 @@ Receive synchronizer
 - Window interpolation: the complex interpolator leaves the negative frequencies free, and their leak puts the 50 MHz band's carriers 1,536 to 1,983 at -28 dB at 150 ppm against -36 dB without an offset (``make model-top-mode-sco``, receive chapter). Fits of the negative frequencies and 12 or 16 taps did not help.
 - Window interpolation: the interpolator's shift ``h`` takes the estimator's drift to ``W + 2048``, but the slip ``r`` is left in, so the windows' delay is off the estimator's by ``q r 2^-24`` samples, 0.43 at the end of the longest frame at 150 ppm, which the estimator's loop must follow. Found by reasoning, not measured.
 - Interpolator area: ``make synth TOP=nks_rx_sync`` meets 2,500 ps with the interpolator (receive chapter), but the interpolator's own share of the 61,623 cells was not separated, and the unit has no layout on this RTL.
+- De-taper: below GI 744 the window's ramp samples are divided by the window value, which is exact only over a flat channel with exact frame timing. Over multipath or with a timing error a ramp sample is off by up to 0.2% per sample of delay (receive chapter), and ``make model-top-mode-detaper`` measures only the noiseless channel and +150 ppm, not a sweep of channels. The stage meets 2,500 ps on its own in synthesis, and ``nks_rx_sync`` was not synthesized again with it.
 - Periods left out for impulses, or ``M`` of 2 or 1, move the centre of the preamble average by up to 1,536 samples from what the estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm). Not tested.
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
