@@ -343,8 +343,9 @@ and this plan does not vouch for their contents.
      - Frame detection, boundary, AGC, preamble block, clock-offset estimate,
        window slips and shifts, interpolated windows on both rails,
        de-tapered windows below GI 744, erasures, frame drops, reference
-       writes and swaps and PRS detection against the receive model, with one or two tones on and off the carrier grid up
-       to 10 dB above the SYNCP, 30 dB bursts on the SYNCP/SYNCM boundary,
+       writes and swaps and PRS detection against the receive model, with
+       one or two tones on and off the carrier grid up to 10 dB above the
+       SYNCP, 30 dB bursts on the SYNCP/SYNCM boundary,
        in each averaged period and locked to the mains, late detection,
        clock offsets, and the longest frame at 150 ppm either way.
      - ``rx_sync_frames``, ``rx_sync_tone``, ``rx_sync_tones``,
