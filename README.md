@@ -119,15 +119,17 @@ off `LINE_CFG` no station sends in stay-out and every frame comes back exact
 (`make test-top_access_mains`).
 
 The top mode (4096-QAM at rate 8/9, GI 556, 520-octet PBs) is received in
-full on the 30 MHz band over the noiseless channel: 32 of 32 PBs, the last
-PB status 11,049 cycles after the last sample (`make run-top_review_top_mode.3`).
+full over the noiseless channel: 32 of 32 PBs on the 30 MHz band, the last
+PB status 10,815 cycles after the last sample (`make run-top_review_top_mode.3`),
+and 32 of 32 on the 50 MHz band within 3 iterations each, the last status
+after 9,869 cycles (`make run-top_review_top_mode.1`).
 
 Failing tests are listed, with the case seen, in `doc/known_issues.rst`. Among
 them:
 
-- On the 50 MHz band 30 of 32 top-mode PBs pass, and PBs 20 and 25 end at the
-  decoder's backlog cap of 4 iterations (`make run-top_review_top_mode.1`).
-  The 50 MHz sustained target (`top_sustained`) fails.
+- On the 50 MHz band the receiver sends no SACK for the top-mode frame,
+  although every PB passes, so `make run-top_review_top_mode.1` and the
+  sustained target (`top_sustained`) fail.
 - At +150 ppm the top mode passes 32 of 32 PBs on the 30 MHz band at the top
   level (`make run-top_mode_channels.2`), but on the 50 MHz band at -150 ppm
   only 14 of 32 (`make run-top_mode_channels.3`), because the window
@@ -155,7 +157,7 @@ is an estimate at the slow corner before layout.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Encoder rate, 520-octet PBs | at least 1.3 bits a cycle | 1.59 / 1.64 / 1.66 at 1/2, 16/21, 8/9 | `make test-tx_bits_rate` |
-| Decoder rate, 4 iterations, 520-octet PBs | at least 1.3 bits a cycle | 1.93 (2,155 cycles a PB) in the unit; not measured at the top level with passing PBs | `make test-turbo_dec_throughput`; `make test-top_sustained` fails |
+| Decoder rate, 4 iterations, 520-octet PBs | at least 1.3 bits a cycle | 1.93 (2,155 cycles a PB) in the unit; 4.10 at the top level over 32 passing PBs of 1 to 3 iterations, in a run that fails on the missing SACK | `make test-turbo_dec_throughput`, `make test-top_sustained` |
 | Demapper, 1,974 carriers at 4096-QAM | 5,922 cycles | 5,909 cycles | `make test-demapper_rate` |
 | Channel estimator output, 1,974 carriers | one carrier a cycle | 1,974 cycles | `make test-chest_rate` |
 | Back end, decoder done to status beat | 300 cycles | 133 cycles at most | `make test-rx_back_latency` |
@@ -171,7 +173,7 @@ is an estimate at the slow corner before layout.
 | Top mode at +150 and -150 ppm through the receive models, GI 556 | none given | 32 of 32 PBs on the 30 MHz band, 23 and 24 of 32 on the 50 MHz band; 0 of 32 on both without the window interpolator | `make model-top-mode-sco` |
 | Top mode through the receive models, GI 556, noiseless channel, worst payload symbol's EVM up to carrier 1,228 | none given | 30 MHz band -38.4 dB with the de-taper, -34.5 dB without; 50 MHz band -38.2 and -35.0 dB, 30 of 32 PBs either way | `make model-top-mode-detaper` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
-| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 11,049 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel; 11,589 on the 50 MHz band with 2 PBs failed | `make test-top_review_top_mode` |
+| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 10,815 cycles for a 32-PB top-mode frame on the 30 MHz band and 9,869 on the 50 MHz band, every PB passed, noiseless channel | `make test-top_review_top_mode` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
 | Line and branch coverage | 90% each | 80.8% lines, 83.8% branches, without the whole-block tests, and with the synchronizer's tests failing in that build (see `doc/verification.rst`) | `make coverage` |
 
