@@ -472,7 +472,8 @@ Datapath
 ~~~~~~~~
 
 The interpolator (``nks_rx_sync_interp``) sits between the feeder's sample
-lanes and the FFT port, and every block goes through it. The feeder reads the
+lanes and the de-taper (see `De-taper`_), and every block goes through both
+on its way to the FFT port. The feeder reads the
 whole range of a block, 4,112 samples, from the buffer or the average memory.
 The interpolator drops the samples before the first tap, keeps eight in a
 queue of ten, and issues one output a cycle while the queue holds eight. A
