@@ -110,7 +110,7 @@ Shift schedule, a 1 meaning the stage drops one bit:
 =========== === === === === === === === === === === === === ========
 Stage ``s``  1   2   3   4   5   6   7   8   9  10  11  12  Sum ``K``
 =========== === === === === === === === === === === === === ========
-FFT          1   1   1   1   1   1   1   1   1   1   1   0   11
+FFT          1   1   1   1   1   1   1   0   1   0   1   0    9
 IFFT         1   0   1   0   1   0   1   0   1   0   1   0    6
 =========== === === === === === === === === === === === === ========
 
@@ -173,7 +173,7 @@ order ``j = 0, 1, ..., 4095``, and ``out_last`` marks ``j = 4095``.
 
 With ``K`` from the schedule, the output approximates
 
-* FFT: ``X[k] = sum_n x[n] exp(-2 pi j n k / 4096) / 2^11``,
+* FFT: ``X[k] = sum_n x[n] exp(-2 pi j n k / 4096) / 2^9``,
 * IFFT: ``x[n] = sum_k X[k] exp(+2 pi j n k / 4096) / 2^6``,
 
 and the output token equals the input token except ``exponent``, which becomes
@@ -218,19 +218,42 @@ Receive
 ~~~~~~~
 
 The sync unit places each 12-bit ADC code in bits 15:4 of the real rail (code
-times 16), with the imaginary rail zero and ``E_in = -4``. The FFT drops 11 bits,
-one in each stage but the last. Because the input is real and every shifting stage
-halves the sum of two samples, no stage before the last can grow a sample beyond
-the input's peak magnitude plus rounding. Only the last stage can saturate, for a
-bin whose magnitude would exceed 32,767, which needs a near full-scale tone close
-to DC or a full-scale square wave. A sine at any other carrier gives a bin whose
-magnitude equals the sine's peak, so even a full-scale interferer fits.
+times 16), with the imaginary rail zero and ``E_in = -4``. The FFT drops 9
+bits, one in each of the first seven stages and then one in every BF2I stage,
+and the output exponent is 5.
+
+The schedule is set by the rounding noise. A stage that drops a bit halves the
+power of a noise-like signal, while the rounding it adds stays the same, so
+each early shift costs the payload 3 dB against the rounding of every later
+stage. Shifting in every stage but the last, as a schedule without any
+growth would, leaves the top mode's bins only about 43 dB above the FFT's own
+noise, which costs 4096-QAM at rate 8/9 about 1 dB. The schedule above puts
+them 52 to 55 dB above it.
+
+Because the input is real and every one of the first seven stages halves the
+sum of two samples, no sample grows beyond the input's peak magnitude plus
+rounding before stage 8. From there on a sample can grow by 2 in every BF2II
+stage. A sine at carrier ``k`` gives bins of 4 times its peak magnitude, and
+DC or a sine at the Nyquist bin 8 times. We therefore state the margin as
+follows:
+
+- A sine whose peak is below 8,192 (code 512, -12 dBFS) never saturates.
+  The AGC of the receive chapter holds the whole input near an RMS of -18 to
+  -15 dBFS, so a tone that takes all of that power stays within this margin.
+- A sine with a peak of 8,192 to 16,383 saturates its own bin in the last
+  stage. For the few carriers whose two components share an element past
+  stage 7 (multiples of 64), a saturation in stages 8 to 11 can also reach
+  bins a multiple of 256 away.
+- DC above 4,095 saturates bin 0, and a full-scale DC block saturates in
+  stage 8 and spoils the bins that are multiples of 256.
+
+``out_sat`` marks every sample that saturated or was built from one.
 
 For a real input of RMS ``sigma`` (in 16-bit units) spread evenly over ``n``
-carriers, the loaded bins have an RMS magnitude of ``sigma * sqrt(2 / n)``. With
-the ADC at -12 dBFS (``sigma`` = 8,192), 1,974 carriers give bins of about 261.
-The AGC of the receive chapter holds the top mode's payload at about -17 to
--14 dBFS, where the bins are about 150 to 210. The output exponent is 7.
+carriers, the loaded bins have an RMS magnitude of ``4 * sigma * sqrt(2 / n)``.
+With the ADC at -12 dBFS (``sigma`` = 8,192), 1,974 carriers give bins of
+about 1,043. The AGC holds the top mode's payload at about -17 to -14 dBFS,
+where the bins are about 590 to 830.
 
 Accuracy
 --------
@@ -242,15 +265,17 @@ For every block whose ``out_sat`` is 0 on all samples, the unit test requires:
 =========== ======================= ===================
 Direction   RMS of ``|e[k]|``       Largest ``|e[k]|``
 =========== ======================= ===================
-FFT         1.5 LSB                 6 LSB
+FFT         2.0 LSB                 12 LSB
 IFFT        3.0 LSB                 12 LSB
 =========== ======================= ===================
 
-These bounds hold for any input level at which nothing saturates, because the
-error is dominated by the rounding of the last few stages and not by the signal.
-The twiddle quantization adds a relative error of about ``10^-4``, which is below
-1 LSB at full scale. At -12 dBFS the FFT's own noise is therefore about 48 dB
-below the loaded bins, and at the top mode's receive level about 43 to 46 dB.
+These bounds hold for any input level at which nothing saturates. The RMS is
+set by the rounding of the last few stages and not by the signal. The
+twiddle quantization adds a relative error of up to about ``2.5 * 10^-4``,
+which sets the largest error of a bin near full scale (about 8 LSB for a tone
+with a peak of 8,000). The FFT's own noise is about 1.5 LSB RMS, which is about
+57 dB below the loaded bins at -12 dBFS and 52 to 55 dB below them at the top
+mode's receive level.
 
 Stream rules
 ------------
@@ -349,8 +374,9 @@ Verification
 ------------
 
 ``make test-fft_numpy`` runs random traffic of FFT and IFFT blocks at the levels
-above (receive noise at three levels, tones up to 32,000, complex noise, unity-power
-QAM on both bands, single bins and deliberately saturating blocks) with gaps in
+above (receive noise at three levels, tones with peaks of 1,000 and 8,000, complex
+noise, unity-power QAM on both bands, single bins, and saturating blocks of
+full-scale DC and of tones with a peak of 30,000, which must set ``out_sat``) with gaps in
 ``in_valid``, back-to-back blocks, flushes with a pulse or a level on ``drain``,
 blocks that start at the boundary of a flush, direction changes after a flush, and
 ``rst_n`` in the middle of a block followed by a block in the first cycle after
@@ -359,5 +385,5 @@ the latency is checked on every block that had no gaps, and a NumPy script
 compares each block with a double-precision DFT against the bounds in
 `Accuracy`_. ``make test-fft_model`` runs the same traffic and also compares every
 sample and flag with the bit-true reference model. The largest errors seen over
-these runs were an RMS of 1.05 LSB and a peak of 3.23 LSB for the FFT, and an RMS of
-1.96 LSB and a peak of 6.58 LSB for the IFFT.
+these runs were an RMS of 1.52 LSB and a peak of 8.03 LSB for the FFT (a tone with
+a peak of 8,000), and an RMS of 1.97 LSB and a peak of 6.61 LSB for the IFFT.

@@ -304,7 +304,7 @@ struct FftBlock {
   int exponent = 0;
 };
 
-constexpr int kFftShiftSum = 11;
+constexpr int kFftShiftSum = 9;
 constexpr int kIfftShiftSum = 6;
 
 int32_t convergent_round(int64_t value, int shift);   // R(v, k)

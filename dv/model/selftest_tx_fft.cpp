@@ -90,10 +90,10 @@ void check_accuracy(Checker &checker, Random &random) {
       sample = {int32_t(code) * 16, 0};
     }
     const Error error = measure(in, false);
-    checker.check(fft(in).exponent == 7, "FFT output exponent is E_in + 11");
+    checker.check(fft(in).exponent == 5, "FFT output exponent is E_in + 9");
     if (error.saturated) continue;
-    checker.check(error.rms <= 1.5 && error.largest <= 6.0,
-                  "FFT error within 1.5 LSB RMS and 6 LSB, sigma " + std::to_string(int(sigma)) + ": rms " +
+    checker.check(error.rms <= 2.0 && error.largest <= 12.0,
+                  "FFT error within 2 LSB RMS and 12 LSB, sigma " + std::to_string(int(sigma)) + ": rms " +
                       std::to_string(error.rms) + " max " + std::to_string(error.largest));
   }
 
@@ -104,7 +104,7 @@ void check_accuracy(Checker &checker, Random &random) {
     for (auto &sample : in.x) sample = {int32_t(random.below(65536)) - 32768, int32_t(random.below(65536)) - 32768};
     const Error error = measure(in, false);
     if (!error.saturated) {
-      checker.check(error.rms <= 1.5 && error.largest <= 6.0, "FFT error on a full-scale complex block");
+      checker.check(error.rms <= 2.0 && error.largest <= 12.0, "FFT error on a full-scale complex block");
     }
   }
 
@@ -124,17 +124,18 @@ void check_accuracy(Checker &checker, Random &random) {
 }
 
 void check_saturation(Checker &checker) {
-  // A full-scale DC block overflows the last stage at bin 0 only.
+  // DC gives bin 0 eight times its level, so a DC block of 6,000 overflows
+  // the last stage at bin 0 only.
   FftBlock in;
-  in.x.assign(kFftSize, Cint{32767, 0});
+  in.x.assign(kFftSize, Cint{6000, 0});
   const FftBlock out = fft(in);
-  checker.check(out.sat[0] == 1 && out.x[0].re == 32767, "full-scale DC saturates bin 0 and sets its flag");
+  checker.check(out.sat[0] == 1 && out.x[0].re == 32767, "DC of 6,000 saturates bin 0 and sets its flag");
   int flagged = 0;
   for (int k = 1; k < kFftSize; ++k) flagged += out.sat[k];
   checker.check(flagged == 0, "no other bin is flagged");
 
   // The -j of a BF2II stage negates -32,768 to +32,768 exactly: a block whose
-  // only sample is -32,768 j at n = 1 gives magnitude 32768 / 2^11 = 16 everywhere.
+  // only sample is -32,768 j at n = 1 gives magnitude 32768 / 2^9 = 64 everywhere.
   FftBlock single;
   single.x.assign(kFftSize, Cint{});
   single.x[1] = {0, -32768};
@@ -142,7 +143,7 @@ void check_saturation(Checker &checker) {
   bool flat = true;
   for (int k = 0; k < kFftSize; ++k) {
     const double magnitude = std::hypot(double(impulse.x[k].re), double(impulse.x[k].im));
-    flat &= std::fabs(magnitude - 16.0) <= 1.5 && impulse.sat[k] == 0;
+    flat &= std::fabs(magnitude - 64.0) <= 2.0 && impulse.sat[k] == 0;
   }
   checker.check(flat, "an impulse gives a flat spectrum without saturation");
 }
@@ -170,7 +171,7 @@ void check_levels(Checker &checker, Random &random) {
   }
 
   // A real input of RMS 8,192 spread evenly over 1,974 carriers gives loaded
-  // bins of about 261.
+  // bins of about 1,043.
   std::vector<double> signal(kFftSize, 0.0);
   std::vector<double> phase(kCarriers);
   for (int k = 74; k < 74 + 1974; ++k) phase[k] = random.uniform() * 2.0 * M_PI;
@@ -188,8 +189,8 @@ void check_levels(Checker &checker, Random &random) {
   double bins = 0;
   for (int k = 74; k < 74 + 1974; ++k) bins += double(out.x[k].re) * out.x[k].re + double(out.x[k].im) * out.x[k].im;
   const double bin_rms = std::sqrt(bins / 1974);
-  checker.check(std::fabs(bin_rms - 261.0) < 5.0 && out.exponent == 7,
-                "loaded bins about 261 at exponent 7, got " + std::to_string(bin_rms));
+  checker.check(std::fabs(bin_rms - 1043.0) < 20.0 && out.exponent == 5,
+                "loaded bins about 1,043 at exponent 5, got " + std::to_string(bin_rms));
 }
 
 }  // namespace

@@ -67,7 +67,9 @@ FftBlock transform(const FftBlock &in, bool inverse) {
   for (int s = 1; s <= 12; ++s) {
     const int span = 1 << (12 - s);
     const bool second_type = s % 2 == 0;
-    const int shift = inverse ? (s % 2) : (s == 12 ? 0 : 1);
+    // The FFT shifts in stages 1 to 7 and then in every BF2I stage, the IFFT
+    // in every BF2I stage.
+    const int shift = (s % 2) || (!inverse && s <= 7) ? 1 : 0;
 
     // Butterflies
     for (int i = 0; i < kFftSize; ++i) {

@@ -34,9 +34,9 @@ module nks_fft #(
   localparam int unsigned TOKENS = 4;  // three blocks inside at most, queue of four
 
   // Shift schedules, bit s-1 for stage s
-  localparam logic [STAGES-1:0] FORWARD_SHIFTS = 12'b0111_1111_1111;
+  localparam logic [STAGES-1:0] FORWARD_SHIFTS = 12'b0101_0111_1111;
   localparam logic [STAGES-1:0] INVERSE_SHIFTS = 12'b0101_0101_0101;
-  localparam int FORWARD_EXPONENT = 11;
+  localparam int FORWARD_EXPONENT = 9;
   localparam int INVERSE_EXPONENT = 6;
 
   // ---------------------------------------------------------------------------

@@ -4,9 +4,9 @@ import sys
 import numpy as np
 
 POINTS = 4096
-SHIFTS = {0: 11, 1: 6}
+SHIFTS = {0: 9, 1: 6}
 # RMS and largest error in output LSB, for blocks that do not saturate
-BOUNDS = {0: (1.5, 6.0), 1: (3.0, 12.0)}
+BOUNDS = {0: (2.0, 12.0), 1: (3.0, 12.0)}
 NAMES = {0: "fft", 1: "ifft"}
 
 

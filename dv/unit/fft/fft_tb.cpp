@@ -14,7 +14,7 @@ namespace {
 
 constexpr int kPoints = 4096;
 constexpr int kLatencyCycles = 4124;  // unbroken stream, input offered to output seen
-constexpr int kForwardShifts = 11;
+constexpr int kForwardShifts = 9;
 constexpr int kInverseShifts = 6;
 
 enum class Shape { noise, tone, complex_noise, qam, single_bin, saturating };
@@ -150,10 +150,12 @@ class FftTest {
           block.re[n] = static_cast<int32_t>(code) * 16;
         }
       } else if (pick < 7) {
-        double amplitude = std::vector<double>{1000.0, 16000.0, 32000.0}[pick - 4];
+        // A tone's bin is four times its peak, so a peak above 8,191 saturates
+        // at least its own bin.
+        double amplitude = std::vector<double>{1000.0, 8000.0, 30000.0}[pick - 4];
         double freq = static_cast<double>(bench_.uniform(10, 2040)) + bench_.uniform(0, 999) / 1000.0;
         double phase = bench_.uniform(0, 6283) / 1000.0;
-        block.shape = Shape::tone;
+        block.shape = amplitude > 8191.0 ? Shape::saturating : Shape::tone;
         for (int n = 0; n < kPoints; ++n) block.re[n] = clamp16(amplitude * std::cos(2 * M_PI * freq * n / kPoints + phase));
       } else if (pick < 9) {
         double sigma = pick == 7 ? 500.0 : 6000.0;
