@@ -664,7 +664,7 @@ Test                Runs
 =================== =========================================================
 ``chest_bands``     30 MHz with a ROBO frame, 50 MHz, a single loaded carrier,
                     60 notches with an FC token in the 50 MHz band, block
-                    exponents 6 and 7, and two runs with four notches of 40
+                    exponents 4 and 5, and two runs with four notches of 40
                     to 200 carriers, one of them also masking the lowest and
                     highest SYNCP carriers in the 50 MHz band
 ``chest_events``    an erased symbol, ten symbols at 80 ppm with window slips,

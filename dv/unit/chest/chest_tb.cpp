@@ -23,7 +23,8 @@ constexpr int kKindFc = 1;
 constexpr int kKindPayload = 2;
 constexpr int kKindSound = 3;
 constexpr double kUnit = 2048.0;  // equalized 1.0
-constexpr double kGain = 600.0;   // FFT LSBs for a unity point on a unity channel
+constexpr double kGain = 600.0;   // FFT LSBs for a unity point on a unity channel at kExponent
+constexpr int kExponent = 5;      // receive FFT output exponent
 
 // -----------------------------------------------------------------------------
 // SCENARIO
@@ -45,8 +46,8 @@ struct Scenario {
   int reset_at = -1;  // payload symbol during whose output reset is asserted
   double ready = 0.7;
   bool fc_band50 = false;  // FC token in the 50 MHz band, which the sync unit never sends
-  int preamble_exponent = 7;  // block exponents, 7 as the sync unit feeds them
-  int symbol_exponent = 7;
+  int preamble_exponent = kExponent;  // block exponents
+  int symbol_exponent = kExponent;
   int wide_notches = 0;  // notches of 40 to 200 carriers, which mask runs of SYNCP carriers
   bool edge_notches = false;  // the lowest and highest SYNCP carriers masked
   bool odd_used = false;  // an odd used-carrier count, so the FC item ends in a beat of two bits
@@ -181,7 +182,7 @@ Frame build_frame(Bench &tb, int id, const Scenario &sc) {
     Complex y = level * kGain * std::sqrt(8.0) * f.channel[k] * std::polar(1.0, nks::reference_phase(k) * kPi / 4) *
                     std::polar(1.0, 2 * kPi * k * (f.fc_gi - 504) / 4096) * start_turn(k) +
                 0.5 * Complex(noise(tb.rng()), noise(tb.rng()));
-    y = std::ldexp(1.0, 7 - sc.preamble_exponent) * y;
+    y = std::ldexp(1.0, kExponent - sc.preamble_exponent) * y;
     pre[k] = {quantize(y.real()), quantize(y.imag())};
   }
   f.blocks.push_back(pre);
@@ -193,7 +194,7 @@ Frame build_frame(Bench &tb, int id, const Scenario &sc) {
       Complex x(f.points[s][k].re / 8192.0, f.points[s][k].im / 8192.0);
       Complex y = kGain * f.channel[k] * x * window(k) * start_turn(k) * std::polar(1.0, 2 * kPi * k * late / 4096);
       if (std::abs(x) > 0) y += Complex(noise(tb.rng()), noise(tb.rng()));
-      y = std::ldexp(1.0, 7 - sc.symbol_exponent) * y;
+      y = std::ldexp(1.0, kExponent - sc.symbol_exponent) * y;
       bins[k] = {quantize(y.real()), quantize(y.imag())};
     }
     f.blocks.push_back(bins);
@@ -223,7 +224,7 @@ class Reference {
     fc_mask.band = nks::Band::mhz30;
     for (int m = 10; m <= 153; ++m) {
       const nks::Cint &y = frame.blocks[0][8 * m];
-      raw[m] = std::ldexp(1.0, frame.sc.preamble_exponent - 7) * Complex(y.re, y.im) * std::polar(1.0, -nks::reference_phase(8 * m) * kPi / 4) *
+      raw[m] = std::ldexp(1.0, frame.sc.preamble_exponent - kExponent) * Complex(y.re, y.im) * std::polar(1.0, -nks::reference_phase(8 * m) * kPi / 4) *
                std::polar(1.0, -2 * kPi * 8 * m * (frame.fc_gi - 504) / 4096) / std::sqrt(8.0);
       preamble_power_ += std::norm(raw[m]);
       valid[m] = nks::carrier_used(fc_mask, 8 * m);
@@ -279,7 +280,7 @@ class Reference {
   Complex ramped(int symbol, int k) const {
     const nks::Cint &y = f_.blocks[symbol + 1][k];
     double tau = drift_ - f_.offsets[symbol] + 496;
-    return std::ldexp(1.0, f_.sc.symbol_exponent - 7) * Complex(y.re, y.im) * std::polar(1.0, 2 * kPi * k * tau / 4096);
+    return std::ldexp(1.0, f_.sc.symbol_exponent - kExponent) * Complex(y.re, y.im) * std::polar(1.0, 2 * kPi * k * tau / 4096);
   }
 
   Expected fc_symbol() {
@@ -326,7 +327,7 @@ class Reference {
     }
     // Groups of one or two used carriers are held at the noise floor of
     // 2,048 units of H squared, H's unit being a quarter of a preamble LSB.
-    double floor = std::ldexp(2048.0, 2 * (f_.sc.preamble_exponent - 9));
+    double floor = std::ldexp(2048.0, 2 * (f_.sc.preamble_exponent - kExponent - 2));
     for (int g = 0; g < 256; ++g) {
       noise_[g] = group_count[g] ? group_sum[g] / group_count[g] : 0.0;
       if (group_count[g] > 0 && group_count[g] <= 2) noise_[g] = std::max(noise_[g], floor);
@@ -476,11 +477,11 @@ class Harness {
       // Bins that carry their scale in the block exponent, finer in the
       // preamble of one frame and in the symbols of the other, so that every
       // bin stays within the accuracy bound's level
-      sc.preamble_exponent = 6;
+      sc.preamble_exponent = kExponent - 1;
       frames = {sc};
       frames.push_back(sc);
-      frames[1].preamble_exponent = 7;
-      frames[1].symbol_exponent = 6;
+      frames[1].preamble_exponent = kExponent;
+      frames[1].symbol_exponent = kExponent - 1;
     } else if (mode_ == "rate") {
       sc.band50 = true;
       sc.notches = 0;
@@ -896,7 +897,7 @@ class Harness {
       double late = frame_->offsets[s] - frame_->drift[s];
       Complex path = kGain * frame_->channel[k] * std::polar(1.0, -2 * kPi * k * (496.0 + frame_->start_error - late) / 4096) *
                      std::polar(1.0, nks::reference_phase(k) * kPi / 4);
-      Complex ideal = std::ldexp(1.0, frame_->sc.symbol_exponent - 7) * Complex(y.re, y.im) / path;
+      Complex ideal = std::ldexp(1.0, frame_->sc.symbol_exponent - kExponent) * Complex(y.re, y.im) / path;
       own_error_ += std::norm(Complex(beat.i / kUnit, beat.q / kUnit) - ideal);
     }
     ++carriers_checked_;
