@@ -42,7 +42,6 @@ Channel estimator
 - Estimate quality: the estimator's own error in the unit tests is -38.1 to -41.4 dB at 45 dB and -29.4 dB at 80 ppm (``make test-chest_bands``, ``test-chest_events``, ``test-chest_rate``, ``test-chest_weights``), only 1.3 to 4.6 dB below the noise at which the top mode reaches a PB error rate of 10^-2, mostly the FC symbol's noise and the drift left by the slope error.
 - Erased FC symbol: an erased FC symbol whose FC still decodes refines the estimate and the group noise from the impulse-hit bins. Found by reasoning, not tested at unit level.
 - Tracking gains (1/2 on timing, 2^-14 on slope) were chosen from the runs of ``make test-chest_events`` at 45 dB, with no sweep over SNR and clock offset, and the QPSK phase error ``psi`` carries a bias of about +1/4 LSB.
-- Weights on weak bins: the 1 dB weight bound holds only for bins of at least 256 LSBs, and the top mode's payload bins are about 150 to 210 LSBs at the AGC target. No test measures the weights there.
 - Noise floor: a group of eight carriers with one or two used carriers is held at a floor of 2,048 units of ``H`` squared, which limits their weights (``make test-chest_weights``, estimator chapter), because one or two FC residuals can be set by rounding.
 - FC weights rank carriers by preamble power and are not a measured SNR, because the averaged preamble carries no noise estimate.
 - Masked preamble: runs of up to 25 masked SYNCP carriers are tested at unit level only (``make test-chest_bands``), and with every SYNCP carrier masked the FC pass gives points and weights of 0.

@@ -117,12 +117,12 @@ same file, and ``make test`` runs them all with the unit tests.
        chapter.
    * - ``selftest_tx_fft``
      - Convergent rounding, saturation and the twiddle values listed in the
-       chapter. Error against a double-precision DFT within 1.5 LSB RMS and
-       6 LSB (FFT) and 3 LSB RMS and 12 LSB (IFFT) for ADC-like, full-scale
-       complex and unity-power transmit blocks. A full-scale DC block sets
+       chapter. Error against a double-precision DFT within 2 LSB RMS and
+       12 LSB (FFT) and 3 LSB RMS and 12 LSB (IFFT) for ADC-like, full-scale
+       complex and unity-power transmit blocks. A DC block of 6,000 sets
        the flag of bin 0 only. The IFFT of unity-power points has an RMS of
        ``8192 sqrt(n) / 64`` at exponent -7, and a real input of RMS 8,192 on
-       1,974 carriers gives bins of about 261 at exponent 7.
+       1,974 carriers gives bins of about 1,043 at exponent 5.
    * - ``selftest_tx_shape``
      - The window ramps add to one. The SYNCP peak is 12,870 and its RMS
        6,144, and its spectrum holds carriers 8m (m = 10 to 153) at the
@@ -942,8 +942,8 @@ the FFT model's output by least squares and rounded).
      - 0.00
      - within 0.5 dB
    * - HS-ROBO
-     - 9.50
-     - 9.50
+     - 9.27
+     - 9.27
      - 0.00
      - within 0.5 dB
    * - 64-QAM 16/21
@@ -952,25 +952,25 @@ the FFT model's output by least squares and rounded).
      - 0.07
      - within 0.5 dB
    * - 4096-QAM 8/9
-     - 39.28
+     - 37.90
      - 37.81
-     - 1.47
-     - missed
+     - 0.09
+     - within 0.5 dB
 
-ROBO, 64-QAM and 4096-QAM were measured on the current synchronizer model
-(``make study-chain CHAIN_FLAGS="--mode=1 --mode=3 --mode=4"``). MINI-ROBO and
-HS-ROBO were measured on the synchronizer model before its latest change and
-were not rerun. No ADC sample clips at the AGC target of 50. The ``clipped``
+Every mode was measured on the current models, 4096-QAM with
+``make study-chain CHAIN_FLAGS="--mode=4"`` and the others with
+``CHAIN_FLAGS="--mode=0 --mode=1 --mode=2 --mode=3"``. No ADC sample clips at
+the AGC target of 50. The ``clipped``
 column is zero at every point of the sweep. Every ROBO point has the two chains within one
 PB error of each other, so the ROBO gap is zero within the statistics. The
 crossing is taken where the PER first falls below 10^-2, and MINI-ROBO's
-7.37 dB is a dip to 2 errors in 300 at 7.5 and 8 dB, after which the PER
-rises to 4.3 % at 9 dB.
+7.37 dB is a dip to 2 errors in 300 at 7.5 dB, after which the PER rises to
+3.3 % at 8.5 and 9 dB.
 
 The ROBO crossings lie far above where the code works, although the
 synchronizer now delivers every ROBO frame from 2 dB on. ROBO has a PER floor
-of 1.3 to 13 % from 5 to 9.5 dB in both chains (MINI-ROBO and HS-ROBO 0.7 to
-15 % on the previous synchronizer model). The synchronizer's clock-offset
+of 1.3 to 13 % from 5 to 9.5 dB in both chains (MINI-ROBO 0.7 to 3.7 %,
+HS-ROBO 0.3 to 12.3 %). The synchronizer's clock-offset
 estimate is noisy at these SNRs although the channel has no offset, and the
 estimator turns the payload symbols by the drift it predicts, so the high
 carriers of the later symbols rotate. At 6 dB the double chain has a ROBO
@@ -980,15 +980,13 @@ The whole ROBO sweep with exact timing was not rerun on the current models.
 Before the estimator's preamble preparation, at the same AGC target, it gave
 a crossing of 4.25 dB with the missed frames as the only errors.
 
-For 4096-QAM at rate 8/9 the fixed chain needs 1.47 dB more than the double
-chain. Most of the gap is the FFT's rounding. With the fixed chain's FFT
-replaced by a rounded double DFT
-(``make study-chain CHAIN_FLAGS="--mode=4 --exact-fft"``) the fixed crossing
-moves to 38.19 dB, a gap of 0.38 dB. The target of 50
-sets the samples about 6 dB lower than the previous target did, and the
-FFT's rounding noise does not scale with its input, so it is now 43 to 46 dB
-below the top mode's bins (receive chapter), close to the 38 dB that the
-code needs.
+For 4096-QAM at rate 8/9 the fixed chain is 0.09 dB behind the double
+chain. Before the receive FFT's schedule was changed to drop 9 bits in place
+of 11 (FFT chapter), the same sweep needed 39.28 dB, 1.47 dB behind, because
+the FFT's rounding was only 43 to 46 dB below the top mode's bins. With the
+fixed chain's FFT replaced by a rounded double DFT at that level
+(``--exact-fft``) the gap had been 0.38 dB. The FFT's rounding is now 52 to
+55 dB below the bins.
 
 Constellation level
 ~~~~~~~~~~~~~~~~~~~

@@ -111,7 +111,7 @@ The ADC error is spread over all 2,048 bins and the payload over its loaded
 carriers only, so per carrier it is further below the points than the table
 shows, and far below the SNR that 4096-QAM at rate 8/9 needs. The FFT's own
 rounding noise does not scale with the input, so at this level it is about
-43 to 46 dB below the top mode's bins (FFT chapter).
+52 to 55 dB below the top mode's bins (FFT chapter).
 
 After detection at ``nd`` the AGC runs on until the first block that ends at
 sample ``nd + 2`` or later keeps the gain. The gain is then frozen, and
