@@ -117,7 +117,6 @@ Physical design
 Accuracy, formal and mutants
 ----------------------------
 
-- ``chain_quick``: 4096-QAM at rate 8/9 through the whole receive chain misses 0.5 dB by 1.47 dB (``make study-chain``), most of it the FFT's rounding at the lower AGC level.
 - ROBO copies and the 520-octet row tables are not proved, because a MINI-ROBO PB of 2,720 rows is past what the bounded proofs reach.
 - The decoder's read rotation is written inline, so it is checked in simulation only (``make test-interleave_dec_bind``).
 - ``mutant-45`` and ``mutant-47``: each resets a register of the cross-correlation's write stage that every tick writes before any step reads it. Equivalent by reasoning, with no proof or killing test yet.
