@@ -197,6 +197,11 @@ The sync unit gives the starting slope as ``q`` on ``sco_q``, in ``2^-24``
 samples a sample with the same sign, and pulses ``sco_valid`` before the
 preamble block leaves the FFT. The estimator keeps ``q * 2^8`` from the last
 pulse and stores it with the preamble estimate at the block's last sample.
+A ``q`` beyond plus or minus 3,355 (200 ppm) is kept as 0. The medium's
+offset stays within 150 ppm, so only an interferer can push the estimate that
+far, and the tracking loop then starts from a zero slope. An off-grid tone as
+strong as the SYNCP gave a ``q`` of about 11,600 to 14,300 in the model
+chain, which turned the FC symbol by up to several radians.
 
 At the start of each symbol's processing, ``D`` advances by the time from the
 previous window:
@@ -579,6 +584,10 @@ never stalls and the demapper's backpressure only pauses the walker. A
 refinement pass is paced by the re-encode stream instead and produces no
 beats.
 
+The ramp rotation, the preamble block's turn and the preparation's slope
+removal each read the quarter-wave table through their own copy of
+``nks_chest_sincos``, which maps the quadrant one cycle after the read.
+
 The mask and codes of the next group of eight carriers are read while the
 current group is walked, and the prepared estimates ``Hq[m]`` and
 ``Hq[m + 1]`` are held in registers for the interpolation.
@@ -668,7 +677,9 @@ Test                Runs
                     to 200 carriers, one of them also masking the lowest and
                     highest SYNCP carriers in the 50 MHz band
 ``chest_events``    an erased symbol, ten symbols at 80 ppm with window slips,
-                    a sound frame, reset in mid-frame, a failed FC
+                    a sound frame, reset in mid-frame, a failed FC, frames
+                    back to back, and a sync-unit estimate of 800 ppm on a
+                    channel with 2 ppm
 ``chest_rate``      1,974 carriers with the demapper always ready
 ``chest_weights``   a group with one used carrier and a small FC residual
 =================== =========================================================
@@ -676,7 +687,7 @@ Test                Runs
 Every run prints its worst payload EVM against the sent points and the
 estimator's own error, the point against the same bin divided by the true
 channel and timing, each as the worst symbol's error power over its point
-power. Over the 14 runs of these four make targets (``make test-chest_bands``
+power. Over the 16 runs of these four make targets (``make test-chest_bands``
 and so on):
 
 ======================================== ===================================
@@ -684,8 +695,12 @@ Figure                                   Result
 ======================================== ===================================
 Largest point error against its bound    0.74
 Largest weight error                     0.96 dB
-Payload EVM against the sent points      -37.1 to -39.3 dB, -29.1 dB at 80 ppm
-Estimator's own error                    -38.1 to -41.4 dB, -29.4 dB at 80 ppm
+Payload EVM against the sent points      -37.1 to -39.3 dB, -34.9 dB when the
+                                         sync unit's estimate is taken as 0,
+                                         -29.1 dB at 80 ppm
+Estimator's own error                    -38.1 to -41.4 dB, -35.6 dB when the
+                                         sync unit's estimate is taken as 0,
+                                         -29.4 dB at 80 ppm
 Prepared delay against the noiseless     at most 0.064 samples
 channel's
 ======================================== ===================================

@@ -1,4 +1,5 @@
 #include <cmath>
+#include <cstdlib>
 #include <string>
 
 #include "nks_model_chest.h"
@@ -19,6 +20,8 @@ constexpr int kCordicSteps = 18;
 constexpr int kSlopeSumBits = 46;
 // FC share of the refined channel, 2^-1
 constexpr int kFcShift = 1;
+// Largest clock offset taken from the sync unit, 200 ppm in 2^-24 samples a sample
+constexpr int kScoLimit = 3355;
 
 // round(2^24 / L), L = 2 to 144 SYNCP steps across a masked run
 int64_t gap_reciprocal(int length) { return std::lround(16777216.0 / length); }
@@ -279,7 +282,7 @@ void ChannelEstimator::set_map(int slot, const ToneMap &map) { maps_[slot] = map
 
 void ChannelEstimator::sco(int q) {
   if (!fits(q, 16)) model_fail("chest", "sco_q is 16 bits");
-  sco_slope_ = int64_t(q) * 256;
+  sco_slope_ = std::abs(q) > kScoLimit ? 0 : int64_t(q) * 256;
 }
 
 bool ChannelEstimator::used(int carrier, Band band) const {

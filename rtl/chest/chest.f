@@ -1,5 +1,6 @@
 nks_chest_tables_pkg.sv
 nks_chest_pkg.sv
+nks_chest_sincos.sv
 nks_chest_banks.sv
 nks_chest_preamble.sv
 nks_chest_prep.sv

@@ -43,31 +43,16 @@ module nks_chest_estimate #(
   // ---------------------------------------------------------------------------
   // RAMP ROTATION
   // ---------------------------------------------------------------------------
-  logic [15:0] sine_low;
-  logic [15:0] sine_high;
-  logic [ 1:0] quadrant;
-  logic [ 2:0] carrier_phase;
+  logic        [ 2:0] carrier_phase;
+  logic signed [16:0] s1_cos;
+  logic signed [16:0] s1_sin;
 
-  nks_rom #(
-      .DEPTH(nks_chest_tables_pkg::SINE_DEPTH),
-      .WIDTH(16),
-      .TABLE(nks_chest_tables_pkg::SINE)
-  ) u_sine_low (
-      .clk  (clk),
-      .en   (issue_valid),
-      .addr (11'(issue_angle[9:0])),
-      .rdata(sine_low)
-  );
-
-  nks_rom #(
-      .DEPTH(nks_chest_tables_pkg::SINE_DEPTH),
-      .WIDTH(16),
-      .TABLE(nks_chest_tables_pkg::SINE)
-  ) u_sine_high (
-      .clk  (clk),
-      .en   (issue_valid),
-      .addr (11'(1024) - 11'(issue_angle[9:0])),
-      .rdata(sine_high)
+  nks_chest_sincos u_ramp (
+      .clk    (clk),
+      .en     (issue_valid),
+      .angle  (issue_angle),
+      .cos_out(s1_cos),
+      .sin_out(s1_sin)
   );
 
   nks_rom #(
@@ -89,11 +74,8 @@ module nks_chest_estimate #(
   logic        [    2:0] s1_frac;
   logic signed [Y_W-1:0] s1_y_re;
   logic signed [Y_W-1:0] s1_y_im;
-  logic signed [   16:0] s1_cos;
-  logic signed [   16:0] s1_sin;
 
   always_ff @(posedge clk) begin
-    quadrant   <= issue_angle[11:10];
     s1_low_re  <= issue_low_re;
     s1_low_im  <= issue_low_im;
     s1_high_re <= issue_high_re;
@@ -103,27 +85,6 @@ module nks_chest_estimate #(
 
   assign s1_y_re = bin[Y_W-1:0];
   assign s1_y_im = bin[2*Y_W-1:Y_W];
-
-  always_comb begin
-    unique case (quadrant)
-      2'd0: begin
-        s1_cos = 17'(sine_high);
-        s1_sin = 17'(sine_low);
-      end
-      2'd1: begin
-        s1_cos = -17'(sine_low);
-        s1_sin = 17'(sine_high);
-      end
-      2'd2: begin
-        s1_cos = -17'(sine_high);
-        s1_sin = -17'(sine_low);
-      end
-      default: begin
-        s1_cos = 17'(sine_low);
-        s1_sin = -17'(sine_high);
-      end
-    endcase
-  end
 
   // Stage 2: rotation products and the interpolated preamble estimate
   logic signed [Y_W+16:0] s2_re_cos;

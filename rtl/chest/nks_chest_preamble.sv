@@ -74,9 +74,6 @@ module nks_chest_preamble #(
   logic signed [      Y_W-1:0] t2_im;
   logic        [          7:0] t2_m;
   logic        [          2:0] t2_phase;
-  logic        [          1:0] t2_quadrant;
-  logic        [         15:0] sine_low;
-  logic        [         15:0] sine_high;
   logic signed [         16:0] t2_cos;
   logic signed [         16:0] t2_sin;
   logic signed [     Y_W+16:0] t3_re_cos;
@@ -176,26 +173,12 @@ module nks_chest_preamble #(
     end
   end
 
-  nks_rom #(
-      .DEPTH(nks_chest_tables_pkg::SINE_DEPTH),
-      .WIDTH(16),
-      .TABLE(nks_chest_tables_pkg::SINE)
-  ) u_sine_low (
-      .clk  (clk),
-      .en   (s1_valid),
-      .addr (11'({s1_turn[6:0], 3'd0})),
-      .rdata(sine_low)
-  );
-
-  nks_rom #(
-      .DEPTH(nks_chest_tables_pkg::SINE_DEPTH),
-      .WIDTH(16),
-      .TABLE(nks_chest_tables_pkg::SINE)
-  ) u_sine_high (
-      .clk  (clk),
-      .en   (s1_valid),
-      .addr (11'(1024) - 11'({s1_turn[6:0], 3'd0})),
-      .rdata(sine_high)
+  nks_chest_sincos u_turn (
+      .clk    (clk),
+      .en     (s1_valid),
+      .angle  ({s1_turn, 3'd0}),
+      .cos_out(t2_cos),
+      .sin_out(t2_sin)
   );
 
   always_ff @(posedge clk) begin
@@ -203,28 +186,6 @@ module nks_chest_preamble #(
     t2_im <= s1_im;
     t2_m <= s1_m;
     t2_phase <= s1_phase;
-    t2_quadrant <= s1_turn[8:7];
-  end
-
-  always_comb begin
-    unique case (t2_quadrant)
-      2'd0: begin
-        t2_cos = 17'(sine_high);
-        t2_sin = 17'(sine_low);
-      end
-      2'd1: begin
-        t2_cos = -17'(sine_low);
-        t2_sin = 17'(sine_high);
-      end
-      2'd2: begin
-        t2_cos = -17'(sine_high);
-        t2_sin = -17'(sine_low);
-      end
-      default: begin
-        t2_cos = 17'(sine_low);
-        t2_sin = -17'(sine_high);
-      end
-    endcase
   end
 
   always_ff @(posedge clk) begin

@@ -315,10 +315,6 @@ module nks_chest_prep #(
   // SLOPE REMOVAL
   // ---------------------------------------------------------------------------
   // SYNCP carrier 8m turns by m * eighths table steps, a whole angle
-  logic [15:0] sine_low;
-  logic [15:0] sine_high;
-  logic [ 1:0] f1_quadrant;
-
   always_ff @(posedge clk) begin
     if (state == ST_TURN) begin
       flat_angle <= 12'(eighths_next) * 12'(FIRST_SYNCP);
@@ -326,28 +322,6 @@ module nks_chest_prep #(
       flat_angle <= flat_angle + 12'(eighths);
     end
   end
-
-  nks_rom #(
-      .DEPTH(nks_chest_tables_pkg::SINE_DEPTH),
-      .WIDTH(16),
-      .TABLE(nks_chest_tables_pkg::SINE)
-  ) u_sine_low (
-      .clk  (clk),
-      .en   (issue_flat),
-      .addr (11'(flat_angle[9:0])),
-      .rdata(sine_low)
-  );
-
-  nks_rom #(
-      .DEPTH(nks_chest_tables_pkg::SINE_DEPTH),
-      .WIDTH(16),
-      .TABLE(nks_chest_tables_pkg::SINE)
-  ) u_sine_high (
-      .clk  (clk),
-      .en   (issue_flat),
-      .addr (11'(1024) - 11'(flat_angle[9:0])),
-      .rdata(sine_high)
-  );
 
   logic                      f1_valid;
   logic        [INDEX_W-1:0] f1_index;
@@ -370,26 +344,13 @@ module nks_chest_prep #(
   logic signed [    H_W-1:0] flat_below_re;
   logic signed [    H_W-1:0] flat_below_im;
 
-  always_comb begin
-    unique case (f1_quadrant)
-      2'd0: begin
-        f1_cos = 17'(sine_high);
-        f1_sin = 17'(sine_low);
-      end
-      2'd1: begin
-        f1_cos = -17'(sine_low);
-        f1_sin = 17'(sine_high);
-      end
-      2'd2: begin
-        f1_cos = -17'(sine_high);
-        f1_sin = -17'(sine_low);
-      end
-      default: begin
-        f1_cos = 17'(sine_low);
-        f1_sin = -17'(sine_high);
-      end
-    endcase
-  end
+  nks_chest_sincos u_turn (
+      .clk    (clk),
+      .en     (issue_flat),
+      .angle  (flat_angle),
+      .cos_out(f1_cos),
+      .sin_out(f1_sin)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,7 +365,6 @@ module nks_chest_prep #(
   end
 
   always_ff @(posedge clk) begin
-    f1_quadrant <= flat_angle[11:10];
     f1_index <= index;
     f2_ok <= table_rdata.ok;
     f2_index <= f1_index;

@@ -2,6 +2,7 @@
 #include <cmath>
 #include <complex>
 #include <cstdint>
+#include <cstdlib>
 #include <deque>
 #include <string>
 #include <vector>
@@ -258,7 +259,8 @@ class Reference {
         hp_[m] = below >= 10 ? raw[below] : above <= 153 ? raw[above] : Complex(0, 0);
       }
     }
-    eps_ = frame.sco_q / 16777216.0;
+    // The chapter takes an estimate beyond 200 ppm as zero.
+    eps_ = std::abs(frame.sco_q) > 3355 ? 0.0 : frame.sco_q / 16777216.0;
   }
 
   double delay() const { return delay_; }
@@ -460,6 +462,13 @@ class Harness {
       sc.ppm = 80;
       sc.ppm_error = 4;
       sc.payload_symbols = 10;
+      frames = {sc};
+    } else if (mode_ == "wild") {
+      // A sync-unit estimate of 800 ppm, as an interferer can leave it, on a
+      // channel with 2 ppm
+      sc.ppm = 2;
+      sc.ppm_error = 798;
+      sc.payload_symbols = 6;
       frames = {sc};
     } else if (mode_ == "sound") {
       sc.sound = true;

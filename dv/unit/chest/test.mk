@@ -12,8 +12,9 @@ chest_bands_RUNS  := "+mode=30m +seed=1" "+mode=50m +seed=2 +verilator+rand+rese
                      "+mode=single +seed=3" "+mode=notch +seed=4" "+mode=exponent +seed=5" \
                      "+mode=syncp +seed=6" "+mode=syncp +seed=7"
 
-# Erasure, window slips, sound frames, reset in mid-frame, a failed FC and
-# frames back to back whose FC items end in a short beat
+# Erasure, window slips, sound frames, reset in mid-frame, a failed FC,
+# frames back to back whose FC items end in a short beat, and a clock-offset
+# estimate far outside the medium's range
 UNIT_TESTS += chest_events
 chest_events_TOP   := nks_chest_tb_top
 chest_events_F     := $(CHEST_F)
@@ -21,7 +22,7 @@ chest_events_CPP   := dv/unit/chest/chest_tb.cpp
 chest_events_MODEL := yes
 chest_events_RUNS  := "+mode=erased +seed=1" "+mode=slips +seed=2" "+mode=sound +seed=3" \
                       "+mode=reset +seed=4 +verilator+rand+reset+2 +verilator+seed+4" "+mode=fcfail +seed=5" \
-                      "+mode=frames +seed=6"
+                      "+mode=frames +seed=6" "+mode=wild +seed=7"
 
 # Output rate with the demapper always ready
 UNIT_TESTS += chest_rate
