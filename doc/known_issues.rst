@@ -40,7 +40,7 @@ Channel estimator
 -----------------
 
 - Estimate quality: the estimator's own error in the unit tests is -38.1 to -41.4 dB at 45 dB and -29.4 dB at 80 ppm (``make test-chest_bands``, ``test-chest_events``, ``test-chest_rate``, ``test-chest_weights``), only 1.3 to 4.6 dB below the noise at which the top mode reaches a PB error rate of 10^-2, mostly the FC symbol's noise and the drift left by the slope error.
-- Erased FC symbol: an erased FC symbol whose FC still decodes refines the estimate and the group noise from the impulse-hit bins. Found by reasoning, not tested at unit level.
+- Erased FC symbol: the estimator would refine the estimate and the group noise from an erased FC symbol whose FC passed its check. The demapper gives an erased FC symbol zero LLRs, so by reasoning its FC fails and the frame is dropped before any refinement. Not tested at unit level.
 - Tracking gains (1/2 on timing, 2^-14 on slope) were chosen from the runs of ``make test-chest_events`` at 45 dB, with no sweep over SNR and clock offset, and the QPSK phase error ``psi`` carries a bias of about +1/4 LSB.
 - Noise floor: a group of eight carriers with one or two used carriers is held at a floor of 2,048 units of ``H`` squared, which limits their weights (``make test-chest_weights``, estimator chapter), because one or two FC residuals can be set by rounding.
 - FC weights rank carriers by preamble power and are not a measured SNR, because the averaged preamble carries no noise estimate.
@@ -96,8 +96,7 @@ Top level
 ---------
 
 - ``top_mode_channels`` and ``top_mode_channels_all``: the top mode fails on both bands, because at +-150 ppm the sample-clock offset's interference within one window (about -13 dB EVM) is far above what 4096-QAM needs, and the specification has no resampler. ADC clipping at the preamble's gain and the payload window below GI 744 add to it.
-- ``top_review_top_mode``: on the 50 MHz band PBs 20 and 25 of 32 end at the backlog cap of 4 iterations over the noiseless channel, and with impulses an FC symbol hit by one spoils the estimate. The 30 MHz run passes.
-- ``top_sustained``: every PB of the 32-PB top-mode frame on the 50 MHz band fails, which the model chain reproduces with ADC clipping of the payload and a payload window below GI 744. The decoded rate at the top level is therefore not measured with passing PBs.
+- ``top_sustained`` and run 1 of ``top_review_top_mode`` (the same case): on the 50 MHz band PBs 20 and 25 of 32 end at the decoder's backlog cap of 4 iterations over the noiseless channel, and station B sends no SACK, whose cause was not examined. At GI 556 the payload windows take in 94 samples of each symbol ramp, which the model chain (``make model-top-mode``) puts at a payload EVM of -36.5 to -39.5 dB against -50.3 to -51.5 dB at GI 700 on the 30 MHz band and -52.8 dB for the FC symbol, at the edge of the 37.8 dB that 4096-QAM at rate 8/9 needs.
 - ``top_modes``: ``make test`` runs 2 of the plan's 25 runs, and runs 13 to 21, 23 and 25 were never made on the current RTL, so not every pair of settings is checked in CI.
 - ``top_modes_top`` run 2, ``top_modes_full`` and ``top_modes_single`` are outside ``make test`` and were not run on the current RTL.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.

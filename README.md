@@ -113,14 +113,19 @@ off `LINE_CFG` no station sends in stay-out and every frame comes back exact
 
 The top mode (4096-QAM at rate 8/9, GI 556, 520-octet PBs) is received in
 full on the 30 MHz band over the noiseless channel: 32 of 32 PBs, the last
-PB status 11,049 cycles after the last sample (`make run-top_review_top_mode.3`).
+PB status 9,922 cycles after the last sample (`make run-top_review_top_mode.3`).
+On the 50 MHz band with impulse bursts, every PB whose symbols no impulse
+touched passes, and the others pass or are reported failed
+(`make run-top_review_top_mode.2`).
 
 Failing tests are listed, with the case seen, in `doc/known_issues.rst`. Among
 them:
 
-- On the 50 MHz band 30 of 32 top-mode PBs pass, and PBs 20 and 25 end at the
-  decoder's backlog cap of 4 iterations (`make run-top_review_top_mode.1`).
-  The 50 MHz sustained target (`top_sustained`) fails.
+- On the 50 MHz band over the noiseless channel 30 of 32 top-mode PBs pass,
+  and PBs 20 and 25 end at the decoder's backlog cap of 4 iterations
+  (`make test-top_sustained`). At GI 556 the payload windows take in 94
+  samples of each symbol ramp, which limits the payload EVM to about -37 dB,
+  at the edge of what 4096-QAM at rate 8/9 needs.
 - At +-150 ppm the sample-clock offset's interference within one window
   (about -13 dB EVM) makes the top mode impossible without a resampler, which
   the specification does not have (`top_mode_channels`).
@@ -147,7 +152,7 @@ is an estimate at the slow corner before layout.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Encoder rate, 520-octet PBs | at least 1.3 bits a cycle | 1.59 / 1.64 / 1.66 at 1/2, 16/21, 8/9 | `make test-tx_bits_rate` |
-| Decoder rate, 4 iterations, 520-octet PBs | at least 1.3 bits a cycle | 1.93 (2,155 cycles a PB) in the unit; not measured at the top level with passing PBs | `make test-turbo_dec_throughput`; `make test-top_sustained` fails |
+| Decoder rate, 4 iterations, 520-octet PBs | at least 1.3 bits a cycle | 1.93 (2,155 cycles a PB) in the unit; 2.94 at the top level over the cycles in which a PB waited or was decoded, 32-PB frame on the 50 MHz band with PBs 20 and 25 failed | `make test-turbo_dec_throughput`, `make test-top_sustained` |
 | Demapper, 1,974 carriers at 4096-QAM | 5,922 cycles | 5,909 cycles | `make test-demapper_rate` |
 | Channel estimator output, 1,974 carriers | one carrier a cycle | 1,974 cycles | `make test-chest_rate` |
 | Back end, decoder done to status beat | 300 cycles | 133 cycles at most | `make test-rx_back_latency` |
@@ -159,7 +164,7 @@ is an estimate at the slow corner before layout.
 | Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_cae`: setup +51.6 / +460.2 ps, hold +18.1 / +9.9 ps, 0 violations); the layouts of `nks_rx_sync`, `nks_chest`, `nks_host`, `nks_demapper`, `nks_tx_bits` and `nks_tonemap` predate their current RTL; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
 | Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out; not run on the current RTL of the six units above | `make equiv-routed TOP=unit` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
-| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 11,049 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel; 11,589 on the 50 MHz band with 2 PBs failed | `make test-top_review_top_mode` |
+| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 9,922 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel (`make run-top_review_top_mode.3`); 10,974 on the 50 MHz band with PBs 20 and 25 failed (`make test-top_sustained`) | `make test-top_review_top_mode`, `make test-top_sustained` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
 | Line and branch coverage | 90% each | 80.8% lines, 83.8% branches, without the whole-block tests, and with the synchronizer's tests failing in that build (see `doc/verification.rst`) | `make coverage` |
 
