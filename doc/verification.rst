@@ -302,8 +302,9 @@ and this plan does not vouch for their contents.
        ``mapper_reset``
    * - ``nks_fft``
      - Bit-exact against ``fft`` and ``ifft``, flags and exponent included,
-       with gaps and flushes. Error bounds of the chapter against NumPy.
-       Latency of 4,124 cycles.
+       with gaps and flushes. Error bounds of the chapter against NumPy, and
+       the saturation flag on tones above the chapter's margin. Latency of
+       4,124 cycles.
      - ``fft_model``, ``fft_numpy``
    * - ``nks_shaper``
      - DAC codes equal to ``shape_ppdu`` and ``shape_prs`` at every GI from
@@ -359,7 +360,8 @@ and this plan does not vouch for their contents.
        equal to the bit-true estimator model, and points and weights within
        the estimator chapter's bounds of a double-precision estimate, in both
        bands, with notches, a single carrier, erased symbols, window slips,
-       sound frames, a failed FC and reset.
+       sound frames, a failed FC, reset, and a clock-offset estimate beyond
+       200 ppm.
      - ``chest_bands``, ``chest_events``, ``chest_rate``, ``chest_weights``
    * - Receive chain (demapper, decoder, back end)
      - Whole frames from equalized points to status records against the
