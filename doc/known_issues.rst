@@ -43,7 +43,7 @@ Channel estimator
 - Erased FC symbol: the estimator would refine the estimate and the group noise from an erased FC symbol whose FC passed its check. The demapper gives an erased FC symbol zero LLRs, so by reasoning its FC fails and the frame is dropped before any refinement. Not tested at unit level.
 - Tracking gains (1/2 on timing, 2^-14 on slope) were chosen from the runs of ``make test-chest_events`` at 45 dB, with no sweep over SNR and clock offset, and the QPSK phase error ``psi`` carries a bias of about +1/4 LSB.
 - Noise floor: a group of eight carriers with one or two used carriers is held at a floor of 2,048 units of ``H`` squared, which limits their weights (``make test-chest_weights``, estimator chapter), because one or two FC residuals can be set by rounding.
-- FC weights rank carriers by preamble power and are not a measured SNR, because the averaged preamble carries no noise estimate.
+- FC weights rank carriers by preamble power, limited to 6 dB above the mean, and are not a measured SNR, because the averaged preamble carries no noise estimate. A tone on a SYNCP carrier still gives the carriers it spoils the limit's weight, and no unit test puts a tone in the preamble, so the limit is exercised only by the top-level tone tests and the model chain.
 - Masked preamble: runs of up to 25 masked SYNCP carriers are tested at unit level only (``make test-chest_bands``), and with every SYNCP carrier masked the FC pass gives points and weights of 0.
 - Unrefined carriers: outputs are defined only on carriers refined in the frame's own band and mask, so a mask changed between FC and payload is not exercised.
 - Preamble timing with two or one averaged SYNCP periods is left to the loop and the refinement. Not tested.

@@ -422,7 +422,17 @@ The preamble block averages its SYNCP periods before the FFT, so the noise of
 the FC symbol cannot be measured before it is decoded. Its weights therefore
 only rank the carriers: a carrier at the mean preamble power gets 512/144,
 about 5.5 dB, and the turbo decoder's max-log arithmetic does not depend on
-the absolute level. The payload weight is ``|H|^2`` over the group's FC
+the absolute level.
+
+The FC weight is limited to 0x6C (14, 6 dB above the weight of a carrier at
+the mean preamble power). A tone on a SYNCP carrier raises the preamble
+estimate there and on its interpolated neighbours far above the mean, by
+about 30 dB for a tone 10 dB above the SYNCP, while the points of those
+carriers are spoiled. Without the limit their weights reach 0xFF and the FC
+decoder trusts them most. In the model chain under the 9.765625 MHz tone
+10 dB above the SYNCP, the FC failed at three of four tone phases without
+the limit and decoded in one iteration at all four with it. A limit 12 dB
+above the mean still decoded, in two or three iterations. The payload weight is ``|H|^2`` over the group's FC
 residual, which is the SNR of the FC symbol's equalized points. The preamble's
 averaging is what keeps the residual close to the FC symbol's own noise.
 

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdlib>
 #include <string>
@@ -22,6 +23,8 @@ constexpr int kSlopeSumBits = 46;
 constexpr int kFcShift = 1;
 // Largest clock offset taken from the sync unit, 200 ppm in 2^-24 samples a sample
 constexpr int kScoLimit = 3355;
+// FC weight limit, 6 dB above a carrier at the mean preamble power
+constexpr uint32_t kFcWeightCap = 0x6c;
 
 // round(2^24 / L), L = 2 to 144 SYNCP steps across a masked run
 int64_t gap_reciprocal(int length) { return std::lround(16777216.0 / length); }
@@ -400,7 +403,7 @@ SymbolOut ChannelEstimator::equalize_fc(const FftOut &block, const std::vector<C
       const Cint z = equalize(rotated[k], c, block.exponent, pre->exponent, config_.eq_width);
       beat.point_i = z.re;
       beat.point_q = z.im;
-      beat.weight = snr_weight(c.power, pre->power, 9);
+      beat.weight = std::min(snr_weight(c.power, pre->power, 9), kFcWeightCap);
     }
     out.beats.push_back(beat);
   }

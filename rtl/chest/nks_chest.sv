@@ -623,7 +623,7 @@ module nks_chest #(
     end else begin
       eq3_re <= Z_W'(scale(WIDE'(eq2_re), -eq2_shift, Z_W));
       eq3_im <= Z_W'(scale(WIDE'(eq2_im), -eq2_shift, Z_W));
-      eq3_weight <= eq2_weight;
+      eq3_weight <= pass_kind == PASS_FC && eq2_weight > FC_WEIGHT_CAP ? FC_WEIGHT_CAP : eq2_weight;
     end
   end
 

@@ -20,6 +20,7 @@ package nks_chest_pkg;
   localparam int SUM_SQUARES_30M = 29;  // log2 of the sum of k^2 over the band
   localparam int SUM_SQUARES_50M = 31;
   localparam int FC_WEIGHT_SHIFT = 9;
+  localparam logic [7:0] FC_WEIGHT_CAP = 8'h6C;  // 6 dB above a carrier at the mean preamble power
   localparam int FC_SHARE_SHIFT = 1;  // the FC residual's share of the refined channel, 2^-1
   localparam int NOISE_FLOOR_COUNT = 2;  // groups of up to this many used carriers
   localparam int NOISE_FLOOR_X = 7;  // floor F(2048) = (16, 7)

@@ -297,7 +297,8 @@ class Reference {
       } else {
         Complex h = interpolated(k);
         e.z.push_back(kUnit * ramped(0, k) / (h * turn(k)));
-        e.snr.push_back(512.0 * std::norm(h) / preamble_power_);
+        // The chapter limits the FC weight to 14, 6 dB above the mean carrier's.
+        e.snr.push_back(std::min(14.0, 512.0 * std::norm(h) / preamble_power_));
       }
       e.code.push_back(2);
     }
