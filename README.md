@@ -74,7 +74,9 @@ specification alone.
   cross-correlation with the SYNCP period and leaves SYNCP periods hit by an
   impulse out of the preamble average. A tone up to the SYNCP's power no
   longer loses frames at unit level (`make test-rx_sync_tones`) or at the top
-  level (`make test-top_review_tone`, `make test-top_review_tone_strong`).
+  level (`make test-top_review_tone`, `make test-top_review_tone_strong`,
+  `make test-top_sync_tones`, with one tone on the carrier grid and one off
+  it).
 - Channel estimator, soft demapper, turbo decoder and receive back end. The
   demapper drops and counts payload whose frame information never came, at
   the frame end (`make test-demapper_orphan`).
@@ -129,8 +131,8 @@ them:
 - At +-150 ppm the sample-clock offset's interference within one window
   (about -13 dB EVM) makes the top mode impossible without a resampler, which
   the specification does not have (`top_mode_channels`).
-- An off-grid tone as strong as the SYNCP, and a tone 10 dB above it, still
-  break frames after detection (`top_sync_tones`, `top_sync_tone_above`).
+- Under a tone 10 dB above the SYNCP the second of two frames is never
+  recorded (`top_sync_tone_above`).
 - In the tone-map test at the top level regions 0 to 2 match the model, but
   the last region gets no sound frame (`top_tonemap`).
 - The automatic SACK starts 118 cycles short of `RIFS` (`top_access_regions`).
