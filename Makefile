@@ -155,12 +155,19 @@ SIM_BUILDS := $(foreach t,$(UNIT_TESTS),$(if $(filter $(t),$($(t)_BUILD)),$(t)))
 
 # The simulator counts no coverage, so coverage builds use Verilator itself.
 # Harnesses write their counts through nks::Bench in dv/unit/common. Code that
-# runs once at start-up is compiled without optimization, which shortens the
-# builds and costs no run time.
-COVERAGE_FLAGS := --cc --exe --build -j $(JOBS) --assert --coverage-line --coverage-user \
-  --x-initial unique --x-assign unique -Wno-fatal -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+# runs once at start-up, the coverage tables among it, is compiled without
+# optimization. For that to hold, the generated files are compiled one by one
+# (--output-groups 0), because grouping put megabytes of code into each
+# compile, and no -O2 goes into CFLAGS, where it came after OPT_SLOW and
+# overrode it. The harness is compiled with OPT_FAST. Builds that differ only
+# in their harness share the compiled model through build/coverage/cache.
+COVERAGE_FLAGS := --cc --exe --output-groups 0 --assert --coverage-line --coverage-user \
+  --x-initial unique --x-assign unique -Wno-fatal
 test_BUILDER = $(SIM_VERILATE) $(SIM_FLAGS)
-coverage_BUILDER = verilator $(COVERAGE_FLAGS)
+coverage_BUILDER = scripts/coverage_build.sh $(CURDIR)/build/coverage/cache $(JOBS) \
+  "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" verilator $(COVERAGE_FLAGS)
+test_CFLAGS := -O2
+coverage_CFLAGS :=
 
 # A failed build leaves no binary, and every run of its tests then fails.
 # $(1) build, $(2) test or coverage
@@ -172,7 +179,7 @@ build/$(2)/$(1)/obj/$(1): $$($(1)_CPP) $$(RTL_SOURCES) $$(TB_HEADERS) $$(wildcar
 	@echo "$(if $(filter coverage,$(2)),coverage )build $(1)"
 	@$$($(2)_BUILDER) $$(VLT_WAIVERS) --top-module $$($(1)_TOP) \
 	  $$(addprefix -F ,$$($(1)_F)) $$($(1)_FLAGS) $$(abspath $$($(1)_CPP)) \
-	  -CFLAGS '-O2 -DNKS_TEST_NAME=\"$(1)\" $$(TB_INCLUDES)' \
+	  -CFLAGS '$$($(2)_CFLAGS) -DNKS_TEST_NAME=\"$(1)\" $$(TB_INCLUDES)' \
 	  $(if $(filter yes,$($(1)_MODEL)),-LDFLAGS $(CURDIR)/$(MODEL_LIB)) \
 	  -Mdir build/$(2)/$(1)/obj -o $(1) > build/$(2)/$(1)/build.log 2>&1 \
 	  || { tail -n 20 build/$(2)/$(1)/build.log; rm -f $$@; }
@@ -276,20 +283,41 @@ ci:
 # COVERAGE
 # -----------------------------------------------------------------------------
 # Line and branch coverage of the RTL over the passing runs of every unit test,
-# or of the tests in COVERAGE_TESTS. A failed run, unless its test is listed as
-# known failing, fails the target after the figures are printed.
+# or of the tests in COVERAGE_TESTS, as make test chooses their runs. make
+# coverage-ci runs only the runs in COVERAGE_CI_RUNS. The report fails the
+# target when a data file is unreadable or holds an unparsed line, when a
+# source of the design has no points, or when a passing run left no data. A
+# failed run, unless its test is listed as known failing, fails the target
+# too. A figure under COVERAGE_TARGET is printed as missed and does not.
 COVERAGE_TESTS ?= $(UNIT_TESTS)
+COVERAGE_TARGET := 90
+COVERAGE_CI_RUNS := fifo_flops.1 skid.1
 
-coverage:
+coverage_builds = $(sort $(foreach t,$(1),$(if $($(t)_BUILD),build/coverage/$($(t)_BUILD)/obj)))
+
+# $(1) shell code that sets runs, $(2) stem of the result and report files,
+# $(3) the tests
+define COVERAGE_RECIPE
 	@mkdir -p build/coverage
 	@$(if $(MODEL_TESTS),$(MAKE) --no-print-directory -j$(TEST_JOBS) $(MODEL_LIB))
-	@rm -f $(foreach t,$(UNIT_TESTS),build/coverage/$(t)/*.dat*)
-	@runs=""; $(call list_runs,$(filter $(COVERAGE_TESTS),$(TEST_ORDER)),coverage-run-) \
+	@rm -f build/coverage/*/run*.dat*
+	@started=$$SECONDS; runs=""; $(1) \
 	  [ -n "$$runs" ] || { echo "no tests"; exit 1; }; \
-	  $(RUN_ALL) $$runs 2>&1 | tee build/coverage/results.log; \
-	  echo "$$runs" | wc -w > build/coverage/runs.count
-	@python3 scripts/coverage.py $$(ls $(foreach t,$(COVERAGE_TESTS),build/coverage/$(t)/*.dat*) 2> /dev/null)
-	@scripts/run_test.sh --summary build/coverage/results.log $$(cat build/coverage/runs.count)
+	  $(RUN_ALL) $$runs 2>&1 | tee build/coverage/$(2)-results.log; \
+	  shopt -s nullglob; \
+	  python3 scripts/coverage.py --target $(COVERAGE_TARGET) --results build/coverage/$(2)-results.log \
+	    --builds $(call coverage_builds,$(3)) -- build/coverage/*/run*.dat* | tee build/coverage/$(2)-report.txt; report=$${PIPESTATUS[0]}; \
+	  scripts/run_test.sh --summary build/coverage/$(2)-results.log $$(wc -w <<< "$$runs"); summary=$$?; \
+	  echo "$(2) took $$((SECONDS - started)) s"; \
+	  [ $$report -eq 0 ] && [ $$summary -eq 0 ]
+endef
+
+.PHONY: coverage-ci
+coverage:
+	$(call COVERAGE_RECIPE,$(call list_runs,$(filter $(COVERAGE_TESTS),$(TEST_ORDER)),coverage-run-),coverage,$(COVERAGE_TESTS))
+
+coverage-ci:
+	$(call COVERAGE_RECIPE,runs="$(addprefix coverage-run-,$(COVERAGE_CI_RUNS))";,coverage-ci,$(basename $(COVERAGE_CI_RUNS)))
 
 # -----------------------------------------------------------------------------
 # MUTANTS

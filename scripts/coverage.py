@@ -1,10 +1,25 @@
 #!/usr/bin/env python3
 """Line and branch coverage of the RTL per file, from Verilator coverage data files.
 
-  coverage.py [--min PERCENT] FILE.dat...
+  coverage.py [--target PERCENT] [--fail-under PERCENT] [--results LOG]
+              [--builds OBJDIR...] [--uncovered PREFIX] FILE.dat...
 
 A file named *.dat.failed comes from a failed run. Its points are counted as
 points of the design, but none of its hits.
+
+The report fails (exit status 2) when a data file cannot be read or holds a
+line that is neither its header nor a coverage point, when a source of the
+shipped design has no points and is not listed as having none, when a listed
+file gains points, or when the passing runs of --results and the data files
+of passing runs differ in number. A figure under --target is reported as
+missed and does not fail the report. A figure under --fail-under does (exit
+status 1).
+
+With --builds, the C++ that Verilator wrote for the builds is read, and a
+point for which none of them increments a counter is left out of the figures
+and counted apart, because no run can ever reach it (Verilator folds a case
+whose items only return constants into one expression and drops the items'
+counters, for example).
 """
 
 import argparse
@@ -14,8 +29,15 @@ import re
 import sys
 from pathlib import Path
 
+HEADER = "# SystemC::Coverage-3"
+INSERT = re.compile(
+    r'(vlSelf|vlSymsp)->__Vcoverage \+ (\d+), first, (?:true|false), "([^"]*)", (\d+), (\d+), "[^"]*", "v_(\w+)/[^"]*", "([^"]*)"')
+INCREMENT = re.compile(r"\+\+\((vlSelf|vlSymsp)->__Vcoverage\[(\d+)\]\)")
+CLASS_SUFFIX = re.compile(r"(__\d+)?(__Slow)?\.cpp$")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 ROOT = Path(__file__).resolve().parent.parent
+DESIGN_LISTS = ["rtl/common/common.f", "rtl/top/top.f"]
+KINDS = ("line", "branch")
 
 # Sources left out of the figures, with the reason
 EXCLUDED = [
@@ -23,6 +45,19 @@ EXCLUDED = [
     ("dv/", "testbench tops and checkers"),
     ("formal/", "proof checkers, run in simulation as tests"),
 ]
+
+# Sources of the shipped design that hold no line or branch point, with the reason
+NO_POINTS = {
+    "rtl/common/nks_pkg.sv": "types and constants only",
+    "rtl/common/nks_ref_phase_pkg.sv": "constant table only",
+    "rtl/common/nks_sync_cell.sv": "flip-flop chain without branches",
+    "rtl/shaper/nks_preamble_pkg.sv": "constant table only",
+    "rtl/tx_bits/nks_circulation_pkg.sv": "constant table only",
+}
+
+
+class ReportError(Exception):
+    pass
 
 
 def fields(key):
@@ -43,6 +78,25 @@ def source_name(name):
     return name
 
 
+def design_sources():
+    # Every .sv file that the whole block's lists name, read through -F and -f
+    sources = set()
+
+    def read(path):
+        for raw in path.read_text().splitlines():
+            entry = raw.split("//", 1)[0].strip()
+            if not entry:
+                continue
+            if entry.startswith(("-F ", "-f ")):
+                read((path.parent / entry[3:].strip()).resolve())
+            elif entry.endswith(".sv"):
+                sources.add(os.path.relpath((path.parent / entry).resolve(), ROOT))
+
+    for name in DESIGN_LISTS:
+        read(ROOT / name)
+    return {name for name in sources if not any(name.startswith(prefix) for prefix, _ in EXCLUDED)}
+
+
 def excluded_regions():
     regions = []
     for path in sorted((ROOT / "rtl").rglob("*.sv")):
@@ -51,74 +105,188 @@ def excluded_regions():
             if "verilator coverage_off" not in line:
                 continue
             above = lines[number - 2].strip() if number > 1 else ""
-            reason = above[2:].strip() if above.startswith("//") else "no reason given"
+            reason = above[2:].strip() if above.startswith("//") else ""
+            if not reason:
+                raise ReportError(f"{path.relative_to(ROOT)}:{number}: coverage_off without a reason on the line above")
             regions.append((f"{path.relative_to(ROOT)}:{number}", reason))
     return regions
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("--min", type=float, default=0.0)
-    parser.add_argument("data", nargs="+")
-    arguments = parser.parse_args()
-
+def read_points(paths):
     hits = collections.defaultdict(int)  # (file, kind, line, column, comment) -> count
     user = collections.defaultdict(int)  # (file, line, comment) -> count
-    for path in arguments.data:
+    for path in paths:
         failed = path.endswith(".failed")
-        with open(path, errors="replace") as handle:
-            for line in handle:
-                match = POINT.match(line.rstrip("\n"))
-                if not match:
+        rtl_points = 0
+        number = 0
+        try:
+            handle = open(path, errors="replace")
+        except OSError as error:
+            raise ReportError(f"cannot read {path}: {error.strerror}")
+        with handle:
+            for number, line in enumerate(handle, start=1):
+                line = line.rstrip("\n")
+                if number == 1 and line == HEADER:
                     continue
+                match = POINT.match(line)
+                if not match:
+                    raise ReportError(f"{path}:{number}: unparsed line: {line[:80]!r}")
                 point = fields(match.group(1))
                 kind = point.get("t", "")
                 name = source_name(point.get("f", ""))
+                if kind not in KINDS + ("user",) or "l" not in point:
+                    raise ReportError(f"{path}:{number}: point without a known type or line: {line[:80]!r}")
                 if not name.startswith("rtl/") or any(name.startswith(prefix) for prefix, _ in EXCLUDED):
                     continue
+                rtl_points += 1
                 count = 0 if failed else int(match.group(2))
                 if kind == "user":
-                    user[(name, point.get("l"), point.get("o"))] += count
-                if kind not in ("line", "branch"):
+                    user[(name, point["l"], point.get("o", ""))] += count
+                else:
+                    hits[(name, kind, int(point["l"]), point.get("n", ""), point.get("o", ""))] += count
+        if number == 0 or rtl_points == 0:
+            raise ReportError(f"{path}: no RTL coverage points")
+    return hits, user
+
+
+def check_results(log, paths):
+    # Every passing run must have left its data file, and no other file may be counted
+    try:
+        text = Path(log).read_text(errors="replace")
+    except OSError as error:
+        raise ReportError(f"cannot read {log}: {error.strerror}")
+    passed = sum(1 for line in text.splitlines() if line.startswith("PASS "))
+    counted = sum(1 for path in paths if not path.endswith(".failed"))
+    if passed != counted:
+        raise ReportError(f"{passed} passing runs in {log} but {counted} data files of passing runs")
+    return passed
+
+
+def counted_points(folders):
+    # Points of the RTL that some build increments, as (file, kind, line, column, comment)
+    counted = set()
+    for folder in folders:
+        sources = sorted(Path(folder).glob("V*.cpp"))
+        if not sources:
+            raise ReportError(f"no generated C++ in {folder}")
+        inserts = collections.defaultdict(list)  # (array, index) -> points
+        increments = set()
+        for source in sources:
+            owner = CLASS_SUFFIX.sub("", source.name)
+            for line in source.read_text(errors="replace").splitlines():
+                if "__Vcoverage" not in line:
                     continue
-                hits[(name, kind, point.get("l"), point.get("n"), point.get("o"))] += count
+                match = INSERT.search(line)
+                if match:
+                    array, index, name, number, column, kind, comment = match.groups()
+                    where = owner if array == "vlSelf" else ""
+                    point = (source_name(name), kind, int(number), column, comment)
+                    inserts[(where, int(index))].append(point)
+                    continue
+                for array, index in INCREMENT.findall(line):
+                    increments.add((owner if array == "vlSelf" else "", int(index)))
+        if not inserts:
+            raise ReportError(f"no coverage points in the C++ of {folder}")
+        for counter, points in inserts.items():
+            if counter in increments:
+                counted.update(points)
+    return counted
+
+
+def percent(covered, points):
+    return 100.0 * covered / points if points else 100.0
+
+
+def report(arguments):
+    if arguments.results:
+        passed = check_results(arguments.results, arguments.data)
+        print(f"data files: {len(arguments.data)}, of them {passed} from passing runs")
+    hits, user = read_points(arguments.data)
+    regions = excluded_regions()
+    uncounted = collections.Counter()
+    if arguments.builds:
+        counted = counted_points(arguments.builds)
+        for key in [key for key in hits if key not in counted]:
+            if hits[key]:
+                raise ReportError(f"{key[0]}:{key[2]} {key[1]} {key[4]} was hit but no build counts it")
+            uncounted[key[0]] += 1
+            del hits[key]
 
     totals = collections.defaultdict(lambda: [0, 0])
     for (name, kind, *_), count in hits.items():
         totals[(name, kind)][1] += 1
         totals[(name, kind)][0] += count > 0
-    if not totals:
-        print("no RTL coverage points found")
-        return 1
+    files = sorted({name for name, _ in totals})
+
+    design = design_sources()
+    missing = sorted(name for name in design if name not in files and name not in NO_POINTS)
+    gained = sorted(name for name in NO_POINTS if name in files)
+    for name in missing:
+        print(f"error: {name} is a source of the design and has no coverage points in these runs")
+    for name in gained:
+        print(f"error: {name} is listed as having no coverage points but has some")
 
     print("excluded:")
     for prefix, reason in EXCLUDED:
         print(f"  {prefix:48} {reason}")
-    for where, reason in excluded_regions():
+    for where, reason in regions:
         print(f"  {where:48} {reason}")
+    for name, reason in sorted(NO_POINTS.items()):
+        print(f"  {name:48} no points: {reason}")
+    for name, count in sorted(uncounted.items()):
+        print(f"  {name:48} {count} points that Verilator gave no counter")
     print()
 
     print(f"{'file':50} {'line':>14} {'branch':>14}")
-    low = False
-    for name in sorted({name for name, _ in totals}):
+    for name in files:
         cells = []
-        for kind in ("line", "branch"):
+        for kind in KINDS:
             covered, points = totals.get((name, kind), [0, 0])
-            percent = 100.0 * covered / points if points else 100.0
-            low |= percent < arguments.min
-            cells.append(f"{covered:>5}/{points:<5} {percent:5.1f}%")
+            cells.append(f"{covered:>5}/{points:<5} {percent(covered, points):5.1f}%")
         print(f"{name:50} {cells[0]:>14} {cells[1]:>14}")
-    for kind in ("line", "branch"):
+
+    below = False
+    for kind in KINDS:
         covered = sum(value[0] for key, value in totals.items() if key[1] == kind)
         points = sum(value[1] for key, value in totals.items() if key[1] == kind)
-        print(f"total {kind}: {covered}/{points} {100.0 * covered / max(points, 1):.1f}%")
+        share = percent(covered, points)
+        verdict = "met" if share >= arguments.target else "missed"
+        below |= arguments.fail_under is not None and share < arguments.fail_under
+        print(f"total {kind}: {covered}/{points} {share:.1f}% (target {arguments.target:g}%, {verdict})")
 
-    if user:
-        missed = sorted(key for key, count in user.items() if count == 0)
-        print(f"cover points: {len(user) - len(missed)}/{len(user)} hit")
-        for name, line, comment in missed:
-            print(f"  never hit: {name}:{line} {comment}")
-    return 1 if low else 0
+    missed = sorted(key for key, count in user.items() if count == 0)
+    print(f"cover points: {len(user) - len(missed)}/{len(user)} hit")
+    for name, line, comment in missed:
+        print(f"  never hit: {name}:{line} {comment}")
+
+    if arguments.uncovered:
+        print(f"uncovered points under {arguments.uncovered}:")
+        for (name, kind, line, column, comment), count in sorted(hits.items()):
+            if count == 0 and name.startswith(arguments.uncovered):
+                print(f"  {name}:{line} {kind} {comment}")
+
+    if not files or missing or gained:
+        return 2
+    return 1 if below else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--target", type=float, default=90.0, help="figure reported as met or missed")
+    parser.add_argument("--fail-under", type=float, help="figure under which the report fails")
+    parser.add_argument("--results", help="result lines of the runs, to count the passing ones")
+    parser.add_argument("--builds", nargs="+", metavar="OBJDIR", help="Verilator output folders of the builds")
+    parser.add_argument("--uncovered", metavar="PREFIX", help="list the uncovered points of these sources")
+    parser.add_argument("data", nargs="*")
+    arguments = parser.parse_args()
+    if not arguments.data:
+        print("error: no coverage data files")
+        return 2
+    try:
+        return report(arguments)
+    except ReportError as error:
+        print(f"error: {error}")
+        return 2
 
 
 if __name__ == "__main__":
