@@ -195,7 +195,7 @@ test-$(1): build/test/$($(1)_BUILD)/obj/$($(1)_BUILD)
 coverage-$(1): build/coverage/$($(1)_BUILD)/obj/$($(1)_BUILD)
 	@rm -f build/coverage/$(1)/*.dat*
 	@mkdir -p build/test/$(1)
-	@COVERAGE_DIR=build/coverage/$(1) scripts/run_test.sh $(1) $$< $$($(1)_RUNS)
+	@COVERAGE_DIR=build/coverage/$(1) TIMES_DIR=build/coverage/times scripts/run_test.sh $(1) $$< $$($(1)_RUNS)
 endef
 
 $(foreach b,$(SIM_BUILDS),$(eval $(call BUILD_RULES,$(b),test)))
@@ -213,7 +213,7 @@ run-%: $$(call test_binary,$$(basename $$*))
 # Harnesses may write files of their own under build/test/NAME.
 coverage-run-%: build/coverage/$$($$(basename $$*)_BUILD)/obj/$$($$(basename $$*)_BUILD)
 	@mkdir -p build/test/$(basename $*)
-	@COVERAGE_DIR=build/coverage/$(basename $*) \
+	@COVERAGE_DIR=build/coverage/$(basename $*) TIMES_DIR=build/coverage/times \
 	  scripts/run_test.sh --run $(subst .,,$(suffix $*)) $(basename $*) $< $($(basename $*)_RUNS)
 
 # Tests of the whole block start first, those whose runs took longest in make
@@ -260,22 +260,30 @@ test:
 # -----------------------------------------------------------------------------
 # CI
 # -----------------------------------------------------------------------------
-# Lint, then the proofs beside the tests and the elaboration, then the mutants.
-# The proofs end with a few long bounded checks on one core each, so they start
-# with the tests at nice 5, which gives a proof about a quarter of a test run's
-# share of a core, and finish on the cores that the last runs leave idle. The
-# mutants come last because their runs have wall-clock limits. Every stage
-# runs, and the target fails if any of them failed.
+# Lint, then the proofs and the coverage subset beside the tests and the
+# elaboration, then the mutants. The proofs end with a few long bounded checks
+# on one core each, so they start with the tests at nice 5, which gives a proof
+# about a quarter of a test run's share of a core, and finish on the cores that
+# the last runs leave idle. Coverage runs at nice 10 on COVERAGE_CI_JOBS
+# slots, mostly in the same idle tail. The mutants come last because their
+# runs have wall-clock limits. Every stage runs, and the target fails if any
+# of them failed.
+COVERAGE_CI_JOBS ?= 2
+
 ci:
 	@mkdir -p build
 	@status=0; \
 	  $(MAKE) --no-print-directory lint || status=1; \
 	  $(MAKE) --no-print-directory $(MODEL_LIB) || status=1; \
 	  nice -n 5 $(MAKE) --no-print-directory formal > build/ci-formal.log 2>&1 & formal=$$!; \
+	  nice -n 10 $(MAKE) --no-print-directory coverage-ci TEST_JOBS=$(COVERAGE_CI_JOBS) \
+	    > build/ci-coverage.log 2>&1 & coverage=$$!; \
 	  $(MAKE) --no-print-directory test || status=1; \
 	  $(MAKE) --no-print-directory elab || status=1; \
 	  wait $$formal || status=1; \
 	  echo "formal:"; cat build/ci-formal.log; \
+	  wait $$coverage || status=1; \
+	  echo "coverage:"; cat build/ci-coverage.log; \
 	  $(MAKE) --no-print-directory mutants || status=1; \
 	  exit $$status
 

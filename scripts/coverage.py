@@ -48,12 +48,31 @@ EXCLUDED = [
 
 # Sources of the shipped design that hold no line or branch point, with the reason
 NO_POINTS = {
-    "rtl/common/nks_pkg.sv": "types and constants only",
-    "rtl/common/nks_ref_phase_pkg.sv": "constant table only",
-    "rtl/common/nks_sync_cell.sv": "flip-flop chain without branches",
-    "rtl/shaper/nks_preamble_pkg.sv": "constant table only",
-    "rtl/tx_bits/nks_circulation_pkg.sv": "constant table only",
+    "rtl/chest/nks_chest_tables_pkg.sv": "generated constant tables",
+    "rtl/common/nks_pkg.sv": "parameters, types and functions that no build calls at run time",
+    "rtl/common/nks_ref_phase_pkg.sv": "generated constant table",
+    "rtl/demapper/nks_demapper_pkg.sv": "parameters, types and a function that no build calls at run time",
+    "rtl/fft/nks_fft_twiddle_pkg.sv": "generated constant table",
+    "rtl/host/nks_host_pkg.sv": "parameters, types and a function that no build calls at run time",
+    "rtl/rx_back/nks_rx_back.sv": "instances and parameters only",
+    "rtl/rx_sync/nks_rx_sync_ref_pkg.sv": "generated constant table",
+    "rtl/shaper/nks_preamble_pkg.sv": "generated constant tables",
+    "rtl/tonemap/nks_tonemap_pkg.sv": "types and functions for which Verilator makes no points",
+    "rtl/top/nks_top_fft_route.sv": "continuous assignments only",
+    "rtl/turbo_dec/nks_turbo_dec_pkg.sv": "parameters, types and functions that no build calls at run time",
+    "rtl/tx_bits/nks_tx_bits_robo.sv": "an instance and continuous assignments only",
 }
+
+
+# Points left out one by one: source, the exact text of its line, and the reason
+WAIVERS = [
+    ("rtl/rx_back/nks_rx_back_fc.sv", "default: state <= IDLE;",
+     "default item of a case that names every state of its enum"),
+    ("rtl/rx_back/nks_rx_back_pb.sv", "default: send <= IDLE;",
+     "default item of a case that names every state of its enum"),
+    ("rtl/turbo_dec/nks_turbo_dec_ctrl.sv", "default: dec_state <= DEC_IDLE;",
+     "default item of a case that names every state of its enum"),
+]
 
 
 class ReportError(Exception):
@@ -110,6 +129,20 @@ def excluded_regions():
                 raise ReportError(f"{path.relative_to(ROOT)}:{number}: coverage_off without a reason on the line above")
             regions.append((f"{path.relative_to(ROOT)}:{number}", reason))
     return regions
+
+
+def waived_lines():
+    # Each waiver must name exactly one line of its source
+    lines = {}
+    for name, text, reason in WAIVERS:
+        path = ROOT / name
+        if not path.exists():
+            raise ReportError(f"waiver names a missing source: {name}")
+        found = [number for number, line in enumerate(path.read_text().splitlines(), start=1) if line.strip() == text]
+        if len(found) != 1:
+            raise ReportError(f"waiver text found on {len(found)} lines of {name}, not one: {text}")
+        lines[(name, found[0])] = reason
+    return lines
 
 
 def read_points(paths):
@@ -203,6 +236,11 @@ def report(arguments):
         print(f"data files: {len(arguments.data)}, of them {passed} from passing runs")
     hits, user = read_points(arguments.data)
     regions = excluded_regions()
+    waived = waived_lines()
+    for key in [key for key in hits if (key[0], key[2]) in waived]:
+        if hits[key]:
+            raise ReportError(f"{key[0]}:{key[2]} is waived but was hit")
+        del hits[key]
     uncounted = collections.Counter()
     if arguments.builds:
         counted = counted_points(arguments.builds)
@@ -233,6 +271,8 @@ def report(arguments):
         print(f"  {where:48} {reason}")
     for name, reason in sorted(NO_POINTS.items()):
         print(f"  {name:48} no points: {reason}")
+    for (name, line), reason in sorted(waived.items()):
+        print(f"  {name + ':' + str(line):48} {reason}")
     for name, count in sorted(uncounted.items()):
         print(f"  {name:48} {count} points that Verilator gave no counter")
     print()

@@ -8,7 +8,7 @@ set -uo pipefail
 
 known_file=dv/known_failing.txt
 run_timeout=${RUN_TIMEOUT:-900}
-times_dir=build/times
+times_dir=${TIMES_DIR:-build/times}
 
 if [[ ${1:-} == --longest ]]; then
   count=$2
