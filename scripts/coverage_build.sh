@@ -40,11 +40,15 @@ stored=$cache/$key
 
 # Reused objects must be newer than the sources Verilator just wrote and the
 # precompiled headers newer still than those, or make compiles them again.
+# Only the copied files are touched, so that the harness objects of an earlier
+# build stay older than a changed harness.
 if [[ -d $stored ]]; then
-  cp "$stored"/*.gch .
-  touch ./*.gch
-  cp "$stored"/*.o .
-  touch ./*.o
+  for kind in gch o; do
+    for path in "$stored"/*."$kind"; do
+      cp "$path" .
+      touch "$(basename "$path")"
+    done
+  done
   echo "coverage_build.sh: model objects reused from $stored"
 fi
 

@@ -80,6 +80,8 @@ class DemapperTest {
       run_orphans(int(bench_.plusarg("frames", 8)));
     } else if (mode == "reset") {
       run_reset();
+    } else if (mode == "short") {
+      run_short(int(bench_.plusarg("frames", 12)));
     } else if (mode == "codes") {
       for (int code = 1; code <= 8; ++code) {
         Frame frame = make_frame(next_id(), 300, Robo::off, int(bench_.uniform(1, 2)), code);
@@ -422,6 +424,22 @@ class DemapperTest {
       pulse_frame_end(frame.frame_id);
     }
     drain(50'000'000);
+  }
+
+  // Frames of three or four PBs whose payload ends in the first half of its
+  // symbols. Every PB that the payload does not complete must come out as a
+  // fail record, also while the output is stalled.
+  void run_short(int frames) {
+    for (int n = 0; n < frames; ++n) {
+      Frame frame;
+      do {
+        frame = make_frame(next_id(), int(bench_.uniform(128, 420)), Robo::off, int(bench_.uniform(3, 4)), -1);
+      } while (frame.sound || frame.fc_fail || frame.refused);
+      size_t kept = size_t(bench_.uniform(1, std::max<size_t>(1, frame.payload.size() / 2)));
+      frame.payload.resize(kept);
+      frame.erased.resize(kept);
+      run_frame(frame);
+    }
   }
 
   // Payload symbols of a frame whose information never comes, offered before

@@ -45,3 +45,12 @@ demapper_orphan_CPP   := dv/unit/demapper/demapper_tb.cpp
 demapper_orphan_MODEL := yes
 demapper_orphan_RUNS  := "+mode=orphan +seed=1 +frames=8" "+mode=orphan +seed=2 +frames=8 +stall=0" \
                          "+mode=orphan +seed=3 +frames=8 +verilator+rand+reset+2 +verilator+seed+3"
+
+# Payload that ends after fewer symbols than the frame's PBs need, so the PBs
+# it does not complete come out as fail records
+UNIT_TESTS += demapper_short
+demapper_short_TOP   := nks_demapper_tb_top
+demapper_short_F     := $(DEMAPPER_F)
+demapper_short_CPP   := dv/unit/demapper/demapper_tb.cpp
+demapper_short_MODEL := yes
+demapper_short_RUNS  := "+mode=short +seed=1" "+mode=short +seed=2 +verilator+rand+reset+2 +verilator+seed+2"
