@@ -64,14 +64,18 @@ NO_POINTS = {
 }
 
 
-# Points left out one by one: source, the exact text of its line, and the reason
+# Points left out one by one: source, the exact text of its line, the point's
+# type (line, or branch and its side) and the reason
 WAIVERS = [
-    ("rtl/rx_back/nks_rx_back_fc.sv", "default: state <= IDLE;",
+    ("rtl/rx_back/nks_rx_back_fc.sv", "default: state <= IDLE;", "line case",
      "default item of a case that names every state of its enum"),
-    ("rtl/rx_back/nks_rx_back_pb.sv", "default: send <= IDLE;",
+    ("rtl/rx_back/nks_rx_back_pb.sv", "default: send <= IDLE;", "line case",
      "default item of a case that names every state of its enum"),
-    ("rtl/turbo_dec/nks_turbo_dec_ctrl.sv", "default: dec_state <= DEC_IDLE;",
+    ("rtl/turbo_dec/nks_turbo_dec_ctrl.sv", "default: dec_state <= DEC_IDLE;", "line case",
      "default item of a case that names every state of its enum"),
+    ("rtl/tx_bits/nks_tx_bits_out.sv", "gen  <= snapshot_hit ? gen : snapshot;", "branch cond_then",
+     "a ROBO copy never starts one row before the previous copy's start, by the model's robo_start_bit "
+     "for every used-carrier count from 128 to 1,974, every ROBO mode and PB size"),
 ]
 
 
@@ -134,14 +138,14 @@ def excluded_regions():
 def waived_lines():
     # Each waiver must name exactly one line of its source
     lines = {}
-    for name, text, reason in WAIVERS:
+    for name, text, point, reason in WAIVERS:
         path = ROOT / name
         if not path.exists():
             raise ReportError(f"waiver names a missing source: {name}")
         found = [number for number, line in enumerate(path.read_text().splitlines(), start=1) if line.strip() == text]
         if len(found) != 1:
             raise ReportError(f"waiver text found on {len(found)} lines of {name}, not one: {text}")
-        lines[(name, found[0])] = reason
+        lines[(name, found[0], *point.split())] = reason
     return lines
 
 
@@ -237,7 +241,7 @@ def report(arguments):
     hits, user = read_points(arguments.data)
     regions = excluded_regions()
     waived = waived_lines()
-    for key in [key for key in hits if (key[0], key[2]) in waived]:
+    for key in [key for key in hits if (key[0], key[2], key[1], key[4]) in waived]:
         if hits[key]:
             raise ReportError(f"{key[0]}:{key[2]} is waived but was hit")
         del hits[key]
@@ -271,8 +275,8 @@ def report(arguments):
         print(f"  {where:48} {reason}")
     for name, reason in sorted(NO_POINTS.items()):
         print(f"  {name:48} no points: {reason}")
-    for (name, line), reason in sorted(waived.items()):
-        print(f"  {name + ':' + str(line):48} {reason}")
+    for (name, line, kind, comment), reason in sorted(waived.items()):
+        print(f"  {name + ':' + str(line):48} {kind} {comment}: {reason}")
     for name, count in sorted(uncounted.items()):
         print(f"  {name:48} {count} points that Verilator gave no counter")
     print()
