@@ -356,7 +356,25 @@ ci:
 # too. A figure under COVERAGE_TARGET is printed as missed and does not.
 COVERAGE_TESTS ?= $(UNIT_TESTS)
 COVERAGE_TARGET := 90
-COVERAGE_CI_RUNS := fifo_flops.1 skid.1
+
+# Runs left out of make coverage. top_reset.3 starts from random flop values,
+# and Verilator sees no falling edge of rst_n at time 0, so the flops of the
+# asynchronous reset keep their random values until the first clock edge, where
+# the assertions of nks_rx_sync and nks_turbo_dec already fire. The simulator
+# passes this run in make test.
+COVERAGE_SKIP_RUNS := top_reset.3
+# The runs of make coverage-ci, picked from a whole make coverage for the most
+# points a second of build and run time. fft_numpy is left out because its
+# runs write under build/test, where make test runs it at the same time.
+COVERAGE_CI_RUNS := cae_abort.1 cae_basic.2 cae_line.3 cae_oversize.1 cae_preamble.1 cae_priority.1 cae_random.3 \
+  cae_refused.1 cae_region_end.1 cae_region_map.1 cae_reset.2 cae_sound.1 chest_bands.1 \
+  chest_bands.6 chest_events.3 chest_events.5 chest_weights.1 demapper_codes.1 \
+  demapper_orphan.3 demapper_short.2 fifo_ram_macros.2 host_masks.1 host_regs.1 host_regs.2 \
+  host_reset.1 host_streams.1 host_tme.3 ram_1rw_columns.1 rx_back_fc_queue.1 rx_chain.1 \
+  rx_sync_boundary.1 rx_sync_fcfail.1 rx_sync_frames.4 rx_sync_impulse.2 \
+  rx_sync_impulse_boundary.2 rx_sync_prs.2 rx_sync_reset.2 shaper_late.1 shaper_tx_chain.2 \
+  shaper_tx_chain.3 shaper_tx_chain.4 tonemap_random.3 top_random_init.1 turbo_dec_deadline.1 \
+  turbo_dec_limits.2 turbo_dec_overlap.1 turbo_dec_random.3 tx_bits_length.1 tx_bits_length.2
 
 coverage_builds = $(sort $(foreach t,$(1),$(if $($(t)_BUILD),build/coverage/$($(t)_BUILD)/obj)))
 
@@ -379,7 +397,8 @@ endef
 
 .PHONY: coverage-ci
 coverage:
-	$(call COVERAGE_RECIPE,$(call list_runs,$(filter $(COVERAGE_TESTS),$(TEST_ORDER)),coverage-run-),coverage,$(COVERAGE_TESTS))
+	$(call COVERAGE_RECIPE,$(call list_runs,$(filter $(COVERAGE_TESTS),$(TEST_ORDER)),coverage-run-) \
+	  runs=$$(printf '%s\n' $$runs | grep -vxF $(foreach run,$(COVERAGE_SKIP_RUNS),-e coverage-run-$(run)));,coverage,$(COVERAGE_TESTS))
 
 coverage-ci:
 	$(call COVERAGE_RECIPE,runs="$(addprefix coverage-run-,$(COVERAGE_CI_RUNS))";,coverage-ci,$(basename $(COVERAGE_CI_RUNS)))
