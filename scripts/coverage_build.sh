@@ -6,6 +6,7 @@
 # C++ that Verilator wrote, and a later build that writes the same C++ (the same
 # design with another harness) copies them instead of compiling them again.
 set -euo pipefail
+shopt -s nullglob
 
 cache=$1
 jobs=$2
@@ -58,6 +59,7 @@ make -f "$prefix.mk" -j "$jobs" $make_args
 if [[ ! -d $stored ]]; then
   mkdir -p "$cache"
   staging=$(mktemp -d "$cache/.new.XXXXXX")
+  # A small model has no precompiled headers
   cp "$prefix"*.o verilated*.o "$prefix"*.gch "$staging"/
   mv -T "$staging" "$stored" 2> /dev/null || rm -rf "$staging"
 fi
