@@ -15,6 +15,9 @@ of passing runs differ in number. A figure under --target is reported as
 missed and does not fail the report. A figure under --fail-under does (exit
 status 1).
 
+Cover properties of testbench tops whose labels begin with c_plan_ are the
+test plan's cover points, and are reported apart from the RTL's.
+
 With --builds, the C++ that Verilator wrote for the builds is read, and a
 point for which none of them increments a counter is left out of the figures
 and counted apart, because no run can ever reach it (Verilator folds a case
@@ -38,6 +41,7 @@ POINT = re.compile(r"^C '(.*)' (\d+)$")
 ROOT = Path(__file__).resolve().parent.parent
 DESIGN_LISTS = ["rtl/common/common.f", "rtl/top/top.f"]
 KINDS = ("line", "branch")
+PLAN_PREFIX = "c_plan_"  # cover points of the verification chapter's list, in testbench tops
 
 # Sources left out of the figures, with the reason
 EXCLUDED = [
@@ -152,6 +156,7 @@ def waived_lines():
 def read_points(paths):
     hits = collections.defaultdict(int)  # (file, kind, line, column, comment) -> count
     user = collections.defaultdict(int)  # (file, line, comment) -> count
+    plan = collections.defaultdict(int)  # cover points of the test plan in testbench tops
     for path in paths:
         failed = path.endswith(".failed")
         rtl_points = 0
@@ -173,6 +178,8 @@ def read_points(paths):
                 name = source_name(point.get("f", ""))
                 if kind not in KINDS + ("user",) or "l" not in point:
                     raise ReportError(f"{path}:{number}: point without a known type or line: {line[:80]!r}")
+                if kind == "user" and name.startswith("dv/") and point.get("o", "").startswith(PLAN_PREFIX):
+                    plan[(name, point["l"], point["o"])] += 0 if failed else int(match.group(2))
                 if not name.startswith("rtl/") or any(name.startswith(prefix) for prefix, _ in EXCLUDED):
                     continue
                 rtl_points += 1
@@ -183,7 +190,7 @@ def read_points(paths):
                     hits[(name, kind, int(point["l"]), point.get("n", ""), point.get("o", ""))] += count
         if number == 0 or rtl_points == 0:
             raise ReportError(f"{path}: no RTL coverage points")
-    return hits, user
+    return hits, user, plan
 
 
 def check_results(log, paths):
@@ -238,7 +245,7 @@ def report(arguments):
     if arguments.results:
         passed = check_results(arguments.results, arguments.data)
         print(f"data files: {len(arguments.data)}, of them {passed} from passing runs")
-    hits, user = read_points(arguments.data)
+    hits, user, plan = read_points(arguments.data)
     regions = excluded_regions()
     waived = waived_lines()
     for key in [key for key in hits if (key[0], key[2], key[1], key[4]) in waived]:
@@ -300,6 +307,11 @@ def report(arguments):
 
     missed = sorted(key for key, count in user.items() if count == 0)
     print(f"cover points: {len(user) - len(missed)}/{len(user)} hit")
+    for name, line, comment in missed:
+        print(f"  never hit: {name}:{line} {comment}")
+
+    missed = sorted(key for key, count in plan.items() if count == 0)
+    print(f"test plan cover points: {len(plan) - len(missed)}/{len(plan)} hit")
     for name, line, comment in missed:
         print(f"  never hit: {name}:{line} {comment}")
 

@@ -118,4 +118,27 @@ module nks_turbo_dec_tb_top
   assign done_iterations = done_tok.iterations;
   assign done_mean_llr   = done_tok.mean_llr;
 
+  // TEST PLAN COVER POINTS
+  logic plan_block_cut;
+  logic plan_fc_ahead;
+
+  assign plan_block_cut = u_dut.u_ctrl.block_ends && !verdict_pass;
+  assign plan_fc_ahead = u_dut.u_ctrl.select && u_dut.u_ctrl.is_fc[u_dut.u_ctrl.select_buffer]
+      && u_dut.u_ctrl.full[!u_dut.u_ctrl.select_buffer] && !u_dut.u_ctrl.is_fc[!u_dut.u_ctrl.select_buffer];
+
+  c_plan_decoder_early_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_ctrl.verdict_block && verdict_pass);
+
+  c_plan_decoder_iteration_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_ctrl.verdict_final);
+
+  c_plan_decoder_backlog_cap :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_block_cut && u_dut.u_ctrl.backlog && !u_dut.u_ctrl.late);
+
+  c_plan_decoder_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_block_cut && u_dut.u_ctrl.late);
+
+  c_plan_decoder_fc_ahead_of_pbs :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_fc_ahead);
+
 endmodule

@@ -124,4 +124,36 @@ module nks_tx_bits_tb_top (
       .idle           (idle)
   );
 
+  // TEST PLAN COVER POINTS
+  logic plan_data_frame;
+
+  assign plan_data_frame = frame_valid && frame_ready && !discard && frame_type == 2'(nks_pkg::FRAME_DATA);
+
+  c_plan_pb136_rate_1_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_data_frame && robo == 2'd0 && pb_size == 2'd1 && rate == 2'd0);
+
+  c_plan_pb136_rate_16_21 :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_data_frame && robo == 2'd0 && pb_size == 2'd1 && rate == 2'd1);
+
+  c_plan_pb136_rate_8_9 :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_data_frame && robo == 2'd0 && pb_size == 2'd1 && rate == 2'd2);
+
+  c_plan_pb520_rate_1_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_data_frame && robo == 2'd0 && pb_size == 2'd2 && rate == 2'd0);
+
+  c_plan_pb520_rate_16_21 :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_data_frame && robo == 2'd0 && pb_size == 2'd2 && rate == 2'd1);
+
+  c_plan_pb520_rate_8_9 :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_data_frame && robo == 2'd0 && pb_size == 2'd2 && rate == 2'd2);
+
+  c_plan_mini_robo :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_data_frame && robo == 2'd1);
+
+  c_plan_std_robo :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_data_frame && robo == 2'd2);
+
+  c_plan_hs_robo :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_data_frame && robo == 2'd3);
+
 endmodule
