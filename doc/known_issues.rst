@@ -34,7 +34,6 @@ Receive synchronizer
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
 - Area: the cross-correlation keeps its 512-sample window in flip-flops and reads 128 taps a cycle by index, which synthesis of ``nks_top`` counts among the largest groups of gates. A banked RAM or a rotating tap order was not tried, and ``nks_rx_sync`` has no layout on this RTL.
-- Coverage: under Verilator the ``rx_sync_*`` tests fail because the testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits, so the unit's points count as uncovered.
 
 Channel estimator
 -----------------
@@ -124,5 +123,8 @@ Accuracy, formal and mutants
 - The decoder's read rotation is written inline, so it is checked in simulation only (``make test-interleave_dec_bind``).
 - ``mutant-45`` and ``mutant-47``: each resets a register of the cross-correlation's write stage that every tick writes before any step reads it. Equivalent by reasoning, with no proof or killing test yet.
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
-- Coverage (``make coverage``, 80.8% lines and 83.8% branches against 90%) leaves out the tests of ``nks_top`` and is not part of CI.
+- Coverage: of the test plan's cover points (verification chapter) only the PB size, rate and ROBO combinations and the decoder's five cases are collected, in the unit testbenches, and none at the top level.
+- Coverage: the RTL cover point ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out`` is never hit, because by the model's ROBO start rows no copy starts one row before the previous one.
+- Coverage: ``top_reset.3`` fails in the Verilator build, because Verilator sees no falling edge of ``rst_n`` at time 0 and the random flop values reach assertions at the first clock edge, so ``make coverage`` leaves it out.
+- Coverage: the published figures (99.2% of lines, 98.5% of branches) combine the unit tests with 14 of the 41 whole-block runs of ``make coverage``. A whole ``make coverage`` was not run.
 - CI: ``.ci/run`` took 32 min 21 s on the idle eight-core machine (346 runs passed, 10 listed failures, 35 mutants killed, 7 survivors accounted for), over the half-hour aim, because of the runs of the whole block. Two more runs were then moved out of ``make test`` (``top_review_commits`` 3 and ``top_tx_dac`` 2), which has not been timed again.

@@ -845,8 +845,12 @@ Corner cases
 Cover points
 ------------
 
-The loopback and unit tests count these, and the coverage run reports any
-that stay at zero. None is collected yet.
+The tests count these with cover properties in their testbench tops, labelled
+``c_plan_``, and the coverage report lists any that stay at zero. Two groups
+are collected so far: the nine PB size, rate and ROBO combinations in
+``nks_tx_bits_tb_top``, and the decoder's early stop, iteration limit, backlog
+cap, deadline and FC taken ahead of a queued PB in ``nks_turbo_dec_tb_top``.
+The others are not collected yet.
 
 - PB size x rate x ROBO mode, all nine legal combinations.
 - Tone-map code 0 to 15 seen on a used carrier, reserved codes included.
@@ -1320,37 +1324,121 @@ runs, so that its line can be removed. That does not fail the target either.
 Coverage
 ~~~~~~~~
 
-``make coverage`` builds the same shared builds in Verilator with line and
-user coverage, because the simulator counts none, and runs every run as
-``make test`` does. ``COVERAGE_TESTS`` narrows it to a list of tests. Only
-the hits of passing runs are counted, and the points that only failed runs
-reach count as uncovered. ``scripts/coverage.py`` prints the line and branch
-figures per RTL file and in total, the cover points never hit, and the sources
-left out with the reason for each:
+``make coverage`` builds the tests in Verilator with line and user coverage,
+because the simulator counts none, and runs them as ``make test`` does, the
+long loopback tests with their first ``NAME_CI_COUNT`` runs.
+``COVERAGE_TESTS`` narrows it to a list of tests, and ``COVERAGE_SKIP_RUNS``
+leaves out ``top_reset.3`` (below). ``make coverage-ci`` runs only the runs
+listed in ``COVERAGE_CI_RUNS`` in the Makefile, and ``make ci`` runs it. Only
+the hits of passing runs are counted, and points that only failed runs reach
+count as uncovered. ``scripts/coverage.py`` prints the line and branch figures
+per RTL file and in total against the 90 % target, the cover points never
+hit, and what is left out of the figures with the reason for each:
 
 - ``rtl/common/sim/``, the simulation models of the platform's memory macros,
   which the netlist replaces.
 - The testbench tops in ``dv/`` and the proof checkers in ``formal/``.
 - Functions that the RAM wrappers and the ROM evaluate during elaboration only,
   marked ``verilator coverage_off`` in the RTL.
+- Sources with no line or branch point in any build, listed in the script with
+  the reason: generated tables, packages whose functions no build calls at run
+  time, and modules of instances and continuous assignments only.
+- Points that no build gives a counter. Verilator folds a ``case`` whose items
+  only return constants into one expression and drops the items' counters
+  (the mode tables of ``nks_demapper_llr`` and ``nks_chest_pkg``, for example),
+  and it removes code that a build's parameters make unreachable. The script
+  reads the C++ of every build and leaves out a point that none of them
+  increments, with the count per file.
+- Four points waived one by one in the script, each named by the text of its
+  source line: the default items of three cases that name every state of
+  their enum (``nks_rx_back_fc``, ``nks_rx_back_pb``, ``nks_turbo_dec_ctrl``),
+  and the branch of ``nks_tx_bits_out`` taken when the next ROBO copy starts
+  one row before the current copy's start. By the model's ``robo_start_bit``
+  that never happens for any used-carrier count from 128 to 1,974, ROBO mode
+  and PB size.
 
-The figures below come from ``make coverage`` with ``COVERAGE_TESTS`` set to
-every unit test except the seven on ``nks_top`` (``top_reset``, ``top_tx`` and
-the five loopback tests), at commit ``dba7bef``. The Verilator builds of the
-whole block had not finished compiling after 13 minutes on the shared machine,
-so the top level was left out of this run.
+The report fails, and with it the target, when a data file cannot be read or
+holds a line that is neither its header nor a point, when a source of the
+design has no points and is not listed, when a listed source has points, when
+a waiver's text is not found on exactly one line or its point was hit, when a
+passing run left no data file, when a build's C++ holds no points, or when a
+point without a counter was hit. A failed run of a test that is not listed in
+``dv/known_failing.txt`` fails the target too. A figure under 90 % is printed
+as missed and does not fail it.
+
+``top_reset.3`` starts from random flop values, and Verilator sees no falling
+edge of ``rst_n`` at time 0. The flops with an asynchronous reset keep their
+random values until the first clock edge, and assertions in ``nks_rx_sync``
+and ``nks_turbo_dec`` fire there, so the run fails in the coverage build and is
+left out. The simulator passes it in ``make test``.
+
+Three things keep the builds short. Verilator's generated files are compiled
+one by one (``--output-groups 0``), because grouping them by compile job put
+several megabytes of the whole block into one compile. Code that runs once at
+start-up, the coverage tables among it, is compiled at ``-O0``, which an
+``-O2`` in the harness flags had overridden. And ``scripts/coverage_build.sh``
+keeps the compiled model in ``build/coverage/cache`` under a hash of the C++
+that Verilator wrote, so the builds of the whole block that differ only in
+their harness compile the model once. At load averages of 15 to 21 on the
+shared machine one build of ``nks_top`` took 5 minutes of wall time against
+18.7 before, and the 31 builds of the whole block took 27 minutes together.
+Runs are faster than in the simulator: ``top_tx.1`` took 44 s and
+``top_loopback_clean.1`` 3.4 minutes.
+
+The figures below combine ``make coverage`` with ``COVERAGE_TESTS`` set to
+every test not on the whole block (281 runs, all passed), the two runs of
+``demapper_short``, and 14 runs of 13 whole-block tests run with ``make
+coverage-run-NAME.K`` on the same builds (``top_reset`` 1 and 2, and the
+first run of ``top_tx``, ``top_loopback_clean``, ``top_loopback_reset``,
+``top_random_init``, ``top_access_contention``, ``top_errors_backpressure``,
+``top_errors_stalls``, ``top_errors_rejected``, ``top_review_commits``,
+``top_review_underrun``, ``top_modes`` and ``top_sync_burst``), on the RTL of
+commit ``8ab6cac``. The listed failure ``top_access_regions.1`` and
+``top_reset.3`` ran too, and only their points count. The other 25 runs of
+the whole block that ``make coverage`` runs were not run for these figures.
 
 ============  ===============  ================
 Points        Covered          Share
 ============  ===============  ================
-Line          1,105 of 1,367   80.8 %
-Branch        1,615 of 1,928   83.8 %
-Cover points  13 of 13         100 %
+Line          1,422 of 1,433   99.2 %
+Branch        2,071 of 2,102   98.5 %
+Cover points  14 of 15         93 %
 ============  ===============  ================
 
-Every ``rx_sync_*`` run fails in the Verilator builds (see the known issues),
-so the 137 line and 266 branch points of ``rtl/rx_sync`` count as uncovered.
-Without them the figures are 89.8 % of lines and 97.2 % of branches.
+139 points without a counter and the four waived points are left out. The
+cover point never hit is ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out``,
+the case of the waived branch above. The 31 branch and 11 line points still
+uncovered are in ``nks_cae_seq`` (8), ``nks_rx_sync_ctrl`` (6),
+``nks_rx_sync_average`` and ``nks_chest_walk`` (3 each), one or two in each of
+``nks_cae_backoff``, ``nks_cae_line``, ``nks_cae_medium``, ``nks_cae_region``,
+``nks_cae_size``, ``nks_chest_prep``, ``nks_host_maps``, ``nks_rx_sync_front``,
+``nks_rx_sync_probe``, ``nks_rx_sync_xcorr``, ``nks_top_tx_status``,
+``nks_robo_search``, and two branches of ``nks_turbo_dec_ctrl`` (two payload
+blocks full at once, and a natural half-iteration that waits for its buffer).
+``python3 scripts/coverage.py --uncovered PREFIX`` lists them.
+
+``make coverage-ci`` runs 49 runs of 19 builds, picked from the runs above
+for the most points a second of build and run time, with the first run of
+``top_random_init`` for the whole block. ``fft_numpy`` is left out, because its
+runs write under ``build/test``, where ``make test`` runs it at the same time.
+From an empty ``build/coverage`` with two slots, at a load average near 15 on
+the shared machine, it took 16.9 minutes of wall time and 19 minutes of process
+time, most of it in the builds, with these figures on the RTL of the merge
+``d82ebef``:
+
+============  ===============  ================
+Points        Covered          Share
+============  ===============  ================
+Line          1,421 of 1,433   99.2 %
+Branch        2,065 of 2,102   98.2 %
+Cover points  13 of 15         87 %
+Test plan     13 of 14         93 %
+============  ===============  ================
+
+The test plan's cover point missed in this subset is the decoder's backlog
+cap, which ``turbo_dec_backlog`` reaches in ``make coverage``, and the RTL
+cover point ``c_restart`` of ``nks_robo_search`` is reached only outside the
+subset. ``make ci`` with the subset beside the tests was not timed.
 
 Proofs
 ~~~~~~
@@ -1370,7 +1458,8 @@ CI
 machine, and runs ``make ci`` with ``TEST_JOBS`` and ``MUTANT_JOBS`` set to
 the number of cores and two compile jobs a build. ``make ci`` runs ``make
 lint``, then ``make test`` and ``make elab`` while ``make formal`` runs beside
-them at nice 5, then ``make mutants``. The proofs end with a few long bounded
+them at nice 5 and ``make coverage-ci`` at nice 10 on two slots
+(``COVERAGE_CI_JOBS``), then ``make mutants``. The proofs end with a few long bounded
 tasks on one core each. At nice 5 a proof gets about a quarter of a test
 run's share of a core, so the long tasks are well under way when the tests
 end and finish on the cores that the last runs leave idle, while the test runs
@@ -1380,8 +1469,8 @@ Every stage runs even when an earlier one failed, and the target fails if any
 of them failed. ``make ci`` takes the narrowing variables of its stages, for
 example ``TEST_ORDER``, ``FORMAL_UNITS``, ``FORMAL_CHECKS``, ``MUTANT_IDS``,
 ``LINT_TOPS`` and ``ELAB_TOPS``. The targets are ten minutes for lint, test
-and elaboration, and half an hour with the proofs and the mutants. Coverage
-joins CI once every unit runs at the top level.
+and elaboration, and half an hour with the proofs, the coverage subset and
+the mutants.
 
 We timed the targets on the shared eight-core machine while other work ran on
 it (load averages between 3 and 68), so the figures below are upper bounds.
@@ -1404,9 +1493,10 @@ it (load averages between 3 and 68), so the figures below are upper bounds.
 - ``make mutants`` with ``MUTANT_JOBS=2`` took 260 s for the 30 rows of the
   table and the equivalence proof (25 killed, the five survivors waived,
   proved equivalent or listed, as the table says).
-- ``make coverage`` took 31.7 minutes one test at a time on an earlier tree
-  without the top-level tests, and 14.6 minutes with ``TEST_JOBS=2`` for the
-  run above.
+- ``make coverage`` with ``TEST_JOBS=2`` took 52 minutes for the 281 runs
+  of the tests not on the whole block, at load averages of 14 to 21 and before
+  the compiled-model cache, and ``make coverage-ci`` 16.9 minutes from an
+  empty build folder (Coverage, above).
 
 ``.ci/run`` in a fresh clone with an empty ``HOME`` took 26 minutes on the
 eight-core machine with nothing else running on it (``make test`` 299 passed

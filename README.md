@@ -35,8 +35,8 @@ make ci
 ```
 
 `make ci` runs `make lint`, then `make test` and `make elab` with
-`make formal` beside them at a lower priority, then `make mutants`, and fails
-if any of them failed (see `doc/verification.rst`). `make test` prints one
+`make formal` and `make coverage-ci` beside them at a lower priority, then
+`make mutants`, and fails if any of them failed (see `doc/verification.rst`). `make test` prints one
 line per run and ends with a line giving the numbers of passed and failed
 runs, followed by its ten longest runs in seconds. Tests listed in
 `dv/known_failing.txt` still run, and their failures are reported but do not
@@ -162,7 +162,7 @@ is an estimate at the slow corner before layout.
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 11,049 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel; 11,589 on the 50 MHz band with 2 PBs failed | `make test-top_review_top_mode` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
-| Line and branch coverage | 90% each | 80.8% lines, 83.8% branches, without the whole-block tests, and with the synchronizer's tests failing in that build (see `doc/verification.rst`) | `make coverage` |
+| Line and branch coverage | 90% each | 99.2% lines, 98.5% branches over the unit tests and 14 of the 41 whole-block runs; 99.2% / 98.2% in the CI subset (exclusions and their reasons in `doc/verification.rst`) | `make coverage`, `make coverage-ci` |
 
 The whole block is past 40,000 cells, so its units are laid out one by one
 from one configuration and SDC (`syn/`). The
