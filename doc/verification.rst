@@ -1405,6 +1405,8 @@ Branch        2,071 of 2,102   98.5 %
 Cover points  14 of 15         93 %
 ============  ===============  ================
 
+The test plan's cover points were added after these runs. Every run of the
+``turbo_dec_*`` and ``tx_bits_*`` tests, run again with them, hits all 14.
 139 points without a counter and the four waived points are left out. The
 cover point never hit is ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out``,
 the case of the waived branch above. The 31 branch and 11 line points still
