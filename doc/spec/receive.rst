@@ -158,6 +158,17 @@ shaper's period port (``period_wr_valid``) writes the sign of
 cycle. After reset both copies hold the signs of the SYNCP table of the symbol
 chapter, the preamble of the reset mask.
 
+The unit sums ``P[n]`` in the four cycles after the write of ``y[n]``, 128 taps
+a cycle. It keeps the samples in a ring of 513 slots of flip-flops that moves
+every sample on by 128 slots each cycle. Four moves are one slot short of the
+ring, so a sample is one slot further on at the next write, and the 128 taps
+are read from the same 128 slots in every cycle. The ring is neither reset nor
+cleared when a search starts. Instead the taps and ``E2`` leave out the samples
+before ``n0`` by a count of the samples since ``n0``. ``P[n-512]`` and the
+energy of the 512 samples up to ``n - 512`` come from a delay memory of 512
+words. The ring's flip-flops change in every cycle, about four times as often
+as a shift register written once a sample would.
+
 Detection and the reference-phase probe
 ---------------------------------------
 
@@ -552,8 +563,8 @@ impulse window and flags, the frame ID counter, the probe, the feeder and
 the FFT port. While ``rst_n`` is low, ``fft_req``, ``fft_valid``,
 ``fft_drain``, ``bank_take``, ``sco_valid``, ``prs_detect``, ``cs_busy`` and
 ``frame_end`` are low. Both reference copies are set to the SYNCP signs. The sample buffer, the
-average memory and the correlator's one-period delay memory are not
-cleared, which is safe because nothing before ``n0`` is read. A frame being
+average memory, the correlator's sample ring and its one-period delay memory
+are not cleared, which is safe because nothing before ``n0`` is read. A frame being
 received is lost, and a block that was inside the FFT is lost with the FFT's
 own reset.
 

@@ -29,19 +29,23 @@ module nks_rx_sync_xcorr #(
     // Results after sample `out_index`
     output logic                      out_valid,
     output logic        [INDEX_W-1:0] out_index,
-    output logic signed [  ADC_W-1:0] out_sample,     // y[out_index]
-    output logic signed [ CORR_W-1:0] out_corr,       // X
-    output logic                      out_positive,   // X > 0
-    output logic                      out_strong,     // X^2 >= 32 E2 and E2 above the floor
-    output logic                      out_detect      // positive and strong, full history
+    output logic signed [  ADC_W-1:0] out_sample,    // y[out_index]
+    output logic signed [ CORR_W-1:0] out_corr,      // X
+    output logic                      out_positive,  // X > 0
+    output logic                      out_strong,    // X^2 >= 32 E2 and E2 above the floor
+    output logic                      out_detect     // positive and strong, full history
 );
 
   localparam int unsigned LANES = PERIOD / 4;  // taps a cycle
+  localparam int unsigned LANE_ADDR_W = $clog2(LANES);
+  localparam int unsigned RING = PERIOD + 1;  // the window and one spare slot
+  localparam int unsigned NEW_SLOT = 0;  // y[n] in step 0
+  localparam int unsigned OLD_SLOT = PERIOD;  // y[n - 512] in step 0
+  localparam int unsigned SAMPLE_SLOT = RING - 3 * LANES;  // y[n] in step 3
   localparam int unsigned GROUP = 8;  // taps in one first-stage sum
   localparam int unsigned GROUPS = LANES / GROUP;
-  localparam int unsigned TERM_W = ADC_W + 1;
-  localparam int unsigned GROUP_W = TERM_W + $clog2(GROUP);
-  localparam int unsigned LANE_SUM_W = TERM_W + $clog2(LANES);
+  localparam int unsigned GROUP_W = ADC_W + 1 + $clog2(GROUP);
+  localparam int unsigned LANE_SUM_W = ADC_W + 1 + $clog2(LANES);
   localparam int unsigned PERIOD_W = CORR_W - 1;  // one period, signed
   localparam int unsigned ENERGY_W = 2 * ADC_W + PERIOD_ADDR_W - 1;  // one period, unsigned
   localparam int unsigned POWER_W = ENERGY_W + 1;  // two periods
@@ -80,40 +84,57 @@ module nks_rx_sync_xcorr #(
   end
 
   // ---------------------------------------------------------------------------
-  // SAMPLE WINDOW
+  // SAMPLE RING
   // ---------------------------------------------------------------------------
-  // window[i] holds y[n - i]. The first sample of a search clears the rest, so
-  // nothing before n0 enters a sum.
-  logic signed [ADC_W-1:0] window[PERIOD];
+  // Every cycle each slot takes the slot LANES above it. Four cycles move a
+  // sample 512 slots down, which is one slot up in a ring of 513, so a sample
+  // written to slot 0 is in slot i when it is i samples old. In step s the
+  // lanes, slots 0 to 127, hold y[n - 128s - j], and slot 512 holds y[n - 512]
+  // in step 0. Each write replaces the one sample that has left the window.
+  //
+  // The ring is not reset and not cleared when a search starts. The taps and
+  // the energy leave out every sample from before n0 by the fill count instead.
+  logic signed [ADC_W-1:0] ring[RING];  // sample in each slot
+  logic [ADC_W-1:0] ring_bits[RING];  // as stored
   logic tick;
   logic signed [ADC_W-1:0] y_new;
-  logic signed [ADC_W-1:0] y_new_a;
-  logic signed [ADC_W-1:0] y_old_a;
   logic [INDEX_W-1:0] index_a;
   logic first_a;
   logic [FILL_W-1:0] fill;  // samples since the first of the search, saturating
-  logic [FILL_W-1:0] fill_a;
+  logic [FILL_W-1:0] fill_a;  // y[n - i] belongs to the search for i up to fill_a
+
+  // Slots alternate in polarity along the path of a sample, so that every
+  // slot but slot 0 takes the inverted output of the slot before it. This
+  // saves an inverter a bit. Slot p is the 4p mod 513th on the path from slot 0.
+  function automatic logic slot_inverted(int unsigned slot);
+    return ((4 * slot) % RING) % 2 == 1;
+  endfunction
 
   assign tick  = write_en && enable;
   assign y_new = write_blank ? '0 : write_sample;
 
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < RING; p++) begin
+      ring_bits[p] <= ring_bits[(p+LANES)%RING] ^
+          {ADC_W{slot_inverted(p) ^ slot_inverted((p + LANES) % RING)}};
+    end
+    if (tick) ring_bits[NEW_SLOT] <= y_new;
+  end
+
+  always_comb begin
+    for (int p = 0; p < RING; p++) ring[p] = ring_bits[p] ^ {ADC_W{slot_inverted(p)}};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < PERIOD; i++) window[i] <= '0;
-      y_new_a <= '0;
-      y_old_a <= '0;
       index_a <= '0;
       first_a <= 1'b0;
       fill <= '0;
       fill_a <= '0;
     end else if (tick) begin
-      window[0] <= y_new;
-      for (int i = 1; i < PERIOD; i++) window[i] <= write_first ? '0 : window[i-1];
-      y_new_a <= y_new;
-      y_old_a <= write_first ? '0 : window[PERIOD-1];
       index_a <= write_index;
       first_a <= write_first;
-      fill_a <= write_first ? '0 : fill;
+      fill_a  <= write_first ? '0 : fill;
       if (write_first) begin
         fill <= FILL_W'(1);
       end else if (fill != FILL_W'(1535)) begin
@@ -125,8 +146,8 @@ module nks_rx_sync_xcorr #(
   // ---------------------------------------------------------------------------
   // SCHEDULE
   // ---------------------------------------------------------------------------
-  // step[k] is high k + 1 cycles after the write. Taps 128c to 128c + 127 are
-  // summed in step c, and the next write comes with step 3.
+  // step[k] is high k + 1 cycles after the write. Samples 128c to 128c + 127
+  // back are summed in step c, and the next write comes with step 3.
   logic [STEPS-1:0] step;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,7 +163,13 @@ module nks_rx_sync_xcorr #(
   // ---------------------------------------------------------------------------
   logic [1:0] phase;
   logic phase_valid;
-  logic signed [TERM_W-1:0] term[LANES];
+  logic [FILL_W-1:0] phase_base;
+  logic [FILL_W-1:0] phase_span;
+  logic phase_any;  // lane 0 is in the search
+  logic phase_all;  // every lane is in the search
+  logic [LANES-1:0] lane_live;
+  logic [LANES-1:0] lane_sign;
+  logic signed [ADC_W-1:0] lane_term[LANES];  // the sample, inverted for a negative sign
 
   assign phase_valid = |step[3:0];
   always_comb begin
@@ -154,17 +181,21 @@ module nks_rx_sync_xcorr #(
     endcase
   end
 
-  // Tap k multiplies y[n - 511 + k], which is window[511 - k].
+  assign phase_base = FILL_W'({phase, LANE_ADDR_W'(0)});
+  assign phase_span = fill_a - phase_base;
+  assign phase_any  = fill_a >= phase_base;
+  assign phase_all  = phase_any && phase_span >= FILL_W'(LANES - 1);
+
+  // Lane j holds y[n - 128 phase - j], which tap k = 511 - 128 phase - j weighs.
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
-      if (reference_active[int'(phase)*LANES+j]) begin
-        term[j] = -TERM_W'(window[PERIOD-1-(int'(phase)*LANES+j)]);
-      end else begin
-        term[j] = TERM_W'(window[PERIOD-1-(int'(phase)*LANES+j)]);
-      end
+      lane_live[j] = phase_all || (phase_any && LANE_ADDR_W'(j) <= phase_span[LANE_ADDR_W-1:0]);
+      lane_sign[j] = reference_active[PERIOD-1-(int'(phase)*LANES+j)];
+      lane_term[j] = (lane_live[j] ? ring[j] : '0) ^ {ADC_W{lane_sign[j]}};
     end
   end
 
+  // -y is ~y + 1, so each group adds one for every negative sign in it.
   logic signed [GROUP_W-1:0] group_total[GROUPS];
   logic signed [GROUP_W-1:0] group_sum[GROUPS];
   logic group_valid;
@@ -173,7 +204,10 @@ module nks_rx_sync_xcorr #(
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       group_total[g] = '0;
-      for (int t = 0; t < GROUP; t++) group_total[g] = group_total[g] + GROUP_W'(term[g*GROUP+t]);
+      for (int t = 0; t < GROUP; t++) begin
+        group_total[g] = group_total[g] + GROUP_W'(lane_term[g*GROUP+t]) +
+            GROUP_W'(lane_sign[g*GROUP+t]);
+      end
     end
   end
 
@@ -207,7 +241,7 @@ module nks_rx_sync_xcorr #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_sum <= '0;
+      lane_sum   <= '0;
       lane_valid <= 1'b0;
       lane_phase <= '0;
       period_sum <= '0;
@@ -229,6 +263,11 @@ module nks_rx_sync_xcorr #(
   logic [2*ADC_W-1:0] square_new;
   logic [2*ADC_W-1:0] square_old;
   logic [ENERGY_W-1:0] energy;  // E1[n], one period
+  logic signed [ADC_W-1:0] y_new_step;
+  logic signed [ADC_W-1:0] y_old_step;
+
+  assign y_new_step = ring[NEW_SLOT];
+  assign y_old_step = fill_a >= FILL_W'(PERIOD) ? ring[OLD_SLOT] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,8 +276,8 @@ module nks_rx_sync_xcorr #(
       energy <= '0;
     end else begin
       if (step[0]) begin
-        square_new <= $unsigned((2 * ADC_W)'(y_new_a) * (2 * ADC_W)'(y_new_a));
-        square_old <= $unsigned((2 * ADC_W)'(y_old_a) * (2 * ADC_W)'(y_old_a));
+        square_new <= $unsigned((2 * ADC_W)'(y_new_step) * (2 * ADC_W)'(y_new_step));
+        square_old <= $unsigned((2 * ADC_W)'(y_old_step) * (2 * ADC_W)'(y_old_step));
       end
       if (step[1]) begin
         energy <= (first_a ? '0 : energy) + ENERGY_W'(square_new) - ENERGY_W'(square_old);
@@ -289,7 +328,7 @@ module nks_rx_sync_xcorr #(
         delay_b <= delay_held;
         energy_b <= energy;
         index_b <= index_a;
-        sample_b <= y_new_a;
+        sample_b <= ring[SAMPLE_SLOT];
         back_ok_b <= fill_a >= FILL_W'(PERIOD);
         full_b <= fill_a >= FILL_W'(1535);
       end
@@ -339,11 +378,11 @@ module nks_rx_sync_xcorr #(
       out_detect <= 1'b0;
     end else begin
       if (step[6]) begin
-        corr_c  <= CORR_W'(period_sum) + CORR_W'(period_back);
-        power_c <= POWER_W'(energy_b) + POWER_W'(energy_back);
-        index_c <= index_b;
+        corr_c   <= CORR_W'(period_sum) + CORR_W'(period_back);
+        power_c  <= POWER_W'(energy_b) + POWER_W'(energy_back);
+        index_c  <= index_b;
         sample_c <= sample_b;
-        full_c <= full_b;
+        full_c   <= full_b;
       end
       if (step[7]) begin
         square_d <= $unsigned(SQUARE_W'(corr_c) * SQUARE_W'(corr_c));
@@ -369,6 +408,24 @@ module nks_rx_sync_xcorr #(
   // ---------------------------------------------------------------------------
   a_tick_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) tick |-> !(|step[2:0]));
+
+  // The ring keeps its order only while ticks come exactly four cycles apart.
+  // A sample that comes while the unit is disabled breaks it until the next
+  // search starts.
+  logic ticks_steady;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ticks_steady <= 1'b0;
+    end else if (write_en && !enable) begin
+      ticks_steady <= 1'b0;
+    end else if (tick && write_first) begin
+      ticks_steady <= 1'b1;
+    end
+  end
+
+  a_tick_period :
+  assert property (@(posedge clk) disable iff (!rst_n) tick && !write_first && ticks_steady |-> step[3]);
 
   a_swap_alone :
   assert property (@(posedge clk) disable iff (!rst_n) mask_swap |-> !period_wr_valid);
