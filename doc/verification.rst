@@ -1197,8 +1197,8 @@ Formal and mutants
 
 ``make formal`` runs every proof of the formal chapter: the FIFO and skid
 slice, the channel-access engine's stay-out and priority properties, the
-interleaver address generators and the channel estimator's group noise count.
-An undecided proof fails the target.
+interleaver address generators, the channel estimator's group noise count and
+the cross-correlation's first-sample flag. An undecided proof fails the target.
 
 ``make mutants`` applies each row of ``dv/mutants.tsv`` (deliberate test bugs)
 to a copy of the tree and runs its tests. A build error or a wall-clock
@@ -1216,6 +1216,10 @@ written, which makes the mutant equivalent:
   count before a group end has cleared it (formal chapter). The row's reason
   begins "proved", and ``make mutants`` prints that reason in place of a
   waiver.
+- Row 45 drops the reset of the cross-correlation's first-sample flag.
+  ``make formal-rx_sync`` proves by k-induction, with every input of the unit
+  free, that the energy step, the flag's only reader, never runs before a
+  tick has written it.
 - Row 35 resets the preamble end flag of ``nks_chest_preamble`` high. The extra
   pulse only swaps which half of the preamble store and its summaries each
   preamble uses. No proof was made, because the two designs' stores must be
