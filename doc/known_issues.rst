@@ -33,7 +33,8 @@ Receive synchronizer
 - Periods left out for impulses, or ``M`` of 2 or 1, move the centre of the preamble average by up to 1,536 samples from what the estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm). Not tested.
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
-- Area: the cross-correlation keeps its 512-sample window in flip-flops and reads 128 taps a cycle by index, which synthesis of ``nks_top`` counts among the largest groups of gates. A banked RAM or a rotating tap order was not tried, and ``nks_rx_sync`` has no layout on this RTL.
+- Area: the cross-correlation's sample ring is 6,156 flip-flops (1,795 um²), a quarter of the 7,060 um² that ``nks_rx_sync`` has outside its memories (``make synth TOP=nks_rx_sync``), because the platform's register files read too few bits a cycle for 128 taps. ``nks_rx_sync`` has no layout on this RTL.
+- Reference swap: a ``mask_swap`` that comes in the four cycles in which a sample's taps are read gives that sample's ``P`` (and ``X`` 512 samples later) taps from both copies, where the model swaps between samples. Found by reasoning, not tested.
 - Coverage: under Verilator the ``rx_sync_*`` tests fail because the testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits, so the unit's points count as uncovered.
 
 Channel estimator
@@ -121,7 +122,6 @@ Accuracy, formal and mutants
 - ``chain_quick``: 4096-QAM at rate 8/9 through the whole receive chain misses 0.5 dB by 1.47 dB (``make study-chain``), most of it the FFT's rounding at the lower AGC level.
 - ROBO copies and the 520-octet row tables are not proved, because a MINI-ROBO PB of 2,720 rows is past what the bounded proofs reach.
 - The decoder's read rotation is written inline, so it is checked in simulation only (``make test-interleave_dec_bind``).
-- ``mutant-45`` and ``mutant-47``: each resets a register of the cross-correlation's write stage that every tick writes before any step reads it. Equivalent by reasoning, with no proof or killing test yet.
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
 - Coverage (``make coverage``, 80.8% lines and 83.8% branches against 90%) leaves out the tests of ``nks_top`` and is not part of CI.
 - CI: ``.ci/run`` took 32 min 21 s on the idle eight-core machine (346 runs passed, 10 listed failures, 35 mutants killed, 7 survivors accounted for), over the half-hour aim, because of the runs of the whole block. Two more runs were then moved out of ``make test`` (``top_review_commits`` 3 and ``top_tx_dac`` 2), which has not been timed again.
