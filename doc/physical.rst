@@ -399,13 +399,17 @@ estimates at the slow corner that were repeated on the changed RTL are below.
    * - ``nks_robo_search`` alone, 3,731 cells
      - 701
      - ``make synth TOP=nks_robo_search``
+   * - ``nks_rx_sync``, 41,883 cells, 22,264 um²
+     - 36
+     - ``make synth TOP=nks_rx_sync``
    * - ``nks_top``, 475,717 cells, 97,946 registers, 159,391 um²
      - 27
      - ``make synth TOP=nks_top``
 
 The latest path of ``nks_host`` runs from ``map_query_req.valid`` to
 ``mask_swap``, a port-to-port path through the commit decision. The
-cross-correlation of ``nks_rx_sync`` has been through lint only.
+``nks_top`` row predates the cross-correlation's sample ring, which took
+1,796 um² out of ``nks_rx_sync`` (24,059 um² and 7 ps before it).
 
 Not taken through layout
 ------------------------
