@@ -105,7 +105,8 @@ module nks_rx_sync_xcorr #(
 
   // Slots alternate in polarity along the path of a sample, so that every
   // slot but slot 0 takes the inverted output of the slot before it. This
-  // saves an inverter a bit. Slot p is the 4p mod 513th on the path from slot 0.
+  // saves an inverter a bit. A sample reaches slot p 4p mod 513 cycles after
+  // it leaves slot 0.
   function automatic logic slot_inverted(int unsigned slot);
     return ((4 * slot) % RING) % 2 == 1;
   endfunction
