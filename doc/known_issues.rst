@@ -24,7 +24,7 @@ Receive synchronizer
 - ``top_sync_tones``: under a tone off the carrier grid as strong as the SYNCP the frame is detected but its FC fails the checksum, because the tone leaks into the bins near it and raises the estimator's FC weights there. Which of the two breaks the FC was not examined.
 - ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP 0 of 2 frames are received (one FC failed, one frame not recorded), although ``make test-rx_sync_tone_above`` finds both frames' timing at unit level.
 - Gain step after an early detection: at 20 dB SNR a preamble detected 254 samples in can step the gain down by 24 and fail by the weak rule, so the frame is received only by a second detection later in the same preamble (``make run-rx_sync_impulse_boundary.2``). How often this happens over seeds and SNR was not measured.
-- Correlation reference: no test writes the synchronizer's reference or swaps its copies (the unit testbench ties ``period_wr`` idle), and no top-level run checks detection after a mask commit.
+- Correlation reference: only ``make test-rx_sync_xcorr`` writes the reference and swaps its copies, on the cross-correlation alone and between searches. The synchronizer's testbench ties ``period_wr`` idle, and no top-level run checks detection after a mask commit.
 - Failure timing: the chapter does not fix the cycle at which a failed frame returns to search, so the testbench accepts the unit up to 16 samples after the model and compares nothing after it. A frame dropped for an unsettled gain or for impulses in every averaged period is not exercised.
 - PRS deadline: a detection later than about 1,100 samples into the slot, or an FFT grant later than 300 cycles, reports the PRS after its slot (``make test-rx_sync_prs``, receive chapter).
 - Timing estimate: the boundary follows the strongest tap, so a channel whose strongest path comes late moves ``F`` as late (``make test-rx_sync_frames``). Not measured over a sweep of channels.

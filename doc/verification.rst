@@ -354,6 +354,12 @@ and this plan does not vouch for their contents.
        ``rx_sync_boundary``, ``rx_sync_sco``, ``rx_sync_prs``,
        ``rx_sync_reset``, ``rx_sync_fcfail``, ``rx_sync_late``, and
        ``rx_sync_long`` outside ``make test``
+   * - ``nks_rx_sync_xcorr``
+     - ``X``, the strong and detection flags and the sample of every result
+       against a coding of the receive chapter's correlator, over searches
+       of every length, with blanked and full-scale samples, reference
+       writes to both copies, swaps and a reset.
+     - ``rx_sync_xcorr``
    * - ``nks_chest``
      - Every output beat, sound error, coefficient and group-noise write
        equal to the bit-true estimator model, and points and weights within

@@ -169,6 +169,12 @@ energy of the 512 samples up to ``n - 512`` come from a delay memory of 512
 words. The ring's flip-flops change in every cycle, about four times as often
 as a shift register written once a sample would.
 
+``make test-rx_sync_xcorr`` drives the correlator alone and compares ``X``,
+the strong and detection flags and the sample of every result with its own
+coding of the sums above. Its searches are from 1 to 5,000 samples long, with
+blanked and full-scale samples, and between searches it writes both
+reference copies, swaps them and resets the unit once in mid-search.
+
 Detection and the reference-phase probe
 ---------------------------------------
 
