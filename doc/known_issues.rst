@@ -33,7 +33,7 @@ Receive synchronizer
 - Periods left out for impulses, or ``M`` of 2 or 1, move the centre of the preamble average by up to 1,536 samples from what the estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm). Not tested.
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
-- Area: the cross-correlation's sample ring is 6,156 flip-flops (1,795 um²), a quarter of the 7,060 um² that ``nks_rx_sync`` has outside its memories (``make synth TOP=nks_rx_sync``), because the platform's register files read too few bits a cycle for 128 taps. ``nks_rx_sync`` has no layout on this RTL.
+- Area: the cross-correlation's sample ring is 6,156 flip-flops (1,795 um²), a quarter of the 7,060 um² that ``nks_rx_sync`` has outside its memories (``make synth TOP=nks_rx_sync``), because the platform's register files read too few bits a cycle for 128 taps.
 - Reference swap: a ``mask_swap`` that comes in the four cycles in which a sample's taps are read gives that sample's ``P`` (and ``X`` 512 samples later) taps from both copies, where the model swaps between samples. Found by reasoning, not tested.
 - Coverage: under Verilator the ``rx_sync_*`` tests fail because the testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits, so the unit's points count as uncovered.
 
@@ -110,7 +110,7 @@ Top level
 Physical design
 ---------------
 
-- ``nks_rx_sync``, ``nks_chest``, ``nks_host``, ``nks_demapper``, ``nks_tx_bits`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
+- ``nks_chest``, ``nks_host``, ``nks_demapper``, ``nks_tx_bits`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
 - ``make equiv-routed`` is inconclusive for ``nks_common_sample``, because that top resets its flops from its own reset synchronizer.
 - Port paths are checked against one virtual clock latency at both corners.
 - The register-file macros route clean only with the M5 blockage that ``syn/regfile_pin_access.tcl`` adds over their pin edges.

@@ -247,12 +247,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_rx_back``
    * - ``nks_rx_sync``
-     - 22,729 / 26,152 (6 macros)
-     - 18,227 um² (14,250 in macros), 214.2 um square
-     - 203.3
-     - 29.5
-     - 675.0
-     - 9.9
+     - 41,883 / 57,327 (10 macros)
+     - 23,676 um² (15,374 in macros), 240.8 um square
+     - 191.2
+     - 28.1
+     - 657.4
+     - 2.3
      - 0
      - ``make pnr TOP=nks_rx_sync``
    * - ``nks_demapper``
@@ -375,8 +375,8 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-Six units changed after their last layout: ``nks_rx_sync`` (the
-cross-correlation), ``nks_chest`` (the preamble preparation), ``nks_host``
+Five units changed after their last layout: ``nks_chest`` (the preamble
+preparation), ``nks_host``
 (a second macro a tone-map slot and the estimator's registers),
 ``nks_demapper`` and ``nks_tx_bits`` (the ROBO start search in
 ``nks_robo_search``) and ``nks_tonemap``. Their rows in the table above, and
@@ -399,9 +399,6 @@ estimates at the slow corner that were repeated on the changed RTL are below.
    * - ``nks_robo_search`` alone, 3,731 cells
      - 701
      - ``make synth TOP=nks_robo_search``
-   * - ``nks_rx_sync``, 41,883 cells, 22,264 um²
-     - 36
-     - ``make synth TOP=nks_rx_sync``
    * - ``nks_top``, 475,717 cells, 97,946 registers, 159,391 um²
      - 27
      - ``make synth TOP=nks_top``
@@ -409,7 +406,8 @@ estimates at the slow corner that were repeated on the changed RTL are below.
 The latest path of ``nks_host`` runs from ``map_query_req.valid`` to
 ``mask_swap``, a port-to-port path through the commit decision. The
 ``nks_top`` row predates the cross-correlation's sample ring, which took
-1,796 um² out of ``nks_rx_sync`` (24,059 um² and 7 ps before it).
+1,796 um² out of ``nks_rx_sync`` in synthesis (24,059 um² before it,
+22,264 um² after).
 
 Not taken through layout
 ------------------------

@@ -156,8 +156,8 @@ is an estimate at the slow corner before layout.
 | Fixed point against double at PER 10^-2, 4 iterations, whole receive chain | within 0.5 dB | ROBO 0.00 dB, 64-QAM 16/21 0.07 dB; 4096-QAM 8/9 missed by 1.47 dB (39.28 against 37.81 dB), 0.38 dB with an exact FFT | `make study-chain` |
 | Fixed point against double at PER 10^-2, 4 iterations, at the constellation | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, without FFT, sync or estimation | `make study` |
 | Whole block at 2,500 ps | met | met by 27 ps; 475,717 cells, 97,946 registers, 159,391 um² (estimate before layout) | `make synth TOP=nks_top` |
-| Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_cae`: setup +51.6 / +460.2 ps, hold +18.1 / +9.9 ps, 0 violations); the layouts of `nks_rx_sync`, `nks_chest`, `nks_host`, `nks_demapper`, `nks_tx_bits` and `nks_tonemap` predate their current RTL; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
-| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out; not run on the current RTL of the six units above | `make equiv-routed TOP=unit` |
+| Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_cae`: setup +51.6 / +460.2 ps, hold +18.1 / +9.9 ps, 0 violations); the layouts of `nks_chest`, `nks_host`, `nks_demapper`, `nks_tx_bits` and `nks_tonemap` predate their current RTL; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
+| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out; not run on the current RTL of the five units above | `make equiv-routed TOP=unit` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 11,049 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel; 11,589 on the 50 MHz band with 2 PBs failed | `make test-top_review_top_mode` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
