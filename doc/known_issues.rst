@@ -24,7 +24,7 @@ Receive synchronizer
 - ``top_sync_tones``: under a tone off the carrier grid as strong as the SYNCP the frame is detected but its FC fails the checksum, because the tone leaks into the bins near it and raises the estimator's FC weights there. Which of the two breaks the FC was not examined.
 - ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP 0 of 2 frames are received (one FC failed, one frame not recorded), although ``make test-rx_sync_tone_above`` finds both frames' timing at unit level.
 - Gain step after an early detection: at 20 dB SNR a preamble detected 254 samples in can step the gain down by 24 and fail by the weak rule, so the frame is received only by a second detection later in the same preamble (``make run-rx_sync_impulse_boundary.2``). How often this happens over seeds and SNR was not measured.
-- Correlation reference: only ``make test-rx_sync_xcorr`` writes the reference and swaps its copies, on the cross-correlation alone and between searches. The synchronizer's testbench ties ``period_wr`` idle, and no top-level run checks detection after a mask commit.
+- Correlation reference: only ``make test-rx_sync_xcorr`` writes the reference and swaps its copies, on the cross-correlation alone. The synchronizer's testbench ties ``period_wr`` idle, and no top-level run checks detection after a mask commit.
 - Failure timing: the chapter does not fix the cycle at which a failed frame returns to search, so the testbench accepts the unit up to 16 samples after the model and compares nothing after it. A frame dropped for an unsettled gain or for impulses in every averaged period is not exercised.
 - PRS deadline: a detection later than about 1,100 samples into the slot, or an FFT grant later than 300 cycles, reports the PRS after its slot (``make test-rx_sync_prs``, receive chapter).
 - Timing estimate: the boundary follows the strongest tap, so a channel whose strongest path comes late moves ``F`` as late (``make test-rx_sync_frames``). Not measured over a sweep of channels.
@@ -33,8 +33,8 @@ Receive synchronizer
 - Periods left out for impulses, or ``M`` of 2 or 1, move the centre of the preamble average by up to 1,536 samples from what the estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm). Not tested.
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
+- Active-copy writes: a write to the active reference copy in the four cycles in which a sample's taps are read reaches only the taps read after it, where the model writes between samples. Only the reset build writes the active copy, before detection is allowed and with the signs the copy already holds after reset. Found by reasoning, not tested.
 - Area: the cross-correlation's sample ring is 6,156 flip-flops (1,795 um²), a quarter of the 7,060 um² that ``nks_rx_sync`` has outside its memories (``make synth TOP=nks_rx_sync``), because the platform's register files read too few bits a cycle for 128 taps.
-- Reference swap: a ``mask_swap`` that comes in the four cycles in which a sample's taps are read gives that sample's ``P`` (and ``X`` 512 samples later) taps from both copies, where the model swaps between samples. Found by reasoning, not tested.
 - Coverage: under Verilator the ``rx_sync_*`` tests fail because the testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits, so the unit's points count as uncovered.
 
 Channel estimator

@@ -358,7 +358,8 @@ and this plan does not vouch for their contents.
      - ``X``, the strong and detection flags and the sample of every result
        against a coding of the receive chapter's correlator, over searches
        of every length, with blanked and full-scale samples, reference
-       writes to both copies, swaps and a reset.
+       writes to both copies, swaps inside and between searches and a
+       reset.
      - ``rx_sync_xcorr``
    * - ``nks_chest``
      - Every output beat, sound error, coefficient and group-noise write

@@ -155,8 +155,10 @@ The reference is held in two copies, active and shadow. Each sample on the
 shaper's period port (``period_wr_valid``) writes the sign of
 ``period_wr_sample`` at ``period_wr_addr`` into the copy that
 ``period_wr_active`` selects, and ``mask_swap`` exchanges the copies in its
-cycle. After reset both copies hold the signs of the SYNCP table of the symbol
-chapter, the preamble of the reset mask.
+cycle. The sum of sample ``n`` uses the copy that is active after the cycle in
+which ``y[n]`` is written, so a swap never splits a sum. After reset both
+copies hold the signs of the SYNCP table of the symbol chapter, the preamble
+of the reset mask.
 
 The unit sums ``P[n]`` in the four cycles after the write of ``y[n]``, 128 taps
 a cycle. It keeps the samples in a ring of 513 slots of flip-flops that moves
@@ -172,8 +174,10 @@ as a shift register written once a sample would.
 ``make test-rx_sync_xcorr`` drives the correlator alone and compares ``X``,
 the strong and detection flags and the sample of every result with its own
 coding of the sums above. Its searches are from 1 to 5,000 samples long, with
-blanked and full-scale samples, and between searches it writes both
-reference copies, swaps them and resets the unit once in mid-search.
+blanked and full-scale samples. During searches it writes new periods into
+the shadow copy and swaps them in at every cycle of a sample. Between
+searches it also writes the active copy, and it resets the unit once in
+mid-search.
 
 Detection and the reference-phase probe
 ---------------------------------------

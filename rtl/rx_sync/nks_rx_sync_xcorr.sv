@@ -59,27 +59,26 @@ module nks_rx_sync_xcorr #(
   // ---------------------------------------------------------------------------
   // REFERENCE
   // ---------------------------------------------------------------------------
-  // One sign bit a period sample, 1 for a negative sample. The active copy
-  // starts as the sign of the SYNCP table, which the reset mask plays.
-  logic [PERIOD-1:0] reference_active;
-  logic [PERIOD-1:0] reference_shadow;
+  // One sign bit a period sample, 1 for a negative sample, in two copies. A
+  // swap only changes which copy is active. Both start as the sign of the
+  // SYNCP table, which the reset mask plays.
+  logic [PERIOD-1:0] reference[2];
+  logic active_copy;
+  logic write_copy;
   logic unused_sample_bits;  // only the sign is kept
 
   assign unused_sample_bits = ^period_wr_sample[14:0];
+  assign write_copy = period_wr_active ? active_copy : !active_copy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reference_active <= nks_rx_sync_ref_pkg::REFERENCE_SIGN;
-      reference_shadow <= nks_rx_sync_ref_pkg::REFERENCE_SIGN;
+      reference[0] <= nks_rx_sync_ref_pkg::REFERENCE_SIGN;
+      reference[1] <= nks_rx_sync_ref_pkg::REFERENCE_SIGN;
+      active_copy  <= 1'b0;
     end else if (mask_swap) begin
-      reference_active <= reference_shadow;
-      reference_shadow <= reference_active;
+      active_copy <= !active_copy;
     end else if (period_wr_valid) begin
-      if (period_wr_active) begin
-        reference_active[period_wr_addr] <= period_wr_sample[15];
-      end else begin
-        reference_shadow[period_wr_addr] <= period_wr_sample[15];
-      end
+      reference[write_copy][period_wr_addr] <= period_wr_sample[15];
     end
   end
 
@@ -172,6 +171,18 @@ module nks_rx_sync_xcorr #(
   logic [LANES-1:0] lane_sign;
   logic signed [ADC_W-1:0] lane_term[LANES];  // the sample, inverted for a negative sign
 
+  // A sample's taps all weigh with the copy that is active after the cycle of
+  // its write, so a swap never splits a sum.
+  logic tap_copy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_copy <= 1'b0;
+    end else if (tick) begin
+      tap_copy <= mask_swap ? !active_copy : active_copy;
+    end
+  end
+
   assign phase_valid = |step[3:0];
   always_comb begin
     priority case (1'b1)
@@ -191,7 +202,7 @@ module nks_rx_sync_xcorr #(
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
       lane_live[j] = phase_all || (phase_any && LANE_ADDR_W'(j) <= phase_span[LANE_ADDR_W-1:0]);
-      lane_sign[j] = reference_active[PERIOD-1-(int'(phase)*LANES+j)];
+      lane_sign[j] = reference[tap_copy][PERIOD-1-(int'(phase)*LANES+j)];
       lane_term[j] = (lane_live[j] ? ring[j] : '0) ^ {ADC_W{lane_sign[j]}};
     end
   end

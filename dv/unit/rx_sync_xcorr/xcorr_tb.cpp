@@ -94,7 +94,20 @@ int main(int argc, char** argv) {
   uint32_t sample_index = 0;
   uint64_t latency = 0;
   uint64_t checked = 0, strong = 0, detects = 0, searches = 0, short_searches = 0, blanks = 0;
-  uint64_t active_writes = 0, shadow_writes = 0, swaps = 0, resets = 0;
+  uint64_t active_writes = 0, shadow_writes = 0, swaps = 0, search_swaps = 0, resets = 0;
+
+  // A new period for the shadow copy, written one sign a cycle while samples
+  // go on, as the shaper builds one, and swapped in once complete
+  std::deque<std::pair<int, int>> build;
+  bool building = false;
+  bool built = false;
+  auto start_build = [&]() {
+    nks::CarrierMask mask;
+    for (int m = 10; m <= 153; ++m) mask.notched[8 * m] = bench.chance(0.3);
+    const std::vector<int32_t> period = nks::syncp_period(mask);
+    for (int k = 0; k < kPeriod; ++k) build.emplace_back(k, period[k]);
+    building = true;
+  };
 
   dut.enable = 0;
   dut.write_en = 0;
@@ -134,6 +147,15 @@ int main(int argc, char** argv) {
   };
 
   auto cycle = [&]() {
+    if (!dut.mask_swap && !dut.period_wr_valid && !build.empty()) {
+      dut.period_wr_valid = 1;
+      dut.period_wr_active = 0;
+      dut.period_wr_addr = build.front().first;
+      dut.period_wr_sample = uint16_t(build.front().second);
+      shadow[build.front().first] = build.front().second < 0 ? -1 : 1;
+      build.pop_front();
+      ++shadow_writes;
+    }
     dut.eval();
     watch();
     bench.tick();
@@ -143,8 +165,15 @@ int main(int argc, char** argv) {
     dut.mask_swap = 0;
   };
 
-  // One sample slot of four cycles, the sample offered in the first
-  auto slot = [&](bool enabled, bool first, int value, bool blank) {
+  // One sample slot of four cycles, the sample offered in the first. A swap
+  // in the first cycle applies to this sample, a later one to the next.
+  auto swap = [&]() {
+    dut.mask_swap = 1;
+    std::swap(active, shadow);
+    ++swaps;
+  };
+  auto slot = [&](bool enabled, bool first, int value, bool blank, int swap_at) {
+    if (swap_at == 0) swap();
     dut.enable = enabled;
     dut.write_en = 1;
     dut.write_index = sample_index;
@@ -161,7 +190,10 @@ int main(int argc, char** argv) {
     ++sample_index;
     sample_index &= 0xffff;
     cycle();
-    for (int c = 1; c < 4; ++c) cycle();
+    for (int c = 1; c < 4; ++c) {
+      if (c == swap_at) swap();
+      cycle();
+    }
   };
 
   uint64_t written = 0;
@@ -193,7 +225,18 @@ int main(int argc, char** argv) {
         }
         const bool blank = blanking && bench.chance(0.05);
         blanks += blank;
-        slot(true, s == 0, value, blank);
+        if (building && build.empty()) {
+          building = false;
+          built = true;
+        }
+        if (!building && !built && bench.chance(0.002)) start_build();
+        int swap_at = -1;
+        if (built && bench.chance(0.01)) {
+          swap_at = int(bench.uniform(0, 3));
+          built = false;
+          ++search_swaps;
+        }
+        slot(true, s == 0, value, blank, swap_at);
 
         // Reset in mid-search, after which the copies hold the SYNCP signs again
         if (!reset_done && written >= reset_at) {
@@ -203,6 +246,9 @@ int main(int argc, char** argv) {
           bench.tick();
           dut.rst_n = 1;
           expected.clear();
+          build.clear();
+          building = false;
+          built = false;
           active = reset_reference;
           shadow = reset_reference;
           reset_done = true;
@@ -214,32 +260,24 @@ int main(int argc, char** argv) {
     }
 
     // IDLE
-    // Samples go on with the unit disabled. Once the last sum is done, the
-    // reference is written or swapped, so that no sum spans a change.
+    // Samples go on with the unit disabled. Once the last sum is done and any
+    // build is written, the active copy is written, or a build is written
+    // and swapped in, so that no sum sees a write to the copy it uses.
     const uint64_t idle = bench.uniform(4, 200);
-    for (int c = 0; c < 16; ++c) {
+    for (int c = 0; c < 16 || !build.empty(); ++c) {
       dut.enable = 0;
       cycle();
     }
+    building = false;
+    built = false;
     const int action = int(bench.uniform(0, 3));
     if (action == 1 || action == 2) {
       // A new mask's period into the shadow copy, swapped in for action 2
-      nks::CarrierMask mask;
-      for (int m = 10; m <= 153; ++m) mask.notched[8 * m] = bench.chance(0.3);
-      const std::vector<int32_t> period = nks::syncp_period(mask);
-      for (int k = 0; k < kPeriod; ++k) {
-        dut.period_wr_valid = 1;
-        dut.period_wr_active = 0;
-        dut.period_wr_addr = k;
-        dut.period_wr_sample = uint16_t(period[k]);
-        shadow[k] = period[k] < 0 ? -1 : 1;
-        ++shadow_writes;
-        cycle();
-      }
+      start_build();
+      while (!build.empty()) cycle();
+      building = false;
       if (action == 2) {
-        dut.mask_swap = 1;
-        std::swap(active, shadow);
-        ++swaps;
+        swap();
         cycle();
       }
     } else if (action == 3) {
@@ -257,17 +295,18 @@ int main(int argc, char** argv) {
         cycle();
       }
     }
-    for (uint64_t i = 0; i < idle; ++i) slot(false, false, int(bench.uniform(0, 4095)) - 2048, false);
+    for (uint64_t i = 0; i < idle; ++i) slot(false, false, int(bench.uniform(0, 4095)) - 2048, false, -1);
   }
 
   for (int c = 0; c < 32; ++c) cycle();
   bench.check(expected.empty(), std::to_string(expected.size()) + " samples without a result");
   bench.check(strong > 0 && detects > 0, "no strong or no detecting sample in the run");
   bench.check(short_searches > 0 && blanks > 0, "no short search or no blanked sample in the run");
-  bench.check(swaps > 0 && active_writes > 0, "no swap or no write to the active copy in the run");
+  bench.check(search_swaps > 0 && swaps > search_swaps && active_writes > 0,
+              "no swap in a search, none between searches or no write to the active copy in the run");
   bench.check(resets == 1, "mid-search reset not reached");
   bench.pass("results=" + std::to_string(checked) + " strong=" + std::to_string(strong) +
              " detects=" + std::to_string(detects) + " searches=" + std::to_string(searches) +
-             " swaps=" + std::to_string(swaps) + " active_writes=" + std::to_string(active_writes) +
+             " swaps=" + std::to_string(swaps) + " in_search=" + std::to_string(search_swaps) + " active_writes=" + std::to_string(active_writes) +
              " shadow_writes=" + std::to_string(shadow_writes) + " latency=" + std::to_string(latency));
 }
