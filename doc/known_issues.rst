@@ -34,7 +34,7 @@ Receive synchronizer
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
 - Active-copy writes: a write to the active reference copy in the four cycles in which a sample's taps are read reaches only the taps read after it, where the model writes between samples. Only the reset build writes the active copy, before detection is allowed and with the signs the copy already holds after reset. Found by reasoning, not tested.
-- Area: the cross-correlation's sample ring is 6,156 flip-flops (1,795 um²), a quarter of the 7,060 um² that ``nks_rx_sync`` has outside its memories (``make synth TOP=nks_rx_sync``), because the platform's register files read too few bits a cycle for 128 taps.
+- Area: the cross-correlation's sample ring is 6,156 flip-flops (1,795 um²), a quarter of the 7,013 um² that ``nks_rx_sync`` has outside its memories (``make synth TOP=nks_rx_sync``), because the platform's register files read too few bits a cycle for 128 taps.
 - Coverage: under Verilator the ``rx_sync_*`` tests fail because the testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits, so the unit's points count as uncovered.
 
 Channel estimator

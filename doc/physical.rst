@@ -247,12 +247,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_rx_back``
    * - ``nks_rx_sync``
-     - 41,883 / 57,327 (10 macros)
-     - 23,676 um² (15,374 in macros), 240.8 um square
-     - 191.2
-     - 28.1
-     - 657.4
-     - 2.3
+     - 41,365 / 56,738 (10 macros)
+     - 23,621 um² (15,374 in macros), 240.6 um square
+     - 267.0
+     - 19.0
+     - 680.7
+     - 9.1
      - 0
      - ``make pnr TOP=nks_rx_sync``
    * - ``nks_demapper``
@@ -406,8 +406,8 @@ estimates at the slow corner that were repeated on the changed RTL are below.
 The latest path of ``nks_host`` runs from ``map_query_req.valid`` to
 ``mask_swap``, a port-to-port path through the commit decision. The
 ``nks_top`` row predates the cross-correlation's sample ring, which took
-1,796 um² out of ``nks_rx_sync`` in synthesis (24,059 um² before it,
-22,264 um² after).
+1,842 um² out of ``nks_rx_sync`` in synthesis (24,059 um² before it,
+22,218 um² after).
 
 Not taken through layout
 ------------------------
