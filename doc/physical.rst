@@ -396,15 +396,13 @@ estimates at the slow corner that were repeated on the changed RTL are below.
    * - ``nks_host``
      - 3
      - ``make synth TOP=nks_host``
-   * - ``nks_top``, 475,717 cells, 97,946 registers, 159,391 um²
-     - 27
+   * - ``nks_top``, 466,870 cells, 97,939 registers, 157,495 um²
+     - 14
      - ``make synth TOP=nks_top``
 
 The latest path of ``nks_host`` runs from ``map_query_req.valid`` to
-``mask_swap``, a port-to-port path through the commit decision. The
-``nks_top`` row predates the cross-correlation's sample ring, which took
-1,842 um² out of ``nks_rx_sync`` in synthesis (24,059 um² before it,
-22,218 um² after).
+``mask_swap``, a port-to-port path through the commit decision, and that of
+``nks_top`` through the channel estimator's CORDIC in ``nks_chest_prep``.
 
 Gate-level simulation
 ---------------------
@@ -477,7 +475,7 @@ netlists, the loopback tests, and the receive path with frames.
 Not taken through layout
 ------------------------
 
-The whole block (``nks_top``, 475,717 cells in synthesis) has no layout. It
+The whole block (``nks_top``, 466,870 cells in synthesis) has no layout. It
 is far past 40,000 cells, and no reduced-size build of it exists yet, so its
 timing rests on the synthesis estimate at the slow corner. Its units are in
 the table above, but the glue logic of the top (FFT arbitration and routing,
