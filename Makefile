@@ -363,7 +363,7 @@ COVERAGE_TARGET := 90
 # the assertions of nks_rx_sync and nks_turbo_dec already fire. The simulator
 # passes this run in make test.
 COVERAGE_SKIP_RUNS := top_reset.3
-# The runs of make coverage-ci, picked from a whole make coverage for the most
+# The runs of make coverage-ci, picked from those of make coverage for the most
 # points a second of build and run time. fft_numpy is left out because its
 # runs write under build/test, where make test runs it at the same time.
 COVERAGE_CI_RUNS := cae_abort.1 cae_basic.2 cae_line.3 cae_oversize.1 cae_preamble.1 cae_priority.1 cae_random.3 \

@@ -29,7 +29,6 @@ if [[ -z $mdir || -z $top ]]; then
 fi
 prefix=V$top
 
-# shellcheck disable=SC2068
 "$@"
 
 cd "$mdir"
@@ -39,10 +38,10 @@ key=$( (verilator --version; echo "$make_args"; printf '%s\n' "${generated[@]}";
   | sha1sum | cut -c1-20)
 stored=$cache/$key
 
-# Reused objects must be newer than the sources Verilator just wrote and the
-# precompiled headers newer still than those, or make compiles them again.
-# Only the copied files are touched, so that the harness objects of an earlier
-# build stay older than a changed harness.
+# Reused precompiled headers must be newer than the sources Verilator just
+# wrote, and reused objects newer than both, or make compiles them again. Only
+# the copied files are touched, so that the harness objects of an earlier build
+# stay older than a changed harness.
 if [[ -d $stored ]]; then
   for kind in gch o; do
     for path in "$stored"/*."$kind"; do
