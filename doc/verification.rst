@@ -1436,14 +1436,14 @@ for the most points a second of build and run time, with the first run of
 runs write under ``build/test``, where ``make test`` runs it at the same time.
 From an empty ``build/coverage`` with two slots, at a load average near 15 on
 the shared machine, it took 16.9 minutes of wall time and 19 minutes of process
-time, most of it in the builds, with these figures on the RTL of the merge
-``d82ebef``:
+time on the RTL of commit ``d82ebef``, most of it in the builds. On the RTL of
+commit ``0d978e4`` it gives these figures:
 
 ============  ===============  ================
 Points        Covered          Share
 ============  ===============  ================
-Line          1,421 of 1,433   99.2 %
-Branch        2,065 of 2,102   98.2 %
+Line          1,429 of 1,441   99.2 %
+Branch        2,069 of 2,106   98.2 %
 Cover points  13 of 15         87 %
 Test plan     13 of 14         93 %
 ============  ===============  ================
