@@ -7,22 +7,24 @@
 A file named *.dat.failed comes from a failed run. Its points are counted as
 points of the design, but none of its hits.
 
-The report fails (exit status 2) when a data file cannot be read or holds a
-line that is neither its header nor a coverage point, when a source of the
-shipped design has no points and is not listed as having none, when a listed
-file gains points, or when the passing runs of --results and the data files
-of passing runs differ in number. A figure under --target is reported as
-missed and does not fail the report. A figure under --fail-under does (exit
-status 1).
+The report fails (exit status 2) when a data file cannot be read, holds a line
+that is neither its header nor a coverage point, or holds no RTL point, when a
+source of the shipped design has no points and is not listed in NO_POINTS, when
+a listed source has points, when a waiver's text is not on exactly one line of
+its source or its point was hit, when a coverage_off has no reason on the line
+above it, or when the passing runs of --results and the data files of passing
+runs differ in number. A figure under --target is reported as missed and does
+not fail the report. A figure under --fail-under does (exit status 1).
 
 Cover properties of testbench tops whose labels begin with c_plan_ are the
 test plan's cover points, and are reported apart from the RTL's.
 
-With --builds, the C++ that Verilator wrote for the builds is read, and a
-point for which none of them increments a counter is left out of the figures
-and counted apart, because no run can ever reach it (Verilator folds a case
-whose items only return constants into one expression and drops the items'
-counters, for example).
+With --builds, the C++ that Verilator wrote for those builds is read, and a
+point that none of them gives a counter is left out of the figures and counted
+apart, because no run can reach it (Verilator folds a case whose items only
+return constants into one expression and drops the items' counters, for
+example). A build without generated C++ or without points, or such a point
+that a run reports as hit, fails the report.
 """
 
 import argparse
