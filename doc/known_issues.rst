@@ -24,7 +24,7 @@ Receive synchronizer
 - ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP frame 0 is received and frame 1 is never recorded, so 1 of 2 frames, although ``make test-rx_sync_tone_above`` finds both frames' timing at unit level. The model chain with this tone detects no frame at 4 of 8 tone phases.
 - Clock-offset estimate under an off-grid tone: with a tone at 21.234567 MHz as strong as the SYNCP the model's estimate ``q`` reads 11,600 to 14,300 on a channel without offset. The estimator takes an estimate beyond 200 ppm as 0, which lets ``top_sync_tones`` pass, but an error below that limit would reach the FC symbol unchecked.
 - Gain step after an early detection: at 20 dB SNR a preamble detected 254 samples in can step the gain down by 24 and fail by the weak rule, so the frame is received only by a second detection later in the same preamble (``make run-rx_sync_impulse_boundary.2``). How often this happens over seeds and SNR was not measured.
-- Correlation reference: no test writes the synchronizer's reference or swaps its copies (the unit testbench ties ``period_wr`` idle), and no top-level run checks detection after a mask commit.
+- Correlation reference: only ``make test-rx_sync_xcorr`` writes the reference and swaps its copies, on the cross-correlation alone. The synchronizer's testbench ties ``period_wr`` idle, and no top-level run checks detection after a mask commit.
 - Failure timing: the chapter does not fix the cycle at which a failed frame returns to search, so the testbench accepts the unit up to 16 samples after the model and compares nothing after it. A frame dropped for an unsettled gain or for impulses in every averaged period is not exercised.
 - PRS deadline: a detection later than about 1,100 samples into the slot, or an FFT grant later than 300 cycles, reports the PRS after its slot (``make test-rx_sync_prs``, receive chapter).
 - Timing estimate: the boundary follows the strongest tap, so a channel whose strongest path comes late moves ``F`` as late (``make test-rx_sync_frames``). Not measured over a sweep of channels.
@@ -33,8 +33,8 @@ Receive synchronizer
 - Periods left out for impulses, or ``M`` of 2 or 1, move the centre of the preamble average by up to 1,536 samples from what the estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm). Not tested.
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
-- Area: the cross-correlation keeps its 512-sample window in flip-flops and reads 128 taps a cycle by index, which synthesis of ``nks_top`` counts among the largest groups of gates. A banked RAM or a rotating tap order was not tried, and ``nks_rx_sync`` has no layout on this RTL.
-- Coverage: under Verilator the ``rx_sync_*`` tests fail because the testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits, so the unit's points count as uncovered.
+- Active-copy writes: a write to the active reference copy in the four cycles in which a sample's taps are read reaches only the taps read after it, where the model writes between samples. Only the reset build writes the active copy, before detection is allowed and with the signs the copy already holds after reset. Found by reasoning, not tested.
+- Area: the cross-correlation's sample ring is 6,156 flip-flops (1,795 um²), a quarter of the 7,013 um² that ``nks_rx_sync`` has outside its memories (``make synth TOP=nks_rx_sync``), because the platform's register files read too few bits a cycle for 128 taps.
 
 Channel estimator
 -----------------
@@ -107,8 +107,7 @@ Top level
 Physical design
 ---------------
 
-- ``nks_rx_sync``, ``nks_chest``, ``nks_host`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
-- ``make gls-rtl``: seeds 1 and 5 stop on ``a_tick_written`` of ``nks_rx_sync_front``, because an AFE tick on the edge where the synchronized reset rises is dropped by the flops, which still see the reset, while the assertion's ``disable iff`` reads the reset after that edge.
+- ``nks_chest``, ``nks_host`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the synthesized netlist only, not the routed netlists or the receive path.
 - ``make equiv-routed`` is inconclusive for ``nks_common_sample``, because that top resets its flops from its own reset synchronizer.
 - Port paths are checked against one virtual clock latency at both corners.
@@ -120,7 +119,10 @@ Accuracy, formal and mutants
 
 - ROBO copies and the 520-octet row tables are not proved, because a MINI-ROBO PB of 2,720 rows is past what the bounded proofs reach.
 - The decoder's read rotation is written inline, so it is checked in simulation only (``make test-interleave_dec_bind``).
-- ``mutant-45`` and ``mutant-47``: each resets a register of the cross-correlation's write stage that every tick writes before any step reads it. Equivalent by reasoning, with no proof or killing test yet.
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
-- Coverage (``make coverage``, 80.8% lines and 83.8% branches against 90%) leaves out the tests of ``nks_top`` and is not part of CI.
+- Coverage: of the test plan's cover points (verification chapter) only the PB size, rate and ROBO combinations and the decoder's five cases are collected, in the unit testbenches, and none at the top level.
+- Coverage: the RTL cover point ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out`` is never hit, because by the model's ROBO start rows no copy starts one row before the previous one.
+- Coverage: ``top_reset.3`` fails in the Verilator build, because Verilator sees no falling edge of ``rst_n`` at time 0 and the random flop values reach assertions at the first clock edge, so ``make coverage`` leaves it out.
+- CI: ``make coverage-ci`` runs beside ``make test`` at nice 10 and took 16.9 min alone (19 min of process time) from an empty build folder, and ``make ci`` with it was not timed, so its share of the half-hour aim is not known.
+- Coverage: the published figures (99.2% of lines, 98.5% of branches) combine the unit tests with 14 of the 41 whole-block runs of ``make coverage``. A whole ``make coverage`` was not run.
 - CI: ``.ci/run`` took 32 min 21 s on the idle eight-core machine (346 runs passed, 10 listed failures, 35 mutants killed, 7 survivors accounted for), over the half-hour aim, because of the runs of the whole block. Two more runs were then moved out of ``make test`` (``top_review_commits`` 3 and ``top_tx_dac`` 2), which has not been timed again.

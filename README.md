@@ -35,8 +35,8 @@ make ci
 ```
 
 `make ci` runs `make lint`, then `make test` and `make elab` with
-`make formal` beside them at a lower priority, then `make mutants`, and fails
-if any of them failed (see `doc/verification.rst`). `make test` prints one
+`make formal` and `make coverage-ci` beside them at a lower priority, then
+`make mutants`, and fails if any of them failed (see `doc/verification.rst`). `make test` prints one
 line per run and ends with a line giving the numbers of passed and failed
 runs, followed by its ten longest runs in seconds. Tests listed in
 `dv/known_failing.txt` still run, and their failures are reported but do not
@@ -162,14 +162,14 @@ is an estimate at the slow corner before layout.
 | IFFT against exact DFT, worst RMS / peak error | 3 / 12 LSB | 1.97 / 6.61 LSB | `make test-fft_numpy`, `make test-fft_model` |
 | Fixed point against double at PER 10^-2, 4 iterations, whole receive chain | within 0.5 dB | MINI-ROBO, ROBO and HS-ROBO 0.00 dB, 64-QAM 16/21 0.07 dB, 4096-QAM 8/9 0.09 dB (37.90 against 37.81 dB) | `make study-chain` |
 | Fixed point against double at PER 10^-2, 4 iterations, at the constellation | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, without FFT, sync or estimation | `make study` |
-| Whole block at 2,500 ps | met | met by 27 ps; 475,717 cells, 97,946 registers, 159,391 um² (estimate before layout) | `make synth TOP=nks_top` |
-| Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_tx_bits`, 99,775 cells: setup +468.6 / +982.9 ps, hold +13.9 / +8.9 ps, 0 violations); the layouts of `nks_rx_sync`, `nks_chest`, `nks_host` and `nks_tonemap` predate their current RTL; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
-| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out; not run on the current RTL of the four units above | `make equiv-routed TOP=unit` |
+| Whole block at 2,500 ps | met | met by 14 ps; 466,870 cells, 97,939 registers, 157,495 um² (estimate before layout) | `make synth TOP=nks_top` |
+| Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_tx_bits`, 99,775 cells: setup +468.6 / +982.9 ps, hold +13.9 / +8.9 ps, 0 violations); the layouts of `nks_chest`, `nks_host` and `nks_tonemap` predate their current RTL; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
+| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out; not run on the current RTL of the three units above | `make equiv-routed TOP=unit` |
 | Synthesized `nks_top` from unknown state: every control output known from the first edge in reset, and a top-level test passed | passes | reset test 5 of 5 seeds passed in four states; `top_tx` 2 of 2 runs passed on the netlist, every DAC sample equal to the model's; cell timing off | `make gls` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 9,922 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel (`make run-top_review_top_mode.3`); 10,974 on the 50 MHz band with PBs 20 and 25 failed (`make test-top_sustained`) | `make test-top_review_top_mode`, `make test-top_sustained` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
-| Line and branch coverage | 90% each | 80.8% lines, 83.8% branches, without the whole-block tests, and with the synchronizer's tests failing in that build (see `doc/verification.rst`) | `make coverage` |
+| Line and branch coverage | 90% each | 99.2% lines, 98.5% branches over the unit tests and 14 of the 41 whole-block runs; 99.2% / 98.2% in the CI subset (exclusions and their reasons in `doc/verification.rst`) | `make coverage`, `make coverage-ci` |
 
 The whole block is past 40,000 cells, so its units are laid out one by one
 from one configuration and SDC (`syn/`). The
