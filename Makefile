@@ -212,12 +212,19 @@ SIM_BUILDS := $(foreach t,$(UNIT_TESTS),$(if $(filter $(t),$($(t)_BUILD)),$(t)))
 
 # The simulator counts no coverage, so coverage builds use Verilator itself.
 # Harnesses write their counts through nks::Bench in dv/unit/common. Code that
-# runs once at start-up is compiled without optimization, which shortens the
-# builds and costs no run time.
-COVERAGE_FLAGS := --cc --exe --build -j $(JOBS) --assert --coverage-line --coverage-user \
-  --x-initial unique --x-assign unique -Wno-fatal -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+# runs once at start-up, the coverage tables among it, is compiled without
+# optimization. For that to hold, the generated files are compiled one by one
+# (--output-groups 0), because grouping put megabytes of code into each
+# compile, and no -O2 goes into CFLAGS, where it came after OPT_SLOW and
+# overrode it. The harness is compiled with OPT_FAST. Builds that differ only
+# in their harness share the compiled model through build/coverage/cache.
+COVERAGE_FLAGS := --cc --exe --output-groups 0 --assert --coverage-line --coverage-user \
+  --x-initial unique --x-assign unique -Wno-fatal
 test_BUILDER = $(SIM_VERILATE) $(SIM_FLAGS)
-coverage_BUILDER = verilator $(COVERAGE_FLAGS)
+coverage_BUILDER = scripts/coverage_build.sh $(CURDIR)/build/coverage/cache $(JOBS) \
+  "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" verilator $(COVERAGE_FLAGS)
+test_CFLAGS := -O2
+coverage_CFLAGS :=
 
 # A failed build leaves no binary, and every run of its tests then fails.
 # $(1) build, $(2) test or coverage
@@ -229,7 +236,7 @@ build/$(2)/$(1)/obj/$(1): $$($(1)_CPP) $$(RTL_SOURCES) $$(TB_HEADERS) $$(wildcar
 	@echo "$(if $(filter coverage,$(2)),coverage )build $(1)"
 	@$$($(2)_BUILDER) $$(VLT_WAIVERS) --top-module $$($(1)_TOP) \
 	  $$(addprefix -F ,$$($(1)_F)) $$($(1)_FLAGS) $$(abspath $$($(1)_CPP)) \
-	  -CFLAGS '-O2 -DNKS_TEST_NAME=\"$(1)\" $$(TB_INCLUDES)' \
+	  -CFLAGS '$$($(2)_CFLAGS) -DNKS_TEST_NAME=\"$(1)\" $$(TB_INCLUDES)' \
 	  $(if $(filter yes,$($(1)_MODEL)),-LDFLAGS $(CURDIR)/$(MODEL_LIB)) \
 	  -Mdir build/$(2)/$(1)/obj -o $(1) > build/$(2)/$(1)/build.log 2>&1 \
 	  || { tail -n 20 build/$(2)/$(1)/build.log; rm -f $$@; }
@@ -245,7 +252,7 @@ test-$(1): build/test/$($(1)_BUILD)/obj/$($(1)_BUILD)
 coverage-$(1): build/coverage/$($(1)_BUILD)/obj/$($(1)_BUILD)
 	@rm -f build/coverage/$(1)/*.dat*
 	@mkdir -p build/test/$(1)
-	@COVERAGE_DIR=build/coverage/$(1) scripts/run_test.sh $(1) $$< $$($(1)_RUNS)
+	@COVERAGE_DIR=build/coverage/$(1) TIMES_DIR=build/coverage/times scripts/run_test.sh $(1) $$< $$($(1)_RUNS)
 endef
 
 $(foreach b,$(SIM_BUILDS),$(eval $(call BUILD_RULES,$(b),test)))
@@ -263,7 +270,7 @@ run-%: $$(call test_binary,$$(basename $$*))
 # Harnesses may write files of their own under build/test/NAME.
 coverage-run-%: build/coverage/$$($$(basename $$*)_BUILD)/obj/$$($$(basename $$*)_BUILD)
 	@mkdir -p build/test/$(basename $*)
-	@COVERAGE_DIR=build/coverage/$(basename $*) \
+	@COVERAGE_DIR=build/coverage/$(basename $*) TIMES_DIR=build/coverage/times \
 	  scripts/run_test.sh --run $(subst .,,$(suffix $*)) $(basename $*) $< $($(basename $*)_RUNS)
 
 # Tests of the whole block start first, those whose runs took longest in make
@@ -310,22 +317,30 @@ test:
 # -----------------------------------------------------------------------------
 # CI
 # -----------------------------------------------------------------------------
-# Lint, then the proofs beside the tests and the elaboration, then the mutants.
-# The proofs end with a few long bounded checks on one core each, so they start
-# with the tests at nice 5, which gives a proof about a quarter of a test run's
-# share of a core, and finish on the cores that the last runs leave idle. The
-# mutants come last because their runs have wall-clock limits. Every stage
-# runs, and the target fails if any of them failed.
+# Lint, then the proofs and the coverage subset beside the tests and the
+# elaboration, then the mutants. The proofs end with a few long bounded checks
+# on one core each, so they start with the tests at nice 5, which gives a proof
+# about a quarter of a test run's share of a core, and finish on the cores that
+# the last runs leave idle. Coverage runs at nice 10 on COVERAGE_CI_JOBS
+# slots, mostly in the same idle tail. The mutants come last because their
+# runs have wall-clock limits. Every stage runs, and the target fails if any
+# of them failed.
+COVERAGE_CI_JOBS ?= 2
+
 ci:
 	@mkdir -p build
 	@status=0; \
 	  $(MAKE) --no-print-directory lint || status=1; \
 	  $(MAKE) --no-print-directory $(MODEL_LIB) || status=1; \
 	  nice -n 5 $(MAKE) --no-print-directory formal > build/ci-formal.log 2>&1 & formal=$$!; \
+	  nice -n 10 $(MAKE) --no-print-directory coverage-ci TEST_JOBS=$(COVERAGE_CI_JOBS) \
+	    > build/ci-coverage.log 2>&1 & coverage=$$!; \
 	  $(MAKE) --no-print-directory test || status=1; \
 	  $(MAKE) --no-print-directory elab || status=1; \
 	  wait $$formal || status=1; \
 	  echo "formal:"; cat build/ci-formal.log; \
+	  wait $$coverage || status=1; \
+	  echo "coverage:"; cat build/ci-coverage.log; \
 	  $(MAKE) --no-print-directory mutants || status=1; \
 	  exit $$status
 
@@ -333,20 +348,60 @@ ci:
 # COVERAGE
 # -----------------------------------------------------------------------------
 # Line and branch coverage of the RTL over the passing runs of every unit test,
-# or of the tests in COVERAGE_TESTS. A failed run, unless its test is listed as
-# known failing, fails the target after the figures are printed.
+# or of the tests in COVERAGE_TESTS, as make test chooses their runs. make
+# coverage-ci runs only the runs in COVERAGE_CI_RUNS. The report fails the
+# target when a data file is unreadable or holds an unparsed line, when a
+# source of the design has no points, or when a passing run left no data. A
+# failed run, unless its test is listed as known failing, fails the target
+# too. A figure under COVERAGE_TARGET is printed as missed and does not.
 COVERAGE_TESTS ?= $(UNIT_TESTS)
+COVERAGE_TARGET := 90
 
-coverage:
+# Runs left out of make coverage. top_reset.3 starts from random flop values,
+# and Verilator sees no falling edge of rst_n at time 0, so the flops of the
+# asynchronous reset keep their random values until the first clock edge, where
+# the assertions of nks_rx_sync and nks_turbo_dec already fire. The simulator
+# passes this run in make test.
+COVERAGE_SKIP_RUNS := top_reset.3
+# The runs of make coverage-ci, picked from those of make coverage for the most
+# points a second of build and run time. fft_numpy is left out because its
+# runs write under build/test, where make test runs it at the same time.
+COVERAGE_CI_RUNS := cae_abort.1 cae_basic.2 cae_line.3 cae_oversize.1 cae_preamble.1 cae_priority.1 cae_random.3 \
+  cae_refused.1 cae_region_end.1 cae_region_map.1 cae_reset.2 cae_sound.1 chest_bands.1 \
+  chest_bands.6 chest_events.3 chest_events.5 chest_weights.1 demapper_codes.1 \
+  demapper_orphan.3 demapper_short.2 fifo_ram_macros.2 host_masks.1 host_regs.1 host_regs.2 \
+  host_reset.1 host_streams.1 host_tme.3 ram_1rw_columns.1 rx_back_fc_queue.1 rx_chain.1 \
+  rx_sync_boundary.1 rx_sync_fcfail.1 rx_sync_frames.4 rx_sync_impulse.2 \
+  rx_sync_impulse_boundary.2 rx_sync_prs.2 rx_sync_reset.2 shaper_late.1 shaper_tx_chain.2 \
+  shaper_tx_chain.3 shaper_tx_chain.4 tonemap_random.3 top_random_init.1 turbo_dec_deadline.1 \
+  turbo_dec_limits.2 turbo_dec_overlap.1 turbo_dec_random.3 tx_bits_length.1 tx_bits_length.2
+
+coverage_builds = $(sort $(foreach t,$(1),$(if $($(t)_BUILD),build/coverage/$($(t)_BUILD)/obj)))
+
+# $(1) shell code that sets runs, $(2) stem of the result and report files,
+# $(3) the tests
+define COVERAGE_RECIPE
 	@mkdir -p build/coverage
 	@$(if $(MODEL_TESTS),$(MAKE) --no-print-directory -j$(TEST_JOBS) $(MODEL_LIB))
-	@rm -f $(foreach t,$(UNIT_TESTS),build/coverage/$(t)/*.dat*)
-	@runs=""; $(call list_runs,$(filter $(COVERAGE_TESTS),$(TEST_ORDER)),coverage-run-) \
+	@rm -f build/coverage/*/run*.dat*
+	@started=$$SECONDS; runs=""; $(1) \
 	  [ -n "$$runs" ] || { echo "no tests"; exit 1; }; \
-	  $(RUN_ALL) $$runs 2>&1 | tee build/coverage/results.log; \
-	  echo "$$runs" | wc -w > build/coverage/runs.count
-	@python3 scripts/coverage.py $$(ls $(foreach t,$(COVERAGE_TESTS),build/coverage/$(t)/*.dat*) 2> /dev/null)
-	@scripts/run_test.sh --summary build/coverage/results.log $$(cat build/coverage/runs.count)
+	  $(RUN_ALL) $$runs 2>&1 | tee build/coverage/$(2)-results.log; \
+	  shopt -s nullglob; \
+	  python3 scripts/coverage.py --target $(COVERAGE_TARGET) --results build/coverage/$(2)-results.log \
+	    --builds $(call coverage_builds,$(3)) -- build/coverage/*/run*.dat* | tee build/coverage/$(2)-report.txt; report=$${PIPESTATUS[0]}; \
+	  scripts/run_test.sh --summary build/coverage/$(2)-results.log $$(wc -w <<< "$$runs"); summary=$$?; \
+	  echo "$(2) took $$((SECONDS - started)) s"; \
+	  [ $$report -eq 0 ] && [ $$summary -eq 0 ]
+endef
+
+.PHONY: coverage-ci
+coverage:
+	$(call COVERAGE_RECIPE,$(call list_runs,$(filter $(COVERAGE_TESTS),$(TEST_ORDER)),coverage-run-) \
+	  runs=$$(printf '%s\n' $$runs | grep -vxF $(foreach run,$(COVERAGE_SKIP_RUNS),-e coverage-run-$(run)));,coverage,$(COVERAGE_TESTS))
+
+coverage-ci:
+	$(call COVERAGE_RECIPE,runs="$(addprefix coverage-run-,$(COVERAGE_CI_RUNS))";,coverage-ci,$(basename $(COVERAGE_CI_RUNS)))
 
 # -----------------------------------------------------------------------------
 # MUTANTS
