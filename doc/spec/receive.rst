@@ -516,10 +516,10 @@ Pipeline                    issue, coefficient select, multiply, pair sums, sum 
 Block read                  4,096 outputs in about 4,112 cycles with the FFT ready
 =========================== ==========================================================
 
-``make synth TOP=nks_rx_sync`` with the interpolator meets 2,500 ps with 18 ps
-to spare, an estimate before layout, with 61,623 cells of which 13,836 are
-registers (25,731 um²). The latest path is in the cross-correlation, not in
-the interpolator. The unit has no layout on this RTL.
+``make synth TOP=nks_rx_sync`` with the interpolator meets 2,500 ps with 58 ps
+to spare, an estimate before layout, with 53,798 cells of which 13,837 are
+registers (23,919 um²). The latest path is in the averaging pass, not in the
+interpolator. The unit has no layout on this RTL.
 
 Results
 ~~~~~~~
