@@ -534,19 +534,19 @@ the sent points.
 Band             Offset     PBs     74 to 511    512 to 1,023  1,024 to      1,229 to      1,536 to      1,984 to
                                                                1,228         1,535         1,983         2,047
 ================ ========== ======= ============ ============= ============= ============= ============= =============
-30 MHz           +150 ppm   32/32   -35.1 dB     -35.6 dB      -34.4 dB
-30 MHz           -150 ppm   32/32   -35.2 dB     -35.8 dB      -34.6 dB
-50 MHz           +150 ppm   20/32   -35.1 dB     -35.1 dB      -35.3 dB      -33.0 dB      -28.1 dB      -3.2 dB
-50 MHz           -150 ppm   21/32   -35.2 dB     -35.1 dB      -35.7 dB      -32.9 dB      -27.6 dB      -0.5 dB
+30 MHz           +150 ppm   32/32   -35.5 dB     -36.2 dB      -34.8 dB
+30 MHz           -150 ppm   32/32   -35.8 dB     -36.2 dB      -34.9 dB
+50 MHz           +150 ppm   21/32   -35.6 dB     -35.6 dB      -35.6 dB      -33.6 dB      -28.2 dB      -3.2 dB
+50 MHz           -150 ppm   22/32   -35.6 dB     -35.6 dB      -35.9 dB      -33.2 dB      -27.7 dB      -0.3 dB
 30 MHz, without  +150 ppm   0/32    -19.6 dB     -11.8 dB      -8.6 dB
-50 MHz, without  +150 ppm   0/32    -19.9 dB     -12.1 dB      -8.5 dB       -3.3 dB       0.2 dB        2.5 dB
+50 MHz, without  +150 ppm   0/32    -19.9 dB     -12.1 dB      -8.4 dB       -3.3 dB       0.2 dB        2.5 dB
 ================ ========== ======= ============ ============= ============= ============= ============= =============
 
-The noiseless channel without an offset gives -34.2 to -37.0 dB in the same
+The noiseless channel without an offset gives -34.7 to -37.5 dB in the same
 ranges, and 30 of 32 PBs on the 50 MHz band (``make model-top-mode
 MODEL_CHAIN_ARGS="+gi=556 +medium=0"``). The 30 MHz band therefore loses
 almost nothing to the offset. On the 50 MHz band the carriers above 1,228 lose
-3 to 8 dB, part of it the leak of the negative frequencies and part of it the
+3 to 9 dB, part of it the leak of the negative frequencies and part of it the
 channel model. Its 64-tap windowed sinc cannot resample the carriers next to
 half the sample rate either, so the top range is no figure of the receiver.
 
