@@ -362,8 +362,9 @@ Fields not listed read as 0 and ignore writes.
      - RO
      - 0x00020000
      - Region r = 0 to 7: [7:0] symbols averaged, [8] full, [9] evaluated,
-       [11:10] chosen rate, [23:16] sequence number. A read also takes a
-       snapshot of the region's B and C words.
+       [11:10] chosen rate, [12] band of the symbols averaged, [13] a sound
+       symbol of the other band was refused, [23:16] sequence number. A read
+       also takes a snapshot of the region's B and C words.
    * - 0x0584 + 16r
      - ``TME_REGION_B[r]``
      - RO
@@ -521,7 +522,10 @@ in ``TME_CODES`` to match carrier reads to a result.
 
 A mask or band commit ends every average. When it takes effect the block
 clears all eight regions (their sequence numbers move on by two), so no
-average mixes carriers of two masks.
+average mixes carriers of two masks. The sender's band is that of its FC, so
+an average also holds symbols of one band only. The first symbol after a
+clear sets the band (``TME_REGION_A[r][12]``), and a symbol of the other band
+is refused and sets ``TME_REGION_A[r][13]`` until the host clears the region.
 
 Transmit streams
 ----------------

@@ -152,6 +152,8 @@
 #define NKS_TME_IS_FULL(v)      (((v) >> 8) & 0x1u)
 #define NKS_TME_IS_EVALUATED(v) (((v) >> 9) & 0x1u)
 #define NKS_TME_RATE(v)         (((v) >> 10) & 0x3u)
+#define NKS_TME_BAND(v)         (((v) >> 12) & 0x1u)
+#define NKS_TME_BAND_REFUSED(v) (((v) >> 13) & 0x1u)
 #define NKS_TME_BITS(v)         ((v) & 0x7FFFu)
 #define NKS_TME_CARRIERS(v)     (((v) >> 16) & 0xFFFu)
 #define NKS_TME_SNR_SUM(v)      ((v) & 0xFFFFFu)

@@ -62,9 +62,13 @@ A symbol is accumulated only if all of these hold at its first beat:
 - the captured region is valid,
 - ``C[r]`` is below ``2^K``, where ``K`` is ``cfg.average_log2`` (0 to 7),
 - no command on region ``r`` is running (``busy`` high with ``r`` in the
-  command's region mask).
+  command's region mask),
+- ``C[r]`` is 0, or the token's band equals the region's band ``b[r]``.
 
-The count ``C[r]`` is incremented at that first beat. A region with
+The count ``C[r]`` is incremented at that first beat, and ``b[r]`` takes the
+token's band. A symbol that meets every condition but the last is refused
+and sets the region's ``band_refused`` flag. A clear sets ``b[r]`` to the
+30 MHz band and clears the flag. A region with
 ``C[r] = 2^K`` is full and takes no more symbols, so a sum never passes
 ``255 * 128 = 32,640`` and needs no saturation. A symbol is one run of beats
 up to the beat with ``sound_last``, and its decision holds for all of its
@@ -102,9 +106,15 @@ A region that is evaluated before it is full is still divided by ``2^K``, so
 its SNRs read high. The host evaluates a region once its count shows it full.
 
 A carrier that some symbols of an average did not carry would also read
-high. Within one mask and band every sound symbol carries the same carriers,
-and the host unit clears all eight regions when a notch mask or band commit
-takes effect, so no average mixes two masks.
+high. The carriers of a sound symbol are the used carriers of the
+receiver's own notch mask in the band of the frame's FC. We keep them equal
+for every symbol of an average in two ways:
+
+- the host unit clears all eight regions when the receiver's notch mask or
+  band commit takes effect (see `Races`_),
+- a region's average holds symbols of one band, so a sender that changes
+  its band does not mix 30 MHz and 50 MHz symbols. The host sees
+  ``band_refused`` and clears the region to take the new band.
 
 Rate choice
 -----------
@@ -183,7 +193,35 @@ Field            Bits  Meaning
 ``bits``         15    ``B`` of the chosen rate, bits a symbol
 ``snr_sum``      20    ``S``
 ``carriers``     12    ``N``
+``band``         1     ``b[r]``, band of the symbols averaged
+``band_refused`` 1     a symbol of the other band was refused since the
+                       last clear
 ================ ===== =====================================================
+
+Races
+-----
+
+A read, a command and sound beats can meet in one cycle. The outcomes are:
+
+- A read and a command accepted in the same cycle: the read returns the
+  state before the command. A read offered while ``busy`` is high waits and
+  returns the state after it.
+- The results of a region change in exactly one cycle for each command: a
+  clear changes every masked region in its last cycle, and an evaluation
+  changes each region when its walk ends. ``region_result`` therefore never
+  shows part of one update with part of another.
+- A clear that meets an open symbol of a masked region waits until the
+  symbol has left the pipeline and then clears it with the rest. Symbols of
+  masked regions that begin while it runs are not accumulated.
+
+The host unit adds the sequence numbers and the snapshot of the interface
+chapter, so the host always reads one complete update: a region word or
+carrier read with an even sequence number belongs to the update that left
+that number. When the receiver's mask or band commit takes effect the host
+unit offers a clear of all eight regions as soon as no command is open. In
+``nks_top`` a commit takes effect only while no received frame is in
+flight, so every sound symbol of the old mask has begun before that clear
+and is cleared by it, and no average mixes carriers of two masks.
 
 Configuration
 -------------
@@ -304,7 +342,16 @@ Test                Stimulus
                     read offered in the first cycle after reset
 ``tonemap_hazard``  one used carrier per symbol, symbols back to back, and
                     carriers of one word on consecutive cycles
+``tonemap_race``    a read and a command accepted in one cycle, reads held by
+                    a command, every masked region watched in every cycle of
+                    each command, a clear of all regions that meets an open
+                    symbol before the carrier set changes, and symbols of
+                    the other band
 =================== ==========================================================
+
+``tonemap_race`` also counts, apart from the model, the symbols that hit
+each carrier, and fails if a carrier of a full region reads seen after fewer
+than ``2^K`` of them.
 
 The four tests together reach every line and branch of ``rtl/tonemap`` (66
 lines and 88 branches, from the ``make coverage-tonemap_*`` builds).

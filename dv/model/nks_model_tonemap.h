@@ -48,6 +48,8 @@ struct RegionResult {
   int bits = 0;
   int snr_sum = 0;
   int carriers = 0;
+  int band = 0;               // of the symbols averaged
+  bool band_refused = false;  // a symbol of the other band was refused
   bool operator==(const RegionResult &other) const;
 };
 
@@ -81,9 +83,10 @@ class Estimator {
   const Config &config() const { return config_; }
 
   // One sound beat. busy and busy_mask give the running command at this
-  // beat's cycle (busy high from the cycle after acceptance).
+  // beat's cycle (busy high from the cycle after acceptance). band is the
+  // symbol token's band.
   void beat(int carrier, int error, bool last, int frame_id, int sym_idx, bool sound, bool erased,
-            bool region_valid, int region, bool busy, int busy_mask);
+            bool region_valid, int region, bool busy, int busy_mask, int band = 0);
 
   // A command completes.
   void clear(int mask);
@@ -91,6 +94,9 @@ class Estimator {
 
   ReadResponse read(int region, int group) const;
   RegionResult region(int r) const;
+
+  // Region that the latest beat added to, -1 when it was not accumulated.
+  int accumulating() const { return accumulate_ ? symbol_region_ : -1; }
 
   // Direct access for the self-test.
   int sum(int region, int carrier) const { return sum_[region][carrier]; }
@@ -102,6 +108,8 @@ class Estimator {
   std::array<std::array<bool, kCarriers>, kRegions> seen_{};
   std::array<RegionResult, kRegions> result_{};
   std::array<int, kRegions> count_{};
+  std::array<int, kRegions> band_{};
+  std::array<bool, kRegions> band_refused_{};
 
   bool open_ = false;       // a symbol has begun and not seen its last beat
   bool accumulate_ = false;

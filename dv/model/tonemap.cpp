@@ -44,7 +44,7 @@ Carrier evaluate_carrier(const Config &config, int sum, bool seen) {
 bool RegionResult::operator==(const RegionResult &other) const {
   return count == other.count && full == other.full && evaluated == other.evaluated &&
          rate == other.rate && bits == other.bits && snr_sum == other.snr_sum &&
-         carriers == other.carriers;
+         carriers == other.carriers && band == other.band && band_refused == other.band_refused;
 }
 
 bool ReadLane::operator==(const ReadLane &other) const {
@@ -64,6 +64,8 @@ void Estimator::reset() {
   for (auto &row : seen_) row.fill(false);
   result_.fill(RegionResult{});
   count_.fill(0);
+  band_.fill(0);
+  band_refused_.fill(false);
   open_ = false;
   accumulate_ = false;
   symbol_region_ = 0;
@@ -73,7 +75,7 @@ void Estimator::reset() {
 }
 
 void Estimator::beat(int carrier, int error, bool last, int frame_id, int sym_idx, bool sound,
-                     bool erased, bool region_valid, int region, bool busy, int busy_mask) {
+                     bool erased, bool region_valid, int region, bool busy, int busy_mask, int band) {
   if (!open_) {
     if (sym_idx == 0 || frame_id != capture_frame_ || !capture_valid_) {
       capture_valid_ = region_valid;
@@ -82,10 +84,17 @@ void Estimator::beat(int carrier, int error, bool last, int frame_id, int sym_id
     }
     int r = capture_region_;
     bool locked = busy && ((busy_mask >> r) & 1);
-    accumulate_ = config_.enable && sound && !erased && capture_valid_ &&
-                  count_[r] < (1 << config_.average_log2) && !locked;
+    bool eligible = config_.enable && sound && !erased && capture_valid_ &&
+                    count_[r] < (1 << config_.average_log2) && !locked;
+    // An average holds symbols of one band, set by its first symbol
+    bool band_ok = count_[r] == 0 || band_[r] == band;
+    accumulate_ = eligible && band_ok;
+    if (eligible && !band_ok) band_refused_[r] = true;
     symbol_region_ = r;
-    if (accumulate_) ++count_[r];
+    if (accumulate_) {
+      ++count_[r];
+      band_[r] = band;
+    }
     open_ = true;
   }
   if (accumulate_) {
@@ -101,6 +110,8 @@ void Estimator::clear(int mask) {
     sum_[r].fill(0);
     seen_[r].fill(false);
     count_[r] = 0;
+    band_[r] = 0;
+    band_refused_[r] = false;
     result_[r] = RegionResult{};
   }
 }
@@ -154,6 +165,8 @@ RegionResult Estimator::region(int r) const {
   RegionResult result = result_[r];
   result.count = count_[r];
   result.full = count_[r] == (1 << config_.average_log2);
+  result.band = band_[r];
+  result.band_refused = band_refused_[r];
   return result;
 }
 

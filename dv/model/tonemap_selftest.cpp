@@ -86,6 +86,20 @@ void check_average(std::mt19937 &rng) {
   third.beat(200, 40, true, 2, 0, true, false, false, 1, false, 0);
   symbol(third, 3, 0, 1, {200}, {40}, false, true, 0x04);
   expect(third.region(1).count == 1 && third.sum(1, 200) == log_noise(40), "skipped symbols");
+
+  // The first symbol sets the band of the average, and the other band is refused until a clear.
+  Estimator fourth;
+  fourth.set_config(config);
+  fourth.beat(1500, 32, true, 4, 0, true, false, true, 3, false, 0, 1);
+  fourth.beat(1500, 32, true, 5, 0, true, false, true, 3, false, 0, 0);
+  fourth.beat(1500, 32, true, 6, 0, true, false, true, 3, false, 0, 1);
+  expect(fourth.region(3).count == 2 && fourth.region(3).band == 1 && fourth.region(3).band_refused &&
+             fourth.sum(3, 1500) == 2 * log_noise(32),
+         "symbol of the other band refused");
+  fourth.clear(0x08);
+  fourth.beat(1500, 32, true, 7, 0, true, false, true, 3, false, 0, 0);
+  expect(fourth.region(3).count == 1 && fourth.region(3).band == 0 && !fourth.region(3).band_refused,
+         "clear frees the band");
 }
 
 // BIT LOADING AND RATE

@@ -145,6 +145,8 @@ module nks_host_tme #(
           value[8]     = tme_region_result[region].full;
           value[9]     = tme_region_result[region].evaluated;
           value[11:10] = tme_region_result[region].rate;
+          value[12]    = tme_region_result[region].band;
+          value[13]    = tme_region_result[region].band_refused;
           value[23:16] = region_sequence[region];
         end
         2'd1: begin

@@ -59,12 +59,16 @@ module nks_tonemap #(
   logic       [   REGION_W-1:0]              capture_region;
   logic       [NUM_REGIONS-1:0][COUNT_W-1:0] count;
   logic       [NUM_REGIONS-1:0]              full;
+  band_e      [NUM_REGIONS-1:0]              region_band;
+  logic       [NUM_REGIONS-1:0]              band_refused;
   logic       [NUM_REGIONS-1:0]              cmd_mask;
   cmd_state_e                                cmd_state;
   logic                                      first_beat;
   logic                                      new_capture;
   logic                                      symbol_valid;
   logic       [   REGION_W-1:0]              symbol_region;
+  logic                                      symbol_eligible;
+  logic                                      symbol_band_ok;
   logic                                      symbol_accumulate;
   logic                                      beat_accumulate;
   logic       [   REGION_W-1:0]              beat_region;
@@ -79,9 +83,14 @@ module nks_tonemap #(
   assign symbol_valid = new_capture ? tm_region_valid : capture_valid;
   assign symbol_region = new_capture ? tm_region : capture_region;
 
+  // The first symbol after a clear sets the band of the region's average.
+  // A symbol of the other band is refused, because its carriers differ and
+  // a carrier missed by some symbols of an average would read high.
   always_comb begin
-    symbol_accumulate = cfg.enable && sound_tok.kind == SYM_SOUND && !sound_tok.erased && symbol_valid &&
-                        !full[symbol_region] && !(busy && cmd_mask[symbol_region]);
+    symbol_eligible = cfg.enable && sound_tok.kind == SYM_SOUND && !sound_tok.erased && symbol_valid &&
+                      !full[symbol_region] && !(busy && cmd_mask[symbol_region]);
+    symbol_band_ok = count[symbol_region] == '0 || region_band[symbol_region] == sound_tok.band;
+    symbol_accumulate = symbol_eligible && symbol_band_ok;
   end
 
   assign beat_accumulate = first_beat ? symbol_accumulate : open_accumulate;
@@ -110,12 +119,22 @@ module nks_tonemap #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= '0;
+      region_band <= {NUM_REGIONS{BAND_30M}};
+      band_refused <= '0;
     end else begin
       for (int r = 0; r < NUM_REGIONS; r++) begin
         if (clear_done && cmd_mask[r]) begin
           count[r] <= '0;
-        end else if (first_beat && symbol_accumulate && symbol_region == REGION_W'(r)) begin
-          count[r] <= count[r] + 1'b1;
+          region_band[r] <= BAND_30M;
+          band_refused[r] <= 1'b0;
+        end else if (first_beat && symbol_region == REGION_W'(r)) begin
+          if (symbol_accumulate) begin
+            count[r] <= count[r] + 1'b1;
+            region_band[r] <= sound_tok.band;
+          end
+          if (symbol_eligible && !symbol_band_ok) begin
+            band_refused[r] <= 1'b1;
+          end
         end
       end
     end
@@ -329,6 +348,8 @@ module nks_tonemap #(
       region_result[r].bits = bits[r];
       region_result[r].snr_sum = snr_sum[r];
       region_result[r].carriers = carriers[r];
+      region_result[r].band = region_band[r];
+      region_result[r].band_refused = band_refused[r];
     end
   end
 

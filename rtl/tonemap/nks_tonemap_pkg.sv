@@ -97,6 +97,8 @@ package nks_tonemap_pkg;
     logic [BITS_W-1:0] bits;
     logic [SNR_SUM_W-1:0] snr_sum;
     logic [CARRIERS_W-1:0] carriers;
+    nks_pkg::band_e band;  // band of the symbols averaged
+    logic band_refused;  // a symbol of the other band was refused
   } tonemap_region_t;
 
   // ---------------------------------------------------------------------------

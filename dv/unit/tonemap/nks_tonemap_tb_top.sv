@@ -21,6 +21,7 @@ module nks_tonemap_tb_top
     input logic [            2:0] sound_kind,
     input logic [SYM_COUNT_W-1:0] sound_sym_idx,
     input logic                   sound_erased,
+    input logic                   sound_band,
 
     input logic                tm_region_valid,
     input logic [REGION_W-1:0] tm_region,
@@ -48,7 +49,9 @@ module nks_tonemap_tb_top
     output logic [           1:0] probe_rate,
     output logic [    BITS_W-1:0] probe_bits,
     output logic [ SNR_SUM_W-1:0] probe_snr_sum,
-    output logic [CARRIERS_W-1:0] probe_carriers
+    output logic [CARRIERS_W-1:0] probe_carriers,
+    output logic                  probe_band,
+    output logic                  probe_band_refused
 );
 
   tonemap_cfg_t                      cfg;
@@ -72,6 +75,7 @@ module nks_tonemap_tb_top
     sound_tok.kind = sym_kind_e'(sound_kind);
     sound_tok.sym_idx = sound_sym_idx;
     sound_tok.erased = sound_erased;
+    sound_tok.band = band_e'(sound_band);
     sound_tok.last = sound_last;
 
     cmd = '0;
@@ -120,6 +124,8 @@ module nks_tonemap_tb_top
     probe_bits = region_result[probe_region].bits;
     probe_snr_sum = region_result[probe_region].snr_sum;
     probe_carriers = region_result[probe_region].carriers;
+    probe_band = region_result[probe_region].band;
+    probe_band_refused = region_result[probe_region].band_refused;
   end
 
 endmodule

@@ -20,3 +20,6 @@ $(eval $(call TONEMAP_TEST,tonemap_random,"+mode=1 +seed=1" "+mode=1 +seed=2" "+
 $(eval $(call TONEMAP_TEST,tonemap_reset,"+mode=2 +seed=1" "+mode=2 +seed=2 +verilator+rand+reset+2 +verilator+seed+7"))
 # Back-to-back updates of one word and reads of the word being written
 $(eval $(call TONEMAP_TEST,tonemap_hazard,"+mode=3 +seed=1" "+mode=3 +seed=2"))
+# Reads and commands in one cycle, results watched through each command, a
+# clear that meets an open symbol, symbols of the other band
+$(eval $(call TONEMAP_TEST,tonemap_race,"+mode=4 +seed=1" "+mode=4 +seed=2" "+mode=4 +seed=3"))

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <deque>
 #include <optional>
 #include <string>
@@ -27,6 +28,7 @@ struct SoundBeat {
   int sym_idx = 0;
   int kind = kSymSound;
   bool erased = false;
+  int band = 0;
 };
 
 struct PendingRead {
@@ -90,7 +92,7 @@ class Harness {
   // STIMULUS
 
   void add_symbol(int frame, int sym_idx, const std::vector<int> &carriers, const std::vector<int> &errors,
-                  bool erased = false, int kind = kSymSound, double gap = 0.0) {
+                  bool erased = false, int kind = kSymSound, double gap = 0.0, int band = 0) {
     for (size_t i = 0; i < carriers.size(); ++i) {
       while (bench_.chance(gap)) sound_.push_back(std::nullopt);
       SoundBeat beat;
@@ -101,6 +103,7 @@ class Harness {
       beat.sym_idx = sym_idx;
       beat.kind = kind;
       beat.erased = erased;
+      beat.band = band;
       sound_.push_back(beat);
     }
   }
@@ -160,6 +163,7 @@ class Harness {
       d.sound_sym_idx = beat->sym_idx;
       d.sound_kind = beat->kind;
       d.sound_erased = beat->erased;
+      d.sound_band = beat->band;
     }
     d.cmd_valid = command_.has_value();
     if (command_) {
@@ -176,7 +180,9 @@ class Harness {
     // Handshakes and the model, in the unit's order: a read sees the beats
     // offered before its cycle, then this cycle's beat is added.
     bool busy = d.busy;
+    if (busy) watch_command();
     if (d.rd_valid && d.rd_ready) {
+      read_taken_cycle_ = bench_.cycle();
       PendingRead read;
       read.due = bench_.cycle() + 3;
       read.region = reads_.front().first;
@@ -188,13 +194,19 @@ class Harness {
     }
     if (beat) {
       model_.beat(beat->carrier, beat->error, beat->last, beat->frame, beat->sym_idx, beat->kind == kSymSound,
-                  beat->erased, d.tm_region_valid, d.tm_region, busy, running_mask_);
+                  beat->erased, d.tm_region_valid, d.tm_region, busy, running_mask_, beat->band);
+      count_hits(*beat);
     }
     if (d.cmd_valid && d.cmd_ready) {
       running_kind_ = command_->first;
       running_mask_ = command_->second;
       command_.reset();
       ++commands_done_;
+      command_taken_cycle_ = bench_.cycle();
+      for (int r = 0; r < kRegions; ++r) {
+        before_[r] = model_.region(r);
+        changed_[r] = false;
+      }
     }
 
     bench_.tick();
@@ -213,7 +225,54 @@ class Harness {
     }
   }
 
+  // Hits of every carrier by the symbols that the model accumulates, kept
+  // apart from the model's sums.
+  void count_hits(const SoundBeat &beat) {
+    const int region = model_.accumulating();
+    if (region >= 0) ++hits_[size_t(region)][size_t(beat.carrier)];
+  }
+
+  // While a command runs, each region of its mask shows its old result and
+  // then its new one, changing in one cycle.
+  void watch_command() {
+    for (int r = 0; r < kRegions; ++r) {
+      if (!((running_mask_ >> r) & 1)) continue;
+      const RegionResult now = probe(r);
+      if (!changed_[r]) {
+        if (now == before_[r]) continue;
+        changed_[r] = true;
+        after_[r] = now;
+        ++updates_watched_;
+      } else if (!(now == after_[r])) {
+        bench_.fail("region " + std::to_string(r) + " changed twice during one command, count " +
+                    std::to_string(now.count) + " bits " + std::to_string(now.bits));
+      }
+    }
+  }
+
+  RegionResult probe(int r) {
+    auto &d = dut();
+    d.probe_region = r;
+    d.eval();
+    RegionResult unit;
+    unit.count = d.probe_count;
+    unit.full = d.probe_full;
+    unit.evaluated = d.probe_evaluated;
+    unit.rate = d.probe_rate;
+    unit.bits = d.probe_bits;
+    unit.snr_sum = int(d.probe_snr_sum);
+    unit.carriers = d.probe_carriers;
+    unit.band = d.probe_band;
+    unit.band_refused = d.probe_band_refused;
+    return unit;
+  }
+
   void complete_command() {
+    if (running_kind_ == 0) {
+      for (int r = 0; r < kRegions; ++r) {
+        if ((running_mask_ >> r) & 1) hits_[size_t(r)].fill(0);
+      }
+    }
     if (running_kind_ == 0) {
       model_.clear(running_mask_);
     } else {
@@ -263,9 +322,14 @@ class Harness {
     d.rst_n = 1;
     d.eval();
     model_.reset();
+    for (auto &row : hits_) row.fill(0);
     responses_.clear();
     running_kind_ = 0;
     running_mask_ = 0xff;
+    for (int r = 0; r < kRegions; ++r) {
+      before_[r] = model_.region(r);
+      changed_[r] = false;
+    }
   }
 
   // CHECKS
@@ -291,32 +355,35 @@ class Harness {
                   std::to_string(read.expected.lane[lane].seen) + ", rate " + std::to_string(seen_response.rate) +
                   " model " + std::to_string(read.expected.rate));
     }
+    if (full_hits_ && model_.region(read.region).full) {
+      for (int lane = 0; lane < 4; ++lane) {
+        const int carrier = 4 * read.group + lane;
+        const int hits = hits_[size_t(read.region)][size_t(carrier)];
+        if (seen_response.lane[lane].seen && hits != 1 << config_.average_log2) {
+          bench_.fail("region " + std::to_string(read.region) + " carrier " + std::to_string(carrier) +
+                      " reads seen with SNR " + std::to_string(seen_response.lane[lane].snr) + " after " +
+                      std::to_string(hits) + " of " + std::to_string(1 << config_.average_log2) + " symbols");
+        }
+      }
+    }
     ++responses_checked_;
   }
 
   void check_regions() {
-    auto &d = dut();
     for (int r = 0; r < kRegions; ++r) {
-      d.probe_region = r;
-      d.eval();
-      RegionResult unit;
-      unit.count = d.probe_count;
-      unit.full = d.probe_full;
-      unit.evaluated = d.probe_evaluated;
-      unit.rate = d.probe_rate;
-      unit.bits = d.probe_bits;
-      unit.snr_sum = int(d.probe_snr_sum);
-      unit.carriers = d.probe_carriers;
+      RegionResult unit = probe(r);
       RegionResult expected = model_.region(r);
       if (!(unit == expected)) {
         bench_.fail("region " + std::to_string(r) + ": count " + std::to_string(unit.count) + " rate " +
                     std::to_string(unit.rate) + " bits " + std::to_string(unit.bits) + " snr_sum " +
                     std::to_string(unit.snr_sum) + " carriers " + std::to_string(unit.carriers) +
-                    " evaluated " + std::to_string(unit.evaluated) + ", model count " +
+                    " evaluated " + std::to_string(unit.evaluated) + " band " + std::to_string(unit.band) +
+                    " refused " + std::to_string(unit.band_refused) + ", model count " +
                     std::to_string(expected.count) + " rate " + std::to_string(expected.rate) + " bits " +
                     std::to_string(expected.bits) + " snr_sum " + std::to_string(expected.snr_sum) +
                     " carriers " + std::to_string(expected.carriers) + " evaluated " +
-                    std::to_string(expected.evaluated));
+                    std::to_string(expected.evaluated) + " band " + std::to_string(expected.band) + " refused " +
+                    std::to_string(expected.band_refused));
       }
       if (expected.evaluated) ++regions_checked_;
     }
@@ -328,6 +395,11 @@ class Harness {
   }
 
   uint64_t responses_checked() const { return responses_checked_; }
+  uint64_t updates_watched() const { return updates_watched_; }
+  void require_full_hits(bool on) { full_hits_ = on; }
+  uint64_t read_taken_cycle() const { return read_taken_cycle_; }
+  uint64_t command_taken_cycle() const { return command_taken_cycle_; }
+  int hits(int region, int carrier) const { return hits_[size_t(region)][size_t(carrier)]; }
   uint64_t regions_checked() const { return regions_checked_; }
 
  private:
@@ -345,6 +417,14 @@ class Harness {
   uint64_t commands_done_ = 0;
   uint64_t responses_checked_ = 0;
   uint64_t regions_checked_ = 0;
+  uint64_t updates_watched_ = 0;
+  bool full_hits_ = false;
+  uint64_t read_taken_cycle_ = ~uint64_t(0);
+  uint64_t command_taken_cycle_ = ~uint64_t(0);
+  std::array<RegionResult, kRegions> before_{};
+  std::array<RegionResult, kRegions> after_{};
+  std::array<bool, kRegions> changed_{};
+  std::array<std::array<int, kCarriers>, kRegions> hits_{};
 };
 
 // TESTS
@@ -362,7 +442,7 @@ void test_basic(Harness &h) {
     h.set_region(true, r);
     std::vector<int> carriers = h.band(r % 2 ? kLastCarrier50 : kLastCarrier30, 0.05 * r);
     for (int s = 0; s < 5; ++s) {
-      h.add_symbol(frame, s, carriers, h.errors_for(carriers, r, 24));
+      h.add_symbol(frame, s, carriers, h.errors_for(carriers, r, 24), false, kSymSound, 0.0, r % 2);
       h.add_idle(int(h.bench().uniform(0, 40)));
     }
     h.run_until_quiet();
@@ -409,12 +489,13 @@ void test_random(Harness &h) {
     }
     if (bench.chance(0.8)) frame = (frame + 1) & 255;
     int symbols = int(bench.uniform(1, 5));
-    std::vector<int> carriers = h.band(bench.chance(0.5) ? kLastCarrier30 : kLastCarrier50, bench.uniform(0, 30) / 100.0);
     int region = int(bench.uniform(0, 7));
+    const int band = bench.chance(0.85) ? region % 2 : int(bench.uniform(0, 1));
+    std::vector<int> carriers = h.band(band ? kLastCarrier50 : kLastCarrier30, bench.uniform(0, 30) / 100.0);
     h.set_region(bench.chance(0.9), region);
     for (int s = 0; s < symbols; ++s) {
       int kind = bench.chance(0.05) ? kSymPayload : kSymSound;
-      h.add_symbol(frame, s, carriers, h.errors_for(carriers, region, 60), bench.chance(0.1), kind, 0.02);
+      h.add_symbol(frame, s, carriers, h.errors_for(carriers, region, 60), bench.chance(0.1), kind, 0.02, band);
       if (bench.chance(0.5)) h.add_idle(int(bench.uniform(0, 50)));
     }
     // Commands and reads during the frame
@@ -525,6 +606,116 @@ void test_hazard(Harness &h) {
   h.read_region(6);
 }
 
+// Reads and commands taken in the same cycle, reads held by a command, region
+// results watched in every cycle of each command, a clear that meets an open
+// symbol before the carrier set changes (as at a mask commit), and symbols of
+// the other band.
+void test_race(Harness &h) {
+  auto &bench = h.bench();
+  Config config = h.random_config(0);
+  config.average_log2 = 2;
+  config.rate_enable = 6;
+  h.set_config(config);
+  h.run_until_quiet();
+  const int symbols = 1 << config.average_log2;
+  int frame = 20;
+
+  auto fill = [&](int region, int band, const std::vector<int> &carriers) {
+    h.set_region(true, region);
+    for (int s = 0; s < symbols; ++s) {
+      h.add_symbol(frame, s, carriers, h.errors_for(carriers, region, 30), false, kSymSound, 0.0, band);
+    }
+    ++frame;
+    h.run_until_quiet();
+  };
+
+  // Full averages in regions 0 to 3, two of them on the 50 MHz band
+  for (int r = 0; r < 4; ++r) fill(r, r / 2, h.band(r / 2 ? kLastCarrier50 : kLastCarrier30, 0.1));
+
+  // A read and a command taken in one cycle see the old result. A read
+  // offered in the next cycle waits for the command and sees the new one.
+  long differ = 0;
+  for (int trial = 0; trial < 8; ++trial) {
+    const int region = trial % 4;
+    const int kind = trial < 6 ? 1 : 0;
+    const int group = 20 + int(bench.uniform(0, 200));
+    const ReadResponse before = h.model().read(region, group);
+    h.run(2);  // the store is busy in the cycle after a beat
+    h.offer_read(region, group);
+    h.offer_command(kind, (1 << region) | int(bench.uniform(0, 255)));
+    const uint64_t offered = bench.cycle();
+    h.cycle();
+    bench.check(h.read_taken_cycle() == offered && h.command_taken_cycle() == offered,
+                "read and command not taken in the same cycle: offered " + std::to_string(offered) + ", read " +
+                    std::to_string(h.read_taken_cycle()) + ", command " + std::to_string(h.command_taken_cycle()));
+    h.offer_read(region, group);
+    h.run_until_quiet();
+    if (!(h.model().read(region, group) == before)) ++differ;
+    if (kind == 1 && trial % 2) config.rate_enable = config.rate_enable == 6 ? 1 : 6;
+    h.set_config(config);
+  }
+  bench.check(differ > 0, "no command changed the read result it met");
+
+  // Reads offered in every cycle while commands run and symbols of another
+  // region accumulate
+  for (int r = 0; r < 2; ++r) fill(r, 0, h.band(kLastCarrier30, 0.1));
+  h.set_region(true, 6);
+  std::vector<int> other = h.band(kLastCarrier30, 0.0);
+  for (int s = 0; s < 2; ++s) h.add_symbol(frame, s, other, h.errors_for(other, 6, 30), false, kSymSound, 0.3);
+  ++frame;
+  for (int c = 0; c < 6000; ++c) {
+    if (c == 100) h.offer_command(1, 0x03);
+    if (c == 2500) h.offer_command(0, 0x01);
+    h.offer_read(c % 2, int(bench.uniform(0, kGroups - 1)));
+    h.cycle();
+  }
+  h.run_until_quiet();
+
+  // A clear of every region that meets an open symbol of a partial average,
+  // then a new carrier set, as a mask commit gives. No carrier seen by fewer
+  // than 2^K symbols of the new average may read.
+  h.require_full_hits(true);
+  std::vector<int> first = h.band(kLastCarrier30, 0.2);
+  std::vector<int> second = h.band(kLastCarrier30, 0.2);
+  h.set_region(true, 4);
+  for (int s = 0; s < symbols - 1; ++s) h.add_symbol(frame, s, first, h.errors_for(first, 4, 30));
+  h.add_symbol(frame, symbols - 1, first, h.errors_for(first, 4, 30), false, kSymSound, 0.1);
+  ++frame;
+  int until = 0;
+  for (int s = 0; s < symbols - 1; ++s) until += int(first.size());
+  h.run(until + int(bench.uniform(10, first.size() - 10)));
+  h.offer_command(0, 0xff);
+  for (int s = 0; s < symbols + 8; ++s) {
+    h.add_symbol(frame, s, second, h.errors_for(second, 4, 30), false, kSymSound, 0.05);
+  }
+  ++frame;
+  h.run_until_quiet();
+  bench.check(h.model().region(4).full, "region 4 not full after the clear");
+  h.command(1, 0x10);
+  h.read_region(4);
+
+  // Symbols of the 50 MHz band in a 30 MHz average are refused until a clear
+  std::vector<int> low = h.band(kLastCarrier30, 0.0);
+  std::vector<int> high = h.band(kLastCarrier50, 0.0);
+  h.command(0, 0x20);
+  h.set_region(true, 5);
+  for (int s = 0; s < symbols + 2; ++s) {
+    const bool wide = s == 1 || s == 2;
+    const std::vector<int> &carriers = wide ? high : low;
+    h.add_symbol(frame, s, carriers, h.errors_for(carriers, 5, 30), false, kSymSound, 0.0, wide ? 1 : 0);
+  }
+  ++frame;
+  h.run_until_quiet();
+  bench.check(h.model().region(5).band_refused && h.model().region(5).full, "region 5 refused no symbol");
+  h.command(1, 0x20);
+  h.read_region(5);
+  h.command(0, 0x20);
+  fill(5, 1, high);
+  h.command(1, 0x20);
+  h.read_region(5);
+  bench.check(h.updates_watched() > 0, "no region update watched");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -535,6 +726,7 @@ int main(int argc, char **argv) {
     case 0: test_basic(h); break;
     case 1: test_random(h); break;
     case 2: test_reset(h); break;
+    case 4: test_race(h); break;
     default: test_hazard(h); break;
   }
   h.run_until_quiet();
