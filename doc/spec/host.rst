@@ -295,14 +295,16 @@ A ``TME_CMD`` write sets ``tme_cmd_valid``, which is held until
 has risen, and ``TME_STATUS[0]`` is high meanwhile. A mask commit leaves a
 clear of all regions owed, which is offered when no command is open. The
 sequence number of every region of a command moves on in the cycle after
-the command is taken and in the cycle after ``tme_busy`` falls. The estimator
+the command is taken and in the cycle after ``tme_busy`` falls. The results
+are final in the cycle in which ``tme_busy`` falls, so the A word, the
+snapshot and a carrier read already show the later number in that cycle. The estimator
 writes the whole result of a region in one cycle, so the snapshot taken by
 an A read is one update.
 
 A ``TME_READ`` write sets ``tme_rd_req.valid``, held until ``tme_rd_ready``.
 The response comes three cycles after the request is taken (estimator
-chapter) and is stored with the region's sequence number of the cycle in
-which the request was taken. An assertion checks each response against the
+chapter) and is stored with the region's sequence number as the A word shows
+it in the cycle in which the request was taken, which is always even. An assertion checks each response against the
 requests taken.
 
 ``IRQ_STATUS[9]`` is set in the cycle after ``tme_busy`` falls at the end of

@@ -85,6 +85,7 @@ module nks_host_tme #(
   logic                              busy_q;
   logic                              command_ends;
   logic [NUM_REGIONS-1:0][SEQ_W-1:0] region_sequence;
+  logic [NUM_REGIONS-1:0][SEQ_W-1:0] current_sequence;  // counts a command that ends in this cycle
   logic                              busy_any;
 
   assign busy_any = command_open || clear_owed || tme_busy;
@@ -133,7 +134,7 @@ module nks_host_tme #(
     mapped          = 1'b1;
     region          = addr[4+:REGION_W];
     result          = tme_region_result[region];
-    result_sequence = region_sequence[region];
+    result_sequence = current_sequence[region];
     if (snap_valid && snap_region == region) begin
       result          = snap;
       result_sequence = snap_sequence;
@@ -147,7 +148,7 @@ module nks_host_tme #(
           value[11:10] = tme_region_result[region].rate;
           value[12]    = tme_region_result[region].band;
           value[13]    = tme_region_result[region].band_refused;
-          value[23:16] = region_sequence[region];
+          value[23:16] = current_sequence[region];
         end
         2'd1: begin
           value[BITS_W-1:0]     = result.bits;
@@ -330,10 +331,17 @@ module nks_host_tme #(
 
   // A region's sequence number is odd while a command on it runs, so it moves
   // on when the command is taken and again when it ends. Reset leaves it at 1
-  // for the clear that follows reset.
+  // for the clear that follows reset. Results are final in the cycle in which
+  // busy falls, so a read taken in that cycle already gets the even number.
   logic command_taken;
 
   assign command_taken = tme_cmd_valid && tme_cmd_ready;
+
+  always_comb begin
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      current_sequence[r] = region_sequence[r] + SEQ_W'(command_ends && running_mask[r]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,7 +406,7 @@ module nks_host_tme #(
         tme_rd_req.group  <= write_merged[16+:GROUP_W];
       end else if (read_taken) begin
         tme_rd_req.valid <= 1'b0;
-        read_sequence    <= region_sequence[tme_rd_req.region];
+        read_sequence    <= current_sequence[tme_rd_req.region];
       end
       if (tme_rd_rsp.valid) begin
         read_pending         <= 1'b0;
@@ -421,7 +429,7 @@ module nks_host_tme #(
       snap_valid    <= 1'b1;
       snap_region   <= read_addr[4+:REGION_W];
       snap          <= tme_region_result[read_addr[4+:REGION_W]];
-      snap_sequence <= region_sequence[read_addr[4+:REGION_W]];
+      snap_sequence <= current_sequence[read_addr[4+:REGION_W]];
     end
   end
 
@@ -453,6 +461,9 @@ module nks_host_tme #(
 
   a_take_after_end :
   assert property (@(posedge clk) disable iff (!rst_n) command_taken |-> !command_ends);
+
+  a_read_even :
+  assert property (@(posedge clk) disable iff (!rst_n) read_taken |-> !current_sequence[tme_rd_req.region][0]);
 
   a_one_command :
   assert property (@(posedge clk) disable iff (!rst_n) host_command |-> !command_open && !tme_busy);
