@@ -397,9 +397,12 @@ and this plan does not vouch for their contents.
        Random frames, regions, notches, erasures, configurations, commands
        and reads. Reset in mid-symbol, during the reset clear and during an
        evaluation. Back-to-back updates of one word and reads of the word
-       being written.
+       being written. A read and a command accepted in one cycle, reads held
+       by a command, every masked region's result watched in every cycle of
+       each command, a clear of all regions that meets an open symbol before
+       the carrier set changes, and symbols of the other band.
      - ``tonemap_basic``, ``tonemap_random``, ``tonemap_reset``,
-       ``tonemap_hazard``
+       ``tonemap_hazard``, ``tonemap_race``
    * - Common library
      - FIFOs, skid slice, RAM wrappers and synchronizers. The FIFO proof's
        checker also runs in the simulator on the flop, RAM and slice builds.
@@ -633,28 +636,52 @@ only the unit testbench measures.
        with four multipath taps, coloured noise, a tone at 9.765625 MHz and
        impulses locked to the mains phase in region 1. A sends a sound frame
        of two symbols into each region, and B averages two symbols a region
-       with a margin of 4. B's counts, full bits, rate, coded bits, seen
-       carriers, SNR sum and sequence numbers, and the codes, seen bits and
-       SNRs of every group of four carriers, equal the tone-map model's. The
-       model is fed by the channel estimator model, which takes B's own FFT
-       output blocks, frame tokens and re-encode items at the boundary taps.
-       A frame's region is the line-cycle region at the cycle its preamble
-       block enters B's FFT, counted from B's mains crossings, and a preamble
-       within 8,000 cycles of a region edge fails the run.
-       ``make test-top_tonemap_long`` averages eight symbols in frames of two.
-       In ``make test-top_tonemap`` regions 0 to 2 equal the model in all
-       three words and all 512 carrier groups (1,155 seen carriers each,
-       rate 8/9), and region 3 receives no sound frame.
-     - Registered, known failing
-   * - ``top_tonemap`` loading
-     - B's result written into A's maps and assigned to their regions, A's
-       data frames in every region at a PER of 10^-2 or less, and the region
-       with impulses loaded lower than the quiet ones.
-     - Not written
-   * - ``top_tonemap`` races
-     - A host read and a clear that meet an update at the top level, and a
-       notch-mask commit that meets an average.
-     - Not written
+       with a margin of 4. B's counts, full bits, rate, band, coded bits,
+       seen carriers, SNR sum and sequence numbers, and the codes, seen bits
+       and SNRs of every group of four carriers, equal the tone-map model's.
+       The model is fed by the channel estimator model, which takes B's own
+       FFT output blocks, frame tokens and re-encode items at the boundary
+       taps. A frame's region is the line-cycle region at the cycle its
+       preamble block enters B's FFT, counted from B's mains crossings, and
+       a measured frame whose preamble is within 8,000 cycles of a region
+       edge fails the run. A's priority-0 contention windows are 0 and its
+       CIFS 4,000 cycles, so every frame must go on air within 2,000 cycles
+       of the time that the access chapter gives (two priority slots after
+       its descriptor, or after CIFS from A's last frame), and B must count
+       it in the region it was sent for. ``make test-top_tonemap_long``
+       averages eight symbols in frames of two, sounding regions 0 and 2 in
+       one run and 1 and 3 in the other.
+     - Registered
+   * - ``top_tonemap_loading``
+     - The loading loop on the channel of ``top_tonemap``. B's estimator
+       runs on the reset thresholds, offsets and margin, which the run reads
+       back and compares with the interface chapter. After the sound frames
+       B's result is checked against the model as in ``top_tonemap``, and the
+       codes read from B become logical map ``r`` at both stations with the
+       region's chosen rate and GI 756, assigned to tone-map region ``r``. A
+       then sends region-map data frames of 136-octet PBs, without a
+       response, each as long as its region allows, and every PB's status
+       at B is counted (a PB without a status counts as failed). Each region
+       must have at most one failed PB in 100, and region 1, which has the
+       impulses, must get fewer coded bits a symbol than every other
+       sounded region. The first run (two symbols an average, one data
+       frame a region) is in ``make test``. The other two average eight
+       symbols, as the thresholds assume, over two regions each, with three
+       data frames a region.
+     - Registered
+   * - ``top_tonemap_race``
+     - B's region words read back to back while an evaluation of their
+       region runs. Carrier reads of a region paired with an evaluation or
+       a clear of it, in both orders, while B takes a sound frame of another
+       region whose beats hold the read port. A mask commit written at both
+       stations while B takes a sound frame for a half-full region. Every
+       read with an even sequence number must equal the model's update of
+       that number, and every region read with an odd one the update before
+       or after it. A carrier read must never carry an odd number. After the
+       commit all eight regions must be empty with their sequence numbers
+       moved on by two, and the next averages must equal the model with no
+       notched carrier seen.
+     - Registered
    * - ``top_access_regions``
      - Beacon, TDMA, CSMA and stay-out regions and three tone-map regions.
        Each frame starts in a region of its kind (TDMA in its own link) and
@@ -1290,6 +1317,9 @@ hour. These loopback tests set it:
      - 2
    * - ``top_review_commits``
      - 2
+     - 3
+   * - ``top_tonemap_loading``
+     - 1
      - 3
 
 ``make test FULL=1`` runs every run of every test, as ``make test-NAME``

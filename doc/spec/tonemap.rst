@@ -309,8 +309,8 @@ and a read takes one cycle and answers three cycles later.
 =============================================== ======================================= ==============================
 Figure                                          Result                                  Measured by
 =============================================== ======================================= ==============================
-Synthesis at 2,500 ps, slow corner              met with 30 ps to spare (estimate)      ``make synth TOP=nks_tonemap``
-Cells                                           7,810, of them 1,169 registers          ``make synth TOP=nks_tonemap``
+Synthesis at 2,500 ps, slow corner              met with 7 ps to spare (estimate)       ``make synth TOP=nks_tonemap``
+Cells                                           7,982, of them 1,185 registers          ``make synth TOP=nks_tonemap``
 Store                                           32 register files of 128 x 64 bits      ``make synth TOP=nks_tonemap``
 =============================================== ======================================= ==============================
 

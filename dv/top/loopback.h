@@ -355,6 +355,7 @@ class Bench {
   bool check(bool condition, const std::string &what);
   [[noreturn]] void fail(const std::string &what);
   int finish();
+  long failures() const { return failures_; }
 
   Random random;
   uint64_t seed = 1;

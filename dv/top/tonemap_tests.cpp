@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstring>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <string>
@@ -36,13 +37,37 @@ constexpr int kCrossingDelay = 4097;  // mains_zc rise to the crossing
 constexpr int kUnitCycles = 4096;     // allocation unit
 constexpr long kRegionGuard = 8000;   // cycles either side of a region boundary
 constexpr int kTmeDoneIrq = 9;
-constexpr long kAccessLead = 18000;   // descriptor ahead of the region, under the 29,000 to 46,000 of access seen
+constexpr long kAccessLead = 18000;   // descriptor ahead of the region
+constexpr long kLineStartLead = 1000;  // descriptor after the line cycle starts, for a region at 0
+constexpr long kCifs = 4000;          // A's CIFS
+constexpr long kAccessDelay = 28736;  // two priority slots and the start, with CIFS already idle
+constexpr long kAccessSlack = 2000;
+
+constexpr int kImpulseRegion = 1;
 
 // Four tone-map regions, starts in allocation units
 const std::vector<int> kRegionStart = {0, 24, 48, 72};
 
 // A frame and its access delay outlast a region, so two regions apart share a line cycle
 const std::vector<size_t> kSoundOrder = {0, 2, 1, 3};
+
+// A's priority-0 contention windows are set to 0 at every BPC level and its
+// CIFS to 4,000 cycles, so each frame goes on air at a known time: two
+// priority slots after its descriptor, or after CIFS from A's last frame if
+// that ends later. The reset windows of 7 slots and more would scatter the
+// start over more than a region, and the reset CIFS of 40,000 cycles would
+// push a frame that follows one in the previous region past the guard.
+void fixed_access(Bench &bench, int station) {
+  for (int b = 0; b < 4; ++b) {
+    const uint32_t address = kRegBackoff + 4 * uint32_t(b);
+    bench.write_ok(station, address, bench.read_ok(station, address) & ~0xffu);
+  }
+  bench.write_ok(station, kRegCifs, uint32_t(kCifs));
+}
+
+// Start of a frame whose descriptor is queued at `queued`, when A's last
+// transmission ended at `last_end`.
+long expected_start(long queued, long last_end) { return std::max(queued, last_end + kCifs) + kAccessDelay; }
 
 // LINE-CYCLE POSITION OF STATION B
 
@@ -125,13 +150,10 @@ class SoundModel : public BoundaryTap {
       filling_ = true;
       pending_.push_back(sym);
       if (sym.kind == kKindPreamble) {
-        const int region = line_.region(bench_.now());
-        if (region == -2) {
-          ++undecided;
-          bench_.check(false, "frame " + std::to_string(sym.frame_id) + ": preamble at line offset " +
-                                  std::to_string(line_.offset(bench_.now())) + " too near a region boundary");
-        }
-        region_[sym.frame_id] = region;
+        region_[sym.frame_id] = line_.region(bench_.now());
+        offset_[sym.frame_id] = line_.offset(bench_.now());
+        last_preamble_cycle = bench_.now();
+        last_preamble_region = region_[sym.frame_id];
       }
     }
     if (last) filling_ = false;
@@ -158,6 +180,10 @@ class SoundModel : public BoundaryTap {
   void row(int, const RowFields &) override {}
   void hd(int, uint32_t, bool, int, int, bool, int) override {}
   void done(int, int, int, bool, bool, int, int) override {}
+
+  // B's latest preamble block into the FFT, and its region
+  long last_preamble_cycle = -1;
+  int last_preamble_region = -1;
 
   tonemap::Estimator estimator;
   int enabled_regions = 0;
@@ -191,11 +217,18 @@ class SoundModel : public BoundaryTap {
       ++sound_symbols;
       const auto kept = region_.find(out.token.frame_id);
       const int region = kept == region_.end() ? -1 : kept->second;
+      // Only a frame that is measured needs a preamble clear of the region
+      // boundaries. An impulse may also start a preamble that leads nowhere.
+      if (region == -2 && out.token.sym_idx == 0) {
+        ++undecided;
+        bench_.check(false, "frame " + std::to_string(out.token.frame_id) + ": preamble at line offset " +
+                                std::to_string(offset_[out.token.frame_id]) + " too near a region boundary");
+      }
       const bool valid = region >= 0 && ((enabled_regions >> region) & 1);
       for (const chest::SoundBeat &beat : out.sound) {
         estimator.beat(beat.carrier, beat.error, beat.last, out.token.frame_id, out.token.sym_idx,
                        out.token.kind == chest::SymKind::sound, out.token.erased, valid, valid ? region : 0,
-                       false, 0);
+                       false, 0, int(out.token.band));
       }
     }
   }
@@ -205,6 +238,7 @@ class SoundModel : public BoundaryTap {
   chest::ChannelEstimator chest_;
   std::map<int, Bits> reenc_bits_;
   std::map<int, int> region_;
+  std::map<int, long> offset_;
   std::deque<SymFields> pending_;
   std::vector<Cint> bins_;
   bool filling_ = false;
@@ -282,6 +316,8 @@ void compare_region(Bench &bench, const tonemap::Estimator &model, int r, int se
   bench.check(bool((a >> 8) & 1) == expected.full, name + " full");
   bench.check(bool((a >> 9) & 1) == expected.evaluated, name + " evaluated");
   bench.check(int((a >> 10) & 3) == expected.rate, name + " rate");
+  bench.check(int((a >> 12) & 1) == expected.band, name + " band");
+  bench.check(bool((a >> 13) & 1) == expected.band_refused, name + " band refused");
   bench.check(int((a >> 16) & 0xff) == sequence, name + " sequence number in A");
   bench.check(int((c >> 24) & 0xff) == sequence, name + " sequence number in C");
   bench.check(int(b & 0x7fff) == expected.bits, name + " coded bits a symbol");
@@ -290,9 +326,11 @@ void compare_region(Bench &bench, const tonemap::Estimator &model, int r, int se
 }
 
 // Every group of four carriers, codes, seen bits and SNRs
-void compare_carriers(Bench &bench, const tonemap::Estimator &model, int r, int sequence) {
+void compare_carriers(Bench &bench, const tonemap::Estimator &model, int r, int sequence, ToneMap *map = nullptr,
+                      const CarrierMask *mask = nullptr) {
   long differ = 0;
   long coded = 0;
+  long notched_seen = 0;
   for (int g = 0; g < tonemap::kCarriers / 4; ++g) {
     bench.write_ok(kStationB, kRegTmeRead, uint32_t(r) | (uint32_t(g) << 16));
     uint32_t status = 0;
@@ -314,6 +352,8 @@ void compare_carriers(Bench &bench, const tonemap::Estimator &model, int r, int 
       seen.lane[size_t(k)].seen = (codes >> (16 + k)) & 1;
       seen.lane[size_t(k)].snr = int((snr_words[k / 2] >> (16 * (k % 2))) & 0x1ff);
       if (expected.lane[size_t(k)].seen) ++coded;
+      if (map) map->code[size_t(4 * g + k)] = uint8_t(seen.lane[size_t(k)].code);
+      if (mask && seen.lane[size_t(k)].seen && mask->notched[size_t(4 * g + k)]) ++notched_seen;
     }
     if (int((codes >> 24) & 0xff) != sequence) {
       bench.check(false, "region " + std::to_string(r) + " group " + std::to_string(g) + " sequence number " +
@@ -334,18 +374,35 @@ void compare_carriers(Bench &bench, const tonemap::Estimator &model, int r, int 
   std::fprintf(stderr, "  region %d: %ld carriers compared, %ld groups differ\n", r, coded, differ);
   bench.check(differ == 0, "region " + std::to_string(r) + ": " + std::to_string(differ) + " carrier groups differ");
   bench.check(coded > 0, "region " + std::to_string(r) + ": no carrier seen by the model");
+  bench.check(notched_seen == 0, "region " + std::to_string(r) + ": " + std::to_string(notched_seen) +
+                                     " carriers of the committed notch mask read as seen");
 }
 
-void estimate(Bench &bench, const BenchConfig &config, int average_log2, int margin, int symbols, int rounds) {
-  LineWatch line;
-  line.line_cycles = long(config.mains_period * kCyclesPerSample);
-  SoundModel model(bench, line);
-  const int regions = (1 << int(kRegionStart.size())) - 1;
-  model.enabled_regions = regions;
-  const tonemap::Config tme = estimator_config(average_log2, margin);
-  model.estimator.set_config(tme);
+// Waits for an offset of B's line cycle.
+void wait_offset(Bench &bench, LineWatch &line, long target, const std::string &what) {
+  const bool placed = wait_polled(
+      bench, line,
+      [&] {
+        const long t = line.offset(bench.now());
+        return t >= target && t < target + 1000;
+      },
+      3 * line.line_cycles);
+  if (!placed) bench.fail("line cycle of station B never reached the offset for " + what);
+}
 
-  // Both stations: QPSK map 0 in every region, regions over the line cycle
+// Descriptor offset for a frame in region r. The first region's descriptor
+// waits for the line cycle to start, because a contention round that meets a
+// beacon period start ends there.
+long descriptor_offset(size_t r) {
+  return kRegionStart[r] == 0 ? kLineStartLead : long(kRegionStart[r]) * kUnitCycles - kAccessLead;
+}
+
+long region_end(const LineWatch &line, size_t r) {
+  return r + 1 < kRegionStart.size() ? long(kRegionStart[r + 1]) * kUnitCycles : line.line_cycles;
+}
+
+// Both stations: QPSK map 0 in every region, regions over the line cycle.
+void setup_stations(Bench &bench, LineWatch &line) {
   for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
   run_polled(bench, line, 3);
   for (int s = 0; s < kStations; ++s) {
@@ -358,38 +415,52 @@ void estimate(Bench &bench, const BenchConfig &config, int average_log2, int mar
       bench.write_ok(s, kRegTmRegion + 4 * uint32_t(r), (1u << 31) | uint32_t(kRegionStart[r]));
     }
   }
-  write_estimator(bench, tme, regions);
+  fixed_access(bench, kStationA);
+}
 
-  // Sound frames placed a little after each region starts
-  int tag = 1;
+// Sound frames a little after each sounded region starts, each checked to
+// start a fixed time after its descriptor and to count in its region at B.
+void sound_one(Bench &bench, LineWatch &line, const SoundModel &model, size_t r, int symbols, int &tag,
+               long &last_end, const std::function<void(const DacBurst &)> &during = nullptr) {
+  wait_offset(bench, line, descriptor_offset(r), "region " + std::to_string(r));
+  const int frame_tag = tag++ & 0xff;
+  bench.tx[kStationA].push(sound_frame(frame_tag, symbols));
+  const long start = bench.now();
+  wait_polled(bench, line, [&] { return !bench.bursts[kStationA].empty(); }, 400000);
+  if (bench.bursts[kStationA].empty()) bench.fail("sound frame " + std::to_string(frame_tag) + " never sent");
+  const DacBurst burst = bench.bursts[kStationA].front();
+  bench.bursts[kStationA].clear();
+  std::fprintf(stderr, "  sound frame %d for region %zu: descriptor at line offset %ld, on air from %ld for %ld cycles\n",
+               frame_tag, r, line.offset(start), line.offset(burst.start), burst.cycles);
+  const long expected = expected_start(start, last_end);
+  bench.check(std::labs(burst.start - expected) < kAccessSlack,
+              "sound frame " + std::to_string(frame_tag) + " on air " + std::to_string(burst.start - start) +
+                  " cycles after its descriptor, expected " + std::to_string(expected - start));
+  last_end = burst.start + burst.cycles;
+  if (during) during(burst);
+  run_polled(bench, line, std::max(0L, burst.start + 40000 - bench.now()));
+  const bool heard = model.last_preamble_cycle > burst.start;
+  bench.check(heard && model.last_preamble_region == int(r),
+              "sound frame " + std::to_string(frame_tag) + " counted in region " +
+                  (heard ? std::to_string(model.last_preamble_region) : std::string("none")) + " at B");
+}
+
+void sound_regions(Bench &bench, LineWatch &line, const SoundModel &model, int symbols, int rounds, int sounded,
+                   int &tag, long &last_end) {
   for (int round = 0; round < rounds; ++round) {
     for (size_t r : kSoundOrder) {
-      const long target =
-          (long(kRegionStart[r]) * kUnitCycles - kAccessLead + line.line_cycles) % line.line_cycles;
-      const bool placed = wait_polled(
-          bench, line,
-          [&] {
-            const long t = line.offset(bench.now());
-            return t >= target && t < target + 1000;
-          },
-          3 * line.line_cycles);
-      if (!placed) bench.fail("line cycle of station B never reached region " + std::to_string(r));
-      const HostFrame frame = sound_frame(tag++, symbols);
-      bench.tx[kStationA].push(frame);
-      const long start = bench.now();
-      wait_polled(bench, line, [&] { return !bench.bursts[kStationA].empty(); }, 400000);
-      if (bench.bursts[kStationA].empty()) bench.fail("sound frame " + std::to_string(tag - 1) + " never sent");
-      const DacBurst burst = bench.bursts[kStationA].front();
-      bench.bursts[kStationA].clear();
-      std::fprintf(stderr, "  sound frame %d for region %zu: descriptor at line offset %ld, on air from %ld for %ld cycles\n",
-                   tag - 1, r, line.offset(start), line.offset(burst.start), burst.cycles);
-      run_polled(bench, line, 40000);
+      if ((sounded >> r) & 1) sound_one(bench, line, model, r, symbols, tag, last_end);
     }
   }
   run_polled(bench, line, 60000);
   std::fprintf(stderr, "  %ld sound symbols modelled\n", model.sound_symbols);
+}
 
-  // Every region full, then one evaluate of all of them
+// Every region's full bit against the model, then one evaluate of all of
+// them, the region words and, for sounded regions, every carrier group.
+// `maps` takes the codes read for each region.
+void evaluate_regions(Bench &bench, LineWatch &line, SoundModel &model, int regions, int sounded,
+                      std::vector<ToneMap> *maps) {
   const uint32_t status = bench.read_ok(kStationB, kRegTmeStatus);
   for (size_t r = 0; r < kRegionStart.size(); ++r) {
     const tonemap::RegionResult expected = model.estimator.region(int(r));
@@ -406,7 +477,500 @@ void estimate(Bench &bench, const BenchConfig &config, int average_log2, int mar
 
   // The clear after reset leaves 2 and the evaluate moves it on by two
   for (size_t r = 0; r < kRegionStart.size(); ++r) compare_region(bench, model.estimator, int(r), 4);
-  for (size_t r = 0; r < kRegionStart.size(); ++r) compare_carriers(bench, model.estimator, int(r), 4);
+  for (size_t r = 0; r < kRegionStart.size(); ++r) {
+    if (!((sounded >> r) & 1)) continue;
+    compare_carriers(bench, model.estimator, int(r), 4, maps ? &(*maps)[r] : nullptr);
+  }
+}
+
+void estimate(Bench &bench, const BenchConfig &config, int average_log2, int margin, int symbols, int rounds,
+              int sounded) {
+  LineWatch line;
+  line.line_cycles = long(config.mains_period * kCyclesPerSample);
+  SoundModel model(bench, line);
+  const int regions = (1 << int(kRegionStart.size())) - 1;
+  model.enabled_regions = regions;
+  const tonemap::Config tme = estimator_config(average_log2, margin);
+  model.estimator.set_config(tme);
+
+  setup_stations(bench, line);
+  write_estimator(bench, tme, regions);
+  int tag = 1;
+  long last_end = 0;
+  sound_regions(bench, line, model, symbols, rounds, sounded, tag, last_end);
+  evaluate_regions(bench, line, model, regions, sounded, nullptr);
+}
+
+// LOADING LOOP
+
+// The reset thresholds, offsets and margin of the interface chapter
+const std::array<int, 8> kResetThreshold = {43, 55, 64, 68, 86, 113, 142, 171};
+constexpr int kResetOffset1621 = 27;
+constexpr int kResetOffset89 = 44;
+constexpr long kFrameSlack = 2000;  // cycles kept free before the region ends
+
+// B's estimator on its reset thresholds, offsets and margin, read back and
+// checked against the interface chapter. Only TME_CTRL is written.
+tonemap::Config reset_estimator(Bench &bench, int average_log2, int regions) {
+  tonemap::Config config;
+  config.enable = true;
+  config.average_log2 = average_log2;
+  config.rate_enable = 7;
+  for (int i = 0; i < 4; ++i) {
+    const uint32_t word = bench.read_ok(kStationB, kRegTmeThresh + 4 * uint32_t(i));
+    config.threshold[size_t(2 * i)] = int(word & 0x1ff);
+    config.threshold[size_t(2 * i + 1)] = int((word >> 16) & 0x1ff);
+  }
+  const uint32_t margin = bench.read_ok(kStationB, kRegTmeMargin);
+  config.margin = int(margin & 0xff);
+  config.rate_offset = {int((margin >> 8) & 0xff), int((margin >> 16) & 0xff)};
+  bench.check(config.threshold == kResetThreshold, "TME_THRESH reset values differ from the interface chapter");
+  bench.check(config.margin == 0 && config.rate_offset[0] == kResetOffset1621 &&
+                  config.rate_offset[1] == kResetOffset89,
+              "TME_MARGIN reset value " + hex(margin) + " differs from the interface chapter");
+
+  uint32_t status = 1;
+  for (int k = 0; k < 200 && (status & 1); ++k) {
+    status = bench.read_ok(kStationB, kRegTmeStatus);
+    if (status & 1) bench.run(100);
+  }
+  if (status & 1) bench.fail("estimator still busy 20,000 cycles after reset");
+  bench.write_ok(kStationB, kRegTmeCtrl,
+                 1u | (uint32_t(average_log2) << 4) | (uint32_t(config.rate_enable) << 8) |
+                     (uint32_t(regions) << 16));
+  return config;
+}
+
+// Region r's result, as B's MAC would send it, becomes logical map r at both
+// stations (A sends with it, B receives with it), and TM_REGION[r] points at it.
+void load_maps(Bench &bench, const std::vector<ToneMap> &maps, int sounded) {
+  for (int s = 0; s < kStations; ++s) {
+    for (size_t r = 0; r < kRegionStart.size(); ++r) {
+      if (!((sounded >> r) & 1)) continue;
+      const ToneMap &map = maps[r];
+      for (int w = 0; w < kCarriers / 8; ++w) {
+        uint32_t word = 0;
+        for (int k = 0; k < 8; ++k) word |= uint32_t(map.code[size_t(8 * w + k)] & 0xf) << (4 * k);
+        bench.write_ok(s, kRegTmStage + 4 * uint32_t(w), word);
+      }
+      bench.write_ok(s, kRegTmStageCfg, uint32_t(map.rate) | (uint32_t(map.gi) << 16));
+      bench.commit(s, uint32_t(r));
+      const MapTotals totals = map_totals(map, CarrierMask{});
+      const uint32_t info = bench.read_ok(s, kRegMapInfoA + 8 * uint32_t(r));
+      bench.check(int(info & 0x7fff) == totals.bits_per_symbol,
+                  "MAP_INFO_A of map " + std::to_string(r) + " reads " + hex(info));
+      bench.write_ok(s, kRegTmRegion + 4 * uint32_t(r),
+                     (1u << 31) | (uint32_t(r) << 16) | uint32_t(kRegionStart[r]));
+    }
+  }
+}
+
+struct RegionLoad {
+  int bits = 0;  // coded bits a symbol of the region's map
+  int rate = 0;
+  long frames = 0;
+  long pbs = 0;
+  long failed = 0;
+};
+
+// The largest PB count, up to 32, whose PPDU fits `cycles`, 0 when none does.
+int fitting_pbs(Random &random, const ToneMap &map, long cycles) {
+  StationSetup setup;
+  setup.map = map;
+  int best = 0;
+  for (int count = 1; count <= 32; ++count) {
+    const HostFrame frame = random_data_frame(random, 1, count, 0, 0, false, kStationNumber[kStationB]);
+    const TxResult model = model_ppdu(frame, kStationNumber[kStationA], setup);
+    if (long(model.dac.size()) * kCyclesPerSample > cycles) break;
+    best = count;
+  }
+  return best;
+}
+
+// Region-map data frames from A in every sounded region, each PB's status
+// at B counted.
+void send_data(Bench &bench, LineWatch &line, const std::vector<ToneMap> &maps, std::vector<RegionLoad> &load,
+               int sounded, int data_rounds, int &tag, long &last_end) {
+  Random sizing(7);
+  std::vector<int> counts(kRegionStart.size(), 0);
+  for (size_t r = 0; r < kRegionStart.size(); ++r) {
+    if (!((sounded >> r) & 1)) continue;
+    // The first region's frame may follow one that ended as the last region ended
+    const long start = r == 0 ? expected_start(descriptor_offset(r), -kFrameSlack)
+                              : expected_start(descriptor_offset(r), 0);
+    counts[r] = fitting_pbs(sizing, maps[r], region_end(line, r) - start - kFrameSlack);
+    std::fprintf(stderr, "  region %zu: map of %d coded bits a symbol at rate %d, %d PBs a frame\n", r,
+                 load[r].bits, load[r].rate, counts[r]);
+    if (counts[r] == 0) bench.fail("region " + std::to_string(r) + ": no PB fits the region with its map");
+  }
+
+  for (int round = 0; round < data_rounds; ++round) {
+    for (size_t r : kSoundOrder) {
+      if (!((sounded >> r) & 1)) continue;
+      wait_offset(bench, line, descriptor_offset(r), "data in region " + std::to_string(r));
+      const int frame_tag = tag++ & 0xff;
+      HostFrame frame = random_data_frame(bench.random, frame_tag, counts[r], 0, 0, false, kStationNumber[kStationB]);
+      frame.descriptor[0] |= 1u << 28;  // map of the tone-map region
+      bench.tx[kStationA].push(frame);
+      const long queued = bench.now();
+      wait_polled(bench, line, [&] { return !bench.bursts[kStationA].empty(); }, 400000);
+      if (bench.bursts[kStationA].empty()) bench.fail("data frame " + std::to_string(frame_tag) + " never sent");
+      const DacBurst burst = bench.bursts[kStationA].front();
+      bench.bursts[kStationA].clear();
+      const long on_air = line.offset(burst.start);
+      const long expected = expected_start(queued, last_end);
+      bench.check(std::labs(burst.start - expected) < kAccessSlack,
+                  "data frame " + std::to_string(frame_tag) + " on air " + std::to_string(burst.start - queued) +
+                      " cycles after its descriptor, expected " + std::to_string(expected - queued));
+      last_end = burst.start + burst.cycles;
+      bench.check(on_air >= long(kRegionStart[r]) * kUnitCycles && on_air + burst.cycles <= region_end(line, r),
+                  "data frame " + std::to_string(frame_tag) + " on air from " + std::to_string(on_air) + " for " +
+                      std::to_string(burst.cycles) + " cycles, outside region " + std::to_string(r));
+
+      auto &packets = bench.rx[kStationB].packets;
+      wait_polled(bench, line, [&] { return int(packets.size()) >= counts[r]; }, 200000);
+      long failed = 0;
+      const int arrived = int(packets.size());
+      for (int i = 0; i < counts[r] && !packets.empty(); ++i) {
+        const RxPacket packet = packets.front();
+        packets.pop_front();
+        const bool passed = (packet.status & 0x7fff) == status_low(frame_tag, i, rx::PbResult::pass);
+        bench.check((packet.status & 0x1fff) == (status_low(frame_tag, i, rx::PbResult::pass) & 0x1fff),
+                    "data frame " + std::to_string(frame_tag) + " PB " + std::to_string(i) + ": status " +
+                        hex(packet.status) + " names another frame or index");
+        if (passed) {
+          bench.check(packet.body == frame.bodies[size_t(i)], "data frame " + std::to_string(frame_tag) + " PB " +
+                                                                  std::to_string(i) + " passed with another body");
+        } else {
+          ++failed;
+        }
+      }
+      failed += std::max(0, counts[r] - arrived);  // a PB with no status counts as failed
+      packets.clear();
+      bench.rx[kStationB].records.clear();
+      bench.rx[kStationA].records.clear();
+      ++load[r].frames;
+      load[r].pbs += counts[r];
+      load[r].failed += failed;
+      std::fprintf(stderr, "  data frame %d in region %zu: on air from %ld for %ld cycles, %ld of %d PBs failed\n",
+                   frame_tag, r, on_air, burst.cycles, failed, counts[r]);
+    }
+  }
+}
+
+// A sends sound frames in every sounded region, B's estimate is checked
+// against the model, and B's result becomes A's map for each region. A's
+// data frames must then pass at a PB error rate of 10^-2 or less in every
+// region, and the region with impulses must get fewer bits than the others.
+void loading(Bench &bench, const BenchConfig &config, int average_log2, int symbols, int rounds, int sounded,
+             int data_rounds, int impulse_region) {
+  LineWatch line;
+  line.line_cycles = long(config.mains_period * kCyclesPerSample);
+  const int regions = (1 << int(kRegionStart.size())) - 1;
+  std::vector<ToneMap> maps(kRegionStart.size());
+  std::vector<RegionLoad> load(kRegionStart.size());
+  int tag = 1;
+  long last_end = 0;
+  {
+    SoundModel model(bench, line);
+    model.enabled_regions = regions;
+    setup_stations(bench, line);
+    model.estimator.set_config(reset_estimator(bench, average_log2, regions));
+    sound_regions(bench, line, model, symbols, rounds, sounded, tag, last_end);
+    evaluate_regions(bench, line, model, regions, sounded, &maps);
+    for (size_t r = 0; r < kRegionStart.size(); ++r) {
+      const tonemap::RegionResult result = model.estimator.region(int(r));
+      maps[r].rate = CodeRate(result.rate);
+      maps[r].gi = 756;
+      load[r].bits = result.bits;
+      load[r].rate = result.rate;
+      if ((sounded >> r) & 1) bench.check(result.full, "region " + std::to_string(r) + " not full after sounding");
+    }
+  }
+  if (bench.failures() > 0) bench.fail("the estimate failed, so no map is loaded");
+
+  // The region tables are taken at a line cycle start
+  load_maps(bench, maps, sounded);
+  const size_t crossings = line.rises.size();
+  wait_polled(bench, line, [&] { return line.rises.size() > crossings; }, 2 * line.line_cycles);
+  run_polled(bench, line, kCrossingDelay + 1000);
+  send_data(bench, line, maps, load, sounded, data_rounds, tag, last_end);
+
+  for (size_t r = 0; r < kRegionStart.size(); ++r) {
+    if (!((sounded >> r) & 1)) continue;
+    std::fprintf(stderr, "  region %zu: %d coded bits a symbol at rate %d, %ld frames, %ld of %ld PBs failed\n", r,
+                 load[r].bits, load[r].rate, load[r].frames, load[r].failed, load[r].pbs);
+    bench.check(load[r].pbs > 0 && 100 * load[r].failed <= load[r].pbs,
+                "region " + std::to_string(r) + ": " + std::to_string(load[r].failed) + " of " +
+                    std::to_string(load[r].pbs) + " PBs failed, above 10^-2");
+  }
+  const size_t hit = size_t(impulse_region);
+  if (impulse_region >= 0 && ((sounded >> hit) & 1)) {
+    for (size_t r = 0; r < kRegionStart.size(); ++r) {
+      if (r == hit || !((sounded >> r) & 1)) continue;
+      bench.check(load[hit].bits < load[r].bits, "region " + std::to_string(hit) + " with impulses has " +
+                                                     std::to_string(load[hit].bits) + " coded bits a symbol, region " +
+                                                     std::to_string(r) + " has " + std::to_string(load[r].bits));
+    }
+  }
+}
+
+// RACES
+
+// The model's state after each update of a region, by the sequence number
+// that the update left. Only regions that take no symbols between updates
+// are checked against it.
+class History {
+ public:
+  explicit History(const tonemap::Estimator &model) {
+    for (int r = 0; r < tonemap::kRegions; ++r) {
+      sequence_[size_t(r)] = 2;
+      states_[{r, 2}] = model;
+    }
+  }
+
+  void update(const tonemap::Estimator &model, int mask) {
+    for (int r = 0; r < tonemap::kRegions; ++r) {
+      if (!((mask >> r) & 1)) continue;
+      sequence_[size_t(r)] = (sequence_[size_t(r)] + 2) & 0xff;
+      states_[{r, sequence_[size_t(r)]}] = model;
+    }
+  }
+
+  int sequence(int r) const { return sequence_[size_t(r)]; }
+
+  // The states that a read with sequence number `seq` may show: its own when
+  // even, the one before or after the running update when odd.
+  std::vector<const tonemap::Estimator *> states(int r, int seq) const {
+    std::vector<const tonemap::Estimator *> found;
+    for (int s : seq % 2 ? std::vector<int>{(seq + 255) & 0xff, (seq + 1) & 0xff} : std::vector<int>{seq}) {
+      const auto it = states_.find({r, s});
+      if (it != states_.end()) found.push_back(&it->second);
+    }
+    return found;
+  }
+
+ private:
+  std::array<int, tonemap::kRegions> sequence_{};
+  std::map<std::pair<int, int>, tonemap::Estimator> states_;
+};
+
+struct RegionWords {
+  uint32_t a = 0, b = 0, c = 0;
+};
+
+struct CarrierRead {
+  int region = 0, group = 0;
+  uint32_t codes = 0, snr0 = 0, snr1 = 0;
+};
+
+RegionWords read_region_words(Bench &bench, int r) {
+  RegionWords words;
+  words.a = bench.read_ok(kStationB, kRegTmeRegionA + 16 * uint32_t(r));
+  words.b = bench.read_ok(kStationB, kRegTmeRegionA + 16 * uint32_t(r) + 4);
+  words.c = bench.read_ok(kStationB, kRegTmeRegionA + 16 * uint32_t(r) + 8);
+  return words;
+}
+
+// The three words of a region read with one sequence number show one update.
+// The count and full bits are live and are not compared.
+void check_words(Bench &bench, const History &history, int r, const RegionWords &words, long &odd) {
+  const int seq = int((words.a >> 16) & 0xff);
+  bench.check(int((words.c >> 24) & 0xff) == seq,
+              "region " + std::to_string(r) + ": sequence numbers " + hex(words.a) + " and " + hex(words.c) + " differ");
+  if (seq % 2) ++odd;
+  bool matched = false;
+  for (const tonemap::Estimator *state : history.states(r, seq)) {
+    const tonemap::RegionResult expected = state->region(r);
+    matched |= bool((words.a >> 9) & 1) == expected.evaluated && int((words.a >> 10) & 3) == expected.rate &&
+               int(words.b & 0x7fff) == expected.bits && int((words.b >> 16) & 0xfff) == expected.carriers &&
+               int(words.c & 0xfffff) == expected.snr_sum;
+  }
+  bench.check(matched, "region " + std::to_string(r) + " words " + hex(words.a) + " " + hex(words.b) + " " +
+                           hex(words.c) + " are no update of sequence number " + std::to_string(seq));
+}
+
+tonemap::ReadResponse parse_read(const CarrierRead &read) {
+  tonemap::ReadResponse seen;
+  seen.rate = int((read.codes >> 20) & 3);
+  const uint32_t snr_words[2] = {read.snr0, read.snr1};
+  for (int k = 0; k < 4; ++k) {
+    seen.lane[size_t(k)].code = int((read.codes >> (4 * k)) & 0xf);
+    seen.lane[size_t(k)].seen = (read.codes >> (16 + k)) & 1;
+    seen.lane[size_t(k)].snr = int((snr_words[k / 2] >> (16 * (k % 2))) & 0x1ff);
+  }
+  return seen;
+}
+
+void check_read(Bench &bench, const History &history, const CarrierRead &read, long &odd) {
+  const int seq = int((read.codes >> 24) & 0xff);
+  if (seq % 2) ++odd;
+  bool matched = false;
+  for (const tonemap::Estimator *state : history.states(read.region, seq)) {
+    matched |= state->read(read.region, read.group) == parse_read(read);
+  }
+  bench.check(matched, "carrier read of region " + std::to_string(read.region) + " group " +
+                           std::to_string(read.group) + ": " + hex(read.codes) + " " + hex(read.snr0) + " " +
+                           hex(read.snr1) + " is no update of sequence number " + std::to_string(seq));
+}
+
+void wait_idle(Bench &bench, LineWatch &line) {
+  const bool idle = wait_polled(
+      bench, line, [&] { return (bench.read_ok(kStationB, kRegTmeStatus) & 3) == 0; }, 20000);
+  if (!idle) bench.fail("estimator busy or carrier read pending after 20,000 cycles");
+}
+
+void write_ctrl(Bench &bench, const tonemap::Config &config, int regions) {
+  bench.write_ok(kStationB, kRegTmeCtrl,
+                 1u | (uint32_t(config.average_log2) << 4) | (uint32_t(config.rate_enable) << 8) |
+                     (uint32_t(regions) << 16));
+}
+
+CarrierMask notch_mask(Random &random) {
+  CarrierMask mask;
+  for (int n = 0; n < 6; ++n) {
+    const int first = 100 + int(random.below(1080));
+    for (int k = first; k < first + 12 + int(random.below(20)) && k < kCarriers; ++k) mask.notched[size_t(k)] = 1;
+  }
+  return mask;
+}
+
+// Host reads and commands that meet updates of the same region, and a mask
+// commit that meets partial averages, on B. Every read with an even
+// sequence number must show the model's update of that number, and one
+// with an odd number the update before or after it.
+void races(Bench &bench, const BenchConfig &config) {
+  LineWatch line;
+  line.line_cycles = long(config.mains_period * kCyclesPerSample);
+  SoundModel model(bench, line);
+  const int regions = (1 << int(kRegionStart.size())) - 1;
+  model.enabled_regions = regions;
+  tonemap::Config tme = estimator_config(1, 4);
+  model.estimator.set_config(tme);
+  setup_stations(bench, line);
+  write_estimator(bench, tme, regions);
+  History history(model.estimator);
+  int tag = 1;
+  long last_end = 0;
+  long odd_words = 0;
+  long odd_reads = 0;
+  long same_updates = 0;
+
+  // Region 0 full, region 2 half full
+  sound_one(bench, line, model, 0, 2, tag, last_end);
+  sound_one(bench, line, model, 2, 1, tag, last_end);
+  run_polled(bench, line, 40000);
+
+  // Region words read back to back while an evaluation of their region runs
+  std::vector<RegionWords> seen_words;
+  bench.write_ok(kStationB, kRegTmeCmd, 1u | (0x05u << 8));
+  for (int k = 0; k < 400; ++k) {
+    seen_words.push_back(read_region_words(bench, 0));
+    if (!(bench.read_ok(kStationB, kRegTmeStatus) & 1) && k > 8) break;
+  }
+  wait_idle(bench, line);
+  model.estimator.evaluate(0x05);
+  history.update(model.estimator, 0x05);
+  for (const RegionWords &words : seen_words) check_words(bench, history, 0, words, odd_words);
+  std::fprintf(stderr, "  %zu reads of region 0 during its evaluation, %ld with an odd sequence number\n",
+               seen_words.size(), odd_words);
+  bench.check(odd_words > 0, "no region read met the evaluation");
+
+  // Carrier reads of region 2 paired with evaluations and a last clear of
+  // it, in both orders, while region 0 takes a sound frame whose beats hold
+  // the read port. Region 2 takes no symbol meanwhile.
+  bench.write_ok(kStationB, kRegTmeCmd, 0u | (0x01u << 8));
+  wait_idle(bench, line);
+  model.estimator.clear(0x01);
+  history.update(model.estimator, 0x01);
+  long pairs = 0;
+  sound_one(bench, line, model, 0, 2, tag, last_end, [&](const DacBurst &burst) {
+    run_polled(bench, line, std::max(0L, burst.start + 30000 - bench.now()));
+    while (bench.now() < burst.start + burst.cycles + 8000) {
+      const bool clear = bench.now() >= burst.start + burst.cycles;
+      const int group = 20 + int(bench.random.below(280));
+      const uint32_t command = (clear ? 0u : 1u) | (0x04u << 8);
+      if (!clear) {
+        tme.rate_enable = tme.rate_enable == 7 ? 1 : 7;
+        write_ctrl(bench, tme, regions);
+        model.estimator.set_config(tme);
+      }
+      if (pairs % 2 == 0) {
+        bench.write_ok(kStationB, kRegTmeRead, 2u | (uint32_t(group) << 16));
+        bench.write_ok(kStationB, kRegTmeCmd, command);
+      } else {
+        bench.write_ok(kStationB, kRegTmeCmd, command);
+        bench.write_ok(kStationB, kRegTmeRead, 2u | (uint32_t(group) << 16));
+      }
+      wait_idle(bench, line);
+      CarrierRead read{2, group, bench.read_ok(kStationB, kRegTmeCodes), bench.read_ok(kStationB, kRegTmeSnr0),
+                       bench.read_ok(kStationB, kRegTmeSnr1)};
+      const tonemap::ReadResponse before = model.estimator.read(2, group);
+      if (clear) {
+        model.estimator.clear(0x04);
+      } else {
+        model.estimator.evaluate(0x04);
+      }
+      history.update(model.estimator, 0x04);
+      if (model.estimator.read(2, group) == before) ++same_updates;
+      check_read(bench, history, read, odd_reads);
+      ++pairs;
+      if (clear) break;
+    }
+  });
+  std::fprintf(stderr, "  %ld carrier reads paired with a command on their region, %ld left the read unchanged\n",
+               pairs, same_updates);
+  bench.check(pairs >= 8 && same_updates < pairs, "too few carrier reads met a command that changed them");
+  bench.check(odd_reads == 0, "a carrier read returned an odd sequence number");
+
+  // A mask commit at both stations, written while B takes a sound frame
+  // for the half-full region 2 and with region 0 full: it takes effect
+  // after the frame, and B's host unit then clears all eight regions.
+  CarrierMask mask = notch_mask(bench.random);
+  for (int s = 0; s < kStations; ++s) {
+    for (int w = 0; w < kCarriers / 32; ++w) {
+      uint32_t word = 0;
+      for (int k = 0; k < 32; ++k) word |= uint32_t(mask.notched[size_t(32 * w + k)] & 1) << k;
+      bench.write_ok(s, kRegMaskStage + 4 * uint32_t(w), word);
+    }
+    bench.write_ok(s, kRegBandStage, uint32_t(mask.band));
+  }
+  sound_one(bench, line, model, 2, 1, tag, last_end, [&](const DacBurst &burst) {
+    run_polled(bench, line, std::max(0L, burst.start + 30000 - bench.now()));
+    bench.check(model.estimator.region(2).count == 1, "region 2 not half full before the mask commit");
+    for (int s = 0; s < kStations; ++s) bench.write_ok(s, kRegTmCommit, 1u << 8);
+  });
+  for (int s = 0; s < kStations; ++s) {
+    const bool committed = wait_polled(
+        bench, line, [&] { return !(bench.read_ok(s, kRegTmCommit) & (1u << 31)); }, 200000);
+    if (!committed) bench.fail("mask commit of station " + std::to_string(s) + " still pending");
+    bench.check(!(bench.read_ok(s, kRegTmCommit) & (1u << 30)), "mask commit refused");
+  }
+  wait_idle(bench, line);
+  bench.check(model.estimator.region(2).full, "the frame that met the commit did not fill region 2");
+  model.estimator.clear(0xff);
+  history.update(model.estimator, 0xff);
+  model.tables(kStationB, qpsk_map(CodeRate::half, 756), mask);
+  for (int r = 0; r < tonemap::kRegions; ++r) {
+    const uint32_t a = bench.read_ok(kStationB, kRegTmeRegionA + 16 * uint32_t(r));
+    bench.check((a & 0xff) == 0 && int((a >> 16) & 0xff) == history.sequence(r),
+                "region " + std::to_string(r) + " after the mask commit: " + hex(a) + ", expected sequence " +
+                    std::to_string(history.sequence(r)));
+  }
+
+  // New averages on the new mask: no notched carrier may read
+  sound_one(bench, line, model, 0, 2, tag, last_end);
+  sound_one(bench, line, model, 2, 2, tag, last_end);
+  run_polled(bench, line, 60000);
+  bench.write_ok(kStationB, kRegTmeCmd, 1u | (0x05u << 8));
+  wait_idle(bench, line);
+  model.estimator.evaluate(0x05);
+  history.update(model.estimator, 0x05);
+  for (size_t r = 0; r < kRegionStart.size(); ++r) {
+    compare_region(bench, model.estimator, int(r), history.sequence(int(r)));
+  }
+  compare_carriers(bench, model.estimator, 0, history.sequence(0), nullptr, &mask);
+  compare_carriers(bench, model.estimator, 2, history.sequence(2), nullptr, &mask);
 }
 
 }  // namespace
@@ -436,8 +1000,15 @@ int main(int argc, char **argv) {
     bench.run(8);
     if (name == "top_tonemap" || name == "top_tonemap_long") {
       estimate(bench, config, int(plusarg(argc, argv, "average_log2", 1)), int(plusarg(argc, argv, "margin", 4)),
-               int(plusarg(argc, argv, "symbols", 2)),
-               int(plusarg(argc, argv, "rounds", 1)));
+               int(plusarg(argc, argv, "symbols", 2)), int(plusarg(argc, argv, "rounds", 1)),
+               int(plusarg(argc, argv, "sounded", 15)));
+    } else if (name == "top_tonemap_race") {
+      races(bench, config);
+    } else if (name == "top_tonemap_loading") {
+      loading(bench, config, int(plusarg(argc, argv, "average_log2", 3)), int(plusarg(argc, argv, "symbols", 2)),
+              int(plusarg(argc, argv, "rounds", 4)), int(plusarg(argc, argv, "sounded", 15)),
+              int(plusarg(argc, argv, "data_rounds", 1)),
+              config.channel.impulses.enabled ? kImpulseRegion : -1);
     } else {
       bench.fail("no test named " + name);
     }

@@ -5,7 +5,7 @@ TONEMAP_CPP := dv/top/tonemap_tests.cpp dv/top/loopback.cpp dv/top/boundary.cpp 
 TONEMAP_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
 TONEMAP_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
 
-TONEMAP_TESTS := top_tonemap
+TONEMAP_TESTS := top_tonemap top_tonemap_loading top_tonemap_race
 UNIT_TESTS += $(TONEMAP_TESTS)
 
 $(foreach t,$(TONEMAP_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -19,11 +19,28 @@ $(foreach t,$(TONEMAP_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(TONEMAP_DEPS
 # Two symbols an average, one sound frame in each of four regions
 top_tonemap_RUNS := "+seed=1 +average_log2=1 +symbols=2"
 
+# Region words and carrier reads of B that meet evaluations and clears of
+# their region, and a mask commit at both stations that meets partial averages
+top_tonemap_race_RUNS := "+seed=7"
+
 # Eight symbols an average (the thresholds' own) in frames of two symbols,
-# on the same build and out of make test
-top_tonemap_long_RUNS := "+seed=2 +average_log2=3 +symbols=2 +rounds=4"
+# on the same build and out of make test. Each run sounds two of the four
+# regions, to keep a run within the wall-clock limit.
+top_tonemap_long_RUNS := "+seed=2 +average_log2=3 +symbols=2 +rounds=4 +sounded=5" \
+  "+seed=3 +average_log2=3 +symbols=2 +rounds=4 +sounded=10"
 top_tonemap_long_BUILD = $(top_tonemap_BUILD)
 .PHONY: test-top_tonemap_long
 test-top_tonemap_long:
 	@$(MAKE) --no-print-directory $(call test_binary,top_tonemap)
 	@scripts/run_test.sh top_tonemap_long $(call test_binary,top_tonemap) $(top_tonemap_long_RUNS)
+
+# The loading loop: B's estimate on the reset thresholds becomes A's map in
+# each region, and A's region-map data frames must pass at a PB error rate of
+# 10^-2 or less. make test runs the first, short run (two symbols an average,
+# one data frame a region). make test-top_tonemap_loading runs all three: the
+# other two average eight symbols, as the thresholds assume, and sound two
+# regions each, to fit the wall-clock limit.
+top_tonemap_loading_RUNS := "+seed=4 +average_log2=1 +rounds=1 +sounded=10 +data_rounds=1" \
+  "+seed=5 +average_log2=3 +rounds=4 +sounded=5 +data_rounds=3" \
+  "+seed=6 +average_log2=3 +rounds=4 +sounded=10 +data_rounds=3"
+top_tonemap_loading_CI_COUNT := 1
