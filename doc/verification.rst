@@ -649,8 +649,9 @@ only the unit testbench measures.
        of the time that the access chapter gives (two priority slots after
        its descriptor, or after CIFS from A's last frame), and B must count
        it in the region it was sent for. ``make test-top_tonemap_long``
-       averages eight symbols in frames of two, sounding regions 0 and 2 in
-       one run and 1 and 3 in the other.
+       averages eight symbols, as the thresholds assume, with one sound frame
+       of eight symbols in each of four regions of 54 allocation units in a
+       line cycle of 884,736 cycles.
      - Registered
    * - ``top_tonemap_loading``
      - The loading loop on the channel of ``top_tonemap``. B's estimator
@@ -673,7 +674,8 @@ only the unit testbench measures.
      - B's region words read back to back while an evaluation of their
        region runs. Carrier reads of a region paired with an evaluation or
        a clear of it, in both orders, while B takes a sound frame of another
-       region whose beats hold the read port. A mask commit written at both
+       region whose beats hold the read port and stall the evaluation. A
+       mask and band commit (new notches, 30 to 50 MHz) written at both
        stations while B takes a sound frame for a half-full region. Every
        read with an even sequence number must equal the model's update of
        that number, and every region read with an odd one the update before

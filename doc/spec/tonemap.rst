@@ -50,10 +50,12 @@ symbol was on air, which can be in the next region for a frame of one sound
 symbol that ends near its region's end. ``nks_top_sound_region`` in
 ``nks_top`` therefore takes the channel-access engine's region in the cycle
 in which the frame's preamble block enters the FFT, keeps it with the frame
-ID, and drives ``tm_region`` with it. ``tm_region_valid`` is high only for beats whose frame ID is the
-kept one and whose region the host has enabled in ``TME_CTRL``. A frame
-never spans two tone-map regions, so the region at its preamble is its
-own.
+ID, and drives ``tm_region`` with it. ``tm_region_valid`` is high only for
+beats whose frame ID is the kept one and whose region the host has enabled
+in ``TME_CTRL``. A frame counts in the region of its preamble. Only a
+region-map frame must end within that region, so the later symbols of a
+sound frame may fall in the next one, and the sender should place sound
+frames where they end within their region.
 
 A symbol is accumulated only if all of these hold at its first beat:
 
@@ -353,5 +355,6 @@ Test                Stimulus
 each carrier, and fails if a carrier of a full region reads seen after fewer
 than ``2^K`` of them.
 
-The four tests together reach every line and branch of ``rtl/tonemap`` (66
-lines and 88 branches, from the ``make coverage-tonemap_*`` builds).
+The five tests together reach every line and branch of ``rtl/tonemap`` (65
+lines and 88 branches, from the ``make coverage-tonemap_*`` builds and
+``scripts/coverage.py``).

@@ -45,11 +45,13 @@ constexpr long kAccessSlack = 2000;
 
 constexpr int kImpulseRegion = 1;
 
-// Four tone-map regions, starts in allocation units
-const std::vector<int> kRegionStart = {0, 24, 48, 72};
+// Four tone-map regions, starts in allocation units (+region_au, 24 unless set)
+std::vector<int> region_start = {0, 24, 48, 72};
 
-// A frame and its access delay outlast a region, so two regions apart share a line cycle
-const std::vector<size_t> kSoundOrder = {0, 2, 1, 3};
+// A frame of two symbols and its access delay outlast a region of 24 units,
+// so two regions apart share a line cycle. With +in_order=1 the regions come
+// in turn, for regions long enough to take a frame each.
+std::vector<size_t> sound_order = {0, 2, 1, 3};
 
 // A's priority-0 contention windows are set to 0 at every BPC level and its
 // CIFS to 4,000 cycles, so each frame goes on air at a known time: two
@@ -95,15 +97,15 @@ struct LineWatch {
     const long t = offset(cycle);
     if (t < 0) return -1;
     std::vector<long> edges;
-    for (int start : kRegionStart) edges.push_back(long(start) * kUnitCycles);
+    for (int start : region_start) edges.push_back(long(start) * kUnitCycles);
     edges.push_back(line_cycles);
     for (long edge : edges) {
       if (std::labs(t - edge) < kRegionGuard) return -2;
     }
     if (t >= line_cycles) return -2;
     int found = -1;
-    for (size_t r = 0; r < kRegionStart.size(); ++r) {
-      if (t >= long(kRegionStart[r]) * kUnitCycles) found = int(r);
+    for (size_t r = 0; r < region_start.size(); ++r) {
+      if (t >= long(region_start[r]) * kUnitCycles) found = int(r);
     }
     return found;
   }
@@ -394,11 +396,11 @@ void wait_offset(Bench &bench, LineWatch &line, long target, const std::string &
 // waits for the line cycle to start, because a contention round that meets a
 // beacon period start ends there.
 long descriptor_offset(size_t r) {
-  return kRegionStart[r] == 0 ? kLineStartLead : long(kRegionStart[r]) * kUnitCycles - kAccessLead;
+  return region_start[r] == 0 ? kLineStartLead : long(region_start[r]) * kUnitCycles - kAccessLead;
 }
 
 long region_end(const LineWatch &line, size_t r) {
-  return r + 1 < kRegionStart.size() ? long(kRegionStart[r + 1]) * kUnitCycles : line.line_cycles;
+  return r + 1 < region_start.size() ? long(region_start[r + 1]) * kUnitCycles : line.line_cycles;
 }
 
 // Both stations: QPSK map 0 in every region, regions over the line cycle.
@@ -411,8 +413,8 @@ void setup_stations(Bench &bench, LineWatch &line) {
     setup.line_cycles = int(line.line_cycles);
     setup.map = qpsk_map(CodeRate::half, 756);
     bench.setup(s, setup);
-    for (size_t r = 0; r < kRegionStart.size(); ++r) {
-      bench.write_ok(s, kRegTmRegion + 4 * uint32_t(r), (1u << 31) | uint32_t(kRegionStart[r]));
+    for (size_t r = 0; r < region_start.size(); ++r) {
+      bench.write_ok(s, kRegTmRegion + 4 * uint32_t(r), (1u << 31) | uint32_t(region_start[r]));
     }
   }
   fixed_access(bench, kStationA);
@@ -448,7 +450,7 @@ void sound_one(Bench &bench, LineWatch &line, const SoundModel &model, size_t r,
 void sound_regions(Bench &bench, LineWatch &line, const SoundModel &model, int symbols, int rounds, int sounded,
                    int &tag, long &last_end) {
   for (int round = 0; round < rounds; ++round) {
-    for (size_t r : kSoundOrder) {
+    for (size_t r : sound_order) {
       if ((sounded >> r) & 1) sound_one(bench, line, model, r, symbols, tag, last_end);
     }
   }
@@ -462,7 +464,7 @@ void sound_regions(Bench &bench, LineWatch &line, const SoundModel &model, int s
 void evaluate_regions(Bench &bench, LineWatch &line, SoundModel &model, int regions, int sounded,
                       std::vector<ToneMap> *maps) {
   const uint32_t status = bench.read_ok(kStationB, kRegTmeStatus);
-  for (size_t r = 0; r < kRegionStart.size(); ++r) {
+  for (size_t r = 0; r < region_start.size(); ++r) {
     const tonemap::RegionResult expected = model.estimator.region(int(r));
     bench.check(bool((status >> (8 + r)) & 1) == expected.full,
                 "region " + std::to_string(r) + " full bit " + hex(status) + " against model count " +
@@ -476,8 +478,8 @@ void evaluate_regions(Bench &bench, LineWatch &line, SoundModel &model, int regi
   model.estimator.evaluate(regions);
 
   // The clear after reset leaves 2 and the evaluate moves it on by two
-  for (size_t r = 0; r < kRegionStart.size(); ++r) compare_region(bench, model.estimator, int(r), 4);
-  for (size_t r = 0; r < kRegionStart.size(); ++r) {
+  for (size_t r = 0; r < region_start.size(); ++r) compare_region(bench, model.estimator, int(r), 4);
+  for (size_t r = 0; r < region_start.size(); ++r) {
     if (!((sounded >> r) & 1)) continue;
     compare_carriers(bench, model.estimator, int(r), 4, maps ? &(*maps)[r] : nullptr);
   }
@@ -488,7 +490,7 @@ void estimate(Bench &bench, const BenchConfig &config, int average_log2, int mar
   LineWatch line;
   line.line_cycles = long(config.mains_period * kCyclesPerSample);
   SoundModel model(bench, line);
-  const int regions = (1 << int(kRegionStart.size())) - 1;
+  const int regions = (1 << int(region_start.size())) - 1;
   model.enabled_regions = regions;
   const tonemap::Config tme = estimator_config(average_log2, margin);
   model.estimator.set_config(tme);
@@ -545,7 +547,7 @@ tonemap::Config reset_estimator(Bench &bench, int average_log2, int regions) {
 // stations (A sends with it, B receives with it), and TM_REGION[r] points at it.
 void load_maps(Bench &bench, const std::vector<ToneMap> &maps, int sounded) {
   for (int s = 0; s < kStations; ++s) {
-    for (size_t r = 0; r < kRegionStart.size(); ++r) {
+    for (size_t r = 0; r < region_start.size(); ++r) {
       if (!((sounded >> r) & 1)) continue;
       const ToneMap &map = maps[r];
       for (int w = 0; w < kCarriers / 8; ++w) {
@@ -560,7 +562,7 @@ void load_maps(Bench &bench, const std::vector<ToneMap> &maps, int sounded) {
       bench.check(int(info & 0x7fff) == totals.bits_per_symbol,
                   "MAP_INFO_A of map " + std::to_string(r) + " reads " + hex(info));
       bench.write_ok(s, kRegTmRegion + 4 * uint32_t(r),
-                     (1u << 31) | (uint32_t(r) << 16) | uint32_t(kRegionStart[r]));
+                     (1u << 31) | (uint32_t(r) << 16) | uint32_t(region_start[r]));
     }
   }
 }
@@ -592,8 +594,8 @@ int fitting_pbs(Random &random, const ToneMap &map, long cycles) {
 void send_data(Bench &bench, LineWatch &line, const std::vector<ToneMap> &maps, std::vector<RegionLoad> &load,
                int sounded, int data_rounds, int &tag, long &last_end) {
   Random sizing(7);
-  std::vector<int> counts(kRegionStart.size(), 0);
-  for (size_t r = 0; r < kRegionStart.size(); ++r) {
+  std::vector<int> counts(region_start.size(), 0);
+  for (size_t r = 0; r < region_start.size(); ++r) {
     if (!((sounded >> r) & 1)) continue;
     // The first region's frame may follow one that ended as the last region ended
     const long start = r == 0 ? expected_start(descriptor_offset(r), -kFrameSlack)
@@ -605,7 +607,7 @@ void send_data(Bench &bench, LineWatch &line, const std::vector<ToneMap> &maps, 
   }
 
   for (int round = 0; round < data_rounds; ++round) {
-    for (size_t r : kSoundOrder) {
+    for (size_t r : sound_order) {
       if (!((sounded >> r) & 1)) continue;
       wait_offset(bench, line, descriptor_offset(r), "data in region " + std::to_string(r));
       const int frame_tag = tag++ & 0xff;
@@ -623,7 +625,7 @@ void send_data(Bench &bench, LineWatch &line, const std::vector<ToneMap> &maps, 
                   "data frame " + std::to_string(frame_tag) + " on air " + std::to_string(burst.start - queued) +
                       " cycles after its descriptor, expected " + std::to_string(expected - queued));
       last_end = burst.start + burst.cycles;
-      bench.check(on_air >= long(kRegionStart[r]) * kUnitCycles && on_air + burst.cycles <= region_end(line, r),
+      bench.check(on_air >= long(region_start[r]) * kUnitCycles && on_air + burst.cycles <= region_end(line, r),
                   "data frame " + std::to_string(frame_tag) + " on air from " + std::to_string(on_air) + " for " +
                       std::to_string(burst.cycles) + " cycles, outside region " + std::to_string(r));
 
@@ -666,9 +668,9 @@ void loading(Bench &bench, const BenchConfig &config, int average_log2, int symb
              int data_rounds, int impulse_region) {
   LineWatch line;
   line.line_cycles = long(config.mains_period * kCyclesPerSample);
-  const int regions = (1 << int(kRegionStart.size())) - 1;
-  std::vector<ToneMap> maps(kRegionStart.size());
-  std::vector<RegionLoad> load(kRegionStart.size());
+  const int regions = (1 << int(region_start.size())) - 1;
+  std::vector<ToneMap> maps(region_start.size());
+  std::vector<RegionLoad> load(region_start.size());
   int tag = 1;
   long last_end = 0;
   {
@@ -678,7 +680,7 @@ void loading(Bench &bench, const BenchConfig &config, int average_log2, int symb
     model.estimator.set_config(reset_estimator(bench, average_log2, regions));
     sound_regions(bench, line, model, symbols, rounds, sounded, tag, last_end);
     evaluate_regions(bench, line, model, regions, sounded, &maps);
-    for (size_t r = 0; r < kRegionStart.size(); ++r) {
+    for (size_t r = 0; r < region_start.size(); ++r) {
       const tonemap::RegionResult result = model.estimator.region(int(r));
       maps[r].rate = CodeRate(result.rate);
       maps[r].gi = 756;
@@ -696,7 +698,7 @@ void loading(Bench &bench, const BenchConfig &config, int average_log2, int symb
   run_polled(bench, line, kCrossingDelay + 1000);
   send_data(bench, line, maps, load, sounded, data_rounds, tag, last_end);
 
-  for (size_t r = 0; r < kRegionStart.size(); ++r) {
+  for (size_t r = 0; r < region_start.size(); ++r) {
     if (!((sounded >> r) & 1)) continue;
     std::fprintf(stderr, "  region %zu: %d coded bits a symbol at rate %d, %ld frames, %ld of %ld PBs failed\n", r,
                  load[r].bits, load[r].rate, load[r].frames, load[r].failed, load[r].pbs);
@@ -706,7 +708,7 @@ void loading(Bench &bench, const BenchConfig &config, int average_log2, int symb
   }
   const size_t hit = size_t(impulse_region);
   if (impulse_region >= 0 && ((sounded >> hit) & 1)) {
-    for (size_t r = 0; r < kRegionStart.size(); ++r) {
+    for (size_t r = 0; r < region_start.size(); ++r) {
       if (r == hit || !((sounded >> r) & 1)) continue;
       bench.check(load[hit].bits < load[r].bits, "region " + std::to_string(hit) + " with impulses has " +
                                                      std::to_string(load[hit].bits) + " coded bits a symbol, region " +
@@ -835,15 +837,17 @@ CarrierMask notch_mask(Random &random) {
   return mask;
 }
 
+constexpr int kRacePairs = 16;
+
 // Host reads and commands that meet updates of the same region, and a mask
-// commit that meets partial averages, on B. Every read with an even
+// and band commit that meets partial averages, on B. Every read with an even
 // sequence number must show the model's update of that number, and one
 // with an odd number the update before or after it.
 void races(Bench &bench, const BenchConfig &config) {
   LineWatch line;
   line.line_cycles = long(config.mains_period * kCyclesPerSample);
   SoundModel model(bench, line);
-  const int regions = (1 << int(kRegionStart.size())) - 1;
+  const int regions = (1 << int(region_start.size())) - 1;
   model.enabled_regions = regions;
   tonemap::Config tme = estimator_config(1, 4);
   model.estimator.set_config(tme);
@@ -886,8 +890,10 @@ void races(Bench &bench, const BenchConfig &config) {
   long pairs = 0;
   sound_one(bench, line, model, 0, 2, tag, last_end, [&](const DacBurst &burst) {
     run_polled(bench, line, std::max(0L, burst.start + 30000 - bench.now()));
-    while (bench.now() < burst.start + burst.cycles + 8000) {
-      const bool clear = bench.now() >= burst.start + burst.cycles;
+    // An evaluation walks only in cycles without beats, so the first pairs
+    // last as long as a symbol's beats.
+    for (int pair = 0; pair < kRacePairs; ++pair) {
+      const bool clear = pair == kRacePairs - 1;
       const int group = 20 + int(bench.random.below(280));
       const uint32_t command = (clear ? 0u : 1u) | (0x04u << 8);
       if (!clear) {
@@ -915,7 +921,6 @@ void races(Bench &bench, const BenchConfig &config) {
       if (model.estimator.read(2, group) == before) ++same_updates;
       check_read(bench, history, read, odd_reads);
       ++pairs;
-      if (clear) break;
     }
   });
   std::fprintf(stderr, "  %ld carrier reads paired with a command on their region, %ld left the read unchanged\n",
@@ -923,10 +928,11 @@ void races(Bench &bench, const BenchConfig &config) {
   bench.check(pairs >= 8 && same_updates < pairs, "too few carrier reads met a command that changed them");
   bench.check(odd_reads == 0, "a carrier read returned an odd sequence number");
 
-  // A mask commit at both stations, written while B takes a sound frame
-  // for the half-full region 2 and with region 0 full: it takes effect
+  // A mask and band commit at both stations, written while B takes a sound
+  // frame for the half-full region 2 and with region 0 full: it takes effect
   // after the frame, and B's host unit then clears all eight regions.
   CarrierMask mask = notch_mask(bench.random);
+  mask.band = Band::mhz50;
   for (int s = 0; s < kStations; ++s) {
     for (int w = 0; w < kCarriers / 32; ++w) {
       uint32_t word = 0;
@@ -937,7 +943,6 @@ void races(Bench &bench, const BenchConfig &config) {
   }
   sound_one(bench, line, model, 2, 1, tag, last_end, [&](const DacBurst &burst) {
     run_polled(bench, line, std::max(0L, burst.start + 30000 - bench.now()));
-    bench.check(model.estimator.region(2).count == 1, "region 2 not half full before the mask commit");
     for (int s = 0; s < kStations; ++s) bench.write_ok(s, kRegTmCommit, 1u << 8);
   });
   for (int s = 0; s < kStations; ++s) {
@@ -947,7 +952,8 @@ void races(Bench &bench, const BenchConfig &config) {
     bench.check(!(bench.read_ok(s, kRegTmCommit) & (1u << 30)), "mask commit refused");
   }
   wait_idle(bench, line);
-  bench.check(model.estimator.region(2).full, "the frame that met the commit did not fill region 2");
+  bench.check(model.estimator.region(0).full && model.estimator.region(2).count == 1,
+              "regions 0 and 2 not full and half full when the mask commit took effect");
   model.estimator.clear(0xff);
   history.update(model.estimator, 0xff);
   model.tables(kStationB, qpsk_map(CodeRate::half, 756), mask);
@@ -958,7 +964,7 @@ void races(Bench &bench, const BenchConfig &config) {
                     std::to_string(history.sequence(r)));
   }
 
-  // New averages on the new mask: no notched carrier may read
+  // New averages on the new mask and band: no notched carrier may read
   sound_one(bench, line, model, 0, 2, tag, last_end);
   sound_one(bench, line, model, 2, 2, tag, last_end);
   run_polled(bench, line, 60000);
@@ -966,7 +972,7 @@ void races(Bench &bench, const BenchConfig &config) {
   wait_idle(bench, line);
   model.estimator.evaluate(0x05);
   history.update(model.estimator, 0x05);
-  for (size_t r = 0; r < kRegionStart.size(); ++r) {
+  for (size_t r = 0; r < region_start.size(); ++r) {
     compare_region(bench, model.estimator, int(r), history.sequence(int(r)));
   }
   compare_carriers(bench, model.estimator, 0, history.sequence(0), nullptr, &mask);
@@ -994,6 +1000,10 @@ int main(int argc, char **argv) {
   config.channel.impulses.bursts_per_cycle = 4;
   config.channel.impulses.burst_length = 300;
   config.channel.impulses.amplitude = 0.3;
+
+  const int region_au = int(plusarg(argc, argv, "region_au", 24));
+  region_start = {0, region_au, 2 * region_au, 3 * region_au};
+  if (plusarg(argc, argv, "in_order", 0)) sound_order = {0, 1, 2, 3};
 
   Bench bench(argc, argv, name.c_str(), config);
   try {

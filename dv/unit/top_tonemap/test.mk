@@ -23,11 +23,11 @@ top_tonemap_RUNS := "+seed=1 +average_log2=1 +symbols=2"
 # their region, and a mask commit at both stations that meets partial averages
 top_tonemap_race_RUNS := "+seed=7"
 
-# Eight symbols an average (the thresholds' own) in frames of two symbols,
-# on the same build and out of make test. Each run sounds two of the four
-# regions, to keep a run within the wall-clock limit.
-top_tonemap_long_RUNS := "+seed=2 +average_log2=3 +symbols=2 +rounds=4 +sounded=5" \
-  "+seed=3 +average_log2=3 +symbols=2 +rounds=4 +sounded=10"
+# Eight symbols an average (the thresholds' own) in one sound frame of eight
+# symbols a region, on the same build and out of make test. Regions of 54
+# allocation units in a line cycle of 884,736 cycles take such a frame each,
+# so one line cycle sounds all four.
+top_tonemap_long_RUNS := "+seed=2 +average_log2=3 +symbols=8 +rounds=1 +mains_period=221184 +region_au=54 +in_order=1"
 top_tonemap_long_BUILD = $(top_tonemap_BUILD)
 .PHONY: test-top_tonemap_long
 test-top_tonemap_long:
