@@ -70,10 +70,9 @@ Host interface
 Tone-map estimator
 ------------------
 
-- ``top_tonemap``: region 3 gets no sound frame, because its descriptor, queued 18,000 cycles ahead of the region, goes on air 60,000 cycles into the next line cycle. Regions 0 to 2 match the model.
-- ``top_tonemap_long`` passes the 900 s wall-clock limit of a run after the same deferral.
-- The loading of a data frame from the estimator's result and the races of host reads, clears and mask commits with an update are not written at the top level.
-- The threshold reset values of ``make study-thresholds`` were checked against PB error rates in the model chain only, not through the block.
+- ``top_tonemap_loading``: on the map from B's estimate with the reset thresholds and margin 0, the data frame in region 1, which has the impulses, fails 5 of 14 PBs (run 1, two symbols an average), because impulses that hit some symbols raise the log mean of the error less than its power. Region 3 passes 18 of 18.
+- The PB error rate of the loading loop rests on one data frame a region in run 1, not on the 100 or more PBs a region that a rate of 10^-2 needs, because a run of the two-station bench takes about 1,100 cycles a second on the shared machine.
+- A sender that changes its band is tested at unit level only (``tonemap_race``), not at the top level.
 
 Channel-access engine
 ---------------------

@@ -84,9 +84,13 @@ specification alone.
   beacon regions, automatic SACK, sound frames, the AFE switch, and no frame
   started before the preamble is ready.
 - Tone-map estimator (`nks_tonemap`): per-region SNR from sound frames, bit
-  loading with thresholds and margin, and the rate choice. `nks_top`
-  instantiates it, and the host maps its registers at 0x0500 to 0x05BC
-  (`make test-host_tme`).
+  loading with thresholds and margin, the rate choice, and one band per
+  average. `nks_top` instantiates it, and the host maps its registers at
+  0x0500 to 0x05BC (`make test-host_tme`). At the top level B's estimate of
+  four line-cycle regions equals the model in every word and carrier group
+  (`make test-top_tonemap`), and host reads, clears, evaluations and a mask
+  and band commit that meet each other give one complete update each
+  (`make test-top_tonemap_race`).
 - `nks_top` connects all of them. One frame sent from the host ports comes out
   on `dac_data` equal to the model's samples (`make test-top_tx`).
 
@@ -126,8 +130,9 @@ them:
   the specification does not have (`top_mode_channels`).
 - An off-grid tone as strong as the SYNCP, and a tone 10 dB above it, still
   break frames after detection (`top_sync_tones`, `top_sync_tone_above`).
-- In the tone-map test at the top level regions 0 to 2 match the model, but
-  the last region gets no sound frame (`top_tonemap`).
+- In the tone-map loading loop the data frames of the region with impulses
+  fail 5 of 14 PBs on the map that B's estimate gives with the reset
+  thresholds, while the quiet region passes (`top_tonemap_loading`).
 - The automatic SACK starts 118 cycles short of `RIFS` (`top_access_regions`).
 - A station that takes the other's preamble for a PRS in its listening
   slot loses that frame and goes on air before it ends
@@ -161,6 +166,10 @@ is an estimate at the slow corner before layout.
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 11,049 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel; 11,589 on the 50 MHz band with 2 PBs failed | `make test-top_review_top_mode` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
+| Tone-map estimate at the top level against the model | every word and carrier group equal | equal in 4 of 4 regions, 3 words and 512 carrier groups each (1,155 seen carriers) | `make test-top_tonemap` |
+| Tone-map loading: PB error rate of data frames on B's estimate, every region | at most 10^-2 | quiet region 3: 0 of 18 PBs failed; region 1 with impulses: 5 of 14 failed (two symbols an average, reset thresholds, margin 0) | `make run-top_tonemap_loading.1` |
+| Tone-map loading of the region with impulses | lower than every quiet region | 8,760 against 11,408 coded bits a symbol (`top_tonemap_loading` run 1); 7,977 against 11,333 to 11,362 (`top_tonemap`) | `make run-top_tonemap_loading.1`, `make test-top_tonemap` |
+| Tone-map estimator synthesis at 2,500 ps | met | met by 7 ps, 7,982 cells, 1,185 registers (estimate before layout) | `make synth TOP=nks_tonemap` |
 | Line and branch coverage | 90% each | 80.8% lines, 83.8% branches, without the whole-block tests, and with the synchronizer's tests failing in that build (see `doc/verification.rst`) | `make coverage` |
 
 The whole block is past 40,000 cells, so its units are laid out one by one
