@@ -447,13 +447,64 @@ void sound_one(Bench &bench, LineWatch &line, const SoundModel &model, size_t r,
                   (heard ? std::to_string(model.last_preamble_region) : std::string("none")) + " at B");
 }
 
+// Sound frames in every sounded region, round after round. A burst is seen
+// only when it ends, so each descriptor is queued at its offset whether or
+// not the frame before it is still on air, and the bursts are checked as
+// they end.
 void sound_regions(Bench &bench, LineWatch &line, const SoundModel &model, int symbols, int rounds, int sounded,
                    int &tag, long &last_end) {
+  struct Queued {
+    int tag;
+    size_t region;
+    long cycle;
+  };
+  std::deque<Queued> queued;
+  auto collect = [&] {
+    while (!bench.bursts[kStationA].empty()) {
+      const DacBurst burst = bench.bursts[kStationA].front();
+      bench.bursts[kStationA].pop_front();
+      if (queued.empty()) bench.fail("a burst from A with no sound frame queued");
+      const Queued frame = queued.front();
+      queued.pop_front();
+      std::fprintf(stderr, "  sound frame %d for region %zu: descriptor at line offset %ld, on air from %ld for %ld cycles\n",
+                   frame.tag, frame.region, line.offset(frame.cycle), line.offset(burst.start), burst.cycles);
+      const long expected = expected_start(frame.cycle, last_end);
+      bench.check(std::labs(burst.start - expected) < kAccessSlack,
+                  "sound frame " + std::to_string(frame.tag) + " on air " + std::to_string(burst.start - frame.cycle) +
+                      " cycles after its descriptor, expected " + std::to_string(expected - frame.cycle));
+      last_end = burst.start + burst.cycles;
+      const bool heard = model.last_preamble_cycle > burst.start;
+      bench.check(heard && model.last_preamble_region == int(frame.region),
+                  "sound frame " + std::to_string(frame.tag) + " counted in region " +
+                      (heard ? std::to_string(model.last_preamble_region) : std::string("none")) + " at B");
+    }
+  };
+
   for (int round = 0; round < rounds; ++round) {
     for (size_t r : sound_order) {
-      if ((sounded >> r) & 1) sound_one(bench, line, model, r, symbols, tag, last_end);
+      if (!((sounded >> r) & 1)) continue;
+      const long target = descriptor_offset(r);
+      const bool placed = wait_polled(
+          bench, line,
+          [&] {
+            collect();
+            const long t = line.offset(bench.now());
+            return t >= target && t < target + 1000;
+          },
+          3 * line.line_cycles);
+      if (!placed) bench.fail("line cycle of station B never reached the offset for region " + std::to_string(r));
+      queued.push_back({tag & 0xff, r, bench.now()});
+      bench.tx[kStationA].push(sound_frame(tag++ & 0xff, symbols));
     }
   }
+  const bool sent = wait_polled(
+      bench, line,
+      [&] {
+        collect();
+        return queued.empty();
+      },
+      2 * line.line_cycles);
+  if (!sent) bench.fail(std::to_string(queued.size()) + " sound frames never sent");
   run_polled(bench, line, 60000);
   std::fprintf(stderr, "  %ld sound symbols modelled\n", model.sound_symbols);
 }
