@@ -651,7 +651,10 @@ only the unit testbench measures.
        it in the region it was sent for. ``make test-top_tonemap_long``
        averages eight symbols, as the thresholds assume, with one sound frame
        of eight symbols in each of four regions of 54 allocation units in a
-       line cycle of 884,736 cycles.
+       line cycle of 884,736 cycles. Each descriptor is queued at its offset
+       while the frame before may still be on air. Both pass with all four
+       regions equal to the model in every word and carrier group
+       (930,442 and 1,020,058 cycles).
      - Registered
    * - ``top_tonemap_loading``
      - The loading loop on the channel of ``top_tonemap``. B's estimator

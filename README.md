@@ -167,7 +167,7 @@ is an estimate at the slow corner before layout.
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 11,049 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel; 11,589 on the 50 MHz band with 2 PBs failed | `make test-top_review_top_mode` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
-| Tone-map estimate at the top level against the model | every word and carrier group equal | equal in 4 of 4 regions, 3 words and 512 carrier groups each (1,155 seen carriers) | `make test-top_tonemap` |
+| Tone-map estimate at the top level against the model | every word and carrier group equal | equal in 4 of 4 regions, 3 words and 512 carrier groups each (1,155 seen carriers), at two and at eight symbols an average | `make test-top_tonemap`, `make test-top_tonemap_long` |
 | Tone-map loading: PB error rate of data frames on B's estimate, every region | at most 10^-2 | quiet region 3: 0 of 18 PBs failed; region 1 with impulses: 5 of 14 failed (two symbols an average, reset thresholds, margin 0) | `make run-top_tonemap_loading.1` |
 | Tone-map loading of the region with impulses | lower than every quiet region | 8,760 against 11,408 coded bits a symbol (`top_tonemap_loading` run 1); 7,977 against 11,333 to 11,362 (`top_tonemap`) | `make run-top_tonemap_loading.1`, `make test-top_tonemap` |
 | Tone-map estimator synthesis at 2,500 ps | met | met by 7 ps, 7,982 cells, 1,185 registers (estimate before layout) | `make synth TOP=nks_tonemap` |
