@@ -562,9 +562,9 @@ constexpr int kResetOffset1621 = 27;
 constexpr int kResetOffset89 = 44;
 constexpr long kFrameSlack = 2000;  // cycles kept free before the region ends
 
-// B's estimator on its reset thresholds, offsets and margin, read back and
-// checked against the interface chapter. Only TME_CTRL is written.
-tonemap::Config reset_estimator(Bench &bench, int average_log2, int regions) {
+// B's estimator on its reset thresholds and offsets, read back and checked
+// against the interface chapter, and on the margin `margin` (0 at reset).
+tonemap::Config reset_estimator(Bench &bench, int average_log2, int margin, int regions) {
   tonemap::Config config;
   config.enable = true;
   config.average_log2 = average_log2;
@@ -574,13 +574,13 @@ tonemap::Config reset_estimator(Bench &bench, int average_log2, int regions) {
     config.threshold[size_t(2 * i)] = int(word & 0x1ff);
     config.threshold[size_t(2 * i + 1)] = int((word >> 16) & 0x1ff);
   }
-  const uint32_t margin = bench.read_ok(kStationB, kRegTmeMargin);
-  config.margin = int(margin & 0xff);
-  config.rate_offset = {int((margin >> 8) & 0xff), int((margin >> 16) & 0xff)};
+  const uint32_t margin_word = bench.read_ok(kStationB, kRegTmeMargin);
+  config.margin = int(margin_word & 0xff);
+  config.rate_offset = {int((margin_word >> 8) & 0xff), int((margin_word >> 16) & 0xff)};
   bench.check(config.threshold == kResetThreshold, "TME_THRESH reset values differ from the interface chapter");
   bench.check(config.margin == 0 && config.rate_offset[0] == kResetOffset1621 &&
                   config.rate_offset[1] == kResetOffset89,
-              "TME_MARGIN reset value " + hex(margin) + " differs from the interface chapter");
+              "TME_MARGIN reset value " + hex(margin_word) + " differs from the interface chapter");
 
   uint32_t status = 1;
   for (int k = 0; k < 200 && (status & 1); ++k) {
@@ -591,11 +591,18 @@ tonemap::Config reset_estimator(Bench &bench, int average_log2, int regions) {
   bench.write_ok(kStationB, kRegTmeCtrl,
                  1u | (uint32_t(average_log2) << 4) | (uint32_t(config.rate_enable) << 8) |
                      (uint32_t(regions) << 16));
+  if (margin != config.margin) {
+    config.margin = margin;
+    bench.write_ok(kStationB, kRegTmeMargin,
+                   uint32_t(margin) | (uint32_t(config.rate_offset[0]) << 8) | (uint32_t(config.rate_offset[1]) << 16));
+  }
   return config;
 }
 
-// Region r's result, as B's MAC would send it, becomes logical map r at both
-// stations (A sends with it, B receives with it), and TM_REGION[r] points at it.
+// Map r of both stations (A sends with it, B receives with it) for every
+// sounded region r. A map commit takes effect between frames, where a change
+// of TM_REGION would wait for the next line cycle, so the regions point at
+// their maps from the start.
 void load_maps(Bench &bench, const std::vector<ToneMap> &maps, int sounded) {
   for (int s = 0; s < kStations; ++s) {
     for (size_t r = 0; r < region_start.size(); ++r) {
@@ -612,8 +619,6 @@ void load_maps(Bench &bench, const std::vector<ToneMap> &maps, int sounded) {
       const uint32_t info = bench.read_ok(s, kRegMapInfoA + 8 * uint32_t(r));
       bench.check(int(info & 0x7fff) == totals.bits_per_symbol,
                   "MAP_INFO_A of map " + std::to_string(r) + " reads " + hex(info));
-      bench.write_ok(s, kRegTmRegion + 4 * uint32_t(r),
-                     (1u << 31) | (uint32_t(r) << 16) | uint32_t(region_start[r]));
     }
   }
 }
@@ -657,8 +662,20 @@ void send_data(Bench &bench, LineWatch &line, const std::vector<ToneMap> &maps, 
     if (counts[r] == 0) bench.fail("region " + std::to_string(r) + ": no PB fits the region with its map");
   }
 
+  // The rounds start at the first region still ahead in the line cycle
+  std::vector<size_t> order;
+  const long now = line.offset(bench.now());
+  for (size_t k = 0; k < sound_order.size(); ++k) {
+    if (descriptor_offset(sound_order[k]) > now + 1000) {
+      order.assign(sound_order.begin() + long(k), sound_order.end());
+      order.insert(order.end(), sound_order.begin(), sound_order.begin() + long(k));
+      break;
+    }
+  }
+  if (order.empty()) order = sound_order;
+
   for (int round = 0; round < data_rounds; ++round) {
-    for (size_t r : sound_order) {
+    for (size_t r : order) {
       if (!((sounded >> r) & 1)) continue;
       wait_offset(bench, line, descriptor_offset(r), "data in region " + std::to_string(r));
       const int frame_tag = tag++ & 0xff;
@@ -715,8 +732,8 @@ void send_data(Bench &bench, LineWatch &line, const std::vector<ToneMap> &maps, 
 // against the model, and B's result becomes A's map for each region. A's
 // data frames must then pass at a PB error rate of 10^-2 or less in every
 // region, and the region with impulses must get fewer bits than the others.
-void loading(Bench &bench, const BenchConfig &config, int average_log2, int symbols, int rounds, int sounded,
-             int data_rounds, int impulse_region) {
+void loading(Bench &bench, const BenchConfig &config, int average_log2, int margin, int symbols, int rounds,
+             int sounded, int data_rounds, int impulse_region) {
   LineWatch line;
   line.line_cycles = long(config.mains_period * kCyclesPerSample);
   const int regions = (1 << int(region_start.size())) - 1;
@@ -728,7 +745,15 @@ void loading(Bench &bench, const BenchConfig &config, int average_log2, int symb
     SoundModel model(bench, line);
     model.enabled_regions = regions;
     setup_stations(bench, line);
-    model.estimator.set_config(reset_estimator(bench, average_log2, regions));
+    // Only region-map frames use these entries, and none is sent before
+    // its map is loaded
+    for (int s = 0; s < kStations; ++s) {
+      for (size_t r = 0; r < region_start.size(); ++r) {
+        bench.write_ok(s, kRegTmRegion + 4 * uint32_t(r),
+                       (1u << 31) | (uint32_t(r) << 16) | uint32_t(region_start[r]));
+      }
+    }
+    model.estimator.set_config(reset_estimator(bench, average_log2, margin, regions));
     sound_regions(bench, line, model, symbols, rounds, sounded, tag, last_end);
     evaluate_regions(bench, line, model, regions, sounded, &maps);
     for (size_t r = 0; r < region_start.size(); ++r) {
@@ -742,11 +767,7 @@ void loading(Bench &bench, const BenchConfig &config, int average_log2, int symb
   }
   if (bench.failures() > 0) bench.fail("the estimate failed, so no map is loaded");
 
-  // The region tables are taken at a line cycle start
   load_maps(bench, maps, sounded);
-  const size_t crossings = line.rises.size();
-  wait_polled(bench, line, [&] { return line.rises.size() > crossings; }, 2 * line.line_cycles);
-  run_polled(bench, line, kCrossingDelay + 1000);
   send_data(bench, line, maps, load, sounded, data_rounds, tag, last_end);
 
   for (size_t r = 0; r < region_start.size(); ++r) {
@@ -1066,7 +1087,8 @@ int main(int argc, char **argv) {
     } else if (name == "top_tonemap_race") {
       races(bench, config);
     } else if (name == "top_tonemap_loading") {
-      loading(bench, config, int(plusarg(argc, argv, "average_log2", 3)), int(plusarg(argc, argv, "symbols", 2)),
+      loading(bench, config, int(plusarg(argc, argv, "average_log2", 3)), int(plusarg(argc, argv, "margin", 0)),
+              int(plusarg(argc, argv, "symbols", 2)),
               int(plusarg(argc, argv, "rounds", 4)), int(plusarg(argc, argv, "sounded", 15)),
               int(plusarg(argc, argv, "data_rounds", 1)),
               config.channel.impulses.enabled ? kImpulseRegion : -1);

@@ -20,14 +20,17 @@ $(foreach t,$(TONEMAP_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(TONEMAP_DEPS
 top_tonemap_RUNS := "+seed=1 +average_log2=1 +symbols=2"
 
 # Region words and carrier reads of B that meet evaluations and clears of
-# their region, and a mask commit at both stations that meets partial averages
+# their region, and a mask and band commit at both stations that meets
+# partial averages
 top_tonemap_race_RUNS := "+seed=7"
 
+# Four regions of 54 allocation units in a line cycle of 884,736 cycles
+TONEMAP_LARGE_REGIONS := +mains_period=221184 +region_au=54 +in_order=1
+
 # Eight symbols an average (the thresholds' own) in one sound frame of eight
-# symbols a region, on the same build and out of make test. Regions of 54
-# allocation units in a line cycle of 884,736 cycles take such a frame each,
-# so one line cycle sounds all four.
-top_tonemap_long_RUNS := "+seed=2 +average_log2=3 +symbols=8 +rounds=1 +mains_period=221184 +region_au=54 +in_order=1"
+# symbols a region, on the same build and out of make test. The large
+# regions take such a frame each, so one line cycle sounds all four.
+top_tonemap_long_RUNS := "+seed=2 +average_log2=3 +symbols=8 +rounds=1 $(TONEMAP_LARGE_REGIONS)"
 top_tonemap_long_BUILD = $(top_tonemap_BUILD)
 .PHONY: test-top_tonemap_long
 test-top_tonemap_long:
@@ -36,11 +39,11 @@ test-top_tonemap_long:
 
 # The loading loop: B's estimate on the reset thresholds becomes A's map in
 # each region, and A's region-map data frames must pass at a PB error rate of
-# 10^-2 or less. make test runs the first, short run (two symbols an average,
-# one data frame a region). make test-top_tonemap_loading runs all three: the
-# other two average eight symbols, as the thresholds assume, and sound two
-# regions each, to fit the wall-clock limit.
+# 10^-2 or less. make test runs the first, short run: regions 1 and 3, two
+# symbols an average, one data frame a region. make test-top_tonemap_loading
+# runs all three. The other two average eight symbols, as the thresholds
+# assume, in the large regions of top_tonemap_long, on two seeds.
 top_tonemap_loading_RUNS := "+seed=4 +average_log2=1 +rounds=1 +sounded=10 +data_rounds=1" \
-  "+seed=5 +average_log2=3 +rounds=4 +sounded=5 +data_rounds=3" \
-  "+seed=6 +average_log2=3 +rounds=4 +sounded=10 +data_rounds=3"
+  "+seed=5 +average_log2=3 +symbols=8 +rounds=1 $(TONEMAP_LARGE_REGIONS) +data_rounds=1" \
+  "+seed=6 +average_log2=3 +symbols=8 +rounds=1 $(TONEMAP_LARGE_REGIONS) +data_rounds=1"
 top_tonemap_loading_CI_COUNT := 1
