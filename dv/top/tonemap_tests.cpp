@@ -631,8 +631,9 @@ struct RegionLoad {
   long failed = 0;
 };
 
-// The largest PB count, up to 32, whose PPDU fits `cycles`, 0 when none does.
-int fitting_pbs(Random &random, const ToneMap &map, long cycles) {
+// The largest PB count, up to 32, whose PPDU fits `cycles`, 0 when none
+// does, and the PPDU's length in `air`.
+int fitting_pbs(Random &random, const ToneMap &map, long cycles, long &air) {
   StationSetup setup;
   setup.map = map;
   int best = 0;
@@ -641,6 +642,7 @@ int fitting_pbs(Random &random, const ToneMap &map, long cycles) {
     const TxResult model = model_ppdu(frame, kStationNumber[kStationA], setup);
     if (long(model.dac.size()) * kCyclesPerSample > cycles) break;
     best = count;
+    air = long(model.dac.size()) * kCyclesPerSample;
   }
   return best;
 }
@@ -651,12 +653,16 @@ void send_data(Bench &bench, LineWatch &line, const std::vector<ToneMap> &maps, 
                int sounded, int data_rounds, int &tag, long &last_end) {
   Random sizing(7);
   std::vector<int> counts(region_start.size(), 0);
+  std::vector<long> queue_at(region_start.size(), 0);
   for (size_t r = 0; r < region_start.size(); ++r) {
     if (!((sounded >> r) & 1)) continue;
     // The first region's frame may follow one that ended as the last region ended
     const long start = r == 0 ? expected_start(descriptor_offset(r), -kFrameSlack)
                               : expected_start(descriptor_offset(r), 0);
-    counts[r] = fitting_pbs(sizing, maps[r], region_end(line, r) - start - kFrameSlack);
+    long air = 0;
+    counts[r] = fitting_pbs(sizing, maps[r], region_end(line, r) - start - kFrameSlack, air);
+    // Each frame ends as its region ends, which puts region 1's payload under the impulses
+    queue_at[r] = std::max(descriptor_offset(r), region_end(line, r) - kFrameSlack - air - kAccessDelay);
     std::fprintf(stderr, "  region %zu: map of %d coded bits a symbol at rate %d, %d PBs a frame\n", r,
                  load[r].bits, load[r].rate, counts[r]);
     if (counts[r] == 0) bench.fail("region " + std::to_string(r) + ": no PB fits the region with its map");
@@ -666,7 +672,7 @@ void send_data(Bench &bench, LineWatch &line, const std::vector<ToneMap> &maps, 
   std::vector<size_t> order;
   const long now = line.offset(bench.now());
   for (size_t k = 0; k < sound_order.size(); ++k) {
-    if (descriptor_offset(sound_order[k]) > now + 1000) {
+    if (queue_at[sound_order[k]] > now + 1000) {
       order.assign(sound_order.begin() + long(k), sound_order.end());
       order.insert(order.end(), sound_order.begin(), sound_order.begin() + long(k));
       break;
@@ -677,7 +683,7 @@ void send_data(Bench &bench, LineWatch &line, const std::vector<ToneMap> &maps, 
   for (int round = 0; round < data_rounds; ++round) {
     for (size_t r : order) {
       if (!((sounded >> r) & 1)) continue;
-      wait_offset(bench, line, descriptor_offset(r), "data in region " + std::to_string(r));
+      wait_offset(bench, line, queue_at[r], "data in region " + std::to_string(r));
       const int frame_tag = tag++ & 0xff;
       HostFrame frame = random_data_frame(bench.random, frame_tag, counts[r], 0, 0, false, kStationNumber[kStationB]);
       frame.descriptor[0] |= 1u << 28;  // map of the tone-map region
