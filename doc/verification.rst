@@ -661,18 +661,19 @@ only the unit testbench measures.
        runs on the reset thresholds, offsets and margin, which the run reads
        back and compares with the interface chapter. After the sound frames
        B's result is checked against the model as in ``top_tonemap``, and the
-       codes read from B become logical map ``r`` at both stations with the
-       region's chosen rate and GI 756, assigned to tone-map region ``r``. A
-       then sends region-map data frames of 136-octet PBs, without a
-       response, each as long as its region allows, and every PB's status
-       at B is counted (a PB without a status counts as failed). Each region
-       must have at most one failed PB in 100, and region 1, which has the
-       impulses, must get fewer coded bits a symbol than every other
-       sounded region. The first run (two symbols an average, one data
-       frame a region) is in ``make test``. The other two average eight
-       symbols, as the thresholds assume, over two regions each, with three
-       data frames a region.
-     - Registered
+       codes read from B are committed as logical map ``r`` at both stations
+       with the region's chosen rate and GI 756, which tone-map region ``r``
+       names. A then sends one region-map data frame of 136-octet PBs a
+       region, without a response, as many PBs as fit (at most 32) and
+       placed to end 8,000 cycles before its region ends, so that region 1's
+       payload lies under the impulses. Every PB's status at B is counted,
+       and a PB without a status counts as failed. Each region must have at
+       most one failed PB in 100, and region 1 must get fewer coded bits a
+       symbol than every other sounded region. Run 1, in ``make test``,
+       sounds regions 1 and 3 with two symbols an average. Runs 2 and 3
+       average eight symbols, as the thresholds assume, over the four large
+       regions of ``top_tonemap_long``.
+     - Registered, known failing
    * - ``top_tonemap_race``
      - B's region words read back to back while an evaluation of their
        region runs. Carrier reads of a region paired with an evaluation or
