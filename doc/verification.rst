@@ -665,7 +665,7 @@ only the unit testbench measures.
        with the region's chosen rate and GI 756, which tone-map region ``r``
        names. A then sends one region-map data frame of 136-octet PBs a
        region, without a response, as many PBs as fit (at most 32) and
-       placed to end 8,000 cycles before its region ends, so that region 1's
+       placed to end 16,000 cycles before its region ends, so that region 1's
        payload lies under the impulses. Every PB's status at B is counted,
        and a PB without a status counts as failed. Each region must have at
        most one failed PB in 100, and region 1 must get fewer coded bits a

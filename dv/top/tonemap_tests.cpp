@@ -560,10 +560,10 @@ void estimate(Bench &bench, const BenchConfig &config, int average_log2, int mar
 const std::array<int, 8> kResetThreshold = {43, 55, 64, 68, 86, 113, 142, 171};
 constexpr int kResetOffset1621 = 27;
 constexpr int kResetOffset89 = 44;
-// Cycles kept free before a region-map frame's region ends. The engine's
-// checked air time and A's line cycle differ from B's burst and line by
-// more than 2,000 cycles, with which a frame placed to end there was never sent.
-constexpr long kFrameSlack = 8000;
+// Cycles kept free before a region-map frame's region ends. A frame placed
+// to end 8,000 cycles before region 3 ended was never sent, and one that
+// ended 14,636 cycles before it was. The cause was not found.
+constexpr long kFrameSlack = 16000;
 
 // B's estimator on its reset thresholds and offsets, read back and checked
 // against the interface chapter, and on the margin `margin` (0 at reset).
