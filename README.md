@@ -130,9 +130,9 @@ them:
   the specification does not have (`top_mode_channels`).
 - An off-grid tone as strong as the SYNCP, and a tone 10 dB above it, still
   break frames after detection (`top_sync_tones`, `top_sync_tone_above`).
-- In the tone-map loading loop the data frames of the region with impulses
-  fail 5 of 14 PBs on the map that B's estimate gives with the reset
-  thresholds, while the quiet region passes (`top_tonemap_loading`).
+- In the tone-map loading loop the data frame of the region with impulses
+  loses PBs on the map that B's estimate gives with the reset thresholds and
+  margin, while the quiet regions lose none (`top_tonemap_loading`).
 - The automatic SACK starts 118 cycles short of `RIFS` (`top_access_regions`).
 - A station that takes the other's preamble for a PRS in its listening
   slot loses that frame and goes on air before it ends
@@ -168,8 +168,8 @@ is an estimate at the slow corner before layout.
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 11,049 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel; 11,589 on the 50 MHz band with 2 PBs failed | `make test-top_review_top_mode` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
 | Tone-map estimate at the top level against the model | every word and carrier group equal | equal in 4 of 4 regions, 3 words and 512 carrier groups each (1,155 seen carriers), at two and at eight symbols an average | `make test-top_tonemap`, `make test-top_tonemap_long` |
-| Tone-map loading: PB error rate of data frames on B's estimate, every region | at most 10^-2 | quiet region 3: 0 of 18 PBs failed; region 1 with impulses: 5 of 14 failed (two symbols an average, reset thresholds, margin 0) | `make run-top_tonemap_loading.1` |
-| Tone-map loading of the region with impulses | lower than every quiet region | 8,760 against 11,408 coded bits a symbol (`top_tonemap_loading` run 1); 7,977 against 11,333 to 11,362 (`top_tonemap`) | `make run-top_tonemap_loading.1`, `make test-top_tonemap` |
+| Tone-map loading: PB error rate of data frames on B's estimate, every region | at most 10^-2 | missed: region 1 under the impulses lost 4 of 32 PBs at eight symbols an average (run 2's settings); run 1 (two symbols) passes, 0 of 7 and 0 of 9 PBs; one frame a region a run is too few PBs to show 10^-2 | `make test-top_tonemap_loading` |
+| Tone-map loading of the region with impulses | lower than every quiet region | 8,760 against 11,408 coded bits a symbol (two symbols an average); 9,709 against 11,054 to 11,202 (eight symbols, `top_tonemap_long`) | `make run-top_tonemap_loading.1`, `make test-top_tonemap_long` |
 | Tone-map estimator synthesis at 2,500 ps | met | met by 7 ps, 7,982 cells, 1,185 registers (estimate before layout) | `make synth TOP=nks_tonemap` |
 | Line and branch coverage | 90% each | 80.8% lines, 83.8% branches, without the whole-block tests, and with the synchronizer's tests failing in that build (see `doc/verification.rst`) | `make coverage` |
 
