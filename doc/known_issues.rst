@@ -70,7 +70,7 @@ Host interface
 Tone-map estimator
 ------------------
 
-- ``top_tonemap_loading``: on the maps from B's estimate with the reset thresholds and margin 0, the data frame of region 1, whose payload lies under the impulses, lost 4 of 32 PBs with run 2's settings (eight symbols an average, the frame placed 8,000 cycles before the region's end), and in run 1 (two symbols) 5 of 14 and 2 of 7 PBs with the frame placed earlier, while it loses none as run 1 places it now. The quiet regions lost none. Impulses that hit some symbols raise the log mean of the error less than its power, and the reset margin of 0 adds no room for them.
+- ``top_tonemap_loading``: on the maps from B's estimate with the reset thresholds and margin 0, the data frame of region 1, whose payload lies under the impulses, lost 4 of 32 PBs with run 2's settings (eight symbols an average, the frame placed 8,000 cycles before the region's end), and in run 1 (two symbols) 5 of 14 and 2 of 7 PBs with the frame starting 11,280 cycles earlier and 8,000 cycles later than run 1 now places it, where it loses none. The quiet regions lost none. Impulses that hit some symbols raise the log mean of the error less than its power, and the reset margin of 0 adds no room for them.
 - Runs 2 and 3 of ``top_tonemap_loading`` take about 2.1 million cycles, 1,260 s on the loaded machine, beyond the 900 s limit of a run.
 - The PB error rate of the loading loop rests on one data frame a region a run (7 to 32 PBs), not on the 100 or more PBs a region that a rate of 10^-2 needs, because the two-station bench runs at about 1,100 to 1,700 cycles a second on the shared machine.
 - A region-map data frame placed to end 8,000 cycles before tone-map region 3 (the last of the line cycle) ended was never sent, and one that ended 14,636 cycles before it was. The cause, in the engine's checked air time or in the test, was not found, so ``top_tonemap_loading`` keeps 16,000 cycles free.
