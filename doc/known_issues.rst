@@ -24,7 +24,7 @@ Receive synchronizer
 - ``top_sync_tones``: under a tone off the carrier grid as strong as the SYNCP the frame is detected but its FC fails the checksum, because the tone leaks into the bins near it and raises the estimator's FC weights there. Which of the two breaks the FC was not examined.
 - ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP 0 of 2 frames are received (one FC failed, one frame not recorded), although ``make test-rx_sync_tone_above`` finds both frames' timing at unit level.
 - Gain step after an early detection: at 20 dB SNR a preamble detected 254 samples in can step the gain down by 24 and fail by the weak rule, so the frame is received only by a second detection later in the same preamble (``make run-rx_sync_impulse_boundary.2``). How often this happens over seeds and SNR was not measured.
-- Correlation reference: no test writes the synchronizer's reference or swaps its copies (the unit testbench ties ``period_wr`` idle), and no top-level run checks detection after a mask commit.
+- Correlation reference: only ``make test-rx_sync_xcorr`` writes the reference and swaps its copies, on the cross-correlation alone. The synchronizer's testbench ties ``period_wr`` idle, and no top-level run checks detection after a mask commit.
 - Failure timing: the chapter does not fix the cycle at which a failed frame returns to search, so the testbench accepts the unit up to 16 samples after the model and compares nothing after it. A frame dropped for an unsettled gain or for impulses in every averaged period is not exercised.
 - PRS deadline: a detection later than about 1,100 samples into the slot, or an FFT grant later than 300 cycles, reports the PRS after its slot (``make test-rx_sync_prs``, receive chapter).
 - Timing estimate: the boundary follows the strongest tap, so a channel whose strongest path comes late moves ``F`` as late (``make test-rx_sync_frames``). Not measured over a sweep of channels.
@@ -33,7 +33,8 @@ Receive synchronizer
 - Periods left out for impulses, or ``M`` of 2 or 1, move the centre of the preamble average by up to 1,536 samples from what the estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm). Not tested.
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
-- Area: the cross-correlation keeps its 512-sample window in flip-flops and reads 128 taps a cycle by index, which synthesis of ``nks_top`` counts among the largest groups of gates. A banked RAM or a rotating tap order was not tried, and ``nks_rx_sync`` has no layout on this RTL.
+- Active-copy writes: a write to the active reference copy in the four cycles in which a sample's taps are read reaches only the taps read after it, where the model writes between samples. Only the reset build writes the active copy, before detection is allowed and with the signs the copy already holds after reset. Found by reasoning, not tested.
+- Area: the cross-correlation's sample ring is 6,156 flip-flops (1,795 um²), a quarter of the 7,013 um² that ``nks_rx_sync`` has outside its memories (``make synth TOP=nks_rx_sync``), because the platform's register files read too few bits a cycle for 128 taps.
 - Coverage: under Verilator the ``rx_sync_*`` tests fail because the testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits, so the unit's points count as uncovered.
 
 Channel estimator
@@ -110,8 +111,7 @@ Top level
 Physical design
 ---------------
 
-- ``nks_rx_sync``, ``nks_chest``, ``nks_host`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
-- ``make gls-rtl``: seeds 1 and 5 stop on ``a_tick_written`` of ``nks_rx_sync_front``, because an AFE tick on the edge where the synchronized reset rises is dropped by the flops, which still see the reset, while the assertion's ``disable iff`` reads the reset after that edge.
+- ``nks_chest``, ``nks_host`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the synthesized netlist only, not the routed netlists or the receive path.
 - ``make equiv-routed`` is inconclusive for ``nks_common_sample``, because that top resets its flops from its own reset synchronizer.
 - Port paths are checked against one virtual clock latency at both corners.
@@ -124,7 +124,6 @@ Accuracy, formal and mutants
 - ``chain_quick``: 4096-QAM at rate 8/9 through the whole receive chain misses 0.5 dB by 1.47 dB (``make study-chain``), most of it the FFT's rounding at the lower AGC level.
 - ROBO copies and the 520-octet row tables are not proved, because a MINI-ROBO PB of 2,720 rows is past what the bounded proofs reach.
 - The decoder's read rotation is written inline, so it is checked in simulation only (``make test-interleave_dec_bind``).
-- ``mutant-45`` and ``mutant-47``: each resets a register of the cross-correlation's write stage that every tick writes before any step reads it. Equivalent by reasoning, with no proof or killing test yet.
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
 - Coverage (``make coverage``, 80.8% lines and 83.8% branches against 90%) leaves out the tests of ``nks_top`` and is not part of CI.
 - CI: ``.ci/run`` took 32 min 21 s on the idle eight-core machine (346 runs passed, 10 listed failures, 35 mutants killed, 7 survivors accounted for), over the half-hour aim, because of the runs of the whole block. Two more runs were then moved out of ``make test`` (``top_review_commits`` 3 and ``top_tx_dac`` 2), which has not been timed again.
