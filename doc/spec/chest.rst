@@ -733,5 +733,7 @@ of 10^-2 for 4096-QAM at rate 8/9 (36.81 dB). Over its three seeds it was
 Most of the rest in the 50 MHz band is the drift that the slope error leaves
 in the first payload symbols before the loop takes it out, which grows with
 the carrier index. The scenes hold each window's delay constant, so they leave
-out the inter-carrier interference of the clock offset within a window, which
-at 150 ppm is far above these figures (known issues, ``top_mode_channels``).
+out the inter-carrier interference of the clock offset within a window. The
+synchronizer's window interpolation removes most of it (receive chapter), and
+what is left at 150 ppm on the upper carriers of the 50 MHz band is listed in
+the known issues (``top_mode_channels``).
