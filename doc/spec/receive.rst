@@ -111,7 +111,7 @@ The ADC error is spread over all 2,048 bins and the payload over its loaded
 carriers only, so per carrier it is further below the points than the table
 shows, and far below the SNR that 4096-QAM at rate 8/9 needs. The FFT's own
 rounding noise does not scale with the input, so at this level it is about
-43 to 46 dB below the top mode's bins (FFT chapter).
+52 to 55 dB below the top mode's bins (FFT chapter).
 
 After detection at ``nd`` the AGC runs on until the first block that ends at
 sample ``nd + 2`` or later keeps the gain. The gain is then frozen, and
@@ -155,8 +155,29 @@ The reference is held in two copies, active and shadow. Each sample on the
 shaper's period port (``period_wr_valid``) writes the sign of
 ``period_wr_sample`` at ``period_wr_addr`` into the copy that
 ``period_wr_active`` selects, and ``mask_swap`` exchanges the copies in its
-cycle. After reset both copies hold the signs of the SYNCP table of the symbol
-chapter, the preamble of the reset mask.
+cycle. The sum of sample ``n`` uses the copy that is active after the cycle in
+which ``y[n]`` is written, so a swap never splits a sum. After reset both
+copies hold the signs of the SYNCP table of the symbol chapter, the preamble
+of the reset mask.
+
+The unit sums ``P[n]`` in the four cycles after the write of ``y[n]``, 128 taps
+a cycle. It keeps the samples in a ring of 513 slots of flip-flops that moves
+every sample on by 128 slots each cycle. Four moves are one slot short of the
+ring, so a sample is one slot further on at the next write, and the 128 taps
+are read from the same 128 slots in every cycle. The ring is neither reset nor
+cleared when a search starts. Instead the taps and ``E2`` leave out the samples
+before ``n0`` by a count of the samples since ``n0``. ``P[n-512]`` and the
+energy of the 512 samples up to ``n - 512`` come from a delay memory of 512
+words. The ring's flip-flops change in every cycle, about four times as often
+as a shift register written once a sample would.
+
+``make test-rx_sync_xcorr`` drives the correlator alone and compares ``X``,
+the strong and detection flags and the sample of every result with its own
+coding of the sums above. Its searches are from 1 to 5,000 samples long, with
+blanked and full-scale samples. During searches it writes new periods into
+the shadow copy and swaps them in at every cycle of a sample. Between
+searches it also writes the active copy, and it resets the unit once in
+mid-search.
 
 Detection and the reference-phase probe
 ---------------------------------------
@@ -496,10 +517,10 @@ Pipeline                    issue, coefficient select, multiply, pair sums, sum 
 Block read                  4,096 outputs in about 4,112 cycles with the FFT ready
 =========================== ==========================================================
 
-``make synth TOP=nks_rx_sync`` with the interpolator meets 2,500 ps with 18 ps
-to spare, an estimate before layout, with 61,623 cells of which 13,836 are
-registers (25,731 um²). The latest path is in the cross-correlation, not in
-the interpolator. The unit has no layout on this RTL.
+``make synth TOP=nks_rx_sync`` with the interpolator meets 2,500 ps with 58 ps
+to spare, an estimate before layout, with 53,798 cells of which 13,837 are
+registers (23,919 um²). The latest path is in the averaging pass, not in the
+interpolator. The unit has no layout on this RTL.
 
 Results
 ~~~~~~~
@@ -527,8 +548,9 @@ channel without an offset gives -36.1 to -39.4 dB in the same ranges, and 30
 of 32 PBs on the 50 MHz band (``make model-top-mode-detaper``). The 30 MHz band
 therefore loses under 1 dB to the offset. On the 50 MHz band the carriers up
 to 1,228 lose about 1.5 dB and those above 4 to 11 dB, part of it the leak of
-the negative frequencies and part of it the channel model. Its 64-tap windowed sinc cannot resample the carriers next to
-half the sample rate either, so the top range is no figure of the receiver.
+the negative frequencies and part of it the channel model. Its 64-tap
+windowed sinc cannot resample the carriers next to half the sample rate
+either, so the top range is no figure of the receiver.
 
 De-taper
 --------
@@ -783,8 +805,8 @@ impulse window and flags, the frame ID counter, the probe, the feeder and
 the FFT port. While ``rst_n`` is low, ``fft_req``, ``fft_valid``,
 ``fft_drain``, ``bank_take``, ``sco_valid``, ``prs_detect``, ``cs_busy``,
 ``frame_end`` and ``frame_drop`` are low. Both reference copies are set to the SYNCP signs. The sample buffer, the
-average memory and the correlator's one-period delay memory are not
-cleared, which is safe because nothing before ``n0`` is read. A frame being
+average memory, the correlator's sample ring and its one-period delay memory
+are not cleared, which is safe because nothing before ``n0`` is read. A frame being
 received is lost, and a block that was inside the FFT is lost with the FFT's
 own reset.
 
