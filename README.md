@@ -83,7 +83,7 @@ specification alone.
   the 30 MHz band, against none without it (`make model-top-mode-sco`).
   Below GI 744 the samples of a window that lie on its symbol's ramps are
   divided by the window value, which lowers the top mode's payload EVM at
-  GI 556 by 2 to 4 dB in the model chain (`make model-top-mode-detaper`).
+  GI 556 by 3 to 5 dB in the model chain (`make model-top-mode-detaper`).
 - Channel estimator, soft demapper, turbo decoder and receive back end. The
   demapper drops and counts payload whose frame information never came, at
   the frame end (`make test-demapper_orphan`).
@@ -180,7 +180,8 @@ is an estimate at the slow corner before layout.
 | Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out; not run on the current RTL of the four units above | `make equiv-routed TOP=unit` |
 | Synthesized `nks_top` from unknown state: every control output known from the first edge in reset, and a top-level test passed | passes | reset test 5 of 5 seeds passed in four states; `top_tx` 2 of 2 runs passed on the netlist, every DAC sample equal to the model's; cell timing off; on the RTL before the synchronizer's window interpolator | `make gls` |
 | Top mode over three taps and at +150 and -150 ppm, GI 556, 756 and 4,712, both bands | every PB within 4 iterations | 30 MHz band: 32 of 32 PBs in `make run-top_mode_channels.2` and in runs 2 to 9 of `top_mode_channels_all`, 31 of 32 in its run 1 (GI 556, three taps); 50 MHz band: 15 to 24 of 32 in 4 runs; runs 1 and 3 to 12 of the eighteen were made before the channel estimator's latest changes, and runs 10 and 13 to 18 not on this RTL | `make test-top_mode_channels`, `make test-top_mode_channels_all` |
-| Top mode at +150 and -150 ppm through the receive models, GI 556 | none given | 32 of 32 PBs on the 30 MHz band, 21 and 22 of 32 on the 50 MHz band; 0 of 32 on both without the window interpolator | `make model-top-mode-sco` |
+| Top mode at +150 and -150 ppm through the receive models, GI 556 | none given | 32 of 32 PBs on the 30 MHz band, 23 and 25 of 32 on the 50 MHz band; 0 of 32 on both without the window interpolator | `make model-top-mode-sco` |
+| Top mode through the receive models, GI 556, noiseless channel, worst payload symbol's EVM up to carrier 1,228 | none given | 30 MHz band -39.3 dB with the de-taper, -34.7 dB without; 50 MHz band -39.2 and -35.4 dB, 30 of 32 PBs either way | `make model-top-mode-detaper` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 9,922 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel (`make run-top_review_top_mode.3`); 10,974 on the 50 MHz band with PBs 20 and 25 failed (`make test-top_sustained`) | `make test-top_review_top_mode`, `make test-top_sustained` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
