@@ -950,6 +950,8 @@ the arithmetic alone. Other settings:
   and 4096-QAM at rate 8/9 then has a PER floor in both chains, 13.8 % of
   80 PBs at 44 dB in the double chain
   (``make study-chain CHAIN_FLAGS="--quick --mode=4 --gi=556 --quick-snr=44"``).
+  That figure predates the de-taper of the synchronizer model (receive
+  chapter), and the study was not run again at GI 556.
 - The AGC target is 50 (receive chapter), and the sweep counts the ADC
   samples that clip from the FC window on in its ``clipped`` column.
 - A frame that the synchronizer does not deliver is a PB error in both chains
