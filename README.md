@@ -125,20 +125,19 @@ off `LINE_CFG` no station sends in stay-out and every frame comes back exact
 (`make test-top_access_mains`).
 
 The top mode (4096-QAM at rate 8/9, GI 556, 520-octet PBs) is received in
-full on the 30 MHz band over the noiseless channel: 32 of 32 PBs, the last
-PB status 9,922 cycles after the last sample (`make run-top_review_top_mode.3`).
-On the 50 MHz band with impulse bursts, every PB whose symbols no impulse
+full over the noiseless channel: 32 of 32 PBs on the 30 MHz band, the last
+PB status 10,200 cycles after the last sample (`make run-top_review_top_mode.3`),
+and 32 of 32 on the 50 MHz band within 3 iterations each, the last status
+after 9,254 cycles (`make run-top_review_top_mode.1`). On the 50 MHz band with impulse bursts, every PB whose symbols no impulse
 touched passes, and the others pass or are reported failed
 (`make run-top_review_top_mode.2`).
 
 Failing tests are listed, with the case seen, in `doc/known_issues.rst`. Among
 them:
 
-- On the 50 MHz band over the noiseless channel 30 of 32 top-mode PBs pass,
-  and PBs 20 and 25 end at the decoder's backlog cap of 4 iterations
-  (`make test-top_sustained`). At GI 556 the payload windows take in 94
-  samples of each symbol ramp, which limits the payload EVM to about -37 dB,
-  at the edge of what 4096-QAM at rate 8/9 needs.
+- On the 50 MHz band the receiver sends no SACK for the top-mode frame,
+  although every PB passes, so `make run-top_review_top_mode.1` and the
+  sustained target (`make test-top_sustained`) fail.
 - At +150 ppm the top mode passes 32 of 32 PBs on the 30 MHz band at the top
   level (`make run-top_mode_channels.2`), but on the 50 MHz band at -150 ppm
   only 15 of 32 (`make run-top_mode_channels.3`), because the window
@@ -167,7 +166,7 @@ is an estimate at the slow corner before layout.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Encoder rate, 520-octet PBs | at least 1.3 bits a cycle | 1.59 / 1.64 / 1.66 at 1/2, 16/21, 8/9 | `make test-tx_bits_rate` |
-| Decoder rate, 4 iterations, 520-octet PBs | at least 1.3 bits a cycle | 1.93 (2,155 cycles a PB) in the unit; 2.94 at the top level over the cycles in which a PB waited or was decoded, 32-PB frame on the 50 MHz band with PBs 20 and 25 failed | `make test-turbo_dec_throughput`, `make test-top_sustained` |
+| Decoder rate, 4 iterations, 520-octet PBs | at least 1.3 bits a cycle | 1.93 (2,155 cycles a PB) in the unit; 7.03 at the top level over the cycles in which a PB waited or was decoded, 32-PB frame on the 50 MHz band with every PB passed in 1 to 3 iterations | `make test-turbo_dec_throughput`, `make test-top_sustained` |
 | Demapper, 1,974 carriers at 4096-QAM | 5,922 cycles | 5,909 cycles | `make test-demapper_rate` |
 | Channel estimator output, 1,974 carriers | one carrier a cycle | 1,974 cycles | `make test-chest_rate` |
 | Back end, decoder done to status beat | 300 cycles | 133 cycles at most | `make test-rx_back_latency` |
@@ -183,7 +182,7 @@ is an estimate at the slow corner before layout.
 | Top mode at +150 and -150 ppm through the receive models, GI 556 | none given | 32 of 32 PBs on the 30 MHz band, 23 and 25 of 32 on the 50 MHz band; 0 of 32 on both without the window interpolator | `make model-top-mode-sco` |
 | Top mode through the receive models, GI 556, noiseless channel, worst payload symbol's EVM up to carrier 1,228 | none given | 30 MHz band -39.3 dB with the de-taper, -34.7 dB without; 50 MHz band -39.2 and -35.4 dB, 30 of 32 PBs either way | `make model-top-mode-detaper` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
-| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 9,922 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel (`make run-top_review_top_mode.3`); 10,974 on the 50 MHz band with PBs 20 and 25 failed (`make test-top_sustained`) | `make test-top_review_top_mode`, `make test-top_sustained` |
+| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 10,200 cycles for a 32-PB top-mode frame on the 30 MHz band (`make run-top_review_top_mode.3`) and 9,254 on the 50 MHz band (`make test-top_sustained`), every PB passed, noiseless channel | `make test-top_review_top_mode`, `make test-top_sustained` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
 | Tone-map estimate at the top level against the model | every word and carrier group equal | equal in 4 of 4 regions, 3 words and 512 carrier groups each (1,155 seen carriers), at two and at eight symbols an average | `make test-top_tonemap`, `make test-top_tonemap_long` |
 | Tone-map loading: PB error rate of data frames on B's estimate, every region | at most 10^-2 | missed: region 1 under the impulses lost 4 of 32 PBs at eight symbols an average (run 2's settings); run 1 (two symbols) passes, 0 of 7 and 0 of 9 PBs; one frame a region a run is too few PBs to show 10^-2 | `make test-top_tonemap_loading` |
