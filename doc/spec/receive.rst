@@ -517,10 +517,11 @@ Pipeline                    issue, coefficient select, multiply, pair sums, sum 
 Block read                  4,096 outputs in about 4,112 cycles with the FFT ready
 =========================== ==========================================================
 
-``make synth TOP=nks_rx_sync`` with the interpolator meets 2,500 ps with 58 ps
-to spare, an estimate before layout, with 53,798 cells of which 13,837 are
-registers (23,919 um²). The latest path is in the averaging pass, not in the
-interpolator. The unit has no layout on this RTL.
+``make synth TOP=nks_rx_sync`` with the interpolator and the de-taper meets
+2,500 ps with 0 ps to spare, an estimate before layout in which synthesis
+trades spare time for area, with 54,870 cells of which 14,003 are registers
+(24,115 um²). The latest path is in the cross-correlation, not in the
+interpolator or the de-taper. The unit has no layout on this RTL.
 
 Results
 ~~~~~~~
