@@ -501,8 +501,8 @@ void Bench::setup(int station, const StationSetup &setup) {
   write_ok(s, kRegRoboGi, uint32_t(setup.robo_gi));
   write_ok(s, kRegRxCfg, uint32_t(setup.iteration_limit));
 
-  // One CSMA region over the whole beacon period, and the map over every line cycle
-  write_ok(s, kRegAccessRegion, (1u << 31) | (1u << 12));
+  // One region over the whole beacon period, and the map over every line cycle
+  write_ok(s, kRegAccessRegion, setup.access_region);
   write_ok(s, kRegTmRegion, (1u << 31) | (uint32_t(setup.tone_map) << 16));
 
   // Mask and band first, so the map's totals are counted over them

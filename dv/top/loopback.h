@@ -295,6 +295,7 @@ struct StationSetup {
   ToneMap map;
   bool commit_mask = false;
   CarrierMask mask;
+  uint32_t access_region = (1u << 31) | (1u << 12);  // ACCESS_REGION[0], CSMA over the whole period
 };
 
 // THE BENCH
@@ -350,6 +351,9 @@ class Bench {
   // The interface chapter's setup, and a commit waited out.
   void setup(int station, const StationSetup &setup);
   void commit(int station, uint32_t request);
+
+  // The medium that carries station s's DAC.
+  Channel &channel(int station) { return *channel_[station]; }
 
   // Checks that do not stop the test, and the final result line.
   bool check(bool condition, const std::string &what);

@@ -234,12 +234,19 @@ inline std::string pair_text(const Pair &pair) {
   return level_text(pair.first.first, pair.first.second) + " with " + level_text(pair.second.first, pair.second.second);
 }
 
-// Greedy covering array: each step takes the combination that covers the most
-// pairs not yet covered, the shortest frame on a tie, then the first in an
-// order shuffled from `seed`. Frames of one band and mask are packed into
-// runs of at most `budget` planned samples, and 4096-QAM frames at rate 8/9
-// get runs of their own.
-inline Plan pairwise_plan(uint64_t seed, long budget = 60000) {
+// Cycles between two frames of a run: the last records, the map writes and
+// BIFS. The plan weighs a frame by its air time plus this gap.
+constexpr long kFrameGap = 25000;
+constexpr long kRunSamples = 120000;  // planned air time of a run
+
+inline long frame_cost(const FrameSetting &s) { return kCyclesPerSample * planned_samples(s) + kFrameGap; }
+
+// Greedy covering array: each step takes the combination that covers the
+// most pairs not yet covered per cycle of its frame, the cheaper one on a tie,
+// then the first in an order shuffled from `seed`. Frames of one band and mask
+// are packed into runs of at most `budget` planned samples, and 4096-QAM
+// frames at rate 8/9 get runs of their own.
+inline Plan pairwise_plan(uint64_t seed, long budget = kRunSamples) {
   std::vector<FrameSetting> candidates = all_settings(false);
   Random random(seed);
   for (size_t k = candidates.size(); k > 1; --k) std::swap(candidates[k - 1], candidates[random.below(uint32_t(k))]);
@@ -254,16 +261,17 @@ inline Plan pairwise_plan(uint64_t seed, long budget = 60000) {
   std::vector<std::pair<FrameSetting, std::vector<Pair>>> chosen;
   while (!needed.empty()) {
     int best = -1;
-    int best_count = 0;
-    long best_samples = 0;
+    long best_count = 0;
+    long best_cost = 1;
     for (size_t c = 0; c < candidates.size(); ++c) {
-      int count = 0;
+      long count = 0;
       for (const Pair &pair : setting_pairs(candidates[c])) count += needed.count(pair) ? 1 : 0;
-      const long samples = planned_samples(candidates[c]);
-      if (count > best_count || (count == best_count && count > 0 && samples < best_samples)) {
+      const long cost = frame_cost(candidates[c]);
+      if (count > 0 && (best < 0 || count * best_cost > best_count * cost ||
+                        (count * best_cost == best_count * cost && cost < best_cost))) {
         best = int(c);
         best_count = count;
-        best_samples = samples;
+        best_cost = cost;
       }
     }
     std::vector<Pair> covered;
@@ -273,27 +281,31 @@ inline Plan pairwise_plan(uint64_t seed, long budget = 60000) {
     chosen.push_back({candidates[size_t(best)], covered});
   }
 
-  // Pack into runs
+  // Pack into runs, longest frames first
+  std::stable_sort(chosen.begin(), chosen.end(), [](const auto &a, const auto &b) {
+    return planned_samples(a.first) > planned_samples(b.first);
+  });
   for (int top = 0; top < 2; ++top) {
     for (int band = 0; band < 2; ++band) {
       for (int notches = 0; notches < kNotchKinds; ++notches) {
-        PlanRun run;
-        long samples = 0;
+        std::vector<PlanRun> group;
+        std::vector<long> filled;
         for (const auto &entry : chosen) {
           const FrameSetting &s = entry.first;
           if (int(s.band) != band || s.notches != notches || int(s.top_mode()) != top) continue;
-          if (!run.frames.empty() && samples + planned_samples(s) > budget) {
-            plan.runs.push_back(run);
-            run = PlanRun{};
-            samples = 0;
+          size_t r = 0;
+          while (r < group.size() && filled[r] + planned_samples(s) > budget) ++r;
+          if (r == group.size()) {
+            group.emplace_back();
+            group.back().band = Band(band);
+            group.back().notches = notches;
+            filled.push_back(0);
           }
-          run.band = Band(band);
-          run.notches = notches;
-          run.frames.push_back(s);
-          samples += planned_samples(s);
-          for (const Pair &pair : entry.second) run.pairs.push_back(pair_text(pair));
+          group[r].frames.push_back(s);
+          filled[r] += planned_samples(s);
+          for (const Pair &pair : entry.second) group[r].pairs.push_back(pair_text(pair));
         }
-        if (!run.frames.empty()) plan.runs.push_back(run);
+        for (const PlanRun &run : group) plan.runs.push_back(run);
       }
     }
   }

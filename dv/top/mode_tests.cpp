@@ -120,8 +120,10 @@ void send_exact(Bench &bench, const StationSetup (&setup)[kStations], const Host
   const int count = int(frame.bodies.size());
   std::fprintf(stderr, "  %s: %d PBs in %d payload symbols, %zu samples\n", what.c_str(), count, model.fc.symbols,
                model.dac.size());
+  const long queued = bench.now();
   bench.tx[kStationA].push(frame);
   check_ppdu(bench, kStationA, model, what);
+  const long sent = bench.now();
 
   const RxRecord fc = next_record(bench, kStationB, what + " FC record");
   bench.check(fc.words == fc_record(model.fc, true),
@@ -144,6 +146,8 @@ void send_exact(Bench &bench, const StationSetup (&setup)[kStations], const Host
   }
 
   const RxRecord status = next_record(bench, kStationA, what + " TX status");
+  std::fprintf(stderr, "  %s: queued at cycle %ld, on air until %ld, every record by %ld\n", what.c_str(), queued, sent,
+               bench.now());
   const std::vector<uint32_t> expected = {kRecordTxStatus | (uint32_t(tag) << 8), 0};
   bench.check(status.words == expected,
               what + ": TX status " + words_text(status.words) + ", expected " + words_text(expected));
@@ -170,14 +174,21 @@ constexpr const char *kDefaultTest = NKS_TEST_NAME;
 constexpr const char *kDefaultTest = "top_modes";
 #endif
 
+constexpr int kTdmaLink = 5;
+
 // A RUN OF FRAMES
 
 // Every frame of one run goes from A to B on the run's band and mask. Each
 // frame's map is committed to logical map 1 at both stations, and ROBO_GI is
-// written at both before a ROBO frame, since it is also the FC's GI.
+// written at both before a ROBO frame, since it is also the FC's GI. Frames
+// go in a TDMA region over the whole beacon period, so they wait BIFS rather
+// than CIFS, two priority slots and a back-off.
 void run_frames(Bench &bench, const BenchConfig &config, const PlanRun &run, const CarrierMask &mask, Random &random) {
   StationSetup setup[kStations];
-  for (int s = 0; s < kStations; ++s) setup[s] = base_setup(s, config, mask);
+  for (int s = 0; s < kStations; ++s) {
+    setup[s] = base_setup(s, config, mask);
+    setup[s].access_region = (1u << 31) | (2u << 12) | (uint32_t(kTdmaLink) << 16);
+  }
   for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
   bench.run(3);
   for (int s = 0; s < kStations; ++s) bench.setup(s, setup[s]);
@@ -197,7 +208,9 @@ void run_frames(Bench &bench, const BenchConfig &config, const PlanRun &run, con
       }
       setup[s].map = map;
     }
-    const HostFrame frame = mode_frame(random, 0x40 + int(f), setting, kStationNumber[kStationB]);
+    HostFrame frame = mode_frame(random, 0x40 + int(f), setting, kStationNumber[kStationB]);
+    frame.descriptor[0] |= 1u << 27;
+    frame.descriptor[1] |= uint32_t(kTdmaLink) << 8;
 
     // Pad carriers of the last symbol, from the model
     const TxResult model = model_ppdu(frame, kStationNumber[kStationA], setup[kStationA]);
@@ -275,6 +288,10 @@ int main(int argc, char **argv) {
   }
 
   if (name.rfind("top_errors", 0) == 0) return error_test(argc, argv, name, config);
+
+  // A beacon period of 8,000,000 cycles holds every run, so no frame waits
+  // for the next period because its air time passes the end of this one
+  config.mains_period = 1000000;
 
   // The watchdog grows with the run's air time, for the long frames of the
   // full product
