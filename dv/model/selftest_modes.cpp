@@ -2,7 +2,10 @@
 #include <cmath>
 #include <complex>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
+#include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -25,18 +28,35 @@ enum class Path { frequency, time };
 
 struct Options {
   bool full = false;
+  bool pairs = false;
   Path path = Path::time;
   int first = 0;
   int count = -1;
+  // Runs of top_modes and top_modes_top that make test runs, and that the
+  // Makefile lists
+  int modes_runs = 0;
+  int modes_listed = 0;
+  int top_runs = 0;
+  int top_listed = 0;
 };
+
+int int_arg(const char *arg, const char *prefix, int fallback) {
+  const size_t length = std::strlen(prefix);
+  return std::strncmp(arg, prefix, length) == 0 ? std::atoi(arg + length) : fallback;
+}
 
 Options options_from_args(int argc, char **argv) {
   Options options;
   for (int k = 1; k < argc; ++k) {
     if (std::strcmp(argv[k], "--full") == 0) options.full = true;
     if (std::strcmp(argv[k], "--frequency") == 0) options.path = Path::frequency;
-    if (std::strncmp(argv[k], "--first=", 8) == 0) options.first = std::atoi(argv[k] + 8);
-    if (std::strncmp(argv[k], "--count=", 8) == 0) options.count = std::atoi(argv[k] + 8);
+    if (std::strcmp(argv[k], "--pairs") == 0) options.pairs = true;
+    options.first = int_arg(argv[k], "--first=", options.first);
+    options.count = int_arg(argv[k], "--count=", options.count);
+    options.modes_runs = int_arg(argv[k], "--modes-runs=", options.modes_runs);
+    options.modes_listed = int_arg(argv[k], "--modes-listed=", options.modes_listed);
+    options.top_runs = int_arg(argv[k], "--top-runs=", options.top_runs);
+    options.top_listed = int_arg(argv[k], "--top-listed=", options.top_listed);
   }
   return options;
 }
@@ -209,12 +229,84 @@ void check_setting(Checker &check, Random &random, const FrameSetting &setting, 
   if (exact) check.check(failed == 0, what + ": " + std::to_string(failed) + " PBs not exact");
 }
 
+// PAIR COVERAGE
+
+// Every pair of the plan's settings must be in a frame of the mode runs that
+// make test runs, and the Makefile must list every run of the plan.
+void check_pairs(Checker &check, const Options &options) {
+  const Plan plan = pairwise_plan(kPlanSeed);
+  const std::vector<int> modes = plan_runs(plan, false);
+  const std::vector<int> top = plan_runs(plan, true);
+  check.check(options.modes_listed == int(modes.size()),
+              "the Makefile lists " + std::to_string(options.modes_listed) + " runs of top_modes, the plan has " +
+                  std::to_string(modes.size()));
+  check.check(options.top_listed == int(top.size()),
+              "the Makefile lists " + std::to_string(options.top_listed) + " runs of top_modes_top, the plan has " +
+                  std::to_string(top.size()));
+
+  std::set<Pair> needed;
+  for (const FrameSetting &s : all_settings(false)) {
+    for (const Pair &pair : setting_pairs(s)) needed.insert(pair);
+  }
+  std::map<Pair, int> seen;
+  int frames = 0;
+  long samples = 0;
+  const auto cover = [&](const std::vector<int> &runs, int count) {
+    for (int k = 0; k < std::min(count, int(runs.size())); ++k) {
+      for (const FrameSetting &s : plan.runs[size_t(runs[size_t(k)])].frames) {
+        for (const Pair &pair : setting_pairs(s)) ++seen[pair];
+        ++frames;
+        samples += planned_samples(s);
+      }
+    }
+  };
+  cover(modes, options.modes_runs);
+  cover(top, options.top_runs);
+  std::fprintf(stderr, "  make test runs %d of %zu top_modes runs and %d of %zu top_modes_top runs: %d frames, "
+               "%ld planned samples\n", options.modes_runs, modes.size(), options.top_runs, top.size(), frames, samples);
+
+  // Frames a pair is in, fewest and most, for each pair of factors
+  for (int a = 0; a < kFactors; ++a) {
+    for (int b = a + 1; b < kFactors; ++b) {
+      int pairs = 0;
+      int covered = 0;
+      int fewest = 1 << 30;
+      int most = 0;
+      for (const Pair &pair : needed) {
+        if (pair.first.first != a || pair.second.first != b) continue;
+        const int count = seen.count(pair) ? seen.at(pair) : 0;
+        ++pairs;
+        covered += count > 0 ? 1 : 0;
+        fewest = std::min(fewest, count);
+        most = std::max(most, count);
+      }
+      std::fprintf(stderr, "  %-5s x %-5s %3d of %3d pairs, each in %d to %d frames\n", kFactorNames[a],
+                   kFactorNames[b], covered, pairs, fewest, most);
+    }
+  }
+  int missing = 0;
+  for (const Pair &pair : needed) {
+    if (!seen.count(pair)) {
+      ++missing;
+      check.check(false, "no frame of make test has " + pair_text(pair));
+    }
+  }
+  check.check(missing == 0 && !needed.empty(), std::to_string(missing) + " of " + std::to_string(needed.size()) +
+                                                   " pairs missing from make test");
+  std::fprintf(stderr, "  %zu pairs, %d missing. Pairs of the map with one loaded carrier are in top_modes_full "
+               "and top_modes_single only.\n", needed.size(), missing);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
   const Options options = options_from_args(argc, argv);
   Random random(nks::selftest::seed_from_args(argc, argv));
-  Checker check("selftest_modes");
+  Checker check(options.pairs ? "selftest_modes_pairs" : options.full ? "selftest_modes_full" : "selftest_modes");
+  if (options.pairs) {
+    check_pairs(check, options);
+    return check.finish();
+  }
 
   // The short form runs the frames of the pairwise plan, the full form every
   // combination with two PBs a frame (one where a frame would pass 400 symbols)

@@ -12,19 +12,23 @@ $(foreach t,$(MODES_TESTS),$(eval $(t)_FLAGS := $(MODES_FLAGS)))
 $(foreach t,$(MODES_TESTS),$(eval build/test/$(t)/obj/$(t): $(MODES_DEPS)))
 $(foreach t,$(MODES_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(MODES_DEPS)))
 
-# The pairwise plan of dv/top/mode_plan.h (seed 7): 48 frames in 27 runs
+# The pairwise plan of dv/top/mode_plan.h (seed 7): 48 frames in 16 runs
 # cover all 256 pairs of PB size, rate, ROBO mode, GI, map, band and notches.
 # The map with one loaded carrier is left out of the plan, because its frames
 # run to hundreds of symbols, so its pairs are only in top_modes_full.
 # The two runs whose frames are 4096-QAM at rate 8/9 are top_modes_top.
-# The binary prints the runs of a test without simulating when given
-# +test=NAME +list=1.
-top_modes_RUNS := $(foreach k,$(shell seq 1 25),+run=$(k))
-# make test runs the first two runs of the plan, and make test-top_modes all
-# 25, to keep CI near half an hour.
-top_modes_CI_COUNT := 2
+# make test runs every run of both. The binary prints the runs of a test
+# without simulating when given +test=NAME +list=1.
+top_modes_RUNS := $(foreach k,$(shell seq 1 14),+run=$(k))
 top_modes_top_RUNS := +run=1 +run=2
-top_modes_top_CI_COUNT := 1
+
+# Checks that the runs make test takes of both cover every pair, and that
+# the lists above hold every run of the plan
+MODEL_SELFTESTS += selftest_modes_pairs
+selftest_modes_pairs_CPP := dv/model/selftest_modes.cpp
+selftest_modes_pairs_RUNS := "--pairs \
+  --modes-runs=$(or $(top_modes_CI_COUNT),$(words $(top_modes_RUNS))) --modes-listed=$(words $(top_modes_RUNS)) \
+  --top-runs=$(or $(top_modes_top_CI_COUNT),$(words $(top_modes_top_RUNS))) --top-listed=$(words $(top_modes_top_RUNS))"
 
 # ROBO copies across notches, and a padded and an exactly filled last symbol
 top_modes_corners_RUNS := +run=1 +run=2
