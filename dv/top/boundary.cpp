@@ -479,6 +479,13 @@ void BoundaryCheck::done(int station, int frame_id, int pb_idx, bool is_fc, bool
   const BlockKey key{frame_id, is_fc ? 0 : pb_idx, is_fc};
   const std::string name = block_name(frame_id, pb_idx, is_fc);
   const auto found = st.decodes.find(key);
+  if (!is_fc) {
+    st.verdicts.emplace_back();
+    if (found != st.decodes.end() && found->second.decoded) {
+      st.verdicts.back().decoded = true;
+      st.verdicts.back().result = found->second.result;
+    }
+  }
   if (found == st.decodes.end()) {
     differ(station, st.done, "decoder", name + ": a done token for a block that never completed its rows");
     return;

@@ -40,6 +40,15 @@ class BoundaryCheck : public BoundaryTap {
   // boundary. Blocks and symbols that a model sent and the unit did not fail.
   void report();
 
+  // The model's decoding of each PB that got a done token at `station`, in
+  // token order, from the RTL's rows at an iteration limit of 16. Not
+  // decoded when the rows never completed (a short PB).
+  struct PbVerdict {
+    bool decoded = false;
+    rx::DecodeResult result;
+  };
+  const std::vector<PbVerdict> &pb_verdicts(int station) const { return stations_[size_t(station)].verdicts; }
+
   // Cycles in which a complete block of `station` waited for or was in the
   // decoder, and the information bits of the PBs it finished in them.
   long decoder_busy_cycles(int station) const;
@@ -97,6 +106,7 @@ class BoundaryCheck : public BoundaryTap {
     std::vector<uint32_t> hd_words;
     Counts sync, fft, eq, rows, hd, done;
     long capped = 0;  // blocks the RTL ended before the model's verdict
+    std::vector<PbVerdict> verdicts;
   };
 
   void differ(int station, Counts &counts, const std::string &unit, const std::string &what);

@@ -113,7 +113,11 @@ void Channel::schedule_bursts(long cycle) {
     starts.push_back(first + long(uniform() * double(last - first + 1)));
   }
   std::sort(starts.begin(), starts.end());
-  for (long start : starts) burst_starts_.push_back(start);
+  for (long start : starts) add_burst(start);
+}
+
+void Channel::add_burst(long start) {
+  burst_starts_.insert(std::upper_bound(burst_starts_.begin(), burst_starts_.end(), start), start);
 }
 
 double Channel::impulse_sample() {

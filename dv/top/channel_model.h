@@ -68,6 +68,10 @@ class Channel {
   // True while the last returned sample held impulse noise.
   bool in_burst() const { return burst_active_; }
 
+  // A burst of the configured shape starting at receiver sample `start`,
+  // beside the scheduled ones. Impulses must be enabled.
+  void add_burst(long start);
+
   long samples() const { return received_; }
 
  private:

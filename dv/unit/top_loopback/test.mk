@@ -32,7 +32,7 @@ top_random_init_CI_COUNT := 1
 
 # The same bench under channel impairments and impulse noise, with its own sequences
 CHANNEL_CPP := dv/top/test_channel_loopback.cpp dv/top/loopback.cpp dv/top/boundary.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
-CHANNEL_TESTS := top_channel_impairments top_channel_impulses
+CHANNEL_TESTS := top_channel_impairments top_channel_impulses top_channel_impulse_fail
 UNIT_TESTS += $(CHANNEL_TESTS)
 
 $(foreach t,$(CHANNEL_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -47,3 +47,8 @@ $(foreach t,$(CHANNEL_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(LOOPBACK_DEP
 # alone, then two shorter ones. Impulses 4 times the payload RMS twice a line cycle.
 top_channel_impairments_RUNS := "+seed=1 +frames=1 +max_pbs=20" "+seed=2 +frames=2 +max_pbs=6"
 top_channel_impulses_RUNS := "+seed=1 +frames=2 +max_pbs=8"
+
+# A burst 30 times the payload RMS on payload symbols 3 and 4 of a 10-PB frame,
+# so PBs fail while the FC passes. Every status record and body against the
+# models on the RTL's rows, and the SACK's bits.
+top_channel_impulse_fail_RUNS := "+seed=1 +max_pbs=10 +hit=3 +hits=2"
