@@ -213,7 +213,7 @@ coverage-run-%: build/coverage/$$($$(basename $$*)_BUILD)/obj/$$($$(basename $$*
 # test ahead, then the longest unit tests. The first runs of the loopback,
 # channel, reset and clock-offset tests simulate about 490,000 to 710,000
 # cycles of two stations, several times the 150,000 of a top_tx_dac run.
-LONG_TESTS := top_tonemap top_modes_corners top_channel_impulses top_loopback_clean top_loopback_awgn top_channel_impairments \
+LONG_TESTS := top_tonemap top_modes_corners top_modes top_channel_impulses top_loopback_clean top_loopback_awgn top_channel_impairments \
   top_loopback_reset top_review_sco top_review_top_mode top_tx_dac top_tx top_random_init \
   cae_random shaper_tx_chain cae_backoff rx_sync_frames cae_line rx_chain
 ALL_TESTS := $(UNIT_TESTS) $(MODEL_SELFTESTS)
