@@ -99,10 +99,10 @@ Top level
 - ``top_mode_channels`` and ``top_mode_channels_all``: the top mode fails on both bands, because at +-150 ppm the sample-clock offset's interference within one window (about -13 dB EVM) is far above what 4096-QAM needs, and the specification has no resampler. ADC clipping at the preamble's gain and the payload window below GI 744 add to it.
 - ``top_review_top_mode``: on the 50 MHz band PBs 20 and 25 of 32 end at the backlog cap of 4 iterations over the noiseless channel, and with impulses an FC symbol hit by one spoils the estimate. The 30 MHz run passes.
 - ``top_sustained``: every PB of the 32-PB top-mode frame on the 50 MHz band fails, which the model chain reproduces with ADC clipping of the payload and a payload window below GI 744. The decoded rate at the top level is therefore not measured with passing PBs.
-- ``top_modes``: ``make test`` runs 2 of the plan's 25 runs, and runs 13 to 21, 23 and 25 were never made on the current RTL, so not every pair of settings is checked in CI.
-- ``top_modes_top`` run 2, ``top_modes_full`` and ``top_modes_single`` are outside ``make test`` and were not run on the current RTL.
+- ``top_modes_full`` (1,512 runs) was not run on the RTL. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` checks 5 on the RTL and ``make test`` none, because a frame of that map takes 102 to about 700 symbols.
+- The mode runs send in a TDMA region, so the modes are not checked with CSMA access, which the other loopback tests check with QPSK frames.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
-- The impairment and impulse tests run one or two seeds each, and no PB failed under impulses, so the record rules for failed PBs are not exercised at the top level.
+- The impairment and impulse tests run one or two seeds each. Failed PB records are checked at the top level in one frame of ``top_channel_impulse_fail``, where the estimator erases the two hit symbols, and dropped and short PBs are not exercised there.
 - The last-PB status target is met only over the noiseless channel (``make test-top_review_top_mode``), not with multipath, clock offset or a full backlog.
 - The whole block has no layout, so its glue logic and the paths between units have only the synthesis estimate.
 
@@ -124,4 +124,4 @@ Accuracy, formal and mutants
 - ``mutant-45`` and ``mutant-47``: each resets a register of the cross-correlation's write stage that every tick writes before any step reads it. Equivalent by reasoning, with no proof or killing test yet.
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
 - Coverage (``make coverage``, 80.8% lines and 83.8% branches against 90%) leaves out the tests of ``nks_top`` and is not part of CI.
-- CI: ``.ci/run`` took 32 min 21 s on the idle eight-core machine (346 runs passed, 10 listed failures, 35 mutants killed, 7 survivors accounted for), over the half-hour aim, because of the runs of the whole block. Two more runs were then moved out of ``make test`` (``top_review_commits`` 3 and ``top_tx_dac`` 2), which has not been timed again.
+- CI: ``.ci/run`` took 32 min 21 s on the idle eight-core machine (346 runs passed, 10 listed failures, 35 mutants killed, 7 survivors accounted for), over the half-hour aim, because of the runs of the whole block. Two more runs were then moved out of ``make test`` (``top_review_commits`` 3 and ``top_tx_dac`` 2), and all 16 mode runs (6.5 million cycles, about 55 core-minutes at the 2,000 cycles a second seen on a loaded core, the longest 680,000 cycles) and ``top_channel_impulse_fail`` were moved in. ``make test`` has not been timed again.

@@ -161,6 +161,14 @@ same file, and ``make test`` runs them all with the unit tests.
        mapper's points to the demapper. Neither path runs the synchronizer
        or the channel estimator models. ``make test-selftest_modes_full``
        runs the whole product (1,512 frames) outside ``make test``.
+   * - ``selftest_modes_pairs``
+     - The pair coverage of the loopback's mode runs in ``make test``. It
+       takes the runs of ``top_modes`` and ``top_modes_top`` that
+       ``make test`` runs (from their ``NAME_CI_COUNT`` and run lists in
+       ``dv/unit/top_modes/test.mk``), collects the pairs of every frame in
+       them, and fails for each of the 256 pairs of the plan's settings that
+       no frame has, and when the Makefile does not list every run of the
+       plan. It prints how many frames each pair of factors is in.
    * - ``selftest_tx_robo``
      - For every used-carrier count from 128 to 1,974 and every ROBO mode,
        the copies of each coded bit sit on different used carriers, at least
@@ -510,20 +518,19 @@ only the unit testbench measures.
      - Registered
    * - ``top_modes``
      - The pairwise plan of ``dv/top/mode_plan.h`` without its 4096-QAM
-       frames at rate 8/9, in 25 runs. Each run sends its frames from A to B
-       on its band and notch mask, commits each frame's map to logical map 1
-       at both stations, or writes ``ROBO_GI`` at both for a ROBO frame. DAC
-       equals the model, B's FC record equals the model's FC, every PB passes
-       with its body, and A's TX status says sent. Each run prints its frames
-       and the pairs it covers first. The plan covers all 256 pairs of the
-       seven settings but leaves out the map with one loaded carrier, whose
-       frames run to hundreds of symbols.
-     - Registered, known failing
+       frames at rate 8/9, in 14 runs, all of them in ``make test``. Each run
+       sends its frames from A to B on its band and notch mask, commits each
+       frame's map to logical map 1 at both stations, or writes ``ROBO_GI``
+       at both for a ROBO frame. DAC equals the model, B's FC record equals
+       the model's FC, every PB passes with its body, and A's TX status says
+       sent. Each run prints its frames and the pairs it covers first.
+     - Registered
    * - ``top_modes_top``
-     - The two runs of the plan whose frames are 4096-QAM at rate 8/9 (GI
-       1,500 with random notches on the 30 MHz band, GI 4,712 on the 50 MHz
-       band), checked as ``top_modes``.
-     - Registered, known failing
+     - The two runs of the plan whose frames are 4096-QAM at rate 8/9 (a
+       520-octet PB at GI 4,712 on the 50 MHz band without notches, and a
+       136-octet PB at GI 756 on the 50 MHz band with many notches), checked
+       as ``top_modes``. Both runs are in ``make test``.
+     - Registered
    * - ``top_modes_corners``
      - Run 1: a frame in each ROBO mode over a 30 MHz mask of twelve notches,
        with one at each end of the band, so the copies wrap across notched
@@ -539,8 +546,7 @@ only the unit testbench measures.
      - Registered
    * - ``top_modes_full``
      - The whole product of ``dv/top/mode_plan.h`` (1,512 frames, one a
-       run), checked as ``top_modes``. Not part of ``make test``, and not run
-       yet.
+       run), checked as ``top_modes``. Not part of ``make test``, and not run.
      - Registered
    * - ``top_channel_impairments``
      - Three multipath taps, coloured noise at the SNR of ``+snr_db``
@@ -554,6 +560,17 @@ only the unit testbench measures.
      - Impulse bursts in the first half of every mains period. PBs may fail,
        but each gets one status with the frame's ID and its index, and a PB
        that passes has its body. With the boundary check.
+     - Registered
+   * - ``top_channel_impulse_fail``
+     - A 10-PB QPSK frame at rate 1/2 with a burst of 4,096 samples at 30
+       times the payload RMS on payload symbols 3 and 4, placed from A's
+       ``afe_tx_en`` and the channel latency. The FC must pass and at least
+       one PB must fail and one pass. Each PB's status beat must equal the
+       one the models give from B's own LLR rows (the boundary check's
+       decoding at a limit of 16, cut to the ``RX_CFG`` limit of 8): result,
+       iterations, mean LLR magnitude, and a body equal to the descrambled
+       decisions of the last iteration. A's TX status must carry a SACK of
+       exactly the passed PBs.
      - Registered
    * - ``top_review_top_mode``
      - The top mode (4096-QAM, rate 8/9, 520-octet PBs, every carrier of the
@@ -726,15 +743,51 @@ runs the first sets of ``dv/unit/top_access/test.mk``, and
 ``make test-top_access_all`` adds priorities 0 and 2, a second adjacent pair
 and the slower mains.
 
+Mode plan
+~~~~~~~~~
+
+``dv/top/mode_plan.h`` draws the mode tests from seven settings:
+
+- PB size of 136 or 520 octets, and code rate 1/2, 16/21 or 8/9;
+- ROBO off, MINI-ROBO, ROBO or HS-ROBO (a ROBO frame takes its mode's PB
+  size at rate 1/2 and has no map);
+- GI of 556, 756, 4,712 or 1,500 samples;
+- tone map: each of the eight codes on every carrier, codes 0 to 8 drawn at
+  random on every carrier, or a single used carrier at 4096-QAM;
+- the 30 or the 50 MHz band;
+- no notch, three random notches in the 30 MHz band, or twelve notches over
+  about a third of the band with one at each end of it.
+
+The pairwise plan is a greedy covering array from seed 7 over every
+setting but the single loaded carrier. Each step takes the setting that
+covers the most uncovered pairs per cycle of its frame, where a frame costs
+its planned air time plus 25,000 cycles for the records and map writes that
+follow it. The plan has 48 frames for the 256 pairs, which is the least
+possible, because each of the nine maps must meet each GI (36 frames
+without ROBO) and each ROBO mode each GI (12 ROBO frames). Frames of one
+band and mask are packed into runs of at most 120,000 planned samples,
+longest first, and the two frames of the top mode get runs of their own.
+``selftest_modes_pairs`` shows that the runs of ``make test`` hold every
+pair.
+
+In the mode runs the frames go in one TDMA region over the whole beacon
+period, so each one starts ``BIFS`` after the medium is idle, without
+``CIFS``, priority slots or back-off, and the mains period is 1,000,000
+samples, so no frame waits for the next beacon period. A frame then goes
+on air about 1,000 cycles after it is queued, where CSMA took about
+56,000. The CSMA path is checked by the other
+loopback tests and the access tests.
+
 Runs of the mode and host error tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These runs were made one by one with ``make run-NAME.K`` on the shared
-machine. Those marked "again" were also made after the unit-boundary checks
-and the new channel-access sequencer reached this branch, with the same
-result, and the others only before. Those marked "third" were made once more
-after the channel-estimator and receive changes that followed. Runs not
-named were not made.
+The mode runs below were made on the shared machine, two at a time, on the
+RTL of this tree. Each run's cycles are those the testbench printed, and the
+wall time under load was 1 to 11 minutes a run. The host error runs further
+down were made one by one with ``make run-NAME.K``. Those marked "again" were
+also made after the unit-boundary checks and the new channel-access
+sequencer reached this branch, with the same result, and the others only
+before. Runs not named were not made.
 
 .. list-table::
    :header-rows: 1
@@ -743,33 +796,30 @@ named were not made.
    * - Runs
      - Result
    * - ``selftest_modes`` 1 and 2
-     - Pass, 48 frames each, about 2 s.
+     - Pass, 48 frames each.
    * - ``selftest_modes_full`` 1 and 2
-     - Pass, 1,512 frames each. The time path took 4.1 min of processor
-       time and the frequency path 2.2 min.
-   * - ``top_modes`` 1 (again), 3, 4 (again), 5 to 9, 10 (again), 11 and 12
-     - Pass. A run took 1.5 to 8.5 min of wall time under load.
-   * - ``top_modes`` 2 (again)
-     - Fail. The PB of the 1024-QAM frame at rate 8/9 and GI 556 fails after
-       8 iterations with a mean LLR of 27. The 4096-QAM frame at rate 1/2 and
-       GI 756 of the same run passes.
-   * - ``top_modes`` 2, 22 and 24 (third)
+     - Pass, 1,512 frames each.
+   * - ``selftest_modes_pairs`` 1
+     - Pass, 256 of 256 pairs in the 16 mode runs of ``make test``.
+   * - ``top_modes`` 1 to 6, 8 to 11, 13 and 14
+     - Pass. From 112,648 to 679,758 cycles a run.
+   * - ``top_modes`` 7
+     - Fail (50 MHz band, no notch). B erases the FC symbol of the ROBO frame
+       at a ``ROBO_GI`` of 1,500, so its FC fails and no PB packet comes.
+   * - ``top_modes`` 12
+     - Fail (50 MHz band, three notches). B erases the only payload symbol
+       of the 256-QAM frame at rate 1/2 and GI 556 by the impulse rule, and
+       the synchronizer model, fed the same samples, erases it too. The PB
+       fails after 8 iterations with a mean LLR of 0. The 16-QAM frame at
+       GI 556 before it passes.
+   * - ``top_modes_top`` 1 and 2
+     - Pass (129,361 and 112,274 cycles).
+   * - ``top_modes_corners`` 1 and 2
      - Pass.
-   * - ``top_modes`` 4 and ``top_modes_corners`` 2, after the
-       cross-correlation synchronizer came in
-     - ``top_modes`` 4 passes. ``top_modes_corners`` 2 stopped at cycle 9,239,
-       before any frame, on the synchronizer's assertion ``a_swap_alone``,
-       because the shaper raised ``period_built`` in the cycle of the build's
-       last reference write. With ``period_built`` one cycle later it passes.
-   * - ``top_modes_top`` 1
-     - Pass (4096-QAM at rate 8/9, GI 1,500, 30 MHz band, random notches).
-   * - ``top_modes_top`` 2
-     - Fail. The PB (GI 4,712, 50 MHz band, no notch) fails after 8
-       iterations with a mean LLR of 13.
-   * - ``top_modes_top`` 2 (third)
-     - Pass.
-   * - ``top_modes_corners`` 1 and 2 (again)
-     - Pass. Run 1 took 11 min of wall time under load (1,113,065 cycles).
+   * - ``top_channel_impulse_fail`` 1
+     - Pass (390,439 cycles). PBs 3 and 4 fail after 8 iterations with mean
+       LLRs of 6 and 0, PB 5 passes after 2 iterations, and the other seven
+       after 1.
    * - ``top_errors_backpressure`` 1 (again)
      - Pass.
    * - ``top_errors_refused`` 1 (again)
@@ -814,12 +864,14 @@ Corner cases
    * - ROBO copies that wrap across notched carriers, and MINI-ROBO with
        more than 1,088 used carriers (rotation steps that do not fit are
        skipped)
-     - ``selftest_tx_bits``, ``tx_bits_frames``, ``selftest_modes``,
-       ``top_modes_corners``
+     - ``selftest_tx_bits``, ``tx_bits_frames``, ``selftest_modes``, and at
+       the top level ``top_modes_corners`` run 1 (MINI-ROBO, ROBO and HS-ROBO
+       over twelve notches with one at each end of the 30 MHz band)
    * - A final symbol padded with PN fill, and a cut carrier
-     - ``selftest_tx_map``, ``mapper_corner``
+     - ``selftest_tx_map``, ``mapper_corner``, and at the top level
+       ``top_modes_corners`` run 2 (frame 0, 748 pad bits)
    * - A final symbol with no pad carrier
-     - ``top_modes_corners``
+     - ``top_modes_corners`` run 2 (frame 1, two PBs on 1,088 used carriers)
    * - A tone map rewritten by the host while a frame uses it
      - ``top_review_commits``
    * - An impulse over the SYNCP/SYNCM boundary
@@ -833,8 +885,12 @@ Corner cases
    * - Detection at the first sample of a search, two or three periods before
        the boundary
      - ``rx_sync_boundary``
-   * - A tone map with a single loaded carrier
-     - ``mapper_corner``, ``selftest_modes``, ``top_modes_single``
+   * - A tone map with a single loaded carrier, and a PB over many symbols
+     - ``mapper_corner``, ``selftest_modes_full``, and at the top level
+       ``top_modes_single`` (one PB over 102 payload symbols)
+   * - A PB that fails under a heavy impulse while its FC passes, with its
+       status record and SACK bit
+     - ``top_channel_impulse_fail``
    * - Reset in the middle of a received frame
      - ``top_loopback_reset`` and each unit's reset test
    * - An odd used-carrier count (two-bit last FC beat)
@@ -1259,12 +1315,6 @@ hour. These loopback tests set it:
      - 1
      - 4
    * - ``top_random_init``
-     - 1
-     - 2
-   * - ``top_modes``
-     - 2
-     - 25
-   * - ``top_modes_top``
      - 1
      - 2
    * - ``top_mode_channels``

@@ -43,8 +43,8 @@ runs, followed by its ten longest runs in seconds. Tests listed in
 fail the target.
 
 To keep CI near half an hour, `make test` runs only the first
-`NAME_CI_COUNT` runs of the longest loopback tests (for example 2 of the 25
-runs of `top_modes`, and 1 of 5 of `top_sync_burst`). The full list is in
+`NAME_CI_COUNT` runs of the longest loopback tests (for example 1 of the 5
+runs of `top_sync_burst`). The full list is in
 `doc/verification.rst`. `make test FULL=1` runs every run of every test, and
 `make test-NAME` every run of one test.
 
