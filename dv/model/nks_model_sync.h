@@ -84,6 +84,8 @@ class Synchronizer {
   void period_write(bool active, int addr, int value);
   void mask_swap();
   void set_preamble_ready(bool ready) { preamble_ready_ = ready; }
+  // ROBO_GI, taken at each detection.
+  void set_fc_gi(int gi) { config_.fc_gi = gi; }
 
   void frame_info(int frame_id, int frame_type, bool fc_fail, int sym_count, int gi,
                   int map_slot, Robo robo, Band band);

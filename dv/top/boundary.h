@@ -25,6 +25,8 @@ class BoundaryCheck : public BoundaryTap {
   ~BoundaryCheck() override;
 
   void tables(int station, const ToneMap &map, const CarrierMask &mask) override;
+  // ROBO_GI written to a station, for the synchronizer model
+  void robo_gi(int station, int gi) { stations_[size_t(station)].synchronizer.set_fc_gi(gi); }
   void sample(int station, int code, bool prs_slot, bool reset) override;
   void fft_in(int station, Cint sample, bool last, int exponent, const SymFields &sym) override;
   void fft_out(int station, int bin, Cint sample, bool last, bool sat, int exponent) override;

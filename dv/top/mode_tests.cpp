@@ -183,7 +183,8 @@ constexpr int kTdmaLink = 5;
 // written at both before a ROBO frame, since it is also the FC's GI. Frames
 // go in a TDMA region over the whole beacon period, so they wait BIFS rather
 // than CIFS, two priority slots and a back-off.
-void run_frames(Bench &bench, const BenchConfig &config, const PlanRun &run, const CarrierMask &mask, Random &random) {
+void run_frames(Bench &bench, const BenchConfig &config, const PlanRun &run, const CarrierMask &mask, Random &random,
+                BoundaryCheck *boundary) {
   StationSetup setup[kStations];
   for (int s = 0; s < kStations; ++s) {
     setup[s] = base_setup(s, config, mask);
@@ -203,8 +204,10 @@ void run_frames(Bench &bench, const BenchConfig &config, const PlanRun &run, con
       if (setting.robo != Robo::off) {
         setup[s].robo_gi = setting.gi;
         bench.write_ok(s, kRegRoboGi, uint32_t(setting.gi));
+        if (boundary) boundary->robo_gi(s, setting.gi);
       } else {
         commit_map(bench, s, kMapSlot, map, mask);
+        if (boundary) boundary->tables(s, map, mask);
       }
       setup[s].map = map;
     }
@@ -303,20 +306,22 @@ int main(int argc, char **argv) {
 
   Bench bench(argc, argv, name.c_str(), config);
   std::unique_ptr<BoundaryCheck> boundary;
-  if (plusarg(argc, argv, "boundary", 0)) boundary.reset(new BoundaryCheck(bench, 3, false));
+  if (plusarg(argc, argv, "boundary", 0)) {
+    boundary.reset(new BoundaryCheck(bench, 3, plusarg(argc, argv, "sync_model", 0) != 0));
+  }
   try {
     Random random(bench.seed * 1000 + uint64_t(index));
     bench.run(8);
     if (name == "top_modes_corners" || name == "top_modes_single") {
       CarrierMask mask;
       const PlanRun run = corner_run(index, random, mask);
-      run_frames(bench, config, run, mask, random);
+      run_frames(bench, config, run, mask, random, boundary.get());
     } else if (index >= 1 && index <= int(runs.size())) {
       const int r = runs[size_t(index - 1)];
       print_run(plan, r);
       const PlanRun &run = plan.runs[size_t(r)];
       const CarrierMask mask = run_mask(random, run.band, run.notches);
-      run_frames(bench, config, run, mask, random);
+      run_frames(bench, config, run, mask, random, boundary.get());
     } else {
       bench.fail("no run " + std::to_string(index) + " in the " + std::to_string(runs.size()) + " runs of " + name);
     }
