@@ -524,7 +524,7 @@ only the unit testbench measures.
        at both for a ROBO frame. DAC equals the model, B's FC record equals
        the model's FC, every PB passes with its body, and A's TX status says
        sent. Each run prints its frames and the pairs it covers first.
-     - Registered
+     - Registered, known failing
    * - ``top_modes_top``
      - The two runs of the plan whose frames are 4096-QAM at rate 8/9 (a
        520-octet PB at GI 4,712 on the 50 MHz band without notches, and a

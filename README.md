@@ -105,7 +105,12 @@ frame (`make test-top_review_underrun`). Every frame of a
 pairwise plan over PB size, rate, ROBO mode, GI, tone map, band and notches,
 and the whole product of those settings, comes back exact through the
 transmit model and the receive models (`make test-selftest_modes`,
-`make test-selftest_modes_full`). When both stations queue a frame in one
+`make test-selftest_modes_full`). On the block, 14 of the plan's 16 runs pass,
+and `make test` runs all 16, which hold every pair of settings
+(`make test-top_modes`, `top_modes_top`, `selftest_modes_pairs`). A PB that
+an impulse breaks gets the status record, body and SACK bit that the models
+give from the receiver's own LLRs (`make test-top_channel_impulse_fail`).
+When both stations queue a frame in one
 CSMA round, the smaller back-off draw goes first and each frame's slot count
 follows the LFSR (`make test-top_access_contention`), and with the mains 5%
 off `LINE_CFG` no station sends in stay-out and every frame comes back exact
@@ -129,6 +134,10 @@ them:
 - In the tone-map test at the top level regions 0 to 2 match the model, but
   the last region gets no sound frame (`top_tonemap`).
 - The automatic SACK starts 118 cycles short of `RIFS` (`top_access_regions`).
+- Over the noiseless channel two mode runs on the 50 MHz band lose a
+  symbol to the impulse rule's erasure, the FC of a ROBO frame at
+  `ROBO_GI` 1,500 and the payload of a 256-QAM frame at GI 556
+  (`make run-top_modes.7`, `make run-top_modes.12`).
 - A station that takes the other's preamble for a PRS in its listening
   slot loses that frame and goes on air before it ends
   (`top_errors_refused`).
