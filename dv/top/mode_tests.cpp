@@ -292,9 +292,11 @@ int main(int argc, char **argv) {
 
   if (name.rfind("top_errors", 0) == 0) return error_test(argc, argv, name, config);
 
-  // A beacon period of 8,000,000 cycles holds every run, so no frame waits
-  // for the next period because its air time passes the end of this one
-  config.mains_period = 1000000;
+  // A beacon period of 8,000,000 cycles holds every plan run, so no frame
+  // waits for the next period because its air time passes the end of this
+  // one. Frames of the whole product run to 13,500,000 cycles, so it takes
+  // the longest line period that LINE_CFG holds.
+  config.mains_period = name == "top_modes_full" ? 4000000 : 1000000;
 
   // The watchdog grows with the run's air time, for the long frames of the
   // full product
