@@ -805,7 +805,9 @@ before. Runs not named were not made.
      - Pass. From 112,648 to 679,758 cycles a run.
    * - ``top_modes`` 7
      - Fail (50 MHz band, no notch). B erases the FC symbol of the ROBO frame
-       at a ``ROBO_GI`` of 1,500, so its FC fails and no PB packet comes.
+       at a ``ROBO_GI`` of 1,500 by the impulse rule, so its FC fails and no
+       PB packet comes. With ``+boundary=1 +sync_model=1`` the synchronizer
+       model erases it too, and every receive unit matches its model.
    * - ``top_modes`` 12
      - Fail (50 MHz band, three notches). B erases the only payload symbol
        of the 256-QAM frame at rate 1/2 and GI 556 by the impulse rule, and
