@@ -467,7 +467,7 @@ checked against its model on the RTL's own input at that unit's boundary:
   failed.
 
 The boundary check is on by default in the top-mode tests,
-``top_loopback_awgn`` and the two impairment tests, and the synchronizer's
+``top_loopback_awgn`` and the impairment and impulse tests, and the synchronizer's
 part of it in the top-mode tests only. Under noise the synchronizer can
 probe noise and fail, and the model then needs the unit's probe delay, which
 only the unit testbench measures.
@@ -775,8 +775,12 @@ period, so each one starts ``BIFS`` after the medium is idle, without
 ``CIFS``, priority slots or back-off, and the mains period is 1,000,000
 samples, so no frame waits for the next beacon period. A frame then goes
 on air about 1,000 cycles after it is queued, where CSMA took about
-56,000. The CSMA path is checked by the other
-loopback tests and the access tests.
+56,000. The CSMA path is checked by the other loopback tests and the
+access tests.
+
+The mode runs take the boundary check only when asked, with ``+boundary=1``
+and ``+sync_model=1`` for the synchronizer's part. The harness then gives
+the models each committed map and each ``ROBO_GI`` write.
 
 Runs of the mode and host error tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
