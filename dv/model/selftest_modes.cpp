@@ -286,13 +286,9 @@ void check_pairs(Checker &check, const Options &options) {
   }
   int missing = 0;
   for (const Pair &pair : needed) {
-    if (!seen.count(pair)) {
-      ++missing;
-      check.check(false, "no frame of make test has " + pair_text(pair));
-    }
+    if (!check.check(seen.count(pair) > 0, "no frame of make test has " + pair_text(pair))) ++missing;
   }
-  check.check(missing == 0 && !needed.empty(), std::to_string(missing) + " of " + std::to_string(needed.size()) +
-                                                   " pairs missing from make test");
+  check.check(!needed.empty(), "the plan's settings give no pairs");
   std::fprintf(stderr, "  %zu pairs, %d missing. Pairs of the map with one loaded carrier are in top_modes_full "
                "and top_modes_single only.\n", needed.size(), missing);
 }
