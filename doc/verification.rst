@@ -821,7 +821,9 @@ before. Runs not named were not made.
    * - ``top_modes_top`` 1 and 2
      - Pass (129,361 and 112,274 cycles).
    * - ``top_modes_corners`` 1 and 2
-     - Pass.
+     - Pass (890,344 and 204,226 cycles).
+   * - ``top_modes_single`` 1
+     - Pass (2,073,121 cycles, 20 minutes of wall time under load).
    * - ``top_channel_impulse_fail`` 1
      - Pass (390,439 cycles). PBs 3 and 4 fail after 8 iterations with mean
        LLRs of 6 and 0, PB 5 passes after 2 iterations, and the other seven
