@@ -100,7 +100,7 @@ Top level
 - ``top_review_top_mode``: on the 50 MHz band PBs 20 and 25 of 32 end at the backlog cap of 4 iterations over the noiseless channel, and with impulses an FC symbol hit by one spoils the estimate. The 30 MHz run passes.
 - ``top_sustained``: every PB of the 32-PB top-mode frame on the 50 MHz band fails, which the model chain reproduces with ADC clipping of the payload and a payload window below GI 744. The decoded rate at the top level is therefore not measured with passing PBs.
 - ``top_modes`` run 12: over the noiseless channel the receiver erases the only payload symbol of the 256-QAM frame at rate 1/2 and GI 556 (50 MHz band, three notches) by the impulse rule, and the synchronizer model erases it too on the same samples, so the PB fails. Which samples pass the threshold was not examined.
-- ``top_modes`` run 7: over the noiseless channel the receiver erases the FC symbol of the ROBO frame at ``ROBO_GI`` 1,500 (50 MHz band, no notch) by the impulse rule, so its FC fails and no PB comes. The synchronizer model erases it too, and every receive unit matches its model (``+boundary=1 +sync_model=1``).
+- ``top_modes`` run 7: over the noiseless channel the receiver erases the FC symbol of the ROBO frame at ``ROBO_GI`` 1,500 (50 MHz band, no notch) by the impulse rule, so its FC fails and no PB comes. The synchronizer model erases it too, and every receive unit matches its model (``+boundary=1 +sync_model=1``). A ROBO frame at ``ROBO_GI`` 4,712 on the same band and mask, sent with CSMA access, lost its FC the same way.
 - ``top_modes_full`` (1,512 runs) was not run on the RTL. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` checks 5 on the RTL and ``make test`` none, because a frame of that map takes 102 to about 700 symbols.
 - The mode runs send in a TDMA region, so the modes are not checked with CSMA access, which the other loopback tests check with QPSK frames.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
