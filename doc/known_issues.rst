@@ -21,8 +21,8 @@ Mapper and shaper
 Receive synchronizer
 --------------------
 
-- ``top_sync_tones``: under a tone off the carrier grid as strong as the SYNCP the frame is detected but its FC fails the checksum, because the tone leaks into the bins near it and raises the estimator's FC weights there. Which of the two breaks the FC was not examined.
-- ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP 0 of 2 frames are received (one FC failed, one frame not recorded), although ``make test-rx_sync_tone_above`` finds both frames' timing at unit level.
+- ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP frame 0 is received and frame 1 is never recorded, so 1 of 2 frames, although ``make test-rx_sync_tone_above`` finds both frames' timing at unit level. The model chain with this tone detects no frame at 4 of 8 tone phases.
+- Clock-offset estimate under an off-grid tone: with a tone at 21.234567 MHz as strong as the SYNCP the model's estimate ``q`` reads 11,600 to 14,300 on a channel without offset. The estimator takes an estimate beyond 200 ppm as 0, which lets ``top_sync_tones`` pass, but an error below that limit would reach the FC symbol unchecked.
 - Gain step after an early detection: at 20 dB SNR a preamble detected 254 samples in can step the gain down by 24 and fail by the weak rule, so the frame is received only by a second detection later in the same preamble (``make run-rx_sync_impulse_boundary.2``). How often this happens over seeds and SNR was not measured.
 - Correlation reference: only ``make test-rx_sync_xcorr`` writes the reference and swaps its copies, on the cross-correlation alone. The synchronizer's testbench ties ``period_wr`` idle, and no top-level run checks detection after a mask commit.
 - Failure timing: the chapter does not fix the cycle at which a failed frame returns to search, so the testbench accepts the unit up to 16 samples after the model and compares nothing after it. A frame dropped for an unsettled gain or for impulses in every averaged period is not exercised.
@@ -35,17 +35,15 @@ Receive synchronizer
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
 - Active-copy writes: a write to the active reference copy in the four cycles in which a sample's taps are read reaches only the taps read after it, where the model writes between samples. Only the reset build writes the active copy, before detection is allowed and with the signs the copy already holds after reset. Found by reasoning, not tested.
 - Area: the cross-correlation's sample ring is 6,156 flip-flops (1,795 um²), a quarter of the 7,013 um² that ``nks_rx_sync`` has outside its memories (``make synth TOP=nks_rx_sync``), because the platform's register files read too few bits a cycle for 128 taps.
-- Coverage: under Verilator the ``rx_sync_*`` tests fail because the testbench writes negative ADC codes into ``adc_data`` without masking them to 12 bits, so the unit's points count as uncovered.
 
 Channel estimator
 -----------------
 
 - Estimate quality: the estimator's own error in the unit tests is -38.1 to -41.4 dB at 45 dB and -29.4 dB at 80 ppm (``make test-chest_bands``, ``test-chest_events``, ``test-chest_rate``, ``test-chest_weights``), only 1.3 to 4.6 dB below the noise at which the top mode reaches a PB error rate of 10^-2, mostly the FC symbol's noise and the drift left by the slope error.
-- Erased FC symbol: an erased FC symbol whose FC still decodes refines the estimate and the group noise from the impulse-hit bins. Found by reasoning, not tested at unit level.
+- Erased FC symbol: the estimator would refine the estimate and the group noise from an erased FC symbol whose FC passed its check. The demapper gives an erased FC symbol zero LLRs, so by reasoning its FC fails and the frame is dropped before any refinement. Not tested at unit level.
 - Tracking gains (1/2 on timing, 2^-14 on slope) were chosen from the runs of ``make test-chest_events`` at 45 dB, with no sweep over SNR and clock offset, and the QPSK phase error ``psi`` carries a bias of about +1/4 LSB.
-- Weights on weak bins: the 1 dB weight bound holds only for bins of at least 256 LSBs, and the top mode's payload bins are about 150 to 210 LSBs at the AGC target. No test measures the weights there.
 - Noise floor: a group of eight carriers with one or two used carriers is held at a floor of 2,048 units of ``H`` squared, which limits their weights (``make test-chest_weights``, estimator chapter), because one or two FC residuals can be set by rounding.
-- FC weights rank carriers by preamble power and are not a measured SNR, because the averaged preamble carries no noise estimate.
+- FC weights rank carriers by preamble power, limited to 6 dB above the mean, and are not a measured SNR, because the averaged preamble carries no noise estimate. A tone on a SYNCP carrier still gives the carriers it spoils the limit's weight, and no unit test puts a tone in the preamble, so the limit is exercised only by the top-level tone tests and the model chain.
 - Masked preamble: runs of up to 25 masked SYNCP carriers are tested at unit level only (``make test-chest_bands``), and with every SYNCP carrier masked the FC pass gives points and weights of 0.
 - Unrefined carriers: outputs are defined only on carriers refined in the frame's own band and mask, so a mask changed between FC and payload is not exercised.
 - Preamble timing with two or one averaged SYNCP periods is left to the loop and the refinement. Not tested.
@@ -71,10 +69,11 @@ Host interface
 Tone-map estimator
 ------------------
 
-- ``top_tonemap``: region 3 gets no sound frame, because its descriptor, queued 18,000 cycles ahead of the region, goes on air 60,000 cycles into the next line cycle. Regions 0 to 2 match the model.
-- ``top_tonemap_long`` passes the 900 s wall-clock limit of a run after the same deferral.
-- The loading of a data frame from the estimator's result and the races of host reads, clears and mask commits with an update are not written at the top level.
-- The threshold reset values of ``make study-thresholds`` were checked against PB error rates in the model chain only, not through the block.
+- ``top_tonemap_loading``: on the maps from B's estimate with the reset thresholds and margin 0, the data frame of region 1, whose payload lies under the impulses, lost 4 of 32 PBs with run 2's settings (eight symbols an average, the frame placed 8,000 cycles before the region's end), and in run 1 (two symbols) 5 of 14 and 2 of 7 PBs with the frame starting 11,280 cycles earlier and 8,000 cycles later than run 1 now places it, where it loses none. The quiet regions lost none. Impulses that hit some symbols raise the log mean of the error less than its power, and the reset margin of 0 adds no room for them.
+- Runs 2 and 3 of ``top_tonemap_loading`` take about 2.1 million cycles, 1,260 s on the loaded machine, beyond the 900 s limit of a run.
+- The PB error rate of the loading loop rests on one data frame a region a run (7 to 32 PBs), not on the 100 or more PBs a region that a rate of 10^-2 needs, because the two-station bench runs at about 1,100 to 1,700 cycles a second on the shared machine.
+- A region-map data frame placed to end 8,000 cycles before tone-map region 3 (the last of the line cycle) ended was never sent, and one that ended 14,636 cycles before it was. The cause, in the engine's checked air time or in the test, was not found, so ``top_tonemap_loading`` keeps 16,000 cycles free.
+- A sender that changes its band is tested at unit level only (``tonemap_race``), not at the top level.
 
 Channel-access engine
 ---------------------
@@ -98,8 +97,7 @@ Top level
 ---------
 
 - ``top_mode_channels`` and ``top_mode_channels_all``: the top mode fails on both bands, because at +-150 ppm the sample-clock offset's interference within one window (about -13 dB EVM) is far above what 4096-QAM needs, and the specification has no resampler. ADC clipping at the preamble's gain and the payload window below GI 744 add to it.
-- ``top_review_top_mode``: on the 50 MHz band PBs 20 and 25 of 32 end at the backlog cap of 4 iterations over the noiseless channel, and with impulses an FC symbol hit by one spoils the estimate. The 30 MHz run passes.
-- ``top_sustained``: every PB of the 32-PB top-mode frame on the 50 MHz band fails, which the model chain reproduces with ADC clipping of the payload and a payload window below GI 744. The decoded rate at the top level is therefore not measured with passing PBs.
+- ``top_sustained`` and run 1 of ``top_review_top_mode`` (the same case): on the 50 MHz band PBs 20 and 25 of 32 end at the decoder's backlog cap of 4 iterations over the noiseless channel, and station B sends no SACK, whose cause was not examined. At GI 556 the payload windows take in 94 samples of each symbol ramp, which the model chain (``make model-top-mode``) puts at a payload EVM of -36.5 to -39.5 dB against -50.3 to -51.5 dB at GI 700 on the 30 MHz band and -52.8 dB for the FC symbol, at the edge of the 37.8 dB that 4096-QAM at rate 8/9 needs.
 - ``top_modes`` run 12: over the noiseless channel the receiver erases the only payload symbol of the 256-QAM frame at rate 1/2 and GI 556 (50 MHz band, three notches) by the impulse rule, and the synchronizer model erases it too on the same samples, so the PB fails. Which samples pass the threshold was not examined.
 - ``top_modes`` run 7: over the noiseless channel the receiver erases the FC symbol of the ROBO frame at ``ROBO_GI`` 1,500 (50 MHz band, no notch) by the impulse rule, so its FC fails and no PB comes. The synchronizer model erases it too, and every receive unit matches its model (``+boundary=1 +sync_model=1``). A ROBO frame at ``ROBO_GI`` 4,712 on the same band and mask, sent with CSMA access, lost its FC the same way.
 - ``top_modes_full`` (1,512 runs) was not run on the RTL. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` checks 5 on the RTL and ``make test`` none, because a frame of that map takes 102 to about 700 symbols.
@@ -122,9 +120,12 @@ Physical design
 Accuracy, formal and mutants
 ----------------------------
 
-- ``chain_quick``: 4096-QAM at rate 8/9 through the whole receive chain misses 0.5 dB by 1.47 dB (``make study-chain``), most of it the FFT's rounding at the lower AGC level.
 - ROBO copies and the 520-octet row tables are not proved, because a MINI-ROBO PB of 2,720 rows is past what the bounded proofs reach.
 - The decoder's read rotation is written inline, so it is checked in simulation only (``make test-interleave_dec_bind``).
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
-- Coverage (``make coverage``, 80.8% lines and 83.8% branches against 90%) leaves out the tests of ``nks_top`` and is not part of CI.
+- Coverage: of the test plan's cover points (verification chapter) only the PB size, rate and ROBO combinations and the decoder's five cases are collected, in the unit testbenches, and none at the top level.
+- Coverage: the RTL cover point ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out`` is never hit, because by the model's ROBO start rows no copy starts one row before the previous one.
+- Coverage: ``top_reset.3`` fails in the Verilator build, because Verilator sees no falling edge of ``rst_n`` at time 0 and the random flop values reach assertions at the first clock edge, so ``make coverage`` leaves it out.
+- CI: ``make coverage-ci`` runs beside ``make test`` at nice 10 and took 16.9 min alone (19 min of process time) from an empty build folder, and ``make ci`` with it was not timed, so its share of the half-hour aim is not known.
+- Coverage: the published figures (99.2% of lines, 98.5% of branches) combine the unit tests with 14 of the 41 whole-block runs of ``make coverage``. A whole ``make coverage`` was not run.
 - CI: ``.ci/run`` took 32 min 21 s on the idle eight-core machine (346 runs passed, 10 listed failures, 35 mutants killed, 7 survivors accounted for), over the half-hour aim, because of the runs of the whole block. Two more runs were then moved out of ``make test`` (``top_review_commits`` 3 and ``top_tx_dac`` 2), and all 16 mode runs (6.5 million cycles, about 55 core-minutes at the 2,000 cycles a second seen on a loaded core, the longest 680,000 cycles) and ``top_channel_impulse_fail`` were moved in. ``make test`` has not been timed again.
