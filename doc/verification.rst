@@ -830,8 +830,9 @@ Runs of the mode and host error tests
 The mode runs below were made on the shared machine, two at a time. Every
 ``top_modes`` and ``top_modes_top`` run, ``top_modes_corners`` 2 and
 ``top_channel_impulse_fail`` were made again after the reworked
-cross-correlation window reached this tree, with the same results, and the
-others only before. Each run's cycles are those the testbench printed, and
+cross-correlation window reached this tree, and a third time after the
+channel-estimator and FFT changes that followed, with the same results each
+time. The others were made only before. Each run's cycles are those the testbench printed, and
 the wall time under load was 1 to 11 minutes a run (4.5 minutes for the
 longest, 679,758 cycles, on the second pass). The host error runs further
 down were made one by one with ``make run-NAME.K``. Those marked "again" were
