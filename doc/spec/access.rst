@@ -237,8 +237,17 @@ in a slot where the table says so, after the 16-cycle switch gap, so it
 starts 17 cycles into the slot. If the shaper cannot take it within the first
 64 cycles of the slot, that PRS is skipped and the round goes on. A station
 that lost returns to contention
-after the medium has been busy and idle again, or after ``EIFS`` of idle
-medium if the winner never sends.
+when it has received frame information since the loss (a frame-info token,
+whether the FC passed, failed or was refused) and the medium is idle again.
+If the winner never sends, it returns after ``EIFS`` of idle medium, counted
+from the loss or from the last busy cycle, whichever is later.
+
+A detection that ends without frame information does not end the lost round.
+Such a detection can be a false one inside the winner's payload, or the
+winner's preamble itself when it reached the station in a listening slot and
+was taken for a PRS. In that case the station receives nothing of the frame
+(receive chapter) and holds off for ``EIFS`` only, so a frame longer than
+``EIFS`` can meet its transmission.
 
 The count goes down by one at the end of every idle contention slot. When it
 reaches zero the frame is sized and started. If the medium becomes busy while
@@ -297,10 +306,15 @@ and its body was stored). The SACK's air time is checked against the current
 access region like any frame. If it does not fit, it is not sent, and the
 sender sees a collision.
 
-The last sample is the receiver's ``frame_end`` strobe. PB records that arrive
-before the SACK starts are included. The SACK starts ``RIFS`` plus the
-16-cycle switch gap after the strobe, in any access region other than
-stay-out, and is dropped if it cannot start within 4,096 cycles of that time.
+The receiver's ``frame_end`` strobe comes 32 samples (128 cycles) ahead of
+the frame's last sample in a clean channel, because the receiver places the
+frame start ``F`` that far ahead of the PPDU's first sample (receive chapter).
+The engine therefore takes the last sample to be ``END_LEAD`` = 128 cycles
+after the strobe. A channel whose strongest path comes late delays the strobe,
+and the SACK with it, by as much. PB records that arrive before the SACK
+starts are included. The SACK starts ``RIFS`` plus the 16-cycle switch gap
+after the last sample, in any access region other than stay-out, and is
+dropped if it cannot start within 4,096 cycles of that time.
 Its FC has type 1, the acknowledged frame's ID, ``STATION`` as source, the
 sender as destination and the PB results in the host field. A SACK is owed
 ahead of every host frame, which waits until it has gone or been dropped.
@@ -348,8 +362,8 @@ Ports
 ``axis_req_t``, ``axis_rsp_t``, ``shaper_cmd_t``, ``pb_status_t``,
 ``tx_status_t`` and ``cae_status_t``, with the defaults of ``nks_pkg``. The
 parameters ``ACCESS_REGIONS``, ``TM_REGIONS``, ``LINE_W``, ``AU_SHIFT``,
-``FILTER_CYCLES``, ``PHASE_LIMIT``, ``SLOT_CYCLES``, ``PRS_CYCLES`` and
-``QUEUE_DEPTH`` keep the values above except in the proofs.
+``FILTER_CYCLES``, ``PHASE_LIMIT``, ``SLOT_CYCLES``, ``PRS_CYCLES``,
+``QUEUE_DEPTH`` and ``END_LEAD`` keep the values above except in the proofs.
 
 ======================= ====== ==================== ============================================
 Port                    Dir    Type                 Use
@@ -394,6 +408,10 @@ Port                    Dir    Type                 Use
 ``status``              out    ``cae_status_t``     ``STATUS``, ``TX_QUEUE``, ``LINE_PERIOD``
 ``line_lost``           out    logic                free-run started (pulse)
 ``tx_underrun``         out    logic                a TX status with underrun (pulse)
+``backoff_bpc``         out    logic [3:0][1:0]     BPC of each priority
+``backoff_deferral``    out    logic [3:0][3:0]     deferral counter of each priority
+``backoff_count``       out    logic [3:0][7:0]     back-off count of each priority
+``backoff_held``        out    logic [3:0]          a count is drawn and kept, per priority
 ``afe_tx_en``           out    logic                transmit enable
 ``afe_rx_en``           out    logic                receive enable
 ======================= ====== ==================== ============================================
@@ -418,7 +436,9 @@ The unit testbench (``dv/unit/cae``) plays the host, the bit path, the
 mapper, the shaper, the receiver and the mains input. Its reference
 (``cae_ref.h``) is written from this chapter and the frame and coding chapters:
 sizing, air time, the region schedule, the line-timer rule, the priority table
-and the LFSR draw. Every run checks that ``afe_tx_en`` is never high in a
+and the LFSR draw. Its receiver raises ``frame_end`` 128 cycles before a
+received frame's last sample, as the receiver does in a clean channel. Every
+run checks that ``afe_tx_en`` is never high in a
 stay-out region by its own schedule, that every PPDU (with ``RIFS`` and its
 SACK when one is expected) ends inside its region, and the tokens, FC fields
 and status records. ``cae_sound`` also builds every sound frame it sends with
@@ -433,8 +453,10 @@ Test                What it runs
 ``cae_line``        an early and a late crossing, and loss and return of crossings
 ``cae_oversize``    a frame longer than any region, 33 and 63 PBs, then the next frame
 ``cae_abort``       abort of a queued frame, and an abort that meets sizing
-``cae_priority``    all sixteen priority pairs against a station that follows the table
-``cae_backoff``     eight rounds of draws, a deferral and collisions against the LFSR
+``cae_priority``    all sixteen priority pairs against a station that follows the table,
+                    and a lost round that a detection without frame information does not end
+``cae_backoff``     eight rounds of draws, a deferral and collisions against the LFSR,
+                    with BPC, deferral counter and kept count on the back-off outputs
 ``cae_tdma_beacon`` TDMA frames of two links, a beacon and a link with no region
 ``cae_sack``        a SACK that fits and one that would cross into stay-out
 ``cae_reset``       reset while a frame is on air, then a clean frame

@@ -62,7 +62,8 @@ module nks_cae_formal (
       .QUEUE_DEPTH    (2),
       .GAP_CYCLES     (2),
       .START_ALLOWANCE(2),
-      .SACK_SAMPLES   (1)
+      .SACK_SAMPLES   (1),
+      .END_LEAD       (1)
   ) u_cae (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -109,6 +110,10 @@ module nks_cae_formal (
       .status             (),
       .line_lost          (),
       .tx_underrun        (),
+      .backoff_bpc        (),
+      .backoff_deferral   (),
+      .backoff_count      (),
+      .backoff_held       (),
       .afe_tx_en          (),
       .afe_rx_en          ()
   );

@@ -22,7 +22,8 @@ module nks_cae #(
     parameter int unsigned QUEUE_DEPTH    = 8,
     parameter int unsigned GAP_CYCLES     = 16,  // receive off before and after a transmission
     parameter int unsigned START_ALLOWANCE = 16,  // shaper command to sample 0, with margin
-    parameter int unsigned SACK_SAMPLES    = nks_pkg::PREAMBLE_SAMPLES + nks_pkg::FFT_SIZE + nks_pkg::ROLLOFF / 2
+    parameter int unsigned SACK_SAMPLES    = nks_pkg::PREAMBLE_SAMPLES + nks_pkg::FFT_SIZE + nks_pkg::ROLLOFF / 2,
+    parameter int unsigned END_LEAD        = 128  // receiver's frame_end ahead of the last sample
 ) (
     input logic clk,
     input logic rst_n,
@@ -91,6 +92,12 @@ module nks_cae #(
     output cae_status_t status,
     output logic        line_lost,
     output logic        tx_underrun,
+
+    // Back-off state of every priority
+    output logic [nks_pkg::NUM_PRIORITIES-1:0][1:0] backoff_bpc,
+    output logic [nks_pkg::NUM_PRIORITIES-1:0][3:0] backoff_deferral,
+    output logic [nks_pkg::NUM_PRIORITIES-1:0][7:0] backoff_count,
+    output logic [nks_pkg::NUM_PRIORITIES-1:0]      backoff_held,
 
     // AFE switch
     output logic afe_tx_en,
@@ -500,7 +507,8 @@ module nks_cae #(
       .pb_status_t(pb_status_t),
       .AIR_W       (AIR_W),
       .IDLE_W      (IDLE_W),
-      .SACK_SAMPLES(SACK_SAMPLES)
+      .SACK_SAMPLES(SACK_SAMPLES),
+      .END_LEAD    (END_LEAD)
   ) u_medium (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -559,7 +567,11 @@ module nks_cae #(
       .outcome_success(outcome_success),
       .have_count     (have_count),
       .count_zero     (count_zero),
-      .defer          (defer)
+      .defer          (defer),
+      .bpc            (backoff_bpc),
+      .deferral       (backoff_deferral),
+      .count          (backoff_count),
+      .have           (backoff_held)
   );
 
   // ---------------------------------------------------------------------------

@@ -18,13 +18,14 @@ module nks_cae_backoff #(
     input  logic       outcome_success,
     output logic       have_count,
     output logic       count_zero,
-    output logic       defer
-);
+    output logic       defer,
 
-  logic [PRIORITIES-1:0][1:0] bpc;
-  logic [PRIORITIES-1:0][3:0] deferral;
-  logic [PRIORITIES-1:0][7:0] count;
-  logic [PRIORITIES-1:0]      have;
+    // State of every priority for the host
+    output logic [PRIORITIES-1:0][1:0] bpc,
+    output logic [PRIORITIES-1:0][3:0] deferral,
+    output logic [PRIORITIES-1:0][7:0] count,
+    output logic [PRIORITIES-1:0]      have  // a count is drawn and kept
+);
   backoff_entry_t             level;
   logic [            15:0]    lfsr;
   logic [            15:0]    lfsr_next;

@@ -4,7 +4,8 @@ module nks_cae_medium #(
     parameter type pb_status_t = nks_pkg::pb_status_t,
     parameter int unsigned AIR_W  = 30,
     parameter int unsigned IDLE_W = 24,
-    parameter int unsigned SACK_SAMPLES = nks_pkg::PREAMBLE_SAMPLES + nks_pkg::FFT_SIZE + nks_pkg::ROLLOFF / 2
+    parameter int unsigned SACK_SAMPLES = nks_pkg::PREAMBLE_SAMPLES + nks_pkg::FFT_SIZE + nks_pkg::ROLLOFF / 2,
+    parameter int unsigned END_LEAD = 128  // frame_end strobe ahead of the frame's last sample
 ) (
     input logic clk,
     input logic rst_n,
@@ -107,8 +108,12 @@ module nks_cae_medium #(
   // ---------------------------------------------------------------------------
   // SACK OWED
   // ---------------------------------------------------------------------------
+  localparam int unsigned LEAD_W = $clog2(END_LEAD + 1);
+
   logic [FRAME_ID_W-1:0] sack_rx_id;  // the receiver's ID of the frame
   logic                  sack_ask;
+  logic                  end_seen;  // the strobe came, the last sample is still to come
+  logic [    LEAD_W-1:0] end_lead;
 
   assign sack_ask = fc_ok && sack_enable && rx_frame_tok.frame_type == FRAME_DATA &&
       rx_frame_fc[43] && rx_frame_fc[71:64] == station;
@@ -122,9 +127,12 @@ module nks_cae_medium #(
       sack_to      <= '0;
       sack_bits    <= '0;
       sack_timer   <= '0;
+      end_seen     <= 1'b0;
+      end_lead     <= '0;
     end else if (sack_ask) begin
       sack_collect <= 1'b1;
       sack_due     <= 1'b0;
+      end_seen     <= 1'b0;
       sack_rx_id   <= rx_frame_tok.frame_id;
       sack_fc_id   <= rx_frame_fc[55:48];
       sack_to      <= rx_frame_fc[63:56];
@@ -133,7 +141,15 @@ module nks_cae_medium #(
       if (sack_collect && sack_valid && sack_status.frame_id == sack_rx_id && sack_status.result == PB_PASS) begin
         sack_bits[sack_status.pb_idx] <= 1'b1;
       end
-      if (sack_collect && !sack_due && rx_frame_end && rx_frame_end_id == sack_rx_id) begin
+      // The strobe comes END_LEAD cycles ahead of the last sample, so RIFS
+      // starts that much later
+      if (sack_collect && !sack_due && !end_seen && rx_frame_end && rx_frame_end_id == sack_rx_id) begin
+        end_seen <= 1'b1;
+        end_lead <= LEAD_W'(END_LEAD - 1);
+      end else if (end_seen && end_lead != '0) begin
+        end_lead <= end_lead - 1'b1;
+      end else if (end_seen) begin
+        end_seen   <= 1'b0;
         sack_due   <= 1'b1;
         sack_timer <= '0;
       end else if (sack_due && sack_timer != '1) begin
@@ -142,6 +158,7 @@ module nks_cae_medium #(
       if (sack_done) begin
         sack_collect <= 1'b0;
         sack_due     <= 1'b0;
+        end_seen     <= 1'b0;
       end
     end
   end
@@ -158,6 +175,9 @@ module nks_cae_medium #(
 `ifndef FORMAL
   a_due_only_when_owed :
   assert property (@(posedge clk) disable iff (!rst_n) sack_due |-> sack_collect);
+
+  a_lead_before_due :
+  assert property (@(posedge clk) disable iff (!rst_n) !(end_seen && sack_due));
 
   a_idle_means_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) idle_count != '0 |-> !$past(medium_busy));

@@ -268,7 +268,8 @@ module nks_cae_seq #(
   logic                              pending_collision;
   logic       [MAX_PB_PER_FRAME-1:0] pending_bits;
   logic                              prs_heard;  // a PRS was heard in a listening slot of this round
-  logic                              lost_busy;
+  logic                              lost_heard;  // a frame-info token came since the round was lost
+  logic       [          IDLE_W-1:0] lost_idle;  // idle cycles since the loss or the last busy cycle
 
   assign resp_match = fc_ok && rx_frame_tok.frame_type == FRAME_SACK && rx_frame_fc[71:64] == cfg.station &&
       rx_frame_fc[55:48] == cur_tag;
@@ -305,7 +306,8 @@ module nks_cae_seq #(
       pending_collision    <= 1'b0;
       pending_bits         <= '0;
       prs_heard            <= 1'b0;
-      lost_busy            <= 1'b0;
+      lost_heard           <= 1'b0;
+      lost_idle            <= '0;
     end else begin
       // AFE window
       if (issue) begin
@@ -401,7 +403,8 @@ module nks_cae_seq #(
             slot_timer <= slot_timer + 1'b1;
           end
           if (prs_slot && prs_detect) begin
-            state <= ST_LOST;
+            lost_idle <= '0;
+            state     <= ST_LOST;
           end else if (rx_busy && !window) begin
             state <= ST_IDLE;
           end else if (slot_end && slot_index) begin
@@ -429,13 +432,21 @@ module nks_cae_seq #(
           end
         end
 
+        // A detection that ends without frame information, such as a preamble
+        // taken for a PRS or a false detection inside a payload, says nothing
+        // about the winner's frame, so only a frame-info token ends the round.
         ST_LOST: begin
-          if (medium_busy) begin
-            lost_busy <= 1'b1;
+          if (rx_frame_valid) begin
+            lost_heard <= 1'b1;
           end
-          if ((lost_busy && !medium_busy) || AIR_W'(idle_count) >= AIR_W'(cfg.eifs)) begin
-            lost_busy <= 1'b0;
-            state     <= ST_IDLE;
+          if (medium_busy) begin
+            lost_idle <= '0;
+          end else if (lost_idle != '1) begin
+            lost_idle <= lost_idle + 1'b1;
+          end
+          if ((lost_heard && !medium_busy) || AIR_W'(lost_idle) >= AIR_W'(cfg.eifs)) begin
+            lost_heard <= 1'b0;
+            state      <= ST_IDLE;
           end
         end
 

@@ -29,6 +29,7 @@ constexpr uint64_t kShaperLatency = 9;  // command to sample 0, at the latest ti
 constexpr uint64_t kLine = 400000;      // line period of the tests
 constexpr int kStation = 0x21;
 constexpr int kStateSize = 6;  // the engine's final sizing state, observed for timing only
+constexpr uint64_t kEndLead = 128;  // the receiver's frame_end strobe ahead of the last sample (access chapter)
 
 // STIMULUS
 
@@ -309,8 +310,9 @@ class Harness {
     for (int i = 0; i < count; ++i) edges.push_back(first + i * period);
   }
 
-  // A received frame: carrier sense, FC token after the FC symbol, end pulse.
-  // With short_carrier the physical carrier sense ends with the FC token.
+  // A received frame: carrier sense, FC token after the FC symbol, end pulse
+  // kEndLead cycles before the last sample, as the receiver gives it. With
+  // short_carrier the physical carrier sense ends with the FC token.
   void receive(uint64_t start, int id, int type, int syms, int gi, bool resp, int dest, int fc_id, int source,
                uint32_t host, bool fc_fail = false, bool refused = false, bool short_carrier = false) {
     const uint64_t fc_at = start + 4 * (kPreambleSamples + 4096 + robo_gi) + 200;
@@ -334,7 +336,7 @@ class Harness {
       for (int w = 0; w < 4; ++w) dut.rx_fc[w] = fc[w];
     });
     if (!fc_fail) {
-      at(end, [=, this] {
+      at(end - kEndLead, [=, this] {
         dut.frame_end = 1;
         dut.frame_end_id = id;
       });
@@ -929,11 +931,28 @@ void test_priority(Harness& h) {
       h.bench.check((heard_slot >= 0) == lost, "priorities " + std::to_string(own) + "/" + std::to_string(other) +
                                                    ": PRS heard " + std::to_string(heard_slot));
       if (lost) {
-        // The winner's frame holds the medium, the engine must not start in the meantime
+        // A detection that ends without frame information, as a false one in
+        // the winner's payload does, must not end the lost round
+        const std::string pair = "priorities " + std::to_string(own) + "/" + std::to_string(other);
         const size_t tokens_before = h.tokens.size();
-        h.cs_busy_until = h.now() + 60000;
-        h.run(61000);
-        h.bench.check(h.tokens.size() == tokens_before, "a station that lost started a frame");
+        const size_t commands_before = h.commands.size();
+        const size_t listens_before = h.listen_starts.size();
+        h.cs_busy_until = h.now() + 5000;
+        h.run(5000 + h.eifs - 2000);
+        h.bench.check(h.tokens.size() == tokens_before && h.commands.size() == commands_before &&
+                          h.listen_starts.size() == listens_before,
+                      pair + ": a station that lost contended again after a detection without frame information");
+        // The winner's frame with its FC ends the round, and the next one
+        // starts CIFS after it
+        const uint64_t start = h.now();
+        h.receive(start, 9, kData, 2, 556, false, 0x55, 0x60, 0x42, 0);
+        const uint64_t end = start + 4 * ppdu_samples(h.robo_gi, 2, 556);
+        h.bench.check(h.run_until([&] { return h.commands.size() > commands_before ||
+                                               h.listen_starts.size() > listens_before; }, 3000000),
+                      pair + ": no round after the winner's frame");
+        h.bench.check(h.tokens.size() == tokens_before && h.now() >= end + h.cifs,
+                      pair + ": next round " + std::to_string(int64_t(h.now()) - int64_t(end)) +
+                          " cycles after the winner's frame, CIFS is " + std::to_string(h.cifs));
       }
       h.on_prs_slot = nullptr;
       h.bench.check(h.run_until([&] { return h.statuses.size() > frames_before; }, 4000000),
@@ -941,6 +960,21 @@ void test_priority(Harness& h) {
     }
   }
   h.check_statuses();
+}
+
+// BPC, deferral counter and kept count of one priority on the engine's
+// back-off outputs, against the reference. A kept count of -1 means none.
+void check_backoff_state(Harness& h, int prio, int bpc, int deferral, int kept, const std::string& when) {
+  const int got_bpc = int((h.dut.backoff_bpc >> (2 * prio)) & 3);
+  const int got_deferral = int((h.dut.backoff_deferral >> (4 * prio)) & 15);
+  const int got_count = int((h.dut.backoff_count >> (8 * prio)) & 255);
+  const bool got_held = (h.dut.backoff_held >> prio) & 1;
+  h.bench.check(got_bpc == bpc && got_deferral == deferral && got_held == (kept >= 0) &&
+                    (kept < 0 || got_count == kept),
+                "priority " + std::to_string(prio) + " " + when + ": BPC " + std::to_string(got_bpc) + ", deferral " +
+                    std::to_string(got_deferral) + ", count " + std::to_string(got_count) + (got_held ? " held" : "") +
+                    ", expected BPC " + std::to_string(bpc) + ", deferral " + std::to_string(deferral) +
+                    (kept >= 0 ? ", count " + std::to_string(kept) + " held" : ", no count"));
 }
 
 // Back-off draws, deferrals and collisions against the LFSR reference
@@ -988,6 +1022,7 @@ void test_backoff(Harness& h) {
           kept = -1;
         }
         h.bench.check(h.size_start_cycles.size() == size_before + 1, "sized during a deferral");
+        check_backoff_state(h, prio, bpc, deferral, kept, "after the deferral of round 2");
         cmd_before = h.commands.size();
         continue;
       }
@@ -1022,6 +1057,8 @@ void test_backoff(Harness& h) {
     }
     deferral = 0;
     h.expected_status.back().collision = desc.resp;
+    h.run(10);
+    check_backoff_state(h, prio, bpc, deferral, -1, "after round " + std::to_string(round));
   }
   h.check_statuses();
 }

@@ -113,6 +113,10 @@ module nks_cae_tb_top (
     output logic [23:0] line_period,
     output logic        line_lost,
     output logic        tx_underrun,
+    output logic [ 7:0] backoff_bpc,       // priority p in bits of index p
+    output logic [15:0] backoff_deferral,
+    output logic [31:0] backoff_count,
+    output logic [ 3:0] backoff_held,
     output logic        afe_tx_en,
     output logic        afe_rx_en,
 
@@ -247,6 +251,10 @@ module nks_cae_tb_top (
       .status             (status),
       .line_lost          (line_lost),
       .tx_underrun        (tx_underrun),
+      .backoff_bpc        (backoff_bpc),
+      .backoff_deferral   (backoff_deferral),
+      .backoff_count      (backoff_count),
+      .backoff_held       (backoff_held),
       .afe_tx_en          (afe_tx_en),
       .afe_rx_en          (afe_rx_en)
   );
