@@ -209,6 +209,12 @@ Fields not listed read as 0 and ignore writes.
      - RO
      - 0x0
      - TX PB bodies of the wrong length, saturating
+   * - 0x0040
+     - ``ORPHAN_COUNT``
+     - RO
+     - 0x0
+     - [15:0] received frames whose payload symbols were dropped at the
+       frame end because their frame information never came, saturating
    * - 0x0100
      - ``RIFS``
      - RW
@@ -258,6 +264,13 @@ Fields not listed read as 0 and ignore writes.
      - see `Back-off defaults`_
      - Priority p (0 to 3), BPC level b (0 to 3): [7:0] contention window
        in slots, [11:8] deferral counter limit
+   * - 0x0180 + 4p
+     - ``BACKOFF_STATE[p]``
+     - RO
+     - 0x0
+     - Priority p (0 to 3): [1:0] BPC, [7:4] deferral counter, [15:8]
+       back-off count in slots, [16] a count is drawn and kept for the next
+       attempt or running
    * - 0x0200 + 4n
      - ``ACCESS_REGION[n]``
      - RW

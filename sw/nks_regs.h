@@ -19,6 +19,7 @@
 #define NKS_DROPPED_COUNT       0x0034u
 #define NKS_FC_FAIL_COUNT       0x0038u
 #define NKS_PB_LEN_ERR_COUNT    0x003Cu
+#define NKS_ORPHAN_COUNT        0x0040u
 #define NKS_RIFS                0x0100u
 #define NKS_CIFS                0x0104u
 #define NKS_EIFS                0x0108u
@@ -28,6 +29,7 @@
 #define NKS_LINE_CFG            0x0118u
 #define NKS_LINE_PERIOD         0x011Cu
 #define NKS_BACKOFF(p, b)       (0x0140u + 16u * (uint32_t)(p) + 4u * (uint32_t)(b))
+#define NKS_BACKOFF_STATE(p)    (0x0180u + 4u * (uint32_t)(p))
 #define NKS_ACCESS_REGION(n)    (0x0200u + 4u * (uint32_t)(n))
 #define NKS_TM_REGION(n)        (0x0280u + 4u * (uint32_t)(n))
 #define NKS_TM_COMMIT           0x0300u
@@ -90,6 +92,12 @@
 /* BACKOFF */
 #define NKS_BACKOFF_CW(v)       ((uint32_t)(v) & 0xFFu)
 #define NKS_BACKOFF_DC(v)       (((uint32_t)(v) & 0xFu) << 8)
+
+/* BACKOFF_STATE, fields of a read value */
+#define NKS_BOS_BPC(v)          ((uint32_t)(v) & 0x3u)
+#define NKS_BOS_DEFERRAL(v)     (((uint32_t)(v) >> 4) & 0xFu)
+#define NKS_BOS_COUNT(v)        (((uint32_t)(v) >> 8) & 0xFFu)
+#define NKS_BOS_HELD            (1u << 16)
 
 /* ACCESS_REGION */
 #define NKS_AR_START(au)        ((uint32_t)(au) & 0xFFFu)

@@ -57,6 +57,12 @@ Port                  Dir    Type                  Use
 ``tx_in_flight``      in     logic                 a transmit frame is sized and not ended
 ``rx_in_flight``      in     logic                 a receive frame is detected and not ended
 ``events``            in     ``host_events_t``     one-cycle pulses for counters and causes
+``backoff_bpc``       in     4 x 2 bits            the engine's BPC of each priority
+``backoff_deferral``  in     4 x 4 bits            its deferral counters
+``backoff_count``     in     4 x 8 bits            its back-off counts
+``backoff_held``      in     4 bits                a count is drawn and kept, per priority
+``orphan_count``      in     16 bits               the demapper's count of dropped orphan
+                                                   frames
 ``period_build``      out    logic                 pulse, build the preamble period of
                                                    ``mask_staged``
 ``mask_staged``       out    2,048 bits            staged notch mask, byte ``g`` for carrier
@@ -337,6 +343,11 @@ Bit Cause                                 Source
 9   Estimator command complete            ``nks_host_tme``
 10  Enabled estimator region became full  ``nks_host_tme``
 === ===================================== =====================================
+
+``BACKOFF_STATE`` and ``ORPHAN_COUNT`` hold no copy. Like ``STATUS``, they
+return the inputs as they stand in the cycle in which the read is performed.
+``make test-host_regs`` drives random values on them and reads every word
+back.
 
 Cause 2 comes from the status FIFO, not from the RX PB stream, because a host
 that waits for it before reading the stream would otherwise never see it

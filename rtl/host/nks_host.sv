@@ -73,6 +73,13 @@ module nks_host #(
     input  logic                                   rx_in_flight,
     input  host_events_t                           events,
 
+    // Back-off state and the demapper's orphan count, read only
+    input logic [     nks_pkg::NUM_PRIORITIES-1:0][1:0] backoff_bpc,
+    input logic [     nks_pkg::NUM_PRIORITIES-1:0][3:0] backoff_deferral,
+    input logic [     nks_pkg::NUM_PRIORITIES-1:0][7:0] backoff_count,
+    input logic [     nks_pkg::NUM_PRIORITIES-1:0]      backoff_held,
+    input logic [nks_host_pkg::ORPHAN_COUNT_W-1:0]      orphan_count,
+
     // Preamble period of the notch mask
     output logic                                period_build,
     output logic [nks_pkg::NUM_BINS/8-1:0][7:0] mask_staged,
@@ -175,6 +182,11 @@ module nks_host #(
       .tx_in_flight    (tx_in_flight),
       .rx_in_flight    (rx_in_flight),
       .preamble_ready  (preamble_ready),
+      .backoff_bpc     (backoff_bpc),
+      .backoff_deferral(backoff_deferral),
+      .backoff_count   (backoff_count),
+      .backoff_held    (backoff_held),
+      .orphan_count    (orphan_count),
       .tme_read_addr   (tme_read_addr),
       .tme_read_probe  (tme_read_probe),
       .tme_read_take   (tme_read_take),

@@ -20,6 +20,7 @@ package nks_host_pkg;
   localparam logic [15:0] ADDR_DROPPED_COUNT = 16'h0034;
   localparam logic [15:0] ADDR_FC_FAIL_COUNT = 16'h0038;
   localparam logic [15:0] ADDR_PB_LEN_ERR_COUNT = 16'h003C;
+  localparam logic [15:0] ADDR_ORPHAN_COUNT = 16'h0040;
   localparam logic [15:0] ADDR_RIFS = 16'h0100;
   localparam logic [15:0] ADDR_CIFS = 16'h0104;
   localparam logic [15:0] ADDR_EIFS = 16'h0108;
@@ -29,6 +30,7 @@ package nks_host_pkg;
   localparam logic [15:0] ADDR_LINE_CFG = 16'h0118;
   localparam logic [15:0] ADDR_LINE_PERIOD = 16'h011C;
   localparam logic [15:0] ADDR_BACKOFF = 16'h0140;  // 16 words
+  localparam logic [15:0] ADDR_BACKOFF_STATE = 16'h0180;  // 4 words
   localparam logic [15:0] ADDR_ACCESS_REGION = 16'h0200;  // 16 words
   localparam logic [15:0] ADDR_TM_REGION = 16'h0280;  // 8 words
   localparam logic [15:0] ADDR_TM_COMMIT = 16'h0300;
@@ -97,6 +99,8 @@ package nks_host_pkg;
   // ---------------------------------------------------------------------------
   // INTERRUPT CAUSES
   // ---------------------------------------------------------------------------
+  localparam int ORPHAN_COUNT_W = 16;  // the demapper's count of dropped orphan frames
+
   localparam int NUM_IRQ = 11;
   localparam int IRQ_TX_STATUS = 0;
   localparam int IRQ_FC_RECORD = 1;

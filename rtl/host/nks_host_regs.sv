@@ -22,6 +22,13 @@ module nks_host_regs #(
     input logic        rx_in_flight,
     input logic        preamble_ready,
 
+    // Back-off state of every priority, and the demapper's orphan count
+    input logic [     nks_pkg::NUM_PRIORITIES-1:0][1:0] backoff_bpc,
+    input logic [     nks_pkg::NUM_PRIORITIES-1:0][3:0] backoff_deferral,
+    input logic [     nks_pkg::NUM_PRIORITIES-1:0][7:0] backoff_count,
+    input logic [     nks_pkg::NUM_PRIORITIES-1:0]      backoff_held,
+    input logic [nks_host_pkg::ORPHAN_COUNT_W-1:0]      orphan_count,
+
     // Tone-map estimator registers
     output logic [15:0] tme_read_addr,
     input  logic [32:0] tme_read_probe,
@@ -117,6 +124,10 @@ module nks_host_regs #(
     return addr[15:6] == ADDR_BACKOFF[15:6];
   endfunction
 
+  function automatic logic in_backoff_state(addr_t addr);
+    return addr[15:4] == ADDR_BACKOFF_STATE[15:4];
+  endfunction
+
   function automatic logic in_access_region(addr_t addr);
     return addr[15:6] == ADDR_ACCESS_REGION[15:6];
   endfunction
@@ -161,6 +172,11 @@ module nks_host_regs #(
       };
     end else if (in_backoff(addr)) begin
       value[11:0] = backoff[addr[5:4]][addr[3:2]];
+    end else if (in_backoff_state(addr)) begin
+      value[1:0]  = backoff_bpc[addr[3:2]];
+      value[7:4]  = backoff_deferral[addr[3:2]];
+      value[15:8] = backoff_count[addr[3:2]];
+      value[16]   = backoff_held[addr[3:2]];
     end else if (in_access_region(addr)) begin
       value[31]    = access_region[addr[5:2]].valid;
       value[23:16] = access_region[addr[5:2]].link;
@@ -210,6 +226,7 @@ module nks_host_regs #(
         ADDR_DROPPED_COUNT:    value = dropped_count;
         ADDR_FC_FAIL_COUNT:    value = fc_fail_count;
         ADDR_PB_LEN_ERR_COUNT: value = len_err_count;
+        ADDR_ORPHAN_COUNT:     value[ORPHAN_COUNT_W-1:0] = orphan_count;
         ADDR_RIFS:             value[19:0] = rifs;
         ADDR_CIFS:             value[19:0] = cifs;
         ADDR_EIFS:             value[23:0] = eifs;

@@ -377,6 +377,11 @@ module nks_top #(
   // ---------------------------------------------------------------------------
   // HOST INTERFACE
   // ---------------------------------------------------------------------------
+  logic [NUM_PRIORITIES-1:0][1:0] backoff_bpc;
+  logic [NUM_PRIORITIES-1:0][3:0] backoff_deferral;
+  logic [NUM_PRIORITIES-1:0][7:0] backoff_count;
+  logic [NUM_PRIORITIES-1:0]      backoff_held;
+
   nks_host #(
       .axil_req_t(axil_req_t),
       .axil_rsp_t(axil_rsp_t),
@@ -426,6 +431,11 @@ module nks_top #(
       .tx_in_flight     (tx_in_flight),
       .rx_in_flight     (rx_in_flight),
       .events           (host_events),
+      .backoff_bpc      (backoff_bpc),
+      .backoff_deferral (backoff_deferral),
+      .backoff_count    (backoff_count),
+      .backoff_held     (backoff_held),
+      .orphan_count     (demap_orphan_count),
       .period_build     (period_build),
       .mask_staged      (mask_staged),
       .period_built     (shaper_period_built),
@@ -525,6 +535,10 @@ module nks_top #(
       .status             (cae_status),
       .line_lost          (line_lost),
       .tx_underrun        (tx_underrun),
+      .backoff_bpc        (backoff_bpc),
+      .backoff_deferral   (backoff_deferral),
+      .backoff_count      (backoff_count),
+      .backoff_held       (backoff_held),
       .afe_tx_en          (afe_tx_en),
       .afe_rx_en          (afe_rx_en)
   );
@@ -944,12 +958,10 @@ module nks_top #(
   // the write pulse, the host flags reserved codes at commit, and the engine
   // follows the shaper's tx_active rather than its done strobe. The
   // saturation flag, the estimate's frame ID and the idle flags are for
-  // observation only. The host has no register for the demapper's count of
-  // dropped orphan frames yet.
+  // observation only.
   logic unused_observed;
 
   assign unused_observed = ^{
-      demap_orphan_count,
       line_start,
       demap_frame_done_id,
       rx_fc_lost,

@@ -82,6 +82,7 @@ std::vector<Reg> register_map() {
       {0x0034, "DROPPED_COUNT", Access::ro, 0, 0xffffffffu},
       {0x0038, "FC_FAIL_COUNT", Access::ro, 0, 0xffffffffu},
       {0x003C, "PB_LEN_ERR_COUNT", Access::ro, 0, 0xffffffffu},
+      {0x0040, "ORPHAN_COUNT", Access::ro, 0, 0xffff},
       {0x0100, "RIFS", Access::rw, 36000, 0xfffff},
       {0x0104, "CIFS", Access::rw, 40000, 0xfffff},
       {0x0108, "EIFS", Access::rw, 1168256, 0xffffff},
@@ -123,6 +124,9 @@ std::vector<Reg> register_map() {
       uint32_t reset = uint32_t(windows[p >= 2][b] | deferrals[b] << 8);
       regs.push_back({uint16_t(0x140 + 16 * p + 4 * b), "BACKOFF", Access::rw, reset, 0xfff});
     }
+  }
+  for (int p = 0; p < 4; ++p) {
+    regs.push_back({uint16_t(0x180 + 4 * p), "BACKOFF_STATE", Access::ro, 0, 0x1fff3u});
   }
   for (int n = 0; n < 16; ++n) {
     regs.push_back({uint16_t(0x200 + 4 * n), "ACCESS_REGION", Access::rw, 0, 0x80ff3fffu});
@@ -261,6 +265,11 @@ class Harness {
     d.tx_queued = 0;
     d.head_tag = 0;
     d.line_period = 0;
+    d.backoff_bpc = 0;
+    d.backoff_deferral = 0;
+    d.backoff_count = 0;
+    d.backoff_held = 0;
+    d.orphan_count = 0;
     d.table_map = 0;
     d.select_priority = 0;
     d.select_level = 0;
@@ -898,6 +907,39 @@ void test_registers(Harness &h) {
   d.rx_in_flight = 0;
   b.check(h.read_ok(0x0024) == (37u | 0x2au << 8), "TX_QUEUE");
   b.check(h.read_ok(0x011C) == 0x7a1200u, "LINE_PERIOD");
+
+  // Back-off state of each priority and the orphan count, from random inputs
+  for (int round = 0; round < 20; ++round) {
+    uint32_t bpc[4], deferral[4], count[4], held[4];
+    d.backoff_bpc = 0;
+    d.backoff_deferral = 0;
+    d.backoff_count = 0;
+    d.backoff_held = 0;
+    for (int p = 0; p < 4; ++p) {
+      bpc[p] = uint32_t(b.uniform(0, 3));
+      deferral[p] = uint32_t(b.uniform(0, 15));
+      count[p] = uint32_t(b.uniform(0, 255));
+      held[p] = uint32_t(b.uniform(0, 1));
+      d.backoff_bpc |= bpc[p] << (2 * p);
+      d.backoff_deferral |= deferral[p] << (4 * p);
+      d.backoff_count |= count[p] << (8 * p);
+      d.backoff_held |= held[p] << p;
+    }
+    const uint32_t orphans = uint32_t(b.uniform(0, 0xffff));
+    d.orphan_count = orphans;
+    for (int p = 0; p < 4; ++p) {
+      const uint32_t expected_state = bpc[p] | deferral[p] << 4 | count[p] << 8 | held[p] << 16;
+      const uint32_t got = h.read_ok(uint16_t(0x180 + 4 * p));
+      b.check(got == expected_state, "BACKOFF_STATE[" + std::to_string(p) + "] reads " + hex(got) + " expected " +
+                                         hex(expected_state));
+    }
+    b.check(h.read_ok(0x0040) == orphans, "ORPHAN_COUNT");
+  }
+  d.backoff_bpc = 0;
+  d.backoff_deferral = 0;
+  d.backoff_count = 0;
+  d.backoff_held = 0;
+  d.orphan_count = 0;
 
   // Interrupt causes, W1C with set-wins, and the level output
   h.write_ok(0x0010, 0x1ff);

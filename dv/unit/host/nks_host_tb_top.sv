@@ -134,6 +134,13 @@ module nks_host_tb_top
     input logic        ev_line_lost,
     input logic        ev_tx_underrun,
 
+    // Back-off state and orphan count, priority p in bits of index p
+    input logic [ 7:0] backoff_bpc,
+    input logic [15:0] backoff_deferral,
+    input logic [31:0] backoff_count,
+    input logic [ 3:0] backoff_held,
+    input logic [15:0] orphan_count,
+
     output logic commit_pending,  // testbench view of TM_COMMIT[31]
     input  logic preset_counters, // loads the event counters near their limit
 
@@ -331,6 +338,11 @@ module nks_host_tb_top
       .tx_in_flight     (tx_in_flight),
       .rx_in_flight     (rx_in_flight || rx_flight),
       .events           (events),
+      .backoff_bpc      (backoff_bpc),
+      .backoff_deferral (backoff_deferral),
+      .backoff_count    (backoff_count),
+      .backoff_held     (backoff_held),
+      .orphan_count     (orphan_count),
       .period_build     (period_build),
       .mask_staged      (mask_staged),
       .period_built     (period_built),
