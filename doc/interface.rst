@@ -583,7 +583,8 @@ another length is discarded up to its ``tlast`` and counted in
      - Channel-access priority, 0 to 3
    * - 0
      - [26]
-     - Response expected (a SACK)
+     - Response expected (a SACK). Only data frames are answered, so a
+       sound frame or beacon with this bit is rejected.
    * - 0
      - [27]
      - TDMA: send only in a TDMA region of the link in word 1

@@ -160,7 +160,9 @@ final sizing does not fit goes back to waiting, and its in-flight state ends.
 
 A descriptor is rejected without sizing when its type is 1 (SACK), its PB
 count is 0 or above 32, its PB size does not suit its ROBO mode (data and
-beacon frames), or it is a sound frame that asks for a response. A frame is
+beacon frames), or it is a sound frame or a beacon that asks for a response.
+Only data frames are answered with a SACK, so such a frame would otherwise
+wait ``RESP_WAIT`` and be reported as collided. A frame is
 rejected when its symbol count exceeds 4,095, when its map has no loaded
 carrier (except a sound frame), or when it does not fit the longest usable
 region. The discard token of a rejected or aborted frame carries the
@@ -185,8 +187,7 @@ generator, reset at the first payload symbol (modulation chapter). The FC
 fields follow the frame chapter, with PB size, rate, ROBO mode and PB count 0
 and the map number in the tone map field.
 
-Only data frames are answered with a SACK, so a sound frame that asks for a
-response is rejected rather than left to time out as a collision.
+A sound frame that asks for a response is rejected (see above).
 
 At the receiver the synchronizer marks the payload symbols of a sound frame
 ``SYM_SOUND``, and the channel estimator sends the error of every used carrier
@@ -457,7 +458,8 @@ Test                What it runs
                     and a lost round that a detection without frame information does not end
 ``cae_backoff``     eight rounds of draws, a deferral and collisions against the LFSR,
                     with BPC, deferral counter and kept count on the back-off outputs
-``cae_tdma_beacon`` TDMA frames of two links, a beacon and a link with no region
+``cae_tdma_beacon`` TDMA frames of two links, a beacon, a link with no region
+                    and a beacon that asks for a response
 ``cae_sack``        a SACK that fits and one that would cross into stay-out
 ``cae_reset``       reset while a frame is on air, then a clean frame
 ``cae_random``      random tables, frames and receive traffic on four seeds

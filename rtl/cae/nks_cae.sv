@@ -321,7 +321,7 @@ module nks_cae #(
       head_bad = 1'b1;
     end
     // Only data frames are answered with a SACK
-    if (head_sound && head_resp) begin
+    if ((head_sound || head_type == FRAME_BEACON) && head_resp) begin
       head_bad = 1'b1;
     end
     if (!head_sound) begin

@@ -391,7 +391,7 @@ class Harness {
 
   bool expected_reject(const Desc& desc) const {
     if (desc.type == kSack || desc.count == 0 || desc.count > 32) return true;
-    if (desc.type == kSound && desc.resp) return true;
+    if ((desc.type == kSound || desc.type == kBeacon) && desc.resp) return true;
     if (desc.type != kSound) {
       if (desc.robo == 1 && desc.pb_size != 1) return true;
       if (desc.robo >= 2 && desc.pb_size != 2) return true;
@@ -1091,8 +1091,15 @@ void test_tdma_beacon(Harness& h) {
   tdma9.tag = 74;
   tdma9.tdma = true;
   tdma9.link = 9;
-  for (const Desc& d : {tdma6, beacon, csma, tdma5, tdma9}) h.to_send.push_back(d);
-  h.bench.check(h.run_until([&] { return h.statuses.size() == 5; }, 10000000), "statuses missing");
+  Desc answered_beacon;  // only data frames are answered: rejected
+  answered_beacon.tag = 75;
+  answered_beacon.type = kBeacon;
+  answered_beacon.robo = 1;
+  answered_beacon.resp = true;
+  for (const Desc& d : {tdma6, beacon, csma, tdma5, tdma9, answered_beacon}) h.to_send.push_back(d);
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 6; }, 10000000), "statuses missing");
+  h.bench.check(h.statuses.back().tag == 75 && h.statuses.back().result == kRejected,
+                "a beacon that asks for a response was not rejected");
   h.check_statuses();
   h.check_fc();
 }
