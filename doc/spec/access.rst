@@ -317,7 +317,10 @@ starts are included. The SACK starts ``RIFS`` plus the 16-cycle switch gap
 after the last sample, in any access region other than stay-out, and is
 dropped if it cannot start within 4,096 cycles of that time.
 Its FC has type 1, the acknowledged frame's ID, ``STATION`` as source, the
-sender as destination and the PB results in the host field. A SACK is owed
+sender as destination and the PB results in the host field. A SACK has no TX
+status record. The engine raises ``tx_sack`` while a SACK's transmit window is
+open, so that the top level keeps a late cut of the SACK (symbol chapter) off
+the records of host frames. A SACK is owed
 ahead of every host frame, which waits until it has gone or been dropped.
 
 The default ``RIFS`` of 36,000 cycles covers the last-PB status latency
@@ -409,6 +412,7 @@ Port                    Dir    Type                 Use
 ``status``              out    ``cae_status_t``     ``STATUS``, ``TX_QUEUE``, ``LINE_PERIOD``
 ``line_lost``           out    logic                free-run started (pulse)
 ``tx_underrun``         out    logic                a TX status with underrun (pulse)
+``tx_sack``             out    logic                the open transmit window is a SACK's
 ``backoff_bpc``         out    logic [3:0][1:0]     BPC of each priority
 ``backoff_deferral``    out    logic [3:0][3:0]     deferral counter of each priority
 ``backoff_count``       out    logic [3:0][7:0]     back-off count of each priority
@@ -441,8 +445,8 @@ and the LFSR draw. Its receiver raises ``frame_end`` 128 cycles before a
 received frame's last sample, as the receiver does in a clean channel. Every
 run checks that ``afe_tx_en`` is never high in a
 stay-out region by its own schedule, that every PPDU (with ``RIFS`` and its
-SACK when one is expected) ends inside its region, and the tokens, FC fields
-and status records. ``cae_sound`` also builds every sound frame it sends with
+SACK when one is expected) ends inside its region, that ``tx_sack`` rises
+only in the window of a SACK, and the tokens, FC fields and status records. ``cae_sound`` also builds every sound frame it sends with
 the bit-true model's transmitter from the same descriptor and compares the FC
 fields, the symbol count, the GI and the PPDU length.
 
@@ -460,7 +464,7 @@ Test                What it runs
                     with BPC, deferral counter and kept count on the back-off outputs
 ``cae_tdma_beacon`` TDMA frames of two links, a beacon, a link with no region
                     and a beacon that asks for a response
-``cae_sack``        a SACK that fits and one that would cross into stay-out
+``cae_sack``        a SACK that fits and one that would cross into stay-out, with ``tx_sack``
 ``cae_reset``       reset while a frame is on air, then a clean frame
 ``cae_random``      random tables, frames and receive traffic on four seeds
 ``cae_region_map``  region-map frames on the tone-map region they start in

@@ -16,6 +16,8 @@ The top level adds four small modules of its own:
   from its preamble block for the tone-map estimator,
 - ``nks_top_tx_status`` turns the channel-access engine's TX status record
   into the two stream words that the host unit merges onto ``m_axis_rxfc``.
+  It takes the shaper's ``late_cut`` only while the engine's ``tx_sack`` is
+  low, because a SACK has no TX status record to carry the cut.
 
 Connections
 -----------

@@ -110,6 +110,7 @@ module nks_cae_formal (
       .status             (),
       .line_lost          (),
       .tx_underrun        (),
+      .tx_sack            (),
       .backoff_bpc        (),
       .backoff_deferral   (),
       .backoff_count      (),

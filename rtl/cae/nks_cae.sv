@@ -92,6 +92,7 @@ module nks_cae #(
     output cae_status_t status,
     output logic        line_lost,
     output logic        tx_underrun,
+    output logic        tx_sack,  // the open transmit window is a SACK's
 
     // Back-off state of every priority
     output logic [nks_pkg::NUM_PRIORITIES-1:0][1:0] backoff_bpc,
@@ -677,6 +678,7 @@ module nks_cae #(
       .tx_status          (tx_status),
       .tx_underrun        (tx_underrun),
       .tx_in_flight       (tx_in_flight),
+      .tx_sack            (tx_sack),
       .afe_tx_en          (afe_tx_en),
       .afe_rx_en          (afe_rx_en)
   );

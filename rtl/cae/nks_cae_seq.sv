@@ -116,6 +116,7 @@ module nks_cae_seq #(
     output tx_status_t tx_status,
     output logic       tx_underrun,
     output logic       tx_in_flight,
+    output logic       tx_sack,  // the open window is a SACK's
 
     // AFE switch
     output logic afe_tx_en,
@@ -573,6 +574,7 @@ module nks_cae_seq #(
   end
 
   assign tx_underrun = state == ST_STATUS && !tx_status_valid && pending_result == TX_UNDERRUN;
+  assign tx_sack = window && prep_kind == TX_SACK;
   assign tx_in_flight = size_start || size_busy || (state == ST_SIZE) ||
       (state == ST_PREP) || (window && prep_kind != TX_PRS) || state == ST_AIR;
 

@@ -381,6 +381,8 @@ module nks_top #(
   logic [NUM_PRIORITIES-1:0][3:0] backoff_deferral;
   logic [NUM_PRIORITIES-1:0][7:0] backoff_count;
   logic [NUM_PRIORITIES-1:0]      backoff_held;
+  logic                           tx_sack;  // a SACK is on air
+  logic                           frame_late_cut;
 
   nks_host #(
       .axil_req_t(axil_req_t),
@@ -535,6 +537,7 @@ module nks_top #(
       .status             (cae_status),
       .line_lost          (line_lost),
       .tx_underrun        (tx_underrun),
+      .tx_sack            (tx_sack),
       .backoff_bpc        (backoff_bpc),
       .backoff_deferral   (backoff_deferral),
       .backoff_count      (backoff_count),
@@ -542,6 +545,9 @@ module nks_top #(
       .afe_tx_en          (afe_tx_en),
       .afe_rx_en          (afe_rx_en)
   );
+
+  // A SACK has no TX status record, so its cut is not held for one
+  assign frame_late_cut = shaper_late_cut && !tx_sack;
 
   nks_top_tx_status #(
       .axis_req_t(axis_req_t),
@@ -552,7 +558,7 @@ module nks_top #(
       .status_valid (tx_status_valid),
       .status_ready (tx_status_ready),
       .status       (tx_status),
-      .late_cut     (shaper_late_cut),
+      .late_cut     (frame_late_cut),
       .late_frame_id(deadline_frame_id),
       .record_req   (tx_status_req),
       .record_rsp   (tx_status_rsp)

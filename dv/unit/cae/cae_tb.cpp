@@ -133,6 +133,7 @@ class Harness {
   std::vector<uint64_t> bp_starts;
   std::vector<uint64_t> bp_lengths;
   std::vector<uint64_t> listen_starts;
+  std::vector<uint64_t> sack_rises;  // cycles in which tx_sack rose
   uint64_t line_lost_count = 0;
   uint64_t size_starts = 0;
   std::vector<uint64_t> size_start_cycles;
@@ -290,6 +291,13 @@ class Harness {
                           static_cast<bool>(dut.status_collision), dut.status_pb_results});
     }
     in_flight_before_ = dut.tx_in_flight;
+    // tx_sack marks the window of a SACK and of nothing else
+    if (dut.tx_sack && !sack_before_) {
+      sack_rises.push_back(now());
+      bench.check(!tokens.empty() && tokens.back().type == kSack && !tokens.back().discard,
+                  "tx_sack rose in the window of a frame that is not a SACK");
+    }
+    sack_before_ = dut.tx_sack;
     bench.tick();
   }
 
@@ -431,6 +439,7 @@ class Harness {
 
  private:
   bool in_flight_before_ = false;
+  bool sack_before_ = false;
   uint64_t bp_length_ = 0;
   bool abort_at_sizing_ = false;  // an abort that sizing must win
 
@@ -1137,6 +1146,7 @@ void test_sack(Harness& h) {
                   "SACK not sent RIFS after the frame: " + std::to_string(token.cycle - end1));
   }
   h.bench.check(sacks == 1, "expected one SACK, got " + std::to_string(sacks));
+  h.bench.check(h.sack_rises.size() == 1, "tx_sack rose " + std::to_string(h.sack_rises.size()) + " times for one SACK");
   h.bench.check(h.fc_frames.size() == 1, "SACK FC item missing");
   const auto& fc = h.fc_frames[0];
   h.bench.check((fc[0] & 0x3) == kSack && ((fc[1] >> 16) & 0xFF) == 0x77 && ((fc[1] >> 24) & 0xFF) == kStation &&
@@ -1338,6 +1348,7 @@ void test_preamble(Harness& h) {
     h.bench.check(token.id == 0x67 && token.cycle >= second_end + h.rifs, "SACK for the wrong frame or early");
   }
   h.bench.check(sacks == 1, "expected one SACK, got " + std::to_string(sacks));
+  h.bench.check(h.sack_rises.size() == 1, "tx_sack rose " + std::to_string(h.sack_rises.size()) + " times for one SACK");
 }
 
 // A frame refused at admission still carries its length, so the

@@ -113,6 +113,7 @@ module nks_cae_tb_top (
     output logic [23:0] line_period,
     output logic        line_lost,
     output logic        tx_underrun,
+    output logic        tx_sack,
     output logic [ 7:0] backoff_bpc,       // priority p in bits of index p
     output logic [15:0] backoff_deferral,
     output logic [31:0] backoff_count,
@@ -251,6 +252,7 @@ module nks_cae_tb_top (
       .status             (status),
       .line_lost          (line_lost),
       .tx_underrun        (tx_underrun),
+      .tx_sack            (tx_sack),
       .backoff_bpc        (backoff_bpc),
       .backoff_deferral   (backoff_deferral),
       .backoff_count      (backoff_count),
