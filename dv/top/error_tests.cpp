@@ -4,6 +4,7 @@
 #include <string>
 #include <vector>
 
+#include "backoff_ref.h"
 #include "loopback.h"
 #include "mode_bench.h"
 
@@ -17,7 +18,6 @@ namespace {
 constexpr int kBodySlots = 4;        // RX body buffer, in PBs
 constexpr int kStatusDepth = 32;     // RX status FIFO, in records
 constexpr uint32_t kFcMissed = 1u << 6;
-constexpr uint32_t kFcAdmitted = 1u << 5;
 
 struct Link {
   StationSetup setup[kStations];
@@ -188,15 +188,44 @@ void backpressure(Bench &bench, const BenchConfig &config, int pbs) {
 
 // REFUSED AT ADMISSION
 
+// Seeds for both stations' LFSRs whose first draws at priority 0 and BPC 0
+// put station A `apart` slots ahead of station B, and whose second draw of B,
+// from the window of BPC 1, is at most 2 to keep the run short.
+void seed_draws(Bench &bench, int apart, int draws[kStations]) {
+  uint32_t seed[kStations] = {uint32_t(0x2468 + bench.seed), 0x1357};
+  int again = 0;
+  for (;;) {
+    for (int s = 0; s < kStations; ++s) {
+      BackoffDraw draw;
+      draw.seed(seed[s]);
+      draws[s] = draw.draw(default_window(0, 0));
+      if (s == kStationB) again = draw.draw(default_window(0, 1));
+    }
+    if (draws[kStationB] - draws[kStationA] == apart && again <= 2) break;
+    // The next draw takes bits of the last, so both seeds move
+    if (++seed[kStationB] > 0xffff) {
+      seed[kStationB] = 1;
+      if (++seed[kStationA] > 0xffff) bench.fail("no seeds give draws " + std::to_string(apart) + " apart");
+    }
+  }
+  for (int s = 0; s < kStations; ++s) bench.write_ok(s, kRegLfsrSeed, seed[s]);
+  std::fprintf(stderr, "  seeds %#x and %#x: draws %d and %d, then %d for B\n", seed[kStationA], seed[kStationB],
+               draws[kStationA], draws[kStationB], again);
+}
+
 // B's host stalls while a frame of `pbs` PBs is admitted and its records
 // wait. A second frame of as many PBs does not fit the status FIFO, so B
 // refuses it: an FC record with the missed bit, MISSED_COUNT 1 and no PB
-// packet. B's own frame, queued as A's second PPDU starts, must not go on air
-// before that PPDU has ended at B, although no PB of it is decoded.
+// packet. B queues a frame of its own in the same cycle as A's second
+// descriptor, at the same priority, and draws the larger back-off, so its
+// count is still running when the refused frame arrives. B defers, which at
+// BPC 0 passes the deferral limit, and must not go on air before the refused
+// PPDU and CIFS have passed at its ADC, although no PB of it is decoded.
 void refused(Bench &bench, const BenchConfig &config, int pbs) {
   const Link link = start_link(bench, config, uniform_map(ToneCode::qam64, CodeRate::r8_9, 756));
   Random &random = bench.random;
   bench.check(2 * pbs > kStatusDepth && pbs <= kStatusDepth, "the two frames must overflow the status FIFO");
+  const long cifs = long(bench.read_ok(kStationB, kRegCifs));
 
   bench.rx[kStationB].ready = 0.0;
   const HostFrame first = frame_with(random, 0x41, pbs, false, kStationNumber[kStationB]);
@@ -205,28 +234,45 @@ void refused(Bench &bench, const BenchConfig &config, int pbs) {
   check_ppdu(bench, kStationA, first_model, "admitted frame");
   expect_tx_status(bench, kStationA, tag_of(first), TxResultCode::sent, false, 0, "admitted frame");
 
+  // Both stations idle for more than CIFS, then both descriptors in one cycle
+  bench.run(cifs + 10000);
+  int draws[kStations];
+  seed_draws(bench, 3, draws);
   const HostFrame second = frame_with(random, 0x42, pbs, false, kStationNumber[kStationB]);
   const TxResult second_model = model_ppdu(second, kStationNumber[kStationA], link.setup[kStationA]);
   const HostFrame reply = frame_with(random, 0x43, 1, false, kStationNumber[kStationA]);
   const TxResult reply_model = model_ppdu(reply, kStationNumber[kStationB], link.setup[kStationB]);
   bench.tx[kStationA].push(second);
-  if (!bench.run_until([&] { return heartbeat(bench) || bench.pins[kStationA].afe_tx_en(); }, kFrameWait)) {
-    bench.fail("refused frame: no PPDU from station A");
-  }
-  const long second_start = bench.now();
   bench.tx[kStationB].push(reply);
+  if (!bench.run_until([&] { return heartbeat(bench) || bench.pins[kStationA].afe_tx_en() ||
+                                    bench.pins[kStationB].afe_tx_en(); }, kFrameWait)) {
+    bench.fail("refused frame: neither station went on air");
+  }
+  bench.check(bench.pins[kStationA].afe_tx_en() && !bench.pins[kStationB].afe_tx_en(),
+              "station B, whose draw was larger, went on air first");
+  const long second_start = bench.now();
   check_ppdu(bench, kStationA, second_model, "refused frame");
   const long second_end_at_b = second_start + long(second_model.dac.size()) * kCyclesPerSample +
                                long(config.channel.latency) * kCyclesPerSample;
   expect_tx_status(bench, kStationA, tag_of(second), TxResultCode::sent, false, 0, "refused frame");
+
+  // B deferred in back-off: at BPC 0 the deferral limit is 0, so BPC 1, no count
+  const BackoffState deferred = backoff_state(bench.read_ok(kStationB, kRegBackoffState));
+  std::fprintf(stderr, "  B's priority 0 after the deferral: BPC %d, deferral %d, count %d%s\n", deferred.bpc,
+               deferred.deferral, deferred.count, deferred.held ? " held" : "");
+  bench.check(deferred.bpc == 1 && deferred.deferral == 0 && !deferred.held,
+              "station B's BACKOFF_STATE[0] after the deferral: BPC " + std::to_string(deferred.bpc) + ", deferral " +
+                  std::to_string(deferred.deferral) + (deferred.held ? ", a count held" : "") +
+                  ", expected BPC 1, deferral 0 and no count");
 
   if (!bench.run_until([&] { return heartbeat(bench) || bench.pins[kStationB].afe_tx_en(); }, kFrameWait)) {
     bench.fail("station B never sent its queued frame");
   }
   const long reply_start = bench.now();
   std::fprintf(stderr, "  B's frame rose %ld cycles after A's refused PPDU ended at B\n", reply_start - second_end_at_b);
-  bench.check(reply_start > second_end_at_b, "station B went on air " + std::to_string(second_end_at_b - reply_start) +
-                                                 " cycles before A's refused PPDU ended at its ADC");
+  bench.check(reply_start > second_end_at_b + cifs,
+              "station B went on air " + std::to_string(reply_start - second_end_at_b) +
+                  " cycles after A's refused PPDU ended at its ADC, before CIFS (" + std::to_string(cifs) + ")");
   check_ppdu(bench, kStationB, reply_model, "B's frame");
   const RxRecord reply_fc = next_record(bench, kStationA, "B's frame FC record");
   bench.check(reply_fc.words == fc_record(reply_model.fc, true), "B's frame: FC record " + words_text(reply_fc.words));
@@ -234,14 +280,30 @@ void refused(Bench &bench, const BenchConfig &config, int pbs) {
   bench.check(result_of(reply_packets[0]) == rx::PbResult::pass && reply_packets[0].body == reply.bodies[0],
               "B's frame PB 0: status " + hex(reply_packets[0].status));
 
-  // B's host reads everything: the first frame's PBs, the refused FC, no PB of it
+  // B's host reads everything: the first frame's PBs, the refused FC, no PB
+  // of it. The record merge alternates its sources, so B's own TX status may
+  // come between the two FC records.
   bench.rx[kStationB].ready = 1.0;
-  const RxRecord first_fc = next_record(bench, kStationB, "admitted frame FC record");
-  bench.check(first_fc.words == fc_record(first_model.fc, true), "admitted frame: FC record " + words_text(first_fc.words));
-  const RxRecord second_fc = next_record(bench, kStationB, "refused frame FC record");
-  bench.check(second_fc.words.size() == 5 && (second_fc.words[0] & kFcMissed) && !(second_fc.words[0] & kFcAdmitted),
-              "refused frame: FC record " + words_text(second_fc.words) + " without the missed bit");
-  expect_tx_status(bench, kStationB, tag_of(reply), TxResultCode::sent, false, 0, "B's frame");
+  std::vector<RxRecord> fcs;
+  std::vector<RxRecord> statuses;
+  for (int r = 0; r < 3; ++r) {
+    const RxRecord record = next_record(bench, kStationB, "station B record " + std::to_string(r));
+    ((record.words[0] & 0xf) == kRecordTxStatus ? statuses : fcs).push_back(record);
+  }
+  bench.check(fcs.size() == 2 && statuses.size() == 1,
+              "station B gave " + std::to_string(fcs.size()) + " FC records and " + std::to_string(statuses.size()) +
+                  " TX status records, expected 2 and 1");
+  if (fcs.size() == 2 && statuses.size() == 1) {
+    bench.check(fcs[0].words == fc_record(first_model.fc, true), "admitted frame: FC record " + words_text(fcs[0].words));
+    // The model's FC fields, passed, not admitted and missed
+    std::vector<uint32_t> refused_record = fc_record(second_model.fc, false);
+    refused_record[0] |= kFcMissed;
+    bench.check(fcs[1].words == refused_record, "refused frame: FC record " + words_text(fcs[1].words) +
+                                                    ", expected " + words_text(refused_record));
+    const std::vector<uint32_t> status = {tx_word0(tag_of(reply), TxResultCode::sent, false), 0};
+    bench.check(statuses[0].words == status, "B's frame: TX status " + words_text(statuses[0].words) + ", expected " +
+                                                 words_text(status));
+  }
   const std::vector<RxPacket> packets = packets_of(bench, kStationB, pbs, "admitted frame");
   for (int p = 0; p < pbs; ++p) {
     const RxPacket &packet = packets[size_t(p)];
@@ -253,10 +315,68 @@ void refused(Bench &bench, const BenchConfig &config, int pbs) {
   bench.check(bench.rx[kStationB].packets.empty(), "station B sent a PB packet of the refused frame");
   const uint32_t missed = bench.read_ok(kStationB, kRegMissedCount);
   bench.check(missed == 1, "MISSED_COUNT reads " + std::to_string(missed));
+  // The refused frame's symbols are discarded as refused, not as orphans
+  const uint32_t orphans = bench.read_ok(kStationB, kRegOrphanCount);
+  bench.check(orphans == 0, "ORPHAN_COUNT reads " + std::to_string(orphans));
 
   // The link still carries a frame exact
   const HostFrame last = frame_with(random, 0x44, 2, false, kStationNumber[kStationB]);
   send_exact(bench, link.setup, last, "frame after the refusal");
+  check_drained(bench);
+}
+
+// LOST PRIORITY ROUND
+
+// B queues a frame at priority 0 as A's PPDU starts, so A's preamble reaches
+// B in its listening slot. B takes it for a PRS, loses the round and receives
+// nothing of the frame (receive chapter). A detection without frame
+// information does not end the lost round, so B waits for EIFS of idle
+// medium and must not go on air before A's PPDU has ended at its ADC. B's
+// EIFS is set to `eifs` cycles, longer than A's frame.
+void lost_round(Bench &bench, const BenchConfig &config, int pbs, long eifs) {
+  const Link link = start_link(bench, config, uniform_map(ToneCode::qam64, CodeRate::r8_9, 756));
+  Random &random = bench.random;
+  bench.write_ok(kStationB, kRegEifs, uint32_t(eifs));
+  const HostFrame frame = frame_with(random, 0x71, pbs, false, kStationNumber[kStationB]);
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
+  const HostFrame reply = frame_with(random, 0x72, 1, false, kStationNumber[kStationA]);
+  const TxResult reply_model = model_ppdu(reply, kStationNumber[kStationB], link.setup[kStationB]);
+  const long frame_cycles = long(model.dac.size()) * kCyclesPerSample;
+  bench.check(frame_cycles < eifs, "A's frame of " + std::to_string(frame_cycles) + " cycles is not shorter than EIFS");
+
+  bench.tx[kStationA].push(frame);
+  if (!bench.run_until([&] { return heartbeat(bench) || bench.pins[kStationA].afe_tx_en(); }, kFrameWait)) {
+    bench.fail("no PPDU from station A");
+  }
+  const long start = bench.now();
+  bench.tx[kStationB].push(reply);
+  check_ppdu(bench, kStationA, model, "A's frame");
+  const long end_at_b = start + frame_cycles + long(config.channel.latency) * kCyclesPerSample;
+  expect_tx_status(bench, kStationA, tag_of(frame), TxResultCode::sent, false, 0, "A's frame");
+
+  if (!bench.run_until([&] { return heartbeat(bench) || bench.pins[kStationB].afe_tx_en(); }, eifs + kFrameWait)) {
+    bench.fail("station B never sent its queued frame");
+  }
+  const long reply_start = bench.now();
+  std::fprintf(stderr, "  B's frame rose %ld cycles after A's PPDU ended at B\n", reply_start - end_at_b);
+  bench.check(reply_start > end_at_b, "station B went on air " + std::to_string(end_at_b - reply_start) +
+                                          " cycles before A's PPDU ended at its ADC");
+  check_ppdu(bench, kStationB, reply_model, "B's frame");
+  const RxRecord reply_fc = next_record(bench, kStationA, "B's frame FC record");
+  bench.check(reply_fc.words == fc_record(reply_model.fc, true), "B's frame: FC record " + words_text(reply_fc.words));
+  const std::vector<RxPacket> reply_packets = packets_of(bench, kStationA, 1, "B's frame");
+  bench.check(result_of(reply_packets[0]) == rx::PbResult::pass && reply_packets[0].body == reply.bodies[0],
+              "B's frame PB 0: status " + hex(reply_packets[0].status));
+  expect_tx_status(bench, kStationB, tag_of(reply), TxResultCode::sent, false, 0, "B's frame");
+
+  // Whatever B kept of A's frame is read and dropped, then the link carries a frame exact
+  bench.run(20000);
+  std::fprintf(stderr, "  station B holds %zu records and %zu PB packets of A's frame\n",
+               bench.rx[kStationB].records.size(), bench.rx[kStationB].packets.size());
+  bench.rx[kStationB].records.clear();
+  bench.rx[kStationB].packets.clear();
+  const HostFrame last = frame_with(random, 0x73, 2, false, kStationNumber[kStationB]);
+  send_exact(bench, link.setup, last, "frame after the lost round");
   check_drained(bench);
 }
 
@@ -380,6 +500,8 @@ int error_test(int argc, char **argv, const std::string &name, const BenchConfig
       backpressure(bench, config, int(plusarg(argc, argv, "pbs", 8)));
     } else if (name == "top_errors_refused") {
       refused(bench, config, int(plusarg(argc, argv, "pbs", 20)));
+    } else if (name == "top_errors_lost_round") {
+      lost_round(bench, config, int(plusarg(argc, argv, "pbs", 8)), plusarg(argc, argv, "eifs", 200000));
     } else if (name == "top_errors_rejected") {
       rejected(bench, config);
     } else if (name == "top_errors_stalls") {

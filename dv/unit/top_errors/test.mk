@@ -4,10 +4,10 @@ MODES_F := rtl/common/common.f rtl/top/top.f
 MODES_CPP := dv/top/mode_tests.cpp dv/top/error_tests.cpp dv/top/loopback.cpp dv/top/boundary.cpp \
   dv/top/channel_model.cpp dv/top/afe_model.cpp
 MODES_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
-MODES_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/mode_plan.h dv/top/mode_bench.h \
+MODES_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/mode_plan.h dv/top/mode_bench.h dv/top/backoff_ref.h \
   $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
 
-ERRORS_TESTS := top_errors_backpressure top_errors_refused top_errors_rejected top_errors_stalls
+ERRORS_TESTS := top_errors_backpressure top_errors_refused top_errors_lost_round top_errors_rejected top_errors_stalls
 UNIT_TESTS += $(ERRORS_TESTS)
 
 $(foreach t,$(ERRORS_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -23,8 +23,12 @@ $(foreach t,$(ERRORS_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(MODES_DEPS)))
 top_errors_backpressure_RUNS := "+seed=1 +pbs=8"
 
 # A frame of 20 PBs waits in B's status FIFO, so the next one is refused while
-# B holds a frame of its own
+# B's own frame, queued in the same cycle, is in back-off
 top_errors_refused_RUNS := "+seed=1 +pbs=20"
+
+# B queues a frame as A's 8-PB PPDU starts and takes its preamble for a PRS,
+# with B's EIFS at 200,000 cycles
+top_errors_lost_round_RUNS := "+seed=1 +pbs=8 +eifs=200000"
 
 # A 40-PB descriptor, a frame of more than 4,095 symbols and an aborted frame
 top_errors_rejected_RUNS := +seed=1
