@@ -83,6 +83,12 @@ double Channel::mains_phase() const {
   return phase - std::floor(phase);
 }
 
+void Channel::set_mains_period(double period) {
+  const double phase = config_.mains_phase + double(received_) / config_.impulses.mains_period;
+  config_.impulses.mains_period = period;
+  config_.mains_phase = phase - double(received_) / period;
+}
+
 double Channel::interpolate(double time) const {
   const double base = std::floor(time);
   const double fraction = time - base;

@@ -65,6 +65,10 @@ class Channel {
   double mains_phase() const;
   bool mains_high() const { return mains_phase() < 0.5; }
 
+  // A new mains period in samples from the next sample on, with the phase
+  // kept continuous.
+  void set_mains_period(double period);
+
   // True while the last returned sample held impulse noise.
   bool in_burst() const { return burst_active_; }
 

@@ -245,6 +245,10 @@ Bench::~Bench() {
 #endif
 }
 
+void Bench::set_mains_period(double period) {
+  for (int s = 0; s < kStations; ++s) channel_[s]->set_mains_period(period);
+}
+
 void Bench::set_reset(int station, bool asserted) {
   if (asserted && rst_n_[station]) {
     tx[station].clear();

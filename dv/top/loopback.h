@@ -39,6 +39,7 @@ enum Register : uint32_t {
   kRegDroppedCount = 0x0034,
   kRegFcFailCount = 0x0038,
   kRegPbLenErrCount = 0x003C,
+  kRegOrphanCount = 0x0040,
   kRegRifs = 0x0100,
   kRegCifs = 0x0104,
   kRegEifs = 0x0108,
@@ -48,6 +49,7 @@ enum Register : uint32_t {
   kRegLineCfg = 0x0118,
   kRegLinePeriod = 0x011C,
   kRegBackoff = 0x0140,
+  kRegBackoffState = 0x0180,
   kRegAccessRegion = 0x0200,
   kRegTmRegion = 0x0280,
   kRegTmCommit = 0x0300,
@@ -343,6 +345,8 @@ class Bench {
 
   // rst_n of one station. The release cycle is the first with rst_n high.
   void set_reset(int station, bool asserted);
+  // Both stations' mains from the next sample on, in samples a period
+  void set_mains_period(double period);
   bool in_reset(int station) const { return !rst_n_[station]; }
   long release_cycle[kStations] = {-1, -1};
   long mains_rise[kStations] = {-1, -1};  // cycle of the latest mains_zc rise
