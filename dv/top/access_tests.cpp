@@ -6,6 +6,7 @@
 #include <string>
 #include <vector>
 
+#include "backoff_ref.h"
 #include "loopback.h"
 
 using namespace nks;
@@ -25,6 +26,7 @@ constexpr long kLastPbTarget = 28000;
 constexpr int kAccessEntries = 16;
 constexpr int kTmEntries = 8;
 constexpr long kDrainCycles = 20000;        // records after the last TX status
+constexpr long kStepIntoFrame = 45000;      // mains step this far into a frame, past its FC symbol
 
 // The reference places period starts from the cycle in which the bench drives
 // mains_zc high, which may be a cycle or two off the design's own count, so
@@ -172,36 +174,6 @@ class LineReference {
   AccessTable table_{};
 };
 
-// BACK-OFF REFERENCE
-
-// The access chapter's Galois LFSR and draw, one per station.
-class BackoffDraw {
- public:
-  void seed(uint32_t value) { state_ = value == 0 ? 0xACE1u : (value & 0xffff); }
-
-  int draw(int window) {
-    uint32_t mask = 0;
-    while (mask < uint32_t(window)) mask = (mask << 1) | 1;
-    for (;;) {
-      const uint32_t out = state_ & 1;
-      state_ >>= 1;
-      if (out) state_ ^= 0xB400;
-      const int value = int(state_ & 0xff & mask);
-      if (value <= window) return value;
-    }
-  }
-
- private:
-  uint32_t state_ = 0xACE1;
-};
-
-// Contention windows of the interface chapter's back-off defaults
-int default_window(int priority, int level) {
-  static const int low[4] = {7, 15, 31, 63};
-  static const int high[4] = {7, 15, 15, 31};
-  return priority < 2 ? low[level] : high[level];
-}
-
 // Priority slots in which a station signals (slot 0, slot 1)
 bool sends_prs(int priority, int slot) { return slot == 0 ? priority >= 2 : (priority & 1) != 0; }
 
@@ -255,6 +227,7 @@ struct AccessConfig {
   uint32_t cifs = 40000;
   uint32_t lfsr_seed[kStations] = {0xACE1, 0xACE1};
   bool strict_rifs = false;  // the SACK no earlier than RIFS after the last sample on air
+  std::vector<std::pair<uint32_t, uint32_t>> writes;  // further registers of both stations, address and value
 };
 
 class AccessRun {
@@ -299,6 +272,7 @@ class AccessRun {
       for (int n = 0; n < kTmEntries; ++n) write(s, kRegTmRegion + 4 * uint32_t(n), config_.tm_table[size_t(n)]);
       write(s, kRegCifs, config_.cifs);
       write(s, kRegLfsrSeed, config_.lfsr_seed[s]);
+      for (const auto &[address, value] : config_.writes) write(s, address, value);
       line_[s].set_table(config_.table);
       if (config_.second_map) commit_second(s);
     }
@@ -371,18 +345,19 @@ class AccessRun {
   }
 
   // Every frame's TX status at its sender, then the SACKs and records settle.
+  bool statuses_done() const {
+    for (int s = 0; s < kStations; ++s) {
+      size_t statuses = 0;
+      for (const RxRecord &record : bench_.rx[s].records) statuses += (record.words[0] & 0xf) == kRecordTxStatus;
+      size_t queued = 0;
+      for (const Expected &e : frames) queued += e.from == s;
+      if (statuses < queued) return false;
+    }
+    return true;
+  }
+
   void wait_for_statuses(long limit) {
-    const auto done = [&] {
-      for (int s = 0; s < kStations; ++s) {
-        size_t statuses = 0;
-        for (const RxRecord &record : bench_.rx[s].records) statuses += (record.words[0] & 0xf) == kRecordTxStatus;
-        size_t queued = 0;
-        for (const Expected &e : frames) queued += e.from == s;
-        if (statuses < queued) return false;
-      }
-      return true;
-    };
-    if (!until(done, limit)) {
+    if (!until([&] { return statuses_done(); }, limit)) {
       for (int s = 0; s < kStations; ++s) dump_state(bench_, s);
       bench_.fail("not every frame has its TX status after " + std::to_string(limit) + " cycles (deadlock?)");
     }
@@ -696,17 +671,54 @@ void regions(Bench &bench, const BenchConfig &bench_config) {
 
 // CONTENTION
 
+// One reading of BACKOFF_STATE[p]. The count means something only while a
+// count is held.
+struct CounterState {
+  int bpc = 0;
+  int deferral = 0;
+  int count = -1;  // -1 when no count is held
+
+  bool operator==(const CounterState &other) const {
+    return bpc == other.bpc && deferral == other.deferral && count == other.count;
+  }
+};
+
+std::string state_text(const CounterState &state) {
+  return "(BPC " + std::to_string(state.bpc) + ", deferral " + std::to_string(state.deferral) +
+         (state.count < 0 ? ", no count)" : ", count " + std::to_string(state.count) + ")");
+}
+
+std::string states_text(const std::vector<CounterState> &states) {
+  std::string text;
+  for (const CounterState &state : states) text += (text.empty() ? "" : " ") + state_text(state);
+  return text;
+}
+
+// A count held from `from` down to `to`, one state a slot, at `bpc` and `deferral`
+void count_down(std::vector<CounterState> &states, int bpc, int deferral, int from, int to) {
+  for (int count = from; count >= to; --count) states.push_back({bpc, deferral, count});
+}
+
 // Both stations queue a frame with a SACK at one priority in the same cycle,
 // in one CSMA region. The station with the smaller draw sends first. The
-// other defers, which at BPC 0 passes the deferral limit, so its next round
-// draws from the window of BPC 1. Slot counts are read from afe_tx_en: a
-// round's PRS starts 17 cycles into its slot, and the frame starts in slot
-// 2 + count after slot 0.
-void contention(Bench &bench, const BenchConfig &bench_config, int priority, int apart) {
+// other defers. With the default table it passes the deferral limit of BPC 0,
+// so its count is dropped and its next round draws from the window of BPC 1.
+// With `limit` above 0 written as the deferral limit of BPC 0, it keeps its
+// count and goes on with it. Every 400 cycles the bench reads both stations'
+// BACKOFF_STATE of the priority, and the distinct states must follow the
+// back-off rules of the access chapter exactly. Slot counts are also read
+// from afe_tx_en: a round's PRS starts 17 cycles into its slot, and the frame
+// starts in slot 2 + count after slot 0.
+void contention(Bench &bench, const BenchConfig &bench_config, int priority, int apart, int limit) {
   AccessConfig config;
   config.line_cfg = long(bench_config.mains_period) * kCyclesPerSample;
   config.table[0] = access_word(0, Kind::csma);
   config.cifs = 8000;
+  if (limit >= 0) {
+    config.writes.push_back({kRegBackoff + 16 * uint32_t(priority),
+                             uint32_t(default_window(priority, 0)) | uint32_t(limit) << 8});
+  }
+  const int limit0 = limit >= 0 ? limit : default_deferral_limit(0);
 
   // Seeds whose first draws are `apart` slots apart, so that the first round
   // has a winner
@@ -724,10 +736,28 @@ void contention(Bench &bench, const BenchConfig &bench_config, int priority, int
   }
   const int winner = first[kStationA] < first[kStationB] ? kStationA : kStationB;
   const int loser = 1 - winner;
-  const int second = draws[loser].draw(default_window(priority, 1));
-  std::fprintf(stderr, "  priority %d, seeds %#x and %#x: draws %d and %d, station %d first; station %d then draws %d "
-               "from window %d\n", priority, config.lfsr_seed[0], config.lfsr_seed[1], first[0], first[1], winner,
-               loser, second, default_window(priority, 1));
+  const int left = first[loser] - first[winner];  // the loser's count when the winner's frame comes
+  const bool passes_limit = limit0 == 0;
+  const int second = passes_limit ? draws[loser].draw(default_window(priority, 1)) : left;
+
+  // Expected distinct states of each station's counters
+  std::vector<CounterState> expected[kStations];
+  expected[winner].push_back({0, 0, -1});
+  count_down(expected[winner], 0, 0, first[winner], 0);
+  expected[winner].push_back({0, 0, -1});
+  expected[loser].push_back({0, 0, -1});
+  count_down(expected[loser], 0, 0, first[loser], left);
+  if (passes_limit) {
+    expected[loser].push_back({1, 0, -1});
+    count_down(expected[loser], 1, 0, second, 0);
+  } else {
+    count_down(expected[loser], 0, 1, left, 0);
+  }
+  expected[loser].push_back({0, 0, -1});
+  std::fprintf(stderr, "  priority %d, seeds %#x and %#x, deferral limit %d at BPC 0: draws %d and %d, station %d "
+               "first; station %d then counts %d slots%s\n", priority, config.lfsr_seed[0], config.lfsr_seed[1],
+               limit0, first[0], first[1], winner, loser, second,
+               passes_limit ? (" from window " + std::to_string(default_window(priority, 1))).c_str() : ", kept");
 
   AccessRun run(bench, bench_config, config);
   run.start();
@@ -743,8 +773,34 @@ void contention(Bench &bench, const BenchConfig &bench_config, int priority, int
     e.response = true;
     run.queue(e);
   }
+
+  // The counters of both stations until every status is in
+  std::vector<CounterState> seen[kStations];
+  const uint32_t state_address = kRegBackoffState + 4 * uint32_t(priority);
+  const long deadline = bench.now() + 4 * config.line_cfg;
+  while (!run.statuses_done() && bench.now() < deadline) {
+    for (int s = 0; s < kStations; ++s) {
+      const BackoffState word = backoff_state(run.read(s, state_address));
+      const CounterState state{word.bpc, word.deferral, word.held ? word.count : -1};
+      if (seen[s].empty() || !(seen[s].back() == state)) seen[s].push_back(state);
+    }
+    run.until([] { return false; }, 400);
+  }
   run.wait_for_statuses(4 * config.line_cfg);
+  for (int s = 0; s < kStations; ++s) {
+    const BackoffState word = backoff_state(run.read(s, state_address));
+    const CounterState state{word.bpc, word.deferral, word.held ? word.count : -1};
+    if (seen[s].empty() || !(seen[s].back() == state)) seen[s].push_back(state);
+  }
   run.check_frames();
+
+  for (int s = 0; s < kStations; ++s) {
+    const std::string station = "station " + std::to_string(s);
+    std::fprintf(stderr, "  %s BACKOFF_STATE[%d]: %s\n", station.c_str(), priority, states_text(seen[s]).c_str());
+    bench.check(seen[s] == expected[s], station + ": BACKOFF_STATE[" + std::to_string(priority) + "] went " +
+                                            states_text(seen[s]) + ", the back-off rules give " +
+                                            states_text(expected[s]));
+  }
 
   // Rounds on afe_tx_en: the winner's first, the loser's second
   const int signals = int(sends_prs(priority, 0)) + int(sends_prs(priority, 1));
@@ -772,9 +828,9 @@ void contention(Bench &bench, const BenchConfig &bench_config, int priority, int
     const long elapsed = sent[s]->burst.start - slot0;
     const long slots = elapsed / kSlotCycles - 2;
     std::fprintf(stderr, "  %s: frame %ld cycles after slot 0 of its round, %ld back-off slots and %ld cycles, "
-                 "draw %d\n", station.c_str(), elapsed, slots, elapsed % kSlotCycles, counts[s]);
+                 "count %d\n", station.c_str(), elapsed, slots, elapsed % kSlotCycles, counts[s]);
     bench.check(slots == counts[s], station + ": " + std::to_string(slots) + " back-off slots before the frame, the "
-                                              "LFSR draw gives " + std::to_string(counts[s]));
+                                              "back-off rules give " + std::to_string(counts[s]));
   }
 }
 
@@ -783,8 +839,10 @@ void contention(Bench &bench, const BenchConfig &bench_config, int priority, int
 // The line period in force for the first beacon period is LINE_CFG, and the
 // mains runs `step` per mille away from it, so the crossing that should end a
 // period comes early or late. Both stations send a frame with a SACK, and the
-// frames run across crossings.
-void mains(Bench &bench, const BenchConfig &bench_config, long line_cfg) {
+// frames run across crossings. With `jump` not 0 the mains period steps to
+// `jump` per mille away from LINE_CFG, phase continuous, while the first
+// frame is on air.
+void mains(Bench &bench, const BenchConfig &bench_config, long line_cfg, long jump) {
   AccessConfig config;
   config.line_cfg = line_cfg;
   const long period_au = 2 * line_cfg / kAuCycles;
@@ -803,7 +861,41 @@ void mains(Bench &bench, const BenchConfig &bench_config, long line_cfg) {
     e.response = true;
     run.queue(e);
   }
+  long jumped = -1;
+  if (jump != 0) {
+    // Into the first frame, past its preamble and FC symbol: afe_tx_en high
+    // for longer than a PRS and those two
+    long high = 0;
+    const auto into_frame = [&] {
+      high = bench.pins[kStationA].afe_tx_en() || bench.pins[kStationB].afe_tx_en() ? high + 1 : 0;
+      return high > kStepIntoFrame;
+    };
+    if (!run.until(into_frame, 4 * line_cfg)) bench.fail("no frame went on air");
+    const double period = double(line_cfg) / kCyclesPerSample * (1.0 + double(jump) / 1000.0);
+    bench.set_mains_period(period);
+    jumped = bench.now();
+    std::fprintf(stderr, "  mains period steps to %.0f cycles at cycle %ld, inside a frame\n",
+                 period * kCyclesPerSample, jumped);
+  }
   run.wait_for_statuses(8 * line_cfg);
+  if (jump != 0) {
+    bool inside_frame = false;
+    for (const Expected &e : run.frames) {
+      inside_frame = inside_frame || (e.seen && jumped > e.burst.start && jumped < e.burst.start + e.burst.cycles);
+    }
+    bench.check(inside_frame, "the mains step at cycle " + std::to_string(jumped) + " came outside every frame");
+    // Run on until a beacon period opens on a line period measured wholly
+    // after the step, so that LINE_PERIOD is checked at the new frequency
+    const auto measured_after = [&] {
+      int crossings = 0;
+      for (long crossing : run.line(kStationA).taken) {
+        if (crossing > jumped && ++crossings == 2) return run.line(kStationA).periods.back().start > crossing;
+      }
+      return false;
+    };
+    bench.check(run.until(measured_after, 6 * line_cfg),
+                "no beacon period opened on a line period measured after the mains step");
+  }
   run.check_frames();
 
   // Crossings taken while a frame or its SACK was on air, and period lengths
@@ -852,9 +944,10 @@ int main(int argc, char **argv) {
     if (name == "top_access_regions") {
       regions(bench, config);
     } else if (name == "top_access_contention" || name == "top_access_adjacent") {
-      contention(bench, config, int(plusarg(argc, argv, "priority", 0)), int(plusarg(argc, argv, "apart", 2)));
+      contention(bench, config, int(plusarg(argc, argv, "priority", 0)), int(plusarg(argc, argv, "apart", 2)),
+                 int(plusarg(argc, argv, "limit", -1)));
     } else if (name == "top_access_mains") {
-      mains(bench, config, line_cfg);
+      mains(bench, config, line_cfg, plusarg(argc, argv, "jump", 0));
     } else {
       bench.fail("no test named " + name);
     }

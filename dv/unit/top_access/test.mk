@@ -3,7 +3,7 @@
 ACCESS_F := rtl/common/common.f rtl/top/top.f
 ACCESS_CPP := dv/top/access_tests.cpp dv/top/loopback.cpp dv/top/boundary.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
 ACCESS_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
-ACCESS_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
+ACCESS_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/backoff_ref.h $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
 
 ACCESS_TESTS := top_access_regions top_access_contention top_access_adjacent top_access_mains
 UNIT_TESTS += $(ACCESS_TESTS)
@@ -24,17 +24,19 @@ $(foreach t,$(ACCESS_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(ACCESS_DEPS))
 top_access_regions_RUNS := +seed=1
 
 # Both stations in one CSMA round, first draws two or more slots apart, and
-# one slot apart
-top_access_contention_RUNS := "+seed=2 +priority=1 +apart=3" "+seed=4 +priority=3 +apart=4"
+# one slot apart. With +limit the deferral limit of BPC 0 is written, so the
+# loser keeps its count.
+top_access_contention_RUNS := "+seed=2 +priority=1 +apart=3" "+seed=4 +priority=3 +apart=4 +limit=1"
 top_access_contention_CI_COUNT := 1
 top_access_contention_all_RUNS := "+seed=1 +priority=0 +apart=2" $(top_access_contention_RUNS) \
   "+seed=3 +priority=2 +apart=2"
 top_access_adjacent_RUNS := "+seed=1 +priority=2 +apart=1"
 top_access_adjacent_all_RUNS := $(top_access_adjacent_RUNS) "+seed=2 +priority=0 +apart=1"
 
-# Mains 5% faster and 5% slower than LINE_CFG
-top_access_mains_RUNS := "+seed=1 +step=-50"
-top_access_mains_all_RUNS := $(top_access_mains_RUNS) "+seed=2 +step=50"
+# Mains 5% faster and 5% slower than LINE_CFG, and with +jump a step of the
+# mains period to that many per mille from LINE_CFG inside the first frame
+top_access_mains_RUNS := "+seed=1 +step=-50 +jump=30"
+top_access_mains_all_RUNS := $(top_access_mains_RUNS) "+seed=2 +step=50" "+seed=3 +step=50 +jump=-30"
 
 .PHONY: test-top_access_all
 test-top_access_all:
