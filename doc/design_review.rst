@@ -256,7 +256,8 @@ integration. Its case numbers continue those above.
        the synchronizer reports, and counted.
      - ``make test-cae_refused`` (no transmission before the refused frame's
        end, RIFS, SACK and CIFS) and ``make test-demapper_orphan``. Top
-       level: ``make test-top_errors``.
+       level: ``make test-top_errors_refused``, where the receiver's own
+       frame is in back-off when the refused frame arrives.
    * - DR-20
      - medium
      - A mask commit during PRS0 starts rewriting the period RAM about 8,300

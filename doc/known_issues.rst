@@ -16,7 +16,7 @@ Mapper and shaper
 
 - Guard intervals of 556 to 743 samples put up to 94 samples of each ramp in the receive window (symbol chapter). Found by calculation, not measured in a loopback.
 - Late symbol: the cut PPDU is tested at unit level only (``make test-shaper_late``), and no test reads TX status bit 20, because no top-level test stalls the FFT.
-- A cut SACK has no TX status record, so its cut stays held until a record with the same frame tag comes or a later cut replaces it. Found by reasoning, not tested.
+- A late cut of a SACK is kept off the TX status records by the engine's ``tx_sack`` (top chapter). ``cae_sack`` checks that signal, but no test cuts a SACK.
 
 Receive synchronizer
 --------------------
@@ -52,7 +52,7 @@ Channel estimator
 Demapper
 --------
 
-- Frame information: payload without frame information is dropped and counted at the frame end (``make test-demapper_orphan``), but only the latest ended frame is kept, ``orphan_count`` has no host register, and no top-level test loses an FC.
+- Frame information: payload without frame information is dropped and counted at the frame end (``make test-demapper_orphan``), but only the latest ended frame is kept, and no top-level test loses an FC, so ``ORPHAN_COUNT`` is read at the top level only as 0 (``top_errors_refused``).
 - A frame whose frame-info token comes after ``INFO_LIMIT`` and announces payload stays in flight, so every later commit waits until reset. Found by reading ``nks_rx_sync_ctrl``, not tested.
 
 Turbo decoder
@@ -78,18 +78,17 @@ Tone-map estimator
 Channel-access engine
 ---------------------
 
-- ``top_access_regions``: the automatic SACK rises 118 cycles short of ``RIFS`` and the switch gap, because ``frame_end`` comes about 30 samples before the frame's last sample. Only that test checks the lower bound.
-- ``top_errors_refused``: station B takes A's preamble for a PRS in its own listening slot, so it never receives the frame, and a later false detection ends its round so that it goes on air 19,330 cycles before A's PPDU ends.
+- The automatic SACK counts ``RIFS`` from 128 cycles after ``frame_end``, the receiver's lead in a clean channel. In ``top_access_regions`` it rises 36,026 cycles after the last sample, 10 cycles above ``RIFS`` and the switch gap, and only that test checks the lower bound.
+- A frame whose preamble reaches a station in one of its listening slots is taken for a PRS, so that station receives nothing of it and holds off for ``EIFS`` only (``top_errors_lost_round``). A frame longer than ``EIFS`` can then meet the station's transmission.
 - Bursts are not built, because the TX descriptor has no burst field.
 - The first cycle of each beacon period is outside every region, so a priority round or back-off that reaches it ends there.
 - An early mains crossing is corrected over two beacon periods with an overshoot (``cae_line``).
 - A region-map frame that fits no region waits at the head of the queue until the host aborts it.
 - A SACK owed while the engine waits for its own response is dropped 4,096 cycles after it was due.
-- A beacon that asks for a response waits ``RESP_WAIT`` and reports a collision, because only data frames are answered. Found by reasoning, not tested.
 - Each probe of a waiting frame raises ``tx_in_flight`` for about 26 cycles and delays a pending commit by that long.
 - The PRS starts 17 cycles into its slot, after the receive-off gap (access chapter).
 - The ``RESP_WAIT`` reset value of 100,000 cycles leaves little margin over ``RIFS``, the SACK's air time and the FC decoding. The margin was not measured.
-- No register shows BPC or the deferral counter, so ``top_access_contention`` checks the back-off only through slot counts, and at priority 0 only the order of the frames. No mains phase step has yet come during a frame in ``top_access_mains``.
+- ``top_access_mains`` steps the mains frequency inside a frame, but no run steps its phase alone.
 - ``cae_random`` does not check the cause of each rejection when the region tables change during the run.
 - The proofs replace the sizing divider with free results, so the divider is checked in simulation only.
 

@@ -371,8 +371,9 @@ and this plan does not vouch for their contents.
        ends (DR-03), oversize rejection, abort, priority resolution, back-off
        and deferral counters, TDMA and beacon regions, automatic SACK,
        region-map frames, nothing started before the preamble is ready,
-       sound frames against the model's transmitter, and a refused frame
-       holding the medium during back-off.
+       sound frames against the model's transmitter, a refused frame
+       holding the medium during back-off, and a lost round that a detection
+       without frame information does not end.
      - ``cae_basic``, ``cae_line``, ``cae_region_end``, ``cae_oversize``,
        ``cae_abort``, ``cae_priority``, ``cae_backoff``,
        ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``,
@@ -380,7 +381,8 @@ and this plan does not vouch for their contents.
    * - ``nks_host``
      - Register map, ``SLVERR`` cases, staging and commits with the refusal
        below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against
-       ``map_totals``, stream pairing by PB count, reset.
+       ``map_totals``, ``BACKOFF_STATE`` and ``ORPHAN_COUNT`` from random
+       inputs, stream pairing by PB count, reset.
      - ``host_regs``, ``host_maps``, ``host_masks``, ``host_hold``,
        ``host_streams``, ``host_busy``, ``host_reset``
    * - ``nks_host``, further tests
@@ -597,13 +599,24 @@ only the unit testbench measures.
      - Registered
    * - ``top_errors_refused``
      - With B's host stalled, a frame of 20 PBs is admitted and its records
-       wait, so a second frame of 20 PBs does not fit the status FIFO. B
-       queues a frame of its own when A's second PPDU starts, and must not
-       raise ``afe_tx_en`` before that PPDU has ended at its ADC. B's frame
-       reaches A exact. Once the host reads, the refused frame's FC record
-       has the missed bit and not the admitted one, no PB packet of it comes,
-       ``MISSED_COUNT`` reads 1, and the next frame is exact.
-     - Registered, known failing
+       wait, so a second frame of 20 PBs does not fit the status FIFO. Both
+       stations queue a frame at priority 0 in one cycle, with seeds whose
+       draws put B three slots behind A, so B's count is still running when
+       A's second PPDU arrives (DR-19). ``BACKOFF_STATE[0]`` of B then reads
+       BPC 1, deferral 0 and no count, and B must not raise ``afe_tx_en``
+       before that PPDU and ``CIFS`` have passed at its ADC. B's frame reaches
+       A exact. Once the host reads, the refused frame's FC record has the
+       missed bit and not the admitted one, no PB packet of it comes,
+       ``MISSED_COUNT`` reads 1, ``ORPHAN_COUNT`` reads 0, and the next frame
+       is exact.
+     - Registered
+   * - ``top_errors_lost_round``
+     - B queues a frame at priority 0 as A's 8-PB PPDU starts, so A's
+       preamble reaches B in its listening slot and is taken for a PRS. With
+       B's ``EIFS`` at 200,000 cycles, B must not raise ``afe_tx_en`` before
+       A's PPDU has ended at its ADC, B's frame reaches A exact, and the next
+       frame is exact. What B kept of A's frame is printed, not checked.
+     - Registered
    * - ``top_errors_rejected``
      - A descriptor of 40 PBs and a frame of more than 4,095 symbols (one
        BPSK carrier, two 136-octet PBs) are rejected, and a queued frame is
@@ -660,11 +673,14 @@ only the unit testbench measures.
        Each frame starts in a region of its kind (TDMA in its own link) and
        ends there with RIFS and its SACK, a TDMA frame of a link without a
        region is rejected, and every PB is exact (DR-03).
-     - Registered, known failing
+     - Registered
    * - ``top_access_contention``
      - Both stations contend in one CSMA round at each priority, with first
-       draws two or more slots apart. The smaller draw sends first, and each
-       frame's slot count on ``afe_tx_en`` equals the LFSR draw.
+       draws two or more slots apart. The smaller draw sends first, each
+       frame's slot count on ``afe_tx_en`` equals the back-off rules' count,
+       and both stations' ``BACKOFF_STATE`` follows the rules state by
+       state. One run writes a deferral limit of 1 at BPC 0, so the loser
+       keeps its count.
      - Registered
    * - ``top_access_adjacent``
      - As above with first draws one slot apart. It passes since carrier
@@ -674,7 +690,10 @@ only the unit testbench measures.
      - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings
        come early or late and later periods change length, while both
        stations send frames with SACKs across crossings. Each run must take
-       a crossing during a frame or its response.
+       a crossing during a frame or its response. In the first run the mains
+       period steps, phase continuous, to 3% slower than ``LINE_CFG`` 45,000
+       cycles into the first frame, past its FC symbol, and the run goes on until a beacon
+       period opens on a line period measured after the step.
      - Registered
 
 Channel access between two stations
@@ -708,18 +727,22 @@ The checks are:
   and before the SACK starts;
 - in a contention round, the station whose LFSR draw is smaller sends
   first. The loser defers, passes the deferral limit of BPC 0 and draws from
-  the window of BPC 1. The slot count from slot 0 of the round, which is 17
-  cycles before the round's first PRS, to the frame's start equals the draw.
-  Two PRS of one round are exactly one slot apart.
+  the window of BPC 1, or keeps its count under a limit of 1. The slot count
+  from slot 0 of the round, which is 17 cycles before the round's first PRS,
+  to the frame's start equals the count. Two PRS of one round are exactly
+  one slot apart;
+- every 400 cycles of a contention run the bench reads both stations'
+  ``BACKOFF_STATE`` of the round's priority. The distinct values, with the
+  count taken only while one is held, must equal the sequence that the
+  back-off rules give: no count, the draw counting down by one a slot, the
+  loser's deferral, its next draw or kept count counting down, and no count
+  at BPC 0 after each success.
 
 Region boundaries are checked to within 8 cycles, because the crossing is
 placed from the bench's own drive of ``mains_zc`` and not from a port of the
-design. No port shows BPC or the deferral counter, so the back-off table is
-checked only through the slot counts. At priority 0 no station sends a PRS,
-so that run checks the order of the frames but no slot count. The
-bench gives ``mains_zc`` a fixed period, so ``top_access_mains`` steps from
-``LINE_CFG`` to the measured period rather than within a run. The frame
-start latency after a slot boundary is printed, not checked.
+design. At priority 0 no station sends a PRS, so that run checks the slot
+counts through ``BACKOFF_STATE`` only. The frame start latency after a slot
+boundary is printed, not checked.
 
 A run simulates 450,000 to 750,000 cycles of two stations. ``make test``
 runs the first sets of ``dv/unit/top_access/test.mk``, and
@@ -775,6 +798,13 @@ named were not made.
    * - ``top_errors_refused`` 1 (again)
      - Fail. B goes on air 1,008 cycles before A's refused PPDU has ended at
        its ADC, and A records no FC for B's frame.
+   * - ``top_errors_refused`` 1, with B's frame in back-off when the refused
+       frame arrives
+     - Pass (762,532 cycles). B defers with a count of 3 left, reads BPC 1,
+       and goes on air 92,058 cycles after the refused PPDU ended at its ADC.
+   * - ``top_errors_lost_round`` 1
+     - Pass (537,508 cycles). B receives nothing of A's frame and goes on air
+       160,478 cycles after it ended at its ADC.
    * - ``top_errors_rejected`` 1 (again)
      - Fail. The 40-PB descriptor leaves 32 bodies in the stream, which the
        next frames take.

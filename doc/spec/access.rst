@@ -232,16 +232,15 @@ The LFSR shifts right, and XORs 0xB400 into the shifted value when the bit
 shifted out is 1. It steps once per attempt, and an attempt takes the low
 eight bits of the new state ANDed with the smallest all-ones mask that covers
 CW. Writing ``LFSR_SEED`` reloads it (0 loads 0xACE1). A contention round
-starts only when at least two slots remain in the CSMA region, and the
-engine holds ``prs_slot`` high in the slots where it listens. A PRS is sent
-in a slot where the table says so, after the 16-cycle switch gap, so it
-starts 17 cycles into the slot. If the shaper cannot take it within the first
-64 cycles of the slot, that PRS is skipped and the round goes on. A station
-that lost returns to contention
-when it has received frame information since the loss (a frame-info token,
-whether the FC passed, failed or was refused) and the medium is idle again.
-If the winner never sends, it returns after ``EIFS`` of idle medium, counted
-from the loss or from the last busy cycle, whichever is later.
+starts only when at least two slots remain in the CSMA region, and the engine
+holds ``prs_slot`` high in the slots where it listens. A PRS is sent in a slot
+where the table says so, after the 16-cycle switch gap, so it starts 17 cycles
+into the slot. If the shaper cannot take it within the first 64 cycles of the
+slot, that PRS is skipped and the round goes on. A station that lost returns
+to contention when it has received frame information since the loss (a
+frame-info token, whether the FC passed, failed or was refused) and the medium
+is idle again. If the winner never sends, it returns after ``EIFS`` of idle
+medium, counted from the loss or from the last busy cycle, whichever is later.
 
 A detection that ends without frame information does not end the lost round.
 Such a detection can be a false one inside the winner's payload, or the
@@ -307,21 +306,21 @@ and its body was stored). The SACK's air time is checked against the current
 access region like any frame. If it does not fit, it is not sent, and the
 sender sees a collision.
 
-The receiver's ``frame_end`` strobe comes 32 samples (128 cycles) ahead of
-the frame's last sample in a clean channel, because the receiver places the
-frame start ``F`` that far ahead of the PPDU's first sample (receive chapter).
-The engine therefore takes the last sample to be ``END_LEAD`` = 128 cycles
-after the strobe. A channel whose strongest path comes late delays the strobe,
-and the SACK with it, by as much. PB records that arrive before the SACK
-starts are included. The SACK starts ``RIFS`` plus the 16-cycle switch gap
-after the last sample, in any access region other than stay-out, and is
-dropped if it cannot start within 4,096 cycles of that time.
-Its FC has type 1, the acknowledged frame's ID, ``STATION`` as source, the
-sender as destination and the PB results in the host field. A SACK has no TX
-status record. The engine raises ``tx_sack`` while a SACK's transmit window is
-open, so that the top level keeps a late cut of the SACK (symbol chapter) off
-the records of host frames. A SACK is owed
-ahead of every host frame, which waits until it has gone or been dropped.
+The receiver's ``frame_end`` strobe comes 32 samples (128 cycles) ahead of the
+frame's last sample in a clean channel, because the receiver places the frame
+start ``F`` that far ahead of the PPDU's first sample (receive chapter). The
+engine therefore takes the last sample to be ``END_LEAD`` = 128 cycles after
+the strobe. A channel whose strongest path comes late delays the strobe, and
+the SACK with it, by as much. PB records that arrive before the SACK starts
+are included. The SACK starts ``RIFS`` plus the 16-cycle switch gap after the
+last sample, in any access region other than stay-out, and is dropped if it
+cannot start within 4,096 cycles of that time. Its FC has type 1, the
+acknowledged frame's ID, ``STATION`` as source, the sender as destination and
+the PB results in the host field. A SACK has no TX status record. The engine
+raises ``tx_sack`` while a SACK's transmit window is open, so that the top
+level keeps a late cut of the SACK (symbol chapter) off the records of host
+frames. A SACK is owed ahead of every host frame, which waits until it has
+gone or been dropped.
 
 The default ``RIFS`` of 36,000 cycles covers the last-PB status latency
 target of 28,000 cycles after the last payload sample plus SACK preparation.
@@ -437,18 +436,18 @@ In ``nks_top`` the input is the shaper's ``preamble_ready`` (symbol chapter).
 Verification
 ------------
 
-The unit testbench (``dv/unit/cae``) plays the host, the bit path, the
-mapper, the shaper, the receiver and the mains input. Its reference
-(``cae_ref.h``) is written from this chapter and the frame and coding chapters:
-sizing, air time, the region schedule, the line-timer rule, the priority table
-and the LFSR draw. Its receiver raises ``frame_end`` 128 cycles before a
-received frame's last sample, as the receiver does in a clean channel. Every
-run checks that ``afe_tx_en`` is never high in a
-stay-out region by its own schedule, that every PPDU (with ``RIFS`` and its
-SACK when one is expected) ends inside its region, that ``tx_sack`` rises
-only in the window of a SACK, and the tokens, FC fields and status records. ``cae_sound`` also builds every sound frame it sends with
-the bit-true model's transmitter from the same descriptor and compares the FC
-fields, the symbol count, the GI and the PPDU length.
+The unit testbench (``dv/unit/cae``) plays the host, the bit path, the mapper,
+the shaper, the receiver and the mains input. Its reference (``cae_ref.h``) is
+written from this chapter and the frame and coding chapters: sizing, air time,
+the region schedule, the line-timer rule, the priority table and the LFSR
+draw. Its receiver raises ``frame_end`` 128 cycles before a received frame's
+last sample, as the receiver does in a clean channel. Every run checks that
+``afe_tx_en`` is never high in a stay-out region by its own schedule, that
+every PPDU (with ``RIFS`` and its SACK when one is expected) ends inside its
+region, that ``tx_sack`` rises only in the window of a SACK, and the tokens,
+FC fields and status records. ``cae_sound`` also builds every sound frame it
+sends with the bit-true model's transmitter from the same descriptor and
+compares the FC fields, the symbol count, the GI and the PPDU length.
 
 =================== ==========================================================
 Test                What it runs

@@ -106,10 +106,15 @@ pairwise plan over PB size, rate, ROBO mode, GI, tone map, band and notches,
 and the whole product of those settings, comes back exact through the
 transmit model and the receive models (`make test-selftest_modes`,
 `make test-selftest_modes_full`). When both stations queue a frame in one
-CSMA round, the smaller back-off draw goes first and each frame's slot count
-follows the LFSR (`make test-top_access_contention`), and with the mains 5%
-off `LINE_CFG` no station sends in stay-out and every frame comes back exact
-(`make test-top_access_mains`).
+CSMA round, the smaller back-off draw goes first, and each frame's slot count
+and both stations' `BACKOFF_STATE` registers follow the back-off rules
+(`make test-top_access_contention`). With the mains 5% off `LINE_CFG`, and
+with its frequency stepping inside a frame, no station sends in stay-out and
+every frame comes back exact (`make test-top_access_mains`). A frame refused
+at admission holds off the receiving station's own frame, which is in
+back-off, for its whole length (`make test-top_errors_refused`), and the
+automatic SACK starts no earlier than `RIFS` after the frame's last sample
+(`make test-top_access_regions`).
 
 The top mode (4096-QAM at rate 8/9, GI 556, 520-octet PBs) is received in
 full on the 30 MHz band over the noiseless channel: 32 of 32 PBs, the last
@@ -128,10 +133,10 @@ them:
   break frames after detection (`top_sync_tones`, `top_sync_tone_above`).
 - In the tone-map test at the top level regions 0 to 2 match the model, but
   the last region gets no sound frame (`top_tonemap`).
-- The automatic SACK starts 118 cycles short of `RIFS` (`top_access_regions`).
-- A station that takes the other's preamble for a PRS in its listening
-  slot loses that frame and goes on air before it ends
-  (`top_errors_refused`).
+- A station that takes the other's preamble for a PRS in its listening slot
+  receives nothing of that frame, and holds off for `EIFS` only
+  (`make test-top_errors_lost_round` passes with an `EIFS` longer than the
+  frame).
 
 ## Not built yet
 
