@@ -108,7 +108,7 @@ Top level
 Physical design
 ---------------
 
-- ``nks_rx_sync``, ``nks_chest``, ``nks_host``, ``nks_demapper``, ``nks_tx_bits`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
+- ``nks_rx_sync``, ``nks_chest``, ``nks_host``, ``nks_cae``, ``nks_demapper``, ``nks_tx_bits`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
 - ``make equiv-routed`` is inconclusive for ``nks_common_sample``, because that top resets its flops from its own reset synchronizer.
 - Port paths are checked against one virtual clock latency at both corners.
 - The register-file macros route clean only with the M5 blockage that ``syn/regfile_pin_access.tcl`` adds over their pin edges.

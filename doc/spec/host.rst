@@ -367,10 +367,11 @@ after the pin rises, as the interface chapter states.
 Implementation
 --------------
 
-``make synth TOP=nks_host`` gave 36,195 cells, 7,494 of them registers, and
-34 ``fakeram7_256x32`` macros, two for each slot. By the synthesis estimate
-at the slow corner the unit meets 2,500 ps with 3 ps to spare. The latest
-path runs from ``map_query_req.valid`` through the commit decision to
+``make synth TOP=nks_host`` gave 36,483 cells, 7,494 of them registers, and
+34 ``fakeram7_256x32`` macros, two for each slot, with ``BACKOFF_STATE`` and
+``ORPHAN_COUNT`` in. By the synthesis estimate at the slow corner the unit
+meets 2,500 ps with 34 ps to spare. The latest path runs from
+``map_query_req.valid`` through the commit decision to
 ``mask_swap``, which must be high in the cycle in which the commit takes
 effect. Most registers are the two notch masks, the per-map state, the
 walk's 16 results and the estimator's settings. The equivalence proof
