@@ -489,21 +489,23 @@ Proofs
 instantiates the engine with three access regions, two tone-map regions, an
 8-bit line counter, 4-cycle allocation units, a 2-cycle glitch filter, 8-cycle
 slots, a 2-cycle PRS, a two-entry queue, a phase limit of 16, a 2-cycle switch
-gap and start allowance, and a SACK of one fixed sample plus an FC guard
-interval below 4 samples. Every other input is free, including ``mains_zc``,
-the region tables, the register settings and the receiver's strobes, and
-reset is asserted in the first cycle only. The sizing divider is replaced by
-free results, of any latency, whose PPDU is no longer than the checked air
-time, so the proofs hold for any frame length. Those results are left
-undriven in the RTL and made free in every cycle by the proof script. The
-common synchronizer cell is replaced by the same two flops without its
-concurrent assertion, which the proof tool cannot read.
+gap and start allowance, a SACK of one fixed sample plus an FC guard interval
+below 4 samples, and an ``END_LEAD`` of 1 cycle. Every other input is free,
+including ``mains_zc``, the region tables, the register settings and the
+receiver's strobes, and reset is asserted in the first cycle only. The sizing
+divider is replaced by free results, of any latency, whose PPDU is no longer
+than the checked air time, so the proofs hold for any frame length. Those
+results are left undriven in the RTL and made free in every cycle by the proof
+script. The common synchronizer cell is replaced by the same two flops without
+its concurrent assertion, which the proof tool cannot read.
 
 The ``prove`` task is a k-induction of depth 16 with the basecase checked to
 the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
 frame start, a SACK start, a PRS and a lost priority round. An undecided
-task fails the target.
+task fails the target. With the lost-round rule, ``END_LEAD`` and the
+back-off outputs in, both tasks passed (the cover task reached its last
+point at step 34, after 16 minutes on the shared machine).
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:
