@@ -26,6 +26,7 @@ module nks_cae_backoff #(
     output logic [PRIORITIES-1:0][7:0] count,
     output logic [PRIORITIES-1:0]      have  // a count is drawn and kept
 );
+
   backoff_entry_t             level;
   logic [            15:0]    lfsr;
   logic [            15:0]    lfsr_next;

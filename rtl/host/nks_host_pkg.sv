@@ -51,6 +51,8 @@ package nks_host_pkg;
   localparam logic [15:0] ADDR_TM_STAGE = 16'h1000;  // 256 words
   localparam logic [15:0] ADDR_MASK_STAGE = 16'h1400;  // 64 words
 
+  localparam int ORPHAN_COUNT_W = 16;  // the demapper's count of dropped orphan frames
+
   // ---------------------------------------------------------------------------
   // RESET VALUES
   // ---------------------------------------------------------------------------
@@ -99,8 +101,6 @@ package nks_host_pkg;
   // ---------------------------------------------------------------------------
   // INTERRUPT CAUSES
   // ---------------------------------------------------------------------------
-  localparam int ORPHAN_COUNT_W = 16;  // the demapper's count of dropped orphan frames
-
   localparam int NUM_IRQ = 11;
   localparam int IRQ_TX_STATUS = 0;
   localparam int IRQ_FC_RECORD = 1;
