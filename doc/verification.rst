@@ -615,7 +615,8 @@ only the unit testbench measures.
        preamble reaches B in its listening slot and is taken for a PRS. With
        B's ``EIFS`` at 200,000 cycles, B must not raise ``afe_tx_en`` before
        A's PPDU has ended at its ADC, B's frame reaches A exact, and the next
-       frame is exact. What B kept of A's frame is printed, not checked.
+       frame is exact. B must keep no record of A's frame, which shows that
+       the preamble was taken for a PRS.
      - Registered
    * - ``top_errors_rejected``
      - A descriptor of 40 PBs and a frame of more than 4,095 symbols (one

@@ -332,7 +332,8 @@ void refused(Bench &bench, const BenchConfig &config, int pbs) {
 // nothing of the frame (receive chapter). A detection without frame
 // information does not end the lost round, so B waits for EIFS of idle
 // medium and must not go on air before A's PPDU has ended at its ADC. B's
-// EIFS is set to `eifs` cycles, longer than A's frame.
+// EIFS is set to `eifs` cycles, longer than A's frame. That B keeps no record
+// of A's frame shows that the preamble was taken for a PRS.
 void lost_round(Bench &bench, const BenchConfig &config, int pbs, long eifs) {
   const Link link = start_link(bench, config, uniform_map(ToneCode::qam64, CodeRate::r8_9, 756));
   Random &random = bench.random;
@@ -367,14 +368,20 @@ void lost_round(Bench &bench, const BenchConfig &config, int pbs, long eifs) {
   const std::vector<RxPacket> reply_packets = packets_of(bench, kStationA, 1, "B's frame");
   bench.check(result_of(reply_packets[0]) == rx::PbResult::pass && reply_packets[0].body == reply.bodies[0],
               "B's frame PB 0: status " + hex(reply_packets[0].status));
-  expect_tx_status(bench, kStationB, tag_of(reply), TxResultCode::sent, false, 0, "B's frame");
+  // B's first record is its own TX status: a record of A's frame ahead of it
+  // would show that the preamble was not taken for a PRS
+  const RxRecord first = next_record(bench, kStationB, "B's TX status");
+  const std::vector<uint32_t> status = {tx_word0(tag_of(reply), TxResultCode::sent, false), 0};
+  bench.check(first.words == status, "station B's first record " + words_text(first.words) + ", expected its TX " +
+                                         "status " + words_text(status));
 
-  // Whatever B kept of A's frame is read and dropped, then the link carries a frame exact
+  // B kept nothing of A's frame, which shows that its preamble was taken for
+  // a PRS. Then the link carries a frame exact.
   bench.run(20000);
   std::fprintf(stderr, "  station B holds %zu records and %zu PB packets of A's frame\n",
                bench.rx[kStationB].records.size(), bench.rx[kStationB].packets.size());
-  bench.rx[kStationB].records.clear();
-  bench.rx[kStationB].packets.clear();
+  bench.check(bench.rx[kStationB].records.empty() && bench.rx[kStationB].packets.empty(),
+              "station B received A's frame, so its preamble was not taken for a PRS in B's listening slot");
   const HostFrame last = frame_with(random, 0x73, 2, false, kStationNumber[kStationB]);
   send_exact(bench, link.setup, last, "frame after the lost round");
   check_drained(bench);
