@@ -252,6 +252,7 @@ class AccessRun {
   std::vector<DacBurst> prs[kStations];
   std::vector<DacBurst> sacks[kStations];
   long rifs = 36000;
+  long resp_wait = 100000;
 
   static AccessTable single_csma() {
     AccessTable table{};
@@ -282,6 +283,7 @@ class AccessRun {
                        std::to_string(bench_.now()));
     }
     rifs = long(read(kStationA, kRegRifs));
+    resp_wait = long(read(kStationA, kRegRespWait));
     std::fprintf(stderr, "  setup done at cycle %ld, SACK %ld cycles, RIFS %ld\n", bench_.now(), sack_cycles_, rifs);
   }
 
@@ -593,6 +595,11 @@ class AccessRun {
       bench_.check(statuses[f].words == expected, station + " tag " + std::to_string(tag) + ": TX status " +
                                                       words_text(statuses[f].words) + ", expected " +
                                                       words_text(expected));
+      if (answered && e.seen) {
+        // The response window's use, for the margin of RESP_WAIT
+        std::fprintf(stderr, "  %s tag %d: TX status taken %ld cycles after its last sample, RESP_WAIT %ld\n",
+                     station.c_str(), tag, statuses[f].cycle - (e.burst.start + e.burst.cycles), resp_wait);
+      }
     }
     size_t answered = 0;
     for (const Expected *e : sent) answered += e->response && !e->rejected;
