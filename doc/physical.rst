@@ -247,12 +247,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_rx_back``
    * - ``nks_rx_sync``
-     - 22,729 / 26,152 (6 macros)
-     - 18,227 um² (14,250 in macros), 214.2 um square
-     - 203.3
-     - 29.5
-     - 675.0
-     - 9.9
+     - 41,365 / 56,738 (10 macros)
+     - 23,621 um² (15,374 in macros), 240.6 um square
+     - 267.0
+     - 19.0
+     - 680.7
+     - 9.1
      - 0
      - ``make pnr TOP=nks_rx_sync``
    * - ``nks_demapper``
@@ -375,11 +375,10 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-Four units changed after their last layout: ``nks_rx_sync`` (the
-cross-correlation), ``nks_chest`` (the preamble preparation), ``nks_host``
-(a second macro a tone-map slot and the estimator's registers) and
-``nks_tonemap``. Their rows in the table above, and their routed-equivalence
-results, are of the earlier RTL. ``nks_demapper`` and ``nks_tx_bits`` were
+Three units changed after their last layout: ``nks_chest`` (the preamble
+preparation), ``nks_host`` (a second macro a tone-map slot and the
+estimator's registers) and ``nks_tonemap``. Their rows in the table above,
+and their routed-equivalence results, are of the earlier RTL. ``nks_demapper`` and ``nks_tx_bits`` were
 laid out again on their current RTL, with the ROBO start search in
 ``nks_robo_search``, and both routed netlists ended equivalent to it. The synthesis
 estimates at the slow corner that were repeated on the changed RTL are below.
@@ -397,13 +396,13 @@ estimates at the slow corner that were repeated on the changed RTL are below.
    * - ``nks_host``
      - 3
      - ``make synth TOP=nks_host``
-   * - ``nks_top``, 475,717 cells, 97,946 registers, 159,391 um²
-     - 27
+   * - ``nks_top``, 466,870 cells, 97,939 registers, 157,495 um²
+     - 14
      - ``make synth TOP=nks_top``
 
 The latest path of ``nks_host`` runs from ``map_query_req.valid`` to
-``mask_swap``, a port-to-port path through the commit decision. The
-cross-correlation of ``nks_rx_sync`` has been through lint only.
+``mask_swap``, a port-to-port path through the commit decision, and that of
+``nks_top`` through the channel estimator's CORDIC in ``nks_chest_prep``.
 
 Gate-level simulation
 ---------------------
@@ -476,7 +475,7 @@ netlists, the loopback tests, and the receive path with frames.
 Not taken through layout
 ------------------------
 
-The whole block (``nks_top``, 475,717 cells in synthesis) has no layout. It
+The whole block (``nks_top``, 466,870 cells in synthesis) has no layout. It
 is far past 40,000 cells, and no reduced-size build of it exists yet, so its
 timing rests on the synthesis estimate at the slow corner. Its units are in
 the table above, but the glue logic of the top (FFT arbitration and routing,
