@@ -86,9 +86,13 @@ specification alone.
   beacon regions, automatic SACK, sound frames, the AFE switch, and no frame
   started before the preamble is ready.
 - Tone-map estimator (`nks_tonemap`): per-region SNR from sound frames, bit
-  loading with thresholds and margin, and the rate choice. `nks_top`
-  instantiates it, and the host maps its registers at 0x0500 to 0x05BC
-  (`make test-host_tme`).
+  loading with thresholds and margin, the rate choice, and one band per
+  average. `nks_top` instantiates it, and the host maps its registers at
+  0x0500 to 0x05BC (`make test-host_tme`). At the top level B's estimate of
+  four line-cycle regions equals the model in every word and carrier group
+  (`make test-top_tonemap`), and host reads, clears, evaluations and a mask
+  and band commit that meet each other give one complete update each
+  (`make test-top_tonemap_race`).
 - `nks_top` connects all of them. One frame sent from the host ports comes out
   on `dac_data` equal to the model's samples (`make test-top_tx`).
 
@@ -138,8 +142,9 @@ them:
   the specification does not have (`top_mode_channels`).
 - Under a tone 10 dB above the SYNCP the second of two frames is never
   recorded (`top_sync_tone_above`).
-- In the tone-map test at the top level regions 0 to 2 match the model, but
-  the last region gets no sound frame (`top_tonemap`).
+- In the tone-map loading loop the data frame of the region with impulses
+  loses PBs on the map that B's estimate gives with the reset thresholds and
+  margin, while the quiet regions lose none (`top_tonemap_loading`).
 - A station that takes the other's preamble for a PRS in its listening slot
   receives nothing of that frame, and holds off for `EIFS` only
   (`make test-top_errors_lost_round` passes with an `EIFS` longer than the
@@ -174,6 +179,10 @@ is an estimate at the slow corner before layout.
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 9,922 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel (`make run-top_review_top_mode.3`); 10,974 on the 50 MHz band with PBs 20 and 25 failed (`make test-top_sustained`) | `make test-top_review_top_mode`, `make test-top_sustained` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
+| Tone-map estimate at the top level against the model | every word and carrier group equal | equal in 4 of 4 regions, 3 words and 512 carrier groups each (1,155 seen carriers), at two and at eight symbols an average | `make test-top_tonemap`, `make test-top_tonemap_long` |
+| Tone-map loading: PB error rate of data frames on B's estimate, every region | at most 10^-2 | missed: region 1 under the impulses lost 4 of 32 PBs at eight symbols an average (run 2's settings); run 1 (two symbols) passes, 0 of 7 and 0 of 9 PBs; one frame a region a run is too few PBs to show 10^-2 | `make test-top_tonemap_loading` |
+| Tone-map loading of the region with impulses | lower than every quiet region | 8,760 against 11,408 coded bits a symbol (two symbols an average); 9,709 against 11,054 to 11,202 (eight symbols, `top_tonemap_long`) | `make run-top_tonemap_loading.1`, `make test-top_tonemap_long` |
+| Tone-map estimator synthesis at 2,500 ps | met | met by 7 ps, 7,982 cells, 1,185 registers (estimate before layout) | `make synth TOP=nks_tonemap` |
 | Line and branch coverage | 90% each | 99.2% lines, 98.5% branches over the unit tests and 14 of the 41 whole-block runs; 99.2% / 98.2% in the CI subset (exclusions and their reasons in `doc/verification.rst`) | `make coverage`, `make coverage-ci` |
 
 The whole block is past 40,000 cells, so its units are laid out one by one
