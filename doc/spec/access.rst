@@ -160,7 +160,9 @@ final sizing does not fit goes back to waiting, and its in-flight state ends.
 
 A descriptor is rejected without sizing when its type is 1 (SACK), its PB
 count is 0 or above 32, its PB size does not suit its ROBO mode (data and
-beacon frames), or it is a sound frame that asks for a response. A frame is
+beacon frames), or it is a sound frame or a beacon that asks for a response.
+Only data frames are answered with a SACK, so such a frame would otherwise
+wait ``RESP_WAIT`` and be reported as collided. A frame is
 rejected when its symbol count exceeds 4,095, when its map has no loaded
 carrier (except a sound frame), or when it does not fit the longest usable
 region. The discard token of a rejected or aborted frame carries the
@@ -185,8 +187,7 @@ generator, reset at the first payload symbol (modulation chapter). The FC
 fields follow the frame chapter, with PB size, rate, ROBO mode and PB count 0
 and the map number in the tone map field.
 
-Only data frames are answered with a SACK, so a sound frame that asks for a
-response is rejected rather than left to time out as a collision.
+A sound frame that asks for a response is rejected (see above).
 
 At the receiver the synchronizer marks the payload symbols of a sound frame
 ``SYM_SOUND``, and the channel estimator sends the error of every used carrier
@@ -231,14 +232,22 @@ The LFSR shifts right, and XORs 0xB400 into the shifted value when the bit
 shifted out is 1. It steps once per attempt, and an attempt takes the low
 eight bits of the new state ANDed with the smallest all-ones mask that covers
 CW. Writing ``LFSR_SEED`` reloads it (0 loads 0xACE1). A contention round
-starts only when at least two slots remain in the CSMA region, and the
-engine holds ``prs_slot`` high in the slots where it listens. A PRS is sent
-in a slot where the table says so, after the 16-cycle switch gap, so it
-starts 17 cycles into the slot. If the shaper cannot take it within the first
-64 cycles of the slot, that PRS is skipped and the round goes on. A station
-that lost returns to contention
-after the medium has been busy and idle again, or after ``EIFS`` of idle
-medium if the winner never sends.
+starts only when at least two slots remain in the CSMA region, and the engine
+holds ``prs_slot`` high in the slots where it listens. A PRS is sent in a slot
+where the table says so, after the 16-cycle switch gap, so it starts 17 cycles
+into the slot. If the shaper cannot take it within the first 64 cycles of the
+slot, that PRS is skipped and the round goes on. A station that lost returns
+to contention when it has received frame information since the loss (a
+frame-info token, whether the FC passed, failed or was refused) and the medium
+is idle again. If the winner never sends, it returns after ``EIFS`` of idle
+medium, counted from the loss or from the last busy cycle, whichever is later.
+
+A detection that ends without frame information does not end the lost round.
+Such a detection can be a false one inside the winner's payload, or the
+winner's preamble itself when it reached the station in a listening slot and
+was taken for a PRS. In that case the station receives nothing of the frame
+(receive chapter) and holds off for ``EIFS`` only, so a frame longer than
+``EIFS`` can meet its transmission.
 
 The count goes down by one at the end of every idle contention slot. When it
 reaches zero the frame is sized and started. If the medium becomes busy while
@@ -297,13 +306,21 @@ and its body was stored). The SACK's air time is checked against the current
 access region like any frame. If it does not fit, it is not sent, and the
 sender sees a collision.
 
-The last sample is the receiver's ``frame_end`` strobe. PB records that arrive
-before the SACK starts are included. The SACK starts ``RIFS`` plus the
-16-cycle switch gap after the strobe, in any access region other than
-stay-out, and is dropped if it cannot start within 4,096 cycles of that time.
-Its FC has type 1, the acknowledged frame's ID, ``STATION`` as source, the
-sender as destination and the PB results in the host field. A SACK is owed
-ahead of every host frame, which waits until it has gone or been dropped.
+The receiver's ``frame_end`` strobe comes 32 samples (128 cycles) ahead of the
+frame's last sample in a clean channel, because the receiver places the frame
+start ``F`` that far ahead of the PPDU's first sample (receive chapter). The
+engine therefore takes the last sample to be ``END_LEAD`` = 128 cycles after
+the strobe. A channel whose strongest path comes late delays the strobe, and
+the SACK with it, by as much. PB records that arrive before the SACK starts
+are included. The SACK starts ``RIFS`` plus the 16-cycle switch gap after the
+last sample, in any access region other than stay-out, and is dropped if it
+cannot start within 4,096 cycles of that time. Its FC has type 1, the
+acknowledged frame's ID, ``STATION`` as source, the sender as destination and
+the PB results in the host field. A SACK has no TX status record. The engine
+raises ``tx_sack`` while a SACK's transmit window is open, so that the top
+level keeps a late cut of the SACK (symbol chapter) off the records of host
+frames. A SACK is owed ahead of every host frame, which waits until it has
+gone or been dropped.
 
 The default ``RIFS`` of 36,000 cycles covers the last-PB status latency
 target of 28,000 cycles after the last payload sample plus SACK preparation.
@@ -348,8 +365,8 @@ Ports
 ``axis_req_t``, ``axis_rsp_t``, ``shaper_cmd_t``, ``pb_status_t``,
 ``tx_status_t`` and ``cae_status_t``, with the defaults of ``nks_pkg``. The
 parameters ``ACCESS_REGIONS``, ``TM_REGIONS``, ``LINE_W``, ``AU_SHIFT``,
-``FILTER_CYCLES``, ``PHASE_LIMIT``, ``SLOT_CYCLES``, ``PRS_CYCLES`` and
-``QUEUE_DEPTH`` keep the values above except in the proofs.
+``FILTER_CYCLES``, ``PHASE_LIMIT``, ``SLOT_CYCLES``, ``PRS_CYCLES``,
+``QUEUE_DEPTH`` and ``END_LEAD`` keep the values above except in the proofs.
 
 ======================= ====== ==================== ============================================
 Port                    Dir    Type                 Use
@@ -394,6 +411,11 @@ Port                    Dir    Type                 Use
 ``status``              out    ``cae_status_t``     ``STATUS``, ``TX_QUEUE``, ``LINE_PERIOD``
 ``line_lost``           out    logic                free-run started (pulse)
 ``tx_underrun``         out    logic                a TX status with underrun (pulse)
+``tx_sack``             out    logic                the open transmit window is a SACK's
+``backoff_bpc``         out    logic [3:0][1:0]     BPC of each priority
+``backoff_deferral``    out    logic [3:0][3:0]     deferral counter of each priority
+``backoff_count``       out    logic [3:0][7:0]     back-off count of each priority
+``backoff_held``        out    logic [3:0]          a count is drawn and kept, per priority
 ``afe_tx_en``           out    logic                transmit enable
 ``afe_rx_en``           out    logic                receive enable
 ======================= ====== ==================== ============================================
@@ -414,16 +436,18 @@ In ``nks_top`` the input is the shaper's ``preamble_ready`` (symbol chapter).
 Verification
 ------------
 
-The unit testbench (``dv/unit/cae``) plays the host, the bit path, the
-mapper, the shaper, the receiver and the mains input. Its reference
-(``cae_ref.h``) is written from this chapter and the frame and coding chapters:
-sizing, air time, the region schedule, the line-timer rule, the priority table
-and the LFSR draw. Every run checks that ``afe_tx_en`` is never high in a
-stay-out region by its own schedule, that every PPDU (with ``RIFS`` and its
-SACK when one is expected) ends inside its region, and the tokens, FC fields
-and status records. ``cae_sound`` also builds every sound frame it sends with
-the bit-true model's transmitter from the same descriptor and compares the FC
-fields, the symbol count, the GI and the PPDU length.
+The unit testbench (``dv/unit/cae``) plays the host, the bit path, the mapper,
+the shaper, the receiver and the mains input. Its reference (``cae_ref.h``) is
+written from this chapter and the frame and coding chapters: sizing, air time,
+the region schedule, the line-timer rule, the priority table and the LFSR
+draw. Its receiver raises ``frame_end`` 128 cycles before a received frame's
+last sample, as the receiver does in a clean channel. Every run checks that
+``afe_tx_en`` is never high in a stay-out region by its own schedule, that
+every PPDU (with ``RIFS`` and its SACK when one is expected) ends inside its
+region, that ``tx_sack`` rises only in the window of a SACK, and the tokens,
+FC fields and status records. ``cae_sound`` also builds every sound frame it
+sends with the bit-true model's transmitter from the same descriptor and
+compares the FC fields, the symbol count, the GI and the PPDU length.
 
 =================== ==========================================================
 Test                What it runs
@@ -433,10 +457,13 @@ Test                What it runs
 ``cae_line``        an early and a late crossing, and loss and return of crossings
 ``cae_oversize``    a frame longer than any region, 33 and 63 PBs, then the next frame
 ``cae_abort``       abort of a queued frame, and an abort that meets sizing
-``cae_priority``    all sixteen priority pairs against a station that follows the table
-``cae_backoff``     eight rounds of draws, a deferral and collisions against the LFSR
-``cae_tdma_beacon`` TDMA frames of two links, a beacon and a link with no region
-``cae_sack``        a SACK that fits and one that would cross into stay-out
+``cae_priority``    all sixteen priority pairs against a station that follows the table,
+                    and a lost round that a detection without frame information does not end
+``cae_backoff``     eight rounds of draws, a deferral and collisions against the LFSR,
+                    with BPC, deferral counter and kept count on the back-off outputs
+``cae_tdma_beacon`` TDMA frames of two links, a beacon, a link with no region
+                    and a beacon that asks for a response
+``cae_sack``        a SACK that fits and one that would cross into stay-out, with ``tx_sack``
 ``cae_reset``       reset while a frame is on air, then a clean frame
 ``cae_random``      random tables, frames and receive traffic on four seeds
 ``cae_region_map``  region-map frames on the tone-map region they start in
@@ -446,12 +473,14 @@ Test                What it runs
 =================== ==========================================================
 
 Running ``make coverage-NAME`` for every ``cae_*`` test and
-``scripts/coverage.py`` over their data gives 94.6% of the lines and 92.3% of
+``scripts/coverage.py`` over their data gives 94.7% of the lines and 92.0% of
 the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
-from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,392 cells
-and meets 400 MHz at the slow corner by the synthesis estimate with 6 ps to
+from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,537 cells
+and meets 400 MHz at the slow corner by the synthesis estimate with 4 ps to
 spare. The layout figures are in the physical design chapter
-(``make pnr TOP=nks_cae``).
+(``make pnr TOP=nks_cae``). They are of the engine before the lost-round
+rule, ``END_LEAD``, ``tx_sack`` and the back-off outputs, and were not made
+again.
 
 Proofs
 ~~~~~~
@@ -460,21 +489,23 @@ Proofs
 instantiates the engine with three access regions, two tone-map regions, an
 8-bit line counter, 4-cycle allocation units, a 2-cycle glitch filter, 8-cycle
 slots, a 2-cycle PRS, a two-entry queue, a phase limit of 16, a 2-cycle switch
-gap and start allowance, and a SACK of one fixed sample plus an FC guard
-interval below 4 samples. Every other input is free, including ``mains_zc``,
-the region tables, the register settings and the receiver's strobes, and
-reset is asserted in the first cycle only. The sizing divider is replaced by
-free results, of any latency, whose PPDU is no longer than the checked air
-time, so the proofs hold for any frame length. Those results are left
-undriven in the RTL and made free in every cycle by the proof script. The
-common synchronizer cell is replaced by the same two flops without its
-concurrent assertion, which the proof tool cannot read.
+gap and start allowance, a SACK of one fixed sample plus an FC guard interval
+below 4 samples, and an ``END_LEAD`` of 1 cycle. Every other input is free,
+including ``mains_zc``, the region tables, the register settings and the
+receiver's strobes, and reset is asserted in the first cycle only. The sizing
+divider is replaced by free results, of any latency, whose PPDU is no longer
+than the checked air time, so the proofs hold for any frame length. Those
+results are left undriven in the RTL and made free in every cycle by the proof
+script. The common synchronizer cell is replaced by the same two flops without
+its concurrent assertion, which the proof tool cannot read.
 
 The ``prove`` task is a k-induction of depth 16 with the basecase checked to
 the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
 frame start, a SACK start, a PRS and a lost priority round. An undecided
-task fails the target.
+task fails the target. With the lost-round rule, ``END_LEAD`` and the
+back-off outputs in, both tasks passed (the cover task reached its last
+point at step 34, after 16 minutes on the shared machine).
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:

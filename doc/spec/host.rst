@@ -57,6 +57,12 @@ Port                  Dir    Type                  Use
 ``tx_in_flight``      in     logic                 a transmit frame is sized and not ended
 ``rx_in_flight``      in     logic                 a receive frame is detected and not ended
 ``events``            in     ``host_events_t``     one-cycle pulses for counters and causes
+``backoff_bpc``       in     4 x 2 bits            the engine's BPC of each priority
+``backoff_deferral``  in     4 x 4 bits            its deferral counters
+``backoff_count``     in     4 x 8 bits            its back-off counts
+``backoff_held``      in     4 bits                a count is drawn and kept, per priority
+``orphan_count``      in     16 bits               the demapper's count of dropped orphan
+                                                   frames
 ``period_build``      out    logic                 pulse, build the preamble period of
                                                    ``mask_staged``
 ``mask_staged``       out    2,048 bits            staged notch mask, byte ``g`` for carrier
@@ -340,6 +346,11 @@ Bit Cause                                 Source
 10  Enabled estimator region became full  ``nks_host_tme``
 === ===================================== =====================================
 
+``BACKOFF_STATE`` and ``ORPHAN_COUNT`` hold no copy. Like ``STATUS``, they
+return the inputs as they stand in the cycle in which the read is performed.
+``make test-host_regs`` drives random values on them and reads every word
+back.
+
 Cause 2 comes from the status FIFO, not from the RX PB stream, because a host
 that waits for it before reading the stream would otherwise never see it
 behind a body. The counters are 32 bits and saturate. ``PB_LEN_ERR_COUNT``
@@ -358,10 +369,11 @@ after the pin rises, as the interface chapter states.
 Implementation
 --------------
 
-``make synth TOP=nks_host`` gave 36,195 cells, 7,494 of them registers, and
-34 ``fakeram7_256x32`` macros, two for each slot. By the synthesis estimate
-at the slow corner the unit meets 2,500 ps with 3 ps to spare. The latest
-path runs from ``map_query_req.valid`` through the commit decision to
+``make synth TOP=nks_host`` gave 36,483 cells, 7,494 of them registers, and
+34 ``fakeram7_256x32`` macros, two for each slot, with ``BACKOFF_STATE`` and
+``ORPHAN_COUNT`` in. By the synthesis estimate at the slow corner the unit
+meets 2,500 ps with 34 ps to spare. The latest path runs from
+``map_query_req.valid`` through the commit decision to
 ``mask_swap``, which must be high in the cycle in which the commit takes
 effect. Most registers are the two notch masks, the per-map state, the
 walk's 16 results and the estimator's settings. The equivalence proof

@@ -20,6 +20,7 @@ package nks_host_pkg;
   localparam logic [15:0] ADDR_DROPPED_COUNT = 16'h0034;
   localparam logic [15:0] ADDR_FC_FAIL_COUNT = 16'h0038;
   localparam logic [15:0] ADDR_PB_LEN_ERR_COUNT = 16'h003C;
+  localparam logic [15:0] ADDR_ORPHAN_COUNT = 16'h0040;
   localparam logic [15:0] ADDR_RIFS = 16'h0100;
   localparam logic [15:0] ADDR_CIFS = 16'h0104;
   localparam logic [15:0] ADDR_EIFS = 16'h0108;
@@ -29,6 +30,7 @@ package nks_host_pkg;
   localparam logic [15:0] ADDR_LINE_CFG = 16'h0118;
   localparam logic [15:0] ADDR_LINE_PERIOD = 16'h011C;
   localparam logic [15:0] ADDR_BACKOFF = 16'h0140;  // 16 words
+  localparam logic [15:0] ADDR_BACKOFF_STATE = 16'h0180;  // 4 words
   localparam logic [15:0] ADDR_ACCESS_REGION = 16'h0200;  // 16 words
   localparam logic [15:0] ADDR_TM_REGION = 16'h0280;  // 8 words
   localparam logic [15:0] ADDR_TM_COMMIT = 16'h0300;
@@ -48,6 +50,8 @@ package nks_host_pkg;
   localparam logic [15:0] ADDR_TME_REGION = 16'h0580;  // 8 regions of 4 words, A, B, C and a hole
   localparam logic [15:0] ADDR_TM_STAGE = 16'h1000;  // 256 words
   localparam logic [15:0] ADDR_MASK_STAGE = 16'h1400;  // 64 words
+
+  localparam int ORPHAN_COUNT_W = 16;  // the demapper's count of dropped orphan frames
 
   // ---------------------------------------------------------------------------
   // RESET VALUES

@@ -379,6 +379,13 @@ module nks_top #(
   // ---------------------------------------------------------------------------
   // HOST INTERFACE
   // ---------------------------------------------------------------------------
+  logic [NUM_PRIORITIES-1:0][1:0] backoff_bpc;
+  logic [NUM_PRIORITIES-1:0][3:0] backoff_deferral;
+  logic [NUM_PRIORITIES-1:0][7:0] backoff_count;
+  logic [NUM_PRIORITIES-1:0]      backoff_held;
+  logic                           tx_sack;  // a SACK is on air
+  logic                           frame_late_cut;
+
   nks_host #(
       .axil_req_t(axil_req_t),
       .axil_rsp_t(axil_rsp_t),
@@ -428,6 +435,11 @@ module nks_top #(
       .tx_in_flight     (tx_in_flight),
       .rx_in_flight     (rx_in_flight),
       .events           (host_events),
+      .backoff_bpc      (backoff_bpc),
+      .backoff_deferral (backoff_deferral),
+      .backoff_count    (backoff_count),
+      .backoff_held     (backoff_held),
+      .orphan_count     (demap_orphan_count),
       .period_build     (period_build),
       .mask_staged      (mask_staged),
       .period_built     (shaper_period_built),
@@ -530,9 +542,17 @@ module nks_top #(
       .status             (cae_status),
       .line_lost          (line_lost),
       .tx_underrun        (tx_underrun),
+      .tx_sack            (tx_sack),
+      .backoff_bpc        (backoff_bpc),
+      .backoff_deferral   (backoff_deferral),
+      .backoff_count      (backoff_count),
+      .backoff_held       (backoff_held),
       .afe_tx_en          (afe_tx_en),
       .afe_rx_en          (afe_rx_en)
   );
+
+  // A SACK has no TX status record, so its cut is not held for one
+  assign frame_late_cut = shaper_late_cut && !tx_sack;
 
   nks_top_tx_status #(
       .axis_req_t(axis_req_t),
@@ -543,7 +563,7 @@ module nks_top #(
       .status_valid (tx_status_valid),
       .status_ready (tx_status_ready),
       .status       (tx_status),
-      .late_cut     (shaper_late_cut),
+      .late_cut     (frame_late_cut),
       .late_frame_id(deadline_frame_id),
       .record_req   (tx_status_req),
       .record_rsp   (tx_status_rsp)
@@ -951,12 +971,10 @@ module nks_top #(
   // the write pulse, the host flags reserved codes at commit, and the engine
   // follows the shaper's tx_active rather than its done strobe. The
   // saturation flag, the estimate's frame ID and the idle flags are for
-  // observation only. The host has no register for the demapper's count of
-  // dropped orphan frames yet.
+  // observation only.
   logic unused_observed;
 
   assign unused_observed = ^{
-      demap_orphan_count,
       line_start,
       demap_frame_done_id,
       rx_fc_lost,

@@ -29,6 +29,7 @@ constexpr uint64_t kShaperLatency = 9;  // command to sample 0, at the latest ti
 constexpr uint64_t kLine = 400000;      // line period of the tests
 constexpr int kStation = 0x21;
 constexpr int kStateSize = 6;  // the engine's final sizing state, observed for timing only
+constexpr uint64_t kEndLead = 128;  // the receiver's frame_end strobe ahead of the last sample (access chapter)
 
 // STIMULUS
 
@@ -132,6 +133,7 @@ class Harness {
   std::vector<uint64_t> bp_starts;
   std::vector<uint64_t> bp_lengths;
   std::vector<uint64_t> listen_starts;
+  std::vector<uint64_t> sack_rises;  // cycles in which tx_sack rose
   uint64_t line_lost_count = 0;
   uint64_t size_starts = 0;
   std::vector<uint64_t> size_start_cycles;
@@ -289,6 +291,13 @@ class Harness {
                           static_cast<bool>(dut.status_collision), dut.status_pb_results});
     }
     in_flight_before_ = dut.tx_in_flight;
+    // tx_sack marks the window of a SACK and of nothing else
+    if (dut.tx_sack && !sack_before_) {
+      sack_rises.push_back(now());
+      bench.check(!tokens.empty() && tokens.back().type == kSack && !tokens.back().discard,
+                  "tx_sack rose in the window of a frame that is not a SACK");
+    }
+    sack_before_ = dut.tx_sack;
     bench.tick();
   }
 
@@ -309,8 +318,9 @@ class Harness {
     for (int i = 0; i < count; ++i) edges.push_back(first + i * period);
   }
 
-  // A received frame: carrier sense, FC token after the FC symbol, end pulse.
-  // With short_carrier the physical carrier sense ends with the FC token.
+  // A received frame: carrier sense, FC token after the FC symbol, end pulse
+  // kEndLead cycles before the last sample, as the receiver gives it. With
+  // short_carrier the physical carrier sense ends with the FC token.
   void receive(uint64_t start, int id, int type, int syms, int gi, bool resp, int dest, int fc_id, int source,
                uint32_t host, bool fc_fail = false, bool refused = false, bool short_carrier = false) {
     const uint64_t fc_at = start + 4 * (kPreambleSamples + 4096 + robo_gi) + 200;
@@ -334,7 +344,7 @@ class Harness {
       for (int w = 0; w < 4; ++w) dut.rx_fc[w] = fc[w];
     });
     if (!fc_fail) {
-      at(end, [=, this] {
+      at(end - kEndLead, [=, this] {
         dut.frame_end = 1;
         dut.frame_end_id = id;
       });
@@ -389,7 +399,7 @@ class Harness {
 
   bool expected_reject(const Desc& desc) const {
     if (desc.type == kSack || desc.count == 0 || desc.count > 32) return true;
-    if (desc.type == kSound && desc.resp) return true;
+    if ((desc.type == kSound || desc.type == kBeacon) && desc.resp) return true;
     if (desc.type != kSound) {
       if (desc.robo == 1 && desc.pb_size != 1) return true;
       if (desc.robo >= 2 && desc.pb_size != 2) return true;
@@ -429,6 +439,7 @@ class Harness {
 
  private:
   bool in_flight_before_ = false;
+  bool sack_before_ = false;
   uint64_t bp_length_ = 0;
   bool abort_at_sizing_ = false;  // an abort that sizing must win
 
@@ -929,11 +940,28 @@ void test_priority(Harness& h) {
       h.bench.check((heard_slot >= 0) == lost, "priorities " + std::to_string(own) + "/" + std::to_string(other) +
                                                    ": PRS heard " + std::to_string(heard_slot));
       if (lost) {
-        // The winner's frame holds the medium, the engine must not start in the meantime
+        // A detection that ends without frame information, as a false one in
+        // the winner's payload does, must not end the lost round
+        const std::string pair = "priorities " + std::to_string(own) + "/" + std::to_string(other);
         const size_t tokens_before = h.tokens.size();
-        h.cs_busy_until = h.now() + 60000;
-        h.run(61000);
-        h.bench.check(h.tokens.size() == tokens_before, "a station that lost started a frame");
+        const size_t commands_before = h.commands.size();
+        const size_t listens_before = h.listen_starts.size();
+        h.cs_busy_until = h.now() + 5000;
+        h.run(5000 + h.eifs - 2000);
+        h.bench.check(h.tokens.size() == tokens_before && h.commands.size() == commands_before &&
+                          h.listen_starts.size() == listens_before,
+                      pair + ": a station that lost contended again after a detection without frame information");
+        // The winner's frame with its FC ends the round, and the next one
+        // starts CIFS after it
+        const uint64_t start = h.now();
+        h.receive(start, 9, kData, 2, 556, false, 0x55, 0x60, 0x42, 0);
+        const uint64_t end = start + 4 * ppdu_samples(h.robo_gi, 2, 556);
+        h.bench.check(h.run_until([&] { return h.commands.size() > commands_before ||
+                                               h.listen_starts.size() > listens_before; }, 3000000),
+                      pair + ": no round after the winner's frame");
+        h.bench.check(h.tokens.size() == tokens_before && h.now() >= end + h.cifs,
+                      pair + ": next round " + std::to_string(int64_t(h.now()) - int64_t(end)) +
+                          " cycles after the winner's frame, CIFS is " + std::to_string(h.cifs));
       }
       h.on_prs_slot = nullptr;
       h.bench.check(h.run_until([&] { return h.statuses.size() > frames_before; }, 4000000),
@@ -941,6 +969,21 @@ void test_priority(Harness& h) {
     }
   }
   h.check_statuses();
+}
+
+// BPC, deferral counter and kept count of one priority on the engine's
+// back-off outputs, against the reference. A kept count of -1 means none.
+void check_backoff_state(Harness& h, int prio, int bpc, int deferral, int kept, const std::string& when) {
+  const int got_bpc = int((h.dut.backoff_bpc >> (2 * prio)) & 3);
+  const int got_deferral = int((h.dut.backoff_deferral >> (4 * prio)) & 15);
+  const int got_count = int((h.dut.backoff_count >> (8 * prio)) & 255);
+  const bool got_held = (h.dut.backoff_held >> prio) & 1;
+  h.bench.check(got_bpc == bpc && got_deferral == deferral && got_held == (kept >= 0) &&
+                    (kept < 0 || got_count == kept),
+                "priority " + std::to_string(prio) + " " + when + ": BPC " + std::to_string(got_bpc) + ", deferral " +
+                    std::to_string(got_deferral) + ", count " + std::to_string(got_count) + (got_held ? " held" : "") +
+                    ", expected BPC " + std::to_string(bpc) + ", deferral " + std::to_string(deferral) +
+                    (kept >= 0 ? ", count " + std::to_string(kept) + " held" : ", no count"));
 }
 
 // Back-off draws, deferrals and collisions against the LFSR reference
@@ -988,6 +1031,7 @@ void test_backoff(Harness& h) {
           kept = -1;
         }
         h.bench.check(h.size_start_cycles.size() == size_before + 1, "sized during a deferral");
+        check_backoff_state(h, prio, bpc, deferral, kept, "after the deferral of round 2");
         cmd_before = h.commands.size();
         continue;
       }
@@ -1022,6 +1066,8 @@ void test_backoff(Harness& h) {
     }
     deferral = 0;
     h.expected_status.back().collision = desc.resp;
+    h.run(10);
+    check_backoff_state(h, prio, bpc, deferral, -1, "after round " + std::to_string(round));
   }
   h.check_statuses();
 }
@@ -1054,8 +1100,15 @@ void test_tdma_beacon(Harness& h) {
   tdma9.tag = 74;
   tdma9.tdma = true;
   tdma9.link = 9;
-  for (const Desc& d : {tdma6, beacon, csma, tdma5, tdma9}) h.to_send.push_back(d);
-  h.bench.check(h.run_until([&] { return h.statuses.size() == 5; }, 10000000), "statuses missing");
+  Desc answered_beacon;  // only data frames are answered: rejected
+  answered_beacon.tag = 75;
+  answered_beacon.type = kBeacon;
+  answered_beacon.robo = 1;
+  answered_beacon.resp = true;
+  for (const Desc& d : {tdma6, beacon, csma, tdma5, tdma9, answered_beacon}) h.to_send.push_back(d);
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 6; }, 10000000), "statuses missing");
+  h.bench.check(h.statuses.back().tag == 75 && h.statuses.back().result == kRejected,
+                "a beacon that asks for a response was not rejected");
   h.check_statuses();
   h.check_fc();
 }
@@ -1093,6 +1146,7 @@ void test_sack(Harness& h) {
                   "SACK not sent RIFS after the frame: " + std::to_string(token.cycle - end1));
   }
   h.bench.check(sacks == 1, "expected one SACK, got " + std::to_string(sacks));
+  h.bench.check(h.sack_rises.size() == 1, "tx_sack rose " + std::to_string(h.sack_rises.size()) + " times for one SACK");
   h.bench.check(h.fc_frames.size() == 1, "SACK FC item missing");
   const auto& fc = h.fc_frames[0];
   h.bench.check((fc[0] & 0x3) == kSack && ((fc[1] >> 16) & 0xFF) == 0x77 && ((fc[1] >> 24) & 0xFF) == kStation &&
@@ -1294,6 +1348,7 @@ void test_preamble(Harness& h) {
     h.bench.check(token.id == 0x67 && token.cycle >= second_end + h.rifs, "SACK for the wrong frame or early");
   }
   h.bench.check(sacks == 1, "expected one SACK, got " + std::to_string(sacks));
+  h.bench.check(h.sack_rises.size() == 1, "tx_sack rose " + std::to_string(h.sack_rises.size()) + " times for one SACK");
 }
 
 // A frame refused at admission still carries its length, so the
