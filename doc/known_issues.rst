@@ -16,7 +16,7 @@ Mapper and shaper
 
 - Guard intervals of 556 to 743 samples put up to 94 samples of each ramp in the receive window (symbol chapter). Found by calculation, not measured in a loopback.
 - Late symbol: the cut PPDU is tested at unit level only (``make test-shaper_late``), and no test reads TX status bit 20, because no top-level test stalls the FFT.
-- A cut SACK has no TX status record, so its cut stays held until a record with the same frame tag comes or a later cut replaces it. Found by reasoning, not tested.
+- A late cut of a SACK is kept off the TX status records by the engine's ``tx_sack`` (top chapter). ``cae_sack`` checks that signal, but no test cuts a SACK.
 
 Receive synchronizer
 --------------------
@@ -24,12 +24,15 @@ Receive synchronizer
 - ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP frame 0 is received and frame 1 is never recorded, so 1 of 2 frames, although ``make test-rx_sync_tone_above`` finds both frames' timing at unit level. The model chain with this tone detects no frame at 4 of 8 tone phases.
 - Clock-offset estimate under an off-grid tone: with a tone at 21.234567 MHz as strong as the SYNCP the model's estimate ``q`` reads 11,600 to 14,300 on a channel without offset. The estimator takes an estimate beyond 200 ppm as 0, which lets ``top_sync_tones`` pass, but an error below that limit would reach the FC symbol unchecked.
 - Gain step after an early detection: at 20 dB SNR a preamble detected 254 samples in can step the gain down by 24 and fail by the weak rule, so the frame is received only by a second detection later in the same preamble (``make run-rx_sync_impulse_boundary.2``). How often this happens over seeds and SNR was not measured.
-- Correlation reference: only ``make test-rx_sync_xcorr`` writes the reference and swaps its copies, on the cross-correlation alone. The synchronizer's testbench ties ``period_wr`` idle, and no top-level run checks detection after a mask commit.
+- Correlation reference: ``make test-rx_sync_xcorr`` writes the reference and swaps its copies on the cross-correlation alone, and ``make test-rx_sync_reference`` on the synchronizer, only in the idle time before the first PPDU. No top-level run checks detection after a mask commit.
 - Failure timing: the chapter does not fix the cycle at which a failed frame returns to search, so the testbench accepts the unit up to 16 samples after the model and compares nothing after it. A frame dropped for an unsettled gain or for impulses in every averaged period is not exercised.
 - PRS deadline: a detection later than about 1,100 samples into the slot, or an FFT grant later than 300 cycles, reports the PRS after its slot (``make test-rx_sync_prs``, receive chapter).
 - Timing estimate: the boundary follows the strongest tap, so a channel whose strongest path comes late moves ``F`` as late (``make test-rx_sync_frames``). Not measured over a sweep of channels.
 - Status latency: the last bin of a frame at GI 556 leaves the FFT about 7,000 cycles after its last sample, against 4,250 in the architecture's last-PB budget (``make test-rx_sync_sco``, receive chapter). Not measured at the top level.
-- Longest frame: in the +150 ppm run of ``make test-rx_sync_long`` the clock-offset estimate is 1.9% low, which the estimator's timing loop must take up, and no test runs the estimator over a frame that long. The target is outside ``make test`` because a run takes 76 million cycles.
+- Longest frame: in the +150 ppm run of ``make test-rx_sync_long`` the clock-offset estimate is 1.9% low, which the estimator's timing loop must take up, and no test runs the estimator over a frame that long. The target is outside ``make test`` because a run takes 76 million cycles, and it has not passed on the interpolator's RTL (a run was stopped unfinished after 69 minutes on the loaded machine). The estimate is not refined from the estimator's tracked slope, because with the true offset forced into the model chain's synchronizer the 150 ppm cases did not change.
+- Window interpolation: the complex interpolator leaves the negative frequencies free, and their leak puts the 50 MHz band's carriers 1,536 to 1,983 at -28 dB at 150 ppm against -36.5 dB without an offset (``make model-top-mode-sco``, receive chapter). Fits of the negative frequencies and 12 or 16 taps did not help.
+- Window interpolation: the interpolator's shift ``h`` takes the estimator's drift to ``W + 2048``, but the slip ``r`` is left in, so the windows' delay is off the estimator's by ``q r 2^-24`` samples, 0.43 at the end of the longest frame at 150 ppm, which the estimator's loop must follow. Found by reasoning, not measured.
+- Interpolator area: ``make synth TOP=nks_rx_sync`` meets 2,500 ps with the interpolator (receive chapter), but the interpolator's own share of the 53,798 cells was not separated, and the unit has no layout on this RTL.
 - Periods left out for impulses, or ``M`` of 2 or 1, move the centre of the preamble average by up to 1,536 samples from what the estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm). Not tested.
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
@@ -51,8 +54,8 @@ Channel estimator
 Demapper
 --------
 
-- Frame information: payload without frame information is dropped and counted at the frame end (``make test-demapper_orphan``), but only the latest ended frame is kept, ``orphan_count`` has no host register, and no top-level test loses an FC.
-- A frame whose frame-info token comes after ``INFO_LIMIT`` and announces payload stays in flight, so every later commit waits until reset. Found by reading ``nks_rx_sync_ctrl``, not tested.
+- Frame information: payload without frame information is dropped and counted at the frame end (``make test-demapper_orphan``), but only the latest ended frame is kept, and no top-level test loses an FC, so ``ORPHAN_COUNT`` is read at the top level only as 0 (``top_errors_refused``).
+- A frame whose frame-info token comes after ``INFO_LIMIT`` now closes at the synchronizer's ``frame_drop`` (``make test-host_flight``, ``make test-rx_sync_late``), but ``nks_top_rx_flight`` keeps only the latest dropped frame ID, and no top-level test sends a token that late, so what the demapper does with its announced payload is not tested.
 
 Turbo decoder
 -------------
@@ -78,25 +81,25 @@ Tone-map estimator
 Channel-access engine
 ---------------------
 
-- ``top_access_regions``: the automatic SACK rises 118 cycles short of ``RIFS`` and the switch gap, because ``frame_end`` comes about 30 samples before the frame's last sample. Only that test checks the lower bound.
-- ``top_errors_refused``: station B takes A's preamble for a PRS in its own listening slot, so it never receives the frame, and a later false detection ends its round so that it goes on air 19,330 cycles before A's PPDU ends.
+- The automatic SACK counts ``RIFS`` from 128 cycles after ``frame_end``, the receiver's lead in a clean channel. In ``top_access_regions`` it rises 36,026 cycles after the last sample, 10 cycles above ``RIFS`` and the switch gap, and only that test checks the lower bound.
+- A frame whose preamble reaches a station in one of its listening slots is taken for a PRS, so that station receives nothing of it and holds off for ``EIFS`` only (``top_errors_lost_round``). A frame longer than ``EIFS`` can then meet the station's transmission.
 - Bursts are not built, because the TX descriptor has no burst field.
 - The first cycle of each beacon period is outside every region, so a priority round or back-off that reaches it ends there.
 - An early mains crossing is corrected over two beacon periods with an overshoot (``cae_line``).
 - A region-map frame that fits no region waits at the head of the queue until the host aborts it.
 - A SACK owed while the engine waits for its own response is dropped 4,096 cycles after it was due.
-- A beacon that asks for a response waits ``RESP_WAIT`` and reports a collision, because only data frames are answered. Found by reasoning, not tested.
 - Each probe of a waiting frame raises ``tx_in_flight`` for about 26 cycles and delays a pending commit by that long.
 - The PRS starts 17 cycles into its slot, after the receive-off gap (access chapter).
-- The ``RESP_WAIT`` reset value of 100,000 cycles leaves little margin over ``RIFS``, the SACK's air time and the FC decoding. The margin was not measured.
-- No register shows BPC or the deferral counter, so ``top_access_contention`` checks the back-off only through slot counts, and at priority 0 only the order of the frames. No mains phase step has yet come during a frame in ``top_access_mains``.
+- The ``RESP_WAIT`` reset value of 100,000 cycles leaves little margin over ``RIFS``, the SACK's air time and the FC decoding: an answered frame's TX status is taken 87,037 to 87,058 cycles after its last sample in ``top_access_regions`` and ``top_access_contention``, with 256 samples of channel latency each way and no multipath.
+- ``top_access_mains`` steps the mains frequency inside a frame, but no run steps its phase alone.
 - ``cae_random`` does not check the cause of each rejection when the region tables change during the run.
 - The proofs replace the sizing divider with free results, so the divider is checked in simulation only.
 
 Top level
 ---------
 
-- ``top_mode_channels`` and ``top_mode_channels_all``: the top mode fails on both bands, because at +-150 ppm the sample-clock offset's interference within one window (about -13 dB EVM) is far above what 4096-QAM needs, and the specification has no resampler. ADC clipping at the preamble's gain and the payload window below GI 744 add to it.
+- ``top_mode_channels``: run 2 (30 MHz band, GI 756, +150 ppm) passes 32 of 32 PBs. On the 50 MHz band run 1 (three taps, no offset) passes 24 of 32, with payload symbol 0 erased although no impulse came (cause not examined) and PBs 20 and 25 at the 4-iteration cap as in ``top_sustained``, and run 3 (GI 4712, -150 ppm) passes 15 of 32, because of the interpolator's leak above carrier 1,500 and the channel model next to half the sample rate (receive chapter, ``make model-top-mode-sco``).
+- ``top_mode_channels_all``: on the 30 MHz band runs 2 to 9 (GI 556, 756 and 4,712, three taps, +150 and -150 ppm) pass 32 of 32 PBs, and run 1 (GI 556, three taps) 31 of 32 with one PB at the 4-iteration cap. On the 50 MHz band runs 11 and 12 (GI 556, +150 and -150 ppm) pass 15 and 17 of 32 for the reasons of ``top_mode_channels``. Only run 2 was made after the channel estimator's latest changes, runs 1 and 3 to 12 before them, and runs 10 and 13 to 18 were not made on the interpolator.
 - ``top_sustained`` and run 1 of ``top_review_top_mode`` (the same case): on the 50 MHz band PBs 20 and 25 of 32 end at the decoder's backlog cap of 4 iterations over the noiseless channel, and station B sends no SACK, whose cause was not examined. At GI 556 the payload windows take in 94 samples of each symbol ramp, which the model chain (``make model-top-mode``) puts at a payload EVM of -36.5 to -39.5 dB against -50.3 to -51.5 dB at GI 700 on the 30 MHz band and -52.8 dB for the FC symbol, at the edge of the 37.8 dB that 4096-QAM at rate 8/9 needs.
 - ``top_modes`` run 12: over the noiseless channel the receiver erases the only payload symbol of the 256-QAM frame at rate 1/2 and GI 556 (50 MHz band, three notches) by the impulse rule, and the synchronizer model erases it too on the same samples, so the PB fails. Which samples pass the threshold was not examined.
 - ``top_modes`` run 7: over the noiseless channel the receiver erases the FC symbol of the ROBO frame at ``ROBO_GI`` 1,500 (50 MHz band, no notch) by the impulse rule, so its FC fails and no PB comes. The synchronizer model erases it too, and every receive unit matches its model (``+boundary=1 +sync_model=1``). A ROBO frame at ``ROBO_GI`` 4,712 on the same band and mask, sent with CSMA access, lost its FC the same way.
@@ -110,7 +113,7 @@ Top level
 Physical design
 ---------------
 
-- ``nks_chest``, ``nks_host`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
+- ``nks_rx_sync`` (the window interpolator), ``nks_chest``, ``nks_host``, ``nks_cae`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the synthesized netlist only, not the routed netlists or the receive path.
 - ``make equiv-routed`` is inconclusive for ``nks_common_sample``, because that top resets its flops from its own reset synchronizer.
 - Port paths are checked against one virtual clock latency at both corners.

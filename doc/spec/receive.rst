@@ -307,18 +307,23 @@ whether or not the gain was frozen then. With ``K`` kept periods the sum is
 ``A[i] = sum over kept p of x[S0 + 512 p + i]`` for ``i`` = 0 to 511,
 
 which stands for frame sample ``F + i`` modulo 512. If no period is kept the
-frame fails. The block goes to the FFT aligned with the FC window, so that the
-estimator sees both through the same frame timing. FFT input sample ``t``
-(0 to 4,095) is the mean of the kept periods in bits 15:4,
+frame fails. The mean of the kept periods in bits 15:4 is
 
-``(A[(t + fc_gi + 264) mod 512] * R[K] + 2048) >> 12`` on the real rail,
+``v[i] = (A[i] * R[K] + 2048) >> 12``
 
 with ``R`` = 65,536, 32,768, 21,845 and 16,384 for ``K`` = 1 to 4 (16 / K in
-units of 2^-12, exact but for ``K`` = 3) and an arithmetic shift, with the imaginary rail zero and ``E_in = -4``. The FC window starts at
-``F + 4872 + fc_gi``, and ``4872 mod 512 = 264``. The result never exceeds
-16 bits (-2,048 x 16 is -32,768). The token has kind ``SYM_PREAMBLE``, ``sym_idx``
-0, ``gi = fc_gi``, ``sample_offset`` 0 and ``erased`` 0. Because the SYNCP has
-period 512, the FFT output holds the channel on every eighth carrier.
+units of 2^-12, exact but for ``K`` = 3) and an arithmetic shift. It never
+exceeds 16 bits (-2,048 x 16 is -32,768).
+
+The block goes to the FFT aligned with the FC window, so that the estimator
+sees both through the same frame timing. The FC window starts at
+``F + 4872 + fc_gi``, and ``4872 mod 512 = 264``, so FFT input sample ``t``
+(0 to 4,095) is period sample ``j = (t + fc_gi + 264) mod 512``, interpolated
+as `Interpolation`_ defines with ``d = j - 256``, reading ``v`` circularly
+(``v[k mod 512]``), and with ``E_in = -4``. The token has kind
+``SYM_PREAMBLE``, ``sym_idx`` 0, ``gi = fc_gi``, ``sample_offset`` 0 and
+``erased`` 0. Because the SYNCP has period 512, the FFT output holds the
+channel on every eighth carrier.
 
 Sample-clock offset
 -------------------
@@ -388,12 +393,14 @@ well inside the 13-bit range. ``make test-rx_sync_long`` receives such a frame
 at +150 and -150 ppm against the model. It is not part of ``make test`` because
 a run is 76 million cycles (47 minutes on a loaded machine).
 
-A window is read once its last sample is written, the 64-sample erasure
-block that holds it is complete (see `Impulse detection`_), and the channel
-estimator offers a bank (``bank_ready``). The unit claims the bank with a
-one-cycle ``bank_take`` and then sends the samples in order, ``x`` in bits
-15:4 of the real rail, imaginary rail zero, ``E_in = -4``. It raises
-``fft_drain`` for one cycle after every block's last sample.
+The window's samples are interpolated (see `Interpolation`_), so the unit
+reads the range from ``W + sample_offset - 8`` to ``W + sample_offset +
+4103``. A window is read once the last sample of that range is written, the
+64-sample erasure block that holds it is complete (see `Impulse detection`_),
+and the channel estimator offers a bank (``bank_ready``). The unit claims the
+bank with a one-cycle ``bank_take`` and then sends the interpolated samples in
+order with ``E_in = -4``. It raises ``fft_drain`` for one cycle after every
+block's last sample.
 
 Symbol tokens:
 
@@ -413,6 +420,136 @@ Field             FC symbol                 Payload symbol ``i``
 ``sample_offset`` the FC window's offset    the window's offset
 ================= ========================= =====================================
 
+Interpolation
+-------------
+
+The clock offset stretches every window. Over the 4,096 samples of one window
+the delay of the transmitted signal grows by ``4096 q 2^-24`` samples, 0.61 at
+150 ppm, so carrier ``k`` lies ``k`` times the offset off the FFT's grid and
+leaks into its neighbours. The estimator removes one delay per symbol, which
+leaves about -13 dB of this interference in the top mode. The unit therefore
+reads every window, and the preamble block, through an interpolator that gives
+every sample of a block the delay of its centre. The slip, ``sample_offset``
+and ``sco_q`` are those of the sections above, and the estimator's ramp then
+holds for the whole window.
+
+Sample ``t`` of a window is taken at ``t + d q 2^-24`` samples from
+``W + sample_offset``, with ``d = t - 2048 + h``. The shift ``h`` is in ``d``
+because the estimator places its drift at ``W + 2048``, without the shift.
+Sample ``j`` of the preamble block's period is taken at ``j + (j - 256) q
+2^-24``, and sample 256 of the averaged period is the centre of the averaged
+periods, frame sample 2,560 when ``M = 4``.
+
+In integers, with arithmetic shifts, a block sample with distance ``d`` has
+
+- position ``P = (q * d + 2^15) >> 16``, in 2^-8 samples,
+- whole part ``i = P >> 8`` and phase ``p = P mod 256``,
+
+and its rails are
+
+``re = sat16((sum n = -3 .. 4 of cr[p][n] * u(i + n) + 2^11) >> 12)``
+
+``im = sat16((sum n = -3 .. 4 of ci[p][n] * u(i + n) + 2^11) >> 12)``
+
+where ``u(k)`` is ``16 x`` of the buffer sample ``k`` places after the block
+sample's nominal one (``x[W + sample_offset + t + k]``), or ``v[(j + k) mod
+512]`` for the preamble block. The probe block is read with ``q = 0``, which
+leaves it as it was. With ``|q| <= 32767`` and ``d`` from -2,048 to 2,419,
+``i`` lies between -5 and 4, so a window reads from 8 samples before its first
+sample to 8 after its last.
+
+The coefficients ``c[p][n] = cr + j ci`` are complex, 14 bits a rail with 1.0
+at 4,096. Phase 0 is 1.0 at ``n = 0`` and 0 elsewhere, so with ``q = 0`` the
+real rail is ``16 x`` and the imaginary rail 0, as without the interpolator.
+Phases 1 to 128 are stored, and phase ``p`` above 128 is
+``c[p][n] = conj(c[256 - p][1 - n])``. Each stored phase is the least-squares
+fit of ``exp(j 2 pi f p / 256)`` over ``f`` from 72/4096 to 1/2 of the sample
+rate, rounded half away from zero. ``scripts/gen_sync_interp.py`` generates the
+table into ``rtl/rx_sync/nks_rx_sync_interp_pkg.sv`` and
+``dv/model/nks_sync_interp_table.h``.
+
+The filter is complex because the 50 MHz band reaches carrier 2,047, 0.012 MHz
+below half the sample rate. A real filter advances a real signal near half the
+sample rate only if it is thousands of taps long, because its response there
+is real. The complex filter has to be right on the positive frequencies only,
+since the estimator keeps FFT bins 0 to 2,047 and drops their mirrors, and the
+negative frequencies are left free. Its response is within -58.0 dB of the
+ideal advance on carriers 74 to 2,047 for every phase
+(``scripts/gen_sync_interp.py --check``). By calculation, the phase step of
+1/256 sample adds about -47 dB at carrier 2,047 and less below it.
+
+The negative frequencies limit the result. The filter does not move them as
+the clock offset needs, and the window's edges cut the change of their
+response over the window, so part of them leaks into the positive bins. The
+leak is largest next to half the sample rate. We tried fitting the negative
+frequencies as well, with weights from 0.03 to 3 and with 12 and 16 taps, but
+none lowered the error on the upper carriers without raising it elsewhere.
+
+Interpolation of the preamble block reads ``v`` across the end of the
+period, where the averaged periods do not join exactly. At 150 ppm the step
+there is 0.08 samples and reaches the seven samples next to it.
+
+Datapath
+~~~~~~~~
+
+The interpolator (``nks_rx_sync_interp``) sits between the feeder's sample
+lanes and the FFT port, and every block goes through it. The feeder reads the
+whole range of a block, 4,112 samples, from the buffer or the average memory.
+The interpolator drops the samples before the first tap, keeps eight in a
+queue of ten, and issues one output a cycle while the queue holds eight. A
+step of two samples costs one cycle, and a step of zero holds the queue. The
+coefficients come from a ROM of 129 rows of 224 bits, read in the issue cycle.
+One multiply per tap and rail follows, with two adder stages, rounding and
+saturation, and an eight-entry output FIFO that issues only against free
+space, so the FFT's ``in_ready`` never stalls the pipeline. The samples past
+the last tap drain into the interpolator after the block, before the next
+block may start. The sample input and the buffer writes are not affected.
+
+=========================== ==========================================================
+Resource                    Count
+=========================== ==========================================================
+Multipliers                 16 of 16 x 14 bits (8 taps, two rails), and one of
+                            16 x 13 bits for the first position of a block
+Coefficient ROM             129 x 224 bits
+Pipeline                    issue, coefficient select, multiply, pair sums, sum and
+                            round, then the output FIFO
+Block read                  4,096 outputs in about 4,112 cycles with the FFT ready
+=========================== ==========================================================
+
+``make synth TOP=nks_rx_sync`` with the interpolator meets 2,500 ps with 58 ps
+to spare, an estimate before layout, with 53,798 cells of which 13,837 are
+registers (23,919 um²). The latest path is in the averaging pass, not in the
+interpolator. The unit has no layout on this RTL.
+
+Results
+~~~~~~~
+
+``make model-top-mode-sco`` receives the top mode (32 PBs of 520 octets,
+4096-QAM at rate 8/9, GI 556) through the model chain over the noiseless
+channel at +150 and -150 ppm, with and without the interpolator. The decoder's
+limit there is 16 iterations. EVM is that of the worst payload symbol against
+the sent points.
+
+================ ========== ======= ============ ============= ============= ============= ============= =============
+Band             Offset     PBs     74 to 511    512 to 1,023  1,024 to      1,229 to      1,536 to      1,984 to
+                                                               1,228         1,535         1,983         2,047
+================ ========== ======= ============ ============= ============= ============= ============= =============
+30 MHz           +150 ppm   32/32   -35.5 dB     -36.2 dB      -34.8 dB
+30 MHz           -150 ppm   32/32   -35.8 dB     -36.2 dB      -34.9 dB
+50 MHz           +150 ppm   21/32   -35.6 dB     -35.6 dB      -35.6 dB      -33.6 dB      -28.2 dB      -3.2 dB
+50 MHz           -150 ppm   22/32   -35.6 dB     -35.6 dB      -35.9 dB      -33.2 dB      -27.7 dB      -0.3 dB
+30 MHz, without  +150 ppm   0/32    -19.6 dB     -11.8 dB      -8.6 dB
+50 MHz, without  +150 ppm   0/32    -19.9 dB     -12.1 dB      -8.4 dB       -3.3 dB       0.2 dB        2.5 dB
+================ ========== ======= ============ ============= ============= ============= ============= =============
+
+The noiseless channel without an offset gives -34.7 to -37.5 dB in the same
+ranges, and 30 of 32 PBs on the 50 MHz band (``make model-top-mode
+MODEL_CHAIN_ARGS="+gi=556 +medium=0"``). The 30 MHz band therefore loses
+almost nothing to the offset. On the 50 MHz band the carriers above 1,228 lose
+3 to 9 dB, part of it the leak of the negative frequencies and part of it the
+channel model. Its 64-tap windowed sinc cannot resample the carriers next to
+half the sample rate either, so the top range is no figure of the receiver.
+
 Frame information
 -----------------
 
@@ -427,7 +564,10 @@ whose ``frame_id`` is the frame's own. Tokens of other frames are ignored.
 
 A token that has not arrived when sample ``W_fc + INFO_LIMIT`` has been
 written ends the frame without payload, and search starts again with sample
-``W_fc + INFO_LIMIT + 1``. No ``frame_end`` is strobed. The first payload
+``W_fc + INFO_LIMIT + 1``. No ``frame_end`` is strobed. Instead ``frame_drop``
+is high for one cycle with the frame's ID on ``frame_drop_id``, so that the
+top level stops counting the frame in flight. A token that comes later is
+ignored. The first payload
 window then still lies inside the buffer for any ``gi``.
 
 Impulse detection
@@ -443,9 +583,8 @@ frozen, so the AGC and detection always see every sample.
 The marks are also ORed into one flag per 64-sample block ``n div 64``, frozen
 gain or not. The preamble block leaves out every averaged period that touches a
 flagged block (see `Preamble block`_). A
-window from ``W`` is erased when any block from ``W div 64`` to
-``(W + 4095) div 64`` holds a mark, which is why the window waits for its last
-block to complete. An erased symbol's token has ``erased`` = 1 and the
+window is erased when any block that its read range touches holds a mark,
+which is why the window waits for its last block to complete. An erased symbol's token has ``erased`` = 1 and the
 demapper gives its carriers zero LLRs.
 
 Priority-resolution signals
@@ -536,7 +675,7 @@ Port                   Dir    Type                  Use
 ``fft_valid``          out    logic                 FFT input sample offered
 ``fft_ready``          in     logic                 the FFT's ``in_ready``
 ``fft_re``             out    signed [15:0]         real rail
-``fft_im``             out    signed [15:0]         imaginary rail, always 0
+``fft_im``             out    signed [15:0]         imaginary rail
 ``fft_last``           out    logic                 sample 4,095 of a block
 ``fft_tok``            out    ``fft_tok_t``         block token, ``inverse`` = 0
 ``fft_drain``          out    logic                 one-cycle pulse after a block
@@ -562,6 +701,8 @@ Port                   Dir    Type                  Use
 ``cs_busy``            out    logic                 physical carrier sense
 ``frame_end``          out    logic                 the frame's last sample has passed (pulse)
 ``frame_end_id``       out    logic [7:0]           its frame ID
+``frame_drop``         out    logic                 no frame information by the deadline (pulse)
+``frame_drop_id``      out    logic [7:0]           its frame ID
 ====================== ====== ===================== ===========================================
 
 Reset
@@ -571,8 +712,8 @@ Reset
 correlator sums, the AGC (``afe_gain`` = 32, a new block from sample 0), the
 impulse window and flags, the frame ID counter, the probe, the feeder and
 the FFT port. While ``rst_n`` is low, ``fft_req``, ``fft_valid``,
-``fft_drain``, ``bank_take``, ``sco_valid``, ``prs_detect``, ``cs_busy`` and
-``frame_end`` are low. Both reference copies are set to the SYNCP signs. The sample buffer, the
+``fft_drain``, ``bank_take``, ``sco_valid``, ``prs_detect``, ``cs_busy``,
+``frame_end`` and ``frame_drop`` are low. Both reference copies are set to the SYNCP signs. The sample buffer, the
 average memory, the correlator's sample ring and its one-period delay memory
 are not cleared, which is safe because nothing before ``n0`` is read. A frame being
 received is lost, and a block that was inside the FFT is lost with the FFT's
@@ -588,16 +729,21 @@ cycle, that ``fft_valid`` is only raised with ``fft_gnt`` and is held with its
 data until taken, that the token is constant over a block, that ``fft_last``
 comes with the 4,096th sample, that the gain does not move in the frame state,
 that samples reach the correlator exactly four cycles apart and that no
-reference write comes with ``mask_swap``.
+reference write comes with ``mask_swap``. The interpolator asserts that a
+block starts only when the previous one has drained, that the first whole
+part lies in -5 to 4, that every step is 0, 1 or 2 samples and the queue holds
+it, and that its output FIFO is never pushed full and holds a sample until the
+FFT takes it.
 
 Verification
 ------------
 
 The unit testbench runs the reference model's synchronizer
 (``nks::sync::Synchronizer``) over the ADC samples that the unit received, with
-the frame information at the samples where the unit got it, and compares the
-gain at every ``afe_tick``, every block that enters the FFT (token and all
-4,096 samples), every ``sco_q`` and every ``frame_end``. It also runs its own
+the frame information and the reference port's writes at the samples where
+the unit got them, and compares the gain at every ``afe_tick``, every block
+that enters the FFT (token and all 4,096 samples on both rails), every
+``sco_q``, every ``frame_end`` and every ``frame_drop``. It also runs its own
 coding of this chapter's decisions, written separately, and compares the unit
 with that too. Where a PRS's probe decides, search restarts at a sample that
 depends on the FFT's timing, which the testbench reads from the unit. The
@@ -657,7 +803,12 @@ Test                         Checks
 ``rx_sync_fcfail``           A failed FC: no payload read, carrier sense dropped, then the
                              next frame's blocks.
 ``rx_sync_late``             Frame information that never comes: search restarts after
-                             ``W_fc + INFO_LIMIT``, and the next frame against the chapter.
+                             ``W_fc + INFO_LIMIT`` with one ``frame_drop`` of the frame's ID,
+                             and the next frame against the chapter.
+``rx_sync_reference``        A reference for a notched mask written into the shadow copy, the
+                             active copy overwritten with inverted signs, ``mask_swap``, and
+                             the new shadow overwritten again, all before the first PPDU:
+                             both PPDUs of that mask received against the chapter.
 ============================ ===============================================================
 
 No unit test sends a PRS outside a listening slot. That case, with the weak
@@ -692,12 +843,14 @@ PRS report after the slot start      2,888 and 2,918 samples, slot 3,584
 missed frames at -7 dB               0 of 100
 false detections, 10^7 samples       0 on noise, 0 on the tone on the grid, 0 on
                                      the tone off it
-last payload sample into the FFT     2,197 to 2,886 cycles after ``frame_end``
+last payload sample into the FFT     2,229 to 2,916 cycles after ``frame_end``
 longest frame, last window's slip    -2,803 at +150 ppm (``q`` -2,468), 2,851 at
                                      -150 ppm (``q`` 2,510), every one of the
                                      4,098 blocks equal to the model
-                                     (``make test-rx_sync_long``)
-window read                          4,096 cycles a block
+                                     (``make test-rx_sync_long``, before the
+                                     interpolator)
+window read                          4,096 cycles from a block's first sample into
+                                     the FFT to its last
 ==================================== ==============================================
 
 With the FFT's latency of 4,124 cycles the last payload bin leaves the FFT at

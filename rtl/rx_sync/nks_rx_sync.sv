@@ -59,11 +59,13 @@ module nks_rx_sync #(
     input logic               preamble_ready,
 
     // Channel access
-    input  logic                           prs_slot,
-    output logic                           prs_detect,
-    output logic                           cs_busy,
-    output logic                           frame_end,
-    output logic [nks_pkg::FRAME_ID_W-1:0] frame_end_id
+    input logic prs_slot,
+    output logic prs_detect,
+    output logic cs_busy,
+    output logic frame_end,
+    output logic [nks_pkg::FRAME_ID_W-1:0] frame_end_id,
+    output logic frame_drop,  // frame information too late, no payload read
+    output logic [nks_pkg::FRAME_ID_W-1:0] frame_drop_id
 );
 
   localparam int unsigned INDEX_W = 16;
@@ -238,12 +240,15 @@ module nks_rx_sync #(
       .q             (avg_q)
   );
 
-  logic                  feed_start;
-  logic                  feed_from_buffer;
-  logic     [ADDR_W-1:0] feed_start_addr;
-  logic     [       2:0] feed_shift;
-  fft_tok_t              feed_tok;
-  logic                  feed_busy;
+  logic                     feed_start;
+  logic                     feed_from_buffer;
+  logic        [ADDR_W-1:0] feed_start_addr;
+  logic        [       2:0] feed_shift;
+  logic signed [      15:0] feed_q;
+  logic signed [      12:0] feed_distance;
+  logic                     feed_period;
+  fft_tok_t                 feed_tok;
+  logic                     feed_busy;
 
   nks_rx_sync_feed #(
       .CFG      (CFG),
@@ -254,6 +259,9 @@ module nks_rx_sync #(
       .start            (feed_start),
       .from_buffer      (feed_from_buffer),
       .start_addr       (feed_start_addr),
+      .q                (feed_q),
+      .distance         (feed_distance),
+      .period           (feed_period),
       .shift            (feed_shift),
       .tok              (feed_tok),
       .busy             (feed_busy),
@@ -347,6 +355,9 @@ module nks_rx_sync #(
       .feed_from_buffer  (feed_from_buffer),
       .feed_start_addr   (feed_start_addr),
       .feed_shift        (feed_shift),
+      .feed_q            (feed_q),
+      .feed_distance     (feed_distance),
+      .feed_period       (feed_period),
       .feed_tok          (feed_tok),
       .feed_busy         (feed_busy),
       .window_read       (feed_buffer_en && block_grant),
@@ -360,7 +371,9 @@ module nks_rx_sync #(
       .prs_detect        (prs_detect),
       .cs_busy           (cs_busy),
       .frame_end         (frame_end),
-      .frame_end_id      (frame_end_id)
+      .frame_end_id      (frame_end_id),
+      .frame_drop        (frame_drop),
+      .frame_drop_id     (frame_drop_id)
   );
 
   // ---------------------------------------------------------------------------

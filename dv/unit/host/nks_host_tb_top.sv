@@ -134,6 +134,13 @@ module nks_host_tb_top
     input logic        ev_line_lost,
     input logic        ev_tx_underrun,
 
+    // Back-off state and orphan count, priority p in bits of index p
+    input logic [ 7:0] backoff_bpc,
+    input logic [15:0] backoff_deferral,
+    input logic [31:0] backoff_count,
+    input logic [ 3:0] backoff_held,
+    input logic [15:0] orphan_count,
+
     output logic commit_pending,  // testbench view of TM_COMMIT[31]
     input  logic preset_counters, // loads the event counters near their limit
 
@@ -148,9 +155,12 @@ module nks_host_tb_top
     // Receive frame in flight, ORed with rx_in_flight
     input  logic        flight_start,
     input  logic        flight_info,
+    input  logic [ 7:0] flight_frame_id,
     input  logic [11:0] flight_sym_count,
     input  logic        flight_fc_fail,
     input  logic        flight_done,
+    input  logic        flight_drop,
+    input  logic [ 7:0] flight_drop_id,
     output logic        flight_rx_in_flight,
 
     // Tone-map estimator behind the host's ports
@@ -331,6 +341,11 @@ module nks_host_tb_top
       .tx_in_flight     (tx_in_flight),
       .rx_in_flight     (rx_in_flight || rx_flight),
       .events           (events),
+      .backoff_bpc      (backoff_bpc),
+      .backoff_deferral (backoff_deferral),
+      .backoff_count    (backoff_count),
+      .backoff_held     (backoff_held),
+      .orphan_count     (orphan_count),
       .period_build     (period_build),
       .mask_staged      (mask_staged),
       .period_built     (period_built),
@@ -354,9 +369,12 @@ module nks_host_tb_top
       .rst_n          (rst_n),
       .frame_start    (flight_start),
       .frame_valid    (flight_info),
+      .frame_id       (flight_frame_id),
       .frame_sym_count(flight_sym_count),
       .frame_fc_fail  (flight_fc_fail),
       .frame_done     (flight_done),
+      .frame_drop     (flight_drop),
+      .frame_drop_id  (flight_drop_id),
       .rx_in_flight   (rx_flight)
   );
 

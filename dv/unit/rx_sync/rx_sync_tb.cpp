@@ -13,6 +13,7 @@
 #include "channel_model.h"
 #include "nks_model.h"
 #include "nks_model_sync.h"
+#include "nks_sync_interp_table.h"
 #include "nks_tb.h"
 
 namespace {
@@ -46,15 +47,26 @@ constexpr int kTailHold = 2048;
 constexpr int kMaxSymbols = 4095;  // payload symbols of the longest frame
 constexpr long kDecisionSlack = 16;  // samples, see compare_with_reference
 
-// Sign of each SYNCP sample, +1 for zero
-const std::vector<int> &reference_sign() {
-  static const std::vector<int> sign = [] {
+// Sign of each correlation reference sample, +1 for zero. It is the SYNCP's
+// after reset, and a scenario that writes a new reference before its first
+// PPDU sets it for the whole run.
+std::vector<int> &reference_sign() {
+  static std::vector<int> sign = [] {
     std::vector<int> out;
     for (int32_t v : nks::syncp_table()) out.push_back(v < 0 ? -1 : 1);
     return out;
   }();
   return sign;
 }
+
+// A write on the period port or a mask_swap, before the sample `sample`
+struct PeriodOp {
+  long sample = 0;
+  bool swap = false;
+  bool active = false;
+  int addr = 0;
+  int value = 0;
+};
 
 // One block as it entered the FFT
 struct Block {
@@ -67,6 +79,7 @@ struct Block {
   int offset = 0;
   int exponent = 0;
   std::vector<int> re;
+  std::vector<int> im;
   long start_sample = 0;  // samples written when its first sample was taken
   long end_cycle = 0;     // cycle of its last sample
   long start_cycle = 0;
@@ -132,6 +145,55 @@ int probe_agree(const std::vector<int> &re) {
     if (turned[turn] > 0) ++agree;
   }
   return agree;
+}
+
+// INTERPOLATION
+// The chapter's interpolation, with the position carried from sample to sample
+// as the unit does, and every phase's taps expanded from the table.
+struct PhaseTaps {
+  int re[8];
+  int im[8];
+};
+
+const std::vector<PhaseTaps> &phase_taps() {
+  static const std::vector<PhaseTaps> taps = [] {
+    std::vector<PhaseTaps> out(256);
+    for (int p = 0; p < 256; ++p) {
+      for (int n = 0; n < 8; ++n) {
+        if (p <= 128) {
+          out[size_t(p)].re[n] = nks::sync::kInterpCoef[p][n][0];
+          out[size_t(p)].im[n] = nks::sync::kInterpCoef[p][n][1];
+        } else {
+          // c[p][n] = conj(c[256 - p][1 - n]) over tap offsets -3 to 4
+          out[size_t(p)].re[n] = nks::sync::kInterpCoef[256 - p][7 - n][0];
+          out[size_t(p)].im[n] = -nks::sync::kInterpCoef[256 - p][7 - n][1];
+        }
+      }
+    }
+    return out;
+  }();
+  return taps;
+}
+
+int rail(long long sum) {
+  const long long v = (sum + 2048) >> 12;
+  return int(std::min(32767LL, std::max(-32768LL, v)));
+}
+
+// value(k) is the input at offset k from the block sample's whole position
+template <typename Value>
+void interp_sample(long long position, const Value &value, int &re, int &im) {
+  const int whole = int(position >> 24);
+  const PhaseTaps &c = phase_taps()[size_t((position >> 16) & 255)];
+  long long sum_re = 0;
+  long long sum_im = 0;
+  for (int n = 0; n < 8; ++n) {
+    const long long v = value(whole + n - 3);
+    sum_re += v * c.re[n];
+    sum_im += v * c.im[n];
+  }
+  re = rail(sum_re);
+  im = rail(sum_im);
 }
 
 struct ModelFrame {
@@ -417,10 +479,21 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     pre.gi = fc_gi;
     pre.exponent = -4;
     pre.re.resize(4096);
-    // The mean of the kept periods in bits 15:4, 16 / K rounded to 2^-12
+    pre.im.resize(4096);
+    // The mean of the kept periods in bits 15:4, 16 / K rounded to 2^-12,
+    // interpolated around the period's sample 256
     const long long reciprocal[4] = {65536, 32768, 21845, 16384};
+    std::vector<long long> mean(512);
+    for (int i = 0; i < 512; ++i) mean[size_t(i)] = (avg[i] * reciprocal[kept_count - 1] + 2048) >> 12;
+    long long position = 0;
     for (int t = 0; t < 4096; ++t) {
-      pre.re[t] = int((avg[(t + fc_gi + 264) % 512] * reciprocal[kept_count - 1] + 2048) >> 12);
+      const int j = (t + fc_gi + 264) % 512;
+      if (t == 0 || j == 0) {
+        position = 1LL * q * (j - 256) + 32768;
+      } else {
+        position += q;
+      }
+      interp_sample(position, [&](int k) { return mean[size_t((j + k + 1024) % 512)]; }, pre.re[t], pre.im[t]);
     }
     run.blocks.push_back(pre);
 
@@ -443,12 +516,18 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       b.offset = offset;
       b.exponent = -4;
       b.re.resize(4096);
+      b.im.resize(4096);
+      // The read range reaches 8 samples either side of the window
       bool erased = false;
-      for (long k = (start / 64) * 64; k <= ((start + 4095) / 64) * 64 + 63 && k < total; ++k) {
+      for (long k = ((start - 8) / 64) * 64; k <= ((start + 4103) / 64) * 64 + 63 && k < total; ++k) {
         if (mark[k]) erased = true;
       }
       b.erased = erased;
-      for (int t = 0; t < 4096; ++t) b.re[t] = (start + t < total) ? x[start + t] * 16 : 0;
+      long long position = 1LL * q * (shift_of(gi) - 2048) + 32768;
+      for (int t = 0; t < 4096; ++t, position += q) {
+        interp_sample(position, [&](int k) { return start + t + k < total ? 16LL * x[start + t + k] : 0LL; },
+                      b.re[t], b.im[t]);
+      }
       return b;
     };
     const long w_fc = F + 4872 + fc_gi;
@@ -516,15 +595,18 @@ struct Scenario {
   int fc_gi = 756;
   long reset_at = -1;  // receiver sample at which rst_n is pulsed
   size_t plans_after_reset = 0;
+  std::vector<PeriodOp> period_program;  // driven one a cycle from cycle 40 after reset
   long samples = 0;
 };
 
-std::vector<double> ppdu_samples(int symbols, int gi, int fc_gi, double level) {
+std::vector<double> ppdu_samples(int symbols, int gi, int fc_gi, double level,
+                                 const nks::CarrierMask &mask = nks::CarrierMask{}) {
   nks::TxFrame frame;
   frame.fc.type = nks::FrameType::sound;
   frame.fc.symbols = symbols;
   frame.map.gi = gi;
   frame.robo_gi = fc_gi;
+  frame.mask = mask;
   frame.mask.band = nks::Band::mhz30;
   const nks::TxResult result = nks::transmit(frame);
   std::vector<double> out(result.dac.size());
@@ -544,6 +626,9 @@ struct Epoch {
   std::vector<Block> blocks;
   std::vector<long> frame_end_samples;
   std::vector<long> frame_end_cycles;
+  std::vector<PeriodOp> period_ops;
+  std::vector<long> drop_samples;  // frame_drop, the last sample written
+  std::vector<int> drop_ids;
   std::vector<long> prs_detect_samples;
   std::vector<std::pair<long, long>> busy;  // cs_busy intervals in samples
   std::vector<long> tick_cycle;             // cycle of each sample's afe_tick
@@ -654,6 +739,21 @@ class Harness {
       }
       Epoch &now = epochs_.back();
 
+      // Reference writes and the swap
+      dut.period_wr_valid = 0;
+      dut.mask_swap = 0;
+      if (epochs_.size() == 1 && long(bench_.cycle()) >= 40 && program_index_ < scenario.period_program.size() &&
+          !in_reset) {
+        PeriodOp op = scenario.period_program[program_index_++];
+        op.sample = long(now.x.size());
+        dut.mask_swap = op.swap;
+        dut.period_wr_valid = !op.swap;
+        dut.period_wr_active = op.active;
+        dut.period_wr_addr = op.addr;
+        dut.period_wr_sample = uint16_t(op.value);
+        now.period_ops.push_back(op);
+      }
+
       // Frame information after each FC block
       if (info_due >= 0 && long(bench_.cycle()) >= info_due) {
         info_due = -1;
@@ -722,7 +822,7 @@ class Harness {
             block_open = true;
           }
           current.re.push_back(static_cast<int16_t>(dut.fft_re));
-          bench_.check(dut.fft_im == 0, "imaginary rail not zero");
+          current.im.push_back(static_cast<int16_t>(dut.fft_im));
           if (dut.fft_last) {
             bench_.check(current.re.size() == 4096, "block of " + std::to_string(current.re.size()) + " samples");
             if (current.kind == kKindFc) {
@@ -739,6 +839,10 @@ class Harness {
           bench_.check(dut.afe_tick, "frame_end away from an afe_tick");
           now.frame_end_samples.push_back(long(now.x.size()) - 2);
           now.frame_end_cycles.push_back(long(bench_.cycle()));
+        }
+        if (dut.frame_drop) {
+          now.drop_samples.push_back(long(now.x.size()) - 1);
+          now.drop_ids.push_back(int(dut.frame_drop_id));
         }
         if (dut.prs_detect) {
           now.prs_detect_samples.push_back(long(now.x.size()) - 1);
@@ -769,6 +873,7 @@ class Harness {
   nks::Bench<Dut> bench_;
   std::vector<Epoch> epochs_;
   size_t plan_index_ = 0;
+  size_t program_index_ = 0;
   int info_frame_id_ = 0;
   int pending_takes_ = 0;
   Epoch::Info now_info_;
@@ -804,9 +909,11 @@ void compare_with_model(nks::Bench<Dut> &bench, const Epoch &epoch, const ModelR
                     got.offset == want.offset && got.exponent == want.exponent,
                 "block " + std::to_string(i) + " token " + describe(got) + ", model " + describe(want));
     for (int t = 0; t < 4096; ++t) {
-      if (got.re[t] != want.re[t]) {
+      const int want_im = want.im.empty() ? 0 : want.im[t];
+      if (got.re[t] != want.re[t] || got.im[t] != want_im) {
         bench.fail("block " + std::to_string(i) + " (" + describe(want) + ") sample " + std::to_string(t) + " is " +
-                   std::to_string(got.re[t]) + ", model " + std::to_string(want.re[t]));
+                   std::to_string(got.re[t]) + " " + std::to_string(got.im[t]) + ", chapter " +
+                   std::to_string(want.re[t]) + " " + std::to_string(want_im));
       }
     }
     ++blocks_checked;
@@ -885,7 +992,16 @@ nks::sync::Synchronizer run_reference(const Epoch &epoch, int fc_gi, long probe_
   config.probe_samples = int(probe_samples);
   nks::sync::Synchronizer model(config);
   size_t info = 0;
+  size_t op = 0;
   for (long n = 0; n < until; ++n) {
+    for (; op < epoch.period_ops.size() && epoch.period_ops[op].sample <= n; ++op) {
+      const PeriodOp &w = epoch.period_ops[op];
+      if (w.swap) {
+        model.mask_swap();
+      } else {
+        model.period_write(w.active, w.addr, w.value);
+      }
+    }
     while (info < epoch.infos.size()) {
       const InfoPlan &plan = epoch.infos[info].plan;
       const long due =
@@ -1086,9 +1202,10 @@ size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc
                 prefix("block " + std::to_string(i) + " token " + describe(got) + ", model " + describe(expected)));
     bench.check(want.re.size() == 4096, prefix("block of " + std::to_string(want.re.size())));
     for (int t = 0; t < 4096; ++t) {
-      if (got.re[t] != want.re[t]) {
+      if (got.re[t] != want.re[t] || got.im[t] != want.im[t]) {
         bench.fail(prefix("block " + std::to_string(i) + " (" + describe(expected) + ") sample " + std::to_string(t) +
-                          " is " + std::to_string(got.re[t]) + ", model " + std::to_string(want.re[t])));
+                          " is " + std::to_string(got.re[t]) + " " + std::to_string(got.im[t]) + ", model " +
+                          std::to_string(want.re[t]) + " " + std::to_string(want.im[t])));
       }
     }
     preambles += expected.kind == kKindPreamble;
@@ -1128,6 +1245,23 @@ size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc
     bench.check(model.ends[f].last_sample == epoch.frame_end_samples[f],
                 prefix("frame_end after sample " + std::to_string(epoch.frame_end_samples[f]) + ", model " +
                        std::to_string(model.ends[f].last_sample)));
+  }
+
+  // Frames given up for late frame information, within the decision slack
+  size_t model_drops = 0;
+  while (model_drops < model.drops.size() && model.drops[model_drops].last_sample + kDecisionSlack < horizon) {
+    ++model_drops;
+  }
+  bench.check(epoch.drop_ids.size() >= model_drops && (horizon < total || epoch.drop_ids.size() == model.drops.size()),
+              prefix(std::to_string(model.drops.size()) + " frames dropped, unit " +
+                     std::to_string(epoch.drop_ids.size())));
+  for (size_t f = 0; f < model_drops && f < epoch.drop_ids.size(); ++f) {
+    bench.check(epoch.drop_ids[f] == (model.drops[f].frame_id & 0xff) &&
+                    std::labs(epoch.drop_samples[f] - model.drops[f].last_sample) <= kDecisionSlack,
+                prefix("frame " + std::to_string(epoch.drop_ids[f]) + " dropped after sample " +
+                       std::to_string(epoch.drop_samples[f]) + ", model frame " +
+                       std::to_string(model.drops[f].frame_id) + " after " +
+                       std::to_string(model.drops[f].last_sample)));
   }
 
   // CARRIER SENSE
@@ -1197,8 +1331,8 @@ int main(int argc, char **argv) {
   const std::string scenario_name = [&]() {
     const uint64_t code = bench.plusarg("scenario", 0);
     const char *names[] = {"frames", "tone", "impulse", "sco",        "prs",     "reset",
-                           "fcfail", "late", "toneframes", "boundary", "offgrid", "long"};
-    return std::string(code < 12 ? names[code] : "frames");
+                           "fcfail", "late", "toneframes", "boundary", "offgrid", "long", "reference"};
+    return std::string(code < 13 ? names[code] : "frames");
   }();
 
   Scenario s;
@@ -1213,23 +1347,51 @@ int main(int argc, char **argv) {
   double tone_level_db = -100.0;  // tone under the frames, against the SYNCP's power
   std::vector<double> idle_lead(lead, 0.0);
 
+  // A new reference for a notched mask goes into the shadow copy, the active
+  // copy is overwritten with inverted signs, and the swap brings the new one in
+  // before the first PPDU. The inverted copy, now the shadow, is written again.
+  // Neither inverted copy must reach the correlator.
+  nks::CarrierMask mask;
+  if (scenario_name == "reference") {
+    const int first = int(bench.uniform(100, 900));
+    const int width = int(bench.uniform(60, 200));
+    for (int k = first; k < first + width; ++k) mask.notched[size_t(k)] = 1;
+    const std::vector<int32_t> period = nks::syncp_period(mask);
+    std::vector<int> &sign = reference_sign();
+    int changed = 0;
+    for (int k = 0; k < 512; ++k) {
+      const int next = period[size_t(k)] < 0 ? -1 : 1;
+      changed += next != sign[size_t(k)];
+      sign[size_t(k)] = next;
+      s.period_program.push_back(PeriodOp{0, false, false, k, period[size_t(k)]});
+    }
+    bench.check(changed > 0, "the notched mask leaves the reference as it was");
+    for (int k = 0; k < 512; ++k) {
+      s.period_program.push_back(PeriodOp{0, false, true, k, period[size_t(k)] < 0 ? 1000 : -1000});
+    }
+    s.period_program.push_back(PeriodOp{0, true, false, 0, 0});
+    for (int k = 0; k < 512; ++k) {
+      s.period_program.push_back(PeriodOp{0, false, false, k, period[size_t(k)] < 0 ? 1000 : -1000});
+    }
+  }
+
   if (scenario_name == "frames" || scenario_name == "impulse" || scenario_name == "sco" ||
       scenario_name == "reset" || scenario_name == "fcfail" || scenario_name == "late" ||
-      scenario_name == "toneframes" || scenario_name == "long") {
+      scenario_name == "toneframes" || scenario_name == "long" || scenario_name == "reference") {
     // The longest frame has the most payload symbols that sizing accepts (access chapter).
     const bool clocked = scenario_name == "sco" || scenario_name == "long";
     const int gi1 = clocked ? 556 : int(bench.uniform(556, 1200));
     const int n1 = scenario_name == "long" ? kMaxSymbols : scenario_name == "sco" ? 5 : int(bench.uniform(1, 3));
     append(s.tx, idle_lead);
     s.ppdu_starts.push_back(long(s.tx.size()));
-    append(s.tx, ppdu_samples(n1, gi1, s.fc_gi, level));
+    append(s.tx, ppdu_samples(n1, gi1, s.fc_gi, level, mask));
     s.plans.push_back(InfoPlan{false, n1, gi1, true});
     append(s.tx, std::vector<double>(4000, 0.0));
     if (scenario_name == "frames" || scenario_name == "reset" || scenario_name == "fcfail" ||
-        scenario_name == "late" || scenario_name == "toneframes") {
+        scenario_name == "late" || scenario_name == "toneframes" || scenario_name == "reference") {
       const int gi2 = int(bench.uniform(556, 4712));
       s.ppdu_starts.push_back(long(s.tx.size()));
-      append(s.tx, ppdu_samples(1, gi2, s.fc_gi, level));
+      append(s.tx, ppdu_samples(1, gi2, s.fc_gi, level, mask));
       s.plans.push_back(InfoPlan{false, 1, gi2, true});
       append(s.tx, std::vector<double>(3000, 0.0));
     }
@@ -1556,6 +1718,19 @@ int main(int argc, char **argv) {
                                 " LSBs from the mean of the periods without the burst");
     const int hit_periods = frame.periods - int(clean.size());
     detail += " M=" + std::to_string(frame.periods) + " hit=" + std::to_string(hit_periods);
+  }
+  if (scenario_name == "reference") {
+    bench.check(epoch.period_ops.size() == s.period_program.size(),
+                "reference program: " + std::to_string(epoch.period_ops.size()) + " of " +
+                    std::to_string(s.period_program.size()) + " port operations before the first PPDU");
+    bench.check(model.frames.size() == 2, "frames received with the new reference: " +
+                                               std::to_string(model.frames.size()));
+    detail += " notched_reference";
+  }
+  if (scenario_name == "late") {
+    bench.check(epoch.drop_ids.size() == 1, "frame_drop pulsed " + std::to_string(epoch.drop_ids.size()) +
+                                                " times for one frame without information");
+    detail += " dropped=" + std::to_string(epoch.drop_ids.size());
   }
   if (scenario_name == "sco") {
     const double q_true = -s.channel.clock_offset_ppm * 1e-6 * 16777216.0;

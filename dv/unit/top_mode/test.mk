@@ -4,14 +4,25 @@
 TOP_MODE_CHAIN := build/model-chain/top_mode_chain
 TOP_MODE_CHAIN_CPP := dv/model/top_mode_chain.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
 
-$(TOP_MODE_CHAIN): $(TOP_MODE_CHAIN_CPP) $(MODEL_LIB) $(wildcard dv/model/*.h dv/top/*.h)
+# The model library's variable is set after this file is read, so its path is spelt out.
+TOP_MODE_MODEL_LIB := build/model/libnks_model.a
+
+$(TOP_MODE_CHAIN): $(TOP_MODE_CHAIN_CPP) $(TOP_MODE_MODEL_LIB) $(wildcard dv/model/*.h dv/top/*.h)
 	@mkdir -p $(@D)
-	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ $(TOP_MODE_CHAIN_CPP) $(MODEL_LIB)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ $(TOP_MODE_CHAIN_CPP) $(TOP_MODE_MODEL_LIB)
 
 # MODEL_CHAIN_ARGS picks cases, for example "+band=1 +gi=556 +medium=0"
 .PHONY: model-top-mode
 model-top-mode: $(TOP_MODE_CHAIN)
 	@$(TOP_MODE_CHAIN) $(MODEL_CHAIN_ARGS) | tee build/model-chain/top_mode.log
+
+# The clock-offset cases at GI 556 on both bands, with the window interpolator
+# and without it (receive chapter, "Interpolation")
+.PHONY: model-top-mode-sco
+model-top-mode-sco: $(TOP_MODE_CHAIN)
+	@for interp in 1 0; do for medium in 2 3; do \
+	  echo "interpolator $$interp"; $(TOP_MODE_CHAIN) +gi=556 +medium=$$medium +interp=$$interp; \
+	done; done | tee build/model-chain/top_mode_sco.log
 
 # Top-mode frames on the two-station loopback, with the receive units compared
 # with the models at their boundaries. The review harness picks the sequence.

@@ -77,6 +77,10 @@ specification alone.
   level (`make test-top_review_tone`, `make test-top_review_tone_strong`,
   `make test-top_sync_tones`, with one tone on the carrier grid and one off
   it).
+  Every window and the preamble block are read through a complex 8-tap
+  interpolator that takes the sample-clock offset out of each window. In the
+  model chain the top mode at +150 and -150 ppm then passes 32 of 32 PBs on
+  the 30 MHz band, against none without it (`make model-top-mode-sco`).
 - Channel estimator, soft demapper, turbo decoder and receive back end. The
   demapper drops and counts payload whose frame information never came, at
   the frame end (`make test-demapper_orphan`).
@@ -117,10 +121,15 @@ and `make test` runs all 16, which hold every pair of settings
 an impulse breaks gets the status record, body and SACK bit that the models
 give from the receiver's own LLRs (`make test-top_channel_impulse_fail`).
 When both stations queue a frame in one
-CSMA round, the smaller back-off draw goes first and each frame's slot count
-follows the LFSR (`make test-top_access_contention`), and with the mains 5%
-off `LINE_CFG` no station sends in stay-out and every frame comes back exact
-(`make test-top_access_mains`).
+CSMA round, the smaller back-off draw goes first, and each frame's slot count
+and both stations' `BACKOFF_STATE` registers follow the back-off rules
+(`make test-top_access_contention`). With the mains 5% off `LINE_CFG`, and
+with its frequency stepping inside a frame, no station sends in stay-out and
+every frame comes back exact (`make test-top_access_mains`). A frame refused
+at admission holds off the receiving station's own frame, which is in
+back-off, for its whole length (`make test-top_errors_refused`), and the
+automatic SACK starts no earlier than `RIFS` after the frame's last sample
+(`make test-top_access_regions`).
 
 The top mode (4096-QAM at rate 8/9, GI 556, 520-octet PBs) is received in
 full on the 30 MHz band over the noiseless channel: 32 of 32 PBs, the last
@@ -137,27 +146,28 @@ them:
   (`make test-top_sustained`). At GI 556 the payload windows take in 94
   samples of each symbol ramp, which limits the payload EVM to about -37 dB,
   at the edge of what 4096-QAM at rate 8/9 needs.
-- At +-150 ppm the sample-clock offset's interference within one window
-  (about -13 dB EVM) makes the top mode impossible without a resampler, which
-  the specification does not have (`top_mode_channels`).
+- At +150 ppm the top mode passes 32 of 32 PBs on the 30 MHz band at the top
+  level (`make run-top_mode_channels.2`), but on the 50 MHz band at -150 ppm
+  only 15 of 32 (`make run-top_mode_channels.3`), because the window
+  interpolator leaks into the carriers above about 1,500 and the channel
+  model cannot resample the carriers next to half the sample rate.
 - Under a tone 10 dB above the SYNCP the second of two frames is never
   recorded (`top_sync_tone_above`).
 - In the tone-map loading loop the data frame of the region with impulses
   loses PBs on the map that B's estimate gives with the reset thresholds and
   margin, while the quiet regions lose none (`top_tonemap_loading`).
-- The automatic SACK starts 118 cycles short of `RIFS` (`top_access_regions`).
 - Over the noiseless channel two mode runs on the 50 MHz band lose a
   symbol to the impulse rule's erasure, the FC of a ROBO frame at
   `ROBO_GI` 1,500 and the payload of a 256-QAM frame at GI 556
   (`make run-top_modes.7`, `make run-top_modes.12`).
-- A station that takes the other's preamble for a PRS in its listening
-  slot loses that frame and goes on air before it ends
-  (`top_errors_refused`).
+- A station that takes the other's preamble for a PRS in its listening slot
+  receives nothing of that frame, and holds off for `EIFS` only
+  (`make test-top_errors_lost_round` passes with an `EIFS` longer than the
+  frame).
 
 ## Not built yet
 
 - MPDU bursts. The channel-access engine sends single frames.
-- A resampler for the sample-clock offset.
 - Layout of the whole block. Each unit is laid out alone.
 
 ## Measured results
@@ -176,10 +186,12 @@ is an estimate at the slow corner before layout.
 | IFFT against exact DFT, worst RMS / peak error | 3 / 12 LSB | 1.97 / 6.61 LSB | `make test-fft_numpy`, `make test-fft_model` |
 | Fixed point against double at PER 10^-2, 4 iterations, whole receive chain | within 0.5 dB | MINI-ROBO, ROBO and HS-ROBO 0.00 dB, 64-QAM 16/21 0.07 dB, 4096-QAM 8/9 0.09 dB (37.90 against 37.81 dB) | `make study-chain` |
 | Fixed point against double at PER 10^-2, 4 iterations, at the constellation | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, without FFT, sync or estimation | `make study` |
-| Whole block at 2,500 ps | met | met by 14 ps; 466,870 cells, 97,939 registers, 157,495 um² (estimate before layout) | `make synth TOP=nks_top` |
-| Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_tx_bits`, 99,775 cells: setup +468.6 / +982.9 ps, hold +13.9 / +8.9 ps, 0 violations); the layouts of `nks_chest`, `nks_host` and `nks_tonemap` predate their current RTL; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
-| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out; not run on the current RTL of the three units above | `make equiv-routed TOP=unit` |
-| Synthesized `nks_top` from unknown state: every control output known from the first edge in reset, and a top-level test passed | passes | reset test 5 of 5 seeds passed in four states; `top_tx` 2 of 2 runs passed on the netlist, every DAC sample equal to the model's; cell timing off | `make gls` |
+| Whole block at 2,500 ps | met | met by 14 ps; 466,870 cells, 97,939 registers, 157,495 um² (estimate before layout, on the RTL before the synchronizer's window interpolator) | `make synth TOP=nks_top` |
+| Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_tx_bits`, 99,775 cells: setup +468.6 / +982.9 ps, hold +13.9 / +8.9 ps, 0 violations); the layouts of `nks_rx_sync`, `nks_chest`, `nks_host` and `nks_tonemap` predate their current RTL; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
+| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out; not run on the current RTL of the four units above | `make equiv-routed TOP=unit` |
+| Synthesized `nks_top` from unknown state: every control output known from the first edge in reset, and a top-level test passed | passes | reset test 5 of 5 seeds passed in four states; `top_tx` 2 of 2 runs passed on the netlist, every DAC sample equal to the model's; cell timing off; on the RTL before the synchronizer's window interpolator | `make gls` |
+| Top mode over three taps and at +150 and -150 ppm, GI 556, 756 and 4,712, both bands | every PB within 4 iterations | 30 MHz band: 32 of 32 PBs in `make run-top_mode_channels.2` and in runs 2 to 9 of `top_mode_channels_all`, 31 of 32 in its run 1 (GI 556, three taps); 50 MHz band: 15 to 24 of 32 in 4 runs; runs 1 and 3 to 12 of the eighteen were made before the channel estimator's latest changes, and runs 10 and 13 to 18 not on this RTL | `make test-top_mode_channels`, `make test-top_mode_channels_all` |
+| Top mode at +150 and -150 ppm through the receive models, GI 556 | none given | 32 of 32 PBs on the 30 MHz band, 21 and 22 of 32 on the 50 MHz band; 0 of 32 on both without the window interpolator | `make model-top-mode-sco` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 9,922 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel (`make run-top_review_top_mode.3`); 10,974 on the 50 MHz band with PBs 20 and 25 failed (`make test-top_sustained`) | `make test-top_review_top_mode`, `make test-top_sustained` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
