@@ -15,7 +15,7 @@ Mapper and shaper
 -----------------
 
 - Late symbol: the cut PPDU is tested at unit level only (``make test-shaper_late``), and no test reads TX status bit 20, because no top-level test stalls the FFT.
-- A cut SACK has no TX status record, so its cut stays held until a record with the same frame tag comes or a later cut replaces it. Found by reasoning, not tested.
+- A late cut of a SACK is kept off the TX status records by the engine's ``tx_sack`` (top chapter). ``cae_sack`` checks that signal, but no test cuts a SACK.
 
 Receive synchronizer
 --------------------
@@ -54,7 +54,7 @@ Channel estimator
 Demapper
 --------
 
-- Frame information: payload without frame information is dropped and counted at the frame end (``make test-demapper_orphan``), but only the latest ended frame is kept, ``orphan_count`` has no host register, and no top-level test loses an FC.
+- Frame information: payload without frame information is dropped and counted at the frame end (``make test-demapper_orphan``), but only the latest ended frame is kept, and no top-level test loses an FC, so ``ORPHAN_COUNT`` is read at the top level only as 0 (``top_errors_refused``).
 - A frame whose frame-info token comes after ``INFO_LIMIT`` now closes at the synchronizer's ``frame_drop`` (``make test-host_flight``, ``make test-rx_sync_late``), but ``nks_top_rx_flight`` keeps only the latest dropped frame ID, and no top-level test sends a token that late, so what the demapper does with its announced payload is not tested.
 
 Turbo decoder
@@ -81,18 +81,17 @@ Tone-map estimator
 Channel-access engine
 ---------------------
 
-- ``top_access_regions``: the automatic SACK rises 118 cycles short of ``RIFS`` and the switch gap, because ``frame_end`` comes about 30 samples before the frame's last sample. Only that test checks the lower bound.
-- ``top_errors_refused``: station B takes A's preamble for a PRS in its own listening slot, so it never receives the frame, and a later false detection ends its round so that it goes on air 19,330 cycles before A's PPDU ends.
+- The automatic SACK counts ``RIFS`` from 128 cycles after ``frame_end``, the receiver's lead in a clean channel. In ``top_access_regions`` it rises 36,026 cycles after the last sample, 10 cycles above ``RIFS`` and the switch gap, and only that test checks the lower bound.
+- A frame whose preamble reaches a station in one of its listening slots is taken for a PRS, so that station receives nothing of it and holds off for ``EIFS`` only (``top_errors_lost_round``). A frame longer than ``EIFS`` can then meet the station's transmission.
 - Bursts are not built, because the TX descriptor has no burst field.
 - The first cycle of each beacon period is outside every region, so a priority round or back-off that reaches it ends there.
 - An early mains crossing is corrected over two beacon periods with an overshoot (``cae_line``).
 - A region-map frame that fits no region waits at the head of the queue until the host aborts it.
 - A SACK owed while the engine waits for its own response is dropped 4,096 cycles after it was due.
-- A beacon that asks for a response waits ``RESP_WAIT`` and reports a collision, because only data frames are answered. Found by reasoning, not tested.
 - Each probe of a waiting frame raises ``tx_in_flight`` for about 26 cycles and delays a pending commit by that long.
 - The PRS starts 17 cycles into its slot, after the receive-off gap (access chapter).
-- The ``RESP_WAIT`` reset value of 100,000 cycles leaves little margin over ``RIFS``, the SACK's air time and the FC decoding. The margin was not measured.
-- No register shows BPC or the deferral counter, so ``top_access_contention`` checks the back-off only through slot counts, and at priority 0 only the order of the frames. No mains phase step has yet come during a frame in ``top_access_mains``.
+- The ``RESP_WAIT`` reset value of 100,000 cycles leaves little margin over ``RIFS``, the SACK's air time and the FC decoding: an answered frame's TX status is taken 87,037 to 87,058 cycles after its last sample in ``top_access_regions`` and ``top_access_contention``, with 256 samples of channel latency each way and no multipath.
+- ``top_access_mains`` steps the mains frequency inside a frame, but no run steps its phase alone.
 - ``cae_random`` does not check the cause of each rejection when the region tables change during the run.
 - The proofs replace the sizing divider with free results, so the divider is checked in simulation only.
 
@@ -102,17 +101,19 @@ Top level
 - ``top_mode_channels``: run 2 (30 MHz band, GI 756, +150 ppm) passes 32 of 32 PBs. On the 50 MHz band run 1 (three taps, no offset) passes 27 of 32, with PBs 0 to 4 of payload symbol 0 failed although no impulse came (cause not examined), and run 3 (GI 4712, -150 ppm) passes 15 of 32, because of the interpolator's leak above carrier 1,500 and the channel model next to half the sample rate (receive chapter, ``make model-top-mode-sco``).
 - ``top_mode_channels_all``: on the 30 MHz band runs 2 to 9 (GI 556, 756 and 4,712, three taps, +150 and -150 ppm) pass 32 of 32 PBs, and run 1 (GI 556, three taps) 31 of 32 with one PB at the 4-iteration cap. On the 50 MHz band runs 11 and 12 (GI 556, +150 and -150 ppm) pass 15 and 17 of 32 for the reasons of ``top_mode_channels``. Only run 2 was made after the channel estimator's latest changes, runs 1 and 3 to 12 before them, and runs 10 and 13 to 18 were not made on the interpolator.
 - ``top_sustained`` and run 1 of ``top_review_top_mode`` (the same case): on the 50 MHz band every PB of the 32-PB frame passes within 3 iterations over the noiseless channel, but station B sends no SACK, whose cause was not examined, so the sender's TX status shows no response.
-- ``top_modes``: ``make test`` runs 2 of the plan's 25 runs, and runs 13 to 21, 23 and 25 were never made on the current RTL, so not every pair of settings is checked in CI.
-- ``top_modes_top`` run 2, ``top_modes_full`` and ``top_modes_single`` are outside ``make test`` and were not run on the current RTL.
+- ``top_modes`` run 12: over the noiseless channel the receiver erases the only payload symbol of the 256-QAM frame at rate 1/2 and GI 556 (50 MHz band, three notches) by the impulse rule, and the synchronizer model erases it too on the same samples, so the PB fails. Which samples pass the threshold was not examined.
+- ``top_modes`` run 7: over the noiseless channel the receiver erases the FC symbol of the ROBO frame at ``ROBO_GI`` 1,500 (50 MHz band, no notch) by the impulse rule, so its FC fails and no PB comes. The synchronizer model erases it too, and every receive unit matches its model (``+boundary=1 +sync_model=1``). A ROBO frame at ``ROBO_GI`` 4,712 on the same band and mask, sent with CSMA access, lost its FC the same way.
+- ``top_modes_full`` (1,512 runs) was not run on the RTL. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` checks 5 on the RTL and ``make test`` none, because a frame of that map takes 102 to about 700 symbols.
+- The mode runs send in a TDMA region, so the modes are not checked with CSMA access, which the other loopback tests check with QPSK frames.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
-- The impairment and impulse tests run one or two seeds each, and no PB failed under impulses, so the record rules for failed PBs are not exercised at the top level.
+- The impairment and impulse tests run one or two seeds each. Failed PB records are checked at the top level in one frame of ``top_channel_impulse_fail``, where the estimator erases the two hit symbols, and dropped and short PBs are not exercised there.
 - The last-PB status target is met only over the noiseless channel (``make test-top_review_top_mode``), not with multipath, clock offset or a full backlog.
 - The whole block has no layout, so its glue logic and the paths between units have only the synthesis estimate.
 
 Physical design
 ---------------
 
-- ``nks_rx_sync`` (the window interpolator), ``nks_chest``, ``nks_host`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
+- ``nks_rx_sync`` (the window interpolator), ``nks_chest``, ``nks_host``, ``nks_cae`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the synthesized netlist only, not the routed netlists or the receive path.
 - ``make equiv-routed`` is inconclusive for ``nks_common_sample``, because that top resets its flops from its own reset synchronizer.
 - Port paths are checked against one virtual clock latency at both corners.
@@ -130,4 +131,4 @@ Accuracy, formal and mutants
 - Coverage: ``top_reset.3`` fails in the Verilator build, because Verilator sees no falling edge of ``rst_n`` at time 0 and the random flop values reach assertions at the first clock edge, so ``make coverage`` leaves it out.
 - CI: ``make coverage-ci`` runs beside ``make test`` at nice 10 and took 16.9 min alone (19 min of process time) from an empty build folder, and ``make ci`` with it was not timed, so its share of the half-hour aim is not known.
 - Coverage: the published figures (99.2% of lines, 98.5% of branches) combine the unit tests with 14 of the 41 whole-block runs of ``make coverage``. A whole ``make coverage`` was not run.
-- CI: ``.ci/run`` took 32 min 21 s on the idle eight-core machine (346 runs passed, 10 listed failures, 35 mutants killed, 7 survivors accounted for), over the half-hour aim, because of the runs of the whole block. Two more runs were then moved out of ``make test`` (``top_review_commits`` 3 and ``top_tx_dac`` 2), which has not been timed again.
+- CI: ``.ci/run`` took 32 min 21 s on the idle eight-core machine (346 runs passed, 10 listed failures, 35 mutants killed, 7 survivors accounted for), over the half-hour aim, because of the runs of the whole block. Two more runs were then moved out of ``make test`` (``top_review_commits`` 3 and ``top_tx_dac`` 2), and all 16 mode runs (6.5 million cycles, about 55 core-minutes at the 2,000 cycles a second seen on a loaded core, the longest 680,000 cycles) and ``top_channel_impulse_fail`` were moved in. ``make test`` has not been timed again.

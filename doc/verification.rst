@@ -161,6 +161,14 @@ same file, and ``make test`` runs them all with the unit tests.
        mapper's points to the demapper. Neither path runs the synchronizer
        or the channel estimator models. ``make test-selftest_modes_full``
        runs the whole product (1,512 frames) outside ``make test``.
+   * - ``selftest_modes_pairs``
+     - The pair coverage of the loopback's mode runs in ``make test``. It
+       takes the runs of ``top_modes`` and ``top_modes_top`` that
+       ``make test`` runs (from their ``NAME_CI_COUNT`` and run lists in
+       ``dv/unit/top_modes/test.mk``), collects the pairs of every frame in
+       them, and fails for each of the 256 pairs of the plan's settings that
+       no frame has, and when the Makefile does not list every run of the
+       plan. It prints how many frames each pair of factors is in.
    * - ``selftest_tx_robo``
      - For every used-carrier count from 128 to 1,974 and every ROBO mode,
        the copies of each coded bit sit on different used carriers, at least
@@ -382,8 +390,9 @@ and this plan does not vouch for their contents.
        ends (DR-03), oversize rejection, abort, priority resolution, back-off
        and deferral counters, TDMA and beacon regions, automatic SACK,
        region-map frames, nothing started before the preamble is ready,
-       sound frames against the model's transmitter, and a refused frame
-       holding the medium during back-off.
+       sound frames against the model's transmitter, a refused frame
+       holding the medium during back-off, and a lost round that a detection
+       without frame information does not end.
      - ``cae_basic``, ``cae_line``, ``cae_region_end``, ``cae_oversize``,
        ``cae_abort``, ``cae_priority``, ``cae_backoff``,
        ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``,
@@ -391,7 +400,8 @@ and this plan does not vouch for their contents.
    * - ``nks_host``
      - Register map, ``SLVERR`` cases, staging and commits with the refusal
        below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against
-       ``map_totals``, stream pairing by PB count, reset.
+       ``map_totals``, ``BACKOFF_STATE`` and ``ORPHAN_COUNT`` from random
+       inputs, stream pairing by PB count, reset.
      - ``host_regs``, ``host_maps``, ``host_masks``, ``host_hold``,
        ``host_streams``, ``host_busy``, ``host_reset``
    * - ``nks_host``, further tests
@@ -473,7 +483,7 @@ checked against its model on the RTL's own input at that unit's boundary:
   failed.
 
 The boundary check is on by default in the top-mode tests,
-``top_loopback_awgn`` and the two impairment tests, and the synchronizer's
+``top_loopback_awgn`` and the impairment and impulse tests, and the synchronizer's
 part of it in the top-mode tests only. Under noise the synchronizer can
 probe noise and fail, and the model then needs the unit's probe delay, which
 only the unit testbench measures.
@@ -524,20 +534,19 @@ only the unit testbench measures.
      - Registered
    * - ``top_modes``
      - The pairwise plan of ``dv/top/mode_plan.h`` without its 4096-QAM
-       frames at rate 8/9, in 25 runs. Each run sends its frames from A to B
-       on its band and notch mask, commits each frame's map to logical map 1
-       at both stations, or writes ``ROBO_GI`` at both for a ROBO frame. DAC
-       equals the model, B's FC record equals the model's FC, every PB passes
-       with its body, and A's TX status says sent. Each run prints its frames
-       and the pairs it covers first. The plan covers all 256 pairs of the
-       seven settings but leaves out the map with one loaded carrier, whose
-       frames run to hundreds of symbols.
+       frames at rate 8/9, in 14 runs, all of them in ``make test``. Each run
+       sends its frames from A to B on its band and notch mask, commits each
+       frame's map to logical map 1 at both stations, or writes ``ROBO_GI``
+       at both for a ROBO frame. DAC equals the model, B's FC record equals
+       the model's FC, every PB passes with its body, and A's TX status says
+       sent. Each run prints its frames and the pairs it covers first.
      - Registered, known failing
    * - ``top_modes_top``
-     - The two runs of the plan whose frames are 4096-QAM at rate 8/9 (GI
-       1,500 with random notches on the 30 MHz band, GI 4,712 on the 50 MHz
-       band), checked as ``top_modes``.
-     - Registered, known failing
+     - The two runs of the plan whose frames are 4096-QAM at rate 8/9 (a
+       520-octet PB at GI 4,712 on the 50 MHz band without notches, and a
+       136-octet PB at GI 756 on the 50 MHz band with many notches), checked
+       as ``top_modes``. Both runs are in ``make test``.
+     - Registered
    * - ``top_modes_corners``
      - Run 1: a frame in each ROBO mode over a 30 MHz mask of twelve notches,
        with one at each end of the band, so the copies wrap across notched
@@ -553,8 +562,7 @@ only the unit testbench measures.
      - Registered
    * - ``top_modes_full``
      - The whole product of ``dv/top/mode_plan.h`` (1,512 frames, one a
-       run), checked as ``top_modes``. Not part of ``make test``, and not run
-       yet.
+       run), checked as ``top_modes``. Not part of ``make test``, and not run.
      - Registered
    * - ``top_channel_impairments``
      - Three multipath taps, coloured noise at the SNR of ``+snr_db``
@@ -568,6 +576,17 @@ only the unit testbench measures.
      - Impulse bursts in the first half of every mains period. PBs may fail,
        but each gets one status with the frame's ID and its index, and a PB
        that passes has its body. With the boundary check.
+     - Registered
+   * - ``top_channel_impulse_fail``
+     - A 10-PB QPSK frame at rate 1/2 with a burst of 4,096 samples at 30
+       times the payload RMS on payload symbols 3 and 4, placed from A's
+       ``afe_tx_en`` and the channel latency. The FC must pass and at least
+       one PB must fail and one pass. Each PB's status beat must equal the
+       one the models give from B's own LLR rows (the boundary check's
+       decoding at a limit of 16, cut to the ``RX_CFG`` limit of 8): result,
+       iterations, mean LLR magnitude, and a body equal to the descrambled
+       decisions of the last iteration. A's TX status must carry a SACK of
+       exactly the passed PBs.
      - Registered
    * - ``top_review_top_mode``
      - The top mode (4096-QAM, rate 8/9, 520-octet PBs, every carrier of the
@@ -611,13 +630,25 @@ only the unit testbench measures.
      - Registered
    * - ``top_errors_refused``
      - With B's host stalled, a frame of 20 PBs is admitted and its records
-       wait, so a second frame of 20 PBs does not fit the status FIFO. B
-       queues a frame of its own when A's second PPDU starts, and must not
-       raise ``afe_tx_en`` before that PPDU has ended at its ADC. B's frame
-       reaches A exact. Once the host reads, the refused frame's FC record
-       has the missed bit and not the admitted one, no PB packet of it comes,
-       ``MISSED_COUNT`` reads 1, and the next frame is exact.
-     - Registered, known failing
+       wait, so a second frame of 20 PBs does not fit the status FIFO. Both
+       stations queue a frame at priority 0 in one cycle, with seeds whose
+       draws put B three slots behind A, so B's count is still running when
+       A's second PPDU arrives (DR-19). ``BACKOFF_STATE[0]`` of B then reads
+       BPC 1, deferral 0 and no count, and B must not raise ``afe_tx_en``
+       before that PPDU and ``CIFS`` have passed at its ADC. B's frame reaches
+       A exact. Once the host reads, the refused frame's FC record has the
+       missed bit and not the admitted one, no PB packet of it comes,
+       ``MISSED_COUNT`` reads 1, ``ORPHAN_COUNT`` reads 0, and the next frame
+       is exact.
+     - Registered
+   * - ``top_errors_lost_round``
+     - B queues a frame at priority 0 as A's 8-PB PPDU starts, so A's
+       preamble reaches B in its listening slot and is taken for a PRS. With
+       B's ``EIFS`` at 200,000 cycles, B must not raise ``afe_tx_en`` before
+       A's PPDU has ended at its ADC, B's frame reaches A exact, and the next
+       frame is exact. B must keep no record of A's frame, which shows that
+       the preamble was taken for a PRS.
+     - Registered
    * - ``top_errors_rejected``
      - A descriptor of 40 PBs and a frame of more than 4,095 symbols (one
        BPSK carrier, two 136-octet PBs) are rejected, and a queued frame is
@@ -704,11 +735,14 @@ only the unit testbench measures.
        Each frame starts in a region of its kind (TDMA in its own link) and
        ends there with RIFS and its SACK, a TDMA frame of a link without a
        region is rejected, and every PB is exact (DR-03).
-     - Registered, known failing
+     - Registered
    * - ``top_access_contention``
      - Both stations contend in one CSMA round at each priority, with first
-       draws two or more slots apart. The smaller draw sends first, and each
-       frame's slot count on ``afe_tx_en`` equals the LFSR draw.
+       draws two or more slots apart. The smaller draw sends first, each
+       frame's slot count on ``afe_tx_en`` equals the back-off rules' count,
+       and both stations' ``BACKOFF_STATE`` follows the rules state by
+       state. One run writes a deferral limit of 1 at BPC 0, so the loser
+       keeps its count.
      - Registered
    * - ``top_access_adjacent``
      - As above with first draws one slot apart. It passes since carrier
@@ -718,7 +752,10 @@ only the unit testbench measures.
      - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings
        come early or late and later periods change length, while both
        stations send frames with SACKs across crossings. Each run must take
-       a crossing during a frame or its response.
+       a crossing during a frame or its response. In the first run the mains
+       period steps, phase continuous, to 3% slower than ``LINE_CFG`` 45,000
+       cycles into the first frame, past its FC symbol, and the run goes on until a beacon
+       period opens on a line period measured after the step.
      - Registered
 
 Channel access between two stations
@@ -752,33 +789,82 @@ The checks are:
   and before the SACK starts;
 - in a contention round, the station whose LFSR draw is smaller sends
   first. The loser defers, passes the deferral limit of BPC 0 and draws from
-  the window of BPC 1. The slot count from slot 0 of the round, which is 17
-  cycles before the round's first PRS, to the frame's start equals the draw.
-  Two PRS of one round are exactly one slot apart.
+  the window of BPC 1, or keeps its count under a limit of 1. The slot count
+  from slot 0 of the round, which is 17 cycles before the round's first PRS,
+  to the frame's start equals the count. Two PRS of one round are exactly
+  one slot apart;
+- every 400 cycles of a contention run the bench reads both stations'
+  ``BACKOFF_STATE`` of the round's priority. The distinct values, with the
+  count taken only while one is held, must equal the sequence that the
+  back-off rules give: no count, the draw counting down by one a slot, the
+  loser's deferral, its next draw or kept count counting down, and no count
+  at BPC 0 after each success.
 
 Region boundaries are checked to within 8 cycles, because the crossing is
 placed from the bench's own drive of ``mains_zc`` and not from a port of the
-design. No port shows BPC or the deferral counter, so the back-off table is
-checked only through the slot counts. At priority 0 no station sends a PRS,
-so that run checks the order of the frames but no slot count. The
-bench gives ``mains_zc`` a fixed period, so ``top_access_mains`` steps from
-``LINE_CFG`` to the measured period rather than within a run. The frame
-start latency after a slot boundary is printed, not checked.
+design. At priority 0 no station sends a PRS, so that run checks the slot
+counts through ``BACKOFF_STATE`` only. The frame start latency after a slot
+boundary is printed, not checked.
 
 A run simulates 450,000 to 750,000 cycles of two stations. ``make test``
 runs the first sets of ``dv/unit/top_access/test.mk``, and
 ``make test-top_access_all`` adds priorities 0 and 2, a second adjacent pair
 and the slower mains.
 
+Mode plan
+~~~~~~~~~
+
+``dv/top/mode_plan.h`` draws the mode tests from seven settings:
+
+- PB size of 136 or 520 octets, and code rate 1/2, 16/21 or 8/9;
+- ROBO off, MINI-ROBO, ROBO or HS-ROBO (a ROBO frame takes its mode's PB
+  size at rate 1/2 and has no map);
+- GI of 556, 756, 4,712 or 1,500 samples;
+- tone map: each of the eight codes on every carrier, codes 0 to 8 drawn at
+  random on every carrier, or a single used carrier at 4096-QAM;
+- the 30 or the 50 MHz band;
+- no notch, three random notches in the 30 MHz band, or twelve notches over
+  about a third of the band with one at each end of it.
+
+The pairwise plan is a greedy covering array from seed 7 over every
+setting but the single loaded carrier. Each step takes the setting that
+covers the most uncovered pairs per cycle of its frame, where a frame costs
+its planned air time plus 25,000 cycles for the records and map writes that
+follow it. The plan has 48 frames for the 256 pairs, which is the least
+possible, because each of the nine maps must meet each GI (36 frames
+without ROBO) and each ROBO mode each GI (12 ROBO frames). Frames of one
+band and mask are packed into runs of at most 120,000 planned samples,
+longest first, and the two frames of the top mode get runs of their own.
+``selftest_modes_pairs`` shows that the runs of ``make test`` hold every
+pair.
+
+In the mode runs the frames go in one TDMA region over the whole beacon
+period, so each one starts ``BIFS`` after the medium is idle, without
+``CIFS``, priority slots or back-off, and the mains period is 1,000,000
+samples, so no frame waits for the next beacon period. A frame then goes
+on air about 1,000 cycles after it is queued, where CSMA took about
+56,000. The CSMA path is checked by the other loopback tests and the
+access tests.
+
+The mode runs take the boundary check only when asked, with ``+boundary=1``
+and ``+sync_model=1`` for the synchronizer's part. The harness then gives
+the models each committed map and each ``ROBO_GI`` write.
+
 Runs of the mode and host error tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These runs were made one by one with ``make run-NAME.K`` on the shared
-machine. Those marked "again" were also made after the unit-boundary checks
-and the new channel-access sequencer reached this branch, with the same
-result, and the others only before. Those marked "third" were made once more
-after the channel-estimator and receive changes that followed. Runs not
-named were not made.
+The mode runs below were made on the shared machine, two at a time. Every
+``top_modes`` and ``top_modes_top`` run, ``top_modes_corners`` 2 and
+``top_channel_impulse_fail`` were made again after the reworked
+cross-correlation window reached this tree, and a third time after the
+channel-estimator and FFT changes that followed, with the same results each
+time. The others were made only before. Each run's cycles are those the testbench printed, and
+the wall time under load was 1 to 11 minutes a run (4.5 minutes for the
+longest, 679,758 cycles, on the second pass). The host error runs further
+down were made one by one with ``make run-NAME.K``. Those marked "again" were
+also made after the unit-boundary checks and the new channel-access
+sequencer reached this branch, with the same result, and the others only
+before. Runs not named were not made.
 
 .. list-table::
    :header-rows: 1
@@ -787,38 +873,46 @@ named were not made.
    * - Runs
      - Result
    * - ``selftest_modes`` 1 and 2
-     - Pass, 48 frames each, about 2 s.
+     - Pass, 48 frames each.
    * - ``selftest_modes_full`` 1 and 2
-     - Pass, 1,512 frames each. The time path took 4.1 min of processor
-       time and the frequency path 2.2 min.
-   * - ``top_modes`` 1 (again), 3, 4 (again), 5 to 9, 10 (again), 11 and 12
-     - Pass. A run took 1.5 to 8.5 min of wall time under load.
-   * - ``top_modes`` 2 (again)
-     - Fail. The PB of the 1024-QAM frame at rate 8/9 and GI 556 fails after
-       8 iterations with a mean LLR of 27. The 4096-QAM frame at rate 1/2 and
-       GI 756 of the same run passes.
-   * - ``top_modes`` 2, 22 and 24 (third)
-     - Pass.
-   * - ``top_modes`` 4 and ``top_modes_corners`` 2, after the
-       cross-correlation synchronizer came in
-     - ``top_modes`` 4 passes. ``top_modes_corners`` 2 stopped at cycle 9,239,
-       before any frame, on the synchronizer's assertion ``a_swap_alone``,
-       because the shaper raised ``period_built`` in the cycle of the build's
-       last reference write. With ``period_built`` one cycle later it passes.
-   * - ``top_modes_top`` 1
-     - Pass (4096-QAM at rate 8/9, GI 1,500, 30 MHz band, random notches).
-   * - ``top_modes_top`` 2
-     - Fail. The PB (GI 4,712, 50 MHz band, no notch) fails after 8
-       iterations with a mean LLR of 13.
-   * - ``top_modes_top`` 2 (third)
-     - Pass.
-   * - ``top_modes_corners`` 1 and 2 (again)
-     - Pass. Run 1 took 11 min of wall time under load (1,113,065 cycles).
+     - Pass, 1,512 frames each.
+   * - ``selftest_modes_pairs`` 1
+     - Pass, 256 of 256 pairs in the 16 mode runs of ``make test``.
+   * - ``top_modes`` 1 to 6, 8 to 11, 13 and 14
+     - Pass. From 112,648 to 679,758 cycles a run.
+   * - ``top_modes`` 7
+     - Fail (50 MHz band, no notch). B erases the FC symbol of the ROBO frame
+       at a ``ROBO_GI`` of 1,500 by the impulse rule, so its FC fails and no
+       PB packet comes. With ``+boundary=1 +sync_model=1`` the synchronizer
+       model erases it too, and every receive unit matches its model.
+   * - ``top_modes`` 12
+     - Fail (50 MHz band, three notches). B erases the only payload symbol
+       of the 256-QAM frame at rate 1/2 and GI 556 by the impulse rule, and
+       the synchronizer model, fed the same samples, erases it too. The PB
+       fails after 8 iterations with a mean LLR of 0. The 16-QAM frame at
+       GI 556 before it passes.
+   * - ``top_modes_top`` 1 and 2
+     - Pass (129,361 and 112,274 cycles).
+   * - ``top_modes_corners`` 1 and 2
+     - Pass (890,344 and 204,226 cycles).
+   * - ``top_modes_single`` 1
+     - Pass (2,073,121 cycles, 20 minutes of wall time under load).
+   * - ``top_channel_impulse_fail`` 1
+     - Pass (390,439 cycles). PBs 3 and 4 fail after 8 iterations with mean
+       LLRs of 6 and 0, PB 5 passes after 2 iterations, and the other seven
+       after 1.
    * - ``top_errors_backpressure`` 1 (again)
      - Pass.
    * - ``top_errors_refused`` 1 (again)
      - Fail. B goes on air 1,008 cycles before A's refused PPDU has ended at
        its ADC, and A records no FC for B's frame.
+   * - ``top_errors_refused`` 1, with B's frame in back-off when the refused
+       frame arrives
+     - Pass (762,532 cycles). B defers with a count of 3 left, reads BPC 1,
+       and goes on air 92,058 cycles after the refused PPDU ended at its ADC.
+   * - ``top_errors_lost_round`` 1
+     - Pass (537,508 cycles). B receives nothing of A's frame and goes on air
+       160,478 cycles after it ended at its ADC.
    * - ``top_errors_rejected`` 1 (again)
      - Fail. The 40-PB descriptor leaves 32 bodies in the stream, which the
        next frames take.
@@ -858,12 +952,14 @@ Corner cases
    * - ROBO copies that wrap across notched carriers, and MINI-ROBO with
        more than 1,088 used carriers (rotation steps that do not fit are
        skipped)
-     - ``selftest_tx_bits``, ``tx_bits_frames``, ``selftest_modes``,
-       ``top_modes_corners``
+     - ``selftest_tx_bits``, ``tx_bits_frames``, ``selftest_modes``, and at
+       the top level ``top_modes_corners`` run 1 (MINI-ROBO, ROBO and HS-ROBO
+       over twelve notches with one at each end of the 30 MHz band)
    * - A final symbol padded with PN fill, and a cut carrier
-     - ``selftest_tx_map``, ``mapper_corner``
+     - ``selftest_tx_map``, ``mapper_corner``, and at the top level
+       ``top_modes_corners`` run 2 (frame 0, 748 pad bits)
    * - A final symbol with no pad carrier
-     - ``top_modes_corners``
+     - ``top_modes_corners`` run 2 (frame 1, two PBs on 1,088 used carriers)
    * - A tone map rewritten by the host while a frame uses it
      - ``top_review_commits``
    * - An impulse over the SYNCP/SYNCM boundary
@@ -877,8 +973,12 @@ Corner cases
    * - Detection at the first sample of a search, two or three periods before
        the boundary
      - ``rx_sync_boundary``
-   * - A tone map with a single loaded carrier
-     - ``mapper_corner``, ``selftest_modes``, ``top_modes_single``
+   * - A tone map with a single loaded carrier, and a PB over many symbols
+     - ``mapper_corner``, ``selftest_modes_full``, and at the top level
+       ``top_modes_single`` (one PB over 102 payload symbols)
+   * - A PB that fails under a heavy impulse while its FC passes, with its
+       status record and SACK bit
+     - ``top_channel_impulse_fail``
    * - Reset in the middle of a received frame
      - ``top_loopback_reset`` and each unit's reset test
    * - An odd used-carrier count (two-bit last FC beat)
@@ -1315,12 +1415,6 @@ hour. These loopback tests set it:
      - 1
      - 4
    * - ``top_random_init``
-     - 1
-     - 2
-   * - ``top_modes``
-     - 2
-     - 25
-   * - ``top_modes_top``
      - 1
      - 2
    * - ``top_mode_channels``

@@ -25,6 +25,8 @@ class BoundaryCheck : public BoundaryTap {
   ~BoundaryCheck() override;
 
   void tables(int station, const ToneMap &map, const CarrierMask &mask) override;
+  // ROBO_GI written to a station, for the synchronizer model
+  void robo_gi(int station, int gi) { stations_[size_t(station)].synchronizer.set_fc_gi(gi); }
   void sample(int station, int code, bool prs_slot, bool reset) override;
   void fft_in(int station, Cint sample, bool last, int exponent, const SymFields &sym) override;
   void fft_out(int station, int bin, Cint sample, bool last, bool sat, int exponent) override;
@@ -39,6 +41,15 @@ class BoundaryCheck : public BoundaryTap {
   // One line per station: transfers compared and differences at each
   // boundary. Blocks and symbols that a model sent and the unit did not fail.
   void report();
+
+  // The model's decoding of each PB that got a done token at `station`, in
+  // token order, from the RTL's rows at an iteration limit of 16. Not
+  // decoded when the rows never completed (a short PB).
+  struct PbVerdict {
+    bool decoded = false;
+    rx::DecodeResult result;
+  };
+  const std::vector<PbVerdict> &pb_verdicts(int station) const { return stations_[size_t(station)].verdicts; }
 
   // Cycles in which a complete block of `station` waited for or was in the
   // decoder, and the information bits of the PBs it finished in them.
@@ -97,6 +108,7 @@ class BoundaryCheck : public BoundaryTap {
     std::vector<uint32_t> hd_words;
     Counts sync, fft, eq, rows, hd, done;
     long capped = 0;  // blocks the RTL ended before the model's verdict
+    std::vector<PbVerdict> verdicts;
   };
 
   void differ(int station, Counts &counts, const std::string &unit, const std::string &what);

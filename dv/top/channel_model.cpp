@@ -83,6 +83,12 @@ double Channel::mains_phase() const {
   return phase - std::floor(phase);
 }
 
+void Channel::set_mains_period(double period) {
+  const double phase = config_.mains_phase + double(received_) / config_.impulses.mains_period;
+  config_.impulses.mains_period = period;
+  config_.mains_phase = phase - double(received_) / period;
+}
+
 double Channel::interpolate(double time) const {
   const double base = std::floor(time);
   const double fraction = time - base;
@@ -113,7 +119,11 @@ void Channel::schedule_bursts(long cycle) {
     starts.push_back(first + long(uniform() * double(last - first + 1)));
   }
   std::sort(starts.begin(), starts.end());
-  for (long start : starts) burst_starts_.push_back(start);
+  for (long start : starts) add_burst(start);
+}
+
+void Channel::add_burst(long start) {
+  burst_starts_.insert(std::upper_bound(burst_starts_.begin(), burst_starts_.end(), start), start);
 }
 
 double Channel::impulse_sample() {

@@ -65,8 +65,16 @@ class Channel {
   double mains_phase() const;
   bool mains_high() const { return mains_phase() < 0.5; }
 
+  // A new mains period in samples from the next sample on, with the phase
+  // kept continuous.
+  void set_mains_period(double period);
+
   // True while the last returned sample held impulse noise.
   bool in_burst() const { return burst_active_; }
+
+  // A burst of the configured shape starting at receiver sample `start`,
+  // beside the scheduled ones. Impulses must be enabled.
+  void add_burst(long start);
 
   long samples() const { return received_; }
 

@@ -22,7 +22,8 @@ module nks_cae #(
     parameter int unsigned QUEUE_DEPTH    = 8,
     parameter int unsigned GAP_CYCLES     = 16,  // receive off before and after a transmission
     parameter int unsigned START_ALLOWANCE = 16,  // shaper command to sample 0, with margin
-    parameter int unsigned SACK_SAMPLES    = nks_pkg::PREAMBLE_SAMPLES + nks_pkg::FFT_SIZE + nks_pkg::ROLLOFF / 2
+    parameter int unsigned SACK_SAMPLES    = nks_pkg::PREAMBLE_SAMPLES + nks_pkg::FFT_SIZE + nks_pkg::ROLLOFF / 2,
+    parameter int unsigned END_LEAD        = 128  // receiver's frame_end ahead of the last sample
 ) (
     input logic clk,
     input logic rst_n,
@@ -91,6 +92,13 @@ module nks_cae #(
     output cae_status_t status,
     output logic        line_lost,
     output logic        tx_underrun,
+    output logic        tx_sack,  // the open transmit window is a SACK's
+
+    // Back-off state of every priority
+    output logic [nks_pkg::NUM_PRIORITIES-1:0][1:0] backoff_bpc,
+    output logic [nks_pkg::NUM_PRIORITIES-1:0][3:0] backoff_deferral,
+    output logic [nks_pkg::NUM_PRIORITIES-1:0][7:0] backoff_count,
+    output logic [nks_pkg::NUM_PRIORITIES-1:0]      backoff_held,
 
     // AFE switch
     output logic afe_tx_en,
@@ -314,7 +322,7 @@ module nks_cae #(
       head_bad = 1'b1;
     end
     // Only data frames are answered with a SACK
-    if (head_sound && head_resp) begin
+    if ((head_sound || head_type == FRAME_BEACON) && head_resp) begin
       head_bad = 1'b1;
     end
     if (!head_sound) begin
@@ -500,7 +508,8 @@ module nks_cae #(
       .pb_status_t(pb_status_t),
       .AIR_W       (AIR_W),
       .IDLE_W      (IDLE_W),
-      .SACK_SAMPLES(SACK_SAMPLES)
+      .SACK_SAMPLES(SACK_SAMPLES),
+      .END_LEAD    (END_LEAD)
   ) u_medium (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -559,7 +568,11 @@ module nks_cae #(
       .outcome_success(outcome_success),
       .have_count     (have_count),
       .count_zero     (count_zero),
-      .defer          (defer)
+      .defer          (defer),
+      .bpc            (backoff_bpc),
+      .deferral       (backoff_deferral),
+      .count          (backoff_count),
+      .have           (backoff_held)
   );
 
   // ---------------------------------------------------------------------------
@@ -665,6 +678,7 @@ module nks_cae #(
       .tx_status          (tx_status),
       .tx_underrun        (tx_underrun),
       .tx_in_flight       (tx_in_flight),
+      .tx_sack            (tx_sack),
       .afe_tx_en          (afe_tx_en),
       .afe_rx_en          (afe_rx_en)
   );

@@ -43,8 +43,8 @@ runs, followed by its ten longest runs in seconds. Tests listed in
 fail the target.
 
 To keep CI near half an hour, `make test` runs only the first
-`NAME_CI_COUNT` runs of the longest loopback tests (for example 2 of the 25
-runs of `top_modes`, and 1 of 5 of `top_sync_burst`). The full list is in
+`NAME_CI_COUNT` runs of the longest loopback tests (for example 1 of the 5
+runs of `top_sync_burst`). The full list is in
 `doc/verification.rst`. `make test FULL=1` runs every run of every test, and
 `make test-NAME` every run of one test.
 
@@ -118,11 +118,21 @@ frame (`make test-top_review_underrun`). Every frame of a
 pairwise plan over PB size, rate, ROBO mode, GI, tone map, band and notches,
 and the whole product of those settings, comes back exact through the
 transmit model and the receive models (`make test-selftest_modes`,
-`make test-selftest_modes_full`). When both stations queue a frame in one
-CSMA round, the smaller back-off draw goes first and each frame's slot count
-follows the LFSR (`make test-top_access_contention`), and with the mains 5%
-off `LINE_CFG` no station sends in stay-out and every frame comes back exact
-(`make test-top_access_mains`).
+`make test-selftest_modes_full`). On the block, 14 of the plan's 16 runs pass,
+and `make test` runs all 16, which hold every pair of settings
+(`make test-top_modes`, `top_modes_top`, `selftest_modes_pairs`). A PB that
+an impulse breaks gets the status record, body and SACK bit that the models
+give from the receiver's own LLRs (`make test-top_channel_impulse_fail`).
+When both stations queue a frame in one
+CSMA round, the smaller back-off draw goes first, and each frame's slot count
+and both stations' `BACKOFF_STATE` registers follow the back-off rules
+(`make test-top_access_contention`). With the mains 5% off `LINE_CFG`, and
+with its frequency stepping inside a frame, no station sends in stay-out and
+every frame comes back exact (`make test-top_access_mains`). A frame refused
+at admission holds off the receiving station's own frame, which is in
+back-off, for its whole length (`make test-top_errors_refused`), and the
+automatic SACK starts no earlier than `RIFS` after the frame's last sample
+(`make test-top_access_regions`).
 
 The top mode (4096-QAM at rate 8/9, GI 556, 520-octet PBs) is received in
 full over the noiseless channel: 32 of 32 PBs on the 30 MHz band, the last
@@ -148,10 +158,14 @@ them:
 - In the tone-map loading loop the data frame of the region with impulses
   loses PBs on the map that B's estimate gives with the reset thresholds and
   margin, while the quiet regions lose none (`top_tonemap_loading`).
-- The automatic SACK starts 118 cycles short of `RIFS` (`top_access_regions`).
-- A station that takes the other's preamble for a PRS in its listening
-  slot loses that frame and goes on air before it ends
-  (`top_errors_refused`).
+- Over the noiseless channel two mode runs on the 50 MHz band lose a
+  symbol to the impulse rule's erasure, the FC of a ROBO frame at
+  `ROBO_GI` 1,500 and the payload of a 256-QAM frame at GI 556
+  (`make run-top_modes.7`, `make run-top_modes.12`).
+- A station that takes the other's preamble for a PRS in its listening slot
+  receives nothing of that frame, and holds off for `EIFS` only
+  (`make test-top_errors_lost_round` passes with an `EIFS` longer than the
+  frame).
 
 ## Not built yet
 
