@@ -99,7 +99,7 @@ Top level
 ---------
 
 - ``top_mode_channels``: run 2 (30 MHz band, GI 756, +150 ppm) passes 32 of 32 PBs. On the 50 MHz band run 1 (three taps, no offset) passes 27 of 32, with PBs 0 to 4 of payload symbol 0 failed although no impulse came (cause not examined), and run 3 (GI 4712, -150 ppm) passes 15 of 32, because of the interpolator's leak above carrier 1,500 and the channel model next to half the sample rate (receive chapter, ``make model-top-mode-sco``).
-- ``top_mode_channels_all``: on the 30 MHz band runs 2 to 9 (GI 556, 756 and 4,712, three taps, +150 and -150 ppm) pass 32 of 32 PBs, and run 1 (GI 556, three taps) 31 of 32 with one PB at the 4-iteration cap. On the 50 MHz band runs 11 and 12 (GI 556, +150 and -150 ppm) pass 15 and 17 of 32 for the reasons of ``top_mode_channels``. Only run 2 was made after the channel estimator's latest changes, runs 1 and 3 to 12 before them, and runs 10 and 13 to 18 were not made on the interpolator.
+- ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556, three taps, +150 and -150 ppm) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712) passed before the channel estimator's latest changes. On the 50 MHz band runs 10, 11 and 12 (GI 556) pass 27, 22 and 22 of 32 for the reasons of ``top_mode_channels``, and runs 13 to 18 were not made on the interpolator.
 - ``top_sustained`` and run 1 of ``top_review_top_mode`` (the same case): on the 50 MHz band every PB of the 32-PB frame passes within 3 iterations over the noiseless channel, but station B sends no SACK, whose cause was not examined, so the sender's TX status shows no response.
 - ``top_modes`` run 12: over the noiseless channel the receiver erases the only payload symbol of the 256-QAM frame at rate 1/2 and GI 556 (50 MHz band, three notches) by the impulse rule, and the synchronizer model erases it too on the same samples, so the PB fails. Which samples pass the threshold was not examined.
 - ``top_modes`` run 7: over the noiseless channel the receiver erases the FC symbol of the ROBO frame at ``ROBO_GI`` 1,500 (50 MHz band, no notch) by the impulse rule, so its FC fails and no PB comes. The synchronizer model erases it too, and every receive unit matches its model (``+boundary=1 +sync_model=1``). A ROBO frame at ``ROBO_GI`` 4,712 on the same band and mask, sent with CSMA access, lost its FC the same way.
