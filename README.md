@@ -138,9 +138,9 @@ The top mode (4096-QAM at rate 8/9, GI 556, 520-octet PBs) is received in
 full over the noiseless channel: 32 of 32 PBs on the 30 MHz band, the last
 PB status 10,200 cycles after the last sample (`make run-top_review_top_mode.3`),
 and 32 of 32 on the 50 MHz band within 3 iterations each, the last status
-after 9,254 cycles (`make run-top_review_top_mode.1`). On the 50 MHz band with impulse bursts, every PB whose symbols no impulse
-touched passes, and the others pass or are reported failed
-(`make run-top_review_top_mode.2`).
+after 9,254 cycles (`make run-top_review_top_mode.1`). On the 50 MHz band
+with impulse bursts, every PB whose symbols no impulse touched passes, and
+the others pass or are reported failed (`make run-top_review_top_mode.2`).
 
 Failing tests are listed, with the case seen, in `doc/known_issues.rst`. Among
 them:
