@@ -195,16 +195,17 @@ SIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-initial unique --x-assig
 
 # Tests with the same top, files, harness, model and flags share one build,
 # named after the first of them (NAME_BUILD). The others run its binary with
-# +test=NAME. A harness that uses NKS_TEST_NAME itself, and does not read
-# +test=NAME first, may pick its sequence by the name it was compiled with, so
-# each of its tests keeps a build of its own.
+# +test=NAME. A test whose sources use NKS_TEST_NAME, but none of which reads
+# +test=NAME, may pick its sequence by the name it was compiled with, so it
+# keeps a build of its own.
 TEST_HARNESSES := $(sort $(foreach t,$(UNIT_TESTS),$($(t)_CPP)))
 NAME_USERS := $(shell grep -l NKS_TEST_NAME $(TEST_HARNESSES) 2> /dev/null)
-NAMED_HARNESSES := $(if $(NAME_USERS),$(shell grep -L '"+test=' $(NAME_USERS)))
+NAME_READERS := $(shell grep -l '"+test=' $(TEST_HARNESSES) 2> /dev/null)
 empty :=
 space := $(empty) $(empty)
+named_test = $(if $(filter $(NAME_USERS),$($(1)_CPP)),$(if $(filter $(NAME_READERS),$($(1)_CPP)),,$(1)))
 build_key = $(subst $(space),|,$(strip $($(1)_TOP) $($(1)_F) $($(1)_CPP) $(filter yes,$($(1)_MODEL)) $($(1)_FLAGS) \
-  $(if $(filter $(NAMED_HARNESSES),$($(1)_CPP)),$(1))))
+  $(call named_test,$(1))))
 first_build = $(firstword $(foreach other,$(UNIT_TESTS),$(if $(filter $($(1)_KEY),$($(other)_KEY)),$(other))))
 $(foreach t,$(UNIT_TESTS),$(eval $(t)_KEY := $$(call build_key,$(t))))
 $(foreach t,$(UNIT_TESTS),$(eval $(t)_BUILD := $$(call first_build,$(t))))
