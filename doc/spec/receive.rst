@@ -33,7 +33,7 @@ Name                         Value       Use
 ``BOUNDARY_PERIODS``         10          aligned samples after the peak to find the boundary
 ``PROBE_PASS``               107         agreeing carriers for the reference-phase probe
 ``TIMING_OFFSET``            4,895       boundary sample to frame start, 32 samples early
-``IMPULSE_THRESHOLD``        ``2^23``    16-sample power that marks an impulse
+``IMPULSE_THRESHOLD``        25,165,824  16-sample power that marks an impulse, ``3 x 2^23``
 ``IMPULSE_BLOCK``            64          samples per erasure flag
 ``INFO_LIMIT``               10,240      samples after the FC window for frame info
 ``TAIL_HOLD``                2,048       samples from a frame's end to the next search
@@ -575,10 +575,45 @@ Impulse detection
 
 The short-window power is ``s[n] = sum k = n-15 .. n of x[k]^2`` on the raw
 samples (with ``x`` taken as 0 before reset), and sample ``n`` is marked as an
-impulse when ``s[n] >= 2^23``, 9 dB above the AGC target over 16 samples. The
-threshold is set relative to the AGC target and must move with it. The
+impulse when ``s[n] >= 3 x 2^23``, 13.8 dB above the AGC target over 16
+samples. The threshold is set relative to the AGC target and must move with it. The
 blank bit written with ``x[n]`` is the mark, but only while the gain is
 frozen, so the AGC and detection always see every sample.
+
+The threshold must clear the clean signal's own peaks. The gain settles with
+the SYNCP up to 3 dB above the target (see `AGC`_), and the FC and payload
+symbols on the 50 MHz band are about 2.3 dB above the SYNCP, because they fill
+1.8 to 50 MHz at the power spectral density that the SYNCP has from 1.8 to
+30 MHz. Their mean 16-sample power thus reaches 5.7 dB above the target over
+three taps, and within a symbol ``s[n]`` rises up to about 5.5 dB above that
+mean. The first threshold, ``2^23`` (9 dB), erased clean FC and payload symbols
+on the 50 MHz band.
+
+``make sync-impulse-clean`` sends clean top-mode frames (32 PBs of 520 octets,
+4096-QAM at rate 8/9, GI 556) through the channel, converter and synchronizer
+models on both bands, over the ideal channel and over three taps, at 50 channel
+gains from 0 to -4.9 dB, so that the SYNCP settles across the AGC's whole
+window. The highest ``s[n]`` is taken over every 64-sample block that a
+window's erasure depends on:
+
+============ =========== ======== ======== ============== ================ =============
+Band         Channel     Windows  Erased   Over ``2^23``  Payload mean     Highest ``s``
+============ =========== ======== ======== ============== ================ =============
+1.8-30 MHz   ideal       6,000    0        2              up to +3.1 dB    +9.7 dB
+1.8-50 MHz   ideal       4,000    0        145            up to +5.3 dB    +10.7 dB
+1.8-30 MHz   three taps  6,000    0        19             up to +3.3 dB    +9.7 dB
+1.8-50 MHz   three taps  4,000    0        311            up to +5.7 dB    +11.1 dB
+============ =========== ======== ======== ============== ================ =============
+
+Levels are against the AGC target over 16 samples, and the fifth column counts
+the windows that the first threshold would have erased. No clean window of the
+20,000 is erased, and the highest ``s[n]`` stays 2.7 dB below the threshold. A
+false-mark rate below one in 20,000 windows is not resolved by this run.
+
+A burst is marked only when its 16-sample power, with the signal under it,
+reaches 13.8 dB above the target. A weaker burst reaches the decoder unerased.
+By calculation this is the case for most bursts of ``top_channel_impulses``,
+which start at four times the payload's RMS and decay.
 
 The marks are also ORed into one flag per 64-sample block ``n div 64``, frozen
 gain or not. The preamble block leaves out every averaged period that touches a

@@ -26,7 +26,7 @@ constexpr int kBusyDelay = 4;  // samples from nd to the first with carrier sens
 // 16 / K in units of 2^-12 for K kept periods
 constexpr int64_t kReciprocal[4] = {65536, 32768, 21845, 16384};
 constexpr int kTimingOffset = 4895;
-constexpr int64_t kImpulseThreshold = int64_t(1) << 23;
+constexpr int64_t kImpulseThreshold = int64_t(3) << 23;
 constexpr int kImpulseBlock = 64;
 constexpr int kInfoLimit = 10240;
 constexpr int kTailHold = 2048;

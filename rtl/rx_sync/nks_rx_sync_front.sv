@@ -37,7 +37,7 @@ module nks_rx_sync_front #(
   localparam int unsigned AGC_BLOCK_W = 9;  // 512 samples, one SYNCP period
   localparam int unsigned POWER_W = SQUARE_W + AGC_BLOCK_W;
   localparam int unsigned LEVEL_W = 7;
-  localparam logic [SHORT_W-1:0] IMPULSE_THRESHOLD = SHORT_W'(1 << 23);  // 9 dB over the target
+  localparam logic [SHORT_W-1:0] IMPULSE_THRESHOLD = SHORT_W'(3 << 23);  // 13.8 dB over the target
   localparam int signed AGC_TARGET = 50;
   localparam int unsigned AGC_SETTLE = 16;
   localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(32);

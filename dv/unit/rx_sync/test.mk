@@ -199,3 +199,19 @@ rx_sync_reference_CPP   := $(RX_SYNC_CPP)
 rx_sync_reference_MODEL := yes
 rx_sync_reference_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_reference_RUNS  := "+seed=161 +scenario=12" "+seed=162 +scenario=12"
+
+# Clean top-mode frames on both bands, ideal and over three taps, at 50 channel
+# gains from 0 to -4.9 dB: erased windows and the highest 16-sample power against
+# the impulse threshold (receive chapter, "Impulse detection"). About 2,000
+# frames, so it stays out of make test.
+IMPULSE_CLEAN_BIN := build/sync_figures/impulse_clean
+
+$(IMPULSE_CLEAN_BIN): dv/unit/rx_sync/impulse_clean.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp \
+    build/model/libnks_model.a $(wildcard dv/model/*.h dv/top/*_model.h)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ dv/unit/rx_sync/impulse_clean.cpp \
+	  dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a
+
+.PHONY: sync-impulse-clean
+sync-impulse-clean: $(IMPULSE_CLEAN_BIN)
+	$(IMPULSE_CLEAN_BIN) +seed=1 +frames=10
