@@ -539,7 +539,7 @@ only the unit testbench measures.
        at both for a ROBO frame. DAC equals the model, B's FC record equals
        the model's FC, every PB passes with its body, and A's TX status says
        sent. Each run prints its frames and the pairs it covers first.
-     - Registered, known failing
+     - Registered
    * - ``top_modes_top``
      - The two runs of the plan whose frames are 4096-QAM at rate 8/9 (a
        520-octet PB at GI 4,712 on the 50 MHz band without notches, and a
@@ -879,17 +879,13 @@ before. Runs not named were not made.
      - Pass, 256 of 256 pairs in the 16 mode runs of ``make test``.
    * - ``top_modes`` 1 to 6, 8 to 11, 13 and 14
      - Pass. From 112,648 to 679,758 cycles a run.
-   * - ``top_modes`` 7
-     - Fail (50 MHz band, no notch). B erases the FC symbol of the ROBO frame
-       at a ``ROBO_GI`` of 1,500 by the impulse rule, so its FC fails and no
-       PB packet comes. With ``+boundary=1 +sync_model=1`` the synchronizer
-       model erases it too, and every receive unit matches its model.
-   * - ``top_modes`` 12
-     - Fail (50 MHz band, three notches). B erases the only payload symbol
-       of the 256-QAM frame at rate 1/2 and GI 556 by the impulse rule, and
-       the synchronizer model, fed the same samples, erases it too. The PB
-       fails after 8 iterations with a mean LLR of 0. The 16-QAM frame at
-       GI 556 before it passes.
+   * - ``top_modes`` 7 and 12
+     - Pass (539,513 and 183,156 cycles) on the impulse threshold
+       of ``3 x 2^23``. At ``2^23`` B erased the FC symbol of run 7's ROBO
+       frame at a ``ROBO_GI`` of 1,500 and the only payload symbol of run
+       12's 256-QAM frame at GI 556, both on the 50 MHz band, and the
+       synchronizer model erased the same symbols. The other ``top_modes``
+       runs were not made again on the new threshold.
    * - ``top_modes_top`` 1 and 2
      - Pass (129,361 and 112,274 cycles).
    * - ``top_modes_corners`` 1 and 2

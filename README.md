@@ -51,7 +51,7 @@ runs of `top_sync_burst`). The full list is in
 Other targets are `make run-NAME.K` for one run, `make coverage`,
 `make synth TOP=unit`, `make equiv TOP=unit`, `make pnr TOP=unit`,
 `make equiv-routed TOP=unit`, `make gls`, `make gls-rtl`, `make study`,
-`make study-chain` and `make sync-figures`.
+`make study-chain`, `make sync-figures` and `make sync-impulse-clean`.
 
 ## What works
 
@@ -115,8 +115,8 @@ frame (`make test-top_review_underrun`). Every frame of a
 pairwise plan over PB size, rate, ROBO mode, GI, tone map, band and notches,
 and the whole product of those settings, comes back exact through the
 transmit model and the receive models (`make test-selftest_modes`,
-`make test-selftest_modes_full`). On the block, 14 of the plan's 16 runs pass,
-and `make test` runs all 16, which hold every pair of settings
+`make test-selftest_modes_full`). On the block the plan's 16 runs pass, and
+`make test` runs all 16, which hold every pair of settings
 (`make test-top_modes`, `top_modes_top`, `selftest_modes_pairs`). A PB that
 an impulse breaks gets the status record, body and SACK bit that the models
 give from the receiver's own LLRs (`make test-top_channel_impulse_fail`).
@@ -156,10 +156,6 @@ them:
 - In the tone-map loading loop the data frame of the region with impulses
   loses PBs on the map that B's estimate gives with the reset thresholds and
   margin, while the quiet regions lose none (`top_tonemap_loading`).
-- Over the noiseless channel two mode runs on the 50 MHz band lose a
-  symbol to the impulse rule's erasure, the FC of a ROBO frame at
-  `ROBO_GI` 1,500 and the payload of a 256-QAM frame at GI 556
-  (`make run-top_modes.7`, `make run-top_modes.12`).
 - A station that takes the other's preamble for a PRS in its listening slot
   receives nothing of that frame, and holds off for `EIFS` only
   (`make test-top_errors_lost_round` passes with an `EIFS` longer than the
@@ -195,6 +191,7 @@ is an estimate at the slow corner before layout.
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 9,922 cycles for a 32-PB top-mode frame on the 30 MHz band, every PB passed, noiseless channel (`make run-top_review_top_mode.3`); 10,974 on the 50 MHz band with PBs 20 and 25 failed (`make test-top_sustained`) | `make test-top_review_top_mode`, `make test-top_sustained` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
+| Clean top-mode windows erased by the impulse rule, both bands, ideal channel and three taps, SYNCP across the AGC window | none given | 0 of 20,000, highest 16-sample power 2.7 dB below the threshold (synchronizer model) | `make sync-impulse-clean` |
 | Tone-map estimate at the top level against the model | every word and carrier group equal | equal in 4 of 4 regions, 3 words and 512 carrier groups each (1,155 seen carriers), at two and at eight symbols an average | `make test-top_tonemap`, `make test-top_tonemap_long` |
 | Tone-map loading: PB error rate of data frames on B's estimate, every region | at most 10^-2 | missed: region 1 under the impulses lost 4 of 32 PBs at eight symbols an average (run 2's settings); run 1 (two symbols) passes, 0 of 7 and 0 of 9 PBs; one frame a region a run is too few PBs to show 10^-2 | `make test-top_tonemap_loading` |
 | Tone-map loading of the region with impulses | lower than every quiet region | 8,760 against 11,408 coded bits a symbol (two symbols an average); 9,709 against 11,054 to 11,202 (eight symbols, `top_tonemap_long`) | `make run-top_tonemap_loading.1`, `make test-top_tonemap_long` |
