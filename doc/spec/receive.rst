@@ -582,7 +582,7 @@ frozen, so the AGC and detection always see every sample.
 
 The threshold must clear the clean signal's own peaks. The gain settles with
 the SYNCP up to 3 dB above the target (see `AGC`_), and the FC and payload
-symbols on the 50 MHz band are about 2.3 dB above the SYNCP, because they fill
+symbols on the 50 MHz band are about 2 dB above the SYNCP, because they fill
 1.8 to 50 MHz at the power spectral density that the SYNCP has from 1.8 to
 30 MHz. Their mean 16-sample power thus reaches 5.7 dB above the target over
 three taps, and within a symbol ``s[n]`` rises up to about 5.5 dB above that
