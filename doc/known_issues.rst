@@ -100,7 +100,7 @@ Channel-access engine
 Top level
 ---------
 
-- ``top_mode_channels``: run 2 (30 MHz band, GI 756, +150 ppm) passes 32 of 32 PBs. On the 50 MHz band run 1 (three taps, no offset) passes 24 of 32, with payload symbol 0 erased although no impulse came (cause not examined) and PBs 20 and 25 at the 4-iteration cap as in ``top_sustained``, and run 3 (GI 4712, -150 ppm) passes 15 of 32, because of the interpolator's leak above carrier 1,500 and the channel model next to half the sample rate (receive chapter, ``make model-top-mode-sco``).
+- ``top_mode_channels``: run 2 (30 MHz band, GI 756, +150 ppm) passes 32 of 32 PBs. On the 50 MHz band run 1 (three taps, no offset) passes 30 of 32, with PBs 20 and 25 at the 4-iteration cap as in ``top_sustained``, and run 3 (GI 4712, -150 ppm) passes 15 of 32, because of the interpolator's leak above carrier 1,500 and the channel model next to half the sample rate (receive chapter, ``make model-top-mode-sco``).
 - ``top_mode_channels_all``: on the 30 MHz band runs 2 to 9 (GI 556, 756 and 4,712, three taps, +150 and -150 ppm) pass 32 of 32 PBs, and run 1 (GI 556, three taps) 31 of 32 with one PB at the 4-iteration cap. On the 50 MHz band runs 11 and 12 (GI 556, +150 and -150 ppm) pass 15 and 17 of 32 for the reasons of ``top_mode_channels``. Only run 2 was made after the channel estimator's latest changes, runs 1 and 3 to 12 before them, and runs 10 and 13 to 18 were not made on the interpolator.
 - ``top_sustained`` and run 1 of ``top_review_top_mode`` (the same case): on the 50 MHz band PBs 20 and 25 of 32 end at the decoder's backlog cap of 4 iterations over the noiseless channel, and station B sends no SACK, whose cause was not examined. At GI 556 the payload windows take in 94 samples of each symbol ramp, which the model chain (``make model-top-mode``) puts at a payload EVM of -36.5 to -39.5 dB against -50.3 to -51.5 dB at GI 700 on the 30 MHz band and -52.8 dB for the FC symbol, at the edge of the 37.8 dB that 4096-QAM at rate 8/9 needs.
 - ``top_modes_full`` (1,512 runs) was not run on the RTL. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` checks 5 on the RTL and ``make test`` none, because a frame of that map takes 102 to about 700 symbols.
