@@ -893,9 +893,10 @@ before. Runs not named were not made.
    * - ``top_modes_single`` 1
      - Pass (2,073,121 cycles, 20 minutes of wall time under load).
    * - ``top_channel_impulse_fail`` 1
-     - Pass (390,439 cycles). PBs 3 and 4 fail after 8 iterations with mean
-       LLRs of 6 and 0, PB 5 passes after 2 iterations, and the other seven
-       after 1.
+     - Pass (390,714 cycles on the impulse threshold of ``3 x 2^23``,
+       390,439 before). Payload symbols 3 and 4 are erased, PBs 3 and 4 fail
+       after 8 iterations with mean LLRs of 6 and 0, PB 5 passes after 2
+       iterations, and the other seven after 1.
    * - ``top_errors_backpressure`` 1 (again)
      - Pass.
    * - ``top_errors_refused`` 1 (again)
