@@ -538,14 +538,14 @@ Band             Offset     PBs     74 to 511    512 to 1,023  1,024 to      1,2
 ================ ========== ======= ============ ============= ============= ============= ============= =============
 30 MHz           +150 ppm   32/32   -40.3 dB     -39.3 dB      -38.9 dB
 30 MHz           -150 ppm   32/32   -40.9 dB     -39.7 dB      -38.4 dB
-50 MHz           +150 ppm   23/32   -38.2 dB     -37.3 dB      -37.7 dB      -35.5 dB      -28.1 dB      -3.2 dB
+50 MHz           +150 ppm   24/32   -38.2 dB     -37.3 dB      -37.7 dB      -35.5 dB      -28.1 dB      -3.2 dB
 50 MHz           -150 ppm   25/32   -38.1 dB     -36.8 dB      -37.1 dB      -34.9 dB      -27.9 dB      -0.3 dB
 30 MHz, without  +150 ppm   0/32    -19.6 dB     -11.8 dB      -8.6 dB
 50 MHz, without  +150 ppm   0/32    -19.9 dB     -12.1 dB      -8.4 dB       -3.3 dB       0.3 dB        2.5 dB
 ================ ========== ======= ============ ============= ============= ============= ============= =============
 
 The windows are de-tapered in every case (see `De-taper`_). The noiseless
-channel without an offset gives -37.5 to -40.7 dB in the same ranges, and 30
+channel without an offset gives -37.5 to -40.7 dB in the same ranges, and 32
 of 32 PBs on the 50 MHz band (``make model-top-mode-detaper``). The 30 MHz band
 therefore loses under 1 dB to the offset. On the 50 MHz band the carriers up
 to 1,228 lose about 2 dB and those above 5 to 12 dB, part of it the leak of
@@ -627,20 +627,18 @@ Band      Offset     De-taper  PBs     Mean       74 to 1,228    1,229 to
 ========= ========== ========= ======= ========== ============== ==============
 30 MHz    none       with      32/32   1.2        -39.3 dB
 30 MHz    none       without   32/32   2.3        -34.7 dB
-50 MHz    none       with      30/32   2.1        -39.2 dB       -37.5 dB
-50 MHz    none       without   30/32   2.9        -35.4 dB       -34.8 dB
+50 MHz    none       with      32/32   1.2        -39.2 dB       -37.5 dB
+50 MHz    none       without   32/32   2.0        -35.4 dB       -34.8 dB
 30 MHz    +150 ppm   with      32/32   1.4        -38.9 dB
 30 MHz    +150 ppm   without   32/32   2.4        -34.8 dB
-50 MHz    +150 ppm   with      23/32   6.1        -37.3 dB       -3.2 dB
-50 MHz    +150 ppm   without   21/32   7.6        -35.6 dB       -3.2 dB
+50 MHz    +150 ppm   with      24/32   5.7        -37.3 dB       -3.2 dB
+50 MHz    +150 ppm   without   22/32   7.1        -35.6 dB       -3.2 dB
 ========= ========== ========= ======= ========== ============== ==============
 
 Over the noiseless channel the de-taper gains 3 to 5 dB, and 4 dB on the 30
 MHz band at +150 ppm. On the 50 MHz band at +150 ppm the clock offset limits,
 and the gain is 1.7 dB below carrier 1,229 and none above. The decoder needs
-about one iteration fewer on average. The 50 MHz band's two
-failed PBs over the noiseless channel fail with and without it, so the ramps
-are not their cause.
+about one iteration fewer on average.
 
 Frame information
 -----------------
