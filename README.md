@@ -176,7 +176,7 @@ is an estimate at the slow corner before layout.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Encoder rate, 520-octet PBs | at least 1.3 bits a cycle | 1.59 / 1.64 / 1.66 at 1/2, 16/21, 8/9 | `make test-tx_bits_rate` |
-| Decoder rate, 4 iterations, 520-octet PBs | at least 1.3 bits a cycle | 1.93 (2,155 cycles a PB) in the unit; 7.03 at the top level over the cycles in which a PB waited or was decoded, 32-PB frame on the 50 MHz band with every PB passed in 1 to 3 iterations | `make test-turbo_dec_throughput`, `make test-top_sustained` |
+| Decoder rate, 4 iterations, 520-octet PBs | at least 1.3 bits a cycle | 1.93 (2,155 cycles a PB) in the unit; 7.03 at the top level over the cycles in which a PB waited or was decoded, 32-PB frame on the 50 MHz band with every PB passed in 1 to 3 iterations; not measured at the top level with four iterations a PB, because the noiseless frame stops early and no run holds the SNR near threshold | `make test-turbo_dec_throughput`, `make test-top_sustained` |
 | Demapper, 1,974 carriers at 4096-QAM | 5,922 cycles | 5,909 cycles | `make test-demapper_rate` |
 | Channel estimator output, 1,974 carriers | one carrier a cycle | 1,974 cycles | `make test-chest_rate` |
 | Back end, decoder done to status beat | 300 cycles | 133 cycles at most | `make test-rx_back_latency` |
