@@ -107,6 +107,7 @@ Top level
 - The mode runs send in a TDMA region, so the modes are not checked with CSMA access, which the other loopback tests check with QPSK frames.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
 - The impairment and impulse tests run one or two seeds each. Failed PB records are checked at the top level in one frame of ``top_channel_impulse_fail``, where the estimator erases the two hit symbols, and dropped and short PBs are not exercised there.
+- Sustained decoding at four iterations a PB is measured in the decoder's unit test only (``make test-turbo_dec_throughput``), because the top-level frame of ``top_sustained`` is noiseless and its PBs stop after 1 to 3 iterations.
 - The last-PB status target is met only over the noiseless channel (``make test-top_review_top_mode``), not with multipath, clock offset or a full backlog.
 - The whole block has no layout, so its glue logic and the paths between units have only the synthesis estimate.
 
