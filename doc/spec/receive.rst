@@ -342,9 +342,12 @@ where only the pairs ``p - 1``, ``p`` of kept periods add terms,
 
 and the estimate in units of ``2^-24`` samples per sample is
 
-``q = -sign(Num) * min(32767, floor(2^16 * |Num| / Den'))``,
+``q = -sign(Num) * floor(2^16 * |Num| / Den')``,
 
-or 0 when ``M = 1`` or ``Den = 0``. The central difference ``g`` reads low at
+or 0 when ``M = 1``, ``Den = 0`` or ``|q|`` would exceed 3,355 (200 ppm). An
+estimate that large comes from an interferer, not from a clock (an off-grid
+tone as strong as the SYNCP gives 700 to 850 ppm), and reading windows at that
+offset would spoil every payload symbol. The central difference ``g`` reads low at
 the upper SYNCP carriers, by a factor of 1.407 over carriers ``8m`` for ``m``
 = 10 to 153, and ``Den'`` is ``Den`` times 1.40625 to correct it.
 

@@ -96,7 +96,8 @@ int clock_offset(const std::vector<int32_t> &x, long s0, int periods, unsigned k
   if (den == 0) return 0;
   const int64_t scaled = den + (den >> 2) + (den >> 3) + (den >> 5);
   int64_t magnitude = (std::llabs(num) << 16) / scaled;
-  if (magnitude > 32767) magnitude = 32767;
+  // Beyond 200 ppm the estimate comes from an interferer
+  if (magnitude > 3355) return 0;
   return int(-sign(num) * magnitude);
 }
 

@@ -42,6 +42,9 @@ module nks_rx_sync_average #(
   localparam int unsigned DIVIDEND_W = ACC_W + 16;
   localparam int unsigned MAX_PERIODS = 4;
   localparam int unsigned SUM_W = ADC_W + 2;
+
+  // Estimates beyond 200 ppm come from an interferer and are read as 0
+  localparam logic [Q_W-1:0] Q_LIMIT = Q_W'(3355);
   localparam int unsigned RECIPROCAL_W = 17;
   localparam int unsigned SCALED_W = SUM_W + RECIPROCAL_W;
 
@@ -258,6 +261,9 @@ module nks_rx_sync_average #(
   logic [DIVIDEND_W-1:0] remainder;
   logic [DIVIDEND_W-1:0] divisor;
   logic [Q_W-3:0] quotient;
+  logic [Q_W-1:0] q_magnitude;  // the last step's quotient
+
+  assign q_magnitude = {1'b0, quotient[Q_W-3:0], remainder >= divisor};
   logic [3:0] divide_step;
   logic negative;
   logic [ACC_W-1:0] magnitude;
@@ -317,7 +323,7 @@ module nks_rx_sync_average #(
             state <= AVG_DONE;
           end else if (divide_step == 0) begin
             if (remainder >= divisor) begin
-              q <= negative ? Q_W'(32767) : -Q_W'(32767);
+              q <= '0;
               state <= AVG_DONE;
             end else begin
               divisor <= divisor >> 1;
@@ -334,11 +340,11 @@ module nks_rx_sync_average #(
             divide_step <= divide_step + 1'b1;
             if (divide_step == 4'd15) begin
               state <= AVG_DONE;
-              q <= negative ? $signed(
-                  {1'b0, quotient[Q_W-3:0], remainder >= divisor}
-              ) : -$signed(
-                  {1'b0, quotient[Q_W-3:0], remainder >= divisor}
-              );
+              if (q_magnitude > Q_LIMIT) begin
+                q <= '0;
+              end else begin
+                q <= negative ? $signed(q_magnitude) : -$signed(q_magnitude);
+              end
             end
           end
         end

@@ -487,7 +487,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       const long long den_scaled = den + (den >> 2) + (den >> 3) + (den >> 5);
       const unsigned __int128 mag = static_cast<unsigned __int128>(num < 0 ? -num : num) << 16;
       unsigned __int128 quotient = mag / static_cast<unsigned __int128>(den_scaled);
-      if (quotient > 32767) quotient = 32767;
+      if (quotient > 3355) quotient = 0;
       q = num < 0 ? int(quotient) : -int(quotient);
     }
     frame.q = q;
