@@ -130,6 +130,5 @@ Accuracy, formal and mutants
 - Coverage: of the test plan's cover points (verification chapter) only the PB size, rate and ROBO combinations and the decoder's five cases are collected, in the unit testbenches, and none at the top level.
 - Coverage: the RTL cover point ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out`` is never hit, because by the model's ROBO start rows no copy starts one row before the previous one.
 - Coverage: ``top_reset.3`` fails in the Verilator build, because Verilator sees no falling edge of ``rst_n`` at time 0 and the random flop values reach assertions at the first clock edge, so ``make coverage`` leaves it out.
-- CI: ``make coverage-ci`` runs beside ``make test`` at nice 10 and took 16.9 min alone (19 min of process time) from an empty build folder, and ``make ci`` with it was not timed, so its share of the half-hour aim is not known.
 - Coverage: the published figures (99.2% of lines, 98.5% of branches) combine the unit tests with 14 of the 41 whole-block runs of ``make coverage``. A whole ``make coverage`` was not run.
-- CI: ``.ci/run`` took 32 min 21 s on the idle eight-core machine (346 runs passed, 10 listed failures, 35 mutants killed, 7 survivors accounted for), over the half-hour aim, because of the runs of the whole block. Two more runs were then moved out of ``make test`` (``top_review_commits`` 3 and ``top_tx_dac`` 2), and all 16 mode runs (6.5 million cycles, about 55 core-minutes at the 2,000 cycles a second seen on a loaded core, the longest 680,000 cycles) and ``top_channel_impulse_fail`` were moved in. ``make test`` has not been timed again.
+- CI: ``.ci/run`` took 39 min 52 s on the idle eight-core machine at commit ``4727235``, over the half-hour aim. It ran the 16 mode runs, ``make coverage-ci`` (49 runs) beside ``make test``, and every proof. ``make test`` gave 378 passed and 6 failed runs, and it and ``make mutants`` failed on two faults fixed after that run: ``top_sync_tones`` run 1, where an off-grid tone's clock-offset estimate set the window interpolator, and the proof job of mutant 32, which read too few sources. After the fixes every ``rx_sync_*`` test, ``selftest_sync``, ``chest_events``, ``top_sync_tones`` and ``make mutants-equiv`` were run and passed, but ``.ci/run`` was not run again.

@@ -1586,7 +1586,7 @@ Test plan     13 of 14         93 %
 The test plan's cover point missed in this subset is the decoder's backlog
 cap, which ``turbo_dec_backlog`` reaches in ``make coverage``, and the RTL
 cover point ``c_restart`` of ``nks_robo_search`` is reached only outside the
-subset. ``make ci`` with the subset beside the tests was not timed.
+subset. ``make ci`` with the subset beside the tests took 39 min 52 s in all (CI, below).
 
 Proofs
 ~~~~~~
@@ -1646,12 +1646,14 @@ it (load averages between 3 and 68), so the figures below are upper bounds.
   the compiled-model cache, and ``make coverage-ci`` 16.9 minutes from an
   empty build folder (Coverage, above).
 
-``.ci/run`` in a fresh clone with an empty ``HOME`` took 26 minutes on the
-eight-core machine with nothing else running on it (``make test`` 299 passed
-and 9 failed runs, all of listed tests; every proof passed; 35 mutants killed,
-the six survivors waived, proved equivalent or listed). Lint, test and
+``.ci/run`` in a fresh clone with an empty ``HOME`` took 39 min 52 s on the
+eight-core machine with nothing else running on it, at commit ``4727235``,
+with the 16 mode runs and ``make coverage-ci`` beside ``make test``. ``make
+test`` gave 378 passed and 6 failed runs, five of them listed. The sixth,
+``top_sync_tones`` run 1, and the proof job of mutant 32 in
+``make mutants`` were fixed after that run (known issues). Lint, test and
 elaboration alone were not timed apart, and they take most of it, against the
-ten-minute aim.
+half-hour aim.
 
 Before ``make ci`` and the shared loopback builds we timed the slow parts one
 by one, not the whole of CI, with load averages of 8 to 24 on the machine:
