@@ -42,11 +42,11 @@ module nks_rx_sync_average #(
   localparam int unsigned DIVIDEND_W = ACC_W + 16;
   localparam int unsigned MAX_PERIODS = 4;
   localparam int unsigned SUM_W = ADC_W + 2;
+  localparam int unsigned RECIPROCAL_W = 17;
+  localparam int unsigned SCALED_W = SUM_W + RECIPROCAL_W;
 
   // Estimates beyond 200 ppm come from an interferer and are read as 0
   localparam logic [Q_W-1:0] Q_LIMIT = Q_W'(3355);
-  localparam int unsigned RECIPROCAL_W = 17;
-  localparam int unsigned SCALED_W = SUM_W + RECIPROCAL_W;
 
   // 16 / K in units of 2^-12 for K kept periods
   localparam logic [RECIPROCAL_W-1:0] RECIPROCAL[MAX_PERIODS] = '{
@@ -262,13 +262,13 @@ module nks_rx_sync_average #(
   logic [DIVIDEND_W-1:0] divisor;
   logic [Q_W-3:0] quotient;
   logic [Q_W-1:0] q_magnitude;  // the last step's quotient
-
-  assign q_magnitude = {1'b0, quotient[Q_W-3:0], remainder >= divisor};
   logic [3:0] divide_step;
   logic negative;
   logic [ACC_W-1:0] magnitude;
   logic [3:0] drain_count;
   logic [ACC_W-1:0] den_scaled;
+
+  assign q_magnitude = {1'b0, quotient[Q_W-3:0], remainder >= divisor};
 
   // The central difference reads low at the upper SYNCP carriers, so Den is
   // scaled by 1.40625, which matches the bias over carriers 8m (m = 10 to 153).
