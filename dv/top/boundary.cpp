@@ -116,6 +116,17 @@ void BoundaryCheck::tables(int station, const ToneMap &map, const CarrierMask &m
   for (int slot = 0; slot < 32; ++slot) st.estimator.set_map(slot, map);
 }
 
+// The caller swaps the model's copies some samples after the unit, once the
+// host reads the commit done. That can change only a frame being heard, and a
+// commit waits until no frame is in flight.
+void BoundaryCheck::mask_commit(int station, const ToneMap &map, const CarrierMask &mask) {
+  tables(station, map, mask);
+  Station &st = stations_[size_t(station)];
+  const std::vector<int32_t> period = syncp_period(mask);
+  for (int k = 0; k < kShortSymbol; ++k) st.synchronizer.period_write(false, k, period[size_t(k)]);
+  st.synchronizer.mask_swap();
+}
+
 // The synchronizer model takes every sample that the unit takes, from the
 // first tick after its reset
 void BoundaryCheck::sample(int station, int code, bool prs_slot, bool reset) {

@@ -27,6 +27,13 @@ class BoundaryCheck : public BoundaryTap {
   void tables(int station, const ToneMap &map, const CarrierMask &mask) override;
   // ROBO_GI written to a station, for the synchronizer model
   void robo_gi(int station, int gi) { stations_[size_t(station)].synchronizer.set_fc_gi(gi); }
+  // A mask commit that has taken effect at `station`: the estimator's tables,
+  // and the synchronizer's shadow reference written for the mask and swapped in
+  virtual void mask_commit(int station, const ToneMap &map, const CarrierMask &mask);
+  // Frames the synchronizer model has established at `station`
+  const std::vector<sync::FrameTiming> &sync_frames(int station) const {
+    return stations_[size_t(station)].synchronizer.frames;
+  }
   void sample(int station, int code, bool prs_slot, bool reset) override;
   void fft_in(int station, Cint sample, bool last, int exponent, const SymFields &sym) override;
   void fft_out(int station, int bin, Cint sample, bool last, bool sat, int exponent) override;

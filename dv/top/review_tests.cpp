@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstring>
@@ -771,6 +772,211 @@ void tone(Bench &bench, const BenchConfig &config, int frames) {
   check_drained(bench);
 }
 
+// DETECTION AFTER MASK COMMITS
+
+// Keeps a second synchronizer model per station one mask commit behind the
+// followed one, on the same ADC samples. Where the lagging model cannot
+// establish a frame that the followed model and the unit establish, the
+// unit's reference has followed the commit.
+class LaggingReference : public BoundaryCheck {
+ public:
+  explicit LaggingReference(Bench &bench) : BoundaryCheck(bench, 3, true) {}
+
+  void sample(int station, int code, bool prs_slot, bool reset) override {
+    BoundaryCheck::sample(station, code, prs_slot, reset);
+    Lag &lag = lags_[size_t(station)];
+    if (reset) {
+      if (!lag.in_reset) lag.model.reset();
+      lag.in_reset = true;
+      return;
+    }
+    lag.in_reset = false;
+    lag.model.sample(code, prs_slot);
+  }
+
+  void frame(int station, const FrameFields &frame) override {
+    BoundaryCheck::frame(station, frame);
+    lags_[size_t(station)].model.frame_info(frame.frame_id, frame.frame_type, frame.fc_fail, frame.sym_count,
+                                            frame.gi, frame.map_slot, Robo(frame.robo), Band(frame.band));
+  }
+
+  void mask_commit(int station, const ToneMap &map, const CarrierMask &mask) override {
+    Lag &lag = lags_[size_t(station)];
+    const std::vector<int32_t> period = syncp_period(lag.previous);
+    for (int k = 0; k < kShortSymbol; ++k) lag.model.period_write(false, k, period[size_t(k)]);
+    lag.model.mask_swap();
+    lag.previous = mask;
+    BoundaryCheck::mask_commit(station, map, mask);
+  }
+
+  const sync::Synchronizer &lagging(int station) const { return lags_[size_t(station)].model; }
+
+ private:
+  struct Lag {
+    sync::Synchronizer model;
+    CarrierMask previous;
+    bool in_reset = true;
+  };
+  std::array<Lag, kStations> lags_;
+};
+
+// SYNCP carriers in blocks of four, the first block and every second one
+// kept, and the complement. The two preambles share no carrier, so the first
+// mask's reference finds no frame in the second mask's preamble (synchronizer
+// model).
+CarrierMask syncp_blocks(bool odd) {
+  CarrierMask mask;
+  for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) {
+    if ((((m - kFirstSyncpM) / 4) % 2 == 1) == odd) mask.notched[size_t(8 * m)] = 1;
+  }
+  return mask;
+}
+
+// Every SYNCP carrier notched but five pairs of neighbours, which the phase
+// step of the channel estimator needs. The reset mask's reference finds no
+// frame in this preamble (synchronizer model).
+constexpr int kKeptSyncp[] = {17, 18, 53, 54, 97, 98, 131, 132, 150, 151};
+
+CarrierMask sparse_syncp() {
+  CarrierMask mask;
+  for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) mask.notched[size_t(8 * m)] = 1;
+  for (int m : kKeptSyncp) mask.notched[size_t(8 * m)] = 0;
+  return mask;
+}
+
+// Notches of 41 carriers over each kept pair, 30 SYNCP carriers in all, so
+// that the preamble shares no carrier with the sparse mask's reference
+CarrierMask notches_over_kept() {
+  CarrierMask mask;
+  for (int m : kKeptSyncp) {
+    for (int k = 8 * m - 20; k <= 8 * m + 20; ++k) mask.notched[size_t(k)] = 1;
+  }
+  return mask;
+}
+
+int notched_syncp(const CarrierMask &mask) {
+  int count = 0;
+  for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) count += mask.notched[size_t(8 * m)];
+  return count;
+}
+
+// A mask commit on both stations with the medium idle
+void commit_idle(Bench &bench, LaggingReference &models, Link &link, const CarrierMask &mask,
+                 const std::string &what) {
+  for (int s = 0; s < kStations; ++s) {
+    const std::string station = what + ", station " + std::to_string(s);
+    const uint32_t before = bench.read_ok(s, kRegStatus);
+    bench.check(!(before & (3u << 2)), station + ": STATUS reads " + hex(before) + " with the medium idle");
+    for (int w = 0; w < kCarriers / 32; ++w) {
+      uint32_t word = 0;
+      for (int k = 0; k < 32; ++k) word |= uint32_t(mask.notched[size_t(32 * w + k)] & 1) << k;
+      bench.write_ok(s, kRegMaskStage + 4 * uint32_t(w), word);
+    }
+    bench.write_ok(s, kRegBandStage, uint32_t(mask.band));
+    const long requested = bench.now();
+    bench.commit(s, 1u << 8);
+    models.mask_commit(s, link.setup[s].map, mask);
+    link.setup[s].mask = mask;
+    std::fprintf(stderr, "  %s: commit done %ld cycles after the request\n", station.c_str(),
+                 bench.now() - requested);
+
+    const uint32_t used = uint32_t(used_carriers(mask).size()) | (uint32_t(mask.band) << 16);
+    const MapTotals totals = map_totals(link.setup[s].map, mask);
+    const uint32_t info_a = uint32_t(totals.bits_per_symbol) | (uint32_t(totals.reserved) << 15) |
+                            (uint32_t(totals.loaded_carriers) << 16);
+    bench.check(bench.read_ok(s, kRegMaskInfo) == used, station + ": MASK_INFO is not " + hex(used));
+    bench.check(bench.read_ok(s, kRegMapInfoA) == info_a,
+                station + ": MAP_INFO_A[0] differs from the model's totals " + hex(info_a));
+    const uint32_t after = bench.read_ok(s, kRegStatus);
+    bench.check(after & (1u << 6), station + ": STATUS reads " + hex(after) + " without PREAMBLE_READY");
+  }
+}
+
+enum class Lagging { finds, misses, either };
+
+// Frames that the followed model established from `first` on, and how many of
+// them the lagging model established at the same start
+void check_lagging(Bench &bench, const LaggingReference &models, const size_t (&first)[kStations],
+                   Lagging expect, const std::string &what) {
+  for (int s = 0; s < kStations; ++s) {
+    const auto &followed = models.sync_frames(s);
+    const auto &lagging = models.lagging(s).frames;
+    int same = 0;
+    for (size_t f = first[s]; f < followed.size(); ++f) {
+      for (const sync::FrameTiming &other : lagging) same += other.start == followed[f].start ? 1 : 0;
+    }
+    const int heard = int(followed.size() - std::min(first[s], followed.size()));
+    std::fprintf(stderr, "  %s, station %d: %d frames, %d of them at the same start with the previous reference\n",
+                 what.c_str(), s, heard, same);
+    bench.check(heard > 0, what + ": the synchronizer model of station " + std::to_string(s) +
+                               " established no frame");
+    if (expect == Lagging::finds) {
+      bench.check(same == heard, what + ": the lagging model found " + std::to_string(same) + " of station " +
+                                     std::to_string(s) + "'s " + std::to_string(heard) + " frames");
+    } else if (expect == Lagging::misses) {
+      bench.check(same == 0, what + ": the previous reference still finds " + std::to_string(same) +
+                                 " frames at station " + std::to_string(s) + ", so the mask does not tell the "
+                                 "references apart");
+    }
+  }
+}
+
+// A frame from A exact at the DAC, at B and in A's TX status. A wrong FC
+// record stops the run, because no PB of that frame can follow.
+void send_after_commit(Bench &bench, const Link &link, const HostFrame &frame, const std::string &what) {
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
+  bench.tx[kStationA].push(frame);
+  check_ppdu(bench, kStationA, model, what);
+  const RxRecord fc = next_record(bench, kStationB, kRecordWait, what + " FC record");
+  if (fc.words != fc_record(model.fc, true)) {
+    bench.fail(what + ": FC record " + words_text(fc.words) + ", model gives " + words_text(fc_record(model.fc, true)));
+  }
+  check_all_pass(bench, take_packets(bench, kStationB, frame, kRecordWait, what), frame,
+                 link.setup[kStationB].iteration_limit, what);
+  const int count = int(frame.bodies.size());
+  const RxRecord status = take_tx_status(bench, kStationA, frame_tag(frame), what);
+  check_sent_status(bench, kStationA, status, frame_tag(frame), TxResultCode::sent, all_pbs(count), what);
+  drop_sack_burst(bench, kStationB);
+}
+
+// A frame on the reset mask, a mask commit on both stations, a frame, a
+// second commit and a frame. Each frame and its SACK must be received exact,
+// and the synchronizers must match the model whose reference follows every
+// commit block for block. With `sparse` the first mask keeps ten SYNCP
+// carriers, so both commits change the reference beyond what the previous
+// one finds. Without it only the second does, because every preamble shares
+// its carriers with the reset mask's reference.
+void mask_detect(Bench &bench, const BenchConfig &config, LaggingReference &models, bool sparse) {
+  Link link;
+  for (int s = 0; s < kStations; ++s) {
+    link.setup[s] = station_setup(s, config, qpsk_map(CodeRate::half, 756), CarrierMask{});
+  }
+  start_link(bench, link);
+  const int destination = kStationNumber[kStationB];
+  const CarrierMask masks[2] = {sparse ? sparse_syncp() : syncp_blocks(true),
+                                sparse ? notches_over_kept() : syncp_blocks(false)};
+  const char *names[2] = {"first commit", "second commit"};
+  size_t first[kStations];
+
+  // Reset mask: the lagging model must find the frame too
+  for (int s = 0; s < kStations; ++s) first[s] = models.sync_frames(s).size();
+  send_after_commit(bench, link, data_frame(bench.random, 0x81, 1, PbSize::small, 0, true, destination),
+                    "reset-mask frame");
+  check_lagging(bench, models, first, Lagging::finds, "reset-mask frame");
+
+  for (int c = 0; c < 2; ++c) {
+    std::fprintf(stderr, "  %s: %zu used carriers, %d of 144 SYNCP carriers notched\n", names[c],
+                 used_carriers(masks[c]).size(), notched_syncp(masks[c]));
+    commit_idle(bench, models, link, masks[c], names[c]);
+    for (int s = 0; s < kStations; ++s) first[s] = models.sync_frames(s).size();
+    const std::string what = std::string("frame after the ") + names[c];
+    send_after_commit(bench, link, data_frame(bench.random, 0x82 + c, 2 + c, PbSize::small, 0, true, destination),
+                      what);
+    check_lagging(bench, models, first, sparse || c == 1 ? Lagging::misses : Lagging::either, what);
+  }
+  check_drained(bench);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -819,7 +1025,11 @@ int main(int argc, char **argv) {
   const bool top_mode_test = name == "top_review_top_mode" || name == "top_sustained" || name == "top_mode_channels" ||
                              name == "top_mode_channels_all";
   std::unique_ptr<BoundaryCheck> boundary;
-  if (plusarg(argc, argv, "boundary", top_mode_test ? 1 : 0)) {
+  LaggingReference *lagging = nullptr;
+  if (name == "top_review_mask_detect" || name == "top_review_mask_sparse") {
+    lagging = new LaggingReference(bench);
+    boundary.reset(lagging);
+  } else if (plusarg(argc, argv, "boundary", top_mode_test ? 1 : 0)) {
     boundary.reset(new BoundaryCheck(bench, 3, plusarg(argc, argv, "sync_model", top_mode_test ? 1 : 0) != 0));
   }
   try {
@@ -843,6 +1053,8 @@ int main(int argc, char **argv) {
       top_mode(bench, config, run);
     } else if (name == "top_review_tone" || name == "top_review_tone_strong") {
       tone(bench, config, int(plusarg(argc, argv, "frames", 2)));
+    } else if (name == "top_review_mask_detect" || name == "top_review_mask_sparse") {
+      mask_detect(bench, config, *lagging, name == "top_review_mask_sparse");
     } else {
       bench.fail("no test named " + name);
     }

@@ -6,7 +6,8 @@ REVIEW_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/t
 REVIEW_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
 
 REVIEW_TESTS := top_review_frames top_review_sco top_review_commits top_review_underrun \
-  top_review_top_mode top_review_tone top_review_tone_strong
+  top_review_top_mode top_review_tone top_review_tone_strong top_review_mask_detect \
+  top_review_mask_sparse
 UNIT_TESTS += $(REVIEW_TESTS)
 
 $(foreach t,$(REVIEW_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -45,3 +46,10 @@ top_review_top_mode_RUNS := "+seed=1 +impulses=0" "+seed=2 +impulses=1" "+seed=3
 # DR-14: a steady tone 10 dB below the SYNCP, and one as strong as the SYNCP
 top_review_tone_RUNS := +seed=1
 top_review_tone_strong_RUNS := +seed=1
+
+# Frames after two mask commits made on both stations while idle: SYNCP
+# carriers kept in alternate blocks of four, then the other blocks
+top_review_mask_detect_RUNS := +seed=1
+
+# The same with ten SYNCP carriers kept, then notches over those ten alone
+top_review_mask_sparse_RUNS := +seed=1
