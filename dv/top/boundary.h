@@ -30,10 +30,7 @@ class BoundaryCheck : public BoundaryTap {
   // A mask commit that has taken effect at `station`: the estimator's tables,
   // and the synchronizer's shadow reference written for the mask and swapped in
   virtual void mask_commit(int station, const ToneMap &map, const CarrierMask &mask);
-  // Frames the synchronizer model has established at `station`
-  const std::vector<sync::FrameTiming> &sync_frames(int station) const {
-    return stations_[size_t(station)].synchronizer.frames;
-  }
+  const sync::Synchronizer &sync_model(int station) const { return stations_[size_t(station)].synchronizer; }
   void sample(int station, int code, bool prs_slot, bool reset) override;
   void fft_in(int station, Cint sample, bool last, int exponent, const SymFields &sym) override;
   void fft_out(int station, int bin, Cint sample, bool last, bool sat, int exponent) override;

@@ -820,10 +820,22 @@ class LaggingReference : public BoundaryCheck {
   std::array<Lag, kStations> lags_;
 };
 
+// The 30 MHz band split at carrier 652, between SYNCP carriers 81 and 82,
+// one part notched. The two preambles share no carrier, so the reference of
+// one finds no frame in the other's preamble (synchronizer model).
+constexpr int kSplitCarrier = 652;
+
+CarrierMask band_part(bool upper_kept) {
+  CarrierMask mask;
+  const int first = upper_kept ? kFirstCarrier : kSplitCarrier;
+  const int last = upper_kept ? kSplitCarrier - 1 : kLastCarrier30;
+  for (int k = first; k <= last; ++k) mask.notched[size_t(k)] = 1;
+  return mask;
+}
+
 // SYNCP carriers in blocks of four, the first block and every second one
-// kept, and the complement. The two preambles share no carrier, so the first
-// mask's reference finds no frame in the second mask's preamble (synchronizer
-// model).
+// kept, and the complement, which share no carrier either. Their
+// cross-correlations have strong sidelobes.
 CarrierMask syncp_blocks(bool odd) {
   CarrierMask mask;
   for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) {
@@ -899,7 +911,7 @@ enum class Lagging { finds, misses, either };
 void check_lagging(Bench &bench, const LaggingReference &models, const size_t (&first)[kStations],
                    Lagging expect, const std::string &what) {
   for (int s = 0; s < kStations; ++s) {
-    const auto &followed = models.sync_frames(s);
+    const auto &followed = models.sync_model(s).frames;
     const auto &lagging = models.lagging(s).frames;
     int same = 0;
     for (size_t f = first[s]; f < followed.size(); ++f) {
@@ -921,13 +933,35 @@ void check_lagging(Bench &bench, const LaggingReference &models, const size_t (&
   }
 }
 
+// Detections and frames of both models at `station` from sample `from` on
+void print_models(const LaggingReference &models, int station, long from) {
+  const sync::Synchronizer *copies[2] = {&models.sync_model(station), &models.lagging(station)};
+  const char *names[2] = {"followed", "lagging"};
+  for (int c = 0; c < 2; ++c) {
+    for (const sync::Detection &d : copies[c]->detections) {
+      if (d.sample < from) continue;
+      std::fprintf(stderr, "  station %d, %s model: detection at sample %ld%s, %d agreeing, probe %s\n", station,
+                   names[c], d.sample, d.prs ? " in a PRS slot" : "", d.agreeing, d.passed ? "passed" : "failed");
+    }
+    for (const sync::FrameTiming &f : copies[c]->frames) {
+      if (f.detect < from) continue;
+      std::fprintf(stderr, "  station %d, %s model: frame %d detected %ld, peak %ld, boundary %ld, F %ld, M %d\n",
+                   station, names[c], f.frame_id, f.detect, f.peak, f.boundary, f.start, f.periods);
+    }
+  }
+}
+
+// The FC record comes while the payload is still being decoded, so a quarter
+// of the usual wait is ample
+constexpr long kFcWait = kRecordWait / 4;
+
 // A frame from A exact at the DAC, at B and in A's TX status. A wrong FC
 // record stops the run, because no PB of that frame can follow.
 void send_after_commit(Bench &bench, const Link &link, const HostFrame &frame, const std::string &what) {
   const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
   bench.tx[kStationA].push(frame);
   check_ppdu(bench, kStationA, model, what);
-  const RxRecord fc = next_record(bench, kStationB, kRecordWait, what + " FC record");
+  const RxRecord fc = next_record(bench, kStationB, kFcWait, what + " FC record");
   if (fc.words != fc_record(model.fc, true)) {
     bench.fail(what + ": FC record " + words_text(fc.words) + ", model gives " + words_text(fc_record(model.fc, true)));
   }
@@ -939,27 +973,36 @@ void send_after_commit(Bench &bench, const Link &link, const HostFrame &frame, c
   drop_sack_burst(bench, kStationB);
 }
 
+enum class MaskPlan { halves, blocks, sparse };
+
 // A frame on the reset mask, a mask commit on both stations, a frame, a
 // second commit and a frame. Each frame and its SACK must be received exact,
 // and the synchronizers must match the model whose reference follows every
-// commit block for block. With `sparse` the first mask keeps ten SYNCP
-// carriers, so both commits change the reference beyond what the previous
-// one finds. Without it only the second does, because every preamble shares
-// its carriers with the reset mask's reference.
-void mask_detect(Bench &bench, const BenchConfig &config, LaggingReference &models, bool sparse) {
+// commit block for block. The sparse plan's first mask keeps ten SYNCP
+// carriers, so both of its commits change the reference beyond what the
+// previous one finds. In the other plans only the second commit does,
+// because every preamble shares its carriers with the reset mask's reference.
+void mask_detect(Bench &bench, const BenchConfig &config, LaggingReference &models, MaskPlan plan) {
   Link link;
   for (int s = 0; s < kStations; ++s) {
     link.setup[s] = station_setup(s, config, qpsk_map(CodeRate::half, 756), CarrierMask{});
   }
   start_link(bench, link);
   const int destination = kStationNumber[kStationB];
-  const CarrierMask masks[2] = {sparse ? sparse_syncp() : syncp_blocks(true),
-                                sparse ? notches_over_kept() : syncp_blocks(false)};
+  const bool sparse = plan == MaskPlan::sparse;
+  CarrierMask masks[2] = {band_part(false), band_part(true)};
+  if (plan == MaskPlan::blocks) {
+    masks[0] = syncp_blocks(true);
+    masks[1] = syncp_blocks(false);
+  } else if (sparse) {
+    masks[0] = sparse_syncp();
+    masks[1] = notches_over_kept();
+  }
   const char *names[2] = {"first commit", "second commit"};
   size_t first[kStations];
 
   // Reset mask: the lagging model must find the frame too
-  for (int s = 0; s < kStations; ++s) first[s] = models.sync_frames(s).size();
+  for (int s = 0; s < kStations; ++s) first[s] = models.sync_model(s).frames.size();
   send_after_commit(bench, link, data_frame(bench.random, 0x81, 1, PbSize::small, 0, true, destination),
                     "reset-mask frame");
   check_lagging(bench, models, first, Lagging::finds, "reset-mask frame");
@@ -968,10 +1011,16 @@ void mask_detect(Bench &bench, const BenchConfig &config, LaggingReference &mode
     std::fprintf(stderr, "  %s: %zu used carriers, %d of 144 SYNCP carriers notched\n", names[c],
                  used_carriers(masks[c]).size(), notched_syncp(masks[c]));
     commit_idle(bench, models, link, masks[c], names[c]);
-    for (int s = 0; s < kStations; ++s) first[s] = models.sync_frames(s).size();
+    for (int s = 0; s < kStations; ++s) first[s] = models.sync_model(s).frames.size();
     const std::string what = std::string("frame after the ") + names[c];
-    send_after_commit(bench, link, data_frame(bench.random, 0x82 + c, 2 + c, PbSize::small, 0, true, destination),
-                      what);
+    const long heard_from = models.sync_model(kStationB).next_sample();
+    try {
+      send_after_commit(bench, link, data_frame(bench.random, 0x82 + c, 2 + c, PbSize::small, 0, true, destination),
+                        what);
+    } catch (const Failure &) {
+      print_models(models, kStationB, heard_from);
+      throw;
+    }
     check_lagging(bench, models, first, sparse || c == 1 ? Lagging::misses : Lagging::either, what);
   }
   check_drained(bench);
@@ -1026,7 +1075,9 @@ int main(int argc, char **argv) {
                              name == "top_mode_channels_all";
   std::unique_ptr<BoundaryCheck> boundary;
   LaggingReference *lagging = nullptr;
-  if (name == "top_review_mask_detect" || name == "top_review_mask_sparse") {
+  const bool mask_test =
+      name == "top_review_mask_detect" || name == "top_review_mask_blocks" || name == "top_review_mask_sparse";
+  if (mask_test) {
     lagging = new LaggingReference(bench);
     boundary.reset(lagging);
   } else if (plusarg(argc, argv, "boundary", top_mode_test ? 1 : 0)) {
@@ -1053,8 +1104,11 @@ int main(int argc, char **argv) {
       top_mode(bench, config, run);
     } else if (name == "top_review_tone" || name == "top_review_tone_strong") {
       tone(bench, config, int(plusarg(argc, argv, "frames", 2)));
-    } else if (name == "top_review_mask_detect" || name == "top_review_mask_sparse") {
-      mask_detect(bench, config, *lagging, name == "top_review_mask_sparse");
+    } else if (mask_test) {
+      const MaskPlan plan = name == "top_review_mask_blocks"   ? MaskPlan::blocks
+                            : name == "top_review_mask_sparse" ? MaskPlan::sparse
+                                                               : MaskPlan::halves;
+      mask_detect(bench, config, *lagging, plan);
     } else {
       bench.fail("no test named " + name);
     }

@@ -7,7 +7,7 @@ REVIEW_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/to
 
 REVIEW_TESTS := top_review_frames top_review_sco top_review_commits top_review_underrun \
   top_review_top_mode top_review_tone top_review_tone_strong top_review_mask_detect \
-  top_review_mask_sparse
+  top_review_mask_blocks top_review_mask_sparse
 UNIT_TESTS += $(REVIEW_TESTS)
 
 $(foreach t,$(REVIEW_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -47,9 +47,11 @@ top_review_top_mode_RUNS := "+seed=1 +impulses=0" "+seed=2 +impulses=1" "+seed=3
 top_review_tone_RUNS := +seed=1
 top_review_tone_strong_RUNS := +seed=1
 
-# Frames after two mask commits made on both stations while idle: SYNCP
-# carriers kept in alternate blocks of four, then the other blocks
+# Frames after two mask commits made on both stations while idle: the 30 MHz
+# band's carriers from 652 up notched, then those below 652
 top_review_mask_detect_RUNS := +seed=1
 
-# The same with ten SYNCP carriers kept, then notches over those ten alone
+# The same with SYNCP carriers kept in alternate blocks of four, then the
+# other blocks, and with ten SYNCP carriers kept, then notches over those ten
+top_review_mask_blocks_RUNS := +seed=1
 top_review_mask_sparse_RUNS := +seed=1
