@@ -483,8 +483,9 @@ checked against its model on the RTL's own input at that unit's boundary:
   failed.
 
 The boundary check is on by default in the top-mode tests,
-``top_loopback_awgn`` and the impairment and impulse tests, and the synchronizer's
-part of it in the top-mode tests only. Under noise the synchronizer can
+``top_loopback_awgn``, the impairment and impulse tests and the
+``top_review_mask_*`` tests, and the synchronizer's part of it in the
+top-mode and mask tests only. Under noise the synchronizer can
 probe noise and fail, and the model then needs the unit's probe delay, which
 only the unit testbench measures.
 
@@ -668,6 +669,33 @@ only the unit testbench measures.
        frame. A frame never sees a change, and each commit takes effect when
        neither direction has a frame in flight (DR-02).
      - Registered
+   * - ``top_review_mask_detect``
+     - After a frame on the reset mask, both stations commit a notch mask
+       while idle that notches the 30 MHz band from carrier 652 up (72 of
+       the 144 SYNCP carriers), A sends a frame, both commit a mask that
+       notches the carriers below 652 instead, and A sends another. Every
+       frame is exact at the DAC, at B and in A's TX status with B's SACK,
+       and after each commit ``MASK_INFO``, ``MAP_INFO_A[0]`` and
+       ``PREAMBLE_READY`` read as the model gives. Both synchronizers must
+       match block for block a synchronizer model whose reference is
+       rewritten for the mask and swapped when the host reads the commit
+       done. A second model on the same samples keeps the previous mask's
+       reference. It must establish the reset-mask frame at the same start,
+       and no frame after the second commit, whose preamble shares no carrier
+       with the previous reference, so a reference that did not follow fails
+       the run. After the first commit the reset reference still finds the
+       frame, so only the followed model is checked there.
+     - Registered
+   * - ``top_review_mask_blocks``
+     - As ``top_review_mask_detect``, with SYNCP carriers kept in alternate
+       blocks of four (72 notched), then the other blocks.
+     - Registered, known failing
+   * - ``top_review_mask_sparse``
+     - As ``top_review_mask_detect``, with a first mask that keeps five pairs
+       of neighbouring SYNCP carriers (134 notched) and a second with notches
+       of 41 carriers over those pairs (30 SYNCP carriers notched). The
+       previous reference must find no frame after either commit.
+     - Registered, known failing
    * - ``top_review_underrun``
      - The TX PB stream runs dry inside a frame. The frame keeps its length
        with PN fill, its status says underrun, and the next frame is exact
@@ -959,6 +987,11 @@ Corner cases
      - ``top_modes_corners`` run 2 (frame 1, two PBs on 1,088 used carriers)
    * - A tone map rewritten by the host while a frame uses it
      - ``top_review_commits``
+   * - Detection after a notch-mask commit that changes the correlation
+       reference, on both stations
+     - ``rx_sync_reference``, and at the top level ``top_review_mask_detect``
+       (and the listed failures ``top_review_mask_blocks`` and
+       ``top_review_mask_sparse``)
    * - An impulse over the SYNCP/SYNCM boundary
      - ``rx_sync_impulse``, ``rx_sync_impulse_boundary``, ``top_sync_burst``
    * - A 30 dB burst in an averaged SYNCP period

@@ -809,6 +809,29 @@ class LaggingReference : public BoundaryCheck {
     BoundaryCheck::mask_commit(station, map, mask);
   }
 
+  // Each preamble and FC block of the unit against the lagging model's block
+  // of the same frame, for the log
+  void fft_in(int station, Cint sample, bool last, int exponent, const SymFields &sym) override {
+    BoundaryCheck::fft_in(station, sample, last, exponent, sym);
+    Lag &lag = lags_[size_t(station)];
+    lag.filling.push_back(sample);
+    if (!last) return;
+    std::vector<Cint> block;
+    block.swap(lag.filling);
+    // Token kinds 0 and 1 of the unit
+    const bool fc = sym.kind == 1;
+    if (sym.kind != 0 && !fc) return;
+    const chest::SymKind kind = fc ? chest::SymKind::fc : chest::SymKind::preamble;
+    for (const sync::FftInput &model : lag.model.blocks) {
+      if (model.token.frame_id != sym.frame_id || model.token.kind != kind) continue;
+      bool same = model.re.size() == block.size();
+      for (size_t k = 0; same && k < block.size(); ++k) same = block[k].re == model.re[k] && block[k].im == model.im[k];
+      std::fprintf(stderr, "  station %d, frame %d %s block %s the lagging model's\n", station, sym.frame_id,
+                   fc ? "FC" : "preamble", same ? "equals" : "differs from");
+      return;
+    }
+  }
+
   const sync::Synchronizer &lagging(int station) const { return lags_[size_t(station)].model; }
 
  private:
@@ -816,6 +839,7 @@ class LaggingReference : public BoundaryCheck {
     sync::Synchronizer model;
     CarrierMask previous;
     bool in_reset = true;
+    std::vector<Cint> filling;
   };
   std::array<Lag, kStations> lags_;
 };
