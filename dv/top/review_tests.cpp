@@ -780,7 +780,7 @@ void tone(Bench &bench, const BenchConfig &config, int frames) {
 // unit's reference has followed the commit.
 class LaggingReference : public BoundaryCheck {
  public:
-  explicit LaggingReference(Bench &bench) : BoundaryCheck(bench, 3, true) {}
+  explicit LaggingReference(Bench &bench) : BoundaryCheck(bench, 3, true), bench_(bench) {}
 
   void sample(int station, int code, bool prs_slot, bool reset) override {
     BoundaryCheck::sample(station, code, prs_slot, reset);
@@ -826,10 +826,16 @@ class LaggingReference : public BoundaryCheck {
       if (model.token.frame_id != sym.frame_id || model.token.kind != kind) continue;
       bool same = model.re.size() == block.size();
       for (size_t k = 0; same && k < block.size(); ++k) same = block[k].re == model.re[k] && block[k].im == model.im[k];
-      std::fprintf(stderr, "  station %d, frame %d %s block %s the lagging model's\n", station, sym.frame_id,
-                   fc ? "FC" : "preamble", same ? "equals" : "differs from");
+      std::fprintf(stderr, "  station %d, frame %d %s block %s the lagging model's, afe_gain %d, sco_q %d\n",
+                   station, sym.frame_id, fc ? "FC" : "preamble", same ? "equals" : "differs from",
+                   int(bench_.pins[station].afe_gain()), lag.q);
       return;
     }
+  }
+
+  void sco(int station, int q) override {
+    BoundaryCheck::sco(station, q);
+    lags_[size_t(station)].q = q;
   }
 
   const sync::Synchronizer &lagging(int station) const { return lags_[size_t(station)].model; }
@@ -840,7 +846,9 @@ class LaggingReference : public BoundaryCheck {
     CarrierMask previous;
     bool in_reset = true;
     std::vector<Cint> filling;
+    int q = 0;  // the unit's latest sco_q
   };
+  Bench &bench_;
   std::array<Lag, kStations> lags_;
 };
 
@@ -930,6 +938,12 @@ void commit_idle(Bench &bench, LaggingReference &models, Link &link, const Carri
 
 enum class Lagging { finds, misses, either };
 
+void print_timing(int station, const char *name, const sync::FrameTiming &f, const sync::Synchronizer &model) {
+  std::fprintf(stderr, "  station %d, %s model: frame %d detected %ld, peak %ld, boundary %ld, F %ld, M %d, "
+               "keep %x, sco_q %d, gain %d\n", station, name, f.frame_id, f.detect, f.peak, f.boundary, f.start,
+               f.periods, f.keep, f.sco_q, model.gain_at(f.frozen));
+}
+
 // Frames that the followed model established from `first` on, and how many of
 // them the lagging model established at the same start
 void check_lagging(Bench &bench, const LaggingReference &models, const size_t (&first)[kStations],
@@ -940,6 +954,12 @@ void check_lagging(Bench &bench, const LaggingReference &models, const size_t (&
     int same = 0;
     for (size_t f = first[s]; f < followed.size(); ++f) {
       for (const sync::FrameTiming &other : lagging) same += other.start == followed[f].start ? 1 : 0;
+    }
+    for (size_t f = first[s]; f < followed.size(); ++f) print_timing(s, "followed", followed[f], models.sync_model(s));
+    for (const sync::FrameTiming &other : lagging) {
+      if (!followed.empty() && first[s] < followed.size() && other.detect >= followed[first[s]].detect - 4096) {
+        print_timing(s, "lagging", other, models.lagging(s));
+      }
     }
     const int heard = int(followed.size() - std::min(first[s], followed.size()));
     std::fprintf(stderr, "  %s, station %d: %d frames, %d of them at the same start with the previous reference\n",
