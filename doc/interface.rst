@@ -169,9 +169,12 @@ Fields not listed read as 0 and ignore writes.
    * - 0x0018
      - ``RX_CFG``
      - RW
-     - 0x8
+     - 0x108
      - [4:0] decoder iteration limit, 1 to 16. Other values get ``SLVERR``
-       and are not written.
+       and the register is not written. [8] early stop: when set, a payload
+       PB ends at its first passing verdict. When clear, it runs to the
+       limit unless the backlog cap or the deadline ends it. FC blocks
+       always stop at their first pass.
    * - 0x001C
      - ``ROBO_GI``
      - RW
@@ -800,9 +803,12 @@ Concurrent requests
      - The frame is sized first and is in flight, so the commit waits for
        it to end
    * - A register write while a frame is in flight
-     - ``RX_CFG`` is captured per frame at FC parse, ``ROBO_GI`` at sizing or
-       FC parse, the interframe spaces at their next use. The new value
-       never changes a frame already sized or parsed.
+     - The iteration limit of ``RX_CFG`` is captured per frame at FC parse,
+       ``ROBO_GI`` at sizing or FC parse, the interframe spaces at their
+       next use. The new value never changes a frame already sized or
+       parsed. The early-stop bit of ``RX_CFG`` is read as each block starts
+       decoding, so a write applies from the next block, even within a
+       frame.
    * - A region table write during a beacon period
      - Both region tables are captured at the start of each beacon period.
        A write takes effect at the next one.

@@ -76,6 +76,10 @@
 #define NKS_STATUS_PREAMBLE_READY (1u << 6)
 #define NKS_STATUS_TXQ(v)       (((v) >> 8) & 0x3Fu)
 
+/* RX_CFG */
+#define NKS_RX_CFG_ITER(n)      ((uint32_t)(n) & 0x1Fu)
+#define NKS_RX_CFG_EARLY_STOP   (1u << 8)
+
 /* IRQ_STATUS and IRQ_ENABLE */
 #define NKS_IRQ_TX_STATUS       (1u << 0)
 #define NKS_IRQ_RX_FC           (1u << 1)

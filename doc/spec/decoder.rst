@@ -7,9 +7,9 @@ and all three rates. It owns two input LLR buffers, which the demapper fills in
 turn, and decodes one block at a time with eight max-log-MAP engines. Each engine
 owns one window of ``W = N/8`` symbols (8, 68 or 260) and processes one duobinary
 symbol a cycle. After every natural-order half-iteration the hard decisions
-stream to the back end, which checks the block checksum and returns a verdict. A
-pass ends the block. Otherwise the block ends at its iteration limit, or earlier
-when the backlog cap or the decoding deadline applies.
+stream to the back end, which checks the block checksum and returns a verdict. With early
+stop, a pass ends the block. Otherwise the block ends at its iteration limit, or
+earlier when the backlog cap or the decoding deadline applies.
 
 This chapter fixes every value that reaches the ports: the hard decisions, the
 iteration count and the mean LLR magnitude. A bit-true model built from it gives
@@ -248,7 +248,8 @@ back end, which descrambles them (payload blocks only), checks the checksum and
 returns one verdict. The decoder decides the fate of the block at that verdict,
 in this order:
 
-1. The verdict passes. The block ends as decoded, with ``n`` iterations.
+1. The verdict passes and the block stops early (see `Early stop`_). The block
+   ends as decoded, with ``n`` iterations.
 2. ``n`` equals the iteration limit. The block ends with ``n`` iterations.
 3. ``n`` is at least ``min(4, limit)``, and the backlog cap or the deadline
    applies at that moment. The block ends with ``n`` iterations.
@@ -263,6 +264,22 @@ comes.
 
 The iteration limit comes from the block's token (``iter_limit``). Values 1 to 16
 are used as given, 0 counts as 1, and values above 16 count as 16.
+
+Early stop
+~~~~~~~~~~
+
+Every FC block stops early, and a payload block does when the ``early_stop``
+input is high in the cycle in which the block is chosen for decoding. The input
+carries bit 8 of ``RX_CFG``, which is set at reset. A write to it therefore
+applies from the next block, and never to a block already in decode.
+
+A payload block without early stop runs to its iteration limit whatever its
+verdicts say, unless the backlog cap or the deadline ends it at or after
+iteration ``min(4, limit)`` under rule 3. Its result is the verdict of its last
+stream, which may differ from an earlier one. Every PB then gets the same
+effort, which is how the sustained rate at four iterations is measured. The FC
+block keeps early stop because the frame's payload waits on its frame
+information.
 
 Backlog cap
 ~~~~~~~~~~~
@@ -367,6 +384,10 @@ configuration parameter.
      - in
      - 1, 8
      - One-cycle pulse at the frame's last payload sample, and its frame ID
+   * - ``early_stop``
+     - in
+     - 1
+     - Early stop of payload blocks (``RX_CFG[8]``), read as each block starts
    * - ``hd_valid``, ``hd_last``
      - out
      - 1, 1
@@ -544,13 +565,13 @@ Reproducing the results
 -----------------------
 
 A model takes the block's LLRs after combining and puncturing (``LA``, ``LB``,
-``L1``, ``L2``), the iteration limit and the verdict of each natural
-half-iteration, and follows `Decoding`_ and `Verdicts`_. It must then match the
+``L1``, ``L2``), the iteration limit, whether the block stops early and the
+verdict of each natural half-iteration, and follows `Decoding`_ and `Verdicts`_. It must then match the
 RTL exactly on every hard-decision stream, on ``iterations`` and on ``mean_llr``.
 
 The backlog cap and the deadline depend on when rows arrive, so a model cannot
 predict them. A test checks them as follows. When the RTL reports fewer iterations
 than the model's run up to the limit, the test accepts the result only if the
-count is at least ``min(4, limit)``, no earlier verdict passed, the cap or the
-deadline could apply, and the model run with the RTL's count as its limit gives
+count is at least ``min(4, limit)``, no earlier verdict passed in a block that
+stops early, the cap or the deadline could apply, and the model run with the RTL's count as its limit gives
 the same streams. Every other block must match the model's own count.

@@ -123,13 +123,17 @@ struct DecodeTrace {
   std::vector<std::vector<std::array<int32_t, 3>>> extrinsic;
 };
 
-// Iteration limits 0 and above 16 are taken as 1 and 16.
+// Iteration limits 0 and above 16 are taken as 1 and 16. Without early stop
+// the block runs to its limit whatever the verdicts say, and `passed` is the
+// last verdict.
 DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, const Verdict &verdict,
-                          const RxConfig &config = RxConfig{}, DecodeTrace *trace = nullptr);
+                          const RxConfig &config = RxConfig{}, DecodeTrace *trace = nullptr,
+                          bool early_stop = true);
 
-// The back end's checksum verdict (descrambled first unless is_fc).
+// The back end's checksum verdict (descrambled first unless is_fc). An FC
+// block always stops at its first pass.
 DecodeResult turbo_decode_crc(const BlockLlrs &llrs, int iteration_limit, bool is_fc,
-                              const RxConfig &config = RxConfig{});
+                              const RxConfig &config = RxConfig{}, bool early_stop = true);
 
 int mean_llr(const BlockLlrs &llrs);
 

@@ -155,7 +155,7 @@ int mean_llr(const BlockLlrs &llrs) {
 }
 
 DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, const Verdict &verdict,
-                          const RxConfig &config, DecodeTrace *trace) {
+                          const RxConfig &config, DecodeTrace *trace, bool early_stop) {
   int symbols = llrs.symbols;
   if (symbols != 64 && symbols != 544 && symbols != 2080) {
     std::fprintf(stderr, "nks model: turbo_decode: block of %d symbols\n", symbols);
@@ -202,7 +202,7 @@ DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, const Verd
     record();
     result.streams.push_back(decisions);
     bool pass = verdict(decisions);
-    if (pass || n == limit) {
+    if ((pass && early_stop) || n == limit) {
       result.bits = decisions;
       result.iterations = n;
       result.passed = pass;
@@ -230,10 +230,10 @@ DecodeResult turbo_decode(const BlockLlrs &llrs, int iteration_limit, const Verd
 }
 
 DecodeResult turbo_decode_crc(const BlockLlrs &llrs, int iteration_limit, bool is_fc,
-                              const RxConfig &config) {
+                              const RxConfig &config, bool early_stop) {
   return turbo_decode(
       llrs, iteration_limit, [is_fc](const Bits &decisions) { return stream_passes(decisions, is_fc); },
-      config);
+      config, nullptr, early_stop || is_fc);
 }
 
 }  // namespace nks::rx

@@ -438,6 +438,7 @@ package nks_pkg;
     logic sack_enable;
     logic [7:0] station;
     logic [ITER_W-1:0] iter_limit;
+    logic rx_early_stop;  // a passing payload block ends at its verdict
     logic [GI_W-1:0] robo_gi;
     logic [19:0] rifs;
     logic [19:0] cifs;

@@ -53,11 +53,14 @@ package nks_host_pkg;
 
   localparam int ORPHAN_COUNT_W = 16;  // the demapper's count of dropped orphan frames
 
+  localparam int RX_CFG_EARLY_STOP = 8;  // bit of RX_CFG
+
   // ---------------------------------------------------------------------------
   // RESET VALUES
   // ---------------------------------------------------------------------------
   localparam logic [31:0] BLOCK_ID = 32'h4E4B_5301;
   localparam logic [ITER_W-1:0] RESET_ITER_LIMIT = 5'd8;
+  localparam logic RESET_EARLY_STOP = 1'b1;
   localparam logic [GI_W-1:0] RESET_ROBO_GI = 13'd756;
   localparam logic [19:0] RESET_RIFS = 20'd36000;
   localparam logic [19:0] RESET_CIFS = 20'd40000;

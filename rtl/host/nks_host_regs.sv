@@ -89,6 +89,7 @@ module nks_host_regs #(
   logic           [           NUM_IRQ-1:0]                     irq_enable;
   logic           [                   7:0]                     station;
   logic           [            ITER_W-1:0]                     iter_limit;
+  logic                                                        early_stop;
   logic           [              GI_W-1:0]                     robo_gi;
   logic           [                  19:0]                     rifs;
   logic           [                  19:0]                     cifs;
@@ -215,7 +216,10 @@ module nks_host_regs #(
         ADDR_IRQ_STATUS:       value[NUM_IRQ-1:0] = irq_status;
         ADDR_IRQ_ENABLE:       value[NUM_IRQ-1:0] = irq_enable;
         ADDR_STATION:          value[7:0] = station;
-        ADDR_RX_CFG:           value[ITER_W-1:0] = iter_limit;
+        ADDR_RX_CFG: begin
+          value[ITER_W-1:0]        = iter_limit;
+          value[RX_CFG_EARLY_STOP] = early_stop;
+        end
         ADDR_ROBO_GI:          value[GI_W-1:0] = robo_gi;
         ADDR_TX_ABORT:         value = '0;
         ADDR_TX_QUEUE: begin
@@ -500,6 +504,7 @@ module nks_host_regs #(
       irq_enable <= '0;
       station    <= '0;
       iter_limit <= RESET_ITER_LIMIT;
+      early_stop <= RESET_EARLY_STOP;
       robo_gi    <= RESET_ROBO_GI;
       rifs       <= RESET_RIFS;
       cifs       <= RESET_CIFS;
@@ -537,7 +542,10 @@ module nks_host_regs #(
           ADDR_CTRL:       ctrl <= merged[2:0];
           ADDR_IRQ_ENABLE: irq_enable <= merged[NUM_IRQ-1:0];
           ADDR_STATION:    station <= merged[7:0];
-          ADDR_RX_CFG:     iter_limit <= new_iter_limit;
+          ADDR_RX_CFG: begin
+            iter_limit <= new_iter_limit;
+            early_stop <= merged[RX_CFG_EARLY_STOP];
+          end
           ADDR_ROBO_GI:    robo_gi <= new_robo_gi;
           ADDR_RIFS:       rifs <= merged[19:0];
           ADDR_CIFS:       cifs <= merged[19:0];
@@ -631,6 +639,7 @@ module nks_host_regs #(
     cfg.sack_enable   = ctrl[2];
     cfg.station       = station;
     cfg.iter_limit    = iter_limit;
+    cfg.rx_early_stop = early_stop;
     cfg.robo_gi       = robo_gi;
     cfg.rifs          = rifs;
     cfg.cifs          = cifs;

@@ -913,6 +913,7 @@ module nks_top #(
       .row_last     (row_last),
       .frame_end    (sync_frame_end),
       .frame_end_id (sync_frame_end_id),
+      .early_stop   (host_cfg.rx_early_stop),
       .hd_valid     (hd_valid),
       .hd_data      (hd_data),
       .hd_last      (hd_last),

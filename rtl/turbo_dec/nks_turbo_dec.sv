@@ -22,6 +22,9 @@ module nks_turbo_dec #(
     input logic                           frame_end,
     input logic [nks_pkg::FRAME_ID_W-1:0] frame_end_id,
 
+    // Early stop of payload blocks, read as each block starts
+    input logic early_stop,
+
     // Hard decisions to the back end
     output logic           hd_valid,
     output logic    [31:0] hd_data,
@@ -82,6 +85,7 @@ module nks_turbo_dec #(
       .complete_buffer(complete_buffer),
       .frame_end      (frame_end),
       .frame_end_id   (frame_end_id),
+      .early_stop     (early_stop),
       .half_start     (half_start),
       .half_abort     (half_abort),
       .half_size      (half_size),

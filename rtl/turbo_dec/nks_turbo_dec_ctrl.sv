@@ -20,6 +20,9 @@ module nks_turbo_dec_ctrl #(
     input logic                           frame_end,
     input logic [nks_pkg::FRAME_ID_W-1:0] frame_end_id,
 
+    // Early stop of payload blocks
+    input logic early_stop,
+
     // Half-iteration sequencer
     output logic              half_start,
     output logic              half_abort,
@@ -213,6 +216,7 @@ module nks_turbo_dec_ctrl #(
   pb_tok_t                       block_tok;
   logic          [   ITER_W-1:0] limit;
   logic          [   ITER_W-1:0] iteration;
+  logic                          stop_on_pass;  // a passing verdict ends the block
   logic          [          7:0] block_mean;
   logic                          natural_half;  // decision buffer half of the next natural pass
   logic                          continue_ok;  // verdict came during the interleaved pass
@@ -261,7 +265,7 @@ module nks_turbo_dec_ctrl #(
 
   assign verdict_final = verdict_valid && active.valid && active.final_stream;
   assign verdict_block = verdict_valid && active.valid && !active.final_stream;
-  assign block_ends = verdict_block && (verdict_pass || may_cut);
+  assign block_ends = verdict_block && ((verdict_pass && stop_on_pass) || may_cut);
 
   assign natural_ok = !pending.valid && !(active.valid && active.half == natural_half);
 
@@ -288,6 +292,7 @@ module nks_turbo_dec_ctrl #(
       block_tok    <= '0;
       limit        <= ITER_W'(1);
       iteration    <= ITER_W'(1);
+      stop_on_pass <= 1'b1;
       block_mean   <= '0;
       natural_half <= 1'b0;
       continue_ok  <= 1'b0;
@@ -300,6 +305,9 @@ module nks_turbo_dec_ctrl #(
             block_tok    <= buffer_tok[candidate];
             limit        <= candidate_limit;
             iteration    <= ITER_W'(1);
+            // The payload's frame information waits on the FC, so an FC block
+            // always stops at its first pass.
+            stop_on_pass <= early_stop || buffer_tok[candidate].is_fc;
           end
         end
         DEC_START: begin
@@ -417,7 +425,7 @@ module nks_turbo_dec_ctrl #(
 
   a_cut_after_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
-      block_ends && !verdict_pass |-> iteration >= cut_floor);
+      block_ends && !(verdict_pass && stop_on_pass) |-> iteration >= cut_floor);
 
   // Checked from the second edge of a reset, because the simulator applies a
   // reset that is low from time zero only at the first edge.

@@ -74,7 +74,7 @@ std::vector<Reg> register_map() {
       {0x000C, "IRQ_STATUS", Access::w1c, 0, 0x7ff},
       {0x0010, "IRQ_ENABLE", Access::rw, 0, 0x7ff},
       {0x0014, "STATION", Access::rw, 0, 0xff},
-      {0x0018, "RX_CFG", Access::rw, 8, 0x1f},
+      {0x0018, "RX_CFG", Access::rw, 0x108, 0x11f},
       {0x001C, "ROBO_GI", Access::rw, 756, 0x1fff},
       {0x0020, "TX_ABORT", Access::wo, 0, 0xff},
       {0x0024, "TX_QUEUE", Access::ro, 0, 0xff3f},
@@ -820,7 +820,7 @@ void test_registers(Harness &h) {
       expect_abort = strb & 1;
     } else {
       uint32_t next = ((value[addr / 4] & ~bytes) | (data & bytes)) & reg->fields;
-      if (reg->name == "RX_CFG" && (next < 1 || next > 16)) {
+      if (reg->name == "RX_CFG" && ((next & 0x1f) < 1 || (next & 0x1f) > 16)) {
         expect_resp = kSlverr;
       } else if (reg->name == "ROBO_GI" && (next < uint32_t(kMinGi) || next > uint32_t(kMaxGi))) {
         expect_resp = kSlverr;
@@ -871,7 +871,8 @@ void test_registers(Harness &h) {
   d.eval();
   b.check(d.cfg_ctrl == value[0x4 / 4], "CTRL output");
   b.check(d.cfg_station == value[0x14 / 4], "STATION output");
-  b.check(d.cfg_iter_limit == value[0x18 / 4], "RX_CFG output");
+  b.check(d.cfg_iter_limit == (value[0x18 / 4] & 0x1f), "RX_CFG iteration limit output");
+  b.check(d.cfg_rx_early_stop == ((value[0x18 / 4] >> 8) & 1), "RX_CFG early stop output");
   b.check(d.cfg_robo_gi == value[0x1C / 4], "ROBO_GI output");
   b.check(d.cfg_rifs == value[0x100 / 4] && d.cfg_cifs == value[0x104 / 4] && d.cfg_eifs == value[0x108 / 4] &&
               d.cfg_bifs == value[0x10C / 4] && d.cfg_resp_wait == value[0x110 / 4],
@@ -1140,7 +1141,7 @@ void test_concurrent(Harness &h) {
       wr.active = true;
       wr.addr = reg->addr;
       wr.data = uint32_t(b.uniform(0, 0xffffffffu));
-      if (reg->name == "RX_CFG") wr.data = uint32_t(b.uniform(0, 18));
+      if (reg->name == "RX_CFG") wr.data = uint32_t(b.uniform(0, 18)) | (b.chance(0.5) ? 0x100u : 0u);
       if (reg->name == "ROBO_GI") wr.data = uint32_t(b.uniform(500, 4800));
       wr.strb = b.chance(0.7) ? 0xf : uint8_t(b.uniform(0, 15));
       wr.aw_delay = int(b.uniform(0, 4));
@@ -1179,7 +1180,7 @@ void test_concurrent(Harness &h) {
       const uint32_t bytes = byte_mask(wr.strb);
       uint32_t next = ((current(wr.addr) & ~bytes) | (wr.data & bytes)) & reg->fields;
       bool ok = reg->access == Access::rw;
-      if (reg->name == "RX_CFG") ok = next >= 1 && next <= 16;
+      if (reg->name == "RX_CFG") ok = (next & 0x1f) >= 1 && (next & 0x1f) <= 16;
       if (reg->name == "ROBO_GI") ok = next >= uint32_t(kMinGi) && next <= uint32_t(kMaxGi);
       if (reg->name == "LFSR_SEED" && next == 0) next = 0xACE1;
       b.check(d.s_axil_bresp == (ok ? kOkay : kSlverr), reg->name + " concurrent write response");
@@ -1733,7 +1734,7 @@ void test_reset(Harness &h) {
       d.eval();
       if (d.s_axil_rvalid) {
         got_r = true;
-        b.check(d.s_axil_rdata == 8 && d.s_axil_rresp == kOkay, "RX_CFG after reset");
+        b.check(d.s_axil_rdata == 0x108 && d.s_axil_rresp == kOkay, "RX_CFG after reset");
       }
       if (d.s_axil_bvalid) {
         got_b = true;

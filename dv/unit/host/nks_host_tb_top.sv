@@ -107,6 +107,7 @@ module nks_host_tb_top
     output logic [           2:0] cfg_ctrl,
     output logic [           7:0] cfg_station,
     output logic [           4:0] cfg_iter_limit,
+    output logic                  cfg_rx_early_stop,
     output logic [          12:0] cfg_robo_gi,
     output logic [          19:0] cfg_rifs,
     output logic [          19:0] cfg_cifs,
@@ -483,6 +484,7 @@ module nks_host_tb_top
     cfg_ctrl                 = {cfg.sack_enable, cfg.rx_enable, cfg.tx_enable};
     cfg_station              = cfg.station;
     cfg_iter_limit           = cfg.iter_limit;
+    cfg_rx_early_stop        = cfg.rx_early_stop;
     cfg_robo_gi              = cfg.robo_gi;
     cfg_rifs                 = cfg.rifs;
     cfg_cifs                 = cfg.cifs;

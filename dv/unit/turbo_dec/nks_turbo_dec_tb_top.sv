@@ -25,6 +25,7 @@ module nks_turbo_dec_tb_top
 
     input logic                  frame_end,
     input logic [FRAME_ID_W-1:0] frame_end_id,
+    input logic                  early_stop,
 
     output logic                  hd_valid,
     output logic [          31:0] hd_data,
@@ -96,6 +97,7 @@ module nks_turbo_dec_tb_top
       .row_last     (row_last),
       .frame_end    (frame_end),
       .frame_end_id (frame_end_id),
+      .early_stop   (early_stop),
       .hd_valid     (hd_valid),
       .hd_data      (hd_data),
       .hd_last      (hd_last),
@@ -122,12 +124,17 @@ module nks_turbo_dec_tb_top
   logic plan_block_cut;
   logic plan_fc_ahead;
 
-  assign plan_block_cut = u_dut.u_ctrl.block_ends && !verdict_pass;
+  assign plan_block_cut = u_dut.u_ctrl.block_ends && !(verdict_pass && u_dut.u_ctrl.stop_on_pass);
   assign plan_fc_ahead = u_dut.u_ctrl.select && u_dut.u_ctrl.is_fc[u_dut.u_ctrl.select_buffer]
       && u_dut.u_ctrl.full[!u_dut.u_ctrl.select_buffer] && !u_dut.u_ctrl.is_fc[!u_dut.u_ctrl.select_buffer];
 
   c_plan_decoder_early_stop :
-  cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_ctrl.verdict_block && verdict_pass);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.u_ctrl.verdict_block && verdict_pass && u_dut.u_ctrl.stop_on_pass);
+
+  c_early_stop_off_pass_continues :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_dut.u_ctrl.verdict_block && verdict_pass && !u_dut.u_ctrl.block_ends);
 
   c_plan_decoder_iteration_limit :
   cover property (@(posedge clk) disable iff (!rst_n) u_dut.u_ctrl.verdict_final);

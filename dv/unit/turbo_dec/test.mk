@@ -19,9 +19,17 @@ $(eval $(call TURBO_DEC_TEST,turbo_dec_noiseless,"+mode=noiseless +seed=1" "+mod
 $(eval $(call TURBO_DEC_TEST,turbo_dec_saturated,"+mode=saturated +seed=1"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_limits,"+mode=limits +seed=1" "+mode=limits +seed=2"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_overlap,"+mode=overlap +seed=1" "+mode=overlap +seed=2"))
-$(eval $(call TURBO_DEC_TEST,turbo_dec_throughput,"+mode=throughput +seed=1 +blocks=8"))
-$(eval $(call TURBO_DEC_TEST,turbo_dec_backlog,"+mode=backlog +seed=1" "+mode=backlog +seed=2"))
-$(eval $(call TURBO_DEC_TEST,turbo_dec_deadline,"+mode=deadline +seed=1"))
+$(eval $(call TURBO_DEC_TEST,turbo_dec_throughput,"+mode=throughput +seed=1 +blocks=8" \
+  "+mode=throughput +seed=2 +blocks=8 +early_stop=0 +clean=1"))
+$(eval $(call TURBO_DEC_TEST,turbo_dec_backlog,"+mode=backlog +seed=1" "+mode=backlog +seed=2" \
+  "+mode=backlog +seed=3 +early_stop=0 +clean=1"))
+$(eval $(call TURBO_DEC_TEST,turbo_dec_deadline,"+mode=deadline +seed=1" "+mode=deadline +seed=2 +early_stop=0 +clean=1"))
+
+# Early stop off (RX_CFG bit 8 clear): payload blocks run to their limit, or
+# to a cut, whatever their verdicts
+$(eval $(call TURBO_DEC_TEST,turbo_dec_no_early_stop,\
+  "+mode=random +seed=6 +blocks=24 +early_stop=0" "+mode=random +seed=7 +blocks=30 +flood=1 +early_stop=0" \
+  "+mode=noiseless +seed=3 +early_stop=0"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_fc_first,"+mode=fc_first +seed=1" "+mode=fc_first +seed=2"))
 $(eval $(call TURBO_DEC_TEST,turbo_dec_reset,\
   "+mode=reset +seed=1" "+mode=reset +seed=2 +verilator+rand+reset+2 +verilator+seed+2"))

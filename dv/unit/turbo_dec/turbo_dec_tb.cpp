@@ -107,6 +107,8 @@ class TurboDecTest {
     }
     config_.metric_width = int(bench_.dut().metric_width);
     gaps_ = bench_.plusarg("gaps", 1) != 0;
+    early_stop_ = bench_.plusarg("early_stop", 1) != 0;
+    clean_ = bench_.plusarg("clean", 0) != 0;
   }
 
   void run();
@@ -227,7 +229,7 @@ class TurboDecTest {
     bool is_fc = block.is_fc;
     block.expected = turbo_decode(
         buffer.llrs(), block.limit, [is_fc](const Bits &bits) { return verdict_of(bits, is_fc); },
-        config_);
+        config_, nullptr, early_stop_ || is_fc);
   }
 
   void queue(Block block) {
@@ -432,6 +434,16 @@ class TurboDecTest {
 
   CodeRate random_rate() { return CodeRate(bench_.uniform(0, 2)); }
 
+  // Blocks for the rate and cut scenarios: pure noise, which never passes,
+  // or with +clean=1 noiseless blocks, which pass at every verdict and so run
+  // on only when early stop is off.
+  Channel load_channel() const {
+    Channel channel;
+    channel.random_llrs = !clean_;
+    channel.noiseless = clean_;
+    return channel;
+  }
+
   Channel channel_for(CodeRate rate) {
     Channel channel;
     channel.snr_db = rate == CodeRate::half ? -1.5 : rate == CodeRate::r16_21 ? 1.0 : 3.0;
@@ -458,6 +470,8 @@ class TurboDecTest {
   std::string mode_ = "random";
   RxConfig config_;
   bool gaps_ = true;
+  bool early_stop_ = true;
+  bool clean_ = false;
   bool hold_rows_ = false;
   std::vector<Block> blocks_;
   std::deque<Block> pending_;
@@ -529,8 +543,10 @@ void TurboDecTest::run_noiseless() {
   }
   run_until_done(4'000'000);
   for (const Block &block : blocks_) {
-    bench_.check(block.iterations == 1, name(block) + ": noiseless block took " +
-                                            std::to_string(block.iterations) + " iterations");
+    int expected = early_stop_ || block.is_fc ? 1 : std::clamp(block.limit, 1, 16);
+    bench_.check(block.iterations == expected, name(block) + ": noiseless block took " +
+                                                   std::to_string(block.iterations) + " iterations, expected " +
+                                                   std::to_string(expected));
   }
 }
 
@@ -597,8 +613,7 @@ void TurboDecTest::run_overlap() {
 // Back-to-back 520-octet PBs at four iterations. The requirement is 1.3 decoded
 // bits a cycle.
 void TurboDecTest::run_throughput() {
-  Channel channel;
-  channel.random_llrs = true;
+  Channel channel = load_channel();
   gaps_ = false;
   max_outstanding_ = 1000;
   int count = int(bench_.plusarg("blocks", 8));
@@ -606,6 +621,9 @@ void TurboDecTest::run_throughput() {
     pending_.push_back(make_block(60, n, PbSize::large, CodeRate::r8_9, 4, channel));
   }
   run_until_done(2'000'000);
+  for (const Block &block : blocks_) {
+    bench_.check(block.iterations == 4, name(block) + ": " + std::to_string(block.iterations) + " iterations, not 4");
+  }
   uint64_t first = blocks_.front().done_cycle;
   uint64_t last = blocks_.back().done_cycle;
   double cycles_per_pb = double(last - first) / double(count - 1);
@@ -619,8 +637,7 @@ void TurboDecTest::run_throughput() {
 // The demapper waits with a third PB, so every PB with a full successor ends at
 // four iterations instead of sixteen.
 void TurboDecTest::run_backlog() {
-  Channel channel;
-  channel.random_llrs = true;
+  Channel channel = load_channel();
   gaps_ = false;
   max_outstanding_ = 1000;
   int count = int(bench_.plusarg("blocks", 6));
@@ -641,8 +658,7 @@ void TurboDecTest::run_backlog() {
 // After the deadline every remaining PB of the frame ends at four iterations,
 // while a PB of the next frame runs to its limit.
 void TurboDecTest::run_deadline() {
-  Channel channel;
-  channel.random_llrs = true;
+  Channel channel = load_channel();
   auto &dut = bench_.dut();
   dut.frame_end = 1;
   dut.frame_end_id = 90;
@@ -744,6 +760,7 @@ void TurboDecTest::run() {
   dut.row_valid = 0;
   dut.frame_end = 0;
   dut.verdict_valid = 0;
+  dut.early_stop = early_stop_;
   // Start with reset released so that the first reset is an edge, as in
   // hardware, and the asynchronous reset acts before the first clock.
   dut.rst_n = 1;
@@ -777,7 +794,8 @@ void TurboDecTest::run() {
     bench_.fail("unknown mode " + mode_);
   }
   bench_.check(checked_blocks_ > 0, "no block was checked");
-  bench_.pass("mode=" + mode_ + " metric_width=" + std::to_string(config_.metric_width) +
+  bench_.pass("mode=" + mode_ + " early_stop=" + std::to_string(int(early_stop_)) +
+              " metric_width=" + std::to_string(config_.metric_width) +
               " blocks=" + std::to_string(checked_blocks_) + " passed=" + std::to_string(passed_blocks_) +
               " short=" + std::to_string(short_blocks_) + " iterations=" + std::to_string(total_iterations_) +
               (detail_.empty() ? "" : " " + detail_));
