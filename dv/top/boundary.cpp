@@ -425,7 +425,7 @@ void BoundaryCheck::row(int station, const RowFields &fields) {
   if (!fields.fail) {
     const rx::BlockLlrs llrs = buffer->second.llrs();
     decode.bits = 2 * llrs.symbols;
-    decode.result = rx::turbo_decode_crc(llrs, 16, fields.is_fc);
+    decode.result = rx::turbo_decode_crc(llrs, st.iteration_limit, fields.is_fc, rx::RxConfig{}, st.early_stop);
     decode.decoded = true;
   }
   st.buffers.erase(buffer);
@@ -492,6 +492,7 @@ void BoundaryCheck::done(int station, int frame_id, int pb_idx, bool is_fc, bool
   }
   Decode &decode = found->second;
   decode.done = bench_.now();
+  decode.iterations = iterations;
   if (!decode.decoded) {
     if (fail) {
       ++st.done.compared;
@@ -511,7 +512,7 @@ void BoundaryCheck::done(int station, int frame_id, int pb_idx, bool is_fc, bool
   } else {
     ++st.done.compared;
   }
-  if (iterations < model_iterations || (!decode.result.passed && iterations < 16)) ++st.capped;
+  if (iterations < model_iterations) ++st.capped;
 }
 
 // SUMMARY
@@ -565,6 +566,24 @@ long BoundaryCheck::decoded_bits(int station) const {
     if (!decode.is_fc && decode.decoded && decode.done >= 0) bits += decode.bits;
   }
   return bits;
+}
+
+std::vector<BoundaryCheck::PbTiming> BoundaryCheck::pb_timing(int station) const {
+  std::vector<PbTiming> list;
+  for (const auto &entry : stations_[size_t(station)].decodes) {
+    const Decode &decode = entry.second;
+    if (decode.is_fc || !decode.decoded || decode.done < 0) continue;
+    PbTiming pb;
+    pb.frame_id = std::get<0>(entry.first);
+    pb.pb_idx = std::get<1>(entry.first);
+    pb.complete = decode.complete;
+    pb.done = decode.done;
+    pb.iterations = decode.iterations;
+    pb.model_iterations = decode.result.iterations;
+    list.push_back(pb);
+  }
+  std::sort(list.begin(), list.end(), [](const PbTiming &a, const PbTiming &b) { return a.done < b.done; });
+  return list;
 }
 
 }  // namespace nks::top

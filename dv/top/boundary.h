@@ -27,6 +27,12 @@ class BoundaryCheck : public BoundaryTap {
   void tables(int station, const ToneMap &map, const CarrierMask &mask) override;
   // ROBO_GI written to a station, for the synchronizer model
   void robo_gi(int station, int gi) { stations_[size_t(station)].synchronizer.set_fc_gi(gi); }
+  // RX_CFG of a station, for the decoder model. Without a call the model
+  // runs to 16 iterations with early stop.
+  void rx_cfg(int station, int iteration_limit, bool early_stop) {
+    stations_[size_t(station)].iteration_limit = iteration_limit;
+    stations_[size_t(station)].early_stop = early_stop;
+  }
   void sample(int station, int code, bool prs_slot, bool reset) override;
   void fft_in(int station, Cint sample, bool last, int exponent, const SymFields &sym) override;
   void fft_out(int station, int bin, Cint sample, bool last, bool sat, int exponent) override;
@@ -43,8 +49,8 @@ class BoundaryCheck : public BoundaryTap {
   void report();
 
   // The model's decoding of each PB that got a done token at `station`, in
-  // token order, from the RTL's rows at an iteration limit of 16. Not
-  // decoded when the rows never completed (a short PB).
+  // token order, from the RTL's rows at the limit and early stop of rx_cfg.
+  // Not decoded when the rows never completed (a short PB).
   struct PbVerdict {
     bool decoded = false;
     rx::DecodeResult result;
@@ -55,6 +61,18 @@ class BoundaryCheck : public BoundaryTap {
   // decoder, and the information bits of the PBs it finished in them.
   long decoder_busy_cycles(int station) const;
   long decoded_bits(int station) const;
+
+  // Payload PBs of `station` in done order, with the cycle of the last row and
+  // of the done token, and the RTL's and the model's iteration counts
+  struct PbTiming {
+    int frame_id = 0;
+    int pb_idx = 0;
+    long complete = -1;
+    long done = -1;
+    int iterations = 0;
+    int model_iterations = 0;
+  };
+  std::vector<PbTiming> pb_timing(int station) const;
 
  private:
   using BlockKey = std::tuple<int, int, bool>;  // frame ID, PB index, FC
@@ -79,6 +97,7 @@ class BoundaryCheck : public BoundaryTap {
     int streams = 0;    // RTL streams seen
     long complete = -1; // cycle of the last row
     long done = -1;
+    int iterations = 0; // the RTL's
   };
 
   struct Station {
@@ -86,6 +105,8 @@ class BoundaryCheck : public BoundaryTap {
     sync::Synchronizer synchronizer;
     size_t sync_next = 0;  // the model's next block to compare
     bool in_reset = true;
+    int iteration_limit = 16;
+    bool early_stop = true;
     chest::ChannelEstimator estimator;
     // FFT
     FftBlockIn filling;

@@ -503,7 +503,7 @@ void Bench::setup(int station, const StationSetup &setup) {
   write_ok(s, kRegStation, uint32_t(setup.station_number));
   write_ok(s, kRegLineCfg, uint32_t(setup.line_cycles));
   write_ok(s, kRegRoboGi, uint32_t(setup.robo_gi));
-  write_ok(s, kRegRxCfg, uint32_t(setup.iteration_limit));
+  write_ok(s, kRegRxCfg, uint32_t(setup.iteration_limit) | (setup.early_stop ? 1u << 8 : 0u));
 
   // One region over the whole beacon period, and the map over every line cycle
   write_ok(s, kRegAccessRegion, setup.access_region);

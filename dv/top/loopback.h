@@ -291,6 +291,7 @@ struct StationSetup {
   int station_number = 0;
   int line_cycles = 0;        // LINE_CFG
   int iteration_limit = 8;    // RX_CFG
+  bool early_stop = true;     // RX_CFG bit 8
   int robo_gi = 756;
   bool auto_sack = true;
   int tone_map = 0;           // logical map committed

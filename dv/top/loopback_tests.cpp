@@ -334,7 +334,7 @@ void loopback(Bench &bench, const BenchConfig &config, int frames, int max_pbs, 
 // Register values that every reset restores, from the register table.
 void check_reset_values(Bench &bench, int s) {
   const std::pair<uint32_t, uint32_t> table[] = {
-      {kRegId, kBlockId},        {kRegCtrl, 0},          {kRegStation, 0},        {kRegRxCfg, 0x8},
+      {kRegId, kBlockId},        {kRegCtrl, 0},          {kRegStation, 0},        {kRegRxCfg, 0x108},
       {kRegRoboGi, 756},         {kRegRifs, 36000},      {kRegCifs, 40000},       {kRegEifs, 1168256},
       {kRegBifs, 8000},          {kRegRespWait, 100000}, {kRegLfsrSeed, 0xACE1},  {kRegLineCfg, 8000000},
       {kRegTmCommit, 0},         {kRegTmStageCfg, 0},    {kRegBandStage, 0},      {kRegMissedCount, 0},
@@ -414,7 +414,7 @@ void first_cycle_access(Bench &bench, int s, const HostFrame *next_frame) {
   write.active = false;
   read.active = false;
   bench.check(write.result.resp == kRespOkay, station + ": first write answered " + hex(write.result.resp));
-  bench.check(read.result.resp == kRespOkay && read.result.data == 0x8,
+  bench.check(read.result.resp == kRespOkay && read.result.data == 0x108,
               station + ": first read of RX_CFG gave " + hex(read.result.data) + " resp " + hex(read.result.resp));
   bench.check(bench.rx[s].records.empty() && bench.rx[s].packets.empty(), station + ": RX streams not empty after reset");
   bench.check(bench.read_ok(s, kRegIrqEnable) == 0x1ff, station + ": IRQ_ENABLE written in the first cycle reads back wrong");

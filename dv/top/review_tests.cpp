@@ -616,10 +616,10 @@ std::vector<std::pair<long, long>> impulse_bursts(const Bench &bench, const Benc
 }
 
 // 4096-QAM at rate 8/9 on every carrier of the band and 520-octet PBs, an
-// iteration limit of 16 at the receiver. With impulses, PBs whose symbols
-// were all clear must pass, the others pass exact or fail. A PB that fails
-// must report at least four iterations, because the backlog cap and the
-// deadline may only end a PB after four.
+// iteration limit of 16 at the receiver unless the run sets one. With
+// impulses, PBs whose symbols were all clear must pass, the others pass exact
+// or fail. A PB that fails must report at least four iterations, because the
+// backlog cap and the deadline may only end a PB after four.
 struct TopModeRun {
   int count = 32;
   int gi = 556;
@@ -627,7 +627,12 @@ struct TopModeRun {
   bool impulses = false;
   BoundaryCheck *boundary = nullptr;
   bool report_rate = false;
+  int iteration_limit = 16;
+  bool early_stop = true;
 };
+
+// Deadline of the decoder chapter, from the frame's last payload sample
+constexpr long kDecoderDeadline = 21000;
 
 void top_mode(Bench &bench, const BenchConfig &config, const TopModeRun &run) {
   const int count = run.count;
@@ -637,7 +642,11 @@ void top_mode(Bench &bench, const BenchConfig &config, const TopModeRun &run) {
   const ToneMap map = uniform_map(ToneCode::qam4096, CodeRate::r8_9, run.gi);
   Link link;
   for (int s = 0; s < kStations; ++s) link.setup[s] = station_setup(s, config, map, mask);
-  link.setup[kStationB].iteration_limit = 16;
+  link.setup[kStationB].iteration_limit = run.iteration_limit;
+  link.setup[kStationB].early_stop = run.early_stop;
+  if (run.boundary) run.boundary->rx_cfg(kStationB, run.iteration_limit, run.early_stop);
+  std::fprintf(stderr, "  receiver: iteration limit %d, early stop %s\n", run.iteration_limit,
+               run.early_stop ? "on" : "off");
   start_link(bench, link);
 
   const HostFrame frame =
@@ -696,6 +705,7 @@ void top_mode(Bench &bench, const BenchConfig &config, const TopModeRun &run) {
       }
     }
   }
+  const int floor = std::min(4, run.iteration_limit);
   int passed = 0;
   int hit_pbs = 0;
   std::string iterations;
@@ -712,12 +722,13 @@ void top_mode(Bench &bench, const BenchConfig &config, const TopModeRun &run) {
     if (result == rx::PbResult::pass) {
       ++passed;
       bench.check(packet.body == frame.bodies[size_t(i)], pb + ": passed with a body that differs");
-      bench.check(pb_iterations(packet) >= 1 && pb_iterations(packet) <= 16,
+      const int least = run.early_stop ? 1 : floor;
+      bench.check(pb_iterations(packet) >= least && pb_iterations(packet) <= run.iteration_limit,
                   pb + ": passed after " + std::to_string(pb_iterations(packet)) + " iterations");
     } else {
       bench.check(result == rx::PbResult::fail, pb + ": status " + hex(packet.status) + " is neither pass nor fail");
       bench.check(!clear, pb + ": failed although no impulse touched its symbols, status " + hex(packet.status));
-      bench.check(pb_iterations(packet) >= 4 && pb_iterations(packet) <= 16,
+      bench.check(pb_iterations(packet) >= floor && pb_iterations(packet) <= run.iteration_limit,
                   pb + ": failed after " + std::to_string(pb_iterations(packet)) + " iterations");
     }
   }
@@ -727,6 +738,9 @@ void top_mode(Bench &bench, const BenchConfig &config, const TopModeRun &run) {
   if (impulses) bench.check(hit_pbs > 0, "no impulse fell on a payload symbol, so nothing was erased");
 
   // Decoder rate over the cycles in which a complete PB waited or was decoded
+  if (run.report_rate) {
+    bench.check(run.boundary != nullptr, "the decoder's rate needs the boundary check (+boundary=1)");
+  }
   if (run.report_rate && run.boundary) {
     const long busy = run.boundary->decoder_busy_cycles(kStationB);
     const long bits = run.boundary->decoded_bits(kStationB);
@@ -735,6 +749,54 @@ void top_mode(Bench &bench, const BenchConfig &config, const TopModeRun &run) {
                  bits, busy, rate);
     bench.check(bits == long(count) * 2 * geometry(PbSize::large, CodeRate::r8_9).symbols,
                 "the decoder finished " + std::to_string(bits) + " information bits, not every PB's");
+    // Only a run in which every PB takes exactly four iterations measures the
+    // four-iteration rate. Above limit 4 the decoder is busy for as long as
+    // the cap lets it, so its rate follows the arrivals.
+    if (!run.early_stop && run.iteration_limit == 4) {
+      bench.check(rate >= 1.3, "decoder rate at four iterations below 1.3 bits a cycle");
+    } else {
+      std::fprintf(stderr, "  decoder rate not judged: PBs do not all take four iterations in this run\n");
+    }
+  }
+
+  // Backlog cap and deadline. Without early stop a PB ends at its limit
+  // unless one of them cuts it, and only after min(4, limit) iterations. The
+  // deadline comes 21,000 cycles after the synchronizer's frame end, which is
+  // no earlier than the last sample at the ADC, so a cut before that bound is
+  // the cap's. The last PB has nothing queued behind it, so the cap cannot
+  // end it.
+  if (run.report_rate && run.boundary && !run.early_stop) {
+    const std::vector<BoundaryCheck::PbTiming> timing = run.boundary->pb_timing(kStationB);
+    bench.check(int(timing.size()) == count, "the decoder finished " + std::to_string(timing.size()) + " of " +
+                                                 std::to_string(count) + " PBs");
+    const long deadline = last_heard + kDecoderDeadline;
+    int capped = 0;
+    int late = 0;
+    bool last_cut_late = false;
+    std::string cuts;
+    for (const BoundaryCheck::PbTiming &pb : timing) {
+      const std::string name = "top-mode PB " + std::to_string(pb.pb_idx);
+      bench.check(pb.model_iterations == run.iteration_limit,
+                  name + ": the model stopped at " + std::to_string(pb.model_iterations) + " iterations");
+      bench.check(pb.iterations >= floor, name + ": cut after " + std::to_string(pb.iterations) +
+                                              " iterations, before " + std::to_string(floor));
+      if (pb.iterations >= pb.model_iterations) continue;
+      const bool before_deadline = pb.done < deadline;
+      capped += before_deadline ? 1 : 0;
+      late += before_deadline ? 0 : 1;
+      if (pb.pb_idx == count - 1 && !before_deadline) last_cut_late = true;
+      bench.check(pb.pb_idx != count - 1 || !before_deadline,
+                  name + ": the last PB was cut before the deadline, with nothing queued behind it");
+      cuts += " " + std::to_string(pb.pb_idx) + ":" + std::to_string(pb.iterations) +
+              (before_deadline ? "c" : "d");
+    }
+    std::fprintf(stderr,
+                 "  cuts (PB:iterations, c by the cap, d at or after the deadline's earliest cycle):%s\n"
+                 "  %d PBs cut by the backlog cap, %d from cycle %ld on, last PB %s\n",
+                 cuts.c_str(), capped, late, deadline, last_cut_late ? "cut by the deadline" : "not cut");
+    if (run.iteration_limit > 4) {
+      bench.check(capped > 0, "the backlog cap cut no PB, so it was not exercised");
+    }
   }
 
   // The SACK reports exactly the PBs that passed, if it reached the sender
@@ -840,6 +902,8 @@ int main(int argc, char **argv) {
       run.impulses = name == "top_review_top_mode" && plusarg(argc, argv, "impulses", 1) != 0;
       run.boundary = boundary.get();
       run.report_rate = name == "top_sustained";
+      run.iteration_limit = int(plusarg(argc, argv, "limit", 16));
+      run.early_stop = plusarg(argc, argv, "early_stop", 1) != 0;
       top_mode(bench, config, run);
     } else if (name == "top_review_tone" || name == "top_review_tone_strong") {
       tone(bench, config, int(plusarg(argc, argv, "frames", 2)));

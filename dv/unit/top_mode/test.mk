@@ -62,9 +62,12 @@ top_mode_channels_all_RUNS := $(foreach band,0 1,$(foreach gi,556 756 4712,\
   "+seed=1 +band=$(band) +gi=$(gi) +medium=1" "+seed=1 +band=$(band) +gi=$(gi) +medium=2 +ppm=150" \
   "+seed=1 +band=$(band) +gi=$(gi) +medium=2 +ppm=-150"))
 
-# DR-13: one 32-PB frame of back-to-back top-mode symbols on the 50 MHz band,
-# about two and a half minutes
-top_sustained_RUNS := "+seed=1 +band=1 +gi=556 +pbs=32"
+# DR-13: one frame of 32 PBs, the most a frame carries, in back-to-back
+# top-mode symbols on the 50 MHz band, with early stop off at the receiver.
+# Run 1 decodes every PB in exactly four iterations and measures the rate, and
+# run 2 at limit 16 leaves the PBs to the backlog cap and the deadline.
+top_sustained_RUNS := "+seed=1 +band=1 +gi=556 +pbs=32 +limit=4 +early_stop=0" \
+  "+seed=1 +band=1 +gi=556 +pbs=32 +limit=16 +early_stop=0"
 
 # The eighteen cases run on the build of top_mode_channels, which takes its
 # sequence from +test, and stay out of make test
