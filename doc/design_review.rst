@@ -163,14 +163,17 @@ Second review
      - The backlog cap may end a PB only after min(4, limit) full
        iterations. The average load fits the symbol period and the
        two-symbol frequency-domain buffer absorbs the demapper's wait.
-     - ``make test-turbo_dec_backlog`` at unit level. Top level: ``make
-       test-top_sustained``, one 32-PB frame of back-to-back top-mode
-       symbols on the 50 MHz band at GI 556 with the demapper's real
-       timing. Every PB must pass, a PB that fails must report at least
-       four iterations, and the decoder's rate and the last status's
-       latency are reported. It fails, because no PB of the frame is
-       received yet (see the known issues). In that run 24 of the 32 PBs
-       ended at exactly four iterations and none with fewer.
+     - ``make test-turbo_dec_backlog`` at unit level, with early stop on
+       and off. Top level: ``make test-top_sustained``, one frame of 32 PBs
+       (the most a frame carries) in back-to-back top-mode symbols on the
+       50 MHz band at GI 556, with the demapper's real timing and early
+       stop off. Run 1 decodes every PB in exactly four iterations (1.90
+       bits a cycle, last status 12,083 cycles after the last sample). In
+       run 2, at limit 16, the cap ends 26 PBs (24 at four iterations, two
+       at 15), the deadline ends the last at seven, no PB ends before four,
+       and the last status comes 21,513 cycles after the last sample. Every
+       PB passes in both runs, and the synchronizer's buffer assertions
+       held. Both runs fail only on the missing SACK (known issues).
    * - DR-14
      - medium
      - A steady tone at 9.765625 MHz repeats every 512 samples. Its lag-512
@@ -243,7 +246,9 @@ integration. Its case numbers continue those above.
        DR-13, already in the decoder).
      - ``make test-turbo_dec_backlog`` and ``turbo_dec_deadline``. Top level:
        ``make test-top_sustained``, which checks four or more iterations on
-       every PB and fails for now (known issues).
+       every PB with early stop off, and in which the cap and the deadline
+       end PBs at four iterations or more (DR-13). It fails only on the
+       missing SACK (known issues).
    * - DR-19
      - high
      - The host stalls the RX PB stream, a good 40-symbol FC is refused and

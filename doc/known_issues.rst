@@ -62,7 +62,6 @@ Demapper
 Turbo decoder
 -------------
 
-- The deadline and backlog cap are tested at unit level only (``make test-turbo_dec_deadline``, ``make test-turbo_dec_backlog``), not with the demapper's real timing.
 - Layout (``make pnr TOP=nks_turbo_dec``) closes hold only with a 20 ps repair margin, leaving 2.16 ps at the fast corner, because the flow repairs no hold after detailed routing.
 
 Host interface
@@ -102,13 +101,14 @@ Top level
 
 - ``top_mode_channels``: run 2 (30 MHz band, GI 756, +150 ppm) passes 32 of 32 PBs. On the 50 MHz band run 1 (three taps, no offset) passes 32 of 32 but fails on the missing SACK of ``top_sustained``, and run 3 (GI 4712, -150 ppm) passes 15 of 32, because of the interpolator's leak above carrier 1,500 and the channel model next to half the sample rate (receive chapter, ``make model-top-mode-sco``).
 - ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556, three taps, +150 and -150 ppm) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712) passed before the channel estimator's latest changes. On the 50 MHz band run 10 is run 1 of ``top_mode_channels``, runs 11 and 12 (GI 556, +150 and -150 ppm) passed 22 of 32 each before the impulse threshold was raised, for the reasons of ``top_mode_channels``, and runs 13 to 18 were not made on the interpolator.
-- ``top_sustained`` and run 1 of ``top_review_top_mode`` (the same case): on the 50 MHz band every PB of the 32-PB frame passes within 3 iterations over the noiseless channel, but station B sends no SACK, whose cause was not examined, so the sender's TX status shows no response.
+- ``top_sustained`` and run 1 of ``top_review_top_mode``: on the 50 MHz band every PB of the 32-PB frame passes over the noiseless channel (within 3 iterations with early stop, and with early stop off at four iterations each or under the cap and deadline at limit 16), but station B sends no SACK, whose cause was not examined, so the sender's TX status shows no response.
 - ``top_modes_full`` (1,512 runs) was not run on the RTL. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` checks 5 on the RTL and ``make test`` none, because a frame of that map takes 102 to about 700 symbols.
 - The mode runs send in a TDMA region, so the modes are not checked with CSMA access, which the other loopback tests check with QPSK frames.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
 - The impairment and impulse tests run one or two seeds each. Failed PB records are checked at the top level in one frame of ``top_channel_impulse_fail``, where the estimator erases the two hit symbols, and dropped and short PBs are not exercised there.
-- Sustained decoding at four iterations a PB is measured in the decoder's unit test only (``make test-turbo_dec_throughput``), because the top-level frame of ``top_sustained`` is noiseless and its PBs stop after 1 to 3 iterations.
-- The last-PB status target is met only over the noiseless channel (``make test-top_review_top_mode``), not with multipath, clock offset or a full backlog.
+- The last-PB status target is met only over the noiseless channel (``make test-top_review_top_mode``, ``make test-top_sustained``), not with multipath or clock offset.
+- Sustained decoding at the top level is measured with early stop off over the noiseless channel (``make test-top_sustained``), not at an SNR near threshold, so the PBs' verdicts there say nothing about decoding near threshold.
+- ``top_sustained`` tells the backlog cap's cuts from the deadline's by time alone, taking the last sample at the ADC as the earliest frame end, because the bench has no probe on the decoder's cut cause.
 - The whole block has no layout, so its glue logic and the paths between units have only the synthesis estimate.
 
 Physical design

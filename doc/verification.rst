@@ -336,13 +336,17 @@ and this plan does not vouch for their contents.
    * - ``nks_turbo_dec``
      - Hard decisions, iterations and mean LLR equal to the receive model,
        with the backlog cap and deadline judged as the decoder chapter
-       states. Throughput of at least 1.3 decoded bits a cycle at four
-       iterations.
+       states, with early stop on and off. Throughput of at least 1.3
+       decoded bits a cycle at four iterations. With early stop off, blocks
+       that pass at every verdict still run to their limit, and the cap and
+       the deadline still end them at four iterations (the last runs of
+       ``turbo_dec_throughput``, ``turbo_dec_backlog`` and
+       ``turbo_dec_deadline``).
      - ``turbo_dec_random``, ``turbo_dec_noiseless``, ``turbo_dec_limits``,
        ``turbo_dec_throughput``, ``turbo_dec_backlog``,
        ``turbo_dec_deadline``, ``turbo_dec_fc_first``, ``turbo_dec_reset``,
        ``turbo_dec_short``, ``turbo_dec_overlap``, ``turbo_dec_saturated``,
-       ``turbo_dec_m12``
+       ``turbo_dec_m12``, ``turbo_dec_no_early_stop``
    * - ``nks_rx_back``
      - FC records, admission, status records and dropped bodies under host
        stalls, against the receive model.
@@ -476,7 +480,8 @@ checked against its model on the RTL's own input at that unit's boundary:
 - Demapper: the model demaps the RTL's equalized carriers, and every LLR row
   beat must match in token fields and the four LLRs.
 - Decoder: the model decodes each block from the RTL's rows with an
-  iteration limit of 16. Every hard-decision stream must equal the model's
+  iteration limit of 16 and early stop, or with the receiver's ``RX_CFG``
+  where the test gives it (``top_sustained``). Every hard-decision stream must equal the model's
   decisions of the same iteration, and every done token must carry the
   number of streams sent and the model's mean LLR. A block that the RTL ends
   before the model's verdict (backlog cap or deadline) is counted, not
@@ -595,13 +600,19 @@ only the unit testbench measures.
        the last sample (DR-04).
      - Registered, known failing
    * - ``top_sustained``
-     - One 32-PB top-mode frame on all 1,974 carriers of the 50 MHz band at
-       GI 556, noiseless. Every PB passes, a PB that fails reports at least
-       four iterations, and the last status comes within 28,000 cycles of
-       the last sample at the ADC. It reports the iterations of each PB and
-       the decoder's rate, information bits over the cycles in which a
-       complete PB waited for or was in the decoder, against 1.3 bits a cycle
-       (DR-13).
+     - One top-mode frame of 32 PBs, the most a frame carries, on all 1,974
+       carriers of the 50 MHz band at GI 556, noiseless, with early stop off
+       at the receiver. Every PB passes with at least four iterations, and
+       the last status comes within 28,000 cycles of the last sample at the
+       ADC. Run 1 (limit 4) checks that every PB takes exactly four
+       iterations and that the decoder's rate, information bits over the
+       cycles in which a complete PB waited for or was in the decoder, is at
+       least 1.3 bits a cycle. Run 2 (limit 16) checks that the model, run to
+       the limit, gives every stream the RTL sent, that the backlog cap ends
+       at least one PB, and that only the deadline ends the last PB. A cut
+       that comes before the last sample's cycle plus 21,000 is counted as
+       the cap's (DR-13, DR-18). Any assertion, among them the
+       synchronizer's ``a_window_not_overrun``, fails the run.
      - Registered, known failing
    * - ``top_mode_channels``
      - Noiseless 32-PB top-mode frames at GI 556, 756 and 4,712 on both bands,

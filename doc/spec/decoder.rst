@@ -543,7 +543,12 @@ starts while the final stream and verdict are still in flight. Four iterations
 of a 2,080-symbol block therefore take seven half-iterations. Back to back they
 were measured at 2,155 cycles a PB, or 1.93 decoded bits a cycle
 (``make test-turbo_dec_throughput``), against a budget of at most 3,200 cycles
-(1.3 bits a cycle) and a target of about 2,480.
+(1.3 bits a cycle) and a target of about 2,480. In the top mode at the top level,
+with early stop off and every PB at exactly four iterations, the decoder gave
+1.90 bits a cycle over the cycles in which a PB waited or was decoded
+(``make run-top_sustained.1``). At limit 16 the backlog cap ended 26 of the 32
+PBs, none before four iterations, and the deadline ended the last
+(``make run-top_sustained.2``).
 
 Fixed-point range
 ~~~~~~~~~~~~~~~~~

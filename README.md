@@ -141,6 +141,10 @@ and 32 of 32 on the 50 MHz band within 3 iterations each, the last status
 after 9,254 cycles (`make run-top_review_top_mode.1`). On the 50 MHz band
 with impulse bursts, every PB whose symbols no impulse touched passes, and
 the others pass or are reported failed (`make run-top_review_top_mode.2`).
+With early stop off (`RX_CFG` bit 8 clear) the 50 MHz frame passes 32 of 32
+PBs at exactly four iterations each (`make run-top_sustained.1`). At an
+iteration limit of 16 the backlog cap ends 26 PBs, none before four
+iterations, and the deadline ends the last PB (`make run-top_sustained.2`).
 
 Failing tests are listed, with the case seen, in `doc/known_issues.rst`. Among
 them:
@@ -176,7 +180,7 @@ is an estimate at the slow corner before layout.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | Encoder rate, 520-octet PBs | at least 1.3 bits a cycle | 1.59 / 1.64 / 1.66 at 1/2, 16/21, 8/9 | `make test-tx_bits_rate` |
-| Decoder rate, 4 iterations, 520-octet PBs | at least 1.3 bits a cycle | 1.93 (2,155 cycles a PB) in the unit; 7.03 at the top level over the cycles in which a PB waited or was decoded, 32-PB frame on the 50 MHz band with every PB passed in 1 to 3 iterations; not measured at the top level with four iterations a PB, because the noiseless frame stops early and no run holds the SNR near threshold | `make test-turbo_dec_throughput`, `make test-top_sustained` |
+| Decoder rate, 4 iterations, 520-octet PBs | at least 1.3 bits a cycle | 1.93 (2,155 cycles a PB) in the unit; 1.90 at the top level, over the cycles in which a PB waited or was decoded, for a 32-PB frame on all 1,974 carriers of the 50 MHz band with early stop off and every PB decoded in exactly four iterations | `make test-turbo_dec_throughput`, `make run-top_sustained.1` |
 | Demapper, 1,974 carriers at 4096-QAM | 5,922 cycles | 5,909 cycles | `make test-demapper_rate` |
 | Channel estimator output, 1,974 carriers | one carrier a cycle | 1,974 cycles | `make test-chest_rate` |
 | Back end, decoder done to status beat | 300 cycles | 133 cycles at most | `make test-rx_back_latency` |
@@ -192,7 +196,7 @@ is an estimate at the slow corner before layout.
 | Top mode at +150 and -150 ppm through the receive models, GI 556 | none given | 32 of 32 PBs on the 30 MHz band, 24 and 25 of 32 on the 50 MHz band; 0 of 32 on both without the window interpolator | `make model-top-mode-sco` |
 | Top mode through the receive models, GI 556, noiseless channel, worst payload symbol's EVM up to carrier 1,228 | none given | 30 MHz band -39.3 dB with the de-taper, -34.7 dB without; 50 MHz band -39.2 and -35.4 dB, 32 of 32 PBs either way | `make model-top-mode-detaper` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
-| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 10,200 cycles for a 32-PB top-mode frame on the 30 MHz band (`make run-top_review_top_mode.3`) and 9,254 on the 50 MHz band (`make test-top_sustained`), every PB passed, noiseless channel | `make test-top_review_top_mode`, `make test-top_sustained` |
+| Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 10,200 cycles for a 32-PB top-mode frame on the 30 MHz band (`make run-top_review_top_mode.3`); on the 50 MHz band with early stop off, 12,083 at four iterations a PB (`make run-top_sustained.1`) and 21,513 at limit 16, where the deadline ends the last PB (`make run-top_sustained.2`); every PB passed, noiseless channel | `make test-top_review_top_mode`, `make test-top_sustained` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
 | Clean top-mode windows erased by the impulse rule, both bands, ideal channel and three taps, SYNCP across the AGC window | none given | 0 of 20,000, highest 16-sample power 2.7 dB below the threshold (synchronizer model) | `make sync-impulse-clean` |
 | Tone-map estimate at the top level against the model | every word and carrier group equal | equal in 4 of 4 regions, 3 words and 512 carrier groups each (1,155 seen carriers), at two and at eight symbols an average | `make test-top_tonemap`, `make test-top_tonemap_long` |
