@@ -62,7 +62,7 @@ Demapper
 Turbo decoder
 -------------
 
-- Layout (``make pnr TOP=nks_turbo_dec``) closes hold only with a 20 ps repair margin, leaving 2.16 ps at the fast corner, because the flow repairs no hold after detailed routing.
+- Layout (``make pnr TOP=nks_turbo_dec``) closes hold only with a 20 ps repair margin, leaving 15.75 ps at the fast corner, because the flow repairs no hold after detailed routing and an earlier run with 10 ps missed by 0.07 ps.
 
 Host interface
 --------------

@@ -310,12 +310,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_chest``
    * - ``nks_turbo_dec``
-     - 109,795 / 137,461 (67 macros)
-     - 33,044 um² (14,470 in macros), 280.1 um square
-     - 498.7
-     - 47.7
-     - 940.1
-     - 2.2
+     - 109,721 / 138,857 (67 macros)
+     - 32,791 um² (14,470 in macros), 280.1 um square
+     - 382.1
+     - 52.1
+     - 898.4
+     - 15.8
      - 0
      - ``make pnr TOP=nks_turbo_dec``
 
@@ -329,18 +329,18 @@ routed wires then take a few picoseconds from the early paths. With the usual
 10 ps margin, ``nks_turbo_dec`` missed hold at the fast corner by 0.07 ps on
 one path, from ``u_seq.wb_entry_pipe[7][9]`` through one inverter to
 ``waddr_in[6]`` of the register file ``u_extrinsic.u_main`` (row 0). The
-decoder is therefore repaired with 20 ps to spare. The run in the table, with
-that margin, meets hold at the fast corner by 2.16 ps on a path of the same
-kind, from ``u_seq.wb_entry_pipe[7][5]`` through a hold buffer and one
-inverter to ``waddr_in[2]`` of row 1, column 1. The inverter drives three
-register files there, and the routed wire to the pin adds 20.5 ps. The run
-has 16,993 hold buffers, and its setup slack at the slow corner fell from
-530.7 ps to 498.7 ps. A hold repair on the routed design was not tried,
-because the flow does not run one.
+decoder is therefore repaired with 20 ps to spare. The earlier run with that
+margin met hold at the fast corner by 2.16 ps on a path of the same kind, from
+``u_seq.wb_entry_pipe[7][5]`` through a hold buffer and one inverter to
+``waddr_in[2]`` of row 1, column 1, where the inverter drives three register
+files and the routed wire to the pin adds 20.5 ps. The run in the table, on the
+RTL with the early-stop input, meets it by 15.75 ps with 17,589 hold buffers.
+A hold repair on the routed design was not tried, because the flow does not
+run one.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
 ``nks_mapper`` to 2,786 in ``nks_cae``, 8,044 in ``nks_common_sample``,
-11,334 in ``nks_host`` (in the run before its last change) and 16,993 in ``nks_turbo_dec``. The platform's RAM
+11,334 in ``nks_host`` (in the run before its last change) and 17,589 in ``nks_turbo_dec``. The platform's RAM
 and register-file macros ask 50 ps of hold on every input pin, and every path
 between registers must cover the 30 ps hold uncertainty. The virtual port
 clock also has a single latency across both corners, so at each corner the

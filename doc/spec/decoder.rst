@@ -480,13 +480,13 @@ synthesis of ``nks_turbo_dec`` alone (``make synth TOP=nks_turbo_dec``) gives:
 ================================ =============
 Item                             Value
 ================================ =============
-Cells                            109,795
-Registers                        24,940
-Area                             29,904 um2
+Cells                            109,721
+Registers                        24,941
+Area                             29,899 um2
 Register files 128 x 64          22
 Register files 64 x 64           28
 Register files 32 x 46           17
-Slack at 2,500 ps (slow corner)  3 ps
+Slack at 2,500 ps (slow corner)  0 ps
 ================================ =============
 
 The window-start and window-end metrics (``FB[w][0]`` and ``FA[w]``, per decoder)

@@ -207,7 +207,7 @@ is an estimate at the slow corner before layout.
 
 The whole block is past 40,000 cells, so its units are laid out one by one
 from one configuration and SDC (`syn/`). The
-turbo decoder's memories are on the platform's register files (109,795 cells
+turbo decoder's memories are on the platform's register files (109,721 cells
 for the decoder alone).
 
 ## Known issues
