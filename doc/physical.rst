@@ -265,12 +265,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_demapper``
    * - ``nks_host``
-     - 34,427 / 50,222 (17 macros)
-     - 12,826 um² (5,969 in macros), 173.0 um square
-     - 351.2
-     - 33.3
-     - 596.3
-     - 10.9
+     - 36,609 / 76,292 (34 macros)
+     - 20,905 um² (11,938 in macros), 214.4 um square
+     - 171.4
+     - 37.5
+     - 447.5
+     - 10.2
      - 0
      - ``make pnr TOP=nks_host``
    * - ``nks_fft``
@@ -340,7 +340,7 @@ run one.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
 ``nks_mapper`` to 2,786 in ``nks_cae``, 8,044 in ``nks_common_sample``,
-11,334 in ``nks_host`` (in the run before its last change) and 17,589 in ``nks_turbo_dec``. The platform's RAM
+17,589 in ``nks_turbo_dec`` and 29,740 in ``nks_host``. The platform's RAM
 and register-file macros ask 50 ps of hold on every input pin, and every path
 between registers must cover the 30 ps hold uncertainty. The virtual port
 clock also has a single latency across both corners, so at each corner the
@@ -375,12 +375,12 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-Three units changed after their last layout: ``nks_chest`` (the preamble
-preparation), ``nks_host`` (a second macro a tone-map slot and the
-estimator's registers) and ``nks_tonemap``. Their rows in the table above,
-and their routed-equivalence results, are of the earlier RTL. ``nks_demapper`` and ``nks_tx_bits`` were
+Two units changed after their last layout: ``nks_chest`` (the preamble
+preparation) and ``nks_tonemap``. Their rows in the table above, and their
+routed-equivalence results, are of the earlier RTL. ``nks_demapper`` and ``nks_tx_bits`` were
 laid out again on their current RTL, with the ROBO start search in
-``nks_robo_search``, and both routed netlists ended equivalent to it. The synthesis
+``nks_robo_search``, and both routed netlists ended equivalent to it. So were
+``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``. The synthesis
 estimates at the slow corner that were repeated on the changed RTL are below.
 
 .. list-table::
@@ -393,16 +393,14 @@ estimates at the slow corner that were repeated on the changed RTL are below.
    * - ``nks_chest``, 67,438 cells
      - 62
      - ``make synth TOP=nks_chest``
-   * - ``nks_host``
-     - 3
-     - ``make synth TOP=nks_host``
    * - ``nks_top``, 466,870 cells, 97,939 registers, 157,495 um²
      - 14
      - ``make synth TOP=nks_top``
 
-The latest path of ``nks_host`` runs from ``map_query_req.valid`` to
-``mask_swap``, a port-to-port path through the commit decision, and that of
-``nks_top`` through the channel estimator's CORDIC in ``nks_chest_prep``.
+The latest path of ``nks_top`` runs through the channel estimator's CORDIC
+in ``nks_chest_prep``. In the synthesis of ``nks_host`` (15 ps to spare) it
+runs from ``map_query_req`` to ``mask_swap``, a port-to-port path through the
+commit decision.
 
 Gate-level simulation
 ---------------------

@@ -609,7 +609,8 @@ only the unit testbench measures.
        cycles in which a complete PB waited for or was in the decoder, is at
        least 1.3 bits a cycle. Run 2 (limit 16) checks that the model, run to
        the limit, gives every stream the RTL sent, that the backlog cap ends
-       at least one PB, and that only the deadline ends the last PB. A cut
+       at least one PB, and that the deadline ends the last PB, which has
+       nothing queued behind it for the cap. A cut
        that comes before the last sample's cycle plus 21,000 is counted as
        the cap's (DR-13, DR-18). Any assertion, among them the
        synchronizer's ``a_window_not_overrun``, fails the run.
