@@ -797,6 +797,13 @@ void top_mode(Bench &bench, const BenchConfig &config, const TopModeRun &run) {
     if (run.iteration_limit > 4) {
       bench.check(capped > 0, "the backlog cap cut no PB, so it was not exercised");
     }
+    // At limit 16 the last two PBs have nothing queued behind them, so
+    // without the deadline they would take two full runs of 16 iterations
+    // (about 19,600 cycles) after the FFT and demapper latency, well past
+    // 21,000 cycles from the last sample.
+    if (run.iteration_limit == 16) {
+      bench.check(last_cut_late, "the deadline did not end the last PB");
+    }
   }
 
   // The SACK reports exactly the PBs that passed, if it reached the sender
