@@ -377,9 +377,10 @@ and this plan does not vouch for their contents.
        equal to the bit-true estimator model, and points and weights within
        the estimator chapter's bounds of a double-precision estimate, in both
        bands, with notches, a single carrier, erased symbols, window slips,
-       sound frames, a failed FC, reset, and a clock-offset estimate beyond
-       200 ppm.
-     - ``chest_bands``, ``chest_events``, ``chest_rate``, ``chest_weights``
+       sound frames, a failed FC, reset, an erased FC symbol whose FC passes,
+       and preambles of two and one averaged SYNCP periods.
+     - ``chest_bands``, ``chest_events``, ``chest_periods``, ``chest_rate``,
+       ``chest_weights``
    * - Receive chain (demapper, decoder, back end)
      - Whole frames from equalized points to status records against the
        receive model.

@@ -197,11 +197,9 @@ The sync unit gives the starting slope as ``q`` on ``sco_q``, in ``2^-24``
 samples a sample with the same sign, and pulses ``sco_valid`` before the
 preamble block leaves the FFT. The estimator keeps ``q * 2^8`` from the last
 pulse and stores it with the preamble estimate at the block's last sample.
-A ``q`` beyond plus or minus 3,355 (200 ppm) is kept as 0. The medium's
-offset stays within 150 ppm, so only an interferer can push the estimate that
-far, and the tracking loop then starts from a zero slope. An off-grid tone as
-strong as the SYNCP gave a ``q`` of about 11,600 to 14,300 in the model
-chain, which turned the FC symbol by up to several radians.
+The sync unit gives 0 for an estimate beyond 200 ppm and for a preamble of
+one SYNCP period (receive chapter), and the tracking loop then starts from a
+zero slope.
 
 At the start of each symbol's processing, ``D`` advances by the time from the
 previous window:
@@ -212,7 +210,7 @@ previous window:
   samples separate the centre of four averaged SYNCP periods (frame sample
   2,560) from the centre of the FC window at a zero guard interval. With two
   or one averaged periods the centre is 512 or 768 samples later, which the
-  tracking loop and the refinement absorb.
+  tracking loop and the refinement absorb (``make test-chest_periods``).
 - Payload and sound symbols: ``D = D + Rh(eps * (4096 + G), 12)``.
 
 The ramp of the symbol is ``tau = D - o * 2^20 + 496 * 2^20`` (32 bits,
@@ -521,7 +519,12 @@ For every frame:
 #. If the frame-info token with the FC's frame ID has ``fc_fail`` set, the
    bank is released without a refinement. Otherwise the re-encode item
    arrives, the refinement writes the coefficients and the group noise, and
-   the bank is released.
+   the bank is released. An erased FC symbol is never a reference. Its
+   refinement pass takes the re-encode item as usual but writes neither
+   store, so the frame's payload is equalized with the stores as the last
+   refinement left them and with its own preamble's ``E_H``. The demapper
+   gives an erased FC symbol zero LLRs, so its FC is expected to fail, and
+   the rule only keeps a spoiled symbol out of the stores.
 #. Payload or sound symbols are equalized in arrival order. Each one waits
    until every earlier bank has been released.
 
@@ -688,8 +691,13 @@ Test                Runs
                     highest SYNCP carriers in the 50 MHz band
 ``chest_events``    an erased symbol, ten symbols at 80 ppm with window slips,
                     a sound frame, reset in mid-frame, a failed FC, frames
-                    back to back, and a sync-unit estimate of 800 ppm on a
-                    channel with 2 ppm
+                    back to back, and an erased FC symbol whose FC passes,
+                    between two frames of the same mask, with a finer
+                    preamble exponent (no store may be written, and its
+                    payload is compared with the model only)
+``chest_periods``   preambles of two and of one averaged SYNCP period at
+                    40 ppm with the sync unit's slope 4 ppm off, or 0 for one
+                    period, in both bands with eight payload symbols
 ``chest_rate``      1,974 carriers with the demapper always ready
 ``chest_weights``   a group with one used carrier and a small FC residual
 =================== =========================================================

@@ -177,6 +177,7 @@ class ChannelEstimator {
   struct Pending {
     FftOut block;
     bool equalized = false;  // FC symbol sent, waiting for its refinement
+    int preamble_exponent = 0;  // E_H of the latest preamble when the block arrived
   };
   struct FrameNote {
     bool seen = false;
@@ -191,7 +192,7 @@ class ChannelEstimator {
   Cint interpolated(int carrier, Band band, bool &has) const;
   std::vector<Cint> ramp(const FftOut &block) const;
   SymbolOut equalize_fc(const FftOut &block, const std::vector<Cint> &rotated);
-  SymbolOut equalize_payload(const FftOut &block, const std::vector<Cint> &rotated);
+  SymbolOut equalize_payload(const FftOut &block, const std::vector<Cint> &rotated, int preamble_exponent);
   void refine(const FftOut &block, const std::vector<Cint> &rotated, Band band, const Bits &item);
   void track(const SymbolOut &out, const FftOut &block);
   bool used(int carrier, Band band) const;
@@ -210,7 +211,6 @@ class ChannelEstimator {
   std::array<Coefficient, kCarriers> coefficients_{};
   std::array<Float5, 256> noise_{};
   int fc_exponent_ = 0;
-  int ref_exponent_ = 0;  // E_H of the last refinement
   PnGenerator pn_;
   PreparedPreamble prepared_;
 };

@@ -21,8 +21,6 @@ constexpr int kCordicSteps = 18;
 constexpr int kSlopeSumBits = 46;
 // FC share of the refined channel, 2^-1
 constexpr int kFcShift = 1;
-// Largest clock offset taken from the sync unit, 200 ppm in 2^-24 samples a sample
-constexpr int kScoLimit = 3355;
 // FC weight limit, 6 dB above a carrier at the mean preamble power
 constexpr uint32_t kFcWeightCap = 0x6c;
 
@@ -285,7 +283,7 @@ void ChannelEstimator::set_map(int slot, const ToneMap &map) { maps_[slot] = map
 
 void ChannelEstimator::sco(int q) {
   if (!fits(q, 16)) model_fail("chest", "sco_q is 16 bits");
-  sco_slope_ = std::abs(q) > kScoLimit ? 0 : int64_t(q) * 256;
+  sco_slope_ = int64_t(q) * 256;
 }
 
 bool ChannelEstimator::used(int carrier, Band band) const {
@@ -315,7 +313,7 @@ void ChannelEstimator::fft_block(const FftOut &block) {
       return;
     }
     default:
-      queue_.push_back({block, false});
+      queue_.push_back({block, false, preambles_[preamble_next_ ^ 1].exponent});
       advance();
   }
 }
@@ -411,8 +409,8 @@ SymbolOut ChannelEstimator::equalize_fc(const FftOut &block, const std::vector<C
   return out;
 }
 
-SymbolOut ChannelEstimator::equalize_payload(const FftOut &block,
-                                             const std::vector<Cint> &rotated) {
+SymbolOut ChannelEstimator::equalize_payload(const FftOut &block, const std::vector<Cint> &rotated,
+                                             int preamble_exponent) {
   const SymToken &token = block.token;
   const bool sound = token.kind == SymKind::sound;
   if (sound && token.sym_idx == 0) pn_.reset();
@@ -426,7 +424,7 @@ SymbolOut ChannelEstimator::equalize_payload(const FftOut &block,
   for (int k = 0; k < kCarriers; ++k) {
     if (!used(k, token.band)) continue;
     const Coefficient &c = coefficients_[k];
-    const Cint z = equalize(rotated[k], c, block.exponent, ref_exponent_, config_.eq_width);
+    const Cint z = equalize(rotated[k], c, block.exponent, preamble_exponent, config_.eq_width);
     Beat beat;
     beat.carrier = k;
     beat.point_i = z.re;
@@ -517,7 +515,6 @@ void ChannelEstimator::refine(const FftOut &block, const std::vector<Cint> &rota
     noise_[group] = {scaled.f, sum.x + scaled.x - 12};
     if (counts[group] <= kFloorCount && noise_[group].x < kNoiseFloor.x) noise_[group] = kNoiseFloor;
   }
-  ref_exponent_ = pre->exponent;
 }
 
 void ChannelEstimator::track(const SymbolOut &out, const FftOut &block) {
@@ -568,7 +565,8 @@ void ChannelEstimator::advance() {
       if (it == frames_.end() || !it->second.seen) return;
       if (!it->second.fc_fail) {
         if (!it->second.has_item) return;
-        refine(block, fc_rotated_, it->second.band, it->second.item);
+        // An erased FC symbol takes its item but leaves both stores as they are.
+        if (!block.token.erased) refine(block, fc_rotated_, it->second.band, it->second.item);
       }
       frames_.erase(it);
       queue_.pop_front();
@@ -579,7 +577,7 @@ void ChannelEstimator::advance() {
     }
     drift_ = wrap(drift_ + rh(slope_ * (4096 + block.token.gi), 12), 32);
     const std::vector<Cint> rotated = ramp(block);
-    SymbolOut out = equalize_payload(block, rotated);
+    SymbolOut out = equalize_payload(block, rotated, head.preamble_exponent);
     if (!block.token.erased) track(out, block);
     outputs.push_back(std::move(out));
     queue_.pop_front();

@@ -75,20 +75,13 @@ module nks_chest #(
   // CLOCK-OFFSET ESTIMATE
   // ---------------------------------------------------------------------------
   // The sync unit's estimate is in 2^-24 samples a sample, the slope in 2^-32.
-  // An estimate beyond 200 ppm can only come from an interferer, so the loop
-  // starts from zero instead.
-  localparam logic signed [SCO_W-1:0] SCO_LIMIT = SCO_W'(3355);
-
   logic signed [SLOPE_W-1:0] sco_slope;
-  logic                      sco_plausible;
-
-  assign sco_plausible = sco_q <= SCO_LIMIT && sco_q >= -SCO_LIMIT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sco_slope <= '0;
     end else if (sco_valid) begin
-      sco_slope <= sco_plausible ? SLOPE_W'(sco_q) <<< (SLOPE_W - SCO_W) : '0;
+      sco_slope <= SLOPE_W'(sco_q) <<< (SLOPE_W - SCO_W);
     end
   end
 
@@ -406,7 +399,8 @@ module nks_chest #(
   logic   [  K_W-4:0] n13_group;
   logic               refine;
 
-  assign refine = pass_kind == PASS_REFINE;
+  // An erased FC symbol still takes its reference bits, but writes no store.
+  assign refine = pass_kind == PASS_REFINE && !pass_tok.erased;
 
   always_ff @(posedge clk) begin
     s8_square_re <= (2 * H_W + 2)'(s7_e_re * s7_e_re);

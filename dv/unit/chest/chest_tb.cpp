@@ -52,6 +52,8 @@ struct Scenario {
   int wide_notches = 0;  // notches of 40 to 200 carriers, which mask runs of SYNCP carriers
   bool edge_notches = false;  // the lowest and highest SYNCP carriers masked
   bool odd_used = false;  // an odd used-carrier count, so the FC item ends in a beat of two bits
+  int periods = 4;  // averaged SYNCP periods, M of the receive chapter
+  bool fc_erased = false;  // FC symbol erased while its FC passes the check
 };
 
 struct Frame {
@@ -154,13 +156,16 @@ Frame build_frame(Bench &tb, int id, const Scenario &sc) {
   static const int guards[] = {556, 756, 1000};
   f.fc_gi = guards[tb.uniform(0, 2)];
   f.gi = guards[tb.uniform(0, 1)];
-  f.sco_q = static_cast<int16_t>(std::lround((sc.ppm + sc.ppm_error) * 1e-6 * 16777216.0));
+  // With one averaged period the sync unit has no estimate and gives 0.
+  f.sco_q = sc.periods == 1 ? 0 : static_cast<int16_t>(std::lround((sc.ppm + sc.ppm_error) * 1e-6 * 16777216.0));
   // Frame start up to 40 samples early, which turns every block by the same slope
   f.start_error = static_cast<double>(tb.uniform(0, 40)) + static_cast<double>(tb.uniform(0, 99)) / 100.0;
-  // Drift from the centre of four averaged SYNCP periods to the FC window's
-  // centre. Below a guard interval of 744 the window sits floor((744 - G) / 2)
-  // samples later, which the token's offset carries.
-  double drift = eps * (4360 + f.fc_gi);
+  // Drift from the centre of the averaged SYNCP periods to the FC window's
+  // centre. Two periods end their average 512 samples later than four, and one
+  // 768 samples later. Below a guard interval of 744 the window sits
+  // floor((744 - G) / 2) samples later, which the token's offset carries.
+  int centre_later = sc.periods == 1 ? 768 : sc.periods == 2 ? 512 : 0;
+  double drift = eps * (4360 - centre_later + f.fc_gi);
   for (size_t s = 0; s < f.points.size(); ++s) {
     if (s > 0) drift += eps * (4096 + f.gi);
     int guard = s == 0 ? f.fc_gi : f.gi;
@@ -259,8 +264,7 @@ class Reference {
         hp_[m] = below >= 10 ? raw[below] : above <= 153 ? raw[above] : Complex(0, 0);
       }
     }
-    // The chapter takes an estimate beyond 200 ppm as zero.
-    eps_ = std::abs(frame.sco_q) > 3355 ? 0.0 : frame.sco_q / 16777216.0;
+    eps_ = frame.sco_q / 16777216.0;
   }
 
   double delay() const { return delay_; }
@@ -306,6 +310,7 @@ class Reference {
   }
 
   void refine() {
+    refined_ = true;
     Complex previous_fc = 0;
     std::vector<double> group_sum(256, 0.0);
     std::vector<int> group_count(256, 0);
@@ -345,7 +350,7 @@ class Reference {
     if (sound && symbol == 0) pn_.reset();
     double moment = 0;
     for (int k : f_.used) {
-      Complex z = kUnit * ramped(index, k) / (h_[k] * turn(k));
+      Complex z = refined_ ? kUnit * ramped(index, k) / (h_[k] * turn(k)) : Complex(0, 0);
       e.z.push_back(z);
       e.snr.push_back(noise_[k / 8] > 0 ? std::norm(h_[k]) / noise_[k / 8] : 1e9);
       uint8_t map_code = f_.map.code[k];
@@ -392,6 +397,7 @@ class Reference {
   double true_delay_ = 0;  // the same from the noiseless channel
   double drift_ = 0;
   double eps_ = 0;
+  bool refined_ = false;  // the frame's own refinement has run
   nks::PnGenerator pn_;
 };
 
@@ -464,13 +470,24 @@ class Harness {
       sc.ppm_error = 4;
       sc.payload_symbols = 10;
       frames = {sc};
-    } else if (mode_ == "wild") {
-      // A sync-unit estimate of 800 ppm, as an interferer can leave it, on a
-      // channel with 2 ppm
-      sc.ppm = 2;
-      sc.ppm_error = 798;
-      sc.payload_symbols = 6;
-      frames = {sc};
+    } else if (mode_ == "fcerased") {
+      // The middle frame's FC symbol is erased but its FC passes, so its
+      // payload is equalized with the first frame's stores. The same band and
+      // mask keep every carrier refined.
+      sc.notches = 0;
+      frames = {sc, sc, sc};
+      frames[1].fc_erased = true;
+      frames[1].payload_symbols = 2;
+      frames[1].preamble_exponent = kExponent - 1;
+    } else if (mode_ == "periods2" || mode_ == "periods1") {
+      // Preamble averaged over two periods, or one with no clock-offset
+      // estimate, at 40 ppm in both bands
+      sc.periods = mode_ == "periods2" ? 2 : 1;
+      sc.ppm = 40;
+      sc.ppm_error = 4;
+      sc.payload_symbols = 8;
+      frames = {sc, sc};
+      frames[1].band50 = true;
     } else if (mode_ == "sound") {
       sc.sound = true;
       sc.payload_symbols = 3;
@@ -659,6 +676,7 @@ class Harness {
 
   // The refinement's store writes, exactly as the model computes them
   void coefficient_write(int k, const uint64_t word) {
+    tb_.check(!stores_frozen_, "coefficient of carrier " + std::to_string(k) + " written from an erased FC symbol");
     tb_.check(k < nks::kCarriers && nks::carrier_used(refine_mask_, k), "coefficient written for unused carrier " + std::to_string(k));
     const chest::Coefficient &c = model_.coefficient(k);
     int re = static_cast<int16_t>((word >> 27) & 0xffff);
@@ -678,6 +696,7 @@ class Harness {
   }
 
   void noise_write(int group, uint32_t word) {
+    tb_.check(!stores_frozen_, "noise of group " + std::to_string(group) + " written from an erased FC symbol");
     chest::Float5 n = model_.group_noise(group);
     bool zero = (word >> 12) & 1;
     int mantissa = 16 + static_cast<int>((word >> 8) & 15);
@@ -693,6 +712,7 @@ class Harness {
 
   void run_frame(const Frame &frame) {
     frame_ = &frame;
+    stores_frozen_ = false;
     ready_ = frame.sc.ready;
     reference_ = std::make_unique<Reference>(frame);
     pending_.clear();
@@ -711,8 +731,8 @@ class Harness {
     int next_payload = 0;
 
     feed(frame.blocks[0], kKindPreamble, 0, false, false, 0, frame.fc_gi);
-    expect(kKindFc, 0, false);
-    feed(frame.blocks[1], kKindFc, 0, n == 0, false, frame.offsets[0], frame.fc_gi);
+    expect(kKindFc, 0, frame.sc.fc_erased);
+    feed(frame.blocks[1], kKindFc, 0, n == 0, frame.sc.fc_erased, frame.offsets[0], frame.fc_gi);
 
     // Payload symbol 0 goes in while the FC waits for its reference.
     if (n > 0 && !frame.sc.fc_fail) feed_payload(frame, next_payload++);
@@ -734,7 +754,9 @@ class Harness {
       tb_.check(d.bank_ready, "FC bank not released after a failed FC");
       return;
     }
-    reference_->refine();
+    // An erased FC symbol must leave both stores as the last refinement wrote them.
+    stores_frozen_ = frame.sc.fc_erased;
+    if (!frame.sc.fc_erased) reference_->refine();
     send_reference(frame);
 
     for (int s = 0; s < n; ++s) {
@@ -773,8 +795,10 @@ class Harness {
 
   void send_reference(const Frame &frame) {
     auto &d = tb_.dut();
-    refine_mask_ = frame.mask;
-    refined_.assign(nks::kCarriers, false);
+    if (!frame.sc.fc_erased) {
+      refine_mask_ = frame.mask;
+      refined_.assign(nks::kCarriers, false);
+    }
     model_.reencode(frame.id, frame.fc_item);
     collect_model();
     std::vector<nks::BitsBeat> beats = nks::to_beats(frame.fc_item);
@@ -871,6 +895,19 @@ class Harness {
     tb_.check(beat.code == p.expected.code[index], "code differs, " + where);
     if (index == 0) first_beat_cycle_ = tb_.cycle();
     compare_model(beat, index, where);
+    ++carriers_checked_;
+    ++symbol_beats_;
+
+    // Without its own refinement a frame's payload has no accuracy bound, so
+    // it is checked against the model alone.
+    if (p.kind != kKindFc && frame_->sc.fc_erased) {
+      if (beat.last) {
+        pending_.pop_front();
+        symbol_beats_ = 0;
+        ++symbols_checked_;
+      }
+      return;
+    }
 
     Complex z = p.expected.z[index];
     double bound_i = 2 + std::abs(z) / 400, bound_q = bound_i;
@@ -910,8 +947,6 @@ class Harness {
       Complex ideal = std::ldexp(1.0, frame_->sc.symbol_exponent - kExponent) * Complex(y.re, y.im) / path;
       own_error_ += std::norm(Complex(beat.i / kUnit, beat.q / kUnit) - ideal);
     }
-    ++carriers_checked_;
-    ++symbol_beats_;
     if (beat.last) {
       if (p.kind != kKindFc) {
         double evm = 10 * std::log10(evm_error_ / evm_power_);
@@ -1001,6 +1036,7 @@ class Harness {
   size_t model_sound_beat_ = 0;
   nks::CarrierMask refine_mask_;
   std::vector<bool> refined_ = std::vector<bool>(nks::kCarriers, false);
+  bool stores_frozen_ = false;  // coefficient and noise writes are errors
   uint64_t coefficients_checked_ = 0;
   uint64_t noise_checked_ = 0;
   uint64_t sound_checked_ = 0;

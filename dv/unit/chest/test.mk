@@ -13,8 +13,8 @@ chest_bands_RUNS  := "+mode=30m +seed=1" "+mode=50m +seed=2 +verilator+rand+rese
                      "+mode=syncp +seed=6" "+mode=syncp +seed=7"
 
 # Erasure, window slips, sound frames, reset in mid-frame, a failed FC,
-# frames back to back whose FC items end in a short beat, and a clock-offset
-# estimate far outside the medium's range
+# frames back to back whose FC items end in a short beat, and an erased FC
+# symbol whose FC passes
 UNIT_TESTS += chest_events
 chest_events_TOP   := nks_chest_tb_top
 chest_events_F     := $(CHEST_F)
@@ -22,7 +22,15 @@ chest_events_CPP   := dv/unit/chest/chest_tb.cpp
 chest_events_MODEL := yes
 chest_events_RUNS  := "+mode=erased +seed=1" "+mode=slips +seed=2" "+mode=sound +seed=3" \
                       "+mode=reset +seed=4 +verilator+rand+reset+2 +verilator+seed+4" "+mode=fcfail +seed=5" \
-                      "+mode=frames +seed=6" "+mode=wild +seed=7"
+                      "+mode=frames +seed=6" "+mode=fcerased +seed=7"
+
+# Preamble averaged over two periods, and over one with no clock-offset estimate
+UNIT_TESTS += chest_periods
+chest_periods_TOP   := nks_chest_tb_top
+chest_periods_F     := $(CHEST_F)
+chest_periods_CPP   := dv/unit/chest/chest_tb.cpp
+chest_periods_MODEL := yes
+chest_periods_RUNS  := "+mode=periods2 +seed=1" "+mode=periods1 +seed=2"
 
 # Output rate with the demapper always ready
 UNIT_TESTS += chest_rate
