@@ -45,13 +45,13 @@ Channel estimator
 -----------------
 
 - Estimate quality: the estimator's own error in the unit tests is -38.1 to -41.4 dB at 45 dB and -29.4 dB at 80 ppm (``make test-chest_bands``, ``test-chest_events``, ``test-chest_rate``, ``test-chest_weights``), only 1.3 to 4.6 dB below the noise at which the top mode reaches a PB error rate of 10^-2, mostly the FC symbol's noise and the drift left by the slope error.
-- Erased FC symbol: the estimator would refine the estimate and the group noise from an erased FC symbol whose FC passed its check. The demapper gives an erased FC symbol zero LLRs, so by reasoning its FC fails and the frame is dropped before any refinement. Not tested at unit level.
+- Erased FC symbol: an erased FC symbol whose FC passes writes neither store, so the frame's payload is equalized with the previous frame's channel and noise (``make test-chest_events``, estimator chapter). By reasoning such an FC fails its check, because the demapper gives the symbol zero LLRs.
 - Tracking gains (1/2 on timing, 2^-14 on slope) were chosen from the runs of ``make test-chest_events`` at 45 dB, with no sweep over SNR and clock offset, and the QPSK phase error ``psi`` carries a bias of about +1/4 LSB.
 - Noise floor: a group of eight carriers with one or two used carriers is held at a floor of 2,048 units of ``H`` squared, which limits their weights (``make test-chest_weights``, estimator chapter), because one or two FC residuals can be set by rounding.
 - FC weights rank carriers by preamble power, limited to 6 dB above the mean, and are not a measured SNR, because the averaged preamble carries no noise estimate. A tone on a SYNCP carrier still gives the carriers it spoils the limit's weight, and no unit test puts a tone in the preamble, so the limit is exercised only by the top-level tone tests and the model chain.
 - Masked preamble: runs of up to 25 masked SYNCP carriers are tested at unit level only (``make test-chest_bands``), and with every SYNCP carrier masked the FC pass gives points and weights of 0.
 - Unrefined carriers: outputs are defined only on carriers refined in the frame's own band and mask, so a mask changed between FC and payload is not exercised.
-- Preamble timing with two or one averaged SYNCP periods is left to the loop and the refinement. Not tested.
+- ``chest_periods``: with one averaged SYNCP period the sync unit gives no clock-offset estimate, and at 40 ppm the first payload symbol has an EVM of -10.2 dB against the -25 dB limit (``make test-chest_periods``, run 2), because the decision-directed loop cannot take up the whole offset from a zero slope under high-order loading. With two periods the worst symbol reaches -25.9 dB and passes.
 
 Demapper
 --------
@@ -114,7 +114,7 @@ Top level
 Physical design
 ---------------
 
-- ``nks_rx_sync`` (the window interpolator), ``nks_chest``, ``nks_host``, ``nks_cae`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
+- ``nks_rx_sync`` (the window interpolator), ``nks_host``, ``nks_cae`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the synthesized netlist only, not the routed netlists or the receive path.
 - ``make equiv-routed`` is inconclusive for ``nks_common_sample``, because that top resets its flops from its own reset synchronizer.
 - Port paths are checked against one virtual clock latency at both corners.

@@ -301,12 +301,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_tonemap``
    * - ``nks_chest``
-     - 53,841 / 60,570 (8 macros)
-     - 23,025 um² (14,672 in macros), 240.0 um square
-     - 227.0
-     - 26.2
-     - 886.9
-     - 8.7
+     - 67,695 / 76,119 (10 macros)
+     - 25,662 um² (15,233 in macros), 252.3 um square
+     - 239.8
+     - 13.1
+     - 896.7
+     - 8.2
      - 0
      - ``make pnr TOP=nks_chest``
    * - ``nks_turbo_dec``
@@ -375,10 +375,11 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-Three units changed after their last layout: ``nks_chest`` (the preamble
-preparation), ``nks_host`` (a second macro a tone-map slot and the
-estimator's registers) and ``nks_tonemap``. Their rows in the table above,
-and their routed-equivalence results, are of the earlier RTL. ``nks_demapper`` and ``nks_tx_bits`` were
+Two units changed after their last layout: ``nks_host`` (a second macro a
+tone-map slot and the estimator's registers) and ``nks_tonemap``. Their rows
+in the table above, and their routed-equivalence results, are of the earlier
+RTL. ``nks_chest`` was laid out again on its current RTL, with the preamble
+preparation, and its routed netlist ended equivalent to it. ``nks_demapper`` and ``nks_tx_bits`` were
 laid out again on their current RTL, with the ROBO start search in
 ``nks_robo_search``, and both routed netlists ended equivalent to it. The synthesis
 estimates at the slow corner that were repeated on the changed RTL are below.
@@ -390,9 +391,6 @@ estimates at the slow corner that were repeated on the changed RTL are below.
    * - Build
      - Setup, slow (ps)
      - Make target
-   * - ``nks_chest``, 67,438 cells
-     - 62
-     - ``make synth TOP=nks_chest``
    * - ``nks_host``
      - 3
      - ``make synth TOP=nks_host``

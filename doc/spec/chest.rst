@@ -209,8 +209,10 @@ previous window:
   and ``D_p`` the delay of the preamble preparation. 4,360
   samples separate the centre of four averaged SYNCP periods (frame sample
   2,560) from the centre of the FC window at a zero guard interval. With two
-  or one averaged periods the centre is 512 or 768 samples later, which the
-  tracking loop and the refinement absorb (``make test-chest_periods``).
+  or one averaged periods the centre is 512 or 768 samples later, which is
+  left to the refinement and the tracking loop. With two periods at 40 ppm
+  they take it out (``make test-chest_periods``). With one period the sync
+  unit gives no slope, and the loop does not take up 40 ppm (known issues).
 - Payload and sound symbols: ``D = D + Rh(eps * (4096 + G), 12)``.
 
 The ramp of the symbol is ``tau = D - o * 2^20 + 496 * 2^20`` (32 bits,
@@ -645,8 +647,8 @@ tracking update adds about 40 cycles after each payload symbol.
 Figure                                          Result                                  Measured by
 =============================================== ======================================= ==========================
 Output rate, 1,974 carriers, demapper ready     1,974 cycles from first to last beat    ``make test-chest_rate``
-Synthesis at 2,500 ps, slow corner              met with 62 ps to spare (estimate)      ``make synth TOP=nks_chest``
-Cells                                           67,438, of them 11,129 registers        ``make synth TOP=nks_chest``
+Synthesis at 2,500 ps, slow corner              met with 25 ps to spare (estimate)      ``make synth TOP=nks_chest``
+Cells                                           67,695, of them 11,128 registers        ``make synth TOP=nks_chest``
 =============================================== ======================================= ==========================
 
 Reset
@@ -705,20 +707,20 @@ Test                Runs
 Every run prints its worst payload EVM against the sent points and the
 estimator's own error, the point against the same bin divided by the true
 channel and timing, each as the worst symbol's error power over its point
-power. Over the 16 runs of these four make targets (``make test-chest_bands``
-and so on):
+power. Over the 17 passing runs of these five make targets
+(``make test-chest_bands`` and so on):
 
 ======================================== ===================================
 Figure                                   Result
 ======================================== ===================================
 Largest point error against its bound    0.74
 Largest weight error                     0.96 dB
-Payload EVM against the sent points      -37.1 to -39.3 dB, -34.9 dB when the
-                                         sync unit's estimate is taken as 0,
-                                         -29.1 dB at 80 ppm
-Estimator's own error                    -38.1 to -41.4 dB, -35.6 dB when the
-                                         sync unit's estimate is taken as 0,
-                                         -29.4 dB at 80 ppm
+Payload EVM against the sent points      -37.1 to -39.3 dB, -29.1 dB at 80 ppm,
+                                         -25.9 dB with two averaged periods at
+                                         40 ppm
+Estimator's own error                    -38.1 to -41.4 dB, -29.4 dB at 80 ppm,
+                                         -26.0 dB with two averaged periods at
+                                         40 ppm
 Prepared delay against the noiseless     at most 0.064 samples
 channel's
 ======================================== ===================================

@@ -182,12 +182,12 @@ Frame build_frame(Bench &tb, int id, const Scenario &sc) {
   std::vector<nks::Cint> pre(4096);
   for (int m = 10; m <= 153; ++m) {
     int k = 8 * m;
-    // The averaged periods leave a quarter of a symbol's noise.
+    // The average of M periods leaves 1/M of a symbol's noise power.
     // The preamble obeys the notch mask.
     double level = f.mask.notched[k] ? 0.0 : 1.0;
     Complex y = level * kGain * std::sqrt(8.0) * f.channel[k] * std::polar(1.0, nks::reference_phase(k) * kPi / 4) *
                     std::polar(1.0, 2 * kPi * k * (f.fc_gi - 504) / 4096) * start_turn(k) +
-                0.5 * Complex(noise(tb.rng()), noise(tb.rng()));
+                Complex(noise(tb.rng()), noise(tb.rng())) / std::sqrt(static_cast<double>(sc.periods));
     y = std::ldexp(1.0, kExponent - sc.preamble_exponent) * y;
     pre[k] = {quantize(y.real()), quantize(y.imag())};
   }
