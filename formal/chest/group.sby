@@ -9,7 +9,7 @@ induction: depth 4
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions nks_pkg.sv nks_ref_phase_pkg.sv nks_fifo.sv nks_skid.sv nks_memories_free.sv nks_chest_tables_pkg.sv nks_chest_pkg.sv nks_chest_banks.sv nks_chest_preamble.sv nks_chest_prep.sv nks_chest_recip.sv nks_chest_walk.sv nks_chest_estimate.sv nks_chest_track.sv nks_chest_output.sv nks_chest.sv nks_chest_group_check.sv --top nks_chest_group_check
+read_slang --ignore-assertions nks_pkg.sv nks_ref_phase_pkg.sv nks_fifo.sv nks_skid.sv nks_memories_free.sv nks_chest_tables_pkg.sv nks_chest_pkg.sv nks_chest_sincos.sv nks_chest_banks.sv nks_chest_preamble.sv nks_chest_prep.sv nks_chest_recip.sv nks_chest_walk.sv nks_chest_estimate.sv nks_chest_track.sv nks_chest_output.sv nks_chest.sv nks_chest_group_check.sv --top nks_chest_group_check
 read_verilog -formal group_top.v
 hierarchy -top group_top
 proc
@@ -26,6 +26,7 @@ async2sync
 nks_memories_free.sv
 ../../rtl/chest/nks_chest_tables_pkg.sv
 ../../rtl/chest/nks_chest_pkg.sv
+../../rtl/chest/nks_chest_sincos.sv
 ../../rtl/chest/nks_chest_banks.sv
 ../../rtl/chest/nks_chest_preamble.sv
 ../../rtl/chest/nks_chest_prep.sv
