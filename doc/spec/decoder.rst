@@ -270,8 +270,9 @@ Early stop
 
 Every FC block stops early, and a payload block does when the ``early_stop``
 input is high in the cycle in which the block is chosen for decoding. The input
-carries bit 8 of ``RX_CFG``, which is set at reset. A write to it therefore
-applies from the next block, and never to a block already in decode.
+carries bit 8 of ``RX_CFG``, which is set at reset. Because it is sampled only
+then, a write to the bit applies from the next block and never to a block
+already in decode.
 
 A payload block without early stop runs to its iteration limit whatever its
 verdicts say, unless the backlog cap or the deadline ends it at or after
