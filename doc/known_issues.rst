@@ -23,7 +23,11 @@ Receive synchronizer
 - ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP frame 0 is received and frame 1 is never recorded, so 1 of 2 frames, although ``make test-rx_sync_tone_above`` finds both frames' timing at unit level. The model chain with this tone detects no frame at 4 of 8 tone phases.
 - Clock-offset estimate under an off-grid tone: with a tone at 21.234567 MHz as strong as the SYNCP the model's estimate ``q`` reads 11,600 to 14,300 on a channel without offset. The estimator takes an estimate beyond 200 ppm as 0, which lets ``top_sync_tones`` pass, but an error below that limit would reach the FC symbol unchecked.
 - Gain step after an early detection: at 20 dB SNR a preamble detected 254 samples in can step the gain down by 24 and fail by the weak rule, so the frame is received only by a second detection later in the same preamble (``make run-rx_sync_impulse_boundary.2``). How often this happens over seeds and SNR was not measured.
-- Correlation reference: ``make test-rx_sync_xcorr`` writes the reference and swaps its copies on the cross-correlation alone, and ``make test-rx_sync_reference`` on the synchronizer, only in the idle time before the first PPDU. No top-level run checks detection after a mask commit.
+- Correlation reference: ``make test-rx_sync_xcorr`` and ``make test-rx_sync_reference`` write and swap the reference only in the idle time before the first PPDU. At the top level the ``top_review_mask_*`` tests commit masks on both stations while idle and compare both synchronizers with a model whose reference follows each commit, but no run commits while a frame is close, where that model swaps some samples after the unit, when the host reads the commit done.
+- ``top_review_mask_detect``: after station A's first mask commit (the 30 MHz band notched from carrier 652 up), the preamble and FC blocks of A's synchronizer for B's SACK differ in 4,072 and 4,085 of 4,096 samples from the model's, with the new mask's reference and with the reset mask's alike. Both models give the same detection, boundary, ``M``, gain and ``q`` for that frame, and the unit's ``afe_gain`` and ``sco_q`` equal theirs. The SACK is still decoded, B's blocks under the same mask equal the model's, and after the second commit both stations match. The cause was not found.
+- ``top_review_mask_blocks``: with the SYNCP carriers kept in alternate blocks of four, B's synchronizer and its model detect the frame after the first commit 61 samples before the reset mask's reference does, and establish no frame. By reasoning, this reference's correlation has sidelobes above the detection threshold near lags of 64 samples, where the blocks repeat, and the peak is taken only within ``PEAK_SPAN`` (8 samples) of detection. The interface chapter allows such a mask.
+- ``top_review_mask_sparse``: with 10 of the 144 SYNCP carriers kept the preamble carries 11.6 dB less power, so the gain set on it makes B's synchronizer and its model erase the FC symbol as an impulse, and the frame is lost. The interface chapter refuses only a mask that leaves fewer than 128 used carriers.
+- PRS under a mask: the probe counts the products of all 142 SYNCP carriers whatever the mask, and a notched carrier spoils up to three of them, so by reasoning about 12 isolated notched SYNCP carriers can bring a clean PRS below ``PROBE_PASS``, as can every mask of the ``top_review_mask_*`` tests. No test checks a PRS under a mask.
 - Failure timing: the chapter does not fix the cycle at which a failed frame returns to search, so the testbench accepts the unit up to 16 samples after the model and compares nothing after it. A frame dropped for an unsettled gain or for impulses in every averaged period is not exercised.
 - Impulse threshold: a burst is marked only at 13.8 dB above the AGC target over 16 samples (receive chapter), so weaker bursts, such as most of those of ``top_channel_impulses``, reach the decoder unerased, because a lower threshold erased clean symbols on the 50 MHz band.
 - Impulse false marks: ``make sync-impulse-clean`` erased none of 20,000 clean top-mode windows, with the highest 16-sample power 2.7 dB below the threshold, but a rate below one in 20,000 windows was not measured, and only the top mode, the ideal channel and three taps were run.

@@ -698,7 +698,7 @@ only the unit testbench measures.
        with the previous reference, so a reference that did not follow fails
        the run. After the first commit the reset reference still finds the
        frame, so only the followed model is checked there.
-     - Registered
+     - Registered, known failing
    * - ``top_review_mask_blocks``
      - As ``top_review_mask_detect``, with SYNCP carriers kept in alternate
        blocks of four (72 notched), then the other blocks.
