@@ -34,7 +34,7 @@ Receive synchronizer
 - PRS deadline: a detection later than about 1,100 samples into the slot, or an FFT grant later than 300 cycles, reports the PRS after its slot (``make test-rx_sync_prs``, receive chapter).
 - Timing estimate: the boundary follows the strongest tap, so a channel whose strongest path comes late moves ``F`` as late (``make test-rx_sync_frames``). Not measured over a sweep of channels.
 - Status latency: the last bin of a frame at GI 556 leaves the FFT about 7,000 cycles after its last sample, against 4,250 in the architecture's last-PB budget (``make test-rx_sync_sco``, receive chapter). Not measured at the top level.
-- Longest frame: in the +150 ppm run of ``make test-rx_sync_long`` the clock-offset estimate is 1.9% low, which the estimator's timing loop must take up, and no test runs the estimator over a frame that long. The target is outside ``make test`` because a run takes 76 million cycles, and it has not passed on the interpolator's RTL (a run was stopped unfinished after 69 minutes on the loaded machine). The estimate is not refined from the estimator's tracked slope, because with the true offset forced into the model chain's synchronizer the 150 ppm cases did not change.
+- Longest frame: in the +150 ppm run of ``make test-rx_sync_long`` the clock-offset estimate is 1.9% low, which the estimator's timing loop must take up, and no test runs the estimator over a frame that long. Both runs pass on the interpolator's RTL at commit ``e60ddd1``, every one of the 4,097 blocks equal to the model's (76.3 million cycles, 2,845 and 2,890 s on the loaded machine), and the target stays outside ``make test`` for that length. The estimate is not refined from the estimator's tracked slope, because with the true offset forced into the model chain's synchronizer the 150 ppm cases did not change.
 - Window interpolation: the complex interpolator leaves the negative frequencies free, and their leak puts the 50 MHz band's carriers 1,536 to 1,983 at -28 dB at 150 ppm against -40 dB without an offset (``make model-top-mode-sco``, receive chapter). Fits of the negative frequencies and 12 or 16 taps did not help.
 - Window interpolation: the interpolator's shift ``h`` takes the estimator's drift to ``W + 2048``, but the slip ``r`` is left in, so the windows' delay is off the estimator's by ``q r 2^-24`` samples, 0.43 at the end of the longest frame at 150 ppm, which the estimator's loop must follow. Found by reasoning, not measured.
 - Interpolator area: ``make synth TOP=nks_rx_sync`` meets 2,500 ps with the interpolator (receive chapter), but the interpolator's own share of the 54,870 cells was not separated, and the unit has no layout on this RTL.
