@@ -10,14 +10,14 @@ namespace nks::top {
 namespace {
 
 constexpr double kSampleRate = 100.0e6;
-constexpr int kHalfTaps = 32;     // interpolator reach on each side
-constexpr int kPhases = 512;      // kernel rows between two samples
-constexpr double kKaiserBeta = 5.65;
+constexpr int kPhases = 256;      // kernel rows between two samples
+constexpr double kKaiserBeta = 7.0;
+constexpr int kLongestReach = 8192;
 
 double bessel_i0(double x) {
   double sum = 1.0;
   double term = 1.0;
-  for (int k = 1; k < 40; ++k) {
+  for (int k = 1; k < 60; ++k) {
     term *= (x / (2.0 * k)) * (x / (2.0 * k));
     sum += term;
   }
@@ -35,7 +35,12 @@ Channel::Channel(const ChannelConfig &config) : config_(config) {
   state_ = config.seed * 0x9e3779b97f4a7c15ull + 0x2545f4914f6cdd1dull;
   if (state_ == 0) state_ = 1;
   if (config_.taps.empty()) channel_fail("no taps");
-  if (config_.latency < kHalfTaps + 2) channel_fail("latency shorter than the interpolator");
+  reach_ = config_.resampler_reach;
+  if (reach_ < 8 || reach_ > kLongestReach) channel_fail("resampler reach out of range");
+  if (config_.latency < 0) channel_fail("negative latency");
+  if (config_.clock_offset_ppm != 0 && config_.latency < reach_ + 2) {
+    channel_fail("latency shorter than the resampler's reach");
+  }
 
   // Colouring filter scaled to the requested RMS
   double filter_power = 0;
@@ -44,20 +49,29 @@ Channel::Channel(const ChannelConfig &config) : config_(config) {
   noise_scale_ = config_.noise_rms / std::sqrt(filter_power);
   noise_history_.assign(config_.noise_filter.size(), 0.0);
 
-  // Kaiser-windowed sinc, one row per phase plus a closing row for
-  // interpolation between phases.
-  kernel_.assign(size_t(kPhases + 1) * 2 * kHalfTaps, 0.0);
-  const double norm = bessel_i0(kKaiserBeta);
-  for (int p = 0; p <= kPhases; ++p) {
-    const double fraction = double(p) / kPhases;
-    for (int k = 0; k < 2 * kHalfTaps; ++k) {
-      const double x = double(k - kHalfTaps + 1) - fraction;  // tap at floor(t) - H + 1 + k
-      const double sinc = std::fabs(x) < 1e-12 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
-      const double r = x / kHalfTaps;
-      const double window = std::fabs(r) >= 1.0 ? 0.0 : bessel_i0(kKaiserBeta * std::sqrt(1.0 - r * r)) / norm;
-      kernel_[size_t(p) * 2 * kHalfTaps + k] = sinc * window;
+  // Kaiser-windowed sinc, one row per phase plus a closing row, so that a
+  // fraction between two rows blends them. Linear blending over 256 rows is
+  // within -94 dB at half the sample rate.
+  if (config_.clock_offset_ppm != 0) {
+    const size_t width = size_t(2 * reach_);
+    kernel_.assign(size_t(kPhases + 1) * width, 0.0);
+    const double norm = bessel_i0(kKaiserBeta);
+    for (int p = 0; p <= kPhases; ++p) {
+      const double fraction = double(p) / kPhases;
+      for (size_t k = 0; k < width; ++k) {
+        const double x = double(long(k) - reach_ + 1) - fraction;  // tap at floor(t) - reach + 1 + k
+        const double sinc = std::fabs(x) < 1e-12 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
+        const double r = x / reach_;
+        const double window = std::fabs(r) >= 1.0 ? 0.0 : bessel_i0(kKaiserBeta * std::sqrt(1.0 - r * r)) / norm;
+        kernel_[size_t(p) * width + k] = sinc * window;
+      }
     }
   }
+
+  // Silence ahead of the first transmitted sample, as far back as the first
+  // receiver sample reaches
+  faded_first_ = -long(config_.latency) - reach_ - 2;
+  faded_.assign(size_t(-faded_first_), 0.0);
 
   int longest = 0;
   for (const Tap &tap : config_.taps) longest = std::max(longest, tap.delay);
@@ -89,22 +103,27 @@ void Channel::set_mains_period(double period) {
   config_.mains_phase = phase - double(received_) / period;
 }
 
-double Channel::interpolate(double time) const {
+double Channel::resample(double time) const {
   const double base = std::floor(time);
   const double fraction = time - base;
+  const long first = long(base) - reach_ + 1;
+  if (first < faded_first_) channel_fail("resampler history lost");
+  const double *sample = faded_.data() + faded_head_ + size_t(first - faded_first_);
+  if (fraction == 0.0) return sample[reach_ - 1];
+
   const double row = fraction * kPhases;
   const int p = std::min(int(row), kPhases - 1);
   const double blend = row - p;
-  const double *low = &kernel_[size_t(p) * 2 * kHalfTaps];
-  const double *high = low + 2 * kHalfTaps;
-  double sum = 0;
-  for (int k = 0; k < 2 * kHalfTaps; ++k) {
-    const long index = long(base) - kHalfTaps + 1 + k;
-    if (index < faded_first_) continue;  // before the first sample, silence
-    const double sample = faded_.at(size_t(index - faded_first_));
-    sum += sample * (low[k] + blend * (high[k] - low[k]));
+  const size_t width = size_t(2 * reach_);
+  const double *low = &kernel_[size_t(p) * width];
+  const double *high = low + width;
+  double low_sum = 0;
+  double high_sum = 0;
+  for (size_t k = 0; k < width; ++k) {
+    low_sum += sample[k] * low[k];
+    high_sum += sample[k] * high[k];
   }
-  return sum;
+  return low_sum + blend * (high_sum - low_sum);
 }
 
 void Channel::schedule_bursts(long cycle) {
@@ -164,13 +183,21 @@ double Channel::step(double transmitted) {
 
   // Sample-clock offset
   const double time = double(received_) * (1.0 + config_.clock_offset_ppm * 1e-6) - config_.latency;
-  if (long(std::floor(time)) + kHalfTaps >= transmitted_) {
+  const long base = long(std::floor(time));
+  if (base + (config_.clock_offset_ppm != 0 ? reach_ : 0) >= transmitted_) {
     channel_fail("clock offset has used up the resampler latency, raise ChannelConfig::latency");
   }
-  double received = interpolate(time);
-  while (!faded_.empty() && faded_first_ < long(std::floor(time)) - kHalfTaps) {
-    faded_.pop_front();
-    ++faded_first_;
+  double received = resample(time);
+
+  // Drop what no later sample reaches, in large steps to keep the copy rare
+  const long keep = base - reach_;
+  if (keep > faded_first_) {
+    faded_head_ += size_t(keep - faded_first_);
+    faded_first_ = keep;
+  }
+  if (faded_head_ >= 65536 && faded_head_ * 2 >= faded_.size()) {
+    faded_.erase(faded_.begin(), faded_.begin() + long(faded_head_));
+    faded_head_ = 0;
   }
 
   // Coloured noise

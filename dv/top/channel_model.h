@@ -44,6 +44,7 @@ struct ChannelConfig {
   double mains_phase = 0;                  // mains phase at receiver sample 0
   double clock_offset_ppm = 0;             // receiver sample period longer by this much
   int latency = 256;                       // samples, lookahead of the resampler
+  int resampler_reach = 128;               // input samples on each side of a resampled one
   uint64_t seed = 1;
 };
 
@@ -52,8 +53,16 @@ struct ChannelConfig {
 // receiver's sample n is taken at transmitter time n (1 + ppm 1e-6) - latency,
 // so the two clocks drift apart while the tick counts stay equal. A positive
 // offset eats into the latency by ppm 1e-6 samples a sample, and the model
-// stops when less than the interpolator's reach is left, so long runs need a
+// stops when less than the resampler's reach is left, so long runs need a
 // larger latency or a negative offset.
+//
+// The resampler is a Kaiser-windowed sinc over 2 x resampler_reach samples.
+// With the default reach of 128 it is within -70 dB of exact band-limited
+// resampling up to 48.4 MHz (carrier 1,983) and within -45 dB up to carrier
+// 2,015. Above that a real signal cannot be resampled in so few samples,
+// because its images at the other side of half the sample rate come too close
+// (a reach of 6,144 holds -68 dB up to carrier 2,047). Without a clock offset
+// the samples pass unfiltered.
 class Channel {
  public:
   explicit Channel(const ChannelConfig &config);
@@ -81,7 +90,7 @@ class Channel {
  private:
   double gaussian();
   double uniform();
-  double interpolate(double time) const;
+  double resample(double time) const;
   double impulse_sample();
   void schedule_bursts(long cycle);
 
@@ -91,8 +100,10 @@ class Channel {
   std::vector<double> noise_history_;
   size_t noise_index_ = 0;
   std::vector<double> kernel_;             // windowed sinc, per phase
-  std::deque<double> faded_;               // channel output before resampling
-  long faded_first_ = 0;                   // transmitter index of faded_.front()
+  int reach_ = 0;
+  std::vector<double> faded_;              // channel output before resampling
+  size_t faded_head_ = 0;                  // first element still needed
+  long faded_first_ = 0;                   // transmitter index of faded_[faded_head_]
   std::vector<double> tx_history_;         // ring for the taps
   size_t tx_index_ = 0;
   long transmitted_ = 0;

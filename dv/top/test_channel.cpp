@@ -1,5 +1,8 @@
+#include <algorithm>
 #include <cmath>
 #include <complex>
+#include <cstdio>
+#include <string>
 #include <vector>
 
 #include "channel_model.h"
@@ -194,6 +197,46 @@ void check_clock_offset(Checker &checker) {
   checker.check(worst < 2e-3, "resampling fidelity at 40 MHz, worst " + std::to_string(worst));
 }
 
+// Resampling accuracy near half the sample rate, where the images of a real
+// signal come close: single tones on carriers of 4,096 at +150 and -150 ppm
+// against the exact band-limited signal.
+double resampling_error_db(int carrier, double ppm, int reach, int latency) {
+  ChannelConfig config;
+  config.clock_offset_ppm = ppm;
+  config.resampler_reach = reach;
+  config.latency = latency;
+  Channel channel(config);
+  const double frequency = double(carrier) / 4096.0;
+  const long first = long(latency) + reach + 100;
+  const long count = first + 30000;
+  double worst = 0;
+  for (long n = 0; n < count; ++n) {
+    const double out = channel.step(std::cos(2.0 * M_PI * frequency * double(n) + 0.7));
+    if (n < first) continue;
+    const double time = double(n) * (1.0 + ppm * 1e-6) - double(latency);
+    worst = std::max(worst, std::fabs(out - std::cos(2.0 * M_PI * frequency * time + 0.7)));
+  }
+  return 20.0 * std::log10(std::max(worst, 1e-12));
+}
+
+void check_resampling_top(Checker &checker) {
+  for (double ppm : {150.0, -150.0}) {
+    for (int carrier : {1228, 1536, 1900, 1983}) {
+      const double error = resampling_error_db(carrier, ppm, 128, 256);
+      std::printf("  carrier %d at %+.0f ppm: worst error %.1f dB\n", carrier, ppm, error);
+      checker.check(error < -60.0, "carrier " + std::to_string(carrier) + " at " + std::to_string(int(ppm)) +
+                                       " ppm resampled within " + std::to_string(error) + " dB, limit -60 dB");
+    }
+    const double edge = resampling_error_db(2015, ppm, 128, 256);
+    std::printf("  carrier 2015 at %+.0f ppm: worst error %.1f dB\n", ppm, edge);
+    checker.check(edge < -40.0, "carrier 2015 at " + std::to_string(int(ppm)) + " ppm within " +
+                                    std::to_string(edge) + " dB, limit -40 dB");
+  }
+  const double top = resampling_error_db(2047, 150.0, 6144, 6300);
+  std::printf("  carrier 2047 at +150 ppm, reach 6,144: worst error %.1f dB\n", top);
+  checker.check(top < -60.0, "carrier 2047 with a reach of 6,144 within " + std::to_string(top) + " dB, limit -60 dB");
+}
+
 void check_impulses(Checker &checker, uint64_t seed) {
   ChannelConfig config;
   config.impulses.enabled = true;
@@ -264,6 +307,7 @@ int main(int argc, char **argv) {
   check_interferer(checker);
   check_multipath(checker);
   check_clock_offset(checker);
+  check_resampling_top(checker);
   check_impulses(checker, seed);
   check_determinism(checker);
   return checker.finish();

@@ -112,7 +112,7 @@ void check_clock_offset(Checker &checker, Random &random) {
   const TxResult tx = qpsk_frame(random, 1000);
   ChannelConfig config;
   config.clock_offset_ppm = ppm;
-  config.latency = 64;
+  config.latency = 160;
   Channel channel(config);
   const std::vector<int> rx = through(tx, channel, 32);
 
