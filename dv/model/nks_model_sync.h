@@ -22,6 +22,11 @@ struct SyncConfig {
   bool interpolate = true;
   // False leaves the ramps in the windows below GI 744, for comparison in the model chain.
   bool detaper = true;
+  // Above 0, the payload and FC windows are read at the interpolator's exact
+  // positions through a real Kaiser-windowed sinc of this reach in doubles,
+  // for comparison in the model chain. Each window then waits for that many
+  // more samples. Not a receiver that the unit implements.
+  int exact_reach = 0;
 };
 
 // OUTPUTS
@@ -212,6 +217,10 @@ InterpPosition interp_position(int q, int distance);
 // The first and last buffer samples that a window starting at `start` reads.
 long window_first(long start);
 long window_last(long start);
+// The window at the exact positions through a windowed sinc of the given reach (SyncConfig::exact_reach).
+void interpolate_window_exact(const std::vector<int32_t> &x, long start, int q, int shift, int reach,
+                              std::vector<int32_t> &re, std::vector<int32_t> &im);
+
 // The 4,096 interpolated samples of a window from the buffer samples x (indexed from 0).
 void interpolate_window(const std::vector<int32_t> &x, long start, int q, int shift, std::vector<int32_t> &re,
                         std::vector<int32_t> &im);

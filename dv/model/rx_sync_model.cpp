@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdlib>
 #include <string>
 
@@ -136,6 +137,37 @@ void interpolate_window(const std::vector<int32_t> &x, long start, int q, int sh
     int64_t taps[kInterpTaps];
     for (int i = 0; i < kInterpTaps; ++i) taps[i] = int64_t(x.at(size_t(start + t + at.whole + kInterpFirstTap + i))) * 16;
     interpolate_taps(at.phase, taps, re[size_t(t)], im[size_t(t)]);
+  }
+}
+
+void interpolate_window_exact(const std::vector<int32_t> &x, long start, int q, int shift, int reach,
+                              std::vector<int32_t> &re, std::vector<int32_t> &im) {
+  constexpr double kBeta = 7.0;
+  auto bessel_i0 = [](double v) {
+    double sum = 1.0;
+    double term = 1.0;
+    for (int k = 1; k < 60; ++k) {
+      term *= (v / (2.0 * k)) * (v / (2.0 * k));
+      sum += term;
+    }
+    return sum;
+  };
+  const double norm = bessel_i0(kBeta);
+  re.assign(kFftSize, 0);
+  im.assign(kFftSize, 0);
+  for (int t = 0; t < kFftSize; ++t) {
+    const double position = double(start + t) + double(t - 2048 + shift) * double(q) / 16777216.0;
+    const long base = long(std::floor(position));
+    const double fraction = position - double(base);
+    double sum = 0;
+    for (int k = -reach + 1; k <= reach; ++k) {
+      const double offset = double(k) - fraction;
+      const double sinc = std::fabs(offset) < 1e-12 ? 1.0 : std::sin(M_PI * offset) / (M_PI * offset);
+      const double r = offset / reach;
+      const double window = std::fabs(r) >= 1.0 ? 0.0 : bessel_i0(kBeta * std::sqrt(1.0 - r * r)) / norm;
+      sum += sinc * window * double(x.at(size_t(base + k)));
+    }
+    re[size_t(t)] = int32_t(saturate(std::llround(16.0 * sum), 16));
   }
 }
 
@@ -476,7 +508,11 @@ FftInput Synchronizer::window(long start, const chest::SymToken &token, long n) 
   block.token = token;
   block.start = start;
   block.ready = n;
-  interpolate_window(x_, start, q, window_shift(token.gi), block.re, block.im);
+  if (config_.exact_reach > 0) {
+    interpolate_window_exact(x_, start, q, window_shift(token.gi), config_.exact_reach, block.re, block.im);
+  } else {
+    interpolate_window(x_, start, q, window_shift(token.gi), block.re, block.im);
+  }
   if (config_.detaper) detaper_window(token.gi, block.re, block.im);
   bool erased = false;
   for (long b = first / kImpulseBlock; b <= last / kImpulseBlock; ++b) erased |= impulse_block_[b] != 0;
@@ -485,7 +521,7 @@ FftInput Synchronizer::window(long start, const chest::SymToken &token, long n) 
 }
 
 bool Synchronizer::window_complete(long start, long n) const {
-  const long last = window_last(start);
+  const long last = window_last(start) + config_.exact_reach;
   return n >= last && n >= (last / kImpulseBlock) * kImpulseBlock + kImpulseBlock - 1;
 }
 

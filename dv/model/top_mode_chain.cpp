@@ -133,7 +133,7 @@ rx::RxSymbol rx_symbol(const chest::SymbolOut &out) {
 
 // ONE FRAME
 
-Outcome run_case(const Case &test, uint64_t seed, bool interpolate, bool detaper) {
+Outcome run_case(const Case &test, uint64_t seed, bool interpolate, bool detaper, int reach, int exact_reach) {
   Outcome outcome;
   Random random(seed);
 
@@ -180,12 +180,17 @@ Outcome run_case(const Case &test, uint64_t seed, bool interpolate, bool detaper
   if (test.medium == Medium::fast) channel_config.clock_offset_ppm = 150;
   if (test.medium == Medium::slow) channel_config.clock_offset_ppm = -150;
   channel_config.seed = seed;
+  if (reach > 0) {
+    channel_config.resampler_reach = reach;
+    channel_config.latency = std::max(channel_config.latency, reach + 64);
+  }
   top::Channel channel(channel_config);
   top::Afe afe;
 
   sync::SyncConfig sync_config;
   sync_config.interpolate = interpolate;
   sync_config.detaper = detaper;
+  sync_config.exact_reach = exact_reach;
   sync::Synchronizer synchronizer(sync_config);
   chest::ChannelEstimator estimator;
   estimator.set_mask(mask);
@@ -338,7 +343,10 @@ long arg(int argc, char **argv, const char *name, long fallback) {
 // Every case of the top mode, or those picked by +band, +gi (any guard
 // interval) and +medium (0 ideal, 1 three taps, 2 +150 ppm, 3 -150 ppm).
 // +interp=0 reads the windows without the interpolator, and +detaper=0 leaves
-// the ramps in the windows below GI 744.
+// the ramps in the windows below GI 744. +exact=R reads the FC and payload
+// windows through an exact real interpolator of reach R instead
+// (SyncConfig::exact_reach). +reach sets the channel resampler's reach, 6,144
+// to resample up to carrier 2,047 (the channel latency follows it).
 int main(int argc, char **argv) {
   const uint64_t seed = uint64_t(arg(argc, argv, "seed", 1));
   const long band_pick = arg(argc, argv, "band", -1);
@@ -346,6 +354,8 @@ int main(int argc, char **argv) {
   const long medium_pick = arg(argc, argv, "medium", -1);
   const bool interpolate = arg(argc, argv, "interp", 1) != 0;
   const bool detaper = arg(argc, argv, "detaper", 1) != 0;
+  const int reach = int(arg(argc, argv, "reach", 0));
+  const int exact_reach = int(arg(argc, argv, "exact", 0));
   int cases = 0;
   int exact = 0;
   for (Band band : {Band::mhz30, Band::mhz50}) {
@@ -354,7 +364,7 @@ int main(int argc, char **argv) {
       for (Medium medium : {Medium::ideal, Medium::taps, Medium::fast, Medium::slow}) {
         if (band_pick >= 0 && band_pick != long(band)) continue;
         if (medium_pick >= 0 && medium_pick != long(medium)) continue;
-        const Outcome outcome = run_case({band, gi, medium}, seed, interpolate, detaper);
+        const Outcome outcome = run_case({band, gi, medium}, seed, interpolate, detaper, reach, exact_reach);
         ++cases;
         exact += outcome.passed == kPbs ? 1 : 0;
         std::printf("%s band, GI %d, %s: ", band == Band::mhz50 ? "50 MHz" : "30 MHz", gi, medium_name(medium));
