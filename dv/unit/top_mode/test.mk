@@ -18,14 +18,14 @@ model-top-mode: $(TOP_MODE_CHAIN)
 
 # The clock-offset cases at GI 556 on both bands, with the window interpolator
 # and without it, then on the 50 MHz band through the channel resampler of
-# reach 6,144 with the interpolator and with an exact real interpolator of
-# reach 1,000 in its place (receive chapter, "Interpolation")
+# reach 6,144 with the interpolator and with exact real interpolators of
+# reach 128 and 1,000 in its place (receive chapter, "Interpolation")
 .PHONY: model-top-mode-sco
 model-top-mode-sco: $(TOP_MODE_CHAIN)
 	@for interp in 1 0; do for medium in 2 3; do \
 	  echo "interpolator $$interp"; $(TOP_MODE_CHAIN) +gi=556 +medium=$$medium +interp=$$interp; \
 	done; done | tee build/model-chain/top_mode_sco.log
-	@for exact in 0 1000; do for medium in 2 3; do \
+	@for exact in 0 128 1000; do for medium in 2 3; do \
 	  echo "channel reach 6144, exact interpolator reach $$exact"; \
 	  $(TOP_MODE_CHAIN) +gi=556 +band=1 +medium=$$medium +reach=6144 +exact=$$exact; \
 	done; done | tee -a build/model-chain/top_mode_sco.log
