@@ -228,14 +228,24 @@ The channel works at 100 MSa/s, one output sample per input sample. It
 applies multipath taps at whole-sample delays, then a sample-clock offset
 (the receiver's sample ``n`` is taken at transmitter time
 ``n (1 + ppm 10^-6)`` minus a fixed latency, by a Kaiser-windowed sinc
-interpolator of 64 taps), then adds Gaussian noise through a short FIR,
-narrowband tones, and impulse bursts placed at random inside a window of the
-mains phase. It also gives ``mains_zc`` for the same mains phase. A positive
-offset makes the receiver's sample period longer, so later symbols lie earlier
-in the receive stream and the synchronizer's estimate ``q`` comes out
-negative. The
-interpolator is accurate to 2 x 10^-3 of full scale up to 40 MHz, so clock
-offsets are meant for the 30 MHz band and the lower half of the 50 MHz band.
+that reaches ``resampler_reach`` samples to each side, 128 by default), then
+adds Gaussian noise through a short FIR, narrowband tones, and impulse bursts
+placed at random inside a window of the mains phase. It also gives
+``mains_zc`` for the same mains phase. A positive offset makes the receiver's
+sample period longer, so later symbols lie earlier in the receive stream and
+the synchronizer's estimate ``q`` comes out negative. Without an offset the
+samples pass unfiltered.
+
+A real signal next to half the sample rate has its mirror image a few bins
+away, so no short resampler can move it. With the default reach the
+resampler is within -79 dB of the exact band-limited signal up to carrier
+1,983 (48.4 MHz) at 150 ppm, and within -48 dB at carrier 2,015. A reach of
+6,144 holds -68 dB at carrier 2,047. The latency must exceed the reach, and
+a positive offset uses up the margin between them at ``ppm 10^-6`` samples a
+sample, so a long run at a positive offset needs a longer latency. Each step
+costs two products per tap, 512 at the default reach. ``make
+test-test_channel`` checks the figures above with single tones at +150 and
+-150 ppm.
 
 The AFE model raises ``afe_tick`` one cycle in four, converts DAC codes to
 full-scale units and back, applies ``afe_gain`` at 1 dB a step after a

@@ -481,12 +481,32 @@ ideal advance on carriers 74 to 2,047 for every phase
 (``scripts/gen_sync_interp.py --check``). By calculation, the phase step of
 1/256 sample adds about -47 dB at carrier 2,047 and less below it.
 
-The negative frequencies limit the result. The filter does not move them as
-the clock offset needs, and the window's edges cut the change of their
-response over the window, so part of them leaks into the positive bins. The
-leak is largest next to half the sample rate. We tried fitting the negative
-frequencies as well, with weights from 0.03 to 3 and with 12 and 16 taps, but
-none lowered the error on the upper carriers without raising it elsewhere.
+The negative frequencies limit the result. The input is real, so every
+carrier ``k`` also appears at its mirror ``-k``, and the fit holds the
+positive copy only. The filter's response is continuous around the unit
+circle, and next to half the sample rate a mirror lies only a few bins from
+the carrier it mirrors. There it gets about the carrier's phase turn, a
+delay in the wrong direction. Across a window the delay runs through
+``4096 q 2^-24`` samples (0.61 at 150 ppm), so such a mirror is moved that
+many bins off its own bin instead of back onto it. Its phase then no longer
+joins across the window's ends, and it leaks into the positive bins beside
+it, falling off with the inverse of the distance. Eight taps cannot keep a
+carrier and its mirror apart within some hundreds of carriers of half the
+sample rate, and the leak reaches the carriers from about 1,500 upwards.
+
+The phase step of 1/256 sample, the delay's update inside the window and its
+sign are not the cause. The model chain can read the FC and payload windows
+at the same positions through an exact real interpolator instead
+(``SyncConfig::exact_reach``), which delays each mirror with its carrier, and
+then takes every PB at both offsets (results below).
+
+We tried fits that also hold the mirrors to the delay up to 0.3 to 0.45 of
+the sample rate, with 8, 16 and 24 taps, and fits that only keep the mirrors'
+error real, which would join across a window centred on the delay's zero.
+These were compared outside the make targets. With 8 taps none lowered the
+error above carrier 1,535 noticeably, and 24 taps gained a few dB, so the
+table was kept. Only a filter whose real response holds close to half the
+sample rate removes the leak, and that takes hundreds of taps.
 
 Interpolation of the preamble block reads ``v`` across the end of the
 period, where the averaged periods do not join exactly. At 150 ppm the step
@@ -531,30 +551,42 @@ Results
 
 ``make model-top-mode-sco`` receives the top mode (32 PBs of 520 octets,
 4096-QAM at rate 8/9, GI 556) through the model chain over the noiseless
-channel at +150 and -150 ppm, with and without the interpolator. The decoder's
-limit there is 16 iterations. EVM is that of the worst payload symbol against
-the sent points.
+channel at +150 and -150 ppm, with and without the interpolator. On the 50 MHz
+band it also runs the channel resampler with a reach of 6,144, which is exact
+up to carrier 2,047, with the interpolator and with exact real interpolators
+of reach 128 and 1,000 in its place. The decoder's limit there is 16
+iterations. EVM is that of the worst payload symbol against the sent points,
+and "Most iter." gives the most iterations that a PB took.
 
-================ ========== ======= ============ ============= ============= ============= ============= =============
-Band             Offset     PBs     74 to 511    512 to 1,023  1,024 to      1,229 to      1,536 to      1,984 to
-                                                               1,228         1,535         1,983         2,047
-================ ========== ======= ============ ============= ============= ============= ============= =============
-30 MHz           +150 ppm   32/32   -40.3 dB     -39.3 dB      -38.9 dB
-30 MHz           -150 ppm   32/32   -40.9 dB     -39.7 dB      -38.4 dB
-50 MHz           +150 ppm   24/32   -38.2 dB     -37.3 dB      -37.7 dB      -35.5 dB      -28.1 dB      -3.2 dB
-50 MHz           -150 ppm   25/32   -38.1 dB     -36.8 dB      -37.1 dB      -34.9 dB      -27.9 dB      -0.3 dB
-30 MHz, without  +150 ppm   0/32    -19.6 dB     -11.8 dB      -8.6 dB
-50 MHz, without  +150 ppm   0/32    -19.9 dB     -12.1 dB      -8.4 dB       -3.3 dB       0.3 dB        2.5 dB
-================ ========== ======= ============ ============= ============= ============= ============= =============
+=========== ========== ========= =========== ======= ======= ======== ========= ========= ========= ========= =========
+Band        Offset     Channel   Window      PBs     Most    74 to    512 to    1,024 to  1,229 to  1,536 to  1,984 to
+                       reach     reader              iter.   511      1,023     1,228     1,535     1,983     2,047
+=========== ========== ========= =========== ======= ======= ======== ========= ========= ========= ========= =========
+30 MHz      +150 ppm   128       8 taps      32/32   2       -40.4    -39.2     -39.1
+30 MHz      -150 ppm   128       8 taps      32/32   2       -40.9    -39.8     -38.5
+50 MHz      +150 ppm   128       8 taps      28/32   16      -38.5    -37.3     -37.9     -35.7     -30.5     -8.9
+50 MHz      -150 ppm   128       8 taps      27/32   16      -38.2    -36.9     -37.1     -35.0     -30.0     -7.2
+50 MHz      +150 ppm   6,144     8 taps      28/32   16      -38.8    -36.9     -37.9     -36.2     -30.3     -20.8
+50 MHz      -150 ppm   6,144     8 taps      28/32   16      -38.0    -37.5     -36.9     -35.0     -30.3     -21.6
+50 MHz      +150 ppm   6,144     exact 128   32/32   4       -39.9    -39.0     -39.1     -40.5     -39.9     -10.6
+50 MHz      -150 ppm   6,144     exact 128   32/32   5       -39.9    -39.4     -39.1     -40.5     -39.2     -10.6
+50 MHz      +150 ppm   6,144     exact 1,000 32/32   3       -39.9    -39.0     -39.1     -40.5     -39.5     -24.7
+50 MHz      -150 ppm   6,144     exact 1,000 32/32   3       -39.9    -39.4     -39.1     -40.5     -39.0     -24.3
+30 MHz      +150 ppm   128       none        0/32    16      -19.6    -11.8     -8.6
+50 MHz      +150 ppm   128       none        0/32    16      -19.8    -12.1     -8.4      -3.3      0.3       2.4
+=========== ========== ========= =========== ======= ======= ======== ========= ========= ========= ========= =========
 
-The windows are de-tapered in every case (see `De-taper`_). The noiseless
-channel without an offset gives -37.5 to -40.7 dB in the same ranges, and 32
-of 32 PBs on the 50 MHz band (``make model-top-mode-detaper``). The 30 MHz band
-therefore loses under 1 dB to the offset. On the 50 MHz band the carriers up
-to 1,228 lose about 2 dB and those above 5 to 12 dB, part of it the leak of
-the negative frequencies and part of it the channel model. Its 64-tap
-windowed sinc cannot resample the carriers next to half the sample rate
-either, so the top range is no figure of the receiver.
+EVM is in dB. The windows are de-tapered in every case (see `De-taper`_). The
+noiseless channel without an offset gives -37.5 to -40.7 dB in the same
+ranges, and 32 of 32 PBs on the 50 MHz band (``make model-top-mode-detaper``).
+The 30 MHz band therefore loses under 1 dB to the offset. On the 50 MHz band
+the 8-tap interpolator leaves carriers 1,536 to 1,983 near -30 dB whatever the
+channel's reach, and 4 or 5 PBs fail. The exact interpolators at the same
+positions take every PB and keep those carriers within about 1 dB of the
+channel without an offset, so the interpolator's mirrors are the whole loss. With the
+earlier channel model, a 64-tap windowed sinc that moved carriers above about
+1,930 wrongly at any offset, the same target gave 24 and 25 of 32 PBs, -28.1
+and -27.9 dB on carriers 1,536 to 1,983 and -3.2 and -0.3 dB above them.
 
 De-taper
 --------
