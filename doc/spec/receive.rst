@@ -588,6 +588,13 @@ earlier channel model, a 64-tap windowed sinc that moved carriers above about
 1,930 wrongly at any offset, the same target gave 24 and 25 of 32 PBs, -28.1
 and -27.9 dB on carriers 1,536 to 1,983 and -3.2 and -0.3 dB above them.
 
+The top mode's target, every PB within four iterations at 150 ppm on both
+bands, is therefore missed on the 50 MHz band with this interpolator. At the
+top level, GI 556 passes 23 of 32 PBs at +150 ppm and 22 of 32 at -150 ppm
+(runs 11 and 12 of ``make test-top_mode_channels_all``), and GI 4,712 at
+-150 ppm 15 of 32 (``make run-top_mode_channels.3``). The 30 MHz band passes
+32 of 32 (``make run-top_mode_channels.2``).
+
 De-taper
 --------
 
