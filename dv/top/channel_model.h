@@ -57,11 +57,11 @@ struct ChannelConfig {
 // larger latency or a negative offset.
 //
 // The resampler is a Kaiser-windowed sinc over 2 x resampler_reach samples.
-// With the default reach of 128 it is within -70 dB of exact band-limited
-// resampling up to 48.4 MHz (carrier 1,983) and within -45 dB up to carrier
+// With the default reach of 128 it is within -79 dB of exact band-limited
+// resampling up to 48.4 MHz (carrier 1,983) and within -48 dB at carrier
 // 2,015. Above that a real signal cannot be resampled in so few samples,
 // because its images at the other side of half the sample rate come too close
-// (a reach of 6,144 holds -68 dB up to carrier 2,047). Without a clock offset
+// (a reach of 6,144 holds -68 dB at carrier 2,047). Without a clock offset
 // the samples pass unfiltered.
 class Channel {
  public:
