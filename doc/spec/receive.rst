@@ -671,15 +671,15 @@ Band      Offset     De-taper  PBs     Mean       74 to 1,228    1,229 to
 30 MHz    none       without   32/32   2.3        -34.7 dB
 50 MHz    none       with      32/32   1.2        -39.2 dB       -37.5 dB
 50 MHz    none       without   32/32   2.0        -35.4 dB       -34.8 dB
-30 MHz    +150 ppm   with      32/32   1.4        -38.9 dB
-30 MHz    +150 ppm   without   32/32   2.4        -34.8 dB
-50 MHz    +150 ppm   with      24/32   5.7        -37.3 dB       -3.2 dB
-50 MHz    +150 ppm   without   22/32   7.1        -35.6 dB       -3.2 dB
+30 MHz    +150 ppm   with      32/32   1.4        -39.1 dB
+30 MHz    +150 ppm   without   32/32   2.3        -34.9 dB
+50 MHz    +150 ppm   with      28/32   4.5        -37.3 dB       -8.9 dB
+50 MHz    +150 ppm   without   26/32   6.2        -35.5 dB       -8.9 dB
 ========= ========== ========= ======= ========== ============== ==============
 
 Over the noiseless channel the de-taper gains 3 to 5 dB, and 4 dB on the 30
 MHz band at +150 ppm. On the 50 MHz band at +150 ppm the clock offset limits,
-and the gain is 1.7 dB below carrier 1,229 and none above. The decoder needs
+and the gain is 1.8 dB below carrier 1,229 and none above. The decoder needs
 about one iteration fewer on average.
 
 Frame information
