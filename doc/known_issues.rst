@@ -34,8 +34,8 @@ Receive synchronizer
 - Window interpolation, top mode on the 50 MHz band at 150 ppm: missed after the second attempt. The 8-tap complex interpolator turns the mirrors of the carriers next to half the sample rate the wrong way, and their leak leaves carriers 1,536 to 1,983 at -30 dB against -40 dB without an offset, so 28 of 32 PBs pass at either offset in the model chain with a channel exact up to carrier 2,047 (``make model-top-mode-sco``, receive chapter). An exact real interpolator at the same positions passes 32 of 32 within 5 iterations at a reach of 128 samples and within 3 at 1,000, so meeting the target takes a real interpolator of hundreds of taps, which was not built. Fits that also hold the mirrors, with 8 to 24 taps, gained a few dB at most above carrier 1,535.
 - Channel model: at a clock offset the loopback tests' resampler (reach 128) is within -79 dB of exact up to carrier 1,983 but only -48 dB at carrier 2,015 and worse above, so carriers 2,016 to 2,047 of the 50 MHz band see the test channel's error as well. A reach that is exact up to 2,047 (6,144) needs a channel latency above 6,146 samples, which by reasoning pushes the sender's wait for the SACK past ``RESP_WAIT``, so it is used in the model chain only.
 - Window interpolation: the interpolator's shift ``h`` takes the estimator's drift to ``W + 2048``, but the slip ``r`` is left in, so the windows' delay is off the estimator's by ``q r 2^-24`` samples, 0.43 at the end of the longest frame at 150 ppm, which the estimator's loop must follow. Found by reasoning, not measured.
-- Interpolator area: ``make synth TOP=nks_rx_sync`` meets 2,500 ps with the interpolator (receive chapter), but the interpolator's own share of the 54,870 cells was not separated, and the unit has no layout on this RTL.
-- De-taper: below GI 744 the window's ramp samples are divided by the window value, which is exact only over a flat channel with exact frame timing. Over multipath or with a timing error a ramp sample is off by up to 0.2% per sample of delay (receive chapter), and ``make model-top-mode-detaper`` measures only the noiseless channel and +150 ppm, not a sweep of channels. ``make synth TOP=nks_rx_sync`` with the stage meets 2,500 ps with 0 ps to spare before layout, and the unit has no layout with it.
+- Interpolator area: ``make synth TOP=nks_rx_sync`` meets 2,500 ps with the interpolator (receive chapter), but the interpolator's own share of the 55,143 cells was not separated.
+- De-taper: below GI 744 the window's ramp samples are divided by the window value, which is exact only over a flat channel with exact frame timing. Over multipath or with a timing error a ramp sample is off by up to 0.2% per sample of delay (receive chapter), and ``make model-top-mode-detaper`` measures only the noiseless channel and +150 ppm, not a sweep of channels. ``make synth TOP=nks_rx_sync`` with the stage meets 2,500 ps with 44 ps to spare before layout, and the layout with it meets 2,500 ps (physical design chapter).
 - Periods left out for impulses, or ``M`` of 2 or 1, move the centre of the preamble average by up to 1,536 samples from what the estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm). Not tested.
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.

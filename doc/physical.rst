@@ -247,12 +247,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_rx_back``
    * - ``nks_rx_sync``
-     - 41,365 / 56,738 (10 macros)
-     - 23,621 um² (15,374 in macros), 240.6 um square
-     - 267.0
-     - 19.0
-     - 680.7
-     - 9.1
+     - 55,143 / 71,543 (10 macros)
+     - 25,621 um² (15,374 in macros), 250.5 um square
+     - 310.3
+     - 15.6
+     - 648.5
+     - 5.1
      - 0
      - ``make pnr TOP=nks_rx_sync``
    * - ``nks_demapper``

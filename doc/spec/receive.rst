@@ -541,10 +541,12 @@ Block read                  4,096 outputs in about 4,112 cycles with the FFT rea
 =========================== ==========================================================
 
 ``make synth TOP=nks_rx_sync`` with the interpolator and the de-taper meets
-2,500 ps with 0 ps to spare, an estimate before layout in which synthesis
-trades spare time for area, with 54,870 cells of which 14,003 are registers
-(24,115 um²). The latest path is in the cross-correlation, not in the
-interpolator or the de-taper. The unit has no layout on this RTL.
+2,500 ps with 44 ps to spare, an estimate before layout in which synthesis
+trades spare time for area, with 55,143 cells of which 14,003 are registers
+(24,132 um²). The unit's layout on this RTL (``make pnr TOP=nks_rx_sync``)
+meets 2,500 ps at both corners with 310.3 ps of setup slack at the slow
+corner, and its latest path is in the clock-offset estimate's numerator, not
+in the interpolator or the de-taper (physical design chapter).
 
 Results
 ~~~~~~~
