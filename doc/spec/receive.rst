@@ -494,9 +494,10 @@ it, falling off with the inverse of the distance. Eight taps cannot keep a
 carrier and its mirror apart within some hundreds of carriers of half the
 sample rate, and the leak reaches the carriers from about 1,500 upwards.
 
-The phase step of 1/256 sample, the delay's update inside the window and its
-sign are not the cause. The model chain can read the FC and payload windows
-at the same positions through an exact real interpolator instead
+The delay's update inside the window and its sign are not the cause, and by
+the calculation above neither is the phase step of 1/256 sample. The model
+chain can read the FC and payload windows at the interpolator's positions,
+unrounded, through an exact real interpolator instead
 (``SyncConfig::exact_reach``), which delays each mirror with its carrier, and
 then takes every PB at both offsets (results below).
 
@@ -585,10 +586,11 @@ The 30 MHz band therefore loses under 1 dB to the offset. On the 50 MHz band
 the 8-tap interpolator leaves carriers 1,536 to 1,983 near -30 dB whatever the
 channel's reach, and 4 or 5 PBs fail. The exact interpolators at the same
 positions take every PB and keep those carriers within about 1 dB of the
-channel without an offset, so the interpolator's mirrors are the whole loss. With the
-earlier channel model, a 64-tap windowed sinc that moved carriers above about
-1,930 wrongly at any offset, the same target gave 24 and 25 of 32 PBs, -28.1
-and -27.9 dB on carriers 1,536 to 1,983 and -3.2 and -0.3 dB above them.
+channel without an offset, so the interpolator's mirrors are the whole loss.
+With the earlier channel model, a 64-tap windowed sinc that moved carriers
+above about 1,930 wrongly at any offset, the same target gave 24 and 25 of 32
+PBs, -28.1 and -27.9 dB on carriers 1,536 to 1,983 and -3.2 and -0.3 dB above
+them.
 
 The top mode's target, every PB within four iterations at 150 ppm on both
 bands, is therefore missed on the 50 MHz band with this interpolator. At the
