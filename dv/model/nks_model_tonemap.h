@@ -26,6 +26,9 @@ struct Config {
 // l = 16 x + LOG[j] of an error float.
 int log_noise(int error);
 
+// 16 log2(2^(p/16) + 2^(l/16)), rounded step by step as the estimator adds.
+int log_add(int power, int log);
+
 // Bits a symbol of a tone-map code (0 for zero-bit and reserved codes).
 int code_bits(int code);
 
@@ -35,8 +38,9 @@ struct Carrier {
   std::array<int, kRates> code{};     // code at each rate
 };
 
-// Mean SNR and codes of one accumulator.
-Carrier evaluate_carrier(const Config &config, int sum, bool seen);
+// Mean SNR and codes of one accumulator: its sum of l, its power sum p and
+// its seen bit.
+Carrier evaluate_carrier(const Config &config, int sum, int power, bool seen);
 
 // RESULTS
 
@@ -100,11 +104,13 @@ class Estimator {
 
   // Direct access for the self-test.
   int sum(int region, int carrier) const { return sum_[region][carrier]; }
+  int power(int region, int carrier) const { return power_[region][carrier]; }
   bool seen(int region, int carrier) const { return seen_[region][carrier]; }
 
  private:
   Config config_;
   std::array<std::array<int, kCarriers>, kRegions> sum_{};
+  std::array<std::array<int, kCarriers>, kRegions> power_{};
   std::array<std::array<bool, kCarriers>, kRegions> seen_{};
   std::array<RegionResult, kRegions> result_{};
   std::array<int, kRegions> count_{};

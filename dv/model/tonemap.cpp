@@ -1,6 +1,7 @@
 #include "nks_model_tonemap.h"
 
 #include <algorithm>
+#include <cstdlib>
 
 namespace nks::tonemap {
 
@@ -9,6 +10,8 @@ namespace {
 constexpr std::array<int, 16> kLog = {0, 1, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 15};
 constexpr int kSnrTop = 288;  // log2 of the signal energy 2^22, less 4, in sixteenths
 constexpr std::array<int, kRates> kThroughput = {63, 96, 112};
+// Distances |p - l| below which the power sum gains 1, 2, ... 16 sixteenths
+constexpr std::array<int, 16> kLogAddStep = {89, 63, 51, 42, 36, 31, 26, 23, 19, 16, 13, 11, 8, 6, 4, 2};
 
 }  // namespace
 
@@ -16,17 +19,27 @@ constexpr std::array<int, kRates> kThroughput = {63, 96, 112};
 
 int log_noise(int error) { return 16 * ((error >> 4) & 15) + kLog[error & 15]; }
 
+int log_add(int power, int log) {
+  int distance = std::abs(power - log);
+  int gain = 0;
+  for (int step : kLogAddStep) gain += distance < step ? 1 : 0;
+  return std::max(power, log) + gain;
+}
+
 int code_bits(int code) {
   static constexpr std::array<int, 9> bits = {0, 1, 2, 3, 4, 6, 8, 10, 12};
   return (code >= 0 && code <= 8) ? bits[code] : 0;
 }
 
-Carrier evaluate_carrier(const Config &config, int sum, bool seen) {
+Carrier evaluate_carrier(const Config &config, int sum, int power, bool seen) {
   Carrier carrier;
   if (!seen) return carrier;
   int k = config.average_log2;
   int half = k >= 1 ? 1 << (k - 1) : 0;
   int mean = std::min(255, (sum + half) >> k);
+  // The power mean, where it is the larger, so a few loud symbols count by their energy
+  int loud = std::min(255, std::max(0, power - 16 * k));
+  mean = std::max(mean, loud);
   carrier.seen = true;
   carrier.snr = kSnrTop - mean;
   int excess = carrier.snr - config.margin;
@@ -61,6 +74,7 @@ Estimator::Estimator() { reset(); }
 
 void Estimator::reset() {
   for (auto &row : sum_) row.fill(0);
+  for (auto &row : power_) row.fill(0);
   for (auto &row : seen_) row.fill(false);
   result_.fill(RegionResult{});
   count_.fill(0);
@@ -98,7 +112,10 @@ void Estimator::beat(int carrier, int error, bool last, int frame_id, int sym_id
     open_ = true;
   }
   if (accumulate_) {
-    sum_[symbol_region_][carrier] += log_noise(error);
+    const int log = log_noise(error);
+    int &power = power_[symbol_region_][carrier];
+    power = seen_[symbol_region_][carrier] ? log_add(power, log) : log;
+    sum_[symbol_region_][carrier] += log;
     seen_[symbol_region_][carrier] = true;
   }
   if (last) open_ = false;
@@ -108,6 +125,7 @@ void Estimator::clear(int mask) {
   for (int r = 0; r < kRegions; ++r) {
     if (!((mask >> r) & 1)) continue;
     sum_[r].fill(0);
+    power_[r].fill(0);
     seen_[r].fill(false);
     count_[r] = 0;
     band_[r] = 0;
@@ -123,7 +141,7 @@ void Estimator::evaluate(int mask) {
     int snr_sum = 0;
     int carriers = 0;
     for (int k = 0; k < kCarriers; ++k) {
-      Carrier carrier = evaluate_carrier(config_, sum_[r][k], seen_[r][k]);
+      Carrier carrier = evaluate_carrier(config_, sum_[r][k], power_[r][k], seen_[r][k]);
       if (!carrier.seen) continue;
       for (int q = 0; q < kRates; ++q) bits[q] += code_bits(carrier.code[q]);
       snr_sum += carrier.snr;
@@ -153,7 +171,7 @@ ReadResponse Estimator::read(int region, int group) const {
   response.rate = result_[region].rate;
   for (int lane = 0; lane < 4; ++lane) {
     int k = 4 * group + lane;
-    Carrier carrier = evaluate_carrier(config_, sum_[region][k], seen_[region][k]);
+    Carrier carrier = evaluate_carrier(config_, sum_[region][k], power_[region][k], seen_[region][k]);
     response.lane[lane].seen = carrier.seen;
     response.lane[lane].code = carrier.seen ? carrier.code[response.rate] : 0;
     response.lane[lane].snr = carrier.seen ? carrier.snr : 0;

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -45,6 +46,27 @@ void check_log() {
   }
 }
 
+// Power sum and log mean of one carrier's l values, written from the
+// chapter's rule with the step computed here rather than taken from a table
+int expected_mean(const std::vector<int> &logs, int average_log2) {
+  int sum = 0;
+  int power = 0;
+  for (size_t s = 0; s < logs.size(); ++s) {
+    sum += logs[s];
+    if (s == 0) {
+      power = logs[s];
+      continue;
+    }
+    const int distance = std::abs(power - logs[s]);
+    const int step = int(std::lround(16.0 * std::log2(1.0 + std::exp2(-distance / 16.0))));
+    power = std::max(power, logs[s]) + step;
+  }
+  const int half = average_log2 >= 1 ? 1 << (average_log2 - 1) : 0;
+  const int mean = std::min(255, (sum + half) >> average_log2);
+  const int loud = std::clamp(power - 16 * average_log2, 0, 255);
+  return std::max(mean, loud);
+}
+
 // AVERAGE, CAP AND CAPTURE
 void check_average(std::mt19937 &rng) {
   Estimator model;
@@ -61,13 +83,23 @@ void check_average(std::mt19937 &rng) {
   }
   expect(model.region(2).count == 8 && model.region(2).full, "count stops at 2^K");
   for (size_t i = 0; i < carriers.size(); ++i) {
-    double mean = 0.0;
-    for (int s = 0; s < 8; ++s) mean += log_noise(errors[s][i]);
-    mean /= 8.0;
-    int rounded = int(std::floor(mean + 0.5));
-    Carrier carrier = evaluate_carrier(config, model.sum(2, carriers[i]), true);
-    expect(carrier.snr == 288 - rounded, "mean of eight symbols on carrier " + std::to_string(carriers[i]));
+    std::vector<int> logs;
+    for (int s = 0; s < 8; ++s) logs.push_back(log_noise(errors[s][i]));
+    Carrier carrier = evaluate_carrier(config, model.sum(2, carriers[i]), model.power(2, carriers[i]), true);
+    expect(carrier.snr == 288 - expected_mean(logs, 3), "mean of eight symbols on carrier " + std::to_string(carriers[i]));
   }
+
+  // Equal errors keep the log mean. One symbol of eight 30 dB louder puts
+  // the power mean 21 dB above the quiet symbols, where the log mean alone
+  // rises by 3.75 dB.
+  Estimator fifth;
+  fifth.set_config(config);
+  for (int s = 0; s < 8; ++s) symbol(fifth, 8, s, 0, {300, 301}, {64, s == 5 ? 64 + 160 : 64});
+  Carrier quiet = evaluate_carrier(config, fifth.sum(0, 300), fifth.power(0, 300), true);
+  Carrier loud = evaluate_carrier(config, fifth.sum(0, 301), fifth.power(0, 301), true);
+  expect(quiet.snr == 288 - 64, "equal errors read their log mean");
+  expect(loud.snr == 288 - expected_mean({64, 64, 64, 64, 64, 160 + 64, 64, 64}, 3) && loud.snr <= 288 - 64 - 90,
+         "one loud symbol sets the power mean, SNR " + std::to_string(loud.snr));
   expect(!model.seen(2, 77), "carrier without beats is not seen");
 
   // The region is captured at sym_idx 0 and kept for the frame.
@@ -122,14 +154,14 @@ void check_loading(std::mt19937 &rng) {
     for (int k = 74; k < 1229; ++k) {
       if (rng() % 5) carriers.push_back(k);
     }
-    std::vector<double> noise(kCarriers, 0.0);
+    std::vector<std::vector<int>> noise(kCarriers);
     for (int s = 0; s < symbols; ++s) {
       std::vector<int> errors;
       for (int k : carriers) {
         int base = 16 + (k * 7) % 200;
         int error = std::min(255, std::max(0, base + int(rng() % 9) - 4));
         errors.push_back(error);
-        noise[k] += log_noise(error);
+        noise[k].push_back(log_noise(error));
       }
       symbol(model, 1, s, 0, carriers, errors);
     }
@@ -139,7 +171,7 @@ void check_loading(std::mt19937 &rng) {
     std::array<double, kRates> bits{};
     double snr_sum = 0.0;
     for (int k : carriers) {
-      double snr = 288.0 - std::floor(noise[k] / symbols + 0.5);
+      double snr = 288.0 - expected_mean(noise[k], config.average_log2);
       snr_sum += snr;
       for (int q = 0; q < kRates; ++q) {
         double offset = q == 0 ? 0.0 : config.rate_offset[q - 1];

@@ -513,13 +513,16 @@ std::vector<int> sound_snrs(double snr_db, uint64_t seed, double power, int gi) 
     }
   }
   std::vector<int> sums(kCarriers, 0);
+  std::vector<int> powers(kCarriers, 0);
   std::vector<uint8_t> seen(kCarriers, 0);
   int symbols = 0;
   for (const chest::SymbolOut &out : estimator.outputs) {
     if (out.token.kind != chest::SymKind::sound || out.token.erased) continue;
     ++symbols;
     for (const chest::SoundBeat &beat : out.sound) {
-      sums[beat.carrier] += tonemap::log_noise(beat.error);
+      const int log = tonemap::log_noise(beat.error);
+      powers[beat.carrier] = seen[beat.carrier] ? tonemap::log_add(powers[beat.carrier], log) : log;
+      sums[beat.carrier] += log;
       seen[beat.carrier] = 1;
     }
   }
@@ -527,7 +530,7 @@ std::vector<int> sound_snrs(double snr_db, uint64_t seed, double power, int gi) 
   tonemap::Config config;
   config.average_log2 = kAverageLog2;
   for (int k = 0; k < kCarriers; ++k) {
-    if (seen[k]) snrs[k] = tonemap::evaluate_carrier(config, sums[k], true).snr;
+    if (seen[k]) snrs[k] = tonemap::evaluate_carrier(config, sums[k], powers[k], true).snr;
   }
   return snrs;
 }
@@ -584,8 +587,9 @@ ToneMap proposed_map(const tonemap::Config &config, const std::vector<int> &snrs
   std::array<long, 3> totals{};
   for (int k = 0; k < kCarriers; ++k) {
     if (snrs[k] < 0) continue;
+    // s already holds the power sum's part, so the sum is given alone
     const int mean = 288 - snrs[k];
-    const tonemap::Carrier carrier = tonemap::evaluate_carrier(config, mean << config.average_log2, true);
+    const tonemap::Carrier carrier = tonemap::evaluate_carrier(config, mean << config.average_log2, 0, true);
     for (int q = 0; q < 3; ++q) {
       codes[q][k] = uint8_t(carrier.code[q]);
       totals[q] += tonemap::code_bits(carrier.code[q]);

@@ -15,6 +15,7 @@ package nks_tonemap_pkg;
   localparam int WORDS = 2 ** WORD_ADDR_W;
   // verilator lint_on UNUSEDPARAM
   localparam int SUM_W = 15;  // 128 symbols of 255
+  localparam int POWER_W = 9;  // 255 + 16 log2(128), with the rounding of 127 additions
   localparam int LOG_W = 8;
   localparam int ERROR_W = 8;
   localparam int SNR_W = 9;
@@ -30,6 +31,7 @@ package nks_tonemap_pkg;
   localparam int SNR_SUM_W = 20;
   localparam int CARRIERS_W = nks_pkg::CARRIER_W + 1;
   localparam int SNR_TOP = 288;  // 22 bits of signal energy less the float's 4, in sixteenths
+  localparam int LOUD_W = POWER_W + 2;  // signed
 
   // Throughput weights 126 R: 63 at 1/2, 96 at 16/21, 112 at 8/9
   // verilator lint_off UNUSEDPARAM
@@ -44,7 +46,8 @@ package nks_tonemap_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic seen;
-    logic [SUM_W-1:0] sum;
+    logic [SUM_W-1:0] sum;  // l summed
+    logic [POWER_W-1:0] power;  // 16 log2 of the error energies summed
   } lane_t;
 
   typedef lane_t [LANES-1:0] word_t;
@@ -133,12 +136,43 @@ package nks_tonemap_pkg;
     return {error[7:4], fraction};
   endfunction
 
+  // Distances below which a power sum gains 1 to 16: 16 log2(1 + 2^(-d/16)) rounded
+  localparam int LOG_ADD_STEPS = 16;
+  localparam int DISTANCE_W = 7;
+  localparam int GAIN_W = $clog2(LOG_ADD_STEPS + 1);
+  localparam logic [DISTANCE_W-1:0] LOG_ADD_BELOW[LOG_ADD_STEPS] = '{
+      7'd89, 7'd63, 7'd51, 7'd42, 7'd36, 7'd31, 7'd26, 7'd23, 7'd19, 7'd16, 7'd13, 7'd11, 7'd8, 7'd6, 7'd4, 7'd2
+  };
+
+  // 16 log2(2^(power/16) + 2^(log/16)), rounded
+  function automatic logic [POWER_W-1:0] log_add(logic [POWER_W-1:0] power, logic [LOG_W-1:0] log);
+    logic [POWER_W-1:0] larger;
+    logic [POWER_W-1:0] distance;
+    logic [DISTANCE_W-1:0] near;
+    logic [GAIN_W-1:0] gain;
+
+    if (power >= POWER_W'(log)) begin
+      larger = power;
+      distance = power - POWER_W'(log);
+    end else begin
+      larger = POWER_W'(log);
+      distance = POWER_W'(log) - power;
+    end
+    near = (distance > POWER_W'(2 ** DISTANCE_W - 1)) ? '1 : DISTANCE_W'(distance);
+    gain = '0;
+    for (int i = 0; i < LOG_ADD_STEPS; i++) begin
+      gain = gain + GAIN_W'(near < LOG_ADD_BELOW[i]);
+    end
+    return larger + POWER_W'(gain);
+  endfunction
+
   function automatic carrier_t evaluate_carrier(
       lane_t lane, logic [AVERAGE_W-1:0] average_log2, logic [MARGIN_W-1:0] margin,
       logic [NUM_CODES-1:0][THRESHOLD_W-1:0] threshold, logic [NUM_RATES-2:0][OFFSET_W-1:0] rate_offset);
     carrier_t result;
     logic [SUM_W:0] rounded;
     logic [LOG_W-1:0] mean;
+    logic signed [LOUD_W-1:0] loud;
     logic signed [EXCESS_W-1:0] excess;
     logic signed [EXCESS_W-1:0] needed;
     logic [OFFSET_W-1:0] offset;
@@ -152,6 +186,15 @@ package nks_tonemap_pkg;
 
     // A sum from a larger K than the one in force can pass 255
     mean = (rounded > (SUM_W + 1)'(2 ** LOG_W - 1)) ? '1 : LOG_W'(rounded);
+
+    // Power mean, where it is the larger
+    loud = signed'(LOUD_W'(lane.power)) - signed'(LOUD_W'({average_log2, 4'b0000}));
+    if (loud > LOUD_W'(2 ** LOG_W - 1)) begin
+      loud = LOUD_W'(2 ** LOG_W - 1);
+    end
+    if (loud > signed'(LOUD_W'(mean))) begin
+      mean = LOG_W'(loud);
+    end
 
     result.seen = lane.seen;
     result.snr = lane.seen ? SNR_W'(SNR_TOP - int'(mean)) : '0;

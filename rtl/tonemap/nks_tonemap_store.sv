@@ -124,10 +124,12 @@ module nks_tonemap_store
     end
   end
 
+  // The first symbol after a clear starts the power sum
   always_comb begin
     updated = current;
     updated[s1_lane].seen = 1'b1;
     updated[s1_lane].sum = current[s1_lane].sum + SUM_W'(s1_log);
+    updated[s1_lane].power = current[s1_lane].seen ? log_add(current[s1_lane].power, s1_log) : POWER_W'(s1_log);
   end
 
   // ---------------------------------------------------------------------------
@@ -176,6 +178,10 @@ module nks_tonemap_store
   a_sum_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_kind == READ_BEAT |-> {1'b0, current[s1_lane].sum} + (SUM_W + 1)'(s1_log) < (SUM_W + 1)'(2 ** SUM_W));
+
+  a_power_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_kind == READ_BEAT && current[s1_lane].seen |-> current[s1_lane].power <= POWER_W'(2 ** POWER_W - 1 - LOG_ADD_STEPS));
 
   // A swept region never has a beat in the pipeline, so a sweep write needs no forwarding.
   a_sweep_not_in_flight :
