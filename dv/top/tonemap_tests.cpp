@@ -1076,15 +1076,21 @@ int main(int argc, char **argv) {
   config.channel.impulses.enabled = plusarg(argc, argv, "impulses", 1) != 0;
   config.channel.impulses.mains_period = config.mains_period;
   // Late in region 1, after A has taken the medium for that region's frame
-  config.channel.impulses.window_start = 0.38;
-  config.channel.impulses.window_end = 0.48;
+  config.channel.impulses.window_start = double(plusarg(argc, argv, "impulse_from_milli", 380)) / 1000.0;
+  config.channel.impulses.window_end = double(plusarg(argc, argv, "impulse_to_milli", 480)) / 1000.0;
   config.channel.impulses.bursts_per_cycle = 4;
   config.channel.impulses.burst_length = 300;
   config.channel.impulses.amplitude = 0.3;
 
+  // Four regions, or two in a line cycle of two regions
   const int region_au = int(plusarg(argc, argv, "region_au", 24));
-  region_start = {0, region_au, 2 * region_au, 3 * region_au};
-  if (plusarg(argc, argv, "in_order", 0)) sound_order = {0, 1, 2, 3};
+  if (plusarg(argc, argv, "regions", 4) == 2) {
+    region_start = {0, region_au};
+    sound_order = {0, 1};
+  } else {
+    region_start = {0, region_au, 2 * region_au, 3 * region_au};
+    if (plusarg(argc, argv, "in_order", 0)) sound_order = {0, 1, 2, 3};
+  }
 
   Bench bench(argc, argv, name.c_str(), config);
   try {

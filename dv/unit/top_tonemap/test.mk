@@ -39,11 +39,30 @@ test-top_tonemap_long:
 
 # The loading loop: B's estimate on the reset thresholds becomes A's map in
 # each region, and A's region-map data frames must pass at a PB error rate of
-# 10^-2 or less. make test runs the first, short run: regions 1 and 3, two
-# symbols an average, one data frame a region. make test-top_tonemap_loading
-# runs all three. The other two average eight symbols, as the thresholds
-# assume, in the large regions of top_tonemap_long, on two seeds.
-top_tonemap_loading_RUNS := "+seed=4 +average_log2=1 +rounds=1 +sounded=10 +data_rounds=1" \
-  "+seed=5 +average_log2=3 +symbols=8 +rounds=1 $(TONEMAP_LARGE_REGIONS) +data_rounds=1" \
-  "+seed=6 +average_log2=3 +symbols=8 +rounds=1 $(TONEMAP_LARGE_REGIONS) +data_rounds=1"
+# 10^-2 or less. Two regions of 54 allocation units make the line cycle
+# (442,368 cycles): region 0 is quiet, and the bursts fall late in region 1,
+# on the later symbols of its sound frame and on its data frame. Each run
+# averages eight symbols, as the thresholds assume, in one sound frame a
+# region, and sends one data frame a region. make test runs the first.
+TONEMAP_TWO_REGIONS := +regions=2 +region_au=54 +mains_period=110592 +sounded=3 \
+  +impulse_from_milli=760 +impulse_to_milli=960
+top_tonemap_loading_RUNS := "+seed=4 +average_log2=3 +symbols=8 +rounds=1 $(TONEMAP_TWO_REGIONS) +data_rounds=1" \
+  "+seed=5 +average_log2=3 +symbols=8 +rounds=1 $(TONEMAP_TWO_REGIONS) +data_rounds=1" \
+  "+seed=6 +average_log2=3 +symbols=8 +rounds=1 $(TONEMAP_TWO_REGIONS) +data_rounds=1"
 top_tonemap_loading_CI_COUNT := 1
+
+# The loading loop through the models alone, at least 100 PBs a region on the
+# channel of these tests, out of make test (a few minutes). MODEL_CHAIN_ARGS
+# can set +average_log2, +sound_symbols, +estimates, +frames, +pbs, +margin,
+# +threads and +seed.
+TONEMAP_CHAIN := build/model-chain/tonemap_chain
+TONEMAP_CHAIN_CPP := dv/model/tonemap_chain.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+TONEMAP_CHAIN_MODEL_LIB := build/model/libnks_model.a
+
+$(TONEMAP_CHAIN): $(TONEMAP_CHAIN_CPP) $(TONEMAP_CHAIN_MODEL_LIB) $(wildcard dv/model/*.h dv/top/*.h)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ $(TONEMAP_CHAIN_CPP) $(TONEMAP_CHAIN_MODEL_LIB) -lpthread
+
+.PHONY: model-tonemap-loading
+model-tonemap-loading: $(TONEMAP_CHAIN)
+	@set -o pipefail; $(TONEMAP_CHAIN) $(MODEL_CHAIN_ARGS) | tee build/model-chain/tonemap_loading.log
