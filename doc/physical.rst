@@ -292,12 +292,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_tx_bits``
    * - ``nks_tonemap``
-     - 7,810 / 16,094 (32 macros)
-     - 10,778 um² (8,989 in macros), 162.7 um square
-     - 149.3
-     - 27.2
-     - 482.8
-     - 10.0
+     - 8,895 / 23,144 (64 macros)
+     - 20,596 um² (17,977 in macros), 223.2 um square
+     - 54.1
+     - 49.3
+     - 426.0
+     - 10.3
      - 0
      - ``make pnr TOP=nks_tonemap``
    * - ``nks_chest``
@@ -375,10 +375,12 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-Three units changed after their last layout: ``nks_chest`` (the preamble
-preparation), ``nks_host`` (a second macro a tone-map slot and the
-estimator's registers) and ``nks_tonemap``. Their rows in the table above,
-and their routed-equivalence results, are of the earlier RTL. ``nks_demapper`` and ``nks_tx_bits`` were
+Two units changed after their last layout: ``nks_chest`` (the preamble
+preparation) and ``nks_host`` (a second macro a tone-map slot and the
+estimator's registers). Their rows in the table above, and their
+routed-equivalence results, are of the earlier RTL. ``nks_tonemap`` was laid
+out again with the power sums, which double its store to 64 register files,
+and its routed netlist ended equivalent to that RTL. ``nks_demapper`` and ``nks_tx_bits`` were
 laid out again on their current RTL, with the ROBO start search in
 ``nks_robo_search``, and both routed netlists ended equivalent to it. The synthesis
 estimates at the slow corner that were repeated on the changed RTL are below.
