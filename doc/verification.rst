@@ -1287,59 +1287,60 @@ the estimator would, and sends 300 PBs over the maps in turn.
      - Result
    * - 8
      - 1/2
-     - 1,856
-     - 4 of 300
-     - above 10^-2 (95 % interval 0.5 to 3.4 %)
+     - 1,023
+     - 0 of 300
+     - met
    * - 12
      - 1/2
-     - 3,964
+     - 2,794
      - 0 of 300
      - met
    * - 16
      - 1/2
-     - 6,459
+     - 5,418
      - 0 of 300
      - met
    * - 20
-     - 16/21
-     - 5,705
+     - 1/2
+     - 7,250
      - 0 of 300
      - met
    * - 24
      - 16/21
-     - 7,710
+     - 6,946
      - 0 of 300
      - met
    * - 28
      - 16/21
-     - 9,141
+     - 8,666
      - 0 of 300
      - met
    * - 32
      - 8/9
-     - 9,498
+     - 9,050
      - 0 of 300
      - met
    * - 36
      - 8/9
-     - 11,116
+     - 10,754
      - 0 of 300
      - met
    * - 40
      - 8/9
-     - 12,095
+     - 12,212
      - 0 of 300
      - met
    * - 44
      - 8/9
-     - 12,947
+     - 13,726
      - 0 of 300
      - met
 
-The rate and bits are those of the first map at each SNR. At 8 dB the maps
-are BPSK and QPSK, and the frames of several symbols meet the clock-offset
-floor. Zero errors in 300 PBs bounds the PER at 1.3 % with 95 % confidence,
-not at 1 %.
+The rate and bits are those of the first map at each SNR. The maps come from
+the estimator's larger of the log mean and the power mean (tone-map chapter),
+which reads the noise higher than the log mean that the thresholds were swept
+on. At 8 dB the maps are BPSK and QPSK. Zero errors in 300 PBs bounds the
+PER at 1.3 % with 95 % confidence, not at 1 %.
 
 Formal and mutants
 ------------------

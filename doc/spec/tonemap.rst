@@ -6,10 +6,11 @@ sound frames and proposes a tone map for each tone-map region of the line
 cycle. The receiver collects sound frames and derives a map for every region
 of the line cycle, as the reference chapter describes (IEEE 1901: Broadband
 over Power Line Networks, section "Channel Estimation"). The estimator takes
-the channel estimator's sound error stream, accumulates a log-domain noise
-figure for every carrier separately in each of the eight tone-map regions,
-and on command turns the averages into a 4-bit code per carrier and a code
-rate per region. The host reads the results and writes the maps it wants
+the channel estimator's sound error stream, accumulates two log-domain noise
+figures for every carrier separately in each of the eight tone-map regions,
+the sum of the log error energy and the log of the summed energy, and on
+command turns their means into a 4-bit code per carrier and a code rate per
+region. The host reads the results and writes the maps it wants
 into the tone-map memory. The estimator never writes a map itself.
 
 Noise figure
@@ -34,11 +35,27 @@ Accumulation
 ------------
 
 Every carrier ``k`` (0 to 2,047) of every region ``r`` (0 to 7) has one
-accumulator ``A[r][k]`` with a 15-bit sum ``n`` and a ``seen`` bit. Each
-region has a symbol count ``C[r]``. An accumulated symbol adds ``l`` to ``n``
-and sets ``seen`` for every carrier that it carries. Carriers that the
-symbol does not carry (notched, out of band, or below carrier 74) are left
-alone.
+accumulator ``A[r][k]`` with a 15-bit sum ``n``, a 9-bit power sum ``p`` and
+a ``seen`` bit. Each region has a symbol count ``C[r]``. An accumulated
+symbol does the following for every carrier that it carries:
+
+- ``n`` takes ``n + l``,
+- ``p`` takes ``l`` if ``seen`` is clear, and ``p (+) l`` if it is set,
+- ``seen`` is set.
+
+Carriers that the symbol does not carry (notched, out of band, or below
+carrier 74) are left alone.
+
+The log addition ``p (+) l`` is ``max(p, l) + D(|p - l|)``, where ``D(d)``
+is ``round(16 * log2(1 + 2^(-d/16)))``: the number of entries of
+
+    2, 4, 6, 8, 11, 13, 16, 19, 23, 26, 31, 36, 42, 51, 63, 89
+
+that are greater than ``d``. It runs from 16 at ``d = 0`` to 0 from
+``d = 89`` on. ``p`` is then 16 times the log2 of the summed error energies
+of the carrier, within the rounding of each addition. It never passes
+``255 + 16 * 7`` plus half a unit for each of 127 additions, 431, so 9 bits
+hold it.
 
 The region of a symbol is the region of its frame. At the first beat of a
 symbol whose ``sym_idx`` is 0, or whose frame ID differs from the frame ID
@@ -82,9 +99,12 @@ Averaging and bit loading
 The average is taken over exactly ``2^K`` symbols, so it is a shift. For a
 carrier with ``seen`` set:
 
-#. ``a = min(255, (n + h) >> K)`` with ``h = 2^(K-1)`` for ``K >= 1`` and 0
-   for ``K = 0``, so ``a`` is the mean of ``l``. The limit matters only for a
-   sum taken with a larger ``K`` than the one in force.
+#. ``m = min(255, (n + h) >> K)`` with ``h = 2^(K-1)`` for ``K >= 1`` and 0
+   for ``K = 0``, so ``m`` is the mean of ``l``, the log mean.
+#. ``w = p - 16 * K``, the log of the mean error energy on the scale of
+   ``l``, the power mean. It is taken as 0 below 0 and as 255 above 255.
+#. ``a = max(m, w)``. The limits of 255 matter only for sums taken with a
+   larger ``K`` than the one in force.
 #. ``s = 288 - a`` is the carrier's mean SNR (9 bits).
 #. ``e = s - cfg.margin`` (signed).
 #. For each rate ``q`` (0 for 1/2, 1 for 16/21, 2 for 8/9), the code
@@ -98,11 +118,21 @@ that is for 1, 2, 3, 4, 6, 8, 10 and 12 bits. The thresholds need not be
 increasing. A carrier without ``seen`` gets code 0 at every rate and is left
 out of every region figure. Codes 9 to 15 are never produced.
 
-The mean of ``l`` is a geometric mean of the noise energy. For Gaussian noise
-the error energy is exponential, whose geometric mean is 2.5 dB below its
-power mean, so the thresholds must carry that offset. Impulse noise that
-hits only some symbols raises the log mean less than the power mean. Erased
-symbols are skipped, which removes the impulses that the synchronizer marks.
+Impulse noise that hits only some symbols raises the log mean much less
+than the power mean. One symbol of eight hit 30 dB above the rest raises the
+log mean by 3.75 dB and the power mean by 21 dB. A PB placed on a hit symbol
+sees the impulse at full strength, so we load on the power mean wherever it
+is the larger. Erased symbols are skipped, which removes the impulses that
+the synchronizer marks, and leaves those below its threshold to the power
+mean.
+
+For Gaussian noise the error energy is exponential. Its log mean lies
+2.5 dB below its power, and the power mean of ``2^K`` symbols lies on
+average 1.2 dB (``K = 1``) or 0.3 dB (``K = 3``) below it, so with
+``K >= 1`` the power mean is nearly always the larger. The reset thresholds
+were swept on the log mean (verification chapter), so on Gaussian noise
+they now hold about 1.3 dB (``K = 1``) to 2.2 dB (``K = 3``) more margin than
+the sweep found. With ``K = 0``, ``w`` equals ``m``.
 
 A region that is evaluated before it is full is still divided by ``2^K``, so
 its SNRs read high. The host evaluates a region once its count shows it full.
@@ -287,10 +317,13 @@ high in every cycle.
 Microarchitecture
 -----------------
 
-The accumulators are one store of 4,096 words of 64 bits (four carriers of
-16 bits, word ``{r, k[10:2]}``), 262 kbit, behind ``nks_ram_1r1w`` with one
+The accumulators are one store of 4,096 words of 100 bits (four carriers of
+25 bits, word ``{r, k[10:2]}``), 410 kbit, behind ``nks_ram_1r1w`` with one
 read and one write a cycle. A beat is registered, reads its word, adds ``l``
-to its lane and writes the word back two cycles after the read. A read
+to its lane's sum, log-adds it to the lane's power sum, and writes the word
+back two cycles after the read. The log addition is a compare, a subtract,
+sixteen constant compares whose results are counted, and an add, in the same
+cycle as the sum. A read
 issued in the cycle of a write to the same word, or in the cycle before it,
 takes the newer word from the write stages instead of the store, so beats on
 consecutive carriers of one word, and beats of back-to-back symbols on the
@@ -311,10 +344,15 @@ and a read takes one cycle and answers three cycles later.
 =============================================== ======================================= ==============================
 Figure                                          Result                                  Measured by
 =============================================== ======================================= ==============================
-Synthesis at 2,500 ps, slow corner              met with 7 ps to spare (estimate)       ``make synth TOP=nks_tonemap``
-Cells                                           7,982, of them 1,185 registers          ``make synth TOP=nks_tonemap``
-Store                                           32 register files of 128 x 64 bits      ``make synth TOP=nks_tonemap``
+Synthesis at 2,500 ps, slow corner              met with 33 ps to spare (estimate)      ``make synth TOP=nks_tonemap``
+Cells                                           8,895, of them 1,293 registers          ``make synth TOP=nks_tonemap``
+Area                                            18,857 um², 17,612 of it in the store   ``make synth TOP=nks_tonemap``
+Store                                           64 register files of 128 x 64 bits      ``make synth TOP=nks_tonemap``
 =============================================== ======================================= ==============================
+
+A word of 100 bits takes two register files side by side, so 28 bits of each
+word are unused. The power sums double the store against the 32 register
+files of the log sums alone.
 
 Reset
 -----
@@ -355,6 +393,45 @@ Test                Stimulus
 each carrier, and fails if a carrier of a full region reads seen after fewer
 than ``2^K`` of them.
 
-The five tests together reach every line and branch of ``rtl/tonemap`` (65
-lines and 88 branches, from the ``make coverage-tonemap_*`` builds and
-``scripts/coverage.py``).
+The five tests together reach every line and branch of ``rtl/tonemap`` (66
+lines and 94 branches, from the ``make coverage-tonemap_*`` builds and
+``scripts/coverage.py``). The functions of ``nks_tonemap_pkg``, the log
+addition and the choice of mean among them, carry no coverage points.
+
+The model's own test (``selftest_tonemap``) checks the power sum and the
+choice of mean against a computation written from this chapter, with the
+step ``D`` computed from its formula rather than from the list above.
+
+Loading loop
+~~~~~~~~~~~~
+
+At the top level ``top_tonemap_loading`` runs the loop once a region on each
+of three seeds: B's estimate, read through the registers and equal to the
+model, becomes A's map, and one data frame a region must pass. A PB error
+rate of 10^-2 needs more PBs than the two-station bench can send, so
+``make model-tonemap-loading`` runs the same loop through the models alone
+(transmit model, channel and converter models, synchronizer, channel
+estimator, demapper, decoder and back-end models, and this estimator's
+model). The channel is that of ``top_tonemap``, with four line-cycle regions
+of 24 allocation units and the bursts at mains phase 0.38 to 0.48 in
+region 1. Every sound and data frame is placed at random within its region.
+Each estimate takes 2-symbol sound frames until its average of ``2^K``
+symbols is full, on the reset thresholds and margin, and carries four data
+frames of eight 136-octet PBs. The run makes 16 estimates a region on each of
+three seeds.
+
+====== ================================ ============= ================ ==========
+Region Coded bits a symbol (mean)       PBs           PBs failed       PB errors
+====== ================================ ============= ================ ==========
+0      10,778                           1,536         1                0.07%
+1      9,020                            1,536         10               0.65%
+2      10,757                           1,536         1                0.07%
+3      10,792                           1,536         0                0
+====== ================================ ============= ================ ==========
+
+Every rate chosen was 8/9, and the synchronizer erased none of the symbols.
+With fewer symbols an average the power mean sees too few hit symbols. On
+one seed (``MODEL_CHAIN_ARGS="+average_log2=2 +seeds=1"``, and 1) region 1
+lost 12 of 512 PBs (2.3%) at ``K = 2`` and 45 of 512 (8.8%) at ``K = 1``,
+both above 10^-2, so the loop meets the target only at the thresholds' own
+``K = 3``.
