@@ -48,6 +48,9 @@ constexpr int kImpulseRegion = 1;
 // Four tone-map regions, starts in allocation units (+region_au, 24 unless set)
 std::vector<int> region_start = {0, 24, 48, 72};
 
+// PBs a data frame of the loading loop at most (+data_pbs)
+int data_pb_limit = 32;
+
 // A frame of two symbols and its access delay outlast a region of 24 units,
 // so two regions apart share a line cycle. With +in_order=1 the regions come
 // in turn, for regions long enough to take a frame each.
@@ -634,13 +637,13 @@ struct RegionLoad {
   long failed = 0;
 };
 
-// The largest PB count, up to 32, whose PPDU fits `cycles`, 0 when none
-// does, and the PPDU's length in `air`.
+// The largest PB count, up to data_pb_limit, whose PPDU fits `cycles`, 0
+// when none does, and the PPDU's length in `air`.
 int fitting_pbs(Random &random, const ToneMap &map, long cycles, long &air) {
   StationSetup setup;
   setup.map = map;
   int best = 0;
-  for (int count = 1; count <= 32; ++count) {
+  for (int count = 1; count <= data_pb_limit; ++count) {
     const HostFrame frame = random_data_frame(random, 1, count, 0, 0, false, kStationNumber[kStationB]);
     const TxResult model = model_ppdu(frame, kStationNumber[kStationA], setup);
     if (long(model.dac.size()) * kCyclesPerSample > cycles) break;
@@ -777,6 +780,7 @@ void loading(Bench &bench, const BenchConfig &config, int average_log2, int marg
   if (bench.failures() > 0) bench.fail("the estimate failed, so no map is loaded");
 
   load_maps(bench, maps, sounded);
+  std::fprintf(stderr, "  maps loaded at line offset %ld\n", line.offset(bench.now()));
   send_data(bench, line, maps, load, sounded, data_rounds, tag, last_end);
 
   for (size_t r = 0; r < region_start.size(); ++r) {
@@ -1082,8 +1086,9 @@ int main(int argc, char **argv) {
   config.channel.impulses.burst_length = 300;
   config.channel.impulses.amplitude = 0.3;
 
-  // Four regions, or two in a line cycle of two regions
+  // Four regions, or two that make the line cycle
   const int region_au = int(plusarg(argc, argv, "region_au", 24));
+  data_pb_limit = int(plusarg(argc, argv, "data_pbs", 32));
   if (plusarg(argc, argv, "regions", 4) == 2) {
     region_start = {0, region_au};
     sound_order = {0, 1};
