@@ -74,9 +74,14 @@ Host interface
 Tone-map estimator
 ------------------
 
-- ``top_tonemap_loading``: on the maps from B's estimate with the reset thresholds and margin 0, the data frame of region 1, whose payload lies under the impulses, lost 4 of 32 PBs with run 2's settings (eight symbols an average, the frame placed 8,000 cycles before the region's end), and in run 1 (two symbols) 5 of 14 and 2 of 7 PBs with the frame starting 11,280 cycles earlier and 8,000 cycles later than run 1 now places it, where it loses none. The quiet regions lost none. Impulses that hit some symbols raise the log mean of the error less than its power, and the reset margin of 0 adds no room for them.
-- Runs 2 and 3 of ``top_tonemap_loading`` take about 2.1 million cycles, 1,260 s on the loaded machine, beyond the 900 s limit of a run.
-- The PB error rate of the loading loop rests on one data frame a region a run (7 to 32 PBs), not on the 100 or more PBs a region that a rate of 10^-2 needs, because the two-station bench runs at about 1,100 to 1,700 cycles a second on the shared machine.
+- Loading with fewer symbols an average than the thresholds' eight misses 10^-2 in the model loop: region 1 lost 12 of 512 PBs (2.3%) at four symbols and 45 of 512 (8.8%) at two (``make model-tonemap-loading``, one seed), because so few sound symbols often miss the bursts that a data frame meets.
+- At eight symbols the model loop meets 10^-2 over its three seeds (10 of 1,536 PBs in region 1, 0.65%), but its first seed alone lost 6 of 512 (1.2%), so the margin over the target is small.
+- ``top_tonemap_loading``: runs 1 and 3 lose 3 of 8 PBs of region 1's data frame, whose payload lies under the bursts, and run 2 loses none. B's estimate equals the model and region 1 loads 8,423 to 8,978 coded bits a symbol against 11,040 to 11,079 in region 0, but the power mean of four sound symbols, only some of them hit, lies below the burst noise that every payload symbol meets. This is the second attempt at the target, so the miss stays listed with these figures.
+- The ``top_tonemap_loading`` runs average four symbols, not the thresholds' eight, to stay near 450 s a run (eight would take about 900,000 cycles).
+- The estimator has no statistic of the symbols that bursts hit. A data frame that lies wholly under the bursts needs its load set by those symbols, which the power mean of a region's average gives only when most of the sound symbols are hit.
+- The PB error rate at the top level rests on one data frame of eight PBs a region a run, not on the 100 or more PBs a region that a rate of 10^-2 needs, because the two-station bench runs at about 1,100 to 1,700 cycles a second on the shared machine. The rate is measured by ``make model-tonemap-loading`` only.
+- The reset thresholds were swept on the log mean. On Gaussian noise the power mean reads 1.3 dB (two symbols) to 2.2 dB (eight) noisier, so the quiet regions keep that much margin beyond the sweep's, and the thresholds were not swept again on the power mean.
+- The power sums take the store from 32 to 64 register files (``make synth TOP=nks_tonemap``, 18,857 against 9,914 um² before them), and 28 of the 128 bits a word are unused.
 - A region-map data frame placed to end 8,000 cycles before tone-map region 3 (the last of the line cycle) ended was never sent, and one that ended 14,636 cycles before it was. The cause, in the engine's checked air time or in the test, was not found, so ``top_tonemap_loading`` keeps 16,000 cycles free.
 - A sender that changes its band is tested at unit level only (``tonemap_race``), not at the top level.
 

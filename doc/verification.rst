@@ -1259,7 +1259,10 @@ estimate, which is also why BPSK at 16/21 needs more than at 8/9. 4096-QAM at
 above, so it is left out of the 8/9 offset. The reading lies 2.3 dB above the
 true SNR for QPSK at rate 1/2, 1.4 dB for 64-QAM and 1.3 dB for 4096-QAM,
 which is the 2.5 dB of the log mean less the noise of the channel estimate that
-the sound error also carries.
+the sound error also carries. These readings, and the set below, were taken on
+the log mean alone, before the estimator loaded on the larger of the log mean
+and the power mean (tone-map chapter). The search was not run again, and the
+maps below were.
 
 The set in the estimator's register units:
 

@@ -405,10 +405,13 @@ step ``D`` computed from its formula rather than from the list above.
 Loading loop
 ~~~~~~~~~~~~
 
-At the top level ``top_tonemap_loading`` runs the loop once a region on each
-of three seeds: B's estimate, read through the registers and equal to the
-model, becomes A's map, and one data frame a region must pass. A PB error
-rate of 10^-2 needs more PBs than the two-station bench can send, so
+At the top level ``top_tonemap_loading`` runs the loop once on each of three
+seeds, in a line cycle of two regions, with four symbols an average and the
+bursts on region 1's sound symbols and on the payload of its data frame. B's
+estimate, read through the registers and equal to the model, becomes A's
+map, and one data frame of eight PBs a region must pass, and region 1 must
+load fewer bits than region 0. A PB error rate of 10^-2 needs more PBs than
+the two-station bench can send, so
 ``make model-tonemap-loading`` runs the same loop through the models alone
 (transmit model, channel and converter models, synchronizer, channel
 estimator, demapper, decoder and back-end models, and this estimator's

@@ -39,22 +39,18 @@ test-top_tonemap_long:
 
 # The loading loop: B's estimate on the reset thresholds becomes A's map in
 # each region, and A's region-map data frames must pass at a PB error rate of
-# 10^-2 or less. Two regions make the line cycle: region 0 is quiet, and the
-# bursts fall in region 1 on the symbols of its sound frame and on the payload
-# of its data frame, which ends as the region ends. Region 0 is long enough
-# for B's estimate to be read before its data frame is queued in the next
-# line cycle. One sound frame a region fills the average, and one data frame
-# of at most eight PBs goes to each region. make test runs the first run, two
-# symbols an average. The other two average four symbols on two seeds. The
-# thresholds' own eight symbols need about 900,000 cycles in this loop, so
-# make model-tonemap-loading measures that case.
-TONEMAP_LOADING_K1 := +regions=2 +region_au=48 +mains_period=75776 +sounded=3 \
-  +impulse_from_milli=830 +impulse_to_milli=940 +data_pbs=8
-TONEMAP_LOADING_K2 := +regions=2 +region_au=50 +mains_period=84992 +sounded=3 \
-  +impulse_from_milli=849 +impulse_to_milli=943 +data_pbs=8
-top_tonemap_loading_RUNS := "+seed=4 +average_log2=1 +symbols=2 +rounds=1 $(TONEMAP_LOADING_K1) +data_rounds=1" \
-  "+seed=5 +average_log2=2 +symbols=4 +rounds=1 $(TONEMAP_LOADING_K2) +data_rounds=1" \
-  "+seed=6 +average_log2=2 +symbols=4 +rounds=1 $(TONEMAP_LOADING_K2) +data_rounds=1"
+# 10^-2 or less. Two regions make the line cycle (83 allocation units):
+# region 0 is quiet, and the bursts fall in region 1 on the symbols of its
+# sound frame and on the payload of its data frame, which ends as the region
+# ends. Region 0 is long enough for B's estimate to be read before its data
+# frame is queued in the next line cycle. One sound frame of four symbols a
+# region fills the average, and one data frame of at most eight PBs goes to
+# each region. The runs differ in their seed, and make test runs the first.
+# The thresholds' own eight symbols would take about 900,000 cycles in this
+# loop, so make model-tonemap-loading measures that case.
+TONEMAP_LOADING := +average_log2=2 +symbols=4 +rounds=1 +regions=2 +region_au=50 +mains_period=84992 +sounded=3 \
+  +impulse_from_milli=849 +impulse_to_milli=943 +data_pbs=8 +data_rounds=1
+top_tonemap_loading_RUNS := "+seed=4 $(TONEMAP_LOADING)" "+seed=5 $(TONEMAP_LOADING)" "+seed=6 $(TONEMAP_LOADING)"
 top_tonemap_loading_CI_COUNT := 1
 
 # The loading loop through the models alone, at least 100 PBs a region on the

@@ -51,7 +51,8 @@ runs of `top_sync_burst`). The full list is in
 Other targets are `make run-NAME.K` for one run, `make coverage`,
 `make synth TOP=unit`, `make equiv TOP=unit`, `make pnr TOP=unit`,
 `make equiv-routed TOP=unit`, `make gls`, `make gls-rtl`, `make study`,
-`make study-chain`, `make sync-figures` and `make sync-impulse-clean`.
+`make study-chain`, `make sync-figures`, `make sync-impulse-clean` and
+`make model-tonemap-loading`.
 
 ## What works
 
@@ -92,7 +93,9 @@ specification alone.
   line timer, regions, CSMA with priority resolution and back-off, TDMA and
   beacon regions, automatic SACK, sound frames, the AFE switch, and no frame
   started before the preamble is ready.
-- Tone-map estimator (`nks_tonemap`): per-region SNR from sound frames, bit
+- Tone-map estimator (`nks_tonemap`): per-region SNR from sound frames, each
+  carrier loaded on the larger of the log mean and the power mean of its
+  error, so impulses that hit a few symbols count by their energy, bit
   loading with thresholds and margin, the rate choice, and one band per
   average. `nks_top` instantiates it, and the host maps its registers at
   0x0500 to 0x05BC (`make test-host_tme`). At the top level B's estimate of
@@ -155,9 +158,12 @@ them:
   model cannot resample the carriers next to half the sample rate.
 - Under a tone 10 dB above the SYNCP the second of two frames is never
   recorded (`top_sync_tone_above`).
-- In the tone-map loading loop the data frame of the region with impulses
-  loses PBs on the map that B's estimate gives with the reset thresholds and
-  margin, while the quiet regions lose none (`top_tonemap_loading`).
+- In the tone-map loading loop at the top level the data frame of the region
+  with impulses, whose payload lies under the bursts, loses 3 of 8 PBs in two
+  of three runs, while the quiet region loses none (`top_tonemap_loading`).
+  Through the models, with frames placed at random in their regions, every
+  region meets 10^-2 at eight symbols an average, and the region with
+  impulses misses it at four and two (`make model-tonemap-loading`).
 - A station that takes the other's preamble for a PRS in its listening slot
   receives nothing of that frame, and holds off for `EIFS` only
   (`make test-top_errors_lost_round` passes with an `EIFS` longer than the
@@ -185,8 +191,8 @@ is an estimate at the slow corner before layout.
 | Fixed point against double at PER 10^-2, 4 iterations, whole receive chain | within 0.5 dB | MINI-ROBO, ROBO and HS-ROBO 0.00 dB, 64-QAM 16/21 0.07 dB, 4096-QAM 8/9 0.09 dB (37.90 against 37.81 dB) | `make study-chain` |
 | Fixed point against double at PER 10^-2, 4 iterations, at the constellation | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, without FFT, sync or estimation | `make study` |
 | Whole block at 2,500 ps | met | met by 14 ps; 466,870 cells, 97,939 registers, 157,495 um² (estimate before layout, on the RTL before the synchronizer's window interpolator) | `make synth TOP=nks_top` |
-| Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_tx_bits`, 99,775 cells: setup +468.6 / +982.9 ps, hold +13.9 / +8.9 ps, 0 violations); the layouts of `nks_rx_sync`, `nks_chest`, `nks_host` and `nks_tonemap` predate their current RTL; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
-| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out; not run on the current RTL of the four units above | `make equiv-routed TOP=unit` |
+| Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_tx_bits`, 99,775 cells: setup +468.6 / +982.9 ps, hold +13.9 / +8.9 ps, 0 violations); the layouts of `nks_rx_sync`, `nks_chest` and `nks_host` predate their current RTL; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
+| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out, `nks_tonemap` on its current RTL; not run on the current RTL of the three units above | `make equiv-routed TOP=unit` |
 | Synthesized `nks_top` from unknown state: every control output known from the first edge in reset, and a top-level test passed | passes | reset test 5 of 5 seeds passed in four states; `top_tx` 2 of 2 runs passed on the netlist, every DAC sample equal to the model's; cell timing off; on the RTL before the synchronizer's window interpolator | `make gls` |
 | Top mode over three taps and at +150 and -150 ppm, GI 556, 756 and 4,712, both bands | every PB within 4 iterations | 30 MHz band: 32 of 32 PBs in `make run-top_mode_channels.2` and in runs 1 to 9 of `top_mode_channels_all`; 50 MHz band: 32 of 32 in `make run-top_mode_channels.1` (a failed run for the missing SACK), 15 of 32 in its run 3, and before the impulse threshold was raised 22 of 32 in runs 11 and 12 of the eighteen; runs 4 to 9 were made before the channel estimator's latest changes, and runs 13 to 18 not on this RTL | `make test-top_mode_channels`, `make test-top_mode_channels_all` |
 | Top mode at +150 and -150 ppm through the receive models, GI 556 | none given | 32 of 32 PBs on the 30 MHz band, 24 and 25 of 32 on the 50 MHz band; 0 of 32 on both without the window interpolator | `make model-top-mode-sco` |
@@ -195,10 +201,10 @@ is an estimate at the slow corner before layout.
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 10,200 cycles for a 32-PB top-mode frame on the 30 MHz band (`make run-top_review_top_mode.3`) and 9,254 on the 50 MHz band (`make test-top_sustained`), every PB passed, noiseless channel | `make test-top_review_top_mode`, `make test-top_sustained` |
 | Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 0 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
 | Clean top-mode windows erased by the impulse rule, both bands, ideal channel and three taps, SYNCP across the AGC window | none given | 0 of 20,000, highest 16-sample power 2.7 dB below the threshold (synchronizer model) | `make sync-impulse-clean` |
-| Tone-map estimate at the top level against the model | every word and carrier group equal | equal in 4 of 4 regions, 3 words and 512 carrier groups each (1,155 seen carriers), at two and at eight symbols an average | `make test-top_tonemap`, `make test-top_tonemap_long` |
-| Tone-map loading: PB error rate of data frames on B's estimate, every region | at most 10^-2 | missed: region 1 under the impulses lost 4 of 32 PBs at eight symbols an average (run 2's settings); run 1 (two symbols) passes, 0 of 7 and 0 of 9 PBs; one frame a region a run is too few PBs to show 10^-2 | `make test-top_tonemap_loading` |
-| Tone-map loading of the region with impulses | lower than every quiet region | 8,760 against 11,408 coded bits a symbol (two symbols an average); 9,709 against 11,054 to 11,202 (eight symbols, `top_tonemap_long`) | `make run-top_tonemap_loading.1`, `make test-top_tonemap_long` |
-| Tone-map estimator synthesis at 2,500 ps | met | met by 7 ps, 7,982 cells, 1,185 registers (estimate before layout) | `make synth TOP=nks_tonemap` |
+| Tone-map estimate at the top level against the model | every word and carrier group equal | equal in 4 of 4 regions, 3 words and 512 carrier groups each (1,155 seen carriers), at two symbols an average, and in 2 of 2 regions at four symbols in each run of `top_tonemap_loading`; at eight symbols (`top_tonemap_long`) not run on the power sums | `make test-top_tonemap`, `make test-top_tonemap_loading`, `make test-top_tonemap_long` |
+| Tone-map loading: PB error rate of data frames on B's estimate, every region | at most 10^-2 | met at eight symbols an average through the models, 1,536 PBs a region on three seeds: region 1 with impulses 10 failed (0.65%, 6 of 512 on the first seed alone), quiet regions 0 to 1; missed in region 1 at four symbols (12 of 512, 2.3%) and two (45 of 512, 8.8%). Missed at the top level, four symbols an average, one frame of 8 PBs a region a run: region 1 lost 3 of 8 PBs in runs 1 and 3 and none in run 2, region 0 none in each | `make model-tonemap-loading`, `make test-top_tonemap_loading` |
+| Tone-map loading of the region with impulses | lower than every quiet region | 9,020 against 10,757 to 10,792 coded bits a symbol, mean of 48 estimates a region at eight symbols through the models; 8,423 to 8,978 against 11,040 to 11,079 in the three runs at the top level | `make model-tonemap-loading`, `make test-top_tonemap_loading` |
+| Tone-map estimator synthesis at 2,500 ps | met | met by 33 ps, 8,895 cells, 1,293 registers, 64 register files, 18,857 um² (estimate before layout); after layout setup +54.1 / +426.0 ps, hold +49.3 / +10.3 ps, 0 violations | `make synth TOP=nks_tonemap`, `make pnr TOP=nks_tonemap` |
 | Line and branch coverage | 90% each | 99.2% lines, 98.5% branches over the unit tests and 14 of the 41 whole-block runs; 99.2% / 98.2% in the CI subset (exclusions and their reasons in `doc/verification.rst`) | `make coverage`, `make coverage-ci` |
 
 The whole block is past 40,000 cells, so its units are laid out one by one
