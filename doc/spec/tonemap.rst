@@ -410,8 +410,11 @@ seeds, in a line cycle of two regions, with four symbols an average and the
 bursts on region 1's sound symbols and on the payload of its data frame. B's
 estimate, read through the registers and equal to the model, becomes A's
 map, and one data frame of eight PBs a region must pass, and region 1 must
-load fewer bits than region 0. A PB error rate of 10^-2 needs more PBs than
-the two-station bench can send, so
+load fewer bits than region 0. Region 1 loads fewer bits in every run, but
+runs 1 and 3 lose 3 of its 8 PBs, because the power mean of four sound
+symbols, only some of them hit, lies below the burst noise that every payload
+symbol meets. A PB error rate of 10^-2 needs more PBs than the two-station
+bench can send, so
 ``make model-tonemap-loading`` runs the same loop through the models alone
 (transmit model, channel and converter models, synchronizer, channel
 estimator, demapper, decoder and back-end models, and this estimator's
