@@ -141,7 +141,22 @@ package nks_tonemap_pkg;
   localparam int DISTANCE_W = 7;
   localparam int GAIN_W = $clog2(LOG_ADD_STEPS + 1);
   localparam logic [DISTANCE_W-1:0] LOG_ADD_BELOW[LOG_ADD_STEPS] = '{
-      7'd89, 7'd63, 7'd51, 7'd42, 7'd36, 7'd31, 7'd26, 7'd23, 7'd19, 7'd16, 7'd13, 7'd11, 7'd8, 7'd6, 7'd4, 7'd2
+      7'd89,
+      7'd63,
+      7'd51,
+      7'd42,
+      7'd36,
+      7'd31,
+      7'd26,
+      7'd23,
+      7'd19,
+      7'd16,
+      7'd13,
+      7'd11,
+      7'd8,
+      7'd6,
+      7'd4,
+      7'd2
   };
 
   // 16 log2(2^(power/16) + 2^(log/16)), rounded
@@ -152,10 +167,10 @@ package nks_tonemap_pkg;
     logic [GAIN_W-1:0] gain;
 
     if (power >= POWER_W'(log)) begin
-      larger = power;
+      larger   = power;
       distance = power - POWER_W'(log);
     end else begin
-      larger = POWER_W'(log);
+      larger   = POWER_W'(log);
       distance = POWER_W'(log) - power;
     end
     near = (distance > POWER_W'(2 ** DISTANCE_W - 1)) ? '1 : DISTANCE_W'(distance);
