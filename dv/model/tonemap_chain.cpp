@@ -407,14 +407,14 @@ int main(int argc, char **argv) {
   for (auto &thread : pool) thread.join();
 
   bool ok = true;
-  std::printf("\n%6s %10s %8s %8s %10s %12s %10s\n", "region", "bits/sym", "PBs", "failed", "PER", "impulse PBs",
-              "result");
+  std::printf("\n%6s %10s %8s %8s %10s %22s %10s\n", "region", "bits/sym", "PBs", "failed", "PER",
+              "failed in hit frames", "result");
   for (int r = 0; r < kRegions; ++r) {
     const Tally &t = tallies[size_t(r)];
     const double per = t.pbs > 0 ? double(t.failed) / double(t.pbs) : 1.0;
     const bool pass = t.pbs >= 100 && per <= kTargetPer && t.short_estimates == 0;
     ok = ok && pass;
-    std::printf("%6d %10.0f %8ld %8ld %10.4f %5ld of %-5ld %s\n", r, double(t.bits) / double(std::max(1L, t.estimates)),
+    std::printf("%6d %10.0f %8ld %8ld %10.4f %11ld of %-8ld %s\n", r, double(t.bits) / double(std::max(1L, t.estimates)),
                 t.pbs, t.failed, per, t.hit_failed, t.hit_pbs, pass ? "met" : "above 1e-2 or too few PBs");
   }
   const double hit_bits = double(tallies[kImpulseRegion].bits) / double(std::max(1L, tallies[kImpulseRegion].estimates));
