@@ -414,8 +414,7 @@ load fewer bits than region 0. Region 1 loads fewer bits in every run, but
 runs 1 and 3 lose 3 of its 8 PBs, because the power mean of four sound
 symbols, only some of them hit, lies below the burst noise that every payload
 symbol meets. A PB error rate of 10^-2 needs more PBs than the two-station
-bench can send, so
-``make model-tonemap-loading`` runs the same loop through the models alone
+bench can send, so ``make model-tonemap-loading`` runs the same loop through the models alone
 (transmit model, channel and converter models, synchronizer, channel
 estimator, demapper, decoder and back-end models, and this estimator's
 model). The channel is that of ``top_tonemap``, with four line-cycle regions
@@ -435,7 +434,8 @@ Region Coded bits a symbol (mean)       PBs           PBs failed       PB errors
 3      10,792                           1,536         0                0
 ====== ================================ ============= ================ ==========
 
-Every rate chosen was 8/9, and the synchronizer erased none of the symbols.
+The quiet regions chose rate 8/9 in every estimate, region 1 chose 16/21 in
+41 of its 48, and the synchronizer erased none of the symbols.
 With fewer symbols an average the power mean sees too few hit symbols. On
 one seed (``MODEL_CHAIN_ARGS="+average_log2=2 +seeds=1"``, and 1) region 1
 lost 12 of 512 PBs (2.3%) at ``K = 2`` and 45 of 512 (8.8%) at ``K = 1``,
