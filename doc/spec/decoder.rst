@@ -7,9 +7,9 @@ and all three rates. It owns two input LLR buffers, which the demapper fills in
 turn, and decodes one block at a time with eight max-log-MAP engines. Each engine
 owns one window of ``W = N/8`` symbols (8, 68 or 260) and processes one duobinary
 symbol a cycle. After every natural-order half-iteration the hard decisions
-stream to the back end, which checks the block checksum and returns a verdict. A
-pass ends the block. Otherwise the block ends at its iteration limit, or earlier
-when the backlog cap or the decoding deadline applies.
+stream to the back end, which checks the block checksum and returns a verdict. With early
+stop, a pass ends the block. Otherwise the block ends at its iteration limit, or
+earlier when the backlog cap or the decoding deadline applies.
 
 This chapter fixes every value that reaches the ports: the hard decisions, the
 iteration count and the mean LLR magnitude. A bit-true model built from it gives
@@ -248,7 +248,8 @@ back end, which descrambles them (payload blocks only), checks the checksum and
 returns one verdict. The decoder decides the fate of the block at that verdict,
 in this order:
 
-1. The verdict passes. The block ends as decoded, with ``n`` iterations.
+1. The verdict passes and the block stops early (see `Early stop`_). The block
+   ends as decoded, with ``n`` iterations.
 2. ``n`` equals the iteration limit. The block ends with ``n`` iterations.
 3. ``n`` is at least ``min(4, limit)``, and the backlog cap or the deadline
    applies at that moment. The block ends with ``n`` iterations.
@@ -263,6 +264,23 @@ comes.
 
 The iteration limit comes from the block's token (``iter_limit``). Values 1 to 16
 are used as given, 0 counts as 1, and values above 16 count as 16.
+
+Early stop
+~~~~~~~~~~
+
+Every FC block stops early, and a payload block does when the ``early_stop``
+input is high in the cycle in which the block is chosen for decoding. The input
+carries bit 8 of ``RX_CFG``, which is set at reset. Because it is sampled only
+then, a write to the bit applies from the next block and never to a block
+already in decode.
+
+A payload block without early stop runs to its iteration limit whatever its
+verdicts say, unless the backlog cap or the deadline ends it at or after
+iteration ``min(4, limit)`` under rule 3. Its result is the verdict of its last
+stream, which may differ from an earlier one. Every PB then gets the same
+effort, which is how the sustained rate at four iterations is measured. The FC
+block keeps early stop because the frame's payload waits on its frame
+information.
 
 Backlog cap
 ~~~~~~~~~~~
@@ -367,6 +385,10 @@ configuration parameter.
      - in
      - 1, 8
      - One-cycle pulse at the frame's last payload sample, and its frame ID
+   * - ``early_stop``
+     - in
+     - 1
+     - Early stop of payload blocks (``RX_CFG[8]``), read as each block starts
    * - ``hd_valid``, ``hd_last``
      - out
      - 1, 1
@@ -459,13 +481,13 @@ synthesis of ``nks_turbo_dec`` alone (``make synth TOP=nks_turbo_dec``) gives:
 ================================ =============
 Item                             Value
 ================================ =============
-Cells                            109,795
-Registers                        24,940
-Area                             29,904 um2
+Cells                            109,721
+Registers                        24,941
+Area                             29,899 um2
 Register files 128 x 64          22
 Register files 64 x 64           28
 Register files 32 x 46           17
-Slack at 2,500 ps (slow corner)  3 ps
+Slack at 2,500 ps (slow corner)  0 ps
 ================================ =============
 
 The window-start and window-end metrics (``FB[w][0]`` and ``FA[w]``, per decoder)
@@ -522,7 +544,12 @@ starts while the final stream and verdict are still in flight. Four iterations
 of a 2,080-symbol block therefore take seven half-iterations. Back to back they
 were measured at 2,155 cycles a PB, or 1.93 decoded bits a cycle
 (``make test-turbo_dec_throughput``), against a budget of at most 3,200 cycles
-(1.3 bits a cycle) and a target of about 2,480.
+(1.3 bits a cycle) and a target of about 2,480. In the top mode at the top level,
+with early stop off and every PB at exactly four iterations, the decoder gave
+1.90 bits a cycle over the cycles in which a PB waited or was decoded
+(``make run-top_sustained.1``). At limit 16 the backlog cap ended 26 of the 32
+PBs, none before four iterations, and the deadline ended the last
+(``make run-top_sustained.2``).
 
 Fixed-point range
 ~~~~~~~~~~~~~~~~~
@@ -544,13 +571,13 @@ Reproducing the results
 -----------------------
 
 A model takes the block's LLRs after combining and puncturing (``LA``, ``LB``,
-``L1``, ``L2``), the iteration limit and the verdict of each natural
-half-iteration, and follows `Decoding`_ and `Verdicts`_. It must then match the
+``L1``, ``L2``), the iteration limit, whether the block stops early and the
+verdict of each natural half-iteration, and follows `Decoding`_ and `Verdicts`_. It must then match the
 RTL exactly on every hard-decision stream, on ``iterations`` and on ``mean_llr``.
 
 The backlog cap and the deadline depend on when rows arrive, so a model cannot
 predict them. A test checks them as follows. When the RTL reports fewer iterations
 than the model's run up to the limit, the test accepts the result only if the
-count is at least ``min(4, limit)``, no earlier verdict passed, the cap or the
-deadline could apply, and the model run with the RTL's count as its limit gives
+count is at least ``min(4, limit)``, no earlier verdict passed in a block that
+stops early, the cap or the deadline could apply, and the model run with the RTL's count as its limit gives
 the same streams. Every other block must match the model's own count.
