@@ -35,10 +35,11 @@ Receive synchronizer
 - Timing estimate: the boundary follows the strongest tap, so a channel whose strongest path comes late moves ``F`` as late (``make test-rx_sync_frames``). Not measured over a sweep of channels.
 - Status latency: the last bin of a frame at GI 556 leaves the FFT about 7,000 cycles after its last sample, against 4,250 in the architecture's last-PB budget (``make test-rx_sync_sco``, receive chapter). Not measured at the top level.
 - Longest frame: in the +150 ppm run of ``make test-rx_sync_long`` the clock-offset estimate is 1.9% low, which the estimator's timing loop must take up, and no test runs the estimator over a frame that long. Both runs pass on the interpolator's RTL at commit ``e60ddd1``, every one of the 4,097 blocks equal to the model's (76.3 million cycles, 2,845 and 2,890 s on the loaded machine), and the target stays outside ``make test`` for that length. The estimate is not refined from the estimator's tracked slope, because with the true offset forced into the model chain's synchronizer the 150 ppm cases did not change.
-- Window interpolation: the complex interpolator leaves the negative frequencies free, and their leak puts the 50 MHz band's carriers 1,536 to 1,983 at -28 dB at 150 ppm against -40 dB without an offset (``make model-top-mode-sco``, receive chapter). Fits of the negative frequencies and 12 or 16 taps did not help.
+- Window interpolation, top mode on the 50 MHz band at 150 ppm: missed after the second attempt. The 8-tap complex interpolator turns the mirrors of the carriers next to half the sample rate the wrong way, and their leak leaves carriers 1,536 to 1,983 at -30 dB against -40 dB without an offset, so 28 of 32 PBs pass at either offset in the model chain with a channel exact up to carrier 2,047 (``make model-top-mode-sco``, receive chapter). An exact real interpolator at the same positions passes 32 of 32 within 5 iterations at a reach of 128 samples and within 3 at 1,000, so meeting the target takes a real interpolator of hundreds of taps, which was not built. Fits that also hold the mirrors, with 8 to 24 taps, gained a few dB at most above carrier 1,535.
+- Channel model: at a clock offset the loopback tests' resampler (reach 128) is within -79 dB of exact up to carrier 1,983 but only -48 dB at carrier 2,015 and worse above, so carriers 2,016 to 2,047 of the 50 MHz band see the test channel's error as well. A reach that is exact up to 2,047 (6,144) needs a channel latency above 6,146 samples, which by reasoning pushes the sender's wait for the SACK past ``RESP_WAIT``, so it is used in the model chain only.
 - Window interpolation: the interpolator's shift ``h`` takes the estimator's drift to ``W + 2048``, but the slip ``r`` is left in, so the windows' delay is off the estimator's by ``q r 2^-24`` samples, 0.43 at the end of the longest frame at 150 ppm, which the estimator's loop must follow. Found by reasoning, not measured.
-- Interpolator area: ``make synth TOP=nks_rx_sync`` meets 2,500 ps with the interpolator (receive chapter), but the interpolator's own share of the 54,870 cells was not separated, and the unit has no layout on this RTL.
-- De-taper: below GI 744 the window's ramp samples are divided by the window value, which is exact only over a flat channel with exact frame timing. Over multipath or with a timing error a ramp sample is off by up to 0.2% per sample of delay (receive chapter), and ``make model-top-mode-detaper`` measures only the noiseless channel and +150 ppm, not a sweep of channels. ``make synth TOP=nks_rx_sync`` with the stage meets 2,500 ps with 0 ps to spare before layout, and the unit has no layout with it.
+- Interpolator area: ``make synth TOP=nks_rx_sync`` meets 2,500 ps with the interpolator (receive chapter), but the interpolator's own share of the 55,143 cells was not separated.
+- De-taper: below GI 744 the window's ramp samples are divided by the window value, which is exact only over a flat channel with exact frame timing. Over multipath or with a timing error a ramp sample is off by up to 0.2% per sample of delay (receive chapter), and ``make model-top-mode-detaper`` measures only the noiseless channel and +150 ppm, not a sweep of channels. ``make synth TOP=nks_rx_sync`` with the stage meets 2,500 ps with 44 ps to spare before layout, and the layout with it meets 2,500 ps (physical design chapter).
 - Periods left out for impulses, or ``M`` of 2 or 1, move the centre of the preamble average by up to 1,536 samples from what the estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm). Not tested.
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
@@ -77,9 +78,14 @@ Host interface
 Tone-map estimator
 ------------------
 
-- ``top_tonemap_loading``: on the maps from B's estimate with the reset thresholds and margin 0, the data frame of region 1, whose payload lies under the impulses, lost 4 of 32 PBs with run 2's settings (eight symbols an average, the frame placed 8,000 cycles before the region's end), and in run 1 (two symbols) 5 of 14 and 2 of 7 PBs with the frame starting 11,280 cycles earlier and 8,000 cycles later than run 1 now places it, where it loses none. The quiet regions lost none. Impulses that hit some symbols raise the log mean of the error less than its power, and the reset margin of 0 adds no room for them.
-- Runs 2 and 3 of ``top_tonemap_loading`` take about 2.1 million cycles, 1,260 s on the loaded machine, beyond the 900 s limit of a run.
-- The PB error rate of the loading loop rests on one data frame a region a run (7 to 32 PBs), not on the 100 or more PBs a region that a rate of 10^-2 needs, because the two-station bench runs at about 1,100 to 1,700 cycles a second on the shared machine.
+- Loading with fewer symbols an average than the thresholds' eight misses 10^-2 in the model loop: region 1 lost 12 of 512 PBs (2.3%) at four symbols and 45 of 512 (8.8%) at two (``make model-tonemap-loading``, one seed), because so few sound symbols often miss the bursts that a data frame meets.
+- At eight symbols the model loop meets 10^-2 over its three seeds (10 of 1,536 PBs in region 1, 0.65%), but its first seed alone lost 6 of 512 (1.2%), so the margin over the target is small.
+- ``top_tonemap_loading``: runs 1 and 3 lose 3 of 8 PBs of region 1's data frame, whose payload lies under the bursts, and run 2 loses none. B's estimate equals the model and region 1 loads 8,423 to 8,978 coded bits a symbol against 11,040 to 11,079 in region 0, but the power mean of four sound symbols, only some of them hit, lies below the burst noise that every payload symbol meets. This is the second attempt at the target, so the miss stays listed with these figures.
+- The ``top_tonemap_loading`` runs average four symbols, not the thresholds' eight, to stay near 450 s a run (eight would take about 900,000 cycles).
+- The estimator has no statistic of the symbols that bursts hit. A data frame that lies wholly under the bursts needs its load set by those symbols, which the power mean of a region's average gives only when most of the sound symbols are hit.
+- The PB error rate at the top level rests on one data frame of eight PBs a region a run, not on the 100 or more PBs a region that a rate of 10^-2 needs, because the two-station bench runs at about 1,100 to 1,700 cycles a second on the shared machine. The rate is measured by ``make model-tonemap-loading`` only.
+- The reset thresholds were swept on the log mean. On Gaussian noise the power mean reads 1.3 dB (two symbols) to 2.2 dB (eight) noisier, so the quiet regions keep that much margin beyond the sweep's, and the thresholds were not swept again on the power mean.
+- The power sums take the store from 32 to 64 register files (``make synth TOP=nks_tonemap``, 18,857 against 9,914 um² before them), and 28 of the 128 bits a word are unused.
 - A region-map data frame placed to end 8,000 cycles before tone-map region 3 (the last of the line cycle) ended was never sent, and one that ended 14,636 cycles before it was. The cause, in the engine's checked air time or in the test, was not found, so ``top_tonemap_loading`` keeps 16,000 cycles free.
 - A sender that changes its band is tested at unit level only (``tonemap_race``), not at the top level.
 
@@ -103,8 +109,8 @@ Channel-access engine
 Top level
 ---------
 
-- ``top_mode_channels``: run 2 (30 MHz band, GI 756, +150 ppm) passes 32 of 32 PBs. On the 50 MHz band run 1 (three taps, no offset) passes 32 of 32 but fails on the missing SACK of ``top_sustained``, and run 3 (GI 4712, -150 ppm) passes 15 of 32, because of the interpolator's leak above carrier 1,500 and the channel model next to half the sample rate (receive chapter, ``make model-top-mode-sco``).
-- ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712, three taps and +150 and -150 ppm) passed 32 of 32 each on the RTL of commit ``e60ddd1`` (``make test-top_mode_channels_all``, 221 to 421 s a run). On the 50 MHz band, on the same RTL, runs 13 and 16 (three taps at GI 756 and 4,712) pass 32 of 32 but fail on the missing SACK of ``top_sustained``, and runs 14, 15, 17 and 18 (+150 and -150 ppm at GI 756, then at 4,712) pass 20, 17, 14 and 18 of 32, with every receive unit equal to its model and no SACK, for the reasons of ``top_mode_channels``. Runs 11 and 12 (GI 556, +150 and -150 ppm) passed 22 of 32 each before the impulse threshold was raised and were not run again, and run 10 is run 1 of ``top_mode_channels``.
+- ``top_mode_channels``: run 2 (30 MHz band, GI 756, +150 ppm) passes 32 of 32 PBs. On the 50 MHz band run 1 (three taps, no offset) passes 32 of 32 but fails on the missing SACK of ``top_sustained``, and run 3 (GI 4712, -150 ppm) passes 15 of 32, as it did through the earlier channel model, because of the window interpolator's leak above carrier 1,500 (receive chapter, ``make model-top-mode-sco``).
+- ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712, three taps and +150 and -150 ppm) passed 32 of 32 each on the RTL of commit ``e60ddd1`` (``make test-top_mode_channels_all``, 221 to 421 s a run). On the 50 MHz band runs 11 and 12 (GI 556, +150 and -150 ppm) pass 23 and 22 of 32 PBs (one PB of each after 8 and 11 iterations), for the reason of ``top_mode_channels``, and run 10 is run 1 of ``top_mode_channels``. On the RTL of commit ``e60ddd1`` runs 13 and 16 (three taps at GI 756 and 4,712) pass 32 of 32 but fail on the missing SACK of ``top_sustained``, and runs 14, 15, 17 and 18 (+150 and -150 ppm at GI 756, then at 4,712) passed 20, 17, 14 and 18 of 32 with every receive unit equal to its model and no SACK, through the channel model before its resampler of reach 128.
 - ``top_sustained`` and run 1 of ``top_review_top_mode``: on the 50 MHz band every PB of the 32-PB frame passes over the noiseless channel (within 3 iterations with early stop, and with early stop off at four iterations each or under the cap and deadline at limit 16), but station B sends no SACK, whose cause was not examined, so the sender's TX status shows no response.
 - ``top_modes_full`` (1,512 runs) was not run on the RTL. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` checks 5 on the RTL and ``make test`` none, because a frame of that map takes 102 to about 700 symbols.
 - The mode runs send in a TDMA region, so the modes are not checked with CSMA access, which the other loopback tests check with QPSK frames.
@@ -118,7 +124,7 @@ Top level
 Physical design
 ---------------
 
-- ``nks_rx_sync`` (the window interpolator), ``nks_cae`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
+- ``nks_cae`` changed after its last layout, so its layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the synthesized netlist only, not the routed netlists or the receive path.
 - ``make equiv-routed`` is inconclusive for ``nks_common_sample``, because that top resets its flops from its own reset synchronizer.
 - Port paths are checked against one virtual clock latency at both corners.
