@@ -110,7 +110,7 @@ Top level
 ---------
 
 - ``top_mode_channels``: run 2 (30 MHz band, GI 756, +150 ppm) passes 32 of 32 PBs. On the 50 MHz band run 1 (three taps, no offset) passes 32 of 32 but fails on the missing SACK of ``top_sustained``, and run 3 (GI 4712, -150 ppm) passes 15 of 32, as it did through the earlier channel model, because of the window interpolator's leak above carrier 1,500 (receive chapter, ``make model-top-mode-sco``).
-- ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712, three taps and +150 and -150 ppm) passed 32 of 32 each on the RTL of commit ``e60ddd1`` (``make test-top_mode_channels_all``, 221 to 421 s a run). On the 50 MHz band runs 11 and 12 (GI 556, +150 and -150 ppm) pass 23 and 22 of 32 PBs (one PB of each after 8 and 11 iterations), for the reason of ``top_mode_channels``, and run 10 is run 1 of ``top_mode_channels``. On the RTL of commit ``e60ddd1`` runs 13 and 16 (three taps at GI 756 and 4,712) pass 32 of 32 but fail on the missing SACK of ``top_sustained``, and runs 14, 15, 17 and 18 (+150 and -150 ppm at GI 756, then at 4,712) passed 20, 17, 14 and 18 of 32 with every receive unit equal to its model and no SACK, through the channel model before its resampler of reach 128.
+- ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712, three taps and +150 and -150 ppm) passed 32 of 32 each on the RTL of commit ``e60ddd1`` (``make test-top_mode_channels_all``, 221 to 421 s a run). On the 50 MHz band runs 11 and 12 (GI 556, +150 and -150 ppm) pass 23 and 22 of 32 PBs (one PB of each after 8 and 11 iterations), for the reason of ``top_mode_channels``, and run 10 is run 1 of ``top_mode_channels``. At commit ``5463b63`` runs 13 and 16 (three taps at GI 756 and 4,712) pass 32 of 32 and runs 14, 15, 17 and 18 (+150 and -150 ppm at GI 756, then at 4,712) 19, 23, 20 and 21 of 32, with every receive unit equal to its model, and in each station B sends no SACK, as in ``top_sustained``.
 - ``top_sustained`` and run 1 of ``top_review_top_mode``: on the 50 MHz band every PB of the 32-PB frame passes over the noiseless channel (within 3 iterations with early stop, and with early stop off at four iterations each or under the cap and deadline at limit 16), but station B sends no SACK, whose cause was not examined, so the sender's TX status shows no response.
 - ``top_modes_full`` (1,512 runs) was not run on the RTL. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` checks 5 on the RTL and ``make test`` none, because a frame of that map takes 102 to about 700 symbols.
 - The mode runs send in a TDMA region, so the modes are not checked with CSMA access, which the other loopback tests check with QPSK frames.
