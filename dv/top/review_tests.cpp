@@ -45,7 +45,23 @@ StationSetup station_setup(int station, const BenchConfig &config, const ToneMap
 void start_link(Bench &bench, const Link &link) {
   for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
   bench.run(3);
+
+  // The first beacon period starts at the first mains crossing and runs on
+  // the line period and tables in force then. A mask commit makes a station's
+  // setup longer than the time to that crossing, so both stations get their
+  // line period and regions before either setup starts.
+  for (int s = 0; s < kStations; ++s) {
+    bench.write_ok(s, kRegLineCfg, uint32_t(link.setup[s].line_cycles));
+    bench.write_ok(s, kRegAccessRegion, link.setup[s].access_region);
+    bench.write_ok(s, kRegTmRegion, (1u << 31) | (uint32_t(link.setup[s].tone_map) << 16));
+  }
   for (int s = 0; s < kStations; ++s) bench.setup(s, link.setup[s]);
+  for (int s = 0; s < kStations; ++s) {
+    const uint32_t period = bench.read_ok(s, kRegLinePeriod);
+    bench.check(period == 0 || period == uint32_t(link.setup[s].line_cycles),
+                "station " + std::to_string(s) + " runs its first beacon period on a line period of " +
+                    std::to_string(period) + " cycles, not on LINE_CFG");
+  }
 }
 
 ToneMap uniform_map(ToneCode code, CodeRate rate, int gi) {
