@@ -758,6 +758,8 @@ void top_mode(Bench &bench, const BenchConfig &config, const TopModeRun &run) {
   for (int i = 0; i < count; ++i) passed_bits |= pb_result(packets[size_t(i)]) == rx::PbResult::pass ? 1u << i : 0u;
   const RxRecord status = take_tx_status(bench, kStationA, 0x61, "top-mode frame");
   const bool heard = (status.words[0] >> 18) & 1;
+  std::fprintf(stderr, "  TX status taken %ld cycles after the PPDU's last sample\n",
+               status.cycle - (burst.start + burst.cycles));
   if (impulses && !heard) {
     check_tx_status(bench, status, 0x61, TxResultCode::sent, false, true, 0, "top-mode frame");
   } else {
