@@ -74,6 +74,12 @@ within 1.25 times ``LINE_CFG`` after reset, the first beacon period starts
 free-running at that moment, so a station without a mains signal still gets
 regions.
 
+The first period runs on ``LINE_CFG`` and the region tables as they stand at
+its start, so the host must write them before the first crossing can be
+taken. Otherwise the first period lasts twice the reset ``LINE_CFG`` (40 ms)
+with no region in it, and the station sends nothing in that time, automatic
+SACKs included. Tables written later take effect at the second period.
+
 Regions
 -------
 
@@ -270,6 +276,15 @@ as successes when their last sample is sent.
 
 After either outcome the kept count is dropped. Beacons and TDMA frames do
 not touch the back-off state.
+
+The response window must cover ``RIFS``, the switch gap, the SACK's air time,
+the channel delay both ways and the sender's FC decoding. With the reset
+``RIFS`` and ``ROBO_GI`` the sender takes the TX status of a 32-PB top-mode
+frame on the 50 MHz band, with the SACK's results, 87,099 cycles after the
+frame's last sample (``make run-top_review_top_mode.1``), inside the reset
+``RESP_WAIT`` of 100,000 cycles. The SACK's air time grows by 4 cycles with
+each sample of ``ROBO_GI``, so a ``ROBO_GI`` above 3,900 samples needs a
+longer ``RESP_WAIT``.
 
 Carrier sense
 -------------
