@@ -92,7 +92,7 @@ Channel-access engine
 - A SACK owed while the engine waits for its own response is dropped 4,096 cycles after it was due.
 - Each probe of a waiting frame raises ``tx_in_flight`` for about 26 cycles and delays a pending commit by that long.
 - The PRS starts 17 cycles into its slot, after the receive-off gap (access chapter).
-- The ``RESP_WAIT`` reset value of 100,000 cycles leaves little margin over ``RIFS``, the SACK's air time and the FC decoding: an answered frame's TX status is taken 87,037 to 87,058 cycles after its last sample in ``top_access_regions`` and ``top_access_contention``, with 256 samples of channel latency each way and no multipath.
+- The ``RESP_WAIT`` reset value of 100,000 cycles leaves little margin over ``RIFS``, the SACK's air time and the FC decoding: an answered frame's TX status is taken 87,037 to 87,058 cycles after its last sample in ``top_access_regions`` and ``top_access_contention``, with 256 samples of channel latency each way and no multipath. A ``ROBO_GI`` above 3,900 samples needs a longer ``RESP_WAIT`` (access chapter).
 - ``top_access_mains`` steps the mains frequency inside a frame, but no run steps its phase alone.
 - ``cae_random`` does not check the cause of each rejection when the region tables change during the run.
 - The proofs replace the sizing divider with free results, so the divider is checked in simulation only.
@@ -100,9 +100,8 @@ Channel-access engine
 Top level
 ---------
 
-- ``top_mode_channels``: run 2 (30 MHz band, GI 756, +150 ppm) passes 32 of 32 PBs. On the 50 MHz band run 1 (three taps, no offset) passes 32 of 32 but fails on the missing SACK of ``top_sustained``, and run 3 (GI 4712, -150 ppm) passes 15 of 32, because of the interpolator's leak above carrier 1,500 and the channel model next to half the sample rate (receive chapter, ``make model-top-mode-sco``).
-- ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556, three taps, +150 and -150 ppm) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712) passed before the channel estimator's latest changes. On the 50 MHz band run 10 is run 1 of ``top_mode_channels``, runs 11 and 12 (GI 556, +150 and -150 ppm) passed 22 of 32 each before the impulse threshold was raised, for the reasons of ``top_mode_channels``, and runs 13 to 18 were not made on the interpolator.
-- ``top_sustained`` and run 1 of ``top_review_top_mode`` (the same case): on the 50 MHz band every PB of the 32-PB frame passes within 3 iterations over the noiseless channel, but station B sends no SACK, whose cause was not examined, so the sender's TX status shows no response.
+- ``top_mode_channels``: runs 1 (50 MHz band, three taps, no offset) and 2 (30 MHz band, GI 756, +150 ppm) pass 32 of 32 PBs. On the 50 MHz band run 3 (GI 4712, -150 ppm) passes 15 of 32, because of the interpolator's leak above carrier 1,500 and the channel model next to half the sample rate (receive chapter, ``make model-top-mode-sco``).
+- ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556, three taps, +150 and -150 ppm) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712) passed before the channel estimator's latest changes. On the 50 MHz band run 10 has the settings of run 1 of ``top_mode_channels`` and was not run on its own, runs 11 and 12 (GI 556, +150 and -150 ppm) passed 22 of 32 each before the impulse threshold was raised, for the reasons of ``top_mode_channels``, and runs 13 to 18 were not made on the interpolator.
 - ``top_modes_full`` (1,512 runs) was not run on the RTL. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` checks 5 on the RTL and ``make test`` none, because a frame of that map takes 102 to about 700 symbols.
 - The mode runs send in a TDMA region, so the modes are not checked with CSMA access, which the other loopback tests check with QPSK frames.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
@@ -114,7 +113,7 @@ Top level
 Physical design
 ---------------
 
-- ``nks_rx_sync`` (the window interpolator), ``nks_chest``, ``nks_host``, ``nks_cae`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
+- ``nks_rx_sync`` (the window interpolator), ``nks_chest``, ``nks_host`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the synthesized netlist only, not the routed netlists or the receive path.
 - ``make equiv-routed`` is inconclusive for ``nks_common_sample``, because that top resets its flops from its own reset synchronizer.
 - Port paths are checked against one virtual clock latency at both corners.

@@ -202,12 +202,12 @@ cells and macros.
      - DRC
      - Make target
    * - ``nks_cae``
-     - 13,392 / 18,781
-     - 2,422 um², 74.1 um square
-     - 51.6
-     - 18.1
-     - 460.2
-     - 9.9
+     - 13,537 / 18,549
+     - 2,410 um², 74.4 um square
+     - 79.8
+     - 20.4
+     - 469.9
+     - 9.6
      - 0
      - ``make pnr TOP=nks_cae``
    * - ``nks_common_sample``
@@ -339,7 +339,7 @@ has 16,993 hold buffers, and its setup slack at the slow corner fell from
 because the flow does not run one.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
-``nks_mapper`` to 2,786 in ``nks_cae``, 8,044 in ``nks_common_sample``,
+``nks_mapper`` to 2,276 in ``nks_cae``, 8,044 in ``nks_common_sample``,
 11,334 in ``nks_host`` (in the run before its last change) and 16,993 in ``nks_turbo_dec``. The platform's RAM
 and register-file macros ask 50 ps of hold on every input pin, and every path
 between registers must cover the 30 ps hold uncertainty. The virtual port

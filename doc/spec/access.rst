@@ -493,9 +493,8 @@ the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
 from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,537 cells
 and meets 400 MHz at the slow corner by the synthesis estimate with 4 ps to
 spare. The layout figures are in the physical design chapter
-(``make pnr TOP=nks_cae``). They are of the engine before the lost-round
-rule, ``END_LEAD``, ``tx_sack`` and the back-off outputs, and were not made
-again.
+(``make pnr TOP=nks_cae``), and the routed netlist is equivalent to the RTL
+(``make equiv-routed TOP=nks_cae``).
 
 Proofs
 ~~~~~~
