@@ -68,7 +68,7 @@ First review
      - ``make test-turbo_dec_backlog`` at unit level. Top level: ``make
        test-top_review_top_mode``, 32 PBs at an iteration limit of 16 on
        the 50 MHz band clean and with impulses, and on the 30 MHz band
-       clean (fails, see the known issues).
+       clean.
    * - DR-05
      - high
      - The host holds the RX PB stream for 100 us at the end of a burst.
@@ -168,9 +168,9 @@ Second review
        symbols on the 50 MHz band at GI 556 with the demapper's real
        timing. Every PB must pass, a PB that fails must report at least
        four iterations, and the decoder's rate and the last status's
-       latency are reported. It fails, because no PB of the frame is
-       received yet (see the known issues). In that run 24 of the 32 PBs
-       ended at exactly four iterations and none with fewer.
+       latency are reported. The noiseless frame passes every PB within 1
+       to 3 iterations, so the four-iteration floor is not reached at the
+       top level (known issues).
    * - DR-14
      - medium
      - A steady tone at 9.765625 MHz repeats every 512 samples. Its lag-512
@@ -243,7 +243,8 @@ integration. Its case numbers continue those above.
        DR-13, already in the decoder).
      - ``make test-turbo_dec_backlog`` and ``turbo_dec_deadline``. Top level:
        ``make test-top_sustained``, which checks four or more iterations on
-       every PB and fails for now (known issues).
+       every PB that fails. Its noiseless PBs all pass within 3 iterations
+       (known issues).
    * - DR-19
      - high
      - The host stalls the RX PB stream, a good 40-symbol FC is refused and

@@ -102,6 +102,7 @@ Top level
 
 - ``top_mode_channels``: runs 1 (50 MHz band, three taps, no offset) and 2 (30 MHz band, GI 756, +150 ppm) pass 32 of 32 PBs. On the 50 MHz band run 3 (GI 4712, -150 ppm) passes 15 of 32, because of the interpolator's leak above carrier 1,500 and the channel model next to half the sample rate (receive chapter, ``make model-top-mode-sco``).
 - ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556, three taps, +150 and -150 ppm) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712) passed before the channel estimator's latest changes. On the 50 MHz band run 10 has the settings of run 1 of ``top_mode_channels`` and was not run on its own, runs 11 and 12 (GI 556, +150 and -150 ppm) passed 22 of 32 each before the impulse threshold was raised, for the reasons of ``top_mode_channels``, and runs 13 to 18 were not made on the interpolator.
+- The loopback, error and sync harnesses set the two stations up one after the other, and the first mains crossing is taken about 7,100 cycles after reset. A longer setup of station A, such as a mask commit, would leave B's first beacon period without regions, as the review harness did before it wrote both stations' regions first.
 - ``top_modes_full`` (1,512 runs) was not run on the RTL. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` checks 5 on the RTL and ``make test`` none, because a frame of that map takes 102 to about 700 symbols.
 - The mode runs send in a TDMA region, so the modes are not checked with CSMA access, which the other loopback tests check with QPSK frames.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.

@@ -593,7 +593,7 @@ only the unit testbench measures.
        band) with and without impulses. Every PB exact or reported failed,
        none lost or duplicated, and the last status within 28,000 cycles of
        the last sample (DR-04).
-     - Registered, known failing
+     - Registered
    * - ``top_sustained``
      - One 32-PB top-mode frame on all 1,974 carriers of the 50 MHz band at
        GI 556, noiseless. Every PB passes, a PB that fails reports at least
@@ -602,7 +602,7 @@ only the unit testbench measures.
        the decoder's rate, information bits over the cycles in which a
        complete PB waited for or was in the decoder, against 1.3 bits a cycle
        (DR-13).
-     - Registered, known failing
+     - Registered
    * - ``top_mode_channels``
      - Noiseless 32-PB top-mode frames at GI 556, 756 and 4,712 on both bands,
        through three taps and at +150 and -150 ppm. Every PB exact. Three
