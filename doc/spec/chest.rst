@@ -197,11 +197,9 @@ The sync unit gives the starting slope as ``q`` on ``sco_q``, in ``2^-24``
 samples a sample with the same sign, and pulses ``sco_valid`` before the
 preamble block leaves the FFT. The estimator keeps ``q * 2^8`` from the last
 pulse and stores it with the preamble estimate at the block's last sample.
-A ``q`` beyond plus or minus 3,355 (200 ppm) is kept as 0. The medium's
-offset stays within 150 ppm, so only an interferer can push the estimate that
-far, and the tracking loop then starts from a zero slope. An off-grid tone as
-strong as the SYNCP gave a ``q`` of about 11,600 to 14,300 in the model
-chain, which turned the FC symbol by up to several radians.
+The sync unit gives 0 for an estimate beyond 200 ppm and for a preamble of
+one SYNCP period (receive chapter), and the tracking loop then starts from a
+zero slope.
 
 At the start of each symbol's processing, ``D`` advances by the time from the
 previous window:
@@ -211,8 +209,10 @@ previous window:
   and ``D_p`` the delay of the preamble preparation. 4,360
   samples separate the centre of four averaged SYNCP periods (frame sample
   2,560) from the centre of the FC window at a zero guard interval. With two
-  or one averaged periods the centre is 512 or 768 samples later, which the
-  tracking loop and the refinement absorb.
+  or one averaged periods the centre is 512 or 768 samples later, which is
+  left to the refinement and the tracking loop. With two periods at 40 ppm
+  they take it out (``make test-chest_periods``). With one period the sync
+  unit gives no slope, and the loop does not take up 40 ppm (known issues).
 - Payload and sound symbols: ``D = D + Rh(eps * (4096 + G), 12)``.
 
 The ramp of the symbol is ``tau = D - o * 2^20 + 496 * 2^20`` (32 bits,
@@ -521,7 +521,12 @@ For every frame:
 #. If the frame-info token with the FC's frame ID has ``fc_fail`` set, the
    bank is released without a refinement. Otherwise the re-encode item
    arrives, the refinement writes the coefficients and the group noise, and
-   the bank is released.
+   the bank is released. An erased FC symbol is never a reference. Its
+   refinement pass takes the re-encode item as usual but writes neither
+   store, so the frame's payload is equalized with the stores as the last
+   refinement left them and with its own preamble's ``E_H``. The demapper
+   gives an erased FC symbol zero LLRs, so its FC is expected to fail, and
+   the rule only keeps a spoiled symbol out of the stores.
 #. Payload or sound symbols are equalized in arrival order. Each one waits
    until every earlier bank has been released.
 
@@ -642,8 +647,8 @@ tracking update adds about 40 cycles after each payload symbol.
 Figure                                          Result                                  Measured by
 =============================================== ======================================= ==========================
 Output rate, 1,974 carriers, demapper ready     1,974 cycles from first to last beat    ``make test-chest_rate``
-Synthesis at 2,500 ps, slow corner              met with 62 ps to spare (estimate)      ``make synth TOP=nks_chest``
-Cells                                           67,438, of them 11,129 registers        ``make synth TOP=nks_chest``
+Synthesis at 2,500 ps, slow corner              met with 25 ps to spare (estimate)      ``make synth TOP=nks_chest``
+Cells                                           67,695, of them 11,128 registers        ``make synth TOP=nks_chest``
 =============================================== ======================================= ==========================
 
 Reset
@@ -688,8 +693,13 @@ Test                Runs
                     highest SYNCP carriers in the 50 MHz band
 ``chest_events``    an erased symbol, ten symbols at 80 ppm with window slips,
                     a sound frame, reset in mid-frame, a failed FC, frames
-                    back to back, and a sync-unit estimate of 800 ppm on a
-                    channel with 2 ppm
+                    back to back, and an erased FC symbol whose FC passes,
+                    between two frames of the same mask, with a finer
+                    preamble exponent (no store may be written, and its
+                    payload is compared with the model only)
+``chest_periods``   preambles of two and of one averaged SYNCP period at
+                    40 ppm with the sync unit's slope 4 ppm off, or 0 for one
+                    period, in both bands with eight payload symbols
 ``chest_rate``      1,974 carriers with the demapper always ready
 ``chest_weights``   a group with one used carrier and a small FC residual
 =================== =========================================================
@@ -697,20 +707,20 @@ Test                Runs
 Every run prints its worst payload EVM against the sent points and the
 estimator's own error, the point against the same bin divided by the true
 channel and timing, each as the worst symbol's error power over its point
-power. Over the 16 runs of these four make targets (``make test-chest_bands``
-and so on):
+power. Over the 17 passing runs of these five make targets
+(``make test-chest_bands`` and so on):
 
 ======================================== ===================================
 Figure                                   Result
 ======================================== ===================================
 Largest point error against its bound    0.74
 Largest weight error                     0.96 dB
-Payload EVM against the sent points      -37.1 to -39.3 dB, -34.9 dB when the
-                                         sync unit's estimate is taken as 0,
-                                         -29.1 dB at 80 ppm
-Estimator's own error                    -38.1 to -41.4 dB, -35.6 dB when the
-                                         sync unit's estimate is taken as 0,
-                                         -29.4 dB at 80 ppm
+Payload EVM against the sent points      -37.1 to -39.3 dB, -29.1 dB at 80 ppm,
+                                         -25.9 dB with two averaged periods at
+                                         40 ppm
+Estimator's own error                    -38.1 to -41.4 dB, -29.4 dB at 80 ppm,
+                                         -26.0 dB with two averaged periods at
+                                         40 ppm
 Prepared delay against the noiseless     at most 0.064 samples
 channel's
 ======================================== ===================================
