@@ -62,8 +62,7 @@ Demapper
 Turbo decoder
 -------------
 
-- The deadline and backlog cap are tested at unit level only (``make test-turbo_dec_deadline``, ``make test-turbo_dec_backlog``), not with the demapper's real timing.
-- Layout (``make pnr TOP=nks_turbo_dec``) closes hold only with a 20 ps repair margin, leaving 2.16 ps at the fast corner, because the flow repairs no hold after detailed routing.
+- Layout (``make pnr TOP=nks_turbo_dec``) closes hold only with a 20 ps repair margin, leaving 15.75 ps at the fast corner, because the flow repairs no hold after detailed routing and an earlier run with 10 ps missed by 0.07 ps.
 
 Host interface
 --------------
@@ -107,14 +106,15 @@ Top level
 - The mode runs send in a TDMA region, so the modes are not checked with CSMA access, which the other loopback tests check with QPSK frames.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
 - The impairment and impulse tests run one or two seeds each. Failed PB records are checked at the top level in one frame of ``top_channel_impulse_fail``, where the estimator erases the two hit symbols, and dropped and short PBs are not exercised there.
-- Sustained decoding at four iterations a PB is measured in the decoder's unit test only (``make test-turbo_dec_throughput``), because the top-level frame of ``top_sustained`` is noiseless and its PBs stop after 1 to 3 iterations.
-- The last-PB status target is met only over the noiseless channel (``make test-top_review_top_mode``), not with multipath, clock offset or a full backlog.
+- The last-PB status target is met only over the noiseless channel (``make test-top_review_top_mode``, ``make test-top_sustained``), not with multipath or clock offset.
+- Sustained decoding at the top level is measured with early stop off over the noiseless channel (``make test-top_sustained``), not at an SNR near threshold, so the PBs' verdicts there say nothing about decoding near threshold.
+- ``top_sustained`` tells the backlog cap's cuts from the deadline's by time alone, taking the last sample at the ADC as the earliest frame end, because the bench has no probe on the decoder's cut cause.
 - The whole block has no layout, so its glue logic and the paths between units have only the synthesis estimate.
 
 Physical design
 ---------------
 
-- ``nks_rx_sync`` (the window interpolator), ``nks_host`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
+- ``nks_rx_sync`` (the window interpolator) and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the synthesized netlist only, not the routed netlists or the receive path.
 - ``make equiv-routed`` is inconclusive for ``nks_common_sample``, because that top resets its flops from its own reset synchronizer.
 - Port paths are checked against one virtual clock latency at both corners.

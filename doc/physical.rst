@@ -265,12 +265,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_demapper``
    * - ``nks_host``
-     - 34,427 / 50,222 (17 macros)
-     - 12,826 um² (5,969 in macros), 173.0 um square
-     - 351.2
-     - 33.3
-     - 596.3
-     - 10.9
+     - 36,609 / 76,292 (34 macros)
+     - 20,905 um² (11,938 in macros), 214.4 um square
+     - 171.4
+     - 37.5
+     - 447.5
+     - 10.2
      - 0
      - ``make pnr TOP=nks_host``
    * - ``nks_fft``
@@ -310,12 +310,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_chest``
    * - ``nks_turbo_dec``
-     - 109,795 / 137,461 (67 macros)
-     - 33,044 um² (14,470 in macros), 280.1 um square
-     - 498.7
-     - 47.7
-     - 940.1
-     - 2.2
+     - 109,721 / 138,857 (67 macros)
+     - 32,791 um² (14,470 in macros), 280.1 um square
+     - 382.1
+     - 52.1
+     - 898.4
+     - 15.8
      - 0
      - ``make pnr TOP=nks_turbo_dec``
 
@@ -329,18 +329,18 @@ routed wires then take a few picoseconds from the early paths. With the usual
 10 ps margin, ``nks_turbo_dec`` missed hold at the fast corner by 0.07 ps on
 one path, from ``u_seq.wb_entry_pipe[7][9]`` through one inverter to
 ``waddr_in[6]`` of the register file ``u_extrinsic.u_main`` (row 0). The
-decoder is therefore repaired with 20 ps to spare. The run in the table, with
-that margin, meets hold at the fast corner by 2.16 ps on a path of the same
-kind, from ``u_seq.wb_entry_pipe[7][5]`` through a hold buffer and one
-inverter to ``waddr_in[2]`` of row 1, column 1. The inverter drives three
-register files there, and the routed wire to the pin adds 20.5 ps. The run
-has 16,993 hold buffers, and its setup slack at the slow corner fell from
-530.7 ps to 498.7 ps. A hold repair on the routed design was not tried,
-because the flow does not run one.
+decoder is therefore repaired with 20 ps to spare. The earlier run with that
+margin met hold at the fast corner by 2.16 ps on a path of the same kind, from
+``u_seq.wb_entry_pipe[7][5]`` through a hold buffer and one inverter to
+``waddr_in[2]`` of row 1, column 1, where the inverter drives three register
+files and the routed wire to the pin adds 20.5 ps. The run in the table, on the
+RTL with the early-stop input, meets it by 15.75 ps with 17,589 hold buffers.
+A hold repair on the routed design was not tried, because the flow does not
+run one.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
 ``nks_mapper`` to 2,276 in ``nks_cae``, 8,044 in ``nks_common_sample``,
-11,334 in ``nks_host`` (in the run before its last change) and 16,993 in ``nks_turbo_dec``. The platform's RAM
+17,589 in ``nks_turbo_dec`` and 29,740 in ``nks_host``. The platform's RAM
 and register-file macros ask 50 ps of hold on every input pin, and every path
 between registers must cover the 30 ps hold uncertainty. The virtual port
 clock also has a single latency across both corners, so at each corner the
@@ -375,13 +375,14 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-Two units changed after their last layout: ``nks_host`` (a second macro a
-tone-map slot and the estimator's registers) and ``nks_tonemap``. Their rows
-in the table above, and their routed-equivalence results, are of the earlier
-RTL. ``nks_chest`` was laid out again on its current RTL, with the preamble
+Three units changed after their last layout: ``nks_rx_sync`` (the window
+interpolator), ``nks_cae`` and ``nks_tonemap``. Their rows in the table above,
+and their routed-equivalence results, are of the earlier RTL.
+``nks_chest`` was laid out again on its current RTL, with the preamble
 preparation, and its routed netlist ended equivalent to it. ``nks_demapper`` and ``nks_tx_bits`` were
 laid out again on their current RTL, with the ROBO start search in
-``nks_robo_search``, and both routed netlists ended equivalent to it. The synthesis
+``nks_robo_search``, and both routed netlists ended equivalent to it. So were
+``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``. The synthesis
 estimates at the slow corner that were repeated on the changed RTL are below.
 
 .. list-table::
@@ -391,16 +392,14 @@ estimates at the slow corner that were repeated on the changed RTL are below.
    * - Build
      - Setup, slow (ps)
      - Make target
-   * - ``nks_host``
-     - 3
-     - ``make synth TOP=nks_host``
    * - ``nks_top``, 466,870 cells, 97,939 registers, 157,495 um²
      - 14
      - ``make synth TOP=nks_top``
 
-The latest path of ``nks_host`` runs from ``map_query_req.valid`` to
-``mask_swap``, a port-to-port path through the commit decision, and that of
-``nks_top`` through the channel estimator's CORDIC in ``nks_chest_prep``.
+The latest path of ``nks_top`` runs through the channel estimator's CORDIC
+in ``nks_chest_prep``. In the synthesis of ``nks_host`` (15 ps to spare) it
+runs from ``map_query_req`` to ``mask_swap``, a port-to-port path through the
+commit decision.
 
 Gate-level simulation
 ---------------------
