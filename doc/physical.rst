@@ -202,12 +202,12 @@ cells and macros.
      - DRC
      - Make target
    * - ``nks_cae``
-     - 13,537 / 18,549
-     - 2,410 um², 74.4 um square
-     - 79.8
-     - 20.4
-     - 469.9
-     - 9.6
+     - 13,473 / 20,078
+     - 2,543 um², 74.4 um square
+     - 44.7
+     - 23.5
+     - 440.4
+     - 10.1
      - 0
      - ``make pnr TOP=nks_cae``
    * - ``nks_common_sample``
@@ -339,7 +339,7 @@ A hold repair on the routed design was not tried, because the flow does not
 run one.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
-``nks_mapper`` to 2,276 in ``nks_cae``, 8,044 in ``nks_common_sample``,
+``nks_mapper`` to 3,886 in ``nks_cae``, 8,044 in ``nks_common_sample``,
 17,589 in ``nks_turbo_dec`` and 29,740 in ``nks_host``. The platform's RAM
 and register-file macros ask 50 ps of hold on every input pin, and every path
 between registers must cover the 30 ps hold uncertainty. The virtual port

@@ -490,8 +490,8 @@ Test                What it runs
 Running ``make coverage-NAME`` for every ``cae_*`` test and
 ``scripts/coverage.py`` over their data gives 94.7% of the lines and 92.0% of
 the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
-from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,537 cells
-and meets 400 MHz at the slow corner by the synthesis estimate with 4 ps to
+from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,473 cells
+and meets 400 MHz at the slow corner by the synthesis estimate with 10 ps to
 spare. The layout figures are in the physical design chapter
 (``make pnr TOP=nks_cae``), and the routed netlist is equivalent to the RTL
 (``make equiv-routed TOP=nks_cae``).
