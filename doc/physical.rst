@@ -247,12 +247,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_rx_back``
    * - ``nks_rx_sync``
-     - 41,365 / 56,738 (10 macros)
-     - 23,621 um² (15,374 in macros), 240.6 um square
-     - 267.0
-     - 19.0
-     - 680.7
-     - 9.1
+     - 55,143 / 71,543 (10 macros)
+     - 25,621 um² (15,374 in macros), 250.5 um square
+     - 310.3
+     - 15.6
+     - 648.5
+     - 5.1
      - 0
      - ``make pnr TOP=nks_rx_sync``
    * - ``nks_demapper``
@@ -292,12 +292,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_tx_bits``
    * - ``nks_tonemap``
-     - 7,810 / 16,094 (32 macros)
-     - 10,778 um² (8,989 in macros), 162.7 um square
-     - 149.3
-     - 27.2
-     - 482.8
-     - 10.0
+     - 8,895 / 23,144 (64 macros)
+     - 20,596 um² (17,977 in macros), 223.2 um square
+     - 54.1
+     - 49.3
+     - 426.0
+     - 10.3
      - 0
      - ``make pnr TOP=nks_tonemap``
    * - ``nks_chest``
@@ -375,11 +375,14 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-Three units changed after their last layout: ``nks_rx_sync`` (the window
-interpolator), ``nks_cae`` and ``nks_tonemap``. Their rows in the table above,
-and their routed-equivalence results, are of the earlier RTL.
+``nks_cae`` was laid out again on its current RTL, with the early-stop field
+in its host settings, and its routed netlist ended equivalent to it.
+``nks_rx_sync`` was laid out again on its current RTL, with the window
+interpolator and the de-taper, and its routed netlist ended equivalent to it.
 ``nks_chest`` was laid out again on its current RTL, with the preamble
-preparation, and its routed netlist ended equivalent to it. ``nks_demapper`` and ``nks_tx_bits`` were
+preparation, and its routed netlist ended equivalent to it. ``nks_tonemap`` was laid out again with the
+power sums, which double its store to 64 register files, and its routed
+netlist ended equivalent to that RTL. ``nks_demapper`` and ``nks_tx_bits`` were
 laid out again on their current RTL, with the ROBO start search in
 ``nks_robo_search``, and both routed netlists ended equivalent to it. So were
 ``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``. The synthesis
