@@ -166,15 +166,11 @@ gls-rtl:
 	@scripts/run_gls.sh build/gls/rtl "$(GLS_SEEDS)" $(GLS_TIMEOUT) \
 	  $(call GLS_SIM,nks_gls_tb) $(addprefix -F $(CURDIR)/,$($(GLS_TOP)_FILES)) $(CURDIR)/$(GLS_TB)
 
-# A failed build leaves no binary, and both runs then fail
+# The test build of top_tx on the netlist. A failed build leaves no binary,
+# and both runs then fail.
 $(GLS_TX_BINARY): $(GLS_NETLIST) $(top_tx_CPP) $(TB_HEADERS) $(MODEL_LIB)
-	@rm -f $@
-	@mkdir -p build/gls/gls_top_tx
-	@echo "build gls_top_tx"
-	@$(SIM_VERILATE) $(SIM_FLAGS) --top-module $(GLS_TOP) $(GLS_NETLIST) $(GLS_CELL_MODELS) $(MACRO_MODELS) \
-	  $(abspath $(top_tx_CPP)) -CFLAGS '-O2 -DNKS_TEST_NAME=\"gls_top_tx\" $(TB_INCLUDES)' \
-	  -LDFLAGS $(CURDIR)/$(MODEL_LIB) -Mdir build/gls/gls_top_tx/obj -o gls_top_tx \
-	  > build/gls/gls_top_tx/build.log 2>&1 || { tail -n 20 build/gls/gls_top_tx/build.log; rm -f $@; }
+	$(call SIM_BUILD,gls_top_tx,build/gls/gls_top_tx,build,$(test_BUILDER) --top-module $(GLS_TOP) \
+	  $(GLS_NETLIST) $(GLS_CELL_MODELS) $(MACRO_MODELS) $(abspath $(top_tx_CPP)),$(test_CFLAGS),$(MODEL_LIB))
 
 gls-tx: gls-netlist
 	@$(MAKE) --no-print-directory $(MODEL_LIB) $(GLS_TX_BINARY)
@@ -227,20 +223,26 @@ coverage_BUILDER = scripts/coverage_build.sh $(CURDIR)/build/coverage/cache $(JO
 test_CFLAGS := -O2
 coverage_CFLAGS :=
 
-# A failed build leaves no binary, and every run of its tests then fails.
+# One simulator build into FOLDER/obj/NAME, its log in FOLDER/build.log. A
+# failed build leaves no binary, and every run of its tests then fails.
+# $(1) NAME, $(2) FOLDER, $(3) what the build is printed as, $(4) builder with
+# its sources and options, $(5) harness compile flags, $(6) model library or empty
+define SIM_BUILD
+	@rm -f $@
+	@mkdir -p $(2)
+	@echo "$(3) $(1)"
+	@$(4) -CFLAGS '$(5) -DNKS_TEST_NAME=\"$(1)\" $(TB_INCLUDES)' \
+	  $(if $(6),-LDFLAGS $(CURDIR)/$(6)) -Mdir $(2)/obj -o $(1) > $(2)/build.log 2>&1 \
+	  || { tail -n 20 $(2)/build.log; rm -f $@; }
+endef
+
 # $(1) build, $(2) test or coverage
 define BUILD_RULES
 build/$(2)/$(1)/obj/$(1): $$($(1)_CPP) $$(RTL_SOURCES) $$(TB_HEADERS) $$(wildcard dv/unit/*/test.mk) \
     $(if $(filter yes,$($(1)_MODEL)),$(MODEL_LIB))
-	@rm -f $$@
-	@mkdir -p build/$(2)/$(1)
-	@echo "$(if $(filter coverage,$(2)),coverage )build $(1)"
-	@$$($(2)_BUILDER) $$(VLT_WAIVERS) --top-module $$($(1)_TOP) \
-	  $$(addprefix -F ,$$($(1)_F)) $$($(1)_FLAGS) $$(abspath $$($(1)_CPP)) \
-	  -CFLAGS '$$($(2)_CFLAGS) -DNKS_TEST_NAME=\"$(1)\" $$(TB_INCLUDES)' \
-	  $(if $(filter yes,$($(1)_MODEL)),-LDFLAGS $(CURDIR)/$(MODEL_LIB)) \
-	  -Mdir build/$(2)/$(1)/obj -o $(1) > build/$(2)/$(1)/build.log 2>&1 \
-	  || { tail -n 20 build/$(2)/$(1)/build.log; rm -f $$@; }
+	$$(call SIM_BUILD,$(1),build/$(2)/$(1),$(if $(filter coverage,$(2)),coverage build,build),$$($(2)_BUILDER) \
+	  $$(VLT_WAIVERS) --top-module $$($(1)_TOP) $$(addprefix -F ,$$($(1)_F)) $$($(1)_FLAGS) \
+	  $$(abspath $$($(1)_CPP)),$$($(2)_CFLAGS),$(if $(filter yes,$($(1)_MODEL)),$(MODEL_LIB)))
 endef
 
 # make test-NAME runs the runs of one test in turn. A run of coverage keeps its
