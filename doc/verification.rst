@@ -1682,3 +1682,38 @@ to 4 minutes in the formal chapter's table), and beside the tests it costs
 only its share of the cores. That is an estimate from the figures above,
 and ``make ci`` was run whole only in a narrowed form (one lint top, two unit
 tests, the FIFO proofs and two mutant rows), which passed.
+
+Simulation speed
+~~~~~~~~~~~~~~~~
+
+A whole-block run simulates about 2,100 to 2,400 cycles a second. We timed
+three runs, at most two at a time, on the shared machine at load averages of
+4 to 19, with the binaries that ``make test`` builds:
+
+=================================  =======  ========  ===========  ===============
+Run                                Cycles   Wall (s)  Process (s)  Cycles a second
+=================================  =======  ========  ===========  ===============
+``make run-top_loopback_clean.1``  585,309  240       216          2,440
+``make run-top_modes.1``           637,866  292       263          2,180
+``make run-top_tonemap.1``         890,442  419       350          2,130
+=================================  =======  ========  ===========  ===============
+
+Nearly all of that time is the simulator's own evaluation of the design. A
+copy of the loopback harness with timers around each call (kept out of the
+repository) put 98.3 % of ``top_loopback_clean.1`` in the evaluation at the
+rising edge, 1.3 % at the falling edge, and under 0.5 % in the harness, the
+channel and AFE models and the checks. The boundary taps took under 0.01 %,
+although they are called from inside the rising-edge evaluation. By
+``perf``, about 70 % of the process time goes to the simulator's run-time
+library and 30 % to the code it compiles from the RTL, and the channel
+model's resampler takes about 0.1 %.
+
+The cost is spread over the whole block and does not follow activity. One
+idle ``nks_top`` with the receiver searching takes about 135 µs a cycle, so
+the two idle stations account for most of a loopback cycle, and with the
+clock of any one unit tied low an idle block got faster by no more than
+about a fifth. We tried ``-O3``, ``--x-assign fast`` and builds without
+``--assert``, and the cross-correlation's sample ring written as one packed
+vector. None changed the time of a run by more than the spread between
+repeated runs on the shared machine (about 10 %), so the builds keep their
+options and the RTL is unchanged.
