@@ -45,13 +45,13 @@ Channel estimator
 -----------------
 
 - Estimate quality: the estimator's own error in the unit tests is -38.1 to -41.4 dB at 45 dB and -29.4 dB at 80 ppm (``make test-chest_bands``, ``test-chest_events``, ``test-chest_rate``, ``test-chest_weights``), only 1.3 to 4.6 dB below the noise at which the top mode reaches a PB error rate of 10^-2, mostly the FC symbol's noise and the drift left by the slope error.
-- Erased FC symbol: the estimator would refine the estimate and the group noise from an erased FC symbol whose FC passed its check. The demapper gives an erased FC symbol zero LLRs, so by reasoning its FC fails and the frame is dropped before any refinement. Not tested at unit level.
+- Erased FC symbol: an erased FC symbol whose FC passes writes neither store, so the frame's payload is equalized with the previous frame's channel and noise (``make test-chest_events``, estimator chapter). By reasoning such an FC fails its check, because the demapper gives the symbol zero LLRs.
 - Tracking gains (1/2 on timing, 2^-14 on slope) were chosen from the runs of ``make test-chest_events`` at 45 dB, with no sweep over SNR and clock offset, and the QPSK phase error ``psi`` carries a bias of about +1/4 LSB.
 - Noise floor: a group of eight carriers with one or two used carriers is held at a floor of 2,048 units of ``H`` squared, which limits their weights (``make test-chest_weights``, estimator chapter), because one or two FC residuals can be set by rounding.
 - FC weights rank carriers by preamble power, limited to 6 dB above the mean, and are not a measured SNR, because the averaged preamble carries no noise estimate. A tone on a SYNCP carrier still gives the carriers it spoils the limit's weight, and no unit test puts a tone in the preamble, so the limit is exercised only by the top-level tone tests and the model chain.
 - Masked preamble: runs of up to 25 masked SYNCP carriers are tested at unit level only (``make test-chest_bands``), and with every SYNCP carrier masked the FC pass gives points and weights of 0.
 - Unrefined carriers: outputs are defined only on carriers refined in the frame's own band and mask, so a mask changed between FC and payload is not exercised.
-- Preamble timing with two or one averaged SYNCP periods is left to the loop and the refinement. Not tested.
+- ``chest_periods``: with one averaged SYNCP period the sync unit gives no clock-offset estimate, and at 40 ppm the first payload symbol has an EVM of -10.2 dB against the -25 dB limit (``make test-chest_periods``, run 2), because the decision-directed loop cannot take up the whole offset from a zero slope under high-order loading. With two periods the worst symbol reaches -25.9 dB and passes.
 
 Demapper
 --------
@@ -62,8 +62,7 @@ Demapper
 Turbo decoder
 -------------
 
-- The deadline and backlog cap are tested at unit level only (``make test-turbo_dec_deadline``, ``make test-turbo_dec_backlog``), not with the demapper's real timing.
-- Layout (``make pnr TOP=nks_turbo_dec``) closes hold only with a 20 ps repair margin, leaving 2.16 ps at the fast corner, because the flow repairs no hold after detailed routing.
+- Layout (``make pnr TOP=nks_turbo_dec``) closes hold only with a 20 ps repair margin, leaving 15.75 ps at the fast corner, because the flow repairs no hold after detailed routing and an earlier run with 10 ps missed by 0.07 ps.
 
 Host interface
 --------------
@@ -74,9 +73,14 @@ Host interface
 Tone-map estimator
 ------------------
 
-- ``top_tonemap_loading``: on the maps from B's estimate with the reset thresholds and margin 0, the data frame of region 1, whose payload lies under the impulses, lost 4 of 32 PBs with run 2's settings (eight symbols an average, the frame placed 8,000 cycles before the region's end), and in run 1 (two symbols) 5 of 14 and 2 of 7 PBs with the frame starting 11,280 cycles earlier and 8,000 cycles later than run 1 now places it, where it loses none. The quiet regions lost none. Impulses that hit some symbols raise the log mean of the error less than its power, and the reset margin of 0 adds no room for them.
-- Runs 2 and 3 of ``top_tonemap_loading`` take about 2.1 million cycles, 1,260 s on the loaded machine, beyond the 900 s limit of a run.
-- The PB error rate of the loading loop rests on one data frame a region a run (7 to 32 PBs), not on the 100 or more PBs a region that a rate of 10^-2 needs, because the two-station bench runs at about 1,100 to 1,700 cycles a second on the shared machine.
+- Loading with fewer symbols an average than the thresholds' eight misses 10^-2 in the model loop: region 1 lost 12 of 512 PBs (2.3%) at four symbols and 45 of 512 (8.8%) at two (``make model-tonemap-loading``, one seed), because so few sound symbols often miss the bursts that a data frame meets.
+- At eight symbols the model loop meets 10^-2 over its three seeds (10 of 1,536 PBs in region 1, 0.65%), but its first seed alone lost 6 of 512 (1.2%), so the margin over the target is small.
+- ``top_tonemap_loading``: runs 1 and 3 lose 3 of 8 PBs of region 1's data frame, whose payload lies under the bursts, and run 2 loses none. B's estimate equals the model and region 1 loads 8,423 to 8,978 coded bits a symbol against 11,040 to 11,079 in region 0, but the power mean of four sound symbols, only some of them hit, lies below the burst noise that every payload symbol meets. This is the second attempt at the target, so the miss stays listed with these figures.
+- The ``top_tonemap_loading`` runs average four symbols, not the thresholds' eight, to stay near 450 s a run (eight would take about 900,000 cycles).
+- The estimator has no statistic of the symbols that bursts hit. A data frame that lies wholly under the bursts needs its load set by those symbols, which the power mean of a region's average gives only when most of the sound symbols are hit.
+- The PB error rate at the top level rests on one data frame of eight PBs a region a run, not on the 100 or more PBs a region that a rate of 10^-2 needs, because the two-station bench runs at about 1,100 to 1,700 cycles a second on the shared machine. The rate is measured by ``make model-tonemap-loading`` only.
+- The reset thresholds were swept on the log mean. On Gaussian noise the power mean reads 1.3 dB (two symbols) to 2.2 dB (eight) noisier, so the quiet regions keep that much margin beyond the sweep's, and the thresholds were not swept again on the power mean.
+- The power sums take the store from 32 to 64 register files (``make synth TOP=nks_tonemap``, 18,857 against 9,914 um² before them), and 28 of the 128 bits a word are unused.
 - A region-map data frame placed to end 8,000 cycles before tone-map region 3 (the last of the line cycle) ended was never sent, and one that ended 14,636 cycles before it was. The cause, in the engine's checked air time or in the test, was not found, so ``top_tonemap_loading`` keeps 16,000 cycles free.
 - A sender that changes its band is tested at unit level only (``tonemap_race``), not at the top level.
 
@@ -102,19 +106,20 @@ Top level
 
 - ``top_mode_channels``: run 2 (30 MHz band, GI 756, +150 ppm) passes 32 of 32 PBs. On the 50 MHz band run 1 (three taps, no offset) passes 32 of 32 but fails on the missing SACK of ``top_sustained``, and run 3 (GI 4712, -150 ppm) passes 15 of 32, because of the interpolator's leak above carrier 1,500 and the channel model next to half the sample rate (receive chapter, ``make model-top-mode-sco``).
 - ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556, three taps, +150 and -150 ppm) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712) passed before the channel estimator's latest changes. On the 50 MHz band run 10 is run 1 of ``top_mode_channels``, runs 11 and 12 (GI 556, +150 and -150 ppm) passed 22 of 32 each before the impulse threshold was raised, for the reasons of ``top_mode_channels``, and runs 13 to 18 were not made on the interpolator.
-- ``top_sustained`` and run 1 of ``top_review_top_mode`` (the same case): on the 50 MHz band every PB of the 32-PB frame passes within 3 iterations over the noiseless channel, but station B sends no SACK, whose cause was not examined, so the sender's TX status shows no response.
+- ``top_sustained`` and run 1 of ``top_review_top_mode``: on the 50 MHz band every PB of the 32-PB frame passes over the noiseless channel (within 3 iterations with early stop, and with early stop off at four iterations each or under the cap and deadline at limit 16), but station B sends no SACK, whose cause was not examined, so the sender's TX status shows no response.
 - ``top_modes_full`` (1,512 runs) was not run on the RTL. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` checks 5 on the RTL and ``make test`` none, because a frame of that map takes 102 to about 700 symbols.
 - The mode runs send in a TDMA region, so the modes are not checked with CSMA access, which the other loopback tests check with QPSK frames.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
 - The impairment and impulse tests run one or two seeds each. Failed PB records are checked at the top level in one frame of ``top_channel_impulse_fail``, where the estimator erases the two hit symbols, and dropped and short PBs are not exercised there.
-- Sustained decoding at four iterations a PB is measured in the decoder's unit test only (``make test-turbo_dec_throughput``), because the top-level frame of ``top_sustained`` is noiseless and its PBs stop after 1 to 3 iterations.
-- The last-PB status target is met only over the noiseless channel (``make test-top_review_top_mode``), not with multipath, clock offset or a full backlog.
+- The last-PB status target is met only over the noiseless channel (``make test-top_review_top_mode``, ``make test-top_sustained``), not with multipath or clock offset.
+- Sustained decoding at the top level is measured with early stop off over the noiseless channel (``make test-top_sustained``), not at an SNR near threshold, so the PBs' verdicts there say nothing about decoding near threshold.
+- ``top_sustained`` tells the backlog cap's cuts from the deadline's by time alone, taking the last sample at the ADC as the earliest frame end, because the bench has no probe on the decoder's cut cause.
 - The whole block has no layout, so its glue logic and the paths between units have only the synthesis estimate.
 
 Physical design
 ---------------
 
-- ``nks_rx_sync`` (the window interpolator), ``nks_chest``, ``nks_host``, ``nks_cae`` and ``nks_tonemap`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
+- ``nks_rx_sync`` (the window interpolator) and ``nks_cae`` changed after their last layout, so their layout and routed-equivalence figures are of the earlier RTL (physical design chapter).
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the synthesized netlist only, not the routed netlists or the receive path.
 - ``make equiv-routed`` is inconclusive for ``nks_common_sample``, because that top resets its flops from its own reset synchronizer.
 - Port paths are checked against one virtual clock latency at both corners.

@@ -336,13 +336,17 @@ and this plan does not vouch for their contents.
    * - ``nks_turbo_dec``
      - Hard decisions, iterations and mean LLR equal to the receive model,
        with the backlog cap and deadline judged as the decoder chapter
-       states. Throughput of at least 1.3 decoded bits a cycle at four
-       iterations.
+       states, with early stop on and off. Throughput of at least 1.3
+       decoded bits a cycle at four iterations. With early stop off, blocks
+       that pass at every verdict still run to their limit, and the cap and
+       the deadline still end them at four iterations (the last runs of
+       ``turbo_dec_throughput``, ``turbo_dec_backlog`` and
+       ``turbo_dec_deadline``).
      - ``turbo_dec_random``, ``turbo_dec_noiseless``, ``turbo_dec_limits``,
        ``turbo_dec_throughput``, ``turbo_dec_backlog``,
        ``turbo_dec_deadline``, ``turbo_dec_fc_first``, ``turbo_dec_reset``,
        ``turbo_dec_short``, ``turbo_dec_overlap``, ``turbo_dec_saturated``,
-       ``turbo_dec_m12``
+       ``turbo_dec_m12``, ``turbo_dec_no_early_stop``
    * - ``nks_rx_back``
      - FC records, admission, status records and dropped bodies under host
        stalls, against the receive model.
@@ -377,9 +381,10 @@ and this plan does not vouch for their contents.
        equal to the bit-true estimator model, and points and weights within
        the estimator chapter's bounds of a double-precision estimate, in both
        bands, with notches, a single carrier, erased symbols, window slips,
-       sound frames, a failed FC, reset, and a clock-offset estimate beyond
-       200 ppm.
-     - ``chest_bands``, ``chest_events``, ``chest_rate``, ``chest_weights``
+       sound frames, a failed FC, reset, an erased FC symbol whose FC passes,
+       and preambles of two and one averaged SYNCP periods.
+     - ``chest_bands``, ``chest_events``, ``chest_periods``, ``chest_rate``,
+       ``chest_weights``
    * - Receive chain (demapper, decoder, back end)
      - Whole frames from equalized points to status records against the
        receive model.
@@ -476,7 +481,8 @@ checked against its model on the RTL's own input at that unit's boundary:
 - Demapper: the model demaps the RTL's equalized carriers, and every LLR row
   beat must match in token fields and the four LLRs.
 - Decoder: the model decodes each block from the RTL's rows with an
-  iteration limit of 16. Every hard-decision stream must equal the model's
+  iteration limit of 16 and early stop, or with the receiver's ``RX_CFG``
+  where the test gives it (``top_sustained``). Every hard-decision stream must equal the model's
   decisions of the same iteration, and every done token must carry the
   number of streams sent and the model's mean LLR. A block that the RTL ends
   before the model's verdict (backlog cap or deadline) is counted, not
@@ -595,13 +601,20 @@ only the unit testbench measures.
        the last sample (DR-04).
      - Registered, known failing
    * - ``top_sustained``
-     - One 32-PB top-mode frame on all 1,974 carriers of the 50 MHz band at
-       GI 556, noiseless. Every PB passes, a PB that fails reports at least
-       four iterations, and the last status comes within 28,000 cycles of
-       the last sample at the ADC. It reports the iterations of each PB and
-       the decoder's rate, information bits over the cycles in which a
-       complete PB waited for or was in the decoder, against 1.3 bits a cycle
-       (DR-13).
+     - One top-mode frame of 32 PBs, the most a frame carries, on all 1,974
+       carriers of the 50 MHz band at GI 556, noiseless, with early stop off
+       at the receiver. Every PB passes with at least four iterations, and
+       the last status comes within 28,000 cycles of the last sample at the
+       ADC. Run 1 (limit 4) checks that every PB takes exactly four
+       iterations and that the decoder's rate, information bits over the
+       cycles in which a complete PB waited for or was in the decoder, is at
+       least 1.3 bits a cycle. Run 2 (limit 16) checks that the model, run to
+       the limit, gives every stream the RTL sent, that the backlog cap ends
+       at least one PB, and that the deadline ends the last PB, which has
+       nothing queued behind it for the cap. A cut
+       that comes before the last sample's cycle plus 21,000 is counted as
+       the cap's (DR-13, DR-18). Any assertion, among them the
+       synchronizer's ``a_window_not_overrun``, fails the run.
      - Registered, known failing
    * - ``top_mode_channels``
      - Noiseless 32-PB top-mode frames at GI 556, 756 and 4,712 on both bands,
@@ -1258,7 +1271,10 @@ estimate, which is also why BPSK at 16/21 needs more than at 8/9. 4096-QAM at
 above, so it is left out of the 8/9 offset. The reading lies 2.3 dB above the
 true SNR for QPSK at rate 1/2, 1.4 dB for 64-QAM and 1.3 dB for 4096-QAM,
 which is the 2.5 dB of the log mean less the noise of the channel estimate that
-the sound error also carries.
+the sound error also carries. These readings, and the set below, were taken on
+the log mean alone, before the estimator loaded on the larger of the log mean
+and the power mean (tone-map chapter). The search was not run again, and the
+maps below were.
 
 The set in the estimator's register units:
 
@@ -1287,59 +1303,60 @@ the estimator would, and sends 300 PBs over the maps in turn.
      - Result
    * - 8
      - 1/2
-     - 1,856
-     - 4 of 300
-     - above 10^-2 (95 % interval 0.5 to 3.4 %)
+     - 1,023
+     - 0 of 300
+     - met
    * - 12
      - 1/2
-     - 3,964
+     - 2,794
      - 0 of 300
      - met
    * - 16
      - 1/2
-     - 6,459
+     - 5,418
      - 0 of 300
      - met
    * - 20
-     - 16/21
-     - 5,705
+     - 1/2
+     - 7,250
      - 0 of 300
      - met
    * - 24
      - 16/21
-     - 7,710
+     - 6,946
      - 0 of 300
      - met
    * - 28
      - 16/21
-     - 9,141
+     - 8,666
      - 0 of 300
      - met
    * - 32
      - 8/9
-     - 9,498
+     - 9,050
      - 0 of 300
      - met
    * - 36
      - 8/9
-     - 11,116
+     - 10,754
      - 0 of 300
      - met
    * - 40
      - 8/9
-     - 12,095
+     - 12,212
      - 0 of 300
      - met
    * - 44
      - 8/9
-     - 12,947
+     - 13,726
      - 0 of 300
      - met
 
-The rate and bits are those of the first map at each SNR. At 8 dB the maps
-are BPSK and QPSK, and the frames of several symbols meet the clock-offset
-floor. Zero errors in 300 PBs bounds the PER at 1.3 % with 95 % confidence,
-not at 1 %.
+The rate and bits are those of the first map at each SNR. The maps come from
+the estimator's larger of the log mean and the power mean (tone-map chapter),
+which reads the noise higher than the log mean that the thresholds were swept
+on. At 8 dB the maps are BPSK and QPSK. Zero errors in 300 PBs bounds the
+PER at 1.3 % with 95 % confidence, not at 1 %.
 
 Formal and mutants
 ------------------

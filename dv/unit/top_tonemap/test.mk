@@ -39,11 +39,32 @@ test-top_tonemap_long:
 
 # The loading loop: B's estimate on the reset thresholds becomes A's map in
 # each region, and A's region-map data frames must pass at a PB error rate of
-# 10^-2 or less. make test runs the first, short run: regions 1 and 3, two
-# symbols an average, one data frame a region. make test-top_tonemap_loading
-# runs all three. The other two average eight symbols, as the thresholds
-# assume, in the large regions of top_tonemap_long, on two seeds.
-top_tonemap_loading_RUNS := "+seed=4 +average_log2=1 +rounds=1 +sounded=10 +data_rounds=1" \
-  "+seed=5 +average_log2=3 +symbols=8 +rounds=1 $(TONEMAP_LARGE_REGIONS) +data_rounds=1" \
-  "+seed=6 +average_log2=3 +symbols=8 +rounds=1 $(TONEMAP_LARGE_REGIONS) +data_rounds=1"
+# 10^-2 or less. Two regions make the line cycle (83 allocation units):
+# region 0 is quiet, and the bursts fall in region 1 on the symbols of its
+# sound frame and on the payload of its data frame, which ends as the region
+# ends. Region 0 is long enough for B's estimate to be read before its data
+# frame is queued in the next line cycle. One sound frame of four symbols a
+# region fills the average, and one data frame of at most eight PBs goes to
+# each region. The runs differ in their seed, and make test runs the first.
+# The thresholds' own eight symbols would take about 900,000 cycles in this
+# loop, so make model-tonemap-loading measures that case.
+TONEMAP_LOADING := +average_log2=2 +symbols=4 +rounds=1 +regions=2 +region_au=50 +mains_period=84992 +sounded=3 \
+  +impulse_from_milli=849 +impulse_to_milli=943 +data_pbs=8 +data_rounds=1
+top_tonemap_loading_RUNS := "+seed=4 $(TONEMAP_LOADING)" "+seed=5 $(TONEMAP_LOADING)" "+seed=6 $(TONEMAP_LOADING)"
 top_tonemap_loading_CI_COUNT := 1
+
+# The loading loop through the models alone, at least 100 PBs a region on the
+# channel of these tests, out of make test (a few minutes). MODEL_CHAIN_ARGS
+# can set +average_log2, +sound_symbols, +estimates, +frames, +pbs, +margin,
+# +threads and +seed.
+TONEMAP_CHAIN := build/model-chain/tonemap_chain
+TONEMAP_CHAIN_CPP := dv/model/tonemap_chain.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+TONEMAP_CHAIN_MODEL_LIB := build/model/libnks_model.a
+
+$(TONEMAP_CHAIN): $(TONEMAP_CHAIN_CPP) $(TONEMAP_CHAIN_MODEL_LIB) $(wildcard dv/model/*.h dv/top/*.h)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ $(TONEMAP_CHAIN_CPP) $(TONEMAP_CHAIN_MODEL_LIB) -lpthread
+
+.PHONY: model-tonemap-loading
+model-tonemap-loading: $(TONEMAP_CHAIN)
+	@set -o pipefail; $(TONEMAP_CHAIN) $(MODEL_CHAIN_ARGS) | tee build/model-chain/tonemap_loading.log
