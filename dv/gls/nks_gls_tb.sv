@@ -461,7 +461,7 @@ module nks_gls_tb;
     add_reset(16'h0008, 0, "STATUS");
     add_reset(16'h000C, 0, "IRQ_STATUS");
     add_reset(16'h0010, 0, "IRQ_ENABLE");
-    add_reset(16'h0018, 32'h8, "RX_CFG");
+    add_reset(16'h0018, 32'h108, "RX_CFG");
     add_reset(16'h001C, 756, "ROBO_GI");
     add_reset(16'h0024, 0, "TX_QUEUE");
     add_reset(16'h0030, 0, "MISSED_COUNT");

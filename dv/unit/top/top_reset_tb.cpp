@@ -22,7 +22,7 @@ std::vector<RegReset> reset_table() {
   std::vector<RegReset> table = {
       {0x0000, 0x4E4B5301, "ID"},        {0x0004, 0, "CTRL"},
       {0x0008, 0, "STATUS"},             {0x000C, 0, "IRQ_STATUS"},
-      {0x0010, 0, "IRQ_ENABLE"},         {0x0018, 0x8, "RX_CFG"},
+      {0x0010, 0, "IRQ_ENABLE"},         {0x0018, 0x108, "RX_CFG"},
       {0x001C, 756, "ROBO_GI"},          {0x0024, 0, "TX_QUEUE"},
       {0x0030, 0, "MISSED_COUNT"},       {0x0034, 0, "DROPPED_COUNT"},
       {0x0038, 0, "FC_FAIL_COUNT"},      {0x003C, 0, "PB_LEN_ERR_COUNT"},
