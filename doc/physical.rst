@@ -383,7 +383,9 @@ preparation, and its routed netlist ended equivalent to it. ``nks_demapper`` and
 laid out again on their current RTL, with the ROBO start search in
 ``nks_robo_search``, and both routed netlists ended equivalent to it. So were
 ``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``. The synthesis
-estimates at the slow corner that were repeated on the changed RTL are below.
+estimate of the whole block at the slow corner was repeated on the RTL with
+the window interpolator and the de-taper of the synchronizer and the
+early-stop bit, and is below.
 
 .. list-table::
    :header-rows: 1
@@ -392,12 +394,14 @@ estimates at the slow corner that were repeated on the changed RTL are below.
    * - Build
      - Setup, slow (ps)
      - Make target
-   * - ``nks_top``, 466,870 cells, 97,939 registers, 157,495 um²
-     - 14
+   * - ``nks_top``, 484,566 cells, 99,917 registers, 159,802 um²
+     - 92
      - ``make synth TOP=nks_top``
 
-The latest path of ``nks_top`` runs through the channel estimator's CORDIC
-in ``nks_chest_prep``. In the synthesis of ``nks_host`` (15 ps to spare) it
+The latest path of ``nks_top`` now runs within the twiddle rotation of FFT
+stage 10, from ``twiddle_re`` to the product ``re_by_cos``. On the RTL before
+the window interpolator it ran through the channel estimator's CORDIC in
+``nks_chest_prep``, with 14 ps to spare. In the synthesis of ``nks_host`` (15 ps to spare) it
 runs from ``map_query_req`` to ``mask_swap``, a port-to-port path through the
 commit decision.
 
@@ -472,7 +476,7 @@ netlists, the loopback tests, and the receive path with frames.
 Not taken through layout
 ------------------------
 
-The whole block (``nks_top``, 466,870 cells in synthesis) has no layout. It
+The whole block (``nks_top``, 484,566 cells in synthesis) has no layout. It
 is far past 40,000 cells, and no reduced-size build of it exists yet, so its
 timing rests on the synthesis estimate at the slow corner. Its units are in
 the table above, but the glue logic of the top (FFT arbitration and routing,
