@@ -441,6 +441,9 @@ simulator's default start and run 3 with a random one
 (``+verilator+rand+reset+2``). Every DAC sample of the frame is compared with the
 model's transmitter.
 
+The runs below are on the netlist of the RTL with the window interpolator and
+the de-taper in the synchronizer and the early-stop bit of ``RX_CFG``.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 40 20
