@@ -386,8 +386,8 @@ laid out again on their current RTL, with the ROBO start search in
 ``nks_robo_search``, and both routed netlists ended equivalent to it. So were
 ``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``. The synthesis
 estimate of the whole block at the slow corner was repeated on the RTL with
-the window interpolator and the de-taper of the synchronizer and the
-early-stop bit, and is below.
+the window interpolator and the de-taper of the synchronizer, the early-stop
+bit and the tone-map power sums, and is below.
 
 .. list-table::
    :header-rows: 1
@@ -396,14 +396,15 @@ early-stop bit, and is below.
    * - Build
      - Setup, slow (ps)
      - Make target
-   * - ``nks_top``, 484,566 cells, 99,917 registers, 159,802 um²
-     - 92
+   * - ``nks_top``, 485,063 cells, 100,021 registers, 168,680 um²
+     - 97
      - ``make synth TOP=nks_top``
 
-The latest path of ``nks_top`` now runs within the twiddle rotation of FFT
-stage 10, from ``twiddle_re`` to the product ``re_by_cos``. On the RTL before
-the window interpolator it ran through the channel estimator's CORDIC in
-``nks_chest_prep``, with 14 ps to spare. In the synthesis of ``nks_host`` (15 ps to spare) it
+The latest path of ``nks_top`` now runs in the synchronizer's clock-offset
+averaging (``nks_rx_sync_average``), from the product ``num_term`` into the
+accumulator ``numerator``. On the RTL before the window interpolator it ran
+through the channel estimator's CORDIC in ``nks_chest_prep``, with 14 ps to
+spare. In the synthesis of ``nks_host`` (15 ps to spare) it
 runs from ``map_query_req`` to ``mask_swap``, a port-to-port path through the
 commit decision.
 
@@ -444,7 +445,8 @@ simulator's default start and run 3 with a random one
 model's transmitter.
 
 The runs below are on the netlist of the RTL with the window interpolator and
-the de-taper in the synchronizer and the early-stop bit of ``RX_CFG``.
+the de-taper in the synchronizer, the early-stop bit of ``RX_CFG`` and the
+tone-map power sums.
 
 .. list-table::
    :header-rows: 1
@@ -481,7 +483,7 @@ netlists, the loopback tests, and the receive path with frames.
 Not taken through layout
 ------------------------
 
-The whole block (``nks_top``, 484,566 cells in synthesis) has no layout. It
+The whole block (``nks_top``, 485,063 cells in synthesis) has no layout. It
 is far past 40,000 cells, and no reduced-size build of it exists yet, so its
 timing rests on the synthesis estimate at the slow corner. Its units are in
 the table above, but the glue logic of the top (FFT arbitration and routing,

@@ -194,7 +194,7 @@ is an estimate at the slow corner before layout.
 | IFFT against exact DFT, worst RMS / peak error | 3 / 12 LSB | 1.97 / 6.61 LSB | `make test-fft_numpy`, `make test-fft_model` |
 | Fixed point against double at PER 10^-2, 4 iterations, whole receive chain | within 0.5 dB | MINI-ROBO, ROBO and HS-ROBO 0.00 dB, 64-QAM 16/21 0.07 dB, 4096-QAM 8/9 0.09 dB (37.90 against 37.81 dB) | `make study-chain` |
 | Fixed point against double at PER 10^-2, 4 iterations, at the constellation | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, without FFT, sync or estimation | `make study` |
-| Whole block at 2,500 ps | met | met by 92 ps; 484,566 cells, 99,917 registers, 159,802 um² (estimate before layout, on the RTL with the window interpolator and the de-taper) | `make synth TOP=nks_top` |
+| Whole block at 2,500 ps | met | met by 97 ps; 485,063 cells, 100,021 registers, 168,680 um² (estimate before layout, on the RTL with the window interpolator, the de-taper and the tone-map power sums) | `make synth TOP=nks_top` |
 | Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_tx_bits`, 99,775 cells: setup +468.6 / +982.9 ps, hold +13.9 / +8.9 ps, 0 violations); the layouts of `nks_rx_sync` and `nks_cae` predate their current RTL; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
 | Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out; not run on the current RTL of the two units above | `make equiv-routed TOP=unit` |
 | Synthesized `nks_top` from unknown state: every control output known from the first edge in reset, and a top-level test passed | passes | reset test 5 of 5 seeds passed in four states; `top_tx` 2 of 2 runs passed on the netlist, every DAC sample equal to the model's; cell timing off; on the RTL with the window interpolator and the de-taper | `make gls` |
