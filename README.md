@@ -197,7 +197,7 @@ is an estimate at the slow corner before layout.
 | Whole block at 2,500 ps | met | met by 97 ps; 485,063 cells, 100,021 registers, 168,680 um² (estimate before layout, on the RTL with the window interpolator, the de-taper and the tone-map power sums) | `make synth TOP=nks_top` |
 | Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_tx_bits`, 99,775 cells: setup +468.6 / +982.9 ps, hold +13.9 / +8.9 ps, 0 violations); the layouts of `nks_rx_sync` and `nks_cae` predate their current RTL; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
 | Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out; not run on the current RTL of the two units above | `make equiv-routed TOP=unit` |
-| Synthesized `nks_top` from unknown state: every control output known from the first edge in reset, and a top-level test passed | passes | reset test 5 of 5 seeds passed in four states; `top_tx` 2 of 2 runs passed on the netlist, every DAC sample equal to the model's; cell timing off; on the RTL with the window interpolator and the de-taper | `make gls` |
+| Synthesized `nks_top` from unknown state: every control output known from the first edge in reset, and a top-level test passed | passes | reset test 5 of 5 seeds passed in four states; `top_tx` 2 of 2 runs passed on the netlist, every DAC sample equal to the model's; cell timing off; on the RTL with the window interpolator, the de-taper and the tone-map power sums | `make gls` |
 | Top mode over three taps and at +150 and -150 ppm, GI 556, 756 and 4,712, both bands | every PB within 4 iterations | 30 MHz band: 32 of 32 PBs in `make run-top_mode_channels.2` and in runs 1 to 9 of `top_mode_channels_all`; 50 MHz band: 32 of 32 in `make run-top_mode_channels.1` (a failed run for the missing SACK), 15 of 32 in its run 3, and before the impulse threshold was raised 22 of 32 in runs 11 and 12 of the eighteen; runs 4 to 9 were made before the channel estimator's latest changes, and runs 13 to 18 not on this RTL | `make test-top_mode_channels`, `make test-top_mode_channels_all` |
 | Top mode at +150 and -150 ppm through the receive models, GI 556 | none given | 32 of 32 PBs on the 30 MHz band, 24 and 25 of 32 on the 50 MHz band; 0 of 32 on both without the window interpolator | `make model-top-mode-sco` |
 | Top mode through the receive models, GI 556, noiseless channel, worst payload symbol's EVM up to carrier 1,228 | none given | 30 MHz band -39.3 dB with the de-taper, -34.7 dB without; 50 MHz band -39.2 and -35.4 dB, 32 of 32 PBs either way | `make model-top-mode-detaper` |
