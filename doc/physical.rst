@@ -247,12 +247,12 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_rx_back``
    * - ``nks_rx_sync``
-     - 41,365 / 56,738 (10 macros)
-     - 23,621 um² (15,374 in macros), 240.6 um square
-     - 267.0
-     - 19.0
-     - 680.7
-     - 9.1
+     - 55,143 / 71,543 (10 macros)
+     - 25,621 um² (15,374 in macros), 250.5 um square
+     - 310.3
+     - 15.6
+     - 648.5
+     - 5.1
      - 0
      - ``make pnr TOP=nks_rx_sync``
    * - ``nks_demapper``
@@ -375,17 +375,20 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-Two units changed after their last layout: ``nks_rx_sync`` (the window
-interpolator) and ``nks_cae``. Their rows in the table above, and their
-routed-equivalence results, are of the earlier RTL. ``nks_chest`` was laid
-out again on its current RTL, with the preamble preparation, and its routed
-netlist ended equivalent to it. ``nks_tonemap`` was laid out again with the
+One unit changed after its last layout: ``nks_cae``. Its row in the table
+above, and its routed-equivalence result, are of the earlier RTL.
+``nks_rx_sync`` was laid out again on its current RTL, with the window
+interpolator and the de-taper, and its routed netlist ended equivalent to it.
+``nks_chest`` was laid out again on its current RTL, with the preamble
+preparation, and its routed netlist ended equivalent to it. ``nks_tonemap`` was laid out again with the
 power sums, which double its store to 64 register files, and its routed
 netlist ended equivalent to that RTL. ``nks_demapper`` and ``nks_tx_bits`` were
 laid out again on their current RTL, with the ROBO start search in
 ``nks_robo_search``, and both routed netlists ended equivalent to it. So were
 ``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``. The synthesis
-estimates at the slow corner that were repeated on the changed RTL are below.
+estimate of the whole block at the slow corner was repeated on the RTL with
+the window interpolator and the de-taper of the synchronizer, the early-stop
+bit and the tone-map power sums, and is below.
 
 .. list-table::
    :header-rows: 1
@@ -394,12 +397,15 @@ estimates at the slow corner that were repeated on the changed RTL are below.
    * - Build
      - Setup, slow (ps)
      - Make target
-   * - ``nks_top``, 466,870 cells, 97,939 registers, 157,495 um²
-     - 14
+   * - ``nks_top``, 485,063 cells, 100,021 registers, 168,680 um²
+     - 97
      - ``make synth TOP=nks_top``
 
-The latest path of ``nks_top`` runs through the channel estimator's CORDIC
-in ``nks_chest_prep``. In the synthesis of ``nks_host`` (15 ps to spare) it
+The latest path of ``nks_top`` now runs in the synchronizer's clock-offset
+averaging (``nks_rx_sync_average``), from the product ``num_term`` into the
+accumulator ``numerator``. On the RTL before the window interpolator it ran
+through the channel estimator's CORDIC in ``nks_chest_prep``, with 14 ps to
+spare. In the synthesis of ``nks_host`` (15 ps to spare) it
 runs from ``map_query_req`` to ``mask_swap``, a port-to-port path through the
 commit decision.
 
@@ -439,6 +445,10 @@ simulator's default start and run 3 with a random one
 (``+verilator+rand+reset+2``). Every DAC sample of the frame is compared with the
 model's transmitter.
 
+The runs below are on the netlist of the RTL with the window interpolator and
+the de-taper in the synchronizer, the early-stop bit of ``RX_CFG`` and the
+tone-map power sums.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 40 20
@@ -474,7 +484,7 @@ netlists, the loopback tests, and the receive path with frames.
 Not taken through layout
 ------------------------
 
-The whole block (``nks_top``, 466,870 cells in synthesis) has no layout. It
+The whole block (``nks_top``, 485,063 cells in synthesis) has no layout. It
 is far past 40,000 cells, and no reduced-size build of it exists yet, so its
 timing rests on the synthesis estimate at the slow corner. Its units are in
 the table above, but the glue logic of the top (FFT arbitration and routing,
