@@ -21,7 +21,7 @@ Receive synchronizer
 --------------------
 
 - ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP frame 0 is received and frame 1 is never recorded, so 1 of 2 frames, although ``make test-rx_sync_tone_above`` finds both frames' timing at unit level. The model chain with this tone detects no frame at 4 of 8 tone phases.
-- Clock-offset estimate under an off-grid tone: with a tone at 21.234567 MHz as strong as the SYNCP the model's estimate ``q`` reads 11,600 to 14,300 on a channel without offset. The estimator takes an estimate beyond 200 ppm as 0, which lets ``top_sync_tones`` pass, but an error below that limit would reach the FC symbol unchecked.
+- Clock-offset estimate under an off-grid tone: with a tone at 21.234567 MHz as strong as the SYNCP the model's estimate ``q`` reads 11,600 to 14,300 on a channel without offset. The synchronizer reads an estimate beyond 200 ppm as 0, which lets ``top_sync_tones`` pass, but an error below that limit would reach the FC symbol unchecked.
 - Gain step after an early detection: at 20 dB SNR a preamble detected 254 samples in can step the gain down by 24 and fail by the weak rule, so the frame is received only by a second detection later in the same preamble (``make run-rx_sync_impulse_boundary.2``). How often this happens over seeds and SNR was not measured.
 - Correlation reference: ``make test-rx_sync_xcorr`` writes the reference and swaps its copies on the cross-correlation alone, and ``make test-rx_sync_reference`` on the synchronizer, only in the idle time before the first PPDU. No top-level run checks detection after a mask commit.
 - Failure timing: the chapter does not fix the cycle at which a failed frame returns to search, so the testbench accepts the unit up to 16 samples after the model and compares nothing after it. A frame dropped for an unsettled gain or for impulses in every averaged period is not exercised.
@@ -36,7 +36,7 @@ Receive synchronizer
 - Window interpolation: the interpolator's shift ``h`` takes the estimator's drift to ``W + 2048``, but the slip ``r`` is left in, so the windows' delay is off the estimator's by ``q r 2^-24`` samples, 0.43 at the end of the longest frame at 150 ppm, which the estimator's loop must follow. Found by reasoning, not measured.
 - Interpolator area: ``make synth TOP=nks_rx_sync`` meets 2,500 ps with the interpolator (receive chapter), but the interpolator's own share of the 55,143 cells was not separated.
 - De-taper: below GI 744 the window's ramp samples are divided by the window value, which is exact only over a flat channel with exact frame timing. Over multipath or with a timing error a ramp sample is off by up to 0.2% per sample of delay (receive chapter), and ``make model-top-mode-detaper`` measures only the noiseless channel and +150 ppm, not a sweep of channels. ``make synth TOP=nks_rx_sync`` with the stage meets 2,500 ps with 44 ps to spare before layout, and the layout with it meets 2,500 ps (physical design chapter).
-- Periods left out for impulses, or ``M`` of 2 or 1, move the centre of the preamble average by up to 1,536 samples from what the estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm). Not tested.
+- Periods left out for impulses, or ``M`` of 2 or 1, move the centre of the preamble average by up to 1,536 samples from what the estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm). The estimator is run with ``M`` of 2 and 1 at 40 ppm (``make test-chest_periods``), but periods left out for impulses are not tested.
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
 - Active-copy writes: a write to the active reference copy in the four cycles in which a sample's taps are read reaches only the taps read after it, where the model writes between samples. Only the reset build writes the active copy, before detection is allowed and with the signs the copy already holds after reset. Found by reasoning, not tested.

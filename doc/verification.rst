@@ -1130,8 +1130,8 @@ the FFT model's output by least squares and rounded).
 Every mode was measured at the FFT's current receive level, 4096-QAM with
 ``make study-chain CHAIN_FLAGS="--mode=4"`` and the others with
 ``CHAIN_FLAGS="--mode=0 --mode=1 --mode=2 --mode=3"``. The three ROBO modes
-were run again after the estimator's clock-offset limit and FC weight limit
-were added, with the same result at every point. 64-QAM and 4096-QAM were not
+were run again after the 200 ppm clock-offset limit (now the synchronizer's)
+and the estimator's FC weight limit were added, with the same result at every point. 64-QAM and 4096-QAM were not
 run again, because by reasoning neither limit acts on them here (the FC is
 taken as decoded, and the clock-offset estimate stays within 200 ppm at
 their SNRs). No ADC sample clips at the AGC target of 50. The ``clipped``
