@@ -68,7 +68,7 @@ First review
      - ``make test-turbo_dec_backlog`` at unit level. Top level: ``make
        test-top_review_top_mode``, 32 PBs at an iteration limit of 16 on
        the 50 MHz band clean and with impulses, and on the 30 MHz band
-       clean (fails, see the known issues).
+       clean.
    * - DR-05
      - high
      - The host holds the RX PB stream for 100 us at the end of a burst.
@@ -172,8 +172,8 @@ Second review
        run 2, at limit 16, the cap ends 26 PBs (24 at four iterations, two
        at 15), the deadline ends the last at seven, no PB ends before four,
        and the last status comes 21,513 cycles after the last sample. Every
-       PB passes in both runs, and the synchronizer's buffer assertions
-       held. Both runs fail only on the missing SACK (known issues).
+       PB passes in both runs, the synchronizer's buffer assertions held,
+       and B's SACK reaches A's TX status.
    * - DR-14
      - medium
      - A steady tone at 9.765625 MHz repeats every 512 samples. Its lag-512
@@ -247,8 +247,7 @@ integration. Its case numbers continue those above.
      - ``make test-turbo_dec_backlog`` and ``turbo_dec_deadline``. Top level:
        ``make test-top_sustained``, which checks four or more iterations on
        every PB with early stop off, and in which the cap and the deadline
-       end PBs at four iterations or more (DR-13). It fails only on the
-       missing SACK (known issues).
+       end PBs at four iterations or more (DR-13).
    * - DR-19
      - high
      - The host stalls the RX PB stream, a good 40-symbol FC is refused and

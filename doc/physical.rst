@@ -202,12 +202,12 @@ cells and macros.
      - DRC
      - Make target
    * - ``nks_cae``
-     - 13,392 / 18,781
-     - 2,422 um², 74.1 um square
-     - 51.6
-     - 18.1
-     - 460.2
-     - 9.9
+     - 13,473 / 20,078
+     - 2,543 um², 74.4 um square
+     - 44.7
+     - 23.5
+     - 440.4
+     - 10.1
      - 0
      - ``make pnr TOP=nks_cae``
    * - ``nks_common_sample``
@@ -339,7 +339,7 @@ A hold repair on the routed design was not tried, because the flow does not
 run one.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
-``nks_mapper`` to 2,786 in ``nks_cae``, 8,044 in ``nks_common_sample``,
+``nks_mapper`` to 3,886 in ``nks_cae``, 8,044 in ``nks_common_sample``,
 17,589 in ``nks_turbo_dec`` and 29,740 in ``nks_host``. The platform's RAM
 and register-file macros ask 50 ps of hold on every input pin, and every path
 between registers must cover the 30 ps hold uncertainty. The virtual port
@@ -375,8 +375,8 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-One unit changed after its last layout: ``nks_cae``. Its row in the table
-above, and its routed-equivalence result, are of the earlier RTL.
+``nks_cae`` was laid out again on its current RTL, with the early-stop field
+in its host settings, and its routed netlist ended equivalent to it.
 ``nks_rx_sync`` was laid out again on its current RTL, with the window
 interpolator and the de-taper, and its routed netlist ended equivalent to it.
 ``nks_chest`` was laid out again on its current RTL, with the preamble
@@ -386,7 +386,9 @@ netlist ended equivalent to that RTL. ``nks_demapper`` and ``nks_tx_bits`` were
 laid out again on their current RTL, with the ROBO start search in
 ``nks_robo_search``, and both routed netlists ended equivalent to it. So were
 ``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``. The synthesis
-estimates at the slow corner that were repeated on the changed RTL are below.
+estimate of the whole block at the slow corner was repeated on the RTL with
+the window interpolator and the de-taper of the synchronizer, the early-stop
+bit and the tone-map power sums, and is below.
 
 .. list-table::
    :header-rows: 1
@@ -395,12 +397,15 @@ estimates at the slow corner that were repeated on the changed RTL are below.
    * - Build
      - Setup, slow (ps)
      - Make target
-   * - ``nks_top``, 466,870 cells, 97,939 registers, 157,495 um²
-     - 14
+   * - ``nks_top``, 485,063 cells, 100,021 registers, 168,680 um²
+     - 97
      - ``make synth TOP=nks_top``
 
-The latest path of ``nks_top`` runs through the channel estimator's CORDIC
-in ``nks_chest_prep``. In the synthesis of ``nks_host`` (15 ps to spare) it
+The latest path of ``nks_top`` now runs in the synchronizer's clock-offset
+averaging (``nks_rx_sync_average``), from the product ``num_term`` into the
+accumulator ``numerator``. On the RTL before the window interpolator it ran
+through the channel estimator's CORDIC in ``nks_chest_prep``, with 14 ps to
+spare. In the synthesis of ``nks_host`` (15 ps to spare) it
 runs from ``map_query_req`` to ``mask_swap``, a port-to-port path through the
 commit decision.
 
@@ -440,6 +445,10 @@ simulator's default start and run 3 with a random one
 (``+verilator+rand+reset+2``). Every DAC sample of the frame is compared with the
 model's transmitter.
 
+The runs below are on the netlist of the RTL with the window interpolator and
+the de-taper in the synchronizer, the early-stop bit of ``RX_CFG`` and the
+tone-map power sums.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 40 20
@@ -475,7 +484,7 @@ netlists, the loopback tests, and the receive path with frames.
 Not taken through layout
 ------------------------
 
-The whole block (``nks_top``, 466,870 cells in synthesis) has no layout. It
+The whole block (``nks_top``, 485,063 cells in synthesis) has no layout. It
 is far past 40,000 cells, and no reduced-size build of it exists yet, so its
 timing rests on the synthesis estimate at the slow corner. Its units are in
 the table above, but the glue logic of the top (FFT arbitration and routing,

@@ -74,6 +74,12 @@ within 1.25 times ``LINE_CFG`` after reset, the first beacon period starts
 free-running at that moment, so a station without a mains signal still gets
 regions.
 
+The first period runs on ``LINE_CFG`` and the region tables as they stand at
+its start, so the host must write them before the first crossing can be
+taken. Otherwise the first period lasts twice the reset ``LINE_CFG`` (40 ms)
+with no region in it, and the station sends nothing in that time, automatic
+SACKs included. Tables written later take effect at the second period.
+
 Regions
 -------
 
@@ -270,6 +276,15 @@ as successes when their last sample is sent.
 
 After either outcome the kept count is dropped. Beacons and TDMA frames do
 not touch the back-off state.
+
+The response window must cover ``RIFS``, the switch gap, the SACK's air time,
+the channel delay both ways and the sender's FC decoding. With the reset
+``RIFS`` and ``ROBO_GI`` the sender takes the TX status of a 32-PB top-mode
+frame on the 50 MHz band, with the SACK's results, 87,099 cycles after the
+frame's last sample (``make run-top_review_top_mode.1``), inside the reset
+``RESP_WAIT`` of 100,000 cycles. The SACK's air time grows by 4 cycles with
+each sample of ``ROBO_GI``, so a ``ROBO_GI`` above 3,900 samples needs a
+longer ``RESP_WAIT``.
 
 Carrier sense
 -------------
@@ -475,12 +490,11 @@ Test                What it runs
 Running ``make coverage-NAME`` for every ``cae_*`` test and
 ``scripts/coverage.py`` over their data gives 94.7% of the lines and 92.0% of
 the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
-from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,537 cells
-and meets 400 MHz at the slow corner by the synthesis estimate with 4 ps to
+from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,473 cells
+and meets 400 MHz at the slow corner by the synthesis estimate with 10 ps to
 spare. The layout figures are in the physical design chapter
-(``make pnr TOP=nks_cae``). They are of the engine before the lost-round
-rule, ``END_LEAD``, ``tx_sack`` and the back-off outputs, and were not made
-again.
+(``make pnr TOP=nks_cae``), and the routed netlist is equivalent to the RTL
+(``make equiv-routed TOP=nks_cae``).
 
 Proofs
 ~~~~~~

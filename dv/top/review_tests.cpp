@@ -46,7 +46,23 @@ StationSetup station_setup(int station, const BenchConfig &config, const ToneMap
 void start_link(Bench &bench, const Link &link) {
   for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
   bench.run(3);
+
+  // The first beacon period starts at the first mains crossing and runs on
+  // the line period and tables in force then. A mask commit makes a station's
+  // setup longer than the time to that crossing, so both stations get their
+  // line period and regions before either setup starts.
+  for (int s = 0; s < kStations; ++s) {
+    bench.write_ok(s, kRegLineCfg, uint32_t(link.setup[s].line_cycles));
+    bench.write_ok(s, kRegAccessRegion, link.setup[s].access_region);
+    bench.write_ok(s, kRegTmRegion, (1u << 31) | (uint32_t(link.setup[s].tone_map) << 16));
+  }
   for (int s = 0; s < kStations; ++s) bench.setup(s, link.setup[s]);
+  for (int s = 0; s < kStations; ++s) {
+    const uint32_t period = bench.read_ok(s, kRegLinePeriod);
+    bench.check(period == 0 || period == uint32_t(link.setup[s].line_cycles),
+                "station " + std::to_string(s) + " runs its first beacon period on a line period of " +
+                    std::to_string(period) + " cycles, not on LINE_CFG");
+  }
 }
 
 ToneMap uniform_map(ToneCode code, CodeRate rate, int gi) {
@@ -812,6 +828,8 @@ void top_mode(Bench &bench, const BenchConfig &config, const TopModeRun &run) {
   for (int i = 0; i < count; ++i) passed_bits |= pb_result(packets[size_t(i)]) == rx::PbResult::pass ? 1u << i : 0u;
   const RxRecord status = take_tx_status(bench, kStationA, 0x61, "top-mode frame");
   const bool heard = (status.words[0] >> 18) & 1;
+  std::fprintf(stderr, "  TX status taken %ld cycles after the PPDU's last sample\n",
+               status.cycle - (burst.start + burst.cycles));
   if (impulses && !heard) {
     check_tx_status(bench, status, 0x61, TxResultCode::sent, false, true, 0, "top-mode frame");
   } else {
