@@ -24,9 +24,10 @@ Receive synchronizer
 - Clock-offset estimate under an off-grid tone: with a tone at 21.234567 MHz as strong as the SYNCP the model's estimate ``q`` reads 11,600 to 14,300 on a channel without offset. The synchronizer reads an estimate beyond 200 ppm as 0, which lets ``top_sync_tones`` pass, but an error below that limit would reach the FC symbol unchecked.
 - Gain step after an early detection: at 20 dB SNR a preamble detected 254 samples in can step the gain down by 24 and fail by the weak rule, so the frame is received only by a second detection later in the same preamble (``make run-rx_sync_impulse_boundary.2``). How often this happens over seeds and SNR was not measured.
 - Correlation reference: ``make test-rx_sync_xcorr`` and ``make test-rx_sync_reference`` write and swap the reference only in the idle time before the first PPDU. At the top level the ``top_review_mask_*`` tests commit masks on both stations while idle and compare both synchronizers with a model whose reference follows each commit, but no run commits while a frame is close, where that model swaps some samples after the unit, when the host reads the commit done.
-- ``top_review_mask_detect``: after station A's first mask commit (the 30 MHz band notched from carrier 652 up), the preamble and FC blocks of A's synchronizer for B's SACK differ in 4,072 and 4,085 of 4,096 samples from the model's, with the new mask's reference and with the reset mask's alike. Both models give the same detection, boundary, ``M``, gain and ``q`` for that frame, and the unit's ``afe_gain`` and ``sco_q`` equal theirs. The SACK is still decoded, B's blocks under the same mask equal the model's, and after the second commit both stations match. The cause was not found.
 - ``top_review_mask_blocks``: with the SYNCP carriers kept in alternate blocks of four, B's synchronizer and its model detect the frame after the first commit 61 samples before the reset mask's reference does, and establish no frame. By reasoning, this reference's correlation has sidelobes above the detection threshold near lags of 64 samples, where the blocks repeat, and the peak is taken only within ``PEAK_SPAN`` (8 samples) of detection. The interface chapter allows such a mask.
 - ``top_review_mask_sparse``: with 10 of the 144 SYNCP carriers kept the preamble carries 11.6 dB less power, so the gain set on it makes B's synchronizer and its model erase the FC symbol as an impulse, and the frame is lost. The interface chapter refuses only a mask that leaves fewer than 128 used carriers.
+- Late SACK information: the return to search when a SACK's frame information comes after sample ``frame last + TAIL_HOLD`` is compared with the model only at the top level, by ``make run-top_review_mask_detect.1``, because no ``rx_sync_*`` unit test delivers frame information that late.
+- Layout of ``nks_rx_sync``: the figures of ``nks_rx_sync`` in the physical design chapter come from the layout before the return to search on late SACK information was added to its control, and that change has been synthesized (41 ps to spare at 2,500 ps) but not laid out again.
 - PRS under a mask: the probe counts the products of all 142 SYNCP carriers whatever the mask, and a notched carrier spoils up to three of them, so by reasoning about 12 isolated notched SYNCP carriers can bring a clean PRS below ``PROBE_PASS``, as can every mask of the ``top_review_mask_*`` tests. No test checks a PRS under a mask.
 - Failure timing: the chapter does not fix the cycle at which a failed frame returns to search, so the testbench accepts the unit up to 16 samples after the model and compares nothing after it. A frame dropped for an unsettled gain or for impulses in every averaged period is not exercised.
 - Impulse threshold: a burst is marked only at 13.8 dB above the AGC target over 16 samples (receive chapter), so weaker bursts, such as most of those of ``top_channel_impulses``, reach the decoder unerased, because a lower threshold erased clean symbols on the 50 MHz band.
@@ -39,7 +40,7 @@ Receive synchronizer
 - Channel model: at a clock offset the loopback tests' resampler (reach 128) is within -79 dB of exact up to carrier 1,983 but only -48 dB at carrier 2,015 and worse above, so carriers 2,016 to 2,047 of the 50 MHz band see the test channel's error as well. A reach that is exact up to 2,047 (6,144) needs a channel latency above 6,146 samples, which by reasoning pushes the sender's wait for the SACK past ``RESP_WAIT``, so it is used in the model chain only.
 - Window interpolation: the interpolator's shift ``h`` takes the estimator's drift to ``W + 2048``, but the slip ``r`` is left in, so the windows' delay is off the estimator's by ``q r 2^-24`` samples, 0.43 at the end of the longest frame at 150 ppm, which the estimator's loop must follow. Found by reasoning, not measured.
 - Interpolator area: ``make synth TOP=nks_rx_sync`` meets 2,500 ps with the interpolator (receive chapter), but the interpolator's own share of the 55,143 cells was not separated.
-- De-taper: below GI 744 the window's ramp samples are divided by the window value, which is exact only over a flat channel with exact frame timing. Over multipath or with a timing error a ramp sample is off by up to 0.2% per sample of delay (receive chapter), and ``make model-top-mode-detaper`` measures only the noiseless channel and +150 ppm, not a sweep of channels. ``make synth TOP=nks_rx_sync`` with the stage meets 2,500 ps with 44 ps to spare before layout, and the layout with it meets 2,500 ps (physical design chapter).
+- De-taper: below GI 744 the window's ramp samples are divided by the window value, which is exact only over a flat channel with exact frame timing. Over multipath or with a timing error a ramp sample is off by up to 0.2% per sample of delay (receive chapter), and ``make model-top-mode-detaper`` measures only the noiseless channel and +150 ppm, not a sweep of channels. ``make synth TOP=nks_rx_sync`` with the stage meets 2,500 ps with 41 ps to spare before layout, and the layout with it meets 2,500 ps (physical design chapter).
 - Periods left out for impulses, or ``M`` of 2 or 1, move the centre of the preamble average by up to 1,536 samples from what the estimator's drift to the FC symbol assumes (about 0.06 samples at 40 ppm). The estimator is run with ``M`` of 2 and 1 at 40 ppm (``make test-chest_periods``), but periods left out for impulses are not tested.
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.

@@ -793,7 +793,12 @@ window starts after the frame's last sample.
 
 Search starts again with sample ``frame last + 1 + TAIL_HOLD``, which lets the
 last window go into the FFT before a probe block can queue behind it. The
-medium is still held by the interframe spaces at that time.
+medium is still held by the interframe spaces at that time. When the frame
+information of a SACK comes after sample ``frame last + TAIL_HOLD`` has been
+taken, ``n0`` is the first sample whose ``afe_tick`` comes in or after the
+cycle after the token, as for ``fc_fail``. The start of the next search sets
+the phase of the AGC blocks and with it ``ng``, so a sample either way can move
+the next detection by one sample when it is held by ``AGC_HOLD``.
 
 States
 ------

@@ -595,6 +595,15 @@ void Synchronizer::frame_info(int frame_id, int frame_type, bool fc_fail, int sy
     start_search(next_sample());
     return;
   }
+  // A SACK whose info comes after the tail hold ends the frame at once and
+  // restarts the search with the next sample, as a failed FC does.
+  const long last = f_ + 5120 + (4096 + fc_gi_) + 247 + last_slip_;
+  if (fc_sent_ && sym_count == 0 && next_sample() - 1 >= last + kTailHold) {
+    ends.push_back({current_id_, last});
+    drop_busy(next_sample() + 1);
+    start_search(next_sample());
+    return;
+  }
   info_seen_ = true;
   frame_type_ = frame_type;
   sym_count_ = sym_count;

@@ -710,11 +710,17 @@ module nks_rx_sync_ctrl #(
             end
             FR_END: begin
               // The last window can start after the frame's last sample when frame info was late.
+              // A SACK whose frame info comes after the tail hold restarts the
+              // search here, so that n0 follows the token as for a failed FC.
               if (reached(written, frame_last)) begin
                 frame_end <= 1'b1;
                 frame_end_id <= frame_id;
                 cs_busy <= 1'b0;
                 frame_state <= FR_TAIL;
+                if (reached(written, frame_last + TAIL_HOLD)) begin
+                  state   <= ST_SEARCH;
+                  restart <= 1'b1;
+                end
               end
             end
             FR_DROP: begin
