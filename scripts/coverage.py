@@ -62,6 +62,8 @@ NO_POINTS = {
     "rtl/host/nks_host_pkg.sv": "parameters, types and a function that no build calls at run time",
     "rtl/rx_back/nks_rx_back.sv": "instances and parameters only",
     "rtl/rx_sync/nks_rx_sync_ref_pkg.sv": "generated constant table",
+    "rtl/rx_sync/nks_rx_sync_detaper_pkg.sv": "generated constant table",
+    "rtl/rx_sync/nks_rx_sync_interp_pkg.sv": "generated constant table",
     "rtl/shaper/nks_preamble_pkg.sv": "generated constant tables",
     "rtl/tonemap/nks_tonemap_pkg.sv": "types and functions for which Verilator makes no points",
     "rtl/top/nks_top_fft_route.sv": "continuous assignments only",
