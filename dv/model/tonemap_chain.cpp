@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "afe_model.h"
+#include "chain_steps.h"
 #include "channel_model.h"
 #include "nks_model.h"
 #include "nks_model_chest.h"
@@ -19,6 +20,9 @@
 #include "tx_selftest.h"
 
 using namespace nks;
+using nks::chain::rx_symbol;
+using nks::chain::transform;
+using nks::chain::arg;
 using nks::selftest::Random;
 
 namespace {
@@ -73,22 +77,6 @@ top::ChannelConfig channel_config(double start_phase, uint64_t seed) {
   config.mains_phase = phase - std::floor(phase);
   config.seed = seed;
   return config;
-}
-
-chest::FftOut transform(const sync::FftInput &block) {
-  FftBlock in{std::vector<Cint>(kFftSize), std::vector<uint8_t>(kFftSize), block.exponent};
-  for (int t = 0; t < kFftSize; ++t) in.x[size_t(t)] = {block.re[size_t(t)], block.im[size_t(t)]};
-  const FftBlock out = fft(in);
-  return chest::FftOut{block.token, out.exponent, out.x};
-}
-
-rx::RxSymbol rx_symbol(const chest::SymbolOut &out) {
-  rx::RxSymbol symbol;
-  symbol.erased = out.token.erased;
-  for (const chest::Beat &beat : out.beats) {
-    symbol.carriers.push_back({beat.point_i, beat.point_q, beat.weight, beat.code});
-  }
-  return symbol;
 }
 
 // RECEPTION
@@ -326,16 +314,6 @@ void send_data(const Options &options, uint64_t seed, int r, int loop, const Est
       }
     }
   }
-}
-
-long arg(int argc, char **argv, const char *name, long fallback) {
-  const size_t length = std::strlen(name);
-  for (int k = 1; k < argc; ++k) {
-    if (argv[k][0] == '+' && std::strncmp(argv[k] + 1, name, length) == 0 && argv[k][1 + length] == '=') {
-      return std::strtol(argv[k] + 2 + length, nullptr, 0);
-    }
-  }
-  return fallback;
 }
 
 }  // namespace

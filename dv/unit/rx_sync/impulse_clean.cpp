@@ -6,12 +6,14 @@
 #include <vector>
 
 #include "afe_model.h"
+#include "chain_steps.h"
 #include "channel_model.h"
 #include "nks_model.h"
 #include "nks_model_sync.h"
 #include "tx_selftest.h"
 
 using namespace nks;
+using nks::chain::arg;
 using nks::selftest::Random;
 
 namespace {
@@ -22,16 +24,6 @@ constexpr int kWindow = 16;
 constexpr double kThreshold = double(int64_t(3) << 23);
 constexpr double kTarget16 = double(int64_t(1) << 20);  // AGC target over 16 samples
 constexpr double kFormerThreshold = double(int64_t(1) << 23);
-
-long arg(int argc, char **argv, const char *name, long fallback) {
-  const size_t length = std::strlen(name);
-  for (int k = 1; k < argc; ++k) {
-    if (argv[k][0] == '+' && std::strncmp(argv[k] + 1, name, length) == 0 && argv[k][1 + length] == '=') {
-      return std::strtol(argv[k] + 2 + length, nullptr, 0);
-    }
-  }
-  return fallback;
-}
 
 double db(double ratio) { return 10.0 * std::log10(std::max(ratio, 1e-30)); }
 
