@@ -31,7 +31,7 @@ Name                         Value       Use
 ``DETECT_RATIO``             32          ``X^2 >= DETECT_RATIO * E2`` for a strong ``X``
 ``PEAK_SPAN``                8           samples from detection in which the peak is taken
 ``BOUNDARY_PERIODS``         10          aligned samples after the peak to find the boundary
-``PROBE_PASS``               107         agreeing carriers for the reference-phase probe
+``PROBE_FLOOR``              16          least usable carriers for the reference-phase probe to pass
 ``TIMING_OFFSET``            4,895       boundary sample to frame start, 32 samples early
 ``IMPULSE_THRESHOLD``        25,165,824  16-sample power that marks an impulse, ``3 x 2^23``
 ``IMPULSE_BLOCK``            64          samples per erasure flag
@@ -221,10 +221,35 @@ mod 8`` (``phi`` from the modulation chapter) carrier ``m`` agrees when the real
 part of ``B[m] exp(-j t pi / 4)`` is positive. Only its sign matters, so it is
 taken from ``Br``, ``Br + Bi``, ``Bi``, ``Bi - Br``, ``-Br``, ``-Br - Bi``,
 ``-Bi`` or ``Br - Bi`` for ``t`` = 0 to 7. The second difference removes any
-linear phase, so the probe needs no timing. The probe passes when at least
-``PROBE_PASS`` of the 142 carriers agree. Noise or a tone gives about 71
-agreeing carriers with a standard deviation of about 6, and a SYNCP gives
-nearly all 142.
+linear phase, so the probe needs no timing.
+
+Carrier ``m`` is usable when SYNCP carriers ``m``, ``m - 1`` and ``m - 2`` are
+all kept by the probe's mask (below), because a notched carrier carries no PRS
+and would spoil every product it enters. With ``U`` the number of usable
+carriers and ``G`` the number of usable carriers that agree, the probe passes
+when all of these hold:
+
+- ``U >= PROBE_FLOOR``,
+- ``4 G >= 3 U``,
+- ``3 G >= 2 U + 16``.
+
+Under the reset mask ``U`` is 142 and the probe passes at 107 agreeing
+carriers. The second test sets the bar from 64 usable carriers down, where three
+quarters of ``U`` would pass noise too often. It asks for 30 of 36 and for all
+of 16. On noise ``G`` is about ``U / 2`` with a standard deviation of about
+``sqrt(U) / 2``, so the bar stays at least 4 standard deviations above noise at
+every ``U``, and a SYNCP gives nearly all ``U``. Below ``PROBE_FLOOR`` a PRS is
+never reported. The figures are in `Verification`_.
+
+The probe's mask is a set of kept SYNCP carriers held beside the correlation
+reference. ``mask_swap`` loads it from ``syncp_keep``, the SYNCP carriers that
+the staged mask keeps, which hold still from the mask's period build to the
+swap because the host refuses staging writes while a commit is pending
+(interface chapter). Between swaps ``syncp_keep`` is ignored. The probe of the
+detection at ``nd`` uses the set that is active after the cycle in which
+``y[nd+512]`` is written, the same rule that gives that sample its reference
+copy. After reset every SYNCP carrier is kept, the reset mask's set, and a
+write to the active reference copy does not change it.
 
 We first tried the octant of each bin instead of ``Y``. A window that turned
 the carriers by exactly two octants a step, with the phases close to an
@@ -871,6 +896,7 @@ Port                   Dir    Type                  Use
 ``period_wr_addr``     in     logic [8:0]           period sample
 ``period_wr_sample``   in     signed [15:0]         sample value, only its sign is kept
 ``mask_swap``          in     logic                 exchange the active and shadow copies
+``syncp_keep``         in     logic [143:0]         bit ``m - 10`` set when SYNCP carrier ``8m`` is kept
 ``preamble_ready``     in     logic                 detection is allowed
 ``prs_slot``           in     logic                 a priority slot in which the station listens
 ``prs_detect``         out    logic                 a PRS was detected (pulse)
@@ -886,7 +912,7 @@ Reset
 
 ``rst_n`` clears the sample counter, the state (search with ``n0 = 0``), the
 correlator sums, the AGC (``afe_gain`` = 32, a new block from sample 0), the
-impulse window and flags, the frame ID counter, the probe, the feeder and
+impulse window and flags, the frame ID counter, the probe and its kept set, the feeder and
 the FFT port. While ``rst_n`` is low, ``fft_req``, ``fft_valid``,
 ``fft_drain``, ``bank_take``, ``sco_valid``, ``prs_detect``, ``cs_busy``,
 ``frame_end`` and ``frame_drop`` are low. Both reference copies are set to the SYNCP signs. The sample buffer, the
@@ -905,7 +931,9 @@ cycle, that ``fft_valid`` is only raised with ``fft_gnt`` and is held with its
 data until taken, that the token is constant over a block, that ``fft_last``
 comes with the 4,096th sample, that the gain does not move in the frame state,
 that samples reach the correlator exactly four cycles apart and that no
-reference write comes with ``mask_swap``. The interpolator asserts that a
+reference write comes with ``mask_swap``. The probe asserts that two swaps
+are at least 10 cycles apart and that its last captured sample was written 10
+cycles before its correlator result, which its swap timing relies on. The interpolator asserts that a
 block starts only when the previous one has drained, that the first whole
 part lies in -5 to 4, that every step is 0, 1 or 2 samples and the queue holds
 it, and that its output FIFO is never pushed full and holds a sample until the
@@ -973,6 +1001,15 @@ Test                         Checks
                              symbols at GI 556, at +150 and -150 ppm. Not in ``make test``.
 ``rx_sync_prs``              Two priority slots, a PRS in the first: one ``prs_detect`` before
                              the first slot ends, no carrier sense, the probe against the
+                             chapter.
+``rx_sync_prs_mask``         A mask and its reference swapped in before two priority slots,
+                             random values on ``syncp_keep`` in every other cycle, and the
+                             mask's PRS, noise or a tone in the first slot. Masks: none, 12
+                             isolated notched SYNCP carriers, every fourth, alternate blocks
+                             of four, the lower half of the band, five kept pairs (``U`` = 0)
+                             and three random notches. One ``prs_detect`` before the slot
+                             ends where the PRS has ``U >= PROBE_FLOOR``, none otherwise,
+                             no carrier sense, and every block and report against the
                              chapter.
 ``rx_sync_reset``            Reset in the middle of the first frame's payload, then a clean
                              frame against the chapter.

@@ -9,6 +9,22 @@
 
 namespace nks::sync {
 
+// Kept SYNCP carriers, entry m - 10 for carrier 8m, 1 for kept
+using SyncpKeep = std::array<uint8_t, 144>;
+
+inline SyncpKeep all_syncp_kept() {
+  SyncpKeep keep;
+  keep.fill(1);
+  return keep;
+}
+
+SyncpKeep syncp_keep(const CarrierMask &mask);
+
+struct ProbeCount {
+  int agreeing = 0;
+  int usable = 0;
+};
+
 // CONFIGURATION
 
 struct SyncConfig {
@@ -40,7 +56,8 @@ struct GainStep {
 struct Detection {
   long sample = 0;      // nd
   bool prs = false;     // prs_slot at the tick of nd
-  int agreeing = 0;     // probe carriers that agree, of 142
+  int agreeing = 0;     // usable probe carriers that agree
+  int usable = 0;       // probe carriers whose three SYNCP carriers are kept
   bool passed = false;
 };
 
@@ -94,6 +111,9 @@ class Synchronizer {
   // mask_swap. preamble_ready gates detection.
   void period_write(bool active, int addr, int value);
   void mask_swap();
+  // The staged mask's SYNCP carriers (the unit's syncp_keep), which mask_swap
+  // makes the probe's kept set.
+  void set_staged_mask(const CarrierMask &mask);
   void set_preamble_ready(bool ready) { preamble_ready_ = ready; }
   // ROBO_GI, taken at each detection.
   void set_fc_gi(int gi) { config_.fc_gi = gi; }
@@ -130,7 +150,7 @@ class Synchronizer {
   void frame_step(long n);
   void fail(long n, long n0);
   void drop_busy(long n);
-  int probe(long nd, long n);
+  ProbeCount probe(long nd, long n);
   FftInput window(long start, const chest::SymToken &token, long n) const;
   bool window_complete(long start, long n) const;
   int y(long k) const;
@@ -154,6 +174,8 @@ class Synchronizer {
 
   std::array<int, 512> reference_{};  // +1 or -1 a sample
   std::array<int, 512> shadow_{};
+  SyncpKeep staged_keep_ = all_syncp_kept();
+  SyncpKeep probe_keep_ = all_syncp_kept();  // the active kept set
   bool preamble_ready_ = true;
   int64_t e2_ = 0;
   int64_t x_corr_ = 0;             // X, two periods of the cross-correlation
@@ -200,8 +222,10 @@ constexpr int kSampleOffsetBits = 13;  // signed sample_offset of a symbol token
 // after the symbol's extended start (symbol chapter).
 int window_shift(int gi);
 int agc_level(int64_t power);
-// Agreeing SYNCP carriers of a probe block's FFT output, natural order.
-int probe_agreeing(const std::vector<Cint> &bins);
+// Agreeing and usable SYNCP carriers of a probe block's FFT output, natural
+// order, and whether they pass (receive chapter).
+ProbeCount probe_agreeing(const std::vector<Cint> &bins, const SyncpKeep &keep = all_syncp_kept());
+bool probe_passes(const ProbeCount &count);
 // q from the M averaged periods starting at s0.
 int clock_offset(const std::vector<int32_t> &x, long s0, int periods, unsigned keep = 0xf);
 

@@ -19,7 +19,7 @@ constexpr int kAgcSettle = 16;
 constexpr int kAgcTarget = 50;
 constexpr int kAgcHold = 528;
 constexpr int64_t kDetectFloor = 65536;
-constexpr int kProbePass = 107;
+constexpr int kProbeFloor = 16;  // least usable probe carriers
 constexpr int64_t kDetectRatio = 32;
 constexpr int kPeakSpan = 8;
 constexpr int kBoundaryPeriods = 10;
@@ -53,7 +53,13 @@ int agc_level(int64_t power) {
   return 2 * b + int((power >> (b - 1)) & 1);
 }
 
-int probe_agreeing(const std::vector<Cint> &bins) {
+SyncpKeep syncp_keep(const CarrierMask &mask) {
+  SyncpKeep keep;
+  for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) keep[size_t(m - kFirstSyncpM)] = syncp_carrier_kept(mask, m);
+  return keep;
+}
+
+ProbeCount probe_agreeing(const std::vector<Cint> &bins, const SyncpKeep &keep) {
   std::array<Cint, 154> y{};
   for (int m = 10; m <= 153; ++m) {
     const Cint v = bins[8 * m];
@@ -66,19 +72,29 @@ int probe_agreeing(const std::vector<Cint> &bins) {
   auto times_conj = [](Cint p, Cint q) {
     return Cint{p.re * q.re + p.im * q.im, p.im * q.re - p.re * q.im};
   };
+  auto kept = [&](int m) { return keep[size_t(m - 10)] != 0; };
   std::array<Cint, 154> a{};
-  int agreeing = 0;
+  ProbeCount count;
   for (int m = 11; m <= 153; ++m) {
     a[m] = times_conj(y[m], y[m - 1]);
     if (m < 12) continue;
+    // Only a product of three kept carriers counts
+    if (!kept(m) || !kept(m - 1) || !kept(m - 2)) continue;
+    ++count.usable;
     const Cint b = times_conj(a[m], a[m - 1]);
     const int t = (reference_phase(8 * m) - 2 * reference_phase(8 * m - 8) + reference_phase(8 * m - 16) + 16) & 7;
     const int64_t r = b.re;
     const int64_t i = b.im;
     const int64_t turned[8] = {r, r + i, i, i - r, -r, -r - i, -i, r - i};
-    agreeing += turned[t] > 0 ? 1 : 0;
+    count.agreeing += turned[t] > 0 ? 1 : 0;
   }
-  return agreeing;
+  return count;
+}
+
+bool probe_passes(const ProbeCount &count) {
+  const int g = count.agreeing;
+  const int u = count.usable;
+  return u >= kProbeFloor && 4 * g >= 3 * u && 3 * g >= 2 * u + 16;
 }
 
 int clock_offset(const std::vector<int32_t> &x, long s0, int periods, unsigned keep) {
@@ -223,6 +239,7 @@ void Synchronizer::reset() {
   const std::vector<int32_t> r = syncp_table();
   for (int k = 0; k < 512; ++k) reference_[k] = r[k] < 0 ? -1 : 1;
   shadow_ = reference_;
+  probe_keep_ = all_syncp_kept();
   start_search(0);
 }
 
@@ -231,7 +248,12 @@ void Synchronizer::period_write(bool active, int addr, int value) {
   copy[addr & 511] = value < 0 ? -1 : 1;
 }
 
-void Synchronizer::mask_swap() { std::swap(reference_, shadow_); }
+void Synchronizer::mask_swap() {
+  std::swap(reference_, shadow_);
+  probe_keep_ = staged_keep_;
+}
+
+void Synchronizer::set_staged_mask(const CarrierMask &mask) { staged_keep_ = syncp_keep(mask); }
 
 int Synchronizer::gain_at(long n) const {
   int value = 32;
@@ -282,8 +304,10 @@ void Synchronizer::sample(int x, bool prs_slot) {
     case State::detected:
       if (prs_ && n == nd_ + 512) {
         Detection &last = detections.back();
-        last.agreeing = probe(nd_, n);
-        last.passed = probe_passed_ = last.agreeing >= kProbePass;
+        const ProbeCount count = probe(nd_, n);
+        last.agreeing = count.agreeing;
+        last.usable = count.usable;
+        last.passed = probe_passed_ = probe_passes(count);
       }
       if (!frozen_) run_agc(n, prs_slot);
       if (!boundary_found_ && !boundary_failed_) {
@@ -349,14 +373,14 @@ void Synchronizer::detect(long n, bool prs_slot) {
   // Only a PRS is probed. A preamble raises carrier sense at once.
   probe_known_ = !prs_slot;
   probe_passed_ = !prs_slot;
-  detections.push_back({n, prs_slot, 0, !prs_slot});
+  detections.push_back({n, prs_slot, 0, 0, !prs_slot});
   if (!prs_slot) {
     busy_ = true;
     busy_spans.push_back({n + kBusyDelay, -1});
   }
 }
 
-int Synchronizer::probe(long nd, long n) {
+ProbeCount Synchronizer::probe(long nd, long n) {
   FftInput block;
   block.token.kind = chest::SymKind::prs;
   block.token.frame_id = frame_id_;
@@ -371,7 +395,7 @@ int Synchronizer::probe(long nd, long n) {
   }
   blocks.push_back(block);
 
-  return probe_agreeing(fft(in).x);
+  return probe_agreeing(fft(in).x, probe_keep_);
 }
 
 void Synchronizer::boundary(long n) {

@@ -841,6 +841,121 @@ void contention(Bench &bench, const BenchConfig &bench_config, int priority, int
   }
 }
 
+// PRS UNDER A MASK
+
+// Both stations commit one notch mask at setup and queue a frame in the same
+// cycle, station A at priority `high` and B at `low`. B listens in a slot where
+// A signals, so it must detect A's PRS under the mask and lose the round
+// without a draw. The seeds are chosen so that B's first draw is smaller than
+// A's, so a missed PRS would send B's frame first. A's counters follow its
+// draw, and B's follow its first draw in the round after A's frame.
+void prs_mask(Bench &bench, const BenchConfig &bench_config, int high, int low, int kind) {
+  AccessConfig config;
+  config.line_cfg = long(bench_config.mains_period) * kCyclesPerSample;
+  config.table[0] = access_word(0, Kind::csma);
+  config.cifs = 8000;
+
+  // Half of the 30 MHz band notched, so 70 of the 142 probe carriers are usable
+  CarrierMask mask;
+  const int split = 652;
+  const int first_notched = kind == 1 ? split : kFirstCarrier;
+  const int last_notched = kind == 1 ? kLastCarrier30 : split - 1;
+  for (int k = first_notched; k <= last_notched; ++k) mask.notched[size_t(k)] = 1;
+  int kept = 0;
+  for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) kept += !mask.notched[size_t(8 * m)];
+
+  BackoffDraw draws[kStations];
+  config.lfsr_seed[kStationA] = uint32_t(0x2E3F + bench.seed);
+  config.lfsr_seed[kStationB] = 0x4A5B;
+  int first[kStations] = {0, 0};
+  const int priority[kStations] = {high, low};
+  for (;;) {
+    for (int s = 0; s < kStations; ++s) {
+      draws[s].seed(config.lfsr_seed[s]);
+      first[s] = draws[s].draw(default_window(priority[s], 0));
+    }
+    if (first[kStationB] + 2 <= first[kStationA]) break;
+    if (++config.lfsr_seed[kStationB] > 0xffff) bench.fail("no seed gives B the smaller draw");
+  }
+  std::vector<CounterState> expected[kStations];
+  for (int s = 0; s < kStations; ++s) {
+    expected[s].push_back({0, 0, -1});
+    count_down(expected[s], 0, 0, first[s], 0);
+    expected[s].push_back({0, 0, -1});
+  }
+  std::fprintf(stderr, "  priorities %d and %d, %d of 144 SYNCP carriers kept, seeds %#x and %#x, draws %d and %d\n",
+               high, low, kept, config.lfsr_seed[0], config.lfsr_seed[1], first[0], first[1]);
+
+  AccessRun run(bench, bench_config, config);
+  for (int s = 0; s < kStations; ++s) {
+    run.setup[s].commit_mask = true;
+    run.setup[s].mask = mask;
+  }
+  run.start();
+  if (!run.until([&] { return !run.line(kStationA).periods.empty() && !run.line(kStationB).periods.empty(); },
+                 4 * config.line_cfg)) {
+    bench.fail("no beacon period began");
+  }
+  for (int s = 0; s < kStations; ++s) {
+    Expected e;
+    e.from = s;
+    e.frame = make_frame(bench.random, 0x60 + s, 1, 0, priority[s], true, kStationNumber[1 - s], Kind::csma, 0);
+    e.response = true;
+    run.queue(e);
+  }
+
+  std::vector<CounterState> seen[kStations];
+  const auto read_states = [&] {
+    for (int s = 0; s < kStations; ++s) {
+      const BackoffState word = backoff_state(run.read(s, kRegBackoffState + 4 * uint32_t(priority[s])));
+      const CounterState state{word.bpc, word.deferral, word.held ? word.count : -1};
+      if (seen[s].empty() || !(seen[s].back() == state)) seen[s].push_back(state);
+    }
+  };
+  const long deadline = bench.now() + 4 * config.line_cfg;
+  while (!run.statuses_done() && bench.now() < deadline) {
+    read_states();
+    run.until([] { return false; }, 400);
+  }
+  run.wait_for_statuses(4 * config.line_cfg);
+  read_states();
+  run.check_frames();
+
+  for (int s = 0; s < kStations; ++s) {
+    const std::string station = "station " + std::to_string(s);
+    std::fprintf(stderr, "  %s BACKOFF_STATE[%d]: %s\n", station.c_str(), priority[s], states_text(seen[s]).c_str());
+    bench.check(seen[s] == expected[s], station + ": BACKOFF_STATE[" + std::to_string(priority[s]) + "] went " +
+                                            states_text(seen[s]) + ", the back-off rules give " +
+                                            states_text(expected[s]));
+  }
+  const Expected &a = run.frames[0];
+  const Expected &b = run.frames[1];
+  bench.check(a.seen && b.seen && a.burst.start < b.burst.start,
+              "station 1 did not wait for station 0's frame, so it missed the PRS of priority " +
+                  std::to_string(high));
+
+  // Slot counts from afe_tx_en, one round for A and two for B
+  for (int s = 0; s < kStations; ++s) {
+    const std::string station = "station " + std::to_string(s);
+    const int signals = int(sends_prs(priority[s], 0)) + int(sends_prs(priority[s], 1));
+    const std::vector<DacBurst> &signalled = run.prs[s];
+    const int rounds = s == kStationA ? 1 : 2;
+    const int sent_prs = s == kStationA ? signals : int(sends_prs(low, 0)) + signals;
+    bench.check(long(signalled.size()) == long(sent_prs),
+                station + ": " + std::to_string(signalled.size()) + " PRS bursts, the table gives " +
+                    std::to_string(sent_prs) + " over " + std::to_string(rounds) + " rounds");
+    if (signals == 0 || long(signalled.size()) != long(sent_prs) || !run.frames[size_t(s)].seen) continue;
+    const DacBurst &last_round = signalled[size_t(sent_prs - signals)];
+    const long slot0 = last_round.start - kPrsOffset - (sends_prs(priority[s], 0) ? 0 : kSlotCycles);
+    const long elapsed = run.frames[size_t(s)].burst.start - slot0;
+    const long slots = elapsed / kSlotCycles - 2;
+    std::fprintf(stderr, "  %s: frame %ld back-off slots after its round's slot 1, count %d\n", station.c_str(),
+                 slots, first[s]);
+    bench.check(slots == first[s], station + ": " + std::to_string(slots) + " back-off slots before the frame, the "
+                                             "back-off rules give " + std::to_string(first[s]));
+  }
+}
+
 // MAINS
 
 // The line period in force for the first beacon period is LINE_CFG, and the
@@ -939,6 +1054,10 @@ int main(int argc, char **argv) {
     config.mains_period = 100000;
   } else if (name == "top_access_contention" || name == "top_access_adjacent") {
     config.mains_period = 150000;
+  } else if (name == "top_access_prs_mask") {
+    // The mask commits lengthen the setup, so the first crossing comes later
+    config.mains_period = 150000;
+    config.mains_phase = 0.9;
   } else if (name == "top_access_mains") {
     line_cfg = 150000;
     const double step = double(plusarg(argc, argv, "step", -50)) / 1000.0;
@@ -953,6 +1072,9 @@ int main(int argc, char **argv) {
     } else if (name == "top_access_contention" || name == "top_access_adjacent") {
       contention(bench, config, int(plusarg(argc, argv, "priority", 0)), int(plusarg(argc, argv, "apart", 2)),
                  int(plusarg(argc, argv, "limit", -1)));
+    } else if (name == "top_access_prs_mask") {
+      prs_mask(bench, config, int(plusarg(argc, argv, "high", 3)), int(plusarg(argc, argv, "low", 2)),
+               int(plusarg(argc, argv, "mask", 1)));
     } else if (name == "top_access_mains") {
       mains(bench, config, line_cfg, plusarg(argc, argv, "jump", 0));
     } else {

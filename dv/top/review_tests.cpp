@@ -891,6 +891,7 @@ class LaggingReference : public BoundaryCheck {
     Lag &lag = lags_[size_t(station)];
     const std::vector<int32_t> period = syncp_period(lag.previous);
     for (int k = 0; k < kShortSymbol; ++k) lag.model.period_write(false, k, period[size_t(k)]);
+    lag.model.set_staged_mask(lag.previous);
     lag.model.mask_swap();
     lag.previous = mask;
     BoundaryCheck::mask_commit(station, map, mask);

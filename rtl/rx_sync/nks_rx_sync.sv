@@ -6,7 +6,8 @@ module nks_rx_sync #(
     parameter type fft_tok_t = nks_pkg::fft_tok_t,
     localparam int unsigned ADC_W = CFG.adc_width,
     localparam int unsigned FFT_W = CFG.fft_width,
-    localparam int unsigned GAIN_W = CFG.gain_width
+    localparam int unsigned GAIN_W = CFG.gain_width,
+    localparam int unsigned NUM_SYNCP = 144
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,12 +52,13 @@ module nks_rx_sync #(
     output logic        [nks_pkg::FRAME_ID_W-1:0] sco_frame_id,
 
     // Correlation reference from the shaper's period builder
-    input logic               period_wr_valid,
-    input logic               period_wr_active,
-    input logic        [ 8:0] period_wr_addr,
-    input logic signed [15:0] period_wr_sample,
-    input logic               mask_swap,
-    input logic               preamble_ready,
+    input logic                        period_wr_valid,
+    input logic                        period_wr_active,
+    input logic        [          8:0] period_wr_addr,
+    input logic signed [         15:0] period_wr_sample,
+    input logic                        mask_swap,
+    input logic        [NUM_SYNCP-1:0] syncp_keep,        // kept SYNCP carriers of the staged mask
+    input logic                        preamble_ready,
 
     // Channel access
     input logic prs_slot,
@@ -306,6 +308,10 @@ module nks_rx_sync #(
       .fft_out_bin  (fft_out_bin),
       .fft_out_last (fft_out_last),
       .fft_out_tok  (fft_out_tok),
+      .syncp_keep   (syncp_keep),
+      .mask_swap    (mask_swap),
+      .write_en     (write_en),
+      .capture_en   (capture_en),
       .result_valid (probe_result_valid),
       .result_pass  (probe_result_pass)
   );

@@ -2,7 +2,8 @@
 module nks_rx_sync_probe #(
     parameter nks_pkg::nks_cfg_t CFG = nks_pkg::NKS_CFG,
     parameter type fft_tok_t = nks_pkg::fft_tok_t,
-    localparam int unsigned FFT_W = CFG.fft_width
+    localparam int unsigned FFT_W = CFG.fft_width,
+    localparam int unsigned NUM_SYNCP = 144
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +15,14 @@ module nks_rx_sync_probe #(
     input logic                                fft_out_last,
     input fft_tok_t                            fft_out_tok,
 
+    // Kept SYNCP carriers of the staged mask, taken at the swap
+    input logic [NUM_SYNCP-1:0] syncp_keep,
+    input logic                 mask_swap,
+
+    // Sample writes and the correlator results of the probe's period
+    input logic write_en,
+    input logic capture_en,
+
     output logic result_valid,  // pulse
     output logic result_pass
 );
@@ -21,7 +30,11 @@ module nks_rx_sync_probe #(
   localparam int unsigned FIRST_M = 10;
   localparam int unsigned LAST_M = 153;
   localparam int unsigned NUM_M = LAST_M - FIRST_M + 1;
-  localparam int unsigned PROBE_PASS = 107;
+  localparam int unsigned NUM_B = NUM_M - 2;  // second differences
+  localparam int unsigned COUNT_W = $clog2(NUM_B + 1);
+  localparam int unsigned PROBE_FLOOR = 16;  // least usable second differences
+  localparam int unsigned PROBE_OFFSET = 16;  // 3 G >= 2 U + 16 below 64 usable
+  localparam int unsigned CORR_LATENCY = 10;  // sample write to its correlator result
 
   // Reference phases of carriers 8m by the modulation chapter's law, padded to 256 entries
   localparam int unsigned TABLE_SIZE = 256;
@@ -116,6 +129,44 @@ module nks_rx_sync_probe #(
   end
 
   // ---------------------------------------------------------------------------
+  // KEPT SET
+  // ---------------------------------------------------------------------------
+  // The probe counts under the set that is active after the write of its last
+  // sample, y[nd + 512], as the reference does for that sample. Its correlator
+  // result, the last capture, comes CORR_LATENCY cycles after the write, so a
+  // swap in the cycles between means that the set before the swap applies.
+  logic [   NUM_SYNCP-1:0] keep_active;
+  logic [   NUM_SYNCP-1:0] keep_before;  // the set before the last swap
+  logic [   NUM_SYNCP-1:0] probe_keep;
+  logic [CORR_LATENCY-2:0] swap_recent;  // bit i: a swap i + 1 cycles ago
+  logic [  TABLE_SIZE-1:0] usable;  // carriers m, m - 1 and m - 2 all kept, by m - FIRST_M - 2
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_active <= '1;
+      keep_before <= '1;
+      probe_keep  <= '1;
+      swap_recent <= '0;
+    end else begin
+      swap_recent <= {swap_recent[CORR_LATENCY-3:0], mask_swap};
+      if (mask_swap) begin
+        keep_active <= syncp_keep;
+        keep_before <= keep_active;
+      end
+      if (capture_en) begin
+        probe_keep <= (|swap_recent) ? keep_before : keep_active;
+      end
+    end
+  end
+
+  always_comb begin
+    usable = '0;
+    for (int b = 0; b < NUM_B; b++) begin
+      usable[b] = probe_keep[b] && probe_keep[b+1] && probe_keep[b+2];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SECOND DIFFERENCES
   // ---------------------------------------------------------------------------
   logic                       counting;
@@ -134,9 +185,9 @@ module nks_rx_sync_probe #(
   logic signed [SECOND_W-1:0] second_im;
   logic                       second_valid;
   logic        [         2:0] second_turn;
+  logic                       second_usable;
   logic signed [  SECOND_W:0] rotated;
   logic                       second_last;
-  logic        [         7:0] agree;
 
   assign {now_re, now_im} = carrier_store[(index<8'(NUM_M))?index : 8'(NUM_M-1)];
 
@@ -157,6 +208,7 @@ module nks_rx_sync_probe #(
       second_valid <= 1'b0;
       second_last <= 1'b0;
       second_turn <= '0;
+      second_usable <= 1'b0;
     end else begin
       cross_valid  <= 1'b0;
       second_valid <= 1'b0;
@@ -185,6 +237,7 @@ module nks_rx_sync_probe #(
         second_valid <= cross_index >= 8'd2;
         second_last <= cross_index == 8'(NUM_M - 1);
         second_turn <= phase_turn(cross_index);
+        second_usable <= cross_index >= 8'd2 && usable[cross_index-8'd2];
       end
     end
   end
@@ -204,21 +257,49 @@ module nks_rx_sync_probe #(
     endcase
   end
 
+  // ---------------------------------------------------------------------------
+  // COUNT AND DECISION
+  // ---------------------------------------------------------------------------
+  // Pass when 4 G >= 3 U and 3 G >= 2 U + 16 with U at least PROBE_FLOOR
+  logic [COUNT_W-1:0] agree;  // G, usable second differences that agree
+  logic [COUNT_W-1:0] usable_count;  // U
+  logic               count_done;
+  logic [COUNT_W+1:0] agree_times_four;
+  logic [COUNT_W+1:0] usable_times_three;
+  logic [COUNT_W+1:0] agree_times_three;
+  logic [COUNT_W+1:0] usable_times_two;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       agree <= '0;
-      result_valid <= 1'b0;
-      result_pass <= 1'b0;
+      usable_count <= '0;
+      count_done <= 1'b0;
     end else begin
-      result_valid <= 1'b0;
+      count_done <= second_valid && second_last;
       if (fft_out_valid && probe_block && fft_out_last) begin
         agree <= '0;
-      end else if (second_valid && rotated > 0) begin
-        agree <= agree + 1'b1;
+        usable_count <= '0;
+      end else if (second_valid && second_usable) begin
+        usable_count <= usable_count + 1'b1;
+        if (rotated > 0) agree <= agree + 1'b1;
       end
-      if (second_valid && second_last) begin
-        result_valid <= 1'b1;
-        result_pass  <= (rotated > 0 ? agree + 1'b1 : agree) >= 8'(PROBE_PASS);
+    end
+  end
+
+  assign agree_times_four   = {agree, 2'b00};
+  assign usable_times_three = {1'b0, usable_count, 1'b0} + (COUNT_W + 2)'(usable_count);
+  assign agree_times_three  = {1'b0, agree, 1'b0} + (COUNT_W + 2)'(agree);
+  assign usable_times_two   = {1'b0, usable_count, 1'b0} + (COUNT_W + 2)'(PROBE_OFFSET);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+      result_pass  <= 1'b0;
+    end else begin
+      result_valid <= count_done;
+      if (count_done) begin
+        result_pass <= usable_count >= COUNT_W'(PROBE_FLOOR) && agree_times_four >= usable_times_three &&
+            agree_times_three >= usable_times_two;
       end
     end
   end
@@ -234,5 +315,17 @@ module nks_rx_sync_probe #(
   assert property (@(posedge clk) disable iff (!rst_n)
       hit_reg |-> re_shifted >= -(FFT_W'(32)) && re_shifted < FFT_W'(32) &&
       im_shifted >= -(FFT_W'(32)) && im_shifted < FFT_W'(32));
+
+  // Two swaps closer than the correlator's latency would need a second older set.
+  a_swaps_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) mask_swap |-> !(|swap_recent));
+
+  a_capture_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_en |-> $past(
+      write_en, CORR_LATENCY
+  ));
+
+  a_counts_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) agree <= usable_count && usable_count <= COUNT_W'(NUM_B));
 
 endmodule

@@ -362,6 +362,15 @@ module nks_top #(
   typedef logic [NUM_BINS/8-1:0][7:0] mask_groups_t;
 
   mask_groups_t                     mask_staged;
+  logic [nks_preamble_pkg::NUM_SYNCP-1:0] syncp_keep;
+
+  // The staged mask holds still from the build to the swap, because staging
+  // writes are refused while a commit is pending.
+  always_comb begin
+    for (int m = 0; m < nks_preamble_pkg::NUM_SYNCP; m++) begin
+      syncp_keep[m] = !mask_staged[nks_preamble_pkg::FIRST_SYNCP_M+m][0];
+    end
+  end
 
   nks_tonemap_pkg::tonemap_cfg_t    tme_cfg;
   tme_regions_t                     tme_region_enable;
@@ -783,6 +792,7 @@ module nks_top #(
       .period_wr_addr  (period_wr_addr),
       .period_wr_sample(period_wr_sample),
       .mask_swap       (mask_swap),
+      .syncp_keep      (syncp_keep),
       .preamble_ready  (preamble_ready),
       .prs_slot     (prs_slot),
       .prs_detect   (prs_detect),

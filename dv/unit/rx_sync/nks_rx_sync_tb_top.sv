@@ -45,6 +45,7 @@ module nks_rx_sync_tb_top
     input logic        [ 8:0] period_wr_addr,
     input logic signed [15:0] period_wr_sample,
     input logic               mask_swap,
+    input logic        [143:0] syncp_keep,
     input logic               preamble_ready,
 
     input  logic                  prs_slot,
@@ -115,6 +116,7 @@ module nks_rx_sync_tb_top
       .period_wr_addr  (period_wr_addr),
       .period_wr_sample(period_wr_sample),
       .mask_swap       (mask_swap),
+      .syncp_keep      (syncp_keep),
       .preamble_ready  (preamble_ready),
       .prs_slot     (prs_slot),
       .prs_detect   (prs_detect),

@@ -33,7 +33,7 @@ constexpr int kAgcSettle = 16;
 constexpr int kAgcTarget = 50;
 constexpr int kAgcHold = 528;
 constexpr long long kDetectFloor = 65536;
-constexpr int kProbePass = 107;
+constexpr int kProbeFloor = 16;  // least usable second differences
 constexpr long long kDetectRatio = 32;
 constexpr int kPeakSpan = 8;
 constexpr int kBoundaryPeriods = 10;
@@ -59,13 +59,23 @@ std::vector<int> &reference_sign() {
   return sign;
 }
 
-// A write on the period port or a mask_swap, before the sample `sample`
+// Kept SYNCP carriers for the probe, 1 for carrier 8m at m - 10. All are kept
+// after reset, and a scenario that swaps in a mask before its first slot sets
+// them for the whole run.
+std::vector<int> &probe_keep() {
+  static std::vector<int> keep(144, 1);
+  return keep;
+}
+
+// A write on the period port or a mask_swap, before the sample `sample`. A swap
+// takes the kept SYNCP carriers on syncp_keep in its cycle.
 struct PeriodOp {
   long sample = 0;
   bool swap = false;
   bool active = false;
   int addr = 0;
   int value = 0;
+  std::vector<int> keep;
 };
 
 // One block as it entered the FFT
@@ -118,8 +128,9 @@ int syncp_phase(int m) {
   return (((k - 80) * (k - 80) + 1152) / 2304) % 8;
 }
 
-// Agreeing carriers of the reference-phase probe for a probe block
-int probe_agree(const std::vector<int> &re) {
+// Agreeing carriers of the reference-phase probe for a probe block, of the
+// usable ones, whose three SYNCP carriers are kept
+int probe_agree(const std::vector<int> &re, int *usable_out = nullptr) {
   nks::FftBlock in;
   in.x.resize(4096);
   in.sat.assign(4096, 0);
@@ -137,14 +148,27 @@ int probe_agree(const std::vector<int> &re) {
     ai[m] = yi[m] * yr[m - 1] - yr[m] * yi[m - 1];
   }
   int agree = 0;
+  int usable = 0;
+  const std::vector<int> &keep = probe_keep();
   for (int m = 12; m <= 153; ++m) {
+    if (!keep[size_t(m - 10)] || !keep[size_t(m - 11)] || !keep[size_t(m - 12)]) continue;
+    ++usable;
     const long long br = ar[m] * ar[m - 1] + ai[m] * ai[m - 1];
     const long long bi = ai[m] * ar[m - 1] - ar[m] * ai[m - 1];
     const int turn = ((syncp_phase(m) - 2 * syncp_phase(m - 1) + syncp_phase(m - 2)) % 8 + 8) % 8;
     const long long turned[8] = {br, br + bi, bi, bi - br, -br, -br - bi, -bi, br - bi};
     if (turned[turn] > 0) ++agree;
   }
+  if (usable_out) *usable_out = usable;
   return agree;
+}
+
+// The probe passes on at least 3/4 of the usable carriers, and on (2U + 16) / 3
+// of them below 64, with at least kProbeFloor usable
+bool probe_pass(const std::vector<int> &re) {
+  int usable = 0;
+  const int agree = probe_agree(re, &usable);
+  return usable >= kProbeFloor && 4 * agree >= 3 * usable && 3 * agree >= 2 * usable + 16;
 }
 
 // INTERPOLATION
@@ -351,7 +375,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     auto build_probe = [&]() {
       probe.re.resize(4096);
       for (int t = 0; t < 4096; ++t) probe.re[t] = int(y(nd + 1 + (t % 512))) * 16;
-      frame.probe_pass = probe_agree(probe.re) >= kProbePass;
+      frame.probe_pass = probe_pass(probe.re);
       run.blocks.push_back(probe);
       probe_only = prs || !frame.probe_pass;
       resume = probe_only ? std::min(total, nd + restart) : total;
@@ -761,13 +785,28 @@ class Harness {
       }
       Epoch &now = epochs_.back();
 
-      // Reference writes and the swap
+      // Reference writes and the swap. syncp_keep changes in every other cycle,
+      // as the staged mask may, and holds the swap's kept set in its cycle.
       dut.period_wr_valid = 0;
       dut.mask_swap = 0;
+      for (int w = 0; w < 5; ++w) {
+        keep_noise_ = keep_noise_ * 6364136223846793005ull + 1442695040888963407ull;
+        dut.syncp_keep[w] = w < 4 ? uint32_t(keep_noise_ >> 32) : uint32_t(keep_noise_ >> 48) & 0xffffu;
+      }
       if (epochs_.size() == 1 && long(bench_.cycle()) >= 40 && program_index_ < scenario.period_program.size() &&
-          !in_reset) {
+          !in_reset && (scenario.period_program[program_index_].sample <= 0 ||
+                        long(now.x.size()) >= scenario.period_program[program_index_].sample)) {
         PeriodOp op = scenario.period_program[program_index_++];
-        op.sample = long(now.x.size());
+        // The op reaches every sample written in or after its cycle, and a write
+        // comes two cycles after its tick.
+        const bool written_later = !now.tick_cycle.empty() && now.tick_cycle.back() >= long(bench_.cycle()) - 2;
+        op.sample = long(now.x.size()) - (written_later ? 1 : 0);
+        if (op.swap) {
+          for (int w = 0; w < 5; ++w) dut.syncp_keep[w] = 0;
+          for (int m = 0; m < 144; ++m) {
+            if (op.keep.empty() || op.keep[size_t(m)]) dut.syncp_keep[m / 32] |= 1u << (m % 32);
+          }
+        }
         dut.mask_swap = op.swap;
         dut.period_wr_valid = !op.swap;
         dut.period_wr_active = op.active;
@@ -896,6 +935,7 @@ class Harness {
   std::vector<Epoch> epochs_;
   size_t plan_index_ = 0;
   size_t program_index_ = 0;
+  uint64_t keep_noise_ = 0x2545f4914f6cdd1dull;  // drives syncp_keep outside swaps
   int info_frame_id_ = 0;
   int pending_takes_ = 0;
   Epoch::Info now_info_;
@@ -1019,6 +1059,9 @@ nks::sync::Synchronizer run_reference(const Epoch &epoch, int fc_gi, long probe_
     for (; op < epoch.period_ops.size() && epoch.period_ops[op].sample <= n; ++op) {
       const PeriodOp &w = epoch.period_ops[op];
       if (w.swap) {
+        nks::CarrierMask staged;
+        for (int m = 0; m < 144 && !w.keep.empty(); ++m) staged.notched[size_t(8 * (m + 10))] = w.keep[size_t(m)] ? 0 : 1;
+        model.set_staged_mask(staged);
         model.mask_swap();
       } else {
         model.period_write(w.active, w.addr, w.value);
@@ -1347,14 +1390,42 @@ BoundaryPlan plan_boundary(nks::Bench<Dut> &bench, const Scenario &s) {
              " periods after a detection at the first sample of the search");
 }
 
+// Notch masks for the PRS probe: 0 none, 1 twelve isolated SYNCP carriers,
+// 2 every fourth, 3 alternate blocks of four, 4 the lower half of the band,
+// 5 all but five pairs of SYNCP carriers, 6 three random notches of up to 60
+// carriers
+nks::CarrierMask prs_mask(nks::Bench<Dut> &bench, int kind) {
+  nks::CarrierMask mask;
+  if (kind == 1) {
+    for (int i = 0; i < 12; ++i) mask.notched[size_t(8 * (12 + 12 * i + int(bench.uniform(0, 8))))] = 1;
+  } else if (kind == 2) {
+    for (int m = 10 + int(bench.uniform(0, 3)); m <= 153; m += 4) mask.notched[size_t(8 * m)] = 1;
+  } else if (kind == 3) {
+    for (int m = 10; m <= 153; ++m) mask.notched[size_t(8 * m)] = ((m - 10) / 4) % 2;
+  } else if (kind == 4) {
+    for (int k = 652; k <= nks::kLastCarrier30; ++k) mask.notched[size_t(k)] = 1;
+  } else if (kind == 5) {
+    for (int m = 10; m <= 153; ++m) mask.notched[size_t(8 * m)] = 1;
+    for (int m : {17, 18, 53, 54, 97, 98, 131, 132, 150, 151}) mask.notched[size_t(8 * m)] = 0;
+  } else if (kind == 6) {
+    for (int notch = 0; notch < 3; ++notch) {
+      const int width = 1 + int(bench.uniform(0, 59));
+      const int first = nks::kFirstCarrier + int(bench.uniform(0, nks::kLastCarrier30 - nks::kFirstCarrier - width - 1));
+      for (int k = first; k < first + width; ++k) mask.notched[size_t(k)] = 1;
+    }
+  }
+  return mask;
+}
+
 int main(int argc, char **argv) {
   Harness harness(argc, argv);
   nks::Bench<Dut> &bench = harness.bench();
   const std::string scenario_name = [&]() {
     const uint64_t code = bench.plusarg("scenario", 0);
     const char *names[] = {"frames", "tone", "impulse", "sco",        "prs",     "reset",
-                           "fcfail", "late", "toneframes", "boundary", "offgrid", "long", "reference"};
-    return std::string(code < 13 ? names[code] : "frames");
+                           "fcfail", "late", "toneframes", "boundary", "offgrid", "long", "reference",
+                           "prsmask"};
+    return std::string(code < 14 ? names[code] : "frames");
   }();
 
   Scenario s;
@@ -1395,6 +1466,25 @@ int main(int argc, char **argv) {
     for (int k = 0; k < 512; ++k) {
       s.period_program.push_back(PeriodOp{0, false, false, k, period[size_t(k)] < 0 ? 1000 : -1000});
     }
+  }
+
+  // A mask swapped in before the first slot, its reference written into the
+  // shadow copy first. The slot holds that mask's PRS, noise or a tone.
+  const int prs_content = int(bench.plusarg("content", 0));  // 0 PRS, 1 noise, 2 tone
+  int mask_usable = 142;
+  if (scenario_name == "prsmask") {
+    mask = prs_mask(bench, int(bench.plusarg("mask", 0)));
+    const std::vector<int32_t> period = nks::syncp_period(mask);
+    std::vector<int> &sign = reference_sign();
+    for (int k = 0; k < 512; ++k) {
+      sign[size_t(k)] = period[size_t(k)] < 0 ? -1 : 1;
+      s.period_program.push_back(PeriodOp{0, false, false, k, period[size_t(k)], {}});
+    }
+    std::vector<int> &keep = probe_keep();
+    for (int m = 10; m <= 153; ++m) keep[size_t(m - 10)] = mask.notched[size_t(8 * m)] ? 0 : 1;
+    s.period_program.push_back(PeriodOp{0, true, false, 0, 0, keep});
+    mask_usable = 0;
+    for (int m = 12; m <= 153; ++m) mask_usable += keep[size_t(m - 10)] && keep[size_t(m - 11)] && keep[size_t(m - 12)];
   }
 
   if (scenario_name == "frames" || scenario_name == "impulse" || scenario_name == "sco" ||
@@ -1482,9 +1572,17 @@ int main(int argc, char **argv) {
   } else {
     // Two priority slots, a PRS in the first only
     append(s.tx, idle_lead);
-    const std::vector<int32_t> prs = nks::shape_prs();
-    for (int32_t v : prs) s.tx.push_back(level * v / 2048.0);
+    const std::vector<int32_t> prs = nks::shape_prs(nks::syncp_period(mask));
+    for (int32_t v : prs) s.tx.push_back(prs_content == 0 ? level * v / 2048.0 : 0.0);
     append(s.tx, std::vector<double>(3584 - prs.size() + 3584 + 2000, 0.0));
+    if (prs_content == 1) {
+      s.channel.noise_rms = level * 0.19;
+    } else if (prs_content == 2) {
+      nks::top::Interferer tone;
+      tone.frequency_hz = 195312.5 * (10.0 + double(bench.uniform(0, 14300)) / 100.0);
+      tone.amplitude = level * 0.19 * 1.41;
+      s.channel.interferers.push_back(tone);
+    }
     const long slot0 = s.channel.latency + lead;
     s.prs_slots.push_back({slot0, slot0 + 3584});
     s.prs_slots.push_back({slot0 + 3584, slot0 + 7168});
@@ -1590,6 +1688,29 @@ int main(int argc, char **argv) {
                                                             ", after its slot ended at " + std::to_string(slot_end));
     bench.check(epoch.busy.empty(), "carrier sense raised for a PRS");
     bench.pass("prs_at=" + std::to_string(epoch.prs_detect_samples[0] - s.prs_slots[0].first) + detail);
+  }
+
+  if (scenario_name == "prsmask") {
+    const ModelRun model = run_model(epoch.x, s.fc_gi, {}, epoch.prs, restart);
+    compare_with_model(bench, epoch, model, blocks_checked);
+    const bool expected = prs_content == 0 && mask_usable >= kProbeFloor;
+    std::string reports;
+    for (long n : epoch.prs_detect_samples) reports += " " + std::to_string(n - s.prs_slots[0].first);
+    bench.check(epoch.prs_detect_samples.size() == (expected ? 1u : 0u),
+                "PRS reported at samples" + reports + " from the first slot's start, with " +
+                    std::to_string(mask_usable) + " usable carriers, content " + std::to_string(prs_content));
+    if (expected) {
+      bench.check(epoch.prs_detect_samples[0] < s.prs_slots[0].second,
+                  "PRS reported at sample " + std::to_string(epoch.prs_detect_samples[0]) +
+                      ", after its slot ended at " + std::to_string(s.prs_slots[0].second));
+      bench.check(!model.probes.empty() && model.probes[0].probe_pass, "the chapter's coding finds no PRS");
+    }
+    bench.check(epoch.busy.empty(), "carrier sense raised in a priority slot");
+    int probes = 0;
+    for (const Block &b : epoch.blocks) probes += b.kind == kKindProbe;
+    bench.pass("usable=" + std::to_string(mask_usable) + " probes=" + std::to_string(probes) +
+               (expected ? " prs_at=" + std::to_string(epoch.prs_detect_samples[0] - s.prs_slots[0].first) : "") +
+               detail);
   }
 
   if (scenario_name == "toneframes") {

@@ -45,6 +45,20 @@ rx_sync_prs_MODEL := yes
 rx_sync_prs_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_prs_RUNS  := "+seed=41 +scenario=4" "+seed=42 +scenario=4"
 
+# PRSs under notch masks swapped in before the slots, with random values on
+# syncp_keep outside the swap, and noise or a tone alone in the slot
+UNIT_TESTS += rx_sync_prs_mask
+rx_sync_prs_mask_TOP   := nks_rx_sync_tb_top
+rx_sync_prs_mask_F     := $(RX_SYNC_F)
+rx_sync_prs_mask_CPP   := $(RX_SYNC_CPP)
+rx_sync_prs_mask_MODEL := yes
+rx_sync_prs_mask_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_prs_mask_RUNS  := "+seed=171 +scenario=13 +mask=0" "+seed=172 +scenario=13 +mask=1" \
+                          "+seed=173 +scenario=13 +mask=2" "+seed=174 +scenario=13 +mask=3" \
+                          "+seed=175 +scenario=13 +mask=4" "+seed=176 +scenario=13 +mask=5" \
+                          "+seed=177 +scenario=13 +mask=6" "+seed=178 +scenario=13 +mask=1 +content=1" \
+                          "+seed=179 +scenario=13 +mask=3 +content=2" "+seed=180 +scenario=13 +mask=0 +content=2"
+
 UNIT_TESTS += rx_sync_reset
 rx_sync_reset_TOP   := nks_rx_sync_tb_top
 rx_sync_reset_F     := $(RX_SYNC_F)
@@ -179,6 +193,20 @@ $(SYNC_FIGURES_BIN): dv/unit/rx_sync/sync_figures.cpp dv/top/channel_model.cpp d
 .PHONY: sync-figures
 sync-figures: $(SYNC_FIGURES_BIN)
 	$(SYNC_FIGURES_BIN) +seed=1 +frames=100 +snr=-7 +samples=10000000
+
+# PRS figures of the synchronizer model under notch masks, outside CI: the probe
+# alone on noise and tone blocks, and priority slots with a PRS, noise or a tone
+PRS_FIGURES_BIN := build/sync_figures/prs_figures
+
+$(PRS_FIGURES_BIN): dv/unit/rx_sync/prs_figures.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a \
+    $(wildcard dv/model/*.h dv/top/*_model.h)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ dv/unit/rx_sync/prs_figures.cpp \
+	  dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a
+
+.PHONY: sync-prs-figures
+sync-prs-figures: $(PRS_FIGURES_BIN)
+	$(PRS_FIGURES_BIN) +seed=1 +blocks=20000 +slots=100
 
 # The longest frame (4,095 payload symbols at GI 556) under 150 ppm either way. A run
 # is about 76 million cycles, so the target stays out of make test, shares the build
