@@ -377,7 +377,7 @@ and this plan does not vouch for their contents.
        ``rx_sync_impulse``, ``rx_sync_impulse_boundary``,
        ``rx_sync_impulse_periods``, ``rx_sync_impulse_mains``,
        ``rx_sync_boundary``, ``rx_sync_sco``, ``rx_sync_prs``,
-       ``rx_sync_reset``, ``rx_sync_fcfail``, ``rx_sync_late``,
+       ``rx_sync_prs_mask``, ``rx_sync_reset``, ``rx_sync_fcfail``, ``rx_sync_late``,
        ``rx_sync_reference``, and ``rx_sync_long`` outside ``make test``
    * - ``nks_rx_sync_xcorr``
      - ``X``, the strong and detection flags and the sample of every result
@@ -798,6 +798,14 @@ only the unit testbench measures.
    * - ``top_access_adjacent``
      - As above with first draws one slot apart. It passes since carrier
        sense rises at detection.
+     - Registered
+   * - ``top_access_prs_mask``
+     - Both stations commit a mask that notches half of the 30 MHz band,
+       then contend at priorities 3 and 2, or 1 and 0, with the lower
+       priority's first draw the smaller. The lower priority must detect
+       the PRS under the mask and send after the other frame, each frame's
+       slot count on ``afe_tx_en`` equals its draw, and both stations'
+       ``BACKOFF_STATE`` follows the back-off rules state by state.
      - Registered
    * - ``top_access_mains``
      - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings

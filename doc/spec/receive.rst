@@ -1052,7 +1052,8 @@ Figure                               Result
 ``F`` against 32 before true start   0 to +1 sample in every run, with noise, taps,
                                      tones and impulses
 ``q`` at 150 ppm (true 2,517)        2,468 to 2,533 in magnitude
-PRS report after the slot start      2,888 and 2,918 samples, slot 3,584
+PRS report after the slot start      2,887 and 2,917 samples, slot 3,584, and 2,887
+                                     to 3,439 under masks (``rx_sync_prs_mask``)
 missed frames at -7 dB               0 of 100
 false detections, 10^7 samples       0 on noise, 0 on the tone on the grid, 0 on
                                      the tone off it

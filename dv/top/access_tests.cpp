@@ -263,7 +263,10 @@ class AccessRun {
   // The interface chapter's setup, then the region tables, the second map
   // and the interframe space, all before the first crossing is taken.
   void start() {
-    for (int s = 0; s < kStations; ++s) bench_.set_reset(s, false);
+    for (int s = 0; s < kStations; ++s) {
+      prs_model_[s] = shape_prs(syncp_period(setup[s].commit_mask ? setup[s].mask : CarrierMask{}));
+      bench_.set_reset(s, false);
+    }
     cycle();
     cycle();
     cycle();
@@ -432,8 +435,7 @@ class AccessRun {
   }
 
   void sort_burst(int s, const DacBurst &burst) {
-    static const std::vector<int32_t> prs_samples = shape_prs();
-    if (burst.samples == prs_samples) {
+    if (burst.samples == prs_model_[s]) {
       prs[s].push_back(burst);
       const Region region = line_[s].region_at(burst.start + kEdgeTolerance);
       bench_.check(region.kind == Kind::csma, "station " + std::to_string(s) + " PRS at cycle " +
@@ -613,6 +615,7 @@ class AccessRun {
   LineReference line_[kStations];
   long sack_cycles_ = 0;
   long stay_out_[kStations] = {0, 0};
+  std::vector<int32_t> prs_model_[kStations];  // the PRS of each station's committed mask
 };
 
 // REGIONS
@@ -875,7 +878,10 @@ void prs_mask(Bench &bench, const BenchConfig &bench_config, int high, int low, 
       first[s] = draws[s].draw(default_window(priority[s], 0));
     }
     if (first[kStationB] + 2 <= first[kStationA]) break;
-    if (++config.lfsr_seed[kStationB] > 0xffff) bench.fail("no seed gives B the smaller draw");
+    if (first[kStationA] < 2 || ++config.lfsr_seed[kStationB] > 0xffff) {
+      config.lfsr_seed[kStationB] = 0x4A5B;
+      if (++config.lfsr_seed[kStationA] > 0xffff) bench.fail("no seeds give B the smaller draw");
+    }
   }
   std::vector<CounterState> expected[kStations];
   for (int s = 0; s < kStations; ++s) {

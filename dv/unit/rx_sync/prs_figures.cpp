@@ -1,6 +1,7 @@
 // PRS figures of the synchronizer model under notch masks: the probe alone on
 // noise and on tones, and whole priority slots with and without a PRS.
 
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -65,6 +66,14 @@ std::vector<NamedMask> masks() {
     for (int k = first; k <= last; ++k) half.notched[size_t(k)] = 1;
     out.push_back({upper ? "upper half kept" : "lower half kept", half});
   }
+  // Runs of six kept SYNCP carriers, four usable products each, near the floor
+  for (int runs : {4, 6}) {
+    nks::CarrierMask few;
+    for (int m = nks::kFirstSyncpM; m <= nks::kLastSyncpM; ++m) {
+      if ((m - nks::kFirstSyncpM) % 24 >= 6 || (m - nks::kFirstSyncpM) / 24 >= runs) notch_syncp(few, m);
+    }
+    out.push_back({std::to_string(runs) + " runs of six", few});
+  }
   const int kept_pairs[] = {17, 18, 53, 54, 97, 98, 131, 132, 150, 151};
   nks::CarrierMask sparse;
   for (int m = nks::kFirstSyncpM; m <= nks::kLastSyncpM; ++m) notch_syncp(sparse, m);
@@ -97,12 +106,11 @@ int usable_of(const nks::sync::SyncpKeep &keep) {
 }
 
 // PROBE ALONE
-// Probe blocks of one period of ADC codes, as the unit builds them
-bool probe_block_passes(const std::vector<int> &codes, const nks::sync::SyncpKeep &keep) {
+// The FFT output of a probe block of one period of ADC codes, as the unit builds it
+std::vector<nks::Cint> probe_bins(const std::vector<int> &codes) {
   nks::FftBlock in{std::vector<nks::Cint>(nks::kFftSize), std::vector<uint8_t>(nks::kFftSize), -4};
   for (int t = 0; t < nks::kFftSize; ++t) in.x[size_t(t)] = {codes[size_t(t % 512)] * 16, 0};
-  const nks::sync::ProbeCount count = nks::sync::probe_agreeing(nks::fft(in).x, keep);
-  return nks::sync::probe_passes(count);
+  return nks::fft(in).x;
 }
 
 std::vector<int> noise_codes(std::mt19937_64 &random, double rms) {
@@ -112,10 +120,10 @@ std::vector<int> noise_codes(std::mt19937_64 &random, double rms) {
   return codes;
 }
 
-// A tone at a random frequency, on the SYNCP grid in half the blocks, with noise 30 dB below
-std::vector<int> tone_codes(std::mt19937_64 &random) {
+// A tone on a SYNCP carrier or at a random frequency over the SYNCP band,
+// with noise 30 dB below it
+std::vector<int> tone_codes(std::mt19937_64 &random, bool on_grid) {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
-  const bool on_grid = random() & 1;
   const double bin = on_grid ? double(10 + random() % 144) : 10.0 + 143.0 * unit(random);
   const double phase = 2.0 * M_PI * unit(random);
   std::vector<int> codes = noise_codes(random, kCodeRms * 0.0316);
@@ -181,22 +189,30 @@ int main(int argc, char **argv) {
   const int slots = int(argument(argc, argv, "slots", 200));
   const std::vector<NamedMask> all = masks();
 
-  std::printf("probe alone: passes of %ld noise blocks and %ld tone blocks a mask\n", blocks, blocks);
-  std::printf("%-24s %7s %7s %7s %7s\n", "mask", "kept", "usable", "noise", "tone");
-  for (const NamedMask &m : all) {
-    const nks::sync::SyncpKeep keep = nks::sync::syncp_keep(m.mask);
-    int kept = 0;
-    for (uint8_t k : keep) kept += k;
-    std::mt19937_64 random(seed);
-    long noise = 0;
-    long tone = 0;
-    for (long b = 0; b < blocks; ++b) {
-      noise += probe_block_passes(noise_codes(random, kCodeRms), keep);
-      tone += probe_block_passes(tone_codes(random), keep);
+  std::printf("probe alone: passes of %ld blocks each of noise, a tone on a SYNCP carrier and a tone off the grid\n",
+              blocks);
+  std::printf("%-24s %7s %7s %7s %7s %7s\n", "mask", "kept", "usable", "noise", "on", "off");
+  std::vector<nks::sync::SyncpKeep> keeps;
+  for (const NamedMask &m : all) keeps.push_back(nks::sync::syncp_keep(m.mask));
+  std::vector<std::array<long, 3>> passes(all.size(), std::array<long, 3>{0, 0, 0});
+  std::mt19937_64 random(seed);
+  for (long b = 0; b < blocks; ++b) {
+    const std::vector<nks::Cint> bins[3] = {probe_bins(noise_codes(random, kCodeRms)),
+                                            probe_bins(tone_codes(random, true)),
+                                            probe_bins(tone_codes(random, false))};
+    for (size_t i = 0; i < all.size(); ++i) {
+      for (int c = 0; c < 3; ++c) {
+        passes[i][size_t(c)] += nks::sync::probe_passes(nks::sync::probe_agreeing(bins[c], keeps[i]));
+      }
     }
-    std::printf("%-24s %7d %7d %7ld %7ld\n", m.name.c_str(), kept, usable_of(keep), noise, tone);
-    std::fflush(stdout);
   }
+  for (size_t i = 0; i < all.size(); ++i) {
+    int kept = 0;
+    for (uint8_t k : keeps[i]) kept += k;
+    std::printf("%-24s %7d %7d %7ld %7ld %7ld\n", all[i].name.c_str(), kept, usable_of(keeps[i]), passes[i][0],
+                passes[i][1], passes[i][2]);
+  }
+  std::fflush(stdout);
 
   std::printf("whole slots: PRS reported in %d slots a row, SNR against the reset mask's SYNCP\n", slots);
   std::printf("%-24s %7s %7s %7s %7s %7s %7s\n", "mask", "usable", "10 dB", "5 dB", "0 dB", "noise", "tone");

@@ -206,7 +206,7 @@ $(PRS_FIGURES_BIN): dv/unit/rx_sync/prs_figures.cpp dv/top/channel_model.cpp dv/
 
 .PHONY: sync-prs-figures
 sync-prs-figures: $(PRS_FIGURES_BIN)
-	$(PRS_FIGURES_BIN) +seed=1 +blocks=20000 +slots=100
+	$(PRS_FIGURES_BIN) +seed=1 +blocks=100000 +slots=100
 
 # The longest frame (4,095 payload symbols at GI 556) under 150 ppm either way. A run
 # is about 76 million cycles, so the target stays out of make test, shares the build
