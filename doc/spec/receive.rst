@@ -1072,6 +1072,50 @@ most about 7,000 cycles after the frame's last sample. Below GI 744 the last
 window ends up to ``h`` samples after the frame's last sample (94 at GI 556,
 376 cycles), which the largest figures above include.
 
+``make sync-prs-figures`` measures the probe under notch masks in the model. It
+runs the probe alone on 100,000 probe blocks each of noise, of a tone on a
+SYNCP carrier and of a tone at a random frequency over the SYNCP band (noise
+30 dB below the tones), and counts the blocks that pass. It then runs the whole
+synchronizer over 100 priority slots per mask and content, with the mask's
+reference and kept set swapped in before the slot. A slot holds the mask's PRS
+at 10, 5 or 0 dB, noise alone as strong as the SYNCP or a tone alone as strong
+as the SYNCP at a random frequency, and the table counts the slots with a PRS
+report. The PRS's SNR is against the reset mask's SYNCP power over 0 to 50 MHz,
+so a mask's notches take power from the PRS. The masks are those of the
+``top_review_mask_*`` runs and of ``rx_sync_prs_mask``, every eighth, sixth or
+fourth SYNCP carrier notched, and four or six runs of six kept SYNCP carriers,
+which give ``U`` at and just above ``PROBE_FLOOR``.
+
+===================== ==== === =========== ======== ========= ========= ======== ======== ========== =========
+Mask                  Kept U   Probe noise Probe on Probe off PRS 10 dB PRS 5 dB PRS 0 dB Slot noise Slot tone
+===================== ==== === =========== ======== ========= ========= ======== ======== ========== =========
+none                  144  142 0           0        71060     100       100      39       0          0
+12 isolated           132  106 0           0        70857     100       100      35       0          0
+every 8th             126  90  0           0        70905     100       100      37       0          0
+every 6th             120  72  1           2        71631     100       100      42       0          0
+every 4th             108  36  3           2        58643     100       100      9        0          0
+blocks, first kept    72   36  4           2        57690     100       100      13       0          0
+blocks, first notched 72   36  5           2        57568     100       100      12       0          0
+upper half kept       72   70  3           1        69433     100       100      35       0          0
+lower half kept       72   70  2           1        68676     100       100      42       0          0
+4 runs of six         24   16  2           1        26433     99        61       1        0          0
+6 runs of six         36   24  2           3        37461     100       83       3        0          0
+sparse pairs          10   0   0           0        0         0         0        0        0          0
+notches over pairs    114  104 0           0        72647     100       100      43       0          0
+3 random notches 1    140  134 0           0        71042     100       100      35       0          0
+3 random notches 2    133  125 0           0        72035     100       100      39       0          0
+3 random notches 3    141  135 0           0        70565     100       100      36       0          0
+===================== ==== === =========== ======== ========= ========= ======== ======== ========== =========
+
+A PRS with at least 36 usable carriers was found in every slot at 10 and 5 dB,
+and at 16 and 24 usable carriers in 99 and 100 of 100 at 10 dB. On noise the
+probe alone passes at most 5 blocks in 100,000 at any mask with a usable
+carrier, and none with 104 or more. No slot of noise or of a tone reported a
+PRS. A tone off the SYNCP grid passes the probe
+alone in 57% to 73% of blocks above 24 usable carriers, because its leakage
+into the SYNCP bins has a linear phase that the second difference removes.
+Only detection keeps a tone from the probe.
+
 Channel estimate
 ----------------
 

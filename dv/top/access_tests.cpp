@@ -851,18 +851,20 @@ void contention(Bench &bench, const BenchConfig &bench_config, int priority, int
 // A signals, so it must detect A's PRS under the mask and lose the round
 // without a draw. The seeds are chosen so that B's first draw is smaller than
 // A's, so a missed PRS would send B's frame first. A's counters follow its
-// draw, and B's follow its first draw in the round after A's frame.
-void prs_mask(Bench &bench, const BenchConfig &bench_config, int high, int low, int kind) {
+// draw, and B's follow its first draw in the round after A's frame. With
+// `response` each frame asks for a SACK, which B owes while its round is lost.
+void prs_mask(Bench &bench, const BenchConfig &bench_config, int high, int low, int kind, bool response) {
   AccessConfig config;
   config.line_cfg = long(bench_config.mains_period) * kCyclesPerSample;
   config.table[0] = access_word(0, Kind::csma);
   config.cifs = 8000;
 
-  // Half of the 30 MHz band notched, so 70 of the 142 probe carriers are usable
+  // Half of the 30 MHz band notched, so 70 of the 142 probe carriers are
+  // usable, or with `kind` 0 the reset mask
   CarrierMask mask;
   const int split = 652;
   const int first_notched = kind == 1 ? split : kFirstCarrier;
-  const int last_notched = kind == 1 ? kLastCarrier30 : split - 1;
+  const int last_notched = kind == 0 ? kFirstCarrier - 1 : kind == 1 ? kLastCarrier30 : split - 1;
   for (int k = first_notched; k <= last_notched; ++k) mask.notched[size_t(k)] = 1;
   int kept = 0;
   for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) kept += !mask.notched[size_t(8 * m)];
@@ -894,7 +896,7 @@ void prs_mask(Bench &bench, const BenchConfig &bench_config, int high, int low, 
 
   AccessRun run(bench, bench_config, config);
   for (int s = 0; s < kStations; ++s) {
-    run.setup[s].commit_mask = true;
+    run.setup[s].commit_mask = kind != 0;
     run.setup[s].mask = mask;
   }
   run.start();
@@ -905,8 +907,8 @@ void prs_mask(Bench &bench, const BenchConfig &bench_config, int high, int low, 
   for (int s = 0; s < kStations; ++s) {
     Expected e;
     e.from = s;
-    e.frame = make_frame(bench.random, 0x60 + s, 1, 0, priority[s], true, kStationNumber[1 - s], Kind::csma, 0);
-    e.response = true;
+    e.frame = make_frame(bench.random, 0x60 + s, 1, 0, priority[s], response, kStationNumber[1 - s], Kind::csma, 0);
+    e.response = response;
     run.queue(e);
   }
 
@@ -1060,7 +1062,7 @@ int main(int argc, char **argv) {
     config.mains_period = 100000;
   } else if (name == "top_access_contention" || name == "top_access_adjacent") {
     config.mains_period = 150000;
-  } else if (name == "top_access_prs_mask") {
+  } else if (name == "top_access_prs_mask" || name == "top_access_prs_sack") {
     // The mask commits lengthen the setup, so the first crossing comes later
     config.mains_period = 150000;
     config.mains_phase = 0.9;
@@ -1078,9 +1080,9 @@ int main(int argc, char **argv) {
     } else if (name == "top_access_contention" || name == "top_access_adjacent") {
       contention(bench, config, int(plusarg(argc, argv, "priority", 0)), int(plusarg(argc, argv, "apart", 2)),
                  int(plusarg(argc, argv, "limit", -1)));
-    } else if (name == "top_access_prs_mask") {
+    } else if (name == "top_access_prs_mask" || name == "top_access_prs_sack") {
       prs_mask(bench, config, int(plusarg(argc, argv, "high", 3)), int(plusarg(argc, argv, "low", 2)),
-               int(plusarg(argc, argv, "mask", 1)));
+               int(plusarg(argc, argv, "mask", 1)), name == "top_access_prs_sack");
     } else if (name == "top_access_mains") {
       mains(bench, config, line_cfg, plusarg(argc, argv, "jump", 0));
     } else {

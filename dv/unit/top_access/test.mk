@@ -5,7 +5,8 @@ ACCESS_CPP := dv/top/access_tests.cpp dv/top/loopback.cpp dv/top/boundary.cpp dv
 ACCESS_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
 ACCESS_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/backoff_ref.h $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
 
-ACCESS_TESTS := top_access_regions top_access_contention top_access_adjacent top_access_mains top_access_prs_mask
+ACCESS_TESTS := top_access_regions top_access_contention top_access_adjacent top_access_mains top_access_prs_mask \
+  top_access_prs_sack
 UNIT_TESTS += $(ACCESS_TESTS)
 
 $(foreach t,$(ACCESS_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -35,8 +36,10 @@ top_access_adjacent_all_RUNS := $(top_access_adjacent_RUNS) "+seed=2 +priority=0
 
 # Half of the 30 MHz band notched on both stations (+mask=1 the upper half,
 # +mask=2 the lower), and a PRS of priority +high that the station at +low
-# must detect under that mask
+# must detect under that mask. The frames of top_access_prs_sack ask for a
+# SACK, which the station at +low owes while its round is lost.
 top_access_prs_mask_RUNS := "+seed=1 +high=3 +low=2 +mask=1" "+seed=2 +high=1 +low=0 +mask=2"
+top_access_prs_sack_RUNS := "+seed=3 +high=3 +low=2 +mask=1"
 
 # Mains 5% faster and 5% slower than LINE_CFG, and with +jump a step of the
 # mains period to that many per mille from LINE_CFG inside the first frame
