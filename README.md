@@ -129,7 +129,13 @@ give from the receiver's own LLRs (`make test-top_channel_impulse_fail`).
 When both stations queue a frame in one
 CSMA round, the smaller back-off draw goes first, and each frame's slot count
 and both stations' `BACKOFF_STATE` registers follow the back-off rules
-(`make test-top_access_contention`). With the mains 5% off `LINE_CFG`, and
+(`make test-top_access_contention`). With half of the 30 MHz band notched on
+both stations, the station that listens in a priority slot detects the other's
+PRS and sends after it, with both stations' `BACKOFF_STATE` following the
+rules (`make test-top_access_prs_mask`). The synchronizer's PRS probe counts
+only the SYNCP carriers that the committed mask keeps and needs at least 16
+usable carriers to report a PRS (`make test-rx_sync_prs_mask`, receive
+chapter). With the mains 5% off `LINE_CFG`, and
 with its frequency stepping inside a frame, no station sends in stay-out and
 every frame comes back exact (`make test-top_access_mains`). A frame refused
 at admission holds off the receiving station's own frame, which is in
@@ -174,6 +180,12 @@ them:
   receives nothing of that frame, and holds off for `EIFS` only
   (`make test-top_errors_lost_round` passes with an `EIFS` longer than the
   frame).
+- A station that loses a priority round to a frame that asks it for a SACK
+  never sends that SACK, so the sender counts a collision
+  (`top_access_prs_sack`).
+- Under a mask that leaves fewer than 16 usable probe carriers, such as five
+  kept pairs of SYNCP carriers, no PRS is reported, although the interface
+  allows such a mask.
 
 ## Not built yet
 
