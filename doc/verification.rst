@@ -805,7 +805,13 @@ only the unit testbench measures.
        priority's first draw the smaller. The lower priority must detect
        the PRS under the mask and send after the other frame, each frame's
        slot count on ``afe_tx_en`` equals its draw, and both stations'
-       ``BACKOFF_STATE`` follows the back-off rules state by state.
+       ``BACKOFF_STATE`` follows the back-off rules state by state. The
+       frames ask for no response.
+     - Registered
+   * - ``top_access_prs_sack``
+     - As ``top_access_prs_mask`` at priorities 3 and 2 with frames that ask
+       for a SACK, so the station that lost the round owes one. Listed in
+       ``dv/known_failing.txt``.
      - Registered
    * - ``top_access_mains``
      - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings
