@@ -251,6 +251,15 @@ detection at ``nd`` uses the set that is active after the cycle in which
 copy. After reset every SYNCP carrier is kept, the reset mask's set, and a
 write to the active reference copy does not change it.
 
+The unit holds three kept sets (the active one, the one before the last swap
+and the probe's), so a swap between the write of ``y[nd+512]`` and its
+correlator result 10 cycles later is taken back. It adds the usable and
+agreeing counts to the second-difference pipeline and decides one cycle after
+the last product. With the probe so built, ``make synth TOP=nks_rx_sync`` meets
+2,500 ps with 46 ps to spare, with 56,703 cells of which 14,454 are registers
+(24,415.5 um²), 451 registers more than before. The unit was not laid out
+again.
+
 We first tried the octant of each bin instead of ``Y``. A window that turned
 the carriers by exactly two octants a step, with the phases close to an
 octant boundary, then failed a clean SYNCP (92 agreeing carriers, found by a
