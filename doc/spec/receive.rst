@@ -257,7 +257,7 @@ correlator result 10 cycles later is taken back. It adds the usable and
 agreeing counts to the second-difference pipeline and decides one cycle after
 the last product. With the probe so built, ``make synth TOP=nks_rx_sync`` meets
 2,500 ps with 46 ps to spare, with 56,703 cells of which 14,454 are registers
-(24,415.5 um²), 451 registers more than before. The unit was not laid out
+(24,415.5 um²). The unit was not laid out
 again.
 
 We first tried the octant of each bin instead of ``Y``. A window that turned
