@@ -24,3 +24,7 @@ PNR_FLOW_VARS = OPENROAD_EXE=/usr/local/bin/laypnr POST_FLOORPLAN_TCL=$(CURDIR)/
 # Four-state simulation of a netlist or the RTL from unknown state, with the
 # cell models' timing off: $(1) top. The seed comes from run_gls.sh.
 GLS_SIM = poppy sim -nospecify --top $(1)
+
+# The same with a testbench that calls C++ through DPI: $(1) top, $(2) the
+# shared library without its .so suffix
+GLS_SIM_DPI = $(call GLS_SIM,$(1)) -sv_lib $(2)
