@@ -130,9 +130,12 @@ pnr: synth
 # states and from unknown state, once a seed. The kit's cell models run
 # without timing, with the macro models of rtl/common/sim. Then two runs of
 # top_tx on the same netlist, in two states, every DAC sample compared with
-# the model. make gls synthesizes first, and make gls-sim and make gls-tx
-# reuse a netlist newer than every RTL source. make gls-rtl runs the reset
-# test on the RTL.
+# the model. Then the receive chain of dv/gls (demapper, turbo decoder and
+# back end) on the netlists of those three units, in four states and from
+# unknown state, every host stream word compared with the model. make gls
+# synthesizes first, and make gls-sim, make gls-tx and make gls-rx reuse
+# netlists newer than every RTL source. make gls-rtl runs the reset test and
+# the receive chain on the RTL.
 GLS_TOP := nks_top
 GLS_SEEDS ?= 1 2 3 4 5
 GLS_TB := dv/gls/nks_gls_tb.sv
@@ -143,12 +146,24 @@ GLS_TIMEOUT ?= 3600
 GLS_TX_RUNS := "+seed=2" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3"
 GLS_TX_BINARY := build/gls/gls_top_tx/obj/gls_top_tx
 
-.PHONY: gls gls-sim gls-tx gls-netlist gls-rtl
+# Receive chain: the seeds of rx_chain, then those of rx_chain_strong
+GLS_RX_UNITS := nks_demapper nks_turbo_dec nks_rx_back
+GLS_RX_NETLISTS := $(foreach unit,$(GLS_RX_UNITS),build/synth/$(unit)/$(unit).v)
+GLS_RX_TB := dv/gls/nks_gls_rx_tb.sv
+GLS_RX_SEEDS ?= 1 2 3
+GLS_RX_STRONG_SEEDS ?= 1 3
+GLS_RX_FRAMES ?= 8
+GLS_RX_LIB := build/gls/rx/libgls_rx.so
+GLS_RX_RTL_FILES := rtl/common/common.f rtl/demapper/demapper.f rtl/turbo_dec/turbo_dec.f rtl/rx_back/rx_back.f
+
+.PHONY: gls gls-sim gls-tx gls-rx gls-netlist gls-rx-netlists gls-rtl
 gls:
 	$(MAKE) --no-print-directory synth TOP=$(GLS_TOP)
 	@status=0; \
+	  for unit in $(GLS_RX_UNITS); do $(MAKE) --no-print-directory synth TOP=$$unit || status=1; done; \
 	  $(MAKE) --no-print-directory gls-sim || status=1; \
 	  $(MAKE) --no-print-directory gls-tx || status=1; \
+	  $(MAKE) --no-print-directory gls-rx || status=1; \
 	  exit $$status
 
 gls-netlist:
@@ -157,14 +172,46 @@ gls-netlist:
 	  { echo "$(GLS_NETLIST) is older than the RTL, run make gls"; exit 1; }
 	@test -n "$(GLS_CELL_MODELS)" || { echo "no cell models in $(GLS_CELL_DIR)"; exit 1; }
 
+gls-rx-netlists:
+	@for netlist in $(GLS_RX_NETLISTS); do \
+	  test -f $$netlist || { echo "no netlist $$netlist, run make gls"; exit 1; }; \
+	  test -z "$$(find $(RTL_SOURCES) -newer $$netlist)" || { echo "$$netlist is older than the RTL, run make gls"; exit 1; }; \
+	done
+	@test -n "$(GLS_CELL_MODELS)" || { echo "no cell models in $(GLS_CELL_DIR)"; exit 1; }
+
 gls-sim: gls-netlist
-	@scripts/run_gls.sh build/gls/netlist "$(GLS_SEEDS)" $(GLS_TIMEOUT) \
+	@scripts/run_gls.sh gls_top_reset build/gls/netlist "$(GLS_SEEDS)" $(GLS_TIMEOUT) \
 	  $(call GLS_SIM,nks_gls_tb) $(CURDIR)/$(GLS_NETLIST) $(addprefix -v ,$(GLS_CELL_MODELS)) \
 	  $(abspath $(MACRO_MODELS)) $(CURDIR)/$(GLS_TB)
 
-gls-rtl:
-	@scripts/run_gls.sh build/gls/rtl "$(GLS_SEEDS)" $(GLS_TIMEOUT) \
-	  $(call GLS_SIM,nks_gls_tb) $(addprefix -F $(CURDIR)/,$($(GLS_TOP)_FILES)) $(CURDIR)/$(GLS_TB)
+# The harness library holds the model, so the expected streams never come
+# from the design under test
+$(GLS_RX_LIB): dv/gls/gls_rx_chain.cpp $(MODEL_SOURCES) $(wildcard dv/model/*.h)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS_COMMON) -shared -fPIC -Idv/model -o $@ dv/gls/gls_rx_chain.cpp $(MODEL_SOURCES)
+
+GLS_RX_NETLIST_SOURCES = $(CURDIR)/rtl/common/nks_pkg.sv $(abspath $(GLS_RX_NETLISTS)) \
+  $(addprefix -v ,$(GLS_CELL_MODELS)) $(abspath $(MACRO_MODELS)) $(CURDIR)/$(GLS_RX_TB)
+GLS_RX_RTL_SOURCES = $(addprefix -F $(CURDIR)/,$(GLS_RX_RTL_FILES)) $(CURDIR)/$(GLS_RX_TB)
+
+gls-rx: gls-rx-netlists $(GLS_RX_LIB)
+	@status=0; \
+	  scripts/run_gls.sh gls_rx_chain build/gls/rx_netlist "$(GLS_RX_SEEDS)" $(GLS_TIMEOUT) \
+	    $(call GLS_SIM_DPI,nks_gls_rx_tb,$(CURDIR)/$(basename $(GLS_RX_LIB))) $(GLS_RX_NETLIST_SOURCES) \
+	    +frames=$(GLS_RX_FRAMES) || status=1; \
+	  scripts/run_gls.sh gls_rx_chain build/gls/rx_netlist_strong "$(GLS_RX_STRONG_SEEDS)" $(GLS_TIMEOUT) \
+	    $(call GLS_SIM_DPI,nks_gls_rx_tb,$(CURDIR)/$(basename $(GLS_RX_LIB))) $(GLS_RX_NETLIST_SOURCES) \
+	    +frames=$(GLS_RX_FRAMES) +strong=1 || status=1; \
+	  exit $$status
+
+gls-rtl: $(GLS_RX_LIB)
+	@status=0; \
+	  scripts/run_gls.sh gls_top_reset build/gls/rtl "$(GLS_SEEDS)" $(GLS_TIMEOUT) \
+	    $(call GLS_SIM,nks_gls_tb) $(addprefix -F $(CURDIR)/,$($(GLS_TOP)_FILES)) $(CURDIR)/$(GLS_TB) || status=1; \
+	  scripts/run_gls.sh gls_rx_chain build/gls/rx_rtl "$(GLS_RX_SEEDS)" $(GLS_TIMEOUT) \
+	    $(call GLS_SIM_DPI,nks_gls_rx_tb,$(CURDIR)/$(basename $(GLS_RX_LIB))) $(GLS_RX_RTL_SOURCES) \
+	    +frames=$(GLS_RX_FRAMES) || status=1; \
+	  exit $$status
 
 # The test build of top_tx on the netlist. A failed build leaves no binary,
 # and both runs then fail.

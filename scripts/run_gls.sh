@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
-# Runs the gate-level reset test once a seed: run_gls.sh WORK "SEEDS" TIMEOUT SIMULATOR...
+# Runs a gate-level test once a seed: run_gls.sh NAME WORK "SEEDS" TIMEOUT SIMULATOR...
 # A seed passes only with exit status 0, its PASS line, and no error or
 # failure in the log.
 set -uo pipefail
 
-work=$1
-seeds=$2
-limit=$3
-shift 3
+name=$1
+work=$2
+seeds=$3
+limit=$4
+shift 4
 
 mkdir -p "$work"
 passed=0
@@ -19,13 +20,13 @@ for seed in $seeds; do
   status=$?
   elapsed=$((SECONDS - start))
   if ((status == 124)); then
-    echo "FAIL gls_top_reset seed=$seed: no result in $limit s ($log)"
+    echo "FAIL $name seed=$seed: no result in $limit s ($log)"
     failed=$((failed + 1))
-  elif ((status == 0)) && grep -q '^PASS gls_top_reset' "$log" && ! grep -qE '^(ERROR|FAIL)|Error|Fatal' "$log"; then
-    echo "$(grep '^PASS gls_top_reset' "$log") seconds=$elapsed"
+  elif ((status == 0)) && grep -q "^PASS $name" "$log" && ! grep -qE '^(ERROR|FAIL)|Error|Fatal' "$log"; then
+    echo "$(grep "^PASS $name" "$log") seconds=$elapsed"
     passed=$((passed + 1))
   else
-    echo "FAIL gls_top_reset seed=$seed: exit status $status ($log)"
+    echo "FAIL $name seed=$seed: exit status $status ($log)"
     grep -m 5 -E '^(ERROR|FAIL)|Error|Fatal' "$log"
     failed=$((failed + 1))
   fi
