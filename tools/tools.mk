@@ -15,6 +15,12 @@ EDA_TOOLS := poppy gatesyn
 # stages that guide equivalence checking
 SYN_SYNTH = tools/synth.sh $(1) $(2) $(3)
 
+# Worst paths out of each unit of a synthesized nks_top, in the slack limit,
+# and the worst that cross a unit boundary: netlist, slack limit (ps), units,
+# count, output file
+SYN_PATHS = gatesyn tools/inter_unit_paths.tcl $(1) $(2) $(3) > $(5).log 2>&1 && \
+  tools/inter_unit_paths.py $(5).log $(4) > $(5)
+
 # Equivalence of a netlist with the RTL: top, netlist, work folder, .f files
 SYN_EQUIV = tools/eqcheck.sh $(1) $(2) $(3) $(4)
 
