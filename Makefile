@@ -26,7 +26,7 @@ check-tools:
 	@echo "tools found: $(EDA_TOOLS) verilator slang"
 
 help:
-	@echo "make ci | lint | test | elab | model | test-NAME | run-NAME.K | coverage | formal | mutants | synth | equiv | pnr | equiv-routed | gls | gls-rtl"
+	@echo "make ci | lint | test | elab | model | test-NAME | run-NAME.K | coverage | formal | mutants | synth | synth-paths | equiv | pnr | equiv-routed | gls | gls-rtl"
 	@echo "tests: $(UNIT_TESTS)"
 
 # -----------------------------------------------------------------------------
@@ -114,6 +114,19 @@ equiv: synth
 equiv-routed:
 	@test -n "$($(TOP)_FILES)" || { echo "$(TOP)_FILES is not set in rtl/builds.mk"; exit 1; }
 	$(call SYN_EQUIV,$(TOP),build/pnr/$(TOP)/results/asap7/$(TOP)/base/6_final.v,build/equiv/$(TOP),$($(TOP)_FILES))
+
+# The worst paths between the units of the synthesized nks_top, one a pair of
+# register buses. The reset synchronizer drives every clear and is left out.
+PATH_UNITS := u_host u_rx_flight u_cae u_tx_status u_tx_bits u_mapper u_fft_arb u_fft u_fft_route u_shaper \
+  u_rx_sync u_chest u_sound_region u_tonemap u_demapper u_turbo_dec u_rx_back
+PATH_SLACK_LIMIT ?= 400
+PATH_COUNT ?= 10
+
+.PHONY: synth-paths
+synth-paths:
+	@test -f build/synth/nks_top/nks_top.v || { echo "no netlist of nks_top, run make synth TOP=nks_top"; exit 1; }
+	$(call SYN_PATHS,build/synth/nks_top/nks_top.v,$(PATH_SLACK_LIMIT),$(PATH_UNITS),$(PATH_COUNT),build/synth/nks_top/inter_unit_paths.txt)
+	@cat build/synth/nks_top/inter_unit_paths.txt
 
 # The flow's own synthesis step only copies the netlist in
 pnr: synth
