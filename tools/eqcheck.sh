@@ -2,6 +2,9 @@
 # Proves a netlist of a top equal to its RTL: eqcheck.sh TOP NETLIST WORK FILE.f...
 # NETLIST is the output of synth.sh or the routed netlist of the same synthesis,
 # and the stages of synth.sh in build/synth/TOP guide the proof of either.
+# With RESET_SYNC set to an instance of nks_reset_sync that clears the other
+# flops of TOP, that synchronizer is proved on its own, and the rest of TOP
+# with it as a box on both sides (syn/split_reset_sync.py).
 set -euo pipefail
 
 top=$1
@@ -35,34 +38,59 @@ lib_args=()
 for lib in "${libs[@]}"; do
   lib_args+=(--lib "$lib")
 done
+liberty=$(printf "'%s', " "${libs[@]}")
+
+# Writes the job of one proof: job FOLDER TOP HINTS
+job() {
+  # x and undriven findings make the reference's x a don't-care
+  local golden_x=free
+  if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$1/in/findings.txt"; then
+    golden_x=dont_care
+  fi
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: '$2'"
+    echo "verilog_design2_top: '$2'"
+    echo "liberty_files: [${liberty%, }]"
+    echo "mode: replace"
+    echo "golden_x: $golden_x"
+    echo "coarse_cells: true"
+    echo "clock: ['clk']"
+    if [[ -n $3 ]]; then
+      echo "hints: ['$3']"
+    fi
+    echo "budget_wall_s: 1800"
+  } > "$1/job.yaml"
+}
+
+# Runs one proof in its folder. Only an equivalent verdict passes, whatever
+# the exit status says.
+prove() {
+  (cd "$1" && eqcheck --config job.yaml 2>&1 | tee eqcheck.log) || true
+  grep -q 'Verdict: EQUIVALENT (exit 0)' "$1/eqcheck.log" || { echo "$2: no equivalent verdict in $1/eqcheck.log"; exit 1; }
+}
+
 # The memory macros are library cells, so both sides keep them as boxes
-gatesyn ref --top "$top" "${lib_args[@]}" -o "$work/in/ref.v" --findings "$work/in/findings.txt" "${lists[@]}"
-cp "$netlist" "$work/in/net.v"
+box_args=()
+if [[ -n ${RESET_SYNC:-} ]]; then
+  box_args=(--blackbox nks_reset_sync)
+fi
+gatesyn ref --top "$top" "${lib_args[@]}" "${box_args[@]}" -o "$work/in/ref.v" --findings "$work/in/findings.txt" \
+  "${lists[@]}"
 cp -r "$synth/stages" "$work/in/stages"
 
-# x and undriven findings make the reference's x a don't-care
-golden_x=free
-if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$work/in/findings.txt"; then
-  golden_x=dont_care
+if [[ -n ${RESET_SYNC:-} ]]; then
+  mkdir -p "$work/sync/in"
+  python3 "$root/syn/split_reset_sync.py" "$netlist" "$RESET_SYNC" nks_reset_sync "$work/in/net.v" "$work/sync/in/net.v"
+  gatesyn ref --top nks_reset_sync "${lib_args[@]}" -o "$work/sync/in/ref.v" --findings "$work/sync/in/findings.txt" \
+    "${lists[@]}"
+  job "$work/sync" nks_reset_sync ""
+  prove "$work/sync" "$top $RESET_SYNC"
+else
+  cp "$netlist" "$work/in/net.v"
 fi
 
-liberty=$(printf "'%s', " "${libs[@]}")
-cat > "$work/job.yaml" <<JOB
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$top'
-verilog_design2_top: '$top'
-liberty_files: [${liberty%, }]
-mode: replace
-golden_x: $golden_x
-coarse_cells: true
-clock: ['clk']
-hints: ['in/stages']
-budget_wall_s: 1800
-JOB
-
-# Only an equivalent verdict passes, whatever the exit status says
-cd "$work"
-eqcheck --config job.yaml 2>&1 | tee eqcheck.log
-grep -q 'Verdict: EQUIVALENT (exit 0)' eqcheck.log || { echo "$top: no equivalent verdict in $work/eqcheck.log"; exit 1; }
+job "$work" "$top" in/stages
+prove "$work" "$top"
