@@ -17,6 +17,10 @@ read_verilog $netlist
 link_design -as_written nks_top
 read_sdc syn/constraints.sdc
 
+# Worst slack of the whole netlist, the reset synchronizer included
+puts "WORST"
+report_worst_slack -as_given
+
 # PATHS BY SOURCE UNIT
 # Every endpoint reached from a unit within the slack limit, with its worst
 # path from that unit
