@@ -33,6 +33,10 @@ Flow
      - The equivalence check of the routed netlist of the last
        ``make pnr TOP=X`` against the RTL
      - ``build/equiv/X/``
+   * - ``make synth-paths``
+     - Timing of the last synthesized ``nks_top``, and the worst paths
+       between its units
+     - ``build/synth/nks_top/inter_unit_paths.txt``
 
 A layout passes when ``5_route_drc.rpt`` is empty and ``6_corners.rpt``
 shows no net without wires, no negative slack and no port without a delay.
@@ -366,10 +370,35 @@ against the RTL as it is at the time of the check. Its hints are the stages
 of the synthesis in ``build/synth/X``, which match the routed netlist only
 until that unit is synthesized again from changed RTL. It fails when the routed netlist is missing or the verdict
 is not equivalent. ``make equiv-routed TOP=X`` ended equivalent for the
-routed netlists of the table, for every unit but ``nks_common_sample``, whose
-check stops inconclusive on its reset synchronizer as the check of its
-synthesized netlist does. A copy of the routed ``nks_cae`` netlist with one
-inverter changed into a buffer ended not equivalent.
+routed netlists of the table. A copy of the routed ``nks_cae`` netlist with
+one inverter changed into a buffer ended not equivalent.
+
+Every flop of ``nks_common_sample`` is cleared by the output of its own
+reset synchronizer (``u_reset_sync``). Checked whole, the netlist stops
+inconclusive on a control hazard, because the synchronizer's last flop drives
+every clear and has no one-to-one partner in the word-level reference. We
+therefore prove it in two parts, which together cover the whole netlist:
+
+- ``syn/split_reset_sync.py`` takes the synchronizer's flops, and the
+  buffers and inverters between its stages, out of the netlist into a module
+  of its own with the ports of ``nks_reset_sync``. That module is proved
+  against the RTL of ``nks_reset_sync``, with the control rule on, since its
+  clears come from its input.
+- The rest of the netlist keeps an instance of that module and an inverter
+  from its output to the net that the last flop drove. It is proved against
+  the RTL of ``nks_common_sample`` with ``nks_reset_sync`` a black box on both
+  sides, compared at its pins.
+
+``make equiv TOP=nks_common_sample`` and ``make equiv-routed
+TOP=nks_common_sample`` ended equivalent in both parts. The routed netlist is
+that of a new layout on the current RTL (setup +489.1 / +1,003.0 ps and hold
++11.4 / +11.3 ps at the slow and fast corners, no violation), whose figures
+are not in the table above. Two copies of that routed netlist, deliberate
+test bugs made outside the repository, ended not equivalent: one with the
+tie cell of the synchronizer's first stage made a tie to 0 (the synchronizer
+part failed), and one with an inverter outside the synchronizer made a buffer
+(the main part failed). The split does not check the synchronizer's
+output for glitches beyond what the control rule checks inside each part.
 
 A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
@@ -386,9 +415,8 @@ netlist ended equivalent to that RTL. ``nks_demapper`` and ``nks_tx_bits`` were
 laid out again on their current RTL, with the ROBO start search in
 ``nks_robo_search``, and both routed netlists ended equivalent to it. So were
 ``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``. The synthesis
-estimate of the whole block at the slow corner was repeated on the RTL with
-the window interpolator and the de-taper of the synchronizer, the early-stop
-bit and the tone-map power sums, and is below.
+estimate of the whole block at the slow corner was repeated on the current
+RTL and is below.
 
 .. list-table::
    :header-rows: 1
@@ -397,25 +425,124 @@ bit and the tone-map power sums, and is below.
    * - Build
      - Setup, slow (ps)
      - Make target
-   * - ``nks_top``, 485,063 cells, 100,021 registers, 168,680 um²
-     - 97
+   * - ``nks_top``, 484,649 cells, 100,021 registers, 168,627 um²
+     - 67
      - ``make synth TOP=nks_top``
 
-The latest path of ``nks_top`` now runs in the synchronizer's clock-offset
-averaging (``nks_rx_sync_average``), from the product ``num_term`` into the
-accumulator ``numerator``. On the RTL before the window interpolator it ran
-through the channel estimator's CORDIC in ``nks_chest_prep``, with 14 ps to
-spare. In the synthesis of ``nks_host`` (15 ps to spare) it
-runs from ``map_query_req`` to ``mask_swap``, a port-to-port path through the
-commit decision.
+The latest path of ``nks_top`` now runs in the demapper's LLR pipeline
+(``nks_demapper_llr``), from ``s4_factor`` into the weighted metric
+``s5_weighted``. The synthesis of ``nks_demapper`` alone meets the period
+with 61 ps to spare. In the synthesis of ``nks_host`` (15 ps to spare) the latest path
+runs from ``map_query_req`` to ``mask_swap``, a port-to-port path through
+the commit decision.
+
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+The whole block has no layout, so a path that leaves one unit and ends in
+another has been timed only in synthesis. ``make synth-paths`` reads the
+netlist of ``make synth TOP=nks_top`` and times, for each unit instance of
+the top, every path that starts in it, at the constraints' period and
+uncertainty. It lists the worst paths whose endpoint lies in another unit,
+one a pair of register buses. The reset synchronizer is left out, because it
+drives every clear of the block.
+
+This timing is not the estimate behind the 67 ps above. It takes wire loads
+from the fan-out and the block's area, with no buffer on a wide or long net,
+which the estimate does count. On the same netlist it reads 2,755 endpoints
+below zero, inside units as well as between them, the worst at -1,246 ps on
+the read enables of the tone-map store. Its figures therefore rank the paths
+and show where a net is wide or long, but they are not the slack a layout
+would give.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 7 9 16 30 29
+
+   * - Slack (ps)
+     - Cells
+     - Largest fan-out
+     - From, to
+     - Start
+     - End
+   * - -629.8
+     - 6
+     - 65
+     - ``u_host`` to ``u_tonemap``
+     - ``u_tme.tme_rd_req[12]``
+     - ``u_store.s1_addr``
+   * - -248.1
+     - 6
+     - 65
+     - ``u_host`` to ``u_tonemap``
+     - ``u_tme.tme_rd_req[12]``
+     - ``raddr_in`` of the accumulator register files
+   * - -19.0
+     - 39
+     - 20
+     - ``u_host`` to ``u_cae``
+     - ``u_regs.rifs``
+     - ``u_medium.vcs_count``
+   * - -17.5
+     - 41
+     - 32
+     - ``u_chest`` to ``u_demapper``
+     - ``u_output.u_tok_fifo.out_data``
+     - ``u_llr.s1_prod_i``
+   * - 1.8
+     - 43
+     - 26
+     - ``u_host`` to ``u_tonemap``
+     - ``u_tme.average_log2``
+     - ``rd_rsp``
+   * - 13.5
+     - 42
+     - 32
+     - ``u_chest`` to ``u_demapper``
+     - ``u_output.u_tok_fifo.out_data``
+     - ``u_llr.s1_prod_q``
+   * - 56.4
+     - 42
+     - 26
+     - ``u_host`` to ``u_tonemap``
+     - ``u_tme.average_log2``
+     - ``u_scan.carriers``
+   * - 120.9
+     - 37
+     - 20
+     - ``u_rx_back`` to ``u_cae``
+     - ``u_fc.frame_tok``
+     - ``u_medium.vcs_product``
+   * - 160.3
+     - 22
+     - 79
+     - ``u_cae`` to ``u_mapper``
+     - ``u_queue.read_ptr``
+     - ``acc``
+   * - 208.8
+     - 21
+     - 79
+     - ``u_cae`` to ``u_mapper``
+     - ``u_queue.read_ptr``
+     - ``acc_count``
+
+The first two paths are six cells long, and nearly all their delay lies on
+one inverter that drives the tone-map store's read address to 65 pins
+(349 fF, a slew of 4.9 ns in this timing). The paths from the host's
+registers into the access engine and from the estimator's output queue into
+the demapper's first product are long chains of logic, each within a few
+tens of picoseconds of the period. Those are the paths that a whole-block
+layout must watch, together with the reset tree below.
 
 Gate-level simulation
 ---------------------
 
-``make gls`` synthesizes ``nks_top`` as ``make synth`` does and runs two
-tests on its netlist, with the kit's cell models and the macro models of
-``rtl/common/sim``. The cell models run with their timing off, so the runs
-check function and reset, not timing.
+``make gls`` synthesizes ``nks_top``, ``nks_demapper``, ``nks_turbo_dec``
+and ``nks_rx_back`` as ``make synth`` does. It runs two tests on the netlist
+of ``nks_top`` and a receive test on the netlists of the three receive units,
+with the kit's cell models and the macro models of ``rtl/common/sim``. The
+cell models run with their timing off, so the runs check function and reset,
+not timing.
 
 The reset test (``dv/gls/nks_gls_tb.sv``, one run for each seed in
 ``GLS_SEEDS``, 1 to 5 by default) runs in four states. Nothing sets an
@@ -445,9 +572,28 @@ simulator's default start and run 3 with a random one
 (``+verilator+rand+reset+2``). Every DAC sample of the frame is compared with the
 model's transmitter.
 
-The runs below are on the netlist of the RTL with the window interpolator and
-the de-taper in the synchronizer, the early-stop bit of ``RX_CFG`` and the
-tone-map power sums.
+The receive test (``dv/gls/nks_gls_rx_tb.sv``) is ``rx_chain`` of
+``make test`` on netlists: the demapper, the turbo decoder and the back end,
+each the netlist of its own ``make synth``, wired as the top wires them. It
+runs in four states and, like the reset test, checks that the outputs read X
+before the first edge. From the first edge in reset on, the carrier
+handshake, the map query, ``frame_done`` and both RX stream valids must be
+known in every cycle, and the stream payloads and ``frame_done_id`` while
+they are valid. The frames, the random handshakes and the expected host
+streams come from the harness ``dv/gls/gls_rx_chain.cpp``, which calls the
+reference model through DPI and follows ``rx_chain_tb.cpp`` call for call.
+Every FC record word and every PB body and status word on the host streams is
+compared with the model, as in ``rx_chain``, and a seed gives the same frames
+and the same cycle count as the RTL run. ``GLS_RX_SEEDS`` (1 to 3) run eight
+frames each, as ``rx_chain`` does, and ``GLS_RX_STRONG_SEEDS`` (1 and 3) the
+same with full-scale weights in ROBO frames, as ``rx_chain_strong`` does.
+Early stop is off and the frame-end input of the demapper and the decoder is
+held low, as in those tests.
+
+The reset and transmit runs below are on the netlist of the RTL with the
+window interpolator and the de-taper in the synchronizer, the early-stop bit
+of ``RX_CFG`` and the tone-map power sums. The receive runs are on the
+netlists of the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -463,9 +609,25 @@ tone-map power sums.
      - 2 of 2 passed: 83,000 and 58,740 DAC samples equal to the model's,
        424,893 and 327,853 cycles
      - ``make gls-tx``
-   * - Reset test on the RTL, seeds 1 to 5
-     - 5 of 5 passed
+   * - Receive chain on the three netlists, seeds 1 to 3, eight frames each
+     - 3 of 3 passed: 18, 13 and 16 PBs, 85,345, 128,932 and 91,042 cycles,
+       every cycle checked known, 30, 37 and 29 s
+     - ``make gls-rx``
+   * - The same with full-scale ROBO weights, seeds 1 and 3
+     - 2 of 2 passed: 18 and 16 PBs, 85,345 and 91,042 cycles, 31 and 29 s
+     - ``make gls-rx``
+   * - Reset test and receive chain on the RTL
+     - 5 of 5 and 3 of 3 passed, the receive runs with the cycle counts of
+       the netlist runs
      - ``make gls-rtl``
+
+The receive cycle counts equal those of ``make test-rx_chain`` and
+``make run-rx_chain_strong.1`` in two states. A copy of the netlist of
+``nks_rx_back`` with the inverter that drives bit 10 of the RX PB stream
+made a buffer, a deliberate test bug made outside the repository, failed
+the receive test at cycle 24,714 with 129 body words wrong. A copy with an
+inverter on the re-encode output made a buffer passed, because the chain
+leaves that output open, as ``rx_chain`` does.
 
 A copy of the netlist with the asynchronous reset of
 ``u_host.u_txfc.desc_valid`` tied off, a deliberate test bug made outside the
@@ -479,14 +641,26 @@ and drop the tick, while the assertion's ``disable iff`` reads the reset after
 the edge. The assertion's antecedent now takes the sampled reset as well.
 
 Not run at gate level: timing (no delays are annotated), the routed
-netlists, the loopback tests, and the receive path with frames.
+netlists, the loopback tests, the synchronizer and the channel estimator.
+The loopback bench reads the receive boundaries through nets inside
+``nks_top`` (the FFT, estimator, demapper and decoder handshakes) that the
+flat netlist does not keep, and its C++ harness runs in two states, so the
+receiving station was not replaced by the netlist.
 
 Not taken through layout
 ------------------------
 
-The whole block (``nks_top``, 485,063 cells in synthesis) has no layout. It
+The whole block (``nks_top``, 484,649 cells in synthesis) has no layout. It
 is far past 40,000 cells, and no reduced-size build of it exists yet, so its
 timing rests on the synthesis estimate at the slow corner. Its units are in
 the table above, but the glue logic of the top (FFT arbitration and routing,
 the receive in-flight flag, the transmit status record) and the paths between
-units have not been through layout.
+units have not been through layout. The worst of those paths are listed
+under paths between units above.
+
+The top's reset synchronizer clears about 100,000 flops. In the synthesized
+netlist that net has no buffers, and the release reads -57.9 ns, the worst
+slack that ``make synth-paths`` writes to its log (the synchronizer is left
+out of its list).
+The unit layouts take their reset from a port, so no layout has yet built
+and timed a reset tree of this size.

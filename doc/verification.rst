@@ -1527,6 +1527,21 @@ the target. A passing run of a listed test is marked ``listed as known failing
 but passed``, and the summary names every listed test that passed all its
 runs, so that its line can be removed. That does not fail the target either.
 
+Gate level
+~~~~~~~~~~
+
+``make gls`` runs three tests on synthesized netlists in the four-state
+simulator, with the cell models' timing off and every flop and macro output
+starting at X: the reset test of ``dv/gls`` and ``top_tx`` on the netlist of
+``nks_top``, and the receive chain of ``dv/gls`` on the netlists of
+``nks_demapper``, ``nks_turbo_dec`` and ``nks_rx_back``. The receive chain is
+``rx_chain`` and ``rx_chain_strong`` run through a DPI harness that calls the
+reference model, so every host stream word is compared with the model and
+every control output must be known in every cycle from the first edge in
+reset. ``make gls-rtl`` runs the reset test and the receive chain on the RTL
+in the same simulator. The runs, their times and the deliberate test bugs
+that they caught are in the physical design chapter.
+
 Coverage
 ~~~~~~~~
 
