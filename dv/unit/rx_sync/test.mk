@@ -180,6 +180,22 @@ $(SYNC_FIGURES_BIN): dv/unit/rx_sync/sync_figures.cpp dv/top/channel_model.cpp d
 sync-figures: $(SYNC_FIGURES_BIN)
 	$(SYNC_FIGURES_BIN) +seed=1 +frames=100 +snr=-7 +samples=10000000
 
+# Clock-offset estimate of the synchronizer model under tones, noise, the three
+# taps and offsets up to 150 ppm, for the chapter's rule and candidate rules
+# (receive chapter, "Sample-clock offset"). About 6,000 preambles, so it stays
+# out of make test.
+SCO_STUDY_BIN := build/sync_figures/sco_study
+
+$(SCO_STUDY_BIN): dv/unit/rx_sync/sco_study.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp \
+    build/model/libnks_model.a $(wildcard dv/model/*.h dv/top/*_model.h)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ dv/unit/rx_sync/sco_study.cpp \
+	  dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a -lpthread
+
+.PHONY: sync-sco-study
+sync-sco-study: $(SCO_STUDY_BIN)
+	set -o pipefail; $(SCO_STUDY_BIN) +seeds=6 +threads=2 | tee $(dir $(SCO_STUDY_BIN))sco_study.log
+
 # The longest frame (4,095 payload symbols at GI 556) under 150 ppm either way. A run
 # is about 76 million cycles, so the target stays out of make test, shares the build
 # of rx_sync_frames and lifts the wall-clock limit of a run. make run-rx_sync_long.K
