@@ -37,6 +37,17 @@ rx_sync_sco_MODEL := yes
 rx_sync_sco_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_sco_RUNS  := "+seed=31 +scenario=3" "+seed=32 +scenario=3"
 
+# A steady tone under a clock offset of 150 ppm either way: off the carrier grid
+# and as strong as the SYNCP, then a quarter bin off the grid and 10 dB weaker
+UNIT_TESTS += rx_sync_tone_sco
+rx_sync_tone_sco_TOP   := nks_rx_sync_tb_top
+rx_sync_tone_sco_F     := $(RX_SYNC_F)
+rx_sync_tone_sco_CPP   := $(RX_SYNC_CPP)
+rx_sync_tone_sco_MODEL := yes
+rx_sync_tone_sco_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_tone_sco_RUNS  := "+seed=33 +scenario=3 +tone_db=100 +tone_hz=21234567" \
+                          "+seed=34 +scenario=3 +tone_db=90 +tone_hz=13330078"
+
 UNIT_TESTS += rx_sync_prs
 rx_sync_prs_TOP   := nks_rx_sync_tb_top
 rx_sync_prs_F     := $(RX_SYNC_F)
