@@ -345,9 +345,9 @@ and the estimate in units of ``2^-24`` samples per sample is
 ``q = -sign(Num) * floor(2^16 * |Num| / Den')``,
 
 or 0 when ``M = 1``, ``Den = 0`` or ``|q|`` would exceed 3,355 (200 ppm). An
-estimate that large comes from an interferer, not from a clock (an off-grid
-tone as strong as the SYNCP gives 700 to 850 ppm), and reading windows at that
-offset would spoil every payload symbol. The central difference ``g`` reads low at
+estimate that large comes from an interferer, not from a clock (see `Estimate
+under tones`_), and reading windows at that offset would spoil every payload
+symbol. The central difference ``g`` reads low at
 the upper SYNCP carriers, by a factor of 1.407 over carriers ``8m`` for ``m``
 = 10 to 153, and ``Den'`` is ``Den`` times 1.40625 to correct it.
 
@@ -357,6 +357,100 @@ later in the stream. ``q`` is signed 16 bits, and 40 ppm is about 671. The
 division is done by a sequential divider, one quotient bit a cycle. ``q``
 goes to the channel estimator on ``sco_q`` with a one-cycle ``sco_valid``
 before the preamble block's first sample.
+
+Estimate under tones
+~~~~~~~~~~~~~~~~~~~~
+
+A tone on the carrier grid repeats every period, so it adds nothing to
+``Num``, but it adds its own slope to ``Den`` and scales ``q`` down. A tone
+off the grid turns from one period to the next and adds to both the
+difference and ``g``, and their product does not average out over a period.
+
+``make sync-sco-study`` runs the synchronizer model over preambles with one
+tone or two, each 0, -10 or -20 dB against the SYNCP's total power. The single
+tones lie on the grid, a quarter and a half of the grid spacing above it (at
+5.078125, 13.28125, 21.2890625 and 27.34375 MHz), and at 21.234567 MHz. The
+two tones are at 9.87 and 21.234567 MHz. Each set is run without noise and
+with white noise 20 and 10 dB below the SYNCP, over the ideal channel and the
+three taps of the loopback tests (1, 0.3 and -0.12 at 0, 9 and 23 samples), at
+0, +-40 and +-150 ppm, with six preambles a case. The study takes ``q`` from
+the last four and the last two averaged periods, by the rule above and by
+these candidates:
+
+- Reference slope. The weight ``g(i, p-1)`` of ``Num`` is replaced by
+  ``w(i) = (c[k+1] - c[k-1]) / 2``, where ``c`` is the correlation reference
+  (+1 or -1 a sample) and ``k = (i + 224) mod 512`` is the reference sample
+  that period sample ``i`` meets at the correlation peak, and ``Den`` becomes
+  the sum of ``g(i, p-1) w(i)``. To first order the difference is the offset
+  times the slope on any channel, so the ratio keeps its meaning while the
+  tone no longer meets itself. The SYNCP's own central difference, or its
+  sign, as the weight did no better.
+- Tone regression. With four periods, the middle pair's difference less its
+  least-squares fit on the second difference ``x(i,3) - 3x(i,2) + 3x(i,1) -
+  x(i,0)``, which holds a tone but no SYNCP, with the reference slope as the
+  weight.
+- Carrier phases. A 512-point transform of each period at the SYNCP carriers,
+  with or without a Hann window, the turn of each carrier between successive
+  periods, the median of the offsets that the carriers give (weighted by
+  ``m^2``), and a least-squares fit over the carriers within three robust
+  deviations of that median.
+
+The largest error ``|q - q_true|`` over the cases of each row, in units of
+``2^-24`` (168 is 10 ppm), with four periods:
+
+================ ====== ======= ======= ========= ========== ======== ========
+Tones            Noise  Rule,   Rule    Reference Tone       Carrier  Carrier
+                        no      as      slope     regression phases   phases,
+                        limit   built                                 no
+                                                                      window
+================ ====== ======= ======= ========= ========== ======== ========
+none             none        61      59        42        240        5        1
+none             20 dB      194     192     1,568      1,591      222      155
+none             10 dB      624     624       586        608      852      670
+on grid, 0 dB    none       375     377       393        874        9        4
+on grid, 0 dB    20 dB      384     383       649        580      315      244
+off grid, 0 dB   none    16,398   4,353     3,995      1,303       14      882
+off grid, 0 dB   20 dB   16,185   4,365     3,553        854      372      920
+off grid, -10 dB none     3,885   3,886     2,012      1,392       16      245
+off grid, -10 dB 20 dB    3,948   3,950     1,318        830      440      325
+off grid, -20 dB none       595     594     4,446      3,593       11       79
+off grid, -20 dB 20 dB      693     692     4,504      2,938      397      247
+two, 0 dB        none    15,714   2,517     1,668      2,105       14    1,615
+two, 0 dB        20 dB   15,639   2,517     1,544      2,377      232    1,395
+two, -10 dB      none     4,095   4,097       572        671       13      266
+================ ====== ======= ======= ========= ========== ======== ========
+
+"Off grid" is the worst of the quarter-bin, half-bin and 21.234567 MHz tones.
+With two periods every error is larger. The rule is off by up to 17,300 under
+an off-grid tone at 0 dB, and the carrier phases by up to 27 without noise,
+except in a few preambles of the on-grid and off-grid sets at -10 dB, where
+they were off by up to 11,963 (not explained).
+
+The reference slope takes the tone's square out of ``Num``, but not its
+product with the weight. Every off-grid tone between 2 and 30 MHz lies within
+half a grid step of a SYNCP carrier, which the weight holds. Some preambles with a weak tone
+on the grid, where the tone cannot matter, also gave errors above 10,000 with
+the reference weights, which was not investigated further. The tone regression
+removes a single tone at 0 ppm without noise (to within 12 on both channels),
+but with the offsets it is still off by up to 1,303 under one tone and 2,105
+under two.
+Only the carrier phases with the window stay within 168 of the true offset
+under every tone set without noise, because the median leaves out the few
+carriers that the tone reaches.
+
+No rule holds 168 with the noise 10 dB below the SYNCP, with or without a
+tone, and at that noise the carrier phases are worse than the rule without a
+tone (852 against 624). The carrier phases also need a transform of every
+averaged period at 144 carriers before the preamble block, which the unit does
+not have. We therefore keep the rule. We also keep the 200 ppm limit, because
+a real offset is at most 150 ppm (2,517), while an off-grid tone as strong as
+the SYNCP gives errors up to 16,400 without it. The limit does not catch every
+error. As built, the estimate is off by up to 3,886 under an off-grid tone
+10 dB below the SYNCP and by up to 4,353 under a half-bin tone as strong as it
+(where the rule reads up to 1,222 on a channel without offset), and such an
+estimate reaches the windows. A real offset under a tone that drives the
+estimate past the limit is left to the channel estimator
+(``make test-rx_sync_tone_sco``, known issues).
 
 FFT windows
 -----------
