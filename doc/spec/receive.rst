@@ -422,9 +422,11 @@ two, -10 dB      none     4,095   4,097       572        671       13      266
 
 "Off grid" is the worst of the quarter-bin, half-bin and 21.234567 MHz tones.
 With two periods every error is larger. The rule is off by up to 17,300 under
-an off-grid tone at 0 dB, and the carrier phases by up to 27 without noise,
-except in a few preambles of the on-grid and off-grid sets at -10 dB, where
-they were off by up to 11,963 (not explained).
+an off-grid tone at 0 dB, and the carrier phases by up to 27 without noise.
+A preamble that the model did not find, or whose ``F`` lies more than 16
+samples from 32 before the PPDU's first sample, is left out of the figures.
+There were 97 such preambles of 7,740, and 94 of them had a clock offset
+(known issues).
 
 The reference slope takes the tone's square out of ``Num``, but not its
 product with the weight. Every off-grid tone between 2 and 30 MHz lies within

@@ -25,6 +25,7 @@ namespace {
 
 constexpr double kPi = 3.14159265358979323846;
 constexpr double kGrid = 100e6 / 512;  // SYNCP carrier spacing
+constexpr int kTimingTolerance = 16;  // samples of F
 constexpr int kEstimators = 9;
 const char *const kNames[kEstimators] = {"g (chapter)", "ref ternary", "ref ternary, taper", "SYNCP sign",
                                          "SYNCP slope", "ref ternary, tone regressed", "carrier phases, median",
@@ -207,6 +208,7 @@ struct Result {
   int model_q = 0;
   double q[2][kEstimators] = {};  // M = 2 and 4
   long start = 0;
+  double timing_error = 0;  // F against 32 samples before the PPDU's first
   std::vector<int32_t> x;
 };
 
@@ -245,6 +247,8 @@ Result run(const Case &c, uint64_t seed, int shift) {
   result.periods = frame.periods;
   result.model_q = frame.sco_q;
   result.start = frame.start;
+  const double first = double(lead + channel_config.latency) / (1.0 + c.ppm * 1e-6);
+  result.timing_error = double(frame.start) - (first - 32);
   if (c.frequencies.empty() && c.ppm == 0 && c.snr_db > 99) result.x = x;
   // Every estimator over the last two and the last four periods, all at the final gain
   for (int m : {2, 4}) {
@@ -278,7 +282,9 @@ struct Stats {
 // +threads the worker threads, +brief=1 runs the noiseless ideal channel at
 // 0 ppm only, +detail=1 adds one line a case. +find_shift=1 prints the
 // reference index that best matches period sample 0 on a clean preamble (224,
-// +shift). Exits 1 if a summary figure had no preamble to measure.
+// +shift). Preambles that the model did not find, or timed more than 16
+// samples off, are counted by case and left out of the figures. Exits 1 if a
+// summary figure had no preamble to measure.
 int main(int argc, char **argv) {
   const long seeds = arg(argc, argv, "seeds", 6);
   const int threads = int(arg(argc, argv, "threads", 2));
@@ -389,7 +395,8 @@ int main(int argc, char **argv) {
   const double per_ppm = std::ldexp(1.0, 24) * 1e-6;
   long missed = 0;
   long short_frames = 0;
-  std::map<std::string, long> missed_in;  // by noise and tones
+  std::map<std::string, long> missed_in;  // by tones, noise and offset
+  const char *snr_names[3] = {"none", "20 dB", "10 dB"};
   std::vector<std::string> groups;
   for (const Case &c : cases) {
     if (std::find(groups.begin(), groups.end(), c.tones) == groups.end()) groups.push_back(c.tones);
@@ -422,10 +429,14 @@ int main(int argc, char **argv) {
     for (int m : {2, 4}) {
       Stats stats[kEstimators + 1];
       for (const Result &r : results[c]) {
-        if (!r.found) {
+        // A frame timed on anything but the preamble is lost, whatever its estimate
+        if (!r.found || std::fabs(r.timing_error) > kTimingTolerance) {
           if (m == 2) {
             ++missed;
-            ++missed_in[std::to_string(int(cases[c].snr_db)) + " " + cases[c].group];
+            char key[96];
+            std::snprintf(key, sizeof key, "%-18s %-6s %+4.0f ppm", cases[c].group.c_str(), snr_names[snr],
+                          cases[c].ppm);
+            ++missed_in[key];
           }
           continue;
         }
@@ -459,7 +470,6 @@ int main(int argc, char **argv) {
               "and +-150 ppm and %ld preambles a case. Estimators:\n", seeds);
   for (int e = 0; e < kEstimators; ++e) std::printf("  %d  %s\n", e, kNames[e]);
   std::printf("  L  the chapter's q with its 200 ppm limit, as the synchronizer gives it (M = 4 only)\n\n");
-  const char *snr_names[3] = {"none", "20 dB", "10 dB"};
   auto table = [&](const char *title, const std::vector<std::string> &labels,
                    const std::vector<std::vector<std::array<double, kEstimators + 1>>> &values) {
     for (int m : {4, 2}) {
@@ -487,8 +497,9 @@ int main(int argc, char **argv) {
   };
   table("Summary", summary_groups, summary);
   if (detail) table("By tone", groups, worst);
-  std::printf("%ld preambles not found, %ld found with M below 4\n", missed, short_frames);
-  for (const auto &entry : missed_in) std::printf("  not found at SNR %s: %ld\n", entry.first.c_str(), entry.second);
+  std::printf("%ld of %zu preambles not found or timed more than %d samples off, %ld found with M below 4\n", missed,
+              cases.size() * size_t(seeds), kTimingTolerance, short_frames);
+  for (const auto &entry : missed_in) std::printf("  %s: %ld\n", entry.first.c_str(), entry.second);
 
   // A figure of the summary that no preamble gave is a failure of the study
   bool empty = false;
