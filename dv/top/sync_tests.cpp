@@ -191,6 +191,7 @@ int main(int argc, char **argv) {
   const double power = syncp_power(model);
   const double snr_db = double(plusarg(argc, argv, "snr", 20));
   config.channel.noise_rms = std::sqrt(power * std::pow(10.0, -snr_db / 10.0));
+  config.channel.clock_offset_ppm = double(plusarg(argc, argv, "ppm", 0));
 
   if (name == "top_sync_burst") {
     burst_on_preamble(argc, argv, config, plusarg(argc, argv, "at", 3964));

@@ -19,8 +19,10 @@ $(foreach t,$(SYNC_TOP_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(SYNC_TOP_DE
 
 # Two tones as strong as the SYNCP, one on the carrier grid at 9.765625 MHz
 # and one off it, with noise 20 dB below the SYNCP; then the on-grid tone at
-# 27.34375 MHz alone with noise 10 dB below
-top_sync_tones_RUNS := +seed=1 "+seed=2 +tone_hz=27343750 +second=0 +snr=10"
+# 27.34375 MHz alone with noise 10 dB below; then the off-grid tone alone at
+# +40 ppm
+top_sync_tones_RUNS := +seed=1 "+seed=2 +tone_hz=27343750 +second=0 +snr=10" \
+  "+seed=3 +tone_hz=21234567 +second=0 +ppm=40"
 
 # The 9.765625 MHz tone 10 dB above the SYNCP's power
 top_sync_tone_above_RUNS := +seed=1
