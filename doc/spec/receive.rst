@@ -431,7 +431,7 @@ There were 97 such preambles of 7,740, and 94 of them had a clock offset
 The reference slope takes the tone's square out of ``Num``, but not its
 product with the weight. Every off-grid tone between 2 and 30 MHz lies within
 half a grid step of a SYNCP carrier, which the weight holds. Some preambles with a weak tone
-on the grid, where the tone cannot matter, also gave errors above 10,000 with
+on the grid, where the tone adds nothing to the difference, also gave errors above 10,000 with
 the reference weights, which was not investigated further. The tone regression
 removes a single tone at 0 ppm without noise (to within 12 on both channels),
 but with the offsets it is still off by up to 1,303 under one tone and 2,105
@@ -443,13 +443,13 @@ carriers that the tone reaches.
 No rule holds 168 with the noise 10 dB below the SYNCP, with or without a
 tone, and at that noise the carrier phases are worse than the rule without a
 tone (852 against 624). The carrier phases also need a transform of every
-averaged period at 144 carriers before the preamble block, which the unit does
-not have. We therefore keep the rule. We also keep the 200 ppm limit, because
+period at 144 carriers before the preamble block, which the unit does not
+have. We therefore keep the rule. We also keep the 200 ppm limit, because
 a real offset is at most 150 ppm (2,517), while an off-grid tone as strong as
 the SYNCP gives errors up to 16,400 without it. The limit does not catch every
 error. As built, the estimate is off by up to 3,886 under an off-grid tone
 10 dB below the SYNCP and by up to 4,353 under a half-bin tone as strong as it
-(where the rule reads up to 1,222 on a channel without offset), and such an
+(where the rule reads up to 977 at 0 ppm without noise), and such an
 estimate reaches the windows. A real offset under a tone that drives the
 estimate past the limit is left to the channel estimator
 (``make test-rx_sync_tone_sco``, known issues).
