@@ -376,8 +376,9 @@ and this plan does not vouch for their contents.
        ``rx_sync_tone_above``, ``rx_sync_tone_miss``, ``rx_sync_offgrid``,
        ``rx_sync_impulse``, ``rx_sync_impulse_boundary``,
        ``rx_sync_impulse_periods``, ``rx_sync_impulse_mains``,
-       ``rx_sync_boundary``, ``rx_sync_sco``, ``rx_sync_prs``,
-       ``rx_sync_reset``, ``rx_sync_fcfail``, ``rx_sync_late``,
+       ``rx_sync_boundary``, ``rx_sync_sco``, ``rx_sync_tone_sco`` (listed as
+       failing), ``rx_sync_prs``, ``rx_sync_reset``, ``rx_sync_fcfail``,
+       ``rx_sync_late``,
        ``rx_sync_reference``, and ``rx_sync_long`` outside ``make test``
    * - ``nks_rx_sync_xcorr``
      - ``X``, the strong and detection flags and the sample of every result
@@ -1023,6 +1024,9 @@ Corner cases
    * - Steady tones on and off the carrier grid, up to 10 dB above the SYNCP
      - ``rx_sync_tones``, ``rx_sync_tone_above``, ``top_sync_tones``,
        ``top_sync_tone_above``, ``top_review_tone``, ``top_review_tone_strong``
+   * - A steady tone off the carrier grid under a clock offset
+     - ``rx_sync_tone_sco`` (listed as failing), ``top_sync_tones`` run 3
+       (+40 ppm)
    * - Detection at the first sample of a search, two or three periods before
        the boundary
      - ``rx_sync_boundary``
