@@ -1,10 +1,13 @@
 // Host stalls, refused, rejected and aborted frames on the two-station loopback.
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
+#include <memory>
 #include <string>
 #include <vector>
 
 #include "backoff_ref.h"
+#include "boundary.h"
 #include "loopback.h"
 #include "mode_bench.h"
 
@@ -18,6 +21,8 @@ namespace {
 constexpr int kBodySlots = 4;        // RX body buffer, in PBs
 constexpr int kStatusDepth = 32;     // RX status FIFO, in records
 constexpr uint32_t kFcMissed = 1u << 6;
+constexpr int kCommitDelay = 2000;   // samples after the preamble at B's ADC
+constexpr long kCommitWait = 400000; // TM_COMMIT polled for this long
 
 struct Link {
   StationSetup setup[kStations];
@@ -497,10 +502,354 @@ void stalls(Bench &bench, const BenchConfig &config, long stall, int first, int 
   check_drained(bench);
 }
 
+// RECORDS AGAINST THE MODELS
+
+// The receive units of B against the models, with the cycles at which B's
+// FFT takes the last sample of a preamble block and the first of the FC
+// block after it, and at which each payload block's last row leaves the
+// demapper.
+class RecordTap : public BoundaryCheck {
+ public:
+  explicit RecordTap(Bench &bench) : BoundaryCheck(bench, 1u << kStationB, false), bench_(bench) {}
+
+  void fft_in(int station, Cint sample, bool last, int exponent, const SymFields &sym) override {
+    if (station == kStationB && sym.kind == 0 && last) {
+      preamble_in = bench_.now();
+      fc_in = -1;
+    }
+    if (station == kStationB && sym.kind == 1 && fc_in < 0 && preamble_in >= 0) fc_in = bench_.now();
+    BoundaryCheck::fft_in(station, sample, last, exponent, sym);
+  }
+
+  void row(int station, const RowFields &row) override {
+    if (station == kStationB && !row.is_fc && row.last) {
+      ++payload_blocks;
+      last_payload_row = bench_.now();
+    }
+    BoundaryCheck::row(station, row);
+  }
+
+  long preamble_in = -1;
+  long fc_in = -1;
+  long payload_blocks = 0;
+  long last_payload_row = -1;
+
+ private:
+  Bench &bench_;
+};
+
+// RMS of a QPSK frame's payload in full-scale units, to scale the bursts.
+double payload_rms(const BenchConfig &config) {
+  Random random(7);
+  StationSetup setup = base_setup(kStationA, config, CarrierMask{});
+  const HostFrame frame = mode_frame(random, 1, small_frame(4), kStationNumber[kStationB]);
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], setup);
+  double power = 0;
+  size_t count = 0;
+  for (size_t n = kPreambleLength; n < model.dac.size(); ++n, ++count) power += double(model.dac[n]) * model.dac[n];
+  return std::sqrt(power / double(count)) / 2048.0;
+}
+
+// B's records of a frame as the back-end model gives them from the decoder
+// model's verdicts on B's own rows, from `first` on in done order. With
+// `host_reads` the host takes every record at once, so slots free as they
+// are written. Otherwise nothing is taken and the body buffer fills.
+std::vector<rx::BackEnd::Record> model_records(Bench &bench, const RecordTap &tap, size_t first, const Link &link,
+                                               const TxResult &model, int pbs, bool host_reads, const std::string &what) {
+  const auto &verdicts = tap.pb_verdicts(kStationB);
+  if (verdicts.size() < first + size_t(pbs)) {
+    bench.fail(what + ": " + std::to_string(verdicts.size() - std::min(verdicts.size(), first)) +
+               " PB done tokens at B for " + std::to_string(pbs) + " PBs");
+  }
+  rx::BackEnd back;
+  const ToneMap &map = link.setup[kStationB].map;
+  const rx::MapInfo info{kMapSlot, payload_loading(map, CarrierMask{}).total,
+                         int(used_carriers(CarrierMask{}).size())};
+  const int limit = link.setup[kStationB].iteration_limit;
+  back.fc_done(0, model.fc_block, info, limit);
+  std::vector<rx::BackEnd::Record> records;
+  for (int p = 0; p < pbs; ++p) {
+    const BoundaryCheck::PbVerdict &verdict = verdicts[first + size_t(p)];
+    if (verdict.decoded) {
+      const int iterations = verdict.result.iterations;
+      for (int k = 0; k < iterations; ++k) back.pb_stream(0, p, verdict.result.streams[size_t(k)]);
+      records.push_back(back.pb_done(0, p, false, iterations, verdict.result.mean_llr));
+    } else {
+      records.push_back(back.pb_done(0, p, true, 0, 0));
+    }
+    if (host_reads) back.host_took();
+  }
+  return records;
+}
+
+// A's records up to its TX status, with B's SACK checked against `sack`.
+void expect_sack(Bench &bench, int tag, uint32_t sack, const std::string &what) {
+  bool heard = false;
+  for (;;) {
+    const RxRecord record = next_record(bench, kStationA, what + " TX status");
+    if ((record.words[0] & 0xf) == kRecordTxStatus) {
+      const std::vector<uint32_t> expected = {tx_word0(tag, TxResultCode::sent, true), sack};
+      bench.check(record.words == expected,
+                  what + ": TX status " + words_text(record.words) + ", expected " + words_text(expected));
+      break;
+    }
+    std::vector<uint8_t> octets;
+    for (int k = 0; k < 13 && record.words.size() == 5; ++k) octets.push_back(uint8_t(record.words[1 + k / 4] >> (8 * (k % 4))));
+    const Bits bits = octets.size() == 13 ? bits_from_octets(octets) : Bits(104, 0);
+    bench.check(bits_field(bits, 0, 2) == uint64_t(FrameType::sack) && bits_field(bits, 72, 32) == sack,
+                what + ": record at A is not a SACK of " + hex(sack) + ": " + words_text(record.words));
+    heard = true;
+  }
+  bench.check(heard, what + ": A kept no FC record of B's SACK");
+}
+
+struct Outcome {
+  int counts[4] = {0, 0, 0, 0};  // by result
+  uint32_t received = 0;         // PBs that passed
+};
+
+// B's FC record and PB packets of a frame against the models' records. A
+// passed PB must also carry the body that was sent.
+Outcome check_records(Bench &bench, const HostFrame &frame, const TxResult &model,
+                      const std::vector<rx::BackEnd::Record> &expected, const std::string &what) {
+  const RxRecord fc = next_record(bench, kStationB, what + " FC record");
+  bench.check(fc.words == fc_record(model.fc, true), what + ": FC record " + words_text(fc.words));
+  const int pbs = int(frame.bodies.size());
+  const std::vector<RxPacket> packets = packets_of(bench, kStationB, pbs, what);
+  Outcome outcome;
+  for (int p = 0; p < pbs; ++p) {
+    const RxPacket &packet = packets[size_t(p)];
+    const rx::BackEnd::Record &record = expected[size_t(p)];
+    const rx::PbResult result = rx::PbResult((record.status >> 13) & 3);
+    const std::string pb = what + " PB " + std::to_string(p);
+    bench.check(packet.status == record.status,
+                pb + ": status " + hex(packet.status) + ", the models give " + hex(record.status));
+    bench.check(packet.body == record.body, pb + ": body of " + std::to_string(packet.body.size()) +
+                                                " words, the models give " + std::to_string(record.body.size()));
+    if (result == rx::PbResult::pass) {
+      bench.check(packet.body == frame.bodies[size_t(p)], pb + ": passed with a body that differs from the one sent");
+      outcome.received |= 1u << p;
+    }
+    ++outcome.counts[int(result)];
+    std::fprintf(stderr, "  %s: status %s, result %d, %d iterations, mean LLR %d\n", pb.c_str(),
+                 hex(packet.status).c_str(), int(result), int((packet.status >> 15) & 0x1f),
+                 int((packet.status >> 20) & 0xff));
+  }
+  std::fprintf(stderr, "  %s: %d passed, %d failed, %d dropped, %d short\n", what.c_str(), outcome.counts[0],
+               outcome.counts[1], outcome.counts[2], outcome.counts[3]);
+  return outcome;
+}
+
+// The PBs of `frame` that B did not receive, in a new frame.
+HostFrame resend(Random &random, int tag, const HostFrame &frame, uint32_t received) {
+  std::vector<std::vector<uint32_t>> bodies;
+  for (size_t p = 0; p < frame.bodies.size(); ++p) {
+    if (!((received >> p) & 1)) bodies.push_back(frame.bodies[p]);
+  }
+  HostFrame again = frame_with(random, tag, int(bodies.size()), true, kStationNumber[kStationB]);
+  again.bodies = bodies;
+  return again;
+}
+
+// A frame with a response from A to B, bursts at B's ADC on the payload
+// symbols `hits`, and B's host stalled while it arrives if `stall`. The
+// SACK, the FC record and every PB packet against the models.
+Outcome exchange(Bench &bench, const BenchConfig &config, RecordTap &tap, const Link &link, const HostFrame &frame,
+                 const std::vector<int> &hits, bool stall, const std::string &what) {
+  const int pbs = int(frame.bodies.size());
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
+  std::fprintf(stderr, "  %s: %d PBs in %d payload symbols\n", what.c_str(), pbs, model.fc.symbols);
+  const size_t first = tap.pb_verdicts(kStationB).size();
+  bench.rx[kStationB].ready = stall ? 0.0 : 1.0;
+  bench.tx[kStationA].push(frame);
+  if (!hits.empty()) {
+    if (!bench.run_until([&] { return heartbeat(bench) || bench.pins[kStationA].afe_tx_en(); }, kFrameWait)) {
+      bench.fail(what + ": no PPDU from station A");
+    }
+    const int gi = link.setup[kStationA].map.gi;
+    const long start = bench.channel(kStationA).samples() + config.channel.latency;
+    for (int symbol : hits) {
+      bench.channel(kStationA).add_burst(start + kPreambleLength + long(kFftSize + gi) * (1 + symbol) + gi);
+    }
+  }
+  check_ppdu(bench, kStationA, model, what);
+
+  // Every done token has come when B sends the SACK
+  bench.run_until([&] { return heartbeat(bench) || int(tap.pb_verdicts(kStationB).size() - first) >= pbs; }, kRecordWait);
+  const std::vector<rx::BackEnd::Record> expected = model_records(bench, tap, first, link, model, pbs, !stall, what);
+  uint32_t sack = 0;
+  for (int p = 0; p < pbs; ++p) {
+    if (rx::PbResult((expected[size_t(p)].status >> 13) & 3) == rx::PbResult::pass) sack |= 1u << p;
+  }
+  expect_sack(bench, tag_of(frame), sack, what);
+  drop_bursts(bench, kStationB);
+  if (stall) bench.check(bench.rx[kStationB].packets.empty(), what + ": a PB packet left B while its host stalled");
+  bench.rx[kStationB].ready = 1.0;
+  const Outcome outcome = check_records(bench, frame, model, expected, what);
+  bench.check(outcome.received == sack, what + ": B passed PBs " + hex(outcome.received) + ", its SACK says " + hex(sack));
+  return outcome;
+}
+
+// IMPULSES ON PAYLOAD SYMBOLS
+
+// A frame of `pbs` QPSK PBs at rate 1/2 with a burst 30 times the payload
+// RMS on payload symbols from `hit`, `hits` of them, so PBs fail while the
+// FC passes. With `stall` B's host takes nothing while the frame arrives, so
+// PBs past the body buffer are dropped. Every record, the SACK and
+// DROPPED_COUNT against the models, then the PBs not received are sent again
+// without bursts and must all pass.
+void impulse_records(Bench &bench, const BenchConfig &config, RecordTap &tap, int pbs, int hit, int hits, bool stall) {
+  const Link link = start_link(bench, config, uniform_map(ToneCode::qpsk, CodeRate::half, 756));
+  tap.tables(kStationB, link.setup[kStationB].map, CarrierMask{});
+  tap.rx_cfg(kStationB, link.setup[kStationB].iteration_limit, link.setup[kStationB].early_stop);
+  Random &random = bench.random;
+  std::vector<int> symbols;
+  for (int k = 0; k < hits; ++k) symbols.push_back(hit + k);
+
+  const HostFrame frame = frame_with(random, 0x81, pbs, true, kStationNumber[kStationB]);
+  const Outcome hit_frame = exchange(bench, config, tap, link, frame, symbols, stall, "frame under bursts");
+  const int results = hit_frame.counts[int(rx::PbResult::fail)] + hit_frame.counts[int(rx::PbResult::dropped)];
+  bench.check(hit_frame.counts[int(rx::PbResult::fail)] > 0, "frame under bursts: no PB failed with its body");
+  bench.check(!stall || hit_frame.counts[int(rx::PbResult::dropped)] > 0, "frame under bursts: no PB was dropped");
+  bench.check(results < pbs, "frame under bursts: no PB passed");
+  const uint32_t dropped = bench.read_ok(kStationB, kRegDroppedCount);
+  bench.check(dropped == uint32_t(hit_frame.counts[int(rx::PbResult::dropped)]),
+              "DROPPED_COUNT reads " + std::to_string(dropped));
+
+  const HostFrame again = resend(random, 0x82, frame, hit_frame.received);
+  const Outcome clean = exchange(bench, config, tap, link, again, {}, false, "frame sent again");
+  bench.check(clean.counts[int(rx::PbResult::pass)] == int(again.bodies.size()),
+              "frame sent again: " + std::to_string(clean.counts[int(rx::PbResult::pass)]) + " of " +
+                  std::to_string(again.bodies.size()) + " PBs passed");
+  check_drained(bench);
+}
+
+// COMMIT INSIDE A FRAME
+
+void stage_map(Bench &bench, int station, const ToneMap &map) {
+  for (int w = 0; w < kCarriers / 8; ++w) {
+    uint32_t word = 0;
+    for (int k = 0; k < 8; ++k) word |= uint32_t(map.code[size_t(8 * w + k)] & 0xf) << (4 * k);
+    bench.write_ok(station, kRegTmStage + 4 * uint32_t(w), word);
+  }
+  bench.write_ok(station, kRegTmStageCfg, uint32_t(map.rate) | (uint32_t(map.gi) << 16));
+}
+
+// B commits a QPSK map into the logical map of A's 64-QAM frames while one
+// of them is between its preamble block and its FC at B. The commit must
+// stay pending until the frame's last payload row has been demapped and take
+// effect before B's SACK, and the frame is received on the old map. The next
+// frame, still 64-QAM from A, gives B fewer coded bits than its PBs need, so
+// the PBs past them are short, and its SACK names none of those. A commits
+// the same map and sends them again, and they all pass.
+void commit_in_flight(Bench &bench, const BenchConfig &config, RecordTap &tap, int pbs) {
+  Link link = start_link(bench, config, uniform_map(ToneCode::qam64, CodeRate::r8_9, 756));
+  tap.tables(kStationB, link.setup[kStationB].map, CarrierMask{});
+  tap.rx_cfg(kStationB, link.setup[kStationB].iteration_limit, link.setup[kStationB].early_stop);
+  Random &random = bench.random;
+  const ToneMap qpsk = uniform_map(ToneCode::qpsk, CodeRate::r8_9, 756);
+  stage_map(bench, kStationB, qpsk);
+
+  // The commit, timed from the preamble at B's ADC
+  const HostFrame frame = frame_with(random, 0x91, 4, true, kStationNumber[kStationB]);
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
+  const size_t first = tap.pb_verdicts(kStationB).size();
+  const long blocks_before = tap.payload_blocks;
+  bench.tx[kStationA].push(frame);
+  if (!bench.run_until([&] { return heartbeat(bench) || bench.pins[kStationA].afe_tx_en(); }, kFrameWait)) {
+    bench.fail("frame in flight: no PPDU from station A");
+  }
+  const long at_b = bench.channel(kStationA).samples() + config.channel.latency;
+  const long commit_sample = at_b + kPreambleLength + kCommitDelay;
+  const long frame_end_sample = at_b + long(model.dac.size());
+  bench.run_until([&] { return bench.channel(kStationA).samples() >= commit_sample; }, kFrameWait);
+  const long preamble_in = tap.preamble_in;
+  bench.write_ok(kStationB, kRegTmCommit, kMapSlot);
+  const long written = bench.now();
+  std::fprintf(stderr, "  TM_COMMIT written at cycle %ld, %d samples after the preamble at B's ADC; preamble block "
+               "into B's FFT at %ld, FC block %s\n", written, kCommitDelay, preamble_in,
+               tap.fc_in < 0 ? "not yet" : std::to_string(tap.fc_in).c_str());
+  bench.check(preamble_in >= 0 && tap.fc_in < 0,
+              "the commit was not written between the preamble block and the FC block at B's FFT");
+
+  // Pending until the frame is demapped, and in effect before the SACK
+  long pending_until = written;
+  long done = -1;
+  uint32_t state = 0;
+  while (bench.now() - written < kCommitWait) {
+    const long asked = bench.now();
+    state = bench.read_ok(kStationB, kRegTmCommit);
+    if (!(state & (1u << 31))) {
+      done = bench.now();
+      break;
+    }
+    pending_until = asked;
+  }
+  if (done < 0) bench.fail("frame in flight: the commit still pending " + std::to_string(kCommitWait) + " cycles on");
+  const bool rows_done = tap.payload_blocks - blocks_before >= long(frame.bodies.size());
+  std::fprintf(stderr, "  commit pending at cycle %ld, in effect by %ld; frame's last row at %ld, last sample at "
+               "B's ADC by sample %ld (now %ld)\n", pending_until, done, tap.last_payload_row, frame_end_sample,
+               bench.channel(kStationA).samples());
+  bench.check(rows_done && tap.last_payload_row < done,
+              "frame in flight: the commit took effect before the frame's last payload row left B's demapper");
+  bench.check(bench.channel(kStationA).samples() > frame_end_sample - 1,
+              "frame in flight: the commit took effect before the frame's last sample reached B");
+  bench.check(!bench.pins[kStationB].afe_tx_en() && bench.bursts[kStationB].empty(),
+              "frame in flight: B's SACK went on air before the commit took effect");
+  bench.check((state & 0x10f) == kMapSlot && !(state & (1u << 30)), "TM_COMMIT reads " + hex(state));
+  bench.check(bench.read_ok(kStationB, kRegIrqStatus) & (1u << 3), "IRQ_STATUS[3] not set by the commit");
+  bench.write_ok(kStationB, kRegIrqStatus, 1u << 3);
+  const MapTotals totals = map_totals(qpsk, CarrierMask{});
+  const uint32_t info = uint32_t(totals.bits_per_symbol) | (uint32_t(totals.reserved) << 15) |
+                        (uint32_t(totals.loaded_carriers) << 16);
+  const uint32_t seen = bench.read_ok(kStationB, kRegMapInfoA + 8 * kMapSlot);
+  bench.check(seen == info, "B's MAP_INFO_A of map 1 reads " + hex(seen) + ", model totals give " + hex(info));
+
+  // The frame in flight, on the old map
+  check_ppdu(bench, kStationA, model, "frame in flight");
+  bench.run_until([&] { return heartbeat(bench) || tap.pb_verdicts(kStationB).size() - first >= frame.bodies.size(); },
+                  kRecordWait);
+  const std::vector<rx::BackEnd::Record> expected =
+      model_records(bench, tap, first, link, model, int(frame.bodies.size()), true, "frame in flight");
+  const uint32_t all = (1u << frame.bodies.size()) - 1;
+  expect_sack(bench, tag_of(frame), all, "frame in flight");
+  drop_bursts(bench, kStationB);
+  const Outcome in_flight = check_records(bench, frame, model, expected, "frame in flight");
+  bench.check(in_flight.received == all, "frame in flight: PBs " + hex(in_flight.received) + " passed");
+
+  // The next frame on the new map at B only
+  link.setup[kStationB].map = qpsk;
+  tap.tables(kStationB, qpsk, CarrierMask{});
+  const HostFrame next = frame_with(random, 0x92, pbs, true, kStationNumber[kStationB]);
+  const Outcome cut = exchange(bench, config, tap, link, next, {}, false, "frame after the commit");
+  bench.check(cut.counts[int(rx::PbResult::short_pb)] > 0, "frame after the commit: no PB was short");
+
+  // The PBs not received, on the new map at both stations
+  commit_map(bench, kStationA, kMapSlot, qpsk, CarrierMask{});
+  link.setup[kStationA].map = qpsk;
+  const HostFrame again = resend(random, 0x93, next, cut.received);
+  const Outcome clean = exchange(bench, config, tap, link, again, {}, false, "frame sent again");
+  bench.check(clean.counts[int(rx::PbResult::pass)] == int(again.bodies.size()),
+              "frame sent again: " + std::to_string(clean.counts[int(rx::PbResult::pass)]) + " of " +
+                  std::to_string(again.bodies.size()) + " PBs passed");
+  check_drained(bench);
+}
+
 }  // namespace
 
-int error_test(int argc, char **argv, const std::string &name, const BenchConfig &config) {
+int error_test(int argc, char **argv, const std::string &name, const BenchConfig &base) {
+  BenchConfig config = base;
+  if (name == "top_errors_impulse_records") {
+    // Bursts only where the sequence places them, ringing through a window
+    config.channel.impulses.enabled = true;
+    config.channel.impulses.bursts_per_cycle = 0;
+    config.channel.impulses.burst_length = 4096;
+    config.channel.impulses.decay = 4000.0;
+    config.channel.impulses.amplitude = 30.0 * payload_rms(config);
+  }
   Bench bench(argc, argv, name.c_str(), config);
+  std::unique_ptr<RecordTap> tap;
+  if (name == "top_errors_impulse_records" || name == "top_errors_commit_in_flight") tap.reset(new RecordTap(bench));
   try {
     bench.run(8);
     if (name == "top_errors_backpressure") {
@@ -514,11 +863,17 @@ int error_test(int argc, char **argv, const std::string &name, const BenchConfig
     } else if (name == "top_errors_stalls") {
       stalls(bench, config, plusarg(argc, argv, "stall", 600), int(plusarg(argc, argv, "first", 0)),
              int(plusarg(argc, argv, "count", 15)));
+    } else if (name == "top_errors_impulse_records") {
+      impulse_records(bench, config, *tap, int(plusarg(argc, argv, "pbs", 8)), int(plusarg(argc, argv, "hit", 1)),
+                      int(plusarg(argc, argv, "hits", 2)), plusarg(argc, argv, "stall", 0) != 0);
+    } else if (name == "top_errors_commit_in_flight") {
+      commit_in_flight(bench, config, *tap, int(plusarg(argc, argv, "pbs", 8)));
     } else {
       bench.fail("no test named " + name);
     }
   } catch (const Failure &) {
   }
+  if (tap) tap->report();
   return bench.finish();
 }
 

@@ -7,7 +7,8 @@ MODES_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/to
 MODES_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/mode_plan.h dv/top/mode_bench.h dv/top/backoff_ref.h \
   $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
 
-ERRORS_TESTS := top_errors_backpressure top_errors_refused top_errors_lost_round top_errors_rejected top_errors_stalls
+ERRORS_TESTS := top_errors_backpressure top_errors_refused top_errors_lost_round top_errors_rejected top_errors_stalls \
+  top_errors_impulse_records top_errors_commit_in_flight
 UNIT_TESTS += $(ERRORS_TESTS)
 
 $(foreach t,$(ERRORS_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -39,3 +40,14 @@ top_errors_rejected_RUNS := +seed=1
 top_errors_stalls_RUNS := "+seed=1 +stall=600 +first=0 +count=5" "+seed=2 +stall=600 +first=5 +count=5" \
   "+seed=3 +stall=600 +first=10 +count=5"
 top_errors_stalls_CI_COUNT := 1
+
+# A burst 30 times the payload RMS on two payload symbols of a QPSK frame at
+# rate 1/2, first with B's host stalled so that PBs past the body buffer are
+# dropped, then with the host reading. The PBs not received are sent again.
+top_errors_impulse_records_RUNS := "+seed=1 +pbs=8 +hit=1 +hits=2 +stall=1 +max_cycles=3000000" \
+  "+seed=2 +pbs=12 +hit=3 +hits=2 +stall=0 +max_cycles=3000000"
+
+# B commits a QPSK map into the logical map of A's 64-QAM frames 2,000
+# samples after a frame's preamble at its ADC, between the preamble block and
+# the FC block. The next frame gives short PBs, which are sent again.
+top_errors_commit_in_flight_RUNS := "+seed=1 +pbs=8 +max_cycles=3000000"
