@@ -521,6 +521,11 @@ class RecordTap : public BoundaryCheck {
     BoundaryCheck::fft_in(station, sample, last, exponent, sym);
   }
 
+  void done(int station, int frame_id, int pb_idx, bool is_fc, bool fail, int iterations, int mean_llr) override {
+    if (station == kStationB && !is_fc) done_iterations.push_back(iterations);
+    BoundaryCheck::done(station, frame_id, pb_idx, is_fc, fail, iterations, mean_llr);
+  }
+
   void row(int station, const RowFields &row) override {
     if (station == kStationB && !row.is_fc && row.last) {
       ++payload_blocks;
@@ -533,6 +538,7 @@ class RecordTap : public BoundaryCheck {
   long fc_in = -1;
   long payload_blocks = 0;
   long last_payload_row = -1;
+  std::vector<int> done_iterations;  // B's payload done tokens, in order
 
  private:
   Bench &bench_;
@@ -563,15 +569,26 @@ std::vector<rx::BackEnd::Record> model_records(Bench &bench, const RecordTap &ta
   }
   rx::BackEnd back;
   const ToneMap &map = link.setup[kStationB].map;
-  const rx::MapInfo info{kMapSlot, payload_loading(map, CarrierMask{}).total,
-                         int(used_carriers(CarrierMask{}).size())};
+  const CarrierMask &mask = link.setup[kStationB].mask;
+  const rx::MapInfo info{kMapSlot, payload_loading(map, mask).total, int(used_carriers(mask).size())};
   const int limit = link.setup[kStationB].iteration_limit;
   back.fc_done(0, model.fc_block, info, limit);
   std::vector<rx::BackEnd::Record> records;
   for (int p = 0; p < pbs; ++p) {
     const BoundaryCheck::PbVerdict &verdict = verdicts[first + size_t(p)];
     if (verdict.decoded) {
-      const int iterations = verdict.result.iterations;
+      // The backlog cap and the deadline may end a block early, which the
+      // decoder chapter allows from min(4, limit) iterations on. The
+      // boundary check has compared each stream sent with the model's.
+      int iterations = verdict.result.iterations;
+      const int ended = tap.done_iterations[first + size_t(p)];
+      if (ended < iterations) {
+        std::fprintf(stderr, "  %s PB %d: ended after %d iterations, the model runs %d\n", what.c_str(), p, ended,
+                     iterations);
+        bench.check(ended >= std::min(4, limit), what + " PB " + std::to_string(p) + ": ended after " +
+                                                     std::to_string(ended) + " iterations, below min(4, limit)");
+        iterations = std::max(ended, 1);
+      }
       for (int k = 0; k < iterations; ++k) back.pb_stream(0, p, verdict.result.streams[size_t(k)]);
       records.push_back(back.pb_done(0, p, false, iterations, verdict.result.mean_llr));
     } else {
@@ -735,23 +752,45 @@ void stage_map(Bench &bench, int station, const ToneMap &map) {
   bench.write_ok(station, kRegTmStageCfg, uint32_t(map.rate) | (uint32_t(map.gi) << 16));
 }
 
-// B commits a QPSK map into the logical map of A's 64-QAM frames while one
-// of them is between its preamble block and its FC at B. The commit must
-// stay pending until the frame's last payload row has been demapped and take
-// effect before B's SACK, and the frame is received on the old map. The next
-// frame, still 64-QAM from A, gives B fewer coded bits than its PBs need, so
-// the PBs past them are short, and its SACK names none of those. A commits
-// the same map and sends them again, and they all pass.
-void commit_in_flight(Bench &bench, const BenchConfig &config, RecordTap &tap, int pbs) {
+void stage_mask(Bench &bench, int station, const CarrierMask &mask) {
+  for (int w = 0; w < kCarriers / 32; ++w) {
+    uint32_t word = 0;
+    for (int k = 0; k < 32; ++k) word |= uint32_t(mask.notched[size_t(32 * w + k)] & 1) << k;
+    bench.write_ok(station, kRegMaskStage + 4 * uint32_t(w), word);
+  }
+  bench.write_ok(station, kRegBandStage, uint32_t(mask.band));
+}
+
+// B commits while one of A's 64-QAM frames is between its preamble block and
+// its FC block at B, timed from the preamble at B's ADC. The commit must stay
+// pending until the frame's last payload row has been demapped and take
+// effect before B's SACK, and the frame is received as before the commit.
+//
+// Without `mask_commit` B commits a QPSK map into the logical map of A's
+// frames. The next frame, still 64-QAM from A, gives B fewer coded bits than
+// its PBs need, so the PBs past them are short and its SACK names none of
+// them. A commits the same map and sends them again, and they all pass.
+//
+// With `mask_commit` B commits a mask with 16 carriers notched, and the frame
+// in flight asks for no response, since B answers on the new mask. A then
+// commits the same mask, and the next frame must be exact.
+void commit_in_flight(Bench &bench, const BenchConfig &config, RecordTap &tap, int pbs, bool mask_commit) {
   Link link = start_link(bench, config, uniform_map(ToneCode::qam64, CodeRate::r8_9, 756));
   tap.tables(kStationB, link.setup[kStationB].map, CarrierMask{});
   tap.rx_cfg(kStationB, link.setup[kStationB].iteration_limit, link.setup[kStationB].early_stop);
   Random &random = bench.random;
   const ToneMap qpsk = uniform_map(ToneCode::qpsk, CodeRate::r8_9, 756);
-  stage_map(bench, kStationB, qpsk);
+  CarrierMask notched;
+  for (int k = 0; k < 16; ++k) notched.notched[size_t(kFirstCarrier + 300 + k)] = 1;
+  if (mask_commit) {
+    stage_mask(bench, kStationB, notched);
+  } else {
+    stage_map(bench, kStationB, qpsk);
+  }
+  const uint32_t request = mask_commit ? 1u << 8 : uint32_t(kMapSlot);
 
   // The commit, timed from the preamble at B's ADC
-  const HostFrame frame = frame_with(random, 0x91, 4, true, kStationNumber[kStationB]);
+  const HostFrame frame = frame_with(random, 0x91, 4, !mask_commit, kStationNumber[kStationB]);
   const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
   const size_t first = tap.pb_verdicts(kStationB).size();
   const long blocks_before = tap.payload_blocks;
@@ -764,10 +803,10 @@ void commit_in_flight(Bench &bench, const BenchConfig &config, RecordTap &tap, i
   const long frame_end_sample = at_b + long(model.dac.size());
   bench.run_until([&] { return bench.channel(kStationA).samples() >= commit_sample; }, kFrameWait);
   const long preamble_in = tap.preamble_in;
-  bench.write_ok(kStationB, kRegTmCommit, kMapSlot);
+  bench.write_ok(kStationB, kRegTmCommit, request);
   const long written = bench.now();
-  std::fprintf(stderr, "  TM_COMMIT written at cycle %ld, %d samples after the preamble at B's ADC; preamble block "
-               "into B's FFT at %ld, FC block %s\n", written, kCommitDelay, preamble_in,
+  std::fprintf(stderr, "  TM_COMMIT %s written at cycle %ld, %d samples after the preamble at B's ADC; preamble "
+               "block into B's FFT at %ld, FC block %s\n", hex(request).c_str(), written, kCommitDelay, preamble_in,
                tap.fc_in < 0 ? "not yet" : std::to_string(tap.fc_in).c_str());
   bench.check(preamble_in >= 0 && tap.fc_in < 0,
               "the commit was not written between the preamble block and the FC block at B's FFT");
@@ -795,37 +834,62 @@ void commit_in_flight(Bench &bench, const BenchConfig &config, RecordTap &tap, i
   bench.check(bench.channel(kStationA).samples() > frame_end_sample - 1,
               "frame in flight: the commit took effect before the frame's last sample reached B");
   bench.check(!bench.pins[kStationB].afe_tx_en() && bench.bursts[kStationB].empty(),
-              "frame in flight: B's SACK went on air before the commit took effect");
-  bench.check((state & 0x10f) == kMapSlot && !(state & (1u << 30)), "TM_COMMIT reads " + hex(state));
+              "frame in flight: B went on air before the commit took effect");
+  bench.check((state & 0x10f) == request && !(state & (1u << 30)), "TM_COMMIT reads " + hex(state));
   bench.check(bench.read_ok(kStationB, kRegIrqStatus) & (1u << 3), "IRQ_STATUS[3] not set by the commit");
   bench.write_ok(kStationB, kRegIrqStatus, 1u << 3);
-  const MapTotals totals = map_totals(qpsk, CarrierMask{});
+  const ToneMap &map_b = mask_commit ? link.setup[kStationB].map : qpsk;
+  const CarrierMask &mask_b = mask_commit ? notched : link.setup[kStationB].mask;
+  const MapTotals totals = map_totals(map_b, mask_b);
   const uint32_t info = uint32_t(totals.bits_per_symbol) | (uint32_t(totals.reserved) << 15) |
                         (uint32_t(totals.loaded_carriers) << 16);
   const uint32_t seen = bench.read_ok(kStationB, kRegMapInfoA + 8 * kMapSlot);
   bench.check(seen == info, "B's MAP_INFO_A of map 1 reads " + hex(seen) + ", model totals give " + hex(info));
+  const uint32_t used = uint32_t(used_carriers(mask_b).size()) | (uint32_t(mask_b.band) << 16);
+  const uint32_t mask_info = bench.read_ok(kStationB, kRegMaskInfo);
+  bench.check(mask_info == used, "B's MASK_INFO reads " + hex(mask_info) + ", expected " + hex(used));
 
-  // The frame in flight, on the old map
+  // The frame in flight, as before the commit
   check_ppdu(bench, kStationA, model, "frame in flight");
   bench.run_until([&] { return heartbeat(bench) || tap.pb_verdicts(kStationB).size() - first >= frame.bodies.size(); },
                   kRecordWait);
   const std::vector<rx::BackEnd::Record> expected =
       model_records(bench, tap, first, link, model, int(frame.bodies.size()), true, "frame in flight");
   const uint32_t all = (1u << frame.bodies.size()) - 1;
-  expect_sack(bench, tag_of(frame), all, "frame in flight");
+  if (mask_commit) {
+    expect_tx_status(bench, kStationA, tag_of(frame), TxResultCode::sent, false, 0, "frame in flight");
+  } else {
+    expect_sack(bench, tag_of(frame), all, "frame in flight");
+  }
   drop_bursts(bench, kStationB);
   const Outcome in_flight = check_records(bench, frame, model, expected, "frame in flight");
   bench.check(in_flight.received == all, "frame in flight: PBs " + hex(in_flight.received) + " passed");
 
+  if (mask_commit) {
+    // The new mask at both stations
+    link.setup[kStationB].mask = notched;
+    tap.tables(kStationB, link.setup[kStationB].map, notched);
+    stage_mask(bench, kStationA, notched);
+    bench.commit(kStationA, 1u << 8);
+    link.setup[kStationA].mask = notched;
+    const HostFrame next = frame_with(random, 0x94, pbs, true, kStationNumber[kStationB]);
+    const Outcome clean = exchange(bench, config, tap, link, next, {}, false, "frame after the commit");
+    bench.check(clean.counts[int(rx::PbResult::pass)] == pbs, "frame after the commit: " +
+                                                                  std::to_string(clean.counts[0]) + " of " +
+                                                                  std::to_string(pbs) + " PBs passed");
+    check_drained(bench);
+    return;
+  }
+
   // The next frame on the new map at B only
   link.setup[kStationB].map = qpsk;
-  tap.tables(kStationB, qpsk, CarrierMask{});
+  tap.tables(kStationB, qpsk, link.setup[kStationB].mask);
   const HostFrame next = frame_with(random, 0x92, pbs, true, kStationNumber[kStationB]);
   const Outcome cut = exchange(bench, config, tap, link, next, {}, false, "frame after the commit");
   bench.check(cut.counts[int(rx::PbResult::short_pb)] > 0, "frame after the commit: no PB was short");
 
   // The PBs not received, on the new map at both stations
-  commit_map(bench, kStationA, kMapSlot, qpsk, CarrierMask{});
+  commit_map(bench, kStationA, kMapSlot, qpsk, link.setup[kStationA].mask);
   link.setup[kStationA].map = qpsk;
   const HostFrame again = resend(random, 0x93, next, cut.received);
   const Outcome clean = exchange(bench, config, tap, link, again, {}, false, "frame sent again");
@@ -867,7 +931,7 @@ int error_test(int argc, char **argv, const std::string &name, const BenchConfig
       impulse_records(bench, config, *tap, int(plusarg(argc, argv, "pbs", 8)), int(plusarg(argc, argv, "hit", 1)),
                       int(plusarg(argc, argv, "hits", 2)), plusarg(argc, argv, "stall", 0) != 0);
     } else if (name == "top_errors_commit_in_flight") {
-      commit_in_flight(bench, config, *tap, int(plusarg(argc, argv, "pbs", 8)));
+      commit_in_flight(bench, config, *tap, int(plusarg(argc, argv, "pbs", 8)), plusarg(argc, argv, "mask", 0) != 0);
     } else {
       bench.fail("no test named " + name);
     }

@@ -47,7 +47,9 @@ top_errors_stalls_CI_COUNT := 1
 top_errors_impulse_records_RUNS := "+seed=1 +pbs=8 +hit=1 +hits=2 +stall=1 +max_cycles=3000000" \
   "+seed=2 +pbs=12 +hit=3 +hits=2 +stall=0 +max_cycles=3000000"
 
-# B commits a QPSK map into the logical map of A's 64-QAM frames 2,000
-# samples after a frame's preamble at its ADC, between the preamble block and
-# the FC block. The next frame gives short PBs, which are sent again.
-top_errors_commit_in_flight_RUNS := "+seed=1 +pbs=8 +max_cycles=3000000"
+# B commits 2,000 samples after a frame's preamble at its ADC, between the
+# preamble block and the FC block: a QPSK map into the logical map of A's
+# 64-QAM frames, so the next frame gives short PBs, which are sent again, and
+# then a mask with 16 carriers notched, which A then commits as well
+top_errors_commit_in_flight_RUNS := "+seed=1 +pbs=8 +mask=0 +max_cycles=3000000" \
+  "+seed=2 +pbs=8 +mask=1 +max_cycles=3000000"
