@@ -590,9 +590,11 @@ only the unit testbench measures.
        check.
      - Registered
    * - ``top_channel_impulses``
-     - Impulse bursts in the first half of every mains period. PBs may fail,
-       but each gets one status with the frame's ID and its index, and a PB
-       that passes has its body. With the boundary check.
+     - Impulse bursts in the first half of every mains period, over two
+       frames of up to 8 PBs (run 1) and three of up to 16 (run 2, seed 2).
+       PBs may fail, but each gets one status with the frame's ID and its
+       index, and a PB that passes has its body. With the boundary check.
+       Only run 1 is in ``make test``.
      - Registered
    * - ``top_channel_impulse_fail``
      - A 10-PB QPSK frame at rate 1/2 with a burst of 4,096 samples at 30
@@ -686,6 +688,42 @@ only the unit testbench measures.
        of each body of a 3-PB frame, one frame a point and five points a
        run. Every frame is exact at the DAC and at B, and its status says
        sent.
+     - Registered
+   * - ``top_errors_impulse_records``
+     - A QPSK frame at rate 1/2 with a burst of 4,096 samples at 30 times the
+       payload RMS on two payload symbols, placed from A's ``afe_tx_en`` and
+       the channel latency. In run 1 (8 PBs, symbols 1 and 2) B's host takes
+       nothing from either RX stream while the frame arrives, and in run 2
+       (12 PBs, symbols 3 and 4) it reads throughout. Each PB's status beat
+       and body must equal the record that the back-end model gives from the
+       decoder model's streams on B's own rows, with the body buffer never
+       freed in run 1 and freed at every record in run 2. A block that the
+       decoder ends early must have run at least ``min(4, limit)``
+       iterations, and its record then follows the streams sent. A's TX
+       status and the SACK record at A must carry exactly the passed PBs,
+       ``DROPPED_COUNT`` must equal the dropped records, and run 1 must give
+       at least one failed record with a body and one dropped record. The
+       PBs not received, sent again without bursts, must all pass. With the
+       boundary check on B. Run 1 is in ``make test``.
+     - Registered
+   * - ``top_errors_commit_in_flight``
+     - A sends 64-QAM frames at rate 8/9, and B writes ``TM_COMMIT`` 2,000
+       samples after a 4-PB frame's preamble has reached its ADC. B's FFT
+       must have taken the preamble block and not yet the FC block at the
+       write. Polled without pause, the commit must stay pending until the
+       frame's last payload row has left B's demapper and after its last
+       sample at B's ADC, and must take effect before B goes on air, with
+       ``IRQ_STATUS[3]``, ``MAP_INFO_A`` and ``MASK_INFO`` as the model
+       gives them. The frame is received as before the commit, every PB
+       exact. In run 1 B commits a QPSK map at rate 8/9 into the logical map
+       of A's frames. The next frame of 8 PBs gives B fewer coded bits than
+       its PBs need, so its records, checked against the models as in
+       ``top_errors_impulse_records``, must hold at least one short PB. A
+       then commits the same map and sends the PBs not received again, and
+       all must pass. In run 2 B commits a mask with 16 carriers notched,
+       and the frame in flight asks for no response, because B would answer
+       on the new mask. A then commits the same mask, and the next frame of
+       8 PBs must pass whole with its SACK. Run 1 is in ``make test``.
      - Registered
    * - ``top_review_commits``
      - Map, mask and band commits requested around a queued and an in-flight
@@ -969,6 +1007,21 @@ before. Runs not named were not made.
      - Pass (305,878 cycles).
    * - ``top_errors_stalls`` 1 to 3 (1 and 2 again)
      - Pass.
+   * - ``top_errors_impulse_records`` 1
+     - Pass (702,302 cycles, 331 s). Payload symbols 1 and 2 are erased. PBs
+       0 and 3 pass after 1 and 2 iterations, PBs 1 and 2 fail after 8 with
+       bodies, and PBs 4 to 7 are dropped. The six PBs not received pass when
+       sent again.
+   * - ``top_errors_impulse_records`` 2
+     - Pass (702,558 cycles, 471 s). Payload symbols 3 and 4 are erased, 10
+       of 12 PBs pass and 2 fail, and the two pass when sent again.
+   * - ``top_errors_commit_in_flight`` 1
+     - Pass (841,054 cycles, 771 s at a load average near 20). The commit is
+       written 2,815 cycles after the preamble block entered B's FFT, is
+       still pending at cycle 138,025 and in effect by 138,031, 514 cycles
+       after the frame's last payload row. In the next frame PBs 0 to 2 fail
+       (PB 0 after 8 iterations, PBs 1 and 2 ended by the decoder after 4)
+       and PBs 3 to 7 are short. All 8 pass when sent again.
 
 Invariants
 ----------
@@ -1031,7 +1084,15 @@ Corner cases
        ``top_modes_single`` (one PB over 102 payload symbols)
    * - A PB that fails under a heavy impulse while its FC passes, with its
        status record and SACK bit
-     - ``top_channel_impulse_fail``
+     - ``top_channel_impulse_fail``, ``top_errors_impulse_records``
+   * - Dropped and short PB records, reported as not received in the SACK
+       and delivered when sent again
+     - ``rx_back`` unit tests, and at the top level ``top_errors_backpressure``,
+       ``top_errors_impulse_records`` run 1 (dropped) and
+       ``top_errors_commit_in_flight`` (short)
+   * - A commit written between a frame's preamble block and its FC
+     - ``host_flight``, and at the top level ``top_errors_commit_in_flight``
+       (a map commit on the receiver)
    * - Reset in the middle of a received frame
      - ``top_loopback_reset`` and each unit's reset test
    * - An odd used-carrier count (two-bit last FC beat)
@@ -1489,6 +1550,15 @@ hour. These loopback tests set it:
    * - ``top_errors_stalls``
      - 1
      - 3
+   * - ``top_errors_impulse_records``
+     - 1
+     - 2
+   * - ``top_errors_commit_in_flight``
+     - 1
+     - 2
+   * - ``top_channel_impulses``
+     - 1
+     - 2
    * - ``top_sync_burst``
      - 1
      - 5

@@ -46,6 +46,7 @@ top_errors_stalls_CI_COUNT := 1
 # dropped, then with the host reading. The PBs not received are sent again.
 top_errors_impulse_records_RUNS := "+seed=1 +pbs=8 +hit=1 +hits=2 +stall=1 +max_cycles=3000000" \
   "+seed=2 +pbs=12 +hit=3 +hits=2 +stall=0 +max_cycles=3000000"
+top_errors_impulse_records_CI_COUNT := 1
 
 # B commits 2,000 samples after a frame's preamble at its ADC, between the
 # preamble block and the FC block: a QPSK map into the logical map of A's
@@ -53,3 +54,4 @@ top_errors_impulse_records_RUNS := "+seed=1 +pbs=8 +hit=1 +hits=2 +stall=1 +max_
 # then a mask with 16 carriers notched, which A then commits as well
 top_errors_commit_in_flight_RUNS := "+seed=1 +pbs=8 +mask=0 +max_cycles=3000000" \
   "+seed=2 +pbs=8 +mask=1 +max_cycles=3000000"
+top_errors_commit_in_flight_CI_COUNT := 1
