@@ -73,7 +73,7 @@ Turbo decoder
 Host interface
 --------------
 
-- A commit inside a frame's preamble-to-FC window is run at the top level only as a map commit on the receiver (``make test-top_errors_commit_in_flight``, written 2,000 samples after the preamble at the ADC), not as a mask commit, whose reference swap in the synchronizer ``make test-host_flight`` covers at unit level only.
+- A commit inside a frame's preamble-to-FC window is run at the top level at one moment only, 2,000 samples after the preamble at the receiver's ADC, once as a map commit and once as a mask commit (``make test-top_errors_commit_in_flight``). The harness runs there without the synchronizer model, so the reference swap of that mask commit is not compared with the model.
 - The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 
 Tone-map estimator
@@ -116,7 +116,7 @@ Top level
 - ``top_modes_full`` (1,512 runs) was not run on the RTL. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` checks 5 on the RTL and ``make test`` none, because a frame of that map takes 102 to about 700 symbols.
 - The mode runs send in a TDMA region, so the modes are not checked with CSMA access, which the other loopback tests check with QPSK frames.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
-- The impairment and impulse tests run one to three seeds each, and ``make test`` runs one of the two ``top_channel_impulses`` runs and one of the two ``top_errors_impulse_records`` runs. Failed and dropped PB records under bursts are checked against the models in ``make test-top_errors_impulse_records`` (2 failed and 4 dropped of 8 PBs with the host stalled, 2 failed of 12 with it reading), but only on erased symbols of QPSK frames at rate 1/2.
+- The impairment and impulse tests run one or two seeds each, and ``make test`` runs one of the two ``top_channel_impulses`` runs and one of the two ``top_errors_impulse_records`` runs. Failed and dropped PB records under bursts are checked against the models in ``make test-top_errors_impulse_records`` (2 failed and 4 dropped of 8 PBs with the host stalled, 2 failed of 12 with it reading), but only on erased symbols of QPSK frames at rate 1/2.
 - Short PB records come at the top level only from a receiver whose map gives fewer coded bits than the sender's (``make test-top_errors_commit_in_flight``, 5 short of 8 PBs), not from a frame that ends early at the receiver. The record check accepts a block that the decoder ended early from ``min(4, limit)`` iterations on without checking that the backlog cap or the deadline could apply.
 - The last-PB status target is met only over the noiseless channel (``make test-top_review_top_mode``, ``make test-top_sustained``), not with multipath or clock offset.
 - Sustained decoding at the top level is measured with early stop off over the noiseless channel (``make test-top_sustained``), not at an SNR near threshold, so the PBs' verdicts there say nothing about decoding near threshold.

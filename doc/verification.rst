@@ -1022,6 +1022,10 @@ before. Runs not named were not made.
        after the frame's last payload row. In the next frame PBs 0 to 2 fail
        (PB 0 after 8 iterations, PBs 1 and 2 ended by the decoder after 4)
        and PBs 3 to 7 are short. All 8 pass when sent again.
+   * - ``top_errors_commit_in_flight`` 2
+     - Pass (400,990 cycles, 305 s). The mask commit is written and takes
+       effect in the same cycles as in run 1, the frame in flight passes
+       whole, and after A's own commit the next frame's 8 PBs pass.
 
 Invariants
 ----------
