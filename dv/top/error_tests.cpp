@@ -510,7 +510,7 @@ void stalls(Bench &bench, const BenchConfig &config, long stall, int first, int 
 // demapper.
 class RecordTap : public BoundaryCheck {
  public:
-  explicit RecordTap(Bench &bench) : BoundaryCheck(bench, 1u << kStationB, false), bench_(bench) {}
+  RecordTap(Bench &bench, bool synchronizer) : BoundaryCheck(bench, 1u << kStationB, synchronizer), bench_(bench) {}
 
   void fft_in(int station, Cint sample, bool last, int exponent, const SymFields &sym) override {
     if (station == kStationB && sym.kind == 0 && last) {
@@ -848,6 +848,7 @@ void commit_in_flight(Bench &bench, const BenchConfig &config, RecordTap &tap, i
   const uint32_t used = uint32_t(used_carriers(mask_b).size()) | (uint32_t(mask_b.band) << 16);
   const uint32_t mask_info = bench.read_ok(kStationB, kRegMaskInfo);
   bench.check(mask_info == used, "B's MASK_INFO reads " + hex(mask_info) + ", expected " + hex(used));
+  if (mask_commit) tap.mask_commit(kStationB, link.setup[kStationB].map, notched);
 
   // The frame in flight, as before the commit
   check_ppdu(bench, kStationA, model, "frame in flight");
@@ -868,7 +869,6 @@ void commit_in_flight(Bench &bench, const BenchConfig &config, RecordTap &tap, i
   if (mask_commit) {
     // The new mask at both stations
     link.setup[kStationB].mask = notched;
-    tap.tables(kStationB, link.setup[kStationB].map, notched);
     stage_mask(bench, kStationA, notched);
     bench.commit(kStationA, 1u << 8);
     link.setup[kStationA].mask = notched;
@@ -913,7 +913,9 @@ int error_test(int argc, char **argv, const std::string &name, const BenchConfig
   }
   Bench bench(argc, argv, name.c_str(), config);
   std::unique_ptr<RecordTap> tap;
-  if (name == "top_errors_impulse_records" || name == "top_errors_commit_in_flight") tap.reset(new RecordTap(bench));
+  if (name == "top_errors_impulse_records" || name == "top_errors_commit_in_flight") {
+    tap.reset(new RecordTap(bench, plusarg(argc, argv, "sync_model", 0) != 0));
+  }
   try {
     bench.run(8);
     if (name == "top_errors_backpressure") {

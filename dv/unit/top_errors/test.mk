@@ -51,7 +51,8 @@ top_errors_impulse_records_CI_COUNT := 1
 # B commits 2,000 samples after a frame's preamble at its ADC, between the
 # preamble block and the FC block: a QPSK map into the logical map of A's
 # 64-QAM frames, so the next frame gives short PBs, which are sent again, and
-# then a mask with 16 carriers notched, which A then commits as well
+# then a mask with 16 carriers notched, which A then commits as well, with
+# the synchronizer model on B
 top_errors_commit_in_flight_RUNS := "+seed=1 +pbs=8 +mask=0 +max_cycles=3000000" \
-  "+seed=2 +pbs=8 +mask=1 +max_cycles=3000000"
+  "+seed=2 +pbs=8 +mask=1 +sync_model=1 +max_cycles=3000000"
 top_errors_commit_in_flight_CI_COUNT := 1

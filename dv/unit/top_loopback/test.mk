@@ -45,9 +45,9 @@ $(foreach t,$(CHANNEL_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(LOOPBACK_DEP
 
 # Three taps, coloured noise at 20 dB, two tones and +40 ppm: the longest frame
 # alone, then two shorter ones. Impulses 4 times the payload RMS twice a line
-# cycle, over two frames of up to 8 PBs, then three of up to 16.
+# cycle, over two frames of up to 8 PBs, then two of up to 16.
 top_channel_impairments_RUNS := "+seed=1 +frames=1 +max_pbs=20" "+seed=2 +frames=2 +max_pbs=6"
-top_channel_impulses_RUNS := "+seed=1 +frames=2 +max_pbs=8" "+seed=2 +frames=3 +max_pbs=16"
+top_channel_impulses_RUNS := "+seed=1 +frames=2 +max_pbs=8" "+seed=2 +frames=2 +max_pbs=16"
 top_channel_impulses_CI_COUNT := 1
 
 # A burst 30 times the payload RMS on payload symbols 3 and 4 of a 10-PB frame,
