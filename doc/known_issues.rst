@@ -73,7 +73,7 @@ Turbo decoder
 Host interface
 --------------
 
-- A commit inside a frame's preamble-to-FC window is run at the top level at one moment only, 2,000 samples after the preamble at the receiver's ADC, once as a map commit and once as a mask commit (``make test-top_errors_commit_in_flight``). The harness runs there without the synchronizer model, so the reference swap of that mask commit is not compared with the model.
+- A commit inside a frame's preamble-to-FC window is run at the top level at one moment only, 2,000 samples after the preamble at the receiver's ADC, once as a map commit and once as a mask commit (``make test-top_errors_commit_in_flight``), and ``make test`` runs only the map commit.
 - The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 
 Tone-map estimator

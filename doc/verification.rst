@@ -723,7 +723,9 @@ only the unit testbench measures.
        all must pass. In run 2 B commits a mask with 16 carriers notched,
        and the frame in flight asks for no response, because B would answer
        on the new mask. A then commits the same mask, and the next frame of
-       8 PBs must pass whole with its SACK. Run 1 is in ``make test``.
+       8 PBs must pass whole with its SACK. Run 2 also compares B's
+       synchronizer with its model, whose reference is swapped for the new
+       mask once the host reads the commit done. Run 1 is in ``make test``.
      - Registered
    * - ``top_review_commits``
      - Map, mask and band commits requested around a queued and an in-flight
@@ -1023,9 +1025,10 @@ before. Runs not named were not made.
        (PB 0 after 8 iterations, PBs 1 and 2 ended by the decoder after 4)
        and PBs 3 to 7 are short. All 8 pass when sent again.
    * - ``top_errors_commit_in_flight`` 2
-     - Pass (400,990 cycles, 305 s). The mask commit is written and takes
+     - Pass (400,990 cycles, 422 s). The mask commit is written and takes
        effect in the same cycles as in run 1, the frame in flight passes
-       whole, and after A's own commit the next frame's 8 PBs pass.
+       whole, and after A's own commit the next frame's 8 PBs pass. All 7
+       blocks of B's synchronizer equal the model's.
 
 Invariants
 ----------
