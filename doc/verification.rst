@@ -1009,6 +1009,10 @@ before. Runs not named were not made.
      - Pass (305,878 cycles).
    * - ``top_errors_stalls`` 1 to 3 (1 and 2 again)
      - Pass.
+   * - ``top_channel_impulses`` 2
+     - Pass (900,605 cycles, 666 s). Frames of 16 and 9 PBs, all 25 PBs
+       pass under the bursts, each with one status in order, and every
+       receive unit of both stations equals its model.
    * - ``top_errors_impulse_records`` 1
      - Pass (702,302 cycles, 331 s). Payload symbols 1 and 2 are erased. PBs
        0 and 3 pass after 1 and 2 iterations, PBs 1 and 2 fail after 8 with
