@@ -1014,7 +1014,8 @@ before. Runs not named were not made.
        pass under the bursts, each with one status in order, and every
        receive unit of both stations equals its model.
    * - ``top_errors_impulse_records`` 1
-     - Pass (702,302 cycles, 331 s). Payload symbols 1 and 2 are erased. PBs
+     - Pass (702,302 cycles, 331 s, and 523 s on a second pass with the
+       same result). Payload symbols 1 and 2 are erased. PBs
        0 and 3 pass after 1 and 2 iterations, PBs 1 and 2 fail after 8 with
        bodies, and PBs 4 to 7 are dropped. The six PBs not received pass when
        sent again.
@@ -1022,7 +1023,8 @@ before. Runs not named were not made.
      - Pass (702,558 cycles, 471 s). Payload symbols 3 and 4 are erased, 10
        of 12 PBs pass and 2 fail, and the two pass when sent again.
    * - ``top_errors_commit_in_flight`` 1
-     - Pass (841,054 cycles, 771 s at a load average near 20). The commit is
+     - Pass (841,054 cycles, 771 s at a load average near 20, and 625 s on
+       a second pass with the same result). The commit is
        written 2,815 cycles after the preamble block entered B's FFT, is
        still pending at cycle 138,025 and in effect by 138,031, 514 cycles
        after the frame's last payload row. In the next frame PBs 0 to 2 fail
