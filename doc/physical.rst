@@ -391,7 +391,7 @@ therefore prove it in two parts, which together cover the whole netlist:
 
 ``make equiv TOP=nks_common_sample`` and ``make equiv-routed
 TOP=nks_common_sample`` ended equivalent in both parts. The routed netlist is
-that of a new layout on the current RTL (setup +489.1 / +1,003.0 ps and hold
+that of a new layout on the RTL of commit ``cbfed74`` (setup +489.1 / +1,003.0 ps and hold
 +11.4 / +11.3 ps at the slow and fast corners, no violation), whose figures
 are not in the table above. Two copies of that routed netlist, deliberate
 test bugs made outside the repository, ended not equivalent: one with the
@@ -415,8 +415,8 @@ netlist ended equivalent to that RTL. ``nks_demapper`` and ``nks_tx_bits`` were
 laid out again on their current RTL, with the ROBO start search in
 ``nks_robo_search``, and both routed netlists ended equivalent to it. So were
 ``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``. The synthesis
-estimate of the whole block at the slow corner was repeated on the current
-RTL and is below.
+estimate of the whole block at the slow corner was repeated on the RTL of
+commit ``cbfed74`` and is below.
 
 .. list-table::
    :header-rows: 1
@@ -449,7 +449,7 @@ drives every clear of the block.
 
 This timing is not the estimate behind the 67 ps above. It takes wire loads
 from the fan-out and the block's area, with no buffer on a wide or long net,
-which the estimate does count. On the same netlist it reads 2,755 endpoints
+which the estimate does count. On the same netlist it reads 2,291 endpoints
 below zero, inside units as well as between them, the worst at -1,246 ps on
 the read enables of the tone-map store. Its figures therefore rank the paths
 and show where a net is wide or long, but they are not the slack a layout
@@ -593,7 +593,7 @@ held low, as in those tests.
 The reset and transmit runs below are on the netlist of the RTL with the
 window interpolator and the de-taper in the synchronizer, the early-stop bit
 of ``RX_CFG`` and the tone-map power sums. The receive runs are on the
-netlists of the current RTL.
+netlists of the RTL of commit ``cbfed74``.
 
 .. list-table::
    :header-rows: 1

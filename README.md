@@ -196,7 +196,7 @@ is an estimate at the slow corner before layout.
 | IFFT against exact DFT, worst RMS / peak error | 3 / 12 LSB | 1.97 / 6.61 LSB | `make test-fft_numpy`, `make test-fft_model` |
 | Fixed point against double at PER 10^-2, 4 iterations, whole receive chain | within 0.5 dB | MINI-ROBO, ROBO and HS-ROBO 0.00 dB, 64-QAM 16/21 0.07 dB, 4096-QAM 8/9 0.09 dB (37.90 against 37.81 dB) | `make study-chain` |
 | Fixed point against double at PER 10^-2, 4 iterations, at the constellation | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, without FFT, sync or estimation | `make study` |
-| Whole block at 2,500 ps | met | met by 97 ps; 485,063 cells, 100,021 registers, 168,680 um² (estimate before layout, on the RTL with the window interpolator, the de-taper and the tone-map power sums) | `make synth TOP=nks_top` |
+| Whole block at 2,500 ps | met | met by 67 ps; 484,649 cells, 100,021 registers, 168,627 um² (estimate before layout, on the RTL of commit `cbfed74`); the worst paths between units, by a timing without wire buffers, are listed in `doc/physical.rst` (four below zero, worst -629.8 ps on a 65-pin net) | `make synth TOP=nks_top`, `make synth-paths` |
 | Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_tx_bits`, 99,775 cells: setup +468.6 / +982.9 ps, hold +13.9 / +8.9 ps, 0 violations); the layout of `nks_rx_sync` predates the six-line return to search on late SACK information in its control (synthesized with 41 ps to spare, not laid out again); the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
 | Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out, `nks_rx_sync` on its RTL before that change, and for the common-library sample in two parts around its reset synchronizer | `make equiv-routed TOP=unit` |
 | Synthesized netlists from unknown state: every control output known from the first edge in reset, and top-level and receive tests passed | passes | `nks_top`: reset test 5 of 5 seeds passed in four states, `top_tx` 2 of 2 runs passed, every DAC sample equal to the model's (on the RTL with the window interpolator, the de-taper and the tone-map power sums); receive chain on the netlists of `nks_demapper`, `nks_turbo_dec` and `nks_rx_back`: 5 of 5 runs of `rx_chain` and `rx_chain_strong` passed in four states, every host stream word equal to the model's, 29 to 37 s a run; cell timing off | `make gls` |
