@@ -58,38 +58,38 @@ module nks_gls_rx_tb;
   // ---------------------------------------------------------------------------
   // CHAIN
   // ---------------------------------------------------------------------------
-  logic             clk;
-  logic             rst_n;
+  logic                                 clk;
+  logic                                 rst_n;
 
-  logic             in_valid;
-  logic             in_ready;
-  eq_carrier_t      carrier;
-  logic             in_last;
-  sym_tok_t         sym;
+  logic                                 in_valid;
+  logic                                 in_ready;
+  eq_carrier_t                          carrier;
+  logic                                 in_last;
+  sym_tok_t                             sym;
 
-  frame_tok_t       frame;
-  logic             frame_valid;
-  logic             frame_done;
-  logic [FRAME_ID_W-1:0] frame_done_id;
-  logic             row_valid;
-  logic             row_ready;
-  logic [3:0][7:0]  row_data;
-  logic             row_last;
-  llr_row_tok_t     row_tok;
-  logic             hd_valid;
-  logic [31:0]      hd_data;
-  logic             hd_last;
-  hd_tok_t          hd_tok;
-  logic             verdict_valid;
-  logic             verdict_pass;
-  logic             done_valid;
-  dec_tok_t         done_tok;
-  map_query_req_t   query_req;
-  map_query_rsp_t   query_rsp;
-  axis_req_t        rxpb_req;
-  axis_rsp_t        rxpb_rsp;
-  axis_req_t        rxfc_req;
-  axis_rsp_t        rxfc_rsp;
+  frame_tok_t                           frame;
+  logic                                 frame_valid;
+  logic                                 frame_done;
+  logic           [FRAME_ID_W-1:0]      frame_done_id;
+  logic                                 row_valid;
+  logic                                 row_ready;
+  logic           [           3:0][7:0] row_data;
+  logic                                 row_last;
+  llr_row_tok_t                         row_tok;
+  logic                                 hd_valid;
+  logic           [          31:0]      hd_data;
+  logic                                 hd_last;
+  hd_tok_t                              hd_tok;
+  logic                                 verdict_valid;
+  logic                                 verdict_pass;
+  logic                                 done_valid;
+  dec_tok_t                             done_tok;
+  map_query_req_t                       query_req;
+  map_query_rsp_t                       query_rsp;
+  axis_req_t                            rxpb_req;
+  axis_rsp_t                            rxpb_rsp;
+  axis_req_t                            rxfc_req;
+  axis_rsp_t                            rxfc_rsp;
 
   nks_demapper u_demapper (
       .clk          (clk),
@@ -208,7 +208,13 @@ module nks_gls_rx_tb;
   function automatic void check_known(string where);
     check(!$isunknown({in_ready, query_req.valid, frame_done, rxpb_req.tvalid, rxfc_req.tvalid}), $sformatf(
           "%s: control output unknown (in_ready %b, mq_valid %b, frame_done %b, rxpb_tvalid %b, rxfc_tvalid %b)",
-          where, in_ready, query_req.valid, frame_done, rxpb_req.tvalid, rxfc_req.tvalid));
+          where,
+          in_ready,
+          query_req.valid,
+          frame_done,
+          rxpb_req.tvalid,
+          rxfc_req.tvalid
+          ));
     check(!frame_done || !$isunknown(frame_done_id), $sformatf("%s: frame_done_id %b", where, frame_done_id));
     check(!rxpb_req.tvalid || !$isunknown({rxpb_req.tdata, rxpb_req.tuser, rxpb_req.tlast}), $sformatf(
           "%s: rxpb payload %b with tvalid", where, {rxpb_req.tdata, rxpb_req.tuser, rxpb_req.tlast}));
@@ -315,16 +321,39 @@ module nks_gls_rx_tb;
 
     forever begin
       check(!$isunknown(query_req.valid), $sformatf("cycle %0d: mq_valid unknown", cycle));
-      status = gls_rx_drive(int'(query_req.valid), in_valid_next, point_i, point_q, weight, code, in_last_next, kind,
-                            sym_last, frame_id, mr_valid, mr_bits, mr_used, rxpb_tready, rxfc_tready);
+      status = gls_rx_drive(
+          int'(query_req.valid),
+          in_valid_next,
+          point_i,
+          point_q,
+          weight,
+          code,
+          in_last_next,
+          kind,
+          sym_last,
+          frame_id,
+          mr_valid,
+          mr_bits,
+          mr_used,
+          rxpb_tready,
+          rxfc_tready
+      );
       if (status == HARNESS_FINISHED) break;
       check(status == HARNESS_CONTINUE, "the harness stopped the run");
       apply_inputs();
       settle();
       check_known($sformatf("cycle %0d", cycle));
-      status = gls_rx_observe(int'(in_ready), int'(rxpb_req.tvalid), int'(rxpb_req.tdata), int'(rxpb_req.tuser),
-                              int'(rxpb_req.tlast), int'(rxfc_req.tvalid), int'(rxfc_req.tdata),
-                              int'(rxfc_req.tlast), int'(frame_done));
+      status = gls_rx_observe(
+          int'(in_ready),
+          int'(rxpb_req.tvalid),
+          int'(rxpb_req.tdata),
+          int'(rxpb_req.tuser),
+          int'(rxpb_req.tlast),
+          int'(rxfc_req.tvalid),
+          int'(rxfc_req.tdata),
+          int'(rxfc_req.tlast),
+          int'(frame_done)
+      );
       check(status == HARNESS_CONTINUE, "the harness stopped the run");
       tick();
     end
