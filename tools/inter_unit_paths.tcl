@@ -1,5 +1,5 @@
-# Worst paths out of each unit of the synthesized nks_top, for
-# scripts/inter_unit_paths.py: gatesyn tools/inter_unit_paths.tcl NETLIST SLACK_LIMIT UNIT...
+# Worst paths out of each unit of a synthesized nks_top, for
+# inter_unit_paths.py: gatesyn tools/inter_unit_paths.tcl NETLIST SLACK_LIMIT UNIT...
 set netlist [lindex $argv 0]
 set slack_limit [lindex $argv 1]
 set units [lrange $argv 2 end]
