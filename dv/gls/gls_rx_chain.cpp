@@ -1,7 +1,3 @@
-// Frames and expected host streams for the gate-level receive chain, called
-// from nks_gls_rx_tb once a cycle. The frames, the random handshakes and the
-// checks follow rx_chain_tb.cpp call for call, so a seed gives the RTL run's
-// stimulus and the same cycle count.
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -54,6 +50,9 @@ void ideal_point(uint32_t bits, int width, int32_t &i, int32_t &q) {
   q = int32_t(nks::round_shift(levels.q * scale, 10));
 }
 
+// The frames, the random handshakes and the checks follow rx_chain_tb.cpp
+// call for call, so a seed gives the stimulus and the cycle count of that
+// test's run.
 class Chain {
  public:
   void start(uint64_t seed, int frames, bool strong) {
