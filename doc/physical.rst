@@ -574,7 +574,8 @@ model's transmitter.
 
 The receive test (``dv/gls/nks_gls_rx_tb.sv``) is ``rx_chain`` of
 ``make test`` on netlists: the demapper, the turbo decoder and the back end,
-each the netlist of its own ``make synth``, wired as the top wires them. It
+each the netlist of its own ``make synth``, connected as in the bench of
+``rx_chain``. It
 runs in four states and, like the reset test, checks that the outputs read X
 before the first edge. From the first edge in reset on, the carrier
 handshake, the map query, ``frame_done`` and both RX stream valids must be
@@ -587,13 +588,13 @@ compared with the model, as in ``rx_chain``, and a seed gives the same frames
 and the same cycle count as the RTL run. ``GLS_RX_SEEDS`` (1 to 3) run eight
 frames each, as ``rx_chain`` does, and ``GLS_RX_STRONG_SEEDS`` (1 and 3) the
 same with full-scale weights in ROBO frames, as ``rx_chain_strong`` does.
-Early stop is off and the frame-end input of the demapper and the decoder is
-held low, as in those tests.
+Early stop is off and the frame-end inputs of the demapper and the decoder
+are held low, which is what those tests get in two states from inputs that
+their bench leaves unconnected (known issues).
 
-The reset and transmit runs below are on the netlist of the RTL with the
-window interpolator and the de-taper in the synchronizer, the early-stop bit
-of ``RX_CFG`` and the tone-map power sums. The receive runs are on the
-netlists of the RTL of commit ``cbfed74``.
+The runs below are on the netlists of the RTL of commit ``cbfed74``. The
+whole ``make gls``, with the four syntheses and the build of ``top_tx`` on the
+netlist, took 28 min 54 s on the loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -603,7 +604,8 @@ netlists of the RTL of commit ``cbfed74``.
      - Result
      - Make target
    * - Reset test on the netlist, seeds 1 to 5
-     - 5 of 5 passed, 2,587 to 2,819 cycles each, every cycle checked known
+     - 5 of 5 passed, 2,587 to 2,819 cycles each, every cycle checked known,
+       22 to 31 s each
      - ``make gls-sim``
    * - ``top_tx`` runs 1 and 3 on the netlist
      - 2 of 2 passed: 83,000 and 58,740 DAC samples equal to the model's,
@@ -611,10 +613,10 @@ netlists of the RTL of commit ``cbfed74``.
      - ``make gls-tx``
    * - Receive chain on the three netlists, seeds 1 to 3, eight frames each
      - 3 of 3 passed: 18, 13 and 16 PBs, 85,345, 128,932 and 91,042 cycles,
-       every cycle checked known, 30, 37 and 29 s
+       every cycle checked known, 30, 36 and 34 s
      - ``make gls-rx``
    * - The same with full-scale ROBO weights, seeds 1 and 3
-     - 2 of 2 passed: 18 and 16 PBs, 85,345 and 91,042 cycles, 31 and 29 s
+     - 2 of 2 passed: 18 and 16 PBs, 85,345 and 91,042 cycles, 41 and 33 s
      - ``make gls-rx``
    * - Reset test and receive chain on the RTL
      - 5 of 5 and 3 of 3 passed, the receive runs with the cycle counts of
