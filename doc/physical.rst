@@ -382,8 +382,8 @@ therefore prove it in two parts, which together cover the whole netlist:
 - ``syn/split_reset_sync.py`` takes the synchronizer's flops, and the
   buffers and inverters between its stages, out of the netlist into a module
   of its own with the ports of ``nks_reset_sync``. That module is proved
-  against the RTL of ``nks_reset_sync``, with the control rule on, since its
-  clears come from its input.
+  against the RTL of ``nks_reset_sync``, with the checker's guard against
+  pulses on clears in force, since its clears come from its input.
 - The rest of the netlist keeps an instance of that module and an inverter
   from its output to the net that the last flop drove. It is proved against
   the RTL of ``nks_common_sample`` with ``nks_reset_sync`` a black box on both
@@ -398,7 +398,8 @@ test bugs made outside the repository, ended not equivalent: one with the
 tie cell of the synchronizer's first stage made a tie to 0 (the synchronizer
 part failed), and one with an inverter outside the synchronizer made a buffer
 (the main part failed). The split does not check the synchronizer's
-output for glitches beyond what the control rule checks inside each part.
+output for glitches beyond what the checker's guard against pulses on clears
+sees inside each part.
 
 A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
