@@ -37,6 +37,7 @@ Name                         Value       Use
 ``IMPULSE_BLOCK``            64          samples per erasure flag
 ``INFO_LIMIT``               10,240      samples after the FC window for frame info
 ``TAIL_HOLD``                2,048       samples from a frame's end to the next search
+``RESUME_DELAY``             8           samples from a failing sample to the next search
 ============================ =========== =============================================
 
 Sample buffer
@@ -114,7 +115,8 @@ rounding noise does not scale with the input, so at this level it is about
 52 to 55 dB below the top mode's bins (FFT chapter).
 
 After detection at ``nd`` the AGC runs on until the first block that ends at
-sample ``nd + 2`` or later keeps the gain. The gain is then frozen, and
+sample ``nd + 2`` or later keeps the gain, also while a failed frame waits
+for its next search. The gain is then frozen, and
 samples after that block's last sample carry blank bits. It stays frozen
 through the frame and search starts again from the frozen value. ``ng``
 denotes the last sample of the block after which the gain last changed in
@@ -282,11 +284,19 @@ A frame needs the boundary and a frozen gain.
 The unit gives each frame a frame ID, counting from 0 after reset and by one
 per frame (8 bits, wrapping), and keeps it for every block of the frame.
 
-A failure (no boundary, no ``M``, a gain not frozen by the time the boundary
-is found) returns the unit to search. So does a PRS slot's detection once its
-probe result is known. The new ``n0`` is then the first sample whose
-``afe_tick`` comes in or after the cycle in which the unit decides, which for
-the probe depends on the FFT's timing.
+A frame fails at the sample that decides it. That is the aligned sample at
+which the weak rule or ``BOUNDARY_PERIODS`` ends the boundary search, or
+``nc`` when the gain is not frozen by then (no block that ended from
+``nd + 2`` to ``nc`` kept it), when no ``M`` applies, or when no averaged
+period is kept (see `Preamble block`_). Search starts again ``RESUME_DELAY``
+samples after the deciding sample. In between, the correlator's results are
+not used, carrier sense stays high and the AGC runs on as after detection.
+The delay is longer than the correlator's latency, so the sample of the return
+does not depend on the unit's cycle timing. A PRS slot's detection returns to
+search once its probe result is known, with the first sample whose
+``afe_tick`` comes in or after the cycle in which the unit decides, which
+depends on the FFT's timing. The States section lists the next search of
+every outcome.
 
 Preamble block
 --------------
@@ -787,9 +797,10 @@ detection outside a PRS slot, and is high at the ``afe_tick`` of sample
 with ``sample_offset`` and ``h`` of the last payload window (of the FC window
 when ``sym_count`` is 0), so only the slip moves it and the shift does not.
 ``frame_end`` is high for one cycle, with the frame's ID on ``frame_end_id``,
-in the cycle of the ``afe_tick`` that follows that sample, or as soon as the
-last window has been started if frame information came so late that the last
-window starts after the frame's last sample.
+in the cycle of the ``afe_tick`` that follows that sample. Frame information
+can come so late that the frame's last sample has passed. ``frame_end`` then
+comes in the cycle after the last window's ``bank_take``, or for a SACK in
+the second cycle after the token. Carrier sense falls with ``frame_end``.
 
 Search starts again with sample ``frame last + 1 + TAIL_HOLD``, which lets the
 last window go into the FFT before a probe block can queue behind it. The
@@ -812,8 +823,30 @@ frame        preamble block, FC window, frame-info wait, payload windows,
              tail hold
 ============ ===============================================================
 
-A return to search sets ``n0`` to the next sample as stated above, so nothing
-before it reaches the correlator or the AGC. A block that is partly in the FFT
+A return to search sets ``n0`` as the table below gives, so nothing before it
+reaches the correlator or the AGC. Carrier sense of a frame that ends or fails
+is low from the ``afe_tick`` of ``n0``, but for the frame's end (above) and
+for the cases decided by a token, where it falls in the second cycle after
+the token.
+
+=============================== ========================= =============================================
+Outcome                         Decided at                ``n0`` of the next search
+=============================== ========================= =============================================
+weak rule, no boundary          aligned sample ``q``      ``q + RESUME_DELAY``
+gain not frozen by ``nc``,      ``nc``                    ``nc + RESUME_DELAY``
+no ``M``
+no averaged period kept         ``nc``                    ``nc + RESUME_DELAY``
+``fc_fail``                     frame-info token          first sample whose ``afe_tick`` comes in or
+                                                          after the cycle after the token
+SACK information after          frame-info token          as for ``fc_fail``
+``frame last + TAIL_HOLD``
+no frame information            ``W_fc + INFO_LIMIT``     ``W_fc + INFO_LIMIT + 1``
+(``frame_drop``)
+frame end                       frame last                ``frame last + 1 + TAIL_HOLD``
+PRS slot's detection            probe result              first sample whose ``afe_tick`` comes in or
+                                                          after the cycle of the decision
+=============================== ========================= =============================================
+ A block that is partly in the FFT
 when the unit returns to search is completed first.
 
 FFT port

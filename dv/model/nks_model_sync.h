@@ -71,6 +71,15 @@ struct FrameEnd {
   long last_sample = 0;  // frame_end in the tick after it, or later
 };
 
+// A frame given up after its detection. Search starts again with sample n0.
+enum class FailCause { boundary, gain, impulse };
+
+struct Failure {
+  long sample = 0;       // the aligned sample or nc that decided
+  long n0 = 0;
+  FailCause cause = FailCause::boundary;
+};
+
 // Carrier sense from the sample whose tick follows the probe's decision.
 struct BusySpan {
   long from = 0;
@@ -115,9 +124,10 @@ class Synchronizer {
   std::vector<FrameEnd> ends;
   std::vector<FrameEnd> drops;    // frames given up without frame information, at that sample
   std::vector<BusySpan> busy_spans;
+  std::vector<Failure> failures;
 
  private:
-  enum class State { search, detected, frame };
+  enum class State { search, detected, leaving, frame };
   enum class Wait { preamble_done, info, payload, tail };
 
   void start_search(long n0);
@@ -128,7 +138,7 @@ class Synchronizer {
   void decide(long n);
   void establish(long n);
   void frame_step(long n);
-  void fail(long n, long n0);
+  void fail(long n, FailCause cause);
   void drop_busy(long n);
   int probe(long nd, long n);
   FftInput window(long start, const chest::SymToken &token, long n) const;
@@ -171,6 +181,7 @@ class Synchronizer {
   bool boundary_failed_ = false;
   bool boundary_frozen_ = false;
   long nc_ = 0;
+  long resume_ = 0;  // n0 of the search after a failure
   bool busy_ = false;
 
   int frame_id_ = 0;

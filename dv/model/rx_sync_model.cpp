@@ -32,6 +32,7 @@ constexpr int64_t kImpulseThreshold = int64_t(3) << 23;
 constexpr int kImpulseBlock = 64;
 constexpr int kInfoLimit = 10240;
 constexpr int kTailHold = 2048;
+constexpr int kResumeDelay = 8;
 
 int sign(int64_t v) { return v > 0 ? 1 : v < 0 ? -1 : 0; }
 
@@ -213,6 +214,7 @@ void Synchronizer::reset() {
   ends.clear();
   drops.clear();
   busy_spans.clear();
+  failures.clear();
   x_.clear();
   blank_.clear();
   impulse_block_.clear();
@@ -263,6 +265,10 @@ void Synchronizer::sample(int x, bool prs_slot) {
   if (x < -2048 || x > 2047) model_fail("sync", "ADC samples are 12 bits");
   const long n = long(x_.size());
   x_.push_back(x);
+  if (state_ == State::leaving && n == resume_) {
+    drop_busy(n);
+    start_search(n);
+  }
 
   // IMPULSE MARKS
   short_power_ += int64_t(x) * x;
@@ -292,6 +298,9 @@ void Synchronizer::sample(int x, bool prs_slot) {
       }
       decide(n);
       break;
+    case State::leaving:
+      if (!frozen_) run_agc(n, prs_slot);
+      break;
     case State::frame:
       frame_step(n);
       break;
@@ -308,7 +317,7 @@ void Synchronizer::run_agc(long n, bool prs_slot) {
   agc_count_ = 0;
   if (d >= -1 && d <= 1) {
     agc_start_ = n + 1;
-    if (state_ == State::detected && n >= nd_ + 2) {
+    if ((state_ == State::detected || state_ == State::leaving) && n >= nd_ + 2) {
       frozen_ = true;
       frozen_at_ = n;
     }
@@ -394,9 +403,11 @@ void Synchronizer::boundary(long n) {
   if (weak_ >= kWeakLimit || n - peak_ >= 512L * kBoundaryPeriods) boundary_failed_ = true;
 }
 
-void Synchronizer::fail(long n, long n0) {
-  drop_busy(n + 1);
-  start_search(n0);
+// The AGC runs on until n0, and carrier sense stays up until then.
+void Synchronizer::fail(long n, FailCause cause) {
+  state_ = State::leaving;
+  resume_ = n + kResumeDelay;
+  failures.push_back({n, resume_, cause});
 }
 
 void Synchronizer::drop_busy(long n) {
@@ -421,12 +432,12 @@ void Synchronizer::decide(long n) {
     busy_spans.push_back({n + 1, -1});
   }
   if (boundary_failed_) {
-    fail(n, n + 1);
+    fail(n, FailCause::boundary);
     return;
   }
   if (boundary_found_) {
     if (!boundary_frozen_) {
-      fail(n, n + 1);
+      fail(n, FailCause::gain);
       return;
     }
     establish(n);
@@ -443,7 +454,7 @@ void Synchronizer::establish(long n) {
   } else if (ng_ + kAgcSettle <= f + 3072) {
     periods = 1;
   } else {
-    fail(n, n + 1);
+    fail(n, FailCause::gain);
     return;
   }
   const long s0 = f + 3584 - 512 * periods;
@@ -463,7 +474,7 @@ void Synchronizer::establish(long n) {
     }
   }
   if (kept == 0) {
-    fail(n, n + 1);
+    fail(n, FailCause::impulse);
     return;
   }
 
@@ -600,7 +611,7 @@ void Synchronizer::frame_info(int frame_id, int frame_type, bool fc_fail, int sy
   const long last = f_ + 5120 + (4096 + fc_gi_) + 247 + last_slip_;
   if (fc_sent_ && sym_count == 0 && next_sample() - 1 >= last + kTailHold) {
     ends.push_back({current_id_, last});
-    drop_busy(next_sample() + 1);
+    drop_busy(next_sample());
     start_search(next_sample());
     return;
   }

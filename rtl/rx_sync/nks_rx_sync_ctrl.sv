@@ -96,6 +96,7 @@ module nks_rx_sync_ctrl #(
   localparam logic [INDEX_W-1:0] INFO_LIMIT = INDEX_W'(10240);
   localparam logic [INDEX_W-1:0] FRAME_TAIL = INDEX_W'(4591);  // window start to last frame sample
   localparam logic [INDEX_W-1:0] TAIL_HOLD = INDEX_W'(2048);  // search waits for the last window read
+  localparam logic [INDEX_W-1:0] RESUME_DELAY = INDEX_W'(8);  // deciding sample to n0 after a failure
   localparam logic [INDEX_W-1:0] READ_LEAD = INDEX_W'(8);  // read range before a block's first sample
   localparam logic [INDEX_W-1:0] READ_REACH = INDEX_W'(4103);  // last sample of the read range
   localparam int unsigned AGC_SETTLE = 16;
@@ -228,6 +229,9 @@ module nks_rx_sync_ctrl #(
   logic                                   prs_mode;
   logic                                   probe_pass;
   logic                                   agc_frozen;
+  index_t                                 frozen_index;  // last sample of the block that kept the gain
+  logic                                   leaving;  // a failed frame waits for n0
+  index_t                                 resume_index;  // n0 after a failure
   logic         [      nks_pkg::GI_W-1:0] frame_fc_gi;
   logic         [nks_pkg::FRAME_ID_W-1:0] frame_id;
   logic         [nks_pkg::FRAME_ID_W-1:0] next_frame_id;
@@ -321,6 +325,13 @@ module nks_rx_sync_ctrl #(
   logic   hold_ok;
   index_t since_gain;
 
+  // The gain counts as frozen at nc only for a block that ended by nc
+  logic frozen_at_edge;
+  logic kept_after_detect;
+
+  assign frozen_at_edge = agc_frozen && reached(edge_index, frozen_index);
+  assign kept_after_detect = gain_kept && reached(written, detect_index + index_t'(2));
+
   assign since_gain = corr_index - gain_index;
   assign hold_ok = !gain_recent || $signed(since_gain) >= $signed(index_t'(AGC_HOLD));
   // In the cycle of a restart the live flag still belongs to the old search.
@@ -400,6 +411,9 @@ module nks_rx_sync_ctrl #(
       prs_mode <= 1'b0;
       probe_pass <= 1'b0;
       agc_frozen <= 1'b0;
+      frozen_index <= '0;
+      leaving <= 1'b0;
+      resume_index <= '0;
       frame_fc_gi <= '0;
       frame_id <= '0;
       next_frame_id <= '0;
@@ -468,6 +482,7 @@ module nks_rx_sync_ctrl #(
             prs_mode <= prs_history[2];
             frame_fc_gi <= fc_gi;
             agc_frozen <= 1'b0;
+            leaving <= 1'b0;
             // Only a PRS is probed. A preamble raises carrier sense at once and
             // is confirmed by its boundary.
             probe_state <= prs_history[2] ? PROBE_CAPTURE : PROBE_KNOWN;
@@ -483,8 +498,13 @@ module nks_rx_sync_ctrl #(
 
         // ---------------------------------------------------------------------
         ST_DETECTED: begin
-          // The AGC runs on until a block keeps the gain
-          if (gain_kept) agc_frozen <= 1'b1;
+          // The AGC runs on until a block that ends at nd + 2 or later keeps the gain.
+          // A kept block is reported two cycles after its last write, so written
+          // then holds its last sample.
+          if (kept_after_detect && !agc_frozen) begin
+            agc_frozen   <= 1'b1;
+            frozen_index <= written;
+          end
 
           // Probe block: the period after detection, eight times into the FFT.
           // Detection can come a few hundred samples into a preamble, so the
@@ -554,17 +574,28 @@ module nks_rx_sync_ctrl #(
             endcase
           end
 
-          // Outcome, once the probe result is known
-          if (probe_state == PROBE_KNOWN) begin
-            if (!probe_pass || prs_mode || edge_state == EDGE_FAILED) begin
+          // Outcome, once the probe result is known. A failed frame returns to
+          // search with the sample RESUME_DELAY after the one that decided, in
+          // the cycle after written reaches the sample before it.
+          if (leaving) begin
+            if (reached(written, resume_index - 1'b1)) begin
               state   <= ST_SEARCH;
               restart <= 1'b1;
               cs_busy <= 1'b0;
+              leaving <= 1'b0;
+            end
+          end else if (probe_state == PROBE_KNOWN) begin
+            if (!probe_pass || prs_mode) begin
+              state   <= ST_SEARCH;
+              restart <= 1'b1;
+              cs_busy <= 1'b0;
+            end else if (edge_state == EDGE_FAILED) begin
+              leaving <= 1'b1;
+              resume_index <= edge_index + RESUME_DELAY;
             end else if (edge_state == EDGE_FOUND) begin
-              if (!choose_ok || !agc_frozen || choose_keep == '0) begin
-                state   <= ST_SEARCH;
-                restart <= 1'b1;
-                cs_busy <= 1'b0;
+              if (!choose_ok || !frozen_at_edge || choose_keep == '0) begin
+                leaving <= 1'b1;
+                resume_index <= edge_index + RESUME_DELAY;
               end else begin
                 state <= ST_FRAME;
                 frame_state <= FR_AVERAGE;
@@ -771,6 +802,20 @@ module nks_rx_sync_ctrl #(
   a_probe_result_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       probe_result_valid |-> state == ST_DETECTED && probe_state == PROBE_WAIT);
+
+  // The front end reports a kept block two cycles after the block's last write
+  a_kept_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_kept |-> $past(
+      write_en, 2
+  ));
+
+  // A failure is decided before its restart is due
+  a_resume_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      leaving
+  ) |-> !reached(
+      written, resume_index - 1'b1
+  ));
 
   a_gain_frozen_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_FRAME && $past(
