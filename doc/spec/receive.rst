@@ -710,7 +710,8 @@ whose ``frame_id`` is the frame's own. Tokens of other frames are ignored.
 
 A token that has not arrived when sample ``W_fc + INFO_LIMIT`` has been
 written ends the frame without payload, and search starts again with sample
-``W_fc + INFO_LIMIT + 1``. No ``frame_end`` is strobed. Instead ``frame_drop``
+``W_fc + INFO_LIMIT + 1``. A token in the cycle of that write, the second
+after its ``afe_tick``, is still taken. No ``frame_end`` is strobed. Instead ``frame_drop``
 is high for one cycle with the frame's ID on ``frame_drop_id``, so that the
 top level stops counting the frame in flight. A token that comes later is
 ignored. The first payload

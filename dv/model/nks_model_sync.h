@@ -107,8 +107,11 @@ class Synchronizer {
   // ROBO_GI, taken at each detection.
   void set_fc_gi(int gi) { config_.fc_gi = gi; }
 
+  // `resume`, when not -1, is the first sample whose afe_tick comes in or after
+  // the cycle after the token, where a failed FC or a late SACK restarts the
+  // search. It defaults to the next sample.
   void frame_info(int frame_id, int frame_type, bool fc_fail, int sym_count, int gi,
-                  int map_slot, Robo robo, Band band);
+                  int map_slot, Robo robo, Band band, long resume = -1);
 
   long next_sample() const { return long(x_.size()); }
   int gain() const { return gain_; }
@@ -125,6 +128,7 @@ class Synchronizer {
   std::vector<FrameEnd> drops;    // frames given up without frame information, at that sample
   std::vector<BusySpan> busy_spans;
   std::vector<Failure> failures;
+  std::vector<long> searches;     // n0 of every search
 
  private:
   enum class State { search, detected, leaving, frame };

@@ -215,6 +215,7 @@ void Synchronizer::reset() {
   drops.clear();
   busy_spans.clear();
   failures.clear();
+  searches.clear();
   x_.clear();
   blank_.clear();
   impulse_block_.clear();
@@ -245,6 +246,7 @@ int Synchronizer::gain_at(long n) const {
 
 void Synchronizer::start_search(long n0) {
   state_ = State::search;
+  searches.push_back(n0);
   n0_ = n0;
   agc_start_ = n0;
   agc_power_ = 0;
@@ -598,21 +600,30 @@ void Synchronizer::frame_step(long n) {
 }
 
 void Synchronizer::frame_info(int frame_id, int frame_type, bool fc_fail, int sym_count, int gi,
-                              int map_slot, Robo robo, Band band) {
+                              int map_slot, Robo robo, Band band, long resume) {
   if (state_ != State::frame || info_seen_ || (frame_id & 0xff) != current_id_) return;
   if (fc_sent_ && wait_ != Wait::info) return;
+  const long n0 = std::max(resume, next_sample());
+  // Carrier sense stays up until n0, as after a failure.
+  auto leave = [&]() {
+    if (n0 == next_sample()) {
+      drop_busy(n0);
+      start_search(n0);
+    } else {
+      state_ = State::leaving;
+      resume_ = n0;
+    }
+  };
   if (fc_fail) {
-    drop_busy(next_sample());
-    start_search(next_sample());
+    leave();
     return;
   }
   // A SACK whose info comes after the tail hold ends the frame at once and
-  // restarts the search with the next sample, as a failed FC does.
+  // restarts the search as a failed FC does.
   const long last = f_ + 5120 + (4096 + fc_gi_) + 247 + last_slip_;
-  if (fc_sent_ && sym_count == 0 && next_sample() - 1 >= last + kTailHold) {
+  if (fc_sent_ && sym_count == 0 && n0 > last + kTailHold) {
     ends.push_back({current_id_, last});
-    drop_busy(next_sample());
-    start_search(next_sample());
+    leave();
     return;
   }
   info_seen_ = true;

@@ -712,7 +712,14 @@ module nks_rx_sync_ctrl #(
               end
             end
             FR_INFO: begin
-              if (frame_valid && frame_tok.frame_id == frame_id) begin
+              // A token in the cycle after sample W_fc + INFO_LIMIT is written comes too late
+              if (reached(written, fc_nominal + INFO_LIMIT)) begin
+                state <= ST_SEARCH;
+                restart <= 1'b1;
+                cs_busy <= 1'b0;
+                frame_drop <= 1'b1;
+                frame_drop_id <= frame_id;
+              end else if (frame_valid && frame_tok.frame_id == frame_id) begin
                 info_type <= frame_tok.frame_type;
                 info_gi <= frame_tok.gi;
                 info_sym_count <= frame_tok.sym_count;
@@ -731,12 +738,6 @@ module nks_rx_sync_ctrl #(
                   window_is_fc <= 1'b0;
                   frame_state <= FR_PAY_DRIFT;
                 end
-              end else if (reached(written, fc_nominal + INFO_LIMIT)) begin
-                state <= ST_SEARCH;
-                restart <= 1'b1;
-                cs_busy <= 1'b0;
-                frame_drop <= 1'b1;
-                frame_drop_id <= frame_id;
               end
             end
             FR_END: begin

@@ -54,7 +54,8 @@ module nks_rx_sync_tb_top
     output logic [FRAME_ID_W-1:0] frame_end_id,
     output logic                  frame_drop,
     output logic [FRAME_ID_W-1:0] frame_drop_id,
-    output logic                  fft_idle
+    output logic                  fft_idle,
+    output logic                  search_first  // the sample being written starts a search
 );
 
   frame_tok_t         frame_tok;
@@ -155,5 +156,6 @@ module nks_rx_sync_tb_top
   assign tok_sample_offset = in_tok.sym.sample_offset;
   assign tok_exponent      = in_tok.exponent;
   assign unused_sco_id     = 1'b0;
+  assign search_first      = u_dut.write_en && u_dut.write_first;
 
 endmodule

@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <string>
 #include <vector>
@@ -44,8 +45,8 @@ constexpr int kFrameTail = 4591;
 constexpr int kUntaperedGi = 744;  // least GI whose window misses both ramps
 constexpr int kOffsetBits = 13;    // signed sample_offset
 constexpr int kTailHold = 2048;
+constexpr int kResumeDelay = 8;    // samples from a failing sample to the next search
 constexpr int kMaxSymbols = 4095;  // payload symbols of the longest frame
-constexpr long kDecisionSlack = 16;  // samples, see compare_with_reference
 
 // Sign of each correlation reference sample, +1 for zero. It is the SYNCP's
 // after reset, and a scenario that writes a new reference before its first
@@ -92,6 +93,8 @@ struct InfoPlan {
   int gi = 556;
   bool sound = true;
   bool withhold = false;  // the token never comes
+  long after_sample = -1;  // if set, the token comes `after_cycles` cycles after this sample's afe_tick
+  int after_cycles = 2;
 };
 
 // ---------------------------------------------------------------------------
@@ -240,13 +243,10 @@ struct ModelRun {
 
 // Runs the receive chapter over the samples of one reset epoch. After a failed probe
 // or a PRS, search starts again `restart` samples after the detection, the figure the
-// reference model comparison read from the unit. A detection that finds no boundary
-// returns to search at the sample where the unit's carrier sense for it fell, when
-// `busy` holds that span. Otherwise the model stops where a frame fails, and on a
-// failed FC.
+// reference model comparison read from the unit. A frame that fails returns to search
+// kResumeDelay samples after the sample that decided. The model stops on a failed FC.
 ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoPlan> &plans,
-                   const std::vector<uint8_t> &prs_slot, long restart,
-                   const std::vector<std::pair<long, long>> &busy = {}) {
+                   const std::vector<uint8_t> &prs_slot, long restart) {
   ModelRun run;
   const long total = long(x.size());
   run.gain.assign(total, 32);
@@ -398,6 +398,15 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       build_probe();
     }
     frame.nc = nc;
+    // A failed frame: the AGC runs on until n0, as after detection
+    auto resume_after = [&](long decided) {
+      const long resume_at = std::min(total, decided + kResumeDelay);
+      for (long n = reached + 1; n < resume_at; ++n) {
+        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n)) frozen_from = n + 1;
+      }
+      n0 = resume_at;
+      for (long k = n0; k < total; ++k) blank[k] = 0;
+    };
     if (probe_only) {
       for (long n = reached + 1; n < resume; ++n) {
         if (frozen_from < 0 && n >= nd + 2 && agc_sample(n)) frozen_from = n + 1;
@@ -407,32 +416,15 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       for (long k = n0; k < total; ++k) blank[k] = 0;
       continue;
     }
-    if (!prs && frame.probe_pass && nc >= 0 && frozen_from < 0) {
-      run.frames.push_back(frame);
-      run.exact_until = nd;
-      run.stop_reason = "AGC not settled by the boundary";
+    if (nc < 0 && reached + 1 >= total) {
+      run.exact_until = total;
+      run.stop_reason = "end of samples in the boundary search";
       return run;
     }
-    if (nc < 0) {
-      // The chapter leaves the cycle of the return to the unit, so search resumes where
-      // its carrier sense fell, and the AGC measures the samples up to there.
-      long resume_at = -1;
-      for (const auto &span : busy) {
-        if (span.first == nd + 4 && span.second > reached) resume_at = span.second;
-      }
-      if (!prs && resume_at >= 0 && resume_at < total) {
-        for (long n = reached + 1; n < resume_at; ++n) {
-          if (frozen_from < 0 && n >= nd + 2 && agc_sample(n)) frozen_from = n + 1;
-        }
-        run.failed.push_back(frame);
-        n0 = resume_at;
-        for (long k = n0; k < total; ++k) blank[k] = 0;
-        continue;
-      }
-      run.frames.push_back(frame);
-      run.exact_until = nd;
-      run.stop_reason = "no boundary";
-      return run;
+    if (nc < 0 || frozen_from < 0) {
+      run.failed.push_back(frame);
+      resume_after(reached);
+      continue;
     }
 
     // Frame timing and averaging
@@ -442,10 +434,9 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     else if (ng + kAgcSettle <= F + 2560) log2m = 1;
     else if (ng + kAgcSettle <= F + 3072) log2m = 0;
     else {
-      run.frames.push_back(frame);
-      run.exact_until = nd;
-      run.stop_reason = "no averaging choice";
-      return run;
+      run.failed.push_back(frame);
+      resume_after(nc);
+      continue;
     }
     const int M = 1 << log2m;
     const long S = F + 3584 - 512L * M;
@@ -462,9 +453,8 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     }
     if (kept_count == 0) {
       run.lost.push_back(frame);
-      run.exact_until = nd;
-      run.stop_reason = "every averaged period hit";
-      return run;
+      resume_after(nc);
+      continue;
     }
     auto xs = [&](int i, int p) -> long long { return x[S + 512L * p + i]; };
     std::vector<long long> avg(512);
@@ -650,7 +640,10 @@ struct Epoch {
   std::vector<long> frame_end_cycles;
   std::vector<PeriodOp> period_ops;
   std::vector<long> drop_samples;  // frame_drop, the last sample written
+  std::vector<long> drop_cycles;
   std::vector<int> drop_ids;
+  std::vector<long> bank_take_cycles;  // one for each FC and payload block, in order
+  std::vector<long> searches;          // first sample of every search
   std::vector<long> prs_detect_samples;
   std::vector<std::pair<long, long>> busy;  // cs_busy intervals in samples
   std::vector<long> tick_cycle;             // cycle of each sample's afe_tick
@@ -818,6 +811,7 @@ class Harness {
       dut.eval();
       if (!in_reset) {
         if (dut.bank_take) {
+          now.bank_take_cycles.push_back(long(bench_.cycle()));
           bench_.check(bank_release.size() < 2, "bank claimed while none was ready");
           bank_release.push_back(long(bench_.cycle()) + long(bench_.uniform(2000, bench_.plusarg("bank_hold", 30000))));
           std::sort(bank_release.begin(), bank_release.end());
@@ -850,20 +844,30 @@ class Harness {
             if (current.kind == kKindFc) {
               info_due = long(bench_.cycle()) + long(bench_.uniform(4000, 12000));
               info_frame_id_ = current.frame_id;
+              // A planned sample puts the token at a cycle counted from its tick, ticks
+              // coming every fourth cycle
+              if (plan_index_ < scenario.plans.size() && scenario.plans[plan_index_].after_sample >= 0) {
+                const InfoPlan &plan = scenario.plans[plan_index_];
+                info_due = now.tick_cycle.back() + 4 * (plan.after_sample - long(now.x.size()) + 1) +
+                           plan.after_cycles;
+                bench_.check(info_due > long(bench_.cycle()), "the planned token falls before the FC block's end");
+              }
             }
             current.end_cycle = long(bench_.cycle());
             now.blocks.push_back(current);
             block_open = false;
           }
         }
-        // frame_end comes with the afe_tick that follows the frame's last sample
+        // frame_end comes with the afe_tick that follows the frame's last sample, or
+        // later when frame information came late (compare_with_reference)
         if (dut.frame_end) {
-          bench_.check(dut.afe_tick, "frame_end away from an afe_tick");
           now.frame_end_samples.push_back(long(now.x.size()) - 2);
           now.frame_end_cycles.push_back(long(bench_.cycle()));
         }
+        if (dut.search_first) now.searches.push_back(long(now.x.size()) - 1);
         if (dut.frame_drop) {
           now.drop_samples.push_back(long(now.x.size()) - 1);
+          now.drop_cycles.push_back(long(bench_.cycle()));
           now.drop_ids.push_back(int(dut.frame_drop_id));
         }
         if (dut.prs_detect) {
@@ -1006,8 +1010,10 @@ std::vector<long> probe_detections(nks::Bench<Dut> &bench, const Epoch &epoch) {
   return found;
 }
 
-// The reference model over the first `until` samples of an epoch. A failed FC's token
-// goes in before the first sample whose afe_tick comes in or after the cycle after it.
+// The reference model over the first `until` samples of an epoch. A token goes in
+// before the first sample not yet written in its cycle, a sample being written two
+// cycles after its afe_tick. A failed FC or a SACK also gives the first sample whose
+// afe_tick comes in or after the cycle after the token, where search may restart.
 nks::sync::Synchronizer run_reference(const Epoch &epoch, int fc_gi, long probe_samples, long until) {
   nks::sync::SyncConfig config;
   config.fc_gi = fc_gi;
@@ -1026,11 +1032,12 @@ nks::sync::Synchronizer run_reference(const Epoch &epoch, int fc_gi, long probe_
     }
     while (info < epoch.infos.size()) {
       const InfoPlan &plan = epoch.infos[info].plan;
-      const long due =
-          plan.fc_fail ? sample_from_cycle(epoch, epoch.infos[info].cycle + 1) : epoch.infos[info].samples_before;
+      const long due = sample_from_cycle(epoch, epoch.infos[info].cycle - 2);
       if (due > n) break;
+      const long resume =
+          plan.fc_fail || plan.sym_count == 0 ? sample_from_cycle(epoch, epoch.infos[info].cycle + 1) : -1;
       model.frame_info(epoch.infos[info].frame_id, plan.sound ? 2 : 0, plan.fc_fail, plan.sym_count, plan.gi, 3,
-                       nks::Robo::off, nks::Band::mhz30);
+                       nks::Robo::off, nks::Band::mhz30, resume);
       ++info;
     }
     model.sample(epoch.x[n], epoch.prs[n] != 0);
@@ -1140,24 +1147,12 @@ size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc
       std::printf("info before sample %ld cycle %ld fail %d\n", info.samples_before, info.cycle, info.plan.fc_fail);
   }
 
-  // HORIZON
-  // A missing boundary, a gain not frozen or no M found after the probe has decided
-  // sends the model back to search with the next sample. The chapter leaves the cycle
-  // of that decision to the unit, which needs a few samples more to take it, so the
-  // unit may return up to kDecisionSlack samples later than the model, never earlier.
-  // The comparison ends there, because the model cannot follow.
-  long horizon = total;
-  for (size_t i = 0; i < model.busy_spans.size() && i < unit_from.size(); ++i) {
-    const nks::sync::BusySpan &span = model.busy_spans[i];
-    bool established = false;
-    for (const nks::sync::FrameTiming &frame : model.frames) established |= frame.detect + restart == span.from;
-    if (established || span.to == unit_to[i] || span.from != unit_from[i]) continue;
-    bench.check(span.to >= 0 && unit_to[i] >= span.to && unit_to[i] <= span.to + kDecisionSlack,
-                prefix("a frame that failed after its probe ends carrier sense at sample " +
-                       std::to_string(unit_to[i]) + ", model " + std::to_string(span.to)));
-    horizon = span.to;
-    detail += " compared_until=" + std::to_string(horizon);
-    break;
+  // Every return to search, failures included, is decided by the chapter, so the
+  // model follows the unit to the end of the run.
+  const long horizon = total;
+  for (const nks::sync::Failure &f : model.failures) {
+    const char *causes[] = {"boundary", "gain", "impulse"};
+    detail += std::string(" failed_") + causes[int(f.cause)] + "=" + std::to_string(f.sample);
   }
 
   // A block that the model issues near the end of the run may still be waiting for the
@@ -1256,49 +1251,109 @@ size_t compare_with_reference(nks::Bench<Dut> &bench, const Epoch &epoch, int fc
                 prefix("PRS reported before sample " + std::to_string(from) + ", model after detection at " +
                        std::to_string(model.prs_detects[i])));
   }
+  // Frame ends come with the tick after the frame's last sample, or after a late token:
+  // a SACK's in its second cycle, a data frame's in the cycle after its last bank claim
+  auto info_of = [&](int frame_id) -> const Epoch::Info * {
+    const Epoch::Info *found = nullptr;
+    for (const Epoch::Info &info : epoch.infos) {
+      if (info.frame_id == (frame_id & 0xff)) found = &info;
+    }
+    return found;
+  };
+  auto last_claim = [&](int frame_id) -> long {
+    size_t claim = 0;
+    for (const Block &b : epoch.blocks) {
+      if (b.kind != kKindFc && b.kind != kKindPayload && b.kind != kKindSound) continue;
+      if (b.frame_id == (frame_id & 0xff) && b.last && claim < epoch.bank_take_cycles.size()) {
+        return epoch.bank_take_cycles[claim];
+      }
+      ++claim;
+    }
+    return -1;
+  };
+  auto end_cycle = [&](const nks::sync::FrameEnd &end) -> long {
+    if (end.last_sample + 1 >= total) return -1;
+    long cycle = epoch.tick_cycle[size_t(end.last_sample + 1)];
+    const Epoch::Info *info = info_of(end.frame_id);
+    bench.check(info != nullptr, prefix("frame " + std::to_string(end.frame_id) + " ends without frame information"));
+    const long trigger = info->plan.sym_count == 0 ? info->cycle + 2 : last_claim(end.frame_id) + 1;
+    bench.check(info->plan.sym_count == 0 || trigger > 0,
+                prefix("frame " + std::to_string(end.frame_id) + " ends without its last window"));
+    return std::max(cycle, trigger);
+  };
   size_t model_ends = 0;
-  while (model_ends < model.ends.size() && model.ends[model_ends].last_sample + 1 < horizon) ++model_ends;
-  bench.check(epoch.frame_end_samples.size() >= model_ends &&
-                  (horizon < total || epoch.frame_end_samples.size() == model_ends ||
-                   (epoch.frame_end_samples.size() + 1 == model.ends.size() && model_ends == model.ends.size() - 1)),
+  while (model_ends < model.ends.size() && end_cycle(model.ends[model_ends]) >= 0) ++model_ends;
+  bench.check(epoch.frame_end_cycles.size() >= model_ends &&
+                  (epoch.frame_end_cycles.size() == model_ends ||
+                   (epoch.frame_end_cycles.size() + 1 == model.ends.size() && model_ends == model.ends.size() - 1)),
               prefix(std::to_string(model.ends.size()) + " frame ends, unit " +
-                     std::to_string(epoch.frame_end_samples.size())));
+                     std::to_string(epoch.frame_end_cycles.size())));
   for (size_t f = 0; f < model_ends; ++f) {
-    bench.check(model.ends[f].last_sample == epoch.frame_end_samples[f],
-                prefix("frame_end after sample " + std::to_string(epoch.frame_end_samples[f]) + ", model " +
-                       std::to_string(model.ends[f].last_sample)));
+    const long want = end_cycle(model.ends[f]);
+    bench.check(epoch.frame_end_cycles[f] == want,
+                prefix("frame_end at cycle " + std::to_string(epoch.frame_end_cycles[f]) + ", model " +
+                       std::to_string(want) + " (frame last " + std::to_string(model.ends[f].last_sample) + ")"));
   }
 
-  // Frames given up for late frame information, within the decision slack
+  // Frames given up for late frame information, with the tick after W_fc + INFO_LIMIT
   size_t model_drops = 0;
-  while (model_drops < model.drops.size() && model.drops[model_drops].last_sample + kDecisionSlack < horizon) {
-    ++model_drops;
-  }
-  bench.check(epoch.drop_ids.size() >= model_drops && (horizon < total || epoch.drop_ids.size() == model.drops.size()),
+  while (model_drops < model.drops.size() && model.drops[model_drops].last_sample + 1 < total) ++model_drops;
+  bench.check(epoch.drop_ids.size() == model_drops || epoch.drop_ids.size() == model.drops.size(),
               prefix(std::to_string(model.drops.size()) + " frames dropped, unit " +
                      std::to_string(epoch.drop_ids.size())));
-  for (size_t f = 0; f < model_drops && f < epoch.drop_ids.size(); ++f) {
-    bench.check(epoch.drop_ids[f] == (model.drops[f].frame_id & 0xff) &&
-                    std::labs(epoch.drop_samples[f] - model.drops[f].last_sample) <= kDecisionSlack,
-                prefix("frame " + std::to_string(epoch.drop_ids[f]) + " dropped after sample " +
-                       std::to_string(epoch.drop_samples[f]) + ", model frame " +
-                       std::to_string(model.drops[f].frame_id) + " after " +
+  for (size_t f = 0; f < model_drops; ++f) {
+    const long want = epoch.tick_cycle[size_t(model.drops[f].last_sample + 1)];
+    bench.check(epoch.drop_ids[f] == (model.drops[f].frame_id & 0xff) && epoch.drop_cycles[f] == want,
+                prefix("frame " + std::to_string(epoch.drop_ids[f]) + " dropped at cycle " +
+                       std::to_string(epoch.drop_cycles[f]) + ", model frame " +
+                       std::to_string(model.drops[f].frame_id) + " at the tick after sample " +
                        std::to_string(model.drops[f].last_sample)));
   }
 
+  // SEARCHES
+  size_t model_searches = 0;
+  while (model_searches < model.searches.size() && model.searches[model_searches] < total) ++model_searches;
+  bench.check(epoch.searches.size() == model_searches, prefix(std::to_string(epoch.searches.size()) +
+                                                              " searches, model " + std::to_string(model_searches)));
+  for (size_t i = 0; i < model_searches; ++i) {
+    bench.check(epoch.searches[i] == model.searches[i], prefix("search " + std::to_string(i) + " from sample " +
+                                                               std::to_string(epoch.searches[i]) + ", model " +
+                                                               std::to_string(model.searches[i])));
+  }
+
   // CARRIER SENSE
+  // Carrier sense falls at the tick of n0 after a failure or a drop, with frame_end
+  // at a frame's end, and in the second cycle after a failed FC's token.
   size_t model_spans = 0;
-  while (model_spans < model.busy_spans.size() && model.busy_spans[model_spans].from <= horizon) ++model_spans;
-  bench.check(horizon < total ? unit_from.size() >= model_spans : unit_from.size() == model_spans,
-              prefix("carrier sense rose " + std::to_string(unit_from.size()) + " times, model " +
-                     std::to_string(model_spans)));
+  while (model_spans < model.busy_spans.size() && model.busy_spans[model_spans].from < total) ++model_spans;
+  bench.check(unit_from.size() == model_spans, prefix("carrier sense rose " + std::to_string(unit_from.size()) +
+                                                      " times, model " + std::to_string(model_spans)));
+  size_t ends_seen = 0;
   for (size_t i = 0; i < model_spans; ++i) {
     const nks::sync::BusySpan &span = model.busy_spans[i];
     bench.check(unit_from[i] == span.from, prefix("carrier sense from sample " + std::to_string(unit_from[i]) +
                                                   ", model " + std::to_string(span.from)));
-    const bool parted = horizon < total && (span.to < 0 || span.to >= horizon);
-    bench.check(parted || unit_to[i] == span.to, prefix("carrier sense until sample " + std::to_string(unit_to[i]) +
-                                                        ", model " + std::to_string(span.to)));
+    const nks::sync::FrameTiming *frame = nullptr;
+    for (const nks::sync::FrameTiming &f : model.frames) {
+      if (f.detect + 4 == span.from) frame = &f;
+    }
+    bool ended = false;
+    for (const nks::sync::FrameEnd &end : model.ends) ended |= frame != nullptr && end.frame_id == frame->frame_id;
+    const Epoch::Info *info = frame != nullptr ? info_of(frame->frame_id) : nullptr;
+    const bool fc_failed = info != nullptr && info->plan.fc_fail;
+    const long fall = i < epoch.busy_fall_cycles.size() ? epoch.busy_fall_cycles[i] : -1;
+    if (ended && ends_seen < model_ends) {
+      bench.check(fall == epoch.frame_end_cycles[ends_seen],
+                  prefix("carrier sense falls at cycle " + std::to_string(fall) + ", frame_end at " +
+                         std::to_string(epoch.frame_end_cycles[ends_seen])));
+    } else if (fc_failed) {
+      bench.check(fall == info->cycle + 2, prefix("carrier sense falls at cycle " + std::to_string(fall) +
+                                                  " after a failed FC's token at " + std::to_string(info->cycle)));
+    } else if (!ended) {
+      bench.check(unit_to[i] == span.to, prefix("carrier sense until sample " + std::to_string(unit_to[i]) +
+                                                ", model " + std::to_string(span.to)));
+    }
+    ends_seen += ended ? 1 : 0;
   }
   return checked;
 }
@@ -1347,14 +1402,212 @@ BoundaryPlan plan_boundary(nks::Bench<Dut> &bench, const Scenario &s) {
              " periods after a detection at the first sample of the search");
 }
 
+// ---------------------------------------------------------------------------
+// LATE FRAME INFORMATION AND LOST FRAMES
+// ---------------------------------------------------------------------------
+// Two PPDUs 24,000 samples apart. The first is a SACK or a data frame whose frame
+// information comes at a planned sample, or a frame lost under a rising level or
+// bursts in its averaged periods. The second must be received.
+constexpr long kSecondPpdu = 24000;
+
+bool late_or_lost(const std::string &name) {
+  return name == "sack_late" || name == "data_late" || name == "unsettled" || name == "impulse_lost";
+}
+
+void build_late_or_lost(nks::Bench<Dut> &bench, Scenario &s, const std::string &name, double level,
+                        const std::vector<double> &idle_lead) {
+  append(s.tx, idle_lead);
+  s.ppdu_starts.push_back(long(s.tx.size()));
+  const int gi1 = int(bench.uniform(556, 1200));
+  std::vector<double> first = ppdu_samples(1, gi1, s.fc_gi, level);
+  // A SACK, and a frame that never reaches its FC, end after the FC symbol
+  if (name != "data_late") first.resize(size_t(5120 + s.fc_gi + 4096 + 248));
+  append(s.tx, first);
+  if (name == "sack_late") s.plans.push_back(InfoPlan{false, 0, 556, false});
+  if (name == "data_late") s.plans.push_back(InfoPlan{false, 1, gi1, true});
+  s.tx.resize(size_t(s.ppdu_starts[0] + kSecondPpdu), 0.0);
+  const int gi2 = int(bench.uniform(556, 4712));
+  s.ppdu_starts.push_back(long(s.tx.size()));
+  append(s.tx, ppdu_samples(1, gi2, s.fc_gi, level));
+  s.plans.push_back(InfoPlan{false, 1, gi2, true});
+  append(s.tx, std::vector<double>(3000, 0.0));
+}
+
+// The reference model over the samples that the unit will take, the channel and the
+// converter run as the harness runs them with the model's gain
+nks::sync::Synchronizer plan_model(nks::Bench<Dut> &bench, const Scenario &s, const std::vector<double> &tx) {
+  nks::sync::SyncConfig config;
+  config.fc_gi = s.fc_gi;
+  nks::sync::Synchronizer model(config);
+  nks::top::Channel channel(s.channel);
+  nks::top::AfeConfig afe_config;
+  afe_config.seed = bench.seed();
+  nks::top::Afe afe(afe_config);
+  for (long rx = 0; rx < s.samples; ++rx) {
+    double analog = channel.step(rx < long(tx.size()) ? tx[size_t(rx)] : 0.0);
+    for (const Burst &burst : s.bursts) {
+      if (rx >= burst.start && rx < burst.start + burst.length) {
+        const double phase = double(rx - burst.start);
+        analog += burst.amplitude * std::cos(0.7 * phase) * (((rx * 2654435761u) >> 7) & 1 ? 1 : -1);
+      }
+    }
+    model.sample(afe.adc(analog, model.gain_at(rx), true));
+  }
+  return model;
+}
+
+// The first frame fails for `cause`, and the second is established after it
+bool lost_then_received(const nks::sync::Synchronizer &model, nks::sync::FailCause cause) {
+  if (std::getenv("PLAN_VERBOSE")) {
+    std::printf("plan: detections");
+    for (const auto &d : model.detections) std::printf(" %ld", d.sample);
+    std::printf(" failures");
+    for (const auto &f : model.failures) std::printf(" %ld/%d", f.sample, int(f.cause));
+    std::printf(" frames");
+    for (const auto &f : model.frames) std::printf(" nd%ld M%d keep%d", f.detect, f.periods, f.keep);
+    std::printf(" gains");
+    for (const auto &g : model.gains) std::printf(" %ld:%d", g.sample, g.gain);
+    std::printf("\n");
+  }
+  return !model.failures.empty() && model.failures[0].cause == cause && model.frames.size() == 1 &&
+         model.frames[0].detect > model.failures[0].n0;
+}
+
+// Frame information after the tick of the sample under test, less one (+late=0), the
+// sample itself (+late=1) or the next (+late=2),
+// or the first frame's loss, found with the reference model before the run
+std::string plan_late_or_lost(nks::Bench<Dut> &bench, Scenario &s, const std::string &name, double level) {
+  const long latency = s.channel.latency;
+  if (name == "sack_late" || name == "data_late") {
+    const nks::sync::Synchronizer model = plan_model(bench, s, s.tx);
+    bench.check(!model.frames.empty() && model.frames[0].detect < latency + s.ppdu_starts[0] + 5000,
+                "the model finds no first frame");
+    const nks::sync::FrameTiming &frame = model.frames[0];
+    const long long drift = 1LL * frame.sco_q * (4872 + s.fc_gi);
+    const long slip = long((drift + (1LL << 23)) >> 24);
+    const long w_fc = frame.start + 4872 + s.fc_gi;
+    const long last = w_fc + slip + kFrameTail;
+    // The SACK's tail hold ends at T; a data frame's ends after its deadline, which
+    // is then the sample under test
+    const long at = name == "sack_late" ? last + kTailHold : w_fc + kInfoLimit;
+    if (name == "data_late") {
+      bench.check(w_fc + 4096 + s.plans[0].gi + kFrameTail + kTailHold > at,
+                  "the data frame's tail hold ends before its deadline");
+    }
+    InfoPlan &plan = s.plans[0];
+    plan.after_sample = at - 1 + long(bench.plusarg("late", 1));
+    plan.after_cycles = int(bench.plusarg("info_cycle", 2));
+    return " at=" + std::to_string(at) + " token_after=" + std::to_string(plan.after_sample) + "+" +
+           std::to_string(plan.after_cycles) + "c";
+  }
+
+  // Where detection comes early in a preamble that the gain does not yet fit, the AGC
+  // settles late and the frame fails by the weak rule instead, so the PPDUs are also
+  // moved later by up to 480 samples.
+  const std::vector<double> tx0 = s.tx;
+  const std::vector<long> starts0 = s.ppdu_starts;
+  const long samples0 = s.samples;
+  for (long delay : {0L, 160L, 320L, 480L}) {
+    s.tx.assign(size_t(delay), 0.0);
+    append(s.tx, tx0);
+    s.ppdu_starts = starts0;
+    for (long &start : s.ppdu_starts) start += delay;
+    s.samples = samples0 + delay;
+    const long at = latency + s.ppdu_starts[0];
+    std::string found;
+    if (name == "unsettled") {
+      // The level rises steadily from just after detection, so that no AGC block keeps
+      // the gain by the boundary
+      const nks::sync::Synchronizer clean = plan_model(bench, s, s.tx);
+      if (clean.detections.empty()) continue;
+      const long nd = clean.detections[0].sample;
+      for (double rise_db : {5.0, 4.0, 3.5, 6.0}) {
+        for (long from : {1L, 64L, 192L, 320L}) {
+          std::vector<double> tx = s.tx;
+          const long first = nd + from - latency;
+          for (long i = std::max(0L, first); i < s.ppdu_starts[1]; ++i) {
+            const double blocks = double(std::min(i - first, 6000L)) / 512.0;
+            tx[size_t(i)] *= std::pow(10.0, rise_db * blocks / 20.0);
+          }
+          const nks::sync::Synchronizer model = plan_model(bench, s, tx);
+          if (model.detections.empty() || model.detections[0].sample != nd) continue;
+          if (!lost_then_received(model, nks::sync::FailCause::gain)) continue;
+          s.tx = tx;
+          return " delay=" + std::to_string(delay) + " rise=" + std::to_string(rise_db) + "dB from=nd+" +
+                 std::to_string(from);
+        }
+      }
+      continue;
+    }
+    // Bursts 30 dB above the signal centred in each of the four averaged SYNCP periods
+    const double above_30db = level * 0.19 * 1.41 * 31.6;
+    for (double scale : {1.0, 0.3}) {
+      for (long move : {0L, -64L, 64L}) {
+        s.bursts.clear();
+        for (int p = 0; p < 4; ++p) {
+          s.bursts.push_back(Burst{at + 1504 + 512 * p + 256 - 100 + move, 200, scale * above_30db});
+        }
+        const nks::sync::Synchronizer model = plan_model(bench, s, s.tx);
+        if (lost_then_received(model, nks::sync::FailCause::impulse)) {
+          return " delay=" + std::to_string(delay) + " burst_scale=" + std::to_string(scale) +
+                 " move=" + std::to_string(move);
+        }
+      }
+    }
+    s.bursts.clear();
+  }
+  bench.fail(name == "unsettled" ? "no rising level makes the model lose the first frame for an unsettled gain"
+                                 : "no set of bursts makes the model lose the first frame for impulses in every "
+                                   "averaged period");
+}
+
+// The first frame's outcome and the second frame against the true timing. Every block,
+// gain, search, end, drop and carrier-sense span is already compared with the model.
+void check_late_or_lost(nks::Bench<Dut> &bench, const Scenario &s, const Epoch &epoch, const std::string &name,
+                        std::string detail) {
+  const long restart = 2612;
+  const nks::sync::Synchronizer model = run_reference(epoch, s.fc_gi, restart, long(epoch.x.size()));
+  int preambles = 0;
+  for (const Block &b : epoch.blocks) preambles += b.kind == kKindPreamble;
+  if (name == "sack_late" || name == "data_late") {
+    bench.check(model.frames.size() == 2 && preambles == 2, "frames received: " + std::to_string(preambles));
+    const bool dropped = !model.drops.empty();
+    bench.check(epoch.drop_ids.size() == model.drops.size(), "frame_drop pulses");
+    bench.check(epoch.frame_end_cycles.size() == (dropped ? 1u : 2u),
+                "frame_end pulsed " + std::to_string(epoch.frame_end_cycles.size()) + " times");
+    bench.check(epoch.searches.size() == 3, std::to_string(epoch.searches.size()) + " searches, 3 expected");
+    detail += std::string(dropped ? " dropped" : " ended") + " n0=" + std::to_string(epoch.searches[1]);
+    if (!dropped) {
+      const long last = model.ends[0].last_sample;
+      detail += " after_last+tail=" + std::to_string(epoch.searches[1] - last - 1 - kTailHold);
+    }
+  } else {
+    bench.check(!model.failures.empty() && model.frames.size() == 1 && preambles == 1,
+                "the first frame is not lost, or the second is not received");
+    // A detection on the lost frame's FC symbol may fail as well
+    bench.check(!epoch.busy_fall_cycles.empty() &&
+                    sample_from_cycle(epoch, epoch.busy_fall_cycles[0]) == model.failures[0].n0,
+                "carrier sense of the lost frame does not end at the tick of the next search");
+    bench.check(epoch.searches.size() >= 3 && epoch.searches[1] == model.failures[0].n0,
+                "search does not restart where the chapter puts it");
+    detail += " decided=" + std::to_string(model.failures[0].sample) + " n0=" + std::to_string(model.failures[0].n0) +
+              " failures=" + std::to_string(model.failures.size());
+  }
+  // The frame received last starts within 24 samples of 32 before its true start
+  const double error = double(model.frames.back().start) - double(s.ppdu_starts[1] + s.channel.latency - 32);
+  bench.check(std::fabs(error) <= 24.0, "the second frame starts " + std::to_string(error) + " samples off");
+  bench.pass(detail + " F_err=" + std::to_string(int(std::lround(error))));
+}
+
 int main(int argc, char **argv) {
   Harness harness(argc, argv);
   nks::Bench<Dut> &bench = harness.bench();
   const std::string scenario_name = [&]() {
     const uint64_t code = bench.plusarg("scenario", 0);
     const char *names[] = {"frames", "tone", "impulse", "sco",        "prs",     "reset",
-                           "fcfail", "late", "toneframes", "boundary", "offgrid", "long", "reference"};
-    return std::string(code < 13 ? names[code] : "frames");
+                           "fcfail", "late", "toneframes", "boundary", "offgrid", "long", "reference",
+                           "sack_late", "data_late", "unsettled", "impulse_lost"};
+    return std::string(code < 17 ? names[code] : "frames");
   }();
 
   Scenario s;
@@ -1397,7 +1650,9 @@ int main(int argc, char **argv) {
     }
   }
 
-  if (scenario_name == "frames" || scenario_name == "impulse" || scenario_name == "sco" ||
+  if (late_or_lost(scenario_name)) {
+    build_late_or_lost(bench, s, scenario_name, level, idle_lead);
+  } else if (scenario_name == "frames" || scenario_name == "impulse" || scenario_name == "sco" ||
       scenario_name == "reset" || scenario_name == "fcfail" || scenario_name == "late" ||
       scenario_name == "toneframes" || scenario_name == "long" || scenario_name == "reference") {
     // The longest frame has the most payload symbols that sizing accepts (access chapter).
@@ -1521,6 +1776,8 @@ int main(int argc, char **argv) {
     boundary = plan_boundary(bench, s);
     s.reset_at = boundary.epoch_start - kResetSamples;
   }
+  std::string planned;
+  if (late_or_lost(scenario_name)) planned = plan_late_or_lost(bench, s, scenario_name, level);
 
   harness.run(s);
 
@@ -1533,6 +1790,7 @@ int main(int argc, char **argv) {
   const size_t reference_blocks =
       compare_with_reference(bench, epoch, s.fc_gi, long(bench.plusarg("bank_hold", 30000)), restart, detail);
   detail += " ref_blocks=" + std::to_string(reference_blocks);
+  if (late_or_lost(scenario_name)) check_late_or_lost(bench, s, epoch, scenario_name, planned + detail);
 
   if (scenario_name == "offgrid") {
     bench.check(epoch.blocks.empty(), "a tone off the SYNCP grid gave " + std::to_string(epoch.blocks.size()) +
@@ -1638,7 +1896,7 @@ int main(int argc, char **argv) {
   // Frames: the model decides every block, and the true PPDU start bounds the timing
   std::vector<InfoPlan> plans = s.plans;
   if (scenario_name == "reset") plans.erase(plans.begin(), plans.begin() + long(plans.size()) - 1);
-  const ModelRun model = run_model(epoch.x, s.fc_gi, plans, epoch.prs, restart, epoch.busy);
+  const ModelRun model = run_model(epoch.x, s.fc_gi, plans, epoch.prs, restart);
   if (bench.plusarg("verbose", 0)) {
     std::printf("model stop: %s, exact until %ld, frames %zu, blocks %zu; rtl blocks %zu, busy %zu\n",
                 model.stop_reason.c_str(), model.exact_until, model.frames.size(), model.blocks.size(),

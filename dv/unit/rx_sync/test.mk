@@ -216,3 +216,27 @@ $(IMPULSE_CLEAN_BIN): dv/unit/rx_sync/impulse_clean.cpp dv/top/channel_model.cpp
 .PHONY: sync-impulse-clean
 sync-impulse-clean: $(IMPULSE_CLEAN_BIN)
 	$(IMPULSE_CLEAN_BIN) +seed=1 +frames=10
+
+# Frame information of a SACK one sample before, at and after the end of its tail
+# hold, and of a data frame around its INFO_LIMIT deadline, then a second frame
+UNIT_TESTS += rx_sync_late_info
+rx_sync_late_info_TOP   := nks_rx_sync_tb_top
+rx_sync_late_info_F     := $(RX_SYNC_F)
+rx_sync_late_info_CPP   := $(RX_SYNC_CPP)
+rx_sync_late_info_MODEL := yes
+rx_sync_late_info_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_late_info_RUNS  := "+seed=171 +scenario=13 +late=0" "+seed=172 +scenario=13 +late=1" \
+                           "+seed=173 +scenario=13 +late=2" "+seed=174 +scenario=13 +late=1 +info_cycle=0" \
+                           "+seed=175 +scenario=14 +late=0" "+seed=176 +scenario=14 +late=1" \
+                           "+seed=177 +scenario=14 +late=2" "+seed=178 +scenario=14 +late=1 +info_cycle=3"
+
+# A frame lost because no AGC block keeps the gain by the boundary, and one lost
+# because a burst hits every averaged SYNCP period, each followed by a frame received
+UNIT_TESTS += rx_sync_lost
+rx_sync_lost_TOP   := nks_rx_sync_tb_top
+rx_sync_lost_F     := $(RX_SYNC_F)
+rx_sync_lost_CPP   := $(RX_SYNC_CPP)
+rx_sync_lost_MODEL := yes
+rx_sync_lost_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_lost_RUNS  := "+seed=181 +scenario=15" "+seed=182 +scenario=15" "+seed=183 +scenario=16" \
+                      "+seed=184 +scenario=16"
