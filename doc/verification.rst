@@ -370,7 +370,9 @@ and this plan does not vouch for their contents.
        one or two tones on and off the carrier grid up to 10 dB above the
        SYNCP, 30 dB bursts on the SYNCP/SYNCM boundary,
        in each averaged period and locked to the mains, late detection,
-       clock offsets, and the longest frame at 150 ppm either way.
+       late frame information, frames lost for an unsettled gain or a burst
+       in every averaged period, clock offsets, and the longest frame at
+       150 ppm either way.
      - ``rx_sync_frames``, ``rx_sync_tone``, ``rx_sync_tones``,
        ``rx_sync_tone_frames``, ``rx_sync_tone_strong``,
        ``rx_sync_tone_above``, ``rx_sync_tone_miss``, ``rx_sync_offgrid``,
@@ -378,7 +380,8 @@ and this plan does not vouch for their contents.
        ``rx_sync_impulse_periods``, ``rx_sync_impulse_mains``,
        ``rx_sync_boundary``, ``rx_sync_sco``, ``rx_sync_prs``,
        ``rx_sync_reset``, ``rx_sync_fcfail``, ``rx_sync_late``,
-       ``rx_sync_reference``, and ``rx_sync_long`` outside ``make test``
+       ``rx_sync_late_info``, ``rx_sync_lost``, ``rx_sync_reference``, and
+       ``rx_sync_long`` outside ``make test``
    * - ``nks_rx_sync_xcorr``
      - ``X``, the strong and detection flags and the sample of every result
        against a coding of the receive chapter's correlator, over searches

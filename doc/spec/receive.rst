@@ -115,8 +115,10 @@ rounding noise does not scale with the input, so at this level it is about
 52 to 55 dB below the top mode's bins (FFT chapter).
 
 After detection at ``nd`` the AGC runs on until the first block that ends at
-sample ``nd + 2`` or later keeps the gain, also while a failed frame waits
-for its next search. The gain is then frozen, and
+sample ``nd + 3`` or later keeps the gain, also while a failed frame waits
+for its next search. The unit knows of the detection only three samples
+after ``nd``, because of the correlator's latency, and a block that ends
+earlier still counts as a block of the search. The gain is then frozen, and
 samples after that block's last sample carry blank bits. It stays frozen
 through the frame and search starts again from the frozen value. ``ng``
 denotes the last sample of the block after which the gain last changed in
@@ -287,7 +289,7 @@ per frame (8 bits, wrapping), and keeps it for every block of the frame.
 A frame fails at the sample that decides it. That is the aligned sample at
 which the weak rule or ``BOUNDARY_PERIODS`` ends the boundary search, or
 ``nc`` when the gain is not frozen by then (no block that ended from
-``nd + 2`` to ``nc`` kept it), when no ``M`` applies, or when no averaged
+``nd + 3`` to ``nc`` kept it), when no ``M`` applies, or when no averaged
 period is kept (see `Preamble block`_). Search starts again ``RESUME_DELAY``
 samples after the deciding sample. In between, the correlator's results are
 not used, carrier sense stays high and the AGC runs on as after detection.
@@ -953,7 +955,10 @@ The unit testbench runs the reference model's synchronizer
 the frame information and the reference port's writes at the samples where
 the unit got them, and compares the gain at every ``afe_tick``, every block
 that enters the FFT (token and all 4,096 samples on both rails), every
-``sco_q``, every ``frame_end`` and every ``frame_drop``. It also runs its own
+``sco_q``, the cycle of every ``frame_end`` and every ``frame_drop``, every
+carrier-sense span and the first sample of every search, to the end of the
+run. The testbench takes the first sample of a search from the unit's sample
+write, where it is marked. It also runs its own
 coding of this chapter's decisions, written separately, and compares the unit
 with that too. Where a PRS's probe decides, search restarts at a sample that
 depends on the FFT's timing, which the testbench reads from the unit. The
@@ -1015,6 +1020,19 @@ Test                         Checks
 ``rx_sync_late``             Frame information that never comes: search restarts after
                              ``W_fc + INFO_LIMIT`` with one ``frame_drop`` of the frame's ID,
                              and the next frame against the chapter.
+``rx_sync_late_info``        A SACK's frame information after the ``afe_tick`` of sample
+                             ``frame last + TAIL_HOLD`` less one, of that sample and of the
+                             next, and once in the tick's own cycle. A data frame's after
+                             the tick of ``W_fc + INFO_LIMIT`` less one, of that sample (two
+                             and three cycles after it) and of the next. Its tail hold ends
+                             after that deadline (1,051 samples after it at GI 556), so its
+                             information cannot come later. Then a second frame, all
+                             against the chapter.
+``rx_sync_lost``             A frame whose level rises 3.5 to 6 dB a period from detection,
+                             so no block keeps the gain by ``nc``, and one with a 30 dB burst
+                             in each averaged period. Each is lost with carrier sense and
+                             the search ending ``RESUME_DELAY`` after ``nc``, and the next
+                             frame received, all against the chapter.
 ``rx_sync_reference``        A reference for a notched mask written into the shadow copy, the
                              active copy overwritten with inverted signs, ``mask_swap``, and
                              the new shadow overwritten again, all before the first PPDU:

@@ -319,7 +319,7 @@ void Synchronizer::run_agc(long n, bool prs_slot) {
   agc_count_ = 0;
   if (d >= -1 && d <= 1) {
     agc_start_ = n + 1;
-    if ((state_ == State::detected || state_ == State::leaving) && n >= nd_ + 2) {
+    if ((state_ == State::detected || state_ == State::leaving) && n >= nd_ + 3) {
       frozen_ = true;
       frozen_at_ = n;
     }

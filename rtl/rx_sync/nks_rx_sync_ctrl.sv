@@ -29,16 +29,16 @@ module nks_rx_sync_ctrl #(
     input  logic [NUM_FLAGS-1:0] impulse_flags,
 
     // Correlator and probe
-    output logic               corr_enable,
-    input  logic               corr_valid,
-    input  logic [INDEX_W-1:0] corr_index,
-    input  logic signed [CORR_W-1:0] corr_value,
-    input  logic               corr_positive,
-    input  logic               corr_strong,
-    input  logic               corr_detect,
-    input  logic               preamble_ready,
-    input  logic               probe_result_valid,
-    input  logic               probe_result_pass,
+    output logic                      corr_enable,
+    input  logic                      corr_valid,
+    input  logic        [INDEX_W-1:0] corr_index,
+    input  logic signed [ CORR_W-1:0] corr_value,
+    input  logic                      corr_positive,
+    input  logic                      corr_strong,
+    input  logic                      corr_detect,
+    input  logic                      preamble_ready,
+    input  logic                      probe_result_valid,
+    input  logic                      probe_result_pass,
 
     // Averaging
     output logic                     capture_en,
@@ -51,16 +51,16 @@ module nks_rx_sync_ctrl #(
     input  logic signed [      15:0] avg_q,
 
     // Feeder
-    output logic                  feed_start,
-    output logic                  feed_from_buffer,
-    output logic     [ADDR_W-1:0] feed_start_addr,
-    output logic     [       2:0] feed_shift,
-    output logic signed [15:0] feed_q,
-    output logic signed [12:0] feed_distance,
-    output logic feed_period,
-    output fft_tok_t              feed_tok,
-    input  logic                  feed_busy,
-    input  logic                  window_read,       // a window sample is read from the buffer
+    output logic                     feed_start,
+    output logic                     feed_from_buffer,
+    output logic        [ADDR_W-1:0] feed_start_addr,
+    output logic        [       2:0] feed_shift,
+    output logic signed [      15:0] feed_q,
+    output logic signed [      12:0] feed_distance,
+    output logic                     feed_period,
+    output fft_tok_t                 feed_tok,
+    input  logic                     feed_busy,
+    input  logic                     window_read,       // a window sample is read from the buffer
 
     // Frame information and the estimator's banks
     input  logic       frame_valid,
@@ -215,33 +215,33 @@ module nks_rx_sync_ctrl #(
     FR_DROP
   } frame_state_e;
 
-  state_e                                 state;
-  probe_state_e                           probe_state;
-  edge_state_e                            edge_state;
-  frame_state_e                           frame_state;
+  state_e state;
+  probe_state_e probe_state;
+  edge_state_e edge_state;
+  frame_state_e frame_state;
 
-  index_t                                 detect_index;  // nd
-  index_t                                 edge_index;  // next aligned sample, nc once found
-  index_t                                 peak_index;  // np
-  logic signed  [             CORR_W-1:0] peak_value;
-  logic         [       EDGE_COUNT_W-1:0] edge_count;  // aligned samples tested
-  logic                                   edge_weak;  // the last aligned sample was weak
-  logic                                   prs_mode;
-  logic                                   probe_pass;
-  logic                                   agc_frozen;
-  index_t                                 frozen_index;  // last sample of the block that kept the gain
-  logic                                   leaving;  // a failed frame waits for n0
-  index_t                                 resume_index;  // n0 after a failure
-  logic         [      nks_pkg::GI_W-1:0] frame_fc_gi;
-  logic         [nks_pkg::FRAME_ID_W-1:0] frame_id;
-  logic         [nks_pkg::FRAME_ID_W-1:0] next_frame_id;
-  index_t                                 frame_start;  // F
-  logic         [                    1:0] periods_log2;
-  logic         [                    3:0] periods_keep;
-  logic signed  [                   15:0] q;
+  index_t detect_index;  // nd
+  index_t edge_index;  // next aligned sample, nc once found
+  index_t peak_index;  // np
+  logic signed [CORR_W-1:0] peak_value;
+  logic [EDGE_COUNT_W-1:0] edge_count;  // aligned samples tested
+  logic edge_weak;  // the last aligned sample was weak
+  logic prs_mode;
+  logic probe_pass;
+  logic agc_frozen;
+  index_t frozen_index;  // last sample of the block that kept the gain
+  logic leaving;  // a failed frame waits for n0
+  index_t resume_index;  // n0 after a failure
+  logic [nks_pkg::GI_W-1:0] frame_fc_gi;
+  logic [nks_pkg::FRAME_ID_W-1:0] frame_id;
+  logic [nks_pkg::FRAME_ID_W-1:0] next_frame_id;
+  index_t frame_start;  // F
+  logic [1:0] periods_log2;
+  logic [3:0] periods_keep;
+  logic signed [15:0] q;
 
   // Frame information, of which the unit keeps only what places the payload windows
-  logic                                   unused_frame_fields;
+  logic unused_frame_fields;
   assign unused_frame_fields = ^frame_tok;
 
   nks_pkg::frame_type_e info_type;
@@ -326,11 +326,11 @@ module nks_rx_sync_ctrl #(
   index_t since_gain;
 
   // The gain counts as frozen at nc only for a block that ended by nc
-  logic frozen_at_edge;
-  logic kept_after_detect;
+  logic   frozen_at_edge;
+  logic   kept_after_detect;
 
   assign frozen_at_edge = agc_frozen && reached(edge_index, frozen_index);
-  assign kept_after_detect = gain_kept && reached(written, detect_index + index_t'(2));
+  assign kept_after_detect = gain_kept && reached(written, detect_index + index_t'(3));
 
   assign since_gain = corr_index - gain_index;
   assign hold_ok = !gain_recent || $signed(since_gain) >= $signed(index_t'(AGC_HOLD));
@@ -380,10 +380,10 @@ module nks_rx_sync_ctrl #(
       index_t'({choose_log2 == 2'd2, choose_log2 == 2'd1, choose_log2 == 2'd0, 9'd0});
 
   for (genvar p = 0; p < MAX_PERIODS; p++) begin : g_period_hit
-    index_t            period_first;
-    logic [FLAG_W-1:0] hit_first;
-    logic [FLAG_W-1:0] hit_span;
-    logic [NUM_FLAGS-1:0] hit_mask;
+    index_t                 period_first;
+    logic   [   FLAG_W-1:0] hit_first;
+    logic   [   FLAG_W-1:0] hit_span;
+    logic   [NUM_FLAGS-1:0] hit_mask;
 
     assign period_first = average_first + index_t'(p * 512);
     assign hit_first    = period_first[6+:FLAG_W];
@@ -498,7 +498,7 @@ module nks_rx_sync_ctrl #(
 
         // ---------------------------------------------------------------------
         ST_DETECTED: begin
-          // The AGC runs on until a block that ends at nd + 2 or later keeps the gain.
+          // The AGC runs on until a block that ends at nd + 3 or later keeps the gain.
           // A kept block is reported two cycles after its last write, so written
           // then holds its last sample.
           if (kept_after_detect && !agc_frozen) begin
@@ -657,7 +657,7 @@ module nks_rx_sync_ctrl #(
               unique case (drift_step)
                 3'd0: begin
                   drift_product <= q * $signed({1'b0, drift_distance});
-                  window_shift <= (window_gi < UNTAPERED_GI) ? shift_difference[1+:SHIFT_W] : '0;
+                  window_shift  <= (window_gi < UNTAPERED_GI) ? shift_difference[1+:SHIFT_W] : '0;
                 end
                 3'd1: drift <= drift + DRIFT_W'(drift_product);
                 3'd2: drift_whole <= drift_rounded[DRIFT_W-1:24];
@@ -806,8 +806,12 @@ module nks_rx_sync_ctrl #(
 
   // The front end reports a kept block two cycles after the block's last write
   a_kept_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_kept |-> $past(
-      write_en, 2
+  assert property (@(posedge clk) disable iff (!rst_n) gain_kept |-> $past(write_en, 2));
+
+  // Detection is taken before a block ending at nd + 3 can report that it kept the gain
+  a_detect_before_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) detect_now |-> !reached(
+      written, corr_index + index_t'(3)
   ));
 
   // A failure is decided before its restart is due

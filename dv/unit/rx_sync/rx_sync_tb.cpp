@@ -4,7 +4,6 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
-#include <cstdlib>
 #include <deque>
 #include <string>
 #include <vector>
@@ -366,8 +365,9 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       int weak = 0;
       for (long n = nd + 1; n < resume; ++n) {
         reached = n;
-        // The AGC runs on until a block that ends at nd + 2 or later keeps the gain.
-        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n)) {
+        // The AGC runs on until a block that ends at nd + 3 or later keeps the gain.
+        // Sample nd + 1 was measured with the detection.
+        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n) && n >= nd + 3) {
           frozen_from = n + 1;
           for (long k = frozen_from; k < total; ++k) blank[k] = mark[k];
         }
@@ -402,14 +402,14 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     auto resume_after = [&](long decided) {
       const long resume_at = std::min(total, decided + kResumeDelay);
       for (long n = reached + 1; n < resume_at; ++n) {
-        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n)) frozen_from = n + 1;
+        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n) && n >= nd + 3) frozen_from = n + 1;
       }
       n0 = resume_at;
       for (long k = n0; k < total; ++k) blank[k] = 0;
     };
     if (probe_only) {
       for (long n = reached + 1; n < resume; ++n) {
-        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n)) frozen_from = n + 1;
+        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n) && n >= nd + 3) frozen_from = n + 1;
       }
       run.probes.push_back(frame);
       n0 = resume;
@@ -1457,8 +1457,8 @@ nks::sync::Synchronizer plan_model(nks::Bench<Dut> &bench, const Scenario &s, co
 }
 
 // The first frame fails for `cause`, and the second is established after it
-bool lost_then_received(const nks::sync::Synchronizer &model, nks::sync::FailCause cause) {
-  if (std::getenv("PLAN_VERBOSE")) {
+bool lost_then_received(const nks::sync::Synchronizer &model, nks::sync::FailCause cause, bool verbose) {
+  if (verbose) {
     std::printf("plan: detections");
     for (const auto &d : model.detections) std::printf(" %ld", d.sample);
     std::printf(" failures");
@@ -1531,7 +1531,7 @@ std::string plan_late_or_lost(nks::Bench<Dut> &bench, Scenario &s, const std::st
           }
           const nks::sync::Synchronizer model = plan_model(bench, s, tx);
           if (model.detections.empty() || model.detections[0].sample != nd) continue;
-          if (!lost_then_received(model, nks::sync::FailCause::gain)) continue;
+          if (!lost_then_received(model, nks::sync::FailCause::gain, bench.plusarg("verbose", 0))) continue;
           s.tx = tx;
           return " delay=" + std::to_string(delay) + " rise=" + std::to_string(rise_db) + "dB from=nd+" +
                  std::to_string(from);
@@ -1548,7 +1548,7 @@ std::string plan_late_or_lost(nks::Bench<Dut> &bench, Scenario &s, const std::st
           s.bursts.push_back(Burst{at + 1504 + 512 * p + 256 - 100 + move, 200, scale * above_30db});
         }
         const nks::sync::Synchronizer model = plan_model(bench, s, s.tx);
-        if (lost_then_received(model, nks::sync::FailCause::impulse)) {
+        if (lost_then_received(model, nks::sync::FailCause::impulse, bench.plusarg("verbose", 0))) {
           return " delay=" + std::to_string(delay) + " burst_scale=" + std::to_string(scale) +
                  " move=" + std::to_string(move);
         }
