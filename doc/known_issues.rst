@@ -26,7 +26,7 @@ Receive synchronizer
 - Correlation reference: ``make test-rx_sync_xcorr`` and ``make test-rx_sync_reference`` write and swap the reference only in the idle time before the first PPDU. At the top level the ``top_review_mask_*`` tests commit masks on both stations while idle and compare both synchronizers with a model whose reference follows each commit, but no run commits while a frame is close, where that model swaps some samples after the unit, when the host reads the commit done.
 - ``top_review_mask_blocks``: with the SYNCP carriers kept in alternate blocks of four, B's synchronizer and its model detect the frame after the first commit 61 samples before the reset mask's reference does, and establish no frame. By reasoning, this reference's correlation has sidelobes above the detection threshold near lags of 64 samples, where the blocks repeat, and the peak is taken only within ``PEAK_SPAN`` (8 samples) of detection. The interface chapter allows such a mask.
 - ``top_review_mask_sparse``: with 10 of the 144 SYNCP carriers kept the preamble carries 11.6 dB less power, so the gain set on it makes B's synchronizer and its model erase the FC symbol as an impulse, and the frame is lost. The interface chapter refuses only a mask that leaves fewer than 128 used carriers.
-- Layout of ``nks_rx_sync``: the figures of ``nks_rx_sync`` in the physical design chapter come from the layout before the return to search on late SACK information was added to its control, and that change has been synthesized (41 ps to spare at 2,500 ps) but not laid out again.
+- Layout of ``nks_rx_sync``: the figures of ``nks_rx_sync`` in the physical design chapter come from the layout before the return to search on late SACK information and the fixed return after a failed frame (``RESUME_DELAY``) were added to its control. ``make synth TOP=nks_rx_sync`` meets 2,500 ps with them (3 ps to spare, 54,896 cells), but the unit was not laid out again.
 - PRS under a mask: the probe counts the products of all 142 SYNCP carriers whatever the mask, and a notched carrier spoils up to three of them, so by reasoning about 12 isolated notched SYNCP carriers can bring a clean PRS below ``PROBE_PASS``, as can every mask of the ``top_review_mask_*`` tests. No test checks a PRS under a mask.
 - Impulse threshold: a burst is marked only at 13.8 dB above the AGC target over 16 samples (receive chapter), so weaker bursts, such as most of those of ``top_channel_impulses``, reach the decoder unerased, because a lower threshold erased clean symbols on the 50 MHz band.
 - Impulse false marks: ``make sync-impulse-clean`` erased none of 20,000 clean top-mode windows, with the highest 16-sample power 2.7 dB below the threshold, but a rate below one in 20,000 windows was not measured, and only the top mode, the ideal channel and three taps were run.
