@@ -116,9 +116,9 @@ rounding noise does not scale with the input, so at this level it is about
 
 After detection at ``nd`` the AGC runs on until the first block that ends at
 sample ``nd + 3`` or later keeps the gain, also while a failed frame waits
-for its next search. The unit knows of the detection only three samples
-after ``nd``, because of the correlator's latency, and a block that ends
-earlier still counts as a block of the search. The gain is then frozen, and
+for its next search. The correlator's result for ``nd`` comes a little over
+three samples after ``nd`` is taken, so a block that ends before ``nd + 3``
+still counts as a block of the search. The gain is then frozen, and
 samples after that block's last sample carry blank bits. It stays frozen
 through the frame and search starts again from the frozen value. ``ng``
 denotes the last sample of the block after which the gain last changed in
@@ -713,8 +713,8 @@ whose ``frame_id`` is the frame's own. Tokens of other frames are ignored.
 A token that has not arrived when sample ``W_fc + INFO_LIMIT`` has been
 written ends the frame without payload, and search starts again with sample
 ``W_fc + INFO_LIMIT + 1``. A token in the cycle of that write, the second
-after its ``afe_tick``, is still taken. No ``frame_end`` is strobed. Instead ``frame_drop``
-is high for one cycle with the frame's ID on ``frame_drop_id``, so that the
+after its ``afe_tick``, is still taken. No ``frame_end`` is strobed. Instead
+``frame_drop`` is high for one cycle with the frame's ID on ``frame_drop_id``, so that the
 top level stops counting the frame in flight. A token that comes later is
 ignored. The first payload
 window then still lies inside the buffer for any ``gi``.
@@ -827,10 +827,11 @@ frame        preamble block, FC window, frame-info wait, payload windows,
 ============ ===============================================================
 
 A return to search sets ``n0`` as the table below gives, so nothing before it
-reaches the correlator or the AGC. Carrier sense of a frame that ends or fails
-is low from the ``afe_tick`` of ``n0``, but for the frame's end (above) and
-for the cases decided by a token, where it falls in the second cycle after
-the token.
+reaches the correlator or the AGC. A block that is partly in the FFT when the
+unit returns to search is completed first. After a failure or a drop, carrier
+sense is low from the ``afe_tick`` of ``n0``. At a frame's end it falls with
+``frame_end`` (see `Carrier sense and end of frame`_), and after a failed
+FC's token in the second cycle after the token.
 
 =============================== ========================= =============================================
 Outcome                         Decided at                ``n0`` of the next search
@@ -849,8 +850,6 @@ frame end                       frame last                ``frame last + 1 + TAI
 PRS slot's detection            probe result              first sample whose ``afe_tick`` comes in or
                                                           after the cycle of the decision
 =============================== ========================= =============================================
- A block that is partly in the FFT
-when the unit returns to search is completed first.
 
 FFT port
 --------
