@@ -37,6 +37,17 @@ rx_sync_sco_MODEL := yes
 rx_sync_sco_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_sco_RUNS  := "+seed=31 +scenario=3" "+seed=32 +scenario=3"
 
+# A steady tone under a clock offset of 150 ppm either way: off the carrier grid
+# and as strong as the SYNCP, then a quarter bin off the grid and 10 dB weaker
+UNIT_TESTS += rx_sync_tone_sco
+rx_sync_tone_sco_TOP   := nks_rx_sync_tb_top
+rx_sync_tone_sco_F     := $(RX_SYNC_F)
+rx_sync_tone_sco_CPP   := $(RX_SYNC_CPP)
+rx_sync_tone_sco_MODEL := yes
+rx_sync_tone_sco_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_tone_sco_RUNS  := "+seed=33 +scenario=3 +tone_db=100 +tone_hz=21234567" \
+                          "+seed=34 +scenario=3 +tone_db=90 +tone_hz=13330078"
+
 UNIT_TESTS += rx_sync_prs
 rx_sync_prs_TOP   := nks_rx_sync_tb_top
 rx_sync_prs_F     := $(RX_SYNC_F)
@@ -179,6 +190,22 @@ $(SYNC_FIGURES_BIN): dv/unit/rx_sync/sync_figures.cpp dv/top/channel_model.cpp d
 .PHONY: sync-figures
 sync-figures: $(SYNC_FIGURES_BIN)
 	$(SYNC_FIGURES_BIN) +seed=1 +frames=100 +snr=-7 +samples=10000000
+
+# Clock-offset estimate of the synchronizer model under tones, noise, the three
+# taps and offsets up to 150 ppm, for the chapter's rule and candidate rules
+# (receive chapter, "Sample-clock offset"). About 6,000 preambles, so it stays
+# out of make test.
+SCO_STUDY_BIN := build/sync_figures/sco_study
+
+$(SCO_STUDY_BIN): dv/unit/rx_sync/sco_study.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp \
+    build/model/libnks_model.a $(wildcard dv/model/*.h dv/top/*_model.h)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ dv/unit/rx_sync/sco_study.cpp \
+	  dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a -lpthread
+
+.PHONY: sync-sco-study
+sync-sco-study: $(SCO_STUDY_BIN)
+	set -o pipefail; $(SCO_STUDY_BIN) +seeds=6 +threads=2 | tee $(dir $(SCO_STUDY_BIN))sco_study.log
 
 # The longest frame (4,095 payload symbols at GI 556) under 150 ppm either way. A run
 # is about 76 million cycles, so the target stays out of make test, shares the build
