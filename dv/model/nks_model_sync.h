@@ -88,6 +88,15 @@ struct FrameEnd {
   long last_sample = 0;  // frame_end in the tick after it, or later
 };
 
+// A frame given up after its detection. Search starts again with sample n0.
+enum class FailCause { boundary, gain, impulse };
+
+struct Failure {
+  long sample = 0;       // the aligned sample or nc that decided
+  long n0 = 0;
+  FailCause cause = FailCause::boundary;
+};
+
 // Carrier sense from the sample whose tick follows the probe's decision.
 struct BusySpan {
   long from = 0;
@@ -118,8 +127,11 @@ class Synchronizer {
   // ROBO_GI, taken at each detection.
   void set_fc_gi(int gi) { config_.fc_gi = gi; }
 
+  // `resume`, when not -1, is the first sample whose afe_tick comes in or after
+  // the cycle after the token, where a failed FC or a late SACK restarts the
+  // search. It defaults to the next sample.
   void frame_info(int frame_id, int frame_type, bool fc_fail, int sym_count, int gi,
-                  int map_slot, Robo robo, Band band);
+                  int map_slot, Robo robo, Band band, long resume = -1);
 
   long next_sample() const { return long(x_.size()); }
   int gain() const { return gain_; }
@@ -135,9 +147,11 @@ class Synchronizer {
   std::vector<FrameEnd> ends;
   std::vector<FrameEnd> drops;    // frames given up without frame information, at that sample
   std::vector<BusySpan> busy_spans;
+  std::vector<Failure> failures;
+  std::vector<long> searches;     // n0 of every search
 
  private:
-  enum class State { search, detected, frame };
+  enum class State { search, detected, leaving, frame };
   enum class Wait { preamble_done, info, payload, tail };
 
   void start_search(long n0);
@@ -148,7 +162,7 @@ class Synchronizer {
   void decide(long n);
   void establish(long n);
   void frame_step(long n);
-  void fail(long n, long n0);
+  void fail(long n, FailCause cause);
   void drop_busy(long n);
   ProbeCount probe(long nd, long n);
   FftInput window(long start, const chest::SymToken &token, long n) const;
@@ -193,6 +207,7 @@ class Synchronizer {
   bool boundary_failed_ = false;
   bool boundary_frozen_ = false;
   long nc_ = 0;
+  long resume_ = 0;  // n0 of the search after a failure
   bool busy_ = false;
 
   int frame_id_ = 0;
