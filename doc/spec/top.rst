@@ -160,6 +160,13 @@ interface chapter.
      - shaper
      - ``period_build``, ``mask_staged``, ``mask_swap``, and
        ``period_built``, ``shaper_idle``, ``preamble_ready`` back
+   * - shaper
+     - sync unit
+     - ``period_wr_*``
+   * - host
+     - sync unit
+     - ``mask_swap``, and bit 0 of groups 10 to 153 of ``mask_staged``,
+       inverted, to ``syncp_keep``
    * - sync unit
      - channel-access engine
      - ``cs_busy``, ``prs_detect``, and ``prs_slot`` back
@@ -179,8 +186,6 @@ The transmit bit path's ``pb_len_error`` goes into ``events.pb_len_error``.
 Some outputs have no consumer inside the block:
 
 - the engine's ``line_start``;
-- the shaper's ``period_wr_*``, because the synchronizer has no correlation
-  reference port yet;
 - the back end's ``fc_lost``, for which the host unit has no event;
 - the demapper's ``orphan_count``, for which the host unit has no register yet;
 - the host unit's ``lfsr_load``, because the engine reloads its LFSR when
