@@ -1134,6 +1134,13 @@ long restart_samples(nks::Bench<Dut> &bench, const Epoch &epoch, const std::vect
     how = "port";
     return samples;
   }
+  // A failed probe shows its decision only as the start of the next search
+  for (long first : epoch.searches) {
+    if (!detections.empty() && first > detections[0]) {
+      how = "search";
+      return first - detections[0];
+    }
+  }
   // Nothing to follow: at most one probe, whose decision no port shows
   if (detections.size() < 2) {
     how = "none";
