@@ -104,13 +104,16 @@ module nks_rx_chain_tb_top
       .frame_valid  (frame_valid),
       .frame_tok    (frame),
       .fc_iter_limit(iter_limit),
+      .frame_end    (1'b0),
+      .frame_end_id ('0),
       .row_valid    (row_valid),
       .row_ready    (row_ready),
       .row_data     (row_data),
       .row_last     (row_last),
       .row_tok      (row_tok),
       .frame_done   (frame_done),
-      .frame_done_id(frame_done_id)
+      .frame_done_id(frame_done_id),
+      .orphan_count ()
   );
 
   nks_turbo_dec #(
@@ -125,6 +128,7 @@ module nks_rx_chain_tb_top
       .row_last     (row_last),
       .frame_end    (1'b0),
       .frame_end_id ('0),
+      .early_stop   (1'b0),
       .hd_valid     (hd_valid),
       .hd_data      (hd_data),
       .hd_last      (hd_last),
