@@ -126,7 +126,6 @@ Physical design
 ---------------
 
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the netlist of ``nks_top`` and the receive chain on the netlists of the demapper, decoder and back end, not the routed netlists, the synchronizer, the estimator or a loopback, because the loopback bench reads nets inside ``nks_top`` that the flat netlist does not keep.
-- ``rx_chain`` bench: ``dv/unit/rx_back/nks_rx_chain_tb_top.sv`` leaves ``early_stop`` of the decoder and ``frame_end`` and ``frame_end_id`` of the demapper unconnected, which Verilator reads as 0 and a four-state simulator as z (the gate-level chain went unknown at cycle 184 until ``dv/gls`` tied them low).
 - ``nks_common_sample`` is proved equivalent in two parts split at its reset synchronizer (``make equiv-routed``), because the whole check stops on a control hazard, so a glitch on the synchronizer's output is checked only as far as the checker's guard against pulses on clears reaches within each part.
 - Paths between units have only synthesis timing: ``make synth-paths`` lists four below zero (worst -629.8 ps, the host's tone-map read address into the store, one net to 65 pins), against 67 ps by the synthesis estimate, which counts the buffers that its timing leaves out.
 - The reset synchronizer of ``nks_top`` clears about 100,000 flops over one unbuffered net in synthesis (-57.9 ns by the timing of ``make synth-paths``), and no layout has built a reset tree of that size.
