@@ -1,9 +1,11 @@
 #include <cmath>
 #include <cstdio>
 #include <cstring>
+#include <memory>
 #include <string>
 #include <vector>
 
+#include "boundary.h"
 #include "loopback.h"
 
 using namespace nks;
@@ -111,6 +113,23 @@ bool received(const Outcome &o, const HostFrame &frame) {
   return o.sent && o.fc && o.passed == int(frame.bodies.size()) && o.status;
 }
 
+// B's synchronizer model fed with the same ADC samples: its gain steps,
+// detections and frames
+void print_sync_model(int station, const sync::Synchronizer &model) {
+  const char name = char('A' + station);
+  for (const sync::GainStep &step : model.gains) {
+    std::fprintf(stderr, "  station %c model: gain %d from sample %ld\n", name, step.gain, step.sample);
+  }
+  for (const sync::Detection &d : model.detections) {
+    std::fprintf(stderr, "  station %c model: detection at %ld%s\n", name, d.sample, d.prs ? " in a PRS slot" : "");
+  }
+  for (const sync::FrameTiming &f : model.frames) {
+    std::fprintf(stderr, "  station %c model: frame %d detected %ld, peak %ld, boundary %ld, F %ld, M %d, keep %x, "
+                 "gain %d\n", name, f.frame_id, f.detect, f.peak, f.boundary, f.start, f.periods, f.keep,
+                 model.gain_at(f.frozen));
+  }
+}
+
 // TESTS
 
 // Frames from A to B under the tones of the configuration. A sends in the CSMA
@@ -123,8 +142,17 @@ void frames_under_tones(Bench &bench, const BenchConfig &config, int frames, boo
     const HostFrame frame = frame_for(bench.random, 0x50 + f, pbs);
     const Outcome o = send_frame(bench, config, frame, "frame " + std::to_string(f));
     ok += received(o, frame) ? 1 : 0;
-    std::fprintf(stderr, "  frame %d: %d PBs, sent %d, FC %d, %d passed, status %d\n", f, pbs, int(o.sent),
-                 int(o.fc), o.passed, int(o.status));
+    std::fprintf(stderr, "  frame %d: %d PBs, sent %d, FC %d, %d passed, status %d", f, pbs, int(o.sent), int(o.fc),
+                 o.passed, int(o.status));
+    if (!config.channel.interferers.empty() && o.sent) {
+      // The first tone's phase in cycles at the PPDU's first sample on B's input
+      const nks::top::Interferer &tone = config.channel.interferers.front();
+      const long first = o.start_cycle / kCyclesPerSample + config.channel.latency;
+      double cycles = tone.phase / (2.0 * M_PI) + tone.frequency_hz * double(first) / 1.0e8;
+      cycles -= std::floor(cycles);
+      std::fprintf(stderr, ", tone phase %.3f at sample %ld", cycles, first);
+    }
+    std::fprintf(stderr, "\n");
   }
   std::printf("  frames received %d of %d\n", ok, frames);
   if (strict) bench.check(ok == frames, std::to_string(ok) + " of " + std::to_string(frames) + " frames received");
@@ -199,7 +227,9 @@ int main(int argc, char **argv) {
   // Tones against the SYNCP's power, the first at 9.765625 MHz unless given
   const double first_db = double(plusarg(argc, argv, "tone_db", name == "top_sync_tone_above" ? 10 : 0));
   const double first_hz = double(plusarg(argc, argv, "tone_hz", 9765625));
-  config.channel.interferers.push_back({first_hz, std::sqrt(2.0 * power * std::pow(10.0, first_db / 10.0)), 0.3});
+  const double first_phase = 0.001 * double(plusarg(argc, argv, "tone_phase", 300));
+  config.channel.interferers.push_back(
+      {first_hz, std::sqrt(2.0 * power * std::pow(10.0, first_db / 10.0)), first_phase});
   if (plusarg(argc, argv, "second", name == "top_sync_tones" ? 1 : 0)) {
     const double second_hz = double(plusarg(argc, argv, "second_hz", 21234567));
     config.channel.interferers.push_back({second_hz, std::sqrt(2.0 * power), 1.1});
@@ -208,6 +238,8 @@ int main(int argc, char **argv) {
                snr_db, first_db, first_hz, config.channel.interferers.size());
 
   Bench bench(argc, argv, name.c_str(), config);
+  std::unique_ptr<BoundaryCheck> boundary;
+  if (plusarg(argc, argv, "boundary", 1)) boundary.reset(new BoundaryCheck(bench, 3, true));
   try {
     bench.run(8);
     if (name == "top_sync_tones") {
@@ -218,6 +250,10 @@ int main(int argc, char **argv) {
       bench.fail("no test named " + name);
     }
   } catch (const Failure &) {
+  }
+  if (boundary) {
+    for (int s = 0; s < kStations; ++s) print_sync_model(s, boundary->sync_model(s));
+    boundary->report();
   }
   return bench.finish();
 }

@@ -2,7 +2,7 @@
 # tones and under impulse bursts on the preamble. One harness serves every test
 # and picks its sequence by name.
 SYNC_TOP_F := rtl/common/common.f rtl/top/top.f
-SYNC_TOP_CPP := dv/top/sync_tests.cpp dv/top/loopback.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
+SYNC_TOP_CPP := dv/top/sync_tests.cpp dv/top/boundary.cpp dv/top/loopback.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
 SYNC_TOP_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/top
 SYNC_TOP_DEPS := dv/top/nks_loopback_tb_top.sv $(wildcard dv/top/loopback*.h dv/top/afe_model.h dv/top/channel_model.h)
 
