@@ -216,3 +216,19 @@ $(IMPULSE_CLEAN_BIN): dv/unit/rx_sync/impulse_clean.cpp dv/top/channel_model.cpp
 .PHONY: sync-impulse-clean
 sync-impulse-clean: $(IMPULSE_CLEAN_BIN)
 	$(IMPULSE_CLEAN_BIN) +seed=1 +frames=10
+
+# Gain-control figures of the synchronizer model, outside CI: frames found and
+# first detections that fail, over 1,000 seeds at each of seven SNRs, and frames
+# found under the 9.765625 MHz tone 10 dB above the SYNCP over 32 tone phases
+AGC_FIGURES_BIN := build/sync_figures/agc_figures
+
+$(AGC_FIGURES_BIN): dv/unit/rx_sync/agc_figures.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp \
+    build/model/libnks_model.a $(wildcard dv/model/*.h dv/top/*_model.h)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ dv/unit/rx_sync/agc_figures.cpp \
+	  dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a
+
+.PHONY: sync-agc-figures
+sync-agc-figures: $(AGC_FIGURES_BIN)
+	$(AGC_FIGURES_BIN) +seed=1 +seeds=1000
+	$(AGC_FIGURES_BIN) +seed=1 +tone=1 +phases=32 +tone_db=10 +snr=20
