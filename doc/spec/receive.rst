@@ -113,12 +113,60 @@ shows, and far below the SNR that 4096-QAM at rate 8/9 needs. The FFT's own
 rounding noise does not scale with the input, so at this level it is about
 52 to 55 dB below the top mode's bins (FFT chapter).
 
-After detection at ``nd`` the AGC runs on until the first block that ends at
-sample ``nd + 2`` or later keeps the gain. The gain is then frozen, and
-samples after that block's last sample carry blank bits. It stays frozen
+After detection at ``nd`` the AGC takes samples ``nd + 1`` and ``nd + 2`` as
+in search, but a block that ends there does not freeze the gain. At sample
+``nd + 3`` the block in progress is dropped and a new block starts with that
+sample, unless a gain change is settling. From then on the gain only comes
+down. A block with ``d >= -1`` keeps the gain, and a block with ``d < -1``
+changes it by ``(3 * d) >> 1``, never doubled. The AGC runs until a block
+keeps the gain. The gain is then frozen, and samples after that block's last
+sample carry blank bits. It stays frozen
 through the frame and search starts again from the frozen value. ``ng``
 denotes the last sample of the block after which the gain last changed in
 the current search, or ``n0 - 16`` if it did not change.
+
+Detection often fires about 255 samples into a preamble, whose first 256
+samples are the window's ramp, 12 dB weaker than the SYNCP. The block in
+progress then holds mostly the idle medium and the ramp. When the gain froze
+on such a block, a preamble more than about 12 dB above the idle medium stayed
+clipped, its 16-sample power reached the impulse threshold, every averaged
+period was left out and the frame was lost. This is why the block starts
+again after detection. The doubled step is left out after detection because
+on a preamble that is high but barely clipped it overshoots by about 10 dB,
+and the step that corrects it can come too late for four averaged periods.
+The gain is not raised after detection, because the last block before
+detection kept the gain and the preamble only adds power to the idle medium.
+A block after a late detection can instead hold the SYNCP/SYNCM crossfade,
+whose weakest 512 samples carry 5.2 dB less power than a SYNCP period, and
+raising the gain on it would leave it unfrozen at the boundary.
+
+``make sync-agc-figures`` sends 1,000 sound frames at each SNR through the
+channel, converter and synchronizer models, at a preamble level drawn from
+-20 to +10 dB against 0 dB gain, with the noise as the idle medium before it.
+A frame is found when ``F`` lies within 24 samples of 32 before its start.
+The table gives the rule above and, for comparison, the rule before it, under
+which the AGC ran on in the block in progress and the gain froze on the first
+block that ended at ``nd + 2`` or later and kept it.
+
+======== ====================== ====================== ======================
+SNR      Frames lost            Found with ``M`` < 4   First detection failed
+======== ====================== ====================== ======================
+10 dB    0 (before 0)           0 (before 0)           1 (before 1)
+12.5 dB  0 (before 18)          0 (before 4)           11 (before 31)
+15 dB    0 (before 5)           0 (before 7)           19 (before 50)
+17.5 dB  0 (before 0)           1 (before 1)           3 (before 38)
+20 dB    0 (before 0)           1 (before 0)           1 (before 12)
+25 dB    0 (before 0)           0 (before 0)           0 (before 0)
+30 dB    0 (before 0)           2 (before 0)           0 (before 0)
+======== ====================== ====================== ======================
+
+Every first detection that failed under the rule above did so after a gain
+step, because ``X`` then sums periods taken at two gains and can read weak
+twice or take a false boundary before the gain is frozen. A second detection
+later in the same preamble found each of those frames, one of them at 17.5 dB
+and one at 20 dB with ``M`` = 2. The two frames at 30 dB with ``M`` = 2 were
+detected 1,278 samples in, held by ``AGC_HOLD`` after the gain came down from
+63, and the block after detection lowered the gain by one step of 3.
 
 Correlator
 ----------
@@ -150,6 +198,20 @@ standard deviations away. A steady tone on a SYNCP carrier meets only that
 carrier's share of the reference, about 0.075 whatever its power, so a tone
 alone is never strong. Under a tone as strong as the SYNCP the aligned sample
 still reads about 0.57, and under a tone 10 dB stronger 0.24.
+
+A tone at 9.765625 MHz makes exactly 50 cycles in a SYNCP period, so it adds
+the same share to ``X`` at every aligned sample, with a sign set by its phase
+at the PPDU. Under that tone 10 dB above the SYNCP, with noise 20 dB below the
+SYNCP, the model reads the SYNCP's aligned samples at 0.20 to 0.33, the
+crossfade period at 0.00 to 0.13 and the first SYNCM period at -0.26 to -0.13
+over eight tone phases, against 0.18 for a strong sample. Where the tone's
+phase at the PPDU's first sample lies from 0.28 to 0.66 of a cycle, the
+crossfade and the SYNCM read weak in a row and the frame fails by the weak
+rule (see `Boundary and frame timing`_). ``make sync-agc-figures`` finds 38 of
+64 frames over 32 tone phases. At unit level ``make test-rx_sync_tone_above``
+receives both PPDUs of each of its two runs. UNITLINE At the top level
+``make test-top_sync_tone_above`` TOPLINE This is a limit of the sign
+correlation under a tone this strong, and the weak rule is kept.
 
 The reference is held in two copies, active and shadow. Each sample on the
 shaper's period port (``period_wr_valid``) writes the sign of

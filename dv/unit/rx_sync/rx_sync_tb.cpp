@@ -283,18 +283,25 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       return blank[k] ? 0 : x[k];
     };
     long frozen_from = -1;
+    long align_at = -1;  // nd + 3, where a block starts again after detection
     // Returns true when the block ending at n kept the gain
     auto agc_sample = [&](long n) -> bool {
       if (n < skip_until) return false;
+      if (n == align_at) {
+        block_power = 0;
+        block_count = 0;
+      }
       if (prs_slot.size() > size_t(n) && prs_slot[n]) return false;  // paused in priority slots
       block_power += 1LL * x[n] * x[n];
       ++block_count;
       bool kept = false;
       if (block_count == kAgcBlock) {
         const int d = kAgcTarget - level_of(block_power);
-        kept = d >= -1 && d <= 1;
-        if (d > 1 || d < -1) {
-          const int step = d < -4 ? 3 * d : (3 * d) >> 1;
+        // After detection the gain only comes down, in single steps
+        const bool aligned = align_at >= 0 && n >= align_at;
+        kept = d >= -1 && (d <= 1 || aligned);
+        if (!kept) {
+          const int step = d < -4 && !aligned ? 3 * d : (3 * d) >> 1;
           gain = std::min(63, std::max(0, gain + step));
           set_gain_from(n + 2, gain);
           ng = n;
@@ -330,7 +337,10 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       run.stop_reason = "end of samples in search";
       return run;
     }
+    // Blocks that end at nd + 1 and nd + 2 never freeze the gain
+    align_at = nd + 3;
     if (nd + 1 < total) agc_sample(nd + 1);
+    if (nd + 2 < total) agc_sample(nd + 2);
 
     ModelFrame frame;
     frame.nd = nd;
@@ -366,8 +376,8 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       int weak = 0;
       for (long n = nd + 1; n < resume; ++n) {
         reached = n;
-        // The AGC runs on until a block that ends at nd + 2 or later keeps the gain.
-        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n)) {
+        // The AGC runs on until a block that ends at nd + 3 or later keeps the gain.
+        if (frozen_from < 0 && n >= nd + 3 && agc_sample(n)) {
           frozen_from = n + 1;
           for (long k = frozen_from; k < total; ++k) blank[k] = mark[k];
         }
@@ -400,7 +410,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     frame.nc = nc;
     if (probe_only) {
       for (long n = reached + 1; n < resume; ++n) {
-        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n)) frozen_from = n + 1;
+        if (frozen_from < 0 && n >= nd + 3 && agc_sample(n)) frozen_from = n + 1;
       }
       run.probes.push_back(frame);
       n0 = resume;
@@ -422,7 +432,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       }
       if (!prs && resume_at >= 0 && resume_at < total) {
         for (long n = reached + 1; n < resume_at; ++n) {
-          if (frozen_from < 0 && n >= nd + 2 && agc_sample(n)) frozen_from = n + 1;
+          if (frozen_from < 0 && n >= nd + 3 && agc_sample(n)) frozen_from = n + 1;
         }
         run.failed.push_back(frame);
         n0 = resume_at;

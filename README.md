@@ -51,7 +51,7 @@ runs of `top_sync_burst`). The full list is in
 Other targets are `make run-NAME.K` for one run, `make coverage`,
 `make synth TOP=unit`, `make equiv TOP=unit`, `make pnr TOP=unit`,
 `make equiv-routed TOP=unit`, `make gls`, `make gls-rtl`, `make study`,
-`make study-chain`, `make sync-figures`, `make sync-impulse-clean` and
+`make study-chain`, `make sync-figures`, `make sync-impulse-clean`, `make sync-agc-figures` and
 `make model-tonemap-loading`.
 
 ## What works
