@@ -185,26 +185,32 @@ module nks_rx_sync_front #(
 
   // Block alignment after detection
   logic               align_pending;
-  logic [INDEX_W-1:0] align_index;
+  logic [        1:0] align_count;  // writes before the alignment
+  logic [INDEX_W-1:0] align_distance;
   logic               align_now;
-  logic               aligned;  // blocks from the alignment on take single steps
+  logic               aligned;  // blocks from the alignment on only lower the gain
 
-  assign align_now = align_pending && next_index == align_index;
+  assign align_distance = detect_index + INDEX_W'(AGC_ALIGN) - next_index;
+  assign align_now = align_pending && align_count == 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       align_pending <= 1'b0;
-      align_index <= '0;
+      align_count <= '0;
       aligned <= 1'b0;
     end else if (restart) begin
       align_pending <= 1'b0;
       aligned <= 1'b0;
     end else if (detect) begin
       align_pending <= 1'b1;
-      align_index <= detect_index + INDEX_W'(AGC_ALIGN);
-    end else if (stage2 && align_now) begin
-      align_pending <= 1'b0;
-      aligned <= 1'b1;
+      align_count <= align_distance[1:0];
+    end else if (stage2 && align_pending) begin
+      if (align_now) begin
+        align_pending <= 1'b0;
+        aligned <= 1'b1;
+      end else begin
+        align_count <= align_count - 1'b1;
+      end
     end
   end
 
@@ -330,10 +336,9 @@ module nks_rx_sync_front #(
       afe_tick, 2
   ));
 
-  // Detection is known before its third sample is written
+  // Detection is known between two writes and before its third sample is written
   a_align_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) detect |-> detect_index + INDEX_W'(AGC_ALIGN) - next_index <
-                   INDEX_W'(AGC_ALIGN));
+  assert property (@(posedge clk) disable iff (!rst_n) detect |-> !stage2 && align_distance < INDEX_W'(AGC_ALIGN));
 
   a_detect_single :
   assert property (@(posedge clk) disable iff (!rst_n) detect |-> !align_pending && !restart);
