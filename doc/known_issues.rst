@@ -20,9 +20,9 @@ Mapper and shaper
 Receive synchronizer
 --------------------
 
-- ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP frame 0 is received and frame 1 is never recorded, so 1 of 2 frames, although ``make test-rx_sync_tone_above`` finds both frames' timing at unit level. The model chain with this tone detects no frame at 4 of 8 tone phases.
+- ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP a frame fails by the weak rule when the tone's phase at the PPDU's first sample lies from 0.28 to 0.66 of a cycle, because the tone adds the same share to ``X`` at every aligned sample and the crossfade and SYNCM periods then read weak in a row (receive chapter, Correlator). Over two runs B received the 2 of 4 frames outside that range and A neither SACK, with both synchronizers equal to their models on every block, and the model finds 38 of 64 frames over 32 tone phases (``make sync-agc-figures``).
 - Clock-offset estimate under an off-grid tone: with a tone at 21.234567 MHz as strong as the SYNCP the model's estimate ``q`` reads 11,600 to 14,300 on a channel without offset. The synchronizer reads an estimate beyond 200 ppm as 0, which lets ``top_sync_tones`` pass, but an error below that limit would reach the FC symbol unchecked.
-- Gain step after an early detection: at 20 dB SNR a preamble detected 254 samples in can step the gain down by 24 and fail by the weak rule, so the frame is received only by a second detection later in the same preamble (``make run-rx_sync_impulse_boundary.2``). How often this happens over seeds and SNR was not measured.
+- Gain step after detection: a detection followed by a gain step can still fail by the weak rule or a false boundary, in up to 19 of 1,000 frames at 15 dB SNR, and a second detection later in the same preamble then finds the frame, with ``M`` = 2 in 2 of the 35 such frames over seven SNRs (``make sync-agc-figures``, receive chapter). Only sound frames over an ideal channel were run.
 - Correlation reference: ``make test-rx_sync_xcorr`` and ``make test-rx_sync_reference`` write and swap the reference only in the idle time before the first PPDU. At the top level the ``top_review_mask_*`` tests commit masks on both stations while idle and compare both synchronizers with a model whose reference follows each commit, but no run commits while a frame is close, where that model swaps some samples after the unit, when the host reads the commit done.
 - ``top_review_mask_blocks``: with the SYNCP carriers kept in alternate blocks of four, B's synchronizer and its model detect the frame after the first commit 61 samples before the reset mask's reference does, and establish no frame. By reasoning, this reference's correlation has sidelobes above the detection threshold near lags of 64 samples, where the blocks repeat, and the peak is taken only within ``PEAK_SPAN`` (8 samples) of detection. The interface chapter allows such a mask.
 - ``top_review_mask_sparse``: with 10 of the 144 SYNCP carriers kept the preamble carries 11.6 dB less power, so the gain set on it makes B's synchronizer and its model erase the FC symbol as an impulse, and the frame is lost. The interface chapter refuses only a mask that leaves fewer than 128 used carriers.

@@ -201,17 +201,21 @@ still reads about 0.57, and under a tone 10 dB stronger 0.24.
 
 A tone at 9.765625 MHz makes exactly 50 cycles in a SYNCP period, so it adds
 the same share to ``X`` at every aligned sample, with a sign set by its phase
-at the PPDU. Under that tone 10 dB above the SYNCP, with noise 20 dB below the
-SYNCP, the model reads the SYNCP's aligned samples at 0.20 to 0.33, the
-crossfade period at 0.00 to 0.13 and the first SYNCM period at -0.26 to -0.13
-over eight tone phases, against 0.18 for a strong sample. Where the tone's
+at the PPDU. Under that tone 10 dB above the SYNCP this share is, by
+calculation, up to about 0.07 either way, against 0.24 for a SYNCP period and
+0.18 for a strong sample. With noise 20 dB below the SYNCP, where the tone's
 phase at the PPDU's first sample lies from 0.28 to 0.66 of a cycle, the
-crossfade and the SYNCM read weak in a row and the frame fails by the weak
-rule (see `Boundary and frame timing`_). ``make sync-agc-figures`` finds 38 of
-64 frames over 32 tone phases. At unit level ``make test-rx_sync_tone_above``
-receives both PPDUs of each of its two runs. UNITLINE At the top level
-``make test-top_sync_tone_above`` TOPLINE This is a limit of the sign
-correlation under a tone this strong, and the weak rule is kept.
+crossfade period and the first SYNCM period read weak in a row and the frame
+fails by the weak rule (see `Boundary and frame timing`_).
+``make sync-agc-figures`` finds 38 of 64 frames over 32 tone phases. At unit level ``make test-rx_sync_tone_above``
+receives both PPDUs of each of its two runs, and its testbench at seeds 153
+to 156, outside ``make test``, 3 of 8, with the unit equal to the model on
+every block. At the top level ``make test-top_sync_tone_above``, with the tone
+at 0.3 rad at sample 0, and the same run with ``+tone_phase=2300`` (2.3 rad)
+give B the two of four frames at tone phases 0.17 and 0.80 and lose those at
+0.49 and 0.55. A establishes neither SACK, and both synchronizers equal their
+models on every block. This is a limit of the sign correlation under a tone
+this strong, and the weak rule is kept.
 
 The reference is held in two copies, active and shadow. Each sample on the
 shaper's period port (``period_wr_valid``) writes the sign of
