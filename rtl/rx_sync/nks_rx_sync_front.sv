@@ -12,10 +12,10 @@ module nks_rx_sync_front #(
     input logic                    afe_tick,
     input logic signed [ADC_W-1:0] adc_data,
 
-    input logic agc_run,    // AGC runs and blank bits stay clear, else the gain is frozen
+    input logic agc_run,  // AGC runs and blank bits stay clear, else the gain is frozen
     input logic agc_pause,  // with afe_tick: the AGC skips this sample (priority slots)
-    input logic restart,    // the next sample starts a new search
-    input logic detect,     // pulse, detection at detect_index
+    input logic restart,  // the next sample starts a new search
+    input logic detect,  // pulse, detection at detect_index
     input logic [INDEX_W-1:0] detect_index,
 
     output logic [GAIN_W-1:0] afe_gain,
@@ -184,11 +184,11 @@ module nks_rx_sync_front #(
   logic [    INDEX_W-1:0] block_end_index;
 
   // Block alignment after detection
-  logic               align_pending;
-  logic [        1:0] align_count;  // writes before the alignment
-  logic [INDEX_W-1:0] align_distance;
-  logic               align_now;
-  logic               aligned;  // blocks from the alignment on only lower the gain
+  logic                   align_pending;
+  logic [            1:0] align_count;  // writes before the alignment
+  logic [    INDEX_W-1:0] align_distance;
+  logic                   align_now;
+  logic                   aligned;  // blocks from the alignment on only lower the gain
 
   assign align_distance = detect_index + INDEX_W'(AGC_ALIGN) - next_index;
   assign align_now = align_pending && align_count == 0;
@@ -203,7 +203,7 @@ module nks_rx_sync_front #(
       aligned <= 1'b0;
     end else if (detect) begin
       align_pending <= 1'b1;
-      align_count <= align_distance[1:0];
+      align_count   <= align_distance[1:0];
     end else if (stage2 && align_pending) begin
       if (align_now) begin
         align_pending <= 1'b0;
@@ -332,9 +332,7 @@ module nks_rx_sync_front #(
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && afe_tick |-> ##2 write_en);
 
   a_write_from_tick :
-  assert property (@(posedge clk) disable iff (!rst_n) write_en |-> $past(
-      afe_tick, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) write_en |-> $past(afe_tick, 2));
 
   // Detection is known between two writes and before its third sample is written
   a_align_ahead :
