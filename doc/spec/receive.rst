@@ -37,6 +37,7 @@ Name                         Value       Use
 ``IMPULSE_BLOCK``            64          samples per erasure flag
 ``INFO_LIMIT``               10,240      samples after the FC window for frame info
 ``TAIL_HOLD``                2,048       samples from a frame's end to the next search
+``RESUME_DELAY``             8           samples from a failing sample to the next search
 ============================ =========== =============================================
 
 Sample buffer
@@ -113,60 +114,49 @@ shows, and far below the SNR that 4096-QAM at rate 8/9 needs. The FFT's own
 rounding noise does not scale with the input, so at this level it is about
 52 to 55 dB below the top mode's bins (FFT chapter).
 
-After detection at ``nd`` the AGC takes samples ``nd + 1`` and ``nd + 2`` as
-in search, but a block that ends there does not freeze the gain. At sample
-``nd + 3`` the block in progress is dropped and a new block starts with that
-sample, unless a gain change is settling. From then on the gain only comes
-down. A block with ``d >= -1`` keeps the gain, and a block with ``d < -1``
-changes it by ``(3 * d) >> 1``, never doubled. The AGC runs until a block
-keeps the gain. The gain is then frozen, and samples after that block's last
-sample carry blank bits. It stays frozen
+After detection at ``nd`` the AGC runs on until the first block that ends at
+sample ``nd + 3`` or later keeps the gain, also while a failed frame waits
+for its next search. The correlator's result for ``nd`` comes a little over
+three samples after ``nd`` is taken, so a block that ends before ``nd + 3``
+still counts as a block of the search. The gain is then frozen, and
+samples after that block's last sample carry blank bits. It stays frozen
 through the frame and search starts again from the frozen value. ``ng``
 denotes the last sample of the block after which the gain last changed in
 the current search, or ``n0 - 16`` if it did not change.
 
 Detection often fires about 255 samples into a preamble, whose first 256
 samples are the window's ramp, 12 dB weaker than the SYNCP. The block in
-progress then holds mostly the idle medium and the ramp. When the gain froze
-on such a block, a preamble more than about 12 dB above the idle medium stayed
-clipped, its 16-sample power reached the impulse threshold, every averaged
-period was left out and the frame was lost. This is why the block starts
-again after detection. The doubled step is left out after detection because
-on a preamble that is high but barely clipped it overshoots by about 10 dB,
-and the step that corrects it can come too late for four averaged periods.
-The gain is not raised after detection, because the last block before
-detection kept the gain and the preamble only adds power to the idle medium.
-A block after a late detection can instead hold the SYNCP/SYNCM crossfade,
-whose weakest 512 samples carry 5.2 dB less power than a SYNCP period, and
-raising the gain on it would leave it unfrozen at the boundary.
+progress then holds mostly the idle medium and the ramp, and when it keeps
+the gain, a preamble more than about 12 dB above the idle medium stays
+clipped. Its 16-sample power reaches the impulse threshold, every averaged
+period is left out and the frame is lost (two lost frames at 12.5 dB in the
+figures below were traced to this). When the block steps the gain
+instead, ``X`` sums periods taken at two gains and can read weak twice or take
+a false boundary before the gain is frozen, and a second detection later in
+the same preamble must find the frame.
 
 ``make sync-agc-figures`` sends 1,000 sound frames at each SNR through the
 channel, converter and synchronizer models, at a preamble level drawn from
 -20 to +10 dB against 0 dB gain, with the noise as the idle medium before it.
 A frame is found when ``F`` lies within 24 samples of 32 before its start.
-The table gives the rule above and, for comparison, the rule before it, under
-which the AGC ran on in the block in progress and the gain froze on the first
-block that ended at ``nd + 2`` or later and kept it.
 
-======== ====================== ====================== ======================
-SNR      Frames lost            Found with ``M`` < 4   First detection failed
-======== ====================== ====================== ======================
-10 dB    0 (before 0)           0 (before 0)           1 (before 1)
-12.5 dB  0 (before 18)          0 (before 4)           11 (before 31)
-15 dB    0 (before 5)           0 (before 7)           19 (before 50)
-17.5 dB  0 (before 0)           1 (before 1)           3 (before 38)
-20 dB    0 (before 0)           1 (before 0)           1 (before 12)
-25 dB    0 (before 0)           0 (before 0)           0 (before 0)
-30 dB    0 (before 0)           2 (before 0)           0 (before 0)
-======== ====================== ====================== ======================
+======== ============ ===================== ======================
+SNR      Frames lost  Found with ``M`` < 4  First detection failed
+======== ============ ===================== ======================
+10 dB    0            0                     1
+12.5 dB  17           4                     30
+15 dB    5            7                     50
+17.5 dB  0            1                     38
+20 dB    0            0                     12
+25 dB    0            0                     0
+30 dB    0            0                     0
+======== ============ ===================== ======================
 
-Every first detection that failed under the rule above did so after a gain
-step, because ``X`` then sums periods taken at two gains and can read weak
-twice or take a false boundary before the gain is frozen. A second detection
-later in the same preamble found each of those frames, one of them at 17.5 dB
-and one at 20 dB with ``M`` = 2. The two frames at 30 dB with ``M`` = 2 were
-detected 1,278 samples in, held by ``AGC_HOLD`` after the gain came down from
-63, and the block after detection lowered the gain by one step of 3.
+We tried a rule that drops the block in progress at ``nd + 3`` and after
+detection only lowers the gain, in single steps. In the model it lost none of
+these frames and left ``M`` < 4 in at most 2 of 1,000 at any SNR. The rule was
+not taken, because under the bursts of ``make test-rx_sync_lost`` its slower
+steps kept the gain moving past the boundary.
 
 Correlator
 ----------
@@ -207,10 +197,10 @@ calculation, up to about 0.07 either way, against 0.24 for a SYNCP period and
 phase at the PPDU's first sample lies from 0.28 to 0.66 of a cycle, the
 crossfade period and the first SYNCM period read weak in a row and the frame
 fails by the weak rule (see `Boundary and frame timing`_).
-``make sync-agc-figures`` finds 38 of 64 frames over 32 tone phases. At unit level ``make test-rx_sync_tone_above``
-receives both PPDUs of each of its two runs, and its testbench at seeds 153
-to 156, outside ``make test``, 3 of 8, with the unit equal to the model on
-every block. At the top level ``make test-top_sync_tone_above``, with the tone
+``make sync-agc-figures`` finds 38 of 64 frames over 32 tone phases. At unit
+level ``make test-rx_sync_tone_above`` receives both PPDUs of each of its two
+runs, and its testbench at seeds 153 to 156, outside ``make test``, 3 of 8,
+with the unit equal to the model on every block. At the top level ``make test-top_sync_tone_above``, with the tone
 at 0.3 rad at sample 0, and the same run with ``+tone_phase=2300`` (2.3 rad)
 give B the two of four frames at tone phases 0.17 and 0.80 and lose those at
 0.49 and 0.55. A establishes neither SACK, and both synchronizers equal their
@@ -348,11 +338,19 @@ A frame needs the boundary and a frozen gain.
 The unit gives each frame a frame ID, counting from 0 after reset and by one
 per frame (8 bits, wrapping), and keeps it for every block of the frame.
 
-A failure (no boundary, no ``M``, a gain not frozen by the time the boundary
-is found) returns the unit to search. So does a PRS slot's detection once its
-probe result is known. The new ``n0`` is then the first sample whose
-``afe_tick`` comes in or after the cycle in which the unit decides, which for
-the probe depends on the FFT's timing.
+A frame fails at the sample that decides it. That is the aligned sample at
+which the weak rule or ``BOUNDARY_PERIODS`` ends the boundary search, or
+``nc`` when the gain is not frozen by then (no block that ended from
+``nd + 3`` to ``nc`` kept it), when no ``M`` applies, or when no averaged
+period is kept (see `Preamble block`_). Search starts again ``RESUME_DELAY``
+samples after the deciding sample. In between, the correlator's results are
+not used, carrier sense stays high and the AGC runs on as after detection.
+The delay is longer than the correlator's latency, so the sample of the return
+does not depend on the unit's cycle timing. A PRS slot's detection returns to
+search once its probe result is known, with the first sample whose
+``afe_tick`` comes in or after the cycle in which the unit decides, which
+depends on the FFT's timing. The States section lists the next search of
+every outcome.
 
 Preamble block
 --------------
@@ -411,9 +409,9 @@ and the estimate in units of ``2^-24`` samples per sample is
 ``q = -sign(Num) * floor(2^16 * |Num| / Den')``,
 
 or 0 when ``M = 1``, ``Den = 0`` or ``|q|`` would exceed 3,355 (200 ppm). An
-estimate that large comes from an interferer, not from a clock (an off-grid
-tone as strong as the SYNCP gives 700 to 850 ppm), and reading windows at that
-offset would spoil every payload symbol. The central difference ``g`` reads low at
+estimate that large comes from an interferer, not from a clock (see `Estimate
+under tones`_), and reading windows at that offset would spoil every payload
+symbol. The central difference ``g`` reads low at
 the upper SYNCP carriers, by a factor of 1.407 over carriers ``8m`` for ``m``
 = 10 to 153, and ``Den'`` is ``Den`` times 1.40625 to correct it.
 
@@ -423,6 +421,102 @@ later in the stream. ``q`` is signed 16 bits, and 40 ppm is about 671. The
 division is done by a sequential divider, one quotient bit a cycle. ``q``
 goes to the channel estimator on ``sco_q`` with a one-cycle ``sco_valid``
 before the preamble block's first sample.
+
+Estimate under tones
+~~~~~~~~~~~~~~~~~~~~
+
+A tone on the carrier grid repeats every period, so it adds nothing to
+``Num``, but it adds its own slope to ``Den`` and scales ``q`` down. A tone
+off the grid turns from one period to the next and adds to both the
+difference and ``g``, and their product does not average out over a period.
+
+``make sync-sco-study`` runs the synchronizer model over preambles with one
+tone or two, each 0, -10 or -20 dB against the SYNCP's total power. The single
+tones lie on the grid, a quarter and a half of the grid spacing above it (at
+5.078125, 13.28125, 21.2890625 and 27.34375 MHz), and at 21.234567 MHz. The
+two tones are at 9.87 and 21.234567 MHz. Each set is run without noise and
+with white noise 20 and 10 dB below the SYNCP, over the ideal channel and the
+three taps of the loopback tests (1, 0.3 and -0.12 at 0, 9 and 23 samples), at
+0, +-40 and +-150 ppm, with six preambles a case. The study takes ``q`` from
+the last four and the last two averaged periods, by the rule above and by
+these candidates:
+
+- Reference slope. The weight ``g(i, p-1)`` of ``Num`` is replaced by
+  ``w(i) = (c[k+1] - c[k-1]) / 2``, where ``c`` is the correlation reference
+  (+1 or -1 a sample) and ``k = (i + 224) mod 512`` is the reference sample
+  that period sample ``i`` meets at the correlation peak, and ``Den`` becomes
+  the sum of ``g(i, p-1) w(i)``. To first order the difference is the offset
+  times the slope on any channel, so the ratio keeps its meaning while the
+  tone no longer meets itself. The SYNCP's own central difference, or its
+  sign, as the weight did no better.
+- Tone regression. With four periods, the middle pair's difference less its
+  least-squares fit on the second difference ``x(i,3) - 3x(i,2) + 3x(i,1) -
+  x(i,0)``, which holds a tone but no SYNCP, with the reference slope as the
+  weight.
+- Carrier phases. A 512-point transform of each period at the SYNCP carriers,
+  with or without a Hann window, the turn of each carrier between successive
+  periods, the median of the offsets that the carriers give (weighted by
+  ``m^2``), and a least-squares fit over the carriers within three robust
+  deviations of that median.
+
+The largest error ``|q - q_true|`` over the cases of each row, in units of
+``2^-24`` (168 is 10 ppm), with four periods:
+
+================ ====== ======= ======= ========= ========== ======== ========
+Tones            Noise  Rule,   Rule    Reference Tone       Carrier  Carrier
+                        no      as      slope     regression phases   phases,
+                        limit   built                                 no
+                                                                      window
+================ ====== ======= ======= ========= ========== ======== ========
+none             none        61      59        42        240        5        1
+none             20 dB      194     192     1,568      1,591      222      155
+none             10 dB      624     624       586        608      852      670
+on grid, 0 dB    none       375     377       393        874        9        4
+on grid, 0 dB    20 dB      384     383       649        580      315      244
+off grid, 0 dB   none    16,398   4,353     3,995      1,303       14      882
+off grid, 0 dB   20 dB   16,185   4,365     3,553        854      372      920
+off grid, -10 dB none     3,885   3,886     2,012      1,392       16      245
+off grid, -10 dB 20 dB    3,948   3,950     1,318        830      440      325
+off grid, -20 dB none       595     594     4,446      3,593       11       79
+off grid, -20 dB 20 dB      693     692     4,504      2,938      397      247
+two, 0 dB        none    15,714   2,517     1,668      2,105       14    1,615
+two, 0 dB        20 dB   15,639   2,517     1,544      2,377      232    1,395
+two, -10 dB      none     4,095   4,097       572        671       13      266
+================ ====== ======= ======= ========= ========== ======== ========
+
+"Off grid" is the worst of the quarter-bin, half-bin and 21.234567 MHz tones.
+With two periods every error is larger. The rule is off by up to 17,300 under
+an off-grid tone at 0 dB, and the carrier phases by up to 27 without noise.
+A preamble that the model did not find, or whose ``F`` lies more than 16
+samples from 32 before the PPDU's first sample, is left out of the figures.
+There were 97 such preambles of 7,740, and 94 of them had a clock offset
+(known issues).
+
+The reference slope takes the tone's square out of ``Num``, but not its
+product with the weight. Every off-grid tone between 2 and 30 MHz lies within
+half a grid step of a SYNCP carrier, which the weight holds. Some preambles with a weak tone
+on the grid, where the tone adds nothing to the difference, also gave errors above 10,000 with
+the reference weights, which was not investigated further. The tone regression
+removes a single tone at 0 ppm without noise (to within 12 on both channels),
+but with the offsets it is still off by up to 1,303 under one tone and 2,105
+under two.
+Only the carrier phases with the window stay within 168 of the true offset
+under every tone set without noise, because the median leaves out the few
+carriers that the tone reaches.
+
+No rule holds 168 with the noise 10 dB below the SYNCP, with or without a
+tone, and at that noise the carrier phases are worse than the rule without a
+tone (852 against 624). The carrier phases also need a transform of every
+period at 144 carriers before the preamble block, which the unit does not
+have. We therefore keep the rule. We also keep the 200 ppm limit, because
+a real offset is at most 150 ppm (2,517), while an off-grid tone as strong as
+the SYNCP gives errors up to 16,400 without it. The limit does not catch every
+error. As built, the estimate is off by up to 3,886 under an off-grid tone
+10 dB below the SYNCP and by up to 4,353 under a half-bin tone as strong as it
+(where the rule reads up to 977 at 0 ppm without noise), and such an
+estimate reaches the windows. A real offset under a tone that drives the
+estimate past the limit is left to the channel estimator
+(``make test-rx_sync_tone_sco``, known issues).
 
 FFT windows
 -----------
@@ -766,8 +860,9 @@ whose ``frame_id`` is the frame's own. Tokens of other frames are ignored.
 
 A token that has not arrived when sample ``W_fc + INFO_LIMIT`` has been
 written ends the frame without payload, and search starts again with sample
-``W_fc + INFO_LIMIT + 1``. No ``frame_end`` is strobed. Instead ``frame_drop``
-is high for one cycle with the frame's ID on ``frame_drop_id``, so that the
+``W_fc + INFO_LIMIT + 1``. A token in the cycle of that write, the second
+after its ``afe_tick``, is still taken. No ``frame_end`` is strobed. Instead
+``frame_drop`` is high for one cycle with the frame's ID on ``frame_drop_id``, so that the
 top level stops counting the frame in flight. A token that comes later is
 ignored. The first payload
 window then still lies inside the buffer for any ``gi``.
@@ -853,9 +948,10 @@ detection outside a PRS slot, and is high at the ``afe_tick`` of sample
 with ``sample_offset`` and ``h`` of the last payload window (of the FC window
 when ``sym_count`` is 0), so only the slip moves it and the shift does not.
 ``frame_end`` is high for one cycle, with the frame's ID on ``frame_end_id``,
-in the cycle of the ``afe_tick`` that follows that sample, or as soon as the
-last window has been started if frame information came so late that the last
-window starts after the frame's last sample.
+in the cycle of the ``afe_tick`` that follows that sample. Frame information
+can come so late that the frame's last sample has passed. ``frame_end`` then
+comes in the cycle after the last window's ``bank_take``, or for a SACK in
+the second cycle after the token. Carrier sense falls with ``frame_end``.
 
 Search starts again with sample ``frame last + 1 + TAIL_HOLD``, which lets the
 last window go into the FFT before a probe block can queue behind it. The
@@ -878,9 +974,30 @@ frame        preamble block, FC window, frame-info wait, payload windows,
              tail hold
 ============ ===============================================================
 
-A return to search sets ``n0`` to the next sample as stated above, so nothing
-before it reaches the correlator or the AGC. A block that is partly in the FFT
-when the unit returns to search is completed first.
+A return to search sets ``n0`` as the table below gives, so nothing before it
+reaches the correlator or the AGC. A block that is partly in the FFT when the
+unit returns to search is completed first. After a failure or a drop, carrier
+sense is low from the ``afe_tick`` of ``n0``. At a frame's end it falls with
+``frame_end`` (see `Carrier sense and end of frame`_), and after a failed
+FC's token in the second cycle after the token.
+
+=============================== ========================= =============================================
+Outcome                         Decided at                ``n0`` of the next search
+=============================== ========================= =============================================
+weak rule, no boundary          aligned sample ``q``      ``q + RESUME_DELAY``
+gain not frozen by ``nc``,      ``nc``                    ``nc + RESUME_DELAY``
+no ``M``
+no averaged period kept         ``nc``                    ``nc + RESUME_DELAY``
+``fc_fail``                     frame-info token          first sample whose ``afe_tick`` comes in or
+                                                          after the cycle after the token
+SACK information after          frame-info token          as for ``fc_fail``
+``frame last + TAIL_HOLD``
+no frame information            ``W_fc + INFO_LIMIT``     ``W_fc + INFO_LIMIT + 1``
+(``frame_drop``)
+frame end                       frame last                ``frame last + 1 + TAIL_HOLD``
+PRS slot's detection            probe result              first sample whose ``afe_tick`` comes in or
+                                                          after the cycle of the decision
+=============================== ========================= =============================================
 
 FFT port
 --------
@@ -985,7 +1102,10 @@ The unit testbench runs the reference model's synchronizer
 the frame information and the reference port's writes at the samples where
 the unit got them, and compares the gain at every ``afe_tick``, every block
 that enters the FFT (token and all 4,096 samples on both rails), every
-``sco_q``, every ``frame_end`` and every ``frame_drop``. It also runs its own
+``sco_q``, the cycle of every ``frame_end`` and every ``frame_drop``, every
+carrier-sense span and the first sample of every search, to the end of the
+run. The testbench takes the first sample of a search from the unit's sample
+write, where it is marked. It also runs its own
 coding of this chapter's decisions, written separately, and compares the unit
 with that too. Where a PRS's probe decides, search restarts at a sample that
 depends on the FFT's timing, which the testbench reads from the unit. The
@@ -1047,6 +1167,19 @@ Test                         Checks
 ``rx_sync_late``             Frame information that never comes: search restarts after
                              ``W_fc + INFO_LIMIT`` with one ``frame_drop`` of the frame's ID,
                              and the next frame against the chapter.
+``rx_sync_late_info``        A SACK's frame information after the ``afe_tick`` of sample
+                             ``frame last + TAIL_HOLD`` less one, of that sample and of the
+                             next, and once in the tick's own cycle. A data frame's after
+                             the tick of ``W_fc + INFO_LIMIT`` less one, of that sample (two
+                             and three cycles after it) and of the next. Its tail hold ends
+                             after that deadline (1,051 samples after it at GI 556), so its
+                             information cannot come later. Then a second frame, all
+                             against the chapter.
+``rx_sync_lost``             A frame whose level rises 3.5 to 6 dB a period from detection,
+                             so no block keeps the gain by ``nc``, and one with a 30 dB burst
+                             in each averaged period. Each is lost with carrier sense and
+                             the search ending ``RESUME_DELAY`` after ``nc``, and the next
+                             frame received, all against the chapter.
 ``rx_sync_reference``        A reference for a notched mask written into the shadow copy, the
                              active copy overwritten with inverted signs, ``mask_swap``, and
                              the new shadow overwritten again, all before the first PPDU:

@@ -20,7 +20,6 @@ module nks_rx_sync_ctrl #(
     // Front end
     output logic                 agc_run,
     output logic                 restart,
-    output logic                 agc_detect,
     input  logic                 gain_changed,
     input  logic                 gain_kept,
     input  logic [  INDEX_W-1:0] change_index,
@@ -30,16 +29,16 @@ module nks_rx_sync_ctrl #(
     input  logic [NUM_FLAGS-1:0] impulse_flags,
 
     // Correlator and probe
-    output logic               corr_enable,
-    input  logic               corr_valid,
-    input  logic [INDEX_W-1:0] corr_index,
-    input  logic signed [CORR_W-1:0] corr_value,
-    input  logic               corr_positive,
-    input  logic               corr_strong,
-    input  logic               corr_detect,
-    input  logic               preamble_ready,
-    input  logic               probe_result_valid,
-    input  logic               probe_result_pass,
+    output logic                      corr_enable,
+    input  logic                      corr_valid,
+    input  logic        [INDEX_W-1:0] corr_index,
+    input  logic signed [ CORR_W-1:0] corr_value,
+    input  logic                      corr_positive,
+    input  logic                      corr_strong,
+    input  logic                      corr_detect,
+    input  logic                      preamble_ready,
+    input  logic                      probe_result_valid,
+    input  logic                      probe_result_pass,
 
     // Averaging
     output logic                     capture_en,
@@ -52,16 +51,16 @@ module nks_rx_sync_ctrl #(
     input  logic signed [      15:0] avg_q,
 
     // Feeder
-    output logic                  feed_start,
-    output logic                  feed_from_buffer,
-    output logic     [ADDR_W-1:0] feed_start_addr,
-    output logic     [       2:0] feed_shift,
-    output logic signed [15:0] feed_q,
-    output logic signed [12:0] feed_distance,
-    output logic feed_period,
-    output fft_tok_t              feed_tok,
-    input  logic                  feed_busy,
-    input  logic                  window_read,       // a window sample is read from the buffer
+    output logic                     feed_start,
+    output logic                     feed_from_buffer,
+    output logic        [ADDR_W-1:0] feed_start_addr,
+    output logic        [       2:0] feed_shift,
+    output logic signed [      15:0] feed_q,
+    output logic signed [      12:0] feed_distance,
+    output logic                     feed_period,
+    output fft_tok_t                 feed_tok,
+    input  logic                     feed_busy,
+    input  logic                     window_read,       // a window sample is read from the buffer
 
     // Frame information and the estimator's banks
     input  logic       frame_valid,
@@ -97,6 +96,7 @@ module nks_rx_sync_ctrl #(
   localparam logic [INDEX_W-1:0] INFO_LIMIT = INDEX_W'(10240);
   localparam logic [INDEX_W-1:0] FRAME_TAIL = INDEX_W'(4591);  // window start to last frame sample
   localparam logic [INDEX_W-1:0] TAIL_HOLD = INDEX_W'(2048);  // search waits for the last window read
+  localparam logic [INDEX_W-1:0] RESUME_DELAY = INDEX_W'(8);  // deciding sample to n0 after a failure
   localparam logic [INDEX_W-1:0] READ_LEAD = INDEX_W'(8);  // read range before a block's first sample
   localparam logic [INDEX_W-1:0] READ_REACH = INDEX_W'(4103);  // last sample of the read range
   localparam int unsigned AGC_SETTLE = 16;
@@ -215,30 +215,33 @@ module nks_rx_sync_ctrl #(
     FR_DROP
   } frame_state_e;
 
-  state_e                                 state;
-  probe_state_e                           probe_state;
-  edge_state_e                            edge_state;
-  frame_state_e                           frame_state;
+  state_e state;
+  probe_state_e probe_state;
+  edge_state_e edge_state;
+  frame_state_e frame_state;
 
-  index_t                                 detect_index;  // nd
-  index_t                                 edge_index;  // next aligned sample, nc once found
-  index_t                                 peak_index;  // np
-  logic signed  [             CORR_W-1:0] peak_value;
-  logic         [       EDGE_COUNT_W-1:0] edge_count;  // aligned samples tested
-  logic                                   edge_weak;  // the last aligned sample was weak
-  logic                                   prs_mode;
-  logic                                   probe_pass;
-  logic                                   agc_frozen;
-  logic         [      nks_pkg::GI_W-1:0] frame_fc_gi;
-  logic         [nks_pkg::FRAME_ID_W-1:0] frame_id;
-  logic         [nks_pkg::FRAME_ID_W-1:0] next_frame_id;
-  index_t                                 frame_start;  // F
-  logic         [                    1:0] periods_log2;
-  logic         [                    3:0] periods_keep;
-  logic signed  [                   15:0] q;
+  index_t detect_index;  // nd
+  index_t edge_index;  // next aligned sample, nc once found
+  index_t peak_index;  // np
+  logic signed [CORR_W-1:0] peak_value;
+  logic [EDGE_COUNT_W-1:0] edge_count;  // aligned samples tested
+  logic edge_weak;  // the last aligned sample was weak
+  logic prs_mode;
+  logic probe_pass;
+  logic agc_frozen;
+  index_t frozen_index;  // last sample of the block that kept the gain
+  logic leaving;  // a failed frame waits for n0
+  index_t resume_index;  // n0 after a failure
+  logic [nks_pkg::GI_W-1:0] frame_fc_gi;
+  logic [nks_pkg::FRAME_ID_W-1:0] frame_id;
+  logic [nks_pkg::FRAME_ID_W-1:0] next_frame_id;
+  index_t frame_start;  // F
+  logic [1:0] periods_log2;
+  logic [3:0] periods_keep;
+  logic signed [15:0] q;
 
   // Frame information, of which the unit keeps only what places the payload windows
-  logic                                   unused_frame_fields;
+  logic unused_frame_fields;
   assign unused_frame_fields = ^frame_tok;
 
   nks_pkg::frame_type_e info_type;
@@ -322,6 +325,13 @@ module nks_rx_sync_ctrl #(
   logic   hold_ok;
   index_t since_gain;
 
+  // The gain counts as frozen at nc only for a block that ended by nc
+  logic   frozen_at_edge;
+  logic   kept_after_detect;
+
+  assign frozen_at_edge = agc_frozen && reached(edge_index, frozen_index);
+  assign kept_after_detect = gain_kept && reached(written, detect_index + index_t'(3));
+
   assign since_gain = corr_index - gain_index;
   assign hold_ok = !gain_recent || $signed(since_gain) >= $signed(index_t'(AGC_HOLD));
   // In the cycle of a restart the live flag still belongs to the old search.
@@ -370,10 +380,10 @@ module nks_rx_sync_ctrl #(
       index_t'({choose_log2 == 2'd2, choose_log2 == 2'd1, choose_log2 == 2'd0, 9'd0});
 
   for (genvar p = 0; p < MAX_PERIODS; p++) begin : g_period_hit
-    index_t            period_first;
-    logic [FLAG_W-1:0] hit_first;
-    logic [FLAG_W-1:0] hit_span;
-    logic [NUM_FLAGS-1:0] hit_mask;
+    index_t                 period_first;
+    logic   [   FLAG_W-1:0] hit_first;
+    logic   [   FLAG_W-1:0] hit_span;
+    logic   [NUM_FLAGS-1:0] hit_mask;
 
     assign period_first = average_first + index_t'(p * 512);
     assign hit_first    = period_first[6+:FLAG_W];
@@ -401,6 +411,9 @@ module nks_rx_sync_ctrl #(
       prs_mode <= 1'b0;
       probe_pass <= 1'b0;
       agc_frozen <= 1'b0;
+      frozen_index <= '0;
+      leaving <= 1'b0;
+      resume_index <= '0;
       frame_fc_gi <= '0;
       frame_id <= '0;
       next_frame_id <= '0;
@@ -469,6 +482,7 @@ module nks_rx_sync_ctrl #(
             prs_mode <= prs_history[2];
             frame_fc_gi <= fc_gi;
             agc_frozen <= 1'b0;
+            leaving <= 1'b0;
             // Only a PRS is probed. A preamble raises carrier sense at once and
             // is confirmed by its boundary.
             probe_state <= prs_history[2] ? PROBE_CAPTURE : PROBE_KNOWN;
@@ -484,8 +498,13 @@ module nks_rx_sync_ctrl #(
 
         // ---------------------------------------------------------------------
         ST_DETECTED: begin
-          // The AGC runs on until a block keeps the gain
-          if (gain_kept) agc_frozen <= 1'b1;
+          // The AGC runs on until a block that ends at nd + 3 or later keeps the gain.
+          // A kept block is reported two cycles after its last write, so written
+          // then holds its last sample.
+          if (kept_after_detect && !agc_frozen) begin
+            agc_frozen   <= 1'b1;
+            frozen_index <= written;
+          end
 
           // Probe block: the period after detection, eight times into the FFT.
           // Detection can come a few hundred samples into a preamble, so the
@@ -555,17 +574,28 @@ module nks_rx_sync_ctrl #(
             endcase
           end
 
-          // Outcome, once the probe result is known
-          if (probe_state == PROBE_KNOWN) begin
-            if (!probe_pass || prs_mode || edge_state == EDGE_FAILED) begin
+          // Outcome, once the probe result is known. A failed frame returns to
+          // search with the sample RESUME_DELAY after the one that decided, in
+          // the cycle after written reaches the sample before it.
+          if (leaving) begin
+            if (reached(written, resume_index - 1'b1)) begin
               state   <= ST_SEARCH;
               restart <= 1'b1;
               cs_busy <= 1'b0;
+              leaving <= 1'b0;
+            end
+          end else if (probe_state == PROBE_KNOWN) begin
+            if (!probe_pass || prs_mode) begin
+              state   <= ST_SEARCH;
+              restart <= 1'b1;
+              cs_busy <= 1'b0;
+            end else if (edge_state == EDGE_FAILED) begin
+              leaving <= 1'b1;
+              resume_index <= edge_index + RESUME_DELAY;
             end else if (edge_state == EDGE_FOUND) begin
-              if (!choose_ok || !agc_frozen || choose_keep == '0) begin
-                state   <= ST_SEARCH;
-                restart <= 1'b1;
-                cs_busy <= 1'b0;
+              if (!choose_ok || !frozen_at_edge || choose_keep == '0) begin
+                leaving <= 1'b1;
+                resume_index <= edge_index + RESUME_DELAY;
               end else begin
                 state <= ST_FRAME;
                 frame_state <= FR_AVERAGE;
@@ -627,7 +657,7 @@ module nks_rx_sync_ctrl #(
               unique case (drift_step)
                 3'd0: begin
                   drift_product <= q * $signed({1'b0, drift_distance});
-                  window_shift <= (window_gi < UNTAPERED_GI) ? shift_difference[1+:SHIFT_W] : '0;
+                  window_shift  <= (window_gi < UNTAPERED_GI) ? shift_difference[1+:SHIFT_W] : '0;
                 end
                 3'd1: drift <= drift + DRIFT_W'(drift_product);
                 3'd2: drift_whole <= drift_rounded[DRIFT_W-1:24];
@@ -682,7 +712,14 @@ module nks_rx_sync_ctrl #(
               end
             end
             FR_INFO: begin
-              if (frame_valid && frame_tok.frame_id == frame_id) begin
+              // A token in the cycle after sample W_fc + INFO_LIMIT is written comes too late
+              if (reached(written, fc_nominal + INFO_LIMIT)) begin
+                state <= ST_SEARCH;
+                restart <= 1'b1;
+                cs_busy <= 1'b0;
+                frame_drop <= 1'b1;
+                frame_drop_id <= frame_id;
+              end else if (frame_valid && frame_tok.frame_id == frame_id) begin
                 info_type <= frame_tok.frame_type;
                 info_gi <= frame_tok.gi;
                 info_sym_count <= frame_tok.sym_count;
@@ -701,12 +738,6 @@ module nks_rx_sync_ctrl #(
                   window_is_fc <= 1'b0;
                   frame_state <= FR_PAY_DRIFT;
                 end
-              end else if (reached(written, fc_nominal + INFO_LIMIT)) begin
-                state <= ST_SEARCH;
-                restart <= 1'b1;
-                cs_busy <= 1'b0;
-                frame_drop <= 1'b1;
-                frame_drop_id <= frame_id;
               end
             end
             FR_END: begin
@@ -745,7 +776,6 @@ module nks_rx_sync_ctrl #(
   end
 
   assign agc_run = state == ST_SEARCH || (state == ST_DETECTED && !agc_frozen);
-  assign agc_detect = detect_now;
   assign capture_en = state == ST_DETECTED && probe_state == PROBE_CAPTURE && corr_valid;
   assign corr_enable = state != ST_FRAME;
 
@@ -773,6 +803,24 @@ module nks_rx_sync_ctrl #(
   a_probe_result_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       probe_result_valid |-> state == ST_DETECTED && probe_state == PROBE_WAIT);
+
+  // The front end reports a kept block two cycles after the block's last write
+  a_kept_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_kept |-> $past(write_en, 2));
+
+  // Detection is taken before a block ending at nd + 3 can report that it kept the gain
+  a_detect_before_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) detect_now |-> !reached(
+      written, corr_index + index_t'(3)
+  ));
+
+  // A failure is decided before its restart is due
+  a_resume_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      leaving
+  ) |-> !reached(
+      written, resume_index - 1'b1
+  ));
 
   a_gain_frozen_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_FRAME && $past(
