@@ -38,6 +38,7 @@ struct Options {
   int modes_listed = 0;
   int top_runs = 0;
   int top_listed = 0;
+  int sample_listed = 0;  // runs of top_modes_sample that the Makefile lists
 };
 
 int int_arg(const char *arg, const char *prefix, int fallback) {
@@ -57,6 +58,7 @@ Options options_from_args(int argc, char **argv) {
     options.modes_listed = int_arg(argv[k], "--modes-listed=", options.modes_listed);
     options.top_runs = int_arg(argv[k], "--top-runs=", options.top_runs);
     options.top_listed = int_arg(argv[k], "--top-listed=", options.top_listed);
+    options.sample_listed = int_arg(argv[k], "--sample-listed=", options.sample_listed);
   }
   return options;
 }
@@ -293,6 +295,47 @@ void check_pairs(Checker &check, const Options &options) {
                "and top_modes_single only.\n", needed.size(), missing);
 }
 
+// THE SAMPLE
+
+// top_modes_sample must hold distinct runs of the whole product, none of the
+// map with one loaded carrier, and every other level of every factor, and
+// the Makefile must list each of them.
+void check_sample(Checker &check, const Options &options) {
+  const Plan plan = full_plan();
+  const std::vector<int> runs = sample_runs(kSampleSeed, kSampleRuns);
+  check.check(options.sample_listed == int(runs.size()),
+              "the Makefile lists " + std::to_string(options.sample_listed) + " runs of top_modes_sample, the sample has " +
+                  std::to_string(runs.size()));
+  check.check(std::set<int>(runs.begin(), runs.end()).size() == runs.size(), "the sample repeats a run");
+
+  std::map<std::pair<int, int>, int> seen;
+  long samples = 0;
+  for (int r : runs) {
+    if (!check.check(r >= 0 && r < int(plan.runs.size()), "sample run " + std::to_string(r) + " is not in the product")) {
+      continue;
+    }
+    const FrameSetting &s = plan.runs[size_t(r)].frames.front();
+    check.check(s.robo != Robo::off || s.map != kSingleMap,
+                "sample run " + std::to_string(r + 1) + " has the map with one loaded carrier");
+    const std::vector<int> level = s.levels();
+    for (int f = 0; f < kFactors; ++f) {
+      if (level[size_t(f)] >= 0) ++seen[{f, level[size_t(f)]}];
+    }
+    samples += planned_samples(s);
+  }
+  for (int f = 0; f < kFactors; ++f) {
+    std::string counts;
+    for (int level = 0; level < kLevels[f]; ++level) {
+      const int count = seen.count({f, level}) ? seen.at({f, level}) : 0;
+      counts += " " + std::to_string(count);
+      if (f == kMap && level == kSingleMap) continue;
+      check.check(count > 0, "no run of the sample has " + level_text(f, level));
+    }
+    std::fprintf(stderr, "  sample runs at each level of %-5s:%s\n", kFactorNames[f], counts.c_str());
+  }
+  std::fprintf(stderr, "  %zu sample runs, %ld planned samples on air\n", runs.size(), samples);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -301,6 +344,7 @@ int main(int argc, char **argv) {
   Checker check(options.pairs ? "selftest_modes_pairs" : options.full ? "selftest_modes_full" : "selftest_modes");
   if (options.pairs) {
     check_pairs(check, options);
+    check_sample(check, options);
     return check.finish();
   }
 

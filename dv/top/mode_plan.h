@@ -334,11 +334,72 @@ inline Plan full_plan() {
   return plan;
 }
 
+// THE SAMPLE
+
+constexpr uint64_t kSampleSeed = 23;
+constexpr int kSampleRuns = 48;
+constexpr int kSampleRoboRuns = 4;  // of each ROBO mode
+
+// A fixed random sample of the whole product, as run numbers of full_plan()
+// from 0. The map with one loaded carrier is left out, because its frames
+// take 102 to about 700 payload symbols. Each factor's levels are spread
+// evenly over the runs and shuffled on their own, so every level appears:
+// the ROBO modes in kSampleRoboRuns runs each, PB size, rate and map evenly
+// over the runs with ROBO off, and GI, band and notches over all runs. A
+// draw that repeats a combination is drawn again from the same generator.
+inline std::vector<int> sample_runs(uint64_t seed, int count) {
+  const std::vector<FrameSetting> all = all_settings(true);
+  Random random(seed);
+  const auto spread = [&](int levels, int size, int first) {
+    std::vector<int> values(size_t(size), 0);
+    for (int k = 0; k < size; ++k) values[size_t(k)] = first + k % levels;
+    for (size_t k = values.size(); k > 1; --k) std::swap(values[k - 1], values[random.below(uint32_t(k))]);
+    return values;
+  };
+  const int off = count - 3 * kSampleRoboRuns;
+  for (;;) {
+    std::vector<int> robo(size_t(off), 0);
+    for (int mode = 1; mode <= 3; ++mode) robo.insert(robo.end(), size_t(kSampleRoboRuns), mode);
+    for (size_t k = robo.size(); k > 1; --k) std::swap(robo[k - 1], robo[random.below(uint32_t(k))]);
+    const std::vector<int> size = spread(2, off, 1);
+    const std::vector<int> rate = spread(3, off, 0);
+    const std::vector<int> map = spread(kSingleMap, off, 0);
+    const std::vector<int> gi = spread(4, count, 0);
+    const std::vector<int> band = spread(2, count, 0);
+    const std::vector<int> notches = spread(kNotchKinds, count, 0);
+
+    std::vector<int> runs;
+    int next_off = 0;
+    for (int k = 0; k < count; ++k) {
+      FrameSetting s;
+      s.robo = Robo(robo[size_t(k)]);
+      if (s.robo == Robo::off) {
+        s.size = PbSize(size[size_t(next_off)]);
+        s.rate = CodeRate(rate[size_t(next_off)]);
+        s.map = map[size_t(next_off)];
+        ++next_off;
+      }
+      s.gi = kGuardIntervals[gi[size_t(k)]];
+      s.band = Band(band[size_t(k)]);
+      s.notches = notches[size_t(k)];
+      for (size_t r = 0; r < all.size(); ++r) {
+        if (all[r].levels() == s.levels()) runs.push_back(int(r));
+      }
+    }
+    const std::set<int> distinct(runs.begin(), runs.end());
+    if (int(distinct.size()) == count && int(runs.size()) == count) return runs;
+  }
+}
+
 inline void print_run(const Plan &plan, int index) {
   const PlanRun &run = plan.runs[size_t(index)];
   std::fprintf(stderr, "  run %d of %zu: %s, %s\n", index + 1, plan.runs.size(),
                run.band == Band::mhz50 ? "50 MHz" : "30 MHz", notch_name(run.notches));
-  for (const FrameSetting &s : run.frames) std::fprintf(stderr, "    frame: %s\n", setting_text(s).c_str());
+  for (const FrameSetting &s : run.frames) {
+    const long symbols = planned_symbols(s);
+    std::fprintf(stderr, "    frame: %s, about %ld payload symbol%s and %ld cycles on air\n", setting_text(s).c_str(),
+                 symbols, symbols == 1 ? "" : "s", kCyclesPerSample * planned_samples(s));
+  }
   if (!run.pairs.empty()) {
     std::fprintf(stderr, "    first covers %zu pairs:", run.pairs.size());
     for (const std::string &pair : run.pairs) std::fprintf(stderr, " [%s]", pair.c_str());

@@ -1,5 +1,6 @@
 // Mode combinations and corner cases of the two-station loopback.
 #include <algorithm>
+#include <iterator>
 #include <cstdio>
 #include <cstring>
 #include <memory>
@@ -164,6 +165,96 @@ void check_drained(Bench &bench) {
   }
 }
 
+// The PRS bursts that a frame of `priority` sends ahead of it, each equal
+// to the PRS of the station's committed mask.
+void check_prs(Bench &bench, int station, int priority, const CarrierMask &mask, const std::string &what) {
+  const std::vector<int32_t> prs = shape_prs(syncp_period(mask));
+  const int count = priority == 3 ? 2 : priority == 0 ? 0 : 1;
+  for (int k = 0; k < count; ++k) {
+    if (!bench.run_until([&] { return heartbeat(bench) || !bench.bursts[station].empty(); }, kFrameWait)) {
+      dump_state(bench, station);
+      bench.fail(what + ": no PRS " + std::to_string(k) + " on dac_data");
+    }
+    const DacBurst burst = bench.bursts[station].front();
+    bench.bursts[station].pop_front();
+    bench.check(burst.samples == prs, what + ": PRS " + std::to_string(k) + " of " +
+                                          std::to_string(burst.samples.size()) + " samples differs from the model's " +
+                                          std::to_string(prs.size()));
+  }
+}
+
+// A CSMA frame that asks for a response: its PRS, the model PPDU, B's FC
+// record and every PB exact, B's SACK burst, the SACK's FC record at A and
+// A's TX status with the SACK's results.
+void send_csma(Bench &bench, const StationSetup (&setup)[kStations], const HostFrame &frame, const std::string &what) {
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], setup[kStationA]);
+  const int tag = int(frame.descriptor[0] & 0xff);
+  const int priority = int((frame.descriptor[0] >> 24) & 3);
+  const int count = int(frame.bodies.size());
+  std::fprintf(stderr, "  %s: priority %d, %d PBs in %d payload symbols, %zu samples\n", what.c_str(), priority, count,
+               model.fc.symbols, model.dac.size());
+  const long queued = bench.now();
+  bench.tx[kStationA].push(frame);
+  check_prs(bench, kStationA, priority, setup[kStationA].mask, what);
+  check_ppdu(bench, kStationA, model, what);
+  const long sent = bench.now();
+
+  const RxRecord fc = next_record(bench, kStationB, what + " FC record");
+  bench.check(fc.words == fc_record(model.fc, true),
+              what + ": FC record " + words_text(fc.words) + ", model gives " + words_text(fc_record(model.fc, true)));
+  auto &queue = bench.rx[kStationB].packets;
+  if (!bench.run_until([&] { return heartbeat(bench) || int(queue.size()) >= count; }, kRecordWait)) {
+    bench.fail(what + ": " + std::to_string(queue.size()) + " of " + std::to_string(count) + " PB packets");
+  }
+  for (int i = 0; i < count; ++i) {
+    const RxPacket packet = queue.front();
+    queue.pop_front();
+    const std::string pb = what + " PB " + std::to_string(i);
+    bench.check((packet.status & 0x7fff) == status_low(tag, i, rx::PbResult::pass),
+                pb + ": status " + hex(packet.status) + ", expected a pass of frame " + std::to_string(tag));
+    bench.check(packet.body == frame.bodies[size_t(i)], pb + ": body differs from the one sent");
+  }
+
+  // B's SACK
+  if (!bench.run_until([&] { return heartbeat(bench) || !bench.bursts[kStationB].empty(); }, kRecordWait)) {
+    dump_state(bench, kStationB);
+    bench.fail(what + ": no SACK on dac_data of station B");
+  }
+  const DacBurst sack = bench.bursts[kStationB].front();
+  bench.bursts[kStationB].pop_front();
+  bench.check(sack.samples.size() < model.dac.size(), what + ": B's SACK burst is as long as the frame");
+
+  // The SACK's FC record and the TX status, in either order
+  const uint32_t all = count == 32 ? 0xffffffffu : (1u << count) - 1;
+  int heard = 0;
+  RxRecord status;
+  while (status.words.empty() || heard == 0) {
+    const RxRecord record = next_record(bench, kStationA, what + (heard ? " TX status" : " SACK record"));
+    if ((record.words[0] & 0xf) == kRecordTxStatus) {
+      bench.check(status.words.empty(), what + ": a second TX status " + words_text(record.words));
+      status = record;
+      continue;
+    }
+    ++heard;
+    bench.check(heard == 1, what + ": A heard a second FC record " + words_text(record.words));
+    bench.check((record.words[0] & 0x1f) == (kRecordFc | 0x10) && record.words.size() == 5,
+                what + ": A's record " + words_text(record.words) + " is not an FC that passed");
+    if (record.words.size() != 5) continue;
+    std::vector<uint8_t> octets;
+    for (int k = 0; k < 13; ++k) octets.push_back(uint8_t(record.words[size_t(1 + k / 4)] >> (8 * (k % 4))));
+    const Bits bits = bits_from_octets(octets);
+    bench.check(bits_field(bits, 0, 2) == uint64_t(FrameType::sack) && int(bits_field(bits, 48, 8)) == tag &&
+                    bits_field(bits, 72, 32) == all,
+                what + ": the FC that A heard is not the SACK of the frame: " + words_text(record.words));
+  }
+
+  std::fprintf(stderr, "  %s: queued at cycle %ld, on air until %ld, every record by %ld\n", what.c_str(), queued, sent,
+               bench.now());
+  const std::vector<uint32_t> expected = {kRecordTxStatus | (uint32_t(tag) << 8) | (1u << 18), all};
+  bench.check(status.words == expected,
+              what + ": TX status " + words_text(status.words) + ", expected " + words_text(expected));
+}
+
 }  // namespace nks::modes
 
 namespace {
@@ -176,23 +267,37 @@ constexpr const char *kDefaultTest = "top_modes";
 
 constexpr int kTdmaLink = 5;
 
+// Runs 5 and 11 of the pairwise plan: four frames on a 30 MHz mask of many
+// notches (HS-ROBO, MINI-ROBO, BPSK, QPSK), and six on the 50 MHz band with
+// random notches, among them MINI-ROBO at GI 4,712 and 4096-QAM at rate 1/2.
+constexpr int kCsmaRuns[2] = {4, 10};
+
+// A SACK at a ROBO_GI of 4,712 needs a longer response wait than the reset
+// value (access chapter).
+constexpr uint32_t kCsmaRespWait = 150000;
+
 // A RUN OF FRAMES
 
 // Every frame of one run goes from A to B on the run's band and mask. Each
 // frame's map is committed to logical map 1 at both stations, and ROBO_GI is
 // written at both before a ROBO frame, since it is also the FC's GI. Frames
 // go in a TDMA region over the whole beacon period, so they wait BIFS rather
-// than CIFS, two priority slots and a back-off.
+// than CIFS, two priority slots and a back-off. With `csma` the region is
+// CSMA instead, and frame f of run k contends at priority (f + k) mod 4 and
+// asks for a SACK.
 void run_frames(Bench &bench, const BenchConfig &config, const PlanRun &run, const CarrierMask &mask, Random &random,
-                BoundaryCheck *boundary) {
+                BoundaryCheck *boundary, bool csma = false, int run_number = 0) {
   StationSetup setup[kStations];
   for (int s = 0; s < kStations; ++s) {
     setup[s] = base_setup(s, config, mask);
-    setup[s].access_region = (1u << 31) | (2u << 12) | (uint32_t(kTdmaLink) << 16);
+    if (!csma) setup[s].access_region = (1u << 31) | (2u << 12) | (uint32_t(kTdmaLink) << 16);
   }
   for (int s = 0; s < kStations; ++s) bench.set_reset(s, false);
   bench.run(3);
-  for (int s = 0; s < kStations; ++s) bench.setup(s, setup[s]);
+  for (int s = 0; s < kStations; ++s) {
+    bench.setup(s, setup[s]);
+    if (csma) bench.write_ok(s, kRegRespWait, kCsmaRespWait);
+  }
   std::fprintf(stderr, "  band %s, %s, %zu used carriers\n", run.band == Band::mhz50 ? "50 MHz" : "30 MHz",
                notch_name(run.notches), used_carriers(mask).size());
 
@@ -212,8 +317,12 @@ void run_frames(Bench &bench, const BenchConfig &config, const PlanRun &run, con
       setup[s].map = map;
     }
     HostFrame frame = mode_frame(random, 0x40 + int(f), setting, kStationNumber[kStationB]);
-    frame.descriptor[0] |= 1u << 27;
-    frame.descriptor[1] |= uint32_t(kTdmaLink) << 8;
+    if (csma) {
+      frame.descriptor[0] |= (uint32_t(int(f) + run_number) % 4) << 24 | 1u << 26;
+    } else {
+      frame.descriptor[0] |= 1u << 27;
+      frame.descriptor[1] |= uint32_t(kTdmaLink) << 8;
+    }
 
     // Pad carriers of the last symbol, from the model
     const TxResult model = model_ppdu(frame, kStationNumber[kStationA], setup[kStationA]);
@@ -224,7 +333,11 @@ void run_frames(Bench &bench, const BenchConfig &config, const PlanRun &run, con
       bench.check((pad > 0) == (setting.pad > 0), what + ": " + std::to_string(pad) + " pad bits, the case needs " +
                                                       (setting.pad > 0 ? "some" : "none"));
     }
-    send_exact(bench, setup, frame, what);
+    if (csma) {
+      send_csma(bench, setup, frame, what);
+    } else {
+      send_exact(bench, setup, frame, what);
+    }
   }
   check_drained(bench);
 }
@@ -275,14 +388,23 @@ int main(int argc, char **argv) {
   config.max_cycles = plusarg(argc, argv, "max_cycles", 1500000);
   const int index = int(plusarg(argc, argv, "run", 1));
 
-  // The runs of this test: plan runs without the top mode, with it, the
-  // whole product, or a corner case
-  const Plan plan = name == "top_modes_full" ? full_plan() : pairwise_plan(kPlanSeed);
+  // The runs of this test: plan runs without the top mode, with it, with
+  // CSMA access, the whole product, a sample of it, or a corner case.
+  // top_modes_single runs a run of the whole product when given +full=K.
+  const long full_run = name == "top_modes_single" ? plusarg(argc, argv, "full", 0) : 0;
+  const bool product = name == "top_modes_full" || name == "top_modes_sample" || full_run > 0;
+  const Plan plan = product ? full_plan() : pairwise_plan(kPlanSeed);
   std::vector<int> runs;
   if (name == "top_modes_full") {
     for (size_t r = 0; r < plan.runs.size(); ++r) runs.push_back(int(r));
+  } else if (name == "top_modes_sample") {
+    runs = sample_runs(kSampleSeed, kSampleRuns);
+  } else if (full_run > 0 && full_run <= long(plan.runs.size())) {
+    runs.push_back(int(full_run - 1));
   } else if (name == "top_modes" || name == "top_modes_top") {
     runs = plan_runs(plan, name == "top_modes_top");
+  } else if (name == "top_modes_csma") {
+    runs.assign(std::begin(kCsmaRuns), std::end(kCsmaRuns));
   }
   if (plusarg(argc, argv, "list", 0)) {
     std::fprintf(stderr, "%s: %zu runs\n", name.c_str(), runs.size());
@@ -296,13 +418,20 @@ int main(int argc, char **argv) {
   // waits for the next period because its air time passes the end of this
   // one. Frames of the whole product run to 13,500,000 cycles, so it takes
   // the longest line period that LINE_CFG holds.
-  config.mains_period = name == "top_modes_full" ? 4000000 : 1000000;
+  config.mains_period = product ? 4000000 : 1000000;
+
+  // The run's place in the plan, and the number that seeds its mask and map.
+  // A run of the whole product takes its seed from its number there, so a
+  // sample or single-carrier run is the same as in top_modes_full.
+  const int slot = full_run > 0 ? 1 : index;
+  const int run = slot >= 1 && slot <= int(runs.size()) ? runs[size_t(slot - 1)] : -1;
+  const int seed_index = product && run >= 0 ? run + 1 : index;
 
   // The watchdog grows with the run's air time, for the long frames of the
   // full product
-  if (index >= 1 && index <= int(runs.size())) {
+  if (run >= 0) {
     long samples = 0;
-    for (const FrameSetting &s : plan.runs[size_t(runs[size_t(index - 1)])].frames) samples += planned_samples(s);
+    for (const FrameSetting &s : plan.runs[size_t(run)].frames) samples += planned_samples(s);
     config.max_cycles = std::max(config.max_cycles, 1000000 + 6 * samples);
   }
 
@@ -312,20 +441,20 @@ int main(int argc, char **argv) {
     boundary.reset(new BoundaryCheck(bench, 3, plusarg(argc, argv, "sync_model", 0) != 0));
   }
   try {
-    Random random(bench.seed * 1000 + uint64_t(index));
+    Random random(bench.seed * 1000 + uint64_t(seed_index));
     bench.run(8);
-    if (name == "top_modes_corners" || name == "top_modes_single") {
+    if (name == "top_modes_corners" || (name == "top_modes_single" && full_run == 0)) {
       CarrierMask mask;
-      const PlanRun run = corner_run(index, random, mask);
-      run_frames(bench, config, run, mask, random, boundary.get());
-    } else if (index >= 1 && index <= int(runs.size())) {
-      const int r = runs[size_t(index - 1)];
-      print_run(plan, r);
-      const PlanRun &run = plan.runs[size_t(r)];
-      const CarrierMask mask = run_mask(random, run.band, run.notches);
-      run_frames(bench, config, run, mask, random, boundary.get());
+      const PlanRun corner = corner_run(index, random, mask);
+      run_frames(bench, config, corner, mask, random, boundary.get());
+    } else if (run >= 0) {
+      print_run(plan, run);
+      const PlanRun &frames = plan.runs[size_t(run)];
+      const CarrierMask mask = run_mask(random, frames.band, frames.notches);
+      run_frames(bench, config, frames, mask, random, boundary.get(), name == "top_modes_csma", index);
     } else {
-      bench.fail("no run " + std::to_string(index) + " in the " + std::to_string(runs.size()) + " runs of " + name);
+      bench.fail("no run " + std::to_string(full_run > 0 ? full_run : index) + " in the " +
+                 std::to_string(full_run > 0 ? plan.runs.size() : runs.size()) + " runs of " + name);
     }
   } catch (const Failure &) {
   }

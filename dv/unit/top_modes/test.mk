@@ -1,7 +1,7 @@
 # Mode combinations on the two-station loopback. The build and its variables
 # come from dv/unit/top_errors/test.mk, which make reads first, so the mode
 # and host error tests share one binary and pick their sequence by name.
-MODES_TESTS := top_modes top_modes_top top_modes_corners
+MODES_TESTS := top_modes top_modes_top top_modes_corners top_modes_csma
 UNIT_TESTS += $(MODES_TESTS)
 
 $(foreach t,$(MODES_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -22,26 +22,59 @@ $(foreach t,$(MODES_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(MODES_DEPS)))
 top_modes_RUNS := $(foreach k,$(shell seq 1 14),+run=$(k))
 top_modes_top_RUNS := +run=1 +run=2
 
-# Checks that the runs make test takes of both cover every pair, and that
-# the lists above hold every run of the plan
+# 48 runs of the whole product drawn by sample_runs() in dv/top/mode_plan.h
+# (seed 23), with every level of every setting in at least one run, but no
+# run of the map with one loaded carrier. Each run is the same as that run of
+# top_modes_full. Not part of make test.
+top_modes_sample_RUNS := $(foreach k,$(shell seq 1 48),+run=$(k))
+
+# Checks that the runs make test takes of both cover every pair, that the
+# lists above hold every run of the plan, and that the sample holds every
+# level of every setting
 MODEL_SELFTESTS += selftest_modes_pairs
 selftest_modes_pairs_CPP := dv/model/selftest_modes.cpp
 selftest_modes_pairs_RUNS := "--pairs \
   --modes-runs=$(or $(top_modes_CI_COUNT),$(words $(top_modes_RUNS))) --modes-listed=$(words $(top_modes_RUNS)) \
-  --top-runs=$(or $(top_modes_top_CI_COUNT),$(words $(top_modes_top_RUNS))) --top-listed=$(words $(top_modes_top_RUNS))"
+  --top-runs=$(or $(top_modes_top_CI_COUNT),$(words $(top_modes_top_RUNS))) --top-listed=$(words $(top_modes_top_RUNS)) \
+  --sample-listed=$(words $(top_modes_sample_RUNS))"
 
 # ROBO copies across notches, and a padded and an exactly filled last symbol
 top_modes_corners_RUNS := +run=1 +run=2
+
+# Runs 5 and 11 of the plan with CSMA access instead of TDMA: each frame
+# contends at a priority that steps through 0 to 3, with its PRS checked
+# against the model, and asks for a SACK, whose results must reach A's TX
+# status. Both runs are in make test.
+top_modes_csma_RUNS := +run=1 +run=2
 
 # The whole product of dv/top/mode_plan.h, one frame a run (1,512 runs), is
 # not part of make test.
 top_modes_full_RUNS := $(foreach k,$(shell seq 1 1512),+run=$(k))
 
-# One loaded carrier with a PB over 102 payload symbols, about 2,000,000
-# cycles, is also kept out of make test.
-top_modes_single_RUNS := "+run=3 +max_cycles=3000000"
+# One loaded carrier, about 2,000,000 to 2,700,000 cycles a run, also kept
+# out of make test. Run 1 is a PB over 102 payload symbols at GI 756 on an
+# unnotched 30 MHz mask. The others are runs of top_modes_full, so that with
+# run 1 every rate, GI, band and notch setting that a 136-octet frame of this
+# map reaches within 2,700,000 cycles is run: 1028 (rate 16/21, GI 556,
+# 50 MHz, random notches) and 1479 (rate 8/9, GI 1,500, 50 MHz, many
+# notches). Frames at rate 1/2, at GI 4,712 or with 520-octet PBs take
+# 3,400,000 to 49,000,000 cycles.
+top_modes_single_RUNS := "+run=3 +max_cycles=3000000" +full=1028 +full=1479
 
-.PHONY: test-top_modes_full test-top_modes_single
-test-top_modes_full test-top_modes_single: test-%:
+# These tests share the mode tests' build but are not in UNIT_TESTS, so they
+# have rules of their own for make test-NAME and make run-NAME.K. A run of
+# top_modes_single takes up to about 20 minutes on the loaded machine.
+PRODUCT_TESTS := top_modes_full top_modes_sample top_modes_single
+$(foreach t,$(PRODUCT_TESTS),$(eval test-$(t) run-$(t).%: export RUN_TIMEOUT := 3600))
+
+.PHONY: $(addprefix test-,$(PRODUCT_TESTS))
+$(addprefix test-,$(PRODUCT_TESTS)): test-%:
 	@$(MAKE) --no-print-directory build/test/$(top_modes_BUILD)/obj/$(top_modes_BUILD)
 	@scripts/run_test.sh $* build/test/$(top_modes_BUILD)/obj/$(top_modes_BUILD) $($*_RUNS)
+
+define PRODUCT_RUN
+run-$(1).%:
+	@$$(MAKE) --no-print-directory build/test/$$(top_modes_BUILD)/obj/$$(top_modes_BUILD)
+	@scripts/run_test.sh --run $$* $(1) build/test/$$(top_modes_BUILD)/obj/$$(top_modes_BUILD) $$($(1)_RUNS)
+endef
+$(foreach t,$(PRODUCT_TESTS),$(eval $(call PRODUCT_RUN,$(t))))
