@@ -416,8 +416,8 @@ int main(int argc, char **argv) {
 
   // A beacon period of 8,000,000 cycles holds every plan run, so no frame
   // waits for the next period because its air time passes the end of this
-  // one. Frames of the whole product run to 13,500,000 cycles, so it takes
-  // the longest line period that LINE_CFG holds.
+  // one. Frames of the whole product run to 24,500,000 cycles, so it takes
+  // a line period near the longest that LINE_CFG holds.
   config.mains_period = product ? 4000000 : 1000000;
 
   // The run's place in the plan, and the number that seeds its mask and map.

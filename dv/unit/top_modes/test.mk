@@ -1,7 +1,7 @@
 # Mode combinations on the two-station loopback. The build and its variables
 # come from dv/unit/top_errors/test.mk, which make reads first, so the mode
 # and host error tests share one binary and pick their sequence by name.
-MODES_TESTS := top_modes top_modes_top top_modes_corners top_modes_csma
+MODES_TESTS := top_modes top_modes_top top_modes_corners
 UNIT_TESTS += $(MODES_TESTS)
 
 $(foreach t,$(MODES_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -15,7 +15,8 @@ $(foreach t,$(MODES_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(MODES_DEPS)))
 # The pairwise plan of dv/top/mode_plan.h (seed 7): 48 frames in 16 runs
 # cover all 256 pairs of PB size, rate, ROBO mode, GI, map, band and notches.
 # The map with one loaded carrier is left out of the plan, because its frames
-# run to hundreds of symbols, so its pairs are only in top_modes_full.
+# run to hundreds of symbols, so its pairs are only in top_modes_full and
+# top_modes_single.
 # The two runs whose frames are 4096-QAM at rate 8/9 are top_modes_top.
 # make test runs every run of both. The binary prints the runs of a test
 # without simulating when given +test=NAME +list=1.
@@ -44,28 +45,32 @@ top_modes_corners_RUNS := +run=1 +run=2
 # Runs 5 and 11 of the plan with CSMA access instead of TDMA: each frame
 # contends at a priority that steps through 0 to 3, with its PRS checked
 # against the model, and asks for a SACK, whose results must reach A's TX
-# status. Both runs are in make test.
+# status. A run takes about 12 minutes, so neither is in make test. Against
+# the TDMA runs they add the CIFS, PRS and back-off ahead of each frame and
+# the SACK after it, the SACK at every ROBO_GI of the run.
 top_modes_csma_RUNS := +run=1 +run=2
 
 # The whole product of dv/top/mode_plan.h, one frame a run (1,512 runs), is
 # not part of make test.
 top_modes_full_RUNS := $(foreach k,$(shell seq 1 1512),+run=$(k))
 
-# One loaded carrier, about 2,000,000 to 2,700,000 cycles a run, also kept
-# out of make test. Run 1 is a PB over 102 payload symbols at GI 756 on an
-# unnotched 30 MHz mask. The others are runs of top_modes_full, so that with
-# run 1 every rate, GI, band and notch setting that a 136-octet frame of this
-# map reaches within 2,700,000 cycles is run: 1028 (rate 16/21, GI 556,
-# 50 MHz, random notches) and 1479 (rate 8/9, GI 1,500, 50 MHz, many
-# notches). Frames at rate 1/2, at GI 4,712 or with 520-octet PBs take
-# 3,400,000 to 49,000,000 cycles.
-top_modes_single_RUNS := "+run=3 +max_cycles=3000000" +full=1028 +full=1479
+# One loaded carrier, 2,000,000 to 3,700,000 cycles on air a run, is also
+# kept out of make test. Run 1 is a PB over 102 payload symbols at GI 756 on
+# an unnotched 30 MHz mask. The others are runs of top_modes_full, so that
+# with run 1 every rate, GI, band and notch setting of a 136-octet frame on
+# this map is run: 1028 (rate 16/21, GI 556, 50 MHz, random notches), 1479
+# (rate 8/9, GI 1,500, 50 MHz, many notches), 1270 (rate 1/2, GI 556, 50 MHz,
+# many notches) and 408 (rate 8/9, GI 4,712, 30 MHz, random notches). A
+# 520-octet PB on this map takes 7,300,000 to 24,500,000 cycles on air.
+top_modes_single_RUNS := "+run=3 +max_cycles=3000000" +full=1028 +full=1479 +full=1270 +full=408
 
 # These tests share the mode tests' build but are not in UNIT_TESTS, so they
 # have rules of their own for make test-NAME and make run-NAME.K. A run of
-# top_modes_single takes up to about 20 minutes on the loaded machine.
-PRODUCT_TESTS := top_modes_full top_modes_sample top_modes_single
-$(foreach t,$(PRODUCT_TESTS),$(eval test-$(t) run-$(t).%: export RUN_TIMEOUT := 3600))
+# top_modes_single takes up to about half an hour on the loaded machine, and
+# the longest run of top_modes_full, 24,500,000 cycles on air, some three hours.
+PRODUCT_TESTS := top_modes_csma top_modes_full top_modes_sample top_modes_single
+$(foreach t,top_modes_csma top_modes_sample top_modes_single,$(eval test-$(t) run-$(t).%: export RUN_TIMEOUT := 3600))
+test-top_modes_full run-top_modes_full.%: export RUN_TIMEOUT := 14400
 
 .PHONY: $(addprefix test-,$(PRODUCT_TESTS))
 $(addprefix test-,$(PRODUCT_TESTS)): test-%:
