@@ -168,7 +168,10 @@ same file, and ``make test`` runs them all with the unit tests.
        ``dv/unit/top_modes/test.mk``), collects the pairs of every frame in
        them, and fails for each of the 256 pairs of the plan's settings that
        no frame has, and when the Makefile does not list every run of the
-       plan. It prints how many frames each pair of factors is in.
+       plan. It prints how many frames each pair of factors is in. It also
+       fails when ``top_modes_sample`` repeats a run, holds a run of the map
+       with one loaded carrier, misses a level of any other setting, or has
+       another number of runs than the Makefile lists.
    * - ``selftest_tx_robo``
      - For every used-carrier count from 128 to 1,974 and every ROBO mode,
        the copies of each coded bit sit on different used carriers, at least
@@ -572,14 +575,40 @@ only the unit testbench measures.
        1/2 that fill their last symbol exactly (the model's pad count is
        checked first).
      - Registered
+   * - ``top_modes_csma``
+     - Runs 5 and 11 of the plan, checked as ``top_modes`` but in a CSMA
+       region over the whole beacon period. Frame f of run k contends at
+       priority (f + k) mod 4 and asks for a SACK. Its PRS bursts must equal
+       the model's PRS for the committed mask, B must send a SACK, A must
+       hear the SACK's FC with the frame's ID and every PB marked, and A's TX
+       status must carry the response flag and the same PB bits.
+       ``RESP_WAIT`` is 150,000 cycles at both stations, because run 2 sends
+       a SACK at a ``ROBO_GI`` of 4,712. About 12 minutes a run, so it is
+       not part of ``make test``.
+     - Registered
    * - ``top_modes_single``
-     - One carrier at 4096-QAM, a 136-octet PB at rate 8/9 over 102 payload
-       symbols at GI 756, checked as ``top_modes``. About 2,000,000 cycles,
-       so it is not part of ``make test``.
+     - One loaded carrier at 4096-QAM, checked as ``top_modes``. Run 1 is a
+       136-octet PB at rate 8/9 over 102 payload symbols at GI 756 on the
+       unnotched 30 MHz band. Runs 2 to 5 are runs 1,028, 1,479, 1,270 and
+       408 of ``top_modes_full``, which add rates 16/21 and 1/2, GIs 556,
+       1,500 and 4,712, the 50 MHz band and both kinds of notches. 2,000,000
+       to 3,700,000 cycles on air a run, so it is not part of ``make test``.
+     - Registered
+   * - ``top_modes_sample``
+     - 48 runs of ``top_modes_full`` drawn by ``sample_runs`` in
+       ``dv/top/mode_plan.h`` with seed 23. Every level of every setting is
+       spread evenly over the runs and shuffled on its own: each ROBO mode
+       in 4 runs, and over the 36 runs without ROBO each code rate in 12 and
+       each of the nine maps in 4, with each GI in 12 of all runs, each band
+       in 24 and each notch kind in 16. The map with one loaded carrier is
+       left out, because its frames take 102 to about 700 payload symbols.
+       ``selftest_modes_pairs`` checks these counts and the Makefile's list.
+       Not part of ``make test``.
      - Registered
    * - ``top_modes_full``
      - The whole product of ``dv/top/mode_plan.h`` (1,512 frames, one a
-       run), checked as ``top_modes``. Not part of ``make test``, and not run.
+       run), checked as ``top_modes``. Not part of ``make test``. Only the
+       runs of ``top_modes_sample`` and ``top_modes_single`` were made.
      - Registered
    * - ``top_channel_impairments``
      - Three multipath taps, coloured noise at the SNR of ``+snr_db``
@@ -894,8 +923,9 @@ period, so each one starts ``BIFS`` after the medium is idle, without
 ``CIFS``, priority slots or back-off, and the mains period is 1,000,000
 samples, so no frame waits for the next beacon period. A frame then goes
 on air about 1,000 cycles after it is queued, where CSMA took about
-56,000. The CSMA path is checked by the other loopback tests and the
-access tests.
+56,000. ``top_modes_csma`` sends the frames of two plan runs with CSMA
+access, priority resolution, back-off and a SACK each, outside
+``make test``.
 
 The mode runs take the boundary check only when asked, with ``+boundary=1``
 and ``+sync_model=1`` for the synchronizer's part. The harness then gives

@@ -1,8 +1,8 @@
 // Mode combinations and corner cases of the two-station loopback.
 #include <algorithm>
-#include <iterator>
 #include <cstdio>
 #include <cstring>
+#include <iterator>
 #include <memory>
 #include <set>
 #include <string>
@@ -275,6 +275,7 @@ constexpr int kCsmaRuns[2] = {4, 10};
 // A SACK at a ROBO_GI of 4,712 needs a longer response wait than the reset
 // value (access chapter).
 constexpr uint32_t kCsmaRespWait = 150000;
+constexpr long kCsmaFrameCycles = 400000;  // watchdog allowance a frame
 
 // A RUN OF FRAMES
 
@@ -428,11 +429,13 @@ int main(int argc, char **argv) {
   const int seed_index = product && run >= 0 ? run + 1 : index;
 
   // The watchdog grows with the run's air time, for the long frames of the
-  // full product
+  // full product, and with its frames under CSMA, where each one also waits
+  // for its priority slots, back-off, SACK and records
   if (run >= 0) {
     long samples = 0;
     for (const FrameSetting &s : plan.runs[size_t(run)].frames) samples += planned_samples(s);
     config.max_cycles = std::max(config.max_cycles, 1000000 + 6 * samples);
+    if (name == "top_modes_csma") config.max_cycles += kCsmaFrameCycles * long(plan.runs[size_t(run)].frames.size());
   }
 
   Bench bench(argc, argv, name.c_str(), config);
