@@ -984,7 +984,11 @@ cross-correlation window reached this tree, and a third time after the
 channel-estimator and FFT changes that followed, with the same results each
 time. The others were made only before. Each run's cycles are those the testbench printed, and
 the wall time under load was 1 to 11 minutes a run (4.5 minutes for the
-longest, 679,758 cycles, on the second pass). The host error runs further
+longest, 679,758 cycles, on the second pass). The runs of ``top_modes_csma``,
+``top_modes_sample`` and ``top_modes_single`` 2 and 3 were made on the RTL
+of commit ``cbfed74`` at load averages of 11 to 16, and those marked
+"merged" again after the receive synchronizer's control changed on main.
+The host error runs further
 down were made one by one with ``make run-NAME.K``. Those marked "again" were
 also made after the unit-boundary checks and the new channel-access
 sequencer reached this branch, with the same result, and the others only
@@ -1017,6 +1021,28 @@ before. Runs not named were not made.
      - Pass (890,344 and 204,226 cycles).
    * - ``top_modes_single`` 1
      - Pass (2,073,121 cycles, 20 minutes of wall time under load).
+   * - ``top_modes_single`` 2 and 3
+     - Pass (2,368,021 and 2,437,358 cycles, 20 and 35 minutes). Run 2 was
+       made as ``top_modes_full`` run 1,028, which it equals.
+   * - ``top_modes_single`` 4 and 5
+     - Not made. Run 4 was stopped after about 1,500,000 of its 3,500,000
+       cycles to leave the time to ``top_modes_sample``.
+   * - ``top_modes_csma`` 1 and 2
+     - Pass (1,383,516 and 1,907,550 cycles, 12 and 15 minutes). Ten frames
+       at priorities 0 to 3, each with its PRS, SACK and TX status. Run 2
+       first stopped at the cycle watchdog after five frames had passed,
+       before the watchdog took an allowance for each CSMA frame.
+   * - ``top_modes_sample`` 1 to 48
+     - 47 of 48 pass (171,911 to 603,758 cycles, 73 to 305 s a run), every
+       PB exact (``make test-top_modes_sample``). Run 40 (``top_modes_full``
+       run 746: a 520-octet PB at rate 8/9 on 8-QAM at GI 1,500 on the
+       30 MHz band with many notches, 809 used carriers) fails. A's PPDU
+       equals the model, but with the boundary check B's synchronizer sends
+       no block to the FFT where its model sends two, so B records no FC.
+       Run 40 fails the same way merged, and run 16 was also made merged.
+   * - ``top_modes`` 9 and ``top_modes_top`` 2
+     - Pass (112,670 and 112,296 cycles) with the harness that holds the
+       sample and CSMA runs, and ``top_modes`` 9 again merged.
    * - ``top_channel_impulse_fail`` 1
      - Pass (390,714 cycles on the impulse threshold of ``3 x 2^23``,
        390,439 before). Payload symbols 3 and 4 are erased, PBs 3 and 4 fail
