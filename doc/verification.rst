@@ -586,7 +586,7 @@ only the unit testbench measures.
        hear the SACK's FC with the frame's ID and every PB marked, and A's TX
        status must carry the response flag and the same PB bits.
        ``RESP_WAIT`` is 150,000 cycles at both stations, because run 2 sends
-       a SACK at a ``ROBO_GI`` of 4,712. About 12 minutes a run, so it is
+       a SACK at a ``ROBO_GI`` of 4,712. 12 to 15 minutes a run, so it is
        not part of ``make test``.
      - Registered
    * - ``top_modes_single``

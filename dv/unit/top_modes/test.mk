@@ -45,7 +45,7 @@ top_modes_corners_RUNS := +run=1 +run=2
 # Runs 5 and 11 of the plan with CSMA access instead of TDMA: each frame
 # contends at a priority that steps through 0 to 3, with its PRS checked
 # against the model, and asks for a SACK, whose results must reach A's TX
-# status. A run takes about 12 minutes, so neither is in make test. Against
+# status. A run takes 12 to 15 minutes, so neither is in make test. Against
 # the TDMA runs they add the CIFS, PRS and back-off ahead of each frame and
 # the SACK after it, the SACK at every ROBO_GI of the run.
 top_modes_csma_RUNS := +run=1 +run=2
