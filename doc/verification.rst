@@ -382,8 +382,9 @@ and this plan does not vouch for their contents.
        ``rx_sync_impulse``, ``rx_sync_impulse_boundary``,
        ``rx_sync_impulse_periods``, ``rx_sync_impulse_mains``,
        ``rx_sync_boundary``, ``rx_sync_sco``, ``rx_sync_tone_sco`` (listed as
-       failing), ``rx_sync_prs``, ``rx_sync_reset``, ``rx_sync_fcfail``,
-       ``rx_sync_late``, ``rx_sync_late_info``, ``rx_sync_lost``,
+       failing), ``rx_sync_prs``, ``rx_sync_prs_mask``, ``rx_sync_reset``,
+       ``rx_sync_fcfail``, ``rx_sync_late``, ``rx_sync_late_info``,
+       ``rx_sync_lost``,
        ``rx_sync_reference``, and ``rx_sync_long`` outside ``make test``
    * - ``nks_rx_sync_xcorr``
      - ``X``, the strong and detection flags and the sample of every result
@@ -870,6 +871,20 @@ only the unit testbench measures.
    * - ``top_access_adjacent``
      - As above with first draws one slot apart. It passes since carrier
        sense rises at detection.
+     - Registered
+   * - ``top_access_prs_mask``
+     - Both stations commit a mask that notches half of the 30 MHz band,
+       then contend at priorities 3 and 2, or 1 and 0, with the lower
+       priority's first draw the smaller. The lower priority must detect
+       the PRS under the mask and send after the other frame, each frame's
+       slot count on ``afe_tx_en`` equals its draw, and both stations'
+       ``BACKOFF_STATE`` follows the back-off rules state by state. The
+       frames ask for no response.
+     - Registered
+   * - ``top_access_prs_sack``
+     - As ``top_access_prs_mask`` at priorities 3 and 2 with frames that ask
+       for a SACK, so the station that lost the round owes one. Listed in
+       ``dv/known_failing.txt``.
      - Registered
    * - ``top_access_mains``
      - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings

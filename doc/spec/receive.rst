@@ -31,7 +31,7 @@ Name                         Value       Use
 ``DETECT_RATIO``             32          ``X^2 >= DETECT_RATIO * E2`` for a strong ``X``
 ``PEAK_SPAN``                8           samples from detection in which the peak is taken
 ``BOUNDARY_PERIODS``         10          aligned samples after the peak to find the boundary
-``PROBE_PASS``               107         agreeing carriers for the reference-phase probe
+``PROBE_FLOOR``              16          least usable carriers for the reference-phase probe to pass
 ``TIMING_OFFSET``            4,895       boundary sample to frame start, 32 samples early
 ``IMPULSE_THRESHOLD``        25,165,824  16-sample power that marks an impulse, ``3 x 2^23``
 ``IMPULSE_BLOCK``            64          samples per erasure flag
@@ -225,10 +225,44 @@ mod 8`` (``phi`` from the modulation chapter) carrier ``m`` agrees when the real
 part of ``B[m] exp(-j t pi / 4)`` is positive. Only its sign matters, so it is
 taken from ``Br``, ``Br + Bi``, ``Bi``, ``Bi - Br``, ``-Br``, ``-Br - Bi``,
 ``-Bi`` or ``Br - Bi`` for ``t`` = 0 to 7. The second difference removes any
-linear phase, so the probe needs no timing. The probe passes when at least
-``PROBE_PASS`` of the 142 carriers agree. Noise or a tone gives about 71
-agreeing carriers with a standard deviation of about 6, and a SYNCP gives
-nearly all 142.
+linear phase, so the probe needs no timing.
+
+Carrier ``m`` is usable when SYNCP carriers ``m``, ``m - 1`` and ``m - 2`` are
+all kept by the probe's mask (below), because a notched carrier carries no PRS
+and would spoil every product it enters. With ``U`` the number of usable
+carriers and ``G`` the number of usable carriers that agree, the probe passes
+when all of these hold:
+
+- ``U >= PROBE_FLOOR``,
+- ``4 G >= 3 U``,
+- ``3 G >= 2 U + 16``.
+
+Under the reset mask ``U`` is 142 and the probe passes at 107 agreeing
+carriers. The second test sets the bar from 64 usable carriers down, where three
+quarters of ``U`` would pass noise too often. It asks for 30 of 36 and for all
+of 16. On noise ``G`` is about ``U / 2`` with a standard deviation of about
+``sqrt(U) / 2``, so the bar stays at least 4 standard deviations above noise at
+every ``U``, and a SYNCP gives nearly all ``U``. Below ``PROBE_FLOOR`` a PRS is
+never reported. The figures are in `Verification`_.
+
+The probe's mask is a set of kept SYNCP carriers held beside the correlation
+reference. ``mask_swap`` loads it from ``syncp_keep``, the SYNCP carriers that
+the staged mask keeps, which hold still from the mask's period build to the
+swap because the host refuses staging writes while a commit is pending
+(interface chapter). Between swaps ``syncp_keep`` is ignored. The probe of the
+detection at ``nd`` uses the set that is active after the cycle in which
+``y[nd+512]`` is written, the same rule that gives that sample its reference
+copy. After reset every SYNCP carrier is kept, the reset mask's set, and a
+write to the active reference copy does not change it.
+
+The unit holds three kept sets (the active one, the one before the last swap
+and the probe's), so a swap between the write of ``y[nd+512]`` and its
+correlator result 10 cycles later is taken back. It adds the usable and
+agreeing counts to the second-difference pipeline and decides one cycle after
+the last product. With the probe so built, ``make synth TOP=nks_rx_sync`` meets
+2,500 ps with 0 ps to spare, with 56,884 cells of which 14,487 are registers
+(24,431.8 um²). Its latest path is in the averaging pass, not in the probe. The
+unit was not laid out again.
 
 We first tried the octant of each bin instead of ``Y``. A window that turned
 the carriers by exactly two octants a step, with the phases close to an
@@ -1002,6 +1036,7 @@ Port                   Dir    Type                  Use
 ``period_wr_addr``     in     logic [8:0]           period sample
 ``period_wr_sample``   in     signed [15:0]         sample value, only its sign is kept
 ``mask_swap``          in     logic                 exchange the active and shadow copies
+``syncp_keep``         in     logic [143:0]         bit ``m - 10`` set when SYNCP carrier ``8m`` is kept
 ``preamble_ready``     in     logic                 detection is allowed
 ``prs_slot``           in     logic                 a priority slot in which the station listens
 ``prs_detect``         out    logic                 a PRS was detected (pulse)
@@ -1017,7 +1052,7 @@ Reset
 
 ``rst_n`` clears the sample counter, the state (search with ``n0 = 0``), the
 correlator sums, the AGC (``afe_gain`` = 32, a new block from sample 0), the
-impulse window and flags, the frame ID counter, the probe, the feeder and
+impulse window and flags, the frame ID counter, the probe and its kept set, the feeder and
 the FFT port. While ``rst_n`` is low, ``fft_req``, ``fft_valid``,
 ``fft_drain``, ``bank_take``, ``sco_valid``, ``prs_detect``, ``cs_busy``,
 ``frame_end`` and ``frame_drop`` are low. Both reference copies are set to the SYNCP signs. The sample buffer, the
@@ -1036,7 +1071,9 @@ cycle, that ``fft_valid`` is only raised with ``fft_gnt`` and is held with its
 data until taken, that the token is constant over a block, that ``fft_last``
 comes with the 4,096th sample, that the gain does not move in the frame state,
 that samples reach the correlator exactly four cycles apart and that no
-reference write comes with ``mask_swap``. The interpolator asserts that a
+reference write comes with ``mask_swap``. The probe asserts that two swaps
+are at least 10 cycles apart and that its last captured sample was written 10
+cycles before its correlator result, which its swap timing relies on. The interpolator asserts that a
 block starts only when the previous one has drained, that the first whole
 part lies in -5 to 4, that every step is 0, 1 or 2 samples and the queue holds
 it, and that its output FIFO is never pushed full and holds a sample until the
@@ -1108,6 +1145,15 @@ Test                         Checks
 ``rx_sync_prs``              Two priority slots, a PRS in the first: one ``prs_detect`` before
                              the first slot ends, no carrier sense, the probe against the
                              chapter.
+``rx_sync_prs_mask``         A mask and its reference swapped in before two priority slots,
+                             random values on ``syncp_keep`` in every other cycle, and the
+                             mask's PRS, noise or a tone in the first slot. Masks: none, 12
+                             isolated notched SYNCP carriers, every fourth, alternate blocks
+                             of four, the lower half of the band, five kept pairs (``U`` = 0)
+                             and three random notches. One ``prs_detect`` before the slot
+                             ends where the PRS has ``U >= PROBE_FLOOR``, none otherwise,
+                             no carrier sense, and every block and report against the
+                             chapter.
 ``rx_sync_reset``            Reset in the middle of the first frame's payload, then a clean
                              frame against the chapter.
 ``rx_sync_fcfail``           A failed FC: no payload read, carrier sense dropped, then the
@@ -1162,7 +1208,8 @@ Figure                               Result
 ``F`` against 32 before true start   0 to +1 sample in every run, with noise, taps,
                                      tones and impulses
 ``q`` at 150 ppm (true 2,517)        2,468 to 2,533 in magnitude
-PRS report after the slot start      2,888 and 2,918 samples, slot 3,584
+PRS report after the slot start      2,887 and 2,917 samples, slot 3,584, and 2,887
+                                     to 3,439 under masks (``rx_sync_prs_mask``)
 missed frames at -7 dB               0 of 100
 false detections, 10^7 samples       0 on noise, 0 on the tone on the grid, 0 on
                                      the tone off it
@@ -1180,6 +1227,50 @@ With the FFT's latency of 4,124 cycles the last payload bin leaves the FFT at
 most about 7,000 cycles after the frame's last sample. Below GI 744 the last
 window ends up to ``h`` samples after the frame's last sample (94 at GI 556,
 376 cycles), which the largest figures above include.
+
+``make sync-prs-figures`` measures the probe under notch masks in the model. It
+runs the probe alone on 100,000 probe blocks each of noise, of a tone on a
+SYNCP carrier and of a tone at a random frequency over the SYNCP band (noise
+30 dB below the tones), and counts the blocks that pass. It then runs the whole
+synchronizer over 100 priority slots per mask and content, with the mask's
+reference and kept set swapped in before the slot. A slot holds the mask's PRS
+at 10, 5 or 0 dB, noise alone as strong as the SYNCP or a tone alone as strong
+as the SYNCP at a random frequency, and the table counts the slots with a PRS
+report. The PRS's SNR is against the reset mask's SYNCP power over 0 to 50 MHz,
+so a mask's notches take power from the PRS. The masks are those of the
+``top_review_mask_*`` runs and of ``rx_sync_prs_mask``, every eighth, sixth or
+fourth SYNCP carrier notched, and four or six runs of six kept SYNCP carriers,
+which give ``U`` at and just above ``PROBE_FLOOR``.
+
+===================== ==== === =========== ======== ========= ========= ======== ======== ========== =========
+Mask                  Kept U   Probe noise Probe on Probe off PRS 10 dB PRS 5 dB PRS 0 dB Slot noise Slot tone
+===================== ==== === =========== ======== ========= ========= ======== ======== ========== =========
+none                  144  142 0           0        71060     100       100      39       0          0
+12 isolated           132  106 0           0        70857     100       100      35       0          0
+every 8th             126  90  0           0        70905     100       100      37       0          0
+every 6th             120  72  1           2        71631     100       100      42       0          0
+every 4th             108  36  3           2        58643     100       100      9        0          0
+blocks, first kept    72   36  4           2        57690     100       100      13       0          0
+blocks, first notched 72   36  5           2        57568     100       100      12       0          0
+upper half kept       72   70  3           1        69433     100       100      35       0          0
+lower half kept       72   70  2           1        68676     100       100      42       0          0
+4 runs of six         24   16  2           1        26433     99        61       1        0          0
+6 runs of six         36   24  2           3        37461     100       83       3        0          0
+sparse pairs          10   0   0           0        0         0         0        0        0          0
+notches over pairs    114  104 0           0        72647     100       100      43       0          0
+3 random notches 1    140  134 0           0        71042     100       100      35       0          0
+3 random notches 2    133  125 0           0        72035     100       100      39       0          0
+3 random notches 3    141  135 0           0        70565     100       100      36       0          0
+===================== ==== === =========== ======== ========= ========= ======== ======== ========== =========
+
+A PRS with at least 36 usable carriers was found in every slot at 10 and 5 dB,
+and at 16 and 24 usable carriers in 99 and 100 of 100 at 10 dB. On noise the
+probe alone passes at most 5 blocks in 100,000 at any mask with a usable
+carrier, and none with 104 or more. No slot of noise or of a tone reported a
+PRS. A tone off the SYNCP grid passes the probe
+alone in 57% to 73% of blocks above 24 usable carriers, because its leakage
+into the SYNCP bins has a linear phase that the second difference removes.
+Only detection keeps a tone from the probe.
 
 Channel estimate
 ----------------
