@@ -1054,7 +1054,8 @@ before. Runs not named were not made.
        30 MHz band with many notches, 809 used carriers) fails. A's PPDU
        equals the model, but with the boundary check B's synchronizer sends
        no block to the FFT where its model sends two, so B records no FC.
-       Run 40 fails the same way merged, and run 16 was also made merged.
+       Run 40 fails the same way merged, also after the probe changes of
+       commit ``9e06a7d``, and run 16 passes merged.
    * - ``top_modes`` 9 and ``top_modes_top`` 2
      - Pass (112,670 and 112,296 cycles) with the harness that holds the
        sample and CSMA runs, and ``top_modes`` 9 again merged.
