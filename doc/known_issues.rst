@@ -105,7 +105,7 @@ Channel-access engine
 - Each probe of a waiting frame raises ``tx_in_flight`` for about 26 cycles and delays a pending commit by that long.
 - The PRS starts 17 cycles into its slot, after the receive-off gap (access chapter).
 - The ``RESP_WAIT`` reset value of 100,000 cycles leaves little margin over ``RIFS``, the SACK's air time and the FC decoding: an answered frame's TX status is taken 87,037 to 87,058 cycles after its last sample in ``top_access_regions`` and ``top_access_contention``, with 256 samples of channel latency each way and no multipath. A ``ROBO_GI`` above 3,900 samples needs a longer ``RESP_WAIT`` (access chapter).
-- ``top_access_mains`` steps the mains frequency inside a frame, but no run steps its phase alone.
+- Mains phase step: run 4 of ``top_access_mains`` in ``make test-top_access_all`` moves the mains phase by a quarter period inside a frame and fails, because both stations then read ``LINE_PERIOD`` 112,500 (the one short interval) to the end of the run and station B sends 13,264 cycles into a stay-out region. By reasoning the line timer times out before every later crossing, 150,000 cycles apart, since that is more than 1.25 times the 112,500 in force, so it free-runs on the short period and never measures again (access chapter). Not fixed.
 - ``cae_random`` does not check the cause of each rejection when the region tables change during the run.
 - The proofs replace the sizing divider with free results, so the divider is checked in simulation only.
 

@@ -893,7 +893,10 @@ only the unit testbench measures.
        a crossing during a frame or its response. In the first run the mains
        period steps, phase continuous, to 3% slower than ``LINE_CFG`` 45,000
        cycles into the first frame, past its FC symbol, and the run goes on until a beacon
-       period opens on a line period measured after the step.
+       period opens on a line period measured after the step. Run 4, in
+       ``make test-top_access_all`` only, moves the mains phase by a quarter
+       period at that point instead, with the period kept, and fails (known
+       issues).
      - Registered
 
 Channel access between two stations

@@ -971,8 +971,9 @@ void prs_mask(Bench &bench, const BenchConfig &bench_config, int high, int low, 
 // period comes early or late. Both stations send a frame with a SACK, and the
 // frames run across crossings. With `jump` not 0 the mains period steps to
 // `jump` per mille away from LINE_CFG, phase continuous, while the first
-// frame is on air.
-void mains(Bench &bench, const BenchConfig &bench_config, long line_cfg, long jump) {
+// frame is on air. With `shift` not 0 the mains phase moves by `shift` per
+// mille of a period at that moment instead, with the period kept.
+void mains(Bench &bench, const BenchConfig &bench_config, long line_cfg, long jump, long shift) {
   AccessConfig config;
   config.line_cfg = line_cfg;
   const long period_au = 2 * line_cfg / kAuCycles;
@@ -992,7 +993,8 @@ void mains(Bench &bench, const BenchConfig &bench_config, long line_cfg, long ju
     run.queue(e);
   }
   long jumped = -1;
-  if (jump != 0) {
+  const bool stepped = jump != 0 || shift != 0;
+  if (stepped) {
     // Into the first frame, past its preamble and FC symbol: afe_tx_en high
     // for longer than a PRS and those two
     long high = 0;
@@ -1001,14 +1003,19 @@ void mains(Bench &bench, const BenchConfig &bench_config, long line_cfg, long ju
       return high > kStepIntoFrame;
     };
     if (!run.until(into_frame, 4 * line_cfg)) bench.fail("no frame went on air");
-    const double period = double(line_cfg) / kCyclesPerSample * (1.0 + double(jump) / 1000.0);
-    bench.set_mains_period(period);
     jumped = bench.now();
-    std::fprintf(stderr, "  mains period steps to %.0f cycles at cycle %ld, inside a frame\n",
-                 period * kCyclesPerSample, jumped);
+    if (jump != 0) {
+      const double period = double(line_cfg) / kCyclesPerSample * (1.0 + double(jump) / 1000.0);
+      bench.set_mains_period(period);
+      std::fprintf(stderr, "  mains period steps to %.0f cycles at cycle %ld, inside a frame\n",
+                   period * kCyclesPerSample, jumped);
+    } else {
+      bench.shift_mains_phase(double(shift) / 1000.0);
+      std::fprintf(stderr, "  mains phase moves by %ld per mille at cycle %ld, inside a frame\n", shift, jumped);
+    }
   }
   run.wait_for_statuses(8 * line_cfg);
-  if (jump != 0) {
+  if (stepped) {
     bool inside_frame = false;
     for (const Expected &e : run.frames) {
       inside_frame = inside_frame || (e.seen && jumped > e.burst.start && jumped < e.burst.start + e.burst.cycles);
@@ -1084,7 +1091,7 @@ int main(int argc, char **argv) {
       prs_mask(bench, config, int(plusarg(argc, argv, "high", 3)), int(plusarg(argc, argv, "low", 2)),
                int(plusarg(argc, argv, "mask", 1)), name == "top_access_prs_sack");
     } else if (name == "top_access_mains") {
-      mains(bench, config, line_cfg, plusarg(argc, argv, "jump", 0));
+      mains(bench, config, line_cfg, plusarg(argc, argv, "jump", 0), plusarg(argc, argv, "shift", 0));
     } else {
       bench.fail("no test named " + name);
     }

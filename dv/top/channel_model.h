@@ -77,6 +77,8 @@ class Channel {
   // A new mains period in samples from the next sample on, with the phase
   // kept continuous.
   void set_mains_period(double period);
+  // The mains phase moved by `turns` of a period from the next sample on.
+  void shift_mains_phase(double turns) { config_.mains_phase += turns; }
 
   // True while the last returned sample held impulse noise.
   bool in_burst() const { return burst_active_; }

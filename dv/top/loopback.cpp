@@ -249,6 +249,10 @@ void Bench::set_mains_period(double period) {
   for (int s = 0; s < kStations; ++s) channel_[s]->set_mains_period(period);
 }
 
+void Bench::shift_mains_phase(double turns) {
+  for (int s = 0; s < kStations; ++s) channel_[s]->shift_mains_phase(turns);
+}
+
 void Bench::set_reset(int station, bool asserted) {
   if (asserted && rst_n_[station]) {
     tx[station].clear();

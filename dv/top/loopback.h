@@ -349,6 +349,8 @@ class Bench {
   void set_reset(int station, bool asserted);
   // Both stations' mains from the next sample on, in samples a period
   void set_mains_period(double period);
+  // Both stations' mains phase moved by `turns` of a period
+  void shift_mains_phase(double turns);
   bool in_reset(int station) const { return !rst_n_[station]; }
   long release_cycle[kStations] = {-1, -1};
   long mains_rise[kStations] = {-1, -1};  // cycle of the latest mains_zc rise

@@ -42,9 +42,11 @@ top_access_prs_mask_RUNS := "+seed=1 +high=3 +low=2 +mask=1" "+seed=2 +high=1 +l
 top_access_prs_sack_RUNS := "+seed=3 +high=3 +low=2 +mask=1"
 
 # Mains 5% faster and 5% slower than LINE_CFG, and with +jump a step of the
-# mains period to that many per mille from LINE_CFG inside the first frame
+# mains period to that many per mille from LINE_CFG inside the first frame;
+# with +shift a move of the mains phase by that many per mille there instead
 top_access_mains_RUNS := "+seed=1 +step=-50 +jump=30"
-top_access_mains_all_RUNS := $(top_access_mains_RUNS) "+seed=2 +step=50" "+seed=3 +step=50 +jump=-30"
+top_access_mains_all_RUNS := $(top_access_mains_RUNS) "+seed=2 +step=50" "+seed=3 +step=50 +jump=-30" \
+  "+seed=4 +step=0 +shift=250"
 
 .PHONY: test-top_access_all
 test-top_access_all:
