@@ -247,6 +247,8 @@ to contention when it has received frame information since the loss (a
 frame-info token, whether the FC passed, failed or was refused) and the medium
 is idle again. If the winner never sends, it returns after ``EIFS`` of idle
 medium, counted from the loss or from the last busy cycle, whichever is later.
+A SACK owed to the winner's frame is sent at its time all the same (see
+"Automatic SACK").
 
 A detection that ends without frame information does not end the lost round.
 Such a detection can be a false one inside the winner's payload, or the
@@ -336,6 +338,14 @@ raises ``tx_sack`` while a SACK's transmit window is open, so that the top
 level keeps a late cut of the SACK (symbol chapter) off the records of host
 frames. A SACK is owed ahead of every host frame, which waits until it has
 gone or been dropped.
+
+The SACK is a response and takes no part in contention, so it is sent at its
+time in every contention state. This includes a station that lost the
+priority round to the frame that asks for the SACK, although that frame's
+virtual carrier sense still covers ``RIFS`` and the SACK. The frame brought
+the round's frame information, so the lost round ends when the medium is idle
+after the SACK, and the next round starts after ``CIFS`` of idle medium. A
+station in back-off defers to the frame as to any other and keeps its count.
 
 The default ``RIFS`` of 36,000 cycles covers the last-PB status latency
 target of 28,000 cycles after the last payload sample plus SACK preparation.
@@ -485,6 +495,8 @@ Test                What it runs
 ``cae_preamble``    a descriptor and an owed SACK while ``preamble_ready`` is low
 ``cae_sound``       sound frames against the model, and rejected ones
 ``cae_refused``     a refused frame sensed only up to its FC, during back-off
+``cae_sack_owed``   a SACK owed in a lost round, in back-off, while deferring, to a
+                    refused FC in a lost round, and after an abort in back-off
 =================== ==========================================================
 
 Running ``make coverage-NAME`` for every ``cae_*`` test and

@@ -170,6 +170,8 @@ module nks_cae_seq #(
   logic                sack_late;
   logic                sack_issue;
   logic                sack_fits;
+  logic                sack_state;  // a state in which an owed SACK is prepared
+  logic                sack_start;
   logic                fc_ok;
   logic   [SLOT_W-1:0] slot_timer;
   logic                slot_index;
@@ -178,7 +180,7 @@ module nks_cae_seq #(
 
   assign own_busy = claim || window || tail_gap != '0;
   assign contention_start = state == ST_PRS;
-  assign sack_done = sack_issue || sack_late || (state == ST_IDLE && sack_ready && !sack_fits);
+  assign sack_done = sack_issue || sack_late || (sack_state && sack_ready && !sack_fits);
   assign backoff_active = state == ST_BACKOFF;
 
   assign fc_ok = rx_frame_valid && !rx_frame_tok.fc_fail;
@@ -216,6 +218,12 @@ module nks_cae_seq #(
   assign direct_ok = cfg.tx_enable && kind_ok && head_kind != KIND_CSMA && AIR_W'(idle_count) >= AIR_W'(cfg.bifs);
   assign sack_fits = acc_kind != KIND_STAY_OUT && 32'(sack_ppdu) + START_ALLOWANCE + 2 <= 32'(acc_left);
   assign prep_host_kind_ok = prep_kind != TX_HOST || kind_ok;
+
+  // A SACK is a response and takes no part in contention, so a lost round does
+  // not hold it back. The frame that asked for it brought the round's frame
+  // information, so the idle state's wait for CIFS ends the round after the SACK.
+  assign sack_state = state == ST_IDLE || state == ST_LOST;
+  assign sack_start = sack_state && preamble_ready && sack_ready && !sack_late && sack_fits;
 
   // The window must end no later than the last cycle of both regions
   assign fits_now = acc_kind != KIND_STAY_OUT && prep_host_kind_ok && 33'(prep_check) < 33'(acc_left) &&
@@ -335,7 +343,7 @@ module nks_cae_seq #(
 
       unique case (state)
         ST_IDLE: begin
-          if (preamble_ready && sack_ready && !sack_late && sack_fits) begin
+          if (sack_start) begin
             prep_kind       <= TX_SACK;
             prep_window     <= sack_ppdu + AIR_W'(START_ALLOWANCE);
             prep_check      <= sack_ppdu + AIR_W'(START_ALLOWANCE);
@@ -445,7 +453,14 @@ module nks_cae_seq #(
           end else if (lost_idle != '1) begin
             lost_idle <= lost_idle + 1'b1;
           end
-          if ((lost_heard && !medium_busy) || AIR_W'(lost_idle) >= AIR_W'(cfg.eifs)) begin
+          if (sack_start) begin
+            prep_kind       <= TX_SACK;
+            prep_window     <= sack_ppdu + AIR_W'(START_ALLOWANCE);
+            prep_check      <= sack_ppdu + AIR_W'(START_ALLOWANCE);
+            prep_region_map <= 1'b0;
+            lost_heard      <= 1'b0;
+            state           <= ST_PREP;
+          end else if ((lost_heard && !medium_busy) || AIR_W'(lost_idle) >= AIR_W'(cfg.eifs)) begin
             lost_heard <= 1'b0;
             state      <= ST_IDLE;
           end

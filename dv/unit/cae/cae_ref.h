@@ -48,6 +48,33 @@ inline uint64_t air_cycles(uint64_t fc_gi, uint64_t symbols, uint64_t gi, bool r
   return cycles;
 }
 
+// Virtual carrier sense of a received FC (access chapter, "Carrier sense"):
+// the cycle after the last busy one, for a frame-info token in cycle token
+inline uint64_t virtual_sense_end(uint64_t token, uint64_t fc_gi, uint64_t symbols, uint64_t gi, bool resp,
+                                  uint64_t rifs) {
+  uint64_t cycles = 4 * (symbols * (4096 + gi) + kTailSamples);
+  if (resp) cycles += rifs + 4 * ppdu_samples(fc_gi, 0, 0);
+  return token + 1 + cycles;
+}
+
+// An owed SACK is issued RIFS and the switch gap after the received frame's
+// last sample, in any contention state, and is dropped when it cannot start
+// within 4,096 cycles of that time (access chapter, "Automatic SACK")
+constexpr uint64_t kGapCycles = 16;
+constexpr uint64_t kSackLate = 4096;
+
+inline uint64_t sack_earliest(uint64_t last_sample_end, uint64_t rifs) { return last_sample_end + rifs; }
+
+inline uint64_t sack_latest(uint64_t last_sample_end, uint64_t rifs) {
+  return last_sample_end + rifs + kGapCycles + kSackLate;
+}
+
+// Busy time of the engine's own SACK issued in cycle issue: the window and
+// the receive-off gap after it
+inline uint64_t sack_busy_end(uint64_t issue, uint64_t fc_gi) {
+  return issue + 1 + 4 * ppdu_samples(fc_gi, 0, 0) + 2 * kGapCycles;
+}
+
 struct AccessEntry {
   bool valid = false;
   int kind = kKindStayOut;

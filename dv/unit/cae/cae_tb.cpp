@@ -320,8 +320,9 @@ class Harness {
 
   // A received frame: carrier sense, FC token after the FC symbol, end pulse
   // kEndLead cycles before the last sample, as the receiver gives it. With
-  // short_carrier the physical carrier sense ends with the FC token.
-  void receive(uint64_t start, int id, int type, int syms, int gi, bool resp, int dest, int fc_id, int source,
+  // short_carrier the physical carrier sense ends with the FC token. Returns
+  // the cycle of the frame-info token.
+  uint64_t receive(uint64_t start, int id, int type, int syms, int gi, bool resp, int dest, int fc_id, int source,
                uint32_t host, bool fc_fail = false, bool refused = false, bool short_carrier = false) {
     const uint64_t fc_at = start + 4 * (kPreambleSamples + 4096 + robo_gi) + 200;
     const uint64_t end = start + 4 * ppdu_samples(robo_gi, syms, gi);
@@ -349,6 +350,7 @@ class Harness {
         dut.frame_end_id = id;
       });
     }
+    return fc_at;
   }
 
   void sack_record(uint64_t cycle, int id, int pb, int result) {
@@ -1407,6 +1409,134 @@ void test_refused(Harness& h) {
   h.detail = "lfsr=" + std::to_string(seed) + " wait=" + std::to_string(h.commands[commands].first - end);
 }
 
+// A SACK owed while the engine contends: in a lost round (case 0, and case 3
+// with a frame refused at admission), in back-off (1), while deferring to the
+// frame that asks for it (2), and in back-off after its own frame was aborted
+// (4). The SACK goes out at its time in every case, and the next round waits
+// for CIFS of idle medium after the SACK and the frame's virtual carrier sense.
+void test_sack_owed(Harness& h) {
+  const int which = static_cast<int>(h.bench.plusarg("case", 0));
+  const bool lost = which == 0 || which == 3;
+  const bool backoff = which == 1 || which == 4;
+  const int prio = lost ? 0 : 3;
+  h.simple_table();
+  uint16_t seed = 0xACE1;
+  if (backoff) {
+    // A window of 255 and a deferral limit of 3, on a seed whose first draw
+    // keeps the frame in back-off for eight slots or more
+    h.backoff[prio * 4] = 255u | 3u << 8;
+    for (seed = 1;; ++seed) {
+      Lfsr lfsr;
+      lfsr.state = seed;
+      if (lfsr.draw(255) >= 8) break;
+    }
+    h.lfsr_seed = seed;
+  }
+  h.reset();
+  h.mains_from(100, 40);
+  h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
+  h.run(10000);
+
+  Desc desc;
+  desc.tag = 0x50 + which;
+  desc.prio = prio;
+  const int syms = 2;
+  const int gi = 556;
+  const int fc_id = 0x66;
+  uint64_t start = 0;
+
+  // CONTENTION STATE AT THE RECEIVED FRAME
+  if (lost) {
+    // The other station sends a PRS in slot 0, where this one listens
+    uint64_t round_start = 0;
+    bool heard = false;
+    h.on_prs_slot = [&] {
+      const uint64_t t = h.now();
+      if (round_start == 0) round_start = t;
+      if (!heard && t == round_start + 4000) {
+        h.dut.prs_detect = 1;
+        heard = true;
+      }
+    };
+    h.to_send.push_back(desc);
+    h.bench.check(h.run_until([&] { return heard; }, 3000000), "no priority round");
+    h.run(10);
+    h.on_prs_slot = nullptr;
+    start = round_start + 2 * kSlotCycles + 3000;
+  } else if (backoff) {
+    h.to_send.push_back(desc);
+    h.bench.check(h.run_until([&] { return h.commands.size() >= 2; }, 2000000), "no priority round");
+    const uint64_t backoff_start = h.commands[0].first - 17 + 2 * kSlotCycles;
+    if (which == 4) {
+      h.run(backoff_start + kSlotCycles - h.now());
+      h.abort_tag = desc.tag;
+    }
+    start = backoff_start + 2 * kSlotCycles + 1000;
+  } else {
+    start = h.now() + 1000;
+    h.at(start + 4 * (kPreambleSamples + 4096 + h.robo_gi) + 5000, [&h, desc] { h.to_send.push_back(desc); });
+  }
+  h.bench.check(h.now() < start && h.tokens.empty(), "the frame was sized before the received frame");
+
+  // RECEIVED FRAME THAT ASKS FOR A SACK
+  const bool refused = which == 3;
+  const uint64_t fc_at = h.receive(start, 9, kData, syms, gi, true, kStation, fc_id, 0x42, 0, false, refused);
+  const uint64_t end = start + 4 * ppdu_samples(h.robo_gi, syms, gi);
+  if (!refused) h.sack_record(end - 20000, 9, 0, 0);
+  const size_t commands = h.commands.size();
+  const size_t listens = h.listen_starts.size();
+  auto sack_token = [&]() -> const Token* {
+    for (const Token& token : h.tokens)
+      if (token.type == kSack && !token.discard) return &token;
+    return nullptr;
+  };
+  h.run_until([&] { return sack_token() != nullptr; }, sack_latest(end, h.rifs) + 100 - h.now());
+  const Token* sack = sack_token();
+  h.bench.check(sack != nullptr, "no SACK within " + std::to_string(kSackLate) + " cycles of its time");
+  const uint64_t issued = sack->cycle;
+  h.bench.check(sack->id == fc_id, "SACK token for the wrong frame");
+  h.bench.check(issued >= sack_earliest(end, h.rifs) && issued <= sack_earliest(end, h.rifs) + 64,
+                "SACK issued " + std::to_string(int64_t(issued) - int64_t(end)) + " cycles after the frame");
+  h.bench.check(h.commands.size() == commands + 1 && h.listen_starts.size() == listens,
+                "the engine contended between the received frame and its SACK");
+  h.run_until([&] { return !h.fc_frames.empty(); }, 1000);
+  h.bench.check(h.fc_frames.size() == 1, "SACK FC item missing");
+  const auto& fc = h.fc_frames[0];
+  h.bench.check((fc[0] & 0x3) == kSack && ((fc[1] >> 16) & 0xFF) == static_cast<uint32_t>(fc_id) &&
+                    ((fc[1] >> 24) & 0xFF) == kStation && (fc[2] & 0xFF) == 0x42 &&
+                    ((fc[2] >> 8) & 0x1) == (refused ? 0u : 1u),
+                "SACK FC fields wrong");
+
+  if (which == 1) {
+    // One deferral, with the count of two slots fewer kept
+    Lfsr lfsr;
+    lfsr.state = seed;
+    check_backoff_state(h, prio, 0, 1, lfsr.draw(255) - 2, "after the deferral to the received frame");
+  }
+
+  // THE ROUND AFTER THE SACK
+  const uint64_t busy_end = std::max(virtual_sense_end(fc_at, h.robo_gi, syms, gi, true, h.rifs),
+                                     sack_busy_end(issued, h.robo_gi));
+  if (which == 4) {
+    h.bench.check(h.run_until([&] { return h.statuses.size() == 1; }, 3000000), "aborted frame has no status");
+    h.expected_status = {{desc.tag, kAborted, false, false, 0}};
+    h.bench.check(h.commands.size() == commands + 1, "the aborted frame contended after the SACK");
+  } else {
+    h.bench.check(h.run_until([&] { return h.commands.size() > commands + 1 || h.listen_starts.size() > listens; },
+                              3000000),
+                  "no round after the SACK");
+    const uint64_t round_start =
+        h.listen_starts.size() > listens ? h.listen_starts[listens] : h.commands[commands + 1].first - 17;
+    h.bench.check(round_start >= busy_end + h.cifs && round_start <= busy_end + h.cifs + 64,
+                  "next round " + std::to_string(int64_t(round_start) - int64_t(busy_end)) +
+                      " cycles after the medium went idle, CIFS is " + std::to_string(h.cifs));
+    h.bench.check(h.run_until([&] { return h.statuses.size() == 1; }, 4000000), "frame not sent after the SACK");
+  }
+  h.check_statuses();
+  h.check_fc();
+  h.detail = "case=" + std::to_string(which) + " sack=" + std::to_string(issued - end);
+}
+
 // Random tables, frames and receive traffic: nothing ever sent in stay-out
 void test_random(Harness& h) {
   auto random_table = [&] {
@@ -1498,6 +1628,7 @@ int main(int argc, char** argv) {
     case 14: test_preamble(h); break;
     case 15: test_sound(h); break;
     case 16: test_refused(h); break;
+    case 17: test_sack_owed(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

@@ -43,3 +43,6 @@ $(eval $(call CAE_TEST,cae_preamble,"+mode=14 +seed=1"))
 $(eval $(call CAE_TEST,cae_sound,"+mode=15 +seed=1"))
 # A frame refused at admission holds the medium for its length during back-off
 $(eval $(call CAE_TEST,cae_refused,"+mode=16 +seed=1" "+mode=16 +seed=2"))
+# An owed SACK in a lost round, in back-off, while deferring, after a refused
+# FC and after an abort in back-off
+$(eval $(call CAE_TEST,cae_sack_owed,"+mode=17 +seed=1 +case=0" "+mode=17 +seed=1 +case=1" "+mode=17 +seed=1 +case=2" "+mode=17 +seed=1 +case=3" "+mode=17 +seed=1 +case=4"))
