@@ -410,12 +410,14 @@ and this plan does not vouch for their contents.
        and deferral counters, TDMA and beacon regions, automatic SACK,
        region-map frames, nothing started before the preamble is ready,
        sound frames against the model's transmitter, a refused frame
-       holding the medium during back-off, and a lost round that a detection
-       without frame information does not end.
+       holding the medium during back-off, a lost round that a detection
+       without frame information does not end, a SACK owed in a lost
+       round, in back-off and while deferring, and an abort in back-off.
      - ``cae_basic``, ``cae_line``, ``cae_region_end``, ``cae_oversize``,
        ``cae_abort``, ``cae_priority``, ``cae_backoff``,
        ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``,
-       ``cae_region_map``, ``cae_preamble``, ``cae_sound``, ``cae_refused``
+       ``cae_region_map``, ``cae_preamble``, ``cae_sound``, ``cae_refused``,
+       ``cae_sack_owed``
    * - ``nks_host``
      - Register map, ``SLVERR`` cases, staging and commits with the refusal
        below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against
@@ -854,8 +856,7 @@ only the unit testbench measures.
      - Registered
    * - ``top_access_prs_sack``
      - As ``top_access_prs_mask`` at priorities 3 and 2 with frames that ask
-       for a SACK, so the station that lost the round owes one. Listed in
-       ``dv/known_failing.txt``.
+       for a SACK, so the station that lost the round owes one.
      - Registered
    * - ``top_access_mains``
      - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings

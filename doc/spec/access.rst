@@ -371,7 +371,10 @@ The queue holds eight descriptors. ``TX_ABORT`` marks every queued descriptor
 with the tag. An abort in the first cycle of a sizing of the head frame, or
 while that sizing runs, has no effect on it. A marked frame is discarded when
 it reaches the head, with a discard token and the status aborted. A frame
-that went back to waiting after a sizing can be aborted again.
+that went back to waiting after a sizing can be aborted again. A frame marked
+during its priority slots or back-off leaves back-off without a sizing and is
+discarded. An abort is not an outcome, so the count stays kept for the next
+frame of that priority.
 
 TX status
 ~~~~~~~~~
@@ -481,7 +484,7 @@ Test                What it runs
 ``cae_region_end``  a TDMA region that fits a frame alone but not with its SACK
 ``cae_line``        an early and a late crossing, and loss and return of crossings
 ``cae_oversize``    a frame longer than any region, 33 and 63 PBs, then the next frame
-``cae_abort``       abort of a queued frame, and an abort that meets sizing
+``cae_abort``       abort of a queued frame, an abort that meets sizing and one in back-off
 ``cae_priority``    all sixteen priority pairs against a station that follows the table,
                     and a lost round that a detection without frame information does not end
 ``cae_backoff``     eight rounds of draws, a deferral and collisions against the LFSR,

@@ -432,7 +432,7 @@ module nks_cae_seq #(
               slot_timer <= slot_timer + 1'b1;
             end
           end
-          if (defer) begin
+          if (defer || head_aborted) begin
             state <= ST_IDLE;
           end else if (have_count && count_zero) begin
             state <= ST_SIZE;
@@ -554,7 +554,7 @@ module nks_cae_seq #(
        (!discard_map_pending || map_frame_ready));
   assign size_start = (state == ST_IDLE && preamble_ready && !sack_collect && head_valid && !head_aborted &&
                        !head_bad && pick_ok && (!head_probed || direct_ok)) ||
-      (state == ST_BACKOFF && !defer && have_count && count_zero);
+      (state == ST_BACKOFF && !defer && !head_aborted && have_count && count_zero);
 
   // ---------------------------------------------------------------------------
   // FRAME TOKEN AND SHAPER COMMAND

@@ -1537,6 +1537,39 @@ void test_sack_owed(Harness& h) {
   h.detail = "case=" + std::to_string(which) + " sack=" + std::to_string(issued - end);
 }
 
+// Abort of a frame that won its priority round and counts down in back-off:
+// it is discarded at once, and nothing is sent
+void test_abort_backoff(Harness& h) {
+  h.simple_table();
+  const int prio = 3;
+  h.backoff[prio * 4] = 255u | 3u << 8;
+  uint16_t seed = 1;
+  for (;; ++seed) {
+    Lfsr lfsr;
+    lfsr.state = seed;
+    if (lfsr.draw(255) >= 8) break;
+  }
+  h.lfsr_seed = seed;
+  h.reset();
+  h.mains_from(100, 40);
+  h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
+  h.run(10000);
+  Desc desc;
+  desc.tag = 0x58;
+  desc.prio = prio;
+  h.to_send.push_back(desc);
+  h.bench.check(h.run_until([&] { return h.commands.size() >= 2; }, 2000000), "no priority round");
+  const uint64_t backoff_start = h.commands[0].first - 17 + 2 * kSlotCycles;
+  h.run(backoff_start + kSlotCycles - h.now());
+  h.abort_tag = desc.tag;
+  const uint64_t aborted_at = h.now();
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 1; }, 16 * kSlotCycles), "no status after the abort");
+  h.bench.check(h.now() < aborted_at + 64, "discard " + std::to_string(h.now() - aborted_at) + " cycles after the abort");
+  h.run(8 * kSlotCycles);
+  h.bench.check(h.commands.size() == 2 && h.final_size_cycles.empty(), "the aborted frame was sized or sent");
+  h.check_statuses();
+}
+
 // Random tables, frames and receive traffic: nothing ever sent in stay-out
 void test_random(Harness& h) {
   auto random_table = [&] {
@@ -1629,6 +1662,7 @@ int main(int argc, char** argv) {
     case 15: test_sound(h); break;
     case 16: test_refused(h); break;
     case 17: test_sack_owed(h); break;
+    case 18: test_abort_backoff(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

@@ -21,8 +21,9 @@ $(eval $(call CAE_TEST,cae_line,"+mode=2 +seed=1" "+mode=3 +seed=1" "+mode=4 +se
 # An oversize frame and descriptors of 33 and 63 PBs rejected with their PBs
 # consumed, then the next frame (DR-09)
 $(eval $(call CAE_TEST,cae_oversize,"+mode=5 +seed=1"))
-# Abort of a queued frame, and an abort in the cycle its sizing starts
-$(eval $(call CAE_TEST,cae_abort,"+mode=6 +seed=1"))
+# Abort of a queued frame, an abort in the cycle its sizing starts, and an
+# abort during back-off
+$(eval $(call CAE_TEST,cae_abort,"+mode=6 +seed=1" "+mode=18 +seed=1"))
 # Priority resolution for all sixteen priority pairs
 $(eval $(call CAE_TEST,cae_priority,"+mode=7 +seed=1"))
 # Back-off counts against the LFSR reference, with deferrals and collisions
