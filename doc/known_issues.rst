@@ -97,7 +97,9 @@ Channel-access engine
 - The automatic SACK counts ``RIFS`` from 128 cycles after ``frame_end``, the receiver's lead in a clean channel. In ``top_access_regions`` it rises 36,026 cycles after the last sample, 10 cycles above ``RIFS`` and the switch gap, and only that test checks the lower bound.
 - A frame whose preamble reaches a station in one of its listening slots is taken for a PRS, so that station receives nothing of it and holds off for ``EIFS`` only (``top_errors_lost_round``). A frame longer than ``EIFS`` can then meet the station's transmission.
 - Bursts are not built, because the TX descriptor has no burst field.
-- ``top_access_prs_sack``: a station that loses a priority round to a frame that asks it for a SACK stays in its lost state until the medium is idle, and the frame's virtual carrier sense covers that SACK, so the SACK is never sent and the sender counts a collision. The engine's lost state was not changed, and ``top_access_prs_mask`` runs the same rounds with frames that ask for no response.
+- A SACK owed while the engine waits for its own frame's response, or holds a TX status that the host has not taken, waits for that state to end and is dropped past ``RIFS`` and 4,096 cycles. No test makes a SACK owed in those states.
+- The layout of ``nks_cae`` predates the owed SACK of a lost priority round and the abort in back-off, because ``make pnr TOP=nks_cae`` was not run again (``make synth TOP=nks_cae`` meets 2,500 ps with 1 ps to spare).
+- ``make formal-cae`` was not run again after the owed SACK of a lost priority round and the abort in back-off, so its proofs hold for the RTL before them, and the simulator's assertions alone check those changes.
 - The first cycle of each beacon period is outside every region, so a priority round or back-off that reaches it ends there.
 - An early mains crossing is corrected over two beacon periods with an overshoot (``cae_line``).
 - A region-map frame that fits no region waits at the head of the queue until the host aborts it.

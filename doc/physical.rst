@@ -405,8 +405,9 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-``nks_cae`` was laid out again on its current RTL, with the early-stop field
-in its host settings, and its routed netlist ended equivalent to it.
+``nks_cae`` was laid out again with the early-stop field in its host
+settings, and its routed netlist ended equivalent to that RTL. Its layout
+predates the owed SACK of a lost priority round and the abort in back-off.
 ``nks_rx_sync`` was laid out again on its current RTL, with the window
 interpolator and the de-taper, and its routed netlist ended equivalent to it.
 ``nks_chest`` was laid out again on its current RTL, with the preamble

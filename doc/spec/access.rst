@@ -505,9 +505,10 @@ Test                What it runs
 Running ``make coverage-NAME`` for every ``cae_*`` test and
 ``scripts/coverage.py`` over their data gives 94.7% of the lines and 92.0% of
 the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
-from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,473 cells
-and meets 400 MHz at the slow corner by the synthesis estimate with 10 ps to
-spare. The layout figures are in the physical design chapter
+from its idle and default arms). That figure was taken without
+``cae_sack_owed`` and the abort in back-off. ``make synth TOP=nks_cae`` gives
+13,485 cells and meets 400 MHz at the slow corner by the synthesis estimate
+with 1 ps to spare. The layout figures are in the physical design chapter
 (``make pnr TOP=nks_cae``), and the routed netlist is equivalent to the RTL
 (``make equiv-routed TOP=nks_cae``).
 
@@ -534,7 +535,8 @@ reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
 frame start, a SACK start, a PRS and a lost priority round. An undecided
 task fails the target. With the lost-round rule, ``END_LEAD`` and the
 back-off outputs in, both tasks passed (the cover task reached its last
-point at step 34, after 16 minutes on the shared machine).
+point at step 34, after 16 minutes on the shared machine). They were not run
+again after the owed SACK of a lost round and the abort in back-off.
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:
