@@ -99,7 +99,6 @@ Channel-access engine
 - Bursts are not built, because the TX descriptor has no burst field.
 - A SACK owed while the engine waits for its own frame's response, or holds a TX status that the host has not taken, waits for that state to end and is dropped past ``RIFS`` and 4,096 cycles. No test makes a SACK owed in those states.
 - The layout of ``nks_cae`` predates the owed SACK of a lost priority round and the abort in back-off, because ``make pnr TOP=nks_cae`` was not run again (``make synth TOP=nks_cae`` meets 2,500 ps with 1 ps to spare).
-- ``make formal-cae`` was not run again after the owed SACK of a lost priority round and the abort in back-off, so its proofs hold for the RTL before them, and the simulator's assertions alone check those changes.
 - The first cycle of each beacon period is outside every region, so a priority round or back-off that reaches it ends there.
 - An early mains crossing is corrected over two beacon periods with an overshoot (``cae_line``).
 - A region-map frame that fits no region waits at the head of the queue until the host aborts it.

@@ -533,10 +533,10 @@ The ``prove`` task is a k-induction of depth 16 with the basecase checked to
 the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
 frame start, a SACK start, a PRS and a lost priority round. An undecided
-task fails the target. With the lost-round rule, ``END_LEAD`` and the
-back-off outputs in, both tasks passed (the cover task reached its last
-point at step 34, after 16 minutes on the shared machine). They were not run
-again after the owed SACK of a lost round and the abort in back-off.
+task fails the target. With the owed SACK of a lost round and the abort in
+back-off in, both tasks passed (the induction in 62 s, and the cover task
+reached its last point at step 34 after 3 minutes and 19 s on the shared
+machine).
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:
