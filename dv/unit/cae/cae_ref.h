@@ -63,7 +63,9 @@ inline uint64_t virtual_sense_end(uint64_t token, uint64_t fc_gi, uint64_t symbo
 constexpr uint64_t kGapCycles = 16;
 constexpr uint64_t kSackLate = 4096;
 
-inline uint64_t sack_earliest(uint64_t last_sample_end, uint64_t rifs) { return last_sample_end + rifs; }
+inline uint64_t sack_earliest(uint64_t last_sample_end, uint64_t rifs) {
+  return last_sample_end + rifs + kGapCycles;
+}
 
 inline uint64_t sack_latest(uint64_t last_sample_end, uint64_t rifs) {
   return last_sample_end + rifs + kGapCycles + kSackLate;
