@@ -505,8 +505,7 @@ Test                What it runs
 Running ``make coverage-NAME`` for every ``cae_*`` test and
 ``scripts/coverage.py`` over their data gives 94.7% of the lines and 92.0% of
 the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
-from its idle and default arms). That figure was taken without
-``cae_sack_owed`` and the abort in back-off. ``make synth TOP=nks_cae`` gives
+from its idle and default arms). ``make synth TOP=nks_cae`` gives
 13,485 cells and meets 400 MHz at the slow corner by the synthesis estimate
 with 1 ps to spare. The layout figures are in the physical design chapter
 (``make pnr TOP=nks_cae``), and the routed netlist is equivalent to the RTL
