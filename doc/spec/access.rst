@@ -508,8 +508,9 @@ the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
 from its idle and default arms). ``make synth TOP=nks_cae`` gives
 13,485 cells and meets 400 MHz at the slow corner by the synthesis estimate
 with 1 ps to spare. The layout figures are in the physical design chapter
-(``make pnr TOP=nks_cae``), and the routed netlist is equivalent to the RTL
-(``make equiv-routed TOP=nks_cae``).
+(``make pnr TOP=nks_cae``). The layout predates the owed SACK of a lost round
+and the abort in back-off, and its routed netlist is equivalent to the RTL it
+was laid out from (``make equiv-routed TOP=nks_cae``).
 
 Proofs
 ~~~~~~
