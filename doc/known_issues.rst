@@ -20,10 +20,10 @@ Mapper and shaper
 Receive synchronizer
 --------------------
 
-- ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP frame 0 is received and frame 1 is never recorded, so 1 of 2 frames, although ``make test-rx_sync_tone_above`` finds both frames' timing at unit level. The model chain with this tone detects no frame at 4 of 8 tone phases.
+- ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP a frame fails by the weak rule when the tone's phase at the PPDU's first sample lies from 0.28 to 0.66 of a cycle, because the tone adds the same share to ``X`` at every aligned sample and the crossfade and SYNCM periods then read weak in a row (receive chapter, Correlator). Over two runs B received the 2 of 4 frames outside that range and A neither SACK, with both synchronizers equal to their models on every block, and the model finds 38 of 64 frames over 32 tone phases (``make sync-agc-figures``).
 - Clock-offset estimate under tones: the estimate is off by up to 16,400 (980 ppm) under an off-grid tone as strong as the SYNCP and is then read as 0, so at 150 ppm ``make test-rx_sync_tone_sco`` fails with ``q`` 0 against 2,517, and errors under the 200 ppm limit (up to 3,886 at -10 dB, and 15% of the offset under an on-grid tone at 0 dB) reach the windows (``make sync-sco-study``, receive chapter). No rule of the chapter's form held 10 ppm in the study. Per-carrier phase turns held it without noise, but need a transform of every averaged period that the unit does not have, and no rule holds 10 ppm at 10 dB SNR.
 - Preambles under a tone and a clock offset: ``make sync-sco-study`` found no frame, or ``F`` more than 16 samples off, in 97 of 7,740 preambles of the synchronizer model, 94 of them at a clock offset. Under an on-grid tone as strong as the SYNCP at 150 ppm either way 31 of 288 were lost, and in ten such losses from a rerun with other seeds the detection was followed by a 3 dB gain step and no frame. The cause was not found, and no unit or top-level test but ``rx_sync_tone_sco`` combines a tone with a clock offset.
-- Gain step after an early detection: at 20 dB SNR a preamble detected 254 samples in can step the gain down by 24 and fail by the weak rule, so the frame is received only by a second detection later in the same preamble (``make run-rx_sync_impulse_boundary.2``). How often this happens over seeds and SNR was not measured.
+- Gain after an early detection: detection often fires in the preamble's ramp, and when the AGC block in progress then keeps the gain, a preamble more than about 12 dB above the idle medium stays clipped and is erased as an impulse in every averaged period (two traced losses). ``make sync-agc-figures`` loses 17 of 1,000 sound frames at 12.5 dB SNR and 5 at 15 dB, and a gain step after detection fails the first detection of up to 42 of 1,000, and a second detection finds most of those frames (receive chapter). A new block after detection with single downward steps lost none in the model, but was not taken because it lets the bursts of ``rx_sync_lost`` keep the gain moving past the boundary. Only sound frames over an ideal channel were run.
 - Correlation reference: ``make test-rx_sync_xcorr`` and ``make test-rx_sync_reference`` write and swap the reference only in the idle time before the first PPDU. At the top level the ``top_review_mask_*`` tests commit masks on both stations while idle and compare both synchronizers with a model whose reference follows each commit, but no run commits while a frame is close, where that model swaps some samples after the unit, when the host reads the commit done.
 - ``top_review_mask_blocks``: with the SYNCP carriers kept in alternate blocks of four, B's synchronizer and its model detect the frame after the first commit 61 samples before the reset mask's reference does, and establish no frame. By reasoning, this reference's correlation has sidelobes above the detection threshold near lags of 64 samples, where the blocks repeat, and the peak is taken only within ``PEAK_SPAN`` (8 samples) of detection. The interface chapter allows such a mask.
 - ``top_review_mask_sparse``: with 10 of the 144 SYNCP carriers kept the preamble carries 11.6 dB less power, so the gain set on it makes B's synchronizer and its model erase the FC symbol as an impulse, and the frame is lost. The interface chapter refuses only a mask that leaves fewer than 128 used carriers.
@@ -116,8 +116,9 @@ Top level
 - ``top_mode_channels``: runs 1 (50 MHz band, three taps, no offset) and 2 (30 MHz band, GI 756, +150 ppm) pass 32 of 32 PBs. On the 50 MHz band run 3 (GI 4712, -150 ppm) passes 15 of 32, as it did through the earlier channel model, because of the window interpolator's leak above carrier 1,500 (receive chapter, ``make model-top-mode-sco``).
 - ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712, three taps and +150 and -150 ppm) passed 32 of 32 each on the RTL of commit ``e60ddd1`` (``make test-top_mode_channels_all``, 221 to 421 s a run). On the 50 MHz band run 10 has the settings of run 1 of ``top_mode_channels`` and was not run on its own, and runs 11 and 12 (GI 556, +150 and -150 ppm) pass 23 and 22 of 32 PBs (one PB of each after 8 and 11 iterations), for the reason of ``top_mode_channels``. At commit ``5463b63`` runs 13 and 16 (three taps at GI 756 and 4,712) passed 32 of 32 and runs 14, 15, 17 and 18 (+150 and -150 ppm at GI 756, then at 4,712) 19, 23, 20 and 21 of 32, with every receive unit equal to its model. In all six B sent no SACK, because they were made before the review harness wrote both stations' regions ahead of their setup.
 - The loopback, error and sync harnesses set the two stations up one after the other, and the first mains crossing is taken about 7,100 cycles after reset. A longer setup of station A, such as a mask commit, would leave B's first beacon period without regions, as the review harness did before it wrote both stations' regions first.
-- ``top_modes_full`` (1,512 runs) was not run on the RTL. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` checks 5 on the RTL and ``make test`` none, because a frame of that map takes 102 to about 700 symbols.
-- The mode runs send in a TDMA region, so the modes are not checked with CSMA access, which the other loopback tests check with QPSK frames.
+- ``top_modes_full`` (1,512 runs) was not run whole on the RTL, only its 48 runs in ``make test-top_modes_sample`` (47 of 48 pass, every level of every setting but the single loaded carrier) and three single-carrier runs. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` runs 1 to 3 pass 11 on the RTL and ``make test`` none. Runs 4 (rate 1/2) and 5 (GI 4,712), about 3,500,000 cycles each, were not completed for time, and no run has a 520-octet PB on that map, whose frames take 7,300,000 cycles on air or more.
+- ``top_modes_sample`` run 40 (``top_modes_full`` run 746: a 520-octet PB at rate 8/9 on 8-QAM, GI 1,500, the 30 MHz band with many notches) fails because B's synchronizer sends no block to the FFT where its model sends two, so B records no FC. Which of the two departs from the receive chapter was not decided. The same run fails on the merged synchronizer control.
+- The mode runs of ``make test`` send in a TDMA region. CSMA access with priority slots, back-off and a SACK is checked on mode frames only by the two runs of ``make test-top_modes_csma`` (10 frames, both runs pass), which take 12 to 15 minutes each and so stay out of ``make test``.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
 - The impairment and impulse tests run one or two seeds each, and ``make test`` runs one of the two ``top_channel_impulses`` runs and one of the two ``top_errors_impulse_records`` runs. Failed and dropped PB records under bursts are checked against the models in ``make test-top_errors_impulse_records`` (2 failed and 4 dropped of 8 PBs with the host stalled, 2 failed of 12 with it reading), but only on erased symbols of QPSK frames at rate 1/2.
 - Short PB records come at the top level only from a receiver whose map gives fewer coded bits than the sender's (``make test-top_errors_commit_in_flight``, 5 short of 8 PBs), not from a frame that ends early at the receiver. The record check accepts a block that the decoder ended early from ``min(4, limit)`` iterations on without checking that the backlog cap or the deadline could apply.

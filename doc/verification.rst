@@ -168,7 +168,10 @@ same file, and ``make test`` runs them all with the unit tests.
        ``dv/unit/top_modes/test.mk``), collects the pairs of every frame in
        them, and fails for each of the 256 pairs of the plan's settings that
        no frame has, and when the Makefile does not list every run of the
-       plan. It prints how many frames each pair of factors is in.
+       plan. It prints how many frames each pair of factors is in. It also
+       fails when ``top_modes_sample`` repeats a run, holds a run of the map
+       with one loaded carrier, misses a level of any other setting, or has
+       another number of runs than the Makefile lists.
    * - ``selftest_tx_robo``
      - For every used-carrier count from 128 to 1,974 and every ROBO mode,
        the copies of each coded bit sit on different used carriers, at least
@@ -578,14 +581,40 @@ only the unit testbench measures.
        1/2 that fill their last symbol exactly (the model's pad count is
        checked first).
      - Registered
+   * - ``top_modes_csma``
+     - Runs 5 and 11 of the plan, checked as ``top_modes`` but in a CSMA
+       region over the whole beacon period. Frame f of run k contends at
+       priority (f + k) mod 4 and asks for a SACK. Its PRS bursts must equal
+       the model's PRS for the committed mask, B must send a SACK, A must
+       hear the SACK's FC with the frame's ID and every PB marked, and A's TX
+       status must carry the response flag and the same PB bits.
+       ``RESP_WAIT`` is 150,000 cycles at both stations, because run 2 sends
+       a SACK at a ``ROBO_GI`` of 4,712. 12 to 15 minutes a run, so it is
+       not part of ``make test``.
+     - Registered
    * - ``top_modes_single``
-     - One carrier at 4096-QAM, a 136-octet PB at rate 8/9 over 102 payload
-       symbols at GI 756, checked as ``top_modes``. About 2,000,000 cycles,
-       so it is not part of ``make test``.
+     - One loaded carrier at 4096-QAM, checked as ``top_modes``. Run 1 is a
+       136-octet PB at rate 8/9 over 102 payload symbols at GI 756 on the
+       unnotched 30 MHz band. Runs 2 to 5 are runs 1,028, 1,479, 1,270 and
+       408 of ``top_modes_full``, which add rates 16/21 and 1/2, GIs 556,
+       1,500 and 4,712, the 50 MHz band and both kinds of notches. 2,000,000
+       to 3,700,000 cycles on air a run, so it is not part of ``make test``.
+     - Registered
+   * - ``top_modes_sample``
+     - 48 runs of ``top_modes_full`` drawn by ``sample_runs`` in
+       ``dv/top/mode_plan.h`` with seed 23. Every level of every setting is
+       spread evenly over the runs and shuffled on its own: each ROBO mode
+       in 4 runs, and over the 36 runs without ROBO each code rate in 12 and
+       each of the nine maps in 4, with each GI in 12 of all runs, each band
+       in 24 and each notch kind in 16. The map with one loaded carrier is
+       left out, because its frames take 102 to about 700 payload symbols.
+       ``selftest_modes_pairs`` checks these counts and the Makefile's list.
+       Not part of ``make test``.
      - Registered
    * - ``top_modes_full``
      - The whole product of ``dv/top/mode_plan.h`` (1,512 frames, one a
-       run), checked as ``top_modes``. Not part of ``make test``, and not run.
+       run), checked as ``top_modes``. Not part of ``make test``. Only the
+       runs of ``top_modes_sample`` and ``top_modes_single`` were made.
      - Registered
    * - ``top_channel_impairments``
      - Three multipath taps, coloured noise at the SNR of ``+snr_db``
@@ -953,8 +982,9 @@ period, so each one starts ``BIFS`` after the medium is idle, without
 ``CIFS``, priority slots or back-off, and the mains period is 1,000,000
 samples, so no frame waits for the next beacon period. A frame then goes
 on air about 1,000 cycles after it is queued, where CSMA took about
-56,000. The CSMA path is checked by the other loopback tests and the
-access tests.
+56,000. ``top_modes_csma`` sends the frames of two plan runs with CSMA
+access, priority resolution, back-off and a SACK each, outside
+``make test``.
 
 The mode runs take the boundary check only when asked, with ``+boundary=1``
 and ``+sync_model=1`` for the synchronizer's part. The harness then gives
@@ -970,7 +1000,11 @@ cross-correlation window reached this tree, and a third time after the
 channel-estimator and FFT changes that followed, with the same results each
 time. The others were made only before. Each run's cycles are those the testbench printed, and
 the wall time under load was 1 to 11 minutes a run (4.5 minutes for the
-longest, 679,758 cycles, on the second pass). The host error runs further
+longest, 679,758 cycles, on the second pass). The runs of ``top_modes_csma``,
+``top_modes_sample`` and ``top_modes_single`` 2 and 3 were made on the RTL
+of commit ``cbfed74`` at load averages of 11 to 16, and those marked
+"merged" again after the receive synchronizer's control changed on main.
+The host error runs further
 down were made one by one with ``make run-NAME.K``. Those marked "again" were
 also made after the unit-boundary checks and the new channel-access
 sequencer reached this branch, with the same result, and the others only
@@ -1003,6 +1037,29 @@ before. Runs not named were not made.
      - Pass (890,344 and 204,226 cycles).
    * - ``top_modes_single`` 1
      - Pass (2,073,121 cycles, 20 minutes of wall time under load).
+   * - ``top_modes_single`` 2 and 3
+     - Pass (2,368,021 and 2,437,358 cycles, 20 and 35 minutes). Run 2 was
+       made as ``top_modes_full`` run 1,028, which it equals.
+   * - ``top_modes_single`` 4 and 5
+     - Not made. Run 4 was stopped after about 1,500,000 of its 3,500,000
+       cycles to leave the time to ``top_modes_sample``.
+   * - ``top_modes_csma`` 1 and 2
+     - Pass (1,383,516 and 1,907,550 cycles, 12 and 15 minutes). Ten frames
+       at priorities 0 to 3, each with its PRS, SACK and TX status. Run 2
+       first stopped at the cycle watchdog after five frames had passed,
+       before the watchdog took an allowance for each CSMA frame.
+   * - ``top_modes_sample`` 1 to 48
+     - 47 of 48 pass (171,911 to 603,758 cycles, 73 to 305 s a run), every
+       PB exact (``make test-top_modes_sample``). Run 40 (``top_modes_full``
+       run 746: a 520-octet PB at rate 8/9 on 8-QAM at GI 1,500 on the
+       30 MHz band with many notches, 809 used carriers) fails. A's PPDU
+       equals the model, but with the boundary check B's synchronizer sends
+       no block to the FFT where its model sends two, so B records no FC.
+       Run 40 fails the same way merged, also after the probe changes of
+       commit ``9e06a7d``, and run 16 passes merged.
+   * - ``top_modes`` 9 and ``top_modes_top`` 2
+     - Pass (112,670 and 112,296 cycles) with the harness that holds the
+       sample and CSMA runs, and ``top_modes`` 9 again merged.
    * - ``top_channel_impulse_fail`` 1
      - Pass (390,714 cycles on the impulse threshold of ``3 x 2^23``,
        390,439 before). Payload symbols 3 and 4 are erased, PBs 3 and 4 fail

@@ -124,6 +124,40 @@ through the frame and search starts again from the frozen value. ``ng``
 denotes the last sample of the block after which the gain last changed in
 the current search, or ``n0 - 16`` if it did not change.
 
+Detection often fires about 255 samples into a preamble, whose first 256
+samples are the window's ramp, 12 dB weaker than the SYNCP. The block in
+progress then holds mostly the idle medium and the ramp, and when it keeps
+the gain, a preamble more than about 12 dB above the idle medium stays
+clipped. Its 16-sample power reaches the impulse threshold, every averaged
+period is left out and the frame is lost (two lost frames at 12.5 dB in the
+figures below were traced to this). When the block steps the gain
+instead, ``X`` sums periods taken at two gains and can read weak twice or take
+a false boundary before the gain is frozen, and a second detection later in
+the same preamble must find the frame.
+
+``make sync-agc-figures`` sends 1,000 sound frames at each SNR through the
+channel, converter and synchronizer models, at a preamble level drawn from
+-20 to +10 dB against 0 dB gain, with the noise as the idle medium before it.
+A frame is found when ``F`` lies within 24 samples of 32 before its start.
+
+======== ============ ===================== ======================
+SNR      Frames lost  Found with ``M`` < 4  First detection failed
+======== ============ ===================== ======================
+10 dB    0            0                     1
+12.5 dB  17           4                     30
+15 dB    5            7                     50
+17.5 dB  0            1                     38
+20 dB    0            0                     12
+25 dB    0            0                     0
+30 dB    0            0                     0
+======== ============ ===================== ======================
+
+We tried a rule that drops the block in progress at ``nd + 3`` and after
+detection only lowers the gain, in single steps. In the model it lost none of
+these frames and left ``M`` < 4 in at most 2 of 1,000 at any SNR. The rule was
+not taken, because under the bursts of ``make test-rx_sync_lost`` its slower
+steps kept the gain moving past the boundary.
+
 Correlator
 ----------
 
@@ -154,6 +188,24 @@ standard deviations away. A steady tone on a SYNCP carrier meets only that
 carrier's share of the reference, about 0.075 whatever its power, so a tone
 alone is never strong. Under a tone as strong as the SYNCP the aligned sample
 still reads about 0.57, and under a tone 10 dB stronger 0.24.
+
+A tone at 9.765625 MHz makes exactly 50 cycles in a SYNCP period, so it adds
+the same share to ``X`` at every aligned sample, with a sign set by its phase
+at the PPDU. Under that tone 10 dB above the SYNCP this share is, by
+calculation, up to about 0.07 either way, against 0.24 for a SYNCP period and
+0.18 for a strong sample. With noise 20 dB below the SYNCP, where the tone's
+phase at the PPDU's first sample lies from 0.28 to 0.66 of a cycle, the
+crossfade period and the first SYNCM period read weak in a row and the frame
+fails by the weak rule (see `Boundary and frame timing`_).
+``make sync-agc-figures`` finds 38 of 64 frames over 32 tone phases. At unit
+level ``make test-rx_sync_tone_above`` receives both PPDUs of each of its two
+runs, and its testbench at seeds 153 to 156, outside ``make test``, 3 of 8,
+with the unit equal to the model on every block. At the top level ``make test-top_sync_tone_above``, with the tone
+at 0.3 rad at sample 0, and the same run with ``+tone_phase=2300`` (2.3 rad)
+give B the two of four frames at tone phases 0.17 and 0.80 and lose those at
+0.49 and 0.55. A establishes neither SACK, and both synchronizers equal their
+models on every block. This is a limit of the sign correlation under a tone
+this strong, and the weak rule is kept.
 
 The reference is held in two copies, active and shadow. Each sample on the
 shaper's period port (``period_wr_valid``) writes the sign of

@@ -295,3 +295,19 @@ rx_sync_lost_MODEL := yes
 rx_sync_lost_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_lost_RUNS  := "+seed=181 +scenario=15" "+seed=182 +scenario=15" "+seed=183 +scenario=16" \
                       "+seed=184 +scenario=16"
+
+# Gain-control figures of the synchronizer model, outside CI: frames found and
+# first detections that fail, over 1,000 seeds at each of seven SNRs, and frames
+# found under the 9.765625 MHz tone 10 dB above the SYNCP over 32 tone phases
+AGC_FIGURES_BIN := build/sync_figures/agc_figures
+
+$(AGC_FIGURES_BIN): dv/unit/rx_sync/agc_figures.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp \
+    build/model/libnks_model.a $(wildcard dv/model/*.h dv/top/*_model.h)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ dv/unit/rx_sync/agc_figures.cpp \
+	  dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a
+
+.PHONY: sync-agc-figures
+sync-agc-figures: $(AGC_FIGURES_BIN)
+	$(AGC_FIGURES_BIN) +seed=1 +seeds=1000
+	$(AGC_FIGURES_BIN) +seed=1 +tone=1 +phases=32 +tone_db=10 +snr=20
