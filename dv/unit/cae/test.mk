@@ -21,8 +21,9 @@ $(eval $(call CAE_TEST,cae_line,"+mode=2 +seed=1" "+mode=3 +seed=1" "+mode=4 +se
 # An oversize frame and descriptors of 33 and 63 PBs rejected with their PBs
 # consumed, then the next frame (DR-09)
 $(eval $(call CAE_TEST,cae_oversize,"+mode=5 +seed=1"))
-# Abort of a queued frame, and an abort in the cycle its sizing starts
-$(eval $(call CAE_TEST,cae_abort,"+mode=6 +seed=1"))
+# Abort of a queued frame, an abort in the cycle its sizing starts, and an
+# abort during back-off
+$(eval $(call CAE_TEST,cae_abort,"+mode=6 +seed=1" "+mode=18 +seed=1"))
 # Priority resolution for all sixteen priority pairs
 $(eval $(call CAE_TEST,cae_priority,"+mode=7 +seed=1"))
 # Back-off counts against the LFSR reference, with deferrals and collisions
@@ -43,3 +44,6 @@ $(eval $(call CAE_TEST,cae_preamble,"+mode=14 +seed=1"))
 $(eval $(call CAE_TEST,cae_sound,"+mode=15 +seed=1"))
 # A frame refused at admission holds the medium for its length during back-off
 $(eval $(call CAE_TEST,cae_refused,"+mode=16 +seed=1" "+mode=16 +seed=2"))
+# An owed SACK in a lost round, in back-off, while deferring, after a refused
+# FC and after an abort in back-off
+$(eval $(call CAE_TEST,cae_sack_owed,"+mode=17 +seed=1 +case=0" "+mode=17 +seed=1 +case=1" "+mode=17 +seed=1 +case=2" "+mode=17 +seed=1 +case=3" "+mode=17 +seed=1 +case=4"))
