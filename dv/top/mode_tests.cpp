@@ -298,6 +298,7 @@ void run_frames(Bench &bench, const BenchConfig &config, const PlanRun &run, con
   for (int s = 0; s < kStations; ++s) {
     bench.setup(s, setup[s]);
     if (csma) bench.write_ok(s, kRegRespWait, kCsmaRespWait);
+    if (boundary && setup[s].commit_mask) boundary->mask_commit(s, setup[s].map, mask);
   }
   std::fprintf(stderr, "  band %s, %s, %zu used carriers\n", run.band == Band::mhz50 ? "50 MHz" : "30 MHz",
                notch_name(run.notches), used_carriers(mask).size());
