@@ -30,9 +30,14 @@ Line cycle and beacon period
 ``mains_zc`` passes through a synchronizer cell and a glitch filter that
 accepts a new level only after it has been stable for 4,096 cycles. A rising
 edge of the filtered signal is a crossing. With the two synchronizer stages, a
-crossing is taken 4,097 cycles after the rising edge of ``mains_zc``. The line
-period is the time between two successive crossings, measured with a 24-bit
-counter.
+crossing is taken 4,097 cycles after the rising edge of ``mains_zc``. The
+interval between two successive crossings is measured with a 24-bit counter.
+It becomes the line period if it lies within 1/8 (rounded down) of the line
+period in force, which is ``LINE_CFG`` until a period is taken, or within 1/8
+of the interval measured just before it. A single step of the mains phase
+gives one short or long interval, which is not taken, so the line period stays
+at the mains period. A mains frequency more than 1/8 away from the period in
+force is taken one crossing later, and a closer one at once.
 
 The beacon period is two line cycles. Its length and its region boundaries
 are fixed when it starts and never move while it runs. The first beacon
@@ -57,9 +62,11 @@ length ``L``:
 
 The length of the next period is fixed in the last cycle of the running one,
 from the registers as they stand then. A crossing in that cycle is on time and
-changes nothing. Because the early crossing also shortens the measured line
-period, a single step of the mains phase is corrected over two periods (the
-``cae_line`` test works one through).
+changes nothing. An early crossing within 1/8 of the period also shortens the
+measured line period, so such a step of the mains phase is corrected over two
+periods (the ``cae_line`` test works one through). A larger step leaves the
+line period alone and is corrected by the clamped phase error alone, 4,096
+cycles a beacon period.
 
 The two line cycles of a beacon period start at its start and at half its
 length (rounded down). Tone-map region offsets count from the start of each
@@ -67,9 +74,10 @@ line cycle.
 
 If no crossing comes within 1.25 times the line period in force, the timer
 free-runs at that period, sets ``STATUS[1]`` and ``IRQ_STATUS[6]``, and keeps
-the regions. ``STATUS[0]`` is set once two crossings have been measured and
-cleared while free-running. The first crossing after a loss ends the
-free-run, and the next one measures a period again. If no crossing comes
+the regions. ``STATUS[0]`` is set once an interval has been taken as the line
+period and cleared while free-running. The first crossing after a loss ends the
+free-run, and the next one measures an interval again, which the rule above
+compares with the period in force only. If no crossing comes
 within 1.25 times ``LINE_CFG`` after reset, the first beacon period starts
 free-running at that moment, so a station without a mains signal still gets
 regions.
@@ -482,7 +490,8 @@ Test                What it runs
 =================== ==========================================================
 ``cae_basic``       frames of every kind, exact tokens, FC fields and status
 ``cae_region_end``  a TDMA region that fits a frame alone but not with its SACK
-``cae_line``        an early and a late crossing, and loss and return of crossings
+``cae_line``        an early and a late crossing, loss and return of crossings, and a
+                    quarter-period step of the mains phase, early and late
 ``cae_oversize``    a frame longer than any region, 33 and 63 PBs, then the next frame
 ``cae_abort``       abort of a queued frame, an abort that meets sizing and one in back-off
 ``cae_priority``    all sixteen priority pairs against a station that follows the table,
@@ -506,11 +515,12 @@ Running ``make coverage-NAME`` for every ``cae_*`` test and
 ``scripts/coverage.py`` over their data gives 94.7% of the lines and 92.0% of
 the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
 from its idle and default arms). ``make synth TOP=nks_cae`` gives
-13,485 cells and meets 400 MHz at the slow corner by the synthesis estimate
-with 1 ps to spare. The layout figures are in the physical design chapter
-(``make pnr TOP=nks_cae``). The layout predates the owed SACK of a lost round
-and the abort in back-off, and its routed netlist is equivalent to the RTL it
-was laid out from (``make equiv-routed TOP=nks_cae``).
+13,884 cells and meets 400 MHz at the slow corner by the synthesis estimate
+with 4 ps to spare. The layout figures are in the physical design chapter
+(``make pnr TOP=nks_cae``). The layout predates the owed SACK of a lost round,
+the abort in back-off and the line timer's period window, and its routed
+netlist is equivalent to the RTL it was laid out from
+(``make equiv-routed TOP=nks_cae``).
 
 Proofs
 ~~~~~~

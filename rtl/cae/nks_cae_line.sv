@@ -75,38 +75,78 @@ module nks_cae_line #(
   logic [ LINE_W-1:0] period_force;
   logic [SINCE_W-1:0] lost_limit;
   logic               lose;
+  logic [SINCE_W-1:0] interval;  // the interval a crossing in this cycle closes
+  logic [ LINE_W-1:0] previous;  // the interval before it
+  logic               previous_valid;
+  logic [SINCE_W-1:0] force_low;
+  logic [SINCE_W-1:0] force_high;
+  logic [SINCE_W-1:0] previous_low;
+  logic [SINCE_W-1:0] previous_high;
+  logic               near_force;
+  logic               near_previous;
+  logic               take_period;
 
   assign period_force = measured ? period : line_cfg;
   assign lost_limit = SINCE_W'(period_force) + SINCE_W'(period_force >> 2);
   assign lose = !free_running && (since > lost_limit);
+  assign interval = since + 1'b1;
+
+  // Acceptance windows, 1/8 either side. They are registered because a
+  // crossing is never closer than two filter lengths to the one before.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      force_low     <= '0;
+      force_high    <= '0;
+      previous_low  <= '0;
+      previous_high <= '0;
+    end else begin
+      force_low     <= SINCE_W'(period_force) - SINCE_W'(period_force >> 3);
+      force_high    <= SINCE_W'(period_force) + SINCE_W'(period_force >> 3);
+      previous_low  <= SINCE_W'(previous) - SINCE_W'(previous >> 3);
+      previous_high <= SINCE_W'(previous) + SINCE_W'(previous >> 3);
+    end
+  end
+
+  // A single short or long interval is a step of the mains phase and leaves
+  // the period alone. A second one that agrees with it is a new frequency.
+  assign near_force = interval >= force_low && interval <= force_high;
+  assign near_previous = previous_valid && interval >= previous_low && interval <= previous_high;
+  assign take_period = near_force || near_previous;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since        <= '0;
-      seen         <= 1'b0;
-      measured     <= 1'b0;
-      period       <= '0;
-      free_running <= 1'b0;
-      locked       <= 1'b0;
+      since          <= '0;
+      seen           <= 1'b0;
+      measured       <= 1'b0;
+      period         <= '0;
+      previous       <= '0;
+      previous_valid <= 1'b0;
+      free_running   <= 1'b0;
+      locked         <= 1'b0;
     end else begin
       if (crossing) begin
         since <= '0;
       end else if (since != '1) begin
-        since <= since + 1'b1;
+        since <= interval;
       end
 
       if (crossing) begin
         seen         <= 1'b1;
         free_running <= 1'b0;
         if (seen && since < SINCE_W'({LINE_W{1'b1}})) begin
-          period   <= LINE_W'(since + 1'b1);
-          measured <= 1'b1;
-          locked   <= 1'b1;
+          previous       <= LINE_W'(interval);
+          previous_valid <= 1'b1;
+          if (take_period) begin
+            period   <= LINE_W'(interval);
+            measured <= 1'b1;
+            locked   <= 1'b1;
+          end
         end
       end else if (lose) begin
-        free_running <= 1'b1;
-        seen         <= 1'b0;
-        locked       <= 1'b0;
+        free_running   <= 1'b1;
+        seen           <= 1'b0;
+        locked         <= 1'b0;
+        previous_valid <= 1'b0;
       end
     end
   end
@@ -230,6 +270,10 @@ module nks_cae_line #(
 
   a_min_len :
   assert property (@(posedge clk) disable iff (!rst_n) bp_len >= MIN_LEN);
+
+  a_step_keeps_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crossing && !near_force && !near_previous |=> period == $past(period));
 
   a_start_at_zero :
   assert property (@(posedge clk) disable iff (!rst_n) bp_start |-> bp_pos == '0);

@@ -175,4 +175,28 @@ inline bool prs_sends(int priority, int slot) {
   return table[priority][slot];
 }
 
+// LINE TIMER
+// An interval lies within 1/8 of a reference period
+inline bool line_within(int64_t interval, int64_t reference) {
+  return interval >= reference - (reference >> 3) && interval <= reference + (reference >> 3);
+}
+
+// Line period in force in cycle `last`, from the crossings taken before it.
+// A gap longer than the loss limit is a free-run, and the crossing that ends
+// it measures nothing.
+inline int64_t line_period(const std::vector<uint64_t>& taken, uint64_t last, int64_t line_cfg) {
+  int64_t period = line_cfg;
+  int64_t previous = -1;
+  for (size_t j = 1; j < taken.size() && taken[j] < last; ++j) {
+    const int64_t interval = static_cast<int64_t>(taken[j] - taken[j - 1]);
+    if (interval > period + (period >> 2) + 2) {
+      previous = -1;
+      continue;
+    }
+    if (line_within(interval, period) || (previous >= 0 && line_within(interval, previous))) period = interval;
+    previous = interval;
+  }
+  return period;
+}
+
 }  // namespace cae_ref

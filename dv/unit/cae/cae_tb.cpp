@@ -744,10 +744,8 @@ void check_periods(Harness& h, const std::vector<uint64_t>& edge_list) {
     h.bench.check(starts[k] == begin + length,
                   "period " + std::to_string(k - 1) + " did not keep the length it started with");
     const uint64_t last = starts[k] - 1;  // the length is fixed in this cycle
-    int64_t period = h.line_cfg;
+    const int64_t period = line_period(taken, last, h.line_cfg);
     int64_t error = 0;
-    for (size_t j = 1; j < taken.size(); ++j)
-      if (taken[j] < last) period = static_cast<int64_t>(taken[j] - taken[j - 1]);
     for (uint64_t c : taken) {
       if (c < begin || c >= last) continue;
       const int64_t q = static_cast<int64_t>(c - begin);
@@ -798,6 +796,40 @@ void test_line_shift(Harness& h, bool early) {
   h.bench.check(h.bp_starts[3] - h.bp_starts[2] == 2 * kLine, "the running period changed its length");
   h.bench.check(h.bp_lengths[3] != 2 * kLine || h.bp_lengths[4] != 2 * kLine, "the moved crossing was ignored");
   h.check_statuses();
+}
+
+// A step of the mains phase by a quarter period, early or late, with the
+// period kept. The short or long interval is not taken as the line period, and
+// the timer never free-runs.
+void test_line_phase_step(Harness& h, bool early) {
+  h.simple_table();
+  h.reset();
+  const uint64_t first = 1000;
+  const uint64_t shift = kLine / 4 - 8;
+  std::vector<uint64_t> edge_list;
+  for (int i = 0; i < 16; ++i) {
+    uint64_t edge = first + i * kLine;
+    if (i >= 5) edge = early ? edge - shift : edge + shift;
+    edge_list.push_back(edge);
+    h.edges.push_back(edge);
+  }
+  bool free_seen = false;
+  bool period_wrong = false;
+  const uint64_t settled = first + 2 * kLine;
+  for (uint64_t t = 0; t < first + 15 * kLine + kLine / 2; ++t) {
+    h.step();
+    free_seen = free_seen || h.dut.free_running;
+    if (h.now() > settled) period_wrong = period_wrong || h.dut.line_period != kLine;
+  }
+  if (h.bench.plusarg("debug", 0))
+    for (size_t i = 0; i < h.bp_starts.size(); ++i)
+      std::printf("period %zu start %llu length %llu\n", i, (unsigned long long)h.bp_starts[i],
+                  (unsigned long long)h.bp_lengths[i]);
+  h.bench.check(!free_seen && h.line_lost_count == 0, "STATUS[1] free-run after the phase step");
+  h.bench.check(!period_wrong, "LINE_PERIOD left the mains period after the phase step");
+  h.bench.check(h.dut.locked, "not locked at the end");
+  h.bench.check(h.bp_starts.size() >= 7, "too few beacon periods");
+  check_periods(h, edge_list);
 }
 
 // Loss of crossings: free-run after 1.25 periods, status and event
@@ -1663,6 +1695,8 @@ int main(int argc, char** argv) {
     case 16: test_refused(h); break;
     case 17: test_sack_owed(h); break;
     case 18: test_abort_backoff(h); break;
+    case 19: test_line_phase_step(h, true); break;
+    case 20: test_line_phase_step(h, false); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

@@ -16,8 +16,9 @@ endef
 $(eval $(call CAE_TEST,cae_basic,"+mode=0 +seed=1" "+mode=0 +seed=2 +verilator+rand+reset+2 +verilator+seed+2"))
 # Frames at region ends with and without a response (DR-03)
 $(eval $(call CAE_TEST,cae_region_end,"+mode=1 +seed=1"))
-# An early and a late mains crossing (DR-15), loss of crossings and free-run
-$(eval $(call CAE_TEST,cae_line,"+mode=2 +seed=1" "+mode=3 +seed=1" "+mode=4 +seed=1"))
+# An early and a late mains crossing (DR-15), loss of crossings and free-run,
+# and a quarter-period step of the mains phase, early and late
+$(eval $(call CAE_TEST,cae_line,"+mode=2 +seed=1" "+mode=3 +seed=1" "+mode=4 +seed=1" "+mode=19 +seed=1" "+mode=20 +seed=1"))
 # An oversize frame and descriptors of 33 and 63 PBs rejected with their PBs
 # consumed, then the next frame (DR-09)
 $(eval $(call CAE_TEST,cae_oversize,"+mode=5 +seed=1"))
