@@ -98,14 +98,14 @@ Channel-access engine
 - A frame whose preamble reaches a station in one of its listening slots is taken for a PRS, so that station receives nothing of it and holds off for ``EIFS`` only (``top_errors_lost_round``). A frame longer than ``EIFS`` can then meet the station's transmission.
 - Bursts are not built, because the TX descriptor has no burst field.
 - A SACK owed while the engine waits for its own frame's response, or holds a TX status that the host has not taken, waits for that state to end and is dropped past ``RIFS`` and 4,096 cycles. No test makes a SACK owed in those states.
-- The layout of ``nks_cae`` predates the owed SACK of a lost priority round and the abort in back-off, because ``make pnr TOP=nks_cae`` was not run again (``make synth TOP=nks_cae`` meets 2,500 ps with 1 ps to spare).
+- The layout of ``nks_cae`` predates the owed SACK of a lost priority round, the abort in back-off and the line timer's period window, because ``make pnr TOP=nks_cae`` was not run again (``make synth TOP=nks_cae`` meets 2,500 ps with 4 ps to spare).
 - The first cycle of each beacon period is outside every region, so a priority round or back-off that reaches it ends there.
 - An early mains crossing is corrected over two beacon periods with an overshoot (``cae_line``).
+- The line timer never measures a mains period more than 1.25 times the period in force, because every such interval ends in a loss and the crossing after a loss measures nothing, so it free-runs at the old period. This follows from the access chapter's rule and was not run.
 - A region-map frame that fits no region waits at the head of the queue until the host aborts it.
 - Each probe of a waiting frame raises ``tx_in_flight`` for about 26 cycles and delays a pending commit by that long.
 - The PRS starts 17 cycles into its slot, after the receive-off gap (access chapter).
 - The ``RESP_WAIT`` reset value of 100,000 cycles leaves little margin over ``RIFS``, the SACK's air time and the FC decoding: an answered frame's TX status is taken 87,037 to 87,058 cycles after its last sample in ``top_access_regions`` and ``top_access_contention``, with 256 samples of channel latency each way and no multipath. A ``ROBO_GI`` above 3,900 samples needs a longer ``RESP_WAIT`` (access chapter).
-- Mains phase step: run 4 of ``top_access_mains`` in ``make test-top_access_all`` moves the mains phase by a quarter period inside a frame and fails, because both stations then read ``LINE_PERIOD`` 112,500 (the one short interval) to the end of the run and station B sends 13,264 cycles into a stay-out region. By reasoning the line timer times out before every later crossing, 150,000 cycles apart, since that is more than 1.25 times the 112,500 in force, so it free-runs on the short period and never measures again (access chapter). Not fixed.
 - ``cae_random`` does not check the cause of each rejection when the region tables change during the run.
 - The proofs replace the sizing divider with free results, so the divider is checked in simulation only.
 

@@ -896,8 +896,9 @@ only the unit testbench measures.
        cycles into the first frame, past its FC symbol, and the run goes on until a beacon
        period opens on a line period measured after the step. Run 4, in
        ``make test-top_access_all`` only, moves the mains phase by a quarter
-       period at that point instead, with the period kept, and fails (known
-       issues).
+       period at that point instead, with the period kept, so the one short
+       interval must not become the line period and ``LINE_PERIOD`` stays at
+       150,000.
      - Registered
 
 Channel access between two stations

@@ -108,10 +108,7 @@ class LineReference {
 
     // The next length, fixed in the last cycle of the running period
     const long last = running.start + running.length - 1;
-    long line = line_cfg_;
-    for (size_t j = 1; j < taken.size(); ++j) {
-      if (taken[j] < last) line = taken[j] - taken[j - 1];
-    }
+    const long line = line_period(last);
     long error = 0;
     bool phase_seen = false;
     for (long crossing : taken) {
@@ -128,6 +125,27 @@ class LineReference {
     error = std::max(-kPhaseLimit, std::min(kPhaseLimit, error));
     applied_ = phase_seen ? error : 0;
     open(running.start + running.length, 2 * line + error, line);
+  }
+
+  // The line period in force in cycle `last`. An interval is taken if it lies
+  // within 1/8 of the period in force or of the interval before it, and the
+  // crossing that ends a free-run measures nothing.
+  long line_period(long last) const {
+    const auto within = [](long interval, long reference) {
+      return interval >= reference - (reference >> 3) && interval <= reference + (reference >> 3);
+    };
+    long line = line_cfg_;
+    long previous = -1;
+    for (size_t j = 1; j < taken.size() && taken[j] < last; ++j) {
+      const long interval = taken[j] - taken[j - 1];
+      if (interval > line + (line >> 2) + 2) {
+        previous = -1;
+        continue;
+      }
+      if (within(interval, line) || (previous >= 0 && within(interval, previous))) line = interval;
+      previous = interval;
+    }
+    return line;
   }
 
   // The period that holds `cycle`, or null before the first one.
