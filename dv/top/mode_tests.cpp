@@ -267,6 +267,23 @@ constexpr const char *kDefaultTest = "top_modes";
 
 constexpr int kTdmaLink = 5;
 
+// B's synchronizer model on the same ADC samples: where it detected and why a
+// detection was given up
+void print_detections(const sync::Synchronizer &model) {
+  static const char *const kCause[] = {"boundary", "gain", "impulse"};
+  for (const sync::Detection &d : model.detections) {
+    std::fprintf(stderr, "  station B model: detection at sample %ld%s\n", d.sample, d.prs ? " in a PRS slot" : "");
+  }
+  for (const sync::Failure &f : model.failures) {
+    std::fprintf(stderr, "  station B model: %s failure at sample %ld, search again from %ld\n",
+                 kCause[int(f.cause)], f.sample, f.n0);
+  }
+  for (const sync::FrameTiming &f : model.frames) {
+    std::fprintf(stderr, "  station B model: frame %d detected %ld, peak %ld, boundary %ld, M %d\n", f.frame_id,
+                 f.detect, f.peak, f.boundary, f.periods);
+  }
+}
+
 // Runs 5 and 11 of the pairwise plan: four frames on a 30 MHz mask of many
 // notches (HS-ROBO, MINI-ROBO, BPSK, QPSK), and six on the 50 MHz band with
 // random notches, among them MINI-ROBO at GI 4,712 and 4096-QAM at rate 1/2.
@@ -462,6 +479,7 @@ int main(int argc, char **argv) {
     }
   } catch (const Failure &) {
   }
+  if (boundary && plusarg(argc, argv, "sync_model", 0)) print_detections(boundary->sync_model(kStationB));
   if (boundary) boundary->report();
   return bench.finish();
 }
