@@ -114,26 +114,36 @@ shows, and far below the SNR that 4096-QAM at rate 8/9 needs. The FFT's own
 rounding noise does not scale with the input, so at this level it is about
 52 to 55 dB below the top mode's bins (FFT chapter).
 
-After detection at ``nd`` the AGC runs on until the first block that ends at
-sample ``nd + 3`` or later keeps the gain, also while a failed frame waits
+After detection at ``nd`` the AGC runs on, also while a failed frame waits
 for its next search. The correlator's result for ``nd`` comes a little over
-three samples after ``nd`` is taken, so a block that ends before ``nd + 3``
-still counts as a block of the search. The gain is then frozen, and
-samples after that block's last sample carry blank bits. It stays frozen
+three samples after ``nd`` is taken, so samples ``nd + 1`` and ``nd + 2`` are
+taken as in search, and a block that ends there counts as a block of the
+search and never freezes the gain. At sample ``nd + 3`` the block in progress
+is dropped and a new block starts with that sample, unless a gain change is
+settling. From then on the gain only comes down. A block with ``d >= -1``
+keeps the gain, and a block with ``d < -1`` changes it by ``(3 * d) >> 1``,
+never doubled. The first block that keeps the gain freezes it, and samples
+after that block's last sample carry blank bits. It stays frozen
 through the frame and search starts again from the frozen value. ``ng``
 denotes the last sample of the block after which the gain last changed in
 the current search, or ``n0 - 16`` if it did not change.
 
 Detection often fires about 255 samples into a preamble, whose first 256
 samples are the window's ramp, 12 dB weaker than the SYNCP. The block in
-progress then holds mostly the idle medium and the ramp, and when it keeps
-the gain, a preamble more than about 12 dB above the idle medium stays
-clipped. Its 16-sample power reaches the impulse threshold, every averaged
-period is left out and the frame is lost (two lost frames at 12.5 dB in the
-figures below were traced to this). When the block steps the gain
-instead, ``X`` sums periods taken at two gains and can read weak twice or take
-a false boundary before the gain is frozen, and a second detection later in
-the same preamble must find the frame.
+progress then holds mostly the idle medium and the ramp. If the gain froze on
+that block, a preamble more than about 12 dB above the idle medium would stay
+clipped, its 16-sample power would reach the impulse threshold, every averaged
+period would be left out and the frame would be lost. This is why the block
+starts again at ``nd + 3``.
+
+The doubled step is left out after detection because on a preamble that is
+high but barely clipped it overshoots by about 10 dB, and the step that
+corrects it can come too late for four averaged periods. The gain is not
+raised after detection, because the last block before detection kept the gain
+and the preamble only adds power to the idle medium. A block after a late
+detection can instead hold the SYNCP/SYNCM crossfade, whose weakest 512
+samples carry 5.2 dB less power than a SYNCP period, and raising the gain on
+it would leave the gain unfrozen at the boundary.
 
 ``make sync-agc-figures`` sends 1,000 sound frames at each SNR through the
 channel, converter and synchronizer models, at a preamble level drawn from
@@ -144,19 +154,23 @@ A frame is found when ``F`` lies within 24 samples of 32 before its start.
 SNR      Frames lost  Found with ``M`` < 4  First detection failed
 ======== ============ ===================== ======================
 10 dB    0            0                     1
-12.5 dB  17           4                     30
-15 dB    5            7                     50
-17.5 dB  0            1                     38
-20 dB    0            0                     12
+12.5 dB  0            0                     11
+15 dB    0            0                     19
+17.5 dB  0            1                     3
+20 dB    0            1                     1
 25 dB    0            0                     0
-30 dB    0            0                     0
+30 dB    0            2                     0
 ======== ============ ===================== ======================
 
-We tried a rule that drops the block in progress at ``nd + 3`` and after
-detection only lowers the gain, in single steps. In the model it lost none of
-these frames and left ``M`` < 4 in at most 2 of 1,000 at any SNR. The rule was
-not taken, because under the bursts of ``make test-rx_sync_lost`` its slower
-steps kept the gain moving past the boundary.
+Every first detection that failed did so after a gain step, because ``X``
+then sums periods taken at two gains and can read weak twice or take a false
+boundary before the gain is frozen. A second detection later in the same
+preamble found each of those frames, one of them at 17.5 dB and one at 20 dB
+with ``M`` = 2. The two frames at 30 dB with ``M`` = 2 were detected 1,278
+samples in, held by ``AGC_HOLD`` after the gain came down from 63, and the
+block after detection lowered the gain by one step of 3. Under the earlier
+rule, which let the gain freeze on the block in progress at detection, 17 of
+these frames were lost at 12.5 dB and 5 at 15 dB.
 
 Correlator
 ----------
@@ -1223,9 +1237,13 @@ Test                         Checks
                              against the chapter.
 ``rx_sync_lost``             A frame whose level rises 3.5 to 6 dB a period from detection,
                              so no block keeps the gain by ``nc``, and one with a 30 dB burst
-                             in each averaged period. Each is lost with carrier sense and
-                             the search ending ``RESUME_DELAY`` after ``nc``, and the next
-                             frame received, all against the chapter.
+                             in each averaged period, each burst starting after the gain is
+                             frozen. Each is lost with carrier sense and the search ending
+                             ``RESUME_DELAY`` after ``nc``, and the next frame received, all
+                             against the chapter.
+``rx_sync_lost_fc``          The burst case of ``rx_sync_lost`` at a seed where the search
+                             after the lost frame establishes a frame in that frame's FC
+                             symbol (listed as known failing).
 ``rx_sync_reference``        A reference for a notched mask written into the shadow copy, the
                              active copy overwritten with inverted signs, ``mask_swap``, and
                              the new shadow overwritten again, all before the first PPDU:

@@ -18,6 +18,7 @@ constexpr int kAgcBlock = 512;
 constexpr int kAgcSettle = 16;
 constexpr int kAgcTarget = 50;
 constexpr int kAgcHold = 528;
+constexpr int kAgcAlign = 3;  // samples from nd to the first block after detection
 constexpr int64_t kDetectFloor = 65536;
 constexpr int kProbeFloor = 16;  // least usable probe carriers
 constexpr int64_t kDetectRatio = 32;
@@ -334,6 +335,14 @@ void Synchronizer::sample(int x, bool prs_slot) {
 }
 
 void Synchronizer::run_agc(long n, bool prs_slot) {
+  // After detection the block in progress is dropped, unless a gain change is settling
+  const bool detected = state_ == State::detected || state_ == State::leaving;
+  const bool after_align = detected && n >= nd_ + kAgcAlign;
+  if (detected && n == nd_ + kAgcAlign && n >= agc_start_) {
+    agc_start_ = n;
+    agc_power_ = 0;
+    agc_count_ = 0;
+  }
   if (n < agc_start_ || prs_slot) return;
   agc_power_ += int64_t(x_[n]) * x_[n];
   if (++agc_count_ < kAgcBlock) return;
@@ -341,15 +350,16 @@ void Synchronizer::run_agc(long n, bool prs_slot) {
   const int d = kAgcTarget - agc_level(agc_power_);
   agc_power_ = 0;
   agc_count_ = 0;
-  if (d >= -1 && d <= 1) {
+  // After detection the gain only comes down
+  if (d >= -1 && (d <= 1 || after_align)) {
     agc_start_ = n + 1;
-    if ((state_ == State::detected || state_ == State::leaving) && n >= nd_ + 3) {
+    if (after_align) {
       frozen_ = true;
       frozen_at_ = n;
     }
     return;
   }
-  const int step = d < -4 ? 3 * d : (3 * d) >> 1;
+  const int step = d < -4 && !after_align ? 3 * d : (3 * d) >> 1;
   gain_ = std::min(63, std::max(0, gain_ + step));
   gains.push_back({n + 2, gain_});
   ng_ = n;

@@ -81,6 +81,8 @@ module nks_rx_sync #(
   // ---------------------------------------------------------------------------
   logic                        agc_run;
   logic                        restart;
+  logic                        agc_detect;
+  index_t                      detect_index;
   logic                        gain_changed;
   logic                        gain_kept;
   index_t                      change_index;
@@ -101,6 +103,8 @@ module nks_rx_sync #(
       .agc_run      (agc_run),
       .agc_pause    (prs_slot),
       .restart      (restart),
+      .detect       (agc_detect),
+      .detect_index (detect_index),
       .afe_gain     (afe_gain),
       .gain_changed (gain_changed),
       .gain_kept    (gain_kept),
@@ -176,6 +180,8 @@ module nks_rx_sync #(
   logic                     corr_positive;
   logic                     corr_strong;
   logic                     corr_detect;
+
+  assign detect_index = corr_index;
 
   nks_rx_sync_xcorr #(
       .CFG(CFG)
@@ -332,6 +338,7 @@ module nks_rx_sync #(
       .prs_slot          (prs_slot),
       .agc_run           (agc_run),
       .restart           (restart),
+      .agc_detect        (agc_detect),
       .gain_changed      (gain_changed),
       .gain_kept         (gain_kept),
       .change_index      (change_index),

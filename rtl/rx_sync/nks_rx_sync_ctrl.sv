@@ -20,6 +20,7 @@ module nks_rx_sync_ctrl #(
     // Front end
     output logic                 agc_run,
     output logic                 restart,
+    output logic                 agc_detect,
     input  logic                 gain_changed,
     input  logic                 gain_kept,
     input  logic [  INDEX_W-1:0] change_index,
@@ -776,6 +777,7 @@ module nks_rx_sync_ctrl #(
   end
 
   assign agc_run = state == ST_SEARCH || (state == ST_DETECTED && !agc_frozen);
+  assign agc_detect = detect_now;
   assign capture_en = state == ST_DETECTED && probe_state == PROBE_CAPTURE && corr_valid;
   assign corr_enable = state != ST_FRAME;
 

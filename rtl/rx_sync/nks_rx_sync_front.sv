@@ -12,9 +12,11 @@ module nks_rx_sync_front #(
     input logic                    afe_tick,
     input logic signed [ADC_W-1:0] adc_data,
 
-    input logic agc_run,    // AGC runs and blank bits stay clear, else the gain is frozen
+    input logic agc_run,  // AGC runs and blank bits stay clear, else the gain is frozen
     input logic agc_pause,  // with afe_tick: the AGC skips this sample (priority slots)
-    input logic restart,    // the next sample starts a new search
+    input logic restart,  // the next sample starts a new search
+    input logic detect,  // pulse, detection at detect_index
+    input logic [INDEX_W-1:0] detect_index,
 
     output logic [GAIN_W-1:0] afe_gain,
     output logic gain_changed,  // pulse, the block ending at change_index moved the gain
@@ -40,6 +42,7 @@ module nks_rx_sync_front #(
   localparam logic [SHORT_W-1:0] IMPULSE_THRESHOLD = SHORT_W'(3 << 23);  // 13.8 dB over the target
   localparam int signed AGC_TARGET = 50;
   localparam int unsigned AGC_SETTLE = 16;
+  localparam int unsigned AGC_ALIGN = 3;  // detection to the first block after it
   localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(32);
   localparam int unsigned FLAG_W = $clog2(NUM_FLAGS);
 
@@ -180,6 +183,37 @@ module nks_rx_sync_front #(
   logic                   block_done;
   logic [    INDEX_W-1:0] block_end_index;
 
+  // Block alignment after detection
+  logic                   align_pending;
+  logic [            1:0] align_count;  // writes before the alignment
+  logic [    INDEX_W-1:0] align_distance;
+  logic                   align_now;
+  logic                   aligned;  // blocks from the alignment on only lower the gain
+
+  assign align_distance = detect_index + INDEX_W'(AGC_ALIGN) - next_index;
+  assign align_now = align_pending && align_count == 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_pending <= 1'b0;
+      align_count <= '0;
+      aligned <= 1'b0;
+    end else if (restart) begin
+      align_pending <= 1'b0;
+      aligned <= 1'b0;
+    end else if (detect) begin
+      align_pending <= 1'b1;
+      align_count   <= align_distance[1:0];
+    end else if (stage2 && align_pending) begin
+      if (align_now) begin
+        align_pending <= 1'b0;
+        aligned <= 1'b1;
+      end else begin
+        align_count <= align_count - 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       block_power <= '0;
@@ -196,6 +230,10 @@ module nks_rx_sync_front #(
           settle <= '0;
         end else if (settle != 0) begin
           settle <= settle - 1'b1;
+        end else if (align_now) begin
+          // The block in progress may hold the idle medium before the preamble, so it is dropped.
+          block_power <= pause2 ? '0 : POWER_W'(square_at_write);
+          block_count <= AGC_BLOCK_W'(!pause2);
         end else if (!pause2) begin
           block_power <= (block_count == 0) ? POWER_W'(square_at_write)
                                             : block_power + POWER_W'(square_at_write);
@@ -230,9 +268,16 @@ module nks_rx_sync_front #(
 
   assign level_error = (LEVEL_W + 2)'(AGC_TARGET) - (LEVEL_W + 2)'(level);
 
-  // Far above the target the input is likely clipped and reads low, so the step doubles.
+  // After detection the gain only comes down
+  logic level_ok;
+  assign level_ok = level_error >= -1 && (level_error <= 1 || aligned);
+
+  // Far above the target the input is likely clipped and reads low, so the step
+  // doubles. After detection the block is the preamble itself, and a doubled step
+  // overshoots on a preamble that is barely clipped. The block can also hold the
+  // crossfade, up to 5 dB weaker, so it never raises the gain.
   always_comb begin
-    if (level_error < -4) begin
+    if (level_error < -4 && !aligned) begin
       step = (LEVEL_W + 3)'(level_error) * 3;
     end else begin
       step = ((LEVEL_W + 3)'(level_error) * 3) >>> 1;
@@ -245,8 +290,8 @@ module nks_rx_sync_front #(
       gain_kept <= 1'b0;
       step_reg <= '0;
     end else begin
-      gain_step_valid <= block_done && (level_error > 1 || level_error < -1);
-      gain_kept <= block_done && level_error <= 1 && level_error >= -1;
+      gain_step_valid <= block_done && !level_ok;
+      gain_kept <= block_done && level_ok;
       step_reg <= step;
     end
   end
@@ -287,9 +332,14 @@ module nks_rx_sync_front #(
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && afe_tick |-> ##2 write_en);
 
   a_write_from_tick :
-  assert property (@(posedge clk) disable iff (!rst_n) write_en |-> $past(
-      afe_tick, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) write_en |-> $past(afe_tick, 2));
+
+  // Detection is known between two writes and before its third sample is written
+  a_align_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) detect |-> !stage2 && align_distance < INDEX_W'(AGC_ALIGN));
+
+  a_detect_single :
+  assert property (@(posedge clk) disable iff (!rst_n) detect |-> !align_pending && !restart);
 
   a_short_power_exact :
   assert property (@(posedge clk) disable iff (!rst_n) short_power < SHORT_W'(WINDOW << (SQUARE_W - 1)) + 1);

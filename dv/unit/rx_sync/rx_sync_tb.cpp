@@ -306,18 +306,25 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       return blank[k] ? 0 : x[k];
     };
     long frozen_from = -1;
+    long align_at = -1;  // nd + 3, where a block starts again after detection
     // Returns true when the block ending at n kept the gain
     auto agc_sample = [&](long n) -> bool {
       if (n < skip_until) return false;
+      if (n == align_at) {
+        block_power = 0;
+        block_count = 0;
+      }
       if (prs_slot.size() > size_t(n) && prs_slot[n]) return false;  // paused in priority slots
       block_power += 1LL * x[n] * x[n];
       ++block_count;
       bool kept = false;
       if (block_count == kAgcBlock) {
         const int d = kAgcTarget - level_of(block_power);
-        kept = d >= -1 && d <= 1;
-        if (d > 1 || d < -1) {
-          const int step = d < -4 ? 3 * d : (3 * d) >> 1;
+        // After detection the gain only comes down, in single steps
+        const bool aligned = align_at >= 0 && n >= align_at;
+        kept = d >= -1 && (d <= 1 || aligned);
+        if (!kept) {
+          const int step = d < -4 && !aligned ? 3 * d : (3 * d) >> 1;
           gain = std::min(63, std::max(0, gain + step));
           set_gain_from(n + 2, gain);
           ng = n;
@@ -353,7 +360,10 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       run.stop_reason = "end of samples in search";
       return run;
     }
+    // Blocks that end at nd + 1 and nd + 2 never freeze the gain
+    align_at = nd + 3;
     if (nd + 1 < total) agc_sample(nd + 1);
+    if (nd + 2 < total) agc_sample(nd + 2);
 
     ModelFrame frame;
     frame.nd = nd;
@@ -390,8 +400,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       for (long n = nd + 1; n < resume; ++n) {
         reached = n;
         // The AGC runs on until a block that ends at nd + 3 or later keeps the gain.
-        // Sample nd + 1 was measured with the detection.
-        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n) && n >= nd + 3) {
+        if (frozen_from < 0 && n >= nd + 3 && agc_sample(n)) {
           frozen_from = n + 1;
           for (long k = frozen_from; k < total; ++k) blank[k] = mark[k];
         }
@@ -426,14 +435,14 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     auto resume_after = [&](long decided) {
       const long resume_at = std::min(total, decided + kResumeDelay);
       for (long n = reached + 1; n < resume_at; ++n) {
-        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n) && n >= nd + 3) frozen_from = n + 1;
+        if (frozen_from < 0 && n >= nd + 3 && agc_sample(n)) frozen_from = n + 1;
       }
       n0 = resume_at;
       for (long k = n0; k < total; ++k) blank[k] = 0;
     };
     if (probe_only) {
       for (long n = reached + 1; n < resume; ++n) {
-        if (frozen_from < 0 && n >= nd + 2 && agc_sample(n) && n >= nd + 3) frozen_from = n + 1;
+        if (frozen_from < 0 && n >= nd + 3 && agc_sample(n)) frozen_from = n + 1;
       }
       run.probes.push_back(frame);
       n0 = resume;
@@ -1459,6 +1468,7 @@ BoundaryPlan plan_boundary(nks::Bench<Dut> &bench, const Scenario &s) {
 // information comes at a planned sample, or a frame lost under a rising level or
 // bursts in its averaged periods. The second must be received.
 constexpr long kSecondPpdu = 24000;
+constexpr long kBurstGuard = 16;  // samples from the frozen gain to a burst
 
 bool late_or_lost(const std::string &name) {
   return name == "sack_late" || name == "data_late" || name == "unsettled" || name == "impulse_lost";
@@ -1556,6 +1566,8 @@ std::string plan_late_or_lost(nks::Bench<Dut> &bench, Scenario &s, const std::st
   // moved later by up to 480 samples.
   const std::vector<double> tx0 = s.tx;
   const std::vector<long> starts0 = s.ppdu_starts;
+  std::string extra;  // a placement after which the model establishes a frame before the second PPDU
+  Scenario extra_scenario;
   const long samples0 = s.samples;
   for (long delay : {0L, 160L, 320L, 480L}) {
     s.tx.assign(size_t(delay), 0.0);
@@ -1589,22 +1601,47 @@ std::string plan_late_or_lost(nks::Bench<Dut> &bench, Scenario &s, const std::st
       }
       continue;
     }
-    // Bursts 30 dB above the signal centred in each of the four averaged SYNCP periods
+    // One burst 30 dB above the signal in each averaged SYNCP period, after the gain is
+    // frozen. A burst before that is measured by the AGC, which then lowers the gain and
+    // can leave it unfrozen at the boundary, so the frame would fail for the gain instead.
+    const nks::sync::Synchronizer clean = plan_model(bench, s, s.tx);
+    if (clean.detections.empty() || clean.frames.empty() || !clean.failures.empty()) continue;
+    const nks::sync::FrameTiming &frame = clean.frames[0];
+    if (frame.detect != clean.detections[0].sample || frame.detect >= latency + s.ppdu_starts[1]) continue;
+    const long s0 = frame.start + 3584 - 512L * frame.periods;
+    std::vector<Burst> bursts;
+    for (int p = 0; p < frame.periods; ++p) {
+      const long first = std::max(s0 + 512 * p, frame.frozen + 1 + kBurstGuard);
+      const long last = s0 + 512 * p + 511;
+      const long room = last - first + 1;
+      if (room < 64) break;
+      const int length = int(std::min(200L, room - 16));
+      bursts.push_back(Burst{first + (room - length) / 2, length, 0.0});
+    }
+    if (int(bursts.size()) != frame.periods) continue;
     const double above_30db = level * 0.19 * 1.41 * 31.6;
     for (double scale : {1.0, 0.3}) {
-      for (long move : {0L, -64L, 64L}) {
-        s.bursts.clear();
-        for (int p = 0; p < 4; ++p) {
-          s.bursts.push_back(Burst{at + 1504 + 512 * p + 256 - 100 + move, 200, scale * above_30db});
-        }
-        const nks::sync::Synchronizer model = plan_model(bench, s, s.tx);
-        if (lost_then_received(model, nks::sync::FailCause::impulse, bench.plusarg("verbose", 0))) {
-          return " delay=" + std::to_string(delay) + " burst_scale=" + std::to_string(scale) +
-                 " move=" + std::to_string(move);
-        }
+      s.bursts = bursts;
+      for (Burst &burst : s.bursts) burst.amplitude = scale * above_30db;
+      const nks::sync::Synchronizer model = plan_model(bench, s, s.tx);
+      if (model.detections.empty() || model.detections[0].sample != frame.detect) continue;
+      const std::string placed = " delay=" + std::to_string(delay) + " burst_scale=" + std::to_string(scale) +
+                                 " M=" + std::to_string(frame.periods) +
+                                 " frozen=nd+" + std::to_string(frame.frozen - frame.detect) +
+                                 " first_burst=frozen+" + std::to_string(s.bursts[0].start - frame.frozen);
+      if (lost_then_received(model, nks::sync::FailCause::impulse, bench.plusarg("verbose", 0))) return placed;
+      if (!model.failures.empty() && model.failures[0].cause == nks::sync::FailCause::impulse &&
+          model.frames.size() > 1 && extra.empty()) {
+        extra = placed + " extra_frame_nd=" + std::to_string(model.frames[0].detect);
+        extra_scenario = s;
       }
     }
     s.bursts.clear();
+  }
+  // The loss is there but another frame follows it, so the run goes on and its checks fail
+  if (!extra.empty()) {
+    s = extra_scenario;
+    return extra;
   }
   bench.fail(name == "unsettled" ? "no rising level makes the model lose the first frame for an unsettled gain"
                                  : "no set of bursts makes the model lose the first frame for impulses in every "
@@ -1633,7 +1670,9 @@ void check_late_or_lost(nks::Bench<Dut> &bench, const Scenario &s, const Epoch &
     }
   } else {
     bench.check(!model.failures.empty() && model.frames.size() == 1 && preambles == 1,
-                "the first frame is not lost, or the second is not received");
+                "the first frame is not lost, or the second is not the only frame received (failures " +
+                    std::to_string(model.failures.size()) + ", frames " + std::to_string(model.frames.size()) +
+                    ", preamble blocks " + std::to_string(preambles) + ")");
     // A detection on the lost frame's FC symbol may fail as well
     bench.check(!epoch.busy_fall_cycles.empty() &&
                     sample_from_cycle(epoch, epoch.busy_fall_cycles[0]) == model.failures[0].n0,

@@ -286,15 +286,26 @@ rx_sync_late_info_RUNS  := "+seed=171 +scenario=13 +late=0" "+seed=172 +scenario
                            "+seed=177 +scenario=14 +late=2" "+seed=178 +scenario=14 +late=1 +info_cycle=3"
 
 # A frame lost because no AGC block keeps the gain by the boundary, and one lost
-# because a burst hits every averaged SYNCP period, each followed by a frame received
+# because a burst after the frozen gain hits every averaged SYNCP period, each
+# followed by a frame received
 UNIT_TESTS += rx_sync_lost
 rx_sync_lost_TOP   := nks_rx_sync_tb_top
 rx_sync_lost_F     := $(RX_SYNC_F)
 rx_sync_lost_CPP   := $(RX_SYNC_CPP)
 rx_sync_lost_MODEL := yes
 rx_sync_lost_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
-rx_sync_lost_RUNS  := "+seed=181 +scenario=15" "+seed=182 +scenario=15" "+seed=183 +scenario=16" \
-                      "+seed=184 +scenario=16"
+rx_sync_lost_RUNS  := "+seed=181 +scenario=15" "+seed=182 +scenario=15" "+seed=184 +scenario=16" \
+                      "+seed=185 +scenario=16"
+
+# The burst case at a seed where the search that follows the lost frame
+# establishes a frame in that frame's FC symbol
+UNIT_TESTS += rx_sync_lost_fc
+rx_sync_lost_fc_TOP   := nks_rx_sync_tb_top
+rx_sync_lost_fc_F     := $(RX_SYNC_F)
+rx_sync_lost_fc_CPP   := $(RX_SYNC_CPP)
+rx_sync_lost_fc_MODEL := yes
+rx_sync_lost_fc_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_lost_fc_RUNS  := "+seed=183 +scenario=16"
 
 # Gain-control figures of the synchronizer model, outside CI: frames found and
 # first detections that fail, over 1,000 seeds at each of seven SNRs, and frames
