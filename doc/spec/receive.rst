@@ -325,10 +325,10 @@ The unit holds three kept sets (the active one, the one before the last swap
 and the probe's), so a swap between the write of ``y[nd+512]`` and its
 correlator result 10 cycles later is taken back. It adds the usable and
 agreeing counts to the second-difference pipeline and decides one cycle after
-the last product. With the probe so built, ``make synth TOP=nks_rx_sync`` meets
-2,500 ps with 0 ps to spare, with 56,884 cells of which 14,487 are registers
-(24,431.8 um²). Its latest path is in the averaging pass, not in the probe. The
-unit was not laid out again.
+the last product. With the probe so built and the gain rule above,
+``make synth TOP=nks_rx_sync`` meets 2,500 ps with 13 ps to spare, with 57,121
+cells of which 14,491 are registers (24,452.5 um²). Its latest path is in the
+averaging pass, not in the probe. The unit was not laid out again.
 
 We first tried the octant of each bin instead of ``Y``. A window that turned
 the carriers by exactly two octants a step, with the phases close to an
