@@ -247,6 +247,8 @@ to contention when it has received frame information since the loss (a
 frame-info token, whether the FC passed, failed or was refused) and the medium
 is idle again. If the winner never sends, it returns after ``EIFS`` of idle
 medium, counted from the loss or from the last busy cycle, whichever is later.
+A SACK owed to the winner's frame is sent at its time all the same (see
+"Automatic SACK").
 
 A detection that ends without frame information does not end the lost round.
 Such a detection can be a false one inside the winner's payload, or the
@@ -337,6 +339,14 @@ level keeps a late cut of the SACK (symbol chapter) off the records of host
 frames. A SACK is owed ahead of every host frame, which waits until it has
 gone or been dropped.
 
+The SACK is a response and takes no part in contention, so it is sent at its
+time in every contention state. This includes a station that lost the
+priority round to the frame that asks for the SACK, although that frame's
+virtual carrier sense still covers ``RIFS`` and the SACK. The frame brought
+the round's frame information, so the lost round ends when the medium is idle
+after the SACK, and the next round starts after ``CIFS`` of idle medium. A
+station in back-off defers to the frame as to any other and keeps its count.
+
 The default ``RIFS`` of 36,000 cycles covers the last-PB status latency
 target of 28,000 cycles after the last payload sample plus SACK preparation.
 The decoder's deadline keeps the last status inside that target even at an
@@ -361,7 +371,10 @@ The queue holds eight descriptors. ``TX_ABORT`` marks every queued descriptor
 with the tag. An abort in the first cycle of a sizing of the head frame, or
 while that sizing runs, has no effect on it. A marked frame is discarded when
 it reaches the head, with a discard token and the status aborted. A frame
-that went back to waiting after a sizing can be aborted again.
+that went back to waiting after a sizing can be aborted again. A frame marked
+during its priority slots or back-off leaves back-off without a sizing and is
+discarded. An abort is not an outcome, so the count stays kept for the next
+frame of that priority.
 
 TX status
 ~~~~~~~~~
@@ -471,7 +484,7 @@ Test                What it runs
 ``cae_region_end``  a TDMA region that fits a frame alone but not with its SACK
 ``cae_line``        an early and a late crossing, and loss and return of crossings
 ``cae_oversize``    a frame longer than any region, 33 and 63 PBs, then the next frame
-``cae_abort``       abort of a queued frame, and an abort that meets sizing
+``cae_abort``       abort of a queued frame, an abort that meets sizing and one in back-off
 ``cae_priority``    all sixteen priority pairs against a station that follows the table,
                     and a lost round that a detection without frame information does not end
 ``cae_backoff``     eight rounds of draws, a deferral and collisions against the LFSR,
@@ -485,16 +498,19 @@ Test                What it runs
 ``cae_preamble``    a descriptor and an owed SACK while ``preamble_ready`` is low
 ``cae_sound``       sound frames against the model, and rejected ones
 ``cae_refused``     a refused frame sensed only up to its FC, during back-off
+``cae_sack_owed``   a SACK owed in a lost round, in back-off, while deferring, to a
+                    refused FC in a lost round, and after an abort in back-off
 =================== ==========================================================
 
 Running ``make coverage-NAME`` for every ``cae_*`` test and
 ``scripts/coverage.py`` over their data gives 94.7% of the lines and 92.0% of
 the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
-from its idle and default arms). ``make synth TOP=nks_cae`` gives 13,473 cells
-and meets 400 MHz at the slow corner by the synthesis estimate with 10 ps to
-spare. The layout figures are in the physical design chapter
-(``make pnr TOP=nks_cae``), and the routed netlist is equivalent to the RTL
-(``make equiv-routed TOP=nks_cae``).
+from its idle and default arms). ``make synth TOP=nks_cae`` gives
+13,485 cells and meets 400 MHz at the slow corner by the synthesis estimate
+with 1 ps to spare. The layout figures are in the physical design chapter
+(``make pnr TOP=nks_cae``). The layout predates the owed SACK of a lost round
+and the abort in back-off, and its routed netlist is equivalent to the RTL it
+was laid out from (``make equiv-routed TOP=nks_cae``).
 
 Proofs
 ~~~~~~
@@ -517,9 +533,10 @@ The ``prove`` task is a k-induction of depth 16 with the basecase checked to
 the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
 frame start, a SACK start, a PRS and a lost priority round. An undecided
-task fails the target. With the lost-round rule, ``END_LEAD`` and the
-back-off outputs in, both tasks passed (the cover task reached its last
-point at step 34, after 16 minutes on the shared machine).
+task fails the target. With the owed SACK of a lost round and the abort in
+back-off in, both tasks passed (the induction in 62 s, and the cover task
+reached its last point at step 34 after 3 minutes and 19 s on the shared
+machine).
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:
