@@ -374,7 +374,7 @@ and this plan does not vouch for their contents.
        SYNCP, 30 dB bursts on the SYNCP/SYNCM boundary,
        in each averaged period and locked to the mains, late detection,
        late frame information, frames lost for an unsettled gain or a burst
-       in every averaged period, clock offsets, and the longest frame at
+       after the frozen gain in every averaged period, clock offsets, and the longest frame at
        150 ppm either way.
      - ``rx_sync_frames``, ``rx_sync_tone``, ``rx_sync_tones``,
        ``rx_sync_tone_frames``, ``rx_sync_tone_strong``,
@@ -384,7 +384,7 @@ and this plan does not vouch for their contents.
        ``rx_sync_boundary``, ``rx_sync_sco``, ``rx_sync_tone_sco`` (listed as
        failing), ``rx_sync_prs``, ``rx_sync_prs_mask``, ``rx_sync_reset``,
        ``rx_sync_fcfail``, ``rx_sync_late``, ``rx_sync_late_info``,
-       ``rx_sync_lost``,
+       ``rx_sync_lost``, ``rx_sync_lost_fc`` (listed as failing),
        ``rx_sync_reference``, and ``rx_sync_long`` outside ``make test``
    * - ``nks_rx_sync_xcorr``
      - ``X``, the strong and detection flags and the sample of every result
