@@ -147,5 +147,5 @@ Accuracy, formal and mutants
 - Coverage: the RTL cover point ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out`` is never hit, because by the model's ROBO start rows no copy starts one row before the previous one.
 - Coverage: ``top_reset.3`` fails in the Verilator build, because Verilator sees no falling edge of ``rst_n`` at time 0 and the random flop values reach assertions at the first clock edge, so ``make coverage`` leaves it out.
 - Coverage: the published figures (99.2% of lines, 98.5% of branches) combine the unit tests with 14 of the 41 whole-block runs of ``make coverage``. A whole ``make coverage`` was not run.
-- CI: ``.ci/run`` took 40 min 34 s on the idle eight-core machine at commit ``e1201f1``, over the half-hour aim, because the 67 top-level runs of ``make test`` take most of the cores' time and the simulator could not be made faster (simulation speed, below). ``make test`` gave 391 passed and 5 failed runs, all listed in ``dv/known_failing.txt``, and lint, elaboration, every proof and ``make mutants`` passed. ``make coverage-ci`` failed because two generated tables of the synchronizer were missing from the report's list of sources without points; with them listed the report passed on the same data (99.1 % of lines, 98.2 % of branches), but ``.ci/run`` was not run again.
+- CI: ``.ci/run`` took 48 min 38 s on the eight-core machine at commit ``c533a4d`` and passed, over the half-hour aim, because the top-level runs of ``make test`` (74 of its 435 runs) take most of the cores' time and the simulator could not be made faster (simulation speed, below). ``make test`` gave 427 passed and 8 failed runs, all listed in ``dv/known_failing.txt``; lint, elaboration, every proof, ``make coverage-ci`` (98.9 % of lines, 97.9 % of branches) and ``make mutants`` (35 killed, 6 survivors accounted for) passed.
 - Simulation speed: a whole-block run simulates about 2,100 to 2,400 cycles a second (``make run-top_loopback_clean.1``, verification chapter), and these runs take most of ``make test``. The time is the simulator's evaluation of every unit of both stations in every cycle, and neither the build options nor the local RTL changes we tried made a run measurably faster.

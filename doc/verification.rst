@@ -1887,14 +1887,13 @@ it (load averages between 3 and 68), so the figures below are upper bounds.
   the compiled-model cache, and ``make coverage-ci`` 16.9 minutes from an
   empty build folder (Coverage, above).
 
-``.ci/run`` in a fresh clone with an empty ``HOME`` took 39 min 52 s on the
-eight-core machine with nothing else running on it, at commit ``4727235``,
-with the 16 mode runs and ``make coverage-ci`` beside ``make test``. ``make
-test`` gave 378 passed and 6 failed runs, five of them listed. The sixth,
-``top_sync_tones`` run 1, and the proof job of mutant 32 in
-``make mutants`` were fixed after that run (known issues). Lint, test and
-elaboration alone were not timed apart, and they take most of it, against the
-half-hour aim.
+``.ci/run`` in a fresh clone with an empty ``HOME`` took 48 min 38 s on the
+eight-core machine at commit ``c533a4d``, with ``make formal`` and ``make
+coverage-ci`` (2,540 s) beside ``make test``, and passed. ``make test`` gave
+427 passed and 8 failed runs, all listed. Its longest runs were
+``top_tonemap_race.1`` (672 s), ``top_tonemap.1`` (527 s) and
+``top_modes_corners.1`` (494 s). Lint, test and elaboration alone were not
+timed apart, and they take most of it, against the half-hour aim.
 
 Before ``make ci`` and the shared loopback builds we timed the slow parts one
 by one, not the whole of CI, with load averages of 8 to 24 on the machine:
