@@ -10,34 +10,13 @@
 
 #include "afe_model.h"
 #include "channel_model.h"
+#include "figures.h"
 #include "nks_model.h"
 #include "nks_model_sync.h"
 
 namespace {
 
-constexpr double kSyncpRms = 0.1875;  // full scale, the SYNCP at DAC code 384 RMS
 constexpr double kPi = 3.14159265358979323846;
-
-double argument(int argc, char **argv, const char *name, double fallback) {
-  const std::string prefix = std::string("+") + name + "=";
-  for (int k = 1; k < argc; ++k) {
-    if (std::strncmp(argv[k], prefix.c_str(), prefix.size()) == 0) return std::atof(argv[k] + prefix.size());
-  }
-  return fallback;
-}
-
-std::vector<double> sound_ppdu() {
-  nks::TxFrame frame;
-  frame.fc.type = nks::FrameType::sound;
-  frame.fc.symbols = 1;
-  frame.map.gi = 756;
-  frame.robo_gi = 756;
-  frame.mask.band = nks::Band::mhz30;
-  const nks::TxResult result = nks::transmit(frame);
-  std::vector<double> out(result.dac.size());
-  for (size_t i = 0; i < out.size(); ++i) out[i] = result.dac[i] / 2048.0;
-  return out;
-}
 
 uint64_t mix(uint64_t v) {
   v ^= v >> 33;

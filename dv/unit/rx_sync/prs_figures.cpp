@@ -12,22 +12,14 @@
 
 #include "afe_model.h"
 #include "channel_model.h"
+#include "figures.h"
 #include "nks_model.h"
 #include "nks_model_sync.h"
 
 namespace {
 
-constexpr double kSyncpRms = 0.1875;  // full scale, the SYNCP of the reset mask
 constexpr long kSlot = 3584;
 constexpr int kCodeRms = 256;  // ADC RMS at the AGC target
-
-double argument(int argc, char **argv, const char *name, double fallback) {
-  const std::string prefix = std::string("+") + name + "=";
-  for (int k = 1; k < argc; ++k) {
-    if (std::strncmp(argv[k], prefix.c_str(), prefix.size()) == 0) return std::atof(argv[k] + prefix.size());
-  }
-  return fallback;
-}
 
 // MASKS
 struct NamedMask {

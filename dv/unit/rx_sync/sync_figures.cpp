@@ -10,33 +10,12 @@
 
 #include "afe_model.h"
 #include "channel_model.h"
+#include "figures.h"
 #include "nks_model.h"
 #include "nks_model_sync.h"
 
 namespace {
 
-constexpr double kSyncpRms = 0.1875;  // full scale, the SYNCP at DAC code 384 RMS
-
-double argument(int argc, char **argv, const char *name, double fallback) {
-  const std::string prefix = std::string("+") + name + "=";
-  for (int k = 1; k < argc; ++k) {
-    if (std::strncmp(argv[k], prefix.c_str(), prefix.size()) == 0) return std::atof(argv[k] + prefix.size());
-  }
-  return fallback;
-}
-
-std::vector<double> sound_ppdu() {
-  nks::TxFrame frame;
-  frame.fc.type = nks::FrameType::sound;
-  frame.fc.symbols = 1;
-  frame.map.gi = 756;
-  frame.robo_gi = 756;
-  frame.mask.band = nks::Band::mhz30;
-  const nks::TxResult result = nks::transmit(frame);
-  std::vector<double> out(result.dac.size());
-  for (size_t i = 0; i < out.size(); ++i) out[i] = result.dac[i] / 2048.0;
-  return out;
-}
 
 // Frames one by one at `snr_db` below the SYNCP's power. A frame counts as found
 // when the model establishes it with F within 24 samples of 32 before its start.

@@ -195,7 +195,7 @@ rx_sync_impulse_mains_RUNS  := "+seed=146 +scenario=2 +burst=3" "+seed=147 +scen
 # noise alone and on a tone alone
 SYNC_FIGURES_BIN := build/sync_figures/sync_figures
 
-$(SYNC_FIGURES_BIN): dv/unit/rx_sync/sync_figures.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a \
+$(SYNC_FIGURES_BIN): dv/unit/rx_sync/sync_figures.cpp dv/unit/rx_sync/figures.h dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a \
     $(wildcard dv/model/*.h dv/top/*_model.h)
 	@mkdir -p $(@D)
 	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ dv/unit/rx_sync/sync_figures.cpp \
@@ -209,7 +209,7 @@ sync-figures: $(SYNC_FIGURES_BIN)
 # alone on noise and tone blocks, and priority slots with a PRS, noise or a tone
 PRS_FIGURES_BIN := build/sync_figures/prs_figures
 
-$(PRS_FIGURES_BIN): dv/unit/rx_sync/prs_figures.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a \
+$(PRS_FIGURES_BIN): dv/unit/rx_sync/prs_figures.cpp dv/unit/rx_sync/figures.h dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a \
     $(wildcard dv/model/*.h dv/top/*_model.h)
 	@mkdir -p $(@D)
 	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ dv/unit/rx_sync/prs_figures.cpp \
@@ -312,7 +312,7 @@ rx_sync_lost_fc_RUNS  := "+seed=183 +scenario=16"
 # found under the 9.765625 MHz tone 10 dB above the SYNCP over 32 tone phases
 AGC_FIGURES_BIN := build/sync_figures/agc_figures
 
-$(AGC_FIGURES_BIN): dv/unit/rx_sync/agc_figures.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp \
+$(AGC_FIGURES_BIN): dv/unit/rx_sync/agc_figures.cpp dv/unit/rx_sync/figures.h dv/top/channel_model.cpp dv/top/afe_model.cpp \
     build/model/libnks_model.a $(wildcard dv/model/*.h dv/top/*_model.h)
 	@mkdir -p $(@D)
 	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ dv/unit/rx_sync/agc_figures.cpp \
