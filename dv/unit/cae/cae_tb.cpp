@@ -1385,6 +1385,16 @@ void test_preamble(Harness& h) {
   h.bench.check(h.sack_rises.size() == 1, "tx_sack rose " + std::to_string(h.sack_rises.size()) + " times for one SACK");
 }
 
+// The first LFSR seed whose first draw in a window of 255 keeps a frame in
+// back-off for eight slots or more
+uint16_t long_backoff_seed() {
+  for (uint16_t seed = 1;; ++seed) {
+    Lfsr lfsr;
+    lfsr.state = seed;
+    if (lfsr.draw(255) >= 8) return seed;
+  }
+}
+
 // A frame refused at admission still carries its length, so the
 // medium stays busy to its end although physical carrier sense stopped at
 // the FC, and a back-off in progress does not expire inside it
@@ -1392,15 +1402,7 @@ void test_refused(Harness& h) {
   h.simple_table();
   const int prio = 3;  // sends in both priority slots, so the round is visible
   h.backoff[prio * 4] = 255u | static_cast<uint32_t>(default_deferral(0)) << 8;
-  // A seed whose first draw keeps the frame in back-off for eight slots or more
-  uint16_t seed = 1;
-  for (;;) {
-    Lfsr lfsr;
-    lfsr.state = seed;
-    if (lfsr.draw(255) >= 8) break;
-    ++seed;
-  }
-  h.lfsr_seed = seed;
+  h.lfsr_seed = long_backoff_seed();
   h.reset();
   h.mains_from(100, 40);
   h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
@@ -1438,7 +1440,7 @@ void test_refused(Harness& h) {
   h.bench.check(h.commands[commands].first >= held + h.cifs, "first command after the refused frame too early");
   h.check_statuses();
   h.check_fc();
-  h.detail = "lfsr=" + std::to_string(seed) + " wait=" + std::to_string(h.commands[commands].first - end);
+  h.detail = "lfsr=" + std::to_string(h.lfsr_seed) + " wait=" + std::to_string(h.commands[commands].first - end);
 }
 
 // A SACK owed while the engine contends: in a lost round (case 0, and case 3
@@ -1452,17 +1454,10 @@ void test_sack_owed(Harness& h) {
   const bool backoff = which == 1 || which == 4;
   const int prio = lost ? 0 : 3;
   h.simple_table();
-  uint16_t seed = 0xACE1;
   if (backoff) {
-    // A window of 255 and a deferral limit of 3, on a seed whose first draw
-    // keeps the frame in back-off for eight slots or more
+    // A window of 255 and a deferral limit of 3
     h.backoff[prio * 4] = 255u | 3u << 8;
-    for (seed = 1;; ++seed) {
-      Lfsr lfsr;
-      lfsr.state = seed;
-      if (lfsr.draw(255) >= 8) break;
-    }
-    h.lfsr_seed = seed;
+    h.lfsr_seed = long_backoff_seed();
   }
   h.reset();
   h.mains_from(100, 40);
@@ -1542,7 +1537,7 @@ void test_sack_owed(Harness& h) {
   if (which == 1) {
     // One deferral, with the count of two slots fewer kept
     Lfsr lfsr;
-    lfsr.state = seed;
+    lfsr.state = h.lfsr_seed;
     check_backoff_state(h, prio, 0, 1, lfsr.draw(255) - 2, "after the deferral to the received frame");
   }
 
@@ -1575,13 +1570,7 @@ void test_abort_backoff(Harness& h) {
   h.simple_table();
   const int prio = 3;
   h.backoff[prio * 4] = 255u | 3u << 8;
-  uint16_t seed = 1;
-  for (;; ++seed) {
-    Lfsr lfsr;
-    lfsr.state = seed;
-    if (lfsr.draw(255) >= 8) break;
-  }
-  h.lfsr_seed = seed;
+  h.lfsr_seed = long_backoff_seed();
   h.reset();
   h.mains_from(100, 40);
   h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
