@@ -114,18 +114,12 @@ RxRecord next_record(Bench &bench, int station, const std::string &what) {
   return record;
 }
 
-// Model PPDU at the DAC, FC record, every PB exact, and a sent TX status.
-void send_exact(Bench &bench, const StationSetup (&setup)[kStations], const HostFrame &frame, const std::string &what) {
-  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], setup[kStationA]);
+// B's FC record equal to the model's, and every PB of the frame passed with
+// its body and an iteration count within B's limit
+void check_received(Bench &bench, const StationSetup &receiver, const TxResult &model, const HostFrame &frame,
+                    const std::string &what) {
   const int tag = int(frame.descriptor[0] & 0xff);
   const int count = int(frame.bodies.size());
-  std::fprintf(stderr, "  %s: %d PBs in %d payload symbols, %zu samples\n", what.c_str(), count, model.fc.symbols,
-               model.dac.size());
-  const long queued = bench.now();
-  bench.tx[kStationA].push(frame);
-  check_ppdu(bench, kStationA, model, what);
-  const long sent = bench.now();
-
   const RxRecord fc = next_record(bench, kStationB, what + " FC record");
   bench.check(fc.words == fc_record(model.fc, true),
               what + ": FC record " + words_text(fc.words) + ", model gives " + words_text(fc_record(model.fc, true)));
@@ -142,9 +136,24 @@ void send_exact(Bench &bench, const StationSetup (&setup)[kStations], const Host
                 pb + ": status " + hex(packet.status) + ", expected a pass of frame " + std::to_string(tag));
     bench.check(packet.body == frame.bodies[size_t(i)], pb + ": body differs from the one sent");
     const int iterations = int((packet.status >> 15) & 0x1f);
-    bench.check(iterations >= 1 && iterations <= setup[kStationB].iteration_limit,
+    bench.check(iterations >= 1 && iterations <= receiver.iteration_limit,
                 pb + ": " + std::to_string(iterations) + " iterations");
   }
+}
+
+// Model PPDU at the DAC, FC record, every PB exact, and a sent TX status.
+void send_exact(Bench &bench, const StationSetup (&setup)[kStations], const HostFrame &frame, const std::string &what) {
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], setup[kStationA]);
+  const int tag = int(frame.descriptor[0] & 0xff);
+  const int count = int(frame.bodies.size());
+  std::fprintf(stderr, "  %s: %d PBs in %d payload symbols, %zu samples\n", what.c_str(), count, model.fc.symbols,
+               model.dac.size());
+  const long queued = bench.now();
+  bench.tx[kStationA].push(frame);
+  check_ppdu(bench, kStationA, model, what);
+  const long sent = bench.now();
+
+  check_received(bench, setup[kStationB], model, frame, what);
 
   const RxRecord status = next_record(bench, kStationA, what + " TX status");
   std::fprintf(stderr, "  %s: queued at cycle %ld, on air until %ld, every record by %ld\n", what.c_str(), queued, sent,
@@ -199,21 +208,7 @@ void send_csma(Bench &bench, const StationSetup (&setup)[kStations], const HostF
   check_ppdu(bench, kStationA, model, what);
   const long sent = bench.now();
 
-  const RxRecord fc = next_record(bench, kStationB, what + " FC record");
-  bench.check(fc.words == fc_record(model.fc, true),
-              what + ": FC record " + words_text(fc.words) + ", model gives " + words_text(fc_record(model.fc, true)));
-  auto &queue = bench.rx[kStationB].packets;
-  if (!bench.run_until([&] { return heartbeat(bench) || int(queue.size()) >= count; }, kRecordWait)) {
-    bench.fail(what + ": " + std::to_string(queue.size()) + " of " + std::to_string(count) + " PB packets");
-  }
-  for (int i = 0; i < count; ++i) {
-    const RxPacket packet = queue.front();
-    queue.pop_front();
-    const std::string pb = what + " PB " + std::to_string(i);
-    bench.check((packet.status & 0x7fff) == status_low(tag, i, rx::PbResult::pass),
-                pb + ": status " + hex(packet.status) + ", expected a pass of frame " + std::to_string(tag));
-    bench.check(packet.body == frame.bodies[size_t(i)], pb + ": body differs from the one sent");
-  }
+  check_received(bench, setup[kStationB], model, frame, what);
 
   // B's SACK
   if (!bench.run_until([&] { return heartbeat(bench) || !bench.bursts[kStationB].empty(); }, kRecordWait)) {
