@@ -13,6 +13,9 @@ package nks_pkg;
   localparam int LAST_CARRIER_50M = 2047;
   localparam int MAX_USED_CARRIERS = 1974;
   localparam int MIN_USED_CARRIERS = 128;  // every FC bit on air once
+  localparam int SYNCP_MIN = 18;  // kept SYNCP carriers a committed mask must leave
+  localparam int PROBE_FLOOR = 16;  // usable PRS probe carriers a committed mask must leave
+  localparam int SYNCP_LEVEL_W = 4;  // AGC target offset of a masked preamble, in AGC levels
   localparam int ROLLOFF = 496;
   localparam int MAX_GI = 4712;
   localparam int MIN_GI = 556;
