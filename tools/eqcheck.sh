@@ -4,7 +4,9 @@
 # and the stages of synth.sh in build/synth/TOP guide the proof of either.
 # With RESET_SYNC set to an instance of nks_reset_sync that clears the other
 # flops of TOP, that synchronizer is proved on its own, and the rest of TOP
-# with it as a box on both sides (syn/split_reset_sync.py).
+# with it as a box on both sides (syn/split_reset_sync.py). EQUIV_WALL_S bounds
+# the wall time of each proof (1,800 s unless set), and a proof cut short
+# fails.
 set -euo pipefail
 
 top=$1
@@ -61,7 +63,7 @@ job() {
     if [[ -n $3 ]]; then
       echo "hints: ['$3']"
     fi
-    echo "budget_wall_s: 1800"
+    echo "budget_wall_s: ${EQUIV_WALL_S:-1800}"
   } > "$1/job.yaml"
 }
 

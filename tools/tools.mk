@@ -22,8 +22,9 @@ SYN_PATHS = gatesyn tools/inter_unit_paths.tcl $(1) $(2) $(3) > $(5).log 2>&1 &&
   tools/inter_unit_paths.py $(5).log $(4) > $(5)
 
 # Equivalence of a netlist with the RTL: top, netlist, work folder, .f files.
-# A top that sets TOP_RESET_SYNC has that synchronizer proved apart.
-SYN_EQUIV = RESET_SYNC=$($(1)_RESET_SYNC) tools/eqcheck.sh $(1) $(2) $(3) $(4)
+# A top that sets TOP_RESET_SYNC has that synchronizer proved apart, and one
+# that sets TOP_EQUIV_WALL_S has that wall budget in seconds for each proof.
+SYN_EQUIV = RESET_SYNC=$($(1)_RESET_SYNC) EQUIV_WALL_S=$($(1)_EQUIV_WALL_S) tools/eqcheck.sh $(1) $(2) $(3) $(4)
 
 # Place and route: the stock OpenROAD flow on the router, fed with the netlist
 PNR_FLOW_VARS = OPENROAD_EXE=/usr/local/bin/laypnr POST_FLOORPLAN_TCL=$(CURDIR)/tools/align_port_clocks.tcl
