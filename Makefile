@@ -106,9 +106,10 @@ synth:
 	@test -n "$($(TOP)_FILES)" || { echo "$(TOP)_FILES is not set in rtl/builds.mk"; exit 1; }
 	$(call SYN_SYNTH,$(TOP),build/synth/$(TOP),$($(TOP)_FILES))
 
-# Every flop of nks_common_sample is cleared by its own reset synchronizer,
-# which the equivalence check proves apart from the rest
+# Every flop of nks_common_sample and of nks_top is cleared by its own reset
+# synchronizer, which the equivalence check proves apart from the rest
 nks_common_sample_RESET_SYNC := u_reset_sync
+nks_top_RESET_SYNC := u_reset_sync
 
 equiv: synth
 	$(call SYN_EQUIV,$(TOP),build/synth/$(TOP)/$(TOP).v,build/synth/$(TOP)/eq,$($(TOP)_FILES))

@@ -176,12 +176,16 @@ aligned copy. Synthesis has ideal clocks and keeps the port delays on
 ``core_clk``, so its results are unchanged (``nks_cae`` synthesizes to the
 same cell count and slack as with the earlier constraints).
 
-The reset is asserted asynchronously and released by the synchronizer at the
-top. Until the clock tree its net reaches every flop without buffers, so the
-constraints keep it out of timing. After the clock tree
-``syn/after_clock_tree.tcl`` takes that exception back, and from then on the
-release is repaired and reported as recovery and removal (the
-``asynchronous`` path group).
+The reset is asserted asynchronously and released by a synchronizer. A unit
+takes it from its port ``rst_n``. In ``nks_top`` and ``nks_common_sample`` the
+port feeds the block's own synchronizer (``u_reset_sync``), whose output clears
+every other flop, about 100,000 of them in ``nks_top``. Synthesis leaves that
+net without buffers, and the flow buffers it for slew and load after global
+placement. Until the clock tree the constraints keep the release out of
+timing, with a false path from ``rst_n`` and another from the cells of
+``u_reset_sync``. After the clock tree ``syn/after_clock_tree.tcl`` takes both
+exceptions back, and from then on the release is repaired and reported as
+recovery and removal (the ``asynchronous`` path group).
 
 Results
 -------
@@ -215,14 +219,14 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_cae``
    * - ``nks_common_sample``
-     - 12,512 / 22,863 (13 macros)
-     - 15,869 um² (12,970 in macros), 196.6 um square
-     - 466.2
-     - 19.4
-     - 952.6
-     - 7.3
+     - 12,550 / 19,661 (13 macros)
+     - 15,619 um² (12,970 in macros), 196.6 um square
+     - 428.2
+     - 4.1
+     - 976.4
+     - 11.4
      - 0
-     - ``make pnr TOP=nks_common_sample``
+     - ``make pnr TOP=nks_common_sample`` at ``aabe08a``
    * - ``nks_mapper``
      - 4,054 / 4,911
      - 650 um², 41.9 um square
@@ -343,7 +347,7 @@ A hold repair on the routed design was not tried, because the flow does not
 run one.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
-``nks_mapper`` to 3,886 in ``nks_cae``, 8,044 in ``nks_common_sample``,
+``nks_mapper`` to 3,886 in ``nks_cae``, 4,729 in ``nks_common_sample``,
 17,589 in ``nks_turbo_dec`` and 29,740 in ``nks_host``. The platform's RAM
 and register-file macros ask 50 ps of hold on every input pin, and every path
 between registers must cover the 30 ps hold uncertainty. The virtual port
@@ -390,11 +394,11 @@ therefore prove it in two parts, which together cover the whole netlist:
   sides, compared at its pins.
 
 ``make equiv TOP=nks_common_sample`` and ``make equiv-routed
-TOP=nks_common_sample`` ended equivalent in both parts. The routed netlist is
-that of a new layout on the RTL of commit ``cbfed74`` (setup +489.1 / +1,003.0 ps and hold
-+11.4 / +11.3 ps at the slow and fast corners, no violation), whose figures
-are not in the table above. Two copies of that routed netlist, deliberate
-test bugs made outside the repository, ended not equivalent: one with the
+TOP=nks_common_sample`` ended equivalent in both parts, the routed check on
+the layout of the table (commit ``aabe08a``, with the synchronizer's output
+kept out of timing until the clock tree). Two copies of an earlier routed
+netlist, on the RTL of commit ``cbfed74``, deliberate test bugs made outside
+the repository, ended not equivalent: one with the
 tie cell of the synchronizer's first stage made a tie to 0 (the synchronizer
 part failed), and one with an inverter outside the synchronizer made a buffer
 (the main part failed). The split does not check the synchronizer's

@@ -31,8 +31,8 @@ export PLACE_DENSITY      ?= 0.60
 # Hold is repaired with 10 ps to spare, because detailed routing comes after
 # the last repair and its wires move the early paths by a few picoseconds.
 # Routing took 10.07 ps from one path of the decoder (a write address of its
-# extrinsic RAM), so that block keeps 20 ps.
-ifeq ($(DESIGN_NAME),nks_turbo_dec)
+# extrinsic RAM), so that block, and the whole block that holds it, keep 20 ps.
+ifneq ($(filter $(DESIGN_NAME),nks_turbo_dec nks_top),)
 export HOLD_SLACK_MARGIN   = 20
 else
 export HOLD_SLACK_MARGIN   = 10

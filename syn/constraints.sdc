@@ -34,5 +34,13 @@ set_output_delay -clock $port_clock -min 20 [all_outputs]
 # the release as recovery and removal (syn/after_clock_tree.tcl).
 set_false_path -from [get_ports rst_n]
 
+# A block with a synchronizer of its own (u_reset_sync) clears its flops from
+# that synchronizer's output, a net of about 100,000 loads in nks_top. That net
+# is kept out of timing until the clock tree in the same way.
+set reset_sync_cells [get_cells -quiet u_reset_sync.*]
+if {[llength $reset_sync_cells] > 0} {
+  set_false_path -from $reset_sync_cells
+}
+
 set_load 2 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
