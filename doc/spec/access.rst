@@ -13,16 +13,50 @@ unit (AU) is 4,096 cycles (10.24 us). A contention slot is 14,336 cycles
 (35.84 us), as the reference chapter (IEEE 1901: Broadband over Power Line
 Networks, section "CSMA Channel Access") gives it.
 
-The engine is split into a line timer (``nks_cae_line``), two region trackers
-(``nks_cae_region``, one for access regions and one for tone-map regions), a
-descriptor queue (``nks_cae_queue``), the sizing divider (``nks_cae_size``), a
-walk over the access table for the longest usable region
-(``nks_cae_longest``), the medium state with the SACK owed
-(``nks_cae_medium``), the back-off counter (``nks_cae_backoff``), the frame
-token and FC fields (``nks_cae_frame``) and the sequencer (``nks_cae_seq``),
-which holds the access decisions, the transmit window and the TX status.
-``nks_cae`` decodes the head descriptor, picks the map for sizing and connects
-the parts.
+The engine has three parts below ``nks_cae``, which connects them and builds
+the host status:
+
+- ``nks_cae_timing`` keeps the time base. It holds the line timer
+  (``nks_cae_line``) and two region trackers (``nks_cae_region``), one for
+  access regions in the beacon period and one for tone-map regions in the line
+  cycle.
+- ``nks_cae_head`` holds the head frame. It contains the descriptor queue
+  (``nks_cae_queue``), decodes the head descriptor, picks the map, and runs
+  the sizing divider (``nks_cae_size``) beside the walk over the access table
+  for the longest usable region (``nks_cae_longest``). It keeps the sizing
+  results until the next sizing starts.
+- The access decisions sit beside these two: the medium state with the SACK
+  owed (``nks_cae_medium``), the back-off counter (``nks_cae_backoff``), the
+  sequencer (``nks_cae_seq``), which holds the transmit window and the TX
+  status, and the frame token and FC fields (``nks_cae_frame``).
+
+The signals between the parts are listed below. All are in the clock domain
+of the engine, and none is registered at the boundary, so the split adds no
+cycle.
+
+==================================== ============ ============================================
+Signal                               From         Use
+==================================== ============ ============================================
+``line_running``                     timing       the first beacon period has started
+``bp_pos``, ``bp_len``, ``bp_start`` timing       position and length of the beacon period
+``acc_kind``, ``acc_link``           timing       access region in force (stay-out outside)
+``acc_left``                         timing       cycles to the end of that region
+``acc_eff``, ``acc_table_*``         timing       access table captured for this period
+``tm_in_region``, ``tm_index``       timing       tone-map region in force
+``tm_map``, ``tm_left``              timing       its map and cycles to its end
+``head_valid``, ``head_aborted``     head         a descriptor waits, and was aborted
+``head_bad``, ``head_tag``           head         the descriptor is invalid, and its tag
+``head_kind``, ``head_link``         head         region kind and link the frame needs
+``head_prio``, ``head_resp``         head         priority and whether a SACK is expected
+``head_region_map``                  head         the map comes from the tone-map region
+``pick_ok``                          head         the head frame can be sized now
+``size_busy``, ``walk_busy``         head         sizing and the walk are running
+``sized_fail``                       head         the frame fits no region or no token
+``sized_check``, ``sized_window``    head         air time to fit, and the AFE window
+``sized_*`` (map, slot, rate, GI)    head         fields of the frame token
+``size_start``                       sequencer    start sizing the head frame
+``head_pop``, ``head_locked``        sequencer    remove the head, and keep it from an abort
+==================================== ============ ============================================
 
 Line cycle and beacon period
 ----------------------------

@@ -7,4 +7,6 @@ nks_cae_backoff.sv
 nks_cae_medium.sv
 nks_cae_frame.sv
 nks_cae_seq.sv
+nks_cae_timing.sv
+nks_cae_head.sv
 nks_cae.sv

@@ -111,379 +111,158 @@ module nks_cae #(
   localparam int unsigned AIR_W = 30;
   localparam int unsigned IDLE_W = 24;
   localparam int unsigned ACC_DATA_W = 10;
-  localparam int unsigned ACC_IDX_W = (ACCESS_REGIONS > 1) ? $clog2(ACCESS_REGIONS) : 1;
   localparam int unsigned TM_IDX_W = (TM_REGIONS > 1) ? $clog2(TM_REGIONS) : 1;
   localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  localparam logic [1:0] KIND_BEACON = 2'd0;
-  localparam logic [1:0] KIND_CSMA = 2'd1;
-  localparam logic [1:0] KIND_TDMA = 2'd2;
-  localparam logic [1:0] KIND_STAY_OUT = 2'd3;
-
   // ---------------------------------------------------------------------------
-  // LINE TIMER
+  // LINE TIMER AND REGIONS
   // ---------------------------------------------------------------------------
-  logic              line_running;
-  logic [  BP_W-1:0] bp_pos;
-  logic [  BP_W-1:0] bp_len;
-  logic              bp_start;
-  logic [  BP_W-1:0] line_pos;
-  logic [  BP_W-1:0] line_len;
-  logic              line_crossing;
-  logic              line_locked;
-  logic              line_free;
-  logic [LINE_W-1:0] line_period;
-
-  nks_cae_line #(
-      .LINE_W       (LINE_W),
-      .FILTER_CYCLES(FILTER_CYCLES),
-      .PHASE_LIMIT  (PHASE_LIMIT)
-  ) u_line (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .mains_zc    (mains_zc),
-      .line_cfg    (LINE_W'(cfg.line_cfg)),
-      .running     (line_running),
-      .bp_pos      (bp_pos),
-      .bp_len      (bp_len),
-      .bp_start    (bp_start),
-      .line_pos    (line_pos),
-      .line_len    (line_len),
-      .line_start  (line_start),
-      .crossing    (line_crossing),
-      .locked      (line_locked),
-      .free_running(line_free),
-      .line_lost   (line_lost),
-      .line_period (line_period)
-  );
-
-  // ---------------------------------------------------------------------------
-  // REGIONS
-  // ---------------------------------------------------------------------------
-  logic [ACCESS_REGIONS-1:0]                 acc_valid_in;
-  logic [ACCESS_REGIONS-1:0][          11:0] acc_start_in;
-  logic [ACCESS_REGIONS-1:0][ACC_DATA_W-1:0] acc_data_in;
-  logic [    TM_REGIONS-1:0]                 tm_valid_in;
-  logic [    TM_REGIONS-1:0][          11:0] tm_start_in;
-  logic [    TM_REGIONS-1:0][     MAP_W-1:0] tm_data_in;
-
-  always_comb begin
-    for (int i = 0; i < ACCESS_REGIONS; i++) begin
-      acc_valid_in[i] = cfg.access_region[i].valid;
-      acc_start_in[i] = cfg.access_region[i].start;
-      acc_data_in[i]  = {cfg.access_region[i].link, cfg.access_region[i].kind};
-    end
-    for (int i = 0; i < TM_REGIONS; i++) begin
-      tm_valid_in[i] = cfg.tm_region[i].valid;
-      tm_start_in[i] = cfg.tm_region[i].start;
-      tm_data_in[i]  = cfg.tm_region[i].map;
-    end
-  end
-
-  logic                                      acc_in_region;
-  logic [     ACC_IDX_W-1:0]                 acc_index;
-  logic [    ACC_DATA_W-1:0]                 acc_data;
+  logic                                      line_running;
+  logic [          BP_W-1:0]                 bp_pos;
+  logic [          BP_W-1:0]                 bp_len;
+  logic                                      bp_start;
+  logic                                      line_locked;
+  logic                                      line_free;
+  logic [        LINE_W-1:0]                 line_period;
+  logic [               1:0]                 acc_kind;
+  logic [               7:0]                 acc_link;
   logic [          BP_W-1:0]                 acc_left;
-  logic [          BP_W-1:0]                 acc_seg_len;
   logic [ACCESS_REGIONS-1:0]                 acc_eff;
   logic [ACCESS_REGIONS-1:0][      BP_W-1:0] acc_table_start;
   logic [ACCESS_REGIONS-1:0][ACC_DATA_W-1:0] acc_table_data;
-  logic [          1:0]                      acc_kind;
-  logic [          7:0]                      acc_link;
+  logic                                      tm_in_region;
+  logic [      TM_IDX_W-1:0]                 tm_index;
+  logic [         MAP_W-1:0]                 tm_map;
+  logic [          BP_W-1:0]                 tm_left;
 
-  nks_cae_region #(
-      .ENTRIES (ACCESS_REGIONS),
-      .DATA_W  (ACC_DATA_W),
-      .BP_W    (BP_W),
-      .AU_SHIFT(AU_SHIFT)
-  ) u_access (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .running    (line_running),
-      .pos        (bp_pos),
-      .len        (bp_len),
-      .entry_valid(acc_valid_in),
-      .entry_start(acc_start_in),
-      .entry_data (acc_data_in),
-      .in_region  (acc_in_region),
-      .index      (acc_index),
-      .data       (acc_data),
-      .left       (acc_left),
-      .seg_len    (acc_seg_len),
-      .table_eff  (acc_eff),
-      .table_start(acc_table_start),
-      .table_data (acc_table_data)
-  );
-
-  assign acc_kind = acc_in_region ? acc_data[1:0] : KIND_STAY_OUT;
-  assign acc_link = acc_data[9:2];
-
-  logic [    TM_REGIONS-1:0]                 tm_table_eff;
-  logic [    TM_REGIONS-1:0][      BP_W-1:0] tm_table_start;
-  logic [    TM_REGIONS-1:0][     MAP_W-1:0] tm_table_data;
-  logic                  tm_in_region;
-  logic [  TM_IDX_W-1:0] tm_index;
-  logic [     MAP_W-1:0] tm_map;
-  logic [      BP_W-1:0] tm_left;
-  logic [      BP_W-1:0] tm_seg_len;
-
-  nks_cae_region #(
-      .ENTRIES (TM_REGIONS),
-      .DATA_W  (MAP_W),
-      .BP_W    (BP_W),
-      .AU_SHIFT(AU_SHIFT)
-  ) u_tone (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .running    (line_running),
-      .pos        (line_pos),
-      .len        (line_len),
-      .entry_valid(tm_valid_in),
-      .entry_start(tm_start_in),
-      .entry_data (tm_data_in),
-      .in_region  (tm_in_region),
-      .index      (tm_index),
-      .data       (tm_map),
-      .left       (tm_left),
-      .seg_len    (tm_seg_len),
-      .table_eff  (tm_table_eff),
-      .table_start(tm_table_start),
-      .table_data (tm_table_data)
+  nks_cae_timing #(
+      .host_cfg_t    (host_cfg_t),
+      .ACCESS_REGIONS(ACCESS_REGIONS),
+      .TM_REGIONS    (TM_REGIONS),
+      .LINE_W        (LINE_W),
+      .BP_W          (BP_W),
+      .ACC_DATA_W    (ACC_DATA_W),
+      .AU_SHIFT      (AU_SHIFT),
+      .FILTER_CYCLES (FILTER_CYCLES),
+      .PHASE_LIMIT   (PHASE_LIMIT)
+  ) u_timing (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .mains_zc       (mains_zc),
+      .running        (line_running),
+      .bp_pos         (bp_pos),
+      .bp_len         (bp_len),
+      .bp_start       (bp_start),
+      .line_start     (line_start),
+      .line_locked    (line_locked),
+      .line_free      (line_free),
+      .line_lost      (line_lost),
+      .line_period    (line_period),
+      .acc_kind       (acc_kind),
+      .acc_link       (acc_link),
+      .acc_left       (acc_left),
+      .acc_eff        (acc_eff),
+      .acc_table_start(acc_table_start),
+      .acc_table_data (acc_table_data),
+      .tm_in_region   (tm_in_region),
+      .tm_index       (tm_index),
+      .tm_map         (tm_map),
+      .tm_left        (tm_left)
   );
 
   assign tm_region_valid = tm_in_region;
   assign tm_region = $bits(tm_region)'(tm_index);
 
   // ---------------------------------------------------------------------------
-  // DESCRIPTOR QUEUE
+  // HEAD FRAME AND SIZING
   // ---------------------------------------------------------------------------
-  logic                head_valid;
-  tx_desc_t            head_desc;
-  logic                head_aborted;
-  logic                head_pop;
-  logic                head_locked;
-  logic [QCOUNT_W-1:0] queue_count;
+  logic                            head_valid;
+  tx_desc_t                        head_desc;
+  logic                            head_aborted;
+  logic                            head_bad;
+  logic [        FRAME_ID_W-1:0]   head_tag;
+  logic [                   1:0]   head_kind;
+  logic [                   7:0]   head_link;
+  logic [                   1:0]   head_prio;
+  logic                            head_resp;
+  logic                            head_region_map;
+  logic                            head_pop;
+  logic                            head_locked;
+  logic [          QCOUNT_W-1:0]   queue_count;
+  logic                            pick_ok;
+  logic                            size_start;
+  logic                            size_busy;
+  logic                            walk_busy;
+  logic                            sized_fail;
+  logic [             AIR_W-1:0]   sized_check;
+  logic [             AIR_W-1:0]   sized_window;
+  logic [          TM_IDX_W-1:0]   sized_tm_index;
+  logic [              GI_W-1:0]   sized_gi;
+  logic [    BITS_PER_SYM_W-1:0]   sized_bits;
+  code_rate_e                      sized_rate;
+  logic [             MAP_W-1:0]   sized_map;
+  logic [        MAP_SLOT_W-1:0]   sized_slot;
+  logic [       SYM_COUNT_W-1:0]   sized_syms;
 
-  nks_cae_queue #(
-      .tx_desc_t(tx_desc_t),
-      .DEPTH    (QUEUE_DEPTH)
-  ) u_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (desc_valid),
-      .in_ready    (desc_ready),
-      .in_desc     (desc),
-      .abort_valid (abort_valid),
-      .abort_tag   (abort_tag),
-      .head_locked (head_locked),
-      .head_valid  (head_valid),
-      .head_desc   (head_desc),
-      .head_aborted(head_aborted),
-      .pop         (head_pop),
-      .count       (queue_count)
+  nks_cae_head #(
+      .host_cfg_t     (host_cfg_t),
+      .tm_table_t     (tm_table_t),
+      .tx_desc_t      (tx_desc_t),
+      .ACCESS_REGIONS (ACCESS_REGIONS),
+      .TM_REGIONS     (TM_REGIONS),
+      .BP_W           (BP_W),
+      .AIR_W          (AIR_W),
+      .ACC_DATA_W     (ACC_DATA_W),
+      .QUEUE_DEPTH    (QUEUE_DEPTH),
+      .START_ALLOWANCE(START_ALLOWANCE)
+  ) u_head (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .tm_table       (tm_table),
+      .desc_valid     (desc_valid),
+      .desc_ready     (desc_ready),
+      .desc           (desc),
+      .abort_valid    (abort_valid),
+      .abort_tag      (abort_tag),
+      .queue_count    (queue_count),
+      .head_valid     (head_valid),
+      .head_desc      (head_desc),
+      .head_aborted   (head_aborted),
+      .head_bad       (head_bad),
+      .head_tag       (head_tag),
+      .head_kind      (head_kind),
+      .head_link      (head_link),
+      .head_prio      (head_prio),
+      .head_resp      (head_resp),
+      .head_region_map(head_region_map),
+      .head_pop       (head_pop),
+      .head_locked    (head_locked),
+      .running        (line_running),
+      .bp_pos         (bp_pos),
+      .bp_len         (bp_len),
+      .tm_in_region   (tm_in_region),
+      .tm_index       (tm_index),
+      .tm_map         (tm_map),
+      .acc_eff        (acc_eff),
+      .acc_table_start(acc_table_start),
+      .acc_table_data (acc_table_data),
+      .pick_ok        (pick_ok),
+      .size_start     (size_start),
+      .size_busy      (size_busy),
+      .walk_busy      (walk_busy),
+      .sized_fail     (sized_fail),
+      .sized_check    (sized_check),
+      .sized_window   (sized_window),
+      .sized_tm_index (sized_tm_index),
+      .sized_gi       (sized_gi),
+      .sized_bits     (sized_bits),
+      .sized_rate     (sized_rate),
+      .sized_map      (sized_map),
+      .sized_slot     (sized_slot),
+      .sized_syms     (sized_syms)
   );
-
-  // Descriptor fields
-  logic        [ FRAME_ID_W-1:0] head_tag;
-  frame_type_e                   head_type;
-  pb_size_e                      head_size;
-  robo_mode_e                    head_robo;
-  logic        [      MAP_W-1:0] head_map;
-  logic        [ PB_COUNT_W-1:0] head_count;
-  logic        [            1:0] head_prio;
-  logic                          head_resp;
-  logic                          head_tdma;
-  logic                          head_region_map;
-  logic        [            7:0] head_link;
-  logic                          head_sound;
-  logic                          head_bad;
-  logic        [            1:0] head_kind;  // access region kind the frame needs
-
-  assign head_tag = head_desc.word0[7:0];
-  assign head_type = frame_type_e'(head_desc.word0[9:8]);
-  assign head_size = pb_size_e'(head_desc.word0[11:10]);
-  assign head_robo = robo_mode_e'(head_desc.word0[13:12]);
-  assign head_map = head_desc.word0[17:14];
-  assign head_count = head_desc.word0[23:18];
-  assign head_prio = head_desc.word0[25:24];
-  assign head_resp = head_desc.word0[26];
-  assign head_tdma = head_desc.word0[27];
-  assign head_region_map = head_desc.word0[28];
-  assign head_link = head_desc.word1[15:8];
-  assign head_sound = head_type == FRAME_SOUND;
-  assign head_kind = head_type == FRAME_BEACON ? KIND_BEACON : head_tdma ? KIND_TDMA : KIND_CSMA;
-
-  always_comb begin
-    head_bad = 1'b0;
-    if (head_type == FRAME_SACK) begin
-      head_bad = 1'b1;
-    end
-    if (head_count == '0 || head_count > PB_COUNT_W'(MAX_PB_PER_FRAME)) begin
-      head_bad = 1'b1;
-    end
-    // Only data frames are answered with a SACK
-    if ((head_sound || head_type == FRAME_BEACON) && head_resp) begin
-      head_bad = 1'b1;
-    end
-    if (!head_sound) begin
-      unique case (head_robo)
-        ROBO_MINI: head_bad = head_bad || head_size != PB_136;
-        ROBO_STD, ROBO_HS: head_bad = head_bad || head_size != PB_520;
-        default: head_bad = head_bad || (head_size != PB_136 && head_size != PB_520);
-      endcase
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // SIZING
-  // ---------------------------------------------------------------------------
-  // Sizing reads the committed map table in its first cycle, and the frame
-  // counts as in flight from that cycle, so a commit can never meet it.
-  logic                      size_start;
-  logic                      size_busy;
-  logic                      size_done;
-  logic                      size_too_long;
-  logic [   SYM_COUNT_W-1:0] size_syms;
-  logic [         AIR_W-1:0] size_ppdu;
-  logic [         AIR_W-1:0] size_air;
-  logic [         MAP_W-1:0] pick_map;
-  map_entry_t                pick_entry;
-  code_rate_e                pick_rate;
-  logic [BITS_PER_SYM_W-1:0] pick_bits;
-  logic [          GI_W-1:0] pick_gi;
-  logic                      pick_ok;
-
-  assign pick_map = head_region_map ? tm_map : head_map;
-  assign pick_entry = tm_table.maps[pick_map];
-  // Nothing is probed before the first beacon period has captured the tables
-  assign pick_ok = line_running && bp_pos != '0 && (!head_region_map || tm_in_region);
-
-  always_comb begin
-    if (head_robo != ROBO_OFF && !head_sound) begin
-      pick_rate = RATE_1_2;
-      pick_bits = BITS_PER_SYM_W'({tm_table.used_carriers, 1'b0});
-      pick_gi   = cfg.robo_gi;
-    end else begin
-      pick_rate = pick_entry.rate;
-      pick_bits = pick_entry.bits_per_sym;
-      pick_gi   = pick_entry.gi;
-    end
-  end
-
-`ifndef FORMAL
-  nks_cae_size #(
-      .AIR_W(AIR_W)
-  ) u_size (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (size_start),
-      .sound       (head_sound),
-      .pb_size     (head_size),
-      .rate        (pick_rate),
-      .robo        (head_robo),
-      .pb_count    (head_count),
-      .bits_per_sym(pick_bits),
-      .gi          (pick_gi),
-      .fc_gi       (cfg.robo_gi),
-      .resp        (head_resp),
-      .rifs        (cfg.rifs),
-      .busy        (size_busy),
-      .done        (size_done),
-      .too_long    (size_too_long),
-      .sym_count   (size_syms),
-      .ppdu_cycles (size_ppdu),
-      .air_cycles  (size_air)
-  );
-`else
-  // The proofs take any sizing result and any sizing time, with the PPDU
-  // never longer than the checked air time.
-  (* anyseq *) logic                   free_done;
-  (* anyseq *) logic                   free_too_long;
-  (* anyseq *) logic [SYM_COUNT_W-1:0] free_syms;
-  (* anyseq *) logic [      AIR_W-1:0] free_ppdu;
-  (* anyseq *) logic [      AIR_W-1:0] free_air;
-  logic free_busy;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_busy <= 1'b0;
-    end else if (size_start) begin
-      free_busy <= 1'b1;
-    end else if (free_done) begin
-      free_busy <= 1'b0;
-    end
-  end
-
-  assign size_busy = free_busy;
-  assign size_done = free_busy && free_done;
-  assign size_too_long = free_too_long;
-  assign size_syms = free_syms;
-  assign size_ppdu = free_ppdu;
-  assign size_air = free_air;
-
-  always_comb begin
-    if (rst_n) begin
-      assume (free_ppdu <= free_air);
-      assume (free_air < AIR_W'(1) << (AIR_W - 1));
-    end
-  end
-`endif
-
-  // Longest usable region of the head frame's kind
-  logic            walk_busy;
-  logic [BP_W-1:0] walk_longest;
-
-  nks_cae_longest #(
-      .ENTRIES(ACCESS_REGIONS),
-      .BP_W   (BP_W)
-  ) u_longest (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (size_start),
-      .kind       (head_kind),
-      .link       (head_link),
-      .table_eff  (acc_eff),
-      .table_start(acc_table_start),
-      .table_data (acc_table_data),
-      .len        (bp_len),
-      .busy       (walk_busy),
-      .longest    (walk_longest)
-  );
-
-  // Sizing results of the head frame
-  logic                      sized_fail;
-  logic [          GI_W-1:0] sized_gi;
-  logic [BITS_PER_SYM_W-1:0] sized_bits;
-  code_rate_e                sized_rate;
-  logic [     MAP_W-1:0]     sized_map;
-  logic [ MAP_SLOT_W-1:0]    sized_slot;
-  logic [  TM_IDX_W-1:0]     sized_tm_index;
-  logic [         AIR_W-1:0] sized_check;  // window that must fit the regions
-  logic [         AIR_W-1:0] sized_window;  // AFE window of the PPDU
-
-  // A region-map frame that misses its tone-map region waits for another one
-  assign sized_fail = size_too_long || AIR_W'(size_air) + AIR_W'(START_ALLOWANCE) > AIR_W'(walk_longest);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sized_gi       <= '0;
-      sized_bits     <= '0;
-      sized_rate     <= RATE_1_2;
-      sized_map      <= '0;
-      sized_slot     <= '0;
-      sized_tm_index <= '0;
-    end else if (size_start) begin
-      sized_gi       <= pick_gi;
-      sized_bits     <= pick_bits;
-      sized_rate     <= pick_rate;
-      sized_map      <= pick_map;
-      sized_slot     <= pick_entry.slot;
-      sized_tm_index <= tm_index;
-    end
-  end
-
-  assign sized_check = size_air + AIR_W'(START_ALLOWANCE);
-  assign sized_window = size_ppdu + AIR_W'(START_ALLOWANCE);
 
   // ---------------------------------------------------------------------------
   // MEDIUM AND SACK
@@ -700,7 +479,7 @@ module nks_cae #(
       .sized_gi     (sized_gi),
       .sized_bits   (sized_bits),
       .sized_map    (sized_map),
-      .sized_syms   (size_syms),
+      .sized_syms   (sized_syms),
       .sack_fc_id   (sack_fc_id),
       .sack_to      (sack_to),
       .sack_bits    (sack_bits),
@@ -716,7 +495,6 @@ module nks_cae #(
       .fc_req       (fc_req),
       .fc_rsp       (fc_rsp)
   );
-
 
   // ---------------------------------------------------------------------------
   // HOST STATUS
@@ -737,14 +515,6 @@ module nks_cae #(
       rx_frame_tok,
       rx_frame_fc,
       sack_status,
-      line_crossing,
-      acc_index,
-      size_done,
-      acc_seg_len,
-      tm_table_eff,
-      tm_table_start,
-      tm_table_data,
-      tm_seg_len,
       cfg,
       tm_table,
       head_desc,
