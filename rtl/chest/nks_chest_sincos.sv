@@ -69,4 +69,36 @@ module nks_chest_sincos #(
     endcase
   end
 
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  // The outputs hold a valid pair only in the cycle after a read. Rounding the
+  // table to whole steps keeps the squared radius within 2 UNIT of UNIT^2.
+`ifndef SYNTHESIS
+  localparam int unsigned SQUARE_W = 2 * TRIG_W + 1;
+  localparam logic signed [TRIG_W-1:0] UNIT = TRIG_W'(16384);
+  localparam logic signed [SQUARE_W-1:0] UNIT_SQUARE = SQUARE_W'(16384 * 16384);
+  localparam logic signed [SQUARE_W-1:0] RADIUS_LIMIT = SQUARE_W'(2 * 16384);
+
+  logic signed [SQUARE_W-1:0] radius_error;
+
+  assign radius_error = SQUARE_W'(cos_out * cos_out) + SQUARE_W'(sin_out * sin_out) - UNIT_SQUARE;
+
+  a_radius :
+  assert property (@(posedge clk) en |=> radius_error <= RADIUS_LIMIT && radius_error >= -RADIUS_LIMIT);
+
+  a_quadrant_signs :
+  assert property (@(posedge clk) en |=>
+      (quadrant == $past(angle[ANGLE_W-1:ANGLE_W-2])) &&
+      (quadrant == 2'd0 ? cos_out > 0 && sin_out >= 0 :
+       quadrant == 2'd1 ? cos_out <= 0 && sin_out > 0 :
+       quadrant == 2'd2 ? cos_out < 0 && sin_out <= 0 : cos_out >= 0 && sin_out < 0));
+
+  a_axis_exact :
+  assert property (@(posedge clk) en && angle[ANGLE_W-3:0] == '0 |=>
+      (cos_out == UNIT || cos_out == -UNIT || cos_out == '0) &&
+      (sin_out == UNIT || sin_out == -UNIT || sin_out == '0));
+`endif
+
 endmodule

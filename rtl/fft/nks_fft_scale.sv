@@ -53,4 +53,40 @@ module nks_fft_scale #(
 
   assign out_flag = in_flag || clip_re || clip_im;
 
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  // The unit has no clock, so the checks are deferred to the end of the time
+  // step, when the inputs have settled.
+`ifndef SYNTHESIS
+  logic signed [IN_W:0] error_re;  // twice the output against the input
+  logic signed [IN_W:0] error_im;
+
+  assign error_re = ((IN_W + 1)'(out_re) <<< 1) - (IN_W + 1)'(in_re);
+  assign error_im = ((IN_W + 1)'(out_im) <<< 1) - (IN_W + 1)'(in_im);
+
+  always_comb begin
+    if (!shift && !clip_re) begin
+      a_pass_re : assert final (IN_W'(out_re) == in_re);
+    end
+    if (!shift && !clip_im) begin
+      a_pass_im : assert final (IN_W'(out_im) == in_im);
+    end
+    if (shift && !clip_re) begin
+      a_round_re : assert final (error_re >= -1 && error_re <= 1 && (!in_re[0] || !out_re[0]));
+    end
+    if (shift && !clip_im) begin
+      a_round_im : assert final (error_im >= -1 && error_im <= 1 && (!in_im[0] || !out_im[0]));
+    end
+    if (clip_re) begin
+      a_saturate_re : assert final (IN_W'(out_re) == (in_re < 0 ? MIN_VALUE : MAX_VALUE));
+    end
+    if (clip_im) begin
+      a_saturate_im : assert final (IN_W'(out_im) == (in_im < 0 ? MIN_VALUE : MAX_VALUE));
+    end
+    a_flag : assert final (out_flag == (in_flag || clip_re || clip_im));
+  end
+`endif
+
 endmodule

@@ -204,4 +204,43 @@ module nks_common_sample
       .rdata(rom_rdata)
   );
 
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Output handshakes
+  a_small_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      small_out_valid && !small_out_ready |=> small_out_valid && $stable(small_out_data));
+
+  a_large_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      large_out_valid && !large_out_ready |=> large_out_valid && $stable(large_out_data));
+
+  a_slice_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_out_valid && !slice_out_ready |=> slice_out_valid && $stable(slice_out_data));
+
+  // Queue levels
+  a_small_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      small_count <= 3'd6 && small_in_ready == !small_full && (!small_empty || !small_out_valid));
+
+  a_large_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      large_count <= 10'd512 && large_in_ready == !large_full && (!large_empty || !large_out_valid));
+
+  // Memory addresses within each array
+  a_ram_address :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_en |-> ram_addr < 13'd6000);
+
+  a_regfile_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!rf_wen || rf_waddr < 9'd300) && (!rf_ren || rf_raddr < 9'd300));
+
+  a_rom_square :
+  assert property (@(posedge clk) disable iff (!rst_n) rom_en |=> rom_rdata == 8'($past(rom_addr) * $past(rom_addr)));
+`endif
+
 endmodule

@@ -45,4 +45,22 @@ module nks_top_sound_region (
       region_enable[start_region];
   assign sound_region = start_region;
 
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_region_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_start && tm_region_valid |-> 32'(tm_region) < nks_tonemap_pkg::NUM_REGIONS);
+
+  a_held_between_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !frame_start |=> $stable({start_region_valid, start_region, start_frame_id}));
+
+  a_region_only_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sound_region_valid |-> region_enable[sound_region] && start_frame_id == sound_frame_id);
+`endif
+
 endmodule

@@ -104,4 +104,47 @@ module nks_tx_bits_buffers (
     end
   end
 
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  // The read words are selected by the slot in the cycle after the read, so a
+  // reader keeps its slot for that cycle.
+`ifndef SYNTHESIS
+  logic prepass_read;
+  logic encode_read;
+
+  assign prepass_read = prepass_natural_en || prepass_interleaved_en;
+  assign encode_read  = encode_natural_en || encode_interleaved_en;
+
+  a_write_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_en |-> 32'(write_slot) < NUM_SLOTS && 32'(write_addr) < PB_WORDS_MAX);
+
+  a_prepass_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prepass_read |-> 32'(prepass_slot) < NUM_SLOTS &&
+      (!prepass_natural_en || 32'(prepass_natural_addr) < PB_WORDS_MAX) &&
+      (!prepass_interleaved_en || 32'(prepass_interleaved_addr) < PB_WORDS_MAX));
+
+  a_encode_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      encode_read |-> 32'(encode_slot) < NUM_SLOTS &&
+      (!encode_natural_en || 32'(encode_natural_addr) < PB_WORDS_MAX) &&
+      (!encode_interleaved_en || 32'(encode_interleaved_addr) < PB_WORDS_MAX));
+
+  a_no_write_while_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_en |-> !(prepass_read && prepass_slot == write_slot) && !(encode_read && encode_slot == write_slot));
+
+  a_readers_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) prepass_read && encode_read |-> prepass_slot != encode_slot);
+
+  a_prepass_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) prepass_read |=> prepass_slot == $past(prepass_slot));
+
+  a_encode_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) encode_read |=> encode_slot == $past(encode_slot));
+`endif
+
 endmodule
