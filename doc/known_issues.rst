@@ -98,7 +98,7 @@ Channel-access engine
 - A frame whose preamble reaches a station in one of its listening slots is taken for a PRS, so that station receives nothing of it and holds off for ``EIFS`` only (``top_errors_lost_round``). A frame longer than ``EIFS`` can then meet the station's transmission.
 - Bursts are not built, because the TX descriptor has no burst field.
 - A SACK owed while the engine waits for its own frame's response, or holds a TX status that the host has not taken, waits for that state to end and is dropped past ``RIFS`` and 4,096 cycles. No test makes a SACK owed in those states.
-- The layout of ``nks_cae`` predates the owed SACK of a lost priority round, the abort in back-off and the line timer's period window, because ``make pnr TOP=nks_cae`` was not run again (``make synth TOP=nks_cae`` meets 2,500 ps with 4 ps to spare).
+- The layout of ``nks_cae`` predates the owed SACK of a lost priority round, the abort in back-off, the line timer's period window and the split into ``nks_cae_timing`` and ``nks_cae_head``, because ``make pnr TOP=nks_cae`` was not run again (``make synth TOP=nks_cae`` meets 2,500 ps with 4 ps to spare).
 - The first cycle of each beacon period is outside every region, so a priority round or back-off that reaches it ends there.
 - An early mains crossing is corrected over two beacon periods with an overshoot (``cae_line``).
 - The line timer never measures a mains period more than 1.25 times the period in force, because every such interval ends in a loss and the crossing after a loss measures nothing, so it free-runs at the old period. This follows from the access chapter's rule and was not run.
@@ -142,6 +142,7 @@ Accuracy, formal and mutants
 
 - ROBO copies and the 520-octet row tables are not proved, because a MINI-ROBO PB of 2,720 rows is past what the bounded proofs reach.
 - The decoder's read rotation is written inline, so it is checked in simulation only (``make test-interleave_dec_bind``).
+- ``nks_common_sample`` asserts its output handshakes, queue levels, memory addresses and ROM values, but no testbench instantiates it, so only lint and elaboration read those assertions.
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
 - Coverage: of the test plan's cover points (verification chapter) only the PB size, rate and ROBO combinations and the decoder's five cases are collected, in the unit testbenches, and none at the top level.
 - Coverage: the RTL cover point ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out`` is never hit, because by the model's ROBO start rows no copy starts one row before the previous one.
