@@ -253,7 +253,6 @@ module nks_cae_head #(
       .longest    (walk_longest)
   );
 
-  // Sizing results of the head frame
   // A region-map frame that misses its tone-map region waits for another one
   assign sized_fail = size_too_long || AIR_W'(size_air) + AIR_W'(START_ALLOWANCE) > AIR_W'(walk_longest);
 

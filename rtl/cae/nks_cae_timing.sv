@@ -169,7 +169,16 @@ module nks_cae_timing #(
   // Outputs that the engine does not use
   logic unused;
 
-  assign unused = ^{line_crossing, acc_index, acc_seg_len, tm_table_eff, tm_table_start, tm_table_data, tm_seg_len, cfg};
+  assign unused = ^{
+      line_crossing,
+      acc_index,
+      acc_seg_len,
+      tm_table_eff,
+      tm_table_start,
+      tm_table_data,
+      tm_seg_len,
+      cfg
+  };
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
