@@ -94,6 +94,7 @@ module nks_rx_sync_xcorr #(
   // The ring is not reset and not cleared when a search starts. The taps and
   // the energy leave out every sample from before n0 by the fill count instead.
   logic signed [ADC_W-1:0] ring[RING];  // sample in each slot
+  logic [ADC_W-1:0] ring_bits[RING];  // as stored
   logic tick;
   logic signed [ADC_W-1:0] y_new;
   logic [INDEX_W-1:0] index_a;
@@ -101,12 +102,27 @@ module nks_rx_sync_xcorr #(
   logic [FILL_W-1:0] fill;  // samples since the first of the search, saturating
   logic [FILL_W-1:0] fill_a;  // y[n - i] belongs to the search for i up to fill_a
 
+  // Slots alternate in polarity along the path of a sample, so that every
+  // slot but slot 0 takes the inverted output of the slot before it. This
+  // saves an inverter a bit. A sample reaches slot p 4p mod 513 cycles after
+  // it leaves slot 0.
+  function automatic logic slot_inverted(int unsigned slot);
+    return ((4 * slot) % RING) % 2 == 1;
+  endfunction
+
   assign tick  = write_en && enable;
   assign y_new = write_blank ? '0 : write_sample;
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < RING; p++) ring[p] <= ring[(p+LANES)%RING];
-    if (tick) ring[NEW_SLOT] <= y_new;
+    for (int p = 0; p < RING; p++) begin
+      ring_bits[p] <= ring_bits[(p+LANES)%RING] ^
+          {ADC_W{slot_inverted(p) ^ slot_inverted((p + LANES) % RING)}};
+    end
+    if (tick) ring_bits[NEW_SLOT] <= y_new;
+  end
+
+  always_comb begin
+    for (int p = 0; p < RING; p++) ring[p] = ring_bits[p] ^ {ADC_W{slot_inverted(p)}};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
