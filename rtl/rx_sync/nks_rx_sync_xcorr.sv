@@ -102,10 +102,10 @@ module nks_rx_sync_xcorr #(
   logic [FILL_W-1:0] fill;  // samples since the first of the search, saturating
   logic [FILL_W-1:0] fill_a;  // y[n - i] belongs to the search for i up to fill_a
 
-  // Slots alternate in polarity along the path of a sample, so that every
-  // slot but slot 0 takes the inverted output of the slot before it. This
-  // saves an inverter a bit. A sample reaches slot p 4p mod 513 cycles after
-  // it leaves slot 0.
+  // The kit's small flip-flops have only an inverted output, and synthesis
+  // keeps every register's polarity, so slots alternate in polarity along the
+  // path of a sample to save about 6,000 inverters. A sample reaches slot p
+  // 4p mod 513 cycles after it leaves slot 0, and ring[] gives its value.
   function automatic logic slot_inverted(int unsigned slot);
     return ((4 * slot) % RING) % 2 == 1;
   endfunction
