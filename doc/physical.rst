@@ -210,14 +210,14 @@ cells and macros.
      - DRC
      - Make target
    * - ``nks_cae``
-     - 13,473 / 20,078
-     - 2,543 um², 74.4 um square
-     - 44.7
-     - 23.5
-     - 440.4
+     - 13,884 / 19,495
+     - 2,536 um², 75.9 um square
+     - 46.7
+     - 20.7
+     - 467.6
      - 10.1
      - 0
-     - ``make pnr TOP=nks_cae``
+     - ``make pnr TOP=nks_cae`` at ``bbe9d94``
    * - ``nks_common_sample``
      - 12,550 / 19,661 (13 macros)
      - 15,619 um² (12,970 in macros), 196.6 um square
@@ -347,7 +347,7 @@ A hold repair on the routed design was not tried, because the flow does not
 run one.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
-``nks_mapper`` to 3,886 in ``nks_cae``, 4,729 in ``nks_common_sample``,
+``nks_mapper`` to 2,896 in ``nks_cae``, 4,729 in ``nks_common_sample``,
 17,589 in ``nks_turbo_dec`` and 29,740 in ``nks_host``. The platform's RAM
 and register-file macros ask 50 ps of hold on every input pin, and every path
 between registers must cover the 30 ps hold uncertainty. The virtual port
@@ -409,9 +409,9 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-``nks_cae`` was laid out again with the early-stop field in its host
-settings, and its routed netlist ended equivalent to that RTL. Its layout
-predates the owed SACK of a lost priority round and the abort in back-off.
+``nks_cae`` was laid out again on the RTL of commit ``bbe9d94``, after the
+split of the engine into ``nks_cae_head`` and ``nks_cae_timing``, and its
+routed netlist ended equivalent to that RTL.
 ``nks_rx_sync`` was laid out again on its current RTL, with the window
 interpolator and the de-taper, and its routed netlist ended equivalent to it.
 ``nks_chest`` was laid out again on its current RTL, with the preamble
