@@ -91,7 +91,7 @@ module nks_rx_sync_ctrl #(
   localparam logic signed [WHOLE_W:0] OFFSET_MIN = -(WHOLE_W + 1)'(1 << (OFFSET_W - 1));
   localparam logic [INDEX_W-1:0] TIMING_OFFSET = INDEX_W'(4895);
   localparam logic [INDEX_W-1:0] PERIOD = INDEX_W'(512);
-  localparam logic [INDEX_W-1:0] PEAK_SPAN = INDEX_W'(8);  // samples from nd in which the peak is taken
+  localparam logic [INDEX_W-1:0] PEAK_SPAN = INDEX_W'(512);  // samples from nd in which the peak is taken
   localparam int unsigned BOUNDARY_PERIODS = 10;
   localparam int unsigned EDGE_COUNT_W = $clog2(BOUNDARY_PERIODS + 1);
   localparam logic [INDEX_W-1:0] INFO_LIMIT = INDEX_W'(10240);
