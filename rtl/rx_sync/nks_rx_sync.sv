@@ -52,13 +52,14 @@ module nks_rx_sync #(
     output logic        [nks_pkg::FRAME_ID_W-1:0] sco_frame_id,
 
     // Correlation reference from the shaper's period builder
-    input logic                        period_wr_valid,
-    input logic                        period_wr_active,
-    input logic        [          8:0] period_wr_addr,
-    input logic signed [         15:0] period_wr_sample,
-    input logic                        mask_swap,
-    input logic        [NUM_SYNCP-1:0] syncp_keep,        // kept SYNCP carriers of the staged mask
-    input logic                        preamble_ready,
+    input logic                                     period_wr_valid,
+    input logic                                     period_wr_active,
+    input logic        [                       8:0] period_wr_addr,
+    input logic signed [                      15:0] period_wr_sample,
+    input logic                                     mask_swap,
+    input logic        [             NUM_SYNCP-1:0] syncp_keep,        // kept SYNCP carriers of the staged mask
+    input logic        [nks_pkg::SYNCP_LEVEL_W-1:0] syncp_level,       // AGC target offset of the staged mask
+    input logic                                     preamble_ready,
 
     // Channel access
     input logic prs_slot,
@@ -105,6 +106,8 @@ module nks_rx_sync #(
       .restart      (restart),
       .detect       (agc_detect),
       .detect_index (detect_index),
+      .mask_swap    (mask_swap),
+      .syncp_level  (syncp_level),
       .afe_gain     (afe_gain),
       .gain_changed (gain_changed),
       .gain_kept    (gain_kept),

@@ -18,6 +18,9 @@ module nks_rx_sync_front #(
     input logic detect,  // pulse, detection at detect_index
     input logic [INDEX_W-1:0] detect_index,
 
+    input logic                              mask_swap,
+    input logic [nks_pkg::SYNCP_LEVEL_W-1:0] syncp_level,  // target offset of the staged mask
+
     output logic [GAIN_W-1:0] afe_gain,
     output logic gain_changed,  // pulse, the block ending at change_index moved the gain
     output logic gain_kept,  // pulse, a block ended without a change
@@ -251,6 +254,24 @@ module nks_rx_sync_front #(
   end
 
   // ---------------------------------------------------------------------------
+  // AGC TARGET
+  // ---------------------------------------------------------------------------
+  // A mask that notches more SYNCP carriers than payload carriers lowers the
+  // target by its offset, so that the payload is not set louder than the preamble.
+  logic [nks_pkg::SYNCP_LEVEL_W-1:0] target_offset;
+  logic [               LEVEL_W-1:0] target;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_offset <= '0;
+    end else if (mask_swap) begin
+      target_offset <= syncp_level;
+    end
+  end
+
+  assign target = LEVEL_W'(AGC_TARGET) - LEVEL_W'(target_offset);
+
+  // ---------------------------------------------------------------------------
   // AGC DECISION
   // ---------------------------------------------------------------------------
   logic [LEVEL_W-1:0] level;
@@ -266,7 +287,7 @@ module nks_rx_sync_front #(
     end
   end
 
-  assign level_error = (LEVEL_W + 2)'(AGC_TARGET) - (LEVEL_W + 2)'(level);
+  assign level_error = (LEVEL_W + 2)'(target) - (LEVEL_W + 2)'(level);
 
   // After detection the gain only comes down
   logic level_ok;

@@ -363,6 +363,7 @@ module nks_top #(
 
   mask_groups_t                     mask_staged;
   logic [nks_preamble_pkg::NUM_SYNCP-1:0] syncp_keep;
+  logic [nks_pkg::SYNCP_LEVEL_W-1:0] syncp_level;
 
   // The staged mask holds still from the build to the swap, because staging
   // writes are refused while a commit is pending.
@@ -793,6 +794,7 @@ module nks_top #(
       .period_wr_sample(period_wr_sample),
       .mask_swap       (mask_swap),
       .syncp_keep      (syncp_keep),
+      .syncp_level     (syncp_level),
       .preamble_ready  (preamble_ready),
       .prs_slot     (prs_slot),
       .prs_detect   (prs_detect),
