@@ -364,6 +364,7 @@ module nks_top #(
   mask_groups_t                     mask_staged;
   logic [nks_preamble_pkg::NUM_SYNCP-1:0] syncp_keep;
   logic [nks_pkg::SYNCP_LEVEL_W-1:0] syncp_level;
+  assign syncp_level = '0;
 
   // The staged mask holds still from the build to the swap, because staging
   // writes are refused while a commit is pending.
