@@ -32,7 +32,6 @@ module nks_rx_sync_probe #(
   localparam int unsigned NUM_M = LAST_M - FIRST_M + 1;
   localparam int unsigned NUM_B = NUM_M - 2;  // second differences
   localparam int unsigned COUNT_W = $clog2(NUM_B + 1);
-  localparam int unsigned PROBE_FLOOR = 16;  // least usable second differences
   localparam int unsigned PROBE_OFFSET = 16;  // 3 G >= 2 U + 16 below 64 usable
   localparam int unsigned CORR_LATENCY = 10;  // sample write to its correlator result
 
@@ -298,7 +297,7 @@ module nks_rx_sync_probe #(
     end else begin
       result_valid <= count_done;
       if (count_done) begin
-        result_pass <= usable_count >= COUNT_W'(PROBE_FLOOR) && agree_times_four >= usable_times_three &&
+        result_pass <= usable_count >= COUNT_W'(nks_pkg::PROBE_FLOOR) && agree_times_four >= usable_times_three &&
             agree_times_three >= usable_times_two;
       end
     end
