@@ -29,9 +29,10 @@ Name                         Value       Use
 ``AGC_HOLD``                 528         samples from a gain change to detection
 ``DETECT_FLOOR``             65,536      least ``E2`` at which detection may fire
 ``DETECT_RATIO``             32          ``X^2 >= DETECT_RATIO * E2`` for a strong ``X``
-``PEAK_SPAN``                8           samples from detection in which the peak is taken
+``PEAK_SPAN``                512         samples from detection in which the peak is taken
 ``BOUNDARY_PERIODS``         10          aligned samples after the peak to find the boundary
 ``PROBE_FLOOR``              16          least usable carriers for the reference-phase probe to pass
+``SYNCP_LEVEL_W``            4           bits of the masked preamble's target offset ``D``
 ``TIMING_OFFSET``            4,895       boundary sample to frame start, 32 samples early
 ``IMPULSE_THRESHOLD``        25,165,824  16-sample power that marks an impulse, ``3 x 2^23``
 ``IMPULSE_BLOCK``            64          samples per erasure flag
@@ -114,6 +115,9 @@ shows, and far below the SNR that 4096-QAM at rate 8/9 needs. The FFT's own
 rounding noise does not scale with the input, so at this level it is about
 52 to 55 dB below the top mode's bins (FFT chapter).
 
+Gain after detection
+~~~~~~~~~~~~~~~~~~~~
+
 After detection at ``nd`` the AGC runs on, also while a failed frame waits
 for its next search. The correlator's result for ``nd`` comes a little over
 three samples after ``nd`` is taken, so samples ``nd + 1`` and ``nd + 2`` are
@@ -171,6 +175,41 @@ samples in, held by ``AGC_HOLD`` after the gain came down from 63, and the
 block after detection lowered the gain by one step of 3. Under the earlier
 rule, which let the gain freeze on the block in progress at detection, 17 of
 these frames were lost at 12.5 dB and 5 at 15 dB.
+
+Masked preamble
+~~~~~~~~~~~~~~~
+
+The preamble keeps the payload's power spectral density, so a notch mask that
+removes a larger share of the SYNCP carriers than of the used carriers leaves
+the payload louder than the preamble on which the gain was set. With few SYNCP
+carriers kept the FC and payload would then clip or reach the impulse
+threshold. Both stations know the committed mask, so the receiver lowers its
+target by the mask's excess. With ``N`` the used carriers of the mask and band
+(the count of the interface chapter's 128-carrier rule) and ``K`` the SYNCP
+carriers ``8m`` (``m`` = 10 to 153) that the mask keeps,
+
+``D = min(15, max(0, L(N) - L(8 K) - 1))``
+
+with ``L`` the level function above. The AGC uses ``AGC_TARGET - D`` in place
+of ``AGC_TARGET`` everywhere, in search and after detection. The reset mask
+gives ``D`` = 0 on both bands (``L(1155) = L(1152) = 20`` and ``L(1974) = 21``).
+The level taken off keeps the 50 MHz band's reset mask, whose payload is
+2 dB above its SYNCP, at ``AGC_TARGET``.
+
+The host computes ``D`` for the staged mask and band during a mask commit and
+holds it on ``syncp_level`` from the build of the mask's period to the swap,
+as it does ``syncp_keep``. ``mask_swap`` loads it, and it is 0 after reset.
+A block is judged against the target that is active after the cycle in which
+its last sample is written, the rule that gives a sample its reference copy.
+The impulse threshold does not move with ``D``, because ``D`` brings the FC and
+payload back to the level they have under the reset mask.
+
+For example, a mask that keeps a single block of 18 SYNCP carriers and notches
+the other 126 gives ``D`` = 5 on the 30 MHz band (``L(1029)`` = 20,
+``L(144)`` = 14) and 6 on the 50 MHz band (``L(1848)`` = 21). The model's self
+test (``make test-selftest_sync``) receives the top mode under that mask on the
+50 MHz band at five levels from -6 to +6 dB with no clipped sample, no erased
+window and the payload at most -15.3 dBFS over its three seeds.
 
 Correlator
 ----------
@@ -348,8 +387,15 @@ Boundary and frame timing
 -------------------------
 
 ``X`` peaks at the aligned sample of every SYNCP period. The peak ``np`` is
-the first sample of ``nd`` to ``nd + PEAK_SPAN - 1`` with the largest ``X``.
-The unit then tests the aligned samples ``q = np + 512 i`` for ``i`` = 1 to
+the first sample of ``nd`` to ``nd + PEAK_SPAN - 1`` with the largest ``X``,
+so a tie keeps the earlier sample. The unit keeps it as a running maximum of
+the correlator's results and reads no memory for it. The span is one whole
+period, so it holds exactly one aligned sample of the preamble. Detection can
+fire on a sidelobe of a masked reference (the notch masks of the mode product
+give sidelobes above ``DETECT_RATIO`` 32 to 64 samples from the aligned
+sample), and the peak then still falls on the aligned sample. The first
+aligned sample tested below is ``np + 512``, after the span ends, so the span
+does not delay the boundary. The unit then tests the aligned samples ``q = np + 512 i`` for ``i`` = 1 to
 ``BOUNDARY_PERIODS``, in order:
 
 - ``X[q] < 0`` and strong: the boundary is found, ``nc = q``,
@@ -1103,6 +1149,7 @@ Port                   Dir    Type                  Use
 ``period_wr_sample``   in     signed [15:0]         sample value, only its sign is kept
 ``mask_swap``          in     logic                 exchange the active and shadow copies
 ``syncp_keep``         in     logic [143:0]         bit ``m - 10`` set when SYNCP carrier ``8m`` is kept
+``syncp_level``        in     logic [3:0]           ``D`` of the staged mask, loaded at ``mask_swap``
 ``preamble_ready``     in     logic                 detection is allowed
 ``prs_slot``           in     logic                 a priority slot in which the station listens
 ``prs_detect``         out    logic                 a PRS was detected (pulse)
@@ -1118,7 +1165,8 @@ Reset
 
 ``rst_n`` clears the sample counter, the state (search with ``n0 = 0``), the
 correlator sums, the AGC (``afe_gain`` = 32, a new block from sample 0), the
-impulse window and flags, the frame ID counter, the probe and its kept set, the feeder and
+impulse window and flags, the frame ID counter, the probe and its kept set, the target offset
+``D`` (to 0), the feeder and
 the FFT port. While ``rst_n`` is low, ``fft_req``, ``fft_valid``,
 ``fft_drain``, ``bank_take``, ``sco_valid``, ``prs_detect``, ``cs_busy``,
 ``frame_end`` and ``frame_drop`` are low. Both reference copies are set to the SYNCP signs. The sample buffer, the

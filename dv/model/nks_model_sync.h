@@ -19,6 +19,12 @@ inline SyncpKeep all_syncp_kept() {
 }
 
 SyncpKeep syncp_keep(const CarrierMask &mask);
+// K, the kept SYNCP carriers, and U, the m of 12 to 153 whose SYNCP carriers
+// m, m - 1 and m - 2 are all kept
+int syncp_kept(const SyncpKeep &keep);
+int probe_usable(const SyncpKeep &keep);
+// D, the AGC target offset of the mask's preamble (syncp_level)
+int syncp_level(const CarrierMask &mask);
 
 struct ProbeCount {
   int agreeing = 0;
@@ -120,9 +126,12 @@ class Synchronizer {
   // mask_swap. preamble_ready gates detection.
   void period_write(bool active, int addr, int value);
   void mask_swap();
-  // The staged mask's SYNCP carriers (the unit's syncp_keep), which mask_swap
-  // makes the probe's kept set.
+  // The staged mask's SYNCP carriers (the unit's syncp_keep) and its D
+  // (syncp_level, from syncp_level(mask)), which mask_swap makes the probe's
+  // kept set and the AGC's target offset.
   void set_staged_mask(const CarrierMask &mask);
+  void set_staged_level(int level) { staged_level_ = level; }
+  int level() const { return level_; }
   void set_preamble_ready(bool ready) { preamble_ready_ = ready; }
   // ROBO_GI, taken at each detection.
   void set_fc_gi(int gi) { config_.fc_gi = gi; }
@@ -190,6 +199,8 @@ class Synchronizer {
   std::array<int, 512> shadow_{};
   SyncpKeep staged_keep_ = all_syncp_kept();
   SyncpKeep probe_keep_ = all_syncp_kept();  // the active kept set
+  int staged_level_ = 0;
+  int level_ = 0;  // D, subtracted from AGC_TARGET
   bool preamble_ready_ = true;
   int64_t e2_ = 0;
   int64_t x_corr_ = 0;             // X, two periods of the cross-correlation

@@ -22,7 +22,7 @@ constexpr int kAgcAlign = 3;  // samples from nd to the first block after detect
 constexpr int64_t kDetectFloor = 65536;
 constexpr int kProbeFloor = 16;  // least usable probe carriers
 constexpr int64_t kDetectRatio = 32;
-constexpr int kPeakSpan = 8;
+constexpr int kPeakSpan = 512;
 constexpr int kBoundaryPeriods = 10;
 constexpr int kWeakLimit = 2;
 constexpr int kBusyDelay = 4;  // samples from nd to the first with carrier sense
@@ -59,6 +59,25 @@ SyncpKeep syncp_keep(const CarrierMask &mask) {
   SyncpKeep keep;
   for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) keep[size_t(m - kFirstSyncpM)] = syncp_carrier_kept(mask, m);
   return keep;
+}
+
+int syncp_kept(const SyncpKeep &keep) {
+  int count = 0;
+  for (uint8_t kept : keep) count += kept ? 1 : 0;
+  return count;
+}
+
+int probe_usable(const SyncpKeep &keep) {
+  int count = 0;
+  for (int m = 12; m <= 153; ++m) count += keep[size_t(m - 10)] && keep[size_t(m - 11)] && keep[size_t(m - 12)] ? 1 : 0;
+  return count;
+}
+
+int syncp_level(const CarrierMask &mask) {
+  constexpr int kLevelMax = 15;  // SYNCP_LEVEL_W bits
+  const int used = int(used_carriers(mask).size());
+  const int kept = syncp_kept(syncp_keep(mask));
+  return std::min(kLevelMax, std::max(0, agc_level(used) - agc_level(8 * kept) - 1));
 }
 
 ProbeCount probe_agreeing(const std::vector<Cint> &bins, const SyncpKeep &keep) {
@@ -244,6 +263,7 @@ void Synchronizer::reset() {
   for (int k = 0; k < 512; ++k) reference_[k] = r[k] < 0 ? -1 : 1;
   shadow_ = reference_;
   probe_keep_ = all_syncp_kept();
+  level_ = 0;
   start_search(0);
 }
 
@@ -255,6 +275,7 @@ void Synchronizer::period_write(bool active, int addr, int value) {
 void Synchronizer::mask_swap() {
   std::swap(reference_, shadow_);
   probe_keep_ = staged_keep_;
+  level_ = staged_level_;
 }
 
 void Synchronizer::set_staged_mask(const CarrierMask &mask) { staged_keep_ = syncp_keep(mask); }
@@ -347,7 +368,7 @@ void Synchronizer::run_agc(long n, bool prs_slot) {
   agc_power_ += int64_t(x_[n]) * x_[n];
   if (++agc_count_ < kAgcBlock) return;
 
-  const int d = kAgcTarget - agc_level(agc_power_);
+  const int d = kAgcTarget - level_ - agc_level(agc_power_);
   agc_power_ = 0;
   agc_count_ = 0;
   // After detection the gain only comes down
@@ -420,7 +441,7 @@ ProbeCount Synchronizer::probe(long nd, long n) {
 }
 
 void Synchronizer::boundary(long n) {
-  // The period phase is the largest correlation over the first samples from nd.
+  // The period phase is the largest X of the period from nd, the earlier on a tie
   if (n < nd_ + kPeakSpan) {
     if (x_corr_ > peak_value_) {
       peak_ = n;

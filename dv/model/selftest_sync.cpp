@@ -118,6 +118,24 @@ TxResult sound_frame(Random &random, int symbols, int gi) {
   return transmit(frame);
 }
 
+// A mask that notches every SYNCP carrier 8m but those of `kept`.
+CarrierMask syncp_mask(Band band, const std::vector<int> &kept) {
+  CarrierMask mask;
+  mask.band = band;
+  for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) mask.notched[size_t(8 * m)] = 1;
+  for (int m : kept) mask.notched[size_t(8 * m)] = 0;
+  return mask;
+}
+
+// Swaps in the mask's reference, kept set and level, as a commit does.
+void commit_mask(sync::Synchronizer &unit, const CarrierMask &mask) {
+  const std::vector<int32_t> period = syncp_period(mask);
+  for (int k = 0; k < 512; ++k) unit.period_write(false, k, period[size_t(k)]);
+  unit.set_staged_mask(mask);
+  unit.set_staged_level(sync::syncp_level(mask));
+  unit.mask_swap();
+}
+
 // CHECKS ON ONE FRAME
 
 std::vector<long> window_starts(const sync::Synchronizer &unit) {
@@ -541,6 +559,114 @@ int main(int argc, char **argv) {
     checker.check(double(clipped) <= 1e-5 * double(samples), name + ": clipping negligible");
     checker.check(lowest_snr >= 55.0, name + ": ADC error at least 55 dB below the payload");
     checker.check(highest_rms <= -13.0, name + ": payload RMS at most -13 dBFS");
+  }
+
+  // Masked preambles: D by hand. 18 kept of 144 leave 1,029 used carriers on
+  // the 30 MHz band (L 20 against L(144) = 14) and 1,848 on the 50 MHz band (21).
+  {
+    std::vector<int> low(18);
+    for (int i = 0; i < 18; ++i) low[size_t(i)] = 10 + i;
+    CarrierMask reset30;
+    CarrierMask reset50;
+    reset50.band = Band::mhz50;
+    checker.check(sync::syncp_level(reset30) == 0 && sync::syncp_level(reset50) == 0, "D of the reset mask is 0");
+    checker.check(sync::syncp_level(syncp_mask(Band::mhz30, low)) == 5, "D of 18 kept on the 30 MHz band is 5");
+    checker.check(sync::syncp_level(syncp_mask(Band::mhz50, low)) == 6, "D of 18 kept on the 50 MHz band is 6");
+    checker.check(sync::syncp_level(syncp_mask(Band::mhz50, {})) == 15, "D saturates at 15");
+    const sync::SyncpKeep keep = sync::syncp_keep(syncp_mask(Band::mhz30, low));
+    checker.check(sync::syncp_kept(keep) == 18 && sync::probe_usable(keep) == 16, "K 18 and U 16 of one block of 18");
+  }
+
+  // A masked reference whose sidelobe 64 samples early is strong: detection on
+  // the sidelobe still times the frame on the true peak.
+  {
+    std::vector<int> blocks;
+    for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) {
+      if (((m - kFirstSyncpM) / 4) % 2 == 0) blocks.push_back(m);
+    }
+    TxFrame frame;
+    frame.fc.type = FrameType::sound;
+    frame.fc.symbols = 1;
+    frame.map.gi = 756;
+    frame.mask = syncp_mask(Band::mhz30, blocks);
+    frame.preamble_mask = frame.mask;
+    const TxResult tx = transmit(frame);
+    int early = 0;
+    int timed = 0;
+    const int runs = 48;
+    for (int r = 0; r < runs; ++r) {
+      Link link;
+      link.level = 0.15 + 0.4 * random.uniform();
+      link.lead = 5000 + random.below(4000);
+      const Received rx = receive(tx.dac, link, random);
+      sync::Synchronizer unit;
+      commit_mask(unit, frame.mask);
+      run(unit, rx, link, tx.fc, 3000);
+      if (unit.frames.size() != 1) continue;
+      const sync::FrameTiming &timing = unit.frames[0];
+      early += timing.peak - timing.detect > 8 ? 1 : 0;
+      timed += std::labs(timing.start - (rx.start - 32)) <= 2 ? 1 : 0;
+      if (timing.peak - timing.detect > 8) std::printf("  blocks of four: nd %ld, np %ld, F against 32 before the start %ld\n", timing.detect,
+                  timing.peak, timing.start - (rx.start - 32));
+    }
+    checker.check(timed == runs, "blocks of four: every frame within 2 samples of 32 before the start");
+    checker.check(early > 0, "blocks of four: a detection more than 8 samples before the peak");
+  }
+
+  // A masked preamble keeping 18 SYNCP carriers under the top mode on the 50 MHz
+  // band: with D the payload neither clips nor reaches the impulse threshold.
+  {
+    std::vector<int> low(18);
+    for (int i = 0; i < 18; ++i) low[size_t(i)] = 10 + i;
+    TxFrame frame;
+    frame.fc.type = FrameType::data;
+    frame.fc.frame_id = int(random.below(256));
+    frame.pb_size = PbSize::large;
+    frame.robo_gi = 756;
+    frame.mask = syncp_mask(Band::mhz50, low);
+    frame.preamble_mask = frame.mask;
+    frame.map.rate = CodeRate::r8_9;
+    frame.map.gi = 556;
+    frame.map.code.fill(uint8_t(ToneCode::qam4096));
+    for (int p = 0; p < 8; ++p) {
+      Bits pb(8 * geometry(PbSize::large, CodeRate::half).host_octets);
+      for (auto &bit : pb) bit = uint8_t(random.bit());
+      frame.pbs.push_back(pb);
+    }
+    const TxResult tx = transmit(frame);
+    int frames = 0;
+    int erased = 0;
+    double highest_rms = -1e9;
+    long clipped = 0;
+    for (double level_db = -6; level_db <= 6; level_db += 3) {
+      Link link;
+      link.level = 0.3 * std::pow(10.0, level_db / 20.0);
+      link.snr_db = 60;
+      link.lead = 5000 + random.below(2000);
+      const Received rx = receive(tx.dac, link, random);
+      sync::Synchronizer unit;
+      commit_mask(unit, frame.mask);
+      run(unit, rx, link, tx.fc, 3000);
+      if (unit.frames.size() != 1) continue;
+      ++frames;
+      for (const sync::FftInput &block : unit.blocks) erased += block.token.erased ? 1 : 0;
+      const long first = rx.start + 5120 + 4096 + 756;
+      const long last = rx.start + rx.length - 248;
+      const int gain = unit.gain_at(first);
+      double power = 0;
+      for (long n = first; n < last; ++n) {
+        const double v = rx.analog[n] * std::pow(10.0, (gain - 32) / 20.0);
+        const int code = adc(rx.analog[n], gain);
+        clipped += code == 2047 || code == -2048;
+        power += v * v;
+      }
+      highest_rms = std::max(highest_rms, 10 * std::log10(power / double(last - first) / (2048.0 * 2048.0)));
+    }
+    std::printf("  18 kept, 50 MHz band, D %d: %d of 5 frames, %d erased windows, %ld clipped samples, "
+                "payload RMS up to %.1f dBFS\n", sync::syncp_level(frame.mask), frames, erased, clipped, highest_rms);
+    checker.check(frames == 5, "18 kept: every level received");
+    checker.check(erased == 0, "18 kept: no window erased");
+    checker.check(highest_rms <= -13.0, "18 kept: payload RMS at most -13 dBFS");
   }
 
   return checker.finish();

@@ -35,7 +35,7 @@ constexpr int kAgcHold = 528;
 constexpr long long kDetectFloor = 65536;
 constexpr int kProbeFloor = 16;  // least usable second differences
 constexpr long long kDetectRatio = 32;
-constexpr int kPeakSpan = 8;
+constexpr int kPeakSpan = 512;
 constexpr int kBoundaryPeriods = 10;
 constexpr int kTimingOffset = 4895;
 constexpr long long kImpulseThreshold = 3LL << 23;
@@ -65,6 +65,13 @@ std::vector<int> &reference_sign() {
 std::vector<int> &probe_keep() {
   static std::vector<int> keep(144, 1);
   return keep;
+}
+
+// D, the AGC target offset on syncp_level. It is 0 after reset, and a scenario
+// that swaps in a level before its first PPDU sets it for the whole run.
+int &target_offset() {
+  static int offset = 0;
+  return offset;
 }
 
 // A write on the period port or a mask_swap, before the sample `sample`. A swap
@@ -319,7 +326,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       ++block_count;
       bool kept = false;
       if (block_count == kAgcBlock) {
-        const int d = kAgcTarget - level_of(block_power);
+        const int d = kAgcTarget - target_offset() - level_of(block_power);
         // After detection the gain only comes down, in single steps
         const bool aligned = align_at >= 0 && n >= align_at;
         kept = d >= -1 && (d <= 1 || aligned);
