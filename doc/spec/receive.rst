@@ -1105,6 +1105,48 @@ drain pulse of its block. Blocks follow the FFT chapter's stream rules.
 
 The unit reads the FFT output for blocks of kind ``SYM_PRS`` only (the probe).
 
+Control structure
+-----------------
+
+The unit's control is two modules. ``nks_rx_sync_detect`` holds the state of
+`States`_ and everything up to the frame: the sample history (the last sample
+written, ``ng`` and the first sample of the search), detection, the probe of a
+PRS slot's detection, the peak and the boundary search, the freeze of the AGC,
+the outcome and the choice of ``M`` and the kept periods. ``nks_rx_sync_frame``
+runs a frame from the preamble block to the tail hold. It starts the averaging
+pass, places the FC and payload windows from the drift, waits for the frame
+information and ends or drops the frame. It is also the feeder's only client,
+so the probe block is started from there.
+
+The detection module enters the frame state with ``F``, ``M``, the kept
+periods and the frame ID already in its registers, and the frame module starts
+the averaging pass from the first cycle of that state. In the other direction
+the frame module reports a return to search and the fall of carrier sense
+combinationally, so that ``restart``, ``cs_busy`` and the state change at the
+same clock edge as the frame module's own registers. The request for the probe
+block crosses combinationally for the same reason.
+
+===================== ========= ==============================================================
+Signal                From      Meaning
+===================== ========= ==============================================================
+``written``           detect    last sample written to the buffer
+``detect_index``      detect    ``nd`` of the current detection
+``frame_fc_gi``       detect    ``fc_gi`` captured at detection
+``next_frame_id``     detect    ID of the next frame, carried by the probe block
+``probe_feed``        detect    the probe block goes to the feeder in this cycle
+``in_frame``          detect    the unit is in the frame state
+``frame_start``       detect    ``F``
+``periods_log2``      detect    ``log2 M``
+``periods_keep``      detect    kept periods, bit ``p`` for period ``p``
+``frame_id``          detect    the frame's ID
+``frame_exit``        frame     the frame returns to search at the end of this cycle
+``frame_quiet``       frame     carrier sense falls at the end of this cycle
+===================== ========= ==============================================================
+
+Both modules read the erasure flags of the front end. The target offset ``D``
+is held in the front end, next to the block decision that subtracts it from
+``AGC_TARGET``.
+
 Ports
 -----
 

@@ -326,13 +326,24 @@ module nks_rx_sync #(
   );
 
   // ---------------------------------------------------------------------------
-  // CONTROL
+  // DETECTION
   // ---------------------------------------------------------------------------
-  nks_rx_sync_ctrl #(
-      .CFG        (CFG),
-      .frame_tok_t(frame_tok_t),
-      .fft_tok_t  (fft_tok_t)
-  ) u_ctrl (
+  logic                             probe_feed;
+  index_t                           written;
+  index_t                           detected_index;
+  logic   [      nks_pkg::GI_W-1:0] frame_fc_gi;
+  logic   [nks_pkg::FRAME_ID_W-1:0] next_frame_id;
+  logic                             in_frame;
+  index_t                           frame_start;
+  logic   [                    1:0] periods_log2;
+  logic   [                    3:0] periods_keep;
+  logic   [nks_pkg::FRAME_ID_W-1:0] frame_id;
+  logic                             frame_exit;
+  logic                             frame_quiet;
+
+  nks_rx_sync_detect #(
+      .CFG(CFG)
+  ) u_detect (
       .clk               (clk),
       .rst_n             (rst_n),
       .afe_tick          (afe_tick),
@@ -357,39 +368,77 @@ module nks_rx_sync #(
       .corr_strong       (corr_strong),
       .corr_detect       (corr_detect),
       .preamble_ready    (preamble_ready),
+      .capture_en        (capture_en),
       .probe_result_valid(probe_result_valid),
       .probe_result_pass (probe_result_pass),
-      .capture_en        (capture_en),
-      .avg_start         (avg_start),
-      .avg_start_addr    (avg_start_addr),
-      .avg_log2          (avg_log2),
-      .avg_keep          (avg_keep),
-      .avg_busy          (avg_busy),
-      .avg_done          (avg_done),
-      .avg_q             (avg_q),
-      .feed_start        (feed_start),
-      .feed_from_buffer  (feed_from_buffer),
-      .feed_start_addr   (feed_start_addr),
-      .feed_shift        (feed_shift),
-      .feed_q            (feed_q),
-      .feed_distance     (feed_distance),
-      .feed_period       (feed_period),
-      .feed_tok          (feed_tok),
       .feed_busy         (feed_busy),
-      .window_read       (feed_buffer_en && block_grant),
-      .frame_valid       (frame_valid),
-      .frame_tok         (frame_tok),
-      .bank_ready        (bank_ready),
-      .bank_take         (bank_take),
-      .sco_valid         (sco_valid),
-      .sco_q             (sco_q),
-      .sco_frame_id      (sco_frame_id),
+      .probe_feed        (probe_feed),
+      .written           (written),
+      .detect_index      (detected_index),
+      .frame_fc_gi       (frame_fc_gi),
+      .next_frame_id     (next_frame_id),
+      .in_frame          (in_frame),
+      .frame_start       (frame_start),
+      .periods_log2      (periods_log2),
+      .periods_keep      (periods_keep),
+      .frame_id          (frame_id),
+      .frame_exit        (frame_exit),
+      .frame_quiet       (frame_quiet),
       .prs_detect        (prs_detect),
-      .cs_busy           (cs_busy),
-      .frame_end         (frame_end),
-      .frame_end_id      (frame_end_id),
-      .frame_drop        (frame_drop),
-      .frame_drop_id     (frame_drop_id)
+      .cs_busy           (cs_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // FRAME TIMING
+  // ---------------------------------------------------------------------------
+  nks_rx_sync_frame #(
+      .CFG        (CFG),
+      .frame_tok_t(frame_tok_t),
+      .fft_tok_t  (fft_tok_t)
+  ) u_frame (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .impulse_flags   (impulse_flags),
+      .probe_feed      (probe_feed),
+      .written         (written),
+      .detect_index    (detected_index),
+      .frame_fc_gi     (frame_fc_gi),
+      .next_frame_id   (next_frame_id),
+      .in_frame        (in_frame),
+      .frame_start     (frame_start),
+      .periods_log2    (periods_log2),
+      .periods_keep    (periods_keep),
+      .frame_id        (frame_id),
+      .frame_exit      (frame_exit),
+      .frame_quiet     (frame_quiet),
+      .avg_start       (avg_start),
+      .avg_start_addr  (avg_start_addr),
+      .avg_log2        (avg_log2),
+      .avg_keep        (avg_keep),
+      .avg_busy        (avg_busy),
+      .avg_done        (avg_done),
+      .avg_q           (avg_q),
+      .feed_start      (feed_start),
+      .feed_from_buffer(feed_from_buffer),
+      .feed_start_addr (feed_start_addr),
+      .feed_shift      (feed_shift),
+      .feed_q          (feed_q),
+      .feed_distance   (feed_distance),
+      .feed_period     (feed_period),
+      .feed_tok        (feed_tok),
+      .feed_busy       (feed_busy),
+      .window_read     (feed_buffer_en && block_grant),
+      .frame_valid     (frame_valid),
+      .frame_tok       (frame_tok),
+      .bank_ready      (bank_ready),
+      .bank_take       (bank_take),
+      .sco_valid       (sco_valid),
+      .sco_q           (sco_q),
+      .sco_frame_id    (sco_frame_id),
+      .frame_end       (frame_end),
+      .frame_end_id    (frame_end_id),
+      .frame_drop      (frame_drop),
+      .frame_drop_id   (frame_drop_id)
   );
 
   // ---------------------------------------------------------------------------

@@ -9,5 +9,6 @@ nks_rx_sync_interp.sv
 nks_rx_sync_detaper.sv
 nks_rx_sync_feed.sv
 nks_rx_sync_probe.sv
-nks_rx_sync_ctrl.sv
+nks_rx_sync_detect.sv
+nks_rx_sync_frame.sv
 nks_rx_sync.sv
