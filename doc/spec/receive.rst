@@ -1147,6 +1147,14 @@ Both modules read the erasure flags of the front end. The target offset ``D``
 is held in the front end, next to the block decision that subtracts it from
 ``AGC_TARGET``.
 
+``make synth TOP=nks_rx_sync`` on this structure meets 2,500 ps with 30 ps to
+spare, with 57,069 cells of which 14,573 are registers (24,469.8 um²). Its
+latest path is in the averaging pass, where the scaling of ``Den`` now takes
+two cycles. ``Den`` is final three cycles before the divider loads it, so the
+estimate's timing does not change (asserted). With the scaling in one cycle
+the same RTL missed the clock by 32 ps in that path. The unit was not laid out
+again.
+
 Ports
 -----
 

@@ -267,16 +267,24 @@ module nks_rx_sync_average #(
   logic [ACC_W-1:0] magnitude;
   logic [3:0] drain_count;
   logic [ACC_W-1:0] den_scaled;
+  logic [ACC_W-1:0] den_upper;  // Den + Den / 4
+  logic [ACC_W-1:0] den_lower;  // Den / 8 + Den / 32
 
   assign q_magnitude = {1'b0, quotient[Q_W-3:0], remainder >= divisor};
 
   // The central difference reads low at the upper SYNCP carriers, so Den is
   // scaled by 1.40625, which matches the bias over carriers 8m (m = 10 to 153).
+  // The sum takes two cycles. Den is final three cycles before the divider
+  // loads it, so the second stage still leaves a cycle to spare.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      den_upper  <= '0;
+      den_lower  <= '0;
       den_scaled <= '0;
     end else begin
-      den_scaled <= denominator + (denominator >> 2) + (denominator >> 3) + (denominator >> 5);
+      den_upper  <= denominator + (denominator >> 2);
+      den_lower  <= (denominator >> 3) + (denominator >> 5);
+      den_scaled <= den_upper + den_lower;
     end
   end
 
@@ -405,5 +413,13 @@ module nks_rx_sync_average #(
   a_keeps_one :
   assert property (@(posedge clk) disable iff (!rst_n)
       start |-> (keep & 4'((1 << (1 << periods_log2)) - 1)) == keep && keep != '0);
+
+  // The scaled Den that the divider loads comes from a Den that no longer moves
+  a_den_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) state == AVG_DRAIN && drain_count == 0 |-> $stable(
+      denominator
+  ) && $past(
+      $stable(denominator)
+  ));
 
 endmodule
