@@ -9,6 +9,7 @@
 #include "chain_steps.h"
 #include "channel_model.h"
 #include "nks_model.h"
+#include "mask_frames.h"
 #include "nks_model_sync.h"
 #include "tx_selftest.h"
 
@@ -41,14 +42,13 @@ struct Tally {
 
 // ONE CLEAN FRAME
 
-void run_frame(Tally &tally, Band band, bool taps, double gain_db, uint64_t seed) {
+void run_frame(Tally &tally, const CarrierMask &mask, bool taps, double gain_db, uint64_t seed) {
+  const Band band = mask.band;
   Random random(seed);
   ToneMap map;
   map.rate = CodeRate::r8_9;
   map.gi = 556;
   map.code.fill(uint8_t(ToneCode::qam4096));
-  CarrierMask mask;
-  mask.band = band;
   TxFrame frame;
   frame.fc.type = FrameType::data;
   frame.fc.frame_id = int(random.below(256));
@@ -57,6 +57,7 @@ void run_frame(Tally &tally, Band band, bool taps, double gain_db, uint64_t seed
   frame.pb_size = PbSize::large;
   frame.map = map;
   frame.mask = mask;
+  frame.preamble_mask = mask;
   const int octets = geometry(PbSize::large, CodeRate::r8_9).host_octets;
   for (int p = 0; p < kPbs; ++p) {
     std::vector<uint8_t> bytes(static_cast<size_t>(octets));
@@ -73,6 +74,7 @@ void run_frame(Tally &tally, Band band, bool taps, double gain_db, uint64_t seed
   top::Channel channel(channel_config);
   top::Afe afe;
   sync::Synchronizer synchronizer;
+  maskfig::commit_mask(synchronizer, mask);
   const long lead = 4000 + long(random.below(3000));
   const long total = lead + long(tx.dac.size()) + 12000;
   std::vector<int32_t> x;
@@ -141,29 +143,48 @@ void run_frame(Tally &tally, Band band, bool taps, double gain_db, uint64_t seed
 // Clean top-mode frames (4096-QAM, rate 8/9, GI 556, 32 PBs) through the
 // channel, converter and synchronizer models, at channel gains that spread
 // the settled SYNCP over the AGC's window. +frames sets the frames at each
-// gain. Exits 1 if any window is erased or any frame is not found.
+// gain. +masks=1 runs four masks at the edges of the commit limits instead of
+// the reset mask, each committed with its D. Exits 1 if any window is erased
+// or any frame is not found.
 int main(int argc, char **argv) {
   const long frames = arg(argc, argv, "frames", 10);
   const uint64_t seed = uint64_t(arg(argc, argv, "seed", 1));
+  const bool edges = arg(argc, argv, "masks", 0) != 0;
+  struct Kept {
+    const char *name;
+    std::vector<bool> kept;
+  };
+  std::vector<Kept> sets = {{"reset mask", std::vector<bool>(144, true)}};
+  if (edges) {
+    sets = {{"block of 18, low end", maskfig::runs_kept(18, 144, 1, kFirstSyncpM)},
+            {"block of 18, high end", maskfig::runs_kept(18, 144, 1, kLastSyncpM - 17)},
+            {"4 runs of 6 every 36", maskfig::runs_kept(6, 36, 4)},
+            {"alternate blocks of four", maskfig::runs_kept(4, 8, 18)}};
+  }
   long erased = 0;
   long windows = 0;
   long missed = 0;
-  std::printf("band    channel     frames  windows  erased  at 2^23  SYNCP (dB)      payload (dB)  highest s (dB)\n");
-  for (bool taps : {false, true}) {
-    for (Band band : {Band::mhz30, Band::mhz50}) {
-      Tally tally;
-      for (int step = 0; step < kGainSteps; ++step) {
-        for (long f = 0; f < frames; ++f) {
-          run_frame(tally, band, taps, -0.1 * step, seed * 1000003u + uint64_t(step) * 7919u + uint64_t(f));
+  std::printf("mask                      band    channel     D  frames  windows  erased  at 2^23  SYNCP (dB)      "
+              "payload (dB)  highest s (dB)\n");
+  for (const Kept &set : sets) {
+    for (bool taps : {false, true}) {
+      for (Band band : {Band::mhz30, Band::mhz50}) {
+        const CarrierMask mask = maskfig::syncp_only_mask(band, set.kept);
+        Tally tally;
+        for (int step = 0; step < kGainSteps; ++step) {
+          for (long f = 0; f < frames; ++f) {
+            run_frame(tally, mask, taps, -0.1 * step, seed * 1000003u + uint64_t(step) * 7919u + uint64_t(f));
+          }
         }
+        std::printf("%-25s %-7s %-11s %2d %6ld  %7ld  %6ld  %7ld  %+5.2f to %+5.2f  up to %+5.2f  %+5.2f\n", set.name,
+                    band == Band::mhz50 ? "50 MHz" : "30 MHz", taps ? "three taps" : "ideal",
+                    sync::syncp_level(mask), tally.frames, tally.windows, tally.erased, tally.former,
+                    tally.preamble_low, tally.preamble_high, tally.payload_high, db(tally.highest / kTarget16));
+        std::fflush(stdout);
+        erased += tally.erased;
+        windows += tally.windows;
+        missed += tally.missed;
       }
-      std::printf("%-7s %-11s %6ld  %7ld  %6ld  %7ld  %+5.2f to %+5.2f  up to %+5.2f  %+5.2f\n",
-                  band == Band::mhz50 ? "50 MHz" : "30 MHz", taps ? "three taps" : "ideal", tally.frames,
-                  tally.windows, tally.erased, tally.former, tally.preamble_low, tally.preamble_high,
-                  tally.payload_high, db(tally.highest / kTarget16));
-      erased += tally.erased;
-      windows += tally.windows;
-      missed += tally.missed;
     }
   }
   std::printf("levels in dB against the AGC target over 16 samples; the threshold is %+.2f dB\n",

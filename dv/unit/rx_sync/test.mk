@@ -258,11 +258,12 @@ rx_sync_reference_RUNS  := "+seed=161 +scenario=12" "+seed=162 +scenario=12"
 
 # Clean top-mode frames on both bands, ideal and over three taps, at 50 channel
 # gains from 0 to -4.9 dB: erased windows and the highest 16-sample power against
-# the impulse threshold (receive chapter, "Impulse detection"). About 2,000
-# frames, so it stays out of make test.
+# the impulse threshold (receive chapter, "Impulse detection"), under the reset
+# mask and then at one frame a gain under four edge masks with their D. About
+# 2,800 frames, so it stays out of make test.
 IMPULSE_CLEAN_BIN := build/sync_figures/impulse_clean
 
-$(IMPULSE_CLEAN_BIN): dv/unit/rx_sync/impulse_clean.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp \
+$(IMPULSE_CLEAN_BIN): dv/unit/rx_sync/impulse_clean.cpp dv/unit/rx_sync/mask_frames.h dv/top/channel_model.cpp dv/top/afe_model.cpp \
     build/model/libnks_model.a $(wildcard dv/model/*.h dv/top/*_model.h)
 	@mkdir -p $(@D)
 	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ dv/unit/rx_sync/impulse_clean.cpp \
@@ -271,6 +272,7 @@ $(IMPULSE_CLEAN_BIN): dv/unit/rx_sync/impulse_clean.cpp dv/top/channel_model.cpp
 .PHONY: sync-impulse-clean
 sync-impulse-clean: $(IMPULSE_CLEAN_BIN)
 	$(IMPULSE_CLEAN_BIN) +seed=1 +frames=10
+	$(IMPULSE_CLEAN_BIN) +seed=1 +frames=1 +masks=1
 
 # Frame information of a SACK one sample before, at and after the end of its tail
 # hold, and of a data frame around its INFO_LIMIT deadline, then a second frame
@@ -322,3 +324,18 @@ $(AGC_FIGURES_BIN): dv/unit/rx_sync/agc_figures.cpp dv/unit/rx_sync/figures.h dv
 sync-agc-figures: $(AGC_FIGURES_BIN)
 	$(AGC_FIGURES_BIN) +seed=1 +seeds=1000
 	$(AGC_FIGURES_BIN) +seed=1 +tone=1 +phases=32 +tone_db=10 +snr=20
+
+# Frames under masks at the edges of the commit limits (SYNCP_MIN, PROBE_FLOOR)
+# through the synchronizer model, with D and with D held at 0, outside CI
+# (receive chapter, "Masked preamble")
+MASK_EDGES_BIN := build/sync_figures/mask_edges
+
+$(MASK_EDGES_BIN): dv/unit/rx_sync/mask_edges.cpp dv/unit/rx_sync/mask_frames.h dv/unit/rx_sync/figures.h \
+    dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a $(wildcard dv/model/*.h dv/top/*_model.h)
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ dv/unit/rx_sync/mask_edges.cpp \
+	  dv/top/channel_model.cpp dv/top/afe_model.cpp build/model/libnks_model.a
+
+.PHONY: sync-mask-edges
+sync-mask-edges: $(MASK_EDGES_BIN)
+	set -o pipefail; $(MASK_EDGES_BIN) +seed=1 +frames=8 | tee $(dir $(MASK_EDGES_BIN))mask_edges.log

@@ -83,17 +83,18 @@ test-top_mode_channels_all:
 	@$(MAKE) --no-print-directory $(call test_binary,top_mode_channels)
 	@scripts/run_test.sh top_mode_channels_all $(call test_binary,top_mode_channels) $(top_mode_channels_all_RUNS)
 
-# The largest positive correlation sidelobe of the SYNCP reference before its
-# peak, outside PEAK_SPAN, under the mask of every masked sample run
-# (MASK_SIDELOBES_ARGS=+full=1 for the whole product). A sidelobe at or above
-# DETECT_RATIO can start the detection early (receive chapter, "Boundary and
-# frame timing").
+# Correlation sidelobes of the SYNCP reference under the mask of every masked
+# sample run, and two sound PPDUs a run through the synchronizer model with the
+# mask committed (MASK_SIDELOBES_ARGS=+full=1 for the whole product). Fails if
+# a frame is lost (receive chapter, "Boundary and frame timing").
 MASK_SIDELOBES := build/model-chain/mask_sidelobes
 
-$(MASK_SIDELOBES): dv/unit/top_mode/mask_sidelobes.cpp $(TOP_MODE_MODEL_LIB) $(wildcard dv/model/*.h dv/top/*.h)
+$(MASK_SIDELOBES): dv/unit/top_mode/mask_sidelobes.cpp dv/unit/rx_sync/mask_frames.h dv/top/channel_model.cpp \
+    dv/top/afe_model.cpp $(TOP_MODE_MODEL_LIB) $(wildcard dv/model/*.h dv/top/*.h)
 	@mkdir -p $(@D)
-	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -o $@ dv/unit/top_mode/mask_sidelobes.cpp $(TOP_MODE_MODEL_LIB)
+	$(CXX) $(CXXFLAGS_COMMON) -Wall -Idv/model -Idv/top -Idv/unit/rx_sync -o $@ dv/unit/top_mode/mask_sidelobes.cpp \
+	  dv/top/channel_model.cpp dv/top/afe_model.cpp $(TOP_MODE_MODEL_LIB)
 
 .PHONY: model-mask-sidelobes
 model-mask-sidelobes: $(MASK_SIDELOBES)
-	@$(MASK_SIDELOBES) $(MASK_SIDELOBES_ARGS) | tee build/model-chain/mask_sidelobes.log
+	set -o pipefail; $(MASK_SIDELOBES) $(MASK_SIDELOBES_ARGS) | tee build/model-chain/mask_sidelobes.log
