@@ -269,6 +269,19 @@ which ``y[n]`` is written, so a swap never splits a sum. After reset both
 copies hold the signs of the SYNCP table of the symbol chapter, the preamble
 of the reset mask.
 
+The host swaps a mask only while no receive frame is in flight, which starts
+at detection (interface chapter), so a swap never falls inside a frame that
+has been detected. It can fall inside a preamble that has not yet been
+detected. Each of its samples is then correlated with the copy active after
+the cycle in which it is written, and each AGC block is judged against the
+target active after the cycle of its last sample (see `Masked preamble`_). A
+preamble that straddles the swap therefore sums periods of two references,
+and possibly gain steps of two targets, and can be detected late or not at
+all. A frame detected after the swap uses the new reference, kept set and
+``D`` throughout. At the top level the synchronizer models are swapped at
+exactly the sample at which the unit's ``mask_swap`` was seen, so that they
+follow the unit through such a preamble.
+
 The unit sums ``P[n]`` in the four cycles after the write of ``y[n]``, 128 taps
 a cycle. It keeps the samples in a ring of 513 slots of flip-flops that moves
 every sample on by 128 slots each cycle. Four moves are one slot short of the
