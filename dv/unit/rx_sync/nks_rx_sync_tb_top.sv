@@ -46,6 +46,7 @@ module nks_rx_sync_tb_top
     input logic signed [15:0] period_wr_sample,
     input logic               mask_swap,
     input logic        [143:0] syncp_keep,
+    input logic        [  3:0] syncp_level,
     input logic               preamble_ready,
 
     input  logic                  prs_slot,
@@ -118,6 +119,7 @@ module nks_rx_sync_tb_top
       .period_wr_sample(period_wr_sample),
       .mask_swap       (mask_swap),
       .syncp_keep      (syncp_keep),
+      .syncp_level     (syncp_level),
       .preamble_ready  (preamble_ready),
       .prs_slot     (prs_slot),
       .prs_detect   (prs_detect),

@@ -14,6 +14,7 @@
 #include "nks_model.h"
 #include "nks_model_sync.h"
 #include "nks_sync_interp_table.h"
+#include "mode_plan.h"
 #include "nks_tb.h"
 
 namespace {
@@ -75,7 +76,7 @@ int &target_offset() {
 }
 
 // A write on the period port or a mask_swap, before the sample `sample`. A swap
-// takes the kept SYNCP carriers on syncp_keep in its cycle.
+// takes the kept SYNCP carriers on syncp_keep and D on syncp_level in its cycle.
 struct PeriodOp {
   long sample = 0;
   bool swap = false;
@@ -83,6 +84,7 @@ struct PeriodOp {
   int addr = 0;
   int value = 0;
   std::vector<int> keep;
+  int level = 0;
 };
 
 // One block as it entered the FFT
@@ -648,11 +650,12 @@ struct Scenario {
   long reset_at = -1;  // receiver sample at which rst_n is pulsed
   size_t plans_after_reset = 0;
   std::vector<PeriodOp> period_program;  // driven one a cycle from cycle 40 after reset
+  bool program_after_reset = false;      // in the epoch after reset_at instead of the first
   long samples = 0;
 };
 
 std::vector<double> ppdu_samples(int symbols, int gi, int fc_gi, double level,
-                                 const nks::CarrierMask &mask = nks::CarrierMask{}) {
+                                 const nks::CarrierMask &mask = nks::CarrierMask{}, bool masked_preamble = false) {
   nks::TxFrame frame;
   frame.fc.type = nks::FrameType::sound;
   frame.fc.symbols = symbols;
@@ -660,6 +663,7 @@ std::vector<double> ppdu_samples(int symbols, int gi, int fc_gi, double level,
   frame.robo_gi = fc_gi;
   frame.mask = mask;
   frame.mask.band = nks::Band::mhz30;
+  if (masked_preamble) frame.preamble_mask = frame.mask;
   const nks::TxResult result = nks::transmit(frame);
   std::vector<double> out(result.dac.size());
   for (size_t i = 0; i < out.size(); ++i) out[i] = level * result.dac[i] / 2048.0;
@@ -794,15 +798,17 @@ class Harness {
       }
       Epoch &now = epochs_.back();
 
-      // Reference writes and the swap. syncp_keep changes in every other cycle,
-      // as the staged mask may, and holds the swap's kept set in its cycle.
+      // Reference writes and the swap. syncp_keep and syncp_level change in every
+      // other cycle, as the staged mask may, and hold the swap's values in its cycle.
       dut.period_wr_valid = 0;
       dut.mask_swap = 0;
       for (int w = 0; w < 5; ++w) {
         keep_noise_ = keep_noise_ * 6364136223846793005ull + 1442695040888963407ull;
         dut.syncp_keep[w] = w < 4 ? uint32_t(keep_noise_ >> 32) : uint32_t(keep_noise_ >> 48) & 0xffffu;
       }
-      if (epochs_.size() == 1 && long(bench_.cycle()) >= 40 && program_index_ < scenario.period_program.size() &&
+      dut.syncp_level = uint8_t(keep_noise_ >> 60);
+      const size_t program_epoch = scenario.program_after_reset ? 2 : 1;
+      if (epochs_.size() == program_epoch && long(bench_.cycle()) >= 40 && program_index_ < scenario.period_program.size() &&
           !in_reset && (scenario.period_program[program_index_].sample <= 0 ||
                         long(now.x.size()) >= scenario.period_program[program_index_].sample)) {
         PeriodOp op = scenario.period_program[program_index_++];
@@ -815,6 +821,7 @@ class Harness {
           for (int m = 0; m < 144; ++m) {
             if (op.keep.empty() || op.keep[size_t(m)]) dut.syncp_keep[m / 32] |= 1u << (m % 32);
           }
+          dut.syncp_level = uint8_t(op.level);
         }
         dut.mask_swap = op.swap;
         dut.period_wr_valid = !op.swap;
@@ -1084,6 +1091,7 @@ nks::sync::Synchronizer run_reference(const Epoch &epoch, int fc_gi, long probe_
         nks::CarrierMask staged;
         for (int m = 0; m < 144 && !w.keep.empty(); ++m) staged.notched[size_t(8 * (m + 10))] = w.keep[size_t(m)] ? 0 : 1;
         model.set_staged_mask(staged);
+        model.set_staged_level(w.level);
         model.mask_swap();
       } else {
         model.period_write(w.active, w.addr, w.value);
@@ -1697,6 +1705,48 @@ void check_late_or_lost(nks::Bench<Dut> &bench, const Scenario &s, const Epoch &
 
 // Notch masks for the PRS probe: 0 none, 1 twelve isolated SYNCP carriers,
 // 2 every fourth, 3 alternate blocks of four, 4 the lower half of the band,
+// The reset point at which search begins so that the reference model, with the
+// mask swapped in, detects at the first sample it may on the sidelobe `lag` samples
+// from an aligned sample of the SYNCP, takes the peak on the aligned sample and
+// establishes the frame on the true timing. The level of the PPDU is tried at
+// steps around `level`, because the gain must not move before detection.
+BoundaryPlan plan_sidelobe(nks::Bench<Dut> &bench, Scenario &s, const nks::CarrierMask &mask, int lag,
+                           double level, int masked_level) {
+  const std::vector<double> tx0 = s.tx;
+  for (double scale : {1.0, 0.84, 1.19, 0.71, 1.41}) {
+    for (size_t n = 0; n < s.tx.size(); ++n) s.tx[n] = tx0[n] * scale;
+    nks::top::Channel channel(s.channel);
+    std::vector<double> analog;
+    for (long n = 0; n < s.samples; ++n) analog.push_back(channel.step(n < long(s.tx.size()) ? s.tx[n] : 0.0));
+    const long ppdu = s.channel.latency + s.ppdu_starts[0];
+    for (long period : {2L, 3L}) {
+      const long target = ppdu + 255 + 512 * period + lag;
+      for (long start = target - kFirstDetection - 2; start <= target - kFirstDetection + 2; ++start) {
+        nks::top::AfeConfig afe_config;
+        afe_config.seed = bench.seed();
+        nks::top::Afe afe(afe_config);
+        nks::sync::SyncConfig config;
+        config.fc_gi = s.fc_gi;
+        nks::sync::Synchronizer model(config);
+        const std::vector<int32_t> reference = nks::syncp_period(mask);
+        for (int k = 0; k < 512; ++k) model.period_write(false, k, reference[size_t(k)]);
+        model.set_staged_mask(mask);
+        model.set_staged_level(masked_level);
+        model.mask_swap();
+        for (long n = 0; n <= kFirstDetection + 512 * 10 && start + n < long(analog.size()); ++n) {
+          model.sample(afe.adc(analog[size_t(start + n)], model.gain_at(n), true));
+        }
+        if (model.detections.empty() || model.detections[0].sample != kFirstDetection || model.frames.empty()) continue;
+        const nks::sync::FrameTiming &frame = model.frames[0];
+        const long to_peak = lag < 0 ? -lag : 512 - lag;
+        if (frame.peak - frame.detect != to_peak || std::labs(frame.start + start - (ppdu - 32)) > 24) continue;
+        return BoundaryPlan{start, frame.peak, frame.boundary};
+      }
+    }
+  }
+  bench.fail("no reset point and level make the model detect on the sidelobe at lag " + std::to_string(lag));
+}
+
 // 5 all but five pairs of SYNCP carriers, 6 three random notches of up to 60
 // carriers
 nks::CarrierMask prs_mask(nks::Bench<Dut> &bench, int kind) {
@@ -1729,8 +1779,8 @@ int main(int argc, char **argv) {
     const uint64_t code = bench.plusarg("scenario", 0);
     const char *names[] = {"frames", "tone", "impulse", "sco",        "prs",     "reset",
                            "fcfail", "late", "toneframes", "boundary", "offgrid", "long", "reference",
-                           "sack_late", "data_late", "unsettled", "impulse_lost", "prsmask"};
-    return std::string(code < 18 ? names[code] : "frames");
+                           "sack_late", "data_late", "unsettled", "impulse_lost", "prsmask", "sidelobe"};
+    return std::string(code < 19 ? names[code] : "frames");
   }();
 
   Scenario s;
@@ -1749,11 +1799,29 @@ int main(int argc, char **argv) {
   // copy is overwritten with inverted signs, and the swap brings the new one in
   // before the first PPDU. The inverted copy, now the shadow, is written again.
   // Neither inverted copy must reach the correlator.
+  // With +mask the notched mask keeps few SYNCP carriers, the PPDUs carry its
+  // preamble, and its D goes to syncp_level with the swap: 1 a block of 18 at
+  // the low end of the band, 2 at the high end, 3 four runs of six every 36.
   nks::CarrierMask mask;
-  if (scenario_name == "reference") {
+  const int level_mask = int(bench.plusarg("mask", 0));
+  int masked_level = 0;
+  if (scenario_name == "reference" && level_mask > 0) {
+    std::vector<int> kept;
+    for (int i = 0; i < 18 && level_mask < 3; ++i) kept.push_back(level_mask == 1 ? 10 + i : 136 + i);
+    for (int r = 0; r < 4 && level_mask == 3; ++r) {
+      for (int i = 0; i < 6; ++i) kept.push_back(10 + 36 * r + i);
+    }
+    for (int m = 10; m <= 153; ++m) mask.notched[size_t(8 * m)] = 1;
+    for (int m : kept) mask.notched[size_t(8 * m)] = 0;
+    masked_level = nks::sync::syncp_level(mask);
+    bench.check(masked_level > 0, "the level mask gives D = 0");
+    target_offset() = masked_level;
+  } else if (scenario_name == "reference") {
     const int first = int(bench.uniform(100, 900));
     const int width = int(bench.uniform(60, 200));
     for (int k = first; k < first + width; ++k) mask.notched[size_t(k)] = 1;
+  }
+  if (scenario_name == "reference") {
     const std::vector<int32_t> period = nks::syncp_period(mask);
     std::vector<int> &sign = reference_sign();
     int changed = 0;
@@ -1767,7 +1835,10 @@ int main(int argc, char **argv) {
     for (int k = 0; k < 512; ++k) {
       s.period_program.push_back(PeriodOp{0, false, true, k, period[size_t(k)] < 0 ? 1000 : -1000});
     }
-    s.period_program.push_back(PeriodOp{0, true, false, 0, 0});
+    std::vector<int> keep(144);
+    for (int m = 10; m <= 153; ++m) keep[size_t(m - 10)] = mask.notched[size_t(8 * m)] ? 0 : 1;
+    probe_keep() = keep;
+    s.period_program.push_back(PeriodOp{0, true, false, 0, 0, keep, masked_level});
     for (int k = 0; k < 512; ++k) {
       s.period_program.push_back(PeriodOp{0, false, false, k, period[size_t(k)] < 0 ? 1000 : -1000});
     }
@@ -1803,14 +1874,14 @@ int main(int argc, char **argv) {
     const int n1 = scenario_name == "long" ? kMaxSymbols : scenario_name == "sco" ? 5 : int(bench.uniform(1, 3));
     append(s.tx, idle_lead);
     s.ppdu_starts.push_back(long(s.tx.size()));
-    append(s.tx, ppdu_samples(n1, gi1, s.fc_gi, level, mask));
+    append(s.tx, ppdu_samples(n1, gi1, s.fc_gi, level, mask, level_mask > 0));
     s.plans.push_back(InfoPlan{false, n1, gi1, true});
     append(s.tx, std::vector<double>(4000, 0.0));
     if (scenario_name == "frames" || scenario_name == "reset" || scenario_name == "fcfail" ||
         scenario_name == "late" || scenario_name == "toneframes" || scenario_name == "reference") {
       const int gi2 = int(bench.uniform(556, 4712));
       s.ppdu_starts.push_back(long(s.tx.size()));
-      append(s.tx, ppdu_samples(1, gi2, s.fc_gi, level, mask));
+      append(s.tx, ppdu_samples(1, gi2, s.fc_gi, level, mask, level_mask > 0));
       s.plans.push_back(InfoPlan{false, 1, gi2, true});
       append(s.tx, std::vector<double>(3000, 0.0));
     }
@@ -1866,6 +1937,39 @@ int main(int argc, char **argv) {
     tone.amplitude = level * 0.19 * 1.41;
     s.channel.interferers.push_back(tone);
     append(s.tx, std::vector<double>(40000, 0.0));
+  } else if (scenario_name == "sidelobe") {
+    // The mask of a product run (+run) or alternate blocks of four (+run=0), its
+    // reference and D swapped in after a reset that starts the search where the
+    // model detects on the sidelobe at +lag. One PPDU with the mask's preamble.
+    const int run = int(bench.plusarg("run", 0));
+    if (run > 0) {
+      const nks::modes::Plan plan = nks::modes::full_plan();
+      nks::selftest::Random draw(1000 + uint64_t(run));
+      mask = nks::modes::run_mask(draw, plan.runs[size_t(run - 1)].band, plan.runs[size_t(run - 1)].notches);
+      bench.check(mask.band == nks::Band::mhz30, "the sidelobe runs use masks of the 30 MHz band");
+    } else {
+      for (int m = 10; m <= 153; ++m) mask.notched[size_t(8 * m)] = ((m - 10) / 4) % 2;
+    }
+    masked_level = nks::sync::syncp_level(mask);
+    target_offset() = masked_level;
+    const std::vector<int32_t> period = nks::syncp_period(mask);
+    std::vector<int> &sign = reference_sign();
+    for (int k = 0; k < 512; ++k) {
+      sign[size_t(k)] = period[size_t(k)] < 0 ? -1 : 1;
+      s.period_program.push_back(PeriodOp{0, false, false, k, period[size_t(k)], {}});
+    }
+    std::vector<int> &keep = probe_keep();
+    for (int m = 10; m <= 153; ++m) keep[size_t(m - 10)] = mask.notched[size_t(8 * m)] ? 0 : 1;
+    s.period_program.push_back(PeriodOp{0, true, false, 0, 0, keep, masked_level});
+    s.program_after_reset = true;
+    append(s.tx, std::vector<double>(2000, 0.0));
+    s.ppdu_starts.push_back(long(s.tx.size()));
+    const int gi = int(bench.uniform(556, 1200));
+    append(s.tx, ppdu_samples(1, gi, s.fc_gi, kBoundaryLevel * 1.19, mask, true));
+    s.plans.push_back(InfoPlan{false, 1, gi, true});
+    append(s.tx, std::vector<double>(6000, 0.0));
+    s.channel.noise_rms = 0.0;
+    s.plans_after_reset = 0;
   } else if (scenario_name == "boundary") {
     // A preamble whose SYNCM goes on for ten more periods in a silent channel. The
     // reset point is chosen below.
@@ -1926,6 +2030,11 @@ int main(int argc, char **argv) {
     boundary = plan_boundary(bench, s);
     s.reset_at = boundary.epoch_start - kResetSamples;
   }
+  const int sidelobe_lag = int(bench.plusarg("lag", 1000)) - 1000;
+  if (scenario_name == "sidelobe") {
+    boundary = plan_sidelobe(bench, s, mask, sidelobe_lag, kBoundaryLevel, masked_level);
+    s.reset_at = boundary.epoch_start - kResetSamples;
+  }
   std::string planned;
   if (late_or_lost(scenario_name)) planned = plan_late_or_lost(bench, s, scenario_name, level);
 
@@ -1964,6 +2073,36 @@ int main(int argc, char **argv) {
     for (const Block &b : epoch.blocks) preambles += b.kind == kKindPreamble;
     bench.check(preambles == 1, "the frame detected late gave " + std::to_string(preambles) + " preamble blocks");
     bench.pass("boundary=" + std::to_string(boundary.boundary - boundary.peak) + detail);
+  }
+
+  if (scenario_name == "sidelobe") {
+    // The stimulus holds only if the unit's search began where planned and the model,
+    // with the swap where the unit took it, detected on the sidelobe and took the peak
+    // on the aligned sample.
+    bench.check(epoch.first_rx == boundary.epoch_start, "search began at receiver sample " +
+                                                            std::to_string(epoch.first_rx) + ", planned " +
+                                                            std::to_string(boundary.epoch_start));
+    bench.check(!epoch.period_ops.empty() && epoch.period_ops.back().swap && epoch.period_ops.back().sample < 512,
+                "the mask was not swapped in before sample 512 of the search");
+    const nks::sync::Synchronizer model = run_reference(epoch, s.fc_gi, 2612, long(epoch.x.size()));
+    bench.check(!model.detections.empty() && model.detections[0].sample == kFirstDetection,
+                "the model did not detect at sample 1535 of the search");
+    bench.check(model.frames.size() == 1 && model.frames[0].peak == boundary.peak &&
+                    model.frames[0].boundary == boundary.boundary,
+                "the model's peak or boundary moved from the planned samples");
+    const double error = double(model.frames[0].start + epoch.first_rx) - double(s.ppdu_starts[0] + s.channel.latency - 32);
+    bench.check(std::fabs(error) <= 24.0, "the frame starts " + std::to_string(error) + " samples off");
+    int preambles = 0;
+    int windows = 0;
+    for (const Block &b : epoch.blocks) {
+      preambles += b.kind == kKindPreamble;
+      windows += b.kind == kKindFc || b.kind == kKindSound;
+    }
+    bench.check(preambles == 1 && windows == 2, "the frame gave " + std::to_string(preambles) +
+                                                     " preamble blocks and " + std::to_string(windows) + " windows");
+    bench.pass("lag=" + std::to_string(sidelobe_lag) + " D=" + std::to_string(masked_level) + " nd_to_np=" +
+               std::to_string(boundary.peak - kFirstDetection) + " F_err=" + std::to_string(int(std::lround(error))) +
+               detail);
   }
 
   if (scenario_name == "tone") {

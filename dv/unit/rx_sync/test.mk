@@ -256,6 +256,43 @@ rx_sync_reference_MODEL := yes
 rx_sync_reference_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
 rx_sync_reference_RUNS  := "+seed=161 +scenario=12" "+seed=162 +scenario=12"
 
+# A notched mask that keeps few SYNCP carriers swapped in with its D on
+# syncp_level, and two PPDUs with that mask's preamble: a block of 18 at either
+# end of the band and four runs of six
+UNIT_TESTS += rx_sync_level
+rx_sync_level_TOP   := nks_rx_sync_tb_top
+rx_sync_level_F     := $(RX_SYNC_F)
+rx_sync_level_CPP   := $(RX_SYNC_CPP)
+rx_sync_level_MODEL := yes
+rx_sync_level_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_level_RUNS  := "+seed=163 +scenario=12 +mask=1" "+seed=164 +scenario=12 +mask=2"
+
+# The same under four runs of six every 36 SYNCP carriers, whose reference has a
+# positive sidelobe 42 samples early at 0.65 of the peak: the first frame is
+# detected on the preamble's ramp and its peak taken on that sidelobe of the
+# next period (listed as known failing)
+UNIT_TESTS += rx_sync_level_ramp
+rx_sync_level_ramp_TOP   := nks_rx_sync_tb_top
+rx_sync_level_ramp_F     := $(RX_SYNC_F)
+rx_sync_level_ramp_CPP   := $(RX_SYNC_CPP)
+rx_sync_level_ramp_MODEL := yes
+rx_sync_level_ramp_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_level_ramp_RUNS  := "+seed=165 +scenario=12 +mask=3"
+
+# Detection on a correlation sidelobe of a masked reference: search started by a
+# reset where the model detects at the first sample it may, +lag less 1,000
+# samples from an aligned sample, under the mask of full product run +run (0 for
+# alternate blocks of four)
+UNIT_TESTS += rx_sync_sidelobe
+rx_sync_sidelobe_TOP   := nks_rx_sync_tb_top
+rx_sync_sidelobe_F     := $(RX_SYNC_F)
+rx_sync_sidelobe_CPP   := $(RX_SYNC_CPP)
+rx_sync_sidelobe_MODEL := yes
+rx_sync_sidelobe_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_sidelobe_RUNS  := "+seed=191 +scenario=18 +run=746 +lag=968" "+seed=192 +scenario=18 +run=0 +lag=938" \
+                          "+seed=193 +scenario=18 +run=0 +lag=1062" "+seed=194 +scenario=18 +run=519 +lag=945" \
+                          "+seed=195 +scenario=18 +run=520 +lag=975" "+seed=196 +scenario=18 +run=707 +lag=1035"
+
 # Clean top-mode frames on both bands, ideal and over three taps, at 50 channel
 # gains from 0 to -4.9 dB: erased windows and the highest 16-sample power against
 # the impulse threshold (receive chapter, "Impulse detection"), under the reset
