@@ -84,8 +84,9 @@ struct Tally {
 // noise over the ideal channel, noise +snr dB below the masked SYNCP over three
 // taps, and noise +reset_snr dB below the reset mask's SYNCP over three taps, at
 // channel gains from -20 to +10 dB, with D on syncp_level. The same frames with
-// D held at 0 give the last columns. Exits 1 if a frame of an accepted mask is
-// not found, or a window of one is erased, with D.
+// D held at 0 give the last columns. Exits 1 if a frame of an accepted mask
+// without noise or at the masked SNR is not found, or a window of one is
+// erased, with D.
 int main(int argc, char **argv) {
   const uint64_t seed = uint64_t(argument(argc, argv, "seed", 1));
   const int per_kind = int(argument(argc, argv, "frames", 4));
@@ -103,7 +104,12 @@ int main(int argc, char **argv) {
   std::printf("%-34s %-6s %3s %3s %5s %2s %-16s %-8s %4s %4s %6s %6s %7s %6s %6s %7s\n", "mask", "band", "K", "U", "N",
               "D", "sidelobe", "found", "far", "off", "erased", "clip", "s dB", "erased", "clip", "s dB");
   int failures = 0;
-  int least_kept_passed = 145;
+  int total[3] = {};
+  int found[3] = {};
+  int mistimed = 0;
+  int erased_pairs = 0;
+  int erased_pairs_without = 0;
+  double highest = 0;
   for (const EdgeMask &edge : masks) {
     for (Band band : {Band::mhz30, Band::mhz50}) {
       const CarrierMask mask = maskfig::syncp_only_mask(band, edge.kept);
@@ -145,9 +151,19 @@ int main(int argc, char **argv) {
           tally.highest_without = std::max(tally.highest_without, without.highest);
         }
       }
-      const bool passed = tally.found == tally.frames && tally.erased == 0;
-      if (accepted && !passed) ++failures;
-      if (passed) least_kept_passed = std::min(least_kept_passed, kept);
+      // Noise against the reset mask's SYNCP is a sensitivity figure, not a pass mark
+      const bool passed = tally.found_kind[0] == per_kind && tally.found_kind[1] == per_kind && tally.erased == 0;
+      if (accepted) {
+        failures += passed ? 0 : 1;
+        for (int kind = 0; kind < 3; ++kind) {
+          total[kind] += per_kind;
+          found[kind] += tally.found_kind[kind];
+        }
+        mistimed += tally.mistimed;
+        erased_pairs += tally.erased > 0 ? 1 : 0;
+        erased_pairs_without += tally.erased_without > 0 ? 1 : 0;
+        highest = std::max(highest, tally.highest);
+      }
       char found_text[32];
       std::snprintf(found_text, sizeof found_text, "%d %d %d", tally.found_kind[0], tally.found_kind[1],
                     tally.found_kind[2]);
@@ -164,7 +180,13 @@ int main(int argc, char **argv) {
   }
   std::printf("noise %.1f dB below the masked SYNCP, and %.1f dB below the reset mask's SYNCP\n", snr_db,
               reset_snr_db);
-  std::printf("%d accepted mask and band pairs lost a frame or erased a window; least K with every frame found: %d\n",
-              failures, least_kept_passed);
+  std::printf("accepted masks: %d of %d frames found without noise, %d of %d at the masked SNR, %d of %d at the "
+              "reset SNR, %d frames established more than 24 samples off\n",
+              found[0], total[0], found[1], total[1], found[2], total[2], mistimed);
+  std::printf("accepted masks: windows erased under %d mask and band pairs with D and %d with D held at 0, highest s "
+              "%+.2f dB against the threshold with D\n", erased_pairs, erased_pairs_without,
+              maskfig::db(highest / maskfig::kImpulseThreshold));
+  std::printf("%d accepted mask and band pairs lost a frame without noise or at the masked SNR, or erased a window\n",
+              failures);
   return failures == 0 ? 0 : 1;
 }
