@@ -211,6 +211,78 @@ test (``make test-selftest_sync``) receives the top mode under that mask on the
 50 MHz band at five levels from -6 to +6 dB with no clipped sample, no erased
 window and the payload at most -15.3 dBFS over its three seeds.
 
+Masks at the commit limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interface chapter refuses a mask commit that keeps fewer than
+``SYNCP_MIN`` (18) SYNCP carriers or leaves fewer than ``PROBE_FLOOR`` usable
+probe carriers. 18 is the least ``K`` at which ``U`` can reach 16, and we
+checked it against the model at masks on those limits. ``make sync-mask-edges``
+runs masks that notch SYNCP carriers only, which gives each kept set its
+largest excess and ``D``:
+
+- one block of 18 at either end of the band,
+- runs of 3, 4, 6, 10 and 18 kept carriers, spread over the band and packed
+  from its low end, with ``U`` from 16 up,
+- alternate blocks of four (the ``top_review_mask_blocks`` pattern),
+- the five kept pairs of ``top_review_mask_sparse``, which the commit refuses,
+- ten random masks from ``K`` = 18 up that keep both limits.
+
+Each mask sends eight one-symbol sound PPDUs of each kind on each band, at a
+channel gain from -20 to +10 dB: without noise over the ideal channel, with
+white noise 10 dB below the masked SYNCP over the three taps of the loopback
+tests, and with noise 5 dB below the reset mask's SYNCP over the same taps. The
+last kind keeps the noise density of a given link, so a mask that keeps ``K``
+carriers meets it ``10 log(144 / K)`` dB lower, 9 dB at 18. The same frames are
+also run with ``D`` held at 0. ``s`` is the highest 16-sample power over the
+erasure blocks of the FC and sound windows, against the impulse threshold.
+
+======= ===== ===== ========== ========== ========== ========= ========= ======= =============
+``K``   Masks ``D`` No noise   10 dB      Reset      Off by    Erased,   ``s``   Without ``D``
+                               below mask noise      over 24   clipped
+======= ===== ===== ========== ========== ========== ========= ========= ======= =============
+18      8     5-6   62 of 64   63 of 64   36 of 64   3         0, 0      -3.8 dB 223, +3.0 dB
+19-24   12    4-6   94 of 96   95 of 96   66 of 96   14        0, 0      -4.2 dB 232, +2.2 dB
+25-36   28    3-5   221 of 224 224 of 224 197 of 224 15        0, 0      -2.8 dB 158, +1.4 dB
+37-57   42    2-4   321 of 336 335 of 336 332 of 336 17        0, 0      -3.6 dB 12, +0.3 dB
+58-74   16    1-3   124 of 128 127 of 128 128 of 128 1         0, 0      -3.7 dB 0, -0.5 dB
+======= ===== ===== ========== ========== ========== ========= ========= ======= =============
+
+"Masks" counts mask and band pairs. The three middle columns give the frames
+found of each kind, "Off by over 24" the frames established more than 24
+samples from the true timing, and the last column the erased windows and the
+highest ``s`` of the same frames with ``D`` held at 0.
+``make sync-impulse-clean`` also sends the
+top mode (32 PBs of 4096-QAM at rate 8/9 and GI 556) under four of these masks
+with their ``D``, one frame at each of its 50 channel gains, on both bands
+over the ideal channel and the three taps:
+
+======================== ===== ======= ====== =================================
+Mask                     ``D`` Windows Erased Highest ``s`` against the target
+======================== ===== ======= ====== =================================
+block of 18, low end     5-6   2,200   0      +10.8 dB
+block of 18, high end    5-6   2,120   0      +11.8 dB
+4 runs of 6 every 36     4-5   2,200   0      +10.6 dB
+alternate blocks of four 1-2   2,100   0      +11.0 dB
+======================== ===== ======= ====== =================================
+
+The threshold is +13.8 dB against the target over 16 samples, so the FC and
+payload keep at least 2.0 dB of margin under these masks, against 2.7 dB under
+the reset mask. Seven of the 800 frames, all under the block of 18 at the high
+end over the ideal channel, were not found. These are the sidelobe timing of
+`Boundary and frame timing`_, not the gain.
+
+With ``D`` no accepted mask erased a window or clipped a sample. Without it
+every mask that keeps 36 or fewer SYNCP carriers erased windows, up to 3 dB
+above the threshold, so the level rule is what makes such masks usable. The
+gain needs no ``K`` above 18. Against noise of a fixed density a mask loses
+``10 log(144 / K)`` dB of detection, and at 18 kept carriers 36 of 64 frames
+were found 5 dB below the reset mask's SYNCP, which a commit limit cannot
+recover without refusing most masks. The frames lost without noise, and most
+of those timed off, come from the sidelobe limit of `Boundary and frame
+timing`_. They occur at every ``K`` from 18 to 74, so a larger minimum would not
+remove them. We therefore keep ``SYNCP_MIN`` at 18.
+
 Correlator
 ----------
 
@@ -458,6 +530,43 @@ search once its probe result is known, with the first sample whose
 ``afe_tick`` comes in or after the cycle in which the unit decides, which
 depends on the FFT's timing. The States section lists the next search of
 every outcome.
+
+Sidelobes of a masked reference
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A notch mask changes the reference, and its correlation with the masked
+preamble can have positive sidelobes that reach ``DETECT_RATIO``. Detection
+then fires on the sidelobe, and ``PEAK_SPAN`` of one period takes the peak on
+the aligned sample that follows (or, for a sidelobe after an aligned sample,
+on the next one). ``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1``
+computes the sidelobes of every masked run of the mode product and sends two
+sound PPDUs under each mask through the synchronizer model, one without noise
+over the ideal channel and one over three taps with noise 10 dB below the
+masked SYNCP, at a channel gain from -20 to +10 dB:
+
+- 50 of the 1,008 masks (42 on the 30 MHz band) have a positive sidelobe at
+  or above ``DETECT_RATIO`` outside 7 samples of the aligned sample, at lags
+  from -55 to -21 and from 21 to 39,
+- all 2,016 frames are found with ``F`` within 24 samples of 32 before the
+  PPDU,
+- 63 were detected more than 7 samples from the peak, 41 of them at lags
+  from -55 to -23, +9 and +32, and 22 one or two samples after an aligned
+  sample, whose peak is then the next aligned sample.
+
+The span holds one aligned sample, but the preamble's ``X`` is only
+stationary from its third period on. The first 256 samples are the window's
+ramp, 12 dB weaker, so when the idle medium is quiet detection can fire at the
+first aligned sample, 255 samples into the PPDU, where ``X`` holds little more
+than the ramp. A positive sidelobe of the next aligned sample, which sums two
+whole periods, can then read larger, and the peak falls on the sidelobe. The
+boundary is then found on the same sidelobe of the SYNCM, so ``F`` is off by
+the sidelobe's lag, or the frame fails by the weak rule. The reset mask and the
+masks of the mode product keep their sidelobes below about a quarter of the
+peak's ``X`` and were not seen to do this. Masks that the commit accepts can
+have sidelobes above half of it (runs of kept carriers at a regular pitch), and
+``make sync-mask-edges`` established 50 of the 2,544 frames of accepted masks
+more than 24 samples off, and did not find 26 of their 848 frames without
+noise on the true timing (`Masks at the commit limits`_, known issues).
 
 Preamble block
 --------------
@@ -1309,6 +1418,21 @@ Test                         Checks
                              active copy overwritten with inverted signs, ``mask_swap``, and
                              the new shadow overwritten again, all before the first PPDU:
                              both PPDUs of that mask received against the chapter.
+``rx_sync_level``            As ``rx_sync_reference`` with a mask that keeps one block of 18
+                             SYNCP carriers at either end of the band, its ``D`` (5) on
+                             ``syncp_level`` with the swap and random values on it in every
+                             other cycle, and PPDUs with that mask's preamble: both received
+                             against the chapter.
+``rx_sync_level_ramp``       The same with four runs of six kept SYNCP carriers every 36
+                             (``D`` = 4), where the first frame is detected on the ramp and
+                             timed on a sidelobe (listed as known failing).
+``rx_sync_sidelobe``         A mask's reference, kept set and ``D`` swapped in after a reset
+                             placed so that the model detects at the first sample it may on a
+                             positive sidelobe above ``DETECT_RATIO``, at lags of -32, -55
+                             and -25 (masks of product runs 746, 519 and 520), -62 and +62
+                             (alternate blocks of four) and +35 (run 707). The model takes the
+                             peak on the aligned sample, and the frame is received on the true
+                             timing with every block equal to the model.
 ============================ ===============================================================
 
 No unit test sends a PRS outside a listening slot. That case, with the weak
