@@ -157,9 +157,9 @@ A frame is found when ``F`` lies within 24 samples of 32 before its start.
 ======== ============ ===================== ======================
 SNR      Frames lost  Found with ``M`` < 4  First detection failed
 ======== ============ ===================== ======================
-10 dB    0            0                     1
-12.5 dB  0            0                     11
-15 dB    0            0                     19
+10 dB    0            0                     0
+12.5 dB  0            0                     5
+15 dB    0            0                     10
 17.5 dB  0            1                     3
 20 dB    0            1                     1
 25 dB    0            0                     0
@@ -174,7 +174,9 @@ with ``M`` = 2. The two frames at 30 dB with ``M`` = 2 were detected 1,278
 samples in, held by ``AGC_HOLD`` after the gain came down from 63, and the
 block after detection lowered the gain by one step of 3. Under the earlier
 rule, which let the gain freeze on the block in progress at detection, 17 of
-these frames were lost at 12.5 dB and 5 at 15 dB.
+these frames were lost at 12.5 dB and 5 at 15 dB. With ``PEAK_SPAN`` of 8
+samples 1, 11 and 19 first detections failed at 10, 12.5 and 15 dB, with the
+other columns as now.
 
 Masked preamble
 ~~~~~~~~~~~~~~~
@@ -1454,6 +1456,18 @@ its carriers, where MINI-ROBO reaches a PB error rate of about 10^-2 (the
 quick accuracy study gives 0.14 at -5.0 dB). The unit matches the model on
 every detection of the runs above.
 
+At that SNR the whole-period peak misses frames that the span of 8 samples
+found. Detection there comes at the second aligned sample, 767 samples into
+the PPDU, where ``X`` holds one SYNCP period and the ramp. The span then ends
+at ``nd + 511``, one sample before the next aligned sample, whose ``X`` sums
+two whole periods, so its main lobe one sample early reads larger. In 17 of
+the 18 misses the peak fell there, 511 samples after detection, and the weak
+rule then failed the frame on the main lobe's edge. With the model's span set
+to 504, ``make sync-figures`` missed 1 of 100 and
+``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1`` lost 1 of its 2,016
+frames. The span is kept at one period as decided, and the miss is listed in
+the known issues.
+
 Results of ``make test-rx_sync_frames``, the other targets above and
 ``make sync-figures``:
 
@@ -1465,7 +1479,7 @@ Figure                               Result
 ``q`` at 150 ppm (true 2,517)        2,468 to 2,533 in magnitude
 PRS report after the slot start      2,887 and 2,917 samples, slot 3,584, and 2,887
                                      to 3,439 under masks (``rx_sync_prs_mask``)
-missed frames at -7 dB               0 of 100
+missed frames at -7 dB               18 of 100 (1 of 100 with ``PEAK_SPAN`` 8)
 false detections, 10^7 samples       0 on noise, 0 on the tone on the grid, 0 on
                                      the tone off it
 last payload sample into the FFT     2,229 to 2,916 cycles after ``frame_end``
