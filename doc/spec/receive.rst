@@ -275,8 +275,9 @@ end over the ideal channel, were not found. These are the sidelobe timing of
 `Boundary and frame timing`_, not the gain.
 
 With ``D`` no accepted mask erased a window or clipped a sample. Without it
-every mask that keeps 36 or fewer SYNCP carriers erased windows, up to 3 dB
-above the threshold, so the level rule is what makes such masks usable. The
+48 of the 106 accepted mask and band pairs erased windows, every one that
+keeps 24 or fewer SYNCP carriers among them, with ``s`` up to 3 dB above the
+threshold, so the level rule is what makes such masks usable. The
 gain needs no ``K`` above 18. Against noise of a fixed density a mask loses
 ``10 log(144 / K)`` dB of detection, and at 18 kept carriers 36 of 64 frames
 were found 5 dB below the reset mask's SYNCP, which a commit limit cannot
@@ -1424,7 +1425,9 @@ Test                         Checks
                              SYNCP carriers at either end of the band, its ``D`` (5) on
                              ``syncp_level`` with the swap and random values on it in every
                              other cycle, and PPDUs with that mask's preamble: both received
-                             against the chapter.
+                             against the chapter. Two runs swap on the write of the last
+                             sample of an AGC block in the idle medium and one sample after
+                             it.
 ``rx_sync_level_ramp``       The same with four runs of six kept SYNCP carriers every 36
                              (``D`` = 4), where the first frame is detected on the ramp and
                              timed on a sidelobe (listed as known failing).

@@ -68,11 +68,17 @@ std::vector<int> &probe_keep() {
   return keep;
 }
 
-// D, the AGC target offset on syncp_level. It is 0 after reset, and a scenario
-// that swaps in a level before its first PPDU sets it for the whole run.
+// D, the AGC target offset on syncp_level, for AGC blocks that end at or after
+// sample target_from() of the epoch. It is 0 after reset, and a scenario that
+// swaps in a level sets both from its swap.
 int &target_offset() {
   static int offset = 0;
   return offset;
+}
+
+long &target_from() {
+  static long from = 0;
+  return from;
 }
 
 // A write on the period port or a mask_swap, before the sample `sample`. A swap
@@ -328,7 +334,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
       ++block_count;
       bool kept = false;
       if (block_count == kAgcBlock) {
-        const int d = kAgcTarget - target_offset() - level_of(block_power);
+        const int d = kAgcTarget - (n >= target_from() ? target_offset() : 0) - level_of(block_power);
         // After detection the gain only comes down, in single steps
         const bool aligned = align_at >= 0 && n >= align_at;
         kept = d >= -1 && (d <= 1 || aligned);
@@ -2030,6 +2036,27 @@ int main(int argc, char **argv) {
     boundary = plan_boundary(bench, s);
     s.reset_at = boundary.epoch_start - kResetSamples;
   }
+  // With +swap_edge the swap comes at the sample, plus +swap_offset, that ends the
+  // first AGC block past sample 600 in a run without it, so that this block is
+  // judged against one target or the other by the write of its last sample.
+  std::string swap_note;
+  if (scenario_name == "reference" && bench.plusarg("swap_edge", 0)) {
+    // After a gain step ending block e the next block ends at e + 528, and a kept
+    // block is followed by one ending 512 later.
+    const nks::sync::Synchronizer plain = plan_model(bench, s, s.tx);
+    long end = -kAgcSettle - 1;
+    for (const nks::sync::GainStep &step : plain.gains) {
+      if (step.sample - 2 >= 600) break;
+      end = step.sample - 2;
+    }
+    long edge = end + kAgcSettle + kAgcBlock;
+    while (edge < 600) edge += kAgcBlock;
+    bench.check(edge + 2000 < s.channel.latency + s.ppdu_starts[0], "no AGC block ends in the idle medium past sample 600");
+    for (PeriodOp &op : s.period_program) {
+      if (op.swap) op.sample = edge + long(bench.plusarg("swap_offset", 0));
+    }
+    swap_note = " block_end=" + std::to_string(edge);
+  }
   const int sidelobe_lag = int(bench.plusarg("lag", 1000)) - 1000;
   if (scenario_name == "sidelobe") {
     boundary = plan_sidelobe(bench, s, mask, sidelobe_lag, kBoundaryLevel, masked_level);
@@ -2042,6 +2069,9 @@ int main(int argc, char **argv) {
 
   // Model comparison and true-timing checks
   std::vector<Epoch> &epochs = harness.epochs();
+  for (const PeriodOp &op : epochs.back().period_ops) {
+    if (op.swap) target_from() = op.sample;
+  }
   size_t blocks_checked = 0;
   std::string detail;
   const Epoch &epoch = epochs.back();
@@ -2317,7 +2347,10 @@ int main(int argc, char **argv) {
                     std::to_string(s.period_program.size()) + " port operations before the first PPDU");
     bench.check(model.frames.size() == 2, "frames received with the new reference: " +
                                                std::to_string(model.frames.size()));
-    detail += " notched_reference";
+    detail += " notched_reference" + swap_note;
+    for (const PeriodOp &op : epoch.period_ops) {
+      if (op.swap) detail += " swap_sample=" + std::to_string(op.sample);
+    }
   }
   if (scenario_name == "late") {
     bench.check(epoch.drop_ids.size() == 1, "frame_drop pulsed " + std::to_string(epoch.drop_ids.size()) +

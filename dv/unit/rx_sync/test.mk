@@ -258,14 +258,16 @@ rx_sync_reference_RUNS  := "+seed=161 +scenario=12" "+seed=162 +scenario=12"
 
 # A notched mask that keeps few SYNCP carriers swapped in with its D on
 # syncp_level, and two PPDUs with that mask's preamble: a block of 18 at either
-# end of the band and four runs of six
+# end of the band. Two runs swap at the end of an AGC block in the idle medium.
 UNIT_TESTS += rx_sync_level
 rx_sync_level_TOP   := nks_rx_sync_tb_top
 rx_sync_level_F     := $(RX_SYNC_F)
 rx_sync_level_CPP   := $(RX_SYNC_CPP)
 rx_sync_level_MODEL := yes
 rx_sync_level_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
-rx_sync_level_RUNS  := "+seed=163 +scenario=12 +mask=1" "+seed=164 +scenario=12 +mask=2"
+rx_sync_level_RUNS  := "+seed=163 +scenario=12 +mask=1" "+seed=164 +scenario=12 +mask=2" \
+                       "+seed=166 +scenario=12 +mask=1 +swap_edge=1" \
+                       "+seed=167 +scenario=12 +mask=2 +swap_edge=1 +swap_offset=2"
 
 # The same under four runs of six every 36 SYNCP carriers, whose reference has a
 # positive sidelobe 42 samples early at 0.65 of the peak: the first frame is
