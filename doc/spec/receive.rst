@@ -480,11 +480,12 @@ so a tie keeps the earlier sample. The unit keeps it as a running maximum of
 the correlator's results and reads no memory for it. The span is one whole
 period, so it holds exactly one aligned sample of the preamble. Detection can
 fire on a sidelobe of a masked reference (the notch masks of the mode product
-give sidelobes above ``DETECT_RATIO`` 32 to 64 samples from the aligned
-sample), and the peak then still falls on the aligned sample. The first
-aligned sample tested below is ``np + 512``, after the span ends, so the span
-does not delay the boundary. The unit then tests the aligned samples ``q = np + 512 i`` for ``i`` = 1 to
-``BOUNDARY_PERIODS``, in order:
+give sidelobes above ``DETECT_RATIO`` 21 to 55 samples from the aligned
+sample), and the peak then still falls on the aligned sample, with the
+exception given in `Sidelobes of a masked reference`_. The first aligned
+sample tested below is ``np + 512``, after the span ends, so the span does not
+delay the boundary. The unit then tests the aligned samples ``q = np + 512 i``
+for ``i`` = 1 to ``BOUNDARY_PERIODS``, in order:
 
 - ``X[q] < 0`` and strong: the boundary is found, ``nc = q``,
 - ``X[q]`` strong and positive: the search goes on,
@@ -565,7 +566,9 @@ whole periods, can then read larger, and the peak falls on the sidelobe. The
 boundary is then found on the same sidelobe of the SYNCM, so ``F`` is off by
 the sidelobe's lag, or the frame fails by the weak rule. The reset mask and the
 masks of the mode product keep their sidelobes below about a quarter of the
-peak's ``X`` and were not seen to do this. Masks that the commit accepts can
+peak's ``X`` and were not seen to do this without noise, but at low SNR the
+main lobe of the next aligned sample does the same (see `Verification`_).
+Masks that the commit accepts can
 have sidelobes above half of it (runs of kept carriers at a regular pitch), and
 ``make sync-mask-edges`` established 50 of the 2,544 frames of accepted masks
 more than 24 samples off, and did not find 26 of their 848 frames without

@@ -52,7 +52,8 @@ Other targets are `make run-NAME.K` for one run, `make coverage`,
 `make synth TOP=unit`, `make equiv TOP=unit`, `make pnr TOP=unit`,
 `make equiv-routed TOP=unit`, `make synth-paths`, `make gls`, `make gls-rtl`,
 `make study`, `make study-chain`, `make sync-figures`, `make sync-impulse-clean`,
-`make sync-sco-study`, `make sync-agc-figures` and `make model-tonemap-loading`.
+`make sync-sco-study`, `make sync-agc-figures`, `make sync-mask-edges`,
+`make model-mask-sidelobes` and `make model-tonemap-loading`.
 
 ## What works
 
