@@ -787,7 +787,7 @@ only the unit testbench measures.
    * - ``top_review_mask_blocks``
      - As ``top_review_mask_detect``, with SYNCP carriers kept in alternate
        blocks of four (72 notched), then the other blocks.
-     - Registered, known failing
+     - Registered
    * - ``top_review_mask_sparse``
      - As ``top_review_mask_detect``, with a first mask that keeps five pairs
        of neighbouring SYNCP carriers (134 notched) and a second with notches
@@ -1159,7 +1159,7 @@ Corner cases
    * - Detection after a notch-mask commit that changes the correlation
        reference, on both stations
      - ``rx_sync_reference``, and at the top level ``top_review_mask_detect``
-       (and the listed failures ``top_review_mask_blocks`` and
+       and ``top_review_mask_blocks`` (and the listed failure
        ``top_review_mask_sparse``)
    * - An impulse over the SYNCP/SYNCM boundary
      - ``rx_sync_impulse``, ``rx_sync_impulse_boundary``, ``top_sync_burst``
