@@ -484,10 +484,25 @@ A commit is refused, and nothing changes, when:
 
 - a mask commit would leave fewer than 128 used carriers, because every coded
   FC bit must be on air;
+- a mask commit would keep fewer than 18 SYNCP carriers (``SYNCP_MIN``) or
+  fewer than 16 usable probe carriers (``PROBE_FLOOR``), because the receiver
+  needs them to time frames and to probe the channel (receive chapter);
 - a map commit has a code rate of 3 or a GI outside the limits of
   ``ROBO_GI``.
 
 A refused commit sets ``TM_COMMIT[30]`` and ``IRQ_STATUS[4]``.
+
+The SYNCP carriers are carriers ``8m`` for ``m`` = 10 to 153, and a SYNCP
+carrier is kept when the staged mask does not notch it (every one lies inside
+both bands). Probe carrier ``m`` (``m`` = 12 to 153) is usable when SYNCP
+carriers ``m``, ``m - 1`` and ``m - 2`` are all kept. A single run of kept
+SYNCP carriers therefore needs 18 of them to give 16 usable probe carriers.
+
+The preamble keeps the payload's power spectral density, so a mask that
+notches a larger share of the SYNCP carriers than of the payload carriers
+makes the payload louder than the preamble. The receiver lowers its gain
+target by that excess for the committed mask (receive chapter), which assumes
+that both stations have committed the same mask.
 
 While a commit is pending, writes to ``TM_STAGE``, ``TM_STAGE_CFG``,
 ``MASK_STAGE``, ``BAND_STAGE`` and ``TM_COMMIT`` get ``SLVERR`` and are not

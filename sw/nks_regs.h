@@ -124,6 +124,12 @@
 #define NKS_COMMIT_REFUSED      (1u << 30)
 #define NKS_COMMIT_PENDING      (1u << 31)
 
+/* Limits of a mask commit: used carriers, kept SYNCP carriers 8m (m = 10 to
+   153), and usable probe carriers (SYNCP carriers m, m - 1 and m - 2 kept) */
+#define NKS_MIN_USED_CARRIERS   128u
+#define NKS_SYNCP_MIN           18u
+#define NKS_PROBE_FLOOR         16u
+
 /* TM_STAGE_CFG and MAP_INFO */
 #define NKS_RATE_1_2            0u
 #define NKS_RATE_16_21          1u

@@ -71,6 +71,8 @@ Port                  Dir    Type                  Use
                                                    build
 ``shaper_idle``       in     logic                 the shaper plays and holds nothing
 ``mask_swap``         out    logic                 pulse, a mask commit takes effect
+``syncp_level``       out    4 bits                AGC target offset ``D`` of the staged mask,
+                                                   still from the walk's end to ``mask_swap``
 ``preamble_ready``    in     logic                 the period of the reset mask is built
 ``tme_cfg``           out    ``tonemap_cfg_t``     estimator settings
 ``tme_region_enable`` out    8 bits                regions whose sound frames count
@@ -230,8 +232,10 @@ table visible, pending clear
 The table holds with ``period_built`` and ``shaper_idle`` high. A map commit
 with rate 3 or a GI outside 556 to 4,712 samples is refused at once. ``TM_COMMIT[30]`` is set in ``W+1``, ``IRQ_STATUS[4]`` in ``W+2``, and
 the commit is never pending. A mask commit that leaves fewer than 128 used
-carriers is refused when its walk ends, with ``TM_COMMIT[30]`` and the end of
-pending in ``W+4101`` and ``IRQ_STATUS[4]`` in ``W+4102``. A new request
+carriers, fewer than ``SYNCP_MIN`` kept SYNCP carriers or fewer than
+``PROBE_FLOOR`` usable probe carriers is refused when its walk ends, with
+``TM_COMMIT[30]`` and the end of pending in ``W+4101`` and ``IRQ_STATUS[4]``
+in ``W+4102``. A new request
 clears ``TM_COMMIT[30]``, so after pending ends the bit gives the result of
 the last request. The walk starts only after the reset clear, so a commit
 written in the first 256 cycles after reset starts late.
@@ -243,6 +247,30 @@ commit copies the staged mask and band and takes all 16 totals and the used
 carrier count from its walk. ``make test-host_maps`` and ``make
 test-host_masks`` check the cycles from the write to ``irq`` in every commit
 they make.
+
+Masked preamble level
+---------------------
+
+The synchronizer lowers its AGC target by ``D`` for a masked preamble
+(receive chapter). With ``N`` the used carriers, ``K`` the kept SYNCP carriers
+and ``L`` the AGC's level function, ``D = min(15, max(0, L(N) - L(8K) - 1))``.
+The walk counts ``K`` and the usable probe carriers ``U`` in its first pass
+from bit 0 of each mask group ``m`` it issues, keeping the last two SYNCP
+bits for ``U``. No adder tree is needed, since each group adds at most one
+to each count. When a mask walk ends, ``L(N)`` and ``L(8K)`` are two priority
+encoders on the final counts, and ``syncp_level`` is loaded with ``D`` in
+``W+4101``, whether the commit is refused or not.
+
+``syncp_level`` then holds until the next mask walk ends, so it is still
+from ``W+4101`` to the swap. The swap comes no earlier than ``W+4101`` and in
+practice waits for the period build, which ends at ``W+4615``. Between
+``period_build`` and the walk's end the output still shows the offset of the
+previous mask commit, which the synchronizer ignores because it loads the
+offset only at ``mask_swap``. After reset it is 0, the offset of the reset
+mask on either band. ``make test-host_limits`` commits masks at ``K`` = 17
+and 18 and ``U`` = 15 and 16 and checks each refusal and every accepted
+offset against the testbench's own count, and ``make test-host_preamble``
+checks the offset at every ``mask_swap``.
 
 Totals walk
 -----------

@@ -165,8 +165,10 @@ interface chapter.
      - ``period_wr_*``
    * - host
      - sync unit
-     - ``mask_swap``, and bit 0 of groups 10 to 153 of ``mask_staged``,
-       inverted, to ``syncp_keep``
+     - ``mask_swap``, bit 0 of groups 10 to 153 of ``mask_staged``,
+       inverted, to ``syncp_keep``, and ``syncp_level`` (the
+       synchronizer's input is added with its AGC offset, and the wire is
+       unused until then)
    * - sync unit
      - channel-access engine
      - ``cs_busy``, ``prs_detect``, and ``prs_slot`` back

@@ -81,12 +81,13 @@ module nks_host #(
     input logic [nks_host_pkg::ORPHAN_COUNT_W-1:0]      orphan_count,
 
     // Preamble period of the notch mask
-    output logic                                period_build,
-    output logic [nks_pkg::NUM_BINS/8-1:0][7:0] mask_staged,
-    input  logic                                period_built,
-    input  logic                                shaper_idle,
-    output logic                                mask_swap,
-    input  logic                                preamble_ready,
+    output logic                                   period_build,
+    output logic [   nks_pkg::NUM_BINS/8-1:0][7:0] mask_staged,
+    input  logic                                   period_built,
+    input  logic                                   shaper_idle,
+    output logic                                   mask_swap,
+    output logic [nks_pkg::SYNCP_LEVEL_W-1:0]      syncp_level,
+    input  logic                                   preamble_ready,
 
     // Tone-map estimator
     output tonemap_cfg_t                                       tme_cfg,
@@ -268,6 +269,7 @@ module nks_host #(
       .period_built  (period_built),
       .shaper_idle   (shaper_idle),
       .mask_swap     (mask_swap),
+      .syncp_level   (syncp_level),
       .tm_table      (tm_table),
       .map_totals    (map_totals),
       .map_committed (map_committed),

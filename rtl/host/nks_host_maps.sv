@@ -42,10 +42,11 @@ module nks_host_maps #(
     input  logic                                            rx_in_flight,
 
     // Preamble period of the staged mask
-    output logic period_build,
-    input  logic period_built,
-    input  logic shaper_idle,
-    output logic mask_swap,
+    output logic                              period_build,
+    input  logic                              period_built,
+    input  logic                              shaper_idle,
+    output logic                              mask_swap,
+    output logic [nks_pkg::SYNCP_LEVEL_W-1:0] syncp_level,
 
     // Committed state
     output tm_table_t                                     tm_table,
@@ -423,6 +424,9 @@ module nks_host_maps #(
   logic                                walk_done;
   totals_t       [       NUM_MAPS-1:0] walk_result;
   logic          [USED_CARRIERS_W-1:0] walk_used;
+  logic          [  SYNCP_COUNT_W-1:0] walk_syncp_kept;
+  logic          [  SYNCP_COUNT_W-1:0] walk_probe_usable;
+  logic                                mask_bad;
   logic                                apply;
 
   assign stage_cfg_bad = stage_rate == 2'd3 || stage_gi < GI_W'(MIN_GI) || stage_gi > GI_W'(MAX_GI);
@@ -479,7 +483,7 @@ module nks_host_maps #(
         end
         COMMIT_WALK: begin
           if (walk_done) begin
-            if (pending_kind == COMMIT_MASK && walk_used < USED_CARRIERS_W'(MIN_USED_CARRIERS)) begin
+            if (pending_kind == COMMIT_MASK && mask_bad) begin
               commit_state   <= COMMIT_IDLE;
               commit_refused <= 1'b1;
               last_refused   <= 1'b1;
@@ -500,6 +504,53 @@ module nks_host_maps #(
   end
 
   assign commit_pending = commit_state != COMMIT_IDLE;
+
+  // ---------------------------------------------------------------------------
+  // MASK LIMITS AND AGC OFFSET
+  // ---------------------------------------------------------------------------
+  // The walk's counts are final when it ends. The offset is loaded then and
+  // held until the next mask walk ends, so it is still from the walk's end to
+  // the swap, which never comes earlier.
+  logic [  AGC_LEVEL_W-1:0] used_level;
+  logic [  AGC_LEVEL_W-1:0] syncp_agc_level;
+  logic [  AGC_LEVEL_W+1:0] level_excess;  // signed
+  logic [SYNCP_LEVEL_W-1:0] syncp_level_next;
+
+  function automatic logic [AGC_LEVEL_W-1:0] agc_level(logic [USED_CARRIERS_W-1:0] count);
+    logic [AGC_LEVEL_W-1:0] level;
+    level = '0;
+    for (int b = 1; b < USED_CARRIERS_W; b++) begin
+      if (count[b]) begin
+        level = AGC_LEVEL_W'(2 * b) + AGC_LEVEL_W'(count[b-1]);
+      end
+    end
+    return level;
+  endfunction
+
+  assign mask_bad = walk_used < USED_CARRIERS_W'(MIN_USED_CARRIERS) ||
+      walk_syncp_kept < SYNCP_COUNT_W'(SYNCP_MIN) || walk_probe_usable < SYNCP_COUNT_W'(PROBE_FLOOR);
+
+  assign used_level = agc_level(walk_used);
+  assign syncp_agc_level = agc_level({walk_syncp_kept, 3'b000});
+  assign level_excess = {2'b00, used_level} - {2'b00, syncp_agc_level} - 1'b1;
+
+  always_comb begin
+    if (level_excess[AGC_LEVEL_W+1]) begin
+      syncp_level_next = '0;
+    end else if (level_excess > (AGC_LEVEL_W + 2)'({SYNCP_LEVEL_W{1'b1}})) begin
+      syncp_level_next = '1;
+    end else begin
+      syncp_level_next = SYNCP_LEVEL_W'(level_excess);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      syncp_level <= '0;
+    end else if (commit_state == COMMIT_WALK && walk_done && pending_kind == COMMIT_MASK) begin
+      syncp_level <= syncp_level_next;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,7 +594,9 @@ module nks_host_maps #(
       .busy         (walk_busy),
       .done         (walk_done),
       .result       (walk_result),
-      .used_carriers(walk_used)
+      .used_carriers(walk_used),
+      .syncp_kept   (walk_syncp_kept),
+      .probe_usable (walk_probe_usable)
   );
 
   // ---------------------------------------------------------------------------
@@ -639,6 +692,11 @@ module nks_host_maps #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (tx_nm_req.valid && !tx_nm_exists |=> &tx_nm_rsp.mask) and
       (rx_nm_req.valid && !rx_nm_exists |=> &rx_nm_rsp.mask));
+
+  a_level_still_until_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_state == COMMIT_WAIT |=> $stable(
+      syncp_level
+  ));
 
   a_commit_request_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !commit_pending);

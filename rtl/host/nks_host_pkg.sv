@@ -135,4 +135,10 @@ package nks_host_pkg;
   localparam int TM_ADDR_W = $clog2(TM_WORDS);
   localparam int MASK_ADDR_W = $clog2(MASK_WORDS);
 
+  // SYNCP carrier 8m is bit 0 of mask group m (preamble package, checked at the top level)
+  localparam int FIRST_SYNCP_GROUP = 10;
+  localparam int NUM_SYNCP = 144;
+  localparam int SYNCP_COUNT_W = 8;
+  localparam int AGC_LEVEL_W = 5;  // L(P) of an 11-bit count
+
 endpackage

@@ -20,11 +20,15 @@ module nks_host_walk
     output logic                          busy,
     output logic                          done,
     output totals_t [       NUM_MAPS-1:0] result,
-    output logic    [USED_CARRIERS_W-1:0] used_carriers
+    output logic    [USED_CARRIERS_W-1:0] used_carriers,
+    output logic    [  SYNCP_COUNT_W-1:0] syncp_kept,     // K, first pass
+    output logic    [  SYNCP_COUNT_W-1:0] probe_usable    // U, first pass
 );
 
   localparam logic [TM_ADDR_W-1:0] LAST_GROUP = TM_ADDR_W'(TM_WORDS - 1);
   localparam int GROUP_SUM_W = 7;  // up to 8 x 12 bits
+  localparam logic [TM_ADDR_W-1:0] FIRST_SYNCP = TM_ADDR_W'(FIRST_SYNCP_GROUP);
+  localparam logic [TM_ADDR_W-1:0] LAST_SYNCP = TM_ADDR_W'(FIRST_SYNCP_GROUP + NUM_SYNCP - 1);
 
   // ---------------------------------------------------------------------------
   // ISSUE
@@ -88,6 +92,7 @@ module nks_host_walk
   logic             sum_walk_end;
   logic [MAP_W-1:0] sum_pass;
   logic [      7:0] sum_used;
+  logic             sum_syncp;  // group holds a SYNCP carrier, first pass
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,12 +101,14 @@ module nks_host_walk
       sum_walk_end <= 1'b0;
       sum_pass     <= '0;
       sum_used     <= '0;
+      sum_syncp    <= 1'b0;
     end else begin
       sum_valid    <= issue_fire;
       sum_pass_end <= issue_fire && group == LAST_GROUP;
       sum_walk_end <= issue_fire && issue_last;
       sum_pass     <= pass;
       sum_used     <= in_band & ~read_mask;
+      sum_syncp    <= issue_fire && pass == '0 && group >= FIRST_SYNCP && group <= LAST_SYNCP;
     end
   end
 
@@ -199,6 +206,33 @@ module nks_host_walk
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // SYNCP CARRIERS
+  // ---------------------------------------------------------------------------
+  // SYNCP carrier 8m is bit 0 of group m, and the first pass visits the groups
+  // in order, so a probe carrier is usable when the last two SYNCP carriers
+  // seen were kept as well.
+  logic       syncp_keep;
+  logic [1:0] keep_history;
+
+  assign syncp_keep = sum_syncp && sum_used[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_history <= '0;
+      syncp_kept   <= '0;
+      probe_usable <= '0;
+    end else if (start) begin
+      keep_history <= '0;
+      syncp_kept   <= '0;
+      probe_usable <= '0;
+    end else if (sum_syncp) begin
+      keep_history <= {keep_history[0], syncp_keep};
+      syncp_kept   <= syncp_kept + SYNCP_COUNT_W'(syncp_keep);
+      probe_usable <= probe_usable + SYNCP_COUNT_W'(syncp_keep && &keep_history);
+    end
+  end
+
   assign busy = issuing || sum_valid || add_valid || done;
 
   // ---------------------------------------------------------------------------
@@ -209,6 +243,10 @@ module nks_host_walk
 
   a_grant_only_on_request :
   assert property (@(posedge clk) disable iff (!rst_n) read_grant |-> read_valid);
+
+  a_syncp_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      syncp_kept <= SYNCP_COUNT_W'(NUM_SYNCP) && probe_usable <= syncp_kept);
 
   a_bits_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -363,6 +363,7 @@ module nks_top #(
 
   mask_groups_t                     mask_staged;
   logic [nks_preamble_pkg::NUM_SYNCP-1:0] syncp_keep;
+  logic [nks_pkg::SYNCP_LEVEL_W-1:0]      syncp_level;
 
   // The staged mask holds still from the build to the swap, because staging
   // writes are refused while a commit is pending.
@@ -454,6 +455,7 @@ module nks_top #(
       .period_built     (shaper_period_built),
       .shaper_idle      (shaper_idle),
       .mask_swap        (mask_swap),
+      .syncp_level      (syncp_level),
       .preamble_ready   (preamble_ready),
       .tme_cfg          (tme_cfg),
       .tme_region_enable(tme_region_enable),
@@ -1002,6 +1004,12 @@ module nks_top #(
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  // The host counts SYNCP carriers at the preamble's positions
+  if (nks_host_pkg::FIRST_SYNCP_GROUP != nks_preamble_pkg::FIRST_SYNCP_M ||
+      nks_host_pkg::NUM_SYNCP != nks_preamble_pkg::NUM_SYNCP) begin : g_syncp_mismatch
+    $error("SYNCP carriers of the host and the preamble differ");
+  end
+
   a_afe_half_duplex :
   assert property (@(posedge clk) disable iff (!rst_n_core) !(afe_tx_en && afe_rx_en));
 

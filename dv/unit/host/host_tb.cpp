@@ -168,6 +168,47 @@ int used_count(const MaskWords &mask, int band) {
   return used;
 }
 
+// Mask limits and AGC offset of a staged mask (interface chapter, "Tone maps,
+// mask and commits", and the receive chapter's AGC rule). SYNCP carrier 8m
+// for m = 10 to 153.
+constexpr int kFirstSyncp = 10;
+constexpr int kLastSyncp = 153;
+constexpr int kSyncpMin = 18;
+constexpr int kProbeFloor = 16;
+constexpr int kMinUsed = 128;
+
+bool syncp_kept(const MaskWords &mask, int m) { return m >= kFirstSyncp && m <= kLastSyncp && !(mask[m / 4] >> (8 * (m % 4)) & 1); }
+
+int syncp_count(const MaskWords &mask) {
+  int kept = 0;
+  for (int m = kFirstSyncp; m <= kLastSyncp; ++m) kept += syncp_kept(mask, m);
+  return kept;
+}
+
+int probe_usable(const MaskWords &mask) {
+  int usable = 0;
+  for (int m = kFirstSyncp + 2; m <= kLastSyncp; ++m) {
+    usable += syncp_kept(mask, m) && syncp_kept(mask, m - 1) && syncp_kept(mask, m - 2);
+  }
+  return usable;
+}
+
+int agc_level(int power) {
+  if (power < 2) return 0;
+  int b = 0;
+  while ((power >> (b + 1)) != 0) ++b;
+  return 2 * b + (power >> (b - 1) & 1);
+}
+
+int syncp_offset(const MaskWords &mask, int band) {
+  const int excess = agc_level(used_count(mask, band)) - agc_level(8 * syncp_count(mask)) - 1;
+  return std::min(15, std::max(0, excess));
+}
+
+bool mask_refused(const MaskWords &mask, int band) {
+  return used_count(mask, band) < kMinUsed || syncp_count(mask) < kSyncpMin || probe_usable(mask) < kProbeFloor;
+}
+
 // MAP_INFO_A of a map under a mask and band, from the modulation chapter
 uint32_t count_map_info_a(const MapWords &map, const MaskWords &mask, int band) {
   uint32_t bits = 0;
@@ -632,17 +673,21 @@ bool commit_mask(Harness &h, MapState &model) {
   h.write_ok(0x000C, 0x1ff);
   b.check(h.write(0x0300, 0x100, 0xf, true, true) == kOkay, "TM_COMMIT write refused");
   const uint64_t latency = commit_latency(h);
-  const bool expect_refused = used_count(model.mask_staged, model.band_staged) < 128;
+  const bool expect_refused = mask_refused(model.mask_staged, model.band_staged);
   b.check(latency == (expect_refused ? kMaskRefuseCycles : kMaskCommitCycles),
           "mask commit interrupt " + std::to_string(latency) + " cycles after the write");
   const uint32_t commit = h.wait_commit();
   const uint32_t irq = h.read_ok(0x000C);
   const bool refused = commit >> 30 & 1;
-  b.check(refused == expect_refused, "mask commit with " +
-                                          std::to_string(used_count(model.mask_staged, model.band_staged)) +
-                                          " used carriers, refused " + std::to_string(refused));
+  b.check(refused == expect_refused,
+          "mask commit with " + std::to_string(used_count(model.mask_staged, model.band_staged)) + " used, " +
+              std::to_string(syncp_count(model.mask_staged)) + " SYNCP and " +
+              std::to_string(probe_usable(model.mask_staged)) + " probe carriers, refused " + std::to_string(refused));
   b.check((irq & 0x18) == (refused ? 0x10u : 0x08u), "mask commit interrupt causes " + hex(irq));
   if (!refused) {
+    const int offset = syncp_offset(model.mask_staged, model.band_staged);
+    b.check(h.dut().syncp_level == offset, "syncp_level " + std::to_string(h.dut().syncp_level) +
+                                                " after a mask commit, expected " + std::to_string(offset));
     model.mask = model.mask_staged;
     model.band = model.band_staged;
     for (int n = 0; n < kMaps; ++n) {
@@ -668,12 +713,17 @@ MaskWords random_mask(Bench &b) {
   return mask;
 }
 
-// Mask that leaves exactly `keep` used carriers in the band
+// Mask that leaves exactly `keep` used carriers in the band, a run of 20
+// SYNCP carriers among them, so the SYNCP limits hold
 MaskWords mask_keeping(Bench &b, int band, int keep) {
   std::vector<int> in_band;
   const int last = band ? kLast50 : kLast30;
-  for (int c = kFirstCarrier; c <= last; ++c) in_band.push_back(c);
+  const int run = int(b.uniform(kFirstSyncp, kLastSyncp - 19));
+  for (int c = kFirstCarrier; c <= last; ++c) {
+    if (c % 8 != 0 || c / 8 < run || c / 8 >= run + 20) in_band.push_back(c);
+  }
   std::shuffle(in_band.begin(), in_band.end(), b.rng());
+  for (int m = run; m < run + 20; ++m) in_band.insert(in_band.begin(), 8 * m);
   MaskWords mask{};
   for (int w = 0; w < kMaskWords; ++w) mask[w] = b.uniform(0, 0xffffffffu);
   for (size_t i = 0; i < in_band.size(); ++i) {
@@ -1461,7 +1511,7 @@ void test_busy(Harness &h) {
         model.info_b[n] = (cfg & 0x1fff0003) | 0x80000000u;
       }
     } else {
-      b.check(mask_commit && used_count(model.mask_staged, model.band_staged) < 128, "commit refused");
+      b.check(mask_commit && mask_refused(model.mask_staged, model.band_staged), "commit refused");
     }
     outstanding = false;
     h.set_hook(nullptr);
@@ -1796,6 +1846,7 @@ void test_preamble(Harness &h) {
   uint32_t used_before = 0;
   MaskWords built_mask{};
   bool mask_moved = false;
+  int swap_level = -1;
   auto staged_now = [&] {
     MaskWords words{};
     for (int w = 0; w < kMaskWords; ++w) words[w] = d.mask_staged[w];
@@ -1817,6 +1868,7 @@ void test_preamble(Harness &h) {
     if (d.mask_swap) {
       ++swaps;
       swap_cycle = b.cycle();
+      swap_level = d.syncp_level;
       b.check(d.period_built && d.shaper_idle && !d.tx_in_flight && !d.rx_in_flight, "mask_swap while held");
     }
     if (d.table_used != used_before) {
@@ -1831,7 +1883,9 @@ void test_preamble(Harness &h) {
     const int blocker = round % 5;
     MaskWords mask = random_mask(b);
     const int band = int(b.uniform(0, 1));
-    if (used_count(mask, band) == used_count(model.mask, model.band)) mask[10] ^= 1u;
+    while (mask_refused(mask, band)) mask = random_mask(b);
+    // Carrier 321, which is no SYNCP carrier
+    if (used_count(mask, band) == used_count(model.mask, model.band)) mask[10] ^= 1u << 1;
     write_mask(h, model, mask, band);
     build_delay = blocker == 1 ? 6000 : int(b.uniform(0, 2000));
     d.shaper_idle = blocker != 2;
@@ -1863,6 +1917,9 @@ void test_preamble(Harness &h) {
     h.tick();
     b.check(builds == 1 && swaps == 1, "mask_swap pulses " + std::to_string(swaps));
     b.check(!mask_moved, "mask_staged changed between period_build and mask_swap");
+    b.check(swap_level == syncp_offset(model.mask_staged, model.band_staged),
+            "syncp_level " + std::to_string(swap_level) + " at mask_swap, expected " +
+                std::to_string(syncp_offset(model.mask_staged, model.band_staged)));
     b.check(used_change_cycle == swap_cycle + 1, "committed mask visible in cycle " + std::to_string(used_change_cycle) +
                                                      ", mask_swap in " + std::to_string(swap_cycle));
     if (blocker == 1) b.check(swap_cycle >= build_cycle + 6000, "mask commit before its period was built");
@@ -1885,6 +1942,80 @@ void test_preamble(Harness &h) {
   }
   h.set_hook(nullptr);
   check_committed(h, model);
+}
+
+// MASK LIMITS
+// Masks at the edges of the SYNCP and probe limits, each refused or accepted
+// as the interface chapter says, and the AGC offset of accepted masks against
+// the receive chapter's arithmetic. Carriers other than SYNCP carriers stay
+// used, except where a case notches them to move the offset.
+MaskWords syncp_mask(const std::vector<std::pair<int, int>> &runs) {
+  MaskWords mask{};
+  for (int m = kFirstSyncp; m <= kLastSyncp; ++m) mask[m / 4] |= 1u << (8 * (m % 4));
+  for (const auto &run : runs) {
+    for (int m = run.first; m < run.first + run.second; ++m) mask[m / 4] &= ~(1u << (8 * (m % 4)));
+  }
+  return mask;
+}
+
+void test_limits(Harness &h) {
+  Bench &b = h.bench();
+  MapState model;
+  struct Case {
+    std::string name;
+    std::vector<std::pair<int, int>> runs;  // first m and length of each kept SYNCP run
+    int kept;
+    int usable;
+  };
+  const int start = int(b.uniform(kFirstSyncp, 100));
+  const std::vector<Case> cases = {
+      {"K 17 in one run", {{start, 17}}, 17, 15},
+      {"K 18 in one run", {{start, 18}}, 18, 16},
+      {"K 18, U 15", {{start, 17}, {start + 30, 1}}, 18, 15},
+      {"K 19, U 15", {{start, 16}, {start + 30, 3}}, 19, 15},
+      {"K 20, U 16", {{start, 16}, {start + 30, 4}}, 20, 16},
+      {"K 17, split", {{start, 9}, {start + 20, 8}}, 17, 13},
+      {"every SYNCP carrier", {{kFirstSyncp, kLastSyncp - kFirstSyncp + 1}}, 144, 142},
+  };
+  for (const Case &test_case : cases) {
+    for (int band = 0; band < 2; ++band) {
+      const MaskWords mask = syncp_mask(test_case.runs);
+      b.check(syncp_count(mask) == test_case.kept && probe_usable(mask) == test_case.usable,
+              "case " + test_case.name + " builds K " + std::to_string(syncp_count(mask)) + " U " +
+                  std::to_string(probe_usable(mask)));
+      write_mask(h, model, mask, band);
+      const bool accepted = commit_mask(h, model);
+      const bool expect = test_case.kept >= kSyncpMin && test_case.usable >= kProbeFloor;
+      b.check(accepted == expect, "mask " + test_case.name + " band " + std::to_string(band) + ", accepted " +
+                                      std::to_string(accepted));
+    }
+  }
+
+  // Offsets from 0 to the largest a kept SYNCP limit allows, with payload
+  // carriers notched in steps so both levels move
+  std::vector<int> offsets;
+  for (int round = 0; round < 24; ++round) {
+    const int band = round % 2;
+    const int length = round < 2 ? kSyncpMin : round < 4 ? 144 : int(b.uniform(kSyncpMin, 144));
+    const int first = int(b.uniform(kFirstSyncp, kLastSyncp + 1 - length));
+    MaskWords mask = syncp_mask({{first, length}});
+    const double density = round < 4 ? 0.0 : (round / 2) % 4 * 0.3;
+    for (int c = 0; c < kCarriers; ++c) {
+      if (c % 8 != 0 && b.chance(density)) mask[c / 32] |= 1u << (c % 32);
+    }
+    write_mask(h, model, mask, band);
+    if (commit_mask(h, model)) offsets.push_back(syncp_offset(mask, band));
+  }
+  b.check(offsets.size() >= 16, "too few accepted masks for the offset check");
+  b.check(*std::max_element(offsets.begin(), offsets.end()) >= 4 &&
+              *std::min_element(offsets.begin(), offsets.end()) == 0,
+          "offsets checked do not reach both 0 and 4");
+
+  // A refused commit leaves the committed mask
+  write_mask(h, model, syncp_mask({{start, 17}}), 1);
+  b.check(!commit_mask(h, model), "K 17 accepted");
+  check_committed(h, model);
+  b.check(model.mask_info() == h.read_ok(0x030C), "MASK_INFO after a refused commit");
 }
 
 // RECEIVE FRAME IN FLIGHT
@@ -2351,7 +2482,9 @@ void test_tme(Harness &h) {
     std::array<int, tme::kRegions> sequence_before{};
     for (int r = 0; r < tme::kRegions; ++r) sequence_before[r] = side.sequence(r);
     MaskWords mask = random_mask(b);
-    write_mask(h, model, mask, int(b.uniform(0, 1)));
+    const int band = int(b.uniform(0, 1));
+    while (mask_refused(mask, band)) mask = random_mask(b);
+    write_mask(h, model, mask, band);
     h.write_ok(0x000C, 0x7ff);
     h.write_ok(0x0300, 0x100);
     h.wait_commit();
@@ -2415,6 +2548,8 @@ int main(int argc, char **argv) {
     test_preamble(h);
   } else if (mode == "flight") {
     test_flight(h);
+  } else if (mode == "limits") {
+    test_limits(h);
   } else if (mode == "tme") {
     test_tme(h);
   } else {

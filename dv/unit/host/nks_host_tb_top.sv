@@ -151,6 +151,7 @@ module nks_host_tb_top
     input  logic          period_built,
     input  logic          shaper_idle,
     output logic          mask_swap,
+    output logic [   3:0] syncp_level,
     input  logic          preamble_ready,
 
     // Receive frame in flight, ORed with rx_in_flight
@@ -352,6 +353,7 @@ module nks_host_tb_top
       .period_built     (period_built),
       .shaper_idle      (shaper_idle),
       .mask_swap        (mask_swap),
+      .syncp_level      (syncp_level),
       .preamble_ready   (preamble_ready),
       .tme_cfg          (tme_cfg),
       .tme_region_enable(tme_region_enable),

@@ -71,6 +71,13 @@ host_flight_CPP := dv/unit/host/host_tb.cpp
 host_flight_MODEL := yes
 host_flight_RUNS := "+mode=flight +seed=1" "+mode=flight +seed=2"
 
+UNIT_TESTS += host_limits
+host_limits_TOP := nks_host_tb_top
+host_limits_F   := $(HOST_F)
+host_limits_CPP := dv/unit/host/host_tb.cpp
+host_limits_MODEL := yes
+host_limits_RUNS := "+mode=limits +seed=1" "+mode=limits +seed=2"
+
 UNIT_TESTS += host_tme
 host_tme_TOP := nks_host_tb_top
 host_tme_F   := $(HOST_F)
