@@ -218,6 +218,11 @@ Fields not listed read as 0 and ignore writes.
      - 0x0
      - [15:0] received frames whose payload symbols were dropped at the
        frame end because their frame information never came, saturating
+   * - 0x0044
+     - ``VERSION``
+     - RO
+     - 0x100
+     - Release of the block: [15:8] major, [7:0] minor. This release is 1.0.
    * - 0x0100
      - ``RIFS``
      - RW

@@ -20,6 +20,7 @@
 #define NKS_FC_FAIL_COUNT       0x0038u
 #define NKS_PB_LEN_ERR_COUNT    0x003Cu
 #define NKS_ORPHAN_COUNT        0x0040u
+#define NKS_VERSION             0x0044u
 #define NKS_RIFS                0x0100u
 #define NKS_CIFS                0x0104u
 #define NKS_EIFS                0x0108u
@@ -54,6 +55,9 @@
 #define NKS_MASK_STAGE(w)       (0x1400u + 4u * (uint32_t)(w))
 
 #define NKS_ID_VALUE            0x4E4B5301u
+#define NKS_VERSION_VALUE       0x00000100u
+#define NKS_VERSION_MAJOR(v)    (((v) >> 8) & 0xFFu)
+#define NKS_VERSION_MINOR(v)    ((v) & 0xFFu)
 #define NKS_TM_STAGE_WORDS      256u
 #define NKS_MASK_STAGE_WORDS    64u
 #define NKS_NUM_MAPS            16u

@@ -21,6 +21,7 @@ package nks_host_pkg;
   localparam logic [15:0] ADDR_FC_FAIL_COUNT = 16'h0038;
   localparam logic [15:0] ADDR_PB_LEN_ERR_COUNT = 16'h003C;
   localparam logic [15:0] ADDR_ORPHAN_COUNT = 16'h0040;
+  localparam logic [15:0] ADDR_VERSION = 16'h0044;
   localparam logic [15:0] ADDR_RIFS = 16'h0100;
   localparam logic [15:0] ADDR_CIFS = 16'h0104;
   localparam logic [15:0] ADDR_EIFS = 16'h0108;
@@ -59,6 +60,7 @@ package nks_host_pkg;
   // RESET VALUES
   // ---------------------------------------------------------------------------
   localparam logic [31:0] BLOCK_ID = 32'h4E4B_5301;
+  localparam logic [31:0] RELEASE_VERSION = {16'd0, 8'd1, 8'd0};  // major, minor
   localparam logic [ITER_W-1:0] RESET_ITER_LIMIT = 5'd8;
   localparam logic RESET_EARLY_STOP = 1'b1;
   localparam logic [GI_W-1:0] RESET_ROBO_GI = 13'd756;

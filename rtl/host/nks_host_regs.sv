@@ -231,6 +231,7 @@ module nks_host_regs #(
         ADDR_FC_FAIL_COUNT:    value = fc_fail_count;
         ADDR_PB_LEN_ERR_COUNT: value = len_err_count;
         ADDR_ORPHAN_COUNT:     value[ORPHAN_COUNT_W-1:0] = orphan_count;
+        ADDR_VERSION:          value = RELEASE_VERSION;
         ADDR_RIFS:             value[19:0] = rifs;
         ADDR_CIFS:             value[19:0] = cifs;
         ADDR_EIFS:             value[23:0] = eifs;

@@ -83,6 +83,8 @@ std::vector<Reg> register_map() {
       {0x0038, "FC_FAIL_COUNT", Access::ro, 0, 0xffffffffu},
       {0x003C, "PB_LEN_ERR_COUNT", Access::ro, 0, 0xffffffffu},
       {0x0040, "ORPHAN_COUNT", Access::ro, 0, 0xffff},
+      // Release 1.0: major in bits 15:8, minor in bits 7:0
+      {0x0044, "VERSION", Access::ro, 0x0100, 0xffffffffu},
       {0x0100, "RIFS", Access::rw, 36000, 0xfffff},
       {0x0104, "CIFS", Access::rw, 40000, 0xfffff},
       {0x0108, "EIFS", Access::rw, 1168256, 0xffffff},
@@ -820,6 +822,11 @@ void test_registers(Harness &h) {
 
   // The estimator's clear after reset ends first, about 4,100 cycles in
   h.ticks(4200);
+
+  // Release 1.0, and a write of every byte is refused and changes nothing
+  b.check(h.read_ok(0x0044) == 0x0100, "VERSION does not read release 1.0");
+  b.check(h.write(0x0044, 0xffffffffu) == kSlverr, "VERSION write not refused");
+  b.check(h.read_ok(0x0044) == 0x0100, "VERSION changed by a write");
 
   // Reset values over the whole decoded range, unmapped words read 0 with SLVERR
   std::vector<const Reg *> by_word(0x1800 / 4, nullptr);
