@@ -49,8 +49,10 @@ Port                  Dir    Type                  Use
 ``cfg``               out    ``host_cfg_t``        register settings for the other units
 ``tm_table``          out    ``tm_table_t``        committed slot, totals, rate and GI of
                                                    every map, used carriers and band
-``lfsr_load``         out    logic                 pulse, ``LFSR_SEED`` written
-``abort_valid``       out    logic                 pulse, ``TX_ABORT`` written with byte 0
+``lfsr_load``         out    logic                 pulse in the cycle after ``LFSR_SEED`` is
+                                                   written
+``abort_valid``       out    logic                 pulse in the cycle after ``TX_ABORT`` is
+                                                   written with byte 0
 ``abort_tag``         out    8 bits                its frame tag
 ``cae_status``        in     ``cae_status_t``      line timer and queue state for ``STATUS``,
                                                    ``TX_QUEUE`` and ``LINE_PERIOD``
@@ -198,9 +200,18 @@ the old maps, and the commit waits in its last state until a cycle with
 also needs ``period_built`` and ``shaper_idle`` high in that cycle. It takes
 effect in that cycle, and for a mask commit ``mask_swap`` is high in it, so
 the shaper and the synchronizer swap their period copies at the same clock
-edge that loads the new mask, band and totals. The query hold is set by
-``map_query_req.valid`` and cleared by ``rx_in_flight``, so no commit comes
-between a query and its frame.
+edge that loads the new mask, band and totals. The query hold is set in
+the cycle after ``map_query_req.valid`` and cleared by ``rx_in_flight``, so no
+commit comes between a query and its frame. A query in the very cycle in
+which a commit takes effect is answered with the slot, totals and used
+carriers that the commit loads, so the frame still sees one state throughout.
+The query therefore does not enter the commit decision, and ``mask_swap`` is
+decoded from the commit's own wait register, the query hold and the four
+inputs ``tx_in_flight``, ``rx_in_flight``, ``period_built`` and
+``shaper_idle``. These four must reach ``mask_swap`` in the same cycle,
+because the swap must come in the cycle in which the decision sees them
+low. ``make test-host_hold`` queries in the cycle of a held commit's
+release and checks the answer against the new state.
 
 ``period_build`` pulses in the cycle after a mask commit request is taken
 (``W+1`` in the table below). The staged mask cannot change while the commit
@@ -310,9 +321,10 @@ are otherwise unchanged. The transmit bit path checks body lengths and sends
 its ``pb_len_error`` pulse through ``events``.
 
 The record merge takes whole records from the receive back end's FC queue and
-from the channel-access engine's TX status stream. A source keeps the output
-from the first word of a record to its ``tlast``, and between records the
-sources alternate when both wait. A word offered to the output slice and not
+from the channel-access engine's TX status stream. Each source enters through
+its own two-entry slice, so neither ``tready`` depends on a ``tvalid`` in the
+same cycle. A source keeps the output from the first word of a record to its
+``tlast``, and between records the sources alternate when both wait. A word offered to the output slice and not
 yet taken keeps its source. ``tuser`` is always 0.
 
 Tone-map estimator registers

@@ -424,6 +424,8 @@ module nks_host_maps #(
   logic                                walk_done;
   totals_t       [       NUM_MAPS-1:0] walk_result;
   logic          [USED_CARRIERS_W-1:0] walk_used;
+  logic                                wait_map;  // walk done, waiting to take effect
+  logic                                wait_mask;
   logic          [  SYNCP_COUNT_W-1:0] walk_syncp_kept;
   logic          [  SYNCP_COUNT_W-1:0] walk_probe_usable;
   logic                                mask_bad;
@@ -444,18 +446,24 @@ module nks_host_maps #(
 
   // A mask commit also waits for the preamble period of its mask and for the
   // shaper to fall silent, so the shaper and the synchronizer swap copies
-  // between frames.
-  assign frames_idle = !tx_in_flight && !rx_in_flight && !query_hold && !map_query_req.valid;
+  // between frames. A query holds commits from the next cycle on, and one that
+  // meets a commit is answered with the new state (MAP QUERY), so no path runs
+  // from the query to mask_swap.
+  assign frames_idle = !tx_in_flight && !rx_in_flight && !query_hold;
   assign walk_start = commit_state == COMMIT_START && !clearing;
-  assign apply = commit_state == COMMIT_WAIT && frames_idle &&
-      (pending_kind == COMMIT_MAP || (period_built && shaper_idle));
-  assign mask_swap = apply && pending_kind == COMMIT_MASK;
+  assign apply = frames_idle && (wait_map || (wait_mask && period_built && shaper_idle));
+
+  // The swap has its own gates, apart from the wide enable of the committed state
+  assign mask_swap = wait_mask && !query_hold && !tx_in_flight && !rx_in_flight && period_built &&
+      shaper_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_state   <= COMMIT_IDLE;
       pending_kind   <= COMMIT_MAP;
       pending_map    <= '0;
+      wait_map       <= 1'b0;
+      wait_mask      <= 1'b0;
       commit_done    <= 1'b0;
       commit_refused <= 1'b0;
       last_refused   <= 1'b0;
@@ -489,12 +497,16 @@ module nks_host_maps #(
               last_refused   <= 1'b1;
             end else begin
               commit_state <= COMMIT_WAIT;
+              wait_map     <= pending_kind == COMMIT_MAP;
+              wait_mask    <= pending_kind == COMMIT_MASK;
             end
           end
         end
         COMMIT_WAIT: begin
           if (apply) begin
             commit_state <= COMMIT_IDLE;
+            wait_map     <= 1'b0;
+            wait_mask    <= 1'b0;
             commit_done  <= 1'b1;
           end
         end
@@ -647,15 +659,29 @@ module nks_host_maps #(
   // ---------------------------------------------------------------------------
   // MAP QUERY
   // ---------------------------------------------------------------------------
+  // A query in the cycle in which a commit takes effect is answered from the
+  // state that the commit loads, and its hold keeps later commits off.
+  logic query_new_map;
+  logic query_new_mask;
+
+  assign query_new_map  = apply && wait_map && pending_map == map_query_req.map;
+  assign query_new_mask = apply && wait_mask;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_query_rsp <= '0;
     end else begin
       map_query_rsp.valid <= map_query_req.valid && !map_query_rsp.valid;
       if (map_query_req.valid) begin
-        map_query_rsp.slot          <= slot_of_map[map_query_req.map];
-        map_query_rsp.bits_per_sym  <= map_totals[map_query_req.map].bits_per_sym;
-        map_query_rsp.used_carriers <= used_committed;
+        map_query_rsp.slot <= query_new_map ? staging_slot : slot_of_map[map_query_req.map];
+        if (query_new_map) begin
+          map_query_rsp.bits_per_sym <= walk_result[0].bits_per_sym;
+        end else if (query_new_mask) begin
+          map_query_rsp.bits_per_sym <= walk_result[map_query_req.map].bits_per_sym;
+        end else begin
+          map_query_rsp.bits_per_sym <= map_totals[map_query_req.map].bits_per_sym;
+        end
+        map_query_rsp.used_carriers <= query_new_mask ? walk_used : used_committed;
       end
     end
   end
@@ -697,6 +723,11 @@ module nks_host_maps #(
   assert property (@(posedge clk) disable iff (!rst_n) commit_state == COMMIT_WAIT |=> $stable(
       syncp_level
   ));
+
+  a_wait_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wait_map || wait_mask) == (commit_state == COMMIT_WAIT) && !(wait_map && wait_mask) &&
+      (wait_mask -> pending_kind == COMMIT_MASK));
 
   a_commit_request_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !commit_pending);

@@ -570,10 +570,19 @@ module nks_host_regs #(
     end
   end
 
-  // Pulses of a write
-  assign lfsr_load        = write_ok && write_word == ADDR_LFSR_SEED;
-  assign abort_valid      = write_ok && write_word == ADDR_TX_ABORT && w_strb[0];
-  assign abort_tag        = w_data[FRAME_ID_W-1:0];
+  // Pulses of a write, registered so that no input reaches them within the cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfsr_load   <= 1'b0;
+      abort_valid <= 1'b0;
+      abort_tag   <= '0;
+    end else begin
+      lfsr_load   <= write_ok && write_word == ADDR_LFSR_SEED;
+      abort_valid <= write_ok && write_word == ADDR_TX_ABORT && w_strb[0];
+      abort_tag   <= w_data[FRAME_ID_W-1:0];
+    end
+  end
+
   assign commit_valid     = write_ok && write_word == ADDR_TM_COMMIT && w_strb != '0;
   assign commit_map       = merged[MAP_W-1:0];
   assign commit_kind      = commit_kind_e'(merged[8]);

@@ -21,6 +21,53 @@ module nks_host_rxfc #(
   import nks_pkg::*;
 
   // ---------------------------------------------------------------------------
+  // INPUT SLICES
+  // ---------------------------------------------------------------------------
+  // Each source enters through its own slice, so neither source's ready
+  // depends on a valid within the cycle.
+  axis_req_t fc_word;
+  axis_req_t status_word;
+  logic      fc_word_valid;
+  logic      status_word_valid;
+  logic      fc_word_ready;
+  logic      status_word_ready;
+  logic      fc_in_ready;
+  logic      status_in_ready;
+
+  nks_skid #(
+      .T(axis_req_t)
+  ) u_fc_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fc_req.tvalid),
+      .in_ready (fc_in_ready),
+      .in_data  (fc_req),
+      .out_valid(fc_word_valid),
+      .out_ready(fc_word_ready),
+      .out_data (fc_word)
+  );
+
+  nks_skid #(
+      .T(axis_req_t)
+  ) u_status_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (status_req.tvalid),
+      .in_ready (status_in_ready),
+      .in_data  (status_req),
+      .out_valid(status_word_valid),
+      .out_ready(status_word_ready),
+      .out_data (status_word)
+  );
+
+  always_comb begin
+    fc_rsp            = '0;
+    fc_rsp.tready     = rst_n && fc_in_ready;
+    status_rsp        = '0;
+    status_rsp.tready = rst_n && status_in_ready;
+  end
+
+  // ---------------------------------------------------------------------------
   // SOURCE CHOICE
   // ---------------------------------------------------------------------------
   // A source keeps the output from the first word of a record to its tlast.
@@ -39,20 +86,20 @@ module nks_host_rxfc #(
   always_comb begin
     if (locked || offered) begin
       pick_status = owner_status;
-    end else if (fc_req.tvalid && status_req.tvalid) begin
+    end else if (fc_word_valid && status_word_valid) begin
       pick_status = !last_status;
     end else begin
-      pick_status = status_req.tvalid;
+      pick_status = status_word_valid;
     end
   end
 
-  assign merge_valid = pick_status ? status_req.tvalid : fc_req.tvalid;
+  assign merge_valid = pick_status ? status_word_valid : fc_word_valid;
   assign merge_fire = merge_valid && merge_ready;
-  assign fc_rsp.tready = rst_n && merge_ready && !pick_status;
-  assign status_rsp.tready = rst_n && merge_ready && pick_status;
+  assign fc_word_ready = merge_ready && !pick_status;
+  assign status_word_ready = merge_ready && pick_status;
 
   always_comb begin
-    merge_data       = pick_status ? status_req : fc_req;
+    merge_data       = pick_status ? status_word : fc_word;
     merge_data.tuser = 1'b0;
   end
 
@@ -135,7 +182,7 @@ module nks_host_rxfc #(
   ));
 
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fc_rsp.tready && status_rsp.tready));
+  assert property (@(posedge clk) disable iff (!rst_n) !(fc_word_ready && status_word_ready));
 
   a_owner_kept :
   assert property (@(posedge clk) disable iff (!rst_n) locked |-> pick_status == owner_status);

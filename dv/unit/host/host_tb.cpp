@@ -1401,6 +1401,69 @@ void test_hold(Harness &h) {
     h.write_ok(0x000C, 0x1ff);
     check_committed(h, model);
   }
+
+  // A query in the very cycle in which a held commit takes effect is answered
+  // with the state that the commit loads, and holds the next commit off
+  for (int round = 0; round < 4; ++round) {
+    const bool mask_commit = round % 2 == 1;
+    const int n = int(b.uniform(0, kMaps - 1));
+    const int queried = round < 2 ? n : (n + 1 + int(b.uniform(0, kMaps - 2))) % kMaps;
+    uint32_t cfg = 0;
+    if (mask_commit) {
+      const int band = int(b.uniform(0, 1));
+      write_mask(h, model, mask_keeping(b, band, int(b.uniform(300, 1100))), band);
+    } else {
+      write_stage(h, model, random_map(b, true));
+      cfg = uint32_t(b.uniform(0, 2)) | uint32_t(b.uniform(kMinGi, kMaxGi)) << 16;
+      h.write_ok(0x0304, cfg);
+    }
+    d.tx_in_flight = 1;
+    h.write_ok(0x0300, mask_commit ? 0x100u : uint32_t(n));
+    h.ticks(4500);
+    b.check(d.commit_pending, "held commit ended");
+    d.tx_in_flight = 0;
+    d.query_valid = 1;
+    d.query_map = queried;
+    h.tick();
+    d.query_valid = 0;
+    d.eval();
+    b.check(d.query_rsp_valid, "query in the commit's cycle unanswered");
+    b.check(!d.commit_pending, "commit did not take effect in its first free cycle");
+    if (mask_commit) {
+      model.mask = model.mask_staged;
+      model.band = model.band_staged;
+      for (int m = 0; m < kMaps; ++m) {
+        model.info_a[m] = map_info_a(model.slot[model.slot_of_map[m]], model.mask, model.band);
+      }
+    } else {
+      const int old_slot = model.slot_of_map[n];
+      model.slot_of_map[n] = model.staging;
+      model.staging = old_slot;
+      model.info_a[n] = map_info_a(model.slot[model.slot_of_map[n]], model.mask, model.band);
+      model.info_b[n] = (cfg & 0x1fff0003) | 0x80000000u;
+    }
+    b.check(d.query_slot == model.slot_of_map[queried], "query slot in the commit's cycle");
+    b.check(d.query_bits == (model.info_a[queried] & 0x7fff), "query bits in the commit's cycle");
+    b.check(d.query_used == (model.mask_info() & 0x7ff), "query used carriers in the commit's cycle");
+
+    // The query holds a map commit off until its frame is reported
+    write_stage(h, model, random_map(b));
+    h.write_ok(0x0304, 756u << 16);
+    h.write_ok(0x0300, uint32_t(queried));
+    h.ticks(400);
+    b.check(d.commit_pending, "commit took effect between a query and its frame");
+    d.rx_in_flight = 1;
+    h.ticks(5);
+    d.rx_in_flight = 0;
+    const int old_slot = model.slot_of_map[queried];
+    model.slot_of_map[queried] = model.staging;
+    model.staging = old_slot;
+    model.info_a[queried] = map_info_a(model.slot[model.slot_of_map[queried]], model.mask, model.band);
+    model.info_b[queried] = (756u << 16) | 0x80000000u;
+    b.check(!(h.wait_commit() >> 30 & 1), "commit after the frame refused");
+    h.write_ok(0x000C, 0x7ff);
+    check_committed(h, model);
+  }
   check_read_ports(h, model);
 }
 
