@@ -409,13 +409,13 @@ after the pin rises, as the interface chapter states.
 Implementation
 --------------
 
-``make synth TOP=nks_host`` gave 36,483 cells, 7,494 of them registers, and
+``make synth TOP=nks_host`` gave 37,908 cells, 7,666 of them registers, and
 34 ``fakeram7_256x32`` macros, two for each slot, with ``BACKOFF_STATE`` and
 ``ORPHAN_COUNT`` in. By the synthesis estimate at the slow corner the unit
-meets 2,500 ps with 34 ps to spare. The latest path runs from
-``map_query_req.valid`` through the commit decision to
-``mask_swap``, which must be high in the cycle in which the commit takes
-effect. Most registers are the two notch masks, the per-map state, the
+meets 2,500 ps with 4 ps to spare, and the latest path runs from the held
+write address of the register port to ``LFSR_SEED``. The only path left from
+an input to an output is the one into ``mask_swap`` described under
+`Commits`_. Most registers are the two notch masks, the per-map state, the
 walk's 16 results and the estimator's settings. The equivalence proof
 (``make equiv TOP=nks_host``) and the layout were made for the unit with one
 macro a slot and have not been repeated.
@@ -426,7 +426,8 @@ as the coverage build of ``host_regs``, ``host_maps``, ``host_masks``,
 over all their runs (``make coverage-host_regs`` and the others, summed by
 ``scripts/coverage.py``), before ``nks_host_tme`` and the period handshake
 were added. The figure has not been measured again with ``host_preamble``,
-``host_flight`` and ``host_tme``.
+``host_flight``, ``host_tme`` and ``host_limits``, or since the mask limits
+and the registered query and merge were added.
 
 Readings of the interface chapter
 ---------------------------------
