@@ -42,10 +42,11 @@ module nks_host_maps #(
     input  logic                                            rx_in_flight,
 
     // Preamble period of the staged mask
-    output logic period_build,
-    input  logic period_built,
-    input  logic shaper_idle,
-    output logic mask_swap,
+    output logic                              period_build,
+    input  logic                              period_built,
+    input  logic                              shaper_idle,
+    output logic                              mask_swap,
+    output logic [nks_pkg::SYNCP_LEVEL_W-1:0] syncp_level,
 
     // Committed state
     output tm_table_t                                     tm_table,
@@ -423,6 +424,11 @@ module nks_host_maps #(
   logic                                walk_done;
   totals_t       [       NUM_MAPS-1:0] walk_result;
   logic          [USED_CARRIERS_W-1:0] walk_used;
+  logic                                wait_map;  // walk done, waiting to take effect
+  logic                                wait_mask;
+  logic          [  SYNCP_COUNT_W-1:0] walk_syncp_kept;
+  logic          [  SYNCP_COUNT_W-1:0] walk_probe_usable;
+  logic                                mask_bad;
   logic                                apply;
 
   assign stage_cfg_bad = stage_rate == 2'd3 || stage_gi < GI_W'(MIN_GI) || stage_gi > GI_W'(MAX_GI);
@@ -440,18 +446,24 @@ module nks_host_maps #(
 
   // A mask commit also waits for the preamble period of its mask and for the
   // shaper to fall silent, so the shaper and the synchronizer swap copies
-  // between frames.
-  assign frames_idle = !tx_in_flight && !rx_in_flight && !query_hold && !map_query_req.valid;
+  // between frames. A query holds commits from the next cycle on, and one that
+  // meets a commit is answered with the new state (MAP QUERY), so no path runs
+  // from the query to mask_swap.
+  assign frames_idle = !tx_in_flight && !rx_in_flight && !query_hold;
   assign walk_start = commit_state == COMMIT_START && !clearing;
-  assign apply = commit_state == COMMIT_WAIT && frames_idle &&
-      (pending_kind == COMMIT_MAP || (period_built && shaper_idle));
-  assign mask_swap = apply && pending_kind == COMMIT_MASK;
+  assign apply = frames_idle && (wait_map || (wait_mask && period_built && shaper_idle));
+
+  // The swap has its own gates, apart from the wide enable of the committed state
+  assign mask_swap = wait_mask && !query_hold && !tx_in_flight && !rx_in_flight && period_built &&
+      shaper_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_state   <= COMMIT_IDLE;
       pending_kind   <= COMMIT_MAP;
       pending_map    <= '0;
+      wait_map       <= 1'b0;
+      wait_mask      <= 1'b0;
       commit_done    <= 1'b0;
       commit_refused <= 1'b0;
       last_refused   <= 1'b0;
@@ -479,18 +491,22 @@ module nks_host_maps #(
         end
         COMMIT_WALK: begin
           if (walk_done) begin
-            if (pending_kind == COMMIT_MASK && walk_used < USED_CARRIERS_W'(MIN_USED_CARRIERS)) begin
+            if (pending_kind == COMMIT_MASK && mask_bad) begin
               commit_state   <= COMMIT_IDLE;
               commit_refused <= 1'b1;
               last_refused   <= 1'b1;
             end else begin
               commit_state <= COMMIT_WAIT;
+              wait_map     <= pending_kind == COMMIT_MAP;
+              wait_mask    <= pending_kind == COMMIT_MASK;
             end
           end
         end
         COMMIT_WAIT: begin
           if (apply) begin
             commit_state <= COMMIT_IDLE;
+            wait_map     <= 1'b0;
+            wait_mask    <= 1'b0;
             commit_done  <= 1'b1;
           end
         end
@@ -500,6 +516,53 @@ module nks_host_maps #(
   end
 
   assign commit_pending = commit_state != COMMIT_IDLE;
+
+  // ---------------------------------------------------------------------------
+  // MASK LIMITS AND AGC OFFSET
+  // ---------------------------------------------------------------------------
+  // The walk's counts are final when it ends. The offset is loaded then and
+  // held until the next mask walk ends, so it is still from the walk's end to
+  // the swap, which never comes earlier.
+  logic [  AGC_LEVEL_W-1:0] used_level;
+  logic [  AGC_LEVEL_W-1:0] syncp_agc_level;
+  logic [  AGC_LEVEL_W+1:0] level_excess;  // signed
+  logic [SYNCP_LEVEL_W-1:0] syncp_level_next;
+
+  function automatic logic [AGC_LEVEL_W-1:0] agc_level(logic [USED_CARRIERS_W-1:0] count);
+    logic [AGC_LEVEL_W-1:0] level;
+    level = '0;
+    for (int b = 1; b < USED_CARRIERS_W; b++) begin
+      if (count[b]) begin
+        level = AGC_LEVEL_W'(2 * b) + AGC_LEVEL_W'(count[b-1]);
+      end
+    end
+    return level;
+  endfunction
+
+  assign mask_bad = walk_used < USED_CARRIERS_W'(MIN_USED_CARRIERS) ||
+      walk_syncp_kept < SYNCP_COUNT_W'(SYNCP_MIN) || walk_probe_usable < SYNCP_COUNT_W'(PROBE_FLOOR);
+
+  assign used_level = agc_level(walk_used);
+  assign syncp_agc_level = agc_level({walk_syncp_kept, 3'b000});
+  assign level_excess = {2'b00, used_level} - {2'b00, syncp_agc_level} - 1'b1;
+
+  always_comb begin
+    if (level_excess[AGC_LEVEL_W+1]) begin
+      syncp_level_next = '0;
+    end else if (level_excess > (AGC_LEVEL_W + 2)'({SYNCP_LEVEL_W{1'b1}})) begin
+      syncp_level_next = '1;
+    end else begin
+      syncp_level_next = SYNCP_LEVEL_W'(level_excess);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      syncp_level <= '0;
+    end else if (commit_state == COMMIT_WALK && walk_done && pending_kind == COMMIT_MASK) begin
+      syncp_level <= syncp_level_next;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,7 +606,9 @@ module nks_host_maps #(
       .busy         (walk_busy),
       .done         (walk_done),
       .result       (walk_result),
-      .used_carriers(walk_used)
+      .used_carriers(walk_used),
+      .syncp_kept   (walk_syncp_kept),
+      .probe_usable (walk_probe_usable)
   );
 
   // ---------------------------------------------------------------------------
@@ -594,15 +659,29 @@ module nks_host_maps #(
   // ---------------------------------------------------------------------------
   // MAP QUERY
   // ---------------------------------------------------------------------------
+  // A query in the cycle in which a commit takes effect is answered from the
+  // state that the commit loads, and its hold keeps later commits off.
+  logic query_new_map;
+  logic query_new_mask;
+
+  assign query_new_map  = apply && wait_map && pending_map == map_query_req.map;
+  assign query_new_mask = apply && wait_mask;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_query_rsp <= '0;
     end else begin
       map_query_rsp.valid <= map_query_req.valid && !map_query_rsp.valid;
       if (map_query_req.valid) begin
-        map_query_rsp.slot          <= slot_of_map[map_query_req.map];
-        map_query_rsp.bits_per_sym  <= map_totals[map_query_req.map].bits_per_sym;
-        map_query_rsp.used_carriers <= used_committed;
+        map_query_rsp.slot <= query_new_map ? staging_slot : slot_of_map[map_query_req.map];
+        if (query_new_map) begin
+          map_query_rsp.bits_per_sym <= walk_result[0].bits_per_sym;
+        end else if (query_new_mask) begin
+          map_query_rsp.bits_per_sym <= walk_result[map_query_req.map].bits_per_sym;
+        end else begin
+          map_query_rsp.bits_per_sym <= map_totals[map_query_req.map].bits_per_sym;
+        end
+        map_query_rsp.used_carriers <= query_new_mask ? walk_used : used_committed;
       end
     end
   end
@@ -639,6 +718,16 @@ module nks_host_maps #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (tx_nm_req.valid && !tx_nm_exists |=> &tx_nm_rsp.mask) and
       (rx_nm_req.valid && !rx_nm_exists |=> &rx_nm_rsp.mask));
+
+  a_level_still_until_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_state == COMMIT_WAIT |=> $stable(
+      syncp_level
+  ));
+
+  a_wait_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wait_map || wait_mask) == (commit_state == COMMIT_WAIT) && !(wait_map && wait_mask) &&
+      (wait_mask -> pending_kind == COMMIT_MASK));
 
   a_commit_request_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !commit_pending);
