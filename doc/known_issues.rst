@@ -24,10 +24,9 @@ Receive synchronizer
 - Clock-offset estimate under tones: the estimate is off by up to 16,400 (980 ppm) under an off-grid tone as strong as the SYNCP and is then read as 0, so at 150 ppm ``make test-rx_sync_tone_sco`` fails with ``q`` 0 against 2,517, and errors under the 200 ppm limit (up to 3,886 at -10 dB, and 15% of the offset under an on-grid tone at 0 dB) reach the windows (``make sync-sco-study``, receive chapter). No rule of the chapter's form held 10 ppm in the study. Per-carrier phase turns held it without noise, but need a transform of every averaged period that the unit does not have, and no rule holds 10 ppm at 10 dB SNR.
 - Preambles under a tone and a clock offset: ``make sync-sco-study`` found no frame, or ``F`` more than 16 samples off, in 97 of 7,740 preambles of the synchronizer model, 94 of them at a clock offset. Under an on-grid tone as strong as the SYNCP at 150 ppm either way 31 of 288 were lost, and in ten such losses from a rerun with other seeds the detection was followed by a 3 dB gain step and no frame. The cause was not found, and no unit or top-level test but ``rx_sync_tone_sco`` combines a tone with a clock offset.
 - Correlation reference: ``make test-rx_sync_xcorr`` and ``make test-rx_sync_reference`` write and swap the reference only in the idle time before the first PPDU. At the top level the ``top_review_mask_*`` tests commit masks on both stations while idle and compare both synchronizers with a model whose reference follows each commit, but no run commits while a frame is close, where that model swaps some samples after the unit, when the host reads the commit done.
-- ``top_review_mask_blocks``: with the SYNCP carriers kept in alternate blocks of four, B's synchronizer and its model detect the frame after the first commit 61 samples before the reset mask's reference does, and establish no frame. By reasoning, this reference's correlation has sidelobes above the detection threshold near lags of 64 samples, where the blocks repeat, and the peak is taken only within ``PEAK_SPAN`` (8 samples) of detection. The interface chapter allows such a mask.
 - ``top_review_mask_sparse``: with 10 of the 144 SYNCP carriers kept the preamble carries 11.6 dB less power, so the gain set on it makes B's synchronizer and its model erase the FC symbol as an impulse, and the frame is lost. The interface chapter refuses only a mask that leaves fewer than 128 used carriers.
 - ``rx_sync_lost_fc``: with a burst after the frozen gain in every averaged period the first frame is lost for impulses, but the search that restarts within that frame's FC symbol establishes a frame there (detected at sample 13,041, ``M`` = 1), in the model and in the unit alike, so the next PPDU is not the only frame received. It was seen at this one seed and was not studied further.
-- Layout of ``nks_rx_sync``: the figures of ``nks_rx_sync`` in the physical design chapter come from the layout before the return to search on late SACK information and the fixed return after a failed frame (``RESUME_DELAY``) were added to its control, the count under the committed mask to its probe, and the gain rule after detection to its front. ``make synth TOP=nks_rx_sync`` meets 2,500 ps with them (13 ps to spare, 57,121 cells), but the unit was not laid out again.
+- Layout of ``nks_rx_sync``: the figures of ``nks_rx_sync`` in the physical design chapter come from the layout before the return to search on late SACK information and the fixed return after a failed frame (``RESUME_DELAY``) were added to its control, the count under the committed mask to its probe, the gain rule after detection and the masked preamble's target offset to its front, and the peak over the whole period and the split of the control into two modules. ``make synth TOP=nks_rx_sync`` meets 2,500 ps with them (30 ps to spare, 57,069 cells, receive chapter), but the unit was not laid out again.
 - PRS under a mask: the probe counts only the second differences whose three SYNCP carriers the committed mask keeps and needs at least ``PROBE_FLOOR`` (16) of them, so a mask that leaves fewer, such as the five kept pairs of ``top_review_mask_sparse``, reports no PRS and its station never loses a priority round, although the interface chapter allows such a mask (receive chapter, ``make sync-prs-figures``).
 - PRS probe and mask swap: ``rx_sync_prs_mask`` swaps the mask only before the priority slots and ``top_access_prs_mask`` commits it only at setup, so the rule that the probe takes the kept set active after the write of ``y[nd+512]`` is not tested with a swap near that sample, where the unit relies on the correlator's latency of 10 cycles (asserted).
 - PRS probe on a tone: a tone off the SYNCP grid passes the probe alone in about 71% of probe blocks under the reset mask and 58% at 36 usable carriers (``make sync-prs-figures``), because its leakage into the SYNCP bins has a linear phase that the second difference removes. Only detection, which a tone cannot make strong, keeps a tone from the probe, and a tone plus an impulse that make a detection in a listening slot were not tried.
@@ -46,6 +45,9 @@ Receive synchronizer
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
 - Active-copy writes: a write to the active reference copy in the four cycles in which a sample's taps are read reaches only the taps read after it, where the model writes between samples. Only the reset build writes the active copy, before detection is allowed and with the signs the copy already holds after reset. Found by reasoning, not tested.
+- Missed detection at -7 dB: with ``PEAK_SPAN`` of one period ``make sync-figures`` misses 18 of 100 frames, against 1 of 100 with a span of 8 samples, because a detection at the preamble's second aligned sample takes the peak 511 samples later on the main lobe of the next aligned sample, whose ``X`` sums two whole periods, and the weak rule then fails the frame (receive chapter, Verification). A span of 504 gave 1 of 100 but lost 1 of the 2,016 frames of ``make model-mask-sidelobes``.
+- Peak on a sidelobe after a detection on the ramp: when detection fires at the preamble's first aligned sample, where ``X`` holds little more than the 12 dB weaker ramp, a positive sidelobe of the next aligned sample inside ``PEAK_SPAN`` can read larger, and the frame is timed on that sidelobe or fails by the weak rule (receive chapter, Sidelobes of a masked reference). No mask of the mode product showed it (``make model-mask-sidelobes``), but masks that the commit accepts with sidelobes above about a quarter of the peak's ``X`` do: ``make sync-mask-edges`` established 50 of 2,544 frames more than 24 samples off at every ``K`` from 18 to 74, and ``rx_sync_level_ramp`` times its first frame 42 samples early with the unit equal to the model.
+- Masked preamble sensitivity: a mask that keeps ``K`` SYNCP carriers loses ``10 log(144 / K)`` dB of detection against noise of a fixed density, and at ``K`` = 18 the model found 36 of 64 frames with noise 5 dB below the reset mask's SYNCP (``make sync-mask-edges``). The commit limit ``SYNCP_MIN`` (18) does not bound this loss.
 - Area: the cross-correlation's sample ring is 6,156 flip-flops (1,795 um²), a quarter of the 7,013 um² that ``nks_rx_sync`` has outside its memories (``make synth TOP=nks_rx_sync``), because the platform's register files read too few bits a cycle for 128 taps.
 
 Channel estimator
@@ -76,6 +78,9 @@ Host interface
 
 - A commit inside a frame's preamble-to-FC window is run at the top level at one moment only, 2,000 samples after the preamble at the receiver's ADC, once as a map commit and once as a mask commit (``make test-top_errors_commit_in_flight``), and ``make test`` runs only the map commit.
 - The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
+- ``mask_swap`` still depends without a register on ``tx_in_flight``, ``rx_in_flight``, ``period_built`` and ``shaper_idle`` (one gate level), because the swap must come in the cycle in which the commit sees them low, and a registered swap would need the engine and the receive side to announce sizing and detection one cycle ahead.
+- ``syncp_level`` holds the staged mask's offset from the end of the commit's walk (``W+4101``), not from ``period_build`` (``W+1``), because the walk counts the carriers. The synchronizer loads it only at ``mask_swap``, which waits for the period build to end at ``W+4615``.
+- The carrier read of the estimator (``tme_rd_req``) leaves the host from one register with a fan-out of two, but ``make synth-paths`` times it at -594.5 ps into ``nks_tonemap_store``, whose read-address mux drives one net to 64 accumulator macros and ``s1_addr``. Only the store can register or replicate that net.
 
 Tone-map estimator
 ------------------
