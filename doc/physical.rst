@@ -255,14 +255,14 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_rx_back``
    * - ``nks_rx_sync``
-     - 55,143 / 71,543 (10 macros)
-     - 25,621 um² (15,374 in macros), 250.5 um square
-     - 310.3
-     - 15.6
-     - 648.5
-     - 5.1
+     - 57,069 / 74,531 (10 macros)
+     - 26,300 um² (15,374 in macros), 252.2 um square
+     - 248.7
+     - 24.0
+     - 653.2
+     - 9.5
      - 0
-     - ``make pnr TOP=nks_rx_sync``
+     - ``make pnr TOP=nks_rx_sync`` at ``b90a7a4``
    * - ``nks_demapper``
      - 27,686 / 30,314
      - 4,163 um², 103.0 um square
@@ -412,17 +412,22 @@ minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 ``nks_cae`` was laid out again on the RTL of commit ``bbe9d94``, after the
 split of the engine into ``nks_cae_head`` and ``nks_cae_timing``, and its
 routed netlist ended equivalent to that RTL.
-``nks_rx_sync`` was laid out again on its current RTL, with the window
-interpolator and the de-taper, and its routed netlist ended equivalent to it.
+``nks_rx_sync`` was laid out again on the RTL of commit ``b90a7a4``, with
+its control split into ``nks_rx_sync_detect`` and ``nks_rx_sync_frame`` and
+the peak taken over the whole period, and its routed netlist ended equivalent
+to it.
 ``nks_chest`` was laid out again on its current RTL, with the preamble
 preparation, and its routed netlist ended equivalent to it. ``nks_tonemap`` was laid out again with the
 power sums, which double its store to 64 register files, and its routed
 netlist ended equivalent to that RTL. ``nks_demapper`` and ``nks_tx_bits`` were
 laid out again on their current RTL, with the ROBO start search in
 ``nks_robo_search``, and both routed netlists ended equivalent to it. So were
-``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``. The synthesis
-estimate of the whole block at the slow corner was repeated on the RTL of
-commit ``cbfed74`` and is below.
+``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``.
+The layout of ``nks_host`` predates its registered tone-map reads and commit
+paths of commit ``b90a7a4``, and was not repeated.
+
+The synthesis estimate of the whole block at the slow corner, on the RTL of
+commit ``b90a7a4``, is below.
 
 .. list-table::
    :header-rows: 1
@@ -431,35 +436,31 @@ commit ``cbfed74`` and is below.
    * - Build
      - Setup, slow (ps)
      - Make target
-   * - ``nks_top``, 484,649 cells, 100,021 registers, 168,627 um²
-     - 67
+   * - ``nks_top``, 487,547 cells, 100,894 registers, 169,147 um²
+     - 106
      - ``make synth TOP=nks_top``
 
-The latest path of ``nks_top`` now runs in the demapper's LLR pipeline
-(``nks_demapper_llr``), from ``s4_factor`` into the weighted metric
-``s5_weighted``. The synthesis of ``nks_demapper`` alone meets the period
-with 61 ps to spare. In the synthesis of ``nks_host`` (15 ps to spare) the latest path
-runs from ``map_query_req`` to ``mask_swap``, a port-to-port path through
-the commit decision.
+The latest path of ``nks_top`` in that estimate runs in the synchronizer's
+averager (``nks_rx_sync_average``), from ``numerator[0]`` to
+``numerator[39]``.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
 
-The whole block has no layout, so a path that leaves one unit and ends in
-another has been timed only in synthesis. ``make synth-paths`` reads the
-netlist of ``make synth TOP=nks_top`` and times, for each unit instance of
-the top, every path that starts in it, at the constraints' period and
-uncertainty. It lists the worst paths whose endpoint lies in another unit,
-one a pair of register buses. The reset synchronizer is left out, because it
-drives every clear of the block.
+``make synth-paths`` reads the netlist of ``make synth TOP=nks_top`` and
+times, for each unit instance of the top, every path that starts in it, at the
+constraints' period and uncertainty. It lists the worst paths whose endpoint
+lies in another unit, one a pair of register buses. The reset synchronizer is
+left out, because it drives every clear of the block.
 
-This timing is not the estimate behind the 67 ps above. It takes wire loads
+This timing is not the estimate behind the 106 ps above. It takes wire loads
 from the fan-out and the block's area, with no buffer on a wide or long net,
-which the estimate does count. On the same netlist it reads 2,291 endpoints
-below zero, inside units as well as between them, the worst at -1,246 ps on
-the read enables of the tone-map store. Its figures therefore rank the paths
-and show where a net is wide or long, but they are not the slack a layout
-would give.
+which the estimate does count. On the netlist of commit ``b90a7a4`` it reads
+783 endpoints below zero on paths that start in a unit, inside units as well
+as between them, and a worst slack of -1,205 ps over the whole netlist. Its
+figures therefore rank the paths and show where a net is wide or long, but
+they are not the slack of a layout. The paths between units are timed after
+routing in the layout of the whole block below.
 
 .. list-table::
    :header-rows: 1
@@ -471,74 +472,71 @@ would give.
      - From, to
      - Start
      - End
-   * - -629.8
+   * - -612.8
      - 6
      - 65
      - ``u_host`` to ``u_tonemap``
      - ``u_tme.tme_rd_req[12]``
      - ``u_store.s1_addr``
-   * - -248.1
+   * - -231.2
      - 6
      - 65
      - ``u_host`` to ``u_tonemap``
      - ``u_tme.tme_rd_req[12]``
      - ``raddr_in`` of the accumulator register files
-   * - -19.0
-     - 39
-     - 20
+   * - 103.6
+     - 36
+     - 32
      - ``u_host`` to ``u_cae``
      - ``u_regs.rifs``
      - ``u_medium.vcs_count``
-   * - -17.5
-     - 41
-     - 32
-     - ``u_chest`` to ``u_demapper``
-     - ``u_output.u_tok_fifo.out_data``
-     - ``u_llr.s1_prod_i``
-   * - 1.8
-     - 43
-     - 26
-     - ``u_host`` to ``u_tonemap``
-     - ``u_tme.average_log2``
-     - ``rd_rsp``
-   * - 13.5
-     - 42
-     - 32
+   * - 130.2
+     - 39
+     - 24
      - ``u_chest`` to ``u_demapper``
      - ``u_output.u_tok_fifo.out_data``
      - ``u_llr.s1_prod_q``
-   * - 56.4
+   * - 133.7
      - 42
+     - 24
+     - ``u_chest`` to ``u_demapper``
+     - ``u_output.u_tok_fifo.out_data``
+     - ``u_llr.s1_prod_i``
+   * - 154.3
      - 26
+     - 39
+     - ``u_mapper`` to ``u_host``
+     - ``bin``
+     - ``addr_in`` of the RAM ``u_maps.g_slot[16].u_rx_ram``
+   * - 161.8
+     - 27
+     - 39
+     - ``u_mapper`` to ``u_host``
+     - ``bin``
+     - ``addr_in`` of the RAM ``u_maps.g_slot[16].u_ram``
+   * - 172.0
+     - 42
+     - 27
+     - ``u_host`` to ``u_tonemap``
+     - ``u_tme.average_log2``
+     - ``rd_rsp``
+   * - 236.1
+     - 42
+     - 27
      - ``u_host`` to ``u_tonemap``
      - ``u_tme.average_log2``
      - ``u_scan.carriers``
-   * - 120.9
-     - 37
-     - 20
-     - ``u_rx_back`` to ``u_cae``
-     - ``u_fc.frame_tok``
-     - ``u_medium.vcs_product``
-   * - 160.3
-     - 22
-     - 79
-     - ``u_cae`` to ``u_mapper``
-     - ``u_queue.read_ptr``
-     - ``acc``
-   * - 208.8
-     - 21
-     - 79
-     - ``u_cae`` to ``u_mapper``
-     - ``u_queue.read_ptr``
-     - ``acc_count``
+   * - 263.3
+     - 28
+     - 39
+     - ``u_mapper`` to ``u_host``
+     - ``bin``
+     - ``u_maps.u_walk.group``
 
-The first two paths are six cells long, and nearly all their delay lies on
-one inverter that drives the tone-map store's read address to 65 pins
-(349 fF, a slew of 4.9 ns in this timing). The paths from the host's
-registers into the access engine and from the estimator's output queue into
-the demapper's first product are long chains of logic, each within a few
-tens of picoseconds of the period. Those are the paths that a whole-block
-layout must watch, together with the reset tree below.
+The two paths below zero are six cells long, and nearly all their delay lies
+on one inverter that drives the tone-map store's read address to 65 pins
+(349 fF, a slew of 4.9 ns in this timing). No other path between units is
+below 100 ps here.
 
 Gate-level simulation
 ---------------------
