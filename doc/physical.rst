@@ -178,9 +178,10 @@ same cell count and slack as with the earlier constraints).
 
 The reset is asserted asynchronously and released by a synchronizer. A unit
 takes it from its port ``rst_n``. In ``nks_top`` and ``nks_common_sample`` the
-port feeds the block's own synchronizer (``u_reset_sync``), whose output clears
-every other flop, about 100,000 of them in ``nks_top``. Synthesis leaves that
-net without buffers, and the flow buffers it for slew and load after global
+port feeds the block's own synchronizer (``u_reset_sync``), whose output
+drives the asynchronous clear or preset of every other flop that has one
+(17,169 clears and 1,554 presets in ``nks_top``). Synthesis leaves that net
+without buffers, and the flow buffers it for slew and load after global
 placement. Until the clock tree the constraints keep the release out of
 timing, with a false path from ``rst_n`` and another from the cells of
 ``u_reset_sync``. After the clock tree ``syn/after_clock_tree.tcl`` takes both
@@ -326,11 +327,20 @@ cells and macros.
      - 15.8
      - 0
      - ``make pnr TOP=nks_turbo_dec``
+   * - ``nks_top``
+     - 487,547 / 617,203 (224 macros)
+     - 183,104 um² (100,272 in macros), 658.0 um square
+     - 183.7
+     - 49.0
+     - 731.5
+     - 7.4
+     - 0
+     - ``make pnr TOP=nks_top`` at ``b90a7a4``
 
 Every net of these blocks is routed, and every port has a minimum and a
 maximum delay (``6_corners.rpt``). ``nks_chest``, ``nks_fft``,
-``nks_tx_bits`` and ``nks_turbo_dec`` are past 40,000 cells in synthesis but
-were taken through whole.
+``nks_tx_bits``, ``nks_turbo_dec`` and the whole block ``nks_top`` are past
+40,000 cells in synthesis but were taken through whole.
 
 The flow repairs hold for the last time before detailed routing, and the
 routed wires then take a few picoseconds from the early paths. With the usual
@@ -653,20 +663,106 @@ The loopback bench reads the receive boundaries through nets inside
 flat netlist does not keep, and its C++ harness runs in two states, so the
 receiving station was not replaced by the netlist.
 
-Not taken through layout
-------------------------
+Whole block
+-----------
 
-The whole block (``nks_top``, 484,649 cells in synthesis) has no layout. It
-is far past 40,000 cells, and no reduced-size build of it exists yet, so its
-timing rests on the synthesis estimate at the slow corner. Its units are in
-the table above, but the glue logic of the top (FFT arbitration and routing,
-the receive in-flight flag, the transmit status record) and the paths between
-units have not been through layout. The worst of those paths are listed
-under paths between units above.
+``make pnr TOP=nks_top`` lays out the whole block flat, from the netlist of
+``make synth TOP=nks_top``, with the settings and constraints of the units.
+The only setting of its own is the hold repair margin of 20 ps, which it
+shares with ``nks_turbo_dec`` because it holds the decoder. The layout in the
+results table ran on the RTL of commit ``b90a7a4`` and passed at the first
+attempt.
 
-The top's reset synchronizer clears about 100,000 flops. In the synthesized
-netlist that net has no buffers, and the release reads -57.9 ns, the worst
-slack that ``make synth-paths`` writes to its log (the synchronizer is left
-out of its list).
-The unit layouts take their reset from a port, so no layout has yet built
-and timed a reset tree of this size.
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Item
+     - Value
+   * - Core
+     - 427,108 um² (40 % of the cell and macro area), 658.0 um die
+   * - Macros
+     - 70 RAMs and 154 register files, 100,272 um², placed by the flow's
+       macro placer
+   * - Port pins
+     - 293 bits, placed by the flow on M4 and M5
+   * - Hold buffers after layout
+     - 80,488
+   * - Reset tree
+     - 821 buffers and inverters, up to 35 deep, from ``u_reset_sync`` to
+       17,169 clears, 1,554 presets and 78 logic inputs
+   * - Clock tree buffers
+     - 5,539
+
+The worst slack of each path group at the end of the flow
+(``6_corners.rpt``) is below, in picoseconds. The ports group holds every
+path from or to a port, and the asynchronous group the release of the reset
+as recovery (setup) and removal (hold).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Path group
+     - Setup, slow
+     - Hold, slow
+     - Setup, fast
+     - Hold, fast
+   * - ``core_clk``
+     - 183.7
+     - 49.0
+     - 731.5
+     - 7.4
+   * - ``core_clk_ports``
+     - 230.0
+     - 667.7
+     - 974.6
+     - 137.2
+   * - ``asynchronous``
+     - 652.2
+     - 151.2
+     - 1,089.3
+     - 49.9
+
+Every path between units is in these groups, so the two paths that ``make
+synth-paths`` lists below zero, from the host's tone-map read request into
+the store, meet the period after layout, as does every other path. The
+router left no violation and every net has wires. Hold at the fast corner is
+met by 7.4 ps, 12.6 ps less than the last hold repair aimed at, which is what
+detailed routing and extraction took from the closest path.
+
+The flow buffers the reset net in its repair for slew and load after global
+placement. Once ``syn/after_clock_tree.tcl`` has taken the exceptions back,
+its hold repair and the repairs after global routing work on the release as
+removal and recovery. At the slow corner the latest release reaches its clear
+pin 1,716 ps after the clock reaches the synchronizer's last flop, and the
+recovery check there holds with 652.2 ps to spare.
+
+The run took 59 min 46 s on the loaded machine with ``NUM_CORES=4``, of
+which about 5 min was synthesis. The longest steps are below, with the peak
+memory of the router at 7.4 GB in detailed routing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Step
+     - Time
+   * - Floorplan, macro placement, taps and power grid
+     - 4 min 27 s
+   * - Global placement (with pin placement)
+     - 8 min 41 s
+   * - Repair after placement, detailed placement
+     - 4 min 39 s
+   * - Clock tree, with the repairs after it
+     - 10 min 14 s
+   * - Global routing, with its repairs
+     - 13 min 4 s
+   * - Detailed routing
+     - 10 min 54 s
+   * - Fill, GDS merge and reports
+     - 2 min 56 s
+
+Before the layout on commit ``b90a7a4`` we ran the flow on the RTL of commit
+``aabe08a`` up to global placement, to size the floorplan and check macro
+placement and run time. Its figures are not reported as a layout.
