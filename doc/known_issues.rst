@@ -135,7 +135,6 @@ Physical design
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the netlist of ``nks_top`` and the receive chain on the netlists of the demapper, decoder and back end, not the routed netlists, the synchronizer, the estimator or a loopback, because the loopback bench reads nets inside ``nks_top`` that the flat netlist does not keep.
 - ``nks_common_sample`` is proved equivalent in two parts split at its reset synchronizer (``make equiv-routed``), because the whole check stops on a control hazard, so a glitch on the synchronizer's output is checked only as far as the checker's guard against pulses on clears reaches within each part.
 - Port paths are checked against one virtual clock latency at both corners.
-- Layout of ``nks_host``: its row in the physical design chapter predates the registered tone-map reads and commit paths of commit ``b90a7a4``, which were laid out only within the whole block (``make pnr TOP=nks_top``), not in a layout of the unit alone.
 - The register-file macros route clean only with the M5 blockage that ``syn/regfile_pin_access.tcl`` adds over their pin edges.
 - Synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two can pass the array end. The wrapper asserts every address in range, but an equivalence check treats that read as a don't-care.
 

@@ -274,14 +274,14 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_demapper``
    * - ``nks_host``
-     - 36,609 / 76,292 (34 macros)
-     - 20,905 um² (11,938 in macros), 214.4 um square
-     - 171.4
-     - 37.5
-     - 447.5
+     - 37,908 / 79,113 (34 macros)
+     - 21,332 um² (11,938 in macros), 215.5 um square
+     - 239.2
+     - 31.3
+     - 495.8
      - 10.2
      - 0
-     - ``make pnr TOP=nks_host``
+     - ``make pnr TOP=nks_host`` at ``b90a7a4``
    * - ``nks_fft``
      - 51,146 / 55,359 (16 macros)
      - 13,719 um² (5,973 in macros), 185.8 um square
@@ -358,7 +358,7 @@ run one.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
 ``nks_mapper`` to 2,896 in ``nks_cae``, 4,729 in ``nks_common_sample``,
-17,589 in ``nks_turbo_dec`` and 29,740 in ``nks_host``. The platform's RAM
+17,589 in ``nks_turbo_dec`` and 30,772 in ``nks_host``. The platform's RAM
 and register-file macros ask 50 ps of hold on every input pin, and every path
 between registers must cover the 30 ps hold uncertainty. The virtual port
 clock also has a single latency across both corners, so at each corner the
@@ -433,8 +433,9 @@ netlist ended equivalent to that RTL. ``nks_demapper`` and ``nks_tx_bits`` were
 laid out again on their current RTL, with the ROBO start search in
 ``nks_robo_search``, and both routed netlists ended equivalent to it. So were
 ``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``.
-The layout of ``nks_host`` predates its registered tone-map reads and commit
-paths of commit ``b90a7a4``, and was not repeated.
+``nks_host`` was then laid out again on the RTL of commit ``b90a7a4``, with
+its registered tone-map reads and commit paths, and its routed netlist ended
+equivalent to it.
 
 The synthesis estimate of the whole block at the slow corner, on the RTL of
 commit ``b90a7a4``, is below.
