@@ -104,7 +104,7 @@ tied in on M5 and M6. Signals route on M2 to M7, the clock on M4 and above.
    * - Port pins
      - M4 on the left and right edges, M5 on the top and bottom
    * - Hold repair margin
-     - 10 ps, 20 ps in ``nks_turbo_dec``
+     - 10 ps, 20 ps in ``nks_turbo_dec`` and ``nks_top``
 
 Register-file macros
 ~~~~~~~~~~~~~~~~~~~~
