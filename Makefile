@@ -110,6 +110,7 @@ synth:
 # synchronizer, which the equivalence check proves apart from the rest
 nks_common_sample_RESET_SYNC := u_reset_sync
 nks_top_RESET_SYNC := u_reset_sync
+nks_top_EQUIV_WALL_S := 2400
 
 equiv: synth
 	$(call SYN_EQUIV,$(TOP),build/synth/$(TOP)/$(TOP).v,build/synth/$(TOP)/eq,$($(TOP)_FILES))
