@@ -102,7 +102,6 @@ Channel-access engine
 - A frame whose preamble reaches a station in one of its listening slots is taken for a PRS, so that station receives nothing of it and holds off for ``EIFS`` only (``top_errors_lost_round``). A frame longer than ``EIFS`` can then meet the station's transmission.
 - Bursts are not built, because the TX descriptor has no burst field.
 - A SACK owed while the engine waits for its own frame's response, or holds a TX status that the host has not taken, waits for that state to end and is dropped past ``RIFS`` and 4,096 cycles. No test makes a SACK owed in those states.
-- The layout of ``nks_cae`` predates the owed SACK of a lost priority round, the abort in back-off, the line timer's period window and the split into ``nks_cae_timing`` and ``nks_cae_head``, because ``make pnr TOP=nks_cae`` was not run again (``make synth TOP=nks_cae`` meets 2,500 ps with 4 ps to spare).
 - The first cycle of each beacon period is outside every region, so a priority round or back-off that reaches it ends there.
 - An early mains crossing is corrected over two beacon periods with an overshoot (``cae_line``).
 - The line timer never measures a mains period more than 1.25 times the period in force, because every such interval ends in a loss and the crossing after a loss measures nothing, so it free-runs at the old period. This follows from the access chapter's rule and was not run.
