@@ -495,7 +495,10 @@ A commit is refused, and nothing changes, when:
 - a map commit has a code rate of 3 or a GI outside the limits of
   ``ROBO_GI``.
 
-A refused commit sets ``TM_COMMIT[30]`` and ``IRQ_STATUS[4]``.
+A refused commit sets ``TM_COMMIT[30]`` and ``IRQ_STATUS[4]``. A refused mask
+commit stays pending until the preamble period of the refused mask has been
+built, because the build reads the staged mask, so staging writes get
+``SLVERR`` until then.
 
 The SYNCP carriers are carriers ``8m`` for ``m`` = 10 to 153, and a SYNCP
 carrier is kept when the staged mask does not notch it (every one lies inside

@@ -244,9 +244,13 @@ The table holds with ``period_built`` and ``shaper_idle`` high. A map commit
 with rate 3 or a GI outside 556 to 4,712 samples is refused at once. ``TM_COMMIT[30]`` is set in ``W+1``, ``IRQ_STATUS[4]`` in ``W+2``, and
 the commit is never pending. A mask commit that leaves fewer than 128 used
 carriers, fewer than ``SYNCP_MIN`` kept SYNCP carriers or fewer than
-``PROBE_FLOOR`` usable probe carriers is refused when its walk ends, with
-``TM_COMMIT[30]`` and the end of pending in ``W+4101`` and ``IRQ_STATUS[4]``
-in ``W+4102``. A new request
+``PROBE_FLOOR`` usable probe carriers is refused when its walk ends, but it
+stays pending until its period build has ended, because the build reads the
+staged mask. With ``period_built`` high in ``W+4101`` (as in the table),
+``TM_COMMIT[30]`` and the end of pending come in ``W+4102`` and
+``IRQ_STATUS[4]`` in ``W+4103``. In the block the build ends near
+``W+4615``, and pending ends in the cycle after ``period_built`` rises. A new
+request
 clears ``TM_COMMIT[30]``, so after pending ends the bit gives the result of
 the last request. The walk starts only after the reset clear, so a commit
 written in the first 256 cycles after reset starts late.

@@ -407,11 +407,12 @@ module nks_host_maps #(
   // ---------------------------------------------------------------------------
   // COMMIT CONTROL
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     COMMIT_IDLE,
     COMMIT_START,
     COMMIT_WALK,
-    COMMIT_WAIT
+    COMMIT_WAIT,
+    COMMIT_DROP
   } commit_state_e;
 
   commit_state_e                       commit_state;
@@ -492,9 +493,7 @@ module nks_host_maps #(
         COMMIT_WALK: begin
           if (walk_done) begin
             if (pending_kind == COMMIT_MASK && mask_bad) begin
-              commit_state   <= COMMIT_IDLE;
-              commit_refused <= 1'b1;
-              last_refused   <= 1'b1;
+              commit_state <= COMMIT_DROP;
             end else begin
               commit_state <= COMMIT_WAIT;
               wait_map     <= pending_kind == COMMIT_MAP;
@@ -508,6 +507,15 @@ module nks_host_maps #(
             wait_map     <= 1'b0;
             wait_mask    <= 1'b0;
             commit_done  <= 1'b1;
+          end
+        end
+        // The refused mask's period build may still read the staged mask, so
+        // the commit stays pending, and staging writes refused, until it ends.
+        COMMIT_DROP: begin
+          if (period_built) begin
+            commit_state   <= COMMIT_IDLE;
+            commit_refused <= 1'b1;
+            last_refused   <= 1'b1;
           end
         end
         default: commit_state <= COMMIT_IDLE;

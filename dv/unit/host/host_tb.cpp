@@ -37,7 +37,7 @@ constexpr uint32_t kCommitTimeout = 20000;
 constexpr uint64_t kMapCommitCycles = 263;
 constexpr uint64_t kMaskCommitCycles = 4103;
 constexpr uint64_t kRefuseCycles = 2;
-constexpr uint64_t kMaskRefuseCycles = 4102;
+constexpr uint64_t kMaskRefuseCycles = 4103;  // pending until the period build has ended
 
 std::string hex(uint32_t value) {
   char text[16];
