@@ -318,8 +318,14 @@ Microarchitecture
 -----------------
 
 The accumulators are one store of 4,096 words of 100 bits (four carriers of
-25 bits, word ``{r, k[10:2]}``), 410 kbit, behind ``nks_ram_1r1w`` with one
-read and one write a cycle. A beat is registered, reads its word, adds ``l``
+25 bits, word ``{r, k[10:2]}``), 410 kbit, with one read and one write a
+cycle. It is built as eight banks, one a region, each of 512 words behind its
+own ``nks_ram_1r1w``. The read address and read enable are formed once for
+each bank and once more for the pipeline, from the same requests and with the
+same priority, and synthesis is told to keep the copies apart. Each copy of
+the address then drives only the eight register files of its bank, where a
+single address net drove all 64 register files and the pipeline. The read data
+is taken from the bank that the registered read address names. A beat is registered, reads its word, adds ``l``
 to its lane's sum, log-adds it to the lane's power sum, and writes the word
 back two cycles after the read. The log addition is a compare, a subtract,
 sixteen constant compares whose results are counted, and an add, in the same
@@ -344,9 +350,9 @@ and a read takes one cycle and answers three cycles later.
 =============================================== ======================================= ==============================
 Figure                                          Result                                  Measured by
 =============================================== ======================================= ==============================
-Synthesis at 2,500 ps, slow corner              met with 33 ps to spare (estimate)      ``make synth TOP=nks_tonemap``
-Cells                                           8,895, of them 1,293 registers          ``make synth TOP=nks_tonemap``
-Area                                            18,857 um², 17,612 of it in the store   ``make synth TOP=nks_tonemap``
+Synthesis at 2,500 ps, slow corner              met with 23 ps to spare (estimate)      ``make synth TOP=nks_tonemap``
+Cells                                           9,807, of them 1,304 registers          ``make synth TOP=nks_tonemap``
+Area                                            18,936 um², 17,612 of it in the store   ``make synth TOP=nks_tonemap``
 Store                                           64 register files of 128 x 64 bits      ``make synth TOP=nks_tonemap``
 =============================================== ======================================= ==============================
 

@@ -44,31 +44,50 @@ module nks_tonemap_store
   // ---------------------------------------------------------------------------
   // READ PORT
   // ---------------------------------------------------------------------------
-  logic                         ram_ren;
-  logic       [WORD_ADDR_W-1:0] ram_raddr;
+  localparam int BANK_ADDR_W = WORD_ADDR_W - REGION_W;
+  localparam int COPIES = NUM_REGIONS + 1;  // one a bank, one for the pipeline
+  localparam int PIPELINE_COPY = NUM_REGIONS;
+
   logic                         ram_wen;
   logic       [WORD_ADDR_W-1:0] ram_waddr;
-  word_t                        ram_rdata;
+  logic       [WORD_ADDR_W-1:0] ram_raddr;
   read_kind_e                   read_kind;
 
   always_comb begin
     read_kind = READ_NONE;
-    ram_raddr = scan_addr;
     if (beat_valid) begin
       read_kind = READ_BEAT;
-      ram_raddr = beat_addr;
     end else if (read_valid) begin
       read_kind = READ_HOST;
-      ram_raddr = read_addr;
     end else if (scan_valid) begin
       read_kind = READ_SCAN;
     end
   end
 
-  // The register files give undefined data for a read of the word being
-  // written, so that read is dropped and the word comes from the forwarding.
-  assign ram_ren = read_kind != READ_NONE && !(ram_wen && ram_waddr == ram_raddr);
   assign scan_taken = read_kind == READ_SCAN;
+
+  // The read address drives 64 register files, so it is built once for each
+  // bank of eight and once for the pipeline. The copies are marked dont_touch
+  // to keep synthesis from merging them back into one wide net.
+  (* dont_touch = "true" *) logic [COPIES-1:0] take_read;
+  (* dont_touch = "true" *) logic [COPIES-1:0] take_scan;
+  (* dont_touch = "true" *) logic [WORD_ADDR_W-1:0] copy_raddr[COPIES];
+
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    assign take_read[c] = read_valid && !beat_valid;
+    assign take_scan[c] = scan_valid && !beat_valid;
+
+    always_comb begin
+      copy_raddr[c] = beat_addr;
+      if (take_read[c]) begin
+        copy_raddr[c] = read_addr;
+      end else if (take_scan[c]) begin
+        copy_raddr[c] = scan_addr;
+      end
+    end
+  end
+
+  assign ram_raddr = copy_raddr[PIPELINE_COPY];
 
   // ---------------------------------------------------------------------------
   // PIPELINE
@@ -83,6 +102,7 @@ module nks_tonemap_store
   logic                         s3_valid;
   logic       [WORD_ADDR_W-1:0] s3_addr;
   word_t                        s3_word;
+  word_t                        ram_rdata;
   word_t                        current;
   word_t                        updated;
 
@@ -133,28 +153,45 @@ module nks_tonemap_store
   end
 
   // ---------------------------------------------------------------------------
-  // WRITE PORT
+  // BANKS
   // ---------------------------------------------------------------------------
-  word_t ram_wdata;
+  word_t                   ram_wdata;
+  logic  [   REGION_W-1:0] s1_bank;
+  logic  [NUM_REGIONS-1:0] bank_wen;
+  logic  [NUM_REGIONS-1:0] bank_ren;
+  word_t                   bank_rdata[NUM_REGIONS];
 
   assign sweep_taken = sweep_valid && !s2_valid;
   assign ram_wen = s2_valid || sweep_valid;
   assign ram_waddr = s2_valid ? s2_addr : sweep_addr;
   assign ram_wdata = s2_valid ? s2_word : '0;
+  assign s1_bank = s1_addr[WORD_ADDR_W-1-:REGION_W];
+  assign ram_rdata = bank_rdata[s1_bank];
 
-  nks_ram_1r1w #(
-      .DEPTH(WORDS),
-      .WIDTH($bits(word_t))
-  ) u_accumulators (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .wen  (ram_wen),
-      .waddr(ram_waddr),
-      .wdata(ram_wdata),
-      .ren  (ram_ren),
-      .raddr(ram_raddr),
-      .rdata(ram_rdata)
-  );
+  // One bank a region, each with its own copy of the read address. The
+  // register files give undefined data for a read of the word being written,
+  // so that read is dropped and the word comes from the forwarding.
+  for (genvar b = 0; b < NUM_REGIONS; b++) begin : g_bank
+    logic bank_read;
+
+    assign bank_wen[b] = ram_wen && ram_waddr[WORD_ADDR_W-1-:REGION_W] == REGION_W'(b);
+    assign bank_read = (beat_valid || take_read[b] || take_scan[b]) && copy_raddr[b][WORD_ADDR_W-1-:REGION_W] == REGION_W'(b);
+    assign bank_ren[b] = bank_read && !(ram_wen && ram_waddr == copy_raddr[b]);
+
+    nks_ram_1r1w #(
+        .DEPTH(WORDS / NUM_REGIONS),
+        .WIDTH($bits(word_t))
+    ) u_accumulators (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .wen  (bank_wen[b]),
+        .waddr(ram_waddr[BANK_ADDR_W-1:0]),
+        .wdata(ram_wdata),
+        .ren  (bank_ren[b]),
+        .raddr(copy_raddr[b][BANK_ADDR_W-1:0]),
+        .rdata(bank_rdata[b])
+    );
+  end
 
   always_comb begin
     regions_in_flight = '0;
