@@ -92,9 +92,10 @@ Tone-map estimator
 - The estimator has no statistic of the symbols that bursts hit. A data frame that lies wholly under the bursts needs its load set by those symbols, which the power mean of a region's average gives only when most of the sound symbols are hit.
 - The PB error rate at the top level rests on one data frame of eight PBs a region a run, not on the 100 or more PBs a region that a rate of 10^-2 needs, because the two-station bench runs at about 1,100 to 1,700 cycles a second on the shared machine. The rate is measured by ``make model-tonemap-loading`` only.
 - The reset thresholds were swept on the log mean. On Gaussian noise the power mean reads 1.3 dB (two symbols) to 2.2 dB (eight) noisier, so the quiet regions keep that much margin beyond the sweep's, and the thresholds were not swept again on the power mean.
-- The power sums take the store from 32 to 64 register files (``make synth TOP=nks_tonemap``, 18,857 against 9,914 um² before them), and 28 of the 128 bits a word are unused.
+- The power sums take the store from 32 to 64 register files (``make synth TOP=nks_tonemap``, 18,936 against 9,914 um² before them), and 28 of the 128 bits a word are unused.
 - A region-map data frame placed to end 8,000 cycles before tone-map region 3 (the last of the line cycle) ended was never sent, and one that ended 14,636 cycles before it was. The cause, in the engine's checked air time or in the test, was not found, so ``top_tonemap_loading`` keeps 16,000 cycles free.
 - A sender that changes its band is tested at unit level only (``tonemap_race``), not at the top level.
+- Layout of ``nks_tonemap``: the layout figures of the physical design chapter and the README come from the store before it was split into eight banks with their own read addresses. ``make synth TOP=nks_tonemap`` meets 2,500 ps with the banks (23 ps to spare, 9,807 cells), but the unit was not laid out again.
 
 Channel-access engine
 ---------------------
