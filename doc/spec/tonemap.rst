@@ -399,8 +399,8 @@ Test                Stimulus
 each carrier, and fails if a carrier of a full region reads seen after fewer
 than ``2^K`` of them.
 
-The five tests together reach every line and branch of ``rtl/tonemap`` (66
-lines and 94 branches, from the ``make coverage-tonemap_*`` builds and
+The five tests together reach every line and branch of ``rtl/tonemap`` (67
+lines and 92 branches, from the ``make coverage-tonemap_*`` builds and
 ``scripts/coverage.py``). The functions of ``nks_tonemap_pkg``, the log
 addition and the choice of mean among them, carry no coverage points.
 
