@@ -385,7 +385,9 @@ and this plan does not vouch for their contents.
        failing), ``rx_sync_prs``, ``rx_sync_prs_mask``, ``rx_sync_reset``,
        ``rx_sync_fcfail``, ``rx_sync_late``, ``rx_sync_late_info``,
        ``rx_sync_lost``, ``rx_sync_lost_fc`` (listed as failing),
-       ``rx_sync_reference``, and ``rx_sync_long`` outside ``make test``
+       ``rx_sync_reference``, ``rx_sync_level``, ``rx_sync_level_ramp``
+       (listed as failing), ``rx_sync_sidelobe``, and ``rx_sync_long``
+       outside ``make test``
    * - ``nks_rx_sync_xcorr``
      - ``X``, the strong and detection flags and the sample of every result
        against a coding of the receive chapter's correlator, over searches
@@ -787,7 +789,7 @@ only the unit testbench measures.
    * - ``top_review_mask_blocks``
      - As ``top_review_mask_detect``, with SYNCP carriers kept in alternate
        blocks of four (72 notched), then the other blocks.
-     - Registered, known failing
+     - Registered
    * - ``top_review_mask_sparse``
      - As ``top_review_mask_detect``, with a first mask that keeps five pairs
        of neighbouring SYNCP carriers (134 notched) and a second with notches
@@ -1158,9 +1160,9 @@ Corner cases
      - ``top_review_commits``
    * - Detection after a notch-mask commit that changes the correlation
        reference, on both stations
-     - ``rx_sync_reference``, and at the top level ``top_review_mask_detect``
-       (and the listed failures ``top_review_mask_blocks`` and
-       ``top_review_mask_sparse``)
+     - ``rx_sync_reference``, ``rx_sync_level``, ``rx_sync_sidelobe``, and at
+       the top level ``top_review_mask_detect``, ``top_review_mask_blocks`` (and
+       the listed failure ``top_review_mask_sparse``)
    * - An impulse over the SYNCP/SYNCM boundary
      - ``rx_sync_impulse``, ``rx_sync_impulse_boundary``, ``top_sync_burst``
    * - A 30 dB burst in an averaged SYNCP period
