@@ -1127,7 +1127,10 @@ Band         Channel     Windows  Erased   Over ``2^23``  Payload mean     Highe
 Levels are against the AGC target over 16 samples, and the fifth column counts
 the windows that the first threshold would have erased. No clean window of the
 20,000 is erased, and the highest ``s[n]`` stays 2.7 dB below the threshold. A
-false-mark rate below one in 20,000 windows is not resolved by this run.
+false-mark rate below one in 20,000 windows is not resolved by this run. These
+rows were measured with ``PEAK_SPAN`` of 8 and were not run again with the
+whole-period peak. The target's second part, under masks at the commit limits,
+is given in `Masks at the commit limits`_.
 
 A burst is marked only when its 16-sample power, with the signal under it,
 reaches 13.8 dB above the target. A weaker burst reaches the decoder unerased.
