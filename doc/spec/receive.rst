@@ -29,7 +29,8 @@ Name                         Value       Use
 ``AGC_HOLD``                 528         samples from a gain change to detection
 ``DETECT_FLOOR``             65,536      least ``E2`` at which detection may fire
 ``DETECT_RATIO``             32          ``X^2 >= DETECT_RATIO * E2`` for a strong ``X``
-``PEAK_SPAN``                512         samples from detection in which the peak is taken
+``PEAK_SPAN``                512         samples in which the peak is taken
+``PEAK_LEAD``                8           samples of the peak span before detection
 ``BOUNDARY_PERIODS``         10          aligned samples after the peak to find the boundary
 ``PROBE_FLOOR``              16          least usable carriers for the reference-phase probe to pass
 ``SYNCP_LEVEL_W``            4           bits of the masked preamble's target offset ``D``
@@ -475,17 +476,34 @@ Boundary and frame timing
 -------------------------
 
 ``X`` peaks at the aligned sample of every SYNCP period. The peak ``np`` is
-the first sample of ``nd`` to ``nd + PEAK_SPAN - 1`` with the largest ``X``,
-so a tie keeps the earlier sample. The unit keeps it as a running maximum of
-the correlator's results and reads no memory for it. The span is one whole
-period, so it holds exactly one aligned sample of the preamble. Detection can
-fire on a sidelobe of a masked reference (the notch masks of the mode product
-give sidelobes above ``DETECT_RATIO`` 21 to 55 samples from the aligned
-sample), and the peak then still falls on the aligned sample, with the
-exception given in `Sidelobes of a masked reference`_. The first aligned
-sample tested below is ``np + 512``, after the span ends, so the span does not
-delay the boundary. The unit then tests the aligned samples ``q = np + 512 i``
-for ``i`` = 1 to ``BOUNDARY_PERIODS``, in order:
+the first sample of ``nd - PEAK_LEAD`` to ``nd + PEAK_SPAN - PEAK_LEAD - 1``
+(``nd - 8`` to ``nd + 503``) with the largest ``X``, so a tie keeps the
+earlier sample. The ``X`` of the ``PEAK_LEAD`` samples before ``nd`` are the
+correlator's results of the search. The unit keeps the last ``PEAK_LEAD``
+results with their sample numbers, starts a running maximum from the largest
+of them at detection and reads no memory for it. It may take a few cycles of
+the following samples to do so.
+
+The span is one whole period that starts a little before detection, so it
+holds exactly one aligned sample with a margin on each side:
+
+- A detection at an aligned sample ``k`` gives the span ``k - 8`` to
+  ``k + 503``, which leaves out the main lobe of ``k + 512``, a few samples
+  wide.
+- A detection on a sidelobe ``L`` samples before ``k`` (``8 < L < 500``)
+  puts ``k`` inside the span and ``k + 512`` outside it.
+- A detection ``L`` samples after ``k - 512`` puts ``k`` inside when
+  ``L > 8``. When ``L <= 8``, on the trailing edge of the previous main lobe,
+  the span holds ``k - 512`` itself and not ``k``.
+
+The peak is thus on an aligned sample in every case. Detection can fire on a
+sidelobe of a masked reference (the notch masks of the mode product give
+sidelobes above ``DETECT_RATIO`` 21 to 55 samples from the aligned sample),
+and the peak then still falls on the aligned sample, with the exception given
+in `Sidelobes of a masked reference`_. The first aligned sample tested below is
+``np + 512``, at least ``nd + 504`` and so after the span ends, and the span
+does not delay the boundary. The unit then tests the aligned samples
+``q = np + 512 i`` for ``i`` = 1 to ``BOUNDARY_PERIODS``, in order:
 
 - ``X[q] < 0`` and strong: the boundary is found, ``nc = q``,
 - ``X[q]`` strong and positive: the search goes on,

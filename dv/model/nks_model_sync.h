@@ -178,6 +178,7 @@ class Synchronizer {
   bool window_complete(long start, long n) const;
   int y(long k) const;
   bool strong() const;
+  int64_t correlation(long m) const;  // X[m] of the current search
 
   SyncConfig config_;
   std::vector<int32_t> x_;

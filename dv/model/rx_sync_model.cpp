@@ -23,6 +23,7 @@ constexpr int64_t kDetectFloor = 65536;
 constexpr int kProbeFloor = 16;  // least usable probe carriers
 constexpr int64_t kDetectRatio = 32;
 constexpr int kPeakSpan = 512;
+constexpr int kPeakLead = 8;  // samples before nd in which the peak is taken
 constexpr int kBoundaryPeriods = 10;
 constexpr int kWeakLimit = 2;
 constexpr int kBusyDelay = 4;  // samples from nd to the first with carrier sense
@@ -400,6 +401,12 @@ void Synchronizer::run_correlator(long n) {
 
 bool Synchronizer::strong() const { return x_corr_ * x_corr_ >= kDetectRatio * e2_ && e2_ >= kDetectFloor; }
 
+int64_t Synchronizer::correlation(long m) const {
+  const long i = m - n0_;
+  if (i < 0 || size_t(i) >= period_.size()) model_fail("sync", "X asked for outside the search");
+  return period_[size_t(i)] + (i >= 512 ? period_[size_t(i - 512)] : 0);
+}
+
 void Synchronizer::detect(long n, bool prs_slot) {
   if (!preamble_ready_) return;
   if (x_corr_ <= 0 || !strong() || ng_ > n - kAgcHold || n < n0_ + 1535) return;
@@ -407,8 +414,16 @@ void Synchronizer::detect(long n, bool prs_slot) {
   nd_ = n;
   prs_ = prs_slot;
   fc_gi_ = config_.fc_gi;
-  peak_ = n;
-  peak_value_ = x_corr_;
+
+  // The span opens PEAK_LEAD samples before nd, on the results of the search
+  peak_ = n - kPeakLead;
+  peak_value_ = correlation(peak_);
+  for (long m = n - kPeakLead + 1; m <= n; ++m) {
+    if (correlation(m) > peak_value_) {
+      peak_ = m;
+      peak_value_ = correlation(m);
+    }
+  }
   weak_ = 0;
   boundary_found_ = false;
   boundary_failed_ = false;
@@ -441,8 +456,8 @@ ProbeCount Synchronizer::probe(long nd, long n) {
 }
 
 void Synchronizer::boundary(long n) {
-  // The period phase is the largest X of the period from nd, the earlier on a tie
-  if (n < nd_ + kPeakSpan) {
+  // The period phase is the largest X of the period from nd - PEAK_LEAD, the earlier on a tie
+  if (n < nd_ + kPeakSpan - kPeakLead) {
     if (x_corr_ > peak_value_) {
       peak_ = n;
       peak_value_ = x_corr_;
