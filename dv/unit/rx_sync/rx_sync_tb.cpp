@@ -37,6 +37,7 @@ constexpr long long kDetectFloor = 65536;
 constexpr int kProbeFloor = 16;  // least usable second differences
 constexpr long long kDetectRatio = 32;
 constexpr int kPeakSpan = 512;
+constexpr int kPeakLead = 8;
 constexpr int kBoundaryPeriods = 10;
 constexpr int kTimingOffset = 4895;
 constexpr long long kImpulseThreshold = 3LL << 23;
@@ -409,8 +410,19 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     long nc = -1;
     long reached = nd + 1;
     {
-      long peak = nd;
-      long long peak_value = xc;
+      // The span opens PEAK_LEAD samples before nd, on X of the search
+      auto x_of = [&](long m) {
+        const long i = m - n0;
+        return period[size_t(i)] + (i >= 512 ? period[size_t(i - 512)] : 0);
+      };
+      long peak = nd - kPeakLead;
+      long long peak_value = x_of(peak);
+      for (long m = peak + 1; m <= nd; ++m) {
+        if (x_of(m) > peak_value) {
+          peak = m;
+          peak_value = x_of(m);
+        }
+      }
       int weak = 0;
       for (long n = nd + 1; n < resume; ++n) {
         reached = n;
@@ -421,7 +433,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
         }
         corr_sample(n);
         if (prs && n == nd + 512) build_probe();
-        if (n < nd + kPeakSpan) {
+        if (n < nd + kPeakSpan - kPeakLead) {
           if (xc > peak_value) {
             peak = n;
             peak_value = xc;
