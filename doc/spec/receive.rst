@@ -158,9 +158,9 @@ A frame is found when ``F`` lies within 24 samples of 32 before its start.
 ======== ============ ===================== ======================
 SNR      Frames lost  Found with ``M`` < 4  First detection failed
 ======== ============ ===================== ======================
-10 dB    0            0                     0
-12.5 dB  0            0                     5
-15 dB    0            0                     10
+10 dB    0            0                     1
+12.5 dB  0            0                     11
+15 dB    0            0                     19
 17.5 dB  0            1                     3
 20 dB    0            1                     1
 25 dB    0            0                     0
@@ -175,9 +175,10 @@ with ``M`` = 2. The two frames at 30 dB with ``M`` = 2 were detected 1,278
 samples in, held by ``AGC_HOLD`` after the gain came down from 63, and the
 block after detection lowered the gain by one step of 3. Under the earlier
 rule, which let the gain freeze on the block in progress at detection, 17 of
-these frames were lost at 12.5 dB and 5 at 15 dB. With ``PEAK_SPAN`` of 8
-samples 1, 11 and 19 first detections failed at 10, 12.5 and 15 dB, with the
-other columns as now.
+these frames were lost at 12.5 dB and 5 at 15 dB. As many first detections
+failed with ``PEAK_SPAN`` of 8 samples. With the span of one period from
+``nd`` 0, 5 and 10 failed at 10, 12.5 and 15 dB, with the other columns as
+now.
 
 Masked preamble
 ~~~~~~~~~~~~~~~
@@ -244,11 +245,11 @@ erasure blocks of the FC and sound windows, against the impulse threshold.
 ``K``   Masks ``D`` No noise   10 dB      Reset      Off by    Erased,   ``s``   Without ``D``
                                below mask noise      over 24   clipped
 ======= ===== ===== ========== ========== ========== ========= ========= ======= =============
-18      8     5-6   62 of 64   63 of 64   36 of 64   3         0, 0      -3.8 dB 223, +3.0 dB
-19-24   12    4-6   94 of 96   95 of 96   66 of 96   14        0, 0      -4.2 dB 232, +2.2 dB
-25-36   28    3-5   221 of 224 224 of 224 197 of 224 15        0, 0      -2.8 dB 158, +1.4 dB
-37-57   42    2-4   321 of 336 335 of 336 332 of 336 17        0, 0      -3.6 dB 12, +0.3 dB
-58-74   16    1-3   124 of 128 127 of 128 128 of 128 1         0, 0      -3.7 dB 0, -0.5 dB
+18      8     5-6   62 of 64   62 of 64   43 of 64   3         0, 0      -3.8 dB 221, +3.0 dB
+19-24   12    4-6   94 of 96   89 of 96   82 of 96   18        0, 0      -4.2 dB 223, +2.2 dB
+25-36   28    3-5   217 of 224 221 of 224 208 of 224 21        0, 0      -2.8 dB 155, +1.4 dB
+37-57   42    2-4   321 of 336 319 of 336 335 of 336 28        0, 0      -3.6 dB 12, +0.3 dB
+58-74   16    1-3   124 of 128 126 of 128 128 of 128 2         0, 0      -3.7 dB 0, -0.5 dB
 ======= ===== ===== ========== ========== ========== ========= ========= ======= =============
 
 "Masks" counts mask and band pairs. The three middle columns give the frames
@@ -280,7 +281,7 @@ With ``D`` no accepted mask erased a window or clipped a sample. Without it
 keeps 24 or fewer SYNCP carriers among them, with ``s`` up to 3 dB above the
 threshold, so the level rule is what makes such masks usable. The
 gain needs no ``K`` above 18. Against noise of a fixed density a mask loses
-``10 log(144 / K)`` dB of detection, and at 18 kept carriers 36 of 64 frames
+``10 log(144 / K)`` dB of detection, and at 18 kept carriers 43 of 64 frames
 were found 5 dB below the reset mask's SYNCP, which a commit limit cannot
 recover without refusing most masks. The frames lost without noise, and most
 of those timed off, come from the sidelobe limit of `Boundary and frame
@@ -558,39 +559,57 @@ Sidelobes of a masked reference
 
 A notch mask changes the reference, and its correlation with the masked
 preamble can have positive sidelobes that reach ``DETECT_RATIO``. Detection
-then fires on the sidelobe, and ``PEAK_SPAN`` of one period takes the peak on
-the aligned sample that follows (or, for a sidelobe after an aligned sample,
-on the next one). ``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1``
-computes the sidelobes of every masked run of the mode product and sends two
-sound PPDUs under each mask through the synchronizer model, one without noise
-over the ideal channel and one over three taps with noise 10 dB below the
-masked SYNCP, at a channel gain from -20 to +10 dB:
+then fires on the sidelobe, and the peak span takes the peak on the aligned
+sample that follows, or on the one before for a detection up to
+``PEAK_LEAD`` samples after an aligned sample.
+``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1`` computes the
+sidelobes of every masked run of the mode product and sends two sound PPDUs
+under each mask through the synchronizer model, one without noise over the
+ideal channel and one over three taps with noise 10 dB below the masked
+SYNCP, at a channel gain from -20 to +10 dB:
 
 - 50 of the 1,008 masks (42 on the 30 MHz band) have a positive sidelobe at
   or above ``DETECT_RATIO`` outside 7 samples of the aligned sample, at lags
   from -55 to -21 and from 21 to 39,
-- all 2,016 frames are found with ``F`` within 24 samples of 32 before the
-  PPDU,
-- 63 were detected more than 7 samples from the peak, 41 of them at lags
-  from -55 to -23, +9 and +32, and 22 one or two samples after an aligned
-  sample, whose peak is then the next aligned sample.
+- 2,015 of the 2,016 frames are found with ``F`` within 24 samples of 32
+  before the PPDU,
+- 41 were detected more than 7 samples before the peak, 38 of them at lags
+  from -55 to -23, two at +9 and one at +32, and 6 took the peak one sample
+  before detection.
+
+The span of one period from ``nd`` found all 2,016 frames, 22 of them
+detected one or two samples after an aligned sample with the peak on the next
+one. The sample form of the target (``make model-mask-sidelobes``, 32 masked
+runs) finds 64 of 64 frames.
 
 The span holds one aligned sample, but the preamble's ``X`` is only
 stationary from its third period on. The first 256 samples are the window's
 ramp, 12 dB weaker, so when the idle medium is quiet detection can fire at the
 first aligned sample, 255 samples into the PPDU, where ``X`` holds little more
-than the ramp. A positive sidelobe of the next aligned sample, which sums two
-whole periods, can then read larger, and the peak falls on the sidelobe. The
-boundary is then found on the same sidelobe of the SYNCM, so ``F`` is off by
-the sidelobe's lag, or the frame fails by the weak rule. The reset mask and the
-masks of the mode product keep their sidelobes below about a quarter of the
-peak's ``X`` and were not seen to do this without noise, but at low SNR the
-main lobe of the next aligned sample does the same (see `Verification`_).
-Masks that the commit accepts can
-have sidelobes above half of it (runs of kept carriers at a regular pitch), and
-``make sync-mask-edges`` established 50 of the 2,544 frames of accepted masks
-more than 24 samples off, and did not find 26 of their 848 frames without
-noise on the true timing (`Masks at the commit limits`_, known issues).
+than the ramp. The span then ends at about sample 758 of the PPDU, before the
+next aligned sample (767), whose ``X`` sums two whole periods, so a positive
+sidelobe of that sample that lies in the span can read larger, and the peak
+falls on the sidelobe. The boundary is then found on the same sidelobe of the
+SYNCM, so ``F`` is off by the sidelobe's lag, or the frame fails by the weak
+rule. The frame that ``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1``
+loses is of this kind. Under the mask of product run 613 (101 of 144 SYNCP
+carriers kept, a sidelobe at lag -29 with ``X^2/E2`` of 64 against 742 at the
+peak) the frame without noise was detected at sample 257 of the PPDU and
+timed on that sidelobe of sample 767, 29 samples early. The span of one
+period from ``nd`` reached sample 767 or the leading edge of its main lobe
+from such detections and kept the true timing.
+
+Masks that the commit accepts can have sidelobes above half of the peak's
+``X`` (runs of kept carriers at a regular pitch). Over the 2,544 frames of
+accepted masks ``make sync-mask-edges`` established 72 more than 24 samples
+off and did not find 30 of their 848 frames without noise and 31 at 10 dB
+below the masked SYNCP on the true timing (`Masks at the commit limits`_,
+known issues). Against the span of one period from ``nd`` this is 22 more
+frames off by over 24, 4 more lost without noise and 27 more lost at the
+masked SNR, nearly all detected within three samples of the preamble's first
+aligned sample. At the reset mask's noise 37 more frames are found (796 of
+848 against 759), because detection there comes at the second aligned
+sample, and the span no longer reaches the leading edge of the third.
 
 Preamble block
 --------------
@@ -1483,17 +1502,20 @@ its carriers, where MINI-ROBO reaches a PB error rate of about 10^-2 (the
 quick accuracy study gives 0.14 at -5.0 dB). The unit matches the model on
 every detection of the runs above.
 
-At that SNR the whole-period peak misses frames that the span of 8 samples
-found. Detection there comes at the second aligned sample, 767 samples into
-the PPDU, where ``X`` holds one SYNCP period and the ramp. The span then ends
-at ``nd + 511``, one sample before the next aligned sample, whose ``X`` sums
-two whole periods, so its main lobe one sample early reads larger. In 17 of
-the 18 misses the peak fell there, 511 samples after detection, and the weak
-rule then failed the frame on the main lobe's edge. With the model's span set
-to 504, ``make sync-figures`` missed 1 of 100 and
-``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1`` lost 1 of its 2,016
-frames. The span is kept at one period as decided, and the miss is listed in
-the known issues.
+At that SNR detection comes at the second aligned sample, 767 samples into
+the PPDU, in 68 of the 100 frames, where ``X`` holds one SYNCP period and the
+ramp, and one period later in 31 of the others. A span of one period from
+``nd`` ended at ``nd + 511``, one sample before the next aligned sample, whose
+``X`` sums two whole periods, so its main lobe one sample early read larger.
+That span missed 18 of 100 frames, 17 of them with the peak 511 samples after
+detection and the weak rule failing the frame on the main lobe's edge. The
+span from ``nd - PEAK_LEAD`` ends at ``nd + 503`` and misses 1 of 100, as the
+span of 8 samples did. The frame it misses was detected at sample 766 of the
+PPDU, and no frame was established. A span of 504 samples from ``nd`` also
+missed 1 of 100 but lost 1 of the 2,016 frames of
+``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1``, and the span from
+``nd - PEAK_LEAD`` loses one there too (see `Sidelobes of a masked
+reference`_).
 
 Results of ``make test-rx_sync_frames``, the other targets above and
 ``make sync-figures``:
@@ -1506,7 +1528,9 @@ Figure                               Result
 ``q`` at 150 ppm (true 2,517)        2,468 to 2,533 in magnitude
 PRS report after the slot start      2,887 and 2,917 samples, slot 3,584, and 2,887
                                      to 3,439 under masks (``rx_sync_prs_mask``)
-missed frames at -7 dB               18 of 100 (1 of 100 with ``PEAK_SPAN`` 8)
+missed frames at -7 dB               1 of 100 (18 of 100 with the span of one
+                                     period from ``nd``, 1 of 100 with
+                                     ``PEAK_SPAN`` 8)
 false detections, 10^7 samples       0 on noise, 0 on the tone on the grid, 0 on
                                      the tone off it
 last payload sample into the FFT     2,229 to 2,916 cycles after ``frame_end``
