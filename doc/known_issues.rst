@@ -45,8 +45,8 @@ Receive synchronizer
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
 - Active-copy writes: a write to the active reference copy in the four cycles in which a sample's taps are read reaches only the taps read after it, where the model writes between samples. Only the reset build writes the active copy, before detection is allowed and with the signs the copy already holds after reset. Found by reasoning, not tested.
-- Peak on a sidelobe after a detection on the ramp: when detection fires at the preamble's first aligned sample, where ``X`` holds little more than the 12 dB weaker ramp, a positive sidelobe of the next aligned sample inside ``PEAK_SPAN`` can read larger, and the frame is timed on that sidelobe or fails by the weak rule (receive chapter, Sidelobes of a masked reference). No mask of the mode product showed it (``make model-mask-sidelobes``), but masks that the commit accepts with sidelobes above about a quarter of the peak's ``X`` do: ``make sync-mask-edges`` established 50 of 2,544 frames more than 24 samples off at every ``K`` from 18 to 74, and ``rx_sync_level_ramp`` times its first frame 42 samples early with the unit equal to the model.
-- Masked preamble sensitivity: a mask that keeps ``K`` SYNCP carriers loses ``10 log(144 / K)`` dB of detection against noise of a fixed density, and at ``K`` = 18 the model found 36 of 64 frames with noise 5 dB below the reset mask's SYNCP (``make sync-mask-edges``). The commit limit ``SYNCP_MIN`` (18) does not bound this loss.
+- Peak on a sidelobe after a detection on the ramp: when detection fires at or just after the preamble's first aligned sample, where ``X`` holds little more than the 12 dB weaker ramp, the peak span ends before the next aligned sample, so a positive sidelobe of that sample inside the span can read larger, and the frame is timed on that sidelobe or fails by the weak rule (receive chapter, Sidelobes of a masked reference). ``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1`` fails on 1 of its 2,016 frames this way (product run 613, timed 29 samples early), and over the accepted masks of ``make sync-mask-edges`` 72 of 2,544 frames were established more than 24 samples off and 31 of 848 lost at 10 dB below the masked SYNCP, against 50 and 4 with the span of one period from detection. ``rx_sync_level_ramp`` times its first frame 42 samples early with the unit equal to the model.
+- Masked preamble sensitivity: a mask that keeps ``K`` SYNCP carriers loses ``10 log(144 / K)`` dB of detection against noise of a fixed density, and at ``K`` = 18 the model found 43 of 64 frames with noise 5 dB below the reset mask's SYNCP (``make sync-mask-edges``). The commit limit ``SYNCP_MIN`` (18) does not bound this loss.
 - Area: the cross-correlation's sample ring is 6,156 flip-flops (1,795 um²), a quarter of the 7,013 um² that ``nks_rx_sync`` has outside its memories (``make synth TOP=nks_rx_sync``), because the platform's register files read too few bits a cycle for 128 taps.
 
 Channel estimator
