@@ -61,7 +61,8 @@ module nks_rx_sync_detect #(
   localparam int unsigned FLAG_W = $clog2(NUM_FLAGS);
   localparam logic [INDEX_W-1:0] TIMING_OFFSET = INDEX_W'(4895);
   localparam logic [INDEX_W-1:0] PERIOD = INDEX_W'(512);
-  localparam logic [INDEX_W-1:0] PEAK_SPAN = INDEX_W'(512);  // samples from nd in which the peak is taken
+  localparam logic [INDEX_W-1:0] PEAK_SPAN = INDEX_W'(512);  // samples in which the peak is taken
+  localparam int unsigned PEAK_LEAD = 8;  // samples of the span before nd
   localparam int unsigned BOUNDARY_PERIODS = 10;
   localparam int unsigned EDGE_COUNT_W = $clog2(BOUNDARY_PERIODS + 1);
   localparam logic [INDEX_W-1:0] RESUME_DELAY = INDEX_W'(8);  // deciding sample to n0 after a failure
@@ -69,6 +70,16 @@ module nks_rx_sync_detect #(
   localparam int unsigned AGC_HOLD = 528;
 
   typedef logic [INDEX_W-1:0] index_t;
+
+  typedef struct packed {
+    index_t                   index;
+    logic signed [CORR_W-1:0] value;
+  } result_t;
+
+  // The larger of two results, the earlier on a tie
+  function automatic result_t earlier_max(result_t earlier, result_t later);
+    return (later.value > earlier.value) ? later : earlier;
+  endfunction
 
   // Modular comparison of sample indices that are less than half the range apart
   function automatic logic reached(index_t now, index_t target);
@@ -196,12 +207,79 @@ module nks_rx_sync_detect #(
   assign detect_now = state == ST_SEARCH && corr_valid && corr_detect && hold_ok && search_live &&
       preamble_ready && !restart;
 
-  // The boundary test at an aligned sample
-  index_t peak_next;
-  logic   edge_negative;
-  logic   edge_give_up;
+  // ---------------------------------------------------------------------------
+  // PEAK LEAD
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LEAD_LEVELS = 3;
+  localparam logic [INDEX_W-1:0] SPAN_LAST = PEAK_SPAN - INDEX_W'(PEAK_LEAD) - 1'b1;  // from nd
 
-  assign peak_next = (corr_value > peak_value) ? corr_index : peak_index;
+  if (PEAK_LEAD != 1 << LEAD_LEVELS) begin : g_lead_check
+    $error("the lead tree is built for PEAK_LEAD = 8");
+  end
+
+  result_t history[PEAK_LEAD];  // last results, the newest at the top
+  result_t lead_pairs[4];
+  result_t lead_fours[2];
+  result_t lead_best;
+  logic [LEAD_LEVELS-1:0] lead_stage;  // a detection in each tree level
+  logic lead_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history <= '{default: '0};
+    end else if (corr_valid) begin
+      for (int i = 0; i < PEAK_LEAD - 1; i++) history[i] <= history[i+1];
+      history[PEAK_LEAD-1] <= '{index: corr_index, value: corr_value};
+    end
+  end
+
+  // The tree runs freely, so the lead of a detection leaves it LEAD_LEVELS
+  // cycles later from the history as it stood in the detection's cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_pairs <= '{default: '0};
+      lead_fours <= '{default: '0};
+      lead_best  <= '0;
+      lead_stage <= '0;
+    end else begin
+      for (int i = 0; i < 4; i++) lead_pairs[i] <= earlier_max(history[2*i], history[2*i+1]);
+      for (int i = 0; i < 2; i++) lead_fours[i] <= earlier_max(lead_pairs[2*i], lead_pairs[2*i+1]);
+      lead_best  <= earlier_max(lead_fours[0], lead_fours[1]);
+      lead_stage <= {lead_stage[LEAD_LEVELS-2:0], detect_now};
+    end
+  end
+
+  assign lead_ready = lead_stage[LEAD_LEVELS-1];
+
+  // Running maximum. The lead is earlier than the register and the correlator's
+  // result later than both, and the three compares run side by side to keep
+  // them out of one chain.
+  logic lead_merge;
+  logic lead_over_peak;
+  logic corr_over_peak;
+  logic corr_over_lead;
+  index_t peak_next;
+  logic signed [CORR_W-1:0] peak_next_value;
+
+  assign lead_merge = lead_ready && state == ST_DETECTED && edge_state == EDGE_PEAK;
+  assign lead_over_peak = lead_best.value >= peak_value;
+  assign corr_over_peak = corr_valid && corr_value > peak_value;
+  assign corr_over_lead = corr_valid && corr_value > lead_best.value;
+
+  always_comb begin
+    if (lead_merge && lead_over_peak) begin
+      peak_next       = corr_over_lead ? corr_index : lead_best.index;
+      peak_next_value = corr_over_lead ? corr_value : lead_best.value;
+    end else begin
+      peak_next       = corr_over_peak ? corr_index : peak_index;
+      peak_next_value = corr_over_peak ? corr_value : peak_value;
+    end
+  end
+
+  // The boundary test at an aligned sample
+  logic edge_negative;
+  logic edge_give_up;
+
   assign edge_negative = corr_strong && !corr_positive;
   assign edge_give_up = (edge_weak && !corr_strong) || edge_count == EDGE_COUNT_W'(BOUNDARY_PERIODS);
 
@@ -303,6 +381,7 @@ module nks_rx_sync_detect #(
             probe_state <= prs_history[2] ? PROBE_CAPTURE : PROBE_KNOWN;
             probe_pass <= !prs_history[2];
             cs_busy <= !prs_history[2];
+            // The running maximum opens at nd, and the lead joins it later
             edge_state <= EDGE_PEAK;
             peak_index <= corr_index;
             peak_value <= corr_value;
@@ -345,14 +424,15 @@ module nks_rx_sync_detect #(
 
           // Boundary: the first aligned sample whose two-period correlation
           // is strong and negative
+          if (edge_state == EDGE_PEAK) begin
+            peak_index <= peak_next;
+            peak_value <= peak_next_value;
+          end
+
           if (corr_valid) begin
             unique case (edge_state)
               EDGE_PEAK: begin
-                if (corr_value > peak_value) begin
-                  peak_index <= corr_index;
-                  peak_value <= corr_value;
-                end
-                if (corr_index == detect_index + PEAK_SPAN - 1'b1) begin
+                if (corr_index == detect_index + SPAN_LAST) begin
                   edge_state <= EDGE_SEARCH;
                   edge_index <= peak_next + PERIOD;
                   edge_count <= EDGE_COUNT_W'(1);
@@ -453,6 +533,24 @@ module nks_rx_sync_detect #(
   ) |-> $stable(
       afe_gain
   ));
+
+  // The history holds the PEAK_LEAD samples before nd
+  for (genvar i = 0; i < PEAK_LEAD; i++) begin : g_history_check
+    a_history_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        detect_now |-> history[i].index == corr_index - index_t'(PEAK_LEAD - i));
+  end
+
+  // The lead joins the running maximum before the span ends, and so before
+  // the first boundary test at np + 512
+  a_lead_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ST_DETECTED && edge_state == EDGE_PEAK && corr_valid &&
+      corr_index == detect_index + SPAN_LAST |-> lead_stage == '0);
+
+  a_lead_merged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lead_ready |-> state == ST_DETECTED && edge_state == EDGE_PEAK);
 
   // Frame timing reports an exit or a fall of carrier sense only within a frame
   a_frame_reports_in_frame :
