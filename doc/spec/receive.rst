@@ -497,11 +497,12 @@ holds exactly one aligned sample with a margin on each side:
   ``L > 8``. When ``L <= 8``, on the trailing edge of the previous main lobe,
   the span holds ``k - 512`` itself and not ``k``.
 
-The peak is thus on an aligned sample in every case. Detection can fire on a
-sidelobe of a masked reference (the notch masks of the mode product give
-sidelobes above ``DETECT_RATIO`` 21 to 55 samples from the aligned sample),
-and the peak then still falls on the aligned sample, with the exception given
-in `Sidelobes of a masked reference`_. The first aligned sample tested below is
+The peak thus falls on an aligned sample wherever that sample's ``X`` is
+larger than the sidelobes in the span. Detection can fire on a sidelobe of a
+masked reference (the notch masks of the mode product give sidelobes above
+``DETECT_RATIO`` 21 to 55 samples from the aligned sample), and the peak then
+still falls on the aligned sample. The exception is a detection on the
+preamble's ramp, given in `Sidelobes of a masked reference`_. The first aligned sample tested below is
 ``np + 512``, at least ``nd + 504`` and so after the span ends, and the span
 does not delay the boundary. The unit then tests the aligned samples
 ``q = np + 512 i`` for ``i`` = 1 to ``BOUNDARY_PERIODS``, in order:
@@ -597,7 +598,11 @@ carriers kept, a sidelobe at lag -29 with ``X^2/E2`` of 64 against 742 at the
 peak) the frame without noise was detected at sample 257 of the PPDU and
 timed on that sidelobe of sample 767, 29 samples early. The span of one
 period from ``nd`` reached sample 767 or the leading edge of its main lobe
-from such detections and kept the true timing.
+from such detections and kept the true timing. At unit level two runs of
+``make test-rx_sync_level`` (the block of 18 at the high end of the band) are
+detected at the first aligned sample and timed on a sidelobe 11 samples before
+the second, which puts ``F`` 501 samples late, with the unit equal to the
+model (known issues).
 
 Masks that the commit accepts can have sidelobes above half of the peak's
 ``X`` (runs of kept carriers at a regular pitch). Over the 2,544 frames of
