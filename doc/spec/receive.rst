@@ -29,8 +29,8 @@ Name                         Value       Use
 ``AGC_HOLD``                 528         samples from a gain change to detection
 ``DETECT_FLOOR``             65,536      least ``E2`` at which detection may fire
 ``DETECT_RATIO``             32          ``X^2 >= DETECT_RATIO * E2`` for a strong ``X``
-``PEAK_SPAN``                512         samples in which the peak is taken
-``PEAK_LEAD``                8           samples of the peak span before detection
+``PEAK_SPAN``                512         samples from detection in which the peak is taken
+``PEAK_LEAD``                8           samples by which the peak search passes its peak
 ``BOUNDARY_PERIODS``         10          aligned samples after the peak to find the boundary
 ``PROBE_FLOOR``              16          least usable carriers for the reference-phase probe to pass
 ``SYNCP_LEVEL_W``            4           bits of the masked preamble's target offset ``D``
@@ -476,26 +476,24 @@ frames at low SNR. It is kept for the PRS, which has no boundary to confirm it.
 Boundary and frame timing
 -------------------------
 
-``X`` peaks at the aligned sample of every SYNCP period. The peak ``np`` is
-the first sample of ``nd - PEAK_LEAD`` to ``nd + PEAK_SPAN - PEAK_LEAD - 1``
-(``nd - 8`` to ``nd + 503``) with the largest ``X``, so a tie keeps the
-earlier sample. The ``X`` of the ``PEAK_LEAD`` samples before ``nd`` are the
-correlator's results of the search. The unit keeps the last ``PEAK_LEAD``
-results with their sample numbers, starts a running maximum from the largest
-of them at detection and reads no memory for it. It may take a few cycles of
-the following samples to do so.
+``X`` peaks at the aligned sample of every SYNCP period. The peak search
+starts at ``nd`` with ``np = nd``. At each later sample ``n`` of the search,
+``np`` becomes ``n`` when ``X[n] > X[np]``, so a tie keeps the earlier sample.
+The search ends at the first sample ``n >= nd + PEAK_SPAN - 1`` with
+``n >= np + PEAK_LEAD``, after that sample's update. The unit keeps one
+running maximum and its sample number and reads no memory for it.
 
-The span is one whole period that starts a little before detection, so it
-holds exactly one aligned sample with a margin on each side:
-
-- A detection at an aligned sample ``k`` gives the span ``k - 8`` to
-  ``k + 503``, which leaves out the main lobe of ``k + 512``, a few samples
-  wide.
-- A detection on a sidelobe ``L`` samples before ``k`` (``8 < L < 500``)
-  puts ``k`` inside the span and ``k + 512`` outside it.
-- A detection ``L`` samples after ``k - 512`` puts ``k`` inside when
-  ``L > 8``. When ``L <= 8``, on the trailing edge of the previous main lobe,
-  the span holds ``k - 512`` itself and not ``k``.
+When the largest ``X`` of ``nd`` to ``nd + 511`` lies before ``nd + 504``,
+the search ends at ``nd + 511`` and holds exactly one aligned sample. When it
+lies in the last ``PEAK_LEAD`` samples, it is either an aligned sample (a
+detection just after the previous one), which the samples after it on its own
+trailing edge leave in place, or the leading edge of the next aligned
+sample's main lobe. The search then follows that edge to the lobe's peak and
+ends ``PEAK_LEAD`` samples after it. Such an edge is common early in the
+preamble, where ``X`` of the next aligned sample sums one more whole period,
+and under a mask that keeps a narrow block of SYNCP carriers, whose main lobe
+is tens of samples wide. A span that ended at ``nd + 511`` took the peak one
+sample early there, and at low SNR the weak rule then failed the frame.
 
 The peak thus falls on an aligned sample wherever that sample's ``X`` is
 larger than the sidelobes in the span. Detection can fire on a sidelobe of a
@@ -503,8 +501,8 @@ masked reference (the notch masks of the mode product give sidelobes above
 ``DETECT_RATIO`` 21 to 55 samples from the aligned sample), and the peak then
 still falls on the aligned sample. The exception is a detection on the
 preamble's ramp, given in `Sidelobes of a masked reference`_. The first aligned sample tested below is
-``np + 512``, at least ``nd + 504`` and so after the span ends, and the span
-does not delay the boundary. The unit then tests the aligned samples
+``np + 512``, after the search ends at ``max(nd + 511, np + PEAK_LEAD)``, so
+the search does not delay the boundary. The unit then tests the aligned samples
 ``q = np + 512 i`` for ``i`` = 1 to ``BOUNDARY_PERIODS``, in order:
 
 - ``X[q] < 0`` and strong: the boundary is found, ``nc = q``,

@@ -214,6 +214,7 @@ class Synchronizer {
   bool probe_passed_ = false;
   long peak_ = 0;
   int64_t peak_value_ = 0;
+  bool peak_done_ = false;
   int weak_ = 0;  // successive weak aligned samples
   bool boundary_found_ = false;
   bool boundary_failed_ = false;

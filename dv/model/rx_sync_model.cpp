@@ -23,7 +23,7 @@ constexpr int64_t kDetectFloor = 65536;
 constexpr int kProbeFloor = 16;  // least usable probe carriers
 constexpr int64_t kDetectRatio = 32;
 constexpr int kPeakSpan = 512;
-constexpr int kPeakLead = 8;  // samples before nd in which the peak is taken
+constexpr int kPeakLead = 8;  // samples by which the search passes its peak
 constexpr int kBoundaryPeriods = 10;
 constexpr int kWeakLimit = 2;
 constexpr int kBusyDelay = 4;  // samples from nd to the first with carrier sense
@@ -415,15 +415,9 @@ void Synchronizer::detect(long n, bool prs_slot) {
   prs_ = prs_slot;
   fc_gi_ = config_.fc_gi;
 
-  // The span opens PEAK_LEAD samples before nd, on the results of the search
-  peak_ = n - kPeakLead;
-  peak_value_ = correlation(peak_);
-  for (long m = n - kPeakLead + 1; m <= n; ++m) {
-    if (correlation(m) > peak_value_) {
-      peak_ = m;
-      peak_value_ = correlation(m);
-    }
-  }
+  peak_ = n;
+  peak_value_ = x_corr_;
+  peak_done_ = false;
   weak_ = 0;
   boundary_found_ = false;
   boundary_failed_ = false;
@@ -456,12 +450,15 @@ ProbeCount Synchronizer::probe(long nd, long n) {
 }
 
 void Synchronizer::boundary(long n) {
-  // The period phase is the largest X of the period from nd - PEAK_LEAD, the earlier on a tie
-  if (n < nd_ + kPeakSpan - kPeakLead) {
+  // The period phase is the largest X from nd, the earlier on a tie. The
+  // search takes the period from nd and goes on until it has passed its peak
+  // by PEAK_LEAD samples.
+  if (!peak_done_) {
     if (x_corr_ > peak_value_) {
       peak_ = n;
       peak_value_ = x_corr_;
     }
+    peak_done_ = n >= nd_ + kPeakSpan - 1 && n >= peak_ + kPeakLead;
     return;
   }
   if ((n - peak_) % 512 != 0) return;

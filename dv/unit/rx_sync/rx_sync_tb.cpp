@@ -410,19 +410,9 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     long nc = -1;
     long reached = nd + 1;
     {
-      // The span opens PEAK_LEAD samples before nd, on X of the search
-      auto x_of = [&](long m) {
-        const long i = m - n0;
-        return period[size_t(i)] + (i >= 512 ? period[size_t(i - 512)] : 0);
-      };
-      long peak = nd - kPeakLead;
-      long long peak_value = x_of(peak);
-      for (long m = peak + 1; m <= nd; ++m) {
-        if (x_of(m) > peak_value) {
-          peak = m;
-          peak_value = x_of(m);
-        }
-      }
+      long peak = nd;
+      long long peak_value = xc;
+      bool peak_done = false;
       int weak = 0;
       for (long n = nd + 1; n < resume; ++n) {
         reached = n;
@@ -433,11 +423,13 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
         }
         corr_sample(n);
         if (prs && n == nd + 512) build_probe();
-        if (n < nd + kPeakSpan - kPeakLead) {
+        // One period from nd, and on until the peak is PEAK_LEAD samples behind
+        if (!peak_done) {
           if (xc > peak_value) {
             peak = n;
             peak_value = xc;
           }
+          peak_done = n >= nd + kPeakSpan - 1 && n >= peak + kPeakLead;
           continue;
         }
         if ((n - peak) % 512 != 0) continue;
