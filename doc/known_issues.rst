@@ -28,7 +28,7 @@ Receive synchronizer
 - ``rx_sync_lost_fc``: with a burst after the frozen gain in every averaged period the first frame is lost for impulses, but the search that restarts within that frame's FC symbol establishes a frame there (detected at sample 13,041, ``M`` = 1), in the model and in the unit alike, so the next PPDU is not the only frame received. It was seen at this one seed and was not studied further.
 - ``rx_sync_level``: under the mask that keeps the 18 SYNCP carriers 136 to 153, runs 2 and 4 detect the frame at an aligned sample ``k`` (``nd`` 8,367 in run 2), and ``X`` at ``k + 501``, on the leading edge of the next period's main lobe, is the largest of the span ``nd - 8`` to ``nd + 503``, so ``F`` is 501 samples late. The main lobe of that reference is wider than the span's margin of 8 samples. The unit equals the model on every block.
 - ``rx_sync_lost`` run 4 (seed 185): with the span from ``nd - PEAK_LEAD`` no placement of the bursts makes the model lose the first frame for impulses and receive only the second, so the run takes the placement in which a later search establishes a frame in the first PPDU (``nd`` 16,741, ``M`` = 1). That frame holds carrier sense to sample 31,437, over the second preamble, and the frame received last starts 18,133 samples early. The unit equals the model on every block and carrier-sense span.
-- Peak lead: in the runs of ``rx_sync_level``, ``rx_sync_sidelobe``, ``rx_sync_frames`` and ``rx_sync_boundary`` no detection (35 counted with a display in a copy of the unit) takes ``np`` from the ``PEAK_LEAD`` samples before ``nd``, so that path is checked by its assertions and the model comparison of the other tests only where it loses.
+- Peak lead: in the runs of ``rx_sync_level``, ``rx_sync_sidelobe``, ``rx_sync_frames`` and ``rx_sync_boundary`` no detection (35 counted with a display in a copy of the unit) takes ``np`` from the ``PEAK_LEAD`` samples before ``nd`` (cover point ``c_peak_from_lead`` of ``nks_rx_sync_detect``), so a peak taken there is checked only by the unit's assertions and not against the model.
 - Layout of ``nks_rx_sync``: the figures of ``nks_rx_sync`` in the physical design chapter come from the layout before the return to search on late SACK information and the fixed return after a failed frame (``RESUME_DELAY``) were added to its control, the count under the committed mask to its probe, the gain rule after detection and the masked preamble's target offset to its front, and the peak over the whole period, the split of the control into two modules and the peak lead. ``make synth TOP=nks_rx_sync`` meets 2,500 ps with them (47 ps to spare, 58,894 cells, receive chapter), but the unit was not laid out again.
 - PRS under a mask: the probe counts only the second differences whose three SYNCP carriers the committed mask keeps and needs at least ``PROBE_FLOOR`` (16) of them, so a mask that leaves fewer, such as the five kept pairs of ``top_review_mask_sparse``, reports no PRS and its station never loses a priority round, although the interface chapter allows such a mask (receive chapter, ``make sync-prs-figures``).
 - PRS probe and mask swap: ``rx_sync_prs_mask`` swaps the mask only before the priority slots and ``top_access_prs_mask`` commits it only at setup, so the rule that the probe takes the kept set active after the write of ``y[nd+512]`` is not tested with a swap near that sample, where the unit relies on the correlator's latency of 10 cycles (asserted).

@@ -552,6 +552,9 @@ module nks_rx_sync_detect #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lead_ready |-> state == ST_DETECTED && edge_state == EDGE_PEAK);
 
+  c_peak_from_lead :
+  cover property (@(posedge clk) disable iff (!rst_n) lead_merge && lead_over_peak);
+
   // Frame timing reports an exit or a fall of carrier sense only within a frame
   a_frame_reports_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) frame_exit || frame_quiet |-> state == ST_FRAME);
