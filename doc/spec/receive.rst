@@ -1318,26 +1318,26 @@ Both modules read the erasure flags of the front end. The target offset ``D``
 is held in the front end, next to the block decision that subtracts it from
 ``AGC_TARGET``.
 
-The detection module keeps the last ``PEAK_LEAD`` correlator results with
-their sample numbers in a shift register that moves on every result. A tree of
-three register levels takes the largest of them, the earlier on a tie, and
-runs freely, so the lead of a detection leaves it three cycles after ``nd``
-from the history of the detection's cycle. The running maximum opens at ``nd``
-and takes the lead in that cycle, ahead of itself on a tie and behind a result
-of the correlator that arrives in the same cycle. The three compares of that
-cycle run side by side. The lead is merged long before the span ends at
-``nd + 503``, and so before the first boundary test at ``np + 512``, and
-assertions check that the history holds exactly ``nd - 8`` to ``nd - 1`` at
-detection and that no lead is still in the tree at the span's last sample.
+The detection module keeps the peak search in the registers of ``np`` and
+``X[np]`` and a flag that is set once the result of ``nd + 511`` has been
+taken. For each correlator result of the search it compares ``X[n]`` with the
+register and, beside that compare, tests ``n - np >= PEAK_LEAD`` on the
+registered ``np``. A result above the register becomes the peak and cannot
+end the search, so the search ends on the first result at or after
+``nd + 511`` that lies ``PEAK_LEAD`` or more samples after the registered peak
+and is not above it. The three tests run side by side, and the
+first boundary test at ``np + 512`` is set in the same cycle. An assertion
+checks that every result of the search comes before ``np + 512``, and a cover
+point counts the results of a search that runs on past ``nd + 511``.
 
-``make synth TOP=nks_rx_sync`` on this structure, with the peak lead, meets
-2,500 ps with 47 ps to spare, with 58,894 cells of which 15,161 are registers
-(24,822.5 um²). Its latest path runs from a read row of the sample buffer into
-the averaging pass's write data. The scaling of ``Den`` in that pass takes two
-cycles. ``Den`` is final three cycles before the divider loads it, so the
-estimate's timing does not change (asserted). With the scaling in one cycle
-the RTL before the peak lead missed the clock by 32 ps in that pass. The unit
-was not laid out again.
+``make synth TOP=nks_rx_sync`` on this structure meets 2,500 ps with 5 ps to
+spare, with 57,100 cells of which 14,574 are registers (24,479.4 um²). Its
+latest path runs from the drift distance into the drift product of the frame
+module, outside the peak search. The scaling of ``Den`` in the averaging pass
+takes two cycles. ``Den`` is final three cycles before the divider loads it,
+so the estimate's timing does not change (asserted). With the scaling in one
+cycle an earlier RTL of the unit missed the clock by 32 ps in that pass. The
+unit was not laid out again.
 
 Ports
 -----

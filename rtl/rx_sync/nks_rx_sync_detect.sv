@@ -61,8 +61,8 @@ module nks_rx_sync_detect #(
   localparam int unsigned FLAG_W = $clog2(NUM_FLAGS);
   localparam logic [INDEX_W-1:0] TIMING_OFFSET = INDEX_W'(4895);
   localparam logic [INDEX_W-1:0] PERIOD = INDEX_W'(512);
-  localparam logic [INDEX_W-1:0] PEAK_SPAN = INDEX_W'(512);  // samples in which the peak is taken
-  localparam int unsigned PEAK_LEAD = 8;  // samples of the span before nd
+  localparam logic [INDEX_W-1:0] PEAK_SPAN = INDEX_W'(512);  // samples from nd in which the peak is taken
+  localparam logic [INDEX_W-1:0] PEAK_LEAD = INDEX_W'(8);  // samples by which the search passes its peak
   localparam int unsigned BOUNDARY_PERIODS = 10;
   localparam int unsigned EDGE_COUNT_W = $clog2(BOUNDARY_PERIODS + 1);
   localparam logic [INDEX_W-1:0] RESUME_DELAY = INDEX_W'(8);  // deciding sample to n0 after a failure
@@ -70,16 +70,6 @@ module nks_rx_sync_detect #(
   localparam int unsigned AGC_HOLD = 528;
 
   typedef logic [INDEX_W-1:0] index_t;
-
-  typedef struct packed {
-    index_t                   index;
-    logic signed [CORR_W-1:0] value;
-  } result_t;
-
-  // The larger of two results, the earlier on a tie
-  function automatic result_t earlier_max(result_t earlier, result_t later);
-    return (later.value > earlier.value) ? later : earlier;
-  endfunction
 
   // Modular comparison of sample indices that are less than half the range apart
   function automatic logic reached(index_t now, index_t target);
@@ -208,73 +198,25 @@ module nks_rx_sync_detect #(
       preamble_ready && !restart;
 
   // ---------------------------------------------------------------------------
-  // PEAK LEAD
+  // PEAK SEARCH
   // ---------------------------------------------------------------------------
-  localparam int unsigned LEAD_LEVELS = 3;
-  localparam logic [INDEX_W-1:0] SPAN_LAST = PEAK_SPAN - INDEX_W'(PEAK_LEAD) - 1'b1;  // from nd
-
-  if (PEAK_LEAD != 1 << LEAD_LEVELS) begin : g_lead_check
-    $error("the lead tree is built for PEAK_LEAD = 8");
-  end
-
-  result_t history[PEAK_LEAD];  // last results, the newest at the top
-  result_t lead_pairs[4];
-  result_t lead_fours[2];
-  result_t lead_best;
-  logic [LEAD_LEVELS-1:0] lead_stage;  // a detection in each tree level
-  logic lead_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      history <= '{default: '0};
-    end else if (corr_valid) begin
-      for (int i = 0; i < PEAK_LEAD - 1; i++) history[i] <= history[i+1];
-      history[PEAK_LEAD-1] <= '{index: corr_index, value: corr_value};
-    end
-  end
-
-  // The tree runs freely, so the lead of a detection leaves it LEAD_LEVELS
-  // cycles later from the history as it stood in the detection's cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lead_pairs <= '{default: '0};
-      lead_fours <= '{default: '0};
-      lead_best  <= '0;
-      lead_stage <= '0;
-    end else begin
-      for (int i = 0; i < 4; i++) lead_pairs[i] <= earlier_max(history[2*i], history[2*i+1]);
-      for (int i = 0; i < 2; i++) lead_fours[i] <= earlier_max(lead_pairs[2*i], lead_pairs[2*i+1]);
-      lead_best  <= earlier_max(lead_fours[0], lead_fours[1]);
-      lead_stage <= {lead_stage[LEAD_LEVELS-2:0], detect_now};
-    end
-  end
-
-  assign lead_ready = lead_stage[LEAD_LEVELS-1];
-
-  // Running maximum. The lead is earlier than the register and the correlator's
-  // result later than both, and the three compares run side by side to keep
-  // them out of one chain.
-  logic lead_merge;
-  logic lead_over_peak;
+  // The end test takes the distance from the registered peak beside the
+  // compare, since a result above the register becomes the peak and cannot
+  // end the search.
+  logic span_passed;  // nd + PEAK_SPAN - 1 is behind the search
+  logic span_reached;
   logic corr_over_peak;
-  logic corr_over_lead;
+  logic peak_behind;
+  logic peak_done;
   index_t peak_next;
   logic signed [CORR_W-1:0] peak_next_value;
 
-  assign lead_merge = lead_ready && state == ST_DETECTED && edge_state == EDGE_PEAK;
-  assign lead_over_peak = lead_best.value >= peak_value;
-  assign corr_over_peak = corr_valid && corr_value > peak_value;
-  assign corr_over_lead = corr_valid && corr_value > lead_best.value;
-
-  always_comb begin
-    if (lead_merge && lead_over_peak) begin
-      peak_next       = corr_over_lead ? corr_index : lead_best.index;
-      peak_next_value = corr_over_lead ? corr_value : lead_best.value;
-    end else begin
-      peak_next       = corr_over_peak ? corr_index : peak_index;
-      peak_next_value = corr_over_peak ? corr_value : peak_value;
-    end
-  end
+  assign span_reached = span_passed || corr_index == detect_index + PEAK_SPAN - 1'b1;
+  assign corr_over_peak = corr_value > peak_value;
+  assign peak_behind = corr_index - peak_index >= PEAK_LEAD;
+  assign peak_done = span_reached && peak_behind && !corr_over_peak;
+  assign peak_next = corr_over_peak ? corr_index : peak_index;
+  assign peak_next_value = corr_over_peak ? corr_value : peak_value;
 
   // The boundary test at an aligned sample
   logic edge_negative;
@@ -345,6 +287,7 @@ module nks_rx_sync_detect #(
       edge_index <= '0;
       peak_index <= '0;
       peak_value <= '0;
+      span_passed <= 1'b0;
       edge_count <= '0;
       edge_weak <= 1'b0;
       prs_mode <= 1'b0;
@@ -381,8 +324,8 @@ module nks_rx_sync_detect #(
             probe_state <= prs_history[2] ? PROBE_CAPTURE : PROBE_KNOWN;
             probe_pass <= !prs_history[2];
             cs_busy <= !prs_history[2];
-            // The running maximum opens at nd, and the lead joins it later
             edge_state <= EDGE_PEAK;
+            span_passed <= 1'b0;
             peak_index <= corr_index;
             peak_value <= corr_value;
             edge_count <= '0;
@@ -424,17 +367,15 @@ module nks_rx_sync_detect #(
 
           // Boundary: the first aligned sample whose two-period correlation
           // is strong and negative
-          if (edge_state == EDGE_PEAK) begin
-            peak_index <= peak_next;
-            peak_value <= peak_next_value;
-          end
-
           if (corr_valid) begin
             unique case (edge_state)
               EDGE_PEAK: begin
-                if (corr_index == detect_index + SPAN_LAST) begin
+                peak_index <= peak_next;
+                peak_value <= peak_next_value;
+                if (span_reached) span_passed <= 1'b1;
+                if (peak_done) begin
                   edge_state <= EDGE_SEARCH;
-                  edge_index <= peak_next + PERIOD;
+                  edge_index <= peak_index + PERIOD;
                   edge_count <= EDGE_COUNT_W'(1);
                 end
               end
@@ -534,26 +475,16 @@ module nks_rx_sync_detect #(
       afe_gain
   ));
 
-  // The history holds the PEAK_LEAD samples before nd
-  for (genvar i = 0; i < PEAK_LEAD; i++) begin : g_history_check
-    a_history_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        detect_now |-> history[i].index == corr_index - index_t'(PEAK_LEAD - i));
-  end
+  logic peak_searching;
 
-  // The lead joins the running maximum before the span ends, and so before
-  // the first boundary test at np + 512
-  a_lead_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == ST_DETECTED && edge_state == EDGE_PEAK && corr_valid &&
-      corr_index == detect_index + SPAN_LAST |-> lead_stage == '0);
+  assign peak_searching = state == ST_DETECTED && edge_state == EDGE_PEAK && corr_valid;
 
-  a_lead_merged :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lead_ready |-> state == ST_DETECTED && edge_state == EDGE_PEAK);
+  // The peak search ends before its first boundary test at np + 512
+  a_peak_before_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) peak_searching |-> !reached(corr_index, peak_index + PERIOD));
 
-  c_peak_from_lead :
-  cover property (@(posedge clk) disable iff (!rst_n) lead_merge && lead_over_peak);
+  c_peak_past_span :
+  cover property (@(posedge clk) disable iff (!rst_n) peak_searching && span_passed);
 
   // Frame timing reports an exit or a fall of carrier sense only within a frame
   a_frame_reports_in_frame :
