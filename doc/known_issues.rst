@@ -27,7 +27,7 @@ Receive synchronizer
 - ``top_review_mask_sparse``: with 10 of the 144 SYNCP carriers kept the preamble carries 11.6 dB less power, so the gain set on it makes B's synchronizer and its model erase the FC symbol as an impulse, and the frame is lost. The interface chapter refuses only a mask that leaves fewer than 128 used carriers.
 - ``rx_sync_lost_fc``: with a burst after the frozen gain in every averaged period the first frame is lost for impulses, but the search that restarts within that frame's FC symbol establishes a frame there (detected at sample 13,041, ``M`` = 1), in the model and in the unit alike, so the next PPDU is not the only frame received. It was seen at this one seed and was not studied further.
 - ``rx_sync_lost`` run 4 (seed 185): with the peak span from ``nd - PEAK_LEAD`` no burst placement leaves the next PPDU as the only frame after the first is lost for impulses. A search inside the first frame's payload establishes a frame (detected at sample 16,741, ``M`` = 1), whose carrier sense covers the second PPDU's preamble, so the second frame starts 18,133 samples off, with the unit equal to the model. Runs 1 to 3 pass, and run 4 passed with the span of one period from detection.
-- Layout of ``nks_rx_sync``: the figures of ``nks_rx_sync`` in the physical design chapter come from the layout before the return to search on late SACK information and the fixed return after a failed frame (``RESUME_DELAY``) were added to its control, the count under the committed mask to its probe, the gain rule after detection and the masked preamble's target offset to its front, and the peak over the whole period, the split of the control into two modules and the peak lead. ``make synth TOP=nks_rx_sync`` meets 2,500 ps with them (47 ps to spare, 58,894 cells, receive chapter), but the unit was not laid out again.
+- Layout of ``nks_rx_sync``: the figures of ``nks_rx_sync`` in the physical design chapter come from the layout before the return to search on late SACK information and the fixed return after a failed frame (``RESUME_DELAY``) were added to its control, the count under the committed mask to its probe, the gain rule after detection and the masked preamble's target offset to its front, and the peak over the whole period, the split of the control into two modules and the peak search that runs on past its peak. ``make synth TOP=nks_rx_sync`` meets 2,500 ps with them (5 ps to spare, 57,100 cells, receive chapter), but the unit was not laid out again.
 - PRS under a mask: the probe counts only the second differences whose three SYNCP carriers the committed mask keeps and needs at least ``PROBE_FLOOR`` (16) of them, so a mask that leaves fewer, such as the five kept pairs of ``top_review_mask_sparse``, reports no PRS and its station never loses a priority round, although the interface chapter allows such a mask (receive chapter, ``make sync-prs-figures``).
 - PRS probe and mask swap: ``rx_sync_prs_mask`` swaps the mask only before the priority slots and ``top_access_prs_mask`` commits it only at setup, so the rule that the probe takes the kept set active after the write of ``y[nd+512]`` is not tested with a swap near that sample, where the unit relies on the correlator's latency of 10 cycles (asserted).
 - PRS probe on a tone: a tone off the SYNCP grid passes the probe alone in about 71% of probe blocks under the reset mask and 58% at 36 usable carriers (``make sync-prs-figures``), because its leakage into the SYNCP bins has a linear phase that the second difference removes. Only detection, which a tone cannot make strong, keeps a tone from the probe, and a tone plus an impulse that make a detection in a listening slot were not tried.
