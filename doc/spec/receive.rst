@@ -1325,10 +1325,10 @@ register and, beside that compare, tests ``n - np >= PEAK_LEAD`` on the
 registered ``np``. A result above the register becomes the peak and cannot
 end the search, so the search ends on the first result at or after
 ``nd + 511`` that lies ``PEAK_LEAD`` or more samples after the registered peak
-and is not above it. The three tests run side by side, and the
-first boundary test at ``np + 512`` is set in the same cycle. An assertion
-checks that every result of the search comes before ``np + 512``, and a cover
-point counts the results of a search that runs on past ``nd + 511``.
+and is not above it. The three tests run side by side, and the first
+boundary test at ``np + 512`` is set in the same cycle. An assertion checks
+that every result of the search comes before ``np + 512``, and a cover point
+marks a search that runs on past ``nd + 511``.
 
 ``make synth TOP=nks_rx_sync`` on this structure meets 2,500 ps with 5 ps to
 spare, with 57,100 cells of which 14,574 are registers (24,479.4 um²). Its
