@@ -265,16 +265,16 @@ over the ideal channel and the three taps:
 Mask                     ``D`` Windows Erased Highest ``s`` against the target
 ======================== ===== ======= ====== =================================
 block of 18, low end     5-6   2,200   0      +10.8 dB
-block of 18, high end    5-6   2,120   0      +11.8 dB
+block of 18, high end    5-6   2,090   0      +11.8 dB
 4 runs of 6 every 36     4-5   2,200   0      +10.6 dB
 alternate blocks of four 1-2   2,100   0      +11.0 dB
 ======================== ===== ======= ====== =================================
 
 The threshold is +13.8 dB against the target over 16 samples, so the FC and
 payload keep at least 2.0 dB of margin under these masks, against 2.7 dB under
-the reset mask. Seven of the 800 frames, all under the block of 18 at the high
-end over the ideal channel, were not found. These are the sidelobe timing of
-`Boundary and frame timing`_, not the gain.
+the reset mask. Ten of the 800 frames, all under the block of 18 at the high
+end, were not found, seven over the ideal channel and three over the taps.
+These are the sidelobe timing of `Boundary and frame timing`_, not the gain.
 
 With ``D`` no accepted mask erased a window or clipped a sample. Without it
 48 of the 106 accepted mask and band pairs erased windows, every one that
@@ -1161,18 +1161,18 @@ window's erasure depends on:
 Band         Channel     Windows  Erased   Over ``2^23``  Payload mean     Highest ``s``
 ============ =========== ======== ======== ============== ================ =============
 1.8-30 MHz   ideal       6,000    0        2              up to +3.1 dB    +9.7 dB
-1.8-50 MHz   ideal       4,000    0        145            up to +5.3 dB    +10.7 dB
+1.8-50 MHz   ideal       4,000    0        154            up to +5.3 dB    +10.7 dB
 1.8-30 MHz   three taps  6,000    0        19             up to +3.3 dB    +9.7 dB
-1.8-50 MHz   three taps  4,000    0        311            up to +5.7 dB    +11.1 dB
+1.8-50 MHz   three taps  4,000    0        331            up to +5.7 dB    +11.1 dB
 ============ =========== ======== ======== ============== ================ =============
 
 Levels are against the AGC target over 16 samples, and the fifth column counts
 the windows that the first threshold would have erased. No clean window of the
 20,000 is erased, and the highest ``s[n]`` stays 2.7 dB below the threshold. A
-false-mark rate below one in 20,000 windows is not resolved by this run. These
-rows were measured with ``PEAK_SPAN`` of 8 and were not run again with the
-whole-period peak. The target's second part, under masks at the commit limits,
-is given in `Masks at the commit limits`_.
+false-mark rate below one in 20,000 windows is not resolved by this run. With
+``PEAK_SPAN`` of 8 the fifth column read 145 and 311 on the 50 MHz band, and
+the other columns as now. The target's second part, under masks at the commit
+limits, is given in `Masks at the commit limits`_.
 
 A burst is marked only when its 16-sample power, with the signal under it,
 reaches 13.8 dB above the target. A weaker burst reaches the decoder unerased.
