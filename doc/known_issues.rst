@@ -117,8 +117,7 @@ Top level
 - ``top_mode_channels``: runs 1 (50 MHz band, three taps, no offset) and 2 (30 MHz band, GI 756, +150 ppm) pass 32 of 32 PBs. On the 50 MHz band run 3 (GI 4712, -150 ppm) passes 15 of 32, as it did through the earlier channel model, because of the window interpolator's leak above carrier 1,500 (receive chapter, ``make model-top-mode-sco``).
 - ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712, three taps and +150 and -150 ppm) passed 32 of 32 each on the RTL of commit ``e60ddd1`` (``make test-top_mode_channels_all``, 221 to 421 s a run). On the 50 MHz band run 10 has the settings of run 1 of ``top_mode_channels`` and was not run on its own, and runs 11 and 12 (GI 556, +150 and -150 ppm) pass 23 and 22 of 32 PBs (one PB of each after 8 and 11 iterations), for the reason of ``top_mode_channels``. At commit ``5463b63`` runs 13 and 16 (three taps at GI 756 and 4,712) passed 32 of 32 and runs 14, 15, 17 and 18 (+150 and -150 ppm at GI 756, then at 4,712) 19, 23, 20 and 21 of 32, with every receive unit equal to its model. In all six B sent no SACK, because they were made before the review harness wrote both stations' regions ahead of their setup.
 - The loopback, error and sync harnesses set the two stations up one after the other, and the first mains crossing is taken about 7,100 cycles after reset. A longer setup of station A, such as a mask commit, would leave B's first beacon period without regions, as the review harness did before it wrote both stations' regions first.
-- ``top_modes_full`` (1,512 runs) was not run whole on the RTL, only its 48 runs in ``make test-top_modes_sample`` (47 of 48 pass, every level of every setting but the single loaded carrier) and three single-carrier runs. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` runs 1 to 3 pass 11 on the RTL and ``make test`` none. Runs 4 (rate 1/2) and 5 (GI 4,712), about 3,500,000 cycles each, were not completed for time, and no run has a 520-octet PB on that map, whose frames take 7,300,000 cycles on air or more.
-- ``top_modes_sample`` run 40 (``top_modes_full`` run 746, the 30 MHz band with many notches, 809 used carriers and 102 of 144 SYNCP carriers kept) loses its frame by the receive chapter's own rules. The mask's reference has a positive correlation sidelobe 32 samples before the aligned sample, with X²/E2 of 36.7 against ``DETECT_RATIO`` (32) and 733 at the peak (``make model-mask-sidelobes``). Run with ``+boundary=1 +sync_model=1``, B's synchronizer model detects on it at sample 23,569 (run 28, on a mask whose sidelobe stays at 18.2, detects at 23,600 and takes the peak at 23,601). ``PEAK_SPAN`` keeps the early phase, and the crossfade and SYNCM periods then read weak, so the weak rule fails the frame at sample 26,129. A second detection in the payload fails the same way. B's synchronizer, like its model, sends no block, so B records no FC. The other 31 masked sample runs stay at 27.8 or below, and 34 of the product's 1,008 masked runs (29 of 252 on the 30 MHz band with many notches) reach the threshold, the mechanism given for ``top_review_mask_blocks``.
+- ``top_modes_full`` (1,512 runs) was not run whole on the RTL, only its 48 runs in ``make test-top_modes_sample`` (every level of every setting but the single loaded carrier, 47 of 48 passed and run 40 passes with the peak span from ``nd - PEAK_LEAD``, the others not run again) and three single-carrier runs. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` runs 1 to 3 pass 11 on the RTL and ``make test`` none. Runs 4 (rate 1/2) and 5 (GI 4,712), about 3,500,000 cycles each, were not completed for time, and no run has a 520-octet PB on that map, whose frames take 7,300,000 cycles on air or more.
 - The mode runs of ``make test`` send in a TDMA region. CSMA access with priority slots, back-off and a SACK is checked on mode frames only by the two runs of ``make test-top_modes_csma`` (10 frames, both runs pass), which take 12 to 15 minutes each and so stay out of ``make test``.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
 - The impairment and impulse tests run one or two seeds each, and ``make test`` runs one of the two ``top_channel_impulses`` runs and one of the two ``top_errors_impulse_records`` runs. Failed and dropped PB records under bursts are checked against the models in ``make test-top_errors_impulse_records`` (2 failed and 4 dropped of 8 PBs with the host stalled, 2 failed of 12 with it reading), but only on erased symbols of QPSK frames at rate 1/2.

@@ -1062,7 +1062,9 @@ before. Runs not named were not made.
        equals the model, but with the boundary check B's synchronizer sends
        no block to the FFT where its model sends two, so B records no FC.
        Run 40 fails the same way merged, also after the probe changes of
-       commit ``9e06a7d``, and run 16 passes merged.
+       commit ``9e06a7d``, and run 16 passes merged. With the peak span
+       from ``nd - PEAK_LEAD`` run 40 passes (198,923 cycles, 6,144
+       checks), and the other runs were not made again.
    * - ``top_modes`` 9 and ``top_modes_top`` 2
      - Pass (112,670 and 112,296 cycles) with the harness that holds the
        sample and CSMA runs, and ``top_modes`` 9 again merged.
