@@ -29,7 +29,7 @@ Name                         Value       Use
 ``AGC_HOLD``                 528         samples from a gain change to detection
 ``DETECT_FLOOR``             65,536      least ``E2`` at which detection may fire
 ``DETECT_RATIO``             32          ``X^2 >= DETECT_RATIO * E2`` for a strong ``X``
-``PEAK_SPAN``                512         samples from detection in which the peak is taken
+``PEAK_SPAN``                512         least samples of the peak search from detection
 ``PEAK_LEAD``                8           samples by which the peak search passes its peak
 ``BOUNDARY_PERIODS``         10          aligned samples after the peak to find the boundary
 ``PROBE_FLOOR``              16          least usable carriers for the reference-phase probe to pass
@@ -158,9 +158,9 @@ A frame is found when ``F`` lies within 24 samples of 32 before its start.
 ======== ============ ===================== ======================
 SNR      Frames lost  Found with ``M`` < 4  First detection failed
 ======== ============ ===================== ======================
-10 dB    0            0                     1
-12.5 dB  0            0                     11
-15 dB    0            0                     19
+10 dB    0            0                     0
+12.5 dB  0            0                     5
+15 dB    0            0                     10
 17.5 dB  0            1                     3
 20 dB    0            1                     1
 25 dB    0            0                     0
@@ -175,10 +175,7 @@ with ``M`` = 2. The two frames at 30 dB with ``M`` = 2 were detected 1,278
 samples in, held by ``AGC_HOLD`` after the gain came down from 63, and the
 block after detection lowered the gain by one step of 3. Under the earlier
 rule, which let the gain freeze on the block in progress at detection, 17 of
-these frames were lost at 12.5 dB and 5 at 15 dB. As many first detections
-failed with ``PEAK_SPAN`` of 8 samples. With the span of one period from
-``nd`` 0, 5 and 10 failed at 10, 12.5 and 15 dB, with the other columns as
-now.
+these frames were lost at 12.5 dB and 5 at 15 dB.
 
 Masked preamble
 ~~~~~~~~~~~~~~~
@@ -245,11 +242,11 @@ erasure blocks of the FC and sound windows, against the impulse threshold.
 ``K``   Masks ``D`` No noise   10 dB      Reset      Off by    Erased,   ``s``   Without ``D``
                                below mask noise      over 24   clipped
 ======= ===== ===== ========== ========== ========== ========= ========= ======= =============
-18      8     5-6   62 of 64   62 of 64   43 of 64   3         0, 0      -3.8 dB 221, +3.0 dB
-19-24   12    4-6   94 of 96   89 of 96   82 of 96   18        0, 0      -4.2 dB 223, +2.2 dB
-25-36   28    3-5   217 of 224 221 of 224 208 of 224 21        0, 0      -2.8 dB 155, +1.4 dB
-37-57   42    2-4   321 of 336 319 of 336 335 of 336 28        0, 0      -3.6 dB 12, +0.3 dB
-58-74   16    1-3   124 of 128 126 of 128 128 of 128 2         0, 0      -3.7 dB 0, -0.5 dB
+18      8     5-6   62 of 64   63 of 64   45 of 64   3         0, 0      -3.8 dB 223, +3.0 dB
+19-24   12    4-6   94 of 96   95 of 96   80 of 96   15        0, 0      -4.2 dB 232, +2.2 dB
+25-36   28    3-5   221 of 224 224 of 224 209 of 224 15        0, 0      -2.8 dB 158, +1.4 dB
+37-57   42    2-4   323 of 336 336 of 336 332 of 336 17        0, 0      -3.6 dB 12, +0.3 dB
+58-74   16    1-3   124 of 128 127 of 128 128 of 128 1         0, 0      -3.7 dB 0, -0.5 dB
 ======= ===== ===== ========== ========== ========== ========= ========= ======= =============
 
 "Masks" counts mask and band pairs. The three middle columns give the frames
@@ -265,28 +262,35 @@ over the ideal channel and the three taps:
 Mask                     ``D`` Windows Erased Highest ``s`` against the target
 ======================== ===== ======= ====== =================================
 block of 18, low end     5-6   2,200   0      +10.8 dB
-block of 18, high end    5-6   2,090   0      +11.8 dB
+block of 18, high end    5-6   2,120   0      +11.8 dB
 4 runs of 6 every 36     4-5   2,200   0      +10.6 dB
 alternate blocks of four 1-2   2,100   0      +11.0 dB
 ======================== ===== ======= ====== =================================
 
 The threshold is +13.8 dB against the target over 16 samples, so the FC and
 payload keep at least 2.0 dB of margin under these masks, against 2.7 dB under
-the reset mask. Ten of the 800 frames, all under the block of 18 at the high
-end, were not found, seven over the ideal channel and three over the taps.
-These are the sidelobe timing of `Boundary and frame timing`_, not the gain.
+the reset mask. Seven of the 800 frames, all under the block of 18 at the high
+end over the ideal channel, were not found, so the target exits with an
+error. The same mask loses frames in ``make sync-mask-edges`` (below), and
+the cause of these seven was not traced further.
 
 With ``D`` no accepted mask erased a window or clipped a sample. Without it
 48 of the 106 accepted mask and band pairs erased windows, every one that
 keeps 24 or fewer SYNCP carriers among them, with ``s`` up to 3 dB above the
-threshold, so the level rule is what makes such masks usable. The
-gain needs no ``K`` above 18. Against noise of a fixed density a mask loses
-``10 log(144 / K)`` dB of detection, and at 18 kept carriers 43 of 64 frames
+threshold, so the level rule is what makes such masks usable. The gain needs
+no ``K`` above 18. Against noise of a fixed density a mask loses
+``10 log(144 / K)`` dB of detection, and at 18 kept carriers 45 of 64 frames
 were found 5 dB below the reset mask's SYNCP, which a commit limit cannot
-recover without refusing most masks. The frames lost without noise, and most
-of those timed off, come from the sidelobe limit of `Boundary and frame
-timing`_. They occur at every ``K`` from 18 to 74, so a larger minimum would not
-remove them. We therefore keep ``SYNCP_MIN`` at 18.
+recover without refusing most masks.
+
+Accepted masks still lose frames, above all those whose sidelobes follow a
+regular pattern. 24 of the 106 pairs
+lost a frame without noise or at the masked SNR, 15 of them under runs of
+kept carriers at a regular pitch (every 4, 5, 8, 13, 14, 20, 28 or 36
+carriers), 3 under a single block of 18 and 6 under random masks, at every
+``K`` from 18 to 74 (`Sidelobes of a masked reference`_). A larger minimum
+would not remove them, so ``SYNCP_MIN`` stays 18. ``make sync-mask-edges``
+exits with an error for these pairs, and they are listed in the known issues.
 
 Correlator
 ----------
@@ -558,9 +562,8 @@ Sidelobes of a masked reference
 
 A notch mask changes the reference, and its correlation with the masked
 preamble can have positive sidelobes that reach ``DETECT_RATIO``. Detection
-then fires on the sidelobe, and the peak span takes the peak on the aligned
-sample that follows, or on the one before for a detection up to
-``PEAK_LEAD`` samples after an aligned sample.
+then fires on the sidelobe, and the peak search takes the peak on the aligned
+sample that follows.
 ``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1`` computes the
 sidelobes of every masked run of the mode product and sends two sound PPDUs
 under each mask through the synchronizer model, one without noise over the
@@ -570,49 +573,45 @@ SYNCP, at a channel gain from -20 to +10 dB:
 - 50 of the 1,008 masks (42 on the 30 MHz band) have a positive sidelobe at
   or above ``DETECT_RATIO`` outside 7 samples of the aligned sample, at lags
   from -55 to -21 and from 21 to 39,
-- 2,015 of the 2,016 frames are found with ``F`` within 24 samples of 32
+- 2,016 of the 2,016 frames are found with ``F`` within 24 samples of 32
   before the PPDU,
-- 41 were detected more than 7 samples before the peak, 38 of them at lags
-  from -55 to -23, two at +9 and one at +32, and 6 took the peak one sample
-  before detection.
+- 63 were detected more than 7 samples from the peak: 38 on sidelobes at lags
+  from -55 to -23, two at +9 and one at +32, and 22 at or up to two samples
+  after an aligned sample, with the peak on the next one.
 
-The span of one period from ``nd`` found all 2,016 frames, 22 of them
-detected one or two samples after an aligned sample with the peak on the next
-one. The sample form of the target (``make model-mask-sidelobes``, 32 masked
-runs) finds 64 of 64 frames.
+The sample form of the target (``make model-mask-sidelobes``, 32 masked runs)
+finds 64 of 64 frames.
 
-The span holds one aligned sample, but the preamble's ``X`` is only
-stationary from its third period on. The first 256 samples are the window's
-ramp, 12 dB weaker, so when the idle medium is quiet detection can fire at the
-first aligned sample, 255 samples into the PPDU, where ``X`` holds little more
-than the ramp. The span then ends at about sample 758 of the PPDU, before the
-next aligned sample (767), whose ``X`` sums two whole periods, so a positive
-sidelobe of that sample that lies in the span can read larger, and the peak
-falls on the sidelobe. The boundary is then found on the same sidelobe of the
-SYNCM, so ``F`` is off by the sidelobe's lag, or the frame fails by the weak
-rule. The frame that ``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1``
-loses is of this kind. Under the mask of product run 613 (101 of 144 SYNCP
-carriers kept, a sidelobe at lag -29 with ``X^2/E2`` of 64 against 742 at the
-peak) the frame without noise was detected at sample 257 of the PPDU and
-timed on that sidelobe of sample 767, 29 samples early. The span of one
-period from ``nd`` reached sample 767 or the leading edge of its main lobe
-from such detections and kept the true timing. At unit level two runs of
-``make test-rx_sync_level`` (the block of 18 at the high end of the band) are
-detected at the first aligned sample and timed on a sidelobe 11 samples before
-the second, which puts ``F`` 501 samples late, with the unit equal to the
-model (known issues).
+The preamble's ``X`` is only stationary from its third period on. The first
+256 samples are the window's ramp, 12 dB weaker, so when the idle medium is
+quiet detection can fire at or just after the first aligned sample, 255
+samples into the PPDU, where ``X`` holds little more than the ramp. The span
+then ends within a few samples of the next aligned sample (767), whose ``X``
+sums two whole periods. Where that sample or the leading edge of its main lobe
+lies in the span's last ``PEAK_LEAD`` samples, the search runs on to the
+lobe's peak. This keeps the true timing under the mask of product run 613 (a
+sidelobe at lag -29, detection at sample 257) and in runs 2 and 4 of
+``make test-rx_sync_level`` (the block of 18 at the high end of the band,
+detection at sample 255, a main lobe about 28 samples wide). A span from
+``nd - PEAK_LEAD`` to ``nd + 503`` timed these frames on a sidelobe, 29
+samples early and 501 samples late.
+
+The search does not help when a positive sidelobe of the next aligned sample
+lies before the span's last ``PEAK_LEAD`` samples and reads larger than all
+of them. The peak then stays on the sidelobe, and the boundary is found on the
+same sidelobe of the SYNCM, so ``F`` is off by the sidelobe's lag, or the
+frame fails by the weak rule. ``make test-rx_sync_level_ramp`` is of this kind.
+Under four runs of six kept SYNCP carriers every 36 its first frame is
+detected one sample before the first aligned sample, and the sidelobe at lag
+-42, at 0.65 of the peak's ``X``, puts ``F`` 42 samples early, with the unit
+equal to the model (known issues).
 
 Masks that the commit accepts can have sidelobes above half of the peak's
-``X`` (runs of kept carriers at a regular pitch). Over the 2,544 frames of
-accepted masks ``make sync-mask-edges`` established 72 more than 24 samples
-off and did not find 30 of their 848 frames without noise and 31 at 10 dB
-below the masked SYNCP on the true timing (`Masks at the commit limits`_,
-known issues). Against the span of one period from ``nd`` this is 22 more
-frames off by over 24, 4 more lost without noise and 27 more lost at the
-masked SNR, nearly all detected within three samples of the preamble's first
-aligned sample. At the reset mask's noise 37 more frames are found (796 of
-848 against 759), because detection there comes at the second aligned
-sample, and the span no longer reaches the leading edge of the third.
+``X``, above all runs of kept carriers at a regular pitch, and such masks
+still lose frames. Over the accepted masks ``make sync-mask-edges`` did not
+find 24 of 848 frames without noise, 3 of 848 at 10 dB below the masked SYNCP
+and 54 of 848 at the reset mask's noise, and it established 51 of the 2,544
+more than 24 samples off (`Masks at the commit limits`_, known issues).
 
 Preamble block
 --------------
@@ -1166,11 +1165,10 @@ Band         Channel     Windows  Erased   Over ``2^23``  Payload mean     Highe
 
 Levels are against the AGC target over 16 samples, and the fifth column counts
 the windows that the first threshold would have erased. No clean window of the
-20,000 is erased, and the highest ``s[n]`` stays 2.7 dB below the threshold. A
-false-mark rate below one in 20,000 windows is not resolved by this run. With
-``PEAK_SPAN`` of 8 the fifth column read 145 and 311 on the 50 MHz band, and
-the other columns as now. The target's second part, under masks at the commit
-limits, is given in `Masks at the commit limits`_.
+20,000 is erased, every one of the 2,000 frames is found, and the highest
+``s[n]`` stays 2.7 dB below the threshold. A false-mark rate below one in
+20,000 windows is not resolved by this run. The target's second part, under
+masks at the commit limits, is given in `Masks at the commit limits`_.
 
 A burst is marked only when its 16-sample power, with the signal under it,
 reaches 13.8 dB above the target. A weaker burst reaches the decoder unerased.
@@ -1570,18 +1568,12 @@ every detection of the runs above.
 
 At that SNR detection comes at the second aligned sample, 767 samples into
 the PPDU, in 68 of the 100 frames, where ``X`` holds one SYNCP period and the
-ramp, and one period later in 31 of the others. A span of one period from
-``nd`` ended at ``nd + 511``, one sample before the next aligned sample, whose
-``X`` sums two whole periods, so its main lobe one sample early read larger.
-That span missed 18 of 100 frames, 17 of them with the peak 511 samples after
-detection and the weak rule failing the frame on the main lobe's edge. The
-span from ``nd - PEAK_LEAD`` ends at ``nd + 503`` and misses 1 of 100, as the
-span of 8 samples did. The frame it misses was detected at sample 766 of the
-PPDU, and no frame was established. A span of 504 samples from ``nd`` also
-missed 1 of 100 but lost 1 of the 2,016 frames of
-``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1``, and the span from
-``nd - PEAK_LEAD`` loses one there too (see `Sidelobes of a masked
-reference`_).
+ramp, and one period later in 31 of the others. The next aligned sample's
+``X`` sums two whole periods, so the leading edge of its main lobe at
+``nd + 511`` often reads larger than ``X[nd]``. A search that stopped at
+``nd + 511`` took the peak there and missed 18 of 100 frames, 17 of them by
+the weak rule one sample off the aligned phase. Running on past a rising peak
+takes these frames on the aligned sample, and 1 of 100 is missed.
 
 Results of ``make test-rx_sync_frames``, the other targets above and
 ``make sync-figures``:
@@ -1594,9 +1586,7 @@ Figure                               Result
 ``q`` at 150 ppm (true 2,517)        2,468 to 2,533 in magnitude
 PRS report after the slot start      2,887 and 2,917 samples, slot 3,584, and 2,887
                                      to 3,439 under masks (``rx_sync_prs_mask``)
-missed frames at -7 dB               1 of 100 (18 of 100 with the span of one
-                                     period from ``nd``, 1 of 100 with
-                                     ``PEAK_SPAN`` 8)
+missed frames at -7 dB               1 of 100
 false detections, 10^7 samples       0 on noise, 0 on the tone on the grid, 0 on
                                      the tone off it
 last payload sample into the FFT     2,229 to 2,916 cycles after ``frame_end``
