@@ -26,13 +26,13 @@ Receive synchronizer
 - Correlation reference: ``make test-rx_sync_xcorr`` and ``make test-rx_sync_reference`` write and swap the reference only in the idle time before the first PPDU. At the top level the ``top_review_mask_*`` tests commit masks on both stations while idle and compare both synchronizers with a model whose reference follows each commit, but no run commits while a frame is close, where that model swaps some samples after the unit, when the host reads the commit done.
 - ``top_review_mask_sparse``: with 10 of the 144 SYNCP carriers kept the preamble carries 11.6 dB less power, so the gain set on it makes B's synchronizer and its model erase the FC symbol as an impulse, and the frame is lost. The interface chapter refuses only a mask that leaves fewer than 128 used carriers.
 - ``rx_sync_lost_fc``: with a burst after the frozen gain in every averaged period the first frame is lost for impulses, but the search that restarts within that frame's FC symbol establishes a frame there (detected at sample 13,041, ``M`` = 1), in the model and in the unit alike, so the next PPDU is not the only frame received. It was seen at this one seed and was not studied further.
-- ``rx_sync_lost`` run 4 (seed 185): with the peak span from ``nd - PEAK_LEAD`` no burst placement leaves the next PPDU as the only frame after the first is lost for impulses. A search inside the first frame's payload establishes a frame (detected at sample 16,741, ``M`` = 1), whose carrier sense covers the second PPDU's preamble, so the second frame starts 18,133 samples off, with the unit equal to the model. Runs 1 to 3 pass, and run 4 passed with the span of one period from detection.
 - Layout of ``nks_rx_sync``: the figures of ``nks_rx_sync`` in the physical design chapter come from the layout before the return to search on late SACK information and the fixed return after a failed frame (``RESUME_DELAY``) were added to its control, the count under the committed mask to its probe, the gain rule after detection and the masked preamble's target offset to its front, and the peak over the whole period, the split of the control into two modules and the peak search that runs on past its peak. ``make synth TOP=nks_rx_sync`` meets 2,500 ps with them (5 ps to spare, 57,100 cells, receive chapter), but the unit was not laid out again.
 - PRS under a mask: the probe counts only the second differences whose three SYNCP carriers the committed mask keeps and needs at least ``PROBE_FLOOR`` (16) of them, so a mask that leaves fewer, such as the five kept pairs of ``top_review_mask_sparse``, reports no PRS and its station never loses a priority round, although the interface chapter allows such a mask (receive chapter, ``make sync-prs-figures``).
 - PRS probe and mask swap: ``rx_sync_prs_mask`` swaps the mask only before the priority slots and ``top_access_prs_mask`` commits it only at setup, so the rule that the probe takes the kept set active after the write of ``y[nd+512]`` is not tested with a swap near that sample, where the unit relies on the correlator's latency of 10 cycles (asserted).
 - PRS probe on a tone: a tone off the SYNCP grid passes the probe alone in about 71% of probe blocks under the reset mask and 58% at 36 usable carriers (``make sync-prs-figures``), because its leakage into the SYNCP bins has a linear phase that the second difference removes. Only detection, which a tone cannot make strong, keeps a tone from the probe, and a tone plus an impulse that make a detection in a listening slot were not tried.
 - Impulse threshold: a burst is marked only at 13.8 dB above the AGC target over 16 samples (receive chapter), so weaker bursts, such as most of those of ``top_channel_impulses``, reach the decoder unerased, because a lower threshold erased clean symbols on the 50 MHz band.
 - Impulse false marks: ``make sync-impulse-clean`` erased none of 20,000 clean top-mode windows, with the highest 16-sample power 2.7 dB below the threshold, but a rate below one in 20,000 windows was not measured, and only the top mode, the ideal channel and three taps were run.
+- Impulse-clean frames under the edge masks: ``make sync-impulse-clean`` exits with an error, because under the block of 18 SYNCP carriers at the high end of the band 7 of its 100 top-mode frames over the ideal channel are not found (4 on the 30 MHz band, 3 on the 50 MHz band), while none of the 8,620 windows of the frames found under the four masks is erased. The cause was not traced.
 - PRS deadline: a detection later than about 1,100 samples into the slot, or an FFT grant later than 300 cycles, reports the PRS after its slot (``make test-rx_sync_prs``, receive chapter).
 - Timing estimate: the boundary follows the strongest tap, so a channel whose strongest path comes late moves ``F`` as late (``make test-rx_sync_frames``). Not measured over a sweep of channels.
 - Status latency: the last bin of a frame at GI 556 leaves the FFT about 7,000 cycles after its last sample, against 4,250 in the architecture's last-PB budget (``make test-rx_sync_sco``, receive chapter). Not measured at the top level.
@@ -46,8 +46,9 @@ Receive synchronizer
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
 - Active-copy writes: a write to the active reference copy in the four cycles in which a sample's taps are read reaches only the taps read after it, where the model writes between samples. Only the reset build writes the active copy, before detection is allowed and with the signs the copy already holds after reset. Found by reasoning, not tested.
-- Peak on a sidelobe after a detection on the ramp: when detection fires at or just after the preamble's first aligned sample, where ``X`` holds little more than the 12 dB weaker ramp, the peak span ends before the next aligned sample, so a positive sidelobe of that sample inside the span can read larger, and the frame is timed on that sidelobe or fails by the weak rule (receive chapter, Sidelobes of a masked reference). ``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1`` fails on 1 of its 2,016 frames this way (product run 613, timed 29 samples early), and over the accepted masks of ``make sync-mask-edges`` 72 of 2,544 frames were established more than 24 samples off and 31 of 848 lost at 10 dB below the masked SYNCP, against 50 and 4 with the span of one period from detection. ``rx_sync_level_ramp`` times its first frame 42 samples early, and runs 2 and 4 of ``rx_sync_level`` (the block of 18 at the high end of the band), which passed with the span of one period from detection, time a frame 501 samples late on a sidelobe 11 samples before the second aligned sample, each with the unit equal to the model.
-- Masked preamble sensitivity: a mask that keeps ``K`` SYNCP carriers loses ``10 log(144 / K)`` dB of detection against noise of a fixed density, and at ``K`` = 18 the model found 43 of 64 frames with noise 5 dB below the reset mask's SYNCP (``make sync-mask-edges``). The commit limit ``SYNCP_MIN`` (18) does not bound this loss.
+- ``rx_sync_level_ramp``: under four runs of six kept SYNCP carriers every 36 (``D`` = 4) the first frame is detected one sample before the preamble's first aligned sample, on the ramp, and a sidelobe of the next aligned sample at lag -42 (0.65 of the peak's ``X``) reads larger than every sample of the search's last ``PEAK_LEAD``, so the search does not run on to the peak and ``F`` is 42 samples early against the 24 allowed, with the unit equal to the model on every block (receive chapter, Sidelobes of a masked reference).
+- Accepted masks with regular sidelobes: over the accepted masks of ``make sync-mask-edges`` 24 of 848 frames were not found without noise, 3 of 848 at 10 dB below the masked SYNCP and 54 of 848 at noise 5 dB below the reset mask's SYNCP, and 51 of 2,544 were established more than 24 samples off. The 24 mask and band pairs that lost a frame without noise or at the masked SNR, 15 of them under runs of kept carriers at a regular pitch, span ``K`` = 18 to 74, so no ``SYNCP_MIN`` removes them, and the target exits with an error (receive chapter, Masks at the commit limits).
+- Masked preamble sensitivity: a mask that keeps ``K`` SYNCP carriers loses ``10 log(144 / K)`` dB of detection against noise of a fixed density, and at ``K`` = 18 the model found 45 of 64 frames with noise 5 dB below the reset mask's SYNCP (``make sync-mask-edges``). The commit limit ``SYNCP_MIN`` (18) does not bound this loss.
 - Area: the cross-correlation's sample ring is 6,156 flip-flops (1,795 um²), a quarter of the 7,013 um² that ``nks_rx_sync`` has outside its memories (``make synth TOP=nks_rx_sync``), because the platform's register files read too few bits a cycle for 128 taps.
 
 Channel estimator
