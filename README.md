@@ -215,8 +215,9 @@ is an estimate at the slow corner before layout.
 | Top mode through the receive models, GI 556, noiseless channel, worst payload symbol's EVM up to carrier 1,228 | none given | 30 MHz band -39.3 dB with the de-taper, -34.7 dB without; 50 MHz band -39.2 and -35.4 dB, 32 of 32 PBs either way | `make model-top-mode-detaper` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 10,200 cycles for a 32-PB top-mode frame on the 30 MHz band (`make run-top_review_top_mode.3`); on the 50 MHz band with early stop off, 12,083 at four iterations a PB (`make run-top_sustained.1`) and 21,513 at limit 16, where the deadline ends the last PB (`make run-top_sustained.2`); every PB passed, noiseless channel | `make test-top_review_top_mode`, `make test-top_sustained` |
-| Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 1 of 100 frames missed with the peak span opening 8 samples before detection (18 of 100 with the span of one period from detection, 1 of 100 with a span of 8 samples); 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
-| Clean top-mode windows erased by the impulse rule, both bands, ideal channel and three taps, SYNCP across the AGC window | none given | 0 of 20,000, highest 16-sample power 2.7 dB below the threshold (synchronizer model) | `make sync-impulse-clean` |
+| Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 1 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
+| Clean top-mode windows erased by the impulse rule, both bands, ideal channel and three taps, SYNCP across the AGC window, under the reset mask and four masks at the commit limits | none given | reset mask: 0 of 20,000, every frame found, highest 16-sample power 2.7 dB below the threshold; four masks at the commit limits with their `D`: 0 of 8,620, highest 2.0 dB below, 7 of 800 frames not found (block of 18 at the high end, ideal channel), so the target exits with an error (synchronizer model, known issues) | `make sync-impulse-clean` |
+| Masked preambles: frames found under every masked run of the mode product, and under the 106 accepted mask and band pairs at the commit limits without noise, 10 dB below the masked SYNCP and with noise 5 dB below the reset mask's SYNCP | none given | mode product: 2,016 of 2,016. Accepted masks: 824, 845 and 794 of 848, 51 of 2,544 established more than 24 samples off, no window erased with `D` (48 pairs erase windows with `D` held at 0); 24 pairs lost a frame without noise or at the masked SNR, so the target exits with an error (synchronizer model, known issues) | `make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1`, `make sync-mask-edges` |
 | Tone-map estimate at the top level against the model | every word and carrier group equal | equal in 4 of 4 regions, 3 words and 512 carrier groups each (1,155 seen carriers), at two symbols an average, and in 2 of 2 regions at four symbols in each run of `top_tonemap_loading`; at eight symbols (`top_tonemap_long`) not run on the power sums | `make test-top_tonemap`, `make test-top_tonemap_loading`, `make test-top_tonemap_long` |
 | Tone-map loading: PB error rate of data frames on B's estimate, every region | at most 10^-2 | met at eight symbols an average through the models, 1,536 PBs a region on three seeds: region 1 with impulses 10 failed (0.65%, 6 of 512 on the first seed alone), quiet regions 0 to 1; missed in region 1 at four symbols (12 of 512, 2.3%) and two (45 of 512, 8.8%). Missed at the top level, four symbols an average, one frame of 8 PBs a region a run: region 1 lost 3 of 8 PBs in runs 1 and 3 and none in run 2, region 0 none in each | `make model-tonemap-loading`, `make test-top_tonemap_loading` |
 | Tone-map loading of the region with impulses | lower than every quiet region | 9,020 against 10,757 to 10,792 coded bits a symbol, mean of 48 estimates a region at eight symbols through the models; 8,423 to 8,978 against 11,040 to 11,079 in the three runs at the top level | `make model-tonemap-loading`, `make test-top_tonemap_loading` |
