@@ -76,6 +76,7 @@ Host interface
 
 - A commit inside a frame's preamble-to-FC window is run at the top level at one moment only, 2,000 samples after the preamble at the receiver's ADC, once as a map commit and once as a mask commit (``make test-top_errors_commit_in_flight``), and ``make test`` runs only the map commit.
 - The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
+- ``top_registers`` run 1: a ``MASK_STAGE`` write made as soon as a refused mask commit reads done stops the run on the shaper's ``a_mask_held`` assertion, although the interface chapter allows staging writes once no commit is pending. A write 1,000 cycles after the refusal passes, and run 2, which waits 2,000 cycles, finds every register as the chapter gives it.
 
 Tone-map estimator
 ------------------

@@ -525,6 +525,27 @@ only the unit testbench measures.
      - Reset behaviour of the interface chapter from the ports, as the top
        chapter describes, with ``MASK_INFO`` at 1,155.
      - Registered
+   * - ``top_registers``
+     - Every register of the interface chapter's table at the address that
+       ``sw/nks_regs.h`` gives, on one ``nks_top``. The header holds no reset
+       values or access types, so the expected table is written from the
+       chapter into the test. Reset values are read from the third cycle after
+       ``rst_n`` rises, the estimator's once its clear after reset has ended,
+       and ``STATUS`` must read ``PREAMBLE_READY`` alone once the reset
+       mask's period is built. Read-only registers answer a write of ones with
+       ``SLVERR`` and keep their value. A write of ones to a read-write
+       register sets its listed fields only, a write of zeros under two byte
+       enables clears only those bytes, and the reset value is written back.
+       ``RX_CFG`` and ``ROBO_GI`` refuse values out of range, ``LFSR_SEED``
+       loads 0xACE1 for 0, ``TX_ABORT`` of a tag not queued is ``OKAY``, and
+       ``TME_READ`` and ``TME_CMD`` read back their fields once done. A
+       refused mask commit (no carrier left) and a map commit set
+       ``IRQ_STATUS`` bits 4 and 3, which zeros and disabled bytes keep and
+       ones clear. Unmapped addresses answer ``SLVERR`` and read 0, and
+       address bits 1:0 are ignored. Run 1 writes the staging area as soon as
+       the refused commit reads done, run 2 waits 2,000 cycles first. Both
+       runs are in ``make test``.
+     - Registered, known failing (run 1)
    * - ``top_tx``
      - One frame from the host ports to ``dac_data`` (ROBO modes and random
        committed tone maps), every DAC sample against the model.

@@ -21,3 +21,14 @@ top_fft_TOP  := nks_top_fft_tb_top
 top_fft_F    := rtl/common/common.f rtl/fft/fft.f dv/unit/top/fft_tb.f
 top_fft_CPP  := dv/unit/top/top_fft_tb.cpp
 top_fft_RUNS := "+seed=1" "+seed=2" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3" "+seed=4 +episodes=40"
+
+# Every register of the interface chapter at the header's address: reset
+# value, read-only and reserved fields, byte enables, checked writes,
+# write-one-to-clear and unmapped addresses. Run 1 writes the staging area as
+# soon as a refused mask commit reads done, run 2 waits 2,000 cycles first.
+UNIT_TESTS += top_registers
+top_registers_TOP   := nks_top
+top_registers_F     := rtl/common/common.f rtl/top/top.f
+top_registers_CPP   := dv/top/register_tests.cpp
+top_registers_FLAGS := -CFLAGS -I$(CURDIR)/sw
+top_registers_RUNS  := "+seed=1" "+seed=2 +settle=2000"
