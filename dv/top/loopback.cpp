@@ -775,3 +775,7 @@ void nks_tap_hd(int station, int data, int last, int frame_id, int pb_idx, int i
 void nks_tap_done(int station, int frame_id, int pb_idx, int is_fc, int fail, int iterations, int mean_llr) {
   if (boundary_tap) boundary_tap->done(station, frame_id, pb_idx, is_fc != 0, fail != 0, iterations, mean_llr);
 }
+
+void nks_tap_mask_swap(int station) {
+  if (boundary_tap) boundary_tap->mask_swap(station);
+}

@@ -462,6 +462,8 @@ class BoundaryTap {
   virtual void row(int station, const RowFields &row) = 0;
   virtual void hd(int station, uint32_t data, bool last, int frame_id, int pb_idx, bool is_fc, int half_iter) = 0;
   virtual void done(int station, int frame_id, int pb_idx, bool is_fc, bool fail, int iterations, int mean_llr) = 0;
+  // A mask commit took effect at the station (its mask_swap was high)
+  virtual void mask_swap(int /*station*/) {}
 };
 
 // The tap that the DPI calls reach, none when null.

@@ -172,6 +172,8 @@ module nks_loopback_tb_top #(
     input int mean_llr
   );
 
+  import "DPI-C" function void nks_tap_mask_swap(input int station);
+
   for (genvar station = 0; station < STATIONS; station++) begin : g_station
     nks_top u_top (
         .clk               (clk),
@@ -279,6 +281,7 @@ module nks_loopback_tb_top #(
                      int'(u_top.done_tok.pb.is_fc), int'(u_top.done_tok.pb.fail),
                      int'(u_top.done_tok.iterations), int'(u_top.done_tok.mean_llr));
       end
+      if (u_top.mask_swap) nks_tap_mask_swap(station);
     end
   end
 
