@@ -125,6 +125,7 @@ void BoundaryCheck::mask_commit(int station, const ToneMap &map, const CarrierMa
   const std::vector<int32_t> period = syncp_period(mask);
   for (int k = 0; k < kShortSymbol; ++k) st.synchronizer.period_write(false, k, period[size_t(k)]);
   st.synchronizer.set_staged_mask(mask);
+  st.synchronizer.set_staged_level(sync::syncp_level(mask));
   st.synchronizer.mask_swap();
 }
 
