@@ -47,7 +47,8 @@ First review
        level: ``make test-top_review_commits``, map, mask and band commits
        by sender and receiver around an in-flight and a queued frame, which
        passes. A receive frame counts as in flight from its preamble block:
-       ``make test-host_flight``.
+       ``make test-host_flight``. ``make test-top_errors_mask_swap`` commits
+       a mask at the receiver in a preamble, an FC and a payload.
    * - DR-03
      - high
      - A frame ends 20 us before a CSMA region that is followed by stay-out.
@@ -131,7 +132,9 @@ First review
      - A mask or band that leaves fewer than 128 used carriers is refused at
        commit.
      - ``make test-host_masks`` (127 used carriers refused, 128
-       accepted).
+       accepted). Top level: ``make test-top_registers`` (a mask without
+       carriers refused) and ``make test-top_review_mask_sparse`` (a mask
+       refused for its kept SYNCP carriers).
 
 Second review
 -------------
@@ -274,7 +277,9 @@ integration. Its case numbers continue those above.
      - ``make test-shaper_mask`` (commits before a command, during a
        preamble or PRS, with a symbol queued), ``make test-host_preamble``
        and ``make test-shaper_notch_depth``. Top level: ``make
-       test-top_review_commits`` and ``top_tx_dac`` with notched masks.
+       test-top_review_commits`` and ``top_tx_dac`` with notched masks, and
+       ``make test-top_errors_mask_swap``, which checks the receiver's swap
+       against a synchronizer model swapped at the same sample.
    * - DR-21
      - high
      - A 200-sample burst 30 dB up, centred on the SYNCP/SYNCM boundary, puts

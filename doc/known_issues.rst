@@ -23,7 +23,7 @@ Receive synchronizer
 - ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP a frame fails by the weak rule when the tone's phase at the PPDU's first sample lies from 0.28 to 0.66 of a cycle, because the tone adds the same share to ``X`` at every aligned sample and the crossfade and SYNCM periods then read weak in a row (receive chapter, Correlator). Over two runs B received the 2 of 4 frames outside that range and A neither SACK, with both synchronizers equal to their models on every block, and the model finds 38 of 64 frames over 32 tone phases (``make sync-agc-figures``).
 - Clock-offset estimate under tones: the estimate is off by up to 16,400 (980 ppm) under an off-grid tone as strong as the SYNCP and is then read as 0, so at 150 ppm ``make test-rx_sync_tone_sco`` fails with ``q`` 0 against 2,517, and errors under the 200 ppm limit (up to 3,886 at -10 dB, and 15% of the offset under an on-grid tone at 0 dB) reach the windows (``make sync-sco-study``, receive chapter). No rule of the chapter's form held 10 ppm in the study. Per-carrier phase turns held it without noise, but need a transform of every averaged period that the unit does not have, and no rule holds 10 ppm at 10 dB SNR.
 - Preambles under a tone and a clock offset: ``make sync-sco-study`` found no frame, or ``F`` more than 16 samples off, in 97 of 7,740 preambles of the synchronizer model, 94 of them at a clock offset. Under an on-grid tone as strong as the SYNCP at 150 ppm either way 31 of 288 were lost, and in ten such losses from a rerun with other seeds the detection was followed by a 3 dB gain step and no frame. The cause was not found, and no unit or top-level test but ``rx_sync_tone_sco`` combines a tone with a clock offset.
-- Correlation reference: ``make test-rx_sync_xcorr`` and ``make test-rx_sync_reference`` write and swap the reference only in the idle time before the first PPDU. At the top level the ``top_review_mask_*`` tests commit masks on both stations while idle and compare both synchronizers with a model whose reference follows each commit, but no run commits while a frame is close, where that model swaps some samples after the unit, when the host reads the commit done.
+- Correlation reference: ``make test-rx_sync_xcorr`` and ``make test-rx_sync_reference`` write and swap the reference only in the idle time before the first PPDU. At the top level the ``top_review_mask_*`` tests commit masks while idle and swap the model's reference when the host reads the commit done, some samples after the unit. Only ``top_errors_mask_swap`` swaps B's model at the unit's own sample, with commits in a preamble, an FC and a payload, and only on one mask.
 - ``top_review_mask_blocks``: with the SYNCP carriers kept in alternate blocks of four, B's synchronizer and its model detect the frame after the first commit 61 samples before the reset mask's reference does, and establish no frame. By reasoning, this reference's correlation has sidelobes above the detection threshold near lags of 64 samples, where the blocks repeat, and the peak is taken only within ``PEAK_SPAN`` (8 samples) of detection. The interface chapter allows such a mask.
 - ``top_review_mask_sparse``: with 10 of the 144 SYNCP carriers kept the preamble carries 11.6 dB less power, so the gain set on it makes B's synchronizer and its model erase the FC symbol as an impulse, and the frame is lost. The interface chapter refuses only a mask that leaves fewer than 128 used carriers.
 - ``rx_sync_lost_fc``: with a burst after the frozen gain in every averaged period the first frame is lost for impulses, but the search that restarts within that frame's FC symbol establishes a frame there (detected at sample 13,041, ``M`` = 1), in the model and in the unit alike, so the next PPDU is not the only frame received. It was seen at this one seed and was not studied further.
@@ -74,7 +74,7 @@ Turbo decoder
 Host interface
 --------------
 
-- A commit inside a frame's preamble-to-FC window is run at the top level at one moment only, 2,000 samples after the preamble at the receiver's ADC, once as a map commit and once as a mask commit (``make test-top_errors_commit_in_flight``), and ``make test`` runs only the map commit.
+- A map commit inside a frame's preamble-to-FC window is run at the top level at one moment only, 2,000 samples after the preamble at the receiver's ADC (``make test-top_errors_commit_in_flight``). Mask commits at the receiver are run in a preamble before detection, in the FC symbol and in the payload (``make test-top_errors_mask_swap``), and ``make test`` runs only the preamble run of each.
 - The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 - ``top_registers`` run 1: a ``MASK_STAGE`` write made as soon as a refused mask commit reads done stops the run on the shaper's ``a_mask_held`` assertion, although the interface chapter allows staging writes once no commit is pending. A write 1,000 cycles after the refusal passes, and run 2, which waits 2,000 cycles, finds every register as the chapter gives it.
 

@@ -783,6 +783,30 @@ only the unit testbench measures.
        synchronizer with its model, whose reference is swapped for the new
        mask once the host reads the commit done. Run 1 is in ``make test``.
      - Registered
+   * - ``top_errors_mask_swap``
+     - A sends 2-PB QPSK frames on the 30 MHz band with the carriers from 652
+       up notched (72 of 144 SYNCP carriers kept), while B holds the reset
+       mask. The channel's latency is 4,096 samples, so that B's commit can
+       be timed from A's first DAC sample. B commits A's mask at one moment
+       of A's frame: in the preamble before B's detection (run 1 at 64
+       samples in, run 4 at 1,200), in the FC symbol (run 2, 2,000 samples
+       in) or in the payload (run 3, 1,000 samples in). The preamble moment
+       is aimed with the latency of an idle commit, measured first. B then
+       commits the same mask again at the same moment of the next frame.
+       The testbench reads B's ``mask_swap``, and B's synchronizer model
+       swaps its reference, kept set and target offset at exactly the
+       sample at which the unit did (the first sample written in or after
+       that cycle), with B's other transfers of those two cycles held
+       behind the sample. The frames B establishes come from that model,
+       B's FC records from the back-end model on B's checked FC decisions,
+       and its PB records from the models as in
+       ``top_errors_impulse_records``. Every block of B's receive units
+       must equal its model. Each commit must swap once, never between a
+       frame's detection and its FC token (a failed FC) or its last payload
+       row, and read back done with ``IRQ_STATUS[3]`` and the new
+       ``MASK_INFO``. No record of B may come without an established frame.
+       Run 1 is in ``make test``.
+     - Registered
    * - ``top_review_commits``
      - Map, mask and band commits requested around a queued and an in-flight
        frame. A frame never sees a change, and each commit takes effect when
@@ -1136,6 +1160,18 @@ before. Runs not named were not made.
        effect in the same cycles as in run 1, the frame in flight passes
        whole, and after A's own commit the next frame's 8 PBs pass. All 7
        blocks of B's synchronizer equal the model's.
+   * - ``top_errors_mask_swap`` 1 to 4
+     - Pass (493,023 cycles each, about 5 minutes a run). An idle commit
+       swaps 4,617 cycles after its write, and the preamble runs swap at 64
+       and 1,200 samples into the PPDU, 1,725 and 589 samples before B's
+       detection. In runs 2 and 3, B on the reset mask passes the FC of A's
+       masked frame and fails both PBs after 8 iterations, as its models
+       do, and the commit takes effect 97,576 and 82,168 cycles after its
+       write, 1,886 samples after the PPDU's last sample reached B. On A's
+       mask every frame passes whole, with the swap 713 cycles after the
+       last PB row when the commit came in the FC or payload. All 12 blocks
+       of B's synchronizer equal the model's in every run. Runs 1 and 2 were
+       made before the host's mask limits reached this tree, 3 and 4 after.
 
 Invariants
 ----------
@@ -1210,6 +1246,10 @@ Corner cases
    * - A commit written between a frame's preamble block and its FC
      - ``host_flight``, and at the top level ``top_errors_commit_in_flight``
        (a map commit on the receiver)
+   * - A mask commit at the receiver in a preamble before detection, in the
+       FC symbol and in the payload, with the synchronizer model swapped at
+       the unit's sample
+     - ``top_errors_mask_swap``
    * - Reset in the middle of a received frame
      - ``top_loopback_reset`` and each unit's reset test
    * - An odd used-carrier count (two-bit last FC beat)

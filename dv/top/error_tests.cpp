@@ -2,6 +2,8 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -627,10 +629,8 @@ struct Outcome {
 
 // B's FC record and PB packets of a frame against the models' records. A
 // passed PB must also carry the body that was sent.
-Outcome check_records(Bench &bench, const HostFrame &frame, const TxResult &model,
-                      const std::vector<rx::BackEnd::Record> &expected, const std::string &what) {
-  const RxRecord fc = next_record(bench, kStationB, what + " FC record");
-  bench.check(fc.words == fc_record(model.fc, true), what + ": FC record " + words_text(fc.words));
+Outcome check_packets(Bench &bench, const HostFrame &frame, const std::vector<rx::BackEnd::Record> &expected,
+                      const std::string &what) {
   const int pbs = int(frame.bodies.size());
   const std::vector<RxPacket> packets = packets_of(bench, kStationB, pbs, what);
   Outcome outcome;
@@ -655,6 +655,13 @@ Outcome check_records(Bench &bench, const HostFrame &frame, const TxResult &mode
   std::fprintf(stderr, "  %s: %d passed, %d failed, %d dropped, %d short\n", what.c_str(), outcome.counts[0],
                outcome.counts[1], outcome.counts[2], outcome.counts[3]);
   return outcome;
+}
+
+Outcome check_records(Bench &bench, const HostFrame &frame, const TxResult &model,
+                      const std::vector<rx::BackEnd::Record> &expected, const std::string &what) {
+  const RxRecord fc = next_record(bench, kStationB, what + " FC record");
+  bench.check(fc.words == fc_record(model.fc, true), what + ": FC record " + words_text(fc.words));
+  return check_packets(bench, frame, expected, what);
 }
 
 // The PBs of `frame` that B did not receive, in a new frame.
@@ -899,6 +906,344 @@ void commit_in_flight(Bench &bench, const BenchConfig &config, RecordTap &tap, i
   check_drained(bench);
 }
 
+
+// MASK SWAP NEAR A FRAME
+
+constexpr int kSwapChannelLatency = 4096;  // samples, longer than the period build of a commit
+constexpr int kWriteCycles = 2;            // from a sample's afe_tick to its write into the buffer
+constexpr int kFcSamples = kFftSize + 756; // FC symbol at the reset ROBO_GI, without the roll-off
+
+// B's receive units against the models, with B's synchronizer model swapping
+// its reference at the sample at which the unit swapped. A sample is
+// correlated with the copy active after the cycle in which it is written, two
+// cycles after its tick, so every sample of B is held until those cycles have
+// passed. B's other transfers in that time queue behind it in their order.
+class SwapFollower : public RecordTap {
+ public:
+  explicit SwapFollower(Bench &bench) : RecordTap(bench, true), bench_(bench) {}
+
+  struct Swap {
+    long cycle = 0;   // mask_swap high
+    long sample = 0;  // first sample of B correlated with the new copy
+  };
+
+  struct FrameToken {
+    FrameFields fields;
+    long cycle = 0;
+  };
+
+  void sample(int station, int code, bool prs_slot, bool reset) override {
+    if (station != kStationB) return RecordTap::sample(station, code, prs_slot, reset);
+    release();
+    held_ = Held{true, code, prs_slot, reset, bench_.now()};
+    taken_ = reset ? 0 : taken_ + 1;
+    last_tick_ = bench_.now();
+  }
+
+  void mask_swap(int station) override {
+    if (station != kStationB) return;
+    if (!held_.valid || held_.tick + kWriteCycles < bench_.now()) release();
+    BoundaryCheck::mask_commit(kStationB, map, staged);
+    swaps.push_back({bench_.now(), sync_model(kStationB).next_sample()});
+  }
+
+  void fft_in(int station, Cint sample, bool last, int exponent, const SymFields &sym) override {
+    later(station, [=] { RecordTap::fft_in(station, sample, last, exponent, sym); });
+  }
+  void fft_out(int station, int bin, Cint sample, bool last, bool sat, int exponent) override {
+    later(station, [=] { RecordTap::fft_out(station, bin, sample, last, sat, exponent); });
+  }
+  void sco(int station, int q) override {
+    later(station, [=] { RecordTap::sco(station, q); });
+  }
+  void frame(int station, const FrameFields &fields) override {
+    if (station == kStationB) tokens.push_back({fields, bench_.now()});
+    later(station, [=] { RecordTap::frame(station, fields); });
+  }
+  void reenc(int station, int data, int count, bool last, int frame_id) override {
+    later(station, [=] { RecordTap::reenc(station, data, count, last, frame_id); });
+  }
+  void eq(int station, const chest::Beat &beat, const SymFields &sym) override {
+    later(station, [=] { RecordTap::eq(station, beat, sym); });
+  }
+  void row(int station, const RowFields &fields) override {
+    later(station, [=] { RecordTap::row(station, fields); });
+  }
+  void hd(int station, uint32_t data, bool last, int frame_id, int pb_idx, bool is_fc, int half_iter) override {
+    if (station == kStationB && is_fc) {
+      fc_words_.push_back(data);
+      if (last) {
+        Bits bits;
+        for (size_t k = 0; k < 32 * fc_words_.size(); ++k) bits.push_back(uint8_t((fc_words_[k / 32] >> (k % 32)) & 1));
+        fc_streams[frame_id] = bits;
+        fc_words_.clear();
+      }
+    }
+    later(station, [=] { RecordTap::hd(station, data, last, frame_id, pb_idx, is_fc, half_iter); });
+  }
+  void done(int station, int frame_id, int pb_idx, bool is_fc, bool fail, int iterations, int mean_llr) override {
+    if (station == kStationB && is_fc) fc_done.push_back(frame_id);
+    later(station, [=] { RecordTap::done(station, frame_id, pb_idx, is_fc, fail, iterations, mean_llr); });
+  }
+
+  // B's samples so far, and the cycle of B's tick of sample n, from the latest tick
+  long taken() const { return taken_; }
+  long tick_cycle(long n) const { return last_tick_ + long(kCyclesPerSample) * (n - (taken_ - 1)); }
+
+  ToneMap map;          // B's committed map
+  CarrierMask staged;   // B's staged mask, which a swap commits
+  std::vector<Swap> swaps;
+  std::vector<FrameToken> tokens;
+  std::map<int, Bits> fc_streams;  // last decision stream of each FC block of B
+  std::vector<int> fc_done;        // frame IDs of B's FC done tokens
+
+ private:
+  struct Held {
+    bool valid = false;
+    int code = 0;
+    bool prs_slot = false;
+    bool reset = false;
+    long tick = 0;
+  };
+
+  template <typename Event>
+  void later(int station, Event event) {
+    if (station == kStationB && held_.valid && held_.tick + kWriteCycles < bench_.now()) release();
+    if (station == kStationB && held_.valid) {
+      queued_.push_back(event);
+    } else {
+      event();
+    }
+  }
+
+  void release() {
+    if (!held_.valid) return;
+    held_.valid = false;
+    RecordTap::sample(kStationB, held_.code, held_.prs_slot, held_.reset);
+    std::vector<std::function<void()>> events;
+    events.swap(queued_);
+    for (auto &event : events) event();
+  }
+
+  Bench &bench_;
+  Held held_;
+  std::vector<std::function<void()>> queued_;
+  std::vector<uint32_t> fc_words_;
+  long taken_ = 0;
+  long last_tick_ = 0;
+};
+
+enum class Moment { preamble, fc, payload };
+
+const char *moment_name(Moment moment) {
+  switch (moment) {
+    case Moment::preamble: return "preamble";
+    case Moment::fc: return "FC";
+    default: return "payload";
+  }
+}
+
+// The 30 MHz band from carrier 652 up notched: 72 of the 144 SYNCP carriers
+// kept, whose preamble the reset mask's reference still detects (synchronizer
+// model), and an AGC target offset of 0 (L(578) = L(576) = 18)
+CarrierMask upper_notched() {
+  CarrierMask mask;
+  for (int k = 652; k <= kLastCarrier30; ++k) mask.notched[size_t(k)] = 1;
+  return mask;
+}
+
+// TM_COMMIT polled until the commit is no longer pending, then the host's
+// view of a mask commit that took effect
+void expect_mask_committed(Bench &bench, int station, const CarrierMask &mask, const std::string &what) {
+  uint32_t state = 0;
+  const long start = bench.now();
+  do {
+    state = bench.read_ok(station, kRegTmCommit);
+    if (bench.now() - start > kCommitWait) bench.fail(what + ": the commit still pending");
+  } while (state & (1u << 31));
+  bench.check((state & 0x10f) == (1u << 8) && !(state & (1u << 30)), what + ": TM_COMMIT reads " + hex(state));
+  const uint32_t causes = bench.read_ok(station, kRegIrqStatus);
+  bench.check(causes & (1u << 3), what + ": IRQ_STATUS reads " + hex(causes) + " without bit 3");
+  bench.check(!(causes & (1u << 4)), what + ": IRQ_STATUS reads " + hex(causes) + " with bit 4");
+  bench.write_ok(station, kRegIrqStatus, 1u << 3);
+  const uint32_t used = uint32_t(used_carriers(mask).size()) | (uint32_t(mask.band) << 16);
+  const uint32_t info = bench.read_ok(station, kRegMaskInfo);
+  bench.check(info == used, what + ": MASK_INFO reads " + hex(info) + ", expected " + hex(used));
+}
+
+// Cycles from the write of an idle mask commit at B to its mask_swap
+long idle_commit_latency(Bench &bench, SwapFollower &follower, const CarrierMask &mask) {
+  stage_mask(bench, kStationB, mask);
+  follower.staged = mask;
+  const size_t before = follower.swaps.size();
+  const long written = bench.now();
+  bench.write_ok(kStationB, kRegTmCommit, 1u << 8);
+  if (!bench.run_until([&] { return follower.swaps.size() > before; }, kCommitWait)) {
+    bench.fail("idle commit at B: no mask_swap");
+  }
+  expect_mask_committed(bench, kStationB, mask, "idle commit at B");
+  return follower.swaps[before].cycle - written;
+}
+
+// One frame from A while B commits `mask` at `moment`. Which frames B
+// establishes, its FC records and its PB records come from the models, with
+// B's synchronizer model swapped at the unit's sample. The commit must take
+// effect once, never while B has a frame in flight.
+void frame_with_commit(Bench &bench, SwapFollower &follower, Link &link, const CarrierMask &mask, Moment moment,
+                       long offset, long latency, int tag, int pbs, const std::string &what) {
+  Random &random = bench.random;
+  stage_mask(bench, kStationB, mask);
+  follower.staged = mask;
+  const CarrierMask before_mask = link.setup[kStationB].mask;
+  const HostFrame frame = frame_with(random, tag, pbs, false, kStationNumber[kStationB]);
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
+  const sync::Synchronizer &sync_b = follower.sync_model(kStationB);
+  const size_t frames_before = sync_b.frames.size();
+  const size_t detections_before = sync_b.detections.size();
+  const size_t swaps_before = follower.swaps.size();
+  const size_t tokens_before = follower.tokens.size();
+  const long rows_before = follower.payload_blocks;
+  const size_t verdicts_before = follower.pb_verdicts(kStationB).size();
+  bench.tx[kStationA].push(frame);
+  if (!bench.run_until([&] { return heartbeat(bench) || bench.pins[kStationA].afe_tx_en(); }, kFrameWait)) {
+    bench.fail(what + ": no PPDU from station A");
+  }
+
+  // The PPDU's first sample at B's ADC, in B's sample count
+  const long first = follower.taken() + kSwapChannelLatency;
+  const long end = first + long(model.dac.size());
+  const long payload = first + kPreambleLength + kFcSamples;
+  long target = first + offset;
+  if (moment == Moment::fc) target = first + kPreambleLength + offset;
+  if (moment == Moment::payload) target = payload + offset;
+  const long write_cycle = follower.tick_cycle(target) - (moment == Moment::preamble ? latency : 0);
+  if (write_cycle < bench.now()) bench.fail(what + ": the commit's moment has passed when A starts sending");
+  bench.run_until([&] { return bench.now() >= write_cycle; }, kFrameWait);
+  const long written = bench.now();
+  const long written_sample = follower.taken();
+  bench.write_ok(kStationB, kRegTmCommit, 1u << 8);
+  std::fprintf(stderr, "  %s: PPDU at B's samples %ld to %ld, payload from %ld; TM_COMMIT written at cycle %ld "
+               "(sample %ld) for the %s\n", what.c_str(), first, end, payload, written, written_sample,
+               moment_name(moment));
+
+  check_ppdu(bench, kStationA, model, what);
+  if (!bench.run_until([&] { return heartbeat(bench) || follower.swaps.size() > swaps_before; }, kCommitWait)) {
+    bench.fail(what + ": no mask_swap at B");
+  }
+  const SwapFollower::Swap swap = follower.swaps[swaps_before];
+  std::fprintf(stderr, "  %s: mask_swap at cycle %ld, %ld cycles after the write; sample %ld is the first on the new "
+               "copy, %ld samples into the PPDU\n", what.c_str(), swap.cycle, swap.cycle - written, swap.sample,
+               swap.sample - first);
+  expect_mask_committed(bench, kStationB, mask, what);
+  link.setup[kStationB].mask = mask;
+  bench.run_until([&] { return heartbeat(bench) || follower.taken() > end + 2 * kFftSize; }, kRecordWait);
+
+  // B's frames by the synchronizer model
+  std::vector<sync::FrameTiming> heard(sync_b.frames.begin() + long(frames_before), sync_b.frames.end());
+  for (size_t d = detections_before; d < sync_b.detections.size(); ++d) {
+    const sync::Detection &detection = sync_b.detections[d];
+    std::fprintf(stderr, "  %s: B's model detects at sample %ld (%ld into the PPDU)%s\n", what.c_str(),
+                 detection.sample, detection.sample - first, detection.prs ? " in a PRS slot" : "");
+  }
+  for (const sync::FrameTiming &f : heard) {
+    std::fprintf(stderr, "  %s: B's model establishes frame %d, detected %ld, peak %ld, boundary %ld, F %ld, M %d\n",
+                 what.c_str(), f.frame_id, f.detect, f.peak, f.boundary, f.start, f.periods);
+  }
+  if (moment == Moment::preamble) {
+    const bool before_detection =
+        swap.sample > first && (sync_b.detections.size() == detections_before ||
+                                swap.sample <= sync_b.detections[detections_before].sample);
+    bench.check(before_detection, what + ": the swap did not come inside the preamble before B's detection");
+  } else {
+    bench.check(written_sample >= (moment == Moment::fc ? first + kPreambleLength : payload) && written_sample < end,
+                what + ": the commit was not written in the " + moment_name(moment));
+  }
+
+  // Each frame of B in flight from its detection to its FC token when the FC
+  // failed or announced nothing, else to its last payload row
+  for (const sync::FrameTiming &f : heard) {
+    const FrameFields *fields = nullptr;
+    long token_cycle = -1;
+    for (size_t t = tokens_before; t < follower.tokens.size(); ++t) {
+      if (follower.tokens[t].fields.frame_id == f.frame_id) {
+        fields = &follower.tokens[t].fields;
+        token_cycle = follower.tokens[t].cycle;
+      }
+    }
+    if (!fields) bench.fail(what + ": no frame token at B for frame " + std::to_string(f.frame_id));
+    const bool payload_rows = !fields->fc_fail && fields->sym_count > 0;
+    if (payload_rows) {
+      bench.run_until([&] { return heartbeat(bench) || follower.payload_blocks - rows_before >= pbs; }, kRecordWait);
+    }
+    const long from = follower.tick_cycle(f.detect);
+    const long to = payload_rows ? follower.last_payload_row : token_cycle;
+    std::fprintf(stderr, "  %s: frame %d in flight at B from cycle %ld to %ld, FC %s\n", what.c_str(), f.frame_id,
+                 from, to, fields->fc_fail ? "failed" : "passed");
+    bench.check(swap.cycle < from || swap.cycle > to,
+                what + ": the mask swapped while B's frame " + std::to_string(f.frame_id) + " was in flight");
+  }
+  bench.check(follower.swaps.size() == swaps_before + 1,
+              what + ": " + std::to_string(follower.swaps.size() - swaps_before) + " mask swaps at B for one commit");
+
+  // FC records and PB records from the models
+  for (const sync::FrameTiming &f : heard) {
+    const std::string name = what + ", B's frame " + std::to_string(f.frame_id);
+    if (!bench.run_until([&] {
+          return heartbeat(bench) ||
+                 std::find(follower.fc_done.begin(), follower.fc_done.end(), f.frame_id) != follower.fc_done.end();
+        }, kRecordWait)) {
+      bench.fail(name + ": no FC done token at B");
+    }
+    const CarrierMask &in_force = swap.sample <= f.detect ? mask : before_mask;
+    const rx::MapInfo info{kMapSlot, payload_loading(link.setup[kStationB].map, in_force).total,
+                           int(used_carriers(in_force).size())};
+    rx::BackEnd back;
+    const rx::BackEnd::FcOutcome outcome =
+        back.fc_done(f.frame_id, follower.fc_streams[f.frame_id], info, link.setup[kStationB].iteration_limit);
+    const RxRecord fc = next_record(bench, kStationB, name + " FC record");
+    bench.check(fc.words == outcome.record, name + ": FC record " + words_text(fc.words) + ", the models give " +
+                                                words_text(outcome.record));
+    std::fprintf(stderr, "  %s: FC record %s\n", name.c_str(), words_text(fc.words).c_str());
+    if (outcome.info.fc_fail || outcome.info.refused) continue;
+    bench.check(fc.words == fc_record(model.fc, true),
+                name + ": FC record " + words_text(fc.words) + " differs from the FC that A sent");
+    bench.run_until([&] { return heartbeat(bench) || follower.pb_verdicts(kStationB).size() >= verdicts_before + pbs; },
+                    kRecordWait);
+    Link receiver = link;
+    receiver.setup[kStationB].mask = in_force;
+    const std::vector<rx::BackEnd::Record> expected =
+        model_records(bench, follower, verdicts_before, receiver, model, pbs, true, name);
+    check_packets(bench, frame, expected, name);
+  }
+  bench.run(20000);
+  bench.check(bench.rx[kStationB].records.empty() && bench.rx[kStationB].packets.empty(),
+              what + ": B wrote records that no frame of its synchronizer model explains");
+  expect_tx_status(bench, kStationA, tag_of(frame), TxResultCode::sent, false, 0, what);
+}
+
+// A sends on a mask with the 30 MHz band's upper part notched while B holds
+// the reset mask, and B commits A's mask at one moment of A's frame: in the
+// preamble before detection (`offset` samples in), in the FC symbol or in
+// the payload. B then commits the same mask again at the same moment of the
+// next frame, which B receives on the mask it holds.
+void mask_swap_near_frame(Bench &bench, const BenchConfig &config, SwapFollower &follower, Moment moment, long offset,
+                          int pbs) {
+  Link link = start_link(bench, config, uniform_map(ToneCode::qpsk, CodeRate::half, 756));
+  follower.map = link.setup[kStationB].map;
+  follower.tables(kStationB, follower.map, CarrierMask{});
+  follower.rx_cfg(kStationB, link.setup[kStationB].iteration_limit, link.setup[kStationB].early_stop);
+  const CarrierMask mask = upper_notched();
+  stage_mask(bench, kStationA, mask);
+  bench.commit(kStationA, 1u << 8);
+  link.setup[kStationA].mask = mask;
+
+  const long latency = idle_commit_latency(bench, follower, CarrierMask{});
+  std::fprintf(stderr, "  idle mask commit at B: mask_swap %ld cycles after the write\n", latency);
+  frame_with_commit(bench, follower, link, mask, moment, offset, latency, 0xA1, pbs, "frame 1, B on the reset mask");
+  frame_with_commit(bench, follower, link, mask, moment, offset, latency, 0xA2, pbs, "frame 2, B on A's mask");
+  check_drained(bench);
+}
+
 }  // namespace
 
 int error_test(int argc, char **argv, const std::string &name, const BenchConfig &base) {
@@ -910,10 +1255,16 @@ int error_test(int argc, char **argv, const std::string &name, const BenchConfig
     config.channel.impulses.burst_length = 4096;
     config.channel.impulses.decay = 4000.0;
     config.channel.impulses.amplitude = 30.0 * payload_rms(config);
+  } else if (name == "top_errors_mask_swap") {
+    config.channel.latency = kSwapChannelLatency;
   }
   Bench bench(argc, argv, name.c_str(), config);
   std::unique_ptr<RecordTap> tap;
-  if (name == "top_errors_impulse_records" || name == "top_errors_commit_in_flight") {
+  SwapFollower *follower = nullptr;
+  if (name == "top_errors_mask_swap") {
+    follower = new SwapFollower(bench);
+    tap.reset(follower);
+  } else if (name == "top_errors_impulse_records" || name == "top_errors_commit_in_flight") {
     tap.reset(new RecordTap(bench, plusarg(argc, argv, "sync_model", 0) != 0));
   }
   try {
@@ -934,6 +1285,9 @@ int error_test(int argc, char **argv, const std::string &name, const BenchConfig
                       int(plusarg(argc, argv, "hits", 2)), plusarg(argc, argv, "stall", 0) != 0);
     } else if (name == "top_errors_commit_in_flight") {
       commit_in_flight(bench, config, *tap, int(plusarg(argc, argv, "pbs", 8)), plusarg(argc, argv, "mask", 0) != 0);
+    } else if (name == "top_errors_mask_swap") {
+      mask_swap_near_frame(bench, config, *follower, Moment(plusarg(argc, argv, "moment", 0)),
+                           plusarg(argc, argv, "offset", 0), int(plusarg(argc, argv, "pbs", 2)));
     } else {
       bench.fail("no test named " + name);
     }

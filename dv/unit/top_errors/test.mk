@@ -8,7 +8,7 @@ MODES_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/mode_plan.h dv/top/mode_bench
   $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
 
 ERRORS_TESTS := top_errors_backpressure top_errors_refused top_errors_lost_round top_errors_rejected top_errors_stalls \
-  top_errors_impulse_records top_errors_commit_in_flight
+  top_errors_impulse_records top_errors_commit_in_flight top_errors_mask_swap
 UNIT_TESTS += $(ERRORS_TESTS)
 
 $(foreach t,$(ERRORS_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -56,3 +56,14 @@ top_errors_impulse_records_CI_COUNT := 1
 top_errors_commit_in_flight_RUNS := "+seed=1 +pbs=8 +mask=0 +max_cycles=3000000" \
   "+seed=2 +pbs=8 +mask=1 +sync_model=1 +max_cycles=3000000"
 top_errors_commit_in_flight_CI_COUNT := 1
+
+# B holds the reset mask while A sends on the 30 MHz band with carriers from
+# 652 up notched, and B commits A's mask at one moment of A's 2-PB frame: in
+# the preamble before detection, in the FC symbol (2,000 samples in) or in the
+# payload, then commits it again at the same moment of the next frame. The
+# channel's latency of 4,096 samples leaves time to time a commit into the
+# preamble. B's synchronizer model swaps at the unit's sample.
+top_errors_mask_swap_RUNS := "+seed=1 +moment=0 +offset=64 +max_cycles=3000000" \
+  "+seed=2 +moment=1 +offset=2000 +max_cycles=3000000" "+seed=3 +moment=2 +offset=1000 +max_cycles=3000000" \
+  "+seed=4 +moment=0 +offset=1200 +max_cycles=3000000"
+top_errors_mask_swap_CI_COUNT := 1
