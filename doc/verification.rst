@@ -532,7 +532,9 @@ only the unit testbench measures.
        chapter into the test. Reset values are read from the third cycle after
        ``rst_n`` rises, the estimator's once its clear after reset has ended,
        and ``STATUS`` must read ``PREAMBLE_READY`` alone once the reset
-       mask's period is built. Read-only registers answer a write of ones with
+       mask's period is built. ``VERSION`` must read 0x100 (release 1.0),
+       and the header's ``VERSION`` value and mask limits must equal the
+       chapter's. Read-only registers answer a write of ones with
        ``SLVERR`` and keep their value. A write of ones to a read-write
        register sets its listed fields only, a write of zeros under two byte
        enables clears only those bytes, and the reset value is written back.

@@ -44,6 +44,7 @@ std::vector<Register> chapter_table() {
       {NKS_FC_FAIL_COUNT, "FC_FAIL_COUNT", Access::ro, 0, 0},
       {NKS_PB_LEN_ERR_COUNT, "PB_LEN_ERR_COUNT", Access::ro, 0, 0},
       {NKS_ORPHAN_COUNT, "ORPHAN_COUNT", Access::ro, 0, 0},
+      {NKS_VERSION, "VERSION", Access::ro, 0x100, 0},
       {NKS_RIFS, "RIFS", Access::rw, 36000, 0xFFFFF},
       {NKS_CIFS, "CIFS", Access::rw, 40000, 0xFFFFF},
       {NKS_EIFS, "EIFS", Access::rw, 1168256, 0xFFFFFF},
@@ -118,7 +119,7 @@ std::vector<Register> chapter_table() {
 }
 
 // Holes of the map, none of them next to a register that the header names
-constexpr uint32_t kUnmapped[] = {0x0028, 0x002C, 0x00FC, 0x0120, 0x013C, 0x0190, 0x01FC, 0x0240, 0x027C,
+constexpr uint32_t kUnmapped[] = {0x0028, 0x002C, 0x0048, 0x00FC, 0x0120, 0x013C, 0x0190, 0x01FC, 0x0240, 0x027C,
                                   0x02A0, 0x02FC, 0x0310, 0x03FC, 0x0480, 0x04FC, 0x0530, 0x057C, 0x058C,
                                   0x0600, 0x0FFC, 0x1500, 0x2000, 0x8000, 0xFFFC};
 
@@ -408,6 +409,12 @@ int main(int argc, char** argv) {
 
   const std::vector<Register> table = chapter_table();
   bench.expect(NKS_ID_VALUE == 0x4E4B5301u, "NKS_ID_VALUE of the header is " + hex(NKS_ID_VALUE));
+  bench.expect(NKS_VERSION_VALUE == 0x100u, "NKS_VERSION_VALUE of the header is " + hex(NKS_VERSION_VALUE));
+  bench.expect(NKS_VERSION_MAJOR(NKS_VERSION_VALUE) == 1 && NKS_VERSION_MINOR(NKS_VERSION_VALUE) == 0,
+               "the header's VERSION fields do not give release 1.0");
+  bench.expect(NKS_SYNCP_MIN == 18u && NKS_PROBE_FLOOR == 16u, "the header's mask limits are " +
+                                                                   std::to_string(NKS_SYNCP_MIN) + " and " +
+                                                                   std::to_string(NKS_PROBE_FLOOR));
   reset_values(bench, table);
   read_only(bench, table);
   read_write(bench, table);
