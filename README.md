@@ -141,7 +141,14 @@ every frame comes back exact (`make test-top_access_mains`). A frame refused
 at admission holds off the receiving station's own frame, which is in
 back-off, for its whole length (`make test-top_errors_refused`), and the
 automatic SACK starts no earlier than `RIFS` after the frame's last sample
-(`make test-top_access_regions`).
+(`make test-top_access_regions`). A notch-mask commit at the receiver, in the
+sender's preamble before detection, in its FC symbol or in its payload, takes
+effect once and never while the receiver has a frame in flight, and the
+receiver's units equal models whose synchronizer swaps at the unit's own
+sample (`make test-top_errors_mask_swap`). Every register reads the reset
+value and follows the access type of the interface chapter's table at the
+address of `sw/nks_regs.h`, `VERSION` reading release 1.0
+(`make run-top_registers.2`).
 
 The top mode (4096-QAM at rate 8/9, GI 556, 520-octet PBs) is received in
 full over the noiseless channel: 32 of 32 PBs on the 30 MHz band, the last
