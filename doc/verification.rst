@@ -836,10 +836,21 @@ only the unit testbench measures.
        blocks of four (72 notched), then the other blocks.
      - Registered, known failing
    * - ``top_review_mask_sparse``
-     - As ``top_review_mask_detect``, with a first mask that keeps five pairs
-       of neighbouring SYNCP carriers (134 notched) and a second with notches
-       of 41 carriers over those pairs (30 SYNCP carriers notched). The
-       previous reference must find no frame after either commit.
+     - As ``top_review_mask_detect``. The harness computes ``K``, ``U``,
+       ``N`` and ``D`` of every mask by the receive chapter's rules, checks
+       them against the synchronizer model's, and expects a commit refused
+       when a limit is not met. In run 1 the first mask keeps five pairs of
+       neighbouring SYNCP carriers (``K`` = 10, ``U`` = 0), so both stations
+       must refuse it with ``TM_COMMIT[30]`` and ``IRQ_STATUS[4]`` set and
+       ``MASK_INFO`` and ``MAP_INFO_A[0]`` unchanged, and the next frame is
+       received on the reset mask, which the lagging model must find too.
+       The second mask has notches of 41 carriers over those pairs (30 SYNCP
+       carriers notched) and is committed. In run 2 both stations commit a
+       mask that keeps exactly ``SYNCP_MIN`` SYNCP carriers (carriers
+       ``8m``, ``m`` = 60 to 77, so ``U`` = ``PROBE_FLOOR``) and every other
+       carrier, first on the 50 MHz band (``D`` = 6), then on the 30 MHz
+       band (``D`` = 5). Every frame must be exact and every receive unit of
+       both stations equal to its model.
      - Registered, known failing
    * - ``top_review_underrun``
      - The TX PB stream runs dry inside a frame. The frame keeps its length
@@ -1252,6 +1263,11 @@ Corner cases
        FC symbol and in the payload, with the synchronizer model swapped at
        the unit's sample
      - ``top_errors_mask_swap``
+   * - A mask commit refused for too few kept SYNCP carriers or usable probe
+       carriers, and a mask at exactly those limits with the largest AGC
+       target offset
+     - ``host_masks``, and at the top level ``top_review_mask_sparse``
+       (runs 1 and 2) and ``top_registers`` (a mask without carriers)
    * - Reset in the middle of a received frame
      - ``top_loopback_reset`` and each unit's reset test
    * - An odd used-carrier count (two-bit last FC beat)

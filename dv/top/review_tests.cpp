@@ -892,6 +892,7 @@ class LaggingReference : public BoundaryCheck {
     const std::vector<int32_t> period = syncp_period(lag.previous);
     for (int k = 0; k < kShortSymbol; ++k) lag.model.period_write(false, k, period[size_t(k)]);
     lag.model.set_staged_mask(lag.previous);
+    lag.model.set_staged_level(sync::syncp_level(lag.previous));
     lag.model.mask_swap();
     lag.previous = mask;
     BoundaryCheck::mask_commit(station, map, mask);
@@ -986,6 +987,47 @@ CarrierMask notches_over_kept() {
   return mask;
 }
 
+// SYNCP carriers 8m, m = 60 to 77, kept and every other SYNCP carrier
+// notched, on `band`. The run leaves exactly the 16 usable probe carriers
+// that a commit needs, and the payload keeps every other carrier, so the
+// masked preamble lowers the AGC target the most.
+constexpr int kSyncpRunFirst = 60;
+constexpr int kSyncpMin = 18;    // receive chapter, the least kept SYNCP carriers of a commit
+constexpr int kProbeFloor = 16;  // receive chapter, the least usable probe carriers of a commit
+constexpr int kSyncpLevelMax = 15;
+
+CarrierMask syncp_run(Band band) {
+  CarrierMask mask;
+  mask.band = band;
+  for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) {
+    if (m < kSyncpRunFirst || m >= kSyncpRunFirst + kSyncpMin) mask.notched[size_t(8 * m)] = 1;
+  }
+  return mask;
+}
+
+// The limits of a mask commit and the AGC target offset of its preamble, by
+// the receive chapter's rules: K kept SYNCP carriers, U usable probe
+// carriers, N used carriers and D = min(15, max(0, L(N) - L(8K) - 1)). The
+// synchronizer model gives K, U and D too, and must agree.
+struct MaskLimits {
+  int kept = 0;    // K
+  int usable = 0;  // U
+  int used = 0;    // N
+  int level = 0;   // D
+  bool refused() const { return used < 128 || kept < kSyncpMin || usable < kProbeFloor; }
+};
+
+MaskLimits mask_limits(const CarrierMask &mask) {
+  MaskLimits limits;
+  auto kept = [&](int m) { return mask.notched[size_t(8 * m)] == 0; };
+  for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) limits.kept += kept(m) ? 1 : 0;
+  for (int m = kFirstSyncpM + 2; m <= kLastSyncpM; ++m) limits.usable += kept(m) && kept(m - 1) && kept(m - 2) ? 1 : 0;
+  limits.used = int(used_carriers(mask).size());
+  const int excess = sync::agc_level(limits.used) - sync::agc_level(8 * int64_t(limits.kept)) - 1;
+  limits.level = std::min(kSyncpLevelMax, std::max(0, excess));
+  return limits;
+}
+
 int notched_syncp(const CarrierMask &mask) {
   int count = 0;
   for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) count += mask.notched[size_t(8 * m)];
@@ -1021,6 +1063,40 @@ void commit_idle(Bench &bench, LaggingReference &models, Link &link, const Carri
                 station + ": MAP_INFO_A[0] differs from the model's totals " + hex(info_a));
     const uint32_t after = bench.read_ok(s, kRegStatus);
     bench.check(after & (1u << 6), station + ": STATUS reads " + hex(after) + " without PREAMBLE_READY");
+  }
+}
+
+// A mask commit on both stations with the medium idle that rule 3 of the
+// receive chapter refuses: nothing changes, and the host sees the refusal
+void refuse_idle(Bench &bench, const Link &link, const CarrierMask &mask, const std::string &what) {
+  for (int s = 0; s < kStations; ++s) {
+    const std::string station = what + ", station " + std::to_string(s);
+    const uint32_t info_before = bench.read_ok(s, kRegMaskInfo);
+    const uint32_t map_before = bench.read_ok(s, kRegMapInfoA);
+    for (int w = 0; w < kCarriers / 32; ++w) {
+      uint32_t word = 0;
+      for (int k = 0; k < 32; ++k) word |= uint32_t(mask.notched[size_t(32 * w + k)] & 1) << k;
+      bench.write_ok(s, kRegMaskStage + 4 * uint32_t(w), word);
+    }
+    bench.write_ok(s, kRegBandStage, uint32_t(mask.band));
+    bench.write_ok(s, kRegTmCommit, 1u << 8);
+    uint32_t state = 0;
+    const long start = bench.now();
+    do {
+      state = bench.read_ok(s, kRegTmCommit);
+      if (bench.now() - start > 40000) bench.fail(station + ": the commit still pending after 40,000 cycles");
+    } while (state & (1u << 31));
+    bench.check(state == ((1u << 30) | (1u << 8)), station + ": TM_COMMIT reads " + hex(state) +
+                                                       ", a refused mask commit gives " + hex((1u << 30) | (1u << 8)));
+    const uint32_t causes = bench.read_ok(s, kRegIrqStatus);
+    bench.check((causes & (1u << 4)) && !(causes & (1u << kCommitIrq)),
+                station + ": IRQ_STATUS reads " + hex(causes) + " after a refused commit");
+    bench.write_ok(s, kRegIrqStatus, 1u << 4);
+    const uint32_t used = uint32_t(used_carriers(link.setup[s].mask).size()) | (uint32_t(link.setup[s].mask.band) << 16);
+    bench.check(info_before == used && bench.read_ok(s, kRegMaskInfo) == used,
+                station + ": MASK_INFO changed or is not " + hex(used));
+    bench.check(bench.read_ok(s, kRegMapInfoA) == map_before, station + ": MAP_INFO_A[0] changed");
+    std::fprintf(stderr, "  %s: refused %ld cycles after the request\n", station.c_str(), bench.now() - start);
   }
 }
 
@@ -1105,15 +1181,19 @@ void send_after_commit(Bench &bench, const Link &link, const HostFrame &frame, c
   drop_sack_burst(bench, kStationB);
 }
 
-enum class MaskPlan { halves, blocks, sparse };
+enum class MaskPlan { halves, blocks, sparse, syncp_min };
 
 // A frame on the reset mask, a mask commit on both stations, a frame, a
 // second commit and a frame. Each frame and its SACK must be received exact,
 // and the synchronizers must match the model whose reference follows every
 // commit block for block. The sparse plan's first mask keeps ten SYNCP
-// carriers, so both of its commits change the reference beyond what the
-// previous one finds. In the other plans only the second commit does,
-// because every preamble shares its carriers with the reset mask's reference.
+// carriers, which rule 3 of the receive chapter refuses, so its frame comes
+// on the reset mask. The syncp_min plan keeps exactly 18 SYNCP carriers in
+// one run, first on the 50 MHz band and then on the 30 MHz band, where the
+// preamble's AGC target offset is largest. In the halves and blocks plans
+// only the second commit changes the reference beyond what the previous one
+// finds, because every preamble shares its carriers with the reset mask's
+// reference.
 void mask_detect(Bench &bench, const BenchConfig &config, LaggingReference &models, MaskPlan plan) {
   Link link;
   for (int s = 0; s < kStations; ++s) {
@@ -1129,6 +1209,9 @@ void mask_detect(Bench &bench, const BenchConfig &config, LaggingReference &mode
   } else if (sparse) {
     masks[0] = sparse_syncp();
     masks[1] = notches_over_kept();
+  } else if (plan == MaskPlan::syncp_min) {
+    masks[0] = syncp_run(Band::mhz50);
+    masks[1] = syncp_run(Band::mhz30);
   }
   const char *names[2] = {"first commit", "second commit"};
   size_t first[kStations];
@@ -1139,10 +1222,23 @@ void mask_detect(Bench &bench, const BenchConfig &config, LaggingReference &mode
                     "reset-mask frame");
   check_lagging(bench, models, first, Lagging::finds, "reset-mask frame");
 
+  bool refused_before = false;
   for (int c = 0; c < 2; ++c) {
-    std::fprintf(stderr, "  %s: %zu used carriers, %d of 144 SYNCP carriers notched\n", names[c],
-                 used_carriers(masks[c]).size(), notched_syncp(masks[c]));
-    commit_idle(bench, models, link, masks[c], names[c]);
+    const MaskLimits limits = mask_limits(masks[c]);
+    const sync::SyncpKeep keep = sync::syncp_keep(masks[c]);
+    bench.check(sync::syncp_kept(keep) == limits.kept && sync::probe_usable(keep) == limits.usable &&
+                    sync::syncp_level(masks[c]) == limits.level,
+                std::string(names[c]) + ": the synchronizer model gives K " + std::to_string(sync::syncp_kept(keep)) +
+                    ", U " + std::to_string(sync::probe_usable(keep)) + ", D " +
+                    std::to_string(sync::syncp_level(masks[c])));
+    std::fprintf(stderr, "  %s: %d used carriers, %d of 144 SYNCP carriers notched, K %d, U %d, D %d%s\n",
+                 names[c], limits.used, notched_syncp(masks[c]), limits.kept, limits.usable, limits.level,
+                 limits.refused() ? ", refused by the receive chapter's limits" : "");
+    if (limits.refused()) {
+      refuse_idle(bench, link, masks[c], names[c]);
+    } else {
+      commit_idle(bench, models, link, masks[c], names[c]);
+    }
     for (int s = 0; s < kStations; ++s) first[s] = models.sync_model(s).frames.size();
     const std::string what = std::string("frame after the ") + names[c];
     const long heard_from = models.sync_model(kStationB).next_sample();
@@ -1153,7 +1249,11 @@ void mask_detect(Bench &bench, const BenchConfig &config, LaggingReference &mode
       print_models(models, kStationB, heard_from);
       throw;
     }
-    check_lagging(bench, models, first, sparse || c == 1 ? Lagging::misses : Lagging::either, what);
+    Lagging expect = c == 1 ? Lagging::misses : Lagging::either;
+    if (limits.refused()) expect = Lagging::finds;
+    if (refused_before || plan == MaskPlan::syncp_min) expect = Lagging::either;
+    check_lagging(bench, models, first, expect, what);
+    refused_before = limits.refused();
   }
   check_drained(bench);
 }
@@ -1239,9 +1339,10 @@ int main(int argc, char **argv) {
     } else if (name == "top_review_tone" || name == "top_review_tone_strong") {
       tone(bench, config, int(plusarg(argc, argv, "frames", 2)));
     } else if (mask_test) {
-      const MaskPlan plan = name == "top_review_mask_blocks"   ? MaskPlan::blocks
-                            : name == "top_review_mask_sparse" ? MaskPlan::sparse
-                                                               : MaskPlan::halves;
+      MaskPlan plan = name == "top_review_mask_blocks"   ? MaskPlan::blocks
+                      : name == "top_review_mask_sparse" ? MaskPlan::sparse
+                                                         : MaskPlan::halves;
+      if (plan == MaskPlan::sparse && plusarg(argc, argv, "syncp_min", 0)) plan = MaskPlan::syncp_min;
       mask_detect(bench, config, *lagging, plan);
     } else {
       bench.fail("no test named " + name);

@@ -52,6 +52,10 @@ top_review_tone_strong_RUNS := +seed=1
 top_review_mask_detect_RUNS := +seed=1
 
 # The same with SYNCP carriers kept in alternate blocks of four, then the
-# other blocks, and with ten SYNCP carriers kept, then notches over those ten
+# other blocks
 top_review_mask_blocks_RUNS := +seed=1
-top_review_mask_sparse_RUNS := +seed=1
+
+# A mask of ten kept SYNCP carriers, which both stations must refuse, then
+# notches over those ten. Run 2 keeps exactly 18 SYNCP carriers in one run,
+# on the 50 MHz band and then on the 30 MHz band.
+top_review_mask_sparse_RUNS := +seed=1 "+seed=2 +syncp_min=1"
