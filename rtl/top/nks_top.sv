@@ -795,6 +795,7 @@ module nks_top #(
       .period_wr_sample(period_wr_sample),
       .mask_swap       (mask_swap),
       .syncp_keep      (syncp_keep),
+      .syncp_level     (syncp_level),
       .preamble_ready  (preamble_ready),
       .prs_slot     (prs_slot),
       .prs_detect   (prs_detect),
