@@ -24,10 +24,8 @@ Receive synchronizer
 - Clock-offset estimate under tones: the estimate is off by up to 16,400 (980 ppm) under an off-grid tone as strong as the SYNCP and is then read as 0, so at 150 ppm ``make test-rx_sync_tone_sco`` fails with ``q`` 0 against 2,517, and errors under the 200 ppm limit (up to 3,886 at -10 dB, and 15% of the offset under an on-grid tone at 0 dB) reach the windows (``make sync-sco-study``, receive chapter). No rule of the chapter's form held 10 ppm in the study. Per-carrier phase turns held it without noise, but need a transform of every averaged period that the unit does not have, and no rule holds 10 ppm at 10 dB SNR.
 - Preambles under a tone and a clock offset: ``make sync-sco-study`` found no frame, or ``F`` more than 16 samples off, in 97 of 7,740 preambles of the synchronizer model, 94 of them at a clock offset. Under an on-grid tone as strong as the SYNCP at 150 ppm either way 31 of 288 were lost, and in ten such losses from a rerun with other seeds the detection was followed by a 3 dB gain step and no frame. The cause was not found, and no unit or top-level test but ``rx_sync_tone_sco`` combines a tone with a clock offset.
 - Correlation reference: ``make test-rx_sync_xcorr`` and ``make test-rx_sync_reference`` write and swap the reference only in the idle time before the first PPDU. At the top level the ``top_review_mask_*`` tests commit masks while idle and swap the model's reference when the host reads the commit done, some samples after the unit. Only ``top_errors_mask_swap`` swaps B's model at the unit's own sample, with commits in a preamble, an FC and a payload, and only on one mask.
-- ``top_review_mask_sparse``: with 10 of the 144 SYNCP carriers kept the preamble carries 11.6 dB less power, so the gain set on it makes B's synchronizer and its model erase the FC symbol as an impulse, and the frame is lost. The interface chapter refuses only a mask that leaves fewer than 128 used carriers.
 - ``rx_sync_lost_fc``: with a burst after the frozen gain in every averaged period the first frame is lost for impulses, but the search that restarts within that frame's FC symbol establishes a frame there (detected at sample 13,041, ``M`` = 1), in the model and in the unit alike, so the next PPDU is not the only frame received. It was seen at this one seed and was not studied further.
 - Layout of ``nks_rx_sync``: the figures of ``nks_rx_sync`` in the physical design chapter come from the layout before the return to search on late SACK information and the fixed return after a failed frame (``RESUME_DELAY``) were added to its control, the count under the committed mask to its probe, the gain rule after detection and the masked preamble's target offset to its front, and the peak over the whole period and the split of the control into two modules. ``make synth TOP=nks_rx_sync`` meets 2,500 ps with them (30 ps to spare, 57,069 cells, receive chapter), but the unit was not laid out again.
-- PRS under a mask: the probe counts only the second differences whose three SYNCP carriers the committed mask keeps and needs at least ``PROBE_FLOOR`` (16) of them, so a mask that leaves fewer, such as the five kept pairs of ``top_review_mask_sparse``, reports no PRS and its station never loses a priority round, although the interface chapter allows such a mask (receive chapter, ``make sync-prs-figures``).
 - PRS probe and mask swap: ``rx_sync_prs_mask`` swaps the mask only before the priority slots and ``top_access_prs_mask`` commits it only at setup, so the rule that the probe takes the kept set active after the write of ``y[nd+512]`` is not tested with a swap near that sample, where the unit relies on the correlator's latency of 10 cycles (asserted).
 - PRS probe on a tone: a tone off the SYNCP grid passes the probe alone in about 71% of probe blocks under the reset mask and 58% at 36 usable carriers (``make sync-prs-figures``), because its leakage into the SYNCP bins has a linear phase that the second difference removes. Only detection, which a tone cannot make strong, keeps a tone from the probe, and a tone plus an impulse that make a detection in a listening slot were not tried.
 - Impulse threshold: a burst is marked only at 13.8 dB above the AGC target over 16 samples (receive chapter), so weaker bursts, such as most of those of ``top_channel_impulses``, reach the decoder unerased, because a lower threshold erased clean symbols on the 50 MHz band.
@@ -121,8 +119,7 @@ Top level
 - ``top_mode_channels``: runs 1 (50 MHz band, three taps, no offset) and 2 (30 MHz band, GI 756, +150 ppm) pass 32 of 32 PBs. On the 50 MHz band run 3 (GI 4712, -150 ppm) passes 15 of 32, as it did through the earlier channel model, because of the window interpolator's leak above carrier 1,500 (receive chapter, ``make model-top-mode-sco``).
 - ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712, three taps and +150 and -150 ppm) passed 32 of 32 each on the RTL of commit ``e60ddd1`` (``make test-top_mode_channels_all``, 221 to 421 s a run). On the 50 MHz band run 10 has the settings of run 1 of ``top_mode_channels`` and was not run on its own, and runs 11 and 12 (GI 556, +150 and -150 ppm) pass 23 and 22 of 32 PBs (one PB of each after 8 and 11 iterations), for the reason of ``top_mode_channels``. At commit ``5463b63`` runs 13 and 16 (three taps at GI 756 and 4,712) passed 32 of 32 and runs 14, 15, 17 and 18 (+150 and -150 ppm at GI 756, then at 4,712) 19, 23, 20 and 21 of 32, with every receive unit equal to its model. In all six B sent no SACK, because they were made before the review harness wrote both stations' regions ahead of their setup.
 - The loopback, error and sync harnesses set the two stations up one after the other, and the first mains crossing is taken about 7,100 cycles after reset. A longer setup of station A, such as a mask commit, would leave B's first beacon period without regions, as the review harness did before it wrote both stations' regions first.
-- ``top_modes_full`` (1,512 runs) was not run whole on the RTL, only its 48 runs in ``make test-top_modes_sample`` (47 of 48 pass, every level of every setting but the single loaded carrier) and three single-carrier runs. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` runs 1 to 3 pass 11 on the RTL and ``make test`` none. Runs 4 (rate 1/2) and 5 (GI 4,712), about 3,500,000 cycles each, were not completed for time, and no run has a 520-octet PB on that map, whose frames take 7,300,000 cycles on air or more.
-- ``top_modes_sample`` run 40 (``top_modes_full`` run 746, the 30 MHz band with many notches, 809 used carriers and 102 of 144 SYNCP carriers kept) loses its frame by the receive chapter's own rules. The mask's reference has a positive correlation sidelobe 32 samples before the aligned sample, with X²/E2 of 36.7 against ``DETECT_RATIO`` (32) and 733 at the peak (``make model-mask-sidelobes``). Run with ``+boundary=1 +sync_model=1``, B's synchronizer model detects on it at sample 23,569 (run 28, on a mask whose sidelobe stays at 18.2, detects at 23,600 and takes the peak at 23,601). ``PEAK_SPAN`` keeps the early phase, and the crossfade and SYNCM periods then read weak, so the weak rule fails the frame at sample 26,129. A second detection in the payload fails the same way. B's synchronizer, like its model, sends no block, so B records no FC. The other 31 masked sample runs stay at 27.8 or below, and 34 of the product's 1,008 masked runs (29 of 252 on the 30 MHz band with many notches) reach the threshold, the mechanism given for ``top_review_mask_blocks``.
+- ``top_modes_full`` (1,512 runs) was not run whole on the RTL, only its 48 runs in ``make test-top_modes_sample`` (every level of every setting but the single loaded carrier) and three single-carrier runs. Of the 48, only run 40 was made again on the synchronizer with the whole-period peak. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` runs 1 to 3 pass 11 on the RTL and ``make test`` none. Runs 4 (rate 1/2) and 5 (GI 4,712), about 3,500,000 cycles each, were not completed for time, and no run has a 520-octet PB on that map, whose frames take 7,300,000 cycles on air or more.
 - The mode runs of ``make test`` send in a TDMA region. CSMA access with priority slots, back-off and a SACK is checked on mode frames only by the two runs of ``make test-top_modes_csma`` (10 frames, both runs pass), which take 12 to 15 minutes each and so stay out of ``make test``.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
 - The impairment and impulse tests run one or two seeds each, and ``make test`` runs one of the two ``top_channel_impulses`` runs and one of the two ``top_errors_impulse_records`` runs. Failed and dropped PB records under bursts are checked against the models in ``make test-top_errors_impulse_records`` (2 failed and 4 dropped of 8 PBs with the host stalled, 2 failed of 12 with it reading), but only on erased symbols of QPSK frames at rate 1/2.

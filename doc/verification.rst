@@ -851,7 +851,7 @@ only the unit testbench measures.
        carrier, first on the 50 MHz band (``D`` = 6), then on the 30 MHz
        band (``D`` = 5). Every frame must be exact and every receive unit of
        both stations equal to its model.
-     - Registered, known failing
+     - Registered
    * - ``top_review_underrun``
      - The TX PB stream runs dry inside a frame. The frame keeps its length
        with PN fill, its status says underrun, and the next frame is exact
@@ -1118,7 +1118,10 @@ before. Runs not named were not made.
        equals the model, but with the boundary check B's synchronizer sends
        no block to the FFT where its model sends two, so B records no FC.
        Run 40 fails the same way merged, also after the probe changes of
-       commit ``9e06a7d``, and run 16 passes merged.
+       commit ``9e06a7d``, and run 16 passes merged. On the synchronizer
+       that takes the peak over the whole period run 40 passes (198,923
+       cycles, ``make run-top_modes_sample.40``), and the other 47 were not
+       made again.
    * - ``top_modes`` 9 and ``top_modes_top`` 2
      - Pass (112,670 and 112,296 cycles) with the harness that holds the
        sample and CSMA runs, and ``top_modes`` 9 again merged.
@@ -1173,6 +1176,23 @@ before. Runs not named were not made.
        effect in the same cycles as in run 1, the frame in flight passes
        whole, and after A's own commit the next frame's 8 PBs pass. All 7
        blocks of B's synchronizer equal the model's.
+   * - ``top_review_mask_blocks`` 1
+     - Pass (840,799 cycles) on the synchronizer that takes the peak over the
+       whole period, with every block of both stations' receive units equal
+       to the models' and ``D`` = 1 after each commit.
+   * - ``top_review_mask_sparse`` 1 and 2
+     - Pass (821,598 and 821,599 cycles). In run 1 both stations refuse the
+       ten-carrier mask (``K`` = 10, ``U`` = 0) 4,113 cycles after the
+       request and receive the next frame on the reset mask, and the mask of
+       notches over those carriers is committed. In run 2 the mask of 18
+       SYNCP carriers is committed with ``D`` = 6 on the 50 MHz band and 5 on
+       the 30 MHz band, and every frame passes whole. Every block of both
+       stations' receive units equals the models' in both runs.
+   * - ``top_registers`` 1 and 2
+     - Run 1 fails on the shaper's ``a_mask_held`` assertion at cycle
+       20,835, at the first ``MASK_STAGE`` write after the refused mask
+       commit reads done. Run 2 passes (23,480 cycles, 460 registers, 2,972
+       checks, no difference from the chapter).
    * - ``top_errors_mask_swap`` 1 to 4
      - Pass (493,023 cycles each, about 5 minutes a run). An idle commit
        swaps 4,617 cycles after its write, and the preamble runs swap at 64
@@ -1229,8 +1249,8 @@ Corner cases
    * - Detection after a notch-mask commit that changes the correlation
        reference, on both stations
      - ``rx_sync_reference``, and at the top level ``top_review_mask_detect``
-       and ``top_review_mask_blocks`` (and the listed failure
-       ``top_review_mask_sparse``)
+       and ``top_review_mask_blocks``, and the refused and minimal masks of
+       ``top_review_mask_sparse``
    * - An impulse over the SYNCP/SYNCM boundary
      - ``rx_sync_impulse``, ``rx_sync_impulse_boundary``, ``top_sync_burst``
    * - A 30 dB burst in an averaged SYNCP period
