@@ -1204,7 +1204,9 @@ before. Runs not named were not made.
        mask every frame passes whole, with the swap 713 cycles after the
        last PB row when the commit came in the FC or payload. All 12 blocks
        of B's synchronizer equal the model's in every run. Runs 1 and 2 were
-       made before the host's mask limits reached this tree, 3 and 4 after.
+       made before the host's mask limits reached this tree, 3 and 4 after,
+       and run 1 again on the synchronizer with the whole-period peak and
+       target offset, with the same result.
 
 Invariants
 ----------
