@@ -527,6 +527,29 @@ only the unit testbench measures.
      - Reset behaviour of the interface chapter from the ports, as the top
        chapter describes, with ``MASK_INFO`` at 1,155.
      - Registered
+   * - ``top_registers``
+     - Every register of the interface chapter's table at the address that
+       ``sw/nks_regs.h`` gives, on one ``nks_top``. The header holds no reset
+       values or access types, so the expected table is written from the
+       chapter into the test. Reset values are read from the third cycle after
+       ``rst_n`` rises, the estimator's once its clear after reset has ended,
+       and ``STATUS`` must read ``PREAMBLE_READY`` alone once the reset
+       mask's period is built. ``VERSION`` must read 0x100 (release 1.0),
+       and the header's ``VERSION`` value and mask limits must equal the
+       chapter's. Read-only registers answer a write of ones with
+       ``SLVERR`` and keep their value. A write of ones to a read-write
+       register sets its listed fields only, a write of zeros under two byte
+       enables clears only those bytes, and the reset value is written back.
+       ``RX_CFG`` and ``ROBO_GI`` refuse values out of range, ``LFSR_SEED``
+       loads 0xACE1 for 0, ``TX_ABORT`` of a tag not queued is ``OKAY``, and
+       ``TME_READ`` and ``TME_CMD`` read back their fields once done. A
+       refused mask commit (no carrier left) and a map commit set
+       ``IRQ_STATUS`` bits 4 and 3, which zeros and disabled bytes keep and
+       ones clear. Unmapped addresses answer ``SLVERR`` and read 0, and
+       address bits 1:0 are ignored. Run 1 writes the staging area as soon as
+       the refused commit reads done, run 2 waits 2,000 cycles first. Both
+       runs are in ``make test``.
+     - Registered, known failing (run 1)
    * - ``top_tx``
      - One frame from the host ports to ``dac_data`` (ROBO modes and random
        committed tone maps), every DAC sample against the model.
@@ -764,6 +787,30 @@ only the unit testbench measures.
        synchronizer with its model, whose reference is swapped for the new
        mask once the host reads the commit done. Run 1 is in ``make test``.
      - Registered
+   * - ``top_errors_mask_swap``
+     - A sends 2-PB QPSK frames on the 30 MHz band with the carriers from 652
+       up notched (72 of 144 SYNCP carriers kept), while B holds the reset
+       mask. The channel's latency is 4,096 samples, so that B's commit can
+       be timed from A's first DAC sample. B commits A's mask at one moment
+       of A's frame: in the preamble before B's detection (run 1 at 64
+       samples in, run 4 at 1,200), in the FC symbol (run 2, 2,000 samples
+       in) or in the payload (run 3, 1,000 samples in). The preamble moment
+       is aimed with the latency of an idle commit, measured first. B then
+       commits the same mask again at the same moment of the next frame.
+       The testbench reads B's ``mask_swap``, and B's synchronizer model
+       swaps its reference, kept set and target offset at exactly the
+       sample at which the unit did (the first sample written in or after
+       that cycle), with B's other transfers of those two cycles held
+       behind the sample. The frames B establishes come from that model,
+       B's FC records from the back-end model on B's checked FC decisions,
+       and its PB records from the models as in
+       ``top_errors_impulse_records``. Every block of B's receive units
+       must equal its model. Each commit must swap once, never between a
+       frame's detection and its FC token (a failed FC) or its last payload
+       row, and read back done with ``IRQ_STATUS[3]`` and the new
+       ``MASK_INFO``. No record of B may come without an established frame.
+       Run 1 is in ``make test``.
+     - Registered
    * - ``top_review_commits``
      - Map, mask and band commits requested around a queued and an in-flight
        frame. A frame never sees a change, and each commit takes effect when
@@ -791,11 +838,22 @@ only the unit testbench measures.
        blocks of four (72 notched), then the other blocks.
      - Registered
    * - ``top_review_mask_sparse``
-     - As ``top_review_mask_detect``, with a first mask that keeps five pairs
-       of neighbouring SYNCP carriers (134 notched) and a second with notches
-       of 41 carriers over those pairs (30 SYNCP carriers notched). The
-       previous reference must find no frame after either commit.
-     - Registered, known failing
+     - As ``top_review_mask_detect``. The harness computes ``K``, ``U``,
+       ``N`` and ``D`` of every mask by the receive chapter's rules, checks
+       them against the synchronizer model's, and expects a commit refused
+       when a limit is not met. In run 1 the first mask keeps five pairs of
+       neighbouring SYNCP carriers (``K`` = 10, ``U`` = 0), so both stations
+       must refuse it with ``TM_COMMIT[30]`` and ``IRQ_STATUS[4]`` set and
+       ``MASK_INFO`` and ``MAP_INFO_A[0]`` unchanged, and the next frame is
+       received on the reset mask, which the lagging model must find too.
+       The second mask has notches of 41 carriers over those pairs (30 SYNCP
+       carriers notched) and is committed. In run 2 both stations commit a
+       mask that keeps exactly ``SYNCP_MIN`` SYNCP carriers (carriers
+       ``8m``, ``m`` = 60 to 77, so ``U`` = ``PROBE_FLOOR``) and every other
+       carrier, first on the 50 MHz band (``D`` = 6), then on the 30 MHz
+       band (``D`` = 5). Every frame must be exact and every receive unit of
+       both stations equal to its model.
+     - Registered
    * - ``top_review_underrun``
      - The TX PB stream runs dry inside a frame. The frame keeps its length
        with PN fill, its status says underrun, and the next frame is exact
@@ -1062,9 +1120,10 @@ before. Runs not named were not made.
        equals the model, but with the boundary check B's synchronizer sends
        no block to the FFT where its model sends two, so B records no FC.
        Run 40 fails the same way merged, also after the probe changes of
-       commit ``9e06a7d``, and run 16 passes merged. With the peak span
-       from ``nd - PEAK_LEAD`` run 40 passes (198,923 cycles, 6,144
-       checks), and the other runs were not made again.
+       commit ``9e06a7d``, and run 16 passes merged. On the final
+       synchronizer run 40 passes (198,923 cycles, 6,144 checks,
+       ``make run-top_modes_sample.40``), and the other 47 were not made
+       again.
    * - ``top_modes`` 9 and ``top_modes_top`` 2
      - Pass (112,670 and 112,296 cycles) with the harness that holds the
        sample and CSMA runs, and ``top_modes`` 9 again merged.
@@ -1119,6 +1178,37 @@ before. Runs not named were not made.
        effect in the same cycles as in run 1, the frame in flight passes
        whole, and after A's own commit the next frame's 8 PBs pass. All 7
        blocks of B's synchronizer equal the model's.
+   * - ``top_review_mask_blocks`` 1
+     - Pass (840,799 cycles) on the synchronizer that takes the peak over the
+       whole period, with every block of both stations' receive units equal
+       to the models' and ``D`` = 1 after each commit.
+   * - ``top_review_mask_sparse`` 1 and 2
+     - Pass (821,598 and 821,599 cycles). In run 1 both stations refuse the
+       ten-carrier mask (``K`` = 10, ``U`` = 0) 4,113 cycles after the
+       request and receive the next frame on the reset mask, and the mask of
+       notches over those carriers is committed. In run 2 the mask of 18
+       SYNCP carriers is committed with ``D`` = 6 on the 50 MHz band and 5 on
+       the 30 MHz band, and every frame passes whole. Every block of both
+       stations' receive units equals the models' in both runs.
+   * - ``top_registers`` 1 and 2
+     - Run 1 fails on the shaper's ``a_mask_held`` assertion at cycle
+       20,835, at the first ``MASK_STAGE`` write after the refused mask
+       commit reads done. Run 2 passes (23,480 cycles, 460 registers, 2,972
+       checks, no difference from the chapter).
+   * - ``top_errors_mask_swap`` 1 to 4
+     - Pass (493,023 cycles each, about 5 minutes a run). An idle commit
+       swaps 4,617 cycles after its write, and the preamble runs swap at 64
+       and 1,200 samples into the PPDU, 1,725 and 589 samples before B's
+       detection. In runs 2 and 3, B on the reset mask passes the FC of A's
+       masked frame and fails both PBs after 8 iterations, as its models
+       do, and the commit takes effect 97,576 and 82,168 cycles after its
+       write, 1,886 samples after the PPDU's last sample reached B. On A's
+       mask every frame passes whole, with the swap 713 cycles after the
+       last PB row when the commit came in the FC or payload. All 12 blocks
+       of B's synchronizer equal the model's in every run. Runs 1 and 2 were
+       made before the host's mask limits reached this tree, 3 and 4 after,
+       and run 1 again on the synchronizer with the whole-period peak and
+       target offset, with the same result.
 
 Invariants
 ----------
@@ -1163,8 +1253,8 @@ Corner cases
    * - Detection after a notch-mask commit that changes the correlation
        reference, on both stations
      - ``rx_sync_reference``, ``rx_sync_level``, ``rx_sync_sidelobe``, and at
-       the top level ``top_review_mask_detect``, ``top_review_mask_blocks`` (and
-       the listed failure ``top_review_mask_sparse``)
+       the top level ``top_review_mask_detect``, ``top_review_mask_blocks``
+       and the refused and minimal masks of ``top_review_mask_sparse``
    * - An impulse over the SYNCP/SYNCM boundary
      - ``rx_sync_impulse``, ``rx_sync_impulse_boundary``, ``top_sync_burst``
    * - A 30 dB burst in an averaged SYNCP period
@@ -1193,6 +1283,15 @@ Corner cases
    * - A commit written between a frame's preamble block and its FC
      - ``host_flight``, and at the top level ``top_errors_commit_in_flight``
        (a map commit on the receiver)
+   * - A mask commit at the receiver in a preamble before detection, in the
+       FC symbol and in the payload, with the synchronizer model swapped at
+       the unit's sample
+     - ``top_errors_mask_swap``
+   * - A mask commit refused for too few kept SYNCP carriers or usable probe
+       carriers, and a mask at exactly those limits with the largest AGC
+       target offset
+     - ``host_masks``, and at the top level ``top_review_mask_sparse``
+       (runs 1 and 2) and ``top_registers`` (a mask without carriers)
    * - Reset in the middle of a received frame
      - ``top_loopback_reset`` and each unit's reset test
    * - An odd used-carrier count (two-bit last FC beat)
