@@ -75,7 +75,6 @@ Host interface
 
 - A map commit inside a frame's preamble-to-FC window is run at the top level at one moment only, 2,000 samples after the preamble at the receiver's ADC (``make test-top_errors_commit_in_flight``). Mask commits at the receiver are run in a preamble before detection, in the FC symbol and in the payload (``make test-top_errors_mask_swap``), and ``make test`` runs only the preamble run of each.
 - The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
-- ``top_registers`` run 1: a ``MASK_STAGE`` write made as soon as a refused mask commit reads done stops the run on the shaper's ``a_mask_held`` assertion, although the interface chapter allows staging writes once no commit is pending. A write 1,000 cycles after the refusal passes, and run 2, which waits 2,000 cycles, finds every register as the chapter gives it.
 - ``mask_swap`` still depends without a register on ``tx_in_flight``, ``rx_in_flight``, ``period_built`` and ``shaper_idle`` (one gate level), because the swap must come in the cycle in which the commit sees them low, and a registered swap would need the engine and the receive side to announce sizing and detection one cycle ahead.
 - ``syncp_level`` holds the staged mask's offset from the end of the commit's walk (``W+4101``), not from ``period_build`` (``W+1``), because the walk counts the carriers. The synchronizer loads it only at ``mask_swap``, which waits for the period build to end at ``W+4615``.
 - The carrier read of the estimator (``tme_rd_req``) leaves the host from one register with a fan-out of two, but ``make synth-paths`` times it at -594.5 ps into ``nks_tonemap_store``, whose read-address mux drives one net to 64 accumulator macros and ``s1_addr``. Only the store can register or replicate that net.

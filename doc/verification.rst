@@ -1191,10 +1191,12 @@ before. Runs not named were not made.
        the 30 MHz band, and every frame passes whole. Every block of both
        stations' receive units equals the models' in both runs.
    * - ``top_registers`` 1 and 2
-     - Run 1 fails on the shaper's ``a_mask_held`` assertion at cycle
-       20,835, at the first ``MASK_STAGE`` write after the refused mask
-       commit reads done. Run 2 passes (23,480 cycles, 460 registers, 2,972
-       checks, no difference from the chapter).
+     - Run 1 failed on the shaper's ``a_mask_held`` assertion at the first
+       ``MASK_STAGE`` write after a refused mask commit read done, because
+       the refused mask's period build still read the staged mask. A refused
+       mask commit now stays pending until its build ends (host chapter), and
+       run 1 passes (21,996 cycles, 460 registers, 2,972 checks). Run 2
+       passes (23,480 cycles, no difference from the chapter).
    * - ``top_errors_mask_swap`` 1 to 4
      - Pass (493,023 cycles each, about 5 minutes a run). An idle commit
        swaps 4,617 cycles after its write, and the preamble runs swap at 64
