@@ -302,3 +302,92 @@ integration. Its case numbers continue those above.
        ``shaper_ppdu`` and ``shaper_mask``, ``make test-cae_preamble`` and
        ``make test-host_preamble``. Top level: ``make test-top_random_init``
        and ``top_reset``.
+
+Review of the frame-timing and mask-limit revision
+--------------------------------------------------
+
+A fourth review read the requirements, the plan and the revision that takes
+the frame timing from a peak search over one period, lowers the AGC target
+under a mask by ``D``, refuses masks below ``SYNCP_MIN`` and ``PROBE_FLOOR``
+and defines a preamble that straddles a swap. It worked its cases by hand
+and with short calculations, and ran no simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 32 30 24
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-23
+     - high
+     - Nothing lines up the commits of two stations. A station on the
+       reset mask receives a frame sent under a mask that keeps 18 SYNCP
+       carriers with its gain set for ``D`` = 0, so the payload sits about
+       8.5 dB high. A commit pending at a receiver when a frame that asks
+       for a SACK ends takes effect in the ``RIFS`` gap, and the SACK goes
+       out under the new mask.
+     - None in this release. The host must commit one mask on every station
+       while the medium is quiet (interface chapter). The SACK case is
+       listed in the known issues.
+     - ``make run-top_errors_mask_swap.2`` and ``.3``: B on the reset mask
+       passes the FC of A's masked frame and fails its PBs, as its models
+       do, with no hang. The SACK case: not written.
+   * - DR-24
+     - medium
+     - The top-level swap run gives B's synchronizer model the sample at
+       which B's RTL swapped, so a swap that came while a frame was in
+       flight would be copied into the model and not caught there.
+     - The swap's conditions (no frame in flight, period built, shaper
+       idle) are checked against the host chapter at unit level, where the
+       swap is compared with its rule in every cycle. The top-level run
+       uses the RTL's sample only to place the model's swap.
+     - ``make test-host_hold`` (``mask_swap`` while held fails the run) and
+       ``make test-host_masks``.
+   * - DR-25
+     - medium
+     - The peak is the strongest path. Paths at 0 (-3 dB) and +200 samples
+       (0 dB) at GI 556 move the window 200 samples late, and the first
+       path's next symbol then enters the window's last 200 samples, about
+       15 dB of interference against the 36 dB that the top mode needs.
+     - None in this release. The timing follows the strongest path, as it
+       did with the span of 8 samples, and a channel with a strong early
+       path is listed.
+     - Not written (known issues).
+   * - DR-26
+     - medium
+     - Under an accepted mask that keeps only SYNCP carriers 136 to 153, the
+       main lobe of ``X`` crosses zero 0.9 samples from its peak. At
+       150 ppm the integer ``np`` drifts off the peak by up to a sample over
+       seven periods, and a SYNCP period can read negative as SYNCM.
+     - None in this release (listed).
+     - ``make test-rx_sync_level`` runs 2 and 4 use that block without a
+       clock offset and pass. With 150 ppm: not written.
+   * - DR-27
+     - medium
+     - The impulse threshold stays fixed while the preamble sits ``D``
+       levels lower. At ``D`` = 6 (9 dB) an impulse 8 dB above the
+       threshold of a reset-mask preamble is not flagged and enters the
+       detection sums, the boundary test and the average.
+     - None in this release (listed). The payload sits at the full target,
+       so the threshold keeps its margin there.
+     - ``make sync-impulse-clean`` and ``make sync-mask-edges`` show that no
+       clean window is erased with ``D``. Impulses over a masked preamble:
+       not written.
+   * - DR-28
+     - low
+     - A commit of the band alone could leave ``D`` of the old band.
+     - None needed. The band is committed only with the mask (kind 1), and
+       every such commit walks the staged mask and band and computes ``D``.
+     - ``make run-top_review_mask_sparse.2`` commits the same mask on both
+       bands and checks ``D`` = 6 and 5 against the model.
+   * - DR-29
+     - low
+     - ``U >= PROBE_FLOOR`` already forces ``K >= 18``, so the test
+       ``K < SYNCP_MIN`` decides no refusal while ``SYNCP_MIN`` is 18.
+     - None needed. The test is kept so that a larger ``SYNCP_MIN`` needs
+       only the constant, the interface chapter and the header.
+     - ``make test-host_limits`` (masks at ``K`` = 17 and 18, ``U`` = 15
+       and 16).
