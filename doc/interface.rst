@@ -512,6 +512,12 @@ makes the payload louder than the preamble. The receiver lowers its gain
 target by that excess for the committed mask (receive chapter), which assumes
 that both stations have committed the same mask.
 
+Nothing lines up the commits of two stations. A frame is received only
+when both stations hold the same committed mask, so the host must commit a
+new mask on every station while the medium is quiet, with no frame that
+asks for a SACK on air. A frame sent under another mask fails its PBs (or
+its FC) and is reported like any failed frame.
+
 While a commit is pending, writes to ``TM_STAGE``, ``TM_STAGE_CFG``,
 ``MASK_STAGE``, ``BAND_STAGE`` and ``TM_COMMIT`` get ``SLVERR`` and are not
 written. Reads of the staging area are always allowed.
