@@ -111,8 +111,7 @@ which their holding register is empty. A register write is performed in the
 first cycle in which both are held and the B channel is free, and ``bvalid``
 rises in the next cycle. A read is performed in the first cycle after its AR
 handshake in which the R channel is free, and ``rvalid`` rises in the next
-cycle. A read and a write taken in
-one cycle are performed in one cycle, so the read returns the value before the
+cycle. A read and a write taken in one cycle are performed in one cycle, so the read returns the value before the
 write.
 
 Accesses to ``TM_STAGE`` go to the staging slot's RAM and take longer:
@@ -185,8 +184,9 @@ also when both name one slot, which happens when a transmit frame is sized
 while a receive frame is still being equalized (an interframe space shorter
 than the receive pipeline). The read latency of both stays one cycle. ``make
 test-host_maps`` reads both ports in the same cycles, on one slot in half of
-them, and checks every answer. The last two only wait. A reader takes one word for every group of eight
-carriers it walks, so the walk and the register port always progress. A commit never
+them, and checks every answer. The last two only wait. A reader takes one
+word for every group of eight carriers it walks, so the walk and the register
+port always progress. A commit never
 changes a slot that a frame is reading, because it waits for no frame in
 flight.
 
@@ -241,8 +241,9 @@ table visible, pending clear
 ============================= ================== ==================
 
 The table holds with ``period_built`` and ``shaper_idle`` high. A map commit
-with rate 3 or a GI outside 556 to 4,712 samples is refused at once. ``TM_COMMIT[30]`` is set in ``W+1``, ``IRQ_STATUS[4]`` in ``W+2``, and
-the commit is never pending. A mask commit that leaves fewer than 128 used
+with rate 3 or a GI outside 556 to 4,712 samples is refused at once.
+``TM_COMMIT[30]`` is set in ``W+1``, ``IRQ_STATUS[4]`` in ``W+2``, and the
+commit is never pending. A mask commit that leaves fewer than 128 used
 carriers, fewer than ``SYNCP_MIN`` kept SYNCP carriers or fewer than
 ``PROBE_FLOOR`` usable probe carriers is refused when its walk ends, but it
 stays pending until its period build has ended, because the build reads the
@@ -250,8 +251,7 @@ staged mask. With ``period_built`` high in ``W+4101`` (as in the table),
 ``TM_COMMIT[30]`` and the end of pending come in ``W+4102`` and
 ``IRQ_STATUS[4]`` in ``W+4103``. In the block the build ends near
 ``W+4615``, and pending ends in the cycle after ``period_built`` rises. A new
-request
-clears ``TM_COMMIT[30]``, so after pending ends the bit gives the result of
+request clears ``TM_COMMIT[30]``, so after pending ends the bit gives the result of
 the last request. The walk starts only after the reset clear, so a commit
 written in the first 256 cycles after reset starts late.
 
@@ -424,24 +424,19 @@ walk's 16 results and the estimator's settings. The equivalence proof
 (``make equiv TOP=nks_host``) and the layout were made for the unit with one
 macro a slot and have not been repeated.
 
-The unit tests covered 98.3% of the unit's lines and 98.9% of its branches
-as the coverage build of ``host_regs``, ``host_maps``, ``host_masks``,
-``host_hold``, ``host_busy``, ``host_streams`` and ``host_reset`` counts them
-over all their runs (``make coverage-host_regs`` and the others, summed by
-``scripts/coverage.py``), before ``nks_host_tme`` and the period handshake
-were added. The figure has not been measured again with ``host_preamble``,
-``host_flight``, ``host_tme`` and ``host_limits``, or since the mask limits
-and the registered query and merge were added.
+Line and branch coverage of the unit has not been measured since
+``nks_host_tme``, the period handshake, the mask limits and the registered
+query and merge were added. The last figure (98.3% of lines and 98.9% of
+branches over ``host_regs``, ``host_maps``, ``host_masks``, ``host_hold``,
+``host_busy``, ``host_streams`` and ``host_reset``, from ``make
+coverage-host_regs`` and the others summed by ``scripts/coverage.py``) is of
+the unit without them.
 
 Readings of the interface chapter
 ---------------------------------
 
 The interface chapter leaves these points open, and the unit does this:
 
-- ``MASK_INFO`` reads 1,155 (no notches, 1.8 to 30 MHz) after reset, the
-  count of the mask and band in force, so the used-carrier count is never
-  below 128. The register table gives 0.
-- ``TX_QUEUE[13:8]`` shows bits 5:0 of the head frame's 8-bit tag.
 - A read of ``TX_ABORT`` returns 0 with ``OKAY``.
 - A write of 0 to ``LFSR_SEED`` stores and reads back 0xACE1.
 - A ``TM_COMMIT`` write with no byte enabled requests nothing.
