@@ -325,11 +325,12 @@ each bank and once more for the pipeline, from the same requests and with the
 same priority, and synthesis is told to keep the copies apart. Each copy of
 the address then drives only the eight register files of its bank, where a
 single address net drove all 64 register files and the pipeline. The read data
-is taken from the bank that the registered read address names. A beat is registered, reads its word, adds ``l``
-to its lane's sum, log-adds it to the lane's power sum, and writes the word
-back two cycles after the read. The log addition is a compare, a subtract,
-sixteen constant compares whose results are counted, and an add, in the same
-cycle as the sum. A read
+is taken from the bank that the registered read address names.
+
+A beat is registered, reads its word, adds ``l`` to its lane's sum, log-adds
+it to the lane's power sum, and writes the word back two cycles after the
+read. The log addition is a compare, a subtract, sixteen constant compares
+whose results are counted, and an add, in the same cycle as the sum. A read
 issued in the cycle of a write to the same word, or in the cycle before it,
 takes the newer word from the write stages instead of the store, so beats on
 consecutive carriers of one word, and beats of back-to-back symbols on the
@@ -420,8 +421,8 @@ load fewer bits than region 0. Region 1 loads fewer bits in every run, but
 runs 1 and 3 lose 3 of its 8 PBs, because the power mean of four sound
 symbols, only some of them hit, lies below the burst noise that every payload
 symbol meets. A PB error rate of 10^-2 needs more PBs than the two-station
-bench can send, so ``make model-tonemap-loading`` runs the same loop through the models alone
-(transmit model, channel and converter models, synchronizer, channel
+bench can send, so ``make model-tonemap-loading`` runs the same loop through
+the models alone (transmit model, channel and converter models, synchronizer, channel
 estimator, demapper, decoder and back-end models, and this estimator's
 model). The channel is that of ``top_tonemap``, with four line-cycle regions
 of 24 allocation units and the bursts at mains phase 0.38 to 0.48 in
