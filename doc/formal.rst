@@ -1,5 +1,15 @@
-Formal proofs of the interleaver address generators
-===================================================
+Formal proofs
+=============
+
+``make formal`` runs every proof of ``formal/``. This chapter describes the
+interleaver address generators (``make formal-interleave``) and the channel
+estimator's group count (``make formal-chest``). The channel-access engine's
+proofs (``make formal-cae``) are described in the channel-access chapter, and
+the proof of the synchronizer's first-sample flag (``make formal-rx_sync``) is
+described with row 45 of ``dv/mutants.tsv`` in the verification plan.
+
+Interleaver address generators
+------------------------------
 
 Three address generators decide where every coded bit and every LLR goes: the
 transmit read-out of the channel interleaver (``nks_tx_bits_out``), the
@@ -16,7 +26,7 @@ unit as it is and fixes that token to the smallest real block: the FC block
 PB at each of its three rates.
 
 Method
-------
+~~~~~~
 
 Each proof has a checker module in ``formal/interleave`` that instantiates the
 unit, watches its rows or addresses, and reduces every property to one flag
@@ -43,7 +53,7 @@ count must be exactly one. Because the target is any row of either table, this
 covers every row.
 
 Proofs
-------
+~~~~~~
 
 All results below are from one run of ``make formal-interleave``, which took
 ten minutes. Run times are wall-clock, with up to four solver processes.
@@ -69,7 +79,7 @@ Job and task                 Unit                      Block            Kind    
 ============================ ========================= ================ =============== ======= ====== =======
 
 Transmit read-out
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 The sequence tasks keep both halves of the coded store full and take every
 beat, so a row is issued every cycle from the first cycle out of reset. The
@@ -92,7 +102,7 @@ tasks. The coded store is never written, so the rotation is checked on whatever
 the memories hold.
 
 Demapper
-~~~~~~~~
+^^^^^^^^
 
 ``nks_demapper_fc`` is proved on the FC block. The sequence task ends each FC
 symbol at its first carrier, so the accumulators start with any values, and
@@ -115,7 +125,7 @@ cycle without a row and starts every block from zero, so the bounded tasks
 cover every block.
 
 Decoder
-~~~~~~~
+^^^^^^^
 
 The checker drives ``nks_turbo_dec_seq`` with any sequence of starts, aborts,
 decoders and first-pass flags (a start only when the sequencer is idle) and
@@ -148,7 +158,7 @@ proof applies the same rule (bank ``s1_bank + step * w`` with ``step`` from
 simulation, by the bound checker.
 
 Simulation
-----------
+~~~~~~~~~~
 
 The same checkers run in the simulator as unit tests, with their properties as
 concurrent assertions:
@@ -170,16 +180,17 @@ Test                             Top                                  Stimulus
 ================================ ==================================== ==========================================
 
 Running
--------
+~~~~~~~
 
 ``formal/interleave/formal.mk`` defines ``make formal-interleave``, which
 ``make formal`` runs with the other proofs. It runs every task of the four jobs
 with up to four solver processes and writes ``build/formal/JOB.log``. A task
-that fails or ends without a result fails the target. The simulation tests run with ``make test`` or one by one, for example
-``make test-interleave_tx_rows_1_2``.
+that fails or ends without a result fails the target. The simulation tests
+run with ``make test`` or one by one, for example ``make
+test-interleave_tx_rows_1_2``.
 
 Checks of the checkers
-----------------------
+~~~~~~~~~~~~~~~~~~~~~~
 
 To see that the checks can fail, these deliberate test bugs were applied by
 hand to copies of the RTL outside the tree and run against the named task.
@@ -204,7 +215,7 @@ Copy of                      Deliberate test bug                            Task
 ============================ ============================================== ========================= ===============
 
 Not covered
------------
+~~~~~~~~~~~
 
 - ROBO copies. A MINI-ROBO PB is 2,720 rows, past the depth the bounded tasks
   reach in reasonable time, so neither the copy restarts from the saved row nor
