@@ -41,15 +41,16 @@ interface chapter.
      - ``m_axis_rxfc_req/rsp``, ``m_axis_rxpb_req/rsp``, ``irq``
    * - host
      - channel-access engine
-     - ``desc_valid/ready``, ``desc``, ``cfg``, ``tm_table``, ``lfsr_load``,
+     - ``desc_valid/ready``, ``desc``, ``cfg``, ``tm_table``,
        ``abort_valid``, ``abort_tag``
    * - channel-access engine
      - ``nks_top_tx_status``, then host
      - ``tx_status_valid/ready``, ``tx_status``, then ``tx_status_req/rsp``
    * - channel-access engine
      - host
-     - ``status`` to ``cae_status``, ``tx_in_flight``, ``line_lost`` and
-       ``tx_underrun`` into ``events``
+     - ``status`` to ``cae_status``, ``tx_in_flight``, ``backoff_bpc``,
+       ``backoff_deferral``, ``backoff_count``, ``backoff_held``, and
+       ``line_lost`` and ``tx_underrun`` into ``events``
    * - host
      - transmit bit path
      - ``txpb_req/rsp`` to ``s_axis_pb_req/rsp``
@@ -137,6 +138,9 @@ interface chapter.
    * - demapper
      - ``nks_top_rx_flight``, then host
      - ``frame_done``, then ``rx_in_flight``
+   * - demapper
+     - host
+     - ``orphan_count``
    * - sync unit
      - ``nks_top_rx_flight``
      - ``frame_drop``, ``frame_drop_id``
@@ -166,9 +170,7 @@ interface chapter.
    * - host
      - sync unit
      - ``mask_swap``, bit 0 of groups 10 to 153 of ``mask_staged``,
-       inverted, to ``syncp_keep``, and ``syncp_level`` (the
-       synchronizer's input is added with its AGC offset, and the wire is
-       unused until then)
+       inverted, to ``syncp_keep``, and ``syncp_level``
    * - sync unit
      - channel-access engine
      - ``cs_busy``, ``prs_detect``, and ``prs_slot`` back
@@ -189,7 +191,6 @@ Some outputs have no consumer inside the block:
 
 - the engine's ``line_start``;
 - the back end's ``fc_lost``, for which the host unit has no event;
-- the demapper's ``orphan_count``, for which the host unit has no register yet;
 - the host unit's ``lfsr_load``, because the engine reloads its LFSR when
   ``cfg.lfsr_seed`` changes;
 - the mapper's ``status_reserved``, because the host unit flags reserved codes
