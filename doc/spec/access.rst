@@ -44,6 +44,9 @@ Signal                               From         Use
 ``acc_eff``, ``acc_table_*``         timing       access table captured for this period
 ``tm_in_region``, ``tm_index``       timing       tone-map region in force
 ``tm_map``, ``tm_left``              timing       its map and cycles to its end
+``line_locked``, ``line_free``       timing       line timer state for ``STATUS``
+``line_lost``, ``line_period``       timing       free-run pulse, and the period in force
+``queue_count``, ``head_desc``       head         descriptors queued, and the head descriptor
 ``head_valid``, ``head_aborted``     head         a descriptor waits, and was aborted
 ``head_bad``, ``head_tag``           head         the descriptor is invalid, and its tag
 ``head_kind``, ``head_link``         head         region kind and link the frame needs
