@@ -137,7 +137,8 @@ Fields not listed read as 0 and ignore writes.
      - ``ID``
      - RO
      - 0x4E4B5301
-     - Block identifier and revision
+     - Block identifier (``NKS`` in ASCII, then 0x01). The release is in
+       ``VERSION``.
    * - 0x0004
      - ``CTRL``
      - RW
@@ -180,8 +181,7 @@ Fields not listed read as 0 and ignore writes.
      - RW
      - 756
      - [12:0] guard interval in samples of the FC symbol and of ROBO
-       payload symbols. Values below the specification's minimum GI or
-       above 4,712 get ``SLVERR``.
+       payload symbols. Values below 556 or above 4,712 get ``SLVERR``.
    * - 0x0020
      - ``TX_ABORT``
      - WO
