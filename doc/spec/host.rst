@@ -413,11 +413,10 @@ after the pin rises, as the interface chapter states.
 Implementation
 --------------
 
-``make synth TOP=nks_host`` gave 37,908 cells, 7,666 of them registers, and
-34 ``fakeram7_256x32`` macros, two for each slot, with ``BACKOFF_STATE`` and
-``ORPHAN_COUNT`` in. By the synthesis estimate at the slow corner the unit
-meets 2,500 ps with 4 ps to spare, and the latest path runs from the held
-write address of the register port to ``LFSR_SEED``. The only path left from
+``make synth TOP=nks_host`` gives 37,953 cells, 7,667 of them registers, and
+34 ``fakeram7_256x32`` macros, two for each slot. By the synthesis estimate at
+the slow corner the unit meets 2,500 ps with 186 ps to spare, and the latest
+path runs from the ``events`` input to ``PB_LEN_ERR_COUNT``. The only path left from
 an input to an output is the one into ``mask_swap`` described under
 `Commits`_. Most registers are the two notch masks, the per-map state, the
 walk's 16 results and the estimator's settings. The equivalence proof
