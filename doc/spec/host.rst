@@ -419,9 +419,10 @@ the slow corner the unit meets 2,500 ps with 186 ps to spare, and the latest
 path runs from the ``events`` input to ``PB_LEN_ERR_COUNT``. The only path left from
 an input to an output is the one into ``mask_swap`` described under
 `Commits`_. Most registers are the two notch masks, the per-map state, the
-walk's 16 results and the estimator's settings. The equivalence proof
-(``make equiv TOP=nks_host``) and the layout were made for the unit with one
-macro a slot and have not been repeated.
+walk's 16 results and the estimator's settings. The layout in the physical
+design chapter (``make pnr TOP=nks_host``) and its routed equivalence predate
+the mask limits, ``syncp_level``, ``VERSION``, the registered commit, merge and
+write-pulse paths, and the refused commit held to its period build.
 
 Line and branch coverage of the unit has not been measured since
 ``nks_host_tme``, the period handshake, the mask limits and the registered
