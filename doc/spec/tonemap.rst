@@ -360,6 +360,8 @@ Store                                           64 register files of 128 x 64 bi
 A word of 100 bits takes two register files side by side, so 28 bits of each
 word are unused. The power sums double the store against the 32 register
 files of the log sums alone.
+The synthesis figures are of the banked store. The layout in the physical
+design chapter (``make pnr TOP=nks_tonemap``) predates the banks.
 
 Reset
 -----
