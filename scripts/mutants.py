@@ -3,6 +3,9 @@
 
   mutants.py draw --count 30 --seed N [--under rtl/x]   adds rows to the table (lines drawn with shuf)
   mutants.py run [--ids 1,2] [--jobs N] applies each row to a copy of the tree and runs its tests
+
+A test in the tests column is NAME for every run of the test (make test-NAME)
+or NAME.K for its Kth run alone (make run-NAME.K).
 """
 
 import argparse
@@ -193,8 +196,23 @@ def list_tests():
     return tests
 
 
+# The top's own modules are reached only through the whole block (or, for the
+# FFT arbiter and router, the shared-FFT bench), so each names the runs that
+# drive its signals: the TX status records, the commit hold while a frame is
+# received, and the sound symbols of the tone-map estimator.
+TOP_MODULE_TESTS = {
+    "nks_top_fft_arb": ["top_fft", "top_tx.1"],
+    "nks_top_fft_route": ["top_fft", "top_tx.1"],
+    "nks_top_rx_flight": ["top_errors_commit_in_flight.1", "top_review_commits.1"],
+    "nks_top_tx_status": ["top_tx.1", "top_access_regions.1"],
+    "nks_top_sound_region": ["top_tonemap.1"],
+}
+
+
 def tests_for(path, tests):
     module = Path(path).stem
+    if module in TOP_MODULE_TESTS:
+        return TOP_MODULE_TESTS[module]
     unit_list = f"rtl/{Path(path).parent.name}/{Path(path).parent.name}.f"
     by_top = [name for name, top, _ in tests if top == module]
     if by_top:
@@ -335,8 +353,9 @@ def run_one(row):
     if not row["tests"]:
         return row, "no test", ""
     for test in row["tests"].split():
+        target = f"run-{test}" if "." in test else f"test-{test}"
         try:
-            result = subprocess.run(["make", "--no-print-directory", f"test-{test}"], cwd=tree,
+            result = subprocess.run(["make", "--no-print-directory", target], cwd=tree,
                                     capture_output=True, text=True, timeout=RUN_TIMEOUT,
                                     env=dict(os.environ, STOP_AT_FAIL="1"))
         except subprocess.TimeoutExpired:
