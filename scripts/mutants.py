@@ -113,6 +113,8 @@ def op_swap_mux(text):
             depth -= 1
         elif char == "?" and question is None:
             question, level = index, depth
+        elif char == ":" and ":" in text[index - 1: index + 2: 2]:
+            continue  # package scope, as in nks_pkg::NAME
         elif char == ":" and question is not None and depth == level:
             colon = index
             break
