@@ -155,6 +155,7 @@ class MapperBench {
     for (int i = 1; i < argc; ++i) {
       const std::string arg = argv[i];
       if (arg.rfind("+mode=", 0) == 0) mode_ = arg.substr(6);
+      if (arg == "+idle_data=1") idle_data_ = true;
     }
   }
 
@@ -455,6 +456,10 @@ class MapperBench {
       if (tm_pending) dut_.tm_rsp_codes = tone_word(tm_slot, tm_group);
       if (nm_pending) dut_.nm_rsp_mask = mask_word(nm_group);
 
+      // A response's data is defined only with its valid, so other cycles may carry any value
+      if (idle_data_ && !tm_pending) dut_.tm_rsp_codes = uint32_t(bench_.uniform(0, 0xffffffffu));
+      if (idle_data_ && !nm_pending) dut_.nm_rsp_mask = uint8_t(bench_.uniform(0, 0xff));
+
       // Frame tokens, one at a time
       if (!frame_offered && next_frame < frames_.size()) {
         load_frame_inputs(frames_[next_frame]);
@@ -623,6 +628,7 @@ class MapperBench {
   nks::Bench<Vnks_mapper_tb_top> bench_;
   Vnks_mapper_tb_top &dut_;
   std::string mode_;
+  bool idle_data_ = false;
   std::vector<Frame> frames_;
   std::deque<ExpectedSymbol> expected_;
   std::deque<ExpectedStatus> statuses_;

@@ -28,3 +28,11 @@ mapper_reset_F     := $(MAPPER_F)
 mapper_reset_CPP   := dv/unit/mapper/mapper_tb.cpp
 mapper_reset_MODEL := yes
 mapper_reset_RUNS  := "+mode=reset +seed=1" "+mode=reset +seed=2 +verilator+rand+reset+2 +verilator+seed+2"
+
+# Random data on the tone-map and mask response buses in every cycle without a response
+UNIT_TESTS += mapper_idle_data
+mapper_idle_data_TOP   := nks_mapper_tb_top
+mapper_idle_data_F     := $(MAPPER_F)
+mapper_idle_data_CPP   := dv/unit/mapper/mapper_tb.cpp
+mapper_idle_data_MODEL := yes
+mapper_idle_data_RUNS  := "+mode=random +seed=4 +idle_data=1" "+mode=corner +seed=3 +idle_data=1"
