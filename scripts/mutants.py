@@ -198,16 +198,17 @@ def list_tests():
     return tests
 
 
-# The top's own modules are reached only through the whole block (or, for the
-# FFT arbiter and router, the shared-FFT bench), so each names the runs that
-# drive its signals: the TX status records, the commit hold while a frame is
-# received, and the sound symbols of the tone-map estimator.
+# The top's own modules have no bench of their own. The arbiter and router run
+# in the shared-FFT bench and the frame-in-flight and sound-region modules in
+# the host bench, then in the whole block, whose runs named here drive the TX
+# status records, the commit hold while a frame is received and the sound
+# symbols of the tone-map estimator.
 TOP_MODULE_TESTS = {
     "nks_top_fft_arb": ["top_fft", "top_tx.1"],
     "nks_top_fft_route": ["top_fft", "top_tx.1"],
-    "nks_top_rx_flight": ["top_errors_commit_in_flight.1", "top_review_commits.1"],
+    "nks_top_rx_flight": ["host_flight", "top_errors_commit_in_flight.1"],
     "nks_top_tx_status": ["top_tx.1", "top_access_regions.1"],
-    "nks_top_sound_region": ["top_tonemap.1"],
+    "nks_top_sound_region": ["host_tme", "top_tonemap.1"],
 }
 
 
@@ -417,19 +418,30 @@ def run(ids, jobs):
 # EQUIVALENCE
 # -----------------------------------------------------------------------------
 # A survivor whose waiver column begins "equivalent" is proved equal to the
-# product by the equivalence checker, with formal/mutants/m<id>.eqy. The job
+# product with formal/mutants/m<id>.eqy (the equivalence checker) or
+# formal/mutants/m<id>.sby (a miter of both copies, by k-induction). The job
 # reads the product file from gold/ and the mutated copy from gate/, plus the
-# packages it names, which are copied beside it.
+# packages it names, which are copied beside it. For a miter the module of the
+# mutated copy is renamed with the suffix _mutant, so both copies elaborate
+# side by side.
+def equiv_job(row):
+    for suffix in (".eqy", ".sby"):
+        job = ROOT / "formal" / "mutants" / f"m{row['id']}{suffix}"
+        if job.exists():
+            return job
+    return None
+
+
 def equiv(ids):
     rows = [row for row in read_table() if row.get("waiver", "").startswith("equivalent")]
     if ids:
         rows = [row for row in rows if row["id"] in ids]
     status = 0
     for row in rows:
-        job = ROOT / "formal" / "mutants" / f"m{row['id']}.eqy"
+        job = equiv_job(row)
         work = WORK / "equiv" / f"m{row['id']}"
-        if not job.exists():
-            print(f"FAIL mutant {row['id']}: {job.relative_to(ROOT)} is missing")
+        if job is None:
+            print(f"FAIL mutant {row['id']}: formal/mutants/m{row['id']}.eqy or .sby is missing")
             status = 1
             continue
         shutil.rmtree(work, ignore_errors=True)
@@ -437,6 +449,7 @@ def equiv(ids):
             (work / side).mkdir(parents=True)
             shutil.copy2(ROOT / row["file"], work / side / Path(row["file"]).name)
         for name in re.findall(r"(\S+_pkg\.sv)", job.read_text()):
+            name = Path(name).name
             source = next(iter(sorted((ROOT / "rtl").rglob(name))), None)
             if source is None:
                 print(f"FAIL mutant {row['id']}: package {name} not found")
@@ -453,13 +466,23 @@ def equiv(ids):
                 continue
             indent = re.match(r"\s*", lines[index]).group(0)
             lines[index] = indent + row["new"] + "\n"
-            gate.write_text("".join(lines))
+            text = "".join(lines)
+            if job.suffix == ".sby":
+                module = Path(row["file"]).stem
+                text, renamed = re.subn(rf"^module\s+{module}\b", f"module {module}_mutant", text, count=1,
+                                        flags=re.MULTILINE)
+                if not renamed:
+                    print(f"FAIL mutant {row['id']}: module {module} not found")
+                    status = 1
+                    continue
+            gate.write_text(text)
             shutil.copy2(job, work / job.name)
-            result = subprocess.run(["eqy", "-f", job.name], cwd=work, capture_output=True, text=True,
+            command = ["eqy", "-f", job.name] if job.suffix == ".eqy" else ["sby", "-f", job.name]
+            result = subprocess.run(command, cwd=work, capture_output=True, text=True,
                                     env=dict(os.environ, TMPDIR="/tmp"))
-            (work / "eqy.log").write_text(result.stdout + result.stderr)
+            (work / "proof.log").write_text(result.stdout + result.stderr)
             proved = result.returncode == 0 and "DONE (PASS" in result.stdout
-            print(f"{'PASS' if proved else 'FAIL'} mutant {row['id']} equivalence, see {work.relative_to(ROOT)}/eqy.log")
+            print(f"{'PASS' if proved else 'FAIL'} mutant {row['id']} equivalence, see {work.relative_to(ROOT)}/proof.log")
             status |= 0 if proved else 1
     if not rows:
         print("no mutant is marked equivalent")
