@@ -21,3 +21,17 @@ top_fft_TOP  := nks_top_fft_tb_top
 top_fft_F    := rtl/common/common.f rtl/fft/fft.f dv/unit/top/fft_tb.f
 top_fft_CPP  := dv/unit/top/top_fft_tb.cpp
 top_fft_RUNS := "+seed=1" "+seed=2" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3" "+seed=4 +episodes=40"
+
+# TX status records with late cuts, backpressure and resets between records
+UNIT_TESTS += top_tx_status
+top_tx_status_TOP  := nks_top_tx_status_tb_top
+top_tx_status_F    := rtl/common/common.f dv/unit/top/tx_status_tb.f
+top_tx_status_CPP  := dv/unit/top/top_tx_status_tb.cpp
+top_tx_status_RUNS := "+seed=1" "+seed=2" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3"
+
+# Frames in flight with drops, late tokens and resets between frames
+UNIT_TESTS += top_rx_flight
+top_rx_flight_TOP  := nks_top_rx_flight
+top_rx_flight_F    := rtl/common/common.f dv/unit/top/rx_flight_tb.f
+top_rx_flight_CPP  := dv/unit/top/top_rx_flight_tb.cpp
+top_rx_flight_RUNS := "+seed=1" "+seed=2" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3"

@@ -1,0 +1,1 @@
+../../../rtl/top/nks_top_rx_flight.sv
