@@ -198,16 +198,17 @@ def list_tests():
     return tests
 
 
-# The top's own modules have no bench of their own. The arbiter and router run
-# in the shared-FFT bench and the frame-in-flight and sound-region modules in
-# the host bench, then in the whole block, whose runs named here drive the TX
+# The top's own modules run first in a unit bench: the arbiter and router in
+# the shared-FFT bench, the frame-in-flight and sound-region modules in the
+# host bench and the first also in its own, and the TX status module in its
+# own. Then they run in the whole block, whose runs named here drive the TX
 # status records, the commit hold while a frame is received and the sound
 # symbols of the tone-map estimator.
 TOP_MODULE_TESTS = {
     "nks_top_fft_arb": ["top_fft", "top_tx.1"],
     "nks_top_fft_route": ["top_fft", "top_tx.1"],
-    "nks_top_rx_flight": ["host_flight", "top_errors_commit_in_flight.1"],
-    "nks_top_tx_status": ["top_tx.1", "top_access_regions.1"],
+    "nks_top_rx_flight": ["host_flight", "top_rx_flight", "top_errors_commit_in_flight.1"],
+    "nks_top_tx_status": ["top_tx_status", "top_tx.1", "top_access_regions.1"],
     "nks_top_sound_region": ["host_tme", "top_tonemap.1"],
 }
 
@@ -423,7 +424,8 @@ def run(ids, jobs):
 # reads the product file from gold/ and the mutated copy from gate/, plus the
 # packages it names, which are copied beside it. For a miter the module of the
 # mutated copy is renamed with the suffix _mutant, so both copies elaborate
-# side by side.
+# side by side. A reason that begins "proved" names a property of the product
+# alone, which some rows prove with a job here and others in make formal.
 def equiv_job(row):
     for suffix in (".eqy", ".sby"):
         job = ROOT / "formal" / "mutants" / f"m{row['id']}{suffix}"
@@ -433,7 +435,10 @@ def equiv_job(row):
 
 
 def equiv(ids):
-    rows = [row for row in read_table() if row.get("waiver", "").startswith("equivalent")]
+    # A row whose reason begins "proved" may also have a job here, which then
+    # reads only the product copy
+    rows = [row for row in read_table() if row.get("waiver", "").startswith("equivalent") or
+            (row.get("waiver", "").startswith("proved") and equiv_job(row) is not None)]
     if ids:
         rows = [row for row in rows if row["id"] in ids]
     status = 0

@@ -1,0 +1,27 @@
+# Row 78 drops the reset of the held late-cut tag, which is read only while a cut is held
+[tasks]
+induction
+
+[options]
+induction: mode prove
+induction: depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --ignore-assertions nks_pkg.sv gold_nks_top_tx_status.sv gate_nks_top_tx_status.sv nks_top_tx_status_miter.sv --top nks_mutant_miter
+read_verilog -formal miter_top.v
+hierarchy -top miter_top
+proc
+flatten
+setundef -undriven -anyseq
+prep -top miter_top
+async2sync
+
+[files]
+nks_pkg.sv
+gold_nks_top_tx_status.sv gold/nks_top_tx_status.sv
+gate_nks_top_tx_status.sv gate/nks_top_tx_status.sv
+nks_top_tx_status_miter.sv ../../../../formal/mutants/nks_top_tx_status_miter.sv
+miter_top.v ../../../../formal/mutants/miter_top.v

@@ -1,0 +1,27 @@
+# Row 86 drops the reset of the dropped frame ID, which is read only while a drop is remembered
+[tasks]
+induction
+
+[options]
+induction: mode prove
+induction: depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --ignore-assertions nks_pkg.sv gold_nks_top_rx_flight.sv gate_nks_top_rx_flight.sv nks_top_rx_flight_miter.sv --top nks_mutant_miter
+read_verilog -formal miter_top.v
+hierarchy -top miter_top
+proc
+flatten
+setundef -undriven -anyseq
+prep -top miter_top
+async2sync
+
+[files]
+nks_pkg.sv
+gold_nks_top_rx_flight.sv gold/nks_top_rx_flight.sv
+gate_nks_top_rx_flight.sv gate/nks_top_rx_flight.sv
+nks_top_rx_flight_miter.sv ../../../../formal/mutants/nks_top_rx_flight_miter.sv
+miter_top.v ../../../../formal/mutants/miter_top.v
