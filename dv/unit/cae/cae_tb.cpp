@@ -1564,6 +1564,79 @@ void test_sack_owed(Harness& h) {
   h.detail = "case=" + std::to_string(which) + " sack=" + std::to_string(issued - end);
 }
 
+// A SACK owed in a lost round brings only that round's frame information. The
+// engine loses the round after the SACK too, and the winner never sends, so
+// it contends again only after EIFS of idle medium from that second loss.
+void test_lost_after_sack(Harness& h) {
+  h.simple_table();
+  h.reset();
+  h.mains_from(100, 40);
+  h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
+  h.run(10000);
+
+  Desc desc;
+  desc.tag = 0x5a;
+  desc.prio = 0;
+  const int syms = 2;
+  const int gi = 556;
+  const int fc_id = 0x66;
+
+  // FIRST ROUND, LOST TO A FRAME THAT ASKS FOR A SACK
+  uint64_t round_start = 0;
+  bool heard = false;
+  h.on_prs_slot = [&] {
+    const uint64_t t = h.now();
+    if (round_start == 0) round_start = t;
+    if (!heard && t == round_start + 4000) {
+      h.dut.prs_detect = 1;
+      heard = true;
+    }
+  };
+  h.to_send.push_back(desc);
+  h.bench.check(h.run_until([&] { return heard; }, 3000000), "no priority round");
+  h.run(10);
+  h.on_prs_slot = nullptr;
+  const uint64_t start = round_start + 2 * kSlotCycles + 3000;
+  h.receive(start, 9, kData, syms, gi, true, kStation, fc_id, 0x42, 0, false, false);
+  const uint64_t end = start + 4 * ppdu_samples(h.robo_gi, syms, gi);
+  h.sack_record(end - 20000, 9, 0, 0);
+  bool sack_sent = false;
+  h.bench.check(h.run_until([&] {
+                  for (const Token& token : h.tokens) sack_sent = sack_sent || (token.type == kSack && !token.discard);
+                  return sack_sent;
+                },
+                            sack_latest(end, h.rifs) + 100 - h.now()),
+                "no SACK within " + std::to_string(kSackLate) + " cycles of its time");
+
+  // SECOND ROUND, LOST, WITH NO FRAME FROM THE WINNER
+  uint64_t second_start = 0;
+  uint64_t lost_at = 0;
+  h.on_prs_slot = [&] {
+    const uint64_t t = h.now();
+    if (second_start == 0) second_start = t;
+    if (lost_at == 0 && t == second_start + 4000) {
+      h.dut.prs_detect = 1;
+      lost_at = t;
+    }
+  };
+  h.bench.check(h.run_until([&] { return lost_at != 0; }, 3000000), "no round after the SACK");
+  h.run(10);
+  h.on_prs_slot = nullptr;
+  const size_t commands = h.commands.size();
+  const size_t listens = h.listen_starts.size();
+  h.bench.check(h.run_until([&] { return h.commands.size() > commands || h.listen_starts.size() > listens; }, 3000000),
+                "no round after the second lost one");
+  const uint64_t next_start =
+      h.listen_starts.size() > listens ? h.listen_starts[listens] : h.commands[commands].first - 17;
+  h.bench.check(next_start >= lost_at + h.eifs,
+                "round " + std::to_string(next_start - lost_at) + " cycles after a loss without frame information, EIFS is " +
+                    std::to_string(h.eifs));
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 1; }, 4000000), "frame not sent after the lost rounds");
+  h.check_statuses();
+  h.check_fc();
+  h.detail = "wait=" + std::to_string(next_start - lost_at);
+}
+
 // Abort of a frame that won its priority round and counts down in back-off:
 // it is discarded at once, and nothing is sent
 void test_abort_backoff(Harness& h) {
@@ -1686,6 +1759,7 @@ int main(int argc, char** argv) {
     case 18: test_abort_backoff(h); break;
     case 19: test_line_phase_step(h, true); break;
     case 20: test_line_phase_step(h, false); break;
+    case 21: test_lost_after_sack(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

@@ -48,3 +48,5 @@ $(eval $(call CAE_TEST,cae_refused,"+mode=16 +seed=1" "+mode=16 +seed=2"))
 # An owed SACK in a lost round, in back-off, while deferring, after a refused
 # FC and after an abort in back-off
 $(eval $(call CAE_TEST,cae_sack_owed,"+mode=17 +seed=1 +case=0" "+mode=17 +seed=1 +case=1" "+mode=17 +seed=1 +case=2" "+mode=17 +seed=1 +case=3" "+mode=17 +seed=1 +case=4"))
+# A round lost after the SACK owed in a lost round, whose winner never sends
+$(eval $(call CAE_TEST,cae_lost_after_sack,"+mode=21 +seed=1"))
