@@ -3,6 +3,7 @@
 
   mutants.py draw --count 30 --seed N [--under rtl/x]   adds rows to the table (lines drawn with shuf)
   mutants.py run [--ids 1,2] [--jobs N] applies each row to a copy of the tree and runs its tests
+  mutants.py equiv [--ids 1,2]          runs the proofs of formal/mutants for the rows that name one
 
 A test in the tests column is NAME for every run of the test (make test-NAME)
 or NAME.K for its Kth run alone (make run-NAME.K).
@@ -487,7 +488,8 @@ def equiv(ids):
                                     env=dict(os.environ, TMPDIR="/tmp"))
             (work / "proof.log").write_text(result.stdout + result.stderr)
             proved = result.returncode == 0 and "DONE (PASS" in result.stdout
-            print(f"{'PASS' if proved else 'FAIL'} mutant {row['id']} equivalence, see {work.relative_to(ROOT)}/proof.log")
+            kind = "equivalence" if row["waiver"].startswith("equivalent") else "proof"
+            print(f"{'PASS' if proved else 'FAIL'} mutant {row['id']} {kind}, see {work.relative_to(ROOT)}/proof.log")
             status |= 0 if proved else 1
     if not rows:
         print("no mutant is marked equivalent")

@@ -1,4 +1,3 @@
-# Row 65 drops the reset of the sequencer's gap count, which no claim reads before an edge writes it
 [tasks]
 induction
 

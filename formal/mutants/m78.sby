@@ -1,4 +1,3 @@
-# Row 78 drops the reset of the held late-cut tag, which is read only while a cut is held
 [tasks]
 induction
 

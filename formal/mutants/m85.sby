@@ -1,4 +1,3 @@
-# Row 85 changes a reset value of the sound-region capture
 [tasks]
 induction
 

@@ -1,4 +1,3 @@
-# Row 86 drops the reset of the dropped frame ID, which is read only while a drop is remembered
 [tasks]
 induction
 
