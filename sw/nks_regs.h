@@ -20,6 +20,7 @@
 #define NKS_FC_FAIL_COUNT       0x0038u
 #define NKS_PB_LEN_ERR_COUNT    0x003Cu
 #define NKS_ORPHAN_COUNT        0x0040u
+#define NKS_VERSION             0x0044u
 #define NKS_RIFS                0x0100u
 #define NKS_CIFS                0x0104u
 #define NKS_EIFS                0x0108u
@@ -54,6 +55,9 @@
 #define NKS_MASK_STAGE(w)       (0x1400u + 4u * (uint32_t)(w))
 
 #define NKS_ID_VALUE            0x4E4B5301u
+#define NKS_VERSION_VALUE       0x00000100u
+#define NKS_VERSION_MAJOR(v)    (((v) >> 8) & 0xFFu)
+#define NKS_VERSION_MINOR(v)    ((v) & 0xFFu)
 #define NKS_TM_STAGE_WORDS      256u
 #define NKS_MASK_STAGE_WORDS    64u
 #define NKS_NUM_MAPS            16u
@@ -123,6 +127,12 @@
 #define NKS_COMMIT_MASK         (1u << 8)
 #define NKS_COMMIT_REFUSED      (1u << 30)
 #define NKS_COMMIT_PENDING      (1u << 31)
+
+/* Limits of a mask commit: used carriers, kept SYNCP carriers 8m (m = 10 to
+   153), and usable probe carriers (SYNCP carriers m, m - 1 and m - 2 kept) */
+#define NKS_MIN_USED_CARRIERS   128u
+#define NKS_SYNCP_MIN           18u
+#define NKS_PROBE_FLOOR         16u
 
 /* TM_STAGE_CFG and MAP_INFO */
 #define NKS_RATE_1_2            0u

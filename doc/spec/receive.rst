@@ -29,9 +29,10 @@ Name                         Value       Use
 ``AGC_HOLD``                 528         samples from a gain change to detection
 ``DETECT_FLOOR``             65,536      least ``E2`` at which detection may fire
 ``DETECT_RATIO``             32          ``X^2 >= DETECT_RATIO * E2`` for a strong ``X``
-``PEAK_SPAN``                8           samples from detection in which the peak is taken
+``PEAK_SPAN``                512         samples from detection in which the peak is taken
 ``BOUNDARY_PERIODS``         10          aligned samples after the peak to find the boundary
 ``PROBE_FLOOR``              16          least usable carriers for the reference-phase probe to pass
+``SYNCP_LEVEL_W``            4           bits of the masked preamble's target offset ``D``
 ``TIMING_OFFSET``            4,895       boundary sample to frame start, 32 samples early
 ``IMPULSE_THRESHOLD``        25,165,824  16-sample power that marks an impulse, ``3 x 2^23``
 ``IMPULSE_BLOCK``            64          samples per erasure flag
@@ -114,6 +115,9 @@ shows, and far below the SNR that 4096-QAM at rate 8/9 needs. The FFT's own
 rounding noise does not scale with the input, so at this level it is about
 52 to 55 dB below the top mode's bins (FFT chapter).
 
+Gain after detection
+~~~~~~~~~~~~~~~~~~~~
+
 After detection at ``nd`` the AGC runs on, also while a failed frame waits
 for its next search. The correlator's result for ``nd`` comes a little over
 three samples after ``nd`` is taken, so samples ``nd + 1`` and ``nd + 2`` are
@@ -153,9 +157,9 @@ A frame is found when ``F`` lies within 24 samples of 32 before its start.
 ======== ============ ===================== ======================
 SNR      Frames lost  Found with ``M`` < 4  First detection failed
 ======== ============ ===================== ======================
-10 dB    0            0                     1
-12.5 dB  0            0                     11
-15 dB    0            0                     19
+10 dB    0            0                     0
+12.5 dB  0            0                     5
+15 dB    0            0                     10
 17.5 dB  0            1                     3
 20 dB    0            1                     1
 25 dB    0            0                     0
@@ -170,7 +174,117 @@ with ``M`` = 2. The two frames at 30 dB with ``M`` = 2 were detected 1,278
 samples in, held by ``AGC_HOLD`` after the gain came down from 63, and the
 block after detection lowered the gain by one step of 3. Under the earlier
 rule, which let the gain freeze on the block in progress at detection, 17 of
-these frames were lost at 12.5 dB and 5 at 15 dB.
+these frames were lost at 12.5 dB and 5 at 15 dB. With ``PEAK_SPAN`` of 8
+samples 1, 11 and 19 first detections failed at 10, 12.5 and 15 dB, with the
+other columns as now.
+
+Masked preamble
+~~~~~~~~~~~~~~~
+
+The preamble keeps the payload's power spectral density, so a notch mask that
+removes a larger share of the SYNCP carriers than of the used carriers leaves
+the payload louder than the preamble on which the gain was set. With few SYNCP
+carriers kept the FC and payload would then clip or reach the impulse
+threshold. Both stations know the committed mask, so the receiver lowers its
+target by the mask's excess. With ``N`` the used carriers of the mask and band
+(the count of the interface chapter's 128-carrier rule) and ``K`` the SYNCP
+carriers ``8m`` (``m`` = 10 to 153) that the mask keeps,
+
+``D = min(15, max(0, L(N) - L(8 K) - 1))``
+
+with ``L`` the level function above. The AGC uses ``AGC_TARGET - D`` in place
+of ``AGC_TARGET`` everywhere, in search and after detection. The reset mask
+gives ``D`` = 0 on both bands (``L(1155) = L(1152) = 20`` and ``L(1974) = 21``).
+The level taken off keeps the 50 MHz band's reset mask, whose payload is
+2 dB above its SYNCP, at ``AGC_TARGET``.
+
+The host computes ``D`` for the staged mask and band during a mask commit and
+holds it on ``syncp_level`` from the build of the mask's period to the swap,
+as it does ``syncp_keep``. ``mask_swap`` loads it, and it is 0 after reset.
+A block is judged against the target that is active after the cycle in which
+its last sample is written, the rule that gives a sample its reference copy.
+The impulse threshold does not move with ``D``, because ``D`` brings the FC and
+payload back to the level they have under the reset mask.
+
+For example, a mask that keeps a single block of 18 SYNCP carriers and notches
+the other 126 gives ``D`` = 5 on the 30 MHz band (``L(1029)`` = 20,
+``L(144)`` = 14) and 6 on the 50 MHz band (``L(1848)`` = 21). The model's self
+test (``make test-selftest_sync``) receives the top mode under that mask on the
+50 MHz band at five levels from -6 to +6 dB with no clipped sample, no erased
+window and the payload at most -15.3 dBFS over its three seeds.
+
+Masks at the commit limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interface chapter refuses a mask commit that keeps fewer than
+``SYNCP_MIN`` (18) SYNCP carriers or leaves fewer than ``PROBE_FLOOR`` usable
+probe carriers. 18 is the least ``K`` at which ``U`` can reach 16, and we
+checked it against the model at masks on those limits. ``make sync-mask-edges``
+runs masks that notch SYNCP carriers only, which gives each kept set its
+largest excess and ``D``:
+
+- one block of 18 at either end of the band,
+- runs of 3, 4, 6, 10 and 18 kept carriers, spread over the band and packed
+  from its low end, with ``U`` from 16 up,
+- alternate blocks of four (the ``top_review_mask_blocks`` pattern),
+- the five kept pairs of ``top_review_mask_sparse``, which the commit refuses,
+- ten random masks from ``K`` = 18 up that keep both limits.
+
+Each mask sends eight one-symbol sound PPDUs of each kind on each band, at a
+channel gain from -20 to +10 dB: without noise over the ideal channel, with
+white noise 10 dB below the masked SYNCP over the three taps of the loopback
+tests, and with noise 5 dB below the reset mask's SYNCP over the same taps. The
+last kind keeps the noise density of a given link, so a mask that keeps ``K``
+carriers meets it ``10 log(144 / K)`` dB lower, 9 dB at 18. The same frames are
+also run with ``D`` held at 0. ``s`` is the highest 16-sample power over the
+erasure blocks of the FC and sound windows, against the impulse threshold.
+
+======= ===== ===== ========== ========== ========== ========= ========= ======= =============
+``K``   Masks ``D`` No noise   10 dB      Reset      Off by    Erased,   ``s``   Without ``D``
+                               below mask noise      over 24   clipped
+======= ===== ===== ========== ========== ========== ========= ========= ======= =============
+18      8     5-6   62 of 64   63 of 64   36 of 64   3         0, 0      -3.8 dB 223, +3.0 dB
+19-24   12    4-6   94 of 96   95 of 96   66 of 96   14        0, 0      -4.2 dB 232, +2.2 dB
+25-36   28    3-5   221 of 224 224 of 224 197 of 224 15        0, 0      -2.8 dB 158, +1.4 dB
+37-57   42    2-4   321 of 336 335 of 336 332 of 336 17        0, 0      -3.6 dB 12, +0.3 dB
+58-74   16    1-3   124 of 128 127 of 128 128 of 128 1         0, 0      -3.7 dB 0, -0.5 dB
+======= ===== ===== ========== ========== ========== ========= ========= ======= =============
+
+"Masks" counts mask and band pairs. The three middle columns give the frames
+found of each kind, "Off by over 24" the frames established more than 24
+samples from the true timing, and the last column the erased windows and the
+highest ``s`` of the same frames with ``D`` held at 0.
+``make sync-impulse-clean`` also sends the
+top mode (32 PBs of 4096-QAM at rate 8/9 and GI 556) under four of these masks
+with their ``D``, one frame at each of its 50 channel gains, on both bands
+over the ideal channel and the three taps:
+
+======================== ===== ======= ====== =================================
+Mask                     ``D`` Windows Erased Highest ``s`` against the target
+======================== ===== ======= ====== =================================
+block of 18, low end     5-6   2,200   0      +10.8 dB
+block of 18, high end    5-6   2,120   0      +11.8 dB
+4 runs of 6 every 36     4-5   2,200   0      +10.6 dB
+alternate blocks of four 1-2   2,100   0      +11.0 dB
+======================== ===== ======= ====== =================================
+
+The threshold is +13.8 dB against the target over 16 samples, so the FC and
+payload keep at least 2.0 dB of margin under these masks, against 2.7 dB under
+the reset mask. Seven of the 800 frames, all under the block of 18 at the high
+end over the ideal channel, were not found. These are the sidelobe timing of
+`Boundary and frame timing`_, not the gain.
+
+With ``D`` no accepted mask erased a window or clipped a sample. Without it
+48 of the 106 accepted mask and band pairs erased windows, every one that
+keeps 24 or fewer SYNCP carriers among them, with ``s`` up to 3 dB above the
+threshold, so the level rule is what makes such masks usable. The
+gain needs no ``K`` above 18. Against noise of a fixed density a mask loses
+``10 log(144 / K)`` dB of detection, and at 18 kept carriers 36 of 64 frames
+were found 5 dB below the reset mask's SYNCP, which a commit limit cannot
+recover without refusing most masks. The frames lost without noise, and most
+of those timed off, come from the sidelobe limit of `Boundary and frame
+timing`_. They occur at every ``K`` from 18 to 74, so a larger minimum would not
+remove them. We therefore keep ``SYNCP_MIN`` at 18.
 
 Correlator
 ----------
@@ -229,6 +343,19 @@ cycle. The sum of sample ``n`` uses the copy that is active after the cycle in
 which ``y[n]`` is written, so a swap never splits a sum. After reset both
 copies hold the signs of the SYNCP table of the symbol chapter, the preamble
 of the reset mask.
+
+The host swaps a mask only while no receive frame is in flight, which starts
+at detection (interface chapter), so a swap never falls inside a frame that
+has been detected. It can fall inside a preamble that has not yet been
+detected. Each of its samples is then correlated with the copy active after
+the cycle in which it is written, and each AGC block is judged against the
+target active after the cycle of its last sample (see `Masked preamble`_). A
+preamble that straddles the swap therefore sums periods of two references,
+and possibly gain steps of two targets, and can be detected late or not at
+all. A frame detected after the swap uses the new reference, kept set and
+``D`` throughout. At the top level the synchronizer models are swapped at
+exactly the sample at which the unit's ``mask_swap`` was seen, so that they
+follow the unit through such a preamble.
 
 The unit sums ``P[n]`` in the four cycles after the write of ``y[n]``, 128 taps
 a cycle. It keeps the samples in a ring of 513 slots of flip-flops that moves
@@ -348,9 +475,17 @@ Boundary and frame timing
 -------------------------
 
 ``X`` peaks at the aligned sample of every SYNCP period. The peak ``np`` is
-the first sample of ``nd`` to ``nd + PEAK_SPAN - 1`` with the largest ``X``.
-The unit then tests the aligned samples ``q = np + 512 i`` for ``i`` = 1 to
-``BOUNDARY_PERIODS``, in order:
+the first sample of ``nd`` to ``nd + PEAK_SPAN - 1`` with the largest ``X``,
+so a tie keeps the earlier sample. The unit keeps it as a running maximum of
+the correlator's results and reads no memory for it. The span is one whole
+period, so it holds exactly one aligned sample of the preamble. Detection can
+fire on a sidelobe of a masked reference (the notch masks of the mode product
+give sidelobes above ``DETECT_RATIO`` 21 to 55 samples from the aligned
+sample), and the peak then still falls on the aligned sample, with the
+exception given in `Sidelobes of a masked reference`_. The first aligned
+sample tested below is ``np + 512``, after the span ends, so the span does not
+delay the boundary. The unit then tests the aligned samples ``q = np + 512 i``
+for ``i`` = 1 to ``BOUNDARY_PERIODS``, in order:
 
 - ``X[q] < 0`` and strong: the boundary is found, ``nc = q``,
 - ``X[q]`` strong and positive: the search goes on,
@@ -399,6 +534,45 @@ search once its probe result is known, with the first sample whose
 ``afe_tick`` comes in or after the cycle in which the unit decides, which
 depends on the FFT's timing. The States section lists the next search of
 every outcome.
+
+Sidelobes of a masked reference
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A notch mask changes the reference, and its correlation with the masked
+preamble can have positive sidelobes that reach ``DETECT_RATIO``. Detection
+then fires on the sidelobe, and ``PEAK_SPAN`` of one period takes the peak on
+the aligned sample that follows (or, for a sidelobe after an aligned sample,
+on the next one). ``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1``
+computes the sidelobes of every masked run of the mode product and sends two
+sound PPDUs under each mask through the synchronizer model, one without noise
+over the ideal channel and one over three taps with noise 10 dB below the
+masked SYNCP, at a channel gain from -20 to +10 dB:
+
+- 50 of the 1,008 masks (42 on the 30 MHz band) have a positive sidelobe at
+  or above ``DETECT_RATIO`` outside 7 samples of the aligned sample, at lags
+  from -55 to -21 and from 21 to 39,
+- all 2,016 frames are found with ``F`` within 24 samples of 32 before the
+  PPDU,
+- 63 were detected more than 7 samples from the peak, 41 of them at lags
+  from -55 to -23, +9 and +32, and 22 one or two samples after an aligned
+  sample, whose peak is then the next aligned sample.
+
+The span holds one aligned sample, but the preamble's ``X`` is only
+stationary from its third period on. The first 256 samples are the window's
+ramp, 12 dB weaker, so when the idle medium is quiet detection can fire at the
+first aligned sample, 255 samples into the PPDU, where ``X`` holds little more
+than the ramp. A positive sidelobe of the next aligned sample, which sums two
+whole periods, can then read larger, and the peak falls on the sidelobe. The
+boundary is then found on the same sidelobe of the SYNCM, so ``F`` is off by
+the sidelobe's lag, or the frame fails by the weak rule. The reset mask and the
+masks of the mode product keep their sidelobes below about a quarter of the
+peak's ``X`` and were not seen to do this without noise, but at low SNR the
+main lobe of the next aligned sample does the same (see `Verification`_).
+Masks that the commit accepts can
+have sidelobes above half of it (runs of kept carriers at a regular pitch), and
+``make sync-mask-edges`` established 50 of the 2,544 frames of accepted masks
+more than 24 samples off, and did not find 26 of their 848 frames without
+noise on the true timing (`Masks at the commit limits`_, known issues).
 
 Preamble block
 --------------
@@ -1059,6 +1233,56 @@ drain pulse of its block. Blocks follow the FFT chapter's stream rules.
 
 The unit reads the FFT output for blocks of kind ``SYM_PRS`` only (the probe).
 
+Control structure
+-----------------
+
+The unit's control is two modules. ``nks_rx_sync_detect`` holds the state of
+`States`_ and everything up to the frame: the sample history (the last sample
+written, ``ng`` and the first sample of the search), detection, the probe of a
+PRS slot's detection, the peak and the boundary search, the freeze of the AGC,
+the outcome and the choice of ``M`` and the kept periods. ``nks_rx_sync_frame``
+runs a frame from the preamble block to the tail hold. It starts the averaging
+pass, places the FC and payload windows from the drift, waits for the frame
+information and ends or drops the frame. It is also the feeder's only client,
+so the probe block is started from there.
+
+The detection module enters the frame state with ``F``, ``M``, the kept
+periods and the frame ID already in its registers, and the frame module starts
+the averaging pass from the first cycle of that state. In the other direction
+the frame module reports a return to search and the fall of carrier sense
+combinationally, so that ``restart``, ``cs_busy`` and the state change at the
+same clock edge as the frame module's own registers. The request for the probe
+block crosses combinationally for the same reason.
+
+===================== ========= ==============================================================
+Signal                From      Meaning
+===================== ========= ==============================================================
+``written``           detect    last sample written to the buffer
+``detect_index``      detect    ``nd`` of the current detection
+``frame_fc_gi``       detect    ``fc_gi`` captured at detection
+``next_frame_id``     detect    ID of the next frame, carried by the probe block
+``probe_feed``        detect    the probe block goes to the feeder in this cycle
+``in_frame``          detect    the unit is in the frame state
+``frame_start``       detect    ``F``
+``periods_log2``      detect    ``log2 M``
+``periods_keep``      detect    kept periods, bit ``p`` for period ``p``
+``frame_id``          detect    the frame's ID
+``frame_exit``        frame     the frame returns to search at the end of this cycle
+``frame_quiet``       frame     carrier sense falls at the end of this cycle
+===================== ========= ==============================================================
+
+Both modules read the erasure flags of the front end. The target offset ``D``
+is held in the front end, next to the block decision that subtracts it from
+``AGC_TARGET``.
+
+``make synth TOP=nks_rx_sync`` on this structure meets 2,500 ps with 30 ps to
+spare, with 57,069 cells of which 14,573 are registers (24,469.8 um²). Its
+latest path is in the averaging pass, where the scaling of ``Den`` now takes
+two cycles. ``Den`` is final three cycles before the divider loads it, so the
+estimate's timing does not change (asserted). With the scaling in one cycle
+the same RTL missed the clock by 32 ps in that path. The unit was not laid out
+again.
+
 Ports
 -----
 
@@ -1103,6 +1327,7 @@ Port                   Dir    Type                  Use
 ``period_wr_sample``   in     signed [15:0]         sample value, only its sign is kept
 ``mask_swap``          in     logic                 exchange the active and shadow copies
 ``syncp_keep``         in     logic [143:0]         bit ``m - 10`` set when SYNCP carrier ``8m`` is kept
+``syncp_level``        in     logic [3:0]           ``D`` of the staged mask, loaded at ``mask_swap``
 ``preamble_ready``     in     logic                 detection is allowed
 ``prs_slot``           in     logic                 a priority slot in which the station listens
 ``prs_detect``         out    logic                 a PRS was detected (pulse)
@@ -1118,7 +1343,8 @@ Reset
 
 ``rst_n`` clears the sample counter, the state (search with ``n0 = 0``), the
 correlator sums, the AGC (``afe_gain`` = 32, a new block from sample 0), the
-impulse window and flags, the frame ID counter, the probe and its kept set, the feeder and
+impulse window and flags, the frame ID counter, the probe and its kept set, the target offset
+``D`` (to 0), the feeder and
 the FFT port. While ``rst_n`` is low, ``fft_req``, ``fft_valid``,
 ``fft_drain``, ``bank_take``, ``sco_valid``, ``prs_detect``, ``cs_busy``,
 ``frame_end`` and ``frame_drop`` are low. Both reference copies are set to the SYNCP signs. The sample buffer, the
@@ -1248,6 +1474,23 @@ Test                         Checks
                              active copy overwritten with inverted signs, ``mask_swap``, and
                              the new shadow overwritten again, all before the first PPDU:
                              both PPDUs of that mask received against the chapter.
+``rx_sync_level``            As ``rx_sync_reference`` with a mask that keeps one block of 18
+                             SYNCP carriers at either end of the band, its ``D`` (5) on
+                             ``syncp_level`` with the swap and random values on it in every
+                             other cycle, and PPDUs with that mask's preamble: both received
+                             against the chapter. Two runs swap on the write of the last
+                             sample of an AGC block in the idle medium and one sample after
+                             it.
+``rx_sync_level_ramp``       The same with four runs of six kept SYNCP carriers every 36
+                             (``D`` = 4), where the first frame is detected on the ramp and
+                             timed on a sidelobe (listed as known failing).
+``rx_sync_sidelobe``         A mask's reference, kept set and ``D`` swapped in after a reset
+                             placed so that the model detects at the first sample it may on a
+                             positive sidelobe above ``DETECT_RATIO``, at lags of -32, -55
+                             and -25 (masks of product runs 746, 519 and 520), -62 and +62
+                             (alternate blocks of four) and +35 (run 707). The model takes the
+                             peak on the aligned sample, and the frame is received on the true
+                             timing with every block equal to the model.
 ============================ ===============================================================
 
 No unit test sends a PRS outside a listening slot. That case, with the weak
@@ -1269,6 +1512,18 @@ its carriers, where MINI-ROBO reaches a PB error rate of about 10^-2 (the
 quick accuracy study gives 0.14 at -5.0 dB). The unit matches the model on
 every detection of the runs above.
 
+At that SNR the whole-period peak misses frames that the span of 8 samples
+found. Detection there comes at the second aligned sample, 767 samples into
+the PPDU, where ``X`` holds one SYNCP period and the ramp. The span then ends
+at ``nd + 511``, one sample before the next aligned sample, whose ``X`` sums
+two whole periods, so its main lobe one sample early reads larger. In 17 of
+the 18 misses the peak fell there, 511 samples after detection, and the weak
+rule then failed the frame on the main lobe's edge. With the model's span set
+to 504, ``make sync-figures`` missed 1 of 100 and
+``make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1`` lost 1 of its 2,016
+frames. The span is kept at one period as decided, and the miss is listed in
+the known issues.
+
 Results of ``make test-rx_sync_frames``, the other targets above and
 ``make sync-figures``:
 
@@ -1280,7 +1535,7 @@ Figure                               Result
 ``q`` at 150 ppm (true 2,517)        2,468 to 2,533 in magnitude
 PRS report after the slot start      2,887 and 2,917 samples, slot 3,584, and 2,887
                                      to 3,439 under masks (``rx_sync_prs_mask``)
-missed frames at -7 dB               0 of 100
+missed frames at -7 dB               18 of 100 (1 of 100 with ``PEAK_SPAN`` 8)
 false detections, 10^7 samples       0 on noise, 0 on the tone on the grid, 0 on
                                      the tone off it
 last payload sample into the FFT     2,229 to 2,916 cycles after ``frame_end``
