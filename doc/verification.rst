@@ -319,8 +319,10 @@ and this plan does not vouch for their contents.
        symbols, padding of the last symbol, reserved codes with
        ``status_reserved``. An underrun at a deadline strobe, with the
        carrier it hit taken from the port and all else from the model.
+       Random data on the tone-map and mask response buses in cycles
+       without a response.
      - ``mapper_random``, ``mapper_corner``, ``mapper_underrun``,
-       ``mapper_reset``
+       ``mapper_reset``, ``mapper_idle_data``
    * - ``nks_fft``
      - Bit-exact against ``fft`` and ``ifft``, flags and exponent included,
        with gaps and flushes. Error bounds of the chapter against NumPy, and
@@ -415,12 +417,13 @@ and this plan does not vouch for their contents.
        sound frames against the model's transmitter, a refused frame
        holding the medium during back-off, a lost round that a detection
        without frame information does not end, a SACK owed in a lost
-       round, in back-off and while deferring, and an abort in back-off.
+       round, in back-off and while deferring, an abort in back-off, and a
+       round lost after such a SACK that waits ``EIFS`` from the loss.
      - ``cae_basic``, ``cae_line``, ``cae_region_end``, ``cae_oversize``,
        ``cae_abort``, ``cae_priority``, ``cae_backoff``,
        ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``,
        ``cae_region_map``, ``cae_preamble``, ``cae_sound``, ``cae_refused``,
-       ``cae_sack_owed``
+       ``cae_sack_owed``, ``cae_lost_after_sack``
    * - ``nks_host``
      - Register map, ``SLVERR`` cases, staging and commits with the refusal
        below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against
@@ -532,6 +535,16 @@ only the unit testbench measures.
    * - ``top_fft``
      - The shared-FFT arbiter, the FFT and the output router under random
        traffic from both directions.
+     - Registered
+   * - ``top_tx_status``
+     - ``nks_top_tx_status`` alone: every record word against the interface
+       chapter, bit 20 only in the record of the cut frame, backpressure and
+       resets between records.
+     - Registered
+   * - ``top_rx_flight``
+     - ``nks_top_rx_flight`` alone: ``rx_in_flight`` in every cycle against
+       the top chapter, with drops, late tokens and resets that must forget a
+       drop.
      - Registered
    * - ``top_tx_dac``
      - A sends frames with a GI of 556, 756, 1,000 or 4,712 (by seed) and, on
