@@ -150,7 +150,7 @@ Accuracy, formal and mutants
 - ``nks_common_sample`` asserts its output handshakes, queue levels, memory addresses and ROM values, but no testbench instantiates it, so only lint and elaboration read those assertions.
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
 - Row 1 of ``dv/mutants.tsv`` is waived without proof, because whether the capture or the feeder uses the average memory in the first cycle after reset is decided outside ``nks_rx_sync_average``, so a proof needs the whole synchronizer.
-- ``make mutants`` took 3,161 s (verification chapter), over the half-hour aim for the whole of CI, because the five survivors on the top level's own modules run whole-block tests (``top_access_regions``, ``top_tonemap`` and ``top_errors_commit_in_flight``) that cannot kill a row proved equivalent.
+- ``make mutants`` took 3,161 s and 3,470 s in two runs (verification chapter), over the half-hour aim for the whole of CI, because the five survivors on the top level's own modules run whole-block tests (``top_access_regions``, ``top_tonemap`` and ``top_errors_commit_in_flight``) that cannot kill a row proved equivalent.
 - Rows 82, 84 and 85 of ``dv/mutants.tsv`` are proved at the sound-region module's outputs only while its valid is set or after the first preamble block. That the estimator reads the region only with its valid, and that no sound symbol comes before its preamble block, was found by reading the RTL, not proved.
 - Coverage: of the test plan's cover points (verification chapter) only the PB size, rate and ROBO combinations and the decoder's five cases are collected, in the unit testbenches, and none at the top level.
 - Coverage: the RTL cover point ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out`` is never hit, because by the model's ROBO start rows no copy starts one row before the previous one.

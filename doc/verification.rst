@@ -1989,9 +1989,11 @@ it (load averages between 3 and 68), so the figures below are upper bounds.
   (5.3 for ``formal/cae``, 7.4 for ``formal/interleave``, 0.5 for
   ``dv/formal/fifo``). The folders now run side by side, bounded by the
   interleavers. Their four jobs now run side by side too.
-- ``make mutants`` with ``MUTANT_JOBS=2`` took 3,161 s for the 81 rows of the
-  table and the proofs of ``formal/mutants`` at load averages of 15 to 21, and
-  passed (69 killed, the 12 survivors proved or waived as the table says). About
+- ``make mutants`` with ``MUTANT_JOBS=2`` took 3,161 s and, on the tree after
+  the synchronizer, channel-access and host changes, 3,470 s for the 81 rows of
+  the table and the proofs of ``formal/mutants``, at load averages of 15 to 21.
+  Both runs passed (69 killed, the 12 survivors proved or waived as the table
+  says). About
   half of that time went to rows 78 to 86, whose survivors run their
   whole-block tests to the end.
 - ``make coverage`` with ``TEST_JOBS=2`` took 52 minutes for the 281 runs
