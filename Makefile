@@ -26,7 +26,7 @@ check-tools:
 	@echo "tools found: $(EDA_TOOLS) verilator slang"
 
 help:
-	@echo "make ci | lint | test | elab | model | test-NAME | run-NAME.K | coverage | formal | mutants | synth | synth-paths | equiv | pnr | equiv-routed | gls | gls-rtl"
+	@echo "make ci | lint | test | regress | elab | model | test-NAME | run-NAME.K | coverage | coverage-ci | formal | mutants | synth | synth-paths | equiv | pnr | equiv-routed | gls | gls-rtl"
 	@echo "tests: $(UNIT_TESTS)"
 
 # -----------------------------------------------------------------------------
@@ -317,9 +317,9 @@ test-$(1): build/test/$($(1)_BUILD)/obj/$($(1)_BUILD)
 	@scripts/run_test.sh $(1) $$< $$($(1)_RUNS)
 
 coverage-$(1): build/coverage/$($(1)_BUILD)/obj/$($(1)_BUILD)
-	@rm -f build/coverage/$(1)/*.dat*
-	@mkdir -p build/test/$(1)
-	@COVERAGE_DIR=build/coverage/$(1) TIMES_DIR=build/coverage/times scripts/run_test.sh $(1) $$< $$($(1)_RUNS)
+	@rm -f $(COVERAGE_DATA)/$(1)/*.dat*
+	@mkdir -p build/test/$(1) $(COVERAGE_DATA)/$(1)
+	@COVERAGE_DIR=$(COVERAGE_DATA)/$(1) TIMES_DIR=$(COVERAGE_DATA)/times scripts/run_test.sh $(1) $$< $$($(1)_RUNS)
 endef
 
 $(foreach b,$(SIM_BUILDS),$(eval $(call BUILD_RULES,$(b),test)))
@@ -337,15 +337,70 @@ run-%: $$(call test_binary,$$(basename $$*))
 # Harnesses may write files of their own under build/test/NAME.
 coverage-run-%: build/coverage/$$($$(basename $$*)_BUILD)/obj/$$($$(basename $$*)_BUILD)
 	@mkdir -p build/test/$(basename $*)
-	@COVERAGE_DIR=build/coverage/$(basename $*) TIMES_DIR=build/coverage/times \
+	@mkdir -p $(COVERAGE_DATA)/$(basename $*)
+	@COVERAGE_DIR=$(COVERAGE_DATA)/$(basename $*) TIMES_DIR=$(COVERAGE_DATA)/times \
 	  scripts/run_test.sh --run $(subst .,,$(suffix $*)) $(basename $*) $< $($(basename $*)_RUNS)
 
+# -----------------------------------------------------------------------------
+# CI SET
+# -----------------------------------------------------------------------------
+# make test, and with it CI, runs every run of a test without a line here. A
+# test with a line runs only the runs it lists, or none, and its other runs
+# are in make regress only. The runs kept exercise every feature and corner
+# case of the specification once (doc/verification.rst gives the reason for
+# each line). make test FULL=1 runs every run of every test.
+top_tx_CI := none
+top_tx_dac_CI := none
+top_random_init_CI := 1
+top_loopback_clean_CI := none
+top_loopback_awgn_CI := 1
+top_loopback_reset_CI := 1 2
+top_channel_impairments_CI := 1
+top_channel_impulses_CI := none
+top_channel_impulse_fail_CI := none
+top_modes_CI := 2 11 13
+top_modes_top_CI := none
+top_modes_corners_CI := 1 2
+top_mode_channels_CI := none
+top_sustained_CI := none
+top_review_top_mode_CI := 1
+top_review_sco_CI := 2
+top_review_frames_CI := none
+top_review_commits_CI := 1 2
+top_review_underrun_CI := 1
+top_review_tone_CI := none
+top_review_tone_strong_CI := none
+top_review_mask_detect_CI := 1
+top_review_mask_blocks_CI := none
+top_review_mask_sparse_CI := none
+top_sync_tones_CI := 3
+top_sync_tone_above_CI := none
+top_sync_burst_CI := 1
+top_tonemap_CI := 1
+top_tonemap_race_CI := none
+top_tonemap_loading_CI := none
+top_access_regions_CI := 1
+top_access_contention_CI := 2
+top_access_adjacent_CI := none
+top_access_mains_CI := 1
+top_access_prs_mask_CI := 2
+top_access_prs_sack_CI := 1
+top_errors_backpressure_CI := none
+top_errors_refused_CI := 1
+top_errors_lost_round_CI := 1
+top_errors_rejected_CI := 1
+top_errors_stalls_CI := none
+top_errors_impulse_records_CI := 1
+top_errors_commit_in_flight_CI := 1
+
+ci_runs = $(if $(FULL),all,$(if $(filter undefined,$(origin $(1)_CI)),all,$(or $($(1)_CI),all)))
+
+$(foreach v,$(filter %_CI_COUNT,$(.VARIABLES)),$(error $(v) is not read, list the test's CI runs as $(v:_CI_COUNT=_CI) in the Makefile))
+
 # Tests of the whole block start first, those whose runs took longest in make
-# test ahead, then the longest unit tests. The first runs of the loopback,
-# channel, reset and clock-offset tests simulate about 490,000 to 710,000
-# cycles of two stations, several times the 150,000 of a top_tx_dac run.
-LONG_TESTS := top_tonemap top_tonemap_race top_tonemap_loading top_modes_corners top_modes top_channel_impulses top_loopback_clean top_loopback_awgn top_channel_impairments \
-  top_loopback_reset top_review_sco top_review_top_mode top_tx_dac top_tx top_random_init \
+# test ahead, then the longest unit tests.
+LONG_TESTS := top_tonemap top_modes_corners top_modes top_loopback_reset top_review_sco top_channel_impairments \
+  top_loopback_awgn top_review_top_mode top_random_init \
   cae_random shaper_tx_chain cae_backoff rx_sync_frames cae_line rx_chain
 ALL_TESTS := $(UNIT_TESTS) $(MODEL_SELFTESTS)
 BLOCK_TESTS := $(foreach t,$(ALL_TESTS),$(if $(filter rtl/top/top.f,$($(t)_F)),$(t)))
@@ -354,32 +409,67 @@ TEST_ORDER := $(call unique,$(filter $(BLOCK_TESTS),$(LONG_TESTS)) $(BLOCK_TESTS
   $(filter $(ALL_TESTS),$(LONG_TESTS)) $(ALL_TESTS))
 
 # The shell splits each test's plusarg sets, as run_test.sh receives them, into
-# one make target a run. $(1) tests, $(2) target prefix
-# A test that sets NAME_CI_COUNT runs only its first that many sets in make test
-# and make coverage, to keep CI near half an hour. make test FULL=1, like
-# make test-NAME, runs every set.
-run_limit = $(if $(FULL),$$#,$(or $($(1)_CI_COUNT),$$#))
-list_runs = $(foreach t,$(1),set -- $($(t)_RUNS); k=0; for run in "$$@"; do k=$$((k + 1)); \
-  if [ $$k -le $(call run_limit,$(t)) ]; then runs="$$runs $(2)$(t).$$k"; fi; done; \
-  [ $$k -gt 0 ] || runs="$$runs $(2)$(t).1";)
+# one make target a run, and keeps those that ci_runs names. A run number
+# beyond the test's sets stops the target. $(1) tests, $(2) target prefix
+list_runs = $(foreach t,$(1),set -- $($(t)_RUNS); k=0; keep=" $(call ci_runs,$(t)) "; \
+  for run in "$$@"; do k=$$((k + 1)); \
+    if [[ $$keep == " all " || $$keep == *" $$k "* ]]; then runs="$$runs $(2)$(t).$$k"; fi; done; \
+  for n in $(filter-out all none,$(call ci_runs,$(t))); do \
+    [ $$n -le $$k ] || { echo "$(t)_CI names run $$n, the test has $$k"; exit 1; }; done; \
+  [ $$k -gt 0 ] || [[ $$keep == " none " ]] || runs="$$runs $(2)$(t).1";)
 
 RUN_ALL = $(MAKE) --no-print-directory -k -j$(TEST_JOBS) -Otarget
 
 MODEL_TESTS := $(strip $(foreach t,$(UNIT_TESTS),$(if $(filter yes,$($(t)_MODEL)),$(t))))
 
+# $(1) shell code that sets runs, $(2) stem of the result log
+define RUN_SET
+	@mkdir -p build/test
+	@$(if $(MODEL_TESTS)$(MODEL_SELFTESTS),$(MAKE) --no-print-directory -j$(TEST_JOBS) $(MODEL_LIB))
+	@started=$$SECONDS; runs=""; $(1) \
+	  [ -n "$$runs" ] || { echo "no tests"; exit 1; }; \
+	  results=build/test/$(2)-$$$$.log; \
+	  $(RUN_ALL) $$runs 2>&1 | tee $$results; \
+	  cp $$results build/test/$(2).log; \
+	  scripts/run_test.sh --summary $$results $$(wc -w <<< "$$runs"); status=$$?; rm -f $$results; \
+	  scripts/run_test.sh --longest 10 $$runs; \
+	  echo "$$(wc -w <<< "$$runs") runs took $$((SECONDS - started)) s"; exit $$status
+endef
+
 # The model library is built up front, so parallel tests do not race on it.
 # Each make test counts its own copy of the lines, so that two in one tree do
 # not count each other's.
 test:
-	@mkdir -p build/test
-	@$(if $(MODEL_TESTS)$(MODEL_SELFTESTS),$(MAKE) --no-print-directory -j$(TEST_JOBS) $(MODEL_LIB))
-	@runs=""; $(call list_runs,$(TEST_ORDER),run-) \
-	  [ -n "$$runs" ] || { echo "no tests"; exit 1; }; \
-	  results=build/test/results-$$$$.log; \
-	  $(RUN_ALL) $$runs 2>&1 | tee $$results; \
-	  cp $$results build/test/results.log; \
-	  scripts/run_test.sh --summary $$results $$(wc -w <<< "$$runs"); status=$$?; rm -f $$results; \
-	  scripts/run_test.sh --longest 10 $$runs; exit $$status
+	$(call RUN_SET,$(call list_runs,$(TEST_ORDER),run-),results)
+
+# -----------------------------------------------------------------------------
+# REGRESSION
+# -----------------------------------------------------------------------------
+# Every run of every test, as make test FULL=1 runs them, and the tests kept
+# out of make test: the mode product and its sample, the single-carrier map
+# and the CSMA mode runs, all eighteen top-mode channels, the long tone-map
+# average, the longest synchronizer frames and the model's whole product. The
+# access tests run their longer lists in place of their own. The long tests
+# start first.
+REGRESS_TESTS := top_modes_single top_modes_full top_modes_csma top_modes_sample top_mode_channels_all \
+  top_tonemap_long rx_sync_long selftest_modes_full
+REGRESS_SETS := top_access_contention top_access_adjacent top_access_mains
+REGRESS_ORDER := $(filter-out $(REGRESS_SETS),$(TEST_ORDER))
+
+# A longer list of plusarg sets, run under its test's name
+define REGRESS_SET
+regress-run-$(1)_all.%:
+	@$$(MAKE) --no-print-directory $$(call test_binary,$(1))
+	@scripts/run_test.sh --run $$* $(1) $$(call test_binary,$(1)) $$($(1)_all_RUNS)
+endef
+$(foreach t,$(REGRESS_SETS),$(eval $(call REGRESS_SET,$(t))))
+
+.PHONY: regress
+regress: FULL := 1
+regress:
+	$(call RUN_SET,$(call list_runs,$(REGRESS_TESTS),run-) \
+	  $(call list_runs,$(addsuffix _all,$(REGRESS_SETS)),regress-run-) \
+	  $(call list_runs,$(REGRESS_ORDER),run-),regress)
 
 # -----------------------------------------------------------------------------
 # CI
@@ -423,6 +513,10 @@ ci:
 # too. A figure under COVERAGE_TARGET is printed as missed and does not.
 COVERAGE_TESTS ?= $(UNIT_TESTS)
 COVERAGE_TARGET := 90
+# Folder of the data files, results and report. Two coverage targets that run
+# at once in one tree need folders of their own, because each clears its data
+# first.
+COVERAGE_DATA ?= build/coverage
 
 # Runs left out of make coverage. top_reset.3 starts from random flop values,
 # and Verilator sees no falling edge of rst_n at time 0, so the flops of the
@@ -448,16 +542,16 @@ coverage_builds = $(sort $(foreach t,$(1),$(if $($(t)_BUILD),build/coverage/$($(
 # $(1) shell code that sets runs, $(2) stem of the result and report files,
 # $(3) the tests
 define COVERAGE_RECIPE
-	@mkdir -p build/coverage
+	@mkdir -p $(COVERAGE_DATA)
 	@$(if $(MODEL_TESTS),$(MAKE) --no-print-directory -j$(TEST_JOBS) $(MODEL_LIB))
-	@rm -f build/coverage/*/run*.dat*
+	@rm -f $(COVERAGE_DATA)/*/run*.dat*
 	@started=$$SECONDS; runs=""; $(1) \
 	  [ -n "$$runs" ] || { echo "no tests"; exit 1; }; \
-	  $(RUN_ALL) $$runs 2>&1 | tee build/coverage/$(2)-results.log; \
+	  $(RUN_ALL) $$runs 2>&1 | tee $(COVERAGE_DATA)/$(2)-results.log; \
 	  shopt -s nullglob; \
-	  python3 scripts/coverage.py --target $(COVERAGE_TARGET) --results build/coverage/$(2)-results.log \
-	    --builds $(call coverage_builds,$(3)) -- build/coverage/*/run*.dat* | tee build/coverage/$(2)-report.txt; report=$${PIPESTATUS[0]}; \
-	  scripts/run_test.sh --summary build/coverage/$(2)-results.log $$(wc -w <<< "$$runs"); summary=$$?; \
+	  python3 scripts/coverage.py --target $(COVERAGE_TARGET) --results $(COVERAGE_DATA)/$(2)-results.log \
+	    --builds $(call coverage_builds,$(3)) -- $(COVERAGE_DATA)/*/run*.dat* | tee $(COVERAGE_DATA)/$(2)-report.txt; report=$${PIPESTATUS[0]}; \
+	  scripts/run_test.sh --summary $(COVERAGE_DATA)/$(2)-results.log $$(wc -w <<< "$$runs"); summary=$$?; \
 	  echo "$(2) took $$((SECONDS - started)) s"; \
 	  [ $$report -eq 0 ] && [ $$summary -eq 0 ]
 endef

@@ -13,7 +13,6 @@ top_tx_CPP   := dv/unit/top/top_tx_tb.cpp
 top_tx_MODEL := yes
 top_tx_RUNS  := "+seed=2" "+seed=4" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3" \
                 "+seed=1 +mapped=1" "+seed=2 +mapped=1 +verilator+rand+reset+2 +verilator+seed+2"
-top_tx_CI_COUNT := 1
 
 # The shared FFT, its arbiter and router under random traffic from both directions
 UNIT_TESTS += top_fft

@@ -18,7 +18,8 @@ $(foreach t,$(ACCESS_TESTS),$(eval build/test/$(t)/obj/$(t): $(ACCESS_DEPS)))
 $(foreach t,$(ACCESS_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(ACCESS_DEPS)))
 
 # Each run simulates 450,000 to 750,000 cycles of two stations. make test
-# runs the first sets, and make test-top_access_all every set.
+# runs the sets of the Makefile's CI set, and make test-top_access_all and
+# make regress every set.
 
 # One beacon period of beacon, TDMA, CSMA and stay-out regions and three
 # tone-map regions, with frames from both stations
@@ -28,7 +29,6 @@ top_access_regions_RUNS := +seed=1
 # one slot apart. With +limit the deferral limit of BPC 0 is written, so the
 # loser keeps its count.
 top_access_contention_RUNS := "+seed=2 +priority=1 +apart=3" "+seed=4 +priority=3 +apart=4 +limit=1"
-top_access_contention_CI_COUNT := 1
 top_access_contention_all_RUNS := "+seed=1 +priority=0 +apart=2" $(top_access_contention_RUNS) \
   "+seed=3 +priority=2 +apart=2"
 top_access_adjacent_RUNS := "+seed=1 +priority=2 +apart=1"

@@ -39,14 +39,12 @@ top_errors_rejected_RUNS := +seed=1
 # a point (about 170,000 cycles each), five points a run
 top_errors_stalls_RUNS := "+seed=1 +stall=600 +first=0 +count=5" "+seed=2 +stall=600 +first=5 +count=5" \
   "+seed=3 +stall=600 +first=10 +count=5"
-top_errors_stalls_CI_COUNT := 1
 
 # A burst 30 times the payload RMS on two payload symbols of a QPSK frame at
 # rate 1/2, first with B's host stalled so that PBs past the body buffer are
 # dropped, then with the host reading. The PBs not received are sent again.
 top_errors_impulse_records_RUNS := "+seed=1 +pbs=8 +hit=1 +hits=2 +stall=1 +max_cycles=3000000" \
   "+seed=2 +pbs=12 +hit=3 +hits=2 +stall=0 +max_cycles=3000000"
-top_errors_impulse_records_CI_COUNT := 1
 
 # B commits 2,000 samples after a frame's preamble at its ADC, between the
 # preamble block and the FC block: a QPSK map into the logical map of A's
@@ -55,4 +53,3 @@ top_errors_impulse_records_CI_COUNT := 1
 # the synchronizer model on B
 top_errors_commit_in_flight_RUNS := "+seed=1 +pbs=8 +mask=0 +max_cycles=3000000" \
   "+seed=2 +pbs=8 +mask=1 +sync_model=1 +max_cycles=3000000"
-top_errors_commit_in_flight_CI_COUNT := 1

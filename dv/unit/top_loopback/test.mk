@@ -19,16 +19,11 @@ $(foreach t,$(LOOPBACK_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(LOOPBACK_DE
 # A run stays well under the wall-clock limit, so the frames of a test are
 # spread over runs: the longest frame alone, then two short ones back to back.
 top_tx_dac_RUNS := +seed=1 +seed=2 +seed=3 +seed=4
-top_tx_dac_CI_COUNT := 1
 top_loopback_clean_RUNS := "+seed=1 +frames=1 +max_pbs=20" "+seed=2 +frames=2 +max_pbs=8"
-top_loopback_clean_CI_COUNT := 1
 top_loopback_awgn_RUNS := "+seed=1 +snr_db=10 +frames=1 +max_pbs=20" "+seed=2 +snr_db=10 +frames=2 +max_pbs=8"
-top_loopback_awgn_CI_COUNT := 1
 top_loopback_reset_RUNS := "+seed=1 +receiver=0" "+seed=1 +receiver=1"
-top_loopback_reset_CI_COUNT := 1
 top_random_init_RUNS := "+seed=1 +verilator+rand+reset+2 +verilator+seed+1" \
   "+seed=2 +verilator+rand+reset+2 +verilator+seed+2"
-top_random_init_CI_COUNT := 1
 
 # The same bench under channel impairments and impulse noise, with its own sequences
 CHANNEL_CPP := dv/top/test_channel_loopback.cpp dv/top/loopback.cpp dv/top/boundary.cpp dv/top/channel_model.cpp dv/top/afe_model.cpp
@@ -48,7 +43,6 @@ $(foreach t,$(CHANNEL_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(LOOPBACK_DEP
 # cycle, over two frames of up to 8 PBs, then two of up to 16.
 top_channel_impairments_RUNS := "+seed=1 +frames=1 +max_pbs=20" "+seed=2 +frames=2 +max_pbs=6"
 top_channel_impulses_RUNS := "+seed=1 +frames=2 +max_pbs=8" "+seed=2 +frames=2 +max_pbs=16"
-top_channel_impulses_CI_COUNT := 1
 
 # A burst 30 times the payload RMS on payload symbols 3 and 4 of a 10-PB frame,
 # so PBs fail while the FC passes. Every status record and body against the

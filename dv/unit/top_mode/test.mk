@@ -59,11 +59,10 @@ $(foreach t,$(TOP_MODE_TESTS),$(eval build/test/$(t)/obj/$(t): $(TOP_MODE_DEPS))
 $(foreach t,$(TOP_MODE_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(TOP_MODE_DEPS)))
 
 # Noiseless 32-PB frames, +medium=1 three taps, +medium=2 a clock offset of
-# +ppm. Three fixed cases run in make test and all eighteen in
-# make test-top_mode_channels_all.
+# +ppm. Three fixed cases, of which make test runs those of the Makefile's CI
+# set, and all eighteen in make test-top_mode_channels_all.
 top_mode_channels_RUNS := "+seed=1 +band=1 +gi=556 +medium=1" "+seed=2 +band=0 +gi=756 +medium=2 +ppm=150" \
   "+seed=3 +band=1 +gi=4712 +medium=2 +ppm=-150"
-top_mode_channels_CI_COUNT := 1
 top_mode_channels_all_RUNS := $(foreach band,0 1,$(foreach gi,556 756 4712,\
   "+seed=1 +band=$(band) +gi=$(gi) +medium=1" "+seed=1 +band=$(band) +gi=$(gi) +medium=2 +ppm=150" \
   "+seed=1 +band=$(band) +gi=$(gi) +medium=2 +ppm=-150"))

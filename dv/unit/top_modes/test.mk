@@ -18,7 +18,8 @@ $(foreach t,$(MODES_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(MODES_DEPS)))
 # run to hundreds of symbols, so its pairs are only in top_modes_full and
 # top_modes_single.
 # The two runs whose frames are 4096-QAM at rate 8/9 are top_modes_top.
-# make test runs every run of both. The binary prints the runs of a test
+# make test runs the runs of the Makefile's CI set, which hold every level of
+# every setting, and make test FULL=1 and make regress every run of both. The binary prints the runs of a test
 # without simulating when given +test=NAME +list=1.
 top_modes_RUNS := $(foreach k,$(shell seq 1 14),+run=$(k))
 top_modes_top_RUNS := +run=1 +run=2
@@ -29,14 +30,14 @@ top_modes_top_RUNS := +run=1 +run=2
 # top_modes_full. Not part of make test.
 top_modes_sample_RUNS := $(foreach k,$(shell seq 1 48),+run=$(k))
 
-# Checks that the runs make test takes of both cover every pair, that the
+# Checks that the runs of both cover every pair, that the
 # lists above hold every run of the plan, and that the sample holds every
 # level of every setting
 MODEL_SELFTESTS += selftest_modes_pairs
 selftest_modes_pairs_CPP := dv/model/selftest_modes.cpp
 selftest_modes_pairs_RUNS := "--pairs \
-  --modes-runs=$(or $(top_modes_CI_COUNT),$(words $(top_modes_RUNS))) --modes-listed=$(words $(top_modes_RUNS)) \
-  --top-runs=$(or $(top_modes_top_CI_COUNT),$(words $(top_modes_top_RUNS))) --top-listed=$(words $(top_modes_top_RUNS)) \
+  --modes-runs=$(words $(top_modes_RUNS)) --modes-listed=$(words $(top_modes_RUNS)) \
+  --top-runs=$(words $(top_modes_top_RUNS)) --top-listed=$(words $(top_modes_top_RUNS)) \
   --sample-listed=$(words $(top_modes_sample_RUNS))"
 
 # ROBO copies across notches, and a padded and an exactly filled last symbol

@@ -23,21 +23,17 @@ $(foreach t,$(REVIEW_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(REVIEW_DEPS))
 
 # QPSK at rate 1/2, 136-octet PBs: frames of 1 to 20 PBs until 16 PBs are spent
 top_review_frames_RUNS := +seed=1 +seed=2 +seed=3
-top_review_frames_CI_COUNT := 1
 
 # DR-01: one long frame under a clock offset, the design review's 40 ppm at
 # GI 556 and the receive chapter's 150 ppm either way
 top_review_sco_RUNS := "+seed=1 +ppm=40 +gi=556 +pbs=14" "+seed=2 +ppm=150 +gi=556 +pbs=12" \
   "+seed=3 +ppm=-150 +gi=556 +pbs=12"
-top_review_sco_CI_COUNT := 1
 
 # DR-02: a map commit from A to B, then mask commits from B to A on each band
 top_review_commits_RUNS := "+seed=1 +mask=0" "+seed=2 +mask=1 +band=0" "+seed=3 +mask=1 +band=1"
-top_review_commits_CI_COUNT := 2
 
 # DR-09: the PB stream runs dry inside a payload symbol, and before the first
 top_review_underrun_RUNS := "+seed=1 +pbs=6 +ready=2" "+seed=2 +pbs=3 +ready=0"
-top_review_underrun_CI_COUNT := 1
 
 # DR-04: the top mode clean, then with impulses and an iteration limit of 16,
 # and clean on the 30 MHz band

@@ -31,4 +31,3 @@ top_sync_tone_above_RUNS := +seed=1
 # on the SYNCP/SYNCM crossfade and in each averaged SYNCP period in turn
 top_sync_burst_RUNS := "+seed=1 +at=3964" "+seed=2 +at=1760" "+seed=3 +at=2272" "+seed=4 +at=2784" \
   "+seed=5 +at=3296"
-top_sync_burst_CI_COUNT := 1

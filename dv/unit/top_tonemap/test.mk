@@ -51,7 +51,6 @@ test-top_tonemap_long:
 TONEMAP_LOADING := +average_log2=2 +symbols=4 +rounds=1 +regions=2 +region_au=50 +mains_period=84992 +sounded=3 \
   +impulse_from_milli=849 +impulse_to_milli=943 +data_pbs=8 +data_rounds=1
 top_tonemap_loading_RUNS := "+seed=4 $(TONEMAP_LOADING)" "+seed=5 $(TONEMAP_LOADING)" "+seed=6 $(TONEMAP_LOADING)"
-top_tonemap_loading_CI_COUNT := 1
 
 # The loading loop through the models alone, at least 100 PBs a region on the
 # channel of these tests, out of make test (a few minutes). MODEL_CHAIN_ARGS

@@ -42,13 +42,14 @@ runs, followed by its ten longest runs in seconds. Tests listed in
 `dv/known_failing.txt` still run, and their failures are reported but do not
 fail the target.
 
-To keep CI near half an hour, `make test` runs only the first
-`NAME_CI_COUNT` runs of the longest loopback tests (for example 1 of the 5
-runs of `top_sync_burst`). The full list is in
-`doc/verification.rst`. `make test FULL=1` runs every run of every test, and
-`make test-NAME` every run of one test.
+To keep CI within half an hour, `make test` runs only the runs of the
+whole-block tests that the CI set in the `Makefile` lists, one line a test,
+chosen so that every feature and corner case of the specification is run
+once. The list and the reasons are in `doc/verification.rst`. `make test
+FULL=1` runs every run of every test, `make regress` adds the long tests kept
+out of `make test`, and `make test-NAME` runs every run of one test.
 
-Other targets are `make run-NAME.K` for one run, `make coverage`,
+Other targets are `make run-NAME.K` for one run, `make coverage`, `make coverage-ci`,
 `make synth TOP=unit`, `make equiv TOP=unit`, `make pnr TOP=unit`,
 `make equiv-routed TOP=unit`, `make synth-paths`, `make gls`, `make gls-rtl`,
 `make study`, `make study-chain`, `make sync-figures`, `make sync-impulse-clean`,
@@ -122,8 +123,9 @@ pairwise plan over PB size, rate, ROBO mode, GI, tone map, band and notches,
 and the whole product of those settings, comes back exact through the
 transmit model and the receive models (`make test-selftest_modes`,
 `make test-selftest_modes_full`). On the block the plan's 16 runs pass, and
-`make test` runs all 16, which hold every pair of settings
-(`make test-top_modes`, `top_modes_top`, `selftest_modes_pairs`). A PB that
+`make test FULL=1` runs all 16, which hold every pair of settings
+(`make test-top_modes`, `top_modes_top`, `selftest_modes_pairs`), while
+`make test` runs the three that hold every level of every setting. A PB that
 an impulse breaks gets the status record, body and SACK bit that the models
 give from the receiver's own LLRs (`make test-top_channel_impulse_fail`).
 When both stations queue a frame in one
