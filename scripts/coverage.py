@@ -17,7 +17,9 @@ runs differ in number. A figure under --target is reported as missed and does
 not fail the report. A figure under --fail-under does (exit status 1).
 
 Cover properties of testbench tops whose labels begin with c_plan_ are the
-test plan's cover points, and are reported apart from the RTL's.
+test plan's cover points, and are reported apart from the RTL's, each with its
+count. The report fails when a testbench source that the data names declares a
+c_plan_ label that the data does not hold.
 
 With --builds, the C++ that Verilator wrote for those builds is read, and a
 point that none of them gives a counter is left out of the figures and counted
@@ -44,6 +46,7 @@ ROOT = Path(__file__).resolve().parent.parent
 DESIGN_LISTS = ["rtl/common/common.f", "rtl/top/top.f"]
 KINDS = ("line", "branch")
 PLAN_PREFIX = "c_plan_"  # cover points of the verification chapter's list, in testbench tops
+PLAN_LABEL = re.compile(r"^\s*(c_plan_\w+)\s*:")
 
 # Sources left out of the figures, with the reason
 EXCLUDED = [
@@ -197,6 +200,21 @@ def read_points(paths):
     return hits, user, plan
 
 
+def declared_plan(plan):
+    # Every c_plan_ label of a testbench source that the data names must be in the data
+    found = collections.defaultdict(set)
+    for name, _, comment in plan:
+        found[name].add(comment)
+    for name, comments in sorted(found.items()):
+        path = ROOT / name
+        if not path.exists():
+            raise ReportError(f"cover points name a missing source: {name}")
+        for line in path.read_text(errors="replace").splitlines():
+            match = PLAN_LABEL.match(line)
+            if match and match.group(1) not in comments:
+                raise ReportError(f"{name}: cover point {match.group(1)} has no count in the data")
+
+
 def check_results(log, paths):
     # Every passing run must have left its data file, and no other file may be counted
     try:
@@ -314,8 +332,15 @@ def report(arguments):
     for name, line, comment in missed:
         print(f"  never hit: {name}:{line} {comment}")
 
+    declared_plan(plan)
     missed = sorted(key for key, count in plan.items() if count == 0)
     print(f"test plan cover points: {len(plan) - len(missed)}/{len(plan)} hit")
+    for name in sorted({key[0] for key in plan}):
+        points = sorted((key for key in plan if key[0] == name), key=lambda key: int(key[1]))
+        covered = sum(1 for key in points if plan[key] > 0)
+        print(f"  {name}: {covered}/{len(points)} hit")
+        for key in points:
+            print(f"    {key[2]:48} {plan[key]:>10}")
     for name, line, comment in missed:
         print(f"  never hit: {name}:{line} {comment}")
 
