@@ -162,10 +162,9 @@ same file, and ``make test`` runs them all with the unit tests.
        or the channel estimator models. ``make test-selftest_modes_full``
        runs the whole product (1,512 frames) outside ``make test``.
    * - ``selftest_modes_pairs``
-     - The pair coverage of the loopback's mode runs in ``make test``. It
-       takes the runs of ``top_modes`` and ``top_modes_top`` that
-       ``make test`` runs (from their ``NAME_CI_COUNT`` and run lists in
-       ``dv/unit/top_modes/test.mk``), collects the pairs of every frame in
+     - The pair coverage of the loopback's mode runs. It
+       takes every run of ``top_modes`` and ``top_modes_top`` (their run
+       lists in ``dv/unit/top_modes/test.mk``), collects the pairs of every frame in
        them, and fails for each of the 256 pairs of the plan's settings that
        no frame has, and when the Makefile does not list every run of the
        plan. It prints how many frames each pair of factors is in. It also
@@ -560,7 +559,8 @@ only the unit testbench measures.
      - Registered
    * - ``top_modes``
      - The pairwise plan of ``dv/top/mode_plan.h`` without its 4096-QAM
-       frames at rate 8/9, in 14 runs, all of them in ``make test``. Each run
+       frames at rate 8/9, in 14 runs, of which ``make test`` runs 2, 11 and 13
+       (CI set, below). Each run
        sends its frames from A to B on its band and notch mask, commits each
        frame's map to logical map 1 at both stations, or writes ``ROBO_GI``
        at both for a ROBO frame. DAC equals the model, B's FC record equals
@@ -571,7 +571,7 @@ only the unit testbench measures.
      - The two runs of the plan whose frames are 4096-QAM at rate 8/9 (a
        520-octet PB at GI 4,712 on the 50 MHz band without notches, and a
        136-octet PB at GI 756 on the 50 MHz band with many notches), checked
-       as ``top_modes``. Both runs are in ``make test``.
+       as ``top_modes``. Both runs are in ``make regress`` only.
      - Registered
    * - ``top_modes_corners``
      - Run 1: a frame in each ROBO mode over a 30 MHz mask of twelve notches,
@@ -629,7 +629,7 @@ only the unit testbench measures.
        frames of up to 8 PBs (run 1) and three of up to 16 (run 2, seed 2).
        PBs may fail, but each gets one status with the frame's ID and its
        index, and a PB that passes has its body. With the boundary check.
-       Only run 1 is in ``make test``.
+       Neither run is in ``make test``.
      - Registered
    * - ``top_channel_impulse_fail``
      - A 10-PB QPSK frame at rate 1/2 with a burst of 4,096 samples at 30
@@ -667,7 +667,7 @@ only the unit testbench measures.
    * - ``top_mode_channels``
      - Noiseless 32-PB top-mode frames at GI 556, 756 and 4,712 on both bands,
        through three taps and at +150 and -150 ppm. Every PB exact. Three
-       fixed cases run in ``make test``, all eighteen in
+       fixed cases run in ``make test FULL=1``, all eighteen in
        ``make test-top_mode_channels_all``.
      - Registered, known failing
    * - ``top_review_sco``
@@ -837,7 +837,7 @@ only the unit testbench measures.
        payload lies under the impulses. Every PB's status at B is counted,
        and a PB without a status counts as failed. Each region must have at
        most one failed PB in 100, and region 1 must get fewer coded bits a
-       symbol than every other sounded region. Run 1, in ``make test``,
+       symbol than every other sounded region. Run 1
        sounds regions 1 and 3 with two symbols an average. Runs 2 and 3
        average eight symbols, as the thresholds assume, over the four large
        regions of ``top_tonemap_long``.
@@ -950,7 +950,7 @@ counts through ``BACKOFF_STATE`` only. The frame start latency after a slot
 boundary is printed, not checked.
 
 A run simulates 450,000 to 750,000 cycles of two stations. ``make test``
-runs the first sets of ``dv/unit/top_access/test.mk``, and
+runs the sets of ``dv/unit/top_access/test.mk`` that the CI set names, and
 ``make test-top_access_all`` adds priorities 0 and 2, a second adjacent pair
 and the slower mains.
 
@@ -978,8 +978,8 @@ possible, because each of the nine maps must meet each GI (36 frames
 without ROBO) and each ROBO mode each GI (12 ROBO frames). Frames of one
 band and mask are packed into runs of at most 120,000 planned samples,
 longest first, and the two frames of the top mode get runs of their own.
-``selftest_modes_pairs`` shows that the runs of ``make test`` hold every
-pair.
+``selftest_modes_pairs`` shows that the 16 mode runs hold every pair.
+``make test`` runs three of them, which hold every level of every setting.
 
 In the mode runs the frames go in one TDMA region over the whole beacon
 period, so each one starts ``BIFS`` after the medium is idle, without
@@ -1025,7 +1025,7 @@ before. Runs not named were not made.
    * - ``selftest_modes_full`` 1 and 2
      - Pass, 1,512 frames each.
    * - ``selftest_modes_pairs`` 1
-     - Pass, 256 of 256 pairs in the 16 mode runs of ``make test``.
+     - Pass, 256 of 256 pairs in the 16 mode runs.
    * - ``top_modes`` 1 to 6, 8 to 11, 13 and 14
      - Pass. From 112,648 to 679,758 cycles a run.
    * - ``top_modes`` 7 and 12
@@ -1199,30 +1199,99 @@ Corner cases
 Cover points
 ------------
 
-The tests count these with cover properties in their testbench tops, labelled
-``c_plan_``, and the coverage report lists any that stay at zero. Two groups
-are collected so far: the nine PB size, rate and ROBO combinations in
-``nks_tx_bits_tb_top``, and the decoder's early stop, iteration limit, backlog
-cap, deadline and FC taken ahead of a queued PB in ``nks_turbo_dec_tb_top``.
-The others are not collected yet.
+The tests count cover points with cover properties in their testbench tops,
+labelled ``c_plan_``. Only the coverage build counts them, because the
+simulator counts no coverage, and ``scripts/coverage.py`` prints each one with
+its count in the report of ``make coverage`` and ``make coverage-ci``. The
+report fails when a testbench source in the data declares a ``c_plan_`` label
+that the data does not hold.
 
-- PB size x rate x ROBO mode, all nine legal combinations.
-- Tone-map code 0 to 15 seen on a used carrier, reserved codes included.
-- Band 30 and 50 MHz, each with a notch mask that wraps a ROBO copy.
-- GI of 556, 743, 744, 756 and 4,712 samples, and a GI above 4,096 (prefix
-  wraps twice).
-- Used-carrier count of 128, odd, and above 1,088 with MINI-ROBO.
-- A final symbol with pad carriers, and one with none.
-- Underrun in the FC symbol and in a payload symbol.
-- FFT output with a saturation flag.
-- Window slip of the receiver, at least two in one frame.
-- Decoder: early stop, iteration limit reached, backlog cap, deadline, FC
-  taken ahead of queued PBs.
-- RX PB stream stalled until bodies are dropped, status FIFO full at FC parse.
-- Commit pending during TX sizing and during RX.
-- Each priority winning and losing a PRS slot, each BPC level.
-- Line timer free-running.
-- Reset while TX is on air and while RX is decoding.
+Three testbench tops carry them:
+
+- ``nks_tx_bits_tb_top``: the nine PB size, rate and ROBO combinations at the
+  encoder.
+- ``nks_turbo_dec_tb_top``: the decoder's early stop, iteration limit, backlog
+  cap, deadline and FC taken ahead of a queued PB.
+- ``nks_loopback_tb_top``: 81 points of the whole block, labelled
+  ``c_plan_top_``, in every loopback, channel, review, mode, error, access,
+  synchronizer and tone-map test.
+
+The loopback points are sampled at the ports of both stations and at the
+receive boundaries that the testbench already taps, and read no other signal
+of the design. A point is hit when either station hits it, except the reset
+points, which are counted per station. Register writes count at their
+``OKAY`` response and reads at their ``OKAY`` data beat. A transmission longer
+than one contention slot (14,336 cycles) is taken as a PPDU, because a PRS
+ends inside its slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Group
+     - Bins
+     - Sampled at
+   * - PB size x rate x ROBO mode
+     - the nine legal combinations
+     - a frame-info token of a data or beacon frame that passed and was
+       admitted
+   * - Band x GI
+     - 30 and 50 MHz, each with GI 556, 557 to 743, 744 to 755, 756, 757 to
+       4,096, 4,097 to 4,711 (prefix wraps twice) and 4,712
+     - a frame-info token that announces payload symbols
+   * - Iterations and early stop
+     - 1, 2, 3, 4, 5 to 8 and 9 to 16 iterations; a PB that passed under
+       early stop below the limit; a PB at the limit; a failed PB
+     - the decoder's done token of a payload PB, with the limit and
+       early-stop bit of the last ``RX_CFG`` write
+   * - PB status and frame records
+     - pass, fail, dropped and short status beats; an FC record admitted,
+       failed and missed; a refused frame-info token
+     - ``m_axis_rxpb``, ``m_axis_rxfc``, the frame-info token
+   * - Orphan payload
+     - ``ORPHAN_COUNT`` read non-zero
+     - register port
+   * - TX status
+     - sent, underrun, rejected and aborted results; response, collision and
+       late-cut bits
+     - the TX status records on ``m_axis_rxfc``
+   * - Access kind
+     - a CSMA data, TDMA, beacon and sound frame sent; a region-map data and
+       sound frame sent
+     - the TX status record, with the descriptor of the same tag
+   * - Priority resolution
+     - a CSMA win at each priority, read from the slots in which the station
+       sent a PRS or listened (``prs_slot``); a loss after listening in slot
+       0; a loss after both slots
+     - ``afe_tx_en`` of both stations and ``prs_slot``
+   * - Back-off
+     - BPC 0 to 3, a deferral counter above 0 and a kept count, each read
+       from ``BACKOFF_STATE``
+     - register port
+   * - SACK, abort and EIFS
+     - a SACK FC received; ``TX_ABORT`` written while the station contends; a
+       failed FC while a frame waits, followed by ``EIFS`` cycles without a
+       transmission
+     - frame-info token, register port, ``afe_tx_en``
+   * - Commits
+     - map and mask commits written while idle, while the station's own
+       frame is on air, and while the other station's frame is on air
+     - register port and ``afe_tx_en`` of both stations
+   * - Reset
+     - ``rst_n`` falling while the station sends and while the other station
+       sends, for A and for B; the first PPDU after such a reset
+     - ``rst_n`` and ``afe_tx_en``
+
+A deferral in a stay-out region has no point. The region schedule is held in
+the channel-access engine, and neither a port nor a tapped boundary shows
+when a stay-out region is in force, so the point cannot be sampled from what
+the testbench reads. ``make formal`` proves that nothing is sent in stay-out,
+and ``top_access_regions`` checks it on the block.
+
+The unit testbenches check the remaining items of the test plan at their own
+ports (tone-map codes, used-carrier counts, pad carriers, underruns in the FC
+and payload symbols, FFT saturation, window slips and the line timer's
+free-run), without cover points so far.
 
 Accuracy study
 --------------
@@ -1602,75 +1671,236 @@ side by side. The tests of the whole block start first, those listed in
 ``make test-NAME`` runs the runs of one test in turn, and ``make run-NAME.K``
 its Kth run alone.
 
-A test that sets ``NAME_CI_COUNT`` in its ``test.mk`` runs only its first that
-many runs in ``make test`` and ``make coverage``, to keep CI near half an
-hour. These loopback tests set it:
+CI set and regression
+~~~~~~~~~~~~~~~~~~~~~
+
+CI runs every run of every unit test and model self-test, and a set of the
+whole-block runs that exercises every feature and corner case of the
+specification once. The set is one block of lines in the ``Makefile``
+(``NAME_CI := K...``, or ``none``), one line a test. A test without a line
+runs all its runs in ``make test``, so a new test is in CI until a line
+moves some of its runs out. A line that names a run the test does not have
+stops the target, and a ``NAME_CI_COUNT`` left in a ``test.mk`` stops make.
+``make test FULL=1`` runs every run of every test, as ``make test-NAME``
+does for one test.
+
+``make regress`` runs everything that is not in CI as well: every run of every
+test, as ``make test FULL=1`` chooses them, the longer lists of the access
+tests (``make test-top_access_all``) in place of their own, and the tests
+kept out of ``make test``: ``top_modes_full`` (1,512 runs),
+``top_modes_sample``, ``top_modes_single``, ``top_modes_csma``,
+``top_mode_channels_all``, ``top_tonemap_long``, ``rx_sync_long`` and
+``selftest_modes_full``. It prints the counts and the longest runs as
+``make test`` does. ``top_modes_sample`` and runs 2 to 5 of
+``top_modes_single`` repeat runs of ``top_modes_full``, and are kept so that
+the regression holds every run that a test lists. The figure programs
+(``make study``, ``make sync-figures`` and the others of the README) print
+figures rather than a pass or fail and are not part of it.
+
+The whole-block runs of CI and the corner cases they hold:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 30 12 10 48
 
    * - Test
-     - Runs in ``make test``
-     - Runs in all
-   * - ``top_loopback_clean``
-     - 1
-     - 2
-   * - ``top_loopback_awgn``
-     - 1
-     - 2
-   * - ``top_loopback_reset``
-     - 1
-     - 2
-   * - ``top_tx``
-     - 1
-     - 5
-   * - ``top_tx_dac``
-     - 1
-     - 4
+     - CI runs
+     - All runs
+     - Why the other runs are in the regression only
+   * - ``top_reset``
+     - 1 to 3
+     - 3
+     -
    * - ``top_random_init``
      - 1
      - 2
-   * - ``top_mode_channels``
+     - Run 2 repeats run 1 on another seed. Run 1 is also the clean
+       loopback of ``top_loopback_clean``.
+   * - ``top_loopback_awgn``
+     - 1
+     - 2
+     - Run 2 repeats run 1 on another seed, with two frames.
+   * - ``top_loopback_reset``
+     - 1, 2
+     - 2
+     - Run 2 is the reset in the middle of a received frame.
+   * - ``top_channel_impairments``
+     - 1
+     - 2
+     - Run 1 holds the multipath taps, coloured noise, two interferers and
+       40 ppm with window slips. Run 2 repeats it on another seed.
+   * - ``top_modes``
+     - 2, 11, 13
+     - 14
+     - The three runs, with ``top_modes_corners`` 1 for the ROBO modes, hold
+       every level of every setting of the mode plan (PB size, rate, GI,
+       nine maps, band, three notch kinds). The 16 runs with
+       ``top_modes_top`` hold every pair.
+   * - ``top_modes_corners``
+     - 1, 2
+     - 2
+     - Run 1 has ROBO copies that wrap across notched carriers, run 2 a final
+       symbol padded with PN fill and one with no pad.
+   * - ``top_review_top_mode``
      - 1
      - 3
-   * - ``top_review_frames``
-     - 1
-     - 3
+     - Run 1 is the top mode on the 50 MHz band with the last-status latency
+       target. Run 2 adds impulses, run 3 is the 30 MHz band.
    * - ``top_review_sco``
-     - 1
+     - 2
      - 3
+     - Run 2 is at +150 ppm, the specification's limit. Run 1 (+40 ppm) is
+       like ``top_channel_impairments`` 1, and run 3 is at -150 ppm.
+   * - ``top_review_commits``
+     - 1, 2
+     - 3
+     - Run 1 rewrites a tone map while a frame uses it, run 2 commits a mask
+       around frames. Run 3 repeats run 2 with ``+band=1``.
    * - ``top_review_underrun``
      - 1
      - 2
-   * - ``top_errors_stalls``
+     - Run 2 repeats the underrun on another seed and stream pattern.
+   * - ``top_review_mask_detect``
      - 1
+     - 1
+     -
+   * - ``top_sync_tones``
      - 3
-   * - ``top_errors_impulse_records``
-     - 1
-     - 2
-   * - ``top_errors_commit_in_flight``
-     - 1
-     - 2
-   * - ``top_channel_impulses``
-     - 1
-     - 2
+     - 3
+     - Run 3 holds a steady tone off the carrier grid under a clock offset.
+       Runs 1 and 2 hold tones on and off the grid without one, and
+       ``top_channel_impairments`` 1 two interferers.
    * - ``top_sync_burst``
      - 1
      - 5
+     - Run 1 puts the burst over the SYNCP/SYNCM boundary, runs 2 to 5 in
+       each averaged SYNCP period.
+   * - ``top_tonemap``
+     - 1
+     - 1
+     -
+   * - ``top_access_regions``
+     - 1
+     - 1
+     -
    * - ``top_access_contention``
+     - 2
+     - 2 (4)
+     - Run 2 writes a deferral limit, so the loser keeps its count. Run 1
+       contends at priority 1, which ``top_access_prs_mask`` 2 signals.
+   * - ``top_access_mains``
+     - 1
+     - 1 (4)
+     -
+   * - ``top_access_prs_mask``
+     - 2
+     - 2
+     - Run 2 resolves priorities 1 and 0, and ``top_access_prs_sack`` 1
+       priorities 3 and 2 under a mask of the same kind.
+   * - ``top_access_prs_sack``
+     - 1
+     - 1
+     -
+   * - ``top_errors_refused``, ``top_errors_lost_round``,
+       ``top_errors_rejected``
+     - 1
+     - 1
+     -
+   * - ``top_errors_impulse_records``
      - 1
      - 2
-   * - ``top_review_commits``
-     - 2
-     - 3
-   * - ``top_tonemap_loading``
+     - Run 1 gives failed and dropped records, run 2 repeats the failures
+       with the host reading.
+   * - ``top_errors_commit_in_flight``
      - 1
-     - 3
+     - 2
+     - Run 1 commits a map under a received frame and gives short PBs. Run 2
+       commits a mask there, which ``top_review_commits`` 2 does around
+       frames.
 
-``make test FULL=1`` runs every run of every test, as ``make test-NAME``
-does for one test. CI runs ``make ci``, which runs ``make test`` without
-``FULL``, so the later runs of these tests are not part of CI.
+These whole-block tests are in the regression only:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Test
+     - Runs
+     - Reason
+   * - ``top_tx``, ``top_tx_dac``
+     - 5, 4
+     - Every loopback run compares A's DAC samples with the model, and the
+       mode runs of CI cover the ROBO modes, GIs, maps and masks of their
+       seeds.
+   * - ``top_loopback_clean``
+     - 2
+     - ``top_random_init`` 1 runs the same frames from random state.
+   * - ``top_review_frames``
+     - 3
+     - Frames of 1 to 20 PBs in sequence, as in ``top_loopback_awgn``.
+   * - ``top_channel_impulses``, ``top_channel_impulse_fail``
+     - 2, 1
+     - Impulses that break PBs, with their records and SACK bits, are in
+       ``top_errors_impulse_records`` 1, impulses in the preamble in
+       ``top_sync_burst`` 1.
+   * - ``top_modes_top``
+     - 2
+     - The top mode is in ``top_review_top_mode`` 1.
+   * - ``top_sustained``
+     - 2
+     - A 32-PB top-mode frame a run. The decoder's rate, backlog cap and
+       deadline are checked in CI by ``turbo_dec_throughput``,
+       ``turbo_dec_backlog`` and ``turbo_dec_deadline``, and the last-status
+       latency on the block by ``top_review_top_mode`` 1.
+   * - ``top_mode_channels``
+     - 3
+     - 32-PB top-mode frames, listed as failing at 150 ppm on the 50 MHz
+       band. Three taps and clock offsets are in CI through
+       ``top_channel_impairments`` 1 and ``top_review_sco`` 2.
+   * - ``top_review_tone``, ``top_review_tone_strong``
+     - 1, 1
+     - Tones on and off the grid are in ``top_sync_tones`` 3 and
+       ``top_channel_impairments`` 1.
+   * - ``top_review_mask_blocks``, ``top_review_mask_sparse``,
+       ``top_sync_tone_above``
+     - 1 each
+     - Listed as failing. Detection after mask commits is in
+       ``top_review_mask_detect`` 1, tones in ``top_sync_tones`` 3.
+   * - ``top_tonemap_race``
+     - 1
+     - The longest run of CI before (672 s). The races between region
+       reads, evaluations, clears and commits are checked in CI at the
+       estimator's ports by ``tonemap_race`` and ``tonemap_hazard``, and the
+       estimate on the block by ``top_tonemap`` 1.
+   * - ``top_tonemap_loading``
+     - 3
+     - Listed as failing (the loading target is missed). The estimate on the
+       block is in ``top_tonemap`` 1.
+   * - ``top_access_adjacent``
+     - 1 (2)
+     - Draws one slot apart. The back-off rules are in
+       ``top_access_contention`` 2.
+   * - ``top_errors_backpressure``
+     - 1
+     - Dropped records, their SACK bits and resending are in
+       ``top_errors_impulse_records`` 1.
+   * - ``top_errors_stalls``
+     - 3
+     - Stalled TX streams are checked at the host's ports by
+       ``host_streams`` and ``host_hold``, and an underrun on the block by
+       ``top_review_underrun`` 1.
+
+Of the corner cases of the specification, CI holds ROBO copies that wrap
+across notched carriers and a final symbol padded with PN fill
+(``top_modes_corners`` 1 and 2), a tone map rewritten while a frame uses it
+(``top_review_commits`` 1), an impulse over the SYNCP/SYNCM boundary
+(``top_sync_burst`` 1, ``rx_sync_impulse_boundary``) and a reset in the
+middle of a received frame (``top_loopback_reset`` 2). A tone map with a
+single loaded carrier is in CI at the mapper (``mapper_corner``) and in the
+model (``selftest_modes``), and on the block only in the regression
+(``top_modes_single``), whose runs take 2,000,000 to 3,700,000 cycles on air,
+20 to 35 minutes each. The invariants of the list above are asserted in every
+loopback run or proved by ``make formal``, both in CI.
 
 Tests whose top, file lists, harness, model flag and simulator flags are all
 the same share one build, named after the first of them. The other tests run
