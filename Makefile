@@ -479,9 +479,10 @@ regress:
 # on one core each, so they start with the tests at nice 5, which gives a proof
 # about a quarter of a test run's share of a core, and finish on the cores that
 # the last runs leave idle. Coverage runs at nice 10 on COVERAGE_CI_JOBS
-# slots, mostly in the same idle tail. The mutants come last because their
-# runs have wall-clock limits. Every stage runs, and the target fails if any
-# of them failed.
+# slots, mostly in the same idle tail, and goes on beside the mutants. The
+# mutants start after the tests and proofs because their runs have wall-clock
+# limits, which a coverage run at nice 10 barely slows. Every stage runs, and
+# the target fails if any of them failed.
 COVERAGE_CI_JOBS ?= 2
 
 ci:
@@ -496,9 +497,9 @@ ci:
 	  $(MAKE) --no-print-directory elab || status=1; \
 	  wait $$formal || status=1; \
 	  echo "formal:"; cat build/ci-formal.log; \
+	  $(MAKE) --no-print-directory mutants || status=1; \
 	  wait $$coverage || status=1; \
 	  echo "coverage:"; cat build/ci-coverage.log; \
-	  $(MAKE) --no-print-directory mutants || status=1; \
 	  exit $$status
 
 # -----------------------------------------------------------------------------

@@ -36,9 +36,10 @@ make ci
 
 `make ci` runs `make lint`, then `make test` and `make elab` with
 `make formal` and `make coverage-ci` beside them at a lower priority, then
-`make mutants`, and fails if any of them failed (see `doc/verification.rst`). `make test` prints one
-line per run and ends with a line giving the numbers of passed and failed
-runs, followed by its ten longest runs in seconds. Tests listed in
+`make mutants` while the coverage subset finishes, and fails if any of them
+failed (see `doc/verification.rst`). `make test` prints one line per run and
+ends with a line giving the numbers of passed and failed runs, its ten
+longest runs in seconds, and its run count and wall time. Tests listed in
 `dv/known_failing.txt` still run, and their failures are reported but do not
 fail the target.
 
