@@ -143,9 +143,12 @@ Accuracy, formal and mutants
 - ROBO copies and the 520-octet row tables are not proved, because a MINI-ROBO PB of 2,720 rows is past what the bounded proofs reach.
 - The decoder's read rotation is written inline, so it is checked in simulation only (``make test-interleave_dec_bind``).
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
-- Coverage: of the test plan's cover points (verification chapter) only the PB size, rate and ROBO combinations and the decoder's five cases are collected, in the unit testbenches, and none at the top level.
+- Coverage: 17 of the 81 whole-block cover points are not hit by the CI set's runs in ``make coverage``: GI 557 to 743, 744 to 755 and 4,097 to 4,711 on both bands, 9 to 16 iterations, a failed FC, orphan payload, the late cut, region-map data and sound frames, BPC 2 and 3, the EIFS hold-off after a failed FC, and a reset of A while it receives and of B while it sends, because no whole-block run of the CI set makes these cases (verification chapter, Coverage, where each has the unit test that checks it).
+- Coverage: a deferral in a stay-out region has no cover point, because the region schedule is not visible at a port or a tapped boundary.
 - Coverage: the RTL cover point ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out`` is never hit, because by the model's ROBO start rows no copy starts one row before the previous one.
 - Coverage: ``top_reset.3`` fails in the Verilator build, because Verilator sees no falling edge of ``rst_n`` at time 0 and the random flop values reach assertions at the first clock edge, so ``make coverage`` leaves it out.
-- Coverage: the published figures (99.2% of lines, 98.5% of branches) combine the unit tests with 14 of the 41 whole-block runs of ``make coverage``. A whole ``make coverage`` was not run.
-- CI: ``.ci/run`` took 48 min 38 s on the eight-core machine at commit ``c533a4d`` and passed, over the half-hour aim, because the top-level runs of ``make test`` (74 of its 435 runs) take most of the cores' time and the simulator could not be made faster (simulation speed, below). ``make test`` gave 427 passed and 8 failed runs, all listed in ``dv/known_failing.txt``; lint, elaboration, every proof, ``make coverage-ci`` (98.9 % of lines, 97.9 % of branches) and ``make mutants`` (35 killed, 6 survivors accounted for) passed.
+- Coverage: for want of time on the shared machine, ``make coverage`` ran in three parts with ``COVERAGE_DATA`` and was reported once over the three, not as one invocation.
+- CI: ``.ci/run`` took 48 min 38 s at commit ``c533a4d``, over the half-hour target. The CI set now keeps 32 of the 100 whole-block runs, which we estimate brings it to 25 to 30 minutes (verification chapter, CI), but ``.ci/run`` was not run on it.
+- Regression: six runs of ``top_modes_full`` on the map with one loaded carrier need more than the 14,400 s wall-clock limit of a run at the 1,750 cycles a second of eight busy cores, so they time out on a loaded machine. ``make regress`` was estimated (about 31 hours on eight cores), not run.
+- Regression: region-map frames reach the block only in ``top_tonemap_loading``, which is listed as failing and runs in the regression only, so CI checks them at the channel-access engine alone (``cae_region_map``).
 - Simulation speed: a whole-block run simulates about 2,100 to 2,400 cycles a second (``make run-top_loopback_clean.1``, verification chapter), and these runs take most of ``make test``. The time is the simulator's evaluation of every unit of both stations in every cycle, and neither the build options nor the local RTL changes we tried made a run measurably faster.

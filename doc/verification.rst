@@ -1942,10 +1942,11 @@ Coverage
 ~~~~~~~~
 
 ``make coverage`` builds the tests in Verilator with line and user coverage,
-because the simulator counts none, and runs them as ``make test`` does, the
-long loopback tests with their first ``NAME_CI_COUNT`` runs.
-``COVERAGE_TESTS`` narrows it to a list of tests, and ``COVERAGE_SKIP_RUNS``
-leaves out ``top_reset.3`` (below). ``make coverage-ci`` runs only the runs
+because the simulator counts none, and runs the runs that ``make test`` runs,
+so the whole-block tests with the runs of the CI set.
+``COVERAGE_TESTS`` narrows it to a list of tests, ``COVERAGE_SKIP_RUNS``
+leaves out ``top_reset.3`` (below), and ``COVERAGE_DATA`` gives the folder of
+the data files and report, so that two coverage targets can run at once. ``make coverage-ci`` runs only the runs
 listed in ``COVERAGE_CI_RUNS`` in the Makefile, and ``make ci`` runs it. Only
 the hits of passing runs are counted, and points that only failed runs reach
 count as uncovered. ``scripts/coverage.py`` prints the line and branch figures
@@ -2002,39 +2003,99 @@ shared machine one build of ``nks_top`` took 5 minutes of wall time against
 Runs are faster than in the simulator: ``top_tx.1`` took 44 s and
 ``top_loopback_clean.1`` 3.4 minutes.
 
-The figures below combine ``make coverage`` with ``COVERAGE_TESTS`` set to
-every test not on the whole block (281 runs, all passed), the two runs of
-``demapper_short``, and 14 runs of 13 whole-block tests run with ``make
-coverage-run-NAME.K`` on the same builds (``top_reset`` 1 and 2, and the
-first run of ``top_tx``, ``top_loopback_clean``, ``top_loopback_reset``,
-``top_random_init``, ``top_access_contention``, ``top_errors_backpressure``,
-``top_errors_stalls``, ``top_errors_rejected``, ``top_review_commits``,
-``top_review_underrun``, ``top_modes`` and ``top_sync_burst``), on the RTL of
-commit ``8ab6cac``. The listed failure ``top_access_regions.1`` and
-``top_reset.3`` ran too, and only their points count. The other 25 runs of
-the whole block that ``make coverage`` runs were not run for these figures.
+The figures below are one whole ``make coverage``, on the RTL of commit
+``aabe08a`` with the loopback testbench of commit ``50a25b9``. It ran in
+three parts on one tree, each with one run at a time and at most two parts at
+once, at nice 10 on the shared machine at load averages of 11 to 25: the 334
+runs of the tests not on the whole block (``COVERAGE_TESTS``, 57 minutes),
+and the 31 whole-block runs of the CI set in two halves (``COVERAGE_DATA`` of their own,
+61 and 42 minutes). The report was then made once over the data of all three
+with ``scripts/coverage.py`` and every build of those tests, as the target
+makes it. Of the 365 runs, 361 passed and 4 failed, all listed in
+``dv/known_failing.txt`` (``chest_periods`` 2, both runs of
+``rx_sync_tone_sco`` and ``rx_sync_lost_fc``), and only the passing runs'
+points count. ``top_reset.3`` is left out (below).
 
-============  ===============  ================
-Points        Covered          Share
-============  ===============  ================
-Line          1,422 of 1,433   99.2 %
-Branch        2,071 of 2,102   98.5 %
-Cover points  14 of 15         93 %
-============  ===============  ================
+=================================  ===============  ================
+Points                             Covered          Share
+=================================  ===============  ================
+Line                               1,490 of 1,498   99.5 %
+Branch                             2,161 of 2,190   98.7 %
+RTL cover points                   14 of 15         93 %
+Test plan, unit testbenches        14 of 14         100 %
+Test plan, whole block             64 of 81         79 %
+=================================  ===============  ================
 
-The test plan's cover points were added after these runs. Every run of the
-``turbo_dec_*`` and ``tx_bits_*`` tests, run again with them, hits all 14.
-139 points without a counter and the four waived points are left out. The
-cover point never hit is ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out``,
-the case of the waived branch above. The 31 branch and 11 line points still
-uncovered are in ``nks_cae_seq`` (8), ``nks_rx_sync_ctrl`` (6),
-``nks_rx_sync_average`` and ``nks_chest_walk`` (3 each), one or two in each of
-``nks_cae_backoff``, ``nks_cae_line``, ``nks_cae_medium``, ``nks_cae_region``,
-``nks_cae_size``, ``nks_chest_prep``, ``nks_host_maps``, ``nks_rx_sync_front``,
-``nks_rx_sync_probe``, ``nks_rx_sync_xcorr``, ``nks_top_tx_status``,
-``nks_robo_search``, and two branches of ``nks_turbo_dec_ctrl`` (two payload
-blocks full at once, and a natural half-iteration that waits for its buffer).
+143 points without a counter and the four waived points are left out. The
+RTL cover point never hit is ``c_snapshot_on_copy_end`` of
+``nks_tx_bits_out``, the case of the waived branch above. The 29 branch and
+8 line points still uncovered are in ``nks_cae_seq`` (1 line, 8 branches),
+``nks_rx_sync_ctrl`` (3 branches), ``nks_rx_sync_probe`` (2 lines, 1
+branch), ``nks_chest_walk`` (1 line, 2 branches), two in each of
+``nks_cae_backoff``, ``nks_cae_line``, ``nks_cae_size``, ``nks_chest_prep``,
+``nks_host_maps``, ``nks_top_tx_status`` and ``nks_turbo_dec_ctrl``, and one
+branch in each of ``nks_cae_medium``, ``nks_cae_region``,
+``nks_robo_search``, ``nks_rx_sync_average`` and ``nks_rx_sync_front``.
 ``python3 scripts/coverage.py --uncovered PREFIX`` lists them.
+
+The whole-block cover points by group, over the CI set's runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Group
+     - Hit
+     - Holes
+   * - PB size x rate x ROBO mode
+     - 9 of 9
+     -
+   * - Band x GI
+     - 8 of 14
+     - GI 557 to 743, 744 to 755 and 4,097 to 4,711 on both bands. The mode
+       plan's GIs are 556, 756, 1,500 and 4,712, and no other whole-block
+       test of the CI set sets one in those ranges. The shaper's tests
+       (``shaper_ppdu``) and the model self-tests run them.
+   * - Iterations and early stop
+     - 8 of 9
+     - 9 to 16 iterations. No run of the CI set raises the iteration limit
+       above the reset 8. ``top_sustained`` 2 (limit 16) is in the
+       regression.
+   * - PB status and frame records
+     - 7 of 8
+     - A failed FC. No run of the CI set gives one at the frame-info token.
+   * - Orphan payload
+     - 0 of 1
+     - No whole-block test makes payload without frame information.
+       ``demapper_orphan`` checks the drop and count at the demapper.
+   * - TX status
+     - 6 of 7
+     - The late cut (bit 20). No whole-block test stalls a symbol past its
+       start. ``shaper_late`` checks the cut at the shaper.
+   * - Access kind
+     - 4 of 6
+     - Region-map data and sound frames. Only ``top_tonemap_loading``, in
+       the regression, sends descriptors with bit 28 on the block.
+       ``cae_region_map`` checks them at the engine.
+   * - Priority resolution
+     - 6 of 6
+     -
+   * - Back-off
+     - 4 of 6
+     - BPC 2 and 3. No whole-block run collides or defers often enough.
+       ``cae_backoff`` checks every BPC level at the engine.
+   * - SACK, abort and EIFS
+     - 2 of 3
+     - The EIFS hold-off. No run of the CI set gives a failed FC while a
+       frame waits. ``top_errors_lost_round`` holds off for ``EIFS`` after
+       a preamble taken for a PRS, which no point counts.
+   * - Commits
+     - 6 of 6
+     -
+   * - Reset
+     - 4 of 6
+     - A reset while A receives and while B sends. ``top_loopback_reset``
+       resets A while it sends and B while it receives.
 
 ``make coverage-ci`` runs 49 runs of 19 builds, picked from the runs above
 for the most points a second of build and run time, with the first run of
@@ -2042,8 +2103,10 @@ for the most points a second of build and run time, with the first run of
 runs write under ``build/test``, where ``make test`` runs it at the same time.
 From an empty ``build/coverage`` with two slots, at a load average near 15 on
 the shared machine, it took 16.9 minutes of wall time and 19 minutes of process
-time on the RTL of commit ``d82ebef``, most of it in the builds. On the RTL of
-commit ``0d978e4`` it gives these figures:
+time on the RTL of commit ``d82ebef``, most of it in the builds. With the
+loopback testbench's cover points it reports the whole-block points of
+``top_random_init`` 1 per bin as well. It was not run again for this, and on
+the RTL of commit ``0d978e4`` it gave these figures:
 
 ============  ===============  ================
 Points        Covered          Share
@@ -2078,12 +2141,14 @@ machine, and runs ``make ci`` with ``TEST_JOBS`` and ``MUTANT_JOBS`` set to
 the number of cores and two compile jobs a build. ``make ci`` runs ``make
 lint``, then ``make test`` and ``make elab`` while ``make formal`` runs beside
 them at nice 5 and ``make coverage-ci`` at nice 10 on two slots
-(``COVERAGE_CI_JOBS``), then ``make mutants``. The proofs end with a few long bounded
+(``COVERAGE_CI_JOBS``), then ``make mutants`` while the coverage subset
+finishes. The proofs end with a few long bounded
 tasks on one core each. At nice 5 a proof gets about a quarter of a test
 run's share of a core, so the long tasks are well under way when the tests
 end and finish on the cores that the last runs leave idle, while the test runs
-keep most of their speed towards their wall-clock limit. The mutants come last
-because their runs have wall-clock limits too.
+keep most of their speed towards their wall-clock limit. The mutants start
+after the tests and proofs because their runs have wall-clock limits too, and
+the coverage runs at nice 10 beside them barely slow them.
 Every stage runs even when an earlier one failed, and the target fails if any
 of them failed. ``make ci`` takes the narrowing variables of its stages, for
 example ``TEST_ORDER``, ``FORMAL_UNITS``, ``FORMAL_CHECKS``, ``MUTANT_IDS``,
@@ -2144,14 +2209,267 @@ by one, not the whole of CI, with load averages of 8 to 24 on the machine:
   220 to 660 s of wall time, two at a time. The longest task of each job is the
   rate 1/2 check, which bounds ``make formal``.
 
-We expect ``make ci`` to take about 21 to 23 minutes where ``.ci/run`` took
-26: about half a minute from the shared builds and three to four minutes from
-the proofs running beside the tests. Alone, ``make formal`` takes about as
-long as ``formal/cae`` (5.3 minutes above) or its longest interleaver task (3
-to 4 minutes in the formal chapter's table), and beside the tests it costs
-only its share of the cores. That is an estimate from the figures above,
-and ``make ci`` was run whole only in a narrowed form (one lint top, two unit
-tests, the FIFO proofs and two mutant rows), which passed.
+The CI set (above) replaced the first ``NAME_CI_COUNT`` runs after that run.
+It keeps 32 of the 100 whole-block runs, where ``make test`` took 69 before
+it, and ``make test`` now runs 398 runs in all.
+We did not run ``.ci/run`` on it, so its time is an estimate, made as
+follows.
+
+- The 29 loopback runs of the CI set simulate 16.8 million cycles together,
+  as their result lines print them in ``make coverage`` (table below), and
+  the three ``top_reset`` runs take a second each. The
+  40 runs that left CI hold about 19 million cycles, from the cycles this
+  chapter gives for them or for other runs of their test, and the three that
+  came in (``top_loopback_reset`` 2, ``top_review_sco`` 2 and
+  ``top_access_contention`` 2) about 1.9 million.
+- In the CI run at ``c533a4d`` the simulator ran ``top_tonemap.1`` (890,442
+  cycles) in 527 s and ``top_modes_corners.1`` (890,344) in 494 s, about
+  1,700 to 1,800 cycles a second with every core busy. At 1,750 cycles a
+  second the net 17.3 million cycles that left CI took about 9,900 s of core
+  time, some 20 minutes of the eight cores, and the CI set needs about
+  9,600 s.
+- In that run ``make coverage-ci`` ended last, after 2,540 s at nice 10,
+  because the test runs held the cores, and the mutants waited for it.
+  Alone from an empty build folder it took 16.9 minutes on two slots
+  (Coverage, above). The mutants now start while it finishes.
+
+From these we expect ``make test`` to end 15 to 20 minutes into ``make
+ci``, bounded by its share of the cores and not by its longest run
+(``top_tonemap.1``, about 9 minutes under that load), ``make coverage-ci``
+a few minutes later, and ``make ci`` after 25 to 30 minutes with the
+mutants. That meets the half-hour target only narrowly, and a run of
+``.ci/run`` decides it. If it does not, the next runs to move into the
+regression are ``top_review_commits`` 2, ``top_loopback_reset`` 1 and
+``top_access_mains`` 1, whose features other runs of the set hold in part.
+On two cores, the core time of the run at ``c533a4d`` (at most 8 x 2,918 s)
+less the 9,900 s that left CI, with the simulator at the 2,200 cycles a
+second of a run alone, gives about 90 to 110 minutes, inside the 120-minute
+limit but not by much.
+
+We timed one run of the set in the simulator: ``make run-top_loopback_reset.1``
+took 683 s at nice 10 on the shared machine at a load average near 20 (834
+cycles a second), against 130 s for the same run in the coverage build at a
+lower load. The coverage build's times below are therefore only a ranking.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Run (CI set)
+     - Cycles
+     - Coverage build (s)
+     - Simulator at 1,750 a second (s)
+   * - ``top_loopback_reset.2``
+     - 980,062
+     - 246
+     - 560
+   * - ``top_review_mask_detect.1``
+     - 899,166
+     - 245
+     - 514
+   * - ``top_tonemap.1``
+     - 890,442
+     - 374
+     - 509
+   * - ``top_modes_corners.1``
+     - 890,367
+     - 311
+     - 509
+   * - ``top_errors_commit_in_flight.1``
+     - 841,054
+     - 184
+     - 481
+   * - ``top_errors_refused.1``
+     - 762,554
+     - 131
+     - 436
+   * - ``top_errors_impulse_records.1``
+     - 702,302
+     - 282
+     - 401
+   * - ``top_modes.11``
+     - 680,035
+     - 243
+     - 389
+   * - ``top_access_regions.1``
+     - 608,671
+     - 148
+     - 348
+   * - ``top_review_underrun.1``
+     - 605,281
+     - 175
+     - 346
+   * - ``top_modes.13``
+     - 603,682
+     - 195
+     - 345
+   * - ``top_access_mains.1``
+     - 603,585
+     - 183
+     - 345
+   * - ``top_modes.2``
+     - 602,471
+     - 229
+     - 344
+   * - ``top_channel_impairments.1``
+     - 586,910
+     - 101
+     - 335
+   * - ``top_loopback_awgn.1``
+     - 585,309
+     - 108
+     - 334
+   * - ``top_loopback_reset.1``
+     - 569,422
+     - 130
+     - 325
+   * - ``top_sync_tones.3``
+     - 565,822
+     - 96
+     - 323
+   * - ``top_errors_lost_round.1``
+     - 537,530
+     - 124
+     - 307
+   * - ``top_review_commits.2``
+     - 527,708
+     - 202
+     - 302
+   * - ``top_access_prs_sack.1``
+     - 512,033
+     - 94
+     - 293
+   * - ``top_access_contention.2``
+     - 502,919
+     - 123
+     - 287
+   * - ``top_review_commits.1``
+     - 488,286
+     - 168
+     - 279
+   * - ``top_review_sco.2``
+     - 456,286
+     - 130
+     - 261
+   * - ``top_random_init.1``
+     - 371,805
+     - 112
+     - 212
+   * - ``top_review_top_mode.1``
+     - 363,357
+     - 85
+     - 208
+   * - ``top_access_prs_mask.2``
+     - 348,009
+     - 100
+     - 199
+   * - ``top_errors_rejected.1``
+     - 305,900
+     - 97
+     - 175
+   * - ``top_sync_burst.1``
+     - 251,965
+     - 89
+     - 144
+   * - ``top_modes_corners.2``
+     - 204,248
+     - 67
+     - 117
+
+Regression time
+~~~~~~~~~~~~~~~
+
+``make regress`` runs 2,062 runs. We estimate its time from the cycles of each
+group, at 1,750 cycles a second on eight busy cores (the speed of the CI run
+at ``c533a4d``, above) and at 2,200 on two (a run alone, Simulation speed,
+below). Nothing of it was run for this estimate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 14 18 18
+
+   * - Group
+     - Runs
+     - Million cycles
+     - Core-hours at 1,750 a second
+     - Core-hours at 2,200 a second
+   * - ``top_modes_full``, map with one loaded carrier
+     - 144
+     - 1,144
+     - 182
+     - 144
+   * - ``top_modes_full``, other maps and ROBO
+     - 1,368
+     - 319
+     - 51
+     - 40
+   * - ``top_modes_sample``
+     - 48
+     - 13
+     - 2.0
+     - 1.6
+   * - ``top_modes_single``
+     - 5
+     - 14
+     - 2.3
+     - 1.8
+   * - ``top_modes_csma``
+     - 2
+     - 3.3
+     - 0.5
+     - 0.4
+   * - ``top_mode_channels_all``
+     - 18
+     - 7.2
+     - 1.1
+     - 0.9
+   * - ``top_tonemap_long``
+     - 1
+     - 1.0
+     - 0.2
+     - 0.1
+   * - Whole-block runs of ``make test FULL=1`` with the longer access lists
+     - 106
+     - 51
+     - 8.1
+     - 6.5
+   * - ``rx_sync_long``, the unit and model runs, builds
+     - 370
+     - 
+     - 3.3
+     - 3.3
+   * - Total
+     - 2,062
+     - 1,553
+     - 250
+     - 199
+
+The cycles of ``top_modes_full`` and ``top_modes_sample`` are the plan's own
+air time (``planned_samples`` in ``dv/top/mode_plan.h``) plus 150,000 cycles
+a run for the set-up, map writes and records, which is what the sample's
+measured runs (171,911 to 603,758 cycles) show against their planned air
+time (59,488 to 399,024). ``top_modes_single`` takes the measured cycles of
+runs 1 to 3 and the planned air time of runs 4 and 5 plus 100,000, and
+``top_modes_csma`` and ``top_tonemap_long`` their measured cycles. A run of
+``top_mode_channels_all`` is taken as 400,000 cycles, the 363,357 of the
+32-PB top-mode frame of ``top_review_top_mode`` 1. The whole-block runs of
+``make test FULL=1`` take the measured cycles of the CI set, and for the
+other runs the cycles this chapter gives, or those of another run of the
+same test. The last row takes ``rx_sync_long`` as two runs of 76 million
+cycles at the 19,000 cycles a second that ``rx_sync_frames`` ran in the
+coverage build (about 2.2 hours together), the 334 unit runs at the 1,161 s
+they took in ``make coverage``, ``selftest_modes_full`` at 1,512 frames from
+the 2 s that ``make run-selftest_modes.1`` took for 48 (about 2 minutes),
+and about 45 builds at a minute each.
+
+On eight cores the regression takes about 31 hours, bounded by its
+core time. Its longest run, the ``top_modes_full`` run with 24,491,888 cycles
+on air, takes 3.9 hours at 1,750 cycles a second, and six runs of the map with
+one loaded carrier pass the 14,400 s wall-clock limit that
+``dv/unit/top_modes/test.mk`` gives ``top_modes_full`` at that speed, so on a
+loaded machine they time out and fail. On two cores it takes about
+100 hours (about four days). Three quarters of the time is the 144 runs
+of ``top_modes_full`` on the map with one loaded carrier.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~
