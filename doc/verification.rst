@@ -1950,8 +1950,9 @@ the data files and report, so that two coverage targets can run at once. ``make 
 listed in ``COVERAGE_CI_RUNS`` in the Makefile, and ``make ci`` runs it. Only
 the hits of passing runs are counted, and points that only failed runs reach
 count as uncovered. ``scripts/coverage.py`` prints the line and branch figures
-per RTL file and in total against the 90 % target, the cover points never
-hit, and what is left out of the figures with the reason for each:
+per RTL file and in total against the 90 % target, every test-plan cover
+point with its count (Cover points, above), the cover points never hit, and
+what is left out of the figures with the reason for each:
 
 - ``rtl/common/sim/``, the simulation models of the platform's memory macros,
   which the netlist replaces.
@@ -1979,8 +1980,9 @@ The report fails, and with it the target, when a data file cannot be read or
 holds a line that is neither its header nor a point, when a source of the
 design has no points and is not listed, when a listed source has points, when
 a waiver's text is not found on exactly one line or its point was hit, when a
-passing run left no data file, when a build's C++ holds no points, or when a
-point without a counter was hit. A failed run of a test that is not listed in
+passing run left no data file, when a build's C++ holds no points, when a
+point without a counter was hit, or when a testbench source in the data
+declares a ``c_plan_`` point that the data does not hold. A failed run of a test that is not listed in
 ``dv/known_failing.txt`` fails the target too. A figure under 90 % is printed
 as missed and does not fail it.
 
@@ -2105,22 +2107,25 @@ From an empty ``build/coverage`` with two slots, at a load average near 15 on
 the shared machine, it took 16.9 minutes of wall time and 19 minutes of process
 time on the RTL of commit ``d82ebef``, most of it in the builds. With the
 loopback testbench's cover points it reports the whole-block points of
-``top_random_init`` 1 per bin as well. It was not run again for this, and on
-the RTL of commit ``0d978e4`` it gave these figures:
+``top_random_init`` 1 per bin as well. On the RTL of commit ``aabe08a``, with
+the builds of ``make coverage`` above already made, it took 166 s on two
+slots, passed 49 of 49 runs and gave these figures:
 
-============  ===============  ================
-Points        Covered          Share
-============  ===============  ================
-Line          1,429 of 1,441   99.2 %
-Branch        2,069 of 2,106   98.2 %
-Cover points  13 of 15         87 %
-Test plan     13 of 14         93 %
-============  ===============  ================
+=================================  ===============  ================
+Points                             Covered          Share
+=================================  ===============  ================
+Line                               1,481 of 1,498   98.9 %
+Branch                             2,145 of 2,190   97.9 %
+RTL cover points                   13 of 15         87 %
+Test plan, unit testbenches        13 of 14         93 %
+Test plan, whole block             12 of 81         15 %
+=================================  ===============  ================
 
-The test plan's cover point missed in this subset is the decoder's backlog
+The test plan's unit point missed in this subset is the decoder's backlog
 cap, which ``turbo_dec_backlog`` reaches in ``make coverage``, and the RTL
 cover point ``c_restart`` of ``nks_robo_search`` is reached only outside the
-subset. ``make ci`` with the subset beside the tests took 39 min 52 s in all (CI, below).
+subset. The whole-block points come from the one whole-block run of the
+subset, and ``make coverage`` gives the figures of the CI set.
 
 Proofs
 ~~~~~~

@@ -223,7 +223,7 @@ is an estimate at the slow corner before layout.
 | Tone-map loading: PB error rate of data frames on B's estimate, every region | at most 10^-2 | met at eight symbols an average through the models, 1,536 PBs a region on three seeds: region 1 with impulses 10 failed (0.65%, 6 of 512 on the first seed alone), quiet regions 0 to 1; missed in region 1 at four symbols (12 of 512, 2.3%) and two (45 of 512, 8.8%). Missed at the top level, four symbols an average, one frame of 8 PBs a region a run: region 1 lost 3 of 8 PBs in runs 1 and 3 and none in run 2, region 0 none in each | `make model-tonemap-loading`, `make test-top_tonemap_loading` |
 | Tone-map loading of the region with impulses | lower than every quiet region | 9,020 against 10,757 to 10,792 coded bits a symbol, mean of 48 estimates a region at eight symbols through the models; 8,423 to 8,978 against 11,040 to 11,079 in the three runs at the top level | `make model-tonemap-loading`, `make test-top_tonemap_loading` |
 | Tone-map estimator synthesis at 2,500 ps | met | met by 33 ps, 8,895 cells, 1,293 registers, 64 register files, 18,857 um² (estimate before layout); after layout setup +54.1 / +426.0 ps, hold +49.3 / +10.3 ps, 0 violations | `make synth TOP=nks_tonemap`, `make pnr TOP=nks_tonemap` |
-| Line and branch coverage | 90% each | 99.5% lines, 98.7% branches over one whole `make coverage` (334 unit runs and the 31 whole-block runs of the CI set) on the RTL of commit `aabe08a`, with 64 of the 81 whole-block cover points hit; 98.9% / 97.9% in the CI subset at commit `c533a4d` (exclusions, holes and their reasons in `doc/verification.rst`) | `make coverage`, `make coverage-ci` |
+| Line and branch coverage | 90% each | 99.5% lines, 98.7% branches over one whole `make coverage` (334 unit runs and the 31 whole-block runs of the CI set) on the RTL of commit `aabe08a`, with 64 of the 81 whole-block cover points hit; 98.9% / 97.9% in the CI subset on the same RTL (exclusions, holes and their reasons in `doc/verification.rst`) | `make coverage`, `make coverage-ci` |
 
 The whole block is past 40,000 cells, so its units are laid out one by one
 from one configuration and SDC (`syn/`). The
