@@ -1861,8 +1861,11 @@ These whole-block tests are in the regression only:
      - 1, 1
      - Tones on and off the grid are in ``top_sync_tones`` 3 and
        ``top_channel_impairments`` 1.
-   * - ``top_review_mask_blocks``, ``top_review_mask_sparse``,
-       ``top_sync_tone_above``
+   * - ``top_review_mask_blocks``
+     - 1
+     - ``top_review_mask_detect`` with another pair of masks. Detection
+       after mask commits is in ``top_review_mask_detect`` 1.
+   * - ``top_review_mask_sparse``, ``top_sync_tone_above``
      - 1 each
      - Listed as failing. Detection after mask commits is in
        ``top_review_mask_detect`` 1, tones in ``top_sync_tones`` 3.
@@ -2216,7 +2219,7 @@ by one, not the whole of CI, with load averages of 8 to 24 on the machine:
 
 The CI set (above) replaced the first ``NAME_CI_COUNT`` runs after that run.
 It keeps 32 of the 100 whole-block runs, where ``make test`` took 69 before
-it, and ``make test`` now runs 398 runs in all.
+it, and ``make test`` now runs 411 runs in all.
 We did not run ``.ci/run`` on it, so its time is an estimate, made as
 follows.
 
