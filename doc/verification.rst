@@ -1695,7 +1695,8 @@ kept out of ``make test``: ``top_modes_full`` (1,512 runs),
 ``top_modes_single`` repeat runs of ``top_modes_full``, and are kept so that
 the regression holds every run that a test lists. The figure programs
 (``make study``, ``make sync-figures`` and the others of the README) print
-figures rather than a pass or fail and are not part of it.
+figures rather than a pass or fail, and ``make gls`` needs the synthesized
+netlists, so neither is part of it.
 
 The whole-block runs of CI and the corner cases they hold:
 
