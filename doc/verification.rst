@@ -1222,7 +1222,9 @@ of the design. A point is hit when either station hits it, except the reset
 points, which are counted per station. Register writes count at their
 ``OKAY`` response and reads at their ``OKAY`` data beat. A transmission longer
 than one contention slot (14,336 cycles) is taken as a PPDU, because a PRS
-ends inside its slot.
+ends inside its slot. Verilator counts a cover property inside a generate
+loop once for all its instances, so each bin is a labelled property of its
+own, and crosses are written out bin by bin.
 
 .. list-table::
    :header-rows: 1

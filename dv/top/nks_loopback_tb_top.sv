@@ -662,7 +662,9 @@ module nks_loopback_tb_top #(
     end
   end
 
-  // One point a bin, over both stations unless the bin names one
+  // One point a bin, over both stations unless the bin names one. The coverage
+  // build counts a cover property in a generate loop once for all its
+  // instances, so every bin has a labelled property of its own.
   c_plan_top_pb136_rate_1_2 : cover property (@(posedge clk) |cover_pb136_rate_1_2);
   c_plan_top_pb136_rate_16_21 : cover property (@(posedge clk) |cover_pb136_rate_16_21);
   c_plan_top_pb136_rate_8_9 : cover property (@(posedge clk) |cover_pb136_rate_8_9);
