@@ -2239,6 +2239,12 @@ follows.
   second the net 17.3 million cycles that left CI took about 9,900 s of core
   time, some 20 minutes of the eight cores, and the CI set needs about
   9,600 s.
+- The 379 runs of ``make test`` that are not on the whole block, with their
+  builds, took 977 s with ``TEST_JOBS=2`` at nice 10 on the shared machine
+  (``make test`` with ``TEST_ORDER`` set to those tests, on the RTL of commit
+  ``52feb81``): 374 passed, and the 5 that failed are listed. The longest
+  was ``cae_backoff.1`` (37 s), so they fill the cores around the long runs
+  and take about 2,000 s of core time.
 - In that run ``make coverage-ci`` ended last, after 2,540 s at nice 10,
   because the test runs held the cores, and the mutants waited for it.
   Alone from an empty build folder it took 16.9 minutes on two slots
