@@ -178,6 +178,7 @@ class Synchronizer {
   bool window_complete(long start, long n) const;
   int y(long k) const;
   bool strong() const;
+  int64_t correlation(long m) const;  // X[m] of the current search
 
   SyncConfig config_;
   std::vector<int32_t> x_;
@@ -213,6 +214,7 @@ class Synchronizer {
   bool probe_passed_ = false;
   long peak_ = 0;
   int64_t peak_value_ = 0;
+  bool peak_done_ = false;
   int weak_ = 0;  // successive weak aligned samples
   bool boundary_found_ = false;
   bool boundary_failed_ = false;
