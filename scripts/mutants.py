@@ -3,6 +3,10 @@
 
   mutants.py draw --count 30 --seed N [--under rtl/x]   adds rows to the table (lines drawn with shuf)
   mutants.py run [--ids 1,2] [--jobs N] applies each row to a copy of the tree and runs its tests
+  mutants.py equiv [--ids 1,2]          runs the proofs of formal/mutants for the rows that name one
+
+A test in the tests column is NAME for every run of the test (make test-NAME)
+or NAME.K for its Kth run alone (make run-NAME.K).
 """
 
 import argparse
@@ -110,6 +114,8 @@ def op_swap_mux(text):
             depth -= 1
         elif char == "?" and question is None:
             question, level = index, depth
+        elif char == ":" and ":" in text[index - 1: index + 2: 2]:
+            continue  # package scope, as in nks_pkg::NAME
         elif char == ":" and question is not None and depth == level:
             colon = index
             break
@@ -193,8 +199,25 @@ def list_tests():
     return tests
 
 
+# The top's own modules run first in a unit bench: the arbiter and router in
+# the shared-FFT bench, the frame-in-flight and sound-region modules in the
+# host bench and the first also in its own, and the TX status module in its
+# own. Then they run in the whole block, whose runs named here drive the TX
+# status records, the commit hold while a frame is received and the sound
+# symbols of the tone-map estimator.
+TOP_MODULE_TESTS = {
+    "nks_top_fft_arb": ["top_fft", "top_tx.1"],
+    "nks_top_fft_route": ["top_fft", "top_tx.1"],
+    "nks_top_rx_flight": ["host_flight", "top_rx_flight", "top_errors_commit_in_flight.1"],
+    "nks_top_tx_status": ["top_tx_status", "top_tx.1", "top_access_regions.1"],
+    "nks_top_sound_region": ["host_tme", "top_tonemap.1"],
+}
+
+
 def tests_for(path, tests):
     module = Path(path).stem
+    if module in TOP_MODULE_TESTS:
+        return TOP_MODULE_TESTS[module]
     unit_list = f"rtl/{Path(path).parent.name}/{Path(path).parent.name}.f"
     by_top = [name for name, top, _ in tests if top == module]
     if by_top:
@@ -335,8 +358,9 @@ def run_one(row):
     if not row["tests"]:
         return row, "no test", ""
     for test in row["tests"].split():
+        target = f"run-{test}" if "." in test else f"test-{test}"
         try:
-            result = subprocess.run(["make", "--no-print-directory", f"test-{test}"], cwd=tree,
+            result = subprocess.run(["make", "--no-print-directory", target], cwd=tree,
                                     capture_output=True, text=True, timeout=RUN_TIMEOUT,
                                     env=dict(os.environ, STOP_AT_FAIL="1"))
         except subprocess.TimeoutExpired:
@@ -396,19 +420,34 @@ def run(ids, jobs):
 # EQUIVALENCE
 # -----------------------------------------------------------------------------
 # A survivor whose waiver column begins "equivalent" is proved equal to the
-# product by the equivalence checker, with formal/mutants/m<id>.eqy. The job
+# product with formal/mutants/m<id>.eqy (the equivalence checker) or
+# formal/mutants/m<id>.sby (a miter of both copies, by k-induction). The job
 # reads the product file from gold/ and the mutated copy from gate/, plus the
-# packages it names, which are copied beside it.
+# packages it names, which are copied beside it. For a miter the module of the
+# mutated copy is renamed with the suffix _mutant, so both copies elaborate
+# side by side. A reason that begins "proved" names a property of the product
+# alone, which some rows prove with a job here and others in make formal.
+def equiv_job(row):
+    for suffix in (".eqy", ".sby"):
+        job = ROOT / "formal" / "mutants" / f"m{row['id']}{suffix}"
+        if job.exists():
+            return job
+    return None
+
+
 def equiv(ids):
-    rows = [row for row in read_table() if row.get("waiver", "").startswith("equivalent")]
+    # A row whose reason begins "proved" may also have a job here, which then
+    # reads only the product copy
+    rows = [row for row in read_table() if row.get("waiver", "").startswith("equivalent") or
+            (row.get("waiver", "").startswith("proved") and equiv_job(row) is not None)]
     if ids:
         rows = [row for row in rows if row["id"] in ids]
     status = 0
     for row in rows:
-        job = ROOT / "formal" / "mutants" / f"m{row['id']}.eqy"
+        job = equiv_job(row)
         work = WORK / "equiv" / f"m{row['id']}"
-        if not job.exists():
-            print(f"FAIL mutant {row['id']}: {job.relative_to(ROOT)} is missing")
+        if job is None:
+            print(f"FAIL mutant {row['id']}: formal/mutants/m{row['id']}.eqy or .sby is missing")
             status = 1
             continue
         shutil.rmtree(work, ignore_errors=True)
@@ -416,6 +455,7 @@ def equiv(ids):
             (work / side).mkdir(parents=True)
             shutil.copy2(ROOT / row["file"], work / side / Path(row["file"]).name)
         for name in re.findall(r"(\S+_pkg\.sv)", job.read_text()):
+            name = Path(name).name
             source = next(iter(sorted((ROOT / "rtl").rglob(name))), None)
             if source is None:
                 print(f"FAIL mutant {row['id']}: package {name} not found")
@@ -432,13 +472,24 @@ def equiv(ids):
                 continue
             indent = re.match(r"\s*", lines[index]).group(0)
             lines[index] = indent + row["new"] + "\n"
-            gate.write_text("".join(lines))
+            text = "".join(lines)
+            if job.suffix == ".sby":
+                module = Path(row["file"]).stem
+                text, renamed = re.subn(rf"^module\s+{module}\b", f"module {module}_mutant", text, count=1,
+                                        flags=re.MULTILINE)
+                if not renamed:
+                    print(f"FAIL mutant {row['id']}: module {module} not found")
+                    status = 1
+                    continue
+            gate.write_text(text)
             shutil.copy2(job, work / job.name)
-            result = subprocess.run(["eqy", "-f", job.name], cwd=work, capture_output=True, text=True,
+            command = ["eqy", "-f", job.name] if job.suffix == ".eqy" else ["sby", "-f", job.name]
+            result = subprocess.run(command, cwd=work, capture_output=True, text=True,
                                     env=dict(os.environ, TMPDIR="/tmp"))
-            (work / "eqy.log").write_text(result.stdout + result.stderr)
+            (work / "proof.log").write_text(result.stdout + result.stderr)
             proved = result.returncode == 0 and "DONE (PASS" in result.stdout
-            print(f"{'PASS' if proved else 'FAIL'} mutant {row['id']} equivalence, see {work.relative_to(ROOT)}/eqy.log")
+            kind = "equivalence" if row["waiver"].startswith("equivalent") else "proof"
+            print(f"{'PASS' if proved else 'FAIL'} mutant {row['id']} {kind}, see {work.relative_to(ROOT)}/proof.log")
             status |= 0 if proved else 1
     if not rows:
         print("no mutant is marked equivalent")

@@ -13,7 +13,6 @@ top_tx_CPP   := dv/unit/top/top_tx_tb.cpp
 top_tx_MODEL := yes
 top_tx_RUNS  := "+seed=2" "+seed=4" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3" \
                 "+seed=1 +mapped=1" "+seed=2 +mapped=1 +verilator+rand+reset+2 +verilator+seed+2"
-top_tx_CI_COUNT := 1
 
 # The shared FFT, its arbiter and router under random traffic from both directions
 UNIT_TESTS += top_fft
@@ -32,3 +31,17 @@ top_registers_F     := rtl/common/common.f rtl/top/top.f
 top_registers_CPP   := dv/top/register_tests.cpp
 top_registers_FLAGS := -CFLAGS -I$(CURDIR)/sw
 top_registers_RUNS  := "+seed=1" "+seed=2 +settle=2000"
+
+# TX status records with late cuts, backpressure and resets between records
+UNIT_TESTS += top_tx_status
+top_tx_status_TOP  := nks_top_tx_status_tb_top
+top_tx_status_F    := rtl/common/common.f dv/unit/top/tx_status_tb.f
+top_tx_status_CPP  := dv/unit/top/top_tx_status_tb.cpp
+top_tx_status_RUNS := "+seed=1" "+seed=2" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3"
+
+# Frames in flight with drops, late tokens and resets between frames
+UNIT_TESTS += top_rx_flight
+top_rx_flight_TOP  := nks_top_rx_flight
+top_rx_flight_F    := rtl/common/common.f dv/unit/top/rx_flight_tb.f
+top_rx_flight_CPP  := dv/unit/top/top_rx_flight_tb.cpp
+top_rx_flight_RUNS := "+seed=1" "+seed=2" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3"

@@ -36,19 +36,21 @@ make ci
 
 `make ci` runs `make lint`, then `make test` and `make elab` with
 `make formal` and `make coverage-ci` beside them at a lower priority, then
-`make mutants`, and fails if any of them failed (see `doc/verification.rst`). `make test` prints one
-line per run and ends with a line giving the numbers of passed and failed
-runs, followed by its ten longest runs in seconds. Tests listed in
+`make mutants` while the coverage subset finishes, and fails if any of them
+failed (see `doc/verification.rst`). `make test` prints one line per run and
+ends with a line giving the numbers of passed and failed runs, its ten
+longest runs in seconds, and its run count and wall time. Tests listed in
 `dv/known_failing.txt` still run, and their failures are reported but do not
 fail the target.
 
-To keep CI near half an hour, `make test` runs only the first
-`NAME_CI_COUNT` runs of the longest loopback tests (for example 1 of the 5
-runs of `top_sync_burst`). The full list is in
-`doc/verification.rst`. `make test FULL=1` runs every run of every test, and
-`make test-NAME` every run of one test.
+To keep CI within half an hour, `make test` runs only the runs of the
+whole-block tests that the CI set in the `Makefile` lists, one line a test,
+chosen so that every feature and corner case of the specification is run
+once. The list and the reasons are in `doc/verification.rst`. `make test
+FULL=1` runs every run of every test, `make regress` adds the long tests kept
+out of `make test`, and `make test-NAME` runs every run of one test.
 
-Other targets are `make run-NAME.K` for one run, `make coverage`,
+Other targets are `make run-NAME.K` for one run, `make coverage`, `make coverage-ci`,
 `make synth TOP=unit`, `make equiv TOP=unit`, `make pnr TOP=unit`,
 `make equiv-routed TOP=unit`, `make synth-paths`, `make gls`, `make gls-rtl`,
 `make study`, `make study-chain`, `make sync-figures`, `make sync-impulse-clean`,
@@ -123,8 +125,9 @@ pairwise plan over PB size, rate, ROBO mode, GI, tone map, band and notches,
 and the whole product of those settings, comes back exact through the
 transmit model and the receive models (`make test-selftest_modes`,
 `make test-selftest_modes_full`). On the block the plan's 16 runs pass, and
-`make test` runs all 16, which hold every pair of settings
-(`make test-top_modes`, `top_modes_top`, `selftest_modes_pairs`). A PB that
+`make test FULL=1` runs all 16, which hold every pair of settings
+(`make test-top_modes`, `top_modes_top`, `selftest_modes_pairs`), while
+`make test` runs the three that hold every level of every setting. A PB that
 an impulse breaks gets the status record, body and SACK bit that the models
 give from the receiver's own LLRs (`make test-top_channel_impulse_fail`).
 When both stations queue a frame in one
@@ -228,7 +231,7 @@ is an estimate at the slow corner before layout.
 | Tone-map loading: PB error rate of data frames on B's estimate, every region | at most 10^-2 | met at eight symbols an average through the models, 1,536 PBs a region on three seeds: region 1 with impulses 10 failed (0.65%, 6 of 512 on the first seed alone), quiet regions 0 to 1; missed in region 1 at four symbols (12 of 512, 2.3%) and two (45 of 512, 8.8%). Missed at the top level, four symbols an average, one frame of 8 PBs a region a run: region 1 lost 3 of 8 PBs in runs 1 and 3 and none in run 2, region 0 none in each | `make model-tonemap-loading`, `make test-top_tonemap_loading` |
 | Tone-map loading of the region with impulses | lower than every quiet region | 9,020 against 10,757 to 10,792 coded bits a symbol, mean of 48 estimates a region at eight symbols through the models; 8,423 to 8,978 against 11,040 to 11,079 in the three runs at the top level | `make model-tonemap-loading`, `make test-top_tonemap_loading` |
 | Tone-map estimator synthesis at 2,500 ps | met | met by 23 ps, 9,807 cells, 1,304 registers, 64 register files in eight banks, 18,936 um² (estimate before layout); the layout, made before the store had banks, gave setup +54.1 / +426.0 ps, hold +49.3 / +10.3 ps, 0 violations | `make synth TOP=nks_tonemap`, `make pnr TOP=nks_tonemap` |
-| Line and branch coverage | 90% each | 99.2% lines, 98.5% branches over the unit tests and 14 of the 41 whole-block runs; 98.9% / 97.9% in the CI subset at commit `c533a4d` (exclusions and their reasons in `doc/verification.rst`) | `make coverage`, `make coverage-ci` |
+| Line and branch coverage | 90% each | 99.5% lines, 98.7% branches over one whole `make coverage` (334 unit runs and the 31 whole-block runs of the CI set) on the RTL of commit `aabe08a`, with 64 of the 81 whole-block cover points hit; 98.9% / 97.9% in the CI subset on the same RTL (exclusions, holes and their reasons in `doc/verification.rst`) | `make coverage`, `make coverage-ci` |
 
 The whole block is past 40,000 cells, so its units are laid out one by one
 from one configuration and SDC (`syn/`). The
