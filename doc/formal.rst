@@ -1,12 +1,16 @@
 Formal proofs
 =============
 
-``make formal`` runs every proof of ``formal/``. This chapter describes the
-interleaver address generators (``make formal-interleave``) and the channel
-estimator's group count (``make formal-chest``). The channel-access engine's
-proofs (``make formal-cae``) are described in the channel-access chapter, and
-the proof of the synchronizer's first-sample flag (``make formal-rx_sync``) is
-described with row 45 of ``dv/mutants.tsv`` in the verification plan.
+``make formal`` runs the proofs of every unit in ``formal/`` and the FIFO
+proof in ``dv/formal/fifo``. This chapter describes the interleaver address
+generators (``make formal-interleave``) and the channel estimator's group
+count (``make formal-chest``). The channel-access engine's proofs (``make
+formal-cae``) are described in the channel-access chapter. The proof of the
+synchronizer's first-sample flag (``make formal-rx_sync``) and the
+equivalence proofs of mutant rows in ``formal/mutants`` (``make
+mutants-equiv``) are described in the verification plan. The FIFO proof
+(``dv/formal/fifo/fifo.sby``) has its checker ``nks_fifo_check``, which the
+``fifo_check_*`` tests also run in the simulator.
 
 Interleaver address generators
 ------------------------------
