@@ -706,6 +706,11 @@ last word. Word 0 says what the record is.
      - [19]
      - A response was expected and none came (collision)
    * - TX status
+     - 0
+     - [20]
+     - The PPDU was cut short at a symbol that was not ready in time
+       (symbol chapter)
+   * - TX status
      - 1
      - [31:0]
      - PB results from the SACK, bit i for PB i, 1 means received. 0 when
