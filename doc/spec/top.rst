@@ -308,6 +308,12 @@ Target                            What it checks
                                   ``dac_data``, against the model
 ``make test-top_fft``             the shared FFT, arbiter and router under
                                   random traffic from both directions
+``make test-top_rx_flight``       ``nks_top_rx_flight`` alone, with random
+                                  preamble blocks, tokens, drops and frame
+                                  ends and resets between frames
+``make test-top_tx_status``       ``nks_top_tx_status`` alone, every record
+                                  word and the late-cut bit under random
+                                  backpressure and resets
 ``make test-top_loopback_clean``  two stations over an ideal channel, each
                                   frame exact at the DAC, in the receiver's
                                   FC record and PB packets, and in the
