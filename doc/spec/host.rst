@@ -95,13 +95,10 @@ because the demapper reports their end as well.
 
 At the top level ``nks_top_rx_flight`` raises ``rx_in_flight`` in the cycle
 in which the last sample of a preamble block enters the FFT and holds it
-until the frame ends: at its frame-info token when the FC failed or
-announced no payload, and otherwise at the demapper's ``frame_done``. Every
-preamble block is followed by an FC block and so by a frame-info token. The
-demapper may still finish one frame while the next one's FC is on its way,
-so the module counts up to two open frames. The channel estimator reads the
-mask and map for the FC symbol long after the preamble block, so a commit
-can no longer come between the two.
+until the frame ends, at its frame-info token, the synchronizer's drop or the
+demapper's ``frame_done`` (top-level chapter). The channel estimator reads
+the mask and map for the FC symbol long after the preamble block, so a commit
+cannot come between the two.
 
 Register port
 -------------
