@@ -465,7 +465,8 @@ flight. A transmit frame is in flight from the moment the channel-access
 engine sizes it until its last sample has left ``dac_data``. A receive frame is
 in flight from the detection of its preamble (the synchronizer hands the
 preamble block to the FFT) until its last payload symbol has been demapped,
-its FC has failed, or its FC has announced no payload. A frame therefore
+its FC has failed, its FC has announced no payload, or the receiver has
+dropped it because its frame information did not come in time. A frame therefore
 never sees a map, mask or band change, and the channel estimator reads the
 mask and map of the FC symbol under the same commit as the rest of the frame.
 
