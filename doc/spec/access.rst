@@ -44,6 +44,9 @@ Signal                               From         Use
 ``acc_eff``, ``acc_table_*``         timing       access table captured for this period
 ``tm_in_region``, ``tm_index``       timing       tone-map region in force
 ``tm_map``, ``tm_left``              timing       its map and cycles to its end
+``line_locked``, ``line_free``       timing       line timer state for ``STATUS``
+``line_lost``, ``line_period``       timing       free-run pulse, and the period in force
+``queue_count``, ``head_desc``       head         descriptors queued, and the head descriptor
 ``head_valid``, ``head_aborted``     head         a descriptor waits, and was aborted
 ``head_bad``, ``head_tag``           head         the descriptor is invalid, and its tag
 ``head_kind``, ``head_link``         head         region kind and link the frame needs
@@ -548,13 +551,14 @@ Test                What it runs
 Running ``make coverage-NAME`` for every ``cae_*`` test and
 ``scripts/coverage.py`` over their data gives 94.7% of the lines and 92.0% of
 the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
-from its idle and default arms). ``make synth TOP=nks_cae`` gives
-13,884 cells and meets 400 MHz at the slow corner by the synthesis estimate
-with 4 ps to spare. The layout figures are in the physical design chapter
-(``make pnr TOP=nks_cae``). The layout predates the owed SACK of a lost round,
-the abort in back-off and the line timer's period window, and its routed
-netlist is equivalent to the RTL it was laid out from
-(``make equiv-routed TOP=nks_cae``).
+from its idle and default arms). The coverage figure predates the split into
+``nks_cae_timing`` and ``nks_cae_head``. ``make synth TOP=nks_cae`` gives
+13,884 cells, 2,485 of them registers, and meets 400 MHz at the slow corner by
+the synthesis estimate with 4 ps to spare, on the split RTL. The layout figures
+are in the physical design chapter (``make pnr TOP=nks_cae``). The layout
+predates the owed SACK of a lost round, the abort in back-off, the line
+timer's period window and the split, and its routed netlist is equivalent to
+the RTL it was laid out from (``make equiv-routed TOP=nks_cae``).
 
 Proofs
 ~~~~~~
@@ -577,9 +581,9 @@ The ``prove`` task is a k-induction of depth 16 with the basecase checked to
 the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
 frame start, a SACK start, a PRS and a lost priority round. An undecided
-task fails the target. With the owed SACK of a lost round and the abort in
-back-off in, both tasks passed (the induction in 62 s, and the cover task
-reached its last point at step 34 after 3 minutes and 19 s on the shared
+task fails the target. On the engine split into ``nks_cae_timing`` and
+``nks_cae_head``, both tasks pass (the induction in 62 s, and the cover task
+reaches its last point at step 34 after 3 minutes and 48 s on the shared
 machine).
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
