@@ -58,6 +58,10 @@
 #define NKS_VERSION_VALUE       0x00000100u
 #define NKS_VERSION_MAJOR(v)    (((v) >> 8) & 0xFFu)
 #define NKS_VERSION_MINOR(v)    ((v) & 0xFFu)
+#define NKS_TX_QUEUE_COUNT(v)   ((v) & 0x3Fu)
+#define NKS_TX_QUEUE_HEAD(v)    (((v) >> 8) & 0xFFu)
+#define NKS_MASK_INFO_USED(v)   ((v) & 0x7FFu)
+#define NKS_MASK_INFO_BAND(v)   (((v) >> 16) & 0x1u)
 #define NKS_TM_STAGE_WORDS      256u
 #define NKS_MASK_STAGE_WORDS    64u
 #define NKS_NUM_MAPS            16u
@@ -160,6 +164,8 @@
 #define NKS_TME_CMD_SET(kind, regions) (((uint32_t)(kind) & 0x1u) | (((uint32_t)(regions) & 0xFFu) << 8))
 #define NKS_TME_BUSY            (1u << 0)
 #define NKS_TME_READ_PENDING    (1u << 1)
+#define NKS_TME_CMD_BUSY        (1u << 31)
+#define NKS_TME_READ_REQ_PENDING (1u << 31)
 #define NKS_TME_FULL(v, r)      (((v) >> (8 + (r))) & 0x1u)
 #define NKS_TME_EVALUATED(v, r) (((v) >> (16 + (r))) & 0x1u)
 #define NKS_TME_READ_SET(r, g)  (((uint32_t)(r) & 0x7u) | (((uint32_t)(g) & 0x1FFu) << 16))
@@ -232,6 +238,7 @@
 #define NKS_REC_TX_RESULT(v)    (((v) >> 16) & 0x3u)
 #define NKS_REC_TX_ACKED        (1u << 18)
 #define NKS_REC_TX_COLLIDED     (1u << 19)
+#define NKS_REC_TX_LATE_CUT     (1u << 20)
 #define NKS_TX_SENT             0u
 #define NKS_TX_UNDERRUN         1u
 #define NKS_TX_REJECTED         2u
