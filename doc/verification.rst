@@ -2253,7 +2253,7 @@ Test plan, whole block             64 of 81         79 %
 RTL cover point never hit is ``c_snapshot_on_copy_end`` of
 ``nks_tx_bits_out``, the case of the waived branch above. The 29 branch and
 8 line points still uncovered are in ``nks_cae_seq`` (1 line, 8 branches),
-``nks_rx_sync_ctrl`` (3 branches), ``nks_rx_sync_probe`` (2 lines, 1
+``nks_rx_sync_ctrl`` (the control module before its split, 3 branches), ``nks_rx_sync_probe`` (2 lines, 1
 branch), ``nks_chest_walk`` (1 line, 2 branches), two in each of
 ``nks_cae_backoff``, ``nks_cae_line``, ``nks_cae_size``, ``nks_chest_prep``,
 ``nks_host_maps``, ``nks_top_tx_status`` and ``nks_turbo_dec_ctrl``, and one
