@@ -77,7 +77,7 @@ Host interface
 - The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 - ``mask_swap`` still depends without a register on ``tx_in_flight``, ``rx_in_flight``, ``period_built`` and ``shaper_idle`` (one gate level), because the swap must come in the cycle in which the commit sees them low, and a registered swap would need the engine and the receive side to announce sizing and detection one cycle ahead.
 - ``syncp_level`` holds the staged mask's offset from the end of the commit's walk (``W+4101``), not from ``period_build`` (``W+1``), because the walk counts the carriers. The synchronizer loads it only at ``mask_swap``, which waits for the period build to end at ``W+4615``.
-- The carrier read of the estimator (``tme_rd_req``) leaves the host from one register with a fan-out of two, but ``make synth-paths`` times it at -594.5 ps into ``nks_tonemap_store``, whose read-address mux drives one net to 64 accumulator macros and ``s1_addr``. Only the store can register or replicate that net.
+- Mask commits of two stations are not lined up. A commit pending at a receiver when a frame that asks for a SACK ends takes effect in the ``RIFS`` gap, so the SACK goes out under the new mask and the sender counts a collision (design review DR-23). No test makes it, and the interface chapter asks the host to commit while the medium is quiet.
 
 Tone-map estimator
 ------------------
