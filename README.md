@@ -8,6 +8,9 @@ hardware channel access. The host sees AXI4-Lite registers and four
 AXI4-Stream ports, and the analog front end a 100 MSa/s sample interface with a
 tick, a gain word and two enables.
 
+This is release 1.0 of the block. Its read-only `VERSION` register (0x0044)
+reads 0x100.
+
 ```
  s_axis_txfc ─► nks_host ─► nks_cae ─(frame token)─► nks_tx_bits ─► nks_mapper ─► nks_fft ─► nks_shaper ─► dac_data
  s_axis_txpb ─► nks_host ─────────────────────────────┘    ▲                          (IFFT)     ▲ preamble, PRS
@@ -74,6 +77,18 @@ specification alone.
   reports it in `STATUS.PREAMBLE_READY`. A transmit symbol that comes late
   ends the PPDU and sets bit 20 of the frame's TX status.
 - Shared FFT/IFFT, checked against NumPy and bit for bit against the model.
+- Notch masks that keep the frame timing. The host refuses a mask commit that
+  leaves fewer than 128 used carriers, 18 kept SYNCP carriers (`SYNCP_MIN`)
+  or 16 usable probe carriers (`PROBE_FLOOR`), and computes for every
+  accepted mask the offset `D` by which the receiver lowers its AGC target,
+  so that a preamble weaker than its payload does not push the FC into the
+  impulse threshold (`make test-host_limits`). The synchronizer takes the
+  frame timing from the largest correlation over one SYNCP period from
+  detection, and further while it is still rising, so a detection on a
+  correlation sidelobe of a masked reference is timed on the true peak
+  (`make test-rx_sync_sidelobe`, `make test-rx_sync_level`). Every masked
+  run of the mode product keeps its frame through the models
+  (`make model-mask-sidelobes`).
 - Receive synchronizer, which detects and times the preamble by
   cross-correlation with the SYNCP period and leaves SYNCP periods hit by an
   impulse out of the preamble average. A tone up to the SYNCP's power no
@@ -191,14 +206,15 @@ them:
   receives nothing of that frame, and holds off for `EIFS` only
   (`make test-top_errors_lost_round` passes with an `EIFS` longer than the
   frame).
-- Under a mask that leaves fewer than 16 usable probe carriers, such as five
-  kept pairs of SYNCP carriers, no PRS is reported, although the interface
-  allows such a mask.
+- Accepted masks that keep SYNCP carriers in short runs at a regular pitch
+  have correlation sidelobes above half the peak, and through the models
+  24 of 848 of their frames are lost without noise (`make sync-mask-edges`).
+- Mask commits of two stations are not lined up, so a commit that lands
+  between a received frame and its SACK sends the SACK under the new mask.
 
 ## Not built yet
 
 - MPDU bursts. The channel-access engine sends single frames.
-- Layout of the whole block. Each unit is laid out alone.
 
 ## Measured results
 
