@@ -137,7 +137,8 @@ Fields not listed read as 0 and ignore writes.
      - ``ID``
      - RO
      - 0x4E4B5301
-     - Block identifier and revision
+     - Block identifier (``NKS`` in ASCII, then 0x01). The release is in
+       ``VERSION``.
    * - 0x0004
      - ``CTRL``
      - RW
@@ -180,8 +181,7 @@ Fields not listed read as 0 and ignore writes.
      - RW
      - 756
      - [12:0] guard interval in samples of the FC symbol and of ROBO
-       payload symbols. Values below the specification's minimum GI or
-       above 4,712 get ``SLVERR``.
+       payload symbols. Values below 556 or above 4,712 get ``SLVERR``.
    * - 0x0020
      - ``TX_ABORT``
      - WO
@@ -465,7 +465,8 @@ flight. A transmit frame is in flight from the moment the channel-access
 engine sizes it until its last sample has left ``dac_data``. A receive frame is
 in flight from the detection of its preamble (the synchronizer hands the
 preamble block to the FFT) until its last payload symbol has been demapped,
-its FC has failed, or its FC has announced no payload. A frame therefore
+its FC has failed, its FC has announced no payload, or the receiver has
+dropped it because its frame information did not come in time. A frame therefore
 never sees a map, mask or band change, and the channel estimator reads the
 mask and map of the FC symbol under the same commit as the rest of the frame.
 
@@ -705,6 +706,11 @@ last word. Word 0 says what the record is.
      - 0
      - [19]
      - A response was expected and none came (collision)
+   * - TX status
+     - 0
+     - [20]
+     - The PPDU was cut short at a symbol that was not ready in time
+       (symbol chapter)
    * - TX status
      - 1
      - [31:0]
