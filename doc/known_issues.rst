@@ -29,10 +29,12 @@ Receive synchronizer
 - PRS probe and mask swap: ``rx_sync_prs_mask`` swaps the mask only before the priority slots and ``top_access_prs_mask`` commits it only at setup, so the rule that the probe takes the kept set active after the write of ``y[nd+512]`` is not tested with a swap near that sample, where the unit relies on the correlator's latency of 10 cycles (asserted).
 - PRS probe on a tone: a tone off the SYNCP grid passes the probe alone in about 71% of probe blocks under the reset mask and 58% at 36 usable carriers (``make sync-prs-figures``), because its leakage into the SYNCP bins has a linear phase that the second difference removes. Only detection, which a tone cannot make strong, keeps a tone from the probe, and a tone plus an impulse that make a detection in a listening slot were not tried.
 - Impulse threshold: a burst is marked only at 13.8 dB above the AGC target over 16 samples (receive chapter), so weaker bursts, such as most of those of ``top_channel_impulses``, reach the decoder unerased, because a lower threshold erased clean symbols on the 50 MHz band.
+- Impulses over a masked preamble: the impulse threshold stays fixed while the preamble sits ``D`` levels lower, so at ``D`` = 6 (9 dB) an impulse up to about 9 dB above what a reset-mask preamble would flag enters the detection sums, the boundary test and the average (design review DR-27). Not run.
 - Impulse false marks: ``make sync-impulse-clean`` erased none of 20,000 clean top-mode windows, with the highest 16-sample power 2.7 dB below the threshold, but a rate below one in 20,000 windows was not measured, and only the top mode, the ideal channel and three taps were run.
 - Impulse-clean frames under the edge masks: ``make sync-impulse-clean`` exits with an error, because under the block of 18 SYNCP carriers at the high end of the band 7 of its 100 top-mode frames over the ideal channel are not found (4 on the 30 MHz band, 3 on the 50 MHz band), while none of the 8,620 windows of the frames found under the four masks is erased. The cause was not traced.
 - PRS deadline: a detection later than about 1,100 samples into the slot, or an FFT grant later than 300 cycles, reports the PRS after its slot (``make test-rx_sync_prs``, receive chapter).
-- Timing estimate: the boundary follows the strongest tap, so a channel whose strongest path comes late moves ``F`` as late (``make test-rx_sync_frames``). Not measured over a sweep of channels.
+- Timing estimate: the peak search takes the strongest path, so a channel whose strongest path comes late moves ``F`` as late (``make test-rx_sync_frames``). By the design review's case (DR-25), an earlier path 3 dB weaker and 200 samples ahead at GI 556 leaves about 15 dB of interference in the top mode's window. Not run, and not measured over a sweep of channels.
+- Narrow masks and clock offset: under an accepted mask that keeps only SYNCP carriers 136 to 153, the main lobe of ``X`` crosses zero 0.9 samples from its peak, so by the review's calculation (DR-26) the integer ``np`` can drift onto a negative sample within seven periods at 150 ppm and the boundary comes a period early. ``rx_sync_level`` runs 2 and 4 use that mask without an offset and pass; it was not run with one.
 - Status latency: the last bin of a frame at GI 556 leaves the FFT about 7,000 cycles after its last sample, against 4,250 in the architecture's last-PB budget (``make test-rx_sync_sco``, receive chapter). Not measured at the top level.
 - Longest frame: in the +150 ppm run of ``make test-rx_sync_long`` the clock-offset estimate is 1.9% low, which the estimator's timing loop must take up, and no test runs the estimator over a frame that long. Both runs pass on the interpolator's RTL at commit ``e60ddd1``, every one of the 4,097 blocks equal to the model's (76.3 million cycles, 2,845 and 2,890 s on the loaded machine), and the target stays outside ``make test`` for that length. The estimate is not refined from the estimator's tracked slope, because with the true offset forced into the model chain's synchronizer the 150 ppm cases did not change.
 - Window interpolation, top mode on the 50 MHz band at 150 ppm: missed after the second attempt. The 8-tap complex interpolator turns the mirrors of the carriers next to half the sample rate the wrong way, and their leak leaves carriers 1,536 to 1,983 at -30 dB against -40 dB without an offset, so 28 of 32 PBs pass at either offset in the model chain with a channel exact up to carrier 2,047 (``make model-top-mode-sco``, receive chapter). An exact real interpolator at the same positions passes 32 of 32 within 5 iterations at a reach of 128 samples and within 3 at 1,000, so meeting the target takes a real interpolator of hundreds of taps, which was not built. Fits that also hold the mirrors, with 8 to 24 taps, gained a few dB at most above carrier 1,535.
