@@ -137,7 +137,8 @@ Fields not listed read as 0 and ignore writes.
      - ``ID``
      - RO
      - 0x4E4B5301
-     - Block identifier and revision
+     - Block identifier (``NKS`` in ASCII, then 0x01). The release is in
+       ``VERSION``.
    * - 0x0004
      - ``CTRL``
      - RW
@@ -180,8 +181,7 @@ Fields not listed read as 0 and ignore writes.
      - RW
      - 756
      - [12:0] guard interval in samples of the FC symbol and of ROBO
-       payload symbols. Values below the specification's minimum GI or
-       above 4,712 get ``SLVERR``.
+       payload symbols. Values below 556 or above 4,712 get ``SLVERR``.
    * - 0x0020
      - ``TX_ABORT``
      - WO
@@ -465,7 +465,8 @@ flight. A transmit frame is in flight from the moment the channel-access
 engine sizes it until its last sample has left ``dac_data``. A receive frame is
 in flight from the detection of its preamble (the synchronizer hands the
 preamble block to the FFT) until its last payload symbol has been demapped,
-its FC has failed, or its FC has announced no payload. A frame therefore
+its FC has failed, its FC has announced no payload, or the receiver has
+dropped it because its frame information did not come in time. A frame therefore
 never sees a map, mask or band change, and the channel estimator reads the
 mask and map of the FC symbol under the same commit as the rest of the frame.
 
@@ -495,7 +496,10 @@ A commit is refused, and nothing changes, when:
 - a map commit has a code rate of 3 or a GI outside the limits of
   ``ROBO_GI``.
 
-A refused commit sets ``TM_COMMIT[30]`` and ``IRQ_STATUS[4]``.
+A refused commit sets ``TM_COMMIT[30]`` and ``IRQ_STATUS[4]``. A refused mask
+commit stays pending until the preamble period of the refused mask has been
+built, because the build reads the staged mask, so staging writes get
+``SLVERR`` until then.
 
 The SYNCP carriers are carriers ``8m`` for ``m`` = 10 to 153, and a SYNCP
 carrier is kept when the staged mask does not notch it (every one lies inside
@@ -508,6 +512,12 @@ notches a larger share of the SYNCP carriers than of the payload carriers
 makes the payload louder than the preamble. The receiver lowers its gain
 target by that excess for the committed mask (receive chapter), which assumes
 that both stations have committed the same mask.
+
+Nothing lines up the commits of two stations. A frame is received only
+when both stations hold the same committed mask, so the host must commit a
+new mask on every station while the medium is quiet, with no frame that
+asks for a SACK on air. A frame sent under another mask fails its PBs (or
+its FC) and is reported like any failed frame.
 
 While a commit is pending, writes to ``TM_STAGE``, ``TM_STAGE_CFG``,
 ``MASK_STAGE``, ``BAND_STAGE`` and ``TM_COMMIT`` get ``SLVERR`` and are not
@@ -696,6 +706,11 @@ last word. Word 0 says what the record is.
      - 0
      - [19]
      - A response was expected and none came (collision)
+   * - TX status
+     - 0
+     - [20]
+     - The PPDU was cut short at a symbol that was not ready in time
+       (symbol chapter)
    * - TX status
      - 1
      - [31:0]

@@ -23,16 +23,18 @@ Receive synchronizer
 - ``top_sync_tone_above``: under the 9.765625 MHz tone 10 dB above the SYNCP a frame fails by the weak rule when the tone's phase at the PPDU's first sample lies from 0.28 to 0.66 of a cycle, because the tone adds the same share to ``X`` at every aligned sample and the crossfade and SYNCM periods then read weak in a row (receive chapter, Correlator). Over two runs B received the 2 of 4 frames outside that range and A neither SACK, with both synchronizers equal to their models on every block, and the model finds 38 of 64 frames over 32 tone phases (``make sync-agc-figures``).
 - Clock-offset estimate under tones: the estimate is off by up to 16,400 (980 ppm) under an off-grid tone as strong as the SYNCP and is then read as 0, so at 150 ppm ``make test-rx_sync_tone_sco`` fails with ``q`` 0 against 2,517, and errors under the 200 ppm limit (up to 3,886 at -10 dB, and 15% of the offset under an on-grid tone at 0 dB) reach the windows (``make sync-sco-study``, receive chapter). No rule of the chapter's form held 10 ppm in the study. Per-carrier phase turns held it without noise, but need a transform of every averaged period that the unit does not have, and no rule holds 10 ppm at 10 dB SNR.
 - Preambles under a tone and a clock offset: ``make sync-sco-study`` found no frame, or ``F`` more than 16 samples off, in 97 of 7,740 preambles of the synchronizer model, 94 of them at a clock offset. Under an on-grid tone as strong as the SYNCP at 150 ppm either way 31 of 288 were lost, and in ten such losses from a rerun with other seeds the detection was followed by a 3 dB gain step and no frame. The cause was not found, and no unit or top-level test but ``rx_sync_tone_sco`` combines a tone with a clock offset.
-- Correlation reference: ``make test-rx_sync_xcorr`` and ``make test-rx_sync_reference`` write and swap the reference only in the idle time before the first PPDU. At the top level the ``top_review_mask_*`` tests commit masks on both stations while idle and compare both synchronizers with a model whose reference follows each commit, but no run commits while a frame is close, where that model swaps some samples after the unit, when the host reads the commit done.
-- ``top_review_mask_sparse``: with 10 of the 144 SYNCP carriers kept the preamble carries 11.6 dB less power, so the gain set on it makes B's synchronizer and its model erase the FC symbol as an impulse, and the frame is lost. The interface chapter refuses only a mask that leaves fewer than 128 used carriers.
+- Correlation reference: ``make test-rx_sync_xcorr`` and ``make test-rx_sync_reference`` write and swap the reference only in the idle time before the first PPDU. At the top level the ``top_review_mask_*`` tests commit masks while idle and swap the model's reference when the host reads the commit done, some samples after the unit. Only ``top_errors_mask_swap`` swaps B's model at the unit's own sample, with commits in a preamble, an FC and a payload, and only on one mask.
 - ``rx_sync_lost_fc``: with a burst after the frozen gain in every averaged period the first frame is lost for impulses, but the search that restarts within that frame's FC symbol establishes a frame there (detected at sample 13,041, ``M`` = 1), in the model and in the unit alike, so the next PPDU is not the only frame received. It was seen at this one seed and was not studied further.
-- PRS under a mask: the probe counts only the second differences whose three SYNCP carriers the committed mask keeps and needs at least ``PROBE_FLOOR`` (16) of them, so a mask that leaves fewer, such as the five kept pairs of ``top_review_mask_sparse``, reports no PRS and its station never loses a priority round, although the interface chapter allows such a mask (receive chapter, ``make sync-prs-figures``).
+- Layout of ``nks_rx_sync``: the figures of ``nks_rx_sync`` in the physical design chapter come from the layout on the RTL of commit ``b90a7a4``, before the peak search that opens ``PEAK_LEAD`` samples before detection and runs on past its peak. ``make synth TOP=nks_rx_sync`` meets 2,500 ps with it (5 ps to spare, 57,100 cells, receive chapter), but the unit was not laid out again.
 - PRS probe and mask swap: ``rx_sync_prs_mask`` swaps the mask only before the priority slots and ``top_access_prs_mask`` commits it only at setup, so the rule that the probe takes the kept set active after the write of ``y[nd+512]`` is not tested with a swap near that sample, where the unit relies on the correlator's latency of 10 cycles (asserted).
 - PRS probe on a tone: a tone off the SYNCP grid passes the probe alone in about 71% of probe blocks under the reset mask and 58% at 36 usable carriers (``make sync-prs-figures``), because its leakage into the SYNCP bins has a linear phase that the second difference removes. Only detection, which a tone cannot make strong, keeps a tone from the probe, and a tone plus an impulse that make a detection in a listening slot were not tried.
 - Impulse threshold: a burst is marked only at 13.8 dB above the AGC target over 16 samples (receive chapter), so weaker bursts, such as most of those of ``top_channel_impulses``, reach the decoder unerased, because a lower threshold erased clean symbols on the 50 MHz band.
+- Impulses over a masked preamble: the impulse threshold stays fixed while the preamble sits ``D`` levels lower, so at ``D`` = 6 (9 dB) an impulse up to about 9 dB above what a reset-mask preamble would flag enters the detection sums, the boundary test and the average (design review DR-27). Not run.
 - Impulse false marks: ``make sync-impulse-clean`` erased none of 20,000 clean top-mode windows, with the highest 16-sample power 2.7 dB below the threshold, but a rate below one in 20,000 windows was not measured, and only the top mode, the ideal channel and three taps were run.
+- Impulse-clean frames under the edge masks: ``make sync-impulse-clean`` exits with an error, because under the block of 18 SYNCP carriers at the high end of the band 7 of its 100 top-mode frames over the ideal channel are not found (4 on the 30 MHz band, 3 on the 50 MHz band), while none of the 8,620 windows of the frames found under the four masks is erased. The cause was not traced.
 - PRS deadline: a detection later than about 1,100 samples into the slot, or an FFT grant later than 300 cycles, reports the PRS after its slot (``make test-rx_sync_prs``, receive chapter).
-- Timing estimate: the boundary follows the strongest tap, so a channel whose strongest path comes late moves ``F`` as late (``make test-rx_sync_frames``). Not measured over a sweep of channels.
+- Timing estimate: the peak search takes the strongest path, so a channel whose strongest path comes late moves ``F`` as late (``make test-rx_sync_frames``). By the design review's case (DR-25), an earlier path 3 dB weaker and 200 samples ahead at GI 556 leaves about 15 dB of interference in the top mode's window. Not run, and not measured over a sweep of channels.
+- Narrow masks and clock offset: under an accepted mask that keeps only SYNCP carriers 136 to 153, the main lobe of ``X`` crosses zero 0.9 samples from its peak, so by the review's calculation (DR-26) the integer ``np`` can drift onto a negative sample within seven periods at 150 ppm and the boundary comes a period early. ``rx_sync_level`` runs 2 and 4 use that mask without an offset and pass; it was not run with one.
 - Status latency: the last bin of a frame at GI 556 leaves the FFT about 7,000 cycles after its last sample, against 4,250 in the architecture's last-PB budget (``make test-rx_sync_sco``, receive chapter). Not measured at the top level.
 - Longest frame: in the +150 ppm run of ``make test-rx_sync_long`` the clock-offset estimate is 1.9% low, which the estimator's timing loop must take up, and no test runs the estimator over a frame that long. Both runs pass on the interpolator's RTL at commit ``e60ddd1``, every one of the 4,097 blocks equal to the model's (76.3 million cycles, 2,845 and 2,890 s on the loaded machine), and the target stays outside ``make test`` for that length. The estimate is not refined from the estimator's tracked slope, because with the true offset forced into the model chain's synchronizer the 150 ppm cases did not change.
 - Window interpolation, top mode on the 50 MHz band at 150 ppm: missed after the second attempt. The 8-tap complex interpolator turns the mirrors of the carriers next to half the sample rate the wrong way, and their leak leaves carriers 1,536 to 1,983 at -30 dB against -40 dB without an offset, so 28 of 32 PBs pass at either offset in the model chain with a channel exact up to carrier 2,047 (``make model-top-mode-sco``, receive chapter). An exact real interpolator at the same positions passes 32 of 32 within 5 iterations at a reach of 128 samples and within 3 at 1,000, so meeting the target takes a real interpolator of hundreds of taps, which was not built. Fits that also hold the mirrors, with 8 to 24 taps, gained a few dB at most above carrier 1,535.
@@ -44,9 +46,9 @@ Receive synchronizer
 - A PRS outside a listening slot and a sound symbol's SYNCP carriers can each start a detection that then fails by the weak rule. The first was run once each in ``make test-top_loopback_clean`` and ``make test-top_loopback_awgn``, the second seen once in ``make test-rx_sync_impulse_mains``.
 - Model: ``SyncConfig::probe_samples`` holds for every PRS probe of a run, so the testbench grants every probe block after the same delay within a run.
 - Active-copy writes: a write to the active reference copy in the four cycles in which a sample's taps are read reaches only the taps read after it, where the model writes between samples. Only the reset build writes the active copy, before detection is allowed and with the signs the copy already holds after reset. Found by reasoning, not tested.
-- Missed detection at -7 dB: with ``PEAK_SPAN`` of one period ``make sync-figures`` misses 18 of 100 frames, against 1 of 100 with a span of 8 samples, because a detection at the preamble's second aligned sample takes the peak 511 samples later on the main lobe of the next aligned sample, whose ``X`` sums two whole periods, and the weak rule then fails the frame (receive chapter, Verification). A span of 504 gave 1 of 100 but lost 1 of the 2,016 frames of ``make model-mask-sidelobes``.
-- Peak on a sidelobe after a detection on the ramp: when detection fires at the preamble's first aligned sample, where ``X`` holds little more than the 12 dB weaker ramp, a positive sidelobe of the next aligned sample inside ``PEAK_SPAN`` can read larger, and the frame is timed on that sidelobe or fails by the weak rule (receive chapter, Sidelobes of a masked reference). No mask of the mode product showed it (``make model-mask-sidelobes``), but masks that the commit accepts with sidelobes above about a quarter of the peak's ``X`` do: ``make sync-mask-edges`` established 50 of 2,544 frames more than 24 samples off at every ``K`` from 18 to 74, and ``rx_sync_level_ramp`` times its first frame 42 samples early with the unit equal to the model.
-- Masked preamble sensitivity: a mask that keeps ``K`` SYNCP carriers loses ``10 log(144 / K)`` dB of detection against noise of a fixed density, and at ``K`` = 18 the model found 36 of 64 frames with noise 5 dB below the reset mask's SYNCP (``make sync-mask-edges``). The commit limit ``SYNCP_MIN`` (18) does not bound this loss.
+- ``rx_sync_level_ramp``: under four runs of six kept SYNCP carriers every 36 (``D`` = 4) the first frame is detected one sample before the preamble's first aligned sample, on the ramp, and a sidelobe of the next aligned sample at lag -42 (0.65 of the peak's ``X``) reads larger than every sample of the search's last ``PEAK_LEAD``, so the search does not run on to the peak and ``F`` is 42 samples early against the 24 allowed, with the unit equal to the model on every block (receive chapter, Sidelobes of a masked reference).
+- Accepted masks with regular sidelobes: over the accepted masks of ``make sync-mask-edges`` 24 of 848 frames were not found without noise, 3 of 848 at 10 dB below the masked SYNCP and 54 of 848 at noise 5 dB below the reset mask's SYNCP, and 51 of 2,544 were established more than 24 samples off. The 24 mask and band pairs that lost a frame without noise or at the masked SNR, 15 of them under runs of kept carriers at a regular pitch, span ``K`` = 18 to 74, so no ``SYNCP_MIN`` removes them, and the target exits with an error (receive chapter, Masks at the commit limits).
+- Masked preamble sensitivity: a mask that keeps ``K`` SYNCP carriers loses ``10 log(144 / K)`` dB of detection against noise of a fixed density, and at ``K`` = 18 the model found 45 of 64 frames with noise 5 dB below the reset mask's SYNCP (``make sync-mask-edges``). The commit limit ``SYNCP_MIN`` (18) does not bound this loss.
 - Area: the cross-correlation's sample ring is 6,156 flip-flops (1,795 um²), a quarter of the 7,013 um² that ``nks_rx_sync`` has outside its memories (``make synth TOP=nks_rx_sync``), because the platform's register files read too few bits a cycle for 128 taps.
 
 Channel estimator
@@ -75,11 +77,11 @@ Turbo decoder
 Host interface
 --------------
 
-- A commit inside a frame's preamble-to-FC window is run at the top level at one moment only, 2,000 samples after the preamble at the receiver's ADC, once as a map commit and once as a mask commit (``make test-top_errors_commit_in_flight``), and ``make test`` runs only the map commit.
+- A map commit inside a frame's preamble-to-FC window is run at the top level at one moment only, 2,000 samples after the preamble at the receiver's ADC (``make test-top_errors_commit_in_flight``). Mask commits at the receiver are run in a preamble before detection, in the FC symbol and in the payload (``make test-top_errors_mask_swap``), and ``make test`` runs only the preamble run of each.
 - The counters reach saturation in ``host_regs`` only from a value the testbench forces 16 below the limit.
 - ``mask_swap`` still depends without a register on ``tx_in_flight``, ``rx_in_flight``, ``period_built`` and ``shaper_idle`` (one gate level), because the swap must come in the cycle in which the commit sees them low, and a registered swap would need the engine and the receive side to announce sizing and detection one cycle ahead.
 - ``syncp_level`` holds the staged mask's offset from the end of the commit's walk (``W+4101``), not from ``period_build`` (``W+1``), because the walk counts the carriers. The synchronizer loads it only at ``mask_swap``, which waits for the period build to end at ``W+4615``.
-- The carrier read of the estimator (``tme_rd_req``) leaves the host from one register with a fan-out of two, but ``make synth-paths`` times it at -594.5 ps into ``nks_tonemap_store``, whose read-address mux drives one net to 64 accumulator macros and ``s1_addr``. Only the store can register or replicate that net.
+- Mask commits of two stations are not lined up. A commit pending at a receiver when a frame that asks for a SACK ends takes effect in the ``RIFS`` gap, so the SACK goes out under the new mask and the sender counts a collision (design review DR-23). No test makes it, and the interface chapter asks the host to commit while the medium is quiet.
 
 Tone-map estimator
 ------------------
@@ -91,9 +93,10 @@ Tone-map estimator
 - The estimator has no statistic of the symbols that bursts hit. A data frame that lies wholly under the bursts needs its load set by those symbols, which the power mean of a region's average gives only when most of the sound symbols are hit.
 - The PB error rate at the top level rests on one data frame of eight PBs a region a run, not on the 100 or more PBs a region that a rate of 10^-2 needs, because the two-station bench runs at about 1,100 to 1,700 cycles a second on the shared machine. The rate is measured by ``make model-tonemap-loading`` only.
 - The reset thresholds were swept on the log mean. On Gaussian noise the power mean reads 1.3 dB (two symbols) to 2.2 dB (eight) noisier, so the quiet regions keep that much margin beyond the sweep's, and the thresholds were not swept again on the power mean.
-- The power sums take the store from 32 to 64 register files (``make synth TOP=nks_tonemap``, 18,857 against 9,914 um² before them), and 28 of the 128 bits a word are unused.
+- The power sums take the store from 32 to 64 register files (``make synth TOP=nks_tonemap``, 18,936 against 9,914 um² before them), and 28 of the 128 bits a word are unused.
 - A region-map data frame placed to end 8,000 cycles before tone-map region 3 (the last of the line cycle) ended was never sent, and one that ended 14,636 cycles before it was. The cause, in the engine's checked air time or in the test, was not found, so ``top_tonemap_loading`` keeps 16,000 cycles free.
 - A sender that changes its band is tested at unit level only (``tonemap_race``), not at the top level.
+- Layout of ``nks_tonemap``: the layout figures of the physical design chapter and the README come from the store before it was split into eight banks with their own read addresses. ``make synth TOP=nks_tonemap`` meets 2,500 ps with the banks (23 ps to spare, 9,807 cells), but the unit was not laid out again.
 
 Channel-access engine
 ---------------------
@@ -118,8 +121,7 @@ Top level
 - ``top_mode_channels``: runs 1 (50 MHz band, three taps, no offset) and 2 (30 MHz band, GI 756, +150 ppm) pass 32 of 32 PBs. On the 50 MHz band run 3 (GI 4712, -150 ppm) passes 15 of 32, as it did through the earlier channel model, because of the window interpolator's leak above carrier 1,500 (receive chapter, ``make model-top-mode-sco``).
 - ``top_mode_channels_all``: on the 30 MHz band runs 1 to 3 (GI 556) pass 32 of 32 PBs with the de-taper, and runs 4 to 9 (GI 756 and 4,712, three taps and +150 and -150 ppm) passed 32 of 32 each on the RTL of commit ``e60ddd1`` (``make test-top_mode_channels_all``, 221 to 421 s a run). On the 50 MHz band run 10 has the settings of run 1 of ``top_mode_channels`` and was not run on its own, and runs 11 and 12 (GI 556, +150 and -150 ppm) pass 23 and 22 of 32 PBs (one PB of each after 8 and 11 iterations), for the reason of ``top_mode_channels``. At commit ``5463b63`` runs 13 and 16 (three taps at GI 756 and 4,712) passed 32 of 32 and runs 14, 15, 17 and 18 (+150 and -150 ppm at GI 756, then at 4,712) 19, 23, 20 and 21 of 32, with every receive unit equal to its model. In all six B sent no SACK, because they were made before the review harness wrote both stations' regions ahead of their setup.
 - The loopback, error and sync harnesses set the two stations up one after the other, and the first mains crossing is taken about 7,100 cycles after reset. A longer setup of station A, such as a mask commit, would leave B's first beacon period without regions, as the review harness did before it wrote both stations' regions first.
-- ``top_modes_full`` (1,512 runs) was not run whole on the RTL, only its 48 runs in ``make test-top_modes_sample`` (47 of 48 pass, every level of every setting but the single loaded carrier) and three single-carrier runs. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` runs 1 to 3 pass 11 on the RTL and ``make test`` none. Runs 4 (rate 1/2) and 5 (GI 4,712), about 3,500,000 cycles each, were not completed for time, and no run has a 520-octet PB on that map, whose frames take 7,300,000 cycles on air or more.
-- ``top_modes_sample`` run 40 (``top_modes_full`` run 746, the 30 MHz band with many notches, 809 used carriers and 102 of 144 SYNCP carriers kept) loses its frame by the receive chapter's own rules. The mask's reference has a positive correlation sidelobe 32 samples before the aligned sample, with X²/E2 of 36.7 against ``DETECT_RATIO`` (32) and 733 at the peak (``make model-mask-sidelobes``). Run with ``+boundary=1 +sync_model=1``, B's synchronizer model detects on it at sample 23,569 (run 28, on a mask whose sidelobe stays at 18.2, detects at 23,600 and takes the peak at 23,601). ``PEAK_SPAN`` keeps the early phase, and the crossfade and SYNCM periods then read weak, so the weak rule fails the frame at sample 26,129. A second detection in the payload fails the same way. B's synchronizer, like its model, sends no block, so B records no FC. The other 31 masked sample runs stay at 27.8 or below, and 34 of the product's 1,008 masked runs (29 of 252 on the 30 MHz band with many notches) reach the threshold, the mechanism given for ``top_review_mask_blocks``.
+- ``top_modes_full`` (1,512 runs) was not run whole on the RTL, only its 48 runs in ``make test-top_modes_sample`` (every level of every setting but the single loaded carrier) and three single-carrier runs. Of the 48, only run 40 was made again on the final synchronizer, and it passes. Of the 14 pairs of the map with one loaded carrier, ``top_modes_single`` runs 1 to 3 pass 11 on the RTL and ``make test`` none. Runs 4 (rate 1/2) and 5 (GI 4,712), about 3,500,000 cycles each, were not completed for time, and no run has a 520-octet PB on that map, whose frames take 7,300,000 cycles on air or more.
 - The mode runs of ``make test`` send in a TDMA region. CSMA access with priority slots, back-off and a SACK is checked on mode frames only by the two runs of ``make test-top_modes_csma`` (10 frames, both runs pass), which take 12 to 15 minutes each and so stay out of ``make test``.
 - ``selftest_modes`` feeds the receive models from an ideal receiver, so it does not cover the synchronizer and channel-estimator models.
 - The impairment and impulse tests run one or two seeds each, and ``make test`` runs one of the two ``top_channel_impulses`` runs and one of the two ``top_errors_impulse_records`` runs. Failed and dropped PB records under bursts are checked against the models in ``make test-top_errors_impulse_records`` (2 failed and 4 dropped of 8 PBs with the host stalled, 2 failed of 12 with it reading), but only on erased symbols of QPSK frames at rate 1/2.
@@ -134,6 +136,7 @@ Physical design
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the netlist of ``nks_top`` and the receive chain on the netlists of the demapper, decoder and back end, not the routed netlists, the synchronizer, the estimator or a loopback, because the loopback bench reads nets inside ``nks_top`` that the flat netlist does not keep.
 - ``nks_common_sample`` is proved equivalent in two parts split at its reset synchronizer (``make equiv-routed``), because the whole check stops on a control hazard, so a glitch on the synchronizer's output is checked only as far as the checker's guard against pulses on clears reaches within each part.
 - Port paths are checked against one virtual clock latency at both corners.
+- Layout of the whole block and of ``nks_host``: ``make pnr TOP=nks_top`` and ``make pnr TOP=nks_host`` ran on the RTL of commit ``b90a7a4``, before the tone-map store's eight banks, the synchronizer's peak search past its peak and the host's pending refused commit, which are not laid out in either.
 - Equivalence of the whole block: ``make equiv-routed TOP=nks_top`` proves the reset synchronizer's part but gives no verdict on the rest in its 2,400 s budget (no relation found between the registers), because the synthesis stages that guide the check lack the synchronizer as a box, so the routed netlist of ``nks_top`` is not proved and only the units' own routed netlists are.
 - The register-file macros route clean only with the M5 blockage that ``syn/regfile_pin_access.tcl`` adds over their pin edges.
 - Synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two can pass the array end. The wrapper asserts every address in range, but an equivalence check treats that read as a don't-care.
@@ -145,9 +148,15 @@ Accuracy, formal and mutants
 - The decoder's read rotation is written inline, so it is checked in simulation only (``make test-interleave_dec_bind``).
 - ``nks_common_sample`` asserts its output handshakes, queue levels, memory addresses and ROM values, but no testbench instantiates it, so only lint and elaboration read those assertions.
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
-- Coverage: of the test plan's cover points (verification chapter) only the PB size, rate and ROBO combinations and the decoder's five cases are collected, in the unit testbenches, and none at the top level.
+- Row 1 of ``dv/mutants.tsv`` is waived without proof, because whether the capture or the feeder uses the average memory in the first cycle after reset is decided outside ``nks_rx_sync_average``, so a proof needs the whole synchronizer.
+- ``make mutants`` took 3,161 s and 3,470 s in two runs (verification chapter), over the half-hour aim for the whole of CI, because the five survivors on the top level's own modules run whole-block tests (``top_access_regions``, ``top_tonemap`` and ``top_errors_commit_in_flight``) that cannot kill a row proved equivalent.
+- Rows 82, 84 and 85 of ``dv/mutants.tsv`` are proved at the sound-region module's outputs only while its valid is set or after the first preamble block. That the estimator reads the region only with its valid, and that no sound symbol comes before its preamble block, was found by reading the RTL, not proved.
+- Coverage: 17 of the 81 whole-block cover points are not hit by the CI set's runs in ``make coverage``: GI 557 to 743, 744 to 755 and 4,097 to 4,711 on both bands, 9 to 16 iterations, a failed FC, orphan payload, the late cut, region-map data and sound frames, BPC 2 and 3, the EIFS hold-off after a failed FC, and a reset of A while it receives and of B while it sends, because no whole-block run of the CI set makes these cases (verification chapter, Coverage, where each has the unit test that checks it).
+- Coverage: a deferral in a stay-out region has no cover point, because the region schedule is not visible at a port or a tapped boundary.
 - Coverage: the RTL cover point ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out`` is never hit, because by the model's ROBO start rows no copy starts one row before the previous one.
 - Coverage: ``top_reset.3`` fails in the Verilator build, because Verilator sees no falling edge of ``rst_n`` at time 0 and the random flop values reach assertions at the first clock edge, so ``make coverage`` leaves it out.
-- Coverage: the published figures (99.2% of lines, 98.5% of branches) combine the unit tests with 14 of the 41 whole-block runs of ``make coverage``. A whole ``make coverage`` was not run.
-- CI: ``.ci/run`` took 48 min 38 s on the eight-core machine at commit ``c533a4d`` and passed, over the half-hour aim, because the top-level runs of ``make test`` (74 of its 435 runs) take most of the cores' time and the simulator could not be made faster (simulation speed, below). ``make test`` gave 427 passed and 8 failed runs, all listed in ``dv/known_failing.txt``; lint, elaboration, every proof, ``make coverage-ci`` (98.9 % of lines, 97.9 % of branches) and ``make mutants`` (35 killed, 6 survivors accounted for) passed.
+- Coverage: for want of time on the shared machine, ``make coverage`` ran in three parts with ``COVERAGE_DATA`` and was reported once over the three, not as one invocation.
+- CI: ``.ci/run`` took 48 min 38 s at commit ``c533a4d``, over the half-hour target. The CI set now keeps 32 of the 100 whole-block runs, which we estimate brings it to 25 to 30 minutes (verification chapter, CI), but ``.ci/run`` was not run on it.
+- Regression: six runs of ``top_modes_full`` on the map with one loaded carrier need more than the 14,400 s wall-clock limit of a run at the 1,750 cycles a second of eight busy cores, so they time out on a loaded machine. ``make regress`` was estimated (about 31 hours on eight cores), not run.
+- Regression: region-map frames reach the block only in ``top_tonemap_loading``, which is listed as failing and runs in the regression only, so CI checks them at the channel-access engine alone (``cae_region_map``).
 - Simulation speed: a whole-block run simulates about 2,100 to 2,400 cycles a second (``make run-top_loopback_clean.1``, verification chapter), and these runs take most of ``make test``. The time is the simulator's evaluation of every unit of both stations in every cycle, and neither the build options nor the local RTL changes we tried made a run measurably faster.

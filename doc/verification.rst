@@ -162,10 +162,9 @@ same file, and ``make test`` runs them all with the unit tests.
        or the channel estimator models. ``make test-selftest_modes_full``
        runs the whole product (1,512 frames) outside ``make test``.
    * - ``selftest_modes_pairs``
-     - The pair coverage of the loopback's mode runs in ``make test``. It
-       takes the runs of ``top_modes`` and ``top_modes_top`` that
-       ``make test`` runs (from their ``NAME_CI_COUNT`` and run lists in
-       ``dv/unit/top_modes/test.mk``), collects the pairs of every frame in
+     - The pair coverage of the loopback's mode runs. It
+       takes every run of ``top_modes`` and ``top_modes_top`` (their run
+       lists in ``dv/unit/top_modes/test.mk``), collects the pairs of every frame in
        them, and fails for each of the 256 pairs of the plan's settings that
        no frame has, and when the Makefile does not list every run of the
        plan. It prints how many frames each pair of factors is in. It also
@@ -319,8 +318,10 @@ and this plan does not vouch for their contents.
        symbols, padding of the last symbol, reserved codes with
        ``status_reserved``. An underrun at a deadline strobe, with the
        carrier it hit taken from the port and all else from the model.
+       Random data on the tone-map and mask response buses in cycles
+       without a response.
      - ``mapper_random``, ``mapper_corner``, ``mapper_underrun``,
-       ``mapper_reset``
+       ``mapper_reset``, ``mapper_idle_data``
    * - ``nks_fft``
      - Bit-exact against ``fft`` and ``ifft``, flags and exponent included,
        with gaps and flushes. Error bounds of the chapter against NumPy, and
@@ -385,7 +386,9 @@ and this plan does not vouch for their contents.
        failing), ``rx_sync_prs``, ``rx_sync_prs_mask``, ``rx_sync_reset``,
        ``rx_sync_fcfail``, ``rx_sync_late``, ``rx_sync_late_info``,
        ``rx_sync_lost``, ``rx_sync_lost_fc`` (listed as failing),
-       ``rx_sync_reference``, and ``rx_sync_long`` outside ``make test``
+       ``rx_sync_reference``, ``rx_sync_level``, ``rx_sync_level_ramp``
+       (listed as failing), ``rx_sync_sidelobe``, and ``rx_sync_long``
+       outside ``make test``
    * - ``nks_rx_sync_xcorr``
      - ``X``, the strong and detection flags and the sample of every result
        against a coding of the receive chapter's correlator, over searches
@@ -415,12 +418,13 @@ and this plan does not vouch for their contents.
        sound frames against the model's transmitter, a refused frame
        holding the medium during back-off, a lost round that a detection
        without frame information does not end, a SACK owed in a lost
-       round, in back-off and while deferring, and an abort in back-off.
+       round, in back-off and while deferring, an abort in back-off, and a
+       round lost after such a SACK that waits ``EIFS`` from the loss.
      - ``cae_basic``, ``cae_line``, ``cae_region_end``, ``cae_oversize``,
        ``cae_abort``, ``cae_priority``, ``cae_backoff``,
        ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``,
        ``cae_region_map``, ``cae_preamble``, ``cae_sound``, ``cae_refused``,
-       ``cae_sack_owed``
+       ``cae_sack_owed``, ``cae_lost_after_sack``
    * - ``nks_host``
      - Register map, ``SLVERR`` cases, staging and commits with the refusal
        below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against
@@ -525,6 +529,29 @@ only the unit testbench measures.
      - Reset behaviour of the interface chapter from the ports, as the top
        chapter describes, with ``MASK_INFO`` at 1,155.
      - Registered
+   * - ``top_registers``
+     - Every register of the interface chapter's table at the address that
+       ``sw/nks_regs.h`` gives, on one ``nks_top``. The header holds no reset
+       values or access types, so the expected table is written from the
+       chapter into the test. Reset values are read from the third cycle after
+       ``rst_n`` rises, the estimator's once its clear after reset has ended,
+       and ``STATUS`` must read ``PREAMBLE_READY`` alone once the reset
+       mask's period is built. ``VERSION`` must read 0x100 (release 1.0),
+       and the header's ``VERSION`` value and mask limits must equal the
+       chapter's. Read-only registers answer a write of ones with
+       ``SLVERR`` and keep their value. A write of ones to a read-write
+       register sets its listed fields only, a write of zeros under two byte
+       enables clears only those bytes, and the reset value is written back.
+       ``RX_CFG`` and ``ROBO_GI`` refuse values out of range, ``LFSR_SEED``
+       loads 0xACE1 for 0, ``TX_ABORT`` of a tag not queued is ``OKAY``, and
+       ``TME_READ`` and ``TME_CMD`` read back their fields once done. A
+       refused mask commit (no carrier left) and a map commit set
+       ``IRQ_STATUS`` bits 4 and 3, which zeros and disabled bytes keep and
+       ones clear. Unmapped addresses answer ``SLVERR`` and read 0, and
+       address bits 1:0 are ignored. Run 1 writes the staging area as soon as
+       the refused commit reads done, run 2 waits 2,000 cycles first. Both
+       runs are in ``make test``.
+     - Registered, known failing (run 1)
    * - ``top_tx``
      - One frame from the host ports to ``dac_data`` (ROBO modes and random
        committed tone maps), every DAC sample against the model.
@@ -532,6 +559,16 @@ only the unit testbench measures.
    * - ``top_fft``
      - The shared-FFT arbiter, the FFT and the output router under random
        traffic from both directions.
+     - Registered
+   * - ``top_tx_status``
+     - ``nks_top_tx_status`` alone: every record word against the interface
+       chapter, bit 20 only in the record of the cut frame, backpressure and
+       resets between records.
+     - Registered
+   * - ``top_rx_flight``
+     - ``nks_top_rx_flight`` alone: ``rx_in_flight`` in every cycle against
+       the top chapter, with drops, late tokens and resets that must forget a
+       drop.
      - Registered
    * - ``top_tx_dac``
      - A sends frames with a GI of 556, 756, 1,000 or 4,712 (by seed) and, on
@@ -560,7 +597,8 @@ only the unit testbench measures.
      - Registered
    * - ``top_modes``
      - The pairwise plan of ``dv/top/mode_plan.h`` without its 4096-QAM
-       frames at rate 8/9, in 14 runs, all of them in ``make test``. Each run
+       frames at rate 8/9, in 14 runs, of which ``make test`` runs 2, 11 and 13
+       (CI set, below). Each run
        sends its frames from A to B on its band and notch mask, commits each
        frame's map to logical map 1 at both stations, or writes ``ROBO_GI``
        at both for a ROBO frame. DAC equals the model, B's FC record equals
@@ -571,7 +609,7 @@ only the unit testbench measures.
      - The two runs of the plan whose frames are 4096-QAM at rate 8/9 (a
        520-octet PB at GI 4,712 on the 50 MHz band without notches, and a
        136-octet PB at GI 756 on the 50 MHz band with many notches), checked
-       as ``top_modes``. Both runs are in ``make test``.
+       as ``top_modes``. Both runs are in ``make regress`` only.
      - Registered
    * - ``top_modes_corners``
      - Run 1: a frame in each ROBO mode over a 30 MHz mask of twelve notches,
@@ -629,7 +667,7 @@ only the unit testbench measures.
        frames of up to 8 PBs (run 1) and three of up to 16 (run 2, seed 2).
        PBs may fail, but each gets one status with the frame's ID and its
        index, and a PB that passes has its body. With the boundary check.
-       Only run 1 is in ``make test``.
+       Neither run is in ``make test``.
      - Registered
    * - ``top_channel_impulse_fail``
      - A 10-PB QPSK frame at rate 1/2 with a burst of 4,096 samples at 30
@@ -667,7 +705,7 @@ only the unit testbench measures.
    * - ``top_mode_channels``
      - Noiseless 32-PB top-mode frames at GI 556, 756 and 4,712 on both bands,
        through three taps and at +150 and -150 ppm. Every PB exact. Three
-       fixed cases run in ``make test``, all eighteen in
+       fixed cases run in ``make test FULL=1``, all eighteen in
        ``make test-top_mode_channels_all``.
      - Registered, known failing
    * - ``top_review_sco``
@@ -762,6 +800,30 @@ only the unit testbench measures.
        synchronizer with its model, whose reference is swapped for the new
        mask once the host reads the commit done. Run 1 is in ``make test``.
      - Registered
+   * - ``top_errors_mask_swap``
+     - A sends 2-PB QPSK frames on the 30 MHz band with the carriers from 652
+       up notched (72 of 144 SYNCP carriers kept), while B holds the reset
+       mask. The channel's latency is 4,096 samples, so that B's commit can
+       be timed from A's first DAC sample. B commits A's mask at one moment
+       of A's frame: in the preamble before B's detection (run 1 at 64
+       samples in, run 4 at 1,200), in the FC symbol (run 2, 2,000 samples
+       in) or in the payload (run 3, 1,000 samples in). The preamble moment
+       is aimed with the latency of an idle commit, measured first. B then
+       commits the same mask again at the same moment of the next frame.
+       The testbench reads B's ``mask_swap``, and B's synchronizer model
+       swaps its reference, kept set and target offset at exactly the
+       sample at which the unit did (the first sample written in or after
+       that cycle), with B's other transfers of those two cycles held
+       behind the sample. The frames B establishes come from that model,
+       B's FC records from the back-end model on B's checked FC decisions,
+       and its PB records from the models as in
+       ``top_errors_impulse_records``. Every block of B's receive units
+       must equal its model. Each commit must swap once, never between a
+       frame's detection and its FC token (a failed FC) or its last payload
+       row, and read back done with ``IRQ_STATUS[3]`` and the new
+       ``MASK_INFO``. No record of B may come without an established frame.
+       Run 1 is in ``make test``.
+     - Registered
    * - ``top_review_commits``
      - Map, mask and band commits requested around a queued and an in-flight
        frame. A frame never sees a change, and each commit takes effect when
@@ -789,11 +851,22 @@ only the unit testbench measures.
        blocks of four (72 notched), then the other blocks.
      - Registered
    * - ``top_review_mask_sparse``
-     - As ``top_review_mask_detect``, with a first mask that keeps five pairs
-       of neighbouring SYNCP carriers (134 notched) and a second with notches
-       of 41 carriers over those pairs (30 SYNCP carriers notched). The
-       previous reference must find no frame after either commit.
-     - Registered, known failing
+     - As ``top_review_mask_detect``. The harness computes ``K``, ``U``,
+       ``N`` and ``D`` of every mask by the receive chapter's rules, checks
+       them against the synchronizer model's, and expects a commit refused
+       when a limit is not met. In run 1 the first mask keeps five pairs of
+       neighbouring SYNCP carriers (``K`` = 10, ``U`` = 0), so both stations
+       must refuse it with ``TM_COMMIT[30]`` and ``IRQ_STATUS[4]`` set and
+       ``MASK_INFO`` and ``MAP_INFO_A[0]`` unchanged, and the next frame is
+       received on the reset mask, which the lagging model must find too.
+       The second mask has notches of 41 carriers over those pairs (30 SYNCP
+       carriers notched) and is committed. In run 2 both stations commit a
+       mask that keeps exactly ``SYNCP_MIN`` SYNCP carriers (carriers
+       ``8m``, ``m`` = 60 to 77, so ``U`` = ``PROBE_FLOOR``) and every other
+       carrier, first on the 50 MHz band (``D`` = 6), then on the 30 MHz
+       band (``D`` = 5). Every frame must be exact and every receive unit of
+       both stations equal to its model.
+     - Registered
    * - ``top_review_underrun``
      - The TX PB stream runs dry inside a frame. The frame keeps its length
        with PN fill, its status says underrun, and the next frame is exact
@@ -837,7 +910,7 @@ only the unit testbench measures.
        payload lies under the impulses. Every PB's status at B is counted,
        and a PB without a status counts as failed. Each region must have at
        most one failed PB in 100, and region 1 must get fewer coded bits a
-       symbol than every other sounded region. Run 1, in ``make test``,
+       symbol than every other sounded region. Run 1
        sounds regions 1 and 3 with two symbols an average. Runs 2 and 3
        average eight symbols, as the thresholds assume, over the four large
        regions of ``top_tonemap_long``.
@@ -950,7 +1023,7 @@ counts through ``BACKOFF_STATE`` only. The frame start latency after a slot
 boundary is printed, not checked.
 
 A run simulates 450,000 to 750,000 cycles of two stations. ``make test``
-runs the first sets of ``dv/unit/top_access/test.mk``, and
+runs the sets of ``dv/unit/top_access/test.mk`` that the CI set names, and
 ``make test-top_access_all`` adds priorities 0 and 2, a second adjacent pair
 and the slower mains.
 
@@ -978,8 +1051,8 @@ possible, because each of the nine maps must meet each GI (36 frames
 without ROBO) and each ROBO mode each GI (12 ROBO frames). Frames of one
 band and mask are packed into runs of at most 120,000 planned samples,
 longest first, and the two frames of the top mode get runs of their own.
-``selftest_modes_pairs`` shows that the runs of ``make test`` hold every
-pair.
+``selftest_modes_pairs`` shows that the 16 mode runs hold every pair.
+``make test`` runs three of them, which hold every level of every setting.
 
 In the mode runs the frames go in one TDMA region over the whole beacon
 period, so each one starts ``BIFS`` after the medium is idle, without
@@ -1025,7 +1098,7 @@ before. Runs not named were not made.
    * - ``selftest_modes_full`` 1 and 2
      - Pass, 1,512 frames each.
    * - ``selftest_modes_pairs`` 1
-     - Pass, 256 of 256 pairs in the 16 mode runs of ``make test``.
+     - Pass, 256 of 256 pairs in the 16 mode runs.
    * - ``top_modes`` 1 to 6, 8 to 11, 13 and 14
      - Pass. From 112,648 to 679,758 cycles a run.
    * - ``top_modes`` 7 and 12
@@ -1060,7 +1133,10 @@ before. Runs not named were not made.
        equals the model, but with the boundary check B's synchronizer sends
        no block to the FFT where its model sends two, so B records no FC.
        Run 40 fails the same way merged, also after the probe changes of
-       commit ``9e06a7d``, and run 16 passes merged.
+       commit ``9e06a7d``, and run 16 passes merged. On the final
+       synchronizer run 40 passes (198,923 cycles, 6,144 checks,
+       ``make run-top_modes_sample.40``), and the other 47 were not made
+       again.
    * - ``top_modes`` 9 and ``top_modes_top`` 2
      - Pass (112,670 and 112,296 cycles) with the harness that holds the
        sample and CSMA runs, and ``top_modes`` 9 again merged.
@@ -1115,6 +1191,39 @@ before. Runs not named were not made.
        effect in the same cycles as in run 1, the frame in flight passes
        whole, and after A's own commit the next frame's 8 PBs pass. All 7
        blocks of B's synchronizer equal the model's.
+   * - ``top_review_mask_blocks`` 1
+     - Pass (840,799 cycles) on the synchronizer that takes the peak over the
+       whole period, with every block of both stations' receive units equal
+       to the models' and ``D`` = 1 after each commit.
+   * - ``top_review_mask_sparse`` 1 and 2
+     - Pass (821,598 and 821,599 cycles). In run 1 both stations refuse the
+       ten-carrier mask (``K`` = 10, ``U`` = 0) 4,113 cycles after the
+       request and receive the next frame on the reset mask, and the mask of
+       notches over those carriers is committed. In run 2 the mask of 18
+       SYNCP carriers is committed with ``D`` = 6 on the 50 MHz band and 5 on
+       the 30 MHz band, and every frame passes whole. Every block of both
+       stations' receive units equals the models' in both runs.
+   * - ``top_registers`` 1 and 2
+     - Run 1 failed on the shaper's ``a_mask_held`` assertion at the first
+       ``MASK_STAGE`` write after a refused mask commit read done, because
+       the refused mask's period build still read the staged mask. A refused
+       mask commit now stays pending until its build ends (host chapter), and
+       run 1 passes (21,996 cycles, 460 registers, 2,972 checks). Run 2
+       passes (23,480 cycles, no difference from the chapter).
+   * - ``top_errors_mask_swap`` 1 to 4
+     - Pass (493,023 cycles each, about 5 minutes a run). An idle commit
+       swaps 4,617 cycles after its write, and the preamble runs swap at 64
+       and 1,200 samples into the PPDU, 1,725 and 589 samples before B's
+       detection. In runs 2 and 3, B on the reset mask passes the FC of A's
+       masked frame and fails both PBs after 8 iterations, as its models
+       do, and the commit takes effect 97,576 and 82,168 cycles after its
+       write, 1,886 samples after the PPDU's last sample reached B. On A's
+       mask every frame passes whole, with the swap 713 cycles after the
+       last PB row when the commit came in the FC or payload. All 12 blocks
+       of B's synchronizer equal the model's in every run. Runs 1 and 2 were
+       made before the host's mask limits reached this tree, 3 and 4 after,
+       and run 1 again on the synchronizer with the whole-period peak and
+       target offset, with the same result.
 
 Invariants
 ----------
@@ -1158,9 +1267,9 @@ Corner cases
      - ``top_review_commits``
    * - Detection after a notch-mask commit that changes the correlation
        reference, on both stations
-     - ``rx_sync_reference``, and at the top level ``top_review_mask_detect``
-       and ``top_review_mask_blocks`` (and the listed failure
-       ``top_review_mask_sparse``)
+     - ``rx_sync_reference``, ``rx_sync_level``, ``rx_sync_sidelobe``, and at
+       the top level ``top_review_mask_detect``, ``top_review_mask_blocks``
+       and the refused and minimal masks of ``top_review_mask_sparse``
    * - An impulse over the SYNCP/SYNCM boundary
      - ``rx_sync_impulse``, ``rx_sync_impulse_boundary``, ``top_sync_burst``
    * - A 30 dB burst in an averaged SYNCP period
@@ -1189,6 +1298,15 @@ Corner cases
    * - A commit written between a frame's preamble block and its FC
      - ``host_flight``, and at the top level ``top_errors_commit_in_flight``
        (a map commit on the receiver)
+   * - A mask commit at the receiver in a preamble before detection, in the
+       FC symbol and in the payload, with the synchronizer model swapped at
+       the unit's sample
+     - ``top_errors_mask_swap``
+   * - A mask commit refused for too few kept SYNCP carriers or usable probe
+       carriers, and a mask at exactly those limits with the largest AGC
+       target offset
+     - ``host_masks``, and at the top level ``top_review_mask_sparse``
+       (runs 1 and 2) and ``top_registers`` (a mask without carriers)
    * - Reset in the middle of a received frame
      - ``top_loopback_reset`` and each unit's reset test
    * - An odd used-carrier count (two-bit last FC beat)
@@ -1199,30 +1317,101 @@ Corner cases
 Cover points
 ------------
 
-The tests count these with cover properties in their testbench tops, labelled
-``c_plan_``, and the coverage report lists any that stay at zero. Two groups
-are collected so far: the nine PB size, rate and ROBO combinations in
-``nks_tx_bits_tb_top``, and the decoder's early stop, iteration limit, backlog
-cap, deadline and FC taken ahead of a queued PB in ``nks_turbo_dec_tb_top``.
-The others are not collected yet.
+The tests count cover points with cover properties in their testbench tops,
+labelled ``c_plan_``. Only the coverage build counts them, because the
+simulator counts no coverage, and ``scripts/coverage.py`` prints each one with
+its count in the report of ``make coverage`` and ``make coverage-ci``. The
+report fails when a testbench source in the data declares a ``c_plan_`` label
+that the data does not hold.
 
-- PB size x rate x ROBO mode, all nine legal combinations.
-- Tone-map code 0 to 15 seen on a used carrier, reserved codes included.
-- Band 30 and 50 MHz, each with a notch mask that wraps a ROBO copy.
-- GI of 556, 743, 744, 756 and 4,712 samples, and a GI above 4,096 (prefix
-  wraps twice).
-- Used-carrier count of 128, odd, and above 1,088 with MINI-ROBO.
-- A final symbol with pad carriers, and one with none.
-- Underrun in the FC symbol and in a payload symbol.
-- FFT output with a saturation flag.
-- Window slip of the receiver, at least two in one frame.
-- Decoder: early stop, iteration limit reached, backlog cap, deadline, FC
-  taken ahead of queued PBs.
-- RX PB stream stalled until bodies are dropped, status FIFO full at FC parse.
-- Commit pending during TX sizing and during RX.
-- Each priority winning and losing a PRS slot, each BPC level.
-- Line timer free-running.
-- Reset while TX is on air and while RX is decoding.
+Three testbench tops carry them:
+
+- ``nks_tx_bits_tb_top``: the nine PB size, rate and ROBO combinations at the
+  encoder.
+- ``nks_turbo_dec_tb_top``: the decoder's early stop, iteration limit, backlog
+  cap, deadline and FC taken ahead of a queued PB.
+- ``nks_loopback_tb_top``: 81 points of the whole block, labelled
+  ``c_plan_top_``, in every loopback, channel, review, mode, error, access,
+  synchronizer and tone-map test.
+
+The loopback points are sampled at the ports of both stations and at the
+receive boundaries that the testbench already taps, and read no other signal
+of the design. A point is hit when either station hits it, except the reset
+points, which are counted per station. Register writes count at their
+``OKAY`` response and reads at their ``OKAY`` data beat. A transmission longer
+than one contention slot (14,336 cycles) is taken as a PPDU, because a PRS
+ends inside its slot. Verilator counts a cover property inside a generate
+loop once for all its instances, so each bin is a labelled property of its
+own, and crosses are written out bin by bin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Group
+     - Bins
+     - Sampled at
+   * - PB size x rate x ROBO mode
+     - the nine legal combinations
+     - a frame-info token of a data or beacon frame that passed and was
+       admitted
+   * - Band x GI
+     - 30 and 50 MHz, each with GI 556, 557 to 743, 744 to 755, 756, 757 to
+       4,096, 4,097 to 4,711 (prefix wraps twice) and 4,712
+     - a frame-info token that announces payload symbols
+   * - Iterations and early stop
+     - 1, 2, 3, 4, 5 to 8 and 9 to 16 iterations; a PB that passed under
+       early stop below the limit; a PB at the limit; a failed PB
+     - the decoder's done token of a payload PB, with the limit and
+       early-stop bit of the last ``RX_CFG`` write
+   * - PB status and frame records
+     - pass, fail, dropped and short status beats; an FC record admitted,
+       failed and missed; a refused frame-info token
+     - ``m_axis_rxpb``, ``m_axis_rxfc``, the frame-info token
+   * - Orphan payload
+     - ``ORPHAN_COUNT`` read non-zero
+     - register port
+   * - TX status
+     - sent, underrun, rejected and aborted results; response, collision and
+       late-cut bits
+     - the TX status records on ``m_axis_rxfc``
+   * - Access kind
+     - a CSMA data, TDMA, beacon and sound frame sent; a region-map data and
+       sound frame sent
+     - the TX status record, with the descriptor of the same tag
+   * - Priority resolution
+     - a CSMA win at each priority, read from the slots in which the station
+       sent a PRS or listened (``prs_slot``); a loss after listening in slot
+       0; a loss after both slots
+     - ``afe_tx_en`` of both stations and ``prs_slot``
+   * - Back-off
+     - BPC 0 to 3, a deferral counter above 0 and a kept count, each read
+       from ``BACKOFF_STATE``
+     - register port
+   * - SACK, abort and EIFS
+     - a SACK FC received; ``TX_ABORT`` written while the station contends; a
+       failed FC while a frame waits, followed by ``EIFS`` cycles without a
+       transmission
+     - frame-info token, register port, ``afe_tx_en``
+   * - Commits
+     - map and mask commits written while idle, while the station's own
+       frame is on air, and while the other station's frame is on air
+     - register port and ``afe_tx_en`` of both stations
+   * - Reset
+     - ``rst_n`` falling while the station sends and while the other station
+       sends, for A and for B; the first PPDU after such a reset
+     - ``rst_n`` and ``afe_tx_en``
+
+A deferral in a stay-out region has no point. The region schedule is held in
+the channel-access engine, and neither a port nor a tapped boundary shows
+when a stay-out region is in force, so the point cannot be sampled from what
+the testbench reads. ``make formal`` proves that nothing is sent in stay-out,
+and ``top_access_regions`` checks it on the block.
+
+The unit testbenches check the remaining items of the test plan at their own
+ports (tone-map codes, used-carrier counts, pad carriers, underruns in the FC
+and payload symbols, FFT saturation, window slips and the line timer's
+free-run), without cover points so far.
 
 Accuracy study
 --------------
@@ -1567,30 +1756,127 @@ interleaver address generators, the channel estimator's group noise count and
 the cross-correlation's first-sample flag. An undecided proof fails the target.
 
 ``make mutants`` applies each row of ``dv/mutants.tsv`` (deliberate test bugs)
-to a copy of the tree and runs its tests. A build error or a wall-clock
-time-out is not a kill. Survivors are waived (at most two, each with a reason),
-proved equivalent with the equivalence checker, or listed in
-``dv/known_failing.txt`` until a new test kills them.
+to a copy of the tree and runs its tests in turn until one fails. A test given
+as ``NAME`` runs all its runs (``make test-NAME``), and one given as
+``NAME.K`` only its Kth run (``make run-NAME.K``). A build error or a
+wall-clock time-out is not a kill. Survivors are waived (at most two, each with
+a reason), proved equivalent, or listed in ``dv/known_failing.txt`` until a
+new test kills them. ``make mutants`` then runs every proof kept in
+``formal/mutants``, and ``make mutants-equiv`` runs those proofs alone.
 
-Some survivors change only a reset value that the design overwrites before it
-is read. The equivalence checker matches registers one to one and cannot prove
-these, so we prove on the product that the value is never read before it is
-written, which makes the mutant equivalent:
+Rows are drawn by ``scripts/mutants.py draw``, which takes lines with ``shuf``
+from the files under the given paths and picks a fault from its fixed list of
+operators, half of them on lines of control logic where the file has enough.
+Each row names the tests of its unit. The top level's own modules run first
+in a unit bench (the shared-FFT bench, the host bench, and the benches of the
+TX status and frame-in-flight modules), then in runs of the whole block.
 
-- Row 34 drops the reset of the estimator's group noise count.
-  ``make formal-chest`` proves by k-induction that no refinement pass reads the
-  count before a group end has cleared it (formal chapter). The row's reason
-  begins "proved", and ``make mutants`` prints that reason in place of a
-  waiver.
-- Row 45 drops the reset of the cross-correlation's first-sample flag.
-  ``make formal-rx_sync`` proves by k-induction, with every input of the unit
-  free, that the energy step, the flag's only reader, never runs before a
-  tick has written it.
+The table holds 81 rows. 69 are killed, 10 are proved equivalent and 2 are
+waived (``make mutants``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Rows
+     - Outcome
+     - How
+   * - 1 to 46 (41 rows)
+     - 35 killed
+     - by the unit tests, and rows 42 to 44 by ``shaper_mask`` and
+       ``shaper_late``
+   * - 47 to 86 (40 rows)
+     - 34 killed
+     - by the unit tests, row 48 by ``mapper_idle_data``, row 63 by
+       ``cae_lost_after_sack``, row 75 by ``top_rx_flight`` and rows 79 to 81
+       by ``top_tx_status``
+   * - 20, 32
+     - proved
+     - equivalence checker, ``formal/mutants/m20.eqy`` and ``m32.eqy``
+   * - 78, 82, 84, 85, 86
+     - proved
+     - miter by k-induction, ``formal/mutants/m<id>.sby``
+   * - 34, 45, 65
+     - proved
+     - property of the product by k-induction (``make formal-chest``,
+       ``make formal-rx_sync``, ``formal/mutants/m65.sby``)
+   * - 1, 35
+     - waived
+     - reasons below
+
+The rows drawn last cover the mapper, the transmit bit path, the FFT, the
+receive back end, the channel-access submodules other than ``nks_cae.sv``, and
+each of the top level's own modules, at least four rows each (seeds 101 to
+115). Four new tests kill survivors of that draw, and each follows its own
+chapter:
+
+- ``mapper_idle_data`` drives random data on the tone-map and mask response
+  buses in every cycle without a response, because a response is defined only
+  with its valid. Row 48 loaded the next mask group from the bus in those
+  cycles.
+- ``cae_lost_after_sack`` loses the round after a SACK owed in a lost round,
+  with a winner that never sends, and checks that the engine waits ``EIFS``
+  from that loss. Row 63 kept the SACK's frame information for the next lost
+  round.
+- ``top_rx_flight`` runs ``nks_top_rx_flight`` alone against the top chapter's
+  rules, with drops, late tokens and resets. After some resets the next frame
+  reuses the dropped ID or ID 0 and fails its FC, so it closes only if the
+  reset cleared the drop (row 75).
+- ``top_tx_status`` runs ``nks_top_tx_status`` alone and checks every record
+  word against the interface chapter, bit 20 only in the record of the cut
+  frame, with backpressure and resets between records (rows 79 to 81). No
+  test of the whole block makes a late cut.
+
+Proofs
+~~~~~~
+
+The equivalence checker matches registers one to one, so it cannot prove a
+mutant that changes a reset value. For those rows we use one of two forms of
+proof, both by k-induction at depth 4 with every input free:
+
+- A miter places the product and the mutated copy of a module side by side on
+  the same inputs. Reset is asserted in the first cycle and is free after it,
+  so resets in mid-run are covered. The miter asserts equal outputs, and equal
+  state wherever the state is read, which lets the induction step close. The
+  script renames the mutated copy's module with the suffix ``_mutant``.
+- A property of the product shows that the changed register is written before
+  anything reads it, as for rows 34 and 45 (formal chapter). Row 65 drops the
+  reset of the sequencer's gap count, which every clock edge out of reset
+  writes. The count is read only through ``gap_done``, which acts only while
+  the sequencer claims the medium, and ``formal/mutants/m65.sby`` proves that
+  no claim is made before the first edge.
+
+Rows 78 and 86 drop the reset of a held frame ID that is read only while its
+flag is set, and their miters prove the modules equal at every output.
+
+Rows 82, 84 and 85 change a reset value of the sound-region capture, and their
+miter proves less than full equality. After the first preamble block since
+reset both copies give the same valid and, with it, the same region. Before
+that block the product gives no valid. The mutant of row 84 gives a valid for
+frame ID 0 until then, and the others only a different region with the valid
+low. The estimator reads the region only with its valid (``nks_tonemap``,
+``symbol_valid``), and a sound symbol reaches it only after its frame's
+preamble block. Both facts were found by reading the RTL and are not part of
+the proof.
+
+To see that the miters can fail, we applied rows 80 and 83, which tests kill,
+in place of rows 78 and 84, and both proofs failed. With its property changed
+to forbid every claim, the gap count check failed, so claims are reachable
+with the inputs free.
+
+Waived rows
+~~~~~~~~~~~
+
+- Row 1 resets the average unit's write strobe high, which writes zero to
+  average address 0 in the first cycle after reset. By the row's reason every
+  averaging pass rewrites that address before it is read. A proof must hold
+  for the whole synchronizer, because the capture and the feeder, which share
+  the memory port, decide whether anything reads or writes it in that cycle.
+  No proof was made.
 - Row 35 resets the preamble end flag of ``nks_chest_preamble`` high. The extra
   pulse only swaps which half of the preamble store and its summaries each
   preamble uses. No proof was made, because the two designs' stores must be
-  related with their halves swapped, so the row is waived. With row 1 this uses
-  both waivers.
+  related with their halves swapped.
 
 Running the checks
 ------------------
@@ -1602,75 +1888,240 @@ side by side. The tests of the whole block start first, those listed in
 ``make test-NAME`` runs the runs of one test in turn, and ``make run-NAME.K``
 its Kth run alone.
 
-A test that sets ``NAME_CI_COUNT`` in its ``test.mk`` runs only its first that
-many runs in ``make test`` and ``make coverage``, to keep CI near half an
-hour. These loopback tests set it:
+CI set and regression
+~~~~~~~~~~~~~~~~~~~~~
+
+CI runs every run of every unit test and model self-test, and a set of the
+whole-block runs that exercises every feature and corner case of the
+specification once. The set is one block of lines in the ``Makefile``
+(``NAME_CI := K...``, or ``none``), one line a test. A test without a line
+runs all its runs in ``make test``, so a new test is in CI until a line
+moves some of its runs out. A line that names a run the test does not have
+stops the target, and a ``NAME_CI_COUNT`` left in a ``test.mk`` stops make.
+``make test FULL=1`` runs every run of every test, as ``make test-NAME``
+does for one test.
+
+``make regress`` runs everything that is not in CI as well: every run of every
+test, as ``make test FULL=1`` chooses them, the longer lists of the access
+tests (``make test-top_access_all``) in place of their own, and the tests
+kept out of ``make test``: ``top_modes_full`` (1,512 runs),
+``top_modes_sample``, ``top_modes_single``, ``top_modes_csma``,
+``top_mode_channels_all``, ``top_tonemap_long``, ``rx_sync_long`` and
+``selftest_modes_full``. It prints the counts and the longest runs as
+``make test`` does. ``top_modes_sample`` and runs 2 to 5 of
+``top_modes_single`` repeat runs of ``top_modes_full``, and are kept so that
+the regression holds every run that a test lists. The figure programs
+(``make study``, ``make sync-figures`` and the others of the README) print
+figures rather than a pass or fail, and ``make gls`` needs the synthesized
+netlists, so neither is part of it.
+
+The whole-block runs of CI and the corner cases they hold:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 30 12 10 48
 
    * - Test
-     - Runs in ``make test``
-     - Runs in all
-   * - ``top_loopback_clean``
-     - 1
-     - 2
-   * - ``top_loopback_awgn``
-     - 1
-     - 2
-   * - ``top_loopback_reset``
-     - 1
-     - 2
-   * - ``top_tx``
-     - 1
-     - 5
-   * - ``top_tx_dac``
-     - 1
-     - 4
+     - CI runs
+     - All runs
+     - Why the other runs are in the regression only
+   * - ``top_reset``
+     - 1 to 3
+     - 3
+     -
    * - ``top_random_init``
      - 1
      - 2
-   * - ``top_mode_channels``
+     - Run 2 repeats run 1 on another seed. Run 1 is also the clean
+       loopback of ``top_loopback_clean``.
+   * - ``top_loopback_awgn``
+     - 1
+     - 2
+     - Run 2 repeats run 1 on another seed, with two frames.
+   * - ``top_loopback_reset``
+     - 1, 2
+     - 2
+     - Run 2 is the reset in the middle of a received frame.
+   * - ``top_channel_impairments``
+     - 1
+     - 2
+     - Run 1 holds the multipath taps, coloured noise, two interferers and
+       40 ppm with window slips. Run 2 repeats it on another seed.
+   * - ``top_modes``
+     - 2, 11, 13
+     - 14
+     - The three runs, with ``top_modes_corners`` 1 for the ROBO modes, hold
+       every level of every setting of the mode plan (PB size, rate, GI,
+       nine maps, band, three notch kinds). The 16 runs with
+       ``top_modes_top`` hold every pair.
+   * - ``top_modes_corners``
+     - 1, 2
+     - 2
+     - Run 1 has ROBO copies that wrap across notched carriers, run 2 a final
+       symbol padded with PN fill and one with no pad.
+   * - ``top_review_top_mode``
      - 1
      - 3
-   * - ``top_review_frames``
-     - 1
-     - 3
+     - Run 1 is the top mode on the 50 MHz band with the last-status latency
+       target. Run 2 adds impulses, run 3 is the 30 MHz band.
    * - ``top_review_sco``
-     - 1
+     - 2
      - 3
+     - Run 2 is at +150 ppm, the specification's limit. Run 1 (+40 ppm) is
+       like ``top_channel_impairments`` 1, and run 3 is at -150 ppm.
+   * - ``top_review_commits``
+     - 1, 2
+     - 3
+     - Run 1 rewrites a tone map while a frame uses it, run 2 commits a mask
+       around frames. Run 3 repeats run 2 with ``+band=1``.
    * - ``top_review_underrun``
      - 1
      - 2
-   * - ``top_errors_stalls``
+     - Run 2 repeats the underrun on another seed and stream pattern.
+   * - ``top_review_mask_detect``
      - 1
+     - 1
+     -
+   * - ``top_sync_tones``
      - 3
-   * - ``top_errors_impulse_records``
-     - 1
-     - 2
-   * - ``top_errors_commit_in_flight``
-     - 1
-     - 2
-   * - ``top_channel_impulses``
-     - 1
-     - 2
+     - 3
+     - Run 3 holds a steady tone off the carrier grid under a clock offset.
+       Runs 1 and 2 hold tones on and off the grid without one, and
+       ``top_channel_impairments`` 1 two interferers.
    * - ``top_sync_burst``
      - 1
      - 5
+     - Run 1 puts the burst over the SYNCP/SYNCM boundary, runs 2 to 5 in
+       each averaged SYNCP period.
+   * - ``top_tonemap``
+     - 1
+     - 1
+     -
+   * - ``top_access_regions``
+     - 1
+     - 1
+     -
    * - ``top_access_contention``
+     - 2
+     - 2 (4)
+     - Run 2 writes a deferral limit, so the loser keeps its count. Run 1
+       contends at priority 1, which ``top_access_prs_mask`` 2 signals.
+   * - ``top_access_mains``
+     - 1
+     - 1 (4)
+     -
+   * - ``top_access_prs_mask``
+     - 2
+     - 2
+     - Run 2 resolves priorities 1 and 0, and ``top_access_prs_sack`` 1
+       priorities 3 and 2 under a mask of the same kind.
+   * - ``top_access_prs_sack``
+     - 1
+     - 1
+     -
+   * - ``top_errors_refused``, ``top_errors_lost_round``,
+       ``top_errors_rejected``
+     - 1
+     - 1
+     -
+   * - ``top_errors_impulse_records``
      - 1
      - 2
-   * - ``top_review_commits``
-     - 2
-     - 3
-   * - ``top_tonemap_loading``
+     - Run 1 gives failed and dropped records, run 2 repeats the failures
+       with the host reading.
+   * - ``top_errors_commit_in_flight``
      - 1
-     - 3
+     - 2
+     - Run 1 commits a map under a received frame and gives short PBs. Run 2
+       commits a mask there, which ``top_review_commits`` 2 does around
+       frames.
 
-``make test FULL=1`` runs every run of every test, as ``make test-NAME``
-does for one test. CI runs ``make ci``, which runs ``make test`` without
-``FULL``, so the later runs of these tests are not part of CI.
+These whole-block tests are in the regression only:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Test
+     - Runs
+     - Reason
+   * - ``top_tx``, ``top_tx_dac``
+     - 5, 4
+     - Every loopback run compares A's DAC samples with the model, and the
+       mode runs of CI cover the ROBO modes, GIs, maps and masks of their
+       seeds.
+   * - ``top_loopback_clean``
+     - 2
+     - ``top_random_init`` 1 runs the same frames from random state.
+   * - ``top_review_frames``
+     - 3
+     - Frames of 1 to 20 PBs in sequence, as in ``top_loopback_awgn``.
+   * - ``top_channel_impulses``, ``top_channel_impulse_fail``
+     - 2, 1
+     - Impulses that break PBs, with their records and SACK bits, are in
+       ``top_errors_impulse_records`` 1, impulses in the preamble in
+       ``top_sync_burst`` 1.
+   * - ``top_modes_top``
+     - 2
+     - The top mode is in ``top_review_top_mode`` 1.
+   * - ``top_sustained``
+     - 2
+     - A 32-PB top-mode frame a run. The decoder's rate, backlog cap and
+       deadline are checked in CI by ``turbo_dec_throughput``,
+       ``turbo_dec_backlog`` and ``turbo_dec_deadline``, and the last-status
+       latency on the block by ``top_review_top_mode`` 1.
+   * - ``top_mode_channels``
+     - 3
+     - 32-PB top-mode frames, listed as failing at 150 ppm on the 50 MHz
+       band. Three taps and clock offsets are in CI through
+       ``top_channel_impairments`` 1 and ``top_review_sco`` 2.
+   * - ``top_review_tone``, ``top_review_tone_strong``
+     - 1, 1
+     - Tones on and off the grid are in ``top_sync_tones`` 3 and
+       ``top_channel_impairments`` 1.
+   * - ``top_review_mask_blocks``
+     - 1
+     - ``top_review_mask_detect`` with another pair of masks. Detection
+       after mask commits is in ``top_review_mask_detect`` 1.
+   * - ``top_review_mask_sparse``, ``top_sync_tone_above``
+     - 1 each
+     - Listed as failing. Detection after mask commits is in
+       ``top_review_mask_detect`` 1, tones in ``top_sync_tones`` 3.
+   * - ``top_tonemap_race``
+     - 1
+     - The longest run of CI before (672 s). The races between region
+       reads, evaluations, clears and commits are checked in CI at the
+       estimator's ports by ``tonemap_race`` and ``tonemap_hazard``, and the
+       estimate on the block by ``top_tonemap`` 1.
+   * - ``top_tonemap_loading``
+     - 3
+     - Listed as failing (the loading target is missed). The estimate on the
+       block is in ``top_tonemap`` 1.
+   * - ``top_access_adjacent``
+     - 1 (2)
+     - Draws one slot apart. The back-off rules are in
+       ``top_access_contention`` 2.
+   * - ``top_errors_backpressure``
+     - 1
+     - Dropped records, their SACK bits and resending are in
+       ``top_errors_impulse_records`` 1.
+   * - ``top_errors_stalls``
+     - 3
+     - Stalled TX streams are checked at the host's ports by
+       ``host_streams`` and ``host_hold``, and an underrun on the block by
+       ``top_review_underrun`` 1.
+
+Of the corner cases of the specification, CI holds ROBO copies that wrap
+across notched carriers and a final symbol padded with PN fill
+(``top_modes_corners`` 1 and 2), a tone map rewritten while a frame uses it
+(``top_review_commits`` 1), an impulse over the SYNCP/SYNCM boundary
+(``top_sync_burst`` 1, ``rx_sync_impulse_boundary``) and a reset in the
+middle of a received frame (``top_loopback_reset`` 2). A tone map with a
+single loaded carrier is in CI at the mapper (``mapper_corner``) and in the
+model (``selftest_modes``), and on the block only in the regression
+(``top_modes_single``), whose runs take 2,000,000 to 3,700,000 cycles on air,
+20 to 35 minutes each. The invariants of the list above are asserted in every
+loopback run or proved by ``make formal``, both in CI.
 
 Tests whose top, file lists, harness, model flag and simulator flags are all
 the same share one build, named after the first of them. The other tests run
@@ -1712,15 +2163,17 @@ Coverage
 ~~~~~~~~
 
 ``make coverage`` builds the tests in Verilator with line and user coverage,
-because the simulator counts none, and runs them as ``make test`` does, the
-long loopback tests with their first ``NAME_CI_COUNT`` runs.
-``COVERAGE_TESTS`` narrows it to a list of tests, and ``COVERAGE_SKIP_RUNS``
-leaves out ``top_reset.3`` (below). ``make coverage-ci`` runs only the runs
+because the simulator counts none, and runs the runs that ``make test`` runs,
+so the whole-block tests with the runs of the CI set.
+``COVERAGE_TESTS`` narrows it to a list of tests, ``COVERAGE_SKIP_RUNS``
+leaves out ``top_reset.3`` (below), and ``COVERAGE_DATA`` gives the folder of
+the data files and report, so that two coverage targets can run at once. ``make coverage-ci`` runs only the runs
 listed in ``COVERAGE_CI_RUNS`` in the Makefile, and ``make ci`` runs it. Only
 the hits of passing runs are counted, and points that only failed runs reach
 count as uncovered. ``scripts/coverage.py`` prints the line and branch figures
-per RTL file and in total against the 90 % target, the cover points never
-hit, and what is left out of the figures with the reason for each:
+per RTL file and in total against the 90 % target, every test-plan cover
+point with its count (Cover points, above), the cover points never hit, and
+what is left out of the figures with the reason for each:
 
 - ``rtl/common/sim/``, the simulation models of the platform's memory macros,
   which the netlist replaces.
@@ -1748,8 +2201,9 @@ The report fails, and with it the target, when a data file cannot be read or
 holds a line that is neither its header nor a point, when a source of the
 design has no points and is not listed, when a listed source has points, when
 a waiver's text is not found on exactly one line or its point was hit, when a
-passing run left no data file, when a build's C++ holds no points, or when a
-point without a counter was hit. A failed run of a test that is not listed in
+passing run left no data file, when a build's C++ holds no points, when a
+point without a counter was hit, or when a testbench source in the data
+declares a ``c_plan_`` point that the data does not hold. A failed run of a test that is not listed in
 ``dv/known_failing.txt`` fails the target too. A figure under 90 % is printed
 as missed and does not fail it.
 
@@ -1772,39 +2226,99 @@ shared machine one build of ``nks_top`` took 5 minutes of wall time against
 Runs are faster than in the simulator: ``top_tx.1`` took 44 s and
 ``top_loopback_clean.1`` 3.4 minutes.
 
-The figures below combine ``make coverage`` with ``COVERAGE_TESTS`` set to
-every test not on the whole block (281 runs, all passed), the two runs of
-``demapper_short``, and 14 runs of 13 whole-block tests run with ``make
-coverage-run-NAME.K`` on the same builds (``top_reset`` 1 and 2, and the
-first run of ``top_tx``, ``top_loopback_clean``, ``top_loopback_reset``,
-``top_random_init``, ``top_access_contention``, ``top_errors_backpressure``,
-``top_errors_stalls``, ``top_errors_rejected``, ``top_review_commits``,
-``top_review_underrun``, ``top_modes`` and ``top_sync_burst``), on the RTL of
-commit ``8ab6cac``. The listed failure ``top_access_regions.1`` and
-``top_reset.3`` ran too, and only their points count. The other 25 runs of
-the whole block that ``make coverage`` runs were not run for these figures.
+The figures below are one whole ``make coverage``, on the RTL of commit
+``aabe08a`` with the loopback testbench of commit ``50a25b9``. It ran in
+three parts on one tree, each with one run at a time and at most two parts at
+once, at nice 10 on the shared machine at load averages of 11 to 25: the 334
+runs of the tests not on the whole block (``COVERAGE_TESTS``, 57 minutes),
+and the 31 whole-block runs of the CI set in two halves (``COVERAGE_DATA`` of their own,
+61 and 42 minutes). The report was then made once over the data of all three
+with ``scripts/coverage.py`` and every build of those tests, as the target
+makes it. Of the 365 runs, 361 passed and 4 failed, all listed in
+``dv/known_failing.txt`` (``chest_periods`` 2, both runs of
+``rx_sync_tone_sco`` and ``rx_sync_lost_fc``), and only the passing runs'
+points count. ``top_reset.3`` is left out (below).
 
-============  ===============  ================
-Points        Covered          Share
-============  ===============  ================
-Line          1,422 of 1,433   99.2 %
-Branch        2,071 of 2,102   98.5 %
-Cover points  14 of 15         93 %
-============  ===============  ================
+=================================  ===============  ================
+Points                             Covered          Share
+=================================  ===============  ================
+Line                               1,490 of 1,498   99.5 %
+Branch                             2,161 of 2,190   98.7 %
+RTL cover points                   14 of 15         93 %
+Test plan, unit testbenches        14 of 14         100 %
+Test plan, whole block             64 of 81         79 %
+=================================  ===============  ================
 
-The test plan's cover points were added after these runs. Every run of the
-``turbo_dec_*`` and ``tx_bits_*`` tests, run again with them, hits all 14.
-139 points without a counter and the four waived points are left out. The
-cover point never hit is ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out``,
-the case of the waived branch above. The 31 branch and 11 line points still
-uncovered are in ``nks_cae_seq`` (8), ``nks_rx_sync_ctrl`` (6),
-``nks_rx_sync_average`` and ``nks_chest_walk`` (3 each), one or two in each of
-``nks_cae_backoff``, ``nks_cae_line``, ``nks_cae_medium``, ``nks_cae_region``,
-``nks_cae_size``, ``nks_chest_prep``, ``nks_host_maps``, ``nks_rx_sync_front``,
-``nks_rx_sync_probe``, ``nks_rx_sync_xcorr``, ``nks_top_tx_status``,
-``nks_robo_search``, and two branches of ``nks_turbo_dec_ctrl`` (two payload
-blocks full at once, and a natural half-iteration that waits for its buffer).
+143 points without a counter and the four waived points are left out. The
+RTL cover point never hit is ``c_snapshot_on_copy_end`` of
+``nks_tx_bits_out``, the case of the waived branch above. The 29 branch and
+8 line points still uncovered are in ``nks_cae_seq`` (1 line, 8 branches),
+``nks_rx_sync_ctrl`` (the control module before its split, 3 branches), ``nks_rx_sync_probe`` (2 lines, 1
+branch), ``nks_chest_walk`` (1 line, 2 branches), two in each of
+``nks_cae_backoff``, ``nks_cae_line``, ``nks_cae_size``, ``nks_chest_prep``,
+``nks_host_maps``, ``nks_top_tx_status`` and ``nks_turbo_dec_ctrl``, and one
+branch in each of ``nks_cae_medium``, ``nks_cae_region``,
+``nks_robo_search``, ``nks_rx_sync_average`` and ``nks_rx_sync_front``.
 ``python3 scripts/coverage.py --uncovered PREFIX`` lists them.
+
+The whole-block cover points by group, over the CI set's runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Group
+     - Hit
+     - Holes
+   * - PB size x rate x ROBO mode
+     - 9 of 9
+     -
+   * - Band x GI
+     - 8 of 14
+     - GI 557 to 743, 744 to 755 and 4,097 to 4,711 on both bands. The mode
+       plan's GIs are 556, 756, 1,500 and 4,712, and no other whole-block
+       test of the CI set sets one in those ranges. The shaper's tests
+       (``shaper_ppdu``) and the model self-tests run them.
+   * - Iterations and early stop
+     - 8 of 9
+     - 9 to 16 iterations. No run of the CI set raises the iteration limit
+       above the reset 8. ``top_sustained`` 2 (limit 16) is in the
+       regression.
+   * - PB status and frame records
+     - 7 of 8
+     - A failed FC. No run of the CI set gives one at the frame-info token.
+   * - Orphan payload
+     - 0 of 1
+     - No whole-block test makes payload without frame information.
+       ``demapper_orphan`` checks the drop and count at the demapper.
+   * - TX status
+     - 6 of 7
+     - The late cut (bit 20). No whole-block test stalls a symbol past its
+       start. ``shaper_late`` checks the cut at the shaper.
+   * - Access kind
+     - 4 of 6
+     - Region-map data and sound frames. Only ``top_tonemap_loading``, in
+       the regression, sends descriptors with bit 28 on the block.
+       ``cae_region_map`` checks them at the engine.
+   * - Priority resolution
+     - 6 of 6
+     -
+   * - Back-off
+     - 4 of 6
+     - BPC 2 and 3. No whole-block run collides or defers often enough.
+       ``cae_backoff`` checks every BPC level at the engine.
+   * - SACK, abort and EIFS
+     - 2 of 3
+     - The EIFS hold-off. No run of the CI set gives a failed FC while a
+       frame waits. ``top_errors_lost_round`` holds off for ``EIFS`` after
+       a preamble taken for a PRS, which no point counts.
+   * - Commits
+     - 6 of 6
+     -
+   * - Reset
+     - 4 of 6
+     - A reset while A receives and while B sends. ``top_loopback_reset``
+       resets A while it sends and B while it receives.
 
 ``make coverage-ci`` runs 49 runs of 19 builds, picked from the runs above
 for the most points a second of build and run time, with the first run of
@@ -1812,22 +2326,27 @@ for the most points a second of build and run time, with the first run of
 runs write under ``build/test``, where ``make test`` runs it at the same time.
 From an empty ``build/coverage`` with two slots, at a load average near 15 on
 the shared machine, it took 16.9 minutes of wall time and 19 minutes of process
-time on the RTL of commit ``d82ebef``, most of it in the builds. On the RTL of
-commit ``0d978e4`` it gives these figures:
+time on the RTL of commit ``d82ebef``, most of it in the builds. With the
+loopback testbench's cover points it reports the whole-block points of
+``top_random_init`` 1 per bin as well. On the RTL of commit ``aabe08a``, with
+the builds of ``make coverage`` above already made, it took 166 s on two
+slots, passed 49 of 49 runs and gave these figures:
 
-============  ===============  ================
-Points        Covered          Share
-============  ===============  ================
-Line          1,429 of 1,441   99.2 %
-Branch        2,069 of 2,106   98.2 %
-Cover points  13 of 15         87 %
-Test plan     13 of 14         93 %
-============  ===============  ================
+=================================  ===============  ================
+Points                             Covered          Share
+=================================  ===============  ================
+Line                               1,481 of 1,498   98.9 %
+Branch                             2,145 of 2,190   97.9 %
+RTL cover points                   13 of 15         87 %
+Test plan, unit testbenches        13 of 14         93 %
+Test plan, whole block             12 of 81         15 %
+=================================  ===============  ================
 
-The test plan's cover point missed in this subset is the decoder's backlog
+The test plan's unit point missed in this subset is the decoder's backlog
 cap, which ``turbo_dec_backlog`` reaches in ``make coverage``, and the RTL
 cover point ``c_restart`` of ``nks_robo_search`` is reached only outside the
-subset. ``make ci`` with the subset beside the tests took 39 min 52 s in all (CI, below).
+subset. The whole-block points come from the one whole-block run of the
+subset, and ``make coverage`` gives the figures of the CI set.
 
 Proofs
 ~~~~~~
@@ -1848,12 +2367,14 @@ machine, and runs ``make ci`` with ``TEST_JOBS`` and ``MUTANT_JOBS`` set to
 the number of cores and two compile jobs a build. ``make ci`` runs ``make
 lint``, then ``make test`` and ``make elab`` while ``make formal`` runs beside
 them at nice 5 and ``make coverage-ci`` at nice 10 on two slots
-(``COVERAGE_CI_JOBS``), then ``make mutants``. The proofs end with a few long bounded
+(``COVERAGE_CI_JOBS``), then ``make mutants`` while the coverage subset
+finishes. The proofs end with a few long bounded
 tasks on one core each. At nice 5 a proof gets about a quarter of a test
 run's share of a core, so the long tasks are well under way when the tests
 end and finish on the cores that the last runs leave idle, while the test runs
-keep most of their speed towards their wall-clock limit. The mutants come last
-because their runs have wall-clock limits too.
+keep most of their speed towards their wall-clock limit. The mutants start
+after the tests and proofs because their runs have wall-clock limits too, and
+the coverage runs at nice 10 beside them barely slow them.
 Every stage runs even when an earlier one failed, and the target fails if any
 of them failed. ``make ci`` takes the narrowing variables of its stages, for
 example ``TEST_ORDER``, ``FORMAL_UNITS``, ``FORMAL_CHECKS``, ``MUTANT_IDS``,
@@ -1879,9 +2400,13 @@ it (load averages between 3 and 68), so the figures below are upper bounds.
   (5.3 for ``formal/cae``, 7.4 for ``formal/interleave``, 0.5 for
   ``dv/formal/fifo``). The folders now run side by side, bounded by the
   interleavers. Their four jobs now run side by side too.
-- ``make mutants`` with ``MUTANT_JOBS=2`` took 260 s for the 30 rows of the
-  table and the equivalence proof (25 killed, the five survivors waived,
-  proved equivalent or listed, as the table says).
+- ``make mutants`` with ``MUTANT_JOBS=2`` took 3,161 s and, on the tree after
+  the synchronizer, channel-access and host changes, 3,470 s for the 81 rows of
+  the table and the proofs of ``formal/mutants``, at load averages of 15 to 21.
+  Both runs passed (69 killed, the 12 survivors proved or waived as the table
+  says). About
+  half of that time went to rows 78 to 86, whose survivors run their
+  whole-block tests to the end.
 - ``make coverage`` with ``TEST_JOBS=2`` took 52 minutes for the 281 runs
   of the tests not on the whole block, at load averages of 14 to 21 and before
   the compiled-model cache, and ``make coverage-ci`` 16.9 minutes from an
@@ -1914,14 +2439,273 @@ by one, not the whole of CI, with load averages of 8 to 24 on the machine:
   220 to 660 s of wall time, two at a time. The longest task of each job is the
   rate 1/2 check, which bounds ``make formal``.
 
-We expect ``make ci`` to take about 21 to 23 minutes where ``.ci/run`` took
-26: about half a minute from the shared builds and three to four minutes from
-the proofs running beside the tests. Alone, ``make formal`` takes about as
-long as ``formal/cae`` (5.3 minutes above) or its longest interleaver task (3
-to 4 minutes in the formal chapter's table), and beside the tests it costs
-only its share of the cores. That is an estimate from the figures above,
-and ``make ci`` was run whole only in a narrowed form (one lint top, two unit
-tests, the FIFO proofs and two mutant rows), which passed.
+The CI set (above) replaced the first ``NAME_CI_COUNT`` runs after that run.
+It keeps 32 of the 100 whole-block runs, where ``make test`` took 69 before
+it, and ``make test`` now runs 411 runs in all.
+We did not run ``.ci/run`` on it, so its time is an estimate, made as
+follows.
+
+- The 29 loopback runs of the CI set simulate 16.8 million cycles together,
+  as their result lines print them in ``make coverage`` (table below), and
+  the three ``top_reset`` runs take a second each. The
+  40 runs that left CI hold about 19 million cycles, from the cycles this
+  chapter gives for them or for other runs of their test, and the three that
+  came in (``top_loopback_reset`` 2, ``top_review_sco`` 2 and
+  ``top_access_contention`` 2) about 1.9 million.
+- In the CI run at ``c533a4d`` the simulator ran ``top_tonemap.1`` (890,442
+  cycles) in 527 s and ``top_modes_corners.1`` (890,344) in 494 s, about
+  1,700 to 1,800 cycles a second with every core busy. At 1,750 cycles a
+  second the net 17.3 million cycles that left CI took about 9,900 s of core
+  time, some 20 minutes of the eight cores, and the CI set needs about
+  9,600 s.
+- The 379 runs of ``make test`` that are not on the whole block, with their
+  builds, took 977 s with ``TEST_JOBS=2`` at nice 10 on the shared machine
+  (``make test`` with ``TEST_ORDER`` set to those tests, on the RTL of commit
+  ``52feb81``): 374 passed, and the 5 that failed are listed. The longest
+  was ``cae_backoff.1`` (37 s), so they fill the cores around the long runs
+  and take about 2,000 s of core time.
+- In that run ``make coverage-ci`` ended last, after 2,540 s at nice 10,
+  because the test runs held the cores, and the mutants waited for it.
+  Alone from an empty build folder it took 16.9 minutes on two slots
+  (Coverage, above). The mutants now start while it finishes.
+
+From these we expect ``make test`` to end 15 to 20 minutes into ``make
+ci``, bounded by its share of the cores and not by its longest run
+(``top_tonemap.1``, about 9 minutes under that load), ``make coverage-ci``
+a few minutes later, and ``make ci`` after 25 to 30 minutes with the
+mutants. That meets the half-hour target only narrowly, and a run of
+``.ci/run`` decides it. If it does not, the next runs to move into the
+regression are ``top_review_commits`` 2, ``top_loopback_reset`` 1 and
+``top_access_mains`` 1, whose features other runs of the set hold in part.
+On two cores, the core time of the run at ``c533a4d`` (at most 8 x 2,918 s)
+less the 9,900 s that left CI, with the simulator at the 2,200 cycles a
+second of a run alone, gives about 90 to 110 minutes, inside the 120-minute
+limit but not by much.
+
+We timed one run of the set in the simulator: ``make run-top_loopback_reset.1``
+took 683 s at nice 10 on the shared machine at a load average near 20 (834
+cycles a second), against 130 s for the same run in the coverage build at a
+lower load. The coverage build's times below are therefore only a ranking.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Run (CI set)
+     - Cycles
+     - Coverage build (s)
+     - Simulator at 1,750 a second (s)
+   * - ``top_loopback_reset.2``
+     - 980,062
+     - 246
+     - 560
+   * - ``top_review_mask_detect.1``
+     - 899,166
+     - 245
+     - 514
+   * - ``top_tonemap.1``
+     - 890,442
+     - 374
+     - 509
+   * - ``top_modes_corners.1``
+     - 890,367
+     - 311
+     - 509
+   * - ``top_errors_commit_in_flight.1``
+     - 841,054
+     - 184
+     - 481
+   * - ``top_errors_refused.1``
+     - 762,554
+     - 131
+     - 436
+   * - ``top_errors_impulse_records.1``
+     - 702,302
+     - 282
+     - 401
+   * - ``top_modes.11``
+     - 680,035
+     - 243
+     - 389
+   * - ``top_access_regions.1``
+     - 608,671
+     - 148
+     - 348
+   * - ``top_review_underrun.1``
+     - 605,281
+     - 175
+     - 346
+   * - ``top_modes.13``
+     - 603,682
+     - 195
+     - 345
+   * - ``top_access_mains.1``
+     - 603,585
+     - 183
+     - 345
+   * - ``top_modes.2``
+     - 602,471
+     - 229
+     - 344
+   * - ``top_channel_impairments.1``
+     - 586,910
+     - 101
+     - 335
+   * - ``top_loopback_awgn.1``
+     - 585,309
+     - 108
+     - 334
+   * - ``top_loopback_reset.1``
+     - 569,422
+     - 130
+     - 325
+   * - ``top_sync_tones.3``
+     - 565,822
+     - 96
+     - 323
+   * - ``top_errors_lost_round.1``
+     - 537,530
+     - 124
+     - 307
+   * - ``top_review_commits.2``
+     - 527,708
+     - 202
+     - 302
+   * - ``top_access_prs_sack.1``
+     - 512,033
+     - 94
+     - 293
+   * - ``top_access_contention.2``
+     - 502,919
+     - 123
+     - 287
+   * - ``top_review_commits.1``
+     - 488,286
+     - 168
+     - 279
+   * - ``top_review_sco.2``
+     - 456,286
+     - 130
+     - 261
+   * - ``top_random_init.1``
+     - 371,805
+     - 112
+     - 212
+   * - ``top_review_top_mode.1``
+     - 363,357
+     - 85
+     - 208
+   * - ``top_access_prs_mask.2``
+     - 348,009
+     - 100
+     - 199
+   * - ``top_errors_rejected.1``
+     - 305,900
+     - 97
+     - 175
+   * - ``top_sync_burst.1``
+     - 251,965
+     - 89
+     - 144
+   * - ``top_modes_corners.2``
+     - 204,248
+     - 67
+     - 117
+
+Regression time
+~~~~~~~~~~~~~~~
+
+``make regress`` runs 2,062 runs. We estimate its time from the cycles of each
+group, at 1,750 cycles a second on eight busy cores (the speed of the CI run
+at ``c533a4d``, above) and at 2,200 on two (a run alone, Simulation speed,
+below). Nothing of it was run for this estimate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 14 18 18
+
+   * - Group
+     - Runs
+     - Million cycles
+     - Core-hours at 1,750 a second
+     - Core-hours at 2,200 a second
+   * - ``top_modes_full``, map with one loaded carrier
+     - 144
+     - 1,144
+     - 182
+     - 144
+   * - ``top_modes_full``, other maps and ROBO
+     - 1,368
+     - 319
+     - 51
+     - 40
+   * - ``top_modes_sample``
+     - 48
+     - 13
+     - 2.0
+     - 1.6
+   * - ``top_modes_single``
+     - 5
+     - 14
+     - 2.3
+     - 1.8
+   * - ``top_modes_csma``
+     - 2
+     - 3.3
+     - 0.5
+     - 0.4
+   * - ``top_mode_channels_all``
+     - 18
+     - 7.2
+     - 1.1
+     - 0.9
+   * - ``top_tonemap_long``
+     - 1
+     - 1.0
+     - 0.2
+     - 0.1
+   * - Whole-block runs of ``make test FULL=1`` with the longer access lists
+     - 106
+     - 51
+     - 8.1
+     - 6.5
+   * - ``rx_sync_long``, the unit and model runs, builds
+     - 370
+     - 
+     - 3.3
+     - 3.3
+   * - Total
+     - 2,062
+     - 1,553
+     - 250
+     - 199
+
+The cycles of ``top_modes_full`` and ``top_modes_sample`` are the plan's own
+air time (``planned_samples`` in ``dv/top/mode_plan.h``) plus 150,000 cycles
+a run for the set-up, map writes and records, which is what the sample's
+measured runs (171,911 to 603,758 cycles) show against their planned air
+time (59,488 to 399,024). ``top_modes_single`` takes the measured cycles of
+runs 1 to 3 and the planned air time of runs 4 and 5 plus 100,000, and
+``top_modes_csma`` and ``top_tonemap_long`` their measured cycles. A run of
+``top_mode_channels_all`` is taken as 400,000 cycles, the 363,357 of the
+32-PB top-mode frame of ``top_review_top_mode`` 1. The whole-block runs of
+``make test FULL=1`` take the measured cycles of the CI set, and for the
+other runs the cycles this chapter gives, or those of another run of the
+same test. The last row takes ``rx_sync_long`` as two runs of 76 million
+cycles at the 19,000 cycles a second that ``rx_sync_frames`` ran in the
+coverage build (about 2.2 hours together), the 334 unit runs at the 1,161 s
+they took in ``make coverage``, ``selftest_modes_full`` at 1,512 frames from
+the 2 s that ``make run-selftest_modes.1`` took for 48 (about 2 minutes),
+and about 45 builds at a minute each.
+
+On eight cores the regression takes about 31 hours, bounded by its
+core time. Its longest run, the ``top_modes_full`` run with 24,491,888 cycles
+on air, takes 3.9 hours at 1,750 cycles a second, and six runs of the map with
+one loaded carrier pass the 14,400 s wall-clock limit that
+``dv/unit/top_modes/test.mk`` gives ``top_modes_full`` at that speed, so on a
+loaded machine they time out and fail. On two cores it takes about
+100 hours (about four days). Three quarters of the time is the 144 runs
+of ``top_modes_full`` on the map with one loaded carrier.
 
 Simulation speed
 ~~~~~~~~~~~~~~~~

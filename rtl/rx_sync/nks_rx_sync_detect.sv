@@ -62,6 +62,7 @@ module nks_rx_sync_detect #(
   localparam logic [INDEX_W-1:0] TIMING_OFFSET = INDEX_W'(4895);
   localparam logic [INDEX_W-1:0] PERIOD = INDEX_W'(512);
   localparam logic [INDEX_W-1:0] PEAK_SPAN = INDEX_W'(512);  // samples from nd in which the peak is taken
+  localparam logic [INDEX_W-1:0] PEAK_LEAD = INDEX_W'(8);  // samples by which the search passes its peak
   localparam int unsigned BOUNDARY_PERIODS = 10;
   localparam int unsigned EDGE_COUNT_W = $clog2(BOUNDARY_PERIODS + 1);
   localparam logic [INDEX_W-1:0] RESUME_DELAY = INDEX_W'(8);  // deciding sample to n0 after a failure
@@ -196,12 +197,31 @@ module nks_rx_sync_detect #(
   assign detect_now = state == ST_SEARCH && corr_valid && corr_detect && hold_ok && search_live &&
       preamble_ready && !restart;
 
-  // The boundary test at an aligned sample
+  // ---------------------------------------------------------------------------
+  // PEAK SEARCH
+  // ---------------------------------------------------------------------------
+  // The end test takes the distance from the registered peak beside the
+  // compare, since a result above the register becomes the peak and cannot
+  // end the search.
+  logic span_passed;  // nd + PEAK_SPAN - 1 is behind the search
+  logic span_reached;
+  logic corr_over_peak;
+  logic peak_behind;
+  logic peak_done;
   index_t peak_next;
-  logic   edge_negative;
-  logic   edge_give_up;
+  logic signed [CORR_W-1:0] peak_next_value;
 
-  assign peak_next = (corr_value > peak_value) ? corr_index : peak_index;
+  assign span_reached = span_passed || corr_index == detect_index + PEAK_SPAN - 1'b1;
+  assign corr_over_peak = corr_value > peak_value;
+  assign peak_behind = corr_index - peak_index >= PEAK_LEAD;
+  assign peak_done = span_reached && peak_behind && !corr_over_peak;
+  assign peak_next = corr_over_peak ? corr_index : peak_index;
+  assign peak_next_value = corr_over_peak ? corr_value : peak_value;
+
+  // The boundary test at an aligned sample
+  logic edge_negative;
+  logic edge_give_up;
+
   assign edge_negative = corr_strong && !corr_positive;
   assign edge_give_up = (edge_weak && !corr_strong) || edge_count == EDGE_COUNT_W'(BOUNDARY_PERIODS);
 
@@ -267,6 +287,7 @@ module nks_rx_sync_detect #(
       edge_index <= '0;
       peak_index <= '0;
       peak_value <= '0;
+      span_passed <= 1'b0;
       edge_count <= '0;
       edge_weak <= 1'b0;
       prs_mode <= 1'b0;
@@ -304,6 +325,7 @@ module nks_rx_sync_detect #(
             probe_pass <= !prs_history[2];
             cs_busy <= !prs_history[2];
             edge_state <= EDGE_PEAK;
+            span_passed <= 1'b0;
             peak_index <= corr_index;
             peak_value <= corr_value;
             edge_count <= '0;
@@ -348,13 +370,12 @@ module nks_rx_sync_detect #(
           if (corr_valid) begin
             unique case (edge_state)
               EDGE_PEAK: begin
-                if (corr_value > peak_value) begin
-                  peak_index <= corr_index;
-                  peak_value <= corr_value;
-                end
-                if (corr_index == detect_index + PEAK_SPAN - 1'b1) begin
+                peak_index <= peak_next;
+                peak_value <= peak_next_value;
+                if (span_reached) span_passed <= 1'b1;
+                if (peak_done) begin
                   edge_state <= EDGE_SEARCH;
-                  edge_index <= peak_next + PERIOD;
+                  edge_index <= peak_index + PERIOD;
                   edge_count <= EDGE_COUNT_W'(1);
                 end
               end
@@ -453,6 +474,17 @@ module nks_rx_sync_detect #(
   ) |-> $stable(
       afe_gain
   ));
+
+  logic peak_searching;
+
+  assign peak_searching = state == ST_DETECTED && edge_state == EDGE_PEAK && corr_valid;
+
+  // The peak search ends before its first boundary test at np + 512
+  a_peak_before_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) peak_searching |-> !reached(corr_index, peak_index + PERIOD));
+
+  c_peak_past_span :
+  cover property (@(posedge clk) disable iff (!rst_n) peak_searching && span_passed);
 
   // Frame timing reports an exit or a fall of carrier sense only within a frame
   a_frame_reports_in_frame :

@@ -37,6 +37,7 @@ constexpr long long kDetectFloor = 65536;
 constexpr int kProbeFloor = 16;  // least usable second differences
 constexpr long long kDetectRatio = 32;
 constexpr int kPeakSpan = 512;
+constexpr int kPeakLead = 8;
 constexpr int kBoundaryPeriods = 10;
 constexpr int kTimingOffset = 4895;
 constexpr long long kImpulseThreshold = 3LL << 23;
@@ -411,6 +412,7 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
     {
       long peak = nd;
       long long peak_value = xc;
+      bool peak_done = false;
       int weak = 0;
       for (long n = nd + 1; n < resume; ++n) {
         reached = n;
@@ -421,11 +423,13 @@ ModelRun run_model(const std::vector<int> &x, int fc_gi, const std::vector<InfoP
         }
         corr_sample(n);
         if (prs && n == nd + 512) build_probe();
-        if (n < nd + kPeakSpan) {
+        // One period from nd, and on until the peak is PEAK_LEAD samples behind
+        if (!peak_done) {
           if (xc > peak_value) {
             peak = n;
             peak_value = xc;
           }
+          peak_done = n >= nd + kPeakSpan - 1 && n >= peak + kPeakLead;
           continue;
         }
         if ((n - peak) % 512 != 0) continue;

@@ -8,6 +8,9 @@ hardware channel access. The host sees AXI4-Lite registers and four
 AXI4-Stream ports, and the analog front end a 100 MSa/s sample interface with a
 tick, a gain word and two enables.
 
+This is release 1.0 of the block. Its read-only `VERSION` register (0x0044)
+reads 0x100.
+
 ```
  s_axis_txfc ─► nks_host ─► nks_cae ─(frame token)─► nks_tx_bits ─► nks_mapper ─► nks_fft ─► nks_shaper ─► dac_data
  s_axis_txpb ─► nks_host ─────────────────────────────┘    ▲                          (IFFT)     ▲ preamble, PRS
@@ -36,19 +39,21 @@ make ci
 
 `make ci` runs `make lint`, then `make test` and `make elab` with
 `make formal` and `make coverage-ci` beside them at a lower priority, then
-`make mutants`, and fails if any of them failed (see `doc/verification.rst`). `make test` prints one
-line per run and ends with a line giving the numbers of passed and failed
-runs, followed by its ten longest runs in seconds. Tests listed in
+`make mutants` while the coverage subset finishes, and fails if any of them
+failed (see `doc/verification.rst`). `make test` prints one line per run and
+ends with a line giving the numbers of passed and failed runs, its ten
+longest runs in seconds, and its run count and wall time. Tests listed in
 `dv/known_failing.txt` still run, and their failures are reported but do not
 fail the target.
 
-To keep CI near half an hour, `make test` runs only the first
-`NAME_CI_COUNT` runs of the longest loopback tests (for example 1 of the 5
-runs of `top_sync_burst`). The full list is in
-`doc/verification.rst`. `make test FULL=1` runs every run of every test, and
-`make test-NAME` every run of one test.
+To keep CI within half an hour, `make test` runs only the runs of the
+whole-block tests that the CI set in the `Makefile` lists, one line a test,
+chosen so that every feature and corner case of the specification is run
+once. The list and the reasons are in `doc/verification.rst`. `make test
+FULL=1` runs every run of every test, `make regress` adds the long tests kept
+out of `make test`, and `make test-NAME` runs every run of one test.
 
-Other targets are `make run-NAME.K` for one run, `make coverage`,
+Other targets are `make run-NAME.K` for one run, `make coverage`, `make coverage-ci`,
 `make synth TOP=unit`, `make equiv TOP=unit`, `make pnr TOP=unit`,
 `make equiv-routed TOP=unit`, `make synth-paths`, `make gls`, `make gls-rtl`,
 `make study`, `make study-chain`, `make sync-figures`, `make sync-impulse-clean`,
@@ -72,6 +77,18 @@ specification alone.
   reports it in `STATUS.PREAMBLE_READY`. A transmit symbol that comes late
   ends the PPDU and sets bit 20 of the frame's TX status.
 - Shared FFT/IFFT, checked against NumPy and bit for bit against the model.
+- Notch masks that keep the frame timing. The host refuses a mask commit that
+  leaves fewer than 128 used carriers, 18 kept SYNCP carriers (`SYNCP_MIN`)
+  or 16 usable probe carriers (`PROBE_FLOOR`), and computes for every
+  accepted mask the offset `D` by which the receiver lowers its AGC target,
+  so that a preamble weaker than its payload does not push the FC into the
+  impulse threshold (`make test-host_limits`). The synchronizer takes the
+  frame timing from the largest correlation over one SYNCP period from
+  detection, and further while it is still rising, so a detection on a
+  correlation sidelobe of a masked reference is timed on the true peak
+  (`make test-rx_sync_sidelobe`, `make test-rx_sync_level`). Every masked
+  run of the mode product keeps its frame through the models
+  (`make model-mask-sidelobes`).
 - Receive synchronizer, which detects and times the preamble by
   cross-correlation with the SYNCP period and leaves SYNCP periods hit by an
   impulse out of the preamble average. A tone up to the SYNCP's power no
@@ -123,8 +140,9 @@ pairwise plan over PB size, rate, ROBO mode, GI, tone map, band and notches,
 and the whole product of those settings, comes back exact through the
 transmit model and the receive models (`make test-selftest_modes`,
 `make test-selftest_modes_full`). On the block the plan's 16 runs pass, and
-`make test` runs all 16, which hold every pair of settings
-(`make test-top_modes`, `top_modes_top`, `selftest_modes_pairs`). A PB that
+`make test FULL=1` runs all 16, which hold every pair of settings
+(`make test-top_modes`, `top_modes_top`, `selftest_modes_pairs`), while
+`make test` runs the three that hold every level of every setting. A PB that
 an impulse breaks gets the status record, body and SACK bit that the models
 give from the receiver's own LLRs (`make test-top_channel_impulse_fail`).
 When both stations queue a frame in one
@@ -142,7 +160,14 @@ every frame comes back exact (`make test-top_access_mains`). A frame refused
 at admission holds off the receiving station's own frame, which is in
 back-off, for its whole length (`make test-top_errors_refused`), and the
 automatic SACK starts no earlier than `RIFS` after the frame's last sample
-(`make test-top_access_regions`).
+(`make test-top_access_regions`). A notch-mask commit at the receiver, in the
+sender's preamble before detection, in its FC symbol or in its payload, takes
+effect once and never while the receiver has a frame in flight, and the
+receiver's units equal models whose synchronizer swaps at the unit's own
+sample (`make test-top_errors_mask_swap`). Every register reads the reset
+value and follows the access type of the interface chapter's table at the
+address of `sw/nks_regs.h`, `VERSION` reading release 1.0
+(`make run-top_registers.2`).
 
 The top mode (4096-QAM at rate 8/9, GI 556, 520-octet PBs) is received in
 full over the noiseless channel: 32 of 32 PBs on the 30 MHz band, the last
@@ -181,14 +206,15 @@ them:
   receives nothing of that frame, and holds off for `EIFS` only
   (`make test-top_errors_lost_round` passes with an `EIFS` longer than the
   frame).
-- Under a mask that leaves fewer than 16 usable probe carriers, such as five
-  kept pairs of SYNCP carriers, no PRS is reported, although the interface
-  allows such a mask.
+- Accepted masks that keep SYNCP carriers in short runs at a regular pitch
+  have correlation sidelobes above half the peak, and through the models
+  24 of 848 of their frames are lost without noise (`make sync-mask-edges`).
+- Mask commits of two stations are not lined up, so a commit that lands
+  between a received frame and its SACK sends the SACK under the new mask.
 
 ## Not built yet
 
 - MPDU bursts. The channel-access engine sends single frames.
-- Layout of the whole block. Each unit is laid out alone.
 
 ## Measured results
 
@@ -215,13 +241,14 @@ is an estimate at the slow corner before layout.
 | Top mode through the receive models, GI 556, noiseless channel, worst payload symbol's EVM up to carrier 1,228 | none given | 30 MHz band -39.3 dB with the de-taper, -34.7 dB without; 50 MHz band -39.2 and -35.4 dB, 32 of 32 PBs either way | `make model-top-mode-detaper` |
 | Preamble notch depth, strongest notched SYNCP carrier against the mean used one | -50 dB, and within 3 dB of the payload's | -57.2 dB, payload -51.9 dB | `make test-shaper_notch_depth` |
 | Last-PB status within 28,000 cycles of the last sample | 28,000 cycles | 10,200 cycles for a 32-PB top-mode frame on the 30 MHz band (`make run-top_review_top_mode.3`); on the 50 MHz band with early stop off, 12,083 at four iterations a PB (`make run-top_sustained.1`) and 21,513 at limit 16, where the deadline ends the last PB (`make run-top_sustained.2`); every PB passed, noiseless channel | `make test-top_review_top_mode`, `make test-top_sustained` |
-| Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 18 of 100 frames missed with the whole-period peak (1 of 100 with a span of 8 samples, known issues); 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
-| Clean top-mode windows erased by the impulse rule, both bands, ideal channel and three taps, SYNCP across the AGC window | none given | 0 of 20,000, highest 16-sample power 2.7 dB below the threshold (synchronizer model) | `make sync-impulse-clean` |
+| Preamble detection: frames missed at a SYNCP 7 dB below the noise (MINI-ROBO near PER 10^-2), false detections over 10^7 samples each of noise, a tone on the grid and a tone off it | none given | 1 of 100 frames missed; 0, 0 and 0 false detections (synchronizer model) | `make sync-figures` |
+| Clean top-mode windows erased by the impulse rule, both bands, ideal channel and three taps, SYNCP across the AGC window, under the reset mask and four masks at the commit limits | none given | reset mask: 0 of 20,000, every frame found, highest 16-sample power 2.7 dB below the threshold; four masks at the commit limits with their `D`: 0 of 8,620, highest 2.0 dB below, 7 of 800 frames not found (block of 18 at the high end, ideal channel), so the target exits with an error (synchronizer model, known issues) | `make sync-impulse-clean` |
+| Masked preambles: frames found under every masked run of the mode product, and under the 106 accepted mask and band pairs at the commit limits without noise, 10 dB below the masked SYNCP and with noise 5 dB below the reset mask's SYNCP | none given | mode product: 2,016 of 2,016. Accepted masks: 824, 845 and 794 of 848, 51 of 2,544 established more than 24 samples off, no window erased with `D` (48 pairs erase windows with `D` held at 0); 24 pairs lost a frame without noise or at the masked SNR, so the target exits with an error (synchronizer model, known issues) | `make model-mask-sidelobes MASK_SIDELOBES_ARGS=+full=1`, `make sync-mask-edges` |
 | Tone-map estimate at the top level against the model | every word and carrier group equal | equal in 4 of 4 regions, 3 words and 512 carrier groups each (1,155 seen carriers), at two symbols an average, and in 2 of 2 regions at four symbols in each run of `top_tonemap_loading`; at eight symbols (`top_tonemap_long`) not run on the power sums | `make test-top_tonemap`, `make test-top_tonemap_loading`, `make test-top_tonemap_long` |
 | Tone-map loading: PB error rate of data frames on B's estimate, every region | at most 10^-2 | met at eight symbols an average through the models, 1,536 PBs a region on three seeds: region 1 with impulses 10 failed (0.65%, 6 of 512 on the first seed alone), quiet regions 0 to 1; missed in region 1 at four symbols (12 of 512, 2.3%) and two (45 of 512, 8.8%). Missed at the top level, four symbols an average, one frame of 8 PBs a region a run: region 1 lost 3 of 8 PBs in runs 1 and 3 and none in run 2, region 0 none in each | `make model-tonemap-loading`, `make test-top_tonemap_loading` |
 | Tone-map loading of the region with impulses | lower than every quiet region | 9,020 against 10,757 to 10,792 coded bits a symbol, mean of 48 estimates a region at eight symbols through the models; 8,423 to 8,978 against 11,040 to 11,079 in the three runs at the top level | `make model-tonemap-loading`, `make test-top_tonemap_loading` |
-| Tone-map estimator synthesis at 2,500 ps | met | met by 33 ps, 8,895 cells, 1,293 registers, 64 register files, 18,857 um² (estimate before layout); after layout setup +54.1 / +426.0 ps, hold +49.3 / +10.3 ps, 0 violations | `make synth TOP=nks_tonemap`, `make pnr TOP=nks_tonemap` |
-| Line and branch coverage | 90% each | 99.2% lines, 98.5% branches over the unit tests and 14 of the 41 whole-block runs; 98.9% / 97.9% in the CI subset at commit `c533a4d` (exclusions and their reasons in `doc/verification.rst`) | `make coverage`, `make coverage-ci` |
+| Tone-map estimator synthesis at 2,500 ps | met | met by 23 ps, 9,807 cells, 1,304 registers, 64 register files in eight banks, 18,936 um² (estimate before layout); the layout, made before the store had banks, gave setup +54.1 / +426.0 ps, hold +49.3 / +10.3 ps, 0 violations | `make synth TOP=nks_tonemap`, `make pnr TOP=nks_tonemap` |
+| Line and branch coverage | 90% each | 99.5% lines, 98.7% branches over one whole `make coverage` (334 unit runs and the 31 whole-block runs of the CI set) on the RTL of commit `aabe08a`, with 64 of the 81 whole-block cover points hit; 98.9% / 97.9% in the CI subset on the same RTL (exclusions, holes and their reasons in `doc/verification.rst`) | `make coverage`, `make coverage-ci` |
 
 The whole block is past 40,000 cells, so its units are laid out one by one
 from one configuration and SDC (`syn/`). The
