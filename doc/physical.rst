@@ -682,7 +682,8 @@ attempt.
    * - Item
      - Value
    * - Core
-     - 427,108 um² (40 % of the cell and macro area), 658.0 um die
+     - 427,461 um², in which the cells and macros of synthesis fill 40 %,
+       on a die 658.0 um square
    * - Macros
      - 70 RAMs and 154 register files, 100,272 um², placed by the flow's
        macro placer
