@@ -2,9 +2,9 @@ Physical design
 ===============
 
 We take the design through layout on ASAP7 with the stock OpenROAD flow,
-block by block. Every block uses one flow configuration (``syn/config.mk``)
-and one set of constraints (``syn/constraints.sdc``), and the same
-constraints drive synthesis. ``tools/README.rst`` names the tool that runs
+unit by unit and as a whole block. Every block uses one flow configuration
+(``syn/config.mk``) and one set of constraints (``syn/constraints.sdc``), and
+the same constraints drive synthesis. ``tools/README.rst`` names the tool that runs
 each step.
 
 Flow
@@ -104,7 +104,7 @@ tied in on M5 and M6. Signals route on M2 to M7, the clock on M4 and above.
    * - Port pins
      - M4 on the left and right edges, M5 on the top and bottom
    * - Hold repair margin
-     - 10 ps, 20 ps in ``nks_turbo_dec``
+     - 10 ps, 20 ps in ``nks_turbo_dec`` and ``nks_top``
 
 Register-file macros
 ~~~~~~~~~~~~~~~~~~~~
@@ -176,12 +176,17 @@ aligned copy. Synthesis has ideal clocks and keeps the port delays on
 ``core_clk``, so its results are unchanged (``nks_cae`` synthesizes to the
 same cell count and slack as with the earlier constraints).
 
-The reset is asserted asynchronously and released by the synchronizer at the
-top. Until the clock tree its net reaches every flop without buffers, so the
-constraints keep it out of timing. After the clock tree
-``syn/after_clock_tree.tcl`` takes that exception back, and from then on the
-release is repaired and reported as recovery and removal (the
-``asynchronous`` path group).
+The reset is asserted asynchronously and released by a synchronizer. A unit
+takes it from its port ``rst_n``. In ``nks_top`` and ``nks_common_sample`` the
+port feeds the block's own synchronizer (``u_reset_sync``), whose output
+drives the asynchronous clear or preset of every other flop that has one
+(17,169 clears and 1,554 presets in ``nks_top``). Synthesis leaves that net
+without buffers, and the flow buffers it for slew and load after global
+placement. Until the clock tree the constraints keep the release out of
+timing, with a false path from ``rst_n`` and another from the cells of
+``u_reset_sync``. After the clock tree ``syn/after_clock_tree.tcl`` takes both
+exceptions back, and from then on the release is repaired and reported as
+recovery and removal (the ``asynchronous`` path group).
 
 Results
 -------
@@ -206,23 +211,23 @@ cells and macros.
      - DRC
      - Make target
    * - ``nks_cae``
-     - 13,473 / 20,078
-     - 2,543 um², 74.4 um square
-     - 44.7
-     - 23.5
-     - 440.4
+     - 13,884 / 19,495
+     - 2,536 um², 75.9 um square
+     - 46.7
+     - 20.7
+     - 467.6
      - 10.1
      - 0
-     - ``make pnr TOP=nks_cae``
+     - ``make pnr TOP=nks_cae`` at ``bbe9d94``
    * - ``nks_common_sample``
-     - 12,512 / 22,863 (13 macros)
-     - 15,869 um² (12,970 in macros), 196.6 um square
-     - 466.2
-     - 19.4
-     - 952.6
-     - 7.3
+     - 12,550 / 19,661 (13 macros)
+     - 15,619 um² (12,970 in macros), 196.6 um square
+     - 428.2
+     - 4.1
+     - 976.4
+     - 11.4
      - 0
-     - ``make pnr TOP=nks_common_sample``
+     - ``make pnr TOP=nks_common_sample`` at ``aabe08a``
    * - ``nks_mapper``
      - 4,054 / 4,911
      - 650 um², 41.9 um square
@@ -251,14 +256,14 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_rx_back``
    * - ``nks_rx_sync``
-     - 55,143 / 71,543 (10 macros)
-     - 25,621 um² (15,374 in macros), 250.5 um square
-     - 310.3
-     - 15.6
-     - 648.5
-     - 5.1
+     - 57,069 / 74,531 (10 macros)
+     - 26,300 um² (15,374 in macros), 252.2 um square
+     - 248.7
+     - 24.0
+     - 653.2
+     - 9.5
      - 0
-     - ``make pnr TOP=nks_rx_sync``
+     - ``make pnr TOP=nks_rx_sync`` at ``b90a7a4``
    * - ``nks_demapper``
      - 27,686 / 30,314
      - 4,163 um², 103.0 um square
@@ -269,14 +274,14 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_demapper``
    * - ``nks_host``
-     - 36,609 / 76,292 (34 macros)
-     - 20,905 um² (11,938 in macros), 214.4 um square
-     - 171.4
-     - 37.5
-     - 447.5
+     - 37,908 / 79,113 (34 macros)
+     - 21,332 um² (11,938 in macros), 215.5 um square
+     - 239.2
+     - 31.3
+     - 495.8
      - 10.2
      - 0
-     - ``make pnr TOP=nks_host``
+     - ``make pnr TOP=nks_host`` at ``b90a7a4``
    * - ``nks_fft``
      - 51,146 / 55,359 (16 macros)
      - 13,719 um² (5,973 in macros), 185.8 um square
@@ -322,11 +327,20 @@ cells and macros.
      - 15.8
      - 0
      - ``make pnr TOP=nks_turbo_dec``
+   * - ``nks_top``
+     - 487,547 / 617,203 (224 macros)
+     - 183,104 um² (100,272 in macros), 658.0 um square
+     - 183.7
+     - 49.0
+     - 731.5
+     - 7.4
+     - 0
+     - ``make pnr TOP=nks_top`` at ``b90a7a4``
 
 Every net of these blocks is routed, and every port has a minimum and a
 maximum delay (``6_corners.rpt``). ``nks_chest``, ``nks_fft``,
-``nks_tx_bits`` and ``nks_turbo_dec`` are past 40,000 cells in synthesis but
-were taken through whole.
+``nks_tx_bits``, ``nks_turbo_dec`` and the whole block ``nks_top`` are past
+40,000 cells in synthesis but were taken through whole.
 
 The flow repairs hold for the last time before detailed routing, and the
 routed wires then take a few picoseconds from the early paths. With the usual
@@ -343,8 +357,8 @@ A hold repair on the routed design was not tried, because the flow does not
 run one.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
-``nks_mapper`` to 3,886 in ``nks_cae``, 8,044 in ``nks_common_sample``,
-17,589 in ``nks_turbo_dec`` and 29,740 in ``nks_host``. The platform's RAM
+``nks_mapper`` to 2,896 in ``nks_cae``, 4,729 in ``nks_common_sample``,
+17,589 in ``nks_turbo_dec`` and 30,772 in ``nks_host``. The platform's RAM
 and register-file macros ask 50 ps of hold on every input pin, and every path
 between registers must cover the 30 ps hold uncertainty. The virtual port
 clock also has a single latency across both corners, so at each corner the
@@ -390,11 +404,11 @@ therefore prove it in two parts, which together cover the whole netlist:
   sides, compared at its pins.
 
 ``make equiv TOP=nks_common_sample`` and ``make equiv-routed
-TOP=nks_common_sample`` ended equivalent in both parts. The routed netlist is
-that of a new layout on the RTL of commit ``cbfed74`` (setup +489.1 / +1,003.0 ps and hold
-+11.4 / +11.3 ps at the slow and fast corners, no violation), whose figures
-are not in the table above. Two copies of that routed netlist, deliberate
-test bugs made outside the repository, ended not equivalent: one with the
+TOP=nks_common_sample`` ended equivalent in both parts, the routed check on
+the layout of the table (commit ``aabe08a``, with the synchronizer's output
+kept out of timing until the clock tree). Two copies of an earlier routed
+netlist, on the RTL of commit ``cbfed74``, deliberate test bugs made outside
+the repository, ended not equivalent: one with the
 tie cell of the synchronizer's first stage made a tie to 0 (the synchronizer
 part failed), and one with an inverter outside the synchronizer made a buffer
 (the main part failed). The split does not check the synchronizer's
@@ -405,20 +419,26 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-``nks_cae`` was laid out again with the early-stop field in its host
-settings, and its routed netlist ended equivalent to that RTL. Its layout
-predates the owed SACK of a lost priority round and the abort in back-off.
-``nks_rx_sync`` was laid out again on its current RTL, with the window
-interpolator and the de-taper, and its routed netlist ended equivalent to it.
+``nks_cae`` was laid out again on the RTL of commit ``bbe9d94``, after the
+split of the engine into ``nks_cae_head`` and ``nks_cae_timing``, and its
+routed netlist ended equivalent to that RTL.
+``nks_rx_sync`` was laid out again on the RTL of commit ``b90a7a4``, with
+its control split into ``nks_rx_sync_detect`` and ``nks_rx_sync_frame`` and
+the peak taken over the whole period, and its routed netlist ended equivalent
+to it.
 ``nks_chest`` was laid out again on its current RTL, with the preamble
 preparation, and its routed netlist ended equivalent to it. ``nks_tonemap`` was laid out again with the
 power sums, which double its store to 64 register files, and its routed
 netlist ended equivalent to that RTL. ``nks_demapper`` and ``nks_tx_bits`` were
 laid out again on their current RTL, with the ROBO start search in
 ``nks_robo_search``, and both routed netlists ended equivalent to it. So were
-``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``. The synthesis
-estimate of the whole block at the slow corner was repeated on the RTL of
-commit ``cbfed74`` and is below.
+``nks_host`` and ``nks_turbo_dec``, with the early-stop bit of ``RX_CFG``.
+``nks_host`` was then laid out again on the RTL of commit ``b90a7a4``, with
+its registered tone-map reads and commit paths, and its routed netlist ended
+equivalent to it.
+
+The synthesis estimate of the whole block at the slow corner, on the RTL of
+commit ``b90a7a4``, is below.
 
 .. list-table::
    :header-rows: 1
@@ -427,35 +447,31 @@ commit ``cbfed74`` and is below.
    * - Build
      - Setup, slow (ps)
      - Make target
-   * - ``nks_top``, 484,649 cells, 100,021 registers, 168,627 um²
-     - 67
+   * - ``nks_top``, 487,547 cells, 100,894 registers, 169,147 um²
+     - 106
      - ``make synth TOP=nks_top``
 
-The latest path of ``nks_top`` now runs in the demapper's LLR pipeline
-(``nks_demapper_llr``), from ``s4_factor`` into the weighted metric
-``s5_weighted``. The synthesis of ``nks_demapper`` alone meets the period
-with 61 ps to spare. In the synthesis of ``nks_host`` (15 ps to spare) the latest path
-runs from ``map_query_req`` to ``mask_swap``, a port-to-port path through
-the commit decision.
+The latest path of ``nks_top`` in that estimate runs in the synchronizer's
+averager (``nks_rx_sync_average``), from ``numerator[0]`` to
+``numerator[39]``.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
 
-The whole block has no layout, so a path that leaves one unit and ends in
-another has been timed only in synthesis. ``make synth-paths`` reads the
-netlist of ``make synth TOP=nks_top`` and times, for each unit instance of
-the top, every path that starts in it, at the constraints' period and
-uncertainty. It lists the worst paths whose endpoint lies in another unit,
-one a pair of register buses. The reset synchronizer is left out, because it
-drives every clear of the block.
+``make synth-paths`` reads the netlist of ``make synth TOP=nks_top`` and
+times, for each unit instance of the top, every path that starts in it, at the
+constraints' period and uncertainty. It lists the worst paths whose endpoint
+lies in another unit, one a pair of register buses. The reset synchronizer is
+left out, because it drives every clear of the block.
 
-This timing is not the estimate behind the 67 ps above. It takes wire loads
+This timing is not the estimate behind the 106 ps above. It takes wire loads
 from the fan-out and the block's area, with no buffer on a wide or long net,
-which the estimate does count. On the same netlist it reads 2,291 endpoints
-below zero, inside units as well as between them, the worst at -1,246 ps on
-the read enables of the tone-map store. Its figures therefore rank the paths
-and show where a net is wide or long, but they are not the slack a layout
-would give.
+which the estimate does count. On the netlist of commit ``b90a7a4`` it reads
+783 endpoints below zero on paths that start in a unit, inside units as well
+as between them, and a worst slack of -1,205 ps over the whole netlist. Its
+figures therefore rank the paths and show where a net is wide or long, but
+they are not the slack of a layout. The paths between units are timed after
+routing in the layout of the whole block below.
 
 .. list-table::
    :header-rows: 1
@@ -467,74 +483,71 @@ would give.
      - From, to
      - Start
      - End
-   * - -629.8
+   * - -612.8
      - 6
      - 65
      - ``u_host`` to ``u_tonemap``
      - ``u_tme.tme_rd_req[12]``
      - ``u_store.s1_addr``
-   * - -248.1
+   * - -231.2
      - 6
      - 65
      - ``u_host`` to ``u_tonemap``
      - ``u_tme.tme_rd_req[12]``
      - ``raddr_in`` of the accumulator register files
-   * - -19.0
-     - 39
-     - 20
+   * - 103.6
+     - 36
+     - 32
      - ``u_host`` to ``u_cae``
      - ``u_regs.rifs``
      - ``u_medium.vcs_count``
-   * - -17.5
-     - 41
-     - 32
-     - ``u_chest`` to ``u_demapper``
-     - ``u_output.u_tok_fifo.out_data``
-     - ``u_llr.s1_prod_i``
-   * - 1.8
-     - 43
-     - 26
-     - ``u_host`` to ``u_tonemap``
-     - ``u_tme.average_log2``
-     - ``rd_rsp``
-   * - 13.5
-     - 42
-     - 32
+   * - 130.2
+     - 39
+     - 24
      - ``u_chest`` to ``u_demapper``
      - ``u_output.u_tok_fifo.out_data``
      - ``u_llr.s1_prod_q``
-   * - 56.4
+   * - 133.7
      - 42
+     - 24
+     - ``u_chest`` to ``u_demapper``
+     - ``u_output.u_tok_fifo.out_data``
+     - ``u_llr.s1_prod_i``
+   * - 154.3
      - 26
+     - 39
+     - ``u_mapper`` to ``u_host``
+     - ``bin``
+     - ``addr_in`` of the RAM ``u_maps.g_slot[16].u_rx_ram``
+   * - 161.8
+     - 27
+     - 39
+     - ``u_mapper`` to ``u_host``
+     - ``bin``
+     - ``addr_in`` of the RAM ``u_maps.g_slot[16].u_ram``
+   * - 172.0
+     - 42
+     - 27
+     - ``u_host`` to ``u_tonemap``
+     - ``u_tme.average_log2``
+     - ``rd_rsp``
+   * - 236.1
+     - 42
+     - 27
      - ``u_host`` to ``u_tonemap``
      - ``u_tme.average_log2``
      - ``u_scan.carriers``
-   * - 120.9
-     - 37
-     - 20
-     - ``u_rx_back`` to ``u_cae``
-     - ``u_fc.frame_tok``
-     - ``u_medium.vcs_product``
-   * - 160.3
-     - 22
-     - 79
-     - ``u_cae`` to ``u_mapper``
-     - ``u_queue.read_ptr``
-     - ``acc``
-   * - 208.8
-     - 21
-     - 79
-     - ``u_cae`` to ``u_mapper``
-     - ``u_queue.read_ptr``
-     - ``acc_count``
+   * - 263.3
+     - 28
+     - 39
+     - ``u_mapper`` to ``u_host``
+     - ``bin``
+     - ``u_maps.u_walk.group``
 
-The first two paths are six cells long, and nearly all their delay lies on
-one inverter that drives the tone-map store's read address to 65 pins
-(349 fF, a slew of 4.9 ns in this timing). The paths from the host's
-registers into the access engine and from the estimator's output queue into
-the demapper's first product are long chains of logic, each within a few
-tens of picoseconds of the period. Those are the paths that a whole-block
-layout must watch, together with the reset tree below.
+The two paths below zero are six cells long, and nearly all their delay lies
+on one inverter that drives the tone-map store's read address to 65 pins
+(349 fF, a slew of 4.9 ns in this timing). No other path between units is
+below 100 ps here.
 
 Gate-level simulation
 ---------------------
@@ -594,9 +607,10 @@ Early stop is off and the frame-end inputs of the demapper and the decoder
 are held low, which is what those tests get in two states from inputs that
 their bench leaves unconnected (known issues).
 
-The runs below are on the netlists of the RTL of commit ``cbfed74``. The
-whole ``make gls``, with the four syntheses and the build of ``top_tx`` on the
-netlist, took 28 min 54 s on the loaded machine.
+The netlist runs below are on the RTL of commit ``b90a7a4``, and the runs on
+the RTL itself on that of commit ``cbfed74``. The whole ``make gls``, with the
+four syntheses and the build of ``top_tx`` on the netlist, took 45 min 44 s on
+the loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -607,18 +621,18 @@ netlist, took 28 min 54 s on the loaded machine.
      - Make target
    * - Reset test on the netlist, seeds 1 to 5
      - 5 of 5 passed, 2,587 to 2,819 cycles each, every cycle checked known,
-       22 to 31 s each
+       38 to 68 s each
      - ``make gls-sim``
    * - ``top_tx`` runs 1 and 3 on the netlist
      - 2 of 2 passed: 83,000 and 58,740 DAC samples equal to the model's,
-       424,893 and 327,853 cycles
+       424,894 and 327,854 cycles
      - ``make gls-tx``
    * - Receive chain on the three netlists, seeds 1 to 3, eight frames each
      - 3 of 3 passed: 18, 13 and 16 PBs, 85,345, 128,932 and 91,042 cycles,
-       every cycle checked known, 30, 36 and 34 s
+       every cycle checked known, 32, 65 and 42 s
      - ``make gls-rx``
    * - The same with full-scale ROBO weights, seeds 1 and 3
-     - 2 of 2 passed: 18 and 16 PBs, 85,345 and 91,042 cycles, 41 and 33 s
+     - 2 of 2 passed: 18 and 16 PBs, 85,345 and 91,042 cycles, 30 and 22 s
      - ``make gls-rx``
    * - Reset test and receive chain on the RTL
      - 5 of 5 and 3 of 3 passed, the receive runs with the cycle counts of
@@ -651,20 +665,118 @@ The loopback bench reads the receive boundaries through nets inside
 flat netlist does not keep, and its C++ harness runs in two states, so the
 receiving station was not replaced by the netlist.
 
-Not taken through layout
-------------------------
+Whole block
+-----------
 
-The whole block (``nks_top``, 484,649 cells in synthesis) has no layout. It
-is far past 40,000 cells, and no reduced-size build of it exists yet, so its
-timing rests on the synthesis estimate at the slow corner. Its units are in
-the table above, but the glue logic of the top (FFT arbitration and routing,
-the receive in-flight flag, the transmit status record) and the paths between
-units have not been through layout. The worst of those paths are listed
-under paths between units above.
+``make pnr TOP=nks_top`` lays out the whole block flat, from the netlist of
+``make synth TOP=nks_top``, with the settings and constraints of the units.
+The only setting of its own is the hold repair margin of 20 ps, which it
+shares with ``nks_turbo_dec`` because it holds the decoder. The layout in the
+results table ran on the RTL of commit ``b90a7a4`` and passed at the first
+attempt.
 
-The top's reset synchronizer clears about 100,000 flops. In the synthesized
-netlist that net has no buffers, and the release reads -57.9 ns, the worst
-slack that ``make synth-paths`` writes to its log (the synchronizer is left
-out of its list).
-The unit layouts take their reset from a port, so no layout has yet built
-and timed a reset tree of this size.
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Item
+     - Value
+   * - Core
+     - 427,461 um², in which the cells and macros of synthesis fill 40 %,
+       on a die 658.0 um square
+   * - Macros
+     - 70 RAMs and 154 register files, 100,272 um², placed by the flow's
+       macro placer
+   * - Port pins
+     - 293 bits, placed by the flow on M4 and M5
+   * - Hold buffers after layout
+     - 80,488
+   * - Reset tree
+     - 821 buffers and inverters, up to 35 deep, from ``u_reset_sync`` to
+       17,169 clears, 1,554 presets and 78 logic inputs
+   * - Clock tree buffers
+     - 5,539
+
+The worst slack of each path group at the end of the flow
+(``6_corners.rpt``) is below, in picoseconds. The ports group holds every
+path from or to a port, and the asynchronous group the release of the reset
+as recovery (setup) and removal (hold).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Path group
+     - Setup, slow
+     - Hold, slow
+     - Setup, fast
+     - Hold, fast
+   * - ``core_clk``
+     - 183.7
+     - 49.0
+     - 731.5
+     - 7.4
+   * - ``core_clk_ports``
+     - 230.0
+     - 667.7
+     - 974.6
+     - 137.2
+   * - ``asynchronous``
+     - 652.2
+     - 151.2
+     - 1,089.3
+     - 49.9
+
+Every path between units is in these groups, so the two paths that ``make
+synth-paths`` lists below zero, from the host's tone-map read request into
+the store, meet the period after layout, as does every other path. The
+router left no violation and every net has wires. Hold at the fast corner is
+met by 7.4 ps, 12.6 ps less than the last hold repair aimed at, which is what
+detailed routing and extraction took from the closest path.
+
+The flow buffers the reset net in its repair for slew and load after global
+placement. Once ``syn/after_clock_tree.tcl`` has taken the exceptions back,
+its hold repair and the repairs after global routing work on the release as
+removal and recovery. At the slow corner the latest release reaches its clear
+pin 1,716 ps after the clock reaches the synchronizer's last flop, and the
+recovery check there holds with 652.2 ps to spare.
+
+The run took 59 min 46 s on the loaded machine with ``NUM_CORES=4``, of
+which about 5 min was synthesis. The longest steps are below, with the peak
+memory of the router at 7.4 GB in detailed routing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Step
+     - Time
+   * - Floorplan, macro placement, taps and power grid
+     - 4 min 27 s
+   * - Global placement (with pin placement)
+     - 8 min 41 s
+   * - Repair after placement, detailed placement
+     - 4 min 39 s
+   * - Clock tree, with the repairs after it
+     - 10 min 14 s
+   * - Global routing, with its repairs
+     - 13 min 4 s
+   * - Detailed routing
+     - 10 min 54 s
+   * - Fill, GDS merge and reports
+     - 2 min 56 s
+
+``make equiv-routed TOP=nks_top`` splits the routed netlist at
+``u_reset_sync``, as for ``nks_common_sample``, with a wall budget of 2,400 s
+a part (``nks_top_EQUIV_WALL_S``). The synchronizer's part ended equivalent.
+The rest gave no verdict after 29 min, with no relation found between the
+registers of the netlist and of the RTL, so the make target fails and the
+routed netlist of the whole block is not proved. The stages of synthesis
+that guide the check of a unit lack the synchronizer as a box, so the check
+of the whole block runs without them. The same check of the synthesized
+netlist of commit ``aabe08a`` gave no verdict in 1,800 s either. The routed
+netlists of the units are proved on their own layouts (equivalence above).
+
+Before the layout on commit ``b90a7a4`` we ran the flow on the RTL of commit
+``aabe08a`` up to global placement, to size the floorplan and check macro
+placement and run time. Its figures are not reported as a layout.
