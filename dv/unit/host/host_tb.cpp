@@ -264,6 +264,22 @@ struct MapState {
   }
 
   uint32_t mask_info() const { return uint32_t(used_count(mask, band)) | uint32_t(band) << 16; }
+
+  // A map commit taking effect: the staging slot becomes map n's slot
+  void take_map(int n, uint32_t info_b_word) {
+    const int old_slot = slot_of_map[n];
+    slot_of_map[n] = staging;
+    staging = old_slot;
+    info_a[n] = map_info_a(slot[slot_of_map[n]], mask, band);
+    info_b[n] = info_b_word;
+  }
+
+  // A mask commit taking effect: every map's totals change
+  void take_mask() {
+    mask = mask_staged;
+    band = band_staged;
+    for (int m = 0; m < kMaps; ++m) info_a[m] = map_info_a(slot[slot_of_map[m]], mask, band);
+  }
 };
 
 // HARNESS
@@ -662,11 +678,7 @@ void commit_map(Harness &h, MapState &model, int n, int rate, int gi, bool expec
   }
   b.check(!(commit >> 30 & 1), "map commit refused");
   b.check((irq & 0x18) == 0x08, "map commit interrupt causes " + hex(irq));
-  const int old_slot = model.slot_of_map[n];
-  model.slot_of_map[n] = model.staging;
-  model.staging = old_slot;
-  model.info_a[n] = map_info_a(model.slot[model.slot_of_map[n]], model.mask, model.band);
-  model.info_b[n] = (cfg & 0x1fff0003) | 0x80000000u;
+  model.take_map(n, (cfg & 0x1fff0003) | 0x80000000u);
 }
 
 bool commit_mask(Harness &h, MapState &model) {
@@ -690,11 +702,7 @@ bool commit_mask(Harness &h, MapState &model) {
     const int offset = syncp_offset(model.mask_staged, model.band_staged);
     b.check(h.dut().syncp_level == offset, "syncp_level " + std::to_string(h.dut().syncp_level) +
                                                 " after a mask commit, expected " + std::to_string(offset));
-    model.mask = model.mask_staged;
-    model.band = model.band_staged;
-    for (int n = 0; n < kMaps; ++n) {
-      model.info_a[n] = map_info_a(model.slot[model.slot_of_map[n]], model.mask, model.band);
-    }
+    model.take_mask();
   }
   return !refused;
 }
@@ -1430,17 +1438,9 @@ void test_hold(Harness &h) {
     b.check(d.query_rsp_valid, "query in the commit's cycle unanswered");
     b.check(!d.commit_pending, "commit did not take effect in its first free cycle");
     if (mask_commit) {
-      model.mask = model.mask_staged;
-      model.band = model.band_staged;
-      for (int m = 0; m < kMaps; ++m) {
-        model.info_a[m] = map_info_a(model.slot[model.slot_of_map[m]], model.mask, model.band);
-      }
+      model.take_mask();
     } else {
-      const int old_slot = model.slot_of_map[n];
-      model.slot_of_map[n] = model.staging;
-      model.staging = old_slot;
-      model.info_a[n] = map_info_a(model.slot[model.slot_of_map[n]], model.mask, model.band);
-      model.info_b[n] = (cfg & 0x1fff0003) | 0x80000000u;
+      model.take_map(n, (cfg & 0x1fff0003) | 0x80000000u);
     }
     b.check(d.query_slot == model.slot_of_map[queried], "query slot in the commit's cycle");
     b.check(d.query_bits == (model.info_a[queried] & 0x7fff), "query bits in the commit's cycle");
@@ -1455,11 +1455,7 @@ void test_hold(Harness &h) {
     d.rx_in_flight = 1;
     h.ticks(5);
     d.rx_in_flight = 0;
-    const int old_slot = model.slot_of_map[queried];
-    model.slot_of_map[queried] = model.staging;
-    model.staging = old_slot;
-    model.info_a[queried] = map_info_a(model.slot[model.slot_of_map[queried]], model.mask, model.band);
-    model.info_b[queried] = (756u << 16) | 0x80000000u;
+    model.take_map(queried, (756u << 16) | 0x80000000u);
     b.check(!(h.wait_commit() >> 30 & 1), "commit after the frame refused");
     h.write_ok(0x000C, 0x7ff);
     check_committed(h, model);
@@ -1568,17 +1564,9 @@ void test_busy(Harness &h) {
     while (active) h.tick();
     if (!(commit >> 30 & 1)) {
       if (mask_commit) {
-        model.mask = model.mask_staged;
-        model.band = model.band_staged;
-        for (int m = 0; m < kMaps; ++m) {
-          model.info_a[m] = map_info_a(model.slot[model.slot_of_map[m]], model.mask, model.band);
-        }
+        model.take_mask();
       } else {
-        const int old_slot = model.slot_of_map[n];
-        model.slot_of_map[n] = model.staging;
-        model.staging = old_slot;
-        model.info_a[n] = map_info_a(model.slot[model.slot_of_map[n]], model.mask, model.band);
-        model.info_b[n] = (cfg & 0x1fff0003) | 0x80000000u;
+        model.take_map(n, (cfg & 0x1fff0003) | 0x80000000u);
       }
     } else {
       b.check(mask_commit && mask_refused(model.mask_staged, model.band_staged), "commit refused");
@@ -2156,11 +2144,7 @@ void test_flight(Harness &h) {
     h.tick();
     d.eval();
     b.check(!d.commit_pending, "commit still pending after the frame with " + name + " ended");
-    const int old_slot = model.slot_of_map[n];
-    model.slot_of_map[n] = model.staging;
-    model.staging = old_slot;
-    model.info_a[n] = map_info_a(model.slot[model.slot_of_map[n]], model.mask, model.band);
-    model.info_b[n] = (756u << 16) | 0x80000000u;
+    model.take_map(n, (756u << 16) | 0x80000000u);
     check_committed(h, model);
     if (ending == 4) {
       h.ticks(int(b.uniform(1, 2000)));
