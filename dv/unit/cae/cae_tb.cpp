@@ -1443,6 +1443,26 @@ void test_refused(Harness& h) {
   h.detail = "lfsr=" + std::to_string(h.lfsr_seed) + " wait=" + std::to_string(h.commands[commands].first - end);
 }
 
+// Queues desc and answers its first priority round with a PRS heard in slot 0,
+// where the engine listens, so the round is lost. Returns the round's start.
+uint64_t lose_priority_round(Harness& h, const Desc& desc) {
+  uint64_t round_start = 0;
+  bool heard = false;
+  h.on_prs_slot = [&] {
+    const uint64_t t = h.now();
+    if (round_start == 0) round_start = t;
+    if (!heard && t == round_start + 4000) {
+      h.dut.prs_detect = 1;
+      heard = true;
+    }
+  };
+  h.to_send.push_back(desc);
+  h.bench.check(h.run_until([&] { return heard; }, 3000000), "no priority round");
+  h.run(10);
+  h.on_prs_slot = nullptr;
+  return round_start;
+}
+
 // A SACK owed while the engine contends: in a lost round (case 0, and case 3
 // with a frame refused at admission), in back-off (1), while deferring to the
 // frame that asks for it (2), and in back-off after its own frame was aborted
@@ -1475,21 +1495,7 @@ void test_sack_owed(Harness& h) {
   // CONTENTION STATE AT THE RECEIVED FRAME
   if (lost) {
     // The other station sends a PRS in slot 0, where this one listens
-    uint64_t round_start = 0;
-    bool heard = false;
-    h.on_prs_slot = [&] {
-      const uint64_t t = h.now();
-      if (round_start == 0) round_start = t;
-      if (!heard && t == round_start + 4000) {
-        h.dut.prs_detect = 1;
-        heard = true;
-      }
-    };
-    h.to_send.push_back(desc);
-    h.bench.check(h.run_until([&] { return heard; }, 3000000), "no priority round");
-    h.run(10);
-    h.on_prs_slot = nullptr;
-    start = round_start + 2 * kSlotCycles + 3000;
+    start = lose_priority_round(h, desc) + 2 * kSlotCycles + 3000;
   } else if (backoff) {
     h.to_send.push_back(desc);
     h.bench.check(h.run_until([&] { return h.commands.size() >= 2; }, 2000000), "no priority round");
@@ -1582,21 +1588,7 @@ void test_lost_after_sack(Harness& h) {
   const int fc_id = 0x66;
 
   // FIRST ROUND, LOST TO A FRAME THAT ASKS FOR A SACK
-  uint64_t round_start = 0;
-  bool heard = false;
-  h.on_prs_slot = [&] {
-    const uint64_t t = h.now();
-    if (round_start == 0) round_start = t;
-    if (!heard && t == round_start + 4000) {
-      h.dut.prs_detect = 1;
-      heard = true;
-    }
-  };
-  h.to_send.push_back(desc);
-  h.bench.check(h.run_until([&] { return heard; }, 3000000), "no priority round");
-  h.run(10);
-  h.on_prs_slot = nullptr;
-  const uint64_t start = round_start + 2 * kSlotCycles + 3000;
+  const uint64_t start = lose_priority_round(h, desc) + 2 * kSlotCycles + 3000;
   h.receive(start, 9, kData, syms, gi, true, kStation, fc_id, 0x42, 0, false, false);
   const uint64_t end = start + 4 * ppdu_samples(h.robo_gi, syms, gi);
   h.sack_record(end - 20000, 9, 0, 0);
