@@ -1757,6 +1757,22 @@ BoundaryPlan plan_sidelobe(nks::Bench<Dut> &bench, Scenario &s, const nks::Carri
   bench.fail("no reset point and level make the model detect on the sidelobe at lag " + std::to_string(lag));
 }
 
+// The masked reference written into the shadow copy before the first PPDU and
+// swapped in with the mask's kept set and level; the testbench's own copies
+// follow. Returns the kept set.
+const std::vector<int> &program_mask_swap(Scenario &s, const nks::CarrierMask &mask, int level) {
+  const std::vector<int32_t> period = nks::syncp_period(mask);
+  std::vector<int> &sign = reference_sign();
+  for (int k = 0; k < 512; ++k) {
+    sign[size_t(k)] = period[size_t(k)] < 0 ? -1 : 1;
+    s.period_program.push_back(PeriodOp{0, false, false, k, period[size_t(k)], {}});
+  }
+  std::vector<int> &keep = probe_keep();
+  for (int m = 10; m <= 153; ++m) keep[size_t(m - 10)] = mask.notched[size_t(8 * m)] ? 0 : 1;
+  s.period_program.push_back(PeriodOp{0, true, false, 0, 0, keep, level});
+  return keep;
+}
+
 // 5 all but five pairs of SYNCP carriers, 6 three random notches of up to 60
 // carriers
 nks::CarrierMask prs_mask(nks::Bench<Dut> &bench, int kind) {
@@ -1860,15 +1876,7 @@ int main(int argc, char **argv) {
   int mask_usable = 142;
   if (scenario_name == "prsmask") {
     mask = prs_mask(bench, int(bench.plusarg("mask", 0)));
-    const std::vector<int32_t> period = nks::syncp_period(mask);
-    std::vector<int> &sign = reference_sign();
-    for (int k = 0; k < 512; ++k) {
-      sign[size_t(k)] = period[size_t(k)] < 0 ? -1 : 1;
-      s.period_program.push_back(PeriodOp{0, false, false, k, period[size_t(k)], {}});
-    }
-    std::vector<int> &keep = probe_keep();
-    for (int m = 10; m <= 153; ++m) keep[size_t(m - 10)] = mask.notched[size_t(8 * m)] ? 0 : 1;
-    s.period_program.push_back(PeriodOp{0, true, false, 0, 0, keep});
+    const std::vector<int> &keep = program_mask_swap(s, mask, 0);
     mask_usable = 0;
     for (int m = 12; m <= 153; ++m) mask_usable += keep[size_t(m - 10)] && keep[size_t(m - 11)] && keep[size_t(m - 12)];
   }
@@ -1962,15 +1970,7 @@ int main(int argc, char **argv) {
     }
     masked_level = nks::sync::syncp_level(mask);
     target_offset() = masked_level;
-    const std::vector<int32_t> period = nks::syncp_period(mask);
-    std::vector<int> &sign = reference_sign();
-    for (int k = 0; k < 512; ++k) {
-      sign[size_t(k)] = period[size_t(k)] < 0 ? -1 : 1;
-      s.period_program.push_back(PeriodOp{0, false, false, k, period[size_t(k)], {}});
-    }
-    std::vector<int> &keep = probe_keep();
-    for (int m = 10; m <= 153; ++m) keep[size_t(m - 10)] = mask.notched[size_t(8 * m)] ? 0 : 1;
-    s.period_program.push_back(PeriodOp{0, true, false, 0, 0, keep, masked_level});
+    program_mask_swap(s, mask, masked_level);
     s.program_after_reset = true;
     append(s.tx, std::vector<double>(2000, 0.0));
     s.ppdu_starts.push_back(long(s.tx.size()));
