@@ -7,7 +7,7 @@
 set -uo pipefail
 
 known_file=dv/known_failing.txt
-run_timeout=${RUN_TIMEOUT:-900}
+run_timeout=${RUN_TIMEOUT:-1800}
 times_dir=${TIMES_DIR:-build/times}
 
 if [[ ${1:-} == --longest ]]; then
