@@ -232,10 +232,10 @@ is an estimate at the slow corner before layout.
 | IFFT against exact DFT, worst RMS / peak error | 3 / 12 LSB | 1.97 / 6.61 LSB | `make test-fft_numpy`, `make test-fft_model` |
 | Fixed point against double at PER 10^-2, 4 iterations, whole receive chain | within 0.5 dB | MINI-ROBO, ROBO and HS-ROBO 0.00 dB, 64-QAM 16/21 0.07 dB, 4096-QAM 8/9 0.09 dB (37.90 against 37.81 dB) | `make study-chain` |
 | Fixed point against double at PER 10^-2, 4 iterations, at the constellation | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, without FFT, sync or estimation | `make study` |
-| Whole block at 2,500 ps | met | met by 67 ps; 484,649 cells, 100,021 registers, 168,627 um² (estimate before layout, on the RTL of commit `cbfed74`); the worst paths between units, by a timing without wire buffers, are listed in `doc/physical.rst` (four below zero, worst -629.8 ps on a 65-pin net) | `make synth TOP=nks_top`, `make synth-paths` |
-| Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by each of the 12 unit builds and the common-library sample (for example `nks_tx_bits`, 99,775 cells: setup +468.6 / +982.9 ps, hold +13.9 / +8.9 ps, 0 violations); the layout of `nks_cae` predates the owed SACK of a lost priority round, the abort in back-off and the line timer's period window (not laid out again); the layout of `nks_rx_sync` predates this round's changes to its control (return to search on late SACK information, fixed return after a failed frame), its probe (count under the committed mask) and its front (gain rule after detection), which were synthesized with 13 ps to spare and not laid out again; the whole block is not laid out | `make pnr TOP=unit` (table in `doc/physical.rst`) |
-| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out, `nks_rx_sync` and `nks_cae` on their RTL before this round's changes, and for the common-library sample in two parts around its reset synchronizer | `make equiv-routed TOP=unit` |
-| Synthesized netlists from unknown state: every control output known from the first edge in reset, and top-level and receive tests passed | passes | `nks_top`: reset test 5 of 5 seeds passed in four states, `top_tx` 2 of 2 runs passed, every DAC sample equal to the model's (on the RTL with the window interpolator, the de-taper and the tone-map power sums); receive chain on the netlists of `nks_demapper`, `nks_turbo_dec` and `nks_rx_back`: 5 of 5 runs of `rx_chain` and `rx_chain_strong` passed in four states, every host stream word equal to the model's, 24 to 41 s a run; cell timing off | `make gls` |
+| Whole block at 2,500 ps | met | met by 106 ps in synthesis, 487,547 cells, 100,894 registers, 169,147 um² (RTL of commit `b90a7a4`); a timing of the synthesized netlist without wire buffers puts two paths between units below zero, both over the tone-map store's 65-pin read-address net (worst -612.8 ps), which meet after layout, and the store has since been split into eight banks with their own address copies (+1,774 ps on that path, commit `e58c21a`) | `make synth TOP=nks_top`, `make synth-paths` |
+| Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by the whole block laid out flat on the RTL of commit `b90a7a4` (617,203 cells and 224 macros after layout, 183,104 um², setup +183.7 / +731.5 ps, hold +49.0 / +7.4 ps, 0 violations, 60 minutes), and by each of the 12 unit builds and the common-library sample, `nks_rx_sync`, `nks_cae` and `nks_host` laid out again this round; the layouts of `nks_top`, `nks_rx_sync`, `nks_host` and `nks_tonemap` predate the final peak search, the refused mask commit that stays pending and the tone-map store's banks (known issues) | `make pnr TOP=nks_top`, `make pnr TOP=unit` (table in `doc/physical.rst`) |
+| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out and for the common-library sample in two parts around its reset synchronizer; for `nks_top` only the reset synchronizer's part was proved, and the rest gave no verdict in 2,400 s | `make equiv-routed TOP=unit` |
+| Synthesized netlists from unknown state: every control output known from the first edge in reset, and top-level and receive tests passed | passes | on the netlists of commit `b90a7a4`: `nks_top` reset test 5 of 5 seeds in four states and `top_tx` 2 of 2 runs with every DAC sample equal to the model's; receive chain on the netlists of `nks_demapper`, `nks_turbo_dec` and `nks_rx_back`, 5 of 5 runs with every host stream word equal to the model's; cell timing off | `make gls` |
 | Top mode over three taps and at +150 and -150 ppm, GI 556, 756 and 4,712, both bands | every PB within 4 iterations | missed on the 50 MHz band at 150 ppm. 30 MHz band: 32 of 32 PBs in `make run-top_mode_channels.2` and in runs 1 to 9 of `top_mode_channels_all`; 50 MHz band: 32 of 32 in `make run-top_mode_channels.1` and in runs 13 and 16 of the eighteen (three taps, GI 756 and 4,712), 15 of 32 in its run 3, 23 and 22 of 32 in runs 11 and 12 (GI 556, +150 and -150 ppm), and 19, 23, 20 and 21 of 32 in runs 14, 15, 17 and 18 (GI 756 and 4,712 at +150 and -150 ppm); runs 4 to 9 on the RTL of commit `e60ddd1`, runs 13 to 18 on that of `5463b63` (known issues) | `make test-top_mode_channels`, `make test-top_mode_channels_all` |
 | Top mode at +150 and -150 ppm through the receive models, GI 556 | none given | 32 of 32 PBs on the 30 MHz band, 28 and 27 of 32 on the 50 MHz band (28 and 28 through a channel exact up to carrier 2,047, and 32 and 32 within 3 iterations with an exact real interpolator of reach 1,000 in place of the 8-tap one); 0 of 32 on both without the window interpolator | `make model-top-mode-sco` |
 | Top mode through the receive models, GI 556, noiseless channel, worst payload symbol's EVM up to carrier 1,228 | none given | 30 MHz band -39.3 dB with the de-taper, -34.7 dB without; 50 MHz band -39.2 and -35.4 dB, 32 of 32 PBs either way | `make model-top-mode-detaper` |
@@ -250,10 +250,9 @@ is an estimate at the slow corner before layout.
 | Tone-map estimator synthesis at 2,500 ps | met | met by 23 ps, 9,807 cells, 1,304 registers, 64 register files in eight banks, 18,936 um² (estimate before layout); the layout, made before the store had banks, gave setup +54.1 / +426.0 ps, hold +49.3 / +10.3 ps, 0 violations | `make synth TOP=nks_tonemap`, `make pnr TOP=nks_tonemap` |
 | Line and branch coverage | 90% each | 99.5% lines, 98.7% branches over one whole `make coverage` (334 unit runs and the 31 whole-block runs of the CI set) on the RTL of commit `aabe08a`, with 64 of the 81 whole-block cover points hit; 98.9% / 97.9% in the CI subset on the same RTL (exclusions, holes and their reasons in `doc/verification.rst`) | `make coverage`, `make coverage-ci` |
 
-The whole block is past 40,000 cells, so its units are laid out one by one
-from one configuration and SDC (`syn/`). The
-turbo decoder's memories are on the platform's register files (109,721 cells
-for the decoder alone).
+The whole block and each unit are laid out from one configuration and SDC
+(`syn/`). The turbo decoder's memories are on the platform's register files
+(109,721 cells for the decoder alone).
 
 ## Known issues
 
