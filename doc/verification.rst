@@ -2412,13 +2412,17 @@ it (load averages between 3 and 68), so the figures below are upper bounds.
   the compiled-model cache, and ``make coverage-ci`` 16.9 minutes from an
   empty build folder (Coverage, above).
 
-``.ci/run`` in a fresh clone with an empty ``HOME`` took 48 min 38 s on the
-eight-core machine at commit ``c533a4d``, with ``make formal`` and ``make
-coverage-ci`` (2,540 s) beside ``make test``, and passed. ``make test`` gave
-427 passed and 8 failed runs, all listed. Its longest runs were
-``top_tonemap_race.1`` (672 s), ``top_tonemap.1`` (527 s) and
-``top_modes_corners.1`` (494 s). Lint, test and elaboration alone were not
-timed apart, and they take most of it, against the half-hour aim.
+``.ci/run`` in a fresh clone with an empty ``HOME`` at commit ``4b31a3a``,
+on the eight-core machine with nothing else running: lint passed, ``make
+test`` ran 423 runs in 1,620 s with 418 passed and 5 failed (all listed),
+``make elab`` passed, ``make formal`` passed its 22 tasks, and ``make
+coverage-ci`` passed 49 of 49 runs in 1,895 s (98.7 % of lines, 97.8 % of
+branches). Its longest runs were ``top_loopback_reset.2`` (606 s),
+``top_modes_corners.1`` (590 s) and ``top_tonemap.1`` (580 s). ``make
+mutants`` then ran with eight jobs and had not ended 10 minutes later, when
+these figures were taken, so the run's total time and exit are not given
+here. The half-hour target is missed (known issues). The run before it, at
+commit ``c533a4d``, took 48 min 38 s and passed.
 
 Before ``make ci`` and the shared loopback builds we timed the slow parts one
 by one, not the whole of CI, with load averages of 8 to 24 on the machine:
