@@ -46,12 +46,14 @@ longest runs in seconds, and its run count and wall time. Tests listed in
 `dv/known_failing.txt` still run, and their failures are reported but do not
 fail the target.
 
-To keep CI within half an hour, `make test` runs only the runs of the
+To keep CI near half an hour, `make test` runs only the runs of the
 whole-block tests that the CI set in the `Makefile` lists, one line a test,
 chosen so that every feature and corner case of the specification is run
 once. The list and the reasons are in `doc/verification.rst`. `make test
 FULL=1` runs every run of every test, `make regress` adds the long tests kept
-out of `make test`, and `make test-NAME` runs every run of one test.
+out of `make test`, and `make test-NAME` runs every run of one test. CI still takes longer
+than half an hour on eight cores (`make test` alone took 27 minutes, see
+`doc/known_issues.rst`).
 
 Other targets are `make run-NAME.K` for one run, `make coverage`, `make coverage-ci`,
 `make synth TOP=unit`, `make equiv TOP=unit`, `make pnr TOP=unit`,
