@@ -122,6 +122,8 @@ Registers
 Every register is 32 bits wide at a word address. Reads of unmapped addresses
 return 0 with ``SLVERR``. Writes to unmapped or read-only addresses have no
 effect and get ``SLVERR``. Byte enables are honoured on every writable field.
+A range check (``RX_CFG``, ``ROBO_GI``) applies to the value after the enabled
+bytes are merged.
 Fields not listed read as 0 and ignore writes.
 
 .. list-table::
@@ -559,7 +561,10 @@ read.
 Every region has an 8-bit sequence number. It moves on by one when a
 command on the region is taken and by one when the command ends, so it is
 odd while the region's results may change. The clear that follows reset
-leaves it at 2. A read of ``TME_REGION_A[r]`` takes the region's B and C
+runs until the store's 4,096 words are written. Until then ``TME_STATUS[0]``
+and ``TME_CMD[31]`` read 1, every region's sequence number reads 1, and writes
+of ``TME_CMD``, ``TME_CTRL``, ``TME_MARGIN`` and ``TME_THRESH`` get ``SLVERR``.
+It then leaves every sequence number at 2. A read of ``TME_REGION_A[r]`` takes the region's B and C
 words in the same cycle, and later reads of ``TME_REGION_B[r]`` and
 ``TME_REGION_C[r]`` return that snapshot until the next read of an A word.
 The three words therefore always belong to one update of the region. The
@@ -648,7 +653,8 @@ with zero octets. Words after the expected length are discarded up to
 
 ROBO frames use the PB size of their mode (136 octets for MINI-ROBO, 520 for
 ROBO and HS-ROBO). A descriptor whose PB size does not match its ROBO mode is
-rejected.
+rejected. Its bodies are taken at the mode's PB size, so a body of the
+descriptor's size counts in ``PB_LEN_ERR_COUNT``.
 
 If the PB stream runs dry while a frame is on air, the remaining symbols are
 filled with PN and the frame keeps its announced length. The late bodies are
@@ -795,7 +801,8 @@ in reset.
 
 The internal reset is released two cycles after ``rst_n`` rises. From the
 third cycle after ``rst_n`` rises, the register port accepts requests and every
-register reads its reset value. The TX streams accept beats, the RX streams are
+register reads its reset value, except the tone-map estimator's during the
+clear that follows reset. The TX streams accept beats, the RX streams are
 empty, the tone maps read as unloaded with ``MAP_INFO_B[n][31]`` = 0, the
 committed notch mask is empty on the 1.8 to 30 MHz band (``MASK_INFO`` reads
 1,155 used carriers), and the
@@ -807,9 +814,10 @@ A station that is reset while it sends stops at once: ``afe_tx_en`` falls and
 ``dac_data`` is 0 from the cycle in which ``rst_n`` is low, and no TX status
 is written for the frame. A station that is reset while it receives drops the
 frame and its records, and its receiver searches again from the first sample
-after the release. It may then detect the rest of the frame, which gives at
-most an FC record with the checksum failed. The sender of that frame receives
-no SACK, so its TX status reports a collision.
+after the release. It may then detect the rest of the frame. If enough of the
+preamble remains, the frame is received normally. Otherwise it gives at most
+an FC record with the checksum failed, and the sender, which gets no SACK,
+reports a collision.
 
 The other station treats a frame cut short by the sender's reset like any
 other frame. If its FC was received, the receiver reads every payload symbol

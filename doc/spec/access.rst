@@ -365,8 +365,8 @@ When ``CTRL[2]`` is set and a data frame addressed to ``STATION`` asks for a
 response, the engine sends a SACK ``RIFS`` after the frame's last sample. Its
 PB results are those of the back end (a PB counts only if its checksum passed
 and its body was stored). The SACK's air time is checked against the current
-access region like any frame. If it does not fit, it is not sent, and the
-sender sees a collision.
+access region like any frame. If it does not fit, it is not sent, when it
+falls due, without waiting for a later region, and the sender sees a collision.
 
 The receiver's ``frame_end`` strobe comes 32 samples (128 cycles) ahead of the
 frame's last sample in a clean channel, because the receiver places the frame

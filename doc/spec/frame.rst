@@ -62,7 +62,8 @@ bit).
        3 HS-ROBO (520, 2 copies)
    * - 11:8
      - Tone map
-     - Logical map number, meaningful when ROBO is off
+     - Logical map number. A ROBO frame carries the map number that the
+       descriptor selects, which the receiver ignores.
    * - 17:12
      - PB count
      - 0 to 32
@@ -99,15 +100,16 @@ bit).
      - Checksum of bits 0 to 103 as the coding chapter defines
 
 For a sound frame the PB size, rate, ROBO mode and PB count are 0, and the
-tone map field holds the map whose mask and band the symbols use. For a SACK
-the PB size, rate, ROBO mode, PB count and symbol count are 0.
+tone map field holds the map whose mask and band the symbols use. A SACK
+carries 0 in every field except the type, band (the committed band), frame ID,
+source, destination and host field.
 
 Frame length
 ------------
 
 The transmitter sizes a frame just before it starts. Let C be the coded bits
 of one PB (the coding chapter gives C for every size and rate, and for ROBO
-the bits of all copies with their padding), n the PB count and B the coded
+the bits of all copies), n the PB count and B the coded
 bits per payload symbol (the tone map's total, or twice the used carriers for
 ROBO). The symbol count is the least S with S x B >= n x C. It is computed by
 a sequential divider. A sound frame takes its symbol count from the

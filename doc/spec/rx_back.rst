@@ -56,6 +56,7 @@ announces:
 
     ``occupancy + reserved + pb_count <= status_fifo_depth``
 
+``status_fifo_depth`` is 32 records.
 ``occupancy`` is the number of records whose status beat the host has not yet
 taken, and ``reserved`` is the number of records still owed to frames already
 admitted. An admitted frame adds its ``pb_count`` to ``reserved``, and every
