@@ -471,6 +471,72 @@ and this plan does not vouch for their contents.
        ``interleave_rx_fc``, ``interleave_dec_fc``, ``interleave_dec_136``,
        ``interleave_dec_520``, ``interleave_dec_bind``
 
+The sample build ``nks_common_sample`` (``rtl/lint/``) instantiates the common
+library at the sizes below, so that lint, synthesis and layout take both the
+flop and the macro path of every wrapper. Its ports drive the parts directly.
+Reads hold their data until the next read. An address out of range breaks the
+part's assertion, and the table gives what the netlist does with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 24 18 26
+
+   * - Part
+     - Depth x width
+     - Storage
+     - Read latency
+     - Out of range
+   * - ``small`` FIFO
+     - 6 x 27 (``pb_tok_t``)
+     - Flops, a head register and a 5-entry array
+     - ``out_valid`` 1 cycle after a push into an empty FIFO
+     - None, pointers wrap
+   * - ``large`` FIFO
+     - 512 x 16
+     - ``nks_ram_1r1w``, four 128x64 register files
+     - ``out_valid`` 3 cycles after a push into an empty FIFO
+     - None, pointers wrap
+   * - ``slice``
+     - 2 x 59 (``sym_tok_t``)
+     - Flops (``nks_skid``)
+     - 1 cycle
+     - None
+   * - ``big`` RAM
+     - 6,000 x 24
+     - ``nks_ram_1rw``, three 2048x39 macros
+     - 1 cycle after ``ram_en`` with ``ram_we`` low
+     - 6,000 to 6,143 reach spare words of the third macro. Above that a
+       write is lost and a read gives 0.
+   * - ``small`` RAM
+     - 128 x 24
+     - Flops
+     - 1 cycle
+     - Shares the ``ram_*`` port and is enabled only below address 128.
+       Other addresses leave ``small_rdata`` unchanged.
+   * - Register file
+     - 300 x 80
+     - ``nks_ram_1r1w``, six 128x64 register files (3 deep, 2 wide)
+     - 1 cycle after ``rf_ren``
+     - 300 to 383 reach spare words of the last row. Above that a write is
+       lost and a read gives 0. A read of the address being written is
+       not allowed.
+   * - ROM
+     - 16 x 8
+     - Logic, with a registered output
+     - 1 cycle after ``rom_en``
+     - None. Word n holds n squared.
+   * - Reset synchronizer
+     - 2 stages
+     - Flops
+     - ``rst_n`` falls with ``rst_n_async`` and rises on the second clock
+       edge after ``rst_n_async`` rises
+     - None
+   * - Pin synchronizer
+     - 2 stages x 2 bits
+     - Flops, reset by ``rst_n`` to 2'b10
+     - ``pins_sync`` follows ``pins_async`` 2 cycles later
+     - None
+
 Top-level loopback
 ------------------
 
