@@ -248,9 +248,9 @@ gls-tx: gls-netlist
 # Each dv/unit/*/test.mk adds its tests to UNIT_TESTS and sets, for a test NAME:
 # NAME_TOP (top module), NAME_F (.f files, rtl/common/common.f first), NAME_CPP
 # (C++ harness), NAME_MODEL (yes to link the reference model), NAME_FLAGS (more
-# simulator options) and NAME_RUNS (quoted plusarg sets, one run each). Tests
-# listed in dv/known_failing.txt, one name and a reason a line, still run, and
-# their failures do not fail make test.
+# simulator options) and NAME_RUNS (quoted plusarg sets, one run each). A run
+# listed in dv/known_failing.txt as NAME.K with its reason still runs, and its
+# failure does not fail make test. Every other run of its test does.
 TB_INCLUDES := -I$(CURDIR)/dv/unit/common -I$(CURDIR)/dv/model
 SIM_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-initial unique --x-assign unique -Wno-fatal \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
@@ -513,8 +513,8 @@ ci:
 # coverage-ci runs only the runs in COVERAGE_CI_RUNS. The report fails the
 # target when a data file is unreadable or holds an unparsed line, when a
 # source of the design has no points, or when a passing run left no data. A
-# failed run, unless its test is listed as known failing, fails the target
-# too. A figure under COVERAGE_TARGET is printed as missed and does not.
+# failed run not listed as NAME.K in dv/known_failing.txt fails the target
+# too, and so does a line or branch figure under COVERAGE_TARGET.
 COVERAGE_TESTS ?= $(UNIT_TESTS)
 COVERAGE_TARGET := 90
 # Folder of the data files, results and report. Two coverage targets that run
@@ -553,7 +553,7 @@ define COVERAGE_RECIPE
 	  [ -n "$$runs" ] || { echo "no tests"; exit 1; }; \
 	  $(RUN_ALL) $$runs 2>&1 | tee $(COVERAGE_DATA)/$(2)-results.log; \
 	  shopt -s nullglob; \
-	  python3 scripts/coverage.py --target $(COVERAGE_TARGET) --results $(COVERAGE_DATA)/$(2)-results.log \
+	  python3 scripts/coverage.py --target $(COVERAGE_TARGET) --fail-under $(COVERAGE_TARGET) --results $(COVERAGE_DATA)/$(2)-results.log \
 	    --builds $(call coverage_builds,$(3)) -- $(COVERAGE_DATA)/*/run*.dat* | tee $(COVERAGE_DATA)/$(2)-report.txt; report=$${PIPESTATUS[0]}; \
 	  scripts/run_test.sh --summary $(COVERAGE_DATA)/$(2)-results.log $$(wc -w <<< "$$runs"); summary=$$?; \
 	  echo "$(2) took $$((SECONDS - started)) s"; \

@@ -13,8 +13,10 @@ source of the shipped design has no points and is not listed in NO_POINTS, when
 a listed source has points, when a waiver's text is not on exactly one line of
 its source or its point was hit, when a coverage_off has no reason on the line
 above it, or when the passing runs of --results and the data files of passing
-runs differ in number. A figure under --target is reported as missed and does
-not fail the report. A figure under --fail-under does (exit status 1).
+runs differ in number, or when the line or the branch total has no points. A
+figure under --target is reported as missed. A line or branch figure under
+--fail-under fails the report (exit status 1), and the Makefile passes the
+target as --fail-under.
 
 Cover properties of testbench tops whose labels begin with c_plan_ are the
 test plan's cover points, and are reported apart from the RTL's, each with its
@@ -319,9 +321,15 @@ def report(arguments):
         print(f"{name:50} {cells[0]:>14} {cells[1]:>14}")
 
     below = False
+    absent = False
     for kind in KINDS:
         covered = sum(value[0] for key, value in totals.items() if key[1] == kind)
         points = sum(value[1] for key, value in totals.items() if key[1] == kind)
+        # A kind without points has no figure, and fails the report
+        if points == 0:
+            absent = True
+            print(f"error: total {kind}: no points, so no figure (target {arguments.target:g}%)")
+            continue
         share = percent(covered, points)
         verdict = "met" if share >= arguments.target else "missed"
         below |= arguments.fail_under is not None and share < arguments.fail_under
@@ -350,7 +358,7 @@ def report(arguments):
             if count == 0 and name.startswith(arguments.uncovered):
                 print(f"  {name}:{line} {kind} {comment}")
 
-    if not files or missing or gained:
+    if not files or missing or gained or absent:
         return 2
     return 1 if below else 0
 

@@ -184,11 +184,14 @@ def write_table(rows):
 
 
 def list_tests():
-    # A known failing test would count every mutant as killed, so none is offered
+    # A test with a known failing run would count every mutant as killed, so none is offered
     known = set()
     known_file = ROOT / "dv" / "known_failing.txt"
     if known_file.exists():
-        known = {line.split()[0] for line in known_file.read_text().splitlines() if line.strip()}
+        for line in known_file.read_text().splitlines():
+            run = line.split()[0] if line.strip() else ""
+            if run and not run.startswith("mutant-"):
+                known.add(run.rpartition(".")[0] or run)
     output = subprocess.run(["make", "-s", "--no-print-directory", "list-tests"], cwd=ROOT,
                             check=True, capture_output=True, text=True).stdout
     tests = []

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Runs one unit test binary once per plusarg set and prints one line per run.
-#   run_test.sh [--run K] NAME BINARY [RUN...]   exits 1 if a run failed that is not listed as known;
+#   run_test.sh [--run K] NAME BINARY [RUN...]   exits 1 if a run failed that is not listed as NAME.K;
 #                                                with --run, only the Kth set runs
 #   run_test.sh --summary LOG [RUNS]             counts the result lines of LOG, of RUNS expected
 #   run_test.sh --longest N NAME.K...            lists the N longest of these runs, in seconds
@@ -25,17 +25,14 @@ fi
 if [[ ${1:-} == --summary ]]; then
   passed=$(grep -c '^PASS ' "$2")
   failed=$(grep -c '^FAIL ' "$2")
-  known=$(grep -c '^FAIL .*(known failing' "$2")
+  known=$(grep -c '^FAIL .*(known failing [^ ]*\.[0-9]*: ' "$2")
   if ((known > 0)); then
     echo "$known of the failures are listed in $known_file"
   fi
-  # A listed test that passed every run is named, but does not fail the target
-  fixed=$(awk '/^(PASS|FAIL) / { name = $2; sub(/:$/, "", name) }
-    /^PASS .*\(listed as known failing but passed\)$/ { passing[name] = 1 }
-    /^FAIL / { failing[name] = 1 }
-    END { for (name in passing) if (!(name in failing)) print name }' "$2" | sort | tr '\n' ' ' | sed 's/ $//')
+  # A listed run that passed is named, but does not fail the target
+  fixed=$(sed -nE 's/^PASS .*\((\S+) listed as known failing but passed\)$/\1/p' "$2" | sort -V | tr '\n' ' ' | sed 's/ $//')
   if [[ -n $fixed ]]; then
-    echo "listed in $known_file but passed every run: $fixed"
+    echo "listed in $known_file but passed: $fixed"
   fi
   missing=$((${3:-0} - passed - failed))
   if ((missing > 0)); then
@@ -68,11 +65,11 @@ built=$(basename "$binary")
 logs=$(dirname "$binary")/../../$name
 mkdir -p "$logs" "$times_dir"
 
-known_reason=""
-if [[ -f $known_file ]]; then
-  known_reason=$(awk -v t="$name" '$1 == t { $1 = ""; sub(/^ +/, ""); print; exit }' "$known_file")
-fi
-listed=$(awk -v t="$name" '$1 == t { print "yes"; exit }' "$known_file" 2>/dev/null)
+# Reason of a run listed as NAME.K, empty if it is not listed
+known_reason() {
+  [[ -f $known_file ]] || return 0
+  awk -v run="$1" '$1 == run { $1 = ""; sub(/^ +/, ""); print; exit }' "$known_file"
+}
 
 status=0
 index=0
@@ -82,6 +79,7 @@ for run in "$@"; do
     continue
   fi
   log=$logs/run$index.log
+  reason=$(known_reason "$name.$index")
   rm -f "$times_dir/$name.$index"
   if [[ ! -x $binary ]]; then
     result="FAIL $name: build failed, see $(dirname "$binary")/../build.log"
@@ -115,13 +113,13 @@ for run in "$@"; do
     if [[ -n ${COVERAGE_DIR:-} && -f $COVERAGE_DIR/run$index.dat ]]; then
       mv "$COVERAGE_DIR/run$index.dat" "$COVERAGE_DIR/run$index.dat.failed"
     fi
-    if [[ $listed == yes ]]; then
-      result="$result (known failing: $known_reason)"
+    if [[ -n $reason ]]; then
+      result="$result (known failing $name.$index: $reason)"
     else
       status=1
     fi
-  elif [[ $listed == yes ]]; then
-    result="$result (listed as known failing but passed)"
+  elif [[ -n $reason ]]; then
+    result="$result ($name.$index listed as known failing but passed)"
   fi
   echo "$result"
   # A mutant run needs only the first failure
