@@ -2,8 +2,9 @@ Known issues
 ============
 
 Each line names a failing test, a missed target or a feature not yet built,
-with its reason. The tests named here that fail are listed in
-``dv/known_failing.txt``, which ``make test`` reports without failing.
+with its reason. The failing runs of the tests named here are listed in
+``dv/known_failing.txt`` as ``NAME.K``, which ``make test`` reports without
+failing.
 
 Transmit bit path
 -----------------

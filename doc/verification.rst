@@ -2204,11 +2204,12 @@ Each run's wall time in whole seconds is written to ``build/times/NAME.K``,
 and ``make test`` ends by listing its ten longest runs.
 
 The summary counts the ``PASS`` and ``FAIL`` lines, and a run that printed no
-result line counts as a failure. A failed run of a test listed in
-``dv/known_failing.txt`` is printed with the listed reason and does not fail
-the target. A passing run of a listed test is marked ``listed as known failing
-but passed``, and the summary names every listed test that passed all its
-runs, so that its line can be removed. That does not fail the target either.
+result line counts as a failure. ``dv/known_failing.txt`` lists failing runs, one ``NAME.K`` and its reason a
+line. A failed run that is listed is printed with its reason and does not fail
+the target. Every other failed run fails it, also when other runs of its test
+are listed. A listed run that passes is marked ``NAME.K listed as known
+failing but passed``, and the summary names it, so that its line can be
+removed. That does not fail the target.
 
 Gate level
 ~~~~~~~~~~
@@ -2269,9 +2270,9 @@ design has no points and is not listed, when a listed source has points, when
 a waiver's text is not found on exactly one line or its point was hit, when a
 passing run left no data file, when a build's C++ holds no points, when a
 point without a counter was hit, or when a testbench source in the data
-declares a ``c_plan_`` point that the data does not hold. A failed run of a test that is not listed in
-``dv/known_failing.txt`` fails the target too. A figure under 90 % is printed
-as missed and does not fail it.
+declares a ``c_plan_`` point that the data does not hold. A failed run that is not listed in
+``dv/known_failing.txt`` fails the target too, and so does a line or branch
+figure under 90 % or a total without points.
 
 ``top_reset.3`` starts from random flop values, and Verilator sees no falling
 edge of ``rst_n`` at time 0. The flops with an asynchronous reset keep their

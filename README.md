@@ -42,9 +42,9 @@ make ci
 `make mutants` while the coverage subset finishes, and fails if any of them
 failed (see `doc/verification.rst`). `make test` prints one line per run and
 ends with a line giving the numbers of passed and failed runs, its ten
-longest runs in seconds, and its run count and wall time. Tests listed in
-`dv/known_failing.txt` still run, and their failures are reported but do not
-fail the target.
+longest runs in seconds, and its run count and wall time. Runs listed in
+`dv/known_failing.txt` as `NAME.K` still run, and their failures are reported
+but do not fail the target. A failed run that is not listed fails it.
 
 To keep CI near half an hour, `make test` runs only the runs of the
 whole-block tests that the CI set in the `Makefile` lists, one line a test,
