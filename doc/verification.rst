@@ -2204,9 +2204,9 @@ Each run's wall time in whole seconds is written to ``build/times/NAME.K``,
 and ``make test`` ends by listing its ten longest runs.
 
 The summary counts the ``PASS`` and ``FAIL`` lines, and a run that printed no
-result line counts as a failure. ``dv/known_failing.txt`` lists failing runs, one ``NAME.K`` and its reason a
-line. A failed run that is listed is printed with its reason and does not fail
-the target. Every other failed run fails it, also when other runs of its test
+result line counts as a failure. ``dv/known_failing.txt`` lists failing
+runs, one ``NAME.K`` and its reason a line. A failed run that is listed is
+printed with its reason and does not fail the target. Every other failed run fails it, also when other runs of its test
 are listed. A listed run that passes is marked ``NAME.K listed as known
 failing but passed``, and the summary names it, so that its line can be
 removed. That does not fail the target.
