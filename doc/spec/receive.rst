@@ -1065,7 +1065,14 @@ Datapath
 The de-taper (``nks_rx_sync_detaper``) sits in the feeder between the
 interpolator's output FIFO and the FFT port. At a block's start it loads the
 ramp bounds and table bases from the token's ``kind`` and ``gi``, and a
-counter of the block's samples then selects the table row. The factor and
+counter of the block's samples then selects the table row. The falling ramp
+starts at ``t = G + 3848 - s``, which is 4,096 at ``G`` = 743, one past the
+window's last sample, so that only sample 0 is divided there. The bound is
+therefore held in 13 bits and compared with the 12-bit counter widened to 13,
+so that it never wraps: over the whole range of 556 to 4,712 it lies from
+4,002 to 6,080. The same bounds serve the FC window at ``fc_gi`` and a payload
+or sound window at ``gi``. The rising bound ``495 - s`` (0 to 93) and the
+table bases are used only below GI 744 and on a ramp. The factor and
 the sample are registered, one multiply a rail follows, then rounding and
 saturation. The three stages move together and hold only while the FFT holds
 ``in_ready`` low, and the interpolator's output FIFO takes the samples behind

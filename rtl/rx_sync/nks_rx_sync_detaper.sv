@@ -28,6 +28,7 @@ module nks_rx_sync_detaper #(
   import nks_rx_sync_detaper_pkg::*;
 
   localparam int unsigned INDEX_W = nks_pkg::FFT_LOG2;
+  localparam int unsigned BOUND_W = INDEX_W + 1;  // falling bound, 4,002 to 6,080 over GI 556 to 4,712
   localparam int unsigned ADDR_W = 7;  // covers DETAPER_DEPTH
   localparam int unsigned POS_W = 14;  // extended positions below 4,096 + 744 + 248
   localparam int unsigned ROLLOFF = 496;
@@ -48,9 +49,16 @@ module nks_rx_sync_detaper #(
   // window index s + t, and on the falling ramp from t = G + 3848 - s, with
   // window index G + 4343 - s - t. Table addresses are index - 402, which fit
   // seven bits, so the bases are kept modulo 128.
+  //
+  // The falling bound reaches t = 4,096 at G = 743 (s = 495), one past the
+  // last window sample, so it is kept in INDEX_W + 1 bits and compared with the
+  // index widened by one bit: at G = 743 no sample is falling. Over the whole
+  // GI range, 556 to 4,712, it stays below 6,081 and never wraps. The rising
+  // bound is 0 to 93 below GI 744 and is used only there (taper), and the table
+  // bases are read only on a ramp.
   logic                taper;  // the block is a window below GI 744
   logic  [INDEX_W-1:0] rise_last;
-  logic  [INDEX_W-1:0] fall_first;
+  logic  [BOUND_W-1:0] fall_first;
   addr_t               rise_base;
   addr_t               fall_base;
 
@@ -72,7 +80,7 @@ module nks_rx_sync_detaper #(
     end else if (start) begin
       taper <= window_kind && guard < POS_W'(UNTAPERED_GI);
       rise_last <= INDEX_W'(POS_W'(ROLLOFF - 1) - window_start);
-      fall_first <= INDEX_W'(guard + POS_W'(4096 - RAMP_TAIL) - window_start);
+      fall_first <= BOUND_W'(guard + POS_W'(4096 - RAMP_TAIL) - window_start);
       rise_base <= ADDR_W'(window_start - POS_W'(DETAPER_FIRST));
       fall_base <= ADDR_W'(guard + POS_W'(4096 + RAMP_TAIL - 1 - DETAPER_FIRST) - window_start);
     end
@@ -104,7 +112,7 @@ module nks_rx_sync_detaper #(
   end
 
   assign rising = taper && index <= rise_last;
-  assign falling = taper && index >= fall_first;
+  assign falling = taper && BOUND_W'(index) >= fall_first;
   assign addr = rising ? rise_base + ADDR_W'(index) : fall_base - ADDR_W'(index);
   assign factor = (rising || falling) && 32'(addr) < DETAPER_DEPTH ? DETAPER_FACTOR[addr] : UNITY;
 

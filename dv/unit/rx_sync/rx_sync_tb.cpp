@@ -680,6 +680,34 @@ std::vector<double> ppdu_samples(int symbols, int gi, int fc_gi, double level,
   return out;
 }
 
+// A data frame of four 136-octet PBs on a 4096-QAM rate-8/9 map over every
+// carrier of the band, random host bits, and its payload symbol count.
+std::vector<double> data_ppdu_samples(std::mt19937_64 &rng, int gi, int fc_gi, double level, int &symbols,
+                                      const nks::CarrierMask &mask = nks::CarrierMask{},
+                                      bool masked_preamble = false) {
+  nks::TxFrame frame;
+  frame.fc.type = nks::FrameType::data;
+  frame.pb_size = nks::PbSize::small;
+  frame.map.rate = nks::CodeRate::r8_9;
+  frame.map.gi = gi;
+  frame.map.code.fill(uint8_t(nks::ToneCode::qam4096));
+  frame.robo_gi = fc_gi;
+  frame.mask = mask;
+  frame.mask.band = nks::Band::mhz30;
+  if (masked_preamble) frame.preamble_mask = frame.mask;
+  const int octets = nks::geometry(nks::PbSize::small, nks::CodeRate::r8_9).host_octets;
+  for (int p = 0; p < 4; ++p) {
+    std::vector<uint8_t> bytes(static_cast<size_t>(octets));
+    for (auto &byte : bytes) byte = uint8_t(rng() >> 56);
+    frame.pbs.push_back(nks::bits_from_octets(bytes));
+  }
+  const nks::TxResult result = nks::transmit(frame);
+  symbols = result.fc.symbols;
+  std::vector<double> out(result.dac.size());
+  for (size_t i = 0; i < out.size(); ++i) out[i] = level * result.dac[i] / 2048.0;
+  return out;
+}
+
 void append(std::vector<double> &to, const std::vector<double> &what) { to.insert(to.end(), what.begin(), what.end()); }
 
 // ---------------------------------------------------------------------------
@@ -1887,20 +1915,35 @@ int main(int argc, char **argv) {
       scenario_name == "reset" || scenario_name == "fcfail" || scenario_name == "late" ||
       scenario_name == "toneframes" || scenario_name == "long" || scenario_name == "reference") {
     // The longest frame has the most payload symbols that sizing accepts (access chapter).
+    // +gi sets the payload GI of every frame, and +data=1 makes every frame a data
+    // frame of four 136-octet PBs at 4096-QAM rate 8/9 instead of a sound frame.
     const bool clocked = scenario_name == "sco" || scenario_name == "long";
-    const int gi1 = clocked ? 556 : int(bench.uniform(556, 1200));
-    const int n1 = scenario_name == "long" ? kMaxSymbols : scenario_name == "sco" ? 5 : int(bench.uniform(1, 3));
+    const int forced_gi = int(bench.plusarg("gi", 0));
+    const bool data_frames = bench.plusarg("data", 0) != 0;
+    int gi1 = clocked ? 556 : int(bench.uniform(556, 1200));
+    if (forced_gi > 0) gi1 = forced_gi;
+    int n1 = scenario_name == "long" ? kMaxSymbols : scenario_name == "sco" ? 5 : int(bench.uniform(1, 3));
     append(s.tx, idle_lead);
     s.ppdu_starts.push_back(long(s.tx.size()));
-    append(s.tx, ppdu_samples(n1, gi1, s.fc_gi, level, mask, level_mask > 0));
-    s.plans.push_back(InfoPlan{false, n1, gi1, true});
+    if (data_frames) {
+      append(s.tx, data_ppdu_samples(bench.rng(), gi1, s.fc_gi, level, n1, mask, level_mask > 0));
+    } else {
+      append(s.tx, ppdu_samples(n1, gi1, s.fc_gi, level, mask, level_mask > 0));
+    }
+    s.plans.push_back(InfoPlan{false, n1, gi1, !data_frames});
     append(s.tx, std::vector<double>(4000, 0.0));
     if (scenario_name == "frames" || scenario_name == "reset" || scenario_name == "fcfail" ||
         scenario_name == "late" || scenario_name == "toneframes" || scenario_name == "reference") {
-      const int gi2 = int(bench.uniform(556, 4712));
+      int gi2 = int(bench.uniform(556, 4712));
+      if (forced_gi > 0) gi2 = forced_gi;
+      int n2 = 1;
       s.ppdu_starts.push_back(long(s.tx.size()));
-      append(s.tx, ppdu_samples(1, gi2, s.fc_gi, level, mask, level_mask > 0));
-      s.plans.push_back(InfoPlan{false, 1, gi2, true});
+      if (data_frames) {
+        append(s.tx, data_ppdu_samples(bench.rng(), gi2, s.fc_gi, level, n2, mask, level_mask > 0));
+      } else {
+        append(s.tx, ppdu_samples(1, gi2, s.fc_gi, level, mask, level_mask > 0));
+      }
+      s.plans.push_back(InfoPlan{false, n2, gi2, !data_frames});
       append(s.tx, std::vector<double>(3000, 0.0));
     }
     if (scenario_name == "sco") {

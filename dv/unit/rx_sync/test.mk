@@ -13,6 +13,19 @@ rx_sync_frames_RUNS  := "+seed=1 +scenario=0" "+seed=2 +scenario=0" "+seed=3 +sc
                         "+seed=5 +scenario=0 +snr=10" "+seed=6 +scenario=0 +snr=10" "+seed=108 +scenario=0" \
                         "+seed=7 +scenario=0 +fc_gi=556"
 
+# Data frames of four 136-octet PBs at 4096-QAM rate 8/9 at payload GI 743, the
+# highest GI whose window is de-tapered (receive chapter, "De-taper"): its falling
+# ramp would start at sample 4,096, past the window. Then ROBO_GI 743 on the FC
+# window as well, and on the FC window alone under sound frames.
+UNIT_TESTS += rx_sync_gi743
+rx_sync_gi743_TOP   := nks_rx_sync_tb_top
+rx_sync_gi743_F     := $(RX_SYNC_F)
+rx_sync_gi743_CPP   := $(RX_SYNC_CPP)
+rx_sync_gi743_MODEL := yes
+rx_sync_gi743_FLAGS := -CFLAGS -I$(CURDIR)/dv/top
+rx_sync_gi743_RUNS  := "+seed=201 +scenario=0 +gi=743 +data=1" "+seed=202 +scenario=0 +gi=743 +fc_gi=743 +data=1" \
+                       "+seed=203 +scenario=0 +fc_gi=743"
+
 UNIT_TESTS += rx_sync_tone
 rx_sync_tone_TOP   := nks_rx_sync_tb_top
 rx_sync_tone_F     := $(RX_SYNC_F)
