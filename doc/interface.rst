@@ -658,7 +658,8 @@ descriptor's size counts in ``PB_LEN_ERR_COUNT``.
 
 If the PB stream runs dry while a frame is on air, the remaining symbols are
 filled with PN and the frame keeps its announced length. The late bodies are
-still taken for that frame when they come, and the TX status says underrun.
+still taken for that frame when they come, even after its last sample, and the
+TX status says underrun.
 
 Receive streams
 ---------------

@@ -241,10 +241,23 @@ the frame is in underrun:
   carriers, as in a sound symbol, and it is emitted without waiting for bits.
 - The rest of the frame's items is read and dropped up to the ``last`` of its
   final item, so the bit stream of the next frame starts in step.
-- The frame's status reports the underrun.
+- The frame's status reports the underrun at once (below).
 
 The PN generator is not reset at the underrun. It continues from its state, and if
 the FC symbol is late it is reset as usual at the first payload symbol.
+
+The mapper gives one status for every frame it maps (none for a discarded
+frame). A frame in underrun reports it in the cycle the underrun begins:
+``status_valid`` is high, with ``status_underrun`` set, two cycles after the
+deadline strobe that made the frame late, whether or not the rest of its items
+has come. The status thus reaches the channel-access engine while the frame is
+on air, before the engine writes the frame's TX status when the transmit window
+closes, even when the late bits only come after the frame's last sample. No
+second status follows for that frame, and its ``status_reserved`` covers the
+carriers placed before the underrun. Any other frame reports with
+``status_underrun`` clear, two cycles after the later of the placement of the
+last bin of its last symbol and the transfer of the last beat of its final
+item.
 
 A symbol whose bins have all been placed is not late, even if its last points are
 still in the pipeline. A strobe for a symbol that the mapper has not started yet
@@ -256,8 +269,9 @@ Reserved codes
 --------------
 
 A reserved code (9 to 15) in the tone map loads its carrier as a PN carrier. The
-mapper also sets the frame's ``status_reserved`` bit. The host flags such a map
-at commit as well, but the map can still be used.
+mapper also sets the frame's ``status_reserved`` bit, for a frame in underrun
+only if such a carrier was placed before the underrun. The host flags such a
+map at commit as well, but the map can still be used.
 
 Output to the IFFT
 ------------------
@@ -330,10 +344,10 @@ Port                    Dir    Type              Use
 ``out_last``            out    logic             bin 4,095 of a symbol
 ``out_tok``             out    ``fft_tok_t``     block token with the symbol token
 ``fft_drain``           out    logic             one-cycle strobe, the cycle after ``bank_take``
-``status_valid``        out    logic             one-cycle strobe after the last symbol
+``status_valid``        out    logic             one-cycle strobe, once a frame (Underrun)
 ``status_frame_id``     out    logic [7:0]       frame of the status
-``status_underrun``     out    logic             the frame had an underrun
-``status_reserved``     out    logic             the frame's tone map held a reserved code
+``status_underrun``     out    logic             the frame went into underrun
+``status_reserved``     out    logic             a carrier was loaded by a reserved code
 ======================= ====== ================= ===========================================
 
 Tone-map word ``g`` holds carriers ``8g`` to ``8g+7``, carrier ``8g+j`` in

@@ -542,6 +542,18 @@ module nks_mapper #(
   // ---------------------------------------------------------------------------
   // STATUS
   // ---------------------------------------------------------------------------
+  // One status a frame. A frame in underrun reports it from its first late
+  // cycle, so the status comes two cycles after the deadline strobe that made
+  // it late, in the cycle the underrun begins, while the frame is still on air
+  // and before its late bits, which may come after the PPDU. Its reserved flag
+  // covers the carriers placed up to then. Any other frame reports once its
+  // symbols are all walked and its input drained to the last item.
+  logic first_late;
+  logic finish_status;
+
+  assign first_late    = late && !underrun;
+  assign finish_status = state == ST_FINISH && input_drained && !underrun;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_valid    <= 1'b0;
@@ -549,11 +561,11 @@ module nks_mapper #(
       status_underrun <= 1'b0;
       status_reserved <= 1'b0;
     end else begin
-      status_valid <= state == ST_FINISH && input_drained;
-      if (state == ST_FINISH && input_drained) begin
+      status_valid <= first_late || finish_status;
+      if (first_late || finish_status) begin
         status_frame_id <= frame_id;
-        status_underrun <= underrun || late;
-        status_reserved <= reserved_seen;
+        status_underrun <= first_late;
+        status_reserved <= reserved_seen || (walk_fire && carrier_reserved);
       end
     end
   end
@@ -602,6 +614,9 @@ module nks_mapper #(
 
   a_take_needs_credit :
   assert property (@(posedge clk) disable iff (!rst_n) bank_take |-> bank_ready);
+
+  a_one_status_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(first_late && finish_status));
 
   a_no_ready_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE |-> !bits_ready);

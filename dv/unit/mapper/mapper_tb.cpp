@@ -42,6 +42,8 @@ struct Frame {
   Bits payload_item;
   size_t starve_at = SIZE_MAX;  // payload bits sent before the stream stalls
   int late_strobes = 0;         // deadline strobes sent at the stall
+  bool tail = false;            // the rest of the frame's deadlines follow, and its late bits come only
+                                // after its last symbol has left, as after the PPDU's last sample
 };
 
 struct Beat {
@@ -70,7 +72,12 @@ struct ExpectedStatus {
   int frame_id;
   bool underrun;
   bool reserved;
+  int frame_index;
 };
+
+// Cycles from the deadline strobe that makes a frame late to its status
+// (modulation chapter, "Underrun")
+constexpr uint64_t kUnderrunStatusDelay = 2;
 
 // -----------------------------------------------------------------------------
 // EXPECTED VALUES FROM THE REFERENCE MODEL
@@ -100,6 +107,20 @@ nks::Underrun underrun_point(const Frame &frame, const Loading &loading) {
     }
   }
   return point;
+}
+
+// The status's reserved-code flag: a used carrier of a payload symbol with ROBO
+// off holds a reserved code. In underrun it covers only the carriers placed
+// before the underrun point.
+bool expected_reserved(const Frame &frame) {
+  if (frame.robo != Robo::off || frame.type == FrameType::sound || frame.sym_count == 0) return false;
+  const Loading loading = payload_loading_of(frame);
+  const nks::Underrun point = underrun_point(frame, loading);
+  if (point.symbol == 0) return false;
+  const size_t placed = point.symbol == 1 ? size_t(point.carrier) : loading.carrier.size();
+  bool reserved = false;
+  for (size_t c = 0; c < placed; ++c) reserved = reserved || nks::is_reserved(frame.map.code[loading.carrier[c]]);
+  return reserved;
 }
 
 std::vector<ExpectedSymbol> expected_symbols(const Frame &frame) {
@@ -167,7 +188,9 @@ class MapperBench {
     } else if (mode_ == "corner") {
       corner_frames();
     } else if (mode_ == "underrun") {
-      underrun_frames();
+      underrun_frames(false);
+    } else if (mode_ == "underrun_tail") {
+      underrun_frames(true);
     } else if (mode_ == "reset") {
       for (int i = 0; i < 6; ++i) frames_.push_back(random_frame(i));
       reset_at_ = bench_.uniform(5000, 20000);
@@ -177,8 +200,13 @@ class MapperBench {
     simulate();
     bench_.check(symbols_checked_ > 0, "no symbol was checked");
     if (mode_ != "reset") bench_.check(takes_ == symbols_checked_, "one bank claim a symbol");
+    if (mode_ == "underrun" || mode_ == "underrun_tail") {
+      bench_.check(underrun_statuses_ == 3, std::to_string(underrun_statuses_) + " underrun statuses, 3 expected");
+    }
+    if (mode_ == "underrun_tail") bench_.check(tails_ == 3, std::to_string(tails_) + " late tails, 3 expected");
     bench_.pass("mode=" + mode_ + " frames=" + std::to_string(frames_done_) +
-                " symbols=" + std::to_string(symbols_checked_));
+                " symbols=" + std::to_string(symbols_checked_) + " underruns=" + std::to_string(underrun_statuses_) +
+                " with_reserved=" + std::to_string(reserved_underruns_) + " tails=" + std::to_string(tails_));
   }
 
  private:
@@ -341,8 +369,11 @@ class MapperBench {
     frames_.push_back(random_frame(int(frames_.size())));
   }
 
-  void underrun_frames() {
-    // Stalls on carrier boundaries, so the bits taken at the deadline are exactly those sent
+  // Stalls on carrier boundaries, so the bits taken at the deadline are exactly
+  // those sent. With `tail` the late bits come only after the frame's last
+  // symbol, and the maps hold reserved codes: the first frame is the case of a
+  // 16-QAM map on every carrier of the 30 MHz band with one payload symbol.
+  void underrun_frames(bool tail) {
     for (int variant = 0; variant < 3; ++variant) {
       Frame frame = random_frame(variant);
       frame.type = FrameType::data;
@@ -353,12 +384,29 @@ class MapperBench {
       for (int k = 0; k < nks::kCarriers; ++k) frame.map.code[k] = uint8_t(bench_.chance(0.8) ? code : 0);
       frame.pb_count = 3;
       frame.sym_count = 3;
+      if (tail && variant == 0) {
+        frame.map.code.fill(4);
+        frame.mask = CarrierMask{};
+        frame.gi = 1000;
+        frame.pb_count = 2;
+        frame.sym_count = 1;
+      }
+      if (tail && variant == 2) {
+        for (int k = 74; k < 1229; k += 41) frame.map.code[k] = uint8_t(bench_.uniform(9, 15));
+      }
+      frame.tail = tail;
       refresh_fc(frame);
       size_payload(frame);
       const int per_symbol = total_bits(frame);
       const size_t unit = variant == 2 ? 12 : 4;
-      frame.starve_at = (bench_.uniform(size_t(per_symbol) / 2, size_t(per_symbol) * 3 / 2) / unit) * unit;
+      if (tail && variant == 0) {
+        frame.starve_at = (frame.payload_item.size() / 2 / unit) * unit;
+      } else {
+        frame.starve_at = (bench_.uniform(size_t(per_symbol) / 2, size_t(per_symbol) * 3 / 2) / unit) * unit;
+      }
       frame.late_strobes = int(frame.starve_at / per_symbol) + 2;
+      bench_.check(underrun_point(frame, payload_loading_of(frame)).symbol + 1 == frame.late_strobes,
+                   "the stall is not in the symbol of the last strobe sent at it");
       frames_.push_back(frame);
       frames_.push_back(random_frame(variant + 10));
     }
@@ -394,11 +442,7 @@ class MapperBench {
     const Frame &frame = frames_[index];
     for (auto &sym : expected_symbols(frame)) expected_.push_back(std::move(sym));
     if (frame.discard) return;
-    bool reserved = false;
-    if (frame.robo == Robo::off && frame.type != FrameType::sound && frame.sym_count > 0) {
-      for (int k : nks::used_carriers(frame.mask)) reserved = reserved || nks::is_reserved(frame.map.code[k]);
-    }
-    statuses_.push_back({frame.id, frame.starve_at != SIZE_MAX, reserved});
+    statuses_.push_back({frame.id, frame.starve_at != SIZE_MAX, expected_reserved(frame), index});
   }
 
   // The bit path offers a frame's items as soon as its token is out.
@@ -495,15 +539,50 @@ class MapperBench {
       }
       dut_.bank_ready = credits_ > 0 && bench_.chance(0.9);
 
-      // Underrun: once the mapper has emptied its pipeline, send the deadline strobes
-      if (stalled && out_quiet > 64 && strobes_left_ == 0 && !owner_resumed_[beats_.front().frame_index]) {
-        strobes_left_ = frames_[beats_.front().frame_index].late_strobes;
+      // Underrun: once the mapper has emptied its pipeline, send the deadline strobes up to
+      // the one of the stalled symbol, which makes it late. Without a tail the bits come
+      // back then. With one, the frame's later strobes follow 4,000 cycles apart, and the
+      // bits come back 2,000 cycles after the bank claim of its last symbol.
+      if (stalled && out_quiet > 64 && strobes_left_ == 0 && !strobes_started_[beats_.front().frame_index]) {
+        const Frame &owner = frames_[beats_.front().frame_index];
         strobe_owner_ = beats_.front().frame_index;
+        strobes_started_[strobe_owner_] = true;
+        strobes_left_ = owner.late_strobes;
+        extra_left_ = owner.tail ? owner.sym_count + 1 - owner.late_strobes : 0;
+        strobes_sent_ = 0;
+        late_strobe_ = underrun_point(owner, payload_loading_of(owner)).symbol + 1;
       }
+      bool strobe = false;
       if (strobes_left_ > 0 && n % 2 == 0) {
+        strobe = true;
+        if (--strobes_left_ == 0) {
+          if (frames_[strobe_owner_].tail) {
+            tail_wait_ = true;
+            tail_resume_ = 0;
+            next_extra_ = n + 4000;
+          } else {
+            owner_resumed_[strobe_owner_] = true;
+          }
+        }
+      } else if (strobes_left_ == 0 && extra_left_ > 0 && n >= next_extra_) {
+        strobe = true;
+        --extra_left_;
+        next_extra_ = n + 4000;
+      }
+      if (tail_wait_ && extra_left_ == 0 && expected_.empty() && !awaiting_take_) {
+        if (tail_resume_ == 0) tail_resume_ = n + 2000;
+        if (n >= tail_resume_) {
+          bench_.check(status_seen_[strobe_owner_], "frame " + std::to_string(frames_[strobe_owner_].id) +
+                                                        ": no status before its late bits");
+          owner_resumed_[strobe_owner_] = true;
+          tail_wait_ = false;
+          ++tails_;
+        }
+      }
+      if (strobe) {
         dut_.sym_deadline = 1;
         dut_.deadline_frame_id = frames_[strobe_owner_].id;
-        if (--strobes_left_ == 0) owner_resumed_[strobe_owner_] = true;
+        if (++strobes_sent_ == late_strobe_) status_due_[strobe_owner_] = n + kUnderrunStatusDelay;
       } else if (bench_.chance(0.001)) {
         // Strobes of another frame's PPDU are ignored
         dut_.sym_deadline = 1;
@@ -536,7 +615,8 @@ class MapperBench {
         beat_taken = true;
       }
 
-      if (dut_.out_valid) {
+      // Quiet only counts while no symbol waits for its bank, so the mapper is then held by its bits
+      if (dut_.out_valid || awaiting_take_ || drain_due_) {
         out_quiet = 0;
       } else {
         ++out_quiet;
@@ -559,7 +639,13 @@ class MapperBench {
         check_point(bin);
       }
 
-      if (dut_.status_valid) check_status();
+      if (dut_.status_valid) check_status(n);
+      if (!statuses_.empty() && statuses_.front().underrun) {
+        const uint64_t due = status_due_[statuses_.front().frame_index];
+        bench_.check(due == 0 || n <= due, "frame " + std::to_string(statuses_.front().frame_id) +
+                                               ": no underrun status " + std::to_string(kUnderrunStatusDelay) +
+                                               " cycles after the strobe that made it late");
+      }
 
       bench_.tick();
       if (frame_taken) dut_.frame_valid = 0;
@@ -614,7 +700,10 @@ class MapperBench {
     }
   }
 
-  void check_status() {
+  // One status a frame, in frame order. A frame in underrun reports it a fixed
+  // delay after the deadline strobe that made it late, any other frame after its
+  // last symbol.
+  void check_status(uint64_t n) {
     bench_.check(!statuses_.empty(), "status with no frame expected");
     const ExpectedStatus want = statuses_.front();
     statuses_.pop_front();
@@ -622,6 +711,16 @@ class MapperBench {
     bench_.check(dut_.status_frame_id == unsigned(want.frame_id), where + ": frame id");
     bench_.check(bool(dut_.status_underrun) == want.underrun, where + ": underrun flag");
     bench_.check(bool(dut_.status_reserved) == want.reserved, where + ": reserved-code flag");
+    if (want.underrun) {
+      const uint64_t due = status_due_[want.frame_index];
+      bench_.check(due != 0, where + ": underrun status at cycle " + std::to_string(n) + " before the late strobe");
+      bench_.check(n == due, where + ": underrun status at cycle " + std::to_string(n) + ", due at " +
+                                 std::to_string(due) + ", " + std::to_string(kUnderrunStatusDelay) +
+                                 " cycles after the strobe that made the frame late");
+      ++underrun_statuses_;
+      reserved_underruns_ += want.reserved;
+    }
+    status_seen_[want.frame_index] = true;
     ++frames_done_;
   }
 
@@ -636,6 +735,9 @@ class MapperBench {
   std::array<ToneMap, kSlots> maps_{};
   CarrierMask mask_{};
   std::array<bool, 64> owner_resumed_{};
+  std::array<bool, 64> strobes_started_{};
+  std::array<bool, 64> status_seen_{};
+  std::array<uint64_t, 64> status_due_{};  // cycle of the underrun status, 0 before the late strobe
   std::deque<uint64_t> releases_;
   int credits_ = 2;
   int takes_ = 0;
@@ -643,6 +745,15 @@ class MapperBench {
   bool awaiting_take_ = false;
   int strobes_left_ = 0;
   int strobe_owner_ = 0;
+  int strobes_sent_ = 0;  // strobes of the owner so far
+  int late_strobe_ = 0;   // the owner's strobe that makes it late, counted from 1
+  int extra_left_ = 0;    // the owner's strobes after the stalled symbol's
+  uint64_t next_extra_ = 0;
+  bool tail_wait_ = false;  // late bits held until after the owner's last symbol
+  uint64_t tail_resume_ = 0;
+  int tails_ = 0;
+  int underrun_statuses_ = 0;
+  int reserved_underruns_ = 0;
   uint64_t reset_at_ = 0;
   int resets_ = 0;
   int frames_done_ = 0;

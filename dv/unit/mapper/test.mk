@@ -22,6 +22,19 @@ mapper_underrun_CPP   := dv/unit/mapper/mapper_tb.cpp
 mapper_underrun_MODEL := yes
 mapper_underrun_RUNS  := "+mode=underrun +seed=1" "+mode=underrun +seed=2"
 
+# Underruns whose late bits come only after the frame's last symbol has left (as
+# after the PPDU's last sample): the status must report the underrun two cycles
+# after the deadline strobe that made the frame late, before the late bits come.
+# The first frame is a 16-QAM map with one payload symbol, the third has reserved
+# codes, of which only those placed before the underrun count.
+UNIT_TESTS += mapper_underrun_tail
+mapper_underrun_tail_TOP   := nks_mapper_tb_top
+mapper_underrun_tail_F     := $(MAPPER_F)
+mapper_underrun_tail_CPP   := dv/unit/mapper/mapper_tb.cpp
+mapper_underrun_tail_MODEL := yes
+mapper_underrun_tail_RUNS  := "+mode=underrun_tail +seed=1" "+mode=underrun_tail +seed=2" \
+                              "+mode=underrun_tail +seed=3" "+mode=underrun_tail +seed=4"
+
 UNIT_TESTS += mapper_reset
 mapper_reset_TOP   := nks_mapper_tb_top
 mapper_reset_F     := $(MAPPER_F)
