@@ -163,8 +163,7 @@ module nks_gls_rx_tb;
       .m_axis_rxfc_rsp(rxfc_rsp),
       .missed         (),
       .dropped        (),
-      .fc_failed      (),
-      .fc_lost        ()
+      .fc_failed      ()
   );
 
   // ---------------------------------------------------------------------------

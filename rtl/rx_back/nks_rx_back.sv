@@ -48,8 +48,7 @@ module nks_rx_back #(
 
     output logic missed,
     output logic dropped,
-    output logic fc_failed,
-    output logic fc_lost
+    output logic fc_failed
 );
 
   localparam int unsigned FREE_W = $clog2(CFG.status_fifo_depth + 1);
@@ -129,8 +128,7 @@ module nks_rx_back #(
       .m_axis_req   (m_axis_rxfc_req),
       .m_axis_rsp   (m_axis_rxfc_rsp),
       .missed       (missed),
-      .fc_failed    (fc_failed),
-      .fc_lost      (fc_lost)
+      .fc_failed    (fc_failed)
   );
 
   // ---------------------------------------------------------------------------

@@ -47,13 +47,14 @@ module nks_rx_back_fc #(
     input  axis_rsp_t m_axis_rsp,
 
     output logic missed,
-    output logic fc_failed,
-    output logic fc_lost
+    output logic fc_failed
 );
 
   localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam logic [3:0] RECORD_FC = 4'd1;
+  localparam int unsigned PASS_WORDS = 5;
+  localparam int unsigned FAIL_WORDS = 1;
 
   // FC field positions, from the frame chapter
   typedef struct packed {
@@ -118,8 +119,12 @@ module nks_rx_back_fc #(
   logic                                 needs_room;
   logic                                 fields_bad;
   logic                                 room;
+  logic                                 record_room;
   logic                                 admit;
   logic                                 refuse_missed;
+  logic                                 emit_fail;
+  logic                                 emit_pass;
+  logic       [      QUEUE_COUNT_W-1:0] queue_count;
 
   assign fields = fc_fields_t'({block[3][7:0], block[2], block[1], block[0]});
   assign fc_done = done_valid && done_tok.pb.is_fc;
@@ -129,15 +134,17 @@ module nks_rx_back_fc #(
                                        || fields.pb_count > 6'(nks_pkg::MAX_PB_PER_FRAME));
   assign needs_room = carries_pbs && fields.pb_count != '0 && !fields_bad;
 
+  // Refuse a frame whose FC record would not fit in the queue and count it as
+  // missed, so that no PB reaches the host without its record. Only the host
+  // moves the count before the record is written, and it can only lower it.
   assign room = 32'(free_records) >= 32'(fields.pb_count);
-  assign admit = !fields_bad && (!needs_room || room);
+  assign record_room = 32'(queue_count) + (emit_pass ? PASS_WORDS : FAIL_WORDS) <= QUEUE_DEPTH;
+  assign admit = record_room && !fields_bad && (!needs_room || room);
   assign refuse_missed = needs_room && !room;
 
   // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
-  logic       emit_fail;
-  logic       emit_pass;
   frame_tok_t token;
 
   assign emit_fail = state == IDLE && fc_done && !block_pass;
@@ -236,9 +243,9 @@ module nks_rx_back_fc #(
       fc_failed     <= 1'b0;
     end else begin
       frame_valid   <= emit_fail || emit_pass;
-      reserve_valid <= emit_pass && needs_room && room;
+      reserve_valid <= emit_pass && needs_room && admit;
       reserve_count <= fields.pb_count;
-      missed        <= emit_pass && refuse_missed;
+      missed        <= (emit_pass && (refuse_missed || !record_room)) || (emit_fail && !record_room);
       fc_failed     <= emit_fail;
       if (emit_fail) begin
         frame_tok          <= '0;
@@ -279,18 +286,15 @@ module nks_rx_back_fc #(
   logic  [              2:0]       record_position;
   logic                            writing;
   logic                            record_start;
-  logic                            record_fits;
   logic                            queue_ready;
   logic                            queue_valid;
-  logic  [QUEUE_COUNT_W-1:0]       queue_count;
   beat_t                           queue_in;
   beat_t                           queue_out;
 
   logic                            unused_queue_full;
   logic                            unused_queue_empty;
 
-  assign record_start = emit_fail || emit_pass;
-  assign record_fits  = 32'(queue_count) + (emit_pass ? 5 : 1) <= QUEUE_DEPTH;
+  assign record_start = (emit_fail || emit_pass) && record_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -298,13 +302,11 @@ module nks_rx_back_fc #(
       record_length   <= '0;
       record_position <= '0;
       record          <= '0;
-      fc_lost         <= 1'b0;
     end else begin
-      fc_lost <= record_start && !record_fits;
-      if (record_start && record_fits) begin
+      if (record_start) begin
         writing <= 1'b1;
         record_position <= '0;
-        record_length <= emit_pass ? 3'd5 : 3'd1;
+        record_length <= emit_pass ? 3'(PASS_WORDS) : 3'(FAIL_WORDS);
         record[0] <= {25'b0, refuse_missed && emit_pass, admit && emit_pass, emit_pass, RECORD_FC};
         record[1] <= block[0];
         record[2] <= block[1];

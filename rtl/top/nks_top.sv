@@ -353,7 +353,6 @@ module nks_top #(
   logic                                          rx_missed;
   logic                                          rx_dropped;
   logic                                          rx_fc_failed;
-  logic                                          rx_fc_lost;
 
   // Tone-map estimator
   typedef logic [nks_tonemap_pkg::REGION_W-1:0] tme_region_t;
@@ -972,16 +971,14 @@ module nks_top #(
       .m_axis_rxfc_rsp(back_rxfc_rsp),
       .missed         (rx_missed),
       .dropped        (rx_dropped),
-      .fc_failed      (rx_fc_failed),
-      .fc_lost        (rx_fc_lost)
+      .fc_failed      (rx_fc_failed)
   );
 
   // ---------------------------------------------------------------------------
   // OUTPUTS WITHOUT A CONSUMER
   // ---------------------------------------------------------------------------
   // The line start has no consumer, and nks_top_rx_flight counts frames
-  // without their IDs. The host unit has no event for a lost FC
-  // record, the engine reloads its LFSR when the seed changes rather than on
+  // without their IDs. The engine reloads its LFSR when the seed changes rather than on
   // the write pulse, the host flags reserved codes at commit, and the engine
   // follows the shaper's tx_active rather than its done strobe. The
   // saturation flag, the estimate's frame ID and the idle flags are for
@@ -991,7 +988,6 @@ module nks_top #(
   assign unused_observed = ^{
       line_start,
       demap_frame_done_id,
-      rx_fc_lost,
       lfsr_load,
       map_status_reserved,
       bits_idle,

@@ -80,8 +80,7 @@ module nks_rx_back_tb_top
 
     output logic missed,
     output logic dropped,
-    output logic fc_failed,
-    output logic fc_lost
+    output logic fc_failed
 );
 
   hd_tok_t          hd_tok;
@@ -151,8 +150,7 @@ module nks_rx_back_tb_top
       .m_axis_rxfc_rsp(rxfc_rsp),
       .missed         (missed),
       .dropped        (dropped),
-      .fc_failed      (fc_failed),
-      .fc_lost        (fc_lost)
+      .fc_failed      (fc_failed)
   );
 
   assign mq_valid            = query_req.valid;

@@ -167,8 +167,7 @@ module nks_rx_chain_tb_top
       .m_axis_rxfc_rsp(rxfc_rsp),
       .missed         (),
       .dropped        (),
-      .fc_failed      (),
-      .fc_lost        ()
+      .fc_failed      ()
   );
 
   assign mq_valid    = query_req.valid;

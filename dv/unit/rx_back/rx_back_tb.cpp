@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <deque>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -15,6 +16,8 @@ using namespace nks::rx;
 namespace {
 
 using Bench = nks::Bench<Vnks_rx_back_tb_top>;
+
+constexpr size_t kRecordQueueWords = 16;
 
 // One block as the decoder delivers it: its streams, then its done token.
 struct Block {
@@ -65,12 +68,28 @@ class RxBackTest {
       for (int n = 0; n < 4; ++n) run_frame(frame_plan(12));
       host_pattern_ = HostPattern::random;
       for (int n = 0; n < 3; ++n) run_frame(frame_plan(int(bench_.uniform(1, 6))));
-    } else if (mode_ == "fclost") {
+    } else if (mode_ == "fc_queue") {
       // The host leaves the RX FC stream alone until records no longer fit
       fc_host_closed_ = true;
       for (int n = 0; n < 6; ++n) run_frame(frame_plan(-1));
       fc_host_closed_ = false;
       for (int n = 0; n < 4; ++n) run_frame(frame_plan(-1));
+    } else if (mode_ == "fc_held") {
+      // PB packets are taken while the FC stream is held until the queue is
+      // full, then one frame of each kind meets the full queue.
+      host_pattern_ = HostPattern::open;
+      fc_host_closed_ = true;
+      int n = 0;
+      while (rxfc_expected_.size() < kRecordQueueWords) {
+        run_frame(held_plan(FrameKind(bench_.uniform(0, 2))));
+        bench_.check(++n < 40, "the FC queue did not fill");
+      }
+      std::vector<FrameKind> kinds = {FrameKind::data, FrameKind::fc_failed, FrameKind::other_station};
+      std::shuffle(kinds.begin(), kinds.end(), bench_.rng());
+      for (FrameKind kind : kinds) run_frame(held_plan(kind));
+      idle(int(bench_.uniform(0, 2000)));
+      fc_host_closed_ = false;
+      for (int k = 0; k < 4; ++k) run_frame(held_plan(FrameKind(bench_.uniform(0, 2))));
     } else if (mode_ == "latency") {
       // 520-octet PBs no closer than one decoder iteration apart (about 600
       // cycles), with the host taking every beat
@@ -93,11 +112,12 @@ class RxBackTest {
     finish();
     bench_.pass("pbs=" + std::to_string(records_) + " dropped=" + std::to_string(dropped_) +
                 " missed=" + std::to_string(missed_) + " fc_failed=" + std::to_string(fc_failed_) +
-                " fc_lost=" + std::to_string(fc_lost_));
+                " no_record_room=" + std::to_string(no_room_pass_ + no_room_fail_));
   }
 
  private:
   enum class HostPattern { random, bursts, closed, open };
+  enum class FrameKind { data, fc_failed, other_station };
 
   Bench bench_;
   std::string mode_ = "random";
@@ -128,9 +148,23 @@ class RxBackTest {
   int expected_dropped_ = 0;
   int expected_missed_ = 0;
   int expected_fc_failed_ = 0;
-  int fc_lost_ = 0;
-  int expected_lost_ = 0;
+  int no_room_pass_ = 0;
+  int no_room_fail_ = 0;
   bool fc_host_closed_ = false;
+
+  // What the host sees: FCs sent, FC records and PB status beats taken
+  int fcs_sent_ = 0;
+  int host_missed_ = 0;
+  int host_records_ = 0;
+  int host_records_missed_ = 0;
+  std::vector<uint32_t> host_record_;
+  std::set<int> admitted_tags_;
+  std::vector<int> status_tags_;
+
+  // The back end's latest frame-info token
+  int token_frame_id_ = -1;
+  bool token_admitted_ = false;
+  int token_type_ = 0;
 
   // STIMULUS
 
@@ -205,6 +239,25 @@ class RxBackTest {
     nks::set_bits_field(fields, 2, 2, pb_size);
     nks::set_bits_field(fields, 6, 2, 0);
     return nks::crc24_append(fields);
+  }
+
+  // Data frames of 1 to 3 PBs with a good FC, FCs that fail, and SACKs for
+  // another station. The FC frame ID field is the frame's own ID, so that a
+  // status beat names exactly one FC record.
+  FramePlan held_plan(FrameKind kind) {
+    FramePlan plan = frame_plan(int(bench_.uniform(1, 3)));
+    Bits fields(plan.fc.begin(), plan.fc.begin() + 104);
+    nks::set_bits_field(fields, 4, 2, bench_.uniform(0, 2));
+    nks::set_bits_field(fields, 48, 8, plan.frame_id);
+    if (kind == FrameKind::other_station) {
+      nks::set_bits_field(fields, 0, 2, 1);
+      nks::set_bits_field(fields, 12, 6, 0);
+      plan.pb_count = 0;
+      plan.short_count = 0;
+    }
+    plan.fc = nks::crc24_append(fields);
+    plan.fc_good = kind != FrameKind::fc_failed;
+    return plan;
   }
 
   std::vector<Block> pb_blocks(const FramePlan &plan) {
@@ -315,7 +368,7 @@ class RxBackTest {
       fc_decision(*decide_plan_);
     }
     if (drive.done && drive.block->is_fc && !stream_passes(drive.block->streams.back(), true)) {
-      expect_fc(model_->fc_done(drive.block->frame_id, drive.block->streams.back(), drive.plan->map, iter_limit_));
+      expect_fc(fc_outcome(drive.block->frame_id, drive.block->streams.back(), drive.plan->map));
     }
 
     check_outputs();
@@ -330,6 +383,7 @@ class RxBackTest {
     }
     if (drive.hd && drive.last) verdicts_.push_back({pending_verdict_, bench_.cycle() + 16});
     if (drive.done && !drive.block->is_fc) pb_done(*drive.block);
+    if (drive.done && drive.block->is_fc) ++fcs_sent_;
     if (drive.map_answer) {
       decide_pending_ = true;
       decide_plan_ = drive.plan;
@@ -357,6 +411,7 @@ class RxBackTest {
       bench_.check(bool(d.rxpb_tuser) == e.user, "RX PB tuser");
       bench_.check(bool(d.rxpb_tlast) == e.last, "RX PB tlast");
       if (e.user) {
+        status_tags_.push_back(int(d.rxpb_tdata & 0xFF));
         model_->host_took();
         ++records_;
         bench_.check(!done_cycles_.empty(), "status beat without a done token");
@@ -371,6 +426,8 @@ class RxBackTest {
       bench_.check(d.rxfc_tdata == e.data, "RX FC data " + hex(d.rxfc_tdata) + ", model " + hex(e.data));
       bench_.check(bool(d.rxfc_tlast) == e.last, "RX FC tlast");
       bench_.check(!d.rxfc_tuser, "RX FC tuser");
+      host_record_.push_back(d.rxfc_tdata);
+      if (d.rxfc_tlast) host_fc_record();
     }
     if (d.sack_valid) {
       bench_.check(!sack_expected_.empty(), "SACK result with none expected");
@@ -394,9 +451,20 @@ class RxBackTest {
       reenc_used_.pop_front();
     }
     missed_ += d.missed;
+    host_missed_ += d.missed;
     dropped_ += d.dropped;
     fc_failed_ += d.fc_failed;
-    fc_lost_ += d.fc_lost;
+  }
+
+  // A record with the admitted bit names the frame whose PBs may follow.
+  void host_fc_record() {
+    uint32_t head = host_record_.front();
+    bench_.check((head & 0xF) == 1, "RX FC record kind " + std::to_string(head & 0xF));
+    bench_.check(host_record_.size() == ((head >> 4) & 1 ? 5u : 1u), "RX FC record length");
+    ++host_records_;
+    if ((head >> 6) & 1) ++host_records_missed_;
+    if ((head >> 5) & 1) admitted_tags_.insert(int((host_record_[2] >> 16) & 0xFF));
+    host_record_.clear();
   }
 
   static std::string hex(uint32_t value) {
@@ -413,6 +481,9 @@ class RxBackTest {
     bench_.check(int(d.frame_id) == e.frame_id, where + "frame ID");
     bench_.check(bool(d.frame_fc_fail) == e.fc_fail, where + "fc_fail");
     bench_.check(bool(d.frame_refused) == e.refused, where + "refused");
+    token_frame_id_ = int(d.frame_id);
+    token_admitted_ = !d.frame_fc_fail && !d.frame_refused;
+    token_type_ = int(d.frame_type);
     if (!e.fc_fail) {
       bench_.check(int(d.frame_type) == e.frame_type, where + "type");
       bench_.check(int(d.frame_pb_size) == int(e.pb_size), where + "PB size");
@@ -433,8 +504,29 @@ class RxBackTest {
 
   // MODEL EVENTS
 
+  // The model has no record queue. A frame whose record would not fit in the
+  // queue's 16 words is refused and missed, without a record, and leaves the
+  // model's admission state as it was.
+  BackEnd::FcOutcome fc_outcome(int frame_id, const Bits &decisions, const MapInfo &map) {
+    BackEnd trial = *model_;
+    BackEnd::FcOutcome outcome = trial.fc_done(frame_id, decisions, map, iter_limit_);
+    if (rxfc_expected_.size() + outcome.record.size() <= kRecordQueueWords) {
+      *model_ = std::move(trial);
+      return outcome;
+    }
+    outcome.record.clear();
+    outcome.missed = true;
+    if (outcome.info.fc_fail) {
+      ++no_room_fail_;
+    } else {
+      outcome.info.refused = true;
+      ++no_room_pass_;
+    }
+    return outcome;
+  }
+
   void fc_decision(const FramePlan &plan) {
-    BackEnd::FcOutcome outcome = model_->fc_done(plan.frame_id, fc_output_, plan.map, iter_limit_);
+    BackEnd::FcOutcome outcome = fc_outcome(plan.frame_id, fc_output_, plan.map);
     expect_fc(outcome);
     if (!outcome.info.fc_fail) {
       reenc_expected_.push_back(fc_output_);
@@ -444,13 +536,8 @@ class RxBackTest {
   }
 
   void expect_fc(const BackEnd::FcOutcome &outcome) {
-    // A record that does not fit in the 16-word queue is not written.
-    if (rxfc_expected_.size() + outcome.record.size() > 16) {
-      ++expected_lost_;
-    } else {
-      for (size_t k = 0; k < outcome.record.size(); ++k) {
-        rxfc_expected_.push_back({outcome.record[k], false, k + 1 == outcome.record.size()});
-      }
+    for (size_t k = 0; k < outcome.record.size(); ++k) {
+      rxfc_expected_.push_back({outcome.record[k], false, k + 1 == outcome.record.size()});
     }
     if (outcome.missed) ++expected_missed_;
     if (outcome.info.fc_fail) ++expected_fc_failed_;
@@ -543,9 +630,10 @@ class RxBackTest {
     run_block(fc, &plan);
     idle(3);
 
-    bool admitted = !last_outcome_.info.fc_fail && !last_outcome_.info.refused;
-    bool carries = last_outcome_.info.frame_type == 0 || last_outcome_.info.frame_type == 3;
-    if (!admitted || !carries) return;
+    // PBs follow the back end's token, as the demapper does.
+    bench_.check(token_frame_id_ == plan.frame_id, "no frame token for frame " + std::to_string(plan.frame_id));
+    bool carries = token_type_ == 0 || token_type_ == 3;
+    if (!token_admitted_ || !carries) return;
     std::vector<Block> blocks = pb_blocks(plan);
     if (long_pbs) {
       for (Block &block : blocks) block.short_pb = false;
@@ -591,8 +679,14 @@ class RxBackTest {
     decide_pending_ = false;
     done_cycles_.clear();
     missed_ = expected_missed_;
-    fc_lost_ = expected_lost_;
     dropped_ = expected_dropped_;
+    fcs_sent_ = 0;
+    host_missed_ = 0;
+    host_records_ = 0;
+    host_records_missed_ = 0;
+    host_record_.clear();
+    admitted_tags_.clear();
+    status_tags_.clear();
     fc_failed_ = expected_fc_failed_;
   }
 
@@ -612,9 +706,21 @@ class RxBackTest {
     bench_.check(missed_ == expected_missed_, "missed pulses " + std::to_string(missed_) + ", model " +
                                                   std::to_string(expected_missed_));
     bench_.check(fc_failed_ == expected_fc_failed_, "FC failure pulses");
-    bench_.check(fc_lost_ == expected_lost_, "FC records lost " + std::to_string(fc_lost_) + ", expected " +
-                                                 std::to_string(expected_lost_));
-    if (mode_ == "fclost") bench_.check(expected_lost_ > 0, "the FC queue test lost no record");
+
+    // Every FC gives a record or a missed count, and a frame refused for
+    // status room is the only one with both.
+    bench_.check(host_records_ + host_missed_ - host_records_missed_ == fcs_sent_,
+                 std::to_string(fcs_sent_) + " FCs gave " + std::to_string(host_records_) + " records and " +
+                     std::to_string(host_missed_) + " missed counts, " + std::to_string(host_records_missed_) +
+                     " of them both");
+    for (int tag : status_tags_) {
+      bench_.check(admitted_tags_.count(tag) == 1,
+                   "PB status of FC frame ID " + std::to_string(tag) + " without an admitted FC record");
+    }
+    if (mode_ == "fc_queue") bench_.check(no_room_pass_ + no_room_fail_ > 0, "the FC queue test refused no frame");
+    if (mode_ == "fc_held") {
+      bench_.check(no_room_pass_ > 0 && no_room_fail_ > 0, "the held FC stream refused no frame of each kind");
+    }
     if (mode_ == "latency") {
       std::printf("rx_back_latency: worst done-to-status %llu cycles\n", static_cast<unsigned long long>(worst_latency_));
       bench_.check(worst_latency_ <= 300, "done-to-status latency " + std::to_string(worst_latency_) + " cycles, budget 300");

@@ -41,7 +41,14 @@ rx_back_fc_queue_TOP   := nks_rx_back_tb_top
 rx_back_fc_queue_F     := $(RX_BACK_F)
 rx_back_fc_queue_CPP   := dv/unit/rx_back/rx_back_tb.cpp
 rx_back_fc_queue_MODEL := yes
-rx_back_fc_queue_RUNS  := "+mode=fclost +seed=1" "+mode=fclost +seed=2"
+rx_back_fc_queue_RUNS  := "+mode=fc_queue +seed=1" "+mode=fc_queue +seed=2"
+
+UNIT_TESTS += rx_back_fc_held
+rx_back_fc_held_TOP   := nks_rx_back_tb_top
+rx_back_fc_held_F     := $(RX_BACK_F)
+rx_back_fc_held_CPP   := dv/unit/rx_back/rx_back_tb.cpp
+rx_back_fc_held_MODEL := yes
+rx_back_fc_held_RUNS  := "+mode=fc_held +seed=1" "+mode=fc_held +seed=2" "+mode=fc_held +seed=3"
 
 # Demapper, decoder and back end together on noiseless points
 RX_CHAIN_F := rtl/common/common.f rtl/demapper/demapper.f rtl/turbo_dec/turbo_dec.f rtl/rx_back/rx_back.f \
