@@ -119,9 +119,10 @@ module nks_rx_back_fc #(
   logic                                 needs_room;
   logic                                 fields_bad;
   logic                                 room;
-  logic                                 record_room;
   logic                                 admit;
   logic                                 refuse_missed;
+  logic                                 record_room;
+  logic                                 accept;
   logic                                 emit_fail;
   logic                                 emit_pass;
   logic       [      QUEUE_COUNT_W-1:0] queue_count;
@@ -134,13 +135,15 @@ module nks_rx_back_fc #(
                                        || fields.pb_count > 6'(nks_pkg::MAX_PB_PER_FRAME));
   assign needs_room = carries_pbs && fields.pb_count != '0 && !fields_bad;
 
+  assign room = 32'(free_records) >= 32'(fields.pb_count);
+  assign admit = !fields_bad && (!needs_room || room);
+  assign refuse_missed = needs_room && !room;
+
   // Refuse a frame whose FC record would not fit in the queue and count it as
   // missed, so that no PB reaches the host without its record. Only the host
   // moves the count before the record is written, and it can only lower it.
-  assign room = 32'(free_records) >= 32'(fields.pb_count);
   assign record_room = 32'(queue_count) + (emit_pass ? PASS_WORDS : FAIL_WORDS) <= QUEUE_DEPTH;
-  assign admit = record_room && !fields_bad && (!needs_room || room);
-  assign refuse_missed = needs_room && !room;
+  assign accept = admit && record_room;
 
   // ---------------------------------------------------------------------------
   // SEQUENCE
@@ -222,7 +225,7 @@ module nks_rx_back_fc #(
     token.used_carriers = map_info.used_carriers;
     token.iter_limit    = rx_iter_limit;
     token.resp_req      = fields.response;
-    token.refused       = !admit;
+    token.refused       = !accept;
     if (!carries_pbs) begin
       token.bits_per_sym = '0;
     end else if (fields.robo != nks_pkg::ROBO_OFF) begin
@@ -243,7 +246,7 @@ module nks_rx_back_fc #(
       fc_failed     <= 1'b0;
     end else begin
       frame_valid   <= emit_fail || emit_pass;
-      reserve_valid <= emit_pass && needs_room && admit;
+      reserve_valid <= emit_pass && needs_room && accept;
       reserve_count <= fields.pb_count;
       missed        <= (emit_pass && (refuse_missed || !record_room)) || (emit_fail && !record_room);
       fc_failed     <= emit_fail;
