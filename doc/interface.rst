@@ -198,7 +198,8 @@ Fields not listed read as 0 and ignore writes.
      - ``MISSED_COUNT``
      - RO
      - 0x0
-     - Frames refused at FC parse for lack of status room, saturating
+     - Frames missed at FC parse for lack of status or FC record room,
+       saturating
    * - 0x0034
      - ``DROPPED_COUNT``
      - RO
@@ -723,6 +724,14 @@ last word. Word 0 says what the record is.
      - PB results from the SACK, bit i for PB i, 1 means received. 0 when
        no SACK arrived.
 
+The block queues at least 16 words of FC records for the host, so a host that
+leaves ``m_axis_rxfc`` waiting can fill the queue. Every received FC gives one
+record unless its record no longer fits. Such an FC is missed: it gets no
+record, its frame is not admitted and gives no PB packet, and it counts in
+``MISSED_COUNT`` and sets ``IRQ_STATUS[5]``. A frame missed for lack of status
+room still has its record, with bit 6 set, so the FCs received are the FC
+records plus ``MISSED_COUNT`` less the records with bit 6 set.
+
 ``m_axis_rxpb`` carries one packet for every PB of every admitted frame. A
 PB that passed or failed its checksum sends its body (33 or 129 words,
 ``tuser`` = 0), then one status beat with ``tuser`` = 1 and ``tlast`` = 1. A PB
@@ -773,7 +782,7 @@ Interrupts
    * - 4
      - Commit refused
    * - 5
-     - Frame missed for lack of status room
+     - Frame missed for lack of status or FC record room
    * - 6
      - Line timer lost the mains crossings and free-runs
    * - 7

@@ -69,6 +69,15 @@ A data or beacon frame whose fields cannot be decoded (PB size 0 or 3 with
 ``pb_count`` above 0, rate 3, or ``pb_count`` above 32) is refused as well, but
 not counted as missed. Its FC record still shows the fields.
 
+Every FC also needs room in the record queue for its record, which is 5 words
+when the checksum passed and 1 word when it failed. The room is checked when
+the frame-info token is formed. Until the record is written only the host
+moves the queue, and it can only make room. An FC that finds less room gets no
+record and is counted in ``MISSED_COUNT``. If it passed, its frame is refused
+whatever its status room and fields, so no PB packet of it reaches the host
+without its record. A failed FC keeps its token and its count in
+``FC_FAIL_COUNT``.
+
 Frame-info token
 ----------------
 
@@ -175,17 +184,17 @@ the descrambled decisions without the CRC-32, octet 0 in ``tdata[7:0]``.
 RX FC stream
 ------------
 
-Each FC gives one record, written into a record queue of 16 words that the host
-unit merges with its TX status records:
+Each FC that finds room gives one record, written into a record queue of 16
+words that the host unit merges with its TX status records:
 
 - word 0: kind 1, checksum passed in bit 4, admitted in bit 5 (set for every
   frame that passed and was not refused), missed in bit 6;
 - words 1 to 4, only when the checksum passed: the 13 field octets, octet 0 in
   word 1 bits 7:0, the top three octets of word 4 zero.
 
-``tlast`` marks the record's last word. A record that does not fit in the
-queue is not written, and ``fc_lost`` pulses. Three full records fit, so only a
-host that leaves the stream alone for three frames or more loses records.
+``tlast`` marks the record's last word. Three full records fit, so only a
+host that leaves the stream alone for three frames or more makes frames
+missed.
 
 Ports
 -----
@@ -225,7 +234,6 @@ Port                 Dir    Type                   Use
 ``missed``           out    logic                  frame missed (pulse)
 ``dropped``          out    logic                  PB body dropped (pulse)
 ``fc_failed``        out    logic                  FC checksum failed (pulse)
-``fc_lost``          out    logic                  FC record did not fit
 ==================== ====== ====================== ===========================
 
 Timing
