@@ -111,6 +111,7 @@ class Harness {
   bool bits_stall = false;
   bool fc_random_ready = true;
   bool underrun_next = false;
+  bool status_hold = false;  // the host holds the TX status path
 
   // Receiver inputs driven this cycle
   uint64_t cs_busy_until = 0;
@@ -201,7 +202,7 @@ class Harness {
     dut.rx_fc_fail = 0;
     dut.rx_refused = 0;
     dut.sack_valid = 0;
-    dut.status_ready = 1;
+    dut.status_ready = !status_hold;
   }
 
   // Frame length the shaper will play for a token
@@ -1656,6 +1657,141 @@ void test_abort_backoff(Harness& h) {
   h.check_statuses();
 }
 
+// The SACK owed to frame fc_id from source, whose last sample was in cycle
+// end: one token and one FC item, RIFS and the switch gap after the frame,
+// with the PB results in the host field. Returns the cycle it was issued.
+uint64_t check_owed_sack(Harness& h, int fc_id, int source, uint64_t end, uint32_t pbs) {
+  auto sack_token = [&]() -> const Token* {
+    for (const Token& token : h.tokens)
+      if (token.type == kSack && !token.discard) return &token;
+    return nullptr;
+  };
+  h.run_until([&] { return sack_token() != nullptr; }, sack_latest(end, h.rifs) + 100 - h.now());
+  const Token* sack = sack_token();
+  h.bench.check(sack != nullptr, "no SACK within " + std::to_string(kSackLate) + " cycles of its time");
+  if (sack == nullptr) return 0;
+  const uint64_t issued = sack->cycle;
+  h.bench.check(sack->id == fc_id, "SACK token for the wrong frame");
+  h.bench.check(issued >= sack_earliest(end, h.rifs) && issued <= sack_earliest(end, h.rifs) + 64,
+                "SACK issued " + std::to_string(int64_t(issued) - int64_t(end)) + " cycles after the frame");
+  h.run(4 * ppdu_samples(h.robo_gi, 0, 0) + 1000);
+  int items = 0;
+  for (const auto& fc : h.fc_frames) {
+    if ((fc[0] & 0x3) != kSack) continue;
+    ++items;
+    h.bench.check(((fc[1] >> 16) & 0xFF) == static_cast<uint32_t>(fc_id) && ((fc[1] >> 24) & 0xFF) == kStation &&
+                      (fc[2] & 0xFF) == static_cast<uint32_t>(source) && ((fc[2] >> 8) | fc[3] << 24) == pbs,
+                  "SACK FC fields wrong");
+  }
+  h.bench.check(items == 1, "SACK FC items: " + std::to_string(items));
+  h.bench.check(h.sack_rises.size() == 1, "tx_sack rose " + std::to_string(h.sack_rises.size()) + " times for one SACK");
+  return issued;
+}
+
+// A SACK owed while the engine holds the TX status of its own frame because
+// the host holds the status path. Two TDMA frames go out, the first record is
+// offered and the second waits in the engine. The SACK still goes at its time,
+// and both records are delivered once the host takes them.
+void test_sack_status_held(Harness& h) {
+  h.access[0] = {true, kKindTdma, 6, 1};
+  h.access[1] = {true, kKindStayOut, 0, 180};
+  h.status_hold = true;
+  h.reset();
+  h.mains_from(100, 40);
+  h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
+  h.run(10000);
+  for (int i = 0; i < 2; ++i) {
+    Desc desc;
+    desc.tag = 0x60 + i;
+    desc.tdma = true;
+    desc.link = 6;
+    h.to_send.push_back(desc);
+  }
+  h.bench.check(h.run_until([&] { return h.commands.size() == 2; }, 1000000), "own frames not sent");
+  const uint64_t own_end = h.active_to;
+  h.run(own_end + 100 - h.now());
+  h.bench.check(h.statuses.empty() && h.dut.status_valid && h.dut.status_tag == 0x60,
+                "the first record is not held on the status path");
+
+  // RECEIVED FRAME THAT ASKS FOR A SACK
+  const int syms = 2;
+  const int gi = 556;
+  const int fc_id = 0x6c;
+  const int source = 0x42;
+  const uint64_t start = h.now() + 1000;
+  h.receive(start, 9, kData, syms, gi, true, kStation, fc_id, source, 0);
+  const uint64_t end = start + 4 * ppdu_samples(h.robo_gi, syms, gi);
+  h.sack_record(end - 20000, 9, 0, 0);
+  h.sack_record(end - 15000, 9, 1, 0);
+  const uint64_t issued = check_owed_sack(h, fc_id, source, end, 0x3);
+  h.bench.check(h.commands.size() == 3, "transmissions besides the SACK: " + std::to_string(h.commands.size() - 1));
+
+  // THE HOST TAKES THE RECORDS
+  h.bench.check(h.statuses.empty() && h.dut.status_valid && h.dut.status_tag == 0x60,
+                "the first record changed while the host held the status path");
+  h.status_hold = false;
+  h.bench.check(h.run_until([&] { return h.statuses.size() >= 2; }, 1000), "held records not delivered");
+  h.run(200000);
+  h.check_statuses();
+  h.expect_results({kSent, kSent});
+  h.check_fc();
+  h.detail = "sack=" + std::to_string(issued - end);
+}
+
+// A SACK owed while the engine waits for the response to its own frame, from
+// a station that never answers. The SACK goes at its time, the response window
+// runs on through it, and the frame's record says collided at the window's end.
+void test_sack_response_wait(Harness& h) {
+  const uint64_t gap = h.bench.plusarg("gap", 1000);
+  h.access[0] = {true, kKindTdma, 6, 1};
+  h.access[1] = {true, kKindStayOut, 0, 180};
+  h.resp_wait = 400000;
+  h.reset();
+  h.mains_from(100, 40);
+  h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
+  h.run(10000);
+  Desc desc;
+  desc.tag = 0x70;
+  desc.tdma = true;
+  desc.link = 6;
+  desc.resp = true;
+  desc.dest = 0x55;
+  h.to_send.push_back(desc);
+  h.bench.check(h.run_until([&] { return h.commands.size() == 1; }, 1000000), "own frame not sent");
+  const uint64_t own_end = h.active_to;
+
+  // ANOTHER STATION'S FRAME THAT ASKS FOR A SACK
+  const int syms = 2;
+  const int gi = 556;
+  const int fc_id = 0x7b;
+  const int source = 0x33;
+  const uint64_t start = own_end + gap;
+  h.receive(start, 11, kData, syms, gi, true, kStation, fc_id, source, 0);
+  const uint64_t end = start + 4 * ppdu_samples(h.robo_gi, syms, gi);
+  h.sack_record(end - 20000, 11, 0, 0);
+  h.sack_record(end - 15000, 11, 1, 0);
+  const uint64_t issued = check_owed_sack(h, fc_id, source, end, 0x3);
+  h.bench.check(h.statuses.empty(), "own record before the end of the response window");
+
+  // END OF THE RESPONSE WINDOW
+  h.expected_status.back().collision = true;
+  h.bench.check(h.run_until([&] { return !h.statuses.empty(); }, own_end + h.resp_wait + 1000 - h.now()),
+                "no record by the end of the response window");
+  const uint64_t taken = h.now();
+  h.bench.check(taken >= own_end + h.resp_wait && taken <= own_end + h.resp_wait + 64,
+                "own record " + std::to_string(int64_t(taken) - int64_t(own_end)) +
+                    " cycles after the frame, RESP_WAIT is " + std::to_string(h.resp_wait));
+  h.run(200000);
+  h.check_statuses();
+  h.bench.check(h.statuses.size() == 1 && h.statuses[0].collision && !h.statuses[0].resp_ok &&
+                    h.statuses[0].pbs == 0,
+                "own record does not say collided");
+  h.bench.check(h.commands.size() == 2, "transmissions besides the frame and the SACK");
+  h.check_fc();
+  h.detail = "gap=" + std::to_string(gap) + " sack=" + std::to_string(issued - end) +
+             " record=" + std::to_string(taken - own_end);
+}
+
 // Random tables, frames and receive traffic: nothing ever sent in stay-out
 void test_random(Harness& h) {
   auto random_table = [&] {
@@ -1752,6 +1888,8 @@ int main(int argc, char** argv) {
     case 19: test_line_phase_step(h, true); break;
     case 20: test_line_phase_step(h, false); break;
     case 21: test_lost_after_sack(h); break;
+    case 22: test_sack_status_held(h); break;
+    case 23: test_sack_response_wait(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

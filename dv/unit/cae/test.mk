@@ -50,3 +50,8 @@ $(eval $(call CAE_TEST,cae_refused,"+mode=16 +seed=1" "+mode=16 +seed=2"))
 $(eval $(call CAE_TEST,cae_sack_owed,"+mode=17 +seed=1 +case=0" "+mode=17 +seed=1 +case=1" "+mode=17 +seed=1 +case=2" "+mode=17 +seed=1 +case=3" "+mode=17 +seed=1 +case=4"))
 # A round lost after the SACK owed in a lost round, whose winner never sends
 $(eval $(call CAE_TEST,cae_lost_after_sack,"+mode=21 +seed=1"))
+# An owed SACK while the host holds the TX status of an own frame
+$(eval $(call CAE_TEST,cae_sack_status_held,"+mode=22 +seed=1"))
+# An owed SACK while the engine waits for its own frame's response, the other
+# frame 1,000, 4,500 and 8,000 cycles after the own frame
+$(eval $(call CAE_TEST,cae_sack_response_wait,"+mode=23 +seed=1 +gap=1000" "+mode=23 +seed=1 +gap=4500" "+mode=23 +seed=1 +gap=8000"))
