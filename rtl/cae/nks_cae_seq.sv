@@ -158,6 +158,7 @@ module nks_cae_seq #(
   } tx_kind_e;
 
   state_e              state;
+  state_e              sack_return;  // state resumed after a SACK
 
   // ---------------------------------------------------------------------------
   // MEDIUM, SACK AND BACK-OFF LINKS
@@ -222,7 +223,8 @@ module nks_cae_seq #(
   // A SACK is a response and takes no part in contention, so a lost round does
   // not hold it back. The frame that asked for it brought the round's frame
   // information, so the idle state's wait for CIFS ends the round after the SACK.
-  assign sack_state = state == ST_IDLE || state == ST_LOST;
+  // A held TX status and a response wait resume after the SACK.
+  assign sack_state = state == ST_IDLE || state == ST_LOST || state == ST_STATUS || state == ST_RESP;
   assign sack_start = sack_state && preamble_ready && sack_ready && !sack_late && sack_fits;
 
   // The window must end no later than the last cycle of both regions
@@ -268,7 +270,9 @@ module nks_cae_seq #(
   logic                              cur_csma;
   logic                              cur_underrun;
   logic       [           AIR_W-1:0] resp_timer;
+  logic                              resp_open;  // the response window of the own frame runs
   logic                              resp_match;
+  logic                              resp_end;
   logic                              head_probed;
   logic                              discard_bits_pending;
   logic                              discard_map_pending;
@@ -280,8 +284,9 @@ module nks_cae_seq #(
   logic                              lost_heard;  // a frame-info token came since the round was lost
   logic       [          IDLE_W-1:0] lost_idle;  // idle cycles since the loss or the last busy cycle
 
-  assign resp_match = fc_ok && rx_frame_tok.frame_type == FRAME_SACK && rx_frame_fc[71:64] == cfg.station &&
-      rx_frame_fc[55:48] == cur_tag;
+  assign resp_match = resp_open && fc_ok && rx_frame_tok.frame_type == FRAME_SACK &&
+      rx_frame_fc[71:64] == cfg.station && rx_frame_fc[55:48] == cur_tag;
+  assign resp_end = resp_match || (resp_open && resp_timer >= AIR_W'(cfg.resp_wait));
   assign prs_send = PRS_SEND[prio][slot_index];
   // A PRS that cannot start early in its slot is skipped
   assign claim = state == ST_PREP || (state == ST_PRS && prs_send && 32'(slot_timer) < PRS_LATEST && !prs_heard);
@@ -292,6 +297,7 @@ module nks_cae_seq #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state                <= ST_IDLE;
+      sack_return          <= ST_IDLE;
       prio                 <= '0;
       slot_timer           <= '0;
       slot_index           <= 1'b0;
@@ -307,6 +313,7 @@ module nks_cae_seq #(
       cur_csma             <= 1'b0;
       cur_underrun         <= 1'b0;
       resp_timer           <= '0;
+      resp_open            <= 1'b0;
       head_probed          <= 1'b0;
       discard_bits_pending <= 1'b0;
       discard_map_pending  <= 1'b0;
@@ -333,8 +340,30 @@ module nks_cae_seq #(
         head_probed <= 1'b0;
       end
 
-      if (map_status_valid && map_status_frame_id == cur_tag && map_status_underrun) begin
+      // A SACK's frame ID is the other station's, so its status can carry the
+      // own frame's tag and is ignored.
+      if (map_status_valid && map_status_frame_id == cur_tag && map_status_underrun && prep_kind == TX_HOST) begin
         cur_underrun <= 1'b1;
+      end
+
+      // Response window, which runs on while a SACK is sent
+      if (resp_open) begin
+        resp_timer <= resp_timer + 1'b1;
+      end
+      if (resp_end) begin
+        resp_open         <= 1'b0;
+        pending_result    <= cur_underrun ? TX_UNDERRUN : TX_SENT;
+        pending_resp_ok   <= resp_match;
+        pending_collision <= !resp_match;
+        pending_bits      <= resp_match ? rx_frame_fc[72+:MAX_PB_PER_FRAME] : '0;
+      end
+
+      if (sack_start) begin
+        if (state == ST_RESP || (state == ST_STATUS && tx_status_valid)) begin
+          sack_return <= state;
+        end else begin
+          sack_return <= ST_IDLE;
+        end
       end
 
       if (state == ST_PRS && prs_slot && prs_detect) begin
@@ -494,16 +523,17 @@ module nks_cae_seq #(
             end
             state <= ST_AIR;
           end else if (gap_done && !fits_now) begin
-            state <= ST_IDLE;
+            state <= prep_kind == TX_SACK ? sack_return : ST_IDLE;
           end
         end
 
         ST_AIR: begin
           if (!window && !issue) begin
             if (prep_kind == TX_SACK) begin
-              state <= ST_IDLE;
+              state <= sack_return;
             end else if (cur_resp) begin
               resp_timer <= '0;
+              resp_open  <= 1'b1;
               state      <= ST_RESP;
             end else begin
               pending_result    <= cur_underrun ? TX_UNDERRUN : TX_SENT;
@@ -515,25 +545,27 @@ module nks_cae_seq #(
           end
         end
 
+        // The window may have closed while a SACK was sent
         ST_RESP: begin
-          resp_timer <= resp_timer + 1'b1;
-          if (resp_match) begin
-            pending_result    <= cur_underrun ? TX_UNDERRUN : TX_SENT;
-            pending_resp_ok   <= 1'b1;
-            pending_collision <= 1'b0;
-            pending_bits      <= rx_frame_fc[72+:MAX_PB_PER_FRAME];
-            state             <= ST_STATUS;
-          end else if (resp_timer >= AIR_W'(cfg.resp_wait)) begin
-            pending_result    <= cur_underrun ? TX_UNDERRUN : TX_SENT;
-            pending_resp_ok   <= 1'b0;
-            pending_collision <= 1'b1;
-            pending_bits      <= '0;
-            state             <= ST_STATUS;
+          if (sack_start) begin
+            prep_kind       <= TX_SACK;
+            prep_window     <= sack_ppdu + AIR_W'(START_ALLOWANCE);
+            prep_check      <= sack_ppdu + AIR_W'(START_ALLOWANCE);
+            prep_region_map <= 1'b0;
+            state           <= ST_PREP;
+          end else if (resp_end || !resp_open) begin
+            state <= ST_STATUS;
           end
         end
 
         ST_STATUS: begin
-          if (!tx_status_valid) begin
+          if (sack_start) begin
+            prep_kind       <= TX_SACK;
+            prep_window     <= sack_ppdu + AIR_W'(START_ALLOWANCE);
+            prep_check      <= sack_ppdu + AIR_W'(START_ALLOWANCE);
+            prep_region_map <= 1'b0;
+            state           <= ST_PREP;
+          end else if (!tx_status_valid) begin
             state <= ST_IDLE;
           end
         end
