@@ -318,7 +318,9 @@ boundary ends there and resumes in a later round.
 After a frame that expected a response, the engine waits ``RESP_WAIT`` from
 its last sample. A SACK FC for the frame within the window is a success: BPC
 and the deferral counter of that priority return to zero. Otherwise the frame
-is judged collided and BPC increases by one. Frames without a response count
+is judged collided and BPC increases by one. The window keeps running while
+the engine sends a SACK that it owes to another frame. The awaited SACK cannot
+arrive in that time, because the receiver is off. Frames without a response count
 as successes when their last sample is sent.
 
 After either outcome the kept count is dropped. Beacons and TDMA frames do
@@ -381,8 +383,8 @@ acknowledged frame's ID, ``STATION`` as source, the sender as destination and
 the PB results in the host field. A SACK has no TX status record. The engine
 raises ``tx_sack`` while a SACK's transmit window is open, so that the top
 level keeps a late cut of the SACK (symbol chapter) off the records of host
-frames. A SACK is owed ahead of every host frame, which waits until it has
-gone or been dropped.
+frames. A SACK is owed ahead of every host frame that has not begun its
+final sizing, and such a frame waits until the SACK has gone or been dropped.
 
 The SACK is a response and takes no part in contention, so it is sent at its
 time in every contention state. This includes a station that lost the
@@ -391,6 +393,40 @@ virtual carrier sense still covers ``RIFS`` and the SACK. The frame brought
 the round's frame information, so the lost round ends when the medium is idle
 after the SACK, and the next round starts after ``CIFS`` of idle medium. A
 station in back-off defers to the frame as to any other and keeps its count.
+
+The sequencer prepares an owed SACK in four of its states and returns to the
+state it left once the SACK has gone or been dropped. In the other states the
+SACK waits for the state to end.
+
+======================== =======================================================
+Sequencer state          When a SACK is owed
+======================== =======================================================
+idle                     The SACK is prepared at its time, and the engine
+                         returns to idle.
+lost round               As in idle. The round ends after the SACK (above).
+TX status held           The host has not taken the previous record, so the
+                         engine holds the next one. The SACK is prepared at its
+                         time, and the engine then goes on holding the record
+                         until the record path is free. Every record is
+                         delivered once.
+response wait            The SACK is prepared at its time. The response window
+                         runs on while the SACK is sent, and the record is
+                         written when it ends, as without the SACK.
+priority slots, back-off The received frame makes the medium busy, so the
+                         engine leaves for idle, or for the lost round when a
+                         PRS was heard, before the SACK falls due.
+probe, discard           A probe takes 26 cycles and then returns to idle. A
+                         discard ends when the bit path and the mapper take its
+                         token, which the SACK's token needs as well, and goes
+                         on to the TX status states.
+final sizing, own frame  The own frame goes ahead, and the SACK is sent from
+                         the state that follows the frame's transmit window if
+                         it can still start within 4,096 cycles of its time.
+======================== =======================================================
+
+A final sizing follows idle medium (the interframe space or the last idle
+back-off slot), so the last case happens only when the FC token of the frame
+that asks for the SACK comes during the final sizing or the switch gap.
 
 The default ``RIFS`` of 36,000 cycles covers the last-PB status latency
 target of 28,000 cycles after the last payload sample plus SACK preparation.
@@ -546,6 +582,11 @@ Test                What it runs
 ``cae_refused``     a refused frame sensed only up to its FC, during back-off
 ``cae_sack_owed``   a SACK owed in a lost round, in back-off, while deferring, to a
                     refused FC in a lost round, and after an abort in back-off
+``cae_sack_held``   a SACK owed while the host holds the status path and the engine
+                    holds a record, then both records delivered once
+``cae_sack_resp``   a SACK owed 1,000 to 8,000 cycles into the response wait of an
+                    own frame that is never answered, then its record with the
+                    collision bit at the end of the window
 =================== ==========================================================
 
 Running ``make coverage-NAME`` for every ``cae_*`` test and
