@@ -1738,6 +1738,41 @@ void test_sack_status_held(Harness& h) {
   h.detail = "sack=" + std::to_string(issued - end);
 }
 
+// A SACK that cannot start within 4,096 cycles of its time because the bit
+// path holds off its token is dropped, and the engine then sends a host frame
+void test_sack_bits_stalled(Harness& h) {
+  h.simple_table();
+  h.reset();
+  h.mains_from(100, 40);
+  h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
+  h.run(10000);
+  const int syms = 2;
+  const int gi = 556;
+  const uint64_t start = h.now() + 1000;
+  h.receive(start, 9, kData, syms, gi, true, kStation, 0x6d, 0x42, 0);
+  const uint64_t end = start + 4 * ppdu_samples(h.robo_gi, syms, gi);
+  h.sack_record(end - 20000, 9, 0, 0);
+  h.run(end - h.now());
+  h.bits_stall = true;
+  bool transmitted = false;
+  while (h.now() < sack_latest(end, h.rifs) + 1000) {
+    h.step();
+    transmitted = transmitted || h.dut.afe_tx_en;
+  }
+  h.bits_stall = false;
+  Desc desc;
+  desc.tag = 0x68;
+  h.to_send.push_back(desc);
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 1; }, 4000000), "host frame not sent after the stall");
+  h.bench.check(!transmitted, "transmission while the bit path held off the SACK's token");
+  for (const Token& token : h.tokens)
+    h.bench.check(token.type != kSack, "SACK token " + std::to_string(token.cycle - end) +
+                                           " cycles after the frame, past its limit");
+  h.bench.check(h.sack_rises.empty(), "tx_sack rose for a dropped SACK");
+  h.check_statuses();
+  h.check_fc();
+}
+
 // A SACK owed while the engine waits for the response to its own frame, from
 // a station that never answers. The SACK goes at its time, the response window
 // runs on through it, and the frame's record says collided at the window's end.
@@ -1888,7 +1923,12 @@ int main(int argc, char** argv) {
     case 19: test_line_phase_step(h, true); break;
     case 20: test_line_phase_step(h, false); break;
     case 21: test_lost_after_sack(h); break;
-    case 22: test_sack_status_held(h); break;
+    case 22:
+      if (h.bench.plusarg("case", 0) == 0)
+        test_sack_status_held(h);
+      else
+        test_sack_bits_stalled(h);
+      break;
     case 23: test_sack_response_wait(h); break;
     default: h.bench.fail("unknown mode");
   }

@@ -51,7 +51,9 @@ $(eval $(call CAE_TEST,cae_sack_owed,"+mode=17 +seed=1 +case=0" "+mode=17 +seed=
 # A round lost after the SACK owed in a lost round, whose winner never sends
 $(eval $(call CAE_TEST,cae_lost_after_sack,"+mode=21 +seed=1"))
 # An owed SACK while the host holds the TX status of an own frame
-$(eval $(call CAE_TEST,cae_sack_status_held,"+mode=22 +seed=1"))
+$(eval $(call CAE_TEST,cae_sack_held,"+mode=22 +seed=1"))
 # An owed SACK while the engine waits for its own frame's response, the other
 # frame 1,000, 4,500 and 8,000 cycles after the own frame
-$(eval $(call CAE_TEST,cae_sack_response_wait,"+mode=23 +seed=1 +gap=1000" "+mode=23 +seed=1 +gap=4500" "+mode=23 +seed=1 +gap=8000"))
+$(eval $(call CAE_TEST,cae_sack_resp,"+mode=23 +seed=1 +gap=1000" "+mode=23 +seed=1 +gap=4500" "+mode=23 +seed=1 +gap=8000"))
+# An owed SACK whose token the bit path holds off past its limit is dropped
+$(eval $(call CAE_TEST,cae_sack_stall,"+mode=22 +seed=1 +case=1"))
