@@ -378,7 +378,8 @@ the strobe. A channel whose strongest path comes late delays the strobe, and
 the SACK with it, by as much. PB records that arrive before the SACK starts
 are included. The SACK starts ``RIFS`` plus the 16-cycle switch gap after the
 last sample, in any access region other than stay-out, and is dropped if it
-cannot start within 4,096 cycles of that time. Its FC has type 1, the
+cannot start within 4,096 cycles of that time, also when it has been prepared
+and waits for the bit path, the mapper or the shaper. Its FC has type 1, the
 acknowledged frame's ID, ``STATION`` as source, the sender as destination and
 the PB results in the host field. A SACK has no TX status record. The engine
 raises ``tx_sack`` while a SACK's transmit window is open, so that the top
@@ -584,6 +585,8 @@ Test                What it runs
                     refused FC in a lost round, and after an abort in back-off
 ``cae_sack_held``   a SACK owed while the host holds the status path and the engine
                     holds a record, then both records delivered once
+``cae_sack_stall``  a SACK whose token the bit path holds off past its limit, then a
+                    host frame
 ``cae_sack_resp``   a SACK owed 1,000 to 8,000 cycles into the response wait of an
                     own frame that is never answered, then its record with the
                     collision bit at the end of the window

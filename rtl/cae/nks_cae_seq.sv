@@ -522,7 +522,7 @@ module nks_cae_seq #(
               cur_underrun <= 1'b0;
             end
             state <= ST_AIR;
-          end else if (gap_done && !fits_now) begin
+          end else if ((gap_done && !fits_now) || (prep_kind == TX_SACK && sack_late)) begin
             state <= prep_kind == TX_SACK ? sack_return : ST_IDLE;
           end
         end
@@ -682,6 +682,7 @@ module nks_cae_seq #(
       assert (!(sizing || state == ST_DISCARD || state == ST_PRS || state == ST_BACKOFF ||
                 (state == ST_PREP && prep_kind == TX_HOST)) || head_valid);
       assert (!head_pop || head_valid);
+      assert (sack_return == ST_IDLE || sack_return == ST_STATUS || sack_return == ST_RESP);
 
       // Properties
       assert (!afe_tx_en || ref_allowed);
