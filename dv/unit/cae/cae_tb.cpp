@@ -1773,6 +1773,40 @@ void test_sack_bits_stalled(Harness& h) {
   h.check_fc();
 }
 
+// A SACK that becomes owed while a host frame is in its final sizing: the FC
+// token comes in the first cycles of the sizing, with no carrier sense before
+// it. The frame goes back to waiting, the SACK goes at its time, and the frame
+// is sent after it.
+void test_sack_at_sizing(Harness& h) {
+  h.access[0] = {true, kKindTdma, 6, 1};
+  h.access[1] = {true, kKindStayOut, 0, 180};
+  h.reset();
+  h.mains_from(100, 40);
+  h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
+  h.run(10000);
+  Desc desc;
+  desc.tag = 0x69;
+  desc.tdma = true;
+  desc.link = 6;
+  h.to_send.push_back(desc);
+  h.bench.check(h.run_until([&] { return !h.final_size_cycles.empty(); }, 1000000), "no final sizing");
+  const int syms = 1;
+  const int gi = 556;
+  const int fc_id = 0x6e;
+  const uint64_t fc_lead = 4 * (kPreambleSamples + 4096 + h.robo_gi) + 200;
+  const uint64_t start = h.now() + 1 - fc_lead;
+  h.receive(start, 9, kData, syms, gi, true, kStation, fc_id, 0x42, 0);
+  const uint64_t end = start + 4 * ppdu_samples(h.robo_gi, syms, gi);
+  h.sack_record(end - 2000, 9, 0, 0);
+  const uint64_t issued = check_owed_sack(h, fc_id, 0x42, end, 0x1);
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 1; }, 4000000), "host frame not sent after the SACK");
+  h.bench.check(h.tokens.size() == 2 && h.tokens[0].type == kSack && h.tokens[1].id == desc.tag,
+                "the host frame went ahead of the owed SACK");
+  h.check_statuses();
+  h.check_fc();
+  h.detail = "sack=" + std::to_string(issued - end) + " frame=" + std::to_string(h.tokens[1].cycle - issued);
+}
+
 // A SACK owed while the engine waits for the response to its own frame, from
 // a station that never answers. The SACK goes at its time, the response window
 // runs on through it, and the frame's record says collided at the window's end.
@@ -1924,10 +1958,11 @@ int main(int argc, char** argv) {
     case 20: test_line_phase_step(h, false); break;
     case 21: test_lost_after_sack(h); break;
     case 22:
-      if (h.bench.plusarg("case", 0) == 0)
-        test_sack_status_held(h);
-      else
-        test_sack_bits_stalled(h);
+      switch (h.bench.plusarg("case", 0)) {
+        case 0: test_sack_status_held(h); break;
+        case 1: test_sack_bits_stalled(h); break;
+        default: test_sack_at_sizing(h); break;
+      }
       break;
     case 23: test_sack_response_wait(h); break;
     default: h.bench.fail("unknown mode");

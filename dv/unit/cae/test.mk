@@ -57,3 +57,5 @@ $(eval $(call CAE_TEST,cae_sack_held,"+mode=22 +seed=1"))
 $(eval $(call CAE_TEST,cae_sack_resp,"+mode=23 +seed=1 +gap=1000" "+mode=23 +seed=1 +gap=4500" "+mode=23 +seed=1 +gap=8000"))
 # An owed SACK whose token the bit path holds off past its limit is dropped
 $(eval $(call CAE_TEST,cae_sack_stall,"+mode=22 +seed=1 +case=1"))
+# An owed SACK whose FC comes during a host frame's final sizing goes first
+$(eval $(call CAE_TEST,cae_sack_sizing,"+mode=22 +seed=1 +case=2"))
