@@ -384,8 +384,8 @@ acknowledged frame's ID, ``STATION`` as source, the sender as destination and
 the PB results in the host field. A SACK has no TX status record. The engine
 raises ``tx_sack`` while a SACK's transmit window is open, so that the top
 level keeps a late cut of the SACK (symbol chapter) off the records of host
-frames. A SACK is owed ahead of every host frame that has not begun its
-final sizing, and such a frame waits until the SACK has gone or been dropped.
+frames. A SACK is owed ahead of every host frame that has not started, which
+waits until the SACK has gone or been dropped.
 
 The SACK is a response and takes no part in contention, so it is sent at its
 time in every contention state. This includes a station that lost the
@@ -420,14 +420,17 @@ probe, discard           A probe takes 26 cycles and then returns to idle. A
                          discard ends when the bit path and the mapper take its
                          token, which the SACK's token needs as well, and goes
                          on to the TX status states.
-final sizing, own frame  The own frame goes ahead, and the SACK is sent from
-                         the state that follows the frame's transmit window if
-                         it can still start within 4,096 cycles of its time.
+final sizing, switch gap The host frame is not started. It goes back to
+                         waiting, as when it no longer fits, and contends again
+                         after the SACK.
+own frame on air         The frame runs to its end. The SACK is sent from the
+                         state that follows the frame's transmit window if it
+                         can still start within 4,096 cycles of its time.
 ======================== =======================================================
 
 A final sizing follows idle medium (the interframe space or the last idle
-back-off slot), so the last case happens only when the FC token of the frame
-that asks for the SACK comes during the final sizing or the switch gap.
+back-off slot), and the receiver is off from the switch gap on, so the last
+two rows apply only to an FC token that no carrier sense came before.
 
 The default ``RIFS`` of 36,000 cycles covers the last-PB status latency
 target of 28,000 cycles after the last payload sample plus SACK preparation.
@@ -585,6 +588,8 @@ Test                What it runs
                     refused FC in a lost round, and after an abort in back-off
 ``cae_sack_held``   a SACK owed while the host holds the status path and the engine
                     holds a record, then both records delivered once
+``cae_sack_sizing`` a SACK owed from an FC that comes during a host frame's final
+                    sizing, then the frame
 ``cae_sack_stall``  a SACK whose token the bit path holds off past its limit, then a
                     host frame
 ``cae_sack_resp``   a SACK owed 1,000 to 8,000 cycles into the response wait of an

@@ -210,6 +210,7 @@ module nks_cae_seq #(
   logic                    gap_done;
   logic                    resources_ready;
   logic                    issue;
+  logic                    host_held;  // an owed SACK holds back the host frame
   logic                    prs_send;
 
   assign ifs = eifs_due ? AIR_W'(cfg.eifs) : AIR_W'(cfg.cifs);
@@ -258,7 +259,8 @@ module nks_cae_seq #(
 
   assign gap_done = gap_count == 5'(GAP_CYCLES) && !afe_rx_en && tail_gap == '0;
   assign resources_ready = shaper_cmd_ready && (prep_kind == TX_PRS || (bits_frame_ready && map_frame_ready));
-  assign issue = claim && !window && gap_done && fits_now && resources_ready && preamble_ready;
+  assign host_held = prep_kind == TX_HOST && sack_collect;
+  assign issue = claim && !window && gap_done && fits_now && resources_ready && preamble_ready && !host_held;
   assign afe_tx_en = window && shaper_tx_active;
 
 
@@ -522,7 +524,7 @@ module nks_cae_seq #(
               cur_underrun <= 1'b0;
             end
             state <= ST_AIR;
-          end else if ((gap_done && !fits_now) || (prep_kind == TX_SACK && sack_late)) begin
+          end else if (host_held || (gap_done && !fits_now) || (prep_kind == TX_SACK && sack_late)) begin
             state <= prep_kind == TX_SACK ? sack_return : ST_IDLE;
           end
         end
