@@ -603,7 +603,8 @@ the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
 from its idle and default arms). The coverage figure predates the split into
 ``nks_cae_timing`` and ``nks_cae_head``. ``make synth TOP=nks_cae`` gives
 13,884 cells, 2,485 of them registers, and meets 400 MHz at the slow corner by
-the synthesis estimate with 4 ps to spare, on the split RTL. The layout figures
+the synthesis estimate with 4 ps to spare, on the split RTL before the owed SACK
+of a held TX status, a response wait and a final sizing. The layout figures
 are in the physical design chapter (``make pnr TOP=nks_cae``). The layout
 predates the owed SACK of a lost round, the abort in back-off, the line
 timer's period window and the split, and its routed netlist is equivalent to

@@ -1669,7 +1669,6 @@ uint64_t check_owed_sack(Harness& h, int fc_id, int source, uint64_t end, uint32
   h.run_until([&] { return sack_token() != nullptr; }, sack_latest(end, h.rifs) + 100 - h.now());
   const Token* sack = sack_token();
   h.bench.check(sack != nullptr, "no SACK within " + std::to_string(kSackLate) + " cycles of its time");
-  if (sack == nullptr) return 0;
   const uint64_t issued = sack->cycle;
   h.bench.check(sack->id == fc_id, "SACK token for the wrong frame");
   h.bench.check(issued >= sack_earliest(end, h.rifs) && issued <= sack_earliest(end, h.rifs) + 64,
@@ -1724,7 +1723,8 @@ void test_sack_status_held(Harness& h) {
   h.sack_record(end - 20000, 9, 0, 0);
   h.sack_record(end - 15000, 9, 1, 0);
   const uint64_t issued = check_owed_sack(h, fc_id, source, end, 0x3);
-  h.bench.check(h.commands.size() == 3, "transmissions besides the SACK: " + std::to_string(h.commands.size() - 1));
+  h.bench.check(h.commands.size() == 3,
+                "transmissions after the own frames: " + std::to_string(h.commands.size() - 2) + ", expected the SACK");
 
   // THE HOST TAKES THE RECORDS
   h.bench.check(h.statuses.empty() && h.dut.status_valid && h.dut.status_tag == 0x60,
