@@ -411,8 +411,9 @@ TX status held           The host has not taken the previous record, so the
                          until the record path is free. Every record is
                          delivered once.
 response wait            The SACK is prepared at its time. The response window
-                         runs on while the SACK is sent, and the record is
-                         written when it ends, as without the SACK.
+                         runs on while the SACK is sent. The record is written
+                         when the window ends, or after the SACK if the window
+                         ends while the SACK is sent.
 priority slots, back-off The received frame makes the medium busy, so the
                          engine leaves for idle, or for the lost round when a
                          PRS was heard, before the SACK falls due.
