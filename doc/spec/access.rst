@@ -320,8 +320,8 @@ its last sample. A SACK FC for the frame within the window is a success: BPC
 and the deferral counter of that priority return to zero. Otherwise the frame
 is judged collided and BPC increases by one. The window keeps running while
 the engine sends a SACK that it owes to another frame. The awaited SACK cannot
-arrive in that time, because the receiver is off. Frames without a response count
-as successes when their last sample is sent.
+arrive in that time, because the receiver is off. Frames without a response
+count as successes when their last sample is sent.
 
 After either outcome the kept count is dropped. Beacons and TDMA frames do
 not touch the back-off state.
@@ -419,8 +419,8 @@ priority slots, back-off The received frame makes the medium busy, so the
                          PRS was heard, before the SACK falls due.
 probe, discard           A probe takes 26 cycles and then returns to idle. A
                          discard ends when the bit path and the mapper take its
-                         token, which the SACK's token needs as well, and goes
-                         on to the TX status states.
+                         token, which the SACK's token needs as well, and then
+                         goes on to the TX status.
 final sizing, switch gap The host frame is not started. It goes back to
                          waiting, as when it no longer fits, and contends again
                          after the SACK.
