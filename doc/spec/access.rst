@@ -632,10 +632,10 @@ The ``prove`` task is a k-induction of depth 16 with the basecase checked to
 the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
 frame start, a SACK start, a PRS and a lost priority round. An undecided
-task fails the target. On the engine split into ``nks_cae_timing`` and
-``nks_cae_head``, both tasks pass (the induction in 62 s, and the cover task
-reaches its last point at step 34 after 3 minutes and 48 s on the shared
-machine).
+task fails the target. With the owed SACK of a held TX status, a response
+wait and a final sizing, both tasks pass (the prove task in 3 minutes and 49 s,
+and the cover task reaches its last point at step 34 after 5 minutes and 57 s,
+both beside two simulations on the shared machine).
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:
