@@ -318,8 +318,10 @@ boundary ends there and resumes in a later round.
 After a frame that expected a response, the engine waits ``RESP_WAIT`` from
 its last sample. A SACK FC for the frame within the window is a success: BPC
 and the deferral counter of that priority return to zero. Otherwise the frame
-is judged collided and BPC increases by one. Frames without a response count
-as successes when their last sample is sent.
+is judged collided and BPC increases by one. The window keeps running while
+the engine sends a SACK that it owes to another frame. The awaited SACK cannot
+arrive in that time, because the receiver is off. Frames without a response
+count as successes when their last sample is sent.
 
 After either outcome the kept count is dropped. Beacons and TDMA frames do
 not touch the back-off state.
@@ -376,13 +378,14 @@ the strobe. A channel whose strongest path comes late delays the strobe, and
 the SACK with it, by as much. PB records that arrive before the SACK starts
 are included. The SACK starts ``RIFS`` plus the 16-cycle switch gap after the
 last sample, in any access region other than stay-out, and is dropped if it
-cannot start within 4,096 cycles of that time. Its FC has type 1, the
+cannot start within 4,096 cycles of that time, also when it has been prepared
+and waits for the bit path, the mapper or the shaper. Its FC has type 1, the
 acknowledged frame's ID, ``STATION`` as source, the sender as destination and
 the PB results in the host field. A SACK has no TX status record. The engine
 raises ``tx_sack`` while a SACK's transmit window is open, so that the top
 level keeps a late cut of the SACK (symbol chapter) off the records of host
-frames. A SACK is owed ahead of every host frame, which waits until it has
-gone or been dropped.
+frames. A SACK is owed ahead of every host frame that has not started, which
+waits until the SACK has gone or been dropped.
 
 The SACK is a response and takes no part in contention, so it is sent at its
 time in every contention state. This includes a station that lost the
@@ -391,6 +394,44 @@ virtual carrier sense still covers ``RIFS`` and the SACK. The frame brought
 the round's frame information, so the lost round ends when the medium is idle
 after the SACK, and the next round starts after ``CIFS`` of idle medium. A
 station in back-off defers to the frame as to any other and keeps its count.
+
+The sequencer prepares an owed SACK in four of its states and returns to the
+state it left once the SACK has gone or been dropped. In the other states the
+SACK waits for the state to end.
+
+======================== =======================================================
+Sequencer state          When a SACK is owed
+======================== =======================================================
+idle                     The SACK is prepared at its time, and the engine
+                         returns to idle.
+lost round               As in idle. The round ends after the SACK (above).
+TX status held           The host has not taken the previous record, so the
+                         engine holds the next one. The SACK is prepared at its
+                         time, and the engine then goes on holding the record
+                         until the record path is free. Every record is
+                         delivered once.
+response wait            The SACK is prepared at its time. The response window
+                         runs on while the SACK is sent. The record is written
+                         when the window ends, or after the SACK if the window
+                         ends while the SACK is sent.
+priority slots, back-off The received frame makes the medium busy, so the
+                         engine leaves for idle, or for the lost round when a
+                         PRS was heard, before the SACK falls due.
+probe, discard           A probe takes 26 cycles and then returns to idle. A
+                         discard ends when the bit path and the mapper take its
+                         token, which the SACK's token needs as well, and then
+                         goes on to the TX status.
+final sizing, switch gap The host frame is not started. It goes back to
+                         waiting, as when it no longer fits, and contends again
+                         after the SACK.
+own frame on air         The frame runs to its end. The SACK is sent from the
+                         state that follows the frame's transmit window if it
+                         can still start within 4,096 cycles of its time.
+======================== =======================================================
+
+A final sizing follows idle medium (the interframe space or the last idle
+back-off slot), and the receiver is off from the switch gap on, so the last
+two rows apply only to an FC token that no carrier sense came before.
 
 The default ``RIFS`` of 36,000 cycles covers the last-PB status latency
 target of 28,000 cycles after the last payload sample plus SACK preparation.
@@ -546,6 +587,15 @@ Test                What it runs
 ``cae_refused``     a refused frame sensed only up to its FC, during back-off
 ``cae_sack_owed``   a SACK owed in a lost round, in back-off, while deferring, to a
                     refused FC in a lost round, and after an abort in back-off
+``cae_sack_held``   a SACK owed while the host holds the status path and the engine
+                    holds a record, then both records delivered once
+``cae_sack_sizing`` a SACK owed from an FC that comes during a host frame's final
+                    sizing, then the frame
+``cae_sack_stall``  a SACK whose token the bit path holds off past its limit, then a
+                    host frame
+``cae_sack_resp``   a SACK owed 1,000 to 8,000 cycles into the response wait of an
+                    own frame that is never answered, then its record with the
+                    collision bit at the end of the window
 =================== ==========================================================
 
 Running ``make coverage-NAME`` for every ``cae_*`` test and
@@ -554,7 +604,8 @@ the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
 from its idle and default arms). The coverage figure predates the split into
 ``nks_cae_timing`` and ``nks_cae_head``. ``make synth TOP=nks_cae`` gives
 13,884 cells, 2,485 of them registers, and meets 400 MHz at the slow corner by
-the synthesis estimate with 4 ps to spare, on the split RTL. The layout figures
+the synthesis estimate with 4 ps to spare, on the split RTL before the owed SACK
+of a held TX status, a response wait and a final sizing. The layout figures
 are in the physical design chapter (``make pnr TOP=nks_cae``). The layout
 predates the owed SACK of a lost round, the abort in back-off, the line
 timer's period window and the split, and its routed netlist is equivalent to
@@ -581,10 +632,10 @@ The ``prove`` task is a k-induction of depth 16 with the basecase checked to
 the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
 frame start, a SACK start, a PRS and a lost priority round. An undecided
-task fails the target. On the engine split into ``nks_cae_timing`` and
-``nks_cae_head``, both tasks pass (the induction in 62 s, and the cover task
-reaches its last point at step 34 after 3 minutes and 48 s on the shared
-machine).
+task fails the target. With the owed SACK of a held TX status, a response
+wait and a final sizing, both tasks pass (the prove task in 3 minutes and 49 s,
+and the cover task reaches its last point at step 34 after 5 minutes and 57 s,
+both beside two simulations on the shared machine).
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:
