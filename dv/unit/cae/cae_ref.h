@@ -136,6 +136,34 @@ inline uint64_t longest(const std::vector<Segment>& segments, int kind, int link
   return best;
 }
 
+// Longest overlap of each tone-map entry with a region of a kind (and link,
+// for TDMA), over both line cycles of one period. The line cycles start at 0
+// and at length / 2, and each has its own tone-map schedule. Entry kind and
+// link are unused in the tone-map table, whose `link` holds the map.
+inline std::vector<uint64_t> longest_overlaps(const std::vector<Segment>& access,
+                                              const std::vector<AccessEntry>& tone, uint64_t length, int kind,
+                                              int link) {
+  std::vector<uint64_t> best(tone.size(), 0);
+  const uint64_t half = length / 2;
+  const uint64_t bases[2] = {0, half};
+  const uint64_t lines[2] = {half, length - half};
+  for (int cycle = 0; cycle < 2; ++cycle) {
+    for (const Segment& piece : schedule(tone, lines[cycle])) {
+      if (piece.index < 0) continue;
+      const uint64_t begin = bases[cycle] + piece.begin;
+      const uint64_t end = bases[cycle] + piece.end;
+      for (const Segment& region : access) {
+        if (region.index < 0 || region.kind != kind) continue;
+        if (kind == kKindTdma && region.link != link) continue;
+        const uint64_t from = std::max(begin, region.begin);
+        const uint64_t to = std::min(end, region.end);
+        if (to > from) best[piece.index] = std::max(best[piece.index], to - from);
+      }
+    }
+  }
+  return best;
+}
+
 // Back-off draw: a 16-bit Galois LFSR, x^16 + x^14 + x^13 + x^11 + 1, steps
 // once per attempt. The low byte is masked to the window's width and redrawn
 // while it exceeds the window.

@@ -407,10 +407,38 @@ class Harness {
       if (desc.robo >= 2 && desc.pb_size != 2) return true;
       if (desc.robo == 0 && desc.pb_size != 1 && desc.pb_size != 2) return true;
     }
+    if (desc.region_map) return !region_map_fits(desc);
     const uint64_t air = expected_air(desc);
     if (air == UINT64_MAX) return true;
     return air + 16 > longest(segments, desc_kind(desc), desc.link);
   }
+
+  // Tone-map table in the reference's form, the map in place of the link
+  std::vector<AccessEntry> tone_table() const {
+    std::vector<AccessEntry> table(8);
+    for (int i = 0; i < 8; ++i)
+      table[i] = {static_cast<bool>(tm[i] >> 31), kKindCsma, static_cast<int>((tm[i] >> 16) & 0xF), tm[i] & 0xFFF};
+    return table;
+  }
+
+  // Margin of a region-map frame in the tone-map region that suits it best:
+  // the longest overlap less the checked air time on that region's map
+  int64_t region_map_margin(const Desc& desc) const {
+    const std::vector<AccessEntry> table = tone_table();
+    const std::vector<uint64_t> overlaps = longest_overlaps(segments, table, bp_length_, desc_kind(desc), desc.link);
+    int64_t best = INT64_MIN;
+    for (size_t j = 0; j < table.size(); ++j) {
+      if (overlaps[j] == 0) continue;
+      Desc sized = desc;
+      sized.map = table[j].link;
+      const uint64_t air = expected_air(sized);
+      if (air == UINT64_MAX) continue;
+      best = std::max(best, static_cast<int64_t>(overlaps[j]) - static_cast<int64_t>(air + 16));
+    }
+    return best;
+  }
+
+  bool region_map_fits(const Desc& desc) const { return region_map_margin(desc) >= 0; }
 
   // Tone-map region in force at a cycle: its map and the cycle it ends
   bool tm_at(uint64_t t, int& map, uint64_t& end) const {
@@ -1260,6 +1288,122 @@ void test_region_map(Harness& h) {
   h.detail = "maps=" + std::to_string(slots.size());
 }
 
+// Region-map TDMA frames against the longest overlap of a tone-map region with
+// a region of their link. With +x=N the second tone-map region starts at AU N
+// and the link 5 region holds no tone-map region long enough, otherwise the
+// tables and frames are random.
+void test_region_map_fit(Harness& h) {
+  const int x = static_cast<int>(h.bench.plusarg("x", 0));
+  const uint64_t line = x > 0 ? 100000 : 200000;
+  h.line_cfg = line;  // no crossings: the line timer free-runs at LINE_CFG
+  h.robo_gi = 556;
+  h.used_carriers = 1155;
+  h.maps[3] = {1155 * 12, 2, 556, 4};  // 4096-QAM 8/9
+  h.maps[7] = {1155 * 8, 1, 556, 8};   // 256-QAM 16/21
+  h.maps[9] = {1155 * 4, 0, 556, 10};
+  h.maps[11] = {1155 * 2, 1, 1000, 12};
+  std::vector<Desc> frames;
+  if (x > 0) {
+    h.access[0] = {true, kKindTdma, 5, 1};
+    h.access[1] = {true, kKindStayOut, 0, 20};
+    h.access[2] = {true, kKindTdma, 6, 25};
+    h.tm[0] = 1u << 31 | 3u << 16;
+    h.tm[1] = 1u << 31 | 7u << 16 | static_cast<uint32_t>(x);
+    Desc six;
+    six.tag = 1;
+    six.tdma = true;
+    six.region_map = true;
+    six.link = 6;
+    Desc five = six;
+    five.tag = 2;
+    five.link = 5;
+    Desc plain;
+    plain.tag = 3;
+    plain.tdma = true;
+    plain.link = 5;
+    frames = {six, five, plain};
+    h.reset();
+    h.bench.check(h.run_until([&] { return h.bp_valid; }, 4 * line), "no beacon period");
+  }
+
+  // Random tables until the frames drawn on them include one that fits and
+  // one that does not. The reference is read once the first period has
+  // captured the tables.
+  for (int attempt = 0; x == 0 && attempt < 20; ++attempt) {
+    for (auto& entry : h.access) entry = AccessEntry{};
+    h.tm = {};
+    uint32_t au = static_cast<uint32_t>(h.bench.uniform(0, 4));
+    for (int i = 0; i < 10 && au < 97; ++i) {
+      const int kind = i % 2 ? (h.bench.chance(0.5) ? kKindStayOut : kKindTdma) : kKindTdma;
+      h.access[i] = {true, kind, static_cast<int>(h.bench.uniform(0, 1)), au};
+      au += static_cast<uint32_t>(h.bench.uniform(kind == kKindTdma ? 12 : 2, kind == kKindTdma ? 30 : 6));
+    }
+    const uint32_t tone_maps[4] = {3, 7, 9, 11};
+    au = static_cast<uint32_t>(h.bench.uniform(0, 3));
+    for (int i = 0; i < 5 && au < 48; ++i) {
+      h.tm[i] = 1u << 31 | tone_maps[h.bench.uniform(0, 3)] << 16 | au;
+      au += static_cast<uint32_t>(h.bench.uniform(6, 24));
+    }
+    h.reset();
+    h.bench.check(h.run_until([&] { return h.bp_valid; }, 4 * line), "no beacon period");
+    // A waiting frame is sized again BIFS after each try, so a frame whose best
+    // margin is under BIFS may never start, and the run leaves such frames out
+    frames.clear();
+    int fits = 0;
+    for (int tag = 1; frames.size() < 16 && tag < 200; ++tag) {
+      Desc desc;
+      desc.tag = tag;
+      desc.tdma = true;
+      desc.region_map = true;
+      desc.link = static_cast<int>(h.bench.uniform(0, 1));
+      desc.pb_size = static_cast<int>(h.bench.uniform(1, 2));
+      desc.count = static_cast<int>(h.bench.uniform(1, 3));
+      const int64_t margin = h.region_map_margin(desc);
+      if (margin >= 0 && margin < static_cast<int64_t>(h.bifs) + 512) continue;
+      fits += margin >= 0;
+      frames.push_back(desc);
+    }
+    if (fits > 0 && fits < static_cast<int>(frames.size())) break;
+  }
+
+  std::vector<int> results;
+  for (const Desc& desc : frames) {
+    h.to_send.push_back(desc);
+    results.push_back(h.expected_reject(desc) ? kRejected : kSent);
+  }
+  if (x > 0)
+    h.bench.check(results == std::vector<int>{kSent, kRejected, kSent},
+                  "test setup: the reference does not reject only the link 5 region-map frame");
+  else
+    h.bench.check(std::count(results.begin(), results.end(), kSent) > 0 &&
+                      std::count(results.begin(), results.end(), kRejected) > 0,
+                  "test setup: no random tables gave frames that fit and frames that do not");
+  // Every frame is started or rejected within two periods of its turn
+  const uint64_t limit = (2 * frames.size() + 2) * 2 * line;
+  const bool done = h.run_until([&] { return h.statuses.size() == frames.size(); }, limit);
+  h.bench.check(done, "frames left waiting: " + std::to_string(h.statuses.size()) + " of " +
+                          std::to_string(frames.size()) + " statuses");
+  h.run(1000);
+  h.check_statuses();
+  h.expect_results(results);
+  h.check_fc();
+  if (x > 0 && !h.sent.empty()) {
+    // The link 6 frame goes out in tone-map region 1 of the second line cycle
+    const Token& token = h.sent.front().first;
+    size_t period = 0;
+    while (period + 1 < h.bp_starts.size() && h.bp_starts[period + 1] <= token.cycle) ++period;
+    const uint64_t half = h.bp_lengths[period] / 2;
+    const uint64_t pos = token.cycle - h.bp_starts[period];
+    const Segment* piece =
+        pos >= half ? segment_at(schedule(h.tone_table(), h.bp_lengths[period] - half), pos - half) : nullptr;
+    h.bench.check(token.id == 1 && piece != nullptr && piece->index == 1,
+                  "link 6 frame not in tone-map region 1 of the second line cycle");
+  }
+  size_t sent = 0;
+  for (int result : results) sent += result == kSent;
+  h.detail = "frames=" + std::to_string(frames.size()) + " sent=" + std::to_string(sent);
+}
+
 // Sound frames: the descriptor's symbol count of PN symbols, no PBs, and the
 // FC and PPDU length of the model's transmitter for the same descriptor
 void test_sound(Harness& h) {
@@ -1752,6 +1896,7 @@ int main(int argc, char** argv) {
     case 19: test_line_phase_step(h, true); break;
     case 20: test_line_phase_step(h, false); break;
     case 21: test_lost_after_sack(h); break;
+    case 26: test_region_map_fit(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

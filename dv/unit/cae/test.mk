@@ -50,3 +50,7 @@ $(eval $(call CAE_TEST,cae_refused,"+mode=16 +seed=1" "+mode=16 +seed=2"))
 $(eval $(call CAE_TEST,cae_sack_owed,"+mode=17 +seed=1 +case=0" "+mode=17 +seed=1 +case=1" "+mode=17 +seed=1 +case=2" "+mode=17 +seed=1 +case=3" "+mode=17 +seed=1 +case=4"))
 # A round lost after the SACK owed in a lost round, whose winner never sends
 $(eval $(call CAE_TEST,cae_lost_after_sack,"+mode=21 +seed=1"))
+# Region-map TDMA frames that no tone-map region of their link's regions holds
+# are rejected at the head (the second tone-map region from AU 6 and AU 9), and
+# random tables with region-map frames, each started or rejected
+$(eval $(call CAE_TEST,cae_map_fit,"+mode=26 +seed=1 +x=6" "+mode=26 +seed=1 +x=9" "+mode=26 +seed=2" "+mode=26 +seed=3" "+mode=26 +seed=4"))
