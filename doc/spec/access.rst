@@ -23,8 +23,9 @@ the host status:
 - ``nks_cae_head`` holds the head frame. It contains the descriptor queue
   (``nks_cae_queue``), decodes the head descriptor, picks the map, and runs
   the sizing divider (``nks_cae_size``) beside the walk over the access table
-  for the longest usable region (``nks_cae_longest``). It keeps the sizing
-  results until the next sizing starts.
+  for the longest usable region (``nks_cae_longest``), or, for a region-map
+  frame, for the longest overlap of each tone-map region with a usable access
+  region. It keeps the sizing results until the next sizing starts.
 - The access decisions sit beside these two: the medium state with the SACK
   owed (``nks_cae_medium``), the back-off counter (``nks_cae_backoff``), the
   sequencer (``nks_cae_seq``), which holds the transmit window and the TX
@@ -44,6 +45,7 @@ Signal                               From         Use
 ``acc_eff``, ``acc_table_*``         timing       access table captured for this period
 ``tm_in_region``, ``tm_index``       timing       tone-map region in force
 ``tm_map``, ``tm_left``              timing       its map and cycles to its end
+``tone_eff``, ``tone_table_*``       timing       tone-map table captured for this line cycle
 ``line_locked``, ``line_free``       timing       line timer state for ``STATUS``
 ``line_lost``, ``line_period``       timing       free-run pulse, and the period in force
 ``queue_count``, ``head_desc``       head         descriptors queued, and the head descriptor
@@ -178,7 +180,11 @@ which are beacons in beacon regions and TDMA frames in their link's regions.
 If the checks fail for want of time, the frame waits for a later region. A
 frame whose air time exceeds the longest region it could use in the captured
 tables is rejected at the head of the queue. Its PBs are consumed and its TX
-status says rejected.
+status says rejected. For a region-map frame a usable region is the overlap of
+an access region of its kind (and link, for TDMA) with one tone-map region, in
+either line cycle of the beacon period, and its air time is taken on that
+tone-map region's map. Both line cycles use the tone-map table captured for
+the current one.
 
 Sizing captures the physical tone-map slot, the map's totals, the GI and the
 symbol count, and broadcasts the frame-start token. From then on the frame is
@@ -192,22 +198,41 @@ with ``C`` the coded bits of one PB from the coding chapter (all copies for
 ROBO) and ``B`` the map's coded bits per symbol, or twice the used carriers for
 ROBO. A restoring divider forms ``(n x C + B - 1) / B`` one quotient bit a
 cycle over 22 bits. A sound frame takes ``S`` from the descriptor. Sizing takes
-26 cycles. The checked air time is the frame chapter's, with ``RIFS`` and the
-SACK added when a response is expected, plus 16 cycles for the shaper to start.
+26 cycles, except the first sizing of a region-map frame in a beacon period
+(below), which takes 223 cycles with eight tone-map entries (28 cycles for each
+entry, less one). The checked air time is the frame chapter's, with ``RIFS``
+and the SACK added when a response is expected, plus 16 cycles for the shaper
+to start.
 
 A frame goes through two kinds of sizing. When it reaches the head of the
 queue, and again at each beacon period start while it waits, it is probed:
 sized against the map in force and compared with the longest region of its
-kind (and link, for TDMA) in the captured table. A region-map frame is sized
-with the map of the tone-map region in force and is not rejected for that
-region's length, because another region's map may suit it. The final sizing
-follows the end of back-off, or the start of a suitable beacon or TDMA region. It repeats the comparison and then
-the frame waits, with the receiver off, for the 16-cycle switch gap. It starts
-only if its window still fits the regions in the cycle of the start.
+kind (and link, for TDMA) in the captured table. The final sizing follows the
+end of back-off, or the start of a suitable beacon or TDMA region. It repeats
+the comparison and then the frame waits, with the receiver off, for the
+16-cycle switch gap. It starts only if its window still fits the regions in
+the cycle of the start.
+
+A region-map frame is judged by a walk over the tone-map table instead. The
+first sizing of such a frame in a beacon period, which is normally its probe,
+sizes it once for each tone-map entry with that entry's map. An entry holds
+the frame when the symbol count is at most 4,095 and the checked air time is
+no longer than the longest overlap of the entry with a usable access region.
+The frame is rejected when no entry holds it. The entry in force comes last,
+so the results that a start uses are those of its map. Later sizings in the
+same period use the map in force only and never reject the frame, and a
+symbol count above 4,095 on that map keeps it waiting for another tone-map
+region. A TDMA or beacon region-map frame is sized only while the
+tone-map region in force belongs to an entry that held it in the walk, because
+every try that does not fit costs ``BIFS`` of idle medium before the next one.
+Note that a region-map frame waiting for a region that starts at the period
+start is delayed there by its walk.
 
 The frame counts as in flight (``tx_in_flight``) from the first cycle of each
-sizing. A commit therefore never changes a map under a sizing. A frame whose
-final sizing does not fit goes back to waiting, and its in-flight state ends.
+sizing, through the whole walk of a region-map frame. A commit therefore never
+changes a map under a sizing, and a pending commit can wait up to 223 cycles
+for a walk. A frame whose final sizing does not fit goes back to waiting, and
+its in-flight state ends.
 
 A descriptor is rejected without sizing when its type is 1 (SACK), its PB
 count is 0 or above 32, its PB size does not suit its ROBO mode (data and
@@ -541,6 +566,9 @@ Test                What it runs
 ``cae_reset``       reset while a frame is on air, then a clean frame
 ``cae_random``      random tables, frames and receive traffic on four seeds
 ``cae_region_map``  region-map frames on the tone-map region they start in
+``cae_map_fit``     region-map TDMA frames that no tone-map region of their link's
+                    regions holds, rejected at the head, and random tables with
+                    region-map frames, each started or rejected
 ``cae_preamble``    a descriptor and an owed SACK while ``preamble_ready`` is low
 ``cae_sound``       sound frames against the model, and rejected ones
 ``cae_refused``     a refused frame sensed only up to its FC, during back-off

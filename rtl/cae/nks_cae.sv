@@ -134,6 +134,9 @@ module nks_cae #(
   logic [      TM_IDX_W-1:0]                 tm_index;
   logic [         MAP_W-1:0]                 tm_map;
   logic [          BP_W-1:0]                 tm_left;
+  logic [    TM_REGIONS-1:0]                 tone_eff;
+  logic [    TM_REGIONS-1:0][      BP_W-1:0] tone_table_start;
+  logic [    TM_REGIONS-1:0][     MAP_W-1:0] tone_table_data;
 
   nks_cae_timing #(
       .host_cfg_t    (host_cfg_t),
@@ -168,7 +171,10 @@ module nks_cae #(
       .tm_in_region   (tm_in_region),
       .tm_index       (tm_index),
       .tm_map         (tm_map),
-      .tm_left        (tm_left)
+      .tm_left        (tm_left),
+      .tone_eff        (tone_eff),
+      .tone_table_start(tone_table_start),
+      .tone_table_data (tone_table_data)
   );
 
   assign tm_region_valid = tm_in_region;
@@ -248,6 +254,9 @@ module nks_cae #(
       .acc_eff        (acc_eff),
       .acc_table_start(acc_table_start),
       .acc_table_data (acc_table_data),
+      .tone_eff        (tone_eff),
+      .tone_table_start(tone_table_start),
+      .tone_table_data (tone_table_data),
       .pick_ok        (pick_ok),
       .size_start     (size_start),
       .size_busy      (size_busy),

@@ -52,6 +52,9 @@ module nks_cae_head #(
     input logic [ACCESS_REGIONS-1:0]                 acc_eff,
     input logic [ACCESS_REGIONS-1:0][      BP_W-1:0] acc_table_start,
     input logic [ACCESS_REGIONS-1:0][ACC_DATA_W-1:0] acc_table_data,
+    input logic [    TM_REGIONS-1:0]                 tone_eff,
+    input logic [    TM_REGIONS-1:0][      BP_W-1:0] tone_table_start,
+    input logic [    TM_REGIONS-1:0][nks_pkg::MAP_W-1:0] tone_table_data,
 
     // Sizing of the head frame
     output logic pick_ok,
@@ -75,6 +78,7 @@ module nks_cae_head #(
   localparam logic [1:0] KIND_BEACON = 2'd0;
   localparam logic [1:0] KIND_CSMA = 2'd1;
   localparam logic [1:0] KIND_TDMA = 2'd2;
+  localparam int unsigned TM_COUNT_W = $clog2(TM_REGIONS + 1);
 
   // ---------------------------------------------------------------------------
   // DESCRIPTOR QUEUE
@@ -106,6 +110,7 @@ module nks_cae_head #(
   logic        [PB_COUNT_W-1:0] head_count;
   logic                         head_tdma;
   logic                         head_sound;
+  logic                         judged;  // the head frame passed its walk in this period
 
   assign head_tag = head_desc.word0[7:0];
   assign head_type = frame_type_e'(head_desc.word0[9:8]);
@@ -146,7 +151,11 @@ module nks_cae_head #(
   // SIZING
   // ---------------------------------------------------------------------------
   // Sizing reads the committed map table in its first cycle, and the frame
-  // counts as in flight from that cycle, so a commit can never meet it.
+  // counts as in flight from that cycle, so a commit can never meet it. The
+  // region walk reads it again for each tone-map entry and keeps the frame in
+  // flight throughout.
+  logic                            divide_start;
+  logic                            divide_busy;
   logic                            size_done;
   logic                            size_too_long;
   logic       [         AIR_W-1:0] size_ppdu;
@@ -156,11 +165,22 @@ module nks_cae_head #(
   code_rate_e                      pick_rate;
   logic       [BITS_PER_SYM_W-1:0] pick_bits;
   logic       [          GI_W-1:0] pick_gi;
+  logic       [         MAP_W-1:0] run_map;
+  map_entry_t                      run_entry;
+  code_rate_e                      run_rate;
+  logic       [BITS_PER_SYM_W-1:0] run_bits;
+  logic       [          GI_W-1:0] run_gi;
 
   assign pick_map = head_region_map ? tm_map : head_map;
   assign pick_entry = tm_table.maps[pick_map];
-  // Nothing is probed before the first beacon period has captured the tables
-  assign pick_ok = running && bp_pos != '0 && (!head_region_map || tm_in_region);
+  // Nothing is probed before the first beacon period has captured the tables.
+  // A judged region-map frame that does not contend is sized only in a
+  // tone-map region whose map can hold it, because every failed try costs the
+  // sequencer BIFS of idle medium before the next.
+  logic [TM_REGIONS-1:0] tone_fit;  // the walk found room on each entry's map
+
+  assign pick_ok = running && bp_pos != '0 && (!head_region_map || tm_in_region) &&
+      (!head_region_map || !judged || head_kind == KIND_CSMA || tone_fit[tm_index]);
 
   always_comb begin
     if (head_robo != ROBO_OFF && !head_sound) begin
@@ -174,24 +194,142 @@ module nks_cae_head #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // REGION WALK
+  // ---------------------------------------------------------------------------
+  // A region-map frame is sized once for each tone-map entry, with that
+  // entry's map, and each result is compared with the longest overlap of the
+  // entry with a usable access region in either line cycle. The entry in force
+  // comes last, so the divider ends on the results that a start uses. Later
+  // sizings in the same beacon period skip the walk. The judged flag follows
+  // the sequencer's probed state: both clear at the period start and when the
+  // head leaves, and both set when a judgement passes.
+  logic                    walk_first;  // this sizing judges a region-map frame
+  logic                    region_walk;
+  logic                    run_kick;  // start the next entry's run
+  logic                    run_done;
+  logic [    TM_IDX_W-1:0] tone;
+  logic [    TM_IDX_W-1:0] run_tone;
+  logic [  TM_COUNT_W-1:0] tones_left;
+  logic                    tone_fits;
+  logic                    region_fit;
+  logic                    sized_by_walk;
+  logic                    longest_busy;
+  logic [        BP_W-1:0] walk_longest;
+
+  function automatic logic [TM_IDX_W-1:0] next_tone(logic [TM_IDX_W-1:0] at);
+    return 32'(at) + 1 == TM_REGIONS ? '0 : TM_IDX_W'(32'(at) + 1);
+  endfunction
+
+  assign walk_first = head_region_map && !judged;
+  assign run_tone = region_walk ? tone : next_tone(tm_index);
+  assign divide_start = size_start || run_kick;
+  assign run_done = region_walk && !run_kick && !divide_busy && !longest_busy;
+  assign tone_fits = !size_too_long && AIR_W'(size_air) + AIR_W'(START_ALLOWANCE) <= AIR_W'(walk_longest);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_walk   <= 1'b0;
+      run_kick      <= 1'b0;
+      tone          <= '0;
+      tones_left    <= '0;
+      region_fit    <= 1'b0;
+      tone_fit      <= '0;
+      judged        <= 1'b0;
+      sized_by_walk <= 1'b0;
+    end else begin
+      run_kick <= 1'b0;
+      if ((running && bp_pos == '0) || head_pop) begin
+        judged <= 1'b0;
+      end
+      if (size_start) begin
+        sized_by_walk <= walk_first;
+        region_walk   <= walk_first;
+        tone          <= next_tone(tm_index);
+        tones_left    <= TM_COUNT_W'(TM_REGIONS - 1);
+        region_fit    <= 1'b0;
+        if (walk_first) begin
+          tone_fit <= '0;
+        end
+      end else if (run_done) begin
+        region_fit     <= region_fit || tone_fits;
+        tone_fit[tone] <= tone_fits;
+        if (tones_left == '0) begin
+          region_walk <= 1'b0;
+          judged      <= region_fit || tone_fits;
+        end else begin
+          tone       <= next_tone(tone);
+          tones_left <= tones_left - 1'b1;
+          run_kick   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Map of the run: the entry being judged, or the pick
+  assign run_map = (region_walk || (size_start && walk_first)) ? tone_table_data[run_tone] : pick_map;
+  assign run_entry = tm_table.maps[run_map];
+
+  always_comb begin
+    if (head_robo != ROBO_OFF && !head_sound) begin
+      run_rate = RATE_1_2;
+      run_bits = BITS_PER_SYM_W'({tm_table.used_carriers, 1'b0});
+      run_gi   = cfg.robo_gi;
+    end else begin
+      run_rate = run_entry.rate;
+      run_bits = run_entry.bits_per_sym;
+      run_gi   = run_entry.gi;
+    end
+  end
+
+  // Windows of the run's entry in both line cycles, or the whole period
+  logic [           1:0]           window_valid;
+  logic [           1:0][BP_W-1:0] window_first;
+  logic [           1:0][BP_W-1:0] window_last;
+  logic [      BP_W-1:0]           half;
+
+  assign half = bp_len >> 1;
+
+  always_comb begin
+    logic [BP_W-1:0] base;
+    logic [BP_W-1:0] line_len;
+    logic [BP_W-1:0] tone_start;
+    logic            next_in;
+    for (int c = 0; c < 2; c++) begin
+      base       = c == 0 ? '0 : half;
+      line_len   = c == 0 ? half : bp_len - half;
+      tone_start = tone_table_start[run_tone];
+      next_in    = 32'(run_tone) + 1 < TM_REGIONS && tone_eff[next_tone(run_tone)] &&
+          tone_table_start[next_tone(run_tone)] < line_len;
+      window_valid[c] = tone_eff[run_tone] && tone_start < line_len;
+      window_first[c] = base + (tone_start == '0 ? BP_W'(1) : tone_start);
+      window_last[c]  = base + (next_in ? tone_table_start[next_tone(run_tone)] : line_len);
+    end
+    if (!(region_walk || (size_start && walk_first))) begin
+      window_valid = 2'b01;
+      window_first = '0;
+      window_last  = {BP_W'(0), bp_len};
+    end
+  end
+
 `ifndef FORMAL
   nks_cae_size #(
       .AIR_W(AIR_W)
   ) u_size (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (size_start),
+      .start       (divide_start),
       .sound       (head_sound),
       .pb_size     (head_size),
-      .rate        (pick_rate),
+      .rate        (run_rate),
       .robo        (head_robo),
       .pb_count    (head_count),
-      .bits_per_sym(pick_bits),
-      .gi          (pick_gi),
+      .bits_per_sym(run_bits),
+      .gi          (run_gi),
       .fc_gi       (cfg.robo_gi),
       .resp        (head_resp),
       .rifs        (cfg.rifs),
-      .busy        (size_busy),
+      .busy        (divide_busy),
       .done        (size_done),
       .too_long    (size_too_long),
       .sym_count   (sized_syms),
@@ -211,14 +349,14 @@ module nks_cae_head #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_busy <= 1'b0;
-    end else if (size_start) begin
+    end else if (divide_start) begin
       free_busy <= 1'b1;
     end else if (free_done) begin
       free_busy <= 1'b0;
     end
   end
 
-  assign size_busy = free_busy;
+  assign divide_busy = free_busy;
   assign size_done = free_busy && free_done;
   assign size_too_long = free_too_long;
   assign sized_syms = free_syms;
@@ -233,28 +371,42 @@ module nks_cae_head #(
   end
 `endif
 
-  // Longest usable region of the head frame's kind
-  logic [BP_W-1:0] walk_longest;
-
+  // Longest usable region of the head frame's kind, or overlap for the walk
   nks_cae_longest #(
       .ENTRIES(ACCESS_REGIONS),
       .BP_W   (BP_W)
   ) u_longest (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (size_start),
-      .kind       (head_kind),
-      .link       (head_link),
-      .table_eff  (acc_eff),
-      .table_start(acc_table_start),
-      .table_data (acc_table_data),
-      .len        (bp_len),
-      .busy       (walk_busy),
-      .longest    (walk_longest)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (divide_start),
+      .kind        (head_kind),
+      .link        (head_link),
+      .window_valid(window_valid),
+      .window_first(window_first),
+      .window_last (window_last),
+      .table_eff   (acc_eff),
+      .table_start (acc_table_start),
+      .table_data  (acc_table_data),
+      .len         (bp_len),
+      .busy        (longest_busy),
+      .longest     (walk_longest)
   );
 
-  // A region-map frame that misses its tone-map region waits for another one
-  assign sized_fail = size_too_long || AIR_W'(size_air) + AIR_W'(START_ALLOWANCE) > AIR_W'(walk_longest);
+  assign size_busy = divide_busy || region_walk;
+  assign walk_busy = longest_busy || region_walk;
+
+  // A region-map frame is rejected only by its walk. At a later sizing it
+  // waits for another tone-map region instead, and a symbol count that does
+  // not fit the token keeps it from starting there.
+  always_comb begin
+    if (sized_by_walk) begin
+      sized_fail = !region_fit;
+    end else if (head_region_map) begin
+      sized_fail = 1'b0;
+    end else begin
+      sized_fail = size_too_long || AIR_W'(size_air) + AIR_W'(START_ALLOWANCE) > AIR_W'(walk_longest);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,13 +426,13 @@ module nks_cae_head #(
     end
   end
 
-  assign sized_check  = size_air + AIR_W'(START_ALLOWANCE);
+  assign sized_check  = head_region_map && size_too_long ? '1 : size_air + AIR_W'(START_ALLOWANCE);
   assign sized_window = size_ppdu + AIR_W'(START_ALLOWANCE);
 
   // Fields that this part does not use
   logic unused;
 
-  assign unused = ^{size_done, cfg, tm_table};
+  assign unused = ^{size_done, run_entry.slot, cfg, tm_table};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -41,7 +41,12 @@ module nks_cae_timing #(
     output logic                      tm_in_region,
     output logic [      TM_IDX_W-1:0] tm_index,
     output logic [nks_pkg::MAP_W-1:0] tm_map,
-    output logic [          BP_W-1:0] tm_left
+    output logic [          BP_W-1:0] tm_left,
+
+    // Tone-map table captured for this line cycle
+    output logic [TM_REGIONS-1:0]                     tone_eff,
+    output logic [TM_REGIONS-1:0][          BP_W-1:0] tone_table_start,
+    output logic [TM_REGIONS-1:0][nks_pkg::MAP_W-1:0] tone_table_data
 );
 
   import nks_pkg::*;
@@ -137,10 +142,7 @@ module nks_cae_timing #(
   assign acc_link = acc_data[9:2];
 
   // Tone-map regions in the line cycle
-  logic [TM_REGIONS-1:0]            tm_table_eff;
-  logic [TM_REGIONS-1:0][ BP_W-1:0] tm_table_start;
-  logic [TM_REGIONS-1:0][MAP_W-1:0] tm_table_data;
-  logic [      BP_W-1:0]            tm_seg_len;
+  logic [BP_W-1:0] tm_seg_len;
 
   nks_cae_region #(
       .ENTRIES (TM_REGIONS),
@@ -161,9 +163,9 @@ module nks_cae_timing #(
       .data       (tm_map),
       .left       (tm_left),
       .seg_len    (tm_seg_len),
-      .table_eff  (tm_table_eff),
-      .table_start(tm_table_start),
-      .table_data (tm_table_data)
+      .table_eff  (tone_eff),
+      .table_start(tone_table_start),
+      .table_data (tone_table_data)
   );
 
   // Outputs that the engine does not use
@@ -173,9 +175,6 @@ module nks_cae_timing #(
       line_crossing,
       acc_index,
       acc_seg_len,
-      tm_table_eff,
-      tm_table_start,
-      tm_table_data,
       tm_seg_len,
       cfg
   };
