@@ -81,7 +81,7 @@ module nks_cae_longest #(
   // ---------------------------------------------------------------------------
   // CLIP PIPELINE
   // ---------------------------------------------------------------------------
-  // Three register stages keep each compare and subtract in a cycle of its own
+  // The entry read, the clip to each window and the length each take a cycle
   logic                 read_valid;
   logic                 read_match;
   logic [     BP_W-1:0] read_first;
@@ -90,8 +90,13 @@ module nks_cae_longest #(
   logic [1:0]           clip_ok;
   logic [1:0][BP_W-1:0] clip_low;
   logic [1:0][BP_W-1:0] clip_high;
-  logic                 span_valid;
   logic [1:0][BP_W-1:0] span;
+
+  always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      span[w] = clip_ok[w] ? clip_high[w] - clip_low[w] : '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,8 +108,6 @@ module nks_cae_longest #(
       clip_ok    <= '0;
       clip_low   <= '0;
       clip_high  <= '0;
-      span_valid <= 1'b0;
-      span       <= '0;
       longest    <= '0;
     end else begin
       read_valid <= stepping && !start;
@@ -119,14 +122,9 @@ module nks_cae_longest #(
         clip_ok[w]   <= read_match && held_valid[w] && read_first < held_last[w] && held_first[w] < read_last;
       end
 
-      span_valid <= clip_valid && !start;
-      for (int w = 0; w < 2; w++) begin
-        span[w] <= clip_ok[w] ? clip_high[w] - clip_low[w] : '0;
-      end
-
       if (start) begin
         longest <= '0;
-      end else if (span_valid) begin
+      end else if (clip_valid) begin
         if (span[0] > longest && span[0] >= span[1]) begin
           longest <= span[0];
         end else if (span[1] > longest) begin
@@ -136,7 +134,7 @@ module nks_cae_longest #(
     end
   end
 
-  assign busy = stepping || read_valid || clip_valid || span_valid;
+  assign busy = stepping || read_valid || clip_valid;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
