@@ -580,13 +580,14 @@ Running ``make coverage-NAME`` for every ``cae_*`` test and
 ``scripts/coverage.py`` over their data gives 94.7% of the lines and 92.0% of
 the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
 from its idle and default arms). The coverage figure predates the split into
-``nks_cae_timing`` and ``nks_cae_head``. ``make synth TOP=nks_cae`` gives
-13,884 cells, 2,485 of them registers, and meets 400 MHz at the slow corner by
-the synthesis estimate with 4 ps to spare, on the split RTL. The layout figures
-are in the physical design chapter (``make pnr TOP=nks_cae``). The layout
-predates the owed SACK of a lost round, the abort in back-off, the line
-timer's period window and the split, and its routed netlist is equivalent to
-the RTL it was laid out from (``make equiv-routed TOP=nks_cae``).
+``nks_cae_timing`` and ``nks_cae_head`` and the region walk of region-map
+frames. ``make synth TOP=nks_cae`` gives 15,636 cells, 2,736 of them
+registers, and meets 400 MHz at the slow corner by the synthesis estimate with
+10 ps to spare, with the region walk. The layout figures are in the physical
+design chapter (``make pnr TOP=nks_cae``). The layout predates the owed SACK
+of a lost round, the abort in back-off, the line timer's period window, the
+split and the region walk, and its routed netlist is equivalent to the RTL it
+was laid out from (``make equiv-routed TOP=nks_cae``).
 
 Proofs
 ~~~~~~
@@ -609,10 +610,9 @@ The ``prove`` task is a k-induction of depth 16 with the basecase checked to
 the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
 frame start, a SACK start, a PRS and a lost priority round. An undecided
-task fails the target. On the engine split into ``nks_cae_timing`` and
-``nks_cae_head``, both tasks pass (the induction in 62 s, and the cover task
-reaches its last point at step 34 after 3 minutes and 48 s on the shared
-machine).
+task fails the target. With the region walk of region-map frames, both tasks
+pass (the induction in 64 s, and the cover task reaches its last point, a CSMA
+frame start, at step 40 after 4 minutes and 18 s on the shared machine).
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:
