@@ -1378,7 +1378,7 @@ void test_region_map_fit(Harness& h) {
     h.bench.check(std::count(results.begin(), results.end(), kSent) > 0 &&
                       std::count(results.begin(), results.end(), kRejected) > 0,
                   "test setup: no random tables gave frames that fit and frames that do not");
-  // Every frame is started or rejected within two periods of its turn
+  // Every frame is started or rejected, with two beacon periods allowed for each
   const uint64_t limit = (2 * frames.size() + 2) * 2 * line;
   const bool done = h.run_until([&] { return h.statuses.size() == frames.size(); }, limit);
   h.bench.check(done, "frames left waiting: " + std::to_string(h.statuses.size()) + " of " +
