@@ -59,3 +59,7 @@ $(eval $(call CAE_TEST,cae_sack_resp,"+mode=23 +seed=1 +gap=1000" "+mode=23 +see
 $(eval $(call CAE_TEST,cae_sack_stall,"+mode=22 +seed=1 +case=1"))
 # An owed SACK whose FC comes during a host frame's final sizing goes first
 $(eval $(call CAE_TEST,cae_sack_sizing,"+mode=22 +seed=1 +case=2"))
+# Region-map TDMA frames that no tone-map region of their link's regions holds
+# are rejected at the head (the second tone-map region from AU 6 and AU 9), and
+# random tables with region-map frames, each started or rejected
+$(eval $(call CAE_TEST,cae_map_fit,"+mode=26 +seed=1 +x=6" "+mode=26 +seed=1 +x=9" "+mode=26 +seed=2" "+mode=26 +seed=3" "+mode=26 +seed=4"))
