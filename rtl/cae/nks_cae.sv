@@ -66,6 +66,7 @@ module nks_cae #(
     input  logic       cs_busy,
     input  logic       prs_detect,
     output logic       prs_slot,
+    output logic       fft_guard,  // grant no new receive block on the FFT
     input  logic       rx_frame_end,
     input  logic [7:0] rx_frame_end_id,
 
@@ -449,6 +450,7 @@ module nks_cae #(
       .map_status_underrun(map_status_underrun),
       .prs_detect         (prs_detect),
       .prs_slot           (prs_slot),
+      .fft_guard          (fft_guard),
       .rx_frame_valid     (rx_frame_valid),
       .rx_frame_tok       (rx_frame_tok),
       .rx_frame_fc        (rx_frame_fc),

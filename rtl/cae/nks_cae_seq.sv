@@ -106,6 +106,7 @@ module nks_cae_seq #(
     // Receiver
     input  logic                                 prs_detect,
     output logic                                 prs_slot,
+    output logic                                 fft_guard,  // no new receive block on the FFT
     input  logic                                 rx_frame_valid,
     input  frame_tok_t                           rx_frame_tok,
     input  logic       [nks_pkg::FC_FIELD_W-1:0] rx_frame_fc,
@@ -129,6 +130,7 @@ module nks_cae_seq #(
   localparam int unsigned TM_IDX_W = (TM_REGIONS > 1) ? $clog2(TM_REGIONS) : 1;
   localparam int unsigned SLOT_W = $clog2(SLOT_CYCLES + 1);
   localparam int unsigned PRS_LATEST = SLOT_CYCLES > 128 ? 64 : SLOT_CYCLES / 2;
+  localparam int unsigned FFT_GUARD = SLOT_CYCLES > 8192 ? 2048 : SLOT_CYCLES / 4;
 
   localparam logic [1:0] KIND_CSMA = 2'd1;
   localparam logic [1:0] KIND_TDMA = 2'd2;
@@ -288,6 +290,11 @@ module nks_cae_seq #(
   assign head_locked = size_start || sizing || state == ST_PREP;
   assign sack_issue = issue && prep_kind == TX_SACK;
   assign prs_slot = state == ST_PRS && !prs_send;
+
+  // A receive block granted 2,048 cycles or less before a contention sizing
+  // could still hold the FFT when the mapper must start the FC symbol.
+  assign fft_guard = (state == ST_PRS && slot_index && 32'(slot_timer) >= SLOT_CYCLES - FFT_GUARD) ||
+      (state == ST_BACKOFF && (!have_count || 32'(slot_timer) >= SLOT_CYCLES - FFT_GUARD));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
