@@ -208,6 +208,7 @@ module nks_top #(
   shaper_cmd_t                                   shaper_cmd;
   logic                                          tx_in_flight;
   logic                                          prs_slot;
+  logic                                          fft_guard;
 
   // Transmit streams, host to bit path
   axis_req_t                                     bits_fc_req;
@@ -535,6 +536,7 @@ module nks_top #(
       .cs_busy            (cs_busy),
       .prs_detect         (prs_detect),
       .prs_slot           (prs_slot),
+      .fft_guard          (fft_guard),
       .rx_frame_end       (sync_frame_end),
       .rx_frame_end_id    (sync_frame_end_id),
       .rx_frame_valid     (rx_frame_valid),
@@ -657,6 +659,7 @@ module nks_top #(
       .clk      (clk),
       .rst_n    (rst_n_core),
       .tx_want  (fft_tx_want),
+      .rx_hold  (fft_guard),
       .tx_valid (map_valid),
       .tx_ready (map_ready),
       .tx_re    (map_re),

@@ -9,6 +9,7 @@ module nks_top_fft_arb #(
 
     // Direction from the channel-access engine
     input logic tx_want,
+    input logic rx_hold,  // a sizing is near, grant no new receive block
 
     // Mapper
     input  logic                    tx_valid,
@@ -49,7 +50,8 @@ module nks_top_fft_arb #(
   // The transmitter keeps the FFT from the first grant until the engine stops
   // asking and the last symbol has drained. The receiver keeps it while its
   // request is up. Neither side takes it from the other before fft_idle, so
-  // no block ever changes direction inside the pipeline.
+  // no block ever changes direction inside the pipeline. A receive block that
+  // is already granted when rx_hold rises runs to its end.
   logic rx_owner;
   logic tx_open;  // mapper block under way
   logic tx_busy;
@@ -60,7 +62,7 @@ module nks_top_fft_arb #(
   assign tx_busy = tx_open || tx_valid;
   assign tx_take = !tx_owner && !rx_owner && tx_want && fft_idle;
   assign tx_give = tx_owner && !tx_want && !tx_busy && fft_idle;
-  assign rx_take = !tx_owner && !rx_owner && !tx_want && rx_req;
+  assign rx_take = !tx_owner && !rx_owner && !tx_want && !rx_hold && rx_req;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,6 +137,9 @@ module nks_top_fft_arb #(
 
   a_rx_valid_with_grant :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> rx_gnt);
+
+  a_no_grant_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_hold && !rx_owner |=> !rx_owner);
 
   a_rx_grant_held :
   assert property (@(posedge clk) disable iff (!rst_n) rx_owner && rx_req |=> rx_owner);
