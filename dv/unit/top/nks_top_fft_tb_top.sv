@@ -6,6 +6,7 @@ module nks_top_fft_tb_top
     input logic rst_n,
 
     input logic tx_want,
+    input logic rx_hold,
 
     input  logic                   tx_valid,
     output logic                   tx_ready,
@@ -67,6 +68,7 @@ module nks_top_fft_tb_top
       .clk      (clk),
       .rst_n    (rst_n),
       .tx_want  (tx_want),
+      .rx_hold  (rx_hold),
       .tx_valid (tx_valid),
       .tx_ready (tx_ready),
       .tx_re    ('0),

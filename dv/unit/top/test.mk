@@ -14,12 +14,16 @@ top_tx_MODEL := yes
 top_tx_RUNS  := "+seed=2" "+seed=4" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3" \
                 "+seed=1 +mapped=1" "+seed=2 +mapped=1 +verilator+rand+reset+2 +verilator+seed+2"
 
-# The shared FFT, its arbiter and router under random traffic from both directions
+# The shared FFT, its arbiter and router under random traffic from both
+# directions. Runs 5 and 6 place a probe block every 16 cycles of a sweep
+# around a contention sizing and check the transmit deadlines.
 UNIT_TESTS += top_fft
 top_fft_TOP  := nks_top_fft_tb_top
 top_fft_F    := rtl/common/common.f rtl/fft/fft.f dv/unit/top/fft_tb.f
 top_fft_CPP  := dv/unit/top/top_fft_tb.cpp
-top_fft_RUNS := "+seed=1" "+seed=2" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3" "+seed=4 +episodes=40"
+top_fft_RUNS := "+seed=1" "+seed=2" "+seed=3 +verilator+rand+reset+2 +verilator+seed+3" "+seed=4 +episodes=40" \
+                "+seed=5 +mode=1 +step=32 +phase=0 +watchdog=20000000" \
+                "+seed=6 +mode=1 +step=32 +phase=16 +watchdog=20000000"
 
 # Every register of the interface chapter at the header's address: reset
 # value, read-only and reserved fields, byte enables, checked writes,

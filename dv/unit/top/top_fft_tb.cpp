@@ -1,6 +1,7 @@
 #include <cstdint>
 #include <deque>
 #include <string>
+#include <vector>
 
 #include "Vnks_top_fft_tb_top.h"
 #include "nks_tb.h"
@@ -11,6 +12,8 @@
 // (requests, sends only with the grant, drains the cycle after its last
 // sample and drops the request the cycle after). Every block must come out
 // whole, in order within its direction, at the destination its token names.
+// Mode 1 instead places one probe block at offsets around a contention sizing
+// and checks the deadlines of the frame's first two symbols.
 namespace {
 
 constexpr int kBlock = 4096;
@@ -19,6 +22,13 @@ constexpr int kSymFc = 1;
 constexpr int kSymPayload = 2;
 constexpr int kSymSound = 3;
 constexpr int kSymPrs = 4;
+
+// Transmit start after a contention slot (access, symbol and top chapters)
+constexpr int kGuard = 2048;          // engine's fft_guard before the first sizing cycle
+constexpr int kFirstSample = 48;      // sizing, switch gap and two ticks to sample 0
+constexpr int kCommand = 42;          // frame token to the mapper with the shaper command
+constexpr int kFcStrobe = 10240;      // FC deadline strobe after the first sample
+constexpr int kSymbolCycles = 16384;  // next strobe at least one symbol later
 
 struct Block {
   uint32_t seq = 0;
@@ -40,6 +50,7 @@ class FftBench : public nks::Bench<Vnks_top_fft_tb_top> {
     d.rx_seq = 0;
     d.rx_kind = 0;
     d.rx_drain = 0;
+    d.rx_hold = 0;
   }
 
   // Transmit episodes: the engine wants the FFT, the mapper sends its blocks,
@@ -55,6 +66,8 @@ class FftBench : public nks::Bench<Vnks_top_fft_tb_top> {
     for (int i = 0; i < blocks; ++i) rx_queue.push_back({rx_next_seq++, kinds[uniform(0, 4)]});
   }
 
+  void plan_probe() { rx_queue.push_back({rx_next_seq++, kSymPrs}); }
+
   bool busy() const {
     return !tx_queue.empty() || !rx_queue.empty() || tx_want || tx_sent != tx_seen || rx_sent != rx_seen;
   }
@@ -66,7 +79,9 @@ class FftBench : public nks::Bench<Vnks_top_fft_tb_top> {
     d.tx_want = tx_want;
     d.tx_drain = tx_drain_countdown == 1;
     if (tx_drain_countdown > 0) --tx_drain_countdown;
-    bool tx_offer = tx_want && !tx_queue.empty() && tx_drain_countdown == 0 && (tx_holding || chance(0.8));
+    d.rx_hold = rx_hold;
+    bool tx_offer = tx_want && !tx_queue.empty() && tx_drain_countdown == 0 && cycle() >= tx_offer_from &&
+                    (tx_holding || eager || chance(0.8));
     d.tx_valid = tx_offer;
     if (!tx_queue.empty()) {
       d.tx_seq = tx_queue.front().seq;
@@ -76,7 +91,7 @@ class FftBench : public nks::Bench<Vnks_top_fft_tb_top> {
     // Receive side
     d.rx_drain = rx_drain_pulse;
     d.rx_req = rx_active;
-    if (!rx_active && !rx_queue.empty() && !rx_drain_pulse && chance(0.01)) {
+    if (!rx_active && !rx_queue.empty() && !rx_drain_pulse && (eager || chance(0.01))) {
       rx_active = true;
       d.rx_req = 1;
     }
@@ -86,13 +101,16 @@ class FftBench : public nks::Bench<Vnks_top_fft_tb_top> {
       d.rx_last = rx_position == kBlock - 1;
     }
     d.eval();
-    bool rx_has = rx_active && rx_position < kBlock && (rx_holding || chance(0.9));
+    bool rx_has = rx_active && rx_position < kBlock && (rx_holding || eager || chance(0.9));
     d.rx_valid = rx_has && d.rx_gnt;
     d.eval();
 
     if (tx_want && !d.tx_owner && d.rx_gnt) tx_waited = true;
     if (rx_active && !d.rx_gnt && d.tx_owner) rx_waited = true;
     if (d.tx_owner != tx_owner_before) ++switches;
+    if (d.tx_owner && !tx_owner_before) tx_owner_cycles.push_back(cycle());
+    if (d.rx_gnt && !rx_gnt_before) rx_grant_cycles.push_back(cycle());
+    rx_gnt_before = d.rx_gnt;
     tx_owner_before = d.tx_owner;
 
     // Outputs
@@ -134,6 +152,7 @@ class FftBench : public nks::Bench<Vnks_top_fft_tb_top> {
     tick();
 
     if (tx_fire) {
+      if (tx_position == kBlock - 1) tx_last_cycles.push_back(cycle() - 1);
       if (++tx_position == kBlock) {
         tx_position = 0;
         tx_queue.pop_front();
@@ -161,6 +180,13 @@ class FftBench : public nks::Bench<Vnks_top_fft_tb_top> {
   std::deque<Block> tx_queue;
   std::deque<Block> rx_queue;
   bool tx_want = false;
+  bool rx_hold = false;
+  bool eager = false;  // both sources offer in every cycle they can
+  uint64_t tx_offer_from = 0;
+  int tx_release_wait = 0;
+  std::vector<uint64_t> tx_last_cycles;   // last sample of each transmit block taken
+  std::vector<uint64_t> tx_owner_cycles;  // transmit grant rises
+  std::vector<uint64_t> rx_grant_cycles;  // receive grant rises
   bool tx_waited = false;
   bool rx_waited = false;
   int switches = 0;
@@ -175,12 +201,12 @@ class FftBench : public nks::Bench<Vnks_top_fft_tb_top> {
   int tx_position = 0;
   int rx_position = 0;
   int tx_drain_countdown = 0;
-  int tx_release_wait = 0;
   bool tx_holding = false;
   bool rx_holding = false;
   bool rx_active = false;
   bool rx_drain_pulse = false;
   bool tx_owner_before = false;
+  bool rx_gnt_before = false;
   int out_count = 0;
   bool out_inverse = false;
   uint32_t out_seq = 0;
@@ -188,11 +214,70 @@ class FftBench : public nks::Bench<Vnks_top_fft_tb_top> {
   std::deque<int> rx_kinds;
 };
 
+// A probe block that asks for the FFT at one offset from a contention
+// sizing. The engine raises fft_guard for the kGuard cycles before the first
+// sizing cycle E and wants the FFT from E on, and the mapper offers the FC
+// symbol from the shaper command and the first payload symbol after it.
+void run_sizing(FftBench& bench, int64_t offset) {
+  const uint64_t sizing = bench.cycle() + 9200;
+  const uint64_t fc_strobe = sizing + kFirstSample + kFcStrobe;
+  const size_t tx_before = bench.tx_last_cycles.size();
+  const size_t owner_before = bench.tx_owner_cycles.size();
+  const size_t grant_before = bench.rx_grant_cycles.size();
+  const uint64_t request = static_cast<uint64_t>(static_cast<int64_t>(sizing) + offset);
+  const std::string at = "probe request at " + std::to_string(offset) + " from the sizing: ";
+
+  while (bench.cycle() < sizing + 100 || bench.busy()) {
+    const uint64_t t = bench.cycle();
+    if (t == request) bench.plan_probe();
+    bench.rx_hold = t + kGuard >= sizing && t < sizing;
+    if (t == sizing) {
+      bench.plan_tx(2);
+      bench.tx_release_wait = 0;
+      bench.tx_offer_from = sizing + kCommand;
+    }
+    bench.step();
+  }
+  bench.rx_hold = false;
+  bench.tx_offer_from = 0;
+
+  bench.check(bench.tx_last_cycles.size() == tx_before + 2, at + "transmit blocks missing");
+  const uint64_t fc_last = bench.tx_last_cycles[tx_before];
+  const uint64_t payload_last = bench.tx_last_cycles[tx_before + 1];
+  bench.check(fc_last < fc_strobe, at + "FC symbol placed " + std::to_string(int64_t(fc_last - fc_strobe)) +
+                                       " cycles after its deadline strobe");
+  bench.check(payload_last < fc_strobe + kSymbolCycles, at + "first payload symbol placed after its deadline strobe");
+  bench.check(bench.tx_owner_cycles.size() > owner_before &&
+                  bench.tx_owner_cycles[owner_before] <= fc_strobe - kBlock,
+              at + "transmit grant later than the FC symbol needs it");
+  bench.check(bench.rx_grant_cycles.size() == grant_before + 1, at + "probe block not granted exactly once");
+  const uint64_t grant = bench.rx_grant_cycles[grant_before];
+  bench.check(grant + kGuard < sizing + 1 || grant > sizing, at + "probe block granted " +
+                                                             std::to_string(int64_t(sizing - grant)) +
+                                                             " cycles before the sizing, inside the guard");
+  for (int i = 0; i < 200; ++i) bench.step();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   FftBench bench(argc, argv);
   bench.reset(4);
+
+  // Probe blocks near a contention sizing: every offset of a coarse sweep
+  // from 9,000 cycles before the sizing to 64 after it, and every offset
+  // around the start of the guard
+  if (bench.plusarg("mode", 0) == 1) {
+    bench.eager = true;
+    const int64_t step = static_cast<int64_t>(bench.plusarg("step", 128));
+    const int64_t phase = static_cast<int64_t>(bench.plusarg("phase", 0));
+    int scenarios = 0;
+    for (int64_t offset = -9000 + phase; offset <= 64; offset += step, ++scenarios) run_sizing(bench, offset);
+    for (int64_t offset = -kGuard - 24; offset <= -kGuard + 8; ++offset, ++scenarios) run_sizing(bench, offset);
+    bench.check(bench.tx_seen == bench.tx_sent && bench.rx_seen == bench.rx_sent, "blocks lost");
+    bench.pass("scenarios=" + std::to_string(scenarios) + " tx_blocks=" + std::to_string(bench.tx_sent) +
+               " rx_blocks=" + std::to_string(bench.rx_sent));
+  }
 
   // Episodes of either direction, often planned while the other is running
   const int episodes = static_cast<int>(bench.plusarg("episodes", 16));
