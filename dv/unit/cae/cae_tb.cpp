@@ -1725,6 +1725,117 @@ void test_random(Harness& h) {
 
 }  // namespace
 
+// fft_guard against the slot timing: high in the last 2,048 cycles of
+// priority slot 1 and of every back-off slot and while the count is drawn,
+// low everywhere else, and the sizing starts in the cycle after it falls
+void test_fft_guard(Harness& h) {
+  constexpr uint64_t kGuard = 2048;
+  constexpr uint64_t kGap = 16;  // a PRS command comes after 16 cycles of afe_rx_en low
+  const uint64_t line = 1000000;
+  h.access[0] = {true, kKindCsma, 0, 1};
+  h.line_cfg = line;
+  h.reset();
+  h.mains_from(100, 20, line);
+
+  std::vector<std::pair<uint64_t, uint64_t>> seen;  // first and last cycle high
+  std::vector<uint64_t> listen_ends;                // prs_slot falls
+  bool high = false;
+  bool listening = false;
+  auto watch_until = [&](const std::function<bool()>& done, uint64_t limit) {
+    for (uint64_t i = 0; i < limit && !done(); ++i) {
+      const bool guard = h.dut.fft_guard;
+      if (guard && !high) seen.push_back({h.now(), 0});
+      if (!guard && high) seen.back().second = h.now() - 1;
+      high = guard;
+      if (listening && !h.dut.prs_slot) listen_ends.push_back(h.now());
+      listening = h.dut.prs_slot;
+      h.step();
+    }
+    return done();
+  };
+
+  // Four frames queued at a period start, one of each priority, so that a
+  // listening and a sending slot 1 both end a round
+  h.bench.check(watch_until([&] { return h.bp_starts.size() == 1; }, 2 * line), "no beacon period");
+  const int prios[] = {2, 3, 0, 1};
+  const int rounds = 4;
+  for (int round = 0; round < rounds; ++round) {
+    Desc desc;
+    desc.tag = 0x70 + round;
+    desc.prio = prios[round];
+    h.to_send.push_back(desc);
+  }
+  h.bench.check(watch_until([&] { return h.statuses.size() == rounds; }, 2 * line - 100000), "frames not sent");
+  h.bench.check(h.bp_starts.size() == 1, "rounds ran into the next beacon period");
+  h.bench.check(!high, "fft_guard high after the last frame");
+
+  // Back-off starts where slot 1 ends: the fall of prs_slot for a station
+  // that listens in slot 1, and one slot after the start of its slot-1 PRS
+  // for one that sends there
+  std::vector<std::pair<uint64_t, uint64_t>> expected;
+  std::vector<uint64_t> sizings;
+  Lfsr lfsr;
+  uint64_t round_from = 0;
+  int round = 0;
+  for (const auto& command : h.commands) {
+    if (command.second != 0) continue;
+    h.bench.check(round < rounds, "more PPDUs than frames");
+    uint64_t backoff_start = 0;
+    uint64_t first_prs = 0, last_prs = 0;
+    for (const auto& prs : h.commands)
+      if (prs.second == 1 && prs.first > round_from && prs.first < command.first) {
+        if (first_prs == 0) first_prs = prs.first;
+        last_prs = prs.first;
+      }
+    const int prio = prios[round];
+    if (prs_sends(prio, 1)) {
+      h.bench.check(last_prs != 0, "no slot-1 PRS in round " + std::to_string(round));
+      backoff_start = last_prs - kGap + kSlotCycles;
+    } else {
+      for (uint64_t end : listen_ends)
+        if (end > round_from && end < command.first) backoff_start = end;
+      h.bench.check(backoff_start != 0, "no listening slot 1 in round " + std::to_string(round));
+      if (prs_sends(prio, 0))
+        h.bench.check(first_prs - kGap + 2 * kSlotCycles == backoff_start,
+                      "round " + std::to_string(round) + ": slot 1 ends " +
+                          std::to_string(int64_t(backoff_start - first_prs)) + " cycles after the slot-0 PRS");
+    }
+    int attempts = 0;
+    int count = 0;
+    const int window = default_window(prio, 0);
+    int mask = 0;
+    while (mask < window) mask = mask * 2 + 1;
+    do {
+      ++attempts;
+      count = lfsr.step() & 0xFF & mask;
+    } while (count > window);
+    const uint64_t counted = backoff_start + attempts;
+    expected.push_back({backoff_start - kGuard, counted - 1});
+    for (int slot = 1; slot <= count; ++slot)
+      expected.push_back({counted + slot * kSlotCycles - kGuard, counted + slot * kSlotCycles - 1});
+    sizings.push_back(counted + count * kSlotCycles);
+    round_from = command.first;
+    ++round;
+  }
+  h.bench.check(round == rounds, "found " + std::to_string(round) + " rounds");
+
+  for (size_t i = 0; i < std::max(seen.size(), expected.size()); ++i) {
+    const std::string got = i < seen.size() ? std::to_string(seen[i].first) + ".." + std::to_string(seen[i].second)
+                                            : "none";
+    const std::string want = i < expected.size()
+                                 ? std::to_string(expected[i].first) + ".." + std::to_string(expected[i].second)
+                                 : "none";
+    h.bench.check(got == want, "fft_guard interval " + std::to_string(i) + " is " + got + ", expected " + want);
+  }
+  h.bench.check(h.final_size_cycles.size() == static_cast<size_t>(rounds), "final sizings missing");
+  for (int r = 0; r < rounds; ++r)
+    h.bench.check(h.final_size_cycles[r] == sizings[r], "round " + std::to_string(r) + " sized at " +
+                                                            std::to_string(h.final_size_cycles[r]) + ", expected " +
+                                                            std::to_string(sizings[r]));
+  h.check_statuses();
+  h.detail = "intervals=" + std::to_string(seen.size());
+}
+
 int main(int argc, char** argv) {
   Harness h(argc, argv, 400000000);
   h.trace_state = h.bench.plusarg("trace", 0) != 0;
@@ -1752,6 +1863,7 @@ int main(int argc, char** argv) {
     case 19: test_line_phase_step(h, true); break;
     case 20: test_line_phase_step(h, false); break;
     case 21: test_lost_after_sack(h); break;
+    case 27: test_fft_guard(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));
