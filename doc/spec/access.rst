@@ -466,6 +466,7 @@ Port                    Dir    Type                 Use
 ``cs_busy``             in     logic                physical carrier sense
 ``prs_detect``          in     logic                a PRS was detected (pulse)
 ``prs_slot``            out    logic                a priority slot in which the engine listens
+``fft_guard``           out    logic                a contention sizing is near (top chapter)
 ``rx_frame_end``        in     logic                received frame's last sample (pulse)
 ``rx_frame_end_id``     in     logic [7:0]          its frame ID
 ``rx_frame_valid``      in     logic                frame-info token (pulse)

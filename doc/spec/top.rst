@@ -174,6 +174,9 @@ interface chapter.
    * - sync unit
      - channel-access engine
      - ``cs_busy``, ``prs_detect``, and ``prs_slot`` back
+   * - channel-access engine
+     - FFT arbiter
+     - ``fft_guard`` to ``rx_hold``
    * - block port ``mains_zc``
      - channel-access engine
      - ``mains_zc``
@@ -213,10 +216,11 @@ arbiter keeps two owner flags, one per side, and at most one is set.
   has no block open or offered, and ``idle`` is high again, so the last
   symbol has drained.
 - The receive side is granted in a cycle with ``fft_req`` high, no transmit
-  grant and the transmit side not wanted. Because the transmit grant always
-  ends on an empty FFT, the FFT then holds receive blocks or nothing. The
-  grant is held until ``fft_req`` falls, which the sync unit does after the
-  drain pulse of its block.
+  grant, the transmit side not wanted and the engine's ``fft_guard`` low.
+  Because the transmit grant always ends on an empty FFT, the FFT then holds
+  receive blocks or nothing. The grant is held until ``fft_req`` falls, which
+  the sync unit does after the drain pulse of its block. A block granted
+  before ``fft_guard`` rises runs to its end.
 
 The input mux passes the owner's sample, token and handshake, and
 ``drain`` comes only from the owner. The side without a grant sees its ready
@@ -283,14 +287,51 @@ interface chapter:
 Transmit start and receive blocks
 ---------------------------------
 
-A receive block that holds the FFT when a frame is sized keeps it until the
-block has drained, which is up to 8,220 cycles (4,096 samples in and the
-4,123-cycle flush). The mapper cannot place FC bins meanwhile. The FC
-symbol's deadline strobe comes 10,240 cycles after the PPDU's first sample,
-and placing the FC symbol takes about 4,096 cycles, so a receive block that
-starts just before sizing, with the shaper command sent at once, can make the
-FC symbol late and send part of it as PN fill. Outside received frames only
-the sync unit's probe blocks use the FFT. The case is not tested.
+A receive block keeps the FFT for up to 8,220 cycles after its grant (4,096
+samples in and the 4,123-cycle flush), and the transmitter gets it only at
+the following ``idle``. The engine therefore tells the arbiter ahead of a
+contention sizing to grant no new receive block, so that a block granted
+earlier has drained when the mapper must place the FC symbol.
+
+We size the guard from the transmitter's first deadline:
+
+- the PPDU's first sample comes at least 48 cycles after the first cycle of
+  sizing (26 cycles of sizing, the 16-cycle switch gap, and sample 0 in the
+  cycle after the second ``afe_tick`` that follows the command),
+- the FC symbol's deadline strobe comes 10,240 cycles after the first sample,
+  and the mapper places its 4,096 bins at one a cycle, so it needs the FFT
+  no later than 6,192 cycles after sizing starts,
+- a receive block granted 2,028 cycles or less before sizing can hold the FFT
+  past that point.
+
+``fft_guard`` is high in the last 2,048 cycles of priority slot 1 and of every
+back-off slot, and in back-off while the count is drawn. The 20 cycles above
+2,028 are margin. A contention sizing starts at the end of slot 1 or of a
+back-off slot, so the guard covers the 2,048 cycles before every one of them,
+and it falls in the cycle in which the sizing starts. Once the FC symbol is in
+time, the payload symbols follow, because their strobes come one symbol period
+apart and the mapper holds the next symbol only until the flush of the
+previous one has started.
+
+The guard loses no PRS. Probe blocks exist only in listening slots, and a
+probe block requested inside the guard comes from a detection more than
+2,500 samples into slot 1. Its result would come about 2,600 samples after
+the detection (receive chapter), past the end of the 3,584-sample slot, when
+the engine no longer listens. The refused block waits for the next receive
+grant and is completed then. Outside a listening slot a detection raises
+carrier sense at once, and the engine leaves the round or back-off, which
+drops the guard, long before the frame's preamble block asks for the FFT.
+
+Other sizings (beacon and TDMA frames, SACKs and sound frames) get no guard,
+because only the windows of a received frame can hold the FFT then. The last
+window goes into the FFT within 2,916 cycles of ``frame_end`` (receive
+chapter) and has drained 4,124 cycles later, so an interframe space of at
+least 850 cycles keeps it clear of the next transmit deadline. This bound is
+derived here and not tested. The reset interframe spaces are far above it.
+
+A host frame that still meets a held FFT goes out with PN from the late
+symbol on, and its TX status reports the underrun. A SACK has no TX status,
+so its underrun is not reported.
 
 Verification
 ------------
@@ -307,7 +348,9 @@ Target                            What it checks
 ``make test-top_tx``              one frame from the host ports to
                                   ``dac_data``, against the model
 ``make test-top_fft``             the shared FFT, arbiter and router under
-                                  random traffic from both directions
+                                  random traffic from both directions, and
+                                  probe blocks around a contention sizing
+``make test-cae_fft_guard``       ``fft_guard`` against the slot schedule
 ``make test-top_rx_flight``       ``nks_top_rx_flight`` alone, with random
                                   preamble blocks, tokens, drops and frame
                                   ends and resets between frames
@@ -363,10 +406,24 @@ in the cycle after its last sample and drops the request in the cycle after
 that, with blocks of every receive kind. Episodes of both directions are
 started at random, often while the other runs. Every output block must have
 4,096 samples, keep its token, reach the unit its token names, and come out in
-order within its direction, and no block may be lost. Each run must hand the
-FFT over at least twice and make one side wait for the other. A copy of the
-arbiter that releases the transmit grant without waiting for ``idle``, run by
-hand on a copy of the tree, fails all four runs.
+order within its direction, and no block may be lost. Each of runs 1 to 4 must
+hand the FFT over at least twice and make one side wait for the other. A copy
+of the arbiter that releases the transmit grant without waiting for ``idle``,
+run by hand on a copy of the tree, fails all four runs.
+
+Runs 5 and 6 of ``top_fft`` hold ``rx_hold`` high for the 2,048 cycles before
+a sizing and want the FFT from the sizing on. The mapper-like source offers
+the FC symbol from the shaper command, 42 cycles after the sizing starts, and
+the first payload symbol after it. One probe block asks for the FFT at each
+offset from 9,000 cycles before the sizing to 64 after it, in steps of 16
+cycles over the two runs, and at every cycle from 2,072 to 2,040 before it.
+The FC symbol's last sample must be taken before its deadline strobe, the
+first payload symbol's within one symbol period of 16,384 cycles after that,
+and no probe block may be granted inside the guard. On the arbiter without the
+guard, run 5 fails at a request 2,024 cycles before the sizing (the FC symbol
+5 cycles late) and run 6 at a grant inside the guard. ``cae_fft_guard`` sends
+one frame of each priority and requires ``fft_guard`` to be high in exactly
+the cycles given above and each sizing to start in the cycle after it falls.
 
 Assertions in ``nks_top`` and the glue modules check the half-duplex enables,
 the quiet outputs during reset, single ownership of the FFT, direction changes
