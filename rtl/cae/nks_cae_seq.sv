@@ -291,8 +291,8 @@ module nks_cae_seq #(
   assign sack_issue = issue && prep_kind == TX_SACK;
   assign prs_slot = state == ST_PRS && !prs_send;
 
-  // A receive block granted 2,048 cycles or less before a contention sizing
-  // could still hold the FFT when the mapper must start the FC symbol.
+  // Hold off new receive blocks near a contention sizing. A block granted less
+  // than 2,029 cycles before it still holds the FFT when the FC symbol must start.
   assign fft_guard = (state == ST_PRS && slot_index && 32'(slot_timer) >= SLOT_CYCLES - FFT_GUARD) ||
       (state == ST_BACKOFF && (!have_count || 32'(slot_timer) >= SLOT_CYCLES - FFT_GUARD));
 
