@@ -301,17 +301,17 @@ We size the guard from the transmitter's first deadline:
 - the FC symbol's deadline strobe comes 10,240 cycles after the first sample,
   and the mapper places its 4,096 bins at one a cycle, so it needs the FFT
   no later than 6,192 cycles after sizing starts,
-- a receive block granted 2,028 cycles or less before sizing can hold the FFT
-  past that point.
+- a receive block granted less than about 2,030 cycles (8,220 less 6,192)
+  before sizing can hold the FFT past that point.
 
 ``fft_guard`` is high in the last 2,048 cycles of priority slot 1 and of every
-back-off slot, and in back-off while the count is drawn. The 20 cycles above
-2,028 are margin. A contention sizing starts at the end of slot 1 or of a
-back-off slot, so the guard covers the 2,048 cycles before every one of them,
-and it falls in the cycle in which the sizing starts. Once the FC symbol is in
-time, the payload symbols follow, because their strobes come one symbol period
-apart and the mapper holds the next symbol only until the flush of the
-previous one has started.
+back-off slot, and in back-off while the count is drawn. The remaining cycles
+are margin. A contention sizing starts at the end of slot 1 or of a back-off
+slot, so the guard covers the 2,048 cycles before every one of them, and it
+falls in the cycle in which the sizing starts. Once the FC symbol is in time,
+the payload symbols follow, because their strobes come one symbol period apart
+and the mapper holds the next symbol only until the flush of the previous one
+has started.
 
 The guard loses no PRS. Probe blocks exist only in listening slots, and a
 probe block requested inside the guard comes from a detection more than

@@ -292,7 +292,7 @@ module nks_cae_seq #(
   assign prs_slot = state == ST_PRS && !prs_send;
 
   // Hold off new receive blocks near a contention sizing. A block granted less
-  // than 2,029 cycles before it still holds the FFT when the FC symbol must start.
+  // than about 2,030 cycles before it holds the FFT when the FC symbol must start.
   assign fft_guard = (state == ST_PRS && slot_index && 32'(slot_timer) >= SLOT_CYCLES - FFT_GUARD) ||
       (state == ST_BACKOFF && (!have_count || 32'(slot_timer) >= SLOT_CYCLES - FFT_GUARD));
 
