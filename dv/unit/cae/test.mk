@@ -63,3 +63,5 @@ $(eval $(call CAE_TEST,cae_sack_sizing,"+mode=22 +seed=1 +case=2"))
 # are rejected at the head (the second tone-map region from AU 6 and AU 9), and
 # random tables with region-map frames, each started or rejected
 $(eval $(call CAE_TEST,cae_map_fit,"+mode=26 +seed=1 +x=6" "+mode=26 +seed=1 +x=9" "+mode=26 +seed=2" "+mode=26 +seed=3" "+mode=26 +seed=4"))
+# fft_guard in the last part of priority slot 1 and of every back-off slot
+$(eval $(call CAE_TEST,cae_fft_guard,"+mode=27 +seed=1"))
