@@ -204,7 +204,11 @@ struct Expected {
   Kind kind = Kind::csma;
   int link = 0;
   bool response = false;
+  bool answered = true;   // false when the destination never answers
+  bool heard = true;      // false when the other station's receiver is off
+  bool timed_records = true;  // false when the receiver's host holds its RX streams
   bool rejected = false;
+  int region_map = -1;    // map of the tone-map region a region-map frame must use
   int iteration_limit = 8;
   // Filled in as the run goes
   bool seen = false;
@@ -246,6 +250,7 @@ struct AccessConfig {
   uint32_t lfsr_seed[kStations] = {0xACE1, 0xACE1};
   bool strict_rifs = false;  // the SACK no earlier than RIFS after the last sample on air
   std::vector<std::pair<uint32_t, uint32_t>> writes;  // further registers of both stations, address and value
+  std::vector<std::pair<int, ToneMap>> maps;          // further logical maps of both stations
 };
 
 class AccessRun {
@@ -271,6 +276,7 @@ class AccessRun {
   std::vector<DacBurst> sacks[kStations];
   long rifs = 36000;
   long resp_wait = 100000;
+  bool watch_stay_out = true;
 
   static AccessTable single_csma() {
     AccessTable table{};
@@ -296,7 +302,8 @@ class AccessRun {
       write(s, kRegLfsrSeed, config_.lfsr_seed[s]);
       for (const auto &[address, value] : config_.writes) write(s, address, value);
       line_[s].set_table(config_.table);
-      if (config_.second_map) commit_second(s);
+      if (config_.second_map) commit_map(s, 1, second[s].map);
+      for (const auto &[number, map] : config_.maps) commit_map(s, number, map);
     }
     for (int s = 0; s < kStations; ++s) {
       bench_.check(line_[s].periods.empty(),
@@ -308,9 +315,25 @@ class AccessRun {
     std::fprintf(stderr, "  setup done at cycle %ld, SACK %ld cycles, RIFS %ld\n", bench_.now(), sack_cycles_, rifs);
   }
 
+  // The station's setup with logical map `number` in place of map 0
+  StationSetup setup_for_map(int s, int number) const {
+    if (number == 1 && config_.second_map) return second[s];
+    StationSetup result = setup[s];
+    for (const auto &[logical, map] : config_.maps) {
+      if (logical == number) result.map = map;
+    }
+    return result;
+  }
+
   void queue(Expected expected) {
-    const StationSetup &from = (expected.frame.descriptor[0] >> 14 & 0xf) == 1 ? second[expected.from] : setup[expected.from];
-    expected.model = model_ppdu(expected.frame, kStationNumber[expected.from], from);
+    // A region-map frame goes out as a frame on the map of its tone-map region
+    HostFrame sent = expected.frame;
+    int map = int(sent.descriptor[0] >> 14 & 0xf);
+    if (expected.region_map >= 0) {
+      map = expected.region_map;
+      sent.descriptor[0] = (sent.descriptor[0] & ~(0xfu << 14) & ~(1u << 28)) | uint32_t(map) << 14;
+    }
+    expected.model = model_ppdu(sent, kStationNumber[expected.from], setup_for_map(expected.from, map));
     expected.iteration_limit = setup[1 - expected.from].iteration_limit;
     bench_.tx[expected.from].push(expected.frame);
     std::fprintf(stderr, "  station %d queues tag %d: %s, %zu PBs, priority %u%s, %ld cycles on air%s\n",
@@ -326,8 +349,12 @@ class AccessRun {
     bench_.cycle();
     const long now = bench_.now();
     for (int s = 0; s < kStations; ++s) {
-      line_[s].step(now, bench_.mains_rise[s]);
-      if (bench_.pins[s].afe_tx_en()) check_not_stay_out(s, now);
+      // The bench's previous mains level starts low, so a mains_zc that is
+      // high from the start shows a rise in cycle 0. No rise before the
+      // release is an edge that the station can see.
+      const long rise = bench_.mains_rise[s] > bench_.release_cycle[s] ? bench_.mains_rise[s] : -1;
+      line_[s].step(now, rise);
+      if (watch_stay_out && bench_.pins[s].afe_tx_en()) check_not_stay_out(s, now);
       while (!bench_.bursts[s].empty()) {
         sort_burst(s, bench_.bursts[s].front());
         bench_.bursts[s].pop_front();
@@ -399,7 +426,7 @@ class AccessRun {
       }
       if (!bench_.check(e.seen, what + ": never on air")) continue;
       check_place(e, what);
-      if (e.response) check_sack(e, what);
+      if (e.response && e.answered) check_sack(e, what);
     }
     for (int s = 0; s < kStations; ++s) {
       bench_.check(bench_.tx[s].idle(), "station " + std::to_string(s) + " did not take every TX beat");
@@ -419,22 +446,33 @@ class AccessRun {
     }
   }
 
+  // The cycle in which the frame's last sample reached the other station
+  long heard_end(const Expected &e) const { return e.burst.start + e.burst.cycles + latency_; }
+
+  // The first SACK of station s that starts after `after`, or null
+  const DacBurst *sack_after(int s, long after) const {
+    for (const DacBurst &burst : sacks[s]) {
+      if (burst.start > after) return &burst;
+    }
+    return nullptr;
+  }
+
   LineReference &line(int s) { return line_[s]; }
   long stay_out_cycles(int s) const { return stay_out_[s]; }
   long sack_cycles() const { return sack_cycles_; }
 
  private:
-  void commit_second(int s) {
-    const ToneMap &map = second[s].map;
+  void commit_map(int s, int number, const ToneMap &map) {
     for (int w = 0; w < kCarriers / 8; ++w) {
       uint32_t word = 0;
       for (int k = 0; k < 8; ++k) word |= uint32_t(map.code[size_t(8 * w + k)] & 0xf) << (4 * k);
       write(s, kRegTmStage + 4 * uint32_t(w), word);
     }
     write(s, kRegTmStageCfg, uint32_t(map.rate) | (uint32_t(map.gi) << 16));
-    write(s, kRegTmCommit, 1);
-    if (!until([&] { return !(read(s, kRegTmCommit) & (1u << 31)); }, 20000)) bench_.fail("commit of map 1 pending");
-    bench_.check(!(read(s, kRegTmCommit) & (1u << 30)), "commit of map 1 refused");
+    const std::string what = "commit of map " + std::to_string(number);
+    write(s, kRegTmCommit, uint32_t(number));
+    if (!until([&] { return !(read(s, kRegTmCommit) & (1u << 31)); }, 20000)) bench_.fail(what + " pending");
+    bench_.check(!(read(s, kRegTmCommit) & (1u << 30)), what + " refused");
   }
 
   void check_not_stay_out(int s, long now) {
@@ -528,7 +566,7 @@ class AccessRun {
   void check_station_records(int s) {
     std::vector<const Expected *> heard;
     for (const Expected &e : frames) {
-      if (e.from != s && e.seen) heard.push_back(&e);
+      if (e.from != s && e.seen && e.heard) heard.push_back(&e);
     }
     std::sort(heard.begin(), heard.end(), [](const Expected *a, const Expected *b) { return a->burst.start < b->burst.start; });
 
@@ -575,7 +613,7 @@ class AccessRun {
                      pb + ": status " + hex(packet.status) + " is not a pass of this frame and index");
         bench_.check(packet.body == e.frame.bodies[i], pb + ": body differs from the one sent");
       }
-      if (e.response) {
+      if (e.response && e.timed_records) {
         const long heard_end = e.burst.start + e.burst.cycles + latency_;
         const long last_status = packets[count - 1].cycle - heard_end;
         const DacBurst *sack = nullptr;
@@ -608,9 +646,10 @@ class AccessRun {
       const Expected &e = *sent[f];
       const int tag = frame_tag(e.frame);
       const TxResultCode result = e.rejected ? TxResultCode::rejected : TxResultCode::sent;
-      const bool answered = e.response && !e.rejected;
+      const bool answered = e.response && !e.rejected && e.answered;
+      const bool collided = e.response && !e.rejected && !e.answered;
       const uint32_t word0 = kRecordTxStatus | (uint32_t(tag) << 8) | (uint32_t(result) << 16) |
-                             (uint32_t(answered) << 18);
+                             (uint32_t(answered) << 18) | (uint32_t(collided) << 19);
       const std::vector<uint32_t> expected = {word0, answered ? all_pbs(int(e.frame.bodies.size())) : 0u};
       bench_.check(statuses[f].words == expected, station + " tag " + std::to_string(tag) + ": TX status " +
                                                       words_text(statuses[f].words) + ", expected " +
@@ -622,7 +661,7 @@ class AccessRun {
       }
     }
     size_t answered = 0;
-    for (const Expected *e : sent) answered += e->response && !e->rejected;
+    for (const Expected *e : sent) answered += e->response && !e->rejected && e->answered;
     bench_.check(sack_fcs.size() == answered, station + ": " + std::to_string(sack_fcs.size()) + " SACK FC records for " +
                                                   std::to_string(answered) + " frames that asked for one");
   }
@@ -1074,6 +1113,380 @@ void mains(Bench &bench, const BenchConfig &bench_config, long line_cfg, long ju
   }
 }
 
+// AUTOMATIC SACK WHILE THE ENGINE WAITS
+
+// Frame `e` from station 1 asked station 0 for a SACK. Runs until the SACK's
+// start window and its air time have passed, then checks that it started
+// RIFS plus the switch gap after the frame's last sample, inside the window.
+void check_sack_on_time(AccessRun &run, Bench &bench, size_t index, const std::string &engine_state) {
+  const Expected &e = run.frames[index];
+  const std::string what = "tag " + std::to_string(frame_tag(e.frame)) + " from station " + std::to_string(e.from);
+  const long end = run.heard_end(e);
+  const long due = end + run.rifs + kSwitchGap;
+  run.until([] { return false; }, due + kSackStartWindow + run.sack_cycles() + kEdgeTolerance - bench.now());
+  const DacBurst *sack = run.sack_after(1 - e.from, end);
+  if (!sack) {
+    bench.check(false, what + ": no SACK from station " + std::to_string(1 - e.from) + " by cycle " +
+                           std::to_string(bench.now()) + ", due at cycle " + std::to_string(due) +
+                           " (RIFS and the switch gap after the frame's last sample) while " + engine_state);
+    return;
+  }
+  std::fprintf(stderr, "  %s: SACK at cycle %ld, %ld cycles after the last sample, due after %ld\n", what.c_str(),
+               sack->start, sack->start - end, run.rifs + kSwitchGap);
+  bench.check(sack->start >= due && sack->start <= due + kSackStartWindow,
+              what + ": SACK at cycle " + std::to_string(sack->start) + ", due at " + std::to_string(due) +
+                  " and no later than " + std::to_string(due + kSackStartWindow));
+}
+
+// Station 0 sends four TDMA frames while its host takes no record, so three
+// TX status records fill the record path and the fourth stays in the engine.
+// Station 1 then sends two PBs that ask station 0 for a SACK. Both RX streams
+// of station 0 are held, because the bench's PB order check needs each FC
+// record taken before the PB statuses of its frame. The body buffer holds
+// four PBs, so both PBs still pass.
+void sack_status(Bench &bench, const BenchConfig &bench_config) {
+  AccessConfig config;
+  config.line_cfg = long(bench_config.mains_period) * kCyclesPerSample;
+  config.table[0] = access_word(1, Kind::tdma, 6);
+  config.strict_rifs = true;
+  AccessRun run(bench, bench_config, config);
+  run.start();
+  bench.rx[kStationA].ready = 0.0;
+
+  Random &random = bench.random;
+  for (int n = 0; n < 4; ++n) {
+    Expected e;
+    e.frame = make_frame(random, 0x61 + n, 1, 0, 0, false, kStationNumber[kStationB], Kind::tdma, 6);
+    e.kind = Kind::tdma;
+    e.link = 6;
+    run.queue(e);
+  }
+  if (!run.until([&] { return run.frames[3].seen; }, 4 * config.line_cfg)) bench.fail("station 0 did not send four frames");
+
+  Expected remote;
+  remote.from = kStationB;
+  remote.frame = make_frame(random, 0x71, 2, 0, 0, true, kStationNumber[kStationA], Kind::tdma, 6);
+  remote.kind = Kind::tdma;
+  remote.link = 6;
+  remote.response = true;
+  remote.timed_records = false;
+  run.queue(remote);
+  if (!run.until([&] { return run.frames[4].seen; }, config.line_cfg)) bench.fail("station 1 did not send its frame");
+  check_sack_on_time(run, bench, 4, "station 0 holds the TX status of tag 100 with its record path full");
+
+  bench.rx[kStationA].ready = 1.0;
+  run.wait_for_statuses(2 * config.line_cfg);
+  run.check_frames();
+}
+
+// Station 0 sends a TDMA frame that asks a station that does not exist for a
+// SACK and then waits RESP_WAIT. Station 1 has its receiver off for that
+// frame, so it does not defer to it, and sends two PBs that ask station 0 for
+// a SACK shortly after its end.
+void sack_resp(Bench &bench, const BenchConfig &bench_config) {
+  constexpr int kSilentStation = 0x44;
+  constexpr long kRemoteDelay = 2000;   // station 1's descriptor after station 0's frame
+  constexpr long kRemoteEarliest = 1000;
+  constexpr long kRemoteLatest = 8000;
+  AccessConfig config;
+  config.line_cfg = long(bench_config.mains_period) * kCyclesPerSample;
+  config.table[0] = access_word(1, Kind::tdma, 6);
+  config.strict_rifs = true;
+  config.writes.push_back({kRegRespWait, 400000});
+  AccessRun run(bench, bench_config, config);
+  run.start();
+  run.write(kStationB, kRegCtrl, 0x5);
+
+  Random &random = bench.random;
+  Expected own;
+  own.frame = make_frame(random, 0x65, 1, 0, 0, true, kSilentStation, Kind::tdma, 6);
+  own.kind = Kind::tdma;
+  own.link = 6;
+  own.response = true;
+  own.answered = false;
+  own.heard = false;
+  run.queue(own);
+  if (!run.until([&] { return run.frames[0].seen; }, 4 * config.line_cfg)) bench.fail("station 0 did not send its frame");
+  const long own_end = run.frames[0].burst.start + run.frames[0].burst.cycles;
+  run.until([] { return false; }, own_end + kRemoteDelay - bench.now());
+
+  Expected remote;
+  remote.from = kStationB;
+  remote.frame = make_frame(random, 0x72, 2, 0, 0, true, kStationNumber[kStationA], Kind::tdma, 6);
+  remote.kind = Kind::tdma;
+  remote.link = 6;
+  remote.response = true;
+  run.queue(remote);
+  if (!run.until([&] { return bench.pins[kStationB].afe_tx_en() != 0; }, config.line_cfg)) {
+    bench.fail("station 1 did not send its frame");
+  }
+  const long remote_start = bench.now();
+  std::fprintf(stderr, "  station 1's frame starts %ld cycles after station 0's\n", remote_start - own_end);
+  if (remote_start - own_end < kRemoteEarliest || remote_start - own_end > kRemoteLatest) {
+    bench.fail("station 1's frame started " + std::to_string(remote_start - own_end) +
+               " cycles after station 0's frame, outside 1,000 to 8,000");
+  }
+  run.write(kStationB, kRegCtrl, 0x7);
+  if (!run.until([&] { return run.frames[1].seen; }, config.line_cfg)) bench.fail("station 1's frame did not end");
+  check_sack_on_time(run, bench, 1, "station 0 waits RESP_WAIT for the response to tag 101");
+
+  run.wait_for_statuses(run.resp_wait + 2 * config.line_cfg);
+  for (const RxRecord &record : bench.rx[kStationA].records) {
+    if ((record.words[0] & 0xf) != kRecordTxStatus || ((record.words[0] >> 8) & 0xff) != 0x65) continue;
+    bench.check(record.cycle >= own_end + run.resp_wait,
+                "tag 101: TX status at cycle " + std::to_string(record.cycle) + ", before RESP_WAIT ran out at " +
+                    std::to_string(own_end + run.resp_wait));
+  }
+  run.check_frames();
+}
+
+// MAINS HIGH AT RESET
+
+// mains_zc is high from before the reset to the middle of its first period,
+// so the first crossing is its first rising edge. The station's one TDMA
+// frame starts at the TDMA region of that first beacon period.
+void reset_mains(Bench &bench, const BenchConfig &bench_config) {
+  constexpr long kStartAllowance = 128;  // sizing, switch gap and two ticks
+  AccessConfig config;
+  config.line_cfg = long(bench_config.mains_period) * kCyclesPerSample;
+  config.table[0] = access_word(1, Kind::tdma, 1);
+  AccessRun run(bench, bench_config, config);
+  for (int s = 0; s < kStations; ++s) {
+    run.setup[s].access_region = config.table[0];
+    run.setup[s].commit_mask = true;
+  }
+  run.watch_stay_out = false;
+  run.start();
+  const long release = bench.release_cycle[kStationA];
+
+  Expected e;
+  e.frame = make_frame(bench.random, 0x31, 1, 0, 0, false, kStationNumber[kStationB], Kind::tdma, 1);
+  e.kind = Kind::tdma;
+  e.link = 1;
+  run.queue(e);
+  std::fprintf(stderr, "  queued at cycle %ld, %ld cycles after the reset release\n", bench.now(), bench.now() - release);
+
+  long first_tx = -1;
+  const auto due_passed = [&] {
+    if (first_tx < 0 && bench.pins[kStationA].afe_tx_en()) first_tx = bench.now();
+    const LineReference &line = run.line(kStationA);
+    return !line.periods.empty() && bench.now() > line.periods.front().start + kAuCycles + kStartAllowance;
+  };
+  if (!run.until(due_passed, 2 * config.line_cfg)) bench.fail("no beacon period began within two line periods");
+
+  const LineReference &line = run.line(kStationA);
+  const long crossing = line.taken.front();
+  const long start = line.periods.front().start;
+  const long due = start + kAuCycles;
+  std::fprintf(stderr, "  mains rise at %ld, crossing taken at %ld, first beacon period from %ld, TDMA region from %ld "
+               "(%ld cycles after the reset release)\n", crossing - kCrossingDelay, crossing, start, due, due - release);
+  if (first_tx < 0) {
+    bench.check(false, "tag 49: not on air by cycle " + std::to_string(bench.now()) + ", the TDMA region of link 1 "
+                       "opened at " + std::to_string(due));
+  } else {
+    bench.check(first_tx >= due && first_tx <= due + kStartAllowance,
+                "tag 49: on air at cycle " + std::to_string(first_tx) + ", " + std::to_string(first_tx - release) +
+                    " cycles after the reset release; the first mains rise after the release is at " +
+                    std::to_string(crossing - kCrossingDelay) + ", so the first beacon period starts at " +
+                    std::to_string(start) + " and the TDMA region of link 1 at " + std::to_string(due));
+  }
+  run.watch_stay_out = true;
+  run.wait_for_statuses(2 * config.line_cfg);
+  run.check_frames();
+}
+
+// REGION-MAP FRAME THAT FITS NO TONE-MAP REGION
+
+// TDMA links 5 and 6 with a stay-out between them, and two tone-map regions
+// whose boundary lies at AU `boundary` of each line cycle. The region-map
+// frame of link 6 fits tone-map region 1 of the second line cycle. The
+// region-map frame of link 5 fits neither part of link 5's region, on either
+// map, so it must be rejected, and the plain frame behind it must go out.
+void region_map_reject(Bench &bench, const BenchConfig &bench_config, int boundary) {
+  constexpr int kFirstLink = 5;
+  constexpr int kSecondLink = 6;
+  constexpr int kStayOutAu = 20;
+  constexpr int kSecondLinkAu = 25;
+  AccessConfig config;
+  config.line_cfg = long(bench_config.mains_period) * kCyclesPerSample;
+  config.table[0] = access_word(1, Kind::tdma, kFirstLink);
+  config.table[1] = access_word(kStayOutAu, Kind::stay_out);
+  config.table[2] = access_word(kSecondLinkAu, Kind::tdma, kSecondLink);
+  config.tm_table[0] = tm_word(0, 3);
+  config.tm_table[1] = tm_word(boundary, 7);
+  config.cifs = 8000;
+  ToneMap dense;
+  dense.rate = CodeRate::r8_9;
+  dense.gi = 556;
+  ToneMap medium = dense;
+  medium.rate = CodeRate::r16_21;
+  for (int k = 0; k < kCarriers; ++k) {
+    dense.code[size_t(k)] = uint8_t(ToneCode::qam4096);
+    medium.code[size_t(k)] = uint8_t(ToneCode::qam256);
+  }
+  config.maps = {{3, dense}, {7, medium}};
+  AccessRun run(bench, bench_config, config);
+  for (int s = 0; s < kStations; ++s) {
+    run.setup[s].commit_mask = true;
+    run.setup[s].mask.band = Band::mhz50;
+  }
+  run.start();
+
+  Random &random = bench.random;
+  const int b = kStationNumber[kStationB];
+  Expected second_link;
+  second_link.frame = make_frame(random, 0x51, 1, 0, 0, false, b, Kind::tdma, kSecondLink);
+  second_link.frame.descriptor[0] |= 1u << 28;
+  second_link.region_map = 7;
+  second_link.kind = Kind::tdma;
+  second_link.link = kSecondLink;
+  run.queue(second_link);
+  Expected misfit;
+  misfit.frame = make_frame(random, 0x52, 1, 0, 0, false, b, Kind::tdma, kFirstLink);
+  misfit.frame.descriptor[0] |= 1u << 28;
+  misfit.region_map = 3;
+  misfit.kind = Kind::tdma;
+  misfit.link = kFirstLink;
+  misfit.rejected = true;
+  run.queue(misfit);
+  Expected plain;
+  plain.frame = make_frame(random, 0x53, 1, 0, 0, false, b, Kind::tdma, kFirstLink);
+  plain.kind = Kind::tdma;
+  plain.link = kFirstLink;
+  run.queue(plain);
+
+  // The case as the model sizes it: a window is the PPDU and the shaper start
+  const auto window = [&](int map) {
+    HostFrame frame = misfit.frame;
+    frame.descriptor[0] = (frame.descriptor[0] & ~(0xfu << 14) & ~(1u << 28)) | uint32_t(map) << 14;
+    return long(model_ppdu(frame, kStationNumber[kStationA], run.setup_for_map(kStationA, map)).dac.size()) *
+               kCyclesPerSample + kSwitchGap;
+  };
+  const long window3 = window(3);
+  const long window7 = window(7);
+  const long before_boundary = long(boundary - 1) * kAuCycles;
+  const long after_boundary = long(kStayOutAu - boundary) * kAuCycles;
+  const long second_line_region = config.line_cfg - long(boundary) * kAuCycles;
+  std::fprintf(stderr, "  windows %ld cycles on map 3 and %ld on map 7; link 5 holds %ld cycles of tone-map region 0 "
+               "and %ld of region 1\n", window3, window7, before_boundary, after_boundary);
+  if (window3 <= before_boundary || window7 <= after_boundary || window7 > second_line_region) {
+    bench.fail("the maps do not give the case: a link 5 part holds the frame, or region 1 cannot");
+  }
+
+  // The probe at a beacon period start rejects at the latest, so the plain
+  // frame goes out in link 5's region of the period after the link 6 frame.
+  const auto settled = [&] {
+    if (run.statuses_done()) return true;
+    const Expected &first = run.frames[0];
+    if (!first.seen) return false;
+    const Period *period = run.line(kStationA).period_at(first.burst.start);
+    const std::vector<Period> &periods = run.line(kStationA).periods;
+    if (!period || &periods.back() == period) return false;
+    const Period &next = *(period + 1);
+    return bench.now() > next.start + long(kStayOutAu) * kAuCycles + kDrainCycles;
+  };
+  run.until(settled, 6 * config.line_cfg);
+
+  const Expected &first = run.frames[0];
+  if (first.seen) {
+    const Period *period = run.line(kStationA).period_at(first.burst.start);
+    const long begin = period ? period->start + period->length / 2 + long(boundary) * kAuCycles : 0;
+    const long end = period ? period->start + period->length : 0;
+    std::fprintf(stderr, "  tag 81 from %ld to %ld, tone-map region 1 of the second line cycle from %ld to %ld\n",
+                 first.burst.start, first.burst.start + first.burst.cycles, begin, end);
+    bench.check(period && first.burst.start >= begin && first.burst.start + first.burst.cycles <= end + kEdgeTolerance,
+                "tag 81: on air from " + std::to_string(first.burst.start) + " to " +
+                    std::to_string(first.burst.start + first.burst.cycles) +
+                    ", outside tone-map region 1 of the second line cycle, " + std::to_string(begin) + " to " +
+                    std::to_string(end));
+  }
+  bool rejected_status = false;
+  for (const RxRecord &record : bench.rx[kStationA].records) {
+    rejected_status = rejected_status || ((record.words[0] & 0xf) == kRecordTxStatus &&
+                                          ((record.words[0] >> 8) & 0xff) == 0x52);
+  }
+  if (!rejected_status) {
+    bench.check(false, "tag 82: region-map frame of link 5 has no TX status at cycle " + std::to_string(bench.now()) +
+                           ", a beacon period after tag 81; its window of " + std::to_string(window3) + " or " +
+                           std::to_string(window7) + " cycles fits neither tone-map part of link 5's region (" +
+                           std::to_string(before_boundary) + " and " + std::to_string(after_boundary) +
+                           " cycles), so it must be rejected and tag 83 sent");
+  }
+  run.wait_for_statuses(kDrainCycles);
+  run.check_frames();
+}
+
+// LFSR RELOAD
+
+// Each of two priority-3 frames is the only contender of its round, so its
+// back-off count is the first draw after LFSR_SEED was written with the seed.
+void lfsr_reload(Bench &bench, const BenchConfig &bench_config) {
+  constexpr int kPriority = 3;
+  AccessConfig config;
+  config.line_cfg = long(bench_config.mains_period) * kCyclesPerSample;
+  config.table[0] = access_word(0, Kind::csma);
+  config.cifs = 8000;
+
+  // A seed whose first two draws differ, the first small to keep the run short
+  const int window = default_window(kPriority, 0);
+  uint32_t seed = uint32_t(0x1357 + bench.seed);
+  int first = 0;
+  int next = 0;
+  for (;; ++seed) {
+    if (seed > 0xffff) bench.fail("no seed gives two different draws");
+    if (seed == 0 || seed == 0xACE1) continue;
+    BackoffDraw draw;
+    draw.seed(seed);
+    first = draw.draw(window);
+    next = draw.draw(window);
+    if (first != next && first <= 3) break;
+  }
+  config.lfsr_seed[kStationA] = seed;
+  std::fprintf(stderr, "  seed %#x: draws %d then %d in window %d\n", seed, first, next, window);
+
+  AccessRun run(bench, bench_config, config);
+  run.start();
+  if (!run.until([&] { return !run.line(kStationA).periods.empty(); }, 4 * config.line_cfg)) {
+    bench.fail("no beacon period began");
+  }
+  const auto sent_status = [&](size_t count) {
+    size_t statuses = 0;
+    for (const RxRecord &record : bench.rx[kStationA].records) statuses += (record.words[0] & 0xf) == kRecordTxStatus;
+    return statuses >= count;
+  };
+  for (int n = 0; n < 2; ++n) {
+    if (n == 1) run.write(kStationA, kRegLfsrSeed, seed);
+    Expected e;
+    e.frame = make_frame(bench.random, 0x41 + n, 1, 0, kPriority, false, kStationNumber[kStationB], Kind::csma, 0);
+    run.queue(e);
+    if (!run.until([&] { return sent_status(size_t(n + 1)); }, 2 * config.line_cfg)) {
+      bench.fail("no TX status for tag " + std::to_string(0x41 + n));
+    }
+  }
+
+  // Slots from afe_tx_en: both PRS of a round, then the frame in slot 2 + count
+  for (int n = 0; n < 2; ++n) {
+    const Expected &e = run.frames[size_t(n)];
+    const std::string what = "tag " + std::to_string(frame_tag(e.frame));
+    std::vector<DacBurst> before;
+    for (const DacBurst &burst : run.prs[kStationA]) {
+      if (burst.start < e.burst.start) before.push_back(burst);
+    }
+    if (!bench.check(before.size() >= 2, what + ": fewer than two PRS before the frame")) continue;
+    const DacBurst &slot0_prs = before[before.size() - 2];
+    const long elapsed = e.burst.start - (slot0_prs.start - kPrsOffset);
+    const long slots = elapsed / kSlotCycles - 2;
+    std::fprintf(stderr, "  %s: %ld back-off slots, %ld cycles into its slot\n", what.c_str(), slots,
+                 elapsed % kSlotCycles);
+    bench.check(slots == first, what + ": " + std::to_string(slots) + " back-off slots, LFSR_SEED was written with " +
+                                    hex(seed) + (n == 0 ? "" : " again") + " before it, so the count is that seed's "
+                                    "first draw " + std::to_string(first) + " (its second is " + std::to_string(next) +
+                                    ")");
+  }
+  run.wait_for_statuses(config.line_cfg);
+  run.check_frames();
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1091,6 +1504,19 @@ int main(int argc, char **argv) {
     // The mask commits lengthen the setup, so the first crossing comes later
     config.mains_period = 150000;
     config.mains_phase = 0.9;
+  } else if (name == "top_access_sack_status" || name == "top_access_sack_resp") {
+    config.mains_period = 62500;
+    config.mains_phase = 0.95;
+  } else if (name == "top_access_reset_mains") {
+    // High from sample 0, through the reset, for half a period
+    config.mains_period = 50000;
+    config.mains_phase = 0.0;
+  } else if (name == "top_access_region_map_reject") {
+    // Three maps and a band commit make the setup longer
+    config.mains_period = 25000;
+    config.mains_phase = 0.7;
+  } else if (name == "top_access_lfsr_reload") {
+    config.mains_period = 150000;
   } else if (name == "top_access_mains") {
     line_cfg = 150000;
     const double step = double(plusarg(argc, argv, "step", -50)) / 1000.0;
@@ -1110,6 +1536,16 @@ int main(int argc, char **argv) {
                int(plusarg(argc, argv, "mask", 1)), name == "top_access_prs_sack");
     } else if (name == "top_access_mains") {
       mains(bench, config, line_cfg, plusarg(argc, argv, "jump", 0), plusarg(argc, argv, "shift", 0));
+    } else if (name == "top_access_sack_status") {
+      sack_status(bench, config);
+    } else if (name == "top_access_sack_resp") {
+      sack_resp(bench, config);
+    } else if (name == "top_access_reset_mains") {
+      reset_mains(bench, config);
+    } else if (name == "top_access_region_map_reject") {
+      region_map_reject(bench, config, int(plusarg(argc, argv, "boundary", 6)));
+    } else if (name == "top_access_lfsr_reload") {
+      lfsr_reload(bench, config);
     } else {
       bench.fail("no test named " + name);
     }

@@ -6,7 +6,8 @@ ACCESS_FLAGS := $(CURDIR)/dv/top/nks_loopback_tb_top.sv -CFLAGS -I$(CURDIR)/dv/t
 ACCESS_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/backoff_ref.h $(wildcard dv/top/loopback*.h dv/top/boundary.h dv/top/afe_model.h dv/top/channel_model.h)
 
 ACCESS_TESTS := top_access_regions top_access_contention top_access_adjacent top_access_mains top_access_prs_mask \
-  top_access_prs_sack
+  top_access_prs_sack top_access_sack_status top_access_sack_resp top_access_reset_mains \
+  top_access_region_map_reject top_access_lfsr_reload
 UNIT_TESTS += $(ACCESS_TESTS)
 
 $(foreach t,$(ACCESS_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -47,6 +48,21 @@ top_access_prs_sack_RUNS := "+seed=3 +high=3 +low=2 +mask=1"
 top_access_mains_RUNS := "+seed=1 +step=-50 +jump=30"
 top_access_mains_all_RUNS := $(top_access_mains_RUNS) "+seed=2 +step=50" "+seed=3 +step=50 +jump=-30" \
   "+seed=4 +step=0 +shift=250"
+
+# A SACK owed while the engine holds an untaken TX status (record path held),
+# and while it waits out RESP_WAIT for its own frame's response
+top_access_sack_status_RUNS := +seed=1
+top_access_sack_resp_RUNS := +seed=1
+
+# mains_zc high through the reset, the first crossing half a line cycle later
+top_access_reset_mains_RUNS := +seed=1
+
+# A region-map TDMA frame that fits neither tone-map part of its link's
+# region, with the tone-map boundary at AU +boundary
+top_access_region_map_reject_RUNS := "+seed=1 +boundary=6" "+seed=2 +boundary=9"
+
+# LFSR_SEED written twice with one seed, a priority-3 frame after each write
+top_access_lfsr_reload_RUNS := +seed=1
 
 .PHONY: test-top_access_all
 test-top_access_all:
