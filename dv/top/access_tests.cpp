@@ -1325,6 +1325,11 @@ void region_map_reject(Bench &bench, const BenchConfig &bench_config, int bounda
     medium.code[size_t(k)] = uint8_t(ToneCode::qam256);
   }
   config.maps = {{3, dense}, {7, medium}};
+
+  // The access chapter names no start attempt at a tone-map region's start,
+  // and the block tries a TDMA frame that did not fit again about BIFS later.
+  // With the reset BIFS the link 6 frame then misses tone-map region 1 at AU 9.
+  config.writes.push_back({kRegBifs, 1000});
   AccessRun run(bench, bench_config, config);
   for (int s = 0; s < kStations; ++s) {
     run.setup[s].commit_mask = true;
