@@ -1412,7 +1412,7 @@ void region_map_reject(Bench &bench, const BenchConfig &bench_config, int bounda
   }
   if (!rejected_status) {
     bench.check(false, "tag 82: region-map frame of link 5 has no TX status at cycle " + std::to_string(bench.now()) +
-                           ", a beacon period after tag 81; its window of " + std::to_string(window3) + " or " +
+                           ", past link 5's region in the beacon period after tag 81; its window of " + std::to_string(window3) + " or " +
                            std::to_string(window7) + " cycles fits neither tone-map part of link 5's region (" +
                            std::to_string(before_boundary) + " and " + std::to_string(after_boundary) +
                            " cycles), so it must be rejected and tag 83 sent");

@@ -18,7 +18,7 @@ $(foreach t,$(ACCESS_TESTS),$(eval $(t)_FLAGS := $(ACCESS_FLAGS)))
 $(foreach t,$(ACCESS_TESTS),$(eval build/test/$(t)/obj/$(t): $(ACCESS_DEPS)))
 $(foreach t,$(ACCESS_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(ACCESS_DEPS)))
 
-# Each run simulates 450,000 to 750,000 cycles of two stations. make test
+# Each run simulates 230,000 to 750,000 cycles of two stations. make test
 # runs the sets of the Makefile's CI set, and make test-top_access_all and
 # make regress every set.
 
