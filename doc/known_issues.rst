@@ -105,12 +105,10 @@ Channel-access engine
 - The automatic SACK counts ``RIFS`` from 128 cycles after ``frame_end``, the receiver's lead in a clean channel. In ``top_access_regions`` it rises 36,026 cycles after the last sample, 10 cycles above ``RIFS`` and the switch gap, and only that test checks the lower bound.
 - A frame whose preamble reaches a station in one of its listening slots is taken for a PRS, so that station receives nothing of it and holds off for ``EIFS`` only (``top_errors_lost_round``). A frame longer than ``EIFS`` can then meet the station's transmission.
 - Bursts are not built, because the TX descriptor has no burst field.
-- A SACK owed while the engine waits for its own frame's response, or holds a TX status that the host has not taken, waits for that state to end and is dropped past ``RIFS`` and 4,096 cycles. No test makes a SACK owed in those states.
 - The first cycle of each beacon period is outside every region, so a priority round or back-off that reaches it ends there.
 - An early mains crossing is corrected over two beacon periods with an overshoot (``cae_line``).
 - The line timer never measures a mains period more than 1.25 times the period in force, because every such interval ends in a loss and the crossing after a loss measures nothing, so it free-runs at the old period. This follows from the access chapter's rule and was not run.
-- A region-map frame that fits no region waits at the head of the queue until the host aborts it.
-- Each probe of a waiting frame raises ``tx_in_flight`` for about 26 cycles and delays a pending commit by that long.
+- Each probe of a waiting frame raises ``tx_in_flight`` for 26 cycles, and the first sizing of a region-map frame in a beacon period for 223 cycles, and delays a pending commit by that long.
 - The PRS starts 17 cycles into its slot, after the receive-off gap (access chapter).
 - The ``RESP_WAIT`` reset value of 100,000 cycles leaves little margin over ``RIFS``, the SACK's air time and the FC decoding: an answered frame's TX status is taken 87,037 to 87,058 cycles after its last sample in ``top_access_regions`` and ``top_access_contention``, with 256 samples of channel latency each way and no multipath. A ``ROBO_GI`` above 3,900 samples needs a longer ``RESP_WAIT`` (access chapter).
 - ``cae_random`` does not check the cause of each rejection when the region tables change during the run.

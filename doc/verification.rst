@@ -321,7 +321,7 @@ and this plan does not vouch for their contents.
        Random data on the tone-map and mask response buses in cycles
        without a response.
      - ``mapper_random``, ``mapper_corner``, ``mapper_underrun``,
-       ``mapper_reset``, ``mapper_idle_data``
+       ``mapper_underrun_tail``, ``mapper_reset``, ``mapper_idle_data``
    * - ``nks_fft``
      - Bit-exact against ``fft`` and ``ifft``, flags and exponent included,
        with gaps and flushes. Error bounds of the chapter against NumPy, and
@@ -365,7 +365,8 @@ and this plan does not vouch for their contents.
      - FC records, admission, status records and dropped bodies under host
        stalls, against the receive model.
      - ``rx_back_random``, ``rx_back_stall``, ``rx_back_missed``,
-       ``rx_back_fc_queue``, ``rx_back_latency``, ``rx_back_reset``
+       ``rx_back_fc_queue``, ``rx_back_fc_held``, ``rx_back_latency``,
+       ``rx_back_reset``
    * - ``nks_rx_sync``
      - Frame detection, boundary, AGC, preamble block, clock-offset estimate,
        window slips and shifts, interpolated windows on both rails,
@@ -387,8 +388,8 @@ and this plan does not vouch for their contents.
        ``rx_sync_fcfail``, ``rx_sync_late``, ``rx_sync_late_info``,
        ``rx_sync_lost``, ``rx_sync_lost_fc`` (listed as failing),
        ``rx_sync_reference``, ``rx_sync_level``, ``rx_sync_level_ramp``
-       (listed as failing), ``rx_sync_sidelobe``, and ``rx_sync_long``
-       outside ``make test``
+       (listed as failing), ``rx_sync_sidelobe``, ``rx_sync_gi743``, and
+       ``rx_sync_long`` outside ``make test``
    * - ``nks_rx_sync_xcorr``
      - ``X``, the strong and detection flags and the sample of every result
        against a coding of the receive chapter's correlator, over searches
@@ -424,7 +425,9 @@ and this plan does not vouch for their contents.
        ``cae_abort``, ``cae_priority``, ``cae_backoff``,
        ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``,
        ``cae_region_map``, ``cae_preamble``, ``cae_sound``, ``cae_refused``,
-       ``cae_sack_owed``, ``cae_lost_after_sack``
+       ``cae_sack_owed``, ``cae_lost_after_sack``, ``cae_sack_held``,
+       ``cae_sack_resp``, ``cae_sack_stall``, ``cae_sack_sizing``,
+       ``cae_map_fit``, ``cae_fft_guard``
    * - ``nks_host``
      - Register map, ``SLVERR`` cases, staging and commits with the refusal
        below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against

@@ -124,14 +124,16 @@ and FC symbol). Air time in cycles is four times the air time in samples.
 Receiver rules
 --------------
 
-- A received FC whose checksum fails is reported in a one-word FC record, no
-  payload is decoded, the receiver returns to preamble search, and the
-  channel-access engine waits ``EIFS`` before contending.
+- A received FC whose checksum fails is reported in a one-word FC record
+  when the FC record queue has room for it, no payload is decoded, the
+  receiver returns to preamble search, and the channel-access engine waits
+  ``EIFS`` before contending.
 - A received FC that passes is reported with its fields. A data or beacon
-  frame is admitted when the status FIFO has room for all of its PBs, and
-  every admitted PB then gets exactly one status record. A frame that is not
-  admitted is counted in ``MISSED_COUNT`` and its payload is ignored, but its
-  length still holds the medium busy.
+  frame is admitted when the status FIFO has room for all of its PBs and the
+  FC record queue has room for its record, and every admitted PB then gets
+  exactly one status record. A frame that is not admitted is counted in
+  ``MISSED_COUNT`` and its payload is ignored, but its length still holds the
+  medium busy.
 - The receiver decodes the payload with its own tone map of the number in the
   FC. If that map yields fewer coded bits than the frame's PBs need, the PBs
   that cannot be completed by the last symbol get the result "short".
