@@ -112,6 +112,10 @@ Channel-access engine
 - The PRS starts 17 cycles into its slot, after the receive-off gap (access chapter).
 - The ``RESP_WAIT`` reset value of 100,000 cycles leaves little margin over ``RIFS``, the SACK's air time and the FC decoding: an answered frame's TX status is taken 87,037 to 87,058 cycles after its last sample in ``top_access_regions`` and ``top_access_contention``, with 256 samples of channel latency each way and no multipath. A ``ROBO_GI`` above 3,900 samples needs a longer ``RESP_WAIT`` (access chapter).
 - ``cae_random`` does not check the cause of each rejection when the region tables change during the run.
+- A SACK owed while the block's own frame is on air waits for that frame to end and is dropped if it can then no longer start within 4,096 cycles of its time (access chapter), because the block cannot send while it transmits.
+- No test closes a response window during the block's own SACK, or writes a held TX record in the cycle in which a SACK is prepared, so those two paths of the owed SACK are read in the RTL only.
+- The walk of a region-map frame's first sizing reads the tone-map table of the current line cycle for both line cycles, so a host rewrite of the tables during the walk gives it mixed tables.
+- ``fft_guard`` guards contention sizings only. Beacon, TDMA, SACK and sound starts rely on an interframe space of at least about 850 cycles after a received frame for its last windows to drain (top chapter), which is derived and not run, and a SACK that met a held FFT would go out with PN fill and no report, because a SACK has no TX status.
 - The proofs replace the sizing divider with free results, so the divider is checked in simulation only.
 
 Top level
