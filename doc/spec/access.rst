@@ -76,6 +76,13 @@ gives one short or long interval, which is not taken, so the line period stays
 at the mains period. A mains frequency more than 1/8 away from the period in
 force is taken one crossing later, and a closer one at once.
 
+The filter takes its starting level from the first sample of ``mains_zc``
+after reset, which the synchronizer takes at the first clock edge with reset
+released, and that level is never a crossing. A ``mains_zc`` that is high
+through reset gives its first crossing 4,097 cycles after its next rising
+edge, and a rise in any later cycle, however soon after reset, is a crossing
+as usual.
+
 The beacon period is two line cycles. Its length and its region boundaries
 are fixed when it starts and never move while it runs. The first beacon
 period starts at the first crossing after reset with a length of twice
@@ -535,6 +542,8 @@ Test                What it runs
                     and a lost round that a detection without frame information does not end
 ``cae_backoff``     eight rounds of draws, a deferral and collisions against the LFSR,
                     with BPC, deferral counter and kept count on the back-off outputs
+``cae_line_reset``  reset with ``mains_zc`` high, and with a rise 1, 100 and 5,000 cycles
+                    after reset, each against the line-timer rule
 ``cae_tdma_beacon`` TDMA frames of two links, a beacon, a link with no region
                     and a beacon that asks for a response
 ``cae_sack``        a SACK that fits and one that would cross into stay-out, with ``tx_sack``

@@ -39,6 +39,8 @@ module nks_cae_line #(
   logic                zc_sync;
   logic                filtered;
   logic [FILTER_W-1:0] stable_count;
+  logic [         1:0] settle;  // cycles since reset, saturating at 3
+  logic                primed;
 
   nks_sync_cell #(
       .WIDTH(1)
@@ -49,11 +51,25 @@ module nks_cae_line #(
       .sync_out(zc_sync)
   );
 
+  // The synchronizer shows its reset value for the first two cycles after
+  // reset. The filter follows it without counting until the first real sample
+  // has come through, so a level already high at reset is no crossing.
+  assign primed = settle == 2'd3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle <= '0;
+    end else if (!primed) begin
+      settle <= settle + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       filtered     <= 1'b0;
       stable_count <= '0;
-    end else if (zc_sync == filtered) begin
+    end else if (!primed || zc_sync == filtered) begin
+      filtered     <= zc_sync;
       stable_count <= '0;
     end else if (stable_count == FILTER_W'(FILTER_CYCLES - 1)) begin
       filtered     <= zc_sync;
@@ -63,7 +79,7 @@ module nks_cae_line #(
     end
   end
 
-  assign crossing = (zc_sync != filtered) && (stable_count == FILTER_W'(FILTER_CYCLES - 1)) && zc_sync;
+  assign crossing = primed && (zc_sync != filtered) && (stable_count == FILTER_W'(FILTER_CYCLES - 1)) && zc_sync;
 
   // ---------------------------------------------------------------------------
   // PERIOD MEASUREMENT

@@ -859,6 +859,47 @@ void test_line_lost(Harness& h) {
   h.bench.check(h.dut.locked && !h.dut.free_running, "not locked again after the crossings returned");
 }
 
+// Reset with mains_zc high (case 0) or low shortly before a rise, 1, 100 or
+// 5,000 cycles after rst_n rises (cases 1 to 3). The level at reset is no
+// crossing, so the first beacon period starts at the first real rise. The
+// mains is a square wave of the line period, high for its first half.
+void test_line_reset(Harness& h) {
+  static const uint64_t first_rise[4] = {199968, 1, 100, 5000};
+  const int which = static_cast<int>(h.bench.plusarg("case", 0));
+  h.bench.check(which >= 0 && which < 4, "unknown case");
+  const uint64_t line = kLine / 2;
+  h.line_cfg = line;
+  h.access[0] = {true, kKindTdma, 1, 1};
+
+  h.apply();
+  h.clear_inputs();
+  h.dut.mains_zc = which == 0;
+  h.bench.reset(4);
+  const uint64_t release = h.now();
+  if (which == 0) h.mains_high_until = release + first_rise[0] - line / 2;
+  const uint64_t first = release + first_rise[which];
+  std::vector<uint64_t> edge_list;
+  for (int i = 0; i < 8; ++i) edge_list.push_back(first + i * line);
+  h.mains_from(first, 8, line);
+
+  Desc frame;
+  frame.tag = 90;
+  frame.tdma = true;
+  frame.link = 1;
+  h.to_send.push_back(frame);
+
+  h.run(first + 6 * line + 8000 - h.now());
+  h.bench.check(h.bp_starts.size() >= 4, "too few beacon periods");
+  check_periods(h, edge_list);
+  h.bench.check(h.line_lost_count == 0, "free-run before the first crossing");
+  h.bench.check(!h.tokens.empty() && h.tokens[0].cycle >= h.bp_starts[0] + kAuCycles &&
+                    h.tokens[0].cycle < h.bp_starts[0] + h.bp_lengths[0],
+                "TDMA frame not in the first beacon period");
+  h.check_statuses();
+  h.expect_results({kSent});
+  h.detail = "first_period=" + std::to_string(h.bp_starts[0] - release);
+}
+
 // DR-09: an oversize frame is rejected with its PBs consumed, the next one goes
 void test_oversize(Harness& h) {
   h.simple_table();
@@ -1752,6 +1793,7 @@ int main(int argc, char** argv) {
     case 19: test_line_phase_step(h, true); break;
     case 20: test_line_phase_step(h, false); break;
     case 21: test_lost_after_sack(h); break;
+    case 24: test_line_reset(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

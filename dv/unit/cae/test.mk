@@ -50,3 +50,5 @@ $(eval $(call CAE_TEST,cae_refused,"+mode=16 +seed=1" "+mode=16 +seed=2"))
 $(eval $(call CAE_TEST,cae_sack_owed,"+mode=17 +seed=1 +case=0" "+mode=17 +seed=1 +case=1" "+mode=17 +seed=1 +case=2" "+mode=17 +seed=1 +case=3" "+mode=17 +seed=1 +case=4"))
 # A round lost after the SACK owed in a lost round, whose winner never sends
 $(eval $(call CAE_TEST,cae_lost_after_sack,"+mode=21 +seed=1"))
+# Reset with mains_zc high, and with a rise 1, 100 and 5,000 cycles after reset
+$(eval $(call CAE_TEST,cae_line_reset,"+mode=24 +seed=1 +case=0" "+mode=24 +seed=1 +case=1" "+mode=24 +seed=1 +case=2" "+mode=24 +seed=1 +case=3"))
