@@ -289,7 +289,9 @@ limit come from ``BACKOFF[priority][BPC]``.
 The LFSR shifts right, and XORs 0xB400 into the shifted value when the bit
 shifted out is 1. It steps once per attempt, and an attempt takes the low
 eight bits of the new state ANDed with the smallest all-ones mask that covers
-CW. Writing ``LFSR_SEED`` reloads it (0 loads 0xACE1). A contention round
+CW. The seed in force is loaded in the first cycle after reset, and every
+write of ``LFSR_SEED`` loads it again, also with the value already held (0
+loads 0xACE1). A contention round
 starts only when at least two slots remain in the CSMA region, and the engine
 holds ``prs_slot`` high in the slots where it listens. A PRS is sent in a slot
 where the table says so, after the 16-cycle switch gap, so it starts 17 cycles
@@ -453,6 +455,7 @@ Port                    Dir    Type                 Use
 ======================= ====== ==================== ============================================
 ``cfg``                 in     ``host_cfg_t``       register settings and region tables
 ``tm_table``            in     ``tm_table_t``       committed maps, used carriers and band
+``lfsr_load``           in     logic                ``LFSR_SEED`` written (pulse)
 ``desc_valid``          in     logic                descriptor offered
 ``desc_ready``          out    logic                descriptor taken
 ``desc``                in     ``tx_desc_t``        three descriptor words
@@ -544,6 +547,8 @@ Test                What it runs
                     with BPC, deferral counter and kept count on the back-off outputs
 ``cae_line_reset``  reset with ``mains_zc`` high, and with a rise 1, 100 and 5,000 cycles
                     after reset, each against the line-timer rule
+``cae_lfsr_load``   draws after reset, after a write of the seed already held, with no
+                    write, and after a write of 0
 ``cae_tdma_beacon`` TDMA frames of two links, a beacon, a link with no region
                     and a beacon that asks for a response
 ``cae_sack``        a SACK that fits and one that would cross into stay-out, with ``tx_sack``

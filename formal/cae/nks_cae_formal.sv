@@ -5,6 +5,7 @@ module nks_cae_formal (
 
     input nks_pkg::host_cfg_t cfg,
     input nks_pkg::tm_table_t tm_table,
+    input logic               lfsr_load,
 
     input logic               desc_valid,
     input nks_pkg::tx_desc_t  desc,
@@ -69,6 +70,7 @@ module nks_cae_formal (
       .rst_n              (rst_n),
       .cfg                (cfg),
       .tm_table           (tm_table),
+      .lfsr_load          (lfsr_load),
       .desc_valid         (desc_valid),
       .desc_ready         (),
       .desc               (desc),

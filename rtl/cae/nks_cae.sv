@@ -31,6 +31,7 @@ module nks_cae #(
     // Host settings and committed tone maps
     input host_cfg_t cfg,
     input tm_table_t tm_table,
+    input logic      lfsr_load,  // LFSR_SEED written (pulse)
 
     // TX descriptors and aborts
     input  logic       desc_valid,
@@ -339,6 +340,7 @@ module nks_cae #(
       .rst_n          (rst_n),
       .table_in       (cfg.backoff),
       .lfsr_seed      (cfg.lfsr_seed),
+      .lfsr_load      (lfsr_load),
       .prio           (prio),
       .active         (backoff_active),
       .medium_busy    (medium_busy),

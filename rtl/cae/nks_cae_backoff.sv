@@ -9,6 +9,7 @@ module nks_cae_backoff #(
 
     input backoff_entry_t [PRIORITIES-1:0][LEVELS-1:0] table_in,  // BACKOFF[priority][BPC]
     input logic           [           15:0]            lfsr_seed,
+    input logic                                        lfsr_load,  // LFSR_SEED written
 
     input  logic [1:0] prio,  // priority of the round in progress
     input  logic       active,  // the engine is in back-off
@@ -30,7 +31,7 @@ module nks_cae_backoff #(
   backoff_entry_t             level;
   logic [            15:0]    lfsr;
   logic [            15:0]    lfsr_next;
-  logic [            15:0]    seed_seen;
+  logic                       seeded;
   logic [            15:0]    seed;
   logic [             7:0]    draw_mask;
   logic [             7:0]    draw;
@@ -53,14 +54,15 @@ module nks_cae_backoff #(
   assign draw_step = active && !have[prio];
   assign draw_ok = draw <= level.window;
 
-  // A new seed value loads the LFSR, as a write of LFSR_SEED does
+  // The seed in force is loaded in the first cycle after reset and again on
+  // every write of LFSR_SEED, whether or not the value changed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lfsr      <= 16'hACE1;
-      seed_seen <= 16'hACE1;
-    end else if (lfsr_seed != seed_seen) begin
-      lfsr      <= seed;
-      seed_seen <= lfsr_seed;
+      lfsr   <= 16'hACE1;
+      seeded <= 1'b0;
+    end else if (lfsr_load || !seeded) begin
+      lfsr   <= seed;
+      seeded <= 1'b1;
     end else if (draw_step) begin
       lfsr <= lfsr_next;
     end

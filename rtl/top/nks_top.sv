@@ -512,6 +512,7 @@ module nks_top #(
       .rst_n              (rst_n_core),
       .cfg                (host_cfg),
       .tm_table           (tm_table),
+      .lfsr_load          (lfsr_load),
       .desc_valid         (desc_valid),
       .desc_ready         (desc_ready),
       .desc               (tx_desc),
@@ -981,8 +982,7 @@ module nks_top #(
   // ---------------------------------------------------------------------------
   // The line start has no consumer, and nks_top_rx_flight counts frames
   // without their IDs. The host unit has no event for a lost FC
-  // record, the engine reloads its LFSR when the seed changes rather than on
-  // the write pulse, the host flags reserved codes at commit, and the engine
+  // record, the host flags reserved codes at commit, and the engine
   // follows the shaper's tx_active rather than its done strobe. The
   // saturation flag, the estimate's frame ID and the idle flags are for
   // observation only.
@@ -992,7 +992,6 @@ module nks_top #(
       line_start,
       demap_frame_done_id,
       rx_fc_lost,
-      lfsr_load,
       map_status_reserved,
       bits_idle,
       shaper_done,

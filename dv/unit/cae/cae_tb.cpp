@@ -202,6 +202,7 @@ class Harness {
     dut.rx_refused = 0;
     dut.sack_valid = 0;
     dut.status_ready = 1;
+    dut.lfsr_load = 0;
   }
 
   // Frame length the shaper will play for a token
@@ -1147,6 +1148,84 @@ void test_backoff(Harness& h) {
   h.check_statuses();
 }
 
+// A seed whose draws in the window tell apart every load the LFSR test
+// expects: the seed at reset from the LFSR's reset state, a reload from the
+// next step, and a write of 0 from the step after that
+uint16_t reload_seed(int window) {
+  Lfsr reset_state;
+  const int reset_draw = reset_state.draw(window);
+  for (uint16_t seed = 1;; ++seed) {
+    Lfsr lfsr;
+    lfsr.state = seed;
+    const int first = lfsr.draw(window);
+    const int second = lfsr.draw(window);
+    const int third = lfsr.draw(window);
+    if (seed != 0xACE1 && first != reset_draw && first != second && third != reset_draw) return seed;
+  }
+}
+
+// A write of LFSR_SEED reloads the LFSR even when the value is unchanged.
+// Priority-3 frames draw in turn: the seed in force at reset, the same seed
+// written again, no write, and a write of 0, which loads 0xACE1.
+void test_lfsr_load(Harness& h) {
+  const int prio = 3;
+  const int window = default_window(prio, 0);
+  const uint16_t seed = reload_seed(window);
+  h.simple_table();
+  h.lfsr_seed = seed;
+  h.reset();
+  h.mains_from(100, 40);
+  h.bench.check(h.run_until([&] { return h.bp_starts.size() == 1; }, 1000000), "no beacon period");
+  h.run(10000);
+
+  auto write_seed = [&h](uint32_t value) {
+    h.at(h.now(), [&h, value] {
+      h.lfsr_seed = value;
+      h.dut.lfsr_seed = value;
+      h.dut.lfsr_load = 1;
+    });
+    h.step();
+  };
+  auto held = [&h, prio] { return ((h.dut.backoff_held >> prio) & 1) != 0; };
+  auto draw_of = [&](int tag) {
+    Desc desc;
+    desc.tag = tag;
+    desc.prio = prio;
+    const size_t sent = h.statuses.size() + 1;
+    h.bench.check(!held(), "a count is held before frame " + std::to_string(tag));
+    h.to_send.push_back(desc);
+    h.bench.check(h.run_until(held, 3000000), "frame " + std::to_string(tag) + " drew no count");
+    const int count = static_cast<int>((h.dut.backoff_count >> (8 * prio)) & 255);
+    h.bench.check(h.run_until([&] { return h.statuses.size() == sent; }, 3000000),
+                  "frame " + std::to_string(tag) + " not sent");
+    h.run(100);
+    return count;
+  };
+
+  Lfsr lfsr;
+  lfsr.state = seed;
+  std::string draws;
+  auto expect = [&](int tag, int want, const std::string& when) {
+    const int got = draw_of(tag);
+    draws += (draws.empty() ? "" : ",") + std::to_string(got);
+    h.bench.check(got == want, "frame " + std::to_string(tag) + " " + when + ": count " + std::to_string(got) +
+                                   " expected " + std::to_string(want));
+  };
+
+  expect(100, lfsr.draw(window), "after reset");
+  write_seed(seed);
+  lfsr.state = seed;
+  expect(101, lfsr.draw(window), "after the same seed was written again");
+  expect(102, lfsr.draw(window), "with no write");
+  write_seed(0);
+  lfsr.state = 0xACE1;
+  expect(103, lfsr.draw(window), "after a write of 0");
+
+  h.check_statuses();
+  h.expect_results({kSent, kSent, kSent, kSent});
+  h.detail = "lfsr=" + std::to_string(seed) + " draws=" + draws;
+}
+
 // TDMA frames in their link's regions and beacons in beacon regions
 void test_tdma_beacon(Harness& h) {
   h.access[0] = {true, kKindBeacon, 0, 2};
@@ -1794,6 +1873,7 @@ int main(int argc, char** argv) {
     case 20: test_line_phase_step(h, false); break;
     case 21: test_lost_after_sack(h); break;
     case 24: test_line_reset(h); break;
+    case 25: test_lfsr_load(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

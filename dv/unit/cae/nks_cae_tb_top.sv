@@ -15,6 +15,7 @@ module nks_cae_tb_top (
     input logic [           19:0] bifs,
     input logic [           19:0] resp_wait,
     input logic [           15:0] lfsr_seed,
+    input logic                   lfsr_load,
     input logic [           23:0] line_cfg,
     input logic [15:0][     15:0] backoff_words,  // priority * 4 + BPC: [7:0] window, [11:8] deferral limit
     input logic [15:0][     31:0] access_words,  // ACCESS_REGION register format
@@ -211,6 +212,7 @@ module nks_cae_tb_top (
       .rst_n              (rst_n),
       .cfg                (cfg),
       .tm_table           (tm_table),
+      .lfsr_load          (lfsr_load),
       .desc_valid         (desc_valid),
       .desc_ready         (desc_ready),
       .desc               (desc),

@@ -52,3 +52,5 @@ $(eval $(call CAE_TEST,cae_sack_owed,"+mode=17 +seed=1 +case=0" "+mode=17 +seed=
 $(eval $(call CAE_TEST,cae_lost_after_sack,"+mode=21 +seed=1"))
 # Reset with mains_zc high, and with a rise 1, 100 and 5,000 cycles after reset
 $(eval $(call CAE_TEST,cae_line_reset,"+mode=24 +seed=1 +case=0" "+mode=24 +seed=1 +case=1" "+mode=24 +seed=1 +case=2" "+mode=24 +seed=1 +case=3"))
+# LFSR_SEED written with the seed in force, with no write, and with 0
+$(eval $(call CAE_TEST,cae_lfsr_load,"+mode=25 +seed=1"))
