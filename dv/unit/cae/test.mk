@@ -65,3 +65,7 @@ $(eval $(call CAE_TEST,cae_sack_sizing,"+mode=22 +seed=1 +case=2"))
 $(eval $(call CAE_TEST,cae_map_fit,"+mode=26 +seed=1 +x=6" "+mode=26 +seed=1 +x=9" "+mode=26 +seed=2" "+mode=26 +seed=3" "+mode=26 +seed=4"))
 # fft_guard in the last part of priority slot 1 and of every back-off slot
 $(eval $(call CAE_TEST,cae_fft_guard,"+mode=27 +seed=1"))
+# Reset with mains_zc high, and with a rise 1, 100 and 5,000 cycles after reset
+$(eval $(call CAE_TEST,cae_line_reset,"+mode=24 +seed=1 +case=0" "+mode=24 +seed=1 +case=1" "+mode=24 +seed=1 +case=2" "+mode=24 +seed=1 +case=3"))
+# LFSR_SEED written with the seed in force, with no write, and with 0
+$(eval $(call CAE_TEST,cae_lfsr_load,"+mode=25 +seed=1"))
