@@ -420,14 +420,20 @@ and this plan does not vouch for their contents.
        holding the medium during back-off, a lost round that a detection
        without frame information does not end, a SACK owed in a lost
        round, in back-off and while deferring, an abort in back-off, and a
-       round lost after such a SACK that waits ``EIFS`` from the loss.
+       round lost after such a SACK that waits ``EIFS`` from the loss. An
+       owed SACK while a TX status is held, during the response window, with
+       the bit path stalled and during a final sizing, region-map frames
+       that no tone-map region holds, ``fft_guard`` against the slot
+       schedule, a reset with ``mains_zc`` high and rises soon after reset,
+       and a reload of the LFSR on a write of the seed already held.
      - ``cae_basic``, ``cae_line``, ``cae_region_end``, ``cae_oversize``,
        ``cae_abort``, ``cae_priority``, ``cae_backoff``,
        ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``,
        ``cae_region_map``, ``cae_preamble``, ``cae_sound``, ``cae_refused``,
        ``cae_sack_owed``, ``cae_lost_after_sack``, ``cae_sack_held``,
        ``cae_sack_resp``, ``cae_sack_stall``, ``cae_sack_sizing``,
-       ``cae_map_fit``, ``cae_fft_guard``
+       ``cae_map_fit``, ``cae_fft_guard``, ``cae_line_reset``,
+       ``cae_lfsr_load``
    * - ``nks_host``
      - Register map, ``SLVERR`` cases, staging and commits with the refusal
        below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against

@@ -177,6 +177,9 @@ interface chapter.
    * - channel-access engine
      - FFT arbiter
      - ``fft_guard`` to ``rx_hold``
+   * - host
+     - channel-access engine
+     - ``lfsr_load``, the write strobe of ``LFSR_SEED``
    * - block port ``mains_zc``
      - channel-access engine
      - ``mains_zc``
@@ -193,9 +196,6 @@ The transmit bit path's ``pb_len_error`` goes into ``events.pb_len_error``.
 Some outputs have no consumer inside the block:
 
 - the engine's ``line_start``;
-- the back end's ``fc_lost``, for which the host unit has no event;
-- the host unit's ``lfsr_load``, because the engine reloads its LFSR when
-  ``cfg.lfsr_seed`` changes;
 - the mapper's ``status_reserved``, because the host unit flags reserved codes
   at commit;
 - the shaper's ``done``, because the engine follows ``tx_active``;
@@ -270,19 +270,6 @@ third cycle after the pin rises, as the interface chapter states.
 ``mains_zc`` is the only other asynchronous input. It goes unregistered to the
 channel-access engine, which holds the ``nks_sync_cell`` and the glitch filter.
 ``afe_tick`` and ``adc_data`` are synchronous to ``clk``.
-
-Ports not functional yet
-------------------------
-
-Every unit of the data flow is instantiated, and every port of the interface
-chapter is driven by the unit that owns it. The following differ from the
-interface chapter:
-
-- ``LFSR_SEED`` is loaded into the back-off LFSR when its value changes. A
-  write of the value already held does not restart the LFSR, although the
-  register table says the seed is loaded on write.
-- An RX FC record that does not fit in the back end's record queue is lost
-  without a count or an interrupt.
 
 Transmit start and receive blocks
 ---------------------------------
