@@ -136,13 +136,50 @@ inline uint64_t longest(const std::vector<Segment>& segments, int kind, int link
   return best;
 }
 
+// Start need (access chapter, "Sizing"): a frame starts in a region only when
+// its checked air time and the start need fit between the earliest cycle it
+// can use and the region end. That cycle is the region's first, no earlier
+// than the settle cycle of the period, and for a CSMA frame the contention
+// lead after it.
+constexpr uint64_t kStartNeed = 45;
+constexpr uint64_t kSoundStartNeed = 37;
+constexpr uint64_t kContendLead = 2 * kSlotCycles + 1;
+constexpr uint64_t kSettle = 29;
+constexpr uint64_t kSoundSettle = 21;
+constexpr uint64_t kWalkSettle = 226;
+constexpr uint64_t kSoundWalkSettle = 162;
+
+inline uint64_t start_need(bool sound) { return sound ? kSoundStartNeed : kStartNeed; }
+
+inline uint64_t contend_lead(int kind) { return kind == kKindCsma ? kContendLead : 0; }
+
+inline uint64_t settle_cycle(bool sound, bool walk) {
+  if (walk) return sound ? kSoundWalkSettle : kWalkSettle;
+  return sound ? kSoundSettle : kSettle;
+}
+
+// Longest stretch from the earliest start cycle to the end of a region of a
+// kind (and link, for TDMA) in one period
+inline uint64_t longest_usable(const std::vector<Segment>& segments, int kind, int link, uint64_t settle) {
+  uint64_t best = 0;
+  for (const Segment& segment : segments) {
+    if (segment.index < 0 || segment.kind != kind) continue;
+    if (kind == kKindTdma && segment.link != link) continue;
+    const uint64_t from = std::max(segment.begin, settle) + contend_lead(kind);
+    if (segment.end > from) best = std::max(best, segment.end - from);
+  }
+  return best;
+}
+
 // Longest overlap of each tone-map entry with a region of a kind (and link,
 // for TDMA), over both line cycles of one period. The line cycles start at 0
 // and at length / 2, and each has its own tone-map schedule. Entry kind and
-// link are unused in the tone-map table, whose `link` holds the map.
+// link are unused in the tone-map table, whose `link` holds the map. With a
+// settle cycle, the overlap starts no earlier than the earliest start cycle
+// of the access region.
 inline std::vector<uint64_t> longest_overlaps(const std::vector<Segment>& access,
                                               const std::vector<AccessEntry>& tone, uint64_t length, int kind,
-                                              int link) {
+                                              int link, uint64_t settle = 0, bool usable = false) {
   std::vector<uint64_t> best(tone.size(), 0);
   const uint64_t half = length / 2;
   const uint64_t bases[2] = {0, half};
@@ -155,7 +192,8 @@ inline std::vector<uint64_t> longest_overlaps(const std::vector<Segment>& access
       for (const Segment& region : access) {
         if (region.index < 0 || region.kind != kind) continue;
         if (kind == kKindTdma && region.link != link) continue;
-        const uint64_t from = std::max(begin, region.begin);
+        const uint64_t earliest = usable ? std::max(region.begin, settle) + contend_lead(kind) : region.begin;
+        const uint64_t from = std::max(begin, earliest);
         const uint64_t to = std::min(end, region.end);
         if (to > from) best[piece.index] = std::max(best[piece.index], to - from);
       }

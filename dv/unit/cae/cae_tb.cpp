@@ -411,7 +411,14 @@ class Harness {
     if (desc.region_map) return !region_map_fits(desc);
     const uint64_t air = expected_air(desc);
     if (air == UINT64_MAX) return true;
-    return air + 16 > longest(segments, desc_kind(desc), desc.link);
+    return start_margin(desc) < 0;
+  }
+
+  // Room left in the best region after the checked air time and the start need
+  int64_t start_margin(const Desc& desc) const {
+    const bool sound = desc.type == kSound;
+    const uint64_t usable = longest_usable(segments, desc_kind(desc), desc.link, settle_cycle(sound, false));
+    return static_cast<int64_t>(usable) - static_cast<int64_t>(expected_air(desc) + 16 + start_need(sound));
   }
 
   // Tone-map table in the reference's form, the map in place of the link
@@ -423,10 +430,13 @@ class Harness {
   }
 
   // Margin of a region-map frame in the tone-map region that suits it best:
-  // the longest overlap less the checked air time on that region's map
+  // the longest usable overlap less the checked air time on that region's map
+  // and the start need
   int64_t region_map_margin(const Desc& desc) const {
     const std::vector<AccessEntry> table = tone_table();
-    const std::vector<uint64_t> overlaps = longest_overlaps(segments, table, bp_length_, desc_kind(desc), desc.link);
+    const bool sound = desc.type == kSound;
+    const std::vector<uint64_t> overlaps = longest_overlaps(segments, table, bp_length_, desc_kind(desc), desc.link,
+                                                            settle_cycle(sound, true), true);
     int64_t best = INT64_MIN;
     for (size_t j = 0; j < table.size(); ++j) {
       if (overlaps[j] == 0) continue;
@@ -434,7 +444,7 @@ class Harness {
       sized.map = table[j].link;
       const uint64_t air = expected_air(sized);
       if (air == UINT64_MAX) continue;
-      best = std::max(best, static_cast<int64_t>(overlaps[j]) - static_cast<int64_t>(air + 16));
+      best = std::max(best, static_cast<int64_t>(overlaps[j]) - static_cast<int64_t>(air + 16 + start_need(sound)));
     }
     return best;
   }
@@ -2005,6 +2015,114 @@ void test_sack_response_wait(Harness& h) {
              " record=" + std::to_string(taken - own_end);
 }
 
+// Frames at the edge of the start need in one region of each kind. With
+// +case=N (0 CSMA, 1 TDMA, 2 beacon, 3 region-map TDMA) a frame short of the
+// need by a few cycles, though its checked air time fits the region, is
+// followed by one that meets it exactly or within 3 cycles, and a CSMA frame.
+// The back-off window is 0, so the CSMA frame can start at its lead.
+void test_start_need(Harness& h) {
+  const int which = static_cast<int>(h.bench.plusarg("case", 0));
+  // A response moves the air time by RIFS modulo 4, so that one of the frames
+  // can meet the need exactly
+  h.rifs = which == 0 ? 36002 : 36003;
+  h.robo_gi = 757;  // lets a frame without a response fall 1 or 2 cycles short
+  h.access[0] = {true, kKindTdma, 6, 8};
+  h.access[1] = {true, kKindStayOut, 0, 44};
+  h.access[2] = {true, kKindBeacon, 0, 46};
+  h.access[3] = {true, kKindStayOut, 0, 62};
+  h.access[4] = {true, kKindTdma, 5, 64};
+  h.access[5] = {true, kKindStayOut, 0, 100};
+  h.access[6] = {true, kKindCsma, 0, 102};
+  h.access[7] = {true, kKindStayOut, 0, 142};
+  h.access[8] = {true, kKindTdma, 7, 150};
+  h.access[9] = {true, kKindStayOut, 0, 186};
+  // Link 6 lies in tone-map region 0 of the first line cycle, link 7 in
+  // region 1 of the second
+  h.tm[0] = 1u << 31 | 1u << 16;
+  h.tm[1] = 1u << 31 | 2u << 16 | 48;
+  for (int b = 0; b < 4; ++b) h.backoff[1 * 4 + b] = 0 | default_deferral(b) << 8;
+  h.reset();
+  h.mains_from(100, 40);
+  h.bench.check(h.run_until([&] { return h.bp_valid; }, 2 * kLine), "no beacon period");
+
+  // One symbol a PB on maps 1 to 4, whose GI the search below sets
+  for (int m = 1; m <= 4; ++m) h.maps[m] = {2176, 0, 0, m + 1};
+  Desc base;
+  base.count = 1;
+  if (which == 0) {
+    base.prio = 1;
+  } else if (which == 2) {
+    base.type = kBeacon;
+  } else {
+    base.tdma = true;
+    base.link = 5;
+  }
+
+  // Tight: short of the need by 1 to 4 cycles. Fit: meets it with 0 to 3 to
+  // spare. Each takes the map it is given (region-map frames that of the
+  // tone-map region holding their link's region).
+  auto margin_of = [&](const Desc& desc) {
+    return desc.region_map ? h.region_map_margin(desc) : h.start_margin(desc);
+  };
+  auto search = [&](Desc desc, int map, int64_t low, int64_t high) {
+    Desc best;
+    int best_gi = 0;
+    int64_t best_margin = INT64_MIN;
+    for (int resp = 0; resp < (desc.type == kBeacon ? 1 : 2); ++resp)
+      for (int count = 1; count <= 4; ++count)
+        for (int gi = 0; gi < 8192; ++gi) {
+          h.maps[map].gi = gi;
+          desc.resp = resp;
+          desc.count = count;
+          const int64_t margin = margin_of(desc);
+          const bool better = low < 0 ? margin > best_margin : best_margin == INT64_MIN || margin < best_margin;
+          if (margin >= low && margin <= high && better) {
+            best = desc;
+            best_gi = gi;
+            best_margin = margin;
+          }
+        }
+    h.bench.check(best_margin != INT64_MIN, "test setup: no frame with a margin in the band");
+    h.maps[map].gi = best_gi;
+    return best;
+  };
+  Desc tight = base;
+  Desc fit = base;
+  tight.tag = 1;
+  tight.map = 1;
+  fit.tag = 2;
+  fit.map = 2;
+  if (which == 3) {
+    tight.region_map = fit.region_map = true;
+    tight.link = 6;
+    fit.link = 7;
+  }
+  tight = search(tight, 1, -4, -1);
+  fit = search(fit, 2, 0, 3);
+  Desc next;
+  next.tag = 3;
+  next.map = 3;
+
+  // The tight frame's checked air time alone fits its region
+  const uint64_t tight_air = h.expected_air(tight) + 16;
+  uint64_t room = longest(h.segments, h.desc_kind(tight), tight.link);
+  if (tight.region_map)
+    room = longest_overlaps(h.segments, h.tone_table(), h.bp_lengths.back(), kKindTdma, tight.link)[0];
+  h.bench.check(tight_air <= room, "test setup: the tight frame does not fit its region without the need");
+
+  h.to_send = {tight, fit, next};
+  const std::vector<int> results = {h.expected_reject(tight) ? kRejected : kSent,
+                                    h.expected_reject(fit) ? kRejected : kSent, kSent};
+  h.bench.check(results == std::vector<int>{kRejected, kSent, kSent}, "test setup: reference outcomes");
+  const bool done = h.run_until([&] { return h.statuses.size() == 3; }, 8 * 2 * kLine);
+  h.bench.check(done, "frames left waiting: " + std::to_string(h.statuses.size()) + " of 3 statuses");
+  h.check_statuses();
+  h.expect_results(results);
+  h.check_fc();
+  h.detail = "case=" + std::to_string(which) + " tight=" + std::to_string(margin_of(tight)) +
+             " fit=" + std::to_string(margin_of(fit));
+}
+
 // Random tables, frames and receive traffic: nothing ever sent in stay-out
 void test_random(Harness& h) {
   auto random_table = [&] {
@@ -2110,6 +2228,7 @@ int main(int argc, char** argv) {
       break;
     case 23: test_sack_response_wait(h); break;
     case 26: test_region_map_fit(h); break;
+    case 28: test_start_need(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));
