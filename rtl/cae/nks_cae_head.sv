@@ -10,6 +10,8 @@ module nks_cae_head #(
     parameter  int unsigned ACC_DATA_W      = 10,
     parameter  int unsigned QUEUE_DEPTH     = 8,
     parameter  int unsigned START_ALLOWANCE = 16,
+    parameter  int unsigned SLOT_CYCLES     = nks_pkg::SLOT_CYCLES,
+    parameter  int unsigned GAP_CYCLES      = 16,
     localparam int unsigned TM_IDX_W        = (TM_REGIONS > 1) ? $clog2(TM_REGIONS) : 1,
     localparam int unsigned QCOUNT_W        = $clog2(QUEUE_DEPTH + 1)
 ) (
@@ -79,6 +81,21 @@ module nks_cae_head #(
   localparam logic [1:0] KIND_CSMA = 2'd1;
   localparam logic [1:0] KIND_TDMA = 2'd2;
   localparam int unsigned TM_COUNT_W = $clog2(TM_REGIONS + 1);
+
+  // Sequencer timing of the best start, from the first cycle of sizing. Sizing
+  // ends when both the divider and the walk over the access table are done.
+  localparam int unsigned WALK_CYCLES = ACCESS_REGIONS + 3;
+  localparam int unsigned SIZE_CYCLES = WALK_CYCLES > 27 ? WALK_CYCLES : 27;
+  localparam int unsigned SOUND_SIZE_CYCLES = WALK_CYCLES > 5 ? WALK_CYCLES : 5;
+  localparam int unsigned START_CYCLES = SIZE_CYCLES + GAP_CYCLES + 2;  // to the issue, and one for the end
+  localparam int unsigned SOUND_START_CYCLES = SOUND_SIZE_CYCLES + GAP_CYCLES + 2;
+  localparam int unsigned CONTEND_CYCLES = 2 * SLOT_CYCLES + 1;  // priority slots, then a kept count of 0
+  // A probe starts in cycle 1 of the period, so the sequencer can act again
+  // only this many cycles into it.
+  localparam int unsigned SETTLE = SIZE_CYCLES + 2;
+  localparam int unsigned SOUND_SETTLE = SOUND_SIZE_CYCLES + 2;
+  localparam int unsigned WALK_SETTLE = TM_REGIONS * (SIZE_CYCLES + 1) + 2;
+  localparam int unsigned SOUND_WALK_SETTLE = TM_REGIONS * (SOUND_SIZE_CYCLES + 1) + 2;
 
   // ---------------------------------------------------------------------------
   // DESCRIPTOR QUEUE
@@ -221,11 +238,22 @@ module nks_cae_head #(
     return 32'(at) + 1 == TM_REGIONS ? '0 : TM_IDX_W'(32'(at) + 1);
   endfunction
 
+  // Start need
+  logic [BP_W-1:0] start_settle;
+  logic [BP_W-1:0] start_lead;  // contention ahead of a CSMA start
+  logic [AIR_W-1:0] start_need;  // air time to add before the comparison
+
+  assign start_settle = walk_first ? BP_W'(head_sound ? SOUND_WALK_SETTLE : WALK_SETTLE) :
+      BP_W'(head_sound ? SOUND_SETTLE : SETTLE);
+  assign start_lead = head_kind == KIND_CSMA ? BP_W'(CONTEND_CYCLES) : '0;
+  assign start_need = AIR_W'(START_ALLOWANCE) + AIR_W'(head_sound ? SOUND_START_CYCLES : START_CYCLES) +
+      AIR_W'(start_lead);
+
   assign walk_first = head_region_map && !judged;
   assign run_tone = region_walk ? tone : next_tone(tm_index);
   assign divide_start = size_start || run_kick;
   assign run_done = region_walk && !run_kick && !divide_busy && !longest_busy;
-  assign tone_fits = !size_too_long && AIR_W'(size_air) + AIR_W'(START_ALLOWANCE) <= AIR_W'(walk_longest);
+  assign tone_fits = !size_too_long && AIR_W'(size_air) + start_need <= AIR_W'(walk_longest);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -384,6 +412,8 @@ module nks_cae_head #(
       .window_valid(window_valid),
       .window_first(window_first),
       .window_last (window_last),
+      .settle      (start_settle),
+      .lead        (start_lead),
       .table_eff   (acc_eff),
       .table_start (acc_table_start),
       .table_data  (acc_table_data),
@@ -404,7 +434,7 @@ module nks_cae_head #(
     end else if (head_region_map) begin
       sized_fail = 1'b0;
     end else begin
-      sized_fail = size_too_long || AIR_W'(size_air) + AIR_W'(START_ALLOWANCE) > AIR_W'(walk_longest);
+      sized_fail = size_too_long || AIR_W'(size_air) + start_need > AIR_W'(walk_longest);
     end
   end
 
