@@ -85,8 +85,10 @@ module nks_cae_head #(
   // Sequencer timing of the best start, from the first cycle of sizing. Sizing
   // ends when both the divider and the walk over the access table are done.
   localparam int unsigned WALK_CYCLES = ACCESS_REGIONS + 3;
-  localparam int unsigned SIZE_CYCLES = WALK_CYCLES > 27 ? WALK_CYCLES : 27;
-  localparam int unsigned SOUND_SIZE_CYCLES = WALK_CYCLES > 5 ? WALK_CYCLES : 5;
+  localparam int unsigned DIVIDE_CYCLES = 27;  // product, 22 quotient bits, symbols, air time, done
+  localparam int unsigned SOUND_DIVIDE_CYCLES = 5;
+  localparam int unsigned SIZE_CYCLES = WALK_CYCLES > DIVIDE_CYCLES ? WALK_CYCLES : DIVIDE_CYCLES;
+  localparam int unsigned SOUND_SIZE_CYCLES = WALK_CYCLES > SOUND_DIVIDE_CYCLES ? WALK_CYCLES : SOUND_DIVIDE_CYCLES;
   localparam int unsigned START_CYCLES = SIZE_CYCLES + GAP_CYCLES + 2;  // to the issue, and one for the end
   localparam int unsigned SOUND_START_CYCLES = SOUND_SIZE_CYCLES + GAP_CYCLES + 2;
   localparam int unsigned CONTEND_CYCLES = 2 * SLOT_CYCLES + 1;  // priority slots, then a kept count of 0

@@ -59,10 +59,10 @@ module nks_cae_longest #(
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stepping   <= 1'b0;
-      index      <= '0;
-      want_kind  <= '0;
-      want_link  <= '0;
+      stepping    <= 1'b0;
+      index       <= '0;
+      want_kind   <= '0;
+      want_link   <= '0;
       held_valid  <= '0;
       held_first  <= '0;
       held_last   <= '0;
