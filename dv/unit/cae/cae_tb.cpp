@@ -2016,15 +2016,15 @@ void test_sack_response_wait(Harness& h) {
 }
 
 // Frames at the edge of the start need in one region of each kind. With
-// +case=N (0 CSMA, 1 TDMA, 2 beacon, 3 region-map TDMA) a frame short of the
-// need by a few cycles, though its checked air time fits the region, is
+// +case=N (0 CSMA, 1 TDMA, 2 beacon, 3 region-map TDMA, 4 TDMA in a region
+// that starts with the period) a frame short of the need by a few cycles, though its checked air time fits the region, is
 // followed by one that meets it exactly or within 3 cycles, and a CSMA frame.
 // The back-off window is 0, so the CSMA frame can start at its lead.
 void test_start_need(Harness& h) {
   const int which = static_cast<int>(h.bench.plusarg("case", 0));
   // A response moves the air time by RIFS modulo 4, so that one of the frames
   // can meet the need exactly
-  h.rifs = which == 0 ? 36002 : 36003;
+  h.rifs = which == 0 || which == 4 ? 36002 : 36003;
   h.robo_gi = 757;  // lets a frame without a response fall 1 or 2 cycles short
   h.access[0] = {true, kKindTdma, 6, 8};
   h.access[1] = {true, kKindStayOut, 0, 44};
@@ -2040,6 +2040,7 @@ void test_start_need(Harness& h) {
   // region 1 of the second
   h.tm[0] = 1u << 31 | 1u << 16;
   h.tm[1] = 1u << 31 | 2u << 16 | 48;
+  if (which == 4) h.access[0] = {true, kKindTdma, 5, 0};
   for (int b = 0; b < 4; ++b) h.backoff[1 * 4 + b] = 0 | default_deferral(b) << 8;
   h.reset();
   h.mains_from(100, 40);
