@@ -178,13 +178,13 @@ own. It uses ``BIFS`` as the interframe space of frames that do not contend,
 which are beacons in beacon regions and TDMA frames in their link's regions.
 
 If the checks fail for want of time, the frame waits for a later region. A
-frame whose air time exceeds the longest region it could use in the captured
-tables is rejected at the head of the queue. Its PBs are consumed and its TX
-status says rejected. For a region-map frame a usable region is the overlap of
-an access region of its kind (and link, for TDMA) with one tone-map region, in
-either line cycle of the beacon period, and its air time is taken on that
-tone-map region's map. Both line cycles use the tone-map table captured for
-the current one.
+frame that no region it could use in the captured tables has room for, by the
+start need of the sizing section below, is rejected at the head of the queue.
+Its PBs are consumed and its TX status says rejected. For a region-map frame a
+usable region is the overlap of an access region of its kind (and link, for
+TDMA) with one tone-map region, in either line cycle of the beacon period, and
+its air time is taken on that tone-map region's map. Both line cycles use the
+tone-map table captured for the current one.
 
 Sizing captures the physical tone-map slot, the map's totals, the GI and the
 symbol count, and broadcasts the frame-start token. From then on the frame is
@@ -206,18 +206,35 @@ to start.
 
 A frame goes through two kinds of sizing. When it reaches the head of the
 queue, and again at each beacon period start while it waits, it is probed:
-sized against the map in force and compared with the longest region of its
-kind (and link, for TDMA) in the captured table. The final sizing follows the
+sized against the map in force and compared with every region of its kind
+(and link, for TDMA) in the captured table. The final sizing follows the
 end of back-off, or the start of a suitable beacon or TDMA region. It repeats
 the comparison and then the frame waits, with the receiver off, for the
 16-cycle switch gap. It starts only if its window still fits the regions in
 the cycle of the start.
 
+A region has room for a frame when the checked air time plus the start need
+fits between the earliest cycle at which a final sizing can begin there and
+the region end, where the start need is 45 cycles (37 for a sound frame) and
+the earliest cycle is the region's first for a beacon or TDMA frame and
+28,673 cycles after it for a CSMA frame. The 45 cycles are the 27 cycles from
+the start of sizing to its result, the cycle that enters the switch gap, the
+16-cycle gap and the cycle by which the window must end before the region
+does. A sound frame's sizing ends with the 19-cycle walk over the access
+table instead. A CSMA frame's 28,673 cycles are the two priority slots and the
+first cycle of back-off, in which a count of 0 kept from an earlier round
+starts the final sizing. A freshly drawn count of 0 takes one cycle more, so a
+frame with no cycle to spare starts in a later round. A region that starts
+with the beacon period can be used only from cycle 29 (21 for a sound frame),
+when the probe at the period start is done, or from cycle 226 (162) after the
+walk of a region-map frame.
+
 A region-map frame is judged by a walk over the tone-map table instead. The
 first sizing of such a frame in a beacon period, which is normally its probe,
 sizes it once for each tone-map entry with that entry's map. An entry holds
-the frame when the symbol count is at most 4,095 and the checked air time is
-no longer than the longest overlap of the entry with a usable access region.
+the frame when the symbol count is at most 4,095 and some overlap of the
+entry with a usable access region has room for it by the rule above, with the
+earliest cycle no earlier than the start of the tone-map region.
 The frame is rejected when no entry holds it. The entry in force comes last,
 so the results that a start uses are those of its map. Later sizings in the
 same period use the map in force only and never reject the frame, and a
@@ -225,8 +242,6 @@ symbol count above 4,095 on that map keeps it waiting for another tone-map
 region. A TDMA or beacon region-map frame is sized only while the
 tone-map region in force belongs to an entry that held it in the walk, because
 every try that does not fit costs ``BIFS`` of idle medium before the next one.
-Note that a region-map frame waiting for a region that starts at the period
-start is delayed there by its walk.
 
 The frame counts as in flight (``tx_in_flight``) from the first cycle of each
 sizing, through the whole walk of a region-map frame. A commit therefore never
@@ -238,12 +253,12 @@ A descriptor is rejected without sizing when its type is 1 (SACK), its PB
 count is 0 or above 32, its PB size does not suit its ROBO mode (data and
 beacon frames), or it is a sound frame or a beacon that asks for a response.
 Only data frames are answered with a SACK, so such a frame would otherwise
-wait ``RESP_WAIT`` and be reported as collided. A frame is
-rejected when its symbol count exceeds 4,095, when its map has no loaded
-carrier (except a sound frame), or when it does not fit the longest usable
-region. The discard token of a rejected or aborted frame carries the
-descriptor's PB count, so the bit path consumes its bodies (a type 1
-descriptor is consumed as a data frame, and a sound frame has none).
+wait ``RESP_WAIT`` and be reported as collided. A frame is rejected when its
+symbol count exceeds 4,095, when its map has no loaded carrier (except a sound
+frame), or when no usable region has room for it. The discard token of a
+rejected or aborted frame carries the descriptor's PB count, so the bit path
+consumes its bodies (a type 1 descriptor is consumed as a data frame, and a
+sound frame has none).
 
 Sound frames
 ~~~~~~~~~~~~
@@ -610,6 +625,11 @@ Test                What it runs
 ``cae_map_fit``     region-map TDMA frames that no tone-map region of their link's
                     regions holds, rejected at the head, and random tables with
                     region-map frames, each started or rejected
+``cae_start_need``  for a CSMA, TDMA, beacon and region-map TDMA frame, and a TDMA
+                    frame in a region that starts with the period, one whose air
+                    time fits the region but not with its start need (rejected),
+                    one that meets the need with at most 3 cycles to spare
+                    (sent), then a CSMA frame
 ``cae_preamble``    a descriptor and an owed SACK while ``preamble_ready`` is low
 ``cae_sound``       sound frames against the model, and rejected ones
 ``cae_refused``     a refused frame sensed only up to its FC, during back-off
@@ -630,15 +650,16 @@ Running ``make coverage-NAME`` for every ``cae_*`` test and
 ``scripts/coverage.py`` over their data gives 94.7% of the lines and 92.0% of
 the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
 from its idle and default arms). The coverage figure predates the split into
-``nks_cae_timing`` and ``nks_cae_head`` and the region walk of region-map
-frames. ``make synth TOP=nks_cae`` gives 15,636 cells, 2,736 of them
-registers, and meets 400 MHz at the slow corner by the synthesis estimate with
-10 ps to spare, with the region walk and before the owed SACK of a held TX
-status, a response wait and a final sizing. The layout figures are in the
-physical design chapter (``make pnr TOP=nks_cae``). The layout predates the
-owed SACK of a lost round, the abort in back-off, the line timer's period
-window, the split and the region walk, and its routed netlist is equivalent to
-the RTL it was laid out from (``make equiv-routed TOP=nks_cae``).
+``nks_cae_timing`` and ``nks_cae_head``, the region walk of region-map frames
+and the start need. ``make synth TOP=nks_cae`` gives 15,636 cells, 2,736 of
+them registers, and meets 400 MHz at the slow corner by the synthesis estimate
+with 10 ps to spare, with the region walk and before the owed SACK of a held TX
+status, a response wait and a final sizing, and before the start need. The
+layout figures are in the physical design chapter (``make pnr TOP=nks_cae``).
+The layout predates the owed SACK of a lost round, the abort in back-off, the
+line timer's period window, the split, the region walk and the start need,
+and its routed netlist is equivalent to the RTL it was laid out from
+(``make equiv-routed TOP=nks_cae``).
 
 Proofs
 ~~~~~~
