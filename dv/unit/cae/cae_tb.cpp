@@ -2017,7 +2017,8 @@ void test_sack_response_wait(Harness& h) {
 
 // Frames at the edge of the start need in one region of each kind. With
 // +case=N (0 CSMA, 1 TDMA, 2 beacon, 3 region-map TDMA, 4 TDMA in a region
-// that starts with the period) a frame short of the need by a few cycles, though its checked air time fits the region, is
+// that starts with the period, 5 TDMA sound) a frame short of the need by a
+// few cycles, though its checked air time fits the region, is
 // followed by one that meets it exactly or within 3 cycles, and a CSMA frame.
 // The back-off window is 0, so the CSMA frame can start at its lead.
 void test_start_need(Harness& h) {
@@ -2025,7 +2026,7 @@ void test_start_need(Harness& h) {
   // A response moves the air time by RIFS modulo 4, so that one of the frames
   // can meet the need exactly
   h.rifs = which == 0 || which == 4 ? 36002 : 36003;
-  h.robo_gi = 757;  // lets a frame without a response fall 1 or 2 cycles short
+  h.robo_gi = which == 5 ? 756 : 757;  // lets a frame without a response fall 1 or 2 cycles short
   h.access[0] = {true, kKindTdma, 6, 8};
   h.access[1] = {true, kKindStayOut, 0, 44};
   h.access[2] = {true, kKindBeacon, 0, 46};
@@ -2055,6 +2056,7 @@ void test_start_need(Harness& h) {
   } else if (which == 2) {
     base.type = kBeacon;
   } else {
+    if (which == 5) base.type = kSound;
     base.tdma = true;
     base.link = 5;
   }
@@ -2069,8 +2071,8 @@ void test_start_need(Harness& h) {
     Desc best;
     int best_gi = 0;
     int64_t best_margin = INT64_MIN;
-    for (int resp = 0; resp < (desc.type == kBeacon ? 1 : 2); ++resp)
-      for (int count = 1; count <= 4; ++count)
+    for (int resp = 0; resp < (desc.type == kData ? 2 : 1); ++resp)
+      for (int count = 1; count <= 6; ++count)
         for (int gi = 0; gi < 8192; ++gi) {
           h.maps[map].gi = gi;
           desc.resp = resp;

@@ -65,6 +65,6 @@ $(eval $(call CAE_TEST,cae_sack_sizing,"+mode=22 +seed=1 +case=2"))
 $(eval $(call CAE_TEST,cae_map_fit,"+mode=26 +seed=1 +x=6" "+mode=26 +seed=1 +x=9" "+mode=26 +seed=2" "+mode=26 +seed=3" "+mode=26 +seed=4"))
 # A frame whose checked air time fits its region but not with its start need
 # is rejected, and one that meets it with at most 3 cycles to spare is sent:
-# CSMA, TDMA, beacon, region-map TDMA, and TDMA in a region that starts with
-# the period
-$(eval $(call CAE_TEST,cae_start_need,"+mode=28 +seed=1 +case=0" "+mode=28 +seed=1 +case=1" "+mode=28 +seed=1 +case=2" "+mode=28 +seed=1 +case=3" "+mode=28 +seed=1 +case=4"))
+# CSMA, TDMA, beacon, region-map TDMA, TDMA in a region that starts with the
+# period, and a TDMA sound frame
+$(eval $(call CAE_TEST,cae_start_need,"+mode=28 +seed=1 +case=0" "+mode=28 +seed=1 +case=1" "+mode=28 +seed=1 +case=2" "+mode=28 +seed=1 +case=3" "+mode=28 +seed=1 +case=4" "+mode=28 +seed=1 +case=5"))
