@@ -625,11 +625,11 @@ Test                What it runs
 ``cae_map_fit``     region-map TDMA frames that no tone-map region of their link's
                     regions holds, rejected at the head, and random tables with
                     region-map frames, each started or rejected
-``cae_start_need``  for a CSMA, TDMA, beacon and region-map TDMA frame, and a TDMA
-                    frame in a region that starts with the period, one whose air
-                    time fits the region but not with its start need (rejected),
-                    one that meets the need with at most 3 cycles to spare
-                    (sent), then a CSMA frame
+``cae_start_need``  for a CSMA, TDMA, beacon, region-map TDMA and TDMA sound frame,
+                    and a TDMA frame in a region that starts with the period, one
+                    whose air time fits the region but not with its start need
+                    (rejected), one that meets the need with at most 3 cycles to
+                    spare (sent), then a CSMA frame
 ``cae_preamble``    a descriptor and an owed SACK while ``preamble_ready`` is low
 ``cae_sound``       sound frames against the model, and rejected ones
 ``cae_refused``     a refused frame sensed only up to its FC, during back-off
