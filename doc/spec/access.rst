@@ -675,17 +675,18 @@ receiver's strobes, and reset is asserted in the first cycle only. The sizing
 divider is replaced by free results, of any latency, whose PPDU is no longer
 than the checked air time, so the proofs hold for any frame length. Those
 results are left undriven in the RTL and made free in every cycle by the proof
-script. The common synchronizer cell is replaced by the same two flops without
+script. No start need holds for a free sizing time, so the proof build judges
+a frame by its checked air time alone, which allows every judgement of the
+full rule. The common synchronizer cell is replaced by the same two flops without
 its concurrent assertion, which the proof tool cannot read.
 
 The ``prove`` task is a k-induction of depth 16 with the basecase checked to
 the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
 frame start, a SACK start, a PRS and a lost priority round. An undecided
-task fails the target. With the owed SACK of a held TX status, a response
-wait and a final sizing, both tasks pass (the prove task in 3 minutes and 49 s,
-and the cover task reaches its last point at step 34 after 5 minutes and 57 s,
-both beside two simulations on the shared machine).
+task fails the target. With the start need, both tasks pass (the prove task in
+46 s, and the cover task reaches its last point, a CSMA frame start, at step 40
+after 6 minutes and 28 s, beside one simulation on the shared machine).
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:
