@@ -2114,8 +2114,8 @@ void test_start_need(Harness& h) {
   h.bench.check(tight_air <= room, "test setup: the tight frame does not fit its region without the need");
 
   h.to_send = {tight, fit, next};
-  const std::vector<int> results = {h.expected_reject(tight) ? kRejected : kSent,
-                                    h.expected_reject(fit) ? kRejected : kSent, kSent};
+  std::vector<int> results;
+  for (const Desc& desc : h.to_send) results.push_back(h.expected_reject(desc) ? kRejected : kSent);
   h.bench.check(results == std::vector<int>{kRejected, kSent, kSent}, "test setup: reference outcomes");
   const bool done = h.run_until([&] { return h.statuses.size() == 3; }, 8 * 2 * kLine);
   h.bench.check(done, "frames left waiting: " + std::to_string(h.statuses.size()) + " of 3 statuses");
