@@ -223,7 +223,9 @@ module nks_cae #(
       .AIR_W          (AIR_W),
       .ACC_DATA_W     (ACC_DATA_W),
       .QUEUE_DEPTH    (QUEUE_DEPTH),
-      .START_ALLOWANCE(START_ALLOWANCE)
+      .START_ALLOWANCE(START_ALLOWANCE),
+      .SLOT_CYCLES    (SLOT_CYCLES),
+      .GAP_CYCLES     (GAP_CYCLES)
   ) u_head (
       .clk            (clk),
       .rst_n          (rst_n),

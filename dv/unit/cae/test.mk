@@ -69,3 +69,8 @@ $(eval $(call CAE_TEST,cae_fft_guard,"+mode=27 +seed=1"))
 $(eval $(call CAE_TEST,cae_line_reset,"+mode=24 +seed=1 +case=0" "+mode=24 +seed=1 +case=1" "+mode=24 +seed=1 +case=2" "+mode=24 +seed=1 +case=3"))
 # LFSR_SEED written with the seed in force, with no write, and with 0
 $(eval $(call CAE_TEST,cae_lfsr_load,"+mode=25 +seed=1"))
+# A frame whose checked air time fits its region but not with its start need
+# is rejected, and one that meets it with at most 3 cycles to spare is sent:
+# CSMA, TDMA, beacon, region-map TDMA, TDMA in a region that starts with the
+# period, and a TDMA sound frame
+$(eval $(call CAE_TEST,cae_start_need,"+mode=28 +seed=1 +case=0" "+mode=28 +seed=1 +case=1" "+mode=28 +seed=1 +case=2" "+mode=28 +seed=1 +case=3" "+mode=28 +seed=1 +case=4" "+mode=28 +seed=1 +case=5"))
