@@ -26,7 +26,6 @@ Receive synchronizer
 - Preambles under a tone and a clock offset: ``make sync-sco-study`` found no frame, or ``F`` more than 16 samples off, in 97 of 7,740 preambles of the synchronizer model, 94 of them at a clock offset. Under an on-grid tone as strong as the SYNCP at 150 ppm either way 31 of 288 were lost, and in ten such losses from a rerun with other seeds the detection was followed by a 3 dB gain step and no frame. The cause was not found, and no unit or top-level test but ``rx_sync_tone_sco`` combines a tone with a clock offset.
 - Correlation reference: ``make test-rx_sync_xcorr`` and ``make test-rx_sync_reference`` write and swap the reference only in the idle time before the first PPDU. At the top level the ``top_review_mask_*`` tests commit masks while idle and swap the model's reference when the host reads the commit done, some samples after the unit. Only ``top_errors_mask_swap`` swaps B's model at the unit's own sample, with commits in a preamble, an FC and a payload, and only on one mask.
 - ``rx_sync_lost_fc``: with a burst after the frozen gain in every averaged period the first frame is lost for impulses, but the search that restarts within that frame's FC symbol establishes a frame there (detected at sample 13,041, ``M`` = 1), in the model and in the unit alike, so the next PPDU is not the only frame received. It was seen at this one seed and was not studied further.
-- Layout of ``nks_rx_sync``: the figures of ``nks_rx_sync`` in the physical design chapter come from the layout on the RTL of commit ``b90a7a4``, before the peak search that opens ``PEAK_LEAD`` samples before detection and runs on past its peak. ``make synth TOP=nks_rx_sync`` meets 2,500 ps with it (5 ps to spare, 57,100 cells, receive chapter), but the unit was not laid out again.
 - PRS probe and mask swap: ``rx_sync_prs_mask`` swaps the mask only before the priority slots and ``top_access_prs_mask`` commits it only at setup, so the rule that the probe takes the kept set active after the write of ``y[nd+512]`` is not tested with a swap near that sample, where the unit relies on the correlator's latency of 10 cycles (asserted).
 - PRS probe on a tone: a tone off the SYNCP grid passes the probe alone in about 71% of probe blocks under the reset mask and 58% at 36 usable carriers (``make sync-prs-figures``), because its leakage into the SYNCP bins has a linear phase that the second difference removes. Only detection, which a tone cannot make strong, keeps a tone from the probe, and a tone plus an impulse that make a detection in a listening slot were not tried.
 - Impulse threshold: a burst is marked only at 13.8 dB above the AGC target over 16 samples (receive chapter), so weaker bursts, such as most of those of ``top_channel_impulses``, reach the decoder unerased, because a lower threshold erased clean symbols on the 50 MHz band.
@@ -143,7 +142,7 @@ Physical design
 - Gate-level runs (``make gls``) have no annotated delays, and cover the reset test and ``top_tx`` on the netlist of ``nks_top`` and the receive chain on the netlists of the demapper, decoder and back end, not the routed netlists, the synchronizer, the estimator or a loopback, because the loopback bench reads nets inside ``nks_top`` that the flat netlist does not keep.
 - ``nks_common_sample`` is proved equivalent in two parts split at its reset synchronizer (``make equiv-routed``), because the whole check stops on a control hazard, so a glitch on the synchronizer's output is checked only as far as the checker's guard against pulses on clears reaches within each part.
 - Port paths are checked against one virtual clock latency at both corners.
-- Layout of the whole block and of ``nks_host``: ``make pnr TOP=nks_top`` and ``make pnr TOP=nks_host`` ran on the RTL of commit ``b90a7a4``, before the tone-map store's eight banks, the synchronizer's peak search past its peak and the host's pending refused commit, which are not laid out in either.
+- Layout of ``nks_host``: ``make pnr TOP=nks_host`` ran on the RTL of commit ``b90a7a4``, before the host's pending refused commit, which is not laid out in the unit's own layout (the whole block's layout on commit ``0639dc5`` holds it).
 - Equivalence of the whole block: ``make equiv-routed TOP=nks_top`` proves the reset synchronizer's part but gives no verdict on the rest in its 2,400 s budget (no relation found between the registers), because the synthesis stages that guide the check lack the synchronizer as a box, so the routed netlist of ``nks_top`` is not proved and only the units' own routed netlists are.
 - The register-file macros route clean only with the M5 blockage that ``syn/regfile_pin_access.tcl`` adds over their pin edges.
 - Synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two can pass the array end. The wrapper asserts every address in range, but an equivalence check treats that read as a don't-care.

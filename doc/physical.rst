@@ -211,14 +211,14 @@ cells and macros.
      - DRC
      - Make target
    * - ``nks_cae``
-     - 13,884 / 19,495
-     - 2,536 um², 75.9 um square
-     - 46.7
-     - 20.7
-     - 467.6
-     - 10.1
+     - 16,127 / 21,790
+     - 2,841 um², 81.2 um square
+     - 44.7
+     - 20.9
+     - 449.1
+     - 9.6
      - 0
-     - ``make pnr TOP=nks_cae`` at ``bbe9d94``
+     - ``make pnr TOP=nks_cae`` at ``0639dc5``
    * - ``nks_common_sample``
      - 12,550 / 19,661 (13 macros)
      - 15,619 um² (12,970 in macros), 196.6 um square
@@ -229,14 +229,14 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_common_sample`` at ``aabe08a``
    * - ``nks_mapper``
-     - 4,054 / 4,911
-     - 650 um², 41.9 um square
-     - 668.6
-     - 15.8
-     - 819.5
-     - 9.5
+     - 4,091 / 4,951
+     - 642 um², 41.9 um square
+     - 682.7
+     - 15.7
+     - 821.9
+     - 10.2
      - 0
-     - ``make pnr TOP=nks_mapper``
+     - ``make pnr TOP=nks_mapper`` at ``0639dc5``
    * - ``nks_shaper``
      - 10,175 / 13,232 (12 macros)
      - 17,580 um² (15,795 in macros), 210.8 um square
@@ -247,23 +247,23 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_shaper``
    * - ``nks_rx_back``
-     - 9,912 / 13,594 (5 macros)
-     - 3,254 um² (1,404 in macros), 89.2 um square
-     - 916.9
-     - 16.4
-     - 1,261.8
-     - 10.0
+     - 9,881 / 12,967 (5 macros)
+     - 3,157 um² (1,404 in macros), 89.1 um square
+     - 925.7
+     - 23.8
+     - 1,262.2
+     - 10.7
      - 0
-     - ``make pnr TOP=nks_rx_back``
+     - ``make pnr TOP=nks_rx_back`` at ``0639dc5``
    * - ``nks_rx_sync``
-     - 57,069 / 74,531 (10 macros)
-     - 26,300 um² (15,374 in macros), 252.2 um square
-     - 248.7
-     - 24.0
-     - 653.2
-     - 9.5
+     - 56,949 / 74,285 (10 macros)
+     - 26,027 um² (15,374 in macros), 252.2 um square
+     - 173.7
+     - 1.7
+     - 661.0
+     - 8.8
      - 0
-     - ``make pnr TOP=nks_rx_sync`` at ``b90a7a4``
+     - ``make pnr TOP=nks_rx_sync`` at ``0639dc5``
    * - ``nks_demapper``
      - 27,686 / 30,314
      - 4,163 um², 103.0 um square
@@ -328,14 +328,14 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_turbo_dec``
    * - ``nks_top``
-     - 487,547 / 617,203 (224 macros)
-     - 183,104 um² (100,272 in macros), 658.0 um square
-     - 183.7
-     - 49.0
-     - 731.5
-     - 7.4
+     - 489,557 / 609,843 (224 macros)
+     - 181,277 um² (100,272 in macros), 658.7 um square
+     - 234.5
+     - 15.5
+     - 753.7
+     - 3.6
      - 0
-     - ``make pnr TOP=nks_top`` at ``b90a7a4``
+     - ``make pnr TOP=nks_top`` at ``0639dc5``
 
 Every net of these blocks is routed, and every port has a minimum and a
 maximum delay (``6_corners.rpt``). ``nks_chest``, ``nks_fft``,
@@ -419,13 +419,9 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-``nks_cae`` was laid out again on the RTL of commit ``bbe9d94``, after the
-split of the engine into ``nks_cae_head`` and ``nks_cae_timing``, and its
-routed netlist ended equivalent to that RTL.
-``nks_rx_sync`` was laid out again on the RTL of commit ``b90a7a4``, with
-its control split into ``nks_rx_sync_detect`` and ``nks_rx_sync_frame`` and
-the peak taken over the whole period, and its routed netlist ended equivalent
-to it.
+``nks_cae``, ``nks_mapper``, ``nks_rx_back`` and ``nks_rx_sync`` were laid
+out again on the RTL of commit ``0639dc5``, and each routed netlist ended
+equivalent to that RTL.
 ``nks_chest`` was laid out again on its current RTL, with the preamble
 preparation, and its routed netlist ended equivalent to it. ``nks_tonemap`` was laid out again with the
 power sums, which double its store to 64 register files, and its routed
@@ -438,7 +434,7 @@ its registered tone-map reads and commit paths, and its routed netlist ended
 equivalent to it.
 
 The synthesis estimate of the whole block at the slow corner, on the RTL of
-commit ``b90a7a4``, is below.
+commit ``0639dc5``, is below.
 
 .. list-table::
    :header-rows: 1
@@ -447,13 +443,12 @@ commit ``b90a7a4``, is below.
    * - Build
      - Setup, slow (ps)
      - Make target
-   * - ``nks_top``, 487,547 cells, 100,894 registers, 169,147 um²
-     - 106
+   * - ``nks_top``, 489,557 cells, 101,200 registers, 169,523 um²
+     - 64
      - ``make synth TOP=nks_top``
 
-The latest path of ``nks_top`` in that estimate runs in the synchronizer's
-averager (``nks_rx_sync_average``), from ``numerator[0]`` to
-``numerator[39]``.
+The latest path of ``nks_top`` in that estimate runs in the channel
+estimator, from ``group_sum[0]`` to ``group_sum[40]``.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
@@ -464,7 +459,7 @@ constraints' period and uncertainty. It lists the worst paths whose endpoint
 lies in another unit, one a pair of register buses. The reset synchronizer is
 left out, because it drives every clear of the block.
 
-This timing is not the estimate behind the 106 ps above. It takes wire loads
+This timing is not the estimate behind the 64 ps above. It takes wire loads
 from the fan-out and the block's area, with no buffer on a wide or long net,
 which the estimate does count. On the netlist of commit ``b90a7a4`` it reads
 783 endpoints below zero on paths that start in a unit, inside units as well
@@ -672,7 +667,7 @@ Whole block
 ``make synth TOP=nks_top``, with the settings and constraints of the units.
 The only setting of its own is the hold repair margin of 20 ps, which it
 shares with ``nks_turbo_dec`` because it holds the decoder. The layout in the
-results table ran on the RTL of commit ``b90a7a4`` and passed at the first
+results table ran on the RTL of commit ``0639dc5`` and passed at the first
 attempt.
 
 .. list-table::
@@ -682,20 +677,17 @@ attempt.
    * - Item
      - Value
    * - Core
-     - 427,461 um², in which the cells and macros of synthesis fill 40 %,
-       on a die 658.0 um square
+     - 428,485 um², in which the cells and macros of synthesis fill 40 %,
+       on a die 658.7 um square
    * - Macros
      - 70 RAMs and 154 register files, 100,272 um², placed by the flow's
        macro placer
    * - Port pins
      - 293 bits, placed by the flow on M4 and M5
    * - Hold buffers after layout
-     - 80,488
-   * - Reset tree
-     - 821 buffers and inverters, up to 35 deep, from ``u_reset_sync`` to
-       17,169 clears, 1,554 presets and 78 logic inputs
+     - 73,180
    * - Clock tree buffers
-     - 5,539
+     - 4,908
 
 The worst slack of each path group at the end of the flow
 (``6_corners.rpt``) is below, in picoseconds. The ports group holds every
@@ -712,59 +704,36 @@ as recovery (setup) and removal (hold).
      - Setup, fast
      - Hold, fast
    * - ``core_clk``
-     - 183.7
-     - 49.0
-     - 731.5
-     - 7.4
+     - 234.5
+     - 15.5
+     - 753.7
+     - 3.6
    * - ``core_clk_ports``
-     - 230.0
-     - 667.7
-     - 974.6
-     - 137.2
+     - 316.8
+     - 555.7
+     - 1,071.4
+     - 53.6
    * - ``asynchronous``
-     - 652.2
-     - 151.2
-     - 1,089.3
-     - 49.9
+     - 795.9
+     - 215.2
+     - 1,138.4
+     - 184.0
 
-Every path between units is in these groups, so the two paths that ``make
-synth-paths`` lists below zero, from the host's tone-map read request into
-the store, meet the period after layout, as does every other path. The
-router left no violation and every net has wires. Hold at the fast corner is
-met by 7.4 ps, 12.6 ps less than the last hold repair aimed at, which is what
+Every path between units is in these groups, so every path that ``make
+synth-paths`` lists below zero meets the period after layout. The router left
+no violation and every net has wires. Hold at the fast corner is met by
+3.6 ps, 16.4 ps less than the last hold repair aimed at, which is what
 detailed routing and extraction took from the closest path.
 
 The flow buffers the reset net in its repair for slew and load after global
 placement. Once ``syn/after_clock_tree.tcl`` has taken the exceptions back,
 its hold repair and the repairs after global routing work on the release as
-removal and recovery. At the slow corner the latest release reaches its clear
-pin 1,716 ps after the clock reaches the synchronizer's last flop, and the
-recovery check there holds with 652.2 ps to spare.
+removal and recovery, and the recovery check holds with 795.9 ps to spare at
+the slow corner.
 
-The run took 59 min 46 s on the loaded machine with ``NUM_CORES=4``, of
-which about 5 min was synthesis. The longest steps are below, with the peak
-memory of the router at 7.4 GB in detailed routing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Step
-     - Time
-   * - Floorplan, macro placement, taps and power grid
-     - 4 min 27 s
-   * - Global placement (with pin placement)
-     - 8 min 41 s
-   * - Repair after placement, detailed placement
-     - 4 min 39 s
-   * - Clock tree, with the repairs after it
-     - 10 min 14 s
-   * - Global routing, with its repairs
-     - 13 min 4 s
-   * - Detailed routing
-     - 10 min 54 s
-   * - Fill, GDS merge and reports
-     - 2 min 56 s
+The run took 11 min 36 s with ``NUM_CORES=4``, of which about 2 min was
+synthesis, beside simulations on the shared machine. The peak memory of the
+router was 7.1 GB, in detailed routing.
 
 ``make equiv-routed TOP=nks_top`` splits the routed netlist at
 ``u_reset_sync``, as for ``nks_common_sample``, with a wall budget of 2,400 s
@@ -776,7 +745,3 @@ that guide the check of a unit lack the synchronizer as a box, so the check
 of the whole block runs without them. The same check of the synthesized
 netlist of commit ``aabe08a`` gave no verdict in 1,800 s either. The routed
 netlists of the units are proved on their own layouts (equivalence above).
-
-Before the layout on commit ``b90a7a4`` we ran the flow on the RTL of commit
-``aabe08a`` up to global placement, to size the floorplan and check macro
-placement and run time. Its figures are not reported as a layout.
