@@ -140,7 +140,7 @@ std::string PbOrder::incomplete() const {
 // RX SINK
 
 void RxSink::drive(Pins &pins, Random &random) {
-  fc_ready_ = chance(random, ready);
+  fc_ready_ = chance(random, ready) && !fc_held;
   pb_ready_ = chance(random, ready);
   pins.m_axis_rxfc_tready(fc_ready_);
   pins.m_axis_rxpb_tready(pb_ready_);
@@ -177,7 +177,7 @@ void RxSink::observe(const Pins &pins, long cycle, std::vector<std::string> &err
     fc_partial_.words.push_back(fc_data);
     if (fc_last) {
       fc_partial_.cycle = cycle;
-      order.fc_record(fc_partial_.words, cycle);
+      if (check_order) order.fc_record(fc_partial_.words, cycle);
       records.push_back(fc_partial_);
       fc_partial_ = RxRecord{};
     } else if (fc_partial_.words.size() >= 5) {
@@ -195,7 +195,7 @@ void RxSink::observe(const Pins &pins, long cycle, std::vector<std::string> &err
       if (!pb_last) errors.push_back("m_axis_rxpb status beat without tlast");
       pb_partial_.status = pb_data;
       pb_partial_.cycle = cycle;
-      order.status(pb_data, cycle, errors);
+      if (check_order) order.status(pb_data, cycle, errors);
       packets.push_back(pb_partial_);
       pb_partial_ = RxPacket{};
     } else {
@@ -386,7 +386,11 @@ void Bench::cycle() {
     pins[s].mains_zc(mains);
     if (!tick_[s]) continue;
     const double sent = afe_[other]->dac(pins[other].dac_sample(), pins[other].afe_tx_en());
-    const double heard = channel_[other]->step(sent);
+    double heard = channel_[other]->step(sent);
+    if (!remote[s].empty()) {
+      heard += afe_[s]->dac(remote[s].front(), true);
+      remote[s].pop_front();
+    }
     const int code = afe_[s]->adc(heard, int(pins[s].afe_gain()), pins[s].afe_rx_en());
     if (afe_[s]->clipped()) clipped[s].push_back(cycle_);
     pins[s].adc_data(uint64_t(code) & 0xfff);

@@ -236,6 +236,8 @@ class RxSink {
   PbOrder order;
 
   double ready = 1.0;  // chance of tready in a cycle
+  bool fc_held = false;     // m_axis_rxfc_tready low, whatever `ready` draws
+  bool check_order = true;  // PB statuses against the FC records taken so far
   std::deque<RxRecord> records;
   std::deque<RxPacket> packets;
 
@@ -376,6 +378,9 @@ class Bench {
   std::deque<DacBurst> bursts[kStations];
   std::vector<long> clipped[kStations];  // cycles of ADC conversions at the rails
   std::vector<std::string> protocol_errors;
+  // DAC codes of a third station, heard by station s from its next tick on
+  // over an ideal channel and added to what the other station sends
+  std::deque<int32_t> remote[kStations];
 
  private:
   void check_reset_outputs(int station);

@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "backoff_ref.h"
 #include "boundary.h"
 #include "loopback.h"
 
@@ -1258,6 +1259,328 @@ void mask_detect(Bench &bench, const BenchConfig &config, LaggingReference &mode
   check_drained(bench);
 }
 
+// LATE BODY OF A TDMA FRAME
+
+constexpr int kTdmaLink = 5;
+
+// Two 136-octet PBs on 16-QAM at rate 1/2 over the 1,155 carriers of the
+// 30 MHz band fill one payload symbol. Only the first body comes with the
+// descriptor, so the mapper waits at the carrier that starts PB 1 and the
+// deadline of that symbol puts it in underrun. The second body is offered
+// `late` cycles after afe_tx_en rises, or `before_end` samples ahead of the
+// PPDU's last sample.
+void tdma_underrun(Bench &bench, const BenchConfig &config, long late, long before_end) {
+  Link link;
+  for (int s = 0; s < kStations; ++s) {
+    link.setup[s] = station_setup(s, config, uniform_map(ToneCode::qam16, CodeRate::half, 1000), CarrierMask{});
+  }
+  link.setup[kStationA].access_region = (1u << 31) | (uint32_t(kTdmaLink) << 16) | (2u << 12);
+  start_link(bench, link);
+
+  const int tag = 0x61;
+  HostFrame frame = data_frame(bench.random, tag, 2, PbSize::small, 0, false, kStationNumber[kStationB]);
+  frame.descriptor[0] |= 1u << 27;
+  frame.descriptor[1] |= uint32_t(kTdmaLink) << 8;
+
+  // Where the model puts the PN fill
+  const StationSetup &sender = link.setup[kStationA];
+  TxFrame model_frame = frame_from_descriptor(frame.descriptor, frame.bodies, kStationNumber[kStationA], sender.map,
+                                              sender.mask, sender.robo_gi);
+  model_frame.preamble_mask = sender.mask;
+  const Loading loading = payload_loading(sender.map, sender.mask);
+  const long first_missing = pb_coded_bits(PbSize::small, CodeRate::half, Robo::off);
+  model_frame.underrun.symbol = 1 + int(first_missing / loading.total);
+  long bits = first_missing % loading.total;
+  int carrier = 0;
+  while (bits >= loading.bits[size_t(carrier)]) bits -= loading.bits[size_t(carrier++)];
+  model_frame.underrun.carrier = carrier;
+  const TxResult model = transmit(model_frame);
+  const long air = long(model.dac.size()) * kCyclesPerSample;
+  if (before_end > 0) late = air - before_end * kCyclesPerSample;
+  std::fprintf(stderr, "  %zu samples, %d payload symbols, PN from payload symbol %d carrier %d, late body at cycle %ld of %ld\n",
+               model.dac.size(), model.fc.symbols, model_frame.underrun.symbol - 1, carrier, late, air);
+  if (model.fc.symbols != 1 || late < 20000 || (before_end > 0) != (late < air)) {
+    bench.fail("the run does not give one payload symbol with the late body on the side of the frame's end it names");
+  }
+
+  HostFrame offered = frame;
+  offered.bodies.resize(1);
+  HostFrame held = frame;
+  held.bodies.erase(held.bodies.begin());
+  bench.tx[kStationA].push(offered);
+  if (!bench.run_until([&] { return heartbeat(bench) || bench.pins[kStationA].afe_tx_en() == 1; }, kFrameWait)) {
+    dump_state(bench, kStationA);
+    bench.fail("TDMA frame: no PPDU on dac_data of station 0");
+  }
+  const long start = bench.now();
+  bench.run_until([&] { return heartbeat(bench) || bench.now() >= start + late; }, late + 1);
+  bench.tx[kStationA].push_bodies(held);
+  check_ppdu(bench, kStationA, model, "TDMA frame");
+
+  // PB 0 comes back, PB 1 was sent as PN
+  check_fc_record(bench, kStationB, model, "TDMA frame");
+  const std::vector<RxPacket> packets = take_packets(bench, kStationB, frame, kRecordWait, "TDMA frame");
+  bench.check(pb_result(packets[0]) == rx::PbResult::pass && packets[0].body == frame.bodies[0],
+              "TDMA frame PB 0: sent whole, status " + hex(packets[0].status));
+  bench.check(pb_result(packets[1]) == rx::PbResult::fail, "TDMA frame PB 1: sent as PN, status " + hex(packets[1].status));
+
+  // The late body is taken, then the record and the cause are read
+  if (!bench.run_until([&] { return heartbeat(bench) || bench.tx[kStationA].idle(); }, 4 * kFrameWait)) {
+    bench.fail("TDMA frame: the late body was not taken");
+  }
+  const RxRecord status = take_tx_status(bench, kStationA, tag, "TDMA frame");
+  check_tx_status(bench, status, tag, TxResultCode::underrun, false, false, 0, "TDMA frame");
+  const uint32_t causes = bench.read_ok(kStationA, kRegIrqStatus);
+  bench.check(causes & (1u << kUnderrunIrq), "IRQ_STATUS " + hex(causes) + " without the underrun cause");
+  check_drained(bench);
+}
+
+// GUARD INTERVAL 743
+
+// A frame of four 136-octet PBs at payload GI 743 and FC GI 756 over the
+// noiseless 30 MHz band. The falling ramp of such a window starts at sample
+// 4,096 of it, one past the window's 12-bit range.
+void guard_743(Bench &bench, const BenchConfig &config, ToneCode code, CodeRate rate) {
+  Link link;
+  for (int s = 0; s < kStations; ++s) {
+    link.setup[s] = station_setup(s, config, uniform_map(code, rate, 743), CarrierMask{});
+  }
+  start_link(bench, link);
+
+  const int tag = 0x71;
+  const HostFrame frame = data_frame(bench.random, tag, 4, PbSize::small, 0, false, kStationNumber[kStationB]);
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
+  std::fprintf(stderr, "  %zu samples, %d payload symbols of code %d at rate %d and GI %d, FC GI %d\n", model.dac.size(),
+               model.fc.symbols, int(code), int(rate), model.fc.gi, link.setup[kStationA].robo_gi);
+  bench.tx[kStationA].push(frame);
+  check_ppdu(bench, kStationA, model, "GI 743 frame");
+  check_fc_record(bench, kStationB, model, "GI 743 frame");
+  const std::vector<RxPacket> packets = take_packets(bench, kStationB, frame, kRecordWait, "GI 743 frame");
+  check_all_pass(bench, packets, frame, link.setup[kStationB].iteration_limit, "GI 743 frame");
+  for (size_t i = 0; i < packets.size(); ++i) {
+    bench.check(pb_iterations(packets[i]) == 1, "GI 743 frame PB " + std::to_string(i) + ": " +
+                                                    std::to_string(pb_iterations(packets[i])) +
+                                                    " decoder iterations on a noiseless channel, one expected");
+  }
+  const RxRecord status = take_tx_status(bench, kStationA, tag, "GI 743 frame");
+  check_tx_status(bench, status, tag, TxResultCode::sent, false, false, 0, "GI 743 frame");
+  check_drained(bench);
+}
+
+// RX FC STREAM HELD
+
+constexpr int kRemoteStation = 0x33;
+constexpr int kOtherStation = 0x44;
+constexpr long kRemoteGap = 5000;       // samples between the remote station's PPDUs
+constexpr long kDecodeWait = 100000;    // last remote sample to the last PB packet
+constexpr int kMissedIrq = 5;
+
+struct RemoteFrame {
+  int tag = 0;
+  bool data = false;
+  HostFrame host;
+  TxResult model;
+};
+
+// A third station sends one-PB QPSK data frames to B and SACKs to a station
+// that is not on the bench, in random order, while B's host leaves
+// m_axis_rxfc alone and takes m_axis_rxpb. Every FC must then have its record
+// or be counted in MISSED_COUNT, and no PB packet may come without its frame's
+// record.
+void held_fc_stream(Bench &bench, const BenchConfig &config, int count) {
+  Link link;
+  for (int s = 0; s < kStations; ++s) {
+    link.setup[s] = station_setup(s, config, qpsk_map(CodeRate::half, 756), CarrierMask{});
+  }
+  start_link(bench, link);
+  const StationSetup &remote = link.setup[kStationB];
+
+  std::vector<bool> data(size_t(count), false);
+  for (;;) {
+    for (size_t i = 0; i < data.size(); ++i) data[i] = bench.random.below(2) == 0;
+    if (std::count(data.begin(), data.end(), true) != 0 && std::count(data.begin(), data.end(), false) != 0) break;
+  }
+  std::vector<RemoteFrame> frames;
+  std::string order;
+  for (int i = 0; i < count; ++i) {
+    RemoteFrame frame;
+    frame.tag = 0x90 + i;
+    frame.data = data[size_t(i)];
+    if (frame.data) {
+      frame.host = data_frame(bench.random, frame.tag, 1, PbSize::small, 0, false, kStationNumber[kStationB]);
+      frame.model = model_ppdu(frame.host, kRemoteStation, remote);
+    } else {
+      TxFrame sack;
+      sack.fc.type = FrameType::sack;
+      sack.fc.frame_id = frame.tag;
+      sack.fc.source = kRemoteStation;
+      sack.fc.destination = kOtherStation;
+      sack.fc.host = uint32_t(bench.random.next() >> 32);
+      sack.map = remote.map;
+      sack.mask = remote.mask;
+      sack.robo_gi = remote.robo_gi;
+      sack.preamble_mask = remote.mask;
+      frame.model = transmit(sack);
+    }
+    order += std::string(i ? ", " : "") + (frame.data ? "data" : "SACK");
+    frames.push_back(frame);
+  }
+  std::fprintf(stderr, "  remote frames %s, %ld samples apart\n", order.c_str(), kRemoteGap);
+
+  RxSink &sink = bench.rx[kStationB];
+  sink.fc_held = true;
+  sink.check_order = false;
+  long samples = 0;
+  for (const RemoteFrame &frame : frames) {
+    for (int32_t code : frame.model.dac) bench.remote[kStationB].push_back(code);
+    bench.remote[kStationB].insert(bench.remote[kStationB].end(), size_t(kRemoteGap), 0);
+    samples += long(frame.model.dac.size()) + kRemoteGap;
+  }
+  if (!bench.run_until([&] { return heartbeat(bench) || bench.remote[kStationB].empty(); },
+                       samples * kCyclesPerSample + 16)) {
+    bench.fail("the remote frames were not all heard");
+  }
+  bench.run(kDecodeWait);
+  std::fprintf(stderr, "  %zu PB packets taken while m_axis_rxfc was held\n", sink.packets.size());
+  sink.fc_held = false;
+  bench.run(20000);
+
+  // Records in frame order, each frame with its record or counted
+  std::vector<int> admitted_tags;
+  size_t next = 0;
+  uint32_t counted = 0;
+  for (const RemoteFrame &frame : frames) {
+    const std::string what = std::string(frame.data ? "data frame " : "SACK ") + hex(uint32_t(frame.tag));
+    const std::vector<uint32_t> expected = fc_record(frame.model.fc, true);
+    const bool recorded = next < sink.records.size() && sink.records[next].words.size() == 5 &&
+                          std::equal(expected.begin() + 1, expected.end(), sink.records[next].words.begin() + 1);
+    if (recorded) {
+      const uint32_t word0 = sink.records[next++].words[0];
+      const bool missed = (word0 >> 6) & 1;
+      const uint32_t expected0 = missed ? (kRecordFc | (1u << 4) | (1u << 6)) : expected[0];
+      bench.check(word0 == expected0 && !(missed && !frame.data),
+                  what + ": record word 0 " + hex(word0) + ", expected " + hex(expected[0]) +
+                      (frame.data ? " or the missed form" : ""));
+      if (missed) ++counted;
+      if (frame.data && !missed) admitted_tags.push_back(frame.tag);
+      continue;
+    }
+    ++counted;
+    if (frame.data) {
+      const bool delivered = std::any_of(sink.packets.begin(), sink.packets.end(),
+                                         [&](const RxPacket &packet) { return int(packet.status & 0xff) == frame.tag; });
+      bench.check(!delivered, what + ": its PB packet came on m_axis_rxpb without its FC record");
+    }
+    std::fprintf(stderr, "  %s has no record\n", what.c_str());
+  }
+  bench.check(next == sink.records.size(), std::to_string(sink.records.size() - next) +
+                                               " records on m_axis_rxfc that match no remote frame in order, first " +
+                                               (next < sink.records.size() ? words_text(sink.records[next].words) : ""));
+
+  // One passing packet for each admitted data frame, in frame order
+  bench.check(sink.packets.size() == admitted_tags.size(),
+              std::to_string(sink.packets.size()) + " PB packets for " + std::to_string(admitted_tags.size()) +
+                  " admitted data frames");
+  for (size_t i = 0; i < std::min(sink.packets.size(), admitted_tags.size()); ++i) {
+    const RxPacket &packet = sink.packets[i];
+    const RemoteFrame &frame = frames[size_t(admitted_tags[i] - 0x90)];
+    bench.check((packet.status & 0x1fff) == (status_low(frame.tag, 0, rx::PbResult::pass) & 0x1fff) &&
+                    pb_result(packet) == rx::PbResult::pass && packet.body == frame.host.bodies[0],
+                "PB packet " + std::to_string(i) + ": status " + hex(packet.status) + ", frame " +
+                    hex(uint32_t(frame.tag)) + " expected to pass with its body");
+  }
+  sink.records.clear();
+  sink.packets.clear();
+
+  const uint32_t missed = bench.read_ok(kStationB, kRegMissedCount);
+  bench.check(missed == counted, "MISSED_COUNT reads " + std::to_string(missed) + ", " + std::to_string(counted) +
+                                     " frames went without a record or were recorded as missed");
+  const uint32_t causes = bench.read_ok(kStationB, kRegIrqStatus);
+  bench.check(bool(causes & (1u << kMissedIrq)) == (counted > 0),
+              "IRQ_STATUS " + hex(causes) + " with " + std::to_string(counted) + " frames missed");
+  check_drained(bench);
+}
+
+// PROBE BLOCK AT SIZING
+
+constexpr int kProbeRunFirst = 60;  // SYNCP carriers 8m kept in the PRS, m = 60 to 83
+constexpr int kProbeRunLength = 24;
+constexpr int kSlotCycles = 14336;
+constexpr int kPrsStart = 17;        // cycles into the slot
+constexpr uint32_t kCifs = 2000;
+
+// The least LFSR seed whose first draw in `window` is 0
+uint32_t zero_draw_seed(int window) {
+  for (uint32_t seed = 1; seed < 0x10000; ++seed) {
+    BackoffDraw draw;
+    draw.seed(seed);
+    if (draw.draw(window) == 0) return seed;
+  }
+  return 0;
+}
+
+// A priority-2 frame signals in slot 0 and listens in slot 1, where a PRS
+// of another station's mask arrives `offset` samples into the slot. The
+// probe fails under the reset mask, so the round is won, and with a count of
+// 0 the frame is sized as slot 1 ends while the probe block is in the FFT.
+void probe_sizing(Bench &bench, const BenchConfig &config, long offset) {
+  Link link;
+  for (int s = 0; s < kStations; ++s) {
+    link.setup[s] = station_setup(s, config, qpsk_map(CodeRate::half, 756), CarrierMask{});
+    link.setup[s].access_region = (1u << 31) | (1u << 12) | 1u;
+  }
+  start_link(bench, link);
+  const int priority = 2;
+  const uint32_t seed = zero_draw_seed(default_window(priority, 0));
+  for (int s = 0; s < kStations; ++s) bench.write_ok(s, kRegCifs, kCifs);
+  bench.write_ok(kStationA, kRegLfsrSeed, seed);
+
+  CarrierMask other;
+  for (int m = kFirstSyncpM; m <= kLastSyncpM; ++m) {
+    if (m < kProbeRunFirst || m >= kProbeRunFirst + kProbeRunLength) other.notched[size_t(8 * m)] = 1;
+  }
+  const std::vector<int32_t> prs = shape_prs(syncp_period(other));
+
+  const int tag = 0x81;
+  const HostFrame frame =
+      random_data_frame(bench.random, tag, 1, 0, priority, false, kStationNumber[kStationB]);
+  const TxResult model = model_ppdu(frame, kStationNumber[kStationA], link.setup[kStationA]);
+  std::fprintf(stderr, "  LFSR seed %s, PRS of %zu samples from %ld samples into slot 1, frame of %zu samples\n",
+               hex(seed).c_str(), prs.size(), offset, model.dac.size());
+  bench.tx[kStationA].push(frame);
+
+  // Slot 0 from A's own PRS
+  if (!bench.run_until([&] { return heartbeat(bench) || !bench.bursts[kStationA].empty(); }, kFrameWait)) {
+    dump_state(bench, kStationA);
+    bench.fail("no PRS from station 0 in slot 0");
+  }
+  const DacBurst signal = bench.bursts[kStationA].front();
+  bench.bursts[kStationA].pop_front();
+  bench.check(signal.samples == shape_prs(), "slot 0 burst of " + std::to_string(signal.samples.size()) +
+                                                " samples is not the model's PRS of " + std::to_string(kPrsLength));
+  const long slot1 = signal.start - kPrsStart + kSlotCycles;
+  std::fprintf(stderr, "  PRS on air at cycle %ld, slot 1 from cycle %ld\n", signal.start, slot1);
+  bench.run_until([&] { return heartbeat(bench) || bench.now() >= slot1 + offset * kCyclesPerSample; },
+                  kSlotCycles + offset * kCyclesPerSample);
+  bench.remote[kStationA].assign(prs.begin(), prs.end());
+
+  check_ppdu(bench, kStationA, model, "frame after the probe");
+  const RxRecord status = take_tx_status(bench, kStationA, tag, "frame after the probe");
+  check_tx_status(bench, status, tag, TxResultCode::sent, false, false, 0, "frame after the probe");
+
+  // The far station decodes the frame
+  RxRecord fc = next_record(bench, kStationB, kRecordWait, "frame after the probe FC record");
+  while (fc.words.size() == 1 && fc.words[0] == kRecordFc) {
+    std::fprintf(stderr, "  station 1 reports a failed FC at cycle %ld\n", fc.cycle);
+    fc = next_record(bench, kStationB, kRecordWait, "frame after the probe FC record");
+  }
+  bench.check(fc.words == fc_record(model.fc, true), "frame after the probe: FC record " + words_text(fc.words) +
+                                                         ", model gives " + words_text(fc_record(model.fc, true)));
+  check_all_pass(bench, take_packets(bench, kStationB, frame, kRecordWait, "frame after the probe"), frame,
+                 link.setup[kStationB].iteration_limit, "frame after the probe");
+  check_drained(bench);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1336,6 +1659,15 @@ int main(int argc, char **argv) {
       run.iteration_limit = int(plusarg(argc, argv, "limit", 16));
       run.early_stop = plusarg(argc, argv, "early_stop", 1) != 0;
       top_mode(bench, config, run);
+    } else if (name == "top_rxtx_underrun") {
+      tdma_underrun(bench, config, plusarg(argc, argv, "late", 80000), plusarg(argc, argv, "before_end", 0));
+    } else if (name == "top_rxtx_gi743") {
+      const bool top = plusarg(argc, argv, "qam", 4096) == 4096;
+      guard_743(bench, config, top ? ToneCode::qam4096 : ToneCode::qam1024, top ? CodeRate::r8_9 : CodeRate::r16_21);
+    } else if (name == "top_rxtx_fc_held") {
+      held_fc_stream(bench, config, int(plusarg(argc, argv, "frames", 5)));
+    } else if (name == "top_rxtx_probe_sizing") {
+      probe_sizing(bench, config, plusarg(argc, argv, "offset", 2000));
     } else if (name == "top_review_tone" || name == "top_review_tone_strong") {
       tone(bench, config, int(plusarg(argc, argv, "frames", 2)));
     } else if (mask_test) {
