@@ -1372,7 +1372,7 @@ void guard_743(Bench &bench, const BenchConfig &config, ToneCode code, CodeRate 
 constexpr int kRemoteStation = 0x33;
 constexpr int kOtherStation = 0x44;
 constexpr long kRemoteGap = 5000;       // samples between the remote station's PPDUs
-constexpr long kDecodeWait = 100000;    // last remote sample to the last PB packet
+constexpr long kDecodeWait = 40000;     // last remote sample to the last PB packet, above the 28,000-cycle target
 constexpr int kMissedIrq = 5;
 
 struct RemoteFrame {
@@ -1508,6 +1508,44 @@ constexpr int kProbeRunLength = 24;
 constexpr int kSlotCycles = 14336;
 constexpr int kPrsStart = 17;        // cycles into the slot
 constexpr uint32_t kCifs = 2000;
+constexpr long kProbeHold = 8220;   // 4,096 samples in and the FFT's flush
+constexpr long kSizingLimit = 1000;  // end of slot 1 to afe_tx_en, sizing and the switch gap with room
+
+// Station A's listening slots and the probe blocks that its FFT takes, from
+// the testbench's taps
+class ProbeWatch : public BoundaryTap {
+ public:
+  explicit ProbeWatch(const Bench &bench) : bench_(bench) { boundary_tap = this; }
+  ~ProbeWatch() override {
+    if (boundary_tap == this) boundary_tap = nullptr;
+  }
+  void tables(int, const ToneMap &, const CarrierMask &) override {}
+  void sample(int station, int, bool prs_slot, bool) override {
+    if (station != kStationA) return;
+    if (prs_slot && !listening_) slot_rise = bench_.now();
+    if (!prs_slot && listening_) slot_fall = bench_.now();
+    listening_ = prs_slot;
+  }
+  void fft_in(int station, Cint, bool, int, const SymFields &sym) override {
+    if (station == kStationA && sym.kind == 4 && probe_first < 0) probe_first = bench_.now();
+  }
+  void fft_out(int, int, Cint, bool, bool, int) override {}
+  void sco(int, int) override {}
+  void frame(int, const FrameFields &) override {}
+  void reenc(int, int, int, bool, int) override {}
+  void eq(int, const chest::Beat &, const SymFields &) override {}
+  void row(int, const RowFields &) override {}
+  void hd(int, uint32_t, bool, int, int, bool, int) override {}
+  void done(int, int, int, bool, bool, int, int) override {}
+
+  long slot_rise = -1;
+  long slot_fall = -1;
+  long probe_first = -1;  // first probe sample into the FFT
+
+ private:
+  const Bench &bench_;
+  bool listening_ = false;
+};
 
 // The least LFSR seed whose first draw in `window` is 0
 uint32_t zero_draw_seed(int window) {
@@ -1541,6 +1579,7 @@ void probe_sizing(Bench &bench, const BenchConfig &config, long offset) {
   }
   const std::vector<int32_t> prs = shape_prs(syncp_period(other));
 
+  ProbeWatch watch(bench);
   const int tag = 0x81;
   const HostFrame frame =
       random_data_frame(bench.random, tag, 1, 0, priority, false, kStationNumber[kStationB]);
@@ -1564,7 +1603,16 @@ void probe_sizing(Bench &bench, const BenchConfig &config, long offset) {
                   kSlotCycles + offset * kCyclesPerSample);
   bench.remote[kStationA].assign(prs.begin(), prs.end());
 
-  check_ppdu(bench, kStationA, model, "frame after the probe");
+  const DacBurst sent = check_ppdu(bench, kStationA, model, "frame after the probe");
+  const long slot_end = slot1 + kSlotCycles;
+  std::fprintf(stderr, "  frame on air %ld cycles after slot 1 ended, prs_slot from %ld to %ld, probe block from %ld\n",
+               sent.start - slot_end, watch.slot_rise, watch.slot_fall, watch.probe_first);
+  bench.check(watch.probe_first > slot1 && watch.probe_first < slot_end && slot_end - watch.probe_first < kProbeHold,
+              "the probe block entered the FFT at cycle " + std::to_string(watch.probe_first) +
+                  ", so it does not hold the FFT as slot 1 ends at " + std::to_string(slot_end));
+  bench.check(sent.start > slot_end && sent.start < slot_end + kSizingLimit,
+              "the frame went on air " + std::to_string(sent.start - slot_end) +
+                  " cycles after slot 1 ended, not sized as the count of 0 runs out");
   const RxRecord status = take_tx_status(bench, kStationA, tag, "frame after the probe");
   check_tx_status(bench, status, tag, TxResultCode::sent, false, false, 0, "frame after the probe");
 
