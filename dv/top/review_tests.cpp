@@ -1372,7 +1372,7 @@ void guard_743(Bench &bench, const BenchConfig &config, ToneCode code, CodeRate 
 constexpr int kRemoteStation = 0x33;
 constexpr int kOtherStation = 0x44;
 constexpr long kRemoteGap = 5000;       // samples between the remote station's PPDUs
-constexpr long kDecodeWait = 40000;     // last remote sample to the last PB packet, above the 28,000-cycle target
+constexpr long kDecodeWait = 32000;     // last remote sample to the last PB packet, above the 28,000-cycle target
 constexpr int kMissedIrq = 5;
 
 struct RemoteFrame {
@@ -1432,8 +1432,8 @@ void held_fc_stream(Bench &bench, const BenchConfig &config, int count) {
   sink.check_order = false;
   long samples = 0;
   for (const RemoteFrame &frame : frames) {
-    for (int32_t code : frame.model.dac) bench.remote[kStationB].push_back(code);
-    bench.remote[kStationB].insert(bench.remote[kStationB].end(), size_t(kRemoteGap), 0);
+    if (samples > 0) bench.remote[kStationB].insert(bench.remote[kStationB].end(), size_t(kRemoteGap), 0);
+    bench.remote[kStationB].insert(bench.remote[kStationB].end(), frame.model.dac.begin(), frame.model.dac.end());
     samples += long(frame.model.dac.size()) + kRemoteGap;
   }
   if (!bench.run_until([&] { return heartbeat(bench) || bench.remote[kStationB].empty(); },
@@ -1443,7 +1443,7 @@ void held_fc_stream(Bench &bench, const BenchConfig &config, int count) {
   bench.run(kDecodeWait);
   std::fprintf(stderr, "  %zu PB packets taken while m_axis_rxfc was held\n", sink.packets.size());
   sink.fc_held = false;
-  bench.run(20000);
+  bench.run(2000);
 
   // Records in frame order, each frame with its record or counted
   std::vector<int> admitted_tags;
