@@ -11,9 +11,9 @@ $(foreach t,$(RXTX_TESTS),$(eval $(t)_FLAGS := $(REVIEW_FLAGS)))
 $(foreach t,$(RXTX_TESTS),$(eval build/test/$(t)/obj/$(t): $(REVIEW_DEPS) dv/top/backoff_ref.h))
 $(foreach t,$(RXTX_TESTS),$(eval build/coverage/$(t)/obj/$(t): $(REVIEW_DEPS) dv/top/backoff_ref.h))
 
-# A TDMA frame of two PBs in one 16-QAM payload symbol whose second body comes
-# 80,000 cycles after afe_tx_en rises, after the last sample, and 1,000
-# samples before the last sample
+# A TDMA frame of two PBs in one 16-QAM payload symbol. Its second body comes
+# after the last sample (80,000 cycles after afe_tx_en rises), then 1,000
+# samples before it.
 top_rxtx_underrun_RUNS := "+seed=1 +late=80000" "+seed=2 +before_end=1000"
 
 # Four PBs at payload GI 743 on the 30 MHz band, 4096-QAM at rate 8/9 and
