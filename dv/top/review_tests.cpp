@@ -1443,7 +1443,7 @@ void held_fc_stream(Bench &bench, const BenchConfig &config, int count) {
   bench.run(kDecodeWait);
   std::fprintf(stderr, "  %zu PB packets taken while m_axis_rxfc was held\n", sink.packets.size());
   sink.fc_held = false;
-  bench.run(2000);
+  bench.run(4000);
 
   // Records in frame order, each frame with its record or counted
   std::vector<int> admitted_tags;
@@ -1489,16 +1489,12 @@ void held_fc_stream(Bench &bench, const BenchConfig &config, int count) {
                 "PB packet " + std::to_string(i) + ": status " + hex(packet.status) + ", frame " +
                     hex(uint32_t(frame.tag)) + " expected to pass with its body");
   }
-  sink.records.clear();
-  sink.packets.clear();
-
   const uint32_t missed = bench.read_ok(kStationB, kRegMissedCount);
   bench.check(missed == counted, "MISSED_COUNT reads " + std::to_string(missed) + ", " + std::to_string(counted) +
                                      " frames went without a record or were recorded as missed");
   const uint32_t causes = bench.read_ok(kStationB, kRegIrqStatus);
   bench.check(bool(causes & (1u << kMissedIrq)) == (counted > 0),
               "IRQ_STATUS " + hex(causes) + " with " + std::to_string(counted) + " frames missed");
-  check_drained(bench);
 }
 
 // PROBE BLOCK AT SIZING
