@@ -948,6 +948,31 @@ only the unit testbench measures.
        with PN fill, its status says underrun, and the next frame is exact
        (DR-09).
      - Registered
+   * - ``top_rxtx_underrun``
+     - A TDMA frame of two PBs with one payload symbol whose second body
+       comes 80,000 cycles after the frame starts, after its last sample
+       (run 1), or before its end (run 2). The samples equal the model's
+       with its PN fill, and the TX status says underrun with
+       ``IRQ_STATUS[8]`` set.
+     - Registered
+   * - ``top_rxtx_gi743``
+     - A third station sends four PBs at payload GI 743 at 4096-QAM 8/9
+       (run 1) or 1024-QAM 16/21 (run 2) with the assertions on. Every PB
+       passes in one iteration.
+     - Registered
+   * - ``top_rxtx_fc_held``
+     - B's host holds the FC record stream while a third station sends five
+       (run 1) or seven (run 2) frames, data frames for B and SACKs for
+       another station. Every FC has a record or is counted in
+       ``MISSED_COUNT`` with ``IRQ_STATUS[5]``, and no PB packet comes
+       without its record.
+     - Registered
+   * - ``top_rxtx_probe_sizing``
+     - A PRS under another station's mask reaches A 2,000 (run 1) or 2,250
+       (run 2) samples into its listening slot 1, and its probe block has
+       the FFT as slot 1 ends, when A's frame is sized. The frame equals the
+       model's and its TX status is result 0.
+     - Registered
    * - ``top_tonemap``
      - Four tone-map regions over a line cycle of 400,000 cycles, a channel
        with four multipath taps, coloured noise, a tone at 9.765625 MHz and
@@ -1035,6 +1060,33 @@ only the unit testbench measures.
    * - ``top_access_prs_sack``
      - As ``top_access_prs_mask`` at priorities 3 and 2 with frames that ask
        for a SACK, so the station that lost the round owes one.
+     - Registered
+   * - ``top_access_sack_status``
+     - A's host holds its TX status path after four TDMA frames, and a
+       frame from B asks A for a SACK. The SACK comes ``RIFS`` and the
+       switch gap after the frame's last sample, with PB bits 0 and 1 set.
+     - Registered
+   * - ``top_access_sack_resp``
+     - A waits ``RESP_WAIT`` (400,000 cycles) for the response to a frame
+       whose receiver is off, and a frame from B asks A for a SACK 2,082
+       cycles after A's frame. The SACK comes ``RIFS`` after B's frame, and
+       A's own TX status later carries the collision bit.
+     - Registered
+   * - ``top_access_reset_mains``
+     - ``mains_zc`` is high when the reset ends. The first beacon period
+       opens 4,098 cycles after the first rising edge, and a TDMA frame
+       starts in its region of that period.
+     - Registered
+   * - ``top_access_region_map_reject``
+     - A region-map TDMA frame on link 6 goes in tone-map region 1 of the
+       second line cycle, a region-map frame on link 5 that neither
+       tone-map part of its region holds is rejected, and a plain frame
+       behind it is sent, with tone-map region 1 from AU 6 (run 1) or AU 9
+       (run 2).
+     - Registered
+   * - ``top_access_lfsr_reload``
+     - ``LFSR_SEED`` is written again with the value it holds, and the next
+       priority-3 frame draws that seed's first count.
      - Registered
    * - ``top_access_mains``
      - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings
@@ -2058,6 +2110,34 @@ The whole-block runs of CI and the corner cases they hold:
      - 1
      - 1
      -
+   * - ``top_rxtx_underrun``
+     - 1
+     - 2
+     - Run 2 brings the late body before the frame's end, as
+       ``top_review_underrun`` 1 does.
+   * - ``top_rxtx_gi743``
+     - 1
+     - 2
+     - Run 2 is at 1024-QAM 16/21. GI 743 on both windows is in CI at the
+       synchronizer by ``rx_sync_gi743``.
+   * - ``top_rxtx_fc_held``
+     - 1
+     - 2
+     - Run 2 sends seven frames in place of five.
+   * - ``top_rxtx_probe_sizing``
+     - 1
+     - 2
+     - Run 2 puts the PRS 250 samples later. Probe blocks at every offset
+       around a sizing are in ``top_fft`` 5 and 6.
+   * - ``top_access_reset_mains``, ``top_access_lfsr_reload``
+     - 1
+     - 1
+     -
+   * - ``top_access_region_map_reject``
+     - 1
+     - 2
+     - Run 2 moves tone-map region 1 to AU 9. Both positions are in CI at
+       the engine by ``cae_map_fit``.
    * - ``top_sync_tones``
      - 3
      - 3
@@ -2151,6 +2231,11 @@ These whole-block tests are in the regression only:
      - 32-PB top-mode frames, listed as failing at 150 ppm on the 50 MHz
        band. Three taps and clock offsets are in CI through
        ``top_channel_impairments`` 1 and ``top_review_sco`` 2.
+   * - ``top_access_sack_status``, ``top_access_sack_resp``
+     - 1, 1
+     - Each simulates about 500,000 cycles of two stations. The owed SACK
+       with a held TX status and in the response window is in CI at the
+       engine by ``cae_sack_held`` and ``cae_sack_resp``.
    * - ``top_review_tone``, ``top_review_tone_strong``
      - 1, 1
      - Tones on and off the grid are in ``top_sync_tones`` 3 and
