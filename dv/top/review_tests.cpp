@@ -1504,7 +1504,7 @@ constexpr int kProbeRunLength = 24;
 constexpr int kSlotCycles = 14336;
 constexpr int kPrsStart = 17;        // cycles into the slot
 constexpr uint32_t kCifs = 2000;
-constexpr long kProbeHold = 8220;   // 4,096 samples in and the FFT's flush
+constexpr long kFftGuard = 2048;    // no receive grant in the last cycles of slot 1 (top chapter)
 constexpr long kSizingLimit = 1000;  // end of slot 1 to afe_tx_en, sizing and the switch gap with room
 
 // Station A's listening slots and the probe blocks that its FFT takes, from
@@ -1556,7 +1556,8 @@ uint32_t zero_draw_seed(int window) {
 // A priority-2 frame signals in slot 0 and listens in slot 1, where a PRS
 // of another station's mask arrives `offset` samples into the slot. The
 // probe fails under the reset mask, so the round is won, and with a count of
-// 0 the frame is sized as slot 1 ends while the probe block is in the FFT.
+// 0 the frame is sized as slot 1 ends, when the probe block asks for the FFT.
+// That block is granted before the guard or after the frame, never between.
 void probe_sizing(Bench &bench, const BenchConfig &config, long offset) {
   Link link;
   for (int s = 0; s < kStations; ++s) {
@@ -1603,9 +1604,9 @@ void probe_sizing(Bench &bench, const BenchConfig &config, long offset) {
   const long slot_end = slot1 + kSlotCycles;
   std::fprintf(stderr, "  frame on air %ld cycles after slot 1 ended, prs_slot from %ld to %ld, probe block from %ld\n",
                sent.start - slot_end, watch.slot_rise, watch.slot_fall, watch.probe_first);
-  bench.check(watch.probe_first > slot1 && watch.probe_first < slot_end && slot_end - watch.probe_first < kProbeHold,
+  bench.check(watch.probe_first < slot_end - kFftGuard || watch.probe_first >= sent.start + long(model.dac.size()) * kCyclesPerSample,
               "the probe block entered the FFT at cycle " + std::to_string(watch.probe_first) +
-                  ", so it does not hold the FFT as slot 1 ends at " + std::to_string(slot_end));
+                  ", inside the guard before slot 1 ends at " + std::to_string(slot_end) + " or during the frame");
   bench.check(sent.start > slot_end && sent.start < slot_end + kSizingLimit,
               "the frame went on air " + std::to_string(sent.start - slot_end) +
                   " cycles after slot 1 ended, not sized as the count of 0 runs out");
