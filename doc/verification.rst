@@ -969,9 +969,10 @@ only the unit testbench measures.
      - Registered
    * - ``top_rxtx_probe_sizing``
      - A PRS under another station's mask reaches A 2,000 (run 1) or 2,250
-       (run 2) samples into its listening slot 1, and its probe block has
-       the FFT as slot 1 ends, when A's frame is sized. The frame equals the
-       model's and its TX status is result 0.
+       (run 2) samples into its listening slot 1, so its probe block asks
+       for the FFT near the end of slot 1, when A's frame is sized. No probe
+       block enters A's FFT in the last 2,048 cycles of slot 1 or during the
+       frame, the frame equals the model's, and its TX status is result 0.
      - Registered
    * - ``top_tonemap``
      - Four tone-map regions over a line cycle of 400,000 cycles, a channel
