@@ -1738,6 +1738,24 @@ uint64_t lose_priority_round(Harness& h, const Desc& desc) {
   return round_start;
 }
 
+// The SACK token owed to frame fc_id, whose last sample was in cycle end, RIFS
+// and the switch gap after it. Returns the cycle it was issued.
+uint64_t wait_sack_token(Harness& h, int fc_id, uint64_t end) {
+  auto sack_token = [&]() -> const Token* {
+    for (const Token& token : h.tokens)
+      if (token.type == kSack && !token.discard) return &token;
+    return nullptr;
+  };
+  h.run_until([&] { return sack_token() != nullptr; }, sack_latest(end, h.rifs) + 100 - h.now());
+  const Token* sack = sack_token();
+  h.bench.check(sack != nullptr, "no SACK within " + std::to_string(kSackLate) + " cycles of its time");
+  const uint64_t issued = sack->cycle;
+  h.bench.check(sack->id == fc_id, "SACK token for the wrong frame");
+  h.bench.check(issued >= sack_earliest(end, h.rifs) && issued <= sack_earliest(end, h.rifs) + 64,
+                "SACK issued " + std::to_string(int64_t(issued) - int64_t(end)) + " cycles after the frame");
+  return issued;
+}
+
 // A SACK owed while the engine contends: in a lost round (case 0, and case 3
 // with a frame refused at admission), in back-off (1), while deferring to the
 // frame that asks for it (2), and in back-off after its own frame was aborted
@@ -1793,18 +1811,7 @@ void test_sack_owed(Harness& h) {
   if (!refused) h.sack_record(end - 20000, 9, 0, 0);
   const size_t commands = h.commands.size();
   const size_t listens = h.listen_starts.size();
-  auto sack_token = [&]() -> const Token* {
-    for (const Token& token : h.tokens)
-      if (token.type == kSack && !token.discard) return &token;
-    return nullptr;
-  };
-  h.run_until([&] { return sack_token() != nullptr; }, sack_latest(end, h.rifs) + 100 - h.now());
-  const Token* sack = sack_token();
-  h.bench.check(sack != nullptr, "no SACK within " + std::to_string(kSackLate) + " cycles of its time");
-  const uint64_t issued = sack->cycle;
-  h.bench.check(sack->id == fc_id, "SACK token for the wrong frame");
-  h.bench.check(issued >= sack_earliest(end, h.rifs) && issued <= sack_earliest(end, h.rifs) + 64,
-                "SACK issued " + std::to_string(int64_t(issued) - int64_t(end)) + " cycles after the frame");
+  const uint64_t issued = wait_sack_token(h, fc_id, end);
   h.bench.check(h.commands.size() == commands + 1 && h.listen_starts.size() == listens,
                 "the engine contended between the received frame and its SACK");
   h.run_until([&] { return !h.fc_frames.empty(); }, 1000);
@@ -1935,18 +1942,7 @@ void test_abort_backoff(Harness& h) {
 // end: one token and one FC item, RIFS and the switch gap after the frame,
 // with the PB results in the host field. Returns the cycle it was issued.
 uint64_t check_owed_sack(Harness& h, int fc_id, int source, uint64_t end, uint32_t pbs) {
-  auto sack_token = [&]() -> const Token* {
-    for (const Token& token : h.tokens)
-      if (token.type == kSack && !token.discard) return &token;
-    return nullptr;
-  };
-  h.run_until([&] { return sack_token() != nullptr; }, sack_latest(end, h.rifs) + 100 - h.now());
-  const Token* sack = sack_token();
-  h.bench.check(sack != nullptr, "no SACK within " + std::to_string(kSackLate) + " cycles of its time");
-  const uint64_t issued = sack->cycle;
-  h.bench.check(sack->id == fc_id, "SACK token for the wrong frame");
-  h.bench.check(issued >= sack_earliest(end, h.rifs) && issued <= sack_earliest(end, h.rifs) + 64,
-                "SACK issued " + std::to_string(int64_t(issued) - int64_t(end)) + " cycles after the frame");
+  const uint64_t issued = wait_sack_token(h, fc_id, end);
   h.run(4 * ppdu_samples(h.robo_gi, 0, 0) + 1000);
   int items = 0;
   for (const auto& fc : h.fc_frames) {
