@@ -184,9 +184,13 @@ The descriptor has no burst field, so the engine never forms bursts of its
 own. It uses ``BIFS`` as the interframe space of frames that do not contend,
 which are beacons in beacon regions and TDMA frames in their link's regions.
 
-If the checks fail for want of time, the frame waits for a later region. A
-frame that no region it could use in the captured tables has room for, by the
-start need of the sizing section below, is rejected at the head of the queue.
+If the checks fail for want of time, the frame waits for a later region. The
+engine makes no try that the region in force has no room for (see "Trying a
+frame" below), because a try that cannot fit still costs an interframe space
+of idle medium, which can push the start in a later region past its start
+need. A frame that no region it could use in the captured tables has room for,
+by the start need of the sizing section below, is rejected at the head of the
+queue.
 Its PBs are consumed and its TX status says rejected. For a region-map frame a
 usable region is the overlap of an access region of its kind (and link, for
 TDMA) with one tone-map region, in either line cycle of the beacon period, and
@@ -240,15 +244,41 @@ A region-map frame is judged by a walk over the tone-map table instead. The
 first sizing of such a frame in a beacon period, which is normally its probe,
 sizes it once for each tone-map entry with that entry's map. An entry holds
 the frame when the symbol count is at most 4,095 and some overlap of the
-entry with a usable access region has room for it by the rule above, with the
-earliest cycle no earlier than the start of the tone-map region.
+entry with a usable access region has room for it by the rule above, where
+the overlap takes the place of the region. Its earliest cycle therefore
+counts from the later of the two starts, and a CSMA frame's contention round
+must open inside the overlap.
 The frame is rejected when no entry holds it. The entry in force comes last,
 so the results that a start uses are those of its map. Later sizings in the
 same period use the map in force only and never reject the frame, and a
 symbol count above 4,095 on that map keeps it waiting for another tone-map
-region. A TDMA or beacon region-map frame is sized only while the
-tone-map region in force belongs to an entry that held it in the walk, because
-every try that does not fit costs ``BIFS`` of idle medium before the next one.
+region.
+
+Trying a frame
+~~~~~~~~~~~~~~
+
+The room rule also decides, cycle by cycle, whether the engine may try the
+head frame. Let ``L`` be the cycles left in the access region in force, this
+cycle included, or for a region-map frame the lesser of that and the cycles
+left in the tone-map region in force. The engine
+
+- starts the final sizing of a beacon or TDMA frame only when its checked air
+  time plus the start need is at most ``L``,
+- opens a contention round for a CSMA frame only when its checked air time
+  plus the start need plus 28,673 is at most ``L``, and
+- starts the final sizing of a CSMA frame whose count has reached 0 only when
+  its checked air time plus the start need is at most ``L``. Otherwise the
+  frame goes back to waiting without sizing and keeps its count of 0 for its
+  next round.
+
+At a region's earliest cycle these are exactly the room rule, so a frame that
+a region has room for starts there when the medium is idle and no other check
+holds it, and a try never fails for want of time. The checked air time is that
+of the frame's latest sizing on the map in force: its probe, or for a
+region-map frame the walk's result for the tone-map entry in force. An entry
+whose symbol count exceeds 4,095 is never tried. A try can still fail when a
+commit changes the map between the probe and the final sizing, or when the bit
+path, the mapper or the shaper is not ready when the switch gap ends.
 
 The frame counts as in flight (``tx_in_flight``) from the first cycle of each
 sizing, through the whole walk of a region-map frame. A commit therefore never
@@ -332,7 +362,8 @@ eight bits of the new state ANDed with the smallest all-ones mask that covers
 CW. The seed in force is loaded in the first cycle after reset, and every
 write of ``LFSR_SEED`` loads it again, also with the value already held (0
 loads 0xACE1). A contention round
-starts only when at least two slots remain in the CSMA region, and the engine
+starts only when the CSMA region has room for the frame from that cycle
+("Trying a frame" above), which leaves at least two slots, and the engine
 holds ``prs_slot`` high in the slots where it listens. A PRS is sent in a slot
 where the table says so, after the 16-cycle switch gap, so it starts 17 cycles
 into the slot. If the shaper cannot take it within the first 64 cycles of the
