@@ -199,6 +199,8 @@ module nks_cae #(
   logic                            head_locked;
   logic [          QCOUNT_W-1:0]   queue_count;
   logic                            pick_ok;
+  logic                            room_size;
+  logic                            room_round;
   logic                            size_start;
   logic                            size_busy;
   logic                            walk_busy;
@@ -252,9 +254,11 @@ module nks_cae #(
       .running        (line_running),
       .bp_pos         (bp_pos),
       .bp_len         (bp_len),
+      .acc_left       (acc_left),
       .tm_in_region   (tm_in_region),
       .tm_index       (tm_index),
       .tm_map         (tm_map),
+      .tm_left        (tm_left),
       .acc_eff        (acc_eff),
       .acc_table_start(acc_table_start),
       .acc_table_data (acc_table_data),
@@ -262,6 +266,8 @@ module nks_cae #(
       .tone_table_start(tone_table_start),
       .tone_table_data (tone_table_data),
       .pick_ok        (pick_ok),
+      .room_size      (room_size),
+      .room_round     (room_round),
       .size_start     (size_start),
       .size_busy      (size_busy),
       .walk_busy      (walk_busy),
@@ -406,6 +412,8 @@ module nks_cae #(
       .head_pop           (head_pop),
       .head_locked        (head_locked),
       .pick_ok            (pick_ok),
+      .room_size          (room_size),
+      .room_round         (room_round),
       .size_start         (size_start),
       .size_busy          (size_busy),
       .walk_busy          (walk_busy),

@@ -48,9 +48,11 @@ module nks_cae_head #(
     input logic                                      running,
     input logic [          BP_W-1:0]                 bp_pos,
     input logic [          BP_W-1:0]                 bp_len,
+    input logic [          BP_W-1:0]                 acc_left,
     input logic                                      tm_in_region,
     input logic [      TM_IDX_W-1:0]                 tm_index,
     input logic [nks_pkg::MAP_W-1:0]                 tm_map,
+    input logic [          BP_W-1:0]                 tm_left,
     input logic [ACCESS_REGIONS-1:0]                 acc_eff,
     input logic [ACCESS_REGIONS-1:0][      BP_W-1:0] acc_table_start,
     input logic [ACCESS_REGIONS-1:0][ACC_DATA_W-1:0] acc_table_data,
@@ -60,6 +62,8 @@ module nks_cae_head #(
 
     // Sizing of the head frame
     output logic pick_ok,
+    output logic room_size,  // the region in force has room to size the frame now
+    output logic room_round,  // and to open a contention round for it now
     input logic size_start,
     output logic size_busy,
     output logic walk_busy,
@@ -192,14 +196,8 @@ module nks_cae_head #(
 
   assign pick_map = head_region_map ? tm_map : head_map;
   assign pick_entry = tm_table.maps[pick_map];
-  // Nothing is probed before the first beacon period has captured the tables.
-  // A judged region-map frame that does not contend is sized only in a
-  // tone-map region whose map can hold it, because every failed try costs the
-  // sequencer BIFS of idle medium before the next.
-  logic [TM_REGIONS-1:0] tone_fit;  // the walk found room on each entry's map
-
-  assign pick_ok = running && bp_pos != '0 && (!head_region_map || tm_in_region) &&
-      (!head_region_map || !judged || head_kind == KIND_CSMA || tone_fit[tm_index]);
+  // Nothing is probed before the first beacon period has captured the tables
+  assign pick_ok = running && bp_pos != '0 && (!head_region_map || tm_in_region);
 
   always_comb begin
     if (head_robo != ROBO_OFF && !head_sound) begin
@@ -235,6 +233,8 @@ module nks_cae_head #(
   logic                    sized_by_walk;
   logic                    longest_busy;
   logic [        BP_W-1:0] walk_longest;
+  logic [TM_REGIONS-1:0][BP_W-1:0] tone_check;  // checked air time on each entry's map
+  logic [        BP_W-1:0] tone_value;
 
   function automatic logic [TM_IDX_W-1:0] next_tone(logic [TM_IDX_W-1:0] at);
     return 32'(at) + 1 == TM_REGIONS ? '0 : TM_IDX_W'(32'(at) + 1);
@@ -273,7 +273,7 @@ module nks_cae_head #(
       tone          <= '0;
       tones_left    <= '0;
       region_fit    <= 1'b0;
-      tone_fit      <= '0;
+      tone_check    <= '1;
       judged        <= 1'b0;
       sized_by_walk <= 1'b0;
     end else begin
@@ -287,12 +287,9 @@ module nks_cae_head #(
         tone          <= next_tone(tm_index);
         tones_left    <= TM_COUNT_W'(TM_REGIONS - 1);
         region_fit    <= 1'b0;
-        if (walk_first) begin
-          tone_fit <= '0;
-        end
       end else if (run_done) begin
-        region_fit     <= region_fit || tone_fits;
-        tone_fit[tone] <= tone_fits;
+        region_fit       <= region_fit || tone_fits;
+        tone_check[tone] <= tone_value;
         if (tones_left == '0) begin
           region_walk <= 1'b0;
           judged      <= region_fit || tone_fits;
@@ -424,7 +421,6 @@ module nks_cae_head #(
       .window_first(window_first),
       .window_last (window_last),
       .settle      (start_settle),
-      .lead        (start_lead),
       .table_eff   (acc_eff),
       .table_start (acc_table_start),
       .table_data  (acc_table_data),
@@ -469,6 +465,34 @@ module nks_cae_head #(
 
   assign sized_check  = head_region_map && size_too_long ? '1 : size_air + AIR_W'(START_ALLOWANCE);
   assign sized_window = size_ppdu + AIR_W'(START_ALLOWANCE);
+
+  // A check of a whole beacon period or more never fits, so the walk keeps it
+  // as all ones in the width of a period.
+  assign tone_value = sized_check >= AIR_W'({BP_W{1'b1}}) ? '1 : BP_W'(sized_check);
+
+  // ---------------------------------------------------------------------------
+  // ROOM TO TRY
+  // ---------------------------------------------------------------------------
+  // The need matches the walk's comparison, so at a region's earliest cycle the
+  // gates give exactly the room rule.
+  logic [AIR_W-1:0] try_check;  // checked air time on the map in force
+  logic [ BP_W-1:0] try_left;
+  logic [     31:0] size_need;
+  logic [     31:0] round_need;
+
+  assign try_check = head_region_map ? AIR_W'(tone_check[tm_index]) : sized_check;
+  assign try_left  = head_region_map && tm_left < acc_left ? tm_left : acc_left;
+
+`ifndef FORMAL
+  assign size_need  = 32'(try_check) + (head_sound ? SOUND_START_CYCLES : START_CYCLES);
+  assign round_need = size_need + CONTEND_CYCLES;
+`else
+  assign size_need  = 32'(try_check);
+  assign round_need = 32'(try_check);
+`endif
+
+  assign room_size  = (!head_region_map || tm_in_region) && size_need <= 32'(try_left);
+  assign room_round = (!head_region_map || tm_in_region) && round_need <= 32'(try_left);
 
   // Fields that this part does not use
   logic unused;

@@ -15,7 +15,6 @@ module nks_cae_longest #(
     input logic [1:0][BP_W-1:0] window_first,
     input logic [1:0][BP_W-1:0] window_last,  // first cycle after the window
     input logic [   BP_W-1:0]   settle,  // first cycle the head frame can use
-    input logic [   BP_W-1:0]   lead,  // cycles from a region's use to a start
 
     input logic [ENTRIES-1:0]           table_eff,
     input logic [ENTRIES-1:0][BP_W-1:0] table_start,
@@ -43,7 +42,6 @@ module nks_cae_longest #(
   logic [1:0][BP_W-1:0] held_first;
   logic [1:0][BP_W-1:0] held_last;
   logic [     BP_W-1:0] held_settle;
-  logic [     BP_W-1:0] held_lead;
   logic [1:0][BP_W-1:0] held_from;  // earliest use of a region inside each window
 
   assign exists = table_eff[index] && table_start[index] < len;
@@ -67,7 +65,6 @@ module nks_cae_longest #(
       held_first  <= '0;
       held_last   <= '0;
       held_settle <= '0;
-      held_lead   <= '0;
     end else if (start) begin
       stepping    <= 1'b1;
       index       <= '0;
@@ -77,7 +74,6 @@ module nks_cae_longest #(
       held_first  <= window_first;
       held_last   <= window_last;
       held_settle <= settle;
-      held_lead   <= lead;
     end else if (stepping) begin
       if (32'(index) + 1 == ENTRIES) begin
         stepping <= 1'b0;
@@ -90,21 +86,16 @@ module nks_cae_longest #(
   // ---------------------------------------------------------------------------
   // EARLIEST USE
   // ---------------------------------------------------------------------------
-  // A start comes lead cycles after the region is first used, and must also
-  // lie in the window. The region is therefore clipped to the window's first
-  // cycle less the lead, and to the settle cycle, and every span keeps the
-  // lead, which the head adds to the frame's need. The bound is registered
-  // the cycle after start, before the first clip uses it.
+  // A CSMA frame's whole contention round must lie in the window, so the
+  // region is clipped to the window's first cycle and to the settle cycle, and
+  // the head adds the round to the frame's need. The bound is registered the
+  // cycle after start, before the first clip uses it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_from <= '0;
     end else begin
       for (int w = 0; w < 2; w++) begin
-        if (held_first[w] > held_lead && held_first[w] - held_lead > held_settle) begin
-          held_from[w] <= held_first[w] - held_lead;
-        end else begin
-          held_from[w] <= held_settle;
-        end
+        held_from[w] <= held_first[w] > held_settle ? held_first[w] : held_settle;
       end
     end
   end

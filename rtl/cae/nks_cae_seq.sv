@@ -35,6 +35,8 @@ module nks_cae_seq #(
 
     // Sizing
     input  logic                                                   pick_ok,        // the head frame can be sized now
+    input  logic                                                   room_size,      // the region has room to size it now
+    input  logic                                                   room_round,     // and to open a round for it now
     output logic                                                   size_start,
     input  logic                                                   size_busy,
     input  logic                                                   walk_busy,
@@ -197,6 +199,9 @@ module nks_cae_seq #(
   // ---------------------------------------------------------------------------
   // ACCESS DECISIONS
   // ---------------------------------------------------------------------------
+  // A try without room in the region in force would cost an interframe space
+  // of idle medium and push the start in the next region past its need, so a
+  // final sizing and a round are only begun where the frame still fits.
   logic     [   AIR_W-1:0] ifs;
   logic                    kind_ok;
   logic                    contend_ok;
@@ -218,8 +223,9 @@ module nks_cae_seq #(
   assign ifs = eifs_due ? AIR_W'(cfg.eifs) : AIR_W'(cfg.cifs);
   assign kind_ok = acc_kind == head_kind && (head_kind != KIND_TDMA || acc_link == head_link);
   assign contend_ok = cfg.tx_enable && kind_ok && head_kind == KIND_CSMA &&
-      AIR_W'(idle_count) >= ifs && 32'(acc_left) > 2 * SLOT_CYCLES + 2;
-  assign direct_ok = cfg.tx_enable && kind_ok && head_kind != KIND_CSMA && AIR_W'(idle_count) >= AIR_W'(cfg.bifs);
+      AIR_W'(idle_count) >= ifs && room_round;
+  assign direct_ok = cfg.tx_enable && kind_ok && head_kind != KIND_CSMA && AIR_W'(idle_count) >= AIR_W'(cfg.bifs) &&
+      room_size;
   assign sack_fits = acc_kind != KIND_STAY_OUT && 32'(sack_ppdu) + START_ALLOWANCE + 2 <= 32'(acc_left);
   assign prep_host_kind_ok = prep_kind != TX_HOST || kind_ok;
 
@@ -470,10 +476,11 @@ module nks_cae_seq #(
               slot_timer <= slot_timer + 1'b1;
             end
           end
+          // Without room the count of 0 is kept for the next round
           if (defer || head_aborted) begin
             state <= ST_IDLE;
           end else if (have_count && count_zero) begin
-            state <= ST_SIZE;
+            state <= room_size ? ST_SIZE : ST_IDLE;
           end else if (!kind_ok || !cfg.tx_enable) begin
             state <= ST_IDLE;
           end
@@ -595,7 +602,7 @@ module nks_cae_seq #(
        (!discard_map_pending || map_frame_ready));
   assign size_start = (state == ST_IDLE && preamble_ready && !sack_collect && head_valid && !head_aborted &&
                        !head_bad && pick_ok && (!head_probed || direct_ok)) ||
-      (state == ST_BACKOFF && !defer && !head_aborted && have_count && count_zero);
+      (state == ST_BACKOFF && !defer && !head_aborted && have_count && count_zero && room_size);
 
   // ---------------------------------------------------------------------------
   // FRAME TOKEN AND SHAPER COMMAND
@@ -704,6 +711,7 @@ module nks_cae_seq #(
       assert (!(prs_start && !table_send));
       assert (!(prs_slot && table_send));
       assert (!(issue && !preamble_ready));
+      assert (!(size_start && head_probed && !room_size));
 
       // Reachability of the cases above
       cover (afe_tx_en);
@@ -779,6 +787,12 @@ module nks_cae_seq #(
 
   a_shaper_inside_window :
   assert property (@(posedge clk) disable iff (!rst_n) !(shaper_tx_active && !window && $past(window)));
+
+  a_size_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) size_start && head_probed |-> room_size);
+
+  a_round_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE ##1 state == ST_PRS |-> $past(room_round));
 
   a_status_stable :
   assert property (@(posedge clk) disable iff (!rst_n) tx_status_valid && !tx_status_ready |=> $stable(tx_status));
