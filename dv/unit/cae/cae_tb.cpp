@@ -2242,6 +2242,221 @@ void test_start_need(Harness& h) {
              " fit=" + std::to_string(margin_of(fit));
 }
 
+// Where a frame can first start in one beacon period by the room rule: the
+// earliest region (or overlap of a region with a tone-map region) whose room
+// holds its checked air time and the start need
+struct Room {
+  bool found = false;
+  uint64_t open = 0;  // first cycle of the region or overlap, from the period start
+  uint64_t end = 0;   // cycle after its last
+  int map = 0;
+  uint64_t checked = 0;
+  int64_t spare = 0;
+};
+
+static Room first_room(const Harness& h, const Desc& desc, uint64_t length) {
+  constexpr uint64_t kNeed = 45;
+  constexpr uint64_t kShaperStart = 16;
+  constexpr uint64_t kContend = 2 * kSlotCycles + 1;
+  const uint64_t settle = desc.region_map ? 226 : 29;
+  const int kind = h.desc_kind(desc);
+
+  // Tone-map regions of both line cycles, or the whole period on the frame's own map
+  std::vector<Segment> pieces;
+  if (desc.region_map) {
+    const uint64_t half = length / 2;
+    for (int line = 0; line < 2; ++line) {
+      const uint64_t base = line == 0 ? 0 : half;
+      for (Segment piece : schedule(h.tone_table(), line == 0 ? half : length - half)) {
+        if (piece.index < 0) continue;
+        piece.begin += base;
+        piece.end += base;
+        pieces.push_back(piece);
+      }
+    }
+  } else {
+    pieces.push_back({0, length, kKindCsma, desc.map, 0});
+  }
+
+  Room best;
+  for (const Segment& region : schedule(h.access, length)) {
+    if (region.index < 0 || region.kind != kind) continue;
+    if (kind == kKindTdma && region.link != desc.link) continue;
+    for (const Segment& piece : pieces) {
+      const uint64_t open = std::max({region.begin, piece.begin, settle});
+      const uint64_t end = std::min(region.end, piece.end);
+      Desc sized = desc;
+      sized.map = piece.link;
+      const uint64_t air = h.expected_air(sized);
+      if (air == UINT64_MAX || open >= end) continue;
+      const uint64_t checked = air + kShaperStart;
+      const int64_t spare = static_cast<int64_t>(end - open) -
+                            static_cast<int64_t>(checked + kNeed + (kind == kKindCsma ? kContend : 0));
+      if (spare < 0 || (best.found && best.open <= open)) continue;
+      best = {true, open, end, piece.link, checked, spare};
+    }
+  }
+  return best;
+}
+
+// The GI of map 1 (and RIFS modulo 4, for a frame with a response) that leaves
+// the frame the given spare in the region or overlap opening at the given cycle
+static bool set_spare(Harness& h, const Desc& desc, uint64_t length, uint64_t open, int64_t spare) {
+  const uint32_t rifs = h.rifs;
+  for (uint32_t extra = 0; extra < (desc.resp ? 4u : 1u); ++extra) {
+    h.rifs = rifs + extra;
+    for (int gi = 0; gi < 8192; ++gi) {
+      h.maps[1].gi = gi;
+      const Room room = first_room(h, desc, length);
+      if (room.found && room.open == open && room.spare == spare) return true;
+    }
+  }
+  return false;
+}
+
+// A frame that only a later region (or tone-map region) of its kind has room
+// for, behind an earlier one that it never fits. With +case=N the frame is
+//   0  TDMA, link 5 regions from AU 1 and AU 3, 135 cycles to spare
+//   1  the same with a response and no cycle to spare
+//   2  a beacon, beacon regions from AU 1 and AU 3, 3 to spare
+//   3  region-map TDMA, a link 5 region from AU 17 across tone-map regions
+//      from AU 0 and AU 20, 3 to spare in the second
+//   4  CSMA, CSMA regions from AU 1 and AU 10, a response and 1 to spare
+//   5  region-map CSMA, one CSMA region from AU 1 with tone-map regions from
+//      AU 0 and AU 3, 2 to spare in the second
+// The frame must start in the first beacon period exactly where its region
+// opens, after no failed try, and a frame behind it must go out as well. The
+// back-off window is 0, so every draw is a fresh 0 and costs one cycle.
+void test_try_room(Harness& h) {
+  const int which = static_cast<int>(h.bench.plusarg("case", 0));
+  uint64_t line = 60000;
+  uint64_t open_au = 3;
+  int64_t spare = 3;
+  h.robo_gi = 756;
+  h.bifs = 3936;
+  h.maps[1] = {2176, 0, 0, 2};  // one symbol a PB, GI set by the search
+  h.maps[2] = {544, 0, 556, 3};
+  h.maps[4] = {2176, 0, 100, 5};
+  for (int b = 0; b < 4; ++b) h.backoff[1 * 4 + b] = 0 | default_deferral(b) << 8;
+
+  Desc first;
+  first.tag = 1;
+  first.map = 1;
+  if (which <= 1 || which == 3) {
+    first.tdma = true;
+    first.link = 5;
+  }
+  if (which == 2) first.type = kBeacon;
+  const int kind = h.desc_kind(first);
+
+  // REGION LAYOUT
+  switch (which) {
+    case 0:
+    case 1:
+    case 2:
+      h.access[0] = {true, kind, first.link, 1};
+      h.access[1] = {true, kind, first.link, 3};
+      h.access[2] = {true, kKindStayOut, 0, 21};
+      if (which == 0) spare = 135;
+      if (which == 1) {
+        // A response lets RIFS set the air time to the cycle, and needs a longer region
+        line = 100000;
+        h.access[2].start = 36;
+        first.resp = true;
+        spare = 0;
+      }
+      break;
+    case 3:
+      // Map 2 of tone-map region 0 holds the frame in the link 5 region of the
+      // second line cycle, so the walk leaves entry 0 usable
+      line = 200000;
+      open_au = 20;
+      h.access[0] = {true, kind, first.link, 17};
+      h.access[1] = {true, kKindStayOut, 0, 38};
+      h.access[2] = {true, kind, first.link, 50};
+      h.access[3] = {true, kKindStayOut, 0, 68};
+      h.maps[2].bits = 2176;
+      h.tm[0] = 1u << 31 | 2u << 16;
+      h.tm[1] = 1u << 31 | 1u << 16 | 20;
+      first.region_map = true;
+      break;
+    case 5:
+      line = 100000;
+      h.access[0] = {true, kind, first.link, 1};
+      h.access[1] = {true, kKindStayOut, 0, 24};
+      h.tm[0] = 1u << 31 | 2u << 16;
+      h.tm[1] = 1u << 31 | 1u << 16 | 3;
+      first.region_map = true;
+      spare = 2;
+      break;
+    default:
+      line = 200000;
+      open_au = 10;
+      h.access[0] = {true, kKindCsma, 0, 1};
+      h.access[1] = {true, kKindCsma, 0, 10};
+      h.access[2] = {true, kKindStayOut, 0, 50};
+      first.resp = true;
+      spare = 1;
+      break;
+  }
+  h.line_cfg = static_cast<uint32_t>(line);  // no crossings: the line timer free-runs at LINE_CFG
+  const uint64_t length = 2 * line;
+  h.bench.check(set_spare(h, first, length, open_au * kAuCycles, spare),
+                "test setup: no GI leaves " + std::to_string(spare) + " cycles to spare");
+  const Room room = first_room(h, first, length);
+
+  Desc second = first;
+  second.tag = 2;
+  second.map = 4;
+  second.resp = false;
+  second.region_map = false;
+  h.to_send = {first, second};
+  h.reset();
+
+  // FIRST PERIOD
+  h.bench.check(h.run_until([&] { return h.bp_valid; }, 2 * line), "no beacon period");
+  const uint64_t period = h.bp_starts.front();
+  h.bench.check(h.bp_lengths.front() == length, "first period lasts " + std::to_string(h.bp_lengths.front()));
+  h.bench.check(h.run_until([&] { return !h.tokens.empty() || h.bp_starts.size() > 1; }, length + 1),
+                "watchdog: the first period never ended");
+  size_t sizings = 0;
+  int64_t late = -1;  // first sizing in the region with room, from its first cycle
+  for (uint64_t cycle : h.size_start_cycles) {
+    if (cycle < period || cycle >= period + length) continue;
+    ++sizings;
+    if (late < 0 && cycle >= period + room.open) late = static_cast<int64_t>(cycle - period - room.open);
+  }
+  h.detail = "case=" + std::to_string(which) + " spare=" + std::to_string(room.spare) +
+             " checked=" + std::to_string(room.checked) + " sizings=" + std::to_string(sizings) +
+             " late=" + std::to_string(late);
+  h.bench.check(!h.tokens.empty(), "frame 1 not started in the first period, " + std::to_string(sizings) +
+                                       " sizings there, " + h.detail);
+
+  // START CYCLE AND WINDOW
+  // A beacon or TDMA frame is sized in the region's first cycle, a CSMA frame
+  // two priority slots and a freshly drawn 0 after its round opens there
+  const Token& token = h.tokens.front();
+  const uint64_t sized = period + room.open + (kind == kKindCsma ? 2 * kSlotCycles + 2 : 0);
+  h.bench.check(token.id == first.tag && !token.discard, "first token is not frame 1");
+  h.bench.check(sizings == 2 && h.size_start_cycles.back() == sized,
+                "frame 1 sized at " + std::to_string(h.size_start_cycles.back() - period) + " after " +
+                    std::to_string(sizings - 1) + " earlier sizings, expected once at " +
+                    std::to_string(sized - period) + ", " + h.detail);
+  h.bench.check(token.cycle == sized + 44, "frame 1 started " + std::to_string(int64_t(token.cycle - sized)) +
+                                                " cycles after its sizing, expected 44");
+  h.bench.check(token.cycle + 1 >= period + room.open && token.cycle + room.checked < period + room.end,
+                "frame 1 window outside its region");
+  h.bench.check(token.slot == h.maps[room.map].slot, "frame 1 not sent on the map of its tone-map region");
+
+  // FRAME BEHIND IT
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 2; }, 6 * length),
+                "watchdog: " + std::to_string(h.statuses.size()) + " of 2 statuses");
+  h.run(1000);
+  h.check_statuses();
+  h.expect_results({kSent, kSent});
+  h.check_fc();
+}
+
 // Random tables, frames and receive traffic: nothing ever sent in stay-out
 void test_random(Harness& h) {
   auto random_table = [&] {
@@ -2462,6 +2677,7 @@ int main(int argc, char** argv) {
     case 24: test_line_reset(h); break;
     case 25: test_lfsr_load(h); break;
     case 28: test_start_need(h); break;
+    case 30: test_try_room(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

@@ -74,3 +74,8 @@ $(eval $(call CAE_TEST,cae_lfsr_load,"+mode=25 +seed=1"))
 # CSMA, TDMA, beacon, region-map TDMA, TDMA in a region that starts with the
 # period, and a TDMA sound frame
 $(eval $(call CAE_TEST,cae_start_need,"+mode=28 +seed=1 +case=0" "+mode=28 +seed=1 +case=1" "+mode=28 +seed=1 +case=2" "+mode=28 +seed=1 +case=3" "+mode=28 +seed=1 +case=4" "+mode=28 +seed=1 +case=5"))
+# A frame that only the later of two regions of its kind has room for, with 0
+# to 135 cycles to spare, starts there at once, and so does the frame behind
+# it: TDMA, TDMA with a response, beacon, region-map TDMA, CSMA with a
+# response, and region-map CSMA
+$(eval $(call CAE_TEST,cae_try_room,"+mode=30 +seed=1 +case=0" "+mode=30 +seed=1 +case=1" "+mode=30 +seed=1 +case=2" "+mode=30 +seed=1 +case=3" "+mode=30 +seed=1 +case=4" "+mode=30 +seed=1 +case=5"))
