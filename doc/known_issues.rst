@@ -111,13 +111,12 @@ Channel-access engine
 - The PRS starts 17 cycles into its slot, after the receive-off gap (access chapter).
 - The ``RESP_WAIT`` reset value of 100,000 cycles leaves little margin over ``RIFS``, the SACK's air time and the FC decoding: an answered frame's TX status is taken 87,037 to 87,058 cycles after its last sample in ``top_access_regions`` and ``top_access_contention``, with 256 samples of channel latency each way and no multipath. A ``ROBO_GI`` above 3,900 samples needs a longer ``RESP_WAIT`` (access chapter).
 - ``cae_random`` does not check the cause of each rejection when the region tables change during the run.
-- The queue head repeats the sequencer's start cycle counts (sizing, entry into the switch gap, the gap and the first back-off cycle) in its start need (access chapter), and no check ties the two, so a change to the start path needs the same change in ``nks_cae_head``.
+- The queue head repeats the sequencer's start cycle counts (sizing, entry into the switch gap, the gap and the first back-off cycle) in its start need and in the gates that let the sequencer try a frame (access chapter). Only the simulations of ``cae_start_need`` and ``cae_try_room`` tie the two, so a change to the start path needs the same change in ``nks_cae_head``.
 - Under the proofs the queue head judges a frame by its checked air time alone, because the proofs allow any sizing time, so the start need is checked in simulation only (``make test-cae_start_need``).
-- A CSMA region-map frame can still wait at the head of the queue when its contention rounds never place its final sizing in the tone-map region that holds it, because the start need assumes a sizing at that region's start. Not tested.
-- A failed start in an earlier region of the same kind and link, or in an earlier tone-map region that also holds a region-map frame, costs ``BIFS`` and can push the start past the start need, so such a frame can wait a further beacon period. ``cae_map_fit`` leaves these cases out of its random runs.
+- A try can still fail after it has begun, when a commit changes the frame's map between its probe and its final sizing, or when the bit path, the mapper or the shaper is not ready as the switch gap ends. Such a try costs an interframe space of idle medium, so the frame can wait a further beacon period (access chapter, "Trying a frame"). Neither case is tested.
 - A SACK owed while the block's own frame is on air waits for that frame to end and is dropped if it can then no longer start within 4,096 cycles of its time (access chapter), because the block cannot send while it transmits.
 - No test closes a response window during the block's own SACK, or writes a held TX record in the cycle in which a SACK is prepared, so those two paths of the owed SACK are read in the RTL only.
-- The walk of a region-map frame's first sizing reads the tone-map table of the current line cycle for both line cycles, so a host rewrite of the tables during the walk gives it mixed tables.
+- The walk of a region-map frame's first sizing reads the tone-map table of the current line cycle for both line cycles, so a host rewrite of the tables during the walk gives it mixed tables, and in a second line cycle whose tone-map table was rewritten the frame is tried with the air times that the walk found for the old entries.
 - ``fft_guard`` guards contention sizings only. Beacon, TDMA, SACK and sound starts rely on an interframe space of at least about 850 cycles after a received frame for its last windows to drain (top chapter), which is derived and not run, and a SACK that met a held FFT would go out with PN fill and no report, because a SACK has no TX status.
 - The proofs replace the sizing divider with free results, so the divider is checked in simulation only.
 
