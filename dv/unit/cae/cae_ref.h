@@ -174,9 +174,10 @@ inline uint64_t longest_usable(const std::vector<Segment>& segments, int kind, i
 // Longest overlap of each tone-map entry with a region of a kind (and link,
 // for TDMA), over both line cycles of one period. The line cycles start at 0
 // and at length / 2, and each has its own tone-map schedule. Entry kind and
-// link are unused in the tone-map table, whose `link` holds the map. With a
-// settle cycle, the overlap starts no earlier than the earliest start cycle
-// of the access region.
+// link are unused in the tone-map table, whose `link` holds the map. With
+// usable set, the overlap takes the place of the region in the room rule: it
+// is counted from the earliest cycle after the later of the two starts, no
+// earlier than the settle cycle, with a CSMA frame's contention lead inside it.
 inline std::vector<uint64_t> longest_overlaps(const std::vector<Segment>& access,
                                               const std::vector<AccessEntry>& tone, uint64_t length, int kind,
                                               int link, uint64_t settle = 0, bool usable = false) {
@@ -192,14 +193,103 @@ inline std::vector<uint64_t> longest_overlaps(const std::vector<Segment>& access
       for (const Segment& region : access) {
         if (region.index < 0 || region.kind != kind) continue;
         if (kind == kKindTdma && region.link != link) continue;
-        const uint64_t earliest = usable ? std::max(region.begin, settle) + contend_lead(kind) : region.begin;
-        const uint64_t from = std::max(begin, earliest);
+        const uint64_t overlap = std::max(begin, region.begin);
+        const uint64_t from = usable ? std::max(overlap, settle) + contend_lead(kind) : overlap;
         const uint64_t to = std::min(end, region.end);
         if (to > from) best[piece.index] = std::max(best[piece.index], to - from);
       }
     }
   }
   return best;
+}
+
+// ROOM IN ONE PERIOD
+// Every region (or overlap, for a region-map frame) a frame could use, in time
+// order, with the spare left once its checked air time and start need are
+// taken from the stretch between its earliest cycle and its end. A region has
+// room when the spare is not negative.
+constexpr uint64_t kNeverTried = UINT64_MAX;
+
+struct Room {
+  uint64_t begin = 0;     // first cycle of the region or overlap in the period
+  uint64_t earliest = 0;  // earliest cycle of a final sizing
+  uint64_t end = 0;       // first cycle after it
+  int region = -1;        // access table entry
+  int entry = -1;         // tone-map entry, -1 for a fixed-map frame
+  int64_t spare = 0;
+};
+
+inline int64_t room_spare(uint64_t earliest, uint64_t end, uint64_t checked, uint64_t need) {
+  if (checked == kNeverTried) return INT64_MIN;
+  return static_cast<int64_t>(end) - static_cast<int64_t>(earliest) - static_cast<int64_t>(checked + need);
+}
+
+// Fixed-map frame: one checked air time for every region
+inline std::vector<Room> fixed_rooms(const std::vector<Segment>& access, int kind, int link, uint64_t settle,
+                                     uint64_t checked, uint64_t need) {
+  std::vector<Room> rooms;
+  for (const Segment& region : access) {
+    if (region.index < 0 || region.kind != kind) continue;
+    if (kind == kKindTdma && region.link != link) continue;
+    Room room;
+    room.begin = region.begin;
+    room.earliest = std::max(region.begin, settle) + contend_lead(kind);
+    room.end = region.end;
+    room.region = region.index;
+    room.spare = room.earliest < room.end ? room_spare(room.earliest, room.end, checked, need) : INT64_MIN;
+    rooms.push_back(room);
+  }
+  return rooms;
+}
+
+// Region-map frame: the checked air time on each tone-map entry's map
+// (kNeverTried where the symbol count exceeds 4,095), over both line cycles
+inline std::vector<Room> overlap_rooms(const std::vector<Segment>& access, const std::vector<AccessEntry>& tone,
+                                       uint64_t length, int kind, int link, uint64_t settle,
+                                       const std::vector<uint64_t>& checked, uint64_t need) {
+  std::vector<Room> rooms;
+  const uint64_t half = length / 2;
+  const uint64_t bases[2] = {0, half};
+  const uint64_t lines[2] = {half, length - half};
+  for (int cycle = 0; cycle < 2; ++cycle) {
+    for (const Segment& piece : schedule(tone, lines[cycle])) {
+      if (piece.index < 0) continue;
+      for (const Segment& region : access) {
+        if (region.index < 0 || region.kind != kind) continue;
+        if (kind == kKindTdma && region.link != link) continue;
+        Room room;
+        room.begin = std::max(bases[cycle] + piece.begin, region.begin);
+        room.end = std::min(bases[cycle] + piece.end, region.end);
+        if (room.end <= room.begin) continue;
+        room.earliest = std::max(room.begin, settle) + contend_lead(kind);
+        room.region = region.index;
+        room.entry = piece.index;
+        room.spare = room.earliest < room.end ? room_spare(room.earliest, room.end, checked[piece.index], need)
+                                              : INT64_MIN;
+        rooms.push_back(room);
+      }
+    }
+  }
+  std::sort(rooms.begin(), rooms.end(), [](const Room& a, const Room& b) { return a.begin < b.begin; });
+  return rooms;
+}
+
+// Where a frame queued before a period starts is sent, with the medium idle:
+// the first room with no negative spare, in that period or the next. A CSMA
+// frame draws its count of 0 afresh in its first round, which takes one
+// cycle more, so a spare of 0 there sends it to the next room that has room.
+// Returns the room and sets `period` to 0 or 1, or returns nullptr when no
+// room has room and the frame is rejected.
+inline const Room* first_start(const std::vector<Room>& rooms, int kind, int& period) {
+  std::vector<size_t> usable;
+  for (size_t i = 0; i < rooms.size(); ++i)
+    if (rooms[i].spare >= 0) usable.push_back(i);
+  period = 0;
+  if (usable.empty()) return nullptr;
+  if (kind != kKindCsma || rooms[usable[0]].spare > 0) return &rooms[usable[0]];
+  if (usable.size() > 1) return &rooms[usable[1]];
+  period = 1;
+  return &rooms[usable[0]];
 }
 
 // Back-off draw: a 16-bit Galois LFSR, x^16 + x^14 + x^13 + x^11 + 1, steps

@@ -1419,12 +1419,16 @@ void test_region_map(Harness& h) {
   h.detail = "maps=" + std::to_string(slots.size());
 }
 
-// Region-map TDMA frames against the longest overlap of a tone-map region with
-// a region of their link. With +x=N the second tone-map region starts at AU N
-// and the link 5 region holds no tone-map region long enough, otherwise the
-// tables and frames are random.
+// Region-map frames against the longest usable overlap of a tone-map region
+// with a region of their kind and link. With +x=N the second tone-map region
+// starts at AU N and the link 5 region holds no tone-map region long enough.
+// With +csma=1 a CSMA region starts 4 AU before the only tone-map region that
+// can hold a frame, and of two frames the one that needs the round to open
+// before that tone-map region is rejected. Otherwise the tables and the TDMA
+// and CSMA frames are random.
 void test_region_map_fit(Harness& h) {
   const int x = static_cast<int>(h.bench.plusarg("x", 0));
+  const bool csma = h.bench.plusarg("csma", 0) != 0;
   const uint64_t line = x > 0 ? 100000 : 200000;
   h.line_cfg = line;  // no crossings: the line timer free-runs at LINE_CFG
   h.robo_gi = 556;
@@ -1433,6 +1437,9 @@ void test_region_map_fit(Harness& h) {
   h.maps[7] = {1155 * 8, 1, 556, 8};   // 256-QAM 16/21
   h.maps[9] = {1155 * 4, 0, 556, 10};
   h.maps[11] = {1155 * 2, 1, 1000, 12};
+  // CSMA frames draw from a window of 0, so none waits out a long back-off
+  for (int p = 0; p < 4; ++p)
+    for (int b = 0; b < 4; ++b) h.backoff[p * 4 + b] = 0 | default_deferral(b) << 8;
   std::vector<Desc> frames;
   if (x > 0) {
     h.access[0] = {true, kKindTdma, 5, 1};
@@ -1457,41 +1464,69 @@ void test_region_map_fit(Harness& h) {
     h.bench.check(h.run_until([&] { return h.bp_valid; }, 4 * line), "no beacon period");
   }
 
+  // CSMA from AU 1 to 40, and the fast map from AU 5 to 30 between two slow
+  // ones. Two symbols fit the overlap only with the round opened before AU 5.
+  if (csma) {
+    h.access[0] = {true, kKindCsma, 0, 1};
+    h.access[1] = {true, kKindStayOut, 0, 40};
+    h.tm[0] = 1u << 31 | 11u << 16;
+    h.tm[1] = 1u << 31 | 3u << 16 | 5;
+    h.tm[2] = 1u << 31 | 11u << 16 | 30;
+    Desc two;
+    two.tag = 1;
+    two.region_map = true;
+    two.pb_size = 2;
+    two.count = 3;
+    Desc one = two;
+    one.tag = 2;
+    one.count = 1;
+    frames = {two, one};
+    h.reset();
+    h.bench.check(h.run_until([&] { return h.bp_valid; }, 4 * line), "no beacon period");
+    // With the round opened at the CSMA region's start, the fast map's overlap would hold two symbols
+    Desc fast = two;
+    fast.map = 3;
+    const uint64_t opened_early = 30 * kAuCycles - (kAuCycles + kContendLead);
+    h.bench.check(opened_early >= h.expected_air(fast) + 16 + kStartNeed,
+                  "test setup: two symbols do not fit with the round opened at the CSMA region's start");
+  }
+
   // Random tables until the frames drawn on them include one that fits and
   // one that does not. The reference is read once the first period has
   // captured the tables.
-  for (int attempt = 0; x == 0 && attempt < 20; ++attempt) {
+  for (int attempt = 0; x == 0 && !csma && attempt < 20; ++attempt) {
     for (auto& entry : h.access) entry = AccessEntry{};
     h.tm = {};
     uint32_t au = static_cast<uint32_t>(h.bench.uniform(0, 4));
     for (int i = 0; i < 10 && au < 97; ++i) {
-      const int kind = i % 2 ? (h.bench.chance(0.5) ? kKindStayOut : kKindTdma) : kKindTdma;
+      int kind = i % 2 ? (h.bench.chance(0.5) ? kKindStayOut : kKindTdma) : kKindTdma;
+      if (i % 2 == 0 && h.bench.chance(0.3)) kind = kKindCsma;
       h.access[i] = {true, kind, static_cast<int>(h.bench.uniform(0, 1)), au};
-      au += static_cast<uint32_t>(h.bench.uniform(kind == kKindTdma ? 12 : 2, kind == kKindTdma ? 30 : 6));
+      if (kind == kKindCsma)
+        au += static_cast<uint32_t>(h.bench.uniform(20, 40));
+      else
+        au += static_cast<uint32_t>(h.bench.uniform(kind == kKindTdma ? 12 : 2, kind == kKindTdma ? 30 : 6));
     }
     const uint32_t tone_maps[4] = {3, 7, 9, 11};
     au = static_cast<uint32_t>(h.bench.uniform(0, 3));
     for (int i = 0; i < 5 && au < 48; ++i) {
       h.tm[i] = 1u << 31 | tone_maps[h.bench.uniform(0, 3)] << 16 | au;
-      au += static_cast<uint32_t>(h.bench.uniform(6, 24));
+      au += static_cast<uint32_t>(h.bench.uniform(6, 32));
     }
     h.reset();
     h.bench.check(h.run_until([&] { return h.bp_valid; }, 4 * line), "no beacon period");
-    // A waiting frame is sized again BIFS after each try, so a frame whose best
-    // margin is under BIFS may never start, and the run leaves such frames out
     frames.clear();
     int fits = 0;
-    for (int tag = 1; frames.size() < 16 && tag < 200; ++tag) {
+    for (int tag = 1; frames.size() < 16; ++tag) {
       Desc desc;
       desc.tag = tag;
-      desc.tdma = true;
+      desc.tdma = h.bench.chance(0.65);
       desc.region_map = true;
+      desc.prio = static_cast<int>(h.bench.uniform(0, 3));
       desc.link = static_cast<int>(h.bench.uniform(0, 1));
       desc.pb_size = static_cast<int>(h.bench.uniform(1, 2));
       desc.count = static_cast<int>(h.bench.uniform(1, 3));
-      const int64_t margin = h.region_map_margin(desc);
-      if (margin >= 0 && margin < static_cast<int64_t>(h.bifs) + 512) continue;
-      fits += margin >= 0;
+      fits += h.region_map_fits(desc);
       frames.push_back(desc);
     }
     if (fits > 0 && fits < static_cast<int>(frames.size())) break;
@@ -1505,6 +1540,9 @@ void test_region_map_fit(Harness& h) {
   if (x > 0)
     h.bench.check(results == std::vector<int>{kSent, kRejected, kSent},
                   "test setup: the reference does not reject only the link 5 region-map frame");
+  else if (csma)
+    h.bench.check(results == std::vector<int>{kRejected, kSent},
+                  "test setup: the reference does not reject only the two-symbol frame");
   else
     h.bench.check(std::count(results.begin(), results.end(), kSent) > 0 &&
                       std::count(results.begin(), results.end(), kRejected) > 0,
@@ -1530,9 +1568,259 @@ void test_region_map_fit(Harness& h) {
     h.bench.check(token.id == 1 && piece != nullptr && piece->index == 1,
                   "link 6 frame not in tone-map region 1 of the second line cycle");
   }
+  if (csma && !h.sent.empty()) {
+    // The one-symbol frame's round opens inside the overlap
+    const Token& token = h.sent.front().first;
+    size_t period = 0;
+    while (period + 1 < h.bp_starts.size() && h.bp_starts[period + 1] <= token.cycle) ++period;
+    const uint64_t position = token.cycle - h.bp_starts[period];
+    h.bench.check(token.id == 2 && position >= 5 * kAuCycles + kContendLead && position < 30 * kAuCycles,
+                  "one-symbol frame started at " + std::to_string(position) + " of its period");
+  }
   size_t sent = 0;
   for (int result : results) sent += result == kSent;
   h.detail = "frames=" + std::to_string(frames.size()) + " sent=" + std::to_string(sent);
+}
+
+// Frames of every kind sized near the room boundary of random regions, with
+// adjacent regions of one kind and link. Each group is queued in the stay-out
+// that ends a period, after CIFS of idle medium. A frame with room must start
+// in the first room the reference gives it, within the start need of that
+// room's earliest cycle, and a frame without room must be rejected at the
+// head before the period starts, with the frames behind it going on.
+void test_try_random(Harness& h) {
+  const uint64_t line = 400000;
+  h.line_cfg = line;  // no crossings: the line timer free-runs at LINE_CFG
+  h.rifs = static_cast<uint32_t>(h.bench.uniform(30000, 40000));
+  h.robo_gi = static_cast<int>(h.bench.uniform(556, 1000));
+  for (int p = 0; p < 4; ++p)
+    for (int b = 0; b < 4; ++b) h.backoff[p * 4 + b] = 0 | default_deferral(b) << 8;
+  // One symbol a 136-octet PB. Maps 1 to 5 belong to tone-map entries 0 to 4,
+  // and maps 8 to 10 to the fixed-map frames of a group.
+  for (int m = 1; m < 16; ++m) h.maps[m] = {2176, 0, static_cast<int>(h.bench.uniform(0, 2000)), m + 1};
+
+  // TABLES
+  auto random_tables = [&] {
+    for (auto& entry : h.access) entry = AccessEntry{};
+    h.tm = {};
+    uint32_t au = h.bench.chance(0.25) ? 0 : static_cast<uint32_t>(h.bench.uniform(1, 3));
+    int i = 0;
+    while (i < 14 && au < 160) {
+      const uint64_t pick = h.bench.uniform(0, 99);
+      const int kind = pick < 20 ? kKindBeacon : pick < 55 ? kKindCsma : kKindTdma;
+      const int link = static_cast<int>(h.bench.uniform(0, 1));
+      const int run = static_cast<int>(h.bench.uniform(1, 3));
+      for (int r = 0; r < run && i < 14 && au < 170; ++r) {
+        h.access[i++] = {true, kind, link, au};
+        au += static_cast<uint32_t>(kind == kKindCsma ? h.bench.uniform(18, 40) : h.bench.uniform(10, 28));
+      }
+      h.access[i++] = {true, kKindStayOut, 0, std::min(au, 180u)};
+      au += static_cast<uint32_t>(h.bench.uniform(1, 4));
+    }
+    au = static_cast<uint32_t>(h.bench.uniform(0, 3));
+    for (uint32_t entry = 0; entry < 5 && au < 90; ++entry) {
+      h.tm[entry] = 1u << 31 | (entry + 1) << 16 | au;
+      au += static_cast<uint32_t>(h.bench.uniform(10, 40));
+    }
+  };
+
+  // REFERENCE
+  auto checked = [&](const Desc& desc) {
+    const uint64_t air = h.expected_air(desc);
+    return air == UINT64_MAX ? kNeverTried : air + 16;
+  };
+  auto rooms_of = [&](const Desc& desc) {
+    const int kind = h.desc_kind(desc);
+    if (!desc.region_map)
+      return fixed_rooms(h.segments, kind, desc.link, settle_cycle(false, false), checked(desc), kStartNeed);
+    const std::vector<AccessEntry> table = h.tone_table();
+    std::vector<uint64_t> air(table.size(), kNeverTried);
+    for (size_t entry = 0; entry < table.size(); ++entry) {
+      Desc sized = desc;
+      sized.map = table[entry].link;
+      air[entry] = checked(sized);
+    }
+    return overlap_rooms(h.segments, table, h.bp_lengths.back(), kind, desc.link, settle_cycle(false, true), air,
+                         kStartNeed);
+  };
+
+  // Count and GI of the tuning map that bring the spare against one room to
+  // the least value at or above `want`
+  auto tune = [&](Desc& desc, int map, size_t target, int64_t want) {
+    std::vector<int> counts;
+    for (int count = 1; count <= (desc.pb_size == 1 ? 32 : 8); ++count) counts.push_back(count);
+    for (size_t i = counts.size(); i > 1; --i) std::swap(counts[i - 1], counts[h.bench.uniform(0, i - 1)]);
+    auto spare = [&](int count, int gi) {
+      desc.count = count;
+      h.maps[map].gi = gi;
+      return rooms_of(desc)[target].spare;
+    };
+    for (int count : counts) {
+      if (spare(count, 0) < want || spare(count, 8191) > want) continue;
+      int low = 0, high = 8191;  // spare(low) >= want
+      while (low < high) {
+        const int middle = (low + high + 1) / 2;
+        if (spare(count, middle) >= want)
+          low = middle;
+        else
+          high = middle - 1;
+      }
+      spare(count, low);
+      return true;
+    }
+    return false;
+  };
+
+  auto make_frame = [&](Desc& desc, int slot) {
+    const uint64_t pick = h.bench.uniform(0, 99);
+    const int kind = pick < 20 ? kKindBeacon : pick < 60 ? kKindCsma : kKindTdma;
+    desc.type = kind == kKindBeacon ? kBeacon : kData;
+    desc.tdma = kind == kKindTdma;
+    desc.link = static_cast<int>(h.bench.uniform(0, 1));
+    desc.prio = static_cast<int>(h.bench.uniform(0, 3));
+    desc.resp = desc.type == kData && h.bench.chance(0.3);
+    desc.region_map = h.bench.chance(0.5);
+    desc.pb_size = h.bench.chance(0.8) ? 1 : 2;
+    desc.map = 8 + slot;
+    desc.count = 1;
+    const std::vector<Room> rooms = rooms_of(desc);
+    if (rooms.empty()) return false;
+    // Mostly the room with the most spare, so that the frame can miss every room
+    size_t target = h.bench.uniform(0, rooms.size() - 1);
+    if (h.bench.chance(0.7))
+      for (size_t i = 0; i < rooms.size(); ++i)
+        if (rooms[i].spare > rooms[target].spare) target = i;
+    const int map = desc.region_map ? h.tone_table()[rooms[target].entry].link : desc.map;
+    const int64_t want = h.bench.chance(0.5) ? static_cast<int64_t>(h.bench.uniform(0, 16)) - 8
+                                             : static_cast<int64_t>(h.bench.uniform(0, 308)) - 8;
+    return tune(desc, map, target, want);
+  };
+
+  struct Expect {
+    Desc desc;
+    bool rejected = false;
+    Room room;
+    int period = 0;      // 0 for the first period after queueing
+    bool after = false;  // an earlier room of the frame had none
+  };
+  auto expect_of = [&](const Desc& desc) {
+    Expect expect;
+    expect.desc = desc;
+    const std::vector<Room> rooms = rooms_of(desc);
+    const Room* room = first_start(rooms, h.desc_kind(desc), expect.period);
+    expect.rejected = room == nullptr;
+    if (room) {
+      expect.room = *room;
+      expect.after = room->begin > rooms.front().begin;
+    }
+    return expect;
+  };
+
+  // RUN
+  h.reset();
+  h.bench.check(h.run_until([&] { return h.bp_valid; }, 4 * line), "no beacon period");
+  int tag = 1;
+  size_t statuses = 0;
+  int sent = 0, rejected = 0, later = 0, after = 0, mapped = 0, behind = 0;
+  int kinds[3] = {0, 0, 0};
+  for (int table = 0; table < 3; ++table) {
+    random_tables();
+    const size_t periods = h.bp_starts.size();
+    h.bench.check(h.run_until([&] { return h.bp_starts.size() > periods; }, 2 * 2 * line),
+                  "no period captured the tables");
+    for (int group = 0; group < 8; ++group) {
+      // Queue in the closing stay-out once the medium has been idle for CIFS
+      uint64_t queue_at = 0;
+      for (;;) {
+        const uint64_t begin = h.bp_starts.back();
+        const uint64_t next = begin + h.bp_lengths.back();
+        queue_at = begin + h.segments.back().begin + 1000;
+        if (h.now() <= queue_at && h.active_to + 16 + h.cifs + 1000 < next) break;
+        const size_t count = h.bp_starts.size();
+        h.bench.check(h.run_until([&] { return h.bp_starts.size() > count; }, 2 * 2 * line), "no period start");
+      }
+      h.run(queue_at - h.now());
+      h.bench.check(h.queued.empty() && !h.dut.tx_in_flight && h.statuses.size() == statuses,
+                    "test setup: the engine is not idle before the group");
+
+      // Frames until one has room, each with its own tuning map
+      std::vector<Expect> frames;
+      for (int slot = 0; slot < 3; ++slot) {
+        Desc desc;
+        desc.tag = tag++ & 0xFF;
+        bool made = false;
+        for (int attempt = 0; attempt < 50 && !made; ++attempt) made = make_frame(desc, slot);
+        h.bench.check(made, "test setup: no frame near a room boundary");
+        frames.push_back(expect_of(desc));
+        if (!frames.back().rejected) break;
+      }
+      // Later tuning can move an earlier region-map frame's spare, so the
+      // reference is read again and the group ends at the first frame sent
+      for (size_t i = 0; i < frames.size(); ++i) {
+        frames[i] = expect_of(frames[i].desc);
+        if (!frames[i].rejected) {
+          frames.resize(i + 1);
+          break;
+        }
+      }
+      for (const Expect& frame : frames) h.to_send.push_back(frame.desc);
+      const size_t first_period = h.bp_starts.size();
+      statuses += frames.size();
+      const uint64_t limit = h.bp_starts.back() + 4 * h.bp_lengths.back();
+      const bool done = h.run_until([&] { return h.statuses.size() == statuses; }, limit - h.now());
+      h.bench.check(done, "watchdog: group " + std::to_string(table) + "." + std::to_string(group) + " left " +
+                              std::to_string(statuses - h.statuses.size()) + " frames waiting");
+
+      // Every frame where the reference puts it
+      for (const Expect& frame : frames) {
+        const std::string name = "frame " + std::to_string(frame.desc.tag) + " (table " + std::to_string(table) +
+                                 " group " + std::to_string(group) + ")";
+        const Token* token = nullptr;
+        for (auto it = h.tokens.rbegin(); it != h.tokens.rend(); ++it)
+          if (it->id == frame.desc.tag && !(it->type == kSack && !it->discard)) {
+            token = &*it;
+            break;
+          }
+        h.bench.check(token != nullptr, name + " has no token");
+        if (frame.rejected) {
+          h.bench.check(token->discard && token->cycle < h.bp_starts[first_period - 1] + h.bp_lengths.back(),
+                        name + " not rejected at the head before the period");
+          ++rejected;
+          behind += &frame != &frames.back();
+          continue;
+        }
+        h.bench.check(!token->discard, name + " rejected, expected in the room at " +
+                                           std::to_string(frame.room.earliest) + " spare " +
+                                           std::to_string(frame.room.spare));
+        size_t period = 0;
+        while (period + 1 < h.bp_starts.size() && h.bp_starts[period + 1] <= token->cycle) ++period;
+        const uint64_t earliest = h.bp_starts[period] + frame.room.earliest;
+        const uint64_t position = token->cycle - h.bp_starts[period];
+        h.bench.check(period == first_period + frame.period && token->cycle >= earliest &&
+                          token->cycle <= earliest + kStartNeed + 1,
+                      name + " started in period +" + std::to_string(period - first_period) + " at " +
+                          std::to_string(position) + ", expected period +" + std::to_string(frame.period) +
+                          " from " + std::to_string(frame.room.earliest) + " (room " +
+                          std::to_string(frame.room.begin) + ".." + std::to_string(frame.room.end) + " spare " +
+                          std::to_string(frame.room.spare) + ")");
+        ++sent;
+        later += frame.period;
+        after += frame.after;
+        mapped += frame.desc.region_map;
+        ++kinds[h.desc_kind(frame.desc)];
+      }
+    }
+  }
+  h.run(1000);
+  h.check_statuses();
+  h.check_fc();
+  h.bench.check(sent > 0 && rejected > 0 && after > 0 && mapped > 0 && behind > 0,
+                "random run exercised too little");
+  h.detail = "sent=" + std::to_string(sent) + " rejected=" + std::to_string(rejected) +
+             " behind=" + std::to_string(behind) + " after=" + std::to_string(after) +
+             " later=" + std::to_string(later) + " map=" + std::to_string(mapped) +
+             " beacon=" + std::to_string(kinds[0]) + " csma=" + std::to_string(kinds[1]) +
+             " tdma=" + std::to_string(kinds[2]);
 }
 
 // Sound frames: the descriptor's symbol count of PN symbols, no PBs, and the
@@ -2462,6 +2750,7 @@ int main(int argc, char** argv) {
     case 24: test_line_reset(h); break;
     case 25: test_lfsr_load(h); break;
     case 28: test_start_need(h); break;
+    case 40: test_try_random(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

@@ -60,9 +60,11 @@ $(eval $(call CAE_TEST,cae_sack_stall,"+mode=22 +seed=1 +case=1"))
 # An owed SACK whose FC comes during a host frame's final sizing goes first
 $(eval $(call CAE_TEST,cae_sack_sizing,"+mode=22 +seed=1 +case=2"))
 # Region-map TDMA frames that no tone-map region of their link's regions holds
-# are rejected at the head (the second tone-map region from AU 6 and AU 9), and
-# random tables with region-map frames, each started or rejected
-$(eval $(call CAE_TEST,cae_map_fit,"+mode=26 +seed=1 +x=6" "+mode=26 +seed=1 +x=9" "+mode=26 +seed=2" "+mode=26 +seed=3" "+mode=26 +seed=4"))
+# are rejected at the head (the second tone-map region from AU 6 and AU 9), a
+# region-map CSMA frame that needs its round to open before its tone-map region
+# is rejected, and random tables with region-map TDMA and CSMA frames, each
+# started or rejected
+$(eval $(call CAE_TEST,cae_map_fit,"+mode=26 +seed=1 +x=6" "+mode=26 +seed=1 +x=9" "+mode=26 +seed=2" "+mode=26 +seed=3" "+mode=26 +seed=4" "+mode=26 +seed=1 +csma=1"))
 # fft_guard in the last part of priority slot 1 and of every back-off slot
 $(eval $(call CAE_TEST,cae_fft_guard,"+mode=27 +seed=1"))
 # Reset with mains_zc high, and with a rise 1, 100 and 5,000 cycles after reset
@@ -74,3 +76,7 @@ $(eval $(call CAE_TEST,cae_lfsr_load,"+mode=25 +seed=1"))
 # CSMA, TDMA, beacon, region-map TDMA, TDMA in a region that starts with the
 # period, and a TDMA sound frame
 $(eval $(call CAE_TEST,cae_start_need,"+mode=28 +seed=1 +case=0" "+mode=28 +seed=1 +case=1" "+mode=28 +seed=1 +case=2" "+mode=28 +seed=1 +case=3" "+mode=28 +seed=1 +case=4" "+mode=28 +seed=1 +case=5"))
+# Frames of every kind sized from a few cycles short of the room in a random
+# region to a few hundred over, with adjacent regions of one kind and link:
+# each starts in the first room it has or is rejected at the head
+$(eval $(call CAE_TEST,cae_try_random,"+mode=40 +seed=1" "+mode=40 +seed=2" "+mode=40 +seed=3" "+mode=40 +seed=4" "+mode=40 +seed=5"))
