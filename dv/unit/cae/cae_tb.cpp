@@ -1591,7 +1591,9 @@ void test_region_map_fit(Harness& h) {
 void test_try_random(Harness& h) {
   const uint64_t line = 400000;
   h.line_cfg = line;  // no crossings: the line timer free-runs at LINE_CFG
-  h.rifs = static_cast<uint32_t>(h.bench.uniform(30000, 40000));
+  // A short RIFS lets frames that expect a response fit the regions, and a
+  // CSMA frame that expects one can then have exactly no spare
+  h.rifs = static_cast<uint32_t>(4 * h.bench.uniform(1000, 3000) + 2);
   h.robo_gi = static_cast<int>(h.bench.uniform(556, 1000));
   for (int p = 0; p < 4; ++p)
     for (int b = 0; b < 4; ++b) h.backoff[p * 4 + b] = 0 | default_deferral(b) << 8;
@@ -1612,7 +1614,7 @@ void test_try_random(Harness& h) {
       const int run = static_cast<int>(h.bench.uniform(1, 3));
       for (int r = 0; r < run && i < 14 && au < 170; ++r) {
         h.access[i++] = {true, kind, link, au};
-        au += static_cast<uint32_t>(kind == kKindCsma ? h.bench.uniform(18, 40) : h.bench.uniform(10, 28));
+        au += static_cast<uint32_t>(kind == kKindCsma ? h.bench.uniform(20, 48) : h.bench.uniform(12, 34));
       }
       h.access[i++] = {true, kKindStayOut, 0, std::min(au, 180u)};
       au += static_cast<uint32_t>(h.bench.uniform(1, 4));
@@ -1671,28 +1673,33 @@ void test_try_random(Harness& h) {
     return false;
   };
 
+  // A quarter each short of the room, at none to spare, up to 8 over and up
+  // to 300 over. A short frame aims at the room with the most spare, so that
+  // it misses every room.
   auto make_frame = [&](Desc& desc, int slot) {
+    const uint64_t band = h.bench.uniform(0, 3);
+    const int64_t want = band == 0   ? -static_cast<int64_t>(h.bench.uniform(1, 8))
+                         : band == 1 ? 0
+                         : band == 2 ? static_cast<int64_t>(h.bench.uniform(1, 8))
+                                     : static_cast<int64_t>(h.bench.uniform(9, 300));
     const uint64_t pick = h.bench.uniform(0, 99);
     const int kind = pick < 20 ? kKindBeacon : pick < 60 ? kKindCsma : kKindTdma;
     desc.type = kind == kKindBeacon ? kBeacon : kData;
     desc.tdma = kind == kKindTdma;
     desc.link = static_cast<int>(h.bench.uniform(0, 1));
     desc.prio = static_cast<int>(h.bench.uniform(0, 3));
-    desc.resp = desc.type == kData && h.bench.chance(0.3);
+    desc.resp = desc.type == kData && (h.bench.chance(0.3) || (kind == kKindCsma && band == 1));
     desc.region_map = h.bench.chance(0.5);
     desc.pb_size = h.bench.chance(0.8) ? 1 : 2;
     desc.map = 8 + slot;
     desc.count = 1;
     const std::vector<Room> rooms = rooms_of(desc);
     if (rooms.empty()) return false;
-    // Mostly the room with the most spare, so that the frame can miss every room
     size_t target = h.bench.uniform(0, rooms.size() - 1);
-    if (h.bench.chance(0.7))
+    if (band == 0 || h.bench.chance(0.5))
       for (size_t i = 0; i < rooms.size(); ++i)
         if (rooms[i].spare > rooms[target].spare) target = i;
     const int map = desc.region_map ? h.tone_table()[rooms[target].entry].link : desc.map;
-    const int64_t want = h.bench.chance(0.5) ? static_cast<int64_t>(h.bench.uniform(0, 16)) - 8
-                                             : static_cast<int64_t>(h.bench.uniform(0, 308)) - 8;
     return tune(desc, map, target, want);
   };
 
@@ -1768,8 +1775,15 @@ void test_try_random(Harness& h) {
       statuses += frames.size();
       const uint64_t limit = h.bp_starts.back() + 4 * h.bp_lengths.back();
       const bool done = h.run_until([&] { return h.statuses.size() == statuses; }, limit - h.now());
-      h.bench.check(done, "watchdog: group " + std::to_string(table) + "." + std::to_string(group) + " left " +
-                              std::to_string(statuses - h.statuses.size()) + " frames waiting");
+      if (!done) {
+        const Expect& head = frames[frames.size() - (statuses - h.statuses.size())];
+        h.bench.fail("watchdog: frame " + std::to_string(head.desc.tag) + " (table " + std::to_string(table) +
+                     " group " + std::to_string(group) + ", kind " + std::to_string(h.desc_kind(head.desc)) +
+                     (head.desc.region_map ? ", region map" : "") + ") not sent, expected in period +" +
+                     std::to_string(head.period) + " from " + std::to_string(head.room.earliest) + " (room " +
+                     std::to_string(head.room.begin) + ".." + std::to_string(head.room.end) + " spare " +
+                     std::to_string(head.room.spare) + ")");
+      }
 
       // Every frame where the reference puts it
       for (const Expect& frame : frames) {
