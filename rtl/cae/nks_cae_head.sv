@@ -196,8 +196,11 @@ module nks_cae_head #(
 
   assign pick_map = head_region_map ? tm_map : head_map;
   assign pick_entry = tm_table.maps[pick_map];
-  // Nothing is probed before the first beacon period has captured the tables
-  assign pick_ok = running && bp_pos != '0 && (!head_region_map || tm_in_region);
+  // Nothing is probed before the first beacon period has captured the tables.
+  // A region-map frame is probed at the period start even outside every
+  // tone-map region, because the walk judges all entries and the room gates
+  // keep its tries inside them.
+  assign pick_ok = running && bp_pos != '0;
 
   always_comb begin
     if (head_robo != ROBO_OFF && !head_sound) begin
