@@ -79,4 +79,9 @@ $(eval $(call CAE_TEST,cae_start_need,"+mode=28 +seed=1 +case=0" "+mode=28 +seed
 # Frames of every kind sized from a few cycles short of the room in a random
 # region to a few hundred over, with adjacent regions of one kind and link:
 # each starts in the first room it has or is rejected at the head
-$(eval $(call CAE_TEST,cae_try_random,"+mode=40 +seed=1" "+mode=40 +seed=2" "+mode=40 +seed=3" "+mode=40 +seed=4" "+mode=40 +seed=5"))
+$(eval $(call CAE_TEST,cae_try_random,"+mode=29 +seed=1" "+mode=29 +seed=2" "+mode=29 +seed=3" "+mode=29 +seed=4" "+mode=29 +seed=5"))
+# A frame that only the later of two regions of its kind has room for, with 0
+# to 135 cycles to spare, starts there at once, and so does the frame behind
+# it: TDMA, TDMA with a response, beacon, region-map TDMA, CSMA with a
+# response, and region-map CSMA
+$(eval $(call CAE_TEST,cae_try_room,"+mode=30 +seed=1 +case=0" "+mode=30 +seed=1 +case=1" "+mode=30 +seed=1 +case=2" "+mode=30 +seed=1 +case=3" "+mode=30 +seed=1 +case=4" "+mode=30 +seed=1 +case=5"))
