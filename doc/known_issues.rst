@@ -114,7 +114,7 @@ Channel-access engine
 - The queue head repeats the sequencer's start cycle counts (sizing, entry into the switch gap, the gap and the first back-off cycle) in its start need (access chapter), and no check ties the two, so a change to the start path needs the same change in ``nks_cae_head``.
 - Under the proofs the queue head judges a frame by its checked air time alone, because the proofs allow any sizing time, so the start need is checked in simulation only (``make test-cae_start_need``).
 - A CSMA region-map frame can still wait at the head of the queue when its contention rounds never place its final sizing in the tone-map region that holds it, because the start need assumes a sizing at that region's start. Not tested.
-- When the first tone-map region begins after the beacon period start, a waiting region-map frame is walked over the tone-map table in the cycle after that region begins and not at the period start, so its first try in that region comes 226 cycles after the region begins. A frame with less spare than that is neither sent nor rejected and holds the queue (``cae_try_random`` runs 2, 3 and 5).
+- A failed start in an earlier region of the same kind and link, or in an earlier tone-map region that also holds a region-map frame, costs ``BIFS`` and can push the start past the start need, so such a frame can wait a further beacon period. ``cae_map_fit`` leaves these cases out of its random runs.
 - A SACK owed while the block's own frame is on air waits for that frame to end and is dropped if it can then no longer start within 4,096 cycles of its time (access chapter), because the block cannot send while it transmits.
 - No test closes a response window during the block's own SACK, or writes a held TX record in the cycle in which a SACK is prepared, so those two paths of the owed SACK are read in the RTL only.
 - The walk of a region-map frame's first sizing reads the tone-map table of the current line cycle for both line cycles, so a host rewrite of the tables during the walk gives it mixed tables.
