@@ -55,6 +55,7 @@ Signal                               From         Use
 ``head_prio``, ``head_resp``         head         priority and whether a SACK is expected
 ``head_region_map``                  head         the map comes from the tone-map region
 ``pick_ok``                          head         the head frame can be sized now
+``room_size``, ``room_round``        head         room to size it, or to open a round, now
 ``size_busy``, ``walk_busy``         head         sizing and the walk are running
 ``sized_fail``                       head         the frame fits no region or no token
 ``sized_check``, ``sized_window``    head         air time to fit, and the AFE window
@@ -669,8 +670,18 @@ Test                What it runs
 ``cae_random``      random tables, frames and receive traffic on four seeds
 ``cae_region_map``  region-map frames on the tone-map region they start in
 ``cae_map_fit``     region-map TDMA frames that no tone-map region of their link's
-                    regions holds, rejected at the head, and random tables with
-                    region-map frames, each started or rejected
+                    regions holds, rejected at the head, a region-map CSMA frame
+                    that fits only with its round opened before the tone-map
+                    region (rejected), and random tables with region-map frames,
+                    each started or rejected
+``cae_try_room``    a TDMA, beacon, region-map TDMA, CSMA and region-map CSMA frame
+                    that only the later of two adjacent regions or overlaps has
+                    room for, with 0 to 135 cycles to spare, sized once at the
+                    earliest cycle of that room, then the frame behind it
+``cae_try_random``  random tables with adjacent regions of one kind and link, and
+                    frames of every kind from a few cycles short of their room to
+                    a few hundred over, each started within 46 cycles of its
+                    room's earliest cycle or rejected at the head
 ``cae_start_need``  for a CSMA, TDMA, beacon, region-map TDMA and TDMA sound frame,
                     and a TDMA frame in a region that starts with the period, one
                     whose air time fits the region but not with its start need
@@ -697,14 +708,11 @@ Running ``make coverage-NAME`` for every ``cae_*`` test and
 the branches of ``rtl/cae`` (nks_cae_size.sv has the lowest line figure, 70.6%,
 from its idle and default arms). The coverage figure predates the split into
 ``nks_cae_timing`` and ``nks_cae_head``, the region walk of region-map frames
-and the start need. ``make synth TOP=nks_cae`` gives 15,636 cells, 2,736 of
+and the start need. ``make synth TOP=nks_cae`` gives 17,494 cells, 2,981 of
 them registers, and meets 400 MHz at the slow corner by the synthesis estimate
-with 10 ps to spare, with the region walk and before the owed SACK of a held TX
-status, a response wait and a final sizing, and before the start need. The
-layout figures are in the physical design chapter (``make pnr TOP=nks_cae``).
-The layout predates the owed SACK of a lost round, the abort in back-off, the
-line timer's period window, the split, the region walk and the start need,
-and its routed netlist is equivalent to the RTL it was laid out from
+with 29 ps to spare, with the room gates of "Trying a frame". The layout
+figures are in the physical design chapter (``make pnr TOP=nks_cae``), and its
+routed netlist is equivalent to the RTL it was laid out from
 (``make equiv-routed TOP=nks_cae``).
 
 Proofs
