@@ -413,7 +413,7 @@ $(foreach v,$(filter %_CI_COUNT,$(.VARIABLES)),$(error $(v) is not read, list th
 # test ahead, then the longest unit tests.
 LONG_TESTS := top_tonemap top_modes_corners top_modes top_loopback_reset top_review_sco top_channel_impairments \
   top_loopback_awgn top_review_top_mode top_random_init \
-  cae_random shaper_tx_chain cae_backoff rx_sync_frames cae_line rx_chain
+  cae_random cae_try_random shaper_tx_chain cae_backoff rx_sync_frames cae_line rx_chain
 ALL_TESTS := $(UNIT_TESTS) $(MODEL_SELFTESTS)
 BLOCK_TESTS := $(foreach t,$(ALL_TESTS),$(if $(filter rtl/top/top.f,$($(t)_F)),$(t)))
 unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))

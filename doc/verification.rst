@@ -425,8 +425,11 @@ and this plan does not vouch for their contents.
        the bit path stalled and during a final sizing, region-map frames
        that no tone-map region holds, ``fft_guard`` against the slot
        schedule, a reset with ``mains_zc`` high and rises soon after reset,
-       a reload of the LFSR on a write of the seed already held, and frames
-       of each kind a few cycles short of their start need and meeting it.
+       a reload of the LFSR on a write of the seed already held, frames
+       of each kind a few cycles short of their start need and meeting it,
+       and frames that only a later region or overlap has room for, which
+       are sized once, at the earliest cycle of that room, directed and on
+       random tables.
      - ``cae_basic``, ``cae_line``, ``cae_region_end``, ``cae_oversize``,
        ``cae_abort``, ``cae_priority``, ``cae_backoff``,
        ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``,
@@ -434,7 +437,8 @@ and this plan does not vouch for their contents.
        ``cae_sack_owed``, ``cae_lost_after_sack``, ``cae_sack_held``,
        ``cae_sack_resp``, ``cae_sack_stall``, ``cae_sack_sizing``,
        ``cae_map_fit``, ``cae_fft_guard``, ``cae_line_reset``,
-       ``cae_lfsr_load``, ``cae_start_need``
+       ``cae_lfsr_load``, ``cae_start_need``, ``cae_try_room``,
+       ``cae_try_random``
    * - ``nks_host``
      - Register map, ``SLVERR`` cases, staging and commits with the refusal
        below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against
