@@ -1492,6 +1492,240 @@ void lfsr_reload(Bench &bench, const BenchConfig &bench_config) {
   run.check_frames();
 }
 
+// TRYING A FRAME
+
+constexpr long kShaperStart = 16;      // in the checked air time
+constexpr long kStartNeed = 45;
+constexpr long kCommandAfterSizing = 43;  // 27 to the result, the cycle into the gap, the gap
+constexpr long kCodedPb136Half = 2176;    // coded bits of a 136-octet PB at rate 1/2
+
+// The cycle after the second afe_tick that follows the shaper's command,
+// in which sample 0 is on dac_data and afe_tx_en rises
+long first_sample_cycle(long command, int tick_phase) {
+  long tick = command + 1;
+  while (tick % 4 != tick_phase) ++tick;
+  return tick + 5;
+}
+
+// Checked air time of a frame of 136-octet PBs at rate 1/2, by the frame chapter
+long frame_chapter_air(int pb_count, const StationSetup &setup) {
+  const long bits = long(map_totals(setup.map, setup.mask).bits_per_symbol);
+  const long symbols = (pb_count * kCodedPb136Half + bits - 1) / bits;
+  return kCyclesPerSample * (5120 + 4096 + setup.robo_gi + symbols * (4096 + setup.map.gi) + 248) + kShaperStart;
+}
+
+// The model's PPDU and the shaper start, held against the frame chapter's count
+long checked_air(Bench &bench, const Expected &e, const StationSetup &setup) {
+  const long air = long(e.model.dac.size()) * kCyclesPerSample + kShaperStart;
+  const long chapter = frame_chapter_air(int(e.frame.bodies.size()), setup);
+  bench.check(air == chapter, "tag " + std::to_string(frame_tag(e.frame)) + ": the model's PPDU gives a checked air "
+                              "time of " + std::to_string(air) + " cycles, the frame chapter " + std::to_string(chapter));
+  return air;
+}
+
+// A frame whose final sizing starts in cycle `sizing`. The access chapter
+// counts 43 cycles from there to the shaper command, and the top chapter's
+// 26 cycles of sizing put it one cycle earlier, so both first samples pass.
+// The burst must end inside `region`.
+void check_start(Bench &bench, const Expected &e, long sizing, long region_begin, long region_end, int tick_phase) {
+  const std::string what = "tag " + std::to_string(frame_tag(e.frame));
+  const long earliest = first_sample_cycle(sizing + kCommandAfterSizing - 1, tick_phase);
+  const long latest = first_sample_cycle(sizing + kCommandAfterSizing, tick_phase);
+  if (!bench.check(e.seen, what + ": never on air, its final sizing was due at cycle " + std::to_string(sizing))) {
+    return;
+  }
+  const long end = e.burst.start + e.burst.cycles;
+  std::fprintf(stderr, "  %s: afe_tx_en from %ld to %ld, sizing due at %ld gives the first sample at %ld%s, "
+               "region from %ld to %ld, %ld cycles left at its end\n", what.c_str(), e.burst.start, end, sizing,
+               latest, earliest == latest ? "" : (" or " + std::to_string(earliest)).c_str(), region_begin,
+               region_end, region_end - end);
+  bench.check(e.burst.start >= earliest && e.burst.start <= latest,
+              what + ": afe_tx_en rose at cycle " + std::to_string(e.burst.start) + ", " +
+                  std::to_string(e.burst.start - sizing) + " cycles after the region's first cycle " +
+                  std::to_string(sizing) + "; a sizing there puts the first sample at " + std::to_string(latest) +
+                  (earliest == latest ? "" : " (or " + std::to_string(earliest) + ")"));
+  bench.check(e.burst.start >= region_begin && end <= region_end,
+              what + ": afe_tx_en high from " + std::to_string(e.burst.start) + " to " + std::to_string(end) +
+                  ", outside its region from " + std::to_string(region_begin) + " to " + std::to_string(region_end));
+}
+
+// Waits up to four beacon periods for every TX status, then drains.
+void wait_for_tries(AccessRun &run, Bench &bench, long line_cfg) {
+  if (run.until([&] { return run.statuses_done(); }, 8 * line_cfg)) {
+    run.until([] { return false; }, kDrainCycles);
+    return;
+  }
+  std::string seen;
+  for (const Expected &e : run.frames) {
+    seen += " tag " + std::to_string(frame_tag(e.frame)) +
+            (e.seen ? " on air at " + std::to_string(e.burst.start) + "," : " never on air,");
+  }
+  dump_state(bench, kStationA);
+  bench.fail("TX status missing four beacon periods after the frames were queued:" + seen.substr(0, seen.size() - 1));
+}
+
+// Descriptors taken before the first beacon period, as the case needs
+void queue_before_first_period(AccessRun &run, Bench &bench) {
+  const long beats = long(run.frames.size()) * 3;
+  if (!run.until([&] { return bench.tx[kStationA].descriptor_beats >= beats; }, 4000)) {
+    bench.fail("station 0 did not take its descriptors");
+  }
+  if (!run.line(kStationA).periods.empty()) {
+    bench.fail("test setup: the first beacon period began at cycle " +
+               std::to_string(run.line(kStationA).periods.front().start) + ", before the descriptors were taken");
+  }
+  std::fprintf(stderr, "  descriptors taken by cycle %ld\n", bench.now());
+}
+
+// TDMA link 5 in two adjacent regions, of 2 and 18 AU, then stay-out. The
+// frame on map 0 (GI 4,267) fits only the second region, with less to spare
+// than BIFS, so a try in the first region would push it past its start. It
+// must start from that region's first cycle in the first beacon period. The
+// frame on map 1 (GI 556) then goes out the same way in the next period.
+void try_adjacent(Bench &bench, const BenchConfig &bench_config) {
+  constexpr int kLink = 5;
+  constexpr int kFirstAu = 1;
+  constexpr int kSecondAu = 3;
+  constexpr int kStayOutAu = 21;
+  constexpr uint32_t kBifs = 3936;
+  AccessConfig config;
+  config.line_cfg = long(bench_config.mains_period) * kCyclesPerSample;
+  config.table[0] = access_word(kFirstAu, Kind::tdma, kLink);
+  config.table[1] = access_word(kSecondAu, Kind::tdma, kLink);
+  config.table[2] = access_word(kStayOutAu, Kind::stay_out);
+  config.second_map = true;
+  config.writes.push_back({kRegBifs, kBifs});
+  AccessRun run(bench, bench_config, config);
+  for (int s = 0; s < kStations; ++s) {
+    run.setup[s].robo_gi = 556;
+    run.setup[s].commit_mask = true;
+    run.setup[s].mask.band = Band::mhz50;
+    run.setup[s].map = qpsk_map(CodeRate::half, 4267);
+    run.second[s] = run.setup[s];
+    run.second[s].map = qpsk_map(CodeRate::half, 556);
+  }
+  run.start();
+
+  const int b = kStationNumber[kStationB];
+  for (int map = 0; map < 2; ++map) {
+    Expected e;
+    e.frame = make_frame(bench.random, 0x91 + map, 1, map, 0, false, b, Kind::tdma, kLink);
+    e.kind = Kind::tdma;
+    e.link = kLink;
+    run.queue(e);
+  }
+  queue_before_first_period(run, bench);
+
+  // The case
+  const long air[2] = {checked_air(bench, run.frames[0], run.setup[kStationA]),
+                       checked_air(bench, run.frames[1], run.second[kStationA])};
+  const long first_room = long(kSecondAu - kFirstAu) * kAuCycles;
+  const long second_room = long(kStayOutAu - kSecondAu) * kAuCycles;
+  const long spare = second_room - air[0] - kStartNeed;
+  std::fprintf(stderr, "  checked air times %ld and %ld cycles, start need %ld; regions of %ld and %ld cycles, "
+               "%ld to spare in the second\n", air[0], air[1], kStartNeed, first_room, second_room, spare);
+  if (air[0] + kStartNeed <= first_room || spare < 0 || spare >= long(kBifs) ||
+      air[1] + kStartNeed > second_room) {
+    bench.fail("test setup: the maps do not give the case");
+  }
+
+  wait_for_tries(run, bench, config.line_cfg);
+
+  const int phase = bench_config.tick_phase[kStationA];
+  const std::vector<Period> &periods = run.line(kStationA).periods;
+  for (size_t n = 0; n < 2; ++n) {
+    if (!bench.check(periods.size() > n && periods[n].regions.size() == 3, "beacon period " + std::to_string(n) +
+                                                                             " missing or without its three regions")) {
+      continue;
+    }
+    const Region &second = periods[n].regions[1];
+    check_start(bench, run.frames[n], second.begin, second.begin, second.end, phase);
+  }
+  run.check_frames();
+  for (int s = 0; s < kStations; ++s) {
+    bench.check(run.stay_out_cycles(s) == 0, "station " + std::to_string(s) + ": afe_tx_en high in stay-out for " +
+                                                 std::to_string(run.stay_out_cycles(s)) + " cycles");
+  }
+}
+
+// One TDMA region of link 5, from AU 1 to AU 32, over two tone-map regions
+// of the first line cycle, map 2 (GI 4,267) to AU 17 and map 1 (GI 1,200)
+// after it. On map 2 the region-map frame does not fit its 16 AU of the
+// region. On map 1 it would, but that map is not in force there, and its
+// own 15 AU hold the frame only from their first cycle, with less to spare
+// than BIFS. Each of two such frames must start there, one a beacon period.
+void try_map(Bench &bench, const BenchConfig &bench_config) {
+  constexpr int kLink = 5;
+  constexpr int kFirstAu = 1;
+  constexpr int kBoundaryAu = 17;
+  constexpr int kStayOutAu = 32;
+  constexpr int kFastMap = 1;
+  constexpr int kSlowMap = 2;
+  constexpr uint32_t kBifs = 3936;
+  AccessConfig config;
+  config.line_cfg = long(bench_config.mains_period) * kCyclesPerSample;
+  config.table[0] = access_word(kFirstAu, Kind::tdma, kLink);
+  config.table[1] = access_word(kStayOutAu, Kind::stay_out);
+  config.tm_table[0] = tm_word(0, kSlowMap);
+  config.tm_table[1] = tm_word(kBoundaryAu, kFastMap);
+  config.maps = {{kFastMap, qpsk_map(CodeRate::half, 1200)}, {kSlowMap, qpsk_map(CodeRate::half, 4267)}};
+  config.writes.push_back({kRegBifs, kBifs});
+  AccessRun run(bench, bench_config, config);
+  for (int s = 0; s < kStations; ++s) {
+    run.setup[s].robo_gi = 556;
+    run.setup[s].commit_mask = true;
+    run.setup[s].mask.band = Band::mhz50;
+  }
+  run.start();
+
+  const int b = kStationNumber[kStationB];
+  for (int n = 0; n < 2; ++n) {
+    Expected e;
+    e.frame = make_frame(bench.random, 0x95 + n, 1, 0, 0, false, b, Kind::tdma, kLink);
+    e.frame.descriptor[0] |= 1u << 28;
+    e.region_map = kFastMap;
+    e.kind = Kind::tdma;
+    e.link = kLink;
+    run.queue(e);
+  }
+  queue_before_first_period(run, bench);
+
+  // The case, on the walk's two maps
+  Expected slow = run.frames[0];
+  slow.frame.descriptor[0] = (slow.frame.descriptor[0] & ~(0xfu << 14) & ~(1u << 28)) | uint32_t(kSlowMap) << 14;
+  slow.model = model_ppdu(slow.frame, kStationNumber[kStationA], run.setup_for_map(kStationA, kSlowMap));
+  const long slow_air = checked_air(bench, slow, run.setup_for_map(kStationA, kSlowMap));
+  const long fast_air = checked_air(bench, run.frames[0], run.setup_for_map(kStationA, kFastMap));
+  const long first_overlap = long(kBoundaryAu - kFirstAu) * kAuCycles;
+  const long second_overlap = long(kStayOutAu - kBoundaryAu) * kAuCycles;
+  const long spare = second_overlap - fast_air - kStartNeed;
+  std::fprintf(stderr, "  checked air times %ld cycles on map %d and %ld on map %d, start need %ld; overlaps of %ld "
+               "and %ld cycles, %ld to spare in the second\n", slow_air, kSlowMap, fast_air, kFastMap, kStartNeed,
+               first_overlap, second_overlap, spare);
+  if (slow_air + kStartNeed <= first_overlap || fast_air + kStartNeed > first_overlap || spare < 0 ||
+      spare >= long(kBifs) || long(kStayOutAu) * kAuCycles >= config.line_cfg) {
+    bench.fail("test setup: the maps do not give the case");
+  }
+
+  wait_for_tries(run, bench, config.line_cfg);
+
+  const int phase = bench_config.tick_phase[kStationA];
+  const std::vector<Period> &periods = run.line(kStationA).periods;
+  for (size_t n = 0; n < 2; ++n) {
+    if (!bench.check(periods.size() > n && !periods[n].regions.empty(), "beacon period " + std::to_string(n) +
+                                                                            " missing or without its TDMA region")) {
+      continue;
+    }
+    const long boundary = periods[n].start + long(kBoundaryAu) * kAuCycles;
+    check_start(bench, run.frames[n], boundary, boundary, periods[n].regions[0].end, phase);
+  }
+  run.check_frames();
+  for (int s = 0; s < kStations; ++s) {
+    bench.check(run.stay_out_cycles(s) == 0, "station " + std::to_string(s) + ": afe_tx_en high in stay-out for " +
+                                                 std::to_string(run.stay_out_cycles(s)) + " cycles");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1522,6 +1756,15 @@ int main(int argc, char **argv) {
     config.mains_phase = 0.7;
   } else if (name == "top_access_lfsr_reload") {
     config.mains_period = 150000;
+  } else if (name == "top_access_try_adjacent") {
+    // The first crossing after the setup and its two commits
+    config.mains_period = 15000;
+    config.mains_phase = 0.5;
+    config.max_cycles = plusarg(argc, argv, "max_cycles", 800000);
+  } else if (name == "top_access_try_map") {
+    config.mains_period = 37500;
+    config.mains_phase = 0.8;
+    config.max_cycles = plusarg(argc, argv, "max_cycles", 1600000);
   } else if (name == "top_access_mains") {
     line_cfg = 150000;
     const double step = double(plusarg(argc, argv, "step", -50)) / 1000.0;
@@ -1551,6 +1794,10 @@ int main(int argc, char **argv) {
       region_map_reject(bench, config, int(plusarg(argc, argv, "boundary", 6)));
     } else if (name == "top_access_lfsr_reload") {
       lfsr_reload(bench, config);
+    } else if (name == "top_access_try_adjacent") {
+      try_adjacent(bench, config);
+    } else if (name == "top_access_try_map") {
+      try_map(bench, config);
     } else {
       bench.fail("no test named " + name);
     }

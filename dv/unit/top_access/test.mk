@@ -7,7 +7,7 @@ ACCESS_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/backoff_ref.h $(wildcard dv/
 
 ACCESS_TESTS := top_access_regions top_access_contention top_access_adjacent top_access_mains top_access_prs_mask \
   top_access_prs_sack top_access_sack_status top_access_sack_resp top_access_reset_mains \
-  top_access_region_map_reject top_access_lfsr_reload
+  top_access_region_map_reject top_access_lfsr_reload top_access_try_adjacent top_access_try_map
 UNIT_TESTS += $(ACCESS_TESTS)
 
 $(foreach t,$(ACCESS_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -63,6 +63,12 @@ top_access_region_map_reject_RUNS := "+seed=1 +boundary=6" "+seed=2 +boundary=9"
 
 # LFSR_SEED written twice with one seed, a priority-3 frame after each write
 top_access_lfsr_reload_RUNS := +seed=1
+
+# A TDMA frame that only the second of two adjacent regions of its link holds
+top_access_try_adjacent_RUNS := +seed=1
+
+# A region-map TDMA frame that only the second tone-map region of its link's region holds
+top_access_try_map_RUNS := +seed=1
 
 .PHONY: test-top_access_all
 test-top_access_all:
