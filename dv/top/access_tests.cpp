@@ -1523,10 +1523,10 @@ long checked_air(Bench &bench, const Expected &e, const StationSetup &setup) {
   return air;
 }
 
-// A frame whose final sizing starts in cycle `sizing`. The access chapter
-// counts 43 cycles from there to the shaper command, and the top chapter's
-// 26 cycles of sizing put it one cycle earlier, so both first samples pass.
-// The burst must end inside `region`.
+// The first sample of a frame whose final sizing is due in cycle `sizing`.
+// The access chapter counts 43 cycles from there to the shaper command, and
+// the top chapter's 26 cycles of sizing put it one cycle earlier, so both
+// first samples pass. afe_tx_en must then fall by `region_end`.
 void check_start(Bench &bench, const Expected &e, long sizing, long region_begin, long region_end, int tick_phase) {
   const std::string what = "tag " + std::to_string(frame_tag(e.frame));
   const long earliest = first_sample_cycle(sizing + kCommandAfterSizing - 1, tick_phase);
