@@ -1093,6 +1093,20 @@ only the unit testbench measures.
      - ``LFSR_SEED`` is written again with the value it holds, and the next
        priority-3 frame draws that seed's first count.
      - Registered
+   * - ``top_access_try_adjacent``
+     - Two adjacent TDMA regions of link 5, from AU 1 and AU 3, then
+       stay-out from AU 21. A frame whose checked air time is 73,548 cycles
+       has room only in the second region, with 135 cycles to spare. It
+       starts 50 cycles into that region of the first beacon period and ends
+       inside it, its TX status says sent, B decodes it against the model,
+       and the frame behind it follows in the next period.
+     - Registered
+   * - ``top_access_try_map``
+     - A region-map TDMA frame in a link-5 region that spans two tone-map
+       regions. Only the second tone-map region's map holds it, from that
+       region's first cycle with 115 cycles to spare. It starts there and
+       the frame behind it follows.
+     - Registered
    * - ``top_access_mains``
      - The mains runs 5% faster or slower than ``LINE_CFG``, so crossings
        come early or late and later periods change length, while both
@@ -2143,6 +2157,16 @@ The whole-block runs of CI and the corner cases they hold:
      - 2
      - Run 2 moves tone-map region 1 to AU 9. Both positions are in CI at
        the engine by ``cae_map_fit``.
+   * - ``top_access_try_adjacent``
+     - 1
+     - 1
+     -
+   * - ``top_access_try_map``
+     - none
+     - 1
+     - About 3 minutes a run. A region-map TDMA frame that only a later
+       tone-map region holds is in CI at the engine by ``cae_try_room``
+       run 4.
    * - ``top_sync_tones``
      - 3
      - 3

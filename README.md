@@ -168,7 +168,10 @@ response (`make test-top_access_sack_status`, `top_access_sack_resp`). A
 reset with `mains_zc` high opens the first beacon period at the first rising
 edge after it (`make test-top_access_reset_mains`), a region-map frame that
 no tone-map region of its region holds is rejected and the frame behind it
-sent (`make test-top_access_region_map_reject`), and a write of
+sent (`make test-top_access_region_map_reject`), a frame that only the
+later of two adjacent TDMA regions has room for starts there in the first
+beacon period and the frame behind it follows
+(`make test-top_access_try_adjacent`), and a write of
 `LFSR_SEED` with the seed it holds restarts the LFSR
 (`make test-top_access_lfsr_reload`). A TX underrun whose late bodies come
 after the frame's last sample is reported in the TX status
