@@ -738,9 +738,9 @@ The ``prove`` task is a k-induction of depth 16 with the basecase checked to
 the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
 frame start, a SACK start, a PRS and a lost priority round. An undecided
-task fails the target. With the start need, both tasks pass (the prove task in
-46 s, and the cover task reaches its last point, a CSMA frame start, at step 40
-after 6 minutes and 28 s, beside one simulation on the shared machine).
+task fails the target. With the room gates, both tasks pass (the prove task in
+43 s, and the cover task reaches its last point, a CSMA frame start, at step 40
+after 5 minutes and 51 s, beside other simulations on the shared machine).
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:
@@ -754,7 +754,9 @@ assertions for the simulator:
 - a station that heard a PRS in a slot where it listens sends no PRS and
   starts no CSMA frame in that round;
 - PRS commands and listening slots follow the priority table above;
-- no shaper command is issued while ``preamble_ready`` is low.
+- no shaper command is issued while ``preamble_ready`` is low;
+- a probed frame's final sizing starts only with room to size it
+  (``room_size``), which the proof build judges by air time alone.
 
 Helper invariants on the trackers, the queue and the sequencer keep the
 induction on reachable states.
