@@ -2759,6 +2759,331 @@ void test_try_room(Harness& h) {
   h.check_fc();
 }
 
+// A frame with a few cycles to spare in the later of two regions of its kind
+// (the earlier one has no room), tried in the second beacon period while
+// something the access chapter allows gets in the way. With +kind=N the frame
+// is 0 TDMA, 1 a beacon, 2 a TDMA sound frame, 3 CSMA, 4 region-map CSMA
+// (the later of two tone-map regions in one CSMA region) or 5 region-map CSMA
+// with a third tone-map region later in the line cycle, on a faster map, that
+// has room for it on that map only. A kind 5 frame kept from its first room
+// must go in the third in the same period, or after a SACK in the second line
+// cycle's region on map 1. With +case=N
+//   0  nothing in the way
+//   1  a SACK owed to a received frame, due +delta cycles from the sizing,
+//      sent only when the region it falls due in holds it
+//   2  a SACK owed to an FC token that comes +delta cycles into the final
+//      sizing with no carrier sense before it
+//   3  two rejected descriptors ahead of the frame, the host holding the
+//      status path until +delta cycles from the region's start
+//   4  one rejected descriptor ahead, the host holding the status path until
+//      the sizing of the third period has passed
+//   5  a preamble with no FC that ends +delta cycles before the region opens
+//   6  virtual carrier sense that ends +delta cycles before the region opens
+//   7  the frame's map made slower by 2 samples of GI after the probe
+//   8  the frame's map made faster by 2 samples of GI after the probe
+//   9  the descriptors queued +delta cycles from the region's start
+// The sizing is the region's first cycle, or for CSMA two priority slots and a
+// fresh draw after it. The frame must go in the period the chapter gives it,
+// at its room, or be rejected at the head, and the frame behind it must go.
+// +spare=N asks for at least N cycles to spare (1 unless given), and 0 gives a
+// CSMA frame a response so that it can meet its room exactly.
+void test_try_disturb(Harness& h) {
+  const int kind_arg = static_cast<int>(h.bench.plusarg("kind", 0));
+  const int which = static_cast<int>(h.bench.plusarg("case", 0));
+  const int64_t delta = static_cast<int64_t>(h.bench.plusarg("delta", 0));
+  const bool sound = kind_arg == 2;
+  const bool csma = kind_arg >= 3;
+  const bool mapped = kind_arg >= 4;
+  const bool third = kind_arg == 5;
+  uint64_t line = 60000;
+  uint64_t open_au = 3;
+  h.robo_gi = 756;
+  h.bifs = 3936;
+  h.rifs = 8000;  // lets the SACK of a received frame fit the region after it
+  h.line_cfg = static_cast<uint32_t>(line);
+  h.maps[1] = {2176, 0, 0, 2};
+  h.maps[4] = {2176, 0, 100, 5};
+  for (int b = 0; b < 4; ++b) h.backoff[1 * 4 + b] = 0 | default_deferral(b) << 8;
+
+  Desc first;
+  first.tag = 1;
+  first.map = 1;
+  if (kind_arg == 1) {
+    first.type = kBeacon;
+  } else if (!csma) {
+    first.tdma = true;
+    first.link = 5;
+    if (sound) first.type = kSound;
+  }
+  const int kind = h.desc_kind(first);
+  if (third) {
+    line = 200000;
+    h.line_cfg = static_cast<uint32_t>(line);
+    h.access[0] = {true, kKindCsma, 0, 1};
+    h.access[1] = {true, kKindStayOut, 0, 97};
+    h.maps[2] = {544, 0, 556, 3};
+    h.maps[3] = {2176, 0, 0, 4};
+    h.tm[0] = 1u << 31 | 2u << 16;
+    h.tm[1] = 1u << 31 | 1u << 16 | 3;
+    h.tm[2] = 1u << 31 | 3u << 16 | 26;
+    first.region_map = true;
+  } else if (mapped) {
+    line = 100000;
+    h.line_cfg = static_cast<uint32_t>(line);
+    h.access[0] = {true, kKindCsma, 0, 1};
+    h.access[1] = {true, kKindStayOut, 0, 24};
+    h.maps[2] = {544, 0, 556, 3};
+    h.tm[0] = 1u << 31 | 2u << 16;
+    h.tm[1] = 1u << 31 | 1u << 16 | 3;
+    first.region_map = true;
+  } else if (csma) {
+    line = 200000;
+    open_au = 10;
+    h.line_cfg = static_cast<uint32_t>(line);
+    h.access[0] = {true, kKindCsma, 0, 1};
+    h.access[1] = {true, kKindCsma, 0, 10};
+    h.access[2] = {true, kKindStayOut, 0, 50};
+  } else {
+    h.access[0] = {true, kind, first.link, 1};
+    h.access[1] = {true, kind, first.link, 3};
+    h.access[2] = {true, kKindStayOut, 0, 21};
+  }
+  const uint64_t length = 2 * line;
+  const std::vector<Segment> segments = schedule(h.access, length);
+
+  // ROOMS BY THE REFERENCE
+  auto rooms_of = [&](const Desc& desc) {
+    if (desc.region_map) {
+      const std::vector<AccessEntry> table = h.tone_table();
+      std::vector<uint64_t> checked(table.size(), kNeverTried);
+      for (size_t entry = 0; entry < table.size(); ++entry) {
+        Desc sized = desc;
+        sized.map = table[entry].link;
+        const uint64_t air = h.expected_air(sized);
+        if (air != UINT64_MAX) checked[entry] = air + 16;
+      }
+      return overlap_rooms(segments, table, length, kind, desc.link, settle_cycle(sound, true), checked,
+                           start_need(sound));
+    }
+    const uint64_t air = h.expected_air(desc);
+    const uint64_t checked = air == UINT64_MAX ? kNeverTried : air + 16;
+    return fixed_rooms(segments, kind, desc.link, settle_cycle(sound, false), checked, start_need(sound));
+  };
+  // Least spare of 1 to 4 in the region from open_au, none in the one before.
+  // Map 3 of kind 5 is 200 samples of GI faster than map 1.
+  const int64_t least = static_cast<int64_t>(h.bench.plusarg("spare", 1));
+  if (csma && least == 0) {
+    // Only a response, with RIFS 2 modulo 4, lets a CSMA frame meet its room exactly
+    first.resp = true;
+    h.rifs = 8002;
+  }
+  int64_t spare = -1;
+  for (int64_t want = least; want <= least + 3 && spare < 0; ++want)
+    for (int gi = 0; gi < 8192 * 8 && spare < 0; ++gi) {
+      first.count = 1 + gi / 8192;
+      h.maps[1].gi = gi % 8192;
+      if (third) h.maps[3].gi = std::max(0, h.maps[1].gi - 200);
+      const std::vector<cae_ref::Room> rooms = rooms_of(first);
+      if (rooms.size() >= 2 && rooms[0].spare < 0 && rooms[1].begin == open_au * kAuCycles &&
+          rooms[1].spare == want && (third ? rooms.size() == 6 : rooms.size() == 2))
+        spare = want;
+    }
+  h.bench.check(spare >= 0, "test setup: no GI leaves the spare asked for");
+  const std::vector<cae_ref::Room> all_rooms = rooms_of(first);
+  const cae_ref::Room room = all_rooms[1];
+  if (third) {
+    // Room in the third tone-map region on map 3, none there on map 1
+    const cae_ref::Room& later = all_rooms[2];
+    Desc fast = first;
+    fast.map = 3;
+    const int64_t slower = static_cast<int64_t>(h.expected_air(first) - h.expected_air(fast));
+    h.bench.check(later.spare >= 0 && later.spare < slower && h.tone_table()[later.entry].link == 3,
+                  "test setup: the third tone-map region");
+  }
+  const uint64_t lead = csma ? 2 * kSlotCycles + 2 : 0;  // region start to sizing
+  const uint64_t ifs = csma ? h.cifs : h.bifs;
+
+  Desc second = first;
+  second.tag = 2;
+  second.map = 4;
+  second.region_map = false;
+  std::vector<Desc> descs;
+  const int rejected = which == 3 ? 2 : which == 4 ? 1 : 0;
+  for (int i = 0; i < rejected; ++i) {
+    Desc bad;
+    bad.tag = 0x30 + i;
+    bad.count = 0;
+    descs.push_back(bad);
+  }
+  descs.push_back(first);
+  descs.push_back(second);
+
+  // FIRST PERIOD
+  h.status_hold = which == 3 || which == 4;
+  h.reset();
+  h.bench.check(h.run_until([&] { return h.bp_valid; }, 2 * line), "no beacon period");
+  const uint64_t p1 = h.bp_starts.front();
+  const uint64_t p2 = p1 + length;
+  const uint64_t sized = p2 + room.begin + lead;
+  const uint64_t release = p2 + length + room.begin + lead + 1;
+  auto at_cycle = [&](int64_t cycle) { return static_cast<uint64_t>(cycle); };
+
+  // A SACK due +delta from the sizing must go when its region holds it from
+  // 100 cycles before, and must not go when the region it falls due in
+  // cannot hold it
+  int sack_expect = -1;
+  if (which == 1 || which == 2) {
+    const uint64_t fc_lead = 4 * (kPreambleSamples + 4096 + h.robo_gi) + 200;
+    const uint64_t due = which == 1 ? sized + delta - p2
+                                    : sized + delta - p2 - fc_lead + 4 * ppdu_samples(h.robo_gi, 1, 556) + h.rifs +
+                                          kGapCycles;
+    const uint64_t busy = 4 * ppdu_samples(h.robo_gi, 0, 0) + 100;
+    const Segment* early = segment_at(segments, due - 100);
+    const Segment* late = segment_at(segments, due + 100);
+    if (early == late && early->kind != kKindStayOut && due + busy <= early->end) sack_expect = 1;
+    if (early == late && (early->kind == kKindStayOut || due + busy > early->end + 200)) sack_expect = 0;
+  }
+
+  // Expected period of frame 1, counted from the first, or -1 for a rejection
+  int expect = 2;
+  std::string cause;
+  switch (which) {
+    case 1: {
+      const int syms = 2, gi = 556;
+      const uint64_t end = at_cycle(static_cast<int64_t>(sized) + delta) - h.rifs - kGapCycles;
+      const uint64_t start = end - 4 * ppdu_samples(h.robo_gi, syms, gi);
+      h.bench.check(start > p1 + 1000, "test setup: received frame before the first period");
+      h.receive(start, 9, kData, syms, gi, true, kStation, 0x6c, 0x42, 0);
+      h.sack_record(end - 10000, 9, 0, 0);
+      expect = 3;
+      cause = "SACK";
+      break;
+    }
+    case 2: {
+      const int syms = 1, gi = 556;
+      const uint64_t fc_lead = 4 * (kPreambleSamples + 4096 + h.robo_gi) + 200;
+      const uint64_t fc_at = at_cycle(static_cast<int64_t>(sized) + delta);
+      h.receive(fc_at - fc_lead, 9, kData, syms, gi, true, kStation, 0x6e, 0x42, 0);
+      h.at(fc_at - fc_lead, [&h] { h.cs_busy_until = 0; });  // no carrier sense before the token
+      expect = 3;
+      cause = "SACK at sizing";
+      break;
+    }
+    case 3:
+      h.at(at_cycle(static_cast<int64_t>(p2 + room.begin) + delta), [&h] { h.status_hold = false; });
+      expect = delta < -200 ? 2 : delta > 0 ? 3 : 0;
+      cause = "status held";
+      break;
+    case 4:
+      h.at(release, [&h] { h.status_hold = false; });
+      cause = "status held behind";
+      break;
+    case 5:
+    case 6: {
+      const uint64_t idle_from = at_cycle(static_cast<int64_t>(p2 + room.begin) - delta);
+      if (which == 5) {
+        h.at(idle_from - 20000, [&h, idle_from] { h.cs_busy_until = idle_from; });
+      } else {
+        const int syms = 2, gi = 556;
+        const uint64_t sense = 4 * (syms * (4096 + gi) + kTailSamples) + 1;
+        const uint64_t fc_lead = 4 * (kPreambleSamples + 4096 + h.robo_gi) + 200;
+        h.receive(idle_from - sense - fc_lead, 9, kData, syms, gi, false, 3, 0x6f, 0x42, 0);
+        h.bench.check(virtual_sense_end(idle_from - sense, h.robo_gi, syms, gi, false, h.rifs) == idle_from,
+                      "test setup: virtual carrier sense end");
+      }
+      expect = delta >= static_cast<int64_t>(ifs) + 50 ? 2 : delta <= static_cast<int64_t>(ifs) - 50 ? 3 : 0;
+      cause = which == 5 ? "preamble" : "virtual carrier sense";
+      break;
+    }
+    case 7:
+    case 8:
+      h.at(p2 + room.begin - (csma ? 0 : 2000) + (csma ? kSlotCycles : 0), [&h, which] {
+        h.bench.check(!h.dut.tx_in_flight, "test setup: commit while in flight");
+        h.maps[1].gi += which == 7 ? 2 : -2;
+      });
+      expect = which == 7 ? -1 : 2;
+      cause = which == 7 ? "slower map" : "faster map";
+      break;
+    case 9:
+      expect = delta <= -300 ? 2 : delta >= 1 ? 3 : 0;
+      cause = "late descriptor";
+      break;
+    default:
+      break;
+  }
+  h.bench.check(expect != 0, "test setup: delta too close to the boundary");
+
+  // With no cycle to spare the first fresh draw of 0 is a cycle late, and the
+  // count of 0 it keeps starts the frame one round later. A SACK at the sizing
+  // then meets no sizing.
+  if (csma && spare == 0 && expect > 0 && which != 2) ++expect;
+  const cae_ref::Room* expected_room = &room;
+  const bool kept_from_first = which == 3 || which == 5 || which == 6 || which == 7 || which == 9;
+  if (third && kept_from_first && expect != 2) {
+    expect = 2;
+    expected_room = &all_rooms[2];
+  }
+  // A SACK keeps the medium past the third region's start, and the frame then
+  // goes in the second line cycle's region on map 1
+  if (third && (which == 1 || which == 2)) {
+    expect = 2;
+    expected_room = &all_rooms[4];
+  }
+
+  // Queue in the closing stay-out of the first period, or mid-period
+  const uint64_t queue_at =
+      which == 9 ? at_cycle(static_cast<int64_t>(p2 + room.begin) + delta) : p1 + segments.back().begin + 1000;
+  h.run(queue_at - h.now());
+  for (const Desc& desc : descs) h.to_send.push_back(desc);
+
+  const size_t records = descs.size();
+  const bool done = h.run_until([&] { return h.statuses.size() == records; }, p1 + 8 * length - h.now());
+  h.run(1000);
+
+  // Where frame 1 went
+  const Token* token = nullptr;
+  for (const Token& candidate : h.tokens)
+    if (candidate.id == first.tag && !(candidate.type == kSack && !candidate.discard)) token = &candidate;
+  std::string seen = "not sent";
+  int period = 0;
+  if (token) {
+    period = static_cast<int>((token->cycle - p1) / length) + 1;
+    seen = std::string(token->discard ? "rejected" : "sent") + " in period " + std::to_string(period) + " at " +
+           std::to_string((token->cycle - p1) % length);
+  }
+  h.detail = "kind=" + std::to_string(kind_arg) + " case=" + std::to_string(which) + " delta=" +
+             std::to_string(delta) + " spare=" + std::to_string(spare) + " room=" + std::to_string(room.begin) +
+             ".." + std::to_string(room.end) + " frame1 " + seen;
+  h.bench.check(done, "watchdog: " + std::to_string(h.statuses.size()) + " of " + std::to_string(records) +
+                          " records after 7 periods (" + cause + "), " + h.detail);
+  h.bench.check(token != nullptr, "frame 1 has no token, " + h.detail);
+  if (expect < 0) {
+    // The final sizing of a fixed-map frame repeats the comparison, so the try
+    // itself can reject. A region-map frame is rejected by the next walk only.
+    const bool at_try = !mapped && period == 2 && token->cycle >= sized && token->cycle < sized + 100;
+    const bool at_probe = period == 3 && (token->cycle - p1) % length < (mapped ? 300 : 100);
+    h.bench.check(token->discard && (at_try || at_probe),
+                  "frame 1 not rejected at its try or the next probe, " + h.detail);
+  } else {
+    const uint64_t from = p1 + (expect - 1) * length + expected_room->begin;
+    h.bench.check(!token->discard && token->cycle >= from && token->cycle <= from + lead + 46,
+                  "frame 1 expected in period " + std::to_string(expect) + " from " +
+                      std::to_string(expected_room->begin) + ", " + h.detail);
+  }
+  bool sack = false;
+  for (const Token& candidate : h.tokens) sack = sack || (candidate.type == kSack && !candidate.discard);
+  h.detail += sack ? " sack" : "";
+  if (sack_expect >= 0)
+    h.bench.check(sack == (sack_expect == 1), sack ? "SACK sent that its region cannot hold" : "no SACK sent");
+  if (which == 4) {
+    const Token& behind = h.tokens.back();
+    h.bench.check(behind.id == second.tag && behind.cycle > release,
+                  "frame 2 sent while the engine held frame 1's record");
+  }
+  h.check_statuses();
+  h.check_fc();
+}
+
 // Random tables, frames and receive traffic: nothing ever sent in stay-out
 void test_random(Harness& h) {
   auto random_table = [&] {
@@ -2981,6 +3306,7 @@ int main(int argc, char** argv) {
     case 28: test_start_need(h); break;
     case 29: test_try_random(h); break;
     case 30: test_try_room(h); break;
+    case 31: test_try_disturb(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));
