@@ -429,7 +429,8 @@ and this plan does not vouch for their contents.
        of each kind a few cycles short of their start need and meeting it,
        and frames that only a later region or overlap has room for, which
        are sized once, at the earliest cycle of that room, directed and on
-       random tables.
+       random tables, and such frames kept from that room by an owed SACK, a
+       held TX status, carrier sense, a map commit or a late descriptor.
      - ``cae_basic``, ``cae_line``, ``cae_region_end``, ``cae_oversize``,
        ``cae_abort``, ``cae_priority``, ``cae_backoff``,
        ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``,
@@ -438,7 +439,7 @@ and this plan does not vouch for their contents.
        ``cae_sack_resp``, ``cae_sack_stall``, ``cae_sack_sizing``,
        ``cae_map_fit``, ``cae_fft_guard``, ``cae_line_reset``,
        ``cae_lfsr_load``, ``cae_start_need``, ``cae_try_room``,
-       ``cae_try_random``
+       ``cae_try_random``, ``cae_try_disturb``
    * - ``nks_host``
      - Register map, ``SLVERR`` cases, staging and commits with the refusal
        below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against

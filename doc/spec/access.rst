@@ -682,6 +682,14 @@ Test                What it runs
                     frames of every kind from a few cycles short of their room to
                     a few hundred over, each started within 46 cycles of its
                     room's earliest cycle or rejected at the head
+``cae_try_disturb`` a frame with 0 to 4 cycles to spare in the later of two regions (TDMA,
+                    beacon, TDMA sound, CSMA, region-map CSMA, and region-map CSMA with a
+                    later tone-map region on a faster map), kept from its room by an owed
+                    SACK, a SACK owed during its final sizing, a held TX status, carrier
+                    sense ending just before or after the interframe space, a slower or
+                    faster map committed after its probe, or a descriptor that reaches the
+                    head after the room opens, then sent in the next room with room or
+                    rejected at the head
 ``cae_start_need``  for a CSMA, TDMA, beacon, region-map TDMA and TDMA sound frame,
                     and a TDMA frame in a region that starts with the period, one
                     whose air time fits the region but not with its start need
