@@ -206,6 +206,7 @@ module nks_cae_seq #(
   logic                    kind_ok;
   logic                    contend_ok;
   logic                    direct_ok;
+  logic                    backoff_end;  // the CSMA region ends or access stops
   logic                    fits_now;  // the prepared window fits the regions
   logic     [   AIR_W-1:0] prep_window;
   logic     [   AIR_W-1:0] prep_check;
@@ -226,6 +227,11 @@ module nks_cae_seq #(
       AIR_W'(idle_count) >= ifs && room_round;
   assign direct_ok = cfg.tx_enable && kind_ok && head_kind != KIND_CSMA && AIR_W'(idle_count) >= AIR_W'(cfg.bifs) &&
       room_size;
+
+  // A back-off ends with its CSMA region, in the region's last cycle, and the
+  // count is kept. The tracker shows the last region's kind until the first
+  // cycle of the next period, so the kind alone would let it run on.
+  assign backoff_end = !kind_ok || !cfg.tx_enable || 32'(acc_left) <= 1;
   assign sack_fits = acc_kind != KIND_STAY_OUT && 32'(sack_ppdu) + START_ALLOWANCE + 2 <= 32'(acc_left);
   assign prep_host_kind_ok = prep_kind != TX_HOST || kind_ok;
 
@@ -477,12 +483,10 @@ module nks_cae_seq #(
             end
           end
           // Without room the count of 0 is kept for the next round
-          if (defer || head_aborted) begin
+          if (defer || head_aborted || backoff_end) begin
             state <= ST_IDLE;
           end else if (have_count && count_zero) begin
             state <= room_size ? ST_SIZE : ST_IDLE;
-          end else if (!kind_ok || !cfg.tx_enable) begin
-            state <= ST_IDLE;
           end
         end
 
@@ -602,7 +606,7 @@ module nks_cae_seq #(
        (!discard_map_pending || map_frame_ready));
   assign size_start = (state == ST_IDLE && preamble_ready && !sack_collect && head_valid && !head_aborted &&
                        !head_bad && pick_ok && (!head_probed || direct_ok)) ||
-      (state == ST_BACKOFF && !defer && !head_aborted && have_count && count_zero && room_size);
+      (state == ST_BACKOFF && !defer && !head_aborted && !backoff_end && have_count && count_zero && room_size);
 
   // ---------------------------------------------------------------------------
   // FRAME TOKEN AND SHAPER COMMAND
