@@ -28,6 +28,7 @@ constexpr int kAborted = 3;
 constexpr uint64_t kShaperLatency = 9;  // command to sample 0, at the latest tick phase
 constexpr uint64_t kLine = 400000;      // line period of the tests
 constexpr int kStation = 0x21;
+constexpr int kStateBackoff = 4;
 constexpr int kStateSize = 6;  // the engine's final sizing state, observed for timing only
 constexpr uint64_t kEndLead = 128;  // the receiver's frame_end strobe ahead of the last sample (access chapter)
 
@@ -2939,6 +2940,118 @@ void test_fft_guard(Harness& h) {
   h.detail = "intervals=" + std::to_string(seen.size());
 }
 
+// A back-off that reaches a period boundary ends there. A CSMA region fills the
+// whole period, and a priority-3 round opens about 60,000 cycles before the
+// period ends with a count of at least 8, so its back-off runs into the cycle
+// between two periods. The engine must leave back-off there and probe the
+// frame again at the start of the next period.
+void test_backoff_boundary(Harness& h) {
+  const uint64_t line = 100000;
+  const uint64_t length = 2 * line;
+  h.line_cfg = static_cast<uint32_t>(line);
+  h.access[0] = {true, kKindCsma, 0, 0};
+  h.maps[1] = {2176, 0, 0, 2};
+  h.backoff[3 * 4 + 0] = 255 | default_deferral(0) << 8;
+  uint16_t seed = 1;
+  for (;; ++seed) {
+    Lfsr lfsr;
+    lfsr.state = seed;
+    if (lfsr.draw(255) >= 8) break;
+  }
+  h.lfsr_seed = seed;
+  h.reset();
+  h.bench.check(h.run_until([&] { return h.bp_valid; }, 2 * line), "no beacon period");
+  const uint64_t period = h.bp_starts.front();
+  h.bench.check(h.bp_lengths.front() == length, "first period lasts " + std::to_string(h.bp_lengths.front()));
+
+  Desc desc;
+  desc.tag = 1;
+  desc.map = 1;
+  desc.prio = 3;
+  h.run(period + length - 2 * kSlotCycles - 60000 - h.now());
+  h.to_send.push_back(desc);
+
+  // State in the last cycle of the period and the first cycles of the next
+  h.bench.check(h.run_until([&] { return h.now() + 1 == period + length; }, length), "test setup: period end");
+  const int last_state = h.dut.engine_state;
+  h.bench.check(h.tokens.empty() && last_state == kStateBackoff,
+                "test setup: not in back-off in the last cycle of the period, state " + std::to_string(last_state));
+  std::vector<int> states;
+  for (int i = 0; i < 4; ++i) {
+    h.run(1);
+    states.push_back(h.dut.engine_state);
+  }
+  h.bench.check(h.bp_starts.size() == 2 && h.bp_starts[1] == period + length, "test setup: second period start");
+  h.detail = "seed=" + std::to_string(seed) + " states from cycle 0 of the next period:";
+  for (int state : states) h.detail += " " + std::to_string(state);
+  h.bench.check(states[1] != kStateBackoff && states[2] != kStateBackoff,
+                "back-off runs on past the period boundary, " + h.detail);
+  bool probed = false;
+  for (uint64_t cycle : h.size_start_cycles) probed = probed || cycle == period + length + 1;
+  h.bench.check(probed, "frame not probed at the start of the next period, " + h.detail);
+}
+
+// A count that reaches 0 as the CSMA region ends is kept, and the frame is not
+// sized in the TDMA region that follows. A first frame measures the cycles
+// from its queueing to its round. The second frame's round is then placed so
+// that its back-off count of 7 reaches 0 in the first cycle of the TDMA region.
+void test_backoff_region_end(Harness& h) {
+  const uint64_t line = 200000;
+  const uint64_t length = 2 * line;
+  const uint64_t tdma_au = 60;
+  h.line_cfg = static_cast<uint32_t>(line);
+  h.access[0] = {true, kKindCsma, 0, 0};
+  h.access[1] = {true, kKindTdma, 9, static_cast<uint32_t>(tdma_au)};
+  h.access[2] = {true, kKindStayOut, 0, static_cast<uint32_t>(tdma_au + 20)};
+  h.maps[1] = {2176, 0, 0, 2};
+  h.backoff[2 * 4 + 0] = 0 | default_deferral(0) << 8;
+  h.backoff[3 * 4 + 0] = 7 | default_deferral(0) << 8;
+  uint16_t seed = 1;
+  for (;; ++seed) {
+    Lfsr lfsr;
+    lfsr.state = seed;
+    lfsr.draw(0);
+    if (lfsr.draw(7) == 7) break;
+  }
+  h.lfsr_seed = seed;
+  h.reset();
+  h.bench.check(h.run_until([&] { return h.bp_valid; }, 2 * line), "no beacon period");
+  const uint64_t period = h.bp_starts.front();
+
+  // Cycles from queueing to the round, from a freshly drawn 0
+  Desc first;
+  first.tag = 1;
+  first.map = 1;
+  first.prio = 2;
+  h.run(period + 100000 - h.now());
+  const uint64_t queued = h.now();
+  h.to_send.push_back(first);
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 1; }, length), "frame 1 status missing");
+  h.bench.check(!h.final_size_cycles.empty(), "test setup: frame 1 not sized");
+  const uint64_t lead = h.final_size_cycles.back() - 2 * kSlotCycles - 2 - queued;
+
+  // The count of 7 reaches 0 in the first cycle of the TDMA region
+  const uint64_t tdma_first = period + length + tdma_au * kAuCycles;
+  Desc second = first;
+  second.tag = 2;
+  second.prio = 3;
+  h.run(tdma_first - 9 * kSlotCycles - 2 - lead - h.now());
+  h.to_send.push_back(second);
+  const size_t sized_before = h.final_size_cycles.size();
+  h.bench.check(h.run_until([&] { return h.now() > tdma_first + 100; }, length), "test setup: TDMA region");
+  h.detail = "seed=" + std::to_string(seed) + " lead=" + std::to_string(lead) + " sizings from the TDMA region start:";
+  bool in_tdma = false;
+  for (size_t i = sized_before; i < h.final_size_cycles.size(); ++i) {
+    const int64_t at = static_cast<int64_t>(h.final_size_cycles[i]) - static_cast<int64_t>(tdma_first);
+    h.detail += " " + std::to_string(at);
+    in_tdma = in_tdma || at >= 0;
+  }
+  const bool held = (h.dut.backoff_held >> 3) & 1;
+  const int count = int((h.dut.backoff_count >> 24) & 255);
+  h.bench.check(h.tokens.size() == 1 && held && count == 0, "test setup: frame 2 sent or no count of 0 kept, " + h.detail);
+  h.bench.check(!in_tdma, "CSMA frame sized in a TDMA region at the end of its back-off, " + h.detail);
+}
+
 int main(int argc, char** argv) {
   Harness h(argc, argv, 400000000);
   h.trace_state = h.bench.plusarg("trace", 0) != 0;
@@ -2981,6 +3094,8 @@ int main(int argc, char** argv) {
     case 28: test_start_need(h); break;
     case 29: test_try_random(h); break;
     case 30: test_try_room(h); break;
+    case 31: test_backoff_boundary(h); break;
+    case 32: test_backoff_region_end(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

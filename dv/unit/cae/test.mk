@@ -85,3 +85,9 @@ $(eval $(call CAE_TEST,cae_try_random,"+mode=29 +seed=1" "+mode=29 +seed=2" "+mo
 # it: TDMA, TDMA with a response, beacon, region-map TDMA, CSMA with a
 # response, and region-map CSMA
 $(eval $(call CAE_TEST,cae_try_room,"+mode=30 +seed=1 +case=0" "+mode=30 +seed=1 +case=1" "+mode=30 +seed=1 +case=2" "+mode=30 +seed=1 +case=3" "+mode=30 +seed=1 +case=4" "+mode=30 +seed=1 +case=5"))
+# A back-off that reaches a period boundary ends there and the frame is probed
+# again at the next period start
+$(eval $(call CAE_TEST,cae_backoff_boundary,"+mode=31 +seed=1"))
+# A count that reaches 0 as its CSMA region ends is kept without a sizing in
+# the TDMA region that follows
+$(eval $(call CAE_TEST,cae_backoff_region_end,"+mode=32 +seed=1"))
