@@ -2558,10 +2558,11 @@ struct Room {
 };
 
 static Room first_room(const Harness& h, const Desc& desc, uint64_t length) {
-  constexpr uint64_t kNeed = 45;
+  const bool sound = desc.type == kSound;
+  const uint64_t kNeed = sound ? 37 : 45;
   constexpr uint64_t kShaperStart = 16;
   constexpr uint64_t kContend = 2 * kSlotCycles + 1;
-  const uint64_t settle = desc.region_map ? 226 : 29;
+  const uint64_t settle = desc.region_map ? (sound ? 162 : 226) : (sound ? 21 : 29);
   const int kind = h.desc_kind(desc);
 
   // Tone-map regions of both line cycles, or the whole period on the frame's own map
@@ -2627,6 +2628,15 @@ static bool set_spare(Harness& h, const Desc& desc, uint64_t length, uint64_t op
 //   4  CSMA, CSMA regions from AU 1 and AU 10, a response and 1 to spare
 //   5  region-map CSMA, one CSMA region from AU 1 with tone-map regions from
 //      AU 0 and AU 3, 2 to spare in the second
+//   6  region-map TDMA in a region from AU 0, from cycle 226
+//   7  TDMA in a region from AU 0, from cycle 29
+//   8  CSMA in a region from AU 0, its round from cycle 29
+//   9  region-map TDMA sound frame in a region from AU 0, from cycle 162
+//  10  region-map CSMA in a region from AU 0, its round from cycle 226
+//  11  region-map TDMA whose tone-map region opens the second line cycle
+//  12  region-map TDMA whose tone-map region ends inside its access region
+// Cases 6 to 12 take the least spare of 0 to 3 (1 to 4 for CSMA) that the
+// region end and the GI can give.
 // The frame must start in the first beacon period exactly where its region
 // opens, after no failed try, and a frame behind it must go out as well. The
 // back-off window is 0, so every draw is a fresh 0 and costs one cycle.
@@ -2650,6 +2660,14 @@ void test_try_room(Harness& h) {
     first.link = 5;
   }
   if (which == 2) first.type = kBeacon;
+  // Regions that open with the period, and the second line cycle
+  if (which >= 6) {
+    first.tdma = which != 8 && which != 10;
+    first.link = first.tdma ? 5 : 0;
+    first.region_map = which == 6 || which == 9 || which == 10 || which == 11;
+    if (which == 9) first.type = kSound;
+    if (which == 12) first.region_map = true;
+  }
   const int kind = h.desc_kind(first);
 
   // REGION LAYOUT
@@ -2692,6 +2710,43 @@ void test_try_room(Harness& h) {
       first.region_map = true;
       spare = 2;
       break;
+    case 6:
+    case 7:
+    case 8:
+    case 9:
+    case 10:
+      // One region from AU 0 and one tone-map region from AU 0 on map 1
+      line = 100000;
+      open_au = 0;
+      h.access[0] = {true, kind, first.link, 0};
+      h.access[1] = {true, kKindStayOut, 0, 1};
+      h.tm[0] = 1u << 31 | 1u << 16;
+      spare = which == 8 || which == 10 ? 1 : 0;
+      break;
+    case 11:
+      // The link 5 region spans the line cycles' boundary at cycle 100,000. Map 2
+      // of tone-map region 1 never holds the frame in the first line cycle, and
+      // map 1 of region 0 holds it from the second line cycle's cycle 1
+      line = 100000;
+      open_au = 0;
+      h.access[0] = {true, kKindStayOut, 0, 0};
+      h.access[1] = {true, kind, first.link, 23};
+      h.access[2] = {true, kKindStayOut, 0, 39};
+      h.tm[0] = 1u << 31 | 1u << 16;
+      h.tm[1] = 1u << 31 | 2u << 16 | 22;
+      spare = 0;
+      break;
+    case 12:
+      // Tone-map region 0 on map 1 ends inside the link 5 region, and map 2 of
+      // region 1 never holds the frame
+      line = 100000;
+      open_au = 1;
+      h.access[0] = {true, kind, first.link, 1};
+      h.access[1] = {true, kKindStayOut, 0, 30};
+      h.maps[2] = {544, 0, 556, 3};
+      h.tm[0] = 1u << 31 | 1u << 16;
+      h.tm[1] = 1u << 31 | 2u << 16 | 16;
+      break;
     default:
       line = 200000;
       open_au = 10;
@@ -2704,7 +2759,39 @@ void test_try_room(Harness& h) {
   }
   h.line_cfg = static_cast<uint32_t>(line);  // no crossings: the line timer free-runs at LINE_CFG
   const uint64_t length = 2 * line;
-  h.bench.check(set_spare(h, first, length, open_au * kAuCycles, spare),
+  uint64_t open = open_au * kAuCycles;
+  if (which >= 6 && which <= 10) open = first.region_map ? (first.type == kSound ? 162 : 226) : 29;
+  if (which == 11) open = line + 1;
+  // Air times move in steps of the symbol count, so the new cases take the
+  // least spare from the given one up
+  if (which >= 6 && which <= 10) {
+    // The first region end that leaves the frame 0 to 3 cycles to spare
+    bool placed = false;
+    const uint32_t rifs = h.rifs;
+    for (uint32_t end_au = 2; end_au < 40 && !placed; ++end_au) {
+      h.access[1].start = end_au;
+      for (int64_t extra = 0; extra <= 3 && !placed; ++extra) {
+        h.rifs = rifs;
+        placed = set_spare(h, first, length, open, spare + extra);
+        if (placed) spare += extra;
+      }
+    }
+  }
+  if (which == 12) {
+    // The first end of tone-map region 0 that leaves the frame 0 to 3 cycles to spare
+    spare = 0;
+    bool placed = false;
+    for (uint32_t end_au = 2; end_au < 24 && !placed; ++end_au) {
+      h.tm[1] = 1u << 31 | 2u << 16 | end_au;
+      for (int64_t extra = 0; extra <= 3 && !placed; ++extra) {
+        placed = set_spare(h, first, length, open, extra);
+        if (placed) spare = extra;
+      }
+    }
+  }
+  if (which == 11)
+    while (spare < 3 && !set_spare(h, first, length, open, spare)) ++spare;
+  h.bench.check(set_spare(h, first, length, open, spare),
                 "test setup: no GI leaves " + std::to_string(spare) + " cycles to spare");
   const Room room = first_room(h, first, length);
 
@@ -2745,8 +2832,9 @@ void test_try_room(Harness& h) {
                 "frame 1 sized at " + std::to_string(h.size_start_cycles.back() - period) + " after " +
                     std::to_string(sizings - 1) + " earlier sizings, expected once at " +
                     std::to_string(sized - period) + ", " + h.detail);
-  h.bench.check(token.cycle == sized + 44, "frame 1 started " + std::to_string(int64_t(token.cycle - sized)) +
-                                                " cycles after its sizing, expected 44");
+  const uint64_t to_start = first.type == kSound ? 36 : 44;
+  h.bench.check(token.cycle == sized + to_start, "frame 1 started " + std::to_string(int64_t(token.cycle - sized)) +
+                                                     " cycles after its sizing, expected " + std::to_string(to_start));
   h.bench.check(token.cycle + 1 >= period + room.open && token.cycle + room.checked < period + room.end,
                 "frame 1 window outside its region");
   h.bench.check(token.slot == h.maps[room.map].slot, "frame 1 not sent on the map of its tone-map region");

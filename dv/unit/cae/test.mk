@@ -83,8 +83,12 @@ $(eval $(call CAE_TEST,cae_try_random,"+mode=29 +seed=1" "+mode=29 +seed=2" "+mo
 # A frame that only the later of two regions of its kind has room for, with 0
 # to 135 cycles to spare, starts there at once, and so does the frame behind
 # it: TDMA, TDMA with a response, beacon, region-map TDMA, CSMA with a
-# response, and region-map CSMA
-$(eval $(call CAE_TEST,cae_try_room,"+mode=30 +seed=1 +case=0" "+mode=30 +seed=1 +case=1" "+mode=30 +seed=1 +case=2" "+mode=30 +seed=1 +case=3" "+mode=30 +seed=1 +case=4" "+mode=30 +seed=1 +case=5"))
+# response, and region-map CSMA. Then frames whose only region opens with the
+# period (TDMA and region-map TDMA, CSMA and region-map CSMA, a region-map TDMA
+# sound frame), whose tone-map region opens the second line cycle, and whose
+# tone-map region ends inside the access region
+$(eval $(call CAE_TEST,cae_try_room,"+mode=30 +seed=1 +case=0" "+mode=30 +seed=1 +case=1" "+mode=30 +seed=1 +case=2" "+mode=30 +seed=1 +case=3" "+mode=30 +seed=1 +case=4" "+mode=30 +seed=1 +case=5" \
+  "+mode=30 +seed=1 +case=6" "+mode=30 +seed=1 +case=7" "+mode=30 +seed=1 +case=8" "+mode=30 +seed=1 +case=9" "+mode=30 +seed=1 +case=10" "+mode=30 +seed=1 +case=11" "+mode=30 +seed=1 +case=12"))
 # A back-off that reaches a period boundary ends there and the frame is probed
 # again at the next period start
 $(eval $(call CAE_TEST,cae_backoff_boundary,"+mode=31 +seed=1"))
