@@ -2635,6 +2635,8 @@ static bool set_spare(Harness& h, const Desc& desc, uint64_t length, uint64_t op
 //  10  region-map CSMA in a region from AU 0, its round from cycle 226
 //  11  region-map TDMA whose tone-map region opens the second line cycle
 //  12  region-map TDMA whose tone-map region ends inside its access region
+//  13  CSMA with a response and no cycle to spare in either of two CSMA
+//      regions, from AU 1 and AU 50, started in the second by its kept 0
 // Cases 6 to 12 take the least spare of 0 to 3 (1 to 4 for CSMA) that the
 // region end and the GI can give.
 // The frame must start in the first beacon period exactly where its region
@@ -2662,7 +2664,7 @@ void test_try_room(Harness& h) {
   if (which == 2) first.type = kBeacon;
   // Regions that open with the period, and the second line cycle
   if (which >= 6) {
-    first.tdma = which != 8 && which != 10;
+    first.tdma = which != 8 && which != 10 && which != 13;
     first.link = first.tdma ? 5 : 0;
     first.region_map = which == 6 || which == 9 || which == 10 || which == 11;
     if (which == 9) first.type = kSound;
@@ -2736,6 +2738,18 @@ void test_try_room(Harness& h) {
       h.tm[1] = 1u << 31 | 2u << 16 | 22;
       spare = 0;
       break;
+    case 13:
+      // Two CSMA regions of 40 AU, from AU 1 and AU 50, with no cycle to spare in
+      // either. The freshly drawn 0 misses the first, and the kept 0 meets the second.
+      line = 200000;
+      open_au = 1;
+      h.access[0] = {true, kKindCsma, 0, 1};
+      h.access[1] = {true, kKindStayOut, 0, 41};
+      h.access[2] = {true, kKindCsma, 0, 50};
+      h.access[3] = {true, kKindStayOut, 0, 90};
+      first.resp = true;
+      spare = 0;
+      break;
     case 12:
       // Tone-map region 0 on map 1 ends inside the link 5 region, and map 2 of
       // region 1 never holds the frame
@@ -2793,7 +2807,11 @@ void test_try_room(Harness& h) {
     while (spare < 3 && !set_spare(h, first, length, open, spare)) ++spare;
   h.bench.check(set_spare(h, first, length, open, spare),
                 "test setup: no GI leaves " + std::to_string(spare) + " cycles to spare");
-  const Room room = first_room(h, first, length);
+  Room room = first_room(h, first, length);
+  if (which == 13) {
+    room.open = 50 * kAuCycles;
+    room.end = 90 * kAuCycles;
+  }
 
   Desc second = first;
   second.tag = 2;
@@ -2826,7 +2844,7 @@ void test_try_room(Harness& h) {
   // A beacon or TDMA frame is sized in the region's first cycle, a CSMA frame
   // two priority slots and a freshly drawn 0 after its round opens there
   const Token& token = h.tokens.front();
-  const uint64_t sized = period + room.open + (kind == kKindCsma ? 2 * kSlotCycles + 2 : 0);
+  const uint64_t sized = period + room.open + (kind == kKindCsma ? 2 * kSlotCycles + (which == 13 ? 1 : 2) : 0);
   h.bench.check(token.id == first.tag && !token.discard, "first token is not frame 1");
   h.bench.check(sizings == 2 && h.size_start_cycles.back() == sized,
                 "frame 1 sized at " + std::to_string(h.size_start_cycles.back() - period) + " after " +

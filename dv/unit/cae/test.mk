@@ -86,9 +86,10 @@ $(eval $(call CAE_TEST,cae_try_random,"+mode=29 +seed=1" "+mode=29 +seed=2" "+mo
 # response, and region-map CSMA. Then frames whose only region opens with the
 # period (TDMA and region-map TDMA, CSMA and region-map CSMA, a region-map TDMA
 # sound frame), whose tone-map region opens the second line cycle, and whose
-# tone-map region ends inside the access region
+# tone-map region ends inside the access region, and a CSMA frame that a
+# freshly drawn 0 misses by one cycle and a kept 0 starts in the next region
 $(eval $(call CAE_TEST,cae_try_room,"+mode=30 +seed=1 +case=0" "+mode=30 +seed=1 +case=1" "+mode=30 +seed=1 +case=2" "+mode=30 +seed=1 +case=3" "+mode=30 +seed=1 +case=4" "+mode=30 +seed=1 +case=5" \
-  "+mode=30 +seed=1 +case=6" "+mode=30 +seed=1 +case=7" "+mode=30 +seed=1 +case=8" "+mode=30 +seed=1 +case=9" "+mode=30 +seed=1 +case=10" "+mode=30 +seed=1 +case=11" "+mode=30 +seed=1 +case=12"))
+  "+mode=30 +seed=1 +case=6" "+mode=30 +seed=1 +case=7" "+mode=30 +seed=1 +case=8" "+mode=30 +seed=1 +case=9" "+mode=30 +seed=1 +case=10" "+mode=30 +seed=1 +case=11" "+mode=30 +seed=1 +case=12" "+mode=30 +seed=1 +case=13"))
 # A back-off that reaches a period boundary ends there and the frame is probed
 # again at the next period start
 $(eval $(call CAE_TEST,cae_backoff_boundary,"+mode=31 +seed=1"))
