@@ -104,8 +104,7 @@ Channel-access engine
 - The automatic SACK counts ``RIFS`` from 128 cycles after ``frame_end``, the receiver's lead in a clean channel. In ``top_access_regions`` it rises 36,026 cycles after the last sample, 10 cycles above ``RIFS`` and the switch gap, and only that test checks the lower bound.
 - A frame whose preamble reaches a station in one of its listening slots is taken for a PRS, so that station receives nothing of it and holds off for ``EIFS`` only (``top_errors_lost_round``). A frame longer than ``EIFS`` can then meet the station's transmission.
 - Bursts are not built, because the TX descriptor has no burst field.
-- A back-off that reaches the first cycle of a beacon period runs on into the next period when its last access region and the next period's first one are CSMA, because the sequencer still reads the last region's kind in that cycle, so the frame is not probed at the period start (``cae_backoff_boundary``).
-- A CSMA count that reaches 0 in the first cycle of a following region of another kind starts a final sizing there, which then fails at the switch gap with the receiver off for its length (``cae_backoff_region_end``).
+- The first cycle of each beacon period is outside every region, so a priority round or back-off that reaches it ends there.
 - An early mains crossing is corrected over two beacon periods with an overshoot (``cae_line``).
 - The line timer never measures a mains period more than 1.25 times the period in force, because every such interval ends in a loss and the crossing after a loss measures nothing, so it free-runs at the old period. This follows from the access chapter's rule and was not run.
 - Each probe of a waiting frame raises ``tx_in_flight`` for 26 cycles, and the first sizing of a region-map frame in a beacon period for 223 cycles, and delays a pending commit by that long.
