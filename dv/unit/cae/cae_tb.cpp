@@ -28,6 +28,7 @@ constexpr int kAborted = 3;
 constexpr uint64_t kShaperLatency = 9;  // command to sample 0, at the latest tick phase
 constexpr uint64_t kLine = 400000;      // line period of the tests
 constexpr int kStation = 0x21;
+constexpr int kStateBackoff = 4;
 constexpr int kStateSize = 6;  // the engine's final sizing state, observed for timing only
 constexpr uint64_t kEndLead = 128;  // the receiver's frame_end strobe ahead of the last sample (access chapter)
 
@@ -2557,10 +2558,11 @@ struct Room {
 };
 
 static Room first_room(const Harness& h, const Desc& desc, uint64_t length) {
-  constexpr uint64_t kNeed = 45;
+  const bool sound = desc.type == kSound;
+  const uint64_t kNeed = sound ? 37 : 45;
   constexpr uint64_t kShaperStart = 16;
   constexpr uint64_t kContend = 2 * kSlotCycles + 1;
-  const uint64_t settle = desc.region_map ? 226 : 29;
+  const uint64_t settle = desc.region_map ? (sound ? 162 : 226) : (sound ? 21 : 29);
   const int kind = h.desc_kind(desc);
 
   // Tone-map regions of both line cycles, or the whole period on the frame's own map
@@ -2626,6 +2628,17 @@ static bool set_spare(Harness& h, const Desc& desc, uint64_t length, uint64_t op
 //   4  CSMA, CSMA regions from AU 1 and AU 10, a response and 1 to spare
 //   5  region-map CSMA, one CSMA region from AU 1 with tone-map regions from
 //      AU 0 and AU 3, 2 to spare in the second
+//   6  region-map TDMA in a region from AU 0, from cycle 226
+//   7  TDMA in a region from AU 0, from cycle 29
+//   8  CSMA in a region from AU 0, its round from cycle 29
+//   9  region-map TDMA sound frame in a region from AU 0, from cycle 162
+//  10  region-map CSMA in a region from AU 0, its round from cycle 226
+//  11  region-map TDMA whose tone-map region opens the second line cycle
+//  12  region-map TDMA whose tone-map region ends inside its access region
+//  13  CSMA with a response and no cycle to spare in either of two CSMA
+//      regions, from AU 1 and AU 50, started in the second by its kept 0
+// Cases 6 to 12 take the least spare of 0 to 3 (1 to 4 for CSMA) that the
+// region end and the GI can give.
 // The frame must start in the first beacon period exactly where its region
 // opens, after no failed try, and a frame behind it must go out as well. The
 // back-off window is 0, so every draw is a fresh 0 and costs one cycle.
@@ -2649,6 +2662,14 @@ void test_try_room(Harness& h) {
     first.link = 5;
   }
   if (which == 2) first.type = kBeacon;
+  // Regions that open with the period, and the second line cycle
+  if (which >= 6) {
+    first.tdma = which != 8 && which != 10 && which != 13;
+    first.link = first.tdma ? 5 : 0;
+    first.region_map = which == 6 || which == 9 || which == 10 || which == 11;
+    if (which == 9) first.type = kSound;
+    if (which == 12) first.region_map = true;
+  }
   const int kind = h.desc_kind(first);
 
   // REGION LAYOUT
@@ -2691,6 +2712,55 @@ void test_try_room(Harness& h) {
       first.region_map = true;
       spare = 2;
       break;
+    case 6:
+    case 7:
+    case 8:
+    case 9:
+    case 10:
+      // One region from AU 0 and one tone-map region from AU 0 on map 1
+      line = 100000;
+      open_au = 0;
+      h.access[0] = {true, kind, first.link, 0};
+      h.access[1] = {true, kKindStayOut, 0, 1};
+      h.tm[0] = 1u << 31 | 1u << 16;
+      spare = which == 8 || which == 10 ? 1 : 0;
+      break;
+    case 11:
+      // The link 5 region spans the line cycles' boundary at cycle 100,000. Map 2
+      // of tone-map region 1 never holds the frame in the first line cycle, and
+      // map 1 of region 0 holds it from the second line cycle's cycle 1
+      line = 100000;
+      open_au = 0;
+      h.access[0] = {true, kKindStayOut, 0, 0};
+      h.access[1] = {true, kind, first.link, 23};
+      h.access[2] = {true, kKindStayOut, 0, 39};
+      h.tm[0] = 1u << 31 | 1u << 16;
+      h.tm[1] = 1u << 31 | 2u << 16 | 22;
+      spare = 0;
+      break;
+    case 13:
+      // Two CSMA regions of 40 AU, from AU 1 and AU 50, with no cycle to spare in
+      // either. The freshly drawn 0 misses the first, and the kept 0 meets the second.
+      line = 200000;
+      open_au = 1;
+      h.access[0] = {true, kKindCsma, 0, 1};
+      h.access[1] = {true, kKindStayOut, 0, 41};
+      h.access[2] = {true, kKindCsma, 0, 50};
+      h.access[3] = {true, kKindStayOut, 0, 90};
+      first.resp = true;
+      spare = 0;
+      break;
+    case 12:
+      // Tone-map region 0 on map 1 ends inside the link 5 region, and map 2 of
+      // region 1 never holds the frame
+      line = 100000;
+      open_au = 1;
+      h.access[0] = {true, kind, first.link, 1};
+      h.access[1] = {true, kKindStayOut, 0, 30};
+      h.maps[2] = {544, 0, 556, 3};
+      h.tm[0] = 1u << 31 | 1u << 16;
+      h.tm[1] = 1u << 31 | 2u << 16 | 16;
+      break;
     default:
       line = 200000;
       open_au = 10;
@@ -2703,9 +2773,45 @@ void test_try_room(Harness& h) {
   }
   h.line_cfg = static_cast<uint32_t>(line);  // no crossings: the line timer free-runs at LINE_CFG
   const uint64_t length = 2 * line;
-  h.bench.check(set_spare(h, first, length, open_au * kAuCycles, spare),
+  uint64_t open = open_au * kAuCycles;
+  if (which >= 6 && which <= 10) open = first.region_map ? (first.type == kSound ? 162 : 226) : 29;
+  if (which == 11) open = line + 1;
+  // Air times move in steps of the symbol count, so the new cases take the
+  // least spare from the given one up
+  if (which >= 6 && which <= 10) {
+    // The first region end that leaves the frame 0 to 3 cycles to spare
+    bool placed = false;
+    const uint32_t rifs = h.rifs;
+    for (uint32_t end_au = 2; end_au < 40 && !placed; ++end_au) {
+      h.access[1].start = end_au;
+      for (int64_t extra = 0; extra <= 3 && !placed; ++extra) {
+        h.rifs = rifs;
+        placed = set_spare(h, first, length, open, spare + extra);
+        if (placed) spare += extra;
+      }
+    }
+  }
+  if (which == 12) {
+    // The first end of tone-map region 0 that leaves the frame 0 to 3 cycles to spare
+    spare = 0;
+    bool placed = false;
+    for (uint32_t end_au = 2; end_au < 24 && !placed; ++end_au) {
+      h.tm[1] = 1u << 31 | 2u << 16 | end_au;
+      for (int64_t extra = 0; extra <= 3 && !placed; ++extra) {
+        placed = set_spare(h, first, length, open, extra);
+        if (placed) spare = extra;
+      }
+    }
+  }
+  if (which == 11)
+    while (spare < 3 && !set_spare(h, first, length, open, spare)) ++spare;
+  h.bench.check(set_spare(h, first, length, open, spare),
                 "test setup: no GI leaves " + std::to_string(spare) + " cycles to spare");
-  const Room room = first_room(h, first, length);
+  Room room = first_room(h, first, length);
+  if (which == 13) {
+    room.open = 50 * kAuCycles;
+    room.end = 90 * kAuCycles;
+  }
 
   Desc second = first;
   second.tag = 2;
@@ -2738,14 +2844,15 @@ void test_try_room(Harness& h) {
   // A beacon or TDMA frame is sized in the region's first cycle, a CSMA frame
   // two priority slots and a freshly drawn 0 after its round opens there
   const Token& token = h.tokens.front();
-  const uint64_t sized = period + room.open + (kind == kKindCsma ? 2 * kSlotCycles + 2 : 0);
+  const uint64_t sized = period + room.open + (kind == kKindCsma ? 2 * kSlotCycles + (which == 13 ? 1 : 2) : 0);
   h.bench.check(token.id == first.tag && !token.discard, "first token is not frame 1");
   h.bench.check(sizings == 2 && h.size_start_cycles.back() == sized,
                 "frame 1 sized at " + std::to_string(h.size_start_cycles.back() - period) + " after " +
                     std::to_string(sizings - 1) + " earlier sizings, expected once at " +
                     std::to_string(sized - period) + ", " + h.detail);
-  h.bench.check(token.cycle == sized + 44, "frame 1 started " + std::to_string(int64_t(token.cycle - sized)) +
-                                                " cycles after its sizing, expected 44");
+  const uint64_t to_start = first.type == kSound ? 36 : 44;
+  h.bench.check(token.cycle == sized + to_start, "frame 1 started " + std::to_string(int64_t(token.cycle - sized)) +
+                                                     " cycles after its sizing, expected " + std::to_string(to_start));
   h.bench.check(token.cycle + 1 >= period + room.open && token.cycle + room.checked < period + room.end,
                 "frame 1 window outside its region");
   h.bench.check(token.slot == h.maps[room.map].slot, "frame 1 not sent on the map of its tone-map region");
@@ -3264,6 +3371,118 @@ void test_fft_guard(Harness& h) {
   h.detail = "intervals=" + std::to_string(seen.size());
 }
 
+// A back-off that reaches a period boundary ends there. A CSMA region fills the
+// whole period, and a priority-3 round opens about 60,000 cycles before the
+// period ends with a count of at least 8, so its back-off runs into the cycle
+// between two periods. The engine must leave back-off there and probe the
+// frame again at the start of the next period.
+void test_backoff_boundary(Harness& h) {
+  const uint64_t line = 100000;
+  const uint64_t length = 2 * line;
+  h.line_cfg = static_cast<uint32_t>(line);
+  h.access[0] = {true, kKindCsma, 0, 0};
+  h.maps[1] = {2176, 0, 0, 2};
+  h.backoff[3 * 4 + 0] = 255 | default_deferral(0) << 8;
+  uint16_t seed = 1;
+  for (;; ++seed) {
+    Lfsr lfsr;
+    lfsr.state = seed;
+    if (lfsr.draw(255) >= 8) break;
+  }
+  h.lfsr_seed = seed;
+  h.reset();
+  h.bench.check(h.run_until([&] { return h.bp_valid; }, 2 * line), "no beacon period");
+  const uint64_t period = h.bp_starts.front();
+  h.bench.check(h.bp_lengths.front() == length, "first period lasts " + std::to_string(h.bp_lengths.front()));
+
+  Desc desc;
+  desc.tag = 1;
+  desc.map = 1;
+  desc.prio = 3;
+  h.run(period + length - 2 * kSlotCycles - 60000 - h.now());
+  h.to_send.push_back(desc);
+
+  // State in the last cycle of the period and the first cycles of the next
+  h.bench.check(h.run_until([&] { return h.now() + 1 == period + length; }, length), "test setup: period end");
+  const int last_state = h.dut.engine_state;
+  h.bench.check(h.tokens.empty() && last_state == kStateBackoff,
+                "test setup: not in back-off in the last cycle of the period, state " + std::to_string(last_state));
+  std::vector<int> states;
+  for (int i = 0; i < 4; ++i) {
+    h.run(1);
+    states.push_back(h.dut.engine_state);
+  }
+  h.bench.check(h.bp_starts.size() == 2 && h.bp_starts[1] == period + length, "test setup: second period start");
+  h.detail = "seed=" + std::to_string(seed) + " states from cycle 0 of the next period:";
+  for (int state : states) h.detail += " " + std::to_string(state);
+  h.bench.check(states[1] != kStateBackoff && states[2] != kStateBackoff,
+                "back-off runs on past the period boundary, " + h.detail);
+  bool probed = false;
+  for (uint64_t cycle : h.size_start_cycles) probed = probed || cycle == period + length + 1;
+  h.bench.check(probed, "frame not probed at the start of the next period, " + h.detail);
+}
+
+// A count that reaches 0 as the CSMA region ends is kept, and the frame is not
+// sized in the TDMA region that follows. A first frame measures the cycles
+// from its queueing to its round. The second frame's round is then placed so
+// that its back-off count of 7 reaches 0 in the first cycle of the TDMA region.
+void test_backoff_region_end(Harness& h) {
+  const uint64_t line = 200000;
+  const uint64_t length = 2 * line;
+  const uint64_t tdma_au = 60;
+  h.line_cfg = static_cast<uint32_t>(line);
+  h.access[0] = {true, kKindCsma, 0, 0};
+  h.access[1] = {true, kKindTdma, 9, static_cast<uint32_t>(tdma_au)};
+  h.access[2] = {true, kKindStayOut, 0, static_cast<uint32_t>(tdma_au + 20)};
+  h.maps[1] = {2176, 0, 0, 2};
+  h.backoff[2 * 4 + 0] = 0 | default_deferral(0) << 8;
+  h.backoff[3 * 4 + 0] = 7 | default_deferral(0) << 8;
+  uint16_t seed = 1;
+  for (;; ++seed) {
+    Lfsr lfsr;
+    lfsr.state = seed;
+    lfsr.draw(0);
+    if (lfsr.draw(7) == 7) break;
+  }
+  h.lfsr_seed = seed;
+  h.reset();
+  h.bench.check(h.run_until([&] { return h.bp_valid; }, 2 * line), "no beacon period");
+  const uint64_t period = h.bp_starts.front();
+
+  // Cycles from queueing to the round, from a freshly drawn 0
+  Desc first;
+  first.tag = 1;
+  first.map = 1;
+  first.prio = 2;
+  h.run(period + 100000 - h.now());
+  const uint64_t queued = h.now();
+  h.to_send.push_back(first);
+  h.bench.check(h.run_until([&] { return h.statuses.size() == 1; }, length), "frame 1 status missing");
+  h.bench.check(!h.final_size_cycles.empty(), "test setup: frame 1 not sized");
+  const uint64_t lead = h.final_size_cycles.back() - 2 * kSlotCycles - 2 - queued;
+
+  // The count of 7 reaches 0 in the first cycle of the TDMA region
+  const uint64_t tdma_first = period + length + tdma_au * kAuCycles;
+  Desc second = first;
+  second.tag = 2;
+  second.prio = 3;
+  h.run(tdma_first - 9 * kSlotCycles - 2 - lead - h.now());
+  h.to_send.push_back(second);
+  const size_t sized_before = h.final_size_cycles.size();
+  h.bench.check(h.run_until([&] { return h.now() > tdma_first + 100; }, length), "test setup: TDMA region");
+  h.detail = "seed=" + std::to_string(seed) + " lead=" + std::to_string(lead) + " sizings from the TDMA region start:";
+  bool in_tdma = false;
+  for (size_t i = sized_before; i < h.final_size_cycles.size(); ++i) {
+    const int64_t at = static_cast<int64_t>(h.final_size_cycles[i]) - static_cast<int64_t>(tdma_first);
+    h.detail += " " + std::to_string(at);
+    in_tdma = in_tdma || at >= 0;
+  }
+  const bool held = (h.dut.backoff_held >> 3) & 1;
+  const int count = int((h.dut.backoff_count >> 24) & 255);
+  h.bench.check(h.tokens.size() == 1 && held && count == 0, "test setup: frame 2 sent or no count of 0 kept, " + h.detail);
+  h.bench.check(!in_tdma, "CSMA frame sized in a TDMA region at the end of its back-off, " + h.detail);
+}
+
 int main(int argc, char** argv) {
   Harness h(argc, argv, 400000000);
   h.trace_state = h.bench.plusarg("trace", 0) != 0;
@@ -3307,6 +3526,8 @@ int main(int argc, char** argv) {
     case 29: test_try_random(h); break;
     case 30: test_try_room(h); break;
     case 31: test_try_disturb(h); break;
+    case 32: test_backoff_boundary(h); break;
+    case 33: test_backoff_region_end(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

@@ -83,11 +83,22 @@ $(eval $(call CAE_TEST,cae_try_random,"+mode=29 +seed=1" "+mode=29 +seed=2" "+mo
 # A frame that only the later of two regions of its kind has room for, with 0
 # to 135 cycles to spare, starts there at once, and so does the frame behind
 # it: TDMA, TDMA with a response, beacon, region-map TDMA, CSMA with a
-# response, and region-map CSMA
-$(eval $(call CAE_TEST,cae_try_room,"+mode=30 +seed=1 +case=0" "+mode=30 +seed=1 +case=1" "+mode=30 +seed=1 +case=2" "+mode=30 +seed=1 +case=3" "+mode=30 +seed=1 +case=4" "+mode=30 +seed=1 +case=5"))
+# response, and region-map CSMA. Then frames whose only region opens with the
+# period (TDMA and region-map TDMA, CSMA and region-map CSMA, a region-map TDMA
+# sound frame), whose tone-map region opens the second line cycle, and whose
+# tone-map region ends inside the access region, and a CSMA frame that a
+# freshly drawn 0 misses by one cycle and a kept 0 starts in the next region
+$(eval $(call CAE_TEST,cae_try_room,"+mode=30 +seed=1 +case=0" "+mode=30 +seed=1 +case=1" "+mode=30 +seed=1 +case=2" "+mode=30 +seed=1 +case=3" "+mode=30 +seed=1 +case=4" "+mode=30 +seed=1 +case=5" \
+  "+mode=30 +seed=1 +case=6" "+mode=30 +seed=1 +case=7" "+mode=30 +seed=1 +case=8" "+mode=30 +seed=1 +case=9" "+mode=30 +seed=1 +case=10" "+mode=30 +seed=1 +case=11" "+mode=30 +seed=1 +case=12" "+mode=30 +seed=1 +case=13"))
 # A frame with a few cycles to spare in the later of two regions, kept from
 # its try by an owed SACK, a held TX status, received traffic, a map commit or
 # a late descriptor, goes in the room that the access chapter gives it next, or
 # is rejected at the head: TDMA, beacon, TDMA sound, CSMA, region-map CSMA, and
 # region-map CSMA with a later tone-map region on a faster map
 $(eval $(call CAE_TEST,cae_try_disturb,"+mode=31 +seed=1 +kind=0 +case=1 +delta=200" "+mode=31 +seed=1 +kind=0 +case=2 +delta=1" "+mode=31 +seed=1 +kind=0 +case=3 +delta=-1000" "+mode=31 +seed=1 +kind=0 +case=3 +delta=1" "+mode=31 +seed=1 +kind=0 +case=4" "+mode=31 +seed=1 +kind=0 +case=5 +delta=3886" "+mode=31 +seed=1 +kind=0 +case=6 +delta=3986" "+mode=31 +seed=1 +kind=0 +case=7" "+mode=31 +seed=1 +kind=0 +case=8" "+mode=31 +seed=1 +kind=0 +case=9 +delta=1" "+mode=31 +seed=1 +kind=3 +case=1 +delta=200" "+mode=31 +seed=1 +kind=3 +case=2 +delta=1" "+mode=31 +seed=1 +kind=3 +case=3 +delta=-1000" "+mode=31 +seed=1 +kind=3 +case=3 +delta=1" "+mode=31 +seed=1 +kind=3 +case=4" "+mode=31 +seed=1 +kind=3 +case=5 +delta=39950" "+mode=31 +seed=1 +kind=3 +case=6 +delta=40050" "+mode=31 +seed=1 +kind=3 +case=7" "+mode=31 +seed=1 +kind=3 +case=8" "+mode=31 +seed=1 +kind=3 +case=9 +delta=1" "+mode=31 +seed=1 +kind=5 +case=1 +delta=200" "+mode=31 +seed=1 +kind=5 +case=2 +delta=1" "+mode=31 +seed=1 +kind=5 +case=3 +delta=-1000" "+mode=31 +seed=1 +kind=5 +case=3 +delta=1" "+mode=31 +seed=1 +kind=5 +case=4" "+mode=31 +seed=1 +kind=5 +case=5 +delta=39950" "+mode=31 +seed=1 +kind=5 +case=6 +delta=40050" "+mode=31 +seed=1 +kind=5 +case=7" "+mode=31 +seed=1 +kind=5 +case=8" "+mode=31 +seed=1 +kind=5 +case=9 +delta=1" "+mode=31 +seed=1 +kind=1 +case=1 +delta=200" "+mode=31 +seed=1 +kind=1 +case=2 +delta=1" "+mode=31 +seed=1 +kind=1 +case=3 +delta=1" "+mode=31 +seed=1 +kind=1 +case=5 +delta=3886" "+mode=31 +seed=1 +kind=1 +case=7" "+mode=31 +seed=1 +kind=1 +case=9 +delta=1" "+mode=31 +seed=1 +kind=2 +case=1 +delta=200" "+mode=31 +seed=1 +kind=2 +case=2 +delta=1" "+mode=31 +seed=1 +kind=2 +case=3 +delta=1" "+mode=31 +seed=1 +kind=2 +case=5 +delta=3886" "+mode=31 +seed=1 +kind=2 +case=7" "+mode=31 +seed=1 +kind=2 +case=9 +delta=1" "+mode=31 +seed=1 +kind=4 +case=2 +delta=1" "+mode=31 +seed=1 +kind=4 +case=6 +delta=39950" "+mode=31 +seed=1 +kind=4 +case=7" "+mode=31 +seed=1 +kind=3 +case=0 +spare=0" "+mode=31 +seed=1 +kind=3 +case=1 +spare=0" "+mode=31 +seed=1 +kind=3 +case=7 +spare=0"))
+# A back-off that reaches a period boundary ends there and the frame is probed
+# again at the next period start
+$(eval $(call CAE_TEST,cae_backoff_boundary,"+mode=32 +seed=1"))
+# A count that reaches 0 as its CSMA region ends is kept without a sizing in
+# the TDMA region that follows
+$(eval $(call CAE_TEST,cae_backoff_region_end,"+mode=33 +seed=1"))
