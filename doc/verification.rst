@@ -439,7 +439,8 @@ and this plan does not vouch for their contents.
        ``cae_sack_resp``, ``cae_sack_stall``, ``cae_sack_sizing``,
        ``cae_map_fit``, ``cae_fft_guard``, ``cae_line_reset``,
        ``cae_lfsr_load``, ``cae_start_need``, ``cae_try_room``,
-       ``cae_try_random``, ``cae_try_disturb``
+       ``cae_try_random``, ``cae_try_disturb``, ``cae_backoff_boundary``,
+       ``cae_backoff_region_end``
    * - ``nks_host``
      - Register map, ``SLVERR`` cases, staging and commits with the refusal
        below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against

@@ -646,70 +646,77 @@ FC fields and status records. ``cae_sound`` also builds every sound frame it
 sends with the bit-true model's transmitter from the same descriptor and
 compares the FC fields, the symbol count, the GI and the PPDU length.
 
-=================== ==========================================================
-Test                What it runs
-=================== ==========================================================
-``cae_basic``       frames of every kind, exact tokens, FC fields and status
-``cae_region_end``  a TDMA region that fits a frame alone but not with its SACK
-``cae_line``        an early and a late crossing, loss and return of crossings, and a
-                    quarter-period step of the mains phase, early and late
-``cae_oversize``    a frame longer than any region, 33 and 63 PBs, then the next frame
-``cae_abort``       abort of a queued frame, an abort that meets sizing and one in back-off
-``cae_priority``    all sixteen priority pairs against a station that follows the table,
-                    and a lost round that a detection without frame information does not end
-``cae_backoff``     eight rounds of draws, a deferral and collisions against the LFSR,
-                    with BPC, deferral counter and kept count on the back-off outputs
-``cae_line_reset``  reset with ``mains_zc`` high, and with a rise 1, 100 and 5,000 cycles
-                    after reset, each against the line-timer rule
-``cae_lfsr_load``   draws after reset, after a write of the seed already held, with no
-                    write, and after a write of 0
-``cae_tdma_beacon`` TDMA frames of two links, a beacon, a link with no region
-                    and a beacon that asks for a response
-``cae_sack``        a SACK that fits and one that would cross into stay-out, with ``tx_sack``
-``cae_reset``       reset while a frame is on air, then a clean frame
-``cae_random``      random tables, frames and receive traffic on four seeds
-``cae_region_map``  region-map frames on the tone-map region they start in
-``cae_map_fit``     region-map TDMA frames that no tone-map region of their link's
-                    regions holds, rejected at the head, a region-map CSMA frame
-                    that fits only with its round opened before the tone-map
-                    region (rejected), and random tables with region-map frames,
-                    each started or rejected
-``cae_try_room``    a TDMA, beacon, region-map TDMA, CSMA and region-map CSMA frame
-                    that only the later of two adjacent regions or overlaps has
-                    room for, with 0 to 135 cycles to spare, sized once at the
-                    earliest cycle of that room, then the frame behind it
-``cae_try_random``  random tables with adjacent regions of one kind and link, and
-                    frames of every kind from a few cycles short of their room to
-                    a few hundred over, each started within 46 cycles of its
-                    room's earliest cycle or rejected at the head
-``cae_try_disturb`` a frame with 0 to 4 cycles to spare in the later of two regions (TDMA,
-                    beacon, TDMA sound, CSMA, region-map CSMA, and region-map CSMA with a
-                    later tone-map region on a faster map), kept from its room by an owed
-                    SACK, a SACK owed during its final sizing, a held TX status, carrier
-                    sense ending just before or after the interframe space, a slower or
-                    faster map committed after its probe, or a descriptor that reaches the
-                    head after the room opens, then sent in the next room with room or
-                    rejected at the head
-``cae_start_need``  for a CSMA, TDMA, beacon, region-map TDMA and TDMA sound frame,
-                    and a TDMA frame in a region that starts with the period, one
-                    whose air time fits the region but not with its start need
-                    (rejected), one that meets the need with at most 3 cycles to
-                    spare (sent), then a CSMA frame
-``cae_preamble``    a descriptor and an owed SACK while ``preamble_ready`` is low
-``cae_sound``       sound frames against the model, and rejected ones
-``cae_refused``     a refused frame sensed only up to its FC, during back-off
-``cae_sack_owed``   a SACK owed in a lost round, in back-off, while deferring, to a
-                    refused FC in a lost round, and after an abort in back-off
-``cae_sack_held``   a SACK owed while the host holds the status path and the engine
-                    holds a record, then both records delivered once
-``cae_sack_sizing`` a SACK owed from an FC that comes during a host frame's final
-                    sizing, then the frame
-``cae_sack_stall``  a SACK whose token the bit path holds off past its limit, then a
-                    host frame
-``cae_sack_resp``   a SACK owed 1,000 to 8,000 cycles into the response wait of an
-                    own frame that is never answered, then its record with the
-                    collision bit at the end of the window
-=================== ==========================================================
+========================== ==========================================================
+Test                       What it runs
+========================== ==========================================================
+``cae_basic``              frames of every kind, exact tokens, FC fields and status
+``cae_region_end``         a TDMA region that fits a frame alone but not with its SACK
+``cae_line``               an early and a late crossing, loss and return of crossings, and a
+                           quarter-period step of the mains phase, early and late
+``cae_oversize``           a frame longer than any region, 33 and 63 PBs, then the next frame
+``cae_abort``              abort of a queued frame, an abort that meets sizing and one in back-off
+``cae_priority``           all sixteen priority pairs against a station that follows the table,
+                           and a lost round that a detection without frame information does not end
+``cae_backoff``            eight rounds of draws, a deferral and collisions against the LFSR,
+                           with BPC, deferral counter and kept count on the back-off outputs
+``cae_line_reset``         reset with ``mains_zc`` high, and with a rise 1, 100 and 5,000 cycles
+                           after reset, each against the line-timer rule
+``cae_lfsr_load``          draws after reset, after a write of the seed already held, with no
+                           write, and after a write of 0
+``cae_tdma_beacon``        TDMA frames of two links, a beacon, a link with no region
+                           and a beacon that asks for a response
+``cae_sack``               a SACK that fits and one that would cross into stay-out, with ``tx_sack``
+``cae_reset``              reset while a frame is on air, then a clean frame
+``cae_random``             random tables, frames and receive traffic on four seeds
+``cae_region_map``         region-map frames on the tone-map region they start in
+``cae_map_fit``            region-map TDMA frames that no tone-map region of their link's
+                           regions holds, rejected at the head, a region-map CSMA frame
+                           that fits only with its round opened before the tone-map
+                           region (rejected), and random tables with region-map frames,
+                           each started or rejected
+``cae_try_room``           a TDMA, beacon, region-map TDMA, CSMA and region-map CSMA frame
+                           that only the later of two adjacent regions or overlaps has
+                           room for, with 0 to 135 cycles to spare, sized once at the
+                           earliest cycle of that room, then the frame behind it; and
+                           rooms that open with the period, with the second line cycle
+                           or end with their tone-map region, and a CSMA frame that a
+                           freshly drawn 0 misses by one cycle, sent on its kept 0
+``cae_backoff_boundary``   a back-off that reaches the period boundary ends there, and
+                           the frame is probed again at the next period start
+``cae_backoff_region_end`` a count that reaches 0 as its CSMA region ends is kept,
+                           with no sizing in the TDMA region that follows
+``cae_try_random``         random tables with adjacent regions of one kind and link, and
+                           frames of every kind from a few cycles short of their room to
+                           a few hundred over, each started within 46 cycles of its
+                           room's earliest cycle or rejected at the head
+``cae_try_disturb``        a frame with 0 to 4 cycles to spare in the later of two regions (TDMA,
+                           beacon, TDMA sound, CSMA, region-map CSMA, and region-map CSMA with a
+                           later tone-map region on a faster map), kept from its room by an owed
+                           SACK, a SACK owed during its final sizing, a held TX status, carrier
+                           sense ending just before or after the interframe space, a slower or
+                           faster map committed after its probe, or a descriptor that reaches the
+                           head after the room opens, then sent in the next room with room or
+                           rejected at the head
+``cae_start_need``         for a CSMA, TDMA, beacon, region-map TDMA and TDMA sound frame,
+                           and a TDMA frame in a region that starts with the period, one
+                           whose air time fits the region but not with its start need
+                           (rejected), one that meets the need with at most 3 cycles to
+                           spare (sent), then a CSMA frame
+``cae_preamble``           a descriptor and an owed SACK while ``preamble_ready`` is low
+``cae_sound``              sound frames against the model, and rejected ones
+``cae_refused``            a refused frame sensed only up to its FC, during back-off
+``cae_sack_owed``          a SACK owed in a lost round, in back-off, while deferring, to a
+                           refused FC in a lost round, and after an abort in back-off
+``cae_sack_held``          a SACK owed while the host holds the status path and the engine
+                           holds a record, then both records delivered once
+``cae_sack_sizing``        a SACK owed from an FC that comes during a host frame's final
+                           sizing, then the frame
+``cae_sack_stall``         a SACK whose token the bit path holds off past its limit, then a
+                           host frame
+``cae_sack_resp``          a SACK owed 1,000 to 8,000 cycles into the response wait of an
+                           own frame that is never answered, then its record with the
+                           collision bit at the end of the window
+========================== ==========================================================
 
 Running ``make coverage-NAME`` for every ``cae_*`` test and
 ``scripts/coverage.py`` over their data gives 94.7% of the lines and 92.0% of
