@@ -430,7 +430,9 @@ and this plan does not vouch for their contents.
        and frames that only a later region or overlap has room for, which
        are sized once, at the earliest cycle of that room, directed and on
        random tables, and such frames kept from that room by an owed SACK, a
-       held TX status, carrier sense, a map commit or a late descriptor.
+       held TX status, carrier sense, a map commit or a late descriptor,
+       and a back-off that ends with its CSMA region or at the period
+       boundary and keeps its count.
      - ``cae_basic``, ``cae_line``, ``cae_region_end``, ``cae_oversize``,
        ``cae_abort``, ``cae_priority``, ``cae_backoff``,
        ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``,
