@@ -563,10 +563,11 @@ void estimate(Bench &bench, const BenchConfig &config, int average_log2, int mar
 const std::array<int, 8> kResetThreshold = {43, 55, 64, 68, 86, 113, 142, 171};
 constexpr int kResetOffset1621 = 27;
 constexpr int kResetOffset89 = 44;
-// Cycles kept free before a region-map frame's region ends. A frame placed
-// to end 8,000 cycles before region 3 ended was never sent, and one that
-// ended 14,636 cycles before it was. The cause was not found.
+// Each region-map data frame is placed to end this many cycles before its
+// region does. Region 1's payload then lies under the bursts, which fall late
+// in that region.
 constexpr long kFrameSlack = 16000;
+constexpr long kWalkCycles = 223;  // first sizing of a region-map frame, eight tone-map entries
 
 // B's estimator on its reset thresholds and offsets, read back and checked
 // against the interface chapter, and on the margin `margin` (0 at reset).
@@ -653,6 +654,18 @@ int fitting_pbs(Random &random, const ToneMap &map, long cycles, long &air) {
   return best;
 }
 
+// A's TX status record for `tag` as text, for a frame that never went on air
+std::string tx_status_text(const Bench &bench, int tag) {
+  static const char *const kResult[] = {"sent", "underrun", "rejected", "aborted"};
+  for (const RxRecord &record : bench.rx[kStationA].records) {
+    const uint32_t word = record.words[0];
+    if ((word & 0xf) != kRecordTxStatus || int((word >> 8) & 0xff) != tag) continue;
+    return "TX status " + hex(word) + ", result " + std::to_string((word >> 16) & 3) + " (" +
+           kResult[(word >> 16) & 3] + ")";
+  }
+  return "no TX status";
+}
+
 // Region-map data frames from A in every sounded region, each PB's status
 // at B counted.
 void send_data(Bench &bench, LineWatch &line, const std::vector<ToneMap> &maps, std::vector<RegionLoad> &load,
@@ -662,13 +675,15 @@ void send_data(Bench &bench, LineWatch &line, const std::vector<ToneMap> &maps, 
   std::vector<long> queue_at(region_start.size(), 0);
   for (size_t r = 0; r < region_start.size(); ++r) {
     if (!((sounded >> r) & 1)) continue;
+    // A region-map frame's round must open inside its tone-map region, so
+    // the descriptor is never queued before the region starts.
+    const long earliest = std::max(descriptor_offset(r), long(region_start[r]) * kUnitCycles);
+
     // The first region's frame may follow one that ended as the last region ended
-    const long start = r == 0 ? expected_start(descriptor_offset(r), -kFrameSlack)
-                              : expected_start(descriptor_offset(r), 0);
+    const long start = expected_start(earliest + kWalkCycles, r == 0 ? -kFrameSlack : 0);
     long air = 0;
     counts[r] = fitting_pbs(sizing, maps[r], region_end(line, r) - start - kFrameSlack, air);
-    // Each frame ends as its region ends, which puts region 1's payload under the impulses
-    queue_at[r] = std::max(descriptor_offset(r), region_end(line, r) - kFrameSlack - air - kAccessDelay);
+    queue_at[r] = std::max(earliest, region_end(line, r) - kFrameSlack - air - kAccessDelay - kWalkCycles);
     std::fprintf(stderr, "  region %zu: map of %d coded bits a symbol at rate %d, %d PBs a frame\n", r,
                  load[r].bits, load[r].rate, counts[r]);
     if (counts[r] == 0) bench.fail("region " + std::to_string(r) + ": no PB fits the region with its map");
@@ -696,11 +711,13 @@ void send_data(Bench &bench, LineWatch &line, const std::vector<ToneMap> &maps, 
       bench.tx[kStationA].push(frame);
       const long queued = bench.now();
       wait_polled(bench, line, [&] { return !bench.bursts[kStationA].empty(); }, 400000);
-      if (bench.bursts[kStationA].empty()) bench.fail("data frame " + std::to_string(frame_tag) + " never sent");
+      if (bench.bursts[kStationA].empty()) {
+        bench.fail("data frame " + std::to_string(frame_tag) + " never sent, " + tx_status_text(bench, frame_tag));
+      }
       const DacBurst burst = bench.bursts[kStationA].front();
       bench.bursts[kStationA].clear();
       const long on_air = line.offset(burst.start);
-      const long expected = expected_start(queued, last_end);
+      const long expected = expected_start(queued + kWalkCycles, last_end);
       bench.check(std::labs(burst.start - expected) < kAccessSlack,
                   "data frame " + std::to_string(frame_tag) + " on air " + std::to_string(burst.start - queued) +
                       " cycles after its descriptor, expected " + std::to_string(expected - queued));
