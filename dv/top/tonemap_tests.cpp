@@ -563,9 +563,9 @@ void estimate(Bench &bench, const BenchConfig &config, int average_log2, int mar
 const std::array<int, 8> kResetThreshold = {43, 55, 64, 68, 86, 113, 142, 171};
 constexpr int kResetOffset1621 = 27;
 constexpr int kResetOffset89 = 44;
-// Each region-map data frame is placed to end this many cycles before its
-// region does. Region 1's payload then lies under the bursts, which fall late
-// in that region.
+// Each region-map data frame is placed to end this many cycles, less its
+// walk, before its region does. Region 1's payload then lies under the
+// bursts, which fall late in that region.
 constexpr long kFrameSlack = 16000;
 constexpr long kWalkCycles = 223;  // first sizing of a region-map frame, eight tone-map entries
 
@@ -683,7 +683,8 @@ void send_data(Bench &bench, LineWatch &line, const std::vector<ToneMap> &maps, 
     const long start = expected_start(earliest + kWalkCycles, r == 0 ? -kFrameSlack : 0);
     long air = 0;
     counts[r] = fitting_pbs(sizing, maps[r], region_end(line, r) - start - kFrameSlack, air);
-    queue_at[r] = std::max(earliest, region_end(line, r) - kFrameSlack - air - kAccessDelay - kWalkCycles);
+    // Each frame ends about as its region ends, which puts region 1's payload under the impulses
+    queue_at[r] = std::max(earliest, region_end(line, r) - kFrameSlack - air - kAccessDelay);
     std::fprintf(stderr, "  region %zu: map of %d coded bits a symbol at rate %d, %d PBs a frame\n", r,
                  load[r].bits, load[r].rate, counts[r]);
     if (counts[r] == 0) bench.fail("region " + std::to_string(r) + ": no PB fits the region with its map");
