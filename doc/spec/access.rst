@@ -754,8 +754,8 @@ the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
 frame start, a SACK start, a PRS and a lost priority round. An undecided
 task fails the target. With the room gates, both tasks pass (the prove task in
-43 s, and the cover task reaches its last point, a CSMA frame start, at step 40
-after 5 minutes and 51 s, beside other simulations on the shared machine).
+54 s, and the cover task reaches its last point, a CSMA frame start, at step 40
+after 6 minutes and 31 s, beside other simulations on the shared machine).
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:
