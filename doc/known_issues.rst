@@ -88,13 +88,12 @@ Tone-map estimator
 
 - Loading with fewer symbols an average than the thresholds' eight misses 10^-2 in the model loop: region 1 lost 12 of 512 PBs (2.3%) at four symbols and 45 of 512 (8.8%) at two (``make model-tonemap-loading``, one seed), because so few sound symbols often miss the bursts that a data frame meets.
 - At eight symbols the model loop meets 10^-2 over its three seeds (10 of 1,536 PBs in region 1, 0.65%), but its first seed alone lost 6 of 512 (1.2%), so the margin over the target is small.
-- ``top_tonemap_loading``: runs 1 and 3 lose 3 of 8 PBs of region 1's data frame, whose payload lies under the bursts, and run 2 loses none. B's estimate equals the model and region 1 loads 8,423 to 8,978 coded bits a symbol against 11,040 to 11,079 in region 0, but the power mean of four sound symbols, only some of them hit, lies below the burst noise that every payload symbol meets. This is the second attempt at the target, so the miss stays listed with these figures.
+- ``top_tonemap_loading``: runs 1 and 3 lose 3 of 8 PBs of region 1's data frame, whose payload lies under the bursts, and run 2 loses 1 of 8 (also on the RTL of commit ``c6668eb``). B's estimate equals the model and region 1 loads 8,423 to 8,978 coded bits a symbol against 11,040 to 11,079 in region 0, but the power mean of four sound symbols, only some of them hit, lies below the burst noise that every payload symbol meets. This is the second attempt at the target, so the miss stays listed with these figures.
 - The ``top_tonemap_loading`` runs average four symbols, not the thresholds' eight, to stay near 450 s a run (eight would take about 900,000 cycles).
 - The estimator has no statistic of the symbols that bursts hit. A data frame that lies wholly under the bursts needs its load set by those symbols, which the power mean of a region's average gives only when most of the sound symbols are hit.
 - The PB error rate at the top level rests on one data frame of eight PBs a region a run, not on the 100 or more PBs a region that a rate of 10^-2 needs, because the two-station bench runs at about 1,100 to 1,700 cycles a second on the shared machine. The rate is measured by ``make model-tonemap-loading`` only.
 - The reset thresholds were swept on the log mean. On Gaussian noise the power mean reads 1.3 dB (two symbols) to 2.2 dB (eight) noisier, so the quiet regions keep that much margin beyond the sweep's, and the thresholds were not swept again on the power mean.
 - The power sums take the store from 32 to 64 register files (``make synth TOP=nks_tonemap``, 18,936 against 9,914 um² before them), and 28 of the 128 bits a word are unused.
-- A region-map data frame placed to end 8,000 cycles before tone-map region 3 (the last of the line cycle) ended was never sent, and one that ended 14,636 cycles before it was. The cause, in the engine's checked air time or in the test, was not found, so ``top_tonemap_loading`` keeps 16,000 cycles free.
 - A sender that changes its band is tested at unit level only (``tonemap_race``), not at the top level.
 - Layout of ``nks_tonemap``: the layout figures of the physical design chapter and the README come from the store before it was split into eight banks with their own read addresses. ``make synth TOP=nks_tonemap`` meets 2,500 ps with the banks (23 ps to spare, 9,807 cells), but the unit was not laid out again.
 
