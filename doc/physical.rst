@@ -211,14 +211,14 @@ cells and macros.
      - DRC
      - Make target
    * - ``nks_cae``
-     - 16,127 / 21,790
-     - 2,841 um², 81.2 um square
-     - 44.7
-     - 20.9
-     - 449.1
-     - 9.6
+     - 17,510 / 23,767
+     - 3,096 um², 84.3 um square
+     - 52.7
+     - 24.5
+     - 457.0
+     - 10.2
      - 0
-     - ``make pnr TOP=nks_cae`` at ``0639dc5``
+     - ``make pnr TOP=nks_cae`` at ``51c76fe``
    * - ``nks_common_sample``
      - 12,550 / 19,661 (13 macros)
      - 15,619 um² (12,970 in macros), 196.6 um square
@@ -328,14 +328,14 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_turbo_dec``
    * - ``nks_top``
-     - 489,557 / 609,843 (224 macros)
-     - 181,277 um² (100,272 in macros), 658.7 um square
-     - 234.5
-     - 15.5
-     - 753.7
-     - 3.6
+     - 491,096 / 616,858 (224 macros)
+     - 181,887 um² (100,272 in macros), 659.2 um square
+     - 185.0
+     - 40.2
+     - 722.0
+     - 12.6
      - 0
-     - ``make pnr TOP=nks_top`` at ``0639dc5``
+     - ``make pnr TOP=nks_top`` at ``51c76fe``
 
 Every net of these blocks is routed, and every port has a minimum and a
 maximum delay (``6_corners.rpt``). ``nks_chest``, ``nks_fft``,
@@ -357,7 +357,7 @@ A hold repair on the routed design was not tried, because the flow does not
 run one.
 
 Most of the growth from synthesis to layout is hold buffers, from 432 in
-``nks_mapper`` to 2,896 in ``nks_cae``, 4,729 in ``nks_common_sample``,
+``nks_mapper`` to 3,316 in ``nks_cae``, 4,729 in ``nks_common_sample``,
 17,589 in ``nks_turbo_dec`` and 30,772 in ``nks_host``. The platform's RAM
 and register-file macros ask 50 ps of hold on every input pin, and every path
 between registers must cover the 30 ps hold uncertainty. The virtual port
@@ -419,8 +419,12 @@ A routed netlist older than its RTL is not proved (the check of the first
 layout of ``nks_rx_sync`` against later RTL gave no verdict in seven
 minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
-``nks_cae``, ``nks_mapper``, ``nks_rx_back`` and ``nks_rx_sync`` were laid
-out again on the RTL of commit ``0639dc5``, and each routed netlist ended
+``nks_mapper``, ``nks_rx_back`` and ``nks_rx_sync`` were laid out again on
+the RTL of commit ``0639dc5``, and each routed netlist ended equivalent to
+that RTL. ``nks_cae`` was laid out again on the RTL of commit ``51c76fe``. In
+that RTL the engine tries a frame only where the region in force still has
+room for it, probes a region-map frame at the period start and ends a
+back-off in the last cycle of its CSMA region. The routed netlist ended
 equivalent to that RTL.
 ``nks_chest`` was laid out again on its current RTL, with the preamble
 preparation, and its routed netlist ended equivalent to it. ``nks_tonemap`` was laid out again with the
@@ -434,7 +438,7 @@ its registered tone-map reads and commit paths, and its routed netlist ended
 equivalent to it.
 
 The synthesis estimate of the whole block at the slow corner, on the RTL of
-commit ``0639dc5``, is below.
+commit ``51c76fe``, is below.
 
 .. list-table::
    :header-rows: 1
@@ -443,12 +447,13 @@ commit ``0639dc5``, is below.
    * - Build
      - Setup, slow (ps)
      - Make target
-   * - ``nks_top``, 489,557 cells, 101,200 registers, 169,523 um²
-     - 64
+   * - ``nks_top``, 491,096 cells, 101,397 registers, 169,740 um²
+     - 104
      - ``make synth TOP=nks_top``
 
 The latest path of ``nks_top`` in that estimate runs in the channel
-estimator, from ``group_sum[0]`` to ``group_sum[40]``.
+estimator's tracking, from ``t4_scale[1]`` to ``t5_product[43]`` in
+``u_chest.u_track``.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
@@ -667,7 +672,7 @@ Whole block
 ``make synth TOP=nks_top``, with the settings and constraints of the units.
 The only setting of its own is the hold repair margin of 20 ps, which it
 shares with ``nks_turbo_dec`` because it holds the decoder. The layout in the
-results table ran on the RTL of commit ``0639dc5`` and passed at the first
+results table ran on the RTL of commit ``51c76fe`` and passed at the first
 attempt.
 
 .. list-table::
@@ -677,17 +682,17 @@ attempt.
    * - Item
      - Value
    * - Core
-     - 428,485 um², in which the cells and macros of synthesis fill 40 %,
-       on a die 658.7 um square
+     - 428,910 um², in which the cells and macros of synthesis fill 40 %,
+       on a die 659.2 um square
    * - Macros
      - 70 RAMs and 154 register files, 100,272 um², placed by the flow's
        macro placer
    * - Port pins
      - 293 bits, placed by the flow on M4 and M5
    * - Hold buffers after layout
-     - 73,180
+     - 76,693
    * - Clock tree buffers
-     - 4,908
+     - 6,864
 
 The worst slack of each path group at the end of the flow
 (``6_corners.rpt``) is below, in picoseconds. The ports group holds every
@@ -704,36 +709,43 @@ as recovery (setup) and removal (hold).
      - Setup, fast
      - Hold, fast
    * - ``core_clk``
-     - 234.5
-     - 15.5
-     - 753.7
-     - 3.6
+     - 185.0
+     - 40.2
+     - 722.0
+     - 12.6
    * - ``core_clk_ports``
-     - 316.8
-     - 555.7
-     - 1,071.4
-     - 53.6
+     - 414.4
+     - 562.5
+     - 1,116.4
+     - 51.1
    * - ``asynchronous``
-     - 795.9
-     - 215.2
-     - 1,138.4
-     - 184.0
+     - 468.7
+     - 190.4
+     - 1,159.2
+     - 172.4
 
 Every path between units is in these groups, so every path that ``make
 synth-paths`` lists below zero meets the period after layout. The router left
 no violation and every net has wires. Hold at the fast corner is met by
-3.6 ps, 16.4 ps less than the last hold repair aimed at, which is what
+12.6 ps, 7.4 ps less than the last hold repair aimed at, which is what
 detailed routing and extraction took from the closest path.
+
+The closest port path at the slow corner ends at ``s_axis_txpb_tready``,
+which the host holds low in reset (``rst_n && txpb_in_ready`` in
+``nks_host``). It starts at the last flop of ``u_reset_sync``
+(``chain[1]``), runs through 14 buffers and one inverter of the buffered
+reset net to the AND gate of the ready, then through the port's output
+buffer and five hold buffers, and meets setup with 414.4 ps to spare.
 
 The flow buffers the reset net in its repair for slew and load after global
 placement. Once ``syn/after_clock_tree.tcl`` has taken the exceptions back,
 its hold repair and the repairs after global routing work on the release as
-removal and recovery, and the recovery check holds with 795.9 ps to spare at
+removal and recovery, and the recovery check holds with 468.7 ps to spare at
 the slow corner.
 
-The run took 11 min 36 s with ``NUM_CORES=4``, of which about 2 min was
+The run took 12 min 5 s with ``NUM_CORES=4``, of which about 1.5 min was
 synthesis, beside simulations on the shared machine. The peak memory of the
-router was 7.1 GB, in detailed routing.
+router was 7.2 GB, in detailed routing.
 
 ``make equiv-routed TOP=nks_top`` splits the routed netlist at
 ``u_reset_sync``, as for ``nks_common_sample``, with a wall budget of 2,400 s
