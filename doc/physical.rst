@@ -749,12 +749,12 @@ router was 7.2 GB, in detailed routing.
 
 ``make equiv-routed TOP=nks_top`` splits the routed netlist at
 ``u_reset_sync``, as for ``nks_common_sample``, with a wall budget of 2,400 s
-a part (``nks_top_EQUIV_WALL_S``). On the layout of commit ``0639dc5`` the
+a part (``nks_top_EQUIV_WALL_S``). On the layout of commit ``51c76fe`` the
 synchronizer's part ended equivalent. The rest ended with no verdict after
-25 min, with no relation found between the registers of the netlist and of
-the RTL (5,273 registers without a partner), so the make target fails and
-the routed netlist of the whole block is not proved. The layout of commit
-``b90a7a4`` gave the same outcome. The stages of synthesis that guide the
-check of a unit lack the synchronizer as a box, so the check of the whole
-block runs without them. The routed netlists of the units are proved on
+27 min, with no relation found between the registers of the netlist and of
+the RTL (5,250 registers without a partner), so the make target fails and
+the routed netlist of the whole block is not proved. The layouts of commits
+``b90a7a4`` and ``0639dc5`` gave the same outcome. The stages of synthesis
+that guide the check of a unit lack the synchronizer as a box, so the check
+of the whole block runs without them. The routed netlists of the units are proved on
 their own layouts (equivalence above).
