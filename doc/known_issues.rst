@@ -141,7 +141,8 @@ Physical design
 - ``nks_common_sample`` is proved equivalent in two parts split at its reset synchronizer (``make equiv-routed``), because the whole check stops on a control hazard, so a glitch on the synchronizer's output is checked only as far as the checker's guard against pulses on clears reaches within each part.
 - Port paths are checked against one virtual clock latency at both corners.
 - Layout of ``nks_host``: ``make pnr TOP=nks_host`` ran on the RTL of commit ``b90a7a4``, before the host's pending refused commit, which is not laid out in the unit's own layout (the whole block's layout on commit ``0639dc5`` holds it).
-- Equivalence of the whole block: missed after the second attempt. ``make equiv-routed TOP=nks_top`` proves the reset synchronizer's part but gives no verdict on the rest in its 2,400 s budget (no relation found between the registers) on the layouts of commits ``b90a7a4`` and ``0639dc5``, because the synthesis stages that guide the check lack the synchronizer as a box, so the routed netlist of ``nks_top`` is not proved and only the units' own routed netlists are.
+- Equivalence of the whole block: missed after the second attempt. ``make equiv-routed TOP=nks_top`` proves the reset synchronizer's part but gives no verdict on the rest in its 2,400 s budget (no relation found between the registers) on the layouts of commits ``b90a7a4``, ``0639dc5`` and ``51c76fe``, because the synthesis stages that guide the check lack the synchronizer as a box, so the routed netlist of ``nks_top`` is not proved and only the units' own routed netlists are.
+- Reset-gated ready ports: ``s_axis_txpb_tready`` and the other ready outputs of ``nks_host`` are ANDed with the synchronized reset, so their port paths run through the buffer tree of the reset net, and their margin moves with the layout. The layout of commit ``51c76fe`` meets the closest, ``s_axis_txpb_tready``, with 414.4 ps at the slow corner, but one of commit ``4273583``, which differs only in the channel-access engine, missed it by 12.75 ps (``make pnr TOP=nks_top``).
 - The register-file macros route clean only with the M5 blockage that ``syn/regfile_pin_access.tcl`` adds over their pin edges.
 - Synthesis warns that reads of ``nks_ram_1r1w`` arrays whose depth is not a power of two can pass the array end. The wrapper asserts every address in range, but an equivalence check treats that read as a don't-care.
 
