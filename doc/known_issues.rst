@@ -161,7 +161,7 @@ Accuracy, formal and mutants
 - Coverage: the RTL cover point ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out`` is never hit, because by the model's ROBO start rows no copy starts one row before the previous one.
 - Coverage: ``top_reset.3`` fails in the Verilator build, because Verilator sees no falling edge of ``rst_n`` at time 0 and the random flop values reach assertions at the first clock edge, so ``make coverage`` leaves it out.
 - Coverage: for want of time on the shared machine, ``make coverage`` ran in three parts with ``COVERAGE_DATA`` and was reported once over the three, not as one invocation.
-- CI: ``.ci/run`` at commit ``19916ca`` on the eight-core machine took 33 min 59 s and passed, over the half-hour target: ``make test`` took 21 minutes (465 runs, 1,277 s) with ``make coverage-ci`` (1,513 s) beside it, and ``make mutants`` came after them, where rows 78 to 86 run three whole-block tests each to the end. Earlier runs took 41 min 5 s (commit ``4b31a3a``) and 48 min 38 s.
+- CI: ``.ci/run`` at commit ``77371dd`` on the eight-core machine took 40 min 11 s and passed, over the half-hour target, with the layout's gate-level runs and routed check running beside its first 18 minutes: ``make test`` ran 536 runs (1,700 s) with ``make coverage-ci`` (1,953 s) beside it, and ``make mutants`` came after them, where rows 78 to 86 run three whole-block tests each to the end. The run at commit ``19916ca``, with nothing beside it, took 33 min 59 s.
 - Regression: six runs of ``top_modes_full`` on the map with one loaded carrier need more than the 14,400 s wall-clock limit of a run at the 1,750 cycles a second of eight busy cores, so they time out on a loaded machine. ``make regress`` was estimated (about 31 hours on eight cores), not run.
 - Regression: region-map frames reach the block only in ``top_tonemap_loading``, which is listed as failing and runs in the regression only, so CI checks them at the channel-access engine alone (``cae_region_map``).
 - Simulation speed: a whole-block run simulates about 2,100 to 2,400 cycles a second (``make run-top_loopback_clean.1``, verification chapter), and these runs take most of ``make test``. The time is the simulator's evaluation of every unit of both stations in every cycle, and neither the build options nor the local RTL changes we tried made a run measurably faster.

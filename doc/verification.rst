@@ -2607,17 +2607,18 @@ it (load averages between 3 and 68), so the figures below are upper bounds.
   the compiled-model cache, and ``make coverage-ci`` 16.9 minutes from an
   empty build folder (Coverage, above).
 
-``.ci/run`` in a fresh clone with an empty ``HOME`` at commit ``19916ca``,
-on the eight-core machine with nothing else running: lint passed, ``make
-test`` ran 465 runs in 1,277 s with 460 passed and 5 failed (all listed),
-``make elab`` passed, ``make formal`` passed its 22 tasks, and ``make
-coverage-ci`` passed 49 of 49 runs in 1,513 s (98.6 % of lines, 97.7 % of
-branches). Its longest runs were ``top_loopback_reset.2`` (427 s),
-``top_modes_corners.1`` (416 s) and ``top_tonemap.1`` (414 s). ``make
-mutants`` then killed 69 of the 81 rows and its proofs passed for the
-survivors as the table says. The whole run took 33 min 59 s and passed (exit
-0), so the half-hour target is missed (known issues). The run before it, at
-commit ``4b31a3a``, took 41 min 5 s and passed.
+``.ci/run`` in a fresh clone with an empty ``HOME`` at commit ``77371dd``,
+on the eight-core machine with the layout's gate-level runs and routed check
+running beside it for its first 18 minutes: lint passed, ``make test`` ran
+536 runs in 1,700 s with 531 passed and 5 failed (all listed), ``make elab``
+passed, ``make formal`` passed its 22 tasks, and ``make coverage-ci`` passed
+49 of 49 runs in 1,953 s (98.5 % of lines, 97.6 % of branches). Its longest
+runs were ``top_modes_corners.1`` (762 s), ``top_loopback_reset.2`` (685 s)
+and ``top_tonemap.1`` (613 s). ``make mutants`` then killed 69 of the 81 rows
+and its proofs passed for the survivors as the table says. The whole run took
+40 min 11 s and passed (exit 0), so the half-hour target is missed (known
+issues). The run before it, at commit ``19916ca`` with nothing else running,
+took 33 min 59 s and passed.
 
 Before ``make ci`` and the shared loopback builds we timed the slow parts one
 by one, not the whole of CI, with load averages of 8 to 24 on the machine:
