@@ -171,34 +171,52 @@ inline uint64_t longest_usable(const std::vector<Segment>& segments, int kind, i
   return best;
 }
 
-// Longest overlap of each tone-map entry with a region of a kind (and link,
-// for TDMA), over both line cycles of one period. The line cycles start at 0
-// and at length / 2, and each has its own tone-map schedule. Entry kind and
-// link are unused in the tone-map table, whose `link` holds the map. With
-// usable set, the overlap takes the place of the region in the room rule: it
-// is counted from the earliest cycle after the later of the two starts, no
-// earlier than the settle cycle, with a CSMA frame's contention lead inside it.
-inline std::vector<uint64_t> longest_overlaps(const std::vector<Segment>& access,
-                                              const std::vector<AccessEntry>& tone, uint64_t length, int kind,
-                                              int link, uint64_t settle = 0, bool usable = false) {
-  std::vector<uint64_t> best(tone.size(), 0);
+struct Overlap {
+  uint64_t begin = 0;  // first cycle in the period
+  uint64_t end = 0;    // first cycle after it
+  int region = -1;     // access table entry
+  int entry = -1;      // tone-map entry
+};
+
+// Every non-empty overlap of a region of a kind (and link, for TDMA) with a
+// tone-map region, over both line cycles of one period. The line cycles start
+// at 0 and at length / 2, and each has its own tone-map schedule. Entry kind
+// and link are unused in the tone-map table, whose `link` holds the map.
+inline std::vector<Overlap> region_overlaps(const std::vector<Segment>& access, const std::vector<AccessEntry>& tone,
+                                            uint64_t length, int kind, int link) {
+  std::vector<Overlap> overlaps;
   const uint64_t half = length / 2;
   const uint64_t bases[2] = {0, half};
   const uint64_t lines[2] = {half, length - half};
   for (int cycle = 0; cycle < 2; ++cycle) {
     for (const Segment& piece : schedule(tone, lines[cycle])) {
       if (piece.index < 0) continue;
-      const uint64_t begin = bases[cycle] + piece.begin;
-      const uint64_t end = bases[cycle] + piece.end;
       for (const Segment& region : access) {
         if (region.index < 0 || region.kind != kind) continue;
         if (kind == kKindTdma && region.link != link) continue;
-        const uint64_t overlap = std::max(begin, region.begin);
-        const uint64_t from = usable ? std::max(overlap, settle) + contend_lead(kind) : overlap;
-        const uint64_t to = std::min(end, region.end);
-        if (to > from) best[piece.index] = std::max(best[piece.index], to - from);
+        Overlap overlap;
+        overlap.begin = std::max(bases[cycle] + piece.begin, region.begin);
+        overlap.end = std::min(bases[cycle] + piece.end, region.end);
+        overlap.region = region.index;
+        overlap.entry = piece.index;
+        if (overlap.end > overlap.begin) overlaps.push_back(overlap);
       }
     }
+  }
+  return overlaps;
+}
+
+// Longest overlap of each tone-map entry with a region. With usable set, the
+// overlap takes the place of the region in the room rule: it is counted from
+// the earliest cycle after the later of the two starts, no earlier than the
+// settle cycle, with a CSMA frame's contention lead inside it.
+inline std::vector<uint64_t> longest_overlaps(const std::vector<Segment>& access,
+                                              const std::vector<AccessEntry>& tone, uint64_t length, int kind,
+                                              int link, uint64_t settle = 0, bool usable = false) {
+  std::vector<uint64_t> best(tone.size(), 0);
+  for (const Overlap& overlap : region_overlaps(access, tone, length, kind, link)) {
+    const uint64_t from = usable ? std::max(overlap.begin, settle) + contend_lead(kind) : overlap.begin;
+    if (overlap.end > from) best[overlap.entry] = std::max(best[overlap.entry], overlap.end - from);
   }
   return best;
 }
@@ -248,27 +266,16 @@ inline std::vector<Room> overlap_rooms(const std::vector<Segment>& access, const
                                        uint64_t length, int kind, int link, uint64_t settle,
                                        const std::vector<uint64_t>& checked, uint64_t need) {
   std::vector<Room> rooms;
-  const uint64_t half = length / 2;
-  const uint64_t bases[2] = {0, half};
-  const uint64_t lines[2] = {half, length - half};
-  for (int cycle = 0; cycle < 2; ++cycle) {
-    for (const Segment& piece : schedule(tone, lines[cycle])) {
-      if (piece.index < 0) continue;
-      for (const Segment& region : access) {
-        if (region.index < 0 || region.kind != kind) continue;
-        if (kind == kKindTdma && region.link != link) continue;
-        Room room;
-        room.begin = std::max(bases[cycle] + piece.begin, region.begin);
-        room.end = std::min(bases[cycle] + piece.end, region.end);
-        if (room.end <= room.begin) continue;
-        room.earliest = std::max(room.begin, settle) + contend_lead(kind);
-        room.region = region.index;
-        room.entry = piece.index;
-        room.spare = room.earliest < room.end ? room_spare(room.earliest, room.end, checked[piece.index], need)
-                                              : INT64_MIN;
-        rooms.push_back(room);
-      }
-    }
+  for (const Overlap& overlap : region_overlaps(access, tone, length, kind, link)) {
+    Room room;
+    room.begin = overlap.begin;
+    room.end = overlap.end;
+    room.earliest = std::max(room.begin, settle) + contend_lead(kind);
+    room.region = overlap.region;
+    room.entry = overlap.entry;
+    room.spare = room.earliest < room.end ? room_spare(room.earliest, room.end, checked[overlap.entry], need)
+                                          : INT64_MIN;
+    rooms.push_back(room);
   }
   std::sort(rooms.begin(), rooms.end(), [](const Room& a, const Room& b) { return a.begin < b.begin; });
   return rooms;
