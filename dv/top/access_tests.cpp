@@ -458,7 +458,13 @@ class AccessRun {
   }
 
   LineReference &line(int s) { return line_[s]; }
-  long stay_out_cycles(int s) const { return stay_out_[s]; }
+
+  void check_stay_out() {
+    for (int s = 0; s < kStations; ++s) {
+      bench_.check(stay_out_[s] == 0, "station " + std::to_string(s) + ": afe_tx_en high in stay-out for " +
+                                          std::to_string(stay_out_[s]) + " cycles");
+    }
+  }
   long sack_cycles() const { return sack_cycles_; }
 
  private:
@@ -730,10 +736,7 @@ void regions(Bench &bench, const BenchConfig &bench_config) {
 
   run.wait_for_statuses(3 * 2 * config.line_cfg);
   run.check_frames();
-  for (int s = 0; s < kStations; ++s) {
-    bench.check(run.stay_out_cycles(s) == 0, "station " + std::to_string(s) + ": afe_tx_en high in stay-out for " +
-                                                 std::to_string(run.stay_out_cycles(s)) + " cycles");
-  }
+  run.check_stay_out();
 }
 
 // CONTENTION
@@ -1107,10 +1110,7 @@ void mains(Bench &bench, const BenchConfig &bench_config, long line_cfg, long ju
   }
   bench.check(run.line(kStationA).periods.size() >= 2, "the run did not reach a second beacon period");
   bench.check(inside > 0, "no crossing was taken while a frame or its response was on air");
-  for (int s = 0; s < kStations; ++s) {
-    bench.check(run.stay_out_cycles(s) == 0, "station " + std::to_string(s) + ": afe_tx_en high in stay-out for " +
-                                                 std::to_string(run.stay_out_cycles(s)) + " cycles");
-  }
+  run.check_stay_out();
 }
 
 // AUTOMATIC SACK WHILE THE ENGINE WAITS
@@ -1642,10 +1642,7 @@ void try_adjacent(Bench &bench, const BenchConfig &bench_config) {
     check_start(bench, run.frames[n], second.begin, second.begin, second.end, phase);
   }
   run.check_frames();
-  for (int s = 0; s < kStations; ++s) {
-    bench.check(run.stay_out_cycles(s) == 0, "station " + std::to_string(s) + ": afe_tx_en high in stay-out for " +
-                                                 std::to_string(run.stay_out_cycles(s)) + " cycles");
-  }
+  run.check_stay_out();
 }
 
 // One TDMA region of link 5, from AU 1 to AU 32, over two tone-map regions
@@ -1720,10 +1717,7 @@ void try_map(Bench &bench, const BenchConfig &bench_config) {
     check_start(bench, run.frames[n], boundary, boundary, periods[n].regions[0].end, phase);
   }
   run.check_frames();
-  for (int s = 0; s < kStations; ++s) {
-    bench.check(run.stay_out_cycles(s) == 0, "station " + std::to_string(s) + ": afe_tx_en high in stay-out for " +
-                                                 std::to_string(run.stay_out_cycles(s)) + " cycles");
-  }
+  run.check_stay_out();
 }
 
 }  // namespace
