@@ -220,6 +220,15 @@ module nks_cae_seq #(
   logic                    issue;
   logic                    host_held;  // an owed SACK holds back the host frame
   logic                    prs_send;
+  logic                    region_first;  // first cycle of a region that can hold the head frame
+  logic                    acc_turn;
+  logic                    tm_turn;
+  logic                    room_early;  // the head frame was at the head when a region began
+  logic                    room_now;  // it has room in the region in force
+  logic                    room_had;  // it has had room since its last miss
+  logic                    room_missed;
+  logic                    miss_taken;
+  logic                    missed_once;
 
   assign ifs = eifs_due ? AIR_W'(cfg.eifs) : AIR_W'(cfg.cifs);
   assign kind_ok = acc_kind == head_kind && (head_kind != KIND_TDMA || acc_link == head_link);
@@ -299,6 +308,48 @@ module nks_cae_seq #(
   logic                              prs_heard;  // a PRS was heard in a listening slot of this round
   logic                              lost_heard;  // a frame-info token came since the round was lost
   logic       [          IDLE_W-1:0] lost_idle;  // idle cycles since the loss or the last busy cycle
+
+  // A frame held off through its whole room would meet the same traffic in
+  // every period, so it is rejected at its second missed room. Only a room
+  // whose region began with the frame at the head counts, because a frame
+  // that comes to the head late in a region could not have used all of it.
+  // The record outlives a period start, which only clears the probe.
+  assign region_first = acc_turn || (head_region_map && tm_turn);
+  assign room_now = cfg.tx_enable && kind_ok && head_valid && head_probed && room_early &&
+      (head_kind == KIND_CSMA ? room_round : room_size);
+  assign room_missed = room_had && !room_now && head_probed;
+  assign miss_taken = state == ST_IDLE && !sack_start && !sack_collect && head_valid && !head_aborted &&
+      !head_bad && room_missed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_turn    <= 1'b0;
+      tm_turn     <= 1'b0;
+      room_early  <= 1'b0;
+      room_had    <= 1'b0;
+      missed_once <= 1'b0;
+    end else begin
+      acc_turn <= 32'(acc_left) <= 1;
+      tm_turn  <= 32'(tm_left) <= 1;
+      if (head_pop) begin
+        room_early  <= 1'b0;
+        room_had    <= 1'b0;
+        missed_once <= 1'b0;
+      end else begin
+        if (region_first && head_valid) begin
+          room_early <= 1'b1;
+        end
+        if (miss_taken || !cfg.tx_enable) begin
+          room_had <= 1'b0;
+        end else if (room_now) begin
+          room_had <= 1'b1;
+        end
+        if (miss_taken) begin
+          missed_once <= 1'b1;
+        end
+      end
+    end
+  end
 
   assign resp_match = resp_open && fc_ok && rx_frame_tok.frame_type == FRAME_SACK &&
       rx_frame_fc[71:64] == cfg.station && rx_frame_fc[55:48] == cur_tag;
@@ -401,7 +452,7 @@ module nks_cae_seq #(
             state           <= ST_PREP;
           end else if (sack_collect) begin
             state <= ST_IDLE;
-          end else if (head_valid && (head_aborted || head_bad)) begin
+          end else if (head_valid && (head_aborted || head_bad || (room_missed && missed_once))) begin
             pending_result       <= head_aborted ? TX_ABORTED : TX_REJECTED;
             discard_bits_pending <= 1'b1;
             discard_map_pending  <= 1'b1;
@@ -797,6 +848,13 @@ module nks_cae_seq #(
 
   a_round_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE ##1 state == ST_PRS |-> $past(room_round));
+
+  a_second_miss_rejects :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      miss_taken && missed_once |=> state == ST_DISCARD && pending_result == TX_REJECTED);
+
+  a_first_miss_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_taken && !missed_once |=> state == ST_IDLE);
 
   a_status_stable :
   assert property (@(posedge clk) disable iff (!rst_n) tx_status_valid && !tx_status_ready |=> $stable(tx_status));
