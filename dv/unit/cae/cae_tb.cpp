@@ -609,7 +609,8 @@ class Harness {
       if (token.type != kSack) {
         const Desc& desc = current_desc;
         bench.check(segment->kind == desc_kind(desc), "frame started in a region of the wrong kind");
-        if (desc.tdma) bench.check(segment->link == desc.link, "TDMA frame in another link's region");
+        if (desc_kind(desc) == kKindTdma)
+          bench.check(segment->link == desc.link, "TDMA frame in another link's region");
         if (desc.region_map)
           bench.check(end <= region_map_end, "region-map frame runs past its tone-map region");
       }
