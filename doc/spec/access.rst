@@ -191,9 +191,9 @@ a frame" below), because a try that cannot fit still costs an interframe space
 of idle medium, which can push the start in a later region past its start
 need. A frame that no region it could use in the captured tables has room for,
 by the start need of the sizing section below, is rejected at the head of the
-queue. A frame that had room in two regions but did not start in either,
-because the medium, the interframe space or another check held it until its
-room had passed, is rejected as well (see "Missing a room" below).
+queue. A frame that had room in regions of two beacon periods but did not
+start, because the medium, the interframe space or another check held it
+until each room had passed, is rejected as well (see "Missing a room" below).
 Its PBs are consumed and its TX status says rejected. For a region-map frame a
 usable region is the overlap of an access region of its kind (and link, for
 TDMA) with one tone-map region, in either line cycle of the beacon period, and
@@ -293,10 +293,11 @@ another station's frame, with its virtual carrier sense, ends shortly before
 the region, or a contention round is lost, or an owed SACK goes first, the
 frame's room can pass before it is tried. The same traffic in every beacon
 period would then hold it, and every frame behind it, for good. A frame that
-misses its room twice is therefore rejected. The first miss is allowed for,
-because a one-off hold, or a fresh count of 0 that takes one cycle more than
-the room rule counts, would otherwise reject a frame that the next period
-holds.
+misses its room in two beacon periods is therefore rejected. The misses of
+one period are allowed for, because a hold confined to one period (a busy
+medium, lost rounds, owed SACKs, or a fresh count of 0 that takes one cycle
+more than the room rule counts) would otherwise reject a frame that the next
+period holds.
 
 The head frame has room in a cycle when all of these hold:
 
@@ -312,26 +313,28 @@ The head frame has room in a cycle when all of these hold:
 
 A CSMA frame whose round is open when that room passes goes on with its round
 and back-off, and misses its room only if it comes back to idle without
-starting. A frame that comes
-to the head after its region began, such as one queued behind a frame sent
-there, is still tried there by the gates above, but cannot miss that room, and
-waits for a later region if it does not start. The engine records that the frame has had room. It clears
-the record when the frame leaves the head of the queue and in every cycle in
-which transmission is disabled.
+starting. A frame that comes to the head after its region began, such as one
+queued behind a frame sent there, is still tried there by the gates above, but
+cannot miss that room, and waits for a later region if it does not start. The
+engine records that the frame has had room. It clears the record when the frame
+leaves the head of the queue and in every cycle in which transmission is
+disabled.
 
 When the engine is in its idle state with the head frame probed in the current
-period, and the frame has had room but has room no longer, the frame misses
-its room. The record is cleared. At the first miss the frame waits for a later
-room. At the second it is discarded at the head of the queue like a rejected
-frame: its PBs are consumed, its TX status says rejected, and the frame behind
-it comes to the head. A SACK that is owed, and the discard of an aborted or
-invalid descriptor, come first. A try in progress (a probe, priority slots,
-back-off, a lost round, a final sizing or the switch gap, or a SACK that the
-engine sends) ends as this chapter says before the check is made, in the idle
-state that follows it. A CSMA frame whose count reaches 0 without room, or
-whose back-off ends with its region, therefore misses its room there. A
-rejection is not an outcome, so a count kept then stays kept for the next frame
-of its priority.
+period, and the frame has had room but has room no longer, the frame misses its
+room. The record is cleared. If the frame missed no room in an earlier beacon
+period, or already missed one in this period, it waits for a later room.
+Otherwise, that is at its first miss in a second period, it is discarded at the
+head of the queue like a rejected frame: its PBs are consumed, its TX status
+says rejected, and the frame behind it comes to the head. The first cycle of a
+beacon period lies outside every region, and no miss is taken in it. A SACK
+that is owed, and the discard of an aborted or invalid descriptor, come first.
+A try in progress (a probe, priority slots, back-off, a lost round, a final
+sizing or the switch gap, or a SACK that the engine sends) ends as this chapter
+says before the check is made, in the idle state that follows it. A CSMA frame
+whose count reaches 0 without room, or whose back-off ends with its region,
+therefore misses its room there. A rejection is not an outcome, so a count kept
+then stays kept for the next frame of its priority.
 
 A beacon period start clears the probe but not the record. A frame whose room
 passed while the engine was in another state misses it after its probe in the
@@ -352,7 +355,8 @@ beacon frames), or it is a sound frame or a beacon that asks for a response.
 Only data frames are answered with a SACK, so such a frame would otherwise
 wait ``RESP_WAIT`` and be reported as collided. A frame is rejected when its
 symbol count exceeds 4,095, when its map has no loaded carrier (except a sound
-frame), when no usable region has room for it, or when it misses its room twice. The discard token of a
+frame), when no usable region has room for it, or when it misses its room in two
+beacon periods. The discard token of a
 rejected or aborted frame carries the descriptor's PB count, so the bit path
 consumes its bodies (a type 1 descriptor is consumed as a data frame, and a
 sound frame has none).

@@ -228,7 +228,9 @@ module nks_cae_seq #(
   logic                    room_had;  // it has had room since its last miss
   logic                    room_missed;
   logic                    miss_taken;
-  logic                    missed_once;
+  logic                    missed_before;  // a miss in an earlier beacon period
+  logic                    missed_now;  // a miss in this beacon period
+  logic                    miss_rejects;
 
   assign ifs = eifs_due ? AIR_W'(cfg.eifs) : AIR_W'(cfg.cifs);
   assign kind_ok = acc_kind == head_kind && (head_kind != KIND_TDMA || acc_link == head_link);
@@ -310,7 +312,7 @@ module nks_cae_seq #(
   logic       [          IDLE_W-1:0] lost_idle;  // idle cycles since the loss or the last busy cycle
 
   // A frame held off through its whole room would meet the same traffic in
-  // every period, so it is rejected at its second missed room. Only a room
+  // every period, so a miss in a second beacon period rejects it. Only a room
   // whose region began with the frame at the head counts, because a frame
   // that comes to the head late in a region could not have used all of it.
   // The record outlives a period start, which only clears the probe.
@@ -318,23 +320,26 @@ module nks_cae_seq #(
   assign room_now = cfg.tx_enable && kind_ok && head_valid && head_probed && room_early &&
       (head_kind == KIND_CSMA ? room_round : room_size);
   assign room_missed = room_had && !room_now && head_probed;
-  assign miss_taken = state == ST_IDLE && !sack_start && !sack_collect && head_valid && !head_aborted &&
-      !head_bad && room_missed;
+  assign miss_taken = state == ST_IDLE && !bp_start && !sack_start && !sack_collect && head_valid &&
+      !head_aborted && !head_bad && room_missed;
+  assign miss_rejects = room_missed && !bp_start && missed_before && !missed_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_turn    <= 1'b0;
-      tm_turn     <= 1'b0;
-      room_early  <= 1'b0;
-      room_had    <= 1'b0;
-      missed_once <= 1'b0;
+      acc_turn      <= 1'b0;
+      tm_turn       <= 1'b0;
+      room_early    <= 1'b0;
+      room_had      <= 1'b0;
+      missed_before <= 1'b0;
+      missed_now    <= 1'b0;
     end else begin
       acc_turn <= 32'(acc_left) <= 1;
       tm_turn  <= 32'(tm_left) <= 1;
       if (head_pop) begin
-        room_early  <= 1'b0;
-        room_had    <= 1'b0;
-        missed_once <= 1'b0;
+        room_early    <= 1'b0;
+        room_had      <= 1'b0;
+        missed_before <= 1'b0;
+        missed_now    <= 1'b0;
       end else begin
         if (region_first && head_valid) begin
           room_early <= 1'b1;
@@ -345,7 +350,10 @@ module nks_cae_seq #(
           room_had <= 1'b1;
         end
         if (miss_taken) begin
-          missed_once <= 1'b1;
+          missed_before <= 1'b1;
+          missed_now    <= 1'b1;
+        end else if (bp_start) begin
+          missed_now <= 1'b0;
         end
       end
     end
@@ -452,7 +460,7 @@ module nks_cae_seq #(
             state           <= ST_PREP;
           end else if (sack_collect) begin
             state <= ST_IDLE;
-          end else if (head_valid && (head_aborted || head_bad || (room_missed && missed_once))) begin
+          end else if (head_valid && (head_aborted || head_bad || miss_rejects)) begin
             pending_result       <= head_aborted ? TX_ABORTED : TX_REJECTED;
             discard_bits_pending <= 1'b1;
             discard_map_pending  <= 1'b1;
@@ -849,12 +857,12 @@ module nks_cae_seq #(
   a_round_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE ##1 state == ST_PRS |-> $past(room_round));
 
-  a_second_miss_rejects :
+  a_second_period_miss_rejects :
   assert property (@(posedge clk) disable iff (!rst_n)
-      miss_taken && missed_once |=> state == ST_DISCARD && pending_result == TX_REJECTED);
+      miss_taken && miss_rejects |=> state == ST_DISCARD && pending_result == TX_REJECTED);
 
-  a_first_miss_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) miss_taken && !missed_once |=> state == ST_IDLE);
+  a_first_period_miss_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_taken && !miss_rejects |=> state == ST_IDLE);
 
   a_status_stable :
   assert property (@(posedge clk) disable iff (!rst_n) tx_status_valid && !tx_status_ready |=> $stable(tx_status));
