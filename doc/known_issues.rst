@@ -112,7 +112,9 @@ Channel-access engine
 - ``cae_random`` does not check the cause of each rejection when the region tables change during the run.
 - The queue head repeats the sequencer's start cycle counts (sizing, entry into the switch gap, the gap and the first back-off cycle) in its start need and in the gates that let the sequencer try a frame (access chapter). Only the simulations of ``cae_start_need`` and ``cae_try_room`` tie the two, so a change to the start path needs the same change in ``nks_cae_head``.
 - Under the proofs the queue head judges a frame by its checked air time alone, because the proofs allow any sizing time, so the start need is checked in simulation only (``make test-cae_start_need``).
-- A try can still fail after it has begun, when a commit changes the frame's map between its probe and its final sizing, or when the bit path, the mapper or the shaper is not ready as the switch gap ends. Such a try costs an interframe space of idle medium, so the frame can wait a further beacon period (access chapter, "Trying a frame"). ``cae_try_disturb`` runs the commit, with a slower and a faster map, but no test holds off the bit path, the mapper or the shaper at the end of the switch gap.
+- A try can still fail after it has begun, when a commit changes the frame's map between its probe and its final sizing, or when the bit path, the mapper or the shaper is not ready as the switch gap ends. Such a try costs an interframe space of idle medium, so the frame can miss its room, and a miss in a second beacon period rejects it (access chapter, "Missing a room"). ``cae_try_disturb`` runs the commit, with a slower and a faster map, but no test holds off the bit path, the mapper or the shaper at the end of the switch gap.
+- A frame that misses its room in two beacon periods is rejected also when the two holds had unrelated one-off causes, because the engine counts periods with a miss and keeps no record of the cause (access chapter, "Missing a room").
+- A room that passes while the engine is away from its idle state across a beacon period start (a lost round that runs on into the next period) is taken as a miss of the next period, so with a miss already in the earlier period it rejects the frame there. Found by reasoning, not tested.
 - A SACK owed while the block's own frame is on air waits for that frame to end and is dropped if it can then no longer start within 4,096 cycles of its time (access chapter), because the block cannot send while it transmits.
 - No test closes a response window during the block's own SACK, or writes a held TX record in the cycle in which a SACK is prepared, so those two paths of the owed SACK are read in the RTL only.
 - The walk of a region-map frame's first sizing reads the tone-map table of the current line cycle for both line cycles, so a host rewrite of the tables during the walk gives it mixed tables, and in a second line cycle whose tone-map table was rewritten the frame is tried with the air times that the walk found for the old entries.

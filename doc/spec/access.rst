@@ -567,7 +567,7 @@ probe, discard           A probe takes 26 cycles and then returns to idle. A
                          goes on to the TX status.
 final sizing, switch gap The host frame is not started. It goes back to
                          waiting, as when it no longer fits, and contends again
-                         after the SACK.
+                         after the SACK, or misses its room if that has passed.
 own frame on air         The frame runs to its end. The SACK is sent from the
                          state that follows the frame's transmit window if it
                          can still start within 4,096 cycles of its time.
