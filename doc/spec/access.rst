@@ -275,8 +275,9 @@ left in the tone-map region in force. The engine
   next round.
 
 At a region's earliest cycle these are exactly the room rule, so a frame that
-a region has room for starts there when the medium is idle and no other check
-holds it, and a try never fails for want of time. The checked air time is that
+a region has room for starts there when the medium is idle, a CSMA frame holds
+a kept count of 0, and no other check holds it. A final sizing never fails for
+want of time. The checked air time is that
 of the frame's latest sizing on the map in force: its probe, or for a
 region-map frame the walk's result for the tone-map entry in force. An entry
 whose symbol count exceeds 4,095 is never tried. A try can still fail when a
@@ -331,10 +332,26 @@ beacon period lies outside every region, and no miss is taken in it. A SACK
 that is owed, and the discard of an aborted or invalid descriptor, come first.
 A try in progress (a probe, priority slots, back-off, a lost round, a final
 sizing or the switch gap, or a SACK that the engine sends) ends as this chapter
-says before the check is made, in the idle state that follows it. A CSMA frame
-whose count reaches 0 without room, or whose back-off ends with its region,
-therefore misses its room there. A rejection is not an outcome, so a count kept
-then stays kept for the next frame of its priority.
+says before the check is made, in the idle state that follows it. A rejection
+is not an outcome, so a count kept then stays kept for the next frame of its
+priority.
+
+A CSMA frame whose back-off counted down at least one idle slot, and whose
+count then reaches 0 without room or whose back-off ends with its region, has
+not missed that room: the record is cleared without a miss, because its kept
+count is smaller and serves a later room. A back-off that counted nothing down
+(a kept count of 0 without room) or one that ended in a deferral leaves the
+record, and the frame then misses its room in the idle state that follows,
+unless the region that follows gives it room at once.
+
+A try (a final sizing of a beacon or TDMA frame, or a contention round) begins
+only while ``CTRL[0]`` is set. Clearing the bit ends a back-off, which keeps
+its count, but a final sizing that has begun runs on to its start. Probes,
+rejections at the head and discards of aborted frames go on while the bit is
+clear, and clearing it also clears the record and the misses.
+
+A ``TX_ABORT`` that marks the head frame in the cycle of a rejecting miss or
+later leaves its status rejected.
 
 A beacon period start clears the probe but not the record. A frame whose room
 passed while the engine was in another state misses it after its probe in the

@@ -231,6 +231,9 @@ module nks_cae_seq #(
   logic                    missed_before;  // a miss in an earlier beacon period
   logic                    missed_now;  // a miss in this beacon period
   logic                    miss_rejects;
+  logic                    counted_down;  // an idle back-off slot ended in this round
+  logic                    slot_down;
+  logic                    backoff_spent;  // the back-off ran out of room after counting down
 
   assign ifs = eifs_due ? AIR_W'(cfg.eifs) : AIR_W'(cfg.cifs);
   assign kind_ok = acc_kind == head_kind && (head_kind != KIND_TDMA || acc_link == head_link);
@@ -324,10 +327,17 @@ module nks_cae_seq #(
       !head_aborted && !head_bad && room_missed;
   assign miss_rejects = room_missed && !bp_start && missed_before && !missed_now;
 
+  // A back-off that counted down before its room ran out has made progress,
+  // and the smaller kept count serves a later room, so that room is not missed.
+  assign slot_down = state == ST_BACKOFF && have_count && !count_zero && slot_end && !defer;
+  assign backoff_spent = state == ST_BACKOFF && (counted_down || slot_down) && !defer && !head_aborted &&
+      (backoff_end || (have_count && count_zero && !room_size));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_turn      <= 1'b0;
       tm_turn       <= 1'b0;
+      counted_down  <= 1'b0;
       room_early    <= 1'b0;
       room_had      <= 1'b0;
       missed_before <= 1'b0;
@@ -335,16 +345,22 @@ module nks_cae_seq #(
     end else begin
       acc_turn <= 32'(acc_left) <= 1;
       tm_turn  <= 32'(tm_left) <= 1;
+      if (state == ST_PRS) begin
+        counted_down <= 1'b0;
+      end else if (slot_down) begin
+        counted_down <= 1'b1;
+      end
       if (head_pop) begin
-        room_early    <= 1'b0;
+        room_early <= 1'b0;
+      end else if (region_first && head_valid) begin
+        room_early <= 1'b1;
+      end
+      if (head_pop || !cfg.tx_enable) begin
         room_had      <= 1'b0;
         missed_before <= 1'b0;
         missed_now    <= 1'b0;
       end else begin
-        if (region_first && head_valid) begin
-          room_early <= 1'b1;
-        end
-        if (miss_taken || !cfg.tx_enable) begin
+        if (miss_taken || backoff_spent) begin
           room_had <= 1'b0;
         end else if (room_now) begin
           room_had <= 1'b1;
