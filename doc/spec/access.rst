@@ -296,8 +296,7 @@ frame's room can pass before it is tried. The same traffic in every beacon
 period would then hold it, and every frame behind it, for good. A frame that
 misses its room in two beacon periods is therefore rejected. The misses of
 one period are allowed for, because a hold confined to one period (a busy
-medium, lost rounds, owed SACKs, or a fresh count of 0 that takes one cycle
-more than the room rule counts) would otherwise reject a frame that the next
+medium, lost rounds, owed SACKs) would otherwise reject a frame that the next
 period holds.
 
 The head frame has room in a cycle when all of these hold:
@@ -336,13 +335,15 @@ says before the check is made, in the idle state that follows it. A rejection
 is not an outcome, so a count kept then stays kept for the next frame of its
 priority.
 
-A CSMA frame whose back-off counted down at least one idle slot, and whose
-count then reaches 0 without room or whose back-off ends with its region, has
-not missed that room: the record is cleared without a miss, because its kept
-count is smaller and serves a later room. A back-off that counted nothing down
-(a kept count of 0 without room) or one that ended in a deferral leaves the
-record, and the frame then misses its room in the idle state that follows,
-unless the region that follows gives it room at once.
+A CSMA frame whose back-off drew its count or counted down at least one idle
+slot in this round, and whose count then reaches 0 without room or whose
+back-off ends with its region, has not missed that room. The record is cleared
+without a miss, because the count it now keeps is smaller (or drawn) and
+serves a later room, so a freshly drawn count of 0 that misses its room by one
+cycle starts from its kept 0 in the next one. A back-off that neither drew nor
+counted down (a kept count of 0 without room) or one that ended in a deferral
+leaves the record, and the frame then misses its room in the idle state that
+follows, unless the region that follows gives it room at once.
 
 A try (a final sizing of a beacon or TDMA frame, or a contention round) begins
 only while ``CTRL[0]`` is set. Clearing the bit ends a back-off, which keeps

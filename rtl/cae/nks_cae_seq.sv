@@ -231,7 +231,7 @@ module nks_cae_seq #(
   logic                    missed_before;  // a miss in an earlier beacon period
   logic                    missed_now;  // a miss in this beacon period
   logic                    miss_rejects;
-  logic                    counted_down;  // an idle back-off slot ended in this round
+  logic                    progressed;  // the back-off drew or counted down in this round
   logic                    slot_down;
   logic                    backoff_spent;  // the back-off ran out of room after counting down
 
@@ -327,17 +327,17 @@ module nks_cae_seq #(
       !head_aborted && !head_bad && room_missed;
   assign miss_rejects = room_missed && !bp_start && missed_before && !missed_now;
 
-  // A back-off that counted down before its room ran out has made progress,
-  // and the smaller kept count serves a later room, so that room is not missed.
+  // A back-off that drew or counted down before its room ran out has made
+  // progress, and its kept count serves a later room, so that room is not missed.
   assign slot_down = state == ST_BACKOFF && have_count && !count_zero && slot_end && !defer;
-  assign backoff_spent = state == ST_BACKOFF && (counted_down || slot_down) && !defer && !head_aborted &&
+  assign backoff_spent = state == ST_BACKOFF && (progressed || slot_down) && !defer && !head_aborted &&
       (backoff_end || (have_count && count_zero && !room_size));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_turn      <= 1'b0;
       tm_turn       <= 1'b0;
-      counted_down  <= 1'b0;
+      progressed    <= 1'b0;
       room_early    <= 1'b0;
       room_had      <= 1'b0;
       missed_before <= 1'b0;
@@ -346,9 +346,9 @@ module nks_cae_seq #(
       acc_turn <= 32'(acc_left) <= 1;
       tm_turn  <= 32'(tm_left) <= 1;
       if (state == ST_PRS) begin
-        counted_down <= 1'b0;
-      end else if (slot_down) begin
-        counted_down <= 1'b1;
+        progressed <= 1'b0;
+      end else if (slot_down || (state == ST_BACKOFF && !have_count)) begin
+        progressed <= 1'b1;
       end
       if (head_pop) begin
         room_early <= 1'b0;
