@@ -754,8 +754,17 @@ Test                       What it runs
                            SACK, a SACK owed during its final sizing, a held TX status, carrier
                            sense ending just before or after the interframe space, a slower or
                            faster map committed after its probe, or a descriptor that reaches the
-                           head after the room opens, then sent in the next room with room or
-                           rejected at the head
+                           head after the room opens, then sent in the next room with room,
+                           rejected at the head, or rejected in the idle state after its second
+                           missed room
+``cae_try_miss``           a frame of each kind at the head as its only room begins, the medium held
+                           past the room by virtual or physical carrier sense in two periods:
+                           it waits in the first and is rejected as the room passes in the
+                           second, then the frame behind it; a first miss that is forgiven, a
+                           fresh 0 with no cycle to spare as the second miss, a frame that
+                           reaches the head after its region began or meets its room with
+                           transmission disabled (no miss), and misses noticed after a lost
+                           round or an owed SACK
 ``cae_start_need``         for a CSMA, TDMA, beacon, region-map TDMA and TDMA sound frame,
                            and a TDMA frame in a region that starts with the period, one
                            whose air time fits the region but not with its start need

@@ -301,6 +301,11 @@ class Harness {
                   "tx_sack rose in the window of a frame that is not a SACK");
     }
     sack_before_ = dut.tx_sack;
+    if (!queued.empty() && (!head_before_ || pops != head_pops_)) {
+      head_since_ = t + 1;
+      head_pops_ = pops;
+    }
+    head_before_ = !queued.empty();
     bench.tick();
   }
 
@@ -356,6 +361,28 @@ class Harness {
     return fc_at;
   }
 
+  // A frame-information token alone, with no carrier sense around it, whose
+  // virtual carrier sense holds the medium from `from` or earlier up to
+  // `until`. Returns the cycle of the token.
+  uint64_t hold_medium(uint64_t from, uint64_t until, int id = 9) {
+    int syms = 1, gi = 0;
+    while (virtual_sense_end(0, robo_gi, syms, 8191, false, rifs) < until - from) ++syms;
+    while (gi < 8191 && virtual_sense_end(0, robo_gi, syms, gi, false, rifs) < until - from) ++gi;
+    const uint64_t token = until - virtual_sense_end(0, robo_gi, syms, gi, false, rifs);
+    bench.check(token > now(), "test setup: frame information in the past");
+    at(token, [=, this] {
+      dut.rx_valid = 1;
+      dut.rx_frame_id = id;
+      dut.rx_type = kData;
+      dut.rx_sym_count = syms;
+      dut.rx_gi = gi;
+      dut.rx_resp = 0;
+      const uint32_t fc[4] = {kData, 0x5au << 16 | 0x42u << 24, 3, 0};
+      for (int w = 0; w < 4; ++w) dut.rx_fc[w] = fc[w];
+    });
+    return token;
+  }
+
   void sack_record(uint64_t cycle, int id, int pb, int result) {
     at(cycle, [=, this] {
       dut.sack_valid = 1;
@@ -367,6 +394,11 @@ class Harness {
 
   // Expected token fields of a descriptor
   void expected_size(const Desc& desc, uint64_t& syms, int& gi, int& bits, int& rate) const {
+    expected_size_on(desc, maps, syms, gi, bits, rate);
+  }
+
+  void expected_size_on(const Desc& desc, const std::array<MapInfo, 16>& maps, uint64_t& syms, int& gi, int& bits,
+                        int& rate) const {
     if (desc.type == kSound) {
       // The PB size and ROBO fields mean nothing in a sound frame
       const MapInfo& map = maps[desc.map];
@@ -389,10 +421,12 @@ class Harness {
       syms = symbol_count(desc.count, coded_bits(desc.pb_size, rate, desc.robo), bits);
   }
 
-  uint64_t expected_air(const Desc& desc) const {
+  uint64_t expected_air(const Desc& desc) const { return expected_air_on(desc, maps); }
+
+  uint64_t expected_air_on(const Desc& desc, const std::array<MapInfo, 16>& table) const {
     uint64_t syms;
     int gi, bits, rate;
-    expected_size(desc, syms, gi, bits, rate);
+    expected_size_on(desc, table, syms, gi, bits, rate);
     if (syms > 4095) return UINT64_MAX;
     return air_cycles(robo_gi, syms, gi, desc.resp, rifs);
   }
@@ -480,6 +514,29 @@ class Harness {
   bool relaxed_reject = false;  // the table changes during the run
   std::string detail;
 
+  struct HeadRooms {
+    uint64_t serial = UINT64_MAX;  // frames that left the head before this one
+    uint64_t since = 0;             // first cycle at the head
+    uint64_t sized_period = UINT64_MAX;
+    uint64_t probed_from = UINT64_MAX;
+    std::array<MapInfo, 16> sized_maps{};  // maps of the latest sizing
+    bool record = false;
+    uint64_t record_room = 0;  // first cycle of the room recorded
+    int passes = 0;
+    std::vector<uint64_t> pass_cycles;  // first cycle without room
+    std::vector<uint64_t> pass_rooms;
+  };
+  struct LeftHead {
+    int tag;
+    uint64_t cycle;
+    bool discard;
+    int misses;
+    std::vector<uint64_t> pass_cycles;
+  };
+  HeadRooms head_rooms;
+  std::vector<LeftHead> left_head;
+  uint64_t pops = 0;
+
  private:
   bool in_flight_before_ = false;
   bool sack_before_ = false;
@@ -496,8 +553,12 @@ class Harness {
       bp_lengths.push_back(dut.bp_len);
       segments = schedule(access, dut.bp_len);
       bp_length_ = dut.bp_len;
+      const std::vector<AccessEntry> table = tone_table();
+      tone_lines_[0] = schedule(table, bp_length_ / 2);
+      tone_lines_[1] = schedule(table, bp_length_ - bp_length_ / 2);
     }
     if (dut.tx_in_flight && !in_flight_before_) size_start_cycles.push_back(t);
+    reckon_rooms(t);
     if (dut.engine_state == kStateSize && last_engine_state_ != kStateSize) final_size_cycles.push_back(t - 1);
     last_engine_state_ = dut.engine_state;
     if (trace_state && dut.engine_state != last_state_) {
@@ -518,6 +579,81 @@ class Harness {
   uint64_t listen_last_ = 0;
   int last_state_ = -1;
   int last_engine_state_ = -1;
+  bool head_before_ = false;
+  uint64_t head_pops_ = 0;
+  uint64_t head_since_ = 0;
+  std::vector<Segment> tone_lines_[2];
+  uint64_t room_in_force_ = UINT64_MAX;  // first cycle of the head frame's region or overlap in force
+
+  // MISSED ROOMS
+  // The head frame has room in a cycle when transmission is enabled, the
+  // region in force suits it, it was at the head when that region (or its
+  // tone-map region, if later) began, it has been probed in this period, and
+  // the gate that begins its try holds. A room passes when that ends without
+  // the frame leaving the head, and a frame may be rejected once two have
+  // passed. The harness cannot see the idle state, so a pass counts at once.
+  void reckon_rooms(uint64_t t) {
+    if (queued.empty()) {
+      head_rooms = HeadRooms{};
+      return;
+    }
+    if (head_rooms.serial != pops || head_rooms.since != head_since_) {
+      head_rooms = HeadRooms{};
+      head_rooms.serial = pops;
+      head_rooms.since = head_since_;
+    }
+    const Desc& desc = queued.front();
+    const bool sound = desc.type == kSound;
+    if (dut.tx_in_flight && !in_flight_before_ && bp_valid) {
+      if (head_rooms.sized_period != bp_begin) {
+        head_rooms.sized_period = bp_begin;
+        head_rooms.probed_from = t + settle_cycle(sound, desc.region_map) - 1;
+      }
+      head_rooms.sized_maps = maps;
+    }
+    if (!tx_enable) {
+      head_rooms.record = false;
+      return;
+    }
+    bool room = false;
+    room_in_force_ = UINT64_MAX;
+    const int kind = desc_kind(desc);
+    const uint64_t pos = bp_valid ? t - bp_begin : 0;
+    const Segment* region = bp_valid ? segment_at(segments, pos) : nullptr;
+    if (region && region->index >= 0 && region->kind == kind && (kind != kKindTdma || region->link == desc.link) &&
+        head_rooms.sized_period == bp_begin && t >= head_rooms.probed_from) {
+      uint64_t begin = region->begin;
+      uint64_t end = region->end;
+      Desc sized = desc;
+      bool usable = true;
+      if (desc.region_map) {
+        const uint64_t half = bp_length_ / 2;
+        const int line = pos >= half ? 1 : 0;
+        const uint64_t base = line ? half : 0;
+        const Segment* piece = segment_at(tone_lines_[line], pos - base);
+        usable = piece != nullptr && piece->index >= 0;
+        if (usable) {
+          begin = std::max(begin, base + piece->begin);
+          end = std::min(end, base + piece->end);
+          sized.map = piece->link;
+        }
+      }
+      if (usable) room_in_force_ = bp_begin + begin;
+      if (usable && head_since_ <= bp_begin + begin) {
+        const uint64_t air = expected_air_on(sized, head_rooms.sized_maps);
+        room = air != UINT64_MAX && air + 16 + start_need(sound) + contend_lead(kind) <= end - pos;
+      }
+    }
+    if (room) {
+      head_rooms.record = true;
+      head_rooms.record_room = room_in_force_;
+    } else if (head_rooms.record) {
+      head_rooms.record = false;
+      ++head_rooms.passes;
+      head_rooms.pass_cycles.push_back(t);
+      head_rooms.pass_rooms.push_back(head_rooms.record_room);
+    }
+  }
 
  public:
   bool trace_state = false;
@@ -548,10 +684,16 @@ class Harness {
     const Desc desc = queued.front();
     queued.pop_front();
     bench.check(token.id == desc.tag, "token tag " + std::to_string(token.id) + " for head " + std::to_string(desc.tag));
+    // A room that passes during the try it starts from is not missed
+    int misses = head_rooms.passes;
+    if (!token.discard && misses > 0 && head_rooms.pass_rooms.back() == room_in_force_) --misses;
+    left_head.push_back({desc.tag, t, token.discard, misses, head_rooms.pass_cycles});
+    ++pops;
     const int consumed = desc.type == kSound ? 0 : desc.count;
     if (token.discard) {
-      bench.check(desc.aborted || expected_reject(desc) || relaxed_reject,
-                  "frame " + std::to_string(desc.tag) + " discarded without cause");
+      bench.check(desc.aborted || expected_reject(desc) || relaxed_reject || head_rooms.passes >= 2,
+                  "frame " + std::to_string(desc.tag) + " discarded without cause, " +
+                      std::to_string(head_rooms.passes) + " rooms passed at the head");
       bench.check(token.pb_count == consumed, "discard token does not consume the PB count");
       expected_status.push_back({desc.tag, desc.aborted ? kAborted : kRejected, false, false, 0});
       return;
@@ -571,6 +713,10 @@ class Harness {
   void take_host_token(const Token& token, const Desc& desc) {
     const int consumed = desc.type == kSound ? 0 : desc.count;
     bench.check(!expected_reject(desc) || relaxed_reject, "oversize frame " + std::to_string(desc.tag) + " sent");
+    std::string passes;
+    for (uint64_t cycle : left_head.back().pass_cycles) passes += " " + std::to_string(cycle);
+    bench.check(left_head.back().misses < 2 || relaxed_reject,
+                "frame " + std::to_string(desc.tag) + " sent after missing its room twice, rooms passed at" + passes);
     uint64_t syms;
     int gi, bits, rate;
     expected_size(desc, syms, gi, bits, rate);
@@ -2891,7 +3037,8 @@ void test_try_room(Harness& h) {
 //   9  the descriptors queued +delta cycles from the region's start
 // The sizing is the region's first cycle, or for CSMA two priority slots and a
 // fresh draw after it. The frame must go in the period the chapter gives it,
-// at its room, or be rejected at the head, and the frame behind it must go.
+// at its room, or be rejected at the head or at its second missed room, and
+// the frame behind it must go.
 // +spare=N asks for at least N cycles to spare (1 unless given), and 0 gives a
 // CSMA frame a response so that it can meet its room exactly.
 void test_try_disturb(Harness& h) {
@@ -3051,8 +3198,10 @@ void test_try_disturb(Harness& h) {
     if (early == late && (early->kind == kKindStayOut || due + busy > early->end + 200)) sack_expect = 0;
   }
 
-  // Expected period of frame 1, counted from the first, or -1 for a rejection
+  // Expected period of frame 1, counted from the first, -1 for a rejection at
+  // the head and -2 for one at its second miss
   int expect = 2;
+  uint64_t owed_from = 0;  // FC token of the frame owed a SACK in case 1
   std::string cause;
   switch (which) {
     case 1: {
@@ -3060,7 +3209,7 @@ void test_try_disturb(Harness& h) {
       const uint64_t end = at_cycle(static_cast<int64_t>(sized) + delta) - h.rifs - kGapCycles;
       const uint64_t start = end - 4 * ppdu_samples(h.robo_gi, syms, gi);
       h.bench.check(start > p1 + 1000, "test setup: received frame before the first period");
-      h.receive(start, 9, kData, syms, gi, true, kStation, 0x6c, 0x42, 0);
+      owed_from = h.receive(start, 9, kData, syms, gi, true, kStation, 0x6c, 0x42, 0);
       h.sack_record(end - 10000, 9, 0, 0);
       expect = 3;
       cause = "SACK";
@@ -3120,12 +3269,9 @@ void test_try_disturb(Harness& h) {
   }
   h.bench.check(expect != 0, "test setup: delta too close to the boundary");
 
-  // With no cycle to spare the first fresh draw of 0 is a cycle late, and the
-  // count of 0 it keeps starts the frame one round later. A SACK at the sizing
-  // then meets no sizing.
-  if (csma && spare == 0 && expect > 0 && which != 2) ++expect;
   const cae_ref::Room* expected_room = &room;
   const bool kept_from_first = which == 3 || which == 5 || which == 6 || which == 7 || which == 9;
+  const bool kept_before = expect != 2;
   if (third && kept_from_first && expect != 2) {
     expect = 2;
     expected_room = &all_rooms[2];
@@ -3136,6 +3282,42 @@ void test_try_disturb(Harness& h) {
     expect = 2;
     expected_room = &all_rooms[4];
   }
+
+  // MISSED ROOMS
+  // A room is missed when the frame was at the head and probed in the period
+  // as the room began and did not start from it. A frame does not wait for
+  // the room's end to be tried, so each hold above that moved the frame on
+  // costs one miss, unless it kept the frame from its probe (a held record,
+  // or a SACK owed from before the period start) or from the head (a late
+  // descriptor). The second miss rejects the frame in the idle state after it.
+  const bool probed = !(which == 3 && delta > 0) && !(which == 9 && delta > 0) &&
+                      !(which == 1 && owed_from <= p2 + 1);
+  int missed = 0;
+  uint64_t reject_from = 0, reject_to = 0;
+  auto miss = [&](uint64_t from, uint64_t to) {
+    if (++missed == 2) {
+      reject_from = from;
+      reject_to = to;
+    }
+  };
+  auto passed = [&](const cae_ref::Room& candidate) {
+    return candidate.earliest - (csma ? kContendLead : 0) + static_cast<uint64_t>(candidate.spare) + 1;
+  };
+  if (third) {
+    if (kept_before && probed) miss(0, 0);
+    if (expected_room == &all_rooms[4]) miss(p2 + passed(all_rooms[2]), p2 + all_rooms[4].begin);
+  } else {
+    if (expect >= 3 && probed) miss(0, 0);
+    // With no cycle to spare the first fresh draw of 0 is a cycle late, and
+    // the frame goes back to idle with the 0 kept for the next round. A SACK
+    // at the sizing comes after the draw.
+    if (csma && spare == 0 && expect > 0 && which != 2) {
+      const uint64_t fresh = p1 + (expect - 1) * length + room.begin + lead;
+      miss(fresh, fresh + 8);
+      ++expect;
+    }
+  }
+  if (missed >= 2) expect = -2;
 
   // Queue in the closing stay-out of the first period, or mid-period
   const uint64_t queue_at =
@@ -3161,10 +3343,21 @@ void test_try_disturb(Harness& h) {
   h.detail = "kind=" + std::to_string(kind_arg) + " case=" + std::to_string(which) + " delta=" +
              std::to_string(delta) + " spare=" + std::to_string(spare) + " room=" + std::to_string(room.begin) +
              ".." + std::to_string(room.end) + " frame1 " + seen;
+  for (const Harness::LeftHead& left : h.left_head) {
+    if (left.tag != first.tag) continue;
+    h.detail += " passed";
+    for (uint64_t cycle : left.pass_cycles)
+      h.detail += " " + std::to_string((cycle - p1) / length + 1) + ":" + std::to_string((cycle - p1) % length);
+  }
   h.bench.check(done, "watchdog: " + std::to_string(h.statuses.size()) + " of " + std::to_string(records) +
                           " records after 7 periods (" + cause + "), " + h.detail);
   h.bench.check(token != nullptr, "frame 1 has no token, " + h.detail);
-  if (expect < 0) {
+  if (expect == -2) {
+    h.bench.check(token->discard && token->cycle >= reject_from && token->cycle <= reject_to,
+                  "frame 1 not rejected at its second miss, from " + std::to_string((reject_from - p1) % length) +
+                      " to " + std::to_string((reject_to - p1) % length) + " of period " +
+                      std::to_string((reject_from - p1) / length + 1) + ", " + h.detail);
+  } else if (expect < 0) {
     // The final sizing of a fixed-map frame repeats the comparison, so the try
     // itself can reject. A region-map frame is rejected by the next walk only.
     const bool at_try = !mapped && period == 2 && token->cycle >= sized && token->cycle < sized + 100;
@@ -3187,6 +3380,428 @@ void test_try_disturb(Harness& h) {
     h.bench.check(behind.id == second.tag && behind.cycle > release,
                   "frame 2 sent while the engine held frame 1's record");
   }
+  h.check_statuses();
+  h.check_fc();
+}
+
+// A head frame that misses its room twice. Frame 1 has the only room of its
+// kind in the period, from the region (or tone-map region) at AU 8 to 17 on,
+// and is at the head when it begins. With +kind=N it is 0 TDMA, 1 a beacon,
+// 2 a TDMA sound frame, 3 CSMA, 4 region-map TDMA or 5 region-map CSMA, and
+// with +case=N
+//   0  the medium held past the room in periods 1 and 2, by the virtual
+//      carrier sense of an FC token or, with +sense=1, by physical carrier
+//      sense: it waits in period 1 and is rejected in period 2 as the room
+//      passes
+//   1  the same in period 1 only: sent in period 2 at its room, or for CSMA
+//      with no cycle to spare (+spare=0) rejected there, because the fresh
+//      count of 0 takes one cycle more than the room
+//   2  frame 1 behind frame 0, which is sent as the region begins, with room
+//      after it until the medium is held past that room: sent in period 2,
+//      or with +held=1 held past its room in period 2 as well and sent in
+//      period 3
+//   3  as 2, with frame 1 queued 1,000 cycles into the region
+//   4  transmission disabled through the room in period 1, or with +from=1
+//      from the region's second cycle with the medium held, and the medium
+//      held past the room in period 2: sent in period 3
+//   5  the round lost in periods 1 and 2 (CSMA): rejected in the idle state
+//      after the second lost round
+//   6  an owed SACK sent across the room in periods 1 and 2: rejected in the
+//      idle state after the second SACK
+// Frame 1 has the least spare from +spare=N (1 unless given) up, except in
+// cases 2 and 3 (much) and 6 (about 600). Frame 2, a short frame of the same
+// kind on a fixed map, must go where the reference's rooms put it once frame 1
+// has left the head.
+void test_try_miss(Harness& h) {
+  const int kind_arg = static_cast<int>(h.bench.plusarg("kind", 0));
+  const int which = static_cast<int>(h.bench.plusarg("case", 0));
+  const bool physical = h.bench.plusarg("sense", 0) != 0;
+  const bool held = h.bench.plusarg("held", 0) != 0;
+  const bool from_second = h.bench.plusarg("from", 0) != 0;
+  const int64_t least = static_cast<int64_t>(h.bench.plusarg("spare", 1));
+  const bool csma = kind_arg == 3 || kind_arg == 5;
+  const bool mapped = kind_arg >= 4;
+  const bool sound = kind_arg == 2;
+  const bool late = which == 2 || which == 3;
+  constexpr uint64_t kNotice = 8;  // cycles from the miss to the discard token
+  h.bench.check(which >= 0 && which <= 6 && kind_arg >= 0 && kind_arg <= 5, "unknown case or kind");
+  h.bench.check(which != 5 || csma, "test setup: a lost round needs a CSMA frame");
+  h.robo_gi = 756;
+  h.bifs = 3936;
+  h.rifs = 8000;
+  h.maps[1] = {2176, 0, 0, 2};  // one symbol a PB, GI set by the search
+  h.maps[2] = {544, 0, 556, 3};
+  h.maps[4] = {2176, 0, 100, 5};
+  for (int p = 0; p < 4; ++p)
+    for (int b = 0; b < 4; ++b) h.backoff[p * 4 + b] = 0 | default_deferral(b) << 8;
+
+  Desc first;
+  first.tag = 1;
+  first.map = 1;
+  first.prio = 0;  // listens in both slots, so no PRS of its own holds the medium
+  first.region_map = mapped;
+  if (kind_arg == 1) first.type = kBeacon;
+  if (!csma && kind_arg != 1) {
+    first.tdma = true;
+    first.link = 5;
+  }
+  if (sound) first.type = kSound;
+  const int kind = h.desc_kind(first);
+
+  // REGION LAYOUT
+  // Fixed-map frames have one region of their kind. A region-map frame's
+  // region begins 4 AU before its tone-map region on map 1, and the overlap
+  // with the slow tone-map region before has no room for it.
+  const uint64_t line = csma ? 200000 : 100000;
+  uint32_t begin_au = csma ? 10 : 14;
+  uint32_t end_au = csma ? 45 : 34;
+  if (late) end_au = csma ? 90 : 48;
+  if (which == 6) {
+    begin_au = 17;
+    end_au = csma ? 52 : 37;
+  }
+  uint32_t access_au = begin_au;
+  if (mapped) {
+    access_au = csma ? 6 : 4;
+    begin_au = csma ? 10 : 8;
+    end_au = csma ? 46 : 24;
+    h.tm[0] = 1u << 31 | 2u << 16;
+    h.tm[1] = 1u << 31 | 1u << 16 | begin_au;
+  }
+  h.bench.check(!mapped || which != 6, "test setup: no SACK case for region-map frames");
+  h.access[0] = {true, kind, first.link, access_au};
+  h.access[1] = {true, kKindStayOut, 0, end_au};
+  h.line_cfg = static_cast<uint32_t>(line);  // no crossings: the line timer free-runs at LINE_CFG
+  const uint64_t length = 2 * line;
+  const std::vector<Segment> segments = schedule(h.access, length);
+  const uint64_t lead = csma ? kContendLead : 0;
+  const uint64_t ifs = csma ? h.cifs : h.bifs;
+  const uint64_t to_start = sound ? 36 : 44;  // final sizing to the frame token
+
+  // ROOMS BY THE REFERENCE
+  auto rooms_of = [&](const Desc& desc) {
+    const bool is_sound = desc.type == kSound;
+    if (desc.region_map) {
+      const std::vector<AccessEntry> table = h.tone_table();
+      std::vector<uint64_t> checked(table.size(), kNeverTried);
+      for (size_t entry = 0; entry < table.size(); ++entry) {
+        Desc sized = desc;
+        sized.map = table[entry].link;
+        const uint64_t air = h.expected_air(sized);
+        if (air != UINT64_MAX) checked[entry] = air + 16;
+      }
+      return overlap_rooms(segments, table, length, kind, desc.link, settle_cycle(is_sound, true), checked,
+                           start_need(is_sound));
+    }
+    const uint64_t air = h.expected_air(desc);
+    const uint64_t checked = air == UINT64_MAX ? kNeverTried : air + 16;
+    return fixed_rooms(segments, kind, desc.link, settle_cycle(is_sound, false), checked, start_need(is_sound));
+  };
+  auto only_room = [&](const Desc& desc, cae_ref::Room& room) {
+    int count = 0;
+    for (const cae_ref::Room& candidate : rooms_of(desc))
+      if (candidate.spare >= 0) {
+        room = candidate;
+        ++count;
+      }
+    return count == 1 && room.begin == begin_au * kAuCycles;
+  };
+
+  // The least spare of `least` to 3 more, or about 600 for the SACK case, in
+  // the one room. Frame 1 of cases 2 and 3 is one symbol on map 1 with much
+  // to spare. Only a response, with RIFS 2 modulo 4, lets a CSMA frame meet
+  // its room exactly.
+  if (csma && least == 0) {
+    first.resp = true;
+    h.rifs = 8002;
+  }
+  cae_ref::Room room;
+  int64_t spare = -1;
+  if (late) {
+    first.count = 1;
+    h.maps[1].gi = 1000;
+    if (only_room(first, room)) spare = room.spare;
+  } else {
+    const int64_t low = which == 6 ? 600 : least;
+    for (int64_t want = low; want <= low + 3 && spare < 0; ++want)
+      for (int gi = 0; gi < 8192 * 8 && spare < 0; ++gi) {
+        first.count = 1 + gi / 8192;
+        h.maps[1].gi = gi % 8192;
+        if (only_room(first, room) && room.spare == want) spare = want;
+      }
+  }
+  h.bench.check(spare >= 0, "test setup: no GI leaves frame 1 the spare asked for");
+  // First cycle, from the period start, in which the gate that begins the try fails
+  const uint64_t passed = room.earliest - lead + static_cast<uint64_t>(room.spare) + 1;
+
+  Desc second;
+  second.tag = 2;
+  second.type = first.type;
+  second.tdma = first.tdma;
+  second.link = first.link;
+  second.map = 4;
+  second.count = 1;
+  second.prio = 0;
+  Desc before = second;
+  before.tag = 5;
+  std::vector<Desc> descs;
+  if (which == 2) descs.push_back(before);
+  descs.push_back(first);
+  descs.push_back(second);
+
+  // First final sizing of a fixed-map frame that may be tried from `ready`
+  // on, with the medium idle for its interframe space: at once if the region
+  // in force still has room to begin its try, or else at the earliest cycle
+  // of its next room. A freshly drawn 0 takes one cycle more.
+  auto sizing_of = [&](const Desc& desc, uint64_t base, uint64_t ready, bool kept) {
+    const uint64_t extra = csma && !kept ? 1 : 0;
+    const std::vector<cae_ref::Room> rooms = rooms_of(desc);
+    for (uint64_t period = base + (ready - base) / length * length;; period += length)
+      for (const cae_ref::Room& candidate : rooms) {
+        if (candidate.spare < static_cast<int64_t>(extra)) continue;
+        const uint64_t open = period + candidate.earliest - lead;
+        const uint64_t last = open + static_cast<uint64_t>(candidate.spare) - extra;
+        if (ready > last) continue;
+        return std::max(ready, open) + lead + extra;
+      }
+  };
+
+  // FIRST PERIOD
+  h.reset();
+  h.bench.check(h.run_until([&] { return h.bp_valid; }, 2 * line), "no beacon period");
+  const uint64_t p1 = h.bp_starts.front();
+  h.bench.check(h.bp_lengths.front() == length, "first period lasts " + std::to_string(h.bp_lengths.front()));
+  auto period_at = [&](int k) { return p1 + static_cast<uint64_t>(k - 1) * length; };
+  std::vector<uint64_t> idle_at(4, 0);  // first idle cycle after the hold of a period
+  auto hold_room = [&](int k) {
+    const uint64_t from = period_at(k) + room.begin - 5000;
+    const uint64_t until = period_at(k) + passed + 1000;
+    if (physical)
+      h.at(from, [&h, until] { h.cs_busy_until = until; });
+    else
+      h.hold_medium(from, until);
+    idle_at[k] = until;
+  };
+  auto set_enable = [&h](bool enable) {
+    h.tx_enable = enable;
+    h.dut.tx_enable = enable;
+  };
+
+  // Lost rounds: a PRS heard 4,000 cycles into the first listening slot of
+  // periods 1 and 2, then the winner's frame
+  uint64_t round_start = 0, last_listen = 0;
+  int lost = 0;
+  std::vector<uint64_t> winner_idle;
+  if (which == 5) {
+    h.on_prs_slot = [&] {
+      const uint64_t t = h.now();
+      if (last_listen + 1 != t) round_start = t;
+      last_listen = t;
+      if (lost < 2 && t == round_start + 4000) {
+        h.dut.prs_detect = 1;
+        ++lost;
+        const uint64_t start = t + 10000;
+        const uint64_t token = h.receive(start, 9, kData, 1, 556, false, 3, 0x6a, 0x42, 0);
+        winner_idle.push_back(std::max(start + 4 * ppdu_samples(h.robo_gi, 1, 556),
+                                       virtual_sense_end(token, h.robo_gi, 1, 556, false, h.rifs)));
+      }
+    };
+  }
+
+  // Owed SACKs due 100 cycles into the room of periods 1 and 2
+  auto owe_sack = [&](int k) {
+    const uint64_t due = period_at(k) + room.begin + 100;
+    const uint64_t end = due - h.rifs - kGapCycles;
+    const uint64_t start = end - 4 * ppdu_samples(h.robo_gi, 1, 556);
+    h.bench.check(start > h.now() + 100, "test setup: received frame in the past");
+    const uint64_t token = h.receive(start, 9, kData, 1, 556, true, kStation, 0x6b + k, 0x42, 0);
+    h.sack_record(end - 10000, 9, 0, 0);
+    idle_at[k] = virtual_sense_end(token, h.robo_gi, 1, 556, true, h.rifs);
+  };
+
+  std::string cause;
+  switch (which) {
+    case 0:
+      hold_room(1);
+      hold_room(2);
+      cause = physical ? "carrier sense" : "virtual carrier sense";
+      break;
+    case 1:
+      hold_room(1);
+      cause = "hold in period 1";
+      break;
+    case 3:
+      hold_room(1);
+      if (held) hold_room(2);
+      cause = "late descriptor";
+      break;
+    case 2:
+      if (held) hold_room(2);
+      cause = "behind a frame";
+      break;
+    case 4:
+      if (from_second) {
+        hold_room(1);
+        h.at(p1 + room.begin + 1, [&] { set_enable(false); });
+        h.at(p1 + passed + 2000, [&] { set_enable(true); });
+      } else {
+        h.at(p1 + room.begin - 2000, [&] { set_enable(false); });
+        h.at(p1 + passed + 1000, [&] { set_enable(true); });
+      }
+      hold_room(2);
+      cause = "transmission disabled";
+      break;
+    case 5:
+      cause = "lost round";
+      break;
+    case 6:
+      owe_sack(1);
+      owe_sack(2);
+      cause = "owed SACK";
+      break;
+  }
+
+  const uint64_t queue_at = which == 3 ? p1 + room.begin + 1000 : p1 + 200;
+  h.run(queue_at - h.now());
+  for (const Desc& desc : descs) h.to_send.push_back(desc);
+  auto token_of = [&](int tag) -> const Token* {
+    for (const Token& token : h.tokens)
+      if (token.id == tag && !(token.type == kSack && !token.discard)) return &token;
+    return nullptr;
+  };
+  auto position = [&](uint64_t cycle) {
+    return "period " + std::to_string((cycle - p1) / length + 1) + " at " + std::to_string((cycle - p1) % length);
+  };
+  h.detail = "kind=" + std::to_string(kind_arg) + " case=" + std::to_string(which) + " spare=" +
+             std::to_string(spare) + " room=" + std::to_string(room.begin) + ".." + std::to_string(room.end) +
+             " passed=" + std::to_string(passed);
+
+  // Frame 0 goes as the region begins, and the medium is held past frame 1's
+  // room from just after it
+  if (which == 2) {
+    h.bench.check(h.run_until([&] { return token_of(before.tag) != nullptr; }, p1 + length - h.now()),
+                  "frame 0 not sent in period 1, " + h.detail);
+    const Token& token = *token_of(before.tag);
+    h.bench.check(!token.discard && token.cycle == p1 + room.earliest + (csma ? 1 : 0) + to_start,
+                  "frame 0 sent in " + position(token.cycle) + ", expected at its room, " + h.detail);
+    h.run(1);
+    h.bench.check(h.active_to + 5000 < p1 + passed, "test setup: frame 1 has no room after frame 0");
+    h.hold_medium(h.active_to + 100, p1 + passed + 1000);
+    idle_at[1] = p1 + passed + 1000;
+  }
+  if (which == 3) h.bench.check(room.begin + 1300 < passed, "test setup: frame 1 has no room when queued");
+
+  // PERIOD 1: frame 1 waits
+  const uint64_t p2 = period_at(2);
+  h.run(p2 - h.now());
+  h.bench.check(token_of(first.tag) == nullptr && h.statuses.size() == (which == 2 ? 1u : 0u),
+                "frame 1 left the head in period 1 (" + cause + "), " + h.detail);
+  if (which == 5) h.bench.check(lost == 1, "test setup: no lost round in period 1");
+  if (which == 6) {
+    bool sack = false;
+    for (const Token& token : h.tokens) sack = sack || (token.type == kSack && !token.discard);
+    h.bench.check(sack, "test setup: no SACK in period 1");
+  }
+
+  // FRAME 1
+  int reject_period = 0, send_period = 0;
+  uint64_t reject_from = 0, reject_to = 0;
+  bool kept = false;
+  switch (which) {
+    case 0:
+      reject_period = 2;
+      reject_from = p2 + passed;
+      reject_to = reject_from + kNotice;
+      break;
+    case 1:
+      if (csma && spare == 0) {
+        // The round opens at the room and the fresh 0 is a cycle late for the
+        // final sizing, so the frame goes back to idle with its 0 kept
+        reject_period = 2;
+        reject_from = p2 + room.earliest + 1;
+        reject_to = reject_from + kNotice;
+        kept = true;
+      } else {
+        send_period = 2;
+      }
+      break;
+    case 2:
+    case 3:
+    case 4:
+      send_period = which == 4 || held ? 3 : 2;
+      break;
+    default:
+      reject_period = 2;
+      break;
+  }
+  const size_t records = descs.size();
+  h.run_until([&] { return token_of(first.tag) != nullptr; }, p1 + 6 * length - h.now());
+  const Token* token = token_of(first.tag);
+  h.detail += " frame1 " + (token ? std::string(token->discard ? "rejected in " : "sent in ") + position(token->cycle)
+                                  : std::string("not sent"));
+  h.bench.check(token != nullptr, "watchdog: frame 1 never left the head (" + cause + "), " + h.detail);
+  const Token frame1 = *token;  // the token list grows on
+  token = &frame1;
+  if (which == 5) {
+    h.bench.check(lost == 2 && winner_idle.size() == 2, "test setup: no lost round in period 2");
+    reject_from = winner_idle[1];
+    reject_to = reject_from + kNotice;
+  }
+  std::vector<uint64_t> sacks;
+  if (which == 6) {
+    for (const Token& candidate : h.tokens)
+      if (candidate.type == kSack && !candidate.discard) sacks.push_back(candidate.cycle);
+    h.bench.check(sacks.size() == 2, "test setup: " + std::to_string(sacks.size()) + " SACKs, expected 2");
+    for (uint64_t issued : sacks)
+      h.bench.check((issued - p1) % length >= room.begin && (issued - p1) % length < passed,
+                    "test setup: SACK issued outside frame 1's room, " + position(issued));
+    reject_from = sacks[1] + 1 + 4 * ppdu_samples(h.robo_gi, 0, 0);
+    reject_to = sack_busy_end(sacks[1], h.robo_gi) + kNotice;
+    idle_at[2] = std::max(idle_at[2], sack_busy_end(sacks[1], h.robo_gi));
+  }
+  if (reject_period > 0) {
+    h.bench.check(token->discard && token->cycle >= reject_from && token->cycle <= reject_to,
+                  "frame 1 expected rejected in " + position(reject_from) + " to " +
+                      std::to_string((reject_to - p1) % length) + " (" + cause + "), " + h.detail);
+  } else {
+    const uint64_t sized = period_at(send_period) + room.earliest + (csma ? 1 : 0);
+    h.bench.check(!token->discard && token->cycle == sized + to_start,
+                  "frame 1 expected sent in " + position(sized + to_start) + " (" + cause + "), " + h.detail);
+  }
+  if (kept) {
+    // A rejection is not an outcome, so the 0 stays kept for frame 2
+    h.run(2);
+    check_backoff_state(h, first.prio, 0, 0, 0, "after frame 1's rejection");
+  }
+
+  // Rooms passed by the harness's own reckoning: one for each miss
+  int misses = 0;
+  if (which == 0 || which == 5 || which == 6 || kept) misses = 2;
+  if ((which == 1 && !kept) || which == 4 || (late && held)) misses = 1;
+  for (const Harness::LeftHead& left : h.left_head)
+    if (left.tag == first.tag)
+      h.bench.check(left.misses == misses, "harness counted " + std::to_string(left.misses) +
+                                               " rooms passed for frame 1, expected " + std::to_string(misses));
+
+  // FRAME 2
+  const bool done = h.run_until([&] { return h.statuses.size() == records; }, p1 + 6 * length - h.now());
+  h.run(1000);
+  h.bench.check(done, "watchdog: " + std::to_string(h.statuses.size()) + " of " + std::to_string(records) +
+                          " records, " + h.detail);
+  const Token* behind = token_of(second.tag);
+  h.bench.check(behind != nullptr && !behind->discard, "frame 2 not sent, " + h.detail);
+  uint64_t ready = token->cycle + settle_cycle(sound, false);
+  if (!token->discard) {
+    const uint64_t own_end = token->cycle + kShaperLatency + 4 * ppdu_samples(h.robo_gi, token->syms, token->gi);
+    ready = own_end + kGapCycles + ifs;
+  }
+  for (int k = 1; k <= 3; ++k)
+    if (idle_at[k] != 0 && period_at(k) <= ready) ready = std::max(ready, idle_at[k] + ifs);
+  if (which == 5) ready = std::max(ready, winner_idle[1] + ifs);
+  const uint64_t sized = sizing_of(second, p1, ready, kept);
+  h.detail += " frame2 sent in " + position(behind->cycle) + " expected from " + position(sized + to_start);
+  h.bench.check(behind->cycle >= sized + to_start && behind->cycle <= sized + to_start + 64,
+                "frame 2 not sent where its rooms put it, " + h.detail);
   h.check_statuses();
   h.check_fc();
 }
@@ -3528,6 +4143,7 @@ int main(int argc, char** argv) {
     case 31: test_try_disturb(h); break;
     case 32: test_backoff_boundary(h); break;
     case 33: test_backoff_region_end(h); break;
+    case 34: test_try_miss(h); break;
     default: h.bench.fail("unknown mode");
   }
   h.bench.pass("mode=" + std::to_string(mode) + (h.detail.empty() ? "" : " " + h.detail));

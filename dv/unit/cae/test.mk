@@ -93,8 +93,9 @@ $(eval $(call CAE_TEST,cae_try_room,"+mode=30 +seed=1 +case=0" "+mode=30 +seed=1
 # A frame with a few cycles to spare in the later of two regions, kept from
 # its try by an owed SACK, a held TX status, received traffic, a map commit or
 # a late descriptor, goes in the room that the access chapter gives it next, or
-# is rejected at the head: TDMA, beacon, TDMA sound, CSMA, region-map CSMA, and
-# region-map CSMA with a later tone-map region on a faster map
+# is rejected at the head or at its second missed room: TDMA, beacon, TDMA
+# sound, CSMA, region-map CSMA, and region-map CSMA with a later tone-map
+# region on a faster map
 $(eval $(call CAE_TEST,cae_try_disturb,"+mode=31 +seed=1 +kind=0 +case=1 +delta=200" "+mode=31 +seed=1 +kind=0 +case=2 +delta=1" "+mode=31 +seed=1 +kind=0 +case=3 +delta=-1000" "+mode=31 +seed=1 +kind=0 +case=3 +delta=1" "+mode=31 +seed=1 +kind=0 +case=4" "+mode=31 +seed=1 +kind=0 +case=5 +delta=3886" "+mode=31 +seed=1 +kind=0 +case=6 +delta=3986" "+mode=31 +seed=1 +kind=0 +case=7" "+mode=31 +seed=1 +kind=0 +case=8" "+mode=31 +seed=1 +kind=0 +case=9 +delta=1" "+mode=31 +seed=1 +kind=3 +case=1 +delta=200" "+mode=31 +seed=1 +kind=3 +case=2 +delta=1" "+mode=31 +seed=1 +kind=3 +case=3 +delta=-1000" "+mode=31 +seed=1 +kind=3 +case=3 +delta=1" "+mode=31 +seed=1 +kind=3 +case=4" "+mode=31 +seed=1 +kind=3 +case=5 +delta=39950" "+mode=31 +seed=1 +kind=3 +case=6 +delta=40050" "+mode=31 +seed=1 +kind=3 +case=7" "+mode=31 +seed=1 +kind=3 +case=8" "+mode=31 +seed=1 +kind=3 +case=9 +delta=1" "+mode=31 +seed=1 +kind=5 +case=1 +delta=200" "+mode=31 +seed=1 +kind=5 +case=2 +delta=1" "+mode=31 +seed=1 +kind=5 +case=3 +delta=-1000" "+mode=31 +seed=1 +kind=5 +case=3 +delta=1" "+mode=31 +seed=1 +kind=5 +case=4" "+mode=31 +seed=1 +kind=5 +case=5 +delta=39950" "+mode=31 +seed=1 +kind=5 +case=6 +delta=40050" "+mode=31 +seed=1 +kind=5 +case=7" "+mode=31 +seed=1 +kind=5 +case=8" "+mode=31 +seed=1 +kind=5 +case=9 +delta=1" "+mode=31 +seed=1 +kind=1 +case=1 +delta=200" "+mode=31 +seed=1 +kind=1 +case=2 +delta=1" "+mode=31 +seed=1 +kind=1 +case=3 +delta=1" "+mode=31 +seed=1 +kind=1 +case=5 +delta=3886" "+mode=31 +seed=1 +kind=1 +case=7" "+mode=31 +seed=1 +kind=1 +case=9 +delta=1" "+mode=31 +seed=1 +kind=2 +case=1 +delta=200" "+mode=31 +seed=1 +kind=2 +case=2 +delta=1" "+mode=31 +seed=1 +kind=2 +case=3 +delta=1" "+mode=31 +seed=1 +kind=2 +case=5 +delta=3886" "+mode=31 +seed=1 +kind=2 +case=7" "+mode=31 +seed=1 +kind=2 +case=9 +delta=1" "+mode=31 +seed=1 +kind=4 +case=2 +delta=1" "+mode=31 +seed=1 +kind=4 +case=6 +delta=39950" "+mode=31 +seed=1 +kind=4 +case=7" "+mode=31 +seed=1 +kind=3 +case=0 +spare=0" "+mode=31 +seed=1 +kind=3 +case=1 +spare=0" "+mode=31 +seed=1 +kind=3 +case=7 +spare=0"))
 # A back-off that reaches a period boundary ends there and the frame is probed
 # again at the next period start
@@ -102,3 +103,19 @@ $(eval $(call CAE_TEST,cae_backoff_boundary,"+mode=32 +seed=1"))
 # A count that reaches 0 as its CSMA region ends is kept without a sizing in
 # the TDMA region that follows
 $(eval $(call CAE_TEST,cae_backoff_region_end,"+mode=33 +seed=1"))
+# A head frame that was at the head when its only room began, kept from it by
+# the medium in two periods, is rejected as the room passes in the second, and
+# the frame behind it follows: TDMA, beacon, TDMA sound, CSMA, region-map TDMA
+# and region-map CSMA, held by virtual or physical carrier sense. A first miss
+# is forgiven (and a fresh 0 with no cycle to spare makes the second), a frame
+# that reaches the head after its region began or with transmission disabled
+# misses nothing, and a miss noticed after a lost round or an owed SACK counts
+$(eval $(call CAE_TEST,cae_try_miss,"+mode=34 +seed=1 +kind=0 +case=0" "+mode=34 +seed=1 +kind=1 +case=0" "+mode=34 +seed=1 +kind=2 +case=0" "+mode=34 +seed=1 +kind=3 +case=0" \
+  "+mode=34 +seed=1 +kind=4 +case=0" "+mode=34 +seed=1 +kind=5 +case=0" "+mode=34 +seed=1 +kind=0 +case=0 +sense=1" "+mode=34 +seed=1 +kind=1 +case=0 +sense=1" \
+  "+mode=34 +seed=1 +kind=2 +case=0 +sense=1" "+mode=34 +seed=1 +kind=3 +case=0 +sense=1" "+mode=34 +seed=1 +kind=4 +case=0 +sense=1" "+mode=34 +seed=1 +kind=5 +case=0 +sense=1" \
+  "+mode=34 +seed=1 +kind=0 +case=1" "+mode=34 +seed=1 +kind=1 +case=1" "+mode=34 +seed=1 +kind=2 +case=1" "+mode=34 +seed=1 +kind=3 +case=1" \
+  "+mode=34 +seed=1 +kind=4 +case=1" "+mode=34 +seed=1 +kind=5 +case=1" "+mode=34 +seed=1 +kind=3 +case=1 +spare=0" "+mode=34 +seed=1 +kind=5 +case=1 +spare=0" \
+  "+mode=34 +seed=1 +kind=0 +case=2" "+mode=34 +seed=1 +kind=0 +case=2 +held=1" "+mode=34 +seed=1 +kind=3 +case=2" "+mode=34 +seed=1 +kind=3 +case=2 +held=1" \
+  "+mode=34 +seed=1 +kind=0 +case=3" "+mode=34 +seed=1 +kind=0 +case=3 +held=1" "+mode=34 +seed=1 +kind=3 +case=3" "+mode=34 +seed=1 +kind=3 +case=3 +held=1" \
+  "+mode=34 +seed=1 +kind=0 +case=4" "+mode=34 +seed=1 +kind=0 +case=4 +from=1" "+mode=34 +seed=1 +kind=3 +case=4" "+mode=34 +seed=1 +kind=3 +case=4 +from=1" \
+  "+mode=34 +seed=1 +kind=3 +case=5" "+mode=34 +seed=1 +kind=5 +case=5" "+mode=34 +seed=1 +kind=0 +case=6" "+mode=34 +seed=1 +kind=3 +case=6"))
