@@ -391,3 +391,78 @@ and with short calculations, and ran no simulation.
        only the constant, the interface chapter and the header.
      - ``make test-host_limits`` (masks at ``K`` = 17 and 18, ``U`` = 15
        and 16).
+
+Review of the missed-room rule
+------------------------------
+
+A fifth review read the requirements, the plan and the access chapter's rule
+that rejects a frame whose room passes unused in two beacon periods ("Missing
+a room"), in an earlier form that rejected a frame at its second miss in any
+period. It worked its cases by hand and ran no simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 7 32 30 24
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-30
+     - high
+     - A CSMA frame of 58,000 cycles' checked air time in one CSMA region of
+       22 AU a period, on an idle medium, draws 6. Its back-off runs out with
+       the region and keeps 2, and in the next period the count of 2 reaches
+       0 without room. Both counted as misses, so the frame was rejected
+       although the next period starts it on the kept 0.
+     - A back-off that drew its count or counted down an idle slot before
+       its room ran out misses no room, because the count it keeps is
+       smaller. A freshly drawn 0 that misses by one cycle is no miss
+       either.
+     - ``make test-cae_try_miss`` (the draw of 6 and the fresh 0), and
+       ``cae_try_disturb`` run 47.
+   * - DR-31
+     - high
+     - One received frame holds the medium across two adjacent rooms in one
+       period, such as two tone-map overlaps of a region-map CSMA frame.
+       Both counted as misses, and the frame was rejected although the next
+       period is quiet.
+     - Misses are counted per beacon period. A frame is rejected at its
+       first miss in a second period, and further misses in the period of
+       its first miss are allowed for.
+     - ``make test-cae_try_miss`` (two overlaps held in one period), and
+       ``cae_try_disturb`` run 22.
+   * - DR-32
+     - medium
+     - A rejection for a missed room has the status rejected, as one that
+       no region can hold, so the host cannot tell the two apart.
+     - None in this release. The result field has no free code, and a new
+       field would change the host's record. Listed in the known issues.
+     - None.
+   * - DR-33
+     - low
+     - The chapter did not say what ``CTRL[0]`` does to a try in progress,
+       nor that a miss recorded before transmission was disabled survives
+       it, so a frame could be rejected by one hold after a long pause.
+     - A try begins only while ``CTRL[0]`` is set, a back-off ends when it
+       is cleared, a final sizing that has begun runs on, and clearing the
+       bit clears the record and the misses.
+     - ``make test-cae_try_miss`` (transmission disabled through a room,
+       and cleared between two misses).
+   * - DR-34
+     - low
+     - A ``TX_ABORT`` that meets the rejecting miss could give either
+       status.
+     - An abort that marks the head in the cycle of the rejecting miss or
+       later leaves the status rejected.
+     - ``make test-cae_try_miss`` (abort at the miss).
+   * - DR-35
+     - low
+     - A back-off that ends with its CSMA region in the cycle before an
+       adjacent CSMA region begins was said to miss its room, but the check
+       in the idle state that follows sees the new region's room.
+     - The chapter says the miss is taken in the idle state that follows
+       unless the next region gives the frame room at once. With DR-30 such
+       a back-off has counted down and misses nothing.
+     - By reasoning. Not run.

@@ -320,9 +320,9 @@ module nks_cae_seq #(
   // that comes to the head late in a region could not have used all of it.
   // The record outlives a period start, which only clears the probe.
   assign region_first = acc_turn || (head_region_map && tm_turn);
-  assign room_now = cfg.tx_enable && kind_ok && head_valid && head_probed && room_early &&
+  assign room_now = cfg.tx_enable && kind_ok && head_valid && head_probed && (room_early || region_first) &&
       (head_kind == KIND_CSMA ? room_round : room_size);
-  assign room_missed = room_had && !room_now && head_probed;
+  assign room_missed = cfg.tx_enable && room_had && !room_now && head_probed;
   assign miss_taken = state == ST_IDLE && !bp_start && !sack_start && !sack_collect && head_valid &&
       !head_aborted && !head_bad && room_missed;
   assign miss_rejects = room_missed && !bp_start && missed_before && !missed_now;
