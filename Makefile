@@ -397,6 +397,7 @@ top_access_reset_mains_CI := 1
 top_access_region_map_reject_CI := 1
 top_access_try_adjacent_CI := 1
 top_access_try_map_CI := none
+top_access_try_ifs_CI := 1 2 3 4
 top_access_lfsr_reload_CI := 1
 top_errors_backpressure_CI := none
 top_errors_refused_CI := 1

@@ -251,6 +251,7 @@ struct AccessConfig {
   bool strict_rifs = false;  // the SACK no earlier than RIFS after the last sample on air
   std::vector<std::pair<uint32_t, uint32_t>> writes;  // further registers of both stations, address and value
   std::vector<std::pair<int, ToneMap>> maps;          // further logical maps of both stations
+  int station_number[kStations] = {kStationNumber[kStationA], kStationNumber[kStationB]};  // STATION
 };
 
 class AccessRun {
@@ -259,7 +260,7 @@ class AccessRun {
       : bench_(bench), config_(config), latency_(long(bench_config.channel.latency) * kCyclesPerSample),
         line_{LineReference(config.line_cfg), LineReference(config.line_cfg)} {
     for (int s = 0; s < kStations; ++s) {
-      setup[s].station_number = kStationNumber[s];
+      setup[s].station_number = config.station_number[s];
       setup[s].line_cycles = int(config.line_cfg);
       setup[s].map = qpsk_map(CodeRate::half, 756);
       second[s] = setup[s];
@@ -333,7 +334,7 @@ class AccessRun {
       map = expected.region_map;
       sent.descriptor[0] = (sent.descriptor[0] & ~(0xfu << 14) & ~(1u << 28)) | uint32_t(map) << 14;
     }
-    expected.model = model_ppdu(sent, kStationNumber[expected.from], setup_for_map(expected.from, map));
+    expected.model = model_ppdu(sent, config_.station_number[expected.from], setup_for_map(expected.from, map));
     expected.iteration_limit = setup[1 - expected.from].iteration_limit;
     bench_.tx[expected.from].push(expected.frame);
     std::fprintf(stderr, "  station %d queues tag %d: %s, %zu PBs, priority %u%s, %ld cycles on air%s\n",
@@ -1720,6 +1721,328 @@ void try_map(Bench &bench, const BenchConfig &bench_config) {
   run.check_stay_out();
 }
 
+// MISSING A ROOM
+
+constexpr long kCsmaEarliest = 28673;  // two priority slots and the first back-off cycle
+constexpr int kLowWindow = 7;          // CW of priorities 0 and 1 at BPC 0
+
+// The frame-information tokens at each station's engine, which start its
+// virtual carrier sense. The cycle is taken in the DPI call, so it may lie a
+// cycle off the engine's own.
+class TokenTap : public BoundaryTap {
+ public:
+  struct Token {
+    long cycle = 0;
+    FrameFields fields;
+  };
+
+  explicit TokenTap(Bench &bench) : bench_(bench) { boundary_tap = this; }
+  ~TokenTap() override {
+    if (boundary_tap == this) boundary_tap = nullptr;
+  }
+
+  void tables(int, const ToneMap &, const CarrierMask &) override {}
+  void sample(int, int, bool, bool) override {}
+  void fft_in(int, Cint, bool, int, const SymFields &) override {}
+  void fft_out(int, int, Cint, bool, bool, int) override {}
+  void sco(int, int) override {}
+  void frame(int station, const FrameFields &fields) override { tokens[station].push_back({bench_.now(), fields}); }
+  void reenc(int, int, int, bool, int) override {}
+  void eq(int, const chest::Beat &, const SymFields &) override {}
+  void row(int, const RowFields &) override {}
+  void hd(int, uint32_t, bool, int, int, bool, int) override {}
+  void done(int, int, int, bool, bool, int, int) override {}
+
+  // End of the virtual carrier sense of the last token before `cycle`, or -1.
+  // The frames here ask for no response, so no RIFS or SACK is added.
+  long busy_end(int station, long cycle) const {
+    long end = -1;
+    for (const Token &token : tokens[station]) {
+      if (token.cycle >= cycle) break;
+      end = token.cycle + kCyclesPerSample * (long(token.fields.sym_count) * (4096 + token.fields.gi) + 248);
+    }
+    return end;
+  }
+
+  std::vector<Token> tokens[kStations];
+
+ private:
+  Bench &bench_;
+};
+
+// The first cycle of A's last tries in a period: the final sizing of a TDMA
+// frame, or the opening of a contention round
+long last_room_cycle(const Region &region, long air, bool csma) {
+  return region.end - air - kStartNeed - (csma ? kCsmaEarliest : 0);
+}
+
+// The start of a frame whose final sizing is due in `sizing` by a count that
+// the chapter fixes only to within `tolerance` cycles
+void check_start_near(Bench &bench, const Expected &e, long sizing, long tolerance, int tick_phase,
+                      const std::string &reason) {
+  const std::string what = "tag " + std::to_string(frame_tag(e.frame));
+  if (!bench.check(e.seen, what + ": never on air, its final sizing was due at cycle " + std::to_string(sizing))) {
+    return;
+  }
+  const long earliest = first_sample_cycle(sizing + kCommandAfterSizing - 1, tick_phase) - tolerance;
+  const long latest = first_sample_cycle(sizing + kCommandAfterSizing, tick_phase) + tolerance;
+  std::fprintf(stderr, "  %s: afe_tx_en from %ld, sizing due at %ld (%s) gives %ld to %ld\n", what.c_str(),
+               e.burst.start, sizing, reason.c_str(), earliest, latest);
+  bench.check(e.burst.start >= earliest && e.burst.start <= latest,
+              what + ": afe_tx_en rose at cycle " + std::to_string(e.burst.start) + ", its final sizing was due at " +
+                  std::to_string(sizing) + " (" + reason + "), which puts the first sample from " +
+                  std::to_string(earliest) + " to " + std::to_string(latest));
+}
+
+// The priority-1 PRS of a round whose slot 0 begins in `slot0`. Its command
+// is due 17 cycles into slot 1, and afe_tx_en rises after the ticks that
+// follow, as for a frame.
+void check_round(Bench &bench, AccessRun &run, long slot0, long before, long tolerance, int tick_phase,
+                 const std::string &what) {
+  const DacBurst *signal = nullptr;
+  for (const DacBurst &burst : run.prs[kStationA]) {
+    if (burst.start < before) signal = &burst;
+  }
+  const long due = first_sample_cycle(slot0 + kSlotCycles + kPrsOffset, tick_phase);
+  if (!bench.check(signal != nullptr, what + ": no PRS before the frame, slot 1 of its round was due at " +
+                                          std::to_string(due))) {
+    return;
+  }
+  std::fprintf(stderr, "  %s: PRS at %ld, slot 1 of a round from %ld puts it at %ld\n", what.c_str(), signal->start,
+               slot0, due);
+  bench.check(std::abs(signal->start - due) <= tolerance,
+              what + ": PRS at cycle " + std::to_string(signal->start) + ", slot 1 of a round from " +
+                  std::to_string(slot0) + " puts it at " + std::to_string(due));
+}
+
+// Station B (STATION 40) sends station A (STATION 14) a one-PB TDMA frame of
+// link 6 in every beacon period, whose last sample reaches A `gap` cycles
+// before A's region: TDMA link 5, or with `csma` a CSMA region. A queues a
+// frame that its region has room for only from its earliest cycle, then a
+// shorter one. With `idle` the gap leaves the interframe space free before
+// the region, and both frames go out at its first cycle, one a period.
+// Otherwise the first frame misses its room in two periods and is rejected
+// there, and the second goes out once the medium has been idle for the
+// interframe space.
+void try_ifs(Bench &bench, const BenchConfig &bench_config, bool csma, bool idle) {
+  constexpr int kStation[kStations] = {14, 40};
+  constexpr int kOwnLink = 5;
+  constexpr int kOtherLink = 6;
+  constexpr int kPriority = 1;
+  constexpr uint32_t kBifs = 7485;
+  constexpr uint32_t kCifs = 7407;
+  constexpr long kTrafficPeriods[2] = {3, 4};  // beacon periods of the same traffic, at most
+  const long ifs = csma ? kCifs : kBifs;
+  const int region_au = csma ? (idle ? 22 : 19) : (idle ? 21 : 18);
+  const int stay_out_au = region_au + (csma ? 27 : 20);
+  const long gap = idle ? ifs + 11000 : (csma ? 2465 : 3159);
+
+  AccessConfig config;
+  config.line_cfg = long(bench_config.mains_period) * kCyclesPerSample;
+  config.table[0] = access_word(1, Kind::tdma, kOtherLink);
+  config.table[1] = csma ? access_word(region_au, Kind::csma) : access_word(region_au, Kind::tdma, kOwnLink);
+  config.table[2] = access_word(stay_out_au, Kind::stay_out);
+  config.second_map = true;
+  config.cifs = kCifs;
+  config.writes.push_back({kRegBifs, kBifs});
+  config.station_number[kStationA] = kStation[kStationA];
+  config.station_number[kStationB] = kStation[kStationB];
+
+  // A seed whose first draw is 0, so that the round that A's frame opens
+  // needs no back-off slot. The second draw, which the next frame of the
+  // idle run takes, is 0 as well.
+  uint32_t seed = 0x2468;
+  for (;; ++seed) {
+    if (seed > 0xffff) bench.fail("no seed gives two draws of 0");
+    BackoffDraw draw;
+    draw.seed(seed);
+    const int first = draw.draw(kLowWindow);
+    if (first == 0 && draw.draw(kLowWindow) == 0) break;
+  }
+  config.lfsr_seed[kStationA] = seed;
+
+  AccessRun run(bench, bench_config, config);
+  for (int s = 0; s < kStations; ++s) {
+    run.setup[s].robo_gi = 556;
+    run.setup[s].commit_mask = true;
+    run.setup[s].mask.band = Band::mhz50;
+    run.setup[s].map = qpsk_map(CodeRate::half, csma ? 1090 : 1125);
+    run.second[s] = run.setup[s];
+    run.second[s].map = qpsk_map(CodeRate::half, 556);
+  }
+  TokenTap tap(bench);
+  run.start();
+  std::fprintf(stderr, "  LFSR_SEED %#x\n", seed);
+
+  // A's two frames before the first period
+  const Kind kind = csma ? Kind::csma : Kind::tdma;
+  const int link = csma ? 0 : kOwnLink;
+  const int counts[2] = {csma ? 2 : 3, 1};
+  for (int n = 0; n < 2; ++n) {
+    Expected e;
+    e.frame = make_frame(bench.random, 0xA1 + n, counts[n], n, csma ? kPriority : 0, false, kStation[kStationB], kind,
+                         link);
+    e.kind = kind;
+    e.link = link;
+    e.rejected = !idle && n == 0;
+    run.queue(e);
+  }
+  queue_before_first_period(run, bench);
+
+  // The case, from the frame chapter's air times and the room rule
+  const long air[2] = {checked_air(bench, run.frames[0], run.setup[kStationA]),
+                       checked_air(bench, run.frames[1], run.second[kStationA])};
+  const long region_length = long(stay_out_au - region_au) * kAuCycles;
+  const long contention = csma ? kCsmaEarliest : 0;
+  const long spare[2] = {region_length - air[0] - kStartNeed - contention,
+                         region_length - air[1] - kStartNeed - contention};
+  std::fprintf(stderr, "  checked air times %ld and %ld cycles, each with the start need%s takes %ld and %ld of the "
+               "region's %ld cycles; the other frame ends %ld cycles before it, interframe space %ld\n", air[0], air[1],
+               csma ? " and the round" : "", region_length - spare[0], region_length - spare[1], region_length, gap,
+               ifs);
+  // The virtual carrier sense ends after the last sample, so a gap shorter
+  // than the interframe space less the spare cycles makes the frame miss its
+  // room. For the idle runs the end of the virtual carrier sense is held
+  // against the region below.
+  if (spare[0] < 0 || (idle ? gap <= ifs : ifs - gap <= spare[0]) || spare[1] <= ifs ||
+      long(stay_out_au) * kAuCycles > 2 * config.line_cfg) {
+    bench.fail("test setup: the maps and gaps do not give the case");
+  }
+
+  // B's frame in every period, until A has its statuses or the old engine's
+  // hold is shown. The lead from the push to B's first sample is measured in
+  // each period and used for the next.
+  HostFrame probe = make_frame(bench.random, 0, 1, 1, 0, false, kStation[kStationA], Kind::tdma, kOtherLink);
+  const long other_cycles = long(model_ppdu(probe, kStation[kStationB], run.second[kStationB]).dac.size()) *
+                            kCyclesPerSample;
+  const long latency = long(bench_config.channel.latency) * kCyclesPerSample;
+  long lead = 85;
+  const auto own_statuses = [&] {
+    size_t statuses = 0;
+    for (const RxRecord &record : bench.rx[kStationA].records) statuses += (record.words[0] & 0xf) == kRecordTxStatus;
+    return statuses;
+  };
+  const long periods_held = kTrafficPeriods[csma];
+  const LineReference &line_a = run.line(kStationA);
+  for (long n = 0; n < periods_held && own_statuses() < 2; ++n) {
+    if (!run.until([&] { return long(line_a.periods.size()) > n; }, 3 * config.line_cfg)) {
+      bench.fail("beacon period " + std::to_string(n) + " never began");
+    }
+    const long target = line_a.periods[size_t(n)].start + long(region_au) * kAuCycles - gap;
+    const long push = target - latency - other_cycles - lead;
+    run.until([&] { return bench.now() >= push; }, 2 * config.line_cfg);
+    Expected other;
+    other.from = kStationB;
+    other.frame = make_frame(bench.random, 0xB1 + int(n), 1, 1, 0, false, kStation[kStationA], Kind::tdma, kOtherLink);
+    other.kind = Kind::tdma;
+    other.link = kOtherLink;
+    run.queue(other);
+    Expected &sent = run.frames.back();
+    if (!run.until([&] { return sent.seen; }, config.line_cfg)) bench.fail("station 1 did not send its frame");
+    const long heard = run.heard_end(sent);
+    std::fprintf(stderr, "  period %ld: station 1's frame reaches station 0 from %ld to %ld, %ld cycles before the "
+                 "region\n", n, sent.burst.start + latency, heard, target + gap - heard);
+    lead += heard - target;
+    if (!bench.check(std::abs(heard - target) <= kEdgeTolerance,
+                     "test setup: station 1's frame ends " + std::to_string(heard - target) + " cycles off its mark")) {
+      break;
+    }
+    run.until([&] { return own_statuses() >= 2 || long(line_a.periods.size()) > n + 1; }, 2 * config.line_cfg);
+  }
+  if (own_statuses() < 2) {
+    std::string seen;
+    for (int n = 0; n < 2; ++n) {
+      const Expected &e = run.frames[size_t(n)];
+      seen += " tag " + std::to_string(frame_tag(e.frame)) +
+              (e.seen ? " on air at " + std::to_string(e.burst.start) : " never on air");
+    }
+    dump_state(bench, kStationA);
+    bench.fail("station 0 has " + std::to_string(own_statuses()) + " of its 2 TX statuses after " +
+               std::to_string(periods_held) + " beacon periods of the same traffic," + seen + ", " +
+               std::to_string(run.prs[kStationA].size()) + " PRS");
+  }
+  long rejected = -1;
+  for (const RxRecord &record : bench.rx[kStationA].records) {
+    const bool status = (record.words[0] & 0xf) == kRecordTxStatus;
+    if (status && int((record.words[0] >> 8) & 0xff) == frame_tag(run.frames[0].frame)) rejected = record.cycle;
+  }
+  run.wait_for_statuses(2 * config.line_cfg);
+
+  // Places against the room rule, then records and packets against the model
+  const int phase = bench_config.tick_phase[kStationA];
+  const std::vector<Period> &periods = line_a.periods;
+  if (!bench.check(periods.size() >= 2 && periods[0].regions.size() == 3 && periods[1].regions.size() == 3,
+                   "the first two beacon periods do not hold their three regions")) {
+    run.check_frames();
+    return;
+  }
+  const Expected &second = run.frames[1];
+  if (idle) {
+    for (size_t n = 0; n < 2; ++n) {
+      const Region &region = periods[n].regions[1];
+      const Expected &e = run.frames[n];
+      const long idle_from = tap.busy_end(kStationA, region.begin);
+      std::fprintf(stderr, "  beacon period %zu: virtual carrier sense of station 1's frame ends at %ld, %ld cycles "
+                   "before the region\n", n, idle_from, region.begin - idle_from);
+      if (!bench.check(idle_from >= 0 && idle_from + ifs < region.begin,
+                       "test setup: the virtual carrier sense of station 1's frame ends at " +
+                           std::to_string(idle_from) + ", less than the interframe space before the region at " +
+                           std::to_string(region.begin))) {
+        continue;
+      }
+      if (!csma) {
+        check_start(bench, e, region.begin, region.begin, region.end, phase);
+        continue;
+      }
+      if (e.seen) {
+        check_round(bench, run, region.begin, e.burst.start, kEdgeTolerance, phase,
+                    "tag " + std::to_string(frame_tag(e.frame)));
+      }
+      check_start_near(bench, e, region.begin + kCsmaEarliest + 1, kEdgeTolerance, phase,
+                       "a fresh count of 0 in a round opened at the region's first cycle");
+      bench.check(!e.seen || (e.burst.start >= region.begin && e.burst.start + e.burst.cycles <= region.end),
+                  "tag " + std::to_string(frame_tag(e.frame)) + ": outside its region in beacon period " +
+                      std::to_string(n));
+    }
+  } else {
+    const Region &room = periods[1].regions[1];
+    const long room_last = last_room_cycle(room, air[0], csma);
+    std::fprintf(stderr, "  tag 161: room in beacon period 1 from %ld to %ld, rejected with its TX status at %ld\n",
+                 room.begin, room_last, rejected);
+    bench.check(rejected > room_last, "tag 161: TX status at cycle " + std::to_string(rejected) +
+                                          ", before its room in beacon period 1 passed at " + std::to_string(room_last));
+    bench.check(!second.seen || rejected < second.burst.start,
+                "tag 161: TX status at cycle " + std::to_string(rejected) + ", after tag 162 started at " +
+                    std::to_string(second.burst.start));
+    for (const DacBurst &burst : run.prs[kStationA]) {
+      bench.check(burst.start > rejected, "station 0 PRS at cycle " + std::to_string(burst.start) +
+                                              ", before tag 161 was rejected at " + std::to_string(rejected));
+    }
+    if (bench.check(second.seen, "tag 162: never on air")) {
+      bench.check(line_a.period_at(second.burst.start) == &periods[1] && second.burst.start >= room.begin &&
+                      second.burst.start + second.burst.cycles <= room.end,
+                  "tag 162: on air from " + std::to_string(second.burst.start) + ", outside the region from " +
+                      std::to_string(room.begin) + " to " + std::to_string(room.end) + " in which tag 161 was rejected");
+      const long idle_from = tap.busy_end(kStationA, second.burst.start);
+      if (bench.check(idle_from > room.begin - gap, "tag 162: no frame information from station 1 before it")) {
+        // The chapter does not say whether the idle count starts in the last
+        // cycle of the virtual carrier sense or the cycle after, and the
+        // token's cycle comes from the DPI call, so both are allowed for.
+        if (csma) {
+          check_round(bench, run, idle_from + ifs, second.burst.start, kEdgeTolerance, phase, "tag 162");
+          check_start_near(bench, second, idle_from + ifs + kCsmaEarliest + 1, kEdgeTolerance, phase,
+                           "a fresh count of 0 in a round opened CIFS after the virtual carrier sense");
+        } else {
+          check_start_near(bench, second, idle_from + ifs, kEdgeTolerance, phase,
+                           "BIFS after the virtual carrier sense");
+        }
+      }
+    }
+  }
+  run.check_frames();
+  run.check_stay_out();
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1759,6 +2082,10 @@ int main(int argc, char **argv) {
     config.mains_period = 37500;
     config.mains_phase = 0.8;
     config.max_cycles = plusarg(argc, argv, "max_cycles", 1600000);
+  } else if (name == "top_access_try_ifs") {
+    config.mains_period = plusarg(argc, argv, "csma", 0) ? 26250 : 22500;
+    config.mains_phase = 0.5;
+    config.max_cycles = plusarg(argc, argv, "max_cycles", 1300000);
   } else if (name == "top_access_mains") {
     line_cfg = 150000;
     const double step = double(plusarg(argc, argv, "step", -50)) / 1000.0;
@@ -1792,6 +2119,8 @@ int main(int argc, char **argv) {
       try_adjacent(bench, config);
     } else if (name == "top_access_try_map") {
       try_map(bench, config);
+    } else if (name == "top_access_try_ifs") {
+      try_ifs(bench, config, plusarg(argc, argv, "csma", 0) != 0, plusarg(argc, argv, "idle", 0) != 0);
     } else {
       bench.fail("no test named " + name);
     }

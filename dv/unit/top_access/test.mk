@@ -7,7 +7,7 @@ ACCESS_DEPS := dv/top/nks_loopback_tb_top.sv dv/top/backoff_ref.h $(wildcard dv/
 
 ACCESS_TESTS := top_access_regions top_access_contention top_access_adjacent top_access_mains top_access_prs_mask \
   top_access_prs_sack top_access_sack_status top_access_sack_resp top_access_reset_mains \
-  top_access_region_map_reject top_access_lfsr_reload top_access_try_adjacent top_access_try_map
+  top_access_region_map_reject top_access_lfsr_reload top_access_try_adjacent top_access_try_map top_access_try_ifs
 UNIT_TESTS += $(ACCESS_TESTS)
 
 $(foreach t,$(ACCESS_TESTS),$(eval $(t)_TOP := nks_loopback_tb_top))
@@ -69,6 +69,12 @@ top_access_try_adjacent_RUNS := +seed=1
 
 # A region-map TDMA frame that only the second tone-map region of its link's region holds
 top_access_try_map_RUNS := +seed=1
+
+# Station B's frame in every period ends shortly before A's TDMA region
+# (+csma=1 CSMA region), so A's first frame misses its room twice and is
+# rejected, and the frame behind it goes out. With +idle=1 B's frame ends
+# early enough for both frames to start at the region's first cycle.
+top_access_try_ifs_RUNS := +seed=1 "+seed=2 +csma=1" "+seed=3 +idle=1" "+seed=4 +csma=1 +idle=1"
 
 .PHONY: test-top_access_all
 test-top_access_all:
