@@ -509,8 +509,12 @@ The virtual part starts at the frame-info token and lasts
 air time when a response is asked for. Every FC that passed its checksum
 counts, also one that the receiver refused at admission (``refused`` set).
 Its payload is ignored, but its length still holds the medium, so a back-off
-in progress cannot run out inside it. The token arrives after the FC symbol,
-so this holds the medium a little longer than the frame. A failed FC makes
+in progress cannot run out inside it. The token arrives once the FC symbol is
+decoded, so this holds the medium longer than the frame: about 9,500 cycles
+past the last sample of a one-PB frame at GI 556
+(``make run-top_access_try_ifs.1``). A frame of another station that ends
+shortly before a region can therefore keep this station from its room there
+(see "Missing a room"). A failed FC makes
 the next interframe space ``EIFS``. The medium also counts as busy while the
 engine itself transmits and for the 16 cycles after.
 
