@@ -1105,6 +1105,18 @@ only the unit testbench measures.
        inside it, its TX status says sent, B decodes it against the model,
        and the frame behind it follows in the next period.
      - Registered
+   * - ``top_access_try_ifs``
+     - B sends A a one-PB frame in the region before A's region in every
+       beacon period, and its virtual carrier sense and A's interframe space
+       keep A from a frame that has 11 cycles to spare (run 1, TDMA, BIFS
+       7,485) or a CSMA frame with 290 to spare and a seed whose first draw
+       is 0 (run 2, CIFS 7,407). The frame gets no status in the first
+       period and is rejected after its room in the second, and the frame
+       behind it is sent in that region, its start counted from the end of
+       B's virtual carrier sense. Runs 3 and 4 move A's region so that B's
+       frame ends ``BIFS`` + 11,000 cycles before it, and both frames are
+       sent, each at its region's first cycle.
+     - Registered
    * - ``top_access_try_map``
      - A region-map TDMA frame in a link-5 region that spans two tone-map
        regions. Only the second tone-map region's map holds it, from that
@@ -2165,6 +2177,12 @@ The whole-block runs of CI and the corner cases they hold:
      - 1
      - 1
      -
+   * - ``top_access_try_ifs``
+     - 2
+     - 4
+     - About 8 minutes a run. Runs 3 and 4 send on a medium that is idle
+       before the region. A start at the room's earliest cycle once no hold
+       keeps the frame is checked in CI at the engine by ``cae_try_miss``.
    * - ``top_access_try_map``
      - none
      - 1
