@@ -776,17 +776,22 @@ Test                       What it runs
                            SACK, a SACK owed during its final sizing, a held TX status, carrier
                            sense ending just before or after the interframe space, a slower or
                            faster map committed after its probe, or a descriptor that reaches the
-                           head after the room opens, then sent in the next room with room,
-                           rejected at the head, or rejected in the idle state after its second
-                           missed room
+                           head after the room opens, then sent in the next room with room or
+                           rejected at the head, where two misses in one period and a fresh 0
+                           that misses by one cycle reject nothing
 ``cae_try_miss``           a frame of each kind at the head as its only room begins, the medium held
                            past the room by virtual or physical carrier sense in two periods:
                            it waits in the first and is rejected as the room passes in the
-                           second, then the frame behind it; a first miss that is forgiven, a
-                           fresh 0 with no cycle to spare as the second miss, a frame that
+                           second, then the frame behind it; a miss in one period only, which is
+                           forgiven; a fresh 0 with no cycle to spare and a back-off of 6 that
+                           its region cuts off at 2 and whose 2 reaches 0 without room in the
+                           next period (no miss, sent on the kept 0); two misses in one period
+                           across two tone-map overlaps (sent in the next period); a frame that
                            reaches the head after its region began or meets its room with
-                           transmission disabled (no miss), and misses noticed after a lost
-                           round or an owed SACK
+                           transmission disabled (no miss); misses cleared by disabling
+                           transmission; misses noticed after a lost round or an owed SACK; and
+                           a ``TX_ABORT`` written in the cycle of the rejecting miss (rejected)
+                           and two cycles before it (aborted)
 ``cae_start_need``         for a CSMA, TDMA, beacon, region-map TDMA and TDMA sound frame,
                            and a TDMA frame in a region that starts with the period, one
                            whose air time fits the region but not with its start need

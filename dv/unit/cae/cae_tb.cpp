@@ -514,6 +514,12 @@ class Harness {
   bool relaxed_reject = false;  // the table changes during the run
   std::string detail;
 
+  struct Pass {
+    uint64_t cycle;   // first cycle without room
+    uint64_t period;  // first cycle of its beacon period
+    uint64_t room;    // first cycle of the room
+    bool busy;        // the medium was busy
+  };
   struct HeadRooms {
     uint64_t serial = UINT64_MAX;  // frames that left the head before this one
     uint64_t since = 0;             // first cycle at the head
@@ -522,15 +528,14 @@ class Harness {
     std::array<MapInfo, 16> sized_maps{};  // maps of the latest sizing
     bool record = false;
     uint64_t record_room = 0;  // first cycle of the room recorded
-    int passes = 0;
-    std::vector<uint64_t> pass_cycles;  // first cycle without room
-    std::vector<uint64_t> pass_rooms;
+    std::vector<Pass> passes;
   };
   struct LeftHead {
     int tag;
     uint64_t cycle;
     bool discard;
-    int misses;
+    int misses;  // passes with the medium busy
+    int open;    // passes with the medium idle
     std::vector<uint64_t> pass_cycles;
   };
   HeadRooms head_rooms;
@@ -542,6 +547,7 @@ class Harness {
   bool sack_before_ = false;
   uint64_t bp_length_ = 0;
   bool abort_at_sizing_ = false;  // an abort that sizing must win
+  int left_periods_ = 0;          // periods with a busy miss of the frame that left the head
 
   void monitor(uint64_t t) {
     bench.check(!(dut.afe_tx_en && dut.afe_rx_en), "afe_tx_en and afe_rx_en both high");
@@ -558,6 +564,9 @@ class Harness {
       tone_lines_[1] = schedule(table, bp_length_ - bp_length_ / 2);
     }
     if (dut.tx_in_flight && !in_flight_before_) size_start_cycles.push_back(t);
+    if (dut.rx_valid && !dut.rx_fc_fail)
+      virtual_until_ = std::max(virtual_until_, virtual_sense_end(t, robo_gi, dut.rx_sym_count, dut.rx_gi,
+                                                                  dut.rx_resp, rifs));
     reckon_rooms(t);
     if (dut.engine_state == kStateSize && last_engine_state_ != kStateSize) final_size_cycles.push_back(t - 1);
     last_engine_state_ = dut.engine_state;
@@ -584,14 +593,29 @@ class Harness {
   uint64_t head_since_ = 0;
   std::vector<Segment> tone_lines_[2];
   uint64_t room_in_force_ = UINT64_MAX;  // first cycle of the head frame's region or overlap in force
+  uint64_t virtual_until_ = 0;
+
+  // Misses counted per beacon period
+  static int miss_periods(const std::vector<Pass>& passes, bool busy_only) {
+    std::vector<uint64_t> periods;
+    for (const Pass& pass : passes)
+      if ((pass.busy || !busy_only) && std::find(periods.begin(), periods.end(), pass.period) == periods.end())
+        periods.push_back(pass.period);
+    return static_cast<int>(periods.size());
+  }
 
   // MISSED ROOMS
   // The head frame has room in a cycle when transmission is enabled, the
   // region in force suits it, it was at the head when that region (or its
   // tone-map region, if later) began, it has been probed in this period, and
   // the gate that begins its try holds. A room passes when that ends without
-  // the frame leaving the head, and a frame may be rejected once two have
-  // passed. The harness cannot see the idle state, so a pass counts at once.
+  // the frame leaving the head. The harness cannot see the idle state or the
+  // back-off, so it judges by the medium in the cycle of the pass. Received
+  // traffic or an own transmission then keeps every engine state from the
+  // try, which makes the pass a miss of that period. A pass with the medium
+  // idle may be a miss or a back-off that drew or counted down, so it allows
+  // a rejection but never forbids a start. Disabling transmission clears
+  // every pass.
   void reckon_rooms(uint64_t t) {
     if (queued.empty()) {
       head_rooms = HeadRooms{};
@@ -613,8 +637,10 @@ class Harness {
     }
     if (!tx_enable) {
       head_rooms.record = false;
+      head_rooms.passes.clear();
       return;
     }
+    if (bp_valid && t == bp_begin) return;  // no miss in the first cycle of a period
     bool room = false;
     room_in_force_ = UINT64_MAX;
     const int kind = desc_kind(desc);
@@ -649,9 +675,8 @@ class Harness {
       head_rooms.record_room = room_in_force_;
     } else if (head_rooms.record) {
       head_rooms.record = false;
-      ++head_rooms.passes;
-      head_rooms.pass_cycles.push_back(t);
-      head_rooms.pass_rooms.push_back(head_rooms.record_room);
+      const bool busy = dut.cs_busy || t < virtual_until_ || dut.afe_tx_en || (t >= active_from && t < active_to);
+      head_rooms.passes.push_back({t, bp_begin, head_rooms.record_room, busy});
     }
   }
 
@@ -685,15 +710,22 @@ class Harness {
     queued.pop_front();
     bench.check(token.id == desc.tag, "token tag " + std::to_string(token.id) + " for head " + std::to_string(desc.tag));
     // A room that passes during the try it starts from is not missed
-    int misses = head_rooms.passes;
-    if (!token.discard && misses > 0 && head_rooms.pass_rooms.back() == room_in_force_) --misses;
-    left_head.push_back({desc.tag, t, token.discard, misses, head_rooms.pass_cycles});
+    std::vector<Pass> passes = head_rooms.passes;
+    if (!token.discard && !passes.empty() && passes.back().room == room_in_force_) passes.pop_back();
+    std::vector<uint64_t> pass_cycles;
+    int busy = 0;
+    for (const Pass& pass : passes) {
+      pass_cycles.push_back(pass.cycle);
+      busy += pass.busy;
+    }
+    left_head.push_back({desc.tag, t, token.discard, busy, static_cast<int>(passes.size()) - busy, pass_cycles});
+    left_periods_ = miss_periods(passes, true);
     ++pops;
     const int consumed = desc.type == kSound ? 0 : desc.count;
     if (token.discard) {
-      bench.check(desc.aborted || expected_reject(desc) || relaxed_reject || head_rooms.passes >= 2,
-                  "frame " + std::to_string(desc.tag) + " discarded without cause, " +
-                      std::to_string(head_rooms.passes) + " rooms passed at the head");
+      bench.check(desc.aborted || expected_reject(desc) || relaxed_reject || miss_periods(passes, false) >= 2,
+                  "frame " + std::to_string(desc.tag) + " discarded without cause, rooms passed at the head in " +
+                      std::to_string(miss_periods(passes, false)) + " periods");
       bench.check(token.pb_count == consumed, "discard token does not consume the PB count");
       expected_status.push_back({desc.tag, desc.aborted ? kAborted : kRejected, false, false, 0});
       return;
@@ -715,8 +747,9 @@ class Harness {
     bench.check(!expected_reject(desc) || relaxed_reject, "oversize frame " + std::to_string(desc.tag) + " sent");
     std::string passes;
     for (uint64_t cycle : left_head.back().pass_cycles) passes += " " + std::to_string(cycle);
-    bench.check(left_head.back().misses < 2 || relaxed_reject,
-                "frame " + std::to_string(desc.tag) + " sent after missing its room twice, rooms passed at" + passes);
+    bench.check(left_periods_ < 2 || relaxed_reject,
+                "frame " + std::to_string(desc.tag) + " sent after missing rooms in two periods, rooms passed at" +
+                    passes);
     uint64_t syms;
     int gi, bits, rate;
     expected_size(desc, syms, gi, bits, rate);
@@ -3038,7 +3071,7 @@ void test_try_room(Harness& h) {
 //   9  the descriptors queued +delta cycles from the region's start
 // The sizing is the region's first cycle, or for CSMA two priority slots and a
 // fresh draw after it. The frame must go in the period the chapter gives it,
-// at its room, or be rejected at the head or at its second missed room, and
+// at its room, or be rejected at the head or at a miss in a second period, and
 // the frame behind it must go.
 // +spare=N asks for at least N cycles to spare (1 unless given), and 0 gives a
 // CSMA frame a response so that it can meet its room exactly.
@@ -3200,7 +3233,7 @@ void test_try_disturb(Harness& h) {
   }
 
   // Expected period of frame 1, counted from the first, -1 for a rejection at
-  // the head and -2 for one at its second miss
+  // the head and -2 for one at a miss in a second period
   int expect = 2;
   uint64_t owed_from = 0;  // FC token of the frame owed a SACK in case 1
   std::string cause;
@@ -3288,37 +3321,36 @@ void test_try_disturb(Harness& h) {
   // A room is missed when the frame was at the head and probed in the period
   // as the room began and did not start from it. A frame does not wait for
   // the room's end to be tried, so each hold above that moved the frame on
-  // costs one miss, unless it kept the frame from its probe (a held record,
-  // or a SACK owed from before the period start) or from the head (a late
-  // descriptor). The second miss rejects the frame in the idle state after it.
+  // costs one miss in period 2, unless it kept the frame from its probe (a
+  // held record, or a SACK owed from before the period start) or from the
+  // head (a late descriptor). A miss in a later period than an earlier one
+  // rejects the frame in the idle state after it.
   const bool probed = !(which == 3 && delta > 0) && !(which == 9 && delta > 0) &&
                       !(which == 1 && owed_from <= p2 + 1);
-  int missed = 0;
+  std::vector<int> miss_periods;
   uint64_t reject_from = 0, reject_to = 0;
-  auto miss = [&](uint64_t from, uint64_t to) {
-    if (++missed == 2) {
+  auto miss = [&](int period, uint64_t from, uint64_t to) {
+    if (!miss_periods.empty() && period > miss_periods.front() && reject_to == 0) {
       reject_from = from;
       reject_to = to;
     }
+    miss_periods.push_back(period);
   };
   auto passed = [&](const cae_ref::Room& candidate) {
     return candidate.earliest - (csma ? kContendLead : 0) + static_cast<uint64_t>(candidate.spare) + 1;
   };
   if (third) {
-    if (kept_before && probed) miss(0, 0);
-    if (expected_room == &all_rooms[4]) miss(p2 + passed(all_rooms[2]), p2 + all_rooms[4].begin);
+    if (kept_before && probed) miss(2, 0, 0);
+    if (expected_room == &all_rooms[4]) miss(2, p2 + passed(all_rooms[2]), p2 + all_rooms[4].begin);
   } else {
-    if (expect >= 3 && probed) miss(0, 0);
+    if (expect >= 3 && probed) miss(2, 0, 0);
     // With no cycle to spare the first fresh draw of 0 is a cycle late, and
-    // the frame goes back to idle with the 0 kept for the next round. A SACK
-    // at the sizing comes after the draw.
-    if (csma && spare == 0 && expect > 0 && which != 2) {
-      const uint64_t fresh = p1 + (expect - 1) * length + room.begin + lead;
-      miss(fresh, fresh + 8);
-      ++expect;
-    }
+    // the frame goes back to idle with the 0 kept for the next round. The
+    // back-off drew, so that is no miss. A SACK at the sizing comes after the
+    // draw.
+    if (csma && spare == 0 && expect > 0 && which != 2) ++expect;
   }
-  if (missed >= 2) expect = -2;
+  if (reject_to != 0) expect = -2;
 
   // Queue in the closing stay-out of the first period, or mid-period
   const uint64_t queue_at =
@@ -3355,7 +3387,7 @@ void test_try_disturb(Harness& h) {
   h.bench.check(token != nullptr, "frame 1 has no token, " + h.detail);
   if (expect == -2) {
     h.bench.check(token->discard && token->cycle >= reject_from && token->cycle <= reject_to,
-                  "frame 1 not rejected at its second miss, from " + std::to_string((reject_from - p1) % length) +
+                  "frame 1 not rejected at its miss in a second period, from " + std::to_string((reject_from - p1) % length) +
                       " to " + std::to_string((reject_to - p1) % length) + " of period " +
                       std::to_string((reject_from - p1) / length + 1) + ", " + h.detail);
   } else if (expect < 0) {
@@ -3385,7 +3417,7 @@ void test_try_disturb(Harness& h) {
   h.check_fc();
 }
 
-// A head frame that misses its room twice. Frame 1 has the only room of its
+// A head frame that misses its room in two periods. Frame 1 has the only room of its
 // kind in the period, from the region (or tone-map region) at AU 8 to 17 on,
 // and is at the head when it begins. With +kind=N it is 0 TDMA, 1 a beacon,
 // 2 a TDMA sound frame, 3 CSMA, 4 region-map TDMA or 5 region-map CSMA, and
@@ -3395,8 +3427,8 @@ void test_try_disturb(Harness& h) {
 //      sense: it waits in period 1 and is rejected in period 2 as the room
 //      passes
 //   1  the same in period 1 only: sent in period 2 at its room, or for CSMA
-//      with no cycle to spare (+spare=0) rejected there, because the fresh
-//      count of 0 takes one cycle more than the room
+//      with no cycle to spare (+spare=0) in period 3 on the 0 that the fresh
+//      draw of period 2 keeps when it misses the room by one cycle
 //   2  frame 1 behind frame 0, which is sent as the region begins, with room
 //      after it until the medium is held past that room: sent in period 2,
 //      or with +held=1 held past its room in period 2 as well and sent in
@@ -3409,6 +3441,18 @@ void test_try_disturb(Harness& h) {
 //      after the second lost round
 //   6  an owed SACK sent across the room in periods 1 and 2: rejected in the
 //      idle state after the second SACK
+//   7  CSMA with a checked air time near 58,000 cycles in a region of 22 AU,
+//      a first draw of 6 from window 7 and an idle medium: the back-off ends
+//      with the region keeping 2, the 2 reaches 0 without room in period 2,
+//      and the kept 0 starts the frame in period 3
+//   8  region-map CSMA in two adjacent tone-map overlaps that both hold it,
+//      with one received frame holding the medium across both in period 1:
+//      two misses in one period, sent in period 2
+//   9  held in period 1, transmission disabled from after that miss until
+//      just before period 3, held in period 3: the misses were cleared, so
+//      it waits in period 3 and is sent in period 4
+//  10  as 0, with TX_ABORT of frame 1 written +abort=N cycles from the
+//      rejecting miss in period 2: rejected for N >= 0, aborted for N <= -2
 // Frame 1 has the least spare from +spare=N (1 unless given) up, except in
 // cases 2 and 3 (much) and 6 (about 600). Frame 2, a short frame of the same
 // kind on a fixed map, must go where the reference's rooms put it once frame 1
@@ -3419,14 +3463,18 @@ void test_try_miss(Harness& h) {
   const bool physical = h.bench.plusarg("sense", 0) != 0;
   const bool held = h.bench.plusarg("held", 0) != 0;
   const bool from_second = h.bench.plusarg("from", 0) != 0;
+  const int64_t abort_at = static_cast<int64_t>(h.bench.plusarg("abort", 0));
   const int64_t least = static_cast<int64_t>(h.bench.plusarg("spare", 1));
   const bool csma = kind_arg == 3 || kind_arg == 5;
   const bool mapped = kind_arg >= 4;
   const bool sound = kind_arg == 2;
   const bool late = which == 2 || which == 3;
   constexpr uint64_t kNotice = 8;  // cycles from the miss to the discard token
-  h.bench.check(which >= 0 && which <= 6 && kind_arg >= 0 && kind_arg <= 5, "unknown case or kind");
+  h.bench.check(which >= 0 && which <= 10 && kind_arg >= 0 && kind_arg <= 5, "unknown case or kind");
   h.bench.check(which != 5 || csma, "test setup: a lost round needs a CSMA frame");
+  h.bench.check(which != 7 || kind_arg == 3, "test setup: case 7 is a fixed-map CSMA frame");
+  h.bench.check(which != 8 || kind_arg == 5, "test setup: case 8 is a region-map CSMA frame");
+  h.bench.check(which != 10 || abort_at >= 0 || abort_at <= -2, "test setup: +abort=-1 is not fixed");
   h.robo_gi = 756;
   h.bifs = 3936;
   h.rifs = 8000;
@@ -3453,7 +3501,7 @@ void test_try_miss(Harness& h) {
   // Fixed-map frames have one region of their kind. A region-map frame's
   // region begins 4 AU before its tone-map region on map 1, and the overlap
   // with the slow tone-map region before has no room for it.
-  const uint64_t line = csma ? 200000 : 100000;
+  const uint64_t line = which == 8 ? 400000 : csma ? 200000 : 100000;
   uint32_t begin_au = csma ? 10 : 14;
   uint32_t end_au = csma ? 45 : 34;
   if (late) end_au = csma ? 90 : 48;
@@ -3461,6 +3509,7 @@ void test_try_miss(Harness& h) {
     begin_au = 17;
     end_au = csma ? 52 : 37;
   }
+  if (which == 7) end_au = begin_au + 22;
   uint32_t access_au = begin_au;
   if (mapped) {
     access_au = csma ? 6 : 4;
@@ -3468,6 +3517,10 @@ void test_try_miss(Harness& h) {
     end_au = csma ? 46 : 24;
     h.tm[0] = 1u << 31 | 2u << 16;
     h.tm[1] = 1u << 31 | 1u << 16 | begin_au;
+    if (which == 8) {
+      end_au = 90;
+      h.tm[2] = 1u << 31 | 1u << 16 | 50;
+    }
   }
   h.bench.check(!mapped || which != 6, "test setup: no SACK case for region-map frames");
   h.access[0] = {true, kind, first.link, access_au};
@@ -3516,9 +3569,28 @@ void test_try_miss(Harness& h) {
     first.resp = true;
     h.rifs = 8002;
   }
-  cae_ref::Room room;
+  cae_ref::Room room, next_room;
   int64_t spare = -1;
-  if (late) {
+  if (which == 7) {
+    for (int gi = 0; gi < 8192 * 8 && spare < 0; ++gi) {
+      first.count = 1 + gi / 8192;
+      h.maps[1].gi = gi % 8192;
+      const uint64_t checked = h.expected_air(first) + 16;
+      if (checked >= 57900 && checked <= 58100 && only_room(first, room)) spare = room.spare;
+    }
+  } else if (which == 8) {
+    first.count = 1;
+    h.maps[1].gi = 1000;
+    std::vector<cae_ref::Room> holding;
+    for (const cae_ref::Room& candidate : rooms_of(first))
+      if (candidate.spare >= 0) holding.push_back(candidate);
+    if (holding.size() == 2 && holding[0].begin == begin_au * kAuCycles && holding[1].begin == holding[0].end &&
+        holding[1].spare > 0) {
+      room = holding[0];
+      next_room = holding[1];
+      spare = room.spare;
+    }
+  } else if (late) {
     first.count = 1;
     h.maps[1].gi = 1000;
     if (only_room(first, room)) spare = room.spare;
@@ -3534,6 +3606,19 @@ void test_try_miss(Harness& h) {
   h.bench.check(spare >= 0, "test setup: no GI leaves frame 1 the spare asked for");
   // First cycle, from the period start, in which the gate that begins the try fails
   const uint64_t passed = room.earliest - lead + static_cast<uint64_t>(room.spare) + 1;
+  const uint64_t next_passed = next_room.earliest - lead + static_cast<uint64_t>(next_room.spare) + 1;
+
+  // A seed whose first draw from window 7 is 6
+  if (which == 7) {
+    uint16_t seed = 1;
+    for (;; ++seed) {
+      Lfsr lfsr;
+      lfsr.state = seed;
+      if (lfsr.draw(7) == 6) break;
+    }
+    h.lfsr_seed = seed;
+    h.backoff[0] = 7 | default_deferral(0) << 8;
+  }
 
   Desc second;
   second.tag = 2;
@@ -3542,7 +3627,7 @@ void test_try_miss(Harness& h) {
   second.link = first.link;
   second.map = 4;
   second.count = 1;
-  second.prio = 0;
+  second.prio = which == 7 ? 1 : 0;  // window 0, apart from frame 1's
   Desc before = second;
   before.tag = 5;
   std::vector<Desc> descs;
@@ -3660,6 +3745,38 @@ void test_try_miss(Harness& h) {
       owe_sack(2);
       cause = "owed SACK";
       break;
+    case 7:
+      // Four idle slots fit the region after the draw, and two more bring the count to 0
+      h.at(p1 + room.end + 10, [&] { check_backoff_state(h, first.prio, 0, 0, 2, "after the region of period 1"); });
+      cause = "back-off across the region end";
+      break;
+    case 8: {
+      // One frame from another station whose virtual carrier sense outlasts both rooms
+      const uint64_t start = p1 + room.begin - 5000;
+      const uint64_t until = p1 + next_passed + 1000;
+      const uint64_t fc_lead = 4 * (kPreambleSamples + 4096 + h.robo_gi) + 200;
+      int syms = 1;
+      while (virtual_sense_end(start + fc_lead, h.robo_gi, syms, 556, false, h.rifs) < until) ++syms;
+      const uint64_t token = h.receive(start, 9, kData, syms, 556, false, 3, 0x6a, 0x42, 0);
+      idle_at[1] = virtual_sense_end(token, h.robo_gi, syms, 556, false, h.rifs);
+      h.bench.check(idle_at[1] + 50000 < p1 + length, "test setup: the received frame reaches period 2");
+      cause = "received frame across two rooms";
+      break;
+    }
+    case 9:
+      hold_room(1);
+      h.at(p1 + passed + 5000, [&] { set_enable(false); });
+      h.at(period_at(3) - 1000, [&] { set_enable(true); });
+      hold_room(3);
+      cause = "misses cleared with transmission";
+      break;
+    case 10:
+      hold_room(1);
+      hold_room(2);
+      h.at(static_cast<uint64_t>(static_cast<int64_t>(period_at(2) + passed) + abort_at),
+           [&h, tag = first.tag] { h.abort_tag = tag; });
+      cause = "abort at the rejecting miss";
+      break;
   }
 
   const uint64_t queue_at = which == 3 ? p1 + room.begin + 1000 : p1 + 200;
@@ -3707,7 +3824,8 @@ void test_try_miss(Harness& h) {
   // FRAME 1
   int reject_period = 0, send_period = 0;
   uint64_t reject_from = 0, reject_to = 0;
-  bool kept = false;
+  bool kept_zero = false;  // frame 1 starts on a kept count of 0
+  bool aborted = false;
   switch (which) {
     case 0:
       reject_period = 2;
@@ -3715,27 +3833,46 @@ void test_try_miss(Harness& h) {
       reject_to = reject_from + kNotice;
       break;
     case 1:
-      if (csma && spare == 0) {
-        // The round opens at the room and the fresh 0 is a cycle late for the
-        // final sizing, so the frame goes back to idle with its 0 kept
-        reject_period = 2;
-        reject_from = p2 + room.earliest + 1;
-        reject_to = reject_from + kNotice;
-        kept = true;
-      } else {
-        send_period = 2;
-      }
+      // With no cycle to spare the round opens at the room and the fresh 0 is
+      // a cycle late for the final sizing. The back-off drew, so the frame
+      // misses nothing and keeps the 0 for period 3.
+      kept_zero = csma && spare == 0;
+      send_period = kept_zero ? 3 : 2;
       break;
     case 2:
     case 3:
     case 4:
       send_period = which == 4 || held ? 3 : 2;
       break;
+    case 7:
+      kept_zero = true;
+      send_period = 3;
+      break;
+    case 8:
+      send_period = 2;
+      break;
+    case 9:
+      send_period = 4;
+      break;
+    case 10:
+      reject_period = 2;
+      aborted = abort_at <= -2;
+      reject_from = p2 + passed + (aborted ? abort_at : 0);
+      reject_to = p2 + passed + kNotice + (aborted ? 0 : abort_at);
+      break;
     default:
       reject_period = 2;
       break;
   }
   const size_t records = descs.size();
+  if (which == 1 && kept_zero) {
+    h.run(p2 + room.end + 10 - h.now());
+    check_backoff_state(h, first.prio, 0, 0, 0, "after the region of period 2");
+  }
+  if (which == 7) {
+    h.run(p2 + room.end + 10 - h.now());
+    check_backoff_state(h, first.prio, 0, 0, 0, "after the region of period 2");
+  }
   h.run_until([&] { return token_of(first.tag) != nullptr; }, p1 + 6 * length - h.now());
   const Token* token = token_of(first.tag);
   h.detail += " frame1 " + (token ? std::string(token->discard ? "rejected in " : "sent in ") + position(token->cycle)
@@ -3762,27 +3899,33 @@ void test_try_miss(Harness& h) {
   }
   if (reject_period > 0) {
     h.bench.check(token->discard && token->cycle >= reject_from && token->cycle <= reject_to,
-                  "frame 1 expected rejected in " + position(reject_from) + " to " +
-                      std::to_string((reject_to - p1) % length) + " (" + cause + "), " + h.detail);
+                  "frame 1 expected " + std::string(aborted ? "aborted" : "rejected") + " in " +
+                      position(reject_from) + " to " + std::to_string((reject_to - p1) % length) + " (" + cause +
+                      "), " + h.detail);
   } else {
-    const uint64_t sized = period_at(send_period) + room.earliest + (csma ? 1 : 0);
+    const uint64_t sized = period_at(send_period) + room.earliest + (csma && !kept_zero ? 1 : 0);
     h.bench.check(!token->discard && token->cycle == sized + to_start,
                   "frame 1 expected sent in " + position(sized + to_start) + " (" + cause + "), " + h.detail);
   }
-  if (kept) {
-    // A rejection is not an outcome, so the 0 stays kept for frame 2
-    h.run(2);
-    check_backoff_state(h, first.prio, 0, 0, 0, "after frame 1's rejection");
-  }
 
-  // Rooms passed by the harness's own reckoning: one for each miss
-  int misses = 0;
-  if (which == 0 || which == 5 || which == 6 || kept) misses = 2;
-  if ((which == 1 && !kept) || which == 4 || (late && held)) misses = 1;
+  // The abort marks the frame either way, so the harness cannot tell its status
+  if (which == 10)
+    for (auto& expected : h.expected_status)
+      if (expected.tag == first.tag) expected.result = aborted ? kAborted : kRejected;
+
+  // Rooms passed by the harness's own reckoning, with the medium busy and idle
+  int misses = 0, open = 0;
+  if (which == 0 || which == 6 || which == 8 || (which == 10 && !aborted)) misses = 2;
+  if (which == 1 || which == 4 || which == 9 || (late && held) || (which == 10 && aborted)) misses = 1;
+  if (which == 5 || which == 7) open = 2;
+  if (kept_zero && which == 1) open = 1;
+  // An aborted frame's discard may come before its room passes
   for (const Harness::LeftHead& left : h.left_head)
     if (left.tag == first.tag)
-      h.bench.check(left.misses == misses, "harness counted " + std::to_string(left.misses) +
-                                               " rooms passed for frame 1, expected " + std::to_string(misses));
+      h.bench.check((left.misses == misses || (aborted && left.misses == 2)) && left.open == open,
+                    "harness counted " + std::to_string(left.misses) + " rooms passed with the medium busy and " +
+                        std::to_string(left.open) + " idle for frame 1, expected " + std::to_string(misses) +
+                        " and " + std::to_string(open));
 
   // FRAME 2
   const bool done = h.run_until([&] { return h.statuses.size() == records; }, p1 + 6 * length - h.now());
@@ -3799,7 +3942,7 @@ void test_try_miss(Harness& h) {
   for (int k = 1; k <= 3; ++k)
     if (idle_at[k] != 0 && period_at(k) <= ready) ready = std::max(ready, idle_at[k] + ifs);
   if (which == 5) ready = std::max(ready, winner_idle[1] + ifs);
-  const uint64_t sized = sizing_of(second, p1, ready, kept);
+  const uint64_t sized = sizing_of(second, p1, ready, false);
   h.detail += " frame2 sent in " + position(behind->cycle) + " expected from " + position(sized + to_start);
   h.bench.check(behind->cycle >= sized + to_start && behind->cycle <= sized + to_start + 64,
                 "frame 2 not sent where its rooms put it, " + h.detail);

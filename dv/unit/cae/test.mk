@@ -93,9 +93,9 @@ $(eval $(call CAE_TEST,cae_try_room,"+mode=30 +seed=1 +case=0" "+mode=30 +seed=1
 # A frame with a few cycles to spare in the later of two regions, kept from
 # its try by an owed SACK, a held TX status, received traffic, a map commit or
 # a late descriptor, goes in the room that the access chapter gives it next, or
-# is rejected at the head or at its second missed room: TDMA, beacon, TDMA
-# sound, CSMA, region-map CSMA, and region-map CSMA with a later tone-map
-# region on a faster map
+# is rejected at the head, because every miss falls in one period: TDMA,
+# beacon, TDMA sound, CSMA, region-map CSMA, and region-map CSMA with a later
+# tone-map region on a faster map
 $(eval $(call CAE_TEST,cae_try_disturb,"+mode=31 +seed=1 +kind=0 +case=1 +delta=200" "+mode=31 +seed=1 +kind=0 +case=2 +delta=1" "+mode=31 +seed=1 +kind=0 +case=3 +delta=-1000" "+mode=31 +seed=1 +kind=0 +case=3 +delta=1" "+mode=31 +seed=1 +kind=0 +case=4" "+mode=31 +seed=1 +kind=0 +case=5 +delta=3886" "+mode=31 +seed=1 +kind=0 +case=6 +delta=3986" "+mode=31 +seed=1 +kind=0 +case=7" "+mode=31 +seed=1 +kind=0 +case=8" "+mode=31 +seed=1 +kind=0 +case=9 +delta=1" "+mode=31 +seed=1 +kind=3 +case=1 +delta=200" "+mode=31 +seed=1 +kind=3 +case=2 +delta=1" "+mode=31 +seed=1 +kind=3 +case=3 +delta=-1000" "+mode=31 +seed=1 +kind=3 +case=3 +delta=1" "+mode=31 +seed=1 +kind=3 +case=4" "+mode=31 +seed=1 +kind=3 +case=5 +delta=39950" "+mode=31 +seed=1 +kind=3 +case=6 +delta=40050" "+mode=31 +seed=1 +kind=3 +case=7" "+mode=31 +seed=1 +kind=3 +case=8" "+mode=31 +seed=1 +kind=3 +case=9 +delta=1" "+mode=31 +seed=1 +kind=5 +case=1 +delta=200" "+mode=31 +seed=1 +kind=5 +case=2 +delta=1" "+mode=31 +seed=1 +kind=5 +case=3 +delta=-1000" "+mode=31 +seed=1 +kind=5 +case=3 +delta=1" "+mode=31 +seed=1 +kind=5 +case=4" "+mode=31 +seed=1 +kind=5 +case=5 +delta=39950" "+mode=31 +seed=1 +kind=5 +case=6 +delta=40050" "+mode=31 +seed=1 +kind=5 +case=7" "+mode=31 +seed=1 +kind=5 +case=8" "+mode=31 +seed=1 +kind=5 +case=9 +delta=1" "+mode=31 +seed=1 +kind=1 +case=1 +delta=200" "+mode=31 +seed=1 +kind=1 +case=2 +delta=1" "+mode=31 +seed=1 +kind=1 +case=3 +delta=1" "+mode=31 +seed=1 +kind=1 +case=5 +delta=3886" "+mode=31 +seed=1 +kind=1 +case=7" "+mode=31 +seed=1 +kind=1 +case=9 +delta=1" "+mode=31 +seed=1 +kind=2 +case=1 +delta=200" "+mode=31 +seed=1 +kind=2 +case=2 +delta=1" "+mode=31 +seed=1 +kind=2 +case=3 +delta=1" "+mode=31 +seed=1 +kind=2 +case=5 +delta=3886" "+mode=31 +seed=1 +kind=2 +case=7" "+mode=31 +seed=1 +kind=2 +case=9 +delta=1" "+mode=31 +seed=1 +kind=4 +case=2 +delta=1" "+mode=31 +seed=1 +kind=4 +case=6 +delta=39950" "+mode=31 +seed=1 +kind=4 +case=7" "+mode=31 +seed=1 +kind=3 +case=0 +spare=0" "+mode=31 +seed=1 +kind=3 +case=1 +spare=0" "+mode=31 +seed=1 +kind=3 +case=7 +spare=0"))
 # A back-off that reaches a period boundary ends there and the frame is probed
 # again at the next period start
@@ -106,10 +106,13 @@ $(eval $(call CAE_TEST,cae_backoff_region_end,"+mode=33 +seed=1"))
 # A head frame that was at the head when its only room began, kept from it by
 # the medium in two periods, is rejected as the room passes in the second, and
 # the frame behind it follows: TDMA, beacon, TDMA sound, CSMA, region-map TDMA
-# and region-map CSMA, held by virtual or physical carrier sense. A first miss
-# is forgiven (and a fresh 0 with no cycle to spare makes the second), a frame
+# and region-map CSMA, held by virtual or physical carrier sense. A miss in one
+# period only is forgiven, also two misses in one period, a fresh 0 with no
+# cycle to spare or a back-off cut off by its region misses nothing, a frame
 # that reaches the head after its region began or with transmission disabled
-# misses nothing, and a miss noticed after a lost round or an owed SACK counts
+# misses nothing, disabling transmission clears the misses, a miss noticed
+# after a lost round or an owed SACK counts, and an abort in the cycle of the
+# rejecting miss leaves the frame rejected
 $(eval $(call CAE_TEST,cae_try_miss,"+mode=34 +seed=1 +kind=0 +case=0" "+mode=34 +seed=1 +kind=1 +case=0" "+mode=34 +seed=1 +kind=2 +case=0" "+mode=34 +seed=1 +kind=3 +case=0" \
   "+mode=34 +seed=1 +kind=4 +case=0" "+mode=34 +seed=1 +kind=5 +case=0" "+mode=34 +seed=1 +kind=0 +case=0 +sense=1" "+mode=34 +seed=1 +kind=1 +case=0 +sense=1" \
   "+mode=34 +seed=1 +kind=2 +case=0 +sense=1" "+mode=34 +seed=1 +kind=3 +case=0 +sense=1" "+mode=34 +seed=1 +kind=4 +case=0 +sense=1" "+mode=34 +seed=1 +kind=5 +case=0 +sense=1" \
@@ -118,4 +121,6 @@ $(eval $(call CAE_TEST,cae_try_miss,"+mode=34 +seed=1 +kind=0 +case=0" "+mode=34
   "+mode=34 +seed=1 +kind=0 +case=2" "+mode=34 +seed=1 +kind=0 +case=2 +held=1" "+mode=34 +seed=1 +kind=3 +case=2" "+mode=34 +seed=1 +kind=3 +case=2 +held=1" \
   "+mode=34 +seed=1 +kind=0 +case=3" "+mode=34 +seed=1 +kind=0 +case=3 +held=1" "+mode=34 +seed=1 +kind=3 +case=3" "+mode=34 +seed=1 +kind=3 +case=3 +held=1" \
   "+mode=34 +seed=1 +kind=0 +case=4" "+mode=34 +seed=1 +kind=0 +case=4 +from=1" "+mode=34 +seed=1 +kind=3 +case=4" "+mode=34 +seed=1 +kind=3 +case=4 +from=1" \
-  "+mode=34 +seed=1 +kind=3 +case=5" "+mode=34 +seed=1 +kind=5 +case=5" "+mode=34 +seed=1 +kind=0 +case=6" "+mode=34 +seed=1 +kind=3 +case=6"))
+  "+mode=34 +seed=1 +kind=3 +case=5" "+mode=34 +seed=1 +kind=5 +case=5" "+mode=34 +seed=1 +kind=0 +case=6" "+mode=34 +seed=1 +kind=3 +case=6" \
+  "+mode=34 +seed=1 +kind=3 +case=7" "+mode=34 +seed=1 +kind=5 +case=8" "+mode=34 +seed=1 +kind=0 +case=9" "+mode=34 +seed=1 +kind=3 +case=9" \
+  "+mode=34 +seed=1 +kind=0 +case=10 +abort=0" "+mode=34 +seed=1 +kind=0 +case=10 +abort=-2" "+mode=34 +seed=1 +kind=3 +case=10 +abort=0" "+mode=34 +seed=1 +kind=3 +case=10 +abort=-2"))
