@@ -463,6 +463,6 @@ period. It worked its cases by hand and ran no simulation.
        adjacent CSMA region begins was said to miss its room, but the check
        in the idle state that follows sees the new region's room.
      - The chapter says the miss is taken in the idle state that follows
-       unless the next region gives the frame room at once. With DR-30 such
-       a back-off has counted down and misses nothing.
+       unless the next region gives the frame room at once, and a back-off
+       that counted down misses nothing (DR-30).
      - By reasoning. Not run.

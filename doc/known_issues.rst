@@ -116,7 +116,7 @@ Channel-access engine
 - A frame that misses its room in two beacon periods is rejected also when the two holds had unrelated one-off causes, because the engine counts periods with a miss and keeps no record of the cause (access chapter, "Missing a room").
 - A frame rejected for missing its room has the same TX status, rejected, as one that no region can hold, so the host cannot tell a frame that the next period might carry from one that never fits. The status result has no free code, and a new field would change the host's record (access chapter, "Missing a room").
 - The channel-access testbench reckons missed rooms from its own view of the medium, without the engine's idle state or back-off, so on random traffic it accepts a rejection after two periods of passed rooms but never flags a start after them. Only the exact outcomes that ``cae_try_miss`` and ``cae_try_disturb`` compute check those cases.
-- A back-off that ends with its CSMA region in the cycle before an adjacent CSMA region begins has counted down and misses nothing (design review DR-35). This follows from the access chapter's rule and was not run.
+- A back-off that ends with its CSMA region in the cycle before an adjacent CSMA region begins misses no room when that region gives the frame room at once or when the back-off counted down (design review DR-35). This follows from the access chapter's rule and was not run.
 - A room that passes while the engine is away from its idle state across a beacon period start (a lost round that runs on into the next period) is taken as a miss of the next period, so with a miss already in the earlier period it rejects the frame there. Found by reasoning, not tested.
 - A SACK owed while the block's own frame is on air waits for that frame to end and is dropped if it can then no longer start within 4,096 cycles of its time (access chapter), because the block cannot send while it transmits.
 - No test closes a response window during the block's own SACK, or writes a held TX record in the cycle in which a SACK is prepared, so those two paths of the owed SACK are read in the RTL only.
