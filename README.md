@@ -172,7 +172,10 @@ no tone-map region of its region holds is rejected and the frame behind it
 sent (`make test-top_access_region_map_reject`), a frame that only the
 later of two adjacent TDMA regions has room for starts there in the first
 beacon period and the frame behind it follows
-(`make test-top_access_try_adjacent`), and a write of
+(`make test-top_access_try_adjacent`), a frame that another station's frame
+and its virtual carrier sense keep from its room in two beacon periods is
+rejected with its TX status while the frame behind it is sent, TDMA and CSMA
+(`make test-top_access_try_ifs`), and a write of
 `LFSR_SEED` with the seed it holds restarts the LFSR
 (`make test-top_access_lfsr_reload`). A TX underrun whose late bodies come
 after the frame's last sample is reported in the TX status
