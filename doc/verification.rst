@@ -432,7 +432,9 @@ and this plan does not vouch for their contents.
        random tables, and such frames kept from that room by an owed SACK, a
        held TX status, carrier sense, a map commit or a late descriptor,
        and a back-off that ends with its CSMA region or at the period
-       boundary and keeps its count.
+       boundary and keeps its count. A frame that misses its room in two
+       beacon periods is rejected, and one whose holds fall in one period,
+       or whose back-off drew or counted down, is not.
      - ``cae_basic``, ``cae_line``, ``cae_region_end``, ``cae_oversize``,
        ``cae_abort``, ``cae_priority``, ``cae_backoff``,
        ``cae_tdma_beacon``, ``cae_sack``, ``cae_random``, ``cae_reset``,
@@ -441,8 +443,8 @@ and this plan does not vouch for their contents.
        ``cae_sack_resp``, ``cae_sack_stall``, ``cae_sack_sizing``,
        ``cae_map_fit``, ``cae_fft_guard``, ``cae_line_reset``,
        ``cae_lfsr_load``, ``cae_start_need``, ``cae_try_room``,
-       ``cae_try_random``, ``cae_try_disturb``, ``cae_backoff_boundary``,
-       ``cae_backoff_region_end``
+       ``cae_try_random``, ``cae_try_disturb``, ``cae_try_miss``,
+       ``cae_backoff_boundary``, ``cae_backoff_region_end``
    * - ``nks_host``
      - Register map, ``SLVERR`` cases, staging and commits with the refusal
        below 128 used carriers (DR-11), ``MAP_INFO_A`` totals against
