@@ -811,10 +811,32 @@ its concurrent assertion, which the proof tool cannot read.
 The ``prove`` task is a k-induction of depth 16 with the basecase checked to
 the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
-frame start, a SACK start, a PRS and a lost priority round. An undecided
-task fails the target. With the room gates, both tasks pass (the prove task in
-54 s, and the cover task reaches its last point, a CSMA frame start, at step 40
-after 6 minutes and 31 s, beside other simulations on the shared machine).
+frame start, a SACK start, a PRS, a lost priority round and a frame rejected
+at its second missed room with transmission enabled since it came to the head.
+An undecided task fails the target. With the missed-room rule, ``make -j2
+formal-cae`` passes in 10 minutes 3 s, with two solver slots for its five
+tasks beside other simulations on the shared machine (load average near 14 on
+8 cores). The prove task's basecase takes 1 minute 36 s and its induction
+34 s. The cover task reaches the second-miss rejection at step 16 and its last
+point, a CSMA frame start, at step 40 after 9 minutes 46 s.
+
+Three more tasks, ``tx_off``, ``period_start`` and ``first_cycle``, are bounded
+searches to depth 30 that each add one property of "Missing a room" which the
+RTL does not meet, and they expect a counterexample to it. A task whose
+counterexample is gone fails the target, so that its property then moves into
+the prove task. The properties are:
+
+- no miss is counted in a cycle in which transmission is disabled (found at
+  step 14);
+- no miss is judged in the first cycle of a beacon period, on the probe of the
+  period before (found at step 15);
+- a frame that was at the head of the queue in the first cycle of its region
+  has room in that cycle when the gate holds (found at step 17).
+
+``make test-cae_proof`` runs the prove task alone and prints its result as a
+unit test does, so that ``make mutants`` can name the proof as a test. When the
+induction fails and the basecase holds, it runs the ``deep`` task, a bounded
+search to depth 24, and counts only a counterexample from reset as a failure.
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:
@@ -830,7 +852,18 @@ assertions for the simulator:
 - PRS commands and listening slots follow the priority table above;
 - no shaper command is issued while ``preamble_ready`` is low;
 - a probed frame's final sizing starts only with room to size it
-  (``room_size``), which the proof build judges by air time alone.
+  (``room_size``), which the proof build judges by air time alone;
+- a first missed room leaves the engine idle, and a second one discards the
+  frame as rejected.
+
+The proofs also hold the following, against a count of misses and a record of
+room that the proof block keeps for each head frame beside the RTL's own:
+
+- the idle state discards the head frame only when it is aborted, invalid or
+  at its second missed room, and the result is aborted for an aborted frame
+  and rejected otherwise;
+- a miss is counted only for a head frame that has had room since it came to
+  the head, and the record of room never outlives that frame.
 
 Helper invariants on the trackers, the queue and the sequencer keep the
 induction on reachable states.

@@ -738,6 +738,52 @@ module nks_cae_seq #(
   assign unused_checks = ^{ref_allowed, window_fits, host_csma_start, prs_start, table_send};
 
 `ifdef FORMAL
+  // Missed-room shadow, kept apart from the record it checks
+  logic       shadow_room;  // the head frame has had room since it came to the head
+  logic       shadow_tx_off;  // transmission was disabled since then
+  logic [1:0] shadow_misses;  // its misses, saturating at 2
+  logic       past_idle;
+  logic       past_aborted;
+  logic       past_bad;
+  logic       past_first_miss;
+  logic       past_second_miss;
+  logic       rule_room;  // room in this cycle by the chapter's list
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_room      <= 1'b0;
+      shadow_tx_off    <= 1'b0;
+      shadow_misses    <= '0;
+      past_idle        <= 1'b0;
+      past_aborted     <= 1'b0;
+      past_bad         <= 1'b0;
+      past_first_miss  <= 1'b0;
+      past_second_miss <= 1'b0;
+    end else begin
+      past_idle        <= state == ST_IDLE;
+      past_aborted     <= head_aborted;
+      past_bad         <= head_bad;
+      past_first_miss  <= miss_taken && shadow_misses == 2'd0;
+      past_second_miss <= miss_taken && shadow_misses != 2'd0;
+      if (head_pop) begin
+        shadow_room   <= 1'b0;
+        shadow_tx_off <= 1'b0;
+        shadow_misses <= '0;
+      end else begin
+        shadow_room   <= shadow_room || room_now;
+        shadow_tx_off <= shadow_tx_off || !cfg.tx_enable;
+        if (miss_taken && shadow_misses != 2'd2) begin
+          shadow_misses <= shadow_misses + 1'b1;
+        end
+      end
+    end
+  end
+
+  // The frame counts as at the head in the first cycle of its region also in
+  // that cycle itself, which the registered record only shows one cycle later.
+  assign rule_room = cfg.tx_enable && kind_ok && head_valid && head_probed && (room_early || region_first) &&
+      (head_kind == KIND_CSMA ? room_round : room_size);
+
   always_comb begin
     if (rst_n) begin
       // Helpers that keep the induction on reachable states
@@ -768,6 +814,31 @@ module nks_cae_seq #(
       assert (!(issue && !preamble_ready));
       assert (!(size_start && head_probed && !room_size));
 
+      // Missed room
+      assert (missed_once == (shadow_misses != 2'd0));
+      assert (shadow_misses != 2'd3);
+      assert (shadow_misses != 2'd2 || state == ST_DISCARD);
+      assert (!(room_early || room_had || missed_once || shadow_room) || head_valid);
+      assert (!room_had || room_early);
+      assert (!room_had || shadow_room);
+      assert (!miss_taken || shadow_room);
+      assert (!(past_idle && state == ST_DISCARD) || past_aborted || past_bad || past_second_miss);
+      assert (!(past_idle && state == ST_DISCARD) || pending_result == (past_aborted ? TX_ABORTED : TX_REJECTED));
+      assert (!past_first_miss || state == ST_IDLE);
+      assert (!past_second_miss || (state == ST_DISCARD && pending_result == TX_REJECTED));
+
+      // Known faults of the missed-room rule, each shown by a task that expects
+      // a counterexample
+`ifdef FORMAL_MISS_TX_OFF
+      assert (!(miss_taken && !cfg.tx_enable));
+`endif
+`ifdef FORMAL_MISS_PERIOD_START
+      assert (!(miss_taken && bp_start));
+`endif
+`ifdef FORMAL_MISS_FIRST_CYCLE
+      assert (!(rule_room && !room_now));
+`endif
+
       // Reachability of the cases above
       cover (afe_tx_en);
       cover (host_csma_start);
@@ -775,6 +846,7 @@ module nks_cae_seq #(
       cover (issue && prep_kind == TX_SACK);
       cover (prs_start);
       cover (state == ST_LOST);
+      cover (miss_taken && missed_once && cfg.tx_enable && !shadow_tx_off);
     end
   end
 `endif
