@@ -842,27 +842,16 @@ its concurrent assertion, which the proof tool cannot read.
 The ``prove`` task is a k-induction of depth 16 with the basecase checked to
 the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
-frame start, a SACK start, a PRS, a lost priority round and a frame rejected
-at its second missed room with transmission enabled since it came to the head.
-An undecided task fails the target. With the missed-room rule, ``make -j2
-formal-cae`` passes in 10 minutes 3 s, with two solver slots for its five
-tasks beside other simulations on the shared machine (load average near 14 on
-8 cores). The prove task's basecase takes 1 minute 36 s and its induction
-34 s. The cover task reaches the second-miss rejection at step 16 and its last
-point, a CSMA frame start, at step 40 after 9 minutes 46 s.
-
-Three more tasks, ``tx_off``, ``period_start`` and ``first_cycle``, are bounded
-searches to depth 30 that each add one property of "Missing a room" which the
-RTL does not meet, and they expect a counterexample to it. A task whose
-counterexample is gone fails the target, so that its property then moves into
-the prove task. The properties are:
-
-- no miss is counted in a cycle in which transmission is disabled (found at
-  step 14);
-- no miss is judged in the first cycle of a beacon period, on the probe of the
-  period before (found at step 15);
-- a frame that was at the head of the queue in the first cycle of its region
-  has room in that cycle when the gate holds (found at step 17).
+frame start, a SACK start, a PRS, a lost priority round, a frame rejected at
+its first miss in a second beacon period, and a back-off that ran out of room
+after it drew or counted down while the frame's room was recorded. An
+undecided task fails the target. ``make -j2 formal-cae`` passes in 12 minutes
+43 s with two solver slots, beside other simulations on the shared machine
+(load average 10 to 14 on 8 cores). The prove task takes 1 minute 30 s, with
+its induction done after 41 s. The cover task reaches the rejection at step 24
+and the spent back-off at step 32, and takes 11 minutes 52 s to reach its last
+point, a CSMA frame start, at step 40. Steps 33 to 40 take 7 minutes of that,
+so this one point sets the time of the target.
 
 ``make test-cae_proof`` runs the prove task alone and prints its result as a
 unit test does, so that ``make mutants`` can name the proof as a test. When the
@@ -884,17 +873,39 @@ assertions for the simulator:
 - no shaper command is issued while ``preamble_ready`` is low;
 - a probed frame's final sizing starts only with room to size it
   (``room_size``), which the proof build judges by air time alone;
-- a first missed room leaves the engine idle, and a second one discards the
-  frame as rejected.
+- a miss in a second beacon period discards the frame as rejected, and any
+  other miss leaves the engine idle.
 
-The proofs also hold the following, against a count of misses and a record of
-room that the proof block keeps for each head frame beside the RTL's own:
+The proofs also hold the rule of "Missing a room" against a shadow that the
+proof block keeps for each head frame beside the RTL's own record. The shadow
+holds whether the frame was at the head when a region began, its recorded
+room, the number of beacon periods in which it missed and whether it missed in
+this one, and whether its back-off drew or counted down in this round. Against
+it the proofs hold that:
 
+- the frame has room in exactly the cycles given by the list of "Missing a
+  room", including the first cycle of its region;
+- a miss is taken exactly where the rule takes one, which is only after room
+  was recorded for the same head frame, never while transmission is disabled
+  and never in the first cycle of a beacon period;
 - the idle state discards the head frame only when it is aborted, invalid or
-  at its second missed room, and the result is aborted for an aborted frame
-  and rejected otherwise;
-- a miss is counted only for a head frame that has had room since it came to
-  the head, and the record of room never outlives that frame.
+  at its first miss in a second period, and the result is aborted for an
+  aborted frame and rejected otherwise;
+- a miss in a period that already has one, or in the first period with a
+  miss, leaves the engine idle;
+- a back-off that drew or counted down and then ran out of room clears the
+  record without a miss;
+- the record and the misses never outlive the head frame, and clearing
+  ``CTRL[0]`` clears both.
+
+The shadow counts a back-off cycle without a count as a draw from the cycle
+after it, as the RTL does, also when the drawn value exceeds the window and
+the draw is retried. A draw in the last cycle of a back-off therefore does not
+clear the record. An induction step with the chapter's stricter reading found
+such a state in the proof build, which opens a round on air time alone. In the
+full design a round opens only with the contention cycles still left in the
+region, so its back-off cannot end with the region in its first cycle. We have
+reasoned this, not proved it.
 
 Helper invariants on the trackers, the queue and the sequencer keep the
 induction on reachable states.

@@ -1,9 +1,6 @@
 [tasks]
 prove main
 cover main
-tx_off known
-period_start known
-first_cycle known
 deep main
 
 [options]
@@ -13,21 +10,14 @@ cover: mode cover
 cover: depth 44
 deep: mode bmc
 deep: depth 24
-known: mode bmc
-known: depth 30
-known: expect fail
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
 deep: smtbmc yices
-known: smtbmc yices
 
 [script]
 main: read_slang -DFORMAL -I. nks_pkg.sv nks_sync_cell_formal.sv nks_cae_line.sv nks_cae_region.sv nks_cae_longest.sv nks_cae_size.sv nks_cae_queue.sv nks_cae_backoff.sv nks_cae_medium.sv nks_cae_frame.sv nks_cae_seq.sv nks_cae_timing.sv nks_cae_head.sv nks_cae.sv nks_cae_formal.sv --top nks_cae_formal
-tx_off: read_slang -DFORMAL -DFORMAL_MISS_TX_OFF -I. nks_pkg.sv nks_sync_cell_formal.sv nks_cae_line.sv nks_cae_region.sv nks_cae_longest.sv nks_cae_size.sv nks_cae_queue.sv nks_cae_backoff.sv nks_cae_medium.sv nks_cae_frame.sv nks_cae_seq.sv nks_cae_timing.sv nks_cae_head.sv nks_cae.sv nks_cae_formal.sv --top nks_cae_formal
-period_start: read_slang -DFORMAL -DFORMAL_MISS_PERIOD_START -I. nks_pkg.sv nks_sync_cell_formal.sv nks_cae_line.sv nks_cae_region.sv nks_cae_longest.sv nks_cae_size.sv nks_cae_queue.sv nks_cae_backoff.sv nks_cae_medium.sv nks_cae_frame.sv nks_cae_seq.sv nks_cae_timing.sv nks_cae_head.sv nks_cae.sv nks_cae_formal.sv --top nks_cae_formal
-first_cycle: read_slang -DFORMAL -DFORMAL_MISS_FIRST_CYCLE -I. nks_pkg.sv nks_sync_cell_formal.sv nks_cae_line.sv nks_cae_region.sv nks_cae_longest.sv nks_cae_size.sv nks_cae_queue.sv nks_cae_backoff.sv nks_cae_medium.sv nks_cae_frame.sv nks_cae_seq.sv nks_cae_timing.sv nks_cae_head.sv nks_cae.sv nks_cae_formal.sv --top nks_cae_formal
 hierarchy -top nks_cae_formal
 setundef -undriven -anyseq
 prep -top nks_cae_formal

@@ -1,13 +1,10 @@
 # Proofs of the channel-access engine at reduced sizes: the prove task by
 # k-induction and the cover task as a bounded search. A task that fails or
-# ends undecided fails the target. The tasks tx_off, period_start and
-# first_cycle expect a counterexample, each to one known fault of the
-# missed-room rule, and fail the target once the fault no longer shows.
+# ends undecided fails the target.
 .PHONY: formal-cae test-cae_proof
 formal-cae:
 	@mkdir -p build/formal
-	cd formal/cae && TMPDIR=/tmp sby -f --prefix $(CURDIR)/build/formal/cae cae.sby \
-	  prove cover tx_off period_start first_cycle
+	cd formal/cae && TMPDIR=/tmp sby -f --prefix $(CURDIR)/build/formal/cae cae.sby prove cover
 
 # The prove task alone, with a result line as a unit test prints it, so that
 # make mutants can name the proof as the test of a row. When the induction

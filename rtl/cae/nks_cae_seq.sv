@@ -763,50 +763,105 @@ module nks_cae_seq #(
 
 `ifdef FORMAL
   // Missed-room shadow, kept apart from the record it checks
-  logic       shadow_room;  // the head frame has had room since it came to the head
-  logic       shadow_tx_off;  // transmission was disabled since then
-  logic [1:0] shadow_misses;  // its misses, saturating at 2
+  logic       shadow_early;  // the head frame was at the head when a region began
+  logic       shadow_room;  // room recorded since its last miss
+  logic [1:0] shadow_periods;  // beacon periods with a miss, saturating at 2
+  logic       shadow_this;  // a miss in this beacon period
+  logic       shadow_progress;  // the back-off drew or counted down in this round
+  logic       past_region_end;
+  logic       past_tm_end;
   logic       past_idle;
   logic       past_aborted;
   logic       past_bad;
-  logic       past_first_miss;
-  logic       past_second_miss;
+  logic       past_miss;
+  logic       past_reject;
+  logic       past_spent;  // the back-off ran out of room after it drew or counted down
+  logic       rule_first;
   logic       rule_room;  // room in this cycle by the chapter's list
+  logic       rule_down;
+  logic       rule_spent;
+  logic       rule_had;
+  logic       rule_miss;
+  logic       rule_reject;
+
+  // A region begins in the cycle after the last one of the region before
+  assign rule_first = past_region_end || (head_region_map && past_tm_end);
+  assign rule_room = cfg.tx_enable && kind_ok && head_valid && head_probed && (shadow_early || rule_first) &&
+      (head_kind == KIND_CSMA ? room_round : room_size);
+
+  // A back-off cycle without a count is a draw step. It counts as progress
+  // from the next cycle, so a draw in the last cycle of a back-off does not.
+  assign rule_down = state == ST_BACKOFF && have_count && !count_zero && slot_end && !medium_busy;
+  assign rule_spent = past_spent;
+
+  // A spent back-off is seen in the idle cycle after it, so the shadow's room
+  // is masked there to match a record cleared at the back-off's last edge
+  assign rule_had = shadow_room && !rule_spent;
+  assign rule_miss = state == ST_IDLE && !bp_start && !sack_start && !sack_collect && head_valid && !head_aborted &&
+      !head_bad && cfg.tx_enable && head_probed && rule_had && !rule_room;
+  assign rule_reject = rule_miss && shadow_periods != 2'd0 && !shadow_this;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_room      <= 1'b0;
-      shadow_tx_off    <= 1'b0;
-      shadow_misses    <= '0;
-      past_idle        <= 1'b0;
-      past_aborted     <= 1'b0;
-      past_bad         <= 1'b0;
-      past_first_miss  <= 1'b0;
-      past_second_miss <= 1'b0;
+      shadow_early    <= 1'b0;
+      shadow_room     <= 1'b0;
+      shadow_periods  <= '0;
+      shadow_this     <= 1'b0;
+      shadow_progress <= 1'b0;
+      past_region_end <= 1'b0;
+      past_tm_end     <= 1'b0;
+      past_idle       <= 1'b0;
+      past_aborted    <= 1'b0;
+      past_bad        <= 1'b0;
+      past_miss       <= 1'b0;
+      past_reject     <= 1'b0;
+      past_spent      <= 1'b0;
     end else begin
-      past_idle        <= state == ST_IDLE;
-      past_aborted     <= head_aborted;
-      past_bad         <= head_bad;
-      past_first_miss  <= miss_taken && shadow_misses == 2'd0;
-      past_second_miss <= miss_taken && shadow_misses != 2'd0;
+      past_region_end <= 32'(acc_left) <= 1;
+      past_tm_end     <= 32'(tm_left) <= 1;
+      past_idle       <= state == ST_IDLE;
+      past_aborted    <= head_aborted;
+      past_bad        <= head_bad;
+      past_miss       <= rule_miss;
+      past_reject     <= rule_reject;
+      past_spent      <= state == ST_BACKOFF && (shadow_progress || rule_down) && !defer && !head_aborted &&
+          (backoff_end || (have_count && count_zero && !room_size));
+
+      if (state == ST_PRS) begin
+        shadow_progress <= 1'b0;
+      end else if (rule_down || (state == ST_BACKOFF && !have_count)) begin
+        shadow_progress <= 1'b1;
+      end
+
       if (head_pop) begin
-        shadow_room   <= 1'b0;
-        shadow_tx_off <= 1'b0;
-        shadow_misses <= '0;
+        shadow_early <= 1'b0;
+      end else if (rule_first && head_valid) begin
+        shadow_early <= 1'b1;
+      end
+
+      if (head_pop || !cfg.tx_enable) begin
+        shadow_room    <= 1'b0;
+        shadow_periods <= '0;
+        shadow_this    <= 1'b0;
       end else begin
-        shadow_room   <= shadow_room || room_now;
-        shadow_tx_off <= shadow_tx_off || !cfg.tx_enable;
-        if (miss_taken && shadow_misses != 2'd2) begin
-          shadow_misses <= shadow_misses + 1'b1;
+        if (rule_miss) begin
+          shadow_room <= 1'b0;
+        end else if (rule_spent) begin
+          shadow_room <= rule_room;
+        end else if (rule_room) begin
+          shadow_room <= 1'b1;
+        end
+        if (rule_miss) begin
+          shadow_this <= 1'b1;
+          if (!shadow_this && shadow_periods != 2'd2) begin
+            shadow_periods <= shadow_periods + 1'b1;
+          end
+        end else if (bp_start) begin
+          shadow_this <= 1'b0;
         end
       end
     end
   end
-
-  // The frame counts as at the head in the first cycle of its region also in
-  // that cycle itself, which the registered record only shows one cycle later.
-  assign rule_room = cfg.tx_enable && kind_ok && head_valid && head_probed && (room_early || region_first) &&
-      (head_kind == KIND_CSMA ? room_round : room_size);
 
   always_comb begin
     if (rst_n) begin
@@ -839,29 +894,27 @@ module nks_cae_seq #(
       assert (!(size_start && head_probed && !room_size));
 
       // Missed room
-      assert (missed_once == (shadow_misses != 2'd0));
-      assert (shadow_misses != 2'd3);
-      assert (shadow_misses != 2'd2 || state == ST_DISCARD);
-      assert (!(room_early || room_had || missed_once || shadow_room) || head_valid);
-      assert (!room_had || room_early);
-      assert (!room_had || shadow_room);
-      assert (!miss_taken || shadow_room);
-      assert (!(past_idle && state == ST_DISCARD) || past_aborted || past_bad || past_second_miss);
+      assert (room_early == shadow_early);
+      assert (!shadow_room || shadow_early);
+      assert (!past_miss || past_idle);
+      assert (progressed == shadow_progress);
+      assert (room_now == rule_room);
+      assert (room_had == rule_had);
+      assert (miss_taken == rule_miss);
+      assert (missed_before == (shadow_periods != 2'd0));
+      assert (missed_now == shadow_this);
+      assert (!shadow_this || shadow_periods != 2'd0);
+      assert (shadow_periods != 2'd3);
+      assert (shadow_periods != 2'd2 || state == ST_DISCARD);
+      assert (!(shadow_early || shadow_room || shadow_periods != 2'd0) || head_valid);
+      assert (!(past_idle && state == ST_DISCARD) || past_aborted || past_bad || past_reject);
       assert (!(past_idle && state == ST_DISCARD) || pending_result == (past_aborted ? TX_ABORTED : TX_REJECTED));
-      assert (!past_first_miss || state == ST_IDLE);
-      assert (!past_second_miss || (state == ST_DISCARD && pending_result == TX_REJECTED));
-
-      // Known faults of the missed-room rule, each shown by a task that expects
-      // a counterexample
-`ifdef FORMAL_MISS_TX_OFF
+      assert (!past_reject || (state == ST_DISCARD && pending_result == TX_REJECTED));
+      assert (!(past_miss && !past_reject) || state == ST_IDLE);
+      assert (!(miss_taken && !shadow_room));
       assert (!(miss_taken && !cfg.tx_enable));
-`endif
-`ifdef FORMAL_MISS_PERIOD_START
       assert (!(miss_taken && bp_start));
-`endif
-`ifdef FORMAL_MISS_FIRST_CYCLE
-      assert (!(rule_room && !room_now));
-`endif
+      assert (!(rule_spent && (miss_taken || room_had)));
 
       // Reachability of the cases above
       cover (afe_tx_en);
@@ -870,7 +923,8 @@ module nks_cae_seq #(
       cover (issue && prep_kind == TX_SACK);
       cover (prs_start);
       cover (state == ST_LOST);
-      cover (miss_taken && missed_once && cfg.tx_enable && !shadow_tx_off);
+      cover (rule_reject && cfg.tx_enable);
+      cover (rule_spent && shadow_room);
     end
   end
 `endif
