@@ -851,10 +851,21 @@ its concurrent assertion, which the proof tool cannot read.
 The ``prove`` task is a k-induction of depth 16 with the basecase checked to
 the same depth. The ``cover`` task is a bounded search to depth 44 that must
 reach every cover point: a transmission, a CSMA frame start, a beacon or TDMA
-frame start, a SACK start, a PRS and a lost priority round. An undecided
-task fails the target. With the room gates, both tasks pass (the prove task in
-54 s, and the cover task reaches its last point, a CSMA frame start, at step 40
-after 6 minutes and 31 s, beside other simulations on the shared machine).
+frame start, a SACK start, a PRS, a lost priority round, a frame rejected at
+its first miss in a second beacon period, and a back-off that ran out of room
+after it drew or counted down while the frame's room was recorded. An
+undecided task fails the target. ``make -j2 formal-cae`` passes in 12 minutes
+43 s with two solver slots, beside other simulations on the shared machine
+(load average 10 to 14 on 8 cores). The prove task takes 1 minute 30 s, with
+its induction done after 41 s. The cover task reaches the rejection at step 24
+and the spent back-off at step 32, and takes 11 minutes 52 s to reach its last
+point, a CSMA frame start, at step 40. Steps 33 to 40 take 7 minutes of that,
+so this one point sets the time of the target.
+
+``make test-cae_proof`` runs the prove task alone and prints its result as a
+unit test does, so that ``make mutants`` can name the proof as a test. When the
+induction fails and the basecase holds, it runs the ``deep`` task, a bounded
+search to depth 24, and counts only a counterexample from reset as a failure.
 
 The properties are immediate assertions under ``FORMAL`` and concurrent
 assertions for the simulator:
@@ -870,7 +881,40 @@ assertions for the simulator:
 - PRS commands and listening slots follow the priority table above;
 - no shaper command is issued while ``preamble_ready`` is low;
 - a probed frame's final sizing starts only with room to size it
-  (``room_size``), which the proof build judges by air time alone.
+  (``room_size``), which the proof build judges by air time alone;
+- a miss in a second beacon period discards the frame as rejected, and any
+  other miss leaves the engine idle.
+
+The proofs also hold the rule of "Missing a room" against a shadow that the
+proof block keeps for each head frame beside the RTL's own record. The shadow
+holds whether the frame was at the head when a region began, its recorded
+room, the number of beacon periods in which it missed and whether it missed in
+this one, and whether its back-off drew or counted down in this round. Against
+it the proofs hold that:
+
+- the frame has room in exactly the cycles given by the list of "Missing a
+  room", including the first cycle of its region;
+- a miss is taken exactly where the rule takes one, which is only after room
+  was recorded for the same head frame, never while transmission is disabled
+  and never in the first cycle of a beacon period;
+- the idle state discards the head frame only when it is aborted, invalid or
+  at its first miss in a second period, and the result is aborted for an
+  aborted frame and rejected otherwise;
+- a miss in a period that already has one, or in the first period with a
+  miss, leaves the engine idle;
+- a back-off that drew or counted down and then ran out of room clears the
+  record without a miss;
+- the record and the misses never outlive the head frame, and clearing
+  ``CTRL[0]`` clears both.
+
+The shadow counts a back-off cycle without a count as a draw from the cycle
+after it, as the RTL does, also when the drawn value exceeds the window and
+the draw is retried. A draw in the last cycle of a back-off therefore does not
+clear the record. An induction step with the chapter's stricter reading found
+such a state in the proof build, which opens a round on air time alone. In the
+full design a round opens only with the contention cycles still left in the
+region, so its back-off cannot end with the region in its first cycle. We have
+reasoned this, not proved it.
 
 Helper invariants on the trackers, the queue and the sequencer keep the
 induction on reachable states.
