@@ -117,6 +117,8 @@ Channel-access engine
 - A frame rejected for missing its room has the same TX status, rejected, as one that no region can hold, so the host cannot tell a frame that the next period might carry from one that never fits. The status result has no free code, and a new field would change the host's record (access chapter, "Missing a room").
 - The channel-access testbench reckons missed rooms from its own view of the medium, without the engine's idle state or back-off, so on random traffic it accepts a rejection after two periods of passed rooms but never flags a start after them. Only the exact outcomes that ``cae_try_miss`` and ``cae_try_disturb`` compute check those cases.
 - A back-off that ends with its CSMA region in the cycle before an adjacent CSMA region begins misses no room when that region gives the frame room at once or when the back-off counted down (design review DR-35). This follows from the access chapter's rule and was not run.
+- A draw in the last cycle of a back-off that ends with its region is not counted as progress, and a draw step whose value the window refuses is counted as one. Both need a back-off that begins at its region's end, which the room to open a round excludes in the whole engine. Found in the proof build and by reasoning, not simulated.
+- The proofs' shadow of the missed-room record reuses the sequencer's definitions of room, progress and the draw step, so ``make formal-cae`` checks the record-keeping (clears, counts per period, the spent back-off), not those definitions, which the simulations check.
 - A room that passes while the engine is away from its idle state across a beacon period start (a lost round that runs on into the next period) is taken as a miss of the next period, so with a miss already in the earlier period it rejects the frame there. Found by reasoning, not tested.
 - A SACK owed while the block's own frame is on air waits for that frame to end and is dropped if it can then no longer start within 4,096 cycles of its time (access chapter), because the block cannot send while it transmits.
 - No test closes a response window during the block's own SACK, or writes a held TX record in the cycle in which a SACK is prepared, so those two paths of the owed SACK are read in the RTL only.
@@ -160,6 +162,7 @@ Accuracy, formal and mutants
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
 - Row 1 of ``dv/mutants.tsv`` is waived without proof, because whether the capture or the feeder uses the average memory in the first cycle after reset is decided outside ``nks_rx_sync_average``, so a proof needs the whole synchronizer.
 - ``make mutants`` took 3,161 s and 3,470 s in two runs (verification chapter), over the half-hour aim for the whole of CI, because the five survivors on the top level's own modules run whole-block tests (``top_access_regions``, ``top_tonemap`` and ``top_errors_commit_in_flight``) that cannot kill a row proved equivalent.
+- ``make formal-cae`` took 12 min 43 s with two solver slots on a loaded machine (prove 1 min 30 s, cover 12 min 42 s), against about 7 minutes before the missed-room properties, because the cover point of a CSMA start at step 40 sets its time.
 - Rows 82, 84 and 85 of ``dv/mutants.tsv`` are proved at the sound-region module's outputs only while its valid is set or after the first preamble block. That the estimator reads the region only with its valid, and that no sound symbol comes before its preamble block, was found by reading the RTL, not proved.
 - Coverage: 17 of the 81 whole-block cover points are not hit by the CI set's runs in ``make coverage``: GI 557 to 743, 744 to 755 and 4,097 to 4,711 on both bands, 9 to 16 iterations, a failed FC, orphan payload, the late cut, region-map data and sound frames, BPC 2 and 3, the EIFS hold-off after a failed FC, and a reset of A while it receives and of B while it sends, because no whole-block run of the CI set makes these cases (verification chapter, Coverage, where each has the unit test that checks it).
 - Coverage: a deferral in a stay-out region has no cover point, because the region schedule is not visible at a port or a tapped boundary.
