@@ -162,6 +162,7 @@ Accuracy, formal and mutants
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
 - Row 1 of ``dv/mutants.tsv`` is waived without proof, because whether the capture or the feeder uses the average memory in the first cycle after reset is decided outside ``nks_rx_sync_average``, so a proof needs the whole synchronizer.
 - ``make mutants`` took 3,161 s and 3,470 s in two runs (verification chapter), over the half-hour aim for the whole of CI, because the five survivors on the top level's own modules run whole-block tests (``top_access_regions``, ``top_tonemap`` and ``top_errors_commit_in_flight``) that cannot kill a row proved equivalent.
+- Row 89 of ``dv/mutants.tsv`` (the back-off's progress condition dropped from the missed-room record) survives ``cae_try_miss`` and ``cae_proof``, because the fault only spares frames a miss and no simulation runs a back-off that runs out of room without drawing or counting down. A proof to depth 34 on the mutant finds it at step 31, past the 24 steps of ``cae_proof``.
 - ``make formal-cae`` took 12 min 43 s with two solver slots on a loaded machine (prove 1 min 30 s, cover 12 min 42 s), against about 7 minutes before the missed-room properties, because the cover point of a CSMA start at step 40 sets its time.
 - Rows 82, 84 and 85 of ``dv/mutants.tsv`` are proved at the sound-region module's outputs only while its valid is set or after the first preamble block. That the estimator reads the region only with its valid, and that no sound symbol comes before its preamble block, was found by reading the RTL, not proved.
 - Coverage: 17 of the 81 whole-block cover points are not hit by the CI set's runs in ``make coverage``: GI 557 to 743, 744 to 755 and 4,097 to 4,711 on both bands, 9 to 16 iterations, a failed FC, orphan payload, the late cut, region-map data and sound frames, BPC 2 and 3, the EIFS hold-off after a failed FC, and a reset of A while it receives and of B while it sends, because no whole-block run of the CI set makes these cases (verification chapter, Coverage, where each has the unit test that checks it).
