@@ -233,7 +233,7 @@ module nks_cae_seq #(
   logic                    miss_rejects;
   logic                    progressed;  // the back-off drew or counted down in this round
   logic                    slot_down;
-  logic                    backoff_spent;  // the back-off ran out of room after counting down
+  logic                    backoff_spent;  // the back-off ran out of room after it drew or counted down
 
   assign ifs = eifs_due ? AIR_W'(cfg.eifs) : AIR_W'(cfg.cifs);
   assign kind_ok = acc_kind == head_kind && (head_kind != KIND_TDMA || acc_link == head_link);
