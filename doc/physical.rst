@@ -211,14 +211,14 @@ cells and macros.
      - DRC
      - Make target
    * - ``nks_cae``
-     - 17,510 / 23,767
-     - 3,096 um², 84.3 um square
-     - 52.7
-     - 24.5
-     - 457.0
-     - 10.2
+     - 17,017 / 22,738
+     - 3,021 um², 83.5 um square
+     - 96.8
+     - 17.6
+     - 837.1
+     - 9.5
      - 0
-     - ``make pnr TOP=nks_cae`` at ``51c76fe``
+     - ``make pnr TOP=nks_cae`` at ``cece517``
    * - ``nks_common_sample``
      - 12,550 / 19,661 (13 macros)
      - 15,619 um² (12,970 in macros), 196.6 um square
@@ -328,14 +328,14 @@ cells and macros.
      - 0
      - ``make pnr TOP=nks_turbo_dec``
    * - ``nks_top``
-     - 491,096 / 616,858 (224 macros)
-     - 181,887 um² (100,272 in macros), 659.2 um square
-     - 185.0
-     - 40.2
-     - 722.0
-     - 12.6
+     - 490,979 / 613,472 (224 macros)
+     - 183,013 um² (100,272 in macros), 659.1 um square
+     - 260.1
+     - 24.5
+     - 761.6
+     - 12.4
      - 0
-     - ``make pnr TOP=nks_top`` at ``51c76fe``
+     - ``make pnr TOP=nks_top`` at ``cece517``
 
 Every net of these blocks is routed, and every port has a minimum and a
 maximum delay (``6_corners.rpt``). ``nks_chest``, ``nks_fft``,
@@ -421,11 +421,12 @@ minutes), so a unit needs a new ``make pnr`` whenever its RTL changes.
 
 ``nks_mapper``, ``nks_rx_back`` and ``nks_rx_sync`` were laid out again on
 the RTL of commit ``0639dc5``, and each routed netlist ended equivalent to
-that RTL. ``nks_cae`` was laid out again on the RTL of commit ``51c76fe``. In
+that RTL. ``nks_cae`` was laid out again on the RTL of commit ``cece517``. In
 that RTL the engine tries a frame only where the region in force still has
-room for it, probes a region-map frame at the period start and ends a
-back-off in the last cycle of its CSMA region. The routed netlist ended
-equivalent to that RTL.
+room for it, probes a region-map frame at the period start, ends a back-off
+in the last cycle of its CSMA region, and rejects a frame that misses its
+room in a second beacon period. The routed netlist ended equivalent to that
+RTL.
 ``nks_chest`` was laid out again on its current RTL, with the preamble
 preparation, and its routed netlist ended equivalent to it. ``nks_tonemap`` was laid out again with the
 power sums, which double its store to 64 register files, and its routed
@@ -438,7 +439,7 @@ its registered tone-map reads and commit paths, and its routed netlist ended
 equivalent to it.
 
 The synthesis estimate of the whole block at the slow corner, on the RTL of
-commit ``51c76fe``, is below.
+commit ``cece517``, is below.
 
 .. list-table::
    :header-rows: 1
@@ -447,8 +448,8 @@ commit ``51c76fe``, is below.
    * - Build
      - Setup, slow (ps)
      - Make target
-   * - ``nks_top``, 491,096 cells, 101,397 registers, 169,740 um²
-     - 104
+   * - ``nks_top``, 490,979 cells, 101,404 registers, 169,698 um²
+     - 46
      - ``make synth TOP=nks_top``
 
 The latest path of ``nks_top`` in that estimate runs in the channel
@@ -672,8 +673,11 @@ Whole block
 ``make synth TOP=nks_top``, with the settings and constraints of the units.
 The only setting of its own is the hold repair margin of 20 ps, which it
 shares with ``nks_turbo_dec`` because it holds the decoder. The layout in the
-results table ran on the RTL of commit ``51c76fe`` and passed at the first
-attempt.
+results table ran on the RTL of commit ``cece517`` and passed at the first
+attempt. A layout of an earlier RTL (commit ``f58d335``) with the same
+settings did not: its router left 598 violations and unrouted nets over the
+tone-map store's register files, which the macro placer had packed at the
+die's left edge, and a second run of the same commit passed (known issues).
 
 .. list-table::
    :header-rows: 1
@@ -682,17 +686,17 @@ attempt.
    * - Item
      - Value
    * - Core
-     - 428,910 um², in which the cells and macros of synthesis fill 40 %,
-       on a die 659.2 um square
+     - 428,874 um², in which the cells and macros of synthesis fill 40 %,
+       on a die 659.1 um square
    * - Macros
      - 70 RAMs and 154 register files, 100,272 um², placed by the flow's
        macro placer
    * - Port pins
      - 293 bits, placed by the flow on M4 and M5
-   * - Hold buffers after layout
-     - 76,693
-   * - Clock tree buffers
-     - 6,864
+   * - Timing-repair buffers and inverters after layout (``6_report.json``)
+     - 91,199 and 14,904
+   * - Clock buffers (``6_report.json``)
+     - 4,236
 
 The worst slack of each path group at the end of the flow
 (``6_corners.rpt``) is below, in picoseconds. The ports group holds every
@@ -709,38 +713,41 @@ as recovery (setup) and removal (hold).
      - Setup, fast
      - Hold, fast
    * - ``core_clk``
-     - 185.0
-     - 40.2
-     - 722.0
-     - 12.6
+     - 260.1
+     - 24.5
+     - 761.6
+     - 12.4
    * - ``core_clk_ports``
-     - 414.4
-     - 562.5
-     - 1,116.4
-     - 51.1
+     - 536.6
+     - 510.0
+     - 1,165.5
+     - 45.5
    * - ``asynchronous``
-     - 468.7
-     - 190.4
-     - 1,159.2
-     - 172.4
+     - 610.5
+     - 258.3
+     - 1,140.0
+     - 192.1
 
 Every path between units is in these groups, so every path that ``make
 synth-paths`` lists below zero meets the period after layout. The router left
 no violation and every net has wires. Hold at the fast corner is met by
-12.6 ps, 7.4 ps less than the last hold repair aimed at, which is what
+12.4 ps, 7.6 ps less than the last hold repair aimed at, which is what
 detailed routing and extraction took from the closest path.
 
-The closest port path at the slow corner ends at ``s_axis_txpb_tready``,
-which the host holds low in reset (``rst_n && txpb_in_ready`` in
-``nks_host``). It starts at the last flop of ``u_reset_sync``
-(``chain[1]``), runs through 14 buffers and one inverter of the buffered
-reset net to the AND gate of the ready, then through the port's output
-buffer and five hold buffers, and meets setup with 414.4 ps to spare.
+The closest port path at the slow corner ends at ``irq``, with 536.6 ps to
+spare. Of the ready outputs that the host holds low in reset (such as
+``rst_n && txpb_in_ready`` in ``nks_host``), the closest is
+``s_axil_arready`` with 561.2 ps. ``s_axis_txpb_tready``, which one earlier
+layout missed by 12.75 ps through the buffered reset net, now has its worst
+path from ``u_host.u_txpb_slice.spare_valid`` through ten hold buffers to the
+AND gate of the ready, then two hold buffers, the port's output buffer and
+three more, and meets setup with 654.7 ps (the final database of ``make pnr TOP=nks_top``
+timed again at that port).
 
 The flow buffers the reset net in its repair for slew and load after global
 placement. Once ``syn/after_clock_tree.tcl`` has taken the exceptions back,
 its hold repair and the repairs after global routing work on the release as
-removal and recovery, and the recovery check holds with 468.7 ps to spare at
+removal and recovery, and the recovery check holds with 610.5 ps to spare at
 the slow corner.
 
 The run took 12 min 5 s with ``NUM_CORES=4``, of which about 1.5 min was
