@@ -608,10 +608,10 @@ Early stop is off and the frame-end inputs of the demapper and the decoder
 are held low, which is what those tests get in two states from inputs that
 their bench leaves unconnected (known issues).
 
-The netlist runs below are on the RTL of commit ``51c76fe``, and the runs on
+The netlist runs below are on the RTL of commit ``cece517``, and the runs on
 the RTL itself on that of commit ``cbfed74``. The whole ``make gls``, with the
-four syntheses and the build of ``top_tx`` on the netlist, took 14 min 40 s
-beside other jobs on the shared machine.
+four syntheses and the build of ``top_tx`` on the netlist, took 28 min beside
+a CI run on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -622,7 +622,7 @@ beside other jobs on the shared machine.
      - Make target
    * - Reset test on the netlist, seeds 1 to 5
      - 5 of 5 passed, 2,587 to 2,819 cycles each, every cycle checked known,
-       9 to 12 s each
+       17 to 19 s each
      - ``make gls-sim``
    * - ``top_tx`` runs 1 and 3 on the netlist
      - 2 of 2 passed: 83,000 and 58,740 DAC samples equal to the model's,
@@ -630,10 +630,10 @@ beside other jobs on the shared machine.
      - ``make gls-tx``
    * - Receive chain on the three netlists, seeds 1 to 3, eight frames each
      - 3 of 3 passed: 18, 13 and 16 PBs, 85,345, 128,932 and 91,042 cycles,
-       every cycle checked known, 18, 27 and 15 s
+       every cycle checked known, 31, 37 and 27 s
      - ``make gls-rx``
    * - The same with full-scale ROBO weights, seeds 1 and 3
-     - 2 of 2 passed: 18 and 16 PBs, 85,345 and 91,042 cycles, 18 and 15 s
+     - 2 of 2 passed: 18 and 16 PBs, 85,345 and 91,042 cycles, 34 and 28 s
      - ``make gls-rx``
    * - Reset test and receive chain on the RTL
      - 5 of 5 and 3 of 3 passed, the receive runs with the cycle counts of
