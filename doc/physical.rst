@@ -453,8 +453,7 @@ commit ``cece517``, is below.
      - ``make synth TOP=nks_top``
 
 The latest path of ``nks_top`` in that estimate runs in the channel
-estimator's tracking, from ``t4_scale[1]`` to ``t5_product[43]`` in
-``u_chest.u_track``.
+estimator, from ``group_sum[0]`` to ``group_sum[40]`` in ``u_chest``.
 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
@@ -750,8 +749,8 @@ its hold repair and the repairs after global routing work on the release as
 removal and recovery, and the recovery check holds with 610.5 ps to spare at
 the slow corner.
 
-The run took 12 min 5 s with ``NUM_CORES=4``, of which about 1.5 min was
-synthesis, beside simulations on the shared machine. The peak memory of the
+The run took 27 min 20 s with ``NUM_CORES=4``, of which about 2 min was
+synthesis, beside a CI run on the shared machine. The peak memory of the
 router was 7.2 GB, in detailed routing.
 
 ``make equiv-routed TOP=nks_top`` splits the routed netlist at
