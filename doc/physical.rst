@@ -464,7 +464,7 @@ constraints' period and uncertainty. It lists the worst paths whose endpoint
 lies in another unit, one a pair of register buses. The reset synchronizer is
 left out, because it drives every clear of the block.
 
-This timing is not the estimate behind the 64 ps above. It takes wire loads
+This timing is not the estimate behind the 46 ps above. It takes wire loads
 from the fan-out and the block's area, with no buffer on a wide or long net,
 which the estimate does count. On the netlist of commit ``b90a7a4`` it reads
 783 endpoints below zero on paths that start in a unit, inside units as well
