@@ -213,9 +213,9 @@ cells and macros.
    * - ``nks_cae``
      - 17,017 / 22,738
      - 3,021 um², 83.5 um square
-     - 96.8
+     - 82.3
      - 17.6
-     - 837.1
+     - 475.2
      - 9.5
      - 0
      - ``make pnr TOP=nks_cae`` at ``cece517``
