@@ -150,6 +150,8 @@ Physical design
 - Layout of ``nks_host``: ``make pnr TOP=nks_host`` ran on the RTL of commit ``b90a7a4``, before the host's pending refused commit, which is not laid out in the unit's own layout (the whole block's layout on commit ``0639dc5`` holds it).
 - Equivalence of the whole block: missed after the second attempt. ``make equiv-routed TOP=nks_top`` proves the reset synchronizer's part but gives no verdict on the rest in its 2,400 s budget (no relation found between the registers) on the layouts of commits ``b90a7a4``, ``0639dc5`` and ``51c76fe``, because the synthesis stages that guide the check lack the synchronizer as a box, so the routed netlist of ``nks_top`` is not proved and only the units' own routed netlists are.
 - Reset-gated ready ports: ``s_axis_txpb_tready`` and the other ready outputs of ``nks_host`` are ANDed with the synchronized reset, so their port paths run through the buffer tree of the reset net, and their margin moves with the layout. The layout of commit ``cece517`` meets the closest, ``s_axil_arready``, with 561.2 ps at the slow corner and ``s_axis_txpb_tready`` with 654.7 ps, but one of commit ``4273583``, which differed only in the channel-access engine, missed ``s_axis_txpb_tready`` by 12.75 ps (``make pnr TOP=nks_top``).
+- Layout of ``nks_cae`` on the RTL of commit ``cece517`` meets hold at the fast corner by 9.5 ps, below the 10 ps that its hold repair aims at, because the routed wires took the rest (``make pnr TOP=nks_cae``).
+- Timing at the fast corner skips the non-unate input-to-output arc of the XOR2 and XNOR2 cells of the fast library, which has no such timing group. Whether a path is hidden by it was not checked.
 - Synthesis of ``nks_top`` does not repeat on the same RTL. Four runs of ``make synth TOP=nks_top`` and its callers on the RTL of commit ``f58d335`` gave three netlists (489,979 to 490,634 cells, +37 to +76 ps), so ``make gls`` simulates a synthesis of its own and not the netlist that was laid out, and each ``make pnr`` lays out a new netlist.
 - Layout of ``nks_top`` does not repeat either. Of two layouts with the same settings on the RTL of commit ``f58d335``, the first left 598 router violations and unrouted nets over the tone-map store's register files, which the macro placer had packed at the die's left edge (global-route overflow 6,294, most of it on M6), and the second met every target with those macros in the middle of the die. A wider macro halo for ``nks_top`` was not tried.
 - The register-file macros route clean only with the M5 blockage that ``syn/regfile_pin_access.tcl`` adds over their pin edges.
