@@ -166,7 +166,7 @@ Accuracy, formal and mutants
 - Row 35 of ``dv/mutants.tsv`` is waived without proof, because the proof would need the product's and the mutant's preamble stores related with their halves swapped.
 - Row 1 of ``dv/mutants.tsv`` is waived without proof, because whether the capture or the feeder uses the average memory in the first cycle after reset is decided outside ``nks_rx_sync_average``, so a proof needs the whole synchronizer.
 - ``make mutants`` took 3,161 s and 3,470 s in two runs (verification chapter), over the half-hour aim for the whole of CI, because the five survivors on the top level's own modules run whole-block tests (``top_access_regions``, ``top_tonemap`` and ``top_errors_commit_in_flight``) that cannot kill a row proved equivalent.
-- Row 89 of ``dv/mutants.tsv`` (the back-off's progress condition dropped from the missed-room record) survives ``cae_try_miss`` and ``cae_proof``, because the fault only spares frames a miss and no simulation runs a back-off that runs out of room without drawing or counting down. A proof to depth 34 on the mutant finds it at step 31, past the 24 steps of ``cae_proof``.
+- Row 89 of ``dv/mutants.tsv`` (the back-off's progress condition dropped from the missed-room record) survives ``cae_try_miss``, its listed test, because the fault only spares frames a miss and no simulation runs a back-off that runs out of room without drawing or counting down. ``cae_proof`` leaves it undecided (no counterexample to its 24 steps), which ``make mutants`` counts as a build error, and a proof to depth 34 on the mutant finds it at step 31.
 - ``make formal-cae`` took 12 min 43 s with two solver slots on a loaded machine (prove 1 min 30 s, cover 12 min 42 s), against about 7 minutes before the missed-room properties, because the cover point of a CSMA start at step 40 sets its time.
 - Rows 82, 84 and 85 of ``dv/mutants.tsv`` are proved at the sound-region module's outputs only while its valid is set or after the first preamble block. That the estimator reads the region only with its valid, and that no sound symbol comes before its preamble block, was found by reading the RTL, not proved.
 - Coverage: 17 of the 81 whole-block cover points are not hit by the CI set's runs in ``make coverage``: GI 557 to 743, 744 to 755 and 4,097 to 4,711 on both bands, 9 to 16 iterations, a failed FC, orphan payload, the late cut, region-map data and sound frames, BPC 2 and 3, the EIFS hold-off after a failed FC, and a reset of A while it receives and of B while it sends, because no whole-block run of the CI set makes these cases (verification chapter, Coverage, where each has the unit test that checks it).
@@ -174,6 +174,7 @@ Accuracy, formal and mutants
 - Coverage: the RTL cover point ``c_snapshot_on_copy_end`` of ``nks_tx_bits_out`` is never hit, because by the model's ROBO start rows no copy starts one row before the previous one.
 - Coverage: ``top_reset.3`` fails in the Verilator build, because Verilator sees no falling edge of ``rst_n`` at time 0 and the random flop values reach assertions at the first clock edge, so ``make coverage`` leaves it out.
 - Coverage: for want of time on the shared machine, ``make coverage`` ran in three parts with ``COVERAGE_DATA`` and was reported once over the three, not as one invocation.
+- CI: ``.ci/run`` at commit ``823246e``, beside the whole block's layout, gate-level runs and routed check, took 81 min 47 s and failed only in ``make mutants``, where row 89 ended as a build error (its proof undecided). ``make test`` ran 582 runs with 577 passed and the 5 failures listed (3,833 s), ``make coverage-ci`` took 4,529 s and the cover task of ``formal-cae`` 65 minutes. Row 89 now runs ``cae_try_miss`` alone and is a listed survivor, and ``.ci/run`` was not repeated after that change.
 - CI: ``.ci/run`` at commit ``77371dd`` on the eight-core machine took 40 min 11 s and passed, over the half-hour target, with the layout's gate-level runs and routed check running beside its first 18 minutes: ``make test`` ran 536 runs (1,700 s) with ``make coverage-ci`` (1,953 s) beside it, and ``make mutants`` came after them, where rows 78 to 86 run three whole-block tests each to the end. The run at commit ``19916ca``, with nothing beside it, took 33 min 59 s.
 - Regression: six runs of ``top_modes_full`` on the map with one loaded carrier need more than the 14,400 s wall-clock limit of a run at the 1,750 cycles a second of eight busy cores, so they time out on a loaded machine. ``make regress`` was estimated (about 31 hours on eight cores), not run.
 - Regression: region-map frames reach the block only in ``top_tonemap_loading``, which is listed as failing and runs in the regression only, so CI checks them at the channel-access engine alone (``cae_region_map``).

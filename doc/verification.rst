@@ -2627,6 +2627,18 @@ it (load averages between 3 and 68), so the figures below are upper bounds.
   the compiled-model cache, and ``make coverage-ci`` 16.9 minutes from an
   empty build folder (Coverage, above).
 
+``.ci/run`` in a fresh clone with an empty ``HOME`` at commit ``823246e``, with
+the whole block's layout, gate-level runs and routed check running beside it
+throughout: lint passed, ``make test`` ran 582 runs in 3,833 s with 577 passed
+and 5 failed (all listed), ``make elab`` passed, ``make formal`` passed every
+task (the cover task of ``formal-cae`` took 65 minutes at low priority), and
+``make coverage-ci`` passed 49 of 49 runs in 4,529 s (98.5 % of lines,
+97.6 % of branches). ``make mutants`` killed 71 of 84 rows, 12 survived as
+the table waives them, and row 89 ended as a build error, because
+``cae_proof`` left it undecided, so the target stopped before the survivors'
+proofs and the run failed (exit 2) after 81 min 47 s. Row 89 now names ``cae_try_miss`` alone and is listed as a known
+survivor (known issues), and ``.ci/run`` was not repeated after that change.
+
 ``.ci/run`` in a fresh clone with an empty ``HOME`` at commit ``77371dd``,
 on the eight-core machine with the layout's gate-level runs and routed check
 running beside it for its first 18 minutes: lint passed, ``make test`` ran

@@ -52,9 +52,10 @@ chosen so that every feature and corner case of the specification is run
 once. The list and the reasons are in `doc/verification.rst`. `make test
 FULL=1` runs every run of every test, `make regress` adds the long tests kept
 out of `make test`, and `make test-NAME` runs every run of one test. CI still takes longer
-than half an hour on eight cores (40 minutes at commit `77371dd` beside a layout's
-gate-level runs, 34 minutes at commit `19916ca` alone, see
-`doc/known_issues.rst`).
+than half an hour on eight cores (82 minutes at commit `823246e` beside a whole-block
+layout, where it failed only on mutant row 89, since listed as a survivor and not
+rerun; 40 minutes at commit `77371dd` beside a layout's gate-level runs, 34 minutes
+at commit `19916ca` alone, see `doc/known_issues.rst`).
 
 Other targets are `make run-NAME.K` for one run, `make coverage`, `make coverage-ci`,
 `make synth TOP=unit`, `make equiv TOP=unit`, `make pnr TOP=unit`,
