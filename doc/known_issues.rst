@@ -148,7 +148,7 @@ Physical design
 - ``nks_common_sample`` is proved equivalent in two parts split at its reset synchronizer (``make equiv-routed``), because the whole check stops on a control hazard, so a glitch on the synchronizer's output is checked only as far as the checker's guard against pulses on clears reaches within each part.
 - Port paths are checked against one virtual clock latency at both corners.
 - Layout of ``nks_host``: ``make pnr TOP=nks_host`` ran on the RTL of commit ``b90a7a4``, before the host's pending refused commit, which is not laid out in the unit's own layout (the whole block's layout on commit ``0639dc5`` holds it).
-- Equivalence of the whole block: missed after the second attempt. ``make equiv-routed TOP=nks_top`` proves the reset synchronizer's part but gives no verdict on the rest in its 2,400 s budget (no relation found between the registers) on the layouts of commits ``b90a7a4``, ``0639dc5`` and ``51c76fe``, because the synthesis stages that guide the check lack the synchronizer as a box, so the routed netlist of ``nks_top`` is not proved and only the units' own routed netlists are.
+- Equivalence of the whole block: missed after the second attempt. ``make equiv-routed TOP=nks_top`` proves the reset synchronizer's part but gives no verdict on the rest in its 2,400 s budget (no relation found between the registers) on the layouts of commits ``b90a7a4``, ``0639dc5`` and ``51c76fe`` (on that of ``cece517`` the rest was stopped after 720 s with no verdict), because the synthesis stages that guide the check lack the synchronizer as a box, so the routed netlist of ``nks_top`` is not proved and only the units' own routed netlists are.
 - Reset-gated ready ports: ``s_axis_txpb_tready`` and the other ready outputs of ``nks_host`` are ANDed with the synchronized reset, so their port paths run through the buffer tree of the reset net, and their margin moves with the layout. The layout of commit ``cece517`` meets the closest, ``s_axil_arready``, with 561.2 ps at the slow corner and ``s_axis_txpb_tready`` with 654.7 ps, but one of commit ``4273583``, which differed only in the channel-access engine, missed ``s_axis_txpb_tready`` by 12.75 ps (``make pnr TOP=nks_top``).
 - Layout of ``nks_cae`` on the RTL of commit ``cece517`` meets hold at the fast corner by 9.5 ps, below the 10 ps that its hold repair aims at, because the routed wires took the rest (``make pnr TOP=nks_cae``).
 - Timing at the fast corner skips the non-unate input-to-output arc of the XOR2 and XNOR2 cells of the fast library, which has no such timing group. Whether a path is hidden by it was not checked.

@@ -760,7 +760,10 @@ synchronizer's part ended equivalent. The rest ended with no verdict after
 27 min, with no relation found between the registers of the netlist and of
 the RTL (5,250 registers without a partner), so the make target fails and
 the routed netlist of the whole block is not proved. The layouts of commits
-``b90a7a4`` and ``0639dc5`` gave the same outcome. The stages of synthesis
+``b90a7a4`` and ``0639dc5`` gave the same outcome. On the layout of commit
+``cece517`` the synchronizer's part ended equivalent, and the rest had no
+verdict after 720 s of its budget when the job that ran it was stopped, so
+that routed netlist is not proved either. The stages of synthesis
 that guide the check of a unit lack the synchronizer as a box, so the check
 of the whole block runs without them. The routed netlists of the units are proved on
 their own layouts (equivalence above).

@@ -258,7 +258,7 @@ is an estimate at the slow corner before layout.
 | Fixed point against double at PER 10^-2, 4 iterations, at the constellation | within 0.5 dB | 0.10 dB MINI-ROBO, 0.08 ROBO, 0.04 HS-ROBO, 0.03 64-QAM 16/21, 0.04 4096-QAM 8/9, without FFT, sync or estimation | `make study` |
 | Whole block at 2,500 ps | met | met by 46 ps in synthesis, 490,979 cells, 101,404 registers, 169,698 um² (RTL of commit `cece517`); on the netlist of commit `b90a7a4` a timing without wire buffers put two paths between units below zero, both over the tone-map store's 65-pin read-address net (worst -612.8 ps), and the store has since been split into eight banks with their own address copies (+1,774 ps on that path, commit `e58c21a`); every path meets after layout | `make synth TOP=nks_top`, `make synth-paths` |
 | Layout at 2,500 ps, slow and fast corners | every net routed, no router DRC violation, no negative slack | met by the whole block laid out flat on the RTL of commit `cece517` (613,472 cells and 224 macros after layout, 183,013 um², setup +260.1 / +761.6 ps, hold +24.5 / +12.4 ps, 0 violations, 27 minutes beside a CI run), and by each of the 12 unit builds and the common-library sample; `nks_cae` was laid out again on that commit and `nks_mapper`, `nks_rx_back` and `nks_rx_sync` on commit `0639dc5`, and the layouts of `nks_host` and `nks_tonemap` predate the host's pending refused commit and the tone-map store's banks (known issues) | `make pnr TOP=nks_top`, `make pnr TOP=unit` (table in `doc/physical.rst`) |
-| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out (`nks_cae` on commit `cece517`, and `nks_mapper`, `nks_rx_back` and `nks_rx_sync` on commit `0639dc5`) and for the common-library sample in two parts around its reset synchronizer; for `nks_top` only the reset synchronizer's part was proved, and the rest gave no verdict in 2,400 s on the layouts of commits `b90a7a4`, `0639dc5` and `51c76fe` (missed after the second attempt, known issues) | `make equiv-routed TOP=unit` |
+| Routed netlist equal to its RTL | proved | equivalent for the 12 unit builds as laid out (`nks_cae` on commit `cece517`, and `nks_mapper`, `nks_rx_back` and `nks_rx_sync` on commit `0639dc5`) and for the common-library sample in two parts around its reset synchronizer; for `nks_top` only the reset synchronizer's part was proved, and the rest gave no verdict in 2,400 s on the layouts of commits `b90a7a4`, `0639dc5` and `51c76fe`, and none in the 720 s it ran on the layout of `cece517` (missed after the second attempt, known issues) | `make equiv-routed TOP=unit` |
 | Synthesized netlists from unknown state: every control output known from the first edge in reset, and top-level and receive tests passed | passes | on the netlists of commit `cece517`: `nks_top` reset test 5 of 5 seeds in four states and `top_tx` 2 of 2 runs with every DAC sample equal to the model's; receive chain on the netlists of `nks_demapper`, `nks_turbo_dec` and `nks_rx_back`, 5 of 5 runs with every host stream word equal to the model's; cell timing off | `make gls` |
 | Top mode over three taps and at +150 and -150 ppm, GI 556, 756 and 4,712, both bands | every PB within 4 iterations | missed on the 50 MHz band at 150 ppm. 30 MHz band: 32 of 32 PBs in `make run-top_mode_channels.2` and in runs 1 to 9 of `top_mode_channels_all`; 50 MHz band: 32 of 32 in `make run-top_mode_channels.1` and in runs 13 and 16 of the eighteen (three taps, GI 756 and 4,712), 15 of 32 in its run 3, 23 and 22 of 32 in runs 11 and 12 (GI 556, +150 and -150 ppm), and 19, 23, 20 and 21 of 32 in runs 14, 15, 17 and 18 (GI 756 and 4,712 at +150 and -150 ppm); runs 4 to 9 on the RTL of commit `e60ddd1`, runs 13 to 18 on that of `5463b63` (known issues) | `make test-top_mode_channels`, `make test-top_mode_channels_all` |
 | Top mode at +150 and -150 ppm through the receive models, GI 556 | none given | 32 of 32 PBs on the 30 MHz band, 28 and 27 of 32 on the 50 MHz band (28 and 28 through a channel exact up to carrier 2,047, and 32 and 32 within 3 iterations with an exact real interpolator of reach 1,000 in place of the 8-tap one); 0 of 32 on both without the window interpolator | `make model-top-mode-sco` |
