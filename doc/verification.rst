@@ -2638,7 +2638,8 @@ the table waives them, and row 89 ended as a build error, because
 ``cae_proof`` left it undecided, so the target stopped before the survivors'
 proofs and the run failed (exit 2) after 81 min 47 s. Row 89 now names ``cae_try_miss`` alone and is listed as a known
 survivor (known issues). ``make mutants MUTANT_IDS=89`` then passed with the
-row as a listed survivor, and ``.ci/run`` was not repeated after that change.
+row as a listed survivor, ``make mutants-equiv`` passed the survivors'
+proofs, and ``.ci/run`` was not repeated after that change.
 
 ``.ci/run`` in a fresh clone with an empty ``HOME`` at commit ``77371dd``,
 on the eight-core machine with the layout's gate-level runs and routed check
