@@ -3046,6 +3046,27 @@ void test_try_room(Harness& h) {
   h.check_fc();
 }
 
+// Rooms of a frame by the reference, on the maps the harness holds now
+std::vector<cae_ref::Room> reference_rooms(Harness& h, const std::vector<Segment>& segments, uint64_t length,
+                                           int kind, const Desc& desc) {
+  const bool sound = desc.type == kSound;
+  if (desc.region_map) {
+    const std::vector<AccessEntry> table = h.tone_table();
+    std::vector<uint64_t> checked(table.size(), kNeverTried);
+    for (size_t entry = 0; entry < table.size(); ++entry) {
+      Desc sized = desc;
+      sized.map = table[entry].link;
+      const uint64_t air = h.expected_air(sized);
+      if (air != UINT64_MAX) checked[entry] = air + 16;
+    }
+    return overlap_rooms(segments, table, length, kind, desc.link, settle_cycle(sound, true), checked,
+                         start_need(sound));
+  }
+  const uint64_t air = h.expected_air(desc);
+  const uint64_t checked = air == UINT64_MAX ? kNeverTried : air + 16;
+  return fixed_rooms(segments, kind, desc.link, settle_cycle(sound, false), checked, start_need(sound));
+}
+
 // A frame with a few cycles to spare in the later of two regions of its kind
 // (the earlier one has no room), tried in the second beacon period while
 // something the access chapter allows gets in the way. With +kind=N the frame
@@ -3140,23 +3161,7 @@ void test_try_disturb(Harness& h) {
   const std::vector<Segment> segments = schedule(h.access, length);
 
   // ROOMS BY THE REFERENCE
-  auto rooms_of = [&](const Desc& desc) {
-    if (desc.region_map) {
-      const std::vector<AccessEntry> table = h.tone_table();
-      std::vector<uint64_t> checked(table.size(), kNeverTried);
-      for (size_t entry = 0; entry < table.size(); ++entry) {
-        Desc sized = desc;
-        sized.map = table[entry].link;
-        const uint64_t air = h.expected_air(sized);
-        if (air != UINT64_MAX) checked[entry] = air + 16;
-      }
-      return overlap_rooms(segments, table, length, kind, desc.link, settle_cycle(sound, true), checked,
-                           start_need(sound));
-    }
-    const uint64_t air = h.expected_air(desc);
-    const uint64_t checked = air == UINT64_MAX ? kNeverTried : air + 16;
-    return fixed_rooms(segments, kind, desc.link, settle_cycle(sound, false), checked, start_need(sound));
-  };
+  auto rooms_of = [&](const Desc& desc) { return reference_rooms(h, segments, length, kind, desc); };
   // Least spare of 1 to 4 in the region from open_au, none in the one before.
   // Map 3 of kind 5 is 200 samples of GI faster than map 1.
   const int64_t least = static_cast<int64_t>(h.bench.plusarg("spare", 1));
@@ -3533,24 +3538,7 @@ void test_try_miss(Harness& h) {
   const uint64_t to_start = sound ? 36 : 44;  // final sizing to the frame token
 
   // ROOMS BY THE REFERENCE
-  auto rooms_of = [&](const Desc& desc) {
-    const bool is_sound = desc.type == kSound;
-    if (desc.region_map) {
-      const std::vector<AccessEntry> table = h.tone_table();
-      std::vector<uint64_t> checked(table.size(), kNeverTried);
-      for (size_t entry = 0; entry < table.size(); ++entry) {
-        Desc sized = desc;
-        sized.map = table[entry].link;
-        const uint64_t air = h.expected_air(sized);
-        if (air != UINT64_MAX) checked[entry] = air + 16;
-      }
-      return overlap_rooms(segments, table, length, kind, desc.link, settle_cycle(is_sound, true), checked,
-                           start_need(is_sound));
-    }
-    const uint64_t air = h.expected_air(desc);
-    const uint64_t checked = air == UINT64_MAX ? kNeverTried : air + 16;
-    return fixed_rooms(segments, kind, desc.link, settle_cycle(is_sound, false), checked, start_need(is_sound));
-  };
+  auto rooms_of = [&](const Desc& desc) { return reference_rooms(h, segments, length, kind, desc); };
   auto only_room = [&](const Desc& desc, cae_ref::Room& room) {
     int count = 0;
     for (const cae_ref::Room& candidate : rooms_of(desc))
