@@ -337,20 +337,12 @@ class Harness {
     const uint64_t carrier_end = short_carrier ? fc_at + 1 : end;
     at(start, [this, carrier_end] { cs_busy_until = carrier_end; });
     at(fc_at, [=, this] {
-      dut.rx_valid = 1;
-      dut.rx_refused = refused;
-      dut.rx_frame_id = id;
-      dut.rx_type = type;
-      dut.rx_sym_count = syms;
-      dut.rx_gi = gi;
-      dut.rx_resp = resp;
-      dut.rx_fc_fail = fc_fail;
       std::array<uint32_t, 4> fc{};
       fc[0] = type | (resp ? 0u : 0u);
       fc[1] = (resp ? 1u << 11 : 0) | (static_cast<uint32_t>(fc_id) << 16) | (static_cast<uint32_t>(source) << 24);
       fc[2] = static_cast<uint32_t>(dest) | (host << 8);
       fc[3] = host >> 24;
-      for (int w = 0; w < 4; ++w) dut.rx_fc[w] = fc[w];
+      put_token(id, type, syms, gi, resp, fc, fc_fail, refused);
     });
     if (!fc_fail) {
       at(end - kEndLead, [=, this] {
@@ -370,17 +362,22 @@ class Harness {
     while (gi < 8191 && virtual_sense_end(0, robo_gi, syms, gi, false, rifs) < until - from) ++gi;
     const uint64_t token = until - virtual_sense_end(0, robo_gi, syms, gi, false, rifs);
     bench.check(token > now(), "test setup: frame information in the past");
-    at(token, [=, this] {
-      dut.rx_valid = 1;
-      dut.rx_frame_id = id;
-      dut.rx_type = kData;
-      dut.rx_sym_count = syms;
-      dut.rx_gi = gi;
-      dut.rx_resp = 0;
-      const uint32_t fc[4] = {kData, 0x5au << 16 | 0x42u << 24, 3, 0};
-      for (int w = 0; w < 4; ++w) dut.rx_fc[w] = fc[w];
-    });
+    at(token, [=, this] { put_token(id, kData, syms, gi, false, {kData, 0x5au << 16 | 0x42u << 24, 3, 0}); });
     return token;
+  }
+
+  // Frame-information token to the engine for this cycle
+  void put_token(int id, int type, int syms, int gi, bool resp, const std::array<uint32_t, 4>& fc,
+                 bool fc_fail = false, bool refused = false) {
+    dut.rx_valid = 1;
+    dut.rx_refused = refused;
+    dut.rx_frame_id = id;
+    dut.rx_type = type;
+    dut.rx_sym_count = syms;
+    dut.rx_gi = gi;
+    dut.rx_resp = resp;
+    dut.rx_fc_fail = fc_fail;
+    for (int w = 0; w < 4; ++w) dut.rx_fc[w] = fc[w];
   }
 
   void sack_record(uint64_t cycle, int id, int pb, int result) {
